@@ -1,0 +1,903 @@
+===================================
+Bellwort-AUE interface specification
+===================================
+
+Bellwort-AUE takes order-entry records on a 64-bit AXI4-Stream, keeps a call-auction
+book for each of its instruments, and at each instrument's end of call finds the
+equilibrium price and allocates fills. Everything it reports leaves on a 128-bit
+AXI4-Stream as 32-byte messages. Configuration, commands and counters sit behind an
+APB4 slave. This document states what you see at those ports, completely enough to
+build a reference model and a testbench from it without reading the RTL.
+
+All multi-byte fields are little-endian. Byte ``b`` of a record or message travels
+in bits ``8*(b mod W)+7 : 8*(b mod W)`` of beat ``b div W``, where ``W`` is the bus
+width in bytes (8 on ingress, 16 on egress).
+
+Sizes
+=====
+
+Every size is a parameter of ``bw_top``. The full size is the product, and the
+layout size is used for place and route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Full size
+     - Layout size
+   * - ``NUM_INSTRUMENTS``
+     - instruments
+     - 128
+     - 16
+   * - ``NUM_ORDERS``
+     - resting orders (order handles)
+     - 32,768
+     - 2,048
+   * - ``NUM_LEVELS``
+     - live price levels
+     - 8,192
+     - 1,024
+   * - ``OID_BUCKETS``
+     - buckets per order-ID table (two tables, four ways)
+     - 8,192
+     - 512
+   * - ``LVL_BUCKETS``
+     - buckets per level table (two tables, four ways)
+     - 4,096
+     - 512
+   * - ``HOLD_DEPTH``
+     - hold queue records
+     - 256
+     - 256
+
+There are always 16 sessions, 8 stash entries in each hash table, four tick tiers
+per instrument and a band of 2,048 ticks per instrument and side.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``time_of_day``
+     - in
+     - 64
+     - Nanoseconds, non-decreasing while out of reset
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - Ingress data
+   * - ``s_axis_tkeep``
+     - in
+     - 8
+     - Ingress byte enables, must be all ones
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Ingress valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Ingress ready
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a frame
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - MAC-level error on this beat
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - Egress data
+   * - ``m_axis_tkeep``
+     - out
+     - 16
+     - Always all ones
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Egress valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Egress ready
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Second beat of a message
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB byte address, word aligned
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB ready
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+Both streams follow AXI4-Stream: a beat moves in a cycle in which valid and ready
+are both high, and valid, once raised, stays high with stable data until the beat
+moves. The block may lower ``s_axis_tready`` at any time, including inside a frame.
+
+Ingress records
+===============
+
+A record is one frame of exactly 8 beats (64 bytes) with ``tlast`` on the eighth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - kind
+     - 1 add, 2 cancel, 3 modify, 4 resync
+   * - 1
+     - session
+     - 0 to 15
+   * - 2
+     - side
+     - 0 buy, 1 sell
+   * - 3
+     - order type
+     - 0 limit, 1 market
+   * - 4-5
+     - instrument
+     - 0 to ``NUM_INSTRUMENTS`` - 1
+   * - 6-7
+     - reserved
+     - zero
+   * - 8-11
+     - sequence number
+     - per-session, unsigned
+   * - 12-15
+     - reserved
+     - zero
+   * - 16-23
+     - client order ID
+     - any 64-bit value
+   * - 24-31
+     - price
+     - signed, eight decimals (1.00 is 100,000,000)
+   * - 32-35
+     - quantity
+     - unsigned
+   * - 36-39
+     - displayed quantity
+     - unsigned, 0 means fully displayed
+   * - 40-59
+     - reserved
+     - zero
+   * - 60-63
+     - CRC-32
+     - over bytes 0 to 59
+
+The CRC is the IEEE 802.3 CRC-32 as used by zlib: polynomial 0x04C11DB7, reflected
+input and output, initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF, computed over
+bytes 0 to 59 in order and stored little-endian in bytes 60 to 63.
+
+As an example, an add on session 3 with sequence number 42 for instrument 5, client
+order ID 0x1122334455667788, a buy limit at 100.25 for 100 has bytes 0 to 59
+
+::
+
+   01 03 00 00 05 00 00 00  2a 00 00 00 00 00 00 00
+   88 77 66 55 44 33 22 11  40 5c 89 55 02 00 00 00
+   64 00 00 00 00 00 00 00  00 ... 00
+
+and a CRC of 0x12258B06, sent as ``06 8b 25 12``. The first beat's ``tdata`` is
+0x0000000500000301.
+
+A cancel uses kind, session, sequence number, instrument and client order ID, and
+ignores side, order type, price and the quantities. A resync uses kind, session and
+sequence number only. Reserved bytes must be zero in every kind.
+
+Validation and reject reasons
+=============================
+
+Every frame yields exactly one message: an acknowledgement or a reject. When several
+reasons apply, the lowest code is reported. The checks run in code order, and a
+record that fails one is not checked further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Condition
+   * - 1
+     - ``MAC_ERROR``
+     - ``tuser`` was high on any beat of the frame
+   * - 2
+     - ``FRAME_LENGTH``
+     - ``tlast`` before the eighth beat, no ``tlast`` on the eighth beat, or a beat
+       with ``tkeep`` not all ones
+   * - 3
+     - ``CRC``
+     - CRC-32 mismatch
+   * - 4
+     - ``SESSION_RANGE``
+     - session byte above 15
+   * - 5
+     - ``KIND``
+     - kind not 1 to 4
+   * - 6
+     - ``QUARANTINED``
+     - the session is quarantined and the record is not a resync
+   * - 7
+     - ``SEQ_GAP``
+     - sequence number above the expected one; the session is quarantined
+   * - 8
+     - ``SEQ_REPLAY``
+     - sequence number below the expected one
+   * - 9
+     - ``FIELD``
+     - a reserved byte is non-zero, or an add or modify has side or order type
+       above 1
+   * - 10
+     - ``INSTR_RANGE``
+     - instrument not below ``NUM_INSTRUMENTS``
+   * - 11
+     - ``QUANTITY``
+     - add or modify with quantity 0, quantity above ``MAX_QUANTITY``, or displayed
+       quantity above quantity
+   * - 12
+     - ``PRICE_RANGE``
+     - limit price negative, below tier 0's lower bound, not below the maximum
+       price, or 2^40 or more above its tier's lower bound
+   * - 13
+     - ``OFF_TICK``
+     - limit price not on a tick of its tier
+   * - 14
+     - ``LOT_SIZE``
+     - quantity not a multiple of the lot size
+   * - 15
+     - ``INSTR_STATE``
+     - the instrument is closed, closing or handed off
+   * - 16
+     - ``HOLD_FULL``
+     - the record had to be held and the hold queue was full
+   * - 17
+     - ``UNSUPPORTED``
+     - modify (not in this release)
+   * - 18
+     - ``DUPLICATE_ID``
+     - add whose (session, client order ID) is live
+   * - 19
+     - ``UNKNOWN_ID``
+     - cancel whose (session, client order ID) is not live, or is live under
+       another instrument
+   * - 20
+     - ``STORE_FULL``
+     - add with every order handle in use
+   * - 21
+     - ``ID_TABLE_FULL``
+     - add whose key finds both buckets full and the stash full
+   * - 22
+     - ``LEVEL_TABLE_FULL``
+     - add that needs a new level, and ``NUM_LEVELS`` levels are live or both
+       buckets and the stash are full
+
+Codes 1 to 4 are framing faults. Codes 12 to 14 are checked only for limit adds and
+modifies, and code 14 for every add and modify. A market order's price is ignored.
+
+A reject goes to the channel of the session named in byte 1 when that byte is below
+16, even for a framing fault, and otherwise to the market-data channel. A frame too
+short to hold byte 1 (first beat with ``tkeep[1]`` low) is rejected on the
+market-data channel.
+
+Sessions
+========
+
+Each session expects a sequence number, which is 1 after reset. A record that passes
+codes 1 to 5 is handled by its session as follows.
+
+* A resync is accepted whatever the session's state. It sets the expected number to
+  its own number plus one, clears quarantine, and is acknowledged.
+* Any other record on a quarantined session is rejected with ``QUARANTINED``.
+* A number above the expected one is rejected with ``SEQ_GAP`` and quarantines the
+  session.
+* A number below the expected one is rejected with ``SEQ_REPLAY``.
+* A number equal to the expected one consumes it: the expected number advances by
+  one, whatever later checks decide.
+
+Rejects with codes 1 to 8 consume no sequence number. Every record that reaches code
+9 has consumed its number. Sequence numbers wrap modulo 2^32.
+
+Time stamps and auction membership
+==================================
+
+Each record is stamped with ``time_of_day`` in the cycle in which its last beat is
+accepted. A record belongs to its instrument's current auction exactly when its stamp
+is below the instrument's end time. The end fires at the first cycle in which
+``time_of_day`` has reached the end and every record stamped below it has passed
+the phase check, or earlier, when a record of that instrument stamped at or after the
+end reaches the phase check. Ends that fire in the same cycle are taken in ascending
+instrument order.
+
+Instrument phases
+=================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Phase
+     - Records
+   * - 0
+     - closed
+     - rejected with ``INSTR_STATE``
+   * - 1
+     - call
+     - added to and cancelled from the book
+   * - 2
+     - uncross
+     - held
+   * - 3
+     - extension
+     - as in call
+   * - 4
+     - handed off
+     - rejected with ``INSTR_STATE``
+   * - 5
+     - closing
+     - rejected with ``INSTR_STATE``
+
+Every instrument is closed after reset. You change phases with three commands, each
+written to the ``CMD`` register:
+
+* ``CONFIGURE`` copies the staging registers into the instrument's tables. It is
+  accepted only while the instrument is closed.
+* ``OPEN`` starts a call that ends at the staged ``END`` time. From closed it places
+  the band around the staged reference price, which must be on tick. From handed off
+  it reopens the call with the band, collar and reference unchanged and the residual
+  book in place, and the extension count restarts at zero.
+* ``CLOSE`` from call, extension or handed off moves the instrument to closing,
+  cancels every resting order with one purge message each, frees its levels, bits,
+  queues and order-ID entries, and then moves it to closed.
+
+Commands travel the record path behind the records that arrived before them, so a
+record ahead of a command is handled under the old setting and one behind it under
+the new one. A command for an instrument that is uncrossing or has held records waits
+in its hold list, in a slot of its own that never counts towards the queue's
+capacity, and runs when the list is replayed. Each instrument has at most one command
+in flight, and the ``CMD`` write of a second answers ``pslverr``.
+
+Each change to call, extension, handed off, closing and closed is announced by a
+state message on the market-data channel. The uncross phase is announced by the
+auction result or extension notice that ends it.
+
+The band and the price grid
+===========================
+
+Each instrument has up to four tiers. Tier ``t`` covers prices from its lower bound
+``LOWER[t]`` up to the next tier's lower bound (the last tier up to ``MAX_PRICE``),
+with tick size ``TICK_SIZE[t]`` and global tick index ``BASE_TICK[t]`` at its lower
+bound. The global tick of an on-tick price ``p`` in tier ``t`` is
+``BASE_TICK[t] + (p - LOWER[t]) / TICK_SIZE[t]``. You set ``BASE_TICK`` so that the
+index is continuous across tiers; the block does not check it.
+
+When a call opens from closed, the band is placed so that the reference price has
+band index 1,024: band index ``i`` is global tick ``G(reference) - 1024 + i`` for
+``i`` from 0 to 2,047. The band stays until the instrument closes. A limit price
+whose band index is in range is in band. Otherwise the order is:
+
+* through the band, if it is a buy above the band or a sell below it. It executes
+  at every in-band price, and for this auction it ranks ahead of every in-band
+  order of its side.
+* outside the band, if it is a buy below the band or a sell above it. It can never
+  execute in this auction, is skipped by the scan and the allocation, and can be
+  cancelled.
+
+Market orders execute at every price and rank first on their side.
+
+Book rules
+==========
+
+An accepted add rests in the book and is acknowledged. Orders of one level, and of
+each instrument's market, through and outside queues, keep arrival order. A cancel
+removes the order wherever it rests and is acknowledged with the quantity it removed.
+An iceberg (displayed quantity non-zero and below quantity) keeps both quantities and
+takes part in the auction at its full quantity.
+
+The order-ID table
+------------------
+
+Live orders are keyed by (session, client order ID). The table has two tables of
+``OID_BUCKETS`` buckets of four ways and an 8-entry stash. The key's bytes are the
+session byte followed by the 8 bytes of the client order ID, 9 bytes in all. Table 0's
+bucket is the low bits of the zlib CRC-32 of those bytes, and table 1's bucket the low
+bits of the CRC-32C (Castagnoli, polynomial 0x1EDC6F41, reflected, initial value and
+final XOR 0xFFFFFFFF) of the same bytes.
+
+An insert takes the lowest free way of its table 0 bucket, else the lowest free way of
+its table 1 bucket. When both are full and a stash entry is free, it displaces: the
+new key takes way ``v`` of its table 0 bucket, where ``v`` is bits
+``log2(OID_BUCKETS)+1 : log2(OID_BUCKETS)`` of its table 0 CRC. The evicted key moves to
+its bucket in the other table, taking the lowest free way, or, when that bucket is
+full, evicting the way given by the two CRC bits above the bucket bits of that table's
+CRC for the moving key. After 8 evictions the key still without a place goes to the
+lowest free stash entry. When both buckets and the stash are full the add is rejected
+with ``ID_TABLE_FULL`` and nothing changes. Stash entries stay in the stash until
+deleted.
+
+The level table
+---------------
+
+Levels are keyed by (instrument, side, band index). The bucket comes from the
+instrument byte followed by the band index as two bytes, 3 bytes in all, hashed as for
+the order-ID table into two tables of ``LVL_BUCKETS`` buckets of four ways, so the buy
+and sell levels of one price share a pair of buckets. A new level takes the lowest free
+way of the emptier of its two buckets (table 0 when they are equal), else the lowest
+free entry of an 8-entry stash. Levels never move. An add that needs a new level is
+rejected with ``LEVEL_TABLE_FULL`` when ``NUM_LEVELS`` levels are live or there is no
+free entry.
+
+A rejected record leaves every table bit-identical.
+
+The auction
+===========
+
+When an end fires, the instrument enters the uncross phase. The scan considers every
+band index with a level on either side, and the reference index 1,024 always. At a
+candidate ``p``:
+
+* demand is the quantity of the buy market and through queues plus the quantity of
+  in-band buys at ``p`` and above;
+* supply is the quantity of the sell market and through queues plus the quantity of
+  in-band sells at ``p`` and below;
+* volume is ``min(demand, supply)`` and surplus is ``demand - supply``.
+
+The equilibrium is chosen in four steps: the highest volume, then the lowest absolute
+surplus, then market pressure, then the reference. If every remaining candidate has a
+positive surplus the highest wins, and if every one has a negative surplus the lowest
+wins. Otherwise the candidate nearest 1,024 wins, and of two at equal distance the
+one above 1,024.
+
+If the volume is zero, the book does not cross. The auction result reports no cross
+at the reference price, and the instrument is handed off.
+
+If the equilibrium lies outside the collar ``[COLLAR_LOW, COLLAR_HIGH]`` and the
+extension count is below ``EXT_MAX``, an extension notice is published, the collar is
+widened by ``EXT_STEP`` on the breached side (clamped to the band), the count rises by
+one, the end moves to the old end plus ``EXT_DURATION``, and the instrument enters
+extension, in which records are accepted as in call. If the count has reached
+``EXT_MAX``, the auction result reports no trade and the instrument is handed off.
+
+Otherwise the auction trades the volume at the equilibrium's price: the reference
+price at index 1,024, and the limit price of the resting orders at any other index.
+Each side is allocated in rank order: its market queue, then its through queue, then
+its in-band levels from the best price towards the equilibrium, each in arrival order.
+Every order is filled up to its remaining quantity until the side's volume is used, so
+exactly one order per side may be filled partially. A fully filled order leaves the
+book. Then the instrument is handed off with its residual book.
+
+Held records
+------------
+
+A record for an instrument in the uncross phase, or for one that still has held
+records, joins that instrument's hold list. The hold queue holds ``HOLD_DEPTH``
+records shared by all instruments. A record that finds it full is rejected with
+``HOLD_FULL``, so other instruments never wait. When the uncross ends, the state
+message is published and the list is replayed, in arrival order, ahead of any later
+record of that instrument.
+
+Egress messages
+===============
+
+Every message is 32 bytes in two beats, with ``tlast`` on the second beat and
+``tkeep`` all ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - type
+   * - 1
+     - channel
+   * - 2
+     - code (per type)
+   * - 3
+     - bit 0 side, bit 1 order type
+   * - 4-5
+     - instrument
+   * - 6-7
+     - zero
+   * - 8-11
+     - channel sequence number
+   * - 12-15
+     - word (per type)
+   * - 16-23
+     - client order ID, or a 64-bit value (per type)
+   * - 24-31
+     - tail (per type)
+
+Channels 0 to 15 are the sessions, 16 is market data and 17 the residual book. Each
+channel numbers its messages from 1 after reset, modulo 2^32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Channel
+     - Code
+     - Word
+     - Bytes 16-23
+     - Tail
+   * - 1
+     - acknowledgement
+     - record's session
+     - record kind
+     - record sequence number
+     - client order ID (0 for resync)
+     - bytes 24-27 quantity (add: quantity; cancel: quantity removed; resync: 0),
+       bytes 28-31 zero
+   * - 2
+     - reject
+     - see above
+     - reason
+     - record sequence number as received
+     - client order ID as received
+     - byte 24 record kind as received, the rest zero
+   * - 3
+     - execution report
+     - order's session
+     - 1 if the order is filled completely, else 0
+     - fill quantity
+     - client order ID
+     - price
+   * - 4
+     - auction result
+     - market data
+     - flags: bit 0 no cross, bit 1 reference price, bit 2 no trade
+     - band index
+     - volume
+     - price
+   * - 5
+     - extension notice
+     - market data
+     - 1 if the high side was breached, else 0
+     - new extension count
+     - bits 10:0 new collar low, bits 26:16 new collar high
+     - candidate price
+   * - 6
+     - state
+     - market data
+     - new phase
+     - extension count
+     - end time (call and extension), else 0
+     - zero
+   * - 7
+     - purge cancel
+     - order's session
+     - zero
+     - quantity removed
+     - client order ID
+     - price (0 for market orders)
+
+Byte 3 carries the order's side and type in acknowledgements of adds, rejects (as
+received), execution reports and purge cancels, and is zero elsewhere. Bytes 4-5 carry
+the instrument in every message except a reject of a frame that failed a framing check
+before its instrument could be read, where they carry the field as received. The
+residual export (type 8) and indicative messages (type 9) are reserved.
+
+For a no-cross result, the band index is 1,024, the volume 0 and the price the
+reference price. For a no-trade result, the band index, volume and price are the
+candidate's.
+
+Ordering
+========
+
+The egress stream is the order in which the book changed. The following holds:
+
+* Messages of records appear in record arrival order, except that held records
+  appear when their list is replayed.
+* One instrument's uncross messages (auction result or extension notice, its
+  execution reports, and the state message) follow the messages of every record of
+  that instrument stamped before the end, and precede those of its held records.
+* Within an uncross, the auction result comes first and the state message last. The
+  buy side's execution reports keep rank order, and so do the sell side's. The
+  interleaving of the two sides is free.
+* The interleaving of one instrument's uncross messages with the messages of other
+  instruments' records is free.
+* A close's state message (closing), its purge cancels and its final state message
+  (closed) keep that order. The purge cancels come from the market queue, the through
+  queue, the outside queue and then the levels, of the buy side and then the sell
+  side, in queue order, and their interleaving with other instruments' messages is
+  free.
+* Of several instruments whose ends fire in one cycle, the lowest instrument's
+  uncross starts first. Uncrosses run one at a time, in the order in which they
+  started.
+
+Registers
+=========
+
+Registers are 32 bits wide. Reserved bits read as zero, and writes to them are
+ignored. A read or write of an unmapped address, or a write to a read-only register,
+completes with ``pslverr``. Partial writes follow ``pstrb``. Every access completes
+without wait states except a ``CMD`` write, which may hold ``pready`` low for up to
+16 cycles while it checks the staged settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42574155
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``GEOMETRY``
+     - RO
+     - bits 15:0 ``NUM_INSTRUMENTS``, 23:16 log2 ``NUM_ORDERS``, 31:24 log2 ``NUM_LEVELS``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - bit 0 initialization done, bit 1 a command is in flight
+   * - 0x010
+     - ``IRQ_RAW``
+     - RW1C
+     - raw interrupt bits
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - enables, reset 0
+   * - 0x018
+     - ``IRQ_STATUS``
+     - RO
+     - ``IRQ_RAW & IRQ_ENABLE``
+   * - 0x01C
+     - ``STASH_THRESHOLD``
+     - RW
+     - bits 3:0, reset 6
+   * - 0x020
+     - ``MAX_QUANTITY``
+     - RW
+     - reset 1,000,000,000
+   * - 0x024
+     - ``ORDERS_LIVE``
+     - RO
+     - live orders
+   * - 0x028
+     - ``LEVELS_LIVE``
+     - RO
+     - live levels
+   * - 0x02C
+     - ``STASH_USE``
+     - RO
+     - bits 3:0 order-ID stash entries in use, bits 11:8 level stash entries in use
+   * - 0x030
+     - ``HOLD_USE``
+     - RO
+     - bits 8:0 records held now, bits 24:16 high-water mark since reset
+   * - 0x034
+     - ``QUARANTINE``
+     - RO
+     - bit ``s`` set while session ``s`` is quarantined
+   * - 0x040
+     - ``CMD``
+     - RW
+     - bits 6:0 instrument, bits 9:8 command (1 configure, 2 open, 3 close); a write
+       issues it
+   * - 0x044
+     - ``CMD_STATUS``
+     - RO
+     - bits 1:0 result of the last completed command (0 ok, 1 bad state, 2 bad
+       configuration), bits 14:8 its instrument, bit 16 set once any command has
+       completed
+   * - 0x048
+     - ``PHASE_SELECT``
+     - RW
+     - bits 6:0 instrument to read in ``PHASE``
+   * - 0x04C
+     - ``PHASE``
+     - RO
+     - bits 2:0 phase, bit 4 command in flight, bits 15:8 extension count
+   * - 0x080
+     - ``TIER_COUNT``
+     - RW
+     - bits 2:0, 1 to 4
+   * - 0x084
+     - ``LOT_SIZE``
+     - RW
+     - non-zero
+   * - 0x088, 0x08C
+     - ``LOT_RECIP``
+     - RW
+     - 33 bits, ``ceil(2^32 / LOT_SIZE)``
+   * - 0x090, 0x094
+     - ``REF_PRICE``
+     - RW
+     - 64 bits
+   * - 0x098, 0x09C
+     - ``MAX_PRICE``
+     - RW
+     - 64 bits, prices must be below it
+   * - 0x0A0
+     - ``COLLAR``
+     - RW
+     - bits 10:0 low, bits 26:16 high, with low at most 1,024 and high at least 1,024
+   * - 0x0A4
+     - ``EXTENSION``
+     - RW
+     - bits 10:0 step, bits 23:16 maximum count
+   * - 0x0A8, 0x0AC
+     - ``EXT_DURATION``
+     - RW
+     - 64 bits, nanoseconds
+   * - 0x0B0, 0x0B4
+     - ``END``
+     - RW
+     - 64 bits, end time used by ``OPEN``
+   * - 0x100 + 0x20 t
+     - ``TIER[t].LOWER``
+     - RW
+     - 64 bits in two words
+   * - 0x108 + 0x20 t
+     - ``TIER[t].TICK_SIZE``
+     - RW
+     - 32 bits, non-zero
+   * - 0x10C + 0x20 t, 0x110 + 0x20 t
+     - ``TIER[t].RECIP``
+     - RW
+     - 41 bits, ``ceil(2^40 / TICK_SIZE)``
+   * - 0x114 + 0x20 t, 0x118 + 0x20 t
+     - ``TIER[t].BASE_TICK``
+     - RW
+     - 42 bits
+   * - 0x200 + 4 r
+     - ``REJECT_COUNT[r]``
+     - RW
+     - rejects with reason ``r`` (1 to 22); any write clears it; wraps to 0
+
+Register words with a 64-bit value take the low half at the lower address. A 64-bit
+value takes effect when a command reads it, so the order of the two writes is free.
+
+A ``CMD`` write answers ``pslverr``, raises ``CONFIG_ERROR`` and issues nothing when
+the instrument is not below ``NUM_INSTRUMENTS``, when the instrument already has a
+command in flight, when the command is 0, or for a configure when the staged settings
+fail the checks below. The configure checks are: tier count 1 to 4, strictly ascending
+lower bounds, non-zero tick sizes, each reciprocal equal to ``ceil(2^40 / TICK_SIZE)``,
+non-zero lot size, lot reciprocal equal to ``ceil(2^32 / LOT_SIZE)``, and the collar
+around 1,024. Staging registers keep their values, and a write to them while a
+command is in flight answers ``pslverr``.
+
+Commands that are issued complete with a result in ``CMD_STATUS`` and raise
+``COMMAND_DONE``. ``OPEN`` completes with bad state unless the instrument is closed or
+handed off, and with bad configuration when it opens from closed and the reference
+price is out of range or off tick. ``CONFIGURE`` completes with bad state unless the
+instrument is closed, and ``CLOSE`` with bad state when it is already closed. A
+command that fails changes nothing and publishes nothing.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``HOLD_OVERFLOW``
+     - a record is rejected with ``HOLD_FULL``
+   * - 1
+     - ``STASH_HIGH``
+     - either stash holds more entries than ``STASH_THRESHOLD``
+   * - 2
+     - ``TABLE_FULL``
+     - a reject with reason 20, 21 or 22
+   * - 3
+     - ``QUARANTINE``
+     - a session is quarantined
+   * - 4
+     - ``CONFIG_ERROR``
+     - a ``CMD`` write is refused, or a command completes with a fault
+   * - 5
+     - ``COUNTER_WRAP``
+     - a reject counter wraps
+   * - 6
+     - ``COMMAND_DONE``
+     - a command completes
+
+Reset and initialization
+========================
+
+There is one clock domain, and ``rst_n`` resets all of it. In the cycle after
+``rst_n`` rises, every register reads its reset value and APB accesses are served.
+The block then clears the valid bits of its tables, which takes at most
+``max(OID_BUCKETS, LVL_BUCKETS, 32 * NUM_INSTRUMENTS) + 64`` cycles (8,256 at full size).
+Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low.
+Commands written in that time are accepted and run once it ends. Reset in mid-traffic
+discards any partly received frame and any message not yet sent, clears every session,
+phase, counter and table, and restarts the channel sequence numbers at 1.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Records of one instrument and its end
+     - Decided by stamps, as above
+   * - Ends of several instruments in one cycle
+     - Lowest instrument first
+   * - A command and records of its instrument
+     - A record whose last beat is accepted at least 32 cycles before the ``CMD``
+       write completes is ahead of the command, and one whose first beat is
+       accepted after it completes is behind it; between them the order is free
+   * - An uncross and other instruments' records
+     - Free interleaving of their messages
+   * - Held records and new records of the same instrument
+     - Held records first
+   * - A second command for one instrument
+     - Refused with ``pslverr``
+   * - Staging writes while a command is in flight
+     - Refused with ``pslverr``
+   * - Reject counter increment and an APB write to it in one cycle
+     - The write wins
+   * - ``IRQ_RAW`` set and write-one-to-clear in one cycle
+     - The set wins

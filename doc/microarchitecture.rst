@@ -1,0 +1,486 @@
+==============================
+Bellwort-AUE microarchitecture
+==============================
+
+This document describes how ``bw_top`` is built from its units and fixes the
+contract at every boundary between them. The external behaviour is given in the
+interface specification, which decides wherever the two disagree. Field layouts of
+every bus named here are in ``rtl/bw_defs.vh``.
+
+Block diagram
+=============
+
+::
+
+   s_axis -> bw_ing -> bw_prc -> bw_ctl -> +---------------- bw_eng ----------------+ -> bw_egr -> m_axis
+                ^         ^       | ^      | op arbiter -> bw_oid -> bw_ost          |
+                |         |       | |      |              bw_lvl  bw_bmp  bw_agg    |
+                |       bw_csr <--+ +------| commit notices                          |
+                |      (APB4)              +---------^-------------------^-----------+
+                |                                    | scan ports        | walker ports, uncross ops
+                +-- stamp front                    bw_unx ---------> bw_alc
+
+One clock, one synchronous active-low reset. Every unit registers its outputs
+towards the next unit, except where a port below says otherwise.
+
+Units and owners of state
+=========================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - State
+   * - ``bw_ing``
+     - Beat assembly, framing, CRC, field ranges, sessions, stamp
+     - session table in flops, stamp FIFO
+   * - ``bw_prc``
+     - Command merge, tier selection, tick and lot conversion, placement
+     - tier table RAM, band base per instrument
+   * - ``bw_ctl``
+     - Phase machine, ends, hold queue, record ops, state ops
+     - phases, ends and extension state in flops, collar table, hold queue RAM
+   * - ``bw_eng``
+     - Op arbiter and the in-order book engine
+     - see below
+   * - ``bw_oid``
+     - Order-ID cuckoo table
+     - 8 way RAMs, stash in flops
+   * - ``bw_ost``
+     - Order store, free list, queues, op sequencing and message building
+     - field-split order RAMs, free list RAM
+   * - ``bw_lvl``
+     - Level table
+     - 8 way RAMs, stash in flops
+   * - ``bw_bmp``
+     - Occupancy bitmap, next-set-bit search
+     - row RAM, summaries in flops
+   * - ``bw_agg``
+     - Market, through and outside queues, in-band totals
+     - 256-entry RAM
+   * - ``bw_unx``
+     - Equilibrium scan and decision
+     - pipeline registers, job FIFO
+   * - ``bw_alc``
+     - Allocation walkers, purge walker, uncross op issue
+     - walker state
+   * - ``bw_egr``
+     - Channel sequence numbers, beat split
+     - output FIFO, 18 counters
+   * - ``bw_csr``
+     - APB4 registers, staging, commands, counters, interrupts
+     - flops
+
+Shared modules: ``bw_ram_sp`` (one port, read data one cycle after a read, held
+until the next read), ``bw_ram_1r1w``, ``bw_fifo`` (flops, data at the head visible
+combinationally), ``bw_crc32_step`` (reflected CRC over whole bytes, with the
+polynomial as a parameter). Every memory goes through a RAM wrapper.
+
+Record path
+===========
+
+Tokens travel from ``bw_ing`` through ``bw_prc`` to ``bw_ctl`` as ``BW_TOK_W``-bit
+words with valid and ready. Every frame gives exactly one token. A token with a
+non-zero ``REASON`` is a reject and only travels on. ``CHANNEL`` is the channel its
+reply goes to. The raw instrument, kind, side and order type fields are kept for
+rejects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``tok_*``: ``valid``, ``ready``, ``data``
+     - ing
+     - prc
+     - token with ``KIND``, ``REASON``, ``CHANNEL``, record fields and ``STAMP``
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd_instrument``, ``cmd_code``
+     - csr
+     - prc
+     - command to merge into the token stream (``IS_CMD`` set)
+   * - ``tok_*`` with ``PLACE`` and ``TICK``
+     - prc
+     - ctl
+     - priced token
+   * - ``stamp_front_valid``, ``stamp_front``
+     - ing
+     - ctl
+     - stamp of the oldest record token that ing has sent and ctl has not taken
+   * - ``stamp_pop``
+     - ctl
+     - ing
+     - ctl took a record token (commands are not counted)
+   * - ``instr_closed[NUM_INSTRUMENTS]``
+     - ctl
+     - prc
+     - instrument is closed; prc writes its tables and places the band only then
+
+``bw_ing`` holds up to 32 stamps, and ``bw_prc`` never holds more than 16 tokens, so
+the stamp FIFO cannot overflow. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
+plain wires from ``bw_csr`` (``cfg_*``), which are stable while any command is in
+flight.
+
+``bw_prc`` answers an ``OPEN`` from closed by converting ``cfg_ref_price`` as a limit
+price, storing ``band base = G(ref) - 1024`` and setting ``CMD_RES`` to bad
+configuration when it fails. ``CONFIGURE`` writes its tier table when the instrument
+is closed. It places a limit add or modify with ``PLACE`` and ``TICK`` and applies
+codes 12 to 14.
+
+Engine ops
+==========
+
+``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
+with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
+record ops at least one grant in every four cycles in which both wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - From
+     - Fields used
+     - Message at commit
+     - Commit notice
+   * - ``ADD``
+     - ctl
+     - record fields, ``PLACE``, ``TICK``, ``CHANNEL``
+     - acknowledgement, or a reject with codes 18 to 22
+     - no
+   * - ``CANCEL``
+     - ctl
+     - ``INSTR``, ``SESSION``, ``COID``, ``SEQ``, ``CHANNEL``
+     - acknowledgement, or reject 19
+     - no
+   * - ``REJECT``
+     - ctl
+     - ``REASON``, ``CHANNEL``, ``SEQ``, ``COID``, ``SIDE``, ``OTYPE``,
+       ``AUX`` (raw instrument, raw kind)
+     - reject
+     - no
+   * - ``ACK``
+     - ctl
+     - ``SESSION``, ``SEQ``, ``CHANNEL``, ``KIND``
+     - acknowledgement (resync)
+     - no
+   * - ``UNCROSS``
+     - ctl
+     - ``INSTR``, ``AUX`` (collar, extension count, maximum, step), ``PRICE``
+       (reference)
+     - none
+     - yes, to unx
+   * - ``STATE``
+     - ctl
+     - ``INSTR``, ``PHASE``, ``FLAGS`` (extension count), ``AUX`` (end time)
+     - state
+     - yes
+   * - ``AUCTION``
+     - alc
+     - ``INSTR``, ``TICK``, ``VOLUME``, ``PRICE``, ``FLAGS``
+     - auction result
+     - yes
+   * - ``EXTENSION``
+     - alc
+     - ``INSTR``, ``AUX`` (new collar, count, breach side), ``PRICE``
+     - extension notice
+     - yes
+   * - ``FILL``
+     - alc
+     - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``
+     - execution report
+     - no
+   * - ``PURGE``
+     - alc
+     - ``INSTR``, ``HANDLE``
+     - purge cancel
+     - no
+   * - ``FENCE``
+     - alc
+     - ``INSTR``
+     - none
+     - yes
+   * - ``DONE``
+     - alc
+     - ``INSTR``, ``FLAGS`` (``BW_DONE_PURGE``, ``BW_DONE_EXTEND``), ``AUX``
+     - none
+     - yes
+
+Each op produces at most one message, in commit order, and the commit notice of an
+op is sent in the cycle its message is handed to ``bw_egr`` (or would be). The notice
+bus (``commit_valid``, ``commit_data``) has no ready, and every listener must take a
+notice in any cycle.
+
+A ``FILL`` lowers the order's remaining quantity, its level's quantity (or its
+queue's total) and the side's in-band total, and when the order is done it unlinks
+it, frees its handle and its order-ID entry, and removes its level and bitmap bit when
+the level empties. A ``PURGE`` does the same for the whole remaining quantity.
+
+Uncross sequence
+----------------
+
+1. ``bw_ctl`` fires the end, sets the phase to uncross and sends ``UNCROSS``.
+2. Its commit notice queues a scan job in ``bw_unx``.
+3. ``bw_unx`` scans and hands a decision to ``bw_alc``.
+4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
+   then ``DONE``; no cross or no trade, ``AUCTION`` then ``DONE``; extension,
+   ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new collar in ``AUX``.
+5. On the ``DONE`` notice ``bw_ctl`` sets the new phase, sends ``STATE`` and replays
+   the instrument's hold list.
+
+Close sequence
+--------------
+
+1. ``bw_ctl`` sets the phase to closing and sends ``STATE`` (closing).
+2. Its commit notice queues a purge job in ``bw_alc``, which sends a ``PURGE`` per
+   resting order, then ``FENCE``, then, on the fence's notice, ``DONE`` with
+   ``BW_DONE_PURGE``.
+3. On the ``DONE`` notice ``bw_ctl`` sets closed, sends ``STATE`` (closed) and reports
+   the command done.
+
+Decision to allocation
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``dec_valid``, ``dec_ready``
+     - handshake, unx to alc
+   * - ``dec_instrument``
+     - instrument
+   * - ``dec_outcome``
+     - ``BW_OUT_TRADE``, ``BW_OUT_NO_CROSS``, ``BW_OUT_EXTEND``, ``BW_OUT_NO_TRADE``
+   * - ``dec_tick``, ``dec_volume``
+     - equilibrium band index and volume
+   * - ``dec_use_ref``
+     - price is ``dec_ref_price`` (index 1,024)
+   * - ``dec_ref_price``
+     - reference price from the job
+   * - ``dec_head``
+     - head order of a level at ``dec_tick``, whose price is the equilibrium price
+       when ``dec_use_ref`` is low
+   * - ``dec_aux``
+     - ``AUX`` for extension and done ops (new collar, new count, breach side)
+
+The book engine
+===============
+
+``bw_eng`` holds the op arbiter, ``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and
+``bw_agg``. ``bw_ost`` sequences every op: it probes, decides, and commits. Every check
+that can reject an op completes before the op's first write, and ``bw_ost`` gives
+the storage units the semantics of ops run one at a time in commit order. Ops may
+overlap in the pipeline where they touch different state.
+
+The storage units share these rules:
+
+* Engine requests are served in order, and a read sees every write accepted before
+  it, on every port of the unit.
+* The scan port has priority over the walker ports, which have priority over the
+  engine port. A port that loses waits with ready low.
+* After reset the unit clears its valid bits and then raises ``init_done``.
+
+Order-ID table, ``bw_oid``
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``req_valid``, ``req_ready``
+     - in, out
+     - request handshake
+   * - ``req_cmd``
+     - in
+     - ``BW_OIDREQ_LOOKUP``, ``INSERT``, ``DELETE``, ``RELEASE``
+   * - ``req_session``, ``req_coid``
+     - in
+     - key, for lookup and insert
+   * - ``req_handle``
+     - in
+     - order handle, for insert
+   * - ``req_location``
+     - in
+     - entry to clear, for delete
+   * - ``req_reserve``
+     - in
+     - lookup for an add
+   * - ``rsp_valid``, ``rsp_found``, ``rsp_handle``, ``rsp_location``
+     - out
+     - one response per lookup, in order
+   * - ``rsp_full``
+     - out
+     - lookup with reserve, key absent, and no room: both buckets full and no free
+       stash entry
+   * - ``loc_valid``, ``loc_ready``, ``loc_handle``, ``loc_location``
+     - out, in, out, out
+     - an entry was written at a location (the inserted key, then each moved key)
+   * - ``stash_used``
+     - out
+     - stash entries in use
+   * - ``init_done``
+     - out
+     - valid bits cleared
+
+A lookup with reserve that returns absent and not full owes an ``INSERT`` or
+``RELEASE`` for that key, and ``bw_ost`` sends no other lookup until it has sent
+one. An insert keeps ``req_ready`` low until its displacement chain has ended.
+
+Level table, ``bw_lvl``
+-----------------------
+
+Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_cmd``
+(``BW_LVLREQ_PROBE``, ``WRITE``, ``READ``), ``eng_req_instrument``, ``eng_req_tick``,
+``eng_req_location``, ``eng_req_entry``, ``eng_req_create``. A probe returns both
+sides' entries at (instrument, tick) in ``eng_rsp_buy_found``,
+``eng_rsp_buy_location``, ``eng_rsp_buy_entry`` and the same for sell, and in
+``eng_rsp_free_valid`` and ``eng_rsp_free_location`` the slot a new level of that
+price would take. A read returns ``eng_rsp_read_entry`` of ``eng_req_location``. A
+write stores ``eng_req_entry`` at ``eng_req_location``; ``eng_req_create`` marks the
+write that makes a new level, and an entry with its valid bit clear removes one.
+Responses come with ``eng_rsp_valid``, in order. ``free_valid`` is low when
+``NUM_LEVELS`` levels are live.
+
+Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_tick``, always
+accepted. Exactly 3 cycles later ``scan_rsp_valid`` comes with
+``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head`` and the same for
+sell.
+
+Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
+``req_instrument``, ``req_side``, ``req_tick``; then ``rsp_valid``, ``rsp_found``,
+``rsp_location``, ``rsp_entry``.
+
+Outputs ``levels_live``, ``stash_used``, ``init_done``.
+
+Bitmap, ``bw_bmp``
+------------------
+
+Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear),
+``eng_req_instrument``, ``eng_req_side``, ``eng_req_tick``. Writes only.
+
+Summary port: ``scan_sum_instrument`` in, ``scan_sum_buy`` and ``scan_sum_sell``
+(32 bits each, bit ``r`` set when row ``r`` has a set bit) one cycle later.
+
+Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_row``, always
+accepted. Exactly 2 cycles later ``scan_rsp_valid`` comes with
+``scan_rsp_buy_word`` and ``scan_rsp_sell_word`` (bit ``k`` is band index
+``64 * row + k``).
+
+Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
+``req_instrument``, ``req_side``, ``req_tick``, ``req_down``; then ``rsp_valid``,
+``rsp_found``, ``rsp_tick``: the set bit nearest ``req_tick``, inclusive, towards
+lower indices when ``req_down`` is set and higher ones otherwise.
+
+Output ``init_done``.
+
+Queues and totals, ``bw_agg``
+-----------------------------
+
+One ``BW_AGG_ENTRY_W``-bit entry per instrument and side: market, through and outside
+queues (head, tail, count, total) and the in-band total. Engine port:
+``eng_req_valid``, ``eng_req_ready``, ``eng_req_write``, ``eng_req_instrument``,
+``eng_req_side``, ``eng_req_entry``; reads answer on ``eng_rsp_valid`` with
+``eng_rsp_entry``. Scan port: ``scan_req_valid``, ``scan_req_instrument``, always
+accepted; exactly 2 cycles later ``scan_rsp_valid`` with ``scan_rsp_buy_entry`` and
+``scan_rsp_sell_entry``. Walker ports ``walk_buy_*`` and ``walk_sell_*``:
+``req_valid``, ``req_ready``, ``req_instrument``, ``req_side``; then ``rsp_valid``,
+``rsp_entry``. Output ``init_done``.
+
+Order store walker ports, ``bw_ost``
+------------------------------------
+
+``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
+``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
+``rsp_price``.
+
+Engine ports at ``bw_eng``
+--------------------------
+
+``bw_eng`` passes each storage unit's scan and walker ports out under the unit's name
+(``lvl_scan_req_valid``, ``bmp_walk_buy_rsp_tick``, ``ost_walk_sell_req_handle`` and
+so on). Its other ports are ``s_rec_*`` and ``s_unx_*`` (ops from ctl and alc),
+``m_msg_*`` (messages to egr), ``commit_valid`` and ``commit_data``, ``init_done``,
+``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``.
+
+Egress and registers
+====================
+
+``bw_egr`` takes ``BW_MSG_W``-bit message images with the channel sequence field
+zero, fills it, and sends two beats. It pulses ``reject_valid`` with
+``reject_reason`` for each reject it sends, which ``bw_csr`` counts. ``bw_csr`` drives
+the ``cfg_*`` staging wires, issues commands, reads ``bw_ctl``'s phase through
+``phase_select``, ``phase_value`` and ``phase_ext_count``, and takes
+``cmd_done_valid``, ``cmd_done_instrument`` and ``cmd_done_result`` from ``bw_ctl``.
+
+Budgets
+=======
+
+Trigger budget
+--------------
+
+The uncross price must be decided within L + 64 cycles of the cycle in which
+``time_of_day`` reaches the end, for a trigger that finds the scan unit idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - End compare and fire in ctl
+     - 2
+   * - ``UNCROSS`` op to the engine, behind at most one record op in flight
+     - 10
+   * - ``UNCROSS`` commit and notice
+     - 6
+   * - Scan job start: totals, summary, first row
+     - 8
+   * - Candidates
+     - L
+   * - Sum pipeline and decision
+     - 10
+   * - Slack
+     - 28
+
+Port budget
+-----------
+
+Accesses per op on each single-port RAM, against one per cycle. An add or cancel
+must average 6 cycles or better, and a fill 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Add
+     - Cancel
+     - Fill
+     - Scan step
+   * - order-ID ways (each)
+     - 1 read, at most 1 write
+     - 1 read, 1 write
+     - 1 write when done
+     - 0
+   * - order fields (each)
+     - 1 or 2 writes
+     - 1 read, up to 2 writes
+     - 1 read, 1 write, 1 neighbour write when done
+     - 0
+   * - level ways (each)
+     - 1 read, 1 write
+     - 1 read, 1 write
+     - 1 read, 1 write (0 when cached)
+     - 1 read
+   * - bitmap rows
+     - 0 or 1 write (row cached)
+     - 0 or 1 write
+     - 0 or 1 write
+     - 1 read per non-empty row
+   * - queue and totals
+     - 1 read, 1 write
+     - 1 read, 1 write
+     - 0 (cached during an allocation)
+     - 1 read per scan
