@@ -397,10 +397,12 @@ Instrument phases
 Every instrument is closed after reset. You change phases with three commands, each
 written to the ``CMD`` register:
 
-* ``CONFIGURE`` copies the staging registers into the instrument's tables. It is
-  accepted only while the instrument is closed.
-* ``OPEN`` starts a call that ends at the staged ``END`` time. From closed it places
-  the band around the staged reference price, which must be on tick. From handed off
+* ``CONFIGURE`` copies the staged tiers, lot size, maximum price, collar and
+  extension settings into the instrument's tables. It is accepted only while the
+  instrument is closed.
+* ``OPEN`` starts a call that ends at the staged ``END`` time. From closed it needs a
+  configuration, takes the staged reference price, which must be in range and on
+  tick, and places the band around it. From handed off
   it reopens the call with the band, collar and reference unchanged and the residual
   book in place, and the extension count restarts at zero.
 * ``CLOSE`` from call, extension or handed off moves the instrument to closing,
@@ -656,8 +658,8 @@ The egress stream is the order in which the book changed. The following holds:
   instruments' records is free.
 * A close's state message (closing), its purge cancels and its final state message
   (closed) keep that order. The purge cancels come from the market queue, the through
-  queue, the outside queue and then the levels, of the buy side and then the sell
-  side, in queue order, and their interleaving with other instruments' messages is
+  queue, the outside queue and then the levels in ascending band index, of the buy
+  side and then the sell side, each queue and level in arrival order, and their interleaving with other instruments' messages is
   free.
 * Of several instruments whose ends fire in one cycle, the lowest instrument's
   uncross starts first. Uncrosses run one at a time, in the order in which they
@@ -670,7 +672,7 @@ Registers are 32 bits wide. Reserved bits read as zero, and writes to them are
 ignored. A read or write of an unmapped address, or a write to a read-only register,
 completes with ``pslverr``. Partial writes follow ``pstrb``. Every access completes
 without wait states except a ``CMD`` write, which may hold ``pready`` low for up to
-16 cycles while it checks the staged settings.
+32 cycles while it checks the staged settings.
 
 .. list-table::
    :header-rows: 1
@@ -816,7 +818,8 @@ value takes effect when a command reads it, so the order of the two writes is fr
 
 A ``CMD`` write answers ``pslverr``, raises ``CONFIG_ERROR`` and issues nothing when
 the instrument is not below ``NUM_INSTRUMENTS``, when the instrument already has a
-command in flight, when the command is 0, or for a configure when the staged settings
+command in flight, when the command is 0, when four issued commands are still
+waiting to enter the record path, or for a configure when the staged settings
 fail the checks below. The configure checks are: tier count 1 to 4, strictly ascending
 lower bounds, non-zero tick sizes, each reciprocal equal to ``ceil(2^40 / TICK_SIZE)``,
 non-zero lot size, lot reciprocal equal to ``ceil(2^32 / LOT_SIZE)``, and the collar
@@ -825,8 +828,9 @@ command is in flight answers ``pslverr``.
 
 Commands that are issued complete with a result in ``CMD_STATUS`` and raise
 ``COMMAND_DONE``. ``OPEN`` completes with bad state unless the instrument is closed or
-handed off, and with bad configuration when it opens from closed and the reference
-price is out of range or off tick. ``CONFIGURE`` completes with bad state unless the
+handed off, and with bad configuration when it opens from closed and the instrument
+has not been configured since reset, or the reference price is out of range or off
+tick. ``CONFIGURE`` completes with bad state unless the
 instrument is closed, and ``CLOSE`` with bad state when it is already closed. A
 command that fails changes nothing and publishes nothing.
 
