@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Run every active mutant against its unit's own test, each on a copy of the RTL
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+out=$(realpath -m "${1:-build/mutants}")
+table=dv/mutants/mutants.tsv
+active=dv/mutants/active_units.txt
+waivers=dv/mutants/waivers.tsv
+limit=${MUTANT_SECONDS:-900}
+mkdir -p "$out"
+
+[ -f "$table" ] || { echo "mutant table missing"; exit 1; }
+[ -f "$active" ] || { echo "active unit list missing"; exit 1; }
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local dir=$out/$id
+  rm -rf "$dir" && mkdir -p "$dir"
+  cp -r rtl dv tools Makefile "$dir/"
+
+  # Apply the fault to the copy only, after checking the line still holds the drawn text
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id GONE $file:$line"; return; }
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1].strip() != old:
+    sys.exit(1)
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+
+  local status=0
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) > "$dir/run.log" 2>&1 || status=$?
+  if [ ! -x "$dir/build/unit/$unit/sim" ]; then
+    echo "$id NOT-BUILT $unit $file:$line"
+  elif [ $status -eq 124 ]; then
+    echo "$id TIMEOUT $unit $file:$line"
+  elif [ $status -ne 0 ]; then
+    echo "$id KILLED $unit $file:$line"
+  else
+    echo "$id SURVIVED $unit $file:$line"
+  fi
+}
+export -f run_one
+export out limit
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator old new test; do
+  if grep -qx "$unit" "$active"; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  else
+    echo "$id PENDING $unit (its unit tests have not passed yet)" >&2
+  fi
+done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
+
+# Every active mutant must be killed, or waived with a reason
+failed=0
+while read -r id verdict rest; do
+  case $verdict in
+    KILLED) ;;
+    *)
+      if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+        echo "$id waived: $(grep "^$id" "$waivers" | cut -f2)"
+      else
+        echo "FAIL: $id $verdict"
+        failed=1
+      fi
+      ;;
+  esac
+done < "$out/results.txt"
+killed=$(grep -c KILLED "$out/results.txt" || true)
+total=$(wc -l < "$out/results.txt")
+echo "$killed passed, $((total - killed)) failed"
+exit $failed
