@@ -42,8 +42,31 @@ test-unit-%:
 		$(BUILD)/unit/$*/sim +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done
 
-test-top:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk SIM="$(SIM_VERILATE)" VFLAGS='$(VFLAGS)' BUILD=$(BUILD) run
+# Top-level harness, built at the layout size and at full size
+SIZE_layout := -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512
+SIZE_full :=
+TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.cpp) \
+	$(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
+TOP_SIM ?= $(SIM_VERILATE)
+TOP_VFLAGS ?= $(VFLAGS)
+TOP_BUILD ?= $(BUILD)/top
+
+$(TOP_BUILD)/%/sim: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
+	@echo "build top $*"
+	@mkdir -p $(TOP_BUILD)/$*
+	@$(TOP_SIM) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/bw_top.f $(TOP_SOURCES) -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model \
+		--top-module bw_top $(SIZE_$*) -o sim > $(TOP_BUILD)/$*/build.log 2>&1 || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
+
+test-top: $(TOP_BUILD)/layout/sim $(TOP_BUILD)/full/sim
+	@grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do \
+		[ -n "$$name" ] || continue; \
+		echo "--- top $$name size $$size seed $$seed"; \
+		$(TOP_BUILD)/$$size/sim +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$rest || exit 1; \
+	done
+
+model:
+	@mkdir -p $(BUILD)/model
+	@g++ -O2 -std=c++17 -Idv/model -o $(BUILD)/model/test_model dv/model/*.cpp && $(BUILD)/model/test_model
 
 # Whole design read by synthesis: no latch, loop, undriven or multiply driven net
 elab:
@@ -59,8 +82,9 @@ mutants-draw:
 	@dv/mutants/draw_mutants.sh
 
 coverage:
-	@$(MAKE) --no-print-directory -f dv/top/top.mk SIM=verilator VFLAGS='$(VFLAGS) --coverage-line --coverage-branch' BUILD=$(BUILD)/coverage run
-	@verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat | tail -5
+	@$(MAKE) --no-print-directory test-top TOP_SIM=verilator TOP_BUILD=$(BUILD)/coverage \
+		TOP_VFLAGS='$(VFLAGS) --coverage-line --coverage-branch'
+	@verilator_coverage --annotate $(BUILD)/coverage/annotated coverage.dat | tail -5
 
 formal:
 	@for job in $$(ls formal/*/*.sby 2>/dev/null); do \
