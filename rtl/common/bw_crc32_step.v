@@ -1,12 +1,12 @@
 // Reflected CRC-32 update over whole bytes
 
 module bw_crc32_step #(
-    parameter [31:0] POLY  = 32'hEDB88320,
+    parameter [31:0] POLY = 32'hEDB88320,
     parameter integer BYTES = 8
 ) (
-    input  wire [        31:0] crc_in,
+    input  wire [       31:0] crc_in,
     input  wire [8*BYTES-1:0] data,
-    output wire [        31:0] crc_out
+    output wire [       31:0] crc_out
 );
 
   // Unroll the bitwise update; synthesis reduces it to an XOR network
