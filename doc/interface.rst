@@ -407,7 +407,9 @@ written to the ``CMD`` register:
   book in place, and the extension count restarts at zero.
 * ``CLOSE`` from call, extension or handed off moves the instrument to closing,
   cancels every resting order with one purge message each, frees its levels, bits,
-  queues and order-ID entries, and then moves it to closed.
+  queues and order-ID entries, and then moves it to closed. The purge runs as one
+  book operation per order, interleaved with other instruments' records, so they keep
+  flowing while a large book is purged.
 
 Commands travel the record path behind the records that arrived before them, so a
 record ahead of a command is handled under the old setting and one behind it under
@@ -443,6 +445,11 @@ whose band index is in range is in band. Otherwise the order is:
   cancelled.
 
 Market orders execute at every price and rank first on their side.
+
+Through orders of one side rank among themselves in arrival order, not by limit
+price, and outside orders take no part in the scan. An equilibrium that lies beyond
+the band is therefore not seen: the scan decides on the in-band candidates alone.
+Both are limits of this release and stand in the known-issues list.
 
 Book rules
 ==========
@@ -534,6 +541,13 @@ records shared by all instruments. A record that finds it full is rejected with
 ``HOLD_FULL``, so other instruments never wait. When the uncross ends, the state
 message is published and the list is replayed, in arrival order, ahead of any later
 record of that instrument.
+
+Indicative publication
+----------------------
+
+Indicative messages (type 9) are reserved for a later release. Records will never be
+held for an indicative scan. The scan will read the book as it stood when the scan
+started, so its figures always match one book state.
 
 Egress messages
 ===============
