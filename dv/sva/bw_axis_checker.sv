@@ -1,0 +1,37 @@
+// AXI4-Stream source rules
+
+module bw_axis_checker #(
+    parameter integer DATA_W = 128,
+    parameter integer KEEP_W = DATA_W / 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              tvalid,
+    input logic              tready,
+    input logic [DATA_W-1:0] tdata,
+    input logic [KEEP_W-1:0] tkeep,
+    input logic              tlast
+);
+
+  // Hold valid until the beat moves
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid)
+  else $error("tvalid dropped before tready");
+
+  // Keep the beat stable while it waits
+  a_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tkeep
+  ) && $stable(
+      tlast
+  ))
+  else $error("beat changed while waiting for tready");
+
+  // Drive no unknown control
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tvalid))
+  else $error("tvalid unknown");
+
+endmodule
