@@ -1,0 +1,779 @@
+// Equilibrium scan testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbw_unx.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kBandTicks = 2048;
+constexpr int kRefIndex = 1024;
+constexpr int kRows = 32;
+constexpr int kWordBits = 64;
+constexpr int kInstruments = 128;
+constexpr int kSumLatency = 1;
+constexpr int kRowLatency = 2;
+constexpr int kLevelLatency = 3;
+constexpr int kAggLatency = 2;
+constexpr int kBudgetSlack = 30;
+constexpr uint64_t kJobWatchdog = 20000;
+
+// Commit notice fields
+constexpr int kCommitCodeLsb = 0;
+constexpr int kCommitInstrLsb = 4;
+constexpr int kCommitPhaseLsb = 11;
+constexpr int kCommitAuxLsb = 22;
+constexpr int kCommitPriceLsb = 86;
+constexpr uint64_t kOpUncross = 6;
+constexpr uint64_t kOpFence = 7;
+constexpr uint64_t kOpState = 14;
+
+// Side totals entry fields
+constexpr int kAggMarketTotalLsb = 46;
+constexpr int kAggThroughTotalLsb = 94 + 46;
+constexpr int kAggInbandLsb = 282;
+constexpr int kAggQueueCountLsb = 30;
+
+// Outcomes
+constexpr int kOutTrade = 0;
+constexpr int kOutNoCross = 1;
+constexpr int kOutExtend = 2;
+constexpr int kOutNoTrade = 3;
+
+const char* outcome_name(int outcome) {
+  static const char* names[] = {"trade", "no cross", "extend", "no trade"};
+  return names[outcome & 3];
+}
+
+template <typename Wide>
+void set_bits(Wide& wide, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      wide[bit / 32] |= mask;
+    else
+      wide[bit / 32] &= ~mask;
+  }
+}
+
+template <typename Wide>
+void clear_wide(Wide& wide, int words) {
+  for (int i = 0; i < words; ++i) wide[i] = 0;
+}
+
+struct Level {
+  uint64_t qty = 0;
+  uint16_t head = 0;
+};
+
+struct Book {
+  std::map<int, Level> buy;
+  std::map<int, Level> sell;
+  uint64_t buy_market = 0;
+  uint64_t buy_through = 0;
+  uint64_t sell_market = 0;
+  uint64_t sell_through = 0;
+};
+
+struct Job {
+  int instrument = 0;
+  Book book;
+  int collar_low = 900;
+  int collar_high = 1150;
+  int ext_count = 0;
+  int ext_max = 2;
+  int ext_step = 50;
+  uint64_t ref_price = 0;
+  std::string name;
+};
+
+struct Decision {
+  int outcome = 0;
+  int tick = 0;
+  uint64_t volume = 0;
+  bool use_ref = false;
+  uint64_t aux = 0;
+};
+
+uint64_t job_aux(const Job& job) {
+  uint64_t aux = 0;
+  aux |= static_cast<uint64_t>(job.collar_low & 0x7ff);
+  aux |= static_cast<uint64_t>(job.collar_high & 0x7ff) << 11;
+  aux |= static_cast<uint64_t>(job.ext_count & 0xff) << 22;
+  aux |= static_cast<uint64_t>(job.ext_max & 0xff) << 30;
+  aux |= static_cast<uint64_t>(job.ext_step & 0x7ff) << 38;
+  return aux;
+}
+
+int distinct_prices(const Book& book) {
+  std::vector<int> ticks;
+  for (auto& entry : book.buy) ticks.push_back(entry.first);
+  for (auto& entry : book.sell) ticks.push_back(entry.first);
+  std::sort(ticks.begin(), ticks.end());
+  return static_cast<int>(std::unique(ticks.begin(), ticks.end()) - ticks.begin());
+}
+
+// Brute-force evaluation of the equilibrium rules over every candidate
+Decision reference_decision(const Job& job) {
+  const Book& book = job.book;
+  std::vector<int> candidates;
+  for (auto& entry : book.buy) candidates.push_back(entry.first);
+  for (auto& entry : book.sell) candidates.push_back(entry.first);
+  candidates.push_back(kRefIndex);
+  std::sort(candidates.begin(), candidates.end());
+  candidates.erase(std::unique(candidates.begin(), candidates.end()), candidates.end());
+
+  struct Point {
+    int tick;
+    uint64_t volume;
+    int64_t surplus;
+  };
+  std::vector<Point> points;
+  for (int p : candidates) {
+    uint64_t demand = book.buy_market + book.buy_through;
+    uint64_t supply = book.sell_market + book.sell_through;
+    for (auto& entry : book.buy)
+      if (entry.first >= p) demand += entry.second.qty;
+    for (auto& entry : book.sell)
+      if (entry.first <= p) supply += entry.second.qty;
+    points.push_back({p, std::min(demand, supply), static_cast<int64_t>(demand) - static_cast<int64_t>(supply)});
+  }
+
+  uint64_t best_volume = 0;
+  for (auto& point : points) best_volume = std::max(best_volume, point.volume);
+  Decision decision;
+  if (best_volume == 0) {
+    decision.outcome = kOutNoCross;
+    decision.tick = kRefIndex;
+    decision.volume = 0;
+    decision.use_ref = true;
+    decision.aux = job_aux(job);
+    return decision;
+  }
+  std::vector<Point> remaining;
+  for (auto& point : points)
+    if (point.volume == best_volume) remaining.push_back(point);
+  uint64_t best_abs = UINT64_MAX;
+  for (auto& point : remaining) best_abs = std::min(best_abs, static_cast<uint64_t>(std::llabs(point.surplus)));
+  std::vector<Point> tied;
+  for (auto& point : remaining)
+    if (static_cast<uint64_t>(std::llabs(point.surplus)) == best_abs) tied.push_back(point);
+  bool all_positive = true;
+  bool all_negative = true;
+  for (auto& point : tied) {
+    if (point.surplus <= 0) all_positive = false;
+    if (point.surplus >= 0) all_negative = false;
+  }
+  int chosen;
+  if (all_positive) {
+    chosen = tied.back().tick;
+  } else if (all_negative) {
+    chosen = tied.front().tick;
+  } else {
+    chosen = tied.front().tick;
+    int best_distance = INT32_MAX;
+    for (auto& point : tied) {
+      int distance = std::abs(point.tick - kRefIndex);
+      if (distance < best_distance || (distance == best_distance && point.tick > chosen)) {
+        best_distance = distance;
+        chosen = point.tick;
+      }
+    }
+  }
+
+  decision.tick = chosen;
+  decision.volume = best_volume;
+  decision.use_ref = (chosen == kRefIndex);
+  decision.aux = job_aux(job);
+  bool low = chosen < job.collar_low;
+  bool high = chosen > job.collar_high;
+  if (!low && !high) {
+    decision.outcome = kOutTrade;
+  } else if (job.ext_count < job.ext_max) {
+    decision.outcome = kOutExtend;
+    int new_low = low ? std::max(0, job.collar_low - job.ext_step) : job.collar_low;
+    int new_high = high ? std::min(kBandTicks - 1, job.collar_high + job.ext_step) : job.collar_high;
+    Job widened = job;
+    widened.collar_low = new_low;
+    widened.collar_high = new_high;
+    widened.ext_count = job.ext_count + 1;
+    decision.aux = job_aux(widened) | (static_cast<uint64_t>(high) << 49);
+  } else {
+    decision.outcome = kOutNoTrade;
+  }
+  return decision;
+}
+
+struct Pending {
+  uint64_t due;
+  int instrument;
+  int index;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    context_.reset(new VerilatedContext);
+    top_.reset(new Vbw_unx(context_.get()));
+    idle_inputs();
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < 4; ++i) step();
+    top_->rst_n = 1;
+  }
+
+  ~Bench() { top_->final(); }
+
+  uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
+
+  // Random book around a crossing region
+  Book random_book(int levels_buy, int levels_sell, int buy_center, int sell_center, int spread, uint64_t qty_max) {
+    Book book;
+    for (int i = 0; i < levels_buy; ++i) {
+      int tick = std::clamp(buy_center + static_cast<int>(random(2 * spread + 1)) - spread, 0, kBandTicks - 1);
+      book.buy[tick] = Level{1 + random(qty_max), static_cast<uint16_t>(random(1 << 15))};
+    }
+    for (int i = 0; i < levels_sell; ++i) {
+      int tick = std::clamp(sell_center + static_cast<int>(random(2 * spread + 1)) - spread, 0, kBandTicks - 1);
+      book.sell[tick] = Level{1 + random(qty_max), static_cast<uint16_t>(random(1 << 15))};
+    }
+    if (random(3) == 0) book.buy_market = random(qty_max * 4);
+    if (random(3) == 0) book.sell_market = random(qty_max * 4);
+    if (random(4) == 0) book.buy_through = random(qty_max * 4);
+    if (random(4) == 0) book.sell_through = random(qty_max * 4);
+    return book;
+  }
+
+  Job random_job(const std::string& name) {
+    Job job;
+    job.name = name;
+    job.instrument = static_cast<int>(random(kInstruments));
+    uint64_t qty_max = random(3) == 0 ? (1ull << 36) : (random(2) ? 1000000 : 50);
+    int levels = static_cast<int>(random(4)) == 0 ? static_cast<int>(random(600)) : static_cast<int>(random(60));
+    int center = 600 + static_cast<int>(random(850));
+    int gap = static_cast<int>(random(80)) - 30;
+    int spread = 5 + static_cast<int>(random(200));
+    job.book = random_book(levels, levels, center + gap, center - gap, spread, qty_max);
+    job.collar_low = 1024 - static_cast<int>(random(400));
+    job.collar_high = 1024 + static_cast<int>(random(400));
+    job.ext_max = static_cast<int>(random(4));
+    job.ext_count = static_cast<int>(random(job.ext_max + 1));
+    job.ext_step = static_cast<int>(random(600));
+    job.ref_price = rng_();
+    return job;
+  }
+
+  // Run a list of jobs, with notices spaced by the given gaps, and check each decision
+  bool run_jobs(std::vector<Job> jobs, const std::vector<int>& gaps, int ready_percent, int reset_at = -1) {
+    jobs_ = jobs;
+    int next_notice = 0;
+    uint64_t notice_due = cycle_ + (gaps.empty() ? 0 : gaps[0]);
+    std::vector<uint64_t> notice_cycle(jobs.size(), 0);
+    std::vector<bool> notice_idle(jobs.size(), false);
+    size_t decided = 0;
+    bool ok = true;
+    uint64_t start = cycle_;
+    uint64_t previous_taken = 0;
+    probes_.clear();
+    while (decided < jobs.size()) {
+      if (cycle_ - start > kJobWatchdog * jobs.size()) {
+        printf("  FAIL %s: watchdog, %zu of %zu decisions\n", jobs[0].name.c_str(), decided, jobs.size());
+        return false;
+      }
+      if (reset_at >= 0 && cycle_ - start == static_cast<uint64_t>(reset_at)) {
+        // Reset in mid-scan: everything queued is dropped
+        top_->rst_n = 0;
+        idle_inputs();
+        scheduled_rows_.clear();
+        scheduled_levels_.clear();
+        scheduled_aggs_.clear();
+        step();
+        step();
+        top_->rst_n = 1;
+        first_valid_cycle_ = 0;
+        printf("  reset at cycle %d of the job, scan restarts\n", reset_at);
+        return true;
+      }
+      idle_inputs();
+      drive_responses();
+      if (next_notice < static_cast<int>(jobs.size()) && cycle_ >= notice_due) {
+        const Job& job = jobs[next_notice];
+        clear_wide(top_->commit_data, 5);
+        set_bits(top_->commit_data, kCommitCodeLsb, 4, kOpUncross);
+        set_bits(top_->commit_data, kCommitInstrLsb, 7, job.instrument);
+        set_bits(top_->commit_data, kCommitAuxLsb, 64, job_aux(job) | (random(2) ? (0x3full << 50) : 0));
+        set_bits(top_->commit_data, kCommitPriceLsb, 64, job.ref_price);
+        top_->commit_valid = 1;
+        notice_cycle[next_notice] = cycle_;
+        notice_idle[next_notice] = !top_->busy;
+        ++next_notice;
+        if (next_notice < static_cast<int>(jobs.size()))
+          notice_due = cycle_ + 1 + (next_notice < static_cast<int>(gaps.size()) ? gaps[next_notice] : 0);
+      } else if (random(20) == 0) {
+        // Notices of other ops must be ignored
+        clear_wide(top_->commit_data, 5);
+        set_bits(top_->commit_data, kCommitCodeLsb, 4, random(2) ? kOpFence : kOpState);
+        set_bits(top_->commit_data, kCommitInstrLsb, 7, random(kInstruments));
+        set_bits(top_->commit_data, kCommitPhaseLsb, 3, random(8));
+        top_->commit_valid = 1;
+      }
+      top_->dec_ready = static_cast<int>(random(100)) < ready_percent;
+      top_->eval();
+      sample_requests();
+      if (top_->dec_valid && first_valid_cycle_ == 0) first_valid_cycle_ = cycle_;
+      if (top_->dec_valid && top_->dec_ready) {
+        const Job& job = jobs[decided];
+        if (!check_decision(job, notice_cycle[decided], notice_idle[decided], previous_taken)) ok = false;
+        previous_taken = cycle_;
+        first_valid_cycle_ = 0;
+        ++decided;
+      }
+      step();
+    }
+    return ok;
+  }
+
+  bool check_decision(const Job& job, uint64_t notice, bool idle, uint64_t previous_taken) {
+    Decision expected = reference_decision(job);
+    bool ok = true;
+    auto fail = [&](const char* what, uint64_t got, uint64_t want) {
+      printf("  FAIL %s: %s got %llu expected %llu\n", job.name.c_str(), what, static_cast<unsigned long long>(got),
+             static_cast<unsigned long long>(want));
+      ok = false;
+    };
+    if (top_->dec_instrument != job.instrument) fail("instrument", top_->dec_instrument, job.instrument);
+    if (top_->dec_outcome != expected.outcome) fail("outcome", top_->dec_outcome, expected.outcome);
+    if (top_->dec_tick != expected.tick) fail("tick", top_->dec_tick, expected.tick);
+    if (top_->dec_volume != expected.volume) fail("volume", top_->dec_volume, expected.volume);
+    if (top_->dec_use_ref != expected.use_ref) fail("use_ref", top_->dec_use_ref, expected.use_ref);
+    if (top_->dec_ref_price != job.ref_price) fail("reference price", top_->dec_ref_price, job.ref_price);
+    if (top_->dec_aux != expected.aux) fail("aux", top_->dec_aux, expected.aux);
+    if (!expected.use_ref) {
+      auto buy = job.book.buy.find(expected.tick);
+      auto sell = job.book.sell.find(expected.tick);
+      bool head_ok = (buy != job.book.buy.end() && buy->second.head == top_->dec_head) ||
+                     (sell != job.book.sell.end() && sell->second.head == top_->dec_head);
+      if (!head_ok) fail("head of a level at the tick", top_->dec_head, 0);
+    }
+
+    // Probes cover exactly the candidates, ascending, one per cycle
+    std::vector<int> candidates;
+    for (auto& entry : job.book.buy) candidates.push_back(entry.first);
+    for (auto& entry : job.book.sell) candidates.push_back(entry.first);
+    candidates.push_back(kRefIndex);
+    std::sort(candidates.begin(), candidates.end());
+    candidates.erase(std::unique(candidates.begin(), candidates.end()), candidates.end());
+    std::vector<int> probed;
+    uint64_t first_probe = 0;
+    uint64_t last_probe = 0;
+    while (!probes_.empty() && probes_.front().instrument == job.instrument &&
+           probed.size() < candidates.size()) {
+      if (probed.empty()) first_probe = probes_.front().due;
+      last_probe = probes_.front().due;
+      probed.push_back(probes_.front().index);
+      probes_.pop_front();
+    }
+    if (probed != candidates) {
+      printf("  FAIL %s: probed %zu ticks, expected the %zu candidates in ascending order\n", job.name.c_str(),
+             probed.size(), candidates.size());
+      ok = false;
+    }
+    if (!probed.empty() && last_probe - first_probe + 1 > candidates.size() + 2) {
+      printf("  FAIL %s: %zu probes took %llu cycles\n", job.name.c_str(), candidates.size(),
+             static_cast<unsigned long long>(last_probe - first_probe + 1));
+      ok = false;
+    }
+
+    // Budget from the notice for a trigger that found the unit idle
+    int prices = distinct_prices(job.book);
+    uint64_t latency = first_valid_cycle_ - notice;
+    uint64_t budget = static_cast<uint64_t>(prices) + kBudgetSlack;
+    if (idle) {
+      worst_margin_ = std::min(worst_margin_, static_cast<int64_t>(budget) - static_cast<int64_t>(latency));
+      if (latency > budget) {
+        printf("  FAIL %s: decision %llu cycles after the notice, budget L + %d = %llu\n", job.name.c_str(),
+               static_cast<unsigned long long>(latency), kBudgetSlack, static_cast<unsigned long long>(budget));
+        ok = false;
+      }
+    } else if (previous_taken != 0) {
+      uint64_t queued = first_valid_cycle_ - previous_taken;
+      if (queued > budget) {
+        printf("  FAIL %s: queued job decided %llu cycles after the previous one was taken\n", job.name.c_str(),
+               static_cast<unsigned long long>(queued));
+        ok = false;
+      }
+    }
+    ++outcomes_[top_->dec_outcome & 3];
+    if (verbose_ || !ok)
+      printf("  %s: instrument %d, L %d, %s at %d, volume %llu, %llu cycles\n", job.name.c_str(), job.instrument,
+             prices, outcome_name(top_->dec_outcome), top_->dec_tick,
+             static_cast<unsigned long long>(top_->dec_volume), static_cast<unsigned long long>(latency));
+    return ok;
+  }
+
+  void idle_inputs() {
+    top_->commit_valid = 0;
+    clear_wide(top_->commit_data, 5);
+    top_->lvl_scan_rsp_valid = 0;
+    top_->lvl_scan_rsp_buy_found = random(2);
+    top_->lvl_scan_rsp_sell_found = random(2);
+    top_->lvl_scan_rsp_buy_qty = rng_() & 0xffffffffffffull;
+    top_->lvl_scan_rsp_sell_qty = rng_() & 0xffffffffffffull;
+    top_->bmp_scan_rsp_valid = 0;
+    top_->bmp_scan_rsp_buy_word = rng_();
+    top_->bmp_scan_rsp_sell_word = rng_();
+    top_->agg_scan_rsp_valid = 0;
+    top_->dec_ready = 0;
+  }
+
+  const Book* book_of(int instrument) {
+    for (auto& job : jobs_)
+      if (job.instrument == instrument) return &job.book;
+    return nullptr;
+  }
+
+  uint64_t row_word(const std::map<int, Level>& side, int row) {
+    uint64_t word = 0;
+    for (auto& entry : side)
+      if (entry.first / kWordBits == row) word |= 1ull << (entry.first % kWordBits);
+    return word;
+  }
+
+  uint32_t summary(const std::map<int, Level>& side) {
+    uint32_t rows = 0;
+    for (auto& entry : side) rows |= 1u << (entry.first / kWordBits);
+    return rows;
+  }
+
+  // Present the responses due in this cycle
+  void drive_responses() {
+    const Book* sum_book = book_of(sum_instrument_);
+    top_->bmp_scan_sum_buy = sum_book ? summary(sum_book->buy) : static_cast<uint32_t>(rng_());
+    top_->bmp_scan_sum_sell = sum_book ? summary(sum_book->sell) : static_cast<uint32_t>(rng_());
+    while (!scheduled_rows_.empty() && scheduled_rows_.front().due == cycle_) {
+      const Book* book = book_of(scheduled_rows_.front().instrument);
+      int row = scheduled_rows_.front().index;
+      top_->bmp_scan_rsp_valid = 1;
+      top_->bmp_scan_rsp_buy_word = book ? row_word(book->buy, row) : 0;
+      top_->bmp_scan_rsp_sell_word = book ? row_word(book->sell, row) : 0;
+      scheduled_rows_.pop_front();
+    }
+    while (!scheduled_levels_.empty() && scheduled_levels_.front().due == cycle_) {
+      const Book* book = book_of(scheduled_levels_.front().instrument);
+      int tick = scheduled_levels_.front().index;
+      top_->lvl_scan_rsp_valid = 1;
+      auto buy = book ? book->buy.find(tick) : std::map<int, Level>::const_iterator();
+      auto sell = book ? book->sell.find(tick) : std::map<int, Level>::const_iterator();
+      bool buy_found = book && buy != book->buy.end();
+      bool sell_found = book && sell != book->sell.end();
+      top_->lvl_scan_rsp_buy_found = buy_found;
+      top_->lvl_scan_rsp_sell_found = sell_found;
+      if (buy_found) {
+        top_->lvl_scan_rsp_buy_qty = buy->second.qty;
+        top_->lvl_scan_rsp_buy_head = buy->second.head;
+      }
+      if (sell_found) {
+        top_->lvl_scan_rsp_sell_qty = sell->second.qty;
+        top_->lvl_scan_rsp_sell_head = sell->second.head;
+      }
+      scheduled_levels_.pop_front();
+    }
+    while (!scheduled_aggs_.empty() && scheduled_aggs_.front().due == cycle_) {
+      const Book* book = book_of(scheduled_aggs_.front().instrument);
+      clear_wide(top_->agg_scan_rsp_buy_entry, 11);
+      clear_wide(top_->agg_scan_rsp_sell_entry, 11);
+      // Heads and counts carry noise the scan must ignore
+      set_bits(top_->agg_scan_rsp_buy_entry, 0, 46, rng_());
+      set_bits(top_->agg_scan_rsp_sell_entry, kAggQueueCountLsb, 16, rng_());
+      if (book) {
+        uint64_t buy_inband = 0;
+        for (auto& entry : book->buy) buy_inband += entry.second.qty;
+        uint64_t sell_inband = 0;
+        for (auto& entry : book->sell) sell_inband += entry.second.qty;
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggMarketTotalLsb, 48, book->buy_market);
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggThroughTotalLsb, 48, book->buy_through);
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggInbandLsb, 48, buy_inband);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggMarketTotalLsb, 48, book->sell_market);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggThroughTotalLsb, 48, book->sell_through);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggInbandLsb, 48, sell_inband);
+      }
+      top_->agg_scan_rsp_valid = 1;
+      scheduled_aggs_.pop_front();
+    }
+  }
+
+  // Take the requests of this cycle and schedule their responses
+  void sample_requests() {
+    sum_instrument_ = top_->bmp_scan_sum_instrument;
+    if (top_->bmp_scan_req_valid)
+      scheduled_rows_.push_back({cycle_ + kRowLatency, top_->bmp_scan_req_instrument, top_->bmp_scan_req_row});
+    if (top_->lvl_scan_req_valid) {
+      scheduled_levels_.push_back({cycle_ + kLevelLatency, top_->lvl_scan_req_instrument, top_->lvl_scan_req_tick});
+      probes_.push_back({cycle_, top_->lvl_scan_req_instrument, top_->lvl_scan_req_tick});
+    }
+    if (top_->agg_scan_req_valid) scheduled_aggs_.push_back({cycle_ + kAggLatency, top_->agg_scan_req_instrument, 0});
+  }
+
+  // The summary port answers one cycle after the instrument is presented
+  void step() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+    if (kSumLatency != 1) abort();
+  }
+
+  void settle(int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      idle_inputs();
+      drive_responses();
+      top_->eval();
+      sample_requests();
+      step();
+    }
+  }
+
+  bool busy() { return top_->busy; }
+
+  int64_t worst_margin_ = INT64_MAX;
+  int outcomes_[4] = {0, 0, 0, 0};
+  bool verbose_ = true;
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbw_unx> top_;
+  uint64_t cycle_ = 0;
+  uint64_t first_valid_cycle_ = 0;
+  int sum_instrument_ = 0;
+  std::vector<Job> jobs_;
+  std::deque<Pending> scheduled_rows_;
+  std::deque<Pending> scheduled_levels_;
+  std::deque<Pending> scheduled_aggs_;
+  std::deque<Pending> probes_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+  }
+  printf("bw_unx testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  Bench bench(seed);
+  int passed = 0;
+  int failed = 0;
+  auto report = [&](const std::string& name, bool ok) {
+    printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
+    ok ? ++passed : ++failed;
+  };
+  auto single = [&](Job job, int ready_percent) {
+    bool ok = bench.run_jobs({job}, {0}, ready_percent);
+    bench.settle(4);
+    if (bench.busy()) {
+      printf("  FAIL %s: still busy after the decision\n", job.name.c_str());
+      ok = false;
+    }
+    report(job.name, ok);
+  };
+
+  // Book that does not cross
+  {
+    Job job = bench.random_job("no_cross");
+    job.book = bench.random_book(40, 40, 900, 1100, 60, 100000);
+    job.book.buy_market = job.book.sell_market = job.book.buy_through = job.book.sell_through = 0;
+    single(job, 100);
+  }
+
+  // Empty book
+  {
+    Job job = bench.random_job("empty_book");
+    job.book = Book();
+    single(job, 100);
+  }
+
+  // Only market orders, so the price is the reference price
+  {
+    Job job = bench.random_job("market_only");
+    job.book = Book();
+    job.book.buy_market = 5000;
+    job.book.sell_market = 3000;
+    single(job, 100);
+    job.name = "market_and_through_only";
+    job.book.buy_through = 1ull << 30;
+    job.book.sell_market = (1ull << 40) + 7;
+    single(job, 100);
+  }
+
+  // Maximum-volume plateau whose surplus changes sign inside it
+  {
+    Job job = bench.random_job("plateau_sign_change");
+    job.collar_low = 0;
+    job.collar_high = 2047;
+    job.book = Book();
+    job.book.buy[1010] = Level{100, 11};
+    job.book.buy[1002] = Level{10, 12};
+    job.book.sell[1000] = Level{100, 13};
+    job.book.sell[1006] = Level{10, 14};
+    single(job, 100);
+    job.name = "plateau_sign_change_above_reference";
+    job.book = Book();
+    job.book.buy[1060] = Level{100, 21};
+    job.book.buy[1052] = Level{10, 22};
+    job.book.sell[1050] = Level{100, 23};
+    job.book.sell[1056] = Level{10, 24};
+    single(job, 100);
+    job.name = "plateau_buy_pressure";
+    job.book = Book();
+    job.book.buy[1010] = Level{120, 31};
+    job.book.sell[1000] = Level{50, 32};
+    job.book.sell[1004] = Level{50, 33};
+    job.book.buy_market = 0;
+    single(job, 100);
+    job.name = "plateau_sell_pressure";
+    job.book = Book();
+    job.book.sell[1000] = Level{120, 41};
+    job.book.buy[1010] = Level{50, 42};
+    job.book.buy[1006] = Level{50, 43};
+    single(job, 100);
+    job.name = "plateau_across_reference";
+    job.book = Book();
+    job.book.buy[1030] = Level{100, 51};
+    job.book.sell[1018] = Level{100, 52};
+    single(job, 100);
+  }
+
+  // Equilibrium one tick outside the collar, exactly on its edge, and at the maximum count
+  {
+    auto crossing = [&](int tick) {
+      Book book;
+      book.buy[tick] = Level{700, 61};
+      book.sell[tick] = Level{500, 62};
+      book.buy[tick - 40 < 0 ? 0 : tick - 40] = Level{5, 63};
+      book.sell[tick + 40 > 2047 ? 2047 : tick + 40] = Level{5, 64};
+      return book;
+    };
+    Job job = bench.random_job("collar_high_plus_one");
+    job.collar_low = 1000;
+    job.collar_high = 1100;
+    job.ext_count = 0;
+    job.ext_max = 3;
+    job.ext_step = 30;
+    job.book = crossing(1101);
+    single(job, 100);
+    job.name = "collar_high_edge";
+    job.book = crossing(1100);
+    single(job, 100);
+    job.name = "collar_low_minus_one";
+    job.book = crossing(999);
+    single(job, 100);
+    job.name = "collar_low_edge";
+    job.book = crossing(1000);
+    single(job, 100);
+    job.name = "extension_count_at_max";
+    job.ext_count = 3;
+    job.book = crossing(1101);
+    single(job, 100);
+    job.name = "extension_clamped_high";
+    job.ext_count = 1;
+    job.collar_high = 2000;
+    job.ext_step = 100;
+    job.book = crossing(2030);
+    single(job, 100);
+    job.name = "extension_clamped_low";
+    job.collar_low = 20;
+    job.book = crossing(10);
+    single(job, 100);
+  }
+
+  // Budget with many distinct prices and with one price in every row
+  {
+    Job job = bench.random_job("budget_dense_book");
+    job.book = bench.random_book(700, 700, 1030, 1010, 400, 1ull << 36);
+    single(job, 100);
+    job.name = "budget_one_price_per_row";
+    job.book = Book();
+    for (int row = 0; row < kRows; ++row) {
+      if (row % 2) job.book.buy[row * kWordBits + 63] = Level{1000 + static_cast<uint64_t>(row), 70};
+      else job.book.sell[row * kWordBits + 5] = Level{900 + static_cast<uint64_t>(row), 71};
+    }
+    single(job, 100);
+    job.name = "budget_full_band";
+    job.book = Book();
+    for (int tick = 0; tick < kBandTicks; ++tick) {
+      if (tick % 3 != 1) job.book.buy[tick] = Level{1 + static_cast<uint64_t>(tick % 17) * 100000, 72};
+      if (tick % 3 != 2) job.book.sell[tick] = Level{1 + static_cast<uint64_t>(tick % 13) * 100000, 73};
+    }
+    single(job, 100);
+  }
+
+  // Carries across the halves of the 48-bit sums
+  {
+    Job job = bench.random_job("wide_quantities");
+    job.book = bench.random_book(200, 200, 1024, 1024, 300, (1ull << 38));
+    job.book.buy_market = (1ull << 44) - 1;
+    job.book.sell_through = (1ull << 44) + 12345;
+    single(job, 100);
+  }
+
+  // Back-to-back jobs, notices in consecutive cycles
+  {
+    std::vector<Job> jobs;
+    std::vector<int> used;
+    for (int i = 0; i < 6; ++i) {
+      Job job = bench.random_job("back_to_back_" + std::to_string(i));
+      while (std::find(used.begin(), used.end(), job.instrument) != used.end()) job.instrument = (job.instrument + 1) % 128;
+      used.push_back(job.instrument);
+      jobs.push_back(job);
+    }
+    bool ok = bench.run_jobs(jobs, {0, 0, 0, 0, 0, 0}, 60);
+    report("back_to_back_jobs", ok);
+  }
+
+  // Reset in mid-scan, then a notice in the first cycle after reset
+  {
+    Job job = bench.random_job("reset_mid_scan");
+    job.book = bench.random_book(300, 300, 1024, 1024, 200, 1000);
+    bench.run_jobs({job}, {0}, 100, 40);
+    job.name = "first_cycle_after_reset";
+    bool ok = bench.run_jobs({job}, {0}, 100);
+    report("reset_mid_scan_then_first_cycle_notice", ok);
+  }
+
+  // Random books with backpressure on the decision
+  {
+    bench.verbose_ = false;
+    int random_ok = 0;
+    int random_total = 200;
+    for (int i = 0; i < random_total; ++i) {
+      Job job = bench.random_job("random_" + std::to_string(i));
+      bool ok = bench.run_jobs({job}, {static_cast<int>(bench.random(3))}, 30 + static_cast<int>(bench.random(71)));
+      if (ok) ++random_ok;
+      report(job.name, ok);
+      if (i % 50 == 49) printf("  %d random books done\n", i + 1);
+    }
+    bench.verbose_ = true;
+  }
+
+  printf("outcomes: %d trade, %d no cross, %d extend, %d no trade\n", bench.outcomes_[0], bench.outcomes_[1],
+         bench.outcomes_[2], bench.outcomes_[3]);
+  printf("worst budget margin %lld cycles\n", static_cast<long long>(bench.worst_margin_));
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
