@@ -1,0 +1,101 @@
+// Order-ID table testbench top at layout and full size
+
+module bw_oid_tb_top (
+    input wire clk,
+    input wire small_rst_n,
+    output wire small_init_done,
+    input wire small_req_valid,
+    output wire small_req_ready,
+    input wire [1:0] small_req_cmd,
+    input wire [3:0] small_req_session,
+    input wire [63:0] small_req_coid,
+    input wire [14:0] small_req_handle,
+    input wire [16:0] small_req_location,
+    input wire small_req_reserve,
+    output wire small_rsp_valid,
+    output wire small_rsp_found,
+    output wire [14:0] small_rsp_handle,
+    output wire [16:0] small_rsp_location,
+    output wire small_rsp_full,
+    output wire small_loc_valid,
+    input wire small_loc_ready,
+    output wire [14:0] small_loc_handle,
+    output wire [16:0] small_loc_location,
+    output wire [3:0] small_stash_used,
+    input wire full_rst_n,
+    output wire full_init_done,
+    input wire full_req_valid,
+    output wire full_req_ready,
+    input wire [1:0] full_req_cmd,
+    input wire [3:0] full_req_session,
+    input wire [63:0] full_req_coid,
+    input wire [14:0] full_req_handle,
+    input wire [16:0] full_req_location,
+    input wire full_req_reserve,
+    output wire full_rsp_valid,
+    output wire full_rsp_found,
+    output wire [14:0] full_rsp_handle,
+    output wire [16:0] full_rsp_location,
+    output wire full_rsp_full,
+    output wire full_loc_valid,
+    input wire full_loc_ready,
+    output wire [14:0] full_loc_handle,
+    output wire [16:0] full_loc_location,
+    output wire [3:0] full_stash_used
+);
+
+  bw_oid #(
+      .OID_BUCKETS (512),
+      .OID_BUCKET_W(9)
+  ) u_small (
+      .clk(clk),
+      .rst_n(small_rst_n),
+      .init_done(small_init_done),
+      .req_valid(small_req_valid),
+      .req_ready(small_req_ready),
+      .req_cmd(small_req_cmd),
+      .req_session(small_req_session),
+      .req_coid(small_req_coid),
+      .req_handle(small_req_handle),
+      .req_location(small_req_location),
+      .req_reserve(small_req_reserve),
+      .rsp_valid(small_rsp_valid),
+      .rsp_found(small_rsp_found),
+      .rsp_handle(small_rsp_handle),
+      .rsp_location(small_rsp_location),
+      .rsp_full(small_rsp_full),
+      .loc_valid(small_loc_valid),
+      .loc_ready(small_loc_ready),
+      .loc_handle(small_loc_handle),
+      .loc_location(small_loc_location),
+      .stash_used(small_stash_used)
+  );
+
+  bw_oid #(
+      .OID_BUCKETS (8192),
+      .OID_BUCKET_W(13)
+  ) u_full (
+      .clk(clk),
+      .rst_n(full_rst_n),
+      .init_done(full_init_done),
+      .req_valid(full_req_valid),
+      .req_ready(full_req_ready),
+      .req_cmd(full_req_cmd),
+      .req_session(full_req_session),
+      .req_coid(full_req_coid),
+      .req_handle(full_req_handle),
+      .req_location(full_req_location),
+      .req_reserve(full_req_reserve),
+      .rsp_valid(full_rsp_valid),
+      .rsp_found(full_rsp_found),
+      .rsp_handle(full_rsp_handle),
+      .rsp_location(full_rsp_location),
+      .rsp_full(full_rsp_full),
+      .loc_valid(full_loc_valid),
+      .loc_ready(full_loc_ready),
+      .loc_handle(full_loc_handle),
+      .loc_location(full_loc_location),
+      .stash_used(full_stash_used)
+  );
+
+endmodule
