@@ -198,7 +198,8 @@ module bw_oid #(
     end
   end
 
-  // Register the request
+  // Register the request. Both early stages hold while a chain owns the RAMs,
+  // so requests behind an insert see every write of its chain.
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
@@ -260,7 +261,7 @@ module bw_oid #(
   assign delete_field = s2_location_reg[`BW_OID_LOC_BUCKET];
   assign delete_bucket = delete_field[OID_BUCKET_W-1:0];
 
-  // Place the reserved key: lowest free way of table 0, then table 1, else evict
+  // Place the reserved key in table 0, then table 1, else at its victim way
   always @(*) begin
     place_free  = 1'b0;
     place_table = 1'b0;
@@ -486,7 +487,8 @@ module bw_oid #(
     rsp_full_reg <= s3_lookup_reg && s3_reserve_reg && !s3_found && s3_no_room;
   end
 
-  // Track deletes that land on the reserved buckets
+  // Track deletes that land on the reserved buckets. A delete one cycle behind
+  // the reserving lookup is applied to the way bits being captured.
   always @(*) begin
     for (k = 0; k < RAMS; k = k + 1) begin
       delete_mask_res[k] = s2_delete_way && ((k >= WAYS) == delete_table) &&

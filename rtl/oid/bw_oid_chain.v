@@ -99,7 +99,7 @@ module bw_oid_chain #(
       .crc1   (crc1)
   );
 
-  // Hash for the table the key leaves; read back the table it entered
+  // Hash the key for the table it leaves. From then on table_reg names its target.
   assign target_crc = table_reg ? crc0 : crc1;
   assign target_rdata = table_reg ? table1_rdata : table0_rdata;
   assign moving_entry = {1'b1, session_reg, coid_reg, handle_reg};
