@@ -1,0 +1,129 @@
+// Bitmap checker
+
+`include "bw_defs.vh"
+
+module bw_bmp_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic eng_req_valid,
+    input logic eng_req_ready,
+    input logic scan_req_valid,
+    input logic scan_rsp_valid,
+    input logic walk_buy_req_valid,
+    input logic walk_buy_req_ready,
+    input logic walk_buy_rsp_valid,
+    input logic walk_buy_busy,
+    input logic walk_buy_grant,
+    input logic walk_buy_eval_next,
+    input logic walk_buy_word_empty,
+    input logic walk_sell_req_valid,
+    input logic walk_sell_req_ready,
+    input logic walk_sell_rsp_valid,
+    input logic walk_sell_busy,
+    input logic walk_sell_grant,
+    input logic walk_sell_eval_next,
+    input logic walk_sell_word_empty,
+    input logic scan_data_valid,
+    input logic fill_pending,
+    input logic cache_valid,
+    input logic wb_valid,
+    input logic addresses_match,
+    input logic cache_sum_buy,
+    input logic cache_sum_sell,
+    input logic cache_buy_occupied,
+    input logic cache_sell_occupied
+);
+
+  wire eng_fire = eng_req_valid && eng_req_ready;
+  wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
+  wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing is taken before initialization
+  a_no_request_before_init :
+  assert property (!init_done |-> !eng_fire && !walk_buy_fire && !walk_sell_fire);
+  a_no_scan_before_init :
+  assert property (scan_req_valid |-> init_done);
+
+  // Engine changes wait for scans and walker searches
+  a_scan_priority :
+  assert property (scan_req_valid |-> !eng_req_ready);
+  a_walker_priority :
+  assert property ((walk_buy_req_valid || walk_sell_req_valid || walk_buy_busy || walk_sell_busy)
+                   |-> !eng_req_ready);
+  a_one_walker_read :
+  assert property (!(walk_buy_grant && walk_sell_grant));
+
+  // Scan row port answers in exactly two cycles
+  a_scan_latency :
+  assert property (scan_req_valid |-> ##2 scan_rsp_valid);
+  a_scan_response :
+  assert property (scan_rsp_valid |-> $past(scan_req_valid, 2));
+
+  // One response per accepted search
+  a_walk_buy_busy :
+  assert property (walk_buy_fire |=> walk_buy_busy);
+  a_walk_buy_response :
+  assert property (walk_buy_rsp_valid |-> $past(walk_buy_busy) && !walk_buy_busy);
+  a_walk_sell_busy :
+  assert property (walk_sell_fire |=> walk_sell_busy);
+  a_walk_sell_response :
+  assert property (walk_sell_rsp_valid |-> $past(walk_sell_busy) && !walk_sell_busy);
+
+  // A row chosen from the summary is never empty
+  a_walk_buy_summary :
+  assert property (walk_buy_eval_next |-> !walk_buy_word_empty);
+  a_walk_sell_summary :
+  assert property (walk_sell_eval_next |-> !walk_sell_word_empty);
+
+  // Row data never arrives while a fill is pending
+  a_scan_data_no_fill :
+  assert property (scan_data_valid |-> !fill_pending);
+
+  // Cache, write-back buffer and summary agree
+  a_fill_not_cached :
+  assert property (fill_pending |-> !cache_valid);
+  a_distinct_rows :
+  assert property (cache_valid && wb_valid |-> !addresses_match);
+  a_cache_summary :
+  assert property (cache_valid |-> (cache_sum_buy == cache_buy_occupied) &&
+                   (cache_sum_sell == cache_sell_occupied));
+
+endmodule
+
+bind bw_bmp bw_bmp_checker u_bmp_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .eng_req_valid       (eng_req_valid),
+    .eng_req_ready       (eng_req_ready),
+    .scan_req_valid      (scan_req_valid),
+    .scan_rsp_valid      (scan_rsp_valid),
+    .walk_buy_req_valid  (walk_buy_req_valid),
+    .walk_buy_req_ready  (walk_buy_req_ready),
+    .walk_buy_rsp_valid  (walk_buy_rsp_valid),
+    .walk_buy_busy       (walk_buy_busy),
+    .walk_buy_grant      (walk_buy_grant),
+    .walk_buy_eval_next  (u_walk_buy.state_reg == 3'd6),
+    .walk_buy_word_empty (u_walk_buy.word_reg == 64'd0),
+    .walk_sell_req_valid (walk_sell_req_valid),
+    .walk_sell_req_ready (walk_sell_req_ready),
+    .walk_sell_rsp_valid (walk_sell_rsp_valid),
+    .walk_sell_busy      (walk_sell_busy),
+    .walk_sell_grant     (walk_sell_grant),
+    .walk_sell_eval_next (u_walk_sell.state_reg == 3'd6),
+    .walk_sell_word_empty(u_walk_sell.word_reg == 64'd0),
+    .scan_data_valid     (scan_data_valid_reg),
+    .fill_pending        (fill_pending_reg),
+    .cache_valid         (cache_valid_reg),
+    .wb_valid            (wb_valid_reg),
+    .addresses_match     (cache_addr_reg == wb_addr_reg),
+    .cache_sum_buy       (sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
+    .cache_sell_occupied (|cache_data_reg[2*WORD_BITS-1:WORD_BITS]),
+    .cache_sum_sell      (sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
+    .cache_buy_occupied  (|cache_data_reg[WORD_BITS-1:0])
+);

@@ -1,0 +1,131 @@
+// Level table checker
+
+`include "bw_defs.vh"
+
+module bw_lvl_checker #(
+    parameter integer NUM_LEVELS = 8192
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic        eng_req_valid,
+    input logic        eng_req_ready,
+    input logic [ 1:0] eng_req_cmd,
+    input logic        eng_rsp_valid,
+    input logic        scan_req_valid,
+    input logic        scan_rsp_valid,
+    input logic        walk_buy_req_valid,
+    input logic        walk_buy_req_ready,
+    input logic        walk_buy_rsp_valid,
+    input logic        walk_sell_req_valid,
+    input logic        walk_sell_req_ready,
+    input logic        walk_sell_rsp_valid,
+    input logic [15:0] levels_live,
+    input logic [ 3:0] stash_used,
+    input logic        s2_valid,
+    input logic [ 7:0] way_hit_buy,
+    input logic [ 7:0] way_hit_sell,
+    input logic [ 7:0] stash_hit_buy,
+    input logic [ 7:0] stash_hit_sell,
+    input logic        s1_valid
+);
+
+  localparam integer STASH_DEPTH = 8;
+
+  wire eng_fire = eng_req_valid && eng_req_ready;
+  wire eng_lookup = eng_fire && (eng_req_cmd != `BW_LVLREQ_WRITE);
+  wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
+  wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing is taken before the tables are cleared
+  a_no_request_before_init :
+  assert property (!init_done |-> !eng_fire && !walk_buy_fire && !walk_sell_fire);
+  a_no_scan_before_init :
+  assert property (scan_req_valid |-> init_done);
+  a_legal_command :
+  assert property (eng_req_valid |-> eng_req_cmd != 2'd3);
+
+  // Scan first, walkers next, engine last, one access a cycle
+  a_scan_priority :
+  assert property (scan_req_valid |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
+  a_walker_priority :
+  assert property ((walk_buy_req_valid || walk_sell_req_valid) |-> !eng_req_ready);
+  a_one_access :
+  assert property ($onehot0({scan_req_valid, walk_buy_fire, walk_sell_fire, eng_fire}));
+
+  // Fixed latencies
+  a_scan_latency :
+  assert property (scan_req_valid |-> ##3 scan_rsp_valid);
+  a_scan_response :
+  assert property (scan_rsp_valid |-> $past(scan_req_valid, 3));
+  a_engine_latency :
+  assert property (eng_lookup |-> ##3 eng_rsp_valid);
+  a_engine_response :
+  assert property (eng_rsp_valid |-> $past(eng_lookup, 3));
+  a_walk_buy_latency :
+  assert property (walk_buy_fire |-> ##3 walk_buy_rsp_valid);
+  a_walk_buy_response :
+  assert property (walk_buy_rsp_valid |-> $past(walk_buy_fire, 3));
+  a_walk_sell_latency :
+  assert property (walk_sell_fire |-> ##3 walk_sell_rsp_valid);
+  a_walk_sell_response :
+  assert property (walk_sell_rsp_valid |-> $past(walk_sell_fire, 3));
+
+  // Counters stay in range and move by one
+  a_levels_bound :
+  assert property (levels_live <= 16'(NUM_LEVELS));
+  property p_levels_step;
+    logic [15:0] previous;
+    (1,
+    previous = levels_live
+    ) |=> (levels_live == previous) || (levels_live == previous + 16'd1) ||
+        (levels_live == previous - 16'd1);
+  endproperty
+  a_levels_step :
+  assert property (p_levels_step);
+  a_stash_bound :
+  assert property (stash_used <= 4'(STASH_DEPTH));
+
+  // A key is stored at most once per side
+  a_unique_buy :
+  assert property (s2_valid |-> $onehot0(way_hit_buy));
+  a_unique_sell :
+  assert property (s2_valid |-> $onehot0(way_hit_sell));
+  a_unique_stash_buy :
+  assert property (s1_valid |-> $onehot0(stash_hit_buy));
+  a_unique_stash_sell :
+  assert property (s1_valid |-> $onehot0(stash_hit_sell));
+
+endmodule
+
+bind bw_lvl bw_lvl_checker #(
+    .NUM_LEVELS(NUM_LEVELS)
+) u_lvl_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .eng_req_valid      (eng_req_valid),
+    .eng_req_ready      (eng_req_ready),
+    .eng_req_cmd        (eng_req_cmd),
+    .eng_rsp_valid      (eng_rsp_valid),
+    .scan_req_valid     (scan_req_valid),
+    .scan_rsp_valid     (scan_rsp_valid),
+    .walk_buy_req_valid (walk_buy_req_valid),
+    .walk_buy_req_ready (walk_buy_req_ready),
+    .walk_buy_rsp_valid (walk_buy_rsp_valid),
+    .walk_sell_req_valid(walk_sell_req_valid),
+    .walk_sell_req_ready(walk_sell_req_ready),
+    .walk_sell_rsp_valid(walk_sell_rsp_valid),
+    .levels_live        (levels_live),
+    .stash_used         (stash_used),
+    .s2_valid           (s2_valid_reg),
+    .way_hit_buy        (way_hit_buy),
+    .way_hit_sell       (way_hit_sell),
+    .stash_hit_buy      (stash_hit_buy),
+    .stash_hit_sell     (stash_hit_sell),
+    .s1_valid           (s1_valid_reg)
+);

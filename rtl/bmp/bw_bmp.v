@@ -1,0 +1,348 @@
+// Occupancy bitmap
+
+`include "bw_defs.vh"
+
+module bw_bmp #(
+    parameter integer NUM_INSTRUMENTS = 128
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    output wire                     init_done,
+    input  wire                     eng_req_valid,
+    output wire                     eng_req_ready,
+    input  wire                     eng_req_set,
+    input  wire [  `BW_INSTR_W-1:0] eng_req_instrument,
+    input  wire                     eng_req_side,
+    input  wire [   `BW_TICK_W-1:0] eng_req_tick,
+    input  wire [  `BW_INSTR_W-1:0] scan_sum_instrument,
+    output wire [`BW_BAND_ROWS-1:0] scan_sum_buy,
+    output wire [`BW_BAND_ROWS-1:0] scan_sum_sell,
+    input  wire                     scan_req_valid,
+    input  wire [  `BW_INSTR_W-1:0] scan_req_instrument,
+    input  wire [    `BW_ROW_W-1:0] scan_req_row,
+    output wire                     scan_rsp_valid,
+    output wire [`BW_WORD_BITS-1:0] scan_rsp_buy_word,
+    output wire [`BW_WORD_BITS-1:0] scan_rsp_sell_word,
+    input  wire                     walk_buy_req_valid,
+    output wire                     walk_buy_req_ready,
+    input  wire [  `BW_INSTR_W-1:0] walk_buy_req_instrument,
+    input  wire                     walk_buy_req_side,
+    input  wire [   `BW_TICK_W-1:0] walk_buy_req_tick,
+    input  wire                     walk_buy_req_down,
+    output wire                     walk_buy_rsp_valid,
+    output wire                     walk_buy_rsp_found,
+    output wire [   `BW_TICK_W-1:0] walk_buy_rsp_tick,
+    input  wire                     walk_sell_req_valid,
+    output wire                     walk_sell_req_ready,
+    input  wire [  `BW_INSTR_W-1:0] walk_sell_req_instrument,
+    input  wire                     walk_sell_req_side,
+    input  wire [   `BW_TICK_W-1:0] walk_sell_req_tick,
+    input  wire                     walk_sell_req_down,
+    output wire                     walk_sell_rsp_valid,
+    output wire                     walk_sell_rsp_found,
+    output wire [   `BW_TICK_W-1:0] walk_sell_rsp_tick
+);
+
+  localparam integer WORD_BITS = `BW_WORD_BITS;
+  localparam integer ROW_DATA_W = 2 * WORD_BITS;
+  localparam integer ROWS = `BW_BAND_ROWS;
+  localparam integer ROW_W = `BW_ROW_W;
+  localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
+  localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam integer ADDR_W = INDEX_W + ROW_W;
+  localparam integer DEPTH = NUM_INSTRUMENTS * ROWS;
+
+  integer i;
+
+  // Apply one set or clear to a row of {sell word, buy word}
+  function [ROW_DATA_W-1:0] apply_change;
+    input [ROW_DATA_W-1:0] row;
+    input side;
+    input [BIT_W-1:0] bit_index;
+    input set;
+    reg [WORD_BITS-1:0] word;
+    reg [WORD_BITS-1:0] onehot;
+    begin
+      onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << bit_index;
+      word = side ? row[ROW_DATA_W-1:WORD_BITS] : row[WORD_BITS-1:0];
+      word = set ? (word | onehot) : (word & ~onehot);
+      apply_change = side ? {word, row[WORD_BITS-1:0]} : {row[ROW_DATA_W-1:WORD_BITS], word};
+    end
+  endfunction
+
+  // Summary bits act as row valid bits, so reset alone initializes the unit
+  reg init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // Summaries in flops
+  reg [ROWS-1:0] sum_buy_reg[0:NUM_INSTRUMENTS-1];
+  reg [ROWS-1:0] sum_sell_reg[0:NUM_INSTRUMENTS-1];
+
+  // Row cache, write-back buffer and pending fill
+  reg cache_valid_reg;
+  reg [ADDR_W-1:0] cache_addr_reg;
+  reg [ROW_DATA_W-1:0] cache_data_reg;
+  reg wb_valid_reg;
+  reg [ADDR_W-1:0] wb_addr_reg;
+  reg [ROW_DATA_W-1:0] wb_data_reg;
+  reg fill_pending_reg;
+  reg fill_set_reg;
+  reg fill_side_reg;
+  reg [BIT_W-1:0] fill_bit_reg;
+
+  // Walkers
+  wire walk_buy_busy;
+  wire walk_buy_rd_request;
+  wire [`BW_INSTR_W-1:0] walk_buy_rd_instrument;
+  wire [ROW_W-1:0] walk_buy_rd_row;
+  wire walk_buy_side;
+  wire walk_sell_busy;
+  wire walk_sell_rd_request;
+  wire [`BW_INSTR_W-1:0] walk_sell_rd_instrument;
+  wire [ROW_W-1:0] walk_sell_rd_row;
+  wire walk_sell_side;
+  wire [ROW_DATA_W-1:0] row_forward;
+
+  // Engine request
+  wire [INDEX_W-1:0] eng_index = eng_req_instrument[INDEX_W-1:0];
+  wire [ADDR_W-1:0] eng_addr = {eng_index, eng_req_tick[`BW_TICK_W-1:BIT_W]};
+  wire [ROW_W-1:0] eng_row = eng_req_tick[`BW_TICK_W-1:BIT_W];
+  wire [BIT_W-1:0] eng_bit = eng_req_tick[BIT_W-1:0];
+  wire [ROWS-1:0] eng_sum_buy = sum_buy_reg[eng_index];
+  wire [ROWS-1:0] eng_sum_sell = sum_sell_reg[eng_index];
+  wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
+  wire eng_row_empty = !eng_sum_buy[eng_row] && !eng_sum_sell[eng_row];
+  wire walkers_busy = walk_buy_busy || walk_sell_busy;
+
+  // Engine waits for scans, walkers, a pending fill and a pending write-back
+  assign eng_req_ready = init_done_reg && !scan_req_valid && !walk_buy_req_valid &&
+                         !walk_sell_req_valid && !walkers_busy && !fill_pending_reg &&
+                         !wb_valid_reg;
+
+  wire eng_fire = eng_req_valid && eng_req_ready;
+  wire eng_local = eng_fire && (eng_hit || eng_row_empty);
+  wire eng_fill = eng_fire && !eng_hit && !eng_row_empty;
+
+  // Change applied this cycle: a cached or empty row now, a missed row on its fill
+  wire apply_valid = eng_local || fill_pending_reg;
+  wire [ADDR_W-1:0] apply_addr = fill_pending_reg ? cache_addr_reg : eng_addr;
+  wire [INDEX_W-1:0] apply_index = apply_addr[ADDR_W-1:ROW_W];
+  wire [ROW_W-1:0] apply_row = apply_addr[ROW_W-1:0];
+  wire apply_side = fill_pending_reg ? fill_side_reg : eng_req_side;
+  wire [ROW_DATA_W-1:0] apply_base = fill_pending_reg ? row_forward :
+                                     eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}};
+  wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? apply_change(
+      apply_base, fill_side_reg, fill_bit_reg, fill_set_reg
+  ) : apply_change(
+      apply_base, eng_req_side, eng_bit, eng_req_set
+  );
+  wire apply_occupied = apply_side ? (|apply_data[ROW_DATA_W-1:WORD_BITS]) :
+                                     (|apply_data[WORD_BITS-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_INSTRUMENTS; i = i + 1) begin
+        sum_buy_reg[i]  <= {ROWS{1'b0}};
+        sum_sell_reg[i] <= {ROWS{1'b0}};
+      end
+    end else if (apply_valid) begin
+      if (apply_side) sum_sell_reg[apply_index][apply_row] <= apply_occupied;
+      else sum_buy_reg[apply_index][apply_row] <= apply_occupied;
+    end
+  end
+
+  // RAM port: scan, buy walker, sell walker, engine fill, then write-back
+  wire scan_fire = init_done_reg && scan_req_valid;
+  wire walk_buy_grant = walk_buy_rd_request && !scan_req_valid;
+  wire walk_sell_grant = walk_sell_rd_request && !scan_req_valid && !walk_buy_rd_request;
+  wire ram_read = scan_fire || walk_buy_grant || walk_sell_grant || eng_fill;
+  wire wb_drain = wb_valid_reg && !ram_read;
+
+  reg [ADDR_W-1:0] ram_addr;
+
+  always @* begin
+    if (scan_fire) ram_addr = {scan_req_instrument[INDEX_W-1:0], scan_req_row};
+    else if (walk_buy_grant) ram_addr = {walk_buy_rd_instrument[INDEX_W-1:0], walk_buy_rd_row};
+    else if (walk_sell_grant) ram_addr = {walk_sell_rd_instrument[INDEX_W-1:0], walk_sell_rd_row};
+    else if (eng_fill) ram_addr = eng_addr;
+    else ram_addr = wb_addr_reg;
+  end
+
+  wire [ROW_DATA_W-1:0] ram_rdata;
+
+  bw_ram_sp #(
+      .DEPTH (DEPTH),
+      .WIDTH (ROW_DATA_W),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_read || wb_drain),
+      .we   (wb_drain),
+      .addr (ram_addr),
+      .wdata(wb_data_reg),
+      .rdata(ram_rdata)
+  );
+
+  // Cache, write-back and fill state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cache_valid_reg  <= 1'b0;
+      wb_valid_reg     <= 1'b0;
+      fill_pending_reg <= 1'b0;
+    end else begin
+      if (eng_fire) begin
+        cache_valid_reg  <= eng_local;
+        fill_pending_reg <= eng_fill;
+        if (!eng_hit && cache_valid_reg) wb_valid_reg <= 1'b1;
+      end else if (fill_pending_reg) begin
+        cache_valid_reg  <= 1'b1;
+        fill_pending_reg <= 1'b0;
+      end
+      if (wb_drain) wb_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_fire) begin
+      cache_addr_reg <= eng_addr;
+      fill_set_reg   <= eng_req_set;
+      fill_side_reg  <= eng_req_side;
+      fill_bit_reg   <= eng_bit;
+      if (!eng_hit) begin
+        wb_addr_reg <= cache_addr_reg;
+        wb_data_reg <= cache_data_reg;
+      end
+    end
+    if (apply_valid) cache_data_reg <= apply_data;
+  end
+
+  // Forward the newest copy of the row just read; rows with a clear summary bit read as zero
+  reg [ADDR_W-1:0] rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (ram_read) rd_addr_reg <= ram_addr;
+  end
+
+  wire [INDEX_W-1:0] rd_index = rd_addr_reg[ADDR_W-1:ROW_W];
+  wire [ROW_W-1:0] rd_row = rd_addr_reg[ROW_W-1:0];
+  wire [ROWS-1:0] rd_sum_buy = sum_buy_reg[rd_index];
+  wire [ROWS-1:0] rd_sum_sell = sum_sell_reg[rd_index];
+  wire [ROW_DATA_W-1:0] ram_masked = {
+    ram_rdata[ROW_DATA_W-1:WORD_BITS] & {WORD_BITS{rd_sum_sell[rd_row]}},
+    ram_rdata[WORD_BITS-1:0] & {WORD_BITS{rd_sum_buy[rd_row]}}
+  };
+
+  assign row_forward = (cache_valid_reg && (cache_addr_reg == rd_addr_reg)) ? cache_data_reg :
+                       (wb_valid_reg && (wb_addr_reg == rd_addr_reg)) ? wb_data_reg : ram_masked;
+
+  // Scan row port, two cycles
+  reg scan_data_valid_reg;
+  reg scan_rsp_valid_reg;
+  reg [ROW_DATA_W-1:0] scan_rsp_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_data_valid_reg <= 1'b0;
+      scan_rsp_valid_reg  <= 1'b0;
+    end else begin
+      scan_data_valid_reg <= scan_fire;
+      scan_rsp_valid_reg  <= scan_data_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scan_data_valid_reg) scan_rsp_row_reg <= row_forward;
+  end
+
+  assign scan_rsp_valid = scan_rsp_valid_reg;
+  assign scan_rsp_buy_word = scan_rsp_row_reg[WORD_BITS-1:0];
+  assign scan_rsp_sell_word = scan_rsp_row_reg[ROW_DATA_W-1:WORD_BITS];
+
+  // Summary port, one cycle, with a pending fill forwarded
+  wire [INDEX_W-1:0] sum_index = scan_sum_instrument[INDEX_W-1:0];
+  reg [ROWS-1:0] sum_port_buy;
+  reg [ROWS-1:0] sum_port_sell;
+  reg [ROWS-1:0] scan_sum_buy_reg;
+  reg [ROWS-1:0] scan_sum_sell_reg;
+
+  always @* begin
+    sum_port_buy  = sum_buy_reg[sum_index];
+    sum_port_sell = sum_sell_reg[sum_index];
+    if (fill_pending_reg && (apply_index == sum_index)) begin
+      if (apply_side) sum_port_sell[apply_row] = apply_occupied;
+      else sum_port_buy[apply_row] = apply_occupied;
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_sum_buy_reg  <= sum_port_buy;
+    scan_sum_sell_reg <= sum_port_sell;
+  end
+
+  assign scan_sum_buy  = scan_sum_buy_reg;
+  assign scan_sum_sell = scan_sum_sell_reg;
+
+  // Walker summaries
+  wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
+  wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
+  wire [ROWS-1:0] walk_buy_summary = walk_buy_side ? sum_sell_reg[walk_buy_index] :
+                                     sum_buy_reg[walk_buy_index];
+  wire [ROWS-1:0] walk_sell_summary = walk_sell_side ? sum_sell_reg[walk_sell_index] :
+                                      sum_buy_reg[walk_sell_index];
+
+  bw_bmp_walker u_walk_buy (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done_reg),
+      .req_valid     (walk_buy_req_valid),
+      .req_ready     (walk_buy_req_ready),
+      .req_instrument(walk_buy_req_instrument),
+      .req_side      (walk_buy_req_side),
+      .req_tick      (walk_buy_req_tick),
+      .req_down      (walk_buy_req_down),
+      .rsp_valid     (walk_buy_rsp_valid),
+      .rsp_found     (walk_buy_rsp_found),
+      .rsp_tick      (walk_buy_rsp_tick),
+      .busy          (walk_buy_busy),
+      .rd_request    (walk_buy_rd_request),
+      .rd_instrument (walk_buy_rd_instrument),
+      .rd_row        (walk_buy_rd_row),
+      .rd_grant      (walk_buy_grant),
+      .row_data      (row_forward),
+      .side          (walk_buy_side),
+      .summary       (walk_buy_summary)
+  );
+
+  bw_bmp_walker u_walk_sell (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done_reg),
+      .req_valid     (walk_sell_req_valid),
+      .req_ready     (walk_sell_req_ready),
+      .req_instrument(walk_sell_req_instrument),
+      .req_side      (walk_sell_req_side),
+      .req_tick      (walk_sell_req_tick),
+      .req_down      (walk_sell_req_down),
+      .rsp_valid     (walk_sell_rsp_valid),
+      .rsp_found     (walk_sell_rsp_found),
+      .rsp_tick      (walk_sell_rsp_tick),
+      .busy          (walk_sell_busy),
+      .rd_request    (walk_sell_rd_request),
+      .rd_instrument (walk_sell_rd_instrument),
+      .rd_row        (walk_sell_rd_row),
+      .rd_grant      (walk_sell_grant),
+      .row_data      (row_forward),
+      .side          (walk_sell_side),
+      .summary       (walk_sell_summary)
+  );
+
+endmodule

@@ -1,0 +1,214 @@
+// Bitmap next-set-bit walker
+
+`include "bw_defs.vh"
+
+module bw_bmp_walker (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       init_done,
+    input  wire                       req_valid,
+    output wire                       req_ready,
+    input  wire [    `BW_INSTR_W-1:0] req_instrument,
+    input  wire                       req_side,
+    input  wire [     `BW_TICK_W-1:0] req_tick,
+    input  wire                       req_down,
+    output wire                       rsp_valid,
+    output wire                       rsp_found,
+    output wire [     `BW_TICK_W-1:0] rsp_tick,
+    output wire                       busy,
+    output wire                       rd_request,
+    output wire [    `BW_INSTR_W-1:0] rd_instrument,
+    output wire [      `BW_ROW_W-1:0] rd_row,
+    input  wire                       rd_grant,
+    input  wire [2*`BW_WORD_BITS-1:0] row_data,
+    output wire                       side,
+    input  wire [  `BW_BAND_ROWS-1:0] summary
+);
+
+  localparam integer WORD_BITS = `BW_WORD_BITS;
+  localparam integer ROWS = `BW_BAND_ROWS;
+  localparam integer ROW_W = `BW_ROW_W;
+  localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
+
+  localparam [BIT_W-1:0] LAST_BIT = {BIT_W{1'b1}};
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_READ_START = 3'd1;
+  localparam [STATE_W-1:0] ST_DATA_START = 3'd2;
+  localparam [STATE_W-1:0] ST_EVAL_START = 3'd3;
+  localparam [STATE_W-1:0] ST_READ_NEXT = 3'd4;
+  localparam [STATE_W-1:0] ST_DATA_NEXT = 3'd5;
+  localparam [STATE_W-1:0] ST_EVAL_NEXT = 3'd6;
+
+  // Index of the lowest set bit
+  function [BIT_W-1:0] lowest_bit;
+    input [WORD_BITS-1:0] bits;
+    integer k;
+    begin
+      lowest_bit = {BIT_W{1'b0}};
+      for (k = WORD_BITS - 1; k >= 0; k = k - 1) begin
+        if (bits[k]) lowest_bit = k[BIT_W-1:0];
+      end
+    end
+  endfunction
+
+  // Index of the highest set bit
+  function [BIT_W-1:0] highest_bit;
+    input [WORD_BITS-1:0] bits;
+    integer k;
+    begin
+      highest_bit = {BIT_W{1'b0}};
+      for (k = 0; k < WORD_BITS; k = k + 1) begin
+        if (bits[k]) highest_bit = k[BIT_W-1:0];
+      end
+    end
+  endfunction
+
+  // Index of the lowest non-empty row
+  function [ROW_W-1:0] lowest_row;
+    input [ROWS-1:0] bits;
+    integer k;
+    begin
+      lowest_row = {ROW_W{1'b0}};
+      for (k = ROWS - 1; k >= 0; k = k - 1) begin
+        if (bits[k]) lowest_row = k[ROW_W-1:0];
+      end
+    end
+  endfunction
+
+  // Index of the highest non-empty row
+  function [ROW_W-1:0] highest_row;
+    input [ROWS-1:0] bits;
+    integer k;
+    begin
+      highest_row = {ROW_W{1'b0}};
+      for (k = 0; k < ROWS; k = k + 1) begin
+        if (bits[k]) highest_row = k[ROW_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [`BW_INSTR_W-1:0] instr_reg;
+  reg side_reg;
+  reg down_reg;
+  reg [ROW_W-1:0] row_reg;
+  reg [ROW_W-1:0] row_next;
+  reg [BIT_W-1:0] bit_reg;
+  reg [WORD_BITS-1:0] word_reg;
+  reg rsp_valid_reg;
+  reg rsp_valid_next;
+  reg rsp_found_reg;
+  reg rsp_found_next;
+  reg [`BW_TICK_W-1:0] rsp_tick_reg;
+  reg [`BW_TICK_W-1:0] rsp_tick_next;
+
+  wire req_fire = req_valid && req_ready;
+
+  assign req_ready = init_done && (state_reg == ST_IDLE);
+  assign busy = (state_reg != ST_IDLE);
+  assign rd_request = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
+  assign rd_instrument = instr_reg;
+  assign rd_row = row_reg;
+  assign side = side_reg;
+
+  // Mask the start row towards the search direction
+  wire [WORD_BITS-1:0] up_mask = {WORD_BITS{1'b1}} << bit_reg;
+  wire [WORD_BITS-1:0] down_mask = {WORD_BITS{1'b1}} >> (LAST_BIT - bit_reg);
+  wire [WORD_BITS-1:0] start_bits = word_reg & (down_reg ? down_mask : up_mask);
+
+  // Mask the summary to the rows beyond the start row
+  wire [ROWS-1:0] rows_above = ({ROWS{1'b1}} << row_reg) << 1;
+  wire [ROWS-1:0] rows_below = ~({ROWS{1'b1}} << row_reg);
+  wire [ROWS-1:0] later_rows = summary & (down_reg ? rows_below : rows_above);
+  wire [ROW_W-1:0] later_pick = down_reg ? highest_row(later_rows) : lowest_row(later_rows);
+
+  wire [BIT_W-1:0] start_pick = down_reg ? highest_bit(start_bits) : lowest_bit(start_bits);
+  wire [BIT_W-1:0] next_pick = down_reg ? highest_bit(word_reg) : lowest_bit(word_reg);
+
+  always @* begin
+    state_next = state_reg;
+    row_next = row_reg;
+    rsp_valid_next = 1'b0;
+    rsp_found_next = rsp_found_reg;
+    rsp_tick_next = rsp_tick_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (req_fire) begin
+          state_next = ST_READ_START;
+          row_next   = req_tick[`BW_TICK_W-1:BIT_W];
+        end
+      end
+      ST_READ_START: begin
+        if (rd_grant) state_next = ST_DATA_START;
+      end
+      ST_DATA_START: begin
+        state_next = ST_EVAL_START;
+      end
+      ST_EVAL_START: begin
+        if (|start_bits) begin
+          state_next = ST_IDLE;
+          rsp_valid_next = 1'b1;
+          rsp_found_next = 1'b1;
+          rsp_tick_next = {row_reg, start_pick};
+        end else if (|later_rows) begin
+          state_next = ST_READ_NEXT;
+          row_next   = later_pick;
+        end else begin
+          state_next = ST_IDLE;
+          rsp_valid_next = 1'b1;
+          rsp_found_next = 1'b0;
+          rsp_tick_next = {`BW_TICK_W{1'b0}};
+        end
+      end
+      ST_READ_NEXT: begin
+        if (rd_grant) state_next = ST_DATA_NEXT;
+      end
+      ST_DATA_NEXT: begin
+        state_next = ST_EVAL_NEXT;
+      end
+      ST_EVAL_NEXT: begin
+        state_next = ST_IDLE;
+        rsp_valid_next = 1'b1;
+        rsp_found_next = |word_reg;
+        rsp_tick_next = {row_reg, next_pick};
+      end
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_IDLE;
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      state_reg     <= state_next;
+      rsp_valid_reg <= rsp_valid_next;
+    end
+  end
+
+  // Request fields and row data
+  always @(posedge clk) begin
+    row_reg       <= row_next;
+    rsp_found_reg <= rsp_found_next;
+    rsp_tick_reg  <= rsp_tick_next;
+    if (req_fire) begin
+      instr_reg <= req_instrument;
+      side_reg  <= req_side;
+      down_reg  <= req_down;
+      bit_reg   <= req_tick[BIT_W-1:0];
+    end
+    if ((state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT)) begin
+      word_reg <= side_reg ? row_data[2*WORD_BITS-1:WORD_BITS] : row_data[WORD_BITS-1:0];
+    end
+  end
+
+  assign rsp_valid = rsp_valid_reg;
+  assign rsp_found = rsp_found_reg;
+  assign rsp_tick  = rsp_tick_reg;
+
+endmodule

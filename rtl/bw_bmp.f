@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/common/bw_ram_sp.v
+rtl/bmp/bw_bmp_walker.v
+rtl/bmp/bw_bmp.v

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/common/bw_crc32_step.v
+rtl/common/bw_ram_sp.v
+rtl/lvl/bw_lvl_hash.v
+rtl/lvl/bw_lvl.v
