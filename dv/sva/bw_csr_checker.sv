@@ -1,0 +1,122 @@
+// Register file checker
+
+`include "bw_defs.vh"
+
+module bw_csr_checker (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_apb_psel,
+    input logic                        s_apb_penable,
+    input logic                        s_apb_pwrite,
+    input logic [                11:0] s_apb_paddr,
+    input logic [                31:0] s_apb_pwdata,
+    input logic [                 3:0] s_apb_pstrb,
+    input logic                        s_apb_pready,
+    input logic                        s_apb_pslverr,
+    input logic                        irq,
+    input logic                        init_done,
+    input logic                        m_cmd_valid,
+    input logic                        m_cmd_ready,
+    input logic [     `BW_INSTR_W-1:0] m_cmd_instrument,
+    input logic [       `BW_CMD_W-1:0] m_cmd_code,
+    input logic                        cmd_done_valid,
+    input logic [     `BW_INSTR_W-1:0] cmd_done_instrument,
+    input logic [(1<<`BW_INSTR_W)-1:0] inflight_wide,
+    input logic [       `BW_IRQ_W-1:0] irq_raw_reg,
+    input logic [       `BW_IRQ_W-1:0] irq_enable_reg,
+    input logic [                 2:0] cmd_fifo_count,
+    input logic                        cmd_issue
+);
+
+  localparam logic [2:0] CMD_FIFO_DEPTH = 3'd4;
+  localparam int CMD_MAX_WAIT = 32;
+
+  // Check the APB slave
+  bw_apb_checker #(
+      .ADDR_W  (12),
+      .DATA_W  (32),
+      .MAX_WAIT(CMD_MAX_WAIT)
+  ) u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (s_apb_psel),
+      .penable(s_apb_penable),
+      .pwrite (s_apb_pwrite),
+      .paddr  (s_apb_paddr),
+      .pwdata (s_apb_pwdata),
+      .pstrb  (s_apb_pstrb),
+      .pready (s_apb_pready),
+      .pslverr(s_apb_pslverr)
+  );
+
+  // Hold a command until the record path takes it
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
+      m_cmd_instrument
+  ) && $stable(
+      m_cmd_code
+  ))
+  else $error("command changed before it was taken");
+
+  // Offer no command before initialization ends
+  a_cmd_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid |-> init_done)
+  else $error("command offered before init_done");
+
+  // Offer only real commands
+  a_cmd_code :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid |-> m_cmd_code != `BW_CMD_NONE)
+  else $error("command with code zero offered");
+
+  // Never overfill the command FIFO
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fifo_count <= CMD_FIFO_DEPTH)
+  else $error("command FIFO count above its depth");
+
+  a_fifo_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fifo_count == CMD_FIFO_DEPTH |-> !cmd_issue)
+  else $error("command issued into a full FIFO");
+
+  // Complete only commands that are in flight
+  a_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done_valid |-> inflight_wide[cmd_done_instrument])
+  else $error("command done for an instrument with none in flight");
+
+  // Issue at most one command per instrument
+  a_issue_single :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid |-> inflight_wide[m_cmd_instrument])
+  else $error("queued command without its in-flight bit");
+
+  // Drive the interrupt from the enabled status
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_raw_reg & irq_enable_reg))
+  else $error("irq differs from the enabled status");
+
+endmodule
+
+bind bw_csr bw_csr_checker u_bw_csr_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_apb_psel         (s_apb_psel),
+    .s_apb_penable      (s_apb_penable),
+    .s_apb_pwrite       (s_apb_pwrite),
+    .s_apb_paddr        (s_apb_paddr),
+    .s_apb_pwdata       (s_apb_pwdata),
+    .s_apb_pstrb        (s_apb_pstrb),
+    .s_apb_pready       (s_apb_pready),
+    .s_apb_pslverr      (s_apb_pslverr),
+    .irq                (irq),
+    .init_done          (init_done),
+    .m_cmd_valid        (m_cmd_valid),
+    .m_cmd_ready        (m_cmd_ready),
+    .m_cmd_instrument   (m_cmd_instrument),
+    .m_cmd_code         (m_cmd_code),
+    .cmd_done_valid     (cmd_done_valid),
+    .cmd_done_instrument(cmd_done_instrument),
+    .inflight_wide      (inflight_wide),
+    .irq_raw_reg        (irq_raw_reg),
+    .irq_enable_reg     (irq_enable_reg),
+    .cmd_fifo_count     (cmd_fifo_count),
+    .cmd_issue          (cmd_issue)
+);
