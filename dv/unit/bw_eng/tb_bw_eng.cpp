@@ -1,0 +1,1086 @@
+// Book engine testbench
+
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+
+#include "Vbw_eng.h"
+#include "eng_model.h"
+#include "verilated.h"
+
+using namespace eng;
+
+// Sizes set by the vflags file of this folder
+static const Geometry GEOM{16, 1024, 64, 256, 8, 32, 5};
+static const uint64_t WATCHDOG_CYCLES = 20000;
+static const int STREAK_LIMIT = 3;
+
+// Op bus and other field positions of the shared definitions
+namespace f {
+constexpr int CODE = 0, INSTR = 4, SESSION = 11, SIDE = 15, OTYPE = 16, PLACE = 17, TICK = 19,
+              SEQ = 30, COID = 62, PRICE = 126, QTY = 190, DISP = 222, REASON = 254,
+              CHANNEL = 262, KIND = 267, HANDLE = 270, FILL_QTY = 285, VOLUME = 317, AUX = 365,
+              FLAGS = 429, PHASE = 437;
+constexpr int C_CODE = 0, C_INSTR = 4, C_PHASE = 11, C_FLAGS = 14, C_AUX = 22, C_PRICE = 86;
+constexpr int L_VALID = 0, L_INSTR = 1, L_SIDE = 8, L_TICK = 9, L_QTY = 20, L_COUNT = 68,
+              L_HEAD = 84, L_TAIL = 99;
+constexpr int A_Q[3] = {0, 94, 188};
+constexpr int A_HEAD = 0, A_TAIL = 15, A_COUNT = 30, A_TOTAL = 46, A_INBAND = 282;
+}  // namespace f
+
+static void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    uint32_t m = 1u << (b % 32);
+    if ((v >> i) & 1) w[b / 32] |= m;
+    else w[b / 32] &= ~m;
+  }
+}
+static uint64_t get_bits(const uint32_t* w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    v |= uint64_t((w[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return v;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : model_(GEOM), rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vbw_eng>(ctx_.get());
+    clear_inputs();
+  }
+
+  // ---------------------------------------------------------------- driving
+  void clear_inputs() {
+    top_->s_rec_valid = 0;
+    top_->s_unx_valid = 0;
+    top_->m_msg_ready = 1;
+    top_->lvl_scan_req_valid = 0;
+    top_->bmp_scan_req_valid = 0;
+    top_->agg_scan_req_valid = 0;
+    top_->lvl_walk_buy_req_valid = 0;
+    top_->lvl_walk_sell_req_valid = 0;
+    top_->bmp_walk_buy_req_valid = 0;
+    top_->bmp_walk_sell_req_valid = 0;
+    top_->agg_walk_buy_req_valid = 0;
+    top_->agg_walk_sell_req_valid = 0;
+    top_->ost_walk_buy_req_valid = 0;
+    top_->ost_walk_sell_req_valid = 0;
+  }
+
+  void encode(const Op& op, uint32_t* w) {
+    for (int i = 0; i < 14; i++) w[i] = 0;
+    set_bits(w, f::CODE, 4, op.code);
+    set_bits(w, f::INSTR, 7, op.instr);
+    set_bits(w, f::SESSION, 4, op.session);
+    set_bits(w, f::SIDE, 1, op.side);
+    set_bits(w, f::OTYPE, 1, op.otype);
+    set_bits(w, f::PLACE, 2, op.place);
+    set_bits(w, f::TICK, 11, op.tick);
+    set_bits(w, f::SEQ, 32, op.seq);
+    set_bits(w, f::COID, 64, op.coid);
+    set_bits(w, f::PRICE, 64, op.price);
+    set_bits(w, f::QTY, 32, op.qty);
+    set_bits(w, f::DISP, 32, op.disp);
+    set_bits(w, f::REASON, 8, op.reason);
+    set_bits(w, f::CHANNEL, 5, op.channel);
+    set_bits(w, f::KIND, 3, op.kind);
+    set_bits(w, f::HANDLE, 15, op.handle);
+    set_bits(w, f::FILL_QTY, 32, op.fill_qty);
+    set_bits(w, f::VOLUME, 48, op.volume);
+    set_bits(w, f::AUX, 64, op.aux);
+    set_bits(w, f::FLAGS, 8, op.flags);
+    set_bits(w, f::PHASE, 3, op.phase);
+  }
+
+  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
+    va_list ap;
+    va_start(ap, fmt);
+    if (errors_ < 20) {
+      std::printf("  ERROR cycle %llu: ", (unsigned long long)cycle_);
+      std::vprintf(fmt, ap);
+      std::printf("\n");
+    }
+    va_end(ap);
+    errors_++;
+  }
+
+  // One clock cycle: drive, sample handshakes and outputs, then the edge
+  void step() {
+    if (!rec_active_ && !rec_q_.empty()) {
+      if (rec_gap_ > 0) rec_gap_--;
+      else rec_active_ = true;
+    }
+    if (!unx_active_ && !unx_q_.empty()) {
+      if (unx_gap_ > 0) unx_gap_--;
+      else unx_active_ = true;
+    }
+    top_->s_rec_valid = rec_active_;
+    top_->s_unx_valid = unx_active_;
+    if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
+    if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
+    top_->m_msg_ready = (uni(rng_) < backpressure_) ? 0 : 1;
+    top_->rst_n = 1;
+    top_->clk = 0;
+    top_->eval();
+
+    bool rec_fire = top_->s_rec_valid && top_->s_rec_ready;
+    bool unx_fire = top_->s_unx_valid && top_->s_unx_ready;
+    if ((rec_fire || unx_fire) && !top_->init_done) error("op accepted before init_done");
+    if (rec_fire && unx_fire) error("both op inputs granted in one cycle");
+
+    // Uncross ops first, records at least once in four grants while both wait
+    if (top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
+      both_wait_grants_++;
+      if (unx_fire) {
+        streak_++;
+        if (streak_ > STREAK_LIMIT) error("record op starved for %d uncross grants", streak_);
+      } else {
+        if (streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
+        streak_ = 0;
+        rec_turns_++;
+      }
+    }
+    if (rec_fire) {
+      streak_ = 0;
+      grant(rec_q_.front());
+      rec_q_.pop_front();
+      rec_active_ = false;
+      rec_gap_ = draw_gap();
+    }
+    if (unx_fire) {
+      grant(unx_q_.front());
+      unx_q_.pop_front();
+      unx_active_ = false;
+      unx_gap_ = draw_gap();
+    }
+
+    bool msg_fire = top_->m_msg_valid && top_->m_msg_ready;
+    bool notice = top_->commit_valid;
+    if (msg_fire || notice) check_output(msg_fire, notice);
+
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  int draw_gap() {
+    if (gap_prob_ <= 0.0) return 0;
+    int g = 0;
+    while (uni(rng_) < gap_prob_ && g < 8) g++;
+    return g;
+  }
+
+  void grant(const Op& op) {
+    grant_cycles_.push_back(cycle_);
+    Event ev = model_.apply(op);
+    if (ev.msg || ev.notice) expected_.push_back(ev);
+  }
+
+  void check_output(bool msg_fire, bool notice) {
+    if (expected_.empty()) {
+      error("unexpected output (message %d, notice %d)", msg_fire, notice);
+      return;
+    }
+    Event ev = expected_.front();
+    expected_.pop_front();
+    if (bool(ev.msg) != msg_fire || bool(ev.notice) != notice) {
+      error("output kind: message %d notice %d, expected message %d notice %d", msg_fire, notice,
+            bool(ev.msg), bool(ev.notice));
+      return;
+    }
+    if (msg_fire) {
+      const uint32_t* w = top_->m_msg_data.data();
+      bool same = true;
+      for (int i = 0; i < 32; i++) {
+        if (uint8_t(w[i / 4] >> (8 * (i % 4))) != ev.msg->b[i]) same = false;
+      }
+      if (!same) {
+        std::string got, exp;
+        char buf[4];
+        for (int i = 0; i < 32; i++) {
+          std::snprintf(buf, sizeof buf, "%02x", uint8_t(w[i / 4] >> (8 * (i % 4))));
+          got += buf;
+          std::snprintf(buf, sizeof buf, "%02x", ev.msg->b[i]);
+          exp += buf;
+        }
+        error("message mismatch\n    got %s\n    exp %s", got.c_str(), exp.c_str());
+      }
+      messages_++;
+    }
+    if (notice) {
+      const uint32_t* w = top_->commit_data.data();
+      const Notice& n = *ev.notice;
+      if (int(get_bits(w, f::C_CODE, 4)) != n.code || int(get_bits(w, f::C_INSTR, 7)) != n.instr ||
+          int(get_bits(w, f::C_PHASE, 3)) != n.phase ||
+          int(get_bits(w, f::C_FLAGS, 8)) != n.flags || get_bits(w, f::C_AUX, 64) != n.aux ||
+          get_bits(w, f::C_PRICE, 64) != n.price)
+        error("commit notice mismatch for op code %d", n.code);
+      notices_++;
+    }
+  }
+
+  bool idle() const {
+    return rec_q_.empty() && unx_q_.empty() && !rec_active_ && !unx_active_ && expected_.empty();
+  }
+
+  // Run until every op is granted and every output seen
+  void drain() {
+    uint64_t start = cycle_;
+    while (!idle()) {
+      step();
+      if (cycle_ - start > WATCHDOG_CYCLES) {
+        error("watchdog: engine hung with %zu outputs outstanding", expected_.size());
+        rec_q_.clear();
+        unx_q_.clear();
+        rec_active_ = unx_active_ = false;
+        expected_.clear();
+        return;
+      }
+    }
+    for (int i = 0; i < 4; i++) step();
+  }
+
+  void reset(int cycles = 4) {
+    clear_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < cycles; i++) {
+      top_->clk = 0;
+      top_->eval();
+      if (i > 0 && (top_->m_msg_valid || top_->commit_valid)) error("output valid in reset");
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+    top_->rst_n = 1;
+    model_.reset();
+    rec_q_.clear();
+    unx_q_.clear();
+    rec_active_ = unx_active_ = false;
+    expected_.clear();
+    streak_ = 0;
+  }
+
+  void wait_init() {
+    uint64_t start = cycle_;
+    while (!top_->init_done) {
+      step();
+      if (cycle_ - start > WATCHDOG_CYCLES) {
+        error("watchdog: init_done never rose");
+        return;
+      }
+    }
+  }
+
+  // ---------------------------------------------------------------- ops
+  Op add(int instr, int side, int otype, int place, int tick, uint32_t qty, int session,
+         uint64_t coid) {
+    Op op;
+    op.code = OP_ADD;
+    op.kind = 1;
+    op.instr = instr;
+    op.side = side;
+    op.otype = otype;
+    op.place = otype ? PLACE_MARKET : place;
+    op.tick = tick;
+    op.qty = qty;
+    op.disp = (uni(rng_) < 0.2) ? qty / 3 : 0;
+    op.session = session;
+    op.channel = session;
+    op.coid = coid;
+    op.seq = ++seq_;
+    op.price = otype ? 0 : 100000000ull + uint64_t(tick) * 500000ull + uint64_t(place) * 7;
+    return op;
+  }
+  Op cancel(int instr, int session, uint64_t coid) {
+    Op op;
+    op.code = OP_CANCEL;
+    op.kind = 2;
+    op.instr = instr;
+    op.session = session;
+    op.channel = session;
+    op.coid = coid;
+    op.seq = ++seq_;
+    op.side = int(rng_() & 1);
+    return op;
+  }
+  Op random_add(int instr_limit = 16, int tick_span = 6) {
+    int instr = int(rng_() % uint64_t(instr_limit));
+    int side = int(rng_() & 1);
+    double r = uni(rng_);
+    int otype = r < 0.1 ? 1 : 0;
+    int place = r < 0.75 ? PLACE_IN_BAND : (r < 0.87 ? PLACE_THROUGH : PLACE_OUTSIDE);
+    int tick = place == PLACE_IN_BAND ? 1020 + int(rng_() % uint64_t(tick_span)) : 0;
+    if (place == PLACE_OUTSIDE) tick = 0;
+    uint32_t qty = 1 + uint32_t(rng_() % 999999);
+    return add(instr, side, otype, place, tick, qty, int(rng_() % 16), next_coid());
+  }
+  uint64_t next_coid() { return 0x5A00000000000000ull ^ (rng_() & 0x00FFFFFFFFFFFFFFull); }
+  Op random_cancel() {
+    auto& orders = model_.orders();
+    double r = uni(rng_);
+    if (orders.empty() || r < 0.08) return cancel(int(rng_() % 16), int(rng_() % 16), next_coid());
+    auto it = orders.begin();
+    std::advance(it, long(rng_() % orders.size()));
+    const Order& o = it->second;
+    int instr = o.instr;
+    if (r < 0.15) instr = (instr + 1 + int(rng_() % 15)) % 16;
+    return cancel(instr, o.session, o.coid);
+  }
+  Op random_record_other() {
+    Op op;
+    op.seq = ++seq_;
+    op.session = int(rng_() % 16);
+    op.channel = op.session;
+    if (rng_() & 1) {
+      op.code = OP_REJECT;
+      op.reason = 1 + int(rng_() % 17);
+      op.coid = rng_();
+      op.side = int(rng_() & 1);
+      op.otype = int(rng_() & 1);
+      op.aux = (rng_() & 0xFFFF) | (uint64_t(1 + rng_() % 4) << 16);
+      op.kind = 1;
+    } else {
+      op.code = OP_ACK;
+      op.kind = 4;
+    }
+    return op;
+  }
+  Op random_uncross_op() {
+    static const int codes[] = {OP_UNCROSS, OP_STATE, OP_AUCTION, OP_EXTENSION, OP_FENCE, OP_DONE};
+    Op op;
+    op.code = codes[rng_() % 6];
+    op.instr = int(rng_() % 16);
+    op.phase = int(rng_() % 6);
+    op.flags = int(rng_() & 0xFF);
+    op.aux = rng_() & 0x0003FFFFFFFFFFFFull;
+    op.price = rng_();
+    op.tick = int(rng_() % 2048);
+    op.volume = rng_() & 0xFFFFFFFFFFFFull;
+    return op;
+  }
+
+  void push_rec(const Op& op) { rec_q_.push_back(op); }
+  void push_unx(const Op& op) { unx_q_.push_back(op); }
+
+  // Random traffic on both inputs
+  void traffic(int records, double unx_rate, double cancel_share) {
+    int made = 0;
+    uint64_t start = cycle_;
+    while (made < records || !idle()) {
+      if (made < records && rec_q_.empty()) {
+        double r = uni(rng_);
+        if (r < cancel_share) push_rec(random_cancel());
+        else if (r < cancel_share + 0.1) push_rec(random_record_other());
+        else push_rec(random_add());
+        made++;
+      }
+      if (made < records && unx_q_.empty() && uni(rng_) < unx_rate) push_unx(random_uncross_op());
+      step();
+      if (made % 500 == 0 && made > 0 && rec_q_.empty()) progress_ = made;
+      if (cycle_ - start > WATCHDOG_CYCLES * 20) {
+        error("watchdog: traffic did not finish");
+        break;
+      }
+    }
+    drain();
+  }
+
+  // ---------------------------------------------------------------- book check
+  void idle_step() { step(); }
+
+  uint32_t scan_summary(int instr, int side) {
+    top_->bmp_scan_sum_instrument = instr;
+    idle_step();
+    return side ? top_->bmp_scan_sum_sell : top_->bmp_scan_sum_buy;
+  }
+
+  std::pair<uint64_t, uint64_t> scan_row(int instr, int row) {
+    top_->bmp_scan_req_valid = 1;
+    top_->bmp_scan_req_instrument = instr;
+    top_->bmp_scan_req_row = row;
+    idle_step();
+    top_->bmp_scan_req_valid = 0;
+    for (int i = 0; i < 8 && !top_->bmp_scan_rsp_valid; i++) idle_step();
+    if (!top_->bmp_scan_rsp_valid) error("bitmap scan gave no response");
+    return {top_->bmp_scan_rsp_buy_word, top_->bmp_scan_rsp_sell_word};
+  }
+
+  struct LevelScan {
+    bool buy_found, sell_found;
+    uint64_t buy_qty, sell_qty;
+    int buy_head, sell_head;
+  };
+  LevelScan scan_level(int instr, int tick) {
+    top_->lvl_scan_req_valid = 1;
+    top_->lvl_scan_req_instrument = instr;
+    top_->lvl_scan_req_tick = tick;
+    idle_step();
+    top_->lvl_scan_req_valid = 0;
+    for (int i = 0; i < 8 && !top_->lvl_scan_rsp_valid; i++) idle_step();
+    if (!top_->lvl_scan_rsp_valid) error("level scan gave no response");
+    return {bool(top_->lvl_scan_rsp_buy_found), bool(top_->lvl_scan_rsp_sell_found),
+            top_->lvl_scan_rsp_buy_qty, top_->lvl_scan_rsp_sell_qty,
+            int(top_->lvl_scan_rsp_buy_head), int(top_->lvl_scan_rsp_sell_head)};
+  }
+
+  bool walk_level(int instr, int side, int tick, uint32_t* entry) {
+    top_->lvl_walk_buy_req_valid = 1;
+    top_->lvl_walk_buy_req_instrument = instr;
+    top_->lvl_walk_buy_req_side = side;
+    top_->lvl_walk_buy_req_tick = tick;
+    for (int i = 0; i < 16; i++) {
+      top_->clk = 0;
+      top_->eval();
+      bool ready = top_->lvl_walk_buy_req_ready;
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+      if (ready) break;
+    }
+    top_->lvl_walk_buy_req_valid = 0;
+    for (int i = 0; i < 8 && !top_->lvl_walk_buy_rsp_valid; i++) idle_step();
+    if (!top_->lvl_walk_buy_rsp_valid) error("level walker gave no response");
+    for (int i = 0; i < 4; i++) entry[i] = top_->lvl_walk_buy_rsp_entry[i];
+    return top_->lvl_walk_buy_rsp_found;
+  }
+
+  void scan_agg(int instr, uint32_t* buy, uint32_t* sell) {
+    top_->agg_scan_req_valid = 1;
+    top_->agg_scan_req_instrument = instr;
+    idle_step();
+    top_->agg_scan_req_valid = 0;
+    for (int i = 0; i < 8 && !top_->agg_scan_rsp_valid; i++) idle_step();
+    if (!top_->agg_scan_rsp_valid) error("totals scan gave no response");
+    for (int i = 0; i < 11; i++) {
+      buy[i] = top_->agg_scan_rsp_buy_entry[i];
+      sell[i] = top_->agg_scan_rsp_sell_entry[i];
+    }
+  }
+
+  // Walk one queue through the store's walker port and match it with the model
+  void walk_queue(const char* what, int head, int tail, int count,
+                  const std::deque<uint64_t>& ids) {
+    if (count != int(ids.size())) {
+      error("%s: count %d, model %zu", what, count, ids.size());
+      return;
+    }
+    int h = head;
+    int last = -1;
+    for (size_t i = 0; i < ids.size(); i++) {
+      top_->ost_walk_buy_req_valid = 1;
+      top_->ost_walk_buy_req_handle = h;
+      idle_step();
+      top_->ost_walk_buy_req_valid = 0;
+      if (!top_->ost_walk_buy_rsp_valid) error("store walker gave no response");
+      Order& o = model_.orders().at(ids[i]);
+      if (top_->ost_walk_buy_rsp_qty != o.rem || top_->ost_walk_buy_rsp_price != o.price) {
+        error("%s position %zu: qty %u price %llu, model qty %u price %llu", what, i,
+              top_->ost_walk_buy_rsp_qty, (unsigned long long)top_->ost_walk_buy_rsp_price,
+              o.rem, (unsigned long long)o.price);
+        return;
+      }
+      o.handle = h;
+      last = h;
+      bool more = top_->ost_walk_buy_rsp_next_valid;
+      if (more != (i + 1 < ids.size())) {
+        error("%s position %zu: next valid %d", what, i, more);
+        return;
+      }
+      h = top_->ost_walk_buy_rsp_next;
+    }
+    if (!ids.empty() && last != tail) error("%s: tail %d, walk ended at %d", what, tail, last);
+  }
+
+  // Fence, then compare every table the engine keeps with the model
+  void check_book(const char* name) {
+    drain();
+    Op fence;
+    fence.code = OP_FENCE;
+    push_unx(fence);
+    drain();
+    for (auto& kv : model_.orders()) kv.second.handle = -1;
+    int before = errors_;
+    for (int instr = 0; instr < GEOM.instruments; instr++) {
+      // Bitmap rows and words
+      uint64_t words[2][32] = {};
+      for (auto& [k, q] : model_.levels()) {
+        if (std::get<0>(k) != instr) continue;
+        int t = std::get<2>(k);
+        words[std::get<1>(k)][t / 64] |= 1ull << (t % 64);
+      }
+      uint32_t sum_exp[2] = {0, 0};
+      for (int s = 0; s < 2; s++) {
+        for (int r = 0; r < 32; r++) {
+          if (words[s][r]) sum_exp[s] |= 1u << r;
+        }
+      }
+      uint32_t sum_buy = scan_summary(instr, 0);
+      uint32_t sum_sell = top_->bmp_scan_sum_sell;
+      if (sum_buy != sum_exp[0] || sum_sell != sum_exp[1])
+        error("instrument %d bitmap summary %08x/%08x, model %08x/%08x", instr, sum_buy,
+              sum_sell, sum_exp[0], sum_exp[1]);
+      for (int r = 0; r < 32; r++) {
+        if (!(((sum_buy | sum_exp[0] | sum_sell | sum_exp[1]) >> r) & 1)) continue;
+        auto [wb, ws] = scan_row(instr, r);
+        if (wb != words[0][r] || ws != words[1][r])
+          error("instrument %d row %d words %016llx/%016llx, model %016llx/%016llx", instr, r,
+                (unsigned long long)wb, (unsigned long long)ws,
+                (unsigned long long)words[0][r], (unsigned long long)words[1][r]);
+      }
+
+      // Levels through the scan and walker ports
+      std::set<int> ticks;
+      for (auto& [k, q] : model_.levels()) {
+        if (std::get<0>(k) == instr) ticks.insert(std::get<2>(k));
+      }
+      for (int t : ticks) {
+        LevelScan ls = scan_level(instr, t);
+        for (int s = 0; s < 2; s++) {
+          auto it = model_.levels().find({instr, s, t});
+          bool exp = it != model_.levels().end();
+          bool got = s ? ls.sell_found : ls.buy_found;
+          if (got != exp) {
+            error("instrument %d side %d tick %d: scan found %d, model %d", instr, s, t, got, exp);
+            continue;
+          }
+          if (!exp) continue;
+          uint64_t qty = s ? ls.sell_qty : ls.buy_qty;
+          if (qty != model_.queue_total(it->second))
+            error("instrument %d side %d tick %d: scan qty %llu, model %llu", instr, s, t,
+                  (unsigned long long)qty, (unsigned long long)model_.queue_total(it->second));
+          uint32_t e[4];
+          if (!walk_level(instr, s, t, e)) {
+            error("instrument %d side %d tick %d: walker did not find the level", instr, s, t);
+            continue;
+          }
+          if (!get_bits(e, f::L_VALID, 1) || int(get_bits(e, f::L_INSTR, 7)) != instr ||
+              int(get_bits(e, f::L_SIDE, 1)) != s || int(get_bits(e, f::L_TICK, 11)) != t)
+            error("instrument %d side %d tick %d: level key wrong", instr, s, t);
+          if (get_bits(e, f::L_QTY, 48) != model_.queue_total(it->second))
+            error("instrument %d side %d tick %d: level qty wrong", instr, s, t);
+          char what[64];
+          std::snprintf(what, sizeof what, "level %d/%d/%d", instr, s, t);
+          walk_queue(what, int(get_bits(e, f::L_HEAD, 15)), int(get_bits(e, f::L_TAIL, 15)),
+                     int(get_bits(e, f::L_COUNT, 16)), it->second);
+        }
+      }
+
+      // Totals and special queues
+      uint32_t ab[11], as[11];
+      scan_agg(instr, ab, as);
+      for (int s = 0; s < 2; s++) {
+        uint32_t* a = s ? as : ab;
+        if (get_bits(a, f::A_INBAND, 48) != model_.inband_total(instr, s))
+          error("instrument %d side %d in-band total %llu, model %llu", instr, s,
+                (unsigned long long)get_bits(a, f::A_INBAND, 48),
+                (unsigned long long)model_.inband_total(instr, s));
+        for (int k = 1; k <= 3; k++) {
+          const auto& q = model_.special(instr, s, k);
+          int base = f::A_Q[k - 1];
+          if (get_bits(a, base + f::A_TOTAL, 48) != model_.queue_total(q))
+            error("instrument %d side %d queue %d total wrong", instr, s, k);
+          char what[64];
+          std::snprintf(what, sizeof what, "queue %d/%d/%d", instr, s, k);
+          walk_queue(what, int(get_bits(a, base + f::A_HEAD, 15)),
+                     int(get_bits(a, base + f::A_TAIL, 15)),
+                     int(get_bits(a, base + f::A_COUNT, 16)), q);
+        }
+      }
+    }
+    if (top_->orders_live != model_.orders_live())
+      error("orders_live %d, model %d", top_->orders_live, model_.orders_live());
+    if (top_->levels_live != model_.levels_live())
+      error("levels_live %d, model %d", top_->levels_live, model_.levels_live());
+    if (top_->oid_stash_used != model_.oid_stash_used())
+      error("order-ID stash %d, model %d", top_->oid_stash_used, model_.oid_stash_used());
+    if (top_->lvl_stash_used != model_.lvl_stash_used())
+      error("level stash %d, model %d", top_->lvl_stash_used, model_.lvl_stash_used());
+    std::printf("  book check %s: %d orders, %d levels, %s\n", name, model_.orders_live(),
+                model_.levels_live(), errors_ == before ? "match" : "MISMATCH");
+  }
+
+  // Fill or purge the orders of a model queue in rank order, as a walker would
+  void fill_queue(const std::deque<uint64_t>& ids_in, int code, double partial_share,
+                  uint64_t price) {
+    std::deque<uint64_t> ids = ids_in;
+    for (auto id : ids) {
+      Order& o = model_.orders().at(id);
+      if (o.handle < 0) {
+        error("fill of an order with no known handle");
+        return;
+      }
+      Op op;
+      op.code = code;
+      op.instr = o.instr;
+      op.side = o.side;
+      op.handle = o.handle;
+      op.price = price;
+      op.fill_qty = o.rem;
+      if (code == OP_FILL && o.rem > 1 && uni(rng_) < partial_share) op.fill_qty = o.rem / 2;
+      push_unx(op);
+    }
+  }
+
+  // ---------------------------------------------------------------- results
+  void begin(const char* name) {
+    std::printf("test %s\n", name);
+    std::fflush(stdout);
+    errors_ = 0;
+    gap_prob_ = 0.3;
+    backpressure_ = 0.2;
+  }
+  void end(const char* name) {
+    if (errors_ == 0) {
+      passed_++;
+      std::printf("  PASS %s (%llu cycles so far)\n", name, (unsigned long long)cycle_);
+    } else {
+      failed_++;
+      std::printf("  FAIL %s with %d errors\n", name, errors_);
+    }
+    std::fflush(stdout);
+  }
+
+  std::uniform_real_distribution<double> uni{0.0, 1.0};
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vbw_eng> top_;
+  Model model_;
+  std::mt19937_64 rng_;
+  std::deque<Op> rec_q_, unx_q_;
+  std::deque<Event> expected_;
+  std::vector<uint64_t> grant_cycles_;
+  bool rec_active_ = false, unx_active_ = false;
+  int rec_gap_ = 0, unx_gap_ = 0;
+  double gap_prob_ = 0.3, backpressure_ = 0.2;
+  int errors_ = 0, passed_ = 0, failed_ = 0, streak_ = 0;
+  int progress_ = 0;
+  uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
+  uint32_t seq_ = 0;
+};
+
+// -------------------------------------------------------------------- tests
+
+static void fresh(Bench& b) {
+  b.reset();
+  b.wait_init();
+}
+
+static void test_basic(Bench& b) {
+  b.begin("basic_add_cancel");
+  fresh(b);
+  uint64_t k = 0x1000;
+  for (int side = 0; side < 2; side++) {
+    for (int i = 0; i < 3; i++) b.push_rec(b.add(2, side, 0, PLACE_IN_BAND, 1024 + i, 100 + i, 3, k++));
+    b.push_rec(b.add(2, side, 1, PLACE_MARKET, 0, 50, 4, k++));
+    b.push_rec(b.add(2, side, 0, PLACE_THROUGH, 0, 60, 4, k++));
+    b.push_rec(b.add(2, side, 0, PLACE_OUTSIDE, 0, 70, 4, k++));
+    b.push_rec(b.add(2, side, 0, PLACE_IN_BAND, 1024, 80, 5, k++));
+  }
+  b.drain();
+  b.check_book("after adds");
+  b.push_rec(b.cancel(2, 3, 0x1000));
+  b.push_rec(b.cancel(2, 4, 0x1003));
+  b.push_rec(b.cancel(2, 5, 0x1006));
+  b.push_rec(b.cancel(2, 3, 0x1000));
+  b.drain();
+  b.check_book("after cancels");
+  b.end("basic_add_cancel");
+}
+
+static void test_random(Bench& b) {
+  b.begin("random_many_instruments");
+  fresh(b);
+  b.traffic(2500, 0.15, 0.3);
+  b.check_book("after random traffic");
+  b.traffic(1500, 0.15, 0.55);
+  b.check_book("after cancel-heavy traffic");
+  b.end("random_many_instruments");
+}
+
+static void test_store_full(Bench& b) {
+  b.begin("store_full");
+  fresh(b);
+  b.backpressure_ = 0.0;
+  uint64_t k = 0x2000;
+  for (int i = 0; i < GEOM.orders; i++) {
+    int instr = i % 16;
+    b.push_rec(b.add(instr, i & 1, i % 7 == 0, PLACE_IN_BAND, 1000 + (i / 32) % 2, 10 + i, i % 16, k++));
+  }
+  b.drain();
+  if (b.model_.orders_live() != GEOM.orders) b.error("model store not full: %d", b.model_.orders_live());
+  b.push_rec(b.add(1, 0, 0, PLACE_IN_BAND, 1000, 5, 1, 0x9999));
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 1000, 5, 0, 0x2000));
+  b.drain();
+  b.push_rec(b.cancel(0, 0, 0x2000));
+  b.push_rec(b.add(1, 0, 0, PLACE_IN_BAND, 1000, 5, 1, 0x9999));
+  b.push_rec(b.add(1, 0, 0, PLACE_IN_BAND, 1000, 5, 1, 0x999A));
+  b.drain();
+  b.check_book("full store");
+  b.end("store_full");
+}
+
+// Keys whose two buckets are the same pair
+static std::vector<uint64_t> colliding_keys(Bench& b, int session, size_t n) {
+  std::vector<uint64_t> keys;
+  int b0 = b.model_.oid_bucket(0, session, 1), b1 = b.model_.oid_bucket(1, session, 1);
+  for (uint64_t c = 1; keys.size() < n; c++) {
+    if (b.model_.oid_bucket(0, session, c) == b0 && b.model_.oid_bucket(1, session, c) == b1)
+      keys.push_back(c);
+  }
+  return keys;
+}
+
+static void test_id_table_full(Bench& b) {
+  b.begin("id_table_full");
+  fresh(b);
+  auto keys = colliding_keys(b, 6, 18);
+  for (auto c : keys) b.push_rec(b.add(3, 0, 0, PLACE_IN_BAND, 1010, 7, 6, c));
+  b.drain();
+  if (b.model_.oid_stash_used() != 8) b.error("model stash %d, crafted keys missed", b.model_.oid_stash_used());
+  b.push_rec(b.cancel(3, 6, keys[2]));
+  b.push_rec(b.add(3, 0, 0, PLACE_IN_BAND, 1010, 9, 6, keys[17]));
+  b.drain();
+  b.check_book("order-ID table full");
+  b.end("id_table_full");
+}
+
+static void test_level_table_full(Bench& b) {
+  b.begin("level_table_full");
+  fresh(b);
+  // Fill the live-level limit, then one more level
+  uint64_t k = 0x3000;
+  for (int i = 0; i < GEOM.levels + 2; i++)
+    b.push_rec(b.add(i % 16, (i / 16) & 1, 0, PLACE_IN_BAND, 900 + i / 32, 10, 1, k++));
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 900, 11, 1, k++));
+  b.drain();
+  b.check_book("live-level limit");
+
+  // Levels whose buckets collide, until buckets and stash are full
+  fresh(b);
+  std::vector<std::pair<int, int>> keys;
+  int b0 = b.model_.lvl_bucket(0, 0, 0), b1 = b.model_.lvl_bucket(1, 0, 0);
+  for (int instr = 0; instr < 16 && keys.size() < 12; instr++) {
+    for (int t = 0; t < BAND_TICKS && keys.size() < 12; t++) {
+      if (b.model_.lvl_bucket(0, instr, t) == b0 && b.model_.lvl_bucket(1, instr, t) == b1)
+        keys.push_back({instr, t});
+    }
+  }
+  for (auto [instr, t] : keys) {
+    b.push_rec(b.add(instr, 0, 0, PLACE_IN_BAND, t, 10, 2, k++));
+    b.push_rec(b.add(instr, 1, 0, PLACE_IN_BAND, t, 10, 2, k++));
+  }
+  b.drain();
+  b.check_book("colliding levels");
+  b.end("level_table_full");
+}
+
+static void test_reject_unchanged(Bench& b) {
+  b.begin("reject_unchanged");
+  fresh(b);
+  b.traffic(600, 0.0, 0.2);
+  b.check_book("before rejects");
+  int stash = b.top_->oid_stash_used, lstash = b.top_->lvl_stash_used;
+  int live = b.top_->orders_live, levels = b.top_->levels_live;
+  // Duplicates, unknown IDs and wrong instruments, back to back
+  auto& orders = b.model_.orders();
+  int n = 0;
+  for (auto& [id, o] : orders) {
+    if (n++ > 40) break;
+    b.push_rec(b.add(o.instr, o.side, 0, PLACE_IN_BAND, 1500, 9, o.session, o.coid));
+    b.push_rec(b.cancel((o.instr + 3) % 16, o.session, o.coid));
+    b.push_rec(b.cancel(o.instr, (o.session + 1) % 16, o.coid ^ 0x77));
+  }
+  b.drain();
+  if (b.top_->oid_stash_used != stash || b.top_->lvl_stash_used != lstash ||
+      b.top_->orders_live != live || b.top_->levels_live != levels)
+    b.error("counters changed by rejected ops");
+  b.check_book("after rejects");
+  b.traffic(400, 0.0, 0.3);
+  b.check_book("placement after rejects");
+  b.end("reject_unchanged");
+}
+
+static void test_dr13(Bench& b) {
+  b.begin("dr13_back_to_back");
+  std::printf("  covers DR-13: back-to-back ops on one level and one bucket, last handle\n");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  auto keys = colliding_keys(b, 9, 14);
+  for (size_t i = 0; i < keys.size(); i++) {
+    b.push_rec(b.add(5, 1, 0, PLACE_IN_BAND, 1030, uint32_t(100 + i), 9, keys[i]));
+    if (i % 3 == 2) b.push_rec(b.cancel(5, 9, keys[i - 1]));
+  }
+  for (size_t i = 0; i < keys.size(); i += 2) b.push_rec(b.cancel(5, 9, keys[i]));
+  for (size_t i = 0; i < keys.size(); i += 2) b.push_rec(b.add(5, 1, 0, PLACE_IN_BAND, 1030, 5, 9, keys[i]));
+  b.drain();
+  b.check_book("one level, one bucket pair");
+
+  // Two adds race for the last free handle
+  uint64_t k = 0x4000;
+  while (b.model_.orders_live() < GEOM.orders - 1) {
+    b.push_rec(b.add(int(k % 16), int(k & 1), 1, PLACE_MARKET, 0, 3, int(k % 16), k));
+    k++;
+    if (b.rec_q_.size() > 64) b.drain();
+  }
+  b.drain();
+  b.push_rec(b.add(6, 0, 1, PLACE_MARKET, 0, 3, 1, 0xAAAA0001));
+  b.push_rec(b.add(6, 0, 1, PLACE_MARKET, 0, 3, 1, 0xAAAA0002));
+  b.drain();
+  b.check_book("last handle");
+  b.end("dr13_back_to_back");
+}
+
+static void test_dr07(Bench& b) {
+  b.begin("dr07_cancel_wrong_instrument");
+  std::printf("  covers DR-07: a cancel naming another instrument is rejected as unknown\n");
+  fresh(b);
+  b.push_rec(b.add(7, 0, 0, PLACE_IN_BAND, 1024, 500, 2, 0xD07));
+  b.push_rec(b.add(7, 1, 1, PLACE_MARKET, 0, 400, 2, 0xD08));
+  b.push_rec(b.cancel(8, 2, 0xD07));
+  b.push_rec(b.cancel(6, 2, 0xD08));
+  b.drain();
+  b.check_book("after mismatched cancels");
+  b.push_rec(b.cancel(7, 2, 0xD07));
+  b.push_rec(b.cancel(7, 2, 0xD08));
+  b.drain();
+  b.check_book("after matching cancels");
+  b.end("dr07_cancel_wrong_instrument");
+}
+
+static void test_dr03(Bench& b) {
+  b.begin("dr03_fill_level_removal");
+  std::printf("  covers DR-03: fills update order, level, totals and bitmap in one op\n");
+  fresh(b);
+  uint64_t k = 0x5000;
+  for (int i = 0; i < 24; i++) {
+    b.push_rec(b.add(4, i & 1, 0, PLACE_IN_BAND, 1010 + (i / 2) % 4, 100 + i, 1, k++));
+  }
+  b.push_rec(b.add(4, 0, 1, PLACE_MARKET, 0, 77, 1, k++));
+  b.push_rec(b.add(4, 1, 0, PLACE_THROUGH, 0, 66, 1, k++));
+  b.drain();
+  b.check_book("before fills");
+  // Partial and complete fills of every queue, with their levels removed
+  for (auto& [key, q] : b.model_.levels()) b.fill_queue(q, OP_FILL, 0.3, 123456789);
+  b.fill_queue(b.model_.special(4, 0, Q_MARKET), OP_FILL, 0.0, 123456789);
+  b.fill_queue(b.model_.special(4, 1, Q_THROUGH), OP_FILL, 1.0, 123456789);
+  b.drain();
+  b.check_book("after fills");
+  b.end("dr03_fill_level_removal");
+}
+
+static void test_purge(Bench& b) {
+  b.begin("purge");
+  fresh(b);
+  b.traffic(500, 0.0, 0.1);
+  b.check_book("before purge");
+  int instr = 0, best = -1;
+  for (int i = 0; i < 16; i++) {
+    int n = 0;
+    for (auto& [id, o] : b.model_.orders()) n += o.instr == i;
+    if (n > best) {
+      best = n;
+      instr = i;
+    }
+  }
+  // Purge order: market, through, outside, then levels ascending, buy then sell
+  for (int s = 0; s < 2; s++) {
+    for (int kind = 1; kind <= 3; kind++) b.fill_queue(b.model_.special(instr, s, kind), OP_PURGE, 0, 0);
+    for (auto& [key, q] : b.model_.levels()) {
+      if (std::get<0>(key) == instr && std::get<1>(key) == s) b.fill_queue(q, OP_PURGE, 0, 0);
+    }
+  }
+  b.drain();
+  b.check_book("after purge");
+  b.end("purge");
+}
+
+static void test_arbiter(Bench& b) {
+  b.begin("arbiter_one_in_four");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  uint64_t before = b.both_wait_grants_, turns = b.rec_turns_;
+  for (int i = 0; i < 200; i++) {
+    b.push_rec(b.random_record_other());
+    b.push_unx(b.random_uncross_op());
+  }
+  b.drain();
+  uint64_t both = b.both_wait_grants_ - before, rec = b.rec_turns_ - turns;
+  std::printf("  %llu grants with both waiting, %llu to records\n", (unsigned long long)both,
+              (unsigned long long)rec);
+  if (both < 100 || rec * 4 < both) b.error("arbiter share not exercised or not met");
+  b.end("arbiter_one_in_four");
+}
+
+static void test_reset(Bench& b) {
+  b.begin("reset_mid_traffic");
+  fresh(b);
+  // Start traffic, then pull reset while ops and messages are in flight
+  for (int i = 0; i < 300; i++) {
+    if (b.rec_q_.empty()) b.push_rec(b.random_add());
+    if (b.unx_q_.empty() && (i % 5 == 0)) b.push_unx(b.random_uncross_op());
+    b.step();
+  }
+  b.reset(3);
+  // Hold an op valid from the first cycle after reset
+  b.push_rec(b.add(1, 0, 0, PLACE_IN_BAND, 1024, 42, 1, 0xBEEF));
+  b.gap_prob_ = 0.0;
+  uint64_t start = b.cycle_;
+  b.wait_init();
+  std::printf("  init took %llu cycles\n", (unsigned long long)(b.cycle_ - start));
+  b.drain();
+  b.traffic(400, 0.1, 0.3);
+  b.check_book("after reset");
+  b.end("reset_mid_traffic");
+}
+
+// Average cycles per op over a block of records, taken from grant times
+static double block_rate(Bench& b, const std::vector<Op>& ops) {
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  size_t first = b.grant_cycles_.size();
+  for (auto& op : ops) b.push_rec(op);
+  b.drain();
+  uint64_t t0 = b.grant_cycles_[first], t1 = b.grant_cycles_.back();
+  return double(t1 - t0) / double(ops.size() - 1);
+}
+
+static void test_rate_add_cancel(Bench& b) {
+  b.begin("rate_add_cancel");
+  fresh(b);
+  const int target = GEOM.orders * 3 / 4;
+  const int block = 100;
+  uint64_t k = 0x600000;
+  std::vector<Op> fill;
+  while (int(fill.size()) < target + block / 2) fill.push_back(b.random_add(16, 2));
+  for (auto& op : fill) op.coid = k++;
+  block_rate(b, fill);
+  std::printf("  store holds %d of %d orders\n", b.model_.orders_live(), GEOM.orders);
+  double add_sum = 0, cancel_sum = 0, mix_sum = 0;
+  int rounds = 4;
+  for (int r = 0; r < rounds; r++) {
+    std::vector<Op> cancels;
+    auto it = b.model_.orders().begin();
+    for (int i = 0; i < block; i++, ++it) cancels.push_back(b.cancel(it->second.instr, it->second.session, it->second.coid));
+    double c = block_rate(b, cancels);
+    std::vector<Op> adds;
+    for (int i = 0; i < block; i++) {
+      Op op = b.random_add(16, 2);
+      op.coid = k++;
+      adds.push_back(op);
+    }
+    double a = block_rate(b, adds);
+    std::vector<Op> mix;
+    auto jt = b.model_.orders().rbegin();
+    for (int i = 0; i < block; i++) {
+      if (i & 1) {
+        mix.push_back(b.cancel(jt->second.instr, jt->second.session, jt->second.coid));
+        ++jt;
+      } else {
+        Op op = b.random_add(16, 2);
+        op.coid = k++;
+        mix.push_back(op);
+      }
+    }
+    double m = block_rate(b, mix);
+    std::printf("  round %d: adds %.2f, cancels %.2f, alternating %.2f cycles per op, store %d\n", r, a, c, m,
+                b.model_.orders_live());
+    add_sum += a;
+    cancel_sum += c;
+    mix_sum += m;
+  }
+  double add_avg = add_sum / rounds, cancel_avg = cancel_sum / rounds;
+  std::printf("  adds average %.2f, cancels average %.2f, alternating %.2f cycles (target 6)\n",
+              add_avg, cancel_avg, mix_sum / rounds);
+  if (add_avg > 6.0) b.error("adds average %.2f cycles, above 6", add_avg);
+  if (cancel_avg > 6.0) b.error("cancels average %.2f cycles, above 6", cancel_avg);
+  b.check_book("after rate run");
+  b.end("rate_add_cancel");
+}
+
+static void test_rate_fill(Bench& b) {
+  b.begin("rate_fill");
+  fresh(b);
+  b.backpressure_ = 0.0;
+  uint64_t k = 0x700000;
+  for (int i = 0; i < 400; i++) b.push_rec(b.add(9, i & 1, 0, PLACE_IN_BAND, 1000 + (i / 2) % 8, 50 + i, i % 16, k++));
+  b.drain();
+  b.check_book("before fills");
+  // Both sides interleaved, in rank order, as the two walkers would issue them
+  std::vector<Op> ops;
+  for (int s = 0; s < 2; s++) {
+    std::vector<Op> side_ops;
+    for (auto& [key, q] : b.model_.levels()) {
+      if (std::get<1>(key) != s) continue;
+      for (auto id : q) {
+        Order& o = b.model_.orders().at(id);
+        Op op;
+        op.code = OP_FILL;
+        op.instr = o.instr;
+        op.side = s;
+        op.handle = o.handle;
+        op.price = 987654321;
+        op.fill_qty = (side_ops.size() % 5 == 4) ? o.rem / 2 : o.rem;
+        side_ops.push_back(op);
+        if (op.fill_qty != o.rem) break;
+      }
+    }
+    if (s == 0) ops = side_ops;
+    else {
+      std::vector<Op> merged;
+      for (size_t i = 0; i < std::max(ops.size(), side_ops.size()); i++) {
+        if (i < ops.size()) merged.push_back(ops[i]);
+        if (i < side_ops.size()) merged.push_back(side_ops[i]);
+      }
+      ops = merged;
+    }
+  }
+  b.gap_prob_ = 0.0;
+  size_t first = b.grant_cycles_.size();
+  for (auto& op : ops) b.push_unx(op);
+  b.drain();
+  double rate = double(b.grant_cycles_.back() - b.grant_cycles_[first]) / double(ops.size() - 1);
+  std::printf("  %zu fills at %.2f cycles per fill (target 2)\n", ops.size(), rate);
+  if (rate > 2.0) b.error("fills average %.2f cycles, above 2", rate);
+  b.check_book("after fills");
+  b.end("rate_fill");
+}
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+seed=", 0) == 0) seed = std::stoull(a.substr(6));
+  }
+  Verilated::commandArgs(argc, argv);
+  std::printf("bw_eng testbench, seed %llu\n", (unsigned long long)seed);
+  Bench b(seed);
+  const std::vector<std::function<void(Bench&)>> tests = {
+      test_basic,        test_random,     test_store_full,      test_id_table_full,
+      test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
+      test_dr03,         test_purge,      test_arbiter,         test_reset,
+      test_rate_add_cancel, test_rate_fill};
+  for (auto& t : tests) {
+    try {
+      t(b);
+    } catch (const std::exception& e) {
+      b.error("exception: %s", e.what());
+      b.end("(aborted)");
+    }
+  }
+  std::printf("%llu messages and %llu notices checked in %llu cycles\n",
+              (unsigned long long)b.messages_, (unsigned long long)b.notices_,
+              (unsigned long long)b.cycle_);
+  std::printf("%d passed, %d failed\n", b.passed_, b.failed_);
+  b.top_->final();
+  return b.failed_ ? 1 : 0;
+}

@@ -1,0 +1,46 @@
+// Engine op arbiter
+
+`include "bw_defs.vh"
+
+module bw_eng_arb (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                enable,
+    input  wire                s_rec_valid,
+    output wire                s_rec_ready,
+    input  wire [`BW_OP_W-1:0] s_rec_data,
+    input  wire                s_unx_valid,
+    output wire                s_unx_ready,
+    input  wire [`BW_OP_W-1:0] s_unx_data,
+    output wire                m_op_valid,
+    input  wire                m_op_ready,
+    output wire [`BW_OP_W-1:0] m_op_data
+);
+
+  localparam integer STREAK_W = 2;
+  localparam [STREAK_W-1:0] STREAK_MAX = 2'd3;
+
+  // Uncross grants in a row while a record op waits
+  reg  [STREAK_W-1:0] streak_reg;
+
+  wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
+  wire                grant_ok = enable && m_op_ready;
+  wire                rec_fire = grant_ok && rec_turn;
+  wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      streak_reg <= {STREAK_W{1'b0}};
+    end else if (rec_fire) begin
+      streak_reg <= {STREAK_W{1'b0}};
+    end else if (unx_fire && s_rec_valid) begin
+      streak_reg <= streak_reg + 1'b1;
+    end
+  end
+
+  assign s_rec_ready = grant_ok && rec_turn;
+  assign s_unx_ready = grant_ok && !rec_turn;
+  assign m_op_valid  = enable && (s_rec_valid || s_unx_valid);
+  assign m_op_data   = rec_turn ? s_rec_data : s_unx_data;
+
+endmodule

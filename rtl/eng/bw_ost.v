@@ -1,0 +1,1187 @@
+// Order store and op sequencer
+
+`include "bw_defs.vh"
+
+module bw_ost #(
+    parameter integer NUM_ORDERS = 32768,
+    parameter integer ORDER_W    = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Ops from the arbiter
+    input  wire                s_op_valid,
+    output wire                s_op_ready,
+    input  wire [`BW_OP_W-1:0] s_op_data,
+
+    // Order-ID table
+    output wire                     oid_req_valid,
+    input  wire                     oid_req_ready,
+    output reg  [              1:0] oid_req_cmd,
+    output reg  [`BW_SESSION_W-1:0] oid_req_session,
+    output reg  [   `BW_COID_W-1:0] oid_req_coid,
+    output reg  [ `BW_HANDLE_W-1:0] oid_req_handle,
+    output reg  [`BW_OID_LOC_W-1:0] oid_req_location,
+    output reg                      oid_req_reserve,
+    input  wire                     oid_rsp_valid,
+    input  wire                     oid_rsp_found,
+    input  wire [ `BW_HANDLE_W-1:0] oid_rsp_handle,
+    input  wire [`BW_OID_LOC_W-1:0] oid_rsp_location,
+    input  wire                     oid_rsp_full,
+    input  wire                     oid_loc_valid,
+    output wire                     oid_loc_ready,
+    input  wire [ `BW_HANDLE_W-1:0] oid_loc_handle,
+    input  wire [`BW_OID_LOC_W-1:0] oid_loc_location,
+
+    // Level table
+    output wire                       lvl_req_valid,
+    input  wire                       lvl_req_ready,
+    output reg  [                1:0] lvl_req_cmd,
+    output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
+    output reg  [     `BW_TICK_W-1:0] lvl_req_tick,
+    output reg  [  `BW_LVL_LOC_W-1:0] lvl_req_location,
+    output reg  [`BW_LVL_ENTRY_W-1:0] lvl_req_entry,
+    output reg                        lvl_req_create,
+    input  wire                       lvl_rsp_valid,
+    input  wire                       lvl_rsp_buy_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_buy_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_buy_entry,
+    input  wire                       lvl_rsp_sell_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_sell_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_entry,
+    input  wire                       lvl_rsp_free_valid,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_free_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_read_entry,
+
+    // Bitmap
+    output wire                   bmp_req_valid,
+    input  wire                   bmp_req_ready,
+    output wire                   bmp_req_set,
+    output wire [`BW_INSTR_W-1:0] bmp_req_instrument,
+    output wire                   bmp_req_side,
+    output wire [ `BW_TICK_W-1:0] bmp_req_tick,
+
+    // Queues and totals
+    output wire                       agg_req_valid,
+    input  wire                       agg_req_ready,
+    output reg                        agg_req_write,
+    output reg  [    `BW_INSTR_W-1:0] agg_req_instrument,
+    output reg                        agg_req_side,
+    output reg  [`BW_AGG_ENTRY_W-1:0] agg_req_entry,
+    input  wire                       agg_rsp_valid,
+    input  wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry,
+
+    // Walkers
+    input  wire                    walk_buy_req_valid,
+    output wire                    walk_buy_req_ready,
+    input  wire [`BW_HANDLE_W-1:0] walk_buy_req_handle,
+    output wire                    walk_buy_rsp_valid,
+    output wire                    walk_buy_rsp_next_valid,
+    output wire [`BW_HANDLE_W-1:0] walk_buy_rsp_next,
+    output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
+    output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
+    input  wire                    walk_sell_req_valid,
+    output wire                    walk_sell_req_ready,
+    input  wire [`BW_HANDLE_W-1:0] walk_sell_req_handle,
+    output wire                    walk_sell_rsp_valid,
+    output wire                    walk_sell_rsp_next_valid,
+    output wire [`BW_HANDLE_W-1:0] walk_sell_rsp_next,
+    output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
+    output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
+
+    // Messages and commit notices
+    output wire                    m_msg_valid,
+    input  wire                    m_msg_ready,
+    output wire [   `BW_MSG_W-1:0] m_msg_data,
+    output wire                    commit_valid,
+    output wire [`BW_COMMIT_W-1:0] commit_data,
+
+    output wire [15:0] orders_live,
+    output wire [15:0] free_handles
+);
+
+  // Sequencer states
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_ISSUE = 3'd1;
+  localparam [2:0] S_ORD = 3'd2;
+  localparam [2:0] S_WAIT = 3'd3;
+  localparam [2:0] S_COMMIT = 3'd4;
+
+  // Static order fields
+  localparam integer ST_PRICE_LSB = 0;
+  localparam integer ST_TICK_LSB = ST_PRICE_LSB + `BW_PRICE_W;
+  localparam integer ST_PLACE_LSB = ST_TICK_LSB + `BW_TICK_W;
+  localparam integer ST_OTYPE_BIT = ST_PLACE_LSB + `BW_PLACE_W;
+  localparam integer ST_SIDE_BIT = ST_OTYPE_BIT + 1;
+  localparam integer ST_INSTR_LSB = ST_SIDE_BIT + 1;
+  localparam integer ST_COID_LSB = ST_INSTR_LSB + `BW_INSTR_W;
+  localparam integer ST_SESSION_LSB = ST_COID_LSB + `BW_COID_W;
+  localparam integer STATIC_W = ST_SESSION_LSB + `BW_SESSION_W;
+
+  // Quantities, links and locations
+  localparam integer QTY_W = 2 * `BW_QTY_W;
+  localparam integer LINK_W = 1 + `BW_HANDLE_W;
+  localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
+  localparam integer OP_COUNT_W = 2;
+  localparam integer MSG_DEPTH = 4;
+  localparam integer MSG_COUNT_W = 3;
+  localparam integer MSGQ_W = 2 + `BW_COMMIT_W + `BW_MSG_W;
+  localparam integer ORS_W = 2 + `BW_HANDLE_W + `BW_OID_LOC_W;
+  localparam integer ORS_COUNT_W = 2;
+  localparam integer LIVE_W = 16;
+  localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
+
+  // Special queues and queue fields
+  localparam [1:0] QK_LEVEL = 2'd0;
+  localparam [1:0] QK_MARKET = 2'd1;
+  localparam [1:0] QK_THROUGH = 2'd2;
+  localparam [1:0] QK_OUTSIDE = 2'd3;
+  localparam integer AGG_QUEUES_W = 282;
+  localparam integer LVL_KEY_W = 20;
+  localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
+
+
+  // Pick the queue an order rests in
+  function [1:0] queue_kind;
+    input otype;
+    input [`BW_PLACE_W-1:0] place;
+    begin
+      if ((otype == `BW_OTYPE_MARKET) || (place == `BW_PLACE_MARKET)) queue_kind = QK_MARKET;
+      else if (place == `BW_PLACE_IN_BAND) queue_kind = QK_LEVEL;
+      else if (place == `BW_PLACE_THROUGH) queue_kind = QK_THROUGH;
+      else queue_kind = QK_OUTSIDE;
+    end
+  endfunction
+
+  function [`BW_AGG_Q_W-1:0] agg_queue;
+    input [AGG_QUEUES_W-1:0] entry;
+    input [1:0] kind;
+    begin
+      case (kind)
+        QK_THROUGH: agg_queue = entry[`BW_AGG_THROUGH];
+        QK_OUTSIDE: agg_queue = entry[`BW_AGG_OUTSIDE];
+        default: agg_queue = entry[`BW_AGG_MARKET];
+      endcase
+    end
+  endfunction
+
+  function [`BW_AGG_ENTRY_W-1:0] agg_update;
+    input [`BW_AGG_ENTRY_W-1:0] entry;
+    input [1:0] kind;
+    input [`BW_AGG_Q_W-1:0] queue;
+    input [`BW_SUM_W-1:0] inband;
+    begin
+      agg_update = entry;
+      agg_update[`BW_AGG_INBAND] = inband;
+      case (kind)
+        QK_MARKET: agg_update[`BW_AGG_MARKET] = queue;
+        QK_THROUGH: agg_update[`BW_AGG_THROUGH] = queue;
+        QK_OUTSIDE: agg_update[`BW_AGG_OUTSIDE] = queue;
+        default: agg_update[`BW_AGG_MARKET] = entry[`BW_AGG_MARKET];
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Op queue and key stage
+
+  wire                  opq_valid;
+  wire [  `BW_OP_W-1:0] opq_data;
+  wire                  opq_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is not needed, the FIFO ready is enough
+  wire [OP_COUNT_W-1:0] opq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_fifo #(
+      .WIDTH  (`BW_OP_W),
+      .DEPTH  (2),
+      .COUNT_W(OP_COUNT_W)
+  ) u_opq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_op_valid),
+      .s_ready(s_op_ready),
+      .s_data (s_op_data),
+      .m_valid(opq_valid),
+      .m_ready(opq_pop),
+      .m_data (opq_data),
+      .count  (opq_count)
+  );
+
+  reg nx_valid_reg;
+  reg [`BW_OP_W-1:0] nx_op_reg;
+  reg nx_key_done_reg;
+  wire [`BW_OPCODE_W-1:0] nx_code = nx_op_reg[`BW_OP_CODE];
+  wire nx_needs_key = (nx_code == `BW_OP_ADD) || (nx_code == `BW_OP_CANCEL);
+
+  // ---------------------------------------------------------------------
+  // Sequencer registers
+
+  reg [2:0] state_reg;
+  reg [`BW_OP_W-1:0] cur_op_reg;
+  reg seq_oid_pend_reg;
+  reg [`BW_REASON_W-1:0] rej_reason_reg;
+
+  // Lookup result of the current op
+  reg co_have_reg;
+  reg co_found_reg;
+  reg co_full_reg;
+  reg [`BW_HANDLE_W-1:0] co_handle_reg;
+  reg [`BW_OID_LOC_W-1:0] co_loc_reg;
+
+  // Requests still to send
+  reg t_lvl_wb_reg;
+  reg t_lvl_rd_reg;
+  reg t_lvl_pr_reg;
+  reg t_agg_wb_reg;
+  reg t_agg_rd_reg;
+  reg t_oid_del_reg;
+  reg w_side_reg;
+  reg [`BW_INSTR_W-1:0] w_instr_reg;
+  reg [`BW_LVL_LOC_W-1:0] w_loc_reg;
+  reg [`BW_OID_LOC_W-1:0] del_loc_reg;
+  reg lvl_wait_reg;
+  reg lvl_wait_probe_reg;
+  reg agg_wait_reg;
+
+  // Probe result
+  reg pr_buy_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] pr_buy_loc_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] pr_buy_entry_reg;
+  reg pr_sell_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] pr_sell_loc_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] pr_sell_entry_reg;
+  reg pr_free_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] pr_free_loc_reg;
+
+  // Level and totals cache, one entry per side
+  reg [1:0] lc_valid_reg;
+  reg [1:0] lc_dirty_reg;
+  reg [`BW_LVL_LOC_W-1:0] lc_loc_reg[0:1];
+  reg [`BW_LVL_ENTRY_W-1:0] lc_entry_reg[0:1];
+  reg [1:0] ac_valid_reg;
+  reg [1:0] ac_dirty_reg;
+  reg [`BW_INSTR_W-1:0] ac_instr_reg[0:1];
+  reg [`BW_AGG_ENTRY_W-1:0] ac_entry_reg[0:1];
+
+  // Deferred link of the old tail, and queued level and bitmap writes
+  reg link_pending_reg;
+  reg [ORDER_W-1:0] link_addr_reg;
+  reg [LINK_W-1:0] link_data_reg;
+  reg lq_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] lq_loc_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] lq_entry_reg;
+  reg lq_create_reg;
+  reg bq_valid_reg;
+  reg bq_set_reg;
+  reg [`BW_INSTR_W-1:0] bq_instr_reg;
+  reg bq_side_reg;
+  reg [`BW_TICK_W-1:0] bq_tick_reg;
+  reg [LIVE_W-1:0] orders_live_reg;
+
+  // Order read back from the store
+  reg ord_fresh_reg;
+  reg [STATIC_W-1:0] ord_static_reg;
+  reg [QTY_W-1:0] ord_qty_reg;
+  reg [LINK_W-1:0] ord_next_reg;
+  reg [LINK_W-1:0] ord_prev_reg;
+  reg [`BW_LVL_LOC_W-1:0] ord_lloc_reg;
+  reg [`BW_OID_LOC_W-1:0] ord_oloc_reg;
+
+  // Inserts whose location notices may still be on their way
+  reg [1:0] insert_age_reg;
+
+  // Walker responses
+  reg walk_buy_rsp_reg;
+  reg walk_sell_rsp_reg;
+
+  // ---------------------------------------------------------------------
+  // Current op fields
+
+  wire [`BW_OPCODE_W-1:0] c_code = cur_op_reg[`BW_OP_CODE];
+  wire [`BW_INSTR_W-1:0] c_instr = cur_op_reg[`BW_OP_INSTR];
+  wire [`BW_SESSION_W-1:0] c_session = cur_op_reg[`BW_OP_SESSION];
+  wire c_side = cur_op_reg[`BW_OP_SIDE];
+  wire c_otype = cur_op_reg[`BW_OP_OTYPE];
+  wire [`BW_PLACE_W-1:0] c_place = cur_op_reg[`BW_OP_PLACE];
+  wire [`BW_TICK_W-1:0] c_tick = cur_op_reg[`BW_OP_TICK];
+  wire [`BW_COID_W-1:0] c_coid = cur_op_reg[`BW_OP_COID];
+  wire [`BW_PRICE_W-1:0] c_price = cur_op_reg[`BW_OP_PRICE];
+  wire [`BW_QTY_W-1:0] c_qty = cur_op_reg[`BW_OP_QTY];
+  wire [`BW_QTY_W-1:0] c_disp = cur_op_reg[`BW_OP_DISP];
+  wire [`BW_HANDLE_W-1:0] c_handle = cur_op_reg[`BW_OP_HANDLE];
+  wire [`BW_QTY_W-1:0] c_fill_qty = cur_op_reg[`BW_OP_FILL_QTY];
+
+  wire c_is_add = (c_code == `BW_OP_ADD);
+  wire c_is_cancel = (c_code == `BW_OP_CANCEL);
+  wire c_is_fill = (c_code == `BW_OP_FILL);
+  wire c_is_purge = (c_code == `BW_OP_PURGE);
+  wire c_is_remove = c_is_cancel || c_is_fill || c_is_purge;
+  wire c_is_notice = (c_code == `BW_OP_UNCROSS) || (c_code == `BW_OP_STATE) ||
+      (c_code == `BW_OP_AUCTION) || (c_code == `BW_OP_EXTENSION) ||
+      (c_code == `BW_OP_FENCE) || (c_code == `BW_OP_DONE);
+  wire c_is_simple = !c_is_add && !c_is_remove;
+
+  // ---------------------------------------------------------------------
+  // Order store RAMs
+
+  wire walk_any = walk_buy_req_valid || walk_sell_req_valid;
+  wire [ORDER_W-1:0]  walk_addr = walk_buy_req_valid ? walk_buy_req_handle[ORDER_W-1:0] :
+      walk_sell_req_handle[ORDER_W-1:0];
+
+  wire [STATIC_W-1:0] static_rdata;
+  wire [QTY_W-1:0] qty_rdata;
+  wire [LINK_W-1:0] next_rdata;
+  wire [LINK_W-1:0] prev_rdata;
+  wire [`BW_LVL_LOC_W-1:0] lloc_rdata;
+  wire [`BW_OID_LOC_W-1:0] oloc_rdata;
+
+  wire ord_read;
+  wire [ORDER_W-1:0] ord_addr;
+  reg st_we;
+  reg [ORDER_W-1:0] st_addr;
+  reg [STATIC_W-1:0] st_wdata;
+  reg qty_we;
+  reg [ORDER_W-1:0] qty_addr;
+  reg [QTY_W-1:0] qty_wdata;
+  reg next_we;
+  reg [ORDER_W-1:0] next_addr;
+  reg [LINK_W-1:0] next_wdata;
+  reg prev_we;
+  reg [ORDER_W-1:0] prev_addr;
+  reg [LINK_W-1:0] prev_wdata;
+  reg lloc_we;
+  reg [`BW_LVL_LOC_W-1:0] lloc_wdata;
+  wire link_go = link_pending_reg && !walk_any;
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (STATIC_W),
+      .ADDR_W(ORDER_W)
+  ) u_static (
+      .clk  (clk),
+      .en   (walk_any || ord_read || st_we),
+      .we   (!walk_any && st_we),
+      .addr (walk_any ? walk_addr : (st_we ? st_addr : ord_addr)),
+      .wdata(st_wdata),
+      .rdata(static_rdata)
+  );
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (QTY_W),
+      .ADDR_W(ORDER_W)
+  ) u_qty (
+      .clk  (clk),
+      .en   (walk_any || ord_read || qty_we),
+      .we   (!walk_any && qty_we),
+      .addr (walk_any ? walk_addr : (qty_we ? qty_addr : ord_addr)),
+      .wdata(qty_wdata),
+      .rdata(qty_rdata)
+  );
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (LINK_W),
+      .ADDR_W(ORDER_W)
+  ) u_next (
+      .clk  (clk),
+      .en   (walk_any || ord_read || next_we || link_go),
+      .we   (!walk_any && (next_we || link_go)),
+      .addr (walk_any ? walk_addr : (next_we ? next_addr : (link_go ? link_addr_reg : ord_addr))),
+      .wdata(next_we ? next_wdata : link_data_reg),
+      .rdata(next_rdata)
+  );
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (LINK_W),
+      .ADDR_W(ORDER_W)
+  ) u_prev (
+      .clk  (clk),
+      .en   (ord_read || prev_we),
+      .we   (prev_we),
+      .addr (prev_we ? prev_addr : ord_addr),
+      .wdata(prev_wdata),
+      .rdata(prev_rdata)
+  );
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (`BW_LVL_LOC_W),
+      .ADDR_W(ORDER_W)
+  ) u_lloc (
+      .clk  (clk),
+      .en   (ord_read || lloc_we),
+      .we   (lloc_we),
+      .addr (lloc_we ? st_addr : ord_addr),
+      .wdata(lloc_wdata),
+      .rdata(lloc_rdata)
+  );
+
+  // Order-ID locations follow the table's notices, which take the port first
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (`BW_OID_LOC_W),
+      .ADDR_W(ORDER_W)
+  ) u_oloc (
+      .clk  (clk),
+      .en   (oid_loc_valid || ord_read),
+      .we   (oid_loc_valid),
+      .addr (oid_loc_valid ? oid_loc_handle[ORDER_W-1:0] : ord_addr),
+      .wdata(oid_loc_location),
+      .rdata(oloc_rdata)
+  );
+
+  assign oid_loc_ready = 1'b1;
+
+  // Walkers read next link, quantity and price; buy goes first
+  assign walk_buy_req_ready = 1'b1;
+  assign walk_sell_req_ready = !walk_buy_req_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_buy_rsp_reg  <= 1'b0;
+      walk_sell_rsp_reg <= 1'b0;
+    end else begin
+      walk_buy_rsp_reg  <= walk_buy_req_valid;
+      walk_sell_rsp_reg <= walk_sell_req_valid && !walk_buy_req_valid;
+    end
+  end
+
+  assign walk_buy_rsp_valid = walk_buy_rsp_reg;
+  assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
+  assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
+  assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+  assign walk_sell_rsp_valid = walk_sell_rsp_reg;
+  assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
+  assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
+  assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+
+  // Use the RAM outputs in the cycle they arrive, the latched copy after
+  wire [STATIC_W-1:0] o_static = ord_fresh_reg ? static_rdata : ord_static_reg;
+  wire [QTY_W-1:0] o_qtyw = ord_fresh_reg ? qty_rdata : ord_qty_reg;
+  wire [LINK_W-1:0] o_next = ord_fresh_reg ? next_rdata : ord_next_reg;
+  wire [LINK_W-1:0] o_prev = ord_fresh_reg ? prev_rdata : ord_prev_reg;
+  wire [`BW_LVL_LOC_W-1:0] o_lloc = ord_fresh_reg ? lloc_rdata : ord_lloc_reg;
+  wire [`BW_OID_LOC_W-1:0] o_oloc = ord_fresh_reg ? oloc_rdata : ord_oloc_reg;
+
+  wire [`BW_SESSION_W-1:0] o_session = o_static[ST_SESSION_LSB+:`BW_SESSION_W];
+  wire [`BW_COID_W-1:0] o_coid = o_static[ST_COID_LSB+:`BW_COID_W];
+  wire [`BW_INSTR_W-1:0] o_instr = o_static[ST_INSTR_LSB+:`BW_INSTR_W];
+  wire o_side = o_static[ST_SIDE_BIT];
+  wire o_otype = o_static[ST_OTYPE_BIT];
+  wire [`BW_PLACE_W-1:0] o_place = o_static[ST_PLACE_LSB+:`BW_PLACE_W];
+  wire [`BW_PRICE_W-1:0] o_price = o_static[ST_PRICE_LSB+:`BW_PRICE_W];
+  wire [`BW_QTY_W-1:0] o_rem = o_qtyw[`BW_QTY_W-1:0];
+  wire [`BW_QTY_W-1:0] o_disp = o_qtyw[QTY_W-1:`BW_QTY_W];
+  wire o_next_valid = o_next[LINK_VALID_BIT];
+  wire o_prev_valid = o_prev[LINK_VALID_BIT];
+  wire [`BW_HANDLE_W-1:0] o_next_handle = o_next[`BW_HANDLE_W-1:0];
+  wire [`BW_HANDLE_W-1:0] o_prev_handle = o_prev[`BW_HANDLE_W-1:0];
+
+  always @(posedge clk) begin
+    if (ord_fresh_reg) begin
+      ord_static_reg <= static_rdata;
+      ord_qty_reg    <= qty_rdata;
+      ord_next_reg   <= next_rdata;
+      ord_prev_reg   <= prev_rdata;
+      ord_lloc_reg   <= lloc_rdata;
+      ord_oloc_reg   <= oloc_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Lookup results, taken live or from a two-entry FIFO
+
+  wire                   ors_fifo_valid;
+  wire [      ORS_W-1:0] ors_fifo_data;
+  // The checker holds the FIFO never full on a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   ors_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ORS_COUNT_W-1:0] ors_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   ors_take;
+  wire                   ors_eff_valid = ors_fifo_valid || oid_rsp_valid;
+  wire [      ORS_W-1:0] ors_live = {oid_rsp_found, oid_rsp_full, oid_rsp_handle, oid_rsp_location};
+  wire [      ORS_W-1:0] ors_eff = ors_fifo_valid ? ors_fifo_data : ors_live;
+  wire                   ors_push = oid_rsp_valid && !(ors_take && !ors_fifo_valid);
+
+  bw_fifo #(
+      .WIDTH  (ORS_W),
+      .DEPTH  (2),
+      .COUNT_W(ORS_COUNT_W)
+  ) u_ors (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ors_push),
+      .s_ready(ors_fifo_ready),
+      .s_data (ors_live),
+      .m_valid(ors_fifo_valid),
+      .m_ready(ors_take && ors_fifo_valid),
+      .m_data (ors_fifo_data),
+      .count  (ors_count)
+  );
+
+  wire e_found = co_have_reg ? co_found_reg : ors_eff[ORS_W-1];
+  wire [`BW_HANDLE_W-1:0] e_handle = co_have_reg ? co_handle_reg :
+      ors_eff[`BW_OID_LOC_W+:`BW_HANDLE_W];
+  wire e_have = co_have_reg || ors_eff_valid;
+
+  // The current add or cancel takes the oldest result
+  assign ors_take = !co_have_reg && ors_eff_valid && (c_is_add || c_is_cancel) &&
+      ((state_reg == S_ISSUE) || (state_reg == S_WAIT));
+
+  // ---------------------------------------------------------------------
+  // Free list
+
+  wire                    free_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Availability is implied by the live count
+  wire                    free_available;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BW_HANDLE_W-1:0] free_handle;
+  reg                     free_take;
+  reg                     free_give;
+
+  bw_ost_free #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .ORDER_W   (ORDER_W)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (free_ready),
+      .available  (free_available),
+      .take_handle(free_handle),
+      .take       (free_take),
+      .give       (free_give),
+      .give_handle(c_is_cancel ? co_handle_reg : c_handle),
+      .free_count (free_handles)
+  );
+
+  // ---------------------------------------------------------------------
+  // Add: decide and build the new entries
+
+  wire [1:0] a_kind = queue_kind(c_otype, c_place);
+  wire a_inband = (a_kind == QK_LEVEL);
+  wire a_found = c_side ? pr_sell_found_reg : pr_buy_found_reg;
+  wire [`BW_LVL_LOC_W-1:0] a_found_loc = c_side ? pr_sell_loc_reg : pr_buy_loc_reg;
+  // The key bits of a probed entry are rebuilt from the op
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_LVL_ENTRY_W-1:0] a_found_entry = c_side ? pr_sell_entry_reg : pr_buy_entry_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BW_AGG_ENTRY_W-1:0] a_agg = ac_entry_reg[c_side];
+  wire [`BW_AGG_Q_W-1:0] a_aq = agg_queue(a_agg[AGG_QUEUES_W-1:0], a_kind);
+  wire a_owed = !co_found_reg && !co_full_reg;
+  reg [`BW_REASON_W-1:0] a_reason;
+
+  always @(*) begin
+    if (co_found_reg) a_reason = `BW_RSN_DUPLICATE_ID;
+    else if (orders_live_reg == ALL_ORDERS) a_reason = `BW_RSN_STORE_FULL;
+    else if (co_full_reg) a_reason = `BW_RSN_ID_TABLE_FULL;
+    else if (a_inband && !a_found && !pr_free_valid_reg) a_reason = `BW_RSN_LEVEL_TABLE_FULL;
+    else a_reason = `BW_RSN_NONE;
+  end
+
+  wire a_accept = (a_reason == `BW_RSN_NONE);
+
+  // Queue the add joins, as head, tail, count and total
+  wire [`BW_HANDLE_W-1:0] aq_head = a_inband ? (a_found ? a_found_entry[`BW_LVL_HEAD] : {`BW_HANDLE_W{1'b0}}) :
+      a_aq[`BW_AGG_Q_HEAD];
+  wire [`BW_HANDLE_W-1:0] aq_tail = a_inband ? a_found_entry[`BW_LVL_TAIL] : a_aq[`BW_AGG_Q_TAIL];
+  wire [15:0] aq_count = a_inband ? (a_found ? a_found_entry[`BW_LVL_COUNT] : 16'd0) :
+      a_aq[`BW_AGG_Q_COUNT];
+  wire [`BW_SUM_W-1:0] aq_total = a_inband ? (a_found ? a_found_entry[`BW_LVL_QTY] : {`BW_SUM_W{1'b0}}) :
+      a_aq[`BW_AGG_Q_TOTAL];
+  wire a_old_tail_valid = (aq_count != 16'd0);
+  wire [`BW_HANDLE_W-1:0] an_head = a_old_tail_valid ? aq_head : free_handle;
+  wire [15:0] an_count = aq_count + 16'd1;
+  wire [`BW_SUM_W-1:0] an_total = aq_total + {SUM_PAD, c_qty};
+  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc = a_found ? a_found_loc : pr_free_loc_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] a_lvl_entry;
+  reg [`BW_AGG_Q_W-1:0] a_new_aq;
+  wire [`BW_SUM_W-1:0] a_inband_total = a_agg[`BW_AGG_INBAND] + (a_inband ? {SUM_PAD, c_qty} :
+      {`BW_SUM_W{1'b0}});
+
+  always @(*) begin
+    a_lvl_entry = {`BW_LVL_ENTRY_W{1'b0}};
+    a_lvl_entry[`BW_LVL_VALID] = 1'b1;
+    a_lvl_entry[`BW_LVL_INSTR] = c_instr;
+    a_lvl_entry[`BW_LVL_SIDE] = c_side;
+    a_lvl_entry[`BW_LVL_TICK] = c_tick;
+    a_lvl_entry[`BW_LVL_QTY] = an_total;
+    a_lvl_entry[`BW_LVL_COUNT] = an_count;
+    a_lvl_entry[`BW_LVL_HEAD] = an_head;
+    a_lvl_entry[`BW_LVL_TAIL] = free_handle;
+    a_new_aq = {an_total, an_count, free_handle, an_head};
+  end
+
+  // ---------------------------------------------------------------------
+  // Cancel, fill and purge: remove quantity from the order and its queue
+
+  wire [1:0] r_kind = queue_kind(o_otype, o_place);
+  wire r_inband = (r_kind == QK_LEVEL);
+  wire [`BW_LVL_ENTRY_W-1:0] r_lvl = lc_entry_reg[o_side];
+  wire [`BW_AGG_ENTRY_W-1:0] r_agg = ac_entry_reg[o_side];
+  wire [`BW_AGG_Q_W-1:0] r_aq = agg_queue(r_agg[AGG_QUEUES_W-1:0], r_kind);
+  wire [`BW_QTY_W-1:0] r_amount = c_is_fill ? c_fill_qty : o_rem;
+  wire r_complete = !c_is_fill || (o_rem == c_fill_qty);
+  wire [`BW_QTY_W-1:0] r_new_rem = o_rem - r_amount;
+  wire [`BW_HANDLE_W-1:0] rq_head = r_inband ? r_lvl[`BW_LVL_HEAD] : r_aq[`BW_AGG_Q_HEAD];
+  wire [`BW_HANDLE_W-1:0] rq_tail = r_inband ? r_lvl[`BW_LVL_TAIL] : r_aq[`BW_AGG_Q_TAIL];
+  wire [15:0] rq_count = r_inband ? r_lvl[`BW_LVL_COUNT] : r_aq[`BW_AGG_Q_COUNT];
+  wire [`BW_SUM_W-1:0] rq_total = r_inband ? r_lvl[`BW_LVL_QTY] : r_aq[`BW_AGG_Q_TOTAL];
+  wire [15:0] rn_count = rq_count - {15'd0, r_complete};
+  wire [`BW_SUM_W-1:0] rn_total = rq_total - {SUM_PAD, r_amount};
+  wire r_empty = (rn_count == 16'd0);
+  wire [`BW_HANDLE_W-1:0] rn_head = r_empty ? {`BW_HANDLE_W{1'b0}} :
+      ((r_complete && !o_prev_valid) ? o_next_handle : rq_head);
+  wire [`BW_HANDLE_W-1:0] rn_tail = r_empty ? {`BW_HANDLE_W{1'b0}} :
+      ((r_complete && !o_next_valid) ? o_prev_handle : rq_tail);
+  reg [`BW_LVL_ENTRY_W-1:0] r_new_lvl;
+  wire [`BW_AGG_Q_W-1:0] r_new_aq = {rn_total, rn_count, rn_tail, rn_head};
+  wire [`BW_SUM_W-1:0] r_inband_total = r_agg[`BW_AGG_INBAND] - (r_inband ? {SUM_PAD, r_amount} :
+      {`BW_SUM_W{1'b0}});
+
+  always @(*) begin
+    r_new_lvl = {`BW_LVL_ENTRY_W{1'b0}};
+    r_new_lvl[LVL_KEY_W-1:0] = r_lvl[LVL_KEY_W-1:0];
+    if (r_empty) begin
+      r_new_lvl[`BW_LVL_VALID] = 1'b0;
+    end else begin
+      r_new_lvl[`BW_LVL_QTY]   = rn_total;
+      r_new_lvl[`BW_LVL_COUNT] = rn_count;
+      r_new_lvl[`BW_LVL_HEAD]  = rn_head;
+      r_new_lvl[`BW_LVL_TAIL]  = rn_tail;
+    end
+  end
+
+  // Cache hits for the order just read
+  wire r_lvl_hit = !r_inband || (lc_valid_reg[o_side] && (lc_loc_reg[o_side] == o_lloc));
+  wire r_agg_hit = ac_valid_reg[o_side] && (ac_instr_reg[o_side] == o_instr);
+  wire r_needs_delete = r_complete;
+  wire r_instr_bad = c_is_cancel && (o_instr != c_instr);
+
+  // Add needs its side's totals entry
+  wire a_agg_hit = ac_valid_reg[c_side] && (ac_instr_reg[c_side] == c_instr);
+
+  // ---------------------------------------------------------------------
+  // Per-state decisions
+
+  wire flush_lvl = ((c_is_add && a_inband) || c_is_notice) && (lc_dirty_reg != 2'b00);
+  wire flush_agg = c_is_notice && (ac_dirty_reg != 2'b00);
+  wire in_issue = (state_reg == S_ISSUE);
+  wire in_ord = (state_reg == S_ORD);
+  wire issue_go = in_issue && !flush_lvl && !flush_agg;
+
+  // Store reads wait for walkers, location notices, the deferred link and
+  // inserts whose notices are still arriving
+  wire oid_settled = (insert_age_reg == 2'd0) && oid_req_ready && !oid_loc_valid;
+  wire ord_port_ok = !walk_any && !oid_loc_valid && !link_pending_reg;
+  wire ord_read_cancel = issue_go && c_is_cancel && e_have && e_found && ord_port_ok;
+  wire ord_read_fill = issue_go && (c_is_fill || c_is_purge) && ord_port_ok && oid_settled;
+  assign ord_read = ord_read_cancel || ord_read_fill;
+  assign ord_addr = c_is_cancel ? e_handle[ORDER_W-1:0] : c_handle[ORDER_W-1:0];
+
+  // New requests raised this cycle
+  wire n_lvl_pr = issue_go && c_is_add && a_inband;
+  wire n_agg_add = issue_go && c_is_add && !a_agg_hit;
+  wire ord_ok = in_ord && !r_instr_bad;
+  wire n_lvl_rd = ord_ok && !r_lvl_hit;
+  wire n_lvl_wb = n_lvl_rd && lc_valid_reg[o_side] && lc_dirty_reg[o_side];
+  wire n_agg_rd = (ord_ok && !r_agg_hit) || n_agg_add;
+  wire n_agg_wb = n_agg_rd && (ord_ok ? (ac_valid_reg[o_side] && ac_dirty_reg[o_side]) :
+      (ac_valid_reg[c_side] && ac_dirty_reg[c_side]));
+  wire n_oid_del = ord_ok && r_needs_delete;
+
+  wire e_lvl_wb = t_lvl_wb_reg || n_lvl_wb;
+  wire e_lvl_rd = t_lvl_rd_reg || n_lvl_rd;
+  wire e_lvl_pr = t_lvl_pr_reg || n_lvl_pr;
+  wire e_agg_wb = t_agg_wb_reg || n_agg_wb;
+  wire e_agg_rd = t_agg_rd_reg || n_agg_rd;
+  wire e_oid_del = t_oid_del_reg || n_oid_del;
+  wire e_side = in_ord ? o_side : (in_issue ? c_side : w_side_reg);
+  wire [`BW_INSTR_W-1:0] e_instr = in_ord ? o_instr : (in_issue ? c_instr : w_instr_reg);
+  wire [`BW_LVL_LOC_W-1:0] e_loc = in_ord ? o_lloc : w_loc_reg;
+  wire [`BW_OID_LOC_W-1:0] e_del_loc = in_ord ? (c_is_cancel ? co_loc_reg : o_oloc) : del_loc_reg;
+
+  // ---------------------------------------------------------------------
+  // Level port: queued write, flush, write-back, read, probe
+
+  wire flush_lvl_side = !lc_dirty_reg[0];
+  wire lvl_src_q = lq_valid_reg;
+  wire lvl_src_fl = !lvl_src_q && in_issue && flush_lvl;
+  wire lvl_src_wb = !lvl_src_q && !lvl_src_fl && e_lvl_wb;
+  wire lvl_src_rd = !lvl_src_q && !lvl_src_fl && !e_lvl_wb && e_lvl_rd;
+  wire lvl_src_pr = !lvl_src_q && !lvl_src_fl && !e_lvl_wb && !e_lvl_rd && e_lvl_pr;
+  assign lvl_req_valid = lvl_src_q || lvl_src_fl || lvl_src_wb || lvl_src_rd || lvl_src_pr;
+  wire lvl_fire = lvl_req_valid && lvl_req_ready;
+  wire wb_lvl_side = lvl_src_fl ? flush_lvl_side : e_side;
+
+  always @(*) begin
+    lvl_req_cmd        = `BW_LVLREQ_WRITE;
+    lvl_req_instrument = c_instr;
+    lvl_req_tick       = c_tick;
+    lvl_req_location   = lq_loc_reg;
+    lvl_req_entry      = lq_entry_reg;
+    lvl_req_create     = 1'b0;
+    if (lvl_src_q) begin
+      lvl_req_create = lq_create_reg;
+    end else if (lvl_src_fl || lvl_src_wb) begin
+      lvl_req_location = lc_loc_reg[wb_lvl_side];
+      lvl_req_entry    = lc_entry_reg[wb_lvl_side];
+    end else if (lvl_src_rd) begin
+      lvl_req_cmd      = `BW_LVLREQ_READ;
+      lvl_req_location = e_loc;
+    end else if (lvl_src_pr) begin
+      lvl_req_cmd = `BW_LVLREQ_PROBE;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Totals port: flush, write-back, read
+
+  wire flush_agg_side = !ac_dirty_reg[0];
+  wire agg_src_fl = in_issue && flush_agg;
+  wire agg_src_wb = !agg_src_fl && e_agg_wb;
+  wire agg_src_rd = !agg_src_fl && !e_agg_wb && e_agg_rd;
+  assign agg_req_valid = agg_src_fl || agg_src_wb || agg_src_rd;
+  wire agg_fire = agg_req_valid && agg_req_ready;
+  wire wb_agg_side = agg_src_fl ? flush_agg_side : e_side;
+
+  always @(*) begin
+    agg_req_write      = `BW_AGGREQ_WRITE;
+    agg_req_instrument = ac_instr_reg[wb_agg_side];
+    agg_req_side       = wb_agg_side;
+    agg_req_entry      = ac_entry_reg[wb_agg_side];
+    if (agg_src_rd) begin
+      agg_req_write      = `BW_AGGREQ_READ;
+      agg_req_instrument = e_instr;
+      agg_req_side       = e_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Bitmap port from its queue register
+
+  assign bmp_req_valid = bq_valid_reg;
+  assign bmp_req_set = bq_set_reg;
+  assign bmp_req_instrument = bq_instr_reg;
+  assign bmp_req_side = bq_side_reg;
+  assign bmp_req_tick = bq_tick_reg;
+  wire bq_free = !bq_valid_reg || bmp_req_ready;
+  wire lq_free = !lq_valid_reg || lvl_req_ready;
+
+  // ---------------------------------------------------------------------
+  // Commit
+
+  wire msgq_ready;
+  wire add_ok = c_is_add && a_accept;
+  wire add_owed = c_is_add && a_owed;
+  wire rem_ok = c_is_remove && (rej_reason_reg == `BW_RSN_NONE);
+  wire rem_level_empty = r_inband && r_empty;
+  wire simple_go = issue_go && c_is_simple;
+  wire fast_go = ord_ok && !n_lvl_rd && !n_agg_rd && (!n_oid_del || oid_req_ready);
+  wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go;
+  wire msg_valid;
+  wire [`BW_MSG_W-1:0] msg_data;
+  wire notice_valid;
+  wire [`BW_COMMIT_W-1:0] notice_data;
+
+  wire commit_ok = msgq_ready &&
+      (!add_owed || oid_req_ready) &&
+      (!(add_ok || rem_ok) || (!walk_any && !link_pending_reg && free_ready)) &&
+      (!(add_ok && a_inband) || (lq_free && bq_free)) &&
+      (!(rem_ok && rem_level_empty) || bq_free);
+  wire commit_fire = commit_state && commit_ok;
+
+  bw_ost_msg u_msg (
+      .op           (cur_op_reg),
+      .reason       (c_is_add ? a_reason : rej_reason_reg),
+      .order_session(o_session),
+      .order_coid   (o_coid),
+      .order_instr  (o_instr),
+      .order_side   (o_side),
+      .order_otype  (o_otype),
+      .order_price  (o_price),
+      .amount       (r_amount),
+      .complete     (r_complete),
+      .msg_valid    (msg_valid),
+      .msg          (msg_data),
+      .notice_valid (notice_valid),
+      .notice       (notice_data)
+  );
+
+  // Store writes of the committing op
+  always @(*) begin
+    st_we      = commit_fire && add_ok;
+    st_addr    = free_handle[ORDER_W-1:0];
+    st_wdata   = {c_session, c_coid, c_instr, c_side, c_otype, c_place, c_tick, c_price};
+    lloc_we    = st_we;
+    lloc_wdata = a_inband ? a_lvl_loc : {`BW_LVL_LOC_W{1'b0}};
+    qty_we     = 1'b0;
+    qty_addr   = free_handle[ORDER_W-1:0];
+    qty_wdata  = {c_disp, c_qty};
+    next_we    = 1'b0;
+    next_addr  = free_handle[ORDER_W-1:0];
+    next_wdata = {LINK_W{1'b0}};
+    prev_we    = 1'b0;
+    prev_addr  = free_handle[ORDER_W-1:0];
+    prev_wdata = {a_old_tail_valid, aq_tail};
+    if (commit_fire && add_ok) begin
+      qty_we  = 1'b1;
+      next_we = 1'b1;
+      prev_we = 1'b1;
+    end else if (commit_fire && rem_ok) begin
+      qty_we     = !r_complete;
+      qty_addr   = c_handle[ORDER_W-1:0];
+      qty_wdata  = {o_disp, r_new_rem};
+      next_we    = r_complete && o_prev_valid;
+      next_addr  = o_prev_handle[ORDER_W-1:0];
+      next_wdata = o_next;
+      prev_we    = r_complete && o_next_valid;
+      prev_addr  = o_next_handle[ORDER_W-1:0];
+      prev_wdata = o_prev;
+    end
+    free_take = commit_fire && add_ok;
+    free_give = commit_fire && rem_ok && r_complete;
+  end
+
+  // ---------------------------------------------------------------------
+  // Order-ID port: the sequencer's write, else the next op's lookup
+
+  wire oid_src_ins = commit_fire && add_owed;
+  wire oid_src_del = !oid_src_ins && e_oid_del;
+  wire key_issue = nx_valid_reg && nx_needs_key && !nx_key_done_reg && !seq_oid_pend_reg &&
+      !oid_src_ins && !oid_src_del;
+  assign oid_req_valid = oid_src_ins || oid_src_del || key_issue;
+  wire oid_fire = oid_req_valid && oid_req_ready;
+  wire key_fire = key_issue && oid_req_ready;
+  wire del_fire = oid_src_del && oid_req_ready;
+
+  always @(*) begin
+    oid_req_cmd      = `BW_OIDREQ_LOOKUP;
+    oid_req_session  = nx_op_reg[`BW_OP_SESSION];
+    oid_req_coid     = nx_op_reg[`BW_OP_COID];
+    oid_req_handle   = free_handle;
+    oid_req_location = e_del_loc;
+    oid_req_reserve  = (nx_code == `BW_OP_ADD);
+    if (oid_src_ins) begin
+      oid_req_cmd     = a_accept ? `BW_OIDREQ_INSERT : `BW_OIDREQ_RELEASE;
+      oid_req_session = c_session;
+      oid_req_coid    = c_coid;
+      oid_req_reserve = 1'b0;
+    end else if (oid_src_del) begin
+      oid_req_cmd     = `BW_OIDREQ_DELETE;
+      oid_req_reserve = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Loading the next op
+
+  wire nx_ready_for_seq = nx_valid_reg && (!nx_needs_key || nx_key_done_reg || key_fire);
+  wire seq_free = (state_reg == S_IDLE) || commit_fire;
+  wire seq_load = seq_free && nx_ready_for_seq;
+  wire nx_free = !nx_valid_reg || seq_load;
+  assign opq_pop = opq_valid && nx_free;
+  wire [`BW_OPCODE_W-1:0] load_code = nx_op_reg[`BW_OP_CODE];
+  wire load_needs_oid = (load_code == `BW_OP_ADD) || (load_code == `BW_OP_CANCEL) ||
+      (load_code == `BW_OP_FILL) || (load_code == `BW_OP_PURGE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nx_valid_reg    <= 1'b0;
+      nx_key_done_reg <= 1'b0;
+    end else begin
+      if (opq_pop) begin
+        nx_valid_reg    <= 1'b1;
+        nx_key_done_reg <= 1'b0;
+      end else if (seq_load) begin
+        nx_valid_reg    <= 1'b0;
+        nx_key_done_reg <= 1'b0;
+      end else if (key_fire) begin
+        nx_key_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (opq_pop) nx_op_reg <= opq_data;
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencer state
+
+  wire lvl_rsp_probe = lvl_rsp_valid && lvl_wait_probe_reg;
+  wire lvl_rsp_read = lvl_rsp_valid && !lvl_wait_probe_reg;
+  wire t_lvl_wb_next = e_lvl_wb && !(lvl_src_wb && lvl_req_ready);
+  wire t_lvl_rd_next = e_lvl_rd && !(lvl_src_rd && lvl_req_ready);
+  wire t_lvl_pr_next = e_lvl_pr && !(lvl_src_pr && lvl_req_ready);
+  wire t_agg_wb_next = e_agg_wb && !(agg_src_wb && agg_req_ready);
+  wire t_agg_rd_next = e_agg_rd && !(agg_src_rd && agg_req_ready);
+  wire t_oid_del_next = e_oid_del && !del_fire;
+  wire lvl_wait_next = (lvl_wait_reg && !lvl_rsp_valid) || (lvl_fire && (lvl_src_rd || lvl_src_pr));
+  wire agg_wait_next = (agg_wait_reg && !agg_rsp_valid) || (agg_fire && agg_src_rd);
+  wire co_have_next = co_have_reg || ors_take;
+  wire wait_done = !t_lvl_wb_next && !t_lvl_rd_next && !t_lvl_pr_next && !t_agg_wb_next &&
+      !t_agg_rd_next && !t_oid_del_next && !lvl_wait_next && !agg_wait_next &&
+      (!c_is_add || co_have_next);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= S_IDLE;
+      seq_oid_pend_reg <= 1'b0;
+      rej_reason_reg   <= `BW_RSN_NONE;
+      co_have_reg      <= 1'b0;
+      t_lvl_wb_reg     <= 1'b0;
+      t_lvl_rd_reg     <= 1'b0;
+      t_lvl_pr_reg     <= 1'b0;
+      t_agg_wb_reg     <= 1'b0;
+      t_agg_rd_reg     <= 1'b0;
+      t_oid_del_reg    <= 1'b0;
+      lvl_wait_reg     <= 1'b0;
+      agg_wait_reg     <= 1'b0;
+      ord_fresh_reg    <= 1'b0;
+    end else begin
+      t_lvl_wb_reg  <= t_lvl_wb_next;
+      t_lvl_rd_reg  <= t_lvl_rd_next;
+      t_lvl_pr_reg  <= t_lvl_pr_next;
+      t_agg_wb_reg  <= t_agg_wb_next;
+      t_agg_rd_reg  <= t_agg_rd_next;
+      t_oid_del_reg <= t_oid_del_next;
+      lvl_wait_reg  <= lvl_wait_next;
+      agg_wait_reg  <= agg_wait_next;
+      ord_fresh_reg <= ord_read;
+      if (ors_take) co_have_reg <= 1'b1;
+      if (del_fire || (in_ord && !n_oid_del)) seq_oid_pend_reg <= 1'b0;
+      if (oid_src_ins && oid_req_ready) seq_oid_pend_reg <= 1'b0;
+
+      case (state_reg)
+        S_ISSUE: begin
+          if (issue_go) begin
+            if (c_is_add) begin
+              state_reg <= S_WAIT;
+            end else if (c_is_cancel) begin
+              if (e_have && !e_found) begin
+                state_reg        <= S_COMMIT;
+                rej_reason_reg   <= `BW_RSN_UNKNOWN_ID;
+                seq_oid_pend_reg <= 1'b0;
+              end else if (ord_read) begin
+                state_reg <= S_ORD;
+              end
+            end else if (c_is_fill || c_is_purge) begin
+              if (ord_read) state_reg <= S_ORD;
+            end
+          end
+        end
+        S_ORD: begin
+          if (r_instr_bad) begin
+            state_reg        <= S_COMMIT;
+            rej_reason_reg   <= `BW_RSN_UNKNOWN_ID;
+            seq_oid_pend_reg <= 1'b0;
+          end else if (!commit_fire) begin
+            state_reg <= wait_done ? S_COMMIT : S_WAIT;
+          end
+        end
+        S_WAIT: begin
+          if (wait_done) state_reg <= S_COMMIT;
+        end
+        default: ;
+      endcase
+
+      if (commit_fire) seq_oid_pend_reg <= 1'b0;
+      if (seq_load) begin
+        state_reg        <= S_ISSUE;
+        seq_oid_pend_reg <= load_needs_oid;
+        rej_reason_reg   <= `BW_RSN_NONE;
+        co_have_reg      <= 1'b0;
+      end else if (commit_fire) begin
+        state_reg <= S_IDLE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_load) cur_op_reg <= nx_op_reg;
+  end
+
+  // Capture the lookup result for the current op
+  always @(posedge clk) begin
+    if (ors_take) begin
+      co_found_reg  <= ors_eff[ORS_W-1];
+      co_full_reg   <= ors_eff[ORS_W-2];
+      co_handle_reg <= ors_eff[`BW_OID_LOC_W+:`BW_HANDLE_W];
+      co_loc_reg    <= ors_eff[`BW_OID_LOC_W-1:0];
+    end
+  end
+
+  // Remember where the pending requests point
+  always @(posedge clk) begin
+    if (in_ord) begin
+      w_side_reg  <= o_side;
+      w_instr_reg <= o_instr;
+      w_loc_reg   <= o_lloc;
+      del_loc_reg <= c_is_cancel ? co_loc_reg : o_oloc;
+    end else if (issue_go && c_is_add) begin
+      w_side_reg  <= c_side;
+      w_instr_reg <= c_instr;
+    end
+    if (lvl_fire && (lvl_src_rd || lvl_src_pr)) lvl_wait_probe_reg <= lvl_src_pr;
+  end
+
+  // Probe results
+  always @(posedge clk) begin
+    if (lvl_rsp_probe) begin
+      pr_buy_found_reg  <= lvl_rsp_buy_found;
+      pr_buy_loc_reg    <= lvl_rsp_buy_location;
+      pr_buy_entry_reg  <= lvl_rsp_buy_entry;
+      pr_sell_found_reg <= lvl_rsp_sell_found;
+      pr_sell_loc_reg   <= lvl_rsp_sell_location;
+      pr_sell_entry_reg <= lvl_rsp_sell_entry;
+      pr_free_valid_reg <= lvl_rsp_free_valid;
+      pr_free_loc_reg   <= lvl_rsp_free_location;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Caches
+
+  wire cache_side = o_side;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lc_valid_reg <= 2'b00;
+      lc_dirty_reg <= 2'b00;
+      ac_valid_reg <= 2'b00;
+      ac_dirty_reg <= 2'b00;
+    end else begin
+      // Write-backs leave the entry clean
+      if (lvl_fire && (lvl_src_fl || lvl_src_wb)) lc_dirty_reg[wb_lvl_side] <= 1'b0;
+      if (agg_fire && (agg_src_fl || agg_src_wb)) ac_dirty_reg[wb_agg_side] <= 1'b0;
+
+      // Reads fill the entry of their side
+      if (lvl_rsp_read) lc_valid_reg[w_side_reg] <= 1'b1;
+      if (agg_rsp_valid) ac_valid_reg[w_side_reg] <= 1'b1;
+
+      // Flushed entries are dropped
+      if (issue_go && c_is_notice) begin
+        lc_valid_reg <= 2'b00;
+        ac_valid_reg <= 2'b00;
+      end else if (issue_go && c_is_add && a_inband) begin
+        lc_valid_reg <= 2'b00;
+      end
+
+      // Committed changes stay in the cache until written back
+      if (commit_fire && add_ok) ac_dirty_reg[c_side] <= 1'b1;
+      if (commit_fire && rem_ok) begin
+        ac_dirty_reg[cache_side] <= 1'b1;
+        if (r_inband) lc_dirty_reg[cache_side] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lvl_rsp_read) begin
+      lc_entry_reg[w_side_reg] <= lvl_rsp_read_entry;
+      lc_loc_reg[w_side_reg]   <= w_loc_reg;
+    end
+    if (agg_rsp_valid) begin
+      ac_entry_reg[w_side_reg] <= agg_rsp_entry;
+      ac_instr_reg[w_side_reg] <= w_instr_reg;
+    end
+    if (commit_fire && add_ok) begin
+      ac_entry_reg[c_side] <= agg_update(a_agg, a_kind, a_new_aq, a_inband_total);
+    end
+    if (commit_fire && rem_ok) begin
+      ac_entry_reg[cache_side] <= agg_update(r_agg, r_kind, r_new_aq, r_inband_total);
+      if (r_inband) lc_entry_reg[cache_side] <= r_new_lvl;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Deferred link, level write queue, bitmap queue, live count
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_pending_reg <= 1'b0;
+      lq_valid_reg     <= 1'b0;
+      bq_valid_reg     <= 1'b0;
+      orders_live_reg  <= {LIVE_W{1'b0}};
+      insert_age_reg   <= 2'd0;
+    end else begin
+      if (commit_fire && add_ok && a_old_tail_valid) link_pending_reg <= 1'b1;
+      else if (link_go) link_pending_reg <= 1'b0;
+
+      if (commit_fire && add_ok && a_inband) lq_valid_reg <= 1'b1;
+      else if (lvl_req_ready) lq_valid_reg <= 1'b0;
+
+      if (commit_fire && ((add_ok && a_inband && !a_found) || (rem_ok && rem_level_empty)))
+        bq_valid_reg <= 1'b1;
+      else if (bmp_req_ready) bq_valid_reg <= 1'b0;
+
+      if (commit_fire && add_ok) orders_live_reg <= orders_live_reg + 1'b1;
+      else if (commit_fire && rem_ok && r_complete) orders_live_reg <= orders_live_reg - 1'b1;
+
+      if (oid_fire && oid_src_ins && a_accept) insert_age_reg <= 2'd3;
+      else if (insert_age_reg != 2'd0) insert_age_reg <= insert_age_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_fire && add_ok) begin
+      link_addr_reg <= aq_tail[ORDER_W-1:0];
+      link_data_reg <= {1'b1, free_handle};
+      lq_loc_reg    <= a_lvl_loc;
+      lq_entry_reg  <= a_lvl_entry;
+      lq_create_reg <= !a_found;
+    end
+    if (commit_fire && ((add_ok && a_inband && !a_found) || (rem_ok && rem_level_empty))) begin
+      bq_set_reg   <= add_ok;
+      bq_instr_reg <= add_ok ? c_instr : o_instr;
+      bq_side_reg  <= add_ok ? c_side : o_side;
+      bq_tick_reg  <= add_ok ? c_tick : r_lvl[`BW_LVL_TICK];
+    end
+  end
+
+  assign orders_live = orders_live_reg;
+
+  // ---------------------------------------------------------------------
+  // Message queue
+
+  wire                   msgq_valid;
+  wire [     MSGQ_W-1:0] msgq_data;
+  wire                   msgq_has_msg = msgq_data[MSGQ_W-2];
+  wire                   msgq_has_notice = msgq_data[MSGQ_W-1];
+  wire                   msgq_pop = msgq_valid && (!msgq_has_msg || m_msg_ready);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MSG_COUNT_W-1:0] msgq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_fifo #(
+      .WIDTH  (MSGQ_W),
+      .DEPTH  (MSG_DEPTH),
+      .COUNT_W(MSG_COUNT_W)
+  ) u_msgq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(commit_fire && (msg_valid || notice_valid)),
+      .s_ready(msgq_ready),
+      .s_data ({notice_valid, msg_valid, notice_data, msg_data}),
+      .m_valid(msgq_valid),
+      .m_ready(msgq_pop),
+      .m_data (msgq_data),
+      .count  (msgq_count)
+  );
+
+  assign m_msg_valid  = msgq_valid && msgq_has_msg;
+  assign m_msg_data   = msgq_data[`BW_MSG_W-1:0];
+  assign commit_valid = msgq_valid && msgq_has_notice && (!msgq_has_msg || m_msg_ready);
+  assign commit_data  = msgq_data[`BW_MSG_W+:`BW_COMMIT_W];
+
+endmodule
