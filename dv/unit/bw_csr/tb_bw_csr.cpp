@@ -10,8 +10,7 @@
 #include <string>
 #include <vector>
 
-#include "Vbw_csr.h"
-#include "Vbw_csr___024root.h"
+#include "Vbw_csr_tb_top.h"
 #include "verilated.h"
 
 namespace {
@@ -129,12 +128,13 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     context_.reset(new VerilatedContext);
     context_->fatalOnError(false);
-    top_.reset(new Vbw_csr(context_.get()));
+    top_.reset(new Vbw_csr_tb_top(context_.get()));
     for (int i = 0; i < 128; ++i) {
       inputs_.phase[i] = random(6);
       inputs_.ext_count[i] = random(256);
     }
     idle_bus();
+    top_->preset_valid = 0;
     top_->clk = 0;
     top_->rst_n = 0;
     top_->eval();
@@ -377,7 +377,7 @@ class Bench {
     bool want_irq = (model_.irq_raw & model_.irq_enable) != 0;
     if (static_cast<bool>(top_->irq) != want_irq) {
       char text[160];
-      snprintf(text, sizeof text, "irq pin differs from the model (raw %02x enable %02x, design raw %02x enable %02x)", model_.irq_raw, model_.irq_enable, top_->rootp->bw_csr__DOT__irq_raw_reg, top_->rootp->bw_csr__DOT__irq_enable_reg);
+      snprintf(text, sizeof text, "irq pin differs from the model (raw %02x enable %02x)", model_.irq_raw, model_.irq_enable);
       fail(text);
     }
     bool want_cmd = !model_.fifo.empty() && init_done_;
@@ -654,6 +654,16 @@ class Bench {
     init_done_ = true;
   }
 
+  // Load a counter through the wrapper, on a cycle with no reject
+  void preset_counter(uint32_t reason, uint32_t value) {
+    top_->preset_valid = 1;
+    top_->preset_reason = reason;
+    top_->preset_value = value;
+    tick();
+    top_->preset_valid = 0;
+    model_.counters[reason] = value;
+  }
+
   // Cases
   void case_reset_values() {
     quiet();
@@ -884,8 +894,7 @@ class Bench {
     // Wrap from the top value
     for (int round = 0; round < 6; ++round) {
       uint32_t reason = 1 + random(kReasonLast);
-      top_->rootp->bw_csr__DOT__u_counters__DOT__count_reg[reason - 1] = 0xFFFFFFFEu;
-      model_.counters[reason] = 0xFFFFFFFEu;
+      preset_counter(reason, 0xFFFFFFFEu);
       write(0x010, 0x7F);
       forced_reject_ = static_cast<int>(reason);
       tick();
@@ -895,8 +904,7 @@ class Bench {
       expect(read(0x200 + 4 * reason), 0, "counter after wrapping");
       expect((read(0x010) >> kIrqCounterWrap) & 1, 1, "COUNTER_WRAP after wrapping");
       // A clearing write in the wrapping cycle wins and raises nothing
-      top_->rootp->bw_csr__DOT__u_counters__DOT__count_reg[reason - 1] = 0xFFFFFFFFu;
-      model_.counters[reason] = 0xFFFFFFFFu;
+      preset_counter(reason, 0xFFFFFFFFu);
       write(0x010, 0x7F);
       race_reject_ = static_cast<int>(reason);
       race_hook_ = true;
@@ -1036,7 +1044,7 @@ class Bench {
  private:
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vbw_csr> top_;
+  std::unique_ptr<Vbw_csr_tb_top> top_;
   Model model_;
   Inputs inputs_;
   std::deque<Completion> completions_;
