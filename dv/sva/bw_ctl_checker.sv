@@ -1,0 +1,139 @@
+// Phase control checker
+
+`include "bw_defs.vh"
+
+module bw_ctl_checker #(
+    parameter integer NUM_INSTRUMENTS = 128,
+    parameter integer HOLD_DEPTH      = 256
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    s_tok_valid,
+    input wire                    s_tok_ready,
+    input wire [   `BW_TOK_W-1:0] s_tok_data,
+    input wire                    m_op_valid,
+    input wire                    m_op_ready,
+    input wire [    `BW_OP_W-1:0] m_op_data,
+    input wire                    commit_valid,
+    input wire [`BW_COMMIT_W-1:0] commit_data,
+    input wire                    cmd_done_valid,
+    input wire [ `BW_INSTR_W-1:0] cmd_done_instrument,
+    input wire [             8:0] hold_used,
+    input wire [             8:0] hold_high,
+    input wire                    stamp_pop,
+    input wire                    stamp_front_valid,
+    input wire                    op_push,
+    input wire [    `BW_OP_W-1:0] op_data,
+    input wire [ `BW_PHASE_W-1:0] op_phase,
+    input wire                    append_valid,
+    input wire                    read_valid,
+    input wire                    pop_valid,
+    input wire                    extend_valid,
+    input wire [ `BW_INSTR_W-1:0] extend_instr,
+    input wire [             8:0] fresh_count,
+    input wire [             8:0] free_count
+);
+
+  reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
+
+  wire tok_take = s_tok_valid && s_tok_ready;
+  wire tok_cmd = s_tok_data[`BW_TOK_IS_CMD];
+  wire [`BW_INSTR_W-1:0] tok_instr = s_tok_data[`BW_TOK_INSTR];
+  wire [`BW_OPCODE_W-1:0] push_code = op_data[`BW_OP_CODE];
+  wire push_book = push_code == `BW_OP_ADD || push_code == `BW_OP_CANCEL ||
+      push_code == `BW_OP_MODIFY;
+
+  // Track commands in flight
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_busy_reg <= {NUM_INSTRUMENTS{1'b0}};
+    end else begin
+      if (cmd_done_valid) cmd_busy_reg[cmd_done_instrument] <= 1'b0;
+      if (tok_take && tok_cmd) cmd_busy_reg[tok_instr] <= 1'b1;
+    end
+  end
+
+  // Check handshakes
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_op_valid && !m_op_ready |=> m_op_valid && $stable(
+      m_op_data
+  ));
+
+  a_tok_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && !s_tok_ready |=> s_tok_valid && $stable(
+      s_tok_data
+  ));
+
+  a_stamp_pop_front :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_front_valid);
+
+  // Check the hold queue
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) {23'd0, hold_used} <= HOLD_DEPTH);
+
+  a_hold_high :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_high >= hold_used);
+
+  a_hold_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_used + free_count == fresh_count);
+
+  a_hold_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(append_valid && read_valid));
+
+  a_pop_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |=> !pop_valid);
+
+  // Check commands
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_take && tok_cmd |-> !cmd_busy_reg[tok_instr]);
+
+  a_done_for_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_done_valid |-> cmd_busy_reg[cmd_done_instrument]);
+
+  // Check ops against the phase
+  a_no_record_in_uncross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_book |-> op_phase == `BW_PHASE_CALL || op_phase == `BW_PHASE_EXTENSION);
+
+  a_extend_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE && extend_valid |->
+      commit_data[`BW_COMMIT_INSTR] != extend_instr);
+
+endmodule
+
+bind bw_ctl bw_ctl_checker #(
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+    .HOLD_DEPTH     (HOLD_DEPTH)
+) u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_tok_valid        (s_tok_valid),
+    .s_tok_ready        (s_tok_ready),
+    .s_tok_data         (s_tok_data),
+    .m_op_valid         (m_op_valid),
+    .m_op_ready         (m_op_ready),
+    .m_op_data          (m_op_data),
+    .commit_valid       (commit_valid),
+    .commit_data        (commit_data),
+    .cmd_done_valid     (cmd_done_valid),
+    .cmd_done_instrument(cmd_done_instrument),
+    .hold_used          (hold_used),
+    .hold_high          (hold_high),
+    .stamp_pop          (stamp_pop),
+    .stamp_front_valid  (stamp_front_valid),
+    .op_push            (b_exec && d_op_push),
+    .op_data            (d_op),
+    .op_phase           (b_phase),
+    .append_valid       (b_exec && d_append),
+    .read_valid         (rp_read),
+    .pop_valid          (b_exec && d_pop),
+    .extend_valid       (x_valid_reg),
+    .extend_instr       (x_instr_reg),
+    .fresh_count        (u_hold.fresh_reg),
+    .free_count         (u_hold.free_count)
+);

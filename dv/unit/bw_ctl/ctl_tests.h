@@ -1,0 +1,398 @@
+// Phase control test cases
+
+#pragma once
+
+#include <functional>
+#include <vector>
+
+struct TestCase {
+  const char* name;
+  std::function<void(Bench&)> run;
+};
+
+static Config config_ending(uint64_t end) {
+  Config c;
+  c.end = end;
+  return c;
+}
+
+// Wait for the model to see an instrument's end fire and the op to leave
+static void wait_uncross(Bench& b, int i) {
+  b.run_until([&] { return b.model.inst[i].phase != PH_CALL && b.model.inst[i].phase != PH_EXT &&
+                           b.model.inst[i].expect.empty(); },
+              5000, "uncross");
+}
+
+static void first_cycle_after_reset(Bench& b) {
+  b.enter_reset();
+  b.run(3);
+  b.in_reset = false;
+  b.send_record(3, K_ADD);
+  b.send(b.upstream_reject());
+  b.send_record(0, K_RESYNC);
+  b.drain();
+  b.send_command(3, CMD_CONFIGURE);
+  b.drain();
+  if (!b.closed_bit(3)) b.error("instrument 3 should read closed");
+}
+
+static void commands_closed_and_call(Bench& b) {
+  // Commands on a closed instrument
+  b.set_config(config_ending(b.tod + 100000));
+  b.send_command(4, CMD_OPEN);
+  b.drain();
+  b.send_command(4, CMD_CLOSE);
+  b.drain();
+  b.send_command(4, CMD_CONFIGURE);
+  b.drain();
+  b.send_command(4, CMD_OPEN, RES_BAD_CONFIG);
+  b.drain();
+  if (b.read_phase(4) != PH_CLOSED) b.error("instrument 4 should still be closed");
+  b.send_command(4, CMD_OPEN);
+  b.drain();
+  if (b.read_phase(4) != PH_CALL) b.error("instrument 4 should be in call");
+  if (b.closed_bit(4)) b.error("instr_closed set for an open instrument");
+
+  // Commands and records in call
+  b.send_command(4, CMD_CONFIGURE);
+  b.drain();
+  b.send_command(4, CMD_OPEN);
+  b.drain();
+  for (int k = 0; k < 6; k++) b.send_record(4, k % 3 + 1);
+  b.send_command(4, CMD_CLOSE);
+  for (int k = 0; k < 3; k++) b.send_record(4, K_ADD);
+  b.drain();
+  if (b.read_phase(4) != PH_CLOSED) b.error("instrument 4 should be closed after its purge");
+  if (!b.closed_bit(4)) b.error("instr_closed clear after the purge");
+
+  // Reopen from closed with a new reference price
+  Config c = config_ending(b.tod + 300);
+  c.ref_price = 123'45000000ull;
+  b.set_config(c);
+  b.send_command(4, CMD_OPEN);
+  b.drain();
+  wait_uncross(b, 4);
+  b.drain();
+}
+
+static void end_by_time(Bench& b) {
+  uint64_t end = b.tod + 200;
+  b.open_all({5, 6}, config_ending(end));
+  b.send_record(5, K_ADD);
+  b.send_record(6, K_CANCEL);
+  b.run_until([&] { return b.tod >= end; }, 5000, "end time");
+  uint64_t reached = b.cycle;
+  wait_uncross(b, 5);
+  wait_uncross(b, 6);
+  uint64_t latency = b.uncross_cycle[5] - reached;
+  std::printf("  end to uncross op: %" PRIu64 " cycles\n", latency);
+  if (latency > 8) b.error("end fired %" PRIu64 " cycles after the time reached it", latency);
+  b.drain();
+  b.send_record(5, K_ADD);
+  b.drain();
+}
+
+static void end_by_late_record(Bench& b) {
+  uint64_t end = b.tod + 150;
+  b.open_all({7, 8}, config_ending(end + 100000));
+  b.open_all({9}, config_ending(end));
+  b.run_until([&] { return b.tod + 10 >= end; }, 5000, "end approach");
+  b.present_from = b.cycle + 60;
+  b.send_record(8, K_ADD);
+  b.run_until([&] { return b.tod >= end + 5; }, 100, "end passed");
+  b.send_record(9, K_CANCEL);
+  b.send_record(9, K_ADD);
+  b.drain();
+  if (b.uncross_cycle[9] <= b.record_op_cycle[8])
+    b.error("instrument 9 fired before the record stamped below its end was taken");
+}
+
+static void stamp_front_rule(Bench& b) {
+  uint64_t end = b.tod + 150;
+  b.open_all({10}, config_ending(end));
+  b.planned[10].push_back(Outcome{true, true});
+  b.run_until([&] { return b.tod + 1 == end; }, 5000, "one before the end");
+  b.present_from = b.cycle + 40;
+  b.send_record(10, K_ADD);
+  b.step();
+  b.send_record(10, K_CANCEL);
+  b.step();
+  b.send_record(10, K_ADD);
+  b.drain();
+  if (b.read_phase(10) != PH_EXT) b.error("instrument 10 should be in extension");
+}
+
+static void records_around_fire(Bench& b) {
+  // Each instrument gets a cancel and an add near its end, at a different offset
+  const int first = 11;
+  const int offsets = 9;
+  uint64_t base = b.tod + 2000;
+  for (int k = 0; k < offsets; k++) {
+    b.open_all({first + k}, config_ending(base + 40 * k));
+    b.planned[first + k].push_back(Outcome{true, false});
+  }
+  for (int k = 0; k < offsets; k++) {
+    uint64_t end = base + 40 * k;
+    int offset = k - 3;
+    b.run_until([&] { return (int64_t)b.tod >= (int64_t)end + offset; }, 5000, "offset");
+    b.send_record(first + k, K_CANCEL);
+    b.step();
+    b.send_record(first + k, K_ADD);
+  }
+  b.drain();
+}
+
+static void ends_in_one_cycle(Bench& b, int count) {
+  std::vector<int> list;
+  for (int i = 0; i < count; i++) list.push_back(count == NUM_INSTRUMENTS ? i : 20 + i);
+  uint64_t end = b.tod + 2000 + 40 * count;
+  b.open_all(list, config_ending(end));
+  b.uncross_order.clear();
+  b.run_until([&] { return (int)b.uncross_order.size() == count; }, 20000, "all uncross ops");
+  for (size_t k = 1; k < b.uncross_order.size(); k++)
+    if (b.uncross_order[k] <= b.uncross_order[k - 1])
+      b.error("uncross of %d after %d", b.uncross_order[k], b.uncross_order[k - 1]);
+  std::printf("  %zu ends fired in ascending order over %" PRIu64 " cycles\n", b.uncross_order.size(),
+              b.uncross_cycle[list.back()] - b.uncross_cycle[list.front()]);
+  b.drain();
+}
+
+static void hold_overflow(Bench& b) {
+  uint64_t end = b.tod + 300;
+  b.open_all({31}, config_ending(end + 1000000));
+  Config c = config_ending(end);
+  c.ext_duration = 100000;
+  b.open_all({30}, c);
+  b.withhold[30] = true;
+  b.planned[30].push_back(Outcome{true, true});
+  wait_uncross(b, 30);
+
+  // Fill the queue while another instrument keeps flowing
+  int flowed = 0;
+  for (int k = 0; k < HOLD_DEPTH; k++) {
+    b.send_record(30, k % 7 == 0 ? K_CANCEL : K_ADD);
+    if (k % 4 == 0) {
+      b.send_record(31, K_ADD);
+      flowed++;
+    }
+    b.step();
+  }
+  b.drain();
+  std::printf("  %d records of another instrument passed while the queue filled\n", flowed);
+  b.send_command(30, CMD_CONFIGURE);
+  for (int k = 0; k < 8; k++) b.send_record(30, K_ADD);
+  b.send_record(31, K_CANCEL);
+  b.drain();
+  b.check_hold(HOLD_DEPTH, HOLD_DEPTH, 8);
+
+  // Replay in order after the extension, then let new records follow
+  b.release(30);
+  b.run(200);
+  for (int k = 0; k < 5; k++) b.send_record(30, K_ADD);
+  b.drain();
+  b.check_hold(0, HOLD_DEPTH, 8);
+}
+
+static void close_meets_held(Bench& b) {
+  uint64_t end = b.tod + 200;
+  b.open_all({40, 41, 42}, config_ending(end));
+  b.withhold[40] = true;
+  b.withhold[41] = true;
+  b.withhold[42] = true;
+  wait_uncross(b, 40);
+  wait_uncross(b, 41);
+  wait_uncross(b, 42);
+
+  // A close between held records, an open held on an uncrossing instrument
+  b.set_config(config_ending(b.tod + 100000));
+  b.send_record(40, K_ADD);
+  b.send_record(40, K_CANCEL);
+  b.send_command(40, CMD_CLOSE);
+  b.send_record(40, K_ADD);
+  b.send_record(40, K_MODIFY);
+  b.send_command(41, CMD_OPEN);
+  b.send_record(41, K_ADD);
+  b.send_command(42, CMD_CONFIGURE);
+  b.drain();
+  b.check_hold(5, 5, 0);
+  if (b.read_phase(40) != PH_UNCROSS) b.error("instrument 40 should be uncrossing");
+
+  b.release(40);
+  b.release(41);
+  b.release(42);
+  b.drain();
+  if (b.read_phase(40) != PH_CLOSED) b.error("instrument 40 should be closed");
+  if (b.read_phase(41) != PH_CALL) b.error("instrument 41 should be in call again");
+  if (b.read_phase(42) != PH_HANDED) b.error("instrument 42 should be handed off");
+
+  // Reopen after hand-off keeps the reference and restarts the count
+  b.send_command(42, CMD_OPEN);
+  b.drain();
+  b.send_record(42, K_ADD);
+  b.send_command(41, CMD_CLOSE);
+  b.drain();
+  b.send_command(41, CMD_CLOSE);
+  b.drain();
+  b.check_hold(0, 5, 0);
+}
+
+static void extension(Bench& b) {
+  uint64_t end = b.tod + 200;
+  Config c = config_ending(end);
+  c.ext_duration = 300;
+  c.ext_max = 2;
+  c.ext_step = 24;
+  b.open_all({50}, c);
+  b.planned[50].push_back(Outcome{true, false});
+  b.planned[50].push_back(Outcome{true, true});
+  b.planned[50].push_back(Outcome{false, false});
+  for (int k = 0; k < 3; k++) {
+    b.run(60);
+    b.send_record(50, K_ADD);
+  }
+  b.drain();
+  for (int round = 0; round < 3; round++) {
+    b.run_until(
+        [&] {
+          const Instrument& s = b.model.inst[50];
+          return round < 2 ? (s.phase == PH_EXT && s.count == round + 1) : s.phase == PH_HANDED;
+        },
+        5000, "extension round");
+    b.send_record(50, K_ADD);
+    b.send_record(50, K_CANCEL);
+    b.drain();
+    int phase = b.read_phase(50);
+    std::printf("  round %d: phase %d count %d end %" PRIu64 "\n", round, phase, (int)b.dut->phase_ext_count,
+                b.model.inst[50].end);
+    if ((int)b.dut->phase_ext_count != b.model.inst[50].count) b.error("phase_ext_count disagrees with the model");
+  }
+  if (b.read_phase(50) != PH_HANDED) b.error("instrument 50 should be handed off after two extensions");
+
+  // A held record stamped past the extended end fires it again at replay
+  uint64_t end2 = b.tod + 200;
+  Config d = config_ending(end2);
+  d.ext_duration = 100;
+  b.open_all({51}, d);
+  b.withhold[51] = true;
+  b.planned[51].push_back(Outcome{true, true});
+  b.planned[51].push_back(Outcome{false, false});
+  wait_uncross(b, 51);
+  b.send_record(51, K_ADD);
+  b.run_until([&] { return b.tod > end2 + 150; }, 5000, "past the extended end");
+  b.send_record(51, K_CANCEL);
+  b.send_record(51, K_ADD);
+  b.drain();
+  b.release(51);
+  b.drain();
+}
+
+static void reset_in_traffic(Bench& b) {
+  std::vector<int> list;
+  for (int i = 60; i < 70; i++) list.push_back(i);
+  b.open_all(list, config_ending(b.tod + 150));
+  b.extend_prob = 0.5;
+  b.ready_prob = 0.7;
+  for (int k = 0; k < 300; k++) {
+    if (b.pending.size() < 3) b.send_record(60 + b.rand_below(10), 1 + b.rand_below(3));
+    b.step();
+  }
+  std::printf("  reset with %d held records\n", (int)b.dut->hold_used);
+  b.reset(3);
+  b.send_record(60, K_ADD);
+  b.drain();
+  if (b.dut->hold_used != 0 || b.dut->hold_high != 0) b.error("hold counters survived the reset");
+  b.open_all({60}, config_ending(b.tod + 100));
+  b.send_record(60, K_ADD);
+  b.drain();
+  b.extend_prob = 0.0;
+  b.ready_prob = 1.0;
+}
+
+static void random_traffic(Bench& b) {
+  b.ready_prob = 0.75;
+  b.tok_valid_prob = 0.8;
+  b.extend_prob = 0.4;
+  b.tod_step_max = 3;
+  b.done_delay_max = 120;
+  std::vector<int> all;
+  for (int i = 0; i < NUM_INSTRUMENTS; i++) all.push_back(i);
+  Config c = config_ending(b.tod + 3000);
+  c.ext_duration = 500;
+  b.open_all(all, c);
+
+  const uint64_t cycles = 30000;
+  const uint64_t margin = 600;
+  uint64_t stop = b.cycle + cycles;
+  int commands = 0;
+  while (b.cycle < stop) {
+    if (b.pending.size() < 3) {
+      if (b.chance(0.05)) {
+        b.send(b.upstream_reject());
+      } else if (b.chance(0.02)) {
+        b.send_record(b.rand_below(NUM_INSTRUMENTS), K_RESYNC);
+      } else {
+        int i = b.rand_below(NUM_INSTRUMENTS);
+        double r = (b.rng() % 100) / 100.0;
+        b.send_record(i, r < 0.6 ? K_ADD : r < 0.95 ? K_CANCEL : K_MODIFY);
+      }
+    }
+    // Commands never race an end, and the staged settings move only when none is in flight
+    if (b.chance(0.01)) {
+      int i = b.rand_below(NUM_INSTRUMENTS);
+      Instrument& s = b.model.inst[i];
+      bool near_end = ((s.phase == PH_CALL || s.phase == PH_EXT) && s.end < b.tod + margin) ||
+          (s.phase == PH_UNCROSS && s.end + s.ext_duration < b.tod + margin);
+      if (!s.cmd_busy && !near_end) {
+        if (s.phase == PH_HANDED && b.chance(0.7)) {
+          if (!b.any_command_busy()) {
+            b.cfg.end = b.tod + 1000 + b.rand_below(3000);
+            b.send_command(i, CMD_OPEN);
+            commands++;
+          }
+        } else if (s.phase == PH_CLOSED) {
+          if (!b.any_command_busy()) {
+            b.cfg.end = b.tod + 1000 + b.rand_below(3000);
+            b.send_command(i, b.chance(0.5) ? CMD_CONFIGURE : CMD_OPEN);
+            commands++;
+          }
+        } else if (b.chance(0.3)) {
+          b.send_command(i, CMD_CLOSE);
+          commands++;
+        } else if (b.chance(0.3)) {
+          b.send_command(i, b.chance(0.5) ? CMD_CONFIGURE : CMD_OPEN);
+          commands++;
+        }
+      }
+    }
+    if (b.model.held > HOLD_DEPTH - 32) b.error("random traffic came too close to a full queue");
+    b.step();
+  }
+  b.drain();
+  std::printf("  %d ops, %d commands, %zu uncrosses, hold high %d\n", b.ops_seen, commands,
+              b.uncross_order.size(), (int)b.dut->hold_high);
+  if ((int)b.dut->hold_used != b.model.held)
+    b.error("hold_used %d, model holds %d", (int)b.dut->hold_used, b.model.held);
+  b.ready_prob = 1.0;
+  b.tok_valid_prob = 1.0;
+  b.extend_prob = 0.0;
+  b.tod_step_max = 1;
+  b.done_delay_max = 40;
+}
+
+static std::vector<TestCase> test_cases() {
+  return {
+      {"first_cycle_after_reset", first_cycle_after_reset},
+      {"dr11_commands_closed_call_close_reopen", commands_closed_and_call},
+      {"dr09_end_by_time", end_by_time},
+      {"end_by_late_record", end_by_late_record},
+      {"dr06_stamp_front_one_before_at_after_end", stamp_front_rule},
+      {"cancel_add_around_fire", records_around_fire},
+      {"two_ends_one_cycle", [](Bench& b) { ends_in_one_cycle(b, 2); }},
+      {"all_ends_one_cycle", [](Bench& b) { ends_in_one_cycle(b, NUM_INSTRUMENTS); }},
+      {"hold_overflow_and_replay", hold_overflow},
+      {"dr12_close_meets_held_records_dr11_reopen", close_meets_held},
+      {"extension_collar_and_end", extension},
+      {"reset_in_traffic", reset_in_traffic},
+      {"random_traffic", random_traffic},
+  };
+}

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/common/bw_ram_sp.v
+rtl/common/bw_ram_1r1w.v
+rtl/common/bw_fifo.v
+rtl/ctl/bw_ctl_ends.v
+rtl/ctl/bw_ctl_hold.v
+rtl/ctl/bw_ctl.v
