@@ -1,0 +1,1072 @@
+// Allocation and purge testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vbw_alc.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kBandTicks = 2048;
+constexpr int kRefIndex = 1024;
+constexpr int kInstruments = 128;
+constexpr int kHandles = 1 << 15;
+constexpr uint64_t kWatchdog = 200000;
+
+// Engine op fields
+constexpr int kOpCode = 0;
+constexpr int kOpInstr = 4;
+constexpr int kOpSide = 15;
+constexpr int kOpTick = 19;
+constexpr int kOpPrice = 126;
+constexpr int kOpHandle = 270;
+constexpr int kOpFillQty = 285;
+constexpr int kOpVolume = 317;
+constexpr int kOpAux = 365;
+constexpr int kOpFlags = 429;
+constexpr int kCodeFence = 7;
+constexpr int kCodeAuction = 8;
+constexpr int kCodeFill = 9;
+constexpr int kCodePurge = 10;
+constexpr int kCodeDone = 12;
+constexpr int kCodeExtension = 13;
+constexpr int kCodeState = 14;
+
+// Commit notice fields
+constexpr int kCommitInstr = 4;
+constexpr int kCommitPhase = 11;
+constexpr int kPhaseClosing = 5;
+
+// Storage entry fields
+constexpr int kAggQueueWidth = 94;
+constexpr int kAggCount = 30;
+constexpr int kAggTotal = 46;
+constexpr int kAggInband = 282;
+constexpr int kLvlValid = 0;
+constexpr int kLvlInstr = 1;
+constexpr int kLvlSide = 8;
+constexpr int kLvlTick = 9;
+constexpr int kLvlQty = 20;
+constexpr int kLvlCount = 68;
+constexpr int kLvlHead = 84;
+constexpr int kLvlTail = 99;
+
+// Flags
+constexpr int kFlagNoCross = 1;
+constexpr int kFlagRefPrice = 2;
+constexpr int kFlagNoTrade = 4;
+constexpr int kDonePurge = 1;
+constexpr int kDoneExtend = 2;
+
+// Outcomes
+constexpr int kOutTrade = 0;
+constexpr int kOutNoCross = 1;
+constexpr int kOutExtend = 2;
+constexpr int kOutNoTrade = 3;
+
+enum Queue { kMarket = 0, kThrough = 1, kOutside = 2, kLevel = 3 };
+
+template <typename Wide>
+void set_bits(Wide& wide, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      wide[bit / 32] |= mask;
+    else
+      wide[bit / 32] &= ~mask;
+  }
+}
+
+template <typename Wide>
+uint64_t get_bits(const Wide& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    if ((wide[bit / 32] >> (bit % 32)) & 1) value |= 1ull << i;
+  }
+  return value;
+}
+
+template <typename Wide>
+void clear_wide(Wide& wide, int words) {
+  for (int i = 0; i < words; ++i) wide[i] = 0;
+}
+
+struct Order {
+  int instrument = 0;
+  int side = 0;
+  Queue queue = kLevel;
+  int tick = 0;
+  uint32_t qty = 0;
+  uint64_t price = 0;
+  bool live = false;
+};
+
+// Book of every instrument: orders, queues in arrival order and levels
+class BookModel {
+ public:
+  std::vector<Order> orders = std::vector<Order>(kHandles);
+  std::map<std::tuple<int, int, int>, std::deque<int>> queues;
+  std::map<std::tuple<int, int, int>, std::deque<int>> levels;
+  std::vector<int> free_handles;
+
+  void reset(std::mt19937_64& rng) {
+    orders.assign(kHandles, Order());
+    queues.clear();
+    levels.clear();
+    free_handles.clear();
+    for (int h = 0; h < kHandles; ++h) free_handles.push_back(h);
+    std::shuffle(free_handles.begin(), free_handles.end(), rng);
+  }
+
+  static uint64_t tick_price(int tick) { return 5000000000ull + static_cast<uint64_t>(tick) * 1000000ull; }
+
+  int add(int instrument, int side, Queue queue, int tick, uint32_t qty) {
+    int handle = free_handles.back();
+    free_handles.pop_back();
+    Order& order = orders[handle];
+    order.instrument = instrument;
+    order.side = side;
+    order.queue = queue;
+    order.tick = tick;
+    order.qty = qty;
+    order.live = true;
+    if (queue == kMarket) order.price = 0;
+    else if (queue == kLevel) order.price = tick_price(tick);
+    else order.price = tick_price(side ? -5 : kBandTicks + 5);
+    if (queue == kLevel)
+      levels[{instrument, side, tick}].push_back(handle);
+    else
+      queues[{instrument, side, queue}].push_back(handle);
+    return handle;
+  }
+
+  std::deque<int>* list_of(int handle) {
+    Order& order = orders[handle];
+    if (order.queue == kLevel) return &levels[{order.instrument, order.side, order.tick}];
+    return &queues[{order.instrument, order.side, order.queue}];
+  }
+
+  void remove(int handle) {
+    Order& order = orders[handle];
+    std::deque<int>* list = list_of(handle);
+    list->erase(std::find(list->begin(), list->end(), handle));
+    if (order.queue == kLevel && list->empty()) levels.erase({order.instrument, order.side, order.tick});
+    order.live = false;
+    free_handles.insert(free_handles.begin(), handle);
+  }
+
+  int next_of(int handle, bool* valid) {
+    std::deque<int>* list = list_of(handle);
+    auto it = std::find(list->begin(), list->end(), handle);
+    ++it;
+    *valid = (it != list->end());
+    return *valid ? *it : 0;
+  }
+
+  const std::deque<int>& queue(int instrument, int side, Queue queue_id) {
+    return queues[{instrument, side, queue_id}];
+  }
+
+  bool level_exists(int instrument, int side, int tick) { return levels.count({instrument, side, tick}) != 0; }
+
+  uint64_t level_qty(int instrument, int side, int tick) {
+    uint64_t total = 0;
+    for (int h : levels[{instrument, side, tick}]) total += orders[h].qty;
+    return total;
+  }
+
+  // Nearest level at or beyond the tick in the given direction
+  bool search(int instrument, int side, int tick, bool down, int* found) {
+    for (int t = tick; t >= 0 && t < kBandTicks; t += down ? -1 : 1) {
+      if (level_exists(instrument, side, t)) {
+        *found = t;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  uint64_t queue_total(int instrument, int side, Queue queue_id) {
+    uint64_t total = 0;
+    for (int h : queues[{instrument, side, queue_id}]) total += orders[h].qty;
+    return total;
+  }
+
+  uint64_t demand(int instrument, int tick) {
+    uint64_t total = queue_total(instrument, 0, kMarket) + queue_total(instrument, 0, kThrough);
+    for (int t = tick; t < kBandTicks; ++t)
+      if (level_exists(instrument, 0, t)) total += level_qty(instrument, 0, t);
+    return total;
+  }
+
+  uint64_t supply(int instrument, int tick) {
+    uint64_t total = queue_total(instrument, 1, kMarket) + queue_total(instrument, 1, kThrough);
+    for (int t = 0; t <= tick; ++t)
+      if (level_exists(instrument, 1, t)) total += level_qty(instrument, 1, t);
+    return total;
+  }
+};
+
+struct Fill {
+  int handle;
+  uint32_t qty;
+};
+
+// Independent allocation by the rank rules
+std::vector<Fill> reference_allocation(BookModel& book, int instrument, int side, int tick, uint64_t volume) {
+  std::vector<int> ranked;
+  for (int h : book.queue(instrument, side, kMarket)) ranked.push_back(h);
+  for (int h : book.queue(instrument, side, kThrough)) ranked.push_back(h);
+  if (side == 0) {
+    for (int t = kBandTicks - 1; t >= tick; --t)
+      if (book.level_exists(instrument, 0, t))
+        for (int h : book.levels[{instrument, 0, t}]) ranked.push_back(h);
+  } else {
+    for (int t = 0; t <= tick; ++t)
+      if (book.level_exists(instrument, 1, t))
+        for (int h : book.levels[{instrument, 1, t}]) ranked.push_back(h);
+  }
+  std::vector<Fill> fills;
+  uint64_t left = volume;
+  for (int h : ranked) {
+    if (left == 0) break;
+    uint32_t qty = static_cast<uint32_t>(std::min<uint64_t>(left, book.orders[h].qty));
+    fills.push_back({h, qty});
+    left -= qty;
+  }
+  return fills;
+}
+
+std::vector<int> reference_purge(BookModel& book, int instrument) {
+  std::vector<int> order;
+  for (int side = 0; side < 2; ++side) {
+    for (Queue q : {kMarket, kThrough, kOutside})
+      for (int h : book.queue(instrument, side, q)) order.push_back(h);
+    for (int t = 0; t < kBandTicks; ++t)
+      if (book.level_exists(instrument, side, t))
+        for (int h : book.levels[{instrument, side, t}]) order.push_back(h);
+  }
+  return order;
+}
+
+struct DecisionIn {
+  int instrument = 0;
+  int outcome = kOutTrade;
+  int tick = kRefIndex;
+  uint64_t volume = 0;
+  bool use_ref = true;
+  uint64_t ref_price = 0;
+  int head = 0;
+  uint64_t aux = 0;
+};
+
+struct Expected {
+  bool purge = false;
+  DecisionIn decision;
+  uint64_t price = 0;
+  std::deque<Fill> side_fills[2];
+  std::deque<int> purges;
+  bool head_seen = false;
+  bool fence_seen = false;
+  bool done_seen = false;
+};
+
+struct Response {
+  uint64_t due;
+  std::vector<uint64_t> fields;
+};
+
+// Port with in-order responses and a random or fixed latency
+class PortModel {
+ public:
+  int min_latency = 1;
+  int max_latency = 3;
+  int ready_percent = 100;
+  std::deque<Response> pending;
+  uint64_t last_due = 0;
+  bool ready = true;
+
+  void schedule(uint64_t now, std::mt19937_64& rng, std::vector<uint64_t> fields) {
+    uint64_t latency = min_latency + (max_latency > min_latency ? rng() % (max_latency - min_latency + 1) : 0);
+    uint64_t due = std::max(now + latency, last_due + 1);
+    last_due = due;
+    pending.push_back({due, std::move(fields)});
+  }
+
+  bool due(uint64_t now) const { return !pending.empty() && pending.front().due == now; }
+
+  void clear() {
+    pending.clear();
+    last_due = 0;
+  }
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    context_.reset(new VerilatedContext);
+    top_.reset(new Vbw_alc(context_.get()));
+    book_.reset(rng_);
+    top_->clk = 0;
+    apply_reset(4);
+  }
+
+  ~Bench() { top_->final(); }
+
+  uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
+
+  void set_ports(int min_latency, int max_latency, int ready_percent) {
+    for (PortModel* port : all_ports()) {
+      port->min_latency = min_latency;
+      port->max_latency = max_latency;
+      port->ready_percent = ready_percent;
+    }
+  }
+
+  void apply_reset(int cycles) {
+    top_->rst_n = 0;
+    idle_inputs();
+    for (PortModel* port : all_ports()) port->clear();
+    engine_.clear();
+    for (int i = 0; i < cycles; ++i) step();
+    top_->rst_n = 1;
+    expected_.clear();
+    pending_dec_.clear();
+    pending_close_.clear();
+    failures_ = 0;
+  }
+
+  // Random book for one instrument
+  void build_book(int instrument, int levels_per_side, int orders_per_level, int market, int through, int outside,
+                  uint32_t qty_max) {
+    for (int side = 0; side < 2; ++side) {
+      for (int i = 0; i < market; ++i) book_.add(instrument, side, kMarket, 0, 1 + random(qty_max));
+      for (int i = 0; i < through; ++i) book_.add(instrument, side, kThrough, 0, 1 + random(qty_max));
+      for (int i = 0; i < outside; ++i) book_.add(instrument, side, kOutside, 0, 1 + random(qty_max));
+      for (int i = 0; i < levels_per_side; ++i) {
+        int tick = side == 0 ? 900 + random(250) : 850 + random(250);
+        int count = 1 + random(orders_per_level);
+        for (int k = 0; k < count; ++k) book_.add(instrument, side, kLevel, tick, 1 + random(qty_max));
+      }
+    }
+  }
+
+  void clear_book(int instrument) {
+    for (int h = 0; h < kHandles; ++h)
+      if (book_.orders[h].live && book_.orders[h].instrument == instrument) book_.remove(h);
+  }
+
+  // Trade decision at a candidate with the executable volume
+  DecisionIn trade_decision(int instrument, int tick) {
+    DecisionIn decision;
+    decision.instrument = instrument;
+    decision.outcome = kOutTrade;
+    decision.tick = tick;
+    decision.volume = std::min(book_.demand(instrument, tick), book_.supply(instrument, tick));
+    decision.use_ref = (tick == kRefIndex);
+    decision.ref_price = 0x100000000ull + random(1ull << 40);
+    decision.aux = rng_() & ((1ull << 50) - 1);
+    if (!decision.use_ref) {
+      if (book_.level_exists(instrument, 0, tick)) decision.head = book_.levels[{instrument, 0, tick}].front();
+      else if (book_.level_exists(instrument, 1, tick)) decision.head = book_.levels[{instrument, 1, tick}].front();
+    }
+    return decision;
+  }
+
+  // Best crossing candidate by volume, enough for a realistic decision
+  int crossing_tick(int instrument) {
+    int best = kRefIndex;
+    uint64_t best_volume = 0;
+    for (int t = 0; t < kBandTicks; ++t) {
+      if (!book_.level_exists(instrument, 0, t) && !book_.level_exists(instrument, 1, t) && t != kRefIndex) continue;
+      uint64_t volume = std::min(book_.demand(instrument, t), book_.supply(instrument, t));
+      if (volume > best_volume) {
+        best_volume = volume;
+        best = t;
+      }
+    }
+    return best;
+  }
+
+  void queue_decision(const DecisionIn& decision) {
+    Expected expected;
+    expected.decision = decision;
+    expected.price = decision.use_ref ? decision.ref_price : book_.orders[decision.head].price;
+    if (decision.outcome == kOutTrade) {
+      for (int side = 0; side < 2; ++side) {
+        auto fills = reference_allocation(book_, decision.instrument, side, decision.tick, decision.volume);
+        expected.side_fills[side].assign(fills.begin(), fills.end());
+      }
+    }
+    expected_.push_back(expected);
+    pending_dec_.push_back(decision);
+  }
+
+  void queue_purge(int instrument) {
+    Expected expected;
+    expected.purge = true;
+    expected.decision.instrument = instrument;
+    auto order = reference_purge(book_, instrument);
+    expected.purges.assign(order.begin(), order.end());
+    expected_.push_back(expected);
+    pending_close_.push_back(instrument);
+  }
+
+  // Run until every queued job is done
+  bool run(const std::string& name, int op_ready_percent, int reset_after_fills = -1) {
+    name_ = name;
+    failures_ = 0;
+    fills_seen_ = 0;
+    side_fills_[0] = side_fills_[1] = 0;
+    first_fill_ = 0;
+    last_fill_ = 0;
+    uint64_t start = cycle_;
+    while (!expected_.empty() || !pending_dec_.empty() || !pending_close_.empty() || !engine_.empty()) {
+      if (cycle_ - start > kWatchdog) {
+        fail("watchdog: job did not finish");
+        return false;
+      }
+      if (reset_after_fills >= 0 && fills_seen_ >= reset_after_fills) {
+        printf("  reset after %d fills\n", fills_seen_);
+        apply_reset(2);
+        return true;
+      }
+      idle_inputs();
+      drive_ports();
+      drive_engine();
+      if (!pending_dec_.empty()) {
+        const DecisionIn& d = pending_dec_.front();
+        top_->dec_valid = 1;
+        top_->dec_instrument = d.instrument;
+        top_->dec_outcome = d.outcome;
+        top_->dec_tick = d.tick;
+        top_->dec_volume = d.volume;
+        top_->dec_use_ref = d.use_ref;
+        top_->dec_ref_price = d.ref_price;
+        top_->dec_head = d.head;
+        top_->dec_aux = d.aux;
+      }
+      if (!pending_close_.empty() && !top_->commit_valid) {
+        clear_wide(top_->commit_data, 5);
+        set_bits(top_->commit_data, 0, 4, kCodeState);
+        set_bits(top_->commit_data, kCommitInstr, 7, pending_close_.front());
+        set_bits(top_->commit_data, kCommitPhase, 3, kPhaseClosing);
+        top_->commit_valid = 1;
+        pending_close_.pop_front();
+      } else if (!top_->commit_valid && random(16) == 0) {
+        // Notices of other ops and phases must be ignored
+        clear_wide(top_->commit_data, 5);
+        set_bits(top_->commit_data, 0, 4, random(2) ? kCodeState : 3);
+        set_bits(top_->commit_data, kCommitInstr, 7, random(kInstruments));
+        set_bits(top_->commit_data, kCommitPhase, 3, 1 + random(4));
+        top_->commit_valid = 1;
+      }
+      top_->m_op_ready = static_cast<int>(random(100)) < op_ready_percent;
+      top_->eval();
+      sample_ports();
+      if (top_->dec_valid && top_->dec_ready) pending_dec_.pop_front();
+      if (top_->m_op_valid && top_->m_op_ready) take_op();
+      step();
+    }
+    for (int i = 0; i < 8; ++i) {
+      idle_inputs();
+      drive_ports();
+      top_->eval();
+      step();
+    }
+    if (top_->busy) fail("busy after the last job");
+    return failures_ == 0;
+  }
+
+  double fill_rate() const {
+    if (fills_seen_ < 2) return 0.0;
+    return static_cast<double>(fills_seen_) / static_cast<double>(last_fill_ - first_fill_ + 1);
+  }
+
+  int fills_seen() const { return fills_seen_; }
+
+  BookModel book_;
+
+ private:
+  struct EngineOp {
+    uint64_t due;
+    int code;
+    int instrument;
+    int side;
+    int handle;
+    uint32_t fill_qty;
+  };
+
+  std::vector<PortModel*> all_ports() {
+    std::vector<PortModel*> ports;
+    for (int side = 0; side < 2; ++side) {
+      ports.push_back(&ost_[side]);
+      ports.push_back(&lvl_[side]);
+      ports.push_back(&bmp_[side]);
+      ports.push_back(&agg_[side]);
+    }
+    return ports;
+  }
+
+  void fail(const std::string& what) {
+    printf("  FAIL %s: %s (cycle %llu)\n", name_.c_str(), what.c_str(), static_cast<unsigned long long>(cycle_));
+    ++failures_;
+  }
+
+  void idle_inputs() {
+    top_->dec_valid = 0;
+    top_->dec_instrument = random(kInstruments);
+    top_->dec_outcome = random(4);
+    top_->commit_valid = 0;
+    clear_wide(top_->commit_data, 5);
+    top_->m_op_ready = 0;
+    top_->lvl_walk_buy_rsp_valid = 0;
+    top_->lvl_walk_sell_rsp_valid = 0;
+    top_->bmp_walk_buy_rsp_valid = 0;
+    top_->bmp_walk_sell_rsp_valid = 0;
+    top_->agg_walk_buy_rsp_valid = 0;
+    top_->agg_walk_sell_rsp_valid = 0;
+    top_->ost_walk_buy_rsp_valid = 0;
+    top_->ost_walk_sell_rsp_valid = 0;
+    top_->ost_walk_buy_rsp_next = random(kHandles);
+    top_->ost_walk_sell_rsp_next = random(kHandles);
+    top_->ost_walk_buy_rsp_qty = rng_();
+    top_->ost_walk_sell_rsp_qty = rng_();
+  }
+
+  // Present responses due now and random readies
+  void drive_ports() {
+    for (int side = 0; side < 2; ++side) {
+      for (PortModel* port : {&ost_[side], &lvl_[side], &bmp_[side], &agg_[side]})
+        port->ready = static_cast<int>(random(100)) < port->ready_percent;
+    }
+    top_->ost_walk_buy_req_ready = ost_[0].ready;
+    top_->ost_walk_sell_req_ready = ost_[1].ready;
+    top_->lvl_walk_buy_req_ready = lvl_[0].ready;
+    top_->lvl_walk_sell_req_ready = lvl_[1].ready;
+    top_->bmp_walk_buy_req_ready = bmp_[0].ready;
+    top_->bmp_walk_sell_req_ready = bmp_[1].ready;
+    top_->agg_walk_buy_req_ready = agg_[0].ready;
+    top_->agg_walk_sell_req_ready = agg_[1].ready;
+
+    for (int side = 0; side < 2; ++side) {
+      if (ost_[side].due(cycle_)) {
+        auto& f = ost_[side].pending.front().fields;
+        if (side == 0) {
+          top_->ost_walk_buy_rsp_valid = 1;
+          top_->ost_walk_buy_rsp_next_valid = f[0];
+          top_->ost_walk_buy_rsp_next = f[1];
+          top_->ost_walk_buy_rsp_qty = f[2];
+          top_->ost_walk_buy_rsp_price = f[3];
+        } else {
+          top_->ost_walk_sell_rsp_valid = 1;
+          top_->ost_walk_sell_rsp_next_valid = f[0];
+          top_->ost_walk_sell_rsp_next = f[1];
+          top_->ost_walk_sell_rsp_qty = f[2];
+          top_->ost_walk_sell_rsp_price = f[3];
+        }
+        ost_[side].pending.pop_front();
+      }
+      if (lvl_[side].due(cycle_)) {
+        auto& f = lvl_[side].pending.front().fields;
+        auto& entry = side ? top_->lvl_walk_sell_rsp_entry : top_->lvl_walk_buy_rsp_entry;
+        clear_wide(entry, 4);
+        set_bits(entry, kLvlValid, 1, f[0]);
+        set_bits(entry, kLvlInstr, 7, f[1]);
+        set_bits(entry, kLvlSide, 1, side);
+        set_bits(entry, kLvlTick, 11, f[2]);
+        set_bits(entry, kLvlQty, 48, f[3]);
+        set_bits(entry, kLvlCount, 16, f[4]);
+        set_bits(entry, kLvlHead, 15, f[5]);
+        set_bits(entry, kLvlTail, 15, f[6]);
+        if (side) {
+          top_->lvl_walk_sell_rsp_valid = 1;
+          top_->lvl_walk_sell_rsp_found = f[0];
+          top_->lvl_walk_sell_rsp_location = random(1 << 16);
+        } else {
+          top_->lvl_walk_buy_rsp_valid = 1;
+          top_->lvl_walk_buy_rsp_found = f[0];
+          top_->lvl_walk_buy_rsp_location = random(1 << 16);
+        }
+        lvl_[side].pending.pop_front();
+      }
+      if (bmp_[side].due(cycle_)) {
+        auto& f = bmp_[side].pending.front().fields;
+        if (side) {
+          top_->bmp_walk_sell_rsp_valid = 1;
+          top_->bmp_walk_sell_rsp_found = f[0];
+          top_->bmp_walk_sell_rsp_tick = f[1];
+        } else {
+          top_->bmp_walk_buy_rsp_valid = 1;
+          top_->bmp_walk_buy_rsp_found = f[0];
+          top_->bmp_walk_buy_rsp_tick = f[1];
+        }
+        bmp_[side].pending.pop_front();
+      }
+      if (agg_[side].due(cycle_)) {
+        auto& f = agg_[side].pending.front().fields;
+        auto& entry = side ? top_->agg_walk_sell_rsp_entry : top_->agg_walk_buy_rsp_entry;
+        clear_wide(entry, 11);
+        for (int q = 0; q < 3; ++q) {
+          int lsb = q * kAggQueueWidth;
+          set_bits(entry, lsb, 15, f[q * 4 + 0]);
+          set_bits(entry, lsb + 15, 15, f[q * 4 + 1]);
+          set_bits(entry, lsb + kAggCount, 16, f[q * 4 + 2]);
+          set_bits(entry, lsb + kAggTotal, 48, f[q * 4 + 3]);
+        }
+        set_bits(entry, kAggInband, 48, f[12]);
+        if (side) top_->agg_walk_sell_rsp_valid = 1;
+        else top_->agg_walk_buy_rsp_valid = 1;
+        agg_[side].pending.pop_front();
+      }
+    }
+  }
+
+  // A job may start reading while the done op of the one before still waits
+  bool job_instrument(int instrument) const {
+    for (const Expected& e : expected_)
+      if (e.decision.instrument == instrument) return true;
+    return false;
+  }
+
+  // Accept requests and answer from the book as it stands now
+  void sample_ports() {
+    for (int side = 0; side < 2; ++side) {
+      bool ost_valid = side ? top_->ost_walk_sell_req_valid : top_->ost_walk_buy_req_valid;
+      int handle = side ? top_->ost_walk_sell_req_handle : top_->ost_walk_buy_req_handle;
+      if (ost_valid && ost_[side].ready) {
+        Order& order = book_.orders[handle];
+        if (!order.live) {
+          fail("DR-01: read of order " + std::to_string(handle) + ", which is no longer in the book");
+          ost_[side].schedule(cycle_, rng_, {random(2), random(kHandles), rng_() & 0xffffffff, rng_()});
+        } else {
+          bool next_valid = false;
+          int next = book_.next_of(handle, &next_valid);
+          ost_[side].schedule(cycle_, rng_, {next_valid, next_valid ? static_cast<uint64_t>(next) : random(kHandles),
+                                             order.qty, order.price});
+        }
+      }
+      bool lvl_valid = side ? top_->lvl_walk_sell_req_valid : top_->lvl_walk_buy_req_valid;
+      if (lvl_valid && lvl_[side].ready) {
+        int instrument = side ? top_->lvl_walk_sell_req_instrument : top_->lvl_walk_buy_req_instrument;
+        int req_side = side ? top_->lvl_walk_sell_req_side : top_->lvl_walk_buy_req_side;
+        int tick = side ? top_->lvl_walk_sell_req_tick : top_->lvl_walk_buy_req_tick;
+        if (!job_instrument(instrument) || req_side != side) fail("level read of the wrong instrument or side");
+        if (!book_.level_exists(instrument, req_side, tick)) {
+          fail("DR-01: read of level " + std::to_string(tick) + ", which is no longer in the book");
+          lvl_[side].schedule(cycle_, rng_, {0, 0, 0, 0, 0, 0, 0});
+        } else {
+          auto& list = book_.levels[{instrument, req_side, tick}];
+          lvl_[side].schedule(cycle_, rng_,
+                              {1, static_cast<uint64_t>(instrument), static_cast<uint64_t>(tick),
+                               book_.level_qty(instrument, req_side, tick), list.size(),
+                               static_cast<uint64_t>(list.front()), static_cast<uint64_t>(list.back())});
+        }
+      }
+      bool bmp_valid = side ? top_->bmp_walk_sell_req_valid : top_->bmp_walk_buy_req_valid;
+      if (bmp_valid && bmp_[side].ready) {
+        int instrument = side ? top_->bmp_walk_sell_req_instrument : top_->bmp_walk_buy_req_instrument;
+        int req_side = side ? top_->bmp_walk_sell_req_side : top_->bmp_walk_buy_req_side;
+        int tick = side ? top_->bmp_walk_sell_req_tick : top_->bmp_walk_buy_req_tick;
+        bool down = side ? top_->bmp_walk_sell_req_down : top_->bmp_walk_buy_req_down;
+        if (!job_instrument(instrument) || req_side != side) fail("bitmap search of the wrong instrument or side");
+        int found = 0;
+        bool any = book_.search(instrument, req_side, tick, down, &found);
+        bmp_[side].schedule(cycle_, rng_, {any, any ? static_cast<uint64_t>(found) : random(kBandTicks)});
+      }
+      bool agg_valid = side ? top_->agg_walk_sell_req_valid : top_->agg_walk_buy_req_valid;
+      if (agg_valid && agg_[side].ready) {
+        int instrument = side ? top_->agg_walk_sell_req_instrument : top_->agg_walk_buy_req_instrument;
+        int req_side = side ? top_->agg_walk_sell_req_side : top_->agg_walk_buy_req_side;
+        if (!job_instrument(instrument) || req_side != side) fail("totals read of the wrong instrument or side");
+        std::vector<uint64_t> fields;
+        uint64_t inband = 0;
+        for (Queue q : {kMarket, kThrough, kOutside}) {
+          const auto& list = book_.queue(instrument, req_side, q);
+          // An empty queue carries stale head and tail values
+          fields.push_back(list.empty() ? random(kHandles) : list.front());
+          fields.push_back(list.empty() ? random(kHandles) : list.back());
+          fields.push_back(list.size());
+          fields.push_back(book_.queue_total(instrument, req_side, q));
+        }
+        for (auto& level : book_.levels)
+          if (std::get<0>(level.first) == instrument && std::get<1>(level.first) == req_side)
+            inband += book_.level_qty(instrument, req_side, std::get<2>(level.first));
+        fields.push_back(inband);
+        agg_[side].schedule(cycle_, rng_, fields);
+      }
+    }
+  }
+
+  // Commit ops in order after a delay, with a notice for those that have one
+  void drive_engine() {
+    if (engine_.empty() || engine_.front().due > cycle_) return;
+    EngineOp op = engine_.front();
+    engine_.pop_front();
+    if (op.code == kCodeFill) {
+      Order& order = book_.orders[op.handle];
+      if (!order.live || op.fill_qty > order.qty) {
+        fail("fill of " + std::to_string(op.fill_qty) + " on order " + std::to_string(op.handle) +
+             " beyond its quantity");
+      } else {
+        order.qty -= op.fill_qty;
+        if (order.qty == 0) book_.remove(op.handle);
+      }
+    } else if (op.code == kCodePurge) {
+      if (book_.orders[op.handle].live) book_.remove(op.handle);
+      else fail("purge of an order not in the book");
+    } else {
+      clear_wide(top_->commit_data, 5);
+      set_bits(top_->commit_data, 0, 4, op.code);
+      set_bits(top_->commit_data, kCommitInstr, 7, op.instrument);
+      top_->commit_valid = 1;
+      if (op.code == kCodeFence) fence_commit_cycle_ = cycle_;
+    }
+  }
+
+  // Check each op against the expected sequence of the running job
+  void take_op() {
+    auto& data = top_->m_op_data;
+    int code = get_bits(data, kOpCode, 4);
+    int instrument = get_bits(data, kOpInstr, 7);
+    int side = get_bits(data, kOpSide, 1);
+    int handle = get_bits(data, kOpHandle, 15);
+    uint32_t fill_qty = get_bits(data, kOpFillQty, 32);
+    uint64_t delay = 1 + random(engine_delay_);
+    uint64_t due = std::max(cycle_ + delay, engine_.empty() ? 0 : engine_.back().due + 1);
+    engine_.push_back({due, code, instrument, side, handle, fill_qty});
+
+    if (expected_.empty()) {
+      fail("op " + std::to_string(code) + " with no job running");
+      return;
+    }
+    Expected& e = expected_.front();
+    const DecisionIn& d = e.decision;
+    if (instrument != d.instrument) fail("op for the wrong instrument");
+    auto expect = [&](bool condition, const std::string& what) {
+      if (!condition) fail(what);
+    };
+
+    if (code == kCodeAuction || code == kCodeExtension) {
+      expect(!e.purge && !e.head_seen, "auction or extension op out of place");
+      e.head_seen = true;
+      uint64_t price = get_bits(data, kOpPrice, 64);
+      if (code == kCodeExtension) {
+        expect(d.outcome == kOutExtend, "extension op for another outcome");
+        expect(get_bits(data, kOpAux, 64) == d.aux, "extension aux");
+        expect(price == e.price, "extension candidate price");
+      } else {
+        expect(d.outcome != kOutExtend, "auction op for an extension");
+        int flags = get_bits(data, kOpFlags, 8);
+        int want = (d.outcome == kOutNoCross ? kFlagNoCross : 0) | (d.use_ref ? kFlagRefPrice : 0) |
+                   (d.outcome == kOutNoTrade ? kFlagNoTrade : 0);
+        expect(flags == want, "auction flags " + std::to_string(flags) + " expected " + std::to_string(want));
+        expect(static_cast<int>(get_bits(data, kOpTick, 11)) == d.tick, "auction tick");
+        expect(get_bits(data, kOpVolume, 48) == d.volume, "auction volume");
+        expect(price == e.price, "auction price");
+      }
+    } else if (code == kCodeFill) {
+      expect(!e.purge && e.head_seen && !e.fence_seen, "fill out of place");
+      if (fills_seen_ == 0) first_fill_ = cycle_;
+      if (side_fills_[side] == 0) side_first_[side] = cycle_;
+      side_last_[side] = cycle_;
+      ++side_fills_[side];
+      last_fill_ = cycle_;
+      ++fills_seen_;
+      if (e.side_fills[side].empty()) {
+        fail(std::string(side ? "sell" : "buy") + " fill beyond the reference allocation");
+      } else {
+        Fill want = e.side_fills[side].front();
+        e.side_fills[side].pop_front();
+        expect(handle == want.handle && fill_qty == want.qty,
+               std::string(side ? "sell" : "buy") + " fill of order " + std::to_string(handle) + " qty " +
+                   std::to_string(fill_qty) + ", reference order " + std::to_string(want.handle) + " qty " +
+                   std::to_string(want.qty));
+      }
+      expect(get_bits(data, kOpPrice, 64) == e.price, "fill price");
+    } else if (code == kCodePurge) {
+      expect(e.purge && !e.fence_seen, "purge op out of place");
+      if (e.purges.empty()) {
+        fail("purge beyond the book");
+      } else {
+        expect(handle == e.purges.front(), "purge of order " + std::to_string(handle) + ", reference order " +
+                                               std::to_string(e.purges.front()));
+        e.purges.pop_front();
+      }
+    } else if (code == kCodeFence) {
+      expect(!e.fence_seen, "second fence");
+      expect(e.purge || (d.outcome == kOutTrade && e.head_seen), "fence out of place");
+      expect(e.side_fills[0].empty() && e.side_fills[1].empty(), "fence before the whole allocation");
+      expect(e.purges.empty(), "fence before the whole purge");
+      e.fence_seen = true;
+      fence_commit_cycle_ = 0;
+    } else if (code == kCodeDone) {
+      int flags = get_bits(data, kOpFlags, 8);
+      if (e.purge) {
+        expect(flags == kDonePurge, "purge done flags");
+      } else {
+        expect(e.head_seen, "done before the auction op");
+        expect(flags == (d.outcome == kOutExtend ? kDoneExtend : 0), "done flags");
+        expect(get_bits(data, kOpAux, 64) == d.aux, "done aux");
+      }
+      if (e.purge || d.outcome == kOutTrade) {
+        expect(e.fence_seen && fence_commit_cycle_ != 0 && fence_commit_cycle_ < cycle_,
+               "done before the fence notice");
+      } else {
+        expect(!e.fence_seen, "fence for an outcome without allocation");
+      }
+      expected_.pop_front();
+    } else {
+      fail("unexpected op code " + std::to_string(code));
+    }
+  }
+
+  void step() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+  }
+
+ public:
+  int engine_delay_ = 8;
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbw_alc> top_;
+  uint64_t cycle_ = 0;
+  PortModel ost_[2];
+  PortModel lvl_[2];
+  PortModel bmp_[2];
+  PortModel agg_[2];
+  std::deque<EngineOp> engine_;
+  std::deque<Expected> expected_;
+  std::deque<DecisionIn> pending_dec_;
+  std::deque<int> pending_close_;
+  uint64_t fence_commit_cycle_ = 0;
+  std::string name_;
+  int failures_ = 0;
+  int fills_seen_ = 0;
+  uint64_t first_fill_ = 0;
+  uint64_t last_fill_ = 0;
+
+ public:
+  int side_fills_[2] = {0, 0};
+  uint64_t side_first_[2] = {0, 0};
+  uint64_t side_last_[2] = {0, 0};
+
+  // Fills per cycle of one walker between its first and last fill
+  double side_rate(int side) const {
+    if (side_fills_[side] < 2) return 0.0;
+    return static_cast<double>(side_fills_[side] - 1) / static_cast<double>(side_last_[side] - side_first_[side]);
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+  }
+  printf("bw_alc testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  Bench bench(seed);
+  int passed = 0;
+  int failed = 0;
+  auto report = [&](const std::string& name, bool ok) {
+    printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
+    ok ? ++passed : ++failed;
+  };
+  std::mt19937_64 pick(seed * 7919 + 1);
+  auto instrument = [&]() { return static_cast<int>(pick() % kInstruments); };
+
+  // Trade on a random book, then purge what is left
+  bench.set_ports(1, 4, 70);
+  {
+    int id = instrument();
+    bench.build_book(id, 30, 4, 2, 2, 2, 1000);
+    int tick = bench.crossing_tick(id);
+    bench.queue_decision(bench.trade_decision(id, tick));
+    report("trade_random_book", bench.run("trade_random_book", 70));
+    bench.queue_purge(id);
+    report("purge_residual_book", bench.run("purge_residual_book", 70));
+  }
+
+  // DR-04: through orders fill before the in-band orders at the band edge
+  {
+    int id = instrument();
+    for (int side = 0; side < 2; ++side) {
+      bench.book_.add(id, side, kLevel, side ? 0 : 2047, 40);
+      bench.book_.add(id, side, kThrough, 0, 30);
+      bench.book_.add(id, side, kLevel, side ? 0 : 2047, 50);
+      bench.book_.add(id, side, kThrough, 0, 25);
+      bench.book_.add(id, side, kMarket, 0, 10);
+      bench.book_.add(id, side, kLevel, 1024, 100);
+    }
+    auto decision = bench.trade_decision(id, kRefIndex);
+    decision.volume = 90;
+    bench.queue_decision(decision);
+    report("dr04_through_orders_before_in_band", bench.run("dr04_through_orders_before_in_band", 80));
+    bench.queue_purge(id);
+    report("purge_after_dr04", bench.run("purge_after_dr04", 80));
+  }
+
+  // DR-01: fills commit at once, so a read behind them would find freed orders and levels
+  {
+    bench.engine_delay_ = 1;
+    int id = instrument();
+    bench.build_book(id, 40, 3, 1, 1, 1, 200);
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    report("dr01_walker_reads_ahead_of_its_fills", bench.run("dr01_walker_reads_ahead_of_its_fills", 100));
+    bench.queue_purge(id);
+    report("dr01_purge_reads_ahead_of_its_purges", bench.run("dr01_purge_reads_ahead_of_its_purges", 100));
+    bench.engine_delay_ = 8;
+  }
+
+  // Partial fill of the marginal order on both sides
+  {
+    int id = instrument();
+    bench.book_.add(id, 0, kLevel, 1030, 100);
+    bench.book_.add(id, 0, kLevel, 1030, 100);
+    bench.book_.add(id, 1, kLevel, 1010, 70);
+    bench.book_.add(id, 1, kLevel, 1020, 200);
+    auto decision = bench.trade_decision(id, 1020);
+    bench.queue_decision(decision);
+    report("partial_marginal_fill", bench.run("partial_marginal_fill", 60));
+    bench.clear_book(id);
+  }
+
+  // Outcomes without allocation
+  {
+    int id = instrument();
+    bench.build_book(id, 10, 2, 1, 0, 1, 100);
+    DecisionIn decision;
+    decision.instrument = id;
+    decision.outcome = kOutNoCross;
+    decision.tick = kRefIndex;
+    decision.volume = 0;
+    decision.use_ref = true;
+    decision.ref_price = 123456789;
+    decision.aux = 0x3456;
+    bench.queue_decision(decision);
+    report("no_cross", bench.run("no_cross", 50));
+    auto trade = bench.trade_decision(id, bench.crossing_tick(id));
+    trade.outcome = kOutNoTrade;
+    bench.queue_decision(trade);
+    report("no_trade", bench.run("no_trade", 50));
+    trade.outcome = kOutExtend;
+    trade.aux = (1ull << 49) | (3ull << 22) | 0x123;
+    bench.queue_decision(trade);
+    report("extension", bench.run("extension", 50));
+    bench.queue_purge(id);
+    report("purge_with_outside_queue", bench.run("purge_with_outside_queue", 50));
+  }
+
+  // Purge of an empty book, and decisions and purges queued together
+  {
+    int id = instrument();
+    bench.queue_purge(id);
+    report("purge_empty_book", bench.run("purge_empty_book", 100));
+    int first = instrument();
+    int second = (first + 1) % kInstruments;
+    bench.build_book(first, 20, 3, 1, 1, 0, 500);
+    bench.build_book(second, 20, 3, 1, 1, 2, 500);
+    bench.queue_decision(bench.trade_decision(first, bench.crossing_tick(first)));
+    bench.queue_purge(second);
+    report("trade_and_purge_queued", bench.run("trade_and_purge_queued", 75));
+    bench.clear_book(first);
+  }
+
+  // Reset in mid-allocation, then a decision in the first cycle after reset
+  {
+    int id = instrument();
+    bench.build_book(id, 50, 4, 2, 2, 0, 1000);
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    bench.run("reset_mid_allocation", 100, 12);
+    bench.clear_book(id);
+    id = instrument();
+    bench.build_book(id, 20, 3, 1, 1, 1, 1000);
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    report("reset_mid_allocation_then_first_cycle_decision", bench.run("first_cycle_after_reset", 100));
+    bench.queue_purge(id);
+    report("purge_after_reset", bench.run("purge_after_reset", 100));
+  }
+
+  // Rate with the op port always ready and fixed port latencies
+  {
+    bench.set_ports(2, 2, 100);
+    struct RateCase {
+      const char* name;
+      int levels;
+      int per_level;
+      bool one_sided;
+    };
+    for (RateCase rc : {RateCase{"rate_both_sides", 60, 6, false}, RateCase{"rate_one_side", 60, 6, true},
+                        RateCase{"rate_single_order_levels", 150, 1, false},
+                        RateCase{"rate_one_side_single_order_levels", 300, 1, true}}) {
+      int id = instrument();
+      if (rc.one_sided) {
+        bench.book_.add(id, 0, kMarket, 0, 4000000000u);
+        for (int i = 0; i < rc.levels; ++i)
+          for (int k = 0; k < rc.per_level; ++k) bench.book_.add(id, 1, kLevel, 700 + i, 1 + bench.random(1000));
+      } else if (rc.per_level == 1) {
+        for (int i = 0; i < rc.levels; ++i) {
+          bench.book_.add(id, 0, kLevel, 1100 - i, 1 + bench.random(1000));
+          bench.book_.add(id, 1, kLevel, 950 + i, 1 + bench.random(1000));
+        }
+      } else {
+        bench.build_book(id, rc.levels, rc.per_level * 2, 0, 0, 0, 1000);
+      }
+      int tick = rc.one_sided ? 700 + rc.levels - 1 : bench.crossing_tick(id);
+      bench.queue_decision(bench.trade_decision(id, tick));
+      bool ok = bench.run(rc.name, 100);
+      double rate = bench.fill_rate();
+      printf("  %s: %d buy and %d sell fills, %.3f fills per cycle over the allocation, %.3f and %.3f per walker\n",
+             rc.name, bench.side_fills_[0], bench.side_fills_[1], rate, bench.side_rate(0), bench.side_rate(1));
+      // A one-sided book is bounded by its busy walker, so that walker alone must hold the rate
+      double measured = rc.one_sided ? bench.side_rate(1) : rate;
+      if (bench.fills_seen() < 100 || measured < 0.5) {
+        printf("  FAIL %s: below one fill every 2 cycles\n", rc.name);
+        ok = false;
+      }
+      report(rc.name, ok);
+      bench.clear_book(id);
+    }
+    bench.set_ports(1, 4, 70);
+  }
+
+  // Random books, latencies and backpressure
+  for (int i = 0; i < 40; ++i) {
+    int id = instrument();
+    bench.set_ports(1, 1 + static_cast<int>(pick() % 5), 40 + static_cast<int>(pick() % 61));
+    bench.engine_delay_ = 1 + static_cast<int>(pick() % 12);
+    bench.build_book(id, 1 + pick() % 40, 1 + pick() % 5, pick() % 3, pick() % 3, pick() % 3,
+                     1 + static_cast<uint32_t>(pick() % 100000));
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    std::string name = "random_trade_" + std::to_string(i);
+    report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
+    bench.queue_purge(id);
+    name = "random_purge_" + std::to_string(i);
+    report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
+    if (i % 10 == 9) printf("  %d random books done\n", i + 1);
+  }
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

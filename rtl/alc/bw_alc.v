@@ -1,0 +1,437 @@
+// Allocation, purge and uncross op issue
+
+`include "bw_defs.vh"
+
+module bw_alc #(
+    parameter integer NUM_INSTRUMENTS = 128
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       dec_valid,
+    output wire                       dec_ready,
+    input  wire [    `BW_INSTR_W-1:0] dec_instrument,
+    input  wire [                1:0] dec_outcome,
+    input  wire [     `BW_TICK_W-1:0] dec_tick,
+    input  wire [      `BW_SUM_W-1:0] dec_volume,
+    input  wire                       dec_use_ref,
+    input  wire [    `BW_PRICE_W-1:0] dec_ref_price,
+    input  wire [   `BW_HANDLE_W-1:0] dec_head,
+    input  wire [               63:0] dec_aux,
+    input  wire                       commit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The notice bus carries fields for other listeners
+    input  wire [   `BW_COMMIT_W-1:0] commit_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       m_op_valid,
+    input  wire                       m_op_ready,
+    output wire [       `BW_OP_W-1:0] m_op_data,
+    output wire                       lvl_walk_buy_req_valid,
+    input  wire                       lvl_walk_buy_req_ready,
+    output wire [    `BW_INSTR_W-1:0] lvl_walk_buy_req_instrument,
+    output wire                       lvl_walk_buy_req_side,
+    output wire [     `BW_TICK_W-1:0] lvl_walk_buy_req_tick,
+    input  wire                       lvl_walk_buy_rsp_valid,
+    input  wire                       lvl_walk_buy_rsp_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_walk_buy_rsp_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_buy_rsp_entry,
+    output wire                       bmp_walk_buy_req_valid,
+    input  wire                       bmp_walk_buy_req_ready,
+    output wire [    `BW_INSTR_W-1:0] bmp_walk_buy_req_instrument,
+    output wire                       bmp_walk_buy_req_side,
+    output wire [     `BW_TICK_W-1:0] bmp_walk_buy_req_tick,
+    output wire                       bmp_walk_buy_req_down,
+    input  wire                       bmp_walk_buy_rsp_valid,
+    input  wire                       bmp_walk_buy_rsp_found,
+    input  wire [     `BW_TICK_W-1:0] bmp_walk_buy_rsp_tick,
+    output wire                       agg_walk_buy_req_valid,
+    input  wire                       agg_walk_buy_req_ready,
+    output wire [    `BW_INSTR_W-1:0] agg_walk_buy_req_instrument,
+    output wire                       agg_walk_buy_req_side,
+    input  wire                       agg_walk_buy_rsp_valid,
+    input  wire [`BW_AGG_ENTRY_W-1:0] agg_walk_buy_rsp_entry,
+    output wire                       ost_walk_buy_req_valid,
+    input  wire                       ost_walk_buy_req_ready,
+    output wire [   `BW_HANDLE_W-1:0] ost_walk_buy_req_handle,
+    input  wire                       ost_walk_buy_rsp_valid,
+    input  wire                       ost_walk_buy_rsp_next_valid,
+    input  wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next,
+    input  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty,
+    input  wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price,
+    output wire                       lvl_walk_sell_req_valid,
+    input  wire                       lvl_walk_sell_req_ready,
+    output wire [    `BW_INSTR_W-1:0] lvl_walk_sell_req_instrument,
+    output wire                       lvl_walk_sell_req_side,
+    output wire [     `BW_TICK_W-1:0] lvl_walk_sell_req_tick,
+    input  wire                       lvl_walk_sell_rsp_valid,
+    input  wire                       lvl_walk_sell_rsp_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_walk_sell_rsp_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_sell_rsp_entry,
+    output wire                       bmp_walk_sell_req_valid,
+    input  wire                       bmp_walk_sell_req_ready,
+    output wire [    `BW_INSTR_W-1:0] bmp_walk_sell_req_instrument,
+    output wire                       bmp_walk_sell_req_side,
+    output wire [     `BW_TICK_W-1:0] bmp_walk_sell_req_tick,
+    output wire                       bmp_walk_sell_req_down,
+    input  wire                       bmp_walk_sell_rsp_valid,
+    input  wire                       bmp_walk_sell_rsp_found,
+    input  wire [     `BW_TICK_W-1:0] bmp_walk_sell_rsp_tick,
+    output wire                       agg_walk_sell_req_valid,
+    input  wire                       agg_walk_sell_req_ready,
+    output wire [    `BW_INSTR_W-1:0] agg_walk_sell_req_instrument,
+    output wire                       agg_walk_sell_req_side,
+    input  wire                       agg_walk_sell_rsp_valid,
+    input  wire [`BW_AGG_ENTRY_W-1:0] agg_walk_sell_rsp_entry,
+    output wire                       ost_walk_sell_req_valid,
+    input  wire                       ost_walk_sell_req_ready,
+    output wire [   `BW_HANDLE_W-1:0] ost_walk_sell_req_handle,
+    input  wire                       ost_walk_sell_rsp_valid,
+    input  wire                       ost_walk_sell_rsp_next_valid,
+    input  wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next,
+    input  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The price of a sell order is never read; the buy port reads the uncross price
+    input  wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       busy
+);
+
+  localparam integer OP_W = `BW_OP_W;
+  localparam integer PURGE_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
+  localparam integer OUT_DEPTH = 2;
+  localparam integer OUT_COUNT_W = 2;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_PRICE = 3'd1;
+  localparam [2:0] STATE_PRICE_WAIT = 3'd2;
+  localparam [2:0] STATE_HEAD = 3'd3;
+  localparam [2:0] STATE_WALK = 3'd4;
+  localparam [2:0] STATE_FENCE = 3'd5;
+  localparam [2:0] STATE_FENCE_WAIT = 3'd6;
+  localparam [2:0] STATE_DONE = 3'd7;
+
+  reg [2:0] state_reg;
+  reg purge_reg;
+  reg [`BW_INSTR_W-1:0] instrument_reg;
+  reg [1:0] outcome_reg;
+  reg [`BW_TICK_W-1:0] tick_reg;
+  reg [`BW_SUM_W-1:0] volume_reg;
+  reg use_ref_reg;
+  reg [`BW_PRICE_W-1:0] price_reg;
+  reg [`BW_HANDLE_W-1:0] head_reg;
+  reg [63:0] aux_reg;
+  reg walk_start_reg;
+  reg sell_turn_reg;
+
+  wire purge_valid;
+  wire [`BW_INSTR_W-1:0] purge_instrument;
+  wire purge_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire purge_fifo_ready;
+  wire [PURGE_COUNT_W-1:0] purge_count;
+  wire [OUT_COUNT_W-1:0] out_count;
+  wire [`BW_QTY_W-1:0] buy_op_order_qty;
+  wire [`BW_QTY_W-1:0] sell_op_order_qty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire out_ready;
+  wire out_push;
+  reg [OP_W-1:0] out_data;
+
+  wire buy_active;
+  wire buy_op_valid;
+  wire buy_op_ready;
+  wire [`BW_HANDLE_W-1:0] buy_op_handle;
+  wire [`BW_QTY_W-1:0] buy_op_fill_qty;
+  wire buy_ost_req_valid;
+  wire [`BW_HANDLE_W-1:0] buy_ost_req_handle;
+  wire sell_active;
+  wire sell_op_valid;
+  wire sell_op_ready;
+  wire [`BW_HANDLE_W-1:0] sell_op_handle;
+  wire [`BW_QTY_W-1:0] sell_op_fill_qty;
+
+  // Watch the notices for closes and for the fence of the running job
+  wire [`BW_OPCODE_W-1:0] notice_code = commit_data[`BW_COMMIT_CODE];
+  wire [`BW_INSTR_W-1:0] notice_instrument = commit_data[`BW_COMMIT_INSTR];
+  wire                       notice_close = commit_valid && (notice_code == `BW_OP_STATE) &&
+      (commit_data[`BW_COMMIT_PHASE] == `BW_PHASE_CLOSING);
+  wire                       notice_fence = commit_valid && (notice_code == `BW_OP_FENCE) &&
+      (notice_instrument == instrument_reg);
+
+  bw_fifo #(
+      .WIDTH  (`BW_INSTR_W),
+      .DEPTH  (NUM_INSTRUMENTS),
+      .COUNT_W(PURGE_COUNT_W)
+  ) u_purge_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(notice_close),
+      .s_ready(purge_fifo_ready),
+      .s_data (notice_instrument),
+      .m_valid(purge_valid),
+      .m_ready(purge_take),
+      .m_data (purge_instrument),
+      .count  (purge_count)
+  );
+
+  // Take a decision first, else a purge
+  wire idle = (state_reg == STATE_IDLE);
+  wire dec_take = idle && dec_valid;
+  assign purge_take = idle && !dec_valid && purge_valid;
+  assign dec_ready  = idle;
+
+  // Issue ops through a small queue so the handshake holds steady
+  wire walk_phase = (state_reg == STATE_WALK);
+  wire buy_turn = walk_phase && buy_op_valid && (purge_reg || !sell_op_valid || !sell_turn_reg);
+  wire sell_turn = walk_phase && sell_op_valid && !buy_turn && (!purge_reg || !buy_active);
+  wire head_op = (state_reg == STATE_HEAD);
+  wire fence_op = (state_reg == STATE_FENCE);
+  wire done_op = (state_reg == STATE_DONE);
+  assign out_push      = out_ready && (head_op || fence_op || done_op || buy_turn || sell_turn);
+  assign buy_op_ready  = out_ready && buy_turn;
+  assign sell_op_ready = out_ready && sell_turn;
+
+  bw_fifo #(
+      .WIDTH  (OP_W),
+      .DEPTH  (OUT_DEPTH),
+      .COUNT_W(OUT_COUNT_W)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(out_push),
+      .s_ready(out_ready),
+      .s_data (out_data),
+      .m_valid(m_op_valid),
+      .m_ready(m_op_ready),
+      .m_data (m_op_data),
+      .count  (out_count)
+  );
+
+  // Flag the auction result
+  reg [7:0] auction_flags;
+  always @(*) begin
+    auction_flags = 8'd0;
+    auction_flags[`BW_AUC_NO_CROSS] = (outcome_reg == `BW_OUT_NO_CROSS);
+    auction_flags[`BW_AUC_REF_PRICE] = use_ref_reg;
+    auction_flags[`BW_AUC_NO_TRADE] = (outcome_reg == `BW_OUT_NO_TRADE);
+  end
+
+  // Format the op of this cycle
+  always @(*) begin
+    out_data = {OP_W{1'b0}};
+    out_data[`BW_OP_INSTR] = instrument_reg;
+    if (head_op) begin
+      out_data[`BW_OP_TICK]   = tick_reg;
+      out_data[`BW_OP_VOLUME] = volume_reg;
+      out_data[`BW_OP_PRICE]  = price_reg;
+      if (outcome_reg == `BW_OUT_EXTEND) begin
+        out_data[`BW_OP_CODE] = `BW_OP_EXTENSION;
+        out_data[`BW_OP_AUX]  = aux_reg;
+      end else begin
+        out_data[`BW_OP_CODE]  = `BW_OP_AUCTION;
+        out_data[`BW_OP_FLAGS] = auction_flags;
+      end
+    end else if (fence_op) begin
+      out_data[`BW_OP_CODE] = `BW_OP_FENCE;
+    end else if (done_op) begin
+      out_data[`BW_OP_CODE] = `BW_OP_DONE;
+      if (purge_reg) out_data[`BW_OP_FLAGS] = 8'd1 << `BW_DONE_PURGE;
+      else begin
+        out_data[`BW_OP_AUX] = aux_reg;
+        if (outcome_reg == `BW_OUT_EXTEND) out_data[`BW_OP_FLAGS] = 8'd1 << `BW_DONE_EXTEND;
+      end
+    end else begin
+      out_data[`BW_OP_CODE]   = purge_reg ? `BW_OP_PURGE : `BW_OP_FILL;
+      out_data[`BW_OP_SIDE]   = sell_turn;
+      out_data[`BW_OP_HANDLE] = sell_turn ? sell_op_handle : buy_op_handle;
+      out_data[`BW_OP_TICK]   = tick_reg;
+      out_data[`BW_OP_PRICE]  = purge_reg ? {`BW_PRICE_W{1'b0}} : price_reg;
+      if (!purge_reg) out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
+    end
+  end
+
+  // Sequence one job at a time
+  wire price_fire = (state_reg == STATE_PRICE) && ost_walk_buy_req_ready;
+  wire walkers_idle = !buy_active && !sell_active && !walk_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= STATE_IDLE;
+      purge_reg      <= 1'b0;
+      instrument_reg <= {`BW_INSTR_W{1'b0}};
+      outcome_reg    <= `BW_OUT_NO_CROSS;
+      tick_reg       <= {`BW_TICK_W{1'b0}};
+      volume_reg     <= {`BW_SUM_W{1'b0}};
+      use_ref_reg    <= 1'b0;
+      price_reg      <= {`BW_PRICE_W{1'b0}};
+      head_reg       <= {`BW_HANDLE_W{1'b0}};
+      aux_reg        <= 64'd0;
+      walk_start_reg <= 1'b0;
+      sell_turn_reg  <= 1'b0;
+    end else begin
+      walk_start_reg <= 1'b0;
+      if (buy_turn && out_ready) sell_turn_reg <= 1'b1;
+      else if (sell_turn && out_ready) sell_turn_reg <= 1'b0;
+
+      case (state_reg)
+        STATE_IDLE: begin
+          if (dec_take) begin
+            purge_reg      <= 1'b0;
+            instrument_reg <= dec_instrument;
+            outcome_reg    <= dec_outcome;
+            tick_reg       <= dec_tick;
+            volume_reg     <= dec_volume;
+            use_ref_reg    <= dec_use_ref;
+            price_reg      <= dec_ref_price;
+            head_reg       <= dec_head;
+            aux_reg        <= dec_aux;
+            walk_start_reg <= (dec_outcome == `BW_OUT_TRADE);
+            state_reg      <= dec_use_ref ? STATE_HEAD : STATE_PRICE;
+          end else if (purge_take) begin
+            purge_reg      <= 1'b1;
+            instrument_reg <= purge_instrument;
+            tick_reg       <= {`BW_TICK_W{1'b0}};
+            volume_reg     <= {`BW_SUM_W{1'b0}};
+            aux_reg        <= 64'd0;
+            walk_start_reg <= 1'b1;
+            state_reg      <= STATE_WALK;
+          end
+        end
+        STATE_PRICE: begin
+          if (price_fire) state_reg <= STATE_PRICE_WAIT;
+        end
+        STATE_PRICE_WAIT: begin
+          if (ost_walk_buy_rsp_valid) begin
+            price_reg <= ost_walk_buy_rsp_price;
+            state_reg <= STATE_HEAD;
+          end
+        end
+        STATE_HEAD: begin
+          if (out_ready) begin
+            if (outcome_reg == `BW_OUT_TRADE) state_reg <= STATE_WALK;
+            else state_reg <= STATE_DONE;
+          end
+        end
+        STATE_WALK: begin
+          if (walkers_idle) state_reg <= STATE_FENCE;
+        end
+        STATE_FENCE: begin
+          if (out_ready) state_reg <= STATE_FENCE_WAIT;
+        end
+        STATE_FENCE_WAIT: begin
+          if (notice_fence) state_reg <= STATE_DONE;
+        end
+        default: begin
+          if (out_ready) state_reg <= STATE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Read the uncross price through the buy walker port; the walkers start their reads alongside
+  // and hold their ops until the auction op has gone
+  wire price_req = (state_reg == STATE_PRICE);
+  wire price_wait = (state_reg == STATE_PRICE_WAIT);
+  assign ost_walk_buy_req_valid  = price_req || buy_ost_req_valid;
+  assign ost_walk_buy_req_handle = price_req ? head_reg : buy_ost_req_handle;
+
+  bw_alc_walker #(
+      .SIDE(`BW_SIDE_BUY)
+  ) u_buy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (walk_start_reg),
+      .start_purge       (purge_reg),
+      .start_instrument  (instrument_reg),
+      .start_tick        (tick_reg),
+      .start_volume      (volume_reg),
+      .active            (buy_active),
+      .op_valid          (buy_op_valid),
+      .op_ready          (buy_op_ready),
+      .op_handle         (buy_op_handle),
+      .op_fill_qty       (buy_op_fill_qty),
+      .op_order_qty      (buy_op_order_qty),
+      .lvl_req_valid     (lvl_walk_buy_req_valid),
+      .lvl_req_ready     (lvl_walk_buy_req_ready),
+      .lvl_req_instrument(lvl_walk_buy_req_instrument),
+      .lvl_req_side      (lvl_walk_buy_req_side),
+      .lvl_req_tick      (lvl_walk_buy_req_tick),
+      .lvl_rsp_valid     (lvl_walk_buy_rsp_valid),
+      .lvl_rsp_found     (lvl_walk_buy_rsp_found),
+      .lvl_rsp_location  (lvl_walk_buy_rsp_location),
+      .lvl_rsp_entry     (lvl_walk_buy_rsp_entry),
+      .bmp_req_valid     (bmp_walk_buy_req_valid),
+      .bmp_req_ready     (bmp_walk_buy_req_ready),
+      .bmp_req_instrument(bmp_walk_buy_req_instrument),
+      .bmp_req_side      (bmp_walk_buy_req_side),
+      .bmp_req_tick      (bmp_walk_buy_req_tick),
+      .bmp_req_down      (bmp_walk_buy_req_down),
+      .bmp_rsp_valid     (bmp_walk_buy_rsp_valid),
+      .bmp_rsp_found     (bmp_walk_buy_rsp_found),
+      .bmp_rsp_tick      (bmp_walk_buy_rsp_tick),
+      .agg_req_valid     (agg_walk_buy_req_valid),
+      .agg_req_ready     (agg_walk_buy_req_ready),
+      .agg_req_instrument(agg_walk_buy_req_instrument),
+      .agg_req_side      (agg_walk_buy_req_side),
+      .agg_rsp_valid     (agg_walk_buy_rsp_valid),
+      .agg_rsp_entry     (agg_walk_buy_rsp_entry),
+      .ost_req_valid     (buy_ost_req_valid),
+      .ost_req_ready     (ost_walk_buy_req_ready && !price_req),
+      .ost_req_handle    (buy_ost_req_handle),
+      .ost_rsp_valid     (ost_walk_buy_rsp_valid && !price_wait),
+      .ost_rsp_next_valid(ost_walk_buy_rsp_next_valid),
+      .ost_rsp_next      (ost_walk_buy_rsp_next),
+      .ost_rsp_qty       (ost_walk_buy_rsp_qty)
+  );
+
+  bw_alc_walker #(
+      .SIDE(`BW_SIDE_SELL)
+  ) u_sell (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (walk_start_reg),
+      .start_purge       (purge_reg),
+      .start_instrument  (instrument_reg),
+      .start_tick        (tick_reg),
+      .start_volume      (volume_reg),
+      .active            (sell_active),
+      .op_valid          (sell_op_valid),
+      .op_ready          (sell_op_ready),
+      .op_handle         (sell_op_handle),
+      .op_fill_qty       (sell_op_fill_qty),
+      .op_order_qty      (sell_op_order_qty),
+      .lvl_req_valid     (lvl_walk_sell_req_valid),
+      .lvl_req_ready     (lvl_walk_sell_req_ready),
+      .lvl_req_instrument(lvl_walk_sell_req_instrument),
+      .lvl_req_side      (lvl_walk_sell_req_side),
+      .lvl_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_rsp_valid     (lvl_walk_sell_rsp_valid),
+      .lvl_rsp_found     (lvl_walk_sell_rsp_found),
+      .lvl_rsp_location  (lvl_walk_sell_rsp_location),
+      .lvl_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .bmp_req_valid     (bmp_walk_sell_req_valid),
+      .bmp_req_ready     (bmp_walk_sell_req_ready),
+      .bmp_req_instrument(bmp_walk_sell_req_instrument),
+      .bmp_req_side      (bmp_walk_sell_req_side),
+      .bmp_req_tick      (bmp_walk_sell_req_tick),
+      .bmp_req_down      (bmp_walk_sell_req_down),
+      .bmp_rsp_valid     (bmp_walk_sell_rsp_valid),
+      .bmp_rsp_found     (bmp_walk_sell_rsp_found),
+      .bmp_rsp_tick      (bmp_walk_sell_rsp_tick),
+      .agg_req_valid     (agg_walk_sell_req_valid),
+      .agg_req_ready     (agg_walk_sell_req_ready),
+      .agg_req_instrument(agg_walk_sell_req_instrument),
+      .agg_req_side      (agg_walk_sell_req_side),
+      .agg_rsp_valid     (agg_walk_sell_rsp_valid),
+      .agg_rsp_entry     (agg_walk_sell_rsp_entry),
+      .ost_req_valid     (ost_walk_sell_req_valid),
+      .ost_req_ready     (ost_walk_sell_req_ready),
+      .ost_req_handle    (ost_walk_sell_req_handle),
+      .ost_rsp_valid     (ost_walk_sell_rsp_valid),
+      .ost_rsp_next_valid(ost_walk_sell_rsp_next_valid),
+      .ost_rsp_next      (ost_walk_sell_rsp_next),
+      .ost_rsp_qty       (ost_walk_sell_rsp_qty)
+  );
+
+  assign busy = !idle || purge_valid || m_op_valid;
+
+endmodule

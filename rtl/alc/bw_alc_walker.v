@@ -1,0 +1,390 @@
+// Allocation and purge walker for one side
+
+`include "bw_defs.vh"
+
+module bw_alc_walker #(
+    parameter SIDE = `BW_SIDE_BUY
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire                       start_purge,
+    input  wire [    `BW_INSTR_W-1:0] start_instrument,
+    input  wire [     `BW_TICK_W-1:0] start_tick,
+    input  wire [      `BW_SUM_W-1:0] start_volume,
+    output wire                       active,
+    output wire                       op_valid,
+    input  wire                       op_ready,
+    output wire [   `BW_HANDLE_W-1:0] op_handle,
+    output wire [      `BW_QTY_W-1:0] op_fill_qty,
+    output wire [      `BW_QTY_W-1:0] op_order_qty,
+    output wire                       lvl_req_valid,
+    input  wire                       lvl_req_ready,
+    output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
+    output wire                       lvl_req_side,
+    output wire [     `BW_TICK_W-1:0] lvl_req_tick,
+    input  wire                       lvl_rsp_valid,
+    input  wire                       lvl_rsp_found,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the head of a level is walked; the location serves the engine
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       bmp_req_valid,
+    input  wire                       bmp_req_ready,
+    output wire [    `BW_INSTR_W-1:0] bmp_req_instrument,
+    output wire                       bmp_req_side,
+    output wire [     `BW_TICK_W-1:0] bmp_req_tick,
+    output wire                       bmp_req_down,
+    input  wire                       bmp_rsp_valid,
+    input  wire                       bmp_rsp_found,
+    input  wire [     `BW_TICK_W-1:0] bmp_rsp_tick,
+    output wire                       agg_req_valid,
+    input  wire                       agg_req_ready,
+    output wire [    `BW_INSTR_W-1:0] agg_req_instrument,
+    output wire                       agg_req_side,
+    input  wire                       agg_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Tails, totals and the in-band total are not needed to walk
+    input  wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                       ost_req_valid,
+    input  wire                       ost_req_ready,
+    output wire [   `BW_HANDLE_W-1:0] ost_req_handle,
+    input  wire                       ost_rsp_valid,
+    input  wire                       ost_rsp_next_valid,
+    input  wire [   `BW_HANDLE_W-1:0] ost_rsp_next,
+    input  wire [      `BW_QTY_W-1:0] ost_rsp_qty
+);
+
+  localparam integer SUM_W = `BW_SUM_W;
+  localparam integer QTY_W = `BW_QTY_W;
+  localparam integer HANDLE_W = `BW_HANDLE_W;
+  localparam integer TICK_W = `BW_TICK_W;
+  localparam integer HEAD_DEPTH = 4;
+  localparam integer HEAD_COUNT_W = 3;
+  localparam integer LEVEL_DEPTH = 4;
+  localparam integer LEVEL_COUNT_W = 3;
+  localparam integer OP_DEPTH = 4;
+  localparam integer OP_COUNT_W = 3;
+  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W;
+  localparam integer AGG_QUEUES = 3;
+  localparam [TICK_W-1:0] TICK_MAX = {TICK_W{1'b1}};
+  localparam [TICK_W-1:0] TICK_MIN = {TICK_W{1'b0}};
+  localparam integer MARKET_LSB = 0;
+  localparam integer THROUGH_LSB = `BW_AGG_Q_W;
+  localparam integer OUTSIDE_LSB = 2 * `BW_AGG_Q_W;
+  localparam integer Q_COUNT_LSB = 30;
+  localparam integer Q_COUNT_W = 16;
+  localparam integer CREDIT_W = 4;
+
+  // Job
+  reg active_reg;
+  reg purge_reg;
+  reg [`BW_INSTR_W-1:0] instrument_reg;
+  reg [TICK_W-1:0] bound_reg;
+  reg [SUM_W-1:0] left_reg;
+  reg stop_reg;
+
+  // Queue heads from the side totals
+  reg agg_req_reg;
+  reg agg_wait_reg;
+  reg [AGG_QUEUES-1:0] fixed_valid_reg;
+  reg [HANDLE_W-1:0] fixed_head_reg[0:AGG_QUEUES-1];
+  reg fixed_done_reg;
+
+  // Level finder
+  reg search_more_reg;
+  reg [TICK_W-1:0] search_tick_reg;
+  reg bmp_req_reg;
+  reg bmp_wait_reg;
+  reg [CREDIT_W-1:0] level_credit_reg;
+  reg [CREDIT_W-1:0] lvl_wait_reg;
+
+  // Order chase
+  reg chase_wait_reg;
+  reg [HANDLE_W-1:0] chase_handle_reg;
+  reg pending_valid_reg;
+  reg [HANDLE_W-1:0] pending_handle_reg;
+  reg order_valid_reg;
+  reg [HANDLE_W-1:0] order_handle_reg;
+  reg [QTY_W-1:0] order_qty_reg;
+
+  wire head_valid;
+  wire [HANDLE_W-1:0] head_data;
+  wire head_ready;
+  wire [HEAD_COUNT_W-1:0] head_count;
+  wire head_push;
+  wire [HANDLE_W-1:0] head_push_data;
+  wire head_pop;
+  wire level_valid;
+  wire [TICK_W-1:0] level_tick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker; credits keep these FIFOs from filling
+  wire level_ready;
+  wire [LEVEL_COUNT_W-1:0] level_count;
+  wire op_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire level_push;
+  wire level_pop;
+  wire [OP_COUNT_W-1:0] op_count;
+  wire op_push;
+  wire [OP_ENTRY_W-1:0] op_data;
+  wire op_fifo_valid;
+
+  wire down = !purge_reg && (SIDE == `BW_SIDE_BUY);
+  wire [TICK_W-1:0] search_end = down ? TICK_MIN : TICK_MAX;
+
+  // Read the queue heads once per job
+  wire agg_fire = agg_req_reg && agg_req_ready;
+
+  // Push the market, through and outside heads ahead of the levels
+  wire [   AGG_QUEUES-1:0] fixed_first = fixed_valid_reg & ~(fixed_valid_reg << 1) & ~(fixed_valid_reg << 2);
+  wire                     fixed_push = !fixed_done_reg && !agg_wait_reg && !agg_req_reg && (fixed_valid_reg != 0) &&
+      head_ready;
+  wire [     HANDLE_W-1:0] fixed_data = fixed_first[0] ? fixed_head_reg[0] :
+      (fixed_first[1] ? fixed_head_reg[1] : fixed_head_reg[2]);
+
+  // Search the bitmap for the next level while credits remain, straight from a response when possible
+  wire [     CREDIT_W-1:0] head_reserved = level_credit_reg + {{(CREDIT_W - HEAD_COUNT_W) {1'b0}}, head_count};
+  wire level_room = head_reserved < HEAD_DEPTH[CREDIT_W-1:0];
+  wire bmp_take = bmp_rsp_valid && bmp_wait_reg;
+  wire                     bmp_in_bound = bmp_rsp_found &&
+      (down ? (bmp_rsp_tick >= bound_reg) : (bmp_rsp_tick <= bound_reg));
+  wire bmp_more = bmp_in_bound && (bmp_rsp_tick != search_end) && (bmp_rsp_tick != bound_reg);
+  wire                     bmp_issue = active_reg && fixed_done_reg && !stop_reg && level_room && search_more_reg &&
+      !bmp_req_reg && !bmp_wait_reg;
+  wire bmp_direct = active_reg && !stop_reg && level_room && bmp_take && bmp_more;
+  wire [TICK_W-1:0] bmp_next_tick = down ? bmp_rsp_tick - 1'b1 : bmp_rsp_tick + 1'b1;
+  wire bmp_fire = bmp_req_valid && bmp_req_ready;
+  assign level_push = bmp_take && bmp_in_bound && !stop_reg;
+
+  // Read each level found for its head order
+  wire level_drop = level_valid && stop_reg;
+  wire lvl_fire = level_valid && !stop_reg && lvl_req_ready;
+  wire lvl_take = lvl_rsp_valid && (lvl_wait_reg != {CREDIT_W{1'b0}});
+  wire lvl_push = lvl_take && lvl_rsp_found && !stop_reg;
+  assign level_pop = lvl_fire || level_drop;
+
+  assign head_push = fixed_push || lvl_push;
+  assign head_push_data = fixed_push ? fixed_data : lvl_rsp_entry[`BW_LVL_HEAD];
+
+  // A level leaves the credit count once its head is queued or it is dropped
+  wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_take} + {1'b0, level_drop};
+
+  // Chase the next links, issuing the next read in the cycle a response arrives
+  wire chase_take = ost_rsp_valid && chase_wait_reg;
+  wire [     OP_COUNT_W:0] op_reserved = {1'b0, op_count} + {{OP_COUNT_W{1'b0}}, order_valid_reg} +
+      {{OP_COUNT_W{1'b0}}, chase_take};
+  wire op_credit = op_reserved < OP_DEPTH[OP_COUNT_W:0];
+  wire chase_go = active_reg && !stop_reg && op_credit;
+  wire link_more = chase_take && ost_rsp_next_valid && !stop_reg;
+  wire from_link = chase_go && link_more;
+  wire from_pending = chase_go && pending_valid_reg;
+  wire                     from_head = chase_go && head_valid && !pending_valid_reg &&
+      (chase_take ? !ost_rsp_next_valid : !chase_wait_reg);
+  wire ost_fire = ost_req_valid && ost_req_ready;
+  assign head_pop = (from_head && ost_req_ready) || (head_valid && stop_reg);
+
+  // Allocate the remaining volume to the order just read
+  wire [SUM_W-1:0] order_qty_wide = {{(SUM_W - QTY_W) {1'b0}}, order_qty_reg};
+  wire [  SUM_W:0] left_after = {1'b0, left_reg} - {1'b0, order_qty_wide};
+  wire             order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
+  wire [QTY_W-1:0] fill_qty = (purge_reg || !order_covers) ? order_qty_reg : left_reg[QTY_W-1:0];
+  wire             order_use = order_valid_reg && !stop_reg;
+  assign op_push = order_use && (purge_reg || (order_qty_reg != {QTY_W{1'b0}}));
+  assign op_data = {order_handle_reg, fill_qty, order_qty_reg};
+
+  // Finish once nothing is left to read and every op has left
+  wire reads_idle = !agg_req_reg && !agg_wait_reg && !bmp_req_reg && !bmp_wait_reg &&
+      (lvl_wait_reg == {CREDIT_W{1'b0}}) && !level_valid && !chase_wait_reg && !pending_valid_reg &&
+      !order_valid_reg;
+  wire exhausted = fixed_done_reg && !search_more_reg && !head_valid;
+  wire finish = active_reg && reads_idle && (stop_reg || exhausted) && !op_fifo_valid;
+
+  bw_fifo #(
+      .WIDTH  (HANDLE_W),
+      .DEPTH  (HEAD_DEPTH),
+      .COUNT_W(HEAD_COUNT_W)
+  ) u_head_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(head_push),
+      .s_ready(head_ready),
+      .s_data (head_push_data),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head_data),
+      .count  (head_count)
+  );
+
+  bw_fifo #(
+      .WIDTH  (TICK_W),
+      .DEPTH  (LEVEL_DEPTH),
+      .COUNT_W(LEVEL_COUNT_W)
+  ) u_level_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(level_push),
+      .s_ready(level_ready),
+      .s_data (bmp_rsp_tick),
+      .m_valid(level_valid),
+      .m_ready(level_pop),
+      .m_data (level_tick),
+      .count  (level_count)
+  );
+
+  bw_fifo #(
+      .WIDTH  (OP_ENTRY_W),
+      .DEPTH  (OP_DEPTH),
+      .COUNT_W(OP_COUNT_W)
+  ) u_op_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(op_push),
+      .s_ready(op_fifo_ready),
+      .s_data (op_data),
+      .m_valid(op_fifo_valid),
+      .m_ready(op_ready),
+      .m_data ({op_handle, op_fill_qty, op_order_qty}),
+      .count  (op_count)
+  );
+
+  // Job and side totals
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg      <= 1'b0;
+      purge_reg       <= 1'b0;
+      instrument_reg  <= {`BW_INSTR_W{1'b0}};
+      bound_reg       <= {TICK_W{1'b0}};
+      left_reg        <= {SUM_W{1'b0}};
+      stop_reg        <= 1'b0;
+      agg_req_reg     <= 1'b0;
+      agg_wait_reg    <= 1'b0;
+      fixed_valid_reg <= {AGG_QUEUES{1'b0}};
+      fixed_done_reg  <= 1'b0;
+    end else if (start) begin
+      active_reg      <= 1'b1;
+      purge_reg       <= start_purge;
+      instrument_reg  <= start_instrument;
+      bound_reg       <= start_purge ? TICK_MAX : start_tick;
+      left_reg        <= start_volume;
+      stop_reg        <= !start_purge && (start_volume == {SUM_W{1'b0}});
+      agg_req_reg     <= 1'b1;
+      agg_wait_reg    <= 1'b0;
+      fixed_valid_reg <= {AGG_QUEUES{1'b0}};
+      fixed_done_reg  <= 1'b0;
+    end else begin
+      if (agg_fire) begin
+        agg_req_reg  <= 1'b0;
+        agg_wait_reg <= 1'b1;
+      end
+      if (agg_rsp_valid && agg_wait_reg) begin
+        agg_wait_reg <= 1'b0;
+        fixed_valid_reg[0] <= agg_rsp_entry[MARKET_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
+        fixed_valid_reg[1] <= agg_rsp_entry[THROUGH_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
+        fixed_valid_reg[2] <= purge_reg && (agg_rsp_entry[OUTSIDE_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}});
+      end
+      if (fixed_push) fixed_valid_reg <= fixed_valid_reg & ~fixed_first;
+      if (!fixed_done_reg && !agg_req_reg && !agg_wait_reg && active_reg &&
+          ((fixed_valid_reg == {AGG_QUEUES{1'b0}}) || (fixed_push && ((fixed_valid_reg & ~fixed_first) == 0))))
+        fixed_done_reg <= 1'b1;
+
+      if (op_push && !purge_reg) begin
+        left_reg <= order_covers ? {SUM_W{1'b0}} : left_after[SUM_W-1:0];
+        if (order_covers) stop_reg <= 1'b1;
+      end
+      if (finish) active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (agg_rsp_valid && agg_wait_reg) begin
+      fixed_head_reg[0] <= agg_rsp_entry[MARKET_LSB+:HANDLE_W];
+      fixed_head_reg[1] <= agg_rsp_entry[THROUGH_LSB+:HANDLE_W];
+      fixed_head_reg[2] <= agg_rsp_entry[OUTSIDE_LSB+:HANDLE_W];
+    end
+  end
+
+  // Level finder
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_more_reg  <= 1'b0;
+      search_tick_reg  <= {TICK_W{1'b0}};
+      bmp_req_reg      <= 1'b0;
+      bmp_wait_reg     <= 1'b0;
+      level_credit_reg <= {CREDIT_W{1'b0}};
+      lvl_wait_reg     <= {CREDIT_W{1'b0}};
+    end else if (start) begin
+      search_more_reg  <= 1'b1;
+      search_tick_reg  <= (!start_purge && (SIDE == `BW_SIDE_BUY)) ? TICK_MAX : TICK_MIN;
+      level_credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      if ((bmp_issue || bmp_direct) && !bmp_fire) bmp_req_reg <= 1'b1;
+      else if (bmp_fire) bmp_req_reg <= 1'b0;
+      if (bmp_fire) bmp_wait_reg <= 1'b1;
+      else if (bmp_take) bmp_wait_reg <= 1'b0;
+      if (bmp_take) begin
+        search_more_reg <= bmp_more;
+        search_tick_reg <= bmp_next_tick;
+      end
+      if (stop_reg) search_more_reg <= 1'b0;
+
+      level_credit_reg <= level_credit_reg + {{(CREDIT_W - 1) {1'b0}}, bmp_issue || bmp_direct} -
+          {{(CREDIT_W - 2) {1'b0}}, credit_release};
+
+      case ({
+        lvl_fire, lvl_take
+      })
+        2'b10:   lvl_wait_reg <= lvl_wait_reg + 1'b1;
+        2'b01:   lvl_wait_reg <= lvl_wait_reg - 1'b1;
+        default: lvl_wait_reg <= lvl_wait_reg;
+      endcase
+    end
+  end
+
+  // Order chase
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      chase_wait_reg    <= 1'b0;
+      pending_valid_reg <= 1'b0;
+      order_valid_reg   <= 1'b0;
+    end else begin
+      if (ost_fire) chase_wait_reg <= 1'b1;
+      else if (chase_take) chase_wait_reg <= 1'b0;
+
+      // Keep a link that could not be read at once
+      if (ost_fire || stop_reg) pending_valid_reg <= 1'b0;
+      else if (link_more) pending_valid_reg <= 1'b1;
+      if (link_more && !ost_fire) pending_handle_reg <= ost_rsp_next;
+
+      order_valid_reg <= chase_take && !stop_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ost_fire) chase_handle_reg <= ost_req_handle;
+    if (chase_take) begin
+      order_handle_reg <= chase_handle_reg;
+      order_qty_reg    <= ost_rsp_qty;
+    end
+  end
+
+  assign active = active_reg;
+  assign op_valid = op_fifo_valid;
+  assign lvl_req_valid = level_valid && !stop_reg;
+  assign lvl_req_instrument = instrument_reg;
+  assign lvl_req_side = SIDE;
+  assign lvl_req_tick = level_tick;
+  assign bmp_req_valid = bmp_req_reg || bmp_direct;
+  assign bmp_req_instrument = instrument_reg;
+  assign bmp_req_side = SIDE;
+  assign bmp_req_tick = bmp_req_reg ? search_tick_reg : bmp_next_tick;
+  assign bmp_req_down = down;
+  assign agg_req_valid = agg_req_reg;
+  assign agg_req_instrument = instrument_reg;
+  assign agg_req_side = SIDE;
+  assign ost_req_valid = from_link || from_pending || from_head;
+  assign ost_req_handle     = from_link ? ost_rsp_next : (from_pending ? pending_handle_reg : head_data);
+
+endmodule

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/common/bw_fifo.v
+rtl/alc/bw_alc_walker.v
+rtl/alc/bw_alc.v
