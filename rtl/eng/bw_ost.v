@@ -265,6 +265,13 @@ module bw_ost #(
   reg [`BW_INSTR_W-1:0] ac_instr_reg[0:1];
   reg [`BW_AGG_ENTRY_W-1:0] ac_entry_reg[0:1];
 
+  // Replaced cache entries waiting for their write-back
+  reg [`BW_LVL_LOC_W-1:0] vl_loc_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] vl_entry_reg;
+  reg [`BW_INSTR_W-1:0] va_instr_reg;
+  reg va_side_reg;
+  reg [`BW_AGG_ENTRY_W-1:0] va_entry_reg;
+
   // Deferred link of the old tail, and queued level and bitmap writes
   reg link_pending_reg;
   reg [ORDER_W-1:0] link_addr_reg;
@@ -716,12 +723,11 @@ module bw_ost #(
   wire flush_lvl_side = !lc_dirty_reg[0];
   wire lvl_src_q = lq_valid_reg;
   wire lvl_src_fl = !lvl_src_q && in_issue && flush_lvl;
-  wire lvl_src_wb = !lvl_src_q && !lvl_src_fl && e_lvl_wb;
-  wire lvl_src_rd = !lvl_src_q && !lvl_src_fl && !e_lvl_wb && e_lvl_rd;
-  wire lvl_src_pr = !lvl_src_q && !lvl_src_fl && !e_lvl_wb && !e_lvl_rd && e_lvl_pr;
+  wire lvl_src_rd = !lvl_src_q && !lvl_src_fl && e_lvl_rd;
+  wire lvl_src_wb = !lvl_src_q && !lvl_src_fl && !e_lvl_rd && e_lvl_wb;
+  wire lvl_src_pr = !lvl_src_q && !lvl_src_fl && !e_lvl_rd && !e_lvl_wb && e_lvl_pr;
   assign lvl_req_valid = lvl_src_q || lvl_src_fl || lvl_src_wb || lvl_src_rd || lvl_src_pr;
   wire lvl_fire = lvl_req_valid && lvl_req_ready;
-  wire wb_lvl_side = lvl_src_fl ? flush_lvl_side : e_side;
 
   always @(*) begin
     lvl_req_cmd        = `BW_LVLREQ_WRITE;
@@ -732,9 +738,12 @@ module bw_ost #(
     lvl_req_create     = 1'b0;
     if (lvl_src_q) begin
       lvl_req_create = lq_create_reg;
-    end else if (lvl_src_fl || lvl_src_wb) begin
-      lvl_req_location = lc_loc_reg[wb_lvl_side];
-      lvl_req_entry    = lc_entry_reg[wb_lvl_side];
+    end else if (lvl_src_fl) begin
+      lvl_req_location = lc_loc_reg[flush_lvl_side];
+      lvl_req_entry    = lc_entry_reg[flush_lvl_side];
+    end else if (lvl_src_wb) begin
+      lvl_req_location = vl_loc_reg;
+      lvl_req_entry    = vl_entry_reg;
     end else if (lvl_src_rd) begin
       lvl_req_cmd      = `BW_LVLREQ_READ;
       lvl_req_location = e_loc;
@@ -748,18 +757,21 @@ module bw_ost #(
 
   wire flush_agg_side = !ac_dirty_reg[0];
   wire agg_src_fl = in_issue && flush_agg;
-  wire agg_src_wb = !agg_src_fl && e_agg_wb;
-  wire agg_src_rd = !agg_src_fl && !e_agg_wb && e_agg_rd;
+  wire agg_src_rd = !agg_src_fl && e_agg_rd;
+  wire agg_src_wb = !agg_src_fl && !e_agg_rd && e_agg_wb;
   assign agg_req_valid = agg_src_fl || agg_src_wb || agg_src_rd;
   wire agg_fire = agg_req_valid && agg_req_ready;
-  wire wb_agg_side = agg_src_fl ? flush_agg_side : e_side;
 
   always @(*) begin
     agg_req_write      = `BW_AGGREQ_WRITE;
-    agg_req_instrument = ac_instr_reg[wb_agg_side];
-    agg_req_side       = wb_agg_side;
-    agg_req_entry      = ac_entry_reg[wb_agg_side];
-    if (agg_src_rd) begin
+    agg_req_instrument = ac_instr_reg[flush_agg_side];
+    agg_req_side       = flush_agg_side;
+    agg_req_entry      = ac_entry_reg[flush_agg_side];
+    if (agg_src_wb) begin
+      agg_req_instrument = va_instr_reg;
+      agg_req_side       = va_side_reg;
+      agg_req_entry      = va_entry_reg;
+    end else if (agg_src_rd) begin
       agg_req_write      = `BW_AGGREQ_READ;
       agg_req_instrument = e_instr;
       agg_req_side       = e_side;
@@ -857,8 +869,12 @@ module bw_ost #(
 
   wire oid_src_ins = commit_fire && add_owed;
   wire oid_src_del = !oid_src_ins && e_oid_del;
-  wire key_issue = nx_valid_reg && nx_needs_key && !nx_key_done_reg && !seq_oid_pend_reg &&
-      !oid_src_ins && !oid_src_del;
+  // A cancel's lookup may pass the delete of the cancel ahead of it when the keys
+  // differ, because a delete never moves another key
+  wire key_other = (nx_op_reg[`BW_OP_SESSION] != c_session) || (nx_op_reg[`BW_OP_COID] != c_coid);
+  wire key_hoist = (nx_code == `BW_OP_CANCEL) && c_is_cancel && (state_reg != S_IDLE) && key_other;
+  wire key_issue = nx_valid_reg && nx_needs_key && !nx_key_done_reg &&
+      (!seq_oid_pend_reg || key_hoist) && !oid_src_ins && !oid_src_del;
   assign oid_req_valid = oid_src_ins || oid_src_del || key_issue;
   wire oid_fire = oid_req_valid && oid_req_ready;
   wire key_fire = key_issue && oid_req_ready;
@@ -1062,8 +1078,12 @@ module bw_ost #(
       ac_dirty_reg <= 2'b00;
     end else begin
       // Write-backs leave the entry clean
-      if (lvl_fire && (lvl_src_fl || lvl_src_wb)) lc_dirty_reg[wb_lvl_side] <= 1'b0;
-      if (agg_fire && (agg_src_fl || agg_src_wb)) ac_dirty_reg[wb_agg_side] <= 1'b0;
+      if (lvl_fire && lvl_src_fl) lc_dirty_reg[flush_lvl_side] <= 1'b0;
+      if (agg_fire && agg_src_fl) ac_dirty_reg[flush_agg_side] <= 1'b0;
+
+      // A replaced entry moves to the victim buffer until written back
+      if (n_lvl_wb) lc_dirty_reg[o_side] <= 1'b0;
+      if (n_agg_wb) ac_dirty_reg[e_side] <= 1'b0;
 
       // Reads fill the entry of their side
       if (lvl_rsp_read) lc_valid_reg[w_side_reg] <= 1'b1;
@@ -1087,6 +1107,15 @@ module bw_ost #(
   end
 
   always @(posedge clk) begin
+    if (n_lvl_wb) begin
+      vl_loc_reg   <= lc_loc_reg[o_side];
+      vl_entry_reg <= lc_entry_reg[o_side];
+    end
+    if (n_agg_wb) begin
+      va_instr_reg <= ac_instr_reg[e_side];
+      va_side_reg  <= e_side;
+      va_entry_reg <= ac_entry_reg[e_side];
+    end
     if (lvl_rsp_read) begin
       lc_entry_reg[w_side_reg] <= lvl_rsp_read_entry;
       lc_loc_reg[w_side_reg]   <= w_loc_reg;

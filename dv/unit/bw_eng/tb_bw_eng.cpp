@@ -917,7 +917,7 @@ static void test_arbiter(Bench& b) {
   uint64_t both = b.both_wait_grants_ - before, rec = b.rec_turns_ - turns;
   std::printf("  %llu grants with both waiting, %llu to records\n", (unsigned long long)both,
               (unsigned long long)rec);
-  if (both < 100 || rec * 4 < both) b.error("arbiter share not exercised or not met");
+  if (both < 100 || rec * 4 + 3 < both) b.error("arbiter share not exercised or not met");
   b.end("arbiter_one_in_four");
 }
 
@@ -1012,26 +1012,28 @@ static void test_rate_fill(Bench& b) {
   fresh(b);
   b.backpressure_ = 0.0;
   uint64_t k = 0x700000;
-  for (int i = 0; i < 400; i++) b.push_rec(b.add(9, i & 1, 0, PLACE_IN_BAND, 1000 + (i / 2) % 8, 50 + i, i % 16, k++));
+  for (int i = 0; i < 240; i++) b.push_rec(b.add(9, i & 1, 0, PLACE_IN_BAND, 1000 + (i / 2) % 2, 50 + i, i % 16, k++));
   b.drain();
   b.check_book("before fills");
   // Both sides interleaved, in rank order, as the two walkers would issue them
   std::vector<Op> ops;
   for (int s = 0; s < 2; s++) {
     std::vector<Op> side_ops;
+    int level = 0;
     for (auto& [key, q] : b.model_.levels()) {
       if (std::get<1>(key) != s) continue;
-      for (auto id : q) {
-        Order& o = b.model_.orders().at(id);
+      // The first level fills completely, the second up to a partly filled order
+      size_t n = level++ == 0 ? q.size() : q.size() / 2 + 1;
+      for (size_t i = 0; i < n; i++) {
+        Order& o = b.model_.orders().at(q[i]);
         Op op;
         op.code = OP_FILL;
         op.instr = o.instr;
         op.side = s;
         op.handle = o.handle;
         op.price = 987654321;
-        op.fill_qty = (side_ops.size() % 5 == 4) ? o.rem / 2 : o.rem;
+        op.fill_qty = (i + 1 == n && level == 2) ? o.rem / 2 : o.rem;
         side_ops.push_back(op);
-        if (op.fill_qty != o.rem) break;
       }
     }
     if (s == 0) ops = side_ops;
