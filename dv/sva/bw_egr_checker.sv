@@ -75,6 +75,12 @@ module bw_egr_checker (
   ))
   else $error("message changed before it was taken");
 
+  // Accept only known channels
+  a_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_msg_valid |-> s_msg_data[`BW_MSG_CHANNEL] < `BW_CHANNELS)
+  else $error("message for an unknown channel");
+
   // Count only real reject reasons
   a_reject_reason :
   assert property (@(posedge clk) disable iff (!rst_n)

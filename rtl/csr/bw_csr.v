@@ -176,6 +176,7 @@ module bw_csr #(
   reg [`BW_TIERS*BASE_W-1:0] tier_base_reg;
 
   wire any_inflight = |inflight_reg;
+  wire [31:0] cmd_image = {22'd0, cmd_code_reg, 1'b0, cmd_instr_reg};
 
   // Widen the in-flight bits to every instrument code
   localparam integer INSTR_SPACE = 1 << INSTR_W;
@@ -256,7 +257,7 @@ module bw_csr #(
         ADDR_HOLD_USE[11:2]: read_image = {7'd0, hold_high, 7'd0, hold_used};
         ADDR_QUARANTINE[11:2]: read_image[15:0] = quarantine;
         ADDR_CMD[11:2]: begin
-          read_image   = {22'd0, cmd_code_reg, 1'b0, cmd_instr_reg};
+          read_image   = cmd_image;
           reg_writable = 1'b1;
         end
         ADDR_CMD_STATUS[11:2]:
@@ -303,8 +304,12 @@ module bw_csr #(
   end
 
   // Command checks
-  wire [INSTR_W-1:0] new_instr = write_image[INSTR_W-1:0];
-  wire [`BW_CMD_W-1:0] new_code = write_image[9:8];
+  // Merge the command word on its own, off the read multiplexer
+  localparam integer CMD_CODE_LSB = 8;
+  localparam integer CMD_INSTR_LANE = 0;
+  localparam integer CMD_CODE_LANE = 1;
+  wire [INSTR_W-1:0] new_instr = s_apb_pstrb[CMD_INSTR_LANE] ? s_apb_pwdata[INSTR_W-1:0] : cmd_instr_reg;
+  wire [`BW_CMD_W-1:0] new_code = s_apb_pstrb[CMD_CODE_LANE] ? s_apb_pwdata[CMD_CODE_LSB+:`BW_CMD_W] : cmd_code_reg;
   wire cmd_access = apb_access && s_apb_pwrite && reg_mapped && !tier_window && !counter_window &&
       (word == ADDR_CMD[11:2]);
   wire cmd_configure = cmd_access && (new_code == `BW_CMD_CONFIGURE);

@@ -171,6 +171,9 @@ class Bench {
     top_->rst_n = 0;
     top_->s_msg_valid = 0;
     have_pending_ = false;
+    // A pulse due inside reset is lost with the counters it would feed
+    model_.rejects_.clear();
+    reject_due_.clear();
     for (int i = 0; i < cycles; ++i) {
       step();
       if (top_->m_axis_tvalid) fail("tvalid high in reset");
@@ -261,6 +264,32 @@ class Bench {
 
   void case_back_to_back() { traffic(500, 100, 100, true); }
 
+  void case_ready_drop() {
+    // Offer one message every two cycles, the egress rate, and drop tready for single cycles
+    top_->enable = 1;
+    traffic(0, 0, 100, false);
+    const int messages = 200;
+    int drop_at[] = {40 + static_cast<int>(random(40)), 200 + static_cast<int>(random(60))};
+    int stalls = 0;
+    for (int slot = 0; slot < 2 * messages; ++slot) {
+      bool offer = (slot % 2) == 0;
+      if (offer && !have_pending_) {
+        pending_ = random_message();
+        have_pending_ = true;
+      }
+      top_->s_msg_valid = offer && have_pending_;
+      if (top_->s_msg_valid) drive_message(pending_);
+      top_->m_axis_tready = !(slot == drop_at[0] || slot == drop_at[1]);
+      top_->eval();
+      if (top_->s_msg_valid && !top_->s_msg_ready) ++stalls;
+      step();
+    }
+    top_->s_msg_valid = 0;
+    traffic(0, 0, 100, false);
+    printf("  %d stalled offers\n", stalls);
+    if (stalls != 0) fail("a one-cycle ready drop stalled the message input");
+  }
+
   void case_reset_mid_message() {
     for (int round = 0; round < 6; ++round) {
       top_->enable = 1;
@@ -324,6 +353,7 @@ int main(int argc, char** argv) {
   tally(bench.run_case("enable_gate", &Bench::case_enable_gate));
   tally(bench.run_case("random_traffic", &Bench::case_random_traffic));
   tally(bench.run_case("back_to_back", &Bench::case_back_to_back));
+  tally(bench.run_case("ready_drop", &Bench::case_ready_drop));
   tally(bench.run_case("reset_mid_message", &Bench::case_reset_mid_message));
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
