@@ -1,5 +1,7 @@
 // Ingress checker
 
+`include "bw_defs.vh"
+
 module bw_ing_checker #(
     parameter integer TOK_W = 384,
     parameter integer OUT_DEPTH = 4,
@@ -79,7 +81,7 @@ module bw_ing_checker #(
   else $error("output queue overflow");
 
   a_stamp_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> (stamp_count < STAMP_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> (int'(stamp_count) < STAMP_DEPTH))
   else $error("token offered with the stamp queue full");
 
   a_stamp_pop_valid :
