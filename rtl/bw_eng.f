@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/common/bw_crc32_step.v
 rtl/common/bw_ram_sp.v
+rtl/common/bw_ram_1r1w.v
 rtl/common/bw_fifo.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v

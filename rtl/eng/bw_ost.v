@@ -213,6 +213,7 @@ module bw_ost #(
   reg [`BW_OP_W-1:0] nx_op_reg;
   reg nx_key_done_reg;
   wire [`BW_OPCODE_W-1:0] nx_code = nx_op_reg[`BW_OP_CODE];
+  wire [`BW_HANDLE_W-1:0] nx_handle = nx_op_reg[`BW_OP_HANDLE];
   wire nx_needs_key = (nx_code == `BW_OP_ADD) || (nx_code == `BW_OP_CANCEL);
 
   // ---------------------------------------------------------------------
@@ -360,7 +361,13 @@ module bw_ost #(
   reg [LINK_W-1:0] prev_wdata;
   reg lloc_we;
   reg [`BW_LVL_LOC_W-1:0] lloc_wdata;
-  wire link_go = link_pending_reg && !walk_any;
+  reg fwd_qty_hit_reg;
+  reg [QTY_W-1:0] fwd_qty_reg;
+  reg fwd_next_hit_reg;
+  reg [LINK_W-1:0] fwd_next_reg;
+  reg fwd_prev_hit_reg;
+  reg [LINK_W-1:0] fwd_prev_reg;
+  wire link_go = link_pending_reg && !next_we;
 
   bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
@@ -375,43 +382,47 @@ module bw_ost #(
       .rdata(static_rdata)
   );
 
-  bw_ram_sp #(
+  // Quantities and links take a read and a write in one cycle, so fills overlap
+  bw_ram_1r1w #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (QTY_W),
       .ADDR_W(ORDER_W)
   ) u_qty (
-      .clk  (clk),
-      .en   (walk_any || ord_read || qty_we),
-      .we   (!walk_any && qty_we),
-      .addr (walk_any ? walk_addr : (qty_we ? qty_addr : ord_addr)),
-      .wdata(qty_wdata),
-      .rdata(qty_rdata)
+      .clk    (clk),
+      .rd_en  (walk_any || ord_read),
+      .rd_addr(walk_any ? walk_addr : ord_addr),
+      .rd_data(qty_rdata),
+      .wr_en  (qty_we),
+      .wr_addr(qty_addr),
+      .wr_data(qty_wdata)
   );
 
-  bw_ram_sp #(
+  bw_ram_1r1w #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (LINK_W),
       .ADDR_W(ORDER_W)
   ) u_next (
-      .clk  (clk),
-      .en   (walk_any || ord_read || next_we || link_go),
-      .we   (!walk_any && (next_we || link_go)),
-      .addr (walk_any ? walk_addr : (next_we ? next_addr : (link_go ? link_addr_reg : ord_addr))),
-      .wdata(next_we ? next_wdata : link_data_reg),
-      .rdata(next_rdata)
+      .clk    (clk),
+      .rd_en  (walk_any || ord_read),
+      .rd_addr(walk_any ? walk_addr : ord_addr),
+      .rd_data(next_rdata),
+      .wr_en  (next_we || link_go),
+      .wr_addr(next_we ? next_addr : link_addr_reg),
+      .wr_data(next_we ? next_wdata : link_data_reg)
   );
 
-  bw_ram_sp #(
+  bw_ram_1r1w #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (LINK_W),
       .ADDR_W(ORDER_W)
   ) u_prev (
-      .clk  (clk),
-      .en   (ord_read || prev_we),
-      .we   (prev_we),
-      .addr (prev_we ? prev_addr : ord_addr),
-      .wdata(prev_wdata),
-      .rdata(prev_rdata)
+      .clk    (clk),
+      .rd_en  (ord_read),
+      .rd_addr(ord_addr),
+      .rd_data(prev_rdata),
+      .wr_en  (prev_we),
+      .wr_addr(prev_addr),
+      .wr_data(prev_wdata)
   );
 
   bw_ram_sp #(
@@ -470,9 +481,13 @@ module bw_ost #(
 
   // Use the RAM outputs in the cycle they arrive, the latched copy after
   wire [STATIC_W-1:0] o_static = ord_fresh_reg ? static_rdata : ord_static_reg;
-  wire [QTY_W-1:0] o_qtyw = ord_fresh_reg ? qty_rdata : ord_qty_reg;
-  wire [LINK_W-1:0] o_next = ord_fresh_reg ? next_rdata : ord_next_reg;
-  wire [LINK_W-1:0] o_prev = ord_fresh_reg ? prev_rdata : ord_prev_reg;
+  // A read in the cycle of a write to the same order gets the written value
+  wire [QTY_W-1:0] qty_now = fwd_qty_hit_reg ? fwd_qty_reg : qty_rdata;
+  wire [LINK_W-1:0] next_now = fwd_next_hit_reg ? fwd_next_reg : next_rdata;
+  wire [LINK_W-1:0] prev_now = fwd_prev_hit_reg ? fwd_prev_reg : prev_rdata;
+  wire [QTY_W-1:0] o_qtyw = ord_fresh_reg ? qty_now : ord_qty_reg;
+  wire [LINK_W-1:0] o_next = ord_fresh_reg ? next_now : ord_next_reg;
+  wire [LINK_W-1:0] o_prev = ord_fresh_reg ? prev_now : ord_prev_reg;
   wire [`BW_LVL_LOC_W-1:0] o_lloc = ord_fresh_reg ? lloc_rdata : ord_lloc_reg;
   wire [`BW_OID_LOC_W-1:0] o_oloc = ord_fresh_reg ? oloc_rdata : ord_oloc_reg;
 
@@ -491,11 +506,20 @@ module bw_ost #(
   wire [`BW_HANDLE_W-1:0] o_prev_handle = o_prev[`BW_HANDLE_W-1:0];
 
   always @(posedge clk) begin
+    fwd_qty_hit_reg  <= ord_read && qty_we && (qty_addr == ord_addr);
+    fwd_next_hit_reg <= ord_read && next_we && (next_addr == ord_addr);
+    fwd_prev_hit_reg <= ord_read && prev_we && (prev_addr == ord_addr);
+    fwd_qty_reg      <= qty_wdata;
+    fwd_next_reg     <= next_wdata;
+    fwd_prev_reg     <= prev_wdata;
+  end
+
+  always @(posedge clk) begin
     if (ord_fresh_reg) begin
       ord_static_reg <= static_rdata;
-      ord_qty_reg    <= qty_rdata;
-      ord_next_reg   <= next_rdata;
-      ord_prev_reg   <= prev_rdata;
+      ord_qty_reg    <= qty_now;
+      ord_next_reg   <= next_now;
+      ord_prev_reg   <= prev_now;
       ord_lloc_reg   <= lloc_rdata;
       ord_oloc_reg   <= oloc_rdata;
     end
@@ -692,8 +716,9 @@ module bw_ost #(
   wire ord_port_ok = !walk_any && !oid_loc_valid && !link_pending_reg;
   wire ord_read_cancel = issue_go && c_is_cancel && e_have && e_found && ord_port_ok;
   wire ord_read_fill = issue_go && (c_is_fill || c_is_purge) && ord_port_ok && oid_settled;
-  assign ord_read = ord_read_cancel || ord_read_fill;
-  assign ord_addr = c_is_cancel ? e_handle[ORDER_W-1:0] : c_handle[ORDER_W-1:0];
+  assign ord_read = ord_read_cancel || ord_read_fill || chain_read;
+  assign ord_addr = chain_read ? nx_handle[ORDER_W-1:0] :
+      (c_is_cancel ? e_handle[ORDER_W-1:0] : c_handle[ORDER_W-1:0]);
 
   // New requests raised this cycle
   wire n_lvl_pr = issue_go && c_is_add && a_inband;
@@ -807,10 +832,15 @@ module bw_ost #(
 
   wire commit_ok = msgq_ready &&
       (!add_owed || oid_req_ready) &&
-      (!(add_ok || rem_ok) || (!walk_any && !link_pending_reg && free_ready)) &&
+      (!add_ok || !walk_any) &&
+      (!(add_ok || rem_ok) || (!link_pending_reg && free_ready)) &&
       (!(add_ok && a_inband) || (lq_free && bq_free)) &&
       (!(rem_ok && rem_level_empty) || bq_free);
   wire commit_fire = commit_state && commit_ok;
+
+  // A fill committing from the read cycle reads the next fill's order at once
+  wire nx_is_fill = nx_valid_reg && ((nx_code == `BW_OP_FILL) || (nx_code == `BW_OP_PURGE));
+  wire chain_read = in_ord && commit_fire && nx_is_fill && ord_port_ok && oid_settled;
 
   bw_ost_msg u_msg (
       .op           (cur_op_reg),
@@ -1013,7 +1043,7 @@ module bw_ost #(
 
       if (commit_fire) seq_oid_pend_reg <= 1'b0;
       if (seq_load) begin
-        state_reg        <= S_ISSUE;
+        state_reg        <= chain_read ? S_ORD : S_ISSUE;
         seq_oid_pend_reg <= load_needs_oid;
         rej_reason_reg   <= `BW_RSN_NONE;
         co_have_reg      <= 1'b0;
