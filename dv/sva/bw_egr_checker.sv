@@ -16,7 +16,8 @@ module bw_egr_checker (
     input logic                 m_axis_tlast,
     input logic                 reject_valid,
     input logic [          7:0] reject_reason,
-    input logic [          2:0] fifo_count
+    input logic [          2:0] fifo_count,
+    input logic                 fifo_push
 );
 
   localparam logic [2:0] FIFO_DEPTH = 3'd4;
@@ -64,8 +65,8 @@ module bw_egr_checker (
   else $error("output FIFO count above its depth");
 
   a_fifo_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count == FIFO_DEPTH |-> !s_msg_ready)
-  else $error("output FIFO ready while full");
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count == FIFO_DEPTH |-> !fifo_push)
+  else $error("push into a full output FIFO");
 
   // Hold an offered message until taken
   a_msg_held :
@@ -103,5 +104,6 @@ bind bw_egr bw_egr_checker u_bw_egr_checker (
     .m_axis_tlast (m_axis_tlast),
     .reject_valid (reject_valid),
     .reject_reason(reject_reason),
-    .fifo_count   (fifo_count)
+    .fifo_count   (fifo_count),
+    .fifo_push    (in_moves)
 );

@@ -138,7 +138,28 @@ module bw_csr #(
 
   // APB access decode
   wire apb_access = s_apb_psel && s_apb_penable;
-  wire [WORD_W-1:0] word = s_apb_paddr[11:2];
+  wire apb_setup = s_apb_psel && !s_apb_penable;
+
+  // Capture the address and command word in the setup phase, so the access phase decodes
+  // from flops. They take no reset because an access phase always follows a setup phase.
+  localparam integer CMD_CODE_LSB = 8;
+  localparam integer CMD_INSTR_LANE = 0;
+  localparam integer CMD_CODE_LANE = 1;
+  reg [WORD_W-1:0] word_reg;
+  reg [`BW_INSTR_W-1:0] new_instr_reg;
+  reg [`BW_CMD_W-1:0] new_code_reg;
+  reg [`BW_INSTR_W-1:0] cmd_instr_reg;
+  reg [`BW_CMD_W-1:0] cmd_code_reg;
+
+  always @(posedge clk) begin
+    if (apb_setup) begin
+      word_reg <= s_apb_paddr[11:2];
+      new_instr_reg <= s_apb_pstrb[CMD_INSTR_LANE] ? s_apb_pwdata[`BW_INSTR_W-1:0] : cmd_instr_reg;
+      new_code_reg  <= s_apb_pstrb[CMD_CODE_LANE] ? s_apb_pwdata[CMD_CODE_LSB+:`BW_CMD_W] : cmd_code_reg;
+    end
+  end
+
+  wire [WORD_W-1:0] word = word_reg;
   wire tier_window = (word[9:5] == TIER_WINDOW);
   wire [1:0] tier_index = word[4:3];
   wire [2:0] tier_field = word[2:0];
@@ -150,8 +171,6 @@ module bw_csr #(
   reg [IRQ_W-1:0] irq_enable_reg;
   reg [3:0] stash_threshold_reg;
   reg [31:0] max_quantity_reg;
-  reg [INSTR_W-1:0] cmd_instr_reg;
-  reg [`BW_CMD_W-1:0] cmd_code_reg;
   reg [1:0] cmd_result_reg;
   reg [INSTR_W-1:0] cmd_result_instr_reg;
   reg cmd_any_done_reg;
@@ -304,12 +323,8 @@ module bw_csr #(
   end
 
   // Command checks
-  // Merge the command word on its own, off the read multiplexer
-  localparam integer CMD_CODE_LSB = 8;
-  localparam integer CMD_INSTR_LANE = 0;
-  localparam integer CMD_CODE_LANE = 1;
-  wire [INSTR_W-1:0] new_instr = s_apb_pstrb[CMD_INSTR_LANE] ? s_apb_pwdata[INSTR_W-1:0] : cmd_instr_reg;
-  wire [`BW_CMD_W-1:0] new_code = s_apb_pstrb[CMD_CODE_LANE] ? s_apb_pwdata[CMD_CODE_LSB+:`BW_CMD_W] : cmd_code_reg;
+  wire [INSTR_W-1:0] new_instr = new_instr_reg;
+  wire [`BW_CMD_W-1:0] new_code = new_code_reg;
   wire cmd_access = apb_access && s_apb_pwrite && reg_mapped && !tier_window && !counter_window &&
       (word == ADDR_CMD[11:2]);
   wire cmd_configure = cmd_access && (new_code == `BW_CMD_CONFIGURE);

@@ -17,14 +17,10 @@ module bw_csr_counters (
   localparam integer COUNT_W = 32;
   localparam integer FIRST = 1;
   localparam integer LAST = `BW_RSN_COUNT - 1;
-  localparam integer INDEX_W = 5;
-  localparam [`BW_REASON_W-1:0] FIRST_REASON = `BW_RSN_MAC_ERROR;
-  localparam [`BW_REASON_W-1:0] LAST_REASON = `BW_RSN_LEVEL_TABLE_FULL;
 
   reg [COUNT_W-1:0] count_reg[FIRST:LAST];
   reg [LAST:FIRST] wrap_hit;
 
-  wire read_in_range = (read_reason >= FIRST_REASON) && (read_reason <= LAST_REASON);
 
   integer reason;
 
@@ -53,7 +49,17 @@ module bw_csr_counters (
     end
   end
 
+  // Select the counter to read
+  reg [COUNT_W-1:0] read_select;
+
+  always @* begin
+    read_select = {COUNT_W{1'b0}};
+    for (reason = FIRST; reason <= LAST; reason = reason + 1) begin
+      if (read_reason == reason[`BW_REASON_W-1:0]) read_select = count_reg[reason];
+    end
+  end
+
   assign wrap       = |wrap_hit;
-  assign read_count = read_in_range ? count_reg[read_reason[INDEX_W-1:0]] : {COUNT_W{1'b0}};
+  assign read_count = read_select;
 
 endmodule

@@ -24,23 +24,45 @@ module bw_egr (
   localparam integer BEAT_W = 128;
   localparam integer KEEP_W = 16;
   localparam integer SEQ_W = `BW_SEQ_W;
-  localparam integer CHAN_W = `BW_CHANNEL_W;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_COUNT_W = 3;
   localparam [SEQ_W-1:0] SEQ_FIRST = 32'd1;
 
+  // Input register, so numbering starts from flops
+  reg in_valid_reg;
+  reg [`BW_MSG_W-1:0] in_data_reg;
+  wire fifo_ready;
+  wire in_moves = in_valid_reg && fifo_ready;
+
+  assign s_msg_ready = !in_valid_reg || fifo_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) in_valid_reg <= 1'b0;
+    else if (s_msg_ready) in_valid_reg <= s_msg_valid;
+  end
+
+  always @(posedge clk) begin
+    if (s_msg_valid && s_msg_ready) in_data_reg <= s_msg_data;
+  end
+
   // Channel sequence counters
   reg [SEQ_W-1:0] chan_seq_reg[0:`BW_CHANNELS-1];
-
-  wire [7:0] msg_channel = s_msg_data[`BW_MSG_CHANNEL];
-  wire msg_channel_ok = (msg_channel < `BW_CHANNELS);
-  wire [CHAN_W-1:0] msg_chan_index = msg_channel[CHAN_W-1:0];
-  wire msg_push = s_msg_valid && s_msg_ready;
-
-  wire [SEQ_W-1:0] msg_seq = msg_channel_ok ? chan_seq_reg[msg_chan_index] : {SEQ_W{1'b0}};
+  reg [`BW_CHANNELS-1:0] chan_hit;
+  reg [SEQ_W-1:0] msg_seq;
   reg [`BW_MSG_W-1:0] msg_filled;
 
+  wire [7:0] msg_channel = in_data_reg[`BW_MSG_CHANNEL];
+
   integer chan;
+
+  // Decode the channel and pick its next number
+  always @* begin
+    msg_seq = {SEQ_W{1'b0}};
+    for (chan = 0; chan < `BW_CHANNELS; chan = chan + 1) begin
+      chan_hit[chan] = (msg_channel == chan[7:0]);
+      if (chan_hit[chan]) msg_seq = chan_seq_reg[chan];
+    end
+  end
 
   // Number each message as it enters the FIFO
   always @(posedge clk) begin
@@ -48,14 +70,16 @@ module bw_egr (
       for (chan = 0; chan < `BW_CHANNELS; chan = chan + 1) begin
         chan_seq_reg[chan] <= SEQ_FIRST;
       end
-    end else if (msg_push && msg_channel_ok) begin
-      chan_seq_reg[msg_chan_index] <= chan_seq_reg[msg_chan_index] + 1'b1;
+    end else if (in_moves) begin
+      for (chan = 0; chan < `BW_CHANNELS; chan = chan + 1) begin
+        if (chan_hit[chan]) chan_seq_reg[chan] <= chan_seq_reg[chan] + 1'b1;
+      end
     end
   end
 
   // Fill the sequence field
   always @* begin
-    msg_filled = s_msg_data;
+    msg_filled = in_data_reg;
     msg_filled[`BW_MSG_CHAN_SEQ] = msg_seq;
   end
 
@@ -75,8 +99,8 @@ module bw_egr (
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_msg_valid),
-      .s_ready(s_msg_ready),
+      .s_valid(in_valid_reg),
+      .s_ready(fifo_ready),
       .s_data (msg_filled),
       .m_valid(fifo_valid),
       .m_ready(fifo_pop),
