@@ -40,7 +40,7 @@ module bw_agg #(
   localparam integer LAST_INDEX = NUM_INSTRUMENTS - 1;
   localparam integer NUM_SIDES = 2;
 
-  // Initialization sweep writes every entry to zero
+  // Write every entry to zero after reset
   reg init_done_reg;
   reg [INDEX_W-1:0] init_index_reg;
   wire init_busy = !init_done_reg;
@@ -57,7 +57,7 @@ module bw_agg #(
 
   assign init_done = init_done_reg;
 
-  // Per side RAM arbitration: scan, buy walker, sell walker, engine
+  // Grant each side RAM to the scan, the buy walker, the sell walker, then the engine
   wire scan_fire = init_done_reg && scan_req_valid;
   wire walk_buy_takes_sell = walk_buy_req_valid && walk_buy_req_side;
   wire walk_buy_takes_buy = walk_buy_req_valid && !walk_buy_req_side;
@@ -115,7 +115,7 @@ module bw_agg #(
     end
   endgenerate
 
-  // Read tags for the cycle the RAM data arrives
+  // Tag the reads for the cycle their data arrives
   reg scan_data_reg;
   reg walk_buy_data_reg;
   reg walk_sell_data_reg;

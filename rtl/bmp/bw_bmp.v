@@ -112,7 +112,7 @@ module bw_bmp #(
   wire walk_sell_side;
   wire [ROW_DATA_W-1:0] row_forward;
 
-  // Engine request
+  // Decode the engine request
   wire [INDEX_W-1:0] eng_index = eng_req_instrument[INDEX_W-1:0];
   wire [ADDR_W-1:0] eng_addr = {eng_index, eng_req_tick[`BW_TICK_W-1:BIT_W]};
   wire [ROW_W-1:0] eng_row = eng_req_tick[`BW_TICK_W-1:BIT_W];
@@ -132,7 +132,7 @@ module bw_bmp #(
   wire eng_local = eng_fire && (eng_hit || eng_row_empty);
   wire eng_fill = eng_fire && !eng_hit && !eng_row_empty;
 
-  // Change applied this cycle: a cached or empty row now, a missed row on its fill
+  // Apply a change to a cached or empty row at once, and to a missed row on its fill
   wire apply_valid = eng_local || fill_pending_reg;
   wire [ADDR_W-1:0] apply_addr = fill_pending_reg ? cache_addr_reg : eng_addr;
   wire [INDEX_W-1:0] apply_index = apply_addr[ADDR_W-1:ROW_W];
@@ -160,7 +160,7 @@ module bw_bmp #(
     end
   end
 
-  // RAM port: scan, buy walker, sell walker, engine fill, then write-back
+  // Grant the RAM to the scan, the walkers, an engine fill, then the write-back
   wire scan_fire = init_done_reg && scan_req_valid;
   wire walk_buy_grant = walk_buy_rd_request && !scan_req_valid;
   wire walk_sell_grant = walk_sell_rd_request && !scan_req_valid && !walk_buy_rd_request;
@@ -192,7 +192,7 @@ module bw_bmp #(
       .rdata(ram_rdata)
   );
 
-  // Cache, write-back and fill state
+  // Track the cache, write-back and fill
   always @(posedge clk) begin
     if (!rst_n) begin
       cache_valid_reg  <= 1'b0;
@@ -225,7 +225,8 @@ module bw_bmp #(
     if (apply_valid) cache_data_reg <= apply_data;
   end
 
-  // Forward the newest copy of the row just read; rows with a clear summary bit read as zero
+  // Forward the newest copy of the row just read
+  // The RAM is never cleared, so a row whose summary bit is clear reads as zero.
   reg [ADDR_W-1:0] rd_addr_reg;
 
   always @(posedge clk) begin
@@ -244,7 +245,7 @@ module bw_bmp #(
   assign row_forward = (cache_valid_reg && (cache_addr_reg == rd_addr_reg)) ? cache_data_reg :
                        (wb_valid_reg && (wb_addr_reg == rd_addr_reg)) ? wb_data_reg : ram_masked;
 
-  // Scan row port, two cycles
+  // Answer scan row reads in two cycles
   reg scan_data_valid_reg;
   reg scan_rsp_valid_reg;
   reg [ROW_DATA_W-1:0] scan_rsp_row_reg;
@@ -267,7 +268,7 @@ module bw_bmp #(
   assign scan_rsp_buy_word = scan_rsp_row_reg[WORD_BITS-1:0];
   assign scan_rsp_sell_word = scan_rsp_row_reg[ROW_DATA_W-1:WORD_BITS];
 
-  // Summary port, one cycle, with a pending fill forwarded
+  // Answer summary reads in one cycle, with a pending fill forwarded
   wire [INDEX_W-1:0] sum_index = scan_sum_instrument[INDEX_W-1:0];
   reg [ROWS-1:0] sum_port_buy;
   reg [ROWS-1:0] sum_port_sell;
@@ -291,7 +292,7 @@ module bw_bmp #(
   assign scan_sum_buy  = scan_sum_buy_reg;
   assign scan_sum_sell = scan_sum_sell_reg;
 
-  // Walker summaries
+  // Hand each walker its summary
   wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
   wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
   wire [ROWS-1:0] walk_buy_summary = walk_buy_side ? sum_sell_reg[walk_buy_index] :

@@ -191,7 +191,7 @@ module bw_bmp_walker (
     end
   end
 
-  // Request fields and row data
+  // Latch the request and the row word
   always @(posedge clk) begin
     row_reg       <= row_next;
     rsp_found_reg <= rsp_found_next;

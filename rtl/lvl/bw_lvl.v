@@ -141,7 +141,7 @@ module bw_lvl #(
     end
   endfunction
 
-  // Initialization sweep
+  // Clear every bucket after reset
   reg init_done_reg;
   reg [LVL_BUCKET_W-1:0] init_addr_reg;
   wire init_busy = !init_done_reg;
@@ -158,7 +158,8 @@ module bw_lvl #(
 
   assign init_done = init_done_reg;
 
-  // Port arbitration: scan, then walkers in turn, then engine
+  // Grant the scan, then the walkers in turn, then the engine
+  // Every lookup reads all eight ways, so one access is granted per cycle.
   reg  walk_turn_sell_reg;
 
   wire scan_fire = init_done_reg && scan_req_valid;
@@ -265,7 +266,7 @@ module bw_lvl #(
     end
   endgenerate
 
-  // Stash in flops
+  // Hold the stash in flops
   reg [ENTRY_W-1:0] stash_reg[0:STASH_DEPTH-1];
   reg [STASH_DEPTH-1:0] stash_valid;
   reg [STASH_DEPTH-1:0] stash_valid_next;
@@ -312,7 +313,7 @@ module bw_lvl #(
 
   assign levels_live = levels_live_reg;
 
-  // Stage 1: RAM access issued
+  // Carry the request while the RAMs read
   reg s1_valid_reg;
   reg [SRC_W-1:0] s1_src_reg;
   reg [`BW_INSTR_W-1:0] s1_instr_reg;
@@ -369,7 +370,7 @@ module bw_lvl #(
     end
   end
 
-  // Stage 2: RAM data registered
+  // Register the RAM data
   reg s2_valid_reg;
   reg [SRC_W-1:0] s2_src_reg;
   reg [`BW_INSTR_W-1:0] s2_instr_reg;
@@ -508,7 +509,7 @@ module bw_lvl #(
                                   s2_side_reg ? sell_location : buy_location;
   wire [ENTRY_W-1:0] one_entry = s2_is_read ? read_entry : s2_side_reg ? sell_entry : buy_entry;
 
-  // Stage 3: registered responses
+  // Register the responses
   reg eng_rsp_valid_reg;
   reg scan_rsp_valid_reg;
   reg walk_buy_rsp_valid_reg;
