@@ -29,10 +29,18 @@ module bw_mul_pipe #(
   localparam integer CHUNK_W = 32;
   localparam integer CHUNKS = (P_W + CHUNK_W - 1) / CHUNK_W;
   localparam integer WORK_W = CHUNKS * CHUNK_W;
-  localparam integer LATENCY = 2 + CHUNKS;
+  localparam integer LATENCY = 3 + CHUNKS;
 
-  wire [A_PAD_W-1:0] a_pad = {{(A_PAD_W - A_W) {1'b0}}, s_a};
-  wire [B_PAD_W-1:0] b_pad = {{(B_PAD_W - B_W) {1'b0}}, s_b};
+  // Register the operands so each multiply starts from flops
+  reg [A_W-1:0] a_reg;
+  reg [B_W-1:0] b_reg;
+  always @(posedge clk) begin
+    a_reg <= s_a;
+    b_reg <= s_b;
+  end
+
+  wire [A_PAD_W-1:0] a_pad = {{(A_PAD_W - A_W) {1'b0}}, a_reg};
+  wire [B_PAD_W-1:0] b_pad = {{(B_PAD_W - B_W) {1'b0}}, b_reg};
 
   // Partial products, one 16x16 multiply each
   reg [PP_W-1:0] pp_reg[0:PP_COUNT-1];

@@ -73,7 +73,7 @@ module bw_prc #(
   localparam integer LOT_Q_W = QTY_W + LOT_RECIP_W - LOT_SHIFT;
 
   // Pipeline stages; each multiplier takes MUL_LATENCY cycles
-  localparam integer MUL_LATENCY = 5;
+  localparam integer MUL_LATENCY = 6;
   localparam integer ST_TIER = 2;
   localparam integer ST_SELECT = 4;
   localparam integer ST_OFFSET_HI = 5;
@@ -104,6 +104,7 @@ module bw_prc #(
   localparam [INSIDE_W-1:0] INSIDE_LIMIT = MAX_INSIDE[INSIDE_W-1:0];
   localparam integer CMD_WAIT_W = 3;
   localparam [CMD_WAIT_W-1:0] CMD_WAIT_MAX = {CMD_WAIT_W{1'b1}};
+  localparam integer TOK_HALF_W = `BW_TOK_W / 2;
   localparam integer RESULT_W = 1 + `BW_REASON_W + `BW_PLACE_W + `BW_TICK_W + 1 + 2;
 
   // Input arbitration: one item every two cycles, records ahead of a command
@@ -713,20 +714,45 @@ module bw_prc #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire token_out = m_tok_valid && m_tok_ready;
 
+  // Split the token queue in halves so neither is taken for a memory macro
+  wire [`BW_TOK_W-1:0] tok_fifo_in = take_cmd ? cmd_token : s_tok_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The upper half's status matches the lower half's
+  wire tok_fifo_hi_ready;
+  wire tok_fifo_hi_valid;
+  wire [INSIDE_W-1:0] tok_fifo_hi_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bw_fifo #(
-      .WIDTH  (`BW_TOK_W),
+      .WIDTH  (TOK_HALF_W),
       .DEPTH  (MAX_INSIDE),
       .COUNT_W(INSIDE_W)
-  ) u_tok_fifo (
+  ) u_tok_fifo_lo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(take),
       .s_ready(tok_fifo_ready),
-      .s_data (take_cmd ? cmd_token : s_tok_data),
+      .s_data (tok_fifo_in[TOK_HALF_W-1:0]),
       .m_valid(tok_fifo_valid),
       .m_ready(token_out),
-      .m_data (tok_fifo_data),
+      .m_data (tok_fifo_data[TOK_HALF_W-1:0]),
       .count  (tok_fifo_count)
+  );
+
+  bw_fifo #(
+      .WIDTH  (`BW_TOK_W - TOK_HALF_W),
+      .DEPTH  (MAX_INSIDE),
+      .COUNT_W(INSIDE_W)
+  ) u_tok_fifo_hi (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(take),
+      .s_ready(tok_fifo_hi_ready),
+      .s_data (tok_fifo_in[`BW_TOK_W-1:TOK_HALF_W]),
+      .m_valid(tok_fifo_hi_valid),
+      .m_ready(token_out),
+      .m_data (tok_fifo_data[`BW_TOK_W-1:TOK_HALF_W]),
+      .count  (tok_fifo_hi_count)
   );
 
   bw_fifo #(

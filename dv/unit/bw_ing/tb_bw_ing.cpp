@@ -340,6 +340,7 @@ class Bench {
 
     // Beat handshake
     if (current_valid_ && t->s_axis_tready) {
+      ++beats_accepted_;
       frame_beats_.push_back(current_);
       if (current_.last) {
         Frame f;
@@ -412,6 +413,7 @@ class Bench {
   Knobs& knobs() { return knobs_; }
   void set_enable(bool e) { enable_ = e; }
   uint64_t tokens() const { return sent_; }
+  uint64_t beats_accepted() const { return beats_accepted_; }
   uint64_t outstanding_stamps() const { return stamps_.size(); }
 
  private:
@@ -482,6 +484,7 @@ class Bench {
   uint64_t errors_ = 0;
   uint64_t sent_ = 0;
   uint64_t quarantine_pulses_ = 0;
+  uint64_t beats_accepted_ = 0;
   bool enable_ = true;
   std::deque<Frame> pending_;
   Frame frame_now_;
@@ -896,6 +899,11 @@ int main(int argc, char** argv) {
         bench.queue(f);
       }
       uint64_t before = bench.tokens();
+      uint64_t beats_before = bench.beats_accepted();
+      bench.step();
+      if (bench.beats_accepted() != beats_before + 1) {
+        bench.fail("beat not accepted in the first cycle after reset");
+      }
       ok &= bench.drain();
       if (bench.tokens() != before + 4) bench.fail("tokens after reset");
       bench.check_quarantine();

@@ -807,7 +807,10 @@ int main(int argc, char** argv) {
     random_records(b, 200, 48);
     for (int i = 0; i < 150; ++i) b.step();
     b.reset(2);
+    b.knobs() = Knobs{60, 100};
     random_records(b, 50, 48);
+    b.step();
+    if (b.taken() != 1) b.fail("token not taken in the first cycle after reset");
     bool ok = b.drain();
     // Tier entries survive reset but the instrument counts as unconfigured
     for (int instr = 0; instr < 4; ++instr) {
