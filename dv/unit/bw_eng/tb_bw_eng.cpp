@@ -821,6 +821,14 @@ static void test_dr13(Bench& b) {
   }
   for (size_t i = 0; i < keys.size(); i += 2) b.push_rec(b.cancel(5, 9, keys[i]));
   for (size_t i = 0; i < keys.size(); i += 2) b.push_rec(b.add(5, 1, 0, PLACE_IN_BAND, 1030, 5, 9, keys[i]));
+  // Same key back to back: a second cancel must miss, a re-add must land
+  for (size_t i = 1; i < keys.size(); i += 4) {
+    b.push_rec(b.cancel(5, 9, keys[i]));
+    b.push_rec(b.cancel(5, 9, keys[i]));
+    b.push_rec(b.add(5, 1, 0, PLACE_IN_BAND, 1030, 77, 9, keys[i]));
+    b.push_rec(b.add(5, 1, 0, PLACE_IN_BAND, 1030, 78, 9, keys[i]));
+    b.push_rec(b.cancel(5, 9, keys[i]));
+  }
   b.drain();
   b.check_book("one level, one bucket pair");
 
