@@ -1041,6 +1041,8 @@ class Bench {
     }
   }
 
+  VerilatedContext* context() { return context_.get(); }
+
  private:
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
@@ -1093,6 +1095,9 @@ int main(int argc, char** argv) {
   tally(bench.run_case("interrupts", &Bench::case_interrupts));
   tally(bench.run_case("random_mix", &Bench::case_random_mix));
   tally(bench.run_case("reset_mid_traffic", &Bench::case_reset_mid_traffic));
+#if VM_COVERAGE
+  bench.context()->coveragep()->write("coverage.dat");
+#endif
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -355,6 +355,9 @@ int main(int argc, char** argv) {
   tally(bench.run_case("back_to_back", &Bench::case_back_to_back));
   tally(bench.run_case("ready_drop", &Bench::case_ready_drop));
   tally(bench.run_case("reset_mid_message", &Bench::case_reset_mid_message));
+#if VM_COVERAGE
+  bench.context()->coveragep()->write("coverage.dat");
+#endif
   printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
