@@ -2,7 +2,8 @@
 
 module bw_axis_checker #(
     parameter integer DATA_W = 128,
-    parameter integer KEEP_W = DATA_W / 8
+    parameter integer KEEP_W = DATA_W / 8,
+    parameter integer USER_W = 1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -10,7 +11,8 @@ module bw_axis_checker #(
     input logic              tready,
     input logic [DATA_W-1:0] tdata,
     input logic [KEEP_W-1:0] tkeep,
-    input logic              tlast
+    input logic              tlast,
+    input logic [USER_W-1:0] tuser
 );
 
   // Hold valid until the beat moves
@@ -19,14 +21,11 @@ module bw_axis_checker #(
   else $error("tvalid dropped before tready");
 
   // Keep the beat stable while it waits
+  logic [DATA_W+KEEP_W+USER_W:0] beat;
+  assign beat = {tdata, tkeep, tuser, tlast};
+
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(
-      tdata
-  ) && $stable(
-      tkeep
-  ) && $stable(
-      tlast
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(beat))
   else $error("beat changed while waiting for tready");
 
   // Drive no unknown control

@@ -33,7 +33,8 @@ module bw_egr_checker (
   // Check the egress stream
   bw_axis_checker #(
       .DATA_W(128),
-      .KEEP_W(16)
+      .KEEP_W(16),
+      .USER_W(1)
   ) u_axis (
       .clk   (clk),
       .rst_n (rst_n),
@@ -41,7 +42,8 @@ module bw_egr_checker (
       .tready(m_axis_tready),
       .tdata (m_axis_tdata),
       .tkeep (m_axis_tkeep),
-      .tlast (m_axis_tlast)
+      .tlast (m_axis_tlast),
+      .tuser (1'b0)
   );
 
   // Put tlast on every second beat
