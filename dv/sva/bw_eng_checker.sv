@@ -16,12 +16,27 @@ module bw_eng_checker #(
     input wire                    m_msg_ready,
     input wire [   `BW_MSG_W-1:0] m_msg_data,
     input wire                    commit_valid,
-    input wire [`BW_COMMIT_W-1:0] commit_data,
+    input wire [`BW_OPCODE_W-1:0] commit_code,
     input wire [            15:0] orders_live,
-    input wire [            15:0] free_handles
+    input wire [            15:0] free_handles,
+
+    // Order store internals
+    input wire                 ors_push,
+    input wire                 ors_fifo_ready,
+    input wire                 free_take,
+    input wire                 free_give,
+    input wire                 free_ready,
+    input wire                 free_available,
+    input wire                 lvl_rsp_valid,
+    input wire                 lvl_wait,
+    input wire                 agg_rsp_valid,
+    input wire                 agg_wait,
+    input wire                 fill_commit,
+    input wire [`BW_QTY_W-1:0] fill_qty,
+    input wire [`BW_QTY_W-1:0] order_remaining
 );
 
-  wire [`BW_OPCODE_W-1:0] notice_code = commit_data[`BW_COMMIT_CODE];
+  wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
 
   // Every handle is either free or held by a live order
   a_handles_conserved :
@@ -54,6 +69,32 @@ module bw_eng_checker #(
   a_quiet_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !m_msg_valid && !commit_valid);
 
+  // Lookup results always find room
+  a_lookup_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ors_push |-> ors_fifo_ready);
+
+  // Handles leave and return only when the free list can take it
+  a_take_available :
+  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> free_available && free_ready);
+
+  a_give_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) free_give |-> free_ready && !free_take);
+
+  a_orders_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(orders_live) <= NUM_ORDERS);
+
+  // Storage responses only answer a request of the current op
+  a_level_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_rsp_valid |-> lvl_wait);
+
+  a_totals_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) agg_rsp_valid |-> agg_wait);
+
+  // A fill never exceeds what remains of its order
+  a_fill_within_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_commit |-> (fill_qty != 0) && (fill_qty <= order_remaining));
+
   c_notice_with_message :
   cover property (@(posedge clk) disable iff (!rst_n) commit_valid && m_msg_valid && m_msg_ready);
 
@@ -62,18 +103,31 @@ endmodule
 bind bw_eng bw_eng_checker #(
     .NUM_ORDERS(NUM_ORDERS)
 ) u_bw_eng_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_done   (init_done),
-    .s_rec_valid (s_rec_valid),
-    .s_rec_ready (s_rec_ready),
-    .s_unx_valid (s_unx_valid),
-    .s_unx_ready (s_unx_ready),
-    .m_msg_valid (m_msg_valid),
-    .m_msg_ready (m_msg_ready),
-    .m_msg_data  (m_msg_data),
-    .commit_valid(commit_valid),
-    .commit_data (commit_data),
-    .orders_live (orders_live),
-    .free_handles(free_handles)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .s_rec_valid    (s_rec_valid),
+    .s_rec_ready    (s_rec_ready),
+    .s_unx_valid    (s_unx_valid),
+    .s_unx_ready    (s_unx_ready),
+    .m_msg_valid    (m_msg_valid),
+    .m_msg_ready    (m_msg_ready),
+    .m_msg_data     (m_msg_data),
+    .commit_valid   (commit_valid),
+    .commit_code    (commit_data[`BW_COMMIT_CODE]),
+    .orders_live    (orders_live),
+    .free_handles   (free_handles),
+    .ors_push       (u_ost.ors_push),
+    .ors_fifo_ready (u_ost.ors_fifo_ready),
+    .free_take      (u_ost.free_take),
+    .free_give      (u_ost.free_give),
+    .free_ready     (u_ost.free_ready),
+    .free_available (u_ost.free_available),
+    .lvl_rsp_valid  (u_ost.lvl_rsp_valid),
+    .lvl_wait       (u_ost.lvl_wait_reg),
+    .agg_rsp_valid  (u_ost.agg_rsp_valid),
+    .agg_wait       (u_ost.agg_wait_reg),
+    .fill_commit    (u_ost.commit_fire && u_ost.c_is_fill && u_ost.rem_ok),
+    .fill_qty       (u_ost.c_fill_qty),
+    .order_remaining(u_ost.o_rem)
 );

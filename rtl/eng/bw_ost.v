@@ -346,6 +346,7 @@ module bw_ost #(
   wire [`BW_OID_LOC_W-1:0] oloc_rdata;
 
   wire ord_read;
+  wire chain_read;
   wire [ORDER_W-1:0] ord_addr;
   reg st_we;
   reg [ORDER_W-1:0] st_addr;
@@ -840,7 +841,7 @@ module bw_ost #(
 
   // A fill committing from the read cycle reads the next fill's order at once
   wire nx_is_fill = nx_valid_reg && ((nx_code == `BW_OP_FILL) || (nx_code == `BW_OP_PURGE));
-  wire chain_read = in_ord && commit_fire && nx_is_fill && ord_port_ok && oid_settled;
+  assign chain_read = in_ord && commit_fire && nx_is_fill && ord_port_ok && oid_settled;
 
   bw_ost_msg u_msg (
       .op           (cur_op_reg),
