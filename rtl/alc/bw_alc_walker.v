@@ -67,7 +67,7 @@ module bw_alc_walker #(
   localparam integer LEVEL_COUNT_W = 3;
   localparam integer OP_DEPTH = 4;
   localparam integer OP_COUNT_W = 3;
-  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W;
+  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 1;
   localparam integer AGG_QUEUES = 3;
   localparam [TICK_W-1:0] TICK_MAX = {TICK_W{1'b1}};
   localparam [TICK_W-1:0] TICK_MIN = {TICK_W{1'b0}};
@@ -128,6 +128,8 @@ module bw_alc_walker #(
   wire level_push;
   wire level_pop;
   wire [OP_COUNT_W-1:0] op_count;
+  wire [QTY_W-1:0] queued_left;
+  wire queued_covers;
   wire op_push;
   wire [OP_ENTRY_W-1:0] op_data;
   wire op_fifo_valid;
@@ -187,13 +189,16 @@ module bw_alc_walker #(
   assign head_pop = (from_head && ost_req_ready) || (head_valid && stop_reg);
 
   // Allocate the remaining volume to the order just read
-  wire [SUM_W-1:0] order_qty_wide = {{(SUM_W - QTY_W) {1'b0}}, order_qty_reg};
-  wire [  SUM_W:0] left_after = {1'b0, left_reg} - {1'b0, order_qty_wide};
-  wire             order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
-  wire [QTY_W-1:0] fill_qty = (purge_reg || !order_covers) ? order_qty_reg : left_reg[QTY_W-1:0];
-  wire             order_use = order_valid_reg && !stop_reg;
+  // Subtract the order from the remaining volume; the borrow marks the order that covers it.
+  // The subtract closes a one-cycle loop, so it stays one expression: synthesis builds a faster
+  // adder from it than from hand-split carry-select pieces.
+  wire [SUM_W:0] left_after = {1'b0, left_reg} - {{(SUM_W + 1 - QTY_W) {1'b0}}, order_qty_reg};
+  wire order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
+  wire order_use = order_valid_reg && !stop_reg;
   assign op_push = order_use && (purge_reg || (order_qty_reg != {QTY_W{1'b0}}));
-  assign op_data = {order_handle_reg, fill_qty, order_qty_reg};
+  assign op_data = {
+    order_handle_reg, order_qty_reg, left_reg[QTY_W-1:0], !purge_reg && order_covers
+  };
 
   // Finish once nothing is left to read and every op has left
   wire reads_idle = !agg_req_reg && !agg_wait_reg && !bmp_req_reg && !bmp_wait_reg &&
@@ -246,7 +251,7 @@ module bw_alc_walker #(
       .s_data (op_data),
       .m_valid(op_fifo_valid),
       .m_ready(op_ready),
-      .m_data ({op_handle, op_fill_qty, op_order_qty}),
+      .m_data ({op_handle, op_order_qty, queued_left, queued_covers}),
       .count  (op_count)
   );
 
@@ -370,6 +375,8 @@ module bw_alc_walker #(
     end
   end
 
+  // Take the smaller of order and remaining volume after the queue, off the subtract path
+  assign op_fill_qty = queued_covers ? queued_left : op_order_qty;
   assign active = active_reg;
   assign op_valid = op_fifo_valid;
   assign lvl_req_valid = level_valid && !stop_reg;

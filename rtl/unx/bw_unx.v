@@ -93,7 +93,7 @@ module bw_unx #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`BW_INSTR_W-1:0] job_instrument;
   wire [JOB_W-1:0] job_params;
-  wire start = (state_reg == STATE_IDLE) && job_valid;
+  wire start;
 
   wire cand_valid;
   wire cand_cand;
@@ -137,18 +137,20 @@ module bw_unx #(
       .count  (job_count)
   );
 
-  bw_ram_1r1w #(
+  // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
+  assign start = (state_reg == STATE_IDLE) && job_valid && !notice_uncross;
+
+  bw_ram_sp #(
       .DEPTH (NUM_INSTRUMENTS),
       .WIDTH (JOB_W),
       .ADDR_W(`BW_INSTR_W)
   ) u_job_params (
-      .clk    (clk),
-      .rd_en  (start),
-      .rd_addr(job_instrument),
-      .rd_data(job_params),
-      .wr_en  (notice_uncross),
-      .wr_addr(notice_instrument),
-      .wr_data({commit_data[`BW_COMMIT_PRICE], notice_aux[JOB_AUX_W-1:0]})
+      .clk  (clk),
+      .en   (notice_uncross || start),
+      .we   (notice_uncross),
+      .addr (notice_uncross ? notice_instrument : job_instrument),
+      .wdata({commit_data[`BW_COMMIT_PRICE], notice_aux[JOB_AUX_W-1:0]}),
+      .rdata(job_params)
   );
 
   wire [`BW_PRICE_W-1:0] job_price = job_params[JOB_W-1:JOB_AUX_W];

@@ -28,8 +28,8 @@ module bw_unx_cand (
   localparam integer ROWS = `BW_BAND_ROWS;
   localparam integer WORD = `BW_WORD_BITS;
   localparam integer INDEX_W = $clog2(WORD);
-  localparam integer ROW_DEPTH = 6;
-  localparam integer ROW_COUNT_W = 3;
+  localparam integer ROW_DEPTH = 8;
+  localparam integer ROW_COUNT_W = 4;
   localparam integer ROW_ENTRY_W = `BW_ROW_W + WORD;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_ROW_W-1:0] REF_ROW = REF_INDEX[`BW_TICK_W-1:INDEX_W];

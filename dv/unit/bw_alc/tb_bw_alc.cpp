@@ -278,6 +278,7 @@ struct Expected {
   uint64_t price = 0;
   std::deque<Fill> side_fills[2];
   std::deque<int> purges;
+  uint64_t side_total[2] = {0, 0};
   bool head_seen = false;
   bool fence_seen = false;
   bool done_seen = false;
@@ -788,6 +789,7 @@ class Bench {
       if (e.side_fills[side].empty()) {
         fail(std::string(side ? "sell" : "buy") + " fill beyond the reference allocation");
       } else {
+        e.side_total[side] += fill_qty;
         Fill want = e.side_fills[side].front();
         e.side_fills[side].pop_front();
         expect(handle == want.handle && fill_qty == want.qty,
@@ -809,6 +811,11 @@ class Bench {
       expect(!e.fence_seen, "second fence");
       expect(e.purge || (d.outcome == kOutTrade && e.head_seen), "fence out of place");
       expect(e.side_fills[0].empty() && e.side_fills[1].empty(), "fence before the whole allocation");
+      if (!e.purge)
+        for (int s = 0; s < 2; ++s)
+          expect(e.side_total[s] == d.volume, std::string(s ? "sell" : "buy") + " side allocated " +
+                                                  std::to_string(e.side_total[s]) + " of volume " +
+                                                  std::to_string(d.volume));
       expect(e.purges.empty(), "fence before the whole purge");
       e.fence_seen = true;
       fence_commit_cycle_ = 0;
@@ -950,6 +957,16 @@ int main(int argc, char** argv) {
     bench.queue_decision(decision);
     report("partial_marginal_fill", bench.run("partial_marginal_fill", 60));
     bench.clear_book(id);
+  }
+
+  // Volume beyond 32 bits, with orders near the largest quantity
+  {
+    int id = instrument();
+    bench.build_book(id, 12, 3, 3, 2, 0, 0xffffffffu);
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    report("volume_beyond_32_bits", bench.run("volume_beyond_32_bits", 80));
+    bench.queue_purge(id);
+    report("purge_after_wide_volume", bench.run("purge_after_wide_volume", 80));
   }
 
   // Outcomes without allocation
