@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../../../sw/bw_regs.h"
 #include "Vbw_csr_tb_top.h"
 #include "verilated.h"
 
@@ -32,6 +33,18 @@ constexpr int kReasonLast = 22;
 constexpr int kCmdFifoDepth = 4;
 constexpr int kCmdMaxWait = 32;
 constexpr uint64_t kWatchdogCycles = 2000000;
+
+// The register header must agree with the map this testbench was written from
+static_assert(BW_REG_STATUS == 0x00C && BW_REG_IRQ_RAW == 0x010 && BW_REG_IRQ_STATUS == 0x018, "header offsets");
+static_assert(BW_REG_MAX_QUANTITY == 0x020 && BW_REG_QUARANTINE == 0x034 && BW_REG_CMD == 0x040, "header offsets");
+static_assert(BW_REG_PHASE == 0x04C && BW_REG_TIER_COUNT == 0x080 && BW_REG_END_HI == 0x0B4, "header offsets");
+static_assert(BW_REG_TIER_LOWER_LO(3) == 0x160 && BW_REG_TIER_BASE_HI(2) == 0x158, "header tier offsets");
+static_assert(BW_REG_TIER_RECIP_HI(1) == 0x130 && BW_REG_REJECT_COUNT(22) == 0x258, "header offsets");
+static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010000u, "header values");
+static_assert(BW_IRQ_CONFIG_ERROR == 0x10u && BW_IRQ_COMMAND_DONE == 0x40u, "header interrupt bits");
+static_assert(BW_CMD_CODE_SHIFT == 8u && BW_CMD_CLOSE == 3u && BW_PHASE_CLOSING == 5u, "header commands");
+static_assert(BW_RSN_LEVEL_TABLE_FULL == 22u && BW_RSN_HOLD_FULL == 16u && BW_MSG_PURGE == 7u, "header codes");
+static_assert(BW_COLLAR_HIGH_SHIFT == 16u && BW_EXTENSION_MAX_MASK == 0x00FF0000u, "header fields");
 
 enum Access { kUnmapped, kReadOnly, kReadWrite, kWriteClear, kCommand, kStaging, kCounter };
 
