@@ -26,6 +26,7 @@ module bw_ing #(
     output wire                 quarantine_set
 );
 
+  localparam integer BYTE_W = 8;
   localparam integer BEAT_W = 64;
   localparam integer KEEP_W = 8;
   localparam integer BEATS = `BW_REC_BEATS;
@@ -36,6 +37,7 @@ module bw_ing #(
   localparam integer SESSIONS = 16;
   localparam [7:0] SESSION_LIMIT = SESSIONS[7:0];
   localparam integer CRC_TAIL_BYTE = 56;
+  localparam integer CRC_TAIL_W = 32;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
   localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH[OUT_COUNT_W-1:0];
@@ -69,7 +71,7 @@ module bw_ing #(
   genvar gb;
   generate
     for (gb = 0; gb < KEEP_W; gb = gb + 1) begin : g_keep
-      assign keep_mask[gb*8+:8] = {8{s_axis_tkeep[gb]}};
+      assign keep_mask[gb*BYTE_W+:BYTE_W] = {BYTE_W{s_axis_tkeep[gb]}};
     end
   endgenerate
 
@@ -147,7 +149,7 @@ module bw_ing #(
 
   // Capture a finished frame, with lanes never received read as zero
   reg frame_valid_reg;
-  reg [`BW_REC_BYTES*8-1:0] frame_record_reg;
+  reg [`BW_REC_BYTES*BYTE_W-1:0] frame_record_reg;
   reg [31:0] frame_crc_reg;
   reg frame_user_reg;
   reg frame_length_bad_reg;
@@ -155,7 +157,7 @@ module bw_ing #(
   reg [63:0] frame_stamp_reg;
 
   wire frame_end = beat_valid_reg && beat_last_reg;
-  reg [`BW_REC_BYTES*8-1:0] frame_record_next;
+  reg [`BW_REC_BYTES*BYTE_W-1:0] frame_record_next;
 
   always @* begin
     for (lane = 0; lane < BEATS; lane = lane + 1) begin
@@ -206,7 +208,7 @@ module bw_ing #(
       .BYTES(4)
   ) u_crc_tail (
       .crc_in (frame_crc_reg),
-      .data   (frame_record_reg[CRC_TAIL_BYTE*8+:32]),
+      .data   (frame_record_reg[CRC_TAIL_BYTE*BYTE_W+:CRC_TAIL_W]),
       .crc_out(crc_tail)
   );
 
@@ -277,7 +279,7 @@ module bw_ing #(
   reg [`BW_TOK_W-1:0] check_token_reg;
 
   wire [`BW_SESSION_W-1:0] read_session = rec_session[`BW_SESSION_W-1:0];
-  wire [4:0] reply_channel = (frame_byte1_present_reg && !session_range_bad) ?
+  wire [`BW_CHANNEL_W-1:0] reply_channel = (frame_byte1_present_reg && !session_range_bad) ?
       {1'b0, read_session} : `BW_CHAN_MARKET_DATA;
 
   reg [`BW_TOK_W-1:0] token_fields;

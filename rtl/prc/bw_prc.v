@@ -31,6 +31,9 @@ module bw_prc #(
 
   // Widths and tier table entry layout
   localparam integer TIERS = `BW_TIERS;
+  localparam integer TIER_SEL_W = 2;
+  localparam integer INSTR_RAW_W = 16;
+  localparam integer CMD_RES_W = 2;
   localparam integer PRICE_W = `BW_PRICE_W;
   localparam integer HALF_W = PRICE_W / 2;
   localparam integer SIZE_W = `BW_TICK_SIZE_W;
@@ -105,7 +108,13 @@ module bw_prc #(
   localparam integer CMD_WAIT_W = 3;
   localparam [CMD_WAIT_W-1:0] CMD_WAIT_MAX = {CMD_WAIT_W{1'b1}};
   localparam integer TOK_HALF_W = `BW_TOK_W / 2;
-  localparam integer RESULT_W = 1 + `BW_REASON_W + `BW_PLACE_W + `BW_TICK_W + 1 + 2;
+  localparam integer R_CMD_RES = 0;
+  localparam integer R_APPLY_CMD = R_CMD_RES + CMD_RES_W;
+  localparam integer R_TICK = R_APPLY_CMD + 1;
+  localparam integer R_PLACE = R_TICK + `BW_TICK_W;
+  localparam integer R_REASON = R_PLACE + `BW_PLACE_W;
+  localparam integer R_APPLY_REASON = R_REASON + `BW_REASON_W;
+  localparam integer RESULT_W = R_APPLY_REASON + 1;
 
   // Input arbitration: one item every two cycles, records ahead of a command
   // unless the command has waited CMD_WAIT_MAX cycles
@@ -151,7 +160,7 @@ module bw_prc #(
     cmd_token[`BW_TOK_IS_CMD] = 1'b1;
     cmd_token[`BW_TOK_CMD] = s_cmd_code;
     cmd_token[`BW_TOK_INSTR] = s_cmd_instrument;
-    cmd_token[`BW_TOK_INSTR_RAW] = {{(16 - `BW_INSTR_W) {1'b0}}, s_cmd_instrument};
+    cmd_token[`BW_TOK_INSTR_RAW] = {{(INSTR_RAW_W - `BW_INSTR_W) {1'b0}}, s_cmd_instrument};
     cmd_token[`BW_TOK_CHANNEL] = `BW_CHAN_MARKET_DATA;
     if (s_cmd_code == `BW_CMD_OPEN) cmd_token[`BW_TOK_PRICE] = cfg_ref_price;
   end
@@ -311,11 +320,11 @@ module bw_prc #(
   wire [TIERS-1:0] tier_reached = (lower_hi_gt_reg | (lower_hi_eq_reg & lower_lo_ge_reg)) &
       tier_enabled_reg;
   wire below_max = max_hi_lt_reg || (max_hi_eq_reg && max_lo_lt_reg);
-  reg [1:0] tier_pick;
+  reg [TIER_SEL_W-1:0] tier_pick;
   always @* begin
-    tier_pick = 2'd0;
+    tier_pick = {TIER_SEL_W{1'b0}};
     for (t = 0; t < TIERS; t = t + 1) begin
-      if (tier_reached[t]) tier_pick = t[1:0];
+      if (tier_reached[t]) tier_pick = t[TIER_SEL_W-1:0];
     end
   end
 
@@ -653,7 +662,7 @@ module bw_prc #(
   reg [`BW_PLACE_W-1:0] result_place;
   reg [`BW_TICK_W-1:0] result_tick;
   reg apply_cmd_res;
-  reg [1:0] result_cmd_res;
+  reg [CMD_RES_W-1:0] result_cmd_res;
 
   always @* begin
     apply_reason = 1'b0;
@@ -772,12 +781,12 @@ module bw_prc #(
   );
 
   // Merge a token with its result
-  wire res_apply_reason = res_fifo_data[RESULT_W-1];
-  wire [`BW_REASON_W-1:0] res_reason = res_fifo_data[RESULT_W-2-:`BW_REASON_W];
-  wire [`BW_PLACE_W-1:0] res_place = res_fifo_data[RESULT_W-2-`BW_REASON_W-:`BW_PLACE_W];
-  wire [`BW_TICK_W-1:0] res_tick = res_fifo_data[3+:`BW_TICK_W];
-  wire res_apply_cmd = res_fifo_data[2];
-  wire [1:0] res_cmd_res = res_fifo_data[1:0];
+  wire res_apply_reason = res_fifo_data[R_APPLY_REASON];
+  wire [`BW_REASON_W-1:0] res_reason = res_fifo_data[R_REASON+:`BW_REASON_W];
+  wire [`BW_PLACE_W-1:0] res_place = res_fifo_data[R_PLACE+:`BW_PLACE_W];
+  wire [`BW_TICK_W-1:0] res_tick = res_fifo_data[R_TICK+:`BW_TICK_W];
+  wire res_apply_cmd = res_fifo_data[R_APPLY_CMD];
+  wire [CMD_RES_W-1:0] res_cmd_res = res_fifo_data[R_CMD_RES+:CMD_RES_W];
   reg [`BW_TOK_W-1:0] merged;
   always @* begin
     merged = tok_fifo_data;

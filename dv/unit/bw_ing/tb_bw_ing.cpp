@@ -918,7 +918,7 @@ int main(int argc, char** argv) {
     src.reset();
     bench.set_max_quantity(static_cast<uint32_t>(1000 + g() % 1000000));
     bench.knobs() = Knobs{10, 80, 70, false};
-    for (int i = 0; i < 3000; ++i) {
+    for (int i = 0; i < 20000; ++i) {
       int s = static_cast<int>(g() % 6);
       std::vector<int> faults;
       if (g() % 100 < 30) faults.push_back(static_cast<int>(g() % kFaultCount));
@@ -931,7 +931,7 @@ int main(int argc, char** argv) {
         f.label = "resync";
         bench.queue(f);
       }
-      if (i % 1000 == 999) {
+      if (i % 5000 == 4999) {
         bool ok = bench.drain();
         std::printf("  soak %d frames, %llu tokens\n", i + 1,
                     static_cast<unsigned long long>(bench.tokens()));

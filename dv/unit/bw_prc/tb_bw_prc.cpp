@@ -164,6 +164,7 @@ class Bench {
     rate_taken_ = 0;
   }
   uint64_t rate_taken() const { return rate_taken_; }
+  size_t waiting() const { return toks_.size(); }
 
   void set_closed(int instr, bool closed) { closed_[instr] = closed; }
 
@@ -661,7 +662,7 @@ int main(int argc, char** argv) {
   }
   {
     std::printf("test random prices\n");
-    random_records(b, 3000, 24);
+    random_records(b, 20000, 24);
     bool ok = b.drain();
     suite.record("random prices", b, ok);
   }
@@ -773,6 +774,30 @@ int main(int argc, char** argv) {
     ok &= b.drain();
     b.knobs() = Knobs{};
     suite.record("commands among records", b, ok);
+  }
+
+  // A command is not starved by a record stream that never pauses
+  {
+    std::printf("test command under a full record stream\n");
+    bool ok = true;
+    b.knobs() = Knobs{100, 100};
+    random_records(b, 600, 48);
+    for (int i = 0; i < 4; ++i) b.step();
+    for (int i = 0; i < 4; ++i) {
+      int instr = 48 + i;
+      b.set_closed(instr, true);
+      Config c = random_config(g);
+      c.ref_price = c.lower[0];
+      uint64_t start = b.cycle();
+      ok &= b.command(kCmdConfigure, instr, c, "configure in full stream");
+      ok &= b.command(kCmdOpen, instr, c, "open in full stream");
+      b.set_closed(instr, false);
+      std::printf("  two commands in %llu cycles, %zu records still waiting\n",
+                  static_cast<unsigned long long>(b.cycle() - start), b.waiting());
+      if (b.waiting() == 0) b.fail("command waited for the whole record stream");
+    }
+    ok &= b.drain();
+    suite.record("command under a full record stream", b, ok);
   }
 
   // Throughput: one record every two cycles with the output ready
