@@ -620,9 +620,9 @@ module bw_csr #(
     else irq_raw_reg <= (irq_raw_reg & ~irq_clear) | irq_set;
   end
 
-  // APB outputs, held off while in reset
+  // Hold pready low while rst_n is low, so that no transfer completes in reset
   assign s_apb_pready     = rst_n && access_ready;
-  assign s_apb_pslverr    = apb_done && apb_error;
+  assign s_apb_pslverr    = s_apb_pready && apb_access && apb_error;
   assign s_apb_prdata     = (apb_access && !s_apb_pwrite) ? read_image : 32'd0;
   assign irq              = |(irq_raw_reg & irq_enable_reg);
 
