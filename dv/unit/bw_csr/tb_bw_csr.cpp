@@ -373,7 +373,12 @@ class Bench {
     if (top_->rst_n) {
       check_outputs();
       edge_model();
+    } else {
+      // Registered outputs clear at the first reset edge, pready at once
+      if (top_->s_apb_pready) fail("pready high in reset");
+      if (reset_edges_ > 0 && top_->m_cmd_valid) fail("m_cmd_valid high after a reset edge");
     }
+    reset_edges_ = top_->rst_n ? 0 : reset_edges_ + 1;
 
     top_->clk = 1;
     top_->eval();
@@ -1067,6 +1072,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t commands_taken_ = 0;
   int case_errors_ = 0;
+  int reset_edges_ = 0;
   bool background_ = false;
   bool auto_complete_ = true;
   int complete_delay_ = 8;
