@@ -13,6 +13,9 @@
 
 #include "Vbw_ing.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -276,6 +279,11 @@ class Bench {
   Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
   Vbw_ing* top() { return top_.get(); }
+  void write_coverage() {
+#if VM_COVERAGE
+    ctx_->coveragep()->write("coverage.dat");
+#endif
+  }
 
   void set_max_quantity(uint32_t q) {
     model_.max_quantity = q;
@@ -945,6 +953,7 @@ int main(int argc, char** argv) {
   }
 
   bench.top()->final();
+  bench.write_coverage();
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed == 0 ? 0 : 1;
 }

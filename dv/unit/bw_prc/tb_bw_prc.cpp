@@ -13,6 +13,9 @@
 
 #include "Vbw_prc.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -277,6 +280,11 @@ class Bench {
   uint64_t errors() const { return errors_; }
   void clear_errors() { errors_ = 0; }
   Vbw_prc* top() { return top_.get(); }
+  void write_coverage() {
+#if VM_COVERAGE
+    ctx_->coveragep()->write("coverage.dat");
+#endif
+  }
 
  private:
   void note_take() {
@@ -851,6 +859,7 @@ int main(int argc, char** argv) {
   }
 
   b.top()->final();
+  b.write_coverage();
   std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
   return suite.failed == 0 ? 0 : 1;
 }
