@@ -20,7 +20,7 @@ all: lint test elab
 # Lint each shipped file list with both linters
 lint: $(addprefix lint-,$(LINT_TOPS))
 
-lint-%:
+$(addprefix lint-,$(LINT_TOPS)): lint-%:
 	@echo "lint $*"
 	@verilator --lint-only -Wall -Irtl -f rtl/$*.f --top-module $*
 	@slang -q -Irtl -f rtl/$*.f --top $* 
@@ -30,7 +30,7 @@ test: test-unit test-top
 
 test-unit: $(addprefix test-unit-,$(UNITS))
 
-test-unit-%:
+$(addprefix test-unit-,$(UNITS)): test-unit-%:
 	@echo "=== unit $*"
 	@mkdir -p $(BUILD)/unit/$*
 	@$(SIM_VERILATE) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/$*.f \
