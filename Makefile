@@ -83,7 +83,7 @@ mutants-draw:
 
 coverage:
 	@$(MAKE) --no-print-directory test-top TOP_SIM=verilator TOP_BUILD=$(BUILD)/coverage \
-		TOP_VFLAGS='$(VFLAGS) --coverage-line --coverage-branch'
+		TOP_VFLAGS='$(VFLAGS) --coverage-line --coverage-expr'
 	@verilator_coverage --annotate $(BUILD)/coverage/annotated coverage.dat | tail -5
 
 formal:
