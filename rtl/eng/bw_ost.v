@@ -1197,6 +1197,8 @@ module bw_ost #(
     if (commit_fire && add_ok) begin
       link_addr_reg <= aq_tail[ORDER_W-1:0];
       link_data_reg <= {1'b1, free_handle};
+    end
+    if (commit_fire && add_ok && a_inband) begin
       lq_loc_reg    <= a_lvl_loc;
       lq_entry_reg  <= a_lvl_entry;
       lq_create_reg <= !a_found;

@@ -12,6 +12,10 @@
 #include "Vbw_eng.h"
 #include "eng_model.h"
 #include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
 
 using namespace eng;
 
@@ -128,9 +132,12 @@ class Bench {
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
     top_->m_msg_ready = (uni(rng_) < backpressure_) ? 0 : 1;
+    if (poke_) poke_drive();
     top_->rst_n = 1;
     top_->clk = 0;
     top_->eval();
+    if (poke_) poke_sample();
+
 
     bool rec_fire = top_->s_rec_valid && top_->s_rec_ready;
     bool unx_fire = top_->s_unx_valid && top_->s_unx_ready;
@@ -169,7 +176,109 @@ class Bench {
 
     top_->clk = 1;
     top_->eval();
+#if VM_TRACE
+    if (trace_ && cycle_ >= trace_from_ && cycle_ < trace_from_ + 4000) trace_->dump(cycle_ * 2 + 1);
+#endif
     cycle_++;
+    if (poke_) poke_release();
+  }
+
+  // Scan and walker traffic on the storage ports, competing with the engine
+  void poke_drive() {
+    auto pick = [&](double p) { return uni(rng_) < p; };
+    top_->lvl_scan_req_valid = pick(poke_rate_);
+    top_->lvl_scan_req_instrument = rng_() % 16;
+    top_->lvl_scan_req_tick = 1020 + rng_() % 8;
+    top_->bmp_scan_req_valid = pick(poke_rate_);
+    top_->bmp_scan_req_instrument = rng_() % 16;
+    top_->bmp_scan_req_row = 15 + rng_() % 2;
+    top_->agg_scan_req_valid = pick(poke_rate_);
+    top_->agg_scan_req_instrument = rng_() % 16;
+    if (!top_->ost_walk_buy_req_valid && pick(poke_rate_)) {
+      top_->ost_walk_buy_req_valid = 1;
+      top_->ost_walk_buy_req_handle = rng_() % GEOM.orders;
+    }
+    if (!top_->ost_walk_sell_req_valid && pick(poke_rate_)) {
+      top_->ost_walk_sell_req_valid = 1;
+      top_->ost_walk_sell_req_handle = rng_() % GEOM.orders;
+    }
+    if (!top_->lvl_walk_buy_req_valid && pick(poke_rate_)) {
+      top_->lvl_walk_buy_req_valid = 1;
+      top_->lvl_walk_buy_req_instrument = rng_() % 16;
+      top_->lvl_walk_buy_req_side = 0;
+      top_->lvl_walk_buy_req_tick = 1020 + rng_() % 8;
+    }
+    if (!top_->lvl_walk_sell_req_valid && pick(poke_rate_)) {
+      top_->lvl_walk_sell_req_valid = 1;
+      top_->lvl_walk_sell_req_instrument = rng_() % 16;
+      top_->lvl_walk_sell_req_side = 1;
+      top_->lvl_walk_sell_req_tick = 1020 + rng_() % 8;
+    }
+    if (!top_->agg_walk_buy_req_valid && pick(poke_rate_)) {
+      top_->agg_walk_buy_req_valid = 1;
+      top_->agg_walk_buy_req_instrument = rng_() % 16;
+      top_->agg_walk_buy_req_side = 0;
+    }
+    if (!top_->agg_walk_sell_req_valid && pick(poke_rate_)) {
+      top_->agg_walk_sell_req_valid = 1;
+      top_->agg_walk_sell_req_instrument = rng_() % 16;
+      top_->agg_walk_sell_req_side = 1;
+    }
+    if (!top_->bmp_walk_buy_req_valid && pick(poke_rate_)) {
+      top_->bmp_walk_buy_req_valid = 1;
+      top_->bmp_walk_buy_req_instrument = rng_() % 16;
+      top_->bmp_walk_buy_req_side = 0;
+      top_->bmp_walk_buy_req_tick = rng_() % 2048;
+      top_->bmp_walk_buy_req_down = rng_() & 1;
+    }
+    if (!top_->bmp_walk_sell_req_valid && pick(poke_rate_)) {
+      top_->bmp_walk_sell_req_valid = 1;
+      top_->bmp_walk_sell_req_instrument = rng_() % 16;
+      top_->bmp_walk_sell_req_side = 1;
+      top_->bmp_walk_sell_req_tick = rng_() % 2048;
+      top_->bmp_walk_sell_req_down = rng_() & 1;
+    }
+  }
+
+  // Requests that were taken this cycle drop at the edge
+  void poke_sample() {
+    poke_taken_[0] = top_->ost_walk_buy_req_valid && top_->ost_walk_buy_req_ready;
+    poke_taken_[1] = top_->ost_walk_sell_req_valid && top_->ost_walk_sell_req_ready;
+    poke_taken_[2] = top_->lvl_walk_buy_req_valid && top_->lvl_walk_buy_req_ready;
+    poke_taken_[3] = top_->lvl_walk_sell_req_valid && top_->lvl_walk_sell_req_ready;
+    poke_taken_[4] = top_->agg_walk_buy_req_valid && top_->agg_walk_buy_req_ready;
+    poke_taken_[5] = top_->agg_walk_sell_req_valid && top_->agg_walk_sell_req_ready;
+    poke_taken_[6] = top_->bmp_walk_buy_req_valid && top_->bmp_walk_buy_req_ready;
+    poke_taken_[7] = top_->bmp_walk_sell_req_valid && top_->bmp_walk_sell_req_ready;
+  }
+  void poke_release() {
+    if (poke_taken_[0]) top_->ost_walk_buy_req_valid = 0;
+    if (poke_taken_[1]) top_->ost_walk_sell_req_valid = 0;
+    if (poke_taken_[2]) top_->lvl_walk_buy_req_valid = 0;
+    if (poke_taken_[3]) top_->lvl_walk_sell_req_valid = 0;
+    if (poke_taken_[4]) top_->agg_walk_buy_req_valid = 0;
+    if (poke_taken_[5]) top_->agg_walk_sell_req_valid = 0;
+    if (poke_taken_[6]) top_->bmp_walk_buy_req_valid = 0;
+    if (poke_taken_[7]) top_->bmp_walk_sell_req_valid = 0;
+    for (auto& t : poke_taken_) t = false;
+  }
+  void poke_stop() {
+    poke_ = false;
+    for (int i = 0; i < 16; i++) {
+      bool busy = top_->ost_walk_buy_req_valid || top_->ost_walk_sell_req_valid ||
+                  top_->lvl_walk_buy_req_valid || top_->lvl_walk_sell_req_valid ||
+                  top_->agg_walk_buy_req_valid || top_->agg_walk_sell_req_valid ||
+                  top_->bmp_walk_buy_req_valid || top_->bmp_walk_sell_req_valid;
+      if (!busy) break;
+      top_->clk = 0;
+      top_->eval();
+      poke_sample();
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+      poke_release();
+    }
+    clear_inputs();
   }
 
   int draw_gap() {
@@ -212,7 +321,8 @@ class Bench {
           std::snprintf(buf, sizeof buf, "%02x", ev.msg->b[i]);
           exp += buf;
         }
-        error("message mismatch\n    got %s\n    exp %s", got.c_str(), exp.c_str());
+        error("message mismatch\n    got %s\n    exp %s\n    levels live %d, model %d",
+              got.c_str(), exp.c_str(), top_->levels_live, model_.levels_live());
       }
       messages_++;
     }
@@ -503,6 +613,7 @@ class Bench {
   // Fence, then compare every table the engine keeps with the model
   void check_book(const char* name) {
     drain();
+    poke_stop();
     Op fence;
     fence.code = OP_FENCE;
     push_unx(fence);
@@ -652,6 +763,10 @@ class Bench {
   std::uniform_real_distribution<double> uni{0.0, 1.0};
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vbw_eng> top_;
+#if VM_TRACE
+  VerilatedVcdC* trace_ = nullptr;
+#endif
+  uint64_t trace_from_ = 0;
   Model model_;
   std::mt19937_64 rng_;
   std::deque<Op> rec_q_, unx_q_;
@@ -659,7 +774,9 @@ class Bench {
   std::vector<uint64_t> grant_cycles_;
   bool rec_active_ = false, unx_active_ = false;
   int rec_gap_ = 0, unx_gap_ = 0;
-  double gap_prob_ = 0.3, backpressure_ = 0.2;
+  double gap_prob_ = 0.3, backpressure_ = 0.2, poke_rate_ = 0.0;
+  bool poke_ = false;
+  bool poke_taken_[8] = {};
   int errors_ = 0, passed_ = 0, failed_ = 0, streak_ = 0;
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
@@ -703,6 +820,24 @@ static void test_random(Bench& b) {
   b.traffic(1500, 0.15, 0.55);
   b.check_book("after cancel-heavy traffic");
   b.end("random_many_instruments");
+}
+
+static void test_contention(Bench& b) {
+  b.begin("storage_port_contention");
+  fresh(b);
+  b.poke_ = true;
+  b.poke_rate_ = 0.25;
+  b.traffic(1500, 0.2, 0.35);
+  b.check_book("after traffic beside scans and walkers");
+  b.traffic(200, 0.0, 0.0);
+  b.check_book("before contended fills");
+  for (auto& [key, q] : b.model_.levels()) {
+    if (std::get<0>(key) < 4) b.fill_queue(q, std::get<0>(key) & 1 ? OP_PURGE : OP_FILL, 0.3, 555);
+  }
+  b.poke_ = true;
+  b.drain();
+  b.check_book("after contended fills");
+  b.end("storage_port_contention");
 }
 
 static void test_store_full(Bench& b) {
@@ -1074,8 +1209,20 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::printf("bw_eng testbench, seed %llu\n", (unsigned long long)seed);
   Bench b(seed);
+#if VM_TRACE
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+trace=", 0) == 0) {
+      Verilated::traceEverOn(true);
+      b.trace_ = new VerilatedVcdC;
+      b.top_->trace(b.trace_, 99);
+      b.trace_->open("eng.vcd");
+      b.trace_from_ = std::stoull(a.substr(7));
+    }
+  }
+#endif
   const std::vector<std::function<void(Bench&)>> tests = {
-      test_basic,        test_random,     test_store_full,      test_id_table_full,
+      test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_reset,
       test_rate_add_cancel, test_rate_fill};
