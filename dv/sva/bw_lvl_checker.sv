@@ -122,10 +122,10 @@ bind bw_lvl bw_lvl_checker #(
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
     .levels_live        (levels_live),
     .stash_used         (stash_used),
-    .s2_valid           (s2_valid_reg),
-    .way_hit_buy        (way_hit_buy),
-    .way_hit_sell       (way_hit_sell),
+    .s2_valid           (s1_valid_reg),
+    .way_hit_buy        (u_pick.way_hit_buy),
+    .way_hit_sell       (u_pick.way_hit_sell),
     .stash_hit_buy      (stash_hit_buy),
     .stash_hit_sell     (stash_hit_sell),
-    .s1_valid           (s1_valid_reg)
+    .s1_valid           (s0_lookup)
 );

@@ -263,6 +263,8 @@ class Unit {
     script_.clear();
     turn_sell_ = false;
     last_write_cycle_ = ~0ull;
+    live_before_ = 0;
+    stash_before_ = 0;
   }
 
   // Set this cycle's inputs
@@ -309,10 +311,13 @@ class Unit {
     cycle_ = cycle;
     CheckResponses();
     const bool init = *p_.init_done;
+    // Counters show every write accepted two or more cycles earlier
     if (init) {
-      if (*p_.levels_live != model_.live()) Error("levels_live differs from the reference");
-      if (*p_.stash_used != model_.StashUsed()) Error("stash_used differs from the reference");
+      if (*p_.levels_live != live_before_) Error("levels_live differs from the reference");
+      if (*p_.stash_used != stash_before_) Error("stash_used differs from the reference");
     }
+    live_before_ = model_.live();
+    stash_before_ = model_.StashUsed();
     const bool scan = *p_.scan_req_valid;
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
@@ -576,6 +581,8 @@ class Unit {
   uint64_t last_write_cycle_ = ~0ull;
   Key last_write_key_{0, 0};
   uint64_t cycle_ = 0;
+  int live_before_ = 0;
+  int stash_before_ = 0;
   Coverage coverage_;
   int errors_ = 0;
 };
