@@ -9,7 +9,7 @@ set cell_libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
   lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*]
 }
-set macro_libs [glob $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram7_64x256.lib]
+set macro_libs [glob $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram7_64x256.lib $lib_dir/fakeregfile_128x64.lib]
 
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$cell_libs {*}$macro_libs
 
@@ -24,15 +24,16 @@ foreach line [split [read $list] "\n"] {
   lappend sources $root/$line
 }
 close $list
+lappend sources $root/rtl/common/bw_ram_sp_tiles.v $root/rtl/common/bw_ram_1r1w_tiles.v
 
 set params {}
 if {$size eq "layout"} {
   set params {-parameter NUM_INSTRUMENTS=16 -parameter NUM_ORDERS=2048 -parameter NUM_LEVELS=1024 -parameter OID_BUCKETS=512 -parameter LVL_BUCKETS=512}
 }
 read_rtl -top bw_top -include $root/rtl -define BW_SRAM_MACROS=1 {*}$params {*}$sources
+set_design_rules -same_polarity
 link_design bw_top
 read_sdc $root/syn/bw_top.sdc
-set_design_rules -same_polarity
 
 synthesize -effort medium -stages $out/stages
 report_design_area
