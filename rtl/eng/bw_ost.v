@@ -601,22 +601,37 @@ module bw_ost #(
 
   wire [1:0] a_kind = queue_kind(c_otype, c_place);
   wire a_inband = (a_kind == QK_LEVEL);
-  wire a_found = c_side ? pr_sell_found_reg : pr_buy_found_reg;
-  wire [`BW_LVL_LOC_W-1:0] a_found_loc = c_side ? pr_sell_loc_reg : pr_buy_loc_reg;
+  // Responses are used in the cycle they arrive, the captured copy after
+  wire probe_now = lvl_rsp_valid && lvl_wait_probe_reg;
+  wire read_now = lvl_rsp_valid && !lvl_wait_probe_reg;
+  wire pr_buy_found = probe_now ? lvl_rsp_buy_found : pr_buy_found_reg;
+  wire pr_sell_found = probe_now ? lvl_rsp_sell_found : pr_sell_found_reg;
+  wire [`BW_LVL_LOC_W-1:0] pr_buy_loc = probe_now ? lvl_rsp_buy_location : pr_buy_loc_reg;
+  wire [`BW_LVL_LOC_W-1:0] pr_sell_loc = probe_now ? lvl_rsp_sell_location : pr_sell_loc_reg;
+  wire [`BW_LVL_ENTRY_W-1:0] pr_buy_entry = probe_now ? lvl_rsp_buy_entry : pr_buy_entry_reg;
+  wire [`BW_LVL_ENTRY_W-1:0] pr_sell_entry = probe_now ? lvl_rsp_sell_entry : pr_sell_entry_reg;
+  wire pr_free_valid = probe_now ? lvl_rsp_free_valid : pr_free_valid_reg;
+  wire [`BW_LVL_LOC_W-1:0] pr_free_loc = probe_now ? lvl_rsp_free_location : pr_free_loc_reg;
+  wire co_found = co_have_reg ? co_found_reg : ors_eff[ORS_W-1];
+  wire co_full = co_have_reg ? co_full_reg : ors_eff[ORS_W-2];
+
+  wire a_found = c_side ? pr_sell_found : pr_buy_found;
+  wire [`BW_LVL_LOC_W-1:0] a_found_loc = c_side ? pr_sell_loc : pr_buy_loc;
   // The key bits of a probed entry are rebuilt from the op
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BW_LVL_ENTRY_W-1:0] a_found_entry = c_side ? pr_sell_entry_reg : pr_buy_entry_reg;
+  wire [`BW_LVL_ENTRY_W-1:0] a_found_entry = c_side ? pr_sell_entry : pr_buy_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`BW_AGG_ENTRY_W-1:0] a_agg = ac_entry_reg[c_side];
+  wire [`BW_AGG_ENTRY_W-1:0] a_agg = (agg_rsp_valid && (w_side_reg == c_side)) ? agg_rsp_entry :
+      ac_entry_reg[c_side];
   wire [`BW_AGG_Q_W-1:0] a_aq = agg_queue(a_agg[AGG_QUEUES_W-1:0], a_kind);
-  wire a_owed = !co_found_reg && !co_full_reg;
+  wire a_owed = !co_found && !co_full;
   reg [`BW_REASON_W-1:0] a_reason;
 
   always @(*) begin
-    if (co_found_reg) a_reason = `BW_RSN_DUPLICATE_ID;
+    if (co_found) a_reason = `BW_RSN_DUPLICATE_ID;
     else if (orders_live_reg == ALL_ORDERS) a_reason = `BW_RSN_STORE_FULL;
-    else if (co_full_reg) a_reason = `BW_RSN_ID_TABLE_FULL;
-    else if (a_inband && !a_found && !pr_free_valid_reg) a_reason = `BW_RSN_LEVEL_TABLE_FULL;
+    else if (co_full) a_reason = `BW_RSN_ID_TABLE_FULL;
+    else if (a_inband && !a_found && !pr_free_valid) a_reason = `BW_RSN_LEVEL_TABLE_FULL;
     else a_reason = `BW_RSN_NONE;
   end
 
@@ -634,7 +649,7 @@ module bw_ost #(
   wire [`BW_HANDLE_W-1:0] an_head = a_old_tail_valid ? aq_head : free_handle;
   wire [15:0] an_count = aq_count + 16'd1;
   wire [`BW_SUM_W-1:0] an_total = aq_total + {SUM_PAD, c_qty};
-  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc = a_found ? a_found_loc : pr_free_loc_reg;
+  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc = a_found ? a_found_loc : pr_free_loc;
   reg [`BW_LVL_ENTRY_W-1:0] a_lvl_entry;
   reg [`BW_AGG_Q_W-1:0] a_new_aq;
   wire [`BW_SUM_W-1:0] a_inband_total = a_agg[`BW_AGG_INBAND] + (a_inband ? {SUM_PAD, c_qty} :
@@ -658,8 +673,10 @@ module bw_ost #(
 
   wire [1:0] r_kind = queue_kind(o_otype, o_place);
   wire r_inband = (r_kind == QK_LEVEL);
-  wire [`BW_LVL_ENTRY_W-1:0] r_lvl = lc_entry_reg[o_side];
-  wire [`BW_AGG_ENTRY_W-1:0] r_agg = ac_entry_reg[o_side];
+  wire [`BW_LVL_ENTRY_W-1:0] r_lvl = (read_now && (w_side_reg == o_side)) ? lvl_rsp_read_entry :
+      lc_entry_reg[o_side];
+  wire [`BW_AGG_ENTRY_W-1:0] r_agg = (agg_rsp_valid && (w_side_reg == o_side)) ? agg_rsp_entry :
+      ac_entry_reg[o_side];
   wire [`BW_AGG_Q_W-1:0] r_aq = agg_queue(r_agg[AGG_QUEUES_W-1:0], r_kind);
   wire [`BW_QTY_W-1:0] r_amount = c_is_fill ? c_fill_qty : o_rem;
   wire r_complete = !c_is_fill || (o_rem == c_fill_qty);
@@ -705,7 +722,19 @@ module bw_ost #(
   // ---------------------------------------------------------------------
   // Per-state decisions
 
-  wire flush_lvl = ((c_is_add && a_inband) || c_is_notice) && (lc_dirty_reg != 2'b00);
+  // An add flushes a cached level only when it is removed or is the add's own
+  // price, because only those change what its probe returns
+  reg [1:0] lc_drop;
+  integer side;
+  always @(*) begin
+    for (side = 0; side < 2; side = side + 1) begin
+      lc_drop[side] = !lc_entry_reg[side][`BW_LVL_VALID] ||
+          ((lc_entry_reg[side][`BW_LVL_INSTR] == c_instr) && (lc_entry_reg[side][`BW_LVL_TICK] == c_tick));
+    end
+  end
+  wire [1:0] flush_lvl_mask = c_is_notice ? lc_dirty_reg :
+      ((c_is_add && a_inband) ? (lc_dirty_reg & lc_drop) : 2'b00);
+  wire flush_lvl = (flush_lvl_mask != 2'b00);
   wire flush_agg = c_is_notice && (ac_dirty_reg != 2'b00);
   wire in_issue = (state_reg == S_ISSUE);
   wire in_ord = (state_reg == S_ORD);
@@ -746,7 +775,7 @@ module bw_ost #(
   // ---------------------------------------------------------------------
   // Level port: queued write, flush, write-back, read, probe
 
-  wire flush_lvl_side = !lc_dirty_reg[0];
+  wire flush_lvl_side = !flush_lvl_mask[0];
   wire lvl_src_q = lq_valid_reg;
   wire lvl_src_fl = !lvl_src_q && in_issue && flush_lvl;
   wire lvl_src_rd = !lvl_src_q && !lvl_src_fl && e_lvl_rd;
@@ -825,7 +854,9 @@ module bw_ost #(
   wire rem_level_empty = r_inband && r_empty;
   wire simple_go = issue_go && c_is_simple;
   wire fast_go = ord_ok && !n_lvl_rd && !n_agg_rd && (!n_oid_del || oid_req_ready);
-  wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go;
+  wire wait_done;
+  wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go ||
+      ((state_reg == S_WAIT) && wait_done);
   wire msg_valid;
   wire [`BW_MSG_W-1:0] msg_data;
   wire notice_valid;
@@ -899,7 +930,8 @@ module bw_ost #(
   // Order-ID port: the sequencer's write, else the next op's lookup
 
   wire oid_src_ins = commit_fire && add_owed;
-  wire oid_src_del = !oid_src_ins && e_oid_del;
+  // Only removals delete and only adds insert, so the two never meet
+  wire oid_src_del = e_oid_del;
   // A cancel's lookup may pass the delete of the cancel ahead of it when the keys
   // differ, because a delete never moves another key
   wire key_other = (nx_op_reg[`BW_OP_SESSION] != c_session) || (nx_op_reg[`BW_OP_COID] != c_coid);
@@ -976,7 +1008,7 @@ module bw_ost #(
   wire lvl_wait_next = (lvl_wait_reg && !lvl_rsp_valid) || (lvl_fire && (lvl_src_rd || lvl_src_pr));
   wire agg_wait_next = (agg_wait_reg && !agg_rsp_valid) || (agg_fire && agg_src_rd);
   wire co_have_next = co_have_reg || ors_take;
-  wire wait_done = !t_lvl_wb_next && !t_lvl_rd_next && !t_lvl_pr_next && !t_agg_wb_next &&
+  assign wait_done = !t_lvl_wb_next && !t_lvl_rd_next && !t_lvl_pr_next && !t_agg_wb_next &&
       !t_agg_rd_next && !t_oid_del_next && !lvl_wait_next && !agg_wait_next &&
       (!c_is_add || co_have_next);
 
@@ -1125,7 +1157,7 @@ module bw_ost #(
         lc_valid_reg <= 2'b00;
         ac_valid_reg <= 2'b00;
       end else if (issue_go && c_is_add && a_inband) begin
-        lc_valid_reg <= 2'b00;
+        lc_valid_reg <= lc_valid_reg & ~lc_drop;
       end
 
       // Committed changes stay in the cache until written back

@@ -1125,7 +1125,7 @@ static void test_rate_add_cancel(Bench& b) {
     std::vector<Op> mix;
     auto jt = b.model_.orders().rbegin();
     for (int i = 0; i < block; i++) {
-      if (i & 1) {
+      if (b.rng_() & 1) {
         mix.push_back(b.cancel(jt->second.instr, jt->second.session, jt->second.coid));
         ++jt;
       } else {
@@ -1135,15 +1135,17 @@ static void test_rate_add_cancel(Bench& b) {
       }
     }
     double m = block_rate(b, mix);
-    std::printf("  round %d: adds %.2f, cancels %.2f, alternating %.2f cycles per op, store %d\n", r, a, c, m,
+    std::printf("  round %d: adds %.2f, cancels %.2f, mixed %.2f cycles per op, store %d\n", r, a, c, m,
                 b.model_.orders_live());
     add_sum += a;
     cancel_sum += c;
     mix_sum += m;
   }
   double add_avg = add_sum / rounds, cancel_avg = cancel_sum / rounds;
-  std::printf("  adds average %.2f, cancels average %.2f, alternating %.2f cycles (target 6)\n",
-              add_avg, cancel_avg, mix_sum / rounds);
+  double mix_avg = mix_sum / rounds;
+  std::printf("  adds average %.2f, cancels average %.2f, mixed %.2f cycles (target 6)\n",
+              add_avg, cancel_avg, mix_avg);
+  if (mix_avg > 6.0) b.error("mixed adds and cancels average %.2f cycles, above 6", mix_avg);
   if (add_avg > 6.0) b.error("adds average %.2f cycles, above 6", add_avg);
   if (cancel_avg > 6.0) b.error("cancels average %.2f cycles, above 6", cancel_avg);
   b.check_book("after rate run");
