@@ -1,0 +1,1505 @@
+// Bellwort-AUE reference model
+#include "bw_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <set>
+#include <sstream>
+
+#include "bw_crc.h"
+
+namespace bw {
+
+namespace {
+
+// A record that reaches its instrument shortly after an uncross ended may still be held
+constexpr uint64_t kGraceCycles = 1000;
+
+constexpr uint32_t kIdValue = 0x42574155u;
+constexpr uint32_t kVersionValue = 0x00010000u;
+constexpr int kInstrMask = 0x7F;
+constexpr int kCollarMask = 0x7FF;
+
+uint16_t get16(const uint8_t* p) { return uint16_t(p[0] | (p[1] << 8)); }
+uint32_t get32(const uint8_t* p) {
+  return uint32_t(p[0]) | (uint32_t(p[1]) << 8) | (uint32_t(p[2]) << 16) | (uint32_t(p[3]) << 24);
+}
+uint64_t get64(const uint8_t* p) { return uint64_t(get32(p)) | (uint64_t(get32(p + 4)) << 32); }
+void put16(uint8_t* p, uint16_t v) {
+  p[0] = uint8_t(v);
+  p[1] = uint8_t(v >> 8);
+}
+void put32(uint8_t* p, uint32_t v) {
+  for (int i = 0; i < 4; ++i) p[i] = uint8_t(v >> (8 * i));
+}
+void put64(uint8_t* p, uint64_t v) {
+  put32(p, uint32_t(v));
+  put32(p + 4, uint32_t(v >> 32));
+}
+
+int log2_exact(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) ++bits;
+  return bits;
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; ++i)
+    if (strb & (1u << i)) mask |= 0xFFu << (8 * i);
+  return mask;
+}
+
+bool same_msg(const Msg& a, const Msg& b) {
+  for (int i = 0; i < kMsgBytes; ++i) {
+    if (i >= kSeqOffset && i < kSeqOffset + 4) continue;
+    if (a[i] != b[i]) return false;
+  }
+  return true;
+}
+
+const char* type_name(int type) {
+  switch (type) {
+    case MSG_ACK: return "ack";
+    case MSG_REJECT: return "reject";
+    case MSG_EXEC: return "exec";
+    case MSG_AUCTION: return "auction";
+    case MSG_EXTENSION: return "extension";
+    case MSG_STATE: return "state";
+    case MSG_PURGE: return "purge";
+    default: return "unknown";
+  }
+}
+
+}  // namespace
+
+uint64_t tick_recip(uint32_t tick_size) {
+  return ((uint64_t(1) << kTickShift) + tick_size - 1) / tick_size;
+}
+
+uint64_t lot_recip(uint32_t lot_size) {
+  return ((uint64_t(1) << kLotShift) + lot_size - 1) / lot_size;
+}
+
+std::vector<Beat> record_to_beats(const uint8_t bytes[kRecordBytes]) {
+  std::vector<Beat> beats(kRecordBeats);
+  for (int b = 0; b < kRecordBeats; ++b) {
+    beats[b].data = get64(bytes + 8 * b);
+    beats[b].last = (b == kRecordBeats - 1);
+  }
+  return beats;
+}
+
+void seal_record(uint8_t bytes[kRecordBytes]) { put32(bytes + 60, crc32_zlib(bytes, 60)); }
+
+uint32_t msg_u32(const Msg& msg, int offset) { return get32(msg.data() + offset); }
+uint64_t msg_u64(const Msg& msg, int offset) { return get64(msg.data() + offset); }
+
+std::string describe_msg(const Msg& m) {
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "%s(type %d) chan %d code %d sidetype %d instr %d chanseq %u word %u val 0x%llx tail 0x%llx",
+                type_name(m[0]), m[0], m[1], m[2], m[3], get16(&m[4]), get32(&m[8]), get32(&m[12]),
+                (unsigned long long)get64(&m[16]), (unsigned long long)get64(&m[24]));
+  std::string out = text;
+  if (m[6] || m[7]) out += " [bytes 6-7 non-zero]";
+  return out;
+}
+
+Model::Model(const Params& params) : params_(params) {
+  log_oid_ = log2_exact(params_.oid_buckets);
+  log_lvl_ = log2_exact(params_.lvl_buckets);
+  reset();
+}
+
+void Model::reset() {
+  now_ = 0;
+  cycle_ = 0;
+  for (auto& s : sessions_) s = Session();
+  instruments_.assign(params_.num_instruments, Instrument());
+  orders_.assign(params_.num_orders, Order());
+  free_handles_.clear();
+  for (int h = params_.num_orders - 1; h >= 0; --h) free_handles_.push_back(h);
+  orders_live_ = 0;
+  levels_live_ = 0;
+  for (int t = 0; t < 2; ++t) {
+    oid_ways_[t].assign(params_.oid_buckets * kWays, -1);
+    lvl_ways_[t].assign(params_.lvl_buckets * kWays, 0);
+  }
+  for (int i = 0; i < kStash; ++i) {
+    oid_stash_[i] = -1;
+    lvl_stash_[i] = 0;
+  }
+  stage_words_.clear();
+  staging_ = Staging();
+  irq_raw_ = 0;
+  irq_enable_ = 0;
+  stash_threshold_ = 6;
+  max_quantity_ = 1000000000u;
+  phase_select_ = 0;
+  for (auto& c : reject_count_) c = 0;
+  cmd_status_ = 0;
+  entries_.clear();
+  stagings_.clear();
+  head_ = 0;
+  window_.clear();
+  uncrosses_.clear();
+  purges_.clear();
+  for (auto& c : channel_seq_) c = 0;
+  messages_matched_ = 0;
+  hold_full_seen_ = 0;
+  uncrosses_done_ = 0;
+  last_command_ = -1;
+}
+
+void Model::advance(uint64_t now, uint64_t cycle) {
+  now_ = now;
+  cycle_ = cycle;
+}
+
+// ---------------------------------------------------------------------------
+// Hashes and tables
+
+void Model::oid_hashes(int session, uint64_t coid, uint32_t* h0, uint32_t* h1) {
+  uint8_t key[9];
+  key[0] = uint8_t(session);
+  put64(key + 1, coid);
+  *h0 = crc32_zlib(key, 9);
+  *h1 = crc32c(key, 9);
+}
+
+void Model::lvl_hashes(int instrument, int band_index, uint32_t* h0, uint32_t* h1) {
+  uint8_t key[3];
+  key[0] = uint8_t(instrument);
+  put16(key + 1, uint16_t(band_index));
+  *h0 = crc32_zlib(key, 3);
+  *h1 = crc32c(key, 3);
+}
+
+int Model::oid_find(int session, uint64_t coid) const {
+  uint32_t h[2];
+  oid_hashes(session, coid, &h[0], &h[1]);
+  for (int t = 0; t < 2; ++t) {
+    int bucket = int(h[t] & uint32_t(params_.oid_buckets - 1));
+    for (int w = 0; w < kWays; ++w) {
+      int handle = oid_ways_[t][bucket * kWays + w];
+      if (handle >= 0 && orders_[handle].session == session && orders_[handle].coid == coid) return handle;
+    }
+  }
+  for (int i = 0; i < kStash; ++i) {
+    int handle = oid_stash_[i];
+    if (handle >= 0 && orders_[handle].session == session && orders_[handle].coid == coid) return handle;
+  }
+  return -1;
+}
+
+int Model::oid_location(int session, uint64_t coid) const {
+  int handle = oid_find(session, coid);
+  if (handle < 0) return -1;
+  return orders_[handle].oid_loc;
+}
+
+int Model::level_location(int instrument, int side, int band_index) const {
+  const auto& levels = instruments_[instrument].side[side].levels;
+  auto it = levels.find(band_index);
+  return it == levels.end() ? -1 : it->second.loc;
+}
+
+bool Model::oid_has_room(int session, uint64_t coid) const {
+  uint32_t h[2];
+  oid_hashes(session, coid, &h[0], &h[1]);
+  for (int t = 0; t < 2; ++t) {
+    int bucket = int(h[t] & uint32_t(params_.oid_buckets - 1));
+    for (int w = 0; w < kWays; ++w)
+      if (oid_ways_[t][bucket * kWays + w] < 0) return true;
+  }
+  for (int i = 0; i < kStash; ++i)
+    if (oid_stash_[i] < 0) return true;
+  return false;
+}
+
+// Location code: stash entries are 1 << 24 | index, ways are table << 20 | bucket * 4 + way
+void Model::oid_insert(int handle) {
+  const int mask = params_.oid_buckets - 1;
+  auto hashes = [&](int h, uint32_t* out) {
+    oid_hashes(orders_[h].session, orders_[h].coid, &out[0], &out[1]);
+  };
+  auto place = [&](int table, int slot, int h) {
+    oid_ways_[table][slot] = h;
+    orders_[h].oid_loc = (table << 20) | slot;
+  };
+  uint32_t h[2];
+  hashes(handle, h);
+
+  // Take a free way, table 0 first
+  for (int t = 0; t < 2; ++t) {
+    int bucket = int(h[t] & uint32_t(mask));
+    for (int w = 0; w < kWays; ++w) {
+      if (oid_ways_[t][bucket * kWays + w] < 0) {
+        place(t, bucket * kWays + w, handle);
+        return;
+      }
+    }
+  }
+
+  // Displace from the table 0 bucket
+  int bucket = int(h[0] & uint32_t(mask));
+  int way = int((h[0] >> log_oid_) & 3u);
+  int moving = oid_ways_[0][bucket * kWays + way];
+  place(0, bucket * kWays + way, handle);
+  int table = 0;
+  int evictions = 1;
+  while (true) {
+    int other = 1 - table;
+    uint32_t mh[2];
+    hashes(moving, mh);
+    int target = int(mh[other] & uint32_t(mask));
+    for (int w = 0; w < kWays; ++w) {
+      if (oid_ways_[other][target * kWays + w] < 0) {
+        place(other, target * kWays + w, moving);
+        return;
+      }
+    }
+    if (evictions == kMaxEvictions) break;
+    int victim_way = int((mh[other] >> log_oid_) & 3u);
+    int victim = oid_ways_[other][target * kWays + victim_way];
+    place(other, target * kWays + victim_way, moving);
+    moving = victim;
+    table = other;
+    ++evictions;
+  }
+  for (int i = 0; i < kStash; ++i) {
+    if (oid_stash_[i] < 0) {
+      oid_stash_[i] = moving;
+      orders_[moving].oid_loc = (1 << 24) | i;
+      return;
+    }
+  }
+  // Unreachable: the caller checked that a stash entry is free
+  std::fprintf(stderr, "model: order-ID insert found no stash entry\n");
+}
+
+void Model::oid_erase(int handle) {
+  int loc = orders_[handle].oid_loc;
+  if (loc & (1 << 24)) {
+    oid_stash_[loc & 0xFF] = -1;
+  } else {
+    oid_ways_[loc >> 20][loc & 0xFFFFF] = -1;
+  }
+  orders_[handle].oid_loc = -1;
+}
+
+int Model::lvl_free_location(int instrument, int side, int index) const {
+  (void)side;
+  if (levels_live_ >= params_.num_levels) return -1;
+  uint32_t h[2];
+  lvl_hashes(instrument, index, &h[0], &h[1]);
+  int bucket[2];
+  int used[2];
+  for (int t = 0; t < 2; ++t) {
+    bucket[t] = int(h[t] & uint32_t(params_.lvl_buckets - 1));
+    used[t] = 0;
+    for (int w = 0; w < kWays; ++w)
+      if (lvl_ways_[t][bucket[t] * kWays + w]) ++used[t];
+  }
+  if (used[0] < kWays || used[1] < kWays) {
+    int t = (used[0] <= used[1]) ? 0 : 1;
+    for (int w = 0; w < kWays; ++w)
+      if (!lvl_ways_[t][bucket[t] * kWays + w]) return (t << 20) | (bucket[t] * kWays + w);
+  }
+  for (int i = 0; i < kStash; ++i)
+    if (!lvl_stash_[i]) return (1 << 24) | i;
+  return -1;
+}
+
+void Model::lvl_insert(int instrument, int side, int index, int location) {
+  uint32_t key = (uint32_t(instrument) << 12) | (uint32_t(side) << 11) | uint32_t(index);
+  if (location & (1 << 24)) {
+    lvl_stash_[location & 0xFF] = key + 1;
+  } else {
+    lvl_ways_[location >> 20][location & 0xFFFFF] = key + 1;
+  }
+  ++levels_live_;
+}
+
+void Model::lvl_erase(int location) {
+  if (location & (1 << 24)) {
+    lvl_stash_[location & 0xFF] = 0;
+  } else {
+    lvl_ways_[location >> 20][location & 0xFFFFF] = 0;
+  }
+  --levels_live_;
+}
+
+int Model::oid_stash_used() const {
+  int used = 0;
+  for (int i = 0; i < kStash; ++i)
+    if (oid_stash_[i] >= 0) ++used;
+  return used;
+}
+
+int Model::lvl_stash_used() const {
+  int used = 0;
+  for (int i = 0; i < kStash; ++i)
+    if (lvl_stash_[i]) ++used;
+  return used;
+}
+
+void Model::update_stash_irq() {
+  if (uint32_t(oid_stash_used()) > stash_threshold_ || uint32_t(lvl_stash_used()) > stash_threshold_)
+    irq_raw_ |= 1u << IRQ_STASH_HIGH;
+}
+
+// ---------------------------------------------------------------------------
+// Book
+
+int Model::add_order(const Entry& e, int place, int index) {
+  int handle = free_handles_.back();
+  free_handles_.pop_back();
+  Order& o = orders_[handle];
+  o = Order();
+  o.live = true;
+  o.session = e.session;
+  o.coid = e.coid;
+  o.instrument = e.instrument;
+  o.side = e.side;
+  o.otype = e.otype;
+  o.place = place;
+  o.index = index;
+  o.price = (place == PLACE_MARKET) ? 0 : e.price;
+  o.qty = e.qty;
+  o.disp = e.disp;
+  ++orders_live_;
+  oid_insert(handle);
+  BookSide& bs = instruments_[e.instrument].side[e.side];
+  switch (place) {
+    case PLACE_MARKET: bs.market.push_back(handle); break;
+    case PLACE_THROUGH: bs.through.push_back(handle); break;
+    case PLACE_OUTSIDE: bs.outside.push_back(handle); break;
+    default: {
+      auto it = bs.levels.find(index);
+      if (it == bs.levels.end()) {
+        int loc = lvl_free_location(e.instrument, e.side, index);
+        lvl_insert(e.instrument, e.side, index, loc);
+        Level level;
+        level.loc = loc;
+        level.price = e.price;
+        it = bs.levels.emplace(index, level).first;
+      }
+      it->second.qty += e.qty;
+      it->second.queue.push_back(handle);
+      break;
+    }
+  }
+  update_stash_irq();
+  return handle;
+}
+
+void Model::remove_order(int handle) {
+  Order& o = orders_[handle];
+  BookSide& bs = instruments_[o.instrument].side[o.side];
+  auto unlink = [handle](std::deque<int>& q) {
+    auto it = std::find(q.begin(), q.end(), handle);
+    if (it != q.end()) q.erase(it);
+  };
+  switch (o.place) {
+    case PLACE_MARKET: unlink(bs.market); break;
+    case PLACE_THROUGH: unlink(bs.through); break;
+    case PLACE_OUTSIDE: unlink(bs.outside); break;
+    default: {
+      auto it = bs.levels.find(o.index);
+      unlink(it->second.queue);
+      it->second.qty -= o.qty;
+      if (it->second.queue.empty()) {
+        lvl_erase(it->second.loc);
+        bs.levels.erase(it);
+      }
+      break;
+    }
+  }
+  oid_erase(handle);
+  o.live = false;
+  --orders_live_;
+  free_handles_.push_back(handle);
+}
+
+void Model::reduce_order(int handle, uint32_t qty) {
+  Order& o = orders_[handle];
+  if (qty >= o.qty) {
+    remove_order(handle);
+    return;
+  }
+  if (o.place == PLACE_IN_BAND) instruments_[o.instrument].side[o.side].levels[o.index].qty -= qty;
+  o.qty -= qty;
+}
+
+// ---------------------------------------------------------------------------
+// Prices
+
+bool Model::price_to_tick(int instrument, int64_t price, int* reason, int64_t* global_tick) const {
+  const InstrConfig& c = instruments_[instrument].config;
+  *reason = RSN_NONE;
+  if (price < 0 || c.tier_count < 1 || price < c.tiers[0].lower || price >= c.max_price) {
+    *reason = RSN_PRICE_RANGE;
+    return false;
+  }
+  int tier = 0;
+  for (int t = 1; t < c.tier_count; ++t)
+    if (price >= c.tiers[t].lower) tier = t;
+  uint64_t offset = uint64_t(price - c.tiers[tier].lower);
+  if (offset >= (uint64_t(1) << kTickShift)) {
+    *reason = RSN_PRICE_RANGE;
+    return false;
+  }
+  uint32_t tick = c.tiers[tier].tick_size;
+  if (tick == 0 || offset % tick != 0) {
+    *reason = RSN_OFF_TICK;
+    return false;
+  }
+  *global_tick = int64_t(c.tiers[tier].base_tick + offset / tick);
+  return true;
+}
+
+int Model::price_check(int instrument, int64_t price, int* place, int* index) const {
+  int reason;
+  int64_t global;
+  if (!price_to_tick(instrument, price, &reason, &global)) return reason;
+  const Instrument& ins = instruments_[instrument];
+  int64_t band_index = global - ins.band_base;
+  if (band_index >= 0 && band_index < kBandTicks) {
+    *place = PLACE_IN_BAND;
+    *index = int(band_index);
+  } else {
+    *place = PLACE_OUTSIDE;  // side decides below
+    *index = band_index < 0 ? -1 : kBandTicks;
+  }
+  return RSN_NONE;
+}
+
+// ---------------------------------------------------------------------------
+// Messages
+
+Msg Model::reject_msg(const Entry& e, int reason) const {
+  Msg m{};
+  m[0] = MSG_REJECT;
+  m[1] = uint8_t(e.channel);
+  m[2] = uint8_t(reason);
+  m[3] = uint8_t(e.side_bit | (e.otype_bit << 1));
+  put16(&m[4], uint16_t(e.instr_raw));
+  put32(&m[12], e.seq);
+  put64(&m[16], e.coid);
+  m[24] = uint8_t(e.kind_raw);
+  return m;
+}
+
+Msg Model::ack_msg(const Entry& e, uint32_t qty) const {
+  Msg m{};
+  m[0] = MSG_ACK;
+  m[1] = uint8_t(e.session);
+  m[2] = uint8_t(e.kind);
+  if (e.kind == KIND_ADD) m[3] = uint8_t(e.side | (e.otype << 1));
+  if (e.kind != KIND_RESYNC) put16(&m[4], uint16_t(e.instrument));
+  put32(&m[12], e.seq);
+  if (e.kind != KIND_RESYNC) put64(&m[16], e.coid);
+  put32(&m[24], qty);
+  return m;
+}
+
+Msg Model::state_msg(int instrument, int phase, int ext_count, uint64_t end) const {
+  Msg m{};
+  m[0] = MSG_STATE;
+  m[1] = kChanMarketData;
+  m[2] = uint8_t(phase);
+  put16(&m[4], uint16_t(instrument));
+  put32(&m[12], uint32_t(ext_count));
+  if (phase == PH_CALL || phase == PH_EXTENSION) put64(&m[16], end);
+  return m;
+}
+
+Msg Model::order_msg(int type, int handle, uint32_t qty, int code, int64_t price) const {
+  const Order& o = orders_[handle];
+  Msg m{};
+  m[0] = uint8_t(type);
+  m[1] = uint8_t(o.session);
+  m[2] = uint8_t(code);
+  m[3] = uint8_t(o.side | (o.otype << 1));
+  put16(&m[4], uint16_t(o.instrument));
+  put32(&m[12], qty);
+  put64(&m[16], o.coid);
+  put64(&m[24], uint64_t(price));
+  return m;
+}
+
+void Model::count_reject(int reason) {
+  if (++reject_count_[reason] == 0) irq_raw_ |= 1u << IRQ_COUNTER_WRAP;
+  if (reason == RSN_HOLD_FULL) irq_raw_ |= 1u << IRQ_HOLD_OVERFLOW;
+  if (reason == RSN_STORE_FULL || reason == RSN_ID_TABLE_FULL || reason == RSN_LEVEL_TABLE_FULL)
+    irq_raw_ |= 1u << IRQ_TABLE_FULL;
+}
+
+// ---------------------------------------------------------------------------
+// Framing, validation and sessions (in arrival order)
+
+Model::Entry Model::decode(const std::vector<Beat>& beats, uint64_t stamp) {
+  Entry e;
+  e.stamp = stamp;
+  uint8_t b[kRecordBytes] = {};
+  bool mac = false;
+  bool keep_bad = false;
+  for (size_t i = 0; i < beats.size(); ++i) {
+    if (beats[i].user) mac = true;
+    if (beats[i].keep != 0xFF) keep_bad = true;
+    if (i < size_t(kRecordBeats)) put64(b + 8 * i, beats[i].data);
+  }
+  bool length_bad = beats.size() != size_t(kRecordBeats) || keep_bad;
+  bool short_frame = beats.empty() || !(beats[0].keep & 0x02);
+
+  e.kind_raw = b[0];
+  int session_raw = b[1];
+  e.side_bit = b[2] & 1;
+  e.otype_bit = b[3] & 1;
+  e.instr_raw = get16(b + 4);
+  e.seq = get32(b + 8);
+  e.coid = get64(b + 16);
+  e.price = int64_t(get64(b + 24));
+  e.qty = get32(b + 32);
+  e.disp = get32(b + 36);
+  e.channel = (short_frame || session_raw >= kSessions) ? kChanMarketData : session_raw;
+  e.kind = b[0];
+  e.session = session_raw & 0xF;
+  e.side = b[2];
+  e.otype = b[3];
+  e.instrument = e.instr_raw;
+
+  auto reject = [&](int reason) {
+    e.pre_reason = reason;
+    return e;
+  };
+  if (mac) return reject(RSN_MAC_ERROR);
+  if (length_bad) return reject(RSN_FRAME_LENGTH);
+  if (crc32_zlib(b, 60) != get32(b + 60)) return reject(RSN_CRC);
+  if (session_raw >= kSessions) return reject(RSN_SESSION_RANGE);
+  if (e.kind < KIND_ADD || e.kind > KIND_RESYNC) return reject(RSN_KIND);
+
+  // Session
+  Session& s = sessions_[session_raw];
+  if (e.kind == KIND_RESYNC) {
+    s.expected = e.seq + 1;
+    s.quarantined = false;
+  } else if (s.quarantined) {
+    return reject(RSN_QUARANTINED);
+  } else {
+    int32_t delta = int32_t(e.seq - s.expected);
+    if (delta > 0) {
+      s.quarantined = true;
+      irq_raw_ |= 1u << IRQ_QUARANTINE;
+      return reject(RSN_SEQ_GAP);
+    }
+    if (delta < 0) return reject(RSN_SEQ_REPLAY);
+    ++s.expected;
+  }
+
+  // Fields
+  bool reserved = get16(b + 6) != 0 || get32(b + 12) != 0;
+  for (int i = 40; i < 60; ++i) reserved |= b[i] != 0;
+  bool add_like = e.kind == KIND_ADD || e.kind == KIND_MODIFY;
+  if (reserved || (add_like && (e.side > 1 || e.otype > 1))) return reject(RSN_FIELD);
+  if (e.kind == KIND_RESYNC) return e;
+  if (e.instr_raw >= params_.num_instruments) return reject(RSN_INSTR_RANGE);
+  e.has_instrument = true;
+  if (add_like && (e.qty == 0 || e.qty > max_quantity_ || e.disp > e.qty)) return reject(RSN_QUANTITY);
+  return e;
+}
+
+void Model::frame(const std::vector<Beat>& beats, uint64_t stamp) {
+  Entry e = decode(beats, stamp);
+  e.id = int(entries_.size());
+  if (e.has_instrument) instruments_[e.instrument].open_entries.push_back(e.id);
+  entries_.push_back(e);
+  walk();
+}
+
+// ---------------------------------------------------------------------------
+// Evaluation at commit
+
+bool Model::holdable_now(const Entry& e) const {
+  const Instrument& ins = instruments_[e.instrument];
+  if (ins.uncross >= 0 || !ins.held.empty()) return true;
+  return ins.had_final && cycle_ - ins.last_final_cycle < kGraceCycles;
+}
+
+Model::Outcome Model::evaluate(Entry& e, bool apply) {
+  return e.is_cmd ? evaluate_command(e, apply) : evaluate_record(e, apply);
+}
+
+Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
+  Outcome out;
+  auto reject = [&](int reason) {
+    out.reason = reason;
+    out.msg = reject_msg(e, reason);
+    if (apply) count_reject(reason);
+    return out;
+  };
+  if (e.pre_reason) return reject(e.pre_reason);
+  if (e.kind == KIND_RESYNC) {
+    out.msg = ack_msg(e, 0);
+    return out;
+  }
+
+  Instrument& ins = instruments_[e.instrument];
+  bool add_like = e.kind == KIND_ADD || e.kind == KIND_MODIFY;
+  int place = PLACE_MARKET;
+  int index = 0;
+  if (add_like) {
+    if (e.otype == 0) {
+      int reason = price_check(e.instrument, e.price, &place, &index);
+      if (reason) return reject(reason);
+      if (place != PLACE_IN_BAND) {
+        bool above = index >= kBandTicks;
+        place = (above == (e.side == 0)) ? PLACE_THROUGH : PLACE_OUTSIDE;
+        index = 0;
+      }
+    }
+    uint32_t lot = ins.config.lot_size;
+    if (lot != 0 && e.qty % lot != 0) return reject(RSN_LOT_SIZE);
+  }
+
+  // Phase check
+  if (e.state == ENTRY_WAITING && holdable_now(e)) {
+    out.holdable = true;
+    return out;
+  }
+  if (ins.phase == PH_CLOSED || ins.phase == PH_CLOSING || ins.phase == PH_HANDED_OFF)
+    return reject(RSN_INSTR_STATE);
+  if (e.kind == KIND_MODIFY) return reject(RSN_UNSUPPORTED);
+
+  if (e.kind == KIND_ADD) {
+    if (oid_find(e.session, e.coid) >= 0) return reject(RSN_DUPLICATE_ID);
+    if (orders_live_ >= params_.num_orders) return reject(RSN_STORE_FULL);
+    if (!oid_has_room(e.session, e.coid)) return reject(RSN_ID_TABLE_FULL);
+    if (place == PLACE_IN_BAND && !ins.side[e.side].levels.count(index) &&
+        lvl_free_location(e.instrument, e.side, index) < 0)
+      return reject(RSN_LEVEL_TABLE_FULL);
+    out.msg = ack_msg(e, e.qty);
+    if (apply) add_order(e, place, index);
+    return out;
+  }
+
+  // Cancel
+  int handle = oid_find(e.session, e.coid);
+  if (handle < 0 || orders_[handle].instrument != e.instrument) return reject(RSN_UNKNOWN_ID);
+  out.msg = ack_msg(e, orders_[handle].qty);
+  if (apply) remove_order(handle);
+  return out;
+}
+
+Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
+  Outcome out;
+  Instrument& ins = instruments_[e.instrument];
+  const Staging& stg = stagings_[e.staging];
+  if (e.state == ENTRY_WAITING && holdable_now(e)) {
+    out.holdable = true;
+    return out;
+  }
+  int result = CMDRES_OK;
+  switch (e.cmd_code) {
+    case CMD_CONFIGURE:
+      if (ins.phase != PH_CLOSED) {
+        result = CMDRES_BAD_STATE;
+      } else if (apply) {
+        ins.config = stg.config;
+        ins.configured = true;
+      }
+      out.silent = true;
+      break;
+    case CMD_OPEN:
+      if (ins.phase == PH_CLOSED) {
+        int reason;
+        int64_t global = 0;
+        if (!ins.configured || !price_to_tick(e.instrument, stg.ref_price, &reason, &global)) {
+          result = CMDRES_BAD_CONFIG;
+          out.silent = true;
+        } else {
+          out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end);
+          if (apply) {
+            ins.band_base = global - kRefIndex;
+            ins.ref_price = stg.ref_price;
+            ins.collar_low = ins.config.collar_low;
+            ins.collar_high = ins.config.collar_high;
+          }
+        }
+      } else if (ins.phase == PH_HANDED_OFF) {
+        out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end);
+      } else {
+        result = CMDRES_BAD_STATE;
+        out.silent = true;
+      }
+      if (apply && result == CMDRES_OK) {
+        ins.phase = PH_CALL;
+        ins.ext_count = 0;
+        ins.end = stg.end;
+      }
+      break;
+    case CMD_CLOSE:
+      if (ins.phase == PH_CLOSED) {
+        result = CMDRES_BAD_STATE;
+        out.silent = true;
+      } else {
+        out.msg = state_msg(e.instrument, PH_CLOSING, ins.ext_count, 0);
+        if (apply) {
+          ins.phase = PH_CLOSING;
+          start_purge(e.instrument, e.id);
+        }
+      }
+      break;
+    default: break;
+  }
+  if (apply && !(e.cmd_code == CMD_CLOSE && result == CMDRES_OK)) {
+    e.cmd_result = result;
+    cmd_status_ = uint32_t(result) | (uint32_t(e.instrument) << 8) | (1u << 16);
+    irq_raw_ |= 1u << IRQ_COMMAND_DONE;
+    if (result != CMDRES_OK) irq_raw_ |= 1u << IRQ_CONFIG_ERROR;
+  }
+  return out;
+}
+
+// ---------------------------------------------------------------------------
+// Auction
+
+Model::Decision Model::decide(int instrument) const {
+  const Instrument& ins = instruments_[instrument];
+  const BookSide& buy = ins.side[0];
+  const BookSide& sell = ins.side[1];
+  auto queue_total = [&](const std::deque<int>& q) {
+    uint64_t total = 0;
+    for (int h : q) total += orders_[h].qty;
+    return total;
+  };
+  uint64_t buy_fixed = queue_total(buy.market) + queue_total(buy.through);
+  uint64_t sell_fixed = queue_total(sell.market) + queue_total(sell.through);
+
+  std::set<int> indices;
+  indices.insert(kRefIndex);
+  for (auto& kv : buy.levels) indices.insert(kv.first);
+  for (auto& kv : sell.levels) indices.insert(kv.first);
+  std::vector<int> cand(indices.begin(), indices.end());
+  size_t n = cand.size();
+  std::vector<uint64_t> demand(n), supply(n);
+  uint64_t run = sell_fixed;
+  for (size_t k = 0; k < n; ++k) {
+    auto it = sell.levels.find(cand[k]);
+    if (it != sell.levels.end()) run += it->second.qty;
+    supply[k] = run;
+  }
+  run = buy_fixed;
+  for (size_t k = n; k-- > 0;) {
+    auto it = buy.levels.find(cand[k]);
+    if (it != buy.levels.end()) run += it->second.qty;
+    demand[k] = run;
+  }
+
+  // Highest volume, then lowest absolute surplus
+  uint64_t best_volume = 0;
+  for (size_t k = 0; k < n; ++k) best_volume = std::max(best_volume, std::min(demand[k], supply[k]));
+  Decision d;
+  if (best_volume == 0) {
+    d.outcome = 1;
+    d.index = kRefIndex;
+    d.price = ins.ref_price;
+    return d;
+  }
+  uint64_t best_abs = UINT64_MAX;
+  for (size_t k = 0; k < n; ++k) {
+    if (std::min(demand[k], supply[k]) != best_volume) continue;
+    int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
+    best_abs = std::min(best_abs, uint64_t(s < 0 ? -s : s));
+  }
+  std::vector<size_t> rest;
+  bool all_pos = true;
+  bool all_neg = true;
+  for (size_t k = 0; k < n; ++k) {
+    if (std::min(demand[k], supply[k]) != best_volume) continue;
+    int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
+    if (uint64_t(s < 0 ? -s : s) != best_abs) continue;
+    rest.push_back(k);
+    if (s <= 0) all_pos = false;
+    if (s >= 0) all_neg = false;
+  }
+
+  // Market pressure, then the reference
+  size_t pick = rest.front();
+  if (all_pos) {
+    pick = rest.back();
+  } else if (all_neg) {
+    pick = rest.front();
+  } else {
+    int best_distance = 1 << 30;
+    for (size_t k : rest) {
+      int distance = std::abs(cand[k] - kRefIndex);
+      if (distance < best_distance || (distance == best_distance && cand[k] > kRefIndex)) {
+        best_distance = distance;
+        pick = k;
+      }
+    }
+  }
+  d.index = cand[pick];
+  d.volume = best_volume;
+  d.surplus = int64_t(demand[pick]) - int64_t(supply[pick]);
+  if (d.index == kRefIndex) {
+    d.price = ins.ref_price;
+  } else {
+    auto it = buy.levels.find(d.index);
+    d.price = (it != buy.levels.end()) ? it->second.price : sell.levels.at(d.index).price;
+  }
+  if (d.index < ins.collar_low || d.index > ins.collar_high)
+    d.outcome = (ins.ext_count < ins.config.ext_max) ? 2 : 3;
+  else
+    d.outcome = 0;
+  return d;
+}
+
+void Model::start_uncross(int instrument) {
+  Instrument& ins = instruments_[instrument];
+  UncrossJob job;
+  job.instrument = instrument;
+  job.decision = decide(instrument);
+  const Decision& d = job.decision;
+  Msg& m = job.first;
+  m[1] = kChanMarketData;
+  put16(&m[4], uint16_t(instrument));
+  if (d.outcome == 2) {
+    bool high = d.index > ins.collar_high;
+    int low = ins.collar_low;
+    int hi = ins.collar_high;
+    if (high)
+      hi = std::min(hi + ins.config.ext_step, kBandTicks - 1);
+    else
+      low = std::max(low - ins.config.ext_step, 0);
+    m[0] = MSG_EXTENSION;
+    m[2] = high ? 1 : 0;
+    put32(&m[12], uint32_t(ins.ext_count + 1));
+    put64(&m[16], uint64_t(low) | (uint64_t(hi) << 16));
+    put64(&m[24], uint64_t(d.price));
+    job.new_phase = PH_EXTENSION;
+  } else {
+    int flags = 0;
+    if (d.outcome == 1) flags |= 1 << 0;
+    if (d.index == kRefIndex) flags |= 1 << 1;
+    if (d.outcome == 3) flags |= 1 << 2;
+    m[0] = MSG_AUCTION;
+    m[2] = uint8_t(flags);
+    put32(&m[12], uint32_t(d.index));
+    put64(&m[16], d.volume);
+    put64(&m[24], uint64_t(d.price));
+    job.new_phase = PH_HANDED_OFF;
+  }
+  if (d.outcome == 0) {
+    job.trade_price = d.price;
+    for (int s = 0; s < 2; ++s) {
+      const BookSide& bs = ins.side[s];
+      uint64_t left = d.volume;
+      auto take = [&](int h) {
+        if (left == 0) return;
+        uint32_t q = uint32_t(std::min<uint64_t>(left, orders_[h].qty));
+        job.fills[s].push_back(Fill{h, q, q == orders_[h].qty});
+        left -= q;
+      };
+      for (int h : bs.market) take(h);
+      for (int h : bs.through) take(h);
+      if (s == 0) {
+        for (auto it = bs.levels.rbegin(); it != bs.levels.rend() && it->first >= d.index; ++it)
+          for (int h : it->second.queue) take(h);
+      } else {
+        for (auto it = bs.levels.begin(); it != bs.levels.end() && it->first <= d.index; ++it)
+          for (int h : it->second.queue) take(h);
+      }
+    }
+  }
+  ins.phase = PH_UNCROSS;
+  ins.uncross = int(uncrosses_.size());
+  uncrosses_.push_back(job);
+}
+
+void Model::finish_uncross(int instrument) {
+  Instrument& ins = instruments_[instrument];
+  UncrossJob& job = uncrosses_[ins.uncross];
+  if (job.new_phase == PH_EXTENSION) {
+    uint64_t packed = msg_u64(job.first, 16);
+    ins.collar_low = int(packed & kCollarMask);
+    ins.collar_high = int((packed >> 16) & kCollarMask);
+    ins.ext_count += 1;
+    ins.end += ins.config.ext_duration;
+  }
+  ins.phase = job.new_phase;
+  ins.uncross = -1;
+  ins.had_final = true;
+  ins.last_final_cycle = cycle_;
+  ++uncrosses_done_;
+}
+
+void Model::start_purge(int instrument, int command) {
+  Instrument& ins = instruments_[instrument];
+  PurgeJob job;
+  job.instrument = instrument;
+  job.command = command;
+  for (int s = 0; s < 2; ++s) {
+    const BookSide& bs = ins.side[s];
+    for (int h : bs.market) job.handles.push_back(h);
+    for (int h : bs.through) job.handles.push_back(h);
+    for (int h : bs.outside) job.handles.push_back(h);
+    for (auto& kv : bs.levels)
+      for (int h : kv.second.queue) job.handles.push_back(h);
+  }
+  ins.purge = int(purges_.size());
+  purges_.push_back(job);
+}
+
+// ---------------------------------------------------------------------------
+// Scoreboard
+
+int Model::count_held_records() const {
+  int count = 0;
+  for (const Instrument& ins : instruments_)
+    for (int id : ins.held)
+      if (!entries_[id].is_cmd) ++count;
+  return count;
+}
+
+int Model::held_now() const { return count_held_records(); }
+
+bool Model::try_fire(int instrument) {
+  Instrument& ins = instruments_[instrument];
+  if (ins.phase != PH_CALL && ins.phase != PH_EXTENSION) return false;
+  if (ins.uncross >= 0 || ins.end > now_) return false;
+  while (!ins.open_entries.empty() && entries_[ins.open_entries.front()].state == ENTRY_DONE)
+    ins.open_entries.pop_front();
+  for (int id : ins.open_entries) {
+    if (entries_[id].state == ENTRY_DONE) continue;
+    if (entries_[id].stamp < ins.end) return false;
+    break;
+  }
+  start_uncross(instrument);
+  return true;
+}
+
+void Model::fire_ready() {
+  for (int i = 0; i < params_.num_instruments; ++i) try_fire(i);
+}
+
+void Model::resolve(Entry& e) { e.state = ENTRY_DONE; }
+
+void Model::close_window_before(int entry_id) {
+  std::vector<int> keep;
+  for (int id : window_) {
+    if (id < entry_id)
+      entries_[id].state = ENTRY_HELD;
+    else if (id != entry_id)
+      keep.push_back(id);
+  }
+  window_.swap(keep);
+}
+
+void Model::drop_held(int instrument, int entry_id) {
+  auto& held = instruments_[instrument].held;
+  auto it = std::find(held.begin(), held.end(), entry_id);
+  if (it != held.end()) held.erase(it);
+}
+
+void Model::walk() {
+  while (true) {
+    fire_ready();
+
+    // Apply silent replays at the front of hold lists
+    bool progressed = false;
+    for (int i = 0; i < params_.num_instruments; ++i) {
+      Instrument& ins = instruments_[i];
+      if (ins.uncross >= 0 || ins.held.empty()) continue;
+      Entry& f = entries_[ins.held.front()];
+      if (!f.is_cmd) continue;
+      Outcome o = evaluate(f, false);
+      if (!o.silent) continue;
+      evaluate(f, true);
+      ins.held.pop_front();
+      close_window_before(f.id);
+      resolve(f);
+      progressed = true;
+    }
+    if (progressed) continue;
+
+    if (head_ >= entries_.size()) return;
+    Entry& e = entries_[head_];
+    if (e.state == ENTRY_DONE) {
+      ++head_;
+      continue;
+    }
+    if (e.has_instrument || e.is_cmd) try_fire(e.instrument);
+    Outcome o = evaluate(e, false);
+    if (o.holdable) {
+      e.hold_bound = count_held_records();
+      e.state = ENTRY_WINDOW;
+      instruments_[e.instrument].held.push_back(e.id);
+      window_.push_back(e.id);
+      ++head_;
+      continue;
+    }
+    if (o.silent) {
+      evaluate(e, true);
+      resolve(e);
+      ++head_;
+      continue;
+    }
+    return;
+  }
+}
+
+std::vector<Model::Candidate> Model::candidates() {
+  std::vector<Candidate> out;
+  if (head_ < entries_.size()) {
+    Entry& e = entries_[head_];
+    Outcome o = evaluate(e, false);
+    if (!o.holdable && !o.silent) {
+      Candidate c;
+      c.source = 0;
+      c.entry = e.id;
+      c.msg = o.msg;
+      out.push_back(c);
+    }
+  }
+  for (int id : window_) {
+    const Entry& e = entries_[id];
+    if (e.is_cmd || e.hold_bound < params_.hold_depth) continue;
+    Candidate c;
+    c.source = 1;
+    c.entry = id;
+    c.msg = reject_msg(e, RSN_HOLD_FULL);
+    out.push_back(c);
+  }
+  for (int i = 0; i < params_.num_instruments; ++i) {
+    Instrument& ins = instruments_[i];
+    if (ins.uncross < 0 && !ins.held.empty()) {
+      Entry& f = entries_[ins.held.front()];
+      int saved = f.state;
+      f.state = ENTRY_HELD;
+      Outcome o = evaluate(f, false);
+      f.state = saved;
+      if (!o.silent) {
+        Candidate c;
+        c.source = 2;
+        c.entry = f.id;
+        c.instrument = i;
+        c.msg = o.msg;
+        out.push_back(c);
+      }
+    }
+    if (ins.uncross >= 0) {
+      UncrossJob& job = uncrosses_[ins.uncross];
+      Candidate c;
+      c.source = 3;
+      c.instrument = i;
+      if (!job.started) {
+        c.step = 0;
+        c.msg = job.first;
+        out.push_back(c);
+      } else {
+        bool any = false;
+        for (int s = 0; s < 2; ++s) {
+          if (job.next[s] < job.fills[s].size()) {
+            const Fill& f = job.fills[s][job.next[s]];
+            c.step = 1 + s;
+            c.msg = order_msg(MSG_EXEC, f.handle, f.qty, f.complete ? 1 : 0, job.trade_price);
+            out.push_back(c);
+            any = true;
+          }
+        }
+        if (!any) {
+          c.step = 3;
+          int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
+          uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
+          c.msg = state_msg(i, job.new_phase, count, end);
+          out.push_back(c);
+        }
+      }
+    }
+    if (ins.purge >= 0) {
+      PurgeJob& job = purges_[ins.purge];
+      Candidate c;
+      c.source = 4;
+      c.instrument = i;
+      if (job.next < job.handles.size()) {
+        int h = job.handles[job.next];
+        c.step = 0;
+        c.msg = order_msg(MSG_PURGE, h, orders_[h].qty, 0, orders_[h].price);
+      } else {
+        c.step = 1;
+        c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
+      }
+      out.push_back(c);
+    }
+  }
+  return out;
+}
+
+void Model::apply(const Candidate& c) {
+  switch (c.source) {
+    case 0: {
+      Entry& e = entries_[c.entry];
+      evaluate(e, true);
+      resolve(e);
+      for (int id : window_) entries_[id].state = ENTRY_HELD;
+      window_.clear();
+      ++head_;
+      break;
+    }
+    case 1: {
+      Entry& e = entries_[c.entry];
+      count_reject(RSN_HOLD_FULL);
+      ++hold_full_seen_;
+      drop_held(e.instrument, e.id);
+      close_window_before(e.id);
+      resolve(e);
+      break;
+    }
+    case 2: {
+      Entry& e = entries_[c.entry];
+      instruments_[c.instrument].held.pop_front();
+      close_window_before(e.id);
+      e.state = ENTRY_HELD;
+      evaluate(e, true);
+      resolve(e);
+      break;
+    }
+    case 3: {
+      Instrument& ins = instruments_[c.instrument];
+      UncrossJob& job = uncrosses_[ins.uncross];
+      if (c.step == 0) {
+        job.started = true;
+      } else if (c.step == 1 || c.step == 2) {
+        int s = c.step - 1;
+        const Fill& f = job.fills[s][job.next[s]++];
+        reduce_order(f.handle, f.qty);
+      } else {
+        finish_uncross(c.instrument);
+      }
+      break;
+    }
+    case 4: {
+      Instrument& ins = instruments_[c.instrument];
+      PurgeJob& job = purges_[ins.purge];
+      if (c.step == 0) {
+        remove_order(job.handles[job.next++]);
+      } else {
+        ins.phase = PH_CLOSED;
+        ins.purge = -1;
+        Entry& cmd = entries_[job.command];
+        cmd.cmd_result = CMDRES_OK;
+        cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
+        irq_raw_ |= 1u << IRQ_COMMAND_DONE;
+      }
+      break;
+    }
+    default: break;
+  }
+}
+
+bool Model::match(const Msg& msg, std::string* error) {
+  walk();
+  int channel = msg[1];
+  if (channel >= kChannels) {
+    *error = "message on a channel that does not exist: " + describe_msg(msg);
+    return false;
+  }
+  uint32_t expected_seq = channel_seq_[channel] + 1;
+  std::vector<Candidate> cands = candidates();
+  for (const Candidate& c : cands) {
+    if (!same_msg(c.msg, msg)) continue;
+    if (msg_u32(msg, kSeqOffset) != expected_seq) {
+      *error = "channel sequence number " + std::to_string(msg_u32(msg, kSeqOffset)) + ", expected " +
+               std::to_string(expected_seq) + ": " + describe_msg(msg);
+      return false;
+    }
+    channel_seq_[channel] = expected_seq;
+    apply(c);
+    ++messages_matched_;
+    walk();
+    return true;
+  }
+  std::ostringstream text;
+  text << "unexpected message: " << describe_msg(msg) << "\n  allowed now (" << cands.size() << "):";
+  for (const Candidate& c : cands) text << "\n    " << describe_msg(c.msg);
+  *error = text.str();
+  return false;
+}
+
+bool Model::next_expected(Msg* msg, uint32_t pick) {
+  walk();
+  std::vector<Candidate> cands = candidates();
+  if (cands.empty()) return false;
+  const Candidate chosen = cands[pick % cands.size()];
+  *msg = chosen.msg;
+  int channel = (*msg)[1];
+  channel_seq_[channel] += 1;
+  put32(msg->data() + kSeqOffset, channel_seq_[channel]);
+  apply(chosen);
+  ++messages_matched_;
+  walk();
+  return true;
+}
+
+bool Model::reg_mapped(uint32_t addr) {
+  if (addr & 3) return false;
+  if (addr <= REG_QUARANTINE) return true;
+  if (addr >= REG_CMD && addr <= REG_PHASE) return true;
+  if (addr >= REG_TIER_COUNT && addr <= REG_END + 4) return true;
+  if (addr >= REG_TIER_BASE && addr < REG_TIER_BASE + kTiers * REG_TIER_STRIDE)
+    return (addr - REG_TIER_BASE) % REG_TIER_STRIDE <= 0x18;
+  return addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT;
+}
+
+int Model::distinct_prices(int instrument) const {
+  std::set<int> indices;
+  for (int s = 0; s < 2; ++s)
+    for (auto& kv : instruments_[instrument].side[s].levels) indices.insert(kv.first);
+  return int(indices.size());
+}
+
+size_t Model::pending() const {
+  size_t count = 0;
+  for (size_t i = head_; i < entries_.size(); ++i)
+    if (entries_[i].state != ENTRY_DONE) ++count;
+  for (const Instrument& ins : instruments_) {
+    count += ins.held.size();
+    if (ins.uncross >= 0) ++count;
+    if (ins.purge >= 0) ++count;
+  }
+  return count;
+}
+
+std::string Model::pending_summary() const {
+  Model* self = const_cast<Model*>(this);
+  self->walk();
+  std::vector<Candidate> cands = self->candidates();
+  std::ostringstream text;
+  text << pending() << " expected messages or jobs outstanding";
+  for (const Candidate& c : cands) text << "\n    next allowed: " << describe_msg(c.msg);
+  return text.str();
+}
+
+int Model::command_result(int command_id) const {
+  if (command_id < 0 || command_id >= int(entries_.size())) return -1;
+  return entries_[command_id].cmd_result;
+}
+
+uint32_t Model::quarantine_mask() const {
+  uint32_t mask = 0;
+  for (int s = 0; s < kSessions; ++s)
+    if (sessions_[s].quarantined) mask |= 1u << s;
+  return mask;
+}
+
+// ---------------------------------------------------------------------------
+// Registers
+
+int Model::cmd_write(uint32_t value, uint64_t now, bool* refused) {
+  int instrument = int(value & kInstrMask);
+  int code = int((value >> 8) & 3);
+  bool bad = instrument >= params_.num_instruments || code == 0;
+  if (code == CMD_CONFIGURE) {
+    const InstrConfig& c = staging_.config;
+    bool ok = c.tier_count >= 1 && c.tier_count <= kTiers;
+    for (int t = 0; ok && t < c.tier_count; ++t) {
+      if (c.tiers[t].tick_size == 0 || c.tiers[t].recip != tick_recip(c.tiers[t].tick_size)) ok = false;
+      if (t > 0 && c.tiers[t].lower <= c.tiers[t - 1].lower) ok = false;
+    }
+    if (c.lot_size == 0 || c.lot_recip != lot_recip(c.lot_size)) ok = false;
+    if (c.collar_low > kRefIndex || c.collar_high < kRefIndex) ok = false;
+    if (!ok) bad = true;
+  }
+  *refused = bad;
+  if (bad) {
+    irq_raw_ |= 1u << IRQ_CONFIG_ERROR;
+    return 1;
+  }
+  now_ = std::max(now_, now);
+  Entry e;
+  e.id = int(entries_.size());
+  e.is_cmd = true;
+  e.cmd_code = code;
+  e.instrument = instrument;
+  e.stamp = now;
+  e.staging = int(stagings_.size());
+  stagings_.push_back(staging_);
+  instruments_[instrument].open_entries.push_back(e.id);
+  entries_.push_back(e);
+  last_command_ = e.id;
+  walk();
+  return 0;
+}
+
+bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  uint32_t mask = strobe_mask(strb);
+  auto merge = [&](uint32_t old) { return (old & ~mask) | (data & mask); };
+  switch (addr) {
+    case REG_IRQ_RAW:
+      irq_raw_ &= ~(data & mask);
+      update_stash_irq();
+      return false;
+    case REG_IRQ_ENABLE: irq_enable_ = merge(irq_enable_) & ((1u << 7) - 1); return false;
+    case REG_STASH_THRESHOLD:
+      stash_threshold_ = merge(stash_threshold_) & 0xFu;
+      update_stash_irq();
+      return false;
+    case REG_MAX_QUANTITY: max_quantity_ = merge(max_quantity_); return false;
+    case REG_PHASE_SELECT: phase_select_ = merge(phase_select_) & kInstrMask; return false;
+    default: break;
+  }
+  if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
+    reject_count_[(addr - REG_REJECT_COUNT) / 4] = 0;
+    return false;
+  }
+
+  // Staging words and their masks
+  uint32_t word_mask = 0;
+  switch (addr) {
+    case REG_TIER_COUNT: word_mask = 0x7; break;
+    case REG_LOT_SIZE: word_mask = 0xFFFFFFFF; break;
+    case REG_LOT_RECIP: word_mask = 0xFFFFFFFF; break;
+    case REG_LOT_RECIP + 4: word_mask = 0x1; break;
+    case REG_REF_PRICE:
+    case REG_REF_PRICE + 4:
+    case REG_MAX_PRICE:
+    case REG_MAX_PRICE + 4:
+    case REG_EXT_DURATION:
+    case REG_EXT_DURATION + 4:
+    case REG_END:
+    case REG_END + 4: word_mask = 0xFFFFFFFF; break;
+    case REG_COLLAR: word_mask = 0x07FF07FF; break;
+    case REG_EXTENSION: word_mask = 0x00FF07FF; break;
+    default: break;
+  }
+  if (addr >= REG_TIER_BASE && addr < REG_TIER_BASE + kTiers * REG_TIER_STRIDE) {
+    switch ((addr - REG_TIER_BASE) % REG_TIER_STRIDE) {
+      case 0x00:
+      case 0x04:
+      case 0x08:
+      case 0x0C:
+      case 0x14: word_mask = 0xFFFFFFFF; break;
+      case 0x10: word_mask = 0x1FF; break;
+      case 0x18: word_mask = 0x3FF; break;
+      default: break;
+    }
+  }
+  if (!word_mask) return true;
+  stage_words_[addr] = merge(stage_words_[addr]) & word_mask;
+
+  // Rebuild the staged settings
+  auto w = [&](uint32_t a) {
+    auto it = stage_words_.find(a);
+    return it == stage_words_.end() ? 0u : it->second;
+  };
+  auto w64 = [&](uint32_t a) { return uint64_t(w(a)) | (uint64_t(w(a + 4)) << 32); };
+  InstrConfig& c = staging_.config;
+  c.tier_count = int(w(REG_TIER_COUNT));
+  c.lot_size = w(REG_LOT_SIZE);
+  c.lot_recip = w64(REG_LOT_RECIP);
+  c.max_price = int64_t(w64(REG_MAX_PRICE));
+  c.collar_low = int(w(REG_COLLAR) & kCollarMask);
+  c.collar_high = int((w(REG_COLLAR) >> 16) & kCollarMask);
+  c.ext_step = int(w(REG_EXTENSION) & kCollarMask);
+  c.ext_max = int((w(REG_EXTENSION) >> 16) & 0xFF);
+  c.ext_duration = w64(REG_EXT_DURATION);
+  for (int t = 0; t < kTiers; ++t) {
+    uint32_t base = REG_TIER_BASE + REG_TIER_STRIDE * t;
+    c.tiers[t].lower = int64_t(w64(base));
+    c.tiers[t].tick_size = w(base + 0x08);
+    c.tiers[t].recip = w64(base + 0x0C);
+    c.tiers[t].base_tick = w64(base + 0x14);
+  }
+  staging_.ref_price = int64_t(w64(REG_REF_PRICE));
+  staging_.end = w64(REG_END);
+  return false;
+}
+
+bool Model::reg_read(uint32_t addr, uint32_t* value) const {
+  switch (addr) {
+    case REG_ID: *value = kIdValue; return true;
+    case REG_VERSION: *value = kVersionValue; return true;
+    case REG_GEOMETRY:
+      *value = uint32_t(params_.num_instruments) | (uint32_t(log2_exact(params_.num_orders)) << 16) |
+               (uint32_t(log2_exact(params_.num_levels)) << 24);
+      return true;
+    case REG_IRQ_RAW: *value = irq_raw_; return true;
+    case REG_IRQ_ENABLE: *value = irq_enable_; return true;
+    case REG_IRQ_STATUS: *value = irq_raw_ & irq_enable_; return true;
+    case REG_STASH_THRESHOLD: *value = stash_threshold_; return true;
+    case REG_MAX_QUANTITY: *value = max_quantity_; return true;
+    case REG_ORDERS_LIVE: *value = uint32_t(orders_live_); return true;
+    case REG_LEVELS_LIVE: *value = uint32_t(levels_live_); return true;
+    case REG_STASH_USE: *value = uint32_t(oid_stash_used()) | (uint32_t(lvl_stash_used()) << 8); return true;
+    case REG_QUARANTINE: *value = quarantine_mask(); return true;
+    case REG_CMD_STATUS: *value = cmd_status_; return true;
+    case REG_PHASE_SELECT: *value = phase_select_; return true;
+    case REG_PHASE:
+      if (phase_select_ >= uint32_t(params_.num_instruments)) return false;
+      *value = uint32_t(instruments_[phase_select_].phase) | (uint32_t(instruments_[phase_select_].ext_count) << 8);
+      return true;
+    default: break;
+  }
+  if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
+    *value = reject_count_[(addr - REG_REJECT_COUNT) / 4];
+    return true;
+  }
+  auto it = stage_words_.find(addr);
+  if (it != stage_words_.end()) {
+    *value = it->second;
+    return true;
+  }
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// Consistency
+
+bool Model::self_check(std::string* error) const {
+  std::ostringstream text;
+  std::vector<int> seen(params_.num_orders, 0);
+  int levels = 0;
+  for (int i = 0; i < params_.num_instruments; ++i) {
+    for (int s = 0; s < 2; ++s) {
+      const BookSide& bs = instruments_[i].side[s];
+      for (const auto* q : {&bs.market, &bs.through, &bs.outside})
+        for (int h : *q) ++seen[h];
+      for (auto& kv : bs.levels) {
+        ++levels;
+        uint64_t sum = 0;
+        for (int h : kv.second.queue) {
+          ++seen[h];
+          sum += orders_[h].qty;
+          if (orders_[h].index != kv.first) text << "order " << h << " sits at the wrong level\n";
+        }
+        if (sum != kv.second.qty) text << "level " << i << "/" << s << "/" << kv.first << " aggregate mismatch\n";
+        if (kv.second.queue.empty()) text << "empty level kept\n";
+      }
+    }
+  }
+  int live = 0;
+  for (int h = 0; h < params_.num_orders; ++h) {
+    if (orders_[h].live) {
+      ++live;
+      if (seen[h] != 1) text << "order " << h << " sits in " << seen[h] << " queues\n";
+      if (oid_find(orders_[h].session, orders_[h].coid) != h) text << "order " << h << " not found by its key\n";
+    } else if (seen[h]) {
+      text << "free handle " << h << " is queued\n";
+    }
+  }
+  int slots = 0;
+  for (int t = 0; t < 2; ++t)
+    for (int v : oid_ways_[t]) slots += v >= 0;
+  for (int i = 0; i < kStash; ++i) slots += oid_stash_[i] >= 0;
+  if (live != orders_live_ || slots != live) text << "live order count mismatch\n";
+  if (levels != levels_live_) text << "live level count mismatch\n";
+  *error = text.str();
+  return error->empty();
+}
+
+}  // namespace bw

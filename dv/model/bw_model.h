@@ -1,0 +1,461 @@
+// Bellwort-AUE transaction-level reference model
+#pragma once
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace bw {
+
+struct Params {
+  int num_instruments = 16;
+  int num_orders = 2048;
+  int num_levels = 1024;
+  int oid_buckets = 512;
+  int lvl_buckets = 512;
+  int hold_depth = 256;
+};
+
+// Record kinds, sides, types and places
+enum Kind { KIND_ADD = 1, KIND_CANCEL = 2, KIND_MODIFY = 3, KIND_RESYNC = 4 };
+enum Place { PLACE_IN_BAND = 0, PLACE_THROUGH = 1, PLACE_OUTSIDE = 2, PLACE_MARKET = 3 };
+
+// Reject reasons
+enum Reason {
+  RSN_NONE = 0,
+  RSN_MAC_ERROR = 1,
+  RSN_FRAME_LENGTH = 2,
+  RSN_CRC = 3,
+  RSN_SESSION_RANGE = 4,
+  RSN_KIND = 5,
+  RSN_QUARANTINED = 6,
+  RSN_SEQ_GAP = 7,
+  RSN_SEQ_REPLAY = 8,
+  RSN_FIELD = 9,
+  RSN_INSTR_RANGE = 10,
+  RSN_QUANTITY = 11,
+  RSN_PRICE_RANGE = 12,
+  RSN_OFF_TICK = 13,
+  RSN_LOT_SIZE = 14,
+  RSN_INSTR_STATE = 15,
+  RSN_HOLD_FULL = 16,
+  RSN_UNSUPPORTED = 17,
+  RSN_DUPLICATE_ID = 18,
+  RSN_UNKNOWN_ID = 19,
+  RSN_STORE_FULL = 20,
+  RSN_ID_TABLE_FULL = 21,
+  RSN_LEVEL_TABLE_FULL = 22,
+  RSN_COUNT = 23
+};
+
+enum Phase {
+  PH_CLOSED = 0,
+  PH_CALL = 1,
+  PH_UNCROSS = 2,
+  PH_EXTENSION = 3,
+  PH_HANDED_OFF = 4,
+  PH_CLOSING = 5
+};
+
+enum MsgType {
+  MSG_ACK = 1,
+  MSG_REJECT = 2,
+  MSG_EXEC = 3,
+  MSG_AUCTION = 4,
+  MSG_EXTENSION = 5,
+  MSG_STATE = 6,
+  MSG_PURGE = 7
+};
+
+enum Command { CMD_CONFIGURE = 1, CMD_OPEN = 2, CMD_CLOSE = 3 };
+enum CommandResult { CMDRES_OK = 0, CMDRES_BAD_STATE = 1, CMDRES_BAD_CONFIG = 2 };
+
+enum Irq {
+  IRQ_HOLD_OVERFLOW = 0,
+  IRQ_STASH_HIGH = 1,
+  IRQ_TABLE_FULL = 2,
+  IRQ_QUARANTINE = 3,
+  IRQ_CONFIG_ERROR = 4,
+  IRQ_COUNTER_WRAP = 5,
+  IRQ_COMMAND_DONE = 6
+};
+
+// Register offsets
+enum Register {
+  REG_ID = 0x000,
+  REG_VERSION = 0x004,
+  REG_GEOMETRY = 0x008,
+  REG_STATUS = 0x00C,
+  REG_IRQ_RAW = 0x010,
+  REG_IRQ_ENABLE = 0x014,
+  REG_IRQ_STATUS = 0x018,
+  REG_STASH_THRESHOLD = 0x01C,
+  REG_MAX_QUANTITY = 0x020,
+  REG_ORDERS_LIVE = 0x024,
+  REG_LEVELS_LIVE = 0x028,
+  REG_STASH_USE = 0x02C,
+  REG_HOLD_USE = 0x030,
+  REG_QUARANTINE = 0x034,
+  REG_CMD = 0x040,
+  REG_CMD_STATUS = 0x044,
+  REG_PHASE_SELECT = 0x048,
+  REG_PHASE = 0x04C,
+  REG_TIER_COUNT = 0x080,
+  REG_LOT_SIZE = 0x084,
+  REG_LOT_RECIP = 0x088,
+  REG_REF_PRICE = 0x090,
+  REG_MAX_PRICE = 0x098,
+  REG_COLLAR = 0x0A0,
+  REG_EXTENSION = 0x0A4,
+  REG_EXT_DURATION = 0x0A8,
+  REG_END = 0x0B0,
+  REG_TIER_BASE = 0x100,
+  REG_TIER_STRIDE = 0x20,
+  REG_REJECT_COUNT = 0x200
+};
+
+constexpr int kSessions = 16;
+constexpr int kStash = 8;
+constexpr int kWays = 4;
+constexpr int kTiers = 4;
+constexpr int kBandTicks = 2048;
+constexpr int kRefIndex = 1024;
+constexpr int kChannels = 18;
+constexpr int kChanMarketData = 16;
+constexpr int kChanResidual = 17;
+constexpr int kRecordBytes = 64;
+constexpr int kRecordBeats = 8;
+constexpr int kMsgBytes = 32;
+constexpr int kSeqOffset = 8;
+constexpr int kMaxEvictions = 8;
+constexpr int kTickShift = 40;
+constexpr int kLotShift = 32;
+constexpr int64_t kPriceScale = 100000000;
+
+using Msg = std::array<uint8_t, kMsgBytes>;
+
+struct Beat {
+  uint64_t data = 0;
+  uint8_t keep = 0xFF;
+  bool last = false;
+  bool user = false;
+};
+
+struct Tier {
+  int64_t lower = 0;
+  uint32_t tick_size = 0;
+  uint64_t recip = 0;
+  uint64_t base_tick = 0;
+};
+
+struct InstrConfig {
+  int tier_count = 0;
+  Tier tiers[kTiers];
+  uint32_t lot_size = 0;
+  uint64_t lot_recip = 0;
+  int64_t max_price = 0;
+  int collar_low = 0;
+  int collar_high = 0;
+  int ext_step = 0;
+  int ext_max = 0;
+  uint64_t ext_duration = 0;
+};
+
+struct Staging {
+  InstrConfig config;
+  int64_t ref_price = 0;
+  uint64_t end = 0;
+};
+
+// Decoded ingress record
+struct Record {
+  uint8_t bytes[kRecordBytes] = {};
+  int beats = 0;
+  bool mac_error = false;
+  bool length_error = false;
+  bool short_channel = false;
+};
+
+// Helpers shared with the testbench
+uint64_t tick_recip(uint32_t tick_size);
+uint64_t lot_recip(uint32_t lot_size);
+std::vector<Beat> record_to_beats(const uint8_t bytes[kRecordBytes]);
+void seal_record(uint8_t bytes[kRecordBytes]);
+std::string describe_msg(const Msg& msg);
+uint32_t msg_u32(const Msg& msg, int offset);
+uint64_t msg_u64(const Msg& msg, int offset);
+
+class Model {
+ public:
+  explicit Model(const Params& params);
+
+  // Stimulus, in the order the block sees it
+  void reset();
+  void advance(uint64_t now, uint64_t cycle);
+  void frame(const std::vector<Beat>& beats, uint64_t stamp);
+  // A CMD write: returns the expected pslverr. Issued commands enter the record path
+  int cmd_write(uint32_t value, uint64_t now, bool* refused);
+  // Other register accesses: returns the expected pslverr
+  bool reg_write(uint32_t addr, uint32_t data, uint32_t strb);
+  // Whether an address is a register
+  static bool reg_mapped(uint32_t addr);
+  // Expected read value of a register when it is fixed by the model
+  bool reg_read(uint32_t addr, uint32_t* value) const;
+
+  // Scoreboard: match one egress message. Returns false with a reason on mismatch
+  bool match(const Msg& msg, std::string* error);
+  size_t pending() const;
+  std::string pending_summary() const;
+  // Take the first message the model allows next, as if the block had sent it
+  bool next_expected(Msg* msg, uint32_t pick = 0);
+  // Distinct in-band prices with a level on either side
+  int distinct_prices(int instrument) const;
+
+  // Command results: -1 while unresolved
+  int command_result(int command_id) const;
+  int last_command_id() const { return last_command_; }
+
+  // Book and table queries for tests
+  int orders_live() const { return orders_live_; }
+  int levels_live() const { return levels_live_; }
+  int oid_stash_used() const;
+  int lvl_stash_used() const;
+  int phase(int instrument) const { return instruments_[instrument].phase; }
+  int ext_count(int instrument) const { return instruments_[instrument].ext_count; }
+  uint64_t end_time(int instrument) const { return instruments_[instrument].end; }
+  int64_t band_base(int instrument) const { return instruments_[instrument].band_base; }
+  uint32_t reject_count(int reason) const { return reject_count_[reason]; }
+  uint32_t irq_raw() const { return irq_raw_; }
+  uint32_t quarantine_mask() const;
+  uint32_t expected_seq(int session) const { return sessions_[session].expected; }
+  const Staging& staging() const { return staging_; }
+  uint64_t messages_matched() const { return messages_matched_; }
+  uint64_t hold_full_seen() const { return hold_full_seen_; }
+  uint64_t uncrosses_done() const { return uncrosses_done_; }
+  int held_now() const;
+
+  // Table probes for directed tests
+  static void oid_hashes(int session, uint64_t coid, uint32_t* h0, uint32_t* h1);
+  static void lvl_hashes(int instrument, int band_index, uint32_t* h0, uint32_t* h1);
+  // Locations: -1 absent, 1 << 24 | entry for the stash, else table << 20 | bucket * 4 + way
+  int oid_location(int session, uint64_t coid) const;
+  int level_location(int instrument, int side, int band_index) const;
+  bool price_to_tick(int instrument, int64_t price, int* reason, int64_t* global_tick) const;
+
+  // Consistency of the whole book against the tables
+  bool self_check(std::string* error) const;
+
+  // Auction decision, exposed for hand-worked model tests
+  struct Decision {
+    int outcome = 0;  // 0 trade, 1 no cross, 2 extend, 3 no trade
+    int index = kRefIndex;
+    uint64_t volume = 0;
+    int64_t surplus = 0;
+    int64_t price = 0;
+  };
+  Decision decide(int instrument) const;
+
+  // Hand-driven book operations for model tests (bypass framing)
+  const Params& params() const { return params_; }
+
+ private:
+  struct Order {
+    bool live = false;
+    int session = 0;
+    uint64_t coid = 0;
+    int instrument = 0;
+    int side = 0;
+    int otype = 0;
+    int place = 0;
+    int index = 0;
+    int64_t price = 0;
+    uint32_t qty = 0;
+    uint32_t disp = 0;
+    int oid_loc = -1;
+  };
+  struct Level {
+    uint64_t qty = 0;
+    std::deque<int> queue;
+    int loc = -1;
+    int64_t price = 0;
+  };
+  struct BookSide {
+    std::deque<int> market;
+    std::deque<int> through;
+    std::deque<int> outside;
+    std::map<int, Level> levels;
+  };
+  struct Instrument {
+    bool configured = false;
+    InstrConfig config;
+    int phase = PH_CLOSED;
+    int64_t ref_price = 0;
+    int64_t band_base = 0;
+    int collar_low = 0;
+    int collar_high = 0;
+    int ext_count = 0;
+    uint64_t end = 0;
+    BookSide side[2];
+    // Scoreboard state
+    std::deque<int> open_entries;  // unresolved chain entries of this instrument
+    std::deque<int> held;          // entries waiting in the hold list
+    int uncross = -1;              // active uncross stream
+    int purge = -1;                // active purge stream
+    uint64_t last_final_cycle = 0;
+    bool had_final = false;
+  };
+  struct Session {
+    uint32_t expected = 1;
+    bool quarantined = false;
+  };
+  enum EntryState { ENTRY_WAITING = 0, ENTRY_WINDOW = 1, ENTRY_HELD = 2, ENTRY_DONE = 3 };
+  struct Entry {
+    int id = 0;
+    bool is_cmd = false;
+    int cmd_code = 0;
+    int staging = -1;
+    int cmd_result = -1;
+    uint64_t stamp = 0;
+    int kind = 0;
+    int kind_raw = 0;
+    int session = 0;
+    int side = 0;
+    int otype = 0;
+    int side_bit = 0;
+    int otype_bit = 0;
+    int instrument = 0;
+    int instr_raw = 0;
+    uint32_t seq = 0;
+    uint64_t coid = 0;
+    int64_t price = 0;
+    uint32_t qty = 0;
+    uint32_t disp = 0;
+    int channel = 0;
+    int pre_reason = 0;
+    bool has_instrument = false;
+    int state = ENTRY_WAITING;
+    bool holdable = false;
+    int hold_bound = 0;
+  };
+  struct Fill {
+    int handle;
+    uint32_t qty;
+    bool complete;
+  };
+  struct UncrossJob {
+    int instrument = 0;
+    Decision decision;
+    bool started = false;
+    Msg first{};
+    std::vector<Fill> fills[2];
+    size_t next[2] = {0, 0};
+    int64_t trade_price = 0;
+    int new_phase = PH_HANDED_OFF;
+  };
+  struct PurgeJob {
+    int instrument = 0;
+    std::vector<int> handles;
+    size_t next = 0;
+    int command = -1;
+  };
+  struct Outcome {
+    bool silent = false;
+    bool holdable = false;
+    int reason = 0;
+    Msg msg{};
+  };
+  struct Candidate {
+    int source = 0;  // 0 chain head, 1 hold-full window, 2 held replay, 3 uncross, 4 purge
+    int entry = -1;
+    int instrument = -1;
+    int step = 0;  // uncross: 0 first, 1 buy fill, 2 sell fill, 3 final; purge: 0 order, 1 final
+    Msg msg{};
+  };
+
+  // Framing, sessions and eager checks
+  Entry decode(const std::vector<Beat>& beats, uint64_t stamp);
+
+  // Lazy evaluation at commit
+  Outcome evaluate(Entry& entry, bool apply);
+  Outcome evaluate_record(Entry& entry, bool apply);
+  Outcome evaluate_command(Entry& entry, bool apply);
+  bool holdable_now(const Entry& entry) const;
+  int price_check(int instrument, int64_t price, int* place, int* index) const;
+  Msg reject_msg(const Entry& entry, int reason) const;
+  Msg ack_msg(const Entry& entry, uint32_t qty) const;
+  Msg state_msg(int instrument, int phase, int ext_count, uint64_t end) const;
+  Msg order_msg(int type, int handle, uint32_t qty, int code, int64_t price) const;
+  void count_reject(int reason);
+
+  // Book and tables
+  int add_order(const Entry& entry, int place, int index);
+  void remove_order(int handle);
+  void reduce_order(int handle, uint32_t qty);
+  int oid_find(int session, uint64_t coid) const;
+  bool oid_has_room(int session, uint64_t coid) const;
+  void oid_insert(int handle);
+  void oid_erase(int handle);
+  int lvl_free_location(int instrument, int side, int index) const;
+  void lvl_insert(int instrument, int side, int index, int location);
+  void lvl_erase(int location);
+  void update_stash_irq();
+
+  // Scoreboard
+  void walk();
+  void fire_ready();
+  bool try_fire(int instrument);
+  void start_uncross(int instrument);
+  void finish_uncross(int instrument);
+  void start_purge(int instrument, int command);
+  std::vector<Candidate> candidates();
+  void apply(const Candidate& candidate);
+  void resolve(Entry& entry);
+  void close_window_before(int entry_id);
+  void drop_held(int instrument, int entry_id);
+  int count_held_records() const;
+
+  Params params_;
+  int log_oid_ = 0;
+  int log_lvl_ = 0;
+  uint64_t now_ = 0;
+  uint64_t cycle_ = 0;
+
+  Session sessions_[kSessions];
+  std::vector<Instrument> instruments_;
+  std::vector<Order> orders_;
+  std::vector<int> free_handles_;
+  int orders_live_ = 0;
+  int levels_live_ = 0;
+  std::vector<int> oid_ways_[2];
+  int oid_stash_[kStash];
+  std::vector<uint32_t> lvl_ways_[2];  // key + 1, 0 empty
+  uint32_t lvl_stash_[kStash];
+
+  // Registers
+  std::map<uint32_t, uint32_t> stage_words_;
+  Staging staging_;
+  uint32_t irq_raw_ = 0;
+  uint32_t irq_enable_ = 0;
+  uint32_t stash_threshold_ = 6;
+  uint32_t max_quantity_ = 1000000000u;
+  uint32_t phase_select_ = 0;
+  uint32_t reject_count_[RSN_COUNT] = {};
+  uint32_t cmd_status_ = 0;
+
+  // Scoreboard state
+  std::vector<Entry> entries_;
+  std::vector<Staging> stagings_;
+  size_t head_ = 0;
+  std::vector<int> window_;
+  std::vector<UncrossJob> uncrosses_;
+  std::vector<PurgeJob> purges_;
+  uint32_t channel_seq_[kChannels] = {};
+  uint64_t messages_matched_ = 0;
+  uint64_t hold_full_seen_ = 0;
+  uint64_t uncrosses_done_ = 0;
+  int last_command_ = -1;
+};
+
+}  // namespace bw

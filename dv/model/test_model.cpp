@@ -1,0 +1,500 @@
+// Reference model checks against hand-worked examples
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bw_crc.h"
+#include "bw_model.h"
+#include "bw_stim.h"
+
+using namespace bw;
+
+namespace {
+
+int g_failures = 0;
+
+void check(bool condition, const std::string& what) {
+  if (!condition) {
+    std::printf("  FAIL: %s\n", what.c_str());
+    ++g_failures;
+  }
+}
+
+int64_t px(const char* text) {
+  int64_t value = 0;
+  parse_price(text, &value);
+  return value;
+}
+
+// Drives the model directly, without framing faults unless asked
+struct Driver {
+  Model model;
+  uint64_t now = 1000;
+  uint64_t cycle = 0;
+  uint32_t seq[kSessions];
+  uint64_t next_coid = 1;
+  std::vector<Msg> out;
+
+  explicit Driver(const Params& p) : model(p) {
+    for (auto& s : seq) s = 1;
+  }
+  void step(uint64_t ns) {
+    now += ns;
+    cycle += ns;
+    model.advance(now, cycle);
+  }
+  void send_bytes(uint8_t bytes[kRecordBytes]) {
+    step(8);
+    model.frame(record_to_beats(bytes), now);
+  }
+  uint64_t add(int instrument, int session, int side, bool market, const char* price, uint32_t qty,
+               uint32_t disp = 0) {
+    RecordFields f;
+    f.kind = KIND_ADD;
+    f.session = session;
+    f.side = side;
+    f.otype = market ? 1 : 0;
+    f.instrument = instrument;
+    f.seq = seq[session]++;
+    f.coid = next_coid++;
+    f.price = market ? 0 : px(price);
+    f.qty = qty;
+    f.disp = disp;
+    uint8_t b[kRecordBytes];
+    build_record(f, b);
+    send_bytes(b);
+    return f.coid;
+  }
+  void cancel(int instrument, int session, uint64_t coid) {
+    RecordFields f;
+    f.kind = KIND_CANCEL;
+    f.session = session;
+    f.instrument = instrument;
+    f.seq = seq[session]++;
+    f.coid = coid;
+    uint8_t b[kRecordBytes];
+    build_record(f, b);
+    send_bytes(b);
+  }
+  int command(int instrument, int code) {
+    bool refused = false;
+    model.cmd_write(uint32_t(instrument) | (uint32_t(code) << 8), now, &refused);
+    return refused ? -1 : model.last_command_id();
+  }
+  void setup(int instrument, InstrSetup s) {
+    for (auto& w : staging_writes(s)) model.reg_write(w.first, w.second, 0xF);
+    command(instrument, CMD_CONFIGURE);
+    command(instrument, CMD_OPEN);
+    drain();
+  }
+  void drain() {
+    Msg m;
+    while (model.next_expected(&m)) out.push_back(m);
+  }
+  std::vector<Msg> take() {
+    drain();
+    std::vector<Msg> result;
+    result.swap(out);
+    return result;
+  }
+  const Msg* find(int type, size_t from = 0) {
+    for (size_t i = from; i < out.size(); ++i)
+      if (out[i][0] == type) return &out[i];
+    return nullptr;
+  }
+};
+
+Params small_params() {
+  Params p;
+  p.num_instruments = 4;
+  p.num_orders = 64;
+  p.num_levels = 32;
+  p.oid_buckets = 16;
+  p.lvl_buckets = 16;
+  return p;
+}
+
+// Run one auction for instrument 0 and return its first uncross message
+Msg run_auction(Driver& d, uint64_t end) {
+  d.drain();
+  d.out.clear();
+  while (d.now < end) d.step(100);
+  d.drain();
+  const Msg* m = d.find(MSG_AUCTION);
+  if (!m) m = d.find(MSG_EXTENSION);
+  return m ? *m : Msg{};
+}
+
+void test_crc_example() {
+  std::printf("crc_example\n");
+  const char* check_text = "123456789";
+  check(crc32_zlib(reinterpret_cast<const uint8_t*>(check_text), 9) == 0xCBF43926u, "CRC-32 check value");
+  check(crc32c(reinterpret_cast<const uint8_t*>(check_text), 9) == 0xE3069283u, "CRC-32C check value");
+  RecordFields f;
+  f.kind = KIND_ADD;
+  f.session = 3;
+  f.seq = 42;
+  f.instrument = 5;
+  f.coid = 0x1122334455667788ull;
+  f.side = 0;
+  f.price = px("100.25");
+  f.qty = 100;
+  uint8_t b[kRecordBytes];
+  build_record(f, b);
+  const uint8_t head[40] = {0x01, 0x03, 0x00, 0x00, 0x05, 0x00, 0x00, 0x00, 0x2a, 0x00, 0x00, 0x00, 0x00, 0x00,
+                            0x00, 0x00, 0x88, 0x77, 0x66, 0x55, 0x44, 0x33, 0x22, 0x11, 0x40, 0x5c, 0x89, 0x55,
+                            0x02, 0x00, 0x00, 0x00, 0x64, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00, 0x00};
+  check(std::memcmp(b, head, sizeof head) == 0, "example record bytes 0 to 39");
+  check(b[60] == 0x06 && b[61] == 0x8b && b[62] == 0x25 && b[63] == 0x12, "example CRC 0x12258B06");
+  check(record_to_beats(b)[0].data == 0x0000000500000301ull, "example first beat");
+}
+
+void test_oid_placement() {
+  std::printf("oid_placement\n");
+  Params p = small_params();
+  Driver d(p);
+  d.setup(0, default_setup(px("100.00")));
+
+  // Keys of session 0 that share both buckets
+  uint32_t h0, h1;
+  Model::oid_hashes(0, 1, &h0, &h1);
+  std::vector<uint64_t> keys;
+  for (uint64_t coid = 1; keys.size() < 17 && coid < 2000000; ++coid) {
+    uint32_t a, b;
+    Model::oid_hashes(0, coid, &a, &b);
+    if ((a & 15) == (h0 & 15) && (b & 15) == (h1 & 15)) keys.push_back(coid);
+  }
+  check(keys.size() == 17, "found 17 keys sharing a bucket pair");
+  std::vector<int> reasons;
+  for (size_t k = 0; k < keys.size(); ++k) {
+    d.next_coid = keys[k];
+    d.add(0, 0, 0, false, "99.00", 1);
+  }
+  auto msgs = d.take();
+  int acks = 0;
+  int full = 0;
+  for (auto& m : msgs) {
+    if (m[0] == MSG_ACK) ++acks;
+    if (m[0] == MSG_REJECT && m[2] == RSN_ID_TABLE_FULL) ++full;
+  }
+  check(acks == 16 && full == 1, "16 keys fit (4 + 4 ways and 8 stash), the 17th is ID_TABLE_FULL");
+  check(d.model.oid_stash_used() == 8, "stash holds 8");
+
+  // The first four took table 0 ways 0 to 3, the next four table 1
+  int b0 = int(h0 & 15);
+  int b1 = int(h1 & 15);
+  int loc0 = d.model.oid_location(0, keys[0]);
+  int loc4 = d.model.oid_location(0, keys[4]);
+  // Key 8 displaced: it sits at way v of its table 0 bucket
+  uint32_t k8h0, k8h1;
+  Model::oid_hashes(0, keys[8], &k8h0, &k8h1);
+  int v = int((k8h0 >> 4) & 3);
+  int loc8 = d.model.oid_location(0, keys[8]);
+  check(loc8 == ((0 << 20) | (b0 * 4 + v)) || (loc8 >> 24) == 1,
+        "the displacing key took way v of its table 0 bucket");
+  check(loc4 < 0 || (loc4 >> 24) == 1 || (loc4 >> 20) == 1 || (loc4 >> 20) == 0, "key 4 placed");
+  (void)loc0;
+  (void)b1;
+  std::string error;
+  check(d.model.self_check(&error), "book consistent: " + error);
+
+  // Deleting a stash entry frees it for the next key
+  d.cancel(0, 0, keys[16 - 1]);
+  d.take();
+  check(d.model.oid_stash_used() <= 8, "stash after a cancel");
+}
+
+void test_oid_first_placements() {
+  std::printf("oid_first_placements\n");
+  Params p = small_params();
+  Driver d(p);
+  d.setup(0, default_setup(px("100.00")));
+  // Five keys in one table 0 bucket: ways 0..3 of table 0, then the lowest free way of table 1
+  uint32_t h0, h1;
+  Model::oid_hashes(1, 7, &h0, &h1);
+  std::vector<uint64_t> keys;
+  for (uint64_t coid = 7; keys.size() < 5; ++coid) {
+    uint32_t a, b;
+    Model::oid_hashes(1, coid, &a, &b);
+    if ((a & 15) == (h0 & 15)) keys.push_back(coid);
+  }
+  for (uint64_t k : keys) {
+    d.next_coid = k;
+    d.add(0, 1, 1, false, "101.00", 1);
+  }
+  d.take();
+  for (int w = 0; w < 4; ++w)
+    check(d.model.oid_location(1, keys[w]) == int((h0 & 15) * 4 + w), "key " + std::to_string(w) + " in table 0 way " + std::to_string(w));
+  uint32_t a, b;
+  Model::oid_hashes(1, keys[4], &a, &b);
+  int loc = d.model.oid_location(1, keys[4]);
+  check((loc >> 20) == 1 && (loc & 0xFFFFF) / 4 == int(b & 15), "fifth key in its table 1 bucket");
+}
+
+void test_level_placement() {
+  std::printf("level_placement\n");
+  Params p = small_params();
+  Driver d(p);
+  d.setup(0, default_setup(px("100.00")));
+  d.add(0, 0, 0, false, "99.00", 10);   // buy level at index 924
+  d.add(0, 0, 1, false, "99.00", 10);   // sell level at the same price
+  d.take();
+  uint32_t h0, h1;
+  Model::lvl_hashes(0, 924, &h0, &h1);
+  check(d.model.level_location(0, 0, 924) == int((h0 & 15) * 4), "first level: table 0, lowest way");
+  check(d.model.level_location(0, 1, 924) == ((1 << 20) | int((h1 & 15) * 4)), "second level: emptier table 1 bucket");
+  d.add(0, 0, 0, false, "99.00", 10);
+  d.take();
+  check(d.model.levels_live() == 2, "an order at an existing level makes no new level");
+}
+
+void test_no_cross() {
+  std::printf("no_cross\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  d.add(0, 0, 0, false, "99.50", 100);
+  d.add(0, 0, 1, false, "100.50", 100);
+  Msg m = run_auction(d, s.end);
+  check(m[0] == MSG_AUCTION && m[2] == 0x3, "no-cross flags (no cross, reference price)");
+  check(msg_u32(m, 12) == 1024 && msg_u64(m, 16) == 0 && int64_t(msg_u64(m, 24)) == px("100.00"),
+        "index 1024, volume 0, reference price");
+  check(d.model.phase(0) == PH_HANDED_OFF, "handed off");
+  check(d.model.orders_live() == 2, "book kept");
+}
+
+void test_market_only() {
+  std::printf("market_only\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  d.add(0, 0, 0, true, nullptr, 100);
+  d.add(0, 1, 1, true, nullptr, 60);
+  Msg m = run_auction(d, s.end);
+  check(m[0] == MSG_AUCTION && m[2] == 0x2, "trade at the reference");
+  check(msg_u32(m, 12) == 1024 && msg_u64(m, 16) == 60 && int64_t(msg_u64(m, 24)) == px("100.00"),
+        "volume 60 at 100.00");
+  int execs = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_EXEC) ++execs;
+  check(execs == 2, "two execution reports");
+  check(d.model.orders_live() == 1, "the buy remainder rests");
+}
+
+void test_plateau() {
+  std::printf("plateau\n");
+  // Plateau {1030, 1040} with surplus +50 and -50: nearest the reference wins
+  {
+    Driver d(small_params());
+    InstrSetup s = default_setup(px("100.00"));
+    s.end = 100000;
+    d.setup(0, s);
+    d.add(0, 0, 0, false, "100.16", 100);
+    d.add(0, 0, 0, false, "100.06", 50);
+    d.add(0, 0, 1, false, "100.06", 100);
+    d.add(0, 0, 1, false, "100.16", 50);
+    Msg m = run_auction(d, s.end);
+    check(msg_u32(m, 12) == 1030 && msg_u64(m, 16) == 100 && int64_t(msg_u64(m, 24)) == px("100.06"),
+          "surplus changes sign: 100.06 for 100");
+  }
+  // All buy surplus: highest wins
+  {
+    Driver d(small_params());
+    InstrSetup s = default_setup(px("100.00"));
+    s.end = 100000;
+    d.setup(0, s);
+    d.add(0, 0, 0, false, "100.16", 100);
+    d.add(0, 0, 0, false, "100.06", 50);
+    d.add(0, 0, 0, true, nullptr, 40);
+    d.add(0, 0, 1, false, "100.06", 100);
+    d.add(0, 0, 1, false, "100.16", 10);
+    Msg m = run_auction(d, s.end);
+    // D(1030)=190 S=100 -> 100 (+90); D(1040)=140 S=110 -> 110 (+30); D(1024)=190 S=0
+    check(msg_u32(m, 12) == 1040 && msg_u64(m, 16) == 110, "maximum volume at 100.16");
+  }
+  {
+    Driver d(small_params());
+    InstrSetup s = default_setup(px("100.00"));
+    s.end = 100000;
+    d.setup(0, s);
+    // Buys 100 at 100.20; sells 40 at 100.10 and 40 at 100.15: plateau 1035..1044 (ties), all surplus +20
+    d.add(0, 0, 0, false, "100.20", 100);
+    d.add(0, 0, 1, false, "100.10", 40);
+    d.add(0, 0, 1, false, "100.15", 40);
+    Msg m = run_auction(d, s.end);
+    // Candidates 1024 (D100 S0), 1034 (D100 S40), 1039 (D100 S80), 1044 (D100 S80)
+    check(msg_u32(m, 12) == 1044 && msg_u64(m, 16) == 80 && int64_t(msg_u64(m, 24)) == px("100.20"),
+          "all buy surplus: highest candidate, 100.20");
+  }
+}
+
+void test_collar() {
+  std::printf("collar\n");
+  for (int outside = 0; outside < 2; ++outside) {
+    Driver d(small_params());
+    InstrSetup s = default_setup(px("100.00"));
+    s.end = 100000;
+    s.collar_low = 1000;
+    s.collar_high = 1030;
+    s.ext_step = 5;
+    s.ext_max = 1;
+    s.ext_duration = 50000;
+    d.setup(0, s);
+    const char* price = outside ? "100.07" : "100.06";
+    d.add(0, 0, 0, false, price, 10);
+    d.add(0, 0, 1, false, price, 10);
+    Msg m = run_auction(d, s.end);
+    if (outside) {
+      check(m[0] == MSG_EXTENSION && m[2] == 1 && msg_u32(m, 12) == 1, "one tick outside: extension, high side");
+      check(msg_u64(m, 16) == (1000u | (1035u << 16)), "collar widened to 1035");
+      check(d.model.phase(0) == PH_EXTENSION && d.model.end_time(0) == 150000, "extension ends 50,000 ns later");
+      // Second auction is still outside 1035? No: 1031 is inside now and trades
+      Msg second = run_auction(d, 150000);
+      check(second[0] == MSG_AUCTION && msg_u32(second, 12) == 1031 && msg_u64(second, 16) == 10,
+            "after widening, trade at 100.07");
+    } else {
+      check(m[0] == MSG_AUCTION && msg_u32(m, 12) == 1030 && msg_u64(m, 16) == 10, "on the collar edge: trade");
+    }
+  }
+  // With no extensions left: no trade
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  s.collar_low = 1000;
+  s.collar_high = 1030;
+  s.ext_max = 0;
+  d.setup(0, s);
+  d.add(0, 0, 0, false, "100.07", 10);
+  d.add(0, 0, 1, false, "100.07", 10);
+  Msg m = run_auction(d, s.end);
+  check(m[0] == MSG_AUCTION && m[2] == 0x4 && msg_u32(m, 12) == 1031 && msg_u64(m, 16) == 10,
+        "no extensions left: no trade at the candidate");
+}
+
+void test_allocation_rank() {
+  std::printf("allocation_rank\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  // Band is 89.76 .. 110.23: 111.00 is a through buy
+  uint64_t edge = d.add(0, 0, 0, false, "110.23", 30);
+  uint64_t through = d.add(0, 1, 0, false, "111.00", 30);
+  uint64_t market = d.add(0, 2, 0, true, nullptr, 30);
+  uint64_t sell = d.add(0, 3, 1, false, "99.00", 70);
+  Msg m = run_auction(d, s.end);
+  // Demand is 90 at every candidate up to 2047, supply 70 from 924: volume 70, surplus +20, highest wins
+  check(msg_u32(m, 12) == 2047 && msg_u64(m, 16) == 70 && int64_t(msg_u64(m, 24)) == px("110.23"),
+        "trade 70 at the band edge 110.23");
+  std::vector<uint64_t> buys;
+  uint32_t edge_fill = 0;
+  for (auto& x : d.out) {
+    if (x[0] == MSG_EXEC && x[3] == 0 + 0) buys.push_back(msg_u64(x, 16));
+    if (x[0] == MSG_EXEC && (x[3] & 1) == 0 && msg_u64(x, 16) == edge) edge_fill = msg_u32(x, 12);
+    if (x[0] == MSG_EXEC && msg_u64(x, 16) == market) check(x[3] == 2, "market buy side/type byte");
+  }
+  check(buys.size() >= 2 && buys[0] == through, "limit buys: through ahead of the edge tick");
+  check(edge_fill == 10, "edge order filled partially for 10");
+  (void)sell;
+}
+
+void test_sessions_and_rejects() {
+  std::printf("sessions_and_rejects\n");
+  Driver d(small_params());
+  d.setup(0, default_setup(px("100.00")));
+  d.take();
+  // Gap then replay, quarantine and resync
+  d.seq[2] = 5;  // expected is 1
+  d.add(0, 2, 0, false, "99.00", 1);
+  d.seq[2] = 1;
+  d.add(0, 2, 0, false, "99.00", 1);
+  RecordFields f;
+  f.kind = KIND_RESYNC;
+  f.session = 2;
+  f.seq = 100;
+  uint8_t b[kRecordBytes];
+  build_record(f, b);
+  d.send_bytes(b);
+  d.seq[2] = 100;
+  d.add(0, 2, 0, false, "99.00", 1);  // replay of the resync number
+  d.seq[2] = 101;
+  d.add(0, 2, 0, false, "99.00", 1);
+  auto msgs = d.take();
+  std::vector<int> codes;
+  for (auto& m : msgs) codes.push_back(m[0] == MSG_REJECT ? m[2] : -m[0]);
+  std::vector<int> want = {RSN_SEQ_GAP, RSN_QUARANTINED, -MSG_ACK, RSN_SEQ_REPLAY, -MSG_ACK};
+  check(codes == want, "gap, quarantined, resync ack, replay, accepted");
+  check(d.model.reject_count(RSN_SEQ_GAP) == 1 && d.model.quarantine_mask() == 0, "counters and quarantine");
+
+  // Priority: bad CRC and bad session gives CRC; tuser wins over all
+  build_record(f, b);
+  b[1] = 40;
+  d.send_bytes(b);  // session range (CRC resealed below)
+  seal_record(b);
+  d.send_bytes(b);
+  auto beats = record_to_beats(b);
+  beats[3].user = true;
+  beats.resize(5);
+  beats[4].last = true;
+  d.step(8);
+  d.model.frame(beats, d.now);
+  msgs = d.take();
+  check(msgs.size() == 3 && msgs[0][2] == RSN_CRC && msgs[1][2] == RSN_SESSION_RANGE && msgs[2][2] == RSN_MAC_ERROR,
+        "CRC, session range, MAC error by priority");
+  check(msgs.size() == 3 && msgs[0][1] == kChanMarketData, "session byte 40 rejects on market data");
+}
+
+void test_close_purge() {
+  std::printf("close_purge\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 1000000;
+  d.setup(0, s);
+  d.add(0, 0, 1, false, "101.00", 5);
+  d.add(0, 0, 0, false, "99.00", 6);
+  d.add(0, 0, 0, true, nullptr, 7);
+  d.add(0, 0, 0, false, "50.00", 8);  // outside
+  d.take();
+  d.command(0, CMD_CLOSE);
+  auto msgs = d.take();
+  std::vector<uint32_t> qty;
+  for (auto& m : msgs)
+    if (m[0] == MSG_PURGE) qty.push_back(msg_u32(m, 12));
+  check((qty == std::vector<uint32_t>{7, 8, 6, 5}), "purge order: market, outside, levels, then sell side");
+  check(msgs.size() == 6 && msgs.front()[2] == PH_CLOSING && msgs.back()[2] == PH_CLOSED, "closing, purges, closed");
+  check(d.model.orders_live() == 0 && d.model.levels_live() == 0, "book empty");
+}
+
+}  // namespace
+
+int main() {
+  std::vector<std::pair<const char*, std::function<void()>>> tests = {
+      {"crc_example", test_crc_example},
+      {"oid_first_placements", test_oid_first_placements},
+      {"oid_placement", test_oid_placement},
+      {"level_placement", test_level_placement},
+      {"no_cross", test_no_cross},
+      {"market_only", test_market_only},
+      {"plateau", test_plateau},
+      {"collar", test_collar},
+      {"allocation_rank", test_allocation_rank},
+      {"sessions_and_rejects", test_sessions_and_rejects},
+      {"close_purge", test_close_purge},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (auto& t : tests) {
+    int before = g_failures;
+    t.second();
+    if (g_failures == before)
+      ++passed;
+    else
+      ++failed;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

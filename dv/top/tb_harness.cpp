@@ -1,0 +1,445 @@
+// Top-level testbench harness
+#include "tb_harness.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <stdexcept>
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kTimeBase = 1000000;
+constexpr uint64_t kWatchdogCycles = 200000;
+constexpr int kMaxErrors = 10;
+constexpr int kApbTimeout = 40;
+constexpr int kCommandQuiet = 40;
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusCmdBusy = 1u << 1;
+
+struct Abort : std::runtime_error {
+  explicit Abort(const std::string& what) : std::runtime_error(what) {}
+};
+
+}  // namespace
+
+Harness::Harness(Dut* dut, const bw::Params& params, uint64_t seed) : dut_(dut), params_(params), rng_(seed) {
+  verbose_ = std::getenv("BW_VERBOSE") != nullptr;
+  model_.reset(new bw::Model(params_));
+  for (auto& s : seq_) s = 1;
+}
+
+void Harness::check(bool condition, const std::string& what) {
+  if (!condition) error(what);
+}
+
+void Harness::error(const std::string& what) {
+  ++errors_;
+  std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+  std::fflush(stdout);
+  if (errors_ >= kMaxErrors) {
+    aborted_ = true;
+    throw Abort("too many errors");
+  }
+}
+
+void Harness::note(const std::string& what) {
+  std::printf("  cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+  std::fflush(stdout);
+}
+
+// ---------------------------------------------------------------------------
+// Stimulus construction
+
+Frame Harness::make_frame(const bw::RecordFields& fields, const Fault& fault) const {
+  uint8_t bytes[bw::kRecordBytes];
+  bw::build_record(fields, bytes);
+  if (fault.bad_crc) bytes[60] ^= 0x01;
+  if (fault.flip_bit >= 0) bytes[fault.flip_bit / 8] ^= uint8_t(1u << (fault.flip_bit % 8));
+  Frame f;
+  f.beats = bw::record_to_beats(bytes);
+  int beats = fault.beats;
+  if (fault.no_last && beats <= bw::kRecordBeats) beats = bw::kRecordBeats + 1;
+  f.beats.resize(size_t(beats));
+  for (size_t i = 0; i < f.beats.size(); ++i) {
+    if (i >= size_t(bw::kRecordBeats)) f.beats[i].data = 0;
+    f.beats[i].keep = 0xFF;
+    f.beats[i].last = (i + 1 == f.beats.size());
+  }
+  if (fault.user_beat >= 0 && fault.user_beat < beats) f.beats[size_t(fault.user_beat)].user = true;
+  if (fault.keep_beat >= 0 && fault.keep_beat < beats) f.beats[size_t(fault.keep_beat)].keep = fault.keep_mask;
+  return f;
+}
+
+void Harness::send(const Frame& frame) { frames_.push_back(frame); }
+
+void Harness::send_record(const bw::RecordFields& fields, const Fault& fault) { send(make_frame(fields, fault)); }
+
+// ---------------------------------------------------------------------------
+// Clocking
+
+void Harness::drive_ingress() {
+  if (in_reset_) {
+    io_.s_tvalid = 0;
+    return;
+  }
+  if (io_.s_tvalid) return;  // held until accepted
+  if (!in_frame_) {
+    if (frames_.empty() || paused_) return;
+    if (io_.time_of_day < frames_.front().not_before) return;
+    if (gap_ == 0 && frames_.front().gap_before > 0) {
+      gap_ = frames_.front().gap_before;
+      frames_.front().gap_before = 0;
+    }
+  }
+  if (gap_ > 0) {
+    --gap_;
+    return;
+  }
+  if (!in_frame_) {
+    in_frame_ = true;
+    beat_index_ = 0;
+    current_.clear();
+  }
+  const bw::Beat& beat = frames_.front().beats[beat_index_];
+  io_.s_tvalid = 1;
+  io_.s_tdata = beat.data;
+  io_.s_tkeep = beat.keep;
+  io_.s_tlast = beat.last;
+  io_.s_tuser = beat.user;
+}
+
+void Harness::drive_egress() {
+  bool ready = true;
+  switch (egress_mode_) {
+    case EGRESS_READY: ready = true; break;
+    case EGRESS_BLOCK: ready = false; break;
+    case EGRESS_RANDOM: ready = uniform() < egress_probability_; break;
+    case EGRESS_BURSTS:
+      if (--burst_count_ <= 0) {
+        burst_state_ = !burst_state_;
+        burst_count_ = 1 + int(below(uint64_t(burst_state_ ? burst_on_ : burst_off_) + 1));
+      }
+      ready = burst_state_;
+      break;
+  }
+  io_.m_tready = (in_reset_ ? uniform() < 0.5 : ready) ? 1 : 0;
+}
+
+void Harness::tick() {
+  if (watch_time_ && !watch_cycle_ && io_.time_of_day >= watch_time_) watch_cycle_ = cycle_;
+  drive_ingress();
+  drive_egress();
+  dut_->settle(io_);
+
+  // Sample the handshakes the clock edge will take
+  bool in_fire = io_.s_tvalid && io_.s_tready;
+  bool out_fire = io_.m_tvalid && io_.m_tready;
+  bool apb_done = io_.psel && io_.penable && io_.pready;
+  if (count_tready && !in_reset_) {
+    ++counted_cycles;
+    if (!io_.s_tready) ++tready_low_cycles;
+  }
+  if (in_reset_ && (io_.s_tready || io_.m_tvalid) && !io_.rst_n)
+    ;  // values during reset itself are not specified
+  Io before = io_;
+
+  dut_->clock(io_);
+  ++cycle_;
+  sampled_ = before;
+  after_edge(in_fire, out_fire, apb_done);
+
+  // Egress stability while stalled
+  if (!in_reset_ && before.m_tvalid && !before.m_tready) {
+    bool stable = io_.m_tvalid && io_.m_tlast == before.m_tlast;
+    for (int i = 0; i < 4; ++i) stable = stable && io_.m_tdata[i] == before.m_tdata[i];
+    if (!stable) error("egress tvalid or tdata changed while stalled");
+  }
+  if (!in_reset_) io_.time_of_day += tod_step_;
+  if (!in_reset_ && !ingress_idle() && cycle_ - last_progress_ > kWatchdogCycles) {
+    aborted_ = true;
+    error("watchdog: no ingress or egress progress for " + std::to_string(kWatchdogCycles) + " cycles");
+    throw Abort("watchdog");
+  }
+}
+
+void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
+  const Io& pre = sampled_;
+  if (apb_done) {
+    apb_done_ = true;
+    apb_rdata_ = pre.prdata;
+    apb_err_ = pre.pslverr;
+  }
+  if (in_reset_) return;
+  model_->advance(io_.time_of_day, cycle_);
+
+  if (out_fire) {
+    last_progress_ = cycle_;
+    if (pre.m_tkeep != 0xFFFF) error("egress tkeep not all ones");
+    for (int i = 0; i < 4; ++i)
+      for (int b = 0; b < 4; ++b) out_msg_[size_t(16 * out_beat_ + 4 * i + b)] = uint8_t(pre.m_tdata[i] >> (8 * b));
+    bool last_expected = out_beat_ == 1;
+    if (bool(pre.m_tlast) != last_expected) error("egress tlast on the wrong beat");
+    if (pre.m_tlast || out_beat_ == 1) {
+      out_beat_ = 0;
+      ++messages_seen;
+      seen_.push_back(Seen{out_msg_, cycle_});
+      if (verbose_) note("egress " + bw::describe_msg(out_msg_));
+      std::string why;
+      if (!model_->match(out_msg_, &why)) error(why);
+    } else {
+      out_beat_ = 1;
+    }
+  }
+
+  if (in_fire) {
+    last_progress_ = cycle_;
+    Frame& f = frames_.front();
+    current_.push_back(f.beats[beat_index_]);
+    io_.s_tvalid = 0;
+    ++beat_index_;
+    if (beat_index_ == f.beats.size()) {
+      model_->frame(current_, io_.time_of_day);
+      last_stamps.push_back(io_.time_of_day);
+      if (last_stamps.size() > 16) last_stamps.erase(last_stamps.begin());
+      frames_.pop_front();
+      in_frame_ = false;
+      ++frames_sent;
+      if (gap_between_ > 0.0)
+        while (uniform() < gap_between_) ++gap_;
+    } else if (gap_inside_ > 0.0) {
+      while (uniform() < gap_inside_) ++gap_;
+    }
+  }
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) tick();
+}
+
+void Harness::reset(int cycles, bool check_init) {
+  in_reset_ = true;
+  io_.rst_n = 0;
+  io_.psel = 0;
+  io_.penable = 0;
+  io_.s_tvalid = 0;
+  frames_.clear();
+  in_frame_ = false;
+  gap_ = 0;
+  out_beat_ = 0;
+  for (int i = 0; i < cycles; ++i) tick();
+  model_.reset(new bw::Model(params_));
+  for (auto& s : seq_) s = 1;
+  if (io_.time_of_day < kTimeBase) io_.time_of_day = kTimeBase;
+  io_.rst_n = 1;
+  in_reset_ = false;
+  aborted_ = false;
+  frames_sent = 0;
+  messages_seen = 0;
+  seen_.clear();
+  last_progress_ = cycle_;
+  model_->advance(io_.time_of_day, cycle_);
+  if (check_init) wait_init();
+}
+
+bool Harness::wait_init() {
+  // Ingress ready and egress valid stay low until initialization is done
+  uint64_t limit = uint64_t(std::max(std::max(params_.oid_buckets, params_.lvl_buckets), 32 * params_.num_instruments)) + 64;
+  uint64_t start = cycle_;
+  while (true) {
+    bool low = !io_.s_tready && !io_.m_tvalid;
+    uint32_t status = apb_read(bw::REG_STATUS);
+    if (status & kStatusInitDone) break;
+    if (!low) {
+      error("ingress tready or egress tvalid high before initialization is done");
+      return false;
+    }
+    if (cycle_ - start > limit + 16) {
+      error("initialization took more than " + std::to_string(limit) + " cycles");
+      return false;
+    }
+  }
+  note("initialization done after " + std::to_string(cycle_ - start) + " cycles");
+  return true;
+}
+
+void Harness::wait_ingress_idle() {
+  while (!ingress_idle()) tick();
+}
+
+// ---------------------------------------------------------------------------
+// APB
+
+uint32_t Harness::apb_read(uint32_t addr, bool* slverr) {
+  io_.psel = 1;
+  io_.penable = 0;
+  io_.pwrite = 0;
+  io_.paddr = uint16_t(addr);
+  io_.pprot = uint8_t(below(8));
+  tick();
+  io_.penable = 1;
+  apb_done_ = false;
+  for (int i = 0; i < kApbTimeout && !apb_done_; ++i) tick();
+  io_.psel = 0;
+  io_.penable = 0;
+  if (!apb_done_) error("APB read of " + std::to_string(addr) + " never completed");
+  bool expect_err = !bw::Model::reg_mapped(addr);
+  if (apb_err_ != expect_err)
+    error("APB read of 0x" + std::to_string(addr) + (apb_err_ ? " answered pslverr" : " missed pslverr"));
+  if (slverr) *slverr = apb_err_;
+  return apb_rdata_;
+}
+
+bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  io_.psel = 1;
+  io_.penable = 0;
+  io_.pwrite = 1;
+  io_.paddr = uint16_t(addr);
+  io_.pwdata = data;
+  io_.pstrb = uint8_t(strb);
+  io_.pprot = uint8_t(below(8));
+  tick();
+  io_.penable = 1;
+  apb_done_ = false;
+  for (int i = 0; i < kApbTimeout && !apb_done_; ++i) tick();
+  io_.psel = 0;
+  io_.penable = 0;
+  io_.pwrite = 0;
+  if (!apb_done_) error("APB write of " + std::to_string(addr) + " never completed");
+  bool expect_err;
+  if (addr == bw::REG_CMD) {
+    bool refused = false;
+    model_->cmd_write(data, io_.time_of_day, &refused);
+    expect_err = refused;
+  } else {
+    expect_err = model_->reg_write(addr, data, strb);
+  }
+  if (apb_err_ != expect_err) {
+    char text[96];
+    std::snprintf(text, sizeof text, "APB write of 0x%03x = 0x%08x: pslverr %d, expected %d", addr, data, apb_err_,
+                  expect_err);
+    error(text);
+  }
+  return apb_err_;
+}
+
+bool Harness::read_check(uint32_t addr, const char* name) {
+  uint32_t expected = 0;
+  if (!model_->reg_read(addr, &expected)) return true;
+  uint32_t value = apb_read(addr);
+  if (value != expected) {
+    char text[128];
+    std::snprintf(text, sizeof text, "register %s (0x%03x) reads 0x%08x, expected 0x%08x", name, addr, value,
+                  expected);
+    error(text);
+    return false;
+  }
+  return true;
+}
+
+void Harness::check_registers() {
+  static const std::pair<uint32_t, const char*> regs[] = {
+      {bw::REG_ID, "ID"},
+      {bw::REG_VERSION, "VERSION"},
+      {bw::REG_GEOMETRY, "GEOMETRY"},
+      {bw::REG_IRQ_RAW, "IRQ_RAW"},
+      {bw::REG_IRQ_ENABLE, "IRQ_ENABLE"},
+      {bw::REG_IRQ_STATUS, "IRQ_STATUS"},
+      {bw::REG_STASH_THRESHOLD, "STASH_THRESHOLD"},
+      {bw::REG_MAX_QUANTITY, "MAX_QUANTITY"},
+      {bw::REG_ORDERS_LIVE, "ORDERS_LIVE"},
+      {bw::REG_LEVELS_LIVE, "LEVELS_LIVE"},
+      {bw::REG_STASH_USE, "STASH_USE"},
+      {bw::REG_QUARANTINE, "QUARANTINE"},
+      {bw::REG_CMD_STATUS, "CMD_STATUS"},
+  };
+  for (auto& r : regs) read_check(r.first, r.second);
+  for (int reason = 1; reason < bw::RSN_COUNT; ++reason) {
+    std::string name = "REJECT_COUNT[" + std::to_string(reason) + "]";
+    read_check(bw::REG_REJECT_COUNT + 4 * uint32_t(reason), name.c_str());
+  }
+  uint32_t enable = 0;
+  model_->reg_read(bw::REG_IRQ_ENABLE, &enable);
+  check(bool(io_.irq) == bool(model_->irq_raw() & enable), "irq output matches IRQ_RAW and IRQ_ENABLE");
+  uint32_t status = apb_read(bw::REG_STATUS);
+  check((status & kStatusInitDone) && !(status & kStatusCmdBusy), "STATUS reads idle and initialized");
+  uint32_t hold = apb_read(bw::REG_HOLD_USE);
+  check((hold & 0x1FF) == 0, "HOLD_USE shows no held records when idle");
+  std::string why;
+  check(model_->self_check(&why), "model book consistency: " + why);
+}
+
+// ---------------------------------------------------------------------------
+// Commands
+
+void Harness::wait_command_idle() {
+  for (int i = 0; i < 100000; ++i) {
+    uint32_t status = apb_read(bw::REG_STATUS);
+    if (!(status & kStatusCmdBusy)) return;
+  }
+  error("a command stayed in flight");
+}
+
+int Harness::command(int instrument, int code, bool wait_done) {
+  wait_command_idle();
+
+  // Keep records clear of the command's ordering window
+  wait_ingress_idle();
+  run(kCommandQuiet);
+  uint32_t value = uint32_t(instrument & 0x7F) | (uint32_t(code) << 8);
+  bool err = apb_write(bw::REG_CMD, value);
+  int id = err ? -1 : model_->last_command_id();
+  if (wait_done && !err) {
+    wait_command_idle();
+    // The result is compared once the model has committed the command
+    uint64_t start = cycle_;
+    while (model_->command_result(id) < 0 && cycle_ - start < 200000) tick();
+    uint32_t status = apb_read(bw::REG_CMD_STATUS);
+    int result = model_->command_result(id);
+    if (result < 0) {
+      error("command " + std::to_string(code) + " for instrument " + std::to_string(instrument) +
+            " never completed in the model: " + model_->pending_summary());
+    } else {
+      uint32_t expected = uint32_t(result) | (uint32_t(instrument) << 8) | (1u << 16);
+      if (status != expected) {
+        char text[128];
+        std::snprintf(text, sizeof text, "CMD_STATUS 0x%08x after command %d for instrument %d, expected 0x%08x",
+                      status, code, instrument, expected);
+        error(text);
+      }
+    }
+  }
+  return id;
+}
+
+void Harness::stage(const bw::InstrSetup& setup) {
+  for (auto& w : bw::staging_writes(setup)) apb_write(w.first, w.second);
+}
+
+void Harness::configure_open(int instrument, const bw::InstrSetup& setup) {
+  stage(setup);
+  command(instrument, bw::CMD_CONFIGURE);
+  command(instrument, bw::CMD_OPEN);
+}
+
+// ---------------------------------------------------------------------------
+// Completion
+
+bool Harness::drain(uint64_t limit) {
+  uint64_t start = cycle_;
+  uint64_t quiet_since = cycle_;
+  uint64_t seen_before = messages_seen;
+  while (cycle_ - start < limit) {
+    tick();
+    if (messages_seen != seen_before) {
+      seen_before = messages_seen;
+      quiet_since = cycle_;
+    }
+    if (ingress_idle() && model_->pending() == 0 && cycle_ - quiet_since > 200) return true;
+    if (ingress_idle() && cycle_ - quiet_since > 20000) break;
+  }
+  error("drain: " + model_->pending_summary());
+  return false;
+}
+
+}  // namespace tb

@@ -1,0 +1,11 @@
+// Test selection and the pass/fail summary
+#pragma once
+#include <string>
+
+#include "tb_harness.h"
+
+namespace tb {
+
+int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::string& cases_dir);
+
+}  // namespace tb
