@@ -23,6 +23,7 @@ module bw_ing_checker #(
     input logic             stamp_pop,
     input logic             out_push,
     input logic             out_push_ready,
+    input logic             stamp_push_ready,
     input logic [      5:0] stamp_count,
     input logic [     15:0] quarantine,
     input logic             quarantine_set
@@ -81,8 +82,19 @@ module bw_ing_checker #(
   else $error("output queue overflow");
 
   a_stamp_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> (int'(stamp_count) < STAMP_DEPTH))
-  else $error("token offered with the stamp queue full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready && s_axis_tlast |-> stamp_push_ready)
+  else $error("frame accepted with the stamp queue full");
+
+  a_stamp_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(stamp_count) <= STAMP_DEPTH && int'(stamp_count) >= frames_in - tokens_out)
+  else
+    $error(
+        "stamp queue holds %0d stamps for %0d frames not yet sent",
+        stamp_count,
+        frames_in - tokens_out
+    );
 
   a_stamp_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_front_valid)
@@ -114,6 +126,7 @@ bind bw_ing bw_ing_checker #(
     .stamp_pop        (stamp_pop),
     .out_push         (check_valid_reg),
     .out_push_ready   (out_push_ready),
+    .stamp_push_ready (stamp_push_ready),
     .stamp_count      (stamp_count),
     .quarantine       (quarantine),
     .quarantine_set   (quarantine_set)

@@ -43,6 +43,7 @@ module bw_ing #(
   localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH[OUT_COUNT_W-1:0];
   localparam integer STAMP_DEPTH = 32;
   localparam integer STAMP_COUNT_W = 6;
+  localparam [STAMP_COUNT_W-1:0] STAMP_LIMIT = STAMP_DEPTH[STAMP_COUNT_W-1:0];
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [31:0] CRC_FINAL_XOR = 32'hFFFF_FFFF;
   localparam [15:0] INSTR_LIMIT = NUM_INSTRUMENTS[15:0];
@@ -390,17 +391,18 @@ module bw_ing #(
   // Output queue, sized so the pipeline above never stalls
   wire out_valid;
   wire [`BW_TOK_W-1:0] out_data;
-  wire stamp_push_ready;
+  wire [STAMP_COUNT_W-1:0] stamp_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire out_push_ready;
   wire [OUT_COUNT_W-1:0] out_count;
-  wire [STAMP_COUNT_W-1:0] stamp_count;
+  wire stamp_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m_tok_valid = out_valid && stamp_push_ready;
+  assign m_tok_valid = out_valid;
   assign m_tok_data  = out_data;
   wire token_sent = m_tok_valid && m_tok_ready;
+  wire frame_accepted = beat_accept && s_axis_tlast;
 
   bw_fifo #(
       .WIDTH  (`BW_TOK_W),
@@ -418,7 +420,9 @@ module bw_ing #(
       .count  (out_count)
   );
 
-  // Stamps of tokens sent and not yet taken by the phase unit
+  // Stamps of frames whose last beat is in and whose token the phase unit has
+  // not yet taken. A stamp enters when the last beat is accepted, so a record
+  // still inside this unit already holds back its instrument's end.
   bw_fifo #(
       .WIDTH  (`BW_TIME_W),
       .DEPTH  (STAMP_DEPTH),
@@ -426,9 +430,9 @@ module bw_ing #(
   ) u_stamp_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(token_sent),
+      .s_valid(frame_accepted),
       .s_ready(stamp_push_ready),
-      .s_data (out_data[`BW_TOK_STAMP]),
+      .s_data (time_of_day),
       .m_valid(stamp_front_valid),
       .m_ready(stamp_pop),
       .m_data (stamp_front),
@@ -436,14 +440,17 @@ module bw_ing #(
   );
 
   // Count frames owed downstream, from the accepted tlast to the token handshake
-  reg [OUT_COUNT_W-1:0] owed_reg;
-  reg [OUT_COUNT_W-1:0] owed_next;
-  wire frame_accepted = beat_accept && s_axis_tlast;
+  reg [  OUT_COUNT_W-1:0] owed_reg;
+  reg [  OUT_COUNT_W-1:0] owed_next;
+  reg [STAMP_COUNT_W-1:0] stamp_count_next;
 
   always @* begin
     owed_next = owed_reg;
     if (frame_accepted && !token_sent) owed_next = owed_reg + 1'b1;
     if (!frame_accepted && token_sent) owed_next = owed_reg - 1'b1;
+    stamp_count_next = stamp_count;
+    if (frame_accepted && !(stamp_pop && stamp_front_valid)) stamp_count_next = stamp_count + 1'b1;
+    if (!frame_accepted && stamp_pop && stamp_front_valid) stamp_count_next = stamp_count - 1'b1;
   end
 
   always @(posedge clk) begin
@@ -452,7 +459,7 @@ module bw_ing #(
       ready_reg <= 1'b1;
     end else begin
       owed_reg  <= owed_next;
-      ready_reg <= (owed_next < OUT_LIMIT);
+      ready_reg <= (owed_next < OUT_LIMIT) && (stamp_count_next < STAMP_LIMIT);
     end
   end
 

@@ -303,6 +303,8 @@ class Bench {
     stamps_.clear();
     model_.reset();
     sent_ = 0;
+    popped_ = 0;
+    token_pending_stamp_ = false;
   }
 
   void queue(const Frame& f) { pending_.push_back(f); }
@@ -335,7 +337,9 @@ class Bench {
     t->m_tok_ready = (static_cast<int>(rng_() % 100) < knobs_.ready_percent) ? 1 : 0;
     t->stamp_pop = 0;
     t->eval();
-    if (t->stamp_front_valid && static_cast<int>(rng_() % 100) < knobs_.pop_percent) {
+    // The phase unit pops a stamp only for a token it has taken
+    if (t->stamp_front_valid && popped_ < sent_ &&
+        static_cast<int>(rng_() % 100) < knobs_.pop_percent) {
       t->stamp_pop = 1;
       t->eval();
     }
@@ -349,6 +353,11 @@ class Bench {
     // Beat handshake
     if (current_valid_ && t->s_axis_tready) {
       ++beats_accepted_;
+      if (current_.last) {
+        if (stamps_.size() >= kStampDepth) fail("last beat accepted with the stamp queue full");
+        pending_stamp_ = tod_;
+        token_pending_stamp_ = true;
+      }
       frame_beats_.push_back(current_);
       if (current_.last) {
         Frame f;
@@ -362,21 +371,23 @@ class Bench {
 
     // Token handshake
     if (!rst && t->m_tok_valid && t->m_tok_ready) {
-      if (stamps_.size() >= kStampDepth) fail("token sent with the stamp queue full");
       check_token(t->m_tok_data.data());
     }
 
     // Stamp front and pop
     if (!rst && t->stamp_front_valid) {
       if (stamps_.empty()) {
-        fail("stamp front valid with no token outstanding");
+        fail("stamp front valid with no stamp outstanding");
       } else if (t->stamp_front != stamps_.front()) {
         fail("stamp front mismatch");
       }
     } else if (!rst && !stamps_.empty()) {
-      fail("stamp front not valid with tokens outstanding");
+      fail("stamp front not valid with stamps outstanding");
     }
-    if (!rst && t->stamp_pop && !stamps_.empty()) stamps_.pop_front();
+    if (!rst && t->stamp_pop && !stamps_.empty()) {
+      stamps_.pop_front();
+      ++popped_;
+    }
     if (!rst && t->quarantine_set) ++quarantine_pulses_;
 
     t->clk = 1;
@@ -477,8 +488,6 @@ class Bench {
         fail(buf);
       }
     }
-    pending_stamp_ = e.stamp;
-    token_pending_stamp_ = true;
     last_reason_ = static_cast<int>(e.reason);
   }
 
@@ -493,6 +502,7 @@ class Bench {
   uint64_t sent_ = 0;
   uint64_t quarantine_pulses_ = 0;
   uint64_t beats_accepted_ = 0;
+  uint64_t popped_ = 0;
   bool enable_ = true;
   std::deque<Frame> pending_;
   Frame frame_now_;
