@@ -10,6 +10,9 @@
 
 #include "Vbw_agg.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -351,5 +354,8 @@ int main(int argc, char** argv) {
     std::printf("stopped: %s\n", e.what());
   }
   std::printf("%d passed, %d failed\n", bench.passed(), bench.failed() + (context->gotError() && bench.failed() == 0 ? 1 : 0));
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   return (bench.failed() > 0 || context->gotError()) ? 1 : 0;
 }

@@ -11,6 +11,9 @@
 
 #include "Vbw_bmp.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -575,5 +578,8 @@ int main(int argc, char** argv) {
   }
   const int failed = bench.failed() + ((context->gotError() && bench.failed() == 0) ? 1 : 0);
   std::printf("%d passed, %d failed\n", bench.passed(), failed);
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   return failed > 0 ? 1 : 0;
 }
