@@ -196,6 +196,7 @@ module bw_ctl #(
   wire                                  b_exec;
   wire                                  b_free;
   wire                                  b_cmd_block;
+  wire                                  b_may_retain;
   wire [               `BW_PHASE_W-1:0] b_phase;
   wire                                  b_held;
   wire                                  b_live;
@@ -298,8 +299,10 @@ module bw_ctl #(
   end
 
   // Pick the next event
+  // A record at or past its end may stay at the execute stage, so nothing follows it that cycle
   assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_token_reg[`BW_TOK_IS_CMD];
-  assign a_go = b_free && !b_cmd_block;
+  assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && b_ge_end;
+  assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block;
   assign rp_cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
 
   assign sel_done = a_go && done_cand_valid_reg;

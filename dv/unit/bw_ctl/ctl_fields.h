@@ -92,7 +92,7 @@ enum OpCode {
   OP_DONE = 12,
   OP_STATE = 14
 };
-enum Reason { RSN_INSTR_STATE = 15, RSN_HOLD_FULL = 16, RSN_UNSUPPORTED = 17 };
+enum Reason { RSN_KIND = 5, RSN_INSTR_STATE = 15, RSN_HOLD_FULL = 16, RSN_UNSUPPORTED = 17 };
 enum DoneFlag { DONE_PURGE = 0, DONE_EXTEND = 1 };
 
 template <int N>

@@ -271,6 +271,10 @@ struct Model {
       expect_global.push_back(record_op(t, OP_REJECT, t.reason));
       return;
     }
+    if (t.is_record() && !t.book_kind() && t.kind != K_RESYNC) {
+      expect_global.push_back(record_op(t, OP_REJECT, RSN_KIND));
+      return;
+    }
     if (t.is_record() && t.kind == K_RESYNC) {
       expect_global.push_back(record_op(t, OP_ACK, 0));
       return;

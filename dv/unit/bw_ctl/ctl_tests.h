@@ -308,22 +308,32 @@ static void reset_in_traffic(Bench& b) {
   b.ready_prob = 1.0;
 }
 
-static void random_traffic(Bench& b) {
+struct RandomPlan {
+  int instruments;
+  uint64_t cycles;
+  uint32_t done_delay_max;
+  double extend_prob;
+  int ext_max;
+  uint64_t ext_duration;
+};
+
+static void random_traffic(Bench& b, const RandomPlan& plan) {
   b.ready_prob = 0.75;
   b.tok_valid_prob = 0.8;
-  b.extend_prob = 0.4;
+  b.extend_prob = plan.extend_prob;
   b.tod_step_max = 3;
-  b.done_delay_max = 120;
+  b.done_delay_max = plan.done_delay_max;
   std::vector<int> all;
-  for (int i = 0; i < NUM_INSTRUMENTS; i++) all.push_back(i);
+  for (int i = 0; i < plan.instruments; i++) all.push_back(i);
   Config c = config_ending(b.tod + 3000);
-  c.ext_duration = 500;
+  c.ext_duration = plan.ext_duration;
+  c.ext_max = plan.ext_max;
   b.open_all(all, c);
 
-  const uint64_t cycles = 30000;
-  const uint64_t margin = 600;
-  uint64_t stop = b.cycle + cycles;
+  const uint64_t margin = 600 + 3 * plan.done_delay_max;
+  uint64_t stop = b.cycle + plan.cycles;
   int commands = 0;
+  int replayed_uncrosses = 0;
   while (b.cycle < stop) {
     if (b.pending.size() < 3) {
       if (b.chance(0.05)) {
@@ -331,14 +341,14 @@ static void random_traffic(Bench& b) {
       } else if (b.chance(0.02)) {
         b.send_record(b.rand_below(NUM_INSTRUMENTS), K_RESYNC);
       } else {
-        int i = b.rand_below(NUM_INSTRUMENTS);
+        int i = b.rand_below(plan.instruments);
         double r = (b.rng() % 100) / 100.0;
         b.send_record(i, r < 0.6 ? K_ADD : r < 0.95 ? K_CANCEL : K_MODIFY);
       }
     }
     // Commands never race an end, and the staged settings move only when none is in flight
     if (b.chance(0.01)) {
-      int i = b.rand_below(NUM_INSTRUMENTS);
+      int i = b.rand_below(plan.instruments);
       Instrument& s = b.model.inst[i];
       bool near_end = ((s.phase == PH_CALL || s.phase == PH_EXT) && s.end < b.tod + margin) ||
           (s.phase == PH_UNCROSS && s.end + s.ext_duration < b.tod + margin);
@@ -365,11 +375,13 @@ static void random_traffic(Bench& b) {
       }
     }
     if (b.model.held > HOLD_DEPTH - 32) b.error("random traffic came too close to a full queue");
+    bool was_held = b.dut->hold_used != 0;
     b.step();
+    if (was_held && b.dut->hold_used == 0) replayed_uncrosses++;
   }
   b.drain();
-  std::printf("  %d ops, %d commands, %zu uncrosses, hold high %d\n", b.ops_seen, commands,
-              b.uncross_order.size(), (int)b.dut->hold_high);
+  std::printf("  %d ops, %d commands, %zu uncrosses, hold high %d, queue emptied %d times, %d closing swaps\n",
+              b.ops_seen, commands, b.uncross_order.size(), (int)b.dut->hold_high, replayed_uncrosses, b.swaps);
   if ((int)b.dut->hold_used != b.model.held)
     b.error("hold_used %d, model holds %d", (int)b.dut->hold_used, b.model.held);
   b.ready_prob = 1.0;
@@ -377,6 +389,21 @@ static void random_traffic(Bench& b) {
   b.extend_prob = 0.0;
   b.tod_step_max = 1;
   b.done_delay_max = 40;
+}
+
+// Tokens that break the record path contract still get one answer each
+static void malformed_tokens(Bench& b) {
+  b.open_all({70}, config_ending(b.tod + 100000));
+  for (int kind : {0, 5, 6, 7}) {
+    Token t = b.record(70, kind);
+    t.kind_raw = kind;
+    b.send(t);
+    b.send_record(70, K_ADD);
+  }
+  b.send_command(70, 0);
+  b.drain();
+  b.send_command(71, 0);
+  b.drain();
 }
 
 static std::vector<TestCase> test_cases() {
@@ -393,6 +420,8 @@ static std::vector<TestCase> test_cases() {
       {"dr12_close_meets_held_records_dr11_reopen", close_meets_held},
       {"extension_collar_and_end", extension},
       {"reset_in_traffic", reset_in_traffic},
-      {"random_traffic", random_traffic},
+      {"malformed_tokens", malformed_tokens},
+      {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500}); }},
+      {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300}); }},
   };
 }

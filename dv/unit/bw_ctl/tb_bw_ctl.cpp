@@ -1,6 +1,9 @@
 // Phase control testbench
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <algorithm>
 #include <cinttypes>
@@ -73,6 +76,7 @@ class Bench {
   uint64_t last_op_cycle = 0;
   uint64_t last_take_cycle = 0;
   int ops_seen = 0;
+  int swaps = 0;
   uint32_t seq_counter = 1;
 
   explicit Bench(uint64_t seed) : rng(seed) {
@@ -253,6 +257,8 @@ class Bench {
     }
     if (queue->empty()) {
       error("unexpected op: %s", describe(o).c_str());
+    } else if (closing_swap(*queue, o)) {
+      swaps++;
     } else if (!(queue->front() == o)) {
       error("op mismatch\n  got      %s\n  expected %s", describe(o).c_str(),
             describe(queue->front()).c_str());
@@ -261,6 +267,34 @@ class Bench {
       queue->pop_front();
     }
     react(o);
+  }
+
+  static bool closed_state(const OpBits& o) {
+    return o.get(op::CODE) == OP_STATE && o.get(op::PHASE) == PH_CLOSED;
+  }
+  static bool state_reject(const OpBits& o) {
+    return o.get(op::CODE) == OP_REJECT && o.get(op::REASON) == RSN_INSTR_STATE;
+  }
+
+  // A record rejected while its instrument closes may land on either side of the closed state op
+  static bool closing_swap(std::deque<OpBits>& queue, const OpBits& o) {
+    const size_t window = 8;
+    if (queue.front() == o) return false;
+    if (closed_state(o)) {
+      for (size_t k = 1; k < queue.size() && k <= window; k++) {
+        if (!state_reject(queue[k - 1])) return false;
+        if (queue[k] == o) {
+          queue.erase(queue.begin() + k);
+          return true;
+        }
+      }
+      return false;
+    }
+    if (state_reject(o) && queue.size() >= 2 && closed_state(queue[0]) && queue[1] == o) {
+      queue.erase(queue.begin() + 1);
+      return true;
+    }
+    return false;
   }
 
   // Play the engine
@@ -427,6 +461,8 @@ class Bench {
     tok_presented = false;
     model.reset();
     overflow_pulses = 0;
+    ops_seen = 0;
+    swaps = 0;
     uncross_order.clear();
     in_reset = false;
   }
@@ -491,6 +527,9 @@ int main(int argc, char** argv) {
     }
     std::fflush(stdout);
   }
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
