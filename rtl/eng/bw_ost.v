@@ -107,21 +107,7 @@ module bw_ost #(
   localparam [2:0] S_WAIT = 3'd3;
   localparam [2:0] S_COMMIT = 3'd4;
 
-  // Static order fields
-  localparam integer ST_PRICE_LSB = 0;
-  localparam integer ST_TICK_LSB = ST_PRICE_LSB + `BW_PRICE_W;
-  localparam integer ST_PLACE_LSB = ST_TICK_LSB + `BW_TICK_W;
-  localparam integer ST_OTYPE_BIT = ST_PLACE_LSB + `BW_PLACE_W;
-  localparam integer ST_SIDE_BIT = ST_OTYPE_BIT + 1;
-  localparam integer ST_INSTR_LSB = ST_SIDE_BIT + 1;
-  localparam integer ST_COID_LSB = ST_INSTR_LSB + `BW_INSTR_W;
-  localparam integer ST_SESSION_LSB = ST_COID_LSB + `BW_COID_W;
-  localparam integer STATIC_W = ST_SESSION_LSB + `BW_SESSION_W;
-
-  // Quantities, links and locations
-  localparam integer QTY_W = 2 * `BW_QTY_W;
-  localparam integer LINK_W = 1 + `BW_HANDLE_W;
-  localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
+  // Queue and FIFO sizes
   localparam integer OP_COUNT_W = 2;
   localparam integer MSG_DEPTH = 4;
   localparam integer MSG_COUNT_W = 3;
@@ -131,58 +117,6 @@ module bw_ost #(
   localparam integer LIVE_W = 16;
   localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
 
-  // Special queues and queue fields
-  localparam [1:0] QK_LEVEL = 2'd0;
-  localparam [1:0] QK_MARKET = 2'd1;
-  localparam [1:0] QK_THROUGH = 2'd2;
-  localparam [1:0] QK_OUTSIDE = 2'd3;
-  localparam integer AGG_QUEUES_W = 282;
-  localparam integer LVL_KEY_W = 20;
-  localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
-
-
-  // Pick the queue an order rests in
-  function [1:0] queue_kind;
-    input otype;
-    input [`BW_PLACE_W-1:0] place;
-    begin
-      if ((otype == `BW_OTYPE_MARKET) || (place == `BW_PLACE_MARKET)) queue_kind = QK_MARKET;
-      else if (place == `BW_PLACE_IN_BAND) queue_kind = QK_LEVEL;
-      else if (place == `BW_PLACE_THROUGH) queue_kind = QK_THROUGH;
-      else queue_kind = QK_OUTSIDE;
-    end
-  endfunction
-
-  function [`BW_AGG_Q_W-1:0] agg_queue;
-    input [AGG_QUEUES_W-1:0] entry;
-    input [1:0] kind;
-    begin
-      case (kind)
-        QK_THROUGH: agg_queue = entry[`BW_AGG_THROUGH];
-        QK_OUTSIDE: agg_queue = entry[`BW_AGG_OUTSIDE];
-        default: agg_queue = entry[`BW_AGG_MARKET];
-      endcase
-    end
-  endfunction
-
-  function [`BW_AGG_ENTRY_W-1:0] agg_update;
-    input [`BW_AGG_ENTRY_W-1:0] entry;
-    input [1:0] kind;
-    input [`BW_AGG_Q_W-1:0] queue;
-    input [`BW_SUM_W-1:0] inband;
-    begin
-      agg_update = entry;
-      agg_update[`BW_AGG_INBAND] = inband;
-      case (kind)
-        QK_MARKET: agg_update[`BW_AGG_MARKET] = queue;
-        QK_THROUGH: agg_update[`BW_AGG_THROUGH] = queue;
-        QK_OUTSIDE: agg_update[`BW_AGG_OUTSIDE] = queue;
-        default: agg_update[`BW_AGG_MARKET] = entry[`BW_AGG_MARKET];
-      endcase
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------
   // Op queue and key stage
 
   wire                  opq_valid;
@@ -216,7 +150,6 @@ module bw_ost #(
   wire [`BW_HANDLE_W-1:0] nx_handle = nx_op_reg[`BW_OP_HANDLE];
   wire nx_needs_key = (nx_code == `BW_OP_ADD) || (nx_code == `BW_OP_CANCEL);
 
-  // ---------------------------------------------------------------------
   // Sequencer registers
 
   reg [2:0] state_reg;
@@ -275,8 +208,8 @@ module bw_ost #(
 
   // Deferred link of the old tail, and queued level and bitmap writes
   reg link_pending_reg;
-  reg [ORDER_W-1:0] link_addr_reg;
-  reg [LINK_W-1:0] link_data_reg;
+  reg [`BW_HANDLE_W-1:0] link_addr_reg;
+  reg [`BW_HANDLE_W-1:0] link_data_reg;
   reg lq_valid_reg;
   reg [`BW_LVL_LOC_W-1:0] lq_loc_reg;
   reg [`BW_LVL_ENTRY_W-1:0] lq_entry_reg;
@@ -288,23 +221,10 @@ module bw_ost #(
   reg [`BW_TICK_W-1:0] bq_tick_reg;
   reg [LIVE_W-1:0] orders_live_reg;
 
-  // Order read back from the store
-  reg ord_fresh_reg;
-  reg [STATIC_W-1:0] ord_static_reg;
-  reg [QTY_W-1:0] ord_qty_reg;
-  reg [LINK_W-1:0] ord_next_reg;
-  reg [LINK_W-1:0] ord_prev_reg;
-  reg [`BW_LVL_LOC_W-1:0] ord_lloc_reg;
-  reg [`BW_OID_LOC_W-1:0] ord_oloc_reg;
-
   // Inserts whose location notices may still be on their way
   reg [1:0] insert_age_reg;
 
-  // Walker responses
-  reg walk_buy_rsp_reg;
-  reg walk_sell_rsp_reg;
 
-  // ---------------------------------------------------------------------
   // Current op fields
 
   wire [`BW_OPCODE_W-1:0] c_code = cur_op_reg[`BW_OP_CODE];
@@ -331,202 +251,120 @@ module bw_ost #(
       (c_code == `BW_OP_FENCE) || (c_code == `BW_OP_DONE);
   wire c_is_simple = !c_is_add && !c_is_remove;
 
-  // ---------------------------------------------------------------------
-  // Order store RAMs
+  // Order store
 
-  wire walk_any = walk_buy_req_valid || walk_sell_req_valid;
-  wire [ORDER_W-1:0]  walk_addr = walk_buy_req_valid ? walk_buy_req_handle[ORDER_W-1:0] :
-      walk_sell_req_handle[ORDER_W-1:0];
-
-  wire [STATIC_W-1:0] static_rdata;
-  wire [QTY_W-1:0] qty_rdata;
-  wire [LINK_W-1:0] next_rdata;
-  wire [LINK_W-1:0] prev_rdata;
-  wire [`BW_LVL_LOC_W-1:0] lloc_rdata;
-  wire [`BW_OID_LOC_W-1:0] oloc_rdata;
-
+  wire walk_any;
   wire ord_read;
   wire chain_read;
-  wire [ORDER_W-1:0] ord_addr;
+  wire [`BW_HANDLE_W-1:0] ord_handle;
+  wire [`BW_SESSION_W-1:0] o_session;
+  wire [`BW_COID_W-1:0] o_coid;
+  wire [`BW_INSTR_W-1:0] o_instr;
+  wire o_side;
+  wire o_otype;
+  wire [`BW_PLACE_W-1:0] o_place;
+  wire [`BW_TICK_W-1:0] o_tick;
+  wire [`BW_PRICE_W-1:0] o_price;
+  wire [`BW_QTY_W-1:0] o_rem;
+  wire [`BW_QTY_W-1:0] o_disp;
+  wire o_next_valid;
+  wire [`BW_HANDLE_W-1:0] o_next_handle;
+  wire o_prev_valid;
+  wire [`BW_HANDLE_W-1:0] o_prev_handle;
+  wire [`BW_LVL_LOC_W-1:0] o_lloc;
+  wire [`BW_OID_LOC_W-1:0] o_oloc;
   reg st_we;
-  reg [ORDER_W-1:0] st_addr;
-  reg [STATIC_W-1:0] st_wdata;
   reg qty_we;
-  reg [ORDER_W-1:0] qty_addr;
-  reg [QTY_W-1:0] qty_wdata;
+  reg [`BW_HANDLE_W-1:0] qty_handle;
+  reg [`BW_QTY_W-1:0] qty_remaining;
+  reg [`BW_QTY_W-1:0] qty_displayed;
   reg next_we;
-  reg [ORDER_W-1:0] next_addr;
-  reg [LINK_W-1:0] next_wdata;
+  reg [`BW_HANDLE_W-1:0] next_handle;
+  reg next_link_valid;
+  reg [`BW_HANDLE_W-1:0] next_link;
   reg prev_we;
-  reg [ORDER_W-1:0] prev_addr;
-  reg [LINK_W-1:0] prev_wdata;
-  reg lloc_we;
-  reg [`BW_LVL_LOC_W-1:0] lloc_wdata;
-  reg fwd_qty_hit_reg;
-  reg [QTY_W-1:0] fwd_qty_reg;
-  reg fwd_next_hit_reg;
-  reg [LINK_W-1:0] fwd_next_reg;
-  reg fwd_prev_hit_reg;
-  reg [LINK_W-1:0] fwd_prev_reg;
-  wire link_go = link_pending_reg && !next_we;
+  reg [`BW_HANDLE_W-1:0] prev_handle;
+  reg prev_link_valid;
+  reg [`BW_HANDLE_W-1:0] prev_link;
+  wire link_done;
+  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc;
+  wire a_inband;
+  wire [`BW_HANDLE_W-1:0] free_handle;
 
-  bw_ram_sp #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (STATIC_W),
-      .ADDR_W(ORDER_W)
-  ) u_static (
-      .clk  (clk),
-      .en   (walk_any || ord_read || st_we),
-      .we   (!walk_any && st_we),
-      .addr (walk_any ? walk_addr : (st_we ? st_addr : ord_addr)),
-      .wdata(st_wdata),
-      .rdata(static_rdata)
+  bw_ost_store #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .ORDER_W   (ORDER_W)
+  ) u_store (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .walk_buy_req_valid      (walk_buy_req_valid),
+      .walk_buy_req_ready      (walk_buy_req_ready),
+      .walk_buy_req_handle     (walk_buy_req_handle),
+      .walk_buy_rsp_valid      (walk_buy_rsp_valid),
+      .walk_buy_rsp_next_valid (walk_buy_rsp_next_valid),
+      .walk_buy_rsp_next       (walk_buy_rsp_next),
+      .walk_buy_rsp_qty        (walk_buy_rsp_qty),
+      .walk_buy_rsp_price      (walk_buy_rsp_price),
+      .walk_sell_req_valid     (walk_sell_req_valid),
+      .walk_sell_req_ready     (walk_sell_req_ready),
+      .walk_sell_req_handle    (walk_sell_req_handle),
+      .walk_sell_rsp_valid     (walk_sell_rsp_valid),
+      .walk_sell_rsp_next_valid(walk_sell_rsp_next_valid),
+      .walk_sell_rsp_next      (walk_sell_rsp_next),
+      .walk_sell_rsp_qty       (walk_sell_rsp_qty),
+      .walk_sell_rsp_price     (walk_sell_rsp_price),
+      .walk_busy               (walk_any),
+      .read                    (ord_read),
+      .read_handle             (ord_handle),
+      .order_session           (o_session),
+      .order_coid              (o_coid),
+      .order_instr             (o_instr),
+      .order_side              (o_side),
+      .order_otype             (o_otype),
+      .order_place             (o_place),
+      .order_tick              (o_tick),
+      .order_price             (o_price),
+      .order_remaining         (o_rem),
+      .order_displayed         (o_disp),
+      .order_next_valid        (o_next_valid),
+      .order_next              (o_next_handle),
+      .order_prev_valid        (o_prev_valid),
+      .order_prev              (o_prev_handle),
+      .order_level_loc         (o_lloc),
+      .order_oid_loc           (o_oloc),
+      .add_write               (st_we),
+      .add_handle              (free_handle),
+      .add_session             (c_session),
+      .add_coid                (c_coid),
+      .add_instr               (c_instr),
+      .add_side                (c_side),
+      .add_otype               (c_otype),
+      .add_place               (c_place),
+      .add_tick                (c_tick),
+      .add_price               (c_price),
+      .add_level_loc           (a_inband ? a_lvl_loc : {`BW_LVL_LOC_W{1'b0}}),
+      .qty_write               (qty_we),
+      .qty_handle              (qty_handle),
+      .qty_remaining           (qty_remaining),
+      .qty_displayed           (qty_displayed),
+      .next_write              (next_we),
+      .next_handle             (next_handle),
+      .next_link_valid         (next_link_valid),
+      .next_link               (next_link),
+      .prev_write              (prev_we),
+      .prev_handle             (prev_handle),
+      .prev_link_valid         (prev_link_valid),
+      .prev_link               (prev_link),
+      .tail_link_valid         (link_pending_reg),
+      .tail_link_done          (link_done),
+      .tail_link_handle        (link_addr_reg),
+      .tail_link_next          (link_data_reg),
+      .oid_loc_valid           (oid_loc_valid),
+      .oid_loc_ready           (oid_loc_ready),
+      .oid_loc_handle          (oid_loc_handle),
+      .oid_loc_location        (oid_loc_location)
   );
 
-  // Quantities and links take a read and a write in one cycle, so fills overlap
-  bw_ram_1r1w #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (QTY_W),
-      .ADDR_W(ORDER_W)
-  ) u_qty (
-      .clk    (clk),
-      .rd_en  (walk_any || ord_read),
-      .rd_addr(walk_any ? walk_addr : ord_addr),
-      .rd_data(qty_rdata),
-      .wr_en  (qty_we),
-      .wr_addr(qty_addr),
-      .wr_data(qty_wdata)
-  );
-
-  bw_ram_1r1w #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (LINK_W),
-      .ADDR_W(ORDER_W)
-  ) u_next (
-      .clk    (clk),
-      .rd_en  (walk_any || ord_read),
-      .rd_addr(walk_any ? walk_addr : ord_addr),
-      .rd_data(next_rdata),
-      .wr_en  (next_we || link_go),
-      .wr_addr(next_we ? next_addr : link_addr_reg),
-      .wr_data(next_we ? next_wdata : link_data_reg)
-  );
-
-  bw_ram_1r1w #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (LINK_W),
-      .ADDR_W(ORDER_W)
-  ) u_prev (
-      .clk    (clk),
-      .rd_en  (ord_read),
-      .rd_addr(ord_addr),
-      .rd_data(prev_rdata),
-      .wr_en  (prev_we),
-      .wr_addr(prev_addr),
-      .wr_data(prev_wdata)
-  );
-
-  bw_ram_sp #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (`BW_LVL_LOC_W),
-      .ADDR_W(ORDER_W)
-  ) u_lloc (
-      .clk  (clk),
-      .en   (ord_read || lloc_we),
-      .we   (lloc_we),
-      .addr (lloc_we ? st_addr : ord_addr),
-      .wdata(lloc_wdata),
-      .rdata(lloc_rdata)
-  );
-
-  // Order-ID locations follow the table's notices, which take the port first
-  bw_ram_sp #(
-      .DEPTH (NUM_ORDERS),
-      .WIDTH (`BW_OID_LOC_W),
-      .ADDR_W(ORDER_W)
-  ) u_oloc (
-      .clk  (clk),
-      .en   (oid_loc_valid || ord_read),
-      .we   (oid_loc_valid),
-      .addr (oid_loc_valid ? oid_loc_handle[ORDER_W-1:0] : ord_addr),
-      .wdata(oid_loc_location),
-      .rdata(oloc_rdata)
-  );
-
-  assign oid_loc_ready = 1'b1;
-
-  // Walkers read next link, quantity and price; buy goes first
-  assign walk_buy_req_ready = 1'b1;
-  assign walk_sell_req_ready = !walk_buy_req_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      walk_buy_rsp_reg  <= 1'b0;
-      walk_sell_rsp_reg <= 1'b0;
-    end else begin
-      walk_buy_rsp_reg  <= walk_buy_req_valid;
-      walk_sell_rsp_reg <= walk_sell_req_valid && !walk_buy_req_valid;
-    end
-  end
-
-  assign walk_buy_rsp_valid = walk_buy_rsp_reg;
-  assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
-  assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
-  assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
-  assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
-  assign walk_sell_rsp_valid = walk_sell_rsp_reg;
-  assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
-  assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
-  assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
-  assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
-
-  // Use the RAM outputs in the cycle they arrive, the latched copy after
-  wire [STATIC_W-1:0] o_static = ord_fresh_reg ? static_rdata : ord_static_reg;
-  // A read in the cycle of a write to the same order gets the written value
-  wire [QTY_W-1:0] qty_now = fwd_qty_hit_reg ? fwd_qty_reg : qty_rdata;
-  wire [LINK_W-1:0] next_now = fwd_next_hit_reg ? fwd_next_reg : next_rdata;
-  wire [LINK_W-1:0] prev_now = fwd_prev_hit_reg ? fwd_prev_reg : prev_rdata;
-  wire [QTY_W-1:0] o_qtyw = ord_fresh_reg ? qty_now : ord_qty_reg;
-  wire [LINK_W-1:0] o_next = ord_fresh_reg ? next_now : ord_next_reg;
-  wire [LINK_W-1:0] o_prev = ord_fresh_reg ? prev_now : ord_prev_reg;
-  wire [`BW_LVL_LOC_W-1:0] o_lloc = ord_fresh_reg ? lloc_rdata : ord_lloc_reg;
-  wire [`BW_OID_LOC_W-1:0] o_oloc = ord_fresh_reg ? oloc_rdata : ord_oloc_reg;
-
-  wire [`BW_SESSION_W-1:0] o_session = o_static[ST_SESSION_LSB+:`BW_SESSION_W];
-  wire [`BW_COID_W-1:0] o_coid = o_static[ST_COID_LSB+:`BW_COID_W];
-  wire [`BW_INSTR_W-1:0] o_instr = o_static[ST_INSTR_LSB+:`BW_INSTR_W];
-  wire o_side = o_static[ST_SIDE_BIT];
-  wire o_otype = o_static[ST_OTYPE_BIT];
-  wire [`BW_PLACE_W-1:0] o_place = o_static[ST_PLACE_LSB+:`BW_PLACE_W];
-  wire [`BW_PRICE_W-1:0] o_price = o_static[ST_PRICE_LSB+:`BW_PRICE_W];
-  wire [`BW_QTY_W-1:0] o_rem = o_qtyw[`BW_QTY_W-1:0];
-  wire [`BW_QTY_W-1:0] o_disp = o_qtyw[QTY_W-1:`BW_QTY_W];
-  wire o_next_valid = o_next[LINK_VALID_BIT];
-  wire o_prev_valid = o_prev[LINK_VALID_BIT];
-  wire [`BW_HANDLE_W-1:0] o_next_handle = o_next[`BW_HANDLE_W-1:0];
-  wire [`BW_HANDLE_W-1:0] o_prev_handle = o_prev[`BW_HANDLE_W-1:0];
-
-  always @(posedge clk) begin
-    fwd_qty_hit_reg  <= ord_read && qty_we && (qty_addr == ord_addr);
-    fwd_next_hit_reg <= ord_read && next_we && (next_addr == ord_addr);
-    fwd_prev_hit_reg <= ord_read && prev_we && (prev_addr == ord_addr);
-    fwd_qty_reg      <= qty_wdata;
-    fwd_next_reg     <= next_wdata;
-    fwd_prev_reg     <= prev_wdata;
-  end
-
-  always @(posedge clk) begin
-    if (ord_fresh_reg) begin
-      ord_static_reg <= static_rdata;
-      ord_qty_reg    <= qty_now;
-      ord_next_reg   <= next_now;
-      ord_prev_reg   <= prev_now;
-      ord_lloc_reg   <= lloc_rdata;
-      ord_oloc_reg   <= oloc_rdata;
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Lookup results, taken live or from a two-entry FIFO
 
   wire                   ors_fifo_valid;
@@ -569,17 +407,15 @@ module bw_ost #(
   assign ors_take = !co_have_reg && ors_eff_valid && (c_is_add || c_is_cancel) &&
       ((state_reg == S_ISSUE) || (state_reg == S_WAIT));
 
-  // ---------------------------------------------------------------------
   // Free list
 
-  wire                    free_ready;
+  wire free_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Availability is implied by the live count
-  wire                    free_available;
+  wire free_available;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`BW_HANDLE_W-1:0] free_handle;
-  reg                     free_take;
-  reg                     free_give;
+  reg  free_take;
+  reg  free_give;
 
   bw_ost_free #(
       .NUM_ORDERS(NUM_ORDERS),
@@ -596,119 +432,90 @@ module bw_ost #(
       .free_count (free_handles)
   );
 
-  // ---------------------------------------------------------------------
   // Add: decide and build the new entries
 
-  wire [1:0] a_kind = queue_kind(c_otype, c_place);
-  wire a_inband = (a_kind == QK_LEVEL);
   // Responses are used in the cycle they arrive, the captured copy after
   wire probe_now = lvl_rsp_valid && lvl_wait_probe_reg;
   wire read_now = lvl_rsp_valid && !lvl_wait_probe_reg;
-  wire pr_buy_found = probe_now ? lvl_rsp_buy_found : pr_buy_found_reg;
-  wire pr_sell_found = probe_now ? lvl_rsp_sell_found : pr_sell_found_reg;
-  wire [`BW_LVL_LOC_W-1:0] pr_buy_loc = probe_now ? lvl_rsp_buy_location : pr_buy_loc_reg;
-  wire [`BW_LVL_LOC_W-1:0] pr_sell_loc = probe_now ? lvl_rsp_sell_location : pr_sell_loc_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] pr_buy_entry = probe_now ? lvl_rsp_buy_entry : pr_buy_entry_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] pr_sell_entry = probe_now ? lvl_rsp_sell_entry : pr_sell_entry_reg;
-  wire pr_free_valid = probe_now ? lvl_rsp_free_valid : pr_free_valid_reg;
-  wire [`BW_LVL_LOC_W-1:0] pr_free_loc = probe_now ? lvl_rsp_free_location : pr_free_loc_reg;
   wire co_found = co_have_reg ? co_found_reg : ors_eff[ORS_W-1];
   wire co_full = co_have_reg ? co_full_reg : ors_eff[ORS_W-2];
-
-  wire a_found = c_side ? pr_sell_found : pr_buy_found;
-  wire [`BW_LVL_LOC_W-1:0] a_found_loc = c_side ? pr_sell_loc : pr_buy_loc;
-  // The key bits of a probed entry are rebuilt from the op
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BW_LVL_ENTRY_W-1:0] a_found_entry = c_side ? pr_sell_entry : pr_buy_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [`BW_AGG_ENTRY_W-1:0] a_agg = (agg_rsp_valid && (w_side_reg == c_side)) ? agg_rsp_entry :
       ac_entry_reg[c_side];
-  wire [`BW_AGG_Q_W-1:0] a_aq = agg_queue(a_agg[AGG_QUEUES_W-1:0], a_kind);
-  wire a_owed = !co_found && !co_full;
-  reg [`BW_REASON_W-1:0] a_reason;
+  wire [`BW_REASON_W-1:0] a_reason;
+  wire a_owed;
+  wire a_new_level;
+  wire [`BW_LVL_ENTRY_W-1:0] a_lvl_entry;
+  wire a_old_tail_valid;
+  wire [`BW_HANDLE_W-1:0] aq_tail;
+  wire [`BW_AGG_ENTRY_W-1:0] a_agg_next;
 
-  always @(*) begin
-    if (co_found) a_reason = `BW_RSN_DUPLICATE_ID;
-    else if (orders_live_reg == ALL_ORDERS) a_reason = `BW_RSN_STORE_FULL;
-    else if (co_full) a_reason = `BW_RSN_ID_TABLE_FULL;
-    else if (a_inband && !a_found && !pr_free_valid) a_reason = `BW_RSN_LEVEL_TABLE_FULL;
-    else a_reason = `BW_RSN_NONE;
-  end
+  bw_ost_add u_add (
+      .instr         (c_instr),
+      .side          (c_side),
+      .otype         (c_otype),
+      .place         (c_place),
+      .tick          (c_tick),
+      .qty           (c_qty),
+      .handle        (free_handle),
+      .key_found     (co_found),
+      .key_full      (co_full),
+      .store_full    (orders_live_reg == ALL_ORDERS),
+      .buy_found     (probe_now ? lvl_rsp_buy_found : pr_buy_found_reg),
+      .buy_location  (probe_now ? lvl_rsp_buy_location : pr_buy_loc_reg),
+      .buy_entry     (probe_now ? lvl_rsp_buy_entry : pr_buy_entry_reg),
+      .sell_found    (probe_now ? lvl_rsp_sell_found : pr_sell_found_reg),
+      .sell_location (probe_now ? lvl_rsp_sell_location : pr_sell_loc_reg),
+      .sell_entry    (probe_now ? lvl_rsp_sell_entry : pr_sell_entry_reg),
+      .free_valid    (probe_now ? lvl_rsp_free_valid : pr_free_valid_reg),
+      .free_location (probe_now ? lvl_rsp_free_location : pr_free_loc_reg),
+      .totals        (a_agg),
+      .reason        (a_reason),
+      .owed          (a_owed),
+      .in_band       (a_inband),
+      .new_level     (a_new_level),
+      .level_location(a_lvl_loc),
+      .level_entry   (a_lvl_entry),
+      .tail_valid    (a_old_tail_valid),
+      .tail          (aq_tail),
+      .totals_next   (a_agg_next)
+  );
 
   wire a_accept = (a_reason == `BW_RSN_NONE);
 
-  // Queue the add joins, as head, tail, count and total
-  wire [`BW_HANDLE_W-1:0] aq_head = a_inband ? (a_found ? a_found_entry[`BW_LVL_HEAD] : {`BW_HANDLE_W{1'b0}}) :
-      a_aq[`BW_AGG_Q_HEAD];
-  wire [`BW_HANDLE_W-1:0] aq_tail = a_inband ? a_found_entry[`BW_LVL_TAIL] : a_aq[`BW_AGG_Q_TAIL];
-  wire [15:0] aq_count = a_inband ? (a_found ? a_found_entry[`BW_LVL_COUNT] : 16'd0) :
-      a_aq[`BW_AGG_Q_COUNT];
-  wire [`BW_SUM_W-1:0] aq_total = a_inband ? (a_found ? a_found_entry[`BW_LVL_QTY] : {`BW_SUM_W{1'b0}}) :
-      a_aq[`BW_AGG_Q_TOTAL];
-  wire a_old_tail_valid = (aq_count != 16'd0);
-  wire [`BW_HANDLE_W-1:0] an_head = a_old_tail_valid ? aq_head : free_handle;
-  wire [15:0] an_count = aq_count + 16'd1;
-  wire [`BW_SUM_W-1:0] an_total = aq_total + {SUM_PAD, c_qty};
-  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc = a_found ? a_found_loc : pr_free_loc;
-  reg [`BW_LVL_ENTRY_W-1:0] a_lvl_entry;
-  reg [`BW_AGG_Q_W-1:0] a_new_aq;
-  wire [`BW_SUM_W-1:0] a_inband_total = a_agg[`BW_AGG_INBAND] + (a_inband ? {SUM_PAD, c_qty} :
-      {`BW_SUM_W{1'b0}});
-
-  always @(*) begin
-    a_lvl_entry = {`BW_LVL_ENTRY_W{1'b0}};
-    a_lvl_entry[`BW_LVL_VALID] = 1'b1;
-    a_lvl_entry[`BW_LVL_INSTR] = c_instr;
-    a_lvl_entry[`BW_LVL_SIDE] = c_side;
-    a_lvl_entry[`BW_LVL_TICK] = c_tick;
-    a_lvl_entry[`BW_LVL_QTY] = an_total;
-    a_lvl_entry[`BW_LVL_COUNT] = an_count;
-    a_lvl_entry[`BW_LVL_HEAD] = an_head;
-    a_lvl_entry[`BW_LVL_TAIL] = free_handle;
-    a_new_aq = {an_total, an_count, free_handle, an_head};
-  end
-
-  // ---------------------------------------------------------------------
   // Cancel, fill and purge: remove quantity from the order and its queue
 
-  wire [1:0] r_kind = queue_kind(o_otype, o_place);
-  wire r_inband = (r_kind == QK_LEVEL);
   wire [`BW_LVL_ENTRY_W-1:0] r_lvl = (read_now && (w_side_reg == o_side)) ? lvl_rsp_read_entry :
       lc_entry_reg[o_side];
   wire [`BW_AGG_ENTRY_W-1:0] r_agg = (agg_rsp_valid && (w_side_reg == o_side)) ? agg_rsp_entry :
       ac_entry_reg[o_side];
-  wire [`BW_AGG_Q_W-1:0] r_aq = agg_queue(r_agg[AGG_QUEUES_W-1:0], r_kind);
-  wire [`BW_QTY_W-1:0] r_amount = c_is_fill ? c_fill_qty : o_rem;
-  wire r_complete = !c_is_fill || (o_rem == c_fill_qty);
-  wire [`BW_QTY_W-1:0] r_new_rem = o_rem - r_amount;
-  wire [`BW_HANDLE_W-1:0] rq_head = r_inband ? r_lvl[`BW_LVL_HEAD] : r_aq[`BW_AGG_Q_HEAD];
-  wire [`BW_HANDLE_W-1:0] rq_tail = r_inband ? r_lvl[`BW_LVL_TAIL] : r_aq[`BW_AGG_Q_TAIL];
-  wire [15:0] rq_count = r_inband ? r_lvl[`BW_LVL_COUNT] : r_aq[`BW_AGG_Q_COUNT];
-  wire [`BW_SUM_W-1:0] rq_total = r_inband ? r_lvl[`BW_LVL_QTY] : r_aq[`BW_AGG_Q_TOTAL];
-  wire [15:0] rn_count = rq_count - {15'd0, r_complete};
-  wire [`BW_SUM_W-1:0] rn_total = rq_total - {SUM_PAD, r_amount};
-  wire r_empty = (rn_count == 16'd0);
-  wire [`BW_HANDLE_W-1:0] rn_head = r_empty ? {`BW_HANDLE_W{1'b0}} :
-      ((r_complete && !o_prev_valid) ? o_next_handle : rq_head);
-  wire [`BW_HANDLE_W-1:0] rn_tail = r_empty ? {`BW_HANDLE_W{1'b0}} :
-      ((r_complete && !o_next_valid) ? o_prev_handle : rq_tail);
-  reg [`BW_LVL_ENTRY_W-1:0] r_new_lvl;
-  wire [`BW_AGG_Q_W-1:0] r_new_aq = {rn_total, rn_count, rn_tail, rn_head};
-  wire [`BW_SUM_W-1:0] r_inband_total = r_agg[`BW_AGG_INBAND] - (r_inband ? {SUM_PAD, r_amount} :
-      {`BW_SUM_W{1'b0}});
+  wire r_inband;
+  wire [`BW_QTY_W-1:0] r_amount;
+  wire r_complete;
+  wire [`BW_QTY_W-1:0] r_new_rem;
+  wire r_empty;
+  wire [`BW_LVL_ENTRY_W-1:0] r_new_lvl;
+  wire [`BW_AGG_ENTRY_W-1:0] r_agg_next;
 
-  always @(*) begin
-    r_new_lvl = {`BW_LVL_ENTRY_W{1'b0}};
-    r_new_lvl[LVL_KEY_W-1:0] = r_lvl[LVL_KEY_W-1:0];
-    if (r_empty) begin
-      r_new_lvl[`BW_LVL_VALID] = 1'b0;
-    end else begin
-      r_new_lvl[`BW_LVL_QTY]   = rn_total;
-      r_new_lvl[`BW_LVL_COUNT] = rn_count;
-      r_new_lvl[`BW_LVL_HEAD]  = rn_head;
-      r_new_lvl[`BW_LVL_TAIL]  = rn_tail;
-    end
-  end
+  bw_ost_remove u_remove (
+      .is_fill       (c_is_fill),
+      .fill_qty      (c_fill_qty),
+      .otype         (o_otype),
+      .place         (o_place),
+      .remaining     (o_rem),
+      .next_valid    (o_next_valid),
+      .next          (o_next_handle),
+      .prev_valid    (o_prev_valid),
+      .prev          (o_prev_handle),
+      .level         (r_lvl),
+      .totals        (r_agg),
+      .in_band       (r_inband),
+      .amount        (r_amount),
+      .complete      (r_complete),
+      .remaining_next(r_new_rem),
+      .queue_empty   (r_empty),
+      .level_next    (r_new_lvl),
+      .totals_next   (r_agg_next)
+  );
 
   // Cache hits for the order just read
   wire r_lvl_hit = !r_inband || (lc_valid_reg[o_side] && (lc_loc_reg[o_side] == o_lloc));
@@ -719,7 +526,6 @@ module bw_ost #(
   // Add needs its side's totals entry
   wire a_agg_hit = ac_valid_reg[c_side] && (ac_instr_reg[c_side] == c_instr);
 
-  // ---------------------------------------------------------------------
   // Per-state decisions
 
   // An add flushes a cached level only when it is removed or is the add's own
@@ -746,9 +552,8 @@ module bw_ost #(
   wire ord_port_ok = !walk_any && !oid_loc_valid && !link_pending_reg;
   wire ord_read_cancel = issue_go && c_is_cancel && e_have && e_found && ord_port_ok;
   wire ord_read_fill = issue_go && (c_is_fill || c_is_purge) && ord_port_ok && oid_settled;
-  assign ord_read = ord_read_cancel || ord_read_fill || chain_read;
-  assign ord_addr = chain_read ? nx_handle[ORDER_W-1:0] :
-      (c_is_cancel ? e_handle[ORDER_W-1:0] : c_handle[ORDER_W-1:0]);
+  assign ord_read   = ord_read_cancel || ord_read_fill || chain_read;
+  assign ord_handle = chain_read ? nx_handle : (c_is_cancel ? e_handle : c_handle);
 
   // New requests raised this cycle
   wire n_lvl_pr = issue_go && c_is_add && a_inband;
@@ -772,7 +577,6 @@ module bw_ost #(
   wire [`BW_LVL_LOC_W-1:0] e_loc = in_ord ? o_lloc : w_loc_reg;
   wire [`BW_OID_LOC_W-1:0] e_del_loc = in_ord ? (c_is_cancel ? co_loc_reg : o_oloc) : del_loc_reg;
 
-  // ---------------------------------------------------------------------
   // Level port: queued write, flush, write-back, read, probe
 
   wire flush_lvl_side = !flush_lvl_mask[0];
@@ -807,7 +611,6 @@ module bw_ost #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Totals port: flush, write-back, read
 
   wire flush_agg_side = !ac_dirty_reg[0];
@@ -833,7 +636,6 @@ module bw_ost #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Bitmap port from its queue register
 
   assign bmp_req_valid = bq_valid_reg;
@@ -844,7 +646,6 @@ module bw_ost #(
   wire bq_free = !bq_valid_reg || bmp_req_ready;
   wire lq_free = !lq_valid_reg || lvl_req_ready;
 
-  // ---------------------------------------------------------------------
   // Commit
 
   wire msgq_ready;
@@ -893,40 +694,41 @@ module bw_ost #(
 
   // Store writes of the committing op
   always @(*) begin
-    st_we      = commit_fire && add_ok;
-    st_addr    = free_handle[ORDER_W-1:0];
-    st_wdata   = {c_session, c_coid, c_instr, c_side, c_otype, c_place, c_tick, c_price};
-    lloc_we    = st_we;
-    lloc_wdata = a_inband ? a_lvl_loc : {`BW_LVL_LOC_W{1'b0}};
-    qty_we     = 1'b0;
-    qty_addr   = free_handle[ORDER_W-1:0];
-    qty_wdata  = {c_disp, c_qty};
-    next_we    = 1'b0;
-    next_addr  = free_handle[ORDER_W-1:0];
-    next_wdata = {LINK_W{1'b0}};
-    prev_we    = 1'b0;
-    prev_addr  = free_handle[ORDER_W-1:0];
-    prev_wdata = {a_old_tail_valid, aq_tail};
+    st_we           = commit_fire && add_ok;
+    qty_we          = 1'b0;
+    qty_handle      = free_handle;
+    qty_remaining   = c_qty;
+    qty_displayed   = c_disp;
+    next_we         = 1'b0;
+    next_handle     = free_handle;
+    next_link_valid = 1'b0;
+    next_link       = {`BW_HANDLE_W{1'b0}};
+    prev_we         = 1'b0;
+    prev_handle     = free_handle;
+    prev_link_valid = a_old_tail_valid;
+    prev_link       = aq_tail;
     if (commit_fire && add_ok) begin
       qty_we  = 1'b1;
       next_we = 1'b1;
       prev_we = 1'b1;
     end else if (commit_fire && rem_ok) begin
-      qty_we     = !r_complete;
-      qty_addr   = c_handle[ORDER_W-1:0];
-      qty_wdata  = {o_disp, r_new_rem};
-      next_we    = r_complete && o_prev_valid;
-      next_addr  = o_prev_handle[ORDER_W-1:0];
-      next_wdata = o_next;
-      prev_we    = r_complete && o_next_valid;
-      prev_addr  = o_next_handle[ORDER_W-1:0];
-      prev_wdata = o_prev;
+      qty_we          = !r_complete;
+      qty_handle      = c_handle;
+      qty_remaining   = r_new_rem;
+      qty_displayed   = o_disp;
+      next_we         = r_complete && o_prev_valid;
+      next_handle     = o_prev_handle;
+      next_link_valid = o_next_valid;
+      next_link       = o_next_handle;
+      prev_we         = r_complete && o_next_valid;
+      prev_handle     = o_next_handle;
+      prev_link_valid = o_prev_valid;
+      prev_link       = o_prev_handle;
     end
     free_take = commit_fire && add_ok;
     free_give = commit_fire && rem_ok && r_complete;
   end
 
-  // ---------------------------------------------------------------------
   // Order-ID port: the sequencer's write, else the next op's lookup
 
   wire oid_src_ins = commit_fire && add_owed;
@@ -961,7 +763,6 @@ module bw_ost #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Loading the next op
 
   wire nx_ready_for_seq = nx_valid_reg && (!nx_needs_key || nx_key_done_reg || key_fire);
@@ -994,7 +795,6 @@ module bw_ost #(
     if (opq_pop) nx_op_reg <= opq_data;
   end
 
-  // ---------------------------------------------------------------------
   // Sequencer state
 
   wire lvl_rsp_probe = lvl_rsp_valid && lvl_wait_probe_reg;
@@ -1026,7 +826,6 @@ module bw_ost #(
       t_oid_del_reg    <= 1'b0;
       lvl_wait_reg     <= 1'b0;
       agg_wait_reg     <= 1'b0;
-      ord_fresh_reg    <= 1'b0;
     end else begin
       t_lvl_wb_reg  <= t_lvl_wb_next;
       t_lvl_rd_reg  <= t_lvl_rd_next;
@@ -1036,7 +835,6 @@ module bw_ost #(
       t_oid_del_reg <= t_oid_del_next;
       lvl_wait_reg  <= lvl_wait_next;
       agg_wait_reg  <= agg_wait_next;
-      ord_fresh_reg <= ord_read;
       if (ors_take) co_have_reg <= 1'b1;
       if (del_fire || (in_ord && !n_oid_del)) seq_oid_pend_reg <= 1'b0;
       if (oid_src_ins && oid_req_ready) seq_oid_pend_reg <= 1'b0;
@@ -1128,7 +926,6 @@ module bw_ost #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Caches
 
   wire cache_side = o_side;
@@ -1188,15 +985,14 @@ module bw_ost #(
       ac_instr_reg[w_side_reg] <= w_instr_reg;
     end
     if (commit_fire && add_ok) begin
-      ac_entry_reg[c_side] <= agg_update(a_agg, a_kind, a_new_aq, a_inband_total);
+      ac_entry_reg[c_side] <= a_agg_next;
     end
     if (commit_fire && rem_ok) begin
-      ac_entry_reg[cache_side] <= agg_update(r_agg, r_kind, r_new_aq, r_inband_total);
+      ac_entry_reg[cache_side] <= r_agg_next;
       if (r_inband) lc_entry_reg[cache_side] <= r_new_lvl;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Deferred link, level write queue, bitmap queue, live count
 
   always @(posedge clk) begin
@@ -1208,12 +1004,12 @@ module bw_ost #(
       insert_age_reg   <= 2'd0;
     end else begin
       if (commit_fire && add_ok && a_old_tail_valid) link_pending_reg <= 1'b1;
-      else if (link_go) link_pending_reg <= 1'b0;
+      else if (link_done) link_pending_reg <= 1'b0;
 
       if (commit_fire && add_ok && a_inband) lq_valid_reg <= 1'b1;
       else if (lvl_req_ready) lq_valid_reg <= 1'b0;
 
-      if (commit_fire && ((add_ok && a_inband && !a_found) || (rem_ok && rem_level_empty)))
+      if (commit_fire && ((add_ok && a_new_level) || (rem_ok && rem_level_empty)))
         bq_valid_reg <= 1'b1;
       else if (bmp_req_ready) bq_valid_reg <= 1'b0;
 
@@ -1227,25 +1023,24 @@ module bw_ost #(
 
   always @(posedge clk) begin
     if (commit_fire && add_ok) begin
-      link_addr_reg <= aq_tail[ORDER_W-1:0];
-      link_data_reg <= {1'b1, free_handle};
+      link_addr_reg <= aq_tail;
+      link_data_reg <= free_handle;
     end
     if (commit_fire && add_ok && a_inband) begin
       lq_loc_reg    <= a_lvl_loc;
       lq_entry_reg  <= a_lvl_entry;
-      lq_create_reg <= !a_found;
+      lq_create_reg <= a_new_level;
     end
-    if (commit_fire && ((add_ok && a_inband && !a_found) || (rem_ok && rem_level_empty))) begin
+    if (commit_fire && ((add_ok && a_new_level) || (rem_ok && rem_level_empty))) begin
       bq_set_reg   <= add_ok;
       bq_instr_reg <= add_ok ? c_instr : o_instr;
       bq_side_reg  <= add_ok ? c_side : o_side;
-      bq_tick_reg  <= add_ok ? c_tick : r_lvl[`BW_LVL_TICK];
+      bq_tick_reg  <= add_ok ? c_tick : o_tick;
     end
   end
 
   assign orders_live = orders_live_reg;
 
-  // ---------------------------------------------------------------------
   // Message queue
 
   wire                   msgq_valid;

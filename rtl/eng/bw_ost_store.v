@@ -1,0 +1,315 @@
+// Order store RAMs and walker ports
+
+`include "bw_defs.vh"
+
+module bw_ost_store #(
+    parameter integer NUM_ORDERS = 32768,
+    parameter integer ORDER_W    = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Walkers
+    input  wire                    walk_buy_req_valid,
+    output wire                    walk_buy_req_ready,
+    input  wire [`BW_HANDLE_W-1:0] walk_buy_req_handle,
+    output wire                    walk_buy_rsp_valid,
+    output wire                    walk_buy_rsp_next_valid,
+    output wire [`BW_HANDLE_W-1:0] walk_buy_rsp_next,
+    output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
+    output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
+    input  wire                    walk_sell_req_valid,
+    output wire                    walk_sell_req_ready,
+    input  wire [`BW_HANDLE_W-1:0] walk_sell_req_handle,
+    output wire                    walk_sell_rsp_valid,
+    output wire                    walk_sell_rsp_next_valid,
+    output wire [`BW_HANDLE_W-1:0] walk_sell_rsp_next,
+    output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
+    output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
+    output wire                    walk_busy,
+
+    // Engine read of one order, fields valid from the next cycle
+    input  wire                     read,
+    input  wire [ `BW_HANDLE_W-1:0] read_handle,
+    output wire [`BW_SESSION_W-1:0] order_session,
+    output wire [   `BW_COID_W-1:0] order_coid,
+    output wire [  `BW_INSTR_W-1:0] order_instr,
+    output wire                     order_side,
+    output wire                     order_otype,
+    output wire [  `BW_PLACE_W-1:0] order_place,
+    output wire [   `BW_TICK_W-1:0] order_tick,
+    output wire [  `BW_PRICE_W-1:0] order_price,
+    output wire [    `BW_QTY_W-1:0] order_remaining,
+    output wire [    `BW_QTY_W-1:0] order_displayed,
+    output wire                     order_next_valid,
+    output wire [ `BW_HANDLE_W-1:0] order_next,
+    output wire                     order_prev_valid,
+    output wire [ `BW_HANDLE_W-1:0] order_prev,
+    output wire [`BW_LVL_LOC_W-1:0] order_level_loc,
+    output wire [`BW_OID_LOC_W-1:0] order_oid_loc,
+
+    // Engine writes
+    input wire                     add_write,
+    input wire [ `BW_HANDLE_W-1:0] add_handle,
+    input wire [`BW_SESSION_W-1:0] add_session,
+    input wire [   `BW_COID_W-1:0] add_coid,
+    input wire [  `BW_INSTR_W-1:0] add_instr,
+    input wire                     add_side,
+    input wire                     add_otype,
+    input wire [  `BW_PLACE_W-1:0] add_place,
+    input wire [   `BW_TICK_W-1:0] add_tick,
+    input wire [  `BW_PRICE_W-1:0] add_price,
+    input wire [`BW_LVL_LOC_W-1:0] add_level_loc,
+    input wire                     qty_write,
+    input wire [ `BW_HANDLE_W-1:0] qty_handle,
+    input wire [    `BW_QTY_W-1:0] qty_remaining,
+    input wire [    `BW_QTY_W-1:0] qty_displayed,
+    input wire                     next_write,
+    input wire [ `BW_HANDLE_W-1:0] next_handle,
+    input wire                     next_link_valid,
+    input wire [ `BW_HANDLE_W-1:0] next_link,
+    input wire                     prev_write,
+    input wire [ `BW_HANDLE_W-1:0] prev_handle,
+    input wire                     prev_link_valid,
+    input wire [ `BW_HANDLE_W-1:0] prev_link,
+
+    // Deferred link of an old tail, written when the next link RAM is free
+    input  wire                    tail_link_valid,
+    output wire                    tail_link_done,
+    input  wire [`BW_HANDLE_W-1:0] tail_link_handle,
+    input  wire [`BW_HANDLE_W-1:0] tail_link_next,
+
+    // Order-ID location notices
+    input  wire                     oid_loc_valid,
+    output wire                     oid_loc_ready,
+    input  wire [ `BW_HANDLE_W-1:0] oid_loc_handle,
+    input  wire [`BW_OID_LOC_W-1:0] oid_loc_location
+);
+
+  // Static order fields
+  localparam integer ST_PRICE_LSB = 0;
+  localparam integer ST_TICK_LSB = ST_PRICE_LSB + `BW_PRICE_W;
+  localparam integer ST_PLACE_LSB = ST_TICK_LSB + `BW_TICK_W;
+  localparam integer ST_OTYPE_BIT = ST_PLACE_LSB + `BW_PLACE_W;
+  localparam integer ST_SIDE_BIT = ST_OTYPE_BIT + 1;
+  localparam integer ST_INSTR_LSB = ST_SIDE_BIT + 1;
+  localparam integer ST_COID_LSB = ST_INSTR_LSB + `BW_INSTR_W;
+  localparam integer ST_SESSION_LSB = ST_COID_LSB + `BW_COID_W;
+  localparam integer STATIC_W = ST_SESSION_LSB + `BW_SESSION_W;
+
+  // Quantities and links
+  localparam integer QTY_W = 2 * `BW_QTY_W;
+  localparam integer LINK_W = 1 + `BW_HANDLE_W;
+  localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
+
+  wire walk_sell_only = walk_sell_req_valid && !walk_buy_req_valid;
+  wire [      ORDER_W-1:0] walk_addr = walk_buy_req_valid ? walk_buy_req_handle[ORDER_W-1:0] :
+      walk_sell_req_handle[ORDER_W-1:0];
+  wire [ORDER_W-1:0] read_addr = read_handle[ORDER_W-1:0];
+  wire [ORDER_W-1:0] add_addr = add_handle[ORDER_W-1:0];
+  wire [ORDER_W-1:0] qty_addr = qty_handle[ORDER_W-1:0];
+  wire [ORDER_W-1:0] next_addr = next_handle[ORDER_W-1:0];
+  wire [ORDER_W-1:0] prev_addr = prev_handle[ORDER_W-1:0];
+  wire [STATIC_W-1:0] static_wdata = {
+    add_session, add_coid, add_instr, add_side, add_otype, add_place, add_tick, add_price
+  };
+  wire [QTY_W-1:0] qty_wdata = {qty_displayed, qty_remaining};
+  wire [LINK_W-1:0] next_wdata = {next_link_valid, next_link};
+  wire [LINK_W-1:0] prev_wdata = {prev_link_valid, prev_link};
+  wire [LINK_W-1:0] tail_wdata = {1'b1, tail_link_next};
+  wire tail_go = tail_link_valid && !next_write;
+
+  wire [STATIC_W-1:0] static_rdata;
+  wire [QTY_W-1:0] qty_rdata;
+  wire [LINK_W-1:0] next_rdata;
+  wire [LINK_W-1:0] prev_rdata;
+  wire [`BW_LVL_LOC_W-1:0] lloc_rdata;
+  wire [`BW_OID_LOC_W-1:0] oloc_rdata;
+
+  reg fresh_reg;
+  reg fwd_qty_hit_reg;
+  reg [QTY_W-1:0] fwd_qty_reg;
+  reg fwd_next_hit_reg;
+  reg [LINK_W-1:0] fwd_next_reg;
+  reg fwd_prev_hit_reg;
+  reg [LINK_W-1:0] fwd_prev_reg;
+  reg [STATIC_W-1:0] static_reg;
+  reg [QTY_W-1:0] qty_reg;
+  reg [LINK_W-1:0] next_reg;
+  reg [LINK_W-1:0] prev_reg;
+  reg [`BW_LVL_LOC_W-1:0] lloc_reg;
+  reg [`BW_OID_LOC_W-1:0] oloc_reg;
+  reg walk_buy_rsp_reg;
+  reg walk_sell_rsp_reg;
+
+  assign walk_busy = walk_buy_req_valid || walk_sell_req_valid;
+
+  // Static fields and level locations are written only by adds, which wait for walkers
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (STATIC_W),
+      .ADDR_W(ORDER_W)
+  ) u_static (
+      .clk  (clk),
+      .en   (walk_busy || read || add_write),
+      .we   (!walk_busy && add_write),
+      .addr (walk_busy ? walk_addr : (add_write ? add_addr : read_addr)),
+      .wdata(static_wdata),
+      .rdata(static_rdata)
+  );
+
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (`BW_LVL_LOC_W),
+      .ADDR_W(ORDER_W)
+  ) u_lloc (
+      .clk  (clk),
+      .en   (read || add_write),
+      .we   (add_write),
+      .addr (add_write ? add_addr : read_addr),
+      .wdata(add_level_loc),
+      .rdata(lloc_rdata)
+  );
+
+  // Quantities and links take a read and a write in one cycle, so fills overlap
+  bw_ram_1r1w #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (QTY_W),
+      .ADDR_W(ORDER_W)
+  ) u_qty (
+      .clk    (clk),
+      .rd_en  (walk_busy || read),
+      .rd_addr(walk_busy ? walk_addr : read_addr),
+      .rd_data(qty_rdata),
+      .wr_en  (qty_write),
+      .wr_addr(qty_addr),
+      .wr_data(qty_wdata)
+  );
+
+  bw_ram_1r1w #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (LINK_W),
+      .ADDR_W(ORDER_W)
+  ) u_next (
+      .clk    (clk),
+      .rd_en  (walk_busy || read),
+      .rd_addr(walk_busy ? walk_addr : read_addr),
+      .rd_data(next_rdata),
+      .wr_en  (next_write || tail_go),
+      .wr_addr(next_write ? next_addr : tail_link_handle[ORDER_W-1:0]),
+      .wr_data(next_write ? next_wdata : tail_wdata)
+  );
+
+  bw_ram_1r1w #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (LINK_W),
+      .ADDR_W(ORDER_W)
+  ) u_prev (
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(read_addr),
+      .rd_data(prev_rdata),
+      .wr_en  (prev_write),
+      .wr_addr(prev_addr),
+      .wr_data(prev_wdata)
+  );
+
+  // Order-ID locations follow the table's notices, which take the port first
+  bw_ram_sp #(
+      .DEPTH (NUM_ORDERS),
+      .WIDTH (`BW_OID_LOC_W),
+      .ADDR_W(ORDER_W)
+  ) u_oloc (
+      .clk  (clk),
+      .en   (oid_loc_valid || read),
+      .we   (oid_loc_valid),
+      .addr (oid_loc_valid ? oid_loc_handle[ORDER_W-1:0] : read_addr),
+      .wdata(oid_loc_location),
+      .rdata(oloc_rdata)
+  );
+
+  assign oid_loc_ready = 1'b1;
+  assign tail_link_done = tail_go;
+
+  // Walkers read next link, quantity and price; buy goes first
+  assign walk_buy_req_ready = 1'b1;
+  assign walk_sell_req_ready = !walk_buy_req_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_buy_rsp_reg  <= 1'b0;
+      walk_sell_rsp_reg <= 1'b0;
+    end else begin
+      walk_buy_rsp_reg  <= walk_buy_req_valid;
+      walk_sell_rsp_reg <= walk_sell_only;
+    end
+  end
+
+  assign walk_buy_rsp_valid = walk_buy_rsp_reg;
+  assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
+  assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
+  assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+  assign walk_sell_rsp_valid = walk_sell_rsp_reg;
+  assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
+  assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
+  assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+
+  // A read in the cycle of a write to the same order gets the written value
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg <= 1'b0;
+    end else begin
+      fresh_reg <= read;
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_qty_hit_reg  <= read && qty_write && (qty_addr == read_addr);
+    fwd_next_hit_reg <= read && next_write && (next_addr == read_addr);
+    fwd_prev_hit_reg <= read && prev_write && (prev_addr == read_addr);
+    fwd_qty_reg      <= qty_wdata;
+    fwd_next_reg     <= next_wdata;
+    fwd_prev_reg     <= prev_wdata;
+  end
+
+  wire [ QTY_W-1:0] qty_now = fwd_qty_hit_reg ? fwd_qty_reg : qty_rdata;
+  wire [LINK_W-1:0] next_now = fwd_next_hit_reg ? fwd_next_reg : next_rdata;
+  wire [LINK_W-1:0] prev_now = fwd_prev_hit_reg ? fwd_prev_reg : prev_rdata;
+
+  // Use the RAM outputs in the cycle they arrive, the latched copy after
+  always @(posedge clk) begin
+    if (fresh_reg) begin
+      static_reg <= static_rdata;
+      qty_reg    <= qty_now;
+      next_reg   <= next_now;
+      prev_reg   <= prev_now;
+      lloc_reg   <= lloc_rdata;
+      oloc_reg   <= oloc_rdata;
+    end
+  end
+
+  wire [STATIC_W-1:0] order_static = fresh_reg ? static_rdata : static_reg;
+  wire [QTY_W-1:0] order_qty = fresh_reg ? qty_now : qty_reg;
+  wire [LINK_W-1:0] order_next_link = fresh_reg ? next_now : next_reg;
+  wire [LINK_W-1:0] order_prev_link = fresh_reg ? prev_now : prev_reg;
+
+  assign order_session = order_static[ST_SESSION_LSB+:`BW_SESSION_W];
+  assign order_coid = order_static[ST_COID_LSB+:`BW_COID_W];
+  assign order_instr = order_static[ST_INSTR_LSB+:`BW_INSTR_W];
+  assign order_side = order_static[ST_SIDE_BIT];
+  assign order_otype = order_static[ST_OTYPE_BIT];
+  assign order_place = order_static[ST_PLACE_LSB+:`BW_PLACE_W];
+  assign order_tick = order_static[ST_TICK_LSB+:`BW_TICK_W];
+  assign order_price = order_static[ST_PRICE_LSB+:`BW_PRICE_W];
+  assign order_remaining = order_qty[`BW_QTY_W-1:0];
+  assign order_displayed = order_qty[QTY_W-1:`BW_QTY_W];
+  assign order_next_valid = order_next_link[LINK_VALID_BIT];
+  assign order_next = order_next_link[`BW_HANDLE_W-1:0];
+  assign order_prev_valid = order_prev_link[LINK_VALID_BIT];
+  assign order_prev = order_prev_link[`BW_HANDLE_W-1:0];
+  assign order_level_loc = fresh_reg ? lloc_rdata : lloc_reg;
+  assign order_oid_loc = fresh_reg ? oloc_rdata : oloc_reg;
+
+endmodule
