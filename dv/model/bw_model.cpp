@@ -13,9 +13,6 @@ namespace bw {
 
 namespace {
 
-// A record that reaches its instrument shortly after an uncross ended may still be held
-constexpr uint64_t kGraceCycles = 1000;
-
 constexpr uint32_t kIdValue = 0x42574155u;
 constexpr uint32_t kVersionValue = 0x00010000u;
 constexpr int kInstrMask = 0x7F;
@@ -625,8 +622,7 @@ void Model::frame(const std::vector<Beat>& beats, uint64_t stamp) {
 
 bool Model::holdable_now(const Entry& e) const {
   const Instrument& ins = instruments_[e.instrument];
-  if (ins.uncross >= 0 || !ins.held.empty()) return true;
-  return ins.had_final && cycle_ - ins.last_final_cycle < kGraceCycles;
+  return ins.uncross >= 0 || !ins.held.empty();
 }
 
 Model::Outcome Model::evaluate(Entry& e, bool apply) {
@@ -1263,7 +1259,8 @@ int Model::distinct_prices(int instrument) const {
   return int(indices.size());
 }
 
-size_t Model::pending() const {
+size_t Model::pending() {
+  walk();
   size_t count = 0;
   for (size_t i = head_; i < entries_.size(); ++i)
     if (entries_[i].state != ENTRY_DONE) ++count;
@@ -1275,10 +1272,9 @@ size_t Model::pending() const {
   return count;
 }
 
-std::string Model::pending_summary() const {
-  Model* self = const_cast<Model*>(this);
-  self->walk();
-  std::vector<Candidate> cands = self->candidates();
+std::string Model::pending_summary() {
+  walk();
+  std::vector<Candidate> cands = candidates();
   std::ostringstream text;
   text << pending() << " expected messages or jobs outstanding";
   for (const Candidate& c : cands) text << "\n    next allowed: " << describe_msg(c.msg);

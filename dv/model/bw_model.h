@@ -206,8 +206,8 @@ class Model {
 
   // Scoreboard: match one egress message. Returns false with a reason on mismatch
   bool match(const Msg& msg, std::string* error);
-  size_t pending() const;
-  std::string pending_summary() const;
+  size_t pending();
+  std::string pending_summary();
   // Take the first message the model allows next, as if the block had sent it
   bool next_expected(Msg* msg, uint32_t pick = 0);
   // Distinct in-band prices with a level on either side

@@ -25,6 +25,7 @@ struct Abort : std::runtime_error {
 
 Harness::Harness(Dut* dut, const bw::Params& params, uint64_t seed) : dut_(dut), params_(params), rng_(seed) {
   verbose_ = std::getenv("BW_VERBOSE") != nullptr;
+  trace_ = std::getenv("BW_MOCK_TRACE") != nullptr;
   model_.reset(new bw::Model(params_));
   for (auto& s : seq_) s = 1;
 }
@@ -136,6 +137,8 @@ void Harness::tick() {
   bool in_fire = io_.s_tvalid && io_.s_tready;
   bool out_fire = io_.m_tvalid && io_.m_tready;
   bool apb_done = io_.psel && io_.penable && io_.pready;
+  if (!in_reset_ && io_.m_tvalid && !io_.m_tready) ++egress_stall_cycles;
+  if (!in_reset_ && in_frame_ && !io_.s_tvalid) ++ingress_gap_cycles;
   if (count_tready && !in_reset_) {
     ++counted_cycles;
     if (!io_.s_tready) ++tready_low_cycles;
@@ -184,9 +187,11 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
       out_beat_ = 0;
       ++messages_seen;
       seen_.push_back(Seen{out_msg_, cycle_});
+      ++tally[{out_msg_[0], out_msg_[2]}];
       if (verbose_) note("egress " + bw::describe_msg(out_msg_));
       std::string why;
       if (!model_->match(out_msg_, &why)) error(why);
+      if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {
       out_beat_ = 1;
     }
@@ -236,6 +241,9 @@ void Harness::reset(int cycles, bool check_init) {
   aborted_ = false;
   frames_sent = 0;
   messages_seen = 0;
+  tally.clear();
+  egress_stall_cycles = 0;
+  ingress_gap_cycles = 0;
   seen_.clear();
   last_progress_ = cycle_;
   model_->advance(io_.time_of_day, cycle_);
@@ -420,6 +428,23 @@ void Harness::configure_open(int instrument, const bw::InstrSetup& setup) {
   stage(setup);
   command(instrument, bw::CMD_CONFIGURE);
   command(instrument, bw::CMD_OPEN);
+}
+
+std::string Harness::cover_summary() const {
+  static const char* const names[] = {"", "ack", "reject", "exec", "auction", "extension", "state", "purge"};
+  std::string text;
+  int last_type = -1;
+  for (auto& kv : tally) {
+    int type = kv.first.first;
+    if (type != last_type) {
+      text += std::string(text.empty() ? "" : "; ") + (type >= 1 && type <= 7 ? names[type] : "other");
+      last_type = type;
+    }
+    text += " " + std::to_string(kv.first.second) + ":" + std::to_string(kv.second);
+  }
+  text += "; egress stall cycles " + std::to_string(egress_stall_cycles) + "; ingress gap cycles " +
+          std::to_string(ingress_gap_cycles);
+  return text;
 }
 
 // ---------------------------------------------------------------------------

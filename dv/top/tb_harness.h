@@ -154,6 +154,10 @@ class Harness {
   uint64_t frames_sent = 0;
   uint64_t messages_seen = 0;
   std::vector<uint64_t> last_stamps;
+  std::map<std::pair<int, int>, uint64_t> tally;  // (type, code) of checked messages
+  uint64_t egress_stall_cycles = 0;
+  uint64_t ingress_gap_cycles = 0;
+  std::string cover_summary() const;
 
  private:
   void drive_ingress();
@@ -206,6 +210,7 @@ class Harness {
   int errors_ = 0;
   bool aborted_ = false;
   bool verbose_ = false;
+  bool trace_ = false;
 };
 
 // Tests

@@ -66,6 +66,7 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
       if (h.errors() == before) h.error(e.what());
     }
     bool ok = h.errors() == before;
+    std::printf("cover %s: %s\n", name.c_str(), h.cover_summary().c_str());
     std::printf("test %s %s (%llu records, %llu messages, cycle %llu)\n", name.c_str(), ok ? "passed" : "FAILED",
                 (unsigned long long)h.frames_sent, (unsigned long long)h.messages_seen,
                 (unsigned long long)h.cycle());

@@ -69,6 +69,15 @@ struct LiveOrder {
   uint64_t coid;
 };
 
+// Registers are compared only while no end can fire during the reads
+bool no_end_within(Harness& h, uint64_t ns) {
+  for (int i = 0; i < h.params().num_instruments; ++i) {
+    int phase = h.model().phase(i);
+    if ((phase == bw::PH_CALL || phase == bw::PH_EXTENSION) && h.model().end_time(i) < h.now() + ns) return false;
+  }
+  return true;
+}
+
 void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle) {
   const int instruments = h.params().num_instruments;
   std::vector<LiveOrder> live;
@@ -264,6 +273,11 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
     }
     if (n + 1 >= next_report) {
       next_report += 10000;
+      h.drain();
+      if (no_end_within(h, 5000)) {
+        h.check_registers();
+        std::printf("  registers compared\n");
+      }
       std::printf("  %llu records sent, %llu messages checked, %llu uncrosses\n", (unsigned long long)(n + 1),
                   (unsigned long long)h.model().messages_matched(), (unsigned long long)h.model().uncrosses_done());
       std::fflush(stdout);
@@ -271,7 +285,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
   }
   h.set_egress(EGRESS_RANDOM, 0.8);
   h.drain();
-  h.check_registers();
+  if (no_end_within(h, 5000)) h.check_registers();
   close_all(h);
   h.drain();
   h.check_registers();

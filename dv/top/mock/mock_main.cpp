@@ -58,6 +58,7 @@ class ModelDut : public tb::Dut {
       bw::Params p;
       model_ = new bw::Model(p);
       init_left_ = 500;
+      last_cmd_ = -1;
       ready_ = 0;
       out_valid_ = 0;
       out_beat_ = 0;
@@ -107,6 +108,7 @@ class ModelDut : public tb::Dut {
             swapped_ = held_;
             have_swapped_ = true;
           }
+          if (std::getenv("BW_MOCK_TRACE")) std::fprintf(stderr, "M %d %s\n", model_->orders_live(), bw::describe_msg(m).c_str());
           out_ = m;
           out_valid_ = 1;
           out_beat_ = 0;

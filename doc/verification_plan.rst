@@ -1,0 +1,307 @@
+=================
+Verification plan
+=================
+
+Bellwort-AUE is verified at the top level against one transaction-level reference
+model written from the interface specification. The testbench drives ``bw_top``
+through its ports only (records on ingress, APB accesses, the time of day), takes
+every egress message, and checks each one against the model as it arrives. Expected
+values come from the model or from figures worked by hand in the directed cases,
+never from the design.
+
+Parts
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Location
+     - Job
+   * - Reference model
+     - ``dv/model``
+     - Framing, validation and reject priority, CRC, sessions, the price grid and
+       band placement, the book, the order-ID and level tables (hashing, placement,
+       displacement, stash, ``NUM_LEVELS`` limit), the auction decision and
+       allocation, extensions, commands, registers and interrupts, and every egress
+       message byte for byte
+   * - Model test
+     - ``dv/model/test_model.cpp``
+     - The specification's CRC example frame, CRC check values, hash placements and
+       the corner-case auctions, worked by hand
+   * - Testbench
+     - ``dv/top``
+     - Ingress driver, egress monitor, APB driver, time-of-day driver, scoreboard,
+       directed case interpreter, generated tests and target measurements
+   * - Directed cases
+     - ``dv/tests/cases``
+     - Stimulus and hand-worked expectations, one file per case
+   * - Stand-in check
+     - ``dv/top/mock``
+     - Runs the testbench against a second copy of the model that picks a random
+       allowed order, and with planted faults, to show that the scoreboard accepts
+       every allowed order and catches a wrong byte or a wrong order
+
+Running the tests
+=================
+
+``make test-top`` builds the testbench twice, at the layout size with the
+parameter overrides in ``dv/top/vflags`` and at the full size with
+``dv/top/vflags_full``, and runs every line of ``dv/top/tests.txt`` (test name,
+size, seed). You can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+``+test`` takes a comma-separated list. A name that is not a generated test is read
+as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
+runs with ``make -C dv/model test`` and the stand-in check with
+``make -C dv/top/mock``.
+
+Every run prints its progress, one line per test with its result, and a final line
+``N passed, M failed``. It exits non-zero when a test fails or an assertion in the
+design fails. A test fails on the first message that the model does not allow, on a
+wrong register value or ``pslverr``, on a hand-worked expectation that does not
+hold, on a missed target, on messages still outstanding at its end, and when
+neither port moves for 200,000 cycles (the watchdog).
+
+Stimulus
+========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driver
+     - Behaviour
+   * - Ingress
+     - Frames of any length with ``tlast``, ``tkeep`` and ``tuser`` faults; random
+       ``tvalid`` gaps inside and between frames, or full rate; a frame can be held
+       back until a given time of day so that its last beat lands on a chosen stamp
+   * - Egress
+     - ``tready`` always high, random with a set probability, in random bursts, or
+       held low
+   * - APB
+     - Setup and access phases with random ``pprot``; every write's ``pslverr`` and
+       every read's value and ``pslverr`` are checked against the model
+   * - Time of day
+     - Starts at 1,000,000 ns after reset and rises by a set step each cycle (1 ns by
+       default); it holds during reset
+   * - Reset
+     - Applied at the start of every test, and in mid-traffic in ``reset_mid``
+
+Commands are written only after ingress has been idle for 40 cycles, and no record
+is sent until the ``CMD`` write completes, so every record is on a known side of
+every command (the specification leaves a 32-cycle window free). The testbench
+waits for ``STATUS`` bit 1 to clear before it writes another command and then
+compares ``CMD_STATUS`` with the model's result.
+
+How messages are checked
+========================
+
+The egress stream is the order in which the book changed, and the specification
+leaves parts of that order free. The model therefore keeps the expected messages as
+several ordered streams and accepts a message only when it matches the head of one
+of them. Bytes 8 to 11 (the channel sequence number) are checked separately: each
+channel must count from 1 in the order its messages leave the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Order it keeps
+   * - Records and commands
+     - Arrival order at the record path. A record or command of an instrument that
+       is uncrossing or has held records may instead appear when that instrument's
+       hold list is replayed
+   * - Hold list, per instrument
+     - Arrival order, starting after the instrument's uncross state message
+   * - Uncross, per instrument
+     - Auction result or extension notice first, then the buy and the sell
+       execution reports each in rank order with free interleaving between the two
+       sides, then the state message. It starts only after every record of the
+       instrument stamped before the end
+   * - Purge, per close
+     - Purge cancels in the specification's queue order, then the closed state
+       message, after the closing state message
+
+A held record may be rejected with ``HOLD_FULL`` at its arrival position only
+while the records held ahead of it, by the model's count, number at least
+``HOLD_DEPTH``. The count is an upper bound of the block's own occupancy, so the
+scoreboard never refuses a ``HOLD_FULL`` that the specification allows.
+``hold_overflow`` checks the exact number. Messages are evaluated against the
+model's book at the moment they commit, so table placement, the free list and the
+``NUM_LEVELS`` limit follow the block's interleaving of an uncross with other
+instruments' records.
+
+Registers
+---------
+
+At quiet points (no message outstanding and no end due) the testbench reads
+``ID``, ``VERSION``, ``GEOMETRY``, ``STATUS``, the three interrupt registers,
+``STASH_THRESHOLD``, ``MAX_QUANTITY``, ``ORDERS_LIVE``, ``LEVELS_LIVE``,
+``STASH_USE``, ``QUARANTINE``, ``CMD_STATUS``, ``HOLD_USE`` bits 8:0 and all 22
+reject counters, and checks that ``irq`` equals the OR of ``IRQ_RAW`` and
+``IRQ_ENABLE``. The model's own book is checked for consistency at the same time
+(every live order in one queue and one table entry, level aggregates equal to the
+sum of their orders).
+
+Requirement corner cases and features
+=====================================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - What is checked beyond the model
+   * - A book that does not cross
+     - ``no_cross``
+     - No-cross result at index 1,024 with the reference price, hand-off, book kept
+   * - Only market orders on both sides
+     - ``market_only``
+     - Trade at the reference price, buy fills in arrival order
+   * - Maximum-volume plateau whose surplus changes sign
+     - ``plateau``
+     - Nearest the reference wins; all-buy-surplus and all-sell-surplus plateaus
+       pick the highest and the lowest candidate
+   * - Equilibrium one tick outside the collar, and on its edge
+     - ``collar``
+     - Extension on either side with the widened collar and new end, trade on the
+       edge, no trade once the extensions are used up
+   * - Cancel in the cycle its instrument's end fires, and one cycle either side
+     - ``cancel_at_end``
+     - The cancel's stamp is checked to land exactly on end - 1, end and end + 1;
+       before the end it removes the order, at and after it the order trades and
+       the held cancel is refused after hand-off
+   * - Through-band orders against edge-tick orders
+     - ``through_edge``
+     - Both sides: market, then through orders, then the edge level, in that order
+   * - Two, and then 128, instruments ending in the same cycle
+     - ``same_end_two``, ``same_end_all`` (full size)
+     - Auction results in ascending instrument order
+   * - Hold queue filling to 256 and overflowing while another instrument's records
+       flow, then replaying in order
+     - ``hold_overflow``
+     - Exactly 44 of 300 records rejected with ``HOLD_FULL``, the other
+       instrument acknowledged during the uncross, ``HOLD_USE`` high-water mark 256,
+       ``HOLD_OVERFLOW`` raised
+   * - Close with a live book
+     - ``close_live``
+     - Purge order over every queue and level of both sides, empty tables after
+   * - Close command meeting held records
+     - ``close_held``
+     - Held records replayed before the close, then purge and closed
+   * - Reopen after hand-off
+     - ``reopen``
+     - Band and reference unchanged (a new staged reference is ignored), residual
+       book trades in the next auction
+   * - Every framing and field reject
+     - ``rejects``
+     - Count of each reason, priority between faults, channel of short frames and
+       out-of-range sessions, ignored fields of market orders and cancels
+   * - Session gap, replay and resync
+     - ``sessions``
+     - Quarantine and ``QUARANTINE`` register, resync forwards and backwards, a
+       resync with a bad CRC changes nothing
+   * - Table-full rejects
+     - ``table_full``
+     - 17 keys sharing a bucket pair fill 8 ways and 8 stash entries, the 17th is
+       ``ID_TABLE_FULL``; ``LEVEL_TABLE_FULL`` past ``NUM_LEVELS``; ``STORE_FULL``
+       past ``NUM_ORDERS``; ``STASH_HIGH`` and ``TABLE_FULL`` interrupts
+   * - Refused accesses and commands
+     - ``config_errors``
+     - ``pslverr`` cases, command results, interrupt enable and clear, partial
+       writes, ``MAX_QUANTITY`` in effect
+   * - Reset in mid-traffic, and an access on ingress and APB in the first cycle
+       after reset
+     - ``reset_mid``
+     - ``ID`` read in the first cycle, ``tready`` and ``tvalid`` low until
+       initialization is done, which takes at most the specification's bound, a
+       command written during initialization runs afterwards, channel numbers
+       restart at 1
+   * - Random sessions
+     - ``random`` (seeds 1 and 2)
+     - 100,000 records over all instruments: limit and market adds, cancels,
+       modifies, resyncs, scheduled ends with extensions, reopen and close during
+       traffic, held records, 20% invalid records (bit flips, truncated and
+       overlong frames, bad CRCs, replays, gaps, off-tick and negative prices, zero
+       and oversized quantities, unknown instruments, ``tuser``, ``tkeep``, bad
+       sessions and kinds), changing ingress gaps and egress backpressure
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Measurement and pass rule
+   * - ``tready`` low on at most 2% of cycles
+     - ``tready``
+     - The store is filled to 75% with resting orders, then 200,000 records are
+       sent at full rate, one in five invalid, the rest adds and cancels that keep
+       the store at 75%. Cycles with ``tready`` low are counted from the first to
+       the last beat. Fails above 2%
+   * - Price decided within L + 64 cycles of the end
+     - ``latency``
+     - Books with L of 2, 450 and 650 distinct prices, no other traffic and egress
+       ready. The testbench records the cycle in which the time of day reaches the
+       end and the cycle of the auction result's first beat. Fails when the
+       difference exceeds L + 64 + 16
+   * - One execution report every 2 cycles
+     - ``alloc_rate``
+     - 400 orders a side, each alone on its level, all filled, egress ready and no
+       other traffic. Fails when (last report cycle - first report cycle) /
+       (reports - 1) exceeds 2
+
+The decision cycle cannot be seen at the ports, so the latency test observes the
+auction result's first beat instead. The 16 extra cycles are the fixed path from the
+decision to the egress port (the result op through the op arbiter, the engine
+commit and the egress unit) that the microarchitecture's trigger budget does not
+include.
+
+Cover points
+============
+
+Each run prints a tally of the messages it checked by type and code. The random and
+directed tests together must reach the following, and the test named is the one
+that guarantees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Every reject reason 1 to 22
+     - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``
+   * - Auction outcomes: trade, no cross, extension, no trade
+     - ``collar``, ``no_cross``, ``random``
+   * - Trade at the reference index and at a level index
+     - ``market_only``, ``plateau``
+   * - Partial fill of the marginal order on each side
+     - ``through_edge``, ``random``
+   * - Iceberg in an auction
+     - ``random``
+   * - Held record replayed, ``HOLD_FULL``
+     - ``hold_overflow``, ``cancel_at_end``
+   * - Command held behind an uncross
+     - ``close_held``
+   * - Order-ID displacement chain ending in the stash
+     - ``table_full``
+   * - Level in the stash
+     - ``table_full``
+   * - Egress stalled with a message waiting
+     - ``random``
+   * - Ingress ``tvalid`` gap inside a frame
+     - ``random``, ``reset_mid``
+
+Known limitations
+=================
+
+* The scoreboard does not order the uncrosses of instruments whose ends differ,
+  because the cycle in which each fired cannot be seen from outside. The two
+  same-end tests check ascending order where the specification fixes it.
+* Commands are kept clear of records, so the free 32-cycle window between a command
+  and a record is not exercised.
+* Register values that depend on timing (``HOLD_USE`` high-water mark, ``PHASE``
+  bit 4, ``STATUS`` bit 1) are checked only in the tests that fix them.
+* The book inside the block is compared only through its messages and registers.
+  There is no monitor on the RAM write ports, because this plan is written from
+  the ports alone.
