@@ -221,6 +221,7 @@ module bw_eng #(
   ) u_ost (
       .clk(clk),
       .rst_n(rst_n),
+      .enable(init_done),
       .s_op_valid(op_valid),
       .s_op_ready(op_ready),
       .s_op_data(op_data),

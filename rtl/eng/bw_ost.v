@@ -8,6 +8,8 @@ module bw_ost #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire enable,
+
 
     // Ops from the arbiter
     input  wire                s_op_valid,
@@ -297,6 +299,7 @@ module bw_ost #(
   ) u_store (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .enable                  (enable),
       .walk_buy_req_valid      (walk_buy_req_valid),
       .walk_buy_req_ready      (walk_buy_req_ready),
       .walk_buy_req_handle     (walk_buy_req_handle),

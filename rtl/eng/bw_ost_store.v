@@ -8,6 +8,8 @@ module bw_ost_store #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire enable,
+
 
     // Walkers
     input  wire                    walk_buy_req_valid,
@@ -102,7 +104,8 @@ module bw_ost_store #(
   localparam integer LINK_W = 1 + `BW_HANDLE_W;
   localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
 
-  wire walk_sell_only = walk_sell_req_valid && !walk_buy_req_valid;
+  wire walk_buy = enable && walk_buy_req_valid;
+  wire walk_sell_only = enable && walk_sell_req_valid && !walk_buy_req_valid;
   wire [      ORDER_W-1:0] walk_addr = walk_buy_req_valid ? walk_buy_req_handle[ORDER_W-1:0] :
       walk_sell_req_handle[ORDER_W-1:0];
   wire [ORDER_W-1:0] read_addr = read_handle[ORDER_W-1:0];
@@ -142,7 +145,7 @@ module bw_ost_store #(
   reg walk_buy_rsp_reg;
   reg walk_sell_rsp_reg;
 
-  assign walk_busy = walk_buy_req_valid || walk_sell_req_valid;
+  assign walk_busy = walk_buy || walk_sell_only;
 
   // Static fields and level locations are written only by adds, which wait for walkers
   bw_ram_sp #(
@@ -231,16 +234,17 @@ module bw_ost_store #(
   assign oid_loc_ready = 1'b1;
   assign tail_link_done = tail_go;
 
-  // Walkers read next link, quantity and price; buy goes first
-  assign walk_buy_req_ready = 1'b1;
-  assign walk_sell_req_ready = !walk_buy_req_valid;
+  // Walkers read next link, quantity and price once the engine is out of
+  // initialization; buy goes first
+  assign walk_buy_req_ready = enable;
+  assign walk_sell_req_ready = enable && !walk_buy_req_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_buy_rsp_reg  <= 1'b0;
       walk_sell_rsp_reg <= 1'b0;
     end else begin
-      walk_buy_rsp_reg  <= walk_buy_req_valid;
+      walk_buy_rsp_reg  <= walk_buy;
       walk_sell_rsp_reg <= walk_sell_only;
     end
   end
