@@ -55,6 +55,10 @@ void Harness::note(const std::string& what) {
 Frame Harness::make_frame(const bw::RecordFields& fields, const Fault& fault) const {
   uint8_t bytes[bw::kRecordBytes];
   bw::build_record(fields, bytes);
+  if (fault.reserved_byte >= 0) {
+    bytes[fault.reserved_byte] = fault.reserved_value;
+    bw::seal_record(bytes);
+  }
   if (fault.bad_crc) bytes[60] ^= 0x01;
   if (fault.flip_bit >= 0) bytes[fault.flip_bit / 8] ^= uint8_t(1u << (fault.flip_bit % 8));
   Frame f;

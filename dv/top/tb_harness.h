@@ -66,6 +66,8 @@ struct Fault {
   int user_beat = -1;
   int keep_beat = -1;
   uint8_t keep_mask = 0xFF;
+  int reserved_byte = -1;  // set before the CRC is sealed
+  uint8_t reserved_value = 0;
 };
 
 enum EgressMode { EGRESS_READY = 0, EGRESS_RANDOM = 1, EGRESS_BLOCK = 2, EGRESS_BURSTS = 3 };

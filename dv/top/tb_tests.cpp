@@ -82,6 +82,8 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
   const int instruments = h.params().num_instruments;
   std::vector<LiveOrder> live;
   std::vector<bool> quarantined(bw::kSessions, false);
+  // A drift moves an instrument's prices so that some auctions land outside the collar
+  std::vector<int> drift(size_t(instruments), 0);
 
   // Configure every instrument, some with tiers and lots
   for (int i = 0; i < instruments; ++i) {
@@ -112,7 +114,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
     } else if (u < 0.07) {
       offset = side == 0 ? -1100 - int(h.below(50)) : 1100 + int(h.below(50));  // outside
     } else {
-      offset = side == 0 ? int(h.below(40)) - 25 : int(h.below(40)) - 15;
+      offset = (side == 0 ? int(h.below(40)) - 25 : int(h.below(40)) - 15) + drift[size_t(instrument)];
     }
     int64_t price = ref_price(instrument) + int64_t(offset) * kTick;
     if (instrument % 4 == 2 && price >= ref_price(instrument) + 50 * kTick)
@@ -121,7 +123,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
   };
 
   uint64_t next_report = 10000;
-  uint64_t next_lifecycle = 1500;
+  uint64_t next_lifecycle = 400;
   for (uint64_t n = 0; n < records && !h.aborted(); ++n) {
     // Vary the ingress and egress patterns
     if (n % 4000 == 0) {
@@ -213,7 +215,26 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
 
     bool was_quarantined = quarantined[size_t(session)];
     if (!valid) {
-      switch (h.below(15)) {
+      switch (h.below(19)) {
+        case 15:
+          fault.reserved_byte = int(h.uniform() < 0.5 ? 6 + h.below(2) : 40 + h.below(20));
+          fault.reserved_value = uint8_t(1 + h.below(255));
+          break;
+        case 16:
+          if (f.kind == bw::KIND_ADD) f.side = 2 + int(h.below(5));
+          break;
+        case 17:
+          if (f.kind == bw::KIND_ADD && f.instrument % 4 == 1) f.qty += 3;
+          break;
+        case 18:
+          if (f.kind == bw::KIND_ADD && !live.empty()) {
+            const LiveOrder& o = live[size_t(h.below(live.size()))];
+            f.session = o.session;
+            session = o.session;
+            f.coid = o.coid;
+            f.seq = h.peek_seq(session);
+          }
+          break;
         case 0: fault.flip_bit = int(h.below(512)); consumes = false; break;
         case 1: fault.beats = 1 + int(h.below(7)); consumes = false; break;
         case 2: fault.beats = 9 + int(h.below(2)); consumes = false; break;
@@ -255,10 +276,12 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
 
     // Reopen handed-off instruments and now and then close and reopen one
     if (lifecycle && n >= next_lifecycle) {
-      next_lifecycle = n + 1500;
+      next_lifecycle = n + 400;
       for (int i = 0; i < instruments; ++i) {
         int phase = h.model().phase(i);
         if (phase == bw::PH_HANDED_OFF && h.uniform() < 0.8) {
+          double d = h.uniform();
+          drift[size_t(i)] = d < 0.15 ? 35 : (d < 0.3 ? -35 : 0);
           bw::InstrSetup s = bw::default_setup(ref_price(i));
           s.end = h.now() + 10000 + h.below(30000);
           h.stage(s);
