@@ -3,7 +3,9 @@
 `include "bw_defs.vh"
 
 module bw_lvl_checker #(
-    parameter integer NUM_LEVELS = 8192
+    parameter integer NUM_LEVELS   = 8192,
+    parameter integer LVL_BUCKETS  = 4096,
+    parameter integer LVL_BUCKET_W = 12
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -36,6 +38,11 @@ module bw_lvl_checker #(
   wire eng_lookup = eng_fire && (eng_req_cmd != `BW_LVLREQ_WRITE);
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
   wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;
+
+  // Bucket indices are the low CRC bits, so the bucket count is a power of two
+  initial begin
+    a_bucket_geometry : assert (LVL_BUCKETS == (1 << LVL_BUCKET_W) && LVL_BUCKET_W <= 12);
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -103,7 +110,9 @@ module bw_lvl_checker #(
 endmodule
 
 bind bw_lvl bw_lvl_checker #(
-    .NUM_LEVELS(NUM_LEVELS)
+    .NUM_LEVELS  (NUM_LEVELS),
+    .LVL_BUCKETS (LVL_BUCKETS),
+    .LVL_BUCKET_W(LVL_BUCKET_W)
 ) u_lvl_checker (
     .clk                (clk),
     .rst_n              (rst_n),
