@@ -15,7 +15,10 @@ module bw_ctl_checker #(
     input wire                    m_op_ready,
     input wire [    `BW_OP_W-1:0] m_op_data,
     input wire                    commit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the code and instrument of a notice are checked
     input wire [`BW_COMMIT_W-1:0] commit_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                    cmd_done_valid,
     input wire [ `BW_INSTR_W-1:0] cmd_done_instrument,
     input wire [             8:0] hold_used,
@@ -23,7 +26,10 @@ module bw_ctl_checker #(
     input wire                    stamp_pop,
     input wire                    stamp_front_valid,
     input wire                    op_push,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the code of an op is checked
     input wire [    `BW_OP_W-1:0] op_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ `BW_PHASE_W-1:0] op_phase,
     input wire                    append_valid,
     input wire                    read_valid,
@@ -31,10 +37,16 @@ module bw_ctl_checker #(
     input wire                    extend_valid,
     input wire [ `BW_INSTR_W-1:0] extend_instr,
     input wire [             8:0] fresh_count,
-    input wire [             8:0] free_count
+    input wire [             8:0] free_count,
+    input wire                    append_cmd,
+    input wire [ `BW_INSTR_W-1:0] append_instr,
+    input wire                    pop_cmd,
+    input wire [ `BW_INSTR_W-1:0] pop_instr,
+    input wire [ `BW_PHASE_W-1:0] notice_phase
 );
 
   reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
+  reg [NUM_INSTRUMENTS-1:0] slot_busy_reg;
 
   wire tok_take = s_tok_valid && s_tok_ready;
   wire tok_cmd = s_tok_data[`BW_TOK_IS_CMD];
@@ -50,6 +62,16 @@ module bw_ctl_checker #(
     end else begin
       if (cmd_done_valid) cmd_busy_reg[cmd_done_instrument] <= 1'b0;
       if (tok_take && tok_cmd) cmd_busy_reg[tok_instr] <= 1'b1;
+    end
+  end
+
+  // Track command slots in the hold lists
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg <= {NUM_INSTRUMENTS{1'b0}};
+    end else begin
+      if (pop_cmd) slot_busy_reg[pop_instr] <= 1'b0;
+      if (append_cmd) slot_busy_reg[append_instr] <= 1'b1;
     end
   end
 
@@ -94,6 +116,12 @@ module bw_ctl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_done_valid |-> cmd_busy_reg[cmd_done_instrument]);
 
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) append_cmd |-> !slot_busy_reg[append_instr]);
+
+  a_slot_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_cmd |-> slot_busy_reg[pop_instr]);
+
   // Check ops against the phase
   a_no_record_in_uncross :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,6 +131,11 @@ module bw_ctl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE && extend_valid |->
       commit_data[`BW_COMMIT_INSTR] != extend_instr);
+
+  a_done_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE |->
+      notice_phase == `BW_PHASE_UNCROSS || notice_phase == `BW_PHASE_CLOSING);
 
 endmodule
 
@@ -135,5 +168,10 @@ bind bw_ctl bw_ctl_checker #(
     .extend_valid       (x_valid_reg),
     .extend_instr       (x_instr_reg),
     .fresh_count        (u_hold.fresh_reg),
-    .free_count         (u_hold.free_count)
+    .free_count         (u_hold.free_count),
+    .append_cmd         (b_exec && d_append && b_is_cmd),
+    .append_instr       (b_instr_reg),
+    .pop_cmd            (b_exec && d_pop && b_is_cmd),
+    .pop_instr          (rp_instr_reg),
+    .notice_phase       (phase_reg[notice_instr])
 );

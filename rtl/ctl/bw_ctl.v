@@ -298,10 +298,19 @@ module bw_ctl #(
     else accept_reg <= 1'b1;
   end
 
+  // Look at the token at the execute stage
+  wire [`BW_KIND_W-1:0] b_kind = b_token_reg[`BW_TOK_KIND];
+  wire b_is_cmd = b_token_reg[`BW_TOK_IS_CMD];
+  wire b_book_kind = b_kind == `BW_KIND_ADD || b_kind == `BW_KIND_CANCEL ||
+      b_kind == `BW_KIND_MODIFY;
+  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || (!b_replay_reg && b_held);
+  wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
+
   // Pick the next event
   // A record at or past its end may stay at the execute stage, so nothing follows it that cycle
   assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_token_reg[`BW_TOK_IS_CMD];
-  assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && b_ge_end;
+  assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
+      b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
   assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block;
   assign rp_cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
 
@@ -389,12 +398,6 @@ module bw_ctl #(
   assign b_exec   = b_valid_reg && out_ready;
   assign b_free   = !b_valid_reg || (b_exec && !d_retain);
 
-  wire [`BW_KIND_W-1:0] b_kind = b_token_reg[`BW_TOK_KIND];
-  wire b_is_cmd = b_token_reg[`BW_TOK_IS_CMD];
-  wire b_book_kind = b_kind == `BW_KIND_ADD || b_kind == `BW_KIND_CANCEL ||
-      b_kind == `BW_KIND_MODIFY;
-  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || (!b_replay_reg && b_held);
-  wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
 
   always @(*) begin
     d_op_push     = 1'b0;

@@ -391,6 +391,24 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
   b.done_delay_max = 40;
 }
 
+// With nothing held and the engine ready, one record passes every cycle
+static void throughput(Bench& b) {
+  std::vector<int> list;
+  for (int i = 80; i < 96; i++) list.push_back(i);
+  b.open_all(list, config_ending(b.tod + 1000000));
+  const int records = 2000;
+  for (int k = 0; k < records; k++) {
+    if (k % 50 == 7) b.send(b.upstream_reject());
+    else b.send_record(list[b.rand_below(list.size())], k % 3 == 0 ? K_CANCEL : K_ADD);
+  }
+  uint64_t start = b.cycle;
+  b.run_until([&] { return b.pending.empty(); }, 3 * records, "all records taken");
+  uint64_t taken = b.cycle - start;
+  std::printf("  %d records taken in %" PRIu64 " cycles\n", records, taken);
+  if (taken > (uint64_t)records + 8) b.error("record path slower than one per cycle");
+  b.drain();
+}
+
 // Tokens that break the record path contract still get one answer each
 static void malformed_tokens(Bench& b) {
   b.open_all({70}, config_ending(b.tod + 100000));
@@ -421,6 +439,7 @@ static std::vector<TestCase> test_cases() {
       {"extension_collar_and_end", extension},
       {"reset_in_traffic", reset_in_traffic},
       {"malformed_tokens", malformed_tokens},
+      {"throughput_one_per_cycle", throughput},
       {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500}); }},
       {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300}); }},
   };
