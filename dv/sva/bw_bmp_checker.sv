@@ -74,6 +74,22 @@ module bw_bmp_checker (
   a_walk_sell_response :
   assert property (walk_sell_rsp_valid |-> $past(walk_sell_busy) && !walk_sell_busy);
 
+  // Count row reads per search: the start row and at most one more
+  logic [1:0] buy_reads;
+  logic [1:0] sell_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n || walk_buy_fire) buy_reads <= 2'd0;
+    else if (walk_buy_grant && buy_reads != 2'd3) buy_reads <= buy_reads + 2'd1;
+    if (!rst_n || walk_sell_fire) sell_reads <= 2'd0;
+    else if (walk_sell_grant && sell_reads != 2'd3) sell_reads <= sell_reads + 2'd1;
+  end
+
+  a_walk_buy_reads :
+  assert property (buy_reads <= 2'd2);
+  a_walk_sell_reads :
+  assert property (sell_reads <= 2'd2);
+
   // A row chosen from the summary is never empty
   a_walk_buy_summary :
   assert property (walk_buy_eval_next |-> !walk_buy_word_empty);
