@@ -25,6 +25,8 @@ module bw_prc_checker #(
     input logic             res_push_ready,
     input logic [      4:0] tok_count,
     input logic [      4:0] res_count,
+    input logic             conv_out_valid,
+    input logic             band_valid,
     input logic             back_tick,
     input logic             back_lot,
     input logic             fwd_out_valid,
@@ -100,6 +102,11 @@ module bw_prc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) res_count <= tok_count)
   else $error("result without its token");
 
+  // Conversion results arrive exactly at the band stage
+  a_convert_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_out_valid == band_valid)
+  else $error("conversion result misaligned with the band stage");
+
   // Multiplier outputs arrive exactly where the back stage expects them
   a_fwd_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,7 +114,8 @@ module bw_prc_checker #(
   else $error("forward product misaligned");
 
   a_back_sparse :
-  assert property (@(posedge clk) disable iff (!rst_n) back_out_valid && !back_out_lot |=> !back_out_valid || back_out_lot)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_out_valid && !back_out_lot |=> !back_out_valid || back_out_lot)
   else $error("two tick products in consecutive cycles");
 
 endmodule
@@ -134,10 +142,12 @@ bind bw_prc bw_prc_checker #(
     .res_push_ready  (res_fifo_ready),
     .tok_count       (tok_fifo_count),
     .res_count       (res_fifo_count),
-    .back_tick       (back_tick),
-    .back_lot        (back_lot),
-    .fwd_out_valid   (fwd_out_valid),
-    .fwd_out_lot     (fwd_out_lot),
-    .back_out_valid  (back_out_valid),
-    .back_out_lot    (back_out_lot)
+    .conv_out_valid  (conv_valid),
+    .band_valid      (valid_reg[ST_BAND]),
+    .back_tick       (u_convert.back_tick),
+    .back_lot        (u_convert.back_lot),
+    .fwd_out_valid   (u_convert.fwd_out_valid),
+    .fwd_out_lot     (u_convert.fwd_out_lot),
+    .back_out_valid  (u_convert.back_out_valid),
+    .back_out_lot    (u_convert.back_out_lot)
 );

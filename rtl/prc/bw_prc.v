@@ -31,20 +31,15 @@ module bw_prc #(
 
   // Widths and tier table entry layout
   localparam integer TIERS = `BW_TIERS;
-  localparam integer TIER_SEL_W = 2;
   localparam integer INSTR_RAW_W = 16;
   localparam integer CMD_RES_W = 2;
   localparam integer PRICE_W = `BW_PRICE_W;
-  localparam integer HALF_W = PRICE_W / 2;
   localparam integer SIZE_W = `BW_TICK_SIZE_W;
   localparam integer RECIP_W = `BW_TICK_RECIP_W;
   localparam integer BASE_W = `BW_GTICK_W;
   localparam integer COUNT_W = 3;
   localparam integer QTY_W = `BW_QTY_W;
   localparam integer LOT_RECIP_W = `BW_LOT_RECIP_W;
-  localparam integer OFFSET_W = `BW_OFFSET_W;
-  localparam integer TICK_SHIFT = `BW_TICK_SHIFT;
-  localparam integer LOT_SHIFT = `BW_LOT_SHIFT;
   localparam integer ADDR_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
 
   localparam integer E_LOWER = 0;
@@ -57,37 +52,17 @@ module bw_prc #(
   localparam integer E_MAX = E_LOT_RECIP + LOT_RECIP_W;
   localparam integer ENTRY_W = E_MAX + PRICE_W;
 
-  // Global ticks carry two spare bits so base plus offset never wraps
+  // Global ticks carry two spare bits, as in the converter
   localparam integer GT_W = BASE_W + 2;
-  localparam integer GT_LO_W = GT_W / 2;
-  localparam integer GT_HI_W = GT_W - GT_LO_W;
   localparam integer INDEX_W = GT_W + 1;
   localparam integer INDEX_LO_W = INDEX_W / 2;
   localparam integer INDEX_HI_W = INDEX_W - INDEX_LO_W;
-  localparam [GT_W-1:0] REF_OFFSET = {{(GT_W - `BW_TICK_W) {1'b0}}, `BW_REF_INDEX};
 
-  // Multipliers: forward by reciprocal, then back by tick or lot size
-  localparam integer FWD_A_W = OFFSET_W;
-  localparam integer FWD_B_W = RECIP_W;
-  localparam integer FWD_P_W = FWD_A_W + FWD_B_W;
-  localparam integer BACK_A_W = FWD_P_W - TICK_SHIFT;
-  localparam integer BACK_B_W = SIZE_W;
-  localparam integer BACK_P_W = BACK_A_W + BACK_B_W;
-  localparam integer LOT_Q_W = QTY_W + LOT_RECIP_W - LOT_SHIFT;
-
-  // Pipeline stages; each multiplier takes MUL_LATENCY cycles
+  // Pipeline stages; the converter makes two passes through its multipliers
   localparam integer MUL_LATENCY = 6;
+  localparam integer CONVERT_LATENCY = 2 * MUL_LATENCY + 6;
   localparam integer ST_TIER = 2;
-  localparam integer ST_SELECT = 4;
-  localparam integer ST_OFFSET_HI = 5;
-  localparam integer ST_TICK_FWD = 6;
-  localparam integer ST_LOT_FWD = 7;
-  localparam integer ST_TICK_BACK = ST_TICK_FWD + MUL_LATENCY;
-  localparam integer ST_LOT_BACK = ST_LOT_FWD + MUL_LATENCY;
-  localparam integer ST_GTICK = ST_TICK_BACK + 2;
-  localparam integer ST_ON_TICK = ST_TICK_BACK + MUL_LATENCY + 1;
-  localparam integer ST_LOT_OK = ST_LOT_BACK + MUL_LATENCY + 1;
-  localparam integer ST_BAND = ST_LOT_OK;
+  localparam integer ST_BAND = ST_TIER + CONVERT_LATENCY;
   localparam integer ST_BAND_REG = ST_BAND + 2;
   localparam integer ST_INDEX_HI = ST_BAND_REG + 1;
   localparam integer ST_PLACE = ST_INDEX_HI + 1;
@@ -210,35 +185,18 @@ module bw_prc #(
     end
   end
 
-  // Price and quantity of the item
-  reg [PRICE_W-1:0] price_reg[0:ST_OFFSET_HI];
-  wire [QTY_W-1:0] qty_lot_fwd;
-  wire [QTY_W-1:0] qty_lot_ok;
+  // Price and quantity of the item, carried to the tier stage
+  reg [PRICE_W-1:0] price_reg[0:ST_TIER];
+  reg [  QTY_W-1:0] qty_reg  [0:ST_TIER];
   always @(posedge clk) begin
     price_reg[0] <= (take_cmd && (s_cmd_code == `BW_CMD_OPEN)) ? cfg_ref_price :
         s_tok_data[`BW_TOK_PRICE];
-    for (st = 1; st <= ST_OFFSET_HI; st = st + 1) begin
+    qty_reg[0] <= s_tok_data[`BW_TOK_QTY];
+    for (st = 1; st <= ST_TIER; st = st + 1) begin
       price_reg[st] <= price_reg[st-1];
+      qty_reg[st]   <= qty_reg[st-1];
     end
   end
-
-  bw_prc_delay #(
-      .WIDTH (QTY_W),
-      .STAGES(ST_LOT_FWD + 1)
-  ) u_qty_to_lot_fwd (
-      .clk     (clk),
-      .in_data (s_tok_data[`BW_TOK_QTY]),
-      .out_data(qty_lot_fwd)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (QTY_W),
-      .STAGES(ST_LOT_OK - 1 - ST_LOT_FWD)
-  ) u_qty_to_lot_ok (
-      .clk     (clk),
-      .in_data (qty_lot_fwd),
-      .out_data(qty_lot_ok)
-  );
 
   // Tier table: configure writes, every priced item reads
   wire stage0_configure = valid_reg[0] && (op_reg[0] == OP_CONFIGURE) && closed_reg[0];
@@ -284,316 +242,60 @@ module bw_prc #(
     tier_reg <= tier_rdata;
   end
 
-  wire [PRICE_W-1:0] tier_price = price_reg[ST_TIER];
-  wire [HALF_W-1:0] price_hi = tier_price[PRICE_W-1:HALF_W];
-  wire [HALF_W-1:0] price_lo = tier_price[HALF_W-1:0];
-  wire [PRICE_W-1:0] max_price = tier_reg[E_MAX+:PRICE_W];
-  wire [COUNT_W-1:0] tier_count = tier_reg[E_COUNT+:COUNT_W];
-
-  // Compare the price with each bound in halves
-  reg [TIERS-1:0] lower_hi_gt_reg;
-  reg [TIERS-1:0] lower_hi_eq_reg;
-  reg [TIERS-1:0] lower_lo_ge_reg;
-  reg [TIERS-1:0] tier_enabled_reg;
-  reg max_hi_lt_reg;
-  reg max_hi_eq_reg;
-  reg max_lo_lt_reg;
-  reg negative_reg;
-  reg [ENTRY_W-1:0] compare_tier_reg;
-
-  integer t;
-  always @(posedge clk) begin
-    for (t = 0; t < TIERS; t = t + 1) begin
-      lower_hi_gt_reg[t] <= $signed(price_hi) > $signed(tier_reg[E_LOWER+t*PRICE_W+HALF_W+:HALF_W]);
-      lower_hi_eq_reg[t] <= price_hi == tier_reg[E_LOWER+t*PRICE_W+HALF_W+:HALF_W];
-      lower_lo_ge_reg[t] <= price_lo >= tier_reg[E_LOWER+t*PRICE_W+:HALF_W];
-      tier_enabled_reg[t] <= t < tier_count;
-    end
-    max_hi_lt_reg <= $signed(price_hi) < $signed(max_price[PRICE_W-1:HALF_W]);
-    max_hi_eq_reg <= price_hi == max_price[PRICE_W-1:HALF_W];
-    max_lo_lt_reg <= price_lo < max_price[HALF_W-1:0];
-    negative_reg <= tier_price[PRICE_W-1];
-    compare_tier_reg <= tier_reg;
-  end
-
-  // Pick the highest enabled tier whose lower bound the price reaches
-  wire [TIERS-1:0] tier_reached = (lower_hi_gt_reg | (lower_hi_eq_reg & lower_lo_ge_reg)) &
-      tier_enabled_reg;
-  wire below_max = max_hi_lt_reg || (max_hi_eq_reg && max_lo_lt_reg);
-  reg [TIER_SEL_W-1:0] tier_pick;
-  always @* begin
-    tier_pick = {TIER_SEL_W{1'b0}};
-    for (t = 0; t < TIERS; t = t + 1) begin
-      if (tier_reached[t]) tier_pick = t[TIER_SEL_W-1:0];
-    end
-  end
-
-  reg [PRICE_W-1:0] lower_sel_reg;
-  reg [SIZE_W-1:0] size_sel_reg;
-  reg [RECIP_W-1:0] recip_sel_reg;
-  reg [BASE_W-1:0] base_sel_reg;
-  reg [QTY_W-1:0] lot_size_reg;
-  reg [LOT_RECIP_W-1:0] lot_recip_reg;
-  reg range_bad_reg;
-
-  always @(posedge clk) begin
-    lower_sel_reg <= compare_tier_reg[E_LOWER+tier_pick*PRICE_W+:PRICE_W];
-    size_sel_reg  <= compare_tier_reg[E_SIZE+tier_pick*SIZE_W+:SIZE_W];
-    recip_sel_reg <= compare_tier_reg[E_RECIP+tier_pick*RECIP_W+:RECIP_W];
-    base_sel_reg  <= compare_tier_reg[E_BASE+tier_pick*BASE_W+:BASE_W];
-    lot_size_reg  <= compare_tier_reg[E_LOT+:QTY_W];
-    lot_recip_reg <= compare_tier_reg[E_LOT_RECIP+:LOT_RECIP_W];
-    range_bad_reg <= negative_reg || !tier_reached[0] || !below_max;
-  end
-
-  // Offset from the tier's lower bound, low half first
-  reg [HALF_W-1:0] offset_lo_reg;
-  reg offset_borrow_reg;
-  reg [HALF_W-1:0] lower_hi_reg;
-  reg [GT_W-1:0] base_ext_reg;
-  reg [GT_W-1:0] base_band_reg;
-  wire [HALF_W:0] offset_lo_diff = {1'b0, price_reg[ST_SELECT][HALF_W-1:0]} -
-      {1'b0, lower_sel_reg[HALF_W-1:0]};
-  wire [GT_W-1:0] base_ext = {{(GT_W - BASE_W) {1'b0}}, base_sel_reg};
-
-  always @(posedge clk) begin
-    offset_lo_reg <= offset_lo_diff[HALF_W-1:0];
-    offset_borrow_reg <= offset_lo_diff[HALF_W];
-    lower_hi_reg <= lower_sel_reg[PRICE_W-1:HALF_W];
-    base_ext_reg <= base_ext;
-    base_band_reg <= base_ext - REF_OFFSET;
-  end
-
-  // High half of the offset; beyond 2^40 the price is out of range
-  wire [HALF_W-1:0] offset_hi = price_reg[ST_OFFSET_HI][PRICE_W-1:HALF_W] - lower_hi_reg -
-      {{(HALF_W - 1) {1'b0}}, offset_borrow_reg};
-  reg [OFFSET_W-1:0] offset_reg;
-  reg offset_big_reg;
-  always @(posedge clk) begin
-    offset_reg <= {offset_hi[OFFSET_W-HALF_W-1:0], offset_lo_reg};
-    offset_big_reg <= (offset_hi[HALF_W-1:OFFSET_W-HALF_W] != 0);
-  end
-
-  // Align the range flag with the offset
-  reg range_bad_mid_reg;
-  reg range_bad_offset_reg;
-  always @(posedge clk) begin
-    range_bad_mid_reg <= range_bad_reg;
-    range_bad_offset_reg <= range_bad_mid_reg;
-  end
-
-  // Carry selected fields down to the stages that use them
-  wire [RECIP_W-1:0] recip_fwd;
-  wire [SIZE_W-1:0] size_back;
-  wire [QTY_W-1:0] lot_size_back;
-  wire [LOT_RECIP_W-1:0] lot_recip_fwd;
-  wire [GT_W-1:0] base_gtick;
-  wire [GT_W-1:0] base_band_gtick;
-  wire [OFFSET_W-1:0] offset_on_tick;
-  wire range_bad_place;
-  wire offset_big_place;
-
-  bw_prc_delay #(
-      .WIDTH (RECIP_W),
-      .STAGES(ST_TICK_FWD - ST_SELECT)
-  ) u_recip_delay (
-      .clk     (clk),
-      .in_data (recip_sel_reg),
-      .out_data(recip_fwd)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (SIZE_W),
-      .STAGES(ST_TICK_BACK - ST_SELECT)
-  ) u_size_delay (
-      .clk     (clk),
-      .in_data (size_sel_reg),
-      .out_data(size_back)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (QTY_W),
-      .STAGES(ST_LOT_BACK - ST_SELECT)
-  ) u_lot_size_delay (
-      .clk     (clk),
-      .in_data (lot_size_reg),
-      .out_data(lot_size_back)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (LOT_RECIP_W),
-      .STAGES(ST_LOT_FWD - ST_SELECT)
-  ) u_lot_recip_delay (
-      .clk     (clk),
-      .in_data (lot_recip_reg),
-      .out_data(lot_recip_fwd)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (2 * GT_W),
-      .STAGES(ST_TICK_BACK - ST_OFFSET_HI)
-  ) u_base_delay (
-      .clk     (clk),
-      .in_data ({base_band_reg, base_ext_reg}),
-      .out_data({base_band_gtick, base_gtick})
-  );
-
-  bw_prc_delay #(
-      .WIDTH (OFFSET_W),
-      .STAGES(ST_ON_TICK - 1 - ST_TICK_FWD)
-  ) u_offset_delay (
-      .clk     (clk),
-      .in_data (offset_reg),
-      .out_data(offset_on_tick)
-  );
-
-  bw_prc_delay #(
-      .WIDTH (2),
-      .STAGES(ST_PLACE - ST_TICK_FWD)
-  ) u_range_delay (
-      .clk     (clk),
-      .in_data ({range_bad_offset_reg, offset_big_reg}),
-      .out_data({range_bad_place, offset_big_place})
-  );
-
-  // Forward multiplier, shared by the tick and lot conversions
-  wire fwd_tick = valid_reg[ST_TICK_FWD] &&
-      ((op_reg[ST_TICK_FWD] == OP_LIMIT) || (op_reg[ST_TICK_FWD] == OP_OPEN));
-  wire fwd_lot = valid_reg[ST_LOT_FWD] &&
-      ((op_reg[ST_LOT_FWD] == OP_LIMIT) || (op_reg[ST_LOT_FWD] == OP_MARKET));
+  // Convert the price and check the lot
   /* verilator lint_off UNUSEDSIGNAL */
-  // The lowest product bits fall below both shifts
-  wire [FWD_P_W-1:0] fwd_product;
+  // Read only by the bound checker
+  wire conv_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Multiplier valids and tags are read only by the bound checker
-  wire fwd_out_valid;
-  wire fwd_out_lot;
-  wire back_out_valid;
-  wire back_out_lot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire range_bad_band;
+  wire on_tick_band;
+  wire lot_ok_band;
+  wire [GT_W-1:0] gtick_band;
+  wire [GT_W-1:0] gband_write;
 
-  bw_mul_pipe #(
-      .A_W  (FWD_A_W),
-      .B_W  (FWD_B_W),
-      .P_W  (FWD_P_W),
-      .TAG_W(1)
-  ) u_mul_fwd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (fwd_tick || fwd_lot),
-      .s_a      (fwd_tick ? offset_reg : {{(FWD_A_W - QTY_W) {1'b0}}, qty_lot_fwd}),
-      .s_b      (fwd_tick ? recip_fwd : {{(FWD_B_W - LOT_RECIP_W) {1'b0}}, lot_recip_fwd}),
-      .s_tag    (fwd_lot),
-      .m_valid  (fwd_out_valid),
-      .m_product(fwd_product),
-      .m_tag    (fwd_out_lot)
+  bw_prc_convert #(
+      .MUL_LATENCY(MUL_LATENCY)
+  ) u_convert (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (valid_reg[ST_TIER]),
+      .in_tick      ((op_reg[ST_TIER] == OP_LIMIT) || (op_reg[ST_TIER] == OP_OPEN)),
+      .in_lot       ((op_reg[ST_TIER] == OP_LIMIT) || (op_reg[ST_TIER] == OP_MARKET)),
+      .in_price     (price_reg[ST_TIER]),
+      .in_qty       (qty_reg[ST_TIER]),
+      .in_lower     (tier_reg[E_LOWER+:TIERS*PRICE_W]),
+      .in_size      (tier_reg[E_SIZE+:TIERS*SIZE_W]),
+      .in_recip     (tier_reg[E_RECIP+:TIERS*RECIP_W]),
+      .in_base      (tier_reg[E_BASE+:TIERS*BASE_W]),
+      .in_count     (tier_reg[E_COUNT+:COUNT_W]),
+      .in_lot_size  (tier_reg[E_LOT+:QTY_W]),
+      .in_lot_recip (tier_reg[E_LOT_RECIP+:LOT_RECIP_W]),
+      .in_max_price (tier_reg[E_MAX+:PRICE_W]),
+      .out_valid    (conv_valid),
+      .out_range_bad(range_bad_band),
+      .out_on_tick  (on_tick_band),
+      .out_lot_ok   (lot_ok_band),
+      .out_gtick    (gtick_band),
+      .out_gband    (gband_write)
   );
-
-  wire [BACK_A_W-1:0] tick_quotient = fwd_product[FWD_P_W-1:TICK_SHIFT];
-  wire [LOT_Q_W-1:0] lot_quotient = fwd_product[LOT_SHIFT+:LOT_Q_W];
-  wire back_tick = valid_reg[ST_TICK_BACK] &&
-      ((op_reg[ST_TICK_BACK] == OP_LIMIT) || (op_reg[ST_TICK_BACK] == OP_OPEN));
-  wire back_lot = valid_reg[ST_LOT_BACK] &&
-      ((op_reg[ST_LOT_BACK] == OP_LIMIT) || (op_reg[ST_LOT_BACK] == OP_MARKET));
-
-  // Back multiplier, checking the quotient exactly
-  wire [BACK_P_W-1:0] back_product;
-
-  bw_mul_pipe #(
-      .A_W  (BACK_A_W),
-      .B_W  (BACK_B_W),
-      .P_W  (BACK_P_W),
-      .TAG_W(1)
-  ) u_mul_back (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (back_tick || back_lot),
-      .s_a      (back_tick ? tick_quotient : {{(BACK_A_W - LOT_Q_W) {1'b0}}, lot_quotient}),
-      .s_b      (back_tick ? size_back : lot_size_back),
-      .s_tag    (back_lot),
-      .m_valid  (back_out_valid),
-      .m_product(back_product),
-      .m_tag    (back_out_lot)
-  );
-
-  // Global tick, base plus quotient, in two halves
-  reg [GT_LO_W:0] gtick_lo_reg;
-  reg [GT_LO_W:0] gband_lo_reg;
-  reg [GT_HI_W-1:0] quotient_hi_reg;
-  reg [GT_HI_W-1:0] base_hi_reg;
-  reg [GT_HI_W-1:0] base_band_hi_reg;
-  wire [GT_W-1:0] quotient_ext = {{(GT_W - BACK_A_W) {1'b0}}, tick_quotient};
-
-  always @(posedge clk) begin
-    gtick_lo_reg <= {1'b0, base_gtick[GT_LO_W-1:0]} + {1'b0, quotient_ext[GT_LO_W-1:0]};
-    gband_lo_reg <= {1'b0, base_band_gtick[GT_LO_W-1:0]} + {1'b0, quotient_ext[GT_LO_W-1:0]};
-    quotient_hi_reg <= quotient_ext[GT_W-1:GT_LO_W];
-    base_hi_reg <= base_gtick[GT_W-1:GT_LO_W];
-    base_band_hi_reg <= base_band_gtick[GT_W-1:GT_LO_W];
-  end
-
-  reg [GT_W-1:0] gtick_reg;
-  reg [GT_W-1:0] gband_reg;
-  always @(posedge clk) begin
-    gtick_reg <= {
-      base_hi_reg + quotient_hi_reg + {{(GT_HI_W - 1) {1'b0}}, gtick_lo_reg[GT_LO_W]},
-      gtick_lo_reg[GT_LO_W-1:0]
-    };
-    gband_reg <= {
-      base_band_hi_reg + quotient_hi_reg + {{(GT_HI_W - 1) {1'b0}}, gband_lo_reg[GT_LO_W]},
-      gband_lo_reg[GT_LO_W-1:0]
-    };
-  end
 
   wire [GT_W-1:0] gtick_index;
-  wire [GT_W-1:0] gband_write;
 
   bw_prc_delay #(
       .WIDTH (GT_W),
-      .STAGES(ST_BAND_REG - ST_GTICK)
+      .STAGES(ST_BAND_REG - ST_BAND)
   ) u_gtick_delay (
       .clk     (clk),
-      .in_data (gtick_reg),
+      .in_data (gtick_band),
       .out_data(gtick_index)
   );
 
-  bw_prc_delay #(
-      .WIDTH (GT_W),
-      .STAGES(ST_BAND - ST_GTICK)
-  ) u_gband_delay (
-      .clk     (clk),
-      .in_data (gband_reg),
-      .out_data(gband_write)
-  );
-
-  // Exact checks of the back products
-  reg on_tick_reg;
-  reg on_tick_late_reg;
-  reg lot_ok_reg;
-  always @(posedge clk) begin
-    on_tick_reg <= (back_product == {{(BACK_P_W - OFFSET_W) {1'b0}}, offset_on_tick});
-    on_tick_late_reg <= on_tick_reg;
-    lot_ok_reg <= (back_product == {{(BACK_P_W - QTY_W) {1'b0}}, qty_lot_ok});
-  end
-
   // Band bases: an open from closed writes, limit records read
-  wire range_bad_band;
-  wire offset_big_band;
-  wire open_ok = configured_reg[ST_BAND] && !range_bad_band && !offset_big_band && on_tick_late_reg;
+  wire open_ok = configured_reg[ST_BAND] && !range_bad_band && on_tick_band;
   wire band_write = valid_reg[ST_BAND] && (op_reg[ST_BAND] == OP_OPEN) && closed_reg[ST_BAND] &&
       open_ok;
   wire band_read = valid_reg[ST_BAND] && (op_reg[ST_BAND] == OP_LIMIT);
   wire [GT_W-1:0] band_rdata;
-
-  bw_prc_delay #(
-      .WIDTH (2),
-      .STAGES(ST_BAND - ST_TICK_FWD)
-  ) u_range_band_delay (
-      .clk     (clk),
-      .in_data ({range_bad_offset_reg, offset_big_reg}),
-      .out_data({range_bad_band, offset_big_band})
-  );
 
   bw_ram_sp #(
       .DEPTH (NUM_INSTRUMENTS),
@@ -637,17 +339,18 @@ module bw_prc #(
     };
   end
 
-  // Lot and tick flags aligned to the last stage
+  // Conversion flags aligned to the last stage
+  wire range_bad_place;
   wire on_tick_place;
   wire lot_ok_place;
 
   bw_prc_delay #(
-      .WIDTH (2),
+      .WIDTH (3),
       .STAGES(ST_PLACE - ST_BAND)
   ) u_flag_delay (
       .clk     (clk),
-      .in_data ({on_tick_late_reg, lot_ok_reg}),
-      .out_data({on_tick_place, lot_ok_place})
+      .in_data ({range_bad_band, on_tick_band, lot_ok_band}),
+      .out_data({range_bad_place, on_tick_place, lot_ok_place})
   );
 
   // Reason, place and command result
@@ -674,7 +377,7 @@ module bw_prc #(
     case (place_op)
       OP_LIMIT: begin
         apply_reason = place_configured;
-        if (range_bad_place || offset_big_place) begin
+        if (range_bad_place) begin
           result_reason = `BW_RSN_PRICE_RANGE;
         end else if (!on_tick_place) begin
           result_reason = `BW_RSN_OFF_TICK;
@@ -696,7 +399,7 @@ module bw_prc #(
       end
       OP_OPEN: begin
         apply_cmd_res = closed_reg[ST_PLACE];
-        if (!place_configured || range_bad_place || offset_big_place || !on_tick_place) begin
+        if (!place_configured || range_bad_place || !on_tick_place) begin
           result_cmd_res = `BW_CMDRES_BAD_CONFIG;
         end
       end

@@ -462,6 +462,8 @@ Config random_config(std::mt19937_64& g) {
   c.count = 1 + static_cast<int>(g() % 4);
   c.lower[0] = static_cast<int64_t>(g() % 100000000000ull);
   c.base[0] = g() % (uint64_t{1} << 41);
+  // Put some bases just below a carry out of the adders' low half
+  if (g() & 1) c.base[0] = ((g() % (uint64_t{1} << 19)) << 22) + (uint64_t{1} << 22) - 1 - g() % 3000;
   for (int t = 0; t < 4; ++t) {
     c.size[t] = (g() % 4 == 0) ? static_cast<uint32_t>(1 + g() % 0xFFFFFFFFull)
                                : sizes[g() % 9];
