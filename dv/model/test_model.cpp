@@ -1,5 +1,6 @@
 // Reference model checks against hand-worked examples
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <functional>
 #include <string>
@@ -469,6 +470,92 @@ void test_close_purge() {
   check(d.model.orders_live() == 0 && d.model.levels_live() == 0, "book empty");
 }
 
+// Renumber channel sequence numbers in the order given
+uint32_t g_scene_base[kChannels] = {};
+
+std::vector<Msg> renumber(std::vector<Msg> msgs) {
+  uint32_t next[kChannels];
+  for (int c = 0; c < kChannels; ++c) next[c] = g_scene_base[c];
+  for (auto& m : msgs) {
+    uint32_t n = ++next[m[1]];
+    for (int i = 0; i < 4; ++i) m[size_t(8 + i)] = uint8_t(n >> (8 * i));
+  }
+  return msgs;
+}
+
+// Two identical drivers: one gives the expected messages, the other checks an order
+void build_uncross_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 50000;
+  d.setup(0, s);
+  InstrSetup s1 = default_setup(px("100.00"));
+  d.setup(1, s1);
+  d.next_coid = 100;
+  d.add(0, 1, 0, false, "100.00", 10);  // coid 100
+  d.add(0, 1, 0, false, "100.00", 5);   // coid 101
+  d.add(0, 2, 1, false, "100.00", 15);  // coid 102
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 50000) d.step(100);
+  d.add(0, 3, 0, false, "100.00", 1);  // coid 103, held behind the uncross
+  d.add(1, 4, 0, false, "99.00", 1);   // coid 104, another instrument
+}
+
+int accepted(const std::vector<Msg>& order) {
+  Driver d(small_params());
+  build_uncross_scene(d);
+  int count = 0;
+  for (const Msg& m : renumber(order)) {
+    std::string why;
+    if (!d.model.match(m, &why)) {
+      if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
+      return count;
+    }
+    ++count;
+  }
+  return count;
+}
+
+void test_scoreboard_orders() {
+  std::printf("scoreboard_orders\n");
+  Driver ref(small_params());
+  build_uncross_scene(ref);
+  ref.out.clear();
+  ref.drain();
+  // Name the messages
+  const Msg* auction = ref.find(MSG_AUCTION);
+  Msg a{}, b{}, sell{}, state{}, held{}, other{};
+  for (auto& m : ref.out) {
+    if (m[0] == MSG_EXEC && msg_u64(m, 16) == 100) a = m;
+    if (m[0] == MSG_EXEC && msg_u64(m, 16) == 101) b = m;
+    if (m[0] == MSG_EXEC && msg_u64(m, 16) == 102) sell = m;
+    if (m[0] == MSG_STATE && m[2] == PH_HANDED_OFF) state = m;
+    if (msg_u64(m, 16) == 103) held = m;
+    if (msg_u64(m, 16) == 104) other = m;
+  }
+  check(auction && a[0] && b[0] && sell[0] && state[0] && held[0] && other[0], "scene produces every message");
+  if (!auction) return;
+  check(held[0] == MSG_REJECT && held[2] == RSN_INSTR_STATE, "held add refused after hand-off");
+  std::vector<Msg> good1 = {other, *auction, a, sell, b, state, held};
+  std::vector<Msg> good2 = {*auction, sell, a, other, b, state, held};
+  std::vector<Msg> good3 = {*auction, a, b, sell, state, held, other};
+  check(accepted(good1) == 7, "other instrument first, sides interleaved");
+  check(accepted(good2) == 7, "sell report ahead of the buys");
+  check(accepted(good3) == 7, "held record replayed before another instrument's record");
+  check(accepted({*auction, b, a, sell, state, held, other}) == 1, "buy reports out of rank order refused");
+  check(accepted({a, *auction}) == 0, "execution report before the auction result refused");
+  check(accepted({*auction, a, b, state}) == 3, "state message before the last report refused");
+  check(accepted({*auction, a, b, sell, held}) == 4, "held record before the state message refused");
+  // A wrong channel sequence number
+  std::vector<Msg> bad = renumber(good1);
+  bad[0][8] += 1;
+  Driver d(small_params());
+  build_uncross_scene(d);
+  std::string why;
+  check(!d.model.match(bad[0], &why), "channel sequence gap refused");
+}
+
 }  // namespace
 
 int main() {
@@ -484,6 +571,7 @@ int main() {
       {"allocation_rank", test_allocation_rank},
       {"sessions_and_rejects", test_sessions_and_rejects},
       {"close_purge", test_close_purge},
+      {"scoreboard_orders", test_scoreboard_orders},
   };
   int passed = 0;
   int failed = 0;

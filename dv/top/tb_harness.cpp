@@ -14,6 +14,7 @@ constexpr uint64_t kWatchdogCycles = 200000;
 constexpr int kMaxErrors = 10;
 constexpr int kApbTimeout = 40;
 constexpr int kCommandQuiet = 40;
+constexpr int kCmdWaitStates = 32;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusCmdBusy = 1u << 1;
 
@@ -141,6 +142,7 @@ void Harness::tick() {
   bool in_fire = io_.s_tvalid && io_.s_tready;
   bool out_fire = io_.m_tvalid && io_.m_tready;
   bool apb_done = io_.psel && io_.penable && io_.pready;
+  if (!in_reset_ && !first_active_cycle_ && (io_.s_tready || io_.m_tvalid)) first_active_cycle_ = cycle_;
   if (!in_reset_ && io_.m_tvalid && !io_.m_tready) ++egress_stall_cycles;
   if (!in_reset_ && in_frame_ && !io_.s_tvalid) ++ingress_gap_cycles;
   if (count_tready && !in_reset_) {
@@ -242,6 +244,7 @@ void Harness::reset(int cycles, bool check_init) {
   if (io_.time_of_day < kTimeBase) io_.time_of_day = kTimeBase;
   io_.rst_n = 1;
   in_reset_ = false;
+  first_active_cycle_ = 0;
   aborted_ = false;
   frames_sent = 0;
   messages_seen = 0;
@@ -259,10 +262,9 @@ bool Harness::wait_init() {
   uint64_t limit = uint64_t(std::max(std::max(params_.oid_buckets, params_.lvl_buckets), 32 * params_.num_instruments)) + 64;
   uint64_t start = cycle_;
   while (true) {
-    bool low = !io_.s_tready && !io_.m_tvalid;
     uint32_t status = apb_read(bw::REG_STATUS);
     if (status & kStatusInitDone) break;
-    if (!low) {
+    if (first_active_cycle_) {
       error("ingress tready or egress tvalid high before initialization is done");
       return false;
     }
@@ -291,10 +293,12 @@ uint32_t Harness::apb_read(uint32_t addr, bool* slverr) {
   tick();
   io_.penable = 1;
   apb_done_ = false;
-  for (int i = 0; i < kApbTimeout && !apb_done_; ++i) tick();
+  int waits = 0;
+  for (; waits < kApbTimeout && !apb_done_; ++waits) tick();
   io_.psel = 0;
   io_.penable = 0;
   if (!apb_done_) error("APB read of " + std::to_string(addr) + " never completed");
+  if (waits > 1) error("APB read of " + std::to_string(addr) + " took wait states");
   bool expect_err = !bw::Model::reg_mapped(addr);
   if (apb_err_ != expect_err)
     error("APB read of 0x" + std::to_string(addr) + (apb_err_ ? " answered pslverr" : " missed pslverr"));
@@ -313,11 +317,14 @@ bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
   tick();
   io_.penable = 1;
   apb_done_ = false;
-  for (int i = 0; i < kApbTimeout && !apb_done_; ++i) tick();
+  int waits = 0;
+  for (; waits < kApbTimeout && !apb_done_; ++waits) tick();
   io_.psel = 0;
   io_.penable = 0;
   io_.pwrite = 0;
   if (!apb_done_) error("APB write of " + std::to_string(addr) + " never completed");
+  if (waits > (addr == bw::REG_CMD ? kCmdWaitStates + 1 : 1))
+    error("APB write of " + std::to_string(addr) + " took " + std::to_string(waits - 1) + " wait states");
   bool expect_err;
   if (addr == bw::REG_CMD) {
     bool refused = false;

@@ -177,6 +177,7 @@ class Harness {
   uint64_t watch_time_ = 0;
   uint64_t watch_cycle_ = 0;
   bool in_reset_ = true;
+  uint64_t first_active_cycle_ = 0;
 
   // Ingress
   std::deque<Frame> frames_;
