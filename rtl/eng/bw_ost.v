@@ -223,6 +223,9 @@ module bw_ost #(
   reg [`BW_TICK_W-1:0] bq_tick_reg;
   reg [LIVE_W-1:0] orders_live_reg;
 
+  // The previous link of the current order has been read
+  reg prev_known_reg;
+
   // Inserts whose location notices may still be on their way
   reg [1:0] insert_age_reg;
 
@@ -257,6 +260,8 @@ module bw_ost #(
 
   wire walk_any;
   wire ord_read;
+  wire prev_read;
+  wire wait_done;
   wire chain_read;
   wire [`BW_HANDLE_W-1:0] ord_handle;
   wire [`BW_SESSION_W-1:0] o_session;
@@ -318,6 +323,7 @@ module bw_ost #(
       .walk_sell_rsp_price     (walk_sell_rsp_price),
       .walk_busy               (walk_any),
       .read                    (ord_read),
+      .read_prev               (prev_read),
       .read_handle             (ord_handle),
       .order_session           (o_session),
       .order_coid              (o_coid),
@@ -496,6 +502,8 @@ module bw_ost #(
   wire r_complete;
   wire [`BW_QTY_W-1:0] r_new_rem;
   wire r_empty;
+  wire [`BW_HANDLE_W-1:0] r_head;
+  wire r_prev_valid;
   wire [`BW_LVL_ENTRY_W-1:0] r_new_lvl;
   wire [`BW_AGG_ENTRY_W-1:0] r_agg_next;
 
@@ -507,7 +515,7 @@ module bw_ost #(
       .remaining     (o_rem),
       .next_valid    (o_next_valid),
       .next          (o_next_handle),
-      .prev_valid    (o_prev_valid),
+      .prev_valid    (r_prev_valid),
       .prev          (o_prev_handle),
       .level         (r_lvl),
       .totals        (r_agg),
@@ -516,6 +524,7 @@ module bw_ost #(
       .complete      (r_complete),
       .remaining_next(r_new_rem),
       .queue_empty   (r_empty),
+      .head          (r_head),
       .level_next    (r_new_lvl),
       .totals_next   (r_agg_next)
   );
@@ -556,6 +565,7 @@ module bw_ost #(
   wire ord_read_cancel = issue_go && c_is_cancel && e_have && e_found && ord_port_ok;
   wire ord_read_fill = issue_go && (c_is_fill || c_is_purge) && ord_port_ok && oid_settled;
   assign ord_read   = ord_read_cancel || ord_read_fill || chain_read;
+
   assign ord_handle = chain_read ? nx_handle : (c_is_cancel ? e_handle : c_handle);
 
   // New requests raised this cycle
@@ -579,6 +589,18 @@ module bw_ost #(
   wire [`BW_INSTR_W-1:0] e_instr = in_ord ? o_instr : (in_issue ? c_instr : w_instr_reg);
   wire [`BW_LVL_LOC_W-1:0] e_loc = in_ord ? o_lloc : w_loc_reg;
   wire [`BW_OID_LOC_W-1:0] e_del_loc = in_ord ? (c_is_cancel ? co_loc_reg : o_oloc) : del_loc_reg;
+
+  // A chained fill skips the previous link, which it needs only when the order
+  // is not at the head of its queue; it is read then before the commit
+  wire [`BW_HANDLE_W-1:0] r_handle = c_is_cancel ? co_handle_reg : c_handle;
+  wire r_is_head = (r_handle == r_head);
+  wire r_prev_ok = prev_known_reg || r_is_head;
+  assign r_prev_valid = prev_known_reg && o_prev_valid;
+  wire head_ready = (in_ord && ord_ok && !n_lvl_rd && !n_agg_rd) ||
+      ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
+  wire prev_go = c_is_remove && (rej_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
+      !r_is_head;
+  assign prev_read = ord_read_cancel || ord_read_fill || prev_go;
 
   // Level port: queued write, flush, write-back, read, probe
 
@@ -658,7 +680,7 @@ module bw_ost #(
   wire rem_level_empty = r_inband && r_empty;
   wire simple_go = issue_go && c_is_simple;
   wire fast_go = ord_ok && !n_lvl_rd && !n_agg_rd && (!n_oid_del || oid_req_ready);
-  wire wait_done;
+
   wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go ||
       ((state_reg == S_WAIT) && wait_done);
   wire msg_valid;
@@ -666,9 +688,11 @@ module bw_ost #(
   wire notice_valid;
   wire [`BW_COMMIT_W-1:0] notice_data;
 
+  wire rem_writes_links = rem_ok && (!r_complete || r_prev_valid);
   wire commit_ok = msgq_ready &&
       (!add_owed || oid_req_ready) &&
-      (!add_ok || !walk_any) &&
+      (!(add_ok || rem_writes_links) || !walk_any) &&
+      (!rem_ok || r_prev_ok) &&
       (!(add_ok || rem_ok) || (!link_pending_reg && free_ready)) &&
       (!(add_ok && a_inband) || (lq_free && bq_free)) &&
       (!(rem_ok && rem_level_empty) || bq_free);
@@ -676,7 +700,8 @@ module bw_ost #(
 
   // A fill committing from the read cycle reads the next fill's order at once
   wire nx_is_fill = nx_valid_reg && ((nx_code == `BW_OP_FILL) || (nx_code == `BW_OP_PURGE));
-  assign chain_read = in_ord && commit_fire && nx_is_fill && ord_port_ok && oid_settled;
+  assign chain_read = in_ord && commit_fire && nx_is_fill && !rem_writes_links && ord_port_ok &&
+      oid_settled;
 
   bw_ost_msg u_msg (
       .op           (cur_op_reg),
@@ -719,13 +744,13 @@ module bw_ost #(
       qty_handle      = c_handle;
       qty_remaining   = r_new_rem;
       qty_displayed   = o_disp;
-      next_we         = r_complete && o_prev_valid;
+      next_we         = r_complete && r_prev_valid;
       next_handle     = o_prev_handle;
       next_link_valid = o_next_valid;
       next_link       = o_next_handle;
       prev_we         = r_complete && o_next_valid;
       prev_handle     = o_next_handle;
-      prev_link_valid = o_prev_valid;
+      prev_link_valid = r_prev_valid;
       prev_link       = o_prev_handle;
     end
     free_take = commit_fire && add_ok;
@@ -818,6 +843,7 @@ module bw_ost #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= S_IDLE;
+      prev_known_reg   <= 1'b0;
       seq_oid_pend_reg <= 1'b0;
       rej_reason_reg   <= `BW_RSN_NONE;
       co_have_reg      <= 1'b0;
@@ -876,7 +902,9 @@ module bw_ost #(
       endcase
 
       if (commit_fire) seq_oid_pend_reg <= 1'b0;
+      if (ord_read_cancel || ord_read_fill || prev_go) prev_known_reg <= 1'b1;
       if (seq_load) begin
+        prev_known_reg   <= 1'b0;
         state_reg        <= chain_read ? S_ORD : S_ISSUE;
         seq_oid_pend_reg <= load_needs_oid;
         rej_reason_reg   <= `BW_RSN_NONE;

@@ -19,6 +19,7 @@ module bw_ost_remove (
     output wire                       complete,
     output wire [      `BW_QTY_W-1:0] remaining_next,
     output wire                       queue_empty,
+    output wire [   `BW_HANDLE_W-1:0] head,
     output reg  [`BW_LVL_ENTRY_W-1:0] level_next,
     output wire [`BW_AGG_ENTRY_W-1:0] totals_next
 );
@@ -56,6 +57,7 @@ module bw_ost_remove (
   wire [COUNT_W-1:0] old_count = in_band ? level[`BW_LVL_COUNT] : queue[`BW_AGG_Q_COUNT];
   wire [`BW_SUM_W-1:0] old_total = in_band ? level[`BW_LVL_QTY] : queue[`BW_AGG_Q_TOTAL];
 
+  assign head = old_head;
   assign new_count = old_count - {{(COUNT_W - 1) {1'b0}}, complete};
   assign new_total = old_total - {SUM_PAD, amount};
   assign queue_empty = (new_count == {COUNT_W{1'b0}});

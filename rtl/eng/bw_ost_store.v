@@ -30,8 +30,10 @@ module bw_ost_store #(
     output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
     output wire                    walk_busy,
 
-    // Engine read of one order, fields valid from the next cycle
+    // Engine read of one order, fields valid from the next cycle; the previous
+    // link is read on its own because a fill at the head of its queue needs none
     input  wire                     read,
+    input  wire                     read_prev,
     input  wire [ `BW_HANDLE_W-1:0] read_handle,
     output wire [`BW_SESSION_W-1:0] order_session,
     output wire [   `BW_COID_W-1:0] order_coid,
@@ -120,7 +122,8 @@ module bw_ost_store #(
   wire [LINK_W-1:0] next_wdata = {next_link_valid, next_link};
   wire [LINK_W-1:0] prev_wdata = {prev_link_valid, prev_link};
   wire [LINK_W-1:0] tail_wdata = {1'b1, tail_link_next};
-  wire tail_go = tail_link_valid && !next_write;
+  wire tail_go = tail_link_valid && !next_write && !walk_busy && !read;
+  wire [ORDER_W-1:0] tail_addr = tail_link_handle[ORDER_W-1:0];
 
   wire [STATIC_W-1:0] static_rdata;
   wire [QTY_W-1:0] qty_rdata;
@@ -130,12 +133,7 @@ module bw_ost_store #(
   wire [`BW_OID_LOC_W-1:0] oloc_rdata;
 
   reg fresh_reg;
-  reg fwd_qty_hit_reg;
-  reg [QTY_W-1:0] fwd_qty_reg;
-  reg fwd_next_hit_reg;
-  reg [LINK_W-1:0] fwd_next_reg;
-  reg fwd_prev_hit_reg;
-  reg [LINK_W-1:0] fwd_prev_reg;
+  reg prev_fresh_reg;
   reg [STATIC_W-1:0] static_reg;
   reg [QTY_W-1:0] qty_reg;
   reg [LINK_W-1:0] next_reg;
@@ -174,47 +172,44 @@ module bw_ost_store #(
       .rdata(lloc_rdata)
   );
 
-  // Quantities and links take a read and a write in one cycle, so fills overlap
-  bw_ram_1r1w #(
+  // Quantity and link writes wait for walkers, and no read meets a write
+  bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (QTY_W),
       .ADDR_W(ORDER_W)
   ) u_qty (
-      .clk    (clk),
-      .rd_en  (walk_busy || read),
-      .rd_addr(walk_busy ? walk_addr : read_addr),
-      .rd_data(qty_rdata),
-      .wr_en  (qty_write),
-      .wr_addr(qty_addr),
-      .wr_data(qty_wdata)
+      .clk  (clk),
+      .en   (walk_busy || read || qty_write),
+      .we   (!walk_busy && qty_write),
+      .addr (walk_busy ? walk_addr : (qty_write ? qty_addr : read_addr)),
+      .wdata(qty_wdata),
+      .rdata(qty_rdata)
   );
 
-  bw_ram_1r1w #(
+  bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (LINK_W),
       .ADDR_W(ORDER_W)
   ) u_next (
-      .clk    (clk),
-      .rd_en  (walk_busy || read),
-      .rd_addr(walk_busy ? walk_addr : read_addr),
-      .rd_data(next_rdata),
-      .wr_en  (next_write || tail_go),
-      .wr_addr(next_write ? next_addr : tail_link_handle[ORDER_W-1:0]),
-      .wr_data(next_write ? next_wdata : tail_wdata)
+      .clk  (clk),
+      .en   (walk_busy || read || next_write || tail_go),
+      .we   (!walk_busy && (next_write || tail_go)),
+      .addr (walk_busy ? walk_addr : (next_write ? next_addr : (tail_go ? tail_addr : read_addr))),
+      .wdata(next_write ? next_wdata : tail_wdata),
+      .rdata(next_rdata)
   );
 
-  bw_ram_1r1w #(
+  bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (LINK_W),
       .ADDR_W(ORDER_W)
   ) u_prev (
-      .clk    (clk),
-      .rd_en  (read),
-      .rd_addr(read_addr),
-      .rd_data(prev_rdata),
-      .wr_en  (prev_write),
-      .wr_addr(prev_addr),
-      .wr_data(prev_wdata)
+      .clk  (clk),
+      .en   (read_prev || prev_write),
+      .we   (prev_write),
+      .addr (prev_write ? prev_addr : read_addr),
+      .wdata(prev_wdata),
+      .rdata(prev_rdata)
   );
 
   // Order-ID locations follow the table's notices, which take the port first
@@ -260,44 +255,32 @@ module bw_ost_store #(
   assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
   assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
 
-  // A read in the cycle of a write to the same order gets the written value
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg <= 1'b0;
+      fresh_reg      <= 1'b0;
+      prev_fresh_reg <= 1'b0;
     end else begin
-      fresh_reg <= read;
+      fresh_reg      <= read;
+      prev_fresh_reg <= read_prev;
     end
   end
-
-  always @(posedge clk) begin
-    fwd_qty_hit_reg  <= read && qty_write && (qty_addr == read_addr);
-    fwd_next_hit_reg <= read && next_write && (next_addr == read_addr);
-    fwd_prev_hit_reg <= read && prev_write && (prev_addr == read_addr);
-    fwd_qty_reg      <= qty_wdata;
-    fwd_next_reg     <= next_wdata;
-    fwd_prev_reg     <= prev_wdata;
-  end
-
-  wire [ QTY_W-1:0] qty_now = fwd_qty_hit_reg ? fwd_qty_reg : qty_rdata;
-  wire [LINK_W-1:0] next_now = fwd_next_hit_reg ? fwd_next_reg : next_rdata;
-  wire [LINK_W-1:0] prev_now = fwd_prev_hit_reg ? fwd_prev_reg : prev_rdata;
 
   // Use the RAM outputs in the cycle they arrive, the latched copy after
   always @(posedge clk) begin
     if (fresh_reg) begin
       static_reg <= static_rdata;
-      qty_reg    <= qty_now;
-      next_reg   <= next_now;
-      prev_reg   <= prev_now;
+      qty_reg    <= qty_rdata;
+      next_reg   <= next_rdata;
       lloc_reg   <= lloc_rdata;
       oloc_reg   <= oloc_rdata;
     end
+    if (prev_fresh_reg) prev_reg <= prev_rdata;
   end
 
   wire [STATIC_W-1:0] order_static = fresh_reg ? static_rdata : static_reg;
-  wire [QTY_W-1:0] order_qty = fresh_reg ? qty_now : qty_reg;
-  wire [LINK_W-1:0] order_next_link = fresh_reg ? next_now : next_reg;
-  wire [LINK_W-1:0] order_prev_link = fresh_reg ? prev_now : prev_reg;
+  wire [QTY_W-1:0] order_qty = fresh_reg ? qty_rdata : qty_reg;
+  wire [LINK_W-1:0] order_next_link = fresh_reg ? next_rdata : next_reg;
+  wire [LINK_W-1:0] order_prev_link = prev_fresh_reg ? prev_rdata : prev_reg;
 
   assign order_session = order_static[ST_SESSION_LSB+:`BW_SESSION_W];
   assign order_coid = order_static[ST_COID_LSB+:`BW_COID_W];

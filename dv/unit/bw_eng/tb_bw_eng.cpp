@@ -1004,13 +1004,30 @@ static void test_dr03(Bench& b) {
   std::printf("  covers DR-03: fills update order, level, totals and bitmap in one op\n");
   fresh(b);
   uint64_t k = 0x5000;
-  for (int i = 0; i < 24; i++) {
+  for (int i = 0; i < 48; i++) {
     b.push_rec(b.add(4, i & 1, 0, PLACE_IN_BAND, 1010 + (i / 2) % 4, 100 + i, 1, k++));
   }
   b.push_rec(b.add(4, 0, 1, PLACE_MARKET, 0, 77, 1, k++));
   b.push_rec(b.add(4, 1, 0, PLACE_THROUGH, 0, 66, 1, k++));
   b.drain();
   b.check_book("before fills");
+  // Fills away from the head, back to back: middle, tail, then a reversed queue
+  {
+    std::deque<uint64_t> odd;
+    for (auto& [key, q] : b.model_.levels()) {
+      if (q.size() >= 3) {
+        odd.push_back(q[1]);
+        odd.push_back(q[q.size() - 1]);
+      }
+    }
+    b.fill_queue(odd, OP_FILL, 0.5, 2222);
+    b.drain();
+    auto it = b.model_.levels().begin();
+    std::deque<uint64_t> rev(it->second.rbegin(), it->second.rend());
+    b.fill_queue(rev, OP_PURGE, 0, 0);
+    b.drain();
+    b.check_book("after fills away from the head");
+  }
   // Partial and complete fills of every queue, with their levels removed
   for (auto& [key, q] : b.model_.levels()) b.fill_queue(q, OP_FILL, 0.3, 123456789);
   b.fill_queue(b.model_.special(4, 0, Q_MARKET), OP_FILL, 0.0, 123456789);
