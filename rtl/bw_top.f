@@ -1,20 +1,16 @@
 +incdir+rtl
-rtl/common/bw_ram_sp.v
-rtl/agg/bw_agg.v
+rtl/common/bw_crc32_step.v
 rtl/common/bw_fifo.v
-rtl/alc/bw_alc_walker.v
-rtl/alc/bw_alc.v
-rtl/bmp/bw_bmp_walker.v
-rtl/bmp/bw_bmp.v
-rtl/csr/bw_csr_recip_check.v
-rtl/csr/bw_csr_counters.v
-rtl/csr/bw_csr.v
+rtl/ing/bw_ing.v
+rtl/common/bw_ram_sp.v
+rtl/common/bw_mul_pipe.v
+rtl/prc/bw_prc_delay.v
+rtl/prc/bw_prc_convert.v
+rtl/prc/bw_prc.v
 rtl/common/bw_ram_1r1w.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl.v
-rtl/egr/bw_egr.v
-rtl/common/bw_crc32_step.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v
 rtl/oid/bw_oid_chain.v
@@ -22,17 +18,26 @@ rtl/oid/bw_oid.v
 rtl/lvl/bw_lvl_hash.v
 rtl/lvl/bw_lvl_pick.v
 rtl/lvl/bw_lvl.v
+rtl/bmp/bw_bmp_walker.v
+rtl/bmp/bw_bmp.v
+rtl/agg/bw_agg.v
 rtl/eng/bw_ost_free.v
 rtl/eng/bw_ost_msg.v
+rtl/eng/bw_ost_store.v
+rtl/eng/bw_ost_queue.v
+rtl/eng/bw_ost_add.v
+rtl/eng/bw_ost_remove.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
-rtl/ing/bw_ing.v
-rtl/common/bw_mul_pipe.v
-rtl/prc/bw_prc_delay.v
-rtl/prc/bw_prc.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
 rtl/unx/bw_unx.v
+rtl/alc/bw_alc_walker.v
+rtl/alc/bw_alc.v
+rtl/egr/bw_egr.v
+rtl/csr/bw_csr_recip_check.v
+rtl/csr/bw_csr_counters.v
+rtl/csr/bw_csr.v
 rtl/top/bw_top.v
