@@ -1015,12 +1015,14 @@ static void test_dr03(Bench& b) {
   {
     std::deque<uint64_t> odd;
     for (auto& [key, q] : b.model_.levels()) {
-      if (q.size() >= 3) {
+      if (q.size() >= 5) {
+        odd.push_back(q[0]);
+        odd.push_back(q[2]);
         odd.push_back(q[1]);
         odd.push_back(q[q.size() - 1]);
       }
     }
-    b.fill_queue(odd, OP_FILL, 0.5, 2222);
+    b.fill_queue(odd, OP_FILL, 0.0, 2222);
     b.drain();
     auto it = b.model_.levels().begin();
     std::deque<uint64_t> rev(it->second.rbegin(), it->second.rend());
