@@ -105,7 +105,7 @@ module bw_ost #(
   // Sequencer states
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_ISSUE = 3'd1;
-  localparam [2:0] S_ORD = 3'd2;
+  localparam [2:0] S_READ = 3'd2;
   localparam [2:0] S_WAIT = 3'd3;
   localparam [2:0] S_COMMIT = 3'd4;
 
@@ -113,114 +113,114 @@ module bw_ost #(
   localparam integer OP_COUNT_W = 2;
   localparam integer MSG_DEPTH = 4;
   localparam integer MSG_COUNT_W = 3;
-  localparam integer MSGQ_W = 2 + `BW_COMMIT_W + `BW_MSG_W;
-  localparam integer ORS_W = 2 + `BW_HANDLE_W + `BW_OID_LOC_W;
-  localparam integer ORS_COUNT_W = 2;
+  localparam integer MSG_QUEUE_W = 2 + `BW_COMMIT_W + `BW_MSG_W;
+  localparam integer LOOKUP_W = 2 + `BW_HANDLE_W + `BW_OID_LOC_W;
+  localparam integer LOOKUP_COUNT_W = 2;
   localparam integer LIVE_W = 16;
   localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
 
   // Op queue and key stage
 
-  wire                  opq_valid;
-  wire [  `BW_OP_W-1:0] opq_data;
-  wire                  opq_pop;
+  wire                  op_queue_valid;
+  wire [  `BW_OP_W-1:0] op_queue_data;
+  wire                  op_queue_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is not needed, the FIFO ready is enough
-  wire [OP_COUNT_W-1:0] opq_count;
+  wire [OP_COUNT_W-1:0] op_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bw_fifo #(
       .WIDTH  (`BW_OP_W),
       .DEPTH  (2),
       .COUNT_W(OP_COUNT_W)
-  ) u_opq (
+  ) u_op_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_op_valid),
       .s_ready(s_op_ready),
       .s_data (s_op_data),
-      .m_valid(opq_valid),
-      .m_ready(opq_pop),
-      .m_data (opq_data),
-      .count  (opq_count)
+      .m_valid(op_queue_valid),
+      .m_ready(op_queue_pop),
+      .m_data (op_queue_data),
+      .count  (op_queue_count)
   );
 
-  reg nx_valid_reg;
-  reg [`BW_OP_W-1:0] nx_op_reg;
-  reg nx_key_done_reg;
-  wire [`BW_OPCODE_W-1:0] nx_code = nx_op_reg[`BW_OP_CODE];
-  wire [`BW_HANDLE_W-1:0] nx_handle = nx_op_reg[`BW_OP_HANDLE];
-  wire nx_needs_key = (nx_code == `BW_OP_ADD) || (nx_code == `BW_OP_CANCEL);
+  reg next_valid_reg;
+  reg [`BW_OP_W-1:0] next_op_reg;
+  reg next_key_done_reg;
+  wire [`BW_OPCODE_W-1:0] next_code = next_op_reg[`BW_OP_CODE];
+  wire [`BW_HANDLE_W-1:0] next_handle_field = next_op_reg[`BW_OP_HANDLE];
+  wire next_needs_key = (next_code == `BW_OP_ADD) || (next_code == `BW_OP_CANCEL);
 
   // Sequencer registers
 
   reg [2:0] state_reg;
-  reg [`BW_OP_W-1:0] cur_op_reg;
-  reg seq_oid_pend_reg;
-  reg [`BW_REASON_W-1:0] rej_reason_reg;
+  reg [`BW_OP_W-1:0] op_reg;
+  reg oid_pending_reg;
+  reg [`BW_REASON_W-1:0] reject_reason_reg;
 
   // Lookup result of the current op
-  reg co_have_reg;
-  reg co_found_reg;
-  reg co_full_reg;
-  reg [`BW_HANDLE_W-1:0] co_handle_reg;
-  reg [`BW_OID_LOC_W-1:0] co_loc_reg;
+  reg key_have_reg;
+  reg key_found_reg;
+  reg key_full_reg;
+  reg [`BW_HANDLE_W-1:0] key_handle_reg;
+  reg [`BW_OID_LOC_W-1:0] key_location_reg;
 
   // Requests still to send
-  reg t_lvl_wb_reg;
-  reg t_lvl_rd_reg;
-  reg t_lvl_pr_reg;
-  reg t_agg_wb_reg;
-  reg t_agg_rd_reg;
-  reg t_oid_del_reg;
-  reg w_side_reg;
-  reg [`BW_INSTR_W-1:0] w_instr_reg;
-  reg [`BW_LVL_LOC_W-1:0] w_loc_reg;
-  reg [`BW_OID_LOC_W-1:0] del_loc_reg;
-  reg lvl_wait_reg;
-  reg lvl_wait_probe_reg;
-  reg agg_wait_reg;
+  reg level_wb_todo_reg;
+  reg level_read_todo_reg;
+  reg level_probe_todo_reg;
+  reg totals_wb_todo_reg;
+  reg totals_read_todo_reg;
+  reg delete_todo_reg;
+  reg pending_side_reg;
+  reg [`BW_INSTR_W-1:0] pending_instr_reg;
+  reg [`BW_LVL_LOC_W-1:0] pending_location_reg;
+  reg [`BW_OID_LOC_W-1:0] delete_location_reg;
+  reg level_wait_reg;
+  reg level_wait_probe_reg;
+  reg totals_wait_reg;
 
   // Probe result
-  reg pr_buy_found_reg;
-  reg [`BW_LVL_LOC_W-1:0] pr_buy_loc_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] pr_buy_entry_reg;
-  reg pr_sell_found_reg;
-  reg [`BW_LVL_LOC_W-1:0] pr_sell_loc_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] pr_sell_entry_reg;
-  reg pr_free_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] pr_free_loc_reg;
+  reg probe_buy_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_buy_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_buy_entry_reg;
+  reg probe_sell_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_sell_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_sell_entry_reg;
+  reg probe_free_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_free_location_reg;
 
   // Level and totals cache, one entry per side
-  reg [1:0] lc_valid_reg;
-  reg [1:0] lc_dirty_reg;
-  reg [`BW_LVL_LOC_W-1:0] lc_loc_reg[0:1];
-  reg [`BW_LVL_ENTRY_W-1:0] lc_entry_reg[0:1];
-  reg [1:0] ac_valid_reg;
-  reg [1:0] ac_dirty_reg;
-  reg [`BW_INSTR_W-1:0] ac_instr_reg[0:1];
-  reg [`BW_AGG_ENTRY_W-1:0] ac_entry_reg[0:1];
+  reg [1:0] level_valid_reg;
+  reg [1:0] level_dirty_reg;
+  reg [`BW_LVL_LOC_W-1:0] level_location_reg[0:1];
+  reg [`BW_LVL_ENTRY_W-1:0] level_entry_reg[0:1];
+  reg [1:0] totals_valid_reg;
+  reg [1:0] totals_dirty_reg;
+  reg [`BW_INSTR_W-1:0] totals_instr_reg[0:1];
+  reg [`BW_AGG_ENTRY_W-1:0] totals_entry_reg[0:1];
 
   // Replaced cache entries waiting for their write-back
-  reg [`BW_LVL_LOC_W-1:0] vl_loc_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] vl_entry_reg;
-  reg [`BW_INSTR_W-1:0] va_instr_reg;
-  reg va_side_reg;
-  reg [`BW_AGG_ENTRY_W-1:0] va_entry_reg;
+  reg [`BW_LVL_LOC_W-1:0] victim_level_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg;
+  reg [`BW_INSTR_W-1:0] victim_totals_instr_reg;
+  reg victim_totals_side_reg;
+  reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
 
   // Deferred link of the old tail, and queued level and bitmap writes
   reg link_pending_reg;
-  reg [`BW_HANDLE_W-1:0] link_addr_reg;
-  reg [`BW_HANDLE_W-1:0] link_data_reg;
-  reg lq_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] lq_loc_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] lq_entry_reg;
-  reg lq_create_reg;
-  reg bq_valid_reg;
-  reg bq_set_reg;
-  reg [`BW_INSTR_W-1:0] bq_instr_reg;
-  reg bq_side_reg;
-  reg [`BW_TICK_W-1:0] bq_tick_reg;
+  reg [`BW_HANDLE_W-1:0] link_handle_reg;
+  reg [`BW_HANDLE_W-1:0] link_next_reg;
+  reg level_write_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] level_write_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] level_write_entry_reg;
+  reg level_write_create_reg;
+  reg bitmap_write_valid_reg;
+  reg bitmap_write_set_reg;
+  reg [`BW_INSTR_W-1:0] bitmap_write_instr_reg;
+  reg bitmap_write_side_reg;
+  reg [`BW_TICK_W-1:0] bitmap_write_tick_reg;
   reg [LIVE_W-1:0] orders_live_reg;
 
   // The previous link of the current order has been read
@@ -232,55 +232,55 @@ module bw_ost #(
 
   // Current op fields
 
-  wire [`BW_OPCODE_W-1:0] c_code = cur_op_reg[`BW_OP_CODE];
-  wire [`BW_INSTR_W-1:0] c_instr = cur_op_reg[`BW_OP_INSTR];
-  wire [`BW_SESSION_W-1:0] c_session = cur_op_reg[`BW_OP_SESSION];
-  wire c_side = cur_op_reg[`BW_OP_SIDE];
-  wire c_otype = cur_op_reg[`BW_OP_OTYPE];
-  wire [`BW_PLACE_W-1:0] c_place = cur_op_reg[`BW_OP_PLACE];
-  wire [`BW_TICK_W-1:0] c_tick = cur_op_reg[`BW_OP_TICK];
-  wire [`BW_COID_W-1:0] c_coid = cur_op_reg[`BW_OP_COID];
-  wire [`BW_PRICE_W-1:0] c_price = cur_op_reg[`BW_OP_PRICE];
-  wire [`BW_QTY_W-1:0] c_qty = cur_op_reg[`BW_OP_QTY];
-  wire [`BW_QTY_W-1:0] c_disp = cur_op_reg[`BW_OP_DISP];
-  wire [`BW_HANDLE_W-1:0] c_handle = cur_op_reg[`BW_OP_HANDLE];
-  wire [`BW_QTY_W-1:0] c_fill_qty = cur_op_reg[`BW_OP_FILL_QTY];
+  wire [`BW_OPCODE_W-1:0] op_code = op_reg[`BW_OP_CODE];
+  wire [`BW_INSTR_W-1:0] op_instr = op_reg[`BW_OP_INSTR];
+  wire [`BW_SESSION_W-1:0] op_session = op_reg[`BW_OP_SESSION];
+  wire op_side = op_reg[`BW_OP_SIDE];
+  wire op_otype = op_reg[`BW_OP_OTYPE];
+  wire [`BW_PLACE_W-1:0] op_place = op_reg[`BW_OP_PLACE];
+  wire [`BW_TICK_W-1:0] op_tick = op_reg[`BW_OP_TICK];
+  wire [`BW_COID_W-1:0] op_coid = op_reg[`BW_OP_COID];
+  wire [`BW_PRICE_W-1:0] op_price = op_reg[`BW_OP_PRICE];
+  wire [`BW_QTY_W-1:0] op_qty = op_reg[`BW_OP_QTY];
+  wire [`BW_QTY_W-1:0] op_disp = op_reg[`BW_OP_DISP];
+  wire [`BW_HANDLE_W-1:0] op_handle = op_reg[`BW_OP_HANDLE];
+  wire [`BW_QTY_W-1:0] op_fill_qty = op_reg[`BW_OP_FILL_QTY];
 
-  wire c_is_add = (c_code == `BW_OP_ADD);
-  wire c_is_cancel = (c_code == `BW_OP_CANCEL);
-  wire c_is_fill = (c_code == `BW_OP_FILL);
-  wire c_is_purge = (c_code == `BW_OP_PURGE);
-  wire c_is_remove = c_is_cancel || c_is_fill || c_is_purge;
-  wire c_is_notice = (c_code == `BW_OP_UNCROSS) || (c_code == `BW_OP_STATE) ||
-      (c_code == `BW_OP_AUCTION) || (c_code == `BW_OP_EXTENSION) ||
-      (c_code == `BW_OP_FENCE) || (c_code == `BW_OP_DONE);
-  wire c_is_simple = !c_is_add && !c_is_remove;
+  wire op_is_add = (op_code == `BW_OP_ADD);
+  wire op_is_cancel = (op_code == `BW_OP_CANCEL);
+  wire op_is_fill = (op_code == `BW_OP_FILL);
+  wire op_is_purge = (op_code == `BW_OP_PURGE);
+  wire op_is_remove = op_is_cancel || op_is_fill || op_is_purge;
+  wire op_is_notice = (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
+      (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
+      (op_code == `BW_OP_FENCE) || (op_code == `BW_OP_DONE);
+  wire op_is_simple = !op_is_add && !op_is_remove;
 
   // Order store
 
   wire walk_any;
-  wire ord_read;
+  wire order_read;
   wire prev_read;
   wire wait_done;
   wire chain_read;
-  wire [`BW_HANDLE_W-1:0] ord_handle;
-  wire [`BW_SESSION_W-1:0] o_session;
-  wire [`BW_COID_W-1:0] o_coid;
-  wire [`BW_INSTR_W-1:0] o_instr;
-  wire o_side;
-  wire o_otype;
-  wire [`BW_PLACE_W-1:0] o_place;
-  wire [`BW_TICK_W-1:0] o_tick;
-  wire [`BW_PRICE_W-1:0] o_price;
-  wire [`BW_QTY_W-1:0] o_rem;
-  wire [`BW_QTY_W-1:0] o_disp;
-  wire o_next_valid;
-  wire [`BW_HANDLE_W-1:0] o_next_handle;
-  wire o_prev_valid;
-  wire [`BW_HANDLE_W-1:0] o_prev_handle;
-  wire [`BW_LVL_LOC_W-1:0] o_lloc;
-  wire [`BW_OID_LOC_W-1:0] o_oloc;
-  reg st_we;
+  wire [`BW_HANDLE_W-1:0] read_handle_now;
+  wire [`BW_SESSION_W-1:0] order_session_now;
+  wire [`BW_COID_W-1:0] order_coid_now;
+  wire [`BW_INSTR_W-1:0] order_instr_now;
+  wire order_side_now;
+  wire order_otype_now;
+  wire [`BW_PLACE_W-1:0] order_place_now;
+  wire [`BW_TICK_W-1:0] order_tick_now;
+  wire [`BW_PRICE_W-1:0] order_price_now;
+  wire [`BW_QTY_W-1:0] order_remaining_now;
+  wire [`BW_QTY_W-1:0] order_disp;
+  wire order_next_valid_now;
+  wire [`BW_HANDLE_W-1:0] order_next_now;
+  wire order_prev_valid_now;
+  wire [`BW_HANDLE_W-1:0] order_prev_now;
+  wire [`BW_LVL_LOC_W-1:0] order_level_location;
+  wire [`BW_OID_LOC_W-1:0] order_oid_location;
+  reg static_write;
   reg qty_we;
   reg [`BW_HANDLE_W-1:0] qty_handle;
   reg [`BW_QTY_W-1:0] qty_remaining;
@@ -294,8 +294,8 @@ module bw_ost #(
   reg prev_link_valid;
   reg [`BW_HANDLE_W-1:0] prev_link;
   wire link_done;
-  wire [`BW_LVL_LOC_W-1:0] a_lvl_loc;
-  wire a_inband;
+  wire [`BW_LVL_LOC_W-1:0] add_level_location;
+  wire add_in_band;
   wire [`BW_HANDLE_W-1:0] free_handle;
 
   bw_ost_store #(
@@ -322,36 +322,36 @@ module bw_ost #(
       .walk_sell_rsp_qty       (walk_sell_rsp_qty),
       .walk_sell_rsp_price     (walk_sell_rsp_price),
       .walk_busy               (walk_any),
-      .read                    (ord_read),
+      .read                    (order_read),
       .read_prev               (prev_read),
-      .read_handle             (ord_handle),
-      .order_session           (o_session),
-      .order_coid              (o_coid),
-      .order_instr             (o_instr),
-      .order_side              (o_side),
-      .order_otype             (o_otype),
-      .order_place             (o_place),
-      .order_tick              (o_tick),
-      .order_price             (o_price),
-      .order_remaining         (o_rem),
-      .order_displayed         (o_disp),
-      .order_next_valid        (o_next_valid),
-      .order_next              (o_next_handle),
-      .order_prev_valid        (o_prev_valid),
-      .order_prev              (o_prev_handle),
-      .order_level_loc         (o_lloc),
-      .order_oid_loc           (o_oloc),
-      .add_write               (st_we),
+      .read_handle             (read_handle_now),
+      .order_session           (order_session_now),
+      .order_coid              (order_coid_now),
+      .order_instr             (order_instr_now),
+      .order_side              (order_side_now),
+      .order_otype             (order_otype_now),
+      .order_place             (order_place_now),
+      .order_tick              (order_tick_now),
+      .order_price             (order_price_now),
+      .order_remaining         (order_remaining_now),
+      .order_displayed         (order_disp),
+      .order_next_valid        (order_next_valid_now),
+      .order_next              (order_next_now),
+      .order_prev_valid        (order_prev_valid_now),
+      .order_prev              (order_prev_now),
+      .order_level_loc         (order_level_location),
+      .order_oid_loc           (order_oid_location),
+      .add_write               (static_write),
       .add_handle              (free_handle),
-      .add_session             (c_session),
-      .add_coid                (c_coid),
-      .add_instr               (c_instr),
-      .add_side                (c_side),
-      .add_otype               (c_otype),
-      .add_place               (c_place),
-      .add_tick                (c_tick),
-      .add_price               (c_price),
-      .add_level_loc           (a_inband ? a_lvl_loc : {`BW_LVL_LOC_W{1'b0}}),
+      .add_session             (op_session),
+      .add_coid                (op_coid),
+      .add_instr               (op_instr),
+      .add_side                (op_side),
+      .add_otype               (op_otype),
+      .add_place               (op_place),
+      .add_tick                (op_tick),
+      .add_price               (op_price),
+      .add_level_loc           (add_in_band ? add_level_location : {`BW_LVL_LOC_W{1'b0}}),
       .qty_write               (qty_we),
       .qty_handle              (qty_handle),
       .qty_remaining           (qty_remaining),
@@ -366,8 +366,8 @@ module bw_ost #(
       .prev_link               (prev_link),
       .tail_link_valid         (link_pending_reg),
       .tail_link_done          (link_done),
-      .tail_link_handle        (link_addr_reg),
-      .tail_link_next          (link_data_reg),
+      .tail_link_handle        (link_handle_reg),
+      .tail_link_next          (link_next_reg),
       .oid_loc_valid           (oid_loc_valid),
       .oid_loc_ready           (oid_loc_ready),
       .oid_loc_handle          (oid_loc_handle),
@@ -376,44 +376,44 @@ module bw_ost #(
 
   // Lookup results, taken live or from a two-entry FIFO
 
-  wire                   ors_fifo_valid;
-  wire [      ORS_W-1:0] ors_fifo_data;
+  wire lookup_fifo_valid;
+  wire [LOOKUP_W-1:0] lookup_fifo_data;
   // The checker holds the FIFO never full on a push
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   ors_fifo_ready;
+  wire lookup_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ORS_COUNT_W-1:0] ors_count;
+  wire [LOOKUP_COUNT_W-1:0] lookup_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   ors_take;
-  wire                   ors_eff_valid = ors_fifo_valid || oid_rsp_valid;
-  wire [      ORS_W-1:0] ors_live = {oid_rsp_found, oid_rsp_full, oid_rsp_handle, oid_rsp_location};
-  wire [      ORS_W-1:0] ors_eff = ors_fifo_valid ? ors_fifo_data : ors_live;
-  wire                   ors_push = oid_rsp_valid && !(ors_take && !ors_fifo_valid);
+  wire lookup_take;
+  wire lookup_valid = lookup_fifo_valid || oid_rsp_valid;
+  wire [LOOKUP_W-1:0] lookup_live = {oid_rsp_found, oid_rsp_full, oid_rsp_handle, oid_rsp_location};
+  wire [LOOKUP_W-1:0] lookup_result = lookup_fifo_valid ? lookup_fifo_data : lookup_live;
+  wire lookup_push = oid_rsp_valid && !(lookup_take && !lookup_fifo_valid);
 
   bw_fifo #(
-      .WIDTH  (ORS_W),
+      .WIDTH  (LOOKUP_W),
       .DEPTH  (2),
-      .COUNT_W(ORS_COUNT_W)
-  ) u_ors (
+      .COUNT_W(LOOKUP_COUNT_W)
+  ) u_lookups (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(ors_push),
-      .s_ready(ors_fifo_ready),
-      .s_data (ors_live),
-      .m_valid(ors_fifo_valid),
-      .m_ready(ors_take && ors_fifo_valid),
-      .m_data (ors_fifo_data),
-      .count  (ors_count)
+      .s_valid(lookup_push),
+      .s_ready(lookup_fifo_ready),
+      .s_data (lookup_live),
+      .m_valid(lookup_fifo_valid),
+      .m_ready(lookup_take && lookup_fifo_valid),
+      .m_data (lookup_fifo_data),
+      .count  (lookup_count)
   );
 
-  wire e_found = co_have_reg ? co_found_reg : ors_eff[ORS_W-1];
-  wire [`BW_HANDLE_W-1:0] e_handle = co_have_reg ? co_handle_reg :
-      ors_eff[`BW_OID_LOC_W+:`BW_HANDLE_W];
-  wire e_have = co_have_reg || ors_eff_valid;
+  wire found_now = key_have_reg ? key_found_reg : lookup_result[LOOKUP_W-1];
+  wire [`BW_HANDLE_W-1:0] handle_now = key_have_reg ? key_handle_reg :
+      lookup_result[`BW_OID_LOC_W+:`BW_HANDLE_W];
+  wire result_now = key_have_reg || lookup_valid;
 
   // The current add or cancel takes the oldest result
-  assign ors_take = !co_have_reg && ors_eff_valid && (c_is_add || c_is_cancel) &&
+  assign lookup_take = !key_have_reg && lookup_valid && (op_is_add || op_is_cancel) &&
       ((state_reg == S_ISSUE) || (state_reg == S_WAIT));
 
   // Free list
@@ -437,249 +437,249 @@ module bw_ost #(
       .take_handle(free_handle),
       .take       (free_take),
       .give       (free_give),
-      .give_handle(c_is_cancel ? co_handle_reg : c_handle),
+      .give_handle(op_is_cancel ? key_handle_reg : op_handle),
       .free_count (free_handles)
   );
 
   // Add: decide and build the new entries
 
   // Responses are used in the cycle they arrive, the captured copy after
-  wire probe_now = lvl_rsp_valid && lvl_wait_probe_reg;
-  wire read_now = lvl_rsp_valid && !lvl_wait_probe_reg;
-  wire co_found = co_have_reg ? co_found_reg : ors_eff[ORS_W-1];
-  wire co_full = co_have_reg ? co_full_reg : ors_eff[ORS_W-2];
-  wire [`BW_AGG_ENTRY_W-1:0] a_agg = (agg_rsp_valid && (w_side_reg == c_side)) ? agg_rsp_entry :
-      ac_entry_reg[c_side];
-  wire [`BW_REASON_W-1:0] a_reason;
-  wire a_owed;
-  wire a_new_level;
-  wire [`BW_LVL_ENTRY_W-1:0] a_lvl_entry;
-  wire a_old_tail_valid;
-  wire [`BW_HANDLE_W-1:0] aq_tail;
-  wire [`BW_AGG_ENTRY_W-1:0] a_agg_next;
+  wire probe_arriving = lvl_rsp_valid && level_wait_probe_reg;
+  wire read_arriving = lvl_rsp_valid && !level_wait_probe_reg;
+  wire key_found_now = key_have_reg ? key_found_reg : lookup_result[LOOKUP_W-1];
+  wire key_full_now = key_have_reg ? key_full_reg : lookup_result[LOOKUP_W-2];
+  wire [`BW_AGG_ENTRY_W-1:0] add_totals = (agg_rsp_valid && (pending_side_reg == op_side)) ? agg_rsp_entry :
+      totals_entry_reg[op_side];
+  wire [`BW_REASON_W-1:0] add_reason;
+  wire add_owes;
+  wire add_new_level;
+  wire [`BW_LVL_ENTRY_W-1:0] add_level_entry;
+  wire add_tail_valid;
+  wire [`BW_HANDLE_W-1:0] add_tail;
+  wire [`BW_AGG_ENTRY_W-1:0] add_totals_next;
 
   bw_ost_add u_add (
-      .instr         (c_instr),
-      .side          (c_side),
-      .otype         (c_otype),
-      .place         (c_place),
-      .tick          (c_tick),
-      .qty           (c_qty),
+      .instr         (op_instr),
+      .side          (op_side),
+      .otype         (op_otype),
+      .place         (op_place),
+      .tick          (op_tick),
+      .qty           (op_qty),
       .handle        (free_handle),
-      .key_found     (co_found),
-      .key_full      (co_full),
+      .key_found     (key_found_now),
+      .key_full      (key_full_now),
       .store_full    (orders_live_reg == ALL_ORDERS),
-      .buy_found     (probe_now ? lvl_rsp_buy_found : pr_buy_found_reg),
-      .buy_location  (probe_now ? lvl_rsp_buy_location : pr_buy_loc_reg),
-      .buy_entry     (probe_now ? lvl_rsp_buy_entry : pr_buy_entry_reg),
-      .sell_found    (probe_now ? lvl_rsp_sell_found : pr_sell_found_reg),
-      .sell_location (probe_now ? lvl_rsp_sell_location : pr_sell_loc_reg),
-      .sell_entry    (probe_now ? lvl_rsp_sell_entry : pr_sell_entry_reg),
-      .free_valid    (probe_now ? lvl_rsp_free_valid : pr_free_valid_reg),
-      .free_location (probe_now ? lvl_rsp_free_location : pr_free_loc_reg),
-      .totals        (a_agg),
-      .reason        (a_reason),
-      .owed          (a_owed),
-      .in_band       (a_inband),
-      .new_level     (a_new_level),
-      .level_location(a_lvl_loc),
-      .level_entry   (a_lvl_entry),
-      .tail_valid    (a_old_tail_valid),
-      .tail          (aq_tail),
-      .totals_next   (a_agg_next)
+      .buy_found     (probe_arriving ? lvl_rsp_buy_found : probe_buy_found_reg),
+      .buy_location  (probe_arriving ? lvl_rsp_buy_location : probe_buy_location_reg),
+      .buy_entry     (probe_arriving ? lvl_rsp_buy_entry : probe_buy_entry_reg),
+      .sell_found    (probe_arriving ? lvl_rsp_sell_found : probe_sell_found_reg),
+      .sell_location (probe_arriving ? lvl_rsp_sell_location : probe_sell_location_reg),
+      .sell_entry    (probe_arriving ? lvl_rsp_sell_entry : probe_sell_entry_reg),
+      .free_valid    (probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg),
+      .free_location (probe_arriving ? lvl_rsp_free_location : probe_free_location_reg),
+      .totals        (add_totals),
+      .reason        (add_reason),
+      .owed          (add_owes),
+      .in_band       (add_in_band),
+      .new_level     (add_new_level),
+      .level_location(add_level_location),
+      .level_entry   (add_level_entry),
+      .tail_valid    (add_tail_valid),
+      .tail          (add_tail),
+      .totals_next   (add_totals_next)
   );
 
-  wire a_accept = (a_reason == `BW_RSN_NONE);
+  wire add_accept = (add_reason == `BW_RSN_NONE);
 
   // Cancel, fill and purge: remove quantity from the order and its queue
 
-  wire [`BW_LVL_ENTRY_W-1:0] r_lvl = (read_now && (w_side_reg == o_side)) ? lvl_rsp_read_entry :
-      lc_entry_reg[o_side];
-  wire [`BW_AGG_ENTRY_W-1:0] r_agg = (agg_rsp_valid && (w_side_reg == o_side)) ? agg_rsp_entry :
-      ac_entry_reg[o_side];
-  wire r_inband;
-  wire [`BW_QTY_W-1:0] r_amount;
-  wire r_complete;
-  wire [`BW_QTY_W-1:0] r_new_rem;
-  wire r_empty;
-  wire [`BW_HANDLE_W-1:0] r_head;
-  wire r_prev_valid;
-  wire [`BW_LVL_ENTRY_W-1:0] r_new_lvl;
-  wire [`BW_AGG_ENTRY_W-1:0] r_agg_next;
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level = (read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry :
+      level_entry_reg[order_side_now];
+  wire [`BW_AGG_ENTRY_W-1:0] rem_totals = (agg_rsp_valid && (pending_side_reg == order_side_now)) ? agg_rsp_entry :
+      totals_entry_reg[order_side_now];
+  wire rem_in_band;
+  wire [`BW_QTY_W-1:0] rem_amount;
+  wire rem_complete;
+  wire [`BW_QTY_W-1:0] rem_remaining_next;
+  wire rem_empty;
+  wire [`BW_HANDLE_W-1:0] rem_head;
+  wire rem_prev_valid;
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level_next;
+  wire [`BW_AGG_ENTRY_W-1:0] rem_totals_next;
 
   bw_ost_remove u_remove (
-      .is_fill       (c_is_fill),
-      .fill_qty      (c_fill_qty),
-      .otype         (o_otype),
-      .place         (o_place),
-      .remaining     (o_rem),
-      .next_valid    (o_next_valid),
-      .next          (o_next_handle),
-      .prev_valid    (r_prev_valid),
-      .prev          (o_prev_handle),
-      .level         (r_lvl),
-      .totals        (r_agg),
-      .in_band       (r_inband),
-      .amount        (r_amount),
-      .complete      (r_complete),
-      .remaining_next(r_new_rem),
-      .queue_empty   (r_empty),
-      .head          (r_head),
-      .level_next    (r_new_lvl),
-      .totals_next   (r_agg_next)
+      .is_fill       (op_is_fill),
+      .fill_qty      (op_fill_qty),
+      .otype         (order_otype_now),
+      .place         (order_place_now),
+      .remaining     (order_remaining_now),
+      .next_valid    (order_next_valid_now),
+      .next          (order_next_now),
+      .prev_valid    (rem_prev_valid),
+      .prev          (order_prev_now),
+      .level         (rem_level),
+      .totals        (rem_totals),
+      .in_band       (rem_in_band),
+      .amount        (rem_amount),
+      .complete      (rem_complete),
+      .remaining_next(rem_remaining_next),
+      .queue_empty   (rem_empty),
+      .head          (rem_head),
+      .level_next    (rem_level_next),
+      .totals_next   (rem_totals_next)
   );
 
   // Cache hits for the order just read
-  wire r_lvl_hit = !r_inband || (lc_valid_reg[o_side] && (lc_loc_reg[o_side] == o_lloc));
-  wire r_agg_hit = ac_valid_reg[o_side] && (ac_instr_reg[o_side] == o_instr);
-  wire r_needs_delete = r_complete;
-  wire r_instr_bad = c_is_cancel && (o_instr != c_instr);
+  wire rem_level_hit = !rem_in_band || (level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location));
+  wire rem_totals_hit = totals_valid_reg[order_side_now] && (totals_instr_reg[order_side_now] == order_instr_now);
+  wire rem_deletes = rem_complete;
+  wire rem_instr_bad = op_is_cancel && (order_instr_now != op_instr);
 
   // Add needs its side's totals entry
-  wire a_agg_hit = ac_valid_reg[c_side] && (ac_instr_reg[c_side] == c_instr);
+  wire add_totals_hit = totals_valid_reg[op_side] && (totals_instr_reg[op_side] == op_instr);
 
   // Per-state decisions
 
   // An add flushes a cached level only when it is removed or is the add's own
   // price, because only those change what its probe returns
-  reg [1:0] lc_drop;
+  reg [1:0] level_drop;
   integer side;
   always @(*) begin
     for (side = 0; side < 2; side = side + 1) begin
-      lc_drop[side] = !lc_entry_reg[side][`BW_LVL_VALID] ||
-          ((lc_entry_reg[side][`BW_LVL_INSTR] == c_instr) && (lc_entry_reg[side][`BW_LVL_TICK] == c_tick));
+      level_drop[side] = !level_entry_reg[side][`BW_LVL_VALID] ||
+          ((level_entry_reg[side][`BW_LVL_INSTR] == op_instr) && (level_entry_reg[side][`BW_LVL_TICK] == op_tick));
     end
   end
-  wire [1:0] flush_lvl_mask = c_is_notice ? lc_dirty_reg :
-      ((c_is_add && a_inband) ? (lc_dirty_reg & lc_drop) : 2'b00);
-  wire flush_lvl = (flush_lvl_mask != 2'b00);
-  wire flush_agg = c_is_notice && (ac_dirty_reg != 2'b00);
+  wire [1:0] flush_level_mask = op_is_notice ? level_dirty_reg :
+      ((op_is_add && add_in_band) ? (level_dirty_reg & level_drop) : 2'b00);
+  wire flush_level = (flush_level_mask != 2'b00);
+  wire flush_totals = op_is_notice && (totals_dirty_reg != 2'b00);
   wire in_issue = (state_reg == S_ISSUE);
-  wire in_ord = (state_reg == S_ORD);
-  wire issue_go = in_issue && !flush_lvl && !flush_agg;
+  wire in_read = (state_reg == S_READ);
+  wire issue_go = in_issue && !flush_level && !flush_totals;
 
   // Store reads wait for walkers, location notices, the deferred link and
   // inserts whose notices are still arriving
   wire oid_settled = (insert_age_reg == 2'd0) && oid_req_ready && !oid_loc_valid;
-  wire ord_port_ok = !walk_any && !oid_loc_valid && !link_pending_reg;
-  wire ord_read_cancel = issue_go && c_is_cancel && e_have && e_found && ord_port_ok;
-  wire ord_read_fill = issue_go && (c_is_fill || c_is_purge) && ord_port_ok && oid_settled;
-  assign ord_read   = ord_read_cancel || ord_read_fill || chain_read;
+  wire read_port_free = !walk_any && !oid_loc_valid && !link_pending_reg;
+  wire cancel_read = issue_go && op_is_cancel && result_now && found_now && read_port_free;
+  wire fill_read = issue_go && (op_is_fill || op_is_purge) && read_port_free && oid_settled;
+  assign order_read = cancel_read || fill_read || chain_read;
 
-  assign ord_handle = chain_read ? nx_handle : (c_is_cancel ? e_handle : c_handle);
+  assign read_handle_now = chain_read ? next_handle_field : (op_is_cancel ? handle_now : op_handle);
 
   // New requests raised this cycle
-  wire n_lvl_pr = issue_go && c_is_add && a_inband;
-  wire n_agg_add = issue_go && c_is_add && !a_agg_hit;
-  wire ord_ok = in_ord && !r_instr_bad;
-  wire n_lvl_rd = ord_ok && !r_lvl_hit;
-  wire n_lvl_wb = n_lvl_rd && lc_valid_reg[o_side] && lc_dirty_reg[o_side];
-  wire n_agg_rd = (ord_ok && !r_agg_hit) || n_agg_add;
-  wire n_agg_wb = n_agg_rd && (ord_ok ? (ac_valid_reg[o_side] && ac_dirty_reg[o_side]) :
-      (ac_valid_reg[c_side] && ac_dirty_reg[c_side]));
-  wire n_oid_del = ord_ok && r_needs_delete;
+  wire new_level_probe = issue_go && op_is_add && add_in_band;
+  wire new_totals_for_add = issue_go && op_is_add && !add_totals_hit;
+  wire read_ok = in_read && !rem_instr_bad;
+  wire new_level_read = read_ok && !rem_level_hit;
+  wire new_level_wb = new_level_read && level_valid_reg[order_side_now] && level_dirty_reg[order_side_now];
+  wire new_totals_read = (read_ok && !rem_totals_hit) || new_totals_for_add;
+  wire new_totals_wb = new_totals_read && (read_ok ? (totals_valid_reg[order_side_now] && totals_dirty_reg[order_side_now]) :
+      (totals_valid_reg[op_side] && totals_dirty_reg[op_side]));
+  wire new_delete = read_ok && rem_deletes;
 
-  wire e_lvl_wb = t_lvl_wb_reg || n_lvl_wb;
-  wire e_lvl_rd = t_lvl_rd_reg || n_lvl_rd;
-  wire e_lvl_pr = t_lvl_pr_reg || n_lvl_pr;
-  wire e_agg_wb = t_agg_wb_reg || n_agg_wb;
-  wire e_agg_rd = t_agg_rd_reg || n_agg_rd;
-  wire e_oid_del = t_oid_del_reg || n_oid_del;
-  wire e_side = in_ord ? o_side : (in_issue ? c_side : w_side_reg);
-  wire [`BW_INSTR_W-1:0] e_instr = in_ord ? o_instr : (in_issue ? c_instr : w_instr_reg);
-  wire [`BW_LVL_LOC_W-1:0] e_loc = in_ord ? o_lloc : w_loc_reg;
-  wire [`BW_OID_LOC_W-1:0] e_del_loc = in_ord ? (c_is_cancel ? co_loc_reg : o_oloc) : del_loc_reg;
+  wire want_level_wb = level_wb_todo_reg || new_level_wb;
+  wire want_level_read = level_read_todo_reg || new_level_read;
+  wire want_level_probe = level_probe_todo_reg || new_level_probe;
+  wire want_totals_wb = totals_wb_todo_reg || new_totals_wb;
+  wire want_totals_read = totals_read_todo_reg || new_totals_read;
+  wire want_delete = delete_todo_reg || new_delete;
+  wire want_side = in_read ? order_side_now : (in_issue ? op_side : pending_side_reg);
+  wire [`BW_INSTR_W-1:0] want_instr = in_read ? order_instr_now : (in_issue ? op_instr : pending_instr_reg);
+  wire [`BW_LVL_LOC_W-1:0] want_location = in_read ? order_level_location : pending_location_reg;
+  wire [`BW_OID_LOC_W-1:0] want_delete_location = in_read ? (op_is_cancel ? key_location_reg : order_oid_location) : delete_location_reg;
 
   // A chained fill skips the previous link, which it needs only when the order
   // is not at the head of its queue; it is read then before the commit
-  wire [`BW_HANDLE_W-1:0] r_handle = c_is_cancel ? co_handle_reg : c_handle;
-  wire r_is_head = (r_handle == r_head);
-  wire r_prev_ok = prev_known_reg || r_is_head;
-  assign r_prev_valid = prev_known_reg && o_prev_valid;
-  wire head_ready = (in_ord && ord_ok && !n_lvl_rd && !n_agg_rd) ||
+  wire [`BW_HANDLE_W-1:0] rem_handle = op_is_cancel ? key_handle_reg : op_handle;
+  wire rem_is_head = (rem_handle == rem_head);
+  wire rem_prev_ok = prev_known_reg || rem_is_head;
+  assign rem_prev_valid = prev_known_reg && order_prev_valid_now;
+  wire head_ready = (in_read && read_ok && !new_level_read && !new_totals_read) ||
       ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
-  wire prev_go = c_is_remove && (rej_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
-      !r_is_head;
-  assign prev_read = ord_read_cancel || ord_read_fill || prev_go;
+  wire prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
+      !rem_is_head;
+  assign prev_read = cancel_read || fill_read || prev_go;
 
   // Level port: queued write, flush, write-back, read, probe
 
-  wire flush_lvl_side = !flush_lvl_mask[0];
-  wire lvl_src_q = lq_valid_reg;
-  wire lvl_src_fl = !lvl_src_q && in_issue && flush_lvl;
-  wire lvl_src_rd = !lvl_src_q && !lvl_src_fl && e_lvl_rd;
-  wire lvl_src_wb = !lvl_src_q && !lvl_src_fl && !e_lvl_rd && e_lvl_wb;
-  wire lvl_src_pr = !lvl_src_q && !lvl_src_fl && !e_lvl_rd && !e_lvl_wb && e_lvl_pr;
-  assign lvl_req_valid = lvl_src_q || lvl_src_fl || lvl_src_wb || lvl_src_rd || lvl_src_pr;
-  wire lvl_fire = lvl_req_valid && lvl_req_ready;
+  wire flush_level_side = !flush_level_mask[0];
+  wire level_from_queue = level_write_valid_reg;
+  wire level_from_flush = !level_from_queue && in_issue && flush_level;
+  wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
+  wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
+  wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb && want_level_probe;
+  assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read || level_from_probe;
+  wire level_fire = lvl_req_valid && lvl_req_ready;
 
   always @(*) begin
     lvl_req_cmd        = `BW_LVLREQ_WRITE;
-    lvl_req_instrument = c_instr;
-    lvl_req_tick       = c_tick;
-    lvl_req_location   = lq_loc_reg;
-    lvl_req_entry      = lq_entry_reg;
+    lvl_req_instrument = op_instr;
+    lvl_req_tick       = op_tick;
+    lvl_req_location   = level_write_location_reg;
+    lvl_req_entry      = level_write_entry_reg;
     lvl_req_create     = 1'b0;
-    if (lvl_src_q) begin
-      lvl_req_create = lq_create_reg;
-    end else if (lvl_src_fl) begin
-      lvl_req_location = lc_loc_reg[flush_lvl_side];
-      lvl_req_entry    = lc_entry_reg[flush_lvl_side];
-    end else if (lvl_src_wb) begin
-      lvl_req_location = vl_loc_reg;
-      lvl_req_entry    = vl_entry_reg;
-    end else if (lvl_src_rd) begin
+    if (level_from_queue) begin
+      lvl_req_create = level_write_create_reg;
+    end else if (level_from_flush) begin
+      lvl_req_location = level_location_reg[flush_level_side];
+      lvl_req_entry    = level_entry_reg[flush_level_side];
+    end else if (level_from_wb) begin
+      lvl_req_location = victim_level_location_reg;
+      lvl_req_entry    = victim_level_entry_reg;
+    end else if (level_from_read) begin
       lvl_req_cmd      = `BW_LVLREQ_READ;
-      lvl_req_location = e_loc;
-    end else if (lvl_src_pr) begin
+      lvl_req_location = want_location;
+    end else if (level_from_probe) begin
       lvl_req_cmd = `BW_LVLREQ_PROBE;
     end
   end
 
   // Totals port: flush, write-back, read
 
-  wire flush_agg_side = !ac_dirty_reg[0];
-  wire agg_src_fl = in_issue && flush_agg;
-  wire agg_src_rd = !agg_src_fl && e_agg_rd;
-  wire agg_src_wb = !agg_src_fl && !e_agg_rd && e_agg_wb;
-  assign agg_req_valid = agg_src_fl || agg_src_wb || agg_src_rd;
-  wire agg_fire = agg_req_valid && agg_req_ready;
+  wire flush_totals_side = !totals_dirty_reg[0];
+  wire totals_from_flush = in_issue && flush_totals;
+  wire totals_from_read = !totals_from_flush && want_totals_read;
+  wire totals_from_wb = !totals_from_flush && !want_totals_read && want_totals_wb;
+  assign agg_req_valid = totals_from_flush || totals_from_wb || totals_from_read;
+  wire totals_fire = agg_req_valid && agg_req_ready;
 
   always @(*) begin
     agg_req_write      = `BW_AGGREQ_WRITE;
-    agg_req_instrument = ac_instr_reg[flush_agg_side];
-    agg_req_side       = flush_agg_side;
-    agg_req_entry      = ac_entry_reg[flush_agg_side];
-    if (agg_src_wb) begin
-      agg_req_instrument = va_instr_reg;
-      agg_req_side       = va_side_reg;
-      agg_req_entry      = va_entry_reg;
-    end else if (agg_src_rd) begin
+    agg_req_instrument = totals_instr_reg[flush_totals_side];
+    agg_req_side       = flush_totals_side;
+    agg_req_entry      = totals_entry_reg[flush_totals_side];
+    if (totals_from_wb) begin
+      agg_req_instrument = victim_totals_instr_reg;
+      agg_req_side       = victim_totals_side_reg;
+      agg_req_entry      = victim_totals_entry_reg;
+    end else if (totals_from_read) begin
       agg_req_write      = `BW_AGGREQ_READ;
-      agg_req_instrument = e_instr;
-      agg_req_side       = e_side;
+      agg_req_instrument = want_instr;
+      agg_req_side       = want_side;
     end
   end
 
   // Bitmap port from its queue register
 
-  assign bmp_req_valid = bq_valid_reg;
-  assign bmp_req_set = bq_set_reg;
-  assign bmp_req_instrument = bq_instr_reg;
-  assign bmp_req_side = bq_side_reg;
-  assign bmp_req_tick = bq_tick_reg;
-  wire bq_free = !bq_valid_reg || bmp_req_ready;
-  wire lq_free = !lq_valid_reg || lvl_req_ready;
+  assign bmp_req_valid = bitmap_write_valid_reg;
+  assign bmp_req_set = bitmap_write_set_reg;
+  assign bmp_req_instrument = bitmap_write_instr_reg;
+  assign bmp_req_side = bitmap_write_side_reg;
+  assign bmp_req_tick = bitmap_write_tick_reg;
+  wire bitmap_write_free = !bitmap_write_valid_reg || bmp_req_ready;
+  wire level_write_free = !level_write_valid_reg || lvl_req_ready;
 
   // Commit
 
-  wire msgq_ready;
-  wire add_ok = c_is_add && a_accept;
-  wire add_owed = c_is_add && a_owed;
-  wire rem_ok = c_is_remove && (rej_reason_reg == `BW_RSN_NONE);
-  wire rem_level_empty = r_inband && r_empty;
-  wire simple_go = issue_go && c_is_simple;
-  wire fast_go = ord_ok && !n_lvl_rd && !n_agg_rd && (!n_oid_del || oid_req_ready);
+  wire msg_queue_ready;
+  wire add_ok = op_is_add && add_accept;
+  wire add_owed = op_is_add && add_owes;
+  wire remove_ok = op_is_remove && (reject_reason_reg == `BW_RSN_NONE);
+  wire remove_level_empty = rem_in_band && rem_empty;
+  wire simple_go = issue_go && op_is_simple;
+  wire fast_go = read_ok && !new_level_read && !new_totals_read && (!new_delete || oid_req_ready);
 
   wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go ||
       ((state_reg == S_WAIT) && wait_done);
@@ -688,32 +688,32 @@ module bw_ost #(
   wire notice_valid;
   wire [`BW_COMMIT_W-1:0] notice_data;
 
-  wire rem_writes_links = rem_ok && (!r_complete || r_prev_valid);
-  wire commit_ok = msgq_ready &&
+  wire remove_writes_links = remove_ok && (!rem_complete || rem_prev_valid);
+  wire commit_ok = msg_queue_ready &&
       (!add_owed || oid_req_ready) &&
-      (!(add_ok || rem_writes_links) || !walk_any) &&
-      (!rem_ok || r_prev_ok) &&
-      (!(add_ok || rem_ok) || (!link_pending_reg && free_ready)) &&
-      (!(add_ok && a_inband) || (lq_free && bq_free)) &&
-      (!(rem_ok && rem_level_empty) || bq_free);
+      (!(add_ok || remove_writes_links) || !walk_any) &&
+      (!remove_ok || rem_prev_ok) &&
+      (!(add_ok || remove_ok) || (!link_pending_reg && free_ready)) &&
+      (!(add_ok && add_in_band) || (level_write_free && bitmap_write_free)) &&
+      (!(remove_ok && remove_level_empty) || bitmap_write_free);
   wire commit_fire = commit_state && commit_ok;
 
   // A fill committing from the read cycle reads the next fill's order at once
-  wire nx_is_fill = nx_valid_reg && ((nx_code == `BW_OP_FILL) || (nx_code == `BW_OP_PURGE));
-  assign chain_read = in_ord && commit_fire && nx_is_fill && !rem_writes_links && ord_port_ok &&
+  wire next_is_fill = next_valid_reg && ((next_code == `BW_OP_FILL) || (next_code == `BW_OP_PURGE));
+  assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
       oid_settled;
 
   bw_ost_msg u_msg (
-      .op           (cur_op_reg),
-      .reason       (c_is_add ? a_reason : rej_reason_reg),
-      .order_session(o_session),
-      .order_coid   (o_coid),
-      .order_instr  (o_instr),
-      .order_side   (o_side),
-      .order_otype  (o_otype),
-      .order_price  (o_price),
-      .amount       (r_amount),
-      .complete     (r_complete),
+      .op           (op_reg),
+      .reason       (op_is_add ? add_reason : reject_reason_reg),
+      .order_session(order_session_now),
+      .order_coid   (order_coid_now),
+      .order_instr  (order_instr_now),
+      .order_side   (order_side_now),
+      .order_otype  (order_otype_now),
+      .order_price  (order_price_now),
+      .amount       (rem_amount),
+      .complete     (rem_complete),
       .msg_valid    (msg_valid),
       .msg          (msg_data),
       .notice_valid (notice_valid),
@@ -722,70 +722,70 @@ module bw_ost #(
 
   // Store writes of the committing op
   always @(*) begin
-    st_we           = commit_fire && add_ok;
+    static_write    = commit_fire && add_ok;
     qty_we          = 1'b0;
     qty_handle      = free_handle;
-    qty_remaining   = c_qty;
-    qty_displayed   = c_disp;
+    qty_remaining   = op_qty;
+    qty_displayed   = op_disp;
     next_we         = 1'b0;
     next_handle     = free_handle;
     next_link_valid = 1'b0;
     next_link       = {`BW_HANDLE_W{1'b0}};
     prev_we         = 1'b0;
     prev_handle     = free_handle;
-    prev_link_valid = a_old_tail_valid;
-    prev_link       = aq_tail;
+    prev_link_valid = add_tail_valid;
+    prev_link       = add_tail;
     if (commit_fire && add_ok) begin
       qty_we  = 1'b1;
       next_we = 1'b1;
       prev_we = 1'b1;
-    end else if (commit_fire && rem_ok) begin
-      qty_we          = !r_complete;
-      qty_handle      = c_handle;
-      qty_remaining   = r_new_rem;
-      qty_displayed   = o_disp;
-      next_we         = r_complete && r_prev_valid;
-      next_handle     = o_prev_handle;
-      next_link_valid = o_next_valid;
-      next_link       = o_next_handle;
-      prev_we         = r_complete && o_next_valid;
-      prev_handle     = o_next_handle;
-      prev_link_valid = r_prev_valid;
-      prev_link       = o_prev_handle;
+    end else if (commit_fire && remove_ok) begin
+      qty_we          = !rem_complete;
+      qty_handle      = op_handle;
+      qty_remaining   = rem_remaining_next;
+      qty_displayed   = order_disp;
+      next_we         = rem_complete && rem_prev_valid;
+      next_handle     = order_prev_now;
+      next_link_valid = order_next_valid_now;
+      next_link       = order_next_now;
+      prev_we         = rem_complete && order_next_valid_now;
+      prev_handle     = order_next_now;
+      prev_link_valid = rem_prev_valid;
+      prev_link       = order_prev_now;
     end
     free_take = commit_fire && add_ok;
-    free_give = commit_fire && rem_ok && r_complete;
+    free_give = commit_fire && remove_ok && rem_complete;
   end
 
   // Order-ID port: the sequencer's write, else the next op's lookup
 
-  wire oid_src_ins = commit_fire && add_owed;
+  wire oid_from_insert = commit_fire && add_owed;
   // Only removals delete and only adds insert, so the two never meet
-  wire oid_src_del = e_oid_del;
+  wire oid_from_delete = want_delete;
   // A cancel's lookup may pass the delete of the cancel ahead of it when the keys
   // differ, because a delete never moves another key
-  wire key_other = (nx_op_reg[`BW_OP_SESSION] != c_session) || (nx_op_reg[`BW_OP_COID] != c_coid);
-  wire key_hoist = (nx_code == `BW_OP_CANCEL) && c_is_cancel && (state_reg != S_IDLE) && key_other;
-  wire key_issue = nx_valid_reg && nx_needs_key && !nx_key_done_reg &&
-      (!seq_oid_pend_reg || key_hoist) && !oid_src_ins && !oid_src_del;
-  assign oid_req_valid = oid_src_ins || oid_src_del || key_issue;
+  wire key_other = (next_op_reg[`BW_OP_SESSION] != op_session) || (next_op_reg[`BW_OP_COID] != op_coid);
+  wire key_hoist = (next_code == `BW_OP_CANCEL) && op_is_cancel && (state_reg != S_IDLE) && key_other;
+  wire key_issue = next_valid_reg && next_needs_key && !next_key_done_reg &&
+      (!oid_pending_reg || key_hoist) && !oid_from_insert && !oid_from_delete;
+  assign oid_req_valid = oid_from_insert || oid_from_delete || key_issue;
   wire oid_fire = oid_req_valid && oid_req_ready;
   wire key_fire = key_issue && oid_req_ready;
-  wire del_fire = oid_src_del && oid_req_ready;
+  wire delete_fire = oid_from_delete && oid_req_ready;
 
   always @(*) begin
     oid_req_cmd      = `BW_OIDREQ_LOOKUP;
-    oid_req_session  = nx_op_reg[`BW_OP_SESSION];
-    oid_req_coid     = nx_op_reg[`BW_OP_COID];
+    oid_req_session  = next_op_reg[`BW_OP_SESSION];
+    oid_req_coid     = next_op_reg[`BW_OP_COID];
     oid_req_handle   = free_handle;
-    oid_req_location = e_del_loc;
-    oid_req_reserve  = (nx_code == `BW_OP_ADD);
-    if (oid_src_ins) begin
-      oid_req_cmd     = a_accept ? `BW_OIDREQ_INSERT : `BW_OIDREQ_RELEASE;
-      oid_req_session = c_session;
-      oid_req_coid    = c_coid;
+    oid_req_location = want_delete_location;
+    oid_req_reserve  = (next_code == `BW_OP_ADD);
+    if (oid_from_insert) begin
+      oid_req_cmd     = add_accept ? `BW_OIDREQ_INSERT : `BW_OIDREQ_RELEASE;
+      oid_req_session = op_session;
+      oid_req_coid    = op_coid;
       oid_req_reserve = 1'b0;
-    end else if (oid_src_del) begin
+    end else if (oid_from_delete) begin
       oid_req_cmd     = `BW_OIDREQ_DELETE;
       oid_req_reserve = 1'b0;
     end
@@ -793,104 +793,104 @@ module bw_ost #(
 
   // Loading the next op
 
-  wire nx_ready_for_seq = nx_valid_reg && (!nx_needs_key || nx_key_done_reg || key_fire);
-  wire seq_free = (state_reg == S_IDLE) || commit_fire;
-  wire seq_load = seq_free && nx_ready_for_seq;
-  wire nx_free = !nx_valid_reg || seq_load;
-  assign opq_pop = opq_valid && nx_free;
-  wire [`BW_OPCODE_W-1:0] load_code = nx_op_reg[`BW_OP_CODE];
-  wire load_needs_oid = (load_code == `BW_OP_ADD) || (load_code == `BW_OP_CANCEL) ||
-      (load_code == `BW_OP_FILL) || (load_code == `BW_OP_PURGE);
+  wire next_ready = next_valid_reg && (!next_needs_key || next_key_done_reg || key_fire);
+  wire seq_idle = (state_reg == S_IDLE) || commit_fire;
+  wire seq_load = seq_idle && next_ready;
+  wire next_free = !next_valid_reg || seq_load;
+  assign op_queue_pop = op_queue_valid && next_free;
+  wire [`BW_OPCODE_W-1:0] next_op_code_load = next_op_reg[`BW_OP_CODE];
+  wire next_needs_oid = (next_op_code_load == `BW_OP_ADD) || (next_op_code_load == `BW_OP_CANCEL) ||
+      (next_op_code_load == `BW_OP_FILL) || (next_op_code_load == `BW_OP_PURGE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      nx_valid_reg    <= 1'b0;
-      nx_key_done_reg <= 1'b0;
+      next_valid_reg    <= 1'b0;
+      next_key_done_reg <= 1'b0;
     end else begin
-      if (opq_pop) begin
-        nx_valid_reg    <= 1'b1;
-        nx_key_done_reg <= 1'b0;
+      if (op_queue_pop) begin
+        next_valid_reg    <= 1'b1;
+        next_key_done_reg <= 1'b0;
       end else if (seq_load) begin
-        nx_valid_reg    <= 1'b0;
-        nx_key_done_reg <= 1'b0;
+        next_valid_reg    <= 1'b0;
+        next_key_done_reg <= 1'b0;
       end else if (key_fire) begin
-        nx_key_done_reg <= 1'b1;
+        next_key_done_reg <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (opq_pop) nx_op_reg <= opq_data;
+    if (op_queue_pop) next_op_reg <= op_queue_data;
   end
 
   // Sequencer state
 
-  wire lvl_rsp_probe = lvl_rsp_valid && lvl_wait_probe_reg;
-  wire lvl_rsp_read = lvl_rsp_valid && !lvl_wait_probe_reg;
-  wire t_lvl_wb_next = e_lvl_wb && !(lvl_src_wb && lvl_req_ready);
-  wire t_lvl_rd_next = e_lvl_rd && !(lvl_src_rd && lvl_req_ready);
-  wire t_lvl_pr_next = e_lvl_pr && !(lvl_src_pr && lvl_req_ready);
-  wire t_agg_wb_next = e_agg_wb && !(agg_src_wb && agg_req_ready);
-  wire t_agg_rd_next = e_agg_rd && !(agg_src_rd && agg_req_ready);
-  wire t_oid_del_next = e_oid_del && !del_fire;
-  wire lvl_wait_next = (lvl_wait_reg && !lvl_rsp_valid) || (lvl_fire && (lvl_src_rd || lvl_src_pr));
-  wire agg_wait_next = (agg_wait_reg && !agg_rsp_valid) || (agg_fire && agg_src_rd);
-  wire co_have_next = co_have_reg || ors_take;
-  assign wait_done = !t_lvl_wb_next && !t_lvl_rd_next && !t_lvl_pr_next && !t_agg_wb_next &&
-      !t_agg_rd_next && !t_oid_del_next && !lvl_wait_next && !agg_wait_next &&
-      (!c_is_add || co_have_next);
+  wire probe_capture = lvl_rsp_valid && level_wait_probe_reg;
+  wire read_capture = lvl_rsp_valid && !level_wait_probe_reg;
+  wire level_wb_todo_next = want_level_wb && !(level_from_wb && lvl_req_ready);
+  wire level_read_todo_next = want_level_read && !(level_from_read && lvl_req_ready);
+  wire level_probe_todo_next = want_level_probe && !(level_from_probe && lvl_req_ready);
+  wire totals_wb_todo_next = want_totals_wb && !(totals_from_wb && agg_req_ready);
+  wire totals_read_todo_next = want_totals_read && !(totals_from_read && agg_req_ready);
+  wire delete_todo_next = want_delete && !delete_fire;
+  wire level_wait_next = (level_wait_reg && !lvl_rsp_valid) || (level_fire && (level_from_read || level_from_probe));
+  wire totals_wait_next = (totals_wait_reg && !agg_rsp_valid) || (totals_fire && totals_from_read);
+  wire key_have_next = key_have_reg || lookup_take;
+  assign wait_done = !level_wb_todo_next && !level_read_todo_next && !level_probe_todo_next && !totals_wb_todo_next &&
+      !totals_read_todo_next && !delete_todo_next && !level_wait_next && !totals_wait_next &&
+      (!op_is_add || key_have_next);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg        <= S_IDLE;
-      prev_known_reg   <= 1'b0;
-      seq_oid_pend_reg <= 1'b0;
-      rej_reason_reg   <= `BW_RSN_NONE;
-      co_have_reg      <= 1'b0;
-      t_lvl_wb_reg     <= 1'b0;
-      t_lvl_rd_reg     <= 1'b0;
-      t_lvl_pr_reg     <= 1'b0;
-      t_agg_wb_reg     <= 1'b0;
-      t_agg_rd_reg     <= 1'b0;
-      t_oid_del_reg    <= 1'b0;
-      lvl_wait_reg     <= 1'b0;
-      agg_wait_reg     <= 1'b0;
+      state_reg            <= S_IDLE;
+      prev_known_reg       <= 1'b0;
+      oid_pending_reg      <= 1'b0;
+      reject_reason_reg    <= `BW_RSN_NONE;
+      key_have_reg         <= 1'b0;
+      level_wb_todo_reg    <= 1'b0;
+      level_read_todo_reg  <= 1'b0;
+      level_probe_todo_reg <= 1'b0;
+      totals_wb_todo_reg   <= 1'b0;
+      totals_read_todo_reg <= 1'b0;
+      delete_todo_reg      <= 1'b0;
+      level_wait_reg       <= 1'b0;
+      totals_wait_reg      <= 1'b0;
     end else begin
-      t_lvl_wb_reg  <= t_lvl_wb_next;
-      t_lvl_rd_reg  <= t_lvl_rd_next;
-      t_lvl_pr_reg  <= t_lvl_pr_next;
-      t_agg_wb_reg  <= t_agg_wb_next;
-      t_agg_rd_reg  <= t_agg_rd_next;
-      t_oid_del_reg <= t_oid_del_next;
-      lvl_wait_reg  <= lvl_wait_next;
-      agg_wait_reg  <= agg_wait_next;
-      if (ors_take) co_have_reg <= 1'b1;
-      if (del_fire || (in_ord && !n_oid_del)) seq_oid_pend_reg <= 1'b0;
-      if (oid_src_ins && oid_req_ready) seq_oid_pend_reg <= 1'b0;
+      level_wb_todo_reg <= level_wb_todo_next;
+      level_read_todo_reg <= level_read_todo_next;
+      level_probe_todo_reg <= level_probe_todo_next;
+      totals_wb_todo_reg <= totals_wb_todo_next;
+      totals_read_todo_reg <= totals_read_todo_next;
+      delete_todo_reg <= delete_todo_next;
+      level_wait_reg <= level_wait_next;
+      totals_wait_reg <= totals_wait_next;
+      if (lookup_take) key_have_reg <= 1'b1;
+      if (delete_fire || (in_read && !new_delete)) oid_pending_reg <= 1'b0;
+      if (oid_from_insert && oid_req_ready) oid_pending_reg <= 1'b0;
 
       case (state_reg)
         S_ISSUE: begin
           if (issue_go) begin
-            if (c_is_add) begin
+            if (op_is_add) begin
               state_reg <= S_WAIT;
-            end else if (c_is_cancel) begin
-              if (e_have && !e_found) begin
-                state_reg        <= S_COMMIT;
-                rej_reason_reg   <= `BW_RSN_UNKNOWN_ID;
-                seq_oid_pend_reg <= 1'b0;
-              end else if (ord_read) begin
-                state_reg <= S_ORD;
+            end else if (op_is_cancel) begin
+              if (result_now && !found_now) begin
+                state_reg         <= S_COMMIT;
+                reject_reason_reg <= `BW_RSN_UNKNOWN_ID;
+                oid_pending_reg   <= 1'b0;
+              end else if (order_read) begin
+                state_reg <= S_READ;
               end
-            end else if (c_is_fill || c_is_purge) begin
-              if (ord_read) state_reg <= S_ORD;
+            end else if (op_is_fill || op_is_purge) begin
+              if (order_read) state_reg <= S_READ;
             end
           end
         end
-        S_ORD: begin
-          if (r_instr_bad) begin
-            state_reg        <= S_COMMIT;
-            rej_reason_reg   <= `BW_RSN_UNKNOWN_ID;
-            seq_oid_pend_reg <= 1'b0;
+        S_READ: begin
+          if (rem_instr_bad) begin
+            state_reg         <= S_COMMIT;
+            reject_reason_reg <= `BW_RSN_UNKNOWN_ID;
+            oid_pending_reg   <= 1'b0;
           end else if (!commit_fire) begin
             state_reg <= wait_done ? S_COMMIT : S_WAIT;
           end
@@ -901,14 +901,14 @@ module bw_ost #(
         default: ;
       endcase
 
-      if (commit_fire) seq_oid_pend_reg <= 1'b0;
-      if (ord_read_cancel || ord_read_fill || prev_go) prev_known_reg <= 1'b1;
+      if (commit_fire) oid_pending_reg <= 1'b0;
+      if (cancel_read || fill_read || prev_go) prev_known_reg <= 1'b1;
       if (seq_load) begin
-        prev_known_reg   <= 1'b0;
-        state_reg        <= chain_read ? S_ORD : S_ISSUE;
-        seq_oid_pend_reg <= load_needs_oid;
-        rej_reason_reg   <= `BW_RSN_NONE;
-        co_have_reg      <= 1'b0;
+        prev_known_reg    <= 1'b0;
+        state_reg         <= chain_read ? S_READ : S_ISSUE;
+        oid_pending_reg   <= next_needs_oid;
+        reject_reason_reg <= `BW_RSN_NONE;
+        key_have_reg      <= 1'b0;
       end else if (commit_fire) begin
         state_reg <= S_IDLE;
       end
@@ -916,111 +916,112 @@ module bw_ost #(
   end
 
   always @(posedge clk) begin
-    if (seq_load) cur_op_reg <= nx_op_reg;
+    if (seq_load) op_reg <= next_op_reg;
   end
 
   // Capture the lookup result for the current op
   always @(posedge clk) begin
-    if (ors_take) begin
-      co_found_reg  <= ors_eff[ORS_W-1];
-      co_full_reg   <= ors_eff[ORS_W-2];
-      co_handle_reg <= ors_eff[`BW_OID_LOC_W+:`BW_HANDLE_W];
-      co_loc_reg    <= ors_eff[`BW_OID_LOC_W-1:0];
+    if (lookup_take) begin
+      key_found_reg  <= lookup_result[LOOKUP_W-1];
+      key_full_reg   <= lookup_result[LOOKUP_W-2];
+      key_handle_reg <= lookup_result[`BW_OID_LOC_W+:`BW_HANDLE_W];
+      key_location_reg    <= lookup_result[`BW_OID_LOC_W-1:0];
     end
   end
 
   // Remember where the pending requests point
   always @(posedge clk) begin
-    if (in_ord) begin
-      w_side_reg  <= o_side;
-      w_instr_reg <= o_instr;
-      w_loc_reg   <= o_lloc;
-      del_loc_reg <= c_is_cancel ? co_loc_reg : o_oloc;
-    end else if (issue_go && c_is_add) begin
-      w_side_reg  <= c_side;
-      w_instr_reg <= c_instr;
+    if (in_read) begin
+      pending_side_reg <= order_side_now;
+      pending_instr_reg <= order_instr_now;
+      pending_location_reg <= order_level_location;
+      delete_location_reg <= op_is_cancel ? key_location_reg : order_oid_location;
+    end else if (issue_go && op_is_add) begin
+      pending_side_reg  <= op_side;
+      pending_instr_reg <= op_instr;
     end
-    if (lvl_fire && (lvl_src_rd || lvl_src_pr)) lvl_wait_probe_reg <= lvl_src_pr;
+    if (level_fire && (level_from_read || level_from_probe))
+      level_wait_probe_reg <= level_from_probe;
   end
 
   // Probe results
   always @(posedge clk) begin
-    if (lvl_rsp_probe) begin
-      pr_buy_found_reg  <= lvl_rsp_buy_found;
-      pr_buy_loc_reg    <= lvl_rsp_buy_location;
-      pr_buy_entry_reg  <= lvl_rsp_buy_entry;
-      pr_sell_found_reg <= lvl_rsp_sell_found;
-      pr_sell_loc_reg   <= lvl_rsp_sell_location;
-      pr_sell_entry_reg <= lvl_rsp_sell_entry;
-      pr_free_valid_reg <= lvl_rsp_free_valid;
-      pr_free_loc_reg   <= lvl_rsp_free_location;
+    if (probe_capture) begin
+      probe_buy_found_reg  <= lvl_rsp_buy_found;
+      probe_buy_location_reg    <= lvl_rsp_buy_location;
+      probe_buy_entry_reg  <= lvl_rsp_buy_entry;
+      probe_sell_found_reg <= lvl_rsp_sell_found;
+      probe_sell_location_reg   <= lvl_rsp_sell_location;
+      probe_sell_entry_reg <= lvl_rsp_sell_entry;
+      probe_free_valid_reg <= lvl_rsp_free_valid;
+      probe_free_location_reg   <= lvl_rsp_free_location;
     end
   end
 
   // Caches
 
-  wire cache_side = o_side;
+  wire order_cache_side = order_side_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lc_valid_reg <= 2'b00;
-      lc_dirty_reg <= 2'b00;
-      ac_valid_reg <= 2'b00;
-      ac_dirty_reg <= 2'b00;
+      level_valid_reg  <= 2'b00;
+      level_dirty_reg  <= 2'b00;
+      totals_valid_reg <= 2'b00;
+      totals_dirty_reg <= 2'b00;
     end else begin
       // Write-backs leave the entry clean
-      if (lvl_fire && lvl_src_fl) lc_dirty_reg[flush_lvl_side] <= 1'b0;
-      if (agg_fire && agg_src_fl) ac_dirty_reg[flush_agg_side] <= 1'b0;
+      if (level_fire && level_from_flush) level_dirty_reg[flush_level_side] <= 1'b0;
+      if (totals_fire && totals_from_flush) totals_dirty_reg[flush_totals_side] <= 1'b0;
 
       // A replaced entry moves to the victim buffer until written back
-      if (n_lvl_wb) lc_dirty_reg[o_side] <= 1'b0;
-      if (n_agg_wb) ac_dirty_reg[e_side] <= 1'b0;
+      if (new_level_wb) level_dirty_reg[order_side_now] <= 1'b0;
+      if (new_totals_wb) totals_dirty_reg[want_side] <= 1'b0;
 
       // Reads fill the entry of their side
-      if (lvl_rsp_read) lc_valid_reg[w_side_reg] <= 1'b1;
-      if (agg_rsp_valid) ac_valid_reg[w_side_reg] <= 1'b1;
+      if (read_capture) level_valid_reg[pending_side_reg] <= 1'b1;
+      if (agg_rsp_valid) totals_valid_reg[pending_side_reg] <= 1'b1;
 
       // Flushed entries are dropped
-      if (issue_go && c_is_notice) begin
-        lc_valid_reg <= 2'b00;
-        ac_valid_reg <= 2'b00;
-      end else if (issue_go && c_is_add && a_inband) begin
-        lc_valid_reg <= lc_valid_reg & ~lc_drop;
+      if (issue_go && op_is_notice) begin
+        level_valid_reg  <= 2'b00;
+        totals_valid_reg <= 2'b00;
+      end else if (issue_go && op_is_add && add_in_band) begin
+        level_valid_reg <= level_valid_reg & ~level_drop;
       end
 
       // Committed changes stay in the cache until written back
-      if (commit_fire && add_ok) ac_dirty_reg[c_side] <= 1'b1;
-      if (commit_fire && rem_ok) begin
-        ac_dirty_reg[cache_side] <= 1'b1;
-        if (r_inband) lc_dirty_reg[cache_side] <= 1'b1;
+      if (commit_fire && add_ok) totals_dirty_reg[op_side] <= 1'b1;
+      if (commit_fire && remove_ok) begin
+        totals_dirty_reg[order_cache_side] <= 1'b1;
+        if (rem_in_band) level_dirty_reg[order_cache_side] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (n_lvl_wb) begin
-      vl_loc_reg   <= lc_loc_reg[o_side];
-      vl_entry_reg <= lc_entry_reg[o_side];
+    if (new_level_wb) begin
+      victim_level_location_reg <= level_location_reg[order_side_now];
+      victim_level_entry_reg <= level_entry_reg[order_side_now];
     end
-    if (n_agg_wb) begin
-      va_instr_reg <= ac_instr_reg[e_side];
-      va_side_reg  <= e_side;
-      va_entry_reg <= ac_entry_reg[e_side];
+    if (new_totals_wb) begin
+      victim_totals_instr_reg <= totals_instr_reg[want_side];
+      victim_totals_side_reg  <= want_side;
+      victim_totals_entry_reg <= totals_entry_reg[want_side];
     end
-    if (lvl_rsp_read) begin
-      lc_entry_reg[w_side_reg] <= lvl_rsp_read_entry;
-      lc_loc_reg[w_side_reg]   <= w_loc_reg;
+    if (read_capture) begin
+      level_entry_reg[pending_side_reg] <= lvl_rsp_read_entry;
+      level_location_reg[pending_side_reg] <= pending_location_reg;
     end
     if (agg_rsp_valid) begin
-      ac_entry_reg[w_side_reg] <= agg_rsp_entry;
-      ac_instr_reg[w_side_reg] <= w_instr_reg;
+      totals_entry_reg[pending_side_reg] <= agg_rsp_entry;
+      totals_instr_reg[pending_side_reg] <= pending_instr_reg;
     end
     if (commit_fire && add_ok) begin
-      ac_entry_reg[c_side] <= a_agg_next;
+      totals_entry_reg[op_side] <= add_totals_next;
     end
-    if (commit_fire && rem_ok) begin
-      ac_entry_reg[cache_side] <= r_agg_next;
-      if (r_inband) lc_entry_reg[cache_side] <= r_new_lvl;
+    if (commit_fire && remove_ok) begin
+      totals_entry_reg[order_cache_side] <= rem_totals_next;
+      if (rem_in_band) level_entry_reg[order_cache_side] <= rem_level_next;
     end
   end
 
@@ -1028,45 +1029,45 @@ module bw_ost #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_pending_reg <= 1'b0;
-      lq_valid_reg     <= 1'b0;
-      bq_valid_reg     <= 1'b0;
-      orders_live_reg  <= {LIVE_W{1'b0}};
-      insert_age_reg   <= 2'd0;
+      link_pending_reg       <= 1'b0;
+      level_write_valid_reg  <= 1'b0;
+      bitmap_write_valid_reg <= 1'b0;
+      orders_live_reg        <= {LIVE_W{1'b0}};
+      insert_age_reg         <= 2'd0;
     end else begin
-      if (commit_fire && add_ok && a_old_tail_valid) link_pending_reg <= 1'b1;
+      if (commit_fire && add_ok && add_tail_valid) link_pending_reg <= 1'b1;
       else if (link_done) link_pending_reg <= 1'b0;
 
-      if (commit_fire && add_ok && a_inband) lq_valid_reg <= 1'b1;
-      else if (lvl_req_ready) lq_valid_reg <= 1'b0;
+      if (commit_fire && add_ok && add_in_band) level_write_valid_reg <= 1'b1;
+      else if (lvl_req_ready) level_write_valid_reg <= 1'b0;
 
-      if (commit_fire && ((add_ok && a_new_level) || (rem_ok && rem_level_empty)))
-        bq_valid_reg <= 1'b1;
-      else if (bmp_req_ready) bq_valid_reg <= 1'b0;
+      if (commit_fire && ((add_ok && add_new_level) || (remove_ok && remove_level_empty)))
+        bitmap_write_valid_reg <= 1'b1;
+      else if (bmp_req_ready) bitmap_write_valid_reg <= 1'b0;
 
       if (commit_fire && add_ok) orders_live_reg <= orders_live_reg + 1'b1;
-      else if (commit_fire && rem_ok && r_complete) orders_live_reg <= orders_live_reg - 1'b1;
+      else if (commit_fire && remove_ok && rem_complete) orders_live_reg <= orders_live_reg - 1'b1;
 
-      if (oid_fire && oid_src_ins && a_accept) insert_age_reg <= 2'd3;
+      if (oid_fire && oid_from_insert && add_accept) insert_age_reg <= 2'd3;
       else if (insert_age_reg != 2'd0) insert_age_reg <= insert_age_reg - 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (commit_fire && add_ok) begin
-      link_addr_reg <= aq_tail;
-      link_data_reg <= free_handle;
+      link_handle_reg <= add_tail;
+      link_next_reg   <= free_handle;
     end
-    if (commit_fire && add_ok && a_inband) begin
-      lq_loc_reg    <= a_lvl_loc;
-      lq_entry_reg  <= a_lvl_entry;
-      lq_create_reg <= a_new_level;
+    if (commit_fire && add_ok && add_in_band) begin
+      level_write_location_reg    <= add_level_location;
+      level_write_entry_reg  <= add_level_entry;
+      level_write_create_reg <= add_new_level;
     end
-    if (commit_fire && ((add_ok && a_new_level) || (rem_ok && rem_level_empty))) begin
-      bq_set_reg   <= add_ok;
-      bq_instr_reg <= add_ok ? c_instr : o_instr;
-      bq_side_reg  <= add_ok ? c_side : o_side;
-      bq_tick_reg  <= add_ok ? c_tick : o_tick;
+    if (commit_fire && ((add_ok && add_new_level) || (remove_ok && remove_level_empty))) begin
+      bitmap_write_set_reg   <= add_ok;
+      bitmap_write_instr_reg <= add_ok ? op_instr : order_instr_now;
+      bitmap_write_side_reg  <= add_ok ? op_side : order_side_now;
+      bitmap_write_tick_reg  <= add_ok ? op_tick : order_tick_now;
     end
   end
 
@@ -1074,34 +1075,34 @@ module bw_ost #(
 
   // Message queue
 
-  wire                   msgq_valid;
-  wire [     MSGQ_W-1:0] msgq_data;
-  wire                   msgq_has_msg = msgq_data[MSGQ_W-2];
-  wire                   msgq_has_notice = msgq_data[MSGQ_W-1];
-  wire                   msgq_pop = msgq_valid && (!msgq_has_msg || m_msg_ready);
+  wire                   msg_queue_valid;
+  wire [MSG_QUEUE_W-1:0] msg_queue_data;
+  wire                   msg_queue_has_msg = msg_queue_data[MSG_QUEUE_W-2];
+  wire                   msg_queue_has_notice = msg_queue_data[MSG_QUEUE_W-1];
+  wire                   msg_queue_pop = msg_queue_valid && (!msg_queue_has_msg || m_msg_ready);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MSG_COUNT_W-1:0] msgq_count;
+  wire [MSG_COUNT_W-1:0] msg_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bw_fifo #(
-      .WIDTH  (MSGQ_W),
+      .WIDTH  (MSG_QUEUE_W),
       .DEPTH  (MSG_DEPTH),
       .COUNT_W(MSG_COUNT_W)
-  ) u_msgq (
+  ) u_msg_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(commit_fire && (msg_valid || notice_valid)),
-      .s_ready(msgq_ready),
+      .s_ready(msg_queue_ready),
       .s_data ({notice_valid, msg_valid, notice_data, msg_data}),
-      .m_valid(msgq_valid),
-      .m_ready(msgq_pop),
-      .m_data (msgq_data),
-      .count  (msgq_count)
+      .m_valid(msg_queue_valid),
+      .m_ready(msg_queue_pop),
+      .m_data (msg_queue_data),
+      .count  (msg_queue_count)
   );
 
-  assign m_msg_valid  = msgq_valid && msgq_has_msg;
-  assign m_msg_data   = msgq_data[`BW_MSG_W-1:0];
-  assign commit_valid = msgq_valid && msgq_has_notice && (!msgq_has_msg || m_msg_ready);
-  assign commit_data  = msgq_data[`BW_MSG_W+:`BW_COMMIT_W];
+  assign m_msg_valid = msg_queue_valid && msg_queue_has_msg;
+  assign m_msg_data = msg_queue_data[`BW_MSG_W-1:0];
+  assign commit_valid = msg_queue_valid && msg_queue_has_notice && (!msg_queue_has_msg || m_msg_ready);
+  assign commit_data = msg_queue_data[`BW_MSG_W+:`BW_COMMIT_W];
 
 endmodule
