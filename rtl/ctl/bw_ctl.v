@@ -219,7 +219,7 @@ module bw_ctl #(
   reg  [               `BW_INSTR_W-1:0] rp_pick_instr;
   wire                                  rp_read;
 
-  // Record ops copy every token field, and rejects carry the raw fields
+  // Build record ops from the token, with the raw fields in rejects
   /* verilator lint_off UNUSEDSIGNAL */
   // A record op needs only some of the token's fields
   function [`BW_OP_W-1:0] record_op;
@@ -307,7 +307,7 @@ module bw_ctl #(
   wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
 
   // Pick the next event
-  // A record at or past its end may stay at the execute stage, so nothing follows it that cycle
+  // Hold back behind a record at or past its end, which may stay a second cycle to fire first
   assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_token_reg[`BW_TOK_IS_CMD];
   assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
       b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
@@ -388,7 +388,7 @@ module bw_ctl #(
     end
   end
 
-  // Decide
+  // Decide what the event does
   assign b_phase  = phase_reg[b_instr_reg];
   assign b_held   = held[b_instr_reg];
   assign b_live   = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
@@ -426,7 +426,7 @@ module bw_ctl #(
 
     if (b_valid_reg)
       case (b_kind_reg)
-        // Fire an end found by the comparators, unless something moved it since
+        // Fire an end found by the comparators if it still stands
         EV_FIRE: begin
           if (b_live && !b_held) d_fire = 1'b1;
         end
@@ -557,7 +557,7 @@ module bw_ctl #(
         end
       endcase
 
-    // An uncross token carries the collar, extension settings and reference
+    // Build the uncross token
     if (d_fire) begin
       d_aux                    = {`BW_TIME_W{1'b0}};
       d_aux[`BW_AUX_COLLAR_LO] = collar_lo_reg[b_instr_reg];
@@ -677,7 +677,8 @@ module bw_ctl #(
     end
   end
 
-  // Extend the end while the uncross runs, so an extension finds it ready
+  // Add the extension duration while the uncross runs. Nothing compares the end in that phase,
+  // and an extension then finds it ready.
   always @(posedge clk) begin
     if (!rst_n) begin
       x_valid_reg  <= 1'b0;

@@ -64,7 +64,8 @@ module bw_ctl_hold #(
 
   wire append_linked = append_valid && nonempty_reg[append_instr];
 
-  // Find the slot after the head being popped
+  // Find the slot after the head being popped. A link written last cycle is not yet on the
+  // read port, so it comes from the bypass register.
   wire [SLOT_W-1:0] pop_slot = head_reg[replay_instr];
   wire pop_last = pop_slot == tail_reg[replay_instr];
   wire [         SLOT_W-1:0] pop_next = (bypass_valid_reg && bypass_slot_reg == pop_slot) ?

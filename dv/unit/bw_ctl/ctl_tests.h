@@ -160,6 +160,8 @@ static void ends_in_one_cycle(Bench& b, int count) {
 static void hold_overflow(Bench& b) {
   uint64_t end = b.tod + 300;
   b.open_all({31}, config_ending(end + 1000000));
+  uint64_t end32 = end + 500;
+  b.open_all({32}, config_ending(end32));
   Config c = config_ending(end);
   c.ext_duration = 100000;
   b.open_all({30}, c);
@@ -185,12 +187,22 @@ static void hold_overflow(Bench& b) {
   b.drain();
   b.check_hold(HOLD_DEPTH, HOLD_DEPTH, 8);
 
+  // A record that fires its end into a full queue is rejected behind the uncross token
+  if (b.tod + 10 >= end32) b.error("the queue filled too slowly for this case");
+  b.run_until([&] { return b.tod + 10 >= end32; }, 5000, "end of 32 approaching");
+  b.present_from = b.cycle + 30;
+  b.send_record(31, K_ADD);
+  b.run_until([&] { return b.tod >= end32 + 5; }, 100, "end of 32 passed");
+  b.send_record(32, K_CANCEL);
+  b.drain();
+  b.check_hold(HOLD_DEPTH, HOLD_DEPTH, 9);
+
   // Replay in order after the extension, then let new records follow
   b.release(30);
   b.run(200);
   for (int k = 0; k < 5; k++) b.send_record(30, K_ADD);
   b.drain();
-  b.check_hold(0, HOLD_DEPTH, 8);
+  b.check_hold(0, HOLD_DEPTH, 9);
 }
 
 static void close_meets_held(Bench& b) {

@@ -195,6 +195,10 @@ class Bench {
     dut->clk = 1;
     dut->eval();
     model.cycle = cycle;
+    if (Verilated::threadContextp()->gotError()) {
+      error("assertion failed in the checker");
+      Verilated::threadContextp()->gotError(false);
+    }
 
     if (!in_reset) {
       if (notice_index >= 0 && sent.code == OP_DONE) model.done(sent.instr, sent.flags, sent.aux, cfg);
@@ -498,6 +502,7 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  Verilated::threadContextp()->fatalOnError(false);
   uint64_t seed = 1;
   for (int k = 1; k < argc; k++)
     if (std::strncmp(argv[k], "+seed=", 6) == 0) seed = std::strtoull(argv[k] + 6, nullptr, 10);
