@@ -835,6 +835,18 @@ static void test_contention(Bench& b) {
     if (std::get<0>(key) < 4) b.fill_queue(q, std::get<0>(key) & 1 ? OP_PURGE : OP_FILL, 0.3, 555);
   }
   b.poke_ = true;
+  // Records of other instruments keep arriving while the fills run
+  for (int i = 0; i < 300; i++) {
+    if (b.rec_q_.empty()) {
+      Op op = b.random_add();
+      if (i % 3 == 2) {
+        op = b.random_cancel();
+        if (op.instr < 4) op.instr += 4;
+      }
+      b.push_rec(op);
+    }
+    b.step();
+  }
   b.drain();
   b.check_book("after contended fills");
   b.end("storage_port_contention");
