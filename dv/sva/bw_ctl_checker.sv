@@ -163,7 +163,7 @@ bind bw_ctl bw_ctl_checker #(
     .op_data            (d_op),
     .op_phase           (b_phase),
     .append_valid       (b_exec && d_append),
-    .read_valid         (rp_read),
+    .read_valid         (rp_read || rp_chain),
     .pop_valid          (b_exec && d_pop),
     .extend_valid       (x_valid_reg),
     .extend_instr       (x_instr_reg),

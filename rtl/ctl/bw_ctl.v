@@ -218,6 +218,8 @@ module bw_ctl #(
   reg                                   rp_pick_valid;
   reg  [               `BW_INSTR_W-1:0] rp_pick_instr;
   wire                                  rp_read;
+  wire                                  rp_chain;
+  wire                                  hold_pop_last;
 
   // Build record ops from the token, with the raw fields in rejects
   /* verilator lint_off UNUSEDSIGNAL */
@@ -695,9 +697,10 @@ module bw_ctl #(
     end
   end
 
-  // Replay one instrument's list at a time
+  // Replay one instrument's list at a time, reading the next entry as the head leaves
   assign rp_read = rp_active_reg && rp_state_reg == RP_FETCH && held[rp_instr_reg] &&
       !(b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg);
+  assign rp_chain = b_exec && b_replay_reg && d_pop && !hold_pop_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -721,6 +724,7 @@ module bw_ctl #(
         end
         default: begin
           if (b_exec && b_replay_reg && d_stop) rp_active_reg <= 1'b0;
+          else if (rp_chain) rp_state_reg <= RP_DATA;
           else if (b_exec && b_replay_reg && d_pop) rp_state_reg <= RP_FETCH;
         end
       endcase
@@ -739,9 +743,11 @@ module bw_ctl #(
       .append_instr (b_instr_reg),
       .append_data  (b_token_reg),
       .pop_valid    (b_exec && d_pop),
-      .read_valid   (rp_read),
+      .read_valid   (rp_read || rp_chain),
+      .read_next    (rp_chain),
       .replay_instr (rp_instr_reg),
       .read_data    (hold_data),
+      .pop_last     (hold_pop_last),
       .nonempty     (held),
       .full         (hold_full),
       .used         (used),

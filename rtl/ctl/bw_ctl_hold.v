@@ -15,8 +15,10 @@ module bw_ctl_hold #(
     input  wire [      `BW_TOK_W-1:0] append_data,
     input  wire                       pop_valid,
     input  wire                       read_valid,
+    input  wire                       read_next,
     input  wire [    `BW_INSTR_W-1:0] replay_instr,
     output wire [      `BW_TOK_W-1:0] read_data,
+    output wire                       pop_last,
     output wire [NUM_INSTRUMENTS-1:0] nonempty,
     output wire                       full,
     output wire [         USED_W-1:0] used,
@@ -67,7 +69,7 @@ module bw_ctl_hold #(
   // Find the slot after the head being popped. A link written last cycle is not yet on the
   // read port, so it comes from the bypass register.
   wire [SLOT_W-1:0] pop_slot = head_reg[replay_instr];
-  wire pop_last = pop_slot == tail_reg[replay_instr];
+  wire pop_end = pop_slot == tail_reg[replay_instr];
   wire [         SLOT_W-1:0] pop_next = (bypass_valid_reg && bypass_slot_reg == pop_slot) ?
       bypass_next_reg : link_rd_data;
   wire pop_record = pop_valid && (pop_slot < CMD_BASE);
@@ -75,6 +77,7 @@ module bw_ctl_hold #(
   wire [         USED_W-1:0] used_next = (append_record && !pop_record) ? used_reg + 1'b1 :
       (pop_record && !append_record) ? used_reg - 1'b1 : used_reg;
 
+  assign pop_last = pop_end;
   assign full     = !fresh_left && !free_valid;
   assign nonempty = nonempty_reg;
   assign used     = used_reg;
@@ -88,7 +91,7 @@ module bw_ctl_hold #(
       .clk  (clk),
       .en   (append_valid || read_valid),
       .we   (append_valid),
-      .addr (append_valid ? append_slot : head_reg[replay_instr]),
+      .addr (append_valid ? append_slot : read_next ? pop_next : head_reg[replay_instr]),
       .wdata(append_data),
       .rdata(read_data)
   );
@@ -140,7 +143,7 @@ module bw_ctl_hold #(
           nonempty_reg[g] <= 1'b1;
           if (!nonempty_reg[g]) head_reg[g] <= append_slot;
         end else if (pop_here) begin
-          if (pop_last) nonempty_reg[g] <= 1'b0;
+          if (pop_end) nonempty_reg[g] <= 1'b0;
           else head_reg[g] <= pop_next;
         end
       end

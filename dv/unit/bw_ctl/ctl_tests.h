@@ -199,8 +199,11 @@ static void hold_overflow(Bench& b) {
 
   // Replay in order after the extension, then let new records follow
   b.release(30);
+  uint64_t released = b.cycle;
   b.run(200);
   for (int k = 0; k < 5; k++) b.send_record(30, K_ADD);
+  b.run_until([&] { return b.model.inst[30].expect.empty(); }, 5000, "replay");
+  std::printf("  %d held records replayed in %" PRIu64 " cycles\n", HOLD_DEPTH, b.cycle - released);
   b.drain();
   b.check_hold(0, HOLD_DEPTH, 9);
 }
