@@ -14,6 +14,7 @@ module bw_bmp_checker (
     input logic walk_buy_req_ready,
     input logic walk_buy_rsp_valid,
     input logic walk_buy_busy,
+    input logic walk_buy_blocks,
     input logic walk_buy_grant,
     input logic walk_buy_eval_next,
     input logic walk_buy_word_empty,
@@ -21,6 +22,7 @@ module bw_bmp_checker (
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
     input logic walk_sell_busy,
+    input logic walk_sell_blocks,
     input logic walk_sell_grant,
     input logic walk_sell_eval_next,
     input logic walk_sell_word_empty,
@@ -53,8 +55,8 @@ module bw_bmp_checker (
   a_scan_priority :
   assert property (scan_req_valid |-> !eng_req_ready);
   a_walker_priority :
-  assert property ((walk_buy_req_valid || walk_sell_req_valid || walk_buy_busy || walk_sell_busy)
-                   |-> !eng_req_ready);
+  assert property ((walk_buy_req_valid || walk_sell_req_valid || walk_buy_blocks ||
+                    walk_sell_blocks) |-> !eng_req_ready);
   a_one_walker_read :
   assert property (!(walk_buy_grant && walk_sell_grant));
 
@@ -122,14 +124,16 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_buy_req_valid  (walk_buy_req_valid),
     .walk_buy_req_ready  (walk_buy_req_ready),
     .walk_buy_rsp_valid  (walk_buy_rsp_valid),
-    .walk_buy_busy       (walk_buy_busy),
+    .walk_buy_busy       (u_walk_buy.busy),
+    .walk_buy_blocks     (walk_buy_blocks),
     .walk_buy_grant      (walk_buy_grant),
     .walk_buy_eval_next  (u_walk_buy.state_reg == u_walk_buy.ST_EVAL_NEXT),
     .walk_buy_word_empty (u_walk_buy.word_reg == '0),
     .walk_sell_req_valid (walk_sell_req_valid),
     .walk_sell_req_ready (walk_sell_req_ready),
     .walk_sell_rsp_valid (walk_sell_rsp_valid),
-    .walk_sell_busy      (walk_sell_busy),
+    .walk_sell_busy      (u_walk_sell.busy),
+    .walk_sell_blocks    (walk_sell_blocks),
     .walk_sell_grant     (walk_sell_grant),
     .walk_sell_eval_next (u_walk_sell.state_reg == u_walk_sell.ST_EVAL_NEXT),
     .walk_sell_word_empty(u_walk_sell.word_reg == '0),

@@ -100,16 +100,16 @@ module bw_bmp #(
   reg [BIT_W-1:0] fill_bit_reg;
 
   // Walkers
-  wire walk_buy_busy;
   wire walk_buy_rd_request;
   wire [`BW_INSTR_W-1:0] walk_buy_rd_instrument;
   wire [ROW_W-1:0] walk_buy_rd_row;
   wire walk_buy_side;
-  wire walk_sell_busy;
+  wire walk_buy_blocks;
   wire walk_sell_rd_request;
   wire [`BW_INSTR_W-1:0] walk_sell_rd_instrument;
   wire [ROW_W-1:0] walk_sell_rd_row;
   wire walk_sell_side;
+  wire walk_sell_blocks;
   wire [ROW_DATA_W-1:0] row_forward;
 
   // Decode the engine request
@@ -121,12 +121,11 @@ module bw_bmp #(
   wire [ROWS-1:0] eng_sum_sell = sum_sell_reg[eng_index];
   wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
   wire eng_row_empty = !eng_sum_buy[eng_row] && !eng_sum_sell[eng_row];
-  wire walkers_busy = walk_buy_busy || walk_sell_busy;
 
-  // Engine waits for scans, walkers, a pending fill and a pending write-back
+  // Engine waits for scans, new searches, searches it could disturb, a fill and a write-back
   assign eng_req_ready = init_done_reg && !scan_req_valid && !walk_buy_req_valid &&
-                         !walk_sell_req_valid && !walkers_busy && !fill_pending_reg &&
-                         !wb_valid_reg;
+                         !walk_sell_req_valid && !walk_buy_blocks && !walk_sell_blocks &&
+                         !fill_pending_reg && !wb_valid_reg;
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire eng_local = eng_fire && (eng_hit || eng_row_empty);
@@ -138,15 +137,18 @@ module bw_bmp #(
   wire [INDEX_W-1:0] apply_index = apply_addr[ADDR_W-1:ROW_W];
   wire [ROW_W-1:0] apply_row = apply_addr[ROW_W-1:0];
   wire apply_side = fill_pending_reg ? fill_side_reg : eng_req_side;
-  wire [ROW_DATA_W-1:0] apply_base = fill_pending_reg ? row_forward :
-                                     eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}};
-  wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? apply_change(
-      apply_base, fill_side_reg, fill_bit_reg, fill_set_reg
-  ) : apply_change(
-      apply_base, eng_req_side, eng_bit, eng_req_set
+  wire [ROW_DATA_W-1:0] fill_data = apply_change(
+      row_forward, fill_side_reg, fill_bit_reg, fill_set_reg
   );
-  wire apply_occupied = apply_side ? (|apply_data[ROW_DATA_W-1:WORD_BITS]) :
-                                     (|apply_data[WORD_BITS-1:0]);
+  wire fill_occupied = fill_side_reg ? (|fill_data[ROW_DATA_W-1:WORD_BITS]) :
+                                       (|fill_data[WORD_BITS-1:0]);
+  wire [ROW_DATA_W-1:0] local_data = apply_change(
+      eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}}, eng_req_side, eng_bit, eng_req_set
+  );
+  wire local_occupied = eng_req_side ? (|local_data[ROW_DATA_W-1:WORD_BITS]) :
+                                       (|local_data[WORD_BITS-1:0]);
+  wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? fill_data : local_data;
+  wire apply_occupied = fill_pending_reg ? fill_occupied : local_occupied;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,21 +227,57 @@ module bw_bmp #(
     if (apply_valid) cache_data_reg <= apply_data;
   end
 
-  // Forward the newest copy of the row just read
-  // The RAM is never cleared, so a row whose summary bit is clear reads as zero.
-  reg [ADDR_W-1:0] rd_addr_reg;
+  // Hand each walker its summary
+  wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
+  wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
+  wire [ROWS-1:0] walk_buy_summary = walk_buy_side ? sum_sell_reg[walk_buy_index] :
+                                     sum_buy_reg[walk_buy_index];
+  wire [ROWS-1:0] walk_sell_summary = walk_sell_side ? sum_sell_reg[walk_sell_index] :
+                                      sum_buy_reg[walk_sell_index];
 
-  always @(posedge clk) begin
-    if (ram_read) rd_addr_reg <= ram_addr;
+  // Forward the newest copy of the row just read
+  // The RAM is never cleared, so a row whose summary bit is clear reads as zero. The summary
+  // bits are taken when the read is issued, because nothing changes them before the data
+  // arrives except a fill of the cached row, which is forwarded. A walker keeps only its own
+  // side of the row, so only that side is unmasked for it.
+  reg [ADDR_W-1:0] rd_addr_reg;
+  reg rd_buy_occupied_reg;
+  reg rd_sell_occupied_reg;
+  reg rd_buy_occupied;
+  reg rd_sell_occupied;
+  wire [INDEX_W-1:0] scan_index = scan_req_instrument[INDEX_W-1:0];
+  wire [ROWS-1:0] scan_sum_buy_row = sum_buy_reg[scan_index];
+  wire [ROWS-1:0] scan_sum_sell_row = sum_sell_reg[scan_index];
+  wire walk_buy_occupied = walk_buy_summary[walk_buy_rd_row];
+  wire walk_sell_occupied = walk_sell_summary[walk_sell_rd_row];
+
+  always @* begin
+    if (scan_fire) begin
+      rd_buy_occupied  = scan_sum_buy_row[scan_req_row];
+      rd_sell_occupied = scan_sum_sell_row[scan_req_row];
+    end else if (walk_buy_grant) begin
+      rd_buy_occupied  = walk_buy_occupied && !walk_buy_side;
+      rd_sell_occupied = walk_buy_occupied && walk_buy_side;
+    end else if (walk_sell_grant) begin
+      rd_buy_occupied  = walk_sell_occupied && !walk_sell_side;
+      rd_sell_occupied = walk_sell_occupied && walk_sell_side;
+    end else begin
+      rd_buy_occupied  = eng_sum_buy[eng_row];
+      rd_sell_occupied = eng_sum_sell[eng_row];
+    end
   end
 
-  wire [INDEX_W-1:0] rd_index = rd_addr_reg[ADDR_W-1:ROW_W];
-  wire [ROW_W-1:0] rd_row = rd_addr_reg[ROW_W-1:0];
-  wire [ROWS-1:0] rd_sum_buy = sum_buy_reg[rd_index];
-  wire [ROWS-1:0] rd_sum_sell = sum_sell_reg[rd_index];
+  always @(posedge clk) begin
+    if (ram_read) begin
+      rd_addr_reg          <= ram_addr;
+      rd_buy_occupied_reg  <= rd_buy_occupied;
+      rd_sell_occupied_reg <= rd_sell_occupied;
+    end
+  end
+
   wire [ROW_DATA_W-1:0] ram_masked = {
-    ram_rdata[ROW_DATA_W-1:WORD_BITS] & {WORD_BITS{rd_sum_sell[rd_row]}},
-    ram_rdata[WORD_BITS-1:0] & {WORD_BITS{rd_sum_buy[rd_row]}}
+    ram_rdata[ROW_DATA_W-1:WORD_BITS] & {WORD_BITS{rd_sell_occupied_reg}},
+    ram_rdata[WORD_BITS-1:0] & {WORD_BITS{rd_buy_occupied_reg}}
   };
 
   assign row_forward = (cache_valid_reg && (cache_addr_reg == rd_addr_reg)) ? cache_data_reg :
@@ -278,9 +316,9 @@ module bw_bmp #(
   always @* begin
     sum_port_buy  = sum_buy_reg[sum_index];
     sum_port_sell = sum_sell_reg[sum_index];
-    if (fill_pending_reg && (apply_index == sum_index)) begin
-      if (apply_side) sum_port_sell[apply_row] = apply_occupied;
-      else sum_port_buy[apply_row] = apply_occupied;
+    if (fill_pending_reg && (cache_addr_reg[ADDR_W-1:ROW_W] == sum_index)) begin
+      if (fill_side_reg) sum_port_sell[cache_addr_reg[ROW_W-1:0]] = fill_occupied;
+      else sum_port_buy[cache_addr_reg[ROW_W-1:0]] = fill_occupied;
     end
   end
 
@@ -292,58 +330,56 @@ module bw_bmp #(
   assign scan_sum_buy  = scan_sum_buy_reg;
   assign scan_sum_sell = scan_sum_sell_reg;
 
-  // Hand each walker its summary
-  wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
-  wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
-  wire [ROWS-1:0] walk_buy_summary = walk_buy_side ? sum_sell_reg[walk_buy_index] :
-                                     sum_buy_reg[walk_buy_index];
-  wire [ROWS-1:0] walk_sell_summary = walk_sell_side ? sum_sell_reg[walk_sell_index] :
-                                      sum_buy_reg[walk_sell_index];
-
   bw_bmp_walker u_walk_buy (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done_reg),
-      .req_valid     (walk_buy_req_valid),
-      .req_ready     (walk_buy_req_ready),
-      .req_instrument(walk_buy_req_instrument),
-      .req_side      (walk_buy_req_side),
-      .req_tick      (walk_buy_req_tick),
-      .req_down      (walk_buy_req_down),
-      .rsp_valid     (walk_buy_rsp_valid),
-      .rsp_found     (walk_buy_rsp_found),
-      .rsp_tick      (walk_buy_rsp_tick),
-      .busy          (walk_buy_busy),
-      .rd_request    (walk_buy_rd_request),
-      .rd_instrument (walk_buy_rd_instrument),
-      .rd_row        (walk_buy_rd_row),
-      .rd_grant      (walk_buy_grant),
-      .row_data      (row_forward),
-      .side          (walk_buy_side),
-      .summary       (walk_buy_summary)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done_reg),
+      .req_valid        (walk_buy_req_valid),
+      .req_ready        (walk_buy_req_ready),
+      .req_instrument   (walk_buy_req_instrument),
+      .req_side         (walk_buy_req_side),
+      .req_tick         (walk_buy_req_tick),
+      .req_down         (walk_buy_req_down),
+      .rsp_valid        (walk_buy_rsp_valid),
+      .rsp_found        (walk_buy_rsp_found),
+      .rsp_tick         (walk_buy_rsp_tick),
+      .rd_request       (walk_buy_rd_request),
+      .rd_instrument    (walk_buy_rd_instrument),
+      .rd_row           (walk_buy_rd_row),
+      .rd_grant         (walk_buy_grant),
+      .row_data         (row_forward),
+      .side             (walk_buy_side),
+      .summary          (walk_buy_summary),
+      .change_instrument(eng_req_instrument),
+      .change_side      (eng_req_side),
+      .change_tick      (eng_req_tick),
+      .change_blocked   (walk_buy_blocks)
   );
 
   bw_bmp_walker u_walk_sell (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done_reg),
-      .req_valid     (walk_sell_req_valid),
-      .req_ready     (walk_sell_req_ready),
-      .req_instrument(walk_sell_req_instrument),
-      .req_side      (walk_sell_req_side),
-      .req_tick      (walk_sell_req_tick),
-      .req_down      (walk_sell_req_down),
-      .rsp_valid     (walk_sell_rsp_valid),
-      .rsp_found     (walk_sell_rsp_found),
-      .rsp_tick      (walk_sell_rsp_tick),
-      .busy          (walk_sell_busy),
-      .rd_request    (walk_sell_rd_request),
-      .rd_instrument (walk_sell_rd_instrument),
-      .rd_row        (walk_sell_rd_row),
-      .rd_grant      (walk_sell_grant),
-      .row_data      (row_forward),
-      .side          (walk_sell_side),
-      .summary       (walk_sell_summary)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done_reg),
+      .req_valid        (walk_sell_req_valid),
+      .req_ready        (walk_sell_req_ready),
+      .req_instrument   (walk_sell_req_instrument),
+      .req_side         (walk_sell_req_side),
+      .req_tick         (walk_sell_req_tick),
+      .req_down         (walk_sell_req_down),
+      .rsp_valid        (walk_sell_rsp_valid),
+      .rsp_found        (walk_sell_rsp_found),
+      .rsp_tick         (walk_sell_rsp_tick),
+      .rd_request       (walk_sell_rd_request),
+      .rd_instrument    (walk_sell_rd_instrument),
+      .rd_row           (walk_sell_rd_row),
+      .rd_grant         (walk_sell_grant),
+      .row_data         (row_forward),
+      .side             (walk_sell_side),
+      .summary          (walk_sell_summary),
+      .change_instrument(eng_req_instrument),
+      .change_side      (eng_req_side),
+      .change_tick      (eng_req_tick),
+      .change_blocked   (walk_sell_blocks)
   );
 
 endmodule

@@ -15,14 +15,17 @@ module bw_bmp_walker (
     output wire                       rsp_valid,
     output wire                       rsp_found,
     output wire [     `BW_TICK_W-1:0] rsp_tick,
-    output wire                       busy,
     output wire                       rd_request,
     output wire [    `BW_INSTR_W-1:0] rd_instrument,
     output wire [      `BW_ROW_W-1:0] rd_row,
     input  wire                       rd_grant,
     input  wire [2*`BW_WORD_BITS-1:0] row_data,
     output wire                       side,
-    input  wire [  `BW_BAND_ROWS-1:0] summary
+    input  wire [  `BW_BAND_ROWS-1:0] summary,
+    input  wire [    `BW_INSTR_W-1:0] change_instrument,
+    input  wire                       change_side,
+    input  wire [     `BW_TICK_W-1:0] change_tick,
+    output wire                       change_blocked
 );
 
   localparam integer WORD_BITS = `BW_WORD_BITS;
@@ -97,6 +100,7 @@ module bw_bmp_walker (
   reg [ROW_W-1:0] row_reg;
   reg [ROW_W-1:0] row_next;
   reg [BIT_W-1:0] bit_reg;
+  reg [`BW_TICK_W-1:0] start_tick_reg;
   reg [WORD_BITS-1:0] word_reg;
   reg rsp_valid_reg;
   reg rsp_valid_next;
@@ -108,11 +112,18 @@ module bw_bmp_walker (
   wire req_fire = req_valid && req_ready;
 
   assign req_ready = init_done && (state_reg == ST_IDLE);
-  assign busy = (state_reg != ST_IDLE);
+  wire busy = (state_reg != ST_IDLE);
   assign rd_request = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
   assign rd_instrument = instr_reg;
   assign rd_row = row_reg;
   assign side = side_reg;
+
+  // Hold off an engine change that a running search could see, and any change while it reads
+  // A change behind the start tick cannot alter the result, so it goes ahead.
+  wire change_in_range = (change_instrument == instr_reg) && (change_side == side_reg) &&
+                         (down_reg ? (change_tick <= start_tick_reg) :
+                                     (change_tick >= start_tick_reg));
+  assign change_blocked = rd_request || (busy && change_in_range);
 
   // Mask the start row towards the search direction
   wire [WORD_BITS-1:0] up_mask = {WORD_BITS{1'b1}} << bit_reg;
@@ -198,9 +209,10 @@ module bw_bmp_walker (
     rsp_tick_reg  <= rsp_tick_next;
     if (req_fire) begin
       instr_reg <= req_instrument;
-      side_reg  <= req_side;
-      down_reg  <= req_down;
-      bit_reg   <= req_tick[BIT_W-1:0];
+      side_reg <= req_side;
+      down_reg <= req_down;
+      bit_reg <= req_tick[BIT_W-1:0];
+      start_tick_reg <= req_tick;
     end
     if ((state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT)) begin
       word_reg <= side_reg ? row_data[2*WORD_BITS-1:WORD_BITS] : row_data[WORD_BITS-1:0];

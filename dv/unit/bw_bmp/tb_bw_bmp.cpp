@@ -98,6 +98,10 @@ struct WalkExpect {
   int budget;
   bool found;
   int tick;
+  int instrument;
+  int side;
+  int start;
+  bool down;
 };
 
 struct Coverage {
@@ -107,6 +111,7 @@ struct Coverage {
   int forwarded_scans = 0;
   int forwarded_walks = 0;
   int engine_waits = 0;
+  int changes_during_search = 0;
   void Clear() { *this = Coverage(); }
 };
 
@@ -404,10 +409,22 @@ class Bench {
       const bool expect_ready = init && walk_expect_[w].empty();
       if (wr[w] != expect_ready) Error("walker ready wrong");
     }
+    // A change waits for any search whose result it could alter
+    bool disturbs = false;
     const bool searching = !walk_expect_[0].empty() || !walk_expect_[1].empty();
-    if (dut_->eng_req_ready && (!init || scan || wv[0] || wv[1] || searching)) {
+    for (int w = 0; w < 2; ++w) {
+      for (const WalkExpect& e : walk_expect_[w]) {
+        const int t = dut_->eng_req_tick;
+        if (e.instrument == dut_->eng_req_instrument && e.side == dut_->eng_req_side &&
+            (e.down ? t <= e.start : t >= e.start)) {
+          disturbs = true;
+        }
+      }
+    }
+    if (dut_->eng_req_ready && (!init || scan || wv[0] || wv[1] || disturbs)) {
       Error("engine ready while a scan or walker has priority");
     }
+    if (dut_->eng_req_valid && dut_->eng_req_ready && searching) ++coverage_.changes_during_search;
     if (engine_hold_ && !dut_->eng_req_ready) ++coverage_.engine_waits;
     // Scans may hold the engine off indefinitely, anything else only briefly
     if (engine_hold_ && scan) ++engine_since_;
@@ -431,7 +448,7 @@ class Bench {
         const int s = w ? dut_->walk_sell_req_side : dut_->walk_buy_req_side;
         const int t = w ? dut_->walk_sell_req_tick : dut_->walk_buy_req_tick;
         const bool down = w ? dut_->walk_sell_req_down : dut_->walk_buy_req_down;
-        WalkExpect e{kWalkBound, false, 0};
+        WalkExpect e{kWalkBound, false, 0, i, s, t, down};
         e.found = model_.Search(i, s, t, down, &e.tick);
         if (e.found && e.tick / kRowBits == t / kRowBits) ++coverage_.hits_found;
         if (e.found && e.tick / kRowBits != t / kRowBits) ++coverage_.next_row_found;
@@ -512,6 +529,7 @@ int main(int argc, char** argv) {
       require(bench.coverage().forwarded_scans > 0, "scan of the row just changed");
       require(bench.coverage().forwarded_walks > 0, "search from the row just changed");
       require(bench.coverage().engine_waits > 0, "engine waiting for priority");
+      require(bench.coverage().changes_during_search > 0, "change accepted beside a running search");
     });
 
     bench.RunCase("sparse rows and long searches", [&] {
