@@ -140,6 +140,8 @@ static void records_around_fire(Bench& b) {
     b.send_record(first + k, K_ADD);
   }
   b.drain();
+  std::printf("  cancel and add sent from 3 cycles before to 6 cycles after each end, across its fire cycle\n");
+
 }
 
 static void ends_in_one_cycle(Bench& b, int count) {
@@ -275,6 +277,11 @@ static void extension(Bench& b) {
         5000, "extension round");
     b.send_record(50, K_ADD);
     b.send_record(50, K_CANCEL);
+    if (round == 0) {
+      b.send_command(50, CMD_CONFIGURE);
+      b.drain();
+      b.send_command(50, CMD_OPEN);
+    }
     b.drain();
     int phase = b.read_phase(50);
     std::printf("  round %d: phase %d count %d end %" PRIu64 "\n", round, phase, (int)b.dut->phase_ext_count,
