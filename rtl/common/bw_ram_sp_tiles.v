@@ -24,13 +24,22 @@ module bw_ram_sp_tiles #(
 
   wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
   wire [PAD_W-1:0] row_rdata[0:ROWS-1];
-  wire [MACRO_AW-1:0] macro_addr = addr[MACRO_AW-1:0];
+  localparam integer PAD_AW = (ADDR_W > MACRO_AW) ? ADDR_W : MACRO_AW;
+
+  // Widen a short address to the macro's
+  reg [PAD_AW-1:0] addr_pad;
+  always @(*) begin
+    addr_pad = {PAD_AW{1'b0}};
+    addr_pad[ADDR_W-1:0] = addr;
+  end
+  wire [MACRO_AW-1:0] macro_addr;
+  assign macro_addr = addr_pad[MACRO_AW-1:0];
   wire [ROW_W-1:0] row_sel;
-  reg [ROW_W-1:0] row_sel_reg;
+  reg  [ROW_W-1:0] row_sel_reg;
 
   generate
     if (ROWS > 1) begin : g_row_sel
-      assign row_sel = addr[ADDR_W-1:MACRO_AW];
+      assign row_sel = addr_pad[PAD_AW-1:MACRO_AW];
     end else begin : g_one_row
       assign row_sel = {ROW_W{1'b0}};
     end
