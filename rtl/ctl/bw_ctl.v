@@ -165,8 +165,16 @@ module bw_ctl #(
   wire                                  a_valid;
   wire [               `BW_INSTR_W-1:0] a_instr;
   wire [                 `BW_TOK_W-1:0] a_token;
-  wire [                `BW_TIME_W-1:0] a_end;
-  wire [                `BW_TIME_W-1:0] a_stamp;
+  wire [                `BW_TIME_W-1:0] in_end;
+  wire [                `BW_TIME_W-1:0] in_stamp;
+  wire [                `BW_TIME_W-1:0] rp_end;
+  wire [                `BW_TIME_W-1:0] rp_stamp;
+  wire                                  in_hi_gt;
+  wire                                  in_hi_eq;
+  wire                                  in_lo_ge;
+  wire                                  rp_hi_gt;
+  wire                                  rp_hi_eq;
+  wire                                  rp_lo_ge;
 
   // Execute stage controls
   reg                                   d_op_push;
@@ -308,9 +316,9 @@ module bw_ctl #(
   wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || (!b_replay_reg && b_held);
   wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
 
-  // Pick the next event
-  // Hold back behind a record at or past its end, which may stay a second cycle to fire first
-  assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_token_reg[`BW_TOK_IS_CMD];
+  // Pick the next event. A command at the execute stage may write the tables, and a record at or
+  // past its end may stay a second cycle to fire first, so nothing is picked behind either.
+  assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_is_cmd;
   assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
       b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
   assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block;
@@ -327,8 +335,19 @@ module bw_ctl #(
   assign a_instr = sel_done ? done_cand_instr_reg : sel_fire ? fire_instr :
       sel_rp ? rp_instr_reg : in_data[`BW_TOK_INSTR];
   assign a_token = sel_rp ? hold_data : in_data;
-  assign a_end = end_reg[a_instr];
-  assign a_stamp = a_token[`BW_TOK_STAMP];
+
+  // Compare both token sources with their ends before the pick, which keeps the pick off this path
+  assign in_end = end_reg[in_data[`BW_TOK_INSTR]];
+  assign in_stamp = in_data[`BW_TOK_STAMP];
+  assign in_hi_gt = in_stamp[`BW_TIME_W-1:HALF_W] > in_end[`BW_TIME_W-1:HALF_W];
+  assign in_hi_eq = in_stamp[`BW_TIME_W-1:HALF_W] == in_end[`BW_TIME_W-1:HALF_W];
+  assign in_lo_ge = in_stamp[HALF_W-1:0] >= in_end[HALF_W-1:0];
+
+  assign rp_end = end_reg[rp_instr_reg];
+  assign rp_stamp = hold_data[`BW_TOK_STAMP];
+  assign rp_hi_gt = rp_stamp[`BW_TIME_W-1:HALF_W] > rp_end[`BW_TIME_W-1:HALF_W];
+  assign rp_hi_eq = rp_stamp[`BW_TIME_W-1:HALF_W] == rp_end[`BW_TIME_W-1:HALF_W];
+  assign rp_lo_ge = rp_stamp[HALF_W-1:0] >= rp_end[HALF_W-1:0];
 
   // Read the instrument tables, which only a command at the execute stage writes
   assign ext_we = b_exec && d_ext_we;
@@ -381,9 +400,9 @@ module bw_ctl #(
         b_instr_reg     <= a_instr;
         b_token_reg     <= a_token;
         b_done_kind_reg <= done_kind_reg[done_cand_instr_reg];
-        b_hi_gt_reg     <= a_stamp[`BW_TIME_W-1:HALF_W] > a_end[`BW_TIME_W-1:HALF_W];
-        b_hi_eq_reg     <= a_stamp[`BW_TIME_W-1:HALF_W] == a_end[`BW_TIME_W-1:HALF_W];
-        b_lo_ge_reg     <= a_stamp[HALF_W-1:0] >= a_end[HALF_W-1:0];
+        b_hi_gt_reg     <= sel_rp ? rp_hi_gt : in_hi_gt;
+        b_hi_eq_reg     <= sel_rp ? rp_hi_eq : in_hi_eq;
+        b_lo_ge_reg     <= sel_rp ? rp_lo_ge : in_lo_ge;
       end
       if (sel_rp) favor_replay_reg <= 1'b0;
       else if (sel_in) favor_replay_reg <= 1'b1;
@@ -399,7 +418,6 @@ module bw_ctl #(
   assign b_count  = count_reg[b_instr_reg];
   assign b_exec   = b_valid_reg && out_ready;
   assign b_free   = !b_valid_reg || (b_exec && !d_retain);
-
 
   always @(*) begin
     d_op_push     = 1'b0;
@@ -645,7 +663,7 @@ module bw_ctl #(
       assign end_flat[g*`BW_TIME_W+:`BW_TIME_W] = end_reg[g];
       assign live[g] = (phase_reg[g] == `BW_PHASE_CALL || phase_reg[g] == `BW_PHASE_EXTENSION) &&
           !held[g];
-      assign fire_mask[g] = (a_valid && a_instr == g) || (b_valid_reg && b_instr_reg == g);
+      assign fire_mask[g] = (sel_fire && fire_instr == g) || (b_valid_reg && b_instr_reg == g);
       assign instr_closed[g] = phase_reg[g] == `BW_PHASE_CLOSED;
     end
   endgenerate
