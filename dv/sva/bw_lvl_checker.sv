@@ -29,10 +29,18 @@ module bw_lvl_checker #(
     input logic [ 7:0] way_hit_sell,
     input logic [ 7:0] stash_hit_buy,
     input logic [ 7:0] stash_hit_sell,
-    input logic        s1_valid
+    input logic        s1_valid,
+    input logic        pick_probe,
+    input logic        pick_table_full,
+    input logic [ 7:0] pick_stash_valid,
+    input logic [ 2:0] pick_used0,
+    input logic [ 2:0] pick_used1,
+    input logic        pick_free_valid,
+    input logic        pick_free_in_stash
 );
 
   localparam integer STASH_DEPTH = 8;
+  localparam integer NUM_WAYS = 4;
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire eng_lookup = eng_fire && (eng_req_cmd != `BW_LVLREQ_WRITE);
@@ -107,6 +115,18 @@ module bw_lvl_checker #(
   a_unique_stash_sell :
   assert property (s1_valid |-> $onehot0(stash_hit_sell));
 
+  // A new level goes to the stash only when both its buckets are full
+  a_stash_after_buckets :
+  assert property (pick_probe && pick_free_valid && pick_free_in_stash |->
+                   pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS));
+
+  // A probe refuses a slot only at the level limit or with buckets and stash all full
+  a_refusal_cause :
+  assert property (pick_probe && !pick_free_valid |-> pick_table_full ||
+                   (&pick_stash_valid && pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS)));
+  a_limit_refuses :
+  assert property (pick_probe && pick_table_full |-> !pick_free_valid);
+
 endmodule
 
 bind bw_lvl bw_lvl_checker #(
@@ -136,5 +156,12 @@ bind bw_lvl bw_lvl_checker #(
     .way_hit_sell       (u_pick.way_hit_sell),
     .stash_hit_buy      (stash_hit_buy),
     .stash_hit_sell     (stash_hit_sell),
-    .s1_valid           (s0_lookup)
+    .s1_valid           (s0_lookup),
+    .pick_probe         (s1_valid_reg && (s1_src_reg == SRC_PROBE)),
+    .pick_table_full    (s1_full_reg),
+    .pick_stash_valid   (s1_stash_valid_reg),
+    .pick_used0         (u_pick.used0),
+    .pick_used1         (u_pick.used1),
+    .pick_free_valid    (u_pick.free_valid),
+    .pick_free_in_stash (u_pick.free_location[`BW_LVL_LOC_STASH])
 );

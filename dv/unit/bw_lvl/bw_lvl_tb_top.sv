@@ -1,11 +1,13 @@
-// Level table testbench top at two sizes
+// Level table testbench top at three sizes
 
 `include "bw_defs.vh"
 
 module bw_lvl_tb_top #(
     parameter integer SMALL_LEVELS   = 120,
     parameter integer SMALL_BUCKETS  = 16,
-    parameter integer SMALL_BUCKET_W = 4
+    parameter integer SMALL_BUCKET_W = 4,
+    parameter integer OLD_BUCKETS    = 2048,
+    parameter integer OLD_BUCKET_W   = 11
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -106,7 +108,56 @@ module bw_lvl_tb_top #(
     output wire [  `BW_LVL_LOC_W-1:0] full_walk_sell_rsp_location,
     output wire [`BW_LVL_ENTRY_W-1:0] full_walk_sell_rsp_entry,
     output wire [               15:0] full_levels_live,
-    output wire [                3:0] full_stash_used
+    output wire [                3:0] full_stash_used,
+    output wire                       old_init_done,
+    input  wire                       old_eng_req_valid,
+    output wire                       old_eng_req_ready,
+    input  wire [                1:0] old_eng_req_cmd,
+    input  wire [    `BW_INSTR_W-1:0] old_eng_req_instrument,
+    input  wire [     `BW_TICK_W-1:0] old_eng_req_tick,
+    input  wire [  `BW_LVL_LOC_W-1:0] old_eng_req_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] old_eng_req_entry,
+    input  wire                       old_eng_req_create,
+    output wire                       old_eng_rsp_valid,
+    output wire                       old_eng_rsp_buy_found,
+    output wire [  `BW_LVL_LOC_W-1:0] old_eng_rsp_buy_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] old_eng_rsp_buy_entry,
+    output wire                       old_eng_rsp_sell_found,
+    output wire [  `BW_LVL_LOC_W-1:0] old_eng_rsp_sell_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] old_eng_rsp_sell_entry,
+    output wire                       old_eng_rsp_free_valid,
+    output wire [  `BW_LVL_LOC_W-1:0] old_eng_rsp_free_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] old_eng_rsp_read_entry,
+    input  wire                       old_scan_req_valid,
+    input  wire [    `BW_INSTR_W-1:0] old_scan_req_instrument,
+    input  wire [     `BW_TICK_W-1:0] old_scan_req_tick,
+    output wire                       old_scan_rsp_valid,
+    output wire                       old_scan_rsp_buy_found,
+    output wire [      `BW_SUM_W-1:0] old_scan_rsp_buy_qty,
+    output wire [   `BW_HANDLE_W-1:0] old_scan_rsp_buy_head,
+    output wire                       old_scan_rsp_sell_found,
+    output wire [      `BW_SUM_W-1:0] old_scan_rsp_sell_qty,
+    output wire [   `BW_HANDLE_W-1:0] old_scan_rsp_sell_head,
+    input  wire                       old_walk_buy_req_valid,
+    output wire                       old_walk_buy_req_ready,
+    input  wire [    `BW_INSTR_W-1:0] old_walk_buy_req_instrument,
+    input  wire                       old_walk_buy_req_side,
+    input  wire [     `BW_TICK_W-1:0] old_walk_buy_req_tick,
+    output wire                       old_walk_buy_rsp_valid,
+    output wire                       old_walk_buy_rsp_found,
+    output wire [  `BW_LVL_LOC_W-1:0] old_walk_buy_rsp_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] old_walk_buy_rsp_entry,
+    input  wire                       old_walk_sell_req_valid,
+    output wire                       old_walk_sell_req_ready,
+    input  wire [    `BW_INSTR_W-1:0] old_walk_sell_req_instrument,
+    input  wire                       old_walk_sell_req_side,
+    input  wire [     `BW_TICK_W-1:0] old_walk_sell_req_tick,
+    output wire                       old_walk_sell_rsp_valid,
+    output wire                       old_walk_sell_rsp_found,
+    output wire [  `BW_LVL_LOC_W-1:0] old_walk_sell_rsp_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] old_walk_sell_rsp_entry,
+    output wire [               15:0] old_levels_live,
+    output wire [                3:0] old_stash_used
 );
 
   bw_lvl #(
@@ -223,6 +274,65 @@ module bw_lvl_tb_top #(
       .walk_sell_rsp_entry(full_walk_sell_rsp_entry),
       .levels_live(full_levels_live),
       .stash_used(full_stash_used)
+  );
+
+  // Two tables of 2,048 buckets, the size before the level table was doubled
+  bw_lvl #(
+      .NUM_LEVELS  (8192),
+      .LVL_BUCKETS (OLD_BUCKETS),
+      .LVL_BUCKET_W(OLD_BUCKET_W)
+  ) u_old (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(old_init_done),
+      .eng_req_valid(old_eng_req_valid),
+      .eng_req_ready(old_eng_req_ready),
+      .eng_req_cmd(old_eng_req_cmd),
+      .eng_req_instrument(old_eng_req_instrument),
+      .eng_req_tick(old_eng_req_tick),
+      .eng_req_location(old_eng_req_location),
+      .eng_req_entry(old_eng_req_entry),
+      .eng_req_create(old_eng_req_create),
+      .eng_rsp_valid(old_eng_rsp_valid),
+      .eng_rsp_buy_found(old_eng_rsp_buy_found),
+      .eng_rsp_buy_location(old_eng_rsp_buy_location),
+      .eng_rsp_buy_entry(old_eng_rsp_buy_entry),
+      .eng_rsp_sell_found(old_eng_rsp_sell_found),
+      .eng_rsp_sell_location(old_eng_rsp_sell_location),
+      .eng_rsp_sell_entry(old_eng_rsp_sell_entry),
+      .eng_rsp_free_valid(old_eng_rsp_free_valid),
+      .eng_rsp_free_location(old_eng_rsp_free_location),
+      .eng_rsp_read_entry(old_eng_rsp_read_entry),
+      .scan_req_valid(old_scan_req_valid),
+      .scan_req_instrument(old_scan_req_instrument),
+      .scan_req_tick(old_scan_req_tick),
+      .scan_rsp_valid(old_scan_rsp_valid),
+      .scan_rsp_buy_found(old_scan_rsp_buy_found),
+      .scan_rsp_buy_qty(old_scan_rsp_buy_qty),
+      .scan_rsp_buy_head(old_scan_rsp_buy_head),
+      .scan_rsp_sell_found(old_scan_rsp_sell_found),
+      .scan_rsp_sell_qty(old_scan_rsp_sell_qty),
+      .scan_rsp_sell_head(old_scan_rsp_sell_head),
+      .walk_buy_req_valid(old_walk_buy_req_valid),
+      .walk_buy_req_ready(old_walk_buy_req_ready),
+      .walk_buy_req_instrument(old_walk_buy_req_instrument),
+      .walk_buy_req_side(old_walk_buy_req_side),
+      .walk_buy_req_tick(old_walk_buy_req_tick),
+      .walk_buy_rsp_valid(old_walk_buy_rsp_valid),
+      .walk_buy_rsp_found(old_walk_buy_rsp_found),
+      .walk_buy_rsp_location(old_walk_buy_rsp_location),
+      .walk_buy_rsp_entry(old_walk_buy_rsp_entry),
+      .walk_sell_req_valid(old_walk_sell_req_valid),
+      .walk_sell_req_ready(old_walk_sell_req_ready),
+      .walk_sell_req_instrument(old_walk_sell_req_instrument),
+      .walk_sell_req_side(old_walk_sell_req_side),
+      .walk_sell_req_tick(old_walk_sell_req_tick),
+      .walk_sell_rsp_valid(old_walk_sell_rsp_valid),
+      .walk_sell_rsp_found(old_walk_sell_rsp_found),
+      .walk_sell_rsp_location(old_walk_sell_rsp_location),
+      .walk_sell_rsp_entry(old_walk_sell_rsp_entry),
+      .levels_live(old_levels_live),
+      .stash_used(old_stash_used)
   );
 
 endmodule

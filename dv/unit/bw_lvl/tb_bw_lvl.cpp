@@ -1,5 +1,6 @@
 // Level table testbench
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -24,11 +25,16 @@ constexpr int kLatency = 3;
 constexpr int kCmdProbe = 0;
 constexpr int kCmdWrite = 1;
 constexpr int kCmdRead = 2;
-constexpr uint64_t kWatchdogCycles = 3000000;
+constexpr uint64_t kCaseWatchdogCycles = 2000000;
 constexpr int kSmallBuckets = 16;
 constexpr int kSmallLevels = 120;
 constexpr int kFullBuckets = 4096;
 constexpr int kFullLevels = 8192;
+constexpr int kOldBuckets = 2048;
+constexpr int kOldLevels = 8192;
+constexpr int kInstruments = 128;
+constexpr int kBandTicks = 2048;
+constexpr int kChurnCreations = 200000;
 
 struct WalkPorts {
   CData* req_valid;
@@ -167,6 +173,7 @@ struct EngineExpect {
   lvl::Found sell;
   lvl::Slot slot;
   u128 raw;
+  int live = 0;
 };
 
 struct LookupExpect {
@@ -174,6 +181,205 @@ struct LookupExpect {
   lvl::Found buy;
   lvl::Found sell;
   int side;
+};
+
+// Figures of one churn run
+struct ChurnStats {
+  int64_t fill_creations = 0;
+  int64_t creations = 0;
+  int64_t removals = 0;
+  int64_t probes = 0;
+  int64_t limit_probes = 0;
+  int64_t rejects = 0;
+  int64_t model_rejects = 0;
+  int64_t paired = 0;
+  int64_t stash_creates = 0;
+  int64_t creations_to_limit = 0;
+  int64_t stash_seen[lvl::kStash + 1] = {};
+  int peak_stash = 0;
+  int min_live = kFullLevels;
+  int max_live = 0;
+};
+
+// Levels come and go as the order store drives them. A new level is probed and then
+// created at the slot the design answered, and a level leaves by a write that clears
+// the valid bit at its stored location.
+class Churn {
+ public:
+  Churn(const lvl::Model* model, int creations, uint64_t seed)
+      : model_(model), creations_(creations), rng_(seed) {}
+
+  const ChurnStats& stats() const { return stats_; }
+  int target() const { return target_; }
+  bool Done() const {
+    return filled_ && stats_.creations >= creations_ && !waiting_ && !create_due_;
+  }
+
+  void SampleStash(int used) { stats_.peak_stash = std::max(stats_.peak_stash, used); }
+
+  // Next engine request, or none while a probe answer is outstanding
+  bool NextOp(EngineOp* op) {
+    if (waiting_) return false;
+    if (create_due_) {
+      IssueCreate(op);
+      return true;
+    }
+    if (filled_ && stats_.creations >= creations_) return false;
+    const int limit = model_->num_levels();
+    const int live = model_->live();
+    if (!filled_ && live >= limit) filled_ = true;
+    if (filled_) {
+      UpdateTarget();
+      if (live >= target_) {
+        // Probe now and then with every level live, where free_valid must be low
+        if (live == limit && !limit_probed_ && Chance(kLimitProbePercent)) {
+          limit_probed_ = true;
+          IssueProbe(op, true);
+          return true;
+        }
+        IssueRemove(op);
+        return true;
+      }
+    }
+    IssueProbe(op, false);
+    return true;
+  }
+
+  // Take the design's probe answer, and name the fault if the churn itself went wrong
+  const char* OnProbe(bool free_valid, int free_location, bool buy_found, bool sell_found,
+                      int stash_used, const EngineExpect& e) {
+    waiting_ = false;
+    ++stats_.probes;
+    ++stats_.stash_seen[std::min(stash_used, lvl::kStash)];
+    const bool own_found = pending_.side ? sell_found : buy_found;
+    const bool other_found = pending_.side ? buy_found : sell_found;
+    if (own_found) return "churn probe found a level it never created";
+    if (pending_limit_) {
+      ++stats_.limit_probes;
+      return free_valid ? "free_valid high with every level live" : nullptr;
+    }
+    if (e.live >= model_->num_levels()) return "churn probed for a new level at the limit";
+    if (filled_) {
+      stats_.min_live = std::min(stats_.min_live, e.live);
+      stats_.max_live = std::max(stats_.max_live, e.live);
+    }
+    if (!e.slot.valid) ++stats_.model_rejects;
+    if (!free_valid) {
+      ++stats_.rejects;
+      return nullptr;
+    }
+    if (other_found) ++stats_.paired;
+    create_due_ = true;
+    create_location_ = free_location;
+    return nullptr;
+  }
+
+ private:
+  static constexpr int kPairPercent = 40;
+  static constexpr int kLimitProbePercent = 6;
+  static constexpr int kSegmentCreations = 5000;
+  static constexpr int kMaxMargin = 16;
+
+  struct LevelKey {
+    int instrument;
+    int tick;
+    int side;
+  };
+
+  struct LiveLevel {
+    LevelKey key;
+    int location;
+    u128 entry;
+  };
+
+  bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
+
+  // Hold two segments in three a small margin below the limit and the third at it
+  void UpdateTarget() {
+    const int64_t segment = stats_.creations / kSegmentCreations;
+    if (segment == segment_) return;
+    segment_ = segment;
+    const int limit = model_->num_levels();
+    target_ = (segment % 3 == 2) ? limit : limit - 1 - static_cast<int>(rng_() % kMaxMargin);
+  }
+
+  // Pick a key not yet live, often the other side of a live price
+  LevelKey PickNew() {
+    for (;;) {
+      LevelKey k;
+      if (!live_.empty() && Chance(kPairPercent)) {
+        const LevelKey& other = live_[rng_() % live_.size()].key;
+        k = {other.instrument, other.tick, 1 - other.side};
+      } else {
+        k = {static_cast<int>(rng_() % kInstruments), static_cast<int>(rng_() % kBandTicks),
+             static_cast<int>(rng_() & 1)};
+      }
+      if (!model_->Lookup(k.instrument, k.tick, k.side).found) return k;
+    }
+  }
+
+  void IssueProbe(EngineOp* op, bool at_limit) {
+    pending_ = PickNew();
+    pending_limit_ = at_limit;
+    waiting_ = true;
+    *op = EngineOp();
+    op->cmd = kCmdProbe;
+    op->instrument = pending_.instrument;
+    op->tick = pending_.tick;
+  }
+
+  void IssueCreate(EngineOp* op) {
+    lvl::Level l;
+    l.valid = true;
+    l.instrument = pending_.instrument;
+    l.tick = pending_.tick;
+    l.side = pending_.side;
+    l.qty = rng_() & 0xFFFFFFFFFFFFull;
+    l.count = static_cast<int>(rng_() & 0xFFFF);
+    l.head = static_cast<int>(rng_() & 0x7FFF);
+    l.tail = static_cast<int>(rng_() & 0x7FFF);
+    *op = EngineOp();
+    op->cmd = kCmdWrite;
+    op->create = true;
+    op->location = create_location_;
+    op->entry = lvl::Pack(l);
+    live_.push_back({pending_, create_location_, op->entry});
+    create_due_ = false;
+    if (create_location_ >> lvl::kLocStash & 1) ++stats_.stash_creates;
+    if (model_->live() + 1 == model_->num_levels()) ++stats_.creations_to_limit;
+    if (filled_) {
+      ++stats_.creations;
+    } else {
+      ++stats_.fill_creations;
+    }
+  }
+
+  void IssueRemove(EngineOp* op) {
+    const size_t index = rng_() % live_.size();
+    *op = EngineOp();
+    op->cmd = kCmdWrite;
+    op->location = live_[index].location;
+    op->entry = live_[index].entry & ~static_cast<u128>(1);
+    live_[index] = live_.back();
+    live_.pop_back();
+    limit_probed_ = false;
+    ++stats_.removals;
+  }
+
+  const lvl::Model* model_;
+  int creations_;
+  std::mt19937_64 rng_;
+  ChurnStats stats_;
+  std::vector<LiveLevel> live_;
+  bool filled_ = false;
+  bool waiting_ = false;
+  bool create_due_ = false;
+  bool pending_limit_ = false;
+  bool limit_probed_ = false;
+  LevelKey pending_{0, 0, 0};
+  int create_location_ = 0;
+  int64_t segment_ = -1;
+  int target_ = 0;
 };
 
 // Events a phase must reach to count as covered
@@ -199,11 +405,17 @@ class Unit {
 
   const std::string& name() const { return name_; }
   lvl::Model& model() { return model_; }
+  const lvl::Model& model() const { return model_; }
+  int num_levels() const { return model_.num_levels(); }
   Coverage& coverage() { return coverage_; }
   int errors() const { return errors_; }
   void set_mix(const Mix& mix) { mix_ = mix; }
   void set_active(bool active) { active_ = active; }
-  bool Idle() const { return !engine_hold_ && !walk_hold_[0] && !walk_hold_[1] && script_.empty(); }
+  void set_churn(Churn* churn) { churn_ = churn; }
+  bool Idle() const {
+    return !engine_hold_ && !walk_hold_[0] && !walk_hold_[1] && script_.empty() &&
+           (churn_ == nullptr || churn_->Done());
+  }
   bool Pending() const {
     return !engine_expect_.empty() || !scan_expect_.empty() || !walk_expect_[0].empty() ||
            !walk_expect_[1].empty();
@@ -295,6 +507,8 @@ class Unit {
         engine_op_ = script_.front();
         script_.pop_front();
         engine_hold_ = true;
+      } else if (churn_ != nullptr && init) {
+        engine_hold_ = churn_->NextOp(&engine_op_);
       } else if (mix_.new_requests && Chance(mix_.engine)) {
         engine_op_ = NewEngineOp();
         engine_hold_ = true;
@@ -321,6 +535,7 @@ class Unit {
     }
     live_before_ = model_.live();
     stash_before_ = model_.StashUsed();
+    if (churn_ != nullptr && init) churn_->SampleStash(*p_.stash_used);
     const bool scan = *p_.scan_req_valid;
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
@@ -362,6 +577,7 @@ class Unit {
           e.buy = model_.Lookup(engine_op_.instrument, engine_op_.tick, 0);
           e.sell = model_.Lookup(engine_op_.instrument, engine_op_.tick, 1);
           e.slot = model_.FreeSlot(engine_op_.instrument, engine_op_.tick);
+          e.live = model_.live();
           if (e.buy.found && e.sell.found) ++coverage_.both_sides;
           if (!e.slot.valid && e.slot.no_room) ++coverage_.room_denials;
           if (!e.slot.valid && !e.slot.no_room) ++coverage_.limit_denials;
@@ -525,6 +741,12 @@ class Unit {
         if (e.slot.valid && *p_.eng_rsp_free_location != e.slot.location) {
           Error("free_location breaks the placement rule");
         }
+        if (churn_ != nullptr) {
+          const char* problem = churn_->OnProbe(*p_.eng_rsp_free_valid, *p_.eng_rsp_free_location,
+                                                *p_.eng_rsp_buy_found, *p_.eng_rsp_sell_found,
+                                                *p_.stash_used, e);
+          if (problem != nullptr) Error(problem);
+        }
       }
     }
     if (eng_due) engine_expect_.pop_front();
@@ -570,6 +792,7 @@ class Unit {
   std::mt19937_64 rng_;
   Mix mix_;
   bool active_ = false;
+  Churn* churn_ = nullptr;
   std::vector<int> all_ticks_;
   std::vector<Key> keys_;
   std::vector<Key> hot_keys_;
@@ -596,10 +819,14 @@ class Bench {
     top_ = std::make_unique<Vbw_lvl_tb_top>(context_);
     Ports small_ports;
     Ports full_ports;
+    Ports old_ports;
     LVL_PORTS(small_ports, top_, small)
     LVL_PORTS(full_ports, top_, full)
-    small_ = std::make_unique<Unit>("small", small_ports, kSmallBuckets, kSmallLevels, seed * 2 + 1);
-    full_ = std::make_unique<Unit>("full", full_ports, kFullBuckets, kFullLevels, seed * 2 + 2);
+    LVL_PORTS(old_ports, top_, old)
+    small_ =
+        std::make_unique<Unit>("small", small_ports, kSmallBuckets, kSmallLevels, seed * 3 + 1);
+    full_ = std::make_unique<Unit>("full", full_ports, kFullBuckets, kFullLevels, seed * 3 + 2);
+    old_ = std::make_unique<Unit>("old", old_ports, kOldBuckets, kOldLevels, seed * 3 + 3);
     top_->rst_n = 0;
   }
 
@@ -607,11 +834,13 @@ class Bench {
 
   Unit& small() { return *small_; }
   Unit& full() { return *full_; }
+  Unit& old() { return *old_; }
 
   template <typename F>
   void RunCase(const std::string& name, F body) {
     const int before = Errors();
     std::printf("case %s\n", name.c_str());
+    case_start_ = cycle_;
     body();
     if (Errors() == before && !context_->gotError()) {
       ++passed_;
@@ -634,11 +863,13 @@ class Bench {
     const bool in_reset = !top_->rst_n;
     small_->Drive(in_reset);
     full_->Drive(in_reset);
+    old_->Drive(in_reset);
     top_->clk = 0;
     top_->eval();
     if (!in_reset) {
       small_->Check(cycle_);
       full_->Check(cycle_);
+      old_->Check(cycle_);
     }
     top_->clk = 1;
     top_->eval();
@@ -647,7 +878,7 @@ class Bench {
       assertion_seen_ = true;
       Fail("assertion failed");
     }
-    if (cycle_ > kWatchdogCycles) {
+    if (cycle_ - case_start_ > kCaseWatchdogCycles) {
       Fail("watchdog expired");
       throw std::runtime_error("watchdog");
     }
@@ -673,11 +904,41 @@ class Bench {
     Run(2);
   }
 
-  // Reset both sizes; requests are offered throughout and must wait for init_done
+  // Run a churn to its end, with progress every so many creations
+  void RunChurn(Unit& unit, Churn& churn) {
+    constexpr int64_t kProgressCreations = 25000;
+    Mix quiet;
+    quiet.new_requests = false;
+    unit.set_mix(quiet);
+    unit.set_churn(&churn);
+    int64_t next_report = 0;
+    bool filled_reported = false;
+    while (!unit.Idle() || unit.Pending()) {
+      Step();
+      const ChurnStats& s = churn.stats();
+      if (!filled_reported && unit.model().live() == unit.model().num_levels()) {
+        filled_reported = true;
+        std::printf("  %s: %d levels live after %lld creations, stash %d, rejects %lld\n",
+                    unit.name().c_str(), unit.model().live(), (long long)s.fill_creations,
+                    unit.model().StashUsed(), (long long)s.rejects);
+      }
+      if (s.creations >= next_report + kProgressCreations) {
+        next_report += kProgressCreations;
+        std::printf("  %s: %lld creations, target %d, live %d, stash %d, rejects %lld\n",
+                    unit.name().c_str(), (long long)s.creations, churn.target(),
+                    unit.model().live(), unit.model().StashUsed(), (long long)s.rejects);
+      }
+    }
+    Run(2);
+    unit.set_churn(nullptr);
+  }
+
+  // Reset every size; requests are offered throughout and must wait for init_done
   void Reset(int cycles, Unit& unit) {
     top_->rst_n = 0;
     small_->ResetState();
     full_->ResetState();
+    old_->ResetState();
     for (int i = 0; i < cycles; ++i) Step();
     top_->rst_n = 1;
     Mix offer;
@@ -696,14 +957,20 @@ class Bench {
   }
 
  private:
-  CData* InitDone(Unit& unit) { return &unit == small_.get() ? &top_->small_init_done : &top_->full_init_done; }
-  int Errors() const { return small_->errors() + full_->errors() + bench_errors_; }
+  CData* InitDone(Unit& unit) {
+    if (&unit == small_.get()) return &top_->small_init_done;
+    if (&unit == full_.get()) return &top_->full_init_done;
+    return &top_->old_init_done;
+  }
+  int Errors() const { return small_->errors() + full_->errors() + old_->errors() + bench_errors_; }
 
   VerilatedContext* context_;
   std::unique_ptr<Vbw_lvl_tb_top> top_;
   std::unique_ptr<Unit> small_;
   std::unique_ptr<Unit> full_;
+  std::unique_ptr<Unit> old_;
   uint64_t cycle_ = 0;
+  uint64_t case_start_ = 0;
   int passed_ = 0;
   int failed_ = 0;
   int bench_errors_ = 0;
@@ -733,6 +1000,64 @@ void Require(Bench& bench, bool condition, const std::string& what) {
   if (!condition) bench.Fail("not covered: " + what);
 }
 
+// Print what a churn measured
+void ReportChurn(const Unit& unit, const Churn& churn) {
+  const ChurnStats& s = churn.stats();
+  int64_t stash_sum = 0;
+  for (int used = 0; used <= lvl::kStash; ++used) stash_sum += s.stash_seen[used] * used;
+  std::printf("  %s: %lld creations after a fill of %lld, %lld removals, %lld probes\n",
+              unit.name().c_str(), (long long)s.creations, (long long)s.fill_creations,
+              (long long)s.removals, (long long)s.probes);
+  std::printf("  %s: live count %d to %d while churning, %lld creations reached %d\n",
+              unit.name().c_str(), s.min_live, s.max_live, (long long)s.creations_to_limit,
+              unit.num_levels());
+  std::printf("  %s: %lld probes with every level live, %lld creations placed in the stash\n",
+              unit.name().c_str(), (long long)s.limit_probes, (long long)s.stash_creates);
+  std::printf("  %s: %lld creations beside a live level of the other side\n", unit.name().c_str(),
+              (long long)s.paired);
+  std::printf("  %s: stash peak %d, mean %.3f, probes seen at 0..8 entries:", unit.name().c_str(),
+              s.peak_stash, s.probes ? static_cast<double>(stash_sum) / s.probes : 0.0);
+  for (int used = 0; used <= lvl::kStash; ++used) {
+    std::printf(" %lld", (long long)s.stash_seen[used]);
+  }
+  std::printf("\n");
+  const int64_t attempts = s.fill_creations + s.creations + s.rejects;
+  std::printf("  %s: capacity rejects %lld by the design, %lld by the reference, %.3f%% of tries",
+              unit.name().c_str(), (long long)s.rejects, (long long)s.model_rejects,
+              attempts ? 100.0 * static_cast<double>(s.rejects) / attempts : 0.0);
+  if (s.rejects > 0) std::printf(" (one in %lld)", (long long)(attempts / s.rejects));
+  std::printf("\n");
+
+  // Bucket loads at the end of the run
+  const lvl::Model& model = unit.model();
+  int64_t load_seen[lvl::kWays + 1] = {};
+  for (int table = 0; table < lvl::kTables; ++table) {
+    for (int bucket = 0; bucket < model.buckets(); ++bucket) {
+      int load = 0;
+      for (int way = 0; way < lvl::kWays; ++way) {
+        load += lvl::RawValid(model.Read(lvl::Model::WayLocation(table, bucket, way))) ? 1 : 0;
+      }
+      ++load_seen[load];
+    }
+  }
+  std::printf("  %s: buckets holding 0..4 levels at the end:", unit.name().c_str());
+  for (int load = 0; load <= lvl::kWays; ++load) std::printf(" %lld", (long long)load_seen[load]);
+  const int all_buckets = lvl::kTables * model.buckets();
+  std::printf(" (%.2f%% full)\n", 100.0 * static_cast<double>(load_seen[lvl::kWays]) / all_buckets);
+}
+
+// Coverage every churn must reach
+void RequireChurn(Bench& bench, const Unit& unit, const Churn& churn) {
+  const ChurnStats& s = churn.stats();
+  Require(bench, s.creations >= kChurnCreations, "churn creations");
+  Require(bench, s.fill_creations >= unit.num_levels(), "fill to the level limit");
+  Require(bench, s.creations_to_limit > s.creations / 10, "churn at exactly the level limit");
+  Require(bench, s.min_live < unit.num_levels() - 1, "churn below the level limit");
+  Require(bench, s.limit_probes > 0, "probe with every level live");
+  Require(bench, s.paired * 5 > s.creations, "both sides of a price live together");
+  if (s.rejects != s.model_rejects) bench.Fail("capacity rejects differ from the reference");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -747,6 +1072,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   Unit& small = bench.small();
   Unit& full = bench.full();
+  Unit& old = bench.old();
   try {
     bench.RunCase("reference CRC check values", [&] {
       const uint8_t text[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
@@ -897,6 +1223,32 @@ int main(int argc, char** argv) {
       bench.Run(3000);
       bench.Drain(full);
     });
+
+    bench.RunCase("full: churn at the level limit", [&] {
+      bench.Reset(2, full);
+      bench.Drain(full);
+      Empty(bench, full);
+      Churn churn(&full.model(), kChurnCreations, seed * 5 + 1);
+      bench.RunChurn(full, churn);
+      ReportChurn(full, churn);
+      RequireChurn(bench, full, churn);
+      if (churn.stats().rejects != 0) bench.Fail("capacity rejects below the level limit");
+    });
+    full.set_active(false);
+
+    // Same churn with half the buckets, where the reference predicts every reject
+    old.set_active(true);
+    bench.RunCase("old size: churn at the level limit", [&] {
+      bench.Reset(2, old);
+      bench.Drain(old);
+      Empty(bench, old);
+      Churn churn(&old.model(), kChurnCreations, seed * 5 + 2);
+      bench.RunChurn(old, churn);
+      ReportChurn(old, churn);
+      RequireChurn(bench, old, churn);
+      Require(bench, churn.stats().model_rejects > 0, "capacity rejects at the old size");
+    });
+    old.set_active(false);
   } catch (const std::exception& e) {
     std::printf("stopped: %s\n", e.what());
   }
