@@ -1,0 +1,97 @@
+# Place and route of every unit at the layout size
+# Called from the top-level Makefile with BUILD and PNR_EXE set.
+
+SHELL := /bin/bash
+THIS_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
+ROOT := $(abspath ..)
+SYN := $(ROOT)/syn
+BUILD ?= $(ROOT)/build/pnr
+
+include $(ROOT)/tools/tools.mk
+.DEFAULT_GOAL := all
+
+# Units in the order they are run, smallest first. The book engine is past the
+# cell limit for one run, so its arbiter and storage units are run apart.
+UNITS ?= bw_egr bw_csr bw_ing bw_eng_arb bw_agg bw_alc bw_bmp bw_unx bw_oid bw_lvl bw_ost bw_prc bw_ctl
+PNR_JOBS ?= 2
+NUM_CORES ?= $(shell nproc)
+
+# Layout size, as bw_top gets it
+INSTRUMENTS := NUM_INSTRUMENTS=16
+ORDERS := NUM_ORDERS=2048 ORDER_W=11
+LEVELS := NUM_LEVELS=1024
+OID_SIZE := OID_BUCKETS=512 OID_BUCKET_W=9
+LVL_SIZE := LVL_BUCKETS=512 LVL_BUCKET_W=9
+
+PARAMS_bw_ing := $(INSTRUMENTS)
+PARAMS_bw_prc := $(INSTRUMENTS)
+PARAMS_bw_ctl := $(INSTRUMENTS) HOLD_DEPTH=256
+PARAMS_bw_unx := $(INSTRUMENTS)
+PARAMS_bw_alc := $(INSTRUMENTS)
+PARAMS_bw_egr :=
+PARAMS_bw_csr := $(INSTRUMENTS) ORDERS_LOG2=11 LEVELS_LOG2=10
+PARAMS_bw_eng := $(INSTRUMENTS) $(ORDERS) $(LEVELS) $(OID_SIZE) $(LVL_SIZE)
+PARAMS_bw_eng_arb :=
+PARAMS_bw_ost := $(ORDERS)
+PARAMS_bw_oid := $(OID_SIZE)
+PARAMS_bw_lvl := $(INSTRUMENTS) $(LEVELS) $(LVL_SIZE)
+PARAMS_bw_bmp := $(INSTRUMENTS)
+PARAMS_bw_agg := $(INSTRUMENTS)
+
+# Units without a file list of their own take the engine's
+file_list = $(if $(wildcard $(ROOT)/rtl/$(1).f),rtl/$(1).f,rtl/bw_eng.f)
+
+RTL_SOURCES := $(shell find $(ROOT)/rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
+FLOW_INPUTS := $(SYN)/config.mk $(SYN)/unit.sdc $(SYN)/unit_report.tcl
+
+# Run the stock flow with the router executable, outside this make's own flags
+FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN)/config.mk UNIT=$(1) UNIT_BUILD=$(BUILD)/$(1) \
+	WORK_HOME=$(BUILD)/$(1)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+
+.PHONY: all rows table clean
+.DELETE_ON_ERROR:
+.SECONDARY:
+
+all:
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) -j $(PNR_JOBS) rows
+	@$(MAKE) --no-print-directory -f $(THIS_MAKEFILE) table
+
+rows: $(foreach unit,$(UNITS),$(BUILD)/$(unit)/row.json)
+
+table:
+	@python3 $(SYN)/pnr_table.py table $(foreach unit,$(UNITS),$(BUILD)/$(unit)/row.json)
+
+# Synthesize one unit and write its equivalence reference
+$(BUILD)/%/synth/netlist.done: $(RTL_SOURCES) $(SYN)/unit.sdc $(ROOT)/tools/synth_unit.tcl
+	@echo "pnr $*: synthesis"
+	@rm -rf $(BUILD)/$*/synth && mkdir -p $(BUILD)/$*/synth
+	@cd $(ROOT) && $(SYNTH_RUN) tools/synth_unit.tcl $(ROOT) $(BUILD)/$*/synth $* $(call file_list,$*) \
+		$(SYN)/unit.sdc $(PARAMS_$*) > $(BUILD)/$*/synth/synth.log 2>&1; \
+		echo $$? > $(BUILD)/$*/synth/status
+	@touch $@
+
+# Place, route, report and check one unit; every step leaves its exit status
+$(BUILD)/%/row.json: $(BUILD)/%/synth/netlist.done $(FLOW_INPUTS) $(SYN)/pnr_table.py
+	@rm -rf $(BUILD)/$*/flow $(BUILD)/$*/eq $(BUILD)/$*/*.status $(BUILD)/$*/figures.txt
+	@if [ "$$(cat $(BUILD)/$*/synth/status)" = 0 ]; then \
+		echo "pnr $*: place and route"; \
+		$(call FLOW,$*) > $(BUILD)/$*/flow.log 2>&1; \
+		echo $$? > $(BUILD)/$*/flow.status; \
+	fi
+	@if [ -f $(BUILD)/$*/flow/results/asap7/$*/base/6_final.odb ]; then \
+		echo "pnr $*: corner report"; \
+		$(call FLOW,$*) run RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report \
+			UNIT_FIGURES=$(BUILD)/$*/figures.txt > $(BUILD)/$*/report.log 2>&1; \
+		echo $$? > $(BUILD)/$*/report.status; \
+	fi
+	@if [ -f $(BUILD)/$*/flow/results/asap7/$*/base/6_final.v ]; then \
+		echo "pnr $*: equivalence"; \
+		$(ROOT)/tools/eq_unit.sh $* $(BUILD)/$*/synth $(BUILD)/$*/flow/results/asap7/$*/base/6_final.v \
+			$(BUILD)/$*/eq > $(BUILD)/$*/eq.log 2>&1; \
+		echo $$? > $(BUILD)/$*/eq.status; \
+	fi
+	@python3 $(SYN)/pnr_table.py row $* $(BUILD)/$* > $@
+
+clean:
+	rm -rf $(BUILD)
