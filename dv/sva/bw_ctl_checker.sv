@@ -173,5 +173,5 @@ bind bw_ctl bw_ctl_checker #(
     .append_instr       (b_instr_reg),
     .pop_cmd            (b_exec && d_pop && b_is_cmd),
     .pop_instr          (rp_instr_reg),
-    .notice_phase       (phase_reg[notice_instr])
+    .notice_phase       (phase_reg[notice_index])
 );

@@ -31,7 +31,10 @@ module bw_ctl #(
     input  wire [                7:0] cfg_ext_max,
     input  wire [     `BW_TIME_W-1:0] cfg_ext_duration,
     input  wire [     `BW_TIME_W-1:0] cfg_end,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A smaller build reads only the low bits
     input  wire [    `BW_INSTR_W-1:0] phase_select,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [    `BW_PHASE_W-1:0] phase_value,
     output wire [                7:0] phase_ext_count,
     output wire                       cmd_done_valid,
@@ -55,7 +58,7 @@ module bw_ctl #(
   localparam integer EXT_LO_LSB = EXT_MAX_LSB + COUNT_W;
   localparam integer EXT_HI_LSB = EXT_LO_LSB + `BW_TICK_W;
   localparam integer EXT_W = EXT_HI_LSB + `BW_TICK_W;
-  localparam integer INSTR_ADDR_W = `BW_INSTR_W;
+  localparam integer IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
 
   // Events at the execute stage
   localparam [1:0] EV_DONE = 2'd1;
@@ -154,6 +157,18 @@ module bw_ctl #(
   wire [               `BW_PRICE_W-1:0] ref_rdata;
   wire                                  ext_we;
   wire                                  ref_we;
+
+  // Table indexes, which drop instrument bits that a smaller build does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               `BW_INSTR_W-1:0] in_instr;
+  wire [                     IDX_W-1:0] in_index;
+  wire [                     IDX_W-1:0] a_index;
+  wire [                     IDX_W-1:0] b_index;
+  wire [                     IDX_W-1:0] rp_index;
+  wire [                     IDX_W-1:0] done_index;
+  wire [                     IDX_W-1:0] select_index;
+  wire [                     IDX_W-1:0] notice_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Select stage
   wire                                  a_go;
@@ -316,6 +331,16 @@ module bw_ctl #(
   wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || (!b_replay_reg && b_held);
   wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
 
+  // Cut instruments down to table indexes
+  assign in_instr = in_data[`BW_TOK_INSTR];
+  assign in_index = in_instr[IDX_W-1:0];
+  assign a_index = a_instr[IDX_W-1:0];
+  assign b_index = b_instr_reg[IDX_W-1:0];
+  assign rp_index = rp_instr_reg[IDX_W-1:0];
+  assign done_index = done_cand_instr_reg[IDX_W-1:0];
+  assign select_index = phase_select[IDX_W-1:0];
+  assign notice_index = notice_instr[IDX_W-1:0];
+
   // Pick the next event. A command at the execute stage may write the tables, and a record at or
   // past its end may stay a second cycle to fire first, so nothing is picked behind either.
   assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_is_cmd;
@@ -337,13 +362,13 @@ module bw_ctl #(
   assign a_token = sel_rp ? hold_data : in_data;
 
   // Compare both token sources with their ends before the pick, which keeps the pick off this path
-  assign in_end = end_reg[in_data[`BW_TOK_INSTR]];
+  assign in_end = end_reg[in_index];
   assign in_stamp = in_data[`BW_TOK_STAMP];
   assign in_hi_gt = in_stamp[`BW_TIME_W-1:HALF_W] > in_end[`BW_TIME_W-1:HALF_W];
   assign in_hi_eq = in_stamp[`BW_TIME_W-1:HALF_W] == in_end[`BW_TIME_W-1:HALF_W];
   assign in_lo_ge = in_stamp[HALF_W-1:0] >= in_end[HALF_W-1:0];
 
-  assign rp_end = end_reg[rp_instr_reg];
+  assign rp_end = end_reg[rp_index];
   assign rp_stamp = hold_data[`BW_TOK_STAMP];
   assign rp_hi_gt = rp_stamp[`BW_TIME_W-1:HALF_W] > rp_end[`BW_TIME_W-1:HALF_W];
   assign rp_hi_eq = rp_stamp[`BW_TIME_W-1:HALF_W] == rp_end[`BW_TIME_W-1:HALF_W];
@@ -356,12 +381,12 @@ module bw_ctl #(
   bw_ram_sp #(
       .DEPTH (NUM_INSTRUMENTS),
       .WIDTH (EXT_W),
-      .ADDR_W(INSTR_ADDR_W)
+      .ADDR_W(IDX_W)
   ) u_ext (
       .clk  (clk),
       .en   (a_valid || ext_we),
       .we   (ext_we),
-      .addr (ext_we ? b_instr_reg : a_instr),
+      .addr (ext_we ? b_index : a_index),
       .wdata({cfg_collar_hi, cfg_collar_lo, cfg_ext_max, cfg_ext_step, cfg_ext_duration}),
       .rdata(ext_rdata)
   );
@@ -369,12 +394,12 @@ module bw_ctl #(
   bw_ram_sp #(
       .DEPTH (NUM_INSTRUMENTS),
       .WIDTH (`BW_PRICE_W),
-      .ADDR_W(INSTR_ADDR_W)
+      .ADDR_W(IDX_W)
   ) u_ref (
       .clk  (clk),
       .en   (a_valid || ref_we),
       .we   (ref_we),
-      .addr (ref_we ? b_instr_reg : a_instr),
+      .addr (ref_we ? b_index : a_index),
       .wdata(cfg_ref_price),
       .rdata(ref_rdata)
   );
@@ -399,7 +424,7 @@ module bw_ctl #(
         b_replay_reg    <= sel_rp;
         b_instr_reg     <= a_instr;
         b_token_reg     <= a_token;
-        b_done_kind_reg <= done_kind_reg[done_cand_instr_reg];
+        b_done_kind_reg <= done_kind_reg[done_index];
         b_hi_gt_reg     <= sel_rp ? rp_hi_gt : in_hi_gt;
         b_hi_eq_reg     <= sel_rp ? rp_hi_eq : in_hi_eq;
         b_lo_ge_reg     <= sel_rp ? rp_lo_ge : in_lo_ge;
@@ -410,12 +435,12 @@ module bw_ctl #(
   end
 
   // Decide what the event does
-  assign b_phase  = phase_reg[b_instr_reg];
-  assign b_held   = held[b_instr_reg];
+  assign b_phase  = phase_reg[b_index];
+  assign b_held   = held[b_index];
   assign b_live   = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
   assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
-  assign b_end    = end_reg[b_instr_reg];
-  assign b_count  = count_reg[b_instr_reg];
+  assign b_end    = end_reg[b_index];
+  assign b_count  = count_reg[b_index];
   assign b_exec   = b_valid_reg && out_ready;
   assign b_free   = !b_valid_reg || (b_exec && !d_retain);
 
@@ -534,7 +559,7 @@ module bw_ctl #(
               end
               `BW_CMD_OPEN: begin
                 if (b_phase == `BW_PHASE_CLOSED) begin
-                  if (!configured_reg[b_instr_reg] ||
+                  if (!configured_reg[b_index] ||
                     b_token_reg[`BW_TOK_CMD_RES] != `BW_CMDRES_OK) begin
                     d_cmd_result = `BW_CMDRES_BAD_CONFIG;
                   end else begin
@@ -580,8 +605,8 @@ module bw_ctl #(
     // Build the uncross token
     if (d_fire) begin
       d_aux                    = {`BW_TIME_W{1'b0}};
-      d_aux[`BW_AUX_COLLAR_LO] = collar_lo_reg[b_instr_reg];
-      d_aux[`BW_AUX_COLLAR_HI] = collar_hi_reg[b_instr_reg];
+      d_aux[`BW_AUX_COLLAR_LO] = collar_lo_reg[b_index];
+      d_aux[`BW_AUX_COLLAR_HI] = collar_hi_reg[b_index];
       d_aux[`BW_AUX_EXT_COUNT] = b_count;
       d_aux[`BW_AUX_EXT_MAX]   = ext_rdata[EXT_MAX_LSB+:COUNT_W];
       d_aux[`BW_AUX_EXT_STEP]  = ext_rdata[EXT_STEP_LSB+:`BW_TICK_W];
@@ -716,7 +741,7 @@ module bw_ctl #(
   end
 
   // Replay one instrument's list at a time, reading the next entry as the head leaves
-  assign rp_read = rp_active_reg && rp_state_reg == RP_FETCH && held[rp_instr_reg] &&
+  assign rp_read = rp_active_reg && rp_state_reg == RP_FETCH && held[rp_index] &&
       !(b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg);
   assign rp_chain = b_exec && b_replay_reg && d_pop && !hold_pop_last;
 
@@ -734,7 +759,7 @@ module bw_ctl #(
     end else begin
       case (rp_state_reg)
         RP_FETCH: begin
-          if (!held[rp_instr_reg]) rp_active_reg <= 1'b0;
+          if (!held[rp_index]) rp_active_reg <= 1'b0;
           else if (rp_read) rp_state_reg <= RP_DATA;
         end
         RP_DATA: begin
@@ -821,8 +846,8 @@ module bw_ctl #(
       cmd_done_instr_reg  <= b_instr_reg;
       cmd_done_result_reg <= d_cmd_result;
       overflow_reg        <= b_exec && d_overflow;
-      phase_value_reg     <= phase_reg[phase_select];
-      phase_count_reg     <= count_reg[phase_select];
+      phase_value_reg     <= phase_reg[select_index];
+      phase_count_reg     <= count_reg[select_index];
     end
   end
 

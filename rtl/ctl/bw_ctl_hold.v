@@ -31,6 +31,13 @@ module bw_ctl_hold #(
   localparam integer POOL_W = $clog2(HOLD_DEPTH);
   localparam [USED_W-1:0] POOL_SIZE = HOLD_DEPTH[USED_W-1:0];
   localparam [SLOT_W-1:0] CMD_BASE = HOLD_DEPTH[SLOT_W-1:0];
+  localparam integer IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+
+  // List indexes drop instrument bits that a smaller build does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:0] append_index = append_instr[IDX_W-1:0];
+  wire [IDX_W-1:0] replay_index = replay_instr[IDX_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [SLOT_W-1:0] head_reg[0:NUM_INSTRUMENTS-1];
   reg [SLOT_W-1:0] tail_reg[0:NUM_INSTRUMENTS-1];
@@ -64,12 +71,12 @@ module bw_ctl_hold #(
   wire [         SLOT_W-1:0] append_slot = append_is_cmd ?
       CMD_BASE + {{(SLOT_W - `BW_INSTR_W) {1'b0}}, append_instr} : record_slot;
 
-  wire append_linked = append_valid && nonempty_reg[append_instr];
+  wire append_linked = append_valid && nonempty_reg[append_index];
 
   // Find the slot after the head being popped. A link written last cycle is not yet on the
   // read port, so it comes from the bypass register.
-  wire [SLOT_W-1:0] pop_slot = head_reg[replay_instr];
-  wire pop_end = pop_slot == tail_reg[replay_instr];
+  wire [SLOT_W-1:0] pop_slot = head_reg[replay_index];
+  wire pop_end = pop_slot == tail_reg[replay_index];
   wire [         SLOT_W-1:0] pop_next = (bypass_valid_reg && bypass_slot_reg == pop_slot) ?
       bypass_next_reg : link_rd_data;
   wire pop_record = pop_valid && (pop_slot < CMD_BASE);
@@ -91,7 +98,7 @@ module bw_ctl_hold #(
       .clk  (clk),
       .en   (append_valid || read_valid),
       .we   (append_valid),
-      .addr (append_valid ? append_slot : read_next ? pop_next : head_reg[replay_instr]),
+      .addr (append_valid ? append_slot : read_next ? pop_next : head_reg[replay_index]),
       .wdata(append_data),
       .rdata(read_data)
   );
@@ -103,10 +110,10 @@ module bw_ctl_hold #(
   ) u_links (
       .clk    (clk),
       .rd_en  (1'b1),
-      .rd_addr(head_reg[replay_instr]),
+      .rd_addr(head_reg[replay_index]),
       .rd_data(link_rd_data),
       .wr_en  (append_linked),
-      .wr_addr(tail_reg[append_instr]),
+      .wr_addr(tail_reg[append_index]),
       .wr_data(append_slot)
   );
 
@@ -164,7 +171,7 @@ module bw_ctl_hold #(
       used_reg <= used_next;
       if (used_next > high_reg) high_reg <= used_next;
       bypass_valid_reg <= append_linked;
-      bypass_slot_reg  <= tail_reg[append_instr];
+      bypass_slot_reg  <= tail_reg[append_index];
       bypass_next_reg  <= append_slot;
     end
   end
