@@ -96,6 +96,8 @@ module bw_alc #(
 );
 
   localparam integer OP_W = `BW_OP_W;
+  localparam integer AUX_W = 64;
+  localparam integer FLAGS_W = 8;
   localparam integer PURGE_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_COUNT_W = 2;
@@ -117,7 +119,7 @@ module bw_alc #(
   reg use_ref_reg;
   reg [`BW_PRICE_W-1:0] price_reg;
   reg [`BW_HANDLE_W-1:0] head_reg;
-  reg [63:0] aux_reg;
+  reg [AUX_W-1:0] aux_reg;
   reg walk_start_reg;
   reg sell_turn_reg;
 
@@ -207,9 +209,9 @@ module bw_alc #(
   );
 
   // Flag the auction result
-  reg [7:0] auction_flags;
+  reg [FLAGS_W-1:0] auction_flags;
   always @(*) begin
-    auction_flags = 8'd0;
+    auction_flags = {FLAGS_W{1'b0}};
     auction_flags[`BW_AUC_NO_CROSS] = (outcome_reg == `BW_OUT_NO_CROSS);
     auction_flags[`BW_AUC_REF_PRICE] = use_ref_reg;
     auction_flags[`BW_AUC_NO_TRADE] = (outcome_reg == `BW_OUT_NO_TRADE);
@@ -234,10 +236,11 @@ module bw_alc #(
       out_data[`BW_OP_CODE] = `BW_OP_FENCE;
     end else if (done_op) begin
       out_data[`BW_OP_CODE] = `BW_OP_DONE;
-      if (purge_reg) out_data[`BW_OP_FLAGS] = 8'd1 << `BW_DONE_PURGE;
+      if (purge_reg) out_data[`BW_OP_FLAGS] = {{(FLAGS_W - 1) {1'b0}}, 1'b1} << `BW_DONE_PURGE;
       else begin
         out_data[`BW_OP_AUX] = aux_reg;
-        if (outcome_reg == `BW_OUT_EXTEND) out_data[`BW_OP_FLAGS] = 8'd1 << `BW_DONE_EXTEND;
+        if (outcome_reg == `BW_OUT_EXTEND)
+          out_data[`BW_OP_FLAGS] = {{(FLAGS_W - 1) {1'b0}}, 1'b1} << `BW_DONE_EXTEND;
       end
     end else begin
       out_data[`BW_OP_CODE]   = purge_reg ? `BW_OP_PURGE : `BW_OP_FILL;
@@ -264,7 +267,7 @@ module bw_alc #(
       use_ref_reg    <= 1'b0;
       price_reg      <= {`BW_PRICE_W{1'b0}};
       head_reg       <= {`BW_HANDLE_W{1'b0}};
-      aux_reg        <= 64'd0;
+      aux_reg        <= {AUX_W{1'b0}};
       walk_start_reg <= 1'b0;
       sell_turn_reg  <= 1'b0;
     end else begin
@@ -291,7 +294,7 @@ module bw_alc #(
             instrument_reg <= purge_instrument;
             tick_reg       <= {`BW_TICK_W{1'b0}};
             volume_reg     <= {`BW_SUM_W{1'b0}};
-            aux_reg        <= 64'd0;
+            aux_reg        <= {AUX_W{1'b0}};
             walk_start_reg <= 1'b1;
             state_reg      <= STATE_WALK;
           end

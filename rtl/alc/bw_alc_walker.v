@@ -188,10 +188,9 @@ module bw_alc_walker #(
   wire ost_fire = ost_req_valid && ost_req_ready;
   assign head_pop = (from_head && ost_req_ready) || (head_valid && stop_reg);
 
-  // Allocate the remaining volume to the order just read
-  // Subtract the order from the remaining volume; the borrow marks the order that covers it.
-  // The subtract closes a one-cycle loop, so it stays one expression: synthesis builds a faster
-  // adder from it than from hand-split carry-select pieces.
+  // Allocate the remaining volume to the order just read. The subtract closes a one-cycle loop
+  // and stays one expression, because synthesis builds a faster adder from it than from
+  // hand-split carry-select pieces.
   wire [SUM_W:0] left_after = {1'b0, left_reg} - {{(SUM_W + 1 - QTY_W) {1'b0}}, order_qty_reg};
   wire order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
   wire order_use = order_valid_reg && !stop_reg;

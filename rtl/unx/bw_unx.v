@@ -53,6 +53,7 @@ module bw_unx #(
 );
 
   localparam integer SUM_W = `BW_SUM_W;
+  localparam integer AUX_W = 64;
   localparam integer HALF = SUM_W / 2;
   localparam integer JOB_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer JOB_AUX_W = `BW_AUX_BREACH_HIGH;
@@ -83,7 +84,7 @@ module bw_unx #(
   reg [SUM_W-1:0] dec_volume_reg;
   reg dec_use_ref_reg;
   reg [`BW_HANDLE_W-1:0] dec_head_reg;
-  reg [63:0] dec_aux_reg;
+  reg [AUX_W-1:0] dec_aux_reg;
 
   wire job_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,7 +119,7 @@ module bw_unx #(
   wire [`BW_INSTR_W-1:0] notice_instrument = commit_data[`BW_COMMIT_INSTR];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the fields below the breach bit travel with the job
-  wire [64-1:0] notice_aux = commit_data[`BW_COMMIT_AUX];
+  wire [AUX_W-1:0] notice_aux = commit_data[`BW_COMMIT_AUX];
   /* verilator lint_on UNUSEDSIGNAL */
 
   bw_fifo #(
@@ -289,9 +290,9 @@ module bw_unx #(
   wire [`BW_TICK_W-1:0] new_high = breach_high ? (widened_high[`BW_TICK_W] ? TICK_MAX : widened_high[`BW_TICK_W-1:0]) :
       collar_high;
 
-  reg [63:0] extend_aux;
+  reg [AUX_W-1:0] extend_aux;
   always @(*) begin
-    extend_aux = {{(64 - JOB_AUX_W) {1'b0}}, job_aux};
+    extend_aux = {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
     extend_aux[`BW_AUX_COLLAR_LO] = new_low;
     extend_aux[`BW_AUX_COLLAR_HI] = new_high;
     extend_aux[`BW_AUX_EXT_COUNT] = ext_count + 8'd1;
@@ -309,7 +310,7 @@ module bw_unx #(
       dec_volume_reg  <= {SUM_W{1'b0}};
       dec_use_ref_reg <= 1'b0;
       dec_head_reg    <= {`BW_HANDLE_W{1'b0}};
-      dec_aux_reg     <= 64'd0;
+      dec_aux_reg     <= {AUX_W{1'b0}};
     end else begin
       case (state_reg)
         STATE_IDLE: begin
@@ -325,7 +326,7 @@ module bw_unx #(
           state_reg     <= STATE_OFFER;
           dec_valid_reg <= 1'b1;
           dec_head_reg  <= pick_head;
-          dec_aux_reg   <= {{(64 - JOB_AUX_W) {1'b0}}, job_aux};
+          dec_aux_reg   <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
           if (no_cross) begin
             dec_outcome_reg <= `BW_OUT_NO_CROSS;
             dec_tick_reg    <= REF_INDEX;
