@@ -1010,6 +1010,22 @@ int main(int argc, char** argv) {
     bench.clear_book(first);
   }
 
+  // Decisions of several instruments queued back to back, with a close among them
+  {
+    int ids[4];
+    ids[0] = instrument();
+    for (int k = 1; k < 4; ++k) ids[k] = (ids[k - 1] + 5) % kInstruments;
+    for (int k = 0; k < 4; ++k) bench.build_book(ids[k], 15, 3, 1, 1, 1, 5000);
+    bench.queue_decision(bench.trade_decision(ids[0], bench.crossing_tick(ids[0])));
+    auto extend = bench.trade_decision(ids[1], bench.crossing_tick(ids[1]));
+    extend.outcome = kOutExtend;
+    bench.queue_decision(extend);
+    bench.queue_decision(bench.trade_decision(ids[2], bench.crossing_tick(ids[2])));
+    bench.queue_purge(ids[3]);
+    report("decisions_back_to_back", bench.run("decisions_back_to_back", 70));
+    for (int k = 0; k < 3; ++k) bench.clear_book(ids[k]);
+  }
+
   // Reset in mid-allocation, then a decision in the first cycle after reset
   {
     int id = instrument();
