@@ -94,11 +94,14 @@ int main(int argc, char** argv) {
   std::string tests = plusarg(context, "test", "smoke");
   uint64_t seed = std::strtoull(plusarg(context, "seed", "1").c_str(), nullptr, 0);
   std::string cases = plusarg(context, "cases", "dv/tests/cases");
-  VerilatedDut dut(context);
-  int status = tb::run_tests(&dut, tests, seed, cases);
-  if (dut.assertion_failures) {
-    std::printf("%d assertion failures\n", dut.assertion_failures);
-    status = 1;
+  int status = 0;
+  {
+    VerilatedDut dut(context);
+    status = tb::run_tests(&dut, tests, seed, cases);
+    if (dut.assertion_failures) {
+      std::printf("%d assertion failures\n", dut.assertion_failures);
+      status = 1;
+    }
   }
   delete context;
   return status;
