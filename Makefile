@@ -7,7 +7,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
-LINT_TOPS := $(sort $(basename $(notdir $(wildcard rtl/bw_*.f))))
+LINT_TOPS := $(filter-out bw_formal_%,$(sort $(basename $(notdir $(wildcard rtl/bw_*.f)))))
 
 VFLAGS := --cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j $(JOBS)
