@@ -324,7 +324,12 @@ class Bench {
     apply_reset(4);
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
+  }
 
   uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
 

@@ -234,7 +234,12 @@ class Bench {
     top_->rst_n = 1;
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
+  }
 
   uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
 
