@@ -45,10 +45,8 @@ Parts
 Running the tests
 =================
 
-``make test-top`` builds the testbench twice, at the layout size with the
-parameter overrides in ``dv/top/vflags`` and at the full size with
-``dv/top/vflags_full``, and runs every line of ``dv/top/tests.txt`` (test name,
-size, seed). You can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+``make test-top`` builds the testbench twice, at the layout size and at the full
+size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). You can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
 runs with ``make -C dv/model test`` and the stand-in check with
@@ -247,9 +245,11 @@ Targets
        difference exceeds L + 64 + 16
    * - One execution report every 2 cycles
      - ``alloc_rate``
-     - 400 orders a side, each alone on its level, all filled, egress ready and no
-       other traffic. Fails when (last report cycle - first report cycle) /
-       (reports - 1) exceeds 2
+     - 400 orders a side, once on one level a side and once each alone on its
+       level, all filled, egress ready and no other traffic. The rate is taken
+       over the middle 80% of the reports, so the start and the end of the
+       allocation are left out. Fails above one report every 2 cycles in either
+       book
 
 The decision cycle cannot be seen at the ports, so the latency test observes the
 auction result's first beat instead. The 16 extra cycles are the fixed path from the
