@@ -297,8 +297,6 @@ class Bench {
     top_->eval();
     return *p_.init_done && !*p_.req_ready;
   }
-  void assert_reset() { *p_.rst_n = 0; }
-  int errors() const { return errors_; }
   bool recovery_failed() const { return recovery_failed_; }
 
  private:
