@@ -26,6 +26,7 @@ constexpr int kCmdProbe = 0;
 constexpr int kCmdWrite = 1;
 constexpr int kCmdRead = 2;
 constexpr uint64_t kCaseWatchdogCycles = 2000000;
+constexpr uint64_t kWatchdogCyclesPerCreation = 10;
 constexpr int kSmallBuckets = 16;
 constexpr int kSmallLevels = 120;
 constexpr int kFullBuckets = 4096;
@@ -412,6 +413,14 @@ class Unit {
   void set_mix(const Mix& mix) { mix_ = mix; }
   void set_active(bool active) { active_ = active; }
   void set_churn(Churn* churn) { churn_ = churn; }
+
+  void Error(const std::string& what) {
+    ++errors_;
+    if (errors_ < 20) {
+      std::printf("  error %s cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_,
+                  what.c_str());
+    }
+  }
   bool Idle() const {
     return !engine_hold_ && !walk_hold_[0] && !walk_hold_[1] && script_.empty() &&
            (churn_ == nullptr || churn_->Done());
@@ -606,14 +615,6 @@ class Unit {
   Key PickKey() {
     const auto& keys = (mix_.hot_keys && !hot_keys_.empty()) ? hot_keys_ : keys_;
     return keys[rng_() % keys.size()];
-  }
-
-  void Error(const std::string& what) {
-    ++errors_;
-    if (errors_ < 20) {
-      std::printf("  error %s cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_,
-                  what.c_str());
-    }
   }
 
   void NoteLookup(int instrument, int tick) {
@@ -841,7 +842,13 @@ class Bench {
     const int before = Errors();
     std::printf("case %s\n", name.c_str());
     case_start_ = cycle_;
-    body();
+    try {
+      body();
+    } catch (...) {
+      ++failed_;
+      std::printf("  FAIL %s\n", name.c_str());
+      throw;
+    }
     if (Errors() == before && !context_->gotError()) {
       ++passed_;
       std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
@@ -857,6 +864,7 @@ class Bench {
   }
 
   int passed() const { return passed_; }
+  void set_watchdog(uint64_t cycles) { watchdog_cycles_ = cycles; }
   int failed() const { return failed_; }
 
   void Step() {
@@ -878,7 +886,7 @@ class Bench {
       assertion_seen_ = true;
       Fail("assertion failed");
     }
-    if (cycle_ - case_start_ > kCaseWatchdogCycles) {
+    if (cycle_ - case_start_ > watchdog_cycles_) {
       Fail("watchdog expired");
       throw std::runtime_error("watchdog");
     }
@@ -904,33 +912,74 @@ class Bench {
     Run(2);
   }
 
-  // Run a churn to its end, with progress every so many creations
-  void RunChurn(Unit& unit, Churn& churn) {
+  // Run cases that share their cycles, each judged on the errors of its own unit
+  template <typename F>
+  void RunJointCases(const std::vector<std::pair<std::string, Unit*>>& cases, F body) {
+    std::vector<int> before;
+    const int bench_before = bench_errors_;
+    for (const auto& c : cases) {
+      std::printf("case %s\n", c.first.c_str());
+      before.push_back(c.second->errors());
+    }
+    case_start_ = cycle_;
+    try {
+      body();
+    } catch (...) {
+      for (const auto& c : cases) {
+        ++failed_;
+        std::printf("  FAIL %s\n", c.first.c_str());
+      }
+      throw;
+    }
+    for (size_t i = 0; i < cases.size(); ++i) {
+      const std::string& name = cases[i].first;
+      if (cases[i].second->errors() == before[i] && bench_errors_ == bench_before &&
+          !context_->gotError()) {
+        ++passed_;
+        std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
+      } else {
+        ++failed_;
+        std::printf("  FAIL %s\n", name.c_str());
+      }
+    }
+  }
+
+  // Run churns side by side to their end, with progress every so many creations
+  void RunChurns(const std::vector<std::pair<Unit*, Churn*>>& churns) {
     constexpr int64_t kProgressCreations = 25000;
     Mix quiet;
     quiet.new_requests = false;
-    unit.set_mix(quiet);
-    unit.set_churn(&churn);
-    int64_t next_report = 0;
-    bool filled_reported = false;
-    while (!unit.Idle() || unit.Pending()) {
+    for (const auto& c : churns) {
+      c.first->set_mix(quiet);
+      c.first->set_churn(c.second);
+    }
+    std::vector<int64_t> next_report(churns.size(), 0);
+    std::vector<bool> filled(churns.size(), false);
+    bool busy = true;
+    while (busy) {
       Step();
-      const ChurnStats& s = churn.stats();
-      if (!filled_reported && unit.model().live() == unit.model().num_levels()) {
-        filled_reported = true;
-        std::printf("  %s: %d levels live after %lld creations, stash %d, rejects %lld\n",
-                    unit.name().c_str(), unit.model().live(), (long long)s.fill_creations,
-                    unit.model().StashUsed(), (long long)s.rejects);
-      }
-      if (s.creations >= next_report + kProgressCreations) {
-        next_report += kProgressCreations;
-        std::printf("  %s: %lld creations, target %d, live %d, stash %d, rejects %lld\n",
-                    unit.name().c_str(), (long long)s.creations, churn.target(),
-                    unit.model().live(), unit.model().StashUsed(), (long long)s.rejects);
+      busy = false;
+      for (size_t i = 0; i < churns.size(); ++i) {
+        const Unit& unit = *churns[i].first;
+        const Churn& churn = *churns[i].second;
+        const ChurnStats& s = churn.stats();
+        busy = busy || !unit.Idle() || unit.Pending();
+        if (!filled[i] && unit.model().live() == unit.num_levels()) {
+          filled[i] = true;
+          std::printf("  %s: %d levels live after %lld creations, stash %d, rejects %lld\n",
+                      unit.name().c_str(), unit.model().live(), (long long)s.fill_creations,
+                      unit.model().StashUsed(), (long long)s.rejects);
+        }
+        if (s.creations >= next_report[i] + kProgressCreations) {
+          next_report[i] += kProgressCreations;
+          std::printf("  %s: %lld creations, target %d, live %d, stash %d, rejects %lld\n",
+                      unit.name().c_str(), (long long)s.creations, churn.target(),
+                      unit.model().live(), unit.model().StashUsed(), (long long)s.rejects);
+        }
       }
     }
     Run(2);
-    unit.set_churn(nullptr);
+    for (const auto& c : churns) c.first->set_churn(nullptr);
   }
 
   // Reset every size; requests are offered throughout and must wait for init_done
@@ -971,6 +1020,7 @@ class Bench {
   std::unique_ptr<Unit> old_;
   uint64_t cycle_ = 0;
   uint64_t case_start_ = 0;
+  uint64_t watchdog_cycles_ = kCaseWatchdogCycles;
   int passed_ = 0;
   int failed_ = 0;
   int bench_errors_ = 0;
@@ -1046,16 +1096,19 @@ void ReportChurn(const Unit& unit, const Churn& churn) {
   std::printf(" (%.2f%% full)\n", 100.0 * static_cast<double>(load_seen[lvl::kWays]) / all_buckets);
 }
 
-// Coverage every churn must reach
-void RequireChurn(Bench& bench, const Unit& unit, const Churn& churn) {
+// Coverage every churn must reach, and its rejects against the reference
+void RequireChurn(Unit& unit, const Churn& churn) {
   const ChurnStats& s = churn.stats();
-  Require(bench, s.creations >= kChurnCreations, "churn creations");
-  Require(bench, s.fill_creations >= unit.num_levels(), "fill to the level limit");
-  Require(bench, s.creations_to_limit > s.creations / 10, "churn at exactly the level limit");
-  Require(bench, s.min_live < unit.num_levels() - 1, "churn below the level limit");
-  Require(bench, s.limit_probes > 0, "probe with every level live");
-  Require(bench, s.paired * 5 > s.creations, "both sides of a price live together");
-  if (s.rejects != s.model_rejects) bench.Fail("capacity rejects differ from the reference");
+  const auto require = [&unit](bool condition, const char* what) {
+    if (!condition) unit.Error(std::string("not covered: ") + what);
+  };
+  require(s.creations >= kChurnCreations, "churn creations");
+  require(s.fill_creations >= unit.num_levels(), "fill to the level limit");
+  require(s.creations_to_limit > s.creations / 10, "churn at exactly the level limit");
+  require(s.min_live < unit.num_levels() - 1, "churn below the level limit");
+  require(s.limit_probes > 0, "probe with every level live");
+  require(s.paired * 5 > s.creations, "both sides of a price live together");
+  if (s.rejects != s.model_rejects) unit.Error("capacity rejects differ from the reference");
 }
 
 }  // namespace
@@ -1067,9 +1120,19 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   const char* arg = context->commandArgsPlusMatch("seed=");
   if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("bw_lvl testbench, seed %llu\n", (unsigned long long)seed);
+  // Take a longer churn for measurements outside CI
+  int churn_creations = kChurnCreations;
+  const char* churn_arg = context->commandArgsPlusMatch("churn=");
+  if (churn_arg && *churn_arg) {
+    churn_creations = std::max(kChurnCreations,
+                               std::stoi(std::string(churn_arg).substr(std::string("+churn=").size())));
+  }
+  std::printf("bw_lvl testbench, seed %llu, %d churn creations\n", (unsigned long long)seed,
+              churn_creations);
 
   Bench bench(context.get(), seed);
+  bench.set_watchdog(std::max<uint64_t>(kCaseWatchdogCycles,
+                                        kWatchdogCyclesPerCreation * churn_creations));
   Unit& small = bench.small();
   Unit& full = bench.full();
   Unit& old = bench.old();
@@ -1224,30 +1287,30 @@ int main(int argc, char** argv) {
       bench.Drain(full);
     });
 
-    bench.RunCase("full: churn at the level limit", [&] {
-      bench.Reset(2, full);
-      bench.Drain(full);
-      Empty(bench, full);
-      Churn churn(&full.model(), kChurnCreations, seed * 5 + 1);
-      bench.RunChurn(full, churn);
-      ReportChurn(full, churn);
-      RequireChurn(bench, full, churn);
-      if (churn.stats().rejects != 0) bench.Fail("capacity rejects below the level limit");
-    });
-    full.set_active(false);
-
-    // Same churn with half the buckets, where the reference predicts every reject
+    // Churn both sizes in the same cycles. The full size must never refuse a slot below
+    // the level limit, and the old size must refuse exactly where the reference does.
     old.set_active(true);
-    bench.RunCase("old size: churn at the level limit", [&] {
-      bench.Reset(2, old);
-      bench.Drain(old);
-      Empty(bench, old);
-      Churn churn(&old.model(), kChurnCreations, seed * 5 + 2);
-      bench.RunChurn(old, churn);
-      ReportChurn(old, churn);
-      RequireChurn(bench, old, churn);
-      Require(bench, churn.stats().model_rejects > 0, "capacity rejects at the old size");
-    });
+    Churn full_churn(&full.model(), churn_creations, seed * 5 + 1);
+    Churn old_churn(&old.model(), churn_creations, seed * 5 + 2);
+    bench.RunJointCases(
+        {{"full: churn at the level limit", &full}, {"old size: churn at the level limit", &old}},
+        [&] {
+          bench.Reset(2, full);
+          bench.Drain(full);
+          bench.Drain(old);
+          Empty(bench, full);
+          Empty(bench, old);
+          bench.RunChurns({{&full, &full_churn}, {&old, &old_churn}});
+          ReportChurn(full, full_churn);
+          ReportChurn(old, old_churn);
+          RequireChurn(full, full_churn);
+          RequireChurn(old, old_churn);
+          if (full_churn.stats().rejects != 0) full.Error("capacity rejects below the level limit");
+          if (old_churn.stats().model_rejects == 0) {
+            old.Error("not covered: capacity rejects at the old size");
+          }
+        });
+    full.set_active(false);
     old.set_active(false);
   } catch (const std::exception& e) {
     std::printf("stopped: %s\n", e.what());
