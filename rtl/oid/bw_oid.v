@@ -184,7 +184,7 @@ module bw_oid #(
 
   // Accept requests
   assign hold = chain_busy || chain_start;
-  assign req_ready = init_done_reg && !hold;
+  assign req_ready = rst_n && init_done_reg && !hold;
   assign accept = req_valid && req_ready;
 
   // Clear every way after reset

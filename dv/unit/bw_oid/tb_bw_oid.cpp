@@ -132,7 +132,10 @@ class Bench {
   uint64_t reset_and_init(bool hold_request) {
     *p_.req_valid = 0;
     *p_.rst_n = 0;
-    for (int i = 0; i < kResetCycles; i++) tick();
+    for (int i = 0; i < kResetCycles; i++) {
+      if (ready_now()) error("req_ready high during reset");
+      tick();
+    }
     ref_.clear();
     exp_rsp_.clear();
     exp_loc_.clear();
