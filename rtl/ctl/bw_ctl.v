@@ -123,6 +123,7 @@ module bw_ctl #(
   reg  [                           1:0] rp_state_reg;
 
   // Outputs
+  reg                                   stamp_pop_reg;
   reg                                   cmd_done_valid_reg;
   reg  [               `BW_INSTR_W-1:0] cmd_done_instr_reg;
   reg  [                 `BW_CMD_W-1:0] cmd_done_result_reg;
@@ -829,12 +830,12 @@ module bw_ctl #(
       .count  (out_count)
   );
 
-  assign stamp_pop = b_exec && d_stamp_pop;
 
 
-  // Register status outputs
+  // Register the outputs. The stamp front then trails by a cycle, which can only delay an end.
   always @(posedge clk) begin
     if (!rst_n) begin
+      stamp_pop_reg       <= 1'b0;
       cmd_done_valid_reg  <= 1'b0;
       cmd_done_instr_reg  <= {`BW_INSTR_W{1'b0}};
       cmd_done_result_reg <= `BW_CMDRES_OK;
@@ -842,6 +843,7 @@ module bw_ctl #(
       phase_value_reg     <= `BW_PHASE_CLOSED;
       phase_count_reg     <= {COUNT_W{1'b0}};
     end else begin
+      stamp_pop_reg       <= b_exec && d_stamp_pop;
       cmd_done_valid_reg  <= b_exec && d_cmd_done;
       cmd_done_instr_reg  <= b_instr_reg;
       cmd_done_result_reg <= d_cmd_result;
@@ -851,6 +853,7 @@ module bw_ctl #(
     end
   end
 
+  assign stamp_pop           = stamp_pop_reg;
   assign cmd_done_valid      = cmd_done_valid_reg;
   assign cmd_done_instrument = cmd_done_instr_reg;
   assign cmd_done_result     = cmd_done_result_reg;
