@@ -24,7 +24,7 @@ bw::Params params_from_geometry(uint32_t geometry) {
   return p;
 }
 
-int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::string& cases_dir) {
+int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::string& cases_dir, uint64_t tod_step) {
   // Read the geometry once to size the model
   bw::Params probe_params;
   Harness probe(dut, probe_params, seed);
@@ -51,6 +51,7 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
     std::fflush(stdout);
     int before = h.errors();
     try {
+      h.set_tod_step(tod_step);
       h.reset(8, true);
       auto& registry = test_registry();
       auto it = registry.find(name);

@@ -6,6 +6,6 @@
 
 namespace tb {
 
-int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::string& cases_dir);
+int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::string& cases_dir, uint64_t tod_step);
 
 }  // namespace tb

@@ -294,6 +294,15 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
         }
       }
     }
+    if ((n + 1) % 2000 == 0) {
+      // Compare the book's counters whenever no end can fire during the reads
+      h.drain();
+      if (no_end_within(h, 200)) {
+        h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
+        h.read_check(bw::REG_LEVELS_LIVE, "LEVELS_LIVE");
+        h.read_check(bw::REG_STASH_USE, "STASH_USE");
+      }
+    }
     if (n + 1 >= next_report) {
       next_report += 10000;
       h.drain();

@@ -94,10 +94,11 @@ int main(int argc, char** argv) {
   std::string tests = plusarg(context, "test", "smoke");
   uint64_t seed = std::strtoull(plusarg(context, "seed", "1").c_str(), nullptr, 0);
   std::string cases = plusarg(context, "cases", "dv/tests/cases");
+  uint64_t tod_step = std::strtoull(plusarg(context, "tod_step", "1").c_str(), nullptr, 0);
   int status = 0;
   {
     VerilatedDut dut(context);
-    status = tb::run_tests(&dut, tests, seed, cases);
+    status = tb::run_tests(&dut, tests, seed, cases, tod_step ? tod_step : 1);
     if (dut.assertion_failures) {
       std::printf("%d assertion failures\n", dut.assertion_failures);
       status = 1;

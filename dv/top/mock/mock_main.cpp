@@ -162,5 +162,5 @@ int main(int argc, char** argv) {
     if (a.rfind("+cases=", 0) == 0) cases = a.substr(7);
   }
   ModelDut dut(seed);
-  return tb::run_tests(&dut, tests, seed, cases);
+  return tb::run_tests(&dut, tests, seed, cases, 1);
 }
