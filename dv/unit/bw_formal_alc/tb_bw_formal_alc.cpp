@@ -1,0 +1,253 @@
+// Allocation proof harness in simulation
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vbw_formal_alc.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kOrders = 3;
+constexpr int kSides = 2;
+constexpr int kSellBase = 4;
+constexpr int kTickW = 11;
+constexpr int kBound = 40;
+constexpr int kCases = 400;
+constexpr int kWatchdog = 400;
+
+// Op codes and outcomes
+constexpr int kCodeFence = 7;
+constexpr int kCodeAuction = 8;
+constexpr int kCodeFill = 9;
+constexpr int kCodeDone = 12;
+constexpr int kCodeExtension = 13;
+constexpr int kTrade = 0;
+constexpr int kExtend = 2;
+
+struct Order {
+  bool live;
+  bool market;
+  int tick;
+  uint32_t qty;
+};
+
+struct Fill {
+  int handle;
+  uint32_t qty;
+};
+
+struct Book {
+  Order order[kSides][kOrders];
+  int outcome;
+  int tick;
+  bool use_ref;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext *ctx, Vbw_formal_alc *top, uint64_t seed) : ctx_(ctx), top_(top), rng_(seed) {}
+
+  int worst_latency() const { return worst_; }
+
+  bool run(int index) {
+    errors_ = 0;
+    Book book = random_book();
+    std::vector<Fill> expected[kSides];
+    uint64_t volume = reference(book, expected);
+    load(book);
+
+    std::vector<Fill> seen[kSides];
+    bool head_seen = false;
+    bool fence_seen = false;
+    bool done = false;
+    int after_done = 0;
+    int taken_at = -1;
+    int stall_percent = int(rng_() % 80);
+    for (int cycle = 0; cycle < kWatchdog && after_done < 8; cycle++) {
+      top_->op_ready_in = int(rng_() % 100) >= stall_percent;
+      top_->port_ready_in = 0;
+      for (int p = 0; p < 5; p++) top_->port_ready_in |= (int(rng_() % 100) >= stall_percent) << p;
+      top_->clk = 0;
+      top_->eval();
+      if (taken_at < 0 && top_->decision_taken) taken_at = cycle;
+      if (done) after_done++;
+      if (top_->op_fire) {
+        int code = top_->op_code;
+        if (done) fail("op after the done op", code);
+        if (code == kCodeAuction || code == kCodeExtension) {
+          if (head_seen) fail("second auction op", code);
+          if ((code == kCodeExtension) != (book.outcome == kExtend)) fail("wrong head op", code);
+          head_seen = true;
+        } else if (code == kCodeFill) {
+          if (!head_seen || fence_seen) fail("fill outside the walk", code);
+          int side = top_->op_side;
+          seen[side].push_back({int(top_->op_handle), uint32_t(top_->op_fill_qty)});
+        } else if (code == kCodeFence) {
+          fence_seen = true;
+        } else if (code == kCodeDone) {
+          if (!head_seen || fence_seen != (book.outcome == kTrade)) fail("done out of sequence", code);
+          done = true;
+          int latency = cycle - taken_at;
+          worst_ = std::max(worst_, latency);
+          if (latency > kBound) fail("done op later than the bound", latency);
+        } else {
+          fail("unexpected op", code);
+        }
+      }
+      top_->clk = 1;
+      top_->eval();
+      ctx_->timeInc(1);
+      if (ctx_->gotError()) {
+        ctx_->gotError(false);
+        fail("assertion failed", cycle);
+      }
+    }
+    if (!done) fail("no done op before the watchdog", kWatchdog);
+    if (uint64_t(top_->volume) != volume) fail("harness volume differs from the reference", long(top_->volume));
+
+    // Compare each side's fills with priority order from the reference
+    for (int s = 0; s < kSides; s++) {
+      if (seen[s].size() != expected[s].size()) fail("fill count differs", long(seen[s].size()));
+      for (size_t i = 0; i < std::min(seen[s].size(), expected[s].size()); i++) {
+        if (seen[s][i].handle != expected[s][i].handle) fail("fill out of priority order", seen[s][i].handle);
+        if (seen[s][i].qty != expected[s][i].qty) fail("fill quantity differs", long(seen[s][i].qty));
+      }
+    }
+    bool pass = errors_ == 0;
+    if (!pass || index % 50 == 0)
+      printf("case %d: %s, outcome %d, volume %llu, %zu buy and %zu sell fills\n", index, pass ? "PASS" : "FAIL",
+             book.outcome, (unsigned long long)volume, seen[0].size(), seen[1].size());
+    return pass;
+  }
+
+ private:
+  void fail(const char *what, long value) {
+    if (errors_ < 10) printf("  %s (%ld)\n", what, value);
+    errors_++;
+  }
+
+  Book random_book() {
+    Book book{};
+    int spread = 1 + int(rng_() % 8);
+    for (int s = 0; s < kSides; s++) {
+      for (int i = 0; i < kOrders; i++) {
+        Order &o = book.order[s][i];
+        o.live = rng_() % 5 != 0;
+        o.market = rng_() % 4 == 0;
+        o.tick = 1000 + int(rng_() % spread);
+        o.qty = 1 + uint32_t(rng_() % 15);
+      }
+    }
+    int roll = int(rng_() % 10);
+    book.outcome = roll < 7 ? kTrade : roll - 6;
+    book.tick = 1000 + int(rng_() % spread);
+    book.use_ref = rng_() % 2;
+    return book;
+  }
+
+  // Walk each side in priority order: market queue, then levels from the best price to the uncross tick
+  uint64_t reference(const Book &book, std::vector<Fill> expected[kSides]) {
+    uint64_t offered[kSides] = {0, 0};
+    std::vector<int> order[kSides];
+    for (int s = 0; s < kSides; s++) {
+      for (int i = 0; i < kOrders; i++) {
+        const Order &o = book.order[s][i];
+        bool eligible = o.live && (o.market || (s == 0 ? o.tick >= book.tick : o.tick <= book.tick));
+        if (!eligible) continue;
+        offered[s] += o.qty;
+        order[s].push_back(i);
+      }
+      std::stable_sort(order[s].begin(), order[s].end(), [&](int a, int b) {
+        const Order &x = book.order[s][a];
+        const Order &y = book.order[s][b];
+        if (x.market != y.market) return x.market;
+        if (x.market) return false;
+        return s == 0 ? x.tick > y.tick : x.tick < y.tick;
+      });
+    }
+    uint64_t volume = std::min(offered[0], offered[1]);
+    if (book.outcome != kTrade) return volume;
+    for (int s = 0; s < kSides; s++) {
+      uint64_t left = volume;
+      for (int i : order[s]) {
+        if (left == 0) break;
+        uint32_t qty = book.order[s][i].qty;
+        uint32_t fill = uint32_t(std::min<uint64_t>(qty, left));
+        expected[s].push_back({(s == 0 ? 0 : kSellBase) + i, fill});
+        left -= fill;
+      }
+    }
+    return volume;
+  }
+
+  // Hold the book on the harness inputs through reset
+  void load(const Book &book) {
+    uint32_t live[kSides] = {0, 0};
+    uint32_t market[kSides] = {0, 0};
+    uint64_t ticks[kSides] = {0, 0};
+    for (int s = 0; s < kSides; s++) {
+      for (int i = 0; i < kOrders; i++) {
+        const Order &o = book.order[s][i];
+        live[s] |= uint32_t(o.live) << i;
+        market[s] |= uint32_t(o.market) << i;
+        ticks[s] |= uint64_t(o.tick) << (i * kTickW);
+      }
+    }
+    top_->book_live_buy = live[0];
+    top_->book_live_sell = live[1];
+    top_->book_market_buy = market[0];
+    top_->book_market_sell = market[1];
+    top_->book_tick_buy = ticks[0];
+    top_->book_tick_sell = ticks[1];
+    for (int i = 0; i < kOrders; i++) {
+      top_->book_qty_buy[i] = book.order[0][i].qty;
+      top_->book_qty_sell[i] = book.order[1][i].qty;
+    }
+    top_->dec_pick_outcome = book.outcome;
+    top_->dec_pick_tick = book.tick;
+    top_->dec_pick_use_ref = book.use_ref;
+    top_->rst_n = 0;
+    for (int i = 0; i < 3; i++) {
+      top_->clk = 0;
+      top_->eval();
+      top_->clk = 1;
+      top_->eval();
+      ctx_->timeInc(1);
+    }
+    top_->rst_n = 1;
+  }
+
+  VerilatedContext *ctx_;
+  Vbw_formal_alc *top_;
+  std::mt19937_64 rng_;
+  int errors_ = 0;
+  int worst_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+  const char *seed_arg = ctx->commandArgsPlusMatch("seed=");
+  uint64_t seed = 1;
+  if (seed_arg && *seed_arg) seed = strtoull(seed_arg + 6, nullptr, 10);
+  printf("allocation proof harness, seed %llu\n", (unsigned long long)seed);
+
+  auto top = std::make_unique<Vbw_formal_alc>(ctx.get());
+  Bench bench(ctx.get(), top.get(), seed);
+  int passed = 0;
+  int failed = 0;
+  for (int i = 0; i < kCases; i++) bench.run(i) ? passed++ : failed++;
+  top->final();
+  printf("slowest done op %d cycles after the decision, bound %d\n", bench.worst_latency(), kBound);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,249 @@
+// Order-ID table proof harness
+
+`include "bw_defs.vh"
+
+module bw_formal_oid #(
+    parameter integer BUCKETS  = 2,
+    parameter integer BUCKET_W = 1,
+    parameter integer KEY_BITS = 4
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     req_request,
+    input  wire [              1:0] req_cmd,
+    input  wire [     KEY_BITS-1:0] req_key,
+    input  wire                     req_reserve,
+    input  wire                     req_pick_stash,
+    input  wire                     req_pick_table,
+    input  wire [     BUCKET_W-1:0] req_pick_bucket,
+    input  wire [              2:0] req_pick_index,
+    input  wire                     loc_ready,
+    input  wire [     KEY_BITS-1:0] watch_key,
+    output wire                     init_done,
+    output wire                     req_valid,
+    output wire                     req_ready,
+    output wire [ `BW_HANDLE_W-1:0] req_handle,
+    output reg  [`BW_OID_LOC_W-1:0] req_location,
+    output wire                     rsp_valid,
+    output wire                     rsp_found,
+    output wire [ `BW_HANDLE_W-1:0] rsp_handle,
+    output wire [`BW_OID_LOC_W-1:0] rsp_location,
+    output wire                     rsp_full,
+    output wire                     loc_valid,
+    output wire [ `BW_HANDLE_W-1:0] loc_handle,
+    output wire [`BW_OID_LOC_W-1:0] loc_location,
+    output wire [              3:0] stash_used,
+    output wire                     watch_present,
+    output wire                     watch_response,
+    output wire                     watch_expected
+);
+
+  localparam integer PENDING = 16;
+  localparam integer PENDING_W = 4;
+  localparam integer DELETE_GAP = 3;
+  localparam integer STASH_INDEX_W = 3;
+  localparam [3:0] STASH_ENTRIES = 4'd8;
+  localparam [`BW_HANDLE_W-1:0] WATCH_HANDLE = 1;
+  localparam [`BW_HANDLE_W-1:0] OTHER_HANDLE = 0;
+
+  // Start the proof in reset
+  // The proof starts from this value, and the testbench drives reset itself
+  /* verilator lint_off PROCASSINIT */
+  reg first_reg = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) first_reg <= 1'b0;
+
+  always @(*) begin
+    if (first_reg) assume (!rst_n);
+  end
+
+  // Choose the watched key during reset
+  reg [KEY_BITS-1:0] watch_key_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) watch_key_reg <= watch_key;
+  end
+
+  // Requester state: owed insert, reservation in flight, key it reserved
+  reg owed_reg;
+  reg reserve_pending_reg;
+  reg [KEY_BITS-1:0] reserved_key_reg;
+  reg [PENDING_W-1:0] since_insert_reg;
+  reg [PENDING-1:0] pend_watch_reg;
+  reg [PENDING-1:0] pend_present_reg;
+  reg [PENDING-1:0] pend_reserve_reg;
+  reg [PENDING_W-1:0] pend_count_reg;
+
+  wire front_reserve = pend_reserve_reg[0];
+  wire owed_now = rsp_valid && front_reserve && !rsp_found && !rsp_full;
+  wire owed = owed_reg || owed_now;
+
+  // Send only what the order store may send: lookups while nothing is owed, the owed
+  // insert or release, and deletes clear of a fresh insert
+  wire is_lookup = (req_cmd == `BW_OIDREQ_LOOKUP);
+  wire is_insert = (req_cmd == `BW_OIDREQ_INSERT);
+  wire is_delete = (req_cmd == `BW_OIDREQ_DELETE);
+  wire is_release = (req_cmd == `BW_OIDREQ_RELEASE);
+  wire legal = is_lookup ? !(owed || reserve_pending_reg) :
+      (is_delete ? (since_insert_reg == DELETE_GAP[PENDING_W-1:0]) : owed);
+  wire [KEY_BITS-1:0] key = is_insert ? reserved_key_reg : req_key;
+  wire is_watch = (key == watch_key_reg);
+
+  assign req_valid  = rst_n && req_request && legal;
+  assign req_handle = is_watch ? WATCH_HANDLE : OTHER_HANDLE;
+
+  always @(*) begin
+    req_location = {`BW_OID_LOC_W{1'b0}};
+    if (req_pick_stash) begin
+      req_location[`BW_OID_LOC_STASH] = 1'b1;
+      req_location[STASH_INDEX_W-1:0] = req_pick_index;
+    end else begin
+      req_location[`BW_OID_LOC_TABLE] = req_pick_table;
+      req_location[`BW_OID_LOC_WAY] = req_pick_index[1:0];
+      req_location[`BW_OID_LOC_BUCKET] = {{(`BW_OID_LOC_W - 4 - BUCKET_W) {1'b0}}, req_pick_bucket};
+    end
+  end
+
+  bw_oid #(
+      .OID_BUCKETS (BUCKETS),
+      .OID_BUCKET_W(BUCKET_W)
+  ) u_oid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .req_valid   (req_valid),
+      .req_ready   (req_ready),
+      .req_cmd     (req_cmd),
+      .req_session ({`BW_SESSION_W{1'b0}}),
+      .req_coid    ({{(`BW_COID_W - KEY_BITS) {1'b0}}, key}),
+      .req_handle  (req_handle),
+      .req_location(req_location),
+      .req_reserve (req_reserve),
+      .rsp_valid   (rsp_valid),
+      .rsp_found   (rsp_found),
+      .rsp_handle  (rsp_handle),
+      .rsp_location(rsp_location),
+      .rsp_full    (rsp_full),
+      .loc_valid   (loc_valid),
+      .loc_ready   (loc_ready),
+      .loc_handle  (loc_handle),
+      .loc_location(loc_location),
+      .stash_used  (stash_used)
+  );
+
+  wire accept = req_valid && req_ready;
+  wire accept_lookup = accept && is_lookup;
+  wire accept_insert = accept && is_insert;
+  wire accept_delete = accept && is_delete;
+  wire accept_release = accept && is_release;
+
+  // Shadow of the watched key
+  reg present_reg;
+  reg [`BW_OID_LOC_W-1:0] shadow_location_reg;
+  reg moved_reg;
+
+  wire notice_watch = loc_valid && (loc_handle == WATCH_HANDLE);
+  wire [`BW_OID_LOC_W-1:0] current_location = notice_watch ? loc_location : shadow_location_reg;
+  wire [PENDING_W-1:0] pend_slot = pend_count_reg - {{(PENDING_W - 1) {1'b0}}, rsp_valid};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_count_reg      <= {PENDING_W{1'b0}};
+      pend_watch_reg      <= {PENDING{1'b0}};
+      pend_present_reg    <= {PENDING{1'b0}};
+      pend_reserve_reg    <= {PENDING{1'b0}};
+      present_reg         <= 1'b0;
+      shadow_location_reg <= {`BW_OID_LOC_W{1'b0}};
+      owed_reg            <= 1'b0;
+      reserve_pending_reg <= 1'b0;
+      reserved_key_reg    <= {KEY_BITS{1'b0}};
+      since_insert_reg    <= DELETE_GAP[PENDING_W-1:0];
+      moved_reg           <= 1'b0;
+    end else begin
+      // Queue lookups and retire them on responses
+      if (rsp_valid) begin
+        pend_watch_reg   <= pend_watch_reg >> 1;
+        pend_present_reg <= pend_present_reg >> 1;
+        pend_reserve_reg <= pend_reserve_reg >> 1;
+      end
+      if (accept_lookup) begin
+        pend_watch_reg[pend_slot]   <= is_watch;
+        pend_present_reg[pend_slot] <= present_reg;
+        pend_reserve_reg[pend_slot] <= req_reserve;
+      end
+      pend_count_reg <= pend_count_reg + {{(PENDING_W - 1) {1'b0}}, accept_lookup} -
+          {{(PENDING_W - 1) {1'b0}}, rsp_valid};
+
+      // Track the owed insert
+      if (accept_insert || accept_release) owed_reg <= 1'b0;
+      else if (owed_now) owed_reg <= 1'b1;
+      if (accept_lookup && req_reserve) begin
+        reserve_pending_reg <= 1'b1;
+        reserved_key_reg    <= req_key;
+      end else if (rsp_valid && front_reserve) begin
+        reserve_pending_reg <= 1'b0;
+      end
+
+      // Follow the watched key through inserts, notices and deletes
+      if (accept_insert && is_watch) present_reg <= 1'b1;
+      if (accept_delete && present_reg && (req_location == current_location)) present_reg <= 1'b0;
+      if (loc_valid && loc_ready && notice_watch) begin
+        shadow_location_reg <= loc_location;
+        if (present_reg) moved_reg <= 1'b1;
+      end
+      if (accept_insert) since_insert_reg <= {PENDING_W{1'b0}};
+      else if (since_insert_reg != DELETE_GAP[PENDING_W-1:0])
+        since_insert_reg <= since_insert_reg + 1'b1;
+    end
+  end
+
+  assign watch_present  = present_reg;
+  assign watch_response = rsp_valid && pend_watch_reg[0];
+  assign watch_expected = pend_present_reg[0];
+
+  // Find the watched key exactly while it is live, at the place last reported
+  always @(*) begin
+    if (rst_n && watch_response) begin
+      assert (rsp_found == watch_expected);
+      if (watch_expected) begin
+        assert (rsp_handle == WATCH_HANDLE);
+        assert (rsp_location == current_location);
+        assert (!rsp_full);
+      end
+    end
+  end
+
+  // Keep the stash within its entries and answer only lookups
+  always @(*) begin
+    if (rst_n) begin
+      assert (stash_used <= STASH_ENTRIES);
+      if (rsp_valid) assert (pend_count_reg != {PENDING_W{1'b0}});
+    end
+  end
+
+  // Reach a displacement that moves the watched key, and a full table
+  always @(*) begin
+    if (rst_n) begin
+      cover (moved_reg && watch_response && rsp_found);
+      cover (rsp_valid && rsp_full);
+      cover (watch_response && rsp_found);
+    end
+  end
+
+`ifndef BW_PROOF
+  // Concurrent twins of the properties above, run by the simulator
+  wire handle_match = (rsp_handle == WATCH_HANDLE);
+  wire location_match = (rsp_location == current_location);
+  wire lookup_pending = (pend_count_reg != {PENDING_W{1'b0}});
+
+  assert property (@(posedge clk) disable iff (!rst_n) watch_response |-> (rsp_found == watch_expected));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_response && watch_expected |-> handle_match && location_match && !rsp_full);
+  assert property (@(posedge clk) disable iff (!rst_n) stash_used <= STASH_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_pending);
+  cover property (@(posedge clk) disable iff (!rst_n) moved_reg && watch_response && rsp_found);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_full);
+`endif
+
+endmodule
