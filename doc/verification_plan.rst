@@ -285,8 +285,6 @@ that guarantees it.
      - ``close_held``
    * - Order-ID displacement chain ending in the stash
      - ``table_full``
-   * - Level in the stash
-     - ``table_full``
    * - Egress stalled with a message waiting
      - ``random``
    * - Ingress ``tvalid`` gap inside a frame
@@ -302,6 +300,10 @@ Known limitations
   and a record is not exercised.
 * Register values that depend on timing (``HOLD_USE`` high-water mark, ``PHASE``
   bit 4, ``STATUS`` bit 1) are checked only in the tests that fix them.
+* No test places a level in the level table's stash. The placement rule sends a
+  new level to the emptier of its buckets, so filling both buckets of one key
+  takes far more live levels than a directed book can hold. The model covers the
+  rule, and ``LEVEL_TABLE_FULL`` is reached through the ``NUM_LEVELS`` limit.
 * The book inside the block is compared only through its messages and registers.
   There is no monitor on the RAM write ports, because this plan is written from
   the ports alone.
