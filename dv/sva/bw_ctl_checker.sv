@@ -42,7 +42,12 @@ module bw_ctl_checker #(
     input wire [ `BW_INSTR_W-1:0] append_instr,
     input wire                    pop_cmd,
     input wire [ `BW_INSTR_W-1:0] pop_instr,
-    input wire [ `BW_PHASE_W-1:0] notice_phase
+    input wire [ `BW_PHASE_W-1:0] notice_phase,
+    input wire                    notice_pending,
+    input wire                    replay_request,
+    input wire                    replay_active,
+    input wire [ `BW_INSTR_W-1:0] replay_instr,
+    input wire [ `BW_INSTR_W-1:0] exec_instr
 );
 
   reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
@@ -137,6 +142,14 @@ module bw_ctl_checker #(
       commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE |->
       notice_phase == `BW_PHASE_UNCROSS || notice_phase == `BW_PHASE_CLOSING);
 
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE |-> !notice_pending);
+
+  a_replay_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_request |-> !(replay_active && replay_instr == exec_instr));
+
 endmodule
 
 bind bw_ctl bw_ctl_checker #(
@@ -173,5 +186,10 @@ bind bw_ctl bw_ctl_checker #(
     .append_instr       (b_instr_reg),
     .pop_cmd            (b_exec && d_pop && b_is_cmd),
     .pop_instr          (rp_instr_reg),
-    .notice_phase       (phase_reg[notice_index])
+    .notice_phase       (phase_reg[notice_index]),
+    .notice_pending     (done_pending_reg[notice_index]),
+    .replay_request     (b_exec && d_replay_req),
+    .replay_active      (rp_active_reg),
+    .replay_instr       (rp_instr_reg),
+    .exec_instr         (b_instr_reg)
 );
