@@ -353,7 +353,9 @@ codes 1 to 5 is handled by its session as follows.
   one, whatever later checks decide.
 
 Rejects with codes 1 to 8 consume no sequence number. Every record that reaches code
-9 has consumed its number. Sequence numbers wrap modulo 2^32.
+9 has consumed its number, so a resync that then fails code 9 has still resynchronized
+its session. Above and below are plain unsigned comparisons, and the expected number
+wraps from 0xFFFFFFFF to 0.
 
 Time stamps and auction membership
 ==================================
@@ -652,7 +654,8 @@ before its instrument could be read, where they carry the field as received. The
 residual export (type 8) and indicative messages (type 9) are reserved.
 
 For a no-cross result, the band index is 1,024, the volume 0 and the price the
-reference price. For a no-trade result, the band index, volume and price are the
+reference price. The reference-price flag is set whenever the reported price is the
+reference price, so a no-cross result carries both flags. For a no-trade result, the band index, volume and price are the
 candidate's.
 
 Ordering
@@ -827,15 +830,18 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
      - RW
      - rejects with reason ``r`` (1 to 22); any write clears it; wraps to 0
 
-Register words with a 64-bit value take the low half at the lower address. A 64-bit
+Register words with a 64-bit value take the low half at the lower address. Offset
+0x11C + 0x20 t and ``REJECT_COUNT[0]`` are unmapped, and staging registers
+reset to 0. ``CMD`` reads back the last value written, whether or not it was issued.
+A write to ``REJECT_COUNT[r]`` clears it whatever the data and strobes. A 64-bit
 value takes effect when a command reads it, so the order of the two writes is free.
 
 A ``CMD`` write answers ``pslverr``, raises ``CONFIG_ERROR`` and issues nothing when
 the instrument is not below ``NUM_INSTRUMENTS``, when the instrument already has a
 command in flight, when the command is 0, when four issued commands are still
 waiting to enter the record path, or for a configure when the staged settings
-fail the checks below. The configure checks are: tier count 1 to 4, strictly ascending
-lower bounds, non-zero tick sizes, each reciprocal equal to ``ceil(2^40 / TICK_SIZE)``,
+fail the checks below. The configure checks, applied to the tiers below the tier count, are:
+tier count 1 to 4, lower bounds strictly ascending as signed values, non-zero tick sizes, each reciprocal equal to ``ceil(2^40 / TICK_SIZE)``,
 non-zero lot size, lot reciprocal equal to ``ceil(2^32 / LOT_SIZE)``, and the collar
 around 1,024. Staging registers keep their values, and a write to them while a
 command is in flight answers ``pslverr``.
@@ -886,7 +892,8 @@ There is one clock domain, and ``rst_n`` resets all of it. In the cycle after
 ``rst_n`` rises, every register reads its reset value and APB accesses are served.
 The block then clears the valid bits of its tables, which takes at most
 ``max(OID_BUCKETS, LVL_BUCKETS, 32 * NUM_INSTRUMENTS) + 64`` cycles (8,256 at full size).
-Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low.
+Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low, and
+``s_apb_pready`` is low while ``rst_n`` is low.
 Commands written in that time are accepted and run once it ends. Reset in mid-traffic
 discards any partly received frame and any message not yet sent, clears every session,
 phase, counter and table, and restarts the channel sequence numbers at 1.
