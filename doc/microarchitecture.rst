@@ -108,18 +108,19 @@ rejects.
    * - ``stamp_front_valid``, ``stamp_front``
      - ing
      - ctl
-     - stamp of the oldest record token that ing has sent and ctl has not taken
+     - stamp of the oldest record whose last beat ing has accepted and whose phase
+       check ctl has not finished
    * - ``stamp_pop``
      - ctl
      - ing
-     - ctl took a record token (commands are not counted)
+     - a record passed the phase check (commands are not counted)
    * - ``instr_closed[NUM_INSTRUMENTS]``
      - ctl
      - prc
      - instrument is closed; prc writes its tables and places the band only then
 
-``bw_ing`` holds up to 32 stamps, and ``bw_prc`` never holds more than 16 tokens, so
-the stamp FIFO cannot overflow. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
+``bw_ing`` holds up to 32 stamps and lowers ``s_axis_tready`` while 32 are
+outstanding. ``bw_prc`` never holds more than 16 tokens. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
 plain wires from ``bw_csr`` (``cfg_*``), which are stable while any command is in
 flight.
 
@@ -326,9 +327,13 @@ Order-ID table, ``bw_oid``
      - out
      - valid bits cleared
 
-A lookup with reserve that returns absent and not full owes an ``INSERT`` or
-``RELEASE`` for that key, and ``bw_ost`` sends no other lookup until it has sent
-one. An insert keeps ``req_ready`` low until its displacement chain has ended.
+Only lookups are answered, in order, 4 cycles after they are accepted (later when
+held behind a chain). A lookup with reserve that returns absent and not full owes an
+``INSERT`` or ``RELEASE`` for that key, sent no earlier than the response, and
+``bw_ost`` sends no other lookup until it has sent one. Deletes may come at any time.
+An insert keeps ``req_ready`` low until its displacement chain has ended. The eviction
+bound counts the new key's own eviction as the first. Location notices come in write
+order: the inserted key, then each moved key.
 
 Level table, ``bw_lvl``
 -----------------------
@@ -354,7 +359,11 @@ Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
 ``req_instrument``, ``req_side``, ``req_tick``; then ``rsp_valid``, ``rsp_found``,
 ``rsp_location``, ``rsp_entry``.
 
-Outputs ``levels_live``, ``stash_used``, ``init_done``.
+Outputs ``levels_live``, ``stash_used``, ``init_done``. Every lookup reads all eight
+ways, so the unit takes one access per cycle: the scan, then the two walkers in turn,
+then the engine. Probes, reads and walker lookups answer 3 cycles after acceptance.
+``levels_live`` rises on a write with create and falls on a write that clears the
+valid bit, so the engine never clears an entry twice.
 
 Bitmap, ``bw_bmp``
 ------------------
@@ -373,7 +382,10 @@ accepted. Exactly 2 cycles later ``scan_rsp_valid`` comes with
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
 ``req_instrument``, ``req_side``, ``req_tick``, ``req_down``; then ``rsp_valid``,
 ``rsp_found``, ``rsp_tick``: the set bit nearest ``req_tick``, inclusive, towards
-lower indices when ``req_down`` is set and higher ones otherwise.
+lower indices when ``req_down`` is set and higher ones otherwise. A search answers in
+4 cycles when the bit is in its start row and 7 otherwise, plus any cycles the scan
+holds the RAM. A search does not see a clear that the engine has not yet had accepted,
+which is why a walker never searches a level that its own ops may still empty.
 
 Output ``init_done``.
 
@@ -431,7 +443,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Stage
      - Cycles
    * - End compare and fire in ctl
-     - 2
+     - 4
    * - ``UNCROSS`` op to the engine, behind at most one record op in flight
      - 10
    * - ``UNCROSS`` commit and notice
@@ -443,7 +455,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Sum pipeline and decision
      - 10
    * - Slack
-     - 28
+     - 26
 
 Port budget
 -----------
