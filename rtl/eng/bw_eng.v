@@ -193,6 +193,17 @@ module bw_eng #(
   wire agg_rsp_valid;
   wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry;
 
+  // Level counts of the table, corrected for changes the store still holds
+  wire [15:0] table_levels_live;
+  wire [3:0] table_stash_used;
+  wire [1:0] levels_held_removed;
+  wire [1:0] stash_held_removed;
+  wire level_held_created;
+  wire stash_held_created;
+
+  assign levels_live = table_levels_live - {14'd0, levels_held_removed} + {15'd0, level_held_created};
+  assign lvl_stash_used = table_stash_used - {2'd0, stash_held_removed} + {3'd0, stash_held_created};
+
   // The store needs no clearing pass, so it is left out of init_done
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] free_handles;
@@ -296,7 +307,11 @@ module bw_eng #(
       .commit_valid(commit_valid),
       .commit_data(commit_data),
       .orders_live(orders_live),
-      .free_handles(free_handles)
+      .free_handles(free_handles),
+      .levels_held_removed(levels_held_removed),
+      .stash_held_removed(stash_held_removed),
+      .level_held_created(level_held_created),
+      .stash_held_created(stash_held_created)
   );
 
   bw_oid #(
@@ -381,8 +396,8 @@ module bw_eng #(
       .walk_sell_rsp_found(lvl_walk_sell_rsp_found),
       .walk_sell_rsp_location(lvl_walk_sell_rsp_location),
       .walk_sell_rsp_entry(lvl_walk_sell_rsp_entry),
-      .levels_live(levels_live),
-      .stash_used(lvl_stash_used)
+      .levels_live(table_levels_live),
+      .stash_used(table_stash_used)
   );
 
   bw_bmp #(

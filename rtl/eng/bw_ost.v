@@ -99,7 +99,13 @@ module bw_ost #(
     output wire [`BW_COMMIT_W-1:0] commit_data,
 
     output wire [15:0] orders_live,
-    output wire [15:0] free_handles
+    output wire [15:0] free_handles,
+
+    // Level table changes still held here, for the live and stash counts
+    output wire [1:0] levels_held_removed,
+    output wire [1:0] stash_held_removed,
+    output wire       level_held_created,
+    output wire       stash_held_created
 );
 
   // Sequencer states
@@ -1072,6 +1078,25 @@ module bw_ost #(
   end
 
   assign orders_live = orders_live_reg;
+
+  // Count removed levels not yet written back, and a created one not yet sent
+  wire [1:0] cache_removed;
+  assign cache_removed[0] = level_dirty_reg[0] && !level_entry_reg[0][`BW_LVL_VALID];
+  assign cache_removed[1] = level_dirty_reg[1] && !level_entry_reg[1][`BW_LVL_VALID];
+  wire victim_removed = level_wb_todo_reg && !victim_level_entry_reg[`BW_LVL_VALID];
+  wire [2:0] stash_flags = {
+    victim_level_location_reg[`BW_LVL_LOC_STASH],
+    level_location_reg[1][`BW_LVL_LOC_STASH],
+    level_location_reg[0][`BW_LVL_LOC_STASH]
+  };
+  wire [2:0] held_removed = {victim_removed, cache_removed};
+  wire [2:0] held_removed_stash = held_removed & stash_flags;
+
+  assign levels_held_removed = {1'b0, held_removed[0]} + {1'b0, held_removed[1]} + {1'b0, held_removed[2]};
+  assign stash_held_removed = {1'b0, held_removed_stash[0]} + {1'b0, held_removed_stash[1]} +
+      {1'b0, held_removed_stash[2]};
+  assign level_held_created = level_write_valid_reg && level_write_create_reg;
+  assign stash_held_created = level_held_created && level_write_location_reg[`BW_LVL_LOC_STASH];
 
   // Message queue
 

@@ -356,7 +356,16 @@ class Bench {
         return;
       }
     }
-    for (int i = 0; i < 4; i++) step();
+    // A displacement chain may still run for a few dozen cycles after its add
+    for (int i = 0; i < 40; i++) step();
+    if (top_->init_done && (top_->orders_live != model_.orders_live() ||
+                            top_->levels_live != model_.levels_live() ||
+                            top_->oid_stash_used != model_.oid_stash_used() ||
+                            top_->lvl_stash_used != model_.lvl_stash_used()))
+      error("counters at rest: orders %d/%d, levels %d/%d, stashes %d/%d and %d/%d",
+            top_->orders_live, model_.orders_live(), top_->levels_live, model_.levels_live(),
+            top_->oid_stash_used, model_.oid_stash_used(), top_->lvl_stash_used,
+            model_.lvl_stash_used());
   }
 
   void reset(int cycles = 4) {
