@@ -30,7 +30,13 @@ for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x6
 done
 lib_list=$(IFS=,; echo "${libs[*]}")
 
-# Write the job
+# Let an x of the reference take any value where its findings name one
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$synth_dir/ref/$top.found"; then
+  golden_x=dont_care
+fi
+
+# Write the job, compared from the end of a reset
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
@@ -39,7 +45,9 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
+reset: {rst_n: 0}
+reset_cycles: 2
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
