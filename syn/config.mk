@@ -25,6 +25,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Size the core from the cell area
 export CORE_UTILIZATION ?= 40
+ifeq ($(UNIT),bw_eng_arb)
+# Give the arbiter a die whose edges hold its 1,353 pins
+export CORE_UTILIZATION = 5
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55

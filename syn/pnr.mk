@@ -71,26 +71,41 @@ $(BUILD)/%/synth/netlist.done: $(RTL_SOURCES) $(SYN)/unit.sdc $(ROOT)/tools/synt
 		echo $$? > $(BUILD)/$*/synth/status
 	@touch $@
 
-# Place, route, report and check one unit; every step leaves its exit status
-$(BUILD)/%/row.json: $(BUILD)/%/synth/netlist.done $(FLOW_INPUTS) $(SYN)/pnr_table.py
-	@rm -rf $(BUILD)/$*/flow $(BUILD)/$*/eq $(BUILD)/$*/*.status $(BUILD)/$*/figures.txt
+# Place and route one unit; every step leaves its exit status
+$(BUILD)/%/flow.status: $(BUILD)/%/synth/netlist.done $(SYN)/config.mk $(SYN)/unit.sdc
+	@rm -rf $(BUILD)/$*/flow
 	@if [ "$$(cat $(BUILD)/$*/synth/status)" = 0 ]; then \
 		echo "pnr $*: place and route"; \
 		$(call FLOW,$*) > $(BUILD)/$*/flow.log 2>&1; \
-		echo $$? > $(BUILD)/$*/flow.status; \
+		echo $$? > $@; \
+	else \
+		echo "synthesis failed" > $@; \
 	fi
+
+# Report slack at each corner and count unrouted nets
+$(BUILD)/%/report.status: $(BUILD)/%/flow.status $(SYN)/unit_report.tcl
+	@rm -f $(BUILD)/$*/figures.txt
 	@if [ -f $(BUILD)/$*/flow/results/asap7/$*/base/6_final.odb ]; then \
 		echo "pnr $*: corner report"; \
 		$(call FLOW,$*) run RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report \
 			UNIT_FIGURES=$(BUILD)/$*/figures.txt > $(BUILD)/$*/report.log 2>&1; \
-		echo $$? > $(BUILD)/$*/report.status; \
+		echo $$? > $@; \
+	else \
+		echo "no routed design" > $@; \
 	fi
+
+# Prove the routed netlist equal to the RTL
+$(BUILD)/%/eq.status: $(BUILD)/%/flow.status $(ROOT)/tools/eq_unit.sh
 	@if [ -f $(BUILD)/$*/flow/results/asap7/$*/base/6_final.v ]; then \
 		echo "pnr $*: equivalence"; \
 		$(ROOT)/tools/eq_unit.sh $* $(BUILD)/$*/synth $(BUILD)/$*/flow/results/asap7/$*/base/6_final.v \
 			$(BUILD)/$*/eq > $(BUILD)/$*/eq.log 2>&1; \
-		echo $$? > $(BUILD)/$*/eq.status; \
+		echo $$? > $@; \
+	else \
+		echo "no routed netlist" > $@; \
 	fi
+
+$(BUILD)/%/row.json: $(BUILD)/%/flow.status $(BUILD)/%/report.status $(BUILD)/%/eq.status $(SYN)/pnr_table.py
 	@python3 $(SYN)/pnr_table.py row $* $(BUILD)/$* > $@
 
 clean:

@@ -16,7 +16,7 @@ def read_status(path, failures, step):
         return None
     text = path.read_text().strip()
     if not text.isdigit():
-        failures.append(f"{step}: unreadable status {text!r}")
+        failures.append(f"{step}: {text}")
         return None
     if int(text) != 0:
         failures.append(f"{step}: exit {text}")
