@@ -428,8 +428,13 @@ void test_tready(Harness& h) {
 // ---------------------------------------------------------------------------
 // Decision latency against L + 64
 
+// Time to build a book of this many records before its end
+uint64_t build_time(Harness& h, int records) {
+  return (uint64_t(records) * 16 + 5000) * h.tod_step() + 40000;
+}
+
 void latency_case(Harness& h, int instrument, int buy_levels, int sell_levels) {
-  uint64_t end = h.now() + 200000;
+  uint64_t end = h.now() + build_time(h, buy_levels + sell_levels);
   bw::InstrSetup s = bw::default_setup(ref_price(instrument));
   s.end = end;
   h.configure_open(instrument, s);
@@ -477,7 +482,7 @@ void test_latency(Harness& h) {
 // Allocation rate: one execution report every 2 cycles
 
 void alloc_rate_case(Harness& h, int instrument, bool alone) {
-  uint64_t end = h.now() + 300000;
+  uint64_t end = h.now() + build_time(h, 800);
   bw::InstrSetup s = bw::default_setup(ref_price(instrument));
   s.end = end;
   h.configure_open(instrument, s);
@@ -524,7 +529,7 @@ void test_alloc_rate(Harness& h) {
 void test_hold_overflow(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  uint64_t end = h.now() + 400000;
+  uint64_t end = h.now() + build_time(h, 1900);
   bw::InstrSetup a = bw::default_setup(ref_price(0));
   a.end = end;
   h.configure_open(0, a);
@@ -694,11 +699,17 @@ void test_table_full(Harness& h) {
 void same_end(Harness& h, const std::vector<int>& instruments) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  uint64_t end = h.now() + 50000 + 3000 * instruments.size();
+  for (int i : instruments) {
+    h.stage(bw::default_setup(ref_price(i)));
+    h.command(i, bw::CMD_CONFIGURE);
+  }
+  // One end for all, far enough for the opens and the books
+  uint64_t end = h.now() + (20000 + 300 * instruments.size()) * h.tod_step();
   for (int i : instruments) {
     bw::InstrSetup s = bw::default_setup(ref_price(i));
     s.end = end;
-    h.configure_open(i, s);
+    h.stage(s);
+    h.command(i, bw::CMD_OPEN);
   }
   for (int i : instruments) {
     h.send_record(add_fields(h, i, i % 16, 0, at_index(i, 1030), 20));
