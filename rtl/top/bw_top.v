@@ -221,7 +221,7 @@ module bw_top #(
   wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
-  // Busy flags are probed by the top-level testbench only
+  // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
 
   wire                       unx_busy;
