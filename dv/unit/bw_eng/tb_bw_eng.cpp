@@ -7,6 +7,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <tuple>
 #include <string>
 
 #include "Vbw_eng.h"
@@ -133,10 +134,13 @@ class Bench {
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
     top_->m_msg_ready = (uni(rng_) < backpressure_) ? 0 : 1;
     if (poke_) poke_drive();
+    if (!poke_) walker_drive();
     top_->rst_n = 1;
     top_->clk = 0;
     top_->eval();
     if (poke_) poke_sample();
+    bool walk_taken = top_->lvl_walk_buy_req_valid && top_->lvl_walk_buy_req_ready;
+
 
 
     bool rec_fire = top_->s_rec_valid && top_->s_rec_ready;
@@ -181,6 +185,20 @@ class Bench {
 #endif
     cycle_++;
     if (poke_) poke_release();
+    if (!poke_ && walk_taken && !walk_q_.empty()) {
+      top_->lvl_walk_buy_req_valid = 0;
+      walk_q_.pop_front();
+    }
+  }
+
+  // Level reads on the buy walker port, as allocation makes them ahead of its fills
+  void walker_drive() {
+    if (!top_->lvl_walk_buy_req_valid && !walk_q_.empty()) {
+      top_->lvl_walk_buy_req_valid = 1;
+      top_->lvl_walk_buy_req_instrument = std::get<0>(walk_q_.front());
+      top_->lvl_walk_buy_req_side = std::get<1>(walk_q_.front());
+      top_->lvl_walk_buy_req_tick = std::get<2>(walk_q_.front());
+    }
   }
 
   // Scan and walker traffic on the storage ports, competing with the engine
@@ -779,6 +797,7 @@ class Bench {
   Model model_;
   std::mt19937_64 rng_;
   std::deque<Op> rec_q_, unx_q_;
+  std::deque<std::tuple<int, int, int>> walk_q_;
   std::deque<Event> expected_;
   std::vector<uint64_t> grant_cycles_;
   bool rec_active_ = false, unx_active_ = false;
@@ -1242,6 +1261,62 @@ static void test_rate_fill(Bench& b) {
   b.end("rate_fill");
 }
 
+// Every order alone on its level, each fill preceded by a walker's read of its level
+static void test_rate_fill_sparse(Bench& b) {
+  b.begin("rate_fill_sparse");
+  fresh(b);
+  b.backpressure_ = 0.0;
+  uint64_t k = 0x800000;
+  int per_side = GEOM.levels / 2;
+  for (int i = 0; i < per_side; i++) {
+    b.push_rec(b.add(9, 0, 0, PLACE_IN_BAND, 1000 - i, 70 + i, i % 16, k++));
+    b.push_rec(b.add(9, 1, 0, PLACE_IN_BAND, 1001 + i, 90 + i, i % 16, k++));
+  }
+  b.drain();
+  b.check_book("sparse book");
+  // Best prices first on each side, the two sides interleaved
+  std::vector<std::pair<Op, std::tuple<int, int, int>>> plan;
+  for (int i = 0; i < per_side; i++) {
+    for (int s = 0; s < 2; s++) {
+      int tick = s ? 1001 + i : 1000 - i;
+      const auto& q = b.model_.levels().at({9, s, tick});
+      Order& o = b.model_.orders().at(q.front());
+      Op op;
+      op.code = OP_FILL;
+      op.instr = 9;
+      op.side = s;
+      op.handle = o.handle;
+      op.price = 31415;
+      op.fill_qty = o.rem;
+      plan.push_back({op, {9, s, tick}});
+    }
+  }
+  b.gap_prob_ = 0.0;
+  size_t first = b.grant_cycles_.size();
+  // The walkers stay a few levels ahead of the fills that have committed
+  const size_t lookahead = 4;
+  size_t walked = 0, pushed = 0;
+  uint64_t start = b.cycle_, reports = b.messages_;
+  while (pushed < plan.size() || !b.idle()) {
+    size_t done = size_t(b.messages_ - reports);
+    while (walked < plan.size() && walked < done + lookahead) b.walk_q_.push_back(plan[walked++].second);
+    // A fill goes out once its level has been read
+    while (pushed < walked && b.walk_q_.size() + pushed < walked) b.push_unx(plan[pushed++].first);
+    b.step();
+    if (b.cycle_ - start > WATCHDOG_CYCLES) {
+      b.error("watchdog: sparse fills did not finish");
+      break;
+    }
+  }
+  b.drain();
+  double rate = double(b.grant_cycles_.back() - b.grant_cycles_[first]) / double(plan.size() - 1);
+  std::printf("  %zu fills, every order alone on its level, at %.2f cycles per fill (target 2)\n",
+              plan.size(), rate);
+  if (rate > 2.0) b.error("sparse fills average %.2f cycles, above 2", rate);
+  b.check_book("after sparse fills");
+  b.end("rate_fill_sparse");
+}
+
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   for (int i = 1; i < argc; i++) {
@@ -1267,7 +1342,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_reset,
-      test_rate_add_cancel, test_rate_fill};
+      test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
   for (auto& t : tests) {
     try {
       t(b);
