@@ -85,7 +85,10 @@ Stimulus
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
-every command (the specification leaves a 32-cycle window free). The testbench
+every command (the specification leaves a 32-cycle window free). A command is also
+held back while its instrument's end is less than 2,000 cycles away, because the
+specification does not order a command against an end that fires while the
+command is on its way. The testbench
 waits for ``STATUS`` bit 1 to clear before it writes another command and then
 compares ``CMD_STATUS`` with the model's result.
 

@@ -1456,6 +1456,28 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
 // ---------------------------------------------------------------------------
 // Consistency
 
+std::string Model::book_summary(int instrument) const {
+  std::ostringstream text;
+  const Instrument& ins = instruments_[instrument];
+  text << "book of instrument " << instrument << " (phase " << ins.phase << ", ref " << ins.ref_price << ", collar "
+       << ins.collar_low << ".." << ins.collar_high << ")";
+  static const char* const places[] = {"level", "through", "outside", "market"};
+  for (int s = 0; s < 2; ++s) {
+    const BookSide& bs = ins.side[s];
+    auto line = [&](int h) {
+      const Order& o = orders_[h];
+      text << "\n    " << (s ? "sell " : "buy  ") << places[o.place] << " index " << o.index << " qty " << o.qty
+           << " coid 0x" << std::hex << o.coid << std::dec << " session " << o.session;
+    };
+    for (int h : bs.market) line(h);
+    for (int h : bs.through) line(h);
+    for (int h : bs.outside) line(h);
+    for (auto& kv : bs.levels)
+      for (int h : kv.second.queue) line(h);
+  }
+  return text.str();
+}
+
 bool Model::self_check(std::string* error) const {
   std::ostringstream text;
   std::vector<int> seen(params_.num_orders, 0);

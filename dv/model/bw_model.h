@@ -244,6 +244,9 @@ class Model {
   int level_location(int instrument, int side, int band_index) const;
   bool price_to_tick(int instrument, int64_t price, int* reason, int64_t* global_tick) const;
 
+  // One line per resting order of an instrument, in rank order
+  std::string book_summary(int instrument) const;
+
   // Consistency of the whole book against the tables
   bool self_check(std::string* error) const;
 

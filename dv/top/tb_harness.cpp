@@ -15,6 +15,7 @@ constexpr int kMaxErrors = 10;
 constexpr int kApbTimeout = 40;
 constexpr int kCommandQuiet = 40;
 constexpr int kCmdWaitStates = 32;
+constexpr uint64_t kEndClearance = 2000;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusCmdBusy = 1u << 1;
 
@@ -196,7 +197,13 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
       ++tally[{out_msg_[0], out_msg_[2]}];
       if (verbose_) note("egress " + bw::describe_msg(out_msg_));
       std::string why;
-      if (!model_->match(out_msg_, &why)) error(why);
+      if (!model_->match(out_msg_, &why)) {
+        if (out_msg_[0] == bw::MSG_AUCTION || out_msg_[0] == bw::MSG_EXTENSION) {
+          int instrument = out_msg_[4] | (out_msg_[5] << 8);
+          if (instrument < params_.num_instruments) why += "\n  " + model_->book_summary(instrument);
+        }
+        error(why);
+      }
       if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {
       out_beat_ = 1;
@@ -402,10 +409,26 @@ void Harness::wait_command_idle() {
 int Harness::command(int instrument, int code, bool wait_done) {
   wait_command_idle();
 
+  // The specification does not order a command against its instrument's end, so
+  // keep commands clear of an end that is about to fire
+  if (instrument < params_.num_instruments) {
+    const uint64_t window = kEndClearance * tod_step_;
+    for (uint64_t i = 0; i < 4 * kWatchdogCycles; ++i) {
+      int phase = model_->phase(instrument);
+      bool near = (phase == bw::PH_CALL || phase == bw::PH_EXTENSION) &&
+                  model_->end_time(instrument) <= io_.time_of_day + window;
+      if (!near) break;
+      tick();
+    }
+  }
+
   // Keep records clear of the command's ordering window
   wait_ingress_idle();
   run(kCommandQuiet);
   uint32_t value = uint32_t(instrument & 0x7F) | (uint32_t(code) << 8);
+  if (verbose_)
+    note("command " + std::to_string(code) + " for instrument " + std::to_string(instrument) + " at time " +
+         std::to_string(io_.time_of_day) + ", model phase " + std::to_string(model_->phase(instrument)));
   bool err = apb_write(bw::REG_CMD, value);
   int id = err ? -1 : model_->last_command_id();
   if (wait_done && !err) {
