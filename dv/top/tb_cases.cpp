@@ -193,7 +193,7 @@ void Interpreter::command(const Line& line) {
     if (has(line, "ref")) s.ref_price = price(line, opt(line, "ref"));
     setups_[instrument] = s;
     h_.stage(s);
-    h_.command(instrument, bw::CMD_OPEN);
+    h_.command(instrument, bw::CMD_OPEN, !has(line, "nowait"));
   } else if (verb == "close") {
     h_.command(instrument, bw::CMD_CLOSE, !has(line, "nowait"));
   }

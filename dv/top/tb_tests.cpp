@@ -78,7 +78,7 @@ bool no_end_within(Harness& h, uint64_t ns) {
   return true;
 }
 
-void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle) {
+void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle, double hold_bias) {
   const int instruments = h.params().num_instruments;
   std::vector<LiveOrder> live;
   std::vector<bool> quarantined(bw::kSessions, false);
@@ -132,7 +132,8 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
       if (pattern == 1) h.set_ingress(0.1, 0.3);
       if (pattern == 2) h.set_ingress(0.02, 0.6);
       if (pattern == 3) h.set_ingress(0.0, 0.05);
-      int egress = int(h.below(4));
+      int egress = int(h.below(5));
+      if (egress == 4) h.set_egress(EGRESS_BURSTS, 1.0, 300, 3000);
       if (egress == 0) h.set_egress(EGRESS_READY);
       if (egress == 1) h.set_egress(EGRESS_RANDOM, 0.6);
       if (egress == 2) h.set_egress(EGRESS_BURSTS, 1.0, 40, 20);
@@ -147,6 +148,11 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
 
     int session = int(h.below(bw::kSessions));
     int instrument = int(h.below(uint64_t(instruments)));
+    if (hold_bias > 0.0 && h.uniform() < hold_bias) {
+      // Aim at an instrument that is uncrossing, so that its records are held
+      for (int i = 0; i < instruments; ++i)
+        if (h.model().phase(i) == bw::PH_UNCROSS) instrument = i;
+    }
     RecordFields f;
     Fault fault;
     bool consumes = true;
@@ -327,9 +333,17 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
 void test_random(Harness& h) {
   uint64_t records = 100000;
   if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
-  random_session(h, records, 0.2, true);
+  random_session(h, records, 0.2, true, 0.0);
   h.note("random session: " + std::to_string(h.model().uncrosses_done()) + " uncrosses, " +
          std::to_string(h.model().messages_matched()) + " messages");
+}
+
+// Records aimed at uncrossing instruments, so that hold lists grow and overflow
+void test_random_hold(Harness& h) {
+  uint64_t records = 30000;
+  if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
+  random_session(h, records, 0.2, true, 0.6);
+  h.note("held-record session: " + std::to_string(h.model().hold_full_seen()) + " hold-full rejects");
 }
 
 // ---------------------------------------------------------------------------
@@ -742,6 +756,7 @@ void test_same_end_all(Harness& h) {
 std::map<std::string, TestFn>& test_registry() {
   static std::map<std::string, TestFn> registry = {
       {"random", test_random},
+      {"random_hold", test_random_hold},
       {"tready", test_tready},
       {"latency", test_latency},
       {"alloc_rate", test_alloc_rate},
