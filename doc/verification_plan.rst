@@ -205,6 +205,12 @@ Requirement corner cases and features
      - 17 keys sharing a bucket pair fill 8 ways and 8 stash entries, the 17th is
        ``ID_TABLE_FULL``; ``LEVEL_TABLE_FULL`` past ``NUM_LEVELS``; ``STORE_FULL``
        past ``NUM_ORDERS``; ``STASH_HIGH`` and ``TABLE_FULL`` interrupts
+   * - Command written while earlier records wait behind a stalled egress
+     - ``command_backlog``
+     - The command's state message follows every record accepted before it
+   * - Cancels that empty a level, and rejected adds
+     - ``reject_keeps_book``
+     - ``LEVELS_LIVE`` after each step
    * - Refused accesses and commands
      - ``config_errors``
      - ``pslverr`` cases, command results, interrupt enable and clear, partial
@@ -223,7 +229,14 @@ Requirement corner cases and features
        traffic, held records, 20% invalid records (bit flips, truncated and
        overlong frames, bad CRCs, replays, gaps, off-tick and negative prices, zero
        and oversized quantities, unknown instruments, ``tuser``, ``tkeep``, bad
-       sessions and kinds), changing ingress gaps and egress backpressure
+       sessions and kinds), changing ingress gaps and egress backpressure,
+       long egress stalls; the second seed runs the time of day at 3 ns a cycle.
+       ``ORDERS_LIVE``, ``LEVELS_LIVE`` and ``STASH_USE`` are compared every
+       2,000 records when no end is due
+   * - Held records under traffic
+     - ``random_hold``
+     - 30,000 records as in ``random``, with six in ten aimed at an instrument
+       that is uncrossing, so that hold lists grow, replay and meet commands
 
 Targets
 =======
