@@ -18,6 +18,8 @@ module bw_bmp_checker (
     input logic walk_buy_grant,
     input logic walk_buy_eval_next,
     input logic walk_buy_word_empty,
+    input logic walk_buy_held_cached,
+    input logic walk_buy_held_agrees,
     input logic walk_sell_req_valid,
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
@@ -26,6 +28,8 @@ module bw_bmp_checker (
     input logic walk_sell_grant,
     input logic walk_sell_eval_next,
     input logic walk_sell_word_empty,
+    input logic walk_sell_held_cached,
+    input logic walk_sell_held_agrees,
     input logic scan_data_valid,
     input logic fill_pending,
     input logic cache_valid,
@@ -98,6 +102,12 @@ module bw_bmp_checker (
   a_walk_sell_summary :
   assert property (walk_sell_eval_next |-> !walk_sell_word_empty);
 
+  // A row held by a walker matches the cached copy of that row
+  a_walk_buy_held :
+  assert property (walk_buy_held_cached |-> walk_buy_held_agrees);
+  a_walk_sell_held :
+  assert property (walk_sell_held_cached |-> walk_sell_held_agrees);
+
   // Row data never arrives while a fill is pending
   a_scan_data_no_fill :
   assert property (scan_data_valid |-> !fill_pending);
@@ -114,36 +124,44 @@ module bw_bmp_checker (
 endmodule
 
 bind bw_bmp bw_bmp_checker u_bmp_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .init_done           (init_done),
-    .eng_req_valid       (eng_req_valid),
-    .eng_req_ready       (eng_req_ready),
-    .scan_req_valid      (scan_req_valid),
-    .scan_rsp_valid      (scan_rsp_valid),
-    .walk_buy_req_valid  (walk_buy_req_valid),
-    .walk_buy_req_ready  (walk_buy_req_ready),
-    .walk_buy_rsp_valid  (walk_buy_rsp_valid),
-    .walk_buy_busy       (u_walk_buy.busy),
-    .walk_buy_blocks     (walk_buy_blocks),
-    .walk_buy_grant      (walk_buy_grant),
-    .walk_buy_eval_next  (u_walk_buy.state_reg == u_walk_buy.ST_EVAL_NEXT),
-    .walk_buy_word_empty (u_walk_buy.word_reg == '0),
-    .walk_sell_req_valid (walk_sell_req_valid),
-    .walk_sell_req_ready (walk_sell_req_ready),
-    .walk_sell_rsp_valid (walk_sell_rsp_valid),
-    .walk_sell_busy      (u_walk_sell.busy),
-    .walk_sell_blocks    (walk_sell_blocks),
-    .walk_sell_grant     (walk_sell_grant),
-    .walk_sell_eval_next (u_walk_sell.state_reg == u_walk_sell.ST_EVAL_NEXT),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .eng_req_valid(eng_req_valid),
+    .eng_req_ready(eng_req_ready),
+    .scan_req_valid(scan_req_valid),
+    .scan_rsp_valid(scan_rsp_valid),
+    .walk_buy_req_valid(walk_buy_req_valid),
+    .walk_buy_req_ready(walk_buy_req_ready),
+    .walk_buy_rsp_valid(walk_buy_rsp_valid),
+    .walk_buy_busy(u_walk_buy.busy),
+    .walk_buy_blocks(walk_buy_blocks),
+    .walk_buy_grant(walk_buy_grant),
+    .walk_buy_eval_next(u_walk_buy.state_reg == u_walk_buy.ST_EVAL_NEXT),
+    .walk_buy_word_empty(u_walk_buy.word_reg == '0),
+    .walk_buy_held_cached(u_walk_buy.held_valid_reg && cache_valid_reg && !fill_pending_reg &&
+                          (cache_addr_reg == {u_walk_buy.instr_reg[INDEX_W-1:0], u_walk_buy.row_reg})),
+    .walk_buy_held_agrees(u_walk_buy.word_reg == (u_walk_buy.side_reg ? cache_data_reg[2*WORD_BITS-1:WORD_BITS] :
+                                                       cache_data_reg[WORD_BITS-1:0])),
+    .walk_sell_req_valid(walk_sell_req_valid),
+    .walk_sell_req_ready(walk_sell_req_ready),
+    .walk_sell_rsp_valid(walk_sell_rsp_valid),
+    .walk_sell_busy(u_walk_sell.busy),
+    .walk_sell_blocks(walk_sell_blocks),
+    .walk_sell_grant(walk_sell_grant),
+    .walk_sell_eval_next(u_walk_sell.state_reg == u_walk_sell.ST_EVAL_NEXT),
     .walk_sell_word_empty(u_walk_sell.word_reg == '0),
-    .scan_data_valid     (scan_data_valid_reg),
-    .fill_pending        (fill_pending_reg),
-    .cache_valid         (cache_valid_reg),
-    .wb_valid            (wb_valid_reg),
-    .addresses_match     (cache_addr_reg == wb_addr_reg),
-    .cache_sum_buy       (sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
-    .cache_sell_occupied (|cache_data_reg[2*WORD_BITS-1:WORD_BITS]),
-    .cache_sum_sell      (sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
-    .cache_buy_occupied  (|cache_data_reg[WORD_BITS-1:0])
+    .walk_sell_held_cached(u_walk_sell.held_valid_reg && cache_valid_reg && !fill_pending_reg &&
+                          (cache_addr_reg == {u_walk_sell.instr_reg[INDEX_W-1:0], u_walk_sell.row_reg})),
+    .walk_sell_held_agrees(u_walk_sell.word_reg == (u_walk_sell.side_reg ? cache_data_reg[2*WORD_BITS-1:WORD_BITS] :
+                                                       cache_data_reg[WORD_BITS-1:0])),
+    .scan_data_valid(scan_data_valid_reg),
+    .fill_pending(fill_pending_reg),
+    .cache_valid(cache_valid_reg),
+    .wb_valid(wb_valid_reg),
+    .addresses_match(cache_addr_reg == wb_addr_reg),
+    .cache_sum_buy(sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
+    .cache_sell_occupied(|cache_data_reg[2*WORD_BITS-1:WORD_BITS]),
+    .cache_sum_sell(sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
+    .cache_buy_occupied(|cache_data_reg[WORD_BITS-1:0])
 );

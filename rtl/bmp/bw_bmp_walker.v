@@ -22,6 +22,8 @@ module bw_bmp_walker (
     input  wire [2*`BW_WORD_BITS-1:0] row_data,
     output wire                       side,
     input  wire [  `BW_BAND_ROWS-1:0] summary,
+    input  wire                       change_valid,
+    input  wire                       change_set,
     input  wire [    `BW_INSTR_W-1:0] change_instrument,
     input  wire                       change_side,
     input  wire [     `BW_TICK_W-1:0] change_tick,
@@ -102,6 +104,8 @@ module bw_bmp_walker (
   reg [BIT_W-1:0] bit_reg;
   reg [`BW_TICK_W-1:0] start_tick_reg;
   reg [WORD_BITS-1:0] word_reg;
+  reg [WORD_BITS-1:0] word_next;
+  reg held_valid_reg;
   reg rsp_valid_reg;
   reg rsp_valid_next;
   reg rsp_found_reg;
@@ -110,6 +114,10 @@ module bw_bmp_walker (
   reg [`BW_TICK_W-1:0] rsp_tick_next;
 
   wire req_fire = req_valid && req_ready;
+
+  // Answer a search that starts in the row held from the last one without a RAM read
+  wire held_hit = held_valid_reg && (req_instrument == instr_reg) && (req_side == side_reg) &&
+      (req_tick[`BW_TICK_W-1:BIT_W] == row_reg);
 
   assign req_ready = init_done && (state_reg == ST_IDLE);
   wire busy = (state_reg != ST_IDLE);
@@ -148,7 +156,7 @@ module bw_bmp_walker (
     case (state_reg)
       ST_IDLE: begin
         if (req_fire) begin
-          state_next = ST_READ_START;
+          state_next = held_hit ? ST_EVAL_START : ST_READ_START;
           row_next   = req_tick[`BW_TICK_W-1:BIT_W];
         end
       end
@@ -202,6 +210,30 @@ module bw_bmp_walker (
     end
   end
 
+  // Keep the held row equal to the bitmap
+  // The word captured from the RAM misses an engine change accepted in the same cycle, and a
+  // held word misses every later one, so each change to the row is applied here as well.
+  wire capture = (state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT);
+  wire [WORD_BITS-1:0] captured = side_reg ? row_data[2*WORD_BITS-1:WORD_BITS] : row_data[WORD_BITS-1:0];
+  wire [WORD_BITS-1:0] word_base = capture ? captured : word_reg;
+  wire [WORD_BITS-1:0] change_onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << change_tick[BIT_W-1:0];
+  wire snoop = change_valid && (capture || held_valid_reg) && (change_instrument == instr_reg) &&
+      (change_side == side_reg) && (change_tick[`BW_TICK_W-1:BIT_W] == row_reg);
+
+  always @* begin
+    word_next = word_base;
+    if (snoop) word_next = change_set ? (word_base | change_onehot) : (word_base & ~change_onehot);
+  end
+
+  // Drop the held row whenever another row is about to be read
+  wire read_next = (state_next == ST_READ_START) || (state_next == ST_READ_NEXT);
+
+  always @(posedge clk) begin
+    if (!rst_n) held_valid_reg <= 1'b0;
+    else if (read_next) held_valid_reg <= 1'b0;
+    else if (capture) held_valid_reg <= 1'b1;
+  end
+
   // Latch the request and the row word
   always @(posedge clk) begin
     row_reg       <= row_next;
@@ -214,9 +246,7 @@ module bw_bmp_walker (
       bit_reg <= req_tick[BIT_W-1:0];
       start_tick_reg <= req_tick;
     end
-    if ((state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT)) begin
-      word_reg <= side_reg ? row_data[2*WORD_BITS-1:WORD_BITS] : row_data[WORD_BITS-1:0];
-    end
+    if (capture || snoop) word_reg <= word_next;
   end
 
   assign rsp_valid = rsp_valid_reg;

@@ -24,6 +24,7 @@ constexpr int kRowBits = 64;
 constexpr int kScanLatency = 2;
 constexpr int kSummaryLatency = 1;
 constexpr int kWalkBound = 12;
+constexpr int kHeldLatency = 2;
 constexpr int kEngineBound = 400;
 constexpr uint64_t kWatchdogCycles = 2000000;
 
@@ -79,6 +80,7 @@ struct Mix {
   int same_row = 60;
   int instruments = 3;
   int rows = 8;
+  int chain = 0;
   bool new_requests = true;
 };
 
@@ -102,6 +104,7 @@ struct WalkExpect {
   int side;
   int start;
   bool down;
+  uint64_t issued = 0;
 };
 
 struct Coverage {
@@ -112,6 +115,9 @@ struct Coverage {
   int forwarded_walks = 0;
   int engine_waits = 0;
   int changes_during_search = 0;
+  int quick_answers = 0;
+  int searches = 0;
+  uint64_t search_cycles = 0;
   void Clear() { *this = Coverage(); }
 };
 
@@ -256,6 +262,13 @@ class Bench {
     int instrument;
     int row;
   };
+  struct LastWalk {
+    bool found;
+    int instrument;
+    int side;
+    int tick;
+    bool down;
+  };
 
   bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
   int Instrument() { return static_cast<int>(rng_() % mix_.instruments); }
@@ -286,6 +299,14 @@ class Bench {
       if (!walk_hold_[w] && walk_expect_[w].empty() &&
           ((mix_.new_requests && Chance(mix_.walk)) || offer_during_init_)) {
         walk_hold_[w] = true;
+        // Continue past the last bit found, as an allocation walker does
+        const LastWalk& last = last_walk_[w];
+        const int after = last.down ? last.tick - 1 : last.tick + 1;
+        if (last.found && after >= 0 && after < kTicks && Chance(mix_.chain)) {
+          SetWalk(w, last.instrument, last.side, after, last.down);
+          WalkValid(w, true);
+          continue;
+        }
         const bool near_change = Chance(40);
         int instrument = near_change ? last_change_.instrument : Instrument();
         int side = Chance(80) ? w : 1 - w;
@@ -387,6 +408,11 @@ class Bench {
           const WalkExpect& e = walk_expect_[w].front();
           if (rsp_found[w] != e.found) Error(e.found ? "walker missed a set bit" : "walker found a bit that is clear");
           if (e.found && rsp_found[w] && rsp_tick[w] != e.tick) Error("walker found the wrong tick");
+          const uint64_t latency = cycle_ - e.issued;
+          ++coverage_.searches;
+          coverage_.search_cycles += latency;
+          if (latency <= kHeldLatency) ++coverage_.quick_answers;
+          last_walk_[w] = {e.found, e.instrument, e.side, e.tick, e.down};
           walk_expect_[w].pop_front();
         }
       } else if (!walk_expect_[w].empty()) {
@@ -449,6 +475,7 @@ class Bench {
         const int t = w ? dut_->walk_sell_req_tick : dut_->walk_buy_req_tick;
         const bool down = w ? dut_->walk_sell_req_down : dut_->walk_buy_req_down;
         WalkExpect e{kWalkBound, false, 0, i, s, t, down};
+        e.issued = cycle_;
         e.found = model_.Search(i, s, t, down, &e.tick);
         if (e.found && e.tick / kRowBits == t / kRowBits) ++coverage_.hits_found;
         if (e.found && e.tick / kRowBits != t / kRowBits) ++coverage_.next_row_found;
@@ -482,6 +509,7 @@ class Bench {
   std::deque<RowRead> script_;
   std::deque<Change> clear_list_;
   bool walk_hold_[2] = {false, false};
+  LastWalk last_walk_[2] = {{false, 0, 0, 0, false}, {false, 0, 0, 0, false}};
   bool engine_hold_ = false;
   bool engine_set_ = false;
   Change engine_change_{0, 0, 0};
@@ -560,6 +588,26 @@ int main(int argc, char** argv) {
       bench.Run(10000);
       bench.Drain();
       require(bench.coverage().forwarded_scans > 50, "scans of the cached row");
+    });
+
+    bench.RunCase("successive searches through held rows", [&] {
+      bench.coverage().Clear();
+      Mix mix;
+      mix.instruments = 1;
+      mix.rows = 3;
+      mix.walk = 100;
+      mix.chain = 90;
+      mix.engine = 30;
+      mix.same_row = 80;
+      mix.scan = 5;
+      bench.set_mix(mix);
+      bench.Run(20000);
+      bench.Drain();
+      const Coverage& c = bench.coverage();
+      std::printf("  %d searches, %d answered within %d cycles, %.2f cycles each on average\n", c.searches,
+                  c.quick_answers, kHeldLatency, c.searches ? double(c.search_cycles) / c.searches : 0.0);
+      require(c.quick_answers > c.searches / 4, "searches answered from the held row");
+      require(c.changes_during_search > 0, "change accepted beside a running search");
     });
 
     bench.RunCase("scan every cycle", [&] {
