@@ -8,6 +8,7 @@ SYN := $(ROOT)/syn
 BUILD ?= $(ROOT)/build/pnr
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/pnr_unit.mk
 .DEFAULT_GOAL := all
 
 # Units in the order they are run, smallest first. The book engine is past the
@@ -72,7 +73,7 @@ $(BUILD)/%/synth/netlist.done: $(RTL_SOURCES) $(SYN)/unit.sdc $(ROOT)/tools/synt
 	@touch $@
 
 # Place and route one unit; every step leaves its exit status
-$(BUILD)/%/flow.status: $(BUILD)/%/synth/netlist.done $(SYN)/config.mk $(SYN)/unit.sdc
+$(BUILD)/%/flow.status: $(BUILD)/%/synth/netlist.done $(SYN)/config.mk $(SYN)/unit.sdc $(ROOT)/tools/pnr_unit.mk
 	@rm -rf $(BUILD)/$*/flow
 	@if [ "$$(cat $(BUILD)/$*/synth/status)" = 0 ]; then \
 		echo "pnr $*: place and route"; \
