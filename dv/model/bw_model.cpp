@@ -1206,23 +1206,41 @@ bool Model::match(const Msg& msg, std::string* error) {
     return false;
   }
   uint32_t expected_seq = channel_seq_[channel] + 1;
+  uint32_t seen_seq = msg_u32(msg, kSeqOffset);
   std::vector<Candidate> cands = candidates();
   for (const Candidate& c : cands) {
     if (!same_msg(c.msg, msg)) continue;
-    if (msg_u32(msg, kSeqOffset) != expected_seq) {
-      *error = "channel sequence number " + std::to_string(msg_u32(msg, kSeqOffset)) + ", expected " +
-               std::to_string(expected_seq) + ": " + describe_msg(msg);
-      return false;
-    }
-    channel_seq_[channel] = expected_seq;
+    // Apply even with a wrong sequence number, so that one fault is reported once
+    channel_seq_[channel] = seen_seq;
     apply(c);
     ++messages_matched_;
     walk();
+    if (seen_seq != expected_seq) {
+      *error = "channel sequence number " + std::to_string(seen_seq) + ", expected " +
+               std::to_string(expected_seq) + ": " + describe_msg(msg);
+      return false;
+    }
     return true;
   }
   std::ostringstream text;
   text << "unexpected message: " << describe_msg(msg) << "\n  allowed now (" << cands.size() << "):";
   for (const Candidate& c : cands) text << "\n    " << describe_msg(c.msg);
+
+  // A later record or command that the message belongs to was let through early
+  const size_t kLookahead = 64;
+  for (size_t i = head_ + 1; i < entries_.size() && i <= head_ + kLookahead; ++i) {
+    Entry& e = entries_[i];
+    if (e.state != ENTRY_WAITING) continue;
+    Outcome o = evaluate(e, false);
+    if (o.holdable || o.silent || !same_msg(o.msg, msg)) continue;
+    text << "\n  it belongs to a later record or command, " << (i - head_) << " places behind the next one";
+    channel_seq_[channel] = seen_seq;
+    evaluate(e, true);
+    resolve(e);
+    ++messages_matched_;
+    walk();
+    break;
+  }
   *error = text.str();
   return false;
 }
