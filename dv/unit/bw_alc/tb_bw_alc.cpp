@@ -341,6 +341,19 @@ class Bench {
     }
   }
 
+  // Fixed latencies per port, as the storage units answer when idle
+  void set_unit_latencies(int ost, int lvl, int bmp, int agg) {
+    const int latency[4] = {ost, lvl, bmp, agg};
+    PortModel* ports[4][2] = {{&ost_[0], &ost_[1]}, {&lvl_[0], &lvl_[1]}, {&bmp_[0], &bmp_[1]}, {&agg_[0], &agg_[1]}};
+    for (int kind = 0; kind < 4; ++kind) {
+      for (PortModel* port : ports[kind]) {
+        port->min_latency = latency[kind];
+        port->max_latency = latency[kind];
+        port->ready_percent = 100;
+      }
+    }
+  }
+
   void apply_reset(int cycles) {
     top_->rst_n = 0;
     idle_inputs();
@@ -1086,6 +1099,30 @@ int main(int argc, char** argv) {
       report(rc.name, ok);
       bench.clear_book(id);
     }
+    bench.set_ports(1, 4, 70);
+  }
+
+  // Every order alone on its level, with the latencies of the storage units: an order read in 1
+  // cycle, a level lookup in 3, a bitmap search from the held row in 2 and a totals read in 2
+  {
+    bench.set_unit_latencies(1, 3, 2, 2);
+    int id = instrument();
+    for (int i = 0; i < 300; ++i) {
+      bench.book_.add(id, 0, kLevel, 1400 - i, 1 + bench.random(1000));
+      bench.book_.add(id, 1, kLevel, 700 + i, 1 + bench.random(1000));
+    }
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    bool ok = bench.run("rate_single_order_levels_unit_latencies", 100);
+    double rate = bench.fill_rate();
+    printf("  rate_single_order_levels_unit_latencies: %d buy and %d sell fills, %.3f fills per cycle, "
+           "%.3f and %.3f per walker\n",
+           bench.side_fills_[0], bench.side_fills_[1], rate, bench.side_rate(0), bench.side_rate(1));
+    if (bench.fills_seen() < 100 || rate < 0.5) {
+      printf("  FAIL rate_single_order_levels_unit_latencies: below one fill every 2 cycles\n");
+      ok = false;
+    }
+    report("rate_single_order_levels_unit_latencies", ok);
+    bench.clear_book(id);
     bench.set_ports(1, 4, 70);
   }
 
