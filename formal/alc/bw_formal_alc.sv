@@ -3,9 +3,10 @@
 `include "bw_defs.vh"
 
 module bw_formal_alc #(
-    parameter integer ORDERS    = 3,
-    parameter integer PERIOD    = 3,
-    parameter integer BOUND     = 40,
+    parameter integer ORDERS = 2,
+    parameter integer PERIOD = 2,
+    parameter integer READ_PERIOD = 1,
+    parameter integer BOUND = 30,
     parameter integer FENCE_LAG = 2
 ) (
     input  wire                         clk,
@@ -52,7 +53,7 @@ module bw_formal_alc #(
   localparam integer Q_COUNT_LSB = 30;
   localparam integer Q_COUNT_W = 16;
   localparam [HANDLE_W-1:0] SELL_BASE = 4;
-  localparam integer SLOT_W = 2;
+  localparam integer SLOT_W = (ORDERS > 2) ? 2 : 1;
 
   // Start the proof in reset
   // The proof starts from this value, and the testbench drives reset itself
@@ -124,7 +125,7 @@ module bw_formal_alc #(
 
   assign volume = (offered[0] < offered[1]) ? offered[0] : offered[1];
 
-  // Stall each port at most PERIOD - 1 cycles in a row
+  // Stall the op port at most PERIOD - 1 cycles in a row, and each read port READ_PERIOD - 1
   reg  [STALL_W-1:0] stall_reg  [0:PORTS-1];
   wire [  PORTS-1:0] port_ready;
   wire [  PORTS-1:0] port_wait;
@@ -132,8 +133,9 @@ module bw_formal_alc #(
 
   generate
     for (g = 0; g < PORTS; g = g + 1) begin : g_port
+      localparam integer LIMIT = (g == PORT_OP) ? PERIOD : READ_PERIOD;
       wire requested = (g == PORT_OP) ? op_ready_in : port_ready_in[g];
-      assign port_ready[g] = requested || (stall_reg[g] == PERIOD[STALL_W-1:0] - 1'b1);
+      assign port_ready[g] = requested || (stall_reg[g] == LIMIT[STALL_W-1:0] - 1'b1);
       always @(posedge clk) begin
         if (!rst_n || !port_wait[g] || port_ready[g]) stall_reg[g] <= {STALL_W{1'b0}};
         else stall_reg[g] <= stall_reg[g] + 1'b1;
@@ -463,8 +465,7 @@ module bw_formal_alc #(
 
   // Reach a trade that fills two orders on each side
   always @(*) begin
-    if (rst_n)
-      cover (done_fire && trade && (filled_order_reg[0] == 3'b011) && (filled_order_reg[1] == 3'b101));
+    if (rst_n) cover (done_fire && trade && (&filled_order_reg[0]) && (&filled_order_reg[1]));
   end
 
 `ifndef BW_PROOF

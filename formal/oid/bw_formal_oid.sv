@@ -54,9 +54,13 @@ module bw_formal_oid #(
 
   always @(posedge clk) first_reg <= 1'b0;
 
+`ifndef BW_PROOF_TABLE
   always @(*) begin
     if (first_reg) assume (!rst_n);
   end
+`else
+  always @(*) assume (rst_n);
+`endif
 
   // Choose the watched key during reset
   reg [KEY_BITS-1:0] watch_key_reg;
@@ -201,6 +205,131 @@ module bw_formal_oid #(
   assign watch_present  = present_reg;
   assign watch_response = rsp_valid && pend_watch_reg[0];
   assign watch_expected = pend_present_reg[0];
+
+`ifdef BW_PROOF_TABLE
+  // Start from any consistent idle table instead of reset: every valid way entry sits in
+  // a bucket of its own hash, no key is held twice, handles follow the watched key, the
+  // stash count matches its valid bits, and the pipeline and requester are idle.
+  localparam integer WAYS = 4;
+  localparam integer RAMS = 2 * WAYS;
+  localparam integer SLOTS = RAMS * BUCKETS;
+  localparam integer ENTRY_W = `BW_HANDLE_W + `BW_COID_W + `BW_SESSION_W + 1;
+  localparam integer STASH_SLOTS = 8;
+  localparam integer ALL_SLOTS = SLOTS + STASH_SLOTS;
+
+  wire [ALL_SLOTS-1:0] slot_valid;
+  wire [`BW_COID_W-1:0] slot_key[0:ALL_SLOTS-1];
+  wire [ALL_SLOTS-1:0] slot_placed;
+  wire [ALL_SLOTS-1:0] slot_handle_ok;
+  wire [`BW_OID_LOC_W-1:0] slot_location[0:ALL_SLOTS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      localparam integer RAM = g / BUCKETS;
+      localparam integer BUCKET = g % BUCKETS;
+      localparam integer TABLE = RAM / WAYS;
+      localparam integer WAY = RAM % WAYS;
+      wire [  ENTRY_W-1:0] entry = u_oid.g_way[RAM].u_ram.mem_reg[BUCKET];
+      wire [`BW_CRC_W-1:0] crc0;
+      wire [`BW_CRC_W-1:0] crc1;
+      bw_oid_hash u_hash (
+          .session(entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W]),
+          .coid   (entry[`BW_HANDLE_W+:`BW_COID_W]),
+          .crc0   (crc0),
+          .crc1   (crc1)
+      );
+      wire [BUCKET_W-1:0] home = (TABLE == 1) ? crc1[BUCKET_W-1:0] : crc0[BUCKET_W-1:0];
+      assign slot_valid[g] = entry[ENTRY_W-1];
+      assign slot_key[g] = entry[`BW_HANDLE_W+:`BW_COID_W];
+      assign slot_placed[g] = (home == BUCKET) &&
+          (entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W] == {`BW_SESSION_W{1'b0}});
+      assign slot_handle_ok[g] = entry[`BW_HANDLE_W-1:0] ==
+          ((slot_key[g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
+      assign slot_location[g] = {1'b0, TABLE[0], BUCKET[`BW_OID_LOC_W-5:0], WAY[1:0]};
+    end
+    for (g = 0; g < STASH_SLOTS; g = g + 1) begin : g_stash
+      assign slot_valid[SLOTS+g] = u_oid.u_stash.valid_reg[g];
+      assign slot_key[SLOTS+g] = u_oid.u_stash.coid_reg[g];
+      assign slot_placed[SLOTS+g] = (u_oid.u_stash.session_reg[g] == {`BW_SESSION_W{1'b0}});
+      assign slot_handle_ok[SLOTS+g] = u_oid.u_stash.handle_reg[g] ==
+          ((slot_key[SLOTS+g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
+      assign slot_location[SLOTS+g] = {1'b1, {(`BW_OID_LOC_W - 4) {1'b0}}, g[2:0]};
+    end
+  endgenerate
+
+  reg watch_in_table;
+  reg [`BW_OID_LOC_W-1:0] watch_location;
+  reg table_distinct;
+  reg [3:0] stash_count;
+  integer a;
+  integer b;
+
+  always @(*) begin
+    watch_in_table = 1'b0;
+    watch_location = {`BW_OID_LOC_W{1'b0}};
+    table_distinct = 1'b1;
+    stash_count = 4'd0;
+    for (a = 0; a < ALL_SLOTS; a = a + 1) begin
+      if (slot_valid[a] && (slot_key[a] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg})) begin
+        watch_in_table = 1'b1;
+        watch_location = slot_location[a];
+      end
+      for (b = a + 1; b < ALL_SLOTS; b = b + 1) begin
+        if (slot_valid[a] && slot_valid[b] && (slot_key[a] == slot_key[b])) table_distinct = 1'b0;
+      end
+    end
+    for (a = 0; a < STASH_SLOTS; a = a + 1) stash_count = stash_count + {3'd0, slot_valid[SLOTS+a]};
+  end
+
+  always @(*) begin
+    if (first_reg) begin
+      for (a = 0; a < ALL_SLOTS; a = a + 1) begin
+        if (slot_valid[a]) begin
+          assume (slot_placed[a]);
+          assume (slot_handle_ok[a]);
+          assume ((slot_key[a] >> KEY_BITS) == {`BW_COID_W{1'b0}});
+        end
+      end
+      assume (table_distinct);
+      assume (u_oid.u_stash.used_reg == stash_count);
+      assume (u_oid.init_done_reg && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !u_oid.s3_lookup_reg);
+      assume (!u_oid.rsp_valid_reg && !u_oid.loc_valid_reg && !u_oid.res_valid_reg);
+      assume (u_oid.u_chain.state_reg == 3'd0);
+      assume (pend_count_reg == {PENDING_W{1'b0}});
+      assume (!owed_reg && !reserve_pending_reg && !moved_reg);
+      assume (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
+      assume (present_reg == watch_in_table);
+      assume (shadow_location_reg == watch_location);
+    end
+  end
+
+  // Hold the watched key in exactly one place while it is live, and in none otherwise,
+  // whenever no write is under way
+  reg [4:0] watch_count;
+  wire table_idle = !u_oid.chain_busy && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !loc_valid;
+
+  always @(*) begin
+    watch_count = 5'd0;
+    for (a = 0; a < ALL_SLOTS; a = a + 1) begin
+      if (slot_valid[a] && (slot_key[a] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}))
+        watch_count = watch_count + 5'd1;
+    end
+  end
+
+  always @(*) begin
+    if (!first_reg && table_idle) begin
+      assert (watch_count == {4'd0, present_reg});
+      if (present_reg) assert (watch_location == shadow_location_reg);
+    end
+  end
+
+  // Reach an eviction and a stash write from the starting table
+  always @(*) begin
+    cover (u_oid.chain_notice_valid && u_oid.chain_write);
+    cover (u_oid.chain_stash_write);
+  end
+`endif
 
   // Find the watched key exactly while it is live, at the place last reported
   always @(*) begin

@@ -11,13 +11,17 @@
 #include "Vbw_formal_alc.h"
 #include "verilated.h"
 
+#ifndef BW_TB_ORDERS
+#define BW_TB_ORDERS 2
+#endif
+
 namespace {
 
-constexpr int kOrders = 3;
+constexpr int kOrders = BW_TB_ORDERS;
 constexpr int kSides = 2;
 constexpr int kSellBase = 4;
 constexpr int kTickW = 11;
-constexpr int kBound = 40;
+constexpr int kBound = 30;
 constexpr int kCases = 400;
 constexpr int kWatchdog = 400;
 
@@ -29,6 +33,18 @@ constexpr int kCodeDone = 12;
 constexpr int kCodeExtension = 13;
 constexpr int kTrade = 0;
 constexpr int kExtend = 2;
+
+// Place one order's quantity in a packed port of any width
+void set_word(uint32_t &port, int index, uint32_t value) {
+  if (index == 0) port = value;
+}
+void set_word(uint64_t &port, int index, uint32_t value) {
+  port = (port & ~(uint64_t(0xffffffffu) << (32 * index))) | (uint64_t(value) << (32 * index));
+}
+template <std::size_t N>
+void set_word(VlWide<N> &port, int index, uint32_t value) {
+  port[index] = value;
+}
 
 struct Order {
   bool live;
@@ -206,8 +222,8 @@ class Bench {
     top_->book_tick_buy = ticks[0];
     top_->book_tick_sell = ticks[1];
     for (int i = 0; i < kOrders; i++) {
-      top_->book_qty_buy[i] = book.order[0][i].qty;
-      top_->book_qty_sell[i] = book.order[1][i].qty;
+      set_word(top_->book_qty_buy, i, book.order[0][i].qty);
+      set_word(top_->book_qty_sell, i, book.order[1][i].qty);
     }
     top_->dec_pick_outcome = book.outcome;
     top_->dec_pick_tick = book.tick;

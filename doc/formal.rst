@@ -1,0 +1,156 @@
+=============
+Formal proofs
+=============
+
+Three units carry proofs at small sizes: the order store's handle free list
+(``bw_ost_free``), the order-ID table (``bw_oid``) and allocation (``bw_alc``). Each
+proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
+inputs from free variables, and turns the free variables into legal stimulus itself,
+so a requester rule is enforced by gating and not by an assumption on the inputs.
+The properties are immediate assertions, because the proof front end takes no
+sequences, and the same harness carries each of them a second time as a concurrent
+assertion. That second form is compiled only for simulation.
+
+You run every proof with ``make formal``. Each ``.sby`` file is one job, and
+``make formal`` stops at the first job that does not end in PASS, so an undecided
+or bounded-out job counts as a failure.
+
+Proofs
+======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit and size
+     - Engine
+     - Depth
+     - Result
+   * - ``bw_formal_free``
+     - ``bw_ost_free``, ``NUM_ORDERS`` = 4
+     - PDR
+     - unbounded
+     - PASS
+   * - ``bw_formal_oid``
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, from reset
+     - BMC
+     - 22 cycles
+     - PASS
+   * - ``bw_formal_oid_table``
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, from any consistent idle table
+     - BMC
+     - 14 cycles
+     - PASS
+   * - ``bw_formal_alc``
+     - ``bw_alc``, one order per side
+     - BMC
+     - 28 cycles, which covers the whole job
+     - PASS
+   * - ``bw_formal_alc_two``
+     - ``bw_alc``, two orders per side
+     - BMC
+     - 21 cycles
+     - PASS
+
+Handle free list
+----------------
+
+The harness takes a handle only when the list offers one (``ready`` and
+``available``), and gives back only a handle that it holds, never in the cycle of a
+take. It keeps the set of live handles in a shadow register. The proof states that:
+
+* a handle handed out is in range and not live;
+* the free count plus the live count equals ``NUM_ORDERS``;
+* when ``ready`` is high, ``available`` is high exactly when a handle is free;
+* when exactly one handle is free, it is the one offered, so a freed handle comes
+  back.
+
+PDR finds an inductive invariant, so the result holds for every trace. The same
+harness was also proved at ``NUM_ORDERS`` = 8, which takes about four minutes and
+is left out of ``make formal``.
+
+Order-ID table
+--------------
+
+The harness follows the order store's rules: no lookup while an insert is owed or a
+reserving lookup is in flight, an insert or release only when one is owed and only
+for the reserved key, and no delete in the three cycles after an insert, because the
+order store learns a new location from the notice first. Deletes name any way or
+stash location. One watched key, chosen during reset, carries handle 1 and every
+other key handle 0, so the location notices show where the watched key is. The proof
+states that:
+
+* a lookup of the watched key finds it exactly while it is live (inserted and not
+  deleted at its current location), with handle 1, at the location last reported, and
+  never with ``rsp_full``;
+* ``stash_used`` never exceeds 8, and a response never comes without a lookup.
+
+A second copy of the key would survive the delete of the first, and the next lookup
+would then find the key after its delete, so the first property also rules out
+duplicates. The proof narrows the session to 1 bit, the client order ID to 4 bits
+and the handle to 2 bits through the width defines. The hash of a narrow key equals
+the hash of the same key zero-extended to full width, so the placement is the one of
+the full-size table.
+
+Filling both buckets of a key takes eight inserts, and each insert costs a lookup
+round trip, so a run from reset reaches no displacement chain within a depth that
+the solver can finish. The second job therefore starts from any idle state that a
+table can be in: every valid way entry sits in a bucket of its own hash, no key is
+held twice in the ways and the stash, every handle follows the watched key, the stash
+count matches its valid bits, and the pipeline, the chain and the requester are idle.
+Every reachable idle state meets these conditions. From there the first insert can
+meet two full buckets and start a displacement chain at once. Because a lookup after
+a chain would come too late for the depth, this job also reads the way RAMs and the
+stash directly and asserts, whenever no write is under way, that the watched key is
+held in exactly one place while it is live, at the location last reported, and
+nowhere otherwise. Within 14 cycles an insert can place its key, evict one entry and
+move that entry to a free way in its other bucket, and the check then sees the final
+table. Each further eviction takes three cycles, and a chain that runs to its bound
+of eight evictions and ends in the stash takes about 31 cycles, so longer chains and
+the stash write at the end of a chain are covered by the simulation only. Stash
+entries that are already in the starting table are found and deleted within the
+proof.
+
+Allocation
+----------
+
+The harness fixes a book during reset: per side, up to ``ORDERS`` orders, each live
+or not, in the market queue or on a level, with a tick and a non-zero quantity. It
+answers the walkers' bitmap, level, queue-total and order reads one cycle after each
+request from that book, and offers one decision right after reset, with a free
+outcome, uncross tick and price source and with the volume equal to the smaller of
+what each side offers at the uncross tick. It holds ``m_op_ready`` low at most one
+cycle in a row (``PERIOD`` = 2), and commits each ``FENCE`` two cycles after it is
+sent. The walkers' read ports are always ready, since their arbitration belongs to
+the storage units. The proof states that:
+
+* every ``FILL`` belongs to a trade, comes after the auction op and before the fence,
+  and names an order on the executable side of the price that was not filled before,
+  with a fill of at least 1 and at most its quantity;
+* at the ``DONE`` op each side's fills sum to the volume, and the fence came first
+  exactly for a trade;
+* the ``DONE`` op is sent within ``BOUND`` cycles of the decision.
+
+With one order per side and a bound of 25 cycles, a depth of 28 cycles covers the
+decision in the first cycle after reset and the whole bound, so all three properties
+are decided for every book, decision and stall pattern of that size. The same job
+fails with a bound of 20, and it fails when the walker fills the marginal order in
+full, so neither the bound nor the volume check is vacuous. With two orders per side
+the job runs to 21 cycles, which checks every fill that a job issues within that
+time but leaves the bound and the final volume check to the simulation. Both jobs
+narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bits.
+Purge jobs are not part of these proofs.
+
+Simulation
+==========
+
+Each harness also runs in the simulator as a unit test (``bw_formal_free``,
+``bw_formal_oid`` and ``bw_formal_alc`` under ``dv/unit``), where a C++ testbench
+drives random stimulus and checks the unit against its own reference: the set of
+live handles, the set of live keys as each lookup was accepted, and the fills that
+price-time priority gives for each random book. The concurrent forms of the
+properties are checked in the same runs. The simulations use the full widths, 16
+handles for the free list, 6-bit keys for the order-ID table and two orders per side
+for allocation, so they also reach full tables, displacement chains that end in the
+stash, and full allocations. The allocation bound of 30 cycles at two orders per side
+is checked there only. The slowest of 800 random jobs took 27 cycles.
