@@ -187,7 +187,8 @@ Requirement corner cases and features
      - Purge order over every queue and level of both sides, empty tables after
    * - Close command meeting held records
      - ``close_held``
-     - Held records replayed before the close, then purge and closed
+     - ``PHASE`` reads uncross when the close is written; held records replayed
+       before the close, then purge and closed
    * - Reopen after hand-off
      - ``reopen``
      - Band and reference unchanged (a new staged reference is ignored), residual
@@ -208,6 +209,9 @@ Requirement corner cases and features
    * - Command written while earlier records wait behind a stalled egress
      - ``command_backlog``
      - The command's state message follows every record accepted before it
+   * - Staging writes and a second command while a command is in flight
+     - ``command_busy``
+     - ``pslverr`` on each, staged values unchanged, ``CONFIG_ERROR`` raised
    * - Cancels that empty a level, and rejected adds
      - ``reject_keeps_book``
      - ``LEVELS_LIVE`` after each step

@@ -197,6 +197,8 @@ class Model {
   void frame(const std::vector<Beat>& beats, uint64_t stamp);
   // A CMD write: returns the expected pslverr. Issued commands enter the record path
   int cmd_write(uint32_t value, uint64_t now, bool* refused);
+  // A CMD write refused because a command is in flight
+  void note_refused_command() { irq_raw_ |= 1u << IRQ_CONFIG_ERROR; }
   // Other register accesses: returns the expected pslverr
   bool reg_write(uint32_t addr, uint32_t data, uint32_t strb);
   // Whether an address is a register

@@ -368,6 +368,8 @@ void Interpreter::execute(const Line& line) {
     // Raw CMD write, checked for pslverr by the model
     h_.wait_command_idle();
     h_.apb_write(bw::REG_CMD, uint32_t(number_of(line.words.at(1))));
+  } else if (verb == "refused") {
+    h_.apb_write_refused(uint32_t(number_of(line.words.at(1))), uint32_t(number_of(line.words.at(2))));
   } else if (verb == "tod_step") {
     h_.set_tod_step(number_of(line.words.at(1)));
   } else if (verb == "size") {

@@ -349,6 +349,27 @@ bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
   return apb_err_;
 }
 
+void Harness::apb_write_refused(uint32_t addr, uint32_t data) {
+  io_.psel = 1;
+  io_.penable = 0;
+  io_.pwrite = 1;
+  io_.paddr = uint16_t(addr);
+  io_.pwdata = data;
+  io_.pstrb = 0xF;
+  tick();
+  io_.penable = 1;
+  apb_done_ = false;
+  for (int waits = 0; waits < kApbTimeout && !apb_done_; ++waits) tick();
+  io_.psel = 0;
+  io_.penable = 0;
+  io_.pwrite = 0;
+  char text[96];
+  std::snprintf(text, sizeof text, "APB write of 0x%03x = 0x%08x while a command is in flight", addr, data);
+  if (!apb_done_) error(std::string(text) + " never completed");
+  if (!apb_err_) error(std::string(text) + " did not answer pslverr");
+  if (addr == bw::REG_CMD) model_->note_refused_command();
+}
+
 bool Harness::read_check(uint32_t addr, const char* name) {
   uint32_t expected = 0;
   if (!model_->reg_read(addr, &expected)) return true;

@@ -104,6 +104,8 @@ class Harness {
   uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
   bool apb_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
   bool read_check(uint32_t addr, const char* name);
+  // A write that the block must refuse for a reason the model does not time
+  void apb_write_refused(uint32_t addr, uint32_t data);
   void check_registers();
 
   // Commands
