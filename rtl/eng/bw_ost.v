@@ -1141,8 +1141,9 @@ module bw_ost #(
   // write to its location, on any write to it and when the cache takes it, and
   // none is taken while a newer value is held here or a write to it was
   // accepted during the read.
-  localparam integer SNOOP_ENTRIES = 4;
-  localparam integer SNOOP_INDEX_W = 2;
+  // The allocation walkers read levels up to about twenty ahead of their fills
+  localparam integer SNOOP_ENTRIES = 32;
+  localparam integer SNOOP_INDEX_W = 5;
   localparam integer WRITE_HISTORY = 6;
 
   reg [SNOOP_ENTRIES-1:0] snoop_valid_reg;
