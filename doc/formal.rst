@@ -13,7 +13,8 @@ assertion. That second form is compiled only for simulation.
 
 You run every proof with ``make formal``. Each ``.sby`` file is one job, and
 ``make formal`` stops at the first job that does not end in PASS, so an undecided
-or bounded-out job counts as a failure.
+or bounded-out job counts as a failure. The five jobs take about four minutes in all
+on 8 cores.
 
 Proofs
 ======
@@ -66,8 +67,8 @@ take. It keeps the set of live handles in a shadow register. The proof states th
   back.
 
 PDR finds an inductive invariant, so the result holds for every trace. The same
-harness was also proved at ``NUM_ORDERS`` = 8, which takes about four minutes and
-is left out of ``make formal``.
+harness was also proved at ``NUM_ORDERS`` = 8, which takes about three minutes
+and is left out of ``make formal``.
 
 Order-ID table
 --------------
@@ -109,7 +110,8 @@ table. Each further eviction takes three cycles, and a chain that runs to its bo
 of eight evictions and ends in the stash takes about 31 cycles, so longer chains and
 the stash write at the end of a chain are covered by the simulation only. Stash
 entries that are already in the starting table are found and deleted within the
-proof.
+proof. The job fails when the chain drops the entry it moves into a free way, so
+the check does see the table that a chain leaves.
 
 Allocation
 ----------
@@ -137,9 +139,11 @@ are decided for every book, decision and stall pattern of that size. The same jo
 fails with a bound of 20, and it fails when the walker fills the marginal order in
 full, so neither the bound nor the volume check is vacuous. With two orders per side
 the job runs to 21 cycles, which checks every fill that a job issues within that
-time but leaves the bound and the final volume check to the simulation. Both jobs
+time and the volume only for jobs that end within it, so the bound and most volume
+checks at that size rest on the simulation. Both jobs
 narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bits.
-Purge jobs are not part of these proofs.
+Purge jobs, through-band orders and orders outside the band are not part of these
+proofs.
 
 Simulation
 ==========

@@ -55,12 +55,12 @@ module bw_formal_alc #(
   localparam [HANDLE_W-1:0] SELL_BASE = 4;
   localparam integer SLOT_W = (ORDERS > 2) ? 2 : 1;
 
-  // Start the proof in reset
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
   reg first_reg = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
+  // Start the proof in reset
   always @(posedge clk) first_reg <= 1'b0;
 
   always @(*) begin

@@ -23,12 +23,12 @@ module bw_formal_free #(
   localparam integer COUNT_W = ORDER_W + 1;
   localparam [COUNT_W-1:0] ALL_ORDERS = NUM_ORDERS[COUNT_W-1:0];
 
-  // Start the proof in reset
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
   reg first_reg = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
+  // Start the proof in reset
   always @(posedge clk) first_reg <= 1'b0;
 
   always @(*) begin

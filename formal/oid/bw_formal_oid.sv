@@ -46,12 +46,12 @@ module bw_formal_oid #(
   localparam [`BW_HANDLE_W-1:0] WATCH_HANDLE = 1;
   localparam [`BW_HANDLE_W-1:0] OTHER_HANDLE = 0;
 
-  // Start the proof in reset
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
   reg first_reg = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
+  // Start the proof in reset, or out of reset from a consistent table
   always @(posedge clk) first_reg <= 1'b0;
 
 `ifndef BW_PROOF_TABLE
@@ -231,8 +231,11 @@ module bw_formal_oid #(
       localparam integer TABLE = RAM / WAYS;
       localparam integer WAY = RAM % WAYS;
       wire [  ENTRY_W-1:0] entry = u_oid.g_way[RAM].u_ram.mem_reg[BUCKET];
+      // Only the bucket bits of each hash are compared
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [`BW_CRC_W-1:0] crc0;
       wire [`BW_CRC_W-1:0] crc1;
+      /* verilator lint_on UNUSEDSIGNAL */
       bw_oid_hash u_hash (
           .session(entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W]),
           .coid   (entry[`BW_HANDLE_W+:`BW_COID_W]),
@@ -242,7 +245,7 @@ module bw_formal_oid #(
       wire [BUCKET_W-1:0] home = (TABLE == 1) ? crc1[BUCKET_W-1:0] : crc0[BUCKET_W-1:0];
       assign slot_valid[g] = entry[ENTRY_W-1];
       assign slot_key[g] = entry[`BW_HANDLE_W+:`BW_COID_W];
-      assign slot_placed[g] = (home == BUCKET) &&
+      assign slot_placed[g] = (home == BUCKET[BUCKET_W-1:0]) &&
           (entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W] == {`BW_SESSION_W{1'b0}});
       assign slot_handle_ok[g] = entry[`BW_HANDLE_W-1:0] ==
           ((slot_key[g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
