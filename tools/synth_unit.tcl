@@ -43,7 +43,10 @@ foreach word $param_words {
 
 # Elaborate at the layout size
 read_rtl -top $top -include $root/rtl -define BW_SRAM_MACROS=1 {*}$params {*}$sources
-set_design_rules -same_polarity
+
+# Keep every macro the RAM wrappers place, read or not, so that the layout and
+# the equivalence reference hold the same macros
+set_design_rules -same_polarity -keep_macros
 link_design $top
 read_sdc $sdc
 
