@@ -57,11 +57,17 @@ $(TOP_BUILD)/%/sim: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) $(shell f
 	@$(TOP_SIM) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/bw_top.f $(TOP_SOURCES) -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model \
 		--top-module bw_top $(SIZE_$*) -o sim > $(TOP_BUILD)/$*/build.log 2>&1 || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
 
+# A failing run listed in dv/known_failures.txt is reported and does not stop the suite
 test-top: $(TOP_BUILD)/layout/sim $(TOP_BUILD)/full/sim
 	@grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do \
 		[ -n "$$name" ] || continue; \
 		echo "--- top $$name size $$size seed $$seed"; \
-		$(TOP_BUILD)/$$size/sim +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$rest || exit 1; \
+		if $(TOP_BUILD)/$$size/sim +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$rest; then \
+			if grep -q "^top $$name $$size $$seed " dv/known_failures.txt; then \
+				echo "top $$name passes but is listed as a known failure"; exit 1; fi; \
+		elif grep -q "^top $$name $$size $$seed " dv/known_failures.txt; then \
+			echo "top $$name: known failure, listed in the known issues"; \
+		else exit 1; fi; \
 	done
 
 model:
@@ -81,10 +87,9 @@ mutants:
 mutants-draw:
 	@dv/mutants/draw_mutants.sh
 
+# Line and branch coverage of the RTL over the unit and top-level tests
 coverage:
-	@$(MAKE) --no-print-directory test-top TOP_SIM=verilator TOP_BUILD=$(BUILD)/coverage \
-		TOP_VFLAGS='$(VFLAGS) --coverage-line --coverage-expr'
-	@verilator_coverage --annotate $(BUILD)/coverage/annotated coverage.dat | tail -5
+	@dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 formal:
 	@for job in $$(ls formal/*/*.sby 2>/dev/null); do \

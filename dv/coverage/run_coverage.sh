@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Build every unit test and the top-level tests with coverage, run them, and report
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+out=$(realpath -m "${1:-build/coverage}")
+flags=(--cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique
+  --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j "$(nproc)" --coverage-line)
+mkdir -p "$out/data"
+rm -f "$out"/data/*.dat
+
+# Run one simulation in a folder of its own, keeping its data file
+run() {
+  local name=$1 sim=$2
+  shift 2
+  mkdir -p "$out/run/$name"
+  (cd "$out/run/$name" && "$sim" "$@" > log.txt 2>&1) || echo "coverage run $name failed (see $out/run/$name/log.txt)"
+  [ -f "$out/run/$name/coverage.dat" ] && cp "$out/run/$name/coverage.dat" "$out/data/$name.dat"
+  return 0
+}
+
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  echo "coverage build $unit"
+  extra=()
+  [ -f "$dir/vflags" ] && mapfile -t extra < "$dir/vflags"
+  verilator "${flags[@]}" -Mdir "$out/unit/$unit" -f "rtl/$unit.f" $(ls "dv/sva/${unit}_checker.sv" 2>/dev/null) \
+    $(ls "$dir"*.sv "$dir"*.cpp 2>/dev/null) "${extra[@]}" -o sim > "$out/unit-$unit.log" 2>&1 || {
+    echo "coverage build of $unit failed"
+    exit 1
+  }
+  for seed in $(cat "$dir/seeds"); do
+    run "unit_${unit}_$seed" "$out/unit/$unit/sim" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+  done
+done
+
+echo "coverage build top"
+top_sources=$(ls dv/sva/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
+verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \
+  -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512 \
+  -o sim > "$out/top.log" 2>&1 || {
+  echo "coverage build of the top level failed"
+  exit 1
+}
+grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do
+  [ "$size" = layout ] || continue
+  run "top_${name}_$seed" "$out/top/sim" +test="$name" +seed="$seed" +cases="$PWD/dv/tests/cases" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" $rest
+done
+
+python3 dv/coverage/cov_report.py dv/coverage/exclusions.txt "$out"/data/*.dat | tee "$out/report.txt"
