@@ -55,16 +55,6 @@ module bw_ost #(
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_free_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_read_entry,
 
-    // Level walker responses, kept while they match the table
-    input wire                       lvl_walk_buy_rsp_valid,
-    input wire                       lvl_walk_buy_rsp_found,
-    input wire [  `BW_LVL_LOC_W-1:0] lvl_walk_buy_rsp_location,
-    input wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_buy_rsp_entry,
-    input wire                       lvl_walk_sell_rsp_valid,
-    input wire                       lvl_walk_sell_rsp_found,
-    input wire [  `BW_LVL_LOC_W-1:0] lvl_walk_sell_rsp_location,
-    input wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_sell_rsp_entry,
-
     // Bitmap
     output wire                   bmp_req_valid,
     input  wire                   bmp_req_ready,
@@ -276,9 +266,6 @@ module bw_ost #(
 
   wire walk_any;
   wire order_read;
-  wire snoop_hit;
-  wire snoop_use;
-  wire [`BW_LVL_ENTRY_W-1:0] snoop_entry;
   wire prev_read;
   wire wait_done;
   wire chain_read;
@@ -512,8 +499,7 @@ module bw_ost #(
 
   // Cancel, fill and purge: remove quantity from the order and its queue
 
-  wire [`BW_LVL_ENTRY_W-1:0] rem_level = snoop_use ? snoop_entry :
-      (read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry :
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level = (read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry :
       level_entry_reg[order_side_now];
   wire [`BW_AGG_ENTRY_W-1:0] rem_totals = (agg_rsp_valid && (pending_side_reg == order_side_now)) ? agg_rsp_entry :
       totals_entry_reg[order_side_now];
@@ -550,8 +536,7 @@ module bw_ost #(
   );
 
   // Cache hits for the order just read
-  wire rem_cache_hit = level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location);
-  wire rem_level_hit = !rem_in_band || rem_cache_hit || snoop_hit;
+  wire rem_level_hit = !rem_in_band || (level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location));
   wire rem_totals_hit = totals_valid_reg[order_side_now] && (totals_instr_reg[order_side_now] == order_instr_now);
   wire rem_deletes = rem_complete;
   wire rem_instr_bad = op_is_cancel && (order_instr_now != op_instr);
@@ -577,18 +562,12 @@ module bw_ost #(
   wire flush_totals = op_is_notice && (totals_dirty_reg != 2'b00);
   wire in_issue = (state_reg == S_ISSUE);
   wire in_read = (state_reg == S_READ);
-  // Ops with a notice also wait for the victim write-backs, so their notice
-  // follows every write of the ops before them
-  wire victims_pending = level_wb_todo_reg || totals_wb_todo_reg;
-  wire issue_go = in_issue && !flush_level && !flush_totals && !(op_is_notice && victims_pending);
+  wire issue_go = in_issue && !flush_level && !flush_totals;
 
   // Store reads wait for walkers, location notices, the deferred link and
   // inserts whose notices are still arriving
   wire oid_settled = (insert_age_reg == 2'd0) && oid_req_ready && !oid_loc_valid;
-  // A level victim may still wait for its write-back when the next order is read,
-  // but never two at once
-  wire level_victim_free;
-  wire read_port_free = !walk_any && !oid_loc_valid && !link_pending_reg && level_victim_free;
+  wire read_port_free = !walk_any && !oid_loc_valid && !link_pending_reg;
   wire cancel_read = issue_go && op_is_cancel && result_now && found_now && read_port_free;
   wire fill_read = issue_go && (op_is_fill || op_is_purge) && read_port_free && oid_settled;
   assign order_read = cancel_read || fill_read || chain_read;
@@ -600,9 +579,7 @@ module bw_ost #(
   wire new_totals_for_add = issue_go && op_is_add && !add_totals_hit;
   wire read_ok = in_read && !rem_instr_bad;
   wire new_level_read = read_ok && !rem_level_hit;
-  wire new_level_wb = read_ok && rem_in_band && !rem_cache_hit && level_valid_reg[order_side_now] &&
-      level_dirty_reg[order_side_now];
-  assign snoop_use = read_ok && rem_in_band && !rem_cache_hit && snoop_hit;
+  wire new_level_wb = new_level_read && level_valid_reg[order_side_now] && level_dirty_reg[order_side_now];
   wire new_totals_read = (read_ok && !rem_totals_hit) || new_totals_for_add;
   wire new_totals_wb = new_totals_read && (read_ok ? (totals_valid_reg[order_side_now] && totals_dirty_reg[order_side_now]) :
       (totals_valid_reg[op_side] && totals_dirty_reg[op_side]));
@@ -636,12 +613,9 @@ module bw_ost #(
   wire flush_level_side = !flush_level_mask[0];
   wire level_from_queue = level_write_valid_reg;
   wire level_from_flush = !level_from_queue && in_issue && flush_level;
-  // No order is read while a victim waits, so a read never passes a write-back
-  // of its own location
   wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
   wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
   wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb && want_level_probe;
-  assign level_victim_free = !want_level_wb || (level_from_wb && lvl_req_ready);
   assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read || level_from_probe;
   wire level_fire = lvl_req_valid && lvl_req_ready;
 
@@ -657,9 +631,6 @@ module bw_ost #(
     end else if (level_from_flush) begin
       lvl_req_location = level_location_reg[flush_level_side];
       lvl_req_entry    = level_entry_reg[flush_level_side];
-    end else if (level_from_wb && new_level_wb) begin
-      lvl_req_location = level_location_reg[order_side_now];
-      lvl_req_entry    = level_entry_reg[order_side_now];
     end else if (level_from_wb) begin
       lvl_req_location = victim_level_location_reg;
       lvl_req_entry    = victim_level_entry_reg;
@@ -685,11 +656,7 @@ module bw_ost #(
     agg_req_instrument = totals_instr_reg[flush_totals_side];
     agg_req_side       = flush_totals_side;
     agg_req_entry      = totals_entry_reg[flush_totals_side];
-    if (totals_from_wb && new_totals_wb) begin
-      agg_req_instrument = totals_instr_reg[want_side];
-      agg_req_side       = want_side;
-      agg_req_entry      = totals_entry_reg[want_side];
-    end else if (totals_from_wb) begin
+    if (totals_from_wb) begin
       agg_req_instrument = victim_totals_instr_reg;
       agg_req_side       = victim_totals_side_reg;
       agg_req_entry      = victim_totals_entry_reg;
@@ -1018,7 +985,6 @@ module bw_ost #(
 
       // Reads fill the entry of their side
       if (read_capture) level_valid_reg[pending_side_reg] <= 1'b1;
-      if (snoop_use) level_valid_reg[order_side_now] <= 1'b1;
       if (agg_rsp_valid) totals_valid_reg[pending_side_reg] <= 1'b1;
 
       // Flushed entries are dropped
@@ -1051,10 +1017,6 @@ module bw_ost #(
     if (read_capture) begin
       level_entry_reg[pending_side_reg] <= lvl_rsp_read_entry;
       level_location_reg[pending_side_reg] <= pending_location_reg;
-    end
-    if (snoop_use) begin
-      level_entry_reg[order_side_now] <= snoop_entry;
-      level_location_reg[order_side_now] <= order_level_location;
     end
     if (agg_rsp_valid) begin
       totals_entry_reg[pending_side_reg] <= agg_rsp_entry;
@@ -1135,107 +1097,6 @@ module bw_ost #(
       {1'b0, held_removed_stash[2]};
   assign level_held_created = level_write_valid_reg && level_write_create_reg;
   assign stash_held_created = level_held_created && level_write_location_reg[`BW_LVL_LOC_STASH];
-
-  // Keep the level entries the walkers have just read, so a fill on a level of
-  // its own needs no read of its own. An entry is dropped when an add queues a
-  // write to its location, on any write to it and when the cache takes it, and
-  // none is taken while a newer value is held here or a write to it was
-  // accepted during the read.
-  // The allocation walkers read levels up to about twenty ahead of their fills
-  localparam integer SNOOP_ENTRIES = 32;
-  localparam integer SNOOP_INDEX_W = 5;
-  localparam integer WRITE_HISTORY = 6;
-
-  reg [SNOOP_ENTRIES-1:0] snoop_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] snoop_location_reg[0:SNOOP_ENTRIES-1];
-  reg [`BW_LVL_ENTRY_W-1:0] snoop_entry_reg[0:SNOOP_ENTRIES-1];
-  reg [SNOOP_INDEX_W-1:0] snoop_victim_reg;
-  reg [WRITE_HISTORY-1:0] history_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] history_location_reg[0:WRITE_HISTORY-1];
-
-  wire walk_rsp_valid = (lvl_walk_buy_rsp_valid && lvl_walk_buy_rsp_found) ||
-      (lvl_walk_sell_rsp_valid && lvl_walk_sell_rsp_found);
-  wire [`BW_LVL_LOC_W-1:0] walk_rsp_location = lvl_walk_buy_rsp_valid ? lvl_walk_buy_rsp_location :
-      lvl_walk_sell_rsp_location;
-  wire [`BW_LVL_ENTRY_W-1:0] walk_rsp_entry = lvl_walk_buy_rsp_valid ? lvl_walk_buy_rsp_entry :
-      lvl_walk_sell_rsp_entry;
-  wire level_write_fire = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
-
-
-  reg snoop_blocked;
-  reg [SNOOP_ENTRIES-1:0] snoop_match;
-  reg [SNOOP_ENTRIES-1:0] snoop_same;
-  reg [SNOOP_ENTRIES-1:0] snoop_drop;
-  reg [`BW_LVL_ENTRY_W-1:0] snoop_found_entry;
-  integer slot;
-  always @(*) begin
-    snoop_blocked = (level_write_fire && (lvl_req_location == walk_rsp_location)) ||
-        (level_valid_reg[0] && (level_location_reg[0] == walk_rsp_location)) ||
-        (level_valid_reg[1] && (level_location_reg[1] == walk_rsp_location)) ||
-        (level_wb_todo_reg && (victim_level_location_reg == walk_rsp_location)) ||
-        (level_write_valid_reg && (level_write_location_reg == walk_rsp_location)) ||
-        ((read_capture || snoop_use) &&
-         ((snoop_use ? order_level_location : pending_location_reg) == walk_rsp_location));
-    for (slot = 0; slot < WRITE_HISTORY; slot = slot + 1) begin
-      if (history_valid_reg[slot] && (history_location_reg[slot] == walk_rsp_location))
-        snoop_blocked = 1'b1;
-    end
-    snoop_found_entry = {`BW_LVL_ENTRY_W{1'b0}};
-    for (slot = 0; slot < SNOOP_ENTRIES; slot = slot + 1) begin
-      snoop_match[slot] = snoop_valid_reg[slot] && (snoop_location_reg[slot] == order_level_location);
-      snoop_same[slot] = snoop_valid_reg[slot] && (snoop_location_reg[slot] == walk_rsp_location);
-      snoop_drop[slot] = snoop_valid_reg[slot] &&
-          ((level_write_fire && (snoop_location_reg[slot] == lvl_req_location)) ||
-           (commit_fire && add_ok && add_in_band && (snoop_location_reg[slot] == add_level_location)) ||
-           ((read_capture || snoop_use) &&
-            (snoop_location_reg[slot] == (snoop_use ? order_level_location : pending_location_reg))));
-      if (snoop_match[slot]) snoop_found_entry = snoop_entry_reg[slot];
-    end
-  end
-
-  assign snoop_hit   = (snoop_match != {SNOOP_ENTRIES{1'b0}});
-  assign snoop_entry = snoop_found_entry;
-
-  // Take a walker response into the slot holding its location, else a free
-  // slot, else the next one in turn
-  wire snoop_take = walk_rsp_valid && walk_rsp_entry[`BW_LVL_VALID] && !snoop_blocked;
-  reg [SNOOP_INDEX_W-1:0] snoop_slot;
-  always @(*) begin
-    snoop_slot = snoop_victim_reg;
-    for (slot = SNOOP_ENTRIES - 1; slot >= 0; slot = slot - 1) begin
-      if (!snoop_valid_reg[slot]) snoop_slot = slot[SNOOP_INDEX_W-1:0];
-    end
-    for (slot = SNOOP_ENTRIES - 1; slot >= 0; slot = slot - 1) begin
-      if (snoop_same[slot]) snoop_slot = slot[SNOOP_INDEX_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      snoop_valid_reg   <= {SNOOP_ENTRIES{1'b0}};
-      snoop_victim_reg  <= {SNOOP_INDEX_W{1'b0}};
-      history_valid_reg <= {WRITE_HISTORY{1'b0}};
-    end else begin
-      snoop_valid_reg <= snoop_valid_reg & ~snoop_drop;
-      if (snoop_take) begin
-        snoop_valid_reg[snoop_slot] <= 1'b1;
-        if (snoop_valid_reg == {SNOOP_ENTRIES{1'b1}} && snoop_same == {SNOOP_ENTRIES{1'b0}})
-          snoop_victim_reg <= snoop_victim_reg + 1'b1;
-      end
-      history_valid_reg <= {history_valid_reg[WRITE_HISTORY-2:0], level_write_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snoop_take) begin
-      snoop_location_reg[snoop_slot] <= walk_rsp_location;
-      snoop_entry_reg[snoop_slot] <= walk_rsp_entry;
-    end
-    history_location_reg[0] <= lvl_req_location;
-    for (slot = 1; slot < WRITE_HISTORY; slot = slot + 1) begin
-      history_location_reg[slot] <= history_location_reg[slot-1];
-    end
-  end
 
   // Message queue
 
