@@ -13,7 +13,7 @@ assertion. That second form is compiled only for simulation.
 
 You run every proof with ``make formal``. Each ``.sby`` file is one job, and
 ``make formal`` stops at the first job that does not end in PASS, so an undecided
-or bounded-out job counts as a failure. The five jobs take about four minutes in all
+or bounded-out job counts as a failure. The six jobs take about eight minutes in all
 on 8 cores.
 
 Proofs
@@ -41,6 +41,11 @@ Proofs
      - ``bw_oid``, ``OID_BUCKETS`` = 2, from any consistent idle table
      - BMC
      - 14 cycles
+     - PASS
+   * - ``bw_formal_oid_chain``
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, one insert into any consistent idle table
+     - BMC
+     - 17 cycles
      - PASS
    * - ``bw_formal_alc``
      - ``bw_alc``, one order per side
@@ -106,9 +111,13 @@ stash directly and asserts, whenever no write is under way, that the watched key
 held in exactly one place while it is live, at the location last reported, and
 nowhere otherwise. Within 14 cycles an insert can place its key, evict one entry and
 move that entry to a free way in its other bucket, and the check then sees the final
-table. Each further eviction takes three cycles, and a chain that runs to its bound
-of eight evictions and ends in the stash takes about 31 cycles, so longer chains and
-the stash write at the end of a chain are covered by the simulation only. Stash
+table. The third job spends its depth on one insert: it starts from the same
+tables, sends the reserving lookup and then only the owed insert, and checks the
+same placement invariant for 17 cycles, which covers chains of up to two evictions.
+It fails when the second eviction of a chain leaves its entry in place.
+Each further eviction takes three cycles, and a chain that runs to its bound of eight
+evictions and ends in the stash takes about 31 cycles, so longer chains and the stash
+write at the end of a chain are covered by the simulation only. Stash
 entries that are already in the starting table are found and deleted within the
 proof. The job fails when the chain drops the entry it moves into a free way, so
 the check does see the table that a chain leaves.

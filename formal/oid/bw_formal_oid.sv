@@ -307,6 +307,15 @@ module bw_formal_oid #(
     end
   end
 
+`ifdef BW_PROOF_CHAIN
+  // Spend the depth on one insert: a reserving lookup first, then only the owed insert
+  always @(*) begin
+    assume (req_request);
+    assume (req_cmd == (first_reg ? `BW_OIDREQ_LOOKUP : `BW_OIDREQ_INSERT));
+    assume (req_reserve);
+  end
+`endif
+
   // Hold the watched key in exactly one place while it is live, and in none otherwise,
   // whenever no write is under way
   reg [4:0] watch_count;
