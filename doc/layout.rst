@@ -1,0 +1,336 @@
+======
+Layout
+======
+
+The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
+equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
+512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
+The whole block synthesizes to about 208,000 cells at that size, far past the
+40,000 cells that one run of the flow is meant to take, so every unit is placed
+and routed as its own top from one configuration and one set of constraints.
+
+You run the flow with::
+
+   make pnr
+
+or for some units only::
+
+   make pnr UNITS="bw_egr bw_csr bw_ing"
+
+``PNR_JOBS`` sets how many units run at once (2 by default). Every result stays in
+``build/pnr/<unit>/``. The run ends with one table and a line of the form
+``N passed, M failed``, and it exits non-zero when any unit fails. The tools that
+run each step are listed in ``tools/README.rst``.
+
+Flow
+====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Files
+     - What it does
+   * - Synthesis
+     - ``tools/synth_unit.tcl``
+     - Elaborates the unit at the layout size with the RAM wrappers mapped to the
+       ASAP7 fakeram and fakeregfile macros, writes the RTL reference for the
+       equivalence check, and synthesizes against the slow corner
+   * - Place and route
+     - ``syn/config.mk``, ``syn/unit.sdc``
+     - The stock OpenROAD flow scripts take the netlist as ``SYNTH_NETLIST_FILES``
+       and run floorplan, placement, clock tree, global and detailed routing,
+       fill and extraction
+   * - Corner report
+     - ``syn/unit_report.tcl``
+     - Reads the routed design with its extracted parasitics and reports setup and
+       hold slack at the WC and BC corners, and counts signal nets that have two
+       or more pins and no wire
+   * - Equivalence
+     - ``tools/eq_unit.sh``
+     - Proves the routed netlist equal to the RTL reference, with the macros
+       compared at their pins
+   * - Table
+     - ``syn/pnr_table.py``
+     - Collects the figures of each unit and decides pass or fail
+
+A unit passes when every step exits 0, the router reports no DRC violation, no
+net is left unrouted, all four slacks are zero or positive, and the equivalence
+checker proves the two netlists equal. A report that is missing, or a figure that
+cannot be read from it, fails the unit.
+
+The equivalence check compares the two designs from the end of a two-cycle reset
+(``rst_n`` low), because every control register of the design is reset and no
+behaviour before the first reset is specified. Where the reference holds an
+unknown value (a read past the end of an array, for example a RAM tile row that
+does not exist), the netlist may take any value there.
+
+Constraints
+===========
+
+``syn/unit.sdc`` is written in OpenROAD's SDC commands. It keeps the clock and the
+port budgets of the block constraints and applies them to the ports of every unit,
+as if each neighbour launched and captured in a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,500 ps (400 MHz)
+   * - Setup uncertainty
+     - 50 ps
+   * - Hold uncertainty
+     - 20 ps
+   * - Port clock ``clk_io`` (virtual)
+     - 2,500 ps, source latency 150 ps
+   * - Input delay, every input but ``clk``
+     - 600 ps maximum, 50 ps minimum, against ``clk_io``
+   * - Output delay, every output
+     - 600 ps maximum, 50 ps minimum, against ``clk_io``
+   * - Output load
+     - 2 fF
+
+The hold uncertainty is smaller than the setup uncertainty because a hold check
+compares one clock edge with itself, so the cycle-to-cycle jitter in the setup
+figure does not apply.
+
+The ports are timed against a virtual clock because the registers of the
+neighbouring unit sit behind a clock tree of their own. Against an ideal port
+clock, an input had to be padded by the whole insertion delay of the unit's tree
+(180 ps to 450 ps in the units with macros) before its first register, and that
+padding then cost setup on the same ports. The 150 ps source latency is about the
+insertion delay of the smaller units' trees. It makes the input setup budget and
+the output hold budget 150 ps tighter than an ideal clock would, and the input hold
+and output setup budgets as much looser.
+
+Layout settings
+===============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Platform
+     - ``asap7``, RVT cells
+   * - Corners
+     - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C), both timed for
+       setup and hold
+   * - Core utilization
+     - 40 %, except 5 % for ``bw_eng_arb``, whose 1,353 pins need a longer die edge
+   * - Placement density
+     - 0.55
+   * - Macro halo
+     - 2 um
+   * - Hold repair margin
+     - 10 ps
+   * - Clock tree skew limit
+     - 40 ps (an option of the router, in ``tools/pnr_unit.mk``)
+
+The skew limit matters in the units with macros. With the router's default limit
+of a tenth of the period, the trees of ``bw_ost`` and ``bw_prc`` left about 200 ps
+between the macro clock pins and the registers, and hold repair ran out of its
+buffer allowance.
+
+Results
+=======
+
+Every unit below was run by ``make pnr`` and passed: no DRC violation, every net
+routed, positive setup and hold slack at both corners, and the routed netlist
+proved equal to the RTL. Synthesized cells are counted before placement. Routed
+cells include the buffers that placement, the clock tree and timing repair add,
+and leave out tap and fill cells. Slack is the worst over the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - Macros
+     - Cell and macro area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted nets
+     - Equivalence
+   * - ``bw_egr``
+     - 7,186
+     - 7,914
+     - 0
+     - 1,158
+     - 1146
+     - 59
+     - 1475
+     - 7
+     - 0
+     - 0
+     - equal
+   * - ``bw_csr``
+     - 11,227
+     - 13,019
+     - 0
+     - 1,706
+     - 610
+     - 49
+     - 1098
+     - 11
+     - 0
+     - 0
+     - equal
+   * - ``bw_ing``
+     - 20,545
+     - 22,492
+     - 0
+     - 3,264
+     - 662
+     - 37
+     - 1194
+     - 16
+     - 0
+     - 0
+     - equal
+   * - ``bw_eng_arb``
+     - 467
+     - 1,847
+     - 0
+     - 164
+     - 905
+     - 74
+     - 1076
+     - 24
+     - 0
+     - 0
+     - equal
+   * - ``bw_agg``
+     - 5,418
+     - 8,381
+     - 4
+     - 7,334
+     - 1041
+     - 71
+     - 1148
+     - 21
+     - 0
+     - 0
+     - equal
+   * - ``bw_alc``
+     - 8,605
+     - 9,899
+     - 0
+     - 1,342
+     - 426
+     - 55
+     - 871
+     - 13
+     - 0
+     - 0
+     - equal
+   * - ``bw_bmp``
+     - 16,325
+     - 17,863
+     - 4
+     - 15,722
+     - 703
+     - 62
+     - 989
+     - 3
+     - 0
+     - 0
+     - equal
+   * - ``bw_unx``
+     - 16,115
+     - 18,270
+     - 0
+     - 2,638
+     - 428
+     - 43
+     - 1099
+     - 8
+     - 0
+     - 0
+     - equal
+   * - ``bw_oid``
+     - 8,574
+     - 13,117
+     - 24
+     - 83,518
+     - 237
+     - 45
+     - 1032
+     - 10
+     - 0
+     - 0
+     - equal
+   * - ``bw_lvl``
+     - 10,164
+     - 14,637
+     - 24
+     - 83,706
+     - 786
+     - 57
+     - 1035
+     - 15
+     - 0
+     - 0
+     - equal
+   * - ``bw_ost``
+     - 42,486
+     - 69,362
+     - 11
+     - 46,390
+     - 109
+     - 46
+     - 678
+     - 9
+     - 0
+     - 0
+     - equal
+   * - ``bw_prc``
+     - 45,791
+     - 60,098
+     - 4
+     - 14,744
+     - 353
+     - 30
+     - 1154
+     - 8
+     - 0
+     - 0
+     - equal
+   * - ``bw_ctl``
+     - 47,360
+     - 59,245
+     - 10
+     - 42,157
+     - 591
+     - 37
+     - 1240
+     - 10
+     - 0
+     - 0
+     - equal
+
+Units not run as a whole
+========================
+
+``bw_eng`` synthesizes to about 62,000 cells at the layout size, past the limit
+for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
+(``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
+their own. The wiring between them in ``bw_eng``, and between the units in
+``bw_top``, holds no logic and is not placed in this flow. ``bw_prc`` and
+``bw_ctl`` are also past 40,000 cells, but they are run whole because the flow
+closes them.
+
+Notes
+=====
+
+In ``bw_ost`` the displayed-quantity half of the order quantity RAM is written but
+never read at the unit's ports, so synthesis would remove that macro and the logic
+that feeds it. The unit synthesis keeps every macro that the RAM wrappers place, so
+that the layout holds the memories of the RTL and the equivalence check can pair
+each macro with its reference.
