@@ -13,7 +13,7 @@ assertion. That second form is compiled only for simulation.
 
 You run every proof with ``make formal``. Each ``.sby`` file is one job, and
 ``make formal`` stops at the first job that does not end in PASS, so an undecided
-or bounded-out job counts as a failure. The six jobs take about eight minutes in all
+or bounded-out job counts as a failure. The six jobs take about seven minutes in all
 on 8 cores.
 
 Proofs
