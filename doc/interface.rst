@@ -911,9 +911,8 @@ Where requests meet
    * - Ends of several instruments in one cycle
      - Lowest instrument first
    * - A command and records of its instrument
-     - A record whose last beat is accepted at least 32 cycles before the ``CMD``
-       write completes is ahead of the command, and one whose first beat is
-       accepted after it completes is behind it; between them the order is free
+     - A record whose last beat is accepted before the cycle in which the ``CMD``
+       write completes is ahead of the command, and every later record is behind it
    * - An uncross and other instruments' records
      - Free interleaving of their messages
    * - Held records and new records of the same instrument
