@@ -12,14 +12,14 @@ python3 dv/mutants/mutate.py candidates $(ls rtl/*/bw_*.v | grep -v -e '^rtl/com
 
 # Keep lines already in the table out of the draw
 if [ -f "$table" ]; then
-  cut -f3,4 "$table" | tail -n +2 | tr '\t' ':' > "$pool.used"
+  grep -v "^#" "$table" | tail -n +2 | cut -f3,4 | tr '\t' ':' > "$pool.used"
   grep -v -F -f "$pool.used" "$pool" > "$pool.free" || true
 else
   printf 'id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n' > "$table"
   cp "$pool" "$pool.free"
 fi
 
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(grep -v "^#" "$table" | tail -n +2 | wc -l) + 1))
 half=$((count / 2))
 for kind in control data; do
   grep ":$kind\$" "$pool.free" | shuf -n "$half" --random-source=<(yes "bellwort-$kind-$next") |
@@ -30,7 +30,7 @@ for kind in control data; do
         "$operator" "$old" "$new" "$unit" >> "$table"
       next=$((next + 1))
     done
-  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next=$(($(grep -v "^#" "$table" | tail -n +2 | wc -l) + 1))
 done
 rm -f "$pool" "$pool.used" "$pool.free"
-echo "mutant table: $(($(wc -l < "$table") - 1)) rows"
+echo "mutant table: $(($(grep -v "^#" "$table" | wc -l) - 1)) rows"

@@ -18,7 +18,7 @@ OPERATORS = [
     ("lt-to-gt", r"(?<=[\w)\]]) < (?=[\w(])", " > "),
 ]
 
-SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|`|integer|genvar|\.|end|begin)")
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|`|integer|genvar|\.|end|begin|for \()")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|done|fire|grant|full|empty|count)\b|_valid|_ready|state_")
 
 

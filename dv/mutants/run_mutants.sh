@@ -24,8 +24,12 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
+if number > len(lines) or lines[number - 1].strip() != old:
+    # The line moved: take the one line that still holds the drawn text
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    number = matches[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
@@ -46,7 +50,7 @@ PY
 export -f run_one
 export out limit
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator old new test; do
+grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind operator old new test; do
   if grep -qx "$unit" "$active"; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   else
