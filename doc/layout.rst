@@ -318,13 +318,21 @@ and leave out tap and fill cells. Slack is the worst over the unit.
 Units not run as a whole
 ========================
 
-``bw_eng`` synthesizes to about 62,000 cells at the layout size, past the limit
+``bw_eng`` synthesizes to about 62,700 cells at the layout size, past the limit
 for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
 (``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
-their own. The wiring between them in ``bw_eng``, and between the units in
-``bw_top``, holds no logic and is not placed in this flow. ``bw_prc`` and
-``bw_ctl`` are also past 40,000 cells, but they are run whole because the flow
-closes them.
+their own. What ``bw_eng`` adds around them (the ``init_done`` gate and two small
+count adjustments) and the wiring of ``bw_top`` are not placed on their own.
+``bw_prc`` and ``bw_ctl`` are also past 40,000 cells, but they are run whole
+because the flow closes them.
+
+``make pnr UNITS=bw_eng`` runs the whole engine as one unit. It routes with no DRC
+violation and no unrouted net, its routed netlist is proved equal to the RTL, and
+hold is met at both corners, but it misses WC setup by 201 ps. Its clock tree
+reaches 0.91 ns to 0.99 ns, so every input is padded for hold by about 0.8 ns
+against the port clock, and that padding lands on port-to-register paths such as
+``lvl_scan_req_valid`` to ``u_lvl.s0_tick_reg[6]``. The unit list therefore leaves
+it out.
 
 Notes
 =====
