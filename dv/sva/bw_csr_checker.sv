@@ -19,6 +19,7 @@ module bw_csr_checker (
     input logic                        m_cmd_ready,
     input logic [     `BW_INSTR_W-1:0] m_cmd_instrument,
     input logic [       `BW_CMD_W-1:0] m_cmd_code,
+    input logic [                15:0] m_cmd_frames,
     input logic                        cmd_done_valid,
     input logic [     `BW_INSTR_W-1:0] cmd_done_instrument,
     input logic [(1<<`BW_INSTR_W)-1:0] inflight_wide,
@@ -56,6 +57,8 @@ module bw_csr_checker (
       m_cmd_instrument
   ) && $stable(
       m_cmd_code
+  ) && $stable(
+      m_cmd_frames
   ))
   else $error("command changed before it was taken");
 
@@ -112,6 +115,7 @@ bind bw_csr bw_csr_checker u_bw_csr_checker (
     .m_cmd_ready        (m_cmd_ready),
     .m_cmd_instrument   (m_cmd_instrument),
     .m_cmd_code         (m_cmd_code),
+    .m_cmd_frames       (m_cmd_frames),
     .cmd_done_valid     (cmd_done_valid),
     .cmd_done_instrument(cmd_done_instrument),
     .inflight_wide      (inflight_wide),

@@ -26,7 +26,8 @@ module bw_ing_checker #(
     input logic             stamp_push_ready,
     input logic [      5:0] stamp_count,
     input logic [     15:0] quarantine,
-    input logic             quarantine_set
+    input logic             quarantine_set,
+    input logic [     15:0] frame_count
 );
 
   // Count frames in and tokens out
@@ -100,6 +101,11 @@ module bw_ing_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_front_valid)
   else $error("stamp popped while empty");
 
+  // Frame count, wrapping at 16 bits
+  a_frame_count :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_count == frames_in[15:0])
+  else $error("frame count %0d, frames in %0d", frame_count, frames_in[15:0]);
+
   // Quarantine flags
   a_quarantine_set :
   assert property (@(posedge clk) disable iff (!rst_n) quarantine_set |-> (quarantine != 16'd0))
@@ -129,5 +135,6 @@ bind bw_ing bw_ing_checker #(
     .stamp_push_ready (stamp_push_ready),
     .stamp_count      (stamp_count),
     .quarantine       (quarantine),
-    .quarantine_set   (quarantine_set)
+    .quarantine_set   (quarantine_set),
+    .frame_count      (frame_count)
 );

@@ -15,6 +15,8 @@ module bw_prc_checker #(
     input logic             s_cmd_ready,
     input logic [      6:0] s_cmd_instrument,
     input logic [      1:0] s_cmd_code,
+    input logic [     15:0] s_cmd_frames,
+    input logic [     15:0] records_taken,
     input logic             m_tok_valid,
     input logic             m_tok_ready,
     input logic [TOK_W-1:0] m_tok_data,
@@ -34,6 +36,12 @@ module bw_prc_checker #(
     input logic             back_out_valid,
     input logic             back_out_lot
 );
+
+  // A count that trails the records taken by up to half the range has been passed
+  logic [15:0] records_ahead;
+  logic records_past_count;
+  assign records_ahead = s_cmd_frames - records_taken;
+  assign records_past_count = records_ahead[15];
 
   // Count items in and tokens out
   int unsigned items_in;
@@ -59,7 +67,7 @@ module bw_prc_checker #(
   a_cmd_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(
-      {s_cmd_instrument, s_cmd_code}
+      {s_cmd_instrument, s_cmd_code, s_cmd_frames}
   ))
   else $error("command changed or dropped before ready");
 
@@ -71,6 +79,22 @@ module bw_prc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s_tok_valid && s_tok_ready && s_cmd_valid && s_cmd_ready))
   else $error("record and command taken in one cycle");
+
+  // Merge a command exactly at its frame count
+  a_cmd_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cmd_valid && s_cmd_ready |-> records_taken == s_cmd_frames)
+  else $error("command merged after %0d records, its count is %0d", records_taken, s_cmd_frames);
+
+  a_record_before_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && s_tok_ready && s_cmd_valid |-> records_taken != s_cmd_frames)
+  else $error("record taken past a waiting command's count %0d", s_cmd_frames);
+
+  a_count_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_cmd_valid |-> !records_past_count)
+  else
+    $error("records taken %0d passed a waiting command's count %0d", records_taken, s_cmd_frames);
 
   // Output handshake
   a_tok_out_hold :
@@ -132,6 +156,8 @@ bind bw_prc bw_prc_checker #(
     .s_cmd_ready     (s_cmd_ready),
     .s_cmd_instrument(s_cmd_instrument),
     .s_cmd_code      (s_cmd_code),
+    .s_cmd_frames    (s_cmd_frames),
+    .records_taken   (records_taken_reg),
     .m_tok_valid     (m_tok_valid),
     .m_tok_ready     (m_tok_ready),
     .m_tok_data      (m_tok_data),

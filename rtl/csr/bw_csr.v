@@ -47,6 +47,7 @@ module bw_csr #(
     input  wire                                  m_cmd_ready,
     output wire [               `BW_INSTR_W-1:0] m_cmd_instrument,
     output wire [                 `BW_CMD_W-1:0] m_cmd_code,
+    output wire [                          15:0] m_cmd_frames,
     input  wire                                  cmd_done_valid,
     input  wire [               `BW_INSTR_W-1:0] cmd_done_instrument,
     input  wire [                           1:0] cmd_done_result,
@@ -63,7 +64,8 @@ module bw_csr #(
     input  wire [                           8:0] hold_high,
     input  wire                                  hold_overflow,
     input  wire [                          15:0] quarantine,
-    input  wire                                  quarantine_set
+    input  wire                                  quarantine_set,
+    input  wire [                          15:0] frame_count
 );
 
   // Register offsets
@@ -134,7 +136,10 @@ module bw_csr #(
   localparam integer IRQ_W = `BW_IRQ_W;
   localparam integer CMD_FIFO_DEPTH = 4;
   localparam integer CMD_FIFO_COUNT_W = 3;
-  localparam integer CMD_ENTRY_W = INSTR_W + `BW_CMD_W;
+  localparam integer FRAME_COUNT_W = 16;
+  localparam integer CMD_ENTRY_W = FRAME_COUNT_W + INSTR_W + `BW_CMD_W;
+  localparam integer CMD_CODE_FIELD = INSTR_W;
+  localparam integer CMD_FRAMES_FIELD = INSTR_W + `BW_CMD_W;
 
   // APB access decode
   wire apb_access = s_apb_psel && s_apb_penable;
@@ -440,7 +445,8 @@ module bw_csr #(
     else static_ok_reg <= static_ok_next;
   end
 
-  // Command FIFO towards the record path
+  // Command FIFO towards the record path. Each entry keeps the frame count seen
+  // in the cycle its write completes, which places it among the records.
   wire cmd_fifo_valid;
   wire [CMD_ENTRY_W-1:0] cmd_fifo_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -457,7 +463,7 @@ module bw_csr #(
       .rst_n  (rst_n),
       .s_valid(cmd_issue),
       .s_ready(cmd_fifo_ready),
-      .s_data ({new_code, new_instr}),
+      .s_data ({frame_count, new_code, new_instr}),
       .m_valid(cmd_fifo_valid),
       .m_ready(m_cmd_ready && init_done),
       .m_data (cmd_fifo_data),
@@ -466,7 +472,8 @@ module bw_csr #(
 
   assign m_cmd_valid      = cmd_fifo_valid && init_done;
   assign m_cmd_instrument = cmd_fifo_data[INSTR_W-1:0];
-  assign m_cmd_code       = cmd_fifo_data[CMD_ENTRY_W-1:INSTR_W];
+  assign m_cmd_code       = cmd_fifo_data[CMD_CODE_FIELD+:`BW_CMD_W];
+  assign m_cmd_frames     = cmd_fifo_data[CMD_FRAMES_FIELD+:FRAME_COUNT_W];
 
   // Track commands in flight per instrument
   reg     [NUM_INSTRUMENTS-1:0] inflight_set;

@@ -23,7 +23,8 @@ module bw_ing #(
     input  wire                 stamp_pop,
     input  wire [         31:0] cfg_max_quantity,
     output wire [         15:0] quarantine,
-    output wire                 quarantine_set
+    output wire                 quarantine_set,
+    output wire [         15:0] frame_count
 );
 
   localparam integer BYTE_W = 8;
@@ -52,6 +53,7 @@ module bw_ing #(
   localparam [7:0] KIND_MODIFY_RAW = 8'd3;
   localparam [7:0] KIND_RESYNC_RAW = 8'd4;
   localparam [7:0] FLAG_MAX = 8'd1;
+  localparam integer FRAME_COUNT_W = 16;
 
   // Beat acceptance, gated by reset and enable so nothing moves in reset
   reg  ready_reg;
@@ -438,6 +440,21 @@ module bw_ing #(
       .m_data (stamp_front),
       .count  (stamp_count)
   );
+
+  // Count frames whose last beat is in, wrapping. The register lags the
+  // handshake by one cycle, so a last beat accepted in the cycle of a CMD write
+  // is not yet counted and its record goes behind the command.
+  reg [FRAME_COUNT_W-1:0] frame_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_count_reg <= {FRAME_COUNT_W{1'b0}};
+    end else if (frame_accepted) begin
+      frame_count_reg <= frame_count_reg + 1'b1;
+    end
+  end
+
+  assign frame_count = frame_count_reg;
 
   // Count frames owed downstream, from the accepted tlast to the token handshake
   reg [  OUT_COUNT_W-1:0] owed_reg;

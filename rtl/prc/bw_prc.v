@@ -14,6 +14,7 @@ module bw_prc #(
     output wire                       s_cmd_ready,
     input  wire [                6:0] s_cmd_instrument,
     input  wire [                1:0] s_cmd_code,
+    input  wire [               15:0] s_cmd_frames,
     output wire                       m_tok_valid,
     input  wire                       m_tok_ready,
     output wire [      `BW_TOK_W-1:0] m_tok_data,
@@ -80,8 +81,7 @@ module bw_prc #(
   localparam integer MAX_INSIDE = 16;
   localparam integer INSIDE_W = 5;
   localparam [INSIDE_W-1:0] INSIDE_LIMIT = MAX_INSIDE[INSIDE_W-1:0];
-  localparam integer CMD_WAIT_W = 3;
-  localparam [CMD_WAIT_W-1:0] CMD_WAIT_MAX = {CMD_WAIT_W{1'b1}};
+  localparam integer FRAME_COUNT_W = 16;
   localparam integer TOK_HALF_W = `BW_TOK_W / 2;
   localparam integer R_CMD_RES = 0;
   localparam integer R_APPLY_CMD = R_CMD_RES + CMD_RES_W;
@@ -91,16 +91,23 @@ module bw_prc #(
   localparam integer R_APPLY_REASON = R_REASON + `BW_REASON_W;
   localparam integer RESULT_W = R_APPLY_REASON + 1;
 
-  // Input arbitration: one item every two cycles, records ahead of a command
-  // unless the command has waited CMD_WAIT_MAX cycles
+  // Input arbitration: one item every two cycles. A command goes in once the
+  // records taken equal its frame count, and records wait behind it from then on.
   reg busy_reg;
   reg [INSIDE_W-1:0] inside_reg;
-  reg [CMD_WAIT_W-1:0] cmd_wait_reg;
-  wire cmd_urgent = (cmd_wait_reg == CMD_WAIT_MAX);
+  reg [FRAME_COUNT_W-1:0] records_taken_reg;
+  reg cmd_match_reg;
+  reg cmd_seen_reg;
   wire can_accept = rst_n && !busy_reg && (inside_reg < INSIDE_LIMIT);
 
-  assign s_tok_ready = can_accept && !(s_cmd_valid && cmd_urgent);
-  assign s_cmd_ready = can_accept && (!s_tok_valid || cmd_urgent);
+  // The count compare is registered. The cycle after any take is a busy cycle, so
+  // the compare is current again by the next free cycle. A command that has just
+  // appeared holds records off for one cycle until its compare is ready.
+  wire cmd_due = cmd_seen_reg && cmd_match_reg;
+  wire cmd_blocks = s_cmd_valid && (!cmd_seen_reg || cmd_match_reg);
+
+  assign s_tok_ready = can_accept && !cmd_blocks;
+  assign s_cmd_ready = can_accept && cmd_due;
 
   wire take_tok = s_tok_valid && s_tok_ready;
   wire take_cmd = s_cmd_valid && s_cmd_ready;
@@ -143,11 +150,14 @@ module bw_prc #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
-      cmd_wait_reg <= {CMD_WAIT_W{1'b0}};
+      records_taken_reg <= {FRAME_COUNT_W{1'b0}};
+      cmd_match_reg <= 1'b0;
+      cmd_seen_reg <= 1'b0;
     end else begin
       busy_reg <= take;
-      if (take_cmd || !s_cmd_valid) cmd_wait_reg <= {CMD_WAIT_W{1'b0}};
-      else if (!cmd_urgent) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+      if (take_tok) records_taken_reg <= records_taken_reg + 1'b1;
+      cmd_match_reg <= (records_taken_reg == s_cmd_frames);
+      cmd_seen_reg  <= s_cmd_valid && !take;
     end
   end
 

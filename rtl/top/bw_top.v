@@ -67,6 +67,8 @@ module bw_top #(
   wire                       cmd_ready;
   wire [    `BW_INSTR_W-1:0] cmd_instrument;
   wire [      `BW_CMD_W-1:0] cmd_code;
+  wire [               15:0] cmd_frames;
+  wire [               15:0] frame_count;
   wire                       cmd_done_valid;
   wire [    `BW_INSTR_W-1:0] cmd_done_instrument;
   wire [                1:0] cmd_done_result;
@@ -250,7 +252,8 @@ module bw_top #(
       .stamp_pop        (stamp_pop),
       .cfg_max_quantity (cfg_max_quantity),
       .quarantine       (quarantine),
-      .quarantine_set   (quarantine_set)
+      .quarantine_set   (quarantine_set),
+      .frame_count      (frame_count)
   );
 
   // Price normalization and command merge
@@ -266,6 +269,7 @@ module bw_top #(
       .s_cmd_ready     (cmd_ready),
       .s_cmd_instrument(cmd_instrument),
       .s_cmd_code      (cmd_code),
+      .s_cmd_frames    (cmd_frames),
       .m_tok_valid     (prc_tok_valid),
       .m_tok_ready     (prc_tok_ready),
       .m_tok_data      (prc_tok_data),
@@ -628,6 +632,7 @@ module bw_top #(
       .m_cmd_ready        (cmd_ready),
       .m_cmd_instrument   (cmd_instrument),
       .m_cmd_code         (cmd_code),
+      .m_cmd_frames       (cmd_frames),
       .cmd_done_valid     (cmd_done_valid),
       .cmd_done_instrument(cmd_done_instrument),
       .cmd_done_result    (cmd_done_result),
@@ -644,7 +649,8 @@ module bw_top #(
       .hold_high          (hold_high),
       .hold_overflow      (hold_overflow),
       .quarantine         (quarantine),
-      .quarantine_set     (quarantine_set)
+      .quarantine_set     (quarantine_set),
+      .frame_count        (frame_count)
   );
 
 endmodule

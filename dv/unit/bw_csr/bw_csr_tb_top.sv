@@ -37,6 +37,7 @@ module bw_csr_tb_top (
     input logic m_cmd_ready,
     output logic [`BW_INSTR_W-1:0] m_cmd_instrument,
     output logic [`BW_CMD_W-1:0] m_cmd_code,
+    output logic [15:0] m_cmd_frames,
     input logic cmd_done_valid,
     input logic [`BW_INSTR_W-1:0] cmd_done_instrument,
     input logic [1:0] cmd_done_result,
@@ -54,6 +55,7 @@ module bw_csr_tb_top (
     input logic hold_overflow,
     input logic [15:0] quarantine,
     input logic quarantine_set,
+    input logic [15:0] frame_count,
     input logic preset_valid,
     input logic [`BW_REASON_W-1:0] preset_reason,
     input logic [31:0] preset_value
@@ -102,6 +104,7 @@ module bw_csr_tb_top (
       .m_cmd_ready(m_cmd_ready),
       .m_cmd_instrument(m_cmd_instrument),
       .m_cmd_code(m_cmd_code),
+      .m_cmd_frames(m_cmd_frames),
       .cmd_done_valid(cmd_done_valid),
       .cmd_done_instrument(cmd_done_instrument),
       .cmd_done_result(cmd_done_result),
@@ -118,7 +121,8 @@ module bw_csr_tb_top (
       .hold_high(hold_high),
       .hold_overflow(hold_overflow),
       .quarantine(quarantine),
-      .quarantine_set(quarantine_set)
+      .quarantine_set(quarantine_set),
+      .frame_count(frame_count)
   );
 
   // Preset a reject counter so that a wrap can be reached in a short test

@@ -64,6 +64,13 @@ uint64_t wide_bits(const uint32_t* words, int low, int width) {
   return value;
 }
 
+// A command as the record path sees it, with the frame count of its write cycle
+struct CommandEntry {
+  uint32_t first;
+  uint32_t second;
+  uint32_t frames;
+};
+
 // Register model written from the Registers and Interrupts sections
 struct Model {
   uint32_t irq_raw, irq_enable, stash_threshold, max_quantity;
@@ -72,7 +79,7 @@ struct Model {
   bool cmd_any_done;
   uint32_t phase_select;
   bool inflight[128];
-  std::deque<std::pair<uint32_t, uint32_t>> fifo;
+  std::deque<CommandEntry> fifo;
   uint32_t counters[kReasonLast + 1];
   uint32_t tier_count, lot_size;
   uint64_t lot_recip, ref_price, max_price, ext_duration, end_time;
@@ -126,6 +133,7 @@ struct Model {
 struct Inputs {
   uint32_t orders_live = 0, levels_live = 0, oid_stash = 0, lvl_stash = 0;
   uint32_t hold_used = 0, hold_high = 0, quarantine = 0;
+  uint32_t frame_count = 0;
   uint32_t phase[128];
   uint32_t ext_count[128];
 };
@@ -349,6 +357,9 @@ class Bench {
         break;
       }
     }
+    // Frames arrive at the framing unit independently of APB
+    if (frame_rate_ > 0 && chance(frame_rate_)) inputs_.frame_count = (inputs_.frame_count + 1) & 0xFFFFu;
+    top_->frame_count = inputs_.frame_count;
     top_->init_done = init_done_;
     top_->m_cmd_ready = cmd_ready_pct_ > 0 && chance(cmd_ready_pct_);
     top_->orders_live = inputs_.orders_live;
@@ -403,6 +414,7 @@ class Bench {
     if (want_cmd && top_->m_cmd_valid) {
       expect(top_->m_cmd_instrument, model_.fifo.front().first, "m_cmd_instrument");
       expect(top_->m_cmd_code, model_.fifo.front().second, "m_cmd_code");
+      expect(top_->m_cmd_frames, model_.fifo.front().frames, "m_cmd_frames");
     }
     if (top_->s_apb_psel && top_->s_apb_penable) {
       if (!top_->s_apb_pready) {
@@ -423,6 +435,7 @@ class Bench {
     bool cmd_issue = false;
     uint32_t issue_instr = 0;
     uint32_t issue_code = 0;
+    uint32_t issue_frames = 0;
 
     // The threshold in force before this edge decides
     if (top_->oid_stash_used > m.stash_threshold || top_->lvl_stash_used > m.stash_threshold)
@@ -456,6 +469,8 @@ class Bench {
           cmd_issue = true;
           issue_instr = instr;
           issue_code = code;
+          issue_frames = top_->frame_count;
+          issued_frames_.push_back(issue_frames);
         }
         last_cmd_refused_ = refused;
       } else if (!error) {
@@ -505,7 +520,7 @@ class Bench {
       }
     }
     if (cmd_issue) {
-      m.fifo.push_back({issue_instr, issue_code});
+      m.fifo.push_back({issue_instr, issue_code, issue_frames});
       m.inflight[issue_instr] = true;
     }
   }
@@ -664,6 +679,7 @@ class Bench {
   }
 
   void quiet() {
+    frame_rate_ = 50;
     background_ = false;
     auto_complete_ = true;
     complete_delay_ = 8;
@@ -889,6 +905,40 @@ class Bench {
     settle();
   }
 
+  // Commands keep the frame count of the cycle their write completes, across the wrap
+  void case_command_frames() {
+    quiet();
+    reset(2);
+    issued_frames_.clear();
+    // A count that moves every cycle, so a sample one cycle off is caught
+    frame_rate_ = 100;
+    inputs_.frame_count = 0xFFFAu;
+    cmd_ready_pct_ = 0;
+    for (uint32_t i = 0; i < kCmdFifoDepth; ++i) {
+      if (!write(0x040, (2 + i) | (3u << 8))) fail("command refused with room in the queue");
+    }
+    if (issued_frames_.size() != kCmdFifoDepth) fail("commands not issued");
+    bool below = false;
+    bool above = false;
+    for (uint32_t f : issued_frames_) {
+      below |= f < 0x100u;
+      above |= f >= 0xFF00u;
+    }
+    if (!below || !above) fail("frame counts did not straddle the wrap");
+    // A count that stands still while commands wait
+    frame_rate_ = 0;
+    cmd_ready_pct_ = 50;
+    settle();
+    inputs_.frame_count = 0x1234u;
+    cmd_ready_pct_ = 0;
+    for (uint32_t i = 0; i < 2; ++i) write(0x040, (8 + i) | (3u << 8));
+    for (int i = 0; i < 10; ++i) tick();
+    cmd_ready_pct_ = 100;
+    frame_rate_ = 70;
+    settle();
+    printf("  %zu commands issued with their frame counts\n", issued_frames_.size());
+  }
+
   void case_counters() {
     quiet();
     reset(2);
@@ -1079,6 +1129,8 @@ class Bench {
   int complete_fault_pct_ = 0;
   int cmd_ready_pct_ = 100;
   bool init_done_ = true;
+  int frame_rate_ = 50;
+  std::vector<uint32_t> issued_frames_;
   int forced_reject_ = -1;
   bool forced_hold_ = false;
   bool forced_quarantine_ = false;
@@ -1110,6 +1162,7 @@ int main(int argc, char** argv) {
   tally(bench.run_case("access_types", &Bench::case_access_types));
   tally(bench.run_case("configure_checks", &Bench::case_configure_checks));
   tally(bench.run_case("command_flow", &Bench::case_command_flow));
+  tally(bench.run_case("command_frames", &Bench::case_command_frames));
   tally(bench.run_case("counters", &Bench::case_counters));
   tally(bench.run_case("interrupts", &Bench::case_interrupts));
   tally(bench.run_case("random_mix", &Bench::case_random_mix));

@@ -22,6 +22,7 @@ namespace {
 constexpr int kNumInstruments = 128;
 constexpr int kSessions = 16;
 constexpr int kStampDepth = 32;
+constexpr uint32_t kFrameMask = 0xFFFF;
 constexpr uint64_t kWatchdogCycles = 200000;
 
 // Token layout, from the shared definitions
@@ -305,6 +306,7 @@ class Bench {
     sent_ = 0;
     popped_ = 0;
     token_pending_stamp_ = false;
+    frames_counted_ = 0;
   }
 
   void queue(const Frame& f) { pending_.push_back(f); }
@@ -350,6 +352,19 @@ class Bench {
       fail("tready low at full rate with the token path ready");
     }
 
+    // The frame count covers last beats accepted in earlier cycles only
+    bool last_now = current_valid_ && t->s_axis_tready && current_.last;
+    if (!rst) {
+      if (t->frame_count != (frames_counted_ & kFrameMask)) {
+        char buf[128];
+        std::snprintf(buf, sizeof(buf), "frame count %u, want %llu%s", t->frame_count,
+                      static_cast<unsigned long long>(frames_counted_ & kFrameMask),
+                      last_now ? " with a last beat in this cycle" : "");
+        fail(buf);
+      }
+      if (last_now) ++count_checks_at_last_;
+    }
+
     // Beat handshake
     if (current_valid_ && t->s_axis_tready) {
       ++beats_accepted_;
@@ -393,6 +408,7 @@ class Bench {
     t->clk = 1;
     t->eval();
     ++cycle_;
+    if (last_now && !rst) ++frames_counted_;
     if (token_pending_stamp_) {
       stamps_.push_back(pending_stamp_);
       token_pending_stamp_ = false;
@@ -434,6 +450,8 @@ class Bench {
   uint64_t tokens() const { return sent_; }
   uint64_t beats_accepted() const { return beats_accepted_; }
   uint64_t outstanding_stamps() const { return stamps_.size(); }
+  uint64_t frames_counted() const { return frames_counted_; }
+  uint64_t count_checks_at_last() const { return count_checks_at_last_; }
 
  private:
   bool beat_source() {
@@ -516,6 +534,8 @@ class Bench {
   uint64_t pending_stamp_ = 0;
   bool token_pending_stamp_ = false;
   int last_reason_ = 0;
+  uint64_t frames_counted_ = 0;
+  uint64_t count_checks_at_last_ = 0;
 };
 
 // Record factory with a per-session sequence counter
@@ -927,6 +947,32 @@ int main(int argc, char** argv) {
       bench.check_quarantine();
     }
     suite.record("reset in mid-frame", bench, ok);
+  }
+
+  // Frame count across its wrap, with short frames to reach it quickly
+  {
+    std::printf("test frame count wrap\n");
+    bench.reset(3);
+    src.reset();
+    bool ok = true;
+    uint64_t checks_before = bench.count_checks_at_last();
+    const int frames = 65536 + 64;
+    for (int i = 0; i < frames && ok; ++i) {
+      Frame f = frame_of(src.valid(static_cast<int>(g() % kSessions)));
+      f.beats.resize(1 + static_cast<size_t>(g() % 2));
+      f.beats.back().last = true;
+      f.label = "count filler";
+      bench.queue(f);
+      if (i % 16384 == 16383) {
+        ok &= bench.drain();
+        std::printf("  %llu frames counted\n", static_cast<unsigned long long>(bench.frames_counted()));
+      }
+    }
+    ok &= bench.drain();
+    if (bench.frames_counted() != static_cast<uint64_t>(frames)) bench.fail("frames counted by the testbench");
+    if ((bench.top()->frame_count & kFrameMask) != (frames & kFrameMask)) bench.fail("frame count after the wrap");
+    if (bench.count_checks_at_last() == checks_before) bench.fail("no count check in a last-beat cycle");
+    suite.record("frame count wrap", bench, ok);
   }
 
   // Random soak with faults, gaps and backpressure

@@ -25,6 +25,9 @@ constexpr int kMaxInside = 16;
 constexpr uint64_t kWatchdogCycles = 100000;
 constexpr int kBandTicks = 2048;
 constexpr int kRefIndex = 1024;
+constexpr uint32_t kFrameMask = 0xFFFF;
+// A free unit takes a due command within this many cycles
+constexpr uint64_t kCmdDueCycles = 3;
 
 using i128 = __int128;
 using Token = std::array<uint32_t, kTokWords>;
@@ -137,6 +140,8 @@ struct InstrumentModel {
 struct Expected {
   Token token;
   bool place_free = false;
+  bool is_cmd = false;
+  uint32_t frames = 0;
   std::string label;
 };
 
@@ -168,6 +173,23 @@ class Bench {
   }
   uint64_t rate_taken() const { return rate_taken_; }
   size_t waiting() const { return toks_.size(); }
+  uint64_t records_taken() const { return records_taken_; }
+  uint64_t records_out() const { return records_out_; }
+  bool command_waiting() const { return cmd_valid_; }
+  void set_due_check(bool on) { check_due_wait_ = on; }
+
+  // Offer a command without waiting for it
+  void offer_command(int code, int instr, const Config& cfg, const std::string& label, int ahead) {
+    cmd_cfg_ = cfg;
+    drive_config(cfg);
+    cmd_valid_ = true;
+    cmd_code_ = code;
+    cmd_instr_ = instr;
+    cmd_label_ = label;
+    cmd_frames_ = static_cast<uint32_t>(records_taken_ + static_cast<uint64_t>(ahead)) & kFrameMask;
+    cmd_due_since_ = 0;
+    cmd_done_ = false;
+  }
 
   void set_closed(int instr, bool closed) { closed_[instr] = closed; }
 
@@ -181,6 +203,8 @@ class Bench {
     expected_.clear();
     taken_ = 0;
     emitted_ = 0;
+    records_taken_ = 0;
+    records_out_ = 0;
     for (int i = 0; i < kNumInstruments; ++i) {
       model_[i].configured = false;
       model_[i].placed = false;
@@ -190,14 +214,18 @@ class Bench {
 
   void queue_token(const Token& t, const std::string& label) { toks_.push_back({t, label}); }
 
-  // Issue one command and wait until its token leaves
-  bool command(int code, int instr, const Config& cfg, const std::string& label) {
+  // Issue one command behind the next `ahead` queued records (all of them when
+  // negative) and wait until its token leaves
+  bool command(int code, int instr, const Config& cfg, const std::string& label, int ahead = -1) {
+    if (ahead < 0 || ahead > static_cast<int>(toks_.size())) ahead = static_cast<int>(toks_.size());
     cmd_cfg_ = cfg;
     drive_config(cfg);
     cmd_valid_ = true;
     cmd_code_ = code;
     cmd_instr_ = instr;
     cmd_label_ = label;
+    cmd_frames_ = static_cast<uint32_t>(records_taken_ + static_cast<uint64_t>(ahead)) & kFrameMask;
+    cmd_due_since_ = 0;
     cmd_done_ = false;
     uint64_t start = cycle_;
     while (!cmd_done_) {
@@ -243,6 +271,7 @@ class Bench {
     t->s_cmd_valid = cmd_valid_;
     t->s_cmd_instrument = cmd_valid_ ? cmd_instr_ : static_cast<uint8_t>(rng_() & 0x7F);
     t->s_cmd_code = cmd_valid_ ? cmd_code_ : static_cast<uint8_t>(rng_() & 3);
+    t->s_cmd_frames = cmd_valid_ ? cmd_frames_ : static_cast<uint16_t>(rng_());
     t->m_tok_ready = (static_cast<int>(rng_() % 100) < knobs_.ready_percent) ? 1 : 0;
     t->eval();
 
@@ -251,14 +280,26 @@ class Bench {
       bool take_tok = t->s_tok_valid && t->s_tok_ready;
       bool take_cmd = t->s_cmd_valid && t->s_cmd_ready;
       if (take_tok && take_cmd) fail("record and command taken together");
+      uint32_t taken_low = static_cast<uint32_t>(records_taken_) & kFrameMask;
+      bool due = cmd_valid_ && taken_low == cmd_frames_;
+      if (take_tok && due) fail(cmd_label_ + ": record taken past a waiting command");
+      if (take_cmd && !due) fail(cmd_label_ + ": command taken before its records");
+      // With the output always ready the unit is free, so a due command goes at once
+      if (due && !take_cmd && cmd_due_since_ == 0) cmd_due_since_ = cycle_;
+      if (due && check_due_wait_ && cycle_ - cmd_due_since_ > kCmdDueCycles) {
+        fail(cmd_label_ + ": due command not taken by a free unit");
+        cmd_due_since_ = cycle_;
+      }
       if (take_tok) {
         expected_.push_back(expect_record(toks_.front().token, toks_.front().label));
         toks_.pop_front();
         tok_offered_ = false;
+        ++records_taken_;
         note_take();
       } else if (take_cmd) {
         expected_.push_back(expect_command());
         cmd_valid_ = false;
+        cmd_due_since_ = 0;
         note_take();
       }
       if (t->m_tok_valid && t->m_tok_ready) check_output(t->m_tok_data.data());
@@ -365,6 +406,8 @@ class Bench {
     Expected e;
     e.token.fill(0);
     e.label = cmd_label_;
+    e.is_cmd = true;
+    e.frames = cmd_frames_;
     uint32_t* w = e.token.data();
     set_field(w, kTokIsCmd, 1);
     set_field(w, kTokCmd, cmd_code_);
@@ -423,6 +466,16 @@ class Bench {
                     (unsigned long long)get_field(e.token.data(), kTokCmdRes));
       fail(buf);
     }
+    // A command leaves after exactly the records its count names
+    if (e.is_cmd) {
+      uint32_t out_low = static_cast<uint32_t>(records_out_) & kFrameMask;
+      if (out_low != e.frames) {
+        fail(e.label + ": command left after " + std::to_string(out_low) + " records, count " +
+             std::to_string(e.frames));
+      }
+    } else {
+      ++records_out_;
+    }
     if (get_field(w, kTokIsCmd) == 1) cmd_done_ = true;
   }
 
@@ -442,6 +495,11 @@ class Bench {
   std::deque<Expected> expected_;
   bool cmd_valid_ = false;
   bool cmd_done_ = false;
+  uint32_t cmd_frames_ = 0;
+  uint64_t cmd_due_since_ = 0;
+  bool check_due_wait_ = false;
+  uint64_t records_taken_ = 0;
+  uint64_t records_out_ = 0;
   int cmd_code_ = 0;
   int cmd_instr_ = 0;
   std::string cmd_label_;
@@ -786,7 +844,7 @@ int main(int argc, char** argv) {
     suite.record("commands among records", b, ok);
   }
 
-  // A command is not starved by a record stream that never pauses
+  // A command goes in behind the records counted before it, while later ones wait
   {
     std::printf("test command under a full record stream\n");
     bool ok = true;
@@ -799,8 +857,8 @@ int main(int argc, char** argv) {
       Config c = random_config(g);
       c.ref_price = c.lower[0];
       uint64_t start = b.cycle();
-      ok &= b.command(kCmdConfigure, instr, c, "configure in full stream");
-      ok &= b.command(kCmdOpen, instr, c, "open in full stream");
+      ok &= b.command(kCmdConfigure, instr, c, "configure in full stream", static_cast<int>(g() % 30));
+      ok &= b.command(kCmdOpen, instr, c, "open in full stream", static_cast<int>(g() % 30));
       b.set_closed(instr, false);
       std::printf("  two commands in %llu cycles, %zu records still waiting\n",
                   static_cast<unsigned long long>(b.cycle() - start), b.waiting());
@@ -808,6 +866,93 @@ int main(int argc, char** argv) {
     }
     ok &= b.drain();
     suite.record("command under a full record stream", b, ok);
+  }
+
+  // A command behind a backlog of records leaves after exactly those records
+  {
+    std::printf("test command behind a record backlog\n");
+    bool ok = true;
+    b.knobs() = Knobs{100, 100};
+    b.set_due_check(true);
+    random_records(b, 40, 48);
+    ok &= b.command(kCmdClose, 60, b.instrument(60).config, "close behind 40 records");
+    if (b.waiting() != 0) b.fail("records left behind a command counted after them");
+    random_records(b, 40, 48);
+    uint64_t start_taken = b.records_taken();
+    b.offer_command(kCmdClose, 61, b.instrument(61).config, "close behind 25 of 40 records", 25);
+    uint64_t start = b.cycle();
+    while (b.command_waiting() && b.cycle() - start < kWatchdogCycles) b.step();
+    if (b.records_taken() - start_taken != 25) b.fail("command taken after the wrong record");
+    if (b.waiting() != 15) b.fail("records behind the command did not wait");
+    ok &= b.drain();
+    // Slow output: records still ahead of the command, none behind it
+    b.set_due_check(false);
+    b.knobs() = Knobs{20, 60};
+    random_records(b, 30, 48);
+    ok &= b.command(kCmdClose, 62, b.instrument(62).config, "close behind a stalled backlog", 18);
+    ok &= b.drain();
+    b.knobs() = Knobs{};
+    suite.record("command behind a record backlog", b, ok);
+  }
+
+  // A command with nothing ahead goes straight in, even with a record offered
+  {
+    std::printf("test command with no records pending\n");
+    bool ok = true;
+    b.knobs() = Knobs{100, 100};
+    b.set_due_check(true);
+    ok &= b.drain();
+    for (int i = 0; i < 8; ++i) {
+      uint64_t start = b.cycle();
+      ok &= b.command(kCmdClose, 63, b.instrument(63).config, "close with no records");
+      if (b.cycle() - start > 40) b.fail("command with no records pending was delayed");
+    }
+    // The record whose last beat lands in the command's own cycle is not counted,
+    // so it is offered at once yet goes behind the command
+    for (int i = 0; i < 8; ++i) {
+      random_records(b, 1 + static_cast<int>(g() % 3), 48);
+      uint64_t taken = b.records_taken();
+      b.offer_command(kCmdClose, 64 + i, b.instrument(64 + i).config, "close ahead of an offered record", 0);
+      uint64_t start = b.cycle();
+      while (b.command_waiting() && b.cycle() - start < kWatchdogCycles) b.step();
+      if (b.records_taken() != taken) b.fail("record overtook a command that was ahead of it");
+      ok &= b.drain();
+    }
+    b.set_due_check(false);
+    b.knobs() = Knobs{};
+    suite.record("command with no records pending", b, ok);
+  }
+
+  // The record count wraps at 16 bits
+  {
+    std::printf("test record count wrap\n");
+    bool ok = true;
+    b.knobs() = Knobs{100, 100};
+    uint32_t low = static_cast<uint32_t>(b.records_taken()) & kFrameMask;
+    uint32_t fill = (kFrameMask + 1 - 10 - low) & kFrameMask;
+    while (fill > 0 && ok) {
+      uint32_t chunk = fill > 20000 ? 20000 : fill;
+      for (uint32_t n = 0; n < chunk; ++n) {
+        Token t = record_token(g, static_cast<int>(g() % 48), kKindCancel, 0, 0, 0, 1);
+        b.queue_token(t, "wrap filler");
+      }
+      ok &= b.drain();
+      fill -= chunk;
+    }
+    std::printf("  %llu records taken before the wrap\n",
+                static_cast<unsigned long long>(b.records_taken()));
+    b.set_due_check(true);
+    random_records(b, 24, 48);
+    ok &= b.command(kCmdClose, 70, b.instrument(70).config, "close across the wrap", 16);
+    ok &= b.command(kCmdClose, 71, b.instrument(71).config, "close after the wrap", 4);
+    ok &= b.drain();
+    if ((b.records_taken() & kFrameMask) >= 0x100) b.fail("record count did not wrap");
+    random_records(b, 200, 48);
+    ok &= b.command(kCmdClose, 72, b.instrument(72).config, "close past the wrap", 150);
+    ok &= b.drain();
+    b.set_due_check(false);
+    b.knobs() = Knobs{};
+    suite.record("record count wrap", b, ok);
   }
 
   // Throughput: one record every two cycles with the output ready
