@@ -33,7 +33,21 @@ module bw_eng_checker #(
     input wire                 agg_wait,
     input wire                 fill_commit,
     input wire [`BW_QTY_W-1:0] fill_qty,
-    input wire [`BW_QTY_W-1:0] order_remaining
+    input wire [`BW_QTY_W-1:0] order_remaining,
+
+    // Level and bitmap write queues
+    input wire       level_write_push,
+    input wire       level_write_ready,
+    input wire       bitmap_write_push,
+    input wire       bitmap_write_ready,
+    input wire [2:0] level_write_count,
+    input wire [2:0] queue_removed,
+    input wire [2:0] queue_created,
+    input wire       notice_commit,
+    input wire       writes_drained,
+    input wire       alone_commit,
+    input wire       alone_empties,
+    input wire       alone_cached
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -95,6 +109,27 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_commit |-> (fill_qty != 0) && (fill_qty <= order_remaining));
 
+  // Queued writes always find room, and a notice leaves none behind
+  a_level_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) level_write_push |-> level_write_ready);
+
+  a_bitmap_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bitmap_write_push |-> bitmap_write_ready);
+
+  a_held_counts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(queue_removed) + 32'(queue_created)) <= 32'(level_write_count));
+
+  a_notice_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) notice_commit |-> writes_drained);
+
+  // A fill removing its level unread empties that level and bypasses a cached copy
+  a_alone_empties_level :
+  assert property (@(posedge clk) disable iff (!rst_n) alone_commit |-> alone_empties && !alone_cached);
+
+  c_alone_removal :
+  cover property (@(posedge clk) disable iff (!rst_n) alone_commit);
+
   c_notice_with_message :
   cover property (@(posedge clk) disable iff (!rst_n) commit_valid && m_msg_valid && m_msg_ready);
 
@@ -103,31 +138,43 @@ endmodule
 bind bw_eng bw_eng_checker #(
     .NUM_ORDERS(NUM_ORDERS)
 ) u_bw_eng_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_done      (init_done),
-    .s_rec_valid    (s_rec_valid),
-    .s_rec_ready    (s_rec_ready),
-    .s_unx_valid    (s_unx_valid),
-    .s_unx_ready    (s_unx_ready),
-    .m_msg_valid    (m_msg_valid),
-    .m_msg_ready    (m_msg_ready),
-    .m_msg_data     (m_msg_data),
-    .commit_valid   (commit_valid),
-    .commit_code    (commit_data[`BW_COMMIT_CODE]),
-    .orders_live    (orders_live),
-    .free_handles   (free_handles),
-    .ors_push       (u_ost.lookup_push),
-    .ors_fifo_ready (u_ost.lookup_fifo_ready),
-    .free_take      (u_ost.free_take),
-    .free_give      (u_ost.free_give),
-    .free_ready     (u_ost.free_ready),
-    .free_available (u_ost.free_available),
-    .lvl_rsp_valid  (u_ost.lvl_rsp_valid),
-    .lvl_wait       (u_ost.level_wait_reg),
-    .agg_rsp_valid  (u_ost.agg_rsp_valid),
-    .agg_wait       (u_ost.totals_wait_reg),
-    .fill_commit    (u_ost.commit_fire && u_ost.op_is_fill && u_ost.remove_ok),
-    .fill_qty       (u_ost.op_fill_qty),
-    .order_remaining(u_ost.order_remaining_now)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_done         (init_done),
+    .s_rec_valid       (s_rec_valid),
+    .s_rec_ready       (s_rec_ready),
+    .s_unx_valid       (s_unx_valid),
+    .s_unx_ready       (s_unx_ready),
+    .m_msg_valid       (m_msg_valid),
+    .m_msg_ready       (m_msg_ready),
+    .m_msg_data        (m_msg_data),
+    .commit_valid      (commit_valid),
+    .commit_code       (commit_data[`BW_COMMIT_CODE]),
+    .orders_live       (orders_live),
+    .free_handles      (free_handles),
+    .ors_push          (u_ost.lookup_push),
+    .ors_fifo_ready    (u_ost.lookup_fifo_ready),
+    .free_take         (u_ost.free_take),
+    .free_give         (u_ost.free_give),
+    .free_ready        (u_ost.free_ready),
+    .free_available    (u_ost.free_available),
+    .lvl_rsp_valid     (u_ost.lvl_rsp_valid),
+    .lvl_wait          (u_ost.level_wait_reg),
+    .agg_rsp_valid     (u_ost.agg_rsp_valid),
+    .agg_wait          (u_ost.totals_wait_reg),
+    .fill_commit       (u_ost.commit_fire && u_ost.op_is_fill && u_ost.remove_ok),
+    .fill_qty          (u_ost.op_fill_qty),
+    .order_remaining   (u_ost.order_remaining_now),
+    .level_write_push  (u_ost.level_write_push),
+    .level_write_ready (u_ost.level_write_ready),
+    .bitmap_write_push (u_ost.bitmap_write_push),
+    .bitmap_write_ready(u_ost.bitmap_write_ready),
+    .level_write_count (u_ost.level_write_count),
+    .queue_removed     (u_ost.queue_removed_reg),
+    .queue_created     (u_ost.queue_created_reg),
+    .notice_commit     (u_ost.commit_fire && u_ost.op_is_notice),
+    .writes_drained    (u_ost.writes_drained),
+    .alone_commit      (u_ost.commit_fire && u_ost.remove_ok && u_ost.rem_alone),
+    .alone_empties     (u_ost.remove_level_empty),
+    .alone_cached      (u_ost.alone_cached)
 );

@@ -196,13 +196,13 @@ module bw_eng #(
   // Level counts of the table, corrected for changes the store still holds
   wire [15:0] table_levels_live;
   wire [3:0] table_stash_used;
-  wire [1:0] levels_held_removed;
-  wire [1:0] stash_held_removed;
-  wire level_held_created;
-  wire stash_held_created;
+  wire [3:0] levels_held_removed;
+  wire [3:0] stash_held_removed;
+  wire [2:0] levels_held_created;
+  wire [2:0] stash_held_created;
 
-  assign levels_live = table_levels_live - {14'd0, levels_held_removed} + {15'd0, level_held_created};
-  assign lvl_stash_used = table_stash_used - {2'd0, stash_held_removed} + {3'd0, stash_held_created};
+  assign levels_live = table_levels_live - {12'd0, levels_held_removed} + {13'd0, levels_held_created};
+  assign lvl_stash_used = table_stash_used - stash_held_removed + {1'd0, stash_held_created};
 
   // The store needs no clearing pass, so it is left out of init_done
   /* verilator lint_off UNUSEDSIGNAL */
@@ -310,7 +310,7 @@ module bw_eng #(
       .free_handles(free_handles),
       .levels_held_removed(levels_held_removed),
       .stash_held_removed(stash_held_removed),
-      .level_held_created(level_held_created),
+      .levels_held_created(levels_held_created),
       .stash_held_created(stash_held_created)
   );
 

@@ -102,10 +102,10 @@ module bw_ost #(
     output wire [15:0] free_handles,
 
     // Level table changes still held here, for the live and stash counts
-    output wire [1:0] levels_held_removed,
-    output wire [1:0] stash_held_removed,
-    output wire       level_held_created,
-    output wire       stash_held_created
+    output wire [3:0] levels_held_removed,
+    output wire [3:0] stash_held_removed,
+    output wire [2:0] levels_held_created,
+    output wire [2:0] stash_held_created
 );
 
   // Sequencer states
@@ -123,6 +123,12 @@ module bw_ost #(
   localparam integer LOOKUP_W = 2 + `BW_HANDLE_W + `BW_OID_LOC_W;
   localparam integer LOOKUP_COUNT_W = 2;
   localparam integer LIVE_W = 16;
+  localparam integer WRITE_DEPTH = 4;
+  localparam integer WRITE_COUNT_W = 3;
+  localparam integer LEVEL_WRITE_W = 1 + `BW_LVL_LOC_W + `BW_LVL_ENTRY_W;
+  localparam integer BITMAP_WRITE_W = 1 + `BW_INSTR_W + `BW_TICK_W;
+  localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
+  localparam [WRITE_COUNT_W-1:0] WRITE_FULL = WRITE_DEPTH[WRITE_COUNT_W-1:0];
   localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
 
   // Op queue and key stage
@@ -218,15 +224,18 @@ module bw_ost #(
   reg link_pending_reg;
   reg [`BW_HANDLE_W-1:0] link_handle_reg;
   reg [`BW_HANDLE_W-1:0] link_next_reg;
-  reg level_write_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] level_write_location_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] level_write_entry_reg;
-  reg level_write_create_reg;
-  reg bitmap_write_valid_reg;
-  reg bitmap_write_set_reg;
-  reg [`BW_INSTR_W-1:0] bitmap_write_instr_reg;
-  reg bitmap_write_side_reg;
-  reg [`BW_TICK_W-1:0] bitmap_write_tick_reg;
+  wire level_write_ready;
+  wire level_write_valid;
+  wire [LEVEL_WRITE_W-1:0] level_write_data;
+  wire level_write_create = level_write_data[LEVEL_WRITE_W-1];
+  wire [`BW_LVL_LOC_W-1:0] level_write_location = level_write_data[`BW_LVL_ENTRY_W+:`BW_LVL_LOC_W];
+  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry = level_write_data[`BW_LVL_ENTRY_W-1:0];
+  wire bitmap_write_ready;
+  wire bitmap_write_valid;
+  reg [WRITE_COUNT_W-1:0] queue_removed_reg;
+  reg [WRITE_COUNT_W-1:0] queue_removed_stash_reg;
+  reg [WRITE_COUNT_W-1:0] queue_created_reg;
+  reg [WRITE_COUNT_W-1:0] queue_created_stash_reg;
   reg [LIVE_W-1:0] orders_live_reg;
 
   // The previous link of the current order has been read
@@ -269,6 +278,7 @@ module bw_ost #(
   wire prev_read;
   wire wait_done;
   wire chain_read;
+  wire chain_prev;
   wire [`BW_HANDLE_W-1:0] read_handle_now;
   wire [`BW_SESSION_W-1:0] order_session_now;
   wire [`BW_COID_W-1:0] order_coid_now;
@@ -499,8 +509,28 @@ module bw_ost #(
 
   // Cancel, fill and purge: remove quantity from the order and its queue
 
-  wire [`BW_LVL_ENTRY_W-1:0] rem_level = (read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry :
-      level_entry_reg[order_side_now];
+  // A fill that completes an order alone on its level removes the level, so
+  // the old entry is not read and a one-order entry of the same key stands in
+  wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
+  wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
+  wire alone_cached = level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location);
+  wire rem_alone = (op_is_fill || op_is_purge) && alone_in_band && alone_complete && prev_known_reg &&
+      !order_prev_valid_now && !order_next_valid_now && !alone_cached;
+  reg [`BW_LVL_ENTRY_W-1:0] alone_level;
+  always @(*) begin
+    alone_level = {`BW_LVL_ENTRY_W{1'b0}};
+    alone_level[`BW_LVL_VALID] = 1'b1;
+    alone_level[`BW_LVL_INSTR] = order_instr_now;
+    alone_level[`BW_LVL_SIDE] = order_side_now;
+    alone_level[`BW_LVL_TICK] = order_tick_now;
+    alone_level[`BW_LVL_QTY] = {{(`BW_SUM_W - `BW_QTY_W) {1'b0}}, order_remaining_now};
+    alone_level[`BW_LVL_COUNT] = 16'd1;
+    alone_level[`BW_LVL_HEAD] = op_handle;
+    alone_level[`BW_LVL_TAIL] = op_handle;
+  end
+
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level :
+      ((read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry : level_entry_reg[order_side_now]);
   wire [`BW_AGG_ENTRY_W-1:0] rem_totals = (agg_rsp_valid && (pending_side_reg == order_side_now)) ? agg_rsp_entry :
       totals_entry_reg[order_side_now];
   wire rem_in_band;
@@ -536,7 +566,7 @@ module bw_ost #(
   );
 
   // Cache hits for the order just read
-  wire rem_level_hit = !rem_in_band || (level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location));
+  wire rem_level_hit = !rem_in_band || rem_alone || (level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location));
   wire rem_totals_hit = totals_valid_reg[order_side_now] && (totals_instr_reg[order_side_now] == order_instr_now);
   wire rem_deletes = rem_complete;
   wire rem_instr_bad = op_is_cancel && (order_instr_now != op_instr);
@@ -562,7 +592,10 @@ module bw_ost #(
   wire flush_totals = op_is_notice && (totals_dirty_reg != 2'b00);
   wire in_issue = (state_reg == S_ISSUE);
   wire in_read = (state_reg == S_READ);
-  wire issue_go = in_issue && !flush_level && !flush_totals;
+  // A notice waits for the queued level and bitmap writes, because its
+  // listener may start reading the book at once
+  wire writes_drained = !level_write_valid && !bitmap_write_valid;
+  wire issue_go = in_issue && !flush_level && !flush_totals && (!op_is_notice || writes_drained);
 
   // Store reads wait for walkers, location notices, the deferred link and
   // inserts whose notices are still arriving
@@ -606,12 +639,12 @@ module bw_ost #(
       ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
   wire prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
       !rem_is_head;
-  assign prev_read = cancel_read || fill_read || prev_go;
+  assign prev_read = cancel_read || fill_read || prev_go || chain_prev;
 
   // Level port: queued write, flush, write-back, read, probe
 
   wire flush_level_side = !flush_level_mask[0];
-  wire level_from_queue = level_write_valid_reg;
+  wire level_from_queue = level_write_valid;
   wire level_from_flush = !level_from_queue && in_issue && flush_level;
   wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
   wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
@@ -623,11 +656,11 @@ module bw_ost #(
     lvl_req_cmd        = `BW_LVLREQ_WRITE;
     lvl_req_instrument = op_instr;
     lvl_req_tick       = op_tick;
-    lvl_req_location   = level_write_location_reg;
-    lvl_req_entry      = level_write_entry_reg;
+    lvl_req_location   = level_write_location;
+    lvl_req_entry      = level_write_entry;
     lvl_req_create     = 1'b0;
     if (level_from_queue) begin
-      lvl_req_create = level_write_create_reg;
+      lvl_req_create = level_write_create;
     end else if (level_from_flush) begin
       lvl_req_location = level_location_reg[flush_level_side];
       lvl_req_entry    = level_entry_reg[flush_level_side];
@@ -669,13 +702,7 @@ module bw_ost #(
 
   // Bitmap port from its queue register
 
-  assign bmp_req_valid = bitmap_write_valid_reg;
-  assign bmp_req_set = bitmap_write_set_reg;
-  assign bmp_req_instrument = bitmap_write_instr_reg;
-  assign bmp_req_side = bitmap_write_side_reg;
-  assign bmp_req_tick = bitmap_write_tick_reg;
-  wire bitmap_write_free = !bitmap_write_valid_reg || bmp_req_ready;
-  wire level_write_free = !level_write_valid_reg || lvl_req_ready;
+  assign bmp_req_valid = bitmap_write_valid;
 
   // Commit
 
@@ -700,14 +727,19 @@ module bw_ost #(
       (!(add_ok || remove_writes_links) || !walk_any) &&
       (!remove_ok || rem_prev_ok) &&
       (!(add_ok || remove_ok) || (!link_pending_reg && free_ready)) &&
-      (!(add_ok && add_in_band) || (level_write_free && bitmap_write_free)) &&
-      (!(remove_ok && remove_level_empty) || bitmap_write_free);
+      (!(add_ok && add_in_band) || (level_write_ready && bitmap_write_ready)) &&
+      (!(remove_ok && remove_level_empty) || bitmap_write_ready) &&
+      (!(remove_ok && rem_alone) || level_write_ready);
   wire commit_fire = commit_state && commit_ok;
 
   // A fill committing from the read cycle reads the next fill's order at once
   wire next_is_fill = next_valid_reg && ((next_code == `BW_OP_FILL) || (next_code == `BW_OP_PURGE));
   assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
       oid_settled;
+
+  // The chained order's previous link is read too unless the committing op
+  // writes that RAM this cycle
+  assign chain_prev = chain_read && !prev_we;
 
   bw_ost_msg u_msg (
       .op           (op_reg),
@@ -910,7 +942,7 @@ module bw_ost #(
       if (commit_fire) oid_pending_reg <= 1'b0;
       if (cancel_read || fill_read || prev_go) prev_known_reg <= 1'b1;
       if (seq_load) begin
-        prev_known_reg    <= 1'b0;
+        prev_known_reg    <= chain_prev;
         state_reg         <= chain_read ? S_READ : S_ISSUE;
         oid_pending_reg   <= next_needs_oid;
         reject_reason_reg <= `BW_RSN_NONE;
@@ -999,7 +1031,7 @@ module bw_ost #(
       if (commit_fire && add_ok) totals_dirty_reg[op_side] <= 1'b1;
       if (commit_fire && remove_ok) begin
         totals_dirty_reg[order_cache_side] <= 1'b1;
-        if (rem_in_band) level_dirty_reg[order_cache_side] <= 1'b1;
+        if (rem_in_band && !rem_alone) level_dirty_reg[order_cache_side] <= 1'b1;
       end
     end
   end
@@ -1027,7 +1059,7 @@ module bw_ost #(
     end
     if (commit_fire && remove_ok) begin
       totals_entry_reg[order_cache_side] <= rem_totals_next;
-      if (rem_in_band) level_entry_reg[order_cache_side] <= rem_level_next;
+      if (rem_in_band && !rem_alone) level_entry_reg[order_cache_side] <= rem_level_next;
     end
   end
 
@@ -1035,21 +1067,12 @@ module bw_ost #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_pending_reg       <= 1'b0;
-      level_write_valid_reg  <= 1'b0;
-      bitmap_write_valid_reg <= 1'b0;
-      orders_live_reg        <= {LIVE_W{1'b0}};
-      insert_age_reg         <= 2'd0;
+      link_pending_reg <= 1'b0;
+      orders_live_reg  <= {LIVE_W{1'b0}};
+      insert_age_reg   <= 2'd0;
     end else begin
       if (commit_fire && add_ok && add_tail_valid) link_pending_reg <= 1'b1;
       else if (link_done) link_pending_reg <= 1'b0;
-
-      if (commit_fire && add_ok && add_in_band) level_write_valid_reg <= 1'b1;
-      else if (lvl_req_ready) level_write_valid_reg <= 1'b0;
-
-      if (commit_fire && ((add_ok && add_new_level) || (remove_ok && remove_level_empty)))
-        bitmap_write_valid_reg <= 1'b1;
-      else if (bmp_req_ready) bitmap_write_valid_reg <= 1'b0;
 
       if (commit_fire && add_ok) orders_live_reg <= orders_live_reg + 1'b1;
       else if (commit_fire && remove_ok && rem_complete) orders_live_reg <= orders_live_reg - 1'b1;
@@ -1064,16 +1087,138 @@ module bw_ost #(
       link_handle_reg <= add_tail;
       link_next_reg   <= free_handle;
     end
-    if (commit_fire && add_ok && add_in_band) begin
-      level_write_location_reg    <= add_level_location;
-      level_write_entry_reg  <= add_level_entry;
-      level_write_create_reg <= add_new_level;
+  end
+
+  // Level and bitmap write queues, so a commit does not wait for a port that a
+  // walker holds
+  wire level_write_push = commit_fire && ((add_ok && add_in_band) || (remove_ok && rem_alone));
+  wire level_write_create_in = add_ok && add_new_level;
+  wire [`BW_LVL_LOC_W-1:0] level_write_location_in = add_ok ? add_level_location : order_level_location;
+  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry_in = add_ok ? add_level_entry : rem_level_next;
+  wire level_write_pop = level_write_valid && lvl_req_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fullness is taken from the ready
+  wire [WRITE_COUNT_W-1:0] level_write_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_fifo #(
+      .WIDTH  (LEVEL_WRITE_W),
+      .DEPTH  (WRITE_DEPTH),
+      .COUNT_W(WRITE_COUNT_W)
+  ) u_level_write_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(level_write_push),
+      .s_ready(level_write_ready),
+      .s_data ({level_write_create_in, level_write_location_in, level_write_entry_in}),
+      .m_valid(level_write_valid),
+      .m_ready(level_write_pop),
+      .m_data (level_write_data),
+      .count  (level_write_count)
+  );
+
+  // Bitmap writes queue per side. Writes of the two sides touch different bits,
+  // so they may be sent out of order, and a side that stays in the row of the
+  // last write avoids a row fill in the bitmap.
+  wire bitmap_write_push = commit_fire && ((add_ok && add_new_level) || (remove_ok && remove_level_empty));
+  wire bitmap_side_in = add_ok ? op_side : order_side_now;
+  wire [BITMAP_WRITE_W-1:0] bitmap_data_in = {
+    add_ok, add_ok ? op_instr : order_instr_now, add_ok ? op_tick : order_tick_now
+  };
+  wire [1:0] bitmap_side_ready;
+  wire [1:0] bitmap_side_valid;
+  wire [BITMAP_WRITE_W-1:0] bitmap_side_data[0:1];
+  wire [WRITE_COUNT_W-1:0] bitmap_side_count[0:1];
+  reg bitmap_pick;
+  reg bitmap_last_side_reg;
+  reg [`BW_INSTR_W-1:0] bitmap_last_instr_reg;
+  reg [`BW_ROW_W-1:0] bitmap_last_row_reg;
+
+  genvar queue_side;
+  generate
+    for (queue_side = 0; queue_side < 2; queue_side = queue_side + 1) begin : g_bitmap_queue
+      bw_fifo #(
+          .WIDTH  (BITMAP_WRITE_W),
+          .DEPTH  (WRITE_DEPTH),
+          .COUNT_W(WRITE_COUNT_W)
+      ) u_bitmap_write_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(bitmap_write_push && (bitmap_side_in == queue_side)),
+          .s_ready(bitmap_side_ready[queue_side]),
+          .s_data (bitmap_data_in),
+          .m_valid(bitmap_side_valid[queue_side]),
+          .m_ready(bmp_req_ready && (bitmap_pick == queue_side)),
+          .m_data (bitmap_side_data[queue_side]),
+          .count  (bitmap_side_count[queue_side])
+      );
     end
-    if (commit_fire && ((add_ok && add_new_level) || (remove_ok && remove_level_empty))) begin
-      bitmap_write_set_reg   <= add_ok;
-      bitmap_write_instr_reg <= add_ok ? op_instr : order_instr_now;
-      bitmap_write_side_reg  <= add_ok ? op_side : order_side_now;
-      bitmap_write_tick_reg  <= add_ok ? op_tick : order_tick_now;
+  endgenerate
+
+  assign bitmap_write_ready = bitmap_side_ready[bitmap_side_in];
+  assign bitmap_write_valid = |bitmap_side_valid;
+
+  // Pick the side whose head is in the last row, else stay on the last side
+  // unless the other side is full
+  wire [1:0] bitmap_side_hit;
+  assign bitmap_side_hit[0] = bitmap_side_valid[0] &&
+      (bitmap_side_data[0][`BW_TICK_W+:`BW_INSTR_W] == bitmap_last_instr_reg) &&
+      (bitmap_side_data[0][BIT_W+:`BW_ROW_W] == bitmap_last_row_reg);
+  assign bitmap_side_hit[1] = bitmap_side_valid[1] &&
+      (bitmap_side_data[1][`BW_TICK_W+:`BW_INSTR_W] == bitmap_last_instr_reg) &&
+      (bitmap_side_data[1][BIT_W+:`BW_ROW_W] == bitmap_last_row_reg);
+  wire bitmap_other = !bitmap_last_side_reg;
+  always @(*) begin
+    if (!bitmap_side_valid[0]) bitmap_pick = 1'b1;
+    else if (!bitmap_side_valid[1]) bitmap_pick = 1'b0;
+    else if (bitmap_side_hit[0] != bitmap_side_hit[1]) bitmap_pick = bitmap_side_hit[1];
+    else if (bitmap_side_count[bitmap_other] == WRITE_FULL) bitmap_pick = bitmap_other;
+    else bitmap_pick = bitmap_last_side_reg;
+  end
+
+  wire [BITMAP_WRITE_W-1:0] bitmap_head = bitmap_side_data[bitmap_pick];
+  assign bmp_req_set = bitmap_head[BITMAP_WRITE_W-1];
+  assign bmp_req_instrument = bitmap_head[`BW_TICK_W+:`BW_INSTR_W];
+  assign bmp_req_side = bitmap_pick;
+  assign bmp_req_tick = bitmap_head[`BW_TICK_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bitmap_last_side_reg  <= 1'b0;
+      bitmap_last_instr_reg <= {`BW_INSTR_W{1'b0}};
+      bitmap_last_row_reg   <= {`BW_ROW_W{1'b0}};
+    end else if (bitmap_write_valid && bmp_req_ready) begin
+      bitmap_last_side_reg  <= bitmap_pick;
+      bitmap_last_instr_reg <= bmp_req_instrument;
+      bitmap_last_row_reg   <= bmp_req_tick[BIT_W+:`BW_ROW_W];
+    end
+  end
+
+  // Count level creations and removals waiting in the queue
+  wire push_removed = level_write_push && !level_write_entry_in[`BW_LVL_VALID];
+  wire push_created = level_write_push && level_write_create_in;
+  wire push_stash = level_write_location_in[`BW_LVL_LOC_STASH];
+  wire pop_removed = level_write_pop && !level_write_entry[`BW_LVL_VALID];
+  wire pop_created = level_write_pop && level_write_create;
+  wire pop_stash = level_write_location[`BW_LVL_LOC_STASH];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_removed_reg       <= {WRITE_COUNT_W{1'b0}};
+      queue_removed_stash_reg <= {WRITE_COUNT_W{1'b0}};
+      queue_created_reg       <= {WRITE_COUNT_W{1'b0}};
+      queue_created_stash_reg <= {WRITE_COUNT_W{1'b0}};
+    end else begin
+      queue_removed_reg <= queue_removed_reg + {{(WRITE_COUNT_W - 1) {1'b0}}, push_removed} -
+          {{(WRITE_COUNT_W - 1) {1'b0}}, pop_removed};
+      queue_removed_stash_reg <= queue_removed_stash_reg +
+          {{(WRITE_COUNT_W - 1) {1'b0}}, push_removed && push_stash} -
+          {{(WRITE_COUNT_W - 1) {1'b0}}, pop_removed && pop_stash};
+      queue_created_reg <= queue_created_reg + {{(WRITE_COUNT_W - 1) {1'b0}}, push_created} -
+          {{(WRITE_COUNT_W - 1) {1'b0}}, pop_created};
+      queue_created_stash_reg <= queue_created_stash_reg +
+          {{(WRITE_COUNT_W - 1) {1'b0}}, push_created && push_stash} -
+          {{(WRITE_COUNT_W - 1) {1'b0}}, pop_created && pop_stash};
     end
   end
 
@@ -1092,11 +1237,12 @@ module bw_ost #(
   wire [2:0] held_removed = {victim_removed, cache_removed};
   wire [2:0] held_removed_stash = held_removed & stash_flags;
 
-  assign levels_held_removed = {1'b0, held_removed[0]} + {1'b0, held_removed[1]} + {1'b0, held_removed[2]};
-  assign stash_held_removed = {1'b0, held_removed_stash[0]} + {1'b0, held_removed_stash[1]} +
-      {1'b0, held_removed_stash[2]};
-  assign level_held_created = level_write_valid_reg && level_write_create_reg;
-  assign stash_held_created = level_held_created && level_write_location_reg[`BW_LVL_LOC_STASH];
+  assign levels_held_removed = {3'b000, held_removed[0]} + {3'b000, held_removed[1]} + {3'b000, held_removed[2]} +
+      {1'b0, queue_removed_reg};
+  assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
+      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash_reg};
+  assign levels_held_created = queue_created_reg;
+  assign stash_held_created = queue_created_stash_reg;
 
   // Message queue
 
