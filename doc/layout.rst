@@ -171,25 +171,25 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_csr``
-     - 11,227
-     - 13,019
+     - 11,441
+     - 13,204
      - 0
-     - 1,706
-     - 610
-     - 49
-     - 1098
-     - 11
+     - 1,739
+     - 594
+     - 54
+     - 1064
+     - 13
      - 0
      - 0
      - equal
    * - ``bw_ing``
-     - 20,545
-     - 22,492
+     - 20,589
+     - 22,396
      - 0
-     - 3,264
-     - 662
-     - 37
-     - 1194
+     - 3,256
+     - 601
+     - 42
+     - 1192
      - 16
      - 0
      - 0
@@ -279,26 +279,26 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_ost``
-     - 42,486
-     - 69,362
+     - 24,779
+     - 39,055
      - 11
-     - 46,390
-     - 109
-     - 46
-     - 678
-     - 9
+     - 42,629
+     - 226
+     - 42
+     - 775
+     - 7
      - 0
      - 0
      - equal
    * - ``bw_prc``
-     - 45,791
-     - 60,098
+     - 45,888
+     - 65,554
      - 4
-     - 14,744
-     - 353
-     - 30
-     - 1154
-     - 8
+     - 15,136
+     - 390
+     - 37
+     - 1086
+     - 6
      - 0
      - 0
      - equal
@@ -338,7 +338,7 @@ Notes
 =====
 
 In ``bw_ost`` the displayed-quantity half of the order quantity RAM is written but
-never read at the unit's ports, so synthesis would remove that macro and the logic
-that feeds it. The unit synthesis keeps every macro that the RAM wrappers place, so
-that the layout holds the memories of the RTL and the equivalence check can pair
-each macro with its reference.
+never read at the unit's ports, so synthesis would remove that macro. The unit
+synthesis keeps every macro that the RAM wrappers place, so that the layout holds
+the memories of the RTL and the equivalence check can pair each macro with its
+reference.
