@@ -225,7 +225,9 @@ Requirement corner cases and features
      - ``ID`` read in the first cycle, ``tready`` and ``tvalid`` low until
        initialization is done, which takes at most the specification's bound, a
        command written during initialization runs afterwards, channel numbers
-       restart at 1
+       restart at 1; a second reset lands in the middle of an allocation with
+       egress stalled now and then, and the book reads empty in the first cycle
+       after it
    * - Random sessions
      - ``random`` (seeds 1 and 2)
      - 100,000 records over all instruments: limit and market adds, cancels,

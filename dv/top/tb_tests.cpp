@@ -631,6 +631,38 @@ void test_reset_mid(Harness& h) {
   h.send_record(add_fields(h, 0, 3, 0, ref_price(0), 10));
   h.drain();
   h.check_registers();
+
+  // Reset again in the middle of an allocation with egress stalled now and then
+  uint64_t end = h.now() + 30000;
+  bw::InstrSetup big = bw::default_setup(ref_price(1));
+  big.end = end;
+  h.configure_open(1, big);
+  h.set_ingress(0.0, 0.0);
+  for (int k = 0; k < 400; ++k) {
+    h.send_record(add_fields(h, 1, k % 16, 0, ref_price(1), 1));
+    h.send_record(add_fields(h, 1, (k + 5) % 16, 1, ref_price(1), 1));
+  }
+  h.set_egress(EGRESS_RANDOM, 0.5);
+  uint64_t done_before = h.model().messages_matched();
+  while (h.now() < end) h.tick();
+  h.wait_ingress_idle();
+  bool allocating = false;
+  for (int i = 0; i < 20000 && !allocating; ++i) {
+    h.tick();
+    allocating = !h.seen().empty() && h.seen().back().msg[0] == bw::MSG_EXEC;
+  }
+  (void)done_before;
+  h.check(allocating, "reached the allocation before the second reset");
+  h.note("reset during an allocation");
+  h.reset(3, false);
+  f.seq = 9;
+  h.set_seq(3, 10);
+  h.send_record(f);
+  h.check(h.apb_read(bw::REG_ORDERS_LIVE) == 0, "ORDERS_LIVE reads 0 in the first cycle after reset");
+  h.wait_init();
+  h.set_egress(EGRESS_READY);
+  h.drain();
+  h.check_registers();
 }
 
 // ---------------------------------------------------------------------------
