@@ -17,7 +17,7 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r rtl dv tools Makefile "$dir/"
+  cp -r rtl dv tools sw Makefile "$dir/"
 
   # Apply the fault to the copy only, after checking the line still holds the drawn text
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id GONE $file:$line"; return; }
@@ -25,11 +25,11 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if number > len(lines) or lines[number - 1].strip() != old:
-    # The line moved: take the one line that still holds the drawn text
+    # The line moved: take the nearest line that still holds the drawn text
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
+    if not matches:
         sys.exit(1)
-    number = matches[0]
+    number = min(matches, key=lambda match: abs(match - number))
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
