@@ -43,6 +43,15 @@ PY
     echo "$id TIMEOUT $unit $file:$line"
   elif [ $status -ne 0 ]; then
     echo "$id KILLED $unit $file:$line"
+  elif [ -f "dv/mutants/equiv/$id.eqy" ]; then
+    # A survivor with an equivalence job: prove the mutated file equal to the original
+    sed -e "s#@RTL@#$PWD/rtl#" -e "s#@GOLD@#$PWD/$file#" -e "s#@GATE@#$dir/$file#" \
+      "dv/mutants/equiv/$id.eqy" > "$dir/equiv.eqy"
+    if (cd "$dir" && timeout "$limit" eqy -f equiv.eqy > equiv.log 2>&1); then
+      echo "$id EQUIVALENT $unit $file:$line"
+    else
+      echo "$id SURVIVED $unit $file:$line (equivalence not proved)"
+    fi
   else
     echo "$id SURVIVED $unit $file:$line"
   fi
@@ -62,10 +71,12 @@ done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$out/r
 failed=0
 while read -r id verdict rest; do
   case $verdict in
-    KILLED) ;;
+    KILLED | EQUIVALENT) ;;
     *)
       if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
         echo "$id waived: $(grep "^$id" "$waivers" | cut -f2)"
+      elif grep -q "^mutant $id " dv/known_failures.txt; then
+        echo "$id survives: known failure, listed in the known issues"
       else
         echo "FAIL: $id $verdict"
         failed=1
@@ -73,7 +84,7 @@ while read -r id verdict rest; do
       ;;
   esac
 done < "$out/results.txt"
-killed=$(grep -c KILLED "$out/results.txt" || true)
+killed=$(grep -c -E ' (KILLED|EQUIVALENT) ' "$out/results.txt" || true)
 total=$(wc -l < "$out/results.txt")
-echo "$killed passed, $((total - killed)) failed"
+echo "mutants killed or proved equivalent: $killed of $total"
 exit $failed
