@@ -97,10 +97,16 @@ rejects.
      - ing
      - prc
      - token with ``KIND``, ``REASON``, ``CHANNEL``, record fields and ``STAMP``
-   * - ``cmd_valid``, ``cmd_ready``, ``cmd_instrument``, ``cmd_code``
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd_instrument``, ``cmd_code``,
+       ``cmd_frames``
      - csr
      - prc
-     - command to merge into the token stream (``IS_CMD`` set)
+     - command to merge into the token stream (``IS_CMD`` set), with the frame
+       count sampled in the cycle its ``CMD`` write completed
+   * - ``frame_count``
+     - ing
+     - csr
+     - frames whose last beat was accepted before this cycle, 16 bits, wrapping
    * - ``tok_*`` with ``PLACE`` and ``TICK``
      - prc
      - ctl
@@ -120,7 +126,10 @@ rejects.
      - instrument is closed; prc writes its tables and places the band only then
 
 ``bw_ing`` holds up to 32 stamps and lowers ``s_axis_tready`` while 32 are
-outstanding. ``bw_prc`` never holds more than 16 tokens. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
+outstanding. ``bw_prc`` never holds more than 16 tokens. ``bw_prc`` counts the record tokens it takes from ``bw_ing`` and takes a waiting
+command exactly when that count equals the command's frame count, ahead of any later
+record, so a command follows every record framed before its write and precedes every
+later one. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
 plain wires from ``bw_csr`` (``cfg_*``), which are stable while any command is in
 flight.
 
@@ -382,9 +391,11 @@ accepted. Exactly 2 cycles later ``scan_rsp_valid`` comes with
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
 ``req_instrument``, ``req_side``, ``req_tick``, ``req_down``; then ``rsp_valid``,
 ``rsp_found``, ``rsp_tick``: the set bit nearest ``req_tick``, inclusive, towards
-lower indices when ``req_down`` is set and higher ones otherwise. A search answers in
-4 cycles when the bit is in its start row and 7 otherwise, plus any cycles the scan
-holds the RAM. A search does not see a clear that the engine has not yet had accepted,
+lower indices when ``req_down`` is set and higher ones otherwise. Each walker port keeps the row word of its last search and applies
+to it every engine change granted for that row, so a search that starts in that row
+answers in 2 cycles (5 when it continues into a later row) without a RAM read.
+Otherwise a search answers in 4 cycles when the bit is in its start row and 7 when
+it is not, plus any cycles the scan holds the RAM. A search does not see a clear that the engine has not yet had accepted,
 which is why a walker never searches a level that its own ops may still empty.
 
 Output ``init_done``.
@@ -457,6 +468,13 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Slack
      - 26
 
+The engine keeps the level and totals entries of the order it last changed on each
+side in a cache, and queues its level and bitmap writes (four deep) so a commit never
+waits for a port a walker holds. Every op that sends a commit notice waits until both
+queues have drained, so the scan, the walkers after a fence, and phase control never
+see a book with writes still held. A fill that completes the only order of a level
+removes the level without reading it.
+
 Port budget
 -----------
 
@@ -484,7 +502,8 @@ must average 6 cycles or better, and a fill 2.
    * - level ways (each)
      - 1 read, 1 write
      - 1 read, 1 write
-     - 1 read, 1 write (0 when cached)
+     - 1 read, 1 write (0 reads when cached or when the order is alone on its
+       level)
      - 1 read
    * - bitmap rows
      - 0 or 1 write (row cached)
@@ -496,3 +515,17 @@ must average 6 cycles or better, and a fill 2.
      - 1 read, 1 write
      - 0 (cached during an allocation)
      - 1 read per scan
+
+With every order alone on its level, each fill costs one walker lookup and one
+engine clear on the level table, and a bitmap search and clear, so one fill every 2
+cycles uses those ports fully. The top-level test ``alloc_rate`` measures this case
+at one report every 2.000 cycles (``make test-top``).
+
+Allocation bound
+----------------
+
+An allocation ends with its ``DONE`` op within 25 cycles of the decision for one
+order a side, when the engine accepts an op at least every other cycle; this is
+proved at a small size (``make formal``). Beyond that it takes one fill op every
+2 cycles per order touched.
+
