@@ -468,6 +468,10 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Slack
      - 26
 
+The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
+result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
+end, for L of 2, 450 and 650, so the decision itself comes earlier still.
+
 The engine keeps the level and totals entries of the order it last changed on each
 side in a cache, and queues its level and bitmap writes (four deep) so a commit never
 waits for a port a walker holds. Every op that sends a commit notice waits until both
