@@ -150,8 +150,6 @@ void Harness::tick() {
     ++counted_cycles;
     if (!io_.s_tready) ++tready_low_cycles;
   }
-  if (in_reset_ && (io_.s_tready || io_.m_tvalid) && !io_.rst_n)
-    ;  // values during reset itself are not specified
   Io before = io_;
 
   dut_->clock(io_);
