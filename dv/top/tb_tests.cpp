@@ -13,7 +13,6 @@ using bw::RecordFields;
 
 constexpr int64_t kTick = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
-constexpr uint64_t kEgressLatency = 16;  // decision to first egress beat, from the microarchitecture
 constexpr int kBudgetSlack = 64;
 
 int64_t ref_price(int instrument) { return (100 + instrument) * bw::kPriceScale; }
@@ -473,11 +472,12 @@ void latency_case(Harness& h, int instrument, int buy_levels, int sell_levels) {
   h.check(result_cycle != 0, "auction result seen");
   uint64_t first_beat = result_cycle - 1;
   uint64_t latency = first_beat - h.watch_cycle();
-  uint64_t budget = uint64_t(distinct) + kBudgetSlack + kEgressLatency;
+  // The first beat of the result comes after the decision, so holding it to L + 64 is stricter
+  uint64_t budget = uint64_t(distinct) + kBudgetSlack;
   char text[200];
   std::snprintf(text, sizeof text,
-                "L = %d: auction result first beat %llu cycles after the end (budget L + 64 + %llu = %llu)", distinct,
-                (unsigned long long)latency, (unsigned long long)kEgressLatency, (unsigned long long)budget);
+                "L = %d: auction result first beat %llu cycles after the end (budget L + 64 = %llu)", distinct,
+                (unsigned long long)latency, (unsigned long long)budget);
   h.note(text);
   h.check(latency <= budget, std::string("decision latency target missed: ") + text);
   h.command(instrument, bw::CMD_CLOSE);

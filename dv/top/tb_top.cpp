@@ -104,6 +104,9 @@ int main(int argc, char** argv) {
       status = 1;
     }
   }
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   delete context;
   return status;
 }
