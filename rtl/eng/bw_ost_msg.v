@@ -87,9 +87,10 @@ module bw_ost_msg (
         msg[`BW_MSG_TAIL]  = {56'd0, aux[`BW_AUX_KIND_RAW]};
       end
       `BW_OP_ACK: begin
-        msg[`BW_MSG_TYPE] = `BW_MSG_ACK;
-        msg[`BW_MSG_CODE] = {5'd0, kind};
-        msg[`BW_MSG_WORD] = op[`BW_OP_SEQ];
+        msg[`BW_MSG_TYPE]  = `BW_MSG_ACK;
+        msg[`BW_MSG_CODE]  = {5'd0, kind};
+        msg[`BW_MSG_INSTR] = 16'd0;
+        msg[`BW_MSG_WORD]  = op[`BW_OP_SEQ];
       end
       `BW_OP_STATE: begin
         msg[`BW_MSG_TYPE] = `BW_MSG_STATE;
