@@ -547,7 +547,11 @@ Model::Entry Model::decode(const std::vector<Beat>& beats, uint64_t stamp) {
   for (size_t i = 0; i < beats.size(); ++i) {
     if (beats[i].user) mac = true;
     if (beats[i].keep != 0xFF) keep_bad = true;
-    if (i < size_t(kRecordBeats)) put64(b + 8 * i, beats[i].data);
+    // Bytes whose tkeep bit is low read as zero (interface specification, Egress messages)
+    uint64_t data = beats[i].data;
+    for (int j = 0; j < 8; ++j)
+      if (!((beats[i].keep >> j) & 1)) data &= ~(uint64_t(0xFF) << (8 * j));
+    if (i < size_t(kRecordBeats)) put64(b + 8 * i, data);
   }
   bool length_bad = beats.size() != size_t(kRecordBeats) || keep_bad;
   bool short_frame = beats.empty() || !(beats[0].keep & 0x02);
@@ -587,13 +591,13 @@ Model::Entry Model::decode(const std::vector<Beat>& beats, uint64_t stamp) {
   } else if (s.quarantined) {
     return reject(RSN_QUARANTINED);
   } else {
-    int32_t delta = int32_t(e.seq - s.expected);
-    if (delta > 0) {
+    // Above and below are plain unsigned comparisons (interface specification, Sessions)
+    if (e.seq > s.expected) {
       s.quarantined = true;
       irq_raw_ |= 1u << IRQ_QUARANTINE;
       return reject(RSN_SEQ_GAP);
     }
-    if (delta < 0) return reject(RSN_SEQ_REPLAY);
+    if (e.seq < s.expected) return reject(RSN_SEQ_REPLAY);
     ++s.expected;
   }
 
