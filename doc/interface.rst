@@ -647,8 +647,11 @@ channel numbers its messages from 1 after reset, modulo 2^32.
      - client order ID
      - price (0 for market orders)
 
-Byte 3 carries the order's side and type in acknowledgements of adds, rejects (as
-received), execution reports and purge cancels, and is zero elsewhere. Bytes 4-5 carry
+Byte 3 carries the order's side and type in acknowledgements of adds, rejects (bit 0
+of the side byte and bit 0 of the type byte, as received), execution reports and
+purge cancels, and is zero elsewhere. In a reject, bytes of the frame that were not
+received, or whose ``tkeep`` bit was low, read as zero. An acknowledgement of a
+resync carries instrument 0. Bytes 4-5 carry
 the instrument in every message except a reject of a frame that failed a framing check
 before its instrument could be read, where they carry the field as received. The
 residual export (type 8) and indicative messages (type 9) are reserved.
