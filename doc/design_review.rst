@@ -1,0 +1,161 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+worked only from the requirements and the plan. Each finding below came with a
+failing case. A second review of the plan added DR-14 to DR-18. The covering column
+names the unit test case (``make test-unit-<unit>``) or the top-level test
+(``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-01
+     - The residual export read a level and its head order before the walkers' fills
+       had committed, so a just-filled order was exported and its handle freed twice.
+     - high
+     - Scan, allocation and export each start only after a fence behind the previous
+       phase has committed. The walkers read each order's next link before issuing
+       its op.
+     - ``bw_alc``: ``dr01_walker_reads_ahead_of_its_fills``,
+       ``dr01_purge_reads_ahead_of_its_purges``; top: ``close_live``, ``random``
+   * - DR-02
+     - A passive sell beyond the band was rejected, although it belongs in the
+       residual book.
+     - high
+     - Passive orders beyond the band rest in an outside queue, can be cancelled, are
+       skipped by the scan and the walkers, and are purged on close.
+     - top: ``close_live`` (outside orders on both sides accepted, resting and
+       purged), ``random``; ``bw_alc``: purge order case
+   * - DR-03
+     - Fills and level updates were separate ops, so a level's aggregate disagreed
+       with its orders while another instrument's add committed between them.
+     - medium
+     - Every op that changes an order updates its level, bitmap bit and totals in the
+       same op.
+     - ``bw_eng``: ``dr03_fill_level_removal``
+   * - DR-04
+     - Through-band buys were filled in arrival order with no rule against in-band
+       orders.
+     - medium
+     - Through orders rank ahead of every in-band order of their side (see DR-16).
+     - ``bw_alc``: ``dr04_through_orders_before_in_band``; top: ``through_edge``
+   * - DR-05
+     - An indicative scan read a book that changed under it and published figures
+       that matched no book state.
+     - medium
+     - Not built in this release. The rule is in the interface specification
+       (Indicative publication): no record is held for an indicative scan, and the
+       scan reads the book as it stood at its start.
+     - not built; listed in the known issues
+   * - DR-06
+     - A record stamped at its first beat before the end was still arriving when the
+       end fired, and missed its auction.
+     - high
+     - Records are stamped at their last beat. An end fires once no record stamped
+       below it is still between ingress and phase control.
+     - ``bw_ctl``: ``dr06_stamp_front_one_before_at_after_end``; ``bw_ing``: stamp
+       cases; top: ``cancel_at_end``
+   * - DR-07
+     - A cancel naming another instrument skipped the hold queue and unlinked an order
+       the walker was allocating.
+     - high
+     - A cancel whose instrument differs from the order's own is rejected as unknown.
+     - ``bw_eng``: ``dr07_cancel_wrong_instrument``
+   * - DR-08
+     - Buy and sell levels of one price sat in different buckets, so the scan needed
+       two probes per price.
+     - high
+     - The level bucket is hashed from instrument and tick, so one probe returns both
+       sides.
+     - ``bw_unx``: one probe per candidate, ascending, one per cycle; top:
+       ``latency``
+   * - DR-09
+     - Sweeping a single-port instrument table to find due ends took 127 cycles and
+       drew a random end twice.
+     - high
+     - Phases, ends and pending bits are in flops and every end is compared each
+       cycle.
+     - ``bw_ctl``: ``dr09_end_by_time``, 128 ends in one cycle; top:
+       ``same_end_all``
+   * - DR-10
+     - Comparing the whole book after every record took far longer than the CI aim.
+     - medium
+     - The plan's monitor compares the entries written for each record and the whole
+       book periodically. This release checks every message against the model and
+       the live order and level counts at quiet points; the write-port monitor is not
+       built.
+     - top: every test; listed in the known issues
+   * - DR-11
+     - Closing left orders and bits in place, and reopening with a new reference
+       reinterpreted old bits.
+     - high
+     - Close purges the book and reads as closed only after the purge. The reference
+       changes only while closed.
+     - ``bw_ctl``: ``dr11_commands_closed_call_close_reopen``; top: ``close_live``,
+       ``reopen``
+   * - DR-12
+     - A close command reaching phase control during an uncross overtook held records
+       or was lost when the hold queue was full.
+     - high
+     - A command joins its instrument's hold list in a slot of its own that never
+       counts toward the queue's capacity.
+     - ``bw_ctl``: ``dr12_close_meets_held_records_dr11_reopen``; top:
+       ``close_held``
+   * - DR-13
+     - Two adds in flight both saw one free handle, or one free stash entry.
+     - high
+     - Ops commit one at a time. An add takes its handle in its own commit after
+       checking that one is free, and holds the order-ID table's only reservation
+       from its lookup to its insert, so no second add can take the same handle or
+       stash entry.
+     - ``bw_eng``: ``dr13_back_to_back``, ``store_full``, ``id_table_full``
+   * - DR-14
+     - A buy through the band and a passive sell beyond the same edge cross outside the
+       band. The scan sees only the in-band candidates, trades there, and hands off a
+       residual book that is still crossed.
+     - high
+     - None in this release. The interface specification states the limit. A fix
+       needs the best outside and through prices per side and a check at each band
+       edge.
+     - listed in the known issues
+   * - DR-15
+     - Records held during an indicative scan missed the auction their stamps placed
+       them in, and the hold could overflow during a long scan.
+     - high
+     - Indicative scans are not built. The rule for them (never hold call-phase
+       records, read a start-of-scan view) is in the interface specification.
+     - not built; listed in the known issues
+   * - DR-16
+     - A through buy at a better price received less than an earlier buy on the edge
+       tick, because the two were merged by arrival.
+     - high
+     - Through orders rank ahead of the edge tick and every other in-band order. Among
+       themselves they still rank by arrival, which is listed as a limit.
+     - ``bw_alc``: ``dr04_through_orders_before_in_band``; top: ``through_edge``
+   * - DR-17
+     - At 8,192 live levels in 2 x 2,048 four-way buckets, about one new level in 800
+       found both buckets and the stash full and was rejected.
+     - medium
+     - The level table has 2 x 4,096 buckets at full size. With 200,000 creations at
+       the level limit the churn test saw no capacity reject and a stash peak of one
+       entry; the old size, run beside it, rejected one new level in 273 to 309.
+     - ``bw_lvl``: ``full: churn at the level limit``, ``old size: churn at the level
+       limit``
+   * - DR-18
+     - Closing an instrument with 24,576 orders blocked every other instrument for
+       about 49,000 cycles, because the purge ran as one engine operation.
+     - high
+     - The purge runs as one op per order from the allocation unit, interleaved with
+       other instruments' records through the op arbiter, and the closing
+       instrument's records are rejected from the close onward.
+     - top: ``close_held``, ``close_large`` (1,600 purges while 300 records of
+       another instrument are acknowledged); the time other instruments wait is
+       not measured

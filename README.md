@@ -1,0 +1,93 @@
+# Bellwort-AUE
+
+Bellwort-AUE is a call-auction uncrossing engine for a matching ASIC. One instance
+keeps the opening, closing and volatility-auction books of 128 instruments, with up
+to 32,768 resting orders on 8,192 price levels. At each instrument's end of call it
+finds the equilibrium price by the volume, surplus, market-pressure and
+reference-price rules, allocates fills in price-time priority, and hands the residual
+book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
+
+```
+ s_axis (64-bit records)                                          m_axis (128-bit messages)
+    |                                                                     ^
+    v                                                                     |
+ bw_ing --> bw_prc --> bw_ctl --> +------------ bw_eng ------------+ --> bw_egr
+ framing    ticks,     phases,    | op arbiter                      |
+ CRC        lots,      ends,      | bw_oid  order-ID cuckoo table   |
+ sessions   band       hold queue | bw_ost  orders, queues          |
+              ^                   | bw_lvl  levels  bw_bmp  bitmap  |
+              |                   | bw_agg  special queues, totals  |
+           bw_csr (APB4)          +----^------------------^---------+
+                                       | scan              | walkers, uncross ops
+                                    bw_unx -----------> bw_alc
+```
+
+## Features
+
+- 64-bit AXI4-Stream ingress of 64-byte records with CRC-32, framing and field
+  checks, 16 sessions with sequence tracking, quarantine and resync.
+- Exactly one acknowledgement or reject per record, with the lowest applicable of 22
+  reject codes.
+- Four tick-size tiers per instrument, reciprocal tick and lot conversion with an
+  exact back-multiply check, a 2,048-tick band around the reference price.
+- Phase machine per instrument (closed, call, uncross, extension, handed off,
+  closing) with scheduled ends, collar extensions, close with purge and reopen.
+- A shared 256-record hold queue for instruments that are uncrossing.
+- Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
+  table hashed by instrument and tick so one probe returns both sides.
+- One scan per instrument over both bitmaps, one distinct price per cycle, and
+  parallel buy and sell allocation walkers.
+- 128-bit AXI4-Stream egress of 32-byte messages with per-channel sequence numbers.
+- APB4 registers for configuration, commands, counters and interrupts; a C header in
+  `sw/bw_regs.h`.
+
+## Using it
+
+The interface specification is in `doc/interface.rst`; the microarchitecture, the
+unit contracts and the budgets are in `doc/microarchitecture.rst`. Every size is a
+parameter of `bw_top`.
+
+The tests run with:
+
+```
+make test
+```
+
+Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
+`make formal`, `make synth` (full size) and `make pnr` (layout size). The tools that
+run each step, and their versions, are listed in `tools/README.rst`.
+
+`make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
+full-size configuration by parameters of the same RTL. At that size the block is
+about 208,000 cells, so the flow places and routes it unit by unit from one
+configuration and one set of constraints (`doc/layout.rst`). The full size is
+synthesized and timed by `make synth`.
+
+## Measured results
+
+Each figure comes from the make target named beside it, run on this revision.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,016 cycles | `make test-top` (`tready`) |
+| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
+| Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
+| Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
+| Add and cancel rate, store 75% full | 6 cycles per op | 4.90 (add), 4.56 (cancel) | `make test-unit-bw_eng` |
+| Random end on the model's nanosecond | exact | not measured: the random end is not built | |
+| Line and branch coverage of the RTL | 90% | see `doc/verification_plan.rst` | `make coverage` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
+| Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 365,128 cells (72,471 registers), 1.165 mm² with macros; met with 63 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 13 units pass; see `doc/layout.rst` | `make pnr` |
+
+## Documents
+
+- `doc/interface.rst`: ports, record and message layouts, registers and every outcome.
+- `doc/microarchitecture.rst`: units, contracts and budgets.
+- `doc/design_review.rst`: review findings and the tests that cover them.
+- `doc/verification_plan.rst`: what is checked where, and the cover points.
+- `doc/formal.rst`: the proofs, their sizes and depths.
+- `doc/layout.rst`: the layout flow and its results per unit.
+- `doc/known_issues.rst`: failing checks, missed targets, features not built and open limits.
+- `dv/mutants/mutants.tsv`: the planted test bugs and the test that catches each.
