@@ -333,3 +333,29 @@ Known limitations
 * The book inside the block is compared only through its messages and registers.
   There is no monitor on the RAM write ports, because this plan is written from
   the ports alone.
+
+Planned cases
+=============
+
+These cases wait for features that are not built in this release. Each is to
+become a directed top-level test when its feature lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - An instrument in call whose indicative scan was dropped once has 100 records
+       arrive during the next scan, all stamped before its end, and its end fires
+       during that scan
+     - Every record takes part in the auction. No record is held for the scan, and
+       the indicative message matches the book as it stood when the scan started
+   * - Reference at band index 1,024, a buy of 100 at index 2,200, a sell of 100 at
+       2,100 and a sell of 1 at 1,024
+     - Once equilibria beyond the band are seen, the crossed book beyond the upper
+       edge starts an extension instead of trading 1 at 1,024; in this release the
+       block trades 1 at 1,024 and the case is listed as a limit
+   * - Through buys at 2,100 (first) and 2,060 (second), both partly filled at an
+       uncross on the band edge
+     - Once through orders rank by price, the buy at 2,100 fills first; in this
+       release they fill in arrival order and the case is listed as a limit
