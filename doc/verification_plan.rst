@@ -355,7 +355,7 @@ become a directed top-level test when its feature lands.
      - Once equilibria beyond the band are seen, the crossed book beyond the upper
        edge starts an extension instead of trading 1 at 1,024; in this release the
        block trades 1 at 1,024 and the case is listed as a limit
-   * - Through buys at 2,100 (first) and 2,060 (second), both partly filled at an
-       uncross on the band edge
+   * - Through buys at 2,060 (first) and 2,100 (second), together partly filled at
+       an uncross on the band edge
      - Once through orders rank by price, the buy at 2,100 fills first; in this
        release they fill in arrival order and the case is listed as a limit
