@@ -901,6 +901,17 @@ Commands written in that time are accepted and run once it ends. Reset in mid-tr
 discards any partly received frame and any message not yet sent, clears every session,
 phase, counter and table, and restarts the channel sequence numbers at 1.
 
+Budgets
+=======
+
+The uncross decision must come within L + 64 cycles of the cycle in which
+``time_of_day`` reaches an end, where L is the number of distinct in-band prices with
+a level on either side, for a trigger that finds the scan unit idle. Allocation
+issues one execution report every 2 cycles when egress is ready and nothing else
+competes, and the record path takes a record every 6 cycles or better on average.
+The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
+and gives each RAM's accesses per operation.
+
 Where requests meet
 ===================
 
