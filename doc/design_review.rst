@@ -125,7 +125,8 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - None in this release. The interface specification states the limit. A fix
        needs the best outside and through prices per side and a check at each band
        edge.
-     - listed in the known issues
+     - top: ``beyond_band`` shows the current behaviour (a trade of 1 at the
+       reference); listed in the known issues
    * - DR-15
      - Records held during an indicative scan missed the auction their stamps placed
        them in, and the hold could overflow during a long scan.
