@@ -103,10 +103,11 @@ int main(int argc, char** argv) {
       std::printf("%d assertion failures\n", dut.assertion_failures);
       status = 1;
     }
-  }
 #if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
+    // Write while the model, which holds the counters, still exists
+    context->coveragep()->write("coverage.dat");
 #endif
+  }
   delete context;
   return status;
 }
