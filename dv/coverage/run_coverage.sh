@@ -14,7 +14,7 @@ run() {
   local name=$1 sim=$2
   shift 2
   mkdir -p "$out/run/$name"
-  (cd "$out/run/$name" && "$sim" "$@" > log.txt 2>&1) || echo "coverage run $name failed (see $out/run/$name/log.txt)"
+  (cd "$out/run/$name" && "$sim" "$@" > log.txt 2>&1 < /dev/null) || echo "coverage run $name failed (see $out/run/$name/log.txt)"
   [ -f "$out/run/$name/coverage.dat" ] && cp "$out/run/$name/coverage.dat" "$out/data/$name.dat"
   return 0
 }
@@ -23,7 +23,8 @@ for dir in dv/unit/*/; do
   unit=$(basename "$dir")
   echo "coverage build $unit"
   extra=()
-  [ -f "$dir/vflags" ] && mapfile -t extra < "$dir/vflags"
+  [ -f "$dir/vflags" ] && read -r -a extra <<< "$(tr '\n' ' ' < "$dir/vflags")"
+  mkdir -p "$out/unit/$unit"
   verilator "${flags[@]}" -Mdir "$out/unit/$unit" -f "rtl/$unit.f" $(ls "dv/sva/${unit}_checker.sv" 2>/dev/null) \
     $(ls "$dir"*.sv "$dir"*.cpp 2>/dev/null) "${extra[@]}" -o sim > "$out/unit-$unit.log" 2>&1 || {
     echo "coverage build of $unit failed"
@@ -36,6 +37,7 @@ done
 
 echo "coverage build top"
 top_sources=$(ls dv/sva/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
+mkdir -p "$out/top"
 verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \
   -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512 \
   -o sim > "$out/top.log" 2>&1 || {
