@@ -7,20 +7,33 @@ out=$(realpath -m "${1:-build/coverage}")
 flags=(--cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique
   --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j "$(nproc)" --coverage-line)
 mkdir -p "$out/data"
-rm -f "$out"/data/*.dat
+rm -f "$out"/data/*.dat "$out/failed.txt"
 
 # Run one simulation in a folder of its own, keeping its data file
 run() {
   local name=$1 sim=$2
   shift 2
   mkdir -p "$out/run/$name"
-  (cd "$out/run/$name" && "$sim" "$@" > log.txt 2>&1 < /dev/null) || echo "coverage run $name failed (see $out/run/$name/log.txt)"
-  [ -f "$out/run/$name/coverage.dat" ] && cp "$out/run/$name/coverage.dat" "$out/data/$name.dat"
+  rm -f "$out/run/$name/coverage.dat"
+  if ! (cd "$out/run/$name" && "$sim" "$@" > log.txt 2>&1 < /dev/null); then
+    echo "coverage run $name failed (see $out/run/$name/log.txt)"
+    echo "$name" >> "$out/failed.txt"
+  fi
+  if [ -f "$out/run/$name/coverage.dat" ]; then
+    cp "$out/run/$name/coverage.dat" "$out/data/$name.dat"
+  else
+    echo "coverage run $name wrote no data"
+    echo "$name" >> "$out/failed.txt"
+  fi
   return 0
 }
 
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
+  if ! grep -q VM_COVERAGE "$dir"*.cpp; then
+    echo "coverage: the $unit testbench writes no coverage data; its RTL is measured by the other runs"
+    continue
+  fi
   echo "coverage build $unit"
   extra=()
   [ -f "$dir/vflags" ] && read -r -a extra <<< "$(tr '\n' ' ' < "$dir/vflags")"
@@ -51,3 +64,7 @@ grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do
 done
 
 python3 dv/coverage/cov_report.py dv/coverage/exclusions.txt "$out"/data/*.dat | tee "$out/report.txt"
+if [ -f "$out/failed.txt" ]; then
+  echo "coverage: $(wc -l < "$out/failed.txt") runs failed or wrote no data"
+  exit 1
+fi
