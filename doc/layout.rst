@@ -279,14 +279,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_ost``
-     - 24,779
-     - 39,055
+     - 25,088
+     - 39,583
      - 11
-     - 42,629
-     - 226
-     - 42
-     - 775
-     - 7
+     - 42,612
+     - 197
+     - 43
+     - 749
+     - 11
      - 0
      - 0
      - equal
