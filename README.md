@@ -75,7 +75,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Add and cancel rate, store 75% full | 6 cycles per op | 4.90 (add), 4.56 (cancel) | `make test-unit-bw_eng` |
 | Random end on the model's nanosecond | exact | not measured: the random end is not built | |
-| Line and branch coverage of the RTL | 90% | see `doc/verification_plan.rst` | `make coverage` |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 365,128 cells (72,471 registers), 1.165 mm² with macros; met with 63 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
