@@ -26,7 +26,7 @@ $(addprefix lint-,$(LINT_TOPS)): lint-%:
 	@slang -q -Irtl -f rtl/$*.f --top $* 
 
 # Self-checking unit and top-level tests
-test: test-unit test-top
+test: test-unit test-top model
 
 test-unit: $(addprefix test-unit-,$(UNITS))
 
@@ -37,6 +37,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 		$(wildcard dv/sva/$*_checker.sv) $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.cpp) \
 		$(shell cat dv/unit/$*/vflags 2>/dev/null) -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@[ -s dv/unit/$*/seeds ] || { echo "unit $*: no seeds listed"; exit 1; }
 	@for seed in $$(cat dv/unit/$*/seeds); do \
 		echo "--- unit $* seed $$seed"; \
 		$(BUILD)/unit/$*/sim +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
@@ -92,7 +93,8 @@ coverage:
 	@dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 formal:
-	@for job in $$(ls formal/*/*.sby 2>/dev/null); do \
+	@ls formal/*/*.sby > /dev/null 2>&1 || { echo "formal: no proof jobs found"; exit 1; }
+	@for job in $$(ls formal/*/*.sby); do \
 		echo "=== formal $$job"; (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$job .sby) $$(basename $$job)) || exit 1; \
 	done
 
