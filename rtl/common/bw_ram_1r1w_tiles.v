@@ -22,11 +22,16 @@ module bw_ram_1r1w_tiles #(
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer PAD_W = COLS * MACRO_WIDTH;
 
-  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  wire [PAD_W-1:0] row_rdata[0:ROWS-1];
+  // Widen the data to whole macros; a zero-width fill is not legal Verilog
+  reg [PAD_W-1:0] wr_data_pad;
+  always @(*) begin
+    wr_data_pad = {PAD_W{1'b0}};
+    wr_data_pad[WIDTH-1:0] = wr_data;
+  end
+  wire [PAD_W-1:0] row_rdata  [0:ROWS-1];
   wire [ROW_W-1:0] rd_row;
   wire [ROW_W-1:0] wr_row;
-  reg [ROW_W-1:0] rd_row_reg;
+  reg  [ROW_W-1:0] rd_row_reg;
 
   generate
     if (ROWS > 1) begin : g_rows

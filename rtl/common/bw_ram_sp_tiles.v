@@ -22,7 +22,12 @@ module bw_ram_sp_tiles #(
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer PAD_W = COLS * MACRO_WIDTH;
 
-  wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+  // Widen the data to whole macros; a zero-width fill is not legal Verilog
+  reg [PAD_W-1:0] wdata_pad;
+  always @(*) begin
+    wdata_pad = {PAD_W{1'b0}};
+    wdata_pad[WIDTH-1:0] = wdata;
+  end
   wire [PAD_W-1:0] row_rdata[0:ROWS-1];
   localparam integer PAD_AW = (ADDR_W > MACRO_AW) ? ADDR_W : MACRO_AW;
 
