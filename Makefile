@@ -90,7 +90,7 @@ mutants-draw:
 
 # Line and branch coverage of the RTL over the unit and top-level tests
 coverage:
-	@dv/coverage/run_coverage.sh $(BUILD)/coverage
+	@LAYOUT_PARAMS="$(SIZE_layout)" dv/coverage/run_coverage.sh $(BUILD)/coverage
 
 formal:
 	@ls formal/*/*.sby > /dev/null 2>&1 || { echo "formal: no proof jobs found"; exit 1; }

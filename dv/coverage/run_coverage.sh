@@ -51,9 +51,9 @@ done
 echo "coverage build top"
 top_sources=$(ls dv/sva/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
 mkdir -p "$out/top"
+read -r -a layout_params <<< "${LAYOUT_PARAMS:?the layout size parameters come from the Makefile}"
 verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \
-  -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512 \
-  -o sim > "$out/top.log" 2>&1 || {
+  "${layout_params[@]}" -o sim > "$out/top.log" 2>&1 || {
   echo "coverage build of the top level failed"
   exit 1
 }
