@@ -230,7 +230,7 @@ module bw_formal_oid #(
       localparam integer BUCKET = g % BUCKETS;
       localparam integer TABLE = RAM / WAYS;
       localparam integer WAY = RAM % WAYS;
-      wire [  ENTRY_W-1:0] entry = u_oid.g_way[RAM].u_ram.mem_reg[BUCKET];
+      wire [  ENTRY_W-1:0] entry = u_oid.g_way[RAM].u_ram.g_flops.mem_reg[BUCKET];
       // Only the bucket bits of each hash are compared
       /* verilator lint_off UNUSEDSIGNAL */
       wire [`BW_CRC_W-1:0] crc0;
