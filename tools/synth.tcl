@@ -1,7 +1,11 @@
-# Full-size synthesis of bw_top
-# Arguments: project folder, output folder, size (full or layout)
+# Synthesis of bw_top at one size
+# Arguments: project folder, output folder, size name, then NAME=VALUE
+# parameters of the top as the Makefile gives them for that size
 
-lassign $argv root out size
+set root [lindex $argv 0]
+set out [lindex $argv 1]
+set size [lindex $argv 2]
+set param_words [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -27,8 +31,8 @@ close $list
 lappend sources $root/rtl/common/bw_ram_sp_tiles.v $root/rtl/common/bw_ram_1r1w_tiles.v
 
 set params {}
-if {$size eq "layout"} {
-  set params {-parameter NUM_INSTRUMENTS=16 -parameter NUM_ORDERS=2048 -parameter NUM_LEVELS=1024 -parameter OID_BUCKETS=512 -parameter LVL_BUCKETS=512}
+foreach word $param_words {
+  lappend params -parameter $word
 }
 read_rtl -top bw_top -include $root/rtl -define BW_SRAM_MACROS=1 {*}$params {*}$sources
 set_design_rules -same_polarity
