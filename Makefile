@@ -1,6 +1,7 @@
 # Bellwort-AUE build and test targets
 
 include tools/tools.mk
+include syn/sizes.mk
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -12,7 +13,7 @@ LINT_TOPS := $(filter-out bw_formal_%,$(sort $(basename $(notdir $(wildcard rtl/
 VFLAGS := --cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j $(JOBS)
 
-.PHONY: all lint test test-unit test-top elab coverage formal mutants mutants-draw synth pnr model clean
+.PHONY: all lint test test-unit test-top elab coverage formal mutants mutants-draw synth pnr pnr-full model clean
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix lint-,$(LINT_TOPS))
 
 all: lint test elab
@@ -44,7 +45,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 	done
 
 # Top-level harness, built at the layout size and at full size
-SIZE_layout := -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512
+SIZE_layout := $(addprefix -G,$(call top_params,layout))
 SIZE_full :=
 TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.cpp) \
 	$(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
@@ -100,10 +101,16 @@ formal:
 
 synth:
 	@mkdir -p $(BUILD)/synth
-	@$(SYNTH_RUN) $(SYNTH_SCRIPT) $(CURDIR) $(BUILD)/synth full
+	@$(SYNTH_RUN) $(SYNTH_SCRIPT) $(CURDIR) $(BUILD)/synth full $(call top_params,full)
 
+# Layout size unit by unit, or with SIZE=full the largest arrays at full size
+SIZE ?= layout
 pnr:
-	@$(MAKE) --no-print-directory -C syn -f pnr.mk PNR_EXE=$(PNR_EXE) BUILD=$(CURDIR)/$(BUILD)/pnr
+	@$(MAKE) --no-print-directory -C syn -f pnr.mk PNR_EXE=$(PNR_EXE) SIZE=$(SIZE) \
+		BUILD=$(CURDIR)/$(BUILD)/pnr$(if $(filter-out layout,$(SIZE)),-$(SIZE))
+
+pnr-full:
+	@$(MAKE) --no-print-directory pnr SIZE=full
 
 clean:
 	rm -rf $(BUILD)

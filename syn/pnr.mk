@@ -1,4 +1,4 @@
-# Place and route of every unit at the layout size
+# Place and route of every unit at the layout size, or of the largest arrays at full size
 # Called from the top-level Makefile with BUILD and PNR_EXE set.
 
 SHELL := /bin/bash
@@ -12,25 +12,35 @@ include $(ROOT)/tools/pnr_unit.mk
 .DEFAULT_GOAL := all
 
 # Units in the order they are run, smallest first. The book engine is past the
-# cell limit for one run, so its arbiter and storage units are run apart.
-UNITS ?= bw_egr bw_csr bw_ing bw_eng_arb bw_agg bw_alc bw_bmp bw_unx bw_oid bw_lvl bw_ost bw_prc bw_ctl
+# cell limit for one run, so its arbiter and storage units are run apart. At full
+# size only the largest storage arrays are placed: the order store's static
+# fields through the RAM wrapper alone, and the order-ID table with its eight ways.
+SIZE ?= layout
+UNITS_layout := bw_egr bw_csr bw_ing bw_eng_arb bw_agg bw_alc bw_bmp bw_unx bw_oid bw_lvl bw_ost bw_prc bw_ctl
+UNITS_full := bw_ram_sp bw_oid
+UNITS ?= $(UNITS_$(SIZE))
 PNR_JOBS ?= 2
 NUM_CORES ?= $(shell nproc)
 
-# Layout size, as bw_top gets it
-INSTRUMENTS := NUM_INSTRUMENTS=16
-ORDERS := NUM_ORDERS=2048 ORDER_W=11
-LEVELS := NUM_LEVELS=1024
-OID_SIZE := OID_BUCKETS=512 OID_BUCKET_W=9
-LVL_SIZE := LVL_BUCKETS=512 LVL_BUCKET_W=9
+include $(SYN)/sizes.mk
+ifeq ($(filter $(SIZE),$(SIZE_NAMES)),)
+$(error SIZE must be one of: $(SIZE_NAMES))
+endif
+
+# Parameters of each unit, as bw_top gives them at the chosen size
+INSTRUMENTS := NUM_INSTRUMENTS=$($(SIZE)_INSTRUMENTS)
+ORDERS := NUM_ORDERS=$($(SIZE)_ORDERS) ORDER_W=$($(SIZE)_ORDER_W)
+LEVELS := NUM_LEVELS=$($(SIZE)_LEVELS)
+OID_SIZE := OID_BUCKETS=$($(SIZE)_OID_BUCKETS) OID_BUCKET_W=$($(SIZE)_OID_BUCKET_W)
+LVL_SIZE := LVL_BUCKETS=$($(SIZE)_LVL_BUCKETS) LVL_BUCKET_W=$($(SIZE)_LVL_BUCKET_W)
 
 PARAMS_bw_ing := $(INSTRUMENTS)
 PARAMS_bw_prc := $(INSTRUMENTS)
-PARAMS_bw_ctl := $(INSTRUMENTS) HOLD_DEPTH=256
+PARAMS_bw_ctl := $(INSTRUMENTS) HOLD_DEPTH=$($(SIZE)_HOLD_DEPTH)
 PARAMS_bw_unx := $(INSTRUMENTS)
 PARAMS_bw_alc := $(INSTRUMENTS)
 PARAMS_bw_egr :=
-PARAMS_bw_csr := $(INSTRUMENTS) ORDERS_LOG2=11 LEVELS_LOG2=10
+PARAMS_bw_csr := $(INSTRUMENTS) ORDERS_LOG2=$($(SIZE)_ORDER_W) LEVELS_LOG2=$($(SIZE)_LEVEL_W)
 PARAMS_bw_eng := $(INSTRUMENTS) $(ORDERS) $(LEVELS) $(OID_SIZE) $(LVL_SIZE)
 PARAMS_bw_eng_arb :=
 PARAMS_bw_ost := $(ORDERS)
@@ -38,6 +48,11 @@ PARAMS_bw_oid := $(OID_SIZE)
 PARAMS_bw_lvl := $(INSTRUMENTS) $(LEVELS) $(LVL_SIZE)
 PARAMS_bw_bmp := $(INSTRUMENTS)
 PARAMS_bw_agg := $(INSTRUMENTS)
+
+# The static order fields (price, tick, place, type, side, instrument, client
+# order ID and session) are the order store's widest array
+ORDER_STATIC_W := 154
+PARAMS_bw_ram_sp := DEPTH=$($(SIZE)_ORDERS) WIDTH=$(ORDER_STATIC_W) ADDR_W=$($(SIZE)_ORDER_W)
 
 # Units without a file list of their own take the engine's
 file_list = $(if $(wildcard $(ROOT)/rtl/$(1).f),rtl/$(1).f,rtl/bw_eng.f)

@@ -17,7 +17,7 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r rtl dv tools sw Makefile "$dir/"
+  cp -r rtl dv tools syn sw Makefile "$dir/"
 
   # Apply the fault to the copy only, after checking the line still holds the drawn text
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id GONE $file:$line"; return; }
