@@ -36,7 +36,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@$(SIM_VERILATE) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/$*.f \
 		$(wildcard dv/sva/$*_checker.sv) $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.cpp) \
-		$(shell cat dv/unit/$*/vflags 2>/dev/null) -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
+		-CFLAGS -I$(CURDIR)/dv/common $(shell cat dv/unit/$*/vflags 2>/dev/null) -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	@[ -s dv/unit/$*/seeds ] || { echo "unit $*: no seeds listed"; exit 1; }
 	@for seed in $$(cat dv/unit/$*/seeds); do \

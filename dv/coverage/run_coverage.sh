@@ -30,16 +30,12 @@ run() {
 
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
-  if ! grep -q VM_COVERAGE "$dir"*.cpp; then
-    echo "coverage: the $unit testbench writes no coverage data; its RTL is measured by the other runs"
-    continue
-  fi
   echo "coverage build $unit"
   extra=()
   [ -f "$dir/vflags" ] && read -r -a extra <<< "$(tr '\n' ' ' < "$dir/vflags")"
   mkdir -p "$out/unit/$unit"
   verilator "${flags[@]}" -Mdir "$out/unit/$unit" -f "rtl/$unit.f" $(ls "dv/sva/${unit}_checker.sv" 2>/dev/null) \
-    $(ls "$dir"*.sv "$dir"*.cpp 2>/dev/null) "${extra[@]}" -o sim > "$out/unit-$unit.log" 2>&1 || {
+    $(ls "$dir"*.sv "$dir"*.cpp 2>/dev/null) -CFLAGS -I"$PWD/dv/common" "${extra[@]}" -o sim > "$out/unit-$unit.log" 2>&1 || {
     echo "coverage build of $unit failed"
     exit 1
   }

@@ -9,10 +9,7 @@
 #include <vector>
 
 #include "Vbw_agg.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -35,6 +32,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : context_(context), rng_(seed) {
     dut_ = std::make_unique<Vbw_agg>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_agg>>(dut_.get(), context_);
     ClearReference();
   }
 
@@ -46,17 +44,11 @@ class Bench {
     const int errors_before = errors_;
     std::printf("case %s\n", name.c_str());
     body();
-    if (errors_ == errors_before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    tally_.Record(name, errors_ == errors_before && !context_->gotError());
   }
 
-  int passed() const { return passed_; }
-  int failed() const { return failed_; }
+  int Finish() { return tally_.Finish(context_); }
+  void Stop(const std::string& why) { tally_.Record("stopped: " + why, false); }
 
   // Hold reset, then wait for init_done while offering requests that must not be taken
   void Reset(int cycles) {
@@ -219,8 +211,7 @@ class Bench {
 
   // One clock cycle: check outputs and readiness, apply the handshakes to the reference
   bool Step(bool check) {
-    dut_->clk = 0;
-    dut_->eval();
+    clock_->Fall();
     bool engine_taken = false;
     if (check && dut_->rst_n) {
       CheckResponses();
@@ -261,11 +252,10 @@ class Bench {
         }
       }
     }
-    dut_->clk = 1;
-    dut_->eval();
+    clock_->Rise();
     ++cycle_;
     if (context_->gotError()) Error("assertion failed");
-    if (cycle_ > kWatchdogCycles) {
+    if (watchdog_.Expired(cycle_)) {
       Error("watchdog expired");
       throw std::runtime_error("watchdog");
     }
@@ -311,6 +301,9 @@ class Bench {
 
   VerilatedContext* context_;
   std::unique_ptr<Vbw_agg> dut_;
+  std::unique_ptr<bw_tb::Clock<Vbw_agg>> clock_;
+  bw_tb::Watchdog watchdog_{kWatchdogCycles};
+  bw_tb::Tally tally_;
   std::mt19937_64 rng_;
   std::vector<Entry> reference_[2];
   std::deque<Expect> pending_scan_;
@@ -318,8 +311,6 @@ class Bench {
   uint64_t cycle_ = 0;
   int span_ = kInstruments;
   int errors_ = 0;
-  int passed_ = 0;
-  int failed_ = 0;
 };
 
 }  // namespace
@@ -328,10 +319,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("bw_agg testbench, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_agg testbench", seed);
 
   Bench bench(context.get(), seed);
   try {
@@ -351,11 +340,7 @@ int main(int argc, char** argv) {
     });
     bench.RunCase("engine entries after traffic", [&] { bench.ReadAll(); });
   } catch (const std::exception& e) {
-    std::printf("stopped: %s\n", e.what());
+    bench.Stop(e.what());
   }
-  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed() + (context->gotError() && bench.failed() == 0 ? 1 : 0));
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return (bench.failed() > 0 || context->gotError()) ? 1 : 0;
+  return bench.Finish();
 }

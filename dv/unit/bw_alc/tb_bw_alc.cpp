@@ -13,7 +13,7 @@
 #include <vector>
 
 #include "Vbw_alc.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -319,17 +319,15 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     context_.reset(new VerilatedContext);
     top_.reset(new Vbw_alc(context_.get()));
+    clock_.reset(new bw_tb::Clock<Vbw_alc>(top_.get(), context_.get()));
     book_.reset(rng_);
     top_->clk = 0;
     apply_reset(4);
   }
 
-  ~Bench() {
-    top_->final();
-#if VM_COVERAGE
-    context_->coveragep()->write("coverage.dat");
-#endif
-  }
+  ~Bench() { top_->final(); }
+
+  VerilatedContext* context() { return context_.get(); }
 
   uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
 
@@ -451,9 +449,10 @@ class Bench {
     side_fills_[0] = side_fills_[1] = 0;
     first_fill_ = 0;
     last_fill_ = 0;
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdog);
+    watchdog.Start(cycle_);
     while (!expected_.empty() || !pending_dec_.empty() || !pending_close_.empty() || !engine_.empty()) {
-      if (cycle_ - start > kWatchdog) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: job did not finish");
         return false;
       }
@@ -859,10 +858,8 @@ class Bench {
   }
 
   void step() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
+    clock_->Rise();
+    clock_->Fall();
     ++cycle_;
   }
 
@@ -873,6 +870,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbw_alc> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_alc>> clock_;
   uint64_t cycle_ = 0;
   PortModel ost_[2];
   PortModel lvl_[2];
@@ -905,19 +903,11 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-  }
-  printf("bw_alc testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_alc testbench", seed);
   Bench bench(seed);
-  int passed = 0;
-  int failed = 0;
-  auto report = [&](const std::string& name, bool ok) {
-    printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
-    ok ? ++passed : ++failed;
-  };
+  bw_tb::Tally tally;
+  auto report = [&](const std::string& name, bool ok) { tally.Record(name, ok); };
   std::mt19937_64 pick(seed * 7919 + 1);
   auto instrument = [&]() { return static_cast<int>(pick() % kInstruments); };
 
@@ -1142,6 +1132,5 @@ int main(int argc, char** argv) {
     if (i % 10 == 9) printf("  %d random books done\n", i + 1);
   }
 
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return tally.Finish(bench.context());
 }

@@ -10,10 +10,7 @@
 #include <vector>
 
 #include "Vbw_bmp.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -125,6 +122,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : context_(context), rng_(seed) {
     dut_ = std::make_unique<Vbw_bmp>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_bmp>>(dut_.get(), context_);
     dut_->rst_n = 0;
     for (int r = 0; r < kRows; ++r) row_pool_.push_back(r);
   }
@@ -142,17 +140,11 @@ class Bench {
     const int before = errors_;
     std::printf("case %s\n", name.c_str());
     body();
-    if (errors_ == before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    tally_.Record(name, errors_ == before && !context_->gotError());
   }
 
-  int passed() const { return passed_; }
-  int failed() const { return failed_; }
+  int Finish() { return tally_.Finish(context_); }
+  void Stop(const std::string& why) { tally_.Record("stopped: " + why, false); }
 
   void Error(const std::string& what) {
     ++errors_;
@@ -236,17 +228,15 @@ class Bench {
   void Step() {
     const bool in_reset = !dut_->rst_n;
     Drive(in_reset);
-    dut_->clk = 0;
-    dut_->eval();
+    clock_->Fall();
     if (!in_reset) Check();
-    dut_->clk = 1;
-    dut_->eval();
+    clock_->Rise();
     ++cycle_;
     if (context_->gotError() && !assertion_seen_) {
       assertion_seen_ = true;
       Error("assertion failed");
     }
-    if (cycle_ > kWatchdogCycles) {
+    if (watchdog_.Expired(cycle_)) {
       Error("watchdog expired");
       throw std::runtime_error("watchdog");
     }
@@ -498,6 +488,9 @@ class Bench {
 
   VerilatedContext* context_;
   std::unique_ptr<Vbw_bmp> dut_;
+  std::unique_ptr<bw_tb::Clock<Vbw_bmp>> clock_;
+  bw_tb::Watchdog watchdog_{kWatchdogCycles};
+  bw_tb::Tally tally_;
   std::mt19937_64 rng_;
   Model model_;
   Mix mix_;
@@ -519,8 +512,6 @@ class Bench {
   bool offer_during_init_ = false;
   uint64_t cycle_ = 0;
   int errors_ = 0;
-  int passed_ = 0;
-  int failed_ = 0;
   bool assertion_seen_ = false;
 };
 
@@ -530,10 +521,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("bw_bmp testbench, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_bmp testbench", seed);
 
   Bench bench(context.get(), seed);
   auto require = [&](bool condition, const char* what) {
@@ -640,12 +629,7 @@ int main(int argc, char** argv) {
       bench.Drain();
     });
   } catch (const std::exception& e) {
-    std::printf("stopped: %s\n", e.what());
+    bench.Stop(e.what());
   }
-  const int failed = bench.failed() + ((context->gotError() && bench.failed() == 0) ? 1 : 0);
-  std::printf("%d passed, %d failed\n", bench.passed(), failed);
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return failed > 0 ? 1 : 0;
+  return bench.Finish();
 }

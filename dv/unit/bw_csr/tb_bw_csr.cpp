@@ -12,7 +12,7 @@
 
 #include "../../../sw/bw_regs.h"
 #include "Vbw_csr_tb_top.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -150,6 +150,7 @@ class Bench {
     context_.reset(new VerilatedContext);
     context_->fatalOnError(false);
     top_.reset(new Vbw_csr_tb_top(context_.get()));
+    clock_.reset(new bw_tb::Clock<Vbw_csr_tb_top>(top_.get(), context_.get()));
     for (int i = 0; i < 128; ++i) {
       inputs_.phase[i] = random(6);
       inputs_.ext_count[i] = random(256);
@@ -391,15 +392,10 @@ class Bench {
     }
     reset_edges_ = top_->rst_n ? 0 : reset_edges_ + 1;
 
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
+    clock_->Rise();
+    clock_->Fall();
     ++cycle_;
-    if (context_->gotError()) {
-      fail("assertion failed");
-      context_->gotError(false);
-    }
+    if (bw_tb::TakeAssertion(context_.get())) fail("assertion failed");
   }
 
   void check_outputs() {
@@ -669,13 +665,14 @@ class Bench {
     case_errors_ = 0;
     printf("case %s\n", name);
     fflush(stdout);
-    uint64_t start = cycle_;
+    const uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles);
+    watchdog.Start(start);
     (this->*body)();
-    if (cycle_ - start > kWatchdogCycles) fail("watchdog: case ran too long");
-    bool pass = case_errors_ == 0;
-    printf("case %s: %s (%llu cycles)\n", name, pass ? "pass" : "FAIL", static_cast<unsigned long long>(cycle_ - start));
+    if (watchdog.Expired(cycle_)) fail("watchdog: case ran too long");
+    printf("  %llu cycles\n", static_cast<unsigned long long>(cycle_ - start));
     fflush(stdout);
-    return pass;
+    return case_errors_ == 0;
   }
 
   void quiet() {
@@ -1115,6 +1112,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbw_csr_tb_top> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_csr_tb_top>> clock_;
   Model model_;
   Inputs inputs_;
   std::deque<Completion> completions_;
@@ -1150,26 +1148,19 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i)
-    if (strncmp(argv[i], "+seed=", 6) == 0) seed = strtoull(argv[i] + 6, nullptr, 10);
-  printf("bw_csr testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_csr testbench", seed);
   Bench bench(seed);
-  int passed = 0;
-  int failed = 0;
-  auto tally = [&](bool pass) { pass ? ++passed : ++failed; };
-  tally(bench.run_case("reset_values", &Bench::case_reset_values));
-  tally(bench.run_case("access_types", &Bench::case_access_types));
-  tally(bench.run_case("configure_checks", &Bench::case_configure_checks));
-  tally(bench.run_case("command_flow", &Bench::case_command_flow));
-  tally(bench.run_case("command_frames", &Bench::case_command_frames));
-  tally(bench.run_case("counters", &Bench::case_counters));
-  tally(bench.run_case("interrupts", &Bench::case_interrupts));
-  tally(bench.run_case("random_mix", &Bench::case_random_mix));
-  tally(bench.run_case("reset_mid_traffic", &Bench::case_reset_mid_traffic));
-#if VM_COVERAGE
-  bench.context()->coveragep()->write("coverage.dat");
-#endif
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  bw_tb::Tally tally;
+  auto run = [&](const char* name, void (Bench::*body)()) { tally.Record(name, bench.run_case(name, body)); };
+  run("reset_values", &Bench::case_reset_values);
+  run("access_types", &Bench::case_access_types);
+  run("configure_checks", &Bench::case_configure_checks);
+  run("command_flow", &Bench::case_command_flow);
+  run("command_frames", &Bench::case_command_frames);
+  run("counters", &Bench::case_counters);
+  run("interrupts", &Bench::case_interrupts);
+  run("random_mix", &Bench::case_random_mix);
+  run("reset_mid_traffic", &Bench::case_reset_mid_traffic);
+  return tally.Finish(bench.context());
 }

@@ -1,10 +1,5 @@
 // Phase control testbench
 
-#include <verilated.h>
-#if VM_COVERAGE
-#include <verilated_cov.h>
-#endif
-
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
@@ -18,6 +13,7 @@
 #include <vector>
 
 #include "Vbw_ctl.h"
+#include "bw_tb.h"
 #include "ctl_model.h"
 
 static const int NUM_INSTRUMENTS = 128;
@@ -41,6 +37,7 @@ struct Outcome {
 class Bench {
  public:
   Vbw_ctl* dut;
+  bw_tb::Clock<Vbw_ctl>* clock;
   std::mt19937_64 rng;
   Model model{NUM_INSTRUMENTS, HOLD_DEPTH};
   Config cfg;
@@ -81,6 +78,7 @@ class Bench {
 
   explicit Bench(uint64_t seed) : rng(seed) {
     dut = new Vbw_ctl;
+    clock = new bw_tb::Clock<Vbw_ctl>(dut, Verilated::threadContextp());
     withhold.assign(NUM_INSTRUMENTS, false);
     planned.assign(NUM_INSTRUMENTS, std::deque<Outcome>());
     uncross_cycle.assign(NUM_INSTRUMENTS, 0);
@@ -88,6 +86,7 @@ class Bench {
   }
   ~Bench() {
     dut->final();
+    delete clock;
     delete dut;
   }
 
@@ -172,8 +171,7 @@ class Bench {
       drive(dut->commit_data, c);
     }
 
-    dut->clk = 0;
-    dut->eval();
+    clock->Fall();
 
     bool tok_take = present && dut->s_tok_ready;
     bool op_take = dut->m_op_valid && dut->m_op_ready;
@@ -192,13 +190,9 @@ class Bench {
       }
     }
 
-    dut->clk = 1;
-    dut->eval();
+    clock->Rise();
     model.cycle = cycle;
-    if (Verilated::threadContextp()->gotError()) {
-      error("assertion failed in the checker");
-      Verilated::threadContextp()->gotError(false);
-    }
+    if (bw_tb::TakeAssertion(Verilated::threadContextp())) error("assertion failed in the checker");
 
     if (!in_reset) {
       if (notice_index >= 0 && sent.code == OP_DONE) model.done(sent.instr, sent.flags, sent.aux, cfg);
@@ -427,7 +421,9 @@ class Bench {
   }
 
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
-    for (uint64_t k = 0; k < limit; k++) {
+    bw_tb::Watchdog watchdog(limit);
+    watchdog.Start(cycle);
+    while (!watchdog.Expired(cycle + 1)) {
       if (done()) return true;
       step();
     }
@@ -503,18 +499,15 @@ class Bench {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::threadContextp()->fatalOnError(false);
-  uint64_t seed = 1;
-  for (int k = 1; k < argc; k++)
-    if (std::strncmp(argv[k], "+seed=", 6) == 0) seed = std::strtoull(argv[k] + 6, nullptr, 10);
-  std::printf("bw_ctl unit test, seed %" PRIu64 "\n", seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_ctl unit test", seed);
 
   const char* only = nullptr;
   for (int k = 1; k < argc; k++)
     if (std::strncmp(argv[k], "+test=", 6) == 0) only = argv[k] + 6;
 
   Bench bench(seed);
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   for (const TestCase& tc : test_cases()) {
     if (only && std::strcmp(only, tc.name) != 0) continue;
     int before = bench.errors;
@@ -523,18 +516,9 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     tc.run(bench);
     bench.drain();
-    if (bench.errors == before) {
-      passed++;
-      std::printf("PASS %s\n", tc.name);
-    } else {
-      failed++;
-      std::printf("FAIL %s (%d errors)\n", tc.name, bench.errors - before);
-    }
+    if (bench.errors != before) std::printf("  %d errors\n", bench.errors - before);
+    tally.Record(tc.name, bench.errors == before);
     std::fflush(stdout);
   }
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write();
-#endif
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return tally.Finish(Verilated::threadContextp());
 }

@@ -9,7 +9,7 @@
 #include <string>
 
 #include "Vbw_egr.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -66,6 +66,7 @@ class Bench {
   Bench(uint64_t seed) : rng_(seed) {
     context_.reset(new VerilatedContext);
     top_.reset(new Vbw_egr(context_.get()));
+    clock_.reset(new bw_tb::Clock<Vbw_egr>(top_.get(), context_.get()));
     top_->clk = 0;
     top_->rst_n = 0;
     top_->enable = 0;
@@ -109,10 +110,8 @@ class Bench {
       have_pending_ = false;
       ++accepted_;
     }
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
+    clock_->Rise();
+    clock_->Fall();
     ++cycle_;
     if (top_->m_axis_tvalid) started_ = true;
     if (Verilated::gotError() || context_->gotError()) fail("assertion failed");
@@ -188,11 +187,13 @@ class Bench {
   void traffic(int messages, int valid_pct, int ready_pct, bool count_rate) {
     int offered = 0;
     uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles - 1);
+    watchdog.Start(start);
     uint64_t first_beat = 0;
     uint64_t last_beat = 0;
     uint64_t beats_before = beats_;
     accepted_ = 0;
-    while ((offered < messages || have_pending_ || !model_.beats_.empty()) && cycle_ - start < kWatchdogCycles) {
+    while ((offered < messages || have_pending_ || !model_.beats_.empty()) && !watchdog.Expired(cycle_)) {
       if (!have_pending_ && offered < messages && static_cast<int>(random(100)) < valid_pct) {
         pending_ = random_message();
         have_pending_ = true;
@@ -211,7 +212,7 @@ class Bench {
     }
     top_->s_msg_valid = 0;
     for (int i = 0; i < 4; ++i) step();
-    if (cycle_ - start >= kWatchdogCycles) fail("watchdog: traffic did not drain");
+    if (watchdog.Expired(cycle_)) fail("watchdog: traffic did not drain");
     if (!model_.beats_.empty()) fail("messages left undelivered");
     if (count_rate) {
       uint64_t moved = beats_ - beats_before;
@@ -228,10 +229,7 @@ class Bench {
     printf("case %s\n", name);
     fflush(stdout);
     (this->*body)();
-    bool pass = case_errors_ == 0;
-    printf("case %s: %s\n", name, pass ? "pass" : "FAIL");
-    fflush(stdout);
-    return pass;
+    return case_errors_ == 0;
   }
 
   // Cases
@@ -323,6 +321,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbw_egr> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_egr>> clock_;
   EgressModel model_;
   Message pending_;
   bool have_pending_ = false;
@@ -338,26 +337,18 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (strncmp(argv[i], "+seed=", 6) == 0) seed = strtoull(argv[i] + 6, nullptr, 10);
-  }
-  printf("bw_egr testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_egr testbench", seed);
   Verilated::fatalOnError(false);
   Bench bench(seed);
   bench.context()->fatalOnError(false);
 
-  int passed = 0;
-  int failed = 0;
-  auto tally = [&](bool pass) { pass ? ++passed : ++failed; };
-  tally(bench.run_case("enable_gate", &Bench::case_enable_gate));
-  tally(bench.run_case("random_traffic", &Bench::case_random_traffic));
-  tally(bench.run_case("back_to_back", &Bench::case_back_to_back));
-  tally(bench.run_case("ready_drop", &Bench::case_ready_drop));
-  tally(bench.run_case("reset_mid_message", &Bench::case_reset_mid_message));
-#if VM_COVERAGE
-  bench.context()->coveragep()->write("coverage.dat");
-#endif
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  bw_tb::Tally tally;
+  auto run = [&](const char* name, void (Bench::*body)()) { tally.Record(name, bench.run_case(name, body)); };
+  run("enable_gate", &Bench::case_enable_gate);
+  run("random_traffic", &Bench::case_random_traffic);
+  run("back_to_back", &Bench::case_back_to_back);
+  run("ready_drop", &Bench::case_ready_drop);
+  run("reset_mid_message", &Bench::case_reset_mid_message);
+  return tally.Finish(bench.context());
 }

@@ -12,7 +12,7 @@
 
 #include "Vbw_eng.h"
 #include "eng_model.h"
-#include "verilated.h"
+#include "bw_tb.h"
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
@@ -60,6 +60,7 @@ class Bench {
   explicit Bench(uint64_t seed) : model_(GEOM), rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vbw_eng>(ctx_.get());
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_eng>>(top_.get(), ctx_.get());
     clear_inputs();
   }
 
@@ -136,8 +137,7 @@ class Bench {
     if (poke_) poke_drive();
     if (!poke_) walker_drive();
     top_->rst_n = 1;
-    top_->clk = 0;
-    top_->eval();
+    clock_->Fall();
     if (poke_) poke_sample();
     bool walk_taken = top_->lvl_walk_buy_req_valid && top_->lvl_walk_buy_req_ready;
 
@@ -178,8 +178,7 @@ class Bench {
     bool notice = top_->commit_valid;
     if (msg_fire || notice) check_output(msg_fire, notice);
 
-    top_->clk = 1;
-    top_->eval();
+    clock_->Rise();
 #if VM_TRACE
     if (trace_ && cycle_ >= trace_from_ && cycle_ < trace_from_ + 4000) trace_->dump(cycle_ * 2 + 1);
 #endif
@@ -362,10 +361,11 @@ class Bench {
 
   // Run until every op is granted and every output seen
   void drain() {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(WATCHDOG_CYCLES);
+    watchdog.Start(cycle_);
     while (!idle()) {
       step();
-      if (cycle_ - start > WATCHDOG_CYCLES) {
+      if (watchdog.Expired(cycle_)) {
         error("watchdog: engine hung with %zu outputs outstanding", expected_.size());
         rec_q_.clear();
         unx_q_.clear();
@@ -390,11 +390,9 @@ class Bench {
     clear_inputs();
     top_->rst_n = 0;
     for (int i = 0; i < cycles; i++) {
-      top_->clk = 0;
-      top_->eval();
+      clock_->Fall();
       if (i > 0 && (top_->m_msg_valid || top_->commit_valid)) error("output valid in reset");
-      top_->clk = 1;
-      top_->eval();
+      clock_->Rise();
       cycle_++;
     }
     top_->rst_n = 1;
@@ -407,10 +405,11 @@ class Bench {
   }
 
   void wait_init() {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(WATCHDOG_CYCLES);
+    watchdog.Start(cycle_);
     while (!top_->init_done) {
       step();
-      if (cycle_ - start > WATCHDOG_CYCLES) {
+      if (watchdog.Expired(cycle_)) {
         error("watchdog: init_done never rose");
         return;
       }
@@ -777,19 +776,16 @@ class Bench {
     backpressure_ = 0.2;
   }
   void end(const char* name) {
-    if (errors_ == 0) {
-      passed_++;
-      std::printf("  PASS %s (%llu cycles so far)\n", name, (unsigned long long)cycle_);
-    } else {
-      failed_++;
-      std::printf("  FAIL %s with %d errors\n", name, errors_);
-    }
+    if (errors_ != 0) std::printf("  %d errors\n", errors_);
+    tally_.Record(name, errors_ == 0);
     std::fflush(stdout);
   }
 
   std::uniform_real_distribution<double> uni{0.0, 1.0};
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vbw_eng> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_eng>> clock_;
+  bw_tb::Tally tally_;
 #if VM_TRACE
   VerilatedVcdC* trace_ = nullptr;
 #endif
@@ -805,7 +801,7 @@ class Bench {
   double gap_prob_ = 0.3, backpressure_ = 0.2, poke_rate_ = 0.0;
   bool poke_ = false;
   bool poke_taken_[8] = {};
-  int errors_ = 0, passed_ = 0, failed_ = 0, streak_ = 0;
+  int errors_ = 0, streak_ = 0;
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
   uint32_t seq_ = 0;
@@ -1322,13 +1318,9 @@ static void test_rate_fill_sparse(Bench& b) {
 }
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; i++) {
-    std::string a = argv[i];
-    if (a.rfind("+seed=", 0) == 0) seed = std::stoull(a.substr(6));
-  }
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
-  std::printf("bw_eng testbench, seed %llu\n", (unsigned long long)seed);
+  bw_tb::Banner("bw_eng testbench", seed);
   Bench b(seed);
 #if VM_TRACE
   for (int i = 1; i < argc; i++) {
@@ -1358,7 +1350,6 @@ int main(int argc, char** argv) {
   std::printf("%llu messages and %llu notices checked in %llu cycles\n",
               (unsigned long long)b.messages_, (unsigned long long)b.notices_,
               (unsigned long long)b.cycle_);
-  std::printf("%d passed, %d failed\n", b.passed_, b.failed_);
   b.top_->final();
-  return b.failed_ ? 1 : 0;
+  return b.tally_.Finish(b.ctx_.get());
 }

@@ -9,7 +9,7 @@
 #include <vector>
 
 #include "Vbw_formal_alc.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 #ifndef BW_TB_ORDERS
 #define BW_TB_ORDERS 2
@@ -67,7 +67,8 @@ struct Book {
 
 class Bench {
  public:
-  Bench(VerilatedContext *ctx, Vbw_formal_alc *top, uint64_t seed) : ctx_(ctx), top_(top), rng_(seed) {}
+  Bench(VerilatedContext *ctx, Vbw_formal_alc *top, uint64_t seed)
+      : ctx_(ctx), top_(top), clock_(top, ctx), rng_(seed) {}
 
   int worst_latency() const { return worst_; }
 
@@ -85,7 +86,9 @@ class Bench {
     int after_done = 0;
     int taken_at = -1;
     int stall_percent = int(rng_() % 80);
-    for (int cycle = 0; cycle < kWatchdog && after_done < 8; cycle++) {
+    bw_tb::Watchdog watchdog(kWatchdog - 1);
+    watchdog.Start(clock_.cycle());
+    for (int cycle = 0; !watchdog.Expired(clock_.cycle()) && after_done < 8; cycle++) {
       top_->op_ready_in = int(rng_() % 100) >= stall_percent;
       top_->port_ready_in = 0;
       for (int p = 0; p < 5; p++) top_->port_ready_in |= (int(rng_() % 100) >= stall_percent) << p;
@@ -116,13 +119,8 @@ class Bench {
           fail("unexpected op", code);
         }
       }
-      top_->clk = 1;
-      top_->eval();
-      ctx_->timeInc(1);
-      if (ctx_->gotError()) {
-        ctx_->gotError(false);
-        fail("assertion failed", cycle);
-      }
+      clock_.Rise();
+      if (bw_tb::TakeAssertion(ctx_)) fail("assertion failed", cycle);
     }
     if (!done) fail("no done op before the watchdog", kWatchdog);
     if (uint64_t(top_->volume) != volume) fail("harness volume differs from the reference", long(top_->volume));
@@ -232,15 +230,14 @@ class Bench {
     for (int i = 0; i < 3; i++) {
       top_->clk = 0;
       top_->eval();
-      top_->clk = 1;
-      top_->eval();
-      ctx_->timeInc(1);
+      clock_.Rise();
     }
     top_->rst_n = 1;
   }
 
   VerilatedContext *ctx_;
   Vbw_formal_alc *top_;
+  bw_tb::Clock<Vbw_formal_alc> clock_;
   std::mt19937_64 rng_;
   int errors_ = 0;
   int worst_ = 0;
@@ -252,18 +249,14 @@ int main(int argc, char **argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
-  const char *seed_arg = ctx->commandArgsPlusMatch("seed=");
-  uint64_t seed = 1;
-  if (seed_arg && *seed_arg) seed = strtoull(seed_arg + 6, nullptr, 10);
-  printf("allocation proof harness, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("allocation proof harness", seed);
 
   auto top = std::make_unique<Vbw_formal_alc>(ctx.get());
   Bench bench(ctx.get(), top.get(), seed);
-  int passed = 0;
-  int failed = 0;
-  for (int i = 0; i < kCases; i++) bench.run(i) ? passed++ : failed++;
+  bw_tb::Tally tally;
+  for (int i = 0; i < kCases; i++) tally.Count(bench.run(i));
   top->final();
   printf("slowest done op %d cycles after the decision, bound %d\n", bench.worst_latency(), kBound);
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return tally.Finish(ctx.get());
 }

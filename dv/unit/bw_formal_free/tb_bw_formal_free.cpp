@@ -9,7 +9,7 @@
 #include <string>
 
 #include "Vbw_formal_free.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -26,7 +26,8 @@ struct Case {
 
 class Bench {
  public:
-  Bench(VerilatedContext *ctx, Vbw_formal_free *top, uint64_t seed) : ctx_(ctx), top_(top), rng_(seed) {}
+  Bench(VerilatedContext *ctx, Vbw_formal_free *top, uint64_t seed)
+      : ctx_(ctx), top_(top), clock_(top, ctx), rng_(seed) {}
 
   // Run one case from reset; every check counts against it
   bool run(const Case &c) {
@@ -43,7 +44,7 @@ class Bench {
         reset(1 + int(rng_() % 3));
       }
       step(pick(c.take_percent), pick(c.give_percent), int(rng_() % kOrders));
-      if (cycle_ > kWatchdog) {
+      if (watchdog_.Expired(cycle_)) {
         printf("%s: watchdog at cycle %llu\n", c.name, (unsigned long long)cycle_);
         errors_++;
         break;
@@ -57,10 +58,8 @@ class Bench {
       printf("%s: the list never ran empty\n", c.name);
       errors_++;
     }
-    bool pass = errors_ == 0;
-    printf("%s: %s, %d takes, %d gives, empty %d times, %d errors\n", c.name, pass ? "PASS" : "FAIL", takes_, gives_,
-           empties_, errors_);
-    return pass;
+    printf("%s: %d takes, %d gives, empty %d times, %d errors\n", c.name, takes_, gives_, empties_, errors_);
+    return errors_ == 0;
   }
 
  private:
@@ -74,15 +73,10 @@ class Bench {
   }
 
   void tick() {
-    top_->clk = 0;
-    top_->eval();
-    top_->clk = 1;
-    top_->eval();
-    ctx_->timeInc(1);
+    clock_.Cycle();
     cycle_++;
-    if (ctx_->gotError()) {
+    if (bw_tb::TakeAssertion(ctx_)) {
       printf("assertion failed at cycle %llu\n", (unsigned long long)cycle_);
-      ctx_->gotError(false);
       errors_++;
     }
   }
@@ -127,6 +121,8 @@ class Bench {
 
   VerilatedContext *ctx_;
   Vbw_formal_free *top_;
+  bw_tb::Clock<Vbw_formal_free> clock_;
+  bw_tb::Watchdog watchdog_{kWatchdog};
   std::mt19937_64 rng_;
   std::set<int> live_;
   uint64_t cycle_ = 0;
@@ -142,10 +138,8 @@ int main(int argc, char **argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
-  const char *seed_arg = ctx->commandArgsPlusMatch("seed=");
-  uint64_t seed = 1;
-  if (seed_arg && *seed_arg) seed = strtoull(seed_arg + 6, nullptr, 10);
-  printf("free list proof harness, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("free list proof harness", seed);
 
   auto top = std::make_unique<Vbw_formal_free>(ctx.get());
   Bench bench(ctx.get(), top.get(), seed);
@@ -156,10 +150,8 @@ int main(int argc, char **argv) {
       {"bursts of takes", 90, 20, 20000, false},
       {"reset under traffic", 60, 40, 20000, true},
   };
-  int passed = 0;
-  int failed = 0;
-  for (const Case &c : cases) bench.run(c) ? passed++ : failed++;
+  bw_tb::Tally tally;
+  for (const Case &c : cases) tally.Record(c.name, bench.run(c));
   top->final();
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return tally.Finish(ctx.get());
 }

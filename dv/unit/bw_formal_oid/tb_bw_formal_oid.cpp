@@ -11,7 +11,7 @@
 #include <vector>
 
 #include "Vbw_formal_oid.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -49,7 +49,8 @@ struct Pending {
 
 class Bench {
  public:
-  Bench(VerilatedContext *ctx, Vbw_formal_oid *top, uint64_t seed) : ctx_(ctx), top_(top), rng_(seed) {}
+  Bench(VerilatedContext *ctx, Vbw_formal_oid *top, uint64_t seed)
+      : ctx_(ctx), top_(top), clock_(top, ctx), rng_(seed) {}
 
   bool run(const Case &c) {
     printf("%s: start\n", c.name);
@@ -69,7 +70,7 @@ class Bench {
       bool took = step(c);
       accepted += took;
       idle = took ? 0 : idle + 1;
-      if (idle > kIdleLimit || cycle_ > kWatchdog) {
+      if (idle > kIdleLimit || watchdog_.Expired(cycle_)) {
         fail("no request accepted for too long", idle);
         break;
       }
@@ -78,10 +79,9 @@ class Bench {
     if (inserts_ == 0 || deletes_ == 0 || lookups_ == 0) fail("missing traffic", inserts_);
     if (notices_ <= inserts_) fail("no displacement chain moved a key", notices_);
     if (stash_peak_ == 0) fail("the stash was never used", 0);
-    bool pass = errors_ == 0;
-    printf("%s: %s, %d lookups, %d inserts, %d deletes, %d full, %d notices, stash peak %d, %d errors\n", c.name,
-           pass ? "PASS" : "FAIL", lookups_, inserts_, deletes_, fulls_, notices_, stash_peak_, errors_);
-    return pass;
+    printf("%s: %d lookups, %d inserts, %d deletes, %d full, %d notices, stash peak %d, %d errors\n", c.name,
+           lookups_, inserts_, deletes_, fulls_, notices_, stash_peak_, errors_);
+    return errors_ == 0;
   }
 
  private:
@@ -93,16 +93,10 @@ class Bench {
   }
 
   void tick() {
-    top_->clk = 1;
-    top_->eval();
-    ctx_->timeInc(1);
+    clock_.Rise();
     cycle_++;
-    if (ctx_->gotError()) {
-      ctx_->gotError(false);
-      fail("assertion failed", 0);
-    }
-    top_->clk = 0;
-    top_->eval();
+    if (bw_tb::TakeAssertion(ctx_)) fail("assertion failed", 0);
+    clock_.Fall();
   }
 
   void reset() {
@@ -231,6 +225,8 @@ class Bench {
 
   VerilatedContext *ctx_;
   Vbw_formal_oid *top_;
+  bw_tb::Clock<Vbw_formal_oid> clock_;
+  bw_tb::Watchdog watchdog_{kWatchdog};
   std::mt19937_64 rng_;
   std::set<int> live_;
   std::map<int, uint32_t> known_;
@@ -257,10 +253,8 @@ int main(int argc, char **argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
-  const char *seed_arg = ctx->commandArgsPlusMatch("seed=");
-  uint64_t seed = 1;
-  if (seed_arg && *seed_arg) seed = strtoull(seed_arg + 6, nullptr, 10);
-  printf("order-ID proof harness, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("order-ID proof harness", seed);
 
   auto top = std::make_unique<Vbw_formal_oid>(ctx.get());
   Bench bench(ctx.get(), top.get(), seed);
@@ -270,10 +264,8 @@ int main(int argc, char **argv) {
       {"slow notices", 70, 25, 5, 30, 6000, false},
       {"reset under traffic", 70, 25, 10, 80, 6000, true},
   };
-  int passed = 0;
-  int failed = 0;
-  for (const Case &c : cases) bench.run(c) ? passed++ : failed++;
+  bw_tb::Tally tally;
+  for (const Case &c : cases) tally.Record(c.name, bench.run(c));
   top->final();
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return tally.Finish(ctx.get());
 }

@@ -12,10 +12,7 @@
 #include <vector>
 
 #include "Vbw_ing.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -272,6 +269,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vbw_ing>(ctx_.get());
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_ing>>(top_.get(), ctx_.get());
     tod_ = (rng_() & 0xFFFFFFFFFFull) << 20;
     model_.reset();
   }
@@ -280,11 +278,7 @@ class Bench {
   Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
   Vbw_ing* top() { return top_.get(); }
-  void write_coverage() {
-#if VM_COVERAGE
-    ctx_->coveragep()->write("coverage.dat");
-#endif
-  }
+  VerilatedContext* context() { return ctx_.get(); }
 
   void set_max_quantity(uint32_t q) {
     model_.max_quantity = q;
@@ -405,8 +399,7 @@ class Bench {
     }
     if (!rst && t->quarantine_set) ++quarantine_pulses_;
 
-    t->clk = 1;
-    t->eval();
+    clock_->Rise();
     ++cycle_;
     if (last_now && !rst) ++frames_counted_;
     if (token_pending_stamp_) {
@@ -417,10 +410,11 @@ class Bench {
 
   // Run until every queued frame has given its token
   bool drain(uint64_t limit = kWatchdogCycles) {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(limit);
+    watchdog.Start(cycle_);
     while (!pending_.empty() || frame_cursor_ >= 0 || current_valid_ || !frame_beats_.empty() ||
            !expected_.empty()) {
-      if (cycle_ - start > limit) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: frames still pending");
         return false;
       }
@@ -511,6 +505,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<bw_tb::Clock<Vbw_ing>> clock_;
   std::unique_ptr<Vbw_ing> top_;
   Model model_;
   Knobs knobs_;
@@ -684,14 +679,10 @@ Frame faulty_frame(Source& src, int session, const std::vector<int>& faults, uin
 }
 
 struct Suite {
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   void record(const char* name, Bench& bench, bool ok) {
-    bool pass = ok && bench.errors() == 0;
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
+    tally.Record(name, ok && bench.errors() == 0);
     std::fflush(stdout);
-    if (pass) ++passed;
-    else ++failed;
     bench.clear_errors();
   }
 };
@@ -699,12 +690,9 @@ struct Suite {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
-  std::printf("bw_ing testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  bw_tb::Banner("bw_ing testbench", seed);
 
   // Check the reference CRC against the specification's example
   {
@@ -1009,7 +997,5 @@ int main(int argc, char** argv) {
   }
 
   bench.top()->final();
-  bench.write_coverage();
-  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
-  return suite.failed == 0 ? 0 : 1;
+  return suite.tally.Finish(bench.context());
 }

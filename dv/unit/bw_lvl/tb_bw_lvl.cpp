@@ -12,10 +12,7 @@
 
 #include "Vbw_lvl_tb_top.h"
 #include "lvl_model.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -818,6 +815,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : context_(context) {
     top_ = std::make_unique<Vbw_lvl_tb_top>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_lvl_tb_top>>(top_.get(), context_);
     Ports small_ports;
     Ports full_ports;
     Ports old_ports;
@@ -841,21 +839,14 @@ class Bench {
   void RunCase(const std::string& name, F body) {
     const int before = Errors();
     std::printf("case %s\n", name.c_str());
-    case_start_ = cycle_;
+    watchdog_.Start(cycle_);
     try {
       body();
     } catch (...) {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
+      tally_.Record(name, false);
       throw;
     }
-    if (Errors() == before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    tally_.Record(name, Errors() == before && !context_->gotError());
   }
 
   void Fail(const std::string& what) {
@@ -863,30 +854,28 @@ class Bench {
     std::printf("  error: %s\n", what.c_str());
   }
 
-  int passed() const { return passed_; }
-  void set_watchdog(uint64_t cycles) { watchdog_cycles_ = cycles; }
-  int failed() const { return failed_; }
+  void set_watchdog(uint64_t cycles) { watchdog_ = bw_tb::Watchdog(cycles); }
+  int Finish() { return tally_.Finish(context_); }
+  void Stop(const std::string& why) { tally_.Record("stopped: " + why, false); }
 
   void Step() {
     const bool in_reset = !top_->rst_n;
     small_->Drive(in_reset);
     full_->Drive(in_reset);
     old_->Drive(in_reset);
-    top_->clk = 0;
-    top_->eval();
+    clock_->Fall();
     if (!in_reset) {
       small_->Check(cycle_);
       full_->Check(cycle_);
       old_->Check(cycle_);
     }
-    top_->clk = 1;
-    top_->eval();
+    clock_->Rise();
     ++cycle_;
     if (context_->gotError() && !assertion_seen_) {
       assertion_seen_ = true;
       Fail("assertion failed");
     }
-    if (cycle_ - case_start_ > watchdog_cycles_) {
+    if (watchdog_.Expired(cycle_)) {
       Fail("watchdog expired");
       throw std::runtime_error("watchdog");
     }
@@ -921,26 +910,16 @@ class Bench {
       std::printf("case %s\n", c.first.c_str());
       before.push_back(c.second->errors());
     }
-    case_start_ = cycle_;
+    watchdog_.Start(cycle_);
     try {
       body();
     } catch (...) {
-      for (const auto& c : cases) {
-        ++failed_;
-        std::printf("  FAIL %s\n", c.first.c_str());
-      }
+      for (const auto& c : cases) tally_.Record(c.first, false);
       throw;
     }
     for (size_t i = 0; i < cases.size(); ++i) {
-      const std::string& name = cases[i].first;
-      if (cases[i].second->errors() == before[i] && bench_errors_ == bench_before &&
-          !context_->gotError()) {
-        ++passed_;
-        std::printf("  pass %s at cycle %llu\n", name.c_str(), (unsigned long long)cycle_);
-      } else {
-        ++failed_;
-        std::printf("  FAIL %s\n", name.c_str());
-      }
+      tally_.Record(cases[i].first, cases[i].second->errors() == before[i] &&
+                                        bench_errors_ == bench_before && !context_->gotError());
     }
   }
 
@@ -1015,14 +994,13 @@ class Bench {
 
   VerilatedContext* context_;
   std::unique_ptr<Vbw_lvl_tb_top> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_lvl_tb_top>> clock_;
+  bw_tb::Watchdog watchdog_{kCaseWatchdogCycles};
+  bw_tb::Tally tally_;
   std::unique_ptr<Unit> small_;
   std::unique_ptr<Unit> full_;
   std::unique_ptr<Unit> old_;
   uint64_t cycle_ = 0;
-  uint64_t case_start_ = 0;
-  uint64_t watchdog_cycles_ = kCaseWatchdogCycles;
-  int passed_ = 0;
-  int failed_ = 0;
   int bench_errors_ = 0;
   bool assertion_seen_ = false;
 };
@@ -1117,9 +1095,7 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   // Take a longer churn for measurements outside CI
   int churn_creations = kChurnCreations;
   const char* churn_arg = context->commandArgsPlusMatch("churn=");
@@ -1313,12 +1289,7 @@ int main(int argc, char** argv) {
     full.set_active(false);
     old.set_active(false);
   } catch (const std::exception& e) {
-    std::printf("stopped: %s\n", e.what());
+    bench.Stop(e.what());
   }
-  const int failed = bench.failed() + ((context->gotError() && bench.failed() == 0) ? 1 : 0);
-  std::printf("%d passed, %d failed\n", bench.passed(), failed);
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return failed > 0 ? 1 : 0;
+  return bench.Finish();
 }

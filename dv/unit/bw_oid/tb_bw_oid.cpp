@@ -14,7 +14,7 @@
 
 #include "Vbw_oid_tb_top.h"
 #include "oid_ref.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 using oid::Key;
 using oid::LookupResult;
@@ -86,7 +86,7 @@ class Bench {
  public:
   Bench(VerilatedContext *ctx, Vbw_oid_tb_top *top, Ports ports, const char *name, int bucket_bits,
         uint64_t seed)
-      : ctx_(ctx), top_(top), p_(ports), name_(name), ref_(bucket_bits), rng_(seed) {}
+      : ctx_(ctx), top_(top), clock_(top, ctx), p_(ports), name_(name), ref_(bucket_bits), rng_(seed) {}
 
   const char *name() const { return name_; }
   int bucket_bits() const { return ref_.bucket_bits(); }
@@ -105,7 +105,7 @@ class Bench {
     errors_ = 0;
     ref_.stats = oid::Stats{};
     uint64_t start = cycle_;
-    test_limit_ = cycle_ + 6000000;
+    watchdog_.Start(cycle_);
     try {
       body();
       drain();
@@ -121,11 +121,9 @@ class Bench {
         recovery_failed_ = true;
       }
     }
-    bool pass = errors_ == 0;
-    printf("[%s] %s: %s after %llu cycles, %d errors\n", name_, test.c_str(), pass ? "PASS" : "FAIL",
-           (unsigned long long)(cycle_ - start), errors_);
+    printf("[%s] %s: %llu cycles, %d errors\n", name_, test.c_str(), (unsigned long long)(cycle_ - start), errors_);
     fflush(stdout);
-    return pass;
+    return errors_ == 0;
   }
 
   // Reset, then wait for init_done; returns cycles from reset release
@@ -395,12 +393,10 @@ class Bench {
     bool got_full = *p_.rsp_full;
     bool loc = *p_.loc_valid && *p_.loc_ready;
     Notice notice{uint16_t(*p_.loc_handle), uint32_t(*p_.loc_location)};
-    top_->clk = 1;
-    top_->eval();
+    clock_.Rise();
     cycle_++;
-    ctx_->timeInc(1);
     if (ctx_->gotError()) abort("assertion failed");
-    if (cycle_ > test_limit_) abort("test cycle limit reached");
+    if (watchdog_.Expired(cycle_)) abort("test cycle limit reached");
     if (in_reset) return false;
     if (accepted) apply(presented_);
     if (rsp) check_response(got, got_full);
@@ -445,6 +441,7 @@ class Bench {
 
   VerilatedContext *ctx_;
   Vbw_oid_tb_top *top_;
+  bw_tb::Clock<Vbw_oid_tb_top> clock_;
   Ports p_;
   const char *name_;
   oid::Table ref_;
@@ -459,7 +456,7 @@ class Bench {
   double loc_ready_prob_ = 1.0;
   uint32_t next_handle_ = 1;
   uint64_t cycle_ = 0;
-  uint64_t test_limit_ = 0;
+  bw_tb::Watchdog watchdog_{6000000};
   int errors_ = 0;
   bool recovery_failed_ = false;
 };
@@ -793,10 +790,8 @@ int main(int argc, char **argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
-  const char *seed_arg = ctx->commandArgsPlusMatch("seed=");
-  uint64_t seed = 1;
-  if (seed_arg && *seed_arg) seed = strtoull(seed_arg + 6, nullptr, 10);
-  printf("bw_oid unit test, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_oid unit test", seed);
 
   auto top = std::make_unique<Vbw_oid_tb_top>(ctx.get());
   Ports small_ports = BIND_PORTS(top, small);
@@ -807,48 +802,44 @@ int main(int argc, char **argv) {
   // Reset both instances before any checker is armed
   *small_ports.rst_n = 0;
   *full_ports.rst_n = 0;
-  for (int i = 0; i < kResetCycles; i++) {
-    top->clk = 0;
-    top->eval();
-    top->clk = 1;
-    top->eval();
-    ctx->timeInc(1);
-  }
+  bw_tb::Clock<Vbw_oid_tb_top> clock(top.get(), ctx.get());
+  for (int i = 0; i < kResetCycles; i++) clock.Cycle();
   *small_ports.rst_n = 1;
   *full_ports.rst_n = 1;
 
-  int passed = 0;
-  int failed = 0;
-  auto count = [&](bool ok) { ok ? passed++ : failed++; };
+  bw_tb::Tally tally;
 
   Bench small(ctx.get(), top.get(), small_ports, "layout", 9, seed * 2 + 1);
   Bench full(ctx.get(), top.get(), full_ports, "full", 13, seed * 2 + 2);
 
+  auto run = [&](Bench *b, const std::string &test, const std::function<void()> &body) {
+    tally.Record(std::string(b->name()) + " " + test, b->run(test, body));
+  };
+
   for (Bench *b : {&small, &full}) {
     bool is_small = b == &small;
     if (small.recovery_failed() || full.recovery_failed()) {
-      failed++;
+      tally.Record("recovery reset", false);
       break;
     }
-    count(b->run("init", [&] { test_init(*b); }));
-    count(b->run("basic", [&] { test_basic(*b); }));
-    count(b->run("same bucket", [&] { test_same_bucket(*b); }));
-    count(b->run("chain to the stash", [&] { test_chain(*b); }));
-    count(b->run("throughput", [&] { test_throughput(*b); }));
-    count(b->run("random", [&] { test_random(*b, is_small ? 400 : 1000, is_small ? 6000 : 4000); }));
+    run(b, "init", [&] { test_init(*b); });
+    run(b, "basic", [&] { test_basic(*b); });
+    run(b, "same bucket", [&] { test_same_bucket(*b); });
+    run(b, "chain to the stash", [&] { test_chain(*b); });
+    run(b, "throughput", [&] { test_throughput(*b); });
+    run(b, "random", [&] { test_random(*b, is_small ? 400 : 1000, is_small ? 6000 : 4000); });
     if (is_small)
-      count(b->run("high load", [&] {
+      run(b, "high load", [&] {
         test_load(*b, 3950, 4000);
         require(*b, b->ref().stats.chains > 100, "many displacement chains");
         require(*b, b->ref().stats.stash_placements > 8, "stash placements");
-      }));
+      });
     else
-      count(b->run("order store load", [&] { test_load(*b, 30000, 3000); }));
-    count(b->run("final content", [&] { b->check_content(500); }));
-    count(b->run("reset in a chain", [&] { test_reset_in_chain(*b); }));
+      run(b, "order store load", [&] { test_load(*b, 30000, 3000); });
+    run(b, "final content", [&] { b->check_content(500); });
+    run(b, "reset in a chain", [&] { test_reset_in_chain(*b); });
   }
 
   top->final();
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return tally.Finish(ctx.get());
 }

@@ -12,10 +12,7 @@
 #include <vector>
 
 #include "Vbw_prc.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -155,6 +152,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vbw_prc>(ctx_.get());
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_prc>>(top_.get(), ctx_.get());
     for (int i = 0; i < kNumInstruments; ++i) closed_[i] = true;
   }
 
@@ -227,9 +225,10 @@ class Bench {
     cmd_frames_ = static_cast<uint32_t>(records_taken_ + static_cast<uint64_t>(ahead)) & kFrameMask;
     cmd_due_since_ = 0;
     cmd_done_ = false;
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles);
+    watchdog.Start(cycle_);
     while (!cmd_done_) {
-      if (cycle_ - start > kWatchdogCycles) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: command did not leave");
         return false;
       }
@@ -239,9 +238,10 @@ class Bench {
   }
 
   bool drain() {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles);
+    watchdog.Start(cycle_);
     while (!toks_.empty() || !expected_.empty() || cmd_valid_) {
-      if (cycle_ - start > kWatchdogCycles) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: tokens still inside");
         return false;
       }
@@ -306,8 +306,7 @@ class Bench {
       if (taken_ - emitted_ > kMaxInside) fail("more than 16 tokens inside");
     }
 
-    t->clk = 1;
-    t->eval();
+    clock_->Rise();
     ++cycle_;
   }
 
@@ -321,11 +320,7 @@ class Bench {
   uint64_t errors() const { return errors_; }
   void clear_errors() { errors_ = 0; }
   Vbw_prc* top() { return top_.get(); }
-  void write_coverage() {
-#if VM_COVERAGE
-    ctx_->coveragep()->write("coverage.dat");
-#endif
-  }
+  VerilatedContext* context() { return ctx_.get(); }
 
  private:
   void note_take() {
@@ -486,6 +481,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<bw_tb::Clock<Vbw_prc>> clock_;
   std::unique_ptr<Vbw_prc> top_;
   InstrumentModel model_[kNumInstruments];
   bool closed_[kNumInstruments];
@@ -632,14 +628,10 @@ int64_t pick_price(std::mt19937_64& g, const InstrumentModel& m, std::string* la
 }
 
 struct Suite {
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   void record(const char* name, Bench& b, bool ok) {
-    bool pass = ok && b.errors() == 0;
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
+    tally.Record(name, ok && b.errors() == 0);
     std::fflush(stdout);
-    if (pass) ++passed;
-    else ++failed;
     b.clear_errors();
   }
 };
@@ -702,12 +694,9 @@ void random_records(Bench& b, int count, int instruments) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
-  std::printf("bw_prc testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  bw_tb::Banner("bw_prc testbench", seed);
 
   Bench b(seed);
   Suite suite;
@@ -1006,7 +995,5 @@ int main(int argc, char** argv) {
   }
 
   b.top()->final();
-  b.write_coverage();
-  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
-  return suite.failed == 0 ? 0 : 1;
+  return suite.tally.Finish(b.context());
 }

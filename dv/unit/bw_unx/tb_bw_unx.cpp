@@ -12,7 +12,7 @@
 #include <vector>
 
 #include "Vbw_unx.h"
-#include "verilated.h"
+#include "bw_tb.h"
 
 namespace {
 
@@ -226,6 +226,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     context_.reset(new VerilatedContext);
     top_.reset(new Vbw_unx(context_.get()));
+    clock_.reset(new bw_tb::Clock<Vbw_unx>(top_.get(), context_.get()));
     idle_inputs();
     top_->clk = 0;
     top_->rst_n = 0;
@@ -234,12 +235,9 @@ class Bench {
     top_->rst_n = 1;
   }
 
-  ~Bench() {
-    top_->final();
-#if VM_COVERAGE
-    context_->coveragep()->write("coverage.dat");
-#endif
-  }
+  ~Bench() { top_->final(); }
+
+  VerilatedContext* context() { return context_.get(); }
 
   uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
 
@@ -290,10 +288,12 @@ class Bench {
     size_t decided = 0;
     bool ok = true;
     uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kJobWatchdog * jobs.size());
+    watchdog.Start(start);
     uint64_t previous_taken = 0;
     probes_.clear();
     while (decided < jobs.size()) {
-      if (cycle_ - start > kJobWatchdog * jobs.size()) {
+      if (watchdog.Expired(cycle_)) {
         printf("  FAIL %s: watchdog, %zu of %zu decisions\n", jobs[0].name.c_str(), decided, jobs.size());
         return false;
       }
@@ -533,10 +533,8 @@ class Bench {
 
   // The summary port answers one cycle after the instrument is presented
   void step() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
+    clock_->Rise();
+    clock_->Fall();
     ++cycle_;
     if (kSumLatency != 1) abort();
   }
@@ -561,6 +559,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbw_unx> top_;
+  std::unique_ptr<bw_tb::Clock<Vbw_unx>> clock_;
   uint64_t cycle_ = 0;
   uint64_t first_valid_cycle_ = 0;
   int sum_instrument_ = 0;
@@ -575,19 +574,11 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
-  }
-  printf("bw_unx testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_unx testbench", seed);
   Bench bench(seed);
-  int passed = 0;
-  int failed = 0;
-  auto report = [&](const std::string& name, bool ok) {
-    printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
-    ok ? ++passed : ++failed;
-  };
+  bw_tb::Tally tally;
+  auto report = [&](const std::string& name, bool ok) { tally.Record(name, ok); };
   auto single = [&](Job job, int ready_percent) {
     bool ok = bench.run_jobs({job}, {0}, ready_percent);
     bench.settle(4);
@@ -779,6 +770,5 @@ int main(int argc, char** argv) {
   printf("outcomes: %d trade, %d no cross, %d extend, %d no trade\n", bench.outcomes_[0], bench.outcomes_[1],
          bench.outcomes_[2], bench.outcomes_[3]);
   printf("worst budget margin %lld cycles\n", static_cast<long long>(bench.worst_margin_));
-  printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return tally.Finish(bench.context());
 }
