@@ -5,7 +5,14 @@ include syn/sizes.mk
 
 SHELL := /bin/bash
 BUILD ?= build
+
+# Under a parallel make each simulator build compiles on one job, so that the
+# builds and runs share the cores that make was given
+ifneq ($(filter -j%,$(MAKEFLAGS)),)
+JOBS ?= 1
+else
 JOBS ?= $(shell nproc)
+endif
 
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 LINT_TOPS := $(filter-out bw_formal_%,$(sort $(basename $(notdir $(wildcard rtl/bw_*.f)))))
@@ -26,22 +33,29 @@ $(addprefix lint-,$(LINT_TOPS)): lint-%:
 	@verilator --lint-only -Wall -Irtl -f rtl/$*.f --top-module $*
 	@slang -q -Irtl -f rtl/$*.f --top $* 
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests. Every unit and every top-level run is a
+# target of its own with its own log, so that `make -j N test` runs them side by
+# side; a failing run prints the tail of its log.
 test: test-unit test-top model
 
 test-unit: $(addprefix test-unit-,$(UNITS))
 
 $(addprefix test-unit-,$(UNITS)): test-unit-%:
-	@echo "=== unit $*"
+	@echo "build unit $*"
 	@mkdir -p $(BUILD)/unit/$*
 	@$(SIM_VERILATE) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/$*.f \
 		$(wildcard dv/sva/$*_checker.sv) $(wildcard dv/unit/$*/*.sv) $(wildcard dv/unit/$*/*.cpp) \
-		-CFLAGS -I$(CURDIR)/dv/common $(shell cat dv/unit/$*/vflags 2>/dev/null) -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
-		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+		-CFLAGS -I$(CURDIR)/dv/common $(shell cat dv/unit/$*/vflags 2>/dev/null) -o sim \
+		> $(BUILD)/unit/$*/build.log 2>&1 || { echo "unit $*: build failed"; tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	@[ -s dv/unit/$*/seeds ] || { echo "unit $*: no seeds listed"; exit 1; }
 	@for seed in $$(cat dv/unit/$*/seeds); do \
-		echo "--- unit $* seed $$seed"; \
-		$(BUILD)/unit/$*/sim +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+		log=$(BUILD)/unit/$*/seed-$$seed.log; \
+		if $(BUILD)/unit/$*/sim +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+			> $$log 2>&1 < /dev/null; then \
+			echo "unit $* seed $$seed: pass ($$(tail -1 $$log))"; \
+		else \
+			echo "unit $* seed $$seed: FAIL, last lines of $$log"; tail -40 $$log; exit 1; \
+		fi; \
 	done
 
 # Top-level harness, built at the layout size and at full size
@@ -59,18 +73,35 @@ $(TOP_BUILD)/%/sim: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) $(shell f
 	@$(TOP_SIM) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/bw_top.f $(TOP_SOURCES) -CFLAGS -Idv/model -CFLAGS -I$(CURDIR)/dv/model \
 		--top-module bw_top $(SIZE_$*) -o sim > $(TOP_BUILD)/$*/build.log 2>&1 || { tail -40 $(TOP_BUILD)/$*/build.log; exit 1; }
 
+# One target per line of the run list (test, size, seed, extra arguments), named
+# top-<test>-<size>-<seed>
+TOP_LINES := $(shell grep -v '^\#' dv/top/tests.txt | awk 'NF >= 3 {print $$1 "-" $$2 "-" $$3}')
+TOP_RUNS := $(addprefix top-,$(TOP_LINES))
+.PHONY: $(TOP_RUNS)
+$(foreach run,$(TOP_LINES),$(eval top-$(run): $(TOP_BUILD)/$(word 2,$(subst -, ,$(run)))/sim))
+
+test-top: $(TOP_RUNS)
+	@[ -n "$(TOP_RUNS)" ] || { echo "test-top: no runs listed"; exit 1; }
+	@echo "top: $(words $(TOP_RUNS)) runs done"
+
 # A failing run listed in dv/known_failures.txt is reported and does not stop the suite
-test-top: $(TOP_BUILD)/layout/sim $(TOP_BUILD)/full/sim
-	@grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do \
-		[ -n "$$name" ] || continue; \
-		echo "--- top $$name size $$size seed $$seed"; \
-		if $(TOP_BUILD)/$$size/sim +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$rest; then \
-			if grep -q "^top $$name $$size $$seed " dv/known_failures.txt; then \
-				echo "top $$name passes but is listed as a known failure"; exit 1; fi; \
-		elif grep -q "^top $$name $$size $$seed " dv/known_failures.txt; then \
-			echo "top $$name: known failure, listed in the known issues"; \
-		else exit 1; fi; \
-	done
+$(TOP_RUNS): top-%:
+	@set -- $(subst -, ,$*); \
+	[ $$# = 3 ] || { echo "top $*: a test name may not hold a dash"; exit 1; }; \
+	name=$$1; size=$$2; seed=$$3; \
+	rest=$$(awk -v n=$$name -v s=$$size -v d=$$seed \
+		'!/^#/ && $$1 == n && $$2 == s && $$3 == d {$$1 = $$2 = $$3 = ""; print}' dv/top/tests.txt); \
+	log=$(TOP_BUILD)/$$size/$$name-$$seed.log; \
+	listed=no; grep -q "^top $$name $$size $$seed " dv/known_failures.txt && listed=yes; \
+	if $(TOP_BUILD)/$$size/sim +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$rest \
+		> $$log 2>&1 < /dev/null; then \
+		if [ $$listed = yes ]; then echo "top $$name $$size $$seed passes but is listed as a known failure"; exit 1; fi; \
+		echo "top $$name $$size $$seed: pass"; \
+	elif [ $$listed = yes ]; then \
+		echo "top $$name $$size $$seed: known failure, listed in the known issues"; \
+	else \
+		echo "top $$name $$size $$seed: FAIL, last lines of $$log"; tail -40 $$log; exit 1; \
+	fi
 
 model:
 	@mkdir -p $(BUILD)/model

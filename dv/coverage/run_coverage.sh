@@ -7,7 +7,7 @@ out=$(realpath -m "${1:-build/coverage}")
 flags=(--cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique
   --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j "$(nproc)" --coverage-line)
 mkdir -p "$out/data"
-rm -f "$out"/data/*.dat "$out/failed.txt"
+rm -f "$out"/data/*.dat "$out/failed.txt" "$out/runs.txt"
 
 # Run one simulation in a folder of its own, keeping its data file
 run() {
@@ -27,6 +27,13 @@ run() {
   fi
   return 0
 }
+export -f run
+export out
+
+# List one simulation to run once every build is done
+queue() {
+  echo "$*" >> "$out/runs.txt"
+}
 
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
@@ -40,7 +47,7 @@ for dir in dv/unit/*/; do
     exit 1
   }
   for seed in $(cat "$dir/seeds"); do
-    run "unit_${unit}_$seed" "$out/unit/$unit/sim" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
+    queue "unit_${unit}_$seed" "$out/unit/$unit/sim" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed"
   done
 done
 
@@ -55,9 +62,13 @@ verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I
 }
 grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do
   [ "$size" = layout ] || continue
-  run "top_${name}_$seed" "$out/top/sim" +test="$name" +seed="$seed" +cases="$PWD/dv/tests/cases" \
+  queue "top_${name}_$seed" "$out/top/sim" +test="$name" +seed="$seed" +cases="$PWD/dv/tests/cases" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" $rest
 done
+
+# Run the simulations side by side
+echo "coverage: $(wc -l < "$out/runs.txt") runs on $(nproc) cores"
+xargs -P "$(nproc)" -L 1 bash -c 'run "$@"' _ < "$out/runs.txt"
 
 python3 dv/coverage/cov_report.py dv/coverage/exclusions.txt "$out"/data/*.dat | tee "$out/report.txt"
 if [ -f "$out/failed.txt" ]; then

@@ -36,7 +36,8 @@ open(path, "w").write("\n".join(lines))
 PY
 
   local status=0
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) > "$dir/run.log" 2>&1 || status=$?
+  # Mutants run side by side, so each simulator build takes one job
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) > "$dir/run.log" 2>&1 || status=$?
   if [ ! -x "$dir/build/unit/$unit/sim" ]; then
     echo "$id NOT-BUILT $unit $file:$line"
   elif [ $status -eq 124 ]; then

@@ -50,8 +50,13 @@ parameter of `bw_top`.
 The tests run with:
 
 ```
-make test
+make -j"$(nproc)" test
 ```
+
+Every unit test and every top-level run is a make target of its own
+(`make test-unit-bw_oid`, `make top-smoke-layout-1`), so a parallel make runs them
+side by side. Each run writes its own log under `build/`, and a failing run prints
+the last lines of its log.
 
 Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
 `make formal`, `make synth` (full size) and `make pnr` (layout size). The tools that
