@@ -36,7 +36,13 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' "$synth_dir/ref/$top.found"
   golden_x=dont_care
 fi
 
-# Write the job, compared from the end of a reset
+# Compare from the end of a reset where the unit has one; a RAM wrapper has none
+reset_lines=""
+if grep -qE '^\s*input\s+(wire\s+)?rst_n\b' "$synth_dir/ref/$top.ref.v"; then
+  reset_lines=$'reset: {rst_n: 0}\nreset_cycles: 2'
+fi
+
+# Write the job
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
@@ -46,8 +52,7 @@ verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
 golden_x: $golden_x
-reset: {rst_n: 0}
-reset_cycles: 2
+$reset_lines
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
