@@ -21,6 +21,7 @@ module bw_ram_1r1w_tiles #(
   localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer PAD_W = COLS * MACRO_WIDTH;
+  localparam integer ROW_SPAN = 1 << ROW_W;
 
   // Widen the data to whole macros; a zero-width fill is not legal Verilog
   reg [PAD_W-1:0] wr_data_pad;
@@ -28,10 +29,11 @@ module bw_ram_1r1w_tiles #(
     wr_data_pad = {PAD_W{1'b0}};
     wr_data_pad[WIDTH-1:0] = wr_data;
   end
-  wire [PAD_W-1:0] row_rdata  [0:ROWS-1];
+  wire [PAD_W-1:0] row_rdata[0:ROWS-1];
+  wire [PAD_W-1:0] row_view[0:ROW_SPAN-1];
   wire [ROW_W-1:0] rd_row;
   wire [ROW_W-1:0] wr_row;
-  reg  [ROW_W-1:0] rd_row_reg;
+  reg [ROW_W-1:0] rd_row_reg;
 
   generate
     if (ROWS > 1) begin : g_rows
@@ -68,6 +70,14 @@ module bw_ram_1r1w_tiles #(
     end
   endgenerate
 
-  assign rd_data = row_rdata[rd_row_reg][WIDTH-1:0];
+  // Pick the answering row through a view of the whole row select span whose
+  // rows past the last repeat it, so that no read passes the end
+  generate
+    for (row = 0; row < ROW_SPAN; row = row + 1) begin : g_view
+      assign row_view[row] = row_rdata[(row<ROWS)?row : ROWS-1];
+    end
+  endgenerate
+
+  assign rd_data = row_view[rd_row_reg][WIDTH-1:0];
 
 endmodule

@@ -21,6 +21,7 @@ module bw_ram_sp_tiles #(
   localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer PAD_W = COLS * MACRO_WIDTH;
+  localparam integer ROW_SPAN = 1 << ROW_W;
 
   // Widen the data to whole macros; a zero-width fill is not legal Verilog
   reg [PAD_W-1:0] wdata_pad;
@@ -29,6 +30,7 @@ module bw_ram_sp_tiles #(
     wdata_pad[WIDTH-1:0] = wdata;
   end
   wire [PAD_W-1:0] row_rdata[0:ROWS-1];
+  wire [PAD_W-1:0] row_view[0:ROW_SPAN-1];
   localparam integer PAD_AW = (ADDR_W > MACRO_AW) ? ADDR_W : MACRO_AW;
 
   // Widen a short address to the macro's
@@ -93,6 +95,14 @@ module bw_ram_sp_tiles #(
     end
   endgenerate
 
-  assign rdata = row_rdata[row_sel_reg][WIDTH-1:0];
+  // Pick the answering row through a view of the whole row select span whose
+  // rows past the last repeat it, so that no read passes the end
+  generate
+    for (row = 0; row < ROW_SPAN; row = row + 1) begin : g_view
+      assign row_view[row] = row_rdata[(row<ROWS)?row : ROWS-1];
+    end
+  endgenerate
+
+  assign rdata = row_view[row_sel_reg][WIDTH-1:0];
 
 endmodule
