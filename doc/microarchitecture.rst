@@ -77,6 +77,14 @@ until the next read), ``bw_ram_1r1w``, ``bw_fifo`` (flops, data at the head visi
 combinationally), ``bw_crc32_step`` (reflected CRC over whole bytes, with the
 polynomial as a parameter). Every memory goes through a RAM wrapper.
 
+The RAM wrappers hold one behavioural array. When ``BW_SRAM_MACROS`` is defined,
+as synthesis for layout defines it, an array of more than 4,096 bits is built from
+ASAP7 macros instead (``bw_ram_sp_tiles``, ``bw_ram_1r1w_tiles``): the low address
+bits go to every macro, the high bits select a row of macros, and a registered row
+select picks the read data. A behavioural array whose depth is not a power of two
+(the 384-entry hold queue links) is read through a view of the whole address span
+whose words past the end repeat the last word, so that no read passes the end.
+
 Record path
 ===========
 
