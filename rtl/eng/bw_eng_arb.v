@@ -23,8 +23,14 @@ module bw_eng_arb (
   // Uncross grants in a row while a record op waits
   reg  [STREAK_W-1:0] streak_reg;
 
+  // Granted op, held until the engine takes it. The register keeps the grant
+  // select and its fan-out over the op word off the path into the op queue.
+  reg                 op_valid_reg;
+  reg  [`BW_OP_W-1:0] op_data_reg;
+
+  wire                slot_free = !op_valid_reg || m_op_ready;
   wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
-  wire                grant_ok = enable && m_op_ready;
+  wire                grant_ok = enable && slot_free;
   wire                rec_fire = grant_ok && rec_turn;
   wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
 
@@ -38,9 +44,22 @@ module bw_eng_arb (
     end
   end
 
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_reg <= 1'b0;
+    end else if (slot_free) begin
+      op_valid_reg <= rec_fire || unx_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_fire || unx_fire) op_data_reg <= rec_turn ? s_rec_data : s_unx_data;
+  end
+
   assign s_rec_ready = grant_ok && rec_turn;
   assign s_unx_ready = grant_ok && !rec_turn;
-  assign m_op_valid  = enable && (s_rec_valid || s_unx_valid);
-  assign m_op_data   = rec_turn ? s_rec_data : s_unx_data;
+  assign m_op_valid  = op_valid_reg;
+  assign m_op_data   = op_data_reg;
 
 endmodule
