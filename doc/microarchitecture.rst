@@ -152,7 +152,9 @@ Engine ops
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
 with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait.
+record ops at least one grant in every four cycles in which both wait. It holds the
+granted op in a register, which the order store takes one cycle after the grant at
+the earliest, and grants again in the cycle that the register empties.
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +466,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - End compare and fire in ctl
      - 4
    * - ``UNCROSS`` op to the engine, behind at most one record op in flight
-     - 10
+     - 11
    * - ``UNCROSS`` commit and notice
      - 6
    * - Scan job start: totals, summary, first row
@@ -474,10 +476,10 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Sum pipeline and decision
      - 10
    * - Slack
-     - 26
+     - 25
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still.
 
 The engine keeps the level and totals entries of the order it last changed on each
