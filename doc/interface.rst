@@ -1,6 +1,6 @@
-===================================
+====================================
 Bellwort-AUE interface specification
-===================================
+====================================
 
 Bellwort-AUE takes order-entry records on a 64-bit AXI4-Stream, keeps a call-auction
 book for each of its instruments, and at each instrument's end of call finds the
@@ -240,8 +240,11 @@ and a CRC of 0x12258B06, sent as ``06 8b 25 12``. The first beat's ``tdata`` is
 0x0000000500000301.
 
 A cancel uses kind, session, sequence number, instrument and client order ID, and
-ignores side, order type, price and the quantities. A resync uses kind, session and
-sequence number only. Reserved bytes must be zero in every kind.
+ignores side, order type, price and the quantities. A modify uses every field of an
+add: it names a live order by session and client order ID and carries the order's
+side and type, its new limit price (ignored for a market order), its new quantity and
+its new displayed quantity. A resync uses kind, session and sequence number only.
+Reserved bytes must be zero in every kind.
 
 Validation and reject reasons
 =============================
@@ -301,7 +304,7 @@ record that fails one is not checked further.
      - limit price not on a tick of its tier
    * - 14
      - ``LOT_SIZE``
-     - quantity not a multiple of the lot size
+     - quantity, or a non-zero displayed quantity, not a multiple of the lot size
    * - 15
      - ``INSTR_STATE``
      - the instrument is closed, closing or handed off
@@ -309,15 +312,16 @@ record that fails one is not checked further.
      - ``HOLD_FULL``
      - the record had to be held and the hold queue was full
    * - 17
-     - ``UNSUPPORTED``
-     - modify (not in this release)
+     - ``MODIFY_CHANGE``
+     - modify of an order live under the record's instrument whose side or order
+       type differs from the order's own
    * - 18
      - ``DUPLICATE_ID``
      - add whose (session, client order ID) is live
    * - 19
      - ``UNKNOWN_ID``
-     - cancel whose (session, client order ID) is not live, or is live under
-       another instrument
+     - cancel or modify whose (session, client order ID) is not live, or is live
+       under another instrument
    * - 20
      - ``STORE_FULL``
      - add with every order handle in use
@@ -326,11 +330,14 @@ record that fails one is not checked further.
      - add whose key finds both buckets full and the stash full
    * - 22
      - ``LEVEL_TABLE_FULL``
-     - add that needs a new level, and ``NUM_LEVELS`` levels are live or both
-       buckets and the stash are full
+     - add or modify that needs a new level, and ``NUM_LEVELS`` levels are live or
+       both buckets and the stash are full
 
-Codes 1 to 4 are framing faults. Codes 12 to 14 are checked only for limit adds and
+Codes 1 to 4 are framing faults. Codes 12 and 13 are checked only for limit adds and
 modifies, and code 14 for every add and modify. A market order's price is ignored.
+Codes 17 to 22 are decided by the book before any change, so a rejected record
+leaves the book bit-identical. For a modify that leaves its level, the level it
+leaves still counts as live and its entry as used when code 22 is decided.
 
 A reject goes to the channel of the session named in byte 1 when that byte is below
 16, even for a framing fault, and otherwise to the market-data channel. A frame too
@@ -367,6 +374,35 @@ is below the instrument's end time. The end fires at the first cycle in which
 the phase check, or earlier, when a record of that instrument stamped at or after the
 end reaches the phase check. Ends that fire in the same cycle are taken in ascending
 instrument order.
+
+Random end
+----------
+
+An instrument configured with a non-zero ``RANDOM_WINDOW`` does not uncross at its
+scheduled end. When the scheduled end fires (by the rule above), the block draws a
+new end
+
+``end = scheduled end + ((LFSR * RANDOM_WINDOW) >> 32)``
+
+from the instrument's 32-bit LFSR, where the product is taken at full width, so the
+drawn end lies in ``[scheduled end, scheduled end + RANDOM_WINDOW)``. The LFSR then
+advances by one step. The drawn end replaces the instrument's end, a state message
+with the current phase, the extension count and the drawn end is published, and the
+drawn end fires as any end does. Records stamped below the drawn end belong to the
+auction, including records stamped between the two ends. The draw message follows
+the messages of every record of the instrument stamped below the scheduled end and
+precedes those of records stamped at or after it.
+
+One draw is made for each scheduled end, also when many instruments reach theirs in
+one cycle. The end of an extension is not drawn: it is the end that fired plus
+``EXT_DURATION``. A draw with an offset of 0 fires at once.
+
+The LFSR is a Galois register that shifts right: one step computes
+``next = (LFSR >> 1) ^ (LFSR[0] ? 0x80200003 : 0)``, the polynomial
+x^32 + x^22 + x^2 + x + 1. Every instrument's LFSR is 1 after reset.
+``CONFIGURE`` loads it from ``RANDOM_SEED``, or with 1 when ``RANDOM_SEED`` is zero,
+and it is otherwise changed only by draws, so it carries over from one auction to the
+next.
 
 Instrument phases
 =================
@@ -405,8 +441,9 @@ written to the ``CMD`` register:
 * ``OPEN`` starts a call that ends at the staged ``END`` time. From closed it needs a
   configuration, takes the staged reference price, which must be in range and on
   tick, and places the band around it. From handed off
-  it reopens the call with the band, collar and reference unchanged and the residual
-  book in place, and the extension count restarts at zero.
+  it reopens the call with the band, collar and reference unchanged and an empty
+  book (the residual book left with the export), and the extension count restarts at
+  zero.
 * ``CLOSE`` from call, extension or handed off moves the instrument to closing,
   cancels every resting order with one purge message each, frees its levels, bits,
   queues and order-ID entries, and then moves it to closed. The purge runs as one
@@ -423,6 +460,39 @@ in flight, and the ``CMD`` write of a second answers ``pslverr``.
 Each change to call, extension, handed off, closing and closed is announced by a
 state message on the market-data channel. The uncross phase is announced by the
 auction result or extension notice that ends it.
+
+Commands that meet an end
+-------------------------
+
+A command is applied when it reaches the phase check, and an end fires by time, so a
+command written close to its instrument's end may be applied before the uncross or
+after it. A command whose ``CMD`` write completes when ``time_of_day`` is at least
+1,000 ns before the end (and no other record or command between ingress and the phase check) is applied
+before the end fires. One whose write completes after the instrument's uncross has
+started waits in the hold list and is applied when the list is replayed. Between the
+two the order is free, and the outcomes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Applied before the end
+     - Applied after the uncross
+   * - ``CLOSE``
+     - closing, purge and closed; no uncross takes place
+     - the uncross runs and its residual book is exported, then closing and closed
+       (with no purge messages after a trade, no cross or no trade); after an
+       extension notice the close purges the book
+   * - ``OPEN``
+     - bad state
+     - reopens the call when the uncross handed the instrument off, bad state after
+       an extension notice
+   * - ``CONFIGURE``
+     - bad state
+     - bad state
+
+A random-end draw is not an end for this rule: a command that reaches the phase check
+between the scheduled end and the drawn end is applied in the call phase.
 
 The band and the price grid
 ===========================
@@ -448,10 +518,9 @@ whose band index is in range is in band. Otherwise the order is:
 
 Market orders execute at every price and rank first on their side.
 
-Through orders of one side rank among themselves in arrival order, not by limit
-price, and outside orders take no part in the scan. An equilibrium that lies beyond
-the band is therefore not seen: the scan decides on the in-band candidates alone.
-Both are limits of this release and stand in the known-issues list.
+Through orders of one side rank among themselves in arrival order. Their rank never
+decides a fill, because an auction that trades fills every through order of both
+sides completely (see the equilibrium beyond the band, below).
 
 Book rules
 ==========
@@ -459,8 +528,49 @@ Book rules
 An accepted add rests in the book and is acknowledged. Orders of one level, and of
 each instrument's market, through and outside queues, keep arrival order. A cancel
 removes the order wherever it rests and is acknowledged with the quantity it removed.
-An iceberg (displayed quantity non-zero and below quantity) keeps both quantities and
-takes part in the auction at its full quantity.
+
+Modify
+------
+
+A modify changes a live order's limit price, quantity and displayed quantity. It
+cannot change the order's side or type (code 17). The record's price is placed as for
+an add, so a modify can move a limit order between any two places: from one in-band
+level to another, or into or out of the through and outside queues. Levels are created
+and removed, and bitmap bits set and cleared, exactly as an add and a cancel would.
+
+* A modify that keeps the limit price (any price, for a market order) and lowers the
+  quantity keeps the order's place in its queue.
+* A modify that keeps the limit price and the quantity, and changes only the
+  displayed quantity or nothing, also keeps the order's place.
+* Any other modify (a new limit price, or a higher quantity) removes the order from
+  its queue and appends it at the tail of the queue of its new place, so it loses its
+  time priority.
+
+Level aggregates and side totals follow the new quantity. An accepted modify is
+acknowledged with the new quantity, and bit 0 of byte 28 of the acknowledgement is
+set when the order kept its place. A modify to quantity 0 is rejected with code 11;
+it is not a cancel. A rejected modify leaves the order where it was, unchanged.
+
+Icebergs
+--------
+
+An order whose displayed quantity is non-zero and below its quantity is an iceberg.
+A displayed quantity of 0, or equal to the quantity, means the order is fully
+displayed. The displayed quantity must not exceed the quantity (code 11) and, when
+non-zero, must be a multiple of the lot size (code 14). An iceberg takes part in the
+auction, and is allocated, at its full remaining quantity in its queue position. When
+an iceberg is filled partially, its displayed quantity becomes the smaller of its
+displayed quantity and its remaining quantity. The residual export carries both
+quantities.
+
+Book version
+------------
+
+Each instrument counts the committed operations that change its book: accepted adds,
+cancels and modifies, fills, purge cancels and residual exports. The count is 0 after
+reset, rises by one with each such operation, wraps at 2^32, and is never cleared
+otherwise. Indicative messages carry its low 16 bits as it stood when their scan
+started.
 
 The order-ID table
 ------------------
@@ -516,14 +626,47 @@ positive surplus the highest wins, and if every one has a negative surplus the l
 wins. Otherwise the candidate nearest 1,024 wins, and of two at equal distance the
 one above 1,024.
 
-If the volume is zero, the book does not cross. The auction result reports no cross
-at the reference price, and the instrument is handed off.
+Outside orders take no part in these sums.
 
-If the equilibrium lies outside the collar ``[COLLAR_LOW, COLLAR_HIGH]`` and the
-extension count is below ``EXT_MAX``, an extension notice is published, the collar is
-widened by ``EXT_STEP`` on the breached side (clamped to the band), the count rises by
-one, the end moves to the old end plus ``EXT_DURATION``, and the instrument enters
-extension, in which records are accepted as in call. If the count has reached
+The equilibrium beyond the band
+-------------------------------
+
+Above the top edge the supply is constant at the total supply S (the sell market and
+through totals and every in-band sell), and the demand falls as through buys drop out
+at their limits. The equilibrium therefore lies above the band exactly when the
+in-band winner has a non-zero volume and a positive surplus, there is at least one
+through buy, and the buy market and through totals together reach S. The low edge is
+the mirror image: a non-zero volume and a negative surplus, at least one through sell,
+and the sell market and through totals together reach the total demand D. Either
+test that holds is a breach beyond the band on that side. It follows that an auction
+that trades fills every through order of both sides completely.
+
+One more book is a breach beyond the band. When S is zero, the buy side has market or
+through orders and a sell rests beyond the top edge (in the sell outside queue), the
+book is a breach on the high side, and the mirror case (D zero, sell market or
+through orders, a buy in the buy outside queue) is a breach on the low side. With
+market orders this is what the four steps give over every limit price. With through
+orders alone it is conservative: the block does not compare the highest through buy
+with the lowest outside sell, so such a book is treated as a breach even where those
+two do not cross.
+
+A breach beyond the band reports band index 2,047 (high side) or 0 (low side), a
+beyond-band flag, a price of 0, and a volume of S (high side) or D (low side). It is
+never reported at a price beyond the band.
+
+Outcomes
+--------
+
+If the volume is zero and there is no breach beyond the band, the book does not
+cross. The auction result reports no cross at the reference price, and the instrument
+is handed off.
+
+If the equilibrium lies outside the collar ``[COLLAR_LOW, COLLAR_HIGH]``, or there is
+a breach beyond the band, and the extension count is below ``EXT_MAX``, an extension
+notice is published, the collar is widened by ``EXT_STEP`` on the breached side
+(clamped to the band), the count rises by one, the end moves to the end that fired
+plus ``EXT_DURATION``, and the instrument enters extension, in which records are
+accepted as in call and the book stays in place. If the count has reached
 ``EXT_MAX``, the auction result reports no trade and the instrument is handed off.
 
 Otherwise the auction trades the volume at the equilibrium's price: the reference
@@ -532,7 +675,21 @@ Each side is allocated in rank order: its market queue, then its through queue, 
 its in-band levels from the best price towards the equilibrium, each in arrival order.
 Every order is filled up to its remaining quantity until the side's volume is used, so
 exactly one order per side may be filled partially. A fully filled order leaves the
-book. Then the instrument is handed off with its residual book.
+book.
+
+Residual export
+---------------
+
+Every outcome that hands the instrument off (a trade, no cross, and no trade after the
+last extension) exports the instrument's residual book on the residual-book channel
+and empties it, and an extension notice never does. Each resting order gives one
+residual-order message (type 8, code 0), and an iceberg gives a second one (code 1)
+right after it with its displayed quantity. The buy side is exported first. Each side
+goes in rank order: its market queue, its through queue, its in-band levels from the
+best price, then its outside queue, each in arrival order. Every exported order is
+freed with its level, bitmap bit, totals and order-ID entry, so its client order ID
+can be used again at once. The state message of the hand-off follows the last export
+message, and a handed-off instrument has an empty book.
 
 Held records
 ------------
@@ -547,9 +704,35 @@ record of that instrument.
 Indicative publication
 ----------------------
 
-Indicative messages (type 9) are reserved for a later release. Records will never be
-held for an indicative scan. The scan will read the book as it stood when the scan
-started, so its figures always match one book state.
+During call and extension the block publishes each instrument's indicative price,
+volume and imbalance on the market-data channel (type 9). The figures are those the
+auction would give if the end fired now, found by the same rules on the same scan
+unit: the equilibrium's price (or the reference price), its volume, and its surplus
+as the imbalance quantity and side. A no-cross book gives the reference price, volume
+0 and the imbalance of the whole book (D minus S), and a breach beyond the band gives
+the beyond-band figures above.
+
+An instrument in call or extension is due for a scan when its book version differs
+from the version at the start of its last finished scan, or it has not been scanned
+since it entered the phase, and ``time_of_day`` has reached its last publication time
+plus its ``IND_INTERVAL``. Due instruments are scanned one at a time in rotation, when
+no uncross is waiting for the scan unit. A finished scan publishes only when its price,
+volume, imbalance or flags differ from the instrument's last published figures, which
+are forgotten each time the instrument enters call or extension. The publication time
+is the value of ``time_of_day`` in the cycle in which the indicative message is handed
+to egress, and two indicative messages of one instrument are never closer than its
+``IND_INTERVAL``.
+
+Records are never held for an indicative scan. A scan reads the book as it stood
+when it started, and its message carries the low 16 bits of the book version at that
+point, so its figures match exactly one book state. A scan that an uncross preempts,
+whose instrument changes phase while it runs, or that cannot keep its start view (too
+many changes to the instrument while it runs) is abandoned and counted in
+``IND_ABANDONED``, and the instrument stays due. An indicative whose instrument has
+left the call or extension in which its scan started is dropped, so no indicative
+follows the instrument's close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a
+publication after every change. Indicative scans never delay an uncross beyond its
+budget.
 
 Egress messages
 ===============
@@ -573,7 +756,7 @@ Every message is 32 bytes in two beats, with ``tlast`` on the second beat and
    * - 4-5
      - instrument
    * - 6-7
-     - zero
+     - zero, except in types 8 and 9
    * - 8-11
      - channel sequence number
    * - 12-15
@@ -602,8 +785,9 @@ channel numbers its messages from 1 after reset, modulo 2^32.
      - record kind
      - record sequence number
      - client order ID (0 for resync)
-     - bytes 24-27 quantity (add: quantity; cancel: quantity removed; resync: 0),
-       bytes 28-31 zero
+     - bytes 24-27 quantity (add and modify: quantity; cancel: quantity removed;
+       resync: 0), byte 28 bit 0 set when a modify kept the order's place, bytes
+       29-31 zero
    * - 2
      - reject
      - see above
@@ -621,17 +805,20 @@ channel numbers its messages from 1 after reset, modulo 2^32.
    * - 4
      - auction result
      - market data
-     - flags: bit 0 no cross, bit 1 reference price, bit 2 no trade
+     - flags: bit 0 no cross, bit 1 reference price, bit 2 no trade, bit 3 beyond
+       the band
      - band index
      - volume
-     - price
+     - price (0 beyond the band)
    * - 5
      - extension notice
      - market data
-     - 1 if the high side was breached, else 0
+     - bit 0 set when the high side was breached, bit 1 set for a breach beyond the
+       band
      - new extension count
-     - bits 10:0 new collar low, bits 26:16 new collar high
-     - candidate price
+     - bits 10:0 new collar low, bits 26:16 new collar high, bits 42:32 candidate
+       band index
+     - candidate price (0 beyond the band)
    * - 6
      - state
      - market data
@@ -646,20 +833,39 @@ channel numbers its messages from 1 after reset, modulo 2^32.
      - quantity removed
      - client order ID
      - price (0 for market orders)
+   * - 8
+     - residual order
+     - residual book
+     - 0 for the order, 1 for an iceberg's second message
+     - code 0: remaining quantity; code 1: displayed quantity
+     - client order ID
+     - code 0: limit price (0 for market orders); code 1: remaining quantity in
+       bytes 24-27, bytes 28-31 zero
+   * - 9
+     - indicative
+     - market data
+     - flags: bit 0 no cross, bit 1 reference price, bit 2 imbalance on the sell
+       side, bit 3 beyond the band
+     - bits 31:0 of the imbalance quantity
+     - bits 47:0 volume, bits 63:48 bits 47:32 of the imbalance quantity
+     - price (0 beyond the band)
 
-Byte 3 carries the order's side and type in acknowledgements of adds, rejects (bit 0
-of the side byte and bit 0 of the type byte, as received), execution reports and
-purge cancels, and is zero elsewhere. In a reject, bytes of the frame that were not
+Byte 3 carries the order's side and type in acknowledgements of adds and modifies,
+rejects (bit 0 of the side byte and bit 0 of the type byte, as received), execution
+reports, purge cancels and residual orders, and is zero elsewhere. In a residual
+order, byte 3 bit 2 is set when the order is an iceberg (a second message follows the
+first), and byte 6 carries the order's session. In an indicative, bytes 6-7 carry the
+low 16 bits of the book version at the scan's start. The imbalance side bit is clear
+when the surplus is zero. In a reject, bytes of the frame that were not
 received, or whose ``tkeep`` bit was low, read as zero. An acknowledgement of a
 resync carries instrument 0. Bytes 4-5 carry
 the instrument in every message except a reject of a frame that failed a framing check
-before its instrument could be read, where they carry the field as received. The
-residual export (type 8) and indicative messages (type 9) are reserved.
+before its instrument could be read, where they carry the field as received.
 
 For a no-cross result, the band index is 1,024, the volume 0 and the price the
 reference price. The reference-price flag is set whenever the reported price is the
-reference price, so a no-cross result carries both flags. For a no-trade result, the band index, volume and price are the
-candidate's.
+reference price, so a no-cross result carries both flags. For a no-trade result, the
+band index, volume and price are the candidate's, or the beyond-band figures.
 
 Ordering
 ========
@@ -673,7 +879,8 @@ The egress stream is the order in which the book changed. The following holds:
   that instrument stamped before the end, and precede those of its held records.
 * Within an uncross, the auction result comes first and the state message last. The
   buy side's execution reports keep rank order, and so do the sell side's. The
-  interleaving of the two sides is free.
+  interleaving of the two sides is free. The residual export comes after every
+  execution report and before the state message, in the export order above.
 * The interleaving of one instrument's uncross messages with the messages of other
   instruments' records is free.
 * A close's state message (closing), its purge cancels and its final state message
@@ -684,6 +891,8 @@ The egress stream is the order in which the book changed. The following holds:
 * Of several instruments whose ends fire in one cycle, the lowest instrument's
   uncross starts first. Uncrosses run one at a time, in the order in which they
   started.
+* An indicative message sits in the commit order like any other, after every change
+  to its instrument's book that its version counts.
 
 Registers
 =========
@@ -757,6 +966,14 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
      - ``QUARANTINE``
      - RO
      - bit ``s`` set while session ``s`` is quarantined
+   * - 0x038
+     - ``IND_PUBLISHED``
+     - RW
+     - indicative messages published; any write clears it; wraps to 0
+   * - 0x03C
+     - ``IND_ABANDONED``
+     - RW
+     - indicative scans abandoned; any write clears it; wraps to 0
    * - 0x040
      - ``CMD``
      - RW
@@ -812,6 +1029,19 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
      - ``END``
      - RW
      - 64 bits, end time used by ``OPEN``
+   * - 0x0B8, 0x0BC
+     - ``RANDOM_WINDOW``
+     - RW
+     - 40 bits (bits 7:0 of the second word), nanoseconds; 0 disables the random
+       end
+   * - 0x0C0
+     - ``RANDOM_SEED``
+     - RW
+     - 32 bits, loaded into the LFSR by ``CONFIGURE``
+   * - 0x0C4
+     - ``IND_INTERVAL``
+     - RW
+     - 32 bits, minimum nanoseconds between two indicatives of the instrument
    * - 0x100 + 0x20 t
      - ``TIER[t].LOWER``
      - RW
@@ -838,6 +1068,9 @@ Register words with a 64-bit value take the low half at the lower address. Offse
 reset to 0. ``CMD`` reads back the last value written, whether or not it was issued.
 A write to ``REJECT_COUNT[r]`` clears it whatever the data and strobes. A 64-bit
 value takes effect when a command reads it, so the order of the two writes is free.
+
+``CONFIGURE`` also copies ``RANDOM_WINDOW`` and ``IND_INTERVAL`` into the
+instrument's tables and loads its LFSR. A window of 2^40 - 1 ns is about 1,100 s.
 
 A ``CMD`` write answers ``pslverr``, raises ``CONFIG_ERROR`` and issues nothing when
 the instrument is not below ``NUM_INSTRUMENTS``, when the instrument already has a
@@ -908,7 +1141,9 @@ The uncross decision must come within L + 64 cycles of the cycle in which
 ``time_of_day`` reaches an end, where L is the number of distinct in-band prices with
 a level on either side, for a trigger that finds the scan unit idle. Allocation
 issues one execution report every 2 cycles when egress is ready and nothing else
-competes, and the record path takes a record every 6 cycles or better on average.
+competes, and the record path takes a record every 6 cycles or better on average,
+with modifies in the mix. The residual export sends one message every 2 cycles when
+egress is ready, so an order costs 2 egress cycles and an iceberg 4.
 The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
 and gives each RAM's accesses per operation.
 
@@ -921,7 +1156,17 @@ Where requests meet
    * - Requests
      - Outcome
    * - Records of one instrument and its end
-     - Decided by stamps, as above
+     - Decided by stamps, as above; a cancel, add or modify stamped one below the
+       (drawn) end is in the auction, and one stamped at the end is held
+   * - A command and its instrument's end
+     - Free near the end, with the outcomes in Commands that meet an end
+   * - A cancel or modify of an order that an uncross is allocating
+     - Held, and replayed after the export, when the instrument is handed off, so
+       it is rejected with ``INSTR_STATE``
+   * - An indicative scan and an uncross
+     - The uncross preempts the scan, which is abandoned
+   * - An indicative scan and records of its instrument
+     - The records are never held; the scan reports its start view
    * - Ends of several instruments in one cycle
      - Lowest instrument first
    * - A command and records of its instrument
@@ -936,6 +1181,6 @@ Where requests meet
    * - Staging writes while a command is in flight
      - Refused with ``pslverr``
    * - Reject counter increment and an APB write to it in one cycle
-     - The write wins
+     - The write wins (the same for ``IND_PUBLISHED`` and ``IND_ABANDONED``)
    * - ``IRQ_RAW`` set and write-one-to-clear in one cycle
      - The set wins

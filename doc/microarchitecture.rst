@@ -206,6 +206,24 @@ record ops at least one grant in every four cycles in which both wait.
      - ``INSTR``, ``HANDLE``
      - purge cancel
      - no
+   * - ``MODIFY``
+     - ctl
+     - record fields, ``PLACE``, ``TICK``, ``CHANNEL``
+     - acknowledgement, or a reject with codes 17, 19 or 22
+     - no
+   * - ``EXPORT``
+     - alc
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``)
+     - residual order; with ``BW_EXPORT_FIRST`` the code 0 message of an iceberg
+       and no change, otherwise the order's last message, and the order is freed
+       as by a purge
+     - no
+   * - ``INDICATIVE``
+     - alc, for ind
+     - ``INSTR``, ``PRICE``, ``VOLUME``, ``FLAGS`` (indicative flags), ``AUX``
+       (imbalance, version), ``EPOCH``
+     - indicative, or none when ``EPOCH`` differs from the instrument's phase epoch
+     - no
    * - ``FENCE``
      - alc
      - ``INSTR``
@@ -234,8 +252,10 @@ Uncross sequence
 2. Its commit notice queues a scan job in ``bw_unx``.
 3. ``bw_unx`` scans and hands a decision to ``bw_alc``.
 4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
-   then ``DONE``; no cross or no trade, ``AUCTION`` then ``DONE``; extension,
+   then the export; no cross or no trade, ``AUCTION`` then the export; extension,
    ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new collar in ``AUX``.
+   The export is one ``EXPORT`` op per order (two for an iceberg, the first with
+   ``BW_EXPORT_FIRST``) in export order, then ``FENCE``, then ``DONE``.
 5. On the ``DONE`` notice ``bw_ctl`` sets the new phase, sends ``STATE`` and replays
    the instrument's hold list.
 

@@ -95,6 +95,7 @@
 `define BW_RSN_INSTR_STATE 8'd15
 `define BW_RSN_HOLD_FULL 8'd16
 `define BW_RSN_UNSUPPORTED 8'd17
+`define BW_RSN_MODIFY_CHANGE 8'd17
 `define BW_RSN_DUPLICATE_ID 8'd18
 `define BW_RSN_UNKNOWN_ID 8'd19
 `define BW_RSN_STORE_FULL 8'd20
@@ -137,6 +138,40 @@
 `define BW_AUC_NO_CROSS 0
 `define BW_AUC_REF_PRICE 1
 `define BW_AUC_NO_TRADE 2
+`define BW_AUC_BEYOND 3
+
+// Extension notice code bits
+`define BW_EXT_HIGH 0
+`define BW_EXT_BEYOND 1
+
+// Indicative flags
+`define BW_IND_NO_CROSS 0
+`define BW_IND_REF_PRICE 1
+`define BW_IND_SELL 2
+`define BW_IND_BEYOND 3
+
+// Residual order message
+`define BW_RES_CODE_ORDER 8'd0
+`define BW_RES_CODE_DISPLAY 8'd1
+`define BW_RES_ICEBERG 2
+`define BW_MSG_RES_SESSION 55:48
+
+// Acknowledgement of a modify that kept its place
+`define BW_MSG_KEPT 224
+
+// Book version and indicative message fields
+`define BW_VERSION_W 32
+`define BW_MSG_IND_VERSION 63:48
+`define BW_MSG_IND_IMB_LO 127:96
+`define BW_MSG_IND_VOLUME 175:128
+`define BW_MSG_IND_IMB_HI 191:176
+
+// Random end
+`define BW_LFSR_W 32
+`define BW_LFSR_MASK 32'h80200003
+`define BW_LFSR_RESET 32'h00000001
+`define BW_WINDOW_W 40
+`define BW_INTERVAL_W 32
 
 // Instrument phases
 `define BW_PHASE_CLOSED 3'd0
@@ -200,7 +235,7 @@
 `define BW_OP_AUX 428:365
 `define BW_OP_FLAGS 436:429
 `define BW_OP_PHASE 439:437
-`define BW_OP_RSVD 447:440
+`define BW_OP_EPOCH 447:440
 
 // Auxiliary word of an uncross token and an extension op
 `define BW_AUX_COLLAR_LO 10:0
@@ -209,6 +244,13 @@
 `define BW_AUX_EXT_MAX 37:30
 `define BW_AUX_EXT_STEP 48:38
 `define BW_AUX_BREACH_HIGH 49
+
+// Flags of an export op: the first of an iceberg's two messages frees nothing
+`define BW_EXPORT_FIRST 0
+
+// Auxiliary word of an indicative op
+`define BW_AUX_IND_IMB 47:0
+`define BW_AUX_IND_VERSION 63:48
 
 // Auxiliary word of a reject op
 `define BW_AUX_INSTR_RAW 15:0
