@@ -65,6 +65,8 @@ const char* type_name(int type) {
     case MSG_EXTENSION: return "extension";
     case MSG_STATE: return "state";
     case MSG_PURGE: return "purge";
+    case MSG_RESIDUAL: return "residual";
+    case MSG_INDICATIVE: return "indicative";
     default: return "unknown";
   }
 }
@@ -100,7 +102,7 @@ std::string describe_msg(const Msg& m) {
                 type_name(m[0]), m[0], m[1], m[2], m[3], get16(&m[4]), get32(&m[8]), get32(&m[12]),
                 (unsigned long long)get64(&m[16]), (unsigned long long)get64(&m[24]));
   std::string out = text;
-  if (m[6] || m[7]) out += " [bytes 6-7 non-zero]";
+  if (m[6] || m[7]) out += " bytes6-7 0x" + std::to_string(get16(&m[6]));
   return out;
 }
 
@@ -147,6 +149,10 @@ void Model::reset() {
   messages_matched_ = 0;
   hold_full_seen_ = 0;
   uncrosses_done_ = 0;
+  draws_made_ = 0;
+  draws_matched_ = 0;
+  free_commands_ = 0;
+  free_commands_after_ = 0;
   last_command_ = -1;
 }
 
@@ -429,6 +435,73 @@ void Model::reduce_order(int handle, uint32_t qty) {
   }
   if (o.place == PLACE_IN_BAND) instruments_[o.instrument].side[o.side].levels[o.index].qty -= qty;
   o.qty -= qty;
+  // A partly filled iceberg shows at most what remains
+  if (o.disp > o.qty) o.disp = o.qty;
+}
+
+void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
+  Order& o = orders_[handle];
+  BookSide& bs = instruments_[o.instrument].side[o.side];
+  if (keep) {
+    if (o.place == PLACE_IN_BAND) {
+      Level& level = bs.levels[o.index];
+      level.qty = level.qty - o.qty + e.qty;
+    }
+    o.qty = e.qty;
+    o.disp = e.disp;
+    return;
+  }
+
+  // Place a new level before the old one goes, as code 22 counts the old one as used
+  if (place == PLACE_IN_BAND && !bs.levels.count(index)) {
+    int loc = lvl_free_location(e.instrument, e.side, index);
+    lvl_insert(e.instrument, e.side, index, loc);
+    Level level;
+    level.loc = loc;
+    level.price = e.price;
+    bs.levels.emplace(index, level);
+  }
+
+  // Unlink from the old place
+  auto unlink = [handle](std::deque<int>& q) {
+    auto it = std::find(q.begin(), q.end(), handle);
+    if (it != q.end()) q.erase(it);
+  };
+  switch (o.place) {
+    case PLACE_MARKET: unlink(bs.market); break;
+    case PLACE_THROUGH: unlink(bs.through); break;
+    case PLACE_OUTSIDE: unlink(bs.outside); break;
+    default: {
+      auto it = bs.levels.find(o.index);
+      unlink(it->second.queue);
+      it->second.qty -= o.qty;
+      bool same = place == PLACE_IN_BAND && index == o.index;
+      if (it->second.queue.empty() && !same) {
+        lvl_erase(it->second.loc);
+        bs.levels.erase(it);
+      }
+      break;
+    }
+  }
+
+  // Append at the tail of the new place
+  o.place = place;
+  o.index = index;
+  o.price = (place == PLACE_MARKET) ? 0 : e.price;
+  o.qty = e.qty;
+  o.disp = e.disp;
+  switch (place) {
+    case PLACE_MARKET: bs.market.push_back(handle); break;
+    case PLACE_THROUGH: bs.through.push_back(handle); break;
+    case PLACE_OUTSIDE: bs.outside.push_back(handle); break;
+    default: {
+      Level& level = bs.levels[index];
+      level.qty += e.qty;
+      level.queue.push_back(handle);
+      break;
+    }
+  }
+  update_stash_irq();
 }
 
 // ---------------------------------------------------------------------------
@@ -490,16 +563,37 @@ Msg Model::reject_msg(const Entry& e, int reason) const {
   return m;
 }
 
-Msg Model::ack_msg(const Entry& e, uint32_t qty) const {
+Msg Model::ack_msg(const Entry& e, uint32_t qty, bool kept) const {
   Msg m{};
   m[0] = MSG_ACK;
   m[1] = uint8_t(e.session);
   m[2] = uint8_t(e.kind);
-  if (e.kind == KIND_ADD) m[3] = uint8_t(e.side | (e.otype << 1));
+  if (e.kind == KIND_ADD || e.kind == KIND_MODIFY) m[3] = uint8_t(e.side | (e.otype << 1));
   if (e.kind != KIND_RESYNC) put16(&m[4], uint16_t(e.instrument));
   put32(&m[12], e.seq);
   if (e.kind != KIND_RESYNC) put64(&m[16], e.coid);
   put32(&m[24], qty);
+  if (kept) m[28] = kAckKept;
+  return m;
+}
+
+Msg Model::residual_msg(const Residual& r) const {
+  const Order& o = orders_[r.handle];
+  Msg m{};
+  m[0] = MSG_RESIDUAL;
+  m[1] = kChanResidual;
+  m[2] = uint8_t(r.code);
+  m[3] = uint8_t(o.side | (o.otype << 1) | (r.iceberg ? kResidualIceberg : 0));
+  put16(&m[4], uint16_t(o.instrument));
+  m[6] = uint8_t(o.session);
+  put64(&m[16], o.coid);
+  if (r.code == 0) {
+    put32(&m[12], o.qty);
+    put64(&m[24], uint64_t(o.price));
+  } else {
+    put32(&m[12], o.disp);
+    put32(&m[24], o.qty);
+  }
   return m;
 }
 
@@ -662,7 +756,7 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
       }
     }
     uint32_t lot = ins.config.lot_size;
-    if (lot != 0 && e.qty % lot != 0) return reject(RSN_LOT_SIZE);
+    if (lot != 0 && (e.qty % lot != 0 || e.disp % lot != 0)) return reject(RSN_LOT_SIZE);
   }
 
   // Phase check
@@ -670,9 +764,13 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
     out.holdable = true;
     return out;
   }
+  if (e.state == ENTRY_WAITING && ins.draw_pending) {
+    out.blocked = true;
+    return out;
+  }
   if (ins.phase == PH_CLOSED || ins.phase == PH_CLOSING || ins.phase == PH_HANDED_OFF)
     return reject(RSN_INSTR_STATE);
-  if (e.kind == KIND_MODIFY) return reject(RSN_UNSUPPORTED);
+  if (e.kind == KIND_MODIFY) return evaluate_modify(e, apply, place, index);
 
   if (e.kind == KIND_ADD) {
     if (oid_find(e.session, e.coid) >= 0) return reject(RSN_DUPLICATE_ID);
@@ -682,7 +780,10 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
         lvl_free_location(e.instrument, e.side, index) < 0)
       return reject(RSN_LEVEL_TABLE_FULL);
     out.msg = ack_msg(e, e.qty);
-    if (apply) add_order(e, place, index);
+    if (apply) {
+      add_order(e, place, index);
+      ++ins.version;
+    }
     return out;
   }
 
@@ -690,7 +791,40 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
   int handle = oid_find(e.session, e.coid);
   if (handle < 0 || orders_[handle].instrument != e.instrument) return reject(RSN_UNKNOWN_ID);
   out.msg = ack_msg(e, orders_[handle].qty);
-  if (apply) remove_order(handle);
+  if (apply) {
+    remove_order(handle);
+    ++ins.version;
+  }
+  return out;
+}
+
+Model::Outcome Model::evaluate_modify(Entry& e, bool apply, int place, int index) {
+  Outcome out;
+  auto reject = [&](int reason) {
+    out.reason = reason;
+    out.msg = reject_msg(e, reason);
+    if (apply) count_reject(reason);
+    return out;
+  };
+  Instrument& ins = instruments_[e.instrument];
+  int handle = oid_find(e.session, e.coid);
+  if (handle >= 0 && orders_[handle].instrument == e.instrument &&
+      (orders_[handle].side != e.side || orders_[handle].otype != e.otype))
+    return reject(RSN_MODIFY_CHANGE);
+  if (handle < 0 || orders_[handle].instrument != e.instrument) return reject(RSN_UNKNOWN_ID);
+  const Order& o = orders_[handle];
+
+  // Same price and no more quantity keeps the place
+  bool same_price = e.otype == 1 || o.price == e.price;
+  bool keep = same_price && e.qty <= o.qty;
+  if (!keep && place == PLACE_IN_BAND && !ins.side[e.side].levels.count(index) &&
+      lvl_free_location(e.instrument, e.side, index) < 0)
+    return reject(RSN_LEVEL_TABLE_FULL);
+  out.msg = ack_msg(e, e.qty, keep);
+  if (apply) {
+    modify_order(handle, e, place, index, keep);
+    ++ins.version;
+  }
   return out;
 }
 
@@ -702,6 +836,10 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
     out.holdable = true;
     return out;
   }
+  if (e.state == ENTRY_WAITING && ins.draw_pending) {
+    out.blocked = true;
+    return out;
+  }
   int result = CMDRES_OK;
   switch (e.cmd_code) {
     case CMD_CONFIGURE:
@@ -710,6 +848,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
       } else if (apply) {
         ins.config = stg.config;
         ins.configured = true;
+        ins.lfsr = stg.config.random_seed ? stg.config.random_seed : 1u;
       }
       out.silent = true;
       break;
@@ -734,11 +873,17 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
       } else {
         result = CMDRES_BAD_STATE;
         out.silent = true;
+        // Near an end the same OPEN may instead follow the hand-off and reopen
+        if (apply && e.free_cmd && (ins.phase == PH_CALL || ins.phase == PH_EXTENSION)) {
+          ins.alt_open = e.id;
+          ins.alt_config_error = (irq_raw_ >> IRQ_CONFIG_ERROR) & 1u;
+        }
       }
       if (apply && result == CMDRES_OK) {
         ins.phase = PH_CALL;
         ins.ext_count = 0;
         ins.end = stg.end;
+        ins.draw_armed = ins.config.random_window != 0;
       }
       break;
     case CMD_CLOSE:
@@ -749,6 +894,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
         out.msg = state_msg(e.instrument, PH_CLOSING, ins.ext_count, 0);
         if (apply) {
           ins.phase = PH_CLOSING;
+          ins.draw_armed = false;
           start_purge(e.instrument, e.id);
         }
       }
@@ -792,66 +938,88 @@ Model::Decision Model::decide(int instrument) const {
     if (it != sell.levels.end()) run += it->second.qty;
     supply[k] = run;
   }
+  const uint64_t total_supply = run;
   run = buy_fixed;
   for (size_t k = n; k-- > 0;) {
     auto it = buy.levels.find(cand[k]);
     if (it != buy.levels.end()) run += it->second.qty;
     demand[k] = run;
   }
+  const uint64_t total_demand = run;
 
   // Highest volume, then lowest absolute surplus
   uint64_t best_volume = 0;
   for (size_t k = 0; k < n; ++k) best_volume = std::max(best_volume, std::min(demand[k], supply[k]));
   Decision d;
-  if (best_volume == 0) {
+  bool crossed = best_volume != 0;
+  if (crossed) {
+    uint64_t best_abs = UINT64_MAX;
+    for (size_t k = 0; k < n; ++k) {
+      if (std::min(demand[k], supply[k]) != best_volume) continue;
+      int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
+      best_abs = std::min(best_abs, uint64_t(s < 0 ? -s : s));
+    }
+    std::vector<size_t> rest;
+    bool all_pos = true;
+    bool all_neg = true;
+    for (size_t k = 0; k < n; ++k) {
+      if (std::min(demand[k], supply[k]) != best_volume) continue;
+      int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
+      if (uint64_t(s < 0 ? -s : s) != best_abs) continue;
+      rest.push_back(k);
+      if (s <= 0) all_pos = false;
+      if (s >= 0) all_neg = false;
+    }
+
+    // Market pressure, then the reference
+    size_t pick = rest.front();
+    if (all_pos) {
+      pick = rest.back();
+    } else if (all_neg) {
+      pick = rest.front();
+    } else {
+      int best_distance = 1 << 30;
+      for (size_t k : rest) {
+        int distance = std::abs(cand[k] - kRefIndex);
+        if (distance < best_distance || (distance == best_distance && cand[k] > kRefIndex)) {
+          best_distance = distance;
+          pick = k;
+        }
+      }
+    }
+    d.index = cand[pick];
+    d.volume = best_volume;
+    d.surplus = int64_t(demand[pick]) - int64_t(supply[pick]);
+  }
+
+  // Breach beyond the band: the in-band winner's surplus side, or an empty opposite side
+  bool high = crossed && d.surplus > 0 && !buy.through.empty() && buy_fixed >= total_supply;
+  bool low = crossed && d.surplus < 0 && !sell.through.empty() && sell_fixed >= total_demand;
+  if (total_supply == 0 && (!buy.market.empty() || !buy.through.empty()) && !sell.outside.empty()) high = true;
+  if (total_demand == 0 && (!sell.market.empty() || !sell.through.empty()) && !buy.outside.empty()) low = true;
+  if (high || low) {
+    d.beyond = true;
+    d.high = high;
+    d.index = high ? kBandTicks - 1 : 0;
+    d.volume = high ? total_supply : total_demand;
+    d.price = 0;
+    d.outcome = (ins.ext_count < ins.config.ext_max) ? 2 : 3;
+    return d;
+  }
+
+  if (!crossed) {
     d.outcome = 1;
     d.index = kRefIndex;
     d.price = ins.ref_price;
     return d;
   }
-  uint64_t best_abs = UINT64_MAX;
-  for (size_t k = 0; k < n; ++k) {
-    if (std::min(demand[k], supply[k]) != best_volume) continue;
-    int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
-    best_abs = std::min(best_abs, uint64_t(s < 0 ? -s : s));
-  }
-  std::vector<size_t> rest;
-  bool all_pos = true;
-  bool all_neg = true;
-  for (size_t k = 0; k < n; ++k) {
-    if (std::min(demand[k], supply[k]) != best_volume) continue;
-    int64_t s = int64_t(demand[k]) - int64_t(supply[k]);
-    if (uint64_t(s < 0 ? -s : s) != best_abs) continue;
-    rest.push_back(k);
-    if (s <= 0) all_pos = false;
-    if (s >= 0) all_neg = false;
-  }
-
-  // Market pressure, then the reference
-  size_t pick = rest.front();
-  if (all_pos) {
-    pick = rest.back();
-  } else if (all_neg) {
-    pick = rest.front();
-  } else {
-    int best_distance = 1 << 30;
-    for (size_t k : rest) {
-      int distance = std::abs(cand[k] - kRefIndex);
-      if (distance < best_distance || (distance == best_distance && cand[k] > kRefIndex)) {
-        best_distance = distance;
-        pick = k;
-      }
-    }
-  }
-  d.index = cand[pick];
-  d.volume = best_volume;
-  d.surplus = int64_t(demand[pick]) - int64_t(supply[pick]);
   if (d.index == kRefIndex) {
     d.price = ins.ref_price;
   } else {
     auto it = buy.levels.find(d.index);
     d.price = (it != buy.levels.end()) ? it->second.price : sell.levels.at(d.index).price;
   }
+  d.high = d.index > ins.collar_high;
   if (d.index < ins.collar_low || d.index > ins.collar_high)
     d.outcome = (ins.ext_count < ins.config.ext_max) ? 2 : 3;
   else
@@ -859,41 +1027,56 @@ Model::Decision Model::decide(int instrument) const {
   return d;
 }
 
-void Model::start_uncross(int instrument) {
-  Instrument& ins = instruments_[instrument];
-  UncrossJob job;
-  job.instrument = instrument;
-  job.decision = decide(instrument);
-  const Decision& d = job.decision;
-  Msg& m = job.first;
+uint32_t Model::lfsr_step(uint32_t value) { return (value >> 1) ^ ((value & 1u) ? kLfsrMask : 0u); }
+
+uint64_t Model::draw_offset(uint32_t lfsr, uint64_t window) {
+  unsigned __int128 product = (unsigned __int128)lfsr * (unsigned __int128)window;
+  return uint64_t(product >> 32);
+}
+
+Msg Model::first_end_msg(int instrument) const {
+  const Instrument& ins = instruments_[instrument];
+  if (ins.draw_armed)
+    return state_msg(instrument, ins.phase, ins.ext_count, ins.end + draw_offset(ins.lfsr, ins.config.random_window));
+  Decision d = decide(instrument);
+  Msg m{};
   m[1] = kChanMarketData;
   put16(&m[4], uint16_t(instrument));
   if (d.outcome == 2) {
-    bool high = d.index > ins.collar_high;
     int low = ins.collar_low;
     int hi = ins.collar_high;
-    if (high)
+    if (d.high)
       hi = std::min(hi + ins.config.ext_step, kBandTicks - 1);
     else
       low = std::max(low - ins.config.ext_step, 0);
     m[0] = MSG_EXTENSION;
-    m[2] = high ? 1 : 0;
+    m[2] = uint8_t((d.high ? 1 : 0) | (d.beyond ? 2 : 0));
     put32(&m[12], uint32_t(ins.ext_count + 1));
-    put64(&m[16], uint64_t(low) | (uint64_t(hi) << 16));
+    put64(&m[16], uint64_t(low) | (uint64_t(hi) << 16) | (uint64_t(d.index) << 32));
     put64(&m[24], uint64_t(d.price));
-    job.new_phase = PH_EXTENSION;
   } else {
     int flags = 0;
     if (d.outcome == 1) flags |= 1 << 0;
-    if (d.index == kRefIndex) flags |= 1 << 1;
+    if (!d.beyond && d.index == kRefIndex) flags |= 1 << 1;
     if (d.outcome == 3) flags |= 1 << 2;
+    if (d.beyond) flags |= 1 << 3;
     m[0] = MSG_AUCTION;
     m[2] = uint8_t(flags);
     put32(&m[12], uint32_t(d.index));
     put64(&m[16], d.volume);
     put64(&m[24], uint64_t(d.price));
-    job.new_phase = PH_HANDED_OFF;
   }
+  return m;
+}
+
+void Model::start_uncross(int instrument) {
+  Instrument& ins = instruments_[instrument];
+  UncrossJob job;
+  job.instrument = instrument;
+  job.decision = decide(instrument);
+  job.first = first_end_msg(instrument);
+  const Decision& d = job.decision;
+  job.new_phase = d.outcome == 2 ? PH_EXTENSION : PH_HANDED_OFF;
   if (d.outcome == 0) {
     job.trade_price = d.price;
     for (int s = 0; s < 2; ++s) {
@@ -921,6 +1104,31 @@ void Model::start_uncross(int instrument) {
   uncrosses_.push_back(job);
 }
 
+// The residual book in export order: buy side first, each side in rank order, outside last
+void Model::build_export(UncrossJob& job) {
+  job.export_built = true;
+  const Instrument& ins = instruments_[job.instrument];
+  for (int s = 0; s < 2; ++s) {
+    const BookSide& bs = ins.side[s];
+    std::vector<int> handles(bs.market.begin(), bs.market.end());
+    handles.insert(handles.end(), bs.through.begin(), bs.through.end());
+    if (s == 0) {
+      for (auto it = bs.levels.rbegin(); it != bs.levels.rend(); ++it)
+        handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
+    } else {
+      for (auto it = bs.levels.begin(); it != bs.levels.end(); ++it)
+        handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
+    }
+    handles.insert(handles.end(), bs.outside.begin(), bs.outside.end());
+    for (int h : handles) {
+      const Order& o = orders_[h];
+      bool iceberg = o.disp != 0 && o.disp < o.qty;
+      job.exports.push_back(Residual{h, 0, iceberg});
+      if (iceberg) job.exports.push_back(Residual{h, 1, true});
+    }
+  }
+}
+
 void Model::finish_uncross(int instrument) {
   Instrument& ins = instruments_[instrument];
   UncrossJob& job = uncrosses_[ins.uncross];
@@ -930,6 +1138,7 @@ void Model::finish_uncross(int instrument) {
     ins.collar_high = int((packed >> 16) & kCollarMask);
     ins.ext_count += 1;
     ins.end += ins.config.ext_duration;
+    ins.alt_open = -1;
   }
   ins.phase = job.new_phase;
   ins.uncross = -1;
@@ -968,19 +1177,48 @@ int Model::count_held_records() const {
 
 int Model::held_now() const { return count_held_records(); }
 
-bool Model::try_fire(int instrument) {
+// Whether the instrument's end can fire now. A command near the end that comes first
+// lets it fire only when the block shows it did (free_ahead)
+bool Model::end_reached(int instrument, bool* free_ahead) {
   Instrument& ins = instruments_[instrument];
+  *free_ahead = false;
   if (ins.phase != PH_CALL && ins.phase != PH_EXTENSION) return false;
-  if (ins.uncross >= 0 || ins.end > now_) return false;
+  if (ins.uncross >= 0 || ins.draw_pending || ins.end > now_) return false;
   while (!ins.open_entries.empty() && entries_[ins.open_entries.front()].state == ENTRY_DONE)
     ins.open_entries.pop_front();
   for (int id : ins.open_entries) {
-    if (entries_[id].state == ENTRY_DONE) continue;
-    if (entries_[id].stamp < ins.end) return false;
+    const Entry& e = entries_[id];
+    if (e.state == ENTRY_DONE) continue;
+    if (e.free_cmd && !*free_ahead) {
+      *free_ahead = true;
+      continue;
+    }
+    if (e.stamp < ins.end) return false;
     break;
   }
-  start_uncross(instrument);
   return true;
+}
+
+bool Model::try_fire(int instrument) {
+  bool free_ahead = false;
+  if (!end_reached(instrument, &free_ahead) || free_ahead) return false;
+  fire(instrument);
+  return true;
+}
+
+void Model::fire(int instrument) {
+  Instrument& ins = instruments_[instrument];
+  if (ins.draw_armed) {
+    uint64_t drawn = ins.end + draw_offset(ins.lfsr, ins.config.random_window);
+    ins.draw_msg = first_end_msg(instrument);
+    ins.lfsr = lfsr_step(ins.lfsr);
+    ins.end = drawn;
+    ins.draw_armed = false;
+    ins.draw_pending = true;
+    ++draws_made_;
+    return;
+  }
+  start_uncross(instrument);
 }
 
 void Model::fire_ready() {
@@ -1019,6 +1257,7 @@ void Model::walk() {
       if (!f.is_cmd) continue;
       Outcome o = evaluate(f, false);
       if (!o.silent) continue;
+      drop_alternative(f);
       evaluate(f, true);
       ins.held.pop_front();
       close_window_before(f.id);
@@ -1035,6 +1274,7 @@ void Model::walk() {
     }
     if (e.has_instrument || e.is_cmd) try_fire(e.instrument);
     Outcome o = evaluate(e, false);
+    if (o.blocked) return;
     if (o.holdable) {
       e.hold_bound = count_held_records();
       e.state = ENTRY_WINDOW;
@@ -1058,7 +1298,7 @@ std::vector<Model::Candidate> Model::candidates() {
   if (head_ < entries_.size()) {
     Entry& e = entries_[head_];
     Outcome o = evaluate(e, false);
-    if (!o.holdable && !o.silent) {
+    if (!o.holdable && !o.silent && !o.blocked) {
       Candidate c;
       c.source = 0;
       c.entry = e.id;
@@ -1112,7 +1352,12 @@ std::vector<Model::Candidate> Model::candidates() {
             any = true;
           }
         }
-        if (!any) {
+        if (!any && job.new_phase == PH_HANDED_OFF && !job.export_built) build_export(job);
+        if (!any && job.next_export < job.exports.size()) {
+          c.step = 4;
+          c.msg = residual_msg(job.exports[job.next_export]);
+          out.push_back(c);
+        } else if (!any) {
           c.step = 3;
           int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
           uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
@@ -1120,6 +1365,31 @@ std::vector<Model::Candidate> Model::candidates() {
           out.push_back(c);
         }
       }
+    }
+    if (ins.draw_pending) {
+      Candidate c;
+      c.source = 5;
+      c.instrument = i;
+      c.msg = ins.draw_msg;
+      out.push_back(c);
+    }
+    bool free_ahead = false;
+    if (end_reached(i, &free_ahead) && free_ahead) {
+      Candidate c;
+      c.source = 6;
+      c.instrument = i;
+      c.msg = first_end_msg(i);
+      out.push_back(c);
+    }
+    if (ins.alt_open >= 0 && ins.uncross < 0 && ins.phase == PH_HANDED_OFF &&
+        (ins.held.empty() || ins.held.front() > ins.alt_open)) {
+      const Entry& open = entries_[ins.alt_open];
+      Candidate c;
+      c.source = 7;
+      c.instrument = i;
+      c.entry = open.id;
+      c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end);
+      out.push_back(c);
     }
     if (ins.purge >= 0) {
       PurgeJob& job = purges_[ins.purge];
@@ -1144,6 +1414,8 @@ void Model::apply(const Candidate& c) {
   switch (c.source) {
     case 0: {
       Entry& e = entries_[c.entry];
+      drop_alternative(e);
+      e.free_cmd = false;
       evaluate(e, true);
       resolve(e);
       for (int id : window_) entries_[id].state = ENTRY_HELD;
@@ -1162,6 +1434,7 @@ void Model::apply(const Candidate& c) {
     }
     case 2: {
       Entry& e = entries_[c.entry];
+      drop_alternative(e);
       instruments_[c.instrument].held.pop_front();
       close_window_before(e.id);
       e.state = ENTRY_HELD;
@@ -1178,6 +1451,14 @@ void Model::apply(const Candidate& c) {
         int s = c.step - 1;
         const Fill& f = job.fills[s][job.next[s]++];
         reduce_order(f.handle, f.qty);
+        ++ins.version;
+      } else if (c.step == 4) {
+        const Residual& r = job.exports[job.next_export++];
+        // An iceberg's first message leaves the order in place for its second
+        if (r.code == 1 || !r.iceberg) {
+          remove_order(r.handle);
+          ++ins.version;
+        }
       } else {
         finish_uncross(c.instrument);
       }
@@ -1188,6 +1469,7 @@ void Model::apply(const Candidate& c) {
       PurgeJob& job = purges_[ins.purge];
       if (c.step == 0) {
         remove_order(job.handles[job.next++]);
+        ++ins.version;
       } else {
         ins.phase = PH_CLOSED;
         ins.purge = -1;
@@ -1198,8 +1480,55 @@ void Model::apply(const Candidate& c) {
       }
       break;
     }
+    case 5: {
+      Instrument& ins = instruments_[c.instrument];
+      ins.draw_pending = false;
+      ++draws_matched_;
+      break;
+    }
+    case 6: {
+      // The end fired ahead of the command near it, which now follows the end
+      Instrument& ins = instruments_[c.instrument];
+      fire(c.instrument);
+      for (int id : ins.open_entries) {
+        Entry& e = entries_[id];
+        if (e.state == ENTRY_DONE || !e.free_cmd) continue;
+        ++free_commands_after_;
+        e.free_cmd = ins.draw_pending && e.stamp + kCommandLead > ins.end;
+        break;
+      }
+      if (ins.draw_pending) {
+        ins.draw_pending = false;
+        ++draws_matched_;
+      } else {
+        uncrosses_[ins.uncross].started = true;
+      }
+      break;
+    }
+    case 7: {
+      // The OPEN followed the hand-off instead and reopens the call
+      Instrument& ins = instruments_[c.instrument];
+      Entry& e = entries_[c.entry];
+      const Staging& stg = stagings_[e.staging];
+      ins.alt_open = -1;
+      ins.phase = PH_CALL;
+      ins.ext_count = 0;
+      ins.end = stg.end;
+      ins.draw_armed = ins.config.random_window != 0;
+      e.cmd_result = CMDRES_OK;
+      cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
+      if (!ins.alt_config_error) irq_raw_ &= ~(1u << IRQ_CONFIG_ERROR);
+      ++free_commands_after_;
+      break;
+    }
     default: break;
   }
+}
+
+void Model::drop_alternative(const Entry& e) {
+  if (!e.has_instrument && !e.is_cmd) return;
+  Instrument& ins = instruments_[e.instrument];
+  if (ins.alt_open >= 0 && e.id > ins.alt_open) ins.alt_open = -1;
 }
 
 bool Model::match(const Msg& msg, std::string* error) {
@@ -1236,7 +1565,7 @@ bool Model::match(const Msg& msg, std::string* error) {
     Entry& e = entries_[i];
     if (e.state != ENTRY_WAITING) continue;
     Outcome o = evaluate(e, false);
-    if (o.holdable || o.silent || !same_msg(o.msg, msg)) continue;
+    if (o.holdable || o.silent || o.blocked || !same_msg(o.msg, msg)) continue;
     text << "\n  it belongs to a later record or command, " << (i - head_) << " places behind the next one";
     channel_seq_[channel] = seen_seq;
     evaluate(e, true);
@@ -1268,7 +1597,8 @@ bool Model::reg_mapped(uint32_t addr) {
   if (addr & 3) return false;
   if (addr <= REG_QUARANTINE) return true;
   if (addr >= REG_CMD && addr <= REG_PHASE) return true;
-  if (addr >= REG_TIER_COUNT && addr <= REG_END + 4) return true;
+  if (addr == REG_IND_PUBLISHED || addr == REG_IND_ABANDONED) return true;
+  if (addr >= REG_TIER_COUNT && addr <= REG_IND_INTERVAL) return true;
   if (addr >= REG_TIER_BASE && addr < REG_TIER_BASE + kTiers * REG_TIER_STRIDE)
     return (addr - REG_TIER_BASE) % REG_TIER_STRIDE <= 0x18;
   return addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT;
@@ -1290,6 +1620,7 @@ size_t Model::pending() {
     count += ins.held.size();
     if (ins.uncross >= 0) ++count;
     if (ins.purge >= 0) ++count;
+    if (ins.draw_pending) ++count;
   }
   return count;
 }
@@ -1339,12 +1670,21 @@ int Model::cmd_write(uint32_t value, uint64_t now, bool* refused) {
     return 1;
   }
   now_ = std::max(now_, now);
+  walk();
   Entry e;
   e.id = int(entries_.size());
   e.is_cmd = true;
   e.cmd_code = code;
   e.instrument = instrument;
   e.stamp = now;
+
+  // Written less than the lead before an end that has not fired: either outcome may follow
+  const Instrument& ins = instruments_[instrument];
+  bool open_phase = ins.phase == PH_CALL || ins.phase == PH_EXTENSION;
+  if (open_phase && ins.uncross < 0 && now + kCommandLead > ins.end) {
+    e.free_cmd = true;
+    ++free_commands_;
+  }
   e.staging = int(stagings_.size());
   stagings_.push_back(staging_);
   instruments_[instrument].open_entries.push_back(e.id);
@@ -1369,6 +1709,8 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
       return false;
     case REG_MAX_QUANTITY: max_quantity_ = merge(max_quantity_); return false;
     case REG_PHASE_SELECT: phase_select_ = merge(phase_select_) & kInstrMask; return false;
+    case REG_IND_PUBLISHED:
+    case REG_IND_ABANDONED: return false;
     default: break;
   }
   if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
@@ -1390,7 +1732,11 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
     case REG_EXT_DURATION:
     case REG_EXT_DURATION + 4:
     case REG_END:
-    case REG_END + 4: word_mask = 0xFFFFFFFF; break;
+    case REG_END + 4:
+    case REG_RANDOM_WINDOW:
+    case REG_RANDOM_SEED:
+    case REG_IND_INTERVAL: word_mask = 0xFFFFFFFF; break;
+    case REG_RANDOM_WINDOW + 4: word_mask = 0xFF; break;
     case REG_COLLAR: word_mask = 0x07FF07FF; break;
     case REG_EXTENSION: word_mask = 0x00FF07FF; break;
     default: break;
@@ -1426,6 +1772,9 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
   c.ext_step = int(w(REG_EXTENSION) & kCollarMask);
   c.ext_max = int((w(REG_EXTENSION) >> 16) & 0xFF);
   c.ext_duration = w64(REG_EXT_DURATION);
+  c.random_window = w64(REG_RANDOM_WINDOW);
+  c.random_seed = w(REG_RANDOM_SEED);
+  c.ind_interval = w(REG_IND_INTERVAL);
   for (int t = 0; t < kTiers; ++t) {
     uint32_t base = REG_TIER_BASE + REG_TIER_STRIDE * t;
     c.tiers[t].lower = int64_t(w64(base));

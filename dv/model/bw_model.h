@@ -41,7 +41,7 @@ enum Reason {
   RSN_LOT_SIZE = 14,
   RSN_INSTR_STATE = 15,
   RSN_HOLD_FULL = 16,
-  RSN_UNSUPPORTED = 17,
+  RSN_MODIFY_CHANGE = 17,
   RSN_DUPLICATE_ID = 18,
   RSN_UNKNOWN_ID = 19,
   RSN_STORE_FULL = 20,
@@ -66,7 +66,9 @@ enum MsgType {
   MSG_AUCTION = 4,
   MSG_EXTENSION = 5,
   MSG_STATE = 6,
-  MSG_PURGE = 7
+  MSG_PURGE = 7,
+  MSG_RESIDUAL = 8,
+  MSG_INDICATIVE = 9
 };
 
 enum Command { CMD_CONFIGURE = 1, CMD_OPEN = 2, CMD_CLOSE = 3 };
@@ -98,6 +100,8 @@ enum Register {
   REG_STASH_USE = 0x02C,
   REG_HOLD_USE = 0x030,
   REG_QUARANTINE = 0x034,
+  REG_IND_PUBLISHED = 0x038,
+  REG_IND_ABANDONED = 0x03C,
   REG_CMD = 0x040,
   REG_CMD_STATUS = 0x044,
   REG_PHASE_SELECT = 0x048,
@@ -111,6 +115,9 @@ enum Register {
   REG_EXTENSION = 0x0A4,
   REG_EXT_DURATION = 0x0A8,
   REG_END = 0x0B0,
+  REG_RANDOM_WINDOW = 0x0B8,
+  REG_RANDOM_SEED = 0x0C0,
+  REG_IND_INTERVAL = 0x0C4,
   REG_TIER_BASE = 0x100,
   REG_TIER_STRIDE = 0x20,
   REG_REJECT_COUNT = 0x200
@@ -133,6 +140,11 @@ constexpr int kMaxEvictions = 8;
 constexpr int kTickShift = 40;
 constexpr int kLotShift = 32;
 constexpr int64_t kPriceScale = 100000000;
+constexpr uint32_t kLfsrMask = 0x80200003u;
+constexpr int kWindowBits = 40;
+constexpr uint64_t kCommandLead = 1000;
+constexpr int kResidualIceberg = 1 << 2;
+constexpr int kAckKept = 1 << 0;
 
 using Msg = std::array<uint8_t, kMsgBytes>;
 
@@ -161,6 +173,9 @@ struct InstrConfig {
   int ext_step = 0;
   int ext_max = 0;
   uint64_t ext_duration = 0;
+  uint64_t random_window = 0;
+  uint32_t random_seed = 0;
+  uint32_t ind_interval = 0;
 };
 
 struct Staging {
@@ -225,6 +240,14 @@ class Model {
   int oid_stash_used() const;
   int lvl_stash_used() const;
   int phase(int instrument) const { return instruments_[instrument].phase; }
+  // Book version: committed operations that changed the instrument's book, modulo 2^32
+  uint32_t book_version(int instrument) const { return instruments_[instrument].version; }
+  uint32_t lfsr(int instrument) const { return instruments_[instrument].lfsr; }
+  bool draw_armed(int instrument) const { return instruments_[instrument].draw_armed; }
+  uint64_t draws_made() const { return draws_made_; }
+  uint64_t draws_matched() const { return draws_matched_; }
+  uint64_t free_commands() const { return free_commands_; }
+  uint64_t free_commands_after() const { return free_commands_after_; }
   int ext_count(int instrument) const { return instruments_[instrument].ext_count; }
   uint64_t end_time(int instrument) const { return instruments_[instrument].end; }
   int64_t band_base(int instrument) const { return instruments_[instrument].band_base; }
@@ -259,8 +282,14 @@ class Model {
     uint64_t volume = 0;
     int64_t surplus = 0;
     int64_t price = 0;
+    bool beyond = false;  // breach beyond the band
+    bool high = false;    // breach on the high side
   };
   Decision decide(int instrument) const;
+
+  // Random end: one LFSR step and the offset a draw adds to the scheduled end
+  static uint32_t lfsr_step(uint32_t value);
+  static uint64_t draw_offset(uint32_t lfsr, uint64_t window);
 
   // Hand-driven book operations for model tests (bypass framing)
   const Params& params() const { return params_; }
@@ -303,6 +332,13 @@ class Model {
     int ext_count = 0;
     uint64_t end = 0;
     BookSide side[2];
+    uint32_t version = 0;
+    uint32_t lfsr = 1;
+    bool draw_armed = false;    // the current end is a scheduled end that draws
+    bool draw_pending = false;  // a draw's state message is still to come
+    Msg draw_msg{};
+    int alt_open = -1;          // OPEN applied before an end that may instead follow its hand-off
+    bool alt_config_error = false;
     // Scoreboard state
     std::deque<int> open_entries;  // unresolved chain entries of this instrument
     std::deque<int> held;          // entries waiting in the hold list
@@ -343,11 +379,17 @@ class Model {
     int state = ENTRY_WAITING;
     bool holdable = false;
     int hold_bound = 0;
+    bool free_cmd = false;  // command that may meet its instrument's end either way
   };
   struct Fill {
     int handle;
     uint32_t qty;
     bool complete;
+  };
+  struct Residual {
+    int handle;
+    int code;
+    bool iceberg;
   };
   struct UncrossJob {
     int instrument = 0;
@@ -358,6 +400,9 @@ class Model {
     size_t next[2] = {0, 0};
     int64_t trade_price = 0;
     int new_phase = PH_HANDED_OFF;
+    bool export_built = false;
+    std::vector<Residual> exports;
+    size_t next_export = 0;
   };
   struct PurgeJob {
     int instrument = 0;
@@ -368,14 +413,17 @@ class Model {
   struct Outcome {
     bool silent = false;
     bool holdable = false;
+    bool blocked = false;  // waits for its instrument's draw message
     int reason = 0;
     Msg msg{};
   };
   struct Candidate {
-    int source = 0;  // 0 chain head, 1 hold-full window, 2 held replay, 3 uncross, 4 purge
+    // 0 chain head, 1 hold-full window, 2 held replay, 3 uncross, 4 purge, 5 draw message,
+    // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off
+    int source = 0;
     int entry = -1;
     int instrument = -1;
-    int step = 0;  // uncross: 0 first, 1 buy fill, 2 sell fill, 3 final; purge: 0 order, 1 final
+    int step = 0;  // uncross: 0 first, 1 buy fill, 2 sell fill, 3 final, 4 export; purge: 0 order, 1 final
     Msg msg{};
   };
 
@@ -389,7 +437,9 @@ class Model {
   bool holdable_now(const Entry& entry) const;
   int price_check(int instrument, int64_t price, int* place, int* index) const;
   Msg reject_msg(const Entry& entry, int reason) const;
-  Msg ack_msg(const Entry& entry, uint32_t qty) const;
+  Msg ack_msg(const Entry& entry, uint32_t qty, bool kept = false) const;
+  Msg residual_msg(const Residual& item) const;
+  Outcome evaluate_modify(Entry& entry, bool apply, int place, int index);
   Msg state_msg(int instrument, int phase, int ext_count, uint64_t end) const;
   Msg order_msg(int type, int handle, uint32_t qty, int code, int64_t price) const;
   void count_reject(int reason);
@@ -398,6 +448,8 @@ class Model {
   int add_order(const Entry& entry, int place, int index);
   void remove_order(int handle);
   void reduce_order(int handle, uint32_t qty);
+  void modify_order(int handle, const Entry& entry, int place, int index, bool keep);
+  void build_export(UncrossJob& job);
   int oid_find(int session, uint64_t coid) const;
   bool oid_has_room(int session, uint64_t coid) const;
   void oid_insert(int handle);
@@ -411,6 +463,9 @@ class Model {
   void walk();
   void fire_ready();
   bool try_fire(int instrument);
+  bool end_reached(int instrument, bool* free_ahead);
+  void fire(int instrument);
+  Msg first_end_msg(int instrument) const;
   void start_uncross(int instrument);
   void finish_uncross(int instrument);
   void start_purge(int instrument, int command);
@@ -419,6 +474,7 @@ class Model {
   void resolve(Entry& entry);
   void close_window_before(int entry_id);
   void drop_held(int instrument, int entry_id);
+  void drop_alternative(const Entry& entry);
   int count_held_records() const;
 
   Params params_;
@@ -460,6 +516,10 @@ class Model {
   uint64_t messages_matched_ = 0;
   uint64_t hold_full_seen_ = 0;
   uint64_t uncrosses_done_ = 0;
+  uint64_t draws_made_ = 0;
+  uint64_t draws_matched_ = 0;
+  uint64_t free_commands_ = 0;
+  uint64_t free_commands_after_ = 0;
   int last_command_ = -1;
 };
 

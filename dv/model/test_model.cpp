@@ -68,6 +68,23 @@ struct Driver {
     send_bytes(b);
     return f.coid;
   }
+  void modify(int instrument, int session, uint64_t coid, int side, bool market, const char* price, uint32_t qty,
+              uint32_t disp = 0) {
+    RecordFields f;
+    f.kind = KIND_MODIFY;
+    f.session = session;
+    f.side = side;
+    f.otype = market ? 1 : 0;
+    f.instrument = instrument;
+    f.seq = seq[session]++;
+    f.coid = coid;
+    f.price = market ? 0 : px(price);
+    f.qty = qty;
+    f.disp = disp;
+    uint8_t b[kRecordBytes];
+    build_record(f, b);
+    send_bytes(b);
+  }
   void cancel(int instrument, int session, uint64_t coid) {
     RecordFields f;
     f.kind = KIND_CANCEL;
@@ -264,7 +281,10 @@ void test_no_cross() {
   check(msg_u32(m, 12) == 1024 && msg_u64(m, 16) == 0 && int64_t(msg_u64(m, 24)) == px("100.00"),
         "index 1024, volume 0, reference price");
   check(d.model.phase(0) == PH_HANDED_OFF, "handed off");
-  check(d.model.orders_live() == 2, "book kept");
+  int residual = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) ++residual;
+  check(residual == 2 && d.model.orders_live() == 0, "both orders exported and freed");
 }
 
 void test_market_only() {
@@ -283,7 +303,9 @@ void test_market_only() {
   for (auto& x : d.out)
     if (x[0] == MSG_EXEC) ++execs;
   check(execs == 2, "two execution reports");
-  check(d.model.orders_live() == 1, "the buy remainder rests");
+  const Msg* r = d.find(MSG_RESIDUAL);
+  check(r && msg_u32(*r, 12) == 40 && msg_u64(*r, 24) == 0 && (*r)[3] == 2, "the buy remainder of 40 is exported");
+  check(d.model.orders_live() == 0, "book empty after hand-off");
 }
 
 void test_plateau() {
@@ -351,7 +373,7 @@ void test_collar() {
     Msg m = run_auction(d, s.end);
     if (outside) {
       check(m[0] == MSG_EXTENSION && m[2] == 1 && msg_u32(m, 12) == 1, "one tick outside: extension, high side");
-      check(msg_u64(m, 16) == (1000u | (1035u << 16)), "collar widened to 1035");
+      check(msg_u64(m, 16) == (1000u | (1035u << 16) | (uint64_t(1031) << 32)), "collar widened to 1035, candidate 1031");
       check(d.model.phase(0) == PH_EXTENSION && d.model.end_time(0) == 150000, "extension ends 50,000 ns later");
       // Second auction is still outside 1035? No: 1031 is inside now and trades
       Msg second = run_auction(d, 150000);
@@ -556,6 +578,111 @@ void test_scoreboard_orders() {
   check(!d.model.match(bad[0], &why), "channel sequence gap refused");
 }
 
+void test_export() {
+  std::printf("export\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint32_t v0 = d.model.book_version(0);
+  uint64_t outside = d.add(0, 1, 0, false, "80.00", 3);      // buy below the band
+  uint64_t low = d.add(0, 2, 0, false, "99.00", 20, 5);      // iceberg, rests
+  uint64_t high = d.add(0, 3, 0, false, "100.00", 10);
+  uint64_t through = d.add(0, 4, 0, false, "111.00", 4);
+  uint64_t market = d.add(0, 5, 0, true, nullptr, 6);
+  uint64_t sell = d.add(0, 6, 1, false, "100.00", 12);
+  uint64_t sell_out = d.add(0, 7, 1, false, "120.00", 2);    // sell above the band
+  d.take();
+  check(d.model.book_version(0) == v0 + 7, "seven adds count seven versions");
+  Msg m = run_auction(d, s.end);
+  // Demand at 1024 is 6 + 4 + 10 = 20, supply 12: trade 12 at 100.00, market then through then 2 of 10
+  check(m[0] == MSG_AUCTION && msg_u64(m, 16) == 12 && msg_u32(m, 12) == 1024, "trade 12 at the reference");
+  std::vector<std::pair<uint64_t, int>> residual;
+  size_t last_exec = 0, first_res = 0, state_at = 0;
+  for (size_t i = 0; i < d.out.size(); ++i) {
+    const Msg& x = d.out[i];
+    if (x[0] == MSG_EXEC) last_exec = i;
+    if (x[0] == MSG_RESIDUAL) {
+      if (!first_res) first_res = i;
+      residual.push_back({msg_u64(x, 16), x[2]});
+      check(x[1] == kChanResidual, "residual channel");
+    }
+    if (x[0] == MSG_STATE && x[2] == PH_HANDED_OFF) state_at = i;
+  }
+  std::vector<std::pair<uint64_t, int>> want = {{high, 0}, {low, 0}, {low, 1}, {outside, 0}, {sell_out, 0}};
+  check(residual == want, "export order: buy levels from the best, iceberg's second message, outside, then sells");
+  check(first_res > last_exec && state_at > first_res, "export after the fills and before the state message");
+  for (auto& x : d.out) {
+    if (x[0] != MSG_RESIDUAL) continue;
+    uint64_t coid = msg_u64(x, 16);
+    if (coid == high) check(msg_u32(x, 12) == 8 && int64_t(msg_u64(x, 24)) == px("100.00") && x[3] == 0 && x[6] == 3,
+                            "partly filled order exports its remaining 8 at its price, session in byte 6");
+    if (coid == low && x[2] == 0)
+      check(msg_u32(x, 12) == 20 && x[3] == kResidualIceberg && int64_t(msg_u64(x, 24)) == px("99.00"),
+            "iceberg's first message: remaining quantity, price, iceberg bit");
+    if (coid == low && x[2] == 1)
+      check(msg_u32(x, 12) == 5 && msg_u64(x, 24) == 20 && x[3] == kResidualIceberg,
+            "iceberg's second message: displayed in the word, remaining in the tail");
+    if (coid == sell_out) check(x[3] == 1 && int64_t(msg_u64(x, 24)) == px("120.00"), "outside sell");
+    check(x[6] != 0 && x[7] == 0, "session in byte 6");
+  }
+  check(d.model.orders_live() == 0 && d.model.levels_live() == 0, "handed-off book is empty");
+  // 3 full fills, 1 partial on the buy side, 1 on the sell side, 4 freeing exports
+  check(d.model.book_version(0) == v0 + 7 + 4 + 4, "fills and freeing exports count, the first iceberg message does not");
+  (void)market;
+  (void)through;
+  (void)sell;
+  // A key is free again at once, but the handed-off instrument refuses it
+  d.out.clear();
+  d.next_coid = high;
+  d.add(0, 3, 0, false, "100.00", 1);
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_REJECT && msgs[0][2] == RSN_INSTR_STATE, "handed off: INSTR_STATE");
+  // Reopen: empty book, same band, the key takes again
+  InstrSetup again = s;
+  again.end = 300000;
+  again.ref_price = px("120.00");
+  for (auto& w : staging_writes(again)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(0, CMD_OPEN);
+  d.next_coid = high;
+  d.add(0, 3, 0, false, "100.00", 1);
+  msgs = d.take();
+  check(msgs.size() == 2 && msgs[0][0] == MSG_STATE && msgs[0][2] == PH_CALL && msgs[1][0] == MSG_ACK,
+        "reopened call accepts the freed key");
+  check(d.model.band_base(0) == 10000 - 1024, "band kept at the first reference");
+}
+
+void test_export_no_cross() {
+  std::printf("export_no_cross\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint64_t b = d.add(0, 1, 0, false, "99.00", 5);
+  uint64_t a = d.add(0, 2, 1, false, "101.00", 7);
+  d.add(0, 3, 1, false, "101.00", 9, 3);
+  d.take();
+  Msg m = run_auction(d, s.end);
+  check(m[0] == MSG_AUCTION && m[2] == 3, "no cross");
+  int res = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) ++res;
+  check(res == 4, "no cross exports every order, the iceberg twice");
+  // A held cancel is replayed after the export and refused
+  Driver h(small_params());
+  h.setup(0, s);
+  uint64_t c = h.add(0, 1, 0, false, "100.00", 5);
+  h.add(0, 2, 1, false, "100.00", 5);
+  h.take();
+  while (h.now < s.end) h.step(100);
+  h.cancel(0, 1, c);
+  auto msgs = h.take();
+  check(!msgs.empty() && msgs.back()[0] == MSG_REJECT && msgs.back()[2] == RSN_INSTR_STATE,
+        "cancel stamped at the end is held and refused after hand-off");
+  (void)a;
+  (void)b;
+}
+
 }  // namespace
 
 int main() {
@@ -572,6 +699,8 @@ int main() {
       {"sessions_and_rejects", test_sessions_and_rejects},
       {"close_purge", test_close_purge},
       {"scoreboard_orders", test_scoreboard_orders},
+      {"export", test_export},
+      {"export_no_cross", test_export_no_cross},
   };
   int passed = 0;
   int failed = 0;
