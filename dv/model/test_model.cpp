@@ -683,6 +683,431 @@ void test_export_no_cross() {
   (void)b;
 }
 
+const Msg* last_of(const std::vector<Msg>& msgs, int type) {
+  const Msg* found = nullptr;
+  for (auto& m : msgs)
+    if (m[0] == type) found = &m;
+  return found;
+}
+
+std::vector<uint64_t> exec_order(const std::vector<Msg>& msgs, int side) {
+  std::vector<uint64_t> order;
+  for (auto& m : msgs)
+    if (m[0] == MSG_EXEC && (m[3] & 1) == side) order.push_back(msg_u64(m, 16));
+  return order;
+}
+
+void test_modify_place() {
+  std::printf("modify_place\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 200000;
+  d.setup(0, s);
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t b = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t c = d.add(0, 1, 0, false, "99.00", 10);
+  d.take();
+  uint32_t v = d.model.book_version(0);
+  d.modify(0, 1, a, 0, false, "99.00", 5);       // lower: keeps place
+  d.modify(0, 1, b, 0, false, "99.00", 10, 5);   // displayed only: keeps place
+  d.modify(0, 1, c, 0, false, "99.00", 15);      // higher: loses place (already last)
+  d.modify(0, 1, a, 0, false, "99.00", 20);      // higher: loses place, now behind c
+  auto msgs = d.take();
+  check(msgs.size() == 4, "four acknowledgements");
+  if (msgs.size() == 4) {
+    check(msgs[0][0] == MSG_ACK && msgs[0][2] == KIND_MODIFY && msg_u32(msgs[0], 24) == 5 && msgs[0][28] == 1,
+          "lower quantity: acknowledged with 5, kept bit set");
+    check(msgs[1][28] == 1 && msg_u32(msgs[1], 24) == 10, "displayed change only: kept bit set");
+    check(msgs[2][28] == 0 && msg_u32(msgs[2], 24) == 15, "higher quantity: kept bit clear");
+    check(msgs[3][28] == 0, "higher quantity again: kept bit clear");
+    check(msgs[0][3] == 0 && msgs[0][29] == 0, "side and type byte, bytes 29-31 zero");
+  }
+  check(d.model.book_version(0) == v + 4, "each accepted modify counts");
+  d.add(0, 2, 1, false, "99.00", 30);
+  run_auction(d, s.end);
+  check((exec_order(d.out, 0) == std::vector<uint64_t>{b, c, a}), "priority after the modifies: b, c, a");
+  const Msg* r = last_of(d.out, MSG_RESIDUAL);
+  check(r && msg_u64(*r, 16) == a && msg_u32(*r, 12) == 15, "a keeps 15 and is exported");
+}
+
+void test_modify_moves() {
+  std::printf("modify_moves\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 200000;
+  d.setup(0, s);
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t b = d.add(0, 1, 0, false, "99.50", 10);
+  d.take();
+  check(d.model.levels_live() == 2, "two levels");
+  d.modify(0, 1, a, 0, false, "99.75", 10);  // new level, the old one goes
+  d.take();
+  check(d.model.levels_live() == 2 && d.model.level_location(0, 0, 924) < 0 && d.model.level_location(0, 0, 999) >= 0,
+        "price change in band: level 999 created, 924 removed");
+  d.modify(0, 1, a, 0, false, "99.50", 10);  // joins b's level behind b
+  d.take();
+  check(d.model.levels_live() == 1, "joining an existing level removes the emptied one");
+  d.modify(0, 1, b, 0, false, "111.00", 10);  // through
+  d.take();
+  check(d.model.levels_live() == 1, "into the through queue");
+  d.modify(0, 1, b, 0, false, "80.00", 10);  // outside
+  d.take();
+  d.modify(0, 1, b, 0, false, "99.50", 10);  // back in band, behind a
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_ACK && msgs[0][28] == 0, "back in band, place lost");
+  uint64_t m = d.add(0, 2, 0, true, nullptr, 10);
+  d.modify(0, 2, m, 0, true, "55.55", 8);  // market: quantity only, price ignored
+  msgs = d.take();
+  check(msgs.size() == 2 && msgs[1][0] == MSG_ACK && msgs[1][28] == 1 && msgs[1][3] == 2, "market modify lower keeps");
+  d.add(0, 3, 1, false, "99.50", 100);
+  run_auction(d, s.end);
+  check((exec_order(d.out, 0) == std::vector<uint64_t>{m, a, b}), "market, then a, then b at 99.50");
+}
+
+void test_modify_rejects() {
+  std::printf("modify_rejects\n");
+  Params p = small_params();
+  Driver d(p);
+  InstrSetup s = default_setup(px("100.00"));
+  s.lot_size = 10;
+  d.setup(0, s);
+  d.setup(1, default_setup(px("100.00")));
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 20);
+  d.take();
+  d.modify(0, 1, 999, 0, false, "99.00", 10);     // unknown
+  d.modify(1, 1, a, 0, false, "99.00", 10);       // another instrument
+  d.modify(0, 1, a, 1, false, "99.00", 10);       // side change
+  d.modify(0, 1, a, 0, true, nullptr, 10);        // type change
+  d.modify(0, 1, a, 0, false, "99.00", 0);        // zero quantity
+  d.modify(0, 1, a, 0, false, "99.005", 10);      // off tick
+  d.modify(0, 1, a, 0, false, "99.00", 15);       // lot size
+  d.modify(0, 1, a, 0, false, "99.00", 20, 5);    // displayed not a lot multiple
+  d.modify(0, 1, a, 0, false, "99.00", 20, 30);   // displayed above quantity
+  auto msgs = d.take();
+  std::vector<int> codes;
+  for (auto& m : msgs) codes.push_back(m[0] == MSG_REJECT ? m[2] : 0);
+  std::vector<int> want = {RSN_UNKNOWN_ID, RSN_UNKNOWN_ID, RSN_MODIFY_CHANGE, RSN_MODIFY_CHANGE, RSN_QUANTITY,
+                           RSN_OFF_TICK,   RSN_LOT_SIZE,   RSN_LOT_SIZE,      RSN_QUANTITY};
+  check(codes == want, "modify rejects 19, 19, 17, 17, 11, 13, 14, 14, 11");
+  check(d.model.book_version(0) == 1, "rejects leave the version");
+
+  // Level table full: 32 levels live, a lone order's move needs a new level
+  Driver f(p);
+  f.setup(0, default_setup(px("100.00")));
+  std::vector<uint64_t> ids;
+  for (int k = 0; k < p.num_levels; ++k) {
+    char price[16];
+    std::snprintf(price, sizeof price, "%d.%02d", 99 - (k + 9) / 10, (10 - (k + 9) % 10) % 10 * 10);
+    ids.push_back(f.add(0, 1, 0, false, price, 1));
+  }
+  f.take();
+  check(f.model.levels_live() == p.num_levels, "every level live");
+  std::string before = f.model.book_summary(0);
+  f.modify(0, 1, ids[0], 0, false, "99.05", 1);   // new level needed: refused although its own level would go
+  f.modify(0, 1, ids[0], 0, false, "98.90", 1);   // existing level: accepted
+  msgs = f.take();
+  check(msgs.size() == 2 && msgs[0][0] == MSG_REJECT && msgs[0][2] == RSN_LEVEL_TABLE_FULL,
+        "LEVEL_TABLE_FULL counts the level being left");
+  check(msgs.size() == 2 && msgs[1][0] == MSG_ACK, "a move to a live level needs no new one");
+  check(f.model.levels_live() == p.num_levels - 1, "the emptied level is removed");
+  (void)before;
+}
+
+void test_iceberg() {
+  std::printf("iceberg\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint64_t first = d.add(0, 1, 0, false, "100.00", 10);
+  uint64_t ice = d.add(0, 2, 0, false, "100.00", 50, 20);  // iceberg, marginal
+  uint64_t last = d.add(0, 3, 0, false, "100.00", 10);
+  d.add(0, 4, 1, false, "100.00", 45);
+  Msg m = run_auction(d, s.end);
+  check(msg_u64(m, 16) == 45, "volume 45: the iceberg counts at full size");
+  std::vector<Msg> res;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) res.push_back(x);
+  uint32_t ice_fill = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_EXEC && msg_u64(x, 16) == ice) ice_fill = msg_u32(x, 12);
+  check(ice_fill == 35, "iceberg filled 35 in its queue position");
+  check(res.size() == 2 && msg_u64(res[0], 16) == ice && msg_u32(res[0], 12) == 15 && res[0][3] == 0,
+        "remaining 15 shows at most 15: no longer an iceberg, one message");
+  check(res.size() == 2 && msg_u64(res[1], 16) == last, "then the last order");
+  (void)first;
+  // A partial fill that leaves it an iceberg
+  Driver e(small_params());
+  e.setup(0, s);
+  uint64_t big = e.add(0, 2, 0, false, "100.00", 100, 20);
+  e.add(0, 4, 1, false, "100.00", 30);
+  run_auction(e, s.end);
+  res.clear();
+  for (auto& x : e.out)
+    if (x[0] == MSG_RESIDUAL) res.push_back(x);
+  check(res.size() == 2 && res[0][3] == kResidualIceberg && msg_u32(res[0], 12) == 70 && res[1][2] == 1 &&
+            msg_u32(res[1], 12) == 20 && msg_u32(res[1], 24) == 70,
+        "partly filled iceberg exports 70 remaining, 20 displayed");
+  (void)big;
+}
+
+InstrSetup beyond_setup() {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  s.ext_step = 10;
+  s.ext_max = 2;
+  s.ext_duration = 20000;
+  return s;
+}
+
+// Runs the end and both extensions; returns the three uncross messages
+std::vector<Msg> run_to_hand_off(Driver& d) {
+  std::vector<Msg> firsts;
+  firsts.push_back(run_auction(d, 100000));
+  firsts.push_back(run_auction(d, 120000));
+  firsts.push_back(run_auction(d, 140000));
+  return firsts;
+}
+
+void test_beyond_band() {
+  std::printf("beyond_band\n");
+  {
+    // Through buys of 10 at index 2053 and 50 at 2078 against a sell of 40 in band
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "110.29", 10);
+    d.add(0, 2, 0, false, "110.54", 50);
+    d.add(0, 3, 1, false, "100.00", 40);
+    auto f = run_to_hand_off(d);
+    check(f[0][0] == MSG_EXTENSION && f[0][2] == 3 && msg_u32(f[0], 12) == 1 &&
+              msg_u64(f[0], 16) == (0u | (2047u << 16) | (uint64_t(2047) << 32)) && msg_u64(f[0], 24) == 0,
+          "high breach: extension with the edge index, beyond flag, price 0");
+    check(f[1][0] == MSG_EXTENSION && msg_u32(f[1], 12) == 2, "second extension");
+    check(f[2][0] == MSG_AUCTION && f[2][2] == (4 | 8) && msg_u32(f[2], 12) == 2047 && msg_u64(f[2], 16) == 40 &&
+              msg_u64(f[2], 24) == 0,
+          "no trade after the last extension: index 2047, volume S = 40, price 0");
+    check(exec_order(d.out, 0).empty() && d.model.orders_live() == 0, "no fill, everything exported");
+  }
+  {
+    // Low edge: through sells reach the total demand
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 1, false, "89.00", 30);
+    d.add(0, 2, 0, false, "100.00", 25);
+    auto f = run_to_hand_off(d);
+    check(f[0][0] == MSG_EXTENSION && f[0][2] == 2 && msg_u64(f[0], 16) == (0u | (2047u << 16)),
+          "low breach: low side, beyond flag, candidate index 0");
+    check(f[2][0] == MSG_AUCTION && f[2][2] == (4 | 8) && msg_u32(f[2], 12) == 0 && msg_u64(f[2], 16) == 25,
+          "no trade at index 0 with volume D = 25");
+  }
+  {
+    // Breach with non-zero in-band volume: through buy 30 and in-band buy 5 against sells of 20 and 10
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 30);
+    d.add(0, 1, 0, false, "101.00", 5);
+    d.add(0, 2, 1, false, "100.00", 20);
+    d.add(0, 2, 1, false, "100.50", 10);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 3 && msg_u64(m, 24) == 0, "through 30 reaches S = 30: high breach");
+  }
+  {
+    // Zero surplus at the in-band winner: trades in band
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 40);
+    d.add(0, 2, 1, false, "100.50", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_AUCTION && m[2] == 0 && msg_u32(m, 12) == 1074 && msg_u64(m, 16) == 40,
+          "zero surplus: trade 40 at 100.50");
+  }
+  {
+    // Through buys with nothing on the other side: no cross
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_AUCTION && m[2] == 3, "one-sided through orders do not cross");
+  }
+  for (int market = 0; market < 2; ++market) {
+    // Zero supply: market or through buys and a sell beyond the top edge
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    if (market)
+      d.add(0, 1, 0, true, nullptr, 40);
+    else
+      d.add(0, 1, 0, false, "115.00", 40);
+    d.add(0, 2, 1, false, "112.00", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 3 && msg_u64(m, 16) >> 32 == 2047,
+          std::string("zero supply with ") + (market ? "market" : "through") + " buys: high breach");
+    Driver e(small_params());
+    e.setup(0, beyond_setup());
+    if (market)
+      e.add(0, 1, 1, true, nullptr, 40);
+    else
+      e.add(0, 1, 1, false, "85.00", 40);
+    e.add(0, 2, 0, false, "88.00", 40);
+    m = run_auction(e, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 2 && msg_u64(m, 16) >> 32 == 0,
+          std::string("zero demand with ") + (market ? "market" : "through") + " sells: low breach");
+  }
+}
+
+void test_random_end() {
+  std::printf("random_end\n");
+  check(Model::lfsr_step(1) == 0x80200003u && Model::lfsr_step(0x80200003u) == 0xC0300002u, "LFSR steps from 1");
+  check(Model::draw_offset(0x80000000u, (uint64_t(1) << 40) - 1) == (uint64_t(1) << 39) - 1,
+        "full-width product for the largest window");
+  check(Model::draw_offset(1, 1000) == 0 && Model::draw_offset(0xFFFFFFFFu, 1000) == 999, "offsets stay in the window");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.model.reg_write(REG_RANDOM_WINDOW, 1000, 0xF);
+  d.model.reg_write(REG_RANDOM_SEED, 0x80000000u, 0xF);
+  d.command(0, CMD_CONFIGURE);
+  d.command(0, CMD_OPEN);
+  d.drain();
+  check(d.model.lfsr(0) == 0x80000000u && d.model.draw_armed(0), "CONFIGURE loads the seed");
+  uint64_t in_auction = 0, held = 0;
+  d.add(0, 1, 0, false, "100.00", 10);
+  d.add(0, 2, 1, false, "100.00", 10);
+  d.drain();
+  d.out.clear();
+  while (d.now < 100000) d.step(10);
+  in_auction = d.add(0, 1, 0, false, "100.00", 5);  // stamped after the scheduled end, below the drawn end
+  d.drain();
+  check(d.out.size() == 2 && d.out[0][0] == MSG_STATE && d.out[0][2] == PH_CALL && msg_u64(d.out[0], 16) == 100500,
+        "draw message with the drawn end 100,500 ahead of the later record");
+  check(d.model.lfsr(0) == 0x40000000u && d.model.end_time(0) == 100500, "LFSR stepped, end replaced");
+  while (d.now < 100499 - 8) d.step(1);
+  d.add(0, 3, 0, false, "100.00", 1);  // stamped 100,499: in the auction
+  d.add(0, 3, 0, false, "100.00", 1);  // stamped 100,507: held
+  held = d.next_coid - 1;
+  d.drain();
+  auto execs = exec_order(d.out, 0);
+  check(execs.size() == 1, "one buy fill of 10");
+  const Msg* held_msg = last_of(d.out, MSG_REJECT);
+  check(held_msg && msg_u64(*held_msg, 16) == held && (*held_msg)[2] == RSN_INSTR_STATE, "record at the drawn end held");
+  int residual = 0;
+  for (auto& x : d.out) residual += x[0] == MSG_RESIDUAL;
+  check(residual == 2, "the two records below the drawn end rest and are exported");
+  (void)in_auction;
+  // OPEN from handed off draws again with the stepped LFSR, and extension ends are not drawn
+  s.end = 300000;
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(0, CMD_OPEN);
+  d.drain();
+  d.out.clear();
+  while (d.now < 300000 + 260) d.step(10);
+  d.drain();
+  check(!d.out.empty() && d.out[0][0] == MSG_STATE && msg_u64(d.out[0], 16) == 300250, "second draw: 300,250");
+  InstrSetup c = default_setup(px("100.00"));
+  c.end = 400000;
+  c.collar_low = 1000;
+  c.collar_high = 1030;
+  c.ext_duration = 2000;
+  for (auto& w : staging_writes(c)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(1, CMD_CONFIGURE);
+  d.command(1, CMD_OPEN);
+  d.add(1, 1, 0, false, "100.50", 10);
+  d.add(1, 2, 1, false, "100.50", 10);
+  d.drain();
+  d.out.clear();
+  while (d.now < 400000 + 510) d.step(10);
+  d.drain();
+  const Msg* ext = d.find(MSG_EXTENSION);
+  check(d.out.size() >= 2 && d.out[0][0] == MSG_STATE && msg_u64(d.out[0], 16) == 400500, "instrument 1 draws 400,500");
+  check(ext != nullptr && d.model.end_time(1) == 402500, "extension end is the drawn end plus the duration");
+  d.out.clear();
+  while (d.now < 402510) d.step(10);
+  d.drain();
+  check(!d.out.empty() && d.out[0][0] == MSG_EXTENSION, "no draw message before the extension's end fires");
+}
+
+// Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
+std::vector<Msg> follow(Driver& d, uint32_t pick) {
+  std::vector<Msg> msgs;
+  Msg m;
+  bool first = true;
+  while (d.model.next_expected(&m, first ? pick : 0)) {
+    msgs.push_back(m);
+    first = false;
+  }
+  return msgs;
+}
+
+void close_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  d.add(0, 1, 0, false, "100.00", 10);
+  d.add(0, 2, 1, false, "100.00", 4);
+  d.drain();
+  d.out.clear();
+  while (d.now < 99600) d.step(10);
+}
+
+void test_commands_near_end() {
+  std::printf("commands_near_end\n");
+  // A CLOSE written 400 ns before the end: closing first, or the uncross first
+  Driver a(small_params());
+  close_scene(a);
+  a.command(0, CMD_CLOSE);
+  while (a.now < 100010) a.step(10);
+  auto before = follow(a, 0);
+  Driver b(small_params());
+  close_scene(b);
+  b.command(0, CMD_CLOSE);
+  while (b.now < 100010) b.step(10);
+  auto after = follow(b, 1);
+  check(!before.empty() && before[0][0] == MSG_STATE && before[0][2] == PH_CLOSING &&
+            !last_of(before, MSG_AUCTION) && last_of(before, MSG_PURGE),
+        "close applied before the end: closing, purges, closed, no uncross");
+  check(!after.empty() && after[0][0] == MSG_AUCTION && last_of(after, MSG_RESIDUAL) && !last_of(after, MSG_PURGE) &&
+            after.back()[0] == MSG_STATE && after.back()[2] == PH_CLOSED,
+        "close after the uncross: trade, export, closing and closed without purges");
+  check(b.model.free_commands_after() == 1, "the later outcome was followed");
+  // Written 1,000 ns or more before the end: applied before it, fixed
+  Driver c(small_params());
+  close_scene(c);
+  while (c.now > 99000) break;
+  c.model.advance(98990, c.cycle);
+  Driver e(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  e.setup(0, s);
+  while (e.now < 98990) e.step(10);
+  e.command(0, CMD_CLOSE);
+  while (e.now < 100010) e.step(10);
+  e.drain();
+  check(e.model.free_commands() == 0 && e.model.phase(0) == PH_CLOSED, "close 1,010 ns ahead is fixed before");
+  // An OPEN near the end: bad state before, reopen after the hand-off
+  Driver o(small_params());
+  close_scene(o);
+  InstrSetup next = default_setup(px("100.00"));
+  next.end = 500000;
+  for (auto& w : staging_writes(next)) o.model.reg_write(w.first, w.second, 0xF);
+  int id = o.command(0, CMD_OPEN);
+  while (o.now < 100010) o.step(10);
+  Msg m;
+  while (o.model.next_expected(&m) && !(m[0] == MSG_STATE && m[2] == PH_HANDED_OFF)) {
+  }
+  check(o.model.command_result(id) == CMDRES_BAD_STATE && o.model.pending() == 0,
+        "OPEN applied in call: bad state, and nothing more is owed after the hand-off");
+  Driver q(small_params());
+  close_scene(q);
+  for (auto& w : staging_writes(next)) q.model.reg_write(w.first, w.second, 0xF);
+  id = q.command(0, CMD_OPEN);
+  while (q.now < 100010) q.step(10);
+  std::vector<Msg> msgs;
+  while (q.model.next_expected(&m, 1)) msgs.push_back(m);
+  check(!msgs.empty() && msgs.back()[0] == MSG_STATE && msgs.back()[2] == PH_CALL && msg_u64(msgs.back(), 16) == 500000 &&
+            q.model.command_result(id) == CMDRES_OK && q.model.phase(0) == PH_CALL,
+        "OPEN after the hand-off reopens the call");
+}
+
 }  // namespace
 
 int main() {
@@ -701,6 +1126,13 @@ int main() {
       {"scoreboard_orders", test_scoreboard_orders},
       {"export", test_export},
       {"export_no_cross", test_export_no_cross},
+      {"modify_place", test_modify_place},
+      {"modify_moves", test_modify_moves},
+      {"modify_rejects", test_modify_rejects},
+      {"iceberg", test_iceberg},
+      {"beyond_band", test_beyond_band},
+      {"random_end", test_random_end},
+      {"commands_near_end", test_commands_near_end},
   };
   int passed = 0;
   int failed = 0;
