@@ -65,6 +65,7 @@ const char* type_name(int type) {
     case MSG_EXTENSION: return "extension";
     case MSG_STATE: return "state";
     case MSG_PURGE: return "purge";
+    case MSG_INDICATIVE: return "indicative";
     default: return "unknown";
   }
 }
@@ -104,7 +105,7 @@ std::string describe_msg(const Msg& m) {
   return out;
 }
 
-Model::Model(const Params& params) : params_(params) {
+Model::Model(const Params& params) : params_(params), ind_(params.num_instruments) {
   log_oid_ = log2_exact(params_.oid_buckets);
   log_lvl_ = log2_exact(params_.lvl_buckets);
   reset();
@@ -148,6 +149,8 @@ void Model::reset() {
   hold_full_seen_ = 0;
   uncrosses_done_ = 0;
   last_command_ = -1;
+  ind_.reset();
+  ind_version_.assign(size_t(params_.num_instruments), 0);
 }
 
 void Model::advance(uint64_t now, uint64_t cycle) {
@@ -368,6 +371,7 @@ int Model::add_order(const Entry& e, int place, int index) {
   o.qty = e.qty;
   o.disp = e.disp;
   ++orders_live_;
+  bump_version(e.instrument);
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
@@ -415,6 +419,7 @@ void Model::remove_order(int handle) {
       break;
     }
   }
+  bump_version(o.instrument);
   oid_erase(handle);
   o.live = false;
   --orders_live_;
@@ -429,6 +434,7 @@ void Model::reduce_order(int handle, uint32_t qty) {
   }
   if (o.place == PLACE_IN_BAND) instruments_[o.instrument].side[o.side].levels[o.index].qty -= qty;
   o.qty -= qty;
+  bump_version(o.instrument);
 }
 
 // ---------------------------------------------------------------------------
@@ -710,6 +716,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
       } else if (apply) {
         ins.config = stg.config;
         ins.configured = true;
+        ind_.set_interval(e.instrument, stg.ind_interval);
       }
       out.silent = true;
       break;
@@ -1203,6 +1210,7 @@ void Model::apply(const Candidate& c) {
 }
 
 bool Model::match(const Msg& msg, std::string* error) {
+  if (msg[0] == MSG_INDICATIVE) return ind_match(msg, error);
   walk();
   int channel = msg[1];
   if (channel >= kChannels) {
@@ -1219,6 +1227,7 @@ bool Model::match(const Msg& msg, std::string* error) {
     apply(c);
     ++messages_matched_;
     walk();
+    ind_sync();
     if (seen_seq != expected_seq) {
       *error = "channel sequence number " + std::to_string(seen_seq) + ", expected " +
                std::to_string(expected_seq) + ": " + describe_msg(msg);
@@ -1243,6 +1252,7 @@ bool Model::match(const Msg& msg, std::string* error) {
     resolve(e);
     ++messages_matched_;
     walk();
+    ind_sync();
     break;
   }
   *error = text.str();
@@ -1261,12 +1271,14 @@ bool Model::next_expected(Msg* msg, uint32_t pick) {
   apply(chosen);
   ++messages_matched_;
   walk();
+  ind_sync();
   return true;
 }
 
 bool Model::reg_mapped(uint32_t addr) {
   if (addr & 3) return false;
   if (addr <= REG_QUARANTINE) return true;
+  if (addr == REG_IND_PUBLISHED || addr == REG_IND_ABANDONED || addr == REG_IND_INTERVAL) return true;
   if (addr >= REG_CMD && addr <= REG_PHASE) return true;
   if (addr >= REG_TIER_COUNT && addr <= REG_END + 4) return true;
   if (addr >= REG_TIER_BASE && addr < REG_TIER_BASE + kTiers * REG_TIER_STRIDE)
@@ -1369,6 +1381,8 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
       return false;
     case REG_MAX_QUANTITY: max_quantity_ = merge(max_quantity_); return false;
     case REG_PHASE_SELECT: phase_select_ = merge(phase_select_) & kInstrMask; return false;
+    case REG_IND_PUBLISHED: ind_.clear_published(); return false;
+    case REG_IND_ABANDONED: return false;
     default: break;
   }
   if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
@@ -1390,7 +1404,8 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
     case REG_EXT_DURATION:
     case REG_EXT_DURATION + 4:
     case REG_END:
-    case REG_END + 4: word_mask = 0xFFFFFFFF; break;
+    case REG_END + 4:
+    case REG_IND_INTERVAL: word_mask = 0xFFFFFFFF; break;
     case REG_COLLAR: word_mask = 0x07FF07FF; break;
     case REG_EXTENSION: word_mask = 0x00FF07FF; break;
     default: break;
@@ -1435,6 +1450,7 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
   }
   staging_.ref_price = int64_t(w64(REG_REF_PRICE));
   staging_.end = w64(REG_END);
+  staging_.ind_interval = w(REG_IND_INTERVAL);
   return false;
 }
 
@@ -1456,6 +1472,7 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
     case REG_STASH_USE: *value = uint32_t(oid_stash_used()) | (uint32_t(lvl_stash_used()) << 8); return true;
     case REG_QUARANTINE: *value = quarantine_mask(); return true;
     case REG_CMD_STATUS: *value = cmd_status_; return true;
+    case REG_IND_PUBLISHED: *value = ind_.published(); return true;
     case REG_PHASE_SELECT: *value = phase_select_; return true;
     case REG_PHASE:
       if (phase_select_ >= uint32_t(params_.num_instruments)) return false;

@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "bw_model_ind.h"
+
 namespace bw {
 
 struct Params {
@@ -66,7 +68,8 @@ enum MsgType {
   MSG_AUCTION = 4,
   MSG_EXTENSION = 5,
   MSG_STATE = 6,
-  MSG_PURGE = 7
+  MSG_PURGE = 7,
+  MSG_INDICATIVE = 9
 };
 
 enum Command { CMD_CONFIGURE = 1, CMD_OPEN = 2, CMD_CLOSE = 3 };
@@ -98,6 +101,8 @@ enum Register {
   REG_STASH_USE = 0x02C,
   REG_HOLD_USE = 0x030,
   REG_QUARANTINE = 0x034,
+  REG_IND_PUBLISHED = 0x038,
+  REG_IND_ABANDONED = 0x03C,
   REG_CMD = 0x040,
   REG_CMD_STATUS = 0x044,
   REG_PHASE_SELECT = 0x048,
@@ -111,6 +116,7 @@ enum Register {
   REG_EXTENSION = 0x0A4,
   REG_EXT_DURATION = 0x0A8,
   REG_END = 0x0B0,
+  REG_IND_INTERVAL = 0x0C4,
   REG_TIER_BASE = 0x100,
   REG_TIER_STRIDE = 0x20,
   REG_REJECT_COUNT = 0x200
@@ -167,6 +173,7 @@ struct Staging {
   InstrConfig config;
   int64_t ref_price = 0;
   uint64_t end = 0;
+  uint32_t ind_interval = 0;
 };
 
 // Decoded ingress record
@@ -264,6 +271,11 @@ class Model {
 
   // Hand-driven book operations for model tests (bypass framing)
   const Params& params() const { return params_; }
+
+  // Indicative publication
+  IndChecker& ind() { return ind_; }
+  IndFigures indicative_figures(int instrument) const;
+  uint32_t book_version(int instrument) const { return ind_version_[size_t(instrument)]; }
 
  private:
   struct Order {
@@ -461,6 +473,14 @@ class Model {
   uint64_t hold_full_seen_ = 0;
   uint64_t uncrosses_done_ = 0;
   int last_command_ = -1;
+
+  // Indicative publication
+  bool ind_open(int instrument) const;
+  void ind_sync();
+  bool ind_match(const Msg& msg, std::string* error);
+  void bump_version(int instrument) { ++ind_version_[size_t(instrument)]; }
+  IndChecker ind_;
+  std::vector<uint32_t> ind_version_;
 };
 
 }  // namespace bw

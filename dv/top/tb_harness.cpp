@@ -146,6 +146,10 @@ void Harness::tick() {
   if (!in_reset_ && !first_active_cycle_ && (io_.s_tready || io_.m_tvalid)) first_active_cycle_ = cycle_;
   if (!in_reset_ && io_.m_tvalid && !io_.m_tready) ++egress_stall_cycles;
   if (!in_reset_ && in_frame_ && !io_.s_tvalid) ++ingress_gap_cycles;
+  // Egress history for the indicative interval check
+  busy_before_ = egress_busy_run_;
+  egress_busy_run_ = io_.m_tvalid ? egress_busy_run_ + 1 : 0;
+  if (in_reset_ || !io_.m_tready) last_not_ready_cycle_ = cycle_;
   if (count_tready && !in_reset_) {
     ++counted_cycles;
     if (!io_.s_tready) ++tready_low_cycles;
@@ -183,6 +187,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
 
   if (out_fire) {
     last_progress_ = cycle_;
+    if (out_beat_ == 0) model_->ind().first_beat(cycle_ - 1, pre.time_of_day, busy_before_, last_not_ready_cycle_);
     if (pre.m_tkeep != 0xFFFF) error("egress tkeep not all ones");
     for (int i = 0; i < 4; ++i)
       for (int b = 0; b < 4; ++b) out_msg_[size_t(16 * out_beat_ + 4 * i + b)] = uint8_t(pre.m_tdata[i] >> (8 * b));
@@ -484,13 +489,14 @@ void Harness::configure_open(int instrument, const bw::InstrSetup& setup) {
 }
 
 std::string Harness::cover_summary() const {
-  static const char* const names[] = {"", "ack", "reject", "exec", "auction", "extension", "state", "purge"};
+  static const char* const names[] = {"",      "ack",   "reject", "exec",     "auction",
+                                      "extension", "state", "purge",  "residual", "indicative"};
   std::string text;
   int last_type = -1;
   for (auto& kv : tally) {
     int type = kv.first.first;
     if (type != last_type) {
-      text += std::string(text.empty() ? "" : "; ") + (type >= 1 && type <= 7 ? names[type] : "other");
+      text += std::string(text.empty() ? "" : "; ") + (type >= 1 && type <= 9 ? names[type] : "other");
       last_type = type;
     }
     text += " " + std::to_string(kv.first.second) + ":" + std::to_string(kv.second);

@@ -203,6 +203,9 @@ class Harness {
   bool out_pending_ = false;
   Io out_hold_;
   std::vector<Seen> seen_;
+  uint64_t egress_busy_run_ = 0;
+  uint64_t busy_before_ = 0;
+  uint64_t last_not_ready_cycle_ = 0;
 
   // APB
   bool apb_done_ = false;
@@ -221,6 +224,7 @@ class Harness {
 // Tests
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();
+std::map<std::string, TestFn>& ind_test_registry();
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

@@ -1,8 +1,8 @@
 # Testbench check against a model-driven stand-in for the block
 BUILD ?= ../../../build/ver/mock
 MODEL := ../../model
-SOURCES := mock_main.cpp ../tb_harness.cpp ../tb_cases.cpp ../tb_tests.cpp ../tb_runner.cpp \
-	$(MODEL)/bw_model.cpp $(MODEL)/bw_stim.cpp
+SOURCES := mock_main.cpp ../tb_harness.cpp ../tb_cases.cpp ../tb_tests.cpp ../tb_tests_ind.cpp ../tb_runner.cpp \
+	$(MODEL)/bw_model.cpp $(MODEL)/bw_model_ind.cpp $(MODEL)/bw_stim.cpp
 
 $(BUILD)/mock: $(SOURCES) $(wildcard ../*.h) $(wildcard $(MODEL)/*.h)
 	mkdir -p $(BUILD)
