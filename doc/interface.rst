@@ -710,12 +710,15 @@ auction would give if the end fired now, found by the same rules on the same sca
 unit: the equilibrium's price (or the reference price), its volume, and its surplus
 as the imbalance quantity and side. A no-cross book gives the reference price, volume
 0 and the imbalance of the whole book (D minus S), and a breach beyond the band gives
-the beyond-band figures above.
+the beyond-band figures above. The imbalance always comes from the band: it is the
+surplus of the in-band candidate that the four steps choose, also when the book
+breaches beyond the band, and D minus S when no in-band candidate has a volume.
 
 An instrument in call or extension is due for a scan when its book version differs
 from the version at the start of its last finished scan, or it has not been scanned
 since it entered the phase, and ``time_of_day`` has reached its last publication time
-plus its ``IND_INTERVAL``. Due instruments are scanned one at a time in rotation, when
+plus its ``IND_INTERVAL`` (an instrument that has not published since reset counts
+its last publication time as 0). Due instruments are scanned one at a time in rotation, when
 no uncross is waiting for the scan unit. A finished scan publishes only when its price,
 volume, imbalance or flags differ from the instrument's last published figures, which
 are forgotten each time the instrument enters call or extension. The publication time
