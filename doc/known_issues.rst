@@ -23,6 +23,12 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
+   * - Indicative and export tests fail
+     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
+       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight``, ``latency_ind``
+       and ``tready_ind`` need indicative publication, and ``export_outcomes``,
+       ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
+       neither of which is built (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured

@@ -122,6 +122,40 @@ channel must count from 1 in the order its messages leave the block.
      - Purge cancels in the specification's queue order, then the closed state
        message, after the closing state message
 
+Indicative messages
+-------------------
+
+An indicative (type 9) is not taken from a stream. The model keeps, for each
+instrument, every book state it has passed through since the last 16,384: the book
+version, whether the instrument takes indicatives (call or extension, and the uncross
+until its auction result or extension notice has left), the phase epoch (a count of
+entries to call or extension), and the figures the auction rules give on that book.
+A type 9 message must satisfy all of the following when it arrives:
+
+* Its version names the latest state whose version is congruent to it modulo 2^16,
+  so it never runs ahead of the changes already seen.
+* The instrument takes indicatives now, and that state lies in the current epoch, so
+  no indicative follows a close's state message or an auction result, and no scan of
+  an earlier call publishes in a later one.
+* Its price, volume, imbalance, side and flags equal the figures of that state.
+* Its figures differ from the last ones published in the current epoch.
+* Its first beat leaves no less than ``IND_INTERVAL`` after the first beat of the
+  instrument's previous indicative, less a tolerance.
+
+The specification times a publication at the cycle in which the message is handed to
+egress, which the port does not show. The check therefore uses the time of day in
+the cycle of each first beat, and only where egress was ready in every cycle from the
+earlier message's hand-off to the later one's first beat. The later message can leave
+no sooner after its hand-off than the earlier one did, and the earlier one can have
+waited at most for the unbroken run of egress beats just ahead of it. The tolerance
+is that run plus 4 cycles, in nanoseconds at the run's time step. Pairs seen under
+backpressure are not checked for the interval.
+
+Indicatives are counted for ``IND_PUBLISHED``, which the indicative tests read at
+quiet points. After a quiet period longer than the interval, these tests also check
+that the last figures published in the current epoch equal the figures of the
+current book, so a publication that never comes is caught.
+
 A held record may be rejected with ``HOLD_FULL`` at its arrival position only
 while the records held ahead of it, by the model's count, number at least
 ``HOLD_DEPTH``. The count is an upper bound of the block's own occupancy, so the
@@ -244,6 +278,55 @@ Requirement corner cases and features
      - ``random_hold``
      - 30,000 records as in ``random``, with six in ten aimed at an instrument
        that is uncrossing, so that hold lists grow, replay and meet commands
+   * - Indicative figures on the corner-case books
+     - ``ind_figures``
+     - Empty book at open, both plateaus of one sign and one with a sign change,
+       market orders only, no cross with a buy and a sell imbalance, an outside order
+       that changes nothing, a through buy, an equilibrium outside the collar; each
+       last indicative and the model's figures equal figures worked by hand
+   * - Publication on change and the minimum interval
+     - ``ind_interval``
+     - A change inside the interval waits for it, changes that keep the figures
+       publish nothing, a change reversed inside the interval publishes nothing,
+       changes every 2,000 ns against an interval of 30,000 ns, ``IND_PUBLISHED``
+       cleared by a write
+   * - A book changing behind, at and ahead of the running scan
+     - ``ind_race``
+     - A book of 600 prices, then 2,500 adds and cancels at random prices across it,
+       slowly and at full rate, with another instrument's records between; at least
+       one indicative must carry a version the book has moved past
+   * - Start-view overflow and preemption
+     - ``ind_abandon``
+     - 3,000 new levels at full rate during the scans of a wide book, then eight
+       uncrosses while that book keeps changing; ``IND_ABANDONED`` must rise over the
+       uncrosses, and a write clears it. The rise over the overflow burst is printed,
+       because the specification does not size the start view
+   * - Close, end and reopen during a scan (DR-22)
+     - ``ind_phase_race``
+     - A close at four offsets into a scan, and four ends during scans each followed
+       at once by a reopen; no indicative after the closing state or the auction
+       result, and the first indicative after a reopen shows the empty book
+   * - End while records of the instrument are in flight behind a scan
+     - ``ind_end_inflight``
+     - 100 records stamped before the end arrive during a scan of a wide book and
+       the end fires during it; all are acknowledged before the auction result, none
+       is held or rejected
+   * - Residual export after each outcome
+     - ``export_outcomes``
+     - Trade with a residual on both sides, no cross, and no trade after the last
+       extension; one message per resting order, the hand-off state after the last
+       one, empty book, reopen with the same band
+   * - Export of icebergs, partly filled and through and outside orders
+     - ``export_mix``
+     - A worked book trading 90 at one level: eight executions, a partly filled
+       iceberg on the margin, four exported icebergs with their second messages and
+       ten residual messages in all
+   * - Large export with records flowing
+     - ``export_flow``
+     - 1,500 orders exported while another instrument's records are acknowledged,
+       100 cancels of the exporting instrument held and rejected with
+       ``INSTR_STATE`` after the hand-off, an exported ID accepted again after the
+       reopen
 
 Targets
 =======
@@ -276,6 +359,27 @@ Targets
        book. This reading of "sustains" was adopted after the first runs, which
        measured the rate over all reports and gave 2.003 in both books (about
        three cycles more over the whole allocation); both figures are printed
+
+   * - ``tready`` low on at most 2% of cycles, with indicatives
+     - ``tready_ind`` (layout and full size)
+     - The ``tready`` run twice in one test, at 75% occupancy (24,576 orders at full
+       size): once with ``IND_INTERVAL`` longer than the run, so nothing is
+       published, and once with 2,000 ns on every instrument. Both shares are
+       printed side by side, and either above 2% fails
+   * - Price decided within L + 64 cycles, with indicative scans running
+     - ``latency_ind``
+     - As ``latency``, with L of 2, 450 and 650, while up to six other instruments
+       with books of 300 prices have just changed, and with a change to the
+       instrument itself 150 ns before its end, so that the end fires during scans
+       (its own among them)
+   * - Other instruments keep flowing during a large export and a large purge
+     - ``export_wait`` (full size)
+     - A book of 24,000 orders is exported (no cross), and another is purged by a
+       close, while another instrument's records arrive at full rate. Each record's
+       wait (last beat to its acknowledgement) is printed beside a run with nothing
+       else going on. The run fails when ``tready`` is low on more than 2% of the
+       window, or when a record waits 5,000 cycles, a tenth of the time the book
+       operation takes, which only a record held behind it could reach
 
 The decision cycle cannot be seen at the ports, so the latency test observes the
 auction result's first beat instead. The 16 extra cycles are the fixed path from the
@@ -315,6 +419,19 @@ that guarantees it.
      - ``random``
    * - Ingress ``tvalid`` gap inside a frame
      - ``random``, ``reset_mid``
+   * - Indicative of each flag (no cross, reference, sell imbalance)
+     - ``ind_figures``
+   * - Indicative carrying a version the book has moved past
+     - ``ind_race``
+   * - Indicative interval checked on a pair
+     - ``ind_interval``
+   * - Scan abandoned (``IND_ABANDONED`` rises)
+     - ``ind_abandon``
+   * - Residual export after a trade, no cross and no trade, with an iceberg's
+       second message
+     - ``export_outcomes``, ``export_mix``
+   * - Held record rejected after an export
+     - ``export_flow``
 
 Known limitations
 =================
@@ -345,11 +462,6 @@ become a directed top-level test when its feature lands.
 
    * - Case
      - Expected outcome
-   * - An instrument in call whose indicative scan was dropped once has 100 records
-       arrive during the next scan, all stamped before its end, and its end fires
-       during that scan
-     - Every record takes part in the auction. No record is held for the scan, and
-       the indicative message matches the book as it stood when the scan started
    * - Reference at band index 1,024, a buy of 100 at index 2,200, a sell of 100 at
        2,100 and a sell of 1 at 1,024
      - Once equilibria beyond the band are seen, the crossed book beyond the upper
