@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "bw_model_ind.h"
+
 namespace bw {
 
 struct Params {
@@ -294,6 +296,10 @@ class Model {
   // Hand-driven book operations for model tests (bypass framing)
   const Params& params() const { return params_; }
 
+  // Indicative publication
+  IndChecker& ind() { return ind_; }
+  IndFigures indicative_figures(int instrument) const;
+
  private:
   struct Order {
     bool live = false;
@@ -521,6 +527,14 @@ class Model {
   uint64_t free_commands_ = 0;
   uint64_t free_commands_after_ = 0;
   int last_command_ = -1;
+
+  // Indicative publication
+  bool ind_open(int instrument) const;
+  void ind_sync();
+  bool ind_match(const Msg& msg, std::string* error);
+  void bump_version(int instrument) { ++ind_version_[size_t(instrument)]; }
+  IndChecker ind_;
+  std::vector<uint32_t> ind_version_;
 };
 
 }  // namespace bw
