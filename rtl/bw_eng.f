@@ -19,6 +19,10 @@ rtl/eng/bw_ost_store.v
 rtl/eng/bw_ost_queue.v
 rtl/eng/bw_ost_add.v
 rtl/eng/bw_ost_remove.v
+rtl/eng/bw_ost_front.v
+rtl/eng/bw_ost_writes.v
+rtl/eng/bw_ost_out.v
+rtl/eng/bw_ost_ver.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v

@@ -111,6 +111,7 @@ module bw_eng #(
     output wire ost_walk_buy_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] ost_walk_buy_rsp_next,
     output wire [`BW_QTY_W-1:0] ost_walk_buy_rsp_qty,
+    output wire [`BW_QTY_W-1:0] ost_walk_buy_rsp_disp,
     output wire [`BW_PRICE_W-1:0] ost_walk_buy_rsp_price,
     input wire ost_walk_sell_req_valid,
     output wire ost_walk_sell_req_ready,
@@ -119,7 +120,27 @@ module bw_eng #(
     output wire ost_walk_sell_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] ost_walk_sell_rsp_next,
     output wire [`BW_QTY_W-1:0] ost_walk_sell_rsp_qty,
+    output wire [`BW_QTY_W-1:0] ost_walk_sell_rsp_disp,
     output wire [`BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
+
+    // Book version and phase epoch of one instrument
+    input wire [`BW_INSTR_W-1:0] ver_instrument,
+    output wire [`BW_BOOK_VER_W-1:0] ver_version,
+    output wire [`BW_EPOCH_W-1:0] ver_epoch,
+
+    // Indicative ops that published or were dropped
+    output wire ind_published,
+    output wire [`BW_INSTR_W-1:0] ind_published_instrument,
+    output wire ind_dropped,
+    output wire [`BW_INSTR_W-1:0] ind_dropped_instrument,
+
+    // Level writes as the level table takes them
+    output wire lvl_change_valid,
+    output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
+    output wire lvl_change_side,
+    output wire [`BW_TICK_W-1:0] lvl_change_tick,
+    output wire lvl_change_found,
+    output wire [`BW_SUM_W-1:0] lvl_change_qty,
 
     output wire [15:0] orders_live,
     output wire [15:0] levels_live,
@@ -227,6 +248,7 @@ module bw_eng #(
   );
 
   bw_ost #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS(NUM_ORDERS),
       .ORDER_W(ORDER_W)
   ) u_ost (
@@ -292,6 +314,7 @@ module bw_eng #(
       .walk_buy_rsp_next_valid(ost_walk_buy_rsp_next_valid),
       .walk_buy_rsp_next(ost_walk_buy_rsp_next),
       .walk_buy_rsp_qty(ost_walk_buy_rsp_qty),
+      .walk_buy_rsp_disp(ost_walk_buy_rsp_disp),
       .walk_buy_rsp_price(ost_walk_buy_rsp_price),
       .walk_sell_req_valid(ost_walk_sell_req_valid),
       .walk_sell_req_ready(ost_walk_sell_req_ready),
@@ -300,12 +323,26 @@ module bw_eng #(
       .walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .walk_sell_rsp_next(ost_walk_sell_rsp_next),
       .walk_sell_rsp_qty(ost_walk_sell_rsp_qty),
+      .walk_sell_rsp_disp(ost_walk_sell_rsp_disp),
       .walk_sell_rsp_price(ost_walk_sell_rsp_price),
       .m_msg_valid(m_msg_valid),
       .m_msg_ready(m_msg_ready),
       .m_msg_data(m_msg_data),
       .commit_valid(commit_valid),
       .commit_data(commit_data),
+      .ver_instrument(ver_instrument),
+      .ver_version(ver_version),
+      .ver_epoch(ver_epoch),
+      .ind_published(ind_published),
+      .ind_published_instrument(ind_published_instrument),
+      .ind_dropped(ind_dropped),
+      .ind_dropped_instrument(ind_dropped_instrument),
+      .lvl_change_valid(lvl_change_valid),
+      .lvl_change_instrument(lvl_change_instrument),
+      .lvl_change_side(lvl_change_side),
+      .lvl_change_tick(lvl_change_tick),
+      .lvl_change_found(lvl_change_found),
+      .lvl_change_qty(lvl_change_qty),
       .orders_live(orders_live),
       .free_handles(free_handles),
       .levels_held_removed(levels_held_removed),

@@ -14,8 +14,12 @@ module bw_ost_msg (
     input  wire                     order_side,
     input  wire                     order_otype,
     input  wire [  `BW_PRICE_W-1:0] order_price,
+    input  wire [    `BW_QTY_W-1:0] order_remaining,
+    input  wire [    `BW_QTY_W-1:0] order_displayed,
     input  wire [    `BW_QTY_W-1:0] amount,
     input  wire                     complete,
+    input  wire                     kept,
+    input  wire                     epoch_match,
     output reg                      msg_valid,
     output reg  [    `BW_MSG_W-1:0] msg,
     output reg                      notice_valid,
@@ -26,12 +30,21 @@ module bw_ost_msg (
   localparam integer HALF_W = 16;
   localparam integer VALUE_LSB = 128;
   localparam integer COLLAR_HI_LSB = 16;
+  localparam integer SIDE_LSB = 24;
+  localparam integer WORD_W = 32;
 
-  wire [ `BW_OPCODE_W-1:0] code = op[`BW_OP_CODE];
-  wire [  `BW_INSTR_W-1:0] instr = op[`BW_OP_INSTR];
-  wire [   `BW_KIND_W-1:0] kind = op[`BW_OP_KIND];
-  wire [             63:0] aux = op[`BW_OP_AUX];
+  wire [`BW_OPCODE_W-1:0] code = op[`BW_OP_CODE];
+  wire [`BW_INSTR_W-1:0] instr = op[`BW_OP_INSTR];
+  wire [`BW_KIND_W-1:0] kind = op[`BW_OP_KIND];
+  wire [63:0] aux = op[`BW_OP_AUX];
   wire [`BW_CHANNEL_W-1:0] order_channel = {1'b0, order_session};
+  wire [`BW_SUM_W-1:0] imbalance = aux[`BW_AUX_IND_IMB];
+  wire [7:0] flags = op[`BW_OP_FLAGS];
+
+  // An iceberg shows less than it holds; its last export message gives the displayed quantity
+  wire iceberg = (order_displayed != {`BW_QTY_W{1'b0}}) && (order_displayed < order_remaining);
+  wire export_second = !flags[`BW_EXPORT_FIRST] && iceberg;
+  wire [`BW_PRICE_W-1:0] order_limit = (order_otype == `BW_OTYPE_MARKET) ? {`BW_PRICE_W{1'b0}} : order_price;
 
   // Zero-extend the narrow fields
   function [BYTE_W-1:0] side_byte;
@@ -56,7 +69,7 @@ module bw_ost_msg (
     msg[`BW_MSG_INSTR] = instr_half(instr);
     msg[`BW_MSG_CHANNEL] = {3'd0, op[`BW_OP_CHANNEL]};
     case (code)
-      `BW_OP_ADD, `BW_OP_CANCEL: begin
+      `BW_OP_ADD, `BW_OP_CANCEL, `BW_OP_MODIFY: begin
         if (reason != `BW_RSN_NONE) begin
           msg[`BW_MSG_TYPE] = `BW_MSG_REJECT;
           msg[`BW_MSG_CODE] = reason;
@@ -69,9 +82,10 @@ module bw_ost_msg (
           msg[`BW_MSG_CODE] = {5'd0, kind};
           msg[`BW_MSG_WORD] = op[`BW_OP_SEQ];
           msg[`BW_MSG_COID] = op[`BW_OP_COID];
-          if (code == `BW_OP_ADD) begin
+          if (code != `BW_OP_CANCEL) begin
             msg[`BW_MSG_SIDE] = side_byte(op[`BW_OP_SIDE], op[`BW_OP_OTYPE]);
             msg[`BW_MSG_TAIL_LO] = op[`BW_OP_QTY];
+            msg[`BW_MSG_KEPT] = (code == `BW_OP_MODIFY) && kept;
           end else begin
             msg[`BW_MSG_TAIL_LO] = amount;
           end
@@ -133,7 +147,36 @@ module bw_ost_msg (
         msg[`BW_MSG_INSTR] = instr_half(order_instr);
         msg[`BW_MSG_WORD] = amount;
         msg[`BW_MSG_COID] = order_coid;
-        msg[`BW_MSG_TAIL] = (order_otype == `BW_OTYPE_MARKET) ? {`BW_PRICE_W{1'b0}} : order_price;
+        msg[`BW_MSG_TAIL] = order_limit;
+      end
+      `BW_OP_EXPORT: begin
+        msg[`BW_MSG_TYPE] = `BW_MSG_RESIDUAL;
+        msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_RESIDUAL};
+        msg[`BW_MSG_SIDE] = side_byte(order_side, order_otype);
+        msg[SIDE_LSB+`BW_RES_ICEBERG] = iceberg;
+        msg[`BW_MSG_INSTR] = instr_half(order_instr);
+        msg[`BW_MSG_RES_SESSION] = {4'd0, order_session};
+        msg[`BW_MSG_COID] = order_coid;
+        if (export_second) begin
+          msg[`BW_MSG_CODE] = `BW_RES_CODE_DISPLAY;
+          msg[`BW_MSG_WORD] = order_displayed;
+          msg[`BW_MSG_TAIL_LO] = order_remaining;
+        end else begin
+          msg[`BW_MSG_CODE] = `BW_RES_CODE_ORDER;
+          msg[`BW_MSG_WORD] = order_remaining;
+          msg[`BW_MSG_TAIL] = order_limit;
+        end
+      end
+      `BW_OP_INDICATIVE: begin
+        msg_valid = epoch_match;
+        msg[`BW_MSG_TYPE] = `BW_MSG_INDICATIVE;
+        msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_MARKET_DATA};
+        msg[`BW_MSG_CODE] = flags;
+        msg[`BW_MSG_IND_VERSION] = aux[`BW_AUX_IND_VERSION];
+        msg[`BW_MSG_IND_IMB_LO] = imbalance[WORD_W-1:0];
+        msg[`BW_MSG_IND_VOLUME] = op[`BW_OP_VOLUME];
+        msg[`BW_MSG_IND_IMB_HI] = imbalance[`BW_SUM_W-1:WORD_W];
+        msg[`BW_MSG_TAIL] = op[`BW_OP_PRICE];
       end
       default: msg_valid = 1'b0;
     endcase

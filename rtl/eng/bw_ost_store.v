@@ -19,6 +19,7 @@ module bw_ost_store #(
     output wire                    walk_buy_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_buy_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_buy_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
     input  wire                    walk_sell_req_valid,
     output wire                    walk_sell_req_ready,
@@ -27,7 +28,9 @@ module bw_ost_store #(
     output wire                    walk_sell_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_sell_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_sell_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
+    input  wire                    walk_hold,
     output wire                    walk_busy,
 
     // Engine read of one order, fields valid from the next cycle; the previous
@@ -106,8 +109,10 @@ module bw_ost_store #(
   localparam integer LINK_W = 1 + `BW_HANDLE_W;
   localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
 
-  wire walk_buy = enable && walk_buy_req_valid;
-  wire walk_sell_only = enable && walk_sell_req_valid && !walk_buy_req_valid;
+  // Walkers wait while a modify that moves its order is half written
+  wire walk_open = enable && !walk_hold;
+  wire walk_buy = walk_open && walk_buy_req_valid;
+  wire walk_sell_only = walk_open && walk_sell_req_valid && !walk_buy_req_valid;
   wire [      ORDER_W-1:0] walk_addr = walk_buy_req_valid ? walk_buy_req_handle[ORDER_W-1:0] :
       walk_sell_req_handle[ORDER_W-1:0];
   wire [ORDER_W-1:0] read_addr = read_handle[ORDER_W-1:0];
@@ -145,7 +150,8 @@ module bw_ost_store #(
 
   assign walk_busy = walk_buy || walk_sell_only;
 
-  // Static fields and level locations are written only by adds, which wait for walkers
+  // Static fields and level locations are written only by adds and moving
+  // modifies, which wait for walkers
   bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (STATIC_W),
@@ -229,10 +235,10 @@ module bw_ost_store #(
   assign oid_loc_ready = 1'b1;
   assign tail_link_done = tail_go;
 
-  // Walkers read next link, quantity and price once the engine is out of
+  // Walkers read next link, quantities and price once the engine is out of
   // initialization; buy goes first
-  assign walk_buy_req_ready = enable;
-  assign walk_sell_req_ready = enable && !walk_buy_req_valid;
+  assign walk_buy_req_ready = walk_open;
+  assign walk_sell_req_ready = walk_open && !walk_buy_req_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,11 +254,13 @@ module bw_ost_store #(
   assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
   assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
   assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_buy_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
   assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
   assign walk_sell_rsp_valid = walk_sell_rsp_reg;
   assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
   assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
   assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_sell_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
   assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
 
   always @(posedge clk) begin

@@ -226,6 +226,23 @@ module bw_top #(
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
 
+  // Engine outputs for allocation's export and the indicative unit, which do
+  // not read them yet
+  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
+  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
+  wire [ `BW_BOOK_VER_W-1:0] ver_version;
+  wire [    `BW_EPOCH_W-1:0] ver_epoch;
+  wire                       ind_published;
+  wire [    `BW_INSTR_W-1:0] ind_published_instrument;
+  wire                       ind_dropped;
+  wire [    `BW_INSTR_W-1:0] ind_dropped_instrument;
+  wire                       lvl_change_valid;
+  wire [    `BW_INSTR_W-1:0] lvl_change_instrument;
+  wire                       lvl_change_side;
+  wire [     `BW_TICK_W-1:0] lvl_change_tick;
+  wire                       lvl_change_found;
+  wire [      `BW_SUM_W-1:0] lvl_change_qty;
+
   wire                       unx_busy;
   wire                       alc_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -436,6 +453,21 @@ module bw_top #(
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
+      .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ver_instrument              ({`BW_INSTR_W{1'b0}}),
+      .ver_version                 (ver_version),
+      .ver_epoch                   (ver_epoch),
+      .ind_published               (ind_published),
+      .ind_published_instrument    (ind_published_instrument),
+      .ind_dropped                 (ind_dropped),
+      .ind_dropped_instrument      (ind_dropped_instrument),
+      .lvl_change_valid            (lvl_change_valid),
+      .lvl_change_instrument       (lvl_change_instrument),
+      .lvl_change_side             (lvl_change_side),
+      .lvl_change_tick             (lvl_change_tick),
+      .lvl_change_found            (lvl_change_found),
+      .lvl_change_qty              (lvl_change_qty),
       .orders_live                 (orders_live),
       .levels_live                 (levels_live),
       .oid_stash_used              (oid_stash_used),

@@ -21,10 +21,12 @@ enum OpCode {
 };
 enum Place { PLACE_IN_BAND = 0, PLACE_THROUGH = 1, PLACE_OUTSIDE = 2, PLACE_MARKET = 3 };
 enum MsgType { MSG_ACK = 1, MSG_REJECT = 2, MSG_EXEC = 3, MSG_AUCTION = 4, MSG_EXTENSION = 5,
-               MSG_STATE = 6, MSG_PURGE = 7 };
-enum Reason { RSN_DUPLICATE_ID = 18, RSN_UNKNOWN_ID = 19, RSN_STORE_FULL = 20,
+               MSG_STATE = 6, MSG_PURGE = 7, MSG_RESIDUAL = 8, MSG_INDICATIVE = 9 };
+enum Reason { RSN_MODIFY_CHANGE = 17, RSN_DUPLICATE_ID = 18, RSN_UNKNOWN_ID = 19, RSN_STORE_FULL = 20,
               RSN_ID_TABLE_FULL = 21, RSN_LEVEL_TABLE_FULL = 22 };
 constexpr int CHAN_MARKET_DATA = 16;
+constexpr int CHAN_RESIDUAL = 17;
+constexpr int EXPORT_FIRST = 1;
 constexpr int BAND_TICKS = 2048;
 
 // One engine op, as the fields of the op bus
@@ -50,6 +52,7 @@ struct Op {
   uint64_t aux = 0;
   int flags = 0;
   int phase = 0;
+  int epoch = 0;
 };
 
 // A 32-byte message image and a commit notice
@@ -116,7 +119,12 @@ class Model {
  public:
   explicit Model(const Geometry& g) : g_(g) { reset(); }
 
+  // Outcome of the last modify, for the tests
+  bool last_kept = false;
+
   void reset() {
+    version_.assign(size_t(g_.instruments), 0);
+    epoch_.assign(size_t(g_.instruments), 0);
     orders_.clear();
     by_key_.clear();
     levels_.clear();
@@ -135,6 +143,11 @@ class Model {
     switch (op.code) {
       case OP_ADD: ev.msg = add(op); break;
       case OP_CANCEL: ev.msg = cancel(op); break;
+      case OP_MODIFY: ev.msg = modify(op); break;
+      case OP_EXPORT: ev.msg = export_order(op); break;
+      case OP_INDICATIVE:
+        if (op.epoch == epoch_[size_t(op.instr)]) ev.msg = indicative(op);
+        break;
       case OP_REJECT: {
         Msg m;
         m.put(0, 1, MSG_REJECT);
@@ -198,6 +211,7 @@ class Model {
       case OP_PURGE: ev.msg = remove_by_handle(op); break;
       default: break;
     }
+    if (op.code == OP_UNCROSS || op.code == OP_STATE) epoch_[size_t(op.instr)]++;
     switch (op.code) {
       case OP_UNCROSS:
       case OP_STATE:
@@ -227,6 +241,14 @@ class Model {
     return it == by_key_.end() ? nullptr : &orders_.at(it->second);
   }
   int orders_live() const { return int(orders_.size()); }
+  uint32_t version(int instr) const { return version_[size_t(instr)]; }
+  uint32_t epoch(int instr) const { return epoch_[size_t(instr)]; }
+  Order* find_handle(int handle) {
+    for (auto& [id, o] : orders_) {
+      if (o.handle == handle) return &o;
+    }
+    return nullptr;
+  }
   int levels_live() const { return levels_live_; }
   int oid_stash_used() const {
     int n = 0;
@@ -439,6 +461,7 @@ class Model {
     by_key_[{op.session, op.coid}] = o.id;
     if (kind == Q_LEVEL) levels_[lk].push_back(o.id);
     else special_[index_special(op.instr, op.side, kind)].push_back(o.id);
+    version_[size_t(op.instr)]++;
     Msg m;
     m.put(0, 1, MSG_ACK);
     m.put(1, 1, op.channel);
@@ -479,6 +502,7 @@ class Model {
     Order o = orders_.at(it->second);
     unlink(o);
     orders_.erase(o.id);
+    version_[size_t(op.instr)]++;
     Msg m;
     m.put(0, 1, MSG_ACK);
     m.put(1, 1, op.channel);
@@ -511,11 +535,119 @@ class Model {
     m.put(16, 8, o.coid);
     m.put(24, 8, fill ? op.price : (o.otype == 1 ? 0 : o.price));
     o.rem -= amount;
+    // A partly filled iceberg shows at most what remains
+    if (o.disp > o.rem) o.disp = o.rem;
+    version_[size_t(o.instr)]++;
     if (complete) {
       Order copy = o;
       unlink(copy);
       orders_.erase(copy.id);
     }
+    return m;
+  }
+
+  // Take an order out of its queue only, removing its level when it empties
+  // unless the order goes straight back to that level
+  void unqueue(const Order& o, bool keep_level) {
+    int kind = queue_kind(o.otype, o.place);
+    LevelKey lk{o.instr, o.side, o.tick};
+    std::deque<uint64_t>& q = kind == Q_LEVEL ? levels_[lk] : special_[index_special(o.instr, o.side, kind)];
+    for (auto it = q.begin(); it != q.end(); ++it) {
+      if (*it == o.id) {
+        q.erase(it);
+        break;
+      }
+    }
+    if (kind == Q_LEVEL && q.empty() && !keep_level) {
+      levels_.erase(lk);
+      lvl_remove(o.instr, o.side, o.tick);
+    }
+  }
+
+  Msg modify(const Op& op) {
+    auto it = by_key_.find({op.session, op.coid});
+    if (it == by_key_.end() || orders_.at(it->second).instr != op.instr)
+      return reject(op, RSN_UNKNOWN_ID);
+    Order& o = orders_.at(it->second);
+    if (o.side != op.side || o.otype != op.otype) return reject(op, RSN_MODIFY_CHANGE);
+    bool same_price = op.otype == 1 || o.price == op.price;
+    bool keep = same_price && op.qty <= o.rem;
+    int kind = queue_kind(op.otype, op.place);
+    LevelKey lk{op.instr, op.side, op.tick};
+    bool exists = kind == Q_LEVEL && levels_.count(lk) != 0;
+    if (!keep && kind == Q_LEVEL && !exists && !lvl_room(op.instr, op.tick))
+      return reject(op, RSN_LEVEL_TABLE_FULL);
+    if (!keep) {
+      // The new level is placed while the old one still counts as live
+      if (kind == Q_LEVEL && !exists) lvl_place(op.instr, op.side, op.tick);
+      bool same_level = kind == Q_LEVEL && queue_kind(o.otype, o.place) == Q_LEVEL && o.tick == op.tick;
+      unqueue(o, same_level);
+      o.place = op.place;
+      o.tick = op.tick;
+      o.price = op.price;
+      if (kind == Q_LEVEL) levels_[lk].push_back(o.id);
+      else special_[index_special(op.instr, op.side, kind)].push_back(o.id);
+    }
+    o.rem = op.qty;
+    o.disp = op.disp;
+    last_kept = keep;
+    version_[size_t(op.instr)]++;
+    Msg m;
+    m.put(0, 1, MSG_ACK);
+    m.put(1, 1, op.channel);
+    m.put(2, 1, op.kind);
+    m.put(3, 1, side_byte(op.side, op.otype));
+    m.put(4, 2, op.instr);
+    m.put(12, 4, op.seq);
+    m.put(16, 8, op.coid);
+    m.put(24, 4, op.qty);
+    m.put(28, 1, keep ? 1 : 0);
+    return m;
+  }
+
+  Msg export_order(const Op& op) {
+    Order* found = find_handle(op.handle);
+    if (!found) throw std::runtime_error("model: export of an unknown handle");
+    Order& o = *found;
+    bool iceberg = o.disp != 0 && o.disp < o.rem;
+    bool first = (op.flags & EXPORT_FIRST) != 0;
+    bool second = !first && iceberg;
+    Msg m;
+    m.put(0, 1, MSG_RESIDUAL);
+    m.put(1, 1, CHAN_RESIDUAL);
+    m.put(2, 1, second ? 1 : 0);
+    m.put(3, 1, side_byte(o.side, o.otype) | (iceberg ? 4 : 0));
+    m.put(4, 2, o.instr);
+    m.put(6, 1, o.session);
+    m.put(16, 8, o.coid);
+    if (second) {
+      m.put(12, 4, o.disp);
+      m.put(24, 4, o.rem);
+    } else {
+      m.put(12, 4, o.rem);
+      m.put(24, 8, o.otype == 1 ? 0 : o.price);
+    }
+    if (!first) {
+      version_[size_t(o.instr)]++;
+      Order copy = o;
+      unlink(copy);
+      orders_.erase(copy.id);
+    }
+    return m;
+  }
+
+  Msg indicative(const Op& op) {
+    Msg m;
+    uint64_t imb = op.aux & 0xFFFFFFFFFFFFull;
+    m.put(0, 1, MSG_INDICATIVE);
+    m.put(1, 1, CHAN_MARKET_DATA);
+    m.put(2, 1, op.flags);
+    m.put(4, 2, op.instr);
+    m.put(6, 2, (op.aux >> 48) & 0xFFFF);
+    m.put(12, 4, imb & 0xFFFFFFFFu);
+    m.put(16, 6, op.volume & 0xFFFFFFFFFFFFull);
+    m.put(22, 2, (imb >> 32) & 0xFFFF);
+    m.put(24, 8, op.price);
     return m;
   }
 
@@ -530,6 +662,8 @@ class Model {
   std::vector<LvlSlot> lvl_stash_;
   int levels_live_ = 0;
   uint64_t next_id_ = 1;
+  std::vector<uint32_t> version_;
+  std::vector<uint32_t> epoch_;
 };
 
 }  // namespace eng

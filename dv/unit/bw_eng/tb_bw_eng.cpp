@@ -1,11 +1,13 @@
 // Book engine testbench
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
 #include <memory>
 #include <random>
+#include <map>
 #include <set>
 #include <tuple>
 #include <string>
@@ -30,7 +32,7 @@ namespace f {
 constexpr int CODE = 0, INSTR = 4, SESSION = 11, SIDE = 15, OTYPE = 16, PLACE = 17, TICK = 19,
               SEQ = 30, COID = 62, PRICE = 126, QTY = 190, DISP = 222, REASON = 254,
               CHANNEL = 262, KIND = 267, HANDLE = 270, FILL_QTY = 285, VOLUME = 317, AUX = 365,
-              FLAGS = 429, PHASE = 437;
+              FLAGS = 429, PHASE = 437, EPOCH = 440;
 constexpr int C_CODE = 0, C_INSTR = 4, C_PHASE = 11, C_FLAGS = 14, C_AUX = 22, C_PRICE = 86;
 constexpr int L_VALID = 0, L_INSTR = 1, L_SIDE = 8, L_TICK = 9, L_QTY = 20, L_COUNT = 68,
               L_HEAD = 84, L_TAIL = 99;
@@ -104,6 +106,7 @@ class Bench {
     set_bits(w, f::AUX, 64, op.aux);
     set_bits(w, f::FLAGS, 8, op.flags);
     set_bits(w, f::PHASE, 3, op.phase);
+    set_bits(w, f::EPOCH, 8, op.epoch);
   }
 
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
@@ -177,6 +180,13 @@ class Bench {
     bool msg_fire = top_->m_msg_valid && top_->m_msg_ready;
     bool notice = top_->commit_valid;
     if (msg_fire || notice) check_output(msg_fire, notice);
+    if (top_->ind_published) {
+      ind_published_++;
+      if (msg_fire && (top_->m_msg_data[0] & 0xFF) != MSG_INDICATIVE)
+        error("indicative published with another message");
+    }
+    if (top_->ind_dropped) ind_dropped_++;
+    if (top_->lvl_change_valid) level_notice();
 
     top_->clk = 1;
     top_->eval();
@@ -399,6 +409,8 @@ class Bench {
     }
     top_->rst_n = 1;
     model_.reset();
+    level_snapshot_.clear();
+    level_noticed_.clear();
     rec_q_.clear();
     unx_q_.clear();
     rec_active_ = unx_active_ = false;
@@ -447,6 +459,71 @@ class Bench {
     op.coid = coid;
     op.seq = ++seq_;
     op.side = int(rng_() & 1);
+    return op;
+  }
+  // A limit price for each place; outside the band the variant picks one of
+  // several prices that share a place
+  static uint64_t price_of(int place, int tick, int variant = 0) {
+    if (place == PLACE_IN_BAND) return 100000000ull + uint64_t(tick) * 500000ull;
+    return 100000000ull + uint64_t(place) * 7 + uint64_t(variant) * 1000003ull;
+  }
+  Op modify(int instr, int session, uint64_t coid, int side, int otype, int place, int tick, uint32_t qty,
+            uint32_t disp, uint64_t price) {
+    Op op;
+    op.code = OP_MODIFY;
+    op.kind = 3;
+    op.instr = instr;
+    op.session = session;
+    op.channel = session;
+    op.coid = coid;
+    op.seq = ++seq_;
+    op.side = side;
+    op.otype = otype;
+    op.place = otype ? PLACE_MARKET : place;
+    op.tick = place == PLACE_IN_BAND ? tick : 0;
+    op.qty = qty;
+    op.disp = disp;
+    op.price = otype ? 0 : price;
+    return op;
+  }
+  // Modify a live order to a new place, keeping its side and type
+  Op modify_to(const Order& o, int place, int tick, uint32_t qty, uint32_t disp, int variant = 0) {
+    return modify(o.instr, o.session, o.coid, o.side, o.otype, place, tick, qty, disp, price_of(place, tick, variant));
+  }
+  Op modify_keep(const Order& o, uint32_t qty, uint32_t disp) {
+    Op op = modify(o.instr, o.session, o.coid, o.side, o.otype, o.place, o.tick, qty, disp, o.price);
+    op.place = o.place;
+    op.tick = o.tick;
+    return op;
+  }
+  Op random_modify(int tick_span = 6) {
+    auto& orders = model_.orders();
+    double r = uni(rng_);
+    if (orders.empty() || r < 0.05)
+      return modify(int(rng_() % 16), int(rng_() % 16), next_coid(), 0, 0, PLACE_IN_BAND, 1022, 5, 0,
+                    price_of(PLACE_IN_BAND, 1022));
+    auto it = orders.begin();
+    std::advance(it, long(rng_() % orders.size()));
+    const Order& o = it->second;
+    uint32_t qty = 1 + uint32_t(rng_() % 999999);
+    uint32_t disp = uni(rng_) < 0.3 ? qty / 3 : (uni(rng_) < 0.2 ? qty : 0);
+    Op op;
+    double k = uni(rng_);
+    if (k < 0.4) {
+      // Same price, no more quantity
+      uint32_t lower = o.rem > 1 && uni(rng_) < 0.8 ? 1 + uint32_t(rng_() % o.rem) : o.rem;
+      op = modify_keep(o, lower, uni(rng_) < 0.5 ? lower / 2 : 0);
+    } else if (o.otype == 1) {
+      op = modify_keep(o, qty, disp);
+    } else {
+      double p = uni(rng_);
+      int place = p < 0.7 ? PLACE_IN_BAND : (p < 0.85 ? PLACE_THROUGH : PLACE_OUTSIDE);
+      int tick = 1020 + int(rng_() % uint64_t(tick_span));
+      op = modify_to(o, place, tick, qty, disp, int(rng_() % 3));
+    }
+    if (r < 0.09) op.instr = (op.instr + 1 + int(rng_() % 15)) % 16;
+    else if (r < 0.12) op.side ^= 1;
+    else if (r < 0.14) op.otype ^= 1;
     return op;
   }
   Op random_add(int instr_limit = 16, int tick_span = 6) {
@@ -509,14 +586,15 @@ class Bench {
   void push_unx(const Op& op) { unx_q_.push_back(op); }
 
   // Random traffic on both inputs
-  void traffic(int records, double unx_rate, double cancel_share) {
+  void traffic(int records, double unx_rate, double cancel_share, double modify_share = 0.0) {
     int made = 0;
     uint64_t start = cycle_;
     while (made < records || !idle()) {
       if (made < records && rec_q_.empty()) {
         double r = uni(rng_);
         if (r < cancel_share) push_rec(random_cancel());
-        else if (r < cancel_share + 0.1) push_rec(random_record_other());
+        else if (r < cancel_share + modify_share) push_rec(random_modify());
+        else if (r < cancel_share + modify_share + 0.1) push_rec(random_record_other());
         else push_rec(random_add());
         made++;
       }
@@ -619,10 +697,11 @@ class Bench {
       top_->ost_walk_buy_req_valid = 0;
       if (!top_->ost_walk_buy_rsp_valid) error("store walker gave no response");
       Order& o = model_.orders().at(ids[i]);
-      if (top_->ost_walk_buy_rsp_qty != o.rem || top_->ost_walk_buy_rsp_price != o.price) {
-        error("%s position %zu: qty %u price %llu, model qty %u price %llu", what, i,
-              top_->ost_walk_buy_rsp_qty, (unsigned long long)top_->ost_walk_buy_rsp_price,
-              o.rem, (unsigned long long)o.price);
+      if (top_->ost_walk_buy_rsp_qty != o.rem || top_->ost_walk_buy_rsp_price != o.price ||
+          top_->ost_walk_buy_rsp_disp != o.disp) {
+        error("%s position %zu: qty %u disp %u price %llu, model qty %u disp %u price %llu", what, i,
+              top_->ost_walk_buy_rsp_qty, top_->ost_walk_buy_rsp_disp,
+              (unsigned long long)top_->ost_walk_buy_rsp_price, o.rem, o.disp, (unsigned long long)o.price);
         return;
       }
       o.handle = h;
@@ -635,6 +714,52 @@ class Bench {
       h = top_->ost_walk_buy_rsp_next;
     }
     if (!ids.empty() && last != tail) error("%s: tail %d, walk ended at %d", what, tail, last);
+  }
+
+  // The first level notice of each level after a book check carries the
+  // level as that check found it
+  void level_notice() {
+    auto key = std::make_tuple(int(top_->lvl_change_instrument), int(top_->lvl_change_side),
+                               int(top_->lvl_change_tick));
+    level_notices_++;
+    if (level_noticed_.count(key)) return;
+    level_noticed_.insert(key);
+    auto it = level_snapshot_.find(key);
+    bool found = it != level_snapshot_.end();
+    uint64_t qty = found ? it->second : 0;
+    if (bool(top_->lvl_change_found) != found || uint64_t(top_->lvl_change_qty) != qty)
+      error("level notice %d/%d/%d: found %d qty %llu, the last book check had found %d qty %llu",
+            std::get<0>(key), std::get<1>(key), std::get<2>(key), int(top_->lvl_change_found),
+            (unsigned long long)top_->lvl_change_qty, found, (unsigned long long)qty);
+  }
+  std::map<std::tuple<int, int, int>, uint64_t> level_state() {
+    std::map<std::tuple<int, int, int>, uint64_t> now;
+    for (auto& [k, q] : model_.levels()) now[k] = model_.queue_total(q);
+    return now;
+  }
+  void level_snapshot() {
+    auto now = level_state();
+    // Every level that changed since the last check was announced
+    std::set<std::tuple<int, int, int>> keys;
+    for (auto& [k, v] : now) keys.insert(k);
+    for (auto& [k, v] : level_snapshot_) keys.insert(k);
+    for (auto& k : keys) {
+      auto a = level_snapshot_.find(k), b = now.find(k);
+      bool same = (a == level_snapshot_.end()) == (b == now.end()) && (a == level_snapshot_.end() || a->second == b->second);
+      if (!same && !level_noticed_.count(k))
+        error("level %d/%d/%d changed without a notice", std::get<0>(k), std::get<1>(k), std::get<2>(k));
+    }
+    level_snapshot_ = now;
+    level_noticed_.clear();
+  }
+  void check_versions() {
+    for (int instr = 0; instr < GEOM.instruments; instr++) {
+      top_->ver_instrument = instr;
+      idle_step();
+      if (top_->ver_version != (model_.version(instr) & 0xFFFF) || top_->ver_epoch != (model_.epoch(instr) & 0xFF))
+        error("instrument %d version %u epoch %u, model %u and %u", instr, top_->ver_version, top_->ver_epoch,
+              model_.version(instr) & 0xFFFF, model_.epoch(instr) & 0xFF);
+    }
   }
 
   // Fence, then compare every table the engine keeps with the model
@@ -742,6 +867,8 @@ class Bench {
       error("order-ID stash %d, model %d", top_->oid_stash_used, model_.oid_stash_used());
     if (top_->lvl_stash_used != model_.lvl_stash_used())
       error("level stash %d, model %d", top_->lvl_stash_used, model_.lvl_stash_used());
+    level_snapshot();
+    check_versions();
     std::printf("  book check %s: %d orders, %d levels, %s\n", name, model_.orders_live(),
                 model_.levels_live(), errors_ == before ? "match" : "MISMATCH");
   }
@@ -809,6 +936,9 @@ class Bench {
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
   uint32_t seq_ = 0;
+  uint64_t ind_published_ = 0, ind_dropped_ = 0, level_notices_ = 0;
+  std::map<std::tuple<int, int, int>, uint64_t> level_snapshot_;
+  std::set<std::tuple<int, int, int>> level_noticed_;
 };
 
 // -------------------------------------------------------------------- tests
@@ -1079,6 +1209,368 @@ static void test_dr03(Bench& b) {
   b.end("dr03_fill_level_removal");
 }
 
+
+// Orders of one instrument in the model, by client order ID
+static const Order& order_of(Bench& b, int session, uint64_t coid) {
+  const Order* o = b.model_.find_key(session, coid);
+  if (!o) throw std::runtime_error("test: order not live in the model");
+  return *o;
+}
+
+static void test_modify_basic(Bench& b) {
+  b.begin("modify_places");
+  std::printf("  modify: kept places, moves between levels and queues, rejects\n");
+  fresh(b);
+  uint64_t k = 0x9000;
+  // Two levels a side, with market, through and outside queues
+  for (int side = 0; side < 2; side++) {
+    for (int i = 0; i < 4; i++) b.push_rec(b.add(3, side, 0, PLACE_IN_BAND, 1024 + (i & 1), 100 + i, 2, k++));
+    b.push_rec(b.add(3, side, 1, PLACE_MARKET, 0, 50, 2, k++));
+    b.push_rec(b.add(3, side, 1, PLACE_MARKET, 0, 51, 2, k++));
+    b.push_rec(b.add(3, side, 0, PLACE_THROUGH, 0, 60, 2, k++));
+    b.push_rec(b.add(3, side, 0, PLACE_THROUGH, 0, 61, 2, k++));
+    b.push_rec(b.add(3, side, 0, PLACE_OUTSIDE, 0, 70, 2, k++));
+  }
+  b.push_rec(b.add(3, 0, 0, PLACE_IN_BAND, 1030, 80, 2, k++));
+  b.drain();
+  b.check_book("before modifies");
+
+  // Kept places: lower quantity, same quantity with a new displayed quantity
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9000), 40, 0));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9002), 102, 34));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9004), 20, 5));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9006), 60, 0));
+  b.drain();
+  b.check_book("kept places");
+
+  // Moves: to another level, to a new level, higher quantity at the same price
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9001), PLACE_IN_BAND, 1024, 101, 0));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9009), PLACE_IN_BAND, 1027, 30, 10));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9003), 500, 0));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9005), 90, 0));
+  b.drain();
+  b.check_book("moves between levels");
+
+  // An order alone on its level: higher quantity there, then away and back
+  const Order& alone = order_of(b, 2, 0x9012);
+  b.push_rec(b.modify_keep(alone, 81, 0));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9012), PLACE_IN_BAND, 1031, 82, 0));
+  b.drain();
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9012), PLACE_IN_BAND, 1030, 83, 0));
+  b.drain();
+  b.check_book("alone on its level");
+
+  // Between the band and the through and outside queues
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9008), PLACE_THROUGH, 0, 11, 0, 1));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9007), PLACE_IN_BAND, 1026, 12, 0));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x900A), PLACE_OUTSIDE, 0, 13, 0, 2));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x900B), PLACE_THROUGH, 0, 14, 0, 2));
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9011), PLACE_IN_BAND, 1025, 15, 5));
+  b.drain();
+  b.check_book("band and special queues");
+
+  // Rejects leave everything in place
+  const Order& o = order_of(b, 2, 0x9000);
+  Op unknown = b.modify_keep(o, 10, 0);
+  unknown.coid = 0xDEAD;
+  Op other_instr = b.modify_keep(o, 10, 0);
+  other_instr.instr = 4;
+  Op other_side = b.modify_keep(o, 10, 0);
+  other_side.side ^= 1;
+  Op other_type = b.modify_keep(o, 10, 0);
+  other_type.otype = 1;
+  other_type.place = PLACE_MARKET;
+  b.push_rec(unknown);
+  b.push_rec(other_instr);
+  b.push_rec(other_side);
+  b.push_rec(other_type);
+  b.drain();
+  b.check_book("after rejected modifies");
+
+  // Modify then cancel of one key, back to back
+  b.push_rec(b.modify_to(order_of(b, 2, 0x9000), PLACE_IN_BAND, 1029, 44, 0));
+  b.push_rec(b.cancel(3, 2, 0x9000));
+  b.push_rec(b.cancel(3, 2, 0x9001));
+  b.push_rec(b.modify_keep(order_of(b, 2, 0x9003), 5, 0));
+  b.drain();
+  b.check_book("modify and cancel back to back");
+  b.end("modify_places");
+}
+
+static void test_modify_random(Bench& b) {
+  b.begin("modify_random");
+  fresh(b);
+  b.traffic(2500, 0.1, 0.2, 0.35);
+  b.check_book("after random modifies");
+  b.poke_ = true;
+  b.poke_rate_ = 0.25;
+  b.traffic(1500, 0.2, 0.2, 0.4);
+  b.check_book("after modifies beside scans and walkers");
+  b.end("modify_random");
+}
+
+static void test_modify_level_full(Bench& b) {
+  b.begin("modify_level_full");
+  std::printf("  modify: a new level counts the level it leaves, the last free level and stash entry\n");
+  fresh(b);
+  uint64_t k = 0xA000;
+  for (int i = 0; i < GEOM.levels; i++)
+    b.push_rec(b.add(i % 16, (i / 16) & 1, 0, PLACE_IN_BAND, 900 + i / 32, 10, 1, k++));
+  b.drain();
+  if (b.model_.levels_live() != GEOM.levels) b.error("model levels %d, not full", b.model_.levels_live());
+  // Every order is alone on its level: a move to a new price is refused
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA000), PLACE_IN_BAND, 1500, 11, 0));
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA001), PLACE_IN_BAND, 1501, 12, 0));
+  b.drain();
+  b.check_book("refused at the live-level limit");
+  // Moves to existing levels, to the through queue, and a kept place pass
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA000), PLACE_IN_BAND, 901, 13, 0));
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA001), PLACE_THROUGH, 0, 14, 0));
+  b.push_rec(b.modify_keep(order_of(b, 1, 0xA002), 9, 3));
+  b.drain();
+  b.check_book("moves at the live-level limit");
+  // One level free: a move of an order alone on its level takes it, and with
+  // none free the same move is refused
+  b.push_rec(b.add(2, 0, 0, PLACE_IN_BAND, 1700, 18, 1, k++));
+  b.drain();
+  std::printf("  %d of %d levels live\n", b.model_.levels_live(), GEOM.levels);
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA003), PLACE_IN_BAND, 1600, 15, 0));
+  b.drain();
+  b.push_rec(b.add(2, 0, 0, PLACE_IN_BAND, 1702, 19, 1, k++));
+  b.push_rec(b.modify_to(order_of(b, 1, 0xA004), PLACE_IN_BAND, 1601, 16, 0));
+  b.drain();
+  if (b.model_.levels_live() != GEOM.levels || !b.model_.find_key(1, 0xA003) || b.model_.find_key(1, 0xA003)->tick != 1600 ||
+      b.model_.find_key(1, 0xA004)->tick == 1601)
+    b.error("last free level case not reached");
+  b.check_book("last free level");
+
+  // Level buckets and stash full: a move needing the last stash entry, then one more
+  fresh(b);
+  std::vector<std::pair<int, int>> keys;
+  int b0 = b.model_.lvl_bucket(0, 0, 0), b1 = b.model_.lvl_bucket(1, 0, 0);
+  for (int instr = 0; instr < 16 && keys.size() < 10; instr++) {
+    for (int t = 0; t < BAND_TICKS && keys.size() < 10; t++) {
+      if (b.model_.lvl_bucket(0, instr, t) == b0 && b.model_.lvl_bucket(1, instr, t) == b1) keys.push_back({instr, t});
+    }
+  }
+  // Both sides of eight prices fill both buckets and the stash
+  for (int i = 0; i < 8; i++) {
+    b.push_rec(b.add(keys[i].first, 0, 0, PLACE_IN_BAND, keys[i].second, 10, 3, k++));
+    b.push_rec(b.add(keys[i].first, 1, 0, PLACE_IN_BAND, keys[i].second, 10, 3, k++));
+  }
+  b.drain();
+  std::printf("  level stash holds %d of 8\n", b.model_.lvl_stash_used());
+  uint64_t first = k - 16;
+  // Free one stash entry, then move two orders of other buckets onto colliding prices
+  const Order& stashed = *b.model_.find_key(3, first + 15);
+  b.push_rec(b.cancel(stashed.instr, 3, first + 15));
+  uint64_t mover[2];
+  for (int m = 0; m < 2; m++) {
+    int instr = keys[8 + m].first, t = 100;
+    while (b.model_.lvl_bucket(0, instr, t) == b0 || b.model_.lvl_bucket(1, instr, t) == b1) t++;
+    mover[m] = k;
+    b.push_rec(b.add(instr, 0, 0, PLACE_IN_BAND, t, 20, 3, k++));
+  }
+  b.drain();
+  b.check_book("one stash entry free");
+  int stash_before = b.model_.lvl_stash_used();
+  b.push_rec(b.modify_to(order_of(b, 3, mover[0]), PLACE_IN_BAND, keys[8].second, 21, 0));
+  b.push_rec(b.modify_to(order_of(b, 3, mover[1]), PLACE_IN_BAND, keys[9].second, 22, 0));
+  b.drain();
+  std::printf("  level stash %d, then %d\n", stash_before, b.model_.lvl_stash_used());
+  if (stash_before != 7 || b.model_.lvl_stash_used() != 8 || order_of(b, 3, mover[1]).tick == keys[9].second)
+    b.error("last stash entry case not reached");
+  b.check_book("modifies for the last stash entry");
+  b.end("modify_level_full");
+}
+
+// A walker reads the order a modify moves, and the order ahead of it, while
+// the modify commits; every read sees the book before or after the modify
+static void test_modify_walker(Bench& b) {
+  b.begin("modify_walker");
+  fresh(b);
+  uint64_t k = 0xB000;
+  for (int i = 0; i < 6; i++) b.push_rec(b.add(5, 0, 0, PLACE_IN_BAND, 1020, 10 + i, 4, k++));
+  b.push_rec(b.add(5, 0, 0, PLACE_IN_BAND, 1021, 30, 4, k++));
+  b.drain();
+  b.check_book("before");
+  int moved = 0, kept = 0, reads = 0;
+  for (int round = 0; round < 40; round++) {
+    const auto& q = b.model_.levels().at({5, 0, 1020});
+    if (q.size() < 3) break;
+    const Order& target = b.model_.orders().at(q[1]);
+    const Order& ahead = b.model_.orders().at(q[0]);
+    int th = target.handle, ah = ahead.handle;
+    if (th < 0 || ah < 0) {
+      b.check_book("handles");
+      continue;
+    }
+    struct View {
+      uint32_t qty;
+      uint64_t price;
+      bool next_valid;
+      int next;
+    };
+    View before{target.rem, target.price, true, b.model_.orders().at(q[2]).handle};
+    bool move = round % 2 == 0;
+    Op op = move ? b.modify_to(target, PLACE_IN_BAND, 1020 + (round % 4 == 0 ? 1 : 0), target.rem + 7, 0)
+                 : b.modify_keep(target, target.rem - 1, 0);
+    int tick_after = op.tick;
+    b.push_rec(op);
+    bool ahead_turn = false;
+    bool seen_after = false, seen_ahead_after = false;
+    uint64_t start = b.cycle_;
+    while (!b.idle() || b.cycle_ - start < 12) {
+      // The walker leaves the port free about one cycle in two, as allocation does
+      if (!b.top_->ost_walk_buy_req_valid && (b.rng_() & 1)) {
+        ahead_turn = !ahead_turn;
+        b.top_->ost_walk_buy_req_valid = 1;
+        b.top_->ost_walk_buy_req_handle = ahead_turn ? ah : th;
+      }
+      b.top_->clk = 0;
+      b.top_->eval();
+      bool taken = b.top_->ost_walk_buy_req_valid && b.top_->ost_walk_buy_req_ready;
+      int asked = int(b.top_->ost_walk_buy_req_handle);
+      b.step();
+      if (taken) {
+        b.top_->ost_walk_buy_req_valid = 0;
+        reads++;
+        uint32_t qty = b.top_->ost_walk_buy_rsp_qty;
+        bool next_valid = b.top_->ost_walk_buy_rsp_next_valid;
+        int next = int(b.top_->ost_walk_buy_rsp_next);
+        if (asked == th) {
+          bool is_before = qty == before.qty && next_valid == before.next_valid && next == before.next;
+          bool is_after = qty == op.qty && (move ? !next_valid || tick_after == 1020 : next == before.next);
+          if (is_before && !is_after && seen_after) b.error("walker saw the order go back before the modify");
+          if (!is_before && !is_after) b.error("walker read a torn order: qty %u next %d/%d", qty, next_valid, next);
+          if (is_after && !is_before) seen_after = true;
+        } else {
+          // The order ahead links to the moved order before, and past it after
+          bool is_before = next_valid && next == th;
+          bool is_after = move ? (next_valid && next == before.next) : is_before;
+          if (!is_before && !is_after) b.error("walker read a torn neighbour: next %d/%d", next_valid, next);
+          if (is_before && !is_after && seen_ahead_after) b.error("walker saw the neighbour go back");
+          if (is_after && !is_before) seen_ahead_after = true;
+        }
+      }
+      if (b.cycle_ - start > WATCHDOG_CYCLES) {
+        b.error("watchdog: modify beside a walker did not finish");
+        break;
+      }
+    }
+    b.top_->ost_walk_buy_req_valid = 0;
+    for (int i = 0; i < 4; i++) b.step();
+    (move ? moved : kept)++;
+    b.check_book("after modify beside a walker");
+  }
+  std::printf("  %d moves and %d kept places, %d walker reads beside them\n", moved, kept, reads);
+  if (moved < 5 || kept < 5) b.error("too few modifies beside the walker");
+  b.end("modify_walker");
+}
+
+// Export every order of one instrument in export order, icebergs with two ops
+static void test_export(Bench& b) {
+  b.begin("export");
+  fresh(b);
+  uint64_t k = 0xC000;
+  for (int i = 0; i < 60; i++) {
+    Op op = b.add(6, i & 1, i % 9 == 0, i % 7 == 3 ? PLACE_THROUGH : (i % 11 == 5 ? PLACE_OUTSIDE : PLACE_IN_BAND),
+                  1020 + i % 5, 100 + i, i % 16, k++);
+    op.disp = i % 3 == 0 ? op.qty / 4 : (i % 3 == 1 ? op.qty : 0);
+    b.push_rec(op);
+  }
+  b.traffic(200, 0.0, 0.2, 0.2);
+  b.check_book("before export");
+  // Partial fills first, so some icebergs show less than they did
+  std::deque<uint64_t> part;
+  for (auto& [key, q] : b.model_.levels()) {
+    if (std::get<0>(key) == 6 && !q.empty()) part.push_back(q.front());
+  }
+  b.fill_queue(part, OP_FILL, 1.0, 777);
+  b.drain();
+  b.check_book("after partial fills");
+  int icebergs = 0, orders = 0;
+  auto export_queue = [&](const std::deque<uint64_t>& ids) {
+    for (auto id : ids) {
+      Order& o = b.model_.orders().at(id);
+      Op op;
+      op.code = OP_EXPORT;
+      op.instr = o.instr;
+      op.side = o.side;
+      op.handle = o.handle;
+      if (o.disp != 0 && o.disp < o.rem) {
+        op.flags = EXPORT_FIRST;
+        b.push_unx(op);
+        icebergs++;
+      }
+      op.flags = 0;
+      b.push_unx(op);
+      orders++;
+    }
+  };
+  for (int s = 0; s < 2; s++) {
+    export_queue(b.model_.special(6, s, Q_MARKET));
+    export_queue(b.model_.special(6, s, Q_THROUGH));
+    std::vector<std::deque<uint64_t>> levels;
+    for (auto& [key, q] : b.model_.levels()) {
+      if (std::get<0>(key) == 6 && std::get<1>(key) == s) levels.push_back(q);
+    }
+    if (s == 0) std::reverse(levels.begin(), levels.end());
+    for (auto& q : levels) export_queue(q);
+    export_queue(b.model_.special(6, s, Q_OUTSIDE));
+  }
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  size_t first = b.grant_cycles_.size();
+  b.drain();
+  size_t ops = b.grant_cycles_.size() - first;
+  double rate = ops > 1 ? double(b.grant_cycles_.back() - b.grant_cycles_[first]) / double(ops - 1) : 0;
+  std::printf("  %d orders exported, %d icebergs, %.2f cycles per export op\n", orders, icebergs, rate);
+  if (icebergs == 0) b.error("no iceberg exported");
+  b.check_book("after export");
+  b.end("export");
+}
+
+// Indicative ops publish only while their epoch is the instrument's own
+static void test_indicative(Bench& b) {
+  b.begin("indicative_epoch");
+  fresh(b);
+  uint64_t pub = b.ind_published_, drop = b.ind_dropped_;
+  int expect_pub = 0, expect_drop = 0;
+  for (int i = 0; i < 120; i++) {
+    int instr = int(b.rng_() % 16);
+    if (b.rng_() % 3 == 0) {
+      Op st;
+      st.code = (b.rng_() & 1) ? OP_STATE : OP_UNCROSS;
+      st.instr = instr;
+      st.phase = 1;
+      b.push_unx(st);
+    }
+    Op op;
+    op.code = OP_INDICATIVE;
+    op.instr = instr;
+    op.price = b.rng_();
+    op.volume = b.rng_() & 0xFFFFFFFFFFFFull;
+    op.flags = int(b.rng_() & 0xF);
+    op.aux = b.rng_();
+    // Predict the epoch at commit: ops on the uncross input commit in order
+    int epoch = int(b.model_.epoch(instr));
+    for (auto& q : b.unx_q_) epoch += (q.instr == instr && (q.code == OP_STATE || q.code == OP_UNCROSS));
+    op.epoch = (b.rng_() % 4 == 0) ? (epoch + 1) & 0xFF : epoch & 0xFF;
+    (op.epoch == (epoch & 0xFF) ? expect_pub : expect_drop)++;
+    b.push_unx(op);
+    if (b.rng_() % 2) b.push_rec(b.random_add());
+  }
+  b.drain();
+  uint64_t got_pub = b.ind_published_ - pub, got_drop = b.ind_dropped_ - drop;
+  std::printf("  %llu published, %llu dropped\n", (unsigned long long)got_pub, (unsigned long long)got_drop);
+  if (got_pub != uint64_t(expect_pub) || got_drop != uint64_t(expect_drop))
+    b.error("indicative outcomes %llu/%llu, expected %d/%d", (unsigned long long)got_pub,
+            (unsigned long long)got_drop, expect_pub, expect_drop);
+  b.check_book("after indicatives");
+  b.end("indicative_epoch");
+}
+
 static void test_purge(Bench& b) {
   b.begin("purge");
   fresh(b);
@@ -1167,7 +1659,7 @@ static void test_rate_add_cancel(Bench& b) {
   for (auto& op : fill) op.coid = k++;
   block_rate(b, fill);
   std::printf("  store holds %d of %d orders\n", b.model_.orders_live(), GEOM.orders);
-  double add_sum = 0, cancel_sum = 0, mix_sum = 0;
+  double add_sum = 0, cancel_sum = 0, mix_sum = 0, modify_sum = 0, all_sum = 0;
   int rounds = 4;
   for (int r = 0; r < rounds; r++) {
     std::vector<Op> cancels;
@@ -1194,16 +1686,53 @@ static void test_rate_add_cancel(Bench& b) {
       }
     }
     double m = block_rate(b, mix);
-    std::printf("  round %d: adds %.2f, cancels %.2f, mixed %.2f cycles per op, store %d\n", r, a, c, m,
-                b.model_.orders_live());
+    // Modifies alone, half keeping their place and half moving
+    std::vector<Op> mods;
+    std::set<uint64_t> touched;
+    auto pick_order = [&]() -> const Order& {
+      for (;;) {
+        auto it = b.model_.orders().begin();
+        std::advance(it, long(b.rng_() % b.model_.orders().size()));
+        if (touched.insert(it->first).second) return it->second;
+      }
+    };
+    auto make_modify = [&](const Order& o, bool keep) {
+      if (keep || o.otype == 1) return b.modify_keep(o, o.rem > 1 ? o.rem - 1 : o.rem, 0);
+      int place = b.uni(b.rng_) < 0.8 ? PLACE_IN_BAND : PLACE_THROUGH;
+      return b.modify_to(o, place, 1020 + int(b.rng_() % 2), o.rem + 1, 0, int(b.rng_() % 3));
+    };
+    for (int i = 0; i < block; i++) mods.push_back(make_modify(pick_order(), i & 1));
+    double d = block_rate(b, mods);
+    // A third each of adds, cancels and modifies
+    std::vector<Op> all;
+    touched.clear();
+    for (int i = 0; i < block; i++) {
+      int kind = int(b.rng_() % 3);
+      if (kind == 0) {
+        Op op = b.random_add(16, 2);
+        op.coid = k++;
+        all.push_back(op);
+      } else {
+        const Order& o = pick_order();
+        all.push_back(kind == 1 ? b.cancel(o.instr, o.session, o.coid) : make_modify(o, b.rng_() & 1));
+      }
+    }
+    double w = block_rate(b, all);
+    std::printf("  round %d: adds %.2f, cancels %.2f, mixed %.2f, modifies %.2f, with modifies %.2f cycles per op, store %d\n",
+                r, a, c, m, d, w, b.model_.orders_live());
     add_sum += a;
     cancel_sum += c;
     mix_sum += m;
+    modify_sum += d;
+    all_sum += w;
   }
   double add_avg = add_sum / rounds, cancel_avg = cancel_sum / rounds;
-  double mix_avg = mix_sum / rounds;
+  double mix_avg = mix_sum / rounds, modify_avg = modify_sum / rounds, all_avg = all_sum / rounds;
   std::printf("  adds average %.2f, cancels average %.2f, mixed %.2f cycles (target 6)\n",
               add_avg, cancel_avg, mix_avg);
+  std::printf("  modifies average %.2f, a third each of adds, cancels and modifies %.2f cycles per record op (target 6)\n",
+              modify_avg, all_avg);
+  if (all_avg > 6.0) b.error("records with modifies average %.2f cycles, above 6", all_avg);
   if (mix_avg > 6.0) b.error("mixed adds and cancels average %.2f cycles, above 6", mix_avg);
   if (add_avg > 6.0) b.error("adds average %.2f cycles, above 6", add_avg);
   if (cancel_avg > 6.0) b.error("cancels average %.2f cycles, above 6", cancel_avg);
@@ -1346,6 +1875,8 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_reset,
+      test_modify_basic, test_modify_random, test_modify_level_full, test_modify_walker,
+      test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
   for (auto& t : tests) {
     try {
