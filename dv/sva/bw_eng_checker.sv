@@ -47,7 +47,34 @@ module bw_eng_checker #(
     input wire       writes_drained,
     input wire       alone_commit,
     input wire       alone_empties,
-    input wire       alone_cached
+    input wire       alone_cached,
+
+    // Modify, export and indicative
+    input wire                   commit_fire,
+    input wire                   unlink_fire,
+    input wire                   unlinked,
+    input wire                   walk_busy,
+    input wire                   modify_commit,
+    input wire                   modify_ok,
+    input wire                   modify_keep,
+    input wire                   modify_same_level,
+    input wire [            2:0] modify_reason_class,
+    input wire                   store_static_write,
+    input wire                   store_qty_write,
+    input wire                   store_next_write,
+    input wire                   store_prev_write,
+    input wire                   free_change,
+    input wire                   cache_change,
+    input wire [  `BW_QTY_W-1:0] modify_qty,
+    input wire [  `BW_QTY_W-1:0] order_qty_before,
+    input wire                   peek_commit,
+    input wire                   indicative_commit,
+    input wire                   indicative_match,
+    input wire                   msg_push,
+    input wire                   ind_dropped,
+    input wire                   lvl_req_fire,
+    input wire                   lvl_req_write,
+    input wire                   lvl_change_valid
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -127,6 +154,75 @@ module bw_eng_checker #(
   a_alone_empties_level :
   assert property (@(posedge clk) disable iff (!rst_n) alone_commit |-> alone_empties && !alone_cached);
 
+  // A modify that keeps its place writes only the order's quantities, never its links
+  a_modify_keep_links :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      modify_commit && modify_ok && modify_keep |->
+      !store_next_write && !store_prev_write && !store_static_write && store_qty_write);
+
+  a_modify_keep_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      modify_commit && modify_ok && modify_keep |-> modify_qty <= order_qty_before);
+
+  // A rejected modify changes nothing
+  a_modify_reject_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      modify_commit && !modify_ok |->
+      !store_next_write && !store_prev_write && !store_static_write && !store_qty_write &&
+      !level_write_push && !bitmap_write_push && !cache_change && !free_change);
+
+  // Only a moving modify unlinks, and it places its order in the very next cycle
+  // with the walkers held off in between
+  a_unlink_is_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_fire |-> modify_ok && !modify_keep && !commit_fire);
+
+  a_place_follows_unlink :
+  assert property (@(posedge clk) disable iff (!rst_n) unlink_fire |=> commit_fire && modify_commit);
+
+  a_walkers_held :
+  assert property (@(posedge clk) disable iff (!rst_n) unlinked |-> !walk_busy);
+
+  // An iceberg's first export message changes nothing
+  a_export_first_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peek_commit |->
+      !store_next_write && !store_prev_write && !store_static_write && !store_qty_write &&
+      !level_write_push && !bitmap_write_push && !cache_change && !free_change);
+
+  // An indicative gives a message exactly when its epoch matches, else a drop
+  a_indicative_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      indicative_commit |-> (msg_push == indicative_match) && (ind_dropped == !indicative_match));
+
+  a_drop_only_indicative :
+  assert property (@(posedge clk) disable iff (!rst_n) ind_dropped |-> indicative_commit);
+
+  // Every level write is announced, and nothing else is
+  a_level_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lvl_change_valid == (lvl_req_fire && lvl_req_write));
+
+  c_modify_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) modify_commit && modify_ok && modify_keep);
+
+  c_modify_move_same_level :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      modify_commit && modify_ok && !modify_keep && modify_same_level);
+
+  c_modify_move :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      modify_commit && modify_ok && !modify_keep && !modify_same_level);
+
+  c_modify_reject_change :
+  cover property (@(posedge clk) disable iff (!rst_n) modify_commit && (modify_reason_class == 3'd1));
+
+  c_modify_reject_level_full :
+  cover property (@(posedge clk) disable iff (!rst_n) modify_commit && (modify_reason_class == 3'd2));
+
+  c_export_first :
+  cover property (@(posedge clk) disable iff (!rst_n) peek_commit);
+
   c_alone_removal :
   cover property (@(posedge clk) disable iff (!rst_n) alone_commit);
 
@@ -159,9 +255,9 @@ bind bw_eng bw_eng_checker #(
     .free_ready        (u_ost.free_ready),
     .free_available    (u_ost.free_available),
     .lvl_rsp_valid     (u_ost.lvl_rsp_valid),
-    .lvl_wait          (u_ost.level_count_reg != 2'd0),
+    .lvl_wait          (u_ost.level_waiting),
     .agg_rsp_valid     (u_ost.agg_rsp_valid),
-    .agg_wait          (u_ost.totals_wait_reg),
+    .agg_wait          (u_ost.u_cache.totals_wait_reg),
     .fill_commit       (u_ost.commit_fire && u_ost.op_is_fill && u_ost.remove_ok),
     .fill_qty          (u_ost.op_fill_qty),
     .order_remaining   (u_ost.order_remaining_now),
@@ -176,5 +272,32 @@ bind bw_eng bw_eng_checker #(
     .writes_drained    (u_ost.writes_drained),
     .alone_commit      (u_ost.commit_fire && u_ost.remove_ok && u_ost.rem_alone),
     .alone_empties     (u_ost.remove_level_empty),
-    .alone_cached      (u_ost.alone_cached)
+    .alone_cached      (u_ost.alone_cached),
+    .commit_fire       (u_ost.commit_fire),
+    .unlink_fire       (u_ost.unlink_fire),
+    .unlinked          (u_ost.unlinked_reg),
+    .walk_busy         (u_ost.walk_any),
+    .modify_commit     (u_ost.commit_fire && u_ost.op_is_modify),
+    .modify_ok         (u_ost.mod_ok),
+    .modify_keep       (u_ost.mod_keep_reg),
+    .modify_same_level (u_ost.mod_same_level_reg),
+    .modify_reason_class(
+        (u_ost.mod_reason == `BW_RSN_MODIFY_CHANGE) ? 3'd1 :
+        ((u_ost.mod_reason == `BW_RSN_LEVEL_TABLE_FULL) ? 3'd2 : 3'd0)),
+    .store_static_write(u_ost.static_write),
+    .store_qty_write   (u_ost.qty_we),
+    .store_next_write  (u_ost.next_we),
+    .store_prev_write  (u_ost.prev_we),
+    .free_change       (u_ost.free_take || u_ost.free_give),
+    .cache_change      (u_ost.remove_to_cache || u_ost.remove_totals || u_ost.place_totals),
+    .modify_qty        (u_ost.op_qty),
+    .order_qty_before  (u_ost.order_remaining_now),
+    .peek_commit       (u_ost.commit_fire && u_ost.op_is_peek),
+    .indicative_commit (u_ost.commit_fire && u_ost.op_is_indicative),
+    .indicative_match  (u_ost.epoch_match),
+    .msg_push          (u_ost.commit_fire && u_ost.msg_valid),
+    .ind_dropped       (ind_dropped),
+    .lvl_req_fire      (u_ost.lvl_req_valid && u_ost.lvl_req_ready),
+    .lvl_req_write     (u_ost.lvl_req_cmd == `BW_LVLREQ_WRITE),
+    .lvl_change_valid  (lvl_change_valid)
 );

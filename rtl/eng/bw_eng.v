@@ -127,6 +127,7 @@ module bw_eng #(
     input wire [`BW_INSTR_W-1:0] ver_instrument,
     output wire [`BW_BOOK_VER_W-1:0] ver_version,
     output wire [`BW_EPOCH_W-1:0] ver_epoch,
+    output wire ver_settled,
 
     // Indicative ops that published or were dropped
     output wire ind_published,
@@ -333,6 +334,7 @@ module bw_eng #(
       .ver_instrument(ver_instrument),
       .ver_version(ver_version),
       .ver_epoch(ver_epoch),
+      .ver_settled(ver_settled),
       .ind_published(ind_published),
       .ind_published_instrument(ind_published_instrument),
       .ind_dropped(ind_dropped),

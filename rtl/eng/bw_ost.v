@@ -38,12 +38,12 @@ module bw_ost #(
     // Level table
     output wire                       lvl_req_valid,
     input  wire                       lvl_req_ready,
-    output reg  [                1:0] lvl_req_cmd,
-    output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
-    output reg  [     `BW_TICK_W-1:0] lvl_req_tick,
-    output reg  [  `BW_LVL_LOC_W-1:0] lvl_req_location,
-    output reg  [`BW_LVL_ENTRY_W-1:0] lvl_req_entry,
-    output reg                        lvl_req_create,
+    output wire [                1:0] lvl_req_cmd,
+    output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
+    output wire [     `BW_TICK_W-1:0] lvl_req_tick,
+    output wire [  `BW_LVL_LOC_W-1:0] lvl_req_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] lvl_req_entry,
+    output wire                       lvl_req_create,
     input  wire                       lvl_rsp_valid,
     input  wire                       lvl_rsp_buy_found,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_buy_location,
@@ -66,10 +66,10 @@ module bw_ost #(
     // Queues and totals
     output wire                       agg_req_valid,
     input  wire                       agg_req_ready,
-    output reg                        agg_req_write,
-    output reg  [    `BW_INSTR_W-1:0] agg_req_instrument,
-    output reg                        agg_req_side,
-    output reg  [`BW_AGG_ENTRY_W-1:0] agg_req_entry,
+    output wire                       agg_req_write,
+    output wire [    `BW_INSTR_W-1:0] agg_req_instrument,
+    output wire                       agg_req_side,
+    output wire [`BW_AGG_ENTRY_W-1:0] agg_req_entry,
     input  wire                       agg_rsp_valid,
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry,
 
@@ -101,9 +101,10 @@ module bw_ost #(
     output wire [`BW_COMMIT_W-1:0] commit_data,
 
     // Book version and phase epoch
-    input  wire [  `BW_INSTR_W-1:0] ver_instrument,
+    input  wire [   `BW_INSTR_W-1:0] ver_instrument,
     output wire [`BW_BOOK_VER_W-1:0] ver_version,
     output wire [   `BW_EPOCH_W-1:0] ver_epoch,
+    output wire                      ver_settled,
 
     // Indicative outcomes
     output wire                   ind_published,
@@ -116,8 +117,8 @@ module bw_ost #(
     output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
     output wire                   lvl_change_side,
     output wire [ `BW_TICK_W-1:0] lvl_change_tick,
-    output reg                    lvl_change_found,
-    output reg  [  `BW_SUM_W-1:0] lvl_change_qty,
+    output wire                   lvl_change_found,
+    output wire [  `BW_SUM_W-1:0] lvl_change_qty,
 
     output wire [15:0] orders_live,
     output wire [15:0] free_handles,
@@ -137,7 +138,6 @@ module bw_ost #(
   localparam [2:0] S_COMMIT = 3'd4;
 
   localparam integer LIVE_W = 16;
-  localparam integer TAG_COUNT_W = 2;
   localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
   localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
 
@@ -180,53 +180,12 @@ module bw_ost #(
   reg [`BW_HANDLE_W-1:0] key_handle_reg;
   reg [`BW_OID_LOC_W-1:0] key_location_reg;
 
-  // Requests still to send
-  reg level_wb_todo_reg;
-  reg level_read_todo_reg;
-  reg level_probe_todo_reg;
-  reg totals_wb_todo_reg;
-  reg totals_read_todo_reg;
+  // Where the pending requests point
   reg delete_todo_reg;
   reg pending_side_reg;
   reg [`BW_INSTR_W-1:0] pending_instr_reg;
   reg [`BW_LVL_LOC_W-1:0] pending_location_reg;
   reg [`BW_OID_LOC_W-1:0] delete_location_reg;
-  reg totals_wait_reg;
-
-  // Level reads and probes in flight, oldest in bit 0, set for a probe
-  reg [TAG_COUNT_W-1:0] level_count_reg;
-  reg [1:0] level_tag_reg;
-
-  // Probe result
-  reg probe_buy_found_reg;
-  reg [`BW_LVL_LOC_W-1:0] probe_buy_location_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] probe_buy_entry_reg;
-  reg probe_sell_found_reg;
-  reg [`BW_LVL_LOC_W-1:0] probe_sell_location_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] probe_sell_entry_reg;
-  reg probe_free_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] probe_free_location_reg;
-
-  // Level and totals cache, one entry per side, with the level as the table holds it
-  reg [1:0] level_valid_reg;
-  reg [1:0] level_dirty_reg;
-  reg [`BW_LVL_LOC_W-1:0] level_location_reg[0:1];
-  reg [`BW_LVL_ENTRY_W-1:0] level_entry_reg[0:1];
-  reg [1:0] level_table_found_reg;
-  reg [`BW_SUM_W-1:0] level_table_qty_reg[0:1];
-  reg [1:0] totals_valid_reg;
-  reg [1:0] totals_dirty_reg;
-  reg [`BW_INSTR_W-1:0] totals_instr_reg[0:1];
-  reg [`BW_AGG_ENTRY_W-1:0] totals_entry_reg[0:1];
-
-  // Replaced cache entries waiting for their write-back
-  reg [`BW_LVL_LOC_W-1:0] victim_level_location_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg;
-  reg victim_table_found_reg;
-  reg [`BW_SUM_W-1:0] victim_table_qty_reg;
-  reg [`BW_INSTR_W-1:0] victim_totals_instr_reg;
-  reg victim_totals_side_reg;
-  reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
 
   // Deferred link of the old tail
   reg link_pending_reg;
@@ -486,16 +445,28 @@ module bw_ost #(
       .free_count (free_handles)
   );
 
-  // Level responses are used in the cycle they arrive, the captured copy after
-  wire level_rsp_probe = level_tag_reg[0];
-  wire probe_arriving = lvl_rsp_valid && level_rsp_probe;
-  wire read_arriving = lvl_rsp_valid && !level_rsp_probe;
-  wire probe_buy_found = probe_arriving ? lvl_rsp_buy_found : probe_buy_found_reg;
-  wire [`BW_LVL_LOC_W-1:0] probe_buy_location = probe_arriving ? lvl_rsp_buy_location : probe_buy_location_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry = probe_arriving ? lvl_rsp_buy_entry : probe_buy_entry_reg;
-  wire probe_sell_found = probe_arriving ? lvl_rsp_sell_found : probe_sell_found_reg;
-  wire [`BW_LVL_LOC_W-1:0] probe_sell_location = probe_arriving ? lvl_rsp_sell_location : probe_sell_location_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry = probe_arriving ? lvl_rsp_sell_entry : probe_sell_entry_reg;
+  // Cache and probe views
+  wire cache_flushing;
+  wire cache_clean;
+  wire cache_busy_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checker expects a level response only while one is in flight
+  wire level_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire order_level_cached;
+  wire [`BW_LVL_ENTRY_W-1:0] order_level_entry;
+  wire order_totals_hit;
+  wire [`BW_AGG_ENTRY_W-1:0] order_totals_entry;
+  wire op_totals_hit;
+  wire [`BW_AGG_ENTRY_W-1:0] op_totals_entry;
+  wire probe_buy_found;
+  wire [`BW_LVL_LOC_W-1:0] probe_buy_location;
+  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry;
+  wire probe_sell_found;
+  wire [`BW_LVL_LOC_W-1:0] probe_sell_location;
+  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry;
+  wire probe_free_valid;
+  wire [`BW_LVL_LOC_W-1:0] probe_free_location;
   wire probe_side_found = op_side ? probe_sell_found : probe_buy_found;
   wire [`BW_LVL_ENTRY_W-1:0] probe_side_entry = op_side ? probe_sell_entry : probe_buy_entry;
 
@@ -503,8 +474,6 @@ module bw_ost #(
 
   wire key_found_now = key_have_reg ? key_found_reg : lookup_found;
   wire key_full_now = key_have_reg ? key_full_reg : lookup_full;
-  wire [`BW_AGG_ENTRY_W-1:0] add_totals = (agg_rsp_valid && (pending_side_reg == op_side)) ? agg_rsp_entry :
-      totals_entry_reg[op_side];
   // The second cycle of a move to the same level appends to the level it left
   wire mod_chain = op_is_modify && mod_same_level_reg && unlinked_reg;
   wire [`BW_REASON_W-1:0] add_reason;
@@ -532,9 +501,9 @@ module bw_ost #(
       .sell_found    (probe_sell_found),
       .sell_location (probe_sell_location),
       .sell_entry    ((mod_chain && op_side) ? mod_level_reg : probe_sell_entry),
-      .free_valid    (probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg),
-      .free_location (probe_arriving ? lvl_rsp_free_location : probe_free_location_reg),
-      .totals        (add_totals),
+      .free_valid    (probe_free_valid),
+      .free_location (probe_free_location),
+      .totals        (op_totals_entry),
       .reason        (add_reason),
       .owed          (add_owes),
       .in_band       (add_in_band),
@@ -556,7 +525,7 @@ module bw_ost #(
   wire op_is_fill_like = op_is_fill || op_is_free;
   wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
   wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
-  wire alone_cached = level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location);
+  wire alone_cached = order_level_cached;
   wire rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known_reg &&
       !order_prev_valid_now && !order_next_valid_now && !alone_cached;
   reg [`BW_LVL_ENTRY_W-1:0] alone_level;
@@ -574,10 +543,7 @@ module bw_ost #(
 
   // A modify that stays on its level finds that level in its probe
   wire mod_from_probe = op_is_modify && mod_same_level_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level : (mod_from_probe ? probe_side_entry :
-      ((read_arriving && (pending_side_reg == order_side_now)) ? lvl_rsp_read_entry : level_entry_reg[order_side_now]));
-  wire [`BW_AGG_ENTRY_W-1:0] rem_totals = (agg_rsp_valid && (pending_side_reg == order_side_now)) ? agg_rsp_entry :
-      totals_entry_reg[order_side_now];
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level : (mod_from_probe ? probe_side_entry : order_level_entry);
   wire rem_in_band;
   wire [`BW_QTY_W-1:0] rem_amount;
   wire rem_complete;
@@ -602,7 +568,7 @@ module bw_ost #(
       .prev_valid    (rem_prev_valid),
       .prev          (order_prev_now),
       .level         (rem_level),
-      .totals        (rem_totals),
+      .totals        (order_totals_entry),
       .in_band       (rem_in_band),
       .amount        (rem_amount),
       .complete      (rem_complete),
@@ -620,32 +586,18 @@ module bw_ost #(
   wire mod_same_level_now = rem_in_band && add_in_band && (order_tick_now == op_tick);
 
   // Cache hits for the order just read
-  wire rem_level_hit = !rem_in_band || rem_alone || (op_is_modify && mod_same_level_now) ||
-      (level_valid_reg[order_side_now] && (level_location_reg[order_side_now] == order_level_location));
-  wire rem_totals_hit = totals_valid_reg[order_side_now] && (totals_instr_reg[order_side_now] == order_instr_now);
+  wire rem_level_hit = !rem_in_band || rem_alone || (op_is_modify && mod_same_level_now) || order_level_cached;
+  wire rem_totals_hit = order_totals_hit;
   wire rem_deletes = rem_complete;
   wire rem_instr_bad = (op_is_cancel || op_is_modify) && (order_instr_now != op_instr);
 
   // Add and modify need their side's totals entry
-  wire add_totals_hit = totals_valid_reg[op_side] && (totals_instr_reg[op_side] == op_instr);
+  wire add_totals_hit = op_totals_hit;
   wire op_places = op_is_add || op_is_modify;
 
   // Per-state decisions
 
-  // An add or modify flushes a cached level only when it is removed or is the
-  // op's own price, because only those change what its probe returns
-  reg [1:0] level_drop;
-  integer side;
-  always @(*) begin
-    for (side = 0; side < 2; side = side + 1) begin
-      level_drop[side] = !level_entry_reg[side][`BW_LVL_VALID] ||
-          ((level_entry_reg[side][`BW_LVL_INSTR] == op_instr) && (level_entry_reg[side][`BW_LVL_TICK] == op_tick));
-    end
-  end
   wire probe_first = op_places && add_in_band && !issued_reg;
-  wire [1:0] flush_level_mask = op_is_notice ? level_dirty_reg : (probe_first ? (level_dirty_reg & level_drop) : 2'b00);
-  wire flush_level = (flush_level_mask != 2'b00);
-  wire flush_totals = op_is_notice && (totals_dirty_reg != 2'b00);
   wire in_issue = (state_reg == S_ISSUE);
   wire in_read = (state_reg == S_READ);
   // A notice waits for the queued level and bitmap writes, because its
@@ -653,7 +605,7 @@ module bw_ost #(
   wire level_write_valid;
   wire bitmap_write_valid;
   wire writes_drained = !level_write_valid && !bitmap_write_valid;
-  wire issue_go = in_issue && !flush_level && !flush_totals && (!op_is_notice || writes_drained);
+  wire issue_go = in_issue && !cache_flushing && (!op_is_notice || writes_drained);
   wire issue_first = issue_go && !issued_reg;
 
   // Store reads wait for walkers, location notices, the deferred link and
@@ -674,17 +626,9 @@ module bw_ost #(
   wire take_ok = read_ok && !op_is_peek;
   wire take_totals = take_ok && !op_is_modify;
   wire new_level_read = take_ok && !rem_level_hit;
-  wire new_level_wb = new_level_read && level_valid_reg[order_side_now] && level_dirty_reg[order_side_now];
   wire new_totals_read = (take_totals && !rem_totals_hit) || new_totals_for_add;
-  wire new_totals_wb = new_totals_read && (take_totals ? (totals_valid_reg[order_side_now] && totals_dirty_reg[order_side_now]) :
-      (totals_valid_reg[op_side] && totals_dirty_reg[op_side]));
   wire new_delete = take_ok && op_is_remove && rem_deletes;
 
-  wire want_level_wb = level_wb_todo_reg || new_level_wb;
-  wire want_level_read = level_read_todo_reg || new_level_read;
-  wire want_level_probe = level_probe_todo_reg || new_level_probe;
-  wire want_totals_wb = totals_wb_todo_reg || new_totals_wb;
-  wire want_totals_read = totals_read_todo_reg || new_totals_read;
   wire want_delete = delete_todo_reg || new_delete;
   // A modify's totals read was sent for its own instrument and side at issue
   wire read_sets_pending = in_read && !op_is_modify;
@@ -703,84 +647,6 @@ module bw_ost #(
   wire prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
       !rem_is_head;
   assign prev_read = key_read || fill_read || prev_go || chain_prev;
-
-  // Level port: queued write, flush, read, write-back, probe
-
-  wire level_write_create;
-  wire [`BW_LVL_LOC_W-1:0] level_write_location;
-  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
-  wire level_write_found;
-  wire [`BW_SUM_W-1:0] level_write_qty;
-  wire flush_level_side = !flush_level_mask[0];
-  wire level_from_queue = level_write_valid;
-  wire level_from_flush = !level_from_queue && in_issue && flush_level;
-  wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
-  wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
-  wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb && want_level_probe;
-  assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read || level_from_probe;
-  wire level_fire = lvl_req_valid && lvl_req_ready;
-  wire level_issue = level_fire && (level_from_read || level_from_probe);
-
-  always @(*) begin
-    lvl_req_cmd        = `BW_LVLREQ_WRITE;
-    lvl_req_instrument = op_instr;
-    lvl_req_tick       = op_tick;
-    lvl_req_location   = level_write_location;
-    lvl_req_entry      = level_write_entry;
-    lvl_req_create     = 1'b0;
-    lvl_change_found   = level_write_found;
-    lvl_change_qty     = level_write_qty;
-    if (level_from_queue) begin
-      lvl_req_create = level_write_create;
-    end else if (level_from_flush) begin
-      lvl_req_location = level_location_reg[flush_level_side];
-      lvl_req_entry    = level_entry_reg[flush_level_side];
-      lvl_change_found = level_table_found_reg[flush_level_side];
-      lvl_change_qty   = level_table_qty_reg[flush_level_side];
-    end else if (level_from_wb) begin
-      lvl_req_location = victim_level_location_reg;
-      lvl_req_entry    = victim_level_entry_reg;
-      lvl_change_found = victim_table_found_reg;
-      lvl_change_qty   = victim_table_qty_reg;
-    end else if (level_from_read) begin
-      lvl_req_cmd      = `BW_LVLREQ_READ;
-      lvl_req_location = want_location;
-    end else if (level_from_probe) begin
-      lvl_req_cmd = `BW_LVLREQ_PROBE;
-    end
-    if (!lvl_change_found) lvl_change_qty = {`BW_SUM_W{1'b0}};
-  end
-
-  // Every level write is announced as the table takes it
-  assign lvl_change_valid = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
-  assign lvl_change_instrument = lvl_req_entry[`BW_LVL_INSTR];
-  assign lvl_change_side = lvl_req_entry[`BW_LVL_SIDE];
-  assign lvl_change_tick = lvl_req_entry[`BW_LVL_TICK];
-
-  // Totals port: flush, read, write-back
-
-  wire flush_totals_side = !totals_dirty_reg[0];
-  wire totals_from_flush = in_issue && flush_totals;
-  wire totals_from_read = !totals_from_flush && want_totals_read;
-  wire totals_from_wb = !totals_from_flush && !want_totals_read && want_totals_wb;
-  assign agg_req_valid = totals_from_flush || totals_from_wb || totals_from_read;
-  wire totals_fire = agg_req_valid && agg_req_ready;
-
-  always @(*) begin
-    agg_req_write      = `BW_AGGREQ_WRITE;
-    agg_req_instrument = totals_instr_reg[flush_totals_side];
-    agg_req_side       = flush_totals_side;
-    agg_req_entry      = totals_entry_reg[flush_totals_side];
-    if (totals_from_wb) begin
-      agg_req_instrument = victim_totals_instr_reg;
-      agg_req_side       = victim_totals_side_reg;
-      agg_req_entry      = victim_totals_entry_reg;
-    end else if (totals_from_read) begin
-      agg_req_write      = `BW_AGGREQ_READ;
-      agg_req_instrument = want_instr;
-      agg_req_side       = want_side;
-    end
-  end
 
   // Commit
 
@@ -919,63 +785,22 @@ module bw_ost #(
 
   // Sequencer state
 
-  wire probe_capture = probe_arriving;
-  wire read_capture = read_arriving;
-  wire level_wb_todo_next = want_level_wb && !(level_from_wb && lvl_req_ready);
-  wire level_read_todo_next = want_level_read && !(level_from_read && lvl_req_ready);
-  wire level_probe_todo_next = want_level_probe && !(level_from_probe && lvl_req_ready);
-  wire totals_wb_todo_next = want_totals_wb && !(totals_from_wb && agg_req_ready);
-  wire totals_read_todo_next = want_totals_read && !(totals_from_read && agg_req_ready);
   wire delete_todo_next = want_delete && !delete_fire;
-  wire [TAG_COUNT_W-1:0] level_count_next = level_count_reg + {{(TAG_COUNT_W - 1) {1'b0}}, level_issue} -
-      {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid};
-  wire totals_wait_next = (totals_wait_reg && !agg_rsp_valid) || (totals_fire && totals_from_read);
   wire key_have_next = key_have_reg || lookup_take;
-  assign wait_done = !level_wb_todo_next && !level_read_todo_next && !level_probe_todo_next && !totals_wb_todo_next &&
-      !totals_read_todo_next && !delete_todo_next && (level_count_next == {TAG_COUNT_W{1'b0}}) &&
-      !totals_wait_next && (!op_by_key || key_have_next);
-
-  // Response tags: shift out the answered one, place the new one behind the rest
-  reg [1:0] level_tag_next;
-  always @(*) begin
-    level_tag_next = lvl_rsp_valid ? {1'b0, level_tag_reg[1]} : level_tag_reg;
-    if (level_issue) begin
-      if ((level_count_reg - {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid}) == {TAG_COUNT_W{1'b0}}) begin
-        level_tag_next[0] = level_from_probe;
-      end else begin
-        level_tag_next[1] = level_from_probe;
-      end
-    end
-  end
+  assign wait_done = !cache_busy_next && !delete_todo_next && (!op_by_key || key_have_next);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg            <= S_IDLE;
-      prev_known_reg       <= 1'b0;
-      oid_pending_reg      <= 1'b0;
-      reject_reason_reg    <= `BW_RSN_NONE;
-      key_have_reg         <= 1'b0;
-      issued_reg           <= 1'b0;
-      unlinked_reg         <= 1'b0;
-      level_wb_todo_reg    <= 1'b0;
-      level_read_todo_reg  <= 1'b0;
-      level_probe_todo_reg <= 1'b0;
-      totals_wb_todo_reg   <= 1'b0;
-      totals_read_todo_reg <= 1'b0;
-      delete_todo_reg      <= 1'b0;
-      level_count_reg      <= {TAG_COUNT_W{1'b0}};
-      level_tag_reg        <= 2'b00;
-      totals_wait_reg      <= 1'b0;
+      state_reg         <= S_IDLE;
+      prev_known_reg    <= 1'b0;
+      oid_pending_reg   <= 1'b0;
+      reject_reason_reg <= `BW_RSN_NONE;
+      key_have_reg      <= 1'b0;
+      issued_reg        <= 1'b0;
+      unlinked_reg      <= 1'b0;
+      delete_todo_reg   <= 1'b0;
     end else begin
-      level_wb_todo_reg <= level_wb_todo_next;
-      level_read_todo_reg <= level_read_todo_next;
-      level_probe_todo_reg <= level_probe_todo_next;
-      totals_wb_todo_reg <= totals_wb_todo_next;
-      totals_read_todo_reg <= totals_read_todo_next;
       delete_todo_reg <= delete_todo_next;
-      level_count_reg <= level_count_next;
-      level_tag_reg <= level_tag_next;
-      totals_wait_reg <= totals_wait_next;
       if (lookup_take) key_have_reg <= 1'b1;
       if (issue_go) issued_reg <= 1'b1;
       if (unlink_fire) unlinked_reg <= 1'b1;
@@ -1072,92 +897,11 @@ module bw_ost #(
     end
   end
 
-  // Probe results
-  always @(posedge clk) begin
-    if (probe_capture) begin
-      probe_buy_found_reg     <= lvl_rsp_buy_found;
-      probe_buy_location_reg  <= lvl_rsp_buy_location;
-      probe_buy_entry_reg     <= lvl_rsp_buy_entry;
-      probe_sell_found_reg    <= lvl_rsp_sell_found;
-      probe_sell_location_reg <= lvl_rsp_sell_location;
-      probe_sell_entry_reg    <= lvl_rsp_sell_entry;
-      probe_free_valid_reg    <= lvl_rsp_free_valid;
-      probe_free_location_reg <= lvl_rsp_free_location;
-    end
-  end
-
-  // Caches
-
-  wire order_cache_side = order_side_now;
+  // Committed changes to the caches
   wire remove_to_cache = (commit_fire && remove_ok && rem_in_band && !rem_alone) ||
       (unlink_fire && rem_in_band && !mod_same_level_reg);
   wire remove_totals = (commit_fire && (remove_ok || mod_keep_ok)) || unlink_fire;
   wire place_totals = commit_fire && (add_ok || mod_move_ok);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      level_valid_reg  <= 2'b00;
-      level_dirty_reg  <= 2'b00;
-      totals_valid_reg <= 2'b00;
-      totals_dirty_reg <= 2'b00;
-    end else begin
-      // Write-backs leave the entry clean
-      if (level_fire && level_from_flush) level_dirty_reg[flush_level_side] <= 1'b0;
-      if (totals_fire && totals_from_flush) totals_dirty_reg[flush_totals_side] <= 1'b0;
-
-      // A replaced entry moves to the victim buffer until written back
-      if (new_level_wb) level_dirty_reg[order_side_now] <= 1'b0;
-      if (new_totals_wb) totals_dirty_reg[want_side] <= 1'b0;
-
-      // Reads fill the entry of their side
-      if (read_capture) level_valid_reg[pending_side_reg] <= 1'b1;
-      if (agg_rsp_valid) totals_valid_reg[pending_side_reg] <= 1'b1;
-
-      // Flushed entries are dropped
-      if (issue_go && op_is_notice) begin
-        level_valid_reg  <= 2'b00;
-        totals_valid_reg <= 2'b00;
-      end else if (issue_first && op_places && add_in_band) begin
-        level_valid_reg <= level_valid_reg & ~level_drop;
-      end
-
-      // Committed changes stay in the cache until written back
-      if (place_totals) totals_dirty_reg[op_side] <= 1'b1;
-      if (remove_totals) totals_dirty_reg[order_cache_side] <= 1'b1;
-      if (remove_to_cache) level_dirty_reg[order_cache_side] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (new_level_wb) begin
-      victim_level_location_reg <= level_location_reg[order_side_now];
-      victim_level_entry_reg    <= level_entry_reg[order_side_now];
-      victim_table_found_reg    <= level_table_found_reg[order_side_now];
-      victim_table_qty_reg      <= level_table_qty_reg[order_side_now];
-    end
-    if (new_totals_wb) begin
-      victim_totals_instr_reg <= totals_instr_reg[want_side];
-      victim_totals_side_reg  <= want_side;
-      victim_totals_entry_reg <= totals_entry_reg[want_side];
-    end
-    if (read_capture) begin
-      level_entry_reg[pending_side_reg]       <= lvl_rsp_read_entry;
-      level_location_reg[pending_side_reg]    <= pending_location_reg;
-      level_table_found_reg[pending_side_reg] <= 1'b1;
-      level_table_qty_reg[pending_side_reg]   <= lvl_rsp_read_entry[`BW_LVL_QTY];
-    end
-    if (level_fire && level_from_flush) begin
-      level_table_found_reg[flush_level_side] <= level_entry_reg[flush_level_side][`BW_LVL_VALID];
-      level_table_qty_reg[flush_level_side]   <= level_entry_reg[flush_level_side][`BW_LVL_QTY];
-    end
-    if (agg_rsp_valid) begin
-      totals_entry_reg[pending_side_reg] <= agg_rsp_entry;
-      totals_instr_reg[pending_side_reg] <= pending_instr_reg;
-    end
-    if (place_totals) totals_entry_reg[op_side] <= add_totals_next;
-    if (remove_totals) totals_entry_reg[order_cache_side] <= rem_totals_next;
-    if (remove_to_cache) level_entry_reg[order_cache_side] <= rem_level_next;
-  end
 
   // Deferred link and live count
 
@@ -1190,7 +934,12 @@ module bw_ost #(
 
   wire places_level = (add_ok || mod_ok) && add_in_band;
   wire level_write_push = commit_fire && (places_level || (remove_ok && rem_alone));
-  wire level_write_pop = level_write_valid && lvl_req_ready;
+  wire level_write_pop;
+  wire level_write_create;
+  wire [`BW_LVL_LOC_W-1:0] level_write_location;
+  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
+  wire level_write_found;
+  wire [`BW_SUM_W-1:0] level_write_qty;
   wire bitmap_set_push = commit_fire && (add_ok || mod_move_ok) && add_new_level;
   wire bitmap_clear_push = (commit_fire && remove_ok && remove_level_empty) || (unlink_fire && mod_clears);
   wire bitmap_write_push = bitmap_set_push || bitmap_clear_push;
@@ -1241,27 +990,106 @@ module bw_ost #(
       .level_count(level_write_count)
   );
 
+  // Caches and the level and totals ports
+
+  bw_ost_cache u_cache (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .op_instr             (op_instr),
+      .op_tick              (op_tick),
+      .op_side              (op_side),
+      .in_issue             (in_issue),
+      .flush_all            (op_is_notice),
+      .flush_price          (probe_first),
+      .flushing             (cache_flushing),
+      .idle                 (state_reg == S_IDLE),
+      .clean                (cache_clean),
+      .drop_all             (issue_go && op_is_notice),
+      .drop_price           (issue_first && op_places && add_in_band),
+      .order_side           (order_side_now),
+      .order_instr          (order_instr_now),
+      .order_level_location (order_level_location),
+      .order_level_cached   (order_level_cached),
+      .order_level_entry    (order_level_entry),
+      .order_totals_hit     (order_totals_hit),
+      .order_totals_entry   (order_totals_entry),
+      .op_totals_hit        (op_totals_hit),
+      .op_totals_entry      (op_totals_entry),
+      .probe_buy_found      (probe_buy_found),
+      .probe_buy_location   (probe_buy_location),
+      .probe_buy_entry      (probe_buy_entry),
+      .probe_sell_found     (probe_sell_found),
+      .probe_sell_location  (probe_sell_location),
+      .probe_sell_entry     (probe_sell_entry),
+      .probe_free_valid     (probe_free_valid),
+      .probe_free_location  (probe_free_location),
+      .new_level_read       (new_level_read),
+      .new_level_probe      (new_level_probe),
+      .new_totals_read      (new_totals_read),
+      .read_location        (want_location),
+      .totals_side          (want_side),
+      .totals_instr         (want_instr),
+      .pending_side         (pending_side_reg),
+      .pending_instr        (pending_instr_reg),
+      .pending_location     (pending_location_reg),
+      .busy_next            (cache_busy_next),
+      .level_waiting        (level_waiting),
+      .level_update         (remove_to_cache),
+      .level_update_entry   (rem_level_next),
+      .totals_remove        (remove_totals),
+      .totals_remove_entry  (rem_totals_next),
+      .totals_place         (place_totals),
+      .totals_place_entry   (add_totals_next),
+      .level_write_valid    (level_write_valid),
+      .level_write_pop      (level_write_pop),
+      .level_write_create   (level_write_create),
+      .level_write_location (level_write_location),
+      .level_write_entry    (level_write_entry),
+      .level_write_found    (level_write_found),
+      .level_write_qty      (level_write_qty),
+      .lvl_req_valid        (lvl_req_valid),
+      .lvl_req_ready        (lvl_req_ready),
+      .lvl_req_cmd          (lvl_req_cmd),
+      .lvl_req_instrument   (lvl_req_instrument),
+      .lvl_req_tick         (lvl_req_tick),
+      .lvl_req_location     (lvl_req_location),
+      .lvl_req_entry        (lvl_req_entry),
+      .lvl_req_create       (lvl_req_create),
+      .lvl_rsp_valid        (lvl_rsp_valid),
+      .lvl_rsp_buy_found    (lvl_rsp_buy_found),
+      .lvl_rsp_buy_location (lvl_rsp_buy_location),
+      .lvl_rsp_buy_entry    (lvl_rsp_buy_entry),
+      .lvl_rsp_sell_found   (lvl_rsp_sell_found),
+      .lvl_rsp_sell_location(lvl_rsp_sell_location),
+      .lvl_rsp_sell_entry   (lvl_rsp_sell_entry),
+      .lvl_rsp_free_valid   (lvl_rsp_free_valid),
+      .lvl_rsp_free_location(lvl_rsp_free_location),
+      .lvl_rsp_read_entry   (lvl_rsp_read_entry),
+      .agg_req_valid        (agg_req_valid),
+      .agg_req_ready        (agg_req_ready),
+      .agg_req_write        (agg_req_write),
+      .agg_req_instrument   (agg_req_instrument),
+      .agg_req_side         (agg_req_side),
+      .agg_req_entry        (agg_req_entry),
+      .agg_rsp_valid        (agg_rsp_valid),
+      .agg_rsp_entry        (agg_rsp_entry),
+      .lvl_change_valid     (lvl_change_valid),
+      .lvl_change_instrument(lvl_change_instrument),
+      .lvl_change_side      (lvl_change_side),
+      .lvl_change_tick      (lvl_change_tick),
+      .lvl_change_found     (lvl_change_found),
+      .lvl_change_qty       (lvl_change_qty),
+      .queue_removed        (queue_removed),
+      .queue_removed_stash  (queue_removed_stash),
+      .queue_created        (queue_created),
+      .queue_created_stash  (queue_created_stash),
+      .levels_held_removed  (levels_held_removed),
+      .stash_held_removed   (stash_held_removed),
+      .levels_held_created  (levels_held_created),
+      .stash_held_created   (stash_held_created)
+  );
+
   assign orders_live = orders_live_reg;
-
-  // Count removed levels not yet written back, and a created one not yet sent
-  wire [1:0] cache_removed;
-  assign cache_removed[0] = level_dirty_reg[0] && !level_entry_reg[0][`BW_LVL_VALID];
-  assign cache_removed[1] = level_dirty_reg[1] && !level_entry_reg[1][`BW_LVL_VALID];
-  wire victim_removed = level_wb_todo_reg && !victim_level_entry_reg[`BW_LVL_VALID];
-  wire [2:0] stash_flags = {
-    victim_level_location_reg[`BW_LVL_LOC_STASH],
-    level_location_reg[1][`BW_LVL_LOC_STASH],
-    level_location_reg[0][`BW_LVL_LOC_STASH]
-  };
-  wire [2:0] held_removed = {victim_removed, cache_removed};
-  wire [2:0] held_removed_stash = held_removed & stash_flags;
-
-  assign levels_held_removed = {3'b000, held_removed[0]} + {3'b000, held_removed[1]} + {3'b000, held_removed[2]} +
-      {1'b0, queue_removed};
-  assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
-      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash};
-  assign levels_held_created = queue_created;
-  assign stash_held_created = queue_created_stash;
 
   // Book version and phase epoch
 
@@ -1278,6 +1106,8 @@ module bw_ost #(
       .count_instrument(op_instr),
       .count_version   (book_changed),
       .count_epoch     (phase_changed),
+      .settled         (cache_clean && writes_drained && !unlink_fire && !book_changed),
+      .ver_settled     (ver_settled),
       .epoch_instrument(op_instr),
       .epoch_value     (epoch_now),
       .ver_instrument  (ver_instrument),

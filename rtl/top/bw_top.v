@@ -458,6 +458,7 @@ module bw_top #(
       .ver_instrument              ({`BW_INSTR_W{1'b0}}),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
+      .ver_settled                 (ver_settled),
       .ind_published               (ind_published),
       .ind_published_instrument    (ind_published_instrument),
       .ind_dropped                 (ind_dropped),

@@ -763,13 +763,15 @@ class Bench {
   }
 
   // Fence, then compare every table the engine keeps with the model
-  void check_book(const char* name) {
+  void check_book(const char* name, bool fence_first = true) {
     drain();
     poke_stop();
-    Op fence;
-    fence.code = OP_FENCE;
-    push_unx(fence);
-    drain();
+    if (fence_first) {
+      Op fence;
+      fence.code = OP_FENCE;
+      push_unx(fence);
+      drain();
+    }
     for (auto& kv : model_.orders()) kv.second.handle = -1;
     int before = errors_;
     for (int instr = 0; instr < GEOM.instruments; instr++) {
@@ -1307,6 +1309,25 @@ static void test_modify_random(Bench& b) {
   b.traffic(1500, 0.2, 0.2, 0.4);
   b.check_book("after modifies beside scans and walkers");
   b.end("modify_random");
+}
+
+// With no op in flight the engine writes its caches back by itself, and
+// reports the tables settled
+static void test_settled(Bench& b) {
+  b.begin("settled_without_fence");
+  fresh(b);
+  for (int round = 0; round < 6; round++) {
+    b.traffic(300, 0.0, 0.2, 0.3);
+    b.drain();
+    int waited = 0;
+    for (; waited < 64; waited++) {
+      b.idle_step();
+      if (b.top_->ver_settled) break;
+    }
+    if (!b.top_->ver_settled) b.error("tables not settled %d cycles after the last op", waited);
+    b.check_book("settled, without a fence", false);
+  }
+  b.end("settled_without_fence");
 }
 
 static void test_modify_level_full(Bench& b) {
@@ -1875,7 +1896,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_reset,
-      test_modify_basic, test_modify_random, test_modify_level_full, test_modify_walker,
+      test_modify_basic, test_modify_random, test_settled, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
   for (auto& t : tests) {

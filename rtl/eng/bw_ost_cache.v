@@ -1,0 +1,449 @@
+// Level and totals caches and the level and totals ports
+
+`include "bw_defs.vh"
+
+module bw_ost_cache (
+    input wire clk,
+    input wire rst_n,
+
+    // Current op
+    input  wire [`BW_INSTR_W-1:0] op_instr,
+    input  wire [ `BW_TICK_W-1:0] op_tick,
+    input  wire                   op_side,
+    input  wire                   in_issue,
+    input  wire                   flush_all,
+    input  wire                   flush_price,
+    output wire                   flushing,
+    input  wire                   idle,
+    output wire                   clean,
+    input  wire                   drop_all,
+    input  wire                   drop_price,
+
+    // Order just read
+    input  wire                       order_side,
+    input  wire [    `BW_INSTR_W-1:0] order_instr,
+    input  wire [  `BW_LVL_LOC_W-1:0] order_level_location,
+    output wire                       order_level_cached,
+    output wire [`BW_LVL_ENTRY_W-1:0] order_level_entry,
+    output wire                       order_totals_hit,
+    output wire [`BW_AGG_ENTRY_W-1:0] order_totals_entry,
+    output wire                       op_totals_hit,
+    output wire [`BW_AGG_ENTRY_W-1:0] op_totals_entry,
+
+    // Probe result, live in the cycle it arrives
+    output wire                       probe_buy_found,
+    output wire [  `BW_LVL_LOC_W-1:0] probe_buy_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry,
+    output wire                       probe_sell_found,
+    output wire [  `BW_LVL_LOC_W-1:0] probe_sell_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry,
+    output wire                       probe_free_valid,
+    output wire [  `BW_LVL_LOC_W-1:0] probe_free_location,
+
+    // Requests raised this cycle, and where pending ones point
+    input  wire                     new_level_read,
+    input  wire                     new_level_probe,
+    input  wire                     new_totals_read,
+    input  wire [`BW_LVL_LOC_W-1:0] read_location,
+    input  wire                     totals_side,
+    input  wire [  `BW_INSTR_W-1:0] totals_instr,
+    input  wire                     pending_side,
+    input  wire [  `BW_INSTR_W-1:0] pending_instr,
+    input  wire [`BW_LVL_LOC_W-1:0] pending_location,
+    output wire                     busy_next,
+    output wire                     level_waiting,
+
+    // Committed changes
+    input wire                       level_update,
+    input wire [`BW_LVL_ENTRY_W-1:0] level_update_entry,
+    input wire                       totals_remove,
+    input wire [`BW_AGG_ENTRY_W-1:0] totals_remove_entry,
+    input wire                       totals_place,
+    input wire [`BW_AGG_ENTRY_W-1:0] totals_place_entry,
+
+    // Oldest queued level write
+    input  wire                       level_write_valid,
+    output wire                       level_write_pop,
+    input  wire                       level_write_create,
+    input  wire [  `BW_LVL_LOC_W-1:0] level_write_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry,
+    input  wire                       level_write_found,
+    input  wire [      `BW_SUM_W-1:0] level_write_qty,
+
+    // Level table
+    output wire                       lvl_req_valid,
+    input  wire                       lvl_req_ready,
+    output reg  [                1:0] lvl_req_cmd,
+    output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
+    output wire [     `BW_TICK_W-1:0] lvl_req_tick,
+    output reg  [  `BW_LVL_LOC_W-1:0] lvl_req_location,
+    output reg  [`BW_LVL_ENTRY_W-1:0] lvl_req_entry,
+    output reg                        lvl_req_create,
+    input  wire                       lvl_rsp_valid,
+    input  wire                       lvl_rsp_buy_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_buy_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_buy_entry,
+    input  wire                       lvl_rsp_sell_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_sell_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_entry,
+    input  wire                       lvl_rsp_free_valid,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_free_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_read_entry,
+
+    // Queues and totals
+    output wire                       agg_req_valid,
+    input  wire                       agg_req_ready,
+    output reg                        agg_req_write,
+    output reg  [    `BW_INSTR_W-1:0] agg_req_instrument,
+    output reg                        agg_req_side,
+    output reg  [`BW_AGG_ENTRY_W-1:0] agg_req_entry,
+    input  wire                       agg_rsp_valid,
+    input  wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry,
+
+    // Level writes as the table takes them, with the level as it stood
+    output wire                   lvl_change_valid,
+    output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
+    output wire                   lvl_change_side,
+    output wire [ `BW_TICK_W-1:0] lvl_change_tick,
+    output reg                    lvl_change_found,
+    output reg  [  `BW_SUM_W-1:0] lvl_change_qty,
+
+    // Level creations and removals held here and in the write queue
+    input  wire [2:0] queue_removed,
+    input  wire [2:0] queue_removed_stash,
+    input  wire [2:0] queue_created,
+    input  wire [2:0] queue_created_stash,
+    output wire [3:0] levels_held_removed,
+    output wire [3:0] stash_held_removed,
+    output wire [2:0] levels_held_created,
+    output wire [2:0] stash_held_created
+);
+
+  localparam integer TAG_COUNT_W = 2;
+
+  // Requests still to send
+  reg level_wb_todo_reg;
+  reg level_read_todo_reg;
+  reg level_probe_todo_reg;
+  reg totals_wb_todo_reg;
+  reg totals_read_todo_reg;
+  reg totals_wait_reg;
+
+  // Level reads and probes in flight, oldest in bit 0, set for a probe
+  reg [TAG_COUNT_W-1:0] level_count_reg;
+  reg [1:0] level_tag_reg;
+
+  // Probe result
+  reg probe_buy_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_buy_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_buy_entry_reg;
+  reg probe_sell_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_sell_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_sell_entry_reg;
+  reg probe_free_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_free_location_reg;
+
+  // One entry per side, with the level as the table holds it
+  reg [1:0] level_valid_reg;
+  reg [1:0] level_dirty_reg;
+  reg [`BW_LVL_LOC_W-1:0] level_location_reg[0:1];
+  reg [`BW_LVL_ENTRY_W-1:0] level_entry_reg[0:1];
+  reg [1:0] level_table_found_reg;
+  reg [`BW_SUM_W-1:0] level_table_qty_reg[0:1];
+  reg [1:0] totals_valid_reg;
+  reg [1:0] totals_dirty_reg;
+  reg [`BW_INSTR_W-1:0] totals_instr_reg[0:1];
+  reg [`BW_AGG_ENTRY_W-1:0] totals_entry_reg[0:1];
+
+  // Replaced entries waiting for their write-back
+  reg [`BW_LVL_LOC_W-1:0] victim_level_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg;
+  reg victim_table_found_reg;
+  reg [`BW_SUM_W-1:0] victim_table_qty_reg;
+  reg [`BW_INSTR_W-1:0] victim_totals_instr_reg;
+  reg victim_totals_side_reg;
+  reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
+
+  // Responses are used in the cycle they arrive, the captured copy after
+  wire probe_arriving = lvl_rsp_valid && level_tag_reg[0];
+  wire read_arriving = lvl_rsp_valid && !level_tag_reg[0];
+
+  assign probe_buy_found = probe_arriving ? lvl_rsp_buy_found : probe_buy_found_reg;
+  assign probe_buy_location = probe_arriving ? lvl_rsp_buy_location : probe_buy_location_reg;
+  assign probe_buy_entry = probe_arriving ? lvl_rsp_buy_entry : probe_buy_entry_reg;
+  assign probe_sell_found = probe_arriving ? lvl_rsp_sell_found : probe_sell_found_reg;
+  assign probe_sell_location = probe_arriving ? lvl_rsp_sell_location : probe_sell_location_reg;
+  assign probe_sell_entry = probe_arriving ? lvl_rsp_sell_entry : probe_sell_entry_reg;
+  assign probe_free_valid = probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg;
+  assign probe_free_location = probe_arriving ? lvl_rsp_free_location : probe_free_location_reg;
+
+  // Entries for the order just read and for the op's own side
+  assign order_level_cached = level_valid_reg[order_side] && (level_location_reg[order_side] == order_level_location);
+  assign order_level_entry = (read_arriving && (pending_side == order_side)) ? lvl_rsp_read_entry :
+      level_entry_reg[order_side];
+  assign order_totals_hit = totals_valid_reg[order_side] && (totals_instr_reg[order_side] == order_instr);
+  assign order_totals_entry = (agg_rsp_valid && (pending_side == order_side)) ? agg_rsp_entry :
+      totals_entry_reg[order_side];
+  assign op_totals_hit = totals_valid_reg[op_side] && (totals_instr_reg[op_side] == op_instr);
+  assign op_totals_entry = (agg_rsp_valid && (pending_side == op_side)) ? agg_rsp_entry : totals_entry_reg[op_side];
+
+  // A read that replaces a dirty entry writes the old one back
+  wire new_level_wb = new_level_read && level_valid_reg[order_side] && level_dirty_reg[order_side];
+  wire new_totals_wb = new_totals_read && totals_valid_reg[totals_side] && totals_dirty_reg[totals_side];
+
+  // A placing op flushes a cached level only when it is removed or is the
+  // op's own price, because only those change what its probe returns
+  reg [1:0] level_drop;
+  integer side;
+  always @(*) begin
+    for (side = 0; side < 2; side = side + 1) begin
+      level_drop[side] = !level_entry_reg[side][`BW_LVL_VALID] ||
+          ((level_entry_reg[side][`BW_LVL_INSTR] == op_instr) && (level_entry_reg[side][`BW_LVL_TICK] == op_tick));
+    end
+  end
+  wire [1:0] flush_level_mask = flush_all ? level_dirty_reg : (flush_price ? (level_dirty_reg & level_drop) : 2'b00);
+  wire flush_level = (flush_level_mask != 2'b00);
+  wire flush_totals = flush_all && (totals_dirty_reg != 2'b00);
+  assign flushing = flush_level || flush_totals;
+
+  // With no op in the sequencer, write dirty entries back so the tables catch
+  // up with the committed book; the entries stay valid for later hits
+  wire [1:0] write_back_mask = in_issue ? flush_level_mask : (idle ? level_dirty_reg : 2'b00);
+  wire level_write_back = (write_back_mask != 2'b00);
+  wire totals_write_back = in_issue ? flush_totals : (idle && (totals_dirty_reg != 2'b00));
+  assign clean = (level_dirty_reg == 2'b00) && (totals_dirty_reg == 2'b00) && !level_wb_todo_reg &&
+      !totals_wb_todo_reg;
+
+  // Level port: queued write, flush, read, write-back, probe
+
+  wire want_level_wb = level_wb_todo_reg || new_level_wb;
+  wire want_level_read = level_read_todo_reg || new_level_read;
+  wire want_level_probe = level_probe_todo_reg || new_level_probe;
+  wire flush_level_side = !write_back_mask[0];
+  wire level_from_queue = level_write_valid;
+  wire level_from_flush = !level_from_queue && level_write_back;
+  wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
+  wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
+  wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb &&
+      want_level_probe;
+  assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read || level_from_probe;
+  wire level_fire = lvl_req_valid && lvl_req_ready;
+  wire level_issue = level_fire && (level_from_read || level_from_probe);
+  assign level_write_pop = level_write_valid && lvl_req_ready;
+  assign lvl_req_instrument = op_instr;
+  assign lvl_req_tick = op_tick;
+
+  always @(*) begin
+    lvl_req_cmd      = `BW_LVLREQ_WRITE;
+    lvl_req_location = level_write_location;
+    lvl_req_entry    = level_write_entry;
+    lvl_req_create   = 1'b0;
+    lvl_change_found = level_write_found;
+    lvl_change_qty   = level_write_qty;
+    if (level_from_queue) begin
+      lvl_req_create = level_write_create;
+    end else if (level_from_flush) begin
+      lvl_req_location = level_location_reg[flush_level_side];
+      lvl_req_entry    = level_entry_reg[flush_level_side];
+      lvl_change_found = level_table_found_reg[flush_level_side];
+      lvl_change_qty   = level_table_qty_reg[flush_level_side];
+    end else if (level_from_wb) begin
+      lvl_req_location = victim_level_location_reg;
+      lvl_req_entry    = victim_level_entry_reg;
+      lvl_change_found = victim_table_found_reg;
+      lvl_change_qty   = victim_table_qty_reg;
+    end else if (level_from_read) begin
+      lvl_req_cmd      = `BW_LVLREQ_READ;
+      lvl_req_location = read_location;
+    end else if (level_from_probe) begin
+      lvl_req_cmd = `BW_LVLREQ_PROBE;
+    end
+    if (!lvl_change_found) lvl_change_qty = {`BW_SUM_W{1'b0}};
+  end
+
+  // Announce every level write as the table takes it
+  assign lvl_change_valid = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
+  assign lvl_change_instrument = lvl_req_entry[`BW_LVL_INSTR];
+  assign lvl_change_side = lvl_req_entry[`BW_LVL_SIDE];
+  assign lvl_change_tick = lvl_req_entry[`BW_LVL_TICK];
+
+  // Totals port: flush, read, write-back
+
+  wire want_totals_wb = totals_wb_todo_reg || new_totals_wb;
+  wire want_totals_read = totals_read_todo_reg || new_totals_read;
+  wire flush_totals_side = !totals_dirty_reg[0];
+  wire totals_from_flush = totals_write_back;
+  wire totals_from_read = !totals_from_flush && want_totals_read;
+  wire totals_from_wb = !totals_from_flush && !want_totals_read && want_totals_wb;
+  assign agg_req_valid = totals_from_flush || totals_from_wb || totals_from_read;
+  wire totals_fire = agg_req_valid && agg_req_ready;
+
+  always @(*) begin
+    agg_req_write      = `BW_AGGREQ_WRITE;
+    agg_req_instrument = totals_instr_reg[flush_totals_side];
+    agg_req_side       = flush_totals_side;
+    agg_req_entry      = totals_entry_reg[flush_totals_side];
+    if (totals_from_wb) begin
+      agg_req_instrument = victim_totals_instr_reg;
+      agg_req_side       = victim_totals_side_reg;
+      agg_req_entry      = victim_totals_entry_reg;
+    end else if (totals_from_read) begin
+      agg_req_write      = `BW_AGGREQ_READ;
+      agg_req_instrument = totals_instr;
+      agg_req_side       = totals_side;
+    end
+  end
+
+  // Requests and responses outstanding
+
+  wire level_wb_todo_next = want_level_wb && !(level_from_wb && lvl_req_ready);
+  wire level_read_todo_next = want_level_read && !(level_from_read && lvl_req_ready);
+  wire level_probe_todo_next = want_level_probe && !(level_from_probe && lvl_req_ready);
+  wire totals_wb_todo_next = want_totals_wb && !(totals_from_wb && agg_req_ready);
+  wire totals_read_todo_next = want_totals_read && !(totals_from_read && agg_req_ready);
+  wire [TAG_COUNT_W-1:0] level_count_next = level_count_reg + {{(TAG_COUNT_W - 1) {1'b0}}, level_issue} -
+      {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid};
+  wire totals_wait_next = (totals_wait_reg && !agg_rsp_valid) || (totals_fire && totals_from_read);
+  assign busy_next = level_wb_todo_next || level_read_todo_next || level_probe_todo_next || totals_wb_todo_next ||
+      totals_read_todo_next || (level_count_next != {TAG_COUNT_W{1'b0}}) || totals_wait_next;
+  assign level_waiting = (level_count_reg != {TAG_COUNT_W{1'b0}});
+
+  // Shift out the answered tag, place a new one behind the rest
+  reg [1:0] level_tag_next;
+  always @(*) begin
+    level_tag_next = lvl_rsp_valid ? {1'b0, level_tag_reg[1]} : level_tag_reg;
+    if (level_issue) begin
+      if ((level_count_reg - {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid}) == {TAG_COUNT_W{1'b0}}) begin
+        level_tag_next[0] = level_from_probe;
+      end else begin
+        level_tag_next[1] = level_from_probe;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_wb_todo_reg    <= 1'b0;
+      level_read_todo_reg  <= 1'b0;
+      level_probe_todo_reg <= 1'b0;
+      totals_wb_todo_reg   <= 1'b0;
+      totals_read_todo_reg <= 1'b0;
+      totals_wait_reg      <= 1'b0;
+      level_count_reg      <= {TAG_COUNT_W{1'b0}};
+      level_tag_reg        <= 2'b00;
+    end else begin
+      level_wb_todo_reg    <= level_wb_todo_next;
+      level_read_todo_reg  <= level_read_todo_next;
+      level_probe_todo_reg <= level_probe_todo_next;
+      totals_wb_todo_reg   <= totals_wb_todo_next;
+      totals_read_todo_reg <= totals_read_todo_next;
+      totals_wait_reg      <= totals_wait_next;
+      level_count_reg      <= level_count_next;
+      level_tag_reg        <= level_tag_next;
+    end
+  end
+
+  // Capture probe results
+  always @(posedge clk) begin
+    if (probe_arriving) begin
+      probe_buy_found_reg     <= lvl_rsp_buy_found;
+      probe_buy_location_reg  <= lvl_rsp_buy_location;
+      probe_buy_entry_reg     <= lvl_rsp_buy_entry;
+      probe_sell_found_reg    <= lvl_rsp_sell_found;
+      probe_sell_location_reg <= lvl_rsp_sell_location;
+      probe_sell_entry_reg    <= lvl_rsp_sell_entry;
+      probe_free_valid_reg    <= lvl_rsp_free_valid;
+      probe_free_location_reg <= lvl_rsp_free_location;
+    end
+  end
+
+  // Cache flags
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_valid_reg  <= 2'b00;
+      level_dirty_reg  <= 2'b00;
+      totals_valid_reg <= 2'b00;
+      totals_dirty_reg <= 2'b00;
+    end else begin
+      // Write-backs leave the entry clean
+      if (level_fire && level_from_flush) level_dirty_reg[flush_level_side] <= 1'b0;
+      if (totals_fire && totals_from_flush) totals_dirty_reg[flush_totals_side] <= 1'b0;
+
+      // A replaced entry moves to the victim buffer until written back
+      if (new_level_wb) level_dirty_reg[order_side] <= 1'b0;
+      if (new_totals_wb) totals_dirty_reg[totals_side] <= 1'b0;
+
+      // Reads fill the entry of their side
+      if (read_arriving) level_valid_reg[pending_side] <= 1'b1;
+      if (agg_rsp_valid) totals_valid_reg[pending_side] <= 1'b1;
+
+      // Flushed entries are dropped
+      if (drop_all) begin
+        level_valid_reg  <= 2'b00;
+        totals_valid_reg <= 2'b00;
+      end else if (drop_price) begin
+        level_valid_reg <= level_valid_reg & ~level_drop;
+      end
+
+      // Committed changes stay in the cache until written back
+      if (totals_place) totals_dirty_reg[op_side] <= 1'b1;
+      if (totals_remove) totals_dirty_reg[order_side] <= 1'b1;
+      if (level_update) level_dirty_reg[order_side] <= 1'b1;
+    end
+  end
+
+  // Cache contents
+
+  always @(posedge clk) begin
+    if (new_level_wb) begin
+      victim_level_location_reg <= level_location_reg[order_side];
+      victim_level_entry_reg    <= level_entry_reg[order_side];
+      victim_table_found_reg    <= level_table_found_reg[order_side];
+      victim_table_qty_reg      <= level_table_qty_reg[order_side];
+    end
+    if (new_totals_wb) begin
+      victim_totals_instr_reg <= totals_instr_reg[totals_side];
+      victim_totals_side_reg  <= totals_side;
+      victim_totals_entry_reg <= totals_entry_reg[totals_side];
+    end
+    if (read_arriving) begin
+      level_entry_reg[pending_side]       <= lvl_rsp_read_entry;
+      level_location_reg[pending_side]    <= pending_location;
+      level_table_found_reg[pending_side] <= 1'b1;
+      level_table_qty_reg[pending_side]   <= lvl_rsp_read_entry[`BW_LVL_QTY];
+    end
+    if (level_fire && level_from_flush) begin
+      level_table_found_reg[flush_level_side] <= level_entry_reg[flush_level_side][`BW_LVL_VALID];
+      level_table_qty_reg[flush_level_side]   <= level_entry_reg[flush_level_side][`BW_LVL_QTY];
+    end
+    if (agg_rsp_valid) begin
+      totals_entry_reg[pending_side] <= agg_rsp_entry;
+      totals_instr_reg[pending_side] <= pending_instr;
+    end
+    if (totals_place) totals_entry_reg[op_side] <= totals_place_entry;
+    if (totals_remove) totals_entry_reg[order_side] <= totals_remove_entry;
+    if (level_update) level_entry_reg[order_side] <= level_update_entry;
+  end
+
+  // Count removed levels not yet written back, and created ones not yet sent
+  wire [1:0] cache_removed;
+  assign cache_removed[0] = level_dirty_reg[0] && !level_entry_reg[0][`BW_LVL_VALID];
+  assign cache_removed[1] = level_dirty_reg[1] && !level_entry_reg[1][`BW_LVL_VALID];
+  wire victim_removed = level_wb_todo_reg && !victim_level_entry_reg[`BW_LVL_VALID];
+  wire [2:0] stash_flags = {
+    victim_level_location_reg[`BW_LVL_LOC_STASH],
+    level_location_reg[1][`BW_LVL_LOC_STASH],
+    level_location_reg[0][`BW_LVL_LOC_STASH]
+  };
+  wire [2:0] held_removed = {victim_removed, cache_removed};
+  wire [2:0] held_removed_stash = held_removed & stash_flags;
+
+  assign levels_held_removed = {3'b000, held_removed[0]} + {3'b000, held_removed[1]} + {3'b000, held_removed[2]} +
+      {1'b0, queue_removed};
+  assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
+      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash};
+  assign levels_held_created = queue_created;
+  assign stash_held_created = queue_created_stash;
+
+endmodule
