@@ -31,6 +31,7 @@ module bw_prc_checker #(
     input logic             band_valid,
     input logic             back_tick,
     input logic             back_lot,
+    input logic             back_disp,
     input logic             fwd_out_valid,
     input logic             fwd_out_lot,
     input logic             back_out_valid,
@@ -106,8 +107,8 @@ module bw_prc_checker #(
 
   // Rate and occupancy
   a_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take)
-  else $error("items taken in consecutive cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take ##1 !take)
+  else $error("items taken less than three cycles apart");
 
   a_inside_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,7 +135,8 @@ module bw_prc_checker #(
   // Multiplier outputs arrive exactly where the back stage expects them
   a_fwd_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fwd_out_valid == (back_tick || back_lot)) && (!fwd_out_valid || (fwd_out_lot == back_lot)))
+      (fwd_out_valid == (back_tick || back_lot || back_disp)) &&
+      (!fwd_out_valid || (fwd_out_lot == (back_lot || back_disp))))
   else $error("forward product misaligned");
 
   a_back_sparse :
@@ -172,6 +174,7 @@ bind bw_prc bw_prc_checker #(
     .band_valid      (valid_reg[ST_BAND]),
     .back_tick       (u_convert.back_tick),
     .back_lot        (u_convert.back_lot),
+    .back_disp       (u_convert.back_disp),
     .fwd_out_valid   (u_convert.fwd_out_valid),
     .fwd_out_lot     (u_convert.fwd_out_lot),
     .back_out_valid  (u_convert.back_out_valid),

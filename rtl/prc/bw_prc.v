@@ -59,9 +59,9 @@ module bw_prc #(
   localparam integer INDEX_LO_W = INDEX_W / 2;
   localparam integer INDEX_HI_W = INDEX_W - INDEX_LO_W;
 
-  // Pipeline stages; the converter makes two passes through its multipliers
+  // Pipeline stages; the converter passes each item through two multipliers in turn
   localparam integer MUL_LATENCY = 6;
-  localparam integer CONVERT_LATENCY = 2 * MUL_LATENCY + 6;
+  localparam integer CONVERT_LATENCY = 2 * MUL_LATENCY + 7;
   localparam integer ST_TIER = 2;
   localparam integer ST_BAND = ST_TIER + CONVERT_LATENCY;
   localparam integer ST_BAND_REG = ST_BAND + 2;
@@ -91,14 +91,15 @@ module bw_prc #(
   localparam integer R_APPLY_REASON = R_REASON + `BW_REASON_W;
   localparam integer RESULT_W = R_APPLY_REASON + 1;
 
-  // Input arbitration: one item every two cycles. A command goes in once the
-  // records taken equal its frame count, and records wait behind it from then on.
+  // Input arbitration: one item every three cycles, the multipliers' rate. A command goes in
+  // once the records taken equal its frame count, and records wait behind it from then on.
   reg busy_reg;
+  reg busy_late_reg;
   reg [INSIDE_W-1:0] inside_reg;
   reg [FRAME_COUNT_W-1:0] records_taken_reg;
   reg cmd_match_reg;
   reg cmd_seen_reg;
-  wire can_accept = rst_n && !busy_reg && (inside_reg < INSIDE_LIMIT);
+  wire can_accept = rst_n && !busy_reg && !busy_late_reg && (inside_reg < INSIDE_LIMIT);
 
   // The count compare is registered. The cycle after any take is a busy cycle, so
   // the compare is current again by the next free cycle. A command that has just
@@ -150,18 +151,20 @@ module bw_prc #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
+      busy_late_reg <= 1'b0;
       records_taken_reg <= {FRAME_COUNT_W{1'b0}};
       cmd_match_reg <= 1'b0;
       cmd_seen_reg <= 1'b0;
     end else begin
       busy_reg <= take;
+      busy_late_reg <= busy_reg;
       if (take_tok) records_taken_reg <= records_taken_reg + 1'b1;
       cmd_match_reg <= (records_taken_reg == s_cmd_frames);
       cmd_seen_reg  <= s_cmd_valid && !take;
     end
   end
 
-  // Stage valids and the control bundle. Items are at least two cycles
+  // Stage valids and the control bundle. Items are at least three cycles
   // apart, so an item taken now reads the flag a configure wrote before it.
   reg [NUM_INSTRUMENTS-1:0] instr_configured_reg;
   reg [LAST_STAGE:0] valid_reg;
@@ -198,13 +201,16 @@ module bw_prc #(
   // Price and quantity of the item, carried to the tier stage
   reg [PRICE_W-1:0] price_reg[0:ST_TIER];
   reg [  QTY_W-1:0] qty_reg  [0:ST_TIER];
+  reg [  QTY_W-1:0] disp_reg [0:ST_TIER];
   always @(posedge clk) begin
     price_reg[0] <= (take_cmd && (s_cmd_code == `BW_CMD_OPEN)) ? cfg_ref_price :
         s_tok_data[`BW_TOK_PRICE];
     qty_reg[0] <= s_tok_data[`BW_TOK_QTY];
+    disp_reg[0] <= s_tok_data[`BW_TOK_DISP];
     for (st = 1; st <= ST_TIER; st = st + 1) begin
       price_reg[st] <= price_reg[st-1];
       qty_reg[st]   <= qty_reg[st-1];
+      disp_reg[st]  <= disp_reg[st-1];
     end
   end
 
@@ -273,6 +279,7 @@ module bw_prc #(
       .in_lot       ((op_reg[ST_TIER] == OP_LIMIT) || (op_reg[ST_TIER] == OP_MARKET)),
       .in_price     (price_reg[ST_TIER]),
       .in_qty       (qty_reg[ST_TIER]),
+      .in_disp      (disp_reg[ST_TIER]),
       .in_lower     (tier_reg[E_LOWER+:TIERS*PRICE_W]),
       .in_size      (tier_reg[E_SIZE+:TIERS*SIZE_W]),
       .in_recip     (tier_reg[E_RECIP+:TIERS*RECIP_W]),

@@ -12,6 +12,7 @@ module bw_prc_convert #(
     input  wire                                  in_lot,
     input  wire [               `BW_PRICE_W-1:0] in_price,
     input  wire [                 `BW_QTY_W-1:0] in_qty,
+    input  wire [                 `BW_QTY_W-1:0] in_disp,
     input  wire [     `BW_TIERS*`BW_PRICE_W-1:0] in_lower,
     input  wire [ `BW_TIERS*`BW_TICK_SIZE_W-1:0] in_size,
     input  wire [`BW_TIERS*`BW_TICK_RECIP_W-1:0] in_recip,
@@ -57,30 +58,36 @@ module bw_prc_convert #(
   localparam integer BACK_P_W = BACK_A_W + BACK_B_W;
   localparam integer LOT_Q_W = QTY_W + LOT_RECIP_W - LOT_SHIFT;
 
-  // Stages, counted from the cycle the inputs are presented
+  // Stages, counted from the cycle the inputs are presented. Each item takes three passes
+  // through each multiplier (tick, quantity, displayed quantity), so items come at least
+  // three cycles apart.
   localparam integer ST_SELECT = 2;
   localparam integer ST_OFFSET_HI = 3;
   localparam integer ST_TICK_FWD = 4;
   localparam integer ST_LOT_FWD = 5;
+  localparam integer ST_DISP_FWD = 6;
   localparam integer ST_TICK_BACK = ST_TICK_FWD + MUL_LATENCY;
   localparam integer ST_LOT_BACK = ST_LOT_FWD + MUL_LATENCY;
+  localparam integer ST_DISP_BACK = ST_DISP_FWD + MUL_LATENCY;
   localparam integer ST_GTICK = ST_TICK_BACK + 2;
   localparam integer ST_ON_TICK = ST_TICK_BACK + MUL_LATENCY + 1;
-  localparam integer ST_OUT = ST_LOT_BACK + MUL_LATENCY + 1;
+  localparam integer ST_LOT_CHECK = ST_LOT_BACK + MUL_LATENCY;
+  localparam integer ST_DISP_CHECK = ST_DISP_BACK + MUL_LATENCY;
+  localparam integer ST_OUT = ST_DISP_CHECK + 1;
 
   // Stage flags
   reg [ST_OUT:1] valid_reg;
   reg [ST_TICK_BACK:1] tick_reg;
-  reg [ST_LOT_BACK:1] lot_reg;
+  reg [ST_DISP_BACK:1] lot_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {ST_OUT{1'b0}};
       tick_reg  <= {ST_TICK_BACK{1'b0}};
-      lot_reg   <= {ST_LOT_BACK{1'b0}};
+      lot_reg   <= {ST_DISP_BACK{1'b0}};
     end else begin
       valid_reg <= {valid_reg[ST_OUT-1:1], in_valid};
       tick_reg  <= {tick_reg[ST_TICK_BACK-1:1], in_valid && in_tick};
-      lot_reg   <= {lot_reg[ST_LOT_BACK-1:1], in_valid && in_lot};
+      lot_reg   <= {lot_reg[ST_DISP_BACK-1:1], in_valid && in_lot};
     end
   end
 
@@ -110,11 +117,32 @@ module bw_prc_convert #(
 
   bw_prc_delay #(
       .WIDTH (QTY_W),
-      .STAGES(ST_OUT - 1 - ST_LOT_FWD)
+      .STAGES(ST_LOT_CHECK - ST_LOT_FWD)
   ) u_qty_to_lot_ok (
       .clk     (clk),
       .in_data (qty_lot_fwd),
       .out_data(qty_lot_ok)
+  );
+
+  wire [QTY_W-1:0] disp_fwd;
+  wire [QTY_W-1:0] disp_ok;
+
+  bw_prc_delay #(
+      .WIDTH (QTY_W),
+      .STAGES(ST_DISP_FWD)
+  ) u_disp_to_fwd (
+      .clk     (clk),
+      .in_data (in_disp),
+      .out_data(disp_fwd)
+  );
+
+  bw_prc_delay #(
+      .WIDTH (QTY_W),
+      .STAGES(ST_DISP_CHECK - ST_DISP_FWD)
+  ) u_disp_to_ok (
+      .clk     (clk),
+      .in_data (disp_fwd),
+      .out_data(disp_ok)
   );
 
   // Compare the price with each bound in halves
@@ -287,9 +315,32 @@ module bw_prc_convert #(
       .out_data(out_range_bad)
   );
 
-  // Forward multiplier, shared by the tick and lot conversions
+  // Carry the lot fields one stage further for the displayed quantity
+  reg [QTY_W-1:0] lot_size_disp_reg;
+  reg [LOT_RECIP_W-1:0] lot_recip_disp_reg;
+  always @(posedge clk) begin
+    lot_size_disp_reg  <= lot_size_back;
+    lot_recip_disp_reg <= lot_recip_fwd;
+  end
+
+  // Forward multiplier, shared by the tick and both lot conversions
   wire fwd_tick = tick_reg[ST_TICK_FWD];
   wire fwd_lot = lot_reg[ST_LOT_FWD];
+  wire fwd_disp = lot_reg[ST_DISP_FWD];
+  reg [FWD_A_W-1:0] fwd_a;
+  reg [FWD_B_W-1:0] fwd_b;
+  always @* begin
+    if (fwd_tick) begin
+      fwd_a = offset_reg;
+      fwd_b = recip_fwd;
+    end else if (fwd_lot) begin
+      fwd_a = {{(FWD_A_W - QTY_W) {1'b0}}, qty_lot_fwd};
+      fwd_b = {{(FWD_B_W - LOT_RECIP_W) {1'b0}}, lot_recip_fwd};
+    end else begin
+      fwd_a = {{(FWD_A_W - QTY_W) {1'b0}}, disp_fwd};
+      fwd_b = {{(FWD_B_W - LOT_RECIP_W) {1'b0}}, lot_recip_disp_reg};
+    end
+  end
   /* verilator lint_off UNUSEDSIGNAL */
   // The lowest product bits fall below both shifts
   wire [FWD_P_W-1:0] fwd_product;
@@ -310,10 +361,10 @@ module bw_prc_convert #(
   ) u_mul_fwd (
       .clk      (clk),
       .rst_n    (rst_n),
-      .s_valid  (fwd_tick || fwd_lot),
-      .s_a      (fwd_tick ? offset_reg : {{(FWD_A_W - QTY_W) {1'b0}}, qty_lot_fwd}),
-      .s_b      (fwd_tick ? recip_fwd : {{(FWD_B_W - LOT_RECIP_W) {1'b0}}, lot_recip_fwd}),
-      .s_tag    (fwd_lot),
+      .s_valid  (fwd_tick || fwd_lot || fwd_disp),
+      .s_a      (fwd_a),
+      .s_b      (fwd_b),
+      .s_tag    (!fwd_tick),
       .m_valid  (fwd_out_valid),
       .m_product(fwd_product),
       .m_tag    (fwd_out_lot)
@@ -323,6 +374,7 @@ module bw_prc_convert #(
   wire [LOT_Q_W-1:0] lot_quotient = fwd_product[LOT_SHIFT+:LOT_Q_W];
   wire back_tick = tick_reg[ST_TICK_BACK];
   wire back_lot = lot_reg[ST_LOT_BACK];
+  wire back_disp = lot_reg[ST_DISP_BACK];
   wire [BACK_P_W-1:0] back_product;
 
   // Back multiplier, checking the quotient exactly
@@ -334,10 +386,10 @@ module bw_prc_convert #(
   ) u_mul_back (
       .clk      (clk),
       .rst_n    (rst_n),
-      .s_valid  (back_tick || back_lot),
+      .s_valid  (back_tick || back_lot || back_disp),
       .s_a      (back_tick ? tick_quotient : {{(BACK_A_W - LOT_Q_W) {1'b0}}, lot_quotient}),
-      .s_b      (back_tick ? size_back : lot_size_back),
-      .s_tag    (back_lot),
+      .s_b      (back_tick ? size_back : back_lot ? lot_size_back : lot_size_disp_reg),
+      .s_tag    (!back_tick),
       .m_valid  (back_out_valid),
       .m_product(back_product),
       .m_tag    (back_out_lot)
@@ -381,17 +433,39 @@ module bw_prc_convert #(
       .out_data({out_gband, out_gtick})
   );
 
-  // Exact checks of the back products
+  // Exact checks of the back products. Each compare runs every cycle and is kept from the
+  // cycle its product arrives.
   reg on_tick_reg;
-  reg on_tick_out_reg;
   reg lot_ok_reg;
+  reg disp_ok_reg;
   always @(posedge clk) begin
     on_tick_reg <= (back_product == {{(BACK_P_W - OFFSET_W) {1'b0}}, offset_on_tick});
-    on_tick_out_reg <= on_tick_reg;
-    lot_ok_reg <= (back_product == {{(BACK_P_W - QTY_W) {1'b0}}, qty_lot_ok});
+    lot_ok_reg  <= (back_product == {{(BACK_P_W - QTY_W) {1'b0}}, qty_lot_ok});
+    disp_ok_reg <= (back_product == {{(BACK_P_W - QTY_W) {1'b0}}, disp_ok});
   end
 
-  assign out_on_tick = on_tick_out_reg;
-  assign out_lot_ok  = lot_ok_reg;
+  wire on_tick_out;
+  wire lot_ok_out;
+
+  bw_prc_delay #(
+      .WIDTH (1),
+      .STAGES(ST_OUT - ST_ON_TICK)
+  ) u_on_tick_delay (
+      .clk     (clk),
+      .in_data (on_tick_reg),
+      .out_data(on_tick_out)
+  );
+
+  bw_prc_delay #(
+      .WIDTH (1),
+      .STAGES(ST_OUT - ST_LOT_CHECK - 1)
+  ) u_lot_ok_delay (
+      .clk     (clk),
+      .in_data (lot_ok_reg),
+      .out_data(lot_ok_out)
+  );
+
+  assign out_on_tick = on_tick_out;
+  assign out_lot_ok  = lot_ok_out && disp_ok_reg;
 
 endmodule
