@@ -763,6 +763,87 @@ int main(int argc, char** argv) {
     suite.record(name.c_str(), bench, ok);
   }
 
+  // Boundary values of every checked field, for each kind
+  {
+    std::printf("test field corners\n");
+    bench.reset(3);
+    src.reset();
+    const uint32_t max_q = 1000000000u;
+    bench.set_max_quantity(max_q);
+    auto rec = [&](int kind, int s, int side, int otype, int instr, uint32_t qty, uint32_t disp,
+                   const std::string& label) {
+      Record r = make_record(kind, s, side, otype, instr, src.next_seq[s]++, g(),
+                             static_cast<uint64_t>(-static_cast<int64_t>(1 + g() % 1000)), qty, disp);
+      Frame f = frame_of(r);
+      f.label = label;
+      bench.queue(f);
+    };
+    for (int kind : {kAdd, kModify}) {
+      std::string k = kind == kAdd ? "add " : "modify ";
+      rec(kind, 1, 0, 0, kNumInstruments - 1, max_q, max_q, k + "largest quantity and instrument");
+      rec(kind, 1, 1, 1, 0, max_q + 1, 0, k + "quantity one above the maximum");
+      rec(kind, 1, 0, 1, 0, 0xFFFFFFFFu, 0, k + "quantity all ones");
+      rec(kind, 1, 1, 0, 0, 0, 0, k + "quantity zero");
+      rec(kind, 1, 0, 0, 0, 1, 1, k + "quantity one, displayed one");
+      rec(kind, 1, 0, 0, 0, 1, 2, k + "displayed one above quantity");
+      rec(kind, 1, 0, 0, 0, 5, 0xFFFFFFFFu, k + "displayed all ones");
+      rec(kind, 1, 0, 0, kNumInstruments, 0, 0xFFFFFFFFu, k + "instrument and quantity both bad");
+      rec(kind, 1, 2, 0, kNumInstruments, 0, 0, k + "side, instrument and quantity bad");
+      rec(kind, 1, 0, 255, 0, 10, 0, k + "order type 255");
+      rec(kind, 1, 0, 0, 0xFFFF, 10, 0, k + "instrument 0xFFFF");
+    }
+    // Cancels ignore side, type and the quantities, and a resync also the instrument
+    rec(kCancel, 2, 7, 9, 3, 0, 0xFFFFFFFFu, "cancel with unchecked fields out of range");
+    rec(kCancel, 2, 0, 0, kNumInstruments, 0, 0, "cancel of an instrument out of range");
+    rec(kResync, 3, 200, 200, 0xFFFF, 0, 9, "resync with unchecked fields out of range");
+    // Sequence number at the top of its range, then wrapped to zero
+    {
+      Record r = make_record(kResync, 4, 0, 0, 0, 0xFFFFFFFEu, 0, 0, 0, 0);
+      Frame f = frame_of(r);
+      f.label = "resync to the top";
+      bench.queue(f);
+      src.next_seq[4] = 0xFFFFFFFFu;
+      rec(kAdd, 4, 0, 0, 0, 10, 0, "sequence 0xFFFFFFFF");
+      rec(kAdd, 4, 0, 0, 0, 10, 0, "sequence wrapped to 0");
+    }
+    // Frames one beat short and one beat long, and tkeep low in the last beat or byte 1 only
+    for (int variant = 0; variant < 5; ++variant) {
+      Record r = make_record(kAdd, 5, 0, 0, 1, src.next_seq[5], g(), 100, 10, 0);
+      Frame f = frame_of(r);
+      switch (variant) {
+        case 0:
+          f.beats.resize(7);
+          f.beats.back().last = true;
+          f.label = "seven beats";
+          break;
+        case 1:
+          f.beats.back().last = false;
+          f.beats.push_back({0, 0xFF, true, false});
+          f.label = "nine beats";
+          break;
+        case 2:
+          f.beats.back().keep = 0x7F;
+          f.label = "last beat tkeep 0x7F";
+          break;
+        case 3:
+          f.beats[0].keep = 0xFD;
+          f.label = "first beat without byte 1";
+          break;
+        default:
+          f.beats.resize(1);
+          f.beats[0].last = true;
+          f.beats[0].user = true;
+          f.beats[0].keep = 0x01;
+          f.label = "one byte with tuser";
+          break;
+      }
+      bench.queue(f);
+    }
+    bool ok = bench.drain();
+    bench.check_quarantine();
+    suite.record("field corners", bench, ok);
+  }
+
   // Faults in combination, so the lowest code must win
   {
     std::printf("test fault combinations\n");
