@@ -2,6 +2,8 @@
 rtl/common/bw_ram_sp.v
 rtl/common/bw_ram_1r1w.v
 rtl/common/bw_fifo.v
+rtl/common/bw_mul_pipe.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
+rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl.v

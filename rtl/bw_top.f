@@ -10,6 +10,7 @@ rtl/prc/bw_prc.v
 rtl/common/bw_ram_1r1w.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
+rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v

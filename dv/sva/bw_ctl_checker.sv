@@ -47,7 +47,12 @@ module bw_ctl_checker #(
     input wire                    replay_request,
     input wire                    replay_active,
     input wire [ `BW_INSTR_W-1:0] replay_instr,
-    input wire [ `BW_INSTR_W-1:0] exec_instr
+    input wire [ `BW_INSTR_W-1:0] exec_instr,
+    input wire                    draw_start,
+    input wire                    draw_finish,
+    input wire                    exec_pending,
+    input wire                    draw_queue_push,
+    input wire                    draw_queue_ready
 );
 
   reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
@@ -150,6 +155,21 @@ module bw_ctl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_request |-> !(replay_active && replay_instr == exec_instr));
 
+  // Check random end draws
+  a_draw_from_call :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      draw_start |-> !exec_pending && op_phase == `BW_PHASE_CALL);
+
+  a_draw_finish_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      draw_finish |-> exec_pending && op_phase == `BW_PHASE_CALL);
+
+  a_draw_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) draw_queue_push |-> draw_queue_ready);
+
+  a_no_record_in_draw :
+  assert property (@(posedge clk) disable iff (!rst_n) op_push && push_book |-> !exec_pending);
+
 endmodule
 
 bind bw_ctl bw_ctl_checker #(
@@ -191,5 +211,10 @@ bind bw_ctl bw_ctl_checker #(
     .replay_request     (b_exec && d_replay_req),
     .replay_active      (rp_active_reg),
     .replay_instr       (rp_instr_reg),
-    .exec_instr         (b_instr_reg)
+    .exec_instr         (b_instr_reg),
+    .draw_start         (b_exec && d_draw),
+    .draw_finish        (b_exec && d_draw_done),
+    .exec_pending       (b_pending),
+    .draw_queue_push    (u_draw.add_valid_reg),
+    .draw_queue_ready   (u_draw.done_push_ready)
 );

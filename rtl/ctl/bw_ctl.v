@@ -24,6 +24,7 @@ module bw_ctl #(
     input  wire [   `BW_COMMIT_W-1:0] commit_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [NUM_INSTRUMENTS-1:0] instr_closed,
+    output wire [NUM_INSTRUMENTS-1:0] instr_open,
     input  wire [    `BW_PRICE_W-1:0] cfg_ref_price,
     input  wire [     `BW_TICK_W-1:0] cfg_collar_lo,
     input  wire [     `BW_TICK_W-1:0] cfg_collar_hi,
@@ -31,6 +32,12 @@ module bw_ctl #(
     input  wire [                7:0] cfg_ext_max,
     input  wire [     `BW_TIME_W-1:0] cfg_ext_duration,
     input  wire [     `BW_TIME_W-1:0] cfg_end,
+    input  wire [   `BW_WINDOW_W-1:0] cfg_random_window,
+    input  wire [     `BW_LFSR_W-1:0] cfg_random_seed,
+    input  wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval,
+    output wire                       ind_cfg_valid,
+    output wire [    `BW_INSTR_W-1:0] ind_cfg_instrument,
+    output wire [ `BW_INTERVAL_W-1:0] ind_cfg_interval,
     /* verilator lint_off UNUSEDSIGNAL */
     // A smaller build reads only the low bits
     input  wire [    `BW_INSTR_W-1:0] phase_select,
@@ -48,8 +55,9 @@ module bw_ctl #(
   localparam integer COUNT_W = 8;
   localparam integer USED_W = 9;
   localparam integer HALF_W = `BW_TIME_W / 2;
-  localparam integer LFSR_W = 32;
-  localparam [LFSR_W-1:0] LFSR_SEED = 32'h0000_0001;
+  localparam integer LFSR_W = `BW_LFSR_W;
+  localparam [LFSR_W-1:0] LFSR_RESET = `BW_LFSR_RESET;
+  localparam [LFSR_W-1:0] LFSR_MASK = `BW_LFSR_MASK;
 
   // Extension table word
   localparam integer EXT_DUR_LSB = 0;
@@ -57,10 +65,12 @@ module bw_ctl #(
   localparam integer EXT_MAX_LSB = EXT_STEP_LSB + `BW_TICK_W;
   localparam integer EXT_LO_LSB = EXT_MAX_LSB + COUNT_W;
   localparam integer EXT_HI_LSB = EXT_LO_LSB + `BW_TICK_W;
-  localparam integer EXT_W = EXT_HI_LSB + `BW_TICK_W;
+  localparam integer EXT_WINDOW_LSB = EXT_HI_LSB + `BW_TICK_W;
+  localparam integer EXT_W = EXT_WINDOW_LSB + `BW_WINDOW_W;
   localparam integer IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
 
   // Events at the execute stage
+  localparam [1:0] EV_DRAW = 2'd0;
   localparam [1:0] EV_DONE = 2'd1;
   localparam [1:0] EV_FIRE = 2'd2;
   localparam [1:0] EV_TOKEN = 2'd3;
@@ -80,15 +90,16 @@ module bw_ctl #(
   localparam integer FIFO_COUNT_W = 2;
 
   // Per-instrument state
-  reg  [               `BW_PHASE_W-1:0] phase_reg           [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TIME_W-1:0] end_reg             [0:NUM_INSTRUMENTS-1];
-  reg  [                   COUNT_W-1:0] count_reg           [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TICK_W-1:0] collar_lo_reg       [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TICK_W-1:0] collar_hi_reg       [0:NUM_INSTRUMENTS-1];
-  reg  [                    LFSR_W-1:0] lfsr_reg            [0:NUM_INSTRUMENTS-1];
-  reg  [                           1:0] done_kind_reg       [0:NUM_INSTRUMENTS-1];
+  reg  [               `BW_PHASE_W-1:0] phase_reg            [0:NUM_INSTRUMENTS-1];
+  reg  [                `BW_TIME_W-1:0] end_reg              [0:NUM_INSTRUMENTS-1];
+  reg  [                   COUNT_W-1:0] count_reg            [0:NUM_INSTRUMENTS-1];
+  reg  [                `BW_TICK_W-1:0] collar_lo_reg        [0:NUM_INSTRUMENTS-1];
+  reg  [                `BW_TICK_W-1:0] collar_hi_reg        [0:NUM_INSTRUMENTS-1];
+  reg  [                    LFSR_W-1:0] lfsr_reg             [0:NUM_INSTRUMENTS-1];
+  reg  [                           1:0] done_kind_reg        [0:NUM_INSTRUMENTS-1];
   reg  [           NUM_INSTRUMENTS-1:0] configured_reg;
   reg  [           NUM_INSTRUMENTS-1:0] draw_pending_reg;
+  reg  [           NUM_INSTRUMENTS-1:0] undrawn_reg;
   reg  [           NUM_INSTRUMENTS-1:0] done_pending_reg;
   reg  [           NUM_INSTRUMENTS-1:0] replay_req_reg;
 
@@ -130,6 +141,9 @@ module bw_ctl #(
   reg                                   overflow_reg;
   reg  [               `BW_PHASE_W-1:0] phase_value_reg;
   reg  [                   COUNT_W-1:0] phase_count_reg;
+  reg                                   ind_cfg_valid_reg;
+  reg  [               `BW_INSTR_W-1:0] ind_cfg_instr_reg;
+  reg  [            `BW_INTERVAL_W-1:0] ind_cfg_interval_reg;
 
   // FIFO counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -175,6 +189,7 @@ module bw_ctl #(
   wire                                  a_go;
   wire                                  rp_cand_valid;
   wire                                  sel_done;
+  wire                                  sel_draw;
   wire                                  sel_fire;
   wire                                  sel_rp;
   wire                                  sel_in;
@@ -215,6 +230,8 @@ module bw_ctl #(
   reg                                   d_stop;
   reg                                   d_retain;
   reg                                   d_fire;
+  reg                                   d_draw;
+  reg                                   d_draw_done;
   reg  [                `BW_TIME_W-1:0] d_aux;
 
   wire                                  b_exec;
@@ -224,6 +241,7 @@ module bw_ctl #(
   wire [               `BW_PHASE_W-1:0] b_phase;
   wire                                  b_held;
   wire                                  b_live;
+  wire                                  b_pending;
   wire                                  b_ge_end;
   wire [                `BW_TIME_W-1:0] b_end;
   wire [                   COUNT_W-1:0] b_count;
@@ -242,6 +260,12 @@ module bw_ctl #(
   reg                                   rp_pick_valid;
   reg  [               `BW_INSTR_W-1:0] rp_pick_instr;
   wire                                  rp_read;
+  wire                                  draw_end_we;
+  wire [               `BW_INSTR_W-1:0] draw_end_instr;
+  wire [                `BW_TIME_W-1:0] draw_end_value;
+  wire                                  draw_done_valid;
+  wire [               `BW_INSTR_W-1:0] draw_done_instr;
+  wire [                    LFSR_W-1:0] b_lfsr;
   wire                                  rp_chain;
   wire                                  hold_pop_last;
 
@@ -329,7 +353,7 @@ module bw_ctl #(
   wire b_is_cmd = b_token_reg[`BW_TOK_IS_CMD];
   wire b_book_kind = b_kind == `BW_KIND_ADD || b_kind == `BW_KIND_CANCEL ||
       b_kind == `BW_KIND_MODIFY;
-  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || (!b_replay_reg && b_held);
+  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || b_pending || (!b_replay_reg && b_held);
   wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
 
   // Cut instruments down to table indexes
@@ -351,15 +375,16 @@ module bw_ctl #(
   assign rp_cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
 
   assign sel_done = a_go && done_cand_valid_reg;
-  assign sel_fire = a_go && !done_cand_valid_reg && fire_valid;
-  assign sel_rp = a_go && !done_cand_valid_reg && !fire_valid && rp_cand_valid &&
-      (!in_valid || favor_replay_reg);
-  assign sel_in = a_go && !done_cand_valid_reg && !fire_valid && in_valid &&
+  assign sel_draw = a_go && !done_cand_valid_reg && draw_done_valid;
+  assign sel_fire = a_go && !done_cand_valid_reg && !draw_done_valid && fire_valid;
+  assign sel_rp = a_go && !done_cand_valid_reg && !draw_done_valid && !fire_valid &&
+      rp_cand_valid && (!in_valid || favor_replay_reg);
+  assign sel_in = a_go && !done_cand_valid_reg && !draw_done_valid && !fire_valid && in_valid &&
       !(rp_cand_valid && favor_replay_reg);
-  assign a_valid = sel_done || sel_fire || sel_rp || sel_in;
+  assign a_valid = sel_done || sel_draw || sel_fire || sel_rp || sel_in;
 
-  assign a_instr = sel_done ? done_cand_instr_reg : sel_fire ? fire_instr :
-      sel_rp ? rp_instr_reg : in_data[`BW_TOK_INSTR];
+  assign a_instr = sel_done ? done_cand_instr_reg : sel_draw ? draw_done_instr :
+      sel_fire ? fire_instr : sel_rp ? rp_instr_reg : in_data[`BW_TOK_INSTR];
   assign a_token = sel_rp ? hold_data : in_data;
 
   // Compare both token sources with their ends before the pick, which keeps the pick off this path
@@ -384,11 +409,13 @@ module bw_ctl #(
       .WIDTH (EXT_W),
       .ADDR_W(IDX_W)
   ) u_ext (
-      .clk  (clk),
-      .en   (a_valid || ext_we),
-      .we   (ext_we),
-      .addr (ext_we ? b_index : a_index),
-      .wdata({cfg_collar_hi, cfg_collar_lo, cfg_ext_max, cfg_ext_step, cfg_ext_duration}),
+      .clk(clk),
+      .en(a_valid || ext_we),
+      .we(ext_we),
+      .addr(ext_we ? b_index : a_index),
+      .wdata({
+        cfg_random_window, cfg_collar_hi, cfg_collar_lo, cfg_ext_max, cfg_ext_step, cfg_ext_duration
+      }),
       .rdata(ext_rdata)
   );
 
@@ -421,7 +448,7 @@ module bw_ctl #(
     end else begin
       if (b_free) begin
         b_valid_reg     <= a_valid;
-        b_kind_reg      <= sel_done ? EV_DONE : sel_fire ? EV_FIRE : EV_TOKEN;
+        b_kind_reg      <= sel_done ? EV_DONE : sel_draw ? EV_DRAW : sel_fire ? EV_FIRE : EV_TOKEN;
         b_replay_reg    <= sel_rp;
         b_instr_reg     <= a_instr;
         b_token_reg     <= a_token;
@@ -439,6 +466,8 @@ module bw_ctl #(
   assign b_phase  = phase_reg[b_index];
   assign b_held   = held[b_index];
   assign b_live   = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
+  assign b_pending = draw_pending_reg[b_index];
+  assign b_lfsr   = lfsr_reg[b_index];
   assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
   assign b_end    = end_reg[b_index];
   assign b_count  = count_reg[b_index];
@@ -468,13 +497,23 @@ module bw_ctl #(
     d_stop        = 1'b0;
     d_retain      = 1'b0;
     d_fire        = 1'b0;
+    d_draw        = 1'b0;
+    d_draw_done   = 1'b0;
     d_aux         = {`BW_TIME_W{1'b0}};
 
     if (b_valid_reg)
       case (b_kind_reg)
         // Fire an end found by the comparators if it still stands
         EV_FIRE: begin
-          if (b_live && !b_held) d_fire = 1'b1;
+          if (b_live && !b_held && !b_pending) d_fire = 1'b1;
+        end
+
+        // Publish a drawn end and let the records held behind the draw follow it
+        EV_DRAW: begin
+          d_draw_done  = 1'b1;
+          d_replay_req = b_held;
+          d_op_push    = 1'b1;
+          d_op         = state_op(b_instr_reg, b_phase, b_count, b_end);
         end
 
         // Finish an uncross or a purge
@@ -532,14 +571,14 @@ module bw_ctl #(
               d_fire      = 1'b1;
               d_retain    = 1'b1;
               d_stamp_pop = 1'b0;
-            end else if (b_kind == `BW_KIND_MODIFY) begin
-              d_op_push = 1'b1;
-              d_op      = record_op(b_token_reg, `BW_OP_REJECT, `BW_RSN_UNSUPPORTED);
-              d_pop     = b_replay_reg;
             end else begin
               d_op_push = 1'b1;
-              d_op = record_op(b_token_reg, b_kind == `BW_KIND_ADD ? `BW_OP_ADD : `BW_OP_CANCEL,
-                               NO_REASON);
+              d_op = record_op(
+                b_token_reg,
+                b_kind == `BW_KIND_ADD ? `BW_OP_ADD :
+                               b_kind == `BW_KIND_CANCEL ? `BW_OP_CANCEL : `BW_OP_MODIFY,
+                NO_REASON
+              );
               d_pop = b_replay_reg;
             end
           end else if (b_must_wait) begin
@@ -603,8 +642,10 @@ module bw_ctl #(
         end
       endcase
 
-    // Build the uncross token
-    if (d_fire) begin
+    // Draw a random end in place of the first uncross of a scheduled end
+    if (d_fire && undrawn_reg[b_index]) begin
+      d_draw = 1'b1;
+    end else if (d_fire) begin
       d_aux                    = {`BW_TIME_W{1'b0}};
       d_aux[`BW_AUX_COLLAR_LO] = collar_lo_reg[b_index];
       d_aux[`BW_AUX_COLLAR_HI] = collar_hi_reg[b_index];
@@ -645,16 +686,18 @@ module bw_ctl #(
           count_reg[g]        <= {COUNT_W{1'b0}};
           collar_lo_reg[g]    <= {`BW_TICK_W{1'b0}};
           collar_hi_reg[g]    <= {`BW_TICK_W{1'b0}};
-          lfsr_reg[g]         <= LFSR_SEED;
+          lfsr_reg[g]         <= LFSR_RESET;
           done_kind_reg[g]    <= DONE_PLAIN;
           configured_reg[g]   <= 1'b0;
           draw_pending_reg[g] <= 1'b0;
+          undrawn_reg[g]      <= 1'b0;
           done_pending_reg[g] <= 1'b0;
           replay_req_reg[g]   <= 1'b0;
         end else begin
           if (exec_here && d_phase_we) phase_reg[g] <= d_phase;
 
           if (exec_here && d_end_we) end_reg[g] <= cfg_end;
+          else if (draw_end_we && draw_end_instr == g) end_reg[g] <= draw_end_value;
           else if (x_valid_reg && x_instr_reg == g)
             end_reg[g] <= {
               x_end_hi_reg + x_dur_hi_reg + {{(HALF_W - 1) {1'b0}}, x_lo_reg[HALF_W]},
@@ -674,6 +717,19 @@ module bw_ctl #(
 
           if (exec_here && d_configured) configured_reg[g] <= 1'b1;
 
+          // Load the LFSR at a configure and step it once per draw
+          if (exec_here && d_configured)
+            lfsr_reg[g] <= (cfg_random_seed == {LFSR_W{1'b0}}) ? LFSR_RESET : cfg_random_seed;
+          else if (exec_here && d_draw_done)
+            lfsr_reg[g] <= (lfsr_reg[g] >> 1) ^ (lfsr_reg[g][0] ? LFSR_MASK : {LFSR_W{1'b0}});
+
+          // Draw once for each scheduled end of an instrument with a random window
+          if (exec_here && d_end_we) undrawn_reg[g] <= ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W] != 0;
+          else if (exec_here && d_draw) undrawn_reg[g] <= 1'b0;
+
+          if (exec_here && d_draw) draw_pending_reg[g] <= 1'b1;
+          else if (exec_here && d_draw_done) draw_pending_reg[g] <= 1'b0;
+
           if (notice_here) begin
             done_pending_reg[g] <= 1'b1;
             done_kind_reg[g]    <= notice_kind;
@@ -687,8 +743,8 @@ module bw_ctl #(
       end
 
       assign end_flat[g*`BW_TIME_W+:`BW_TIME_W] = end_reg[g];
-      assign live[g] = (phase_reg[g] == `BW_PHASE_CALL || phase_reg[g] == `BW_PHASE_EXTENSION) &&
-          !held[g];
+      assign instr_open[g] = phase_reg[g] == `BW_PHASE_CALL || phase_reg[g] == `BW_PHASE_EXTENSION;
+      assign live[g] = instr_open[g] && !held[g] && !draw_pending_reg[g];
       assign fire_mask[g] = (sel_fire && fire_instr == g) || (b_valid_reg && b_instr_reg == g);
       assign instr_closed[g] = phase_reg[g] == `BW_PHASE_CLOSED;
     end
@@ -733,7 +789,7 @@ module bw_ctl #(
       x_end_hi_reg <= {HALF_W{1'b0}};
       x_dur_hi_reg <= {HALF_W{1'b0}};
     end else begin
-      x_valid_reg  <= b_exec && d_fire;
+      x_valid_reg  <= b_exec && d_fire && !d_draw;
       x_instr_reg  <= b_instr_reg;
       x_lo_reg     <= {1'b0, b_end[HALF_W-1:0]} + {1'b0, ext_rdata[EXT_DUR_LSB+:HALF_W]};
       x_end_hi_reg <= b_end[`BW_TIME_W-1:HALF_W];
@@ -813,6 +869,24 @@ module bw_ctl #(
       .fire_instr       (fire_instr)
   );
 
+  bw_ctl_draw #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_draw (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (b_exec && d_draw),
+      .start_instr (b_instr_reg),
+      .start_window(ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W]),
+      .start_lfsr  (b_lfsr),
+      .end_flat    (end_flat),
+      .end_we      (draw_end_we),
+      .end_instr   (draw_end_instr),
+      .end_value   (draw_end_value),
+      .done_valid  (draw_done_valid),
+      .done_ready  (sel_draw),
+      .done_instr  (draw_done_instr)
+  );
+
   // Send ops
   bw_fifo #(
       .WIDTH  (`BW_OP_W),
@@ -835,21 +909,27 @@ module bw_ctl #(
   // Register the outputs. The stamp front then trails by a cycle, which can only delay an end.
   always @(posedge clk) begin
     if (!rst_n) begin
-      stamp_pop_reg       <= 1'b0;
-      cmd_done_valid_reg  <= 1'b0;
-      cmd_done_instr_reg  <= {`BW_INSTR_W{1'b0}};
-      cmd_done_result_reg <= `BW_CMDRES_OK;
-      overflow_reg        <= 1'b0;
-      phase_value_reg     <= `BW_PHASE_CLOSED;
-      phase_count_reg     <= {COUNT_W{1'b0}};
+      stamp_pop_reg        <= 1'b0;
+      cmd_done_valid_reg   <= 1'b0;
+      cmd_done_instr_reg   <= {`BW_INSTR_W{1'b0}};
+      cmd_done_result_reg  <= `BW_CMDRES_OK;
+      overflow_reg         <= 1'b0;
+      phase_value_reg      <= `BW_PHASE_CLOSED;
+      phase_count_reg      <= {COUNT_W{1'b0}};
+      ind_cfg_valid_reg    <= 1'b0;
+      ind_cfg_instr_reg    <= {`BW_INSTR_W{1'b0}};
+      ind_cfg_interval_reg <= {`BW_INTERVAL_W{1'b0}};
     end else begin
-      stamp_pop_reg       <= b_exec && d_stamp_pop;
-      cmd_done_valid_reg  <= b_exec && d_cmd_done;
-      cmd_done_instr_reg  <= b_instr_reg;
-      cmd_done_result_reg <= d_cmd_result;
-      overflow_reg        <= b_exec && d_overflow;
-      phase_value_reg     <= phase_reg[select_index];
-      phase_count_reg     <= count_reg[select_index];
+      stamp_pop_reg        <= b_exec && d_stamp_pop;
+      cmd_done_valid_reg   <= b_exec && d_cmd_done;
+      cmd_done_instr_reg   <= b_instr_reg;
+      cmd_done_result_reg  <= d_cmd_result;
+      overflow_reg         <= b_exec && d_overflow;
+      phase_value_reg      <= phase_reg[select_index];
+      phase_count_reg      <= count_reg[select_index];
+      ind_cfg_valid_reg    <= b_exec && d_configured;
+      ind_cfg_instr_reg    <= b_instr_reg;
+      ind_cfg_interval_reg <= cfg_ind_interval;
     end
   end
 
@@ -862,11 +942,8 @@ module bw_ctl #(
   assign hold_high           = high;
   assign phase_value         = phase_value_reg;
   assign phase_ext_count     = phase_count_reg;
-
-  // The random end of a later release draws from the LFSRs
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LFSR_W-1:0] lfsr_probe = lfsr_reg[0];
-  wire draw_probe = |draw_pending_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign ind_cfg_valid       = ind_cfg_valid_reg;
+  assign ind_cfg_instrument  = ind_cfg_instr_reg;
+  assign ind_cfg_interval    = ind_cfg_interval_reg;
 
 endmodule

@@ -86,13 +86,14 @@ enum CmdRes { RES_OK = 0, RES_BAD_STATE = 1, RES_BAD_CONFIG = 2 };
 enum OpCode {
   OP_ADD = 1,
   OP_CANCEL = 2,
+  OP_MODIFY = 3,
   OP_REJECT = 4,
   OP_ACK = 5,
   OP_UNCROSS = 6,
   OP_DONE = 12,
   OP_STATE = 14
 };
-enum Reason { RSN_KIND = 5, RSN_INSTR_STATE = 15, RSN_HOLD_FULL = 16, RSN_UNSUPPORTED = 17 };
+enum Reason { RSN_KIND = 5, RSN_INSTR_STATE = 15, RSN_HOLD_FULL = 16 };
 enum DoneFlag { DONE_PURGE = 0, DONE_EXTEND = 1 };
 
 template <int N>

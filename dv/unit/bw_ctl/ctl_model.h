@@ -73,7 +73,17 @@ struct Config {
   int ext_max = 2;
   uint64_t ext_duration = 400;
   uint64_t end = 0;
+  uint64_t random_window = 0;
+  uint32_t random_seed = 0;
+  uint32_t ind_interval = 0;
 };
+
+// One step of the random end LFSR
+inline uint32_t lfsr_step(uint32_t v) { return (v >> 1) ^ ((v & 1u) ? 0x80200003u : 0u); }
+
+inline uint64_t draw_offset(uint32_t lfsr, uint64_t window) {
+  return (uint64_t)(((unsigned __int128)lfsr * window) >> 32);
+}
 
 // Ops as the specification defines them
 inline OpBits record_op(const Token& t, int code, int reason) {
@@ -128,11 +138,27 @@ struct Instrument {
   int ext_max = 0;
   uint64_t ext_duration = 0;
   uint64_t ref_price = 0;
+  uint64_t window = 0;
+  uint32_t lfsr = 1;
+  bool undrawn = false;
+  int draws = 0;
+  uint64_t scheduled_end = 0;
+  uint32_t ind_interval = 0;
+  int ind_configs = 0;
   std::deque<Token> list;
   std::deque<OpBits> expect;
   std::deque<int> expect_done;
   bool cmd_busy = false;
   uint64_t fired_at_cycle = 0;
+
+  // A command that met a time-fired end and whose order the design decides
+  bool racing = false;
+  Token race_cmd;
+  bool fire_unseen = false;
+  bool unseen_draw = false;
+  int prev_phase = PH_CLOSED;
+  uint64_t prev_end = 0;
+  uint32_t prev_lfsr = 1;
 };
 
 struct Model {
@@ -144,6 +170,12 @@ struct Model {
   int high = 0;
   int overflows = 0;
   uint64_t cycle = 0;
+  uint64_t tod = 0;
+  uint64_t race_window = 0;
+  int races_before = 0;
+  int races_after = 0;
+  int cmd_before = 0;
+  int cmd_after = 0;
 
   Model(int n, int depth) : num_instruments(n), hold_depth(depth), inst(n) {}
 
@@ -153,6 +185,11 @@ struct Model {
     held = 0;
     high = 0;
     overflows = 0;
+    race_window = 0;
+    races_before = 0;
+    races_after = 0;
+    cmd_before = 0;
+    cmd_after = 0;
   }
 
   OpBits uncross_op(int i) const {
@@ -173,10 +210,46 @@ struct Model {
 
   bool live(int i) const { return inst[i].phase == PH_CALL || inst[i].phase == PH_EXT; }
 
-  void fire(int i) {
-    inst[i].expect.push_back(uncross_op(i));
-    inst[i].phase = PH_UNCROSS;
-    inst[i].fired_at_cycle = cycle;
+  // Returns true when the uncross starts, false when a draw moved the end instead
+  bool fire(int i) {
+    Instrument& s = inst[i];
+    if (s.undrawn) {
+      s.undrawn = false;
+      s.scheduled_end = s.end;
+      s.end += draw_offset(s.lfsr, s.window);
+      s.lfsr = lfsr_step(s.lfsr);
+      s.draws++;
+      s.expect.push_back(state_op(i, s.phase, s.count, s.end));
+      return false;
+    }
+    s.expect.push_back(uncross_op(i));
+    s.phase = PH_UNCROSS;
+    s.fired_at_cycle = cycle;
+    return true;
+  }
+
+  // An end reached by time; the design may still take a command of the instrument first
+  void fire_by_time(int i) {
+    Instrument& s = inst[i];
+    s.prev_phase = s.phase;
+    s.prev_end = s.end;
+    s.prev_lfsr = s.lfsr;
+    s.unseen_draw = !fire(i);
+    s.fire_unseen = race_window > 0;
+  }
+
+  // Take back a fire that the design has not shown yet
+  void unfire(int i) {
+    Instrument& s = inst[i];
+    s.expect.pop_back();
+    s.phase = s.prev_phase;
+    s.end = s.prev_end;
+    s.lfsr = s.prev_lfsr;
+    if (s.unseen_draw) {
+      s.undrawn = true;
+      s.draws--;
+    }
+    s.fire_unseen = false;
   }
 
   void hold(const Token& t) {
@@ -202,14 +275,11 @@ struct Model {
       s.expect.push_back(record_op(t, OP_REJECT, RSN_INSTR_STATE));
       return true;
     }
-    if (t.stamp >= s.end) {
-      fire(t.instr);
-      return false;
+    while (t.stamp >= s.end) {
+      if (fire(t.instr)) return false;
     }
-    if (t.kind == K_MODIFY)
-      s.expect.push_back(record_op(t, OP_REJECT, RSN_UNSUPPORTED));
-    else
-      s.expect.push_back(record_op(t, t.kind == K_ADD ? OP_ADD : OP_CANCEL, 0));
+    int code = t.kind == K_ADD ? OP_ADD : t.kind == K_CANCEL ? OP_CANCEL : OP_MODIFY;
+    s.expect.push_back(record_op(t, code, 0));
     return true;
   }
 
@@ -226,6 +296,10 @@ struct Model {
           s.ext_step = cfg.ext_step;
           s.ext_max = cfg.ext_max;
           s.ext_duration = cfg.ext_duration;
+          s.window = cfg.random_window;
+          s.lfsr = cfg.random_seed ? cfg.random_seed : 1u;
+          s.ind_interval = cfg.ind_interval;
+          s.ind_configs++;
           s.configured = true;
           result = RES_OK;
         }
@@ -239,6 +313,7 @@ struct Model {
             s.collar_lo = s.cfg_collar_lo;
             s.collar_hi = s.cfg_collar_hi;
             s.end = cfg.end;
+            s.undrawn = s.window != 0;
             s.count = 0;
             s.phase = PH_CALL;
             s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end));
@@ -246,6 +321,7 @@ struct Model {
           }
         } else if (s.phase == PH_HANDED) {
           s.end = cfg.end;
+          s.undrawn = s.window != 0;
           s.count = 0;
           s.phase = PH_CALL;
           s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end));
@@ -280,6 +356,23 @@ struct Model {
       return;
     }
     Instrument& s = inst[t.instr];
+    if (t.is_cmd && race_window > 0 && s.list.empty() && !s.racing) {
+      if (s.fire_unseen) unfire(t.instr);
+      if (live(t.instr) && tod + race_window >= s.end) {
+        s.racing = true;
+        s.race_cmd = t;
+        return;
+      }
+    }
+    if (!t.is_cmd) s.fire_unseen = false;
+    if (t.is_cmd && race_window > 0 && !s.racing) {
+      if (!s.list.empty() || s.phase == PH_UNCROSS) cmd_after++;
+      else cmd_before++;
+    }
+    if (s.racing) {
+      hold(t);
+      return;
+    }
     if (!s.list.empty() || s.phase == PH_UNCROSS) {
       hold(t);
       return;
@@ -289,6 +382,26 @@ struct Model {
       return;
     }
     if (!apply_record(t)) hold(t);
+  }
+
+  // The design showed an op or a command result of an instrument with a racing command
+  void resolve_race(int i, bool fire_first, const Config& cfg) {
+    Instrument& s = inst[i];
+    s.racing = false;
+    Token t = s.race_cmd;
+    if (fire_first) {
+      races_after++;
+      if (fire(i)) {
+        cmd_after++;
+        s.list.push_front(t);
+        return;
+      }
+    } else {
+      races_before++;
+    }
+    cmd_before++;
+    apply_command(t, cfg);
+    replay(i, cfg);
   }
 
   void replay(int i, const Config& cfg) {

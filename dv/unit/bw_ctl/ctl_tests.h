@@ -337,6 +337,7 @@ struct RandomPlan {
   double extend_prob;
   int ext_max;
   uint64_t ext_duration;
+  uint64_t random_window;
 };
 
 static void random_traffic(Bench& b, const RandomPlan& plan) {
@@ -350,6 +351,8 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
   Config c = config_ending(b.tod + 3000);
   c.ext_duration = plan.ext_duration;
   c.ext_max = plan.ext_max;
+  c.random_window = plan.random_window;
+  c.random_seed = (uint32_t)b.rng();
   b.open_all(all, c);
 
   const uint64_t margin = 600 + 3 * plan.done_delay_max;
@@ -373,6 +376,7 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
       int i = b.rand_below(plan.instruments);
       Instrument& s = b.model.inst[i];
       bool near_end = ((s.phase == PH_CALL || s.phase == PH_EXT) && s.end < b.tod + margin) ||
+          (s.draws > 0 && b.tod < s.scheduled_end + margin) ||
           (s.phase == PH_UNCROSS && s.end + s.ext_duration < b.tod + margin);
       if (!s.cmd_busy && !near_end) {
         if (s.phase == PH_HANDED && b.chance(0.7)) {
@@ -402,8 +406,10 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
     if (was_held && b.dut->hold_used == 0) replayed_uncrosses++;
   }
   b.drain();
-  std::printf("  %d ops, %d commands, %zu uncrosses, hold high %d, queue emptied %d times, %d closing swaps\n",
-              b.ops_seen, commands, b.uncross_order.size(), (int)b.dut->hold_high, replayed_uncrosses, b.swaps);
+  int draws = 0;
+  for (const Instrument& s : b.model.inst) draws += s.draws;
+  std::printf("  %d ops, %d commands, %zu uncrosses, %d draws, hold high %d, queue emptied %d times, %d closing swaps\n",
+              b.ops_seen, commands, b.uncross_order.size(), draws, (int)b.dut->hold_high, replayed_uncrosses, b.swaps);
   if ((int)b.dut->hold_used != b.model.held)
     b.error("hold_used %d, model holds %d", (int)b.dut->hold_used, b.model.held);
   b.ready_prob = 1.0;
@@ -446,6 +452,243 @@ static void malformed_tokens(Bench& b) {
   b.drain();
 }
 
+
+static Config config_random(uint64_t end, uint64_t window, uint32_t seed) {
+  Config c = config_ending(end);
+  c.random_window = window;
+  c.random_seed = seed;
+  return c;
+}
+
+// Modifies leave as modify ops, wait in an uncross and meet the fire cycle like cancels
+static void modify_ops(Bench& b) {
+  b.open_all({90}, config_ending(b.tod + 100000));
+  for (int k = 0; k < 6; k++) b.send_record(90, k % 2 ? K_MODIFY : K_ADD);
+  b.drain();
+
+  const int first = 100;
+  const int offsets = 9;
+  uint64_t base = b.tod + 2000;
+  for (int k = 0; k < offsets; k++) {
+    b.open_all({first + k}, config_ending(base + 40 * k));
+    b.planned[first + k].push_back(Outcome{true, k % 2 == 0});
+  }
+  for (int k = 0; k < offsets; k++) {
+    uint64_t end = base + 40 * k;
+    int offset = k - 3;
+    b.run_until([&] { return (int64_t)b.tod >= (int64_t)end + offset; }, 5000, "offset");
+    b.send_record(first + k, K_MODIFY);
+    b.step();
+    b.send_record(first + k, K_MODIFY);
+  }
+  b.drain();
+
+  // Held modifies replay in arrival order among cancels and adds
+  b.open_all({109}, config_ending(b.tod + 200));
+  b.withhold[109] = true;
+  wait_uncross(b, 109);
+  for (int k = 0; k < 9; k++) b.send_record(109, k % 3 + 1);
+  b.drain();
+  b.check_hold(9, 9, 0);
+  b.release(109);
+  b.drain();
+  b.check_hold(0, 9, 0);
+  std::printf("  modifies sent from 3 cycles before to 5 cycles after each end, and 3 held\n");
+}
+
+// A draw moves the end, records between the two ends join the auction, and the uncross follows
+// the drawn end as any end
+static void random_end_draw(Bench& b) {
+  const uint32_t seed = 0x9E3779B9u;
+  const uint64_t window = 700;
+  uint64_t end = b.tod + 400;
+  b.open_all({110}, config_random(end, window, seed));
+  uint64_t drawn = end + draw_offset(seed, window);
+  uint64_t reached = 0;
+  int sent = 0;
+  b.run_until(
+      [&] {
+        if (b.tod == drawn) reached = b.cycle;
+        if (b.model.inst[110].phase == PH_UNCROSS) return true;
+        if (b.tod % 23 == 0 && b.pending.empty()) {
+          b.send_record(110, sent % 3 + 1);
+          sent++;
+        }
+        return false;
+      },
+      5000, "drawn end");
+  wait_uncross(b, 110);
+  if (b.model.inst[110].draws != 1) b.error("instrument 110 drew %d times", b.model.inst[110].draws);
+  if (reached == 0) b.error("time never equalled the drawn end");
+  else if (b.uncross_cycle[110] - reached > 8)
+    b.error("drawn end fired %" PRIu64 " cycles after the time reached it", b.uncross_cycle[110] - reached);
+  std::printf("  scheduled %" PRIu64 ", drawn %" PRIu64 ", %d records around both ends, uncross %" PRIu64
+              " cycles after the drawn end\n",
+              end, drawn, sent, b.uncross_cycle[110] - reached);
+  b.drain();
+
+  // The LFSR carries over to the next call, and an extension's end is not drawn
+  b.planned[110].push_back(Outcome{true, true});
+  b.planned[110].push_back(Outcome{false, false});
+  b.set_config(config_random(b.tod + 300, 1, 5));
+  b.send_command(110, CMD_OPEN);
+  b.drain();
+  b.run_until([&] { return b.model.inst[110].phase == PH_HANDED && b.model.inst[110].expect.empty(); },
+              5000, "second auction");
+  if (b.model.inst[110].draws != 2) b.error("instrument 110 drew %d times in two calls", b.model.inst[110].draws);
+  b.drain();
+}
+
+// A window of 1 draws an offset of 0, which fires at once
+static void random_end_zero_offset(Bench& b) {
+  uint64_t end = b.tod + 300;
+  b.open_all({111}, config_random(end, 1, 0));
+  b.run_until([&] { return b.tod >= end; }, 5000, "end");
+  uint64_t reached = b.cycle;
+  wait_uncross(b, 111);
+  std::printf("  offset 0 uncross %" PRIu64 " cycles after the scheduled end\n", b.uncross_cycle[111] - reached);
+  if (b.uncross_cycle[111] - reached > 24) b.error("a zero offset draw did not fire at once");
+  if (b.model.inst[111].draws != 1) b.error("instrument 111 drew %d times", b.model.inst[111].draws);
+  b.drain();
+}
+
+// The widest window and a scheduled end whose low half carries into the high half
+static void random_end_wide(Bench& b) {
+  b.tod = 0x1FFFFFF00ull;
+  uint64_t end = b.tod + 0xD0;
+  b.open_all({112}, config_random(end, (1ull << 40) - 1, 0xFFFFFFFFu));
+  b.run_until([&] { return b.model.inst[112].draws == 1 && b.model.inst[112].expect.empty(); }, 5000, "draw");
+  std::printf("  drawn end %016" PRIx64 "\n", b.model.inst[112].end);
+  b.send_command(112, CMD_CLOSE);
+  b.drain();
+  if (b.read_phase(112) != PH_CLOSED) b.error("instrument 112 should be closed");
+}
+
+// Every instrument reaches its scheduled end in one cycle, each with its own seed
+static void random_ends_one_cycle(Bench& b) {
+  for (int i = 0; i < NUM_INSTRUMENTS; i++) {
+    b.set_config(config_random(0, 2500, 0x1000u + 77u * i));
+    b.send_command(i, CMD_CONFIGURE);
+    b.drain();
+  }
+  uint64_t end = b.tod + 3000;
+  b.set_config(config_random(end, 2500, 0));
+  for (int i = 0; i < NUM_INSTRUMENTS; i++) b.send_command(i, CMD_OPEN);
+  b.drain();
+  b.uncross_order.clear();
+  b.run_until([&] { return (int)b.uncross_order.size() == NUM_INSTRUMENTS; }, 20000, "all uncross ops");
+  b.drain();
+  int draws = 0;
+  for (int i = 0; i < NUM_INSTRUMENTS; i++) draws += b.model.inst[i].draws;
+  std::printf("  %d draws and %zu uncrosses\n", draws, b.uncross_order.size());
+  if (draws != NUM_INSTRUMENTS) b.error("%d draws for %d scheduled ends", draws, NUM_INSTRUMENTS);
+}
+
+// Records sent around the scheduled end of instruments that draw
+static void records_around_draw(Bench& b) {
+  const int first = 113;
+  const int offsets = 9;
+  uint64_t base = b.tod + 2000;
+  for (int k = 0; k < offsets; k++) {
+    b.open_all({first + k}, config_random(base + 60 * k, 30 + 5 * k, 0x3000u + k));
+    b.planned[first + k].push_back(Outcome{false, false});
+  }
+  for (int k = 0; k < offsets; k++) {
+    uint64_t end = base + 60 * k;
+    int offset = k - 3;
+    b.run_until([&] { return (int64_t)b.tod >= (int64_t)end + offset; }, 5000, "offset");
+    b.send_record(first + k, K_CANCEL);
+    b.step();
+    b.send_record(first + k, K_MODIFY);
+    b.step();
+    b.send_record(first + k, K_ADD);
+  }
+  b.drain();
+  for (int k = 0; k < offsets; k++)
+    if (b.model.inst[first + k].draws != 1) b.error("instrument %d drew %d times", first + k, b.model.inst[first + k].draws);
+  std::printf("  records sent from 3 cycles before to 5 cycles after each scheduled end\n");
+}
+
+// Commands written in the cycles around an end are applied before it or held to the replay
+static void commands_meet_end(Bench& b, bool random) {
+  const int cmds[3] = {CMD_CLOSE, CMD_OPEN, CMD_CONFIGURE};
+  const int low = -12;
+  const int high = 8;
+  const uint32_t seed = 0x80000000u;
+  const uint64_t window = 1000;
+  b.model.race_window = 64;
+  int instr = 0;
+  int before_at[32] = {};
+  int after_at[32] = {};
+  int no_uncross = 0;
+  for (int c = 0; c < 3; c++) {
+    for (int offset = low; offset <= high; offset++, instr++) {
+      uint64_t end = b.tod + 300;
+      Config cfg = random ? config_random(end, window, seed) : config_ending(end);
+      cfg.ext_duration = 100;
+      b.open_all({instr}, cfg);
+      if (offset % 2) b.planned[instr].push_back(Outcome{true, true});
+      b.planned[instr].push_back(Outcome{false, false});
+      int before = b.model.cmd_before;
+      size_t uncrosses = b.uncross_order.size();
+      b.run_until([&] { return (int64_t)b.tod >= (int64_t)end + offset; }, 5000, "offset");
+      b.send_command(instr, cmds[c]);
+      b.drain();
+      bool applied_before = b.model.cmd_before > before;
+      (applied_before ? before_at : after_at)[offset - low]++;
+      if (offset <= -8 && !applied_before) b.error("command %d sent %d ns before the end was held", cmds[c], -offset);
+      if (offset >= 6 && applied_before && !random)
+        b.error("command %d sent %d ns after the end was applied before it", cmds[c], offset);
+      if (random && !applied_before) b.error("command %d was held across a draw", cmds[c]);
+      if (cmds[c] == CMD_CLOSE && applied_before) {
+        if (b.uncross_order.size() != uncrosses) b.error("an uncross ran after a close applied in call");
+        no_uncross++;
+      }
+      if (b.read_phase(instr) == PH_CALL || b.read_phase(instr) == PH_EXT) {
+        b.send_command(instr, CMD_CLOSE);
+        b.drain();
+      }
+    }
+  }
+  std::printf("  offset:  ");
+  for (int offset = low; offset <= high; offset++) std::printf("%3d", offset);
+  std::printf("\n  before:  ");
+  for (int offset = low; offset <= high; offset++) std::printf("%3d", before_at[offset - low]);
+  std::printf("\n  held:    ");
+  for (int offset = low; offset <= high; offset++) std::printf("%3d", after_at[offset - low]);
+  std::printf("\n  %d races decided before the fire, %d after, %d closes with no uncross\n", b.model.races_before,
+              b.model.races_after, no_uncross);
+  if (random && b.model.races_after == 0) b.error("no command met a draw");
+  if (!random && (b.model.races_before == 0 || b.model.races_after == 0))
+    b.error("the offsets did not reach both orders of a race");
+  b.model.race_window = 0;
+}
+
+// Configures hand the indicative interval on, and the open flags follow the phase
+static void indicative_settings(Bench& b) {
+  Config c = config_ending(b.tod + 400);
+  c.ind_interval = 0xDEADBEEFu;
+  b.open_all({120, 121}, c);
+  if (b.ind_cfg_seen != 2) b.error("%d indicative settings for two configures", b.ind_cfg_seen);
+  if (!b.open_bit(120) || !b.open_bit(121) || b.open_bit(122)) b.error("instr_open does not show the calls");
+  b.withhold[120] = true;
+  wait_uncross(b, 120);
+  b.drain();
+  if (b.open_bit(120)) b.error("instr_open set in the uncross");
+  b.release(120);
+  b.drain();
+  if (b.open_bit(120)) b.error("instr_open set after hand-off");
+  c.ind_interval = 0;
+  b.set_config(c);
+  b.send_command(120, CMD_CONFIGURE);
+  b.drain();
+  b.send_command(121, CMD_CLOSE);
+  b.drain();
+  b.send_command(121, CMD_CONFIGURE);
+  b.drain();
+  if (b.ind_cfg_seen != 3) b.error("%d indicative settings for three applied configures", b.ind_cfg_seen);
+}
+
 static std::vector<TestCase> test_cases() {
   return {
       {"first_cycle_after_reset", first_cycle_after_reset},
@@ -462,7 +705,18 @@ static std::vector<TestCase> test_cases() {
       {"reset_in_traffic", reset_in_traffic},
       {"malformed_tokens", malformed_tokens},
       {"throughput_one_per_cycle", throughput},
-      {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500}); }},
-      {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300}); }},
+      {"modify_ops_held_and_at_fire", modify_ops},
+      {"random_end_draw_and_carry", random_end_draw},
+      {"random_end_zero_offset", random_end_zero_offset},
+      {"random_end_wide_window", random_end_wide},
+      {"random_ends_one_cycle", random_ends_one_cycle},
+      {"records_around_draw", records_around_draw},
+      {"commands_meet_end", [](Bench& b) { commands_meet_end(b, false); }},
+      {"commands_meet_draw", [](Bench& b) { commands_meet_end(b, true); }},
+      {"indicative_settings_and_open_flags", indicative_settings},
+      {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500, 0}); }},
+      {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300, 0}); }},
+      {"random_traffic_random_ends",
+       [](Bench& b) { random_traffic(b, RandomPlan{32, 30000, 200, 0.4, 2, 400, 900}); }},
   };
 }

@@ -77,6 +77,7 @@ class Bench {
   uint64_t last_take_cycle = 0;
   int ops_seen = 0;
   int swaps = 0;
+  int ind_cfg_seen = 0;
   uint32_t seq_counter = 1;
 
   explicit Bench(uint64_t seed) : rng(seed) {
@@ -124,6 +125,9 @@ class Bench {
     dut->cfg_ext_max = cfg.ext_max;
     dut->cfg_ext_duration = cfg.ext_duration;
     dut->cfg_end = cfg.end;
+    dut->cfg_random_window = cfg.random_window;
+    dut->cfg_random_seed = cfg.random_seed;
+    dut->cfg_ind_interval = cfg.ind_interval;
   }
 
   bool any_command_busy() const {
@@ -183,6 +187,9 @@ class Bench {
     int done_instr = dut->cmd_done_instrument;
     int done_result = dut->cmd_done_result;
     bool overflow = dut->hold_overflow;
+    bool ind_cfg = dut->ind_cfg_valid;
+    int ind_cfg_instr = dut->ind_cfg_instrument;
+    uint32_t ind_cfg_interval = dut->ind_cfg_interval;
 
     if (in_reset) {
       if (cycle > reset_start + 1) {
@@ -195,6 +202,7 @@ class Bench {
     dut->clk = 1;
     dut->eval();
     model.cycle = cycle;
+    model.tod = tod;
     if (Verilated::threadContextp()->gotError()) {
       error("assertion failed in the checker");
       Verilated::threadContextp()->gotError(false);
@@ -218,6 +226,7 @@ class Bench {
         record_op_cycle[op_seen.get(op::INSTR)] = cycle;
       if (done_valid) check_done(done_instr, done_result);
       if (overflow) overflow_pulses++;
+      if (ind_cfg) check_ind_cfg(ind_cfg_instr, ind_cfg_interval);
       time_fire();
     }
     cycle++;
@@ -229,11 +238,13 @@ class Bench {
   // Fire ends in the model once every earlier record of the instrument has been taken
   void time_fire() {
     for (int i = 0; i < NUM_INSTRUMENTS; i++) {
-      if (!model.live(i) || !model.inst[i].list.empty() || tod < model.inst[i].end) continue;
+      if (!model.live(i) || !model.inst[i].list.empty() || model.inst[i].racing ||
+          tod < model.inst[i].end)
+        continue;
       bool earlier = false;
       for (const Token& t : pending)
         if (t.instrument_bound() && !t.is_cmd && t.instr == i && t.stamp < model.inst[i].end) earlier = true;
-      if (!earlier) model.fire(i);
+      if (!earlier) model.fire_by_time(i);
     }
   }
 
@@ -253,6 +264,14 @@ class Bench {
     last_op_cycle = cycle;
     int code = o.get(op::CODE);
     int reason = o.get(op::REASON);
+    if (code == OP_UNCROSS || code == OP_STATE) {
+      Instrument& s = model.inst[o.get(op::INSTR)];
+      bool call_state = code == OP_STATE && o.get(op::PHASE) == PH_CALL;
+      if (s.racing) model.resolve_race(o.get(op::INSTR), code == OP_UNCROSS || (call_state && s.undrawn), cfg);
+      if (s.fire_unseen && ((code == OP_UNCROSS && !s.unseen_draw) ||
+                            (call_state && s.unseen_draw && o.get(op::AUX) == s.end)))
+        s.fire_unseen = false;
+    }
     std::deque<OpBits>* queue;
     if (code == OP_ACK || (code == OP_REJECT && reason < RSN_INSTR_STATE)) {
       queue = &model.expect_global;
@@ -353,8 +372,21 @@ class Bench {
     }
   }
 
+  void check_ind_cfg(int i, uint32_t interval) {
+    Instrument& s = model.inst[i];
+    if (s.ind_configs == 0) {
+      error("indicative setting for instrument %d with no configure applied", i);
+      return;
+    }
+    s.ind_configs--;
+    ind_cfg_seen++;
+    if (interval != s.ind_interval)
+      error("indicative interval %u for instrument %d, expected %u", interval, i, s.ind_interval);
+  }
+
   void check_done(int i, int result) {
     Instrument& s = model.inst[i];
+    if (s.racing) model.resolve_race(i, false, cfg);
     if (!s.cmd_busy) error("command done for instrument %d with no command in flight", i);
     if (s.expect_done.empty()) {
       error("unexpected command done for instrument %d result %d", i, result);
@@ -439,7 +471,7 @@ class Bench {
     if (!pending.empty() || !notices.empty()) return false;
     if (!model.expect_global.empty()) return false;
     for (const Instrument& s : model.inst)
-      if (!s.expect.empty() || !s.expect_done.empty()) return false;
+      if (!s.expect.empty() || !s.expect_done.empty() || s.ind_configs || s.racing) return false;
     return !dut->m_op_valid && cycle > last_op_cycle + 8 && cycle > last_take_cycle + 8;
   }
 
@@ -464,6 +496,7 @@ class Bench {
     pending.clear();
     tok_presented = false;
     model.reset();
+    ind_cfg_seen = 0;
     overflow_pulses = 0;
     ops_seen = 0;
     swaps = 0;
@@ -496,6 +529,7 @@ class Bench {
   }
 
   bool closed_bit(int i) { return (dut->instr_closed[i / 32] >> (i % 32)) & 1; }
+  bool open_bit(int i) { return (dut->instr_open[i / 32] >> (i % 32)) & 1; }
 };
 
 #include "ctl_tests.h"
