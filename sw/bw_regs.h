@@ -20,6 +20,8 @@
 #define BW_REG_STASH_USE 0x02Cu
 #define BW_REG_HOLD_USE 0x030u
 #define BW_REG_QUARANTINE 0x034u
+#define BW_REG_IND_PUBLISHED 0x038u
+#define BW_REG_IND_ABANDONED 0x03Cu
 #define BW_REG_CMD 0x040u
 #define BW_REG_CMD_STATUS 0x044u
 #define BW_REG_PHASE_SELECT 0x048u
@@ -38,6 +40,10 @@
 #define BW_REG_EXT_DURATION_HI 0x0ACu
 #define BW_REG_END_LO 0x0B0u
 #define BW_REG_END_HI 0x0B4u
+#define BW_REG_RANDOM_WINDOW_LO 0x0B8u
+#define BW_REG_RANDOM_WINDOW_HI 0x0BCu
+#define BW_REG_RANDOM_SEED 0x0C0u
+#define BW_REG_IND_INTERVAL 0x0C4u
 
 /* Tier t registers */
 #define BW_TIERS 4u
@@ -146,6 +152,7 @@
 #define BW_EXTENSION_STEP_MASK 0x000007FFu
 #define BW_EXTENSION_MAX_SHIFT 16u
 #define BW_EXTENSION_MAX_MASK 0x00FF0000u
+#define BW_RANDOM_WINDOW_HI_MASK 0xFFu
 #define BW_REF_INDEX 1024u
 #define BW_TICK_RECIP_SHIFT 40u
 #define BW_LOT_RECIP_SHIFT 32u
@@ -167,7 +174,7 @@
 #define BW_RSN_LOT_SIZE 14u
 #define BW_RSN_INSTR_STATE 15u
 #define BW_RSN_HOLD_FULL 16u
-#define BW_RSN_UNSUPPORTED 17u
+#define BW_RSN_MODIFY_CHANGE 17u
 #define BW_RSN_DUPLICATE_ID 18u
 #define BW_RSN_UNKNOWN_ID 19u
 #define BW_RSN_STORE_FULL 20u
@@ -200,6 +207,11 @@
 #define BW_AUCTION_NO_CROSS (1u << 0)
 #define BW_AUCTION_REF_PRICE (1u << 1)
 #define BW_AUCTION_NO_TRADE (1u << 2)
+#define BW_AUCTION_BEYOND (1u << 3)
+
+/* Random end LFSR: Galois, shifting right */
+#define BW_LFSR_MASK 0x80200003u
+#define BW_LFSR_RESET 1u
 
 /* Build a CMD word */
 static inline uint32_t bw_cmd_word(uint32_t instrument, uint32_t command) {

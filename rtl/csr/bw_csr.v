@@ -43,6 +43,11 @@ module bw_csr #(
     output wire [                `BW_TIME_W-1:0] cfg_ext_duration,
     output wire [                `BW_TIME_W-1:0] cfg_end,
     output wire [                 `BW_QTY_W-1:0] cfg_max_quantity,
+    output wire [              `BW_WINDOW_W-1:0] cfg_random_window,
+    output wire [                `BW_LFSR_W-1:0] cfg_random_seed,
+    output wire [            `BW_INTERVAL_W-1:0] cfg_ind_interval,
+    input  wire                                  ind_published_pulse,
+    input  wire                                  ind_abandoned_pulse,
     output wire                                  m_cmd_valid,
     input  wire                                  m_cmd_ready,
     output wire [               `BW_INSTR_W-1:0] m_cmd_instrument,
@@ -83,6 +88,8 @@ module bw_csr #(
   localparam [11:0] ADDR_STASH_USE = 12'h02C;
   localparam [11:0] ADDR_HOLD_USE = 12'h030;
   localparam [11:0] ADDR_QUARANTINE = 12'h034;
+  localparam [11:0] ADDR_IND_PUBLISHED = 12'h038;
+  localparam [11:0] ADDR_IND_ABANDONED = 12'h03C;
   localparam [11:0] ADDR_CMD = 12'h040;
   localparam [11:0] ADDR_CMD_STATUS = 12'h044;
   localparam [11:0] ADDR_PHASE_SELECT = 12'h048;
@@ -101,6 +108,10 @@ module bw_csr #(
   localparam [11:0] ADDR_EXT_DURATION_HI = 12'h0AC;
   localparam [11:0] ADDR_END_LO = 12'h0B0;
   localparam [11:0] ADDR_END_HI = 12'h0B4;
+  localparam [11:0] ADDR_RANDOM_WINDOW_LO = 12'h0B8;
+  localparam [11:0] ADDR_RANDOM_WINDOW_HI = 12'h0BC;
+  localparam [11:0] ADDR_RANDOM_SEED = 12'h0C0;
+  localparam [11:0] ADDR_IND_INTERVAL = 12'h0C4;
 
   // Tier window at 0x100 + 0x20 t and counter window at 0x200 + 4 r
   localparam integer WORD_W = 10;
@@ -134,6 +145,8 @@ module bw_csr #(
   localparam integer TICK_W = `BW_TICK_W;
   localparam integer INSTR_W = `BW_INSTR_W;
   localparam integer IRQ_W = `BW_IRQ_W;
+  localparam integer WINDOW_W = `BW_WINDOW_W;
+  localparam integer IND_COUNT_W = 32;
   localparam integer CMD_FIFO_DEPTH = 4;
   localparam integer CMD_FIFO_COUNT_W = 3;
   localparam integer FRAME_COUNT_W = 16;
@@ -194,6 +207,11 @@ module bw_csr #(
   reg [7:0] ext_max_reg;
   reg [`BW_TIME_W-1:0] ext_duration_reg;
   reg [`BW_TIME_W-1:0] end_reg;
+  reg [WINDOW_W-1:0] random_window_reg;
+  reg [`BW_LFSR_W-1:0] random_seed_reg;
+  reg [`BW_INTERVAL_W-1:0] ind_interval_reg;
+  reg [IND_COUNT_W-1:0] ind_published_reg;
+  reg [IND_COUNT_W-1:0] ind_abandoned_reg;
   reg [`BW_TIERS*PRICE_W-1:0] tier_lower_reg;
   reg [`BW_TIERS*SIZE_W-1:0] tier_size_reg;
   reg [`BW_TIERS*RECIP_W-1:0] tier_recip_reg;
@@ -280,6 +298,14 @@ module bw_csr #(
         ADDR_STASH_USE[11:2]: read_image = {20'd0, lvl_stash_used, 4'd0, oid_stash_used};
         ADDR_HOLD_USE[11:2]: read_image = {7'd0, hold_high, 7'd0, hold_used};
         ADDR_QUARANTINE[11:2]: read_image[15:0] = quarantine;
+        ADDR_IND_PUBLISHED[11:2]: begin
+          read_image   = ind_published_reg;
+          reg_writable = 1'b1;
+        end
+        ADDR_IND_ABANDONED[11:2]: begin
+          read_image   = ind_abandoned_reg;
+          reg_writable = 1'b1;
+        end
         ADDR_CMD[11:2]: begin
           read_image   = cmd_image;
           reg_writable = 1'b1;
@@ -306,9 +332,14 @@ module bw_csr #(
         ADDR_EXT_DURATION_HI[11:2]: read_image = ext_duration_reg[PRICE_W-1:HALF_W];
         ADDR_END_LO[11:2]: read_image = end_reg[HALF_W-1:0];
         ADDR_END_HI[11:2]: read_image = end_reg[PRICE_W-1:HALF_W];
+        ADDR_RANDOM_WINDOW_LO[11:2]: read_image = random_window_reg[HALF_W-1:0];
+        ADDR_RANDOM_WINDOW_HI[11:2]:
+        read_image[WINDOW_W-HALF_W-1:0] = random_window_reg[WINDOW_W-1:HALF_W];
+        ADDR_RANDOM_SEED[11:2]: read_image = random_seed_reg;
+        ADDR_IND_INTERVAL[11:2]: read_image = ind_interval_reg;
         default: reg_mapped = 1'b0;
       endcase
-      if (word >= ADDR_TIER_COUNT[11:2] && word <= ADDR_END_HI[11:2]) begin
+      if (word >= ADDR_TIER_COUNT[11:2] && word <= ADDR_IND_INTERVAL[11:2]) begin
         reg_writable = reg_mapped;
         reg_staging  = reg_mapped;
       end
@@ -525,6 +556,9 @@ module bw_csr #(
       ext_max_reg         <= 8'd0;
       ext_duration_reg    <= {PRICE_W{1'b0}};
       end_reg             <= {PRICE_W{1'b0}};
+      random_window_reg   <= {WINDOW_W{1'b0}};
+      random_seed_reg     <= {`BW_LFSR_W{1'b0}};
+      ind_interval_reg    <= {`BW_INTERVAL_W{1'b0}};
     end else begin
       if (apb_done && cmd_access) begin
         cmd_instr_reg <= new_instr;
@@ -556,6 +590,11 @@ module bw_csr #(
           ADDR_EXT_DURATION_HI[11:2]: ext_duration_reg[PRICE_W-1:HALF_W] <= write_image;
           ADDR_END_LO[11:2]: end_reg[HALF_W-1:0] <= write_image;
           ADDR_END_HI[11:2]: end_reg[PRICE_W-1:HALF_W] <= write_image;
+          ADDR_RANDOM_WINDOW_LO[11:2]: random_window_reg[HALF_W-1:0] <= write_image;
+          ADDR_RANDOM_WINDOW_HI[11:2]:
+          random_window_reg[WINDOW_W-1:HALF_W] <= write_image[WINDOW_W-HALF_W-1:0];
+          ADDR_RANDOM_SEED[11:2]: random_seed_reg <= write_image;
+          ADDR_IND_INTERVAL[11:2]: ind_interval_reg <= write_image;
           default: ;
         endcase
       end
@@ -604,6 +643,22 @@ module bw_csr #(
       .wrap        (counter_wrap)
   );
 
+  // Count indicative publications and abandoned scans, with a write winning over a pulse
+  wire write_ind_published = write_plain && (word == ADDR_IND_PUBLISHED[11:2]);
+  wire write_ind_abandoned = write_plain && (word == ADDR_IND_ABANDONED[11:2]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ind_published_reg <= {IND_COUNT_W{1'b0}};
+      ind_abandoned_reg <= {IND_COUNT_W{1'b0}};
+    end else begin
+      if (write_ind_published) ind_published_reg <= {IND_COUNT_W{1'b0}};
+      else if (ind_published_pulse) ind_published_reg <= ind_published_reg + 1'b1;
+      if (write_ind_abandoned) ind_abandoned_reg <= {IND_COUNT_W{1'b0}};
+      else if (ind_abandoned_pulse) ind_abandoned_reg <= ind_abandoned_reg + 1'b1;
+    end
+  end
+
   // Raise and clear interrupts, with a set winning over a clear
   reg [IRQ_W-1:0] irq_set;
   wire [IRQ_W-1:0] irq_clear = (write_plain && word == ADDR_IRQ_RAW[11:2]) ?
@@ -628,28 +683,31 @@ module bw_csr #(
   end
 
   // Hold pready low while rst_n is low, so that no transfer completes in reset
-  assign s_apb_pready     = rst_n && access_ready;
-  assign s_apb_pslverr    = s_apb_pready && apb_access && apb_error;
-  assign s_apb_prdata     = (apb_access && !s_apb_pwrite) ? read_image : 32'd0;
-  assign irq              = |(irq_raw_reg & irq_enable_reg);
+  assign s_apb_pready      = rst_n && access_ready;
+  assign s_apb_pslverr     = s_apb_pready && apb_access && apb_error;
+  assign s_apb_prdata      = (apb_access && !s_apb_pwrite) ? read_image : 32'd0;
+  assign irq               = |(irq_raw_reg & irq_enable_reg);
 
   // Staging values
-  assign cfg_tier_count   = tier_count_reg;
-  assign cfg_tier_lower   = tier_lower_reg;
-  assign cfg_tier_size    = tier_size_reg;
-  assign cfg_tier_recip   = tier_recip_reg;
-  assign cfg_tier_base    = tier_base_reg;
-  assign cfg_lot_size     = lot_size_reg;
-  assign cfg_lot_recip    = lot_recip_reg;
-  assign cfg_ref_price    = ref_price_reg;
-  assign cfg_max_price    = max_price_reg;
-  assign cfg_collar_lo    = collar_lo_reg;
-  assign cfg_collar_hi    = collar_hi_reg;
-  assign cfg_ext_step     = ext_step_reg;
-  assign cfg_ext_max      = ext_max_reg;
-  assign cfg_ext_duration = ext_duration_reg;
-  assign cfg_end          = end_reg;
-  assign cfg_max_quantity = max_quantity_reg;
-  assign phase_select     = phase_select_reg;
+  assign cfg_tier_count    = tier_count_reg;
+  assign cfg_tier_lower    = tier_lower_reg;
+  assign cfg_tier_size     = tier_size_reg;
+  assign cfg_tier_recip    = tier_recip_reg;
+  assign cfg_tier_base     = tier_base_reg;
+  assign cfg_lot_size      = lot_size_reg;
+  assign cfg_lot_recip     = lot_recip_reg;
+  assign cfg_ref_price     = ref_price_reg;
+  assign cfg_max_price     = max_price_reg;
+  assign cfg_collar_lo     = collar_lo_reg;
+  assign cfg_collar_hi     = collar_hi_reg;
+  assign cfg_ext_step      = ext_step_reg;
+  assign cfg_ext_max       = ext_max_reg;
+  assign cfg_ext_duration  = ext_duration_reg;
+  assign cfg_end           = end_reg;
+  assign cfg_max_quantity  = max_quantity_reg;
+  assign cfg_random_window = random_window_reg;
+  assign cfg_random_seed   = random_seed_reg;
+  assign cfg_ind_interval  = ind_interval_reg;
+  assign phase_select      = phase_select_reg;
 
 endmodule

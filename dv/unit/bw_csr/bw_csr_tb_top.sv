@@ -33,6 +33,11 @@ module bw_csr_tb_top (
     output logic [`BW_TIME_W-1:0] cfg_ext_duration,
     output logic [`BW_TIME_W-1:0] cfg_end,
     output logic [`BW_QTY_W-1:0] cfg_max_quantity,
+    output logic [`BW_WINDOW_W-1:0] cfg_random_window,
+    output logic [`BW_LFSR_W-1:0] cfg_random_seed,
+    output logic [`BW_INTERVAL_W-1:0] cfg_ind_interval,
+    input logic ind_published_pulse,
+    input logic ind_abandoned_pulse,
     output logic m_cmd_valid,
     input logic m_cmd_ready,
     output logic [`BW_INSTR_W-1:0] m_cmd_instrument,
@@ -58,7 +63,10 @@ module bw_csr_tb_top (
     input logic [15:0] frame_count,
     input logic preset_valid,
     input logic [`BW_REASON_W-1:0] preset_reason,
-    input logic [31:0] preset_value
+    input logic [31:0] preset_value,
+    input logic preset_ind_valid,
+    input logic preset_ind_abandoned,
+    input logic [31:0] preset_ind_value
 );
 
   localparam int NUM_INSTRUMENTS = 16;
@@ -100,6 +108,11 @@ module bw_csr_tb_top (
       .cfg_ext_duration(cfg_ext_duration),
       .cfg_end(cfg_end),
       .cfg_max_quantity(cfg_max_quantity),
+      .cfg_random_window(cfg_random_window),
+      .cfg_random_seed(cfg_random_seed),
+      .cfg_ind_interval(cfg_ind_interval),
+      .ind_published_pulse(ind_published_pulse),
+      .ind_abandoned_pulse(ind_abandoned_pulse),
       .m_cmd_valid(m_cmd_valid),
       .m_cmd_ready(m_cmd_ready),
       .m_cmd_instrument(m_cmd_instrument),
@@ -128,6 +141,12 @@ module bw_csr_tb_top (
   // Preset a reject counter so that a wrap can be reached in a short test
   always @(posedge clk) begin
     if (preset_valid) u_dut.u_counters.count_reg[preset_reason] <= preset_value;
+  end
+
+  // Preset an indicative counter so that its wrap can be reached
+  always @(posedge clk) begin
+    if (preset_ind_valid && !preset_ind_abandoned) u_dut.ind_published_reg <= preset_ind_value;
+    if (preset_ind_valid && preset_ind_abandoned) u_dut.ind_abandoned_reg <= preset_ind_value;
   end
 
 endmodule

@@ -46,7 +46,7 @@ static_assert(BW_CMD_CODE_SHIFT == 8u && BW_CMD_CLOSE == 3u && BW_PHASE_CLOSING 
 static_assert(BW_RSN_LEVEL_TABLE_FULL == 22u && BW_RSN_HOLD_FULL == 16u && BW_MSG_PURGE == 7u, "header codes");
 static_assert(BW_COLLAR_HIGH_SHIFT == 16u && BW_EXTENSION_MAX_MASK == 0x00FF0000u, "header fields");
 
-enum Access { kUnmapped, kReadOnly, kReadWrite, kWriteClear, kCommand, kStaging, kCounter };
+enum Access { kUnmapped, kReadOnly, kReadWrite, kWriteClear, kCommand, kStaging, kCounter, kIndCounter };
 
 uint32_t strobe_mask(uint8_t strb) {
   uint32_t mask = 0;
@@ -86,6 +86,9 @@ struct Model {
   uint32_t collar_lo, collar_hi, ext_step, ext_max;
   uint64_t lower[4], recip[4], base[4];
   uint32_t size[4];
+  uint64_t random_window;
+  uint32_t random_seed, ind_interval;
+  uint32_t ind_published, ind_abandoned;
 
   void reset() {
     irq_raw = irq_enable = 0;
@@ -102,6 +105,9 @@ struct Model {
     lot_recip = ref_price = max_price = ext_duration = end_time = 0;
     collar_lo = collar_hi = ext_step = ext_max = 0;
     for (int t = 0; t < 4; ++t) lower[t] = recip[t] = base[t] = size[t] = 0;
+    random_window = 0;
+    random_seed = ind_interval = 0;
+    ind_published = ind_abandoned = 0;
   }
 
   bool any_inflight() const {
@@ -156,6 +162,7 @@ class Bench {
     }
     idle_bus();
     top_->preset_valid = 0;
+    top_->preset_ind_valid = 0;
     top_->clk = 0;
     top_->rst_n = 0;
     top_->eval();
@@ -206,6 +213,8 @@ class Bench {
         return kReadOnly;
       case 0x010:
         return kWriteClear;
+      case 0x038: case 0x03C:
+        return kIndCounter;
       case 0x014: case 0x01C: case 0x020: case 0x048:
         return kReadWrite;
       case 0x040:
@@ -213,7 +222,7 @@ class Bench {
       default:
         break;
     }
-    if (word * 4 >= 0x080 && word * 4 <= 0x0B4) return kStaging;
+    if (word * 4 >= 0x080 && word * 4 <= 0x0C4) return kStaging;
     return kUnmapped;
   }
 
@@ -250,6 +259,8 @@ class Bench {
       case 0x02C: return inputs_.oid_stash | (inputs_.lvl_stash << 8);
       case 0x030: return inputs_.hold_used | (inputs_.hold_high << 16);
       case 0x034: return inputs_.quarantine;
+      case 0x038: return m.ind_published;
+      case 0x03C: return m.ind_abandoned;
       case 0x040: return m.cmd_instr | (m.cmd_code << 8);
       case 0x044: return m.cmd_result | (m.cmd_result_instr << 8) | (m.cmd_any_done ? 0x10000u : 0u);
       case 0x048: return m.phase_select;
@@ -270,6 +281,10 @@ class Bench {
       case 0x0AC: return static_cast<uint32_t>(m.ext_duration >> 32);
       case 0x0B0: return static_cast<uint32_t>(m.end_time);
       case 0x0B4: return static_cast<uint32_t>(m.end_time >> 32);
+      case 0x0B8: return static_cast<uint32_t>(m.random_window);
+      case 0x0BC: return static_cast<uint32_t>(m.random_window >> 32) & 0xFFu;
+      case 0x0C0: return m.random_seed;
+      case 0x0C4: return m.ind_interval;
       default: return 0;
     }
   }
@@ -315,6 +330,10 @@ class Bench {
       case 0x0AC: set_high(m.ext_duration, value, 0xFFFFFFFFull); break;
       case 0x0B0: set_low(m.end_time, value); break;
       case 0x0B4: set_high(m.end_time, value, 0xFFFFFFFFull); break;
+      case 0x0B8: set_low(m.random_window, value); break;
+      case 0x0BC: set_high(m.random_window, value, 0xFFull); break;
+      case 0x0C0: m.random_seed = value; break;
+      case 0x0C4: m.ind_interval = value; break;
       default: break;
     }
   }
@@ -326,7 +345,11 @@ class Bench {
     top_->hold_overflow = 0;
     top_->quarantine_set = 0;
     top_->cmd_done_valid = 0;
+    top_->ind_published_pulse = 0;
+    top_->ind_abandoned_pulse = 0;
     if (background_) {
+      top_->ind_published_pulse = chance(20);
+      top_->ind_abandoned_pulse = chance(10);
       if (chance(30)) {
         top_->reject_valid = 1;
         top_->reject_reason = chance(90) ? 1 + random(kReasonLast) : random(40);
@@ -347,6 +370,10 @@ class Bench {
     }
     if (forced_hold_) top_->hold_overflow = 1;
     if (forced_quarantine_) top_->quarantine_set = 1;
+    if (forced_ind_) {
+      top_->ind_published_pulse = 1;
+      top_->ind_abandoned_pulse = 1;
+    }
     for (auto it = completions_.begin(); it != completions_.end(); ++it) {
       if (it->due <= cycle_) {
         top_->cmd_done_valid = 1;
@@ -432,6 +459,8 @@ class Bench {
     uint32_t set = 0;
     uint32_t clear = 0;
     int clear_counter = -1;
+    bool clear_published = false;
+    bool clear_abandoned = false;
     bool cmd_issue = false;
     uint32_t issue_instr = 0;
     uint32_t issue_code = 0;
@@ -477,6 +506,8 @@ class Bench {
         uint32_t merged = (image & ~mask) | (top_->s_apb_pwdata & mask);
         if (access == kWriteClear) clear = top_->s_apb_pwdata & mask & 0x7Fu;
         else if (access == kCounter) clear_counter = static_cast<int>(((addr & 0xFFFu) >> 2) - 0x80);
+        else if (access == kIndCounter && (addr & 0xFFFu) == 0x038) clear_published = true;
+        else if (access == kIndCounter) clear_abandoned = true;
         else model_write(addr, merged);
       }
       expect(top_->s_apb_pslverr, error, "pslverr");
@@ -500,6 +531,10 @@ class Bench {
       }
     }
     if (clear_counter >= 0) m.counters[clear_counter] = 0;
+    if (clear_published) m.ind_published = 0;
+    else if (top_->ind_published_pulse) m.ind_published += 1;
+    if (clear_abandoned) m.ind_abandoned = 0;
+    else if (top_->ind_abandoned_pulse) m.ind_abandoned += 1;
     m.irq_raw = (m.irq_raw & ~clear) | set;
 
     // Commands
@@ -550,6 +585,7 @@ class Bench {
       tick();
       forced_reject_ = -1;
       forced_hold_ = forced_quarantine_ = false;
+      forced_ind_ = false;
     }
     if (!completed_) fail("watchdog: APB access never completed");
     uint32_t cmd_image = cmd_before;
@@ -567,6 +603,7 @@ class Bench {
   bool write(uint32_t addr, uint32_t data, uint8_t strb = 0xF) { return !apb(true, addr, data, strb).error; }
 
   void apply_race() {
+    forced_ind_ = race_ind_;
     forced_reject_ = race_reject_;
     forced_hold_ = race_hold_;
     forced_quarantine_ = race_quarantine_;
@@ -611,6 +648,9 @@ class Bench {
     expect(top_->cfg_ext_duration, m.ext_duration, "cfg_ext_duration");
     expect(top_->cfg_end, m.end_time, "cfg_end");
     expect(top_->cfg_max_quantity, m.max_quantity, "cfg_max_quantity");
+    expect(top_->cfg_random_window, m.random_window, "cfg_random_window");
+    expect(top_->cfg_random_seed, m.random_seed, "cfg_random_seed");
+    expect(top_->cfg_ind_interval, m.ind_interval, "cfg_ind_interval");
     expect(top_->phase_select, m.phase_select, "phase_select");
     for (int t = 0; t < 4; ++t) {
       expect(wide_bits(top_->cfg_tier_lower.data(), 64 * t, 64), m.lower[t], "cfg_tier_lower");
@@ -726,7 +766,7 @@ class Bench {
     check_all_registers();
     // Read-write registers with random strobes
     std::vector<uint32_t> writable = {0x014, 0x01C, 0x020, 0x048};
-    for (uint32_t addr = 0x080; addr <= 0x0B4; addr += 4) writable.push_back(addr);
+    for (uint32_t addr = 0x080; addr <= 0x0C4; addr += 4) writable.push_back(addr);
     for (uint32_t t = 0; t < 4; ++t)
       for (uint32_t k = 0; k < 7; ++k) writable.push_back(0x100 + 0x20 * t + 4 * k);
     for (int round = 0; round < 600; ++round) {
@@ -1080,6 +1120,47 @@ class Bench {
     check_cfg();
   }
 
+  // Indicative counters: pulses, a write against a pulse in one cycle, and the wrap
+  void case_indicative_counters() {
+    quiet();
+    reset(2);
+    top_->preset_ind_valid = 0;
+    background_ = true;
+    for (int round = 0; round < 200; ++round) {
+      uint32_t addr = chance(50) ? 0x038 : 0x03C;
+      if (chance(30)) apb(true, addr, random32(), static_cast<uint8_t>(random(16)));
+      else read(addr);
+    }
+    background_ = false;
+    for (uint32_t addr : {0x038u, 0x03Cu}) {
+      for (int round = 0; round < 4; ++round) {
+        race_ind_ = true;
+        race_hook_ = true;
+        apb(true, addr, round == 0 ? 0 : random32(), static_cast<uint8_t>(round));
+        race_ind_ = false;
+        expect(read(addr), 0, "indicative counter after a write that met a pulse");
+      }
+    }
+    for (int which = 0; which < 2; ++which) {
+      top_->preset_ind_valid = 1;
+      top_->preset_ind_abandoned = which;
+      top_->preset_ind_value = 0xFFFFFFFEu;
+      tick();
+      top_->preset_ind_valid = 0;
+      (which ? model_.ind_abandoned : model_.ind_published) = 0xFFFFFFFEu;
+      uint32_t addr = which ? 0x03C : 0x038;
+      expect(read(addr), 0xFFFFFFFEu, "preset indicative counter");
+      for (int k = 0; k < 3; ++k) {
+        forced_ind_ = true;
+        tick();
+        forced_ind_ = false;
+      }
+      uint32_t got = read(addr);
+      expect(got, 1, "indicative counter after its wrap");
+      expect(read(0x010) & (1u << kIrqCounterWrap), 0, "COUNTER_WRAP from an indicative counter");
+    }
+  }
+
   void case_reset_mid_traffic() {
     for (int round = 0; round < 8; ++round) {
       quiet();
@@ -1134,6 +1215,8 @@ class Bench {
   int forced_reject_ = -1;
   bool forced_hold_ = false;
   bool forced_quarantine_ = false;
+  bool forced_ind_ = false;
+  bool race_ind_ = false;
   bool race_hook_ = false;
   int race_reject_ = -1;
   bool race_hold_ = false;
@@ -1166,6 +1249,7 @@ int main(int argc, char** argv) {
   tally(bench.run_case("counters", &Bench::case_counters));
   tally(bench.run_case("interrupts", &Bench::case_interrupts));
   tally(bench.run_case("random_mix", &Bench::case_random_mix));
+  tally(bench.run_case("indicative_counters", &Bench::case_indicative_counters));
   tally(bench.run_case("reset_mid_traffic", &Bench::case_reset_mid_traffic));
 #if VM_COVERAGE
   bench.context()->coveragep()->write("coverage.dat");
