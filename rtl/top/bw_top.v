@@ -93,6 +93,23 @@ module bw_top #(
   wire [               63:0] cfg_ext_duration;
   wire [               63:0] cfg_end;
   wire [               31:0] cfg_max_quantity;
+  wire [   `BW_WINDOW_W-1:0] cfg_random_window;
+  wire [     `BW_LFSR_W-1:0] cfg_random_seed;
+  wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval;
+
+  // Phase control towards indicative publication, and its counts towards the registers.
+  // The indicative unit takes the first group and drives the two pulses once it is wired.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_INSTRUMENTS-1:0] instr_open;
+  wire                       ind_cfg_valid;
+  wire [    `BW_INSTR_W-1:0] ind_cfg_instrument;
+  wire [ `BW_INTERVAL_W-1:0] ind_cfg_interval;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       ind_published_pulse;
+  wire                       ind_abandoned_pulse;
+
+  assign ind_published_pulse = 1'b0;
+  assign ind_abandoned_pulse = 1'b0;
 
   // Engine ops, messages and commit notices
   wire                       rec_op_valid;
@@ -305,6 +322,7 @@ module bw_top #(
       .commit_valid       (commit_valid),
       .commit_data        (commit_data),
       .instr_closed       (instr_closed),
+      .instr_open         (instr_open),
       .cfg_ref_price      (cfg_ref_price),
       .cfg_collar_lo      (cfg_collar_lo),
       .cfg_collar_hi      (cfg_collar_hi),
@@ -312,6 +330,12 @@ module bw_top #(
       .cfg_ext_max        (cfg_ext_max),
       .cfg_ext_duration   (cfg_ext_duration),
       .cfg_end            (cfg_end),
+      .cfg_random_window  (cfg_random_window),
+      .cfg_random_seed    (cfg_random_seed),
+      .cfg_ind_interval   (cfg_ind_interval),
+      .ind_cfg_valid      (ind_cfg_valid),
+      .ind_cfg_instrument (ind_cfg_instrument),
+      .ind_cfg_interval   (ind_cfg_interval),
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
@@ -628,6 +652,11 @@ module bw_top #(
       .cfg_ext_duration   (cfg_ext_duration),
       .cfg_end            (cfg_end),
       .cfg_max_quantity   (cfg_max_quantity),
+      .cfg_random_window  (cfg_random_window),
+      .cfg_random_seed    (cfg_random_seed),
+      .cfg_ind_interval   (cfg_ind_interval),
+      .ind_published_pulse(ind_published_pulse),
+      .ind_abandoned_pulse(ind_abandoned_pulse),
       .m_cmd_valid        (cmd_valid),
       .m_cmd_ready        (cmd_ready),
       .m_cmd_instrument   (cmd_instrument),
