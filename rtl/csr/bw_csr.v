@@ -339,7 +339,11 @@ module bw_csr #(
         ADDR_IND_INTERVAL[11:2]: read_image = ind_interval_reg;
         default: reg_mapped = 1'b0;
       endcase
-      if (word >= ADDR_TIER_COUNT[11:2] && word <= ADDR_IND_INTERVAL[11:2]) begin
+      if (word >= ADDR_TIER_COUNT[11:2] && word <= ADDR_END_HI[11:2]) begin
+        reg_writable = reg_mapped;
+        reg_staging  = reg_mapped;
+      end
+      if (word >= ADDR_RANDOM_WINDOW_LO[11:2] && word <= ADDR_IND_INTERVAL[11:2]) begin
         reg_writable = reg_mapped;
         reg_staging  = reg_mapped;
       end
