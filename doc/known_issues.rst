@@ -45,11 +45,9 @@ Features not built in this release
    * - Feature
      - State
    * - Modify
-     - Rejected with ``UNSUPPORTED``. The op code is reserved.
-   * - Random end
-     - The per-instrument LFSR and draw-pending bit are kept in flops and reset, but
-       never advanced. Ends are scheduled only, so the random-end target is not
-       measured.
+     - Phase control sends every modify that passes its checks to the engine as a
+       ``MODIFY`` op, but the engine does not apply the op yet and sends no message
+       for it.
    * - Indicative publication
      - Not built (DR-05, DR-15). The rule it must follow is in the interface
        specification.
@@ -105,10 +103,6 @@ Verification gaps
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
-   * - Commands and ends
-     - The specification does not order a command against an end that fires while
-       the command is on its way, and the tests keep commands 2,000 cycles clear of
-       ends.
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.

@@ -126,7 +126,8 @@ rejects.
      - instrument is closed; prc writes its tables and places the band only then
 
 ``bw_ing`` holds up to 32 stamps and lowers ``s_axis_tready`` while 32 are
-outstanding. ``bw_prc`` never holds more than 16 tokens. ``bw_prc`` counts the record tokens it takes from ``bw_ing`` and takes a waiting
+outstanding. ``bw_prc`` never holds more than 16 tokens and takes an item every third
+cycle at most, which is the rate of its two shared multipliers. ``bw_prc`` counts the record tokens it takes from ``bw_ing`` and takes a waiting
 command exactly when that count equals the command's frame count, ahead of any later
 record, so a command follows every record framed before its write and precedes every
 later one. Staging settings reach ``bw_prc`` and ``bw_ctl`` as
@@ -137,7 +138,62 @@ flight.
 price, storing ``band base = G(ref) - 1024`` and setting ``CMD_RES`` to bad
 configuration when it fails. ``CONFIGURE`` writes its tier table when the instrument
 is closed. It places a limit add or modify with ``PLACE`` and ``TICK`` and applies
-codes 12 to 14.
+codes 12 to 14, with code 14 for the quantity and the displayed quantity of every add
+and modify.
+
+Each priced item passes the forward multiplier (a product by a reciprocal) and then
+the back multiplier (the quotient times the divisor, compared exactly) three times,
+one cycle apart: for the price offset against the tick size, for the quantity and for
+the displayed quantity against the lot size. A displayed quantity of 0 gives a
+quotient of 0 and passes. Codes 9 to 11 come from ``bw_ing`` for adds and modifies
+alike, and ``bw_ctl`` sends an accepted modify as a ``MODIFY`` op that is held and
+replayed as any record.
+
+Phase control
+=============
+
+``bw_ctl`` keeps each instrument's phase, end, extension count, collar and random end
+state in flops, and the extension settings, the random window and the reference price
+in two small tables that a ``CONFIGURE`` or ``OPEN`` writes. One event runs at its
+execute stage per cycle. The select stage picks, in this order: a done notice, a
+finished draw, an end that the comparators found, a held record being replayed, and
+a new token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - To
+     - Meaning
+   * - ``instr_open[NUM_INSTRUMENTS]``
+     - ind
+     - instrument is in call or extension
+   * - ``ind_cfg_valid``, ``ind_cfg_instrument``, ``ind_cfg_interval``
+     - ind
+     - pulse when a ``CONFIGURE`` is applied, with the staged ``IND_INTERVAL``
+   * - ``instr_closed[NUM_INSTRUMENTS]``
+     - prc
+     - instrument is closed
+
+Random end
+----------
+
+Each instrument has a 32-bit LFSR (reset to 1, loaded by ``CONFIGURE``), an undrawn
+bit that ``OPEN`` sets when the configured window is not zero, and a pending bit.
+When an end fires for an instrument whose undrawn bit is set, the execute stage sends
+no ``UNCROSS``. It clears the undrawn bit, sets the pending bit and starts the draw
+in ``bw_ctl_draw``, which multiplies the window by the LFSR in ``bw_mul_pipe`` (one
+draw per cycle, 6 cycles), adds bits 71 to 32 of the product to the end in two
+halves and writes the instrument's end. The instrument then joins a queue of
+finished draws, as deep as there are instruments, so any number of instruments can
+draw at once. When the select stage takes it, the execute stage steps the LFSR,
+clears the pending bit, sends ``STATE`` with the current phase, count and drawn end,
+and asks for a replay of the hold list.
+
+While the pending bit is set, the end comparators skip the instrument and every
+record or command of it goes to the hold list, so the draw's state message sits
+after the records stamped below the scheduled end and before every later one. An
+extension writes its end without a draw, because the undrawn bit is already clear.
 
 Engine ops
 ==========
@@ -455,9 +511,12 @@ Egress and registers
 ``bw_egr`` takes ``BW_MSG_W``-bit message images with the channel sequence field
 zero, fills it, and sends two beats. It pulses ``reject_valid`` with
 ``reject_reason`` for each reject it sends, which ``bw_csr`` counts. ``bw_csr`` drives
-the ``cfg_*`` staging wires, issues commands, reads ``bw_ctl``'s phase through
+the ``cfg_*`` staging wires (``cfg_random_window``, ``cfg_random_seed`` and
+``cfg_ind_interval`` among them), issues commands, reads ``bw_ctl``'s phase through
 ``phase_select``, ``phase_value`` and ``phase_ext_count``, and takes
 ``cmd_done_valid``, ``cmd_done_instrument`` and ``cmd_done_result`` from ``bw_ctl``.
+It counts ``ind_published_pulse`` and ``ind_abandoned_pulse`` from the indicative unit
+in ``IND_PUBLISHED`` and ``IND_ABANDONED``.
 
 Budgets
 =======
