@@ -45,6 +45,12 @@ static_assert(BW_IRQ_CONFIG_ERROR == 0x10u && BW_IRQ_COMMAND_DONE == 0x40u, "hea
 static_assert(BW_CMD_CODE_SHIFT == 8u && BW_CMD_CLOSE == 3u && BW_PHASE_CLOSING == 5u, "header commands");
 static_assert(BW_RSN_LEVEL_TABLE_FULL == 22u && BW_RSN_HOLD_FULL == 16u && BW_MSG_PURGE == 7u, "header codes");
 static_assert(BW_COLLAR_HIGH_SHIFT == 16u && BW_EXTENSION_MAX_MASK == 0x00FF0000u, "header fields");
+static_assert(BW_REG_IND_PUBLISHED == 0x038 && BW_REG_IND_ABANDONED == 0x03C && BW_REG_RANDOM_WINDOW_LO == 0x0B8,
+              "header offsets");
+static_assert(BW_REG_RANDOM_WINDOW_HI == 0x0BC && BW_REG_RANDOM_SEED == 0x0C0 && BW_REG_IND_INTERVAL == 0x0C4,
+              "header offsets");
+static_assert(BW_RANDOM_WINDOW_HI_MASK == 0xFFu && BW_LFSR_MASK == 0x80200003u && BW_RSN_MODIFY_CHANGE == 17u,
+              "header random end and reasons");
 
 enum Access { kUnmapped, kReadOnly, kReadWrite, kWriteClear, kCommand, kStaging, kCounter, kIndCounter };
 
