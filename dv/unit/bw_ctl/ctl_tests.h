@@ -609,6 +609,34 @@ static void records_around_draw(Bench& b) {
   std::printf("  records sent from 3 cycles before to 5 cycles after each scheduled end\n");
 }
 
+// A cancel, a modify and an add sent in the cycles around each drawn end
+static void cancel_at_drawn_end(Bench& b) {
+  const int first = 60;
+  const int offsets = 9;
+  uint64_t base = b.tod + 2000;
+  std::vector<uint64_t> drawn;
+  for (int k = 0; k < offsets; k++) {
+    uint32_t seed = 0x5000u + 977u * k;
+    uint64_t window = 40 + 7 * k;
+    b.open_all({first + k}, config_random(base + 100 * k, window, seed));
+    drawn.push_back(base + 100 * k + draw_offset(seed, window));
+    b.planned[first + k].push_back(Outcome{false, false});
+  }
+  for (int k = 0; k < offsets; k++) {
+    int offset = k - 3;
+    b.run_until([&] { return (int64_t)b.tod >= (int64_t)drawn[k] + offset; }, 5000, "offset");
+    b.send_record(first + k, K_CANCEL);
+    b.step();
+    b.send_record(first + k, K_MODIFY);
+    b.step();
+    b.send_record(first + k, K_ADD);
+  }
+  b.drain();
+  for (int k = 0; k < offsets; k++)
+    if (b.model.inst[first + k].draws != 1) b.error("instrument %d drew %d times", first + k, b.model.inst[first + k].draws);
+  std::printf("  records sent from 3 cycles before to 5 cycles after each drawn end\n");
+}
+
 // Commands written in the cycles around an end are applied before it or held to the replay
 static void commands_meet_end(Bench& b, bool random) {
   const int cmds[3] = {CMD_CLOSE, CMD_OPEN, CMD_CONFIGURE};
@@ -711,6 +739,7 @@ static std::vector<TestCase> test_cases() {
       {"random_end_wide_window", random_end_wide},
       {"random_ends_one_cycle", random_ends_one_cycle},
       {"records_around_draw", records_around_draw},
+      {"cancel_at_drawn_end", cancel_at_drawn_end},
       {"commands_meet_end", [](Bench& b) { commands_meet_end(b, false); }},
       {"commands_meet_draw", [](Bench& b) { commands_meet_end(b, true); }},
       {"indicative_settings_and_open_flags", indicative_settings},
