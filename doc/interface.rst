@@ -334,7 +334,9 @@ record that fails one is not checked further.
        both buckets and the stash are full
 
 Codes 1 to 4 are framing faults. Codes 12 and 13 are checked only for limit adds and
-modifies, and code 14 for every add and modify. A market order's price is ignored.
+modifies, and code 14 for every add and modify. A market order's price is ignored. An
+instrument that has not been configured since reset has no tier and a maximum price
+of 0, so every limit price fails code 12, and code 14 is not checked for it.
 Codes 17 to 22 are decided by the book before any change, so a rejected record
 leaves the book bit-identical. For a modify that leaves its level, the level it
 leaves still counts as live and its entry as used when code 22 is decided.

@@ -392,9 +392,10 @@ module bw_prc #(
     apply_cmd_res = 1'b0;
     result_cmd_res = `BW_CMDRES_OK;
     case (place_op)
+      // An instrument not configured since reset has cleared tables, with no tier
       OP_LIMIT: begin
-        apply_reason = place_configured;
-        if (range_bad_place) begin
+        apply_reason = 1'b1;
+        if (!place_configured || range_bad_place) begin
           result_reason = `BW_RSN_PRICE_RANGE;
         end else if (!on_tick_place) begin
           result_reason = `BW_RSN_OFF_TICK;

@@ -366,7 +366,16 @@ class Bench {
                    (kind == kKindAdd || kind == kKindModify);
     int instr = static_cast<int>(get_field(w, kTokInstr));
     const InstrumentModel& m = model_[instr];
-    if (!checked || !m.configured) return e;
+    if (!checked) return e;
+    // Cleared tables: no tier, so every limit price is out of range and no lot is checked
+    if (!m.configured) {
+      if (get_field(w, kTokOtype) == 0) {
+        set_field(e.token.data(), kTokReason, kRsnPriceRange);
+        set_field(e.token.data(), kTokPlace, kPlaceInBand);
+        set_field(e.token.data(), kTokTick, 0);
+      }
+      return e;
+    }
     uint32_t qty = static_cast<uint32_t>(get_field(w, kTokQty));
     uint32_t disp = static_cast<uint32_t>(get_field(w, kTokDisp));
     bool lot_ok = (qty % m.config.lot) == 0 && (disp % m.config.lot) == 0;
@@ -734,7 +743,7 @@ int main(int argc, char** argv) {
   std::mt19937_64& g = b.rng();
   b.reset(4);
 
-  // Records of instruments never configured pass untouched
+  // Records of instruments never configured: limit prices are out of range, the rest pass
   {
     std::printf("test unconfigured instruments\n");
     random_records(b, 100, kNumInstruments);
