@@ -26,7 +26,10 @@ module bw_csr_checker (
     input logic [       `BW_IRQ_W-1:0] irq_raw_reg,
     input logic [       `BW_IRQ_W-1:0] irq_enable_reg,
     input logic [                 2:0] cmd_fifo_count,
-    input logic                        cmd_issue
+    input logic                        cmd_issue,
+    input logic                        ind_published_clear,
+    input logic                        ind_published_pulse,
+    input logic [                31:0] ind_published_reg
 );
 
   localparam logic [2:0] CMD_FIFO_DEPTH = 3'd4;
@@ -96,6 +99,17 @@ module bw_csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_raw_reg & irq_enable_reg))
   else $error("irq differs from the enabled status");
 
+  // Check the indicative counter: a write clears it even against a pulse, and a pulse adds one
+  a_ind_clear_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ind_published_clear |=> ind_published_reg == 32'd0);
+
+  a_ind_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ind_published_pulse && !ind_published_clear |=> ind_published_reg == $past(
+      ind_published_reg
+  ) + 32'd1);
+
 endmodule
 
 bind bw_csr bw_csr_checker u_bw_csr_checker (
@@ -122,5 +136,8 @@ bind bw_csr bw_csr_checker u_bw_csr_checker (
     .irq_raw_reg        (irq_raw_reg),
     .irq_enable_reg     (irq_enable_reg),
     .cmd_fifo_count     (cmd_fifo_count),
-    .cmd_issue          (cmd_issue)
+    .cmd_issue          (cmd_issue),
+    .ind_published_clear(write_ind_published),
+    .ind_published_pulse(ind_published_pulse),
+    .ind_published_reg  (ind_published_reg)
 );
