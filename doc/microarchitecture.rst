@@ -39,8 +39,9 @@ Units and owners of state
      - Command merge, tier selection, tick and lot conversion, placement
      - tier table RAM, band base per instrument
    * - ``bw_ctl``
-     - Phase machine, ends, hold queue, record ops, state ops
-     - phases, ends and extension state in flops, collar table, hold queue RAM
+     - Phase machine, ends, random end draws, hold queue, record ops, state ops
+     - phases, ends, extension and random end state in flops, extension and
+       reference tables, hold queue RAM
    * - ``bw_eng``
      - Op arbiter and the in-order book engine
      - see below
