@@ -334,7 +334,9 @@ record that fails one is not checked further.
        both buckets and the stash are full
 
 Codes 1 to 4 are framing faults. Codes 12 and 13 are checked only for limit adds and
-modifies, and code 14 for every add and modify. A market order's price is ignored.
+modifies, and code 14 for every add and modify. A market order's price is ignored. An
+instrument that has not been configured since reset has no tier and a maximum price
+of 0, so every limit price fails code 12, and code 14 is not checked for it.
 Codes 17 to 22 are decided by the book before any change, so a rejected record
 leaves the book bit-identical. For a modify that leaves its level, the level it
 leaves still counts as live and its entry as used when code 22 is decided.
@@ -396,6 +398,11 @@ precedes those of records stamped at or after it.
 One draw is made for each scheduled end, also when many instruments reach theirs in
 one cycle. The end of an extension is not drawn: it is the end that fired plus
 ``EXT_DURATION``. A draw with an offset of 0 fires at once.
+
+A draw takes a few cycles. A record or command of the instrument that reaches the
+phase check while its draw is under way joins the instrument's hold list, as in the
+uncross phase, and is replayed right after the draw's state message. Such a record
+can therefore be rejected with ``HOLD_FULL``.
 
 The LFSR is a Galois register that shifts right: one step computes
 ``next = (LFSR >> 1) ^ (LFSR[0] ? 0x80200003 : 0)``, the polynomial
