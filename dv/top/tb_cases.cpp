@@ -23,7 +23,7 @@ bool split(const std::string& text, int number, Line* line) {
   line->options.clear();
   line->number = number;
   while (in >> word) {
-    static const char* const flags[] = {"crc", "nolast", "nowait", "badrecip"};
+    static const char* const flags[] = {"crc", "nolast", "nowait", "badrecip", "near"};
     bool flag = false;
     for (const char* name : flags) flag = flag || word == name;
     size_t eq = word.find('=');
@@ -69,7 +69,9 @@ class Interpreter {
   Fault fault_of(const Line& line);
   void record(const Line& line, bw::RecordFields fields);
   void command(const Line& line);
+  void command_at(const Line& line, int instrument, int code, bool wait_done);
   void expect(const Line& line);
+  void expect_msg(const Line& line);
   void execute(const Line& line);
 
   Harness& h_;
@@ -79,6 +81,7 @@ class Interpreter {
   int next_gap_ = 0;
   uint64_t next_not_before_ = 0;
   uint64_t target_end_ = 0;
+  bool random_staged_ = false;
 };
 
 Fault Interpreter::fault_of(const Line& line) {
@@ -185,7 +188,16 @@ void Interpreter::command(const Line& line) {
     if (has(line, "badrecip")) s.tiers[0].recip += 1;
     setups_[instrument] = s;
     h_.stage(s);
-    h_.command(instrument, bw::CMD_CONFIGURE);
+    // Stage the random end only when asked or when an earlier configure left it set
+    uint64_t window = number_of(opt(line, "window", "0"));
+    uint32_t seed = uint32_t(number_of(opt(line, "seed", "0")));
+    if (window || seed || random_staged_) {
+      h_.apb_write(bw::REG_RANDOM_WINDOW, uint32_t(window));
+      h_.apb_write(bw::REG_RANDOM_WINDOW + 4, uint32_t(window >> 32));
+      h_.apb_write(bw::REG_RANDOM_SEED, seed);
+      random_staged_ = window || seed;
+    }
+    command_at(line, instrument, bw::CMD_CONFIGURE, true);
   } else if (verb == "open") {
     bw::InstrSetup s = setups_.count(instrument) ? setups_[instrument] : bw::default_setup(100 * bw::kPriceScale);
     std::string end = opt(line, "end", "+1000000");
@@ -193,10 +205,17 @@ void Interpreter::command(const Line& line) {
     if (has(line, "ref")) s.ref_price = price(line, opt(line, "ref"));
     setups_[instrument] = s;
     h_.stage(s);
-    h_.command(instrument, bw::CMD_OPEN, !has(line, "nowait"));
+    command_at(line, instrument, bw::CMD_OPEN, !has(line, "nowait"));
   } else if (verb == "close") {
-    h_.command(instrument, bw::CMD_CLOSE, !has(line, "nowait"));
+    command_at(line, instrument, bw::CMD_CLOSE, !has(line, "nowait"));
   }
+}
+
+// A command marked near may be written close to its instrument's end
+void Interpreter::command_at(const Line& line, int instrument, int code, bool wait_done) {
+  h_.allow_near_end(has(line, "near"));
+  h_.command(instrument, code, wait_done && !has(line, "near"));
+  h_.allow_near_end(false);
 }
 
 void Interpreter::expect(const Line& line) {
@@ -222,8 +241,10 @@ void Interpreter::expect(const Line& line) {
     if (has(line, "collar")) {
       std::string c = opt(line, "collar");
       uint64_t want = number_of(c.substr(0, c.find(':'))) | (number_of(c.substr(c.find(':') + 1)) << 16);
-      if (bw::msg_u64(m, 16) != want) fail(line, "collar word " + std::to_string(bw::msg_u64(m, 16)));
+      if ((bw::msg_u64(m, 16) & 0x7FF07FFu) != want) fail(line, "collar word " + std::to_string(bw::msg_u64(m, 16)));
     }
+    if (has(line, "cindex") && ((bw::msg_u64(m, 16) >> 32) & 0x7FF) != number_of(opt(line, "cindex")))
+      fail(line, "candidate index " + std::to_string((bw::msg_u64(m, 16) >> 32) & 0x7FF));
     if (has(line, "price") && int64_t(bw::msg_u64(m, 24)) != price(line, opt(line, "price")))
       fail(line, "price " + bw::format_price(int64_t(bw::msg_u64(m, 24))));
     if (has(line, "flags") && m[2] != number_of(opt(line, "flags"))) fail(line, "code " + std::to_string(m[2]));
@@ -238,6 +259,25 @@ void Interpreter::expect(const Line& line) {
       if (seen[i].msg[0] == type && (code < 0 || seen[i].msg[2] == code)) ++count;
     if (count != want) fail(line, "counted " + std::to_string(count) + " messages of " + t + ", expected " +
                                       std::to_string(want));
+  } else if (what == "msg") {
+    expect_msg(line);
+  } else if (what == "none") {
+    // expect none TYPE I: no message of TYPE for the instrument since the mark
+    int type = int(number_of(line.words.at(2)));
+    int instrument = int(number_of(line.words.at(3)));
+    for (size_t i = mark_; i < seen.size(); ++i)
+      if (seen[i].msg[0] == type && (seen[i].msg[4] | (seen[i].msg[5] << 8)) == instrument)
+        fail(line, "unexpected " + bw::describe_msg(seen[i].msg));
+  } else if (what == "draws") {
+    // expect draws N: the model made N draws and every draw message matched
+    uint64_t want = number_of(line.words.at(2));
+    if (h_.model().draws_made() != want || h_.model().draws_matched() != want)
+      fail(line, std::to_string(h_.model().draws_made()) + " draws, " + std::to_string(h_.model().draws_matched()) +
+                     " matched");
+  } else if (what == "version") {
+    int instrument = int(number_of(line.words.at(2)));
+    if (h_.model().book_version(instrument) != number_of(line.words.at(3)))
+      fail(line, "book version " + std::to_string(h_.model().book_version(instrument)));
   } else if (what == "phase") {
     int instrument = int(number_of(line.words.at(2)));
     uint32_t want = uint32_t(number_of(line.words.at(3)));
@@ -276,6 +316,40 @@ void Interpreter::expect(const Line& line) {
   }
 }
 
+// expect msg TYPE[:CODE] NAME [nth=K] field=value...: the K-th such message of the order since the mark
+void Interpreter::expect_msg(const Line& line) {
+  const auto& seen = h_.seen();
+  std::string t = line.words.at(2);
+  int type = int(number_of(t.substr(0, t.find(':'))));
+  int code = t.find(':') == std::string::npos ? -1 : int(number_of(t.substr(t.find(':') + 1)));
+  uint64_t id = coid(line.words.at(3));
+  size_t nth = has(line, "nth") ? size_t(number_of(opt(line, "nth"))) : 1;
+  const bw::Msg* found = nullptr;
+  size_t count = 0;
+  for (size_t i = mark_; i < seen.size() && !found; ++i)
+    if (seen[i].msg[0] == type && (code < 0 || seen[i].msg[2] == code) && bw::msg_u64(seen[i].msg, 16) == id &&
+        ++count == nth)
+      found = &seen[i].msg;
+  if (!found) {
+    fail(line, "no message " + t + " number " + std::to_string(nth) + " for " + line.words.at(3));
+    return;
+  }
+  const bw::Msg& m = *found;
+  auto field = [&](const char* key, uint64_t got) {
+    if (has(line, key) && got != number_of(opt(line, key)))
+      fail(line, std::string(key) + " is " + std::to_string(got) + " in " + bw::describe_msg(m));
+  };
+  field("code", m[2]);
+  field("sidetype", m[3]);
+  field("session", m[6]);
+  field("word", bw::msg_u32(m, 12));
+  field("qty", bw::msg_u32(m, 24));
+  field("kept", m[28] & 1);
+  field("tail", bw::msg_u64(m, 24));
+  if (has(line, "price") && int64_t(bw::msg_u64(m, 24)) != price(line, opt(line, "price")))
+    fail(line, "price " + bw::format_price(int64_t(bw::msg_u64(m, 24))));
+}
+
 void Interpreter::execute(const Line& line) {
   const std::string& verb = line.words[0];
   if (verb == "repeat") {
@@ -301,6 +375,22 @@ void Interpreter::execute(const Line& line) {
     f.qty = uint32_t(number_of(line.words.at(at)));
     f.coid = h_.new_coid();
     record(line, f);
+  } else if (verb == "ladder") {
+    // ladder I S buy|sell START STEP COUNT QTY: one limit order at each of COUNT prices
+    int64_t start = price(line, line.words.at(4));
+    int64_t step = price(line, line.words.at(5));
+    uint64_t count = number_of(line.words.at(6));
+    for (uint64_t k = 0; k < count; ++k) {
+      bw::RecordFields f;
+      f.kind = bw::KIND_ADD;
+      f.instrument = int(number_of(line.words.at(1)));
+      f.session = int(number_of(line.words.at(2)));
+      f.side = side_of(line.words.at(3));
+      f.price = start + int64_t(k) * step;
+      f.qty = uint32_t(number_of(line.words.at(7)));
+      f.coid = h_.new_coid();
+      record(line, f);
+    }
   } else if (verb == "cancel") {
     bw::RecordFields f;
     f.kind = bw::KIND_CANCEL;
@@ -394,6 +484,12 @@ bool Interpreter::run(const std::string& path) {
     if (!split(text, number, &line)) continue;
     execute(line);
   }
+  const bw::Model& m = h_.model();
+  if (m.free_commands())
+    h_.note(std::to_string(m.free_commands()) + " commands written close to an end, " +
+            std::to_string(m.free_commands_after()) + " of them applied after it");
+  if (m.draws_made())
+    h_.note(std::to_string(m.draws_made()) + " random-end draws, " + std::to_string(m.draws_matched()) + " matched");
   return true;
 }
 

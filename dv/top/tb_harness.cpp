@@ -430,7 +430,7 @@ int Harness::command(int instrument, int code, bool wait_done) {
 
   // The specification does not order a command against its instrument's end, so
   // keep commands clear of an end that is about to fire
-  if (instrument < params_.num_instruments) {
+  if (instrument < params_.num_instruments && !near_end_ok_) {
     const uint64_t window = kEndClearance * tod_step_;
     for (uint64_t i = 0; i < 4 * kWatchdogCycles; ++i) {
       int phase = model_->phase(instrument);
@@ -484,13 +484,14 @@ void Harness::configure_open(int instrument, const bw::InstrSetup& setup) {
 }
 
 std::string Harness::cover_summary() const {
-  static const char* const names[] = {"", "ack", "reject", "exec", "auction", "extension", "state", "purge"};
+  static const char* const names[] = {"",      "ack",   "reject", "exec",     "auction",
+                                      "extension", "state", "purge",  "residual", "indicative"};
   std::string text;
   int last_type = -1;
   for (auto& kv : tally) {
     int type = kv.first.first;
     if (type != last_type) {
-      text += std::string(text.empty() ? "" : "; ") + (type >= 1 && type <= 7 ? names[type] : "other");
+      text += std::string(text.empty() ? "" : "; ") + (type >= 1 && type <= 9 ? names[type] : "other");
       last_type = type;
     }
     text += " " + std::to_string(kv.first.second) + ":" + std::to_string(kv.second);

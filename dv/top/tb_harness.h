@@ -110,6 +110,8 @@ class Harness {
 
   // Commands
   void wait_command_idle();
+  // Let the next commands be written close to their instrument's end
+  void allow_near_end(bool allow) { near_end_ok_ = allow; }
   int command(int instrument, int code, bool wait_done = true);
   void stage(const bw::InstrSetup& setup);
   void configure_open(int instrument, const bw::InstrSetup& setup);
@@ -209,6 +211,7 @@ class Harness {
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
 
+  bool near_end_ok_ = false;
   uint64_t last_progress_ = 0;
   uint32_t seq_[bw::kSessions];
   uint64_t coid_counter_ = 0;
@@ -221,6 +224,7 @@ class Harness {
 // Tests
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();
+void add_end_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

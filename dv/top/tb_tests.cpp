@@ -798,6 +798,8 @@ std::map<std::string, TestFn>& test_registry() {
       {"same_end_two", test_same_end_two},
       {"same_end_all", test_same_end_all},
   };
+  static bool merged = (add_end_tests(registry), true);
+  (void)merged;
   return registry;
 }
 
