@@ -106,7 +106,7 @@ std::string describe_msg(const Msg& m) {
   return out;
 }
 
-Model::Model(const Params& params) : params_(params) {
+Model::Model(const Params& params) : params_(params), ind_(params.num_instruments) {
   log_oid_ = log2_exact(params_.oid_buckets);
   log_lvl_ = log2_exact(params_.lvl_buckets);
   reset();
@@ -154,6 +154,8 @@ void Model::reset() {
   free_commands_ = 0;
   free_commands_after_ = 0;
   last_command_ = -1;
+  ind_.reset();
+  ind_version_.assign(size_t(params_.num_instruments), 0);
 }
 
 void Model::advance(uint64_t now, uint64_t cycle) {
@@ -374,6 +376,7 @@ int Model::add_order(const Entry& e, int place, int index) {
   o.qty = e.qty;
   o.disp = e.disp;
   ++orders_live_;
+  bump_version(e.instrument);
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
@@ -421,6 +424,7 @@ void Model::remove_order(int handle) {
       break;
     }
   }
+  bump_version(o.instrument);
   oid_erase(handle);
   o.live = false;
   --orders_live_;
@@ -437,6 +441,7 @@ void Model::reduce_order(int handle, uint32_t qty) {
   o.qty -= qty;
   // A partly filled iceberg shows at most what remains
   if (o.disp > o.qty) o.disp = o.qty;
+  bump_version(o.instrument);
 }
 
 void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
@@ -502,6 +507,7 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     }
   }
   update_stash_irq();
+  bump_version(o.instrument);
 }
 
 // ---------------------------------------------------------------------------
@@ -849,6 +855,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
         ins.config = stg.config;
         ins.configured = true;
         ins.lfsr = stg.config.random_seed ? stg.config.random_seed : 1u;
+        ind_.set_interval(e.instrument, stg.config.ind_interval);
       }
       out.silent = true;
       break;
@@ -1532,6 +1539,7 @@ void Model::drop_alternative(const Entry& e) {
 }
 
 bool Model::match(const Msg& msg, std::string* error) {
+  if (msg[0] == MSG_INDICATIVE) return ind_match(msg, error);
   walk();
   int channel = msg[1];
   if (channel >= kChannels) {
@@ -1548,6 +1556,7 @@ bool Model::match(const Msg& msg, std::string* error) {
     apply(c);
     ++messages_matched_;
     walk();
+    ind_sync();
     if (seen_seq != expected_seq) {
       *error = "channel sequence number " + std::to_string(seen_seq) + ", expected " +
                std::to_string(expected_seq) + ": " + describe_msg(msg);
@@ -1572,6 +1581,7 @@ bool Model::match(const Msg& msg, std::string* error) {
     resolve(e);
     ++messages_matched_;
     walk();
+    ind_sync();
     break;
   }
   *error = text.str();
@@ -1590,6 +1600,7 @@ bool Model::next_expected(Msg* msg, uint32_t pick) {
   apply(chosen);
   ++messages_matched_;
   walk();
+  ind_sync();
   return true;
 }
 
@@ -1709,7 +1720,7 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
       return false;
     case REG_MAX_QUANTITY: max_quantity_ = merge(max_quantity_); return false;
     case REG_PHASE_SELECT: phase_select_ = merge(phase_select_) & kInstrMask; return false;
-    case REG_IND_PUBLISHED:
+    case REG_IND_PUBLISHED: ind_.clear_published(); return false;
     case REG_IND_ABANDONED: return false;
     default: break;
   }
@@ -1805,6 +1816,7 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
     case REG_STASH_USE: *value = uint32_t(oid_stash_used()) | (uint32_t(lvl_stash_used()) << 8); return true;
     case REG_QUARANTINE: *value = quarantine_mask(); return true;
     case REG_CMD_STATUS: *value = cmd_status_; return true;
+    case REG_IND_PUBLISHED: *value = ind_.published(); return true;
     case REG_PHASE_SELECT: *value = phase_select_; return true;
     case REG_PHASE:
       if (phase_select_ >= uint32_t(params_.num_instruments)) return false;
