@@ -536,7 +536,9 @@ A modify changes a live order's limit price, quantity and displayed quantity. It
 cannot change the order's side or type (code 17). The record's price is placed as for
 an add, so a modify can move a limit order between any two places: from one in-band
 level to another, or into or out of the through and outside queues. Levels are created
-and removed, and bitmap bits set and cleared, exactly as an add and a cancel would.
+and removed, and bitmap bits set and cleared, exactly as an add and a cancel would. A
+modify that needs a new level places it in the level table before it removes the level
+it leaves, so the new level never takes the old one's entry.
 
 * A modify that keeps the limit price (any price, for a market order) and lowers the
   quantity keeps the order's place in its queue.
@@ -856,7 +858,7 @@ channel numbers its messages from 1 after reset, modulo 2^32.
 Byte 3 carries the order's side and type in acknowledgements of adds and modifies,
 rejects (bit 0 of the side byte and bit 0 of the type byte, as received), execution
 reports, purge cancels and residual orders, and is zero elsewhere. In a residual
-order, byte 3 bit 2 is set when the order is an iceberg (a second message follows the
+order, byte 3 bit 2 is set in both messages of an iceberg (a second message follows the
 first), and byte 6 carries the order's session. In an indicative, bytes 6-7 carry the
 low 16 bits of the book version at the scan's start. The imbalance side bit is clear
 when the surplus is zero. In a reject, bytes of the frame that were not

@@ -91,7 +91,9 @@ held back while its instrument's end is less than 2,000 cycles away, because the
 specification does not order a command against an end that fires while the
 command is on its way. The testbench
 waits for ``STATUS`` bit 1 to clear before it writes another command and then
-compares ``CMD_STATUS`` with the model's result.
+compares ``CMD_STATUS`` with the model's result. A directed case can mark a command
+``near`` to write it at a chosen time against its instrument's end, without that hold
+and without waiting for its result; ``end_commands`` does so.
 
 How messages are checked
 ========================
@@ -155,6 +157,30 @@ Indicatives are counted for ``IND_PUBLISHED``, which the indicative tests read a
 quiet points. After a quiet period longer than the interval, these tests also check
 that the last figures published in the current epoch equal the figures of the
 current book, so a publication that never comes is caught.
+
+Random-end draws and commands near an end
+-----------------------------------------
+
+When a scheduled end with a non-zero ``RANDOM_WINDOW`` fires, the model draws the new
+end from its own LFSR and expects the state message that announces it. That message is
+a stream of one: it is free against other instruments' messages, and a record or
+command of its instrument that reaches the head of the record stream waits for it.
+The drawn end then fires by the usual rule. The draw message must match byte for
+byte, so a drawn end that differs by 1 ns fails the run.
+
+A command written less than 1,000 ns before its instrument's end, before the model has
+fired that end, may be applied on either side of it. The model keeps both outcomes open
+and follows the one the block shows: the first message of that instrument after the
+command's place decides. If it is the command's own message (a closing state message),
+the command was applied before the end, and if it is the draw message, the auction
+result or the extension notice, the end fired first and the command is held until the
+hand-off. An ``OPEN`` applied before the end is silent (bad state), so the model takes
+that outcome at once and also accepts the call state message of a reopen right after
+the hand-off, in the place where the held ``OPEN`` would have been replayed. A command
+written 1,000 ns or more before the end is always applied before it, and one written
+after the model has fired the end is always held. The model has fired an end only once
+every record stamped below it has been seen, which is no earlier than the block, so
+the fixed outcomes are never stricter than the specification.
 
 A held record may be rejected with ``HOLD_FULL`` at its arrival position only
 while the records held ahead of it, by the model's count, number at least
@@ -311,6 +337,59 @@ Requirement corner cases and features
      - 100 records stamped before the end arrive during a scan of a wide book and
        the end fires during it; all are acknowledged before the auction result, none
        is held or rejected
+   * - Modify that keeps its place: a lower quantity, a displayed quantity alone, and
+       a higher quantity that loses it
+     - ``modify_keep``
+     - Acknowledged quantity and the kept bit of each, fill order after the modifies,
+       the partly filled order's export
+   * - Modify between places: in band to another level, to the through and the
+       outside queue and back, market quantity changes
+     - ``modify_move``
+     - ``LEVELS_LIVE`` after each move (level created, old level removed), a market
+       modify ignores its price field, fill order market first then by arrival at the
+       new level
+   * - Every modify reject, and ``LEVEL_TABLE_FULL`` with the level being left still
+       counted
+     - ``modify_rejects``
+     - Unknown ID, another instrument, side and type changes, zero quantity, displayed
+       above quantity, off tick, lot size, displayed not a lot multiple; with all 1,024
+       levels live a lone order's move to a new level is refused and the book is
+       unchanged, and its move to a live level is accepted
+   * - Icebergs at full size, a partly filled iceberg as the marginal order
+     - ``iceberg``
+     - Fill in queue place, the two export messages with the displayed and remaining
+       quantities and byte 3 bit 2, and a partial fill below the display exported as
+       one message
+   * - Equilibrium beyond the band with volume in the band (DR-14)
+     - ``beyond_band``, ``beyond_edges``
+     - Extension with the edge index, the beyond flag and price 0 at either edge, both
+       extensions, then no trade with volume S or D, no fill, export of every order
+   * - No supply or no demand in the band, with market and with through orders alone
+       (DR-20)
+     - ``beyond_zero``
+     - Breach at each edge with volume 0, followed to the hand-off
+   * - Through buys at 2,053 and 2,078 against an in-band sell of 40 (DR-23)
+     - ``beyond_through``
+     - Index 2,047, the beyond flag and price 0 in every message, never 2,078
+   * - Through orders against nothing, and a zero surplus at the in-band winner
+     - ``beyond_none``
+     - No cross, and trades in the band at either edge's mirror
+   * - Extension, a cancel during it and a trade in the widened collar (DR-19)
+     - ``extension_trade``
+     - Candidate index in the notice, the cancel accepted in extension, the trade at
+       1,031 and the export after it
+   * - Cancel, add and modify in the cycle the random end fires, and one cycle either
+       side
+     - ``random_end_cancel``, ``random_end_add``, ``random_end_modify``
+     - Three instruments draw in one test with known seeds; each record's stamp is
+       checked to land on the drawn end - 1, the drawn end and the drawn end + 1,
+       the first is in the auction and the others are held and refused
+   * - ``CLOSE``, ``OPEN`` and ``CONFIGURE`` around an end
+     - ``end_commands``
+     - A close 1,450 ns ahead (no uncross), a close, an open and a configure 450 ns
+       ahead (either outcome), a close and an open after the end (export then closed
+       without a purge, reopen), an open and a close after an extension notice (bad
+       state, purge)
    * - Residual export after each outcome
      - ``export_outcomes``
      - Trade with a residual on both sides, no cross, and no trade after the last
@@ -372,6 +451,14 @@ Targets
        with books of 300 prices have just changed, and with a change to the
        instrument itself 150 ns before its end, so that the end fires during scans
        (its own among them)
+   * - The random end falls on the model's nanosecond exactly
+     - ``random_end`` (full size, 1 ns and 3 ns steps)
+     - Eight rounds in which all 128 instruments are configured with a new window
+       (1 ns, 2^40 - 1 ns and windows spread over every power of two between) and a
+       new seed (one in sixteen zero), opened with one scheduled end and draw in one
+       cycle; 1,024 draws. Each draw message must match the model's byte for byte,
+       drawn ends inside the run fire and uncross, and the count of exact matches is
+       printed beside the draws. Fails below 1,000 draws or on any difference
    * - Other instruments keep flowing during a large export and a large purge
      - ``export_wait`` (full size)
      - A book of 24,000 orders is exported (no cross), and another is purged by a
@@ -427,6 +514,14 @@ that guarantees it.
      - ``ind_interval``
    * - Scan abandoned (``IND_ABANDONED`` rises)
      - ``ind_abandon``
+   * - Modify kept and moved, each modify reject
+     - ``modify_keep``, ``modify_move``, ``modify_rejects``
+   * - Breach beyond the band at each edge, with volume and without
+     - ``beyond_edges``, ``beyond_zero``, ``beyond_through``
+   * - Random-end draw, a draw of offset 0, a drawn end firing
+     - ``random_end``
+   * - Command applied after an end it was written close to
+     - ``end_commands``, model test
    * - Residual export after a trade, no cross and no trade, with an iceberg's
        second message
      - ``export_outcomes``, ``export_mix``
@@ -450,24 +545,9 @@ Known limitations
 * The book inside the block is compared only through its messages and registers.
   There is no monitor on the RAM write ports, because this plan is written from
   the ports alone.
-
-Planned cases
-=============
-
-These cases wait for features that are not built in this release. Each is to
-become a directed top-level test when its feature lands.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected outcome
-   * - Reference at band index 1,024, a buy of 100 at index 2,200, a sell of 100 at
-       2,100 and a sell of 1 at 1,024
-     - Once equilibria beyond the band are seen, the crossed book beyond the upper
-       edge starts an extension instead of trading 1 at 1,024; in this release the
-       block trades 1 at 1,024 and the case is listed as a limit
-   * - Through buys at 2,060 (first) and 2,100 (second), together partly filled at
-       an uncross on the band edge
-     - Once through orders rank by price, the buy at 2,100 fills first; in this
-       release they fill in arrival order and the case is listed as a limit
+* The stand-in check drives commands near an end through the model's default
+  outcome only, because the stand-in picks its messages as soon as a command is
+  written. The model test follows both outcomes of a close and an open near an end.
+* ``end_commands`` cannot force the block to apply a command after an end it was
+  written 450 ns ahead of; it checks that whichever outcome the block shows is one
+  the specification allows.
