@@ -1312,6 +1312,27 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = o.msg;
       out.push_back(c);
     }
+
+    // A later record of another instrument shows that a command near an end was held
+    bool free_ahead = false;
+    if (e.free_cmd && !instruments_[e.instrument].draw_armed && end_reached(e.instrument, &free_ahead) &&
+        free_ahead) {
+      for (size_t j = head_ + 1; j < entries_.size(); ++j) {
+        Entry& next = entries_[j];
+        if (next.state != ENTRY_WAITING) continue;
+        if ((next.has_instrument || next.is_cmd) && next.instrument == e.instrument) break;
+        Outcome later = evaluate(next, false);
+        if (!later.holdable && !later.silent && !later.blocked) {
+          Candidate c;
+          c.source = 8;
+          c.entry = next.id;
+          c.instrument = e.instrument;
+          c.msg = later.msg;
+          out.push_back(c);
+        }
+        break;
+      }
+    }
   }
   for (int id : window_) {
     const Entry& e = entries_[id];
@@ -1509,6 +1530,23 @@ void Model::apply(const Candidate& c) {
         ++draws_matched_;
       } else {
         uncrosses_[ins.uncross].started = true;
+      }
+      break;
+    }
+    case 8: {
+      // The end fired first: start its uncross, hold the command, then take the record
+      fire(c.instrument);
+      Entry& cmd = entries_[head_];
+      cmd.free_cmd = false;
+      ++free_commands_after_;
+      walk();
+      Entry& e = entries_[c.entry];
+      if (size_t(c.entry) == head_) {
+        evaluate(e, true);
+        resolve(e);
+        for (int id : window_) entries_[id].state = ENTRY_HELD;
+        window_.clear();
+        ++head_;
       }
       break;
     }

@@ -425,7 +425,8 @@ class Model {
   };
   struct Candidate {
     // 0 chain head, 1 hold-full window, 2 held replay, 3 uncross, 4 purge, 5 draw message,
-    // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off
+    // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off,
+    // 8 a later record that shows the end fired ahead of the command near it
     int source = 0;
     int entry = -1;
     int instrument = -1;

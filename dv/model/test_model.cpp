@@ -1069,6 +1069,20 @@ void test_commands_near_end() {
             after.back()[0] == MSG_STATE && after.back()[2] == PH_CLOSED,
         "close after the uncross: trade, export, closing and closed without purges");
   check(b.model.free_commands_after() == 1, "the later outcome was followed");
+  // Another instrument's record behind the close shows the close was held
+  Driver r(small_params());
+  r.setup(1, default_setup(px("100.00")));
+  close_scene(r);
+  r.command(0, CMD_CLOSE);
+  uint64_t other = r.add(1, 5, 0, false, "99.00", 1);
+  while (r.now < 100010) r.step(10);
+  Msg first;
+  check(r.model.next_expected(&first, 1) && first[0] == MSG_ACK && msg_u64(first, 16) == other,
+        "a later record's acknowledgement is allowed once the end may have fired");
+  auto rest = follow(r, 0);
+  check(!rest.empty() && rest[0][0] == MSG_AUCTION && rest.back()[0] == MSG_STATE && rest.back()[2] == PH_CLOSED &&
+            !last_of(rest, MSG_PURGE),
+        "then the uncross, the export and the held close");
   // Written 1,000 ns or more before the end: applied before it, fixed
   Driver c(small_params());
   close_scene(c);
