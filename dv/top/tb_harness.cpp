@@ -435,7 +435,7 @@ int Harness::command(int instrument, int code, bool wait_done) {
 
   // The specification does not order a command against its instrument's end, so
   // keep commands clear of an end that is about to fire
-  if (instrument < params_.num_instruments) {
+  if (instrument < params_.num_instruments && !near_end_ok_) {
     const uint64_t window = kEndClearance * tod_step_;
     for (uint64_t i = 0; i < 4 * kWatchdogCycles; ++i) {
       int phase = model_->phase(instrument);
