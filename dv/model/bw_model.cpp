@@ -1542,4 +1542,39 @@ bool Model::self_check(std::string* error) const {
   return error->empty();
 }
 
+// ---------------------------------------------------------------------------
+// Book contents by table entry
+
+std::vector<Model::LevelView> Model::level_views(int instrument) const {
+  std::vector<LevelView> out;
+  for (int s = 0; s < 2; ++s) {
+    for (auto& kv : instruments_[instrument].side[s].levels) {
+      LevelView v;
+      v.side = s;
+      v.index = kv.first;
+      v.location = kv.second.loc;
+      v.qty = kv.second.qty;
+      v.count = int(kv.second.queue.size());
+      out.push_back(v);
+    }
+  }
+  return out;
+}
+
+Model::SideView Model::side_view(int instrument, int side) const {
+  const BookSide& bs = instruments_[instrument].side[side];
+  auto queue = [&](const std::deque<int>& q) {
+    QueueView v;
+    v.count = int(q.size());
+    for (int h : q) v.total += orders_[h].qty;
+    return v;
+  };
+  SideView v;
+  v.market = queue(bs.market);
+  v.through = queue(bs.through);
+  v.outside = queue(bs.outside);
+  for (auto& kv : bs.levels) v.in_band += kv.second.qty;
+  return v;
+}
+
 }  // namespace bw

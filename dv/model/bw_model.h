@@ -252,6 +252,27 @@ class Model {
   // Consistency of the whole book against the tables
   bool self_check(std::string* error) const;
 
+  // Book contents by table entry, for the white-box monitor
+  struct LevelView {
+    int side = 0;
+    int index = 0;
+    int location = -1;
+    uint64_t qty = 0;
+    int count = 0;
+  };
+  struct QueueView {
+    int count = 0;
+    uint64_t total = 0;
+  };
+  struct SideView {
+    QueueView market;
+    QueueView through;
+    QueueView outside;
+    uint64_t in_band = 0;
+  };
+  std::vector<LevelView> level_views(int instrument) const;
+  SideView side_view(int instrument, int side) const;
+
   // Auction decision, exposed for hand-worked model tests
   struct Decision {
     int outcome = 0;  // 0 trade, 1 no cross, 2 extend, 3 no trade
