@@ -1,6 +1,7 @@
 // Record and configuration builders shared by the model test and the testbench
 #pragma once
 #include <cstdint>
+#include <random>
 #include <string>
 #include <utility>
 #include <vector>
@@ -48,5 +49,108 @@ std::vector<std::pair<uint32_t, uint32_t>> staging_writes(const InstrSetup& setu
 // Decimal text such as "100.25" or "-3" to fixed point with eight decimals
 bool parse_price(const std::string& text, int64_t* price);
 std::string format_price(int64_t price);
+
+
+// Global tick of an on-tick price, and the price of a global tick, by a setup's tiers
+bool setup_global_tick(const InstrSetup& setup, int64_t price, int64_t* global_tick);
+int64_t setup_price_at(const InstrSetup& setup, int64_t global_tick);
+
+// Mutations of the feed; each names the fault it plants
+enum Mutation {
+  MUT_NONE = 0,
+  MUT_BIT_FLIP,
+  MUT_TRUNCATED,
+  MUT_OVERLONG,
+  MUT_NO_LAST,
+  MUT_BAD_CRC,
+  MUT_MAC_ERROR,
+  MUT_KEEP,
+  MUT_BAD_SESSION,
+  MUT_BAD_KIND,
+  MUT_REPLAY,
+  MUT_GAP,
+  MUT_RESERVED,
+  MUT_BAD_SIDE,
+  MUT_BAD_TYPE,
+  MUT_UNKNOWN_INSTRUMENT,
+  MUT_ZERO_QTY,
+  MUT_MAX_QTY,
+  MUT_OVER_MAX_QTY,
+  MUT_DISP_ABOVE_QTY,
+  MUT_DISP_OFF_LOT,
+  MUT_QTY_OFF_LOT,
+  MUT_NEGATIVE_PRICE,
+  MUT_OFF_TICK,
+  MUT_PRICE_RANGE,
+  MUT_DUPLICATE_ID,
+  MUT_UNKNOWN_ID,
+  MUT_OTHER_INSTRUMENT,
+  MUT_CHANGE_SIDE,
+  MUT_COUNT
+};
+const char* mutation_name(int mutation);
+
+// One frame of the feed, with what was planted in it
+struct FeedFrame {
+  std::vector<Beat> beats;
+  int kind = 0;
+  int base_kind = 0;
+  int mutation = MUT_NONE;
+  int session = 0;
+  int instrument = 0;
+};
+
+// An order the feed believes is resting
+struct FeedOrder {
+  int instrument = 0;
+  int session = 0;
+  int side = 0;
+  int otype = 0;
+  uint64_t coid = 0;
+  int64_t price = 0;
+  uint32_t qty = 0;
+};
+
+// Records for a call-auction session, a set share of them mutated. Sequence numbers
+// and quarantine come from the model, so the feed must be read with ingress idle.
+class Feed {
+ public:
+  Feed(uint64_t seed, int num_instruments, double mutation_share);
+
+  void set_instrument(int instrument, const InstrSetup& setup);
+  void set_drift(int instrument, int ticks) { drift_[size_t(instrument)] = ticks; }
+  void set_max_quantity(uint32_t value) { max_quantity_ = value; }
+  void set_kind_mix(double add, double cancel, double modify, double resync);
+  void forget_instrument(int instrument);
+  uint64_t new_coid() { return ++coid_; }
+
+  // The next frame; instrument -1 picks one at random
+  FeedFrame next(const Model& model, int instrument = -1);
+
+  // A record of the given kind and fields, with one mutation planted
+  FeedFrame make(const Model& model, const RecordFields& fields, int mutation);
+
+  size_t live_orders() const { return live_.size(); }
+  std::mt19937_64& rng() { return rng_; }
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
+
+ private:
+  int64_t valid_price(int instrument, int side);
+  int64_t band_price(int instrument, int index) const;
+  RecordFields valid_record(const Model& model, int kind, int instrument);
+  int pick_mutation(int kind);
+
+  std::mt19937_64 rng_;
+  int num_instruments_;
+  double share_;
+  double mix_[4] = {0.55, 0.25, 0.15, 0.05};
+  uint32_t max_quantity_ = 1000000000u;
+  uint64_t coid_ = 0x7000000000000000ull;
+  std::vector<InstrSetup> setups_;
+  std::vector<int64_t> ref_tick_;
+  std::vector<int> drift_;
+  std::vector<FeedOrder> live_;
+};
 
 }  // namespace bw
