@@ -46,7 +46,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 # Top-level harness, built at the layout size and at full size
 SIZE_layout := -GNUM_INSTRUMENTS=16 -GNUM_ORDERS=2048 -GNUM_LEVELS=1024 -GOID_BUCKETS=512 -GLVL_BUCKETS=512
 SIZE_full :=
-TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.cpp) \
+TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.cpp) \
 	$(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 TOP_SIM ?= $(SIM_VERILATE)
 TOP_VFLAGS ?= $(VFLAGS)

@@ -49,7 +49,7 @@ for dir in dv/unit/*/; do
 done
 
 echo "coverage build top"
-top_sources=$(ls dv/sva/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
+top_sources=$(ls dv/sva/*.sv dv/top/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
 mkdir -p "$out/top"
 read -r -a layout_params <<< "${LAYOUT_PARAMS:?the layout size parameters come from the Makefile}"
 verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \

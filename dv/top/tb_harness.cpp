@@ -202,6 +202,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
         }
         error(why);
       }
+      if (on_message) on_message(out_msg_);
       if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {
       out_beat_ = 1;

@@ -141,6 +141,7 @@ class Harness {
   uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
 
   uint64_t cycle() const { return cycle_; }
+  bool irq() const { return io_.irq != 0; }
   uint64_t now() const { return io_.time_of_day; }
   void set_tod_step(uint64_t step) { tod_step_ = step; }
   uint64_t tod_step() const { return tod_step_; }
@@ -162,6 +163,9 @@ class Harness {
   uint64_t egress_stall_cycles = 0;
   uint64_t ingress_gap_cycles = 0;
   std::string cover_summary() const;
+
+  // Observer of each message once the model has taken it
+  std::function<void(const bw::Msg&)> on_message;
 
  private:
   void drive_ingress();

@@ -1,0 +1,29 @@
+// Simulator side of the RAM write taps
+#include "svdpi.h"
+#include "tb_monitor.h"
+
+namespace {
+
+// Mark the taps as built into this simulator
+struct TapsBuilt {
+  TapsBuilt() { tb::tap_registry().built = true; }
+} taps_built;
+
+}  // namespace
+
+extern "C" int bw_tap_register(const char* path, int depth, int width) {
+  tb::TapRegistry& registry = tb::tap_registry();
+  tb::RamTap tap;
+  tap.path = path ? path : "";
+  tap.depth = depth;
+  tap.width = width;
+  registry.taps.push_back(tap);
+  return int(registry.taps.size()) - 1;
+}
+
+extern "C" void bw_tap_write(int id, int address, const svBitVecVal* data) {
+  tb::TapRegistry& registry = tb::tap_registry();
+  if (id < 0 || size_t(id) >= registry.taps.size()) return;
+  ++registry.taps[size_t(id)].writes;
+  if (registry.sink) registry.sink(id, uint32_t(address), reinterpret_cast<const uint32_t*>(data));
+}
