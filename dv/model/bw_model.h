@@ -276,6 +276,8 @@ class Model {
   IndChecker& ind() { return ind_; }
   IndFigures indicative_figures(int instrument) const;
   uint32_t book_version(int instrument) const { return ind_version_[size_t(instrument)]; }
+  // For a stand-in of the block: an indicative that the rules allow now
+  bool next_indicative(uint64_t cycle, uint32_t pick, Msg* msg);
 
  private:
   struct Order {

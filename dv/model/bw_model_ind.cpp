@@ -18,6 +18,10 @@ constexpr int kMarketData = 16;
 constexpr int kFlagMask = 0xF;
 constexpr uint64_t kMask48 = (uint64_t(1) << 48) - 1;
 
+void put32_le(uint8_t* p, uint32_t v) {
+  for (int i = 0; i < 4; ++i) p[i] = uint8_t(v >> (8 * i));
+}
+
 uint64_t bytes_le(const uint8_t* p, int count) {
   uint64_t v = 0;
   for (int i = count - 1; i >= 0; --i) v = (v << 8) | p[i];
@@ -149,6 +153,13 @@ bool IndChecker::check(const uint8_t* m, std::string* error) {
     return false;
   }
 
+  // Scans of one instrument run one at a time, so their start views never go back
+  if (s.has_published && found->version < s.published_version) {
+    text << "version " << found->version << " is older than the last published one, " << s.published_version;
+    *error = text.str();
+    return false;
+  }
+
   // Publication only on change
   if (s.has_published && s.published == seen) {
     text << "the figures equal the last published ones";
@@ -180,6 +191,7 @@ bool IndChecker::check(const uint8_t* m, std::string* error) {
   }
   s.has_published = true;
   s.published = seen;
+  s.published_version = found->version;
   s.has_time = true;
   s.time = beat_time_;
   s.cycle = beat_cycle_;
@@ -187,6 +199,36 @@ bool IndChecker::check(const uint8_t* m, std::string* error) {
   ++published_;
   if (!ok) *error = text.str();
   return ok;
+}
+
+bool IndChecker::propose(int instrument, uint64_t now, size_t back, uint8_t* m) const {
+  const Instrument& s = state_[size_t(instrument)];
+  if (s.history.empty() || !s.history.back().open) return false;
+  if (s.has_time && now < s.time + s.interval) return false;
+  // A scan starts only once the interval has run out, so only an instrument
+  // without an interval can publish a state the book has moved past
+  if (s.interval > 0) back = 0;
+  size_t pick = s.history.size() - 1;
+  while (back > 0 && pick > 0 && s.history[pick - 1].open && s.history[pick - 1].epoch == s.epoch &&
+         !(s.has_published && s.history[pick - 1].version < s.published_version)) {
+    --pick;
+    --back;
+  }
+  const Version& v = s.history[pick];
+  if (s.has_published && s.published == v.figures) return false;
+  for (int i = 0; i < 32; ++i) m[i] = 0;
+  m[0] = kTypeIndicative;
+  m[1] = kMarketData;
+  m[2] = uint8_t(v.figures.flags);
+  m[4] = uint8_t(instrument);
+  m[5] = uint8_t(instrument >> 8);
+  m[6] = uint8_t(v.version);
+  m[7] = uint8_t(v.version >> 8);
+  for (int i = 0; i < 4; ++i) m[12 + i] = uint8_t(v.figures.imbalance >> (8 * i));
+  uint64_t value = (v.figures.volume & kMask48) | ((v.figures.imbalance >> 32) << 48);
+  for (int i = 0; i < 8; ++i) m[16 + i] = uint8_t(value >> (8 * i));
+  for (int i = 0; i < 8; ++i) m[24 + i] = uint8_t(uint64_t(v.figures.price) >> (8 * i));
+  return true;
 }
 
 bool IndChecker::settled(int instrument, std::string* error) const {
@@ -278,6 +320,26 @@ void Model::ind_sync() {
     if (!ind_.changed(i, version, open)) continue;
     ind_.observe(i, version, open, open ? indicative_figures(i) : IndFigures());
   }
+}
+
+bool Model::next_indicative(uint64_t cycle, uint32_t pick, Msg* msg) {
+  walk();
+  ind_sync();
+  const int count = params_.num_instruments;
+  for (int k = 0; k < count; ++k) {
+    int i = int((pick + uint32_t(k)) % uint32_t(count));
+    size_t back = (pick >> 8) % 4 == 0 ? (pick >> 12) % 8 : 0;
+    if (!ind_.propose(i, now_, back, msg->data())) continue;
+    uint32_t seq = channel_seq_[kChanMarketData] + 1;
+    put32_le(msg->data() + kSeqOffset, seq);
+    ind_.first_beat(cycle, now_, 0, 0);
+    std::string error;
+    if (!ind_.check(msg->data(), &error)) std::fprintf(stderr, "stand-in proposed a bad indicative: %s\n", error.c_str());
+    channel_seq_[kChanMarketData] = seq;
+    ++messages_matched_;
+    return true;
+  }
+  return false;
 }
 
 bool Model::ind_match(const Msg& msg, std::string* error) {

@@ -46,6 +46,11 @@ class IndChecker {
   // Check one type 9 message; the caller has synchronized the book states
   bool check(const uint8_t* msg, std::string* error);
 
+  // For a stand-in of the block: a type 9 message that the rules allow now for
+  // the instrument, from the state `back` entries before the latest one in the
+  // current epoch (fewer when the epoch holds fewer)
+  bool propose(int instrument, uint64_t now, size_t back, uint8_t* msg) const;
+
   // IND_PUBLISHED
   uint32_t published() const { return published_; }
   void clear_published() { published_ = 0; }
@@ -76,6 +81,7 @@ class IndChecker {
     uint32_t interval = 0;
     bool has_published = false;  // in the current call or extension
     IndFigures published;
+    uint32_t published_version = 0;
     bool has_time = false;  // since reset
     uint64_t time = 0;
     uint64_t cycle = 0;

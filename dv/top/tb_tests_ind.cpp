@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <set>
 
@@ -198,7 +199,8 @@ void test_ind_figures(Harness& h) {
   expect_figures(h, 3, figures(ref, 40, 10, bw::IND_REFERENCE), "market orders only");
   expect_figures(h, 4, figures(ref, 0, 20, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, buy imbalance");
   expect_figures(h, 5, figures(ref, 0, -15, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, sell imbalance");
-  expect_figures(h, 6, figures(price(1020), 10, 5, 0), "through buy against an in-band sell");
+  // Both candidates have a buy surplus, so the higher one, the reference, wins
+  expect_figures(h, 6, figures(ref, 10, 5, bw::IND_REFERENCE), "through buy against an in-band sell");
   expect_figures(h, 7, figures(price(1031), 10, 0, 0), "one tick outside the collar");
   report_checker(h);
   h.check_registers();
@@ -362,13 +364,21 @@ void test_ind_abandon(Harness& h) {
   settle(h, 20000);
   uint32_t start = read_abandoned(h);
 
-  // Overflow: a change every 8 cycles at a new price for the whole of many scans
-  for (int k = 0; k < 3000 && !h.aborted(); ++k) {
+  // Overflow: a level created or removed every 8 cycles for the whole of many scans
+  std::deque<Resting> recent;
+  auto churn = [&](int k) {
+    if (recent.size() >= 200) {
+      Resting r = recent.front();
+      recent.pop_front();
+      h.send_record(cancel_order(h, 0, r.session, r.coid));
+      return;
+    }
     int index = k % 2 ? 1029 + 2 * (k % 200) : 1019 - 2 * (k % 200);
     RecordFields f = add_order(h, 0, k % 16, k % 2, price_at(0, index), 1);
-    live.push_back(Resting{0, f.session, f.coid});
+    recent.push_back(Resting{0, f.session, f.coid});
     h.send_record(f);
-  }
+  };
+  for (int k = 0; k < 3000 && !h.aborted(); ++k) churn(k);
   settle(h, 40000);
   uint32_t after_overflow = read_abandoned(h);
   h.note("IND_ABANDONED after the overflow burst: " + std::to_string(after_overflow - start));
@@ -384,9 +394,7 @@ void test_ind_abandon(Harness& h) {
   uint64_t last_end = first_end + uint64_t(instruments) * 9000 * h.tod_step();
   int k = 0;
   while (h.now() < last_end + 2000 && !h.aborted()) {
-    RecordFields f = add_order(h, 0, k % 16, 0, price_at(0, 1020 - 2 * (k % 300)), 1);
-    live.push_back(Resting{0, f.session, f.coid});
-    h.send_record(f);
+    churn(k);
     while (!h.ingress_idle()) h.tick();
     h.run(24);
     ++k;
@@ -525,6 +533,7 @@ void test_ind_end_inflight(Harness& h) {
     h.send_record(add_order(h, 0, k % 16, k % 2, price_at(0, k % 2 ? 1012 + k % 9 : 1008 + k % 9), 2));
   h.wait_ingress_idle();
   h.check(h.last_stamps.back() < end, "every record stamped before the end");
+  while (h.now() < end + 2000 * h.tod_step()) h.tick();
   h.drain();
 
   int acks_before = 0;
@@ -879,13 +888,15 @@ uint64_t ind_latency_case(Harness& h, int instrument, int buy_levels, int sell_l
   for (int k = 0; k < sell_levels; ++k)
     h.send_record(add_order(h, instrument, 2, 1, price_at(instrument, 600 + 2 * k), 10));
 
-  // Other instruments with wide books, so that their scans are long
+  // Other instruments with wide books, so that their scans are long, within the levels left
+  int room = h.params().num_levels - buy_levels - sell_levels - 64;
+  int per_side = busy_instruments ? std::max(8, std::min(150, room / (2 * busy_instruments))) : 0;
   std::vector<int> others;
   for (int i = 0; i < h.params().num_instruments && int(others.size()) < busy_instruments; ++i) {
     if (i == instrument || h.model().phase(i) != bw::PH_CLOSED) continue;
     others.push_back(i);
     open_with_interval(h, i, kFarEnd, 0);
-    for (int k = 0; k < 150; ++k) {
+    for (int k = 0; k < per_side; ++k) {
       h.send_record(add_order(h, i, 3, 0, price_at(i, 1000 - 3 * k), 5));
       h.send_record(add_order(h, i, 4, 1, price_at(i, 1040 + 3 * k), 5));
     }

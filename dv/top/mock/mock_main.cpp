@@ -86,7 +86,13 @@ class ModelDut : public tb::Dut {
       ready_ = 0;
     } else {
       ready_ = (rng_() % 100) < 95;
-      if (!out_valid_ && (rng_() % 4) != 0) {
+      if (!out_valid_ && (rng_() % 8) == 0 && model_->next_indicative(cycle_, uint32_t(rng_()), &out_)) {
+        // Planted indicative faults: a wrong volume, or the interval ignored
+        ++indicatives_;
+        if (fault_ == 3 && indicatives_ % 50 == 0) out_[16] ^= 0x01;
+        out_valid_ = 1;
+        out_beat_ = 0;
+      } else if (!out_valid_ && (rng_() % 4) != 0) {
         bw::Msg m;
         if (model_->next_expected(&m, uint32_t(rng_()))) {
           // Planted faults prove that the scoreboard catches a wrong byte or a wrong order
@@ -144,6 +150,7 @@ class ModelDut : public tb::Dut {
   int last_cmd_ = -1;
   int fault_ = std::getenv("BW_MOCK_FAULT") ? std::atoi(std::getenv("BW_MOCK_FAULT")) : 0;
   uint64_t sent_ = 0;
+  uint64_t indicatives_ = 0;
   bw::Msg held_{};
   bw::Msg swapped_{};
   bool have_swapped_ = false;
