@@ -276,9 +276,13 @@ IndFigures Model::indicative_figures(int instrument) const {
   const Instrument& ins = instruments_[instrument];
   Decision d = decide(instrument);
   IndFigures f;
-  int64_t surplus = 0;
-  if (d.outcome == 1) {
-    // No cross: the reference price and the imbalance of the whole book
+
+  // The imbalance comes from the band: the winner's surplus, or D minus S when
+  // no in-band price has a volume (a breach beyond the band has a non-zero surplus
+  // exactly when the band crossed)
+  int64_t surplus = d.surplus;
+  bool crossed = d.beyond ? d.surplus != 0 : d.outcome != 1;
+  if (!crossed) {
     uint64_t total[2] = {0, 0};
     for (int s = 0; s < 2; ++s) {
       const BookSide& bs = ins.side[s];
@@ -286,15 +290,20 @@ IndFigures Model::indicative_figures(int instrument) const {
       for (int h : bs.through) total[s] += orders_[h].qty;
       for (auto& kv : bs.levels) total[s] += kv.second.qty;
     }
+    surplus = int64_t(total[0]) - int64_t(total[1]);
+  }
+  if (d.beyond) {
+    f.price = 0;
+    f.volume = d.volume;
+    f.flags = IND_BEYOND;
+  } else if (!crossed) {
     f.price = ins.ref_price;
     f.volume = 0;
     f.flags = IND_NO_CROSS | IND_REFERENCE;
-    surplus = int64_t(total[0]) - int64_t(total[1]);
   } else {
     f.price = d.price;
     f.volume = d.volume;
-    surplus = d.surplus;
-    if (d.index == kRefIndex) f.flags |= IND_REFERENCE;
+    if (d.index == kRefIndex) f.flags = IND_REFERENCE;
   }
   if (surplus < 0) {
     f.flags |= IND_SELL_SIDE;
@@ -316,7 +325,7 @@ bool Model::ind_open(int instrument) const {
 void Model::ind_sync() {
   for (int i = 0; i < params_.num_instruments; ++i) {
     bool open = ind_open(i);
-    uint32_t version = ind_version_[size_t(i)];
+    uint32_t version = instruments_[size_t(i)].version;
     if (!ind_.changed(i, version, open)) continue;
     ind_.observe(i, version, open, open ? indicative_figures(i) : IndFigures());
   }
