@@ -282,8 +282,10 @@ Requirement corner cases and features
      - ``ind_figures``
      - Empty book at open, both plateaus of one sign and one with a sign change,
        market orders only, no cross with a buy and a sell imbalance, an outside order
-       that changes nothing, a through buy, an equilibrium outside the collar; each
-       last indicative and the model's figures equal figures worked by hand
+       that changes nothing, through buys covering the supply (a breach beyond the
+       band) and a market buy against an outside sell (a breach with no in-band
+       volume), an equilibrium outside the collar; each last indicative and the
+       model's figures equal figures worked by hand
    * - Publication on change and the minimum interval
      - ``ind_interval``
      - A change inside the interval waits for it, changes that keep the figures
@@ -419,7 +421,7 @@ that guarantees it.
      - ``random``
    * - Ingress ``tvalid`` gap inside a frame
      - ``random``, ``reset_mid``
-   * - Indicative of each flag (no cross, reference, sell imbalance)
+   * - Indicative of each flag (no cross, reference, sell imbalance, beyond the band)
      - ``ind_figures``
    * - Indicative carrying a version the book has moved past
      - ``ind_race``

@@ -149,7 +149,7 @@ void test_ind_figures(Harness& h) {
   h.set_egress(EGRESS_READY);
   const int64_t ref = 100 * bw::kPriceScale;
   auto price = [&](int index) { return ref + int64_t(index - bw::kRefIndex) * kTick; };
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < 9; ++i) {
     bw::InstrSetup s = bw::default_setup(ref);
     if (i == 7) {
       s.collar_low = 1000;
@@ -158,7 +158,7 @@ void test_ind_figures(Harness& h) {
     open_with_interval(h, i, kFarEnd, 0, s);
   }
   settle(h, 4000);
-  for (int i = 0; i < 8; ++i)
+  for (int i = 0; i < 9; ++i)
     expect_figures(h, i, figures(ref, 0, 0, bw::IND_NO_CROSS | bw::IND_REFERENCE), "empty book at open");
 
   // Plateau whose surplus changes sign: 1030 (+50) against 1040 (-50)
@@ -188,6 +188,8 @@ void test_ind_figures(Harness& h) {
   // Through orders count on every in-band price
   h.send_record(add_order(h, 6, 1, 0, ref + 1500 * kTick, 15));
   h.send_record(add_order(h, 6, 2, 1, price(1020), 10));
+  h.send_record(add_order(h, 8, 1, 0, 0, 10, true));
+  h.send_record(add_order(h, 8, 2, 1, ref + 1500 * kTick, 5));
   // Equilibrium one tick above the collar: the figures ignore the collar
   h.send_record(add_order(h, 7, 1, 0, price(1031), 10));
   h.send_record(add_order(h, 7, 2, 1, price(1031), 10));
@@ -199,8 +201,10 @@ void test_ind_figures(Harness& h) {
   expect_figures(h, 3, figures(ref, 40, 10, bw::IND_REFERENCE), "market orders only");
   expect_figures(h, 4, figures(ref, 0, 20, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, buy imbalance");
   expect_figures(h, 5, figures(ref, 0, -15, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, sell imbalance");
-  // Both candidates have a buy surplus, so the higher one, the reference, wins
-  expect_figures(h, 6, figures(ref, 10, 5, bw::IND_REFERENCE), "through buy against an in-band sell");
+  // The through buys cover the whole supply with a buy surplus left: a breach beyond the band
+  expect_figures(h, 6, figures(0, 10, 5, bw::IND_BEYOND), "through buy covering the supply");
+  // No supply, a market buy and a sell above the band: a breach with no in-band volume
+  expect_figures(h, 8, figures(0, 0, 10, bw::IND_BEYOND), "market buy against an outside sell");
   expect_figures(h, 7, figures(price(1031), 10, 0, 0), "one tick outside the collar");
   report_checker(h);
   h.check_registers();
@@ -675,9 +679,9 @@ void test_export_mix(Harness& h) {
   std::snprintf(text, sizeof text, "%d residual messages, %d icebergs, %d second messages, %d executions", exported,
                 icebergs, second, count_type(h, 0, mark, bw::MSG_EXEC));
   h.note(text);
-  // Worked by hand: 90 trade at 1030; the buy iceberg at 1030 keeps 20 of 50, and the
-  // residual holds four icebergs and two plain orders
-  h.check(count_type(h, 0, mark, bw::MSG_EXEC) == 8, "eight execution reports");
+  // Worked by hand: 90 trade at 1030 in four buy and two sell fills; the buy iceberg
+  // at 1030 keeps 20 of 50, and the residual holds four icebergs and two plain orders
+  h.check(count_type(h, 0, mark, bw::MSG_EXEC) == 6, "six execution reports");
   h.check(icebergs == 4 && second == 4, "four exported icebergs, each with a second message");
   h.check(exported == 10, "ten residual messages");
   h.check(state_after_exports(h, 0, mark), "hand-off state after the export");
