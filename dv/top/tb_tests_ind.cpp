@@ -977,19 +977,27 @@ struct WaitFigures {
 // wait is the cycles from its last beat to its acknowledgement's last beat
 WaitFigures flow_during(Harness& h, int instrument, const std::function<bool()>& window_open, uint64_t max_records) {
   WaitFigures w;
-  std::map<uint64_t, uint64_t> accepted;  // coid to cycle of the last beat
+  std::map<std::pair<uint64_t, int>, uint64_t> accepted;  // (coid, kind) to cycle of the last beat
   size_t mark = h.seen().size();
   h.tready_low_cycles = 0;
   h.counted_cycles = 0;
   h.count_tready = true;
   uint64_t start = h.cycle();
+  RecordFields last;
   while (window_open() && w.records < max_records && !h.aborted()) {
-    RecordFields f = add_order(h, instrument, int(w.records % 16), int(w.records % 2),
-                               price_at(instrument, w.records % 2 ? 1040 + int(w.records % 50) : 1000 - int(w.records % 50)),
-                               1);
+    // Adds and cancels in turn, so the flowing book stays small
+    RecordFields f;
+    if (w.records % 2 == 0) {
+      int side = int(w.records / 2 % 2);
+      f = add_order(h, instrument, int(w.records % 16), side,
+                    price_at(instrument, side ? 1040 + int(w.records % 50) : 1000 - int(w.records % 50)), 1);
+      last = f;
+    } else {
+      f = cancel_order(h, instrument, last.session, last.coid);
+    }
     h.send_record(f);
     while (!h.ingress_idle()) h.tick();
-    accepted[f.coid] = h.cycle();
+    accepted[{f.coid, f.kind}] = h.cycle();
     ++w.records;
   }
   w.window = h.cycle() - start;
@@ -1001,7 +1009,7 @@ WaitFigures flow_during(Harness& h, int instrument, const std::function<bool()>&
   for (size_t k = mark; k < h.seen().size(); ++k) {
     const bw::Msg& m = h.seen()[k].msg;
     if (m[0] != bw::MSG_ACK || instrument_of(m) != instrument) continue;
-    auto it = accepted.find(bw::msg_u64(m, 16));
+    auto it = accepted.find({bw::msg_u64(m, 16), int(m[2])});
     if (it == accepted.end()) continue;
     uint64_t wait = h.seen()[k].cycle - it->second;
     total += wait;
