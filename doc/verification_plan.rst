@@ -40,7 +40,10 @@ Parts
      - ``dv/top/mock``
      - Runs the testbench against a second copy of the model that picks a random
        allowed order, and with planted faults, to show that the scoreboard accepts
-       every allowed order and catches a wrong byte or a wrong order
+       every allowed order and catches a wrong byte or a wrong order. The copy
+       also publishes indicatives the rules allow, some from book states already
+       passed, and with ``BW_MOCK_FAULT`` 3 or 4 a wrong volume or a version ahead
+       of the book, which the indicative check must catch
 
 Running the tests
 =================

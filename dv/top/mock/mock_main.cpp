@@ -87,9 +87,10 @@ class ModelDut : public tb::Dut {
     } else {
       ready_ = (rng_() % 100) < 95;
       if (!out_valid_ && (rng_() % 8) == 0 && model_->next_indicative(cycle_, uint32_t(rng_()), &out_)) {
-        // Planted indicative faults: a wrong volume, or the interval ignored
+        // Planted indicative faults: a wrong volume, or a version ahead of the book
         ++indicatives_;
         if (fault_ == 3 && indicatives_ % 50 == 0) out_[16] ^= 0x01;
+        if (fault_ == 4 && indicatives_ % 50 == 0) out_[6] = uint8_t(out_[6] + 1);
         out_valid_ = 1;
         out_beat_ = 0;
       } else if (!out_valid_ && (rng_() % 4) != 0) {
