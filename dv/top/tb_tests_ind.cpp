@@ -483,7 +483,7 @@ void test_ind_phase_race(Harness& h) {
       h.stage(s);
       h.command(instrument, bw::CMD_OPEN);
     }
-    h.drain();
+    settle(h, 6000);
 
     // None between the result and the reopen, and the first after it shows the empty book
     bool shut = false;
@@ -508,7 +508,6 @@ void test_ind_phase_race(Harness& h) {
     }
     h.check(inside == 0, "no indicative between the uncross and the reopen");
     h.check(first_checked, "an indicative was published after the reopen");
-    settle(h, 6000);
     h.command(instrument, bw::CMD_CLOSE);
     h.drain();
   }
