@@ -40,7 +40,10 @@ Parts
      - ``dv/top/mock``
      - Runs the testbench against a second copy of the model that picks a random
        allowed order, and with planted faults, to show that the scoreboard accepts
-       every allowed order and catches a wrong byte or a wrong order
+       every allowed order and catches a wrong byte or a wrong order. The copy
+       also publishes indicatives the rules allow, some from book states already
+       passed, and with ``BW_MOCK_FAULT`` 3 or 4 a wrong volume or a version ahead
+       of the book, which the indicative check must catch
 
 Running the tests
 =================
@@ -308,8 +311,10 @@ Requirement corner cases and features
      - ``ind_figures``
      - Empty book at open, both plateaus of one sign and one with a sign change,
        market orders only, no cross with a buy and a sell imbalance, an outside order
-       that changes nothing, a through buy, an equilibrium outside the collar; each
-       last indicative and the model's figures equal figures worked by hand
+       that changes nothing, through buys covering the supply (a breach beyond the
+       band) and a market buy against an outside sell (a breach with no in-band
+       volume), an equilibrium outside the collar; each last indicative and the
+       model's figures equal figures worked by hand
    * - Publication on change and the minimum interval
      - ``ind_interval``
      - A change inside the interval waits for it, changes that keep the figures
@@ -506,7 +511,7 @@ that guarantees it.
      - ``random``
    * - Ingress ``tvalid`` gap inside a frame
      - ``random``, ``reset_mid``
-   * - Indicative of each flag (no cross, reference, sell imbalance)
+   * - Indicative of each flag (no cross, reference, sell imbalance, beyond the band)
      - ``ind_figures``
    * - Indicative carrying a version the book has moved past
      - ``ind_race``

@@ -155,7 +155,6 @@ void Model::reset() {
   free_commands_after_ = 0;
   last_command_ = -1;
   ind_.reset();
-  ind_version_.assign(size_t(params_.num_instruments), 0);
 }
 
 void Model::advance(uint64_t now, uint64_t cycle) {
@@ -376,7 +375,6 @@ int Model::add_order(const Entry& e, int place, int index) {
   o.qty = e.qty;
   o.disp = e.disp;
   ++orders_live_;
-  bump_version(e.instrument);
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
@@ -424,7 +422,6 @@ void Model::remove_order(int handle) {
       break;
     }
   }
-  bump_version(o.instrument);
   oid_erase(handle);
   o.live = false;
   --orders_live_;
@@ -441,7 +438,6 @@ void Model::reduce_order(int handle, uint32_t qty) {
   o.qty -= qty;
   // A partly filled iceberg shows at most what remains
   if (o.disp > o.qty) o.disp = o.qty;
-  bump_version(o.instrument);
 }
 
 void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
@@ -507,7 +503,6 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     }
   }
   update_stash_irq();
-  bump_version(o.instrument);
 }
 
 // ---------------------------------------------------------------------------

@@ -320,6 +320,8 @@ class Model {
   // Indicative publication
   IndChecker& ind() { return ind_; }
   IndFigures indicative_figures(int instrument) const;
+  // For a stand-in of the block: an indicative that the rules allow now
+  bool next_indicative(uint64_t cycle, uint32_t pick, Msg* msg);
 
  private:
   struct Order {
@@ -554,9 +556,7 @@ class Model {
   bool ind_open(int instrument) const;
   void ind_sync();
   bool ind_match(const Msg& msg, std::string* error);
-  void bump_version(int instrument) { ++ind_version_[size_t(instrument)]; }
   IndChecker ind_;
-  std::vector<uint32_t> ind_version_;
 };
 
 }  // namespace bw
