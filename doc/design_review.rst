@@ -4,7 +4,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 worked only from the requirements and the plan. Each finding below came with a
-failing case. A second review of the plan added DR-14 to DR-18. The covering column
+failing case. A second review of the plan added DR-14 to DR-18, and a review of the
+plan's later changes (the test for an equilibrium beyond the band, the start view of
+indicative scans and the residual export) added DR-19 to DR-23. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -51,10 +53,11 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - An indicative scan read a book that changed under it and published figures
        that matched no book state.
      - medium
-     - Not built in this release. The rule is in the interface specification
-       (Indicative publication): no record is held for an indicative scan, and the
-       scan reads the book as it stood at its start.
-     - not built; listed in the known issues
+     - The scan reads the book as it stood at its start: totals are latched, and a
+       change to the scanned instrument at a tick the scan has not yet read saves the
+       old level first, in a buffer the scan reads in place of the RAM. Indicative
+       messages are engine ops and carry the book version of their view.
+     - top: ``ind_race``, ``ind_figures``; ``bw_ind`` unit test
    * - DR-06
      - A record stamped at its first beat before the end was still arriving when the
        end fired, and missed its auction.
@@ -88,11 +91,10 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
    * - DR-10
      - Comparing the whole book after every record took far longer than the CI aim.
      - medium
-     - The plan's monitor compares the entries written for each record and the whole
-       book periodically. This release checks every message against the model and
-       the live order and level counts at quiet points; the write-port monitor is not
-       built.
-     - top: every test; listed in the known issues
+     - A monitor on the RAM wrappers' write ports rebuilds the stored book, compares
+       the entries written for each record with the model's changes, and compares the
+       whole book every few thousand records and at the end of each session.
+     - top: ``feed`` and ``random`` runs with the book monitor
    * - DR-11
      - Closing left orders and bits in place, and reopening with a new reference
        reinterpreted old bits.
@@ -122,25 +124,27 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        band. The scan sees only the in-band candidates, trades there, and hands off a
        residual book that is still crossed.
      - high
-     - None in this release. The interface specification states the limit. A fix
-       needs the best outside and through prices per side and a check at each band
-       edge.
-     - top: ``beyond_band`` shows the current behaviour (a trade of 1 at the
-       reference); listed in the known issues
+     - The scan tests the in-band winner against the market and through totals at
+       each edge (see DR-20 and DR-23), and a breach beyond the band is handled as a
+       collar breach.
+     - top: ``beyond_band``, ``beyond_edges``; ``bw_unx`` beyond-band cases
    * - DR-15
      - Records held during an indicative scan missed the auction their stamps placed
        them in, and the hold could overflow during a long scan.
      - high
-     - Indicative scans are not built. The rule for them (never hold call-phase
-       records, read a start-of-scan view) is in the interface specification.
-     - not built; listed in the known issues
+     - Records are never held for an indicative scan, which reads a start view of the
+       book instead. An uncross preempts a running indicative scan.
+     - top: ``ind_end_inflight``, ``latency_ind``, ``tready_ind``
    * - DR-16
      - A through buy at a better price received less than an earlier buy on the edge
        tick, because the two were merged by arrival.
      - high
-     - Through orders rank ahead of the edge tick and every other in-band order. Among
-       themselves they still rank by arrival, which is listed as a limit.
-     - ``bw_alc``: ``dr04_through_orders_before_in_band``; top: ``through_edge``
+     - Through orders rank ahead of the edge tick and every other in-band order. A
+       trading auction fills every through order completely (the beyond-band test
+       guarantees it, and a bound assertion checks it), so their rank among
+       themselves never decides a fill.
+     - ``bw_alc``: ``dr04_through_orders_before_in_band``; top: ``through_edge``,
+       ``random`` with the through-fill assertion
    * - DR-17
      - At 8,192 live levels in 2 x 2,048 four-way buckets, about one new level in 800
        found both buckets and the stash full and was rejected.
@@ -160,3 +164,49 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - top: ``close_held``, ``close_large`` (1,600 purges while 300 records of
        another instrument are acknowledged); the time other instruments wait is
        not measured
+   * - DR-19
+     - Collar [1000, 1050], a buy of 100 at 1100 and a sell of 100 at 1080, so the
+       equilibrium 1080 is outside the collar. The book was exported after the
+       extension notice, a cancel during the extension found no order, and the next
+       end found an empty book instead of trading 100 at 1080.
+     - high
+     - The residual export runs only on a path to hand-off (a trade, no cross, no
+       trade after the last extension), never after an extension notice.
+     - top: ``extension_trade``, ``export_outcomes``; ``bw_alc`` export cases
+   * - DR-20
+     - A through buy of 100 at index 2147 and a passive sell of 100 at 2097 beyond
+       the top edge, nothing else. The in-band volume is zero, so the book was
+       reported as not crossing and handed off crossed.
+     - high
+     - When nothing on one side can execute in the band but it rests beyond the
+       edge, and the other side has market or through orders, the book is a breach
+       on that side. This is exact with market orders and conservative with through
+       orders alone, as the interface specification states.
+     - top: ``beyond_zero``; ``bw_unx`` zero-supply cases
+   * - DR-21
+     - The residual message needs session, client order ID, price, remaining and
+       displayed quantity and a stamp, 33 bytes, in the 23 that the common header
+       leaves.
+     - medium
+     - The stamp is dropped, because the export order gives priority. Every order
+       gives one residual message, and an iceberg a second one with its displayed
+       quantity, so an order costs 2 egress cycles and an iceberg 4.
+     - top: ``export_mix``, ``iceberg``; ``bw_alc`` export rate
+   * - DR-22
+     - An indicative scan started, a close already on its way purged the
+       instrument's two levels, and the scan then published its start figures after
+       the closed state message, possibly into the next call.
+     - medium
+     - A phase change abandons the scan, and an indicative op checks the instrument's
+       phase epoch at commit and is dropped when the instrument has left the phase
+       in which the scan started.
+     - top: ``ind_phase_race``
+   * - DR-23
+     - Through buys of 10 at 2053 and 50 at 2078 against an in-band sell of 40. A
+       model over all limits picks 2078 and reports that price and an index that does
+       not fit 11 bits, which the RTL cannot know.
+     - medium
+     - A breach beyond the band reports the edge index with a beyond-band flag, price
+       0 and the volume the engine knows (the total supply or demand), never a price
+       beyond the band.
+     - top: ``beyond_through``; ``bw_unx`` two-through-buys case
