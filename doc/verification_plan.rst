@@ -49,14 +49,20 @@ Running the tests
 =================
 
 ``make test-top`` builds the testbench twice, at the layout size and at the full
-size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). You can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). Each line
+is a make target of its own, ``top-NAME-SIZE-SEED``, whose output goes to
+``BUILD/top/SIZE/NAME-SEED.log``, so ``make -j"$(nproc)" test`` runs the lines and
+the unit tests side by side and prints the last lines of a failing run's log. You
+can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
 runs with ``make -C dv/model test`` and the stand-in check with
 ``make -C dv/top/mock``.
 
 Every run prints its progress, one line per test with its result, and a final line
-``N passed, M failed``. It exits non-zero when a test fails or an assertion in the
+``N passed, M failed``. The unit testbenches take their clock, watchdog, seed and
+pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit run
+that counts no passing case fails. It exits non-zero when a test fails or an assertion in the
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
 hold, on a missed target, on messages still outstanding at its end, and when
