@@ -244,6 +244,8 @@
 `define BW_AUX_EXT_MAX 37:30
 `define BW_AUX_EXT_STEP 48:38
 `define BW_AUX_BREACH_HIGH 49
+`define BW_AUX_CAND_TICK 60:50
+`define BW_AUX_BEYOND 61
 
 // Flags of an export op: the first of an iceberg's two messages frees nothing
 `define BW_EXPORT_FIRST 0

@@ -33,6 +33,7 @@ rtl/eng/bw_eng.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
+rtl/unx/bw_unx_beyond.v
 rtl/unx/bw_unx.v
 rtl/alc/bw_alc_walker.v
 rtl/alc/bw_alc.v

@@ -4,4 +4,5 @@ rtl/common/bw_ram_sp.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
+rtl/unx/bw_unx_beyond.v
 rtl/unx/bw_unx.v

@@ -25,6 +25,9 @@ module bw_unx_checker (
     input logic [ `BW_PRICE_W-1:0] dec_ref_price,
     input logic [`BW_HANDLE_W-1:0] dec_head,
     input logic [            63:0] dec_aux,
+    input logic                    dec_beyond,
+    input logic                    deciding,
+    input logic                    beyond_ready,
     input logic                    busy
 );
 
@@ -42,7 +45,7 @@ module bw_unx_checker (
   a_dec_stable :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid &&
       $stable(
-      {dec_instrument, dec_outcome, dec_tick, dec_volume, dec_use_ref, dec_ref_price, dec_head, dec_aux}
+      {dec_instrument, dec_outcome, dec_tick, dec_volume, dec_use_ref, dec_ref_price, dec_head, dec_aux, dec_beyond}
   ))
   else $error("decision changed before it was taken");
 
@@ -52,9 +55,10 @@ module bw_unx_checker (
       dec_volume == '0 && dec_tick == `BW_REF_INDEX && dec_use_ref)
   else $error("no-cross decision with volume or a tick other than the reference");
 
-  // Report a crossing volume for every other outcome
+  // Report a crossing volume for every other outcome; a book with no supply or no demand breaches
+  // beyond the band with none
   a_cross_volume :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_outcome != `BW_OUT_NO_CROSS |->
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_outcome != `BW_OUT_NO_CROSS && !dec_beyond |->
       dec_volume != '0)
   else $error("crossing decision without volume");
 
@@ -89,6 +93,18 @@ module bw_unx_checker (
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !dec_valid)
   else $error("job started while a decision is offered");
 
+  // Decide only once the beyond-band test of the job has its totals
+  a_beyond_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding |-> beyond_ready)
+  else $error("decision taken before the beyond-band test was ready");
+
+  // Report a breach beyond the band at a band edge, never as a trade
+  a_beyond_report :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_beyond |->
+      (dec_outcome == `BW_OUT_EXTEND || dec_outcome == `BW_OUT_NO_TRADE) && !dec_use_ref &&
+      (dec_tick == '0 || dec_tick == '1))
+  else $error("beyond-band decision with outcome %0d at index %0d", dec_outcome, dec_tick);
+
 endmodule
 
 bind bw_unx bw_unx_checker u_bw_unx_checker (
@@ -114,5 +130,8 @@ bind bw_unx bw_unx_checker u_bw_unx_checker (
     .dec_ref_price     (dec_ref_price),
     .dec_head          (dec_head),
     .dec_aux           (dec_aux),
+    .dec_beyond        (dec_beyond),
+    .deciding          (state_reg == STATE_DECIDE),
+    .beyond_ready      (beyond_ready),
     .busy              (busy)
 );

@@ -6,7 +6,8 @@ module bw_formal_alc #(
     parameter integer ORDERS = 2,
     parameter integer PERIOD = 2,
     parameter integer READ_PERIOD = 1,
-    parameter integer BOUND = 30,
+    parameter integer BOUND = 60,
+    parameter integer STEP_BOUND = 30,
     parameter integer FENCE_LAG = 2
 ) (
     input  wire                         clk,
@@ -22,6 +23,7 @@ module bw_formal_alc #(
     input  wire [                  1:0] dec_pick_outcome,
     input  wire [       `BW_TICK_W-1:0] dec_pick_tick,
     input  wire                         dec_pick_use_ref,
+    input  wire                         dec_pick_beyond,
     input  wire                         op_ready_in,
     input  wire [                  4:0] port_ready_in,
     output wire                         op_fire,
@@ -75,6 +77,7 @@ module bw_formal_alc #(
   reg [1:0] outcome_reg;
   reg [TICK_W-1:0] dec_tick_reg;
   reg use_ref_reg;
+  reg beyond_reg;
   integer s;
   integer i;
   integer j;
@@ -94,8 +97,12 @@ module bw_formal_alc #(
       outcome_reg  <= dec_pick_outcome;
       dec_tick_reg <= dec_pick_tick;
       use_ref_reg  <= dec_pick_use_ref;
+      beyond_reg   <= dec_pick_beyond;
     end
   end
+
+  // A breach beyond the band ends in an extension or no trade
+  wire beyond = beyond_reg && ((outcome_reg == `BW_OUT_EXTEND) || (outcome_reg == `BW_OUT_NO_TRADE));
 
   // Resting orders have a quantity
   always @(*) begin
@@ -201,6 +208,7 @@ module bw_formal_alc #(
       .dec_ref_price               ({`BW_PRICE_W{1'b0}}),
       .dec_head                    ({HANDLE_W{1'b0}}),
       .dec_aux                     (64'd0),
+      .dec_beyond                  (beyond),
       .commit_valid                (commit_valid),
       .commit_data                 (commit_data),
       .m_op_valid                  (m_op_valid),
@@ -237,6 +245,7 @@ module bw_formal_alc #(
       .ost_walk_buy_rsp_next_valid (ost_rsp_next_valid[0]),
       .ost_walk_buy_rsp_next       (ost_rsp_next[0]),
       .ost_walk_buy_rsp_qty        (ost_rsp_qty[0]),
+      .ost_walk_buy_rsp_disp       ({QTY_W{1'b0}}),
       .ost_walk_buy_rsp_price      ({`BW_PRICE_W{1'b0}}),
       .lvl_walk_sell_req_valid     (lvl_req_valid[1]),
       .lvl_walk_sell_req_ready     (port_ready[PORT_LVL]),
@@ -269,6 +278,7 @@ module bw_formal_alc #(
       .ost_walk_sell_rsp_next_valid(ost_rsp_next_valid[1]),
       .ost_walk_sell_rsp_next      (ost_rsp_next[1]),
       .ost_walk_sell_rsp_qty       (ost_rsp_qty[1]),
+      .ost_walk_sell_rsp_disp      ({QTY_W{1'b0}}),
       .ost_walk_sell_rsp_price     ({`BW_PRICE_W{1'b0}}),
       .busy                        ()
   );
@@ -372,9 +382,11 @@ module bw_formal_alc #(
   wire fill_fire = op_fire && (op_code == `BW_OP_FILL);
   wire fence_fire = op_fire && (op_code == `BW_OP_FENCE);
   wire done_fire = op_fire && (op_code == `BW_OP_DONE);
+  wire export_fire = op_fire && (op_code == `BW_OP_EXPORT);
   wire [HANDLE_W-1:0] fill_base = op_side ? SELL_BASE : {HANDLE_W{1'b0}};
   wire [HANDLE_W-1:0] fill_index = op_handle - fill_base;
   wire [SLOT_W-1:0] fill_slot = fill_index[SLOT_W-1:0];
+  wire fill_in_range = (fill_index < ORDERS[HANDLE_W-1:0]);
 
   // Commit the fence a fixed time after it is sent
   reg [FENCE_LAG-1:0] fence_delay_reg;
@@ -397,6 +409,9 @@ module bw_formal_alc #(
   reg done_reg;
   reg head_seen_reg;
   reg fence_seen_reg;
+  reg fence_commit_reg;
+  reg step_done_reg;
+  reg [ORDERS-1:0] exported_reg[0:SIDES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -404,10 +419,13 @@ module bw_formal_alc #(
       done_reg       <= 1'b0;
       head_seen_reg  <= 1'b0;
       fence_seen_reg <= 1'b0;
+      fence_commit_reg <= 1'b0;
+      step_done_reg  <= 1'b0;
       elapsed_reg    <= {TIME_W{1'b0}};
       for (s = 0; s < SIDES; s = s + 1) begin
         filled_reg[s] <= {SUM_W{1'b0}};
         filled_order_reg[s] <= {ORDERS{1'b0}};
+        exported_reg[s] <= {ORDERS{1'b0}};
       end
     end else begin
       if (dec_fire) taken_reg <= 1'b1;
@@ -417,6 +435,10 @@ module bw_formal_alc #(
       if (op_fire && ((op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION)))
         head_seen_reg <= 1'b1;
       if (fence_fire) fence_seen_reg <= 1'b1;
+      if (fence_fire || done_fire) step_done_reg <= 1'b1;
+      if (commit_valid) fence_commit_reg <= 1'b1;
+      if (export_fire && fill_in_range && !(m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_EXPORT_FIRST)))
+        exported_reg[op_side][fill_slot] <= 1'b1;
       if (fill_fire) begin
         filled_reg[op_side] <= filled_reg[op_side] + {{(SUM_W - QTY_W) {1'b0}}, op_fill_qty};
         filled_order_reg[op_side][fill_slot] <= 1'b1;
@@ -430,7 +452,7 @@ module bw_formal_alc #(
   assign filled_sell = filled_reg[1];
 
   wire trade = (outcome_reg == `BW_OUT_TRADE);
-  wire fill_in_range = (fill_index < ORDERS[HANDLE_W-1:0]);
+  wire extend = (outcome_reg == `BW_OUT_EXTEND);
 
   // Fill only a resting order on the executable side of the price, once, within its quantity
   always @(*) begin
@@ -450,7 +472,7 @@ module bw_formal_alc #(
   always @(*) begin
     if (rst_n && done_fire) begin
       assert (head_seen_reg);
-      assert (fence_seen_reg == trade);
+      assert (fence_seen_reg == !extend);
       if (trade) begin
         assert (filled_reg[0] == volume);
         assert (filled_reg[1] == volume);
@@ -458,9 +480,25 @@ module bw_formal_alc #(
     end
   end
 
-  // Send the done op within the bound
+  // Export after a hand-off outcome only, in a trade once the allocation's fence has committed, and
+  // each resting order once
+  always @(*) begin
+    if (rst_n && export_fire) begin
+      assert (head_seen_reg && !extend);
+      assert (!trade || fence_commit_reg);
+      assert (fill_in_range);
+      if (fill_in_range) begin
+        assert (live_reg[op_side][fill_slot]);
+        assert (!exported_reg[op_side][fill_slot]);
+      end
+    end
+  end
+
+  // Send the done op within the bound, and the first fence (the end of the fills in a trade, of the
+  // export otherwise) or an extension's done op within the shorter bound
   always @(*) begin
     if (rst_n && !done_reg) assert (elapsed_reg < BOUND[TIME_W-1:0]);
+    if (rst_n && !step_done_reg) assert (elapsed_reg < STEP_BOUND[TIME_W-1:0]);
   end
 
   // Reach a trade that fills two orders on each side
@@ -473,12 +511,16 @@ module bw_formal_alc #(
   wire fill_order_ok = fill_in_range && eligible[fill_slot][op_side] && !filled_order_reg[op_side][fill_slot] &&
       (op_fill_qty != {QTY_W{1'b0}}) && (op_fill_qty <= qty_reg[op_side][fill_slot]);
   wire fill_phase_ok = trade && head_seen_reg && !fence_seen_reg;
-  wire done_order_ok = head_seen_reg && (fence_seen_reg == trade);
+  wire done_order_ok = head_seen_reg && (fence_seen_reg == !extend);
+  wire export_ok = head_seen_reg && !extend && (!trade || fence_commit_reg) && fill_in_range &&
+      live_reg[op_side][fill_slot] && !exported_reg[op_side][fill_slot];
   wire volume_met = !trade || ((filled_reg[0] == volume) && (filled_reg[1] == volume));
 
   assert property (@(posedge clk) disable iff (!rst_n) fill_fire |-> fill_phase_ok && fill_order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) done_fire |-> done_order_ok && volume_met);
+  assert property (@(posedge clk) disable iff (!rst_n) export_fire |-> export_ok);
   assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:BOUND] done_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:STEP_BOUND] (fence_fire || done_fire));
   cover property (@(posedge clk) disable iff (!rst_n) done_fire && trade);
 `endif
 

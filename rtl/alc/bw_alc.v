@@ -1,4 +1,4 @@
-// Allocation, purge and uncross op issue
+// Allocation, purge, export and uncross op issue
 
 `include "bw_defs.vh"
 
@@ -17,6 +17,7 @@ module bw_alc #(
     input  wire [    `BW_PRICE_W-1:0] dec_ref_price,
     input  wire [   `BW_HANDLE_W-1:0] dec_head,
     input  wire [               63:0] dec_aux,
+    input  wire                       dec_beyond,
     input  wire                       commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The notice bus carries fields for other listeners
@@ -56,6 +57,7 @@ module bw_alc #(
     input  wire                       ost_walk_buy_rsp_next_valid,
     input  wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next,
     input  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty,
+    input  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp,
     input  wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price,
     output wire                       lvl_walk_sell_req_valid,
     input  wire                       lvl_walk_sell_req_ready,
@@ -88,6 +90,7 @@ module bw_alc #(
     input  wire                       ost_walk_sell_rsp_next_valid,
     input  wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next,
     input  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty,
+    input  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp,
     /* verilator lint_off UNUSEDSIGNAL */
     // The price of a sell order is never read; the buy port reads the uncross price
     input  wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
@@ -101,17 +104,21 @@ module bw_alc #(
   localparam integer PURGE_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_COUNT_W = 2;
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_PRICE = 3'd1;
-  localparam [2:0] STATE_PRICE_WAIT = 3'd2;
-  localparam [2:0] STATE_HEAD = 3'd3;
-  localparam [2:0] STATE_WALK = 3'd4;
-  localparam [2:0] STATE_FENCE = 3'd5;
-  localparam [2:0] STATE_FENCE_WAIT = 3'd6;
-  localparam [2:0] STATE_DONE = 3'd7;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_PRICE = 4'd1;
+  localparam [3:0] STATE_PRICE_WAIT = 4'd2;
+  localparam [3:0] STATE_HEAD = 4'd3;
+  localparam [3:0] STATE_WALK = 4'd4;
+  localparam [3:0] STATE_FENCE = 4'd5;
+  localparam [3:0] STATE_FENCE_WAIT = 4'd6;
+  localparam [3:0] STATE_DONE = 4'd7;
+  localparam [3:0] STATE_EXPORT = 4'd8;
 
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg purge_reg;
+  reg export_reg;
+  reg beyond_reg;
+  reg first_sent_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg [1:0] outcome_reg;
   reg [`BW_TICK_W-1:0] tick_reg;
@@ -133,6 +140,8 @@ module bw_alc #(
   wire [OUT_COUNT_W-1:0] out_count;
   wire [`BW_QTY_W-1:0] buy_op_order_qty;
   wire [`BW_QTY_W-1:0] sell_op_order_qty;
+  wire buy_op_through;
+  wire sell_op_through;
   /* verilator lint_on UNUSEDSIGNAL */
   wire out_ready;
   wire out_push;
@@ -143,6 +152,7 @@ module bw_alc #(
   wire buy_op_ready;
   wire [`BW_HANDLE_W-1:0] buy_op_handle;
   wire [`BW_QTY_W-1:0] buy_op_fill_qty;
+  wire buy_op_iceberg;
   wire buy_ost_req_valid;
   wire [`BW_HANDLE_W-1:0] buy_ost_req_handle;
   wire sell_active;
@@ -150,6 +160,7 @@ module bw_alc #(
   wire sell_op_ready;
   wire [`BW_HANDLE_W-1:0] sell_op_handle;
   wire [`BW_QTY_W-1:0] sell_op_fill_qty;
+  wire sell_op_iceberg;
 
   // Watch the notices for closes and for the fence of the running job
   wire [`BW_OPCODE_W-1:0] notice_code = commit_data[`BW_COMMIT_CODE];
@@ -181,16 +192,24 @@ module bw_alc #(
   assign purge_take = idle && !dec_valid && purge_valid;
   assign dec_ready  = idle;
 
-  // Issue ops through a small queue so the handshake holds steady
+  // Issue ops through a small queue so the handshake holds steady; a purge and an export finish
+  // the buy side first
   wire walk_phase = (state_reg == STATE_WALK);
-  wire buy_turn = walk_phase && buy_op_valid && (purge_reg || !sell_op_valid || !sell_turn_reg);
-  wire sell_turn = walk_phase && sell_op_valid && !buy_turn && (!purge_reg || !buy_active);
+  wire buy_side_first = purge_reg || export_reg;
+  wire buy_turn = walk_phase && buy_op_valid && (buy_side_first || !sell_op_valid || !sell_turn_reg);
+  wire sell_turn = walk_phase && sell_op_valid && !buy_turn && (!buy_side_first || !buy_active);
+
+  // Send an iceberg's first export message and keep its walker op for the second
+  wire turn_iceberg = sell_turn ? sell_op_iceberg : buy_op_iceberg;
+  wire export_first = export_reg && (buy_turn || sell_turn) && turn_iceberg && !first_sent_reg;
   wire head_op = (state_reg == STATE_HEAD);
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
   assign out_push      = out_ready && (head_op || fence_op || done_op || buy_turn || sell_turn);
   assign buy_op_ready  = out_ready && buy_turn;
   assign sell_op_ready = out_ready && sell_turn;
+  wire buy_op_pop = buy_op_ready && !export_first;
+  wire sell_op_pop = sell_op_ready && !export_first;
 
   bw_fifo #(
       .WIDTH  (OP_W),
@@ -215,6 +234,7 @@ module bw_alc #(
     auction_flags[`BW_AUC_NO_CROSS] = (outcome_reg == `BW_OUT_NO_CROSS);
     auction_flags[`BW_AUC_REF_PRICE] = use_ref_reg;
     auction_flags[`BW_AUC_NO_TRADE] = (outcome_reg == `BW_OUT_NO_TRADE);
+    auction_flags[`BW_AUC_BEYOND] = beyond_reg;
   end
 
   // Format the op of this cycle
@@ -242,6 +262,11 @@ module bw_alc #(
         if (outcome_reg == `BW_OUT_EXTEND)
           out_data[`BW_OP_FLAGS] = {{(FLAGS_W - 1) {1'b0}}, 1'b1} << `BW_DONE_EXTEND;
       end
+    end else if (export_reg) begin
+      out_data[`BW_OP_CODE]   = `BW_OP_EXPORT;
+      out_data[`BW_OP_SIDE]   = sell_turn;
+      out_data[`BW_OP_HANDLE] = sell_turn ? sell_op_handle : buy_op_handle;
+      out_data[`BW_OP_FLAGS]  = {{(FLAGS_W - 1) {1'b0}}, export_first} << `BW_EXPORT_FIRST;
     end else begin
       out_data[`BW_OP_CODE]   = purge_reg ? `BW_OP_PURGE : `BW_OP_FILL;
       out_data[`BW_OP_SIDE]   = sell_turn;
@@ -260,6 +285,9 @@ module bw_alc #(
     if (!rst_n) begin
       state_reg      <= STATE_IDLE;
       purge_reg      <= 1'b0;
+      export_reg     <= 1'b0;
+      beyond_reg     <= 1'b0;
+      first_sent_reg <= 1'b0;
       instrument_reg <= {`BW_INSTR_W{1'b0}};
       outcome_reg    <= `BW_OUT_NO_CROSS;
       tick_reg       <= {`BW_TICK_W{1'b0}};
@@ -274,23 +302,29 @@ module bw_alc #(
       walk_start_reg <= 1'b0;
       if (buy_turn && out_ready) sell_turn_reg <= 1'b1;
       else if (sell_turn && out_ready) sell_turn_reg <= 1'b0;
+      if (export_first && out_ready) first_sent_reg <= 1'b1;
+      else if (buy_op_pop || sell_op_pop) first_sent_reg <= 1'b0;
 
       case (state_reg)
         STATE_IDLE: begin
           if (dec_take) begin
             purge_reg      <= 1'b0;
+            export_reg     <= 1'b0;
+            beyond_reg     <= dec_beyond;
             instrument_reg <= dec_instrument;
             outcome_reg    <= dec_outcome;
             tick_reg       <= dec_tick;
             volume_reg     <= dec_volume;
             use_ref_reg    <= dec_use_ref;
-            price_reg      <= dec_ref_price;
+            price_reg      <= dec_beyond ? {`BW_PRICE_W{1'b0}} : dec_ref_price;
             head_reg       <= dec_head;
             aux_reg        <= dec_aux;
             walk_start_reg <= (dec_outcome == `BW_OUT_TRADE);
-            state_reg      <= dec_use_ref ? STATE_HEAD : STATE_PRICE;
+            state_reg      <= (dec_use_ref || dec_beyond) ? STATE_HEAD : STATE_PRICE;
           end else if (purge_take) begin
             purge_reg      <= 1'b1;
+            export_reg     <= 1'b0;
+            beyond_reg     <= 1'b0;
             instrument_reg <= purge_instrument;
             tick_reg       <= {`BW_TICK_W{1'b0}};
             volume_reg     <= {`BW_SUM_W{1'b0}};
@@ -311,7 +345,8 @@ module bw_alc #(
         STATE_HEAD: begin
           if (out_ready) begin
             if (outcome_reg == `BW_OUT_TRADE) state_reg <= STATE_WALK;
-            else state_reg <= STATE_DONE;
+            else if (outcome_reg == `BW_OUT_EXTEND) state_reg <= STATE_DONE;
+            else state_reg <= STATE_EXPORT;
           end
         end
         STATE_WALK: begin
@@ -321,7 +356,14 @@ module bw_alc #(
           if (out_ready) state_reg <= STATE_FENCE_WAIT;
         end
         STATE_FENCE_WAIT: begin
-          if (notice_fence) state_reg <= STATE_DONE;
+          if (notice_fence) state_reg <= (purge_reg || export_reg) ? STATE_DONE : STATE_EXPORT;
+        end
+
+        // Export the residual book once every fill has committed
+        STATE_EXPORT: begin
+          export_reg     <= 1'b1;
+          walk_start_reg <= 1'b1;
+          state_reg      <= STATE_WALK;
         end
         default: begin
           if (out_ready) state_reg <= STATE_IDLE;
@@ -344,15 +386,18 @@ module bw_alc #(
       .rst_n             (rst_n),
       .start             (walk_start_reg),
       .start_purge       (purge_reg),
+      .start_export      (export_reg),
       .start_instrument  (instrument_reg),
       .start_tick        (tick_reg),
       .start_volume      (volume_reg),
       .active            (buy_active),
       .op_valid          (buy_op_valid),
-      .op_ready          (buy_op_ready),
+      .op_ready          (buy_op_pop),
       .op_handle         (buy_op_handle),
       .op_fill_qty       (buy_op_fill_qty),
       .op_order_qty      (buy_op_order_qty),
+      .op_iceberg        (buy_op_iceberg),
+      .op_through        (buy_op_through),
       .lvl_req_valid     (lvl_walk_buy_req_valid),
       .lvl_req_ready     (lvl_walk_buy_req_ready),
       .lvl_req_instrument(lvl_walk_buy_req_instrument),
@@ -383,7 +428,8 @@ module bw_alc #(
       .ost_rsp_valid     (ost_walk_buy_rsp_valid && !price_wait),
       .ost_rsp_next_valid(ost_walk_buy_rsp_next_valid),
       .ost_rsp_next      (ost_walk_buy_rsp_next),
-      .ost_rsp_qty       (ost_walk_buy_rsp_qty)
+      .ost_rsp_qty       (ost_walk_buy_rsp_qty),
+      .ost_rsp_disp      (ost_walk_buy_rsp_disp)
   );
 
   bw_alc_walker #(
@@ -393,15 +439,18 @@ module bw_alc #(
       .rst_n             (rst_n),
       .start             (walk_start_reg),
       .start_purge       (purge_reg),
+      .start_export      (export_reg),
       .start_instrument  (instrument_reg),
       .start_tick        (tick_reg),
       .start_volume      (volume_reg),
       .active            (sell_active),
       .op_valid          (sell_op_valid),
-      .op_ready          (sell_op_ready),
+      .op_ready          (sell_op_pop),
       .op_handle         (sell_op_handle),
       .op_fill_qty       (sell_op_fill_qty),
       .op_order_qty      (sell_op_order_qty),
+      .op_iceberg        (sell_op_iceberg),
+      .op_through        (sell_op_through),
       .lvl_req_valid     (lvl_walk_sell_req_valid),
       .lvl_req_ready     (lvl_walk_sell_req_ready),
       .lvl_req_instrument(lvl_walk_sell_req_instrument),
@@ -432,7 +481,8 @@ module bw_alc #(
       .ost_rsp_valid     (ost_walk_sell_rsp_valid),
       .ost_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_rsp_next      (ost_walk_sell_rsp_next),
-      .ost_rsp_qty       (ost_walk_sell_rsp_qty)
+      .ost_rsp_qty       (ost_walk_sell_rsp_qty),
+      .ost_rsp_disp      (ost_walk_sell_rsp_disp)
   );
 
   assign busy = !idle || purge_valid || m_op_valid;

@@ -1,4 +1,4 @@
-// Allocation and purge walker for one side
+// Allocation, purge and export walker for one side
 
 `include "bw_defs.vh"
 
@@ -9,6 +9,7 @@ module bw_alc_walker #(
     input  wire                       rst_n,
     input  wire                       start,
     input  wire                       start_purge,
+    input  wire                       start_export,
     input  wire [    `BW_INSTR_W-1:0] start_instrument,
     input  wire [     `BW_TICK_W-1:0] start_tick,
     input  wire [      `BW_SUM_W-1:0] start_volume,
@@ -18,6 +19,8 @@ module bw_alc_walker #(
     output wire [   `BW_HANDLE_W-1:0] op_handle,
     output wire [      `BW_QTY_W-1:0] op_fill_qty,
     output wire [      `BW_QTY_W-1:0] op_order_qty,
+    output wire                       op_iceberg,
+    output wire                       op_through,
     output wire                       lvl_req_valid,
     input  wire                       lvl_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -54,7 +57,8 @@ module bw_alc_walker #(
     input  wire                       ost_rsp_valid,
     input  wire                       ost_rsp_next_valid,
     input  wire [   `BW_HANDLE_W-1:0] ost_rsp_next,
-    input  wire [      `BW_QTY_W-1:0] ost_rsp_qty
+    input  wire [      `BW_QTY_W-1:0] ost_rsp_qty,
+    input  wire [      `BW_QTY_W-1:0] ost_rsp_disp
 );
 
   localparam integer SUM_W = `BW_SUM_W;
@@ -67,7 +71,8 @@ module bw_alc_walker #(
   localparam integer LEVEL_COUNT_W = 3;
   localparam integer OP_DEPTH = 4;
   localparam integer OP_COUNT_W = 3;
-  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 1;
+  localparam integer HEAD_ENTRY_W = HANDLE_W + 1;
+  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 3;
   localparam integer AGG_QUEUES = 3;
   localparam [TICK_W-1:0] TICK_MAX = {TICK_W{1'b1}};
   localparam [TICK_W-1:0] TICK_MIN = {TICK_W{1'b0}};
@@ -81,6 +86,7 @@ module bw_alc_walker #(
   // Job
   reg active_reg;
   reg purge_reg;
+  reg export_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg [TICK_W-1:0] bound_reg;
   reg [SUM_W-1:0] left_reg;
@@ -104,18 +110,23 @@ module bw_alc_walker #(
   // Order chase
   reg chase_wait_reg;
   reg [HANDLE_W-1:0] chase_handle_reg;
+  reg chase_through_reg;
   reg pending_valid_reg;
   reg [HANDLE_W-1:0] pending_handle_reg;
   reg order_valid_reg;
   reg [HANDLE_W-1:0] order_handle_reg;
   reg [QTY_W-1:0] order_qty_reg;
+  reg [QTY_W-1:0] order_disp_reg;
+  reg order_through_reg;
 
   wire head_valid;
   wire [HANDLE_W-1:0] head_data;
+  wire head_through;
   wire head_ready;
   wire [HEAD_COUNT_W-1:0] head_count;
   wire head_push;
   wire [HANDLE_W-1:0] head_push_data;
+  wire head_push_through;
   wire head_pop;
   wire level_valid;
   wire [TICK_W-1:0] level_tick;
@@ -134,15 +145,19 @@ module bw_alc_walker #(
   wire [OP_ENTRY_W-1:0] op_data;
   wire op_fifo_valid;
 
+  wire fill_mode = !purge_reg && !export_reg;
   wire down = !purge_reg && (SIDE == `BW_SIDE_BUY);
   wire [TICK_W-1:0] search_end = down ? TICK_MIN : TICK_MAX;
+  wire [TICK_W-1:0] search_first = (!start_purge && (SIDE == `BW_SIDE_BUY)) ? TICK_MAX : TICK_MIN;
 
   // Read the queue heads once per job
   wire agg_fire = agg_req_reg && agg_req_ready;
 
-  // Push the market, through and outside heads ahead of the levels
-  wire [   AGG_QUEUES-1:0] fixed_first = fixed_valid_reg & ~(fixed_valid_reg << 1) & ~(fixed_valid_reg << 2);
-  wire                     fixed_push = !fixed_done_reg && !agg_wait_reg && !agg_req_reg && (fixed_valid_reg != 0) &&
+  // Push the market, through and outside heads ahead of the levels; an export keeps the outside
+  // queue for last
+  wire [AGG_QUEUES-1:0] fixed_early = fixed_valid_reg & {!export_reg, 2'b11};
+  wire [AGG_QUEUES-1:0] fixed_first = fixed_early & ~(fixed_early << 1) & ~(fixed_early << 2);
+  wire                     fixed_push = !fixed_done_reg && !agg_wait_reg && !agg_req_reg && (fixed_early != 0) &&
       head_ready;
   wire [     HANDLE_W-1:0] fixed_data = fixed_first[0] ? fixed_head_reg[0] :
       (fixed_first[1] ? fixed_head_reg[1] : fixed_head_reg[2]);
@@ -168,8 +183,14 @@ module bw_alc_walker #(
   wire lvl_push = lvl_take && lvl_rsp_found && !stop_reg;
   assign level_pop = lvl_fire || level_drop;
 
-  assign head_push = fixed_push || lvl_push;
-  assign head_push_data = fixed_push ? fixed_data : lvl_rsp_entry[`BW_LVL_HEAD];
+  // Push the outside head of an export once every level head is queued
+  wire levels_done = fixed_done_reg && !search_more_reg && !bmp_req_reg && !bmp_wait_reg && !level_valid &&
+      (lvl_wait_reg == {CREDIT_W{1'b0}});
+  wire outside_push = active_reg && export_reg && fixed_valid_reg[2] && levels_done && head_ready;
+
+  assign head_push = fixed_push || lvl_push || outside_push;
+  assign head_push_data = fixed_push ? fixed_data : (outside_push ? fixed_head_reg[2] : lvl_rsp_entry[`BW_LVL_HEAD]);
+  assign head_push_through = fixed_push && fixed_first[1];
 
   // A level leaves the credit count once its head is queued or it is dropped
   wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_take} + {1'b0, level_drop};
@@ -194,20 +215,26 @@ module bw_alc_walker #(
   wire [SUM_W:0] left_after = {1'b0, left_reg} - {{(SUM_W + 1 - QTY_W) {1'b0}}, order_qty_reg};
   wire order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
   wire order_use = order_valid_reg && !stop_reg;
-  assign op_push = order_use && (purge_reg || (order_qty_reg != {QTY_W{1'b0}}));
+  wire order_iceberg = export_reg && (order_disp_reg != {QTY_W{1'b0}}) && (order_disp_reg < order_qty_reg);
+  assign op_push = order_use && (!fill_mode || (order_qty_reg != {QTY_W{1'b0}}));
   assign op_data = {
-    order_handle_reg, order_qty_reg, left_reg[QTY_W-1:0], !purge_reg && order_covers
+    order_handle_reg,
+    order_qty_reg,
+    left_reg[QTY_W-1:0],
+    fill_mode && order_covers,
+    order_iceberg,
+    order_through_reg
   };
 
   // Finish once nothing is left to read and every op has left
   wire reads_idle = !agg_req_reg && !agg_wait_reg && !bmp_req_reg && !bmp_wait_reg &&
       (lvl_wait_reg == {CREDIT_W{1'b0}}) && !level_valid && !chase_wait_reg && !pending_valid_reg &&
       !order_valid_reg;
-  wire exhausted = fixed_done_reg && !search_more_reg && !head_valid;
+  wire exhausted = fixed_done_reg && !search_more_reg && !head_valid && (fixed_valid_reg == {AGG_QUEUES{1'b0}});
   wire finish = active_reg && reads_idle && (stop_reg || exhausted) && !op_fifo_valid;
 
   bw_fifo #(
-      .WIDTH  (HANDLE_W),
+      .WIDTH  (HEAD_ENTRY_W),
       .DEPTH  (HEAD_DEPTH),
       .COUNT_W(HEAD_COUNT_W)
   ) u_head_fifo (
@@ -215,10 +242,10 @@ module bw_alc_walker #(
       .rst_n  (rst_n),
       .s_valid(head_push),
       .s_ready(head_ready),
-      .s_data (head_push_data),
+      .s_data ({head_push_data, head_push_through}),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data (head_data),
+      .m_data ({head_data, head_through}),
       .count  (head_count)
   );
 
@@ -250,7 +277,7 @@ module bw_alc_walker #(
       .s_data (op_data),
       .m_valid(op_fifo_valid),
       .m_ready(op_ready),
-      .m_data ({op_handle, op_order_qty, queued_left, queued_covers}),
+      .m_data ({op_handle, op_order_qty, queued_left, queued_covers, op_iceberg, op_through}),
       .count  (op_count)
   );
 
@@ -259,6 +286,7 @@ module bw_alc_walker #(
     if (!rst_n) begin
       active_reg      <= 1'b0;
       purge_reg       <= 1'b0;
+      export_reg      <= 1'b0;
       instrument_reg  <= {`BW_INSTR_W{1'b0}};
       bound_reg       <= {TICK_W{1'b0}};
       left_reg        <= {SUM_W{1'b0}};
@@ -270,10 +298,11 @@ module bw_alc_walker #(
     end else if (start) begin
       active_reg      <= 1'b1;
       purge_reg       <= start_purge;
+      export_reg      <= start_export;
       instrument_reg  <= start_instrument;
-      bound_reg       <= start_purge ? TICK_MAX : start_tick;
+      bound_reg       <= start_purge ? TICK_MAX : (start_export ? ~search_first : start_tick);
       left_reg        <= start_volume;
-      stop_reg        <= !start_purge && (start_volume == {SUM_W{1'b0}});
+      stop_reg        <= !start_purge && !start_export && (start_volume == {SUM_W{1'b0}});
       agg_req_reg     <= 1'b1;
       agg_wait_reg    <= 1'b0;
       fixed_valid_reg <= {AGG_QUEUES{1'b0}};
@@ -287,14 +316,16 @@ module bw_alc_walker #(
         agg_wait_reg <= 1'b0;
         fixed_valid_reg[0] <= agg_rsp_entry[MARKET_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
         fixed_valid_reg[1] <= agg_rsp_entry[THROUGH_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
-        fixed_valid_reg[2] <= purge_reg && (agg_rsp_entry[OUTSIDE_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}});
+        fixed_valid_reg[2] <= (purge_reg || export_reg) &&
+            (agg_rsp_entry[OUTSIDE_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}});
       end
       if (fixed_push) fixed_valid_reg <= fixed_valid_reg & ~fixed_first;
+      if (outside_push) fixed_valid_reg[2] <= 1'b0;
       if (!fixed_done_reg && !agg_req_reg && !agg_wait_reg && active_reg &&
-          ((fixed_valid_reg == {AGG_QUEUES{1'b0}}) || (fixed_push && ((fixed_valid_reg & ~fixed_first) == 0))))
+          ((fixed_early == {AGG_QUEUES{1'b0}}) || (fixed_push && ((fixed_early & ~fixed_first) == 0))))
         fixed_done_reg <= 1'b1;
 
-      if (op_push && !purge_reg) begin
+      if (op_push && fill_mode) begin
         left_reg <= order_covers ? {SUM_W{1'b0}} : left_after[SUM_W-1:0];
         if (order_covers) stop_reg <= 1'b1;
       end
@@ -321,7 +352,7 @@ module bw_alc_walker #(
       lvl_wait_reg     <= {CREDIT_W{1'b0}};
     end else if (start) begin
       search_more_reg  <= 1'b1;
-      search_tick_reg  <= (!start_purge && (SIDE == `BW_SIDE_BUY)) ? TICK_MAX : TICK_MIN;
+      search_tick_reg  <= search_first;
       level_credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if ((bmp_issue || bmp_direct) && !bmp_fire) bmp_req_reg <= 1'b1;
@@ -367,10 +398,15 @@ module bw_alc_walker #(
   end
 
   always @(posedge clk) begin
-    if (ost_fire) chase_handle_reg <= ost_req_handle;
+    if (ost_fire) begin
+      chase_handle_reg  <= ost_req_handle;
+      chase_through_reg <= from_head ? head_through : chase_through_reg;
+    end
     if (chase_take) begin
-      order_handle_reg <= chase_handle_reg;
-      order_qty_reg    <= ost_rsp_qty;
+      order_handle_reg  <= chase_handle_reg;
+      order_qty_reg     <= ost_rsp_qty;
+      order_disp_reg    <= ost_rsp_disp;
+      order_through_reg <= chase_through_reg;
     end
   end
 

@@ -81,6 +81,7 @@ module bw_ost #(
     output wire                    walk_buy_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_buy_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_buy_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
     input  wire                    walk_sell_req_valid,
     output wire                    walk_sell_req_ready,
@@ -89,6 +90,7 @@ module bw_ost #(
     output wire                    walk_sell_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_sell_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_sell_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
 
     // Messages and commit notices
@@ -328,6 +330,7 @@ module bw_ost #(
       .walk_buy_rsp_next_valid (walk_buy_rsp_next_valid),
       .walk_buy_rsp_next       (walk_buy_rsp_next),
       .walk_buy_rsp_qty        (walk_buy_rsp_qty),
+      .walk_buy_rsp_disp       (walk_buy_rsp_disp),
       .walk_buy_rsp_price      (walk_buy_rsp_price),
       .walk_sell_req_valid     (walk_sell_req_valid),
       .walk_sell_req_ready     (walk_sell_req_ready),
@@ -336,6 +339,7 @@ module bw_ost #(
       .walk_sell_rsp_next_valid(walk_sell_rsp_next_valid),
       .walk_sell_rsp_next      (walk_sell_rsp_next),
       .walk_sell_rsp_qty       (walk_sell_rsp_qty),
+      .walk_sell_rsp_disp      (walk_sell_rsp_disp),
       .walk_sell_rsp_price     (walk_sell_rsp_price),
       .walk_busy               (walk_any),
       .read                    (order_read),

@@ -26,6 +26,7 @@ module bw_ost_msg (
   localparam integer HALF_W = 16;
   localparam integer VALUE_LSB = 128;
   localparam integer COLLAR_HI_LSB = 16;
+  localparam integer CAND_TICK_LSB = 32;
 
   wire [ `BW_OPCODE_W-1:0] code = op[`BW_OP_CODE];
   wire [  `BW_INSTR_W-1:0] instr = op[`BW_OP_INSTR];
@@ -110,10 +111,11 @@ module bw_ost_msg (
       `BW_OP_EXTENSION: begin
         msg[`BW_MSG_TYPE] = `BW_MSG_EXTENSION;
         msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_MARKET_DATA};
-        msg[`BW_MSG_CODE] = {7'd0, aux[`BW_AUX_BREACH_HIGH]};
+        msg[`BW_MSG_CODE] = {6'd0, aux[`BW_AUX_BEYOND], aux[`BW_AUX_BREACH_HIGH]};
         msg[`BW_MSG_WORD] = {24'd0, aux[`BW_AUX_EXT_COUNT]};
         msg[VALUE_LSB+:`BW_TICK_W] = aux[`BW_AUX_COLLAR_LO];
         msg[VALUE_LSB+COLLAR_HI_LSB+:`BW_TICK_W] = aux[`BW_AUX_COLLAR_HI];
+        msg[VALUE_LSB+CAND_TICK_LSB+:`BW_TICK_W] = aux[`BW_AUX_CAND_TICK];
         msg[`BW_MSG_TAIL] = op[`BW_OP_PRICE];
       end
       `BW_OP_FILL: begin

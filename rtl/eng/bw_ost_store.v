@@ -19,6 +19,7 @@ module bw_ost_store #(
     output wire                    walk_buy_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_buy_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_buy_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
     input  wire                    walk_sell_req_valid,
     output wire                    walk_sell_req_ready,
@@ -27,6 +28,7 @@ module bw_ost_store #(
     output wire                    walk_sell_rsp_next_valid,
     output wire [`BW_HANDLE_W-1:0] walk_sell_rsp_next,
     output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
+    output wire [   `BW_QTY_W-1:0] walk_sell_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
     output wire                    walk_busy,
 
@@ -248,11 +250,13 @@ module bw_ost_store #(
   assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
   assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
   assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_buy_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
   assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
   assign walk_sell_rsp_valid = walk_sell_rsp_reg;
   assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
   assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
   assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
+  assign walk_sell_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
   assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
 
   always @(posedge clk) begin

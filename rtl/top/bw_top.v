@@ -155,6 +155,7 @@ module bw_top #(
   wire [    `BW_PRICE_W-1:0] dec_ref_price;
   wire [   `BW_HANDLE_W-1:0] dec_head;
   wire [               63:0] dec_aux;
+  wire                       dec_beyond;
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
@@ -188,6 +189,7 @@ module bw_top #(
   wire                       ost_walk_buy_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty;
+  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price;
 
   // Walker ports, sell side
@@ -222,6 +224,7 @@ module bw_top #(
   wire                       ost_walk_sell_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty;
+  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -403,6 +406,7 @@ module bw_top #(
       .ost_walk_buy_rsp_next_valid (ost_walk_buy_rsp_next_valid),
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
@@ -435,6 +439,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
+      .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .orders_live                 (orders_live),
       .levels_live                 (levels_live),
@@ -484,6 +489,7 @@ module bw_top #(
       .dec_ref_price          (dec_ref_price),
       .dec_head               (dec_head),
       .dec_aux                (dec_aux),
+      .dec_beyond             (dec_beyond),
       .busy                   (unx_busy)
   );
 
@@ -503,6 +509,7 @@ module bw_top #(
       .dec_ref_price               (dec_ref_price),
       .dec_head                    (dec_head),
       .dec_aux                     (dec_aux),
+      .dec_beyond                  (dec_beyond),
       .commit_valid                (commit_valid),
       .commit_data                 (commit_data),
       .m_op_valid                  (unx_op_valid),
@@ -539,6 +546,7 @@ module bw_top #(
       .ost_walk_buy_rsp_next_valid (ost_walk_buy_rsp_next_valid),
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
@@ -571,6 +579,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
+      .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .busy                        (alc_busy)
   );

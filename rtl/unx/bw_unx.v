@@ -34,11 +34,8 @@ module bw_unx #(
     output wire                       agg_scan_req_valid,
     output wire [    `BW_INSTR_W-1:0] agg_scan_req_instrument,
     input  wire                       agg_scan_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Queue heads and the outside queue play no part in the scan
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_scan_rsp_buy_entry,
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_scan_rsp_sell_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       dec_valid,
     input  wire                       dec_ready,
     output wire [    `BW_INSTR_W-1:0] dec_instrument,
@@ -49,6 +46,7 @@ module bw_unx #(
     output wire [    `BW_PRICE_W-1:0] dec_ref_price,
     output wire [   `BW_HANDLE_W-1:0] dec_head,
     output wire [               63:0] dec_aux,
+    output wire                       dec_beyond,
     output wire                       busy
 );
 
@@ -60,6 +58,7 @@ module bw_unx #(
   localparam integer JOB_W = JOB_AUX_W + `BW_PRICE_W;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
+  localparam [`BW_TICK_W-1:0] TICK_MIN = {`BW_TICK_W{1'b0}};
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_SCAN = 2'd1;
   localparam [1:0] STATE_DECIDE = 2'd2;
@@ -85,6 +84,7 @@ module bw_unx #(
   reg dec_use_ref_reg;
   reg [`BW_HANDLE_W-1:0] dec_head_reg;
   reg [AUX_W-1:0] dec_aux_reg;
+  reg dec_beyond_reg;
 
   wire job_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +113,18 @@ module bw_unx #(
   wire [`BW_TICK_W-1:0] pick_tick;
   wire [`BW_HANDLE_W-1:0] pick_head;
   wire [SUM_W-1:0] pick_volume;
+  wire pick_buy_surplus;
+  wire pick_sell_surplus;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire beyond_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire beyond_high_test;
+  wire beyond_low_test;
+  wire beyond_zero_high;
+  wire beyond_zero_low;
+  wire [SUM_W-1:0] total_demand;
+  wire [SUM_W-1:0] total_supply;
 
   // Queue a job for each uncross notice
   wire notice_uncross = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS);
@@ -208,22 +220,40 @@ module bw_unx #(
   );
 
   bw_unx_pick u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (start),
-      .in_valid       (eval_valid),
-      .in_cand        (eval_cand),
-      .in_last        (eval_last),
-      .in_tick        (eval_tick),
-      .in_head        (eval_head),
-      .in_volume      (eval_volume),
-      .in_abs_surplus (eval_abs),
-      .in_buy_surplus (eval_buy_surplus),
-      .in_sell_surplus(eval_sell_surplus),
-      .done           (pick_done),
-      .done_tick      (pick_tick),
-      .done_head      (pick_head),
-      .done_volume    (pick_volume)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (start),
+      .in_valid         (eval_valid),
+      .in_cand          (eval_cand),
+      .in_last          (eval_last),
+      .in_tick          (eval_tick),
+      .in_head          (eval_head),
+      .in_volume        (eval_volume),
+      .in_abs_surplus   (eval_abs),
+      .in_buy_surplus   (eval_buy_surplus),
+      .in_sell_surplus  (eval_sell_surplus),
+      .done             (pick_done),
+      .done_tick        (pick_tick),
+      .done_head        (pick_head),
+      .done_volume      (pick_volume),
+      .done_buy_surplus (pick_buy_surplus),
+      .done_sell_surplus(pick_sell_surplus)
+  );
+
+  bw_unx_beyond u_beyond (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (start),
+      .agg_valid     (agg_scan_rsp_valid),
+      .agg_buy_entry (agg_scan_rsp_buy_entry),
+      .agg_sell_entry(agg_scan_rsp_sell_entry),
+      .ready         (beyond_ready),
+      .high_test     (beyond_high_test),
+      .low_test      (beyond_low_test),
+      .zero_high     (beyond_zero_high),
+      .zero_low      (beyond_zero_low),
+      .demand        (total_demand),
+      .supply        (total_supply)
   );
 
   // Read the side totals once per job
@@ -281,8 +311,13 @@ module bw_unx #(
   wire [7:0] ext_max = job_aux[`BW_AUX_EXT_MAX];
   wire [`BW_TICK_W-1:0] ext_step = job_aux[`BW_AUX_EXT_STEP];
   wire no_cross = (pick_volume == {SUM_W{1'b0}});
-  wire breach_low = pick_tick < collar_low;
-  wire breach_high = pick_tick > collar_high;
+  wire beyond_high = (beyond_high_test && !no_cross && pick_buy_surplus) || beyond_zero_high;
+  wire beyond_low = (beyond_low_test && !no_cross && pick_sell_surplus) || beyond_zero_low;
+  wire beyond = beyond_high || beyond_low;
+  wire breach_low = beyond ? beyond_low : (pick_tick < collar_low);
+  wire breach_high = beyond ? beyond_high : (pick_tick > collar_high);
+  wire [`BW_TICK_W-1:0] report_tick = beyond ? (beyond_high ? TICK_MAX : TICK_MIN) : pick_tick;
+  wire [SUM_W-1:0] report_volume = beyond ? (beyond_high ? total_supply : total_demand) : pick_volume;
   wire may_extend = ext_count < ext_max;
   wire [`BW_TICK_W:0] widened_high = {1'b0, collar_high} + {1'b0, ext_step};
   wire [`BW_TICK_W-1:0] new_low = breach_low ? ((collar_low > ext_step) ? collar_low - ext_step : {`BW_TICK_W{1'b0}}) :
@@ -297,6 +332,8 @@ module bw_unx #(
     extend_aux[`BW_AUX_COLLAR_HI] = new_high;
     extend_aux[`BW_AUX_EXT_COUNT] = ext_count + 8'd1;
     extend_aux[`BW_AUX_BREACH_HIGH] = breach_high;
+    extend_aux[`BW_AUX_CAND_TICK] = report_tick;
+    extend_aux[`BW_AUX_BEYOND] = beyond;
   end
 
   // Run one job at a time and hold the decision until it is taken
@@ -311,6 +348,7 @@ module bw_unx #(
       dec_use_ref_reg <= 1'b0;
       dec_head_reg    <= {`BW_HANDLE_W{1'b0}};
       dec_aux_reg     <= {AUX_W{1'b0}};
+      dec_beyond_reg  <= 1'b0;
     end else begin
       case (state_reg)
         STATE_IDLE: begin
@@ -323,19 +361,20 @@ module bw_unx #(
           if (pick_done) state_reg <= STATE_DECIDE;
         end
         STATE_DECIDE: begin
-          state_reg     <= STATE_OFFER;
-          dec_valid_reg <= 1'b1;
-          dec_head_reg  <= pick_head;
-          dec_aux_reg   <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-          if (no_cross) begin
+          state_reg      <= STATE_OFFER;
+          dec_valid_reg  <= 1'b1;
+          dec_head_reg   <= pick_head;
+          dec_aux_reg    <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
+          dec_beyond_reg <= beyond;
+          if (no_cross && !beyond) begin
             dec_outcome_reg <= `BW_OUT_NO_CROSS;
             dec_tick_reg    <= REF_INDEX;
             dec_volume_reg  <= {SUM_W{1'b0}};
             dec_use_ref_reg <= 1'b1;
           end else begin
-            dec_tick_reg    <= pick_tick;
-            dec_volume_reg  <= pick_volume;
-            dec_use_ref_reg <= (pick_tick == REF_INDEX);
+            dec_tick_reg    <= report_tick;
+            dec_volume_reg  <= report_volume;
+            dec_use_ref_reg <= !beyond && (pick_tick == REF_INDEX);
             if (!(breach_low || breach_high)) dec_outcome_reg <= `BW_OUT_TRADE;
             else if (may_extend) begin
               dec_outcome_reg <= `BW_OUT_EXTEND;
@@ -364,6 +403,7 @@ module bw_unx #(
   assign dec_ref_price           = job_price;
   assign dec_head                = dec_head_reg;
   assign dec_aux                 = dec_aux_reg;
+  assign dec_beyond              = dec_beyond_reg;
   assign busy                    = job_valid || (state_reg != STATE_IDLE);
 
 endmodule

@@ -1,4 +1,4 @@
-// Allocation and purge testbench
+// Allocation, purge and export testbench
 
 #include <algorithm>
 #include <cstdint>
@@ -38,6 +38,7 @@ constexpr int kCodeFence = 7;
 constexpr int kCodeAuction = 8;
 constexpr int kCodeFill = 9;
 constexpr int kCodePurge = 10;
+constexpr int kCodeExport = 11;
 constexpr int kCodeDone = 12;
 constexpr int kCodeExtension = 13;
 constexpr int kCodeState = 14;
@@ -65,6 +66,8 @@ constexpr int kLvlTail = 99;
 constexpr int kFlagNoCross = 1;
 constexpr int kFlagRefPrice = 2;
 constexpr int kFlagNoTrade = 4;
+constexpr int kFlagBeyond = 8;
+constexpr int kExportFirst = 1;
 constexpr int kDonePurge = 1;
 constexpr int kDoneExtend = 2;
 
@@ -109,6 +112,7 @@ struct Order {
   Queue queue = kLevel;
   int tick = 0;
   uint32_t qty = 0;
+  uint32_t disp = 0;
   uint64_t price = 0;
   bool live = false;
 };
@@ -132,7 +136,7 @@ class BookModel {
 
   static uint64_t tick_price(int tick) { return 5000000000ull + static_cast<uint64_t>(tick) * 1000000ull; }
 
-  int add(int instrument, int side, Queue queue, int tick, uint32_t qty) {
+  int add(int instrument, int side, Queue queue, int tick, uint32_t qty, uint32_t disp = 0) {
     int handle = free_handles.back();
     free_handles.pop_back();
     Order& order = orders[handle];
@@ -141,6 +145,7 @@ class BookModel {
     order.queue = queue;
     order.tick = tick;
     order.qty = qty;
+    order.disp = disp;
     order.live = true;
     if (queue == kMarket) order.price = 0;
     else if (queue == kLevel) order.price = tick_price(tick);
@@ -249,6 +254,43 @@ std::vector<Fill> reference_allocation(BookModel& book, int instrument, int side
   return fills;
 }
 
+// An iceberg shows less than its remaining quantity
+bool is_iceberg(const Order& order) { return order.disp != 0 && order.disp < order.qty; }
+
+// Apply fills as the engine does: a partly filled iceberg shows at most what remains
+void apply_fill(BookModel& book, int handle, uint32_t qty) {
+  Order& order = book.orders[handle];
+  order.qty -= qty;
+  if (order.qty == 0) book.remove(handle);
+  else order.disp = std::min(order.disp, order.qty);
+}
+
+struct Export {
+  int handle;
+  bool first;
+};
+
+// Residual export order: buy side first, market, through, levels from the best price, outside
+std::vector<Export> reference_export(BookModel& book, int instrument) {
+  std::vector<int> ranked;
+  for (int side = 0; side < 2; ++side) {
+    for (int h : book.queue(instrument, side, kMarket)) ranked.push_back(h);
+    for (int h : book.queue(instrument, side, kThrough)) ranked.push_back(h);
+    for (int i = 0; i < kBandTicks; ++i) {
+      int t = side == 0 ? kBandTicks - 1 - i : i;
+      if (book.level_exists(instrument, side, t))
+        for (int h : book.levels[{instrument, side, t}]) ranked.push_back(h);
+    }
+    for (int h : book.queue(instrument, side, kOutside)) ranked.push_back(h);
+  }
+  std::vector<Export> exports;
+  for (int h : ranked) {
+    if (is_iceberg(book.orders[h])) exports.push_back({h, true});
+    exports.push_back({h, false});
+  }
+  return exports;
+}
+
 std::vector<int> reference_purge(BookModel& book, int instrument) {
   std::vector<int> order;
   for (int side = 0; side < 2; ++side) {
@@ -270,6 +312,7 @@ struct DecisionIn {
   uint64_t ref_price = 0;
   int head = 0;
   uint64_t aux = 0;
+  bool beyond = false;
 };
 
 struct Expected {
@@ -278,10 +321,13 @@ struct Expected {
   uint64_t price = 0;
   std::deque<Fill> side_fills[2];
   std::deque<int> purges;
+  std::deque<Export> exports;
   uint64_t side_total[2] = {0, 0};
   bool head_seen = false;
   bool fence_seen = false;
   bool done_seen = false;
+  int fences = 0;
+  int fences_expected = 0;
 };
 
 struct Response {
@@ -367,17 +413,22 @@ class Bench {
     failures_ = 0;
   }
 
-  // Random book for one instrument
+  // Random book for one instrument; about one order in four shows only part of its quantity
   void build_book(int instrument, int levels_per_side, int orders_per_level, int market, int through, int outside,
                   uint32_t qty_max) {
+    auto add = [&](int side, Queue queue, int tick) {
+      uint32_t qty = 1 + random(qty_max);
+      uint32_t disp = random(4) == 0 ? static_cast<uint32_t>(random(static_cast<uint64_t>(qty) + 1)) : 0;
+      book_.add(instrument, side, queue, tick, qty, disp);
+    };
     for (int side = 0; side < 2; ++side) {
-      for (int i = 0; i < market; ++i) book_.add(instrument, side, kMarket, 0, 1 + random(qty_max));
-      for (int i = 0; i < through; ++i) book_.add(instrument, side, kThrough, 0, 1 + random(qty_max));
-      for (int i = 0; i < outside; ++i) book_.add(instrument, side, kOutside, 0, 1 + random(qty_max));
+      for (int i = 0; i < market; ++i) add(side, kMarket, 0);
+      for (int i = 0; i < through; ++i) add(side, kThrough, 0);
+      for (int i = 0; i < outside; ++i) add(side, kOutside, 0);
       for (int i = 0; i < levels_per_side; ++i) {
         int tick = side == 0 ? 900 + random(250) : 850 + random(250);
         int count = 1 + random(orders_per_level);
-        for (int k = 0; k < count; ++k) book_.add(instrument, side, kLevel, tick, 1 + random(qty_max));
+        for (int k = 0; k < count; ++k) add(side, kLevel, tick);
       }
     }
   }
@@ -401,8 +452,24 @@ class Bench {
       if (book_.level_exists(instrument, 0, tick)) decision.head = book_.levels[{instrument, 0, tick}].front();
       else if (book_.level_exists(instrument, 1, tick)) decision.head = book_.levels[{instrument, 1, tick}].front();
     }
+
+    // A volume that leaves a through order short is an equilibrium beyond that side's edge
+    for (int side = 0; side < 2; ++side) {
+      uint64_t fixed = book_.queue_total(instrument, side, kMarket) + book_.queue_total(instrument, side, kThrough);
+      if (!book_.queue(instrument, side, kThrough).empty() && decision.volume < fixed) {
+        decision.outcome = kOutNoTrade;
+        decision.beyond = true;
+        decision.use_ref = false;
+        decision.tick = side == 0 ? kBandTicks - 1 : 0;
+        decision.volume = side == 0 ? book_.supply(instrument, kBandTicks - 1) : book_.demand(instrument, 0);
+        ++beyond_decisions_;
+        break;
+      }
+    }
     return decision;
   }
+
+  int beyond_decisions_ = 0;
 
   // Best crossing candidate by volume, enough for a realistic decision
   int crossing_tick(int instrument) {
@@ -422,13 +489,20 @@ class Bench {
   void queue_decision(const DecisionIn& decision) {
     Expected expected;
     expected.decision = decision;
-    expected.price = decision.use_ref ? decision.ref_price : book_.orders[decision.head].price;
+    expected.price = decision.beyond ? 0 : (decision.use_ref ? decision.ref_price : book_.orders[decision.head].price);
+    BookModel residual = book_;
     if (decision.outcome == kOutTrade) {
       for (int side = 0; side < 2; ++side) {
         auto fills = reference_allocation(book_, decision.instrument, side, decision.tick, decision.volume);
         expected.side_fills[side].assign(fills.begin(), fills.end());
+        for (const Fill& fill : fills) apply_fill(residual, fill.handle, fill.qty);
       }
     }
+    if (decision.outcome != kOutExtend) {
+      auto exports = reference_export(residual, decision.instrument);
+      expected.exports.assign(exports.begin(), exports.end());
+    }
+    expected.fences_expected = decision.outcome == kOutTrade ? 2 : (decision.outcome == kOutExtend ? 0 : 1);
     expected_.push_back(expected);
     pending_dec_.push_back(decision);
   }
@@ -436,6 +510,7 @@ class Bench {
   void queue_purge(int instrument) {
     Expected expected;
     expected.purge = true;
+    expected.fences_expected = 1;
     expected.decision.instrument = instrument;
     auto order = reference_purge(book_, instrument);
     expected.purges.assign(order.begin(), order.end());
@@ -444,10 +519,11 @@ class Bench {
   }
 
   // Run until every queued job is done
-  bool run(const std::string& name, int op_ready_percent, int reset_after_fills = -1) {
+  bool run(const std::string& name, int op_ready_percent, int reset_after_fills = -1, int reset_after_exports = -1) {
     name_ = name;
     failures_ = 0;
     fills_seen_ = 0;
+    exports_seen_ = 0;
     side_fills_[0] = side_fills_[1] = 0;
     first_fill_ = 0;
     last_fill_ = 0;
@@ -459,6 +535,11 @@ class Bench {
       }
       if (reset_after_fills >= 0 && fills_seen_ >= reset_after_fills) {
         printf("  reset after %d fills\n", fills_seen_);
+        apply_reset(2);
+        return true;
+      }
+      if (reset_after_exports >= 0 && exports_seen_ >= reset_after_exports) {
+        printf("  reset after %d export ops\n", exports_seen_);
         apply_reset(2);
         return true;
       }
@@ -476,6 +557,7 @@ class Bench {
         top_->dec_ref_price = d.ref_price;
         top_->dec_head = d.head;
         top_->dec_aux = d.aux;
+        top_->dec_beyond = d.beyond;
       }
       if (!pending_close_.empty() && !top_->commit_valid) {
         clear_wide(top_->commit_data, 5);
@@ -516,6 +598,14 @@ class Bench {
 
   int fills_seen() const { return fills_seen_; }
 
+  // Export messages per cycle between the first and the last
+  double export_rate() const {
+    if (exports_seen_ < 2) return 0.0;
+    return static_cast<double>(exports_seen_ - 1) / static_cast<double>(last_export_ - first_export_);
+  }
+
+  int exports_seen() const { return exports_seen_; }
+
   BookModel book_;
 
  private:
@@ -526,6 +616,7 @@ class Bench {
     int side;
     int handle;
     uint32_t fill_qty;
+    int flags;
   };
 
   std::vector<PortModel*> all_ports() {
@@ -548,6 +639,7 @@ class Bench {
     top_->dec_valid = 0;
     top_->dec_instrument = random(kInstruments);
     top_->dec_outcome = random(4);
+    top_->dec_beyond = random(2);
     top_->commit_valid = 0;
     clear_wide(top_->commit_data, 5);
     top_->m_op_ready = 0;
@@ -563,6 +655,8 @@ class Bench {
     top_->ost_walk_sell_rsp_next = random(kHandles);
     top_->ost_walk_buy_rsp_qty = rng_();
     top_->ost_walk_sell_rsp_qty = rng_();
+    top_->ost_walk_buy_rsp_disp = rng_();
+    top_->ost_walk_sell_rsp_disp = rng_();
   }
 
   // Present responses due now and random readies
@@ -589,12 +683,14 @@ class Bench {
           top_->ost_walk_buy_rsp_next = f[1];
           top_->ost_walk_buy_rsp_qty = f[2];
           top_->ost_walk_buy_rsp_price = f[3];
+          top_->ost_walk_buy_rsp_disp = f[4];
         } else {
           top_->ost_walk_sell_rsp_valid = 1;
           top_->ost_walk_sell_rsp_next_valid = f[0];
           top_->ost_walk_sell_rsp_next = f[1];
           top_->ost_walk_sell_rsp_qty = f[2];
           top_->ost_walk_sell_rsp_price = f[3];
+          top_->ost_walk_sell_rsp_disp = f[4];
         }
         ost_[side].pending.pop_front();
       }
@@ -662,6 +758,14 @@ class Bench {
 
   // Accept requests and answer from the book as it stands now
   void sample_ports() {
+    // DR-01: between a trade's fence and its commit the walkers are done, and the export must wait
+    if (!expected_.empty() && !expected_.front().purge && expected_.front().fences == 1 &&
+        expected_.front().fences_expected == 2 && fence_commit_cycle_ == 0) {
+      bool any = top_->ost_walk_buy_req_valid || top_->ost_walk_sell_req_valid || top_->lvl_walk_buy_req_valid ||
+                 top_->lvl_walk_sell_req_valid || top_->bmp_walk_buy_req_valid || top_->bmp_walk_sell_req_valid ||
+                 top_->agg_walk_buy_req_valid || top_->agg_walk_sell_req_valid;
+      if (any) fail("DR-01: walker read before the allocation's fence committed");
+    }
     for (int side = 0; side < 2; ++side) {
       bool ost_valid = side ? top_->ost_walk_sell_req_valid : top_->ost_walk_buy_req_valid;
       int handle = side ? top_->ost_walk_sell_req_handle : top_->ost_walk_buy_req_handle;
@@ -669,12 +773,12 @@ class Bench {
         Order& order = book_.orders[handle];
         if (!order.live) {
           fail("DR-01: read of order " + std::to_string(handle) + ", which is no longer in the book");
-          ost_[side].schedule(cycle_, rng_, {random(2), random(kHandles), rng_() & 0xffffffff, rng_()});
+          ost_[side].schedule(cycle_, rng_, {random(2), random(kHandles), rng_() & 0xffffffff, rng_(), rng_() & 0xffffffff});
         } else {
           bool next_valid = false;
           int next = book_.next_of(handle, &next_valid);
           ost_[side].schedule(cycle_, rng_, {next_valid, next_valid ? static_cast<uint64_t>(next) : random(kHandles),
-                                             order.qty, order.price});
+                                             order.qty, order.price, order.disp});
         }
       }
       bool lvl_valid = side ? top_->lvl_walk_sell_req_valid : top_->lvl_walk_buy_req_valid;
@@ -740,12 +844,14 @@ class Bench {
         fail("fill of " + std::to_string(op.fill_qty) + " on order " + std::to_string(op.handle) +
              " beyond its quantity");
       } else {
-        order.qty -= op.fill_qty;
-        if (order.qty == 0) book_.remove(op.handle);
+        apply_fill(book_, op.handle, op.fill_qty);
       }
     } else if (op.code == kCodePurge) {
       if (book_.orders[op.handle].live) book_.remove(op.handle);
       else fail("purge of an order not in the book");
+    } else if (op.code == kCodeExport) {
+      if (!book_.orders[op.handle].live) fail("export of an order not in the book");
+      else if (!(op.flags & kExportFirst)) book_.remove(op.handle);
     } else {
       clear_wide(top_->commit_data, 5);
       set_bits(top_->commit_data, 0, 4, op.code);
@@ -763,9 +869,10 @@ class Bench {
     int side = get_bits(data, kOpSide, 1);
     int handle = get_bits(data, kOpHandle, 15);
     uint32_t fill_qty = get_bits(data, kOpFillQty, 32);
+    int op_flags = get_bits(data, kOpFlags, 8);
     uint64_t delay = 1 + random(engine_delay_);
     uint64_t due = std::max(cycle_ + delay, engine_.empty() ? 0 : engine_.back().due + 1);
-    engine_.push_back({due, code, instrument, side, handle, fill_qty});
+    engine_.push_back({due, code, instrument, side, handle, fill_qty, op_flags});
 
     if (expected_.empty()) {
       fail("op " + std::to_string(code) + " with no job running");
@@ -790,7 +897,7 @@ class Bench {
         expect(d.outcome != kOutExtend, "auction op for an extension");
         int flags = get_bits(data, kOpFlags, 8);
         int want = (d.outcome == kOutNoCross ? kFlagNoCross : 0) | (d.use_ref ? kFlagRefPrice : 0) |
-                   (d.outcome == kOutNoTrade ? kFlagNoTrade : 0);
+                   (d.outcome == kOutNoTrade ? kFlagNoTrade : 0) | (d.beyond ? kFlagBeyond : 0);
         expect(flags == want, "auction flags " + std::to_string(flags) + " expected " + std::to_string(want));
         expect(static_cast<int>(get_bits(data, kOpTick, 11)) == d.tick, "auction tick");
         expect(get_bits(data, kOpVolume, 48) == d.volume, "auction volume");
@@ -825,16 +932,37 @@ class Bench {
                                                std::to_string(e.purges.front()));
         e.purges.pop_front();
       }
+    } else if (code == kCodeExport) {
+      expect(!e.purge && e.head_seen && d.outcome != kOutExtend, "export op out of place");
+      expect(d.outcome != kOutTrade || (e.fences == 1 && fence_commit_cycle_ != 0),
+             "export before the allocation's fence committed");
+      expect(get_bits(data, kOpPrice, 64) == 0 && fill_qty == 0, "export op with a price or quantity");
+      if (exports_seen_ == 0) first_export_ = cycle_;
+      last_export_ = cycle_;
+      ++exports_seen_;
+      if (e.exports.empty()) {
+        fail("export beyond the residual book");
+      } else {
+        Export want = e.exports.front();
+        e.exports.pop_front();
+        bool first = (op_flags & kExportFirst) != 0;
+        expect(handle == want.handle && first == want.first,
+               "export of order " + std::to_string(handle) + (first ? " (first of two)" : "") +
+                   ", reference order " + std::to_string(want.handle) + (want.first ? " (first of two)" : ""));
+        expect(side == book_.orders[want.handle].side, "export side");
+      }
     } else if (code == kCodeFence) {
-      expect(!e.fence_seen, "second fence");
-      expect(e.purge || (d.outcome == kOutTrade && e.head_seen), "fence out of place");
+      expect(e.fences < e.fences_expected, "fence beyond those expected");
+      expect(e.purge || (d.outcome != kOutExtend && e.head_seen), "fence out of place");
       expect(e.side_fills[0].empty() && e.side_fills[1].empty(), "fence before the whole allocation");
-      if (!e.purge)
+      if (!e.purge && d.outcome == kOutTrade && e.fences == 0)
         for (int s = 0; s < 2; ++s)
           expect(e.side_total[s] == d.volume, std::string(s ? "sell" : "buy") + " side allocated " +
                                                   std::to_string(e.side_total[s]) + " of volume " +
                                                   std::to_string(d.volume));
+      if (e.fences + 1 == e.fences_expected) expect(e.exports.empty(), "fence before the whole export");
       expect(e.purges.empty(), "fence before the whole purge");
+      ++e.fences;
       e.fence_seen = true;
       fence_commit_cycle_ = 0;
     } else if (code == kCodeDone) {
@@ -846,12 +974,11 @@ class Bench {
         expect(flags == (d.outcome == kOutExtend ? kDoneExtend : 0), "done flags");
         expect(get_bits(data, kOpAux, 64) == d.aux, "done aux");
       }
-      if (e.purge || d.outcome == kOutTrade) {
-        expect(e.fence_seen && fence_commit_cycle_ != 0 && fence_commit_cycle_ < cycle_,
-               "done before the fence notice");
-      } else {
-        expect(!e.fence_seen, "fence for an outcome without allocation");
-      }
+      expect(e.fences == e.fences_expected,
+             "done after " + std::to_string(e.fences) + " fences, expected " + std::to_string(e.fences_expected));
+      if (e.fences_expected != 0)
+        expect(fence_commit_cycle_ != 0 && fence_commit_cycle_ < cycle_, "done before the fence notice");
+      expect(e.exports.empty(), "done before the whole export");
       expected_.pop_front();
     } else {
       fail("unexpected op code " + std::to_string(code));
@@ -888,6 +1015,9 @@ class Bench {
   int fills_seen_ = 0;
   uint64_t first_fill_ = 0;
   uint64_t last_fill_ = 0;
+  int exports_seen_ = 0;
+  uint64_t first_export_ = 0;
+  uint64_t last_export_ = 0;
 
  public:
   int side_fills_[2] = {0, 0};
@@ -921,16 +1051,17 @@ int main(int argc, char** argv) {
   std::mt19937_64 pick(seed * 7919 + 1);
   auto instrument = [&]() { return static_cast<int>(pick() % kInstruments); };
 
-  // Trade on a random book, then purge what is left
+  // Trade on a random book and export what is left, then purge a fresh book
   bench.set_ports(1, 4, 70);
   {
     int id = instrument();
     bench.build_book(id, 30, 4, 2, 2, 2, 1000);
     int tick = bench.crossing_tick(id);
     bench.queue_decision(bench.trade_decision(id, tick));
-    report("trade_random_book", bench.run("trade_random_book", 70));
+    report("trade_and_export_random_book", bench.run("trade_and_export_random_book", 70));
+    bench.build_book(id, 30, 4, 2, 2, 2, 1000);
     bench.queue_purge(id);
-    report("purge_residual_book", bench.run("purge_residual_book", 70));
+    report("purge_random_book", bench.run("purge_random_book", 70));
   }
 
   // DR-04: through orders fill before the in-band orders at the band edge
@@ -948,33 +1079,73 @@ int main(int argc, char** argv) {
     decision.volume = 90;
     bench.queue_decision(decision);
     report("dr04_through_orders_before_in_band", bench.run("dr04_through_orders_before_in_band", 80));
-    bench.queue_purge(id);
-    report("purge_after_dr04", bench.run("purge_after_dr04", 80));
   }
 
-  // DR-01: fills commit at once, so a read behind them would find freed orders and levels
+  // DR-01: ops commit at once, so a read behind them would find freed orders and levels
   {
     bench.engine_delay_ = 1;
     int id = instrument();
     bench.build_book(id, 40, 3, 1, 1, 1, 200);
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
     report("dr01_walker_reads_ahead_of_its_fills", bench.run("dr01_walker_reads_ahead_of_its_fills", 100));
+    bench.build_book(id, 40, 3, 1, 1, 1, 200);
     bench.queue_purge(id);
     report("dr01_purge_reads_ahead_of_its_purges", bench.run("dr01_purge_reads_ahead_of_its_purges", 100));
+    bench.build_book(id, 40, 3, 2, 2, 2, 200);
+    auto no_cross = bench.trade_decision(id, kRefIndex);
+    no_cross.outcome = kOutNoCross;
+    no_cross.volume = 0;
+    bench.queue_decision(no_cross);
+    report("dr01_export_reads_ahead_of_its_exports", bench.run("dr01_export_reads_ahead_of_its_exports", 100));
     bench.engine_delay_ = 8;
   }
 
-  // Partial fill of the marginal order on both sides
+  // Partial fill of the marginal order on both sides, an iceberg on the buy side
   {
     int id = instrument();
     bench.book_.add(id, 0, kLevel, 1030, 100);
-    bench.book_.add(id, 0, kLevel, 1030, 100);
+    bench.book_.add(id, 0, kLevel, 1030, 100, 20);
+    bench.book_.add(id, 0, kLevel, 1010, 60, 10);
     bench.book_.add(id, 1, kLevel, 1010, 70);
-    bench.book_.add(id, 1, kLevel, 1020, 200);
+    bench.book_.add(id, 1, kLevel, 1020, 200, 150);
     auto decision = bench.trade_decision(id, 1020);
     bench.queue_decision(decision);
-    report("partial_marginal_fill", bench.run("partial_marginal_fill", 60));
-    bench.clear_book(id);
+    report("partial_marginal_fill_then_export", bench.run("partial_marginal_fill_then_export", 60));
+
+    // The marginal iceberg keeps more than it shows, so it still exports in two messages
+    bench.book_.add(id, 0, kLevel, 1030, 100);
+    bench.book_.add(id, 0, kLevel, 1030, 300, 40);
+    bench.book_.add(id, 1, kLevel, 1010, 150);
+    bench.book_.add(id, 1, kLevel, 1005, 30, 5);
+    decision = bench.trade_decision(id, 1010);
+    bench.queue_decision(decision);
+    report("partial_marginal_iceberg_then_export", bench.run("partial_marginal_iceberg_then_export", 60));
+  }
+
+  // Export order over every queue: market, through, levels from the best price, outside
+  {
+    int id = instrument();
+    for (int side = 0; side < 2; ++side) {
+      bench.book_.add(id, side, kOutside, 0, 11, 3);
+      bench.book_.add(id, side, kLevel, 1000, 12);
+      bench.book_.add(id, side, kThrough, 0, 13, 13);
+      bench.book_.add(id, side, kLevel, 1040, 14, 4);
+      bench.book_.add(id, side, kMarket, 0, 15, 1);
+      bench.book_.add(id, side, kLevel, 1000, 16);
+      bench.book_.add(id, side, kOutside, 0, 17);
+      bench.book_.add(id, side, kThrough, 0, 18, 6);
+      bench.book_.add(id, side, kLevel, 20, 19);
+      bench.book_.add(id, side, kLevel, 2000, 20, 19);
+      bench.book_.add(id, side, kMarket, 0, 21);
+    }
+    DecisionIn decision;
+    decision.instrument = id;
+    decision.outcome = kOutNoCross;
+    decision.tick = kRefIndex;
+    decision.use_ref = true;
+    decision.ref_price = 777;
+    bench.queue_decision(decision);
+    report("export_order_every_queue", bench.run("export_order_every_queue", 60));
   }
 
   // Volume beyond 32 bits, with orders near the largest quantity
@@ -983,11 +1154,9 @@ int main(int argc, char** argv) {
     bench.build_book(id, 12, 3, 3, 2, 0, 0xffffffffu);
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
     report("volume_beyond_32_bits", bench.run("volume_beyond_32_bits", 80));
-    bench.queue_purge(id);
-    report("purge_after_wide_volume", bench.run("purge_after_wide_volume", 80));
   }
 
-  // Outcomes without allocation
+  // Outcomes without allocation: no cross and no trade export, an extension keeps the book
   {
     int id = instrument();
     bench.build_book(id, 10, 2, 1, 0, 1, 100);
@@ -1001,23 +1170,45 @@ int main(int argc, char** argv) {
     decision.aux = 0x3456;
     bench.queue_decision(decision);
     report("no_cross", bench.run("no_cross", 50));
+    bench.build_book(id, 10, 2, 1, 0, 1, 100);
     auto trade = bench.trade_decision(id, bench.crossing_tick(id));
     trade.outcome = kOutNoTrade;
     bench.queue_decision(trade);
     report("no_trade", bench.run("no_trade", 50));
+    bench.build_book(id, 10, 2, 1, 1, 1, 100);
+    trade = bench.trade_decision(id, bench.crossing_tick(id));
     trade.outcome = kOutExtend;
-    trade.aux = (1ull << 49) | (3ull << 22) | 0x123;
+    trade.beyond = false;
+    trade.aux = (1ull << 49) | (3ull << 22) | 0x123 | (1100ull << 50);
     bench.queue_decision(trade);
-    report("extension", bench.run("extension", 50));
+    report("extension_without_export", bench.run("extension_without_export", 50));
+    trade.beyond = true;
+    trade.use_ref = false;
+    trade.tick = kBandTicks - 1;
+    trade.aux = (1ull << 61) | (2047ull << 50) | (1ull << 49) | (4ull << 22);
+    bench.queue_decision(trade);
+    report("extension_beyond_band_without_export", bench.run("extension_beyond_band_without_export", 50));
+    trade.outcome = kOutNoTrade;
+    trade.tick = 0;
+    trade.volume = 12345;
+    bench.queue_decision(trade);
+    report("no_trade_beyond_band", bench.run("no_trade_beyond_band", 50));
+    bench.build_book(id, 10, 2, 1, 0, 1, 100);
     bench.queue_purge(id);
     report("purge_with_outside_queue", bench.run("purge_with_outside_queue", 50));
   }
 
-  // Purge of an empty book, and decisions and purges queued together
+  // Empty books, and decisions and purges queued together
   {
     int id = instrument();
     bench.queue_purge(id);
     report("purge_empty_book", bench.run("purge_empty_book", 100));
+    DecisionIn empty;
+    empty.instrument = id;
+    empty.outcome = kOutNoCross;
+    empty.ref_price = 99;
+    bench.queue_decision(empty);
+    report("export_empty_book", bench.run("export_empty_book", 100));
     int first = instrument();
     int second = (first + 1) % kInstruments;
     bench.build_book(first, 20, 3, 1, 1, 0, 500);
@@ -1025,7 +1216,6 @@ int main(int argc, char** argv) {
     bench.queue_decision(bench.trade_decision(first, bench.crossing_tick(first)));
     bench.queue_purge(second);
     report("trade_and_purge_queued", bench.run("trade_and_purge_queued", 75));
-    bench.clear_book(first);
   }
 
   // Decisions of several instruments queued back to back, with a close among them
@@ -1037,26 +1227,74 @@ int main(int argc, char** argv) {
     bench.queue_decision(bench.trade_decision(ids[0], bench.crossing_tick(ids[0])));
     auto extend = bench.trade_decision(ids[1], bench.crossing_tick(ids[1]));
     extend.outcome = kOutExtend;
+    extend.beyond = false;
     bench.queue_decision(extend);
     bench.queue_decision(bench.trade_decision(ids[2], bench.crossing_tick(ids[2])));
     bench.queue_purge(ids[3]);
     report("decisions_back_to_back", bench.run("decisions_back_to_back", 70));
-    for (int k = 0; k < 3; ++k) bench.clear_book(ids[k]);
+    bench.clear_book(ids[1]);
   }
 
-  // Reset in mid-allocation, then a decision in the first cycle after reset
+  // Reset in mid-allocation and in mid-export, then a decision in the first cycle after reset
   {
     int id = instrument();
     bench.build_book(id, 50, 4, 2, 2, 0, 1000);
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
-    bench.run("reset_mid_allocation", 100, 12);
+    bench.run("reset_mid_allocation", 100, 12, -1);
+    bench.clear_book(id);
+    bench.build_book(id, 50, 4, 2, 2, 2, 1000);
+    DecisionIn no_cross;
+    no_cross.instrument = id;
+    no_cross.outcome = kOutNoCross;
+    bench.queue_decision(no_cross);
+    bench.run("reset_mid_export", 100, -1, 25);
     bench.clear_book(id);
     id = instrument();
     bench.build_book(id, 20, 3, 1, 1, 1, 1000);
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
-    report("reset_mid_allocation_then_first_cycle_decision", bench.run("first_cycle_after_reset", 100));
+    report("reset_mid_allocation_and_export_then_first_cycle_decision", bench.run("first_cycle_after_reset", 100));
+    bench.build_book(id, 20, 3, 1, 1, 1, 1000);
     bench.queue_purge(id);
     report("purge_after_reset", bench.run("purge_after_reset", 100));
+  }
+
+  // Export rate with the op port always ready and the storage units' latencies
+  {
+    bench.set_unit_latencies(1, 3, 2, 2);
+    struct ExportCase {
+      const char* name;
+      int levels;
+      int per_level;
+      bool icebergs;
+    };
+    for (ExportCase ec : {ExportCase{"export_rate_deep_levels", 40, 10, false},
+                          ExportCase{"export_rate_single_order_levels", 300, 1, false},
+                          ExportCase{"export_rate_icebergs", 60, 4, true}}) {
+      int id = instrument();
+      for (int side = 0; side < 2; ++side) {
+        for (int k = 0; k < 5; ++k) bench.book_.add(id, side, kMarket, 0, 10 + bench.random(100));
+        for (int i = 0; i < ec.levels; ++i)
+          for (int k = 0; k < ec.per_level; ++k) {
+            uint32_t qty = 10 + bench.random(1000);
+            bench.book_.add(id, side, kLevel, side ? 1030 + i : 1020 - i, qty,
+                            ec.icebergs && (k % 2) ? qty / 3 : 0);
+          }
+        for (int k = 0; k < 5; ++k) bench.book_.add(id, side, kOutside, 0, 10 + bench.random(100));
+      }
+      DecisionIn decision;
+      decision.instrument = id;
+      decision.outcome = kOutNoCross;
+      bench.queue_decision(decision);
+      bool ok = bench.run(ec.name, 100);
+      double rate = bench.export_rate();
+      printf("  %s: %d export messages, %.3f per cycle (target 0.5)\n", ec.name, bench.exports_seen(), rate);
+      if (bench.exports_seen() < 100 || rate < 0.5) {
+        printf("  FAIL %s: below one export message every 2 cycles\n", ec.name);
+        ok = false;
+      }
+      report(ec.name, ok);
+    }
+    bench.set_ports(1, 4, 70);
   }
 
   // Rate with the op port always ready and fixed port latencies
@@ -1136,12 +1374,15 @@ int main(int argc, char** argv) {
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
     std::string name = "random_trade_" + std::to_string(i);
     report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
+    bench.build_book(id, 1 + pick() % 40, 1 + pick() % 5, pick() % 3, pick() % 3, pick() % 3,
+                     1 + static_cast<uint32_t>(pick() % 100000));
     bench.queue_purge(id);
     name = "random_purge_" + std::to_string(i);
     report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
     if (i % 10 == 9) printf("  %d random books done\n", i + 1);
   }
 
+  printf("%d random trade decisions became no trade beyond the band\n", bench.beyond_decisions_);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -21,7 +21,7 @@ constexpr int kOrders = BW_TB_ORDERS;
 constexpr int kSides = 2;
 constexpr int kSellBase = 4;
 constexpr int kTickW = 11;
-constexpr int kBound = 30;
+constexpr int kBound = 60;
 constexpr int kCases = 400;
 constexpr int kWatchdog = 400;
 
@@ -29,6 +29,7 @@ constexpr int kWatchdog = 400;
 constexpr int kCodeFence = 7;
 constexpr int kCodeAuction = 8;
 constexpr int kCodeFill = 9;
+constexpr int kCodeExport = 11;
 constexpr int kCodeDone = 12;
 constexpr int kCodeExtension = 13;
 constexpr int kTrade = 0;
@@ -63,6 +64,7 @@ struct Book {
   int outcome;
   int tick;
   bool use_ref;
+  bool beyond;
 };
 
 class Bench {
@@ -81,6 +83,9 @@ class Bench {
     std::vector<Fill> seen[kSides];
     bool head_seen = false;
     bool fence_seen = false;
+    int fences = 0;
+    int fences_expected = book.outcome == kTrade ? 2 : (book.outcome == kExtend ? 0 : 1);
+    std::vector<int> exported[kSides];
     bool done = false;
     int after_done = 0;
     int taken_at = -1;
@@ -104,10 +109,16 @@ class Bench {
           if (!head_seen || fence_seen) fail("fill outside the walk", code);
           int side = top_->op_side;
           seen[side].push_back({int(top_->op_handle), uint32_t(top_->op_fill_qty)});
+        } else if (code == kCodeExport) {
+          // The harness keeps its book, so the export names every live order once
+          if (!head_seen || book.outcome == kExtend || (book.outcome == kTrade && fences != 1))
+            fail("export outside the hand-off", code);
+          exported[top_->op_side].push_back(int(top_->op_handle));
         } else if (code == kCodeFence) {
           fence_seen = true;
+          ++fences;
         } else if (code == kCodeDone) {
-          if (!head_seen || fence_seen != (book.outcome == kTrade)) fail("done out of sequence", code);
+          if (!head_seen || fences != fences_expected) fail("done out of sequence", code);
           done = true;
           int latency = cycle - taken_at;
           worst_ = std::max(worst_, latency);
@@ -126,6 +137,16 @@ class Bench {
     }
     if (!done) fail("no done op before the watchdog", kWatchdog);
     if (uint64_t(top_->volume) != volume) fail("harness volume differs from the reference", long(top_->volume));
+
+    // Export each live order once, the buy side first
+    for (int s = 0; s < kSides; s++) {
+      size_t live = 0;
+      for (int i = 0; i < kOrders; i++) live += book.order[s][i].live;
+      if (book.outcome != kExtend && exported[s].size() != live) fail("export count differs", long(exported[s].size()));
+      std::vector<int> sorted = exported[s];
+      std::sort(sorted.begin(), sorted.end());
+      if (std::unique(sorted.begin(), sorted.end()) != sorted.end()) fail("order exported twice", s);
+    }
 
     // Compare each side's fills with priority order from the reference
     for (int s = 0; s < kSides; s++) {
@@ -164,6 +185,7 @@ class Bench {
     book.outcome = roll < 7 ? kTrade : roll - 6;
     book.tick = 1000 + int(rng_() % spread);
     book.use_ref = rng_() % 2;
+    book.beyond = rng_() % 2;
     return book;
   }
 
@@ -228,6 +250,7 @@ class Bench {
     top_->dec_pick_outcome = book.outcome;
     top_->dec_pick_tick = book.tick;
     top_->dec_pick_use_ref = book.use_ref;
+    top_->dec_pick_beyond = book.beyond;
     top_->rst_n = 0;
     for (int i = 0; i < 3; i++) {
       top_->clk = 0;

@@ -39,8 +39,10 @@ constexpr uint64_t kOpFence = 7;
 constexpr uint64_t kOpState = 14;
 
 // Side totals entry fields
+constexpr int kAggQueueWidth = 94;
 constexpr int kAggMarketTotalLsb = 46;
-constexpr int kAggThroughTotalLsb = 94 + 46;
+constexpr int kAggThroughTotalLsb = kAggQueueWidth + 46;
+constexpr int kAggOutsideTotalLsb = 2 * kAggQueueWidth + 46;
 constexpr int kAggInbandLsb = 282;
 constexpr int kAggQueueCountLsb = 30;
 
@@ -77,14 +79,34 @@ struct Level {
   uint16_t head = 0;
 };
 
+// Queue totals with their order counts; a live order holds at least one lot
 struct Book {
   std::map<int, Level> buy;
   std::map<int, Level> sell;
   uint64_t buy_market = 0;
   uint64_t buy_through = 0;
+  uint64_t buy_outside = 0;
   uint64_t sell_market = 0;
   uint64_t sell_through = 0;
+  uint64_t sell_outside = 0;
+  int buy_market_count = 0;
+  int buy_through_count = 0;
+  int buy_outside_count = 0;
+  int sell_market_count = 0;
+  int sell_through_count = 0;
+  int sell_outside_count = 0;
 };
+
+// Give each non-empty queue total an order count no larger than the total
+void count_orders(Book& book, std::mt19937_64& rng) {
+  auto count = [&](uint64_t total) { return total == 0 ? 0 : 1 + static_cast<int>(rng() % std::min<uint64_t>(total, 6)); };
+  book.buy_market_count = count(book.buy_market);
+  book.buy_through_count = count(book.buy_through);
+  book.buy_outside_count = count(book.buy_outside);
+  book.sell_market_count = count(book.sell_market);
+  book.sell_through_count = count(book.sell_through);
+  book.sell_outside_count = count(book.sell_outside);
+}
 
 struct Job {
   int instrument = 0;
@@ -103,6 +125,7 @@ struct Decision {
   int tick = 0;
   uint64_t volume = 0;
   bool use_ref = false;
+  bool beyond = false;
   uint64_t aux = 0;
 };
 
@@ -153,51 +176,83 @@ Decision reference_decision(const Job& job) {
   uint64_t best_volume = 0;
   for (auto& point : points) best_volume = std::max(best_volume, point.volume);
   Decision decision;
-  if (best_volume == 0) {
+  decision.aux = job_aux(job);
+
+  // The in-band winner: highest volume, lowest absolute surplus, pressure, then the reference
+  int chosen = kRefIndex;
+  int64_t chosen_surplus = 0;
+  if (best_volume != 0) {
+    std::vector<Point> remaining;
+    for (auto& point : points)
+      if (point.volume == best_volume) remaining.push_back(point);
+    uint64_t best_abs = UINT64_MAX;
+    for (auto& point : remaining) best_abs = std::min(best_abs, static_cast<uint64_t>(std::llabs(point.surplus)));
+    std::vector<Point> tied;
+    for (auto& point : remaining)
+      if (static_cast<uint64_t>(std::llabs(point.surplus)) == best_abs) tied.push_back(point);
+    bool all_positive = true;
+    bool all_negative = true;
+    for (auto& point : tied) {
+      if (point.surplus <= 0) all_positive = false;
+      if (point.surplus >= 0) all_negative = false;
+    }
+    if (all_positive) {
+      chosen = tied.back().tick;
+    } else if (all_negative) {
+      chosen = tied.front().tick;
+    } else {
+      chosen = tied.front().tick;
+      int best_distance = INT32_MAX;
+      for (auto& point : tied) {
+        int distance = std::abs(point.tick - kRefIndex);
+        if (distance < best_distance || (distance == best_distance && point.tick > chosen)) {
+          best_distance = distance;
+          chosen = point.tick;
+        }
+      }
+    }
+    for (auto& point : tied)
+      if (point.tick == chosen) chosen_surplus = point.surplus;
+  }
+
+  // The equilibrium beyond a band edge, and the books with no supply or no demand
+  uint64_t total_demand = book.buy_market + book.buy_through;
+  uint64_t total_supply = book.sell_market + book.sell_through;
+  for (auto& entry : book.buy) total_demand += entry.second.qty;
+  for (auto& entry : book.sell) total_supply += entry.second.qty;
+  bool beyond_high = best_volume != 0 && chosen_surplus > 0 && book.buy_through_count > 0 &&
+                     book.buy_market + book.buy_through >= total_supply;
+  bool beyond_low = best_volume != 0 && chosen_surplus < 0 && book.sell_through_count > 0 &&
+                    book.sell_market + book.sell_through >= total_demand;
+  if (total_supply == 0 && (book.buy_market_count + book.buy_through_count) > 0 && book.sell_outside_count > 0)
+    beyond_high = true;
+  if (total_demand == 0 && (book.sell_market_count + book.sell_through_count) > 0 && book.buy_outside_count > 0)
+    beyond_low = true;
+
+  if (!beyond_high && !beyond_low && best_volume == 0) {
     decision.outcome = kOutNoCross;
     decision.tick = kRefIndex;
     decision.volume = 0;
     decision.use_ref = true;
-    decision.aux = job_aux(job);
     return decision;
   }
-  std::vector<Point> remaining;
-  for (auto& point : points)
-    if (point.volume == best_volume) remaining.push_back(point);
-  uint64_t best_abs = UINT64_MAX;
-  for (auto& point : remaining) best_abs = std::min(best_abs, static_cast<uint64_t>(std::llabs(point.surplus)));
-  std::vector<Point> tied;
-  for (auto& point : remaining)
-    if (static_cast<uint64_t>(std::llabs(point.surplus)) == best_abs) tied.push_back(point);
-  bool all_positive = true;
-  bool all_negative = true;
-  for (auto& point : tied) {
-    if (point.surplus <= 0) all_positive = false;
-    if (point.surplus >= 0) all_negative = false;
-  }
-  int chosen;
-  if (all_positive) {
-    chosen = tied.back().tick;
-  } else if (all_negative) {
-    chosen = tied.front().tick;
-  } else {
-    chosen = tied.front().tick;
-    int best_distance = INT32_MAX;
-    for (auto& point : tied) {
-      int distance = std::abs(point.tick - kRefIndex);
-      if (distance < best_distance || (distance == best_distance && point.tick > chosen)) {
-        best_distance = distance;
-        chosen = point.tick;
-      }
-    }
-  }
 
-  decision.tick = chosen;
-  decision.volume = best_volume;
-  decision.use_ref = (chosen == kRefIndex);
-  decision.aux = job_aux(job);
-  bool low = chosen < job.collar_low;
-  bool high = chosen > job.collar_high;
+  bool low;
+  bool high;
+  if (beyond_high || beyond_low) {
+    decision.beyond = true;
+    decision.tick = beyond_high ? kBandTicks - 1 : 0;
+    decision.volume = beyond_high ? total_supply : total_demand;
+    decision.use_ref = false;
+    high = beyond_high;
+    low = beyond_low;
+  } else {
+    decision.tick = chosen;
+    decision.volume = best_volume;
+    decision.use_ref = (chosen == kRefIndex);
+    low = chosen < job.collar_low;
+    high = chosen > job.collar_high;
+  }
   if (!low && !high) {
     decision.outcome = kOutTrade;
   } else if (job.ext_count < job.ext_max) {
@@ -208,7 +263,8 @@ Decision reference_decision(const Job& job) {
     widened.collar_low = new_low;
     widened.collar_high = new_high;
     widened.ext_count = job.ext_count + 1;
-    decision.aux = job_aux(widened) | (static_cast<uint64_t>(high) << 49);
+    decision.aux = job_aux(widened) | (static_cast<uint64_t>(high) << 49) |
+                   (static_cast<uint64_t>(decision.tick) << 50) | (static_cast<uint64_t>(decision.beyond) << 61);
   } else {
     decision.outcome = kOutNoTrade;
   }
@@ -258,7 +314,39 @@ class Bench {
     if (random(3) == 0) book.sell_market = random(qty_max * 4);
     if (random(4) == 0) book.buy_through = random(qty_max * 4);
     if (random(4) == 0) book.sell_through = random(qty_max * 4);
+    if (random(3) == 0) book.buy_outside = 1 + random(qty_max);
+    if (random(3) == 0) book.sell_outside = 1 + random(qty_max);
+    count_orders(book, rng_);
     return book;
+  }
+
+  // Keep order counts consistent with the totals of directed books
+  static void settle_counts(Book& book) {
+    auto settle = [](uint64_t total, int& count) {
+      if (total == 0) count = 0;
+      else if (count == 0) count = 1;
+    };
+    settle(book.buy_market, book.buy_market_count);
+    settle(book.buy_through, book.buy_through_count);
+    settle(book.buy_outside, book.buy_outside_count);
+    settle(book.sell_market, book.sell_market_count);
+    settle(book.sell_through, book.sell_through_count);
+    settle(book.sell_outside, book.sell_outside_count);
+  }
+
+  // Through orders on one side that reach the whole other side, so the book may cross beyond the band
+  void add_heavy_through(Book& book, bool buy_side) {
+    uint64_t other = 0;
+    for (auto& entry : (buy_side ? book.sell : book.buy)) other += entry.second.qty;
+    other += buy_side ? book.sell_market + book.sell_through : book.buy_market + book.buy_through;
+    uint64_t market = buy_side ? book.buy_market : book.sell_market;
+    uint64_t need = other > market ? other - market : 0;
+    // Sometimes fall one short, or land exactly on the other side's total
+    uint64_t through = need + (random(3) == 0 ? 0 : random(need / 4 + 2));
+    if (random(5) == 0 && through > 1) --through;
+    if (buy_side) book.buy_through = through;
+    else book.sell_through = through;
+    count_orders(book, rng_);
   }
 
   Job random_job(const std::string& name) {
@@ -271,6 +359,7 @@ class Bench {
     int gap = static_cast<int>(random(80)) - 30;
     int spread = 5 + static_cast<int>(random(200));
     job.book = random_book(levels, levels, center + gap, center - gap, spread, qty_max);
+    if (random(4) == 0) add_heavy_through(job.book, random(2) == 0);
     job.collar_low = 1024 - static_cast<int>(random(400));
     job.collar_high = 1024 + static_cast<int>(random(400));
     job.ext_max = static_cast<int>(random(4));
@@ -282,6 +371,7 @@ class Bench {
 
   // Run a list of jobs, with notices spaced by the given gaps, and check each decision
   bool run_jobs(std::vector<Job> jobs, const std::vector<int>& gaps, int ready_percent, int reset_at = -1) {
+    for (Job& job : jobs) settle_counts(job.book);
     jobs_ = jobs;
     int next_notice = 0;
     uint64_t notice_due = cycle_ + (gaps.empty() ? 0 : gaps[0]);
@@ -363,9 +453,10 @@ class Bench {
     if (top_->dec_tick != expected.tick) fail("tick", top_->dec_tick, expected.tick);
     if (top_->dec_volume != expected.volume) fail("volume", top_->dec_volume, expected.volume);
     if (top_->dec_use_ref != expected.use_ref) fail("use_ref", top_->dec_use_ref, expected.use_ref);
+    if (top_->dec_beyond != expected.beyond) fail("beyond", top_->dec_beyond, expected.beyond);
     if (top_->dec_ref_price != job.ref_price) fail("reference price", top_->dec_ref_price, job.ref_price);
     if (top_->dec_aux != expected.aux) fail("aux", top_->dec_aux, expected.aux);
-    if (!expected.use_ref) {
+    if (!expected.use_ref && !expected.beyond) {
       auto buy = job.book.buy.find(expected.tick);
       auto sell = job.book.sell.find(expected.tick);
       bool head_ok = (buy != job.book.buy.end() && buy->second.head == top_->dec_head) ||
@@ -421,9 +512,10 @@ class Bench {
       }
     }
     ++outcomes_[top_->dec_outcome & 3];
+    if (top_->dec_beyond) ++beyond_;
     if (verbose_ || !ok)
-      printf("  %s: instrument %d, L %d, %s at %d, volume %llu, %llu cycles\n", job.name.c_str(), job.instrument,
-             prices, outcome_name(top_->dec_outcome), top_->dec_tick,
+      printf("  %s: instrument %d, L %d, %s at %d%s, volume %llu, %llu cycles\n", job.name.c_str(), job.instrument,
+             prices, outcome_name(top_->dec_outcome), top_->dec_tick, top_->dec_beyond ? " beyond the band" : "",
              static_cast<unsigned long long>(top_->dec_volume), static_cast<unsigned long long>(latency));
     return ok;
   }
@@ -499,10 +591,20 @@ class Bench {
       const Book* book = book_of(scheduled_aggs_.front().instrument);
       clear_wide(top_->agg_scan_rsp_buy_entry, 11);
       clear_wide(top_->agg_scan_rsp_sell_entry, 11);
-      // Heads and counts carry noise the scan must ignore
-      set_bits(top_->agg_scan_rsp_buy_entry, 0, 46, rng_());
-      set_bits(top_->agg_scan_rsp_sell_entry, kAggQueueCountLsb, 16, rng_());
+      // Heads and tails carry noise the scan must ignore
+      for (int q = 0; q < 3; ++q) {
+        set_bits(top_->agg_scan_rsp_buy_entry, q * kAggQueueWidth, 30, rng_());
+        set_bits(top_->agg_scan_rsp_sell_entry, q * kAggQueueWidth, 30, rng_());
+      }
       if (book) {
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggQueueCountLsb, 16, book->buy_market_count);
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggQueueWidth + kAggQueueCountLsb, 16, book->buy_through_count);
+        set_bits(top_->agg_scan_rsp_buy_entry, 2 * kAggQueueWidth + kAggQueueCountLsb, 16, book->buy_outside_count);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggQueueCountLsb, 16, book->sell_market_count);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggQueueWidth + kAggQueueCountLsb, 16, book->sell_through_count);
+        set_bits(top_->agg_scan_rsp_sell_entry, 2 * kAggQueueWidth + kAggQueueCountLsb, 16, book->sell_outside_count);
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggOutsideTotalLsb, 48, book->buy_outside);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggOutsideTotalLsb, 48, book->sell_outside);
         uint64_t buy_inband = 0;
         for (auto& entry : book->buy) buy_inband += entry.second.qty;
         uint64_t sell_inband = 0;
@@ -555,6 +657,7 @@ class Bench {
 
   int64_t worst_margin_ = INT64_MAX;
   int outcomes_[4] = {0, 0, 0, 0};
+  int beyond_ = 0;
   bool verbose_ = true;
 
  private:
@@ -707,6 +810,137 @@ int main(int argc, char** argv) {
     single(job, 100);
   }
 
+  // Breach beyond each edge with volume in the band
+  {
+    Job job = bench.random_job("beyond_high_with_inband_volume");
+    job.collar_low = 1000;
+    job.collar_high = 1100;
+    job.ext_count = 0;
+    job.ext_max = 2;
+    job.ext_step = 30;
+    job.book = Book();
+    job.book.buy[1000] = Level{50, 81};
+    job.book.buy[1010] = Level{30, 82};
+    job.book.sell[990] = Level{100, 83};
+    job.book.sell[1005] = Level{60, 84};
+    job.book.buy_through = 200;
+    job.book.buy_through_count = 2;
+    single(job, 100);
+    job.name = "beyond_high_at_maximum_count";
+    job.ext_count = 2;
+    single(job, 100);
+    job.name = "beyond_low_with_inband_volume";
+    job.ext_count = 1;
+    job.book = Book();
+    job.book.sell[1040] = Level{50, 85};
+    job.book.sell[1030] = Level{30, 86};
+    job.book.buy[1050] = Level{100, 87};
+    job.book.buy[1035] = Level{60, 88};
+    job.book.sell_through = 160;
+    job.book.sell_through_count = 3;
+    job.book.sell_market = 5;
+    job.book.sell_market_count = 1;
+    single(job, 100);
+    job.name = "beyond_low_clamped_collar";
+    job.collar_low = 10;
+    single(job, 100);
+  }
+
+  // No supply (or no demand) with an order resting beyond the far edge
+  {
+    Job job = bench.random_job("zero_supply_market_buys");
+    job.collar_low = 1000;
+    job.collar_high = 1100;
+    job.ext_count = 0;
+    job.ext_max = 1;
+    job.ext_step = 20;
+    job.book = Book();
+    job.book.buy_market = 700;
+    job.book.buy_market_count = 2;
+    job.book.buy[1020] = Level{40, 91};
+    job.book.sell_outside = 90;
+    job.book.sell_outside_count = 1;
+    single(job, 100);
+    job.name = "zero_supply_through_buys";
+    job.book = Book();
+    job.book.buy_through = 300;
+    job.book.buy_through_count = 1;
+    job.book.sell_outside = 90;
+    job.book.sell_outside_count = 2;
+    single(job, 100);
+    job.name = "zero_demand_market_sells";
+    job.book = Book();
+    job.book.sell_market = 700;
+    job.book.sell_market_count = 3;
+    job.book.sell[1060] = Level{40, 92};
+    job.book.buy_outside = 10;
+    job.book.buy_outside_count = 1;
+    single(job, 100);
+    job.name = "zero_demand_through_sells";
+    job.book = Book();
+    job.book.sell_through = 55;
+    job.book.sell_through_count = 1;
+    job.book.buy_outside = 10;
+    job.book.buy_outside_count = 1;
+    single(job, 100);
+    job.name = "zero_demand_through_sells_at_maximum_count";
+    job.ext_count = 1;
+    single(job, 100);
+  }
+
+  // Through buys of 10 and 50 beyond the top edge against a sell of 40 report the edge
+  {
+    Job job = bench.random_job("two_through_buys_against_one_sell");
+    job.collar_low = 900;
+    job.collar_high = 1150;
+    job.ext_count = 0;
+    job.ext_max = 3;
+    job.ext_step = 100;
+    job.book = Book();
+    job.book.buy_through = 60;
+    job.book.buy_through_count = 2;
+    job.book.sell[1030] = Level{40, 93};
+    single(job, 100);
+    job.name = "two_through_buys_against_one_sell_no_trade";
+    job.ext_count = 3;
+    single(job, 100);
+  }
+
+  // Through orders with nothing on the other side do not cross
+  {
+    Job job = bench.random_job("through_buys_alone");
+    job.book = Book();
+    job.book.buy_through = 500;
+    job.book.buy_through_count = 2;
+    single(job, 100);
+    job.name = "through_sells_alone";
+    job.book = Book();
+    job.book.sell_through = 500;
+    job.book.sell_through_count = 1;
+    job.book.sell_outside = 20;
+    job.book.sell_outside_count = 1;
+    single(job, 100);
+  }
+
+  // Zero surplus at the winner with through buys equal to the whole supply trades in the band
+  {
+    Job job = bench.random_job("through_equal_to_supply_trades");
+    job.collar_low = 900;
+    job.collar_high = 1150;
+    job.book = Book();
+    job.book.buy_through = 40;
+    job.book.buy_through_count = 1;
+    job.book.sell[1030] = Level{40, 94};
+    single(job, 100);
+    job.name = "through_equal_to_demand_trades";
+    job.book = Book();
+    job.book.sell_through = 75;
+    job.book.sell_through_count = 2;
+    job.book.buy[1010] = Level{25, 95};
+    job.book.buy[1020] = Level{50, 96};
+    single(job, 100);
+  }
+
   // Budget with many distinct prices and with one price in every row
   {
     Job job = bench.random_job("budget_dense_book");
@@ -776,8 +1010,8 @@ int main(int argc, char** argv) {
     bench.verbose_ = true;
   }
 
-  printf("outcomes: %d trade, %d no cross, %d extend, %d no trade\n", bench.outcomes_[0], bench.outcomes_[1],
-         bench.outcomes_[2], bench.outcomes_[3]);
+  printf("outcomes: %d trade, %d no cross, %d extend, %d no trade, %d of them beyond the band\n", bench.outcomes_[0],
+         bench.outcomes_[1], bench.outcomes_[2], bench.outcomes_[3], bench.beyond_);
   printf("worst budget margin %lld cycles\n", static_cast<long long>(bench.worst_margin_));
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
