@@ -415,13 +415,13 @@ module bw_formal_alc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      taken_reg      <= 1'b0;
-      done_reg       <= 1'b0;
-      head_seen_reg  <= 1'b0;
-      fence_seen_reg <= 1'b0;
+      taken_reg        <= 1'b0;
+      done_reg         <= 1'b0;
+      head_seen_reg    <= 1'b0;
+      fence_seen_reg   <= 1'b0;
       fence_commit_reg <= 1'b0;
-      step_done_reg  <= 1'b0;
-      elapsed_reg    <= {TIME_W{1'b0}};
+      step_done_reg    <= 1'b0;
+      elapsed_reg      <= {TIME_W{1'b0}};
       for (s = 0; s < SIDES; s = s + 1) begin
         filled_reg[s] <= {SUM_W{1'b0}};
         filled_order_reg[s] <= {ORDERS{1'b0}};
@@ -468,8 +468,12 @@ module bw_formal_alc #(
     end
   end
 
-  // Fill exactly the volume on each side by the done op
+  // Fill exactly the volume on each side by the allocation's fence, and keep it to the done op
   always @(*) begin
+    if (rst_n && fence_fire && trade && !fence_seen_reg) begin
+      assert (filled_reg[0] == volume);
+      assert (filled_reg[1] == volume);
+    end
     if (rst_n && done_fire) begin
       assert (head_seen_reg);
       assert (fence_seen_reg == !extend);
@@ -518,6 +522,7 @@ module bw_formal_alc #(
 
   assert property (@(posedge clk) disable iff (!rst_n) fill_fire |-> fill_phase_ok && fill_order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) done_fire |-> done_order_ok && volume_met);
+  assert property (@(posedge clk) disable iff (!rst_n) fence_fire && !fence_seen_reg |-> volume_met);
   assert property (@(posedge clk) disable iff (!rst_n) export_fire |-> export_ok);
   assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:BOUND] done_fire);
   assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:STEP_BOUND] (fence_fire || done_fire));
