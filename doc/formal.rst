@@ -50,7 +50,7 @@ Proofs
    * - ``bw_formal_alc``
      - ``bw_alc``, one order per side
      - BMC
-     - 28 cycles, which covers the whole job
+     - 27 cycles, which covers the allocation and a short export
      - PASS
    * - ``bw_formal_alc_two``
      - ``bw_alc``, two orders per side
@@ -129,30 +129,42 @@ The harness fixes a book during reset: per side, up to ``ORDERS`` orders, each l
 or not, in the market queue or on a level, with a tick and a non-zero quantity. It
 answers the walkers' bitmap, level, queue-total and order reads one cycle after each
 request from that book, and offers one decision right after reset, with a free
-outcome, uncross tick and price source and with the volume equal to the smaller of
-what each side offers at the uncross tick. It holds ``m_op_ready`` low at most one
-cycle in a row (``PERIOD`` = 2), and commits each ``FENCE`` two cycles after it is
-sent. The walkers' read ports are always ready, since their arbitration belongs to
+outcome, uncross tick, price source and beyond-band flag (for an extension or no
+trade) and with the volume equal to the smaller of what each side offers at the
+uncross tick. The book does not change under the job, so the residual export that
+follows every outcome but an extension names every live order. It holds
+``m_op_ready`` low at most one cycle in a row (``PERIOD`` = 2), and commits each
+``FENCE`` two cycles after it is sent. The walkers' read ports are always ready, since their arbitration belongs to
 the storage units. The proof states that:
 
 * every ``FILL`` belongs to a trade, comes after the auction op and before the fence,
   and names an order on the executable side of the price that was not filled before,
   with a fill of at least 1 and at most its quantity;
-* at the ``DONE`` op each side's fills sum to the volume, and the fence came first
-  exactly for a trade;
-* the ``DONE`` op is sent within ``BOUND`` cycles of the decision.
+* every ``EXPORT`` comes after the auction op of an outcome other than an
+  extension, in a trade only once the allocation's fence has committed, and names a
+  live order that was not exported before;
+* at the allocation's fence each side's fills sum to the volume, and at the ``DONE``
+  op a fence came first for every outcome but an extension;
+* the first ``FENCE`` (the end of the fills in a trade, the end of the export after
+  no cross or no trade), or an extension's ``DONE``, is sent within ``STEP_BOUND``
+  cycles of the decision, and the ``DONE`` op within ``BOUND`` cycles.
 
-With one order per side and a bound of 25 cycles, a depth of 28 cycles covers the
-decision in the first cycle after reset and the whole bound, so all three properties
-are decided for every book, decision and stall pattern of that size. The same job
-fails with a bound of 20, and it fails when the walker fills the marginal order in
-full, so neither the bound nor the volume check is vacuous. With two orders per side
-the job runs to 21 cycles, which checks every fill that a job issues within that
-time and the volume only for jobs that end within it, so the bound and most volume
+With one order per side and a step bound of 24 cycles, a depth of 27 cycles covers
+the decision in the first cycle after reset and the whole step bound, so the first
+three properties hold for every op sent within that depth and the step bound is
+decided for every book, decision and stall pattern of that size. The same job fails
+with a step bound of 22, and it fails when the walker fills the marginal order in
+full, so neither the bound nor the volume check is vacuous. The ``DONE`` op of a
+trade comes after a second fence and the export, past the depth. A run with a
+``DONE`` bound of 40 cycles and a depth of 43 found a job that ran past 40 cycles,
+and each cycle of depth beyond that costs about a minute, so the ``DONE`` bound
+(``BOUND`` = 60) rests on the simulation. With two orders per side the job runs to
+21 cycles, which checks every fill that a job issues within that time and the
+volume only for allocations that end within it, so the bounds and most volume
 checks at that size rest on the simulation. Both jobs
 narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bits.
-Purge jobs, through-band orders and orders outside the band are not part of these
-proofs.
+Purge jobs, through-band orders, orders outside the band and icebergs (the harness
+shows every order fully displayed) are not part of these proofs.
 
 Simulation
 ==========
@@ -165,5 +177,6 @@ price-time priority gives for each random book. The concurrent forms of the
 properties are checked in the same runs. The simulations use the full widths, 16
 handles for the free list, 6-bit keys for the order-ID table and two orders per side
 for allocation, so they also reach full tables, displacement chains that end in the
-stash, and full allocations. The allocation bound of 30 cycles at two orders per side
-is checked there only. The slowest of 800 random jobs took 27 cycles.
+stash, and full allocations. The bound of 60 cycles at two orders per side, export
+included, is checked there only. The slowest of 800 random jobs took 53 cycles
+(``make test-unit-bw_formal_alc``).

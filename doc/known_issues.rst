@@ -47,9 +47,6 @@ Features not built in this release
    * - Indicative publication
      - Not built (DR-05, DR-15). The rule it must follow is in the interface
        specification.
-   * - Residual-book export
-     - Not built. After hand-off the residual book stays in the store until the
-       instrument reopens or closes.
    * - White-box book monitor
      - The monitor on the RAM write ports that DR-10 describes is not built. The
        top-level tests check every message against the model and the live order and
@@ -64,10 +61,6 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Equilibrium beyond the band
-     - Outside orders take no part in the scan, so a book that crosses only beyond a
-       band edge is traded on its in-band candidates and handed off still crossed
-       (DR-14).
    * - Through orders among themselves
      - Through orders of one side rank in arrival order, not by limit price, which
        departs from price-time priority when the uncross lies on the band edge and
@@ -79,10 +72,6 @@ Limits of the design
    * - Order store source size
      - ``rtl/eng/bw_ost.v`` holds about 1,100 lines after five modules were split
        from it, past the house limit of about 600 lines of logic.
-   * - Displayed quantity
-     - The order store writes each order's displayed quantity but no message or port
-       reads it in this release, so synthesis may drop that half of the quantity RAM
-       unless told to keep it.
 
 Verification gaps
 =================
@@ -109,7 +98,8 @@ Verification gaps
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
-       allocation bound is proved for one order a side (``doc/formal.rst``).
+       allocation bound, export included, is proved for one order a side with every
+       order fully displayed (Formal proofs, Allocation).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

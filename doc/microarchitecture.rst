@@ -188,12 +188,14 @@ record ops at least one grant in every four cycles in which both wait.
      - yes
    * - ``AUCTION``
      - alc
-     - ``INSTR``, ``TICK``, ``VOLUME``, ``PRICE``, ``FLAGS``
+     - ``INSTR``, ``TICK``, ``VOLUME``, ``PRICE``, ``FLAGS`` (auction result flags,
+       ``BW_AUC_BEYOND`` included)
      - auction result
      - yes
    * - ``EXTENSION``
      - alc
-     - ``INSTR``, ``AUX`` (new collar, count, breach side), ``PRICE``
+     - ``INSTR``, ``AUX`` (new collar, count, breach side, candidate band index in
+       ``BW_AUX_CAND_TICK``, beyond flag in ``BW_AUX_BEYOND``), ``PRICE``
      - extension notice
      - yes
    * - ``FILL``
@@ -250,14 +252,16 @@ Uncross sequence
 
 1. ``bw_ctl`` fires the end, sets the phase to uncross and sends ``UNCROSS``.
 2. Its commit notice queues a scan job in ``bw_unx``.
-3. ``bw_unx`` scans and hands a decision to ``bw_alc``.
+3. ``bw_unx`` scans, applies the beyond-band test and hands a decision to ``bw_alc``.
 4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
-   then the export; no cross or no trade, ``AUCTION`` then the export; extension,
-   ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new collar in ``AUX``.
-   The export is one ``EXPORT`` op per order (two for an iceberg, the first with
-   ``BW_EXPORT_FIRST``) in export order, then ``FENCE``, then ``DONE``.
-5. On the ``DONE`` notice ``bw_ctl`` sets the new phase, sends ``STATE`` and replays
-   the instrument's hold list.
+   and, on the fence's notice, the export; no cross or no trade, ``AUCTION`` then the
+   export; extension, ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new
+   collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order (two
+   for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
+   ``FENCE``, then, on that fence's notice, ``DONE`` with no flags.
+5. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
+   without flags), sends ``STATE`` and replays the instrument's hold list, whose
+   records are then rejected with ``INSTR_STATE``.
 
 Close sequence
 --------------
@@ -284,16 +288,68 @@ Decision to allocation
    * - ``dec_outcome``
      - ``BW_OUT_TRADE``, ``BW_OUT_NO_CROSS``, ``BW_OUT_EXTEND``, ``BW_OUT_NO_TRADE``
    * - ``dec_tick``, ``dec_volume``
-     - equilibrium band index and volume
+     - equilibrium band index and volume (2,047 and S, or 0 and D, beyond the band)
    * - ``dec_use_ref``
      - price is ``dec_ref_price`` (index 1,024)
+   * - ``dec_beyond``
+     - breach beyond the band; the price is 0 and no order is read for it
    * - ``dec_ref_price``
      - reference price from the job
    * - ``dec_head``
      - head order of a level at ``dec_tick``, whose price is the equilibrium price
        when ``dec_use_ref`` is low
    * - ``dec_aux``
-     - ``AUX`` for extension and done ops (new collar, new count, breach side)
+     - ``AUX`` for extension and done ops (new collar, new count, breach side, and
+       for an extension the candidate band index and the beyond flag)
+
+Beyond-band test
+----------------
+
+The scan reads both sides' ``bw_agg`` entries once, two cycles into the job, and
+``bw_unx_beyond`` turns them into the totals D and S, the market-and-through total of
+each side and whether the market, through and outside queues hold orders. Its four
+register stages (low halves, high halves, compares by halves, tests) finish about
+ten cycles before the last candidate leaves the sum pipeline, so the test adds no
+cycle to the decision. A checker assertion holds the decision stage to a finished
+test. At the decision, the winner's volume and the sign of its own surplus
+(``bw_unx_pick`` keeps the sign of every candidate it holds) complete the first two
+tests:
+
+* high side: non-zero volume, positive surplus, a through buy, and buy market plus
+  through total at least S;
+* low side: non-zero volume, negative surplus, a through sell, and sell market plus
+  through total at least D;
+* no supply: S zero, a buy market or through order, and a sell in the outside queue
+  (the mirror for no demand).
+
+A breach takes the place of the winner: band index 2,047 or 0, volume S or D, the
+breached side widened as for a collar breach, or no trade at the last extension.
+
+Residual export
+---------------
+
+The two ``bw_alc_walker`` instances run the export in a third mode next to
+allocation and purge. Each reads its side's queue heads from ``bw_agg``, then walks
+the market queue, the through queue, the levels from the best price (buys down from
+2,047, sells up from 0) and, once every level head has been queued, the outside
+queue. It reads each order's next link, quantity and displayed quantity
+(``rsp_disp``) before the order's op is issued, and an order whose displayed
+quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the first
+with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
+in a purge, while the sell walker reads ahead until its op queue is full.
+
+After a trade the export starts only on the notice of the allocation's ``FENCE``,
+so every fill has committed and its level and bitmap writes have drained before the
+first read. Within the export a walker reads an order before the op that frees it,
+searches the bitmap only beyond the levels it has already found, and reads each
+level's head before any op of that level, so no read meets a write of its own job.
+Export ops enter the engine through the uncross input of the op arbiter, which
+gives record ops of other instruments at least one grant in four.
+
+With every port ready the walkers issue about one export op per cycle from queues
+and deep levels and one every 1.97 cycles with every order alone on its level (the
+``bw_alc`` unit test prints both, ``make test-unit-bw_alc``), so the export keeps
+up with egress, which takes one message every 2 cycles.
 
 The book engine
 ===============
@@ -429,7 +485,8 @@ queues (head, tail, count, total) and the in-band total. Engine port:
 ``eng_req_side``, ``eng_req_entry``; reads answer on ``eng_rsp_valid`` with
 ``eng_rsp_entry``. Scan port: ``scan_req_valid``, ``scan_req_instrument``, always
 accepted; exactly 2 cycles later ``scan_rsp_valid`` with ``scan_rsp_buy_entry`` and
-``scan_rsp_sell_entry``. Walker ports ``walk_buy_*`` and ``walk_sell_*``:
+``scan_rsp_sell_entry``, whose queue counts and totals and in-band totals the scan
+uses. Walker ports ``walk_buy_*`` and ``walk_sell_*``:
 ``req_valid``, ``req_ready``, ``req_instrument``, ``req_side``; then ``rsp_valid``,
 ``rsp_entry``. Output ``init_done``.
 
@@ -438,7 +495,7 @@ Order store walker ports, ``bw_ost``
 
 ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
 ``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
-``rsp_price``.
+``rsp_disp`` (displayed quantity), ``rsp_price``.
 
 Engine ports at ``bw_eng``
 --------------------------
@@ -483,6 +540,8 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 8
    * - Candidates
      - L
+   * - Beyond-band test, alongside the candidates
+     - 0
    * - Sum pipeline and decision
      - 10
    * - Slack
@@ -490,7 +549,9 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
-end, for L of 2, 450 and 650, so the decision itself comes earlier still.
+end, for L of 2, 450 and 650, so the decision itself comes earlier still. The
+``bw_unx`` unit test (``make test-unit-bw_unx``) holds each decision to L + 30
+cycles after the uncross notice, with beyond-band books among its cases.
 
 The engine keeps the level and totals entries of the order it last changed on each
 side in a cache, and queues its level and bitmap writes (four deep) so a commit never
@@ -548,8 +609,12 @@ at one report every 2.000 cycles (``make test-top``).
 Allocation bound
 ----------------
 
-An allocation ends with its ``DONE`` op within 25 cycles of the decision for one
-order a side, when the engine accepts an op at least every other cycle; this is
-proved at a small size (``make formal``). Beyond that it takes one fill op every
-2 cycles per order touched.
+An allocation ends with its ``FENCE`` op within 24 cycles of the decision for one
+order a side, when the engine accepts an op at least every other cycle and commits
+each fence two cycles after it is sent; this is proved at a small size
+(``make formal``). The export of the residual book and the ``DONE`` op follow, and
+the whole job ends within 60 cycles at two orders a side in the allocation proof's
+simulation (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op
+every 2 cycles per order touched, and one export op every 1 to 2 cycles per order left
+in the book.
 
