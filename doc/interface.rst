@@ -567,7 +567,8 @@ Book version
 ------------
 
 Each instrument counts the committed operations that change its book: accepted adds,
-cancels and modifies, fills, purge cancels and residual exports. The count is 0 after
+cancels and modifies, fills, purge cancels and residual exports (an iceberg's two
+messages count once). The count is 0 after
 reset, rises by one with each such operation, wraps at 2^32, and is never cleared
 otherwise. Indicative messages carry its low 16 bits as it stood when their scan
 started.
@@ -853,8 +854,8 @@ channel numbers its messages from 1 after reset, modulo 2^32.
 Byte 3 carries the order's side and type in acknowledgements of adds and modifies,
 rejects (bit 0 of the side byte and bit 0 of the type byte, as received), execution
 reports, purge cancels and residual orders, and is zero elsewhere. In a residual
-order, byte 3 bit 2 is set when the order is an iceberg (a second message follows the
-first), and byte 6 carries the order's session. In an indicative, bytes 6-7 carry the
+order, byte 3 bit 2 is set in both messages of an iceberg, and byte 6 carries the
+order's session. In an indicative, bytes 6-7 carry the
 low 16 bits of the book version at the scan's start. The imbalance side bit is clear
 when the surplus is zero. In a reject, bytes of the frame that were not
 received, or whose ``tkeep`` bit was low, read as zero. An acknowledgement of a

@@ -17,6 +17,10 @@ Failing checks and missed targets
 
    * - Item
      - Reason
+   * - Mutants M06 and M14 have no line
+     - Both were drawn in ``rtl/eng/bw_ost.v`` on commit statements that the modify
+       rework removed, so ``make mutants`` reports them as gone. By the table's rule
+       the two rows leave it and two new rows are drawn.
    * - Mutant M28 survives
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index
@@ -38,8 +42,9 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Modify
-     - Rejected with ``UNSUPPORTED``. The op code is reserved.
+   * - Modify at the top level
+     - The book engine runs ``MODIFY`` ops and its unit test checks them, but the
+       phase unit still rejects modify records, so no top-level test sends one yet.
    * - Random end
      - The per-instrument LFSR and draw-pending bit are kept in flops and reset, but
        never advanced. Ends are scheduled only, so the random-end target is not
@@ -76,13 +81,12 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Order store source size
-     - ``rtl/eng/bw_ost.v`` holds about 1,100 lines after five modules were split
-       from it, past the house limit of about 600 lines of logic.
-   * - Displayed quantity
-     - The order store writes each order's displayed quantity but no message or port
-       reads it in this release, so synthesis may drop that half of the quantity RAM
-       unless told to keep it.
+   * - Indicative scans and the engine's caches
+     - The engine writes back its cached level and totals entries only when a notice
+       op flushes them or no op is in the sequencer, so the level, bitmap and totals
+       tables may lag the committed book while records keep arriving. A scan that
+       must match one book version has to start in a cycle in which ``ver_settled``
+       is high.
 
 Verification gaps
 =================

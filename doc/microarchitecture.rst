@@ -243,7 +243,78 @@ notice in any cycle.
 A ``FILL`` lowers the order's remaining quantity, its level's quantity (or its
 queue's total) and the side's in-band total, and when the order is done it unlinks
 it, frees its handle and its order-ID entry, and removes its level and bitmap bit when
-the level empties. A ``PURGE`` does the same for the whole remaining quantity.
+the level empties. A partial fill also lowers the displayed quantity to the remaining
+quantity when it is larger. A ``PURGE`` does the same for the whole remaining
+quantity, and so does an ``EXPORT`` without ``BW_EXPORT_FIRST``.
+
+A ``MODIFY`` keeps the order's handle and order-ID entry. Its lookup runs ahead like
+a cancel's, and when its new place is in band it probes the new level as it issues,
+after writing back any cached entry of that price. It reads the order, rejects it with
+code 19 or 17 from the order's instrument, side and type, and decides whether the
+order keeps its place (same limit price, or a market order, and a quantity no higher
+than the remaining one). A kept place commits in one cycle: the quantities are
+rewritten and the level (from the probe) or queue total and the in-band total drop by
+the quantity given up. A move is checked against the probe for code 22 and then
+commits in two consecutive cycles. The first unlinks the order from its neighbours,
+takes it out of its level or queue and queues the bitmap clear of a level it empties.
+The second writes the order's new price, place, level location and quantities and
+appends it at the tail of its new level or queue, creating the level and queuing its
+bitmap set when needed. A move that returns to the level it left reuses that level,
+so the level is neither removed nor created. The store's walker ports are not ready
+in the second cycle, so a walker never reads an order half moved.
+
+An ``EXPORT`` reads the order by handle. With ``BW_EXPORT_FIRST`` it only sends the
+order's code 0 message. Without it, it sends code 1 when the order is an iceberg
+(displayed quantity non-zero and below the remaining quantity) and code 0 otherwise,
+and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
+phase epoch at commit and sends its message only when they are equal.
+
+Book version and phase epoch
+----------------------------
+
+``bw_ost`` counts, per instrument, a 16-bit book version (+1 at the commit of every
+accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and every
+``EXPORT`` that frees an order) and an 8-bit phase epoch (+1 at the commit of every
+``UNCROSS`` and ``STATE``). Both reset to 0 and wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``ver_instrument``
+     - in
+     - instrument to read
+   * - ``ver_version``, ``ver_epoch``
+     - out
+     - its version and epoch, one cycle after ``ver_instrument``, counting every op
+       committed up to and including that cycle
+   * - ``ver_settled``
+     - out
+     - one cycle after a cycle in which the level, bitmap and totals tables hold every
+       op committed before it and no book change commits; the version read in the
+       same cycle then matches the tables
+   * - ``ind_published``, ``ind_published_instrument``
+     - out
+     - an indicative message is handed to ``bw_egr`` in this cycle
+   * - ``ind_dropped``, ``ind_dropped_instrument``
+     - out
+     - an ``INDICATIVE`` whose epoch differs commits in this cycle, with no message
+   * - ``lvl_change_valid``, ``lvl_change_instrument``, ``lvl_change_side``,
+       ``lvl_change_tick``
+     - out
+     - a level write is accepted by ``bw_lvl`` in this cycle (create, update or
+       removal), one a cycle, in write order
+   * - ``lvl_change_found``, ``lvl_change_qty``
+     - out
+     - whether the level existed in the table before this write, and its aggregate
+       quantity then (0 when it did not)
+
+Commit is the cycle in which the sequencer writes the op's changes. Level and totals
+entries held in the engine's cache reach the tables when they are written back, so a
+level change notice carries the table's content before that write, which is the level
+as it stood before the first op whose change the write carries.
 
 Uncross sequence
 ----------------
@@ -303,6 +374,31 @@ The book engine
 that can reject an op completes before the op's first write, and ``bw_ost`` gives
 the storage units the semantics of ops run one at a time in commit order. Ops may
 overlap in the pipeline where they touch different state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_ost``
+     - sequencer: op states, checks, commit and the order store writes
+   * - ``bw_ost_front``
+     - op queue, next op and its order-ID lookup, order-ID port
+   * - ``bw_ost_cache``
+     - level and totals caches, probe result, level and totals ports, level change
+       notices
+   * - ``bw_ost_store``
+     - order RAMs and the store walker ports
+   * - ``bw_ost_free``
+     - handle free list
+   * - ``bw_ost_add``, ``bw_ost_remove``, ``bw_ost_queue``
+     - the entries an op places or removes
+   * - ``bw_ost_writes``
+     - queued level and bitmap writes
+   * - ``bw_ost_msg``, ``bw_ost_out``
+     - message image, message queue, commit notices, indicative outcomes
+   * - ``bw_ost_ver``
+     - book version and phase epoch
 
 The storage units share these rules:
 
@@ -438,7 +534,7 @@ Order store walker ports, ``bw_ost``
 
 ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
 ``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
-``rsp_price``.
+``rsp_disp`` (displayed quantity), ``rsp_price``.
 
 Engine ports at ``bw_eng``
 --------------------------
@@ -447,7 +543,8 @@ Engine ports at ``bw_eng``
 (``lvl_scan_req_valid``, ``bmp_walk_buy_rsp_tick``, ``ost_walk_sell_req_handle`` and
 so on). Its other ports are ``s_rec_*`` and ``s_unx_*`` (ops from ctl and alc),
 ``m_msg_*`` (messages to egr), ``commit_valid`` and ``commit_data``, ``init_done``,
-``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``.
+``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``, and the
+version, indicative and level change signals of the book engine section.
 
 Egress and registers
 ====================
@@ -496,14 +593,16 @@ The engine keeps the level and totals entries of the order it last changed on ea
 side in a cache, and queues its level and bitmap writes (four deep) so a commit never
 waits for a port a walker holds. Every op that sends a commit notice waits until both
 queues have drained, so the scan, the walkers after a fence, and phase control never
-see a book with writes still held. A fill that completes the only order of a level
-removes the level without reading it.
+see a book with writes still held. While no op is in the sequencer, dirty cache
+entries are written back, so the tables catch up with the committed book within a few
+idle cycles. A fill that completes the only order of a level removes the level without
+reading it.
 
 Port budget
 -----------
 
-Accesses per op on each single-port RAM, against one per cycle. An add or cancel
-must average 6 cycles or better, and a fill 2.
+Accesses per op on each single-port RAM, against one per cycle. A record op (add,
+cancel or modify) must average 6 cycles or better, and a fill 2.
 
 .. list-table::
    :header-rows: 1
@@ -511,34 +610,52 @@ must average 6 cycles or better, and a fill 2.
    * - RAM
      - Add
      - Cancel
+     - Modify
      - Fill
+     - Export
      - Scan step
    * - order-ID ways (each)
      - 1 read, at most 1 write
      - 1 read, 1 write
+     - 1 read
      - 1 write when done
+     - 1 write (0 for an iceberg's first)
      - 0
    * - order fields (each)
      - 1 or 2 writes
      - 1 read, up to 2 writes
+     - 1 read; kept place 1 quantity write; move up to 2 writes of each link RAM,
+       1 of the others
      - 1 read, 1 write, 1 neighbour write when done
+     - 1 read, up to 2 writes (0 for an iceberg's first)
      - 0
    * - level ways (each)
      - 1 read, 1 write
      - 1 read, 1 write
+     - 1 probe when the new place is in band, 1 read of the level left unless cached
+       or the same, 1 write for each level touched
      - 1 read, 1 write (0 reads when cached or when the order is alone on its
        level)
+     - as a fill
      - 1 read
    * - bitmap rows
      - 0 or 1 write (row cached)
+     - 0 or 1 write
+     - 0, 1 or 2 writes
      - 0 or 1 write
      - 0 or 1 write
      - 1 read per non-empty row
    * - queue and totals
      - 1 read, 1 write
      - 1 read, 1 write
+     - 1 read, 1 write
      - 0 (cached during an allocation)
+     - as a fill
      - 1 read per scan
+
+The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
+4.6 and modifies (half kept, half moved) at 5.0 cycles per op, and a third each of
+adds, cancels and modifies at 5.3 cycles per record op (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
