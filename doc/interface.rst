@@ -334,7 +334,9 @@ record that fails one is not checked further.
        both buckets and the stash are full
 
 Codes 1 to 4 are framing faults. Codes 12 and 13 are checked only for limit adds and
-modifies, and code 14 for every add and modify. A market order's price is ignored.
+modifies, and code 14 for every add and modify. A market order's price is ignored. An
+instrument that has not been configured since reset has no tier and a maximum price
+of 0, so every limit price fails code 12, and code 14 is not checked for it.
 Codes 17 to 22 are decided by the book before any change, so a rejected record
 leaves the book bit-identical. For a modify that leaves its level, the level it
 leaves still counts as live and its entry as used when code 22 is decided.
@@ -396,6 +398,11 @@ precedes those of records stamped at or after it.
 One draw is made for each scheduled end, also when many instruments reach theirs in
 one cycle. The end of an extension is not drawn: it is the end that fired plus
 ``EXT_DURATION``. A draw with an offset of 0 fires at once.
+
+A draw takes a few cycles. A record or command of the instrument that reaches the
+phase check while its draw is under way joins the instrument's hold list, as in the
+uncross phase, and is replayed right after the draw's state message. Such a record
+can therefore be rejected with ``HOLD_FULL``.
 
 The LFSR is a Galois register that shifts right: one step computes
 ``next = (LFSR >> 1) ^ (LFSR[0] ? 0x80200003 : 0)``, the polynomial
@@ -536,7 +543,9 @@ A modify changes a live order's limit price, quantity and displayed quantity. It
 cannot change the order's side or type (code 17). The record's price is placed as for
 an add, so a modify can move a limit order between any two places: from one in-band
 level to another, or into or out of the through and outside queues. Levels are created
-and removed, and bitmap bits set and cleared, exactly as an add and a cancel would.
+and removed, and bitmap bits set and cleared, exactly as an add and a cancel would. A
+modify that needs a new level places it in the level table before it removes the level
+it leaves, so the new level never takes the old one's entry.
 
 * A modify that keeps the limit price (any price, for a market order) and lowers the
   quantity keeps the order's place in its queue.
@@ -711,12 +720,15 @@ auction would give if the end fired now, found by the same rules on the same sca
 unit: the equilibrium's price (or the reference price), its volume, and its surplus
 as the imbalance quantity and side. A no-cross book gives the reference price, volume
 0 and the imbalance of the whole book (D minus S), and a breach beyond the band gives
-the beyond-band figures above.
+the beyond-band figures above. The imbalance always comes from the band: it is the
+surplus of the in-band candidate that the four steps choose, also when the book
+breaches beyond the band, and D minus S when no in-band candidate has a volume.
 
 An instrument in call or extension is due for a scan when its book version differs
 from the version at the start of its last finished scan, or it has not been scanned
 since it entered the phase, and ``time_of_day`` has reached its last publication time
-plus its ``IND_INTERVAL``. Due instruments are scanned one at a time in rotation, when
+plus its ``IND_INTERVAL`` (an instrument that has not published since reset counts
+its last publication time as 0). Due instruments are scanned one at a time in rotation, when
 no uncross is waiting for the scan unit. A finished scan publishes only when its price,
 volume, imbalance or flags differ from the instrument's last published figures, which
 are forgotten each time the instrument enters call or extension. The publication time
@@ -854,8 +866,8 @@ channel numbers its messages from 1 after reset, modulo 2^32.
 Byte 3 carries the order's side and type in acknowledgements of adds and modifies,
 rejects (bit 0 of the side byte and bit 0 of the type byte, as received), execution
 reports, purge cancels and residual orders, and is zero elsewhere. In a residual
-order, byte 3 bit 2 is set in both messages of an iceberg, and byte 6 carries the
-order's session. In an indicative, bytes 6-7 carry the
+order, byte 3 bit 2 is set in both messages of an iceberg (a second message follows the
+first), and byte 6 carries the order's session. In an indicative, bytes 6-7 carry the
 low 16 bits of the book version at the scan's start. The imbalance side bit is clear
 when the surplus is zero. In a reject, bytes of the frame that were not
 received, or whose ``tkeep`` bit was low, read as zero. An acknowledgement of a

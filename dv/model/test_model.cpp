@@ -68,6 +68,23 @@ struct Driver {
     send_bytes(b);
     return f.coid;
   }
+  void modify(int instrument, int session, uint64_t coid, int side, bool market, const char* price, uint32_t qty,
+              uint32_t disp = 0) {
+    RecordFields f;
+    f.kind = KIND_MODIFY;
+    f.session = session;
+    f.side = side;
+    f.otype = market ? 1 : 0;
+    f.instrument = instrument;
+    f.seq = seq[session]++;
+    f.coid = coid;
+    f.price = market ? 0 : px(price);
+    f.qty = qty;
+    f.disp = disp;
+    uint8_t b[kRecordBytes];
+    build_record(f, b);
+    send_bytes(b);
+  }
   void cancel(int instrument, int session, uint64_t coid) {
     RecordFields f;
     f.kind = KIND_CANCEL;
@@ -264,7 +281,10 @@ void test_no_cross() {
   check(msg_u32(m, 12) == 1024 && msg_u64(m, 16) == 0 && int64_t(msg_u64(m, 24)) == px("100.00"),
         "index 1024, volume 0, reference price");
   check(d.model.phase(0) == PH_HANDED_OFF, "handed off");
-  check(d.model.orders_live() == 2, "book kept");
+  int residual = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) ++residual;
+  check(residual == 2 && d.model.orders_live() == 0, "both orders exported and freed");
 }
 
 void test_market_only() {
@@ -283,7 +303,9 @@ void test_market_only() {
   for (auto& x : d.out)
     if (x[0] == MSG_EXEC) ++execs;
   check(execs == 2, "two execution reports");
-  check(d.model.orders_live() == 1, "the buy remainder rests");
+  const Msg* r = d.find(MSG_RESIDUAL);
+  check(r && msg_u32(*r, 12) == 40 && msg_u64(*r, 24) == 0 && (*r)[3] == 2, "the buy remainder of 40 is exported");
+  check(d.model.orders_live() == 0, "book empty after hand-off");
 }
 
 void test_plateau() {
@@ -351,7 +373,7 @@ void test_collar() {
     Msg m = run_auction(d, s.end);
     if (outside) {
       check(m[0] == MSG_EXTENSION && m[2] == 1 && msg_u32(m, 12) == 1, "one tick outside: extension, high side");
-      check(msg_u64(m, 16) == (1000u | (1035u << 16)), "collar widened to 1035");
+      check(msg_u64(m, 16) == (1000u | (1035u << 16) | (uint64_t(1031) << 32)), "collar widened to 1035, candidate 1031");
       check(d.model.phase(0) == PH_EXTENSION && d.model.end_time(0) == 150000, "extension ends 50,000 ns later");
       // Second auction is still outside 1035? No: 1031 is inside now and trades
       Msg second = run_auction(d, 150000);
@@ -556,6 +578,550 @@ void test_scoreboard_orders() {
   check(!d.model.match(bad[0], &why), "channel sequence gap refused");
 }
 
+void test_export() {
+  std::printf("export\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint32_t v0 = d.model.book_version(0);
+  uint64_t outside = d.add(0, 1, 0, false, "80.00", 3);      // buy below the band
+  uint64_t low = d.add(0, 2, 0, false, "99.00", 20, 5);      // iceberg, rests
+  uint64_t high = d.add(0, 3, 0, false, "100.00", 10);
+  uint64_t through = d.add(0, 4, 0, false, "111.00", 4);
+  uint64_t market = d.add(0, 5, 0, true, nullptr, 6);
+  uint64_t sell = d.add(0, 6, 1, false, "100.00", 12);
+  uint64_t sell_out = d.add(0, 7, 1, false, "120.00", 2);    // sell above the band
+  d.take();
+  check(d.model.book_version(0) == v0 + 7, "seven adds count seven versions");
+  Msg m = run_auction(d, s.end);
+  // Demand at 1024 is 6 + 4 + 10 = 20, supply 12: trade 12 at 100.00, market then through then 2 of 10
+  check(m[0] == MSG_AUCTION && msg_u64(m, 16) == 12 && msg_u32(m, 12) == 1024, "trade 12 at the reference");
+  std::vector<std::pair<uint64_t, int>> residual;
+  size_t last_exec = 0, first_res = 0, state_at = 0;
+  for (size_t i = 0; i < d.out.size(); ++i) {
+    const Msg& x = d.out[i];
+    if (x[0] == MSG_EXEC) last_exec = i;
+    if (x[0] == MSG_RESIDUAL) {
+      if (!first_res) first_res = i;
+      residual.push_back({msg_u64(x, 16), x[2]});
+      check(x[1] == kChanResidual, "residual channel");
+    }
+    if (x[0] == MSG_STATE && x[2] == PH_HANDED_OFF) state_at = i;
+  }
+  std::vector<std::pair<uint64_t, int>> want = {{high, 0}, {low, 0}, {low, 1}, {outside, 0}, {sell_out, 0}};
+  check(residual == want, "export order: buy levels from the best, iceberg's second message, outside, then sells");
+  check(first_res > last_exec && state_at > first_res, "export after the fills and before the state message");
+  for (auto& x : d.out) {
+    if (x[0] != MSG_RESIDUAL) continue;
+    uint64_t coid = msg_u64(x, 16);
+    if (coid == high) check(msg_u32(x, 12) == 8 && int64_t(msg_u64(x, 24)) == px("100.00") && x[3] == 0 && x[6] == 3,
+                            "partly filled order exports its remaining 8 at its price, session in byte 6");
+    if (coid == low && x[2] == 0)
+      check(msg_u32(x, 12) == 20 && x[3] == kResidualIceberg && int64_t(msg_u64(x, 24)) == px("99.00"),
+            "iceberg's first message: remaining quantity, price, iceberg bit");
+    if (coid == low && x[2] == 1)
+      check(msg_u32(x, 12) == 5 && msg_u64(x, 24) == 20 && x[3] == kResidualIceberg,
+            "iceberg's second message: displayed in the word, remaining in the tail");
+    if (coid == sell_out) check(x[3] == 1 && int64_t(msg_u64(x, 24)) == px("120.00"), "outside sell");
+    check(x[6] != 0 && x[7] == 0, "session in byte 6");
+  }
+  check(d.model.orders_live() == 0 && d.model.levels_live() == 0, "handed-off book is empty");
+  // 3 full fills, 1 partial on the buy side, 1 on the sell side, 4 freeing exports
+  check(d.model.book_version(0) == v0 + 7 + 4 + 4, "fills and freeing exports count, the first iceberg message does not");
+  (void)market;
+  (void)through;
+  (void)sell;
+  // A key is free again at once, but the handed-off instrument refuses it
+  d.out.clear();
+  d.next_coid = high;
+  d.add(0, 3, 0, false, "100.00", 1);
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_REJECT && msgs[0][2] == RSN_INSTR_STATE, "handed off: INSTR_STATE");
+  // Reopen: empty book, same band, the key takes again
+  InstrSetup again = s;
+  again.end = 300000;
+  again.ref_price = px("120.00");
+  for (auto& w : staging_writes(again)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(0, CMD_OPEN);
+  d.next_coid = high;
+  d.add(0, 3, 0, false, "100.00", 1);
+  msgs = d.take();
+  check(msgs.size() == 2 && msgs[0][0] == MSG_STATE && msgs[0][2] == PH_CALL && msgs[1][0] == MSG_ACK,
+        "reopened call accepts the freed key");
+  check(d.model.band_base(0) == 10000 - 1024, "band kept at the first reference");
+}
+
+void test_export_no_cross() {
+  std::printf("export_no_cross\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint64_t b = d.add(0, 1, 0, false, "99.00", 5);
+  uint64_t a = d.add(0, 2, 1, false, "101.00", 7);
+  d.add(0, 3, 1, false, "101.00", 9, 3);
+  d.take();
+  Msg m = run_auction(d, s.end);
+  check(m[0] == MSG_AUCTION && m[2] == 3, "no cross");
+  int res = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) ++res;
+  check(res == 4, "no cross exports every order, the iceberg twice");
+  // A held cancel is replayed after the export and refused
+  Driver h(small_params());
+  h.setup(0, s);
+  uint64_t c = h.add(0, 1, 0, false, "100.00", 5);
+  h.add(0, 2, 1, false, "100.00", 5);
+  h.take();
+  while (h.now < s.end) h.step(100);
+  h.cancel(0, 1, c);
+  auto msgs = h.take();
+  check(!msgs.empty() && msgs.back()[0] == MSG_REJECT && msgs.back()[2] == RSN_INSTR_STATE,
+        "cancel stamped at the end is held and refused after hand-off");
+  (void)a;
+  (void)b;
+}
+
+const Msg* last_of(const std::vector<Msg>& msgs, int type) {
+  const Msg* found = nullptr;
+  for (auto& m : msgs)
+    if (m[0] == type) found = &m;
+  return found;
+}
+
+std::vector<uint64_t> exec_order(const std::vector<Msg>& msgs, int side) {
+  std::vector<uint64_t> order;
+  for (auto& m : msgs)
+    if (m[0] == MSG_EXEC && (m[3] & 1) == side) order.push_back(msg_u64(m, 16));
+  return order;
+}
+
+void test_modify_place() {
+  std::printf("modify_place\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 200000;
+  d.setup(0, s);
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t b = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t c = d.add(0, 1, 0, false, "99.00", 10);
+  d.take();
+  uint32_t v = d.model.book_version(0);
+  d.modify(0, 1, a, 0, false, "99.00", 5);       // lower: keeps place
+  d.modify(0, 1, b, 0, false, "99.00", 10, 5);   // displayed only: keeps place
+  d.modify(0, 1, c, 0, false, "99.00", 15);      // higher: loses place (already last)
+  d.modify(0, 1, a, 0, false, "99.00", 20);      // higher: loses place, now behind c
+  auto msgs = d.take();
+  check(msgs.size() == 4, "four acknowledgements");
+  if (msgs.size() == 4) {
+    check(msgs[0][0] == MSG_ACK && msgs[0][2] == KIND_MODIFY && msg_u32(msgs[0], 24) == 5 && msgs[0][28] == 1,
+          "lower quantity: acknowledged with 5, kept bit set");
+    check(msgs[1][28] == 1 && msg_u32(msgs[1], 24) == 10, "displayed change only: kept bit set");
+    check(msgs[2][28] == 0 && msg_u32(msgs[2], 24) == 15, "higher quantity: kept bit clear");
+    check(msgs[3][28] == 0, "higher quantity again: kept bit clear");
+    check(msgs[0][3] == 0 && msgs[0][29] == 0, "side and type byte, bytes 29-31 zero");
+  }
+  check(d.model.book_version(0) == v + 4, "each accepted modify counts");
+  d.add(0, 2, 1, false, "99.00", 30);
+  run_auction(d, s.end);
+  check((exec_order(d.out, 0) == std::vector<uint64_t>{b, c, a}), "priority after the modifies: b, c, a");
+  const Msg* r = last_of(d.out, MSG_RESIDUAL);
+  check(r && msg_u64(*r, 16) == a && msg_u32(*r, 12) == 15, "a keeps 15 and is exported");
+}
+
+void test_modify_moves() {
+  std::printf("modify_moves\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 200000;
+  d.setup(0, s);
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t b = d.add(0, 1, 0, false, "99.50", 10);
+  d.take();
+  check(d.model.levels_live() == 2, "two levels");
+  d.modify(0, 1, a, 0, false, "99.75", 10);  // new level, the old one goes
+  d.take();
+  check(d.model.levels_live() == 2 && d.model.level_location(0, 0, 924) < 0 && d.model.level_location(0, 0, 999) >= 0,
+        "price change in band: level 999 created, 924 removed");
+  d.modify(0, 1, a, 0, false, "99.50", 10);  // joins b's level behind b
+  d.take();
+  check(d.model.levels_live() == 1, "joining an existing level removes the emptied one");
+  d.modify(0, 1, b, 0, false, "111.00", 10);  // through
+  d.take();
+  check(d.model.levels_live() == 1, "into the through queue");
+  d.modify(0, 1, b, 0, false, "80.00", 10);  // outside
+  d.take();
+  d.modify(0, 1, b, 0, false, "99.50", 10);  // back in band, behind a
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_ACK && msgs[0][28] == 0, "back in band, place lost");
+  uint64_t m = d.add(0, 2, 0, true, nullptr, 10);
+  d.modify(0, 2, m, 0, true, "55.55", 8);  // market: quantity only, price ignored
+  msgs = d.take();
+  check(msgs.size() == 2 && msgs[1][0] == MSG_ACK && msgs[1][28] == 1 && msgs[1][3] == 2, "market modify lower keeps");
+  d.add(0, 3, 1, false, "99.50", 100);
+  run_auction(d, s.end);
+  check((exec_order(d.out, 0) == std::vector<uint64_t>{m, a, b}), "market, then a, then b at 99.50");
+}
+
+void test_modify_rejects() {
+  std::printf("modify_rejects\n");
+  Params p = small_params();
+  Driver d(p);
+  InstrSetup s = default_setup(px("100.00"));
+  s.lot_size = 10;
+  d.setup(0, s);
+  d.setup(1, default_setup(px("100.00")));
+  uint64_t a = d.add(0, 1, 0, false, "99.00", 20);
+  d.take();
+  d.modify(0, 1, 999, 0, false, "99.00", 10);     // unknown
+  d.modify(1, 1, a, 0, false, "99.00", 10);       // another instrument
+  d.modify(0, 1, a, 1, false, "99.00", 10);       // side change
+  d.modify(0, 1, a, 0, true, nullptr, 10);        // type change
+  d.modify(0, 1, a, 0, false, "99.00", 0);        // zero quantity
+  d.modify(0, 1, a, 0, false, "99.005", 10);      // off tick
+  d.modify(0, 1, a, 0, false, "99.00", 15);       // lot size
+  d.modify(0, 1, a, 0, false, "99.00", 20, 5);    // displayed not a lot multiple
+  d.modify(0, 1, a, 0, false, "99.00", 20, 30);   // displayed above quantity
+  auto msgs = d.take();
+  std::vector<int> codes;
+  for (auto& m : msgs) codes.push_back(m[0] == MSG_REJECT ? m[2] : 0);
+  std::vector<int> want = {RSN_UNKNOWN_ID, RSN_UNKNOWN_ID, RSN_MODIFY_CHANGE, RSN_MODIFY_CHANGE, RSN_QUANTITY,
+                           RSN_OFF_TICK,   RSN_LOT_SIZE,   RSN_LOT_SIZE,      RSN_QUANTITY};
+  check(codes == want, "modify rejects 19, 19, 17, 17, 11, 13, 14, 14, 11");
+  check(d.model.book_version(0) == 1, "rejects leave the version");
+
+  // Level table full: 32 levels live, a lone order's move needs a new level
+  Driver f(p);
+  f.setup(0, default_setup(px("100.00")));
+  std::vector<uint64_t> ids;
+  for (int k = 0; k < p.num_levels; ++k) {
+    char price[16];
+    std::snprintf(price, sizeof price, "%d.%02d", 99 - (k + 9) / 10, (10 - (k + 9) % 10) % 10 * 10);
+    ids.push_back(f.add(0, 1, 0, false, price, 1));
+  }
+  f.take();
+  check(f.model.levels_live() == p.num_levels, "every level live");
+  std::string before = f.model.book_summary(0);
+  f.modify(0, 1, ids[0], 0, false, "99.05", 1);   // new level needed: refused although its own level would go
+  f.modify(0, 1, ids[0], 0, false, "98.90", 1);   // existing level: accepted
+  msgs = f.take();
+  check(msgs.size() == 2 && msgs[0][0] == MSG_REJECT && msgs[0][2] == RSN_LEVEL_TABLE_FULL,
+        "LEVEL_TABLE_FULL counts the level being left");
+  check(msgs.size() == 2 && msgs[1][0] == MSG_ACK, "a move to a live level needs no new one");
+  check(f.model.levels_live() == p.num_levels - 1, "the emptied level is removed");
+  (void)before;
+}
+
+void test_iceberg() {
+  std::printf("iceberg\n");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  uint64_t first = d.add(0, 1, 0, false, "100.00", 10);
+  uint64_t ice = d.add(0, 2, 0, false, "100.00", 50, 20);  // iceberg, marginal
+  uint64_t last = d.add(0, 3, 0, false, "100.00", 10);
+  d.add(0, 4, 1, false, "100.00", 45);
+  Msg m = run_auction(d, s.end);
+  check(msg_u64(m, 16) == 45, "volume 45: the iceberg counts at full size");
+  std::vector<Msg> res;
+  for (auto& x : d.out)
+    if (x[0] == MSG_RESIDUAL) res.push_back(x);
+  uint32_t ice_fill = 0;
+  for (auto& x : d.out)
+    if (x[0] == MSG_EXEC && msg_u64(x, 16) == ice) ice_fill = msg_u32(x, 12);
+  check(ice_fill == 35, "iceberg filled 35 in its queue position");
+  check(res.size() == 2 && msg_u64(res[0], 16) == ice && msg_u32(res[0], 12) == 15 && res[0][3] == 0,
+        "remaining 15 shows at most 15: no longer an iceberg, one message");
+  check(res.size() == 2 && msg_u64(res[1], 16) == last, "then the last order");
+  (void)first;
+  // A partial fill that leaves it an iceberg
+  Driver e(small_params());
+  e.setup(0, s);
+  uint64_t big = e.add(0, 2, 0, false, "100.00", 100, 20);
+  e.add(0, 4, 1, false, "100.00", 30);
+  run_auction(e, s.end);
+  res.clear();
+  for (auto& x : e.out)
+    if (x[0] == MSG_RESIDUAL) res.push_back(x);
+  check(res.size() == 2 && res[0][3] == kResidualIceberg && msg_u32(res[0], 12) == 70 && res[1][2] == 1 &&
+            msg_u32(res[1], 12) == 20 && msg_u32(res[1], 24) == 70,
+        "partly filled iceberg exports 70 remaining, 20 displayed");
+  (void)big;
+}
+
+InstrSetup beyond_setup() {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  s.ext_step = 10;
+  s.ext_max = 2;
+  s.ext_duration = 20000;
+  return s;
+}
+
+// Runs the end and both extensions; returns the three uncross messages
+std::vector<Msg> run_to_hand_off(Driver& d) {
+  std::vector<Msg> firsts;
+  firsts.push_back(run_auction(d, 100000));
+  firsts.push_back(run_auction(d, 120000));
+  firsts.push_back(run_auction(d, 140000));
+  return firsts;
+}
+
+void test_beyond_band() {
+  std::printf("beyond_band\n");
+  {
+    // Through buys of 10 at index 2053 and 50 at 2078 against a sell of 40 in band
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "110.29", 10);
+    d.add(0, 2, 0, false, "110.54", 50);
+    d.add(0, 3, 1, false, "100.00", 40);
+    auto f = run_to_hand_off(d);
+    check(f[0][0] == MSG_EXTENSION && f[0][2] == 3 && msg_u32(f[0], 12) == 1 &&
+              msg_u64(f[0], 16) == (0u | (2047u << 16) | (uint64_t(2047) << 32)) && msg_u64(f[0], 24) == 0,
+          "high breach: extension with the edge index, beyond flag, price 0");
+    check(f[1][0] == MSG_EXTENSION && msg_u32(f[1], 12) == 2, "second extension");
+    check(f[2][0] == MSG_AUCTION && f[2][2] == (4 | 8) && msg_u32(f[2], 12) == 2047 && msg_u64(f[2], 16) == 40 &&
+              msg_u64(f[2], 24) == 0,
+          "no trade after the last extension: index 2047, volume S = 40, price 0");
+    check(exec_order(d.out, 0).empty() && d.model.orders_live() == 0, "no fill, everything exported");
+  }
+  {
+    // Low edge: through sells reach the total demand
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 1, false, "89.00", 30);
+    d.add(0, 2, 0, false, "100.00", 25);
+    auto f = run_to_hand_off(d);
+    check(f[0][0] == MSG_EXTENSION && f[0][2] == 2 && msg_u64(f[0], 16) == (0u | (2047u << 16)),
+          "low breach: low side, beyond flag, candidate index 0");
+    check(f[2][0] == MSG_AUCTION && f[2][2] == (4 | 8) && msg_u32(f[2], 12) == 0 && msg_u64(f[2], 16) == 25,
+          "no trade at index 0 with volume D = 25");
+  }
+  {
+    // Breach with non-zero in-band volume: through buy 30 and in-band buy 5 against sells of 20 and 10
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 30);
+    d.add(0, 1, 0, false, "101.00", 5);
+    d.add(0, 2, 1, false, "100.00", 20);
+    d.add(0, 2, 1, false, "100.50", 10);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 3 && msg_u64(m, 24) == 0, "through 30 reaches S = 30: high breach");
+  }
+  {
+    // Zero surplus at the in-band winner: trades in band
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 40);
+    d.add(0, 2, 1, false, "100.50", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_AUCTION && m[2] == 0 && msg_u32(m, 12) == 1074 && msg_u64(m, 16) == 40,
+          "zero surplus: trade 40 at 100.50");
+  }
+  {
+    // Through buys with nothing on the other side: no cross
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    d.add(0, 1, 0, false, "120.00", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_AUCTION && m[2] == 3, "one-sided through orders do not cross");
+  }
+  for (int market = 0; market < 2; ++market) {
+    // Zero supply: market or through buys and a sell beyond the top edge
+    Driver d(small_params());
+    d.setup(0, beyond_setup());
+    if (market)
+      d.add(0, 1, 0, true, nullptr, 40);
+    else
+      d.add(0, 1, 0, false, "115.00", 40);
+    d.add(0, 2, 1, false, "112.00", 40);
+    Msg m = run_auction(d, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 3 && msg_u64(m, 16) >> 32 == 2047,
+          std::string("zero supply with ") + (market ? "market" : "through") + " buys: high breach");
+    Driver e(small_params());
+    e.setup(0, beyond_setup());
+    if (market)
+      e.add(0, 1, 1, true, nullptr, 40);
+    else
+      e.add(0, 1, 1, false, "85.00", 40);
+    e.add(0, 2, 0, false, "88.00", 40);
+    m = run_auction(e, 100000);
+    check(m[0] == MSG_EXTENSION && m[2] == 2 && msg_u64(m, 16) >> 32 == 0,
+          std::string("zero demand with ") + (market ? "market" : "through") + " sells: low breach");
+  }
+}
+
+void test_random_end() {
+  std::printf("random_end\n");
+  check(Model::lfsr_step(1) == 0x80200003u && Model::lfsr_step(0x80200003u) == 0xC0300002u, "LFSR steps from 1");
+  check(Model::draw_offset(0x80000000u, (uint64_t(1) << 40) - 1) == (uint64_t(1) << 39) - 1,
+        "full-width product for the largest window");
+  check(Model::draw_offset(1, 1000) == 0 && Model::draw_offset(0xFFFFFFFFu, 1000) == 999, "offsets stay in the window");
+  Driver d(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.model.reg_write(REG_RANDOM_WINDOW, 1000, 0xF);
+  d.model.reg_write(REG_RANDOM_SEED, 0x80000000u, 0xF);
+  d.command(0, CMD_CONFIGURE);
+  d.command(0, CMD_OPEN);
+  d.drain();
+  check(d.model.lfsr(0) == 0x80000000u && d.model.draw_armed(0), "CONFIGURE loads the seed");
+  uint64_t in_auction = 0, held = 0;
+  d.add(0, 1, 0, false, "100.00", 10);
+  d.add(0, 2, 1, false, "100.00", 10);
+  d.drain();
+  d.out.clear();
+  while (d.now < 100000) d.step(10);
+  in_auction = d.add(0, 1, 0, false, "100.00", 5);  // stamped after the scheduled end, below the drawn end
+  d.drain();
+  check(d.out.size() == 2 && d.out[0][0] == MSG_STATE && d.out[0][2] == PH_CALL && msg_u64(d.out[0], 16) == 100500,
+        "draw message with the drawn end 100,500 ahead of the later record");
+  check(d.model.lfsr(0) == 0x40000000u && d.model.end_time(0) == 100500, "LFSR stepped, end replaced");
+  while (d.now < 100499 - 8) d.step(1);
+  d.add(0, 3, 0, false, "100.00", 1);  // stamped 100,499: in the auction
+  d.add(0, 3, 0, false, "100.00", 1);  // stamped 100,507: held
+  held = d.next_coid - 1;
+  d.drain();
+  auto execs = exec_order(d.out, 0);
+  check(execs.size() == 1, "one buy fill of 10");
+  const Msg* held_msg = last_of(d.out, MSG_REJECT);
+  check(held_msg && msg_u64(*held_msg, 16) == held && (*held_msg)[2] == RSN_INSTR_STATE, "record at the drawn end held");
+  int residual = 0;
+  for (auto& x : d.out) residual += x[0] == MSG_RESIDUAL;
+  check(residual == 2, "the two records below the drawn end rest and are exported");
+  (void)in_auction;
+  // OPEN from handed off draws again with the stepped LFSR, and extension ends are not drawn
+  s.end = 300000;
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(0, CMD_OPEN);
+  d.drain();
+  d.out.clear();
+  while (d.now < 300000 + 260) d.step(10);
+  d.drain();
+  check(!d.out.empty() && d.out[0][0] == MSG_STATE && msg_u64(d.out[0], 16) == 300250, "second draw: 300,250");
+  InstrSetup c = default_setup(px("100.00"));
+  c.end = 400000;
+  c.collar_low = 1000;
+  c.collar_high = 1030;
+  c.ext_duration = 2000;
+  for (auto& w : staging_writes(c)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(1, CMD_CONFIGURE);
+  d.command(1, CMD_OPEN);
+  d.add(1, 1, 0, false, "100.50", 10);
+  d.add(1, 2, 1, false, "100.50", 10);
+  d.drain();
+  d.out.clear();
+  while (d.now < 400000 + 510) d.step(10);
+  d.drain();
+  const Msg* ext = d.find(MSG_EXTENSION);
+  check(d.out.size() >= 2 && d.out[0][0] == MSG_STATE && msg_u64(d.out[0], 16) == 400500, "instrument 1 draws 400,500");
+  check(ext != nullptr && d.model.end_time(1) == 402500, "extension end is the drawn end plus the duration");
+  d.out.clear();
+  while (d.now < 402510) d.step(10);
+  d.drain();
+  check(!d.out.empty() && d.out[0][0] == MSG_EXTENSION, "no draw message before the extension's end fires");
+}
+
+// Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
+std::vector<Msg> follow(Driver& d, uint32_t pick) {
+  std::vector<Msg> msgs;
+  Msg m;
+  bool first = true;
+  while (d.model.next_expected(&m, first ? pick : 0)) {
+    msgs.push_back(m);
+    first = false;
+  }
+  return msgs;
+}
+
+void close_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  d.setup(0, s);
+  d.add(0, 1, 0, false, "100.00", 10);
+  d.add(0, 2, 1, false, "100.00", 4);
+  d.drain();
+  d.out.clear();
+  while (d.now < 99600) d.step(10);
+}
+
+void test_commands_near_end() {
+  std::printf("commands_near_end\n");
+  // A CLOSE written 400 ns before the end: closing first, or the uncross first
+  Driver a(small_params());
+  close_scene(a);
+  a.command(0, CMD_CLOSE);
+  while (a.now < 100010) a.step(10);
+  auto before = follow(a, 0);
+  Driver b(small_params());
+  close_scene(b);
+  b.command(0, CMD_CLOSE);
+  while (b.now < 100010) b.step(10);
+  auto after = follow(b, 1);
+  check(!before.empty() && before[0][0] == MSG_STATE && before[0][2] == PH_CLOSING &&
+            !last_of(before, MSG_AUCTION) && last_of(before, MSG_PURGE),
+        "close applied before the end: closing, purges, closed, no uncross");
+  check(!after.empty() && after[0][0] == MSG_AUCTION && last_of(after, MSG_RESIDUAL) && !last_of(after, MSG_PURGE) &&
+            after.back()[0] == MSG_STATE && after.back()[2] == PH_CLOSED,
+        "close after the uncross: trade, export, closing and closed without purges");
+  check(b.model.free_commands_after() == 1, "the later outcome was followed");
+  // Another instrument's record behind the close shows the close was held
+  Driver r(small_params());
+  r.setup(1, default_setup(px("100.00")));
+  close_scene(r);
+  r.command(0, CMD_CLOSE);
+  uint64_t other = r.add(1, 5, 0, false, "99.00", 1);
+  while (r.now < 100010) r.step(10);
+  Msg first;
+  check(r.model.next_expected(&first, 1) && first[0] == MSG_ACK && msg_u64(first, 16) == other,
+        "a later record's acknowledgement is allowed once the end may have fired");
+  auto rest = follow(r, 0);
+  check(!rest.empty() && rest[0][0] == MSG_AUCTION && rest.back()[0] == MSG_STATE && rest.back()[2] == PH_CLOSED &&
+            !last_of(rest, MSG_PURGE),
+        "then the uncross, the export and the held close");
+  // Written 1,000 ns or more before the end: applied before it, fixed
+  Driver c(small_params());
+  close_scene(c);
+  while (c.now > 99000) break;
+  c.model.advance(98990, c.cycle);
+  Driver e(small_params());
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  e.setup(0, s);
+  while (e.now < 98990) e.step(10);
+  e.command(0, CMD_CLOSE);
+  while (e.now < 100010) e.step(10);
+  e.drain();
+  check(e.model.free_commands() == 0 && e.model.phase(0) == PH_CLOSED, "close 1,010 ns ahead is fixed before");
+  // An OPEN near the end: bad state before, reopen after the hand-off
+  Driver o(small_params());
+  close_scene(o);
+  InstrSetup next = default_setup(px("100.00"));
+  next.end = 500000;
+  for (auto& w : staging_writes(next)) o.model.reg_write(w.first, w.second, 0xF);
+  int id = o.command(0, CMD_OPEN);
+  while (o.now < 100010) o.step(10);
+  Msg m;
+  while (o.model.next_expected(&m) && !(m[0] == MSG_STATE && m[2] == PH_HANDED_OFF)) {
+  }
+  check(o.model.command_result(id) == CMDRES_BAD_STATE && o.model.pending() == 0,
+        "OPEN applied in call: bad state, and nothing more is owed after the hand-off");
+  Driver q(small_params());
+  close_scene(q);
+  for (auto& w : staging_writes(next)) q.model.reg_write(w.first, w.second, 0xF);
+  id = q.command(0, CMD_OPEN);
+  while (q.now < 100010) q.step(10);
+  std::vector<Msg> msgs;
+  while (q.model.next_expected(&m, 1)) msgs.push_back(m);
+  check(!msgs.empty() && msgs.back()[0] == MSG_STATE && msgs.back()[2] == PH_CALL && msg_u64(msgs.back(), 16) == 500000 &&
+            q.model.command_result(id) == CMDRES_OK && q.model.phase(0) == PH_CALL,
+        "OPEN after the hand-off reopens the call");
+}
+
 }  // namespace
 
 int main() {
@@ -572,6 +1138,15 @@ int main() {
       {"sessions_and_rejects", test_sessions_and_rejects},
       {"close_purge", test_close_purge},
       {"scoreboard_orders", test_scoreboard_orders},
+      {"export", test_export},
+      {"export_no_cross", test_export_no_cross},
+      {"modify_place", test_modify_place},
+      {"modify_moves", test_modify_moves},
+      {"modify_rejects", test_modify_rejects},
+      {"iceberg", test_iceberg},
+      {"beyond_band", test_beyond_band},
+      {"random_end", test_random_end},
+      {"commands_near_end", test_commands_near_end},
   };
   int passed = 0;
   int failed = 0;

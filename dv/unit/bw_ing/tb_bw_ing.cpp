@@ -12,10 +12,7 @@
 #include <vector>
 
 #include "Vbw_ing.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -272,6 +269,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vbw_ing>(ctx_.get());
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_ing>>(top_.get(), ctx_.get());
     tod_ = (rng_() & 0xFFFFFFFFFFull) << 20;
     model_.reset();
   }
@@ -280,11 +278,7 @@ class Bench {
   Model& model() { return model_; }
   uint64_t cycle() const { return cycle_; }
   Vbw_ing* top() { return top_.get(); }
-  void write_coverage() {
-#if VM_COVERAGE
-    ctx_->coveragep()->write("coverage.dat");
-#endif
-  }
+  VerilatedContext* context() { return ctx_.get(); }
 
   void set_max_quantity(uint32_t q) {
     model_.max_quantity = q;
@@ -405,8 +399,7 @@ class Bench {
     }
     if (!rst && t->quarantine_set) ++quarantine_pulses_;
 
-    t->clk = 1;
-    t->eval();
+    clock_->Rise();
     ++cycle_;
     if (last_now && !rst) ++frames_counted_;
     if (token_pending_stamp_) {
@@ -417,10 +410,11 @@ class Bench {
 
   // Run until every queued frame has given its token
   bool drain(uint64_t limit = kWatchdogCycles) {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(limit);
+    watchdog.Start(cycle_);
     while (!pending_.empty() || frame_cursor_ >= 0 || current_valid_ || !frame_beats_.empty() ||
            !expected_.empty()) {
-      if (cycle_ - start > limit) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: frames still pending");
         return false;
       }
@@ -511,6 +505,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<bw_tb::Clock<Vbw_ing>> clock_;
   std::unique_ptr<Vbw_ing> top_;
   Model model_;
   Knobs knobs_;
@@ -684,14 +679,10 @@ Frame faulty_frame(Source& src, int session, const std::vector<int>& faults, uin
 }
 
 struct Suite {
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   void record(const char* name, Bench& bench, bool ok) {
-    bool pass = ok && bench.errors() == 0;
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
+    tally.Record(name, ok && bench.errors() == 0);
     std::fflush(stdout);
-    if (pass) ++passed;
-    else ++failed;
     bench.clear_errors();
   }
 };
@@ -699,12 +690,9 @@ struct Suite {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
-  std::printf("bw_ing testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  bw_tb::Banner("bw_ing testbench", seed);
 
   // Check the reference CRC against the specification's example
   {
@@ -761,6 +749,87 @@ int main(int argc, char** argv) {
     bench.check_quarantine();
     std::string name = std::string("fault ") + fault_name(fault);
     suite.record(name.c_str(), bench, ok);
+  }
+
+  // Boundary values of every checked field, for each kind
+  {
+    std::printf("test field corners\n");
+    bench.reset(3);
+    src.reset();
+    const uint32_t max_q = 1000000000u;
+    bench.set_max_quantity(max_q);
+    auto rec = [&](int kind, int s, int side, int otype, int instr, uint32_t qty, uint32_t disp,
+                   const std::string& label) {
+      Record r = make_record(kind, s, side, otype, instr, src.next_seq[s]++, g(),
+                             static_cast<uint64_t>(-static_cast<int64_t>(1 + g() % 1000)), qty, disp);
+      Frame f = frame_of(r);
+      f.label = label;
+      bench.queue(f);
+    };
+    for (int kind : {kAdd, kModify}) {
+      std::string k = kind == kAdd ? "add " : "modify ";
+      rec(kind, 1, 0, 0, kNumInstruments - 1, max_q, max_q, k + "largest quantity and instrument");
+      rec(kind, 1, 1, 1, 0, max_q + 1, 0, k + "quantity one above the maximum");
+      rec(kind, 1, 0, 1, 0, 0xFFFFFFFFu, 0, k + "quantity all ones");
+      rec(kind, 1, 1, 0, 0, 0, 0, k + "quantity zero");
+      rec(kind, 1, 0, 0, 0, 1, 1, k + "quantity one, displayed one");
+      rec(kind, 1, 0, 0, 0, 1, 2, k + "displayed one above quantity");
+      rec(kind, 1, 0, 0, 0, 5, 0xFFFFFFFFu, k + "displayed all ones");
+      rec(kind, 1, 0, 0, kNumInstruments, 0, 0xFFFFFFFFu, k + "instrument and quantity both bad");
+      rec(kind, 1, 2, 0, kNumInstruments, 0, 0, k + "side, instrument and quantity bad");
+      rec(kind, 1, 0, 255, 0, 10, 0, k + "order type 255");
+      rec(kind, 1, 0, 0, 0xFFFF, 10, 0, k + "instrument 0xFFFF");
+    }
+    // Cancels ignore side, type and the quantities, and a resync also the instrument
+    rec(kCancel, 2, 7, 9, 3, 0, 0xFFFFFFFFu, "cancel with unchecked fields out of range");
+    rec(kCancel, 2, 0, 0, kNumInstruments, 0, 0, "cancel of an instrument out of range");
+    rec(kResync, 3, 200, 200, 0xFFFF, 0, 9, "resync with unchecked fields out of range");
+    // Sequence number at the top of its range, then wrapped to zero
+    {
+      Record r = make_record(kResync, 4, 0, 0, 0, 0xFFFFFFFEu, 0, 0, 0, 0);
+      Frame f = frame_of(r);
+      f.label = "resync to the top";
+      bench.queue(f);
+      src.next_seq[4] = 0xFFFFFFFFu;
+      rec(kAdd, 4, 0, 0, 0, 10, 0, "sequence 0xFFFFFFFF");
+      rec(kAdd, 4, 0, 0, 0, 10, 0, "sequence wrapped to 0");
+    }
+    // Frames one beat short and one beat long, and tkeep low in the last beat or byte 1 only
+    for (int variant = 0; variant < 5; ++variant) {
+      Record r = make_record(kAdd, 5, 0, 0, 1, src.next_seq[5], g(), 100, 10, 0);
+      Frame f = frame_of(r);
+      switch (variant) {
+        case 0:
+          f.beats.resize(7);
+          f.beats.back().last = true;
+          f.label = "seven beats";
+          break;
+        case 1:
+          f.beats.back().last = false;
+          f.beats.push_back({0, 0xFF, true, false});
+          f.label = "nine beats";
+          break;
+        case 2:
+          f.beats.back().keep = 0x7F;
+          f.label = "last beat tkeep 0x7F";
+          break;
+        case 3:
+          f.beats[0].keep = 0xFD;
+          f.label = "first beat without byte 1";
+          break;
+        default:
+          f.beats.resize(1);
+          f.beats[0].last = true;
+          f.beats[0].user = true;
+          f.beats[0].keep = 0x01;
+          f.label = "one byte with tuser";
+          break;
+      }
+      bench.queue(f);
+    }
+    bool ok = bench.drain();
+    bench.check_quarantine();
+    suite.record("field corners", bench, ok);
   }
 
   // Faults in combination, so the lowest code must win
@@ -1009,7 +1078,5 @@ int main(int argc, char** argv) {
   }
 
   bench.top()->final();
-  bench.write_coverage();
-  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
-  return suite.failed == 0 ? 0 : 1;
+  return suite.tally.Finish(bench.context());
 }
