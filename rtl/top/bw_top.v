@@ -249,6 +249,7 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
+  wire                       ver_settled;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
