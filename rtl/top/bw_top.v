@@ -205,6 +205,10 @@ module bw_top #(
   wire                       ost_walk_buy_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Not read until allocation's export walker takes it
+  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price;
 
   // Walker ports, sell side
@@ -239,14 +243,15 @@ module bw_top #(
   wire                       ost_walk_sell_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Not read until allocation's export walker takes it
+  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Engine outputs for allocation's export and the indicative unit, which do
-  // not read them yet
-  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
-  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
+  // Engine outputs for the indicative unit, which does not read them yet
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
   wire                       ver_settled;
@@ -445,6 +450,7 @@ module bw_top #(
       .ost_walk_buy_rsp_next_valid (ost_walk_buy_rsp_next_valid),
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
@@ -477,9 +483,8 @@ module bw_top #(
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
-      .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
-      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .ver_instrument              ({`BW_INSTR_W{1'b0}}),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
