@@ -576,7 +576,8 @@ Book version
 ------------
 
 Each instrument counts the committed operations that change its book: accepted adds,
-cancels and modifies, fills, purge cancels and residual exports. The count is 0 after
+cancels and modifies, fills, purge cancels and residual exports (an iceberg's two
+messages count once). The count is 0 after
 reset, rises by one with each such operation, wraps at 2^32, and is never cleared
 otherwise. Indicative messages carry its low 16 bits as it stood when their scan
 started.

@@ -246,12 +246,10 @@ module bw_top #(
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Engine outputs for allocation's export and the indicative unit, which do
-  // not read them yet
-  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
-  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
+  // Engine outputs for the indicative unit, which does not read them yet
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
+  wire                       ver_settled;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
@@ -482,8 +480,6 @@ module bw_top #(
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
-      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
-      .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ver_instrument              ({`BW_INSTR_W{1'b0}}),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
