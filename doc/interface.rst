@@ -400,9 +400,8 @@ one cycle. The end of an extension is not drawn: it is the end that fired plus
 ``EXT_DURATION``. A draw with an offset of 0 fires at once.
 
 A draw takes a few cycles. A record or command of the instrument that reaches the
-phase check while its draw is under way joins the instrument's hold list, as in the
-uncross phase, and is replayed right after the draw's state message. Such a record
-can therefore be rejected with ``HOLD_FULL``.
+phase check while its draw is under way waits for the draw's state message. It is not
+held, so it is never rejected with ``HOLD_FULL`` for the draw.
 
 The LFSR is a Galois register that shifts right: one step computes
 ``next = (LFSR >> 1) ^ (LFSR[0] ? 0x80200003 : 0)``, the polynomial

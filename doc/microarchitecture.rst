@@ -191,10 +191,15 @@ draw at once. When the select stage takes it, the execute stage steps the LFSR,
 clears the pending bit, sends ``STATE`` with the current phase, count and drawn end,
 and asks for a replay of the hold list.
 
-While the pending bit is set, the end comparators skip the instrument and every
-record or command of it goes to the hold list, so the draw's state message sits
-after the records stamped below the scheduled end and before every later one. An
-extension writes its end without a draw, because the undrawn bit is already clear.
+While the pending bit is set, the end comparators skip the instrument, and a new
+record or command of it waits at the execute stage instead of joining the hold list,
+which may be full. The waiting token compares its stamp with the end again every
+cycle, and the stage meanwhile publishes finished draws from the queue (so the draw
+it waits for cannot be stuck behind it). The draw's state message therefore sits
+after the records stamped below the scheduled end and before every later one. A
+held record replayed during a draw stops the replay, which resumes after the draw.
+An extension writes its end without a draw, because the undrawn bit is already
+clear.
 
 Engine ops
 ==========

@@ -50,6 +50,8 @@ module bw_ctl_checker #(
     input wire [ `BW_INSTR_W-1:0] exec_instr,
     input wire                    draw_start,
     input wire                    draw_finish,
+    input wire                    finish_pending,
+    input wire [ `BW_PHASE_W-1:0] finish_phase,
     input wire                    exec_pending,
     input wire                    draw_queue_push,
     input wire                    draw_queue_ready
@@ -162,7 +164,10 @@ module bw_ctl_checker #(
 
   a_draw_finish_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      draw_finish |-> exec_pending && op_phase == `BW_PHASE_CALL);
+      draw_finish |-> finish_pending && finish_phase == `BW_PHASE_CALL);
+
+  a_no_hold_in_draw :
+  assert property (@(posedge clk) disable iff (!rst_n) append_valid |-> !exec_pending);
 
   a_draw_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) draw_queue_push |-> draw_queue_ready);
@@ -213,7 +218,9 @@ bind bw_ctl bw_ctl_checker #(
     .replay_instr       (rp_instr_reg),
     .exec_instr         (b_instr_reg),
     .draw_start         (b_exec && d_draw),
-    .draw_finish        (b_exec && d_draw_done),
+    .draw_finish        (finish_valid),
+    .finish_pending     (draw_pending_reg[finish_index]),
+    .finish_phase       (phase_reg[finish_index]),
     .exec_pending       (b_pending),
     .draw_queue_push    (u_draw.add_valid_reg),
     .draw_queue_ready   (u_draw.done_push_ready)

@@ -232,6 +232,7 @@ module bw_ctl #(
   reg                                   d_fire;
   reg                                   d_draw;
   reg                                   d_draw_done;
+  reg                                   d_finish_queued;
   reg  [                `BW_TIME_W-1:0] d_aux;
 
   wire                                  b_exec;
@@ -242,6 +243,15 @@ module bw_ctl #(
   wire                                  b_held;
   wire                                  b_live;
   wire                                  b_pending;
+  wire                                  b_bound;
+  wire                                  b_waits;
+  wire [                `BW_TIME_W-1:0] b_stamp;
+  wire                                  b_stamp_hi_gt;
+  wire                                  b_stamp_hi_eq;
+  wire                                  b_stamp_lo_ge;
+  wire [               `BW_INSTR_W-1:0] finish_instr;
+  wire [                     IDX_W-1:0] finish_index;
+  wire                                  finish_valid;
   wire                                  b_ge_end;
   wire [                `BW_TIME_W-1:0] b_end;
   wire [                   COUNT_W-1:0] b_count;
@@ -371,7 +381,7 @@ module bw_ctl #(
   assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_is_cmd;
   assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
       b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
-  assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block;
+  assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block && !b_waits;
   assign rp_cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
 
   assign sel_done = a_go && done_cand_valid_reg;
@@ -456,6 +466,10 @@ module bw_ctl #(
         b_hi_gt_reg     <= sel_rp ? rp_hi_gt : in_hi_gt;
         b_hi_eq_reg     <= sel_rp ? rp_hi_eq : in_hi_eq;
         b_lo_ge_reg     <= sel_rp ? rp_lo_ge : in_lo_ge;
+      end else if (b_waits) begin
+        b_hi_gt_reg <= b_stamp_hi_gt;
+        b_hi_eq_reg <= b_stamp_hi_eq;
+        b_lo_ge_reg <= b_stamp_lo_ge;
       end
       if (sel_rp) favor_replay_reg <= 1'b0;
       else if (sel_in) favor_replay_reg <= 1'b1;
@@ -463,43 +477,59 @@ module bw_ctl #(
   end
 
   // Decide what the event does
-  assign b_phase  = phase_reg[b_index];
-  assign b_held   = held[b_index];
-  assign b_live   = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
+  assign b_phase = phase_reg[b_index];
+  assign b_held = held[b_index];
+  assign b_live = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
   assign b_pending = draw_pending_reg[b_index];
-  assign b_lfsr   = lfsr_reg[b_index];
+  assign b_lfsr = lfsr_reg[b_index];
   assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
-  assign b_end    = end_reg[b_index];
-  assign b_count  = count_reg[b_index];
-  assign b_exec   = b_valid_reg && out_ready;
-  assign b_free   = !b_valid_reg || (b_exec && !d_retain);
+  assign b_end = end_reg[b_index];
+  assign b_count = count_reg[b_index];
+  assign b_exec = b_valid_reg && out_ready;
+  assign b_free = !b_valid_reg || (b_exec && !d_retain);
+
+  // A new record or command of an instrument whose draw is under way waits here, comparing its
+  // stamp with the end each cycle, so it sees the drawn end once the draw is published. It must
+  // not go to the hold list, which may be full.
+  assign b_bound = b_is_cmd || (b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_book_kind);
+  assign b_waits = b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg && b_bound && b_pending;
+  assign b_stamp = b_token_reg[`BW_TOK_STAMP];
+  assign b_stamp_hi_gt = b_stamp[`BW_TIME_W-1:HALF_W] > b_end[`BW_TIME_W-1:HALF_W];
+  assign b_stamp_hi_eq = b_stamp[`BW_TIME_W-1:HALF_W] == b_end[`BW_TIME_W-1:HALF_W];
+  assign b_stamp_lo_ge = b_stamp[HALF_W-1:0] >= b_end[HALF_W-1:0];
+
+  // Publish finished draws as events of their own, or from the queue while a token waits
+  assign finish_valid = b_exec && (d_draw_done || d_finish_queued);
+  assign finish_instr = d_finish_queued ? draw_done_instr : b_instr_reg;
+  assign finish_index = finish_instr[IDX_W-1:0];
 
   always @(*) begin
-    d_op_push     = 1'b0;
-    d_op          = {`BW_OP_W{1'b0}};
-    d_phase_we    = 1'b0;
-    d_phase       = b_phase;
-    d_end_we      = 1'b0;
-    d_count_clear = 1'b0;
-    d_collar_we   = 1'b0;
-    d_collar_lo   = cfg_collar_lo;
-    d_collar_hi   = cfg_collar_hi;
-    d_configured  = 1'b0;
-    d_ext_we      = 1'b0;
-    d_ref_we      = 1'b0;
-    d_replay_req  = 1'b0;
-    d_stamp_pop   = 1'b0;
-    d_cmd_done    = 1'b0;
-    d_cmd_result  = `BW_CMDRES_OK;
-    d_append      = 1'b0;
-    d_overflow    = 1'b0;
-    d_pop         = 1'b0;
-    d_stop        = 1'b0;
-    d_retain      = 1'b0;
-    d_fire        = 1'b0;
-    d_draw        = 1'b0;
-    d_draw_done   = 1'b0;
-    d_aux         = {`BW_TIME_W{1'b0}};
+    d_op_push       = 1'b0;
+    d_op            = {`BW_OP_W{1'b0}};
+    d_phase_we      = 1'b0;
+    d_phase         = b_phase;
+    d_end_we        = 1'b0;
+    d_count_clear   = 1'b0;
+    d_collar_we     = 1'b0;
+    d_collar_lo     = cfg_collar_lo;
+    d_collar_hi     = cfg_collar_hi;
+    d_configured    = 1'b0;
+    d_ext_we        = 1'b0;
+    d_ref_we        = 1'b0;
+    d_replay_req    = 1'b0;
+    d_stamp_pop     = 1'b0;
+    d_cmd_done      = 1'b0;
+    d_cmd_result    = `BW_CMDRES_OK;
+    d_append        = 1'b0;
+    d_overflow      = 1'b0;
+    d_pop           = 1'b0;
+    d_stop          = 1'b0;
+    d_retain        = 1'b0;
+    d_fire          = 1'b0;
+    d_draw          = 1'b0;
+    d_draw_done     = 1'b0;
+    d_finish_queued = 1'b0;
+    d_aux           = {`BW_TIME_W{1'b0}};
 
     if (b_valid_reg)
       case (b_kind_reg)
@@ -508,12 +538,12 @@ module bw_ctl #(
           if (b_live && !b_held && !b_pending) d_fire = 1'b1;
         end
 
-        // Publish a drawn end and let the records held behind the draw follow it
+        // Publish a drawn end
         EV_DRAW: begin
-          d_draw_done  = 1'b1;
-          d_replay_req = b_held;
-          d_op_push    = 1'b1;
-          d_op         = state_op(b_instr_reg, b_phase, b_count, b_end);
+          d_draw_done = 1'b1;
+          d_op_push = 1'b1;
+          d_op = state_op(finish_instr, phase_reg[finish_index], count_reg[finish_index],
+                          end_reg[finish_index]);
         end
 
         // Finish an uncross or a purge
@@ -540,7 +570,19 @@ module bw_ctl #(
 
         // Records and commands
         default: begin
-          if (!b_is_cmd) begin
+          if (b_waits) begin
+            d_retain = 1'b1;
+            if (draw_done_valid) begin
+              d_finish_queued = 1'b1;
+              d_op_push = 1'b1;
+              d_op = state_op(
+                finish_instr,
+                phase_reg[finish_index],
+                count_reg[finish_index],
+                end_reg[finish_index]
+              );
+            end
+          end else if (!b_is_cmd) begin
             d_stamp_pop = !b_replay_reg;
             if (b_token_reg[`BW_TOK_REASON] != `BW_RSN_NONE) begin
               d_op_push = 1'b1;
@@ -676,6 +718,7 @@ module bw_ctl #(
   generate
     for (g = 0; g < NUM_INSTRUMENTS; g = g + 1) begin : g_instr
       wire exec_here = b_exec && b_instr_reg == g;
+      wire finish_here = finish_valid && finish_instr == g;
       wire notice_here = notice_done && notice_instr == g;
       wire extend_here = notice_here && notice_kind == DONE_EXTEND;
 
@@ -720,7 +763,7 @@ module bw_ctl #(
           // Load the LFSR at a configure and step it once per draw
           if (exec_here && d_configured)
             lfsr_reg[g] <= (cfg_random_seed == {LFSR_W{1'b0}}) ? LFSR_RESET : cfg_random_seed;
-          else if (exec_here && d_draw_done)
+          else if (finish_here)
             lfsr_reg[g] <= (lfsr_reg[g] >> 1) ^ (lfsr_reg[g][0] ? LFSR_MASK : {LFSR_W{1'b0}});
 
           // Draw once for each scheduled end of an instrument with a random window
@@ -728,7 +771,7 @@ module bw_ctl #(
           else if (exec_here && d_draw) undrawn_reg[g] <= 1'b0;
 
           if (exec_here && d_draw) draw_pending_reg[g] <= 1'b1;
-          else if (exec_here && d_draw_done) draw_pending_reg[g] <= 1'b0;
+          else if (finish_here) draw_pending_reg[g] <= 1'b0;
 
           if (notice_here) begin
             done_pending_reg[g] <= 1'b1;
@@ -737,7 +780,7 @@ module bw_ctl #(
             done_pending_reg[g] <= 1'b0;
           end
 
-          if (exec_here && d_replay_req) replay_req_reg[g] <= 1'b1;
+          if ((exec_here && d_replay_req) || (finish_here && held[g])) replay_req_reg[g] <= 1'b1;
           else if (!rp_active_reg && rp_pick_valid && rp_pick_instr == g) replay_req_reg[g] <= 1'b0;
         end
       end
@@ -883,7 +926,7 @@ module bw_ctl #(
       .end_instr   (draw_end_instr),
       .end_value   (draw_end_value),
       .done_valid  (draw_done_valid),
-      .done_ready  (sel_draw),
+      .done_ready  (sel_draw || (b_exec && d_finish_queued)),
       .done_instr  (draw_done_instr)
   );
 

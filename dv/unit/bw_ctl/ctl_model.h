@@ -366,7 +366,8 @@ struct Model {
     }
     if (!t.is_cmd) s.fire_unseen = false;
     if (t.is_cmd && race_window > 0 && !s.racing) {
-      if (!s.list.empty() || s.phase == PH_UNCROSS) cmd_after++;
+      // A command that finds the end passed counts as applied after it
+      if (!s.list.empty() || !live(t.instr)) cmd_after++;
       else cmd_before++;
     }
     if (s.racing) {

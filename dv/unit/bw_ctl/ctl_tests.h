@@ -637,6 +637,51 @@ static void cancel_at_drawn_end(Bench& b) {
   std::printf("  records sent from 3 cycles before to 5 cycles after each drawn end\n");
 }
 
+// Records that meet draws wait for them and never take a slot of a full hold queue
+static void draws_with_full_queue(Bench& b) {
+  uint64_t end = b.tod + 300;
+  Config c = config_ending(end);
+  c.ext_duration = 1000000;
+  b.open_all({127}, c);
+  b.withhold[127] = true;
+  b.planned[127].push_back(Outcome{true, true});
+  wait_uncross(b, 127);
+  for (int k = 0; k < HOLD_DEPTH; k++) {
+    b.send_record(127, K_ADD);
+    b.step();
+  }
+  b.drain();
+  b.check_hold(HOLD_DEPTH, HOLD_DEPTH, 0);
+
+  const int count = 24;
+  for (int i = 0; i < count; i++) {
+    b.set_config(config_random(0, 400, 0x9E3779B9u * (i + 1)));
+    b.send_command(i, CMD_CONFIGURE);
+    b.drain();
+  }
+  uint64_t end2 = b.tod + 2000;
+  b.set_config(config_random(end2, 400, 0));
+  for (int i = 0; i < count; i++) b.send_command(i, CMD_OPEN);
+  b.drain();
+  // Keep the uncrosses open while records arrive, so none meets a hand-off
+  for (int i = 0; i < count; i++) b.withhold[i] = true;
+  b.run_until([&] { return b.tod + 4 >= end2; }, 5000, "scheduled end");
+  for (int k = 0; k < 160; k++) {
+    b.send_record(k % count, k % 5 == 0 ? K_CANCEL : k % 5 == 1 ? K_MODIFY : K_ADD);
+    b.step();
+  }
+  b.drain();
+  int draws = 0;
+  for (int i = 0; i < count; i++) draws += b.model.inst[i].draws;
+  std::printf("  %d draws with the hold queue full, %d records rejected for a full queue after an uncross\n", draws,
+              b.model.overflows);
+  if (draws != count) b.error("%d draws for %d scheduled ends", draws, count);
+  b.check_hold(HOLD_DEPTH, HOLD_DEPTH, b.model.overflows);
+  for (int i = 0; i < count; i++) b.release(i);
+  b.release(127);
+  b.drain();
+}
+
 // Commands written in the cycles around an end are applied before it or held to the replay
 static void commands_meet_end(Bench& b, bool random) {
   const int cmds[3] = {CMD_CLOSE, CMD_OPEN, CMD_CONFIGURE};
@@ -740,6 +785,7 @@ static std::vector<TestCase> test_cases() {
       {"random_ends_one_cycle", random_ends_one_cycle},
       {"records_around_draw", records_around_draw},
       {"cancel_at_drawn_end", cancel_at_drawn_end},
+      {"draws_with_full_hold_queue", draws_with_full_queue},
       {"commands_meet_end", [](Bench& b) { commands_meet_end(b, false); }},
       {"commands_meet_draw", [](Bench& b) { commands_meet_end(b, true); }},
       {"indicative_settings_and_open_flags", indicative_settings},
