@@ -80,6 +80,9 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
+   * - Phase control source size
+     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
+       split from it, just past the house limit of about 600.
    * - Order store source size
      - ``rtl/eng/bw_ost.v`` holds about 1,100 lines after five modules were split
        from it, past the house limit of about 600 lines of logic.
