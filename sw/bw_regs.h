@@ -209,6 +209,24 @@
 #define BW_AUCTION_NO_TRADE (1u << 2)
 #define BW_AUCTION_BEYOND (1u << 3)
 
+/* Extension notice code bits */
+#define BW_EXTENSION_HIGH_SIDE (1u << 0)
+#define BW_EXTENSION_BEYOND (1u << 1)
+
+/* Indicative flags */
+#define BW_INDICATIVE_NO_CROSS (1u << 0)
+#define BW_INDICATIVE_REF_PRICE (1u << 1)
+#define BW_INDICATIVE_SELL (1u << 2)
+#define BW_INDICATIVE_BEYOND (1u << 3)
+
+/* Residual order codes and the iceberg bit of byte 3 */
+#define BW_RESIDUAL_ORDER 0u
+#define BW_RESIDUAL_DISPLAY 1u
+#define BW_RESIDUAL_ICEBERG (1u << 2)
+
+/* Acknowledgement of a modify that kept its place: bit 0 of byte 28 */
+#define BW_ACK_KEPT_PLACE 0x1u
+
 /* Random end LFSR: Galois, shifting right */
 #define BW_LFSR_MASK 0x80200003u
 #define BW_LFSR_RESET 1u
