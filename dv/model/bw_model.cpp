@@ -155,7 +155,6 @@ void Model::reset() {
   free_commands_after_ = 0;
   last_command_ = -1;
   ind_.reset();
-  ind_version_.assign(size_t(params_.num_instruments), 0);
 }
 
 void Model::advance(uint64_t now, uint64_t cycle) {
@@ -376,7 +375,6 @@ int Model::add_order(const Entry& e, int place, int index) {
   o.qty = e.qty;
   o.disp = e.disp;
   ++orders_live_;
-  bump_version(e.instrument);
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
@@ -424,7 +422,6 @@ void Model::remove_order(int handle) {
       break;
     }
   }
-  bump_version(o.instrument);
   oid_erase(handle);
   o.live = false;
   --orders_live_;
@@ -441,7 +438,6 @@ void Model::reduce_order(int handle, uint32_t qty) {
   o.qty -= qty;
   // A partly filled iceberg shows at most what remains
   if (o.disp > o.qty) o.disp = o.qty;
-  bump_version(o.instrument);
 }
 
 void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
@@ -507,7 +503,6 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     }
   }
   update_stash_irq();
-  bump_version(o.instrument);
 }
 
 // ---------------------------------------------------------------------------
@@ -1312,6 +1307,27 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = o.msg;
       out.push_back(c);
     }
+
+    // A later record of another instrument shows that a command near an end was held
+    bool free_ahead = false;
+    if (e.free_cmd && !instruments_[e.instrument].draw_armed && end_reached(e.instrument, &free_ahead) &&
+        free_ahead) {
+      for (size_t j = head_ + 1; j < entries_.size(); ++j) {
+        Entry& next = entries_[j];
+        if (next.state != ENTRY_WAITING) continue;
+        if ((next.has_instrument || next.is_cmd) && next.instrument == e.instrument) break;
+        Outcome later = evaluate(next, false);
+        if (!later.holdable && !later.silent && !later.blocked) {
+          Candidate c;
+          c.source = 8;
+          c.entry = next.id;
+          c.instrument = e.instrument;
+          c.msg = later.msg;
+          out.push_back(c);
+        }
+        break;
+      }
+    }
   }
   for (int id : window_) {
     const Entry& e = entries_[id];
@@ -1509,6 +1525,23 @@ void Model::apply(const Candidate& c) {
         ++draws_matched_;
       } else {
         uncrosses_[ins.uncross].started = true;
+      }
+      break;
+    }
+    case 8: {
+      // The end fired first: start its uncross, hold the command, then take the record
+      fire(c.instrument);
+      Entry& cmd = entries_[head_];
+      cmd.free_cmd = false;
+      ++free_commands_after_;
+      walk();
+      Entry& e = entries_[c.entry];
+      if (size_t(c.entry) == head_) {
+        evaluate(e, true);
+        resolve(e);
+        for (int id : window_) entries_[id].state = ENTRY_HELD;
+        window_.clear();
+        ++head_;
       }
       break;
     }
@@ -1901,6 +1934,41 @@ bool Model::self_check(std::string* error) const {
   if (levels != levels_live_) text << "live level count mismatch\n";
   *error = text.str();
   return error->empty();
+}
+
+// ---------------------------------------------------------------------------
+// Book contents by table entry
+
+std::vector<Model::LevelView> Model::level_views(int instrument) const {
+  std::vector<LevelView> out;
+  for (int s = 0; s < 2; ++s) {
+    for (auto& kv : instruments_[instrument].side[s].levels) {
+      LevelView v;
+      v.side = s;
+      v.index = kv.first;
+      v.location = kv.second.loc;
+      v.qty = kv.second.qty;
+      v.count = int(kv.second.queue.size());
+      out.push_back(v);
+    }
+  }
+  return out;
+}
+
+Model::SideView Model::side_view(int instrument, int side) const {
+  const BookSide& bs = instruments_[instrument].side[side];
+  auto queue = [&](const std::deque<int>& q) {
+    QueueView v;
+    v.count = int(q.size());
+    for (int h : q) v.total += orders_[h].qty;
+    return v;
+  };
+  SideView v;
+  v.market = queue(bs.market);
+  v.through = queue(bs.through);
+  v.outside = queue(bs.outside);
+  for (auto& kv : bs.levels) v.in_band += kv.second.qty;
+  return v;
 }
 
 }  // namespace bw

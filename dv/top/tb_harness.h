@@ -110,6 +110,8 @@ class Harness {
 
   // Commands
   void wait_command_idle();
+  // Let the next commands be written close to their instrument's end
+  void allow_near_end(bool allow) { near_end_ok_ = allow; }
   int command(int instrument, int code, bool wait_done = true);
   void stage(const bw::InstrSetup& setup);
   void configure_open(int instrument, const bw::InstrSetup& setup);
@@ -141,6 +143,7 @@ class Harness {
   uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
 
   uint64_t cycle() const { return cycle_; }
+  bool irq() const { return io_.irq != 0; }
   uint64_t now() const { return io_.time_of_day; }
   void set_tod_step(uint64_t step) { tod_step_ = step; }
   uint64_t tod_step() const { return tod_step_; }
@@ -162,6 +165,9 @@ class Harness {
   uint64_t egress_stall_cycles = 0;
   uint64_t ingress_gap_cycles = 0;
   std::string cover_summary() const;
+
+  // Observer of each message once the model has taken it
+  std::function<void(const bw::Msg&)> on_message;
 
  private:
   void drive_ingress();
@@ -212,6 +218,7 @@ class Harness {
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
 
+  bool near_end_ok_ = false;
   uint64_t last_progress_ = 0;
   uint32_t seq_[bw::kSessions];
   uint64_t coid_counter_ = 0;
@@ -225,6 +232,7 @@ class Harness {
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();
 std::map<std::string, TestFn>& ind_test_registry();
+void add_end_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

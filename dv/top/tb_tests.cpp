@@ -802,6 +802,7 @@ std::map<std::string, TestFn>& test_registry() {
   if (!merged) {
     merged = true;
     for (auto& entry : ind_test_registry()) registry.insert(entry);
+    add_end_tests(registry);
   }
   return registry;
 }
