@@ -44,10 +44,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Modify
-     - Phase control sends every modify that passes its checks to the engine as a
-       ``MODIFY`` op, but the engine does not apply the op yet and sends no message
-       for it.
    * - Indicative publication
      - Not built (DR-05, DR-15). The rule it must follow is in the interface
        specification.
