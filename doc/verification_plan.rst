@@ -390,6 +390,14 @@ Requirement corner cases and features
        ahead (either outcome), a close and an open after the end (export then closed
        without a purge, reopen), an open and a close after an extension notice (bad
        state, purge)
+   * - Random traffic over modify, icebergs, breaches and random ends
+     - ``mechanisms``
+     - 20,000 records over eight instruments, four in ten of them modifies of live
+       orders (same or new price, lower, equal or higher quantity, new display, a
+       few side changes and zero quantities), icebergs, through and outside orders,
+       calls that drift out of the collar or thin one side so that the book breaches
+       beyond the band, random ends on half the instruments, reopen after every
+       hand-off, egress backpressure; every message is checked against the model
    * - Residual export after each outcome
      - ``export_outcomes``
      - Trade with a residual on both sides, no cross, and no trade after the last
