@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <set>
 
@@ -148,7 +149,7 @@ void test_ind_figures(Harness& h) {
   h.set_egress(EGRESS_READY);
   const int64_t ref = 100 * bw::kPriceScale;
   auto price = [&](int index) { return ref + int64_t(index - bw::kRefIndex) * kTick; };
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < 9; ++i) {
     bw::InstrSetup s = bw::default_setup(ref);
     if (i == 7) {
       s.collar_low = 1000;
@@ -157,7 +158,7 @@ void test_ind_figures(Harness& h) {
     open_with_interval(h, i, kFarEnd, 0, s);
   }
   settle(h, 4000);
-  for (int i = 0; i < 8; ++i)
+  for (int i = 0; i < 9; ++i)
     expect_figures(h, i, figures(ref, 0, 0, bw::IND_NO_CROSS | bw::IND_REFERENCE), "empty book at open");
 
   // Plateau whose surplus changes sign: 1030 (+50) against 1040 (-50)
@@ -187,6 +188,8 @@ void test_ind_figures(Harness& h) {
   // Through orders count on every in-band price
   h.send_record(add_order(h, 6, 1, 0, ref + 1500 * kTick, 15));
   h.send_record(add_order(h, 6, 2, 1, price(1020), 10));
+  h.send_record(add_order(h, 8, 1, 0, 0, 10, true));
+  h.send_record(add_order(h, 8, 2, 1, ref + 1500 * kTick, 5));
   // Equilibrium one tick above the collar: the figures ignore the collar
   h.send_record(add_order(h, 7, 1, 0, price(1031), 10));
   h.send_record(add_order(h, 7, 2, 1, price(1031), 10));
@@ -198,7 +201,10 @@ void test_ind_figures(Harness& h) {
   expect_figures(h, 3, figures(ref, 40, 10, bw::IND_REFERENCE), "market orders only");
   expect_figures(h, 4, figures(ref, 0, 20, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, buy imbalance");
   expect_figures(h, 5, figures(ref, 0, -15, bw::IND_NO_CROSS | bw::IND_REFERENCE), "no cross, sell imbalance");
-  expect_figures(h, 6, figures(price(1020), 10, 5, 0), "through buy against an in-band sell");
+  // The through buys cover the whole supply with a buy surplus left: a breach beyond the band
+  expect_figures(h, 6, figures(0, 10, 5, bw::IND_BEYOND), "through buy covering the supply");
+  // No supply, a market buy and a sell above the band: a breach with no in-band volume
+  expect_figures(h, 8, figures(0, 0, 10, bw::IND_BEYOND), "market buy against an outside sell");
   expect_figures(h, 7, figures(price(1031), 10, 0, 0), "one tick outside the collar");
   report_checker(h);
   h.check_registers();
@@ -362,13 +368,21 @@ void test_ind_abandon(Harness& h) {
   settle(h, 20000);
   uint32_t start = read_abandoned(h);
 
-  // Overflow: a change every 8 cycles at a new price for the whole of many scans
-  for (int k = 0; k < 3000 && !h.aborted(); ++k) {
+  // Overflow: a level created or removed every 8 cycles for the whole of many scans
+  std::deque<Resting> recent;
+  auto churn = [&](int k) {
+    if (recent.size() >= 200) {
+      Resting r = recent.front();
+      recent.pop_front();
+      h.send_record(cancel_order(h, 0, r.session, r.coid));
+      return;
+    }
     int index = k % 2 ? 1029 + 2 * (k % 200) : 1019 - 2 * (k % 200);
     RecordFields f = add_order(h, 0, k % 16, k % 2, price_at(0, index), 1);
-    live.push_back(Resting{0, f.session, f.coid});
+    recent.push_back(Resting{0, f.session, f.coid});
     h.send_record(f);
-  }
+  };
+  for (int k = 0; k < 3000 && !h.aborted(); ++k) churn(k);
   settle(h, 40000);
   uint32_t after_overflow = read_abandoned(h);
   h.note("IND_ABANDONED after the overflow burst: " + std::to_string(after_overflow - start));
@@ -384,9 +398,7 @@ void test_ind_abandon(Harness& h) {
   uint64_t last_end = first_end + uint64_t(instruments) * 9000 * h.tod_step();
   int k = 0;
   while (h.now() < last_end + 2000 && !h.aborted()) {
-    RecordFields f = add_order(h, 0, k % 16, 0, price_at(0, 1020 - 2 * (k % 300)), 1);
-    live.push_back(Resting{0, f.session, f.coid});
-    h.send_record(f);
+    churn(k);
     while (!h.ingress_idle()) h.tick();
     h.run(24);
     ++k;
@@ -471,7 +483,7 @@ void test_ind_phase_race(Harness& h) {
       h.stage(s);
       h.command(instrument, bw::CMD_OPEN);
     }
-    h.drain();
+    settle(h, 6000);
 
     // None between the result and the reopen, and the first after it shows the empty book
     bool shut = false;
@@ -496,7 +508,6 @@ void test_ind_phase_race(Harness& h) {
     }
     h.check(inside == 0, "no indicative between the uncross and the reopen");
     h.check(first_checked, "an indicative was published after the reopen");
-    settle(h, 6000);
     h.command(instrument, bw::CMD_CLOSE);
     h.drain();
   }
@@ -525,6 +536,7 @@ void test_ind_end_inflight(Harness& h) {
     h.send_record(add_order(h, 0, k % 16, k % 2, price_at(0, k % 2 ? 1012 + k % 9 : 1008 + k % 9), 2));
   h.wait_ingress_idle();
   h.check(h.last_stamps.back() < end, "every record stamped before the end");
+  while (h.now() < end + 2000 * h.tod_step()) h.tick();
   h.drain();
 
   int acks_before = 0;
@@ -666,9 +678,9 @@ void test_export_mix(Harness& h) {
   std::snprintf(text, sizeof text, "%d residual messages, %d icebergs, %d second messages, %d executions", exported,
                 icebergs, second, count_type(h, 0, mark, bw::MSG_EXEC));
   h.note(text);
-  // Worked by hand: 90 trade at 1030; the buy iceberg at 1030 keeps 20 of 50, and the
-  // residual holds four icebergs and two plain orders
-  h.check(count_type(h, 0, mark, bw::MSG_EXEC) == 8, "eight execution reports");
+  // Worked by hand: 90 trade at 1030 in four buy and two sell fills; the buy iceberg
+  // at 1030 keeps 20 of 50, and the residual holds four icebergs and two plain orders
+  h.check(count_type(h, 0, mark, bw::MSG_EXEC) == 6, "six execution reports");
   h.check(icebergs == 4 && second == 4, "four exported icebergs, each with a second message");
   h.check(exported == 10, "ten residual messages");
   h.check(state_after_exports(h, 0, mark), "hand-off state after the export");
@@ -879,13 +891,15 @@ uint64_t ind_latency_case(Harness& h, int instrument, int buy_levels, int sell_l
   for (int k = 0; k < sell_levels; ++k)
     h.send_record(add_order(h, instrument, 2, 1, price_at(instrument, 600 + 2 * k), 10));
 
-  // Other instruments with wide books, so that their scans are long
+  // Other instruments with wide books, so that their scans are long, within the levels left
+  int room = h.params().num_levels - buy_levels - sell_levels - 64;
+  int per_side = busy_instruments ? std::max(8, std::min(150, room / (2 * busy_instruments))) : 0;
   std::vector<int> others;
   for (int i = 0; i < h.params().num_instruments && int(others.size()) < busy_instruments; ++i) {
     if (i == instrument || h.model().phase(i) != bw::PH_CLOSED) continue;
     others.push_back(i);
     open_with_interval(h, i, kFarEnd, 0);
-    for (int k = 0; k < 150; ++k) {
+    for (int k = 0; k < per_side; ++k) {
       h.send_record(add_order(h, i, 3, 0, price_at(i, 1000 - 3 * k), 5));
       h.send_record(add_order(h, i, 4, 1, price_at(i, 1040 + 3 * k), 5));
     }
@@ -962,19 +976,27 @@ struct WaitFigures {
 // wait is the cycles from its last beat to its acknowledgement's last beat
 WaitFigures flow_during(Harness& h, int instrument, const std::function<bool()>& window_open, uint64_t max_records) {
   WaitFigures w;
-  std::map<uint64_t, uint64_t> accepted;  // coid to cycle of the last beat
+  std::map<std::pair<uint64_t, int>, uint64_t> accepted;  // (coid, kind) to cycle of the last beat
   size_t mark = h.seen().size();
   h.tready_low_cycles = 0;
   h.counted_cycles = 0;
   h.count_tready = true;
   uint64_t start = h.cycle();
+  RecordFields last;
   while (window_open() && w.records < max_records && !h.aborted()) {
-    RecordFields f = add_order(h, instrument, int(w.records % 16), int(w.records % 2),
-                               price_at(instrument, w.records % 2 ? 1040 + int(w.records % 50) : 1000 - int(w.records % 50)),
-                               1);
+    // Adds and cancels in turn, so the flowing book stays small
+    RecordFields f;
+    if (w.records % 2 == 0) {
+      int side = int(w.records / 2 % 2);
+      f = add_order(h, instrument, int(w.records % 16), side,
+                    price_at(instrument, side ? 1040 + int(w.records % 50) : 1000 - int(w.records % 50)), 1);
+      last = f;
+    } else {
+      f = cancel_order(h, instrument, last.session, last.coid);
+    }
     h.send_record(f);
     while (!h.ingress_idle()) h.tick();
-    accepted[f.coid] = h.cycle();
+    accepted[{f.coid, f.kind}] = h.cycle();
     ++w.records;
   }
   w.window = h.cycle() - start;
@@ -986,7 +1008,7 @@ WaitFigures flow_during(Harness& h, int instrument, const std::function<bool()>&
   for (size_t k = mark; k < h.seen().size(); ++k) {
     const bw::Msg& m = h.seen()[k].msg;
     if (m[0] != bw::MSG_ACK || instrument_of(m) != instrument) continue;
-    auto it = accepted.find(bw::msg_u64(m, 16));
+    auto it = accepted.find({bw::msg_u64(m, 16), int(m[2])});
     if (it == accepted.end()) continue;
     uint64_t wait = h.seen()[k].cycle - it->second;
     total += wait;
