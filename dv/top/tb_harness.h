@@ -225,6 +225,7 @@ class Harness {
 // Tests
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();
+void register_feed_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

@@ -798,6 +798,11 @@ std::map<std::string, TestFn>& test_registry() {
       {"same_end_two", test_same_end_two},
       {"same_end_all", test_same_end_all},
   };
+  static bool merged = false;
+  if (!merged) {
+    merged = true;
+    register_feed_tests(registry);
+  }
   return registry;
 }
 

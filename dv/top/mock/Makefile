@@ -1,7 +1,8 @@
 # Testbench check against a model-driven stand-in for the block
 BUILD ?= ../../../build/ver/mock
 MODEL := ../../model
-SOURCES := mock_main.cpp ../tb_harness.cpp ../tb_cases.cpp ../tb_tests.cpp ../tb_runner.cpp \
+SOURCES := mock_main.cpp ../tb_harness.cpp ../tb_cases.cpp ../tb_tests.cpp ../tb_tests_feed.cpp ../tb_monitor.cpp \
+	../tb_runner.cpp \
 	$(MODEL)/bw_model.cpp $(MODEL)/bw_stim.cpp
 
 $(BUILD)/mock: $(SOURCES) $(wildcard ../*.h) $(wildcard $(MODEL)/*.h)
