@@ -51,9 +51,10 @@ Features not built in this release
      - Not built. After hand-off the residual book stays in the store until the
        instrument reopens or closes.
    * - White-box book monitor
-     - The monitor on the RAM write ports that DR-10 describes is not built. The
-       top-level tests check every message against the model and the live order and
-       level counts at quiet points, but not the stored book itself.
+     - Built for the levels, the bitmap and the side totals, and run by ``feed``,
+       ``stash_pressure``, ``level_stash``, ``tiers`` and ``interrupts``. The
+       order-ID ways and the order store are not decoded, because their entry
+       layouts are not in the shared definitions; the other tests do not run it.
 
 Limits of the design
 ====================
@@ -94,8 +95,8 @@ Verification gaps
    * - Gap
      - Reason
    * - Level stash at top level
-     - No top-level test places a level in the level stash; the ``bw_lvl`` unit
-       test covers it at a small size.
+     - ``level_stash`` fills the level stash at the layout size only; the ``bw_lvl``
+       unit test covers it at a small size.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -110,6 +111,17 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound is proved for one order a side (``doc/formal.rst``).
+   * - Counter wrap and same-cycle interrupt set and clear
+     - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
+       no way to load a counter, so no top-level test wraps one. The interrupt set
+       cycle of an event is not visible at the ports, so no top-level test lands a
+       clear in it. Both are tested only by the ``bw_csr`` unit test.
+   * - Book monitor at the end of a test
+     - Entries still held in the engine's write-back cache or write queue when a
+       test ends are reported and not compared, because nothing forces them out.
+   * - Stash pressure at full size
+     - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
+       keys that share buckets of 8,192 or 4,096 takes far longer at full size.
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

@@ -36,6 +36,10 @@ Parts
    * - Directed cases
      - ``dv/tests/cases``
      - Stimulus and hand-worked expectations, one file per case
+   * - Book monitor
+     - ``dv/top/tb_monitor.cpp``, ``dv/top/tb_ram_tap.sv``
+     - Rebuilds the stored levels, bitmap rows and side totals from the RAM wrappers'
+       write ports and compares them with the model's book, entry by entry
    * - Stand-in check
      - ``dv/top/mock``
      - Runs the testbench against a second copy of the model that picks a random
@@ -143,6 +147,86 @@ reject counters, and checks that ``irq`` equals the OR of ``IRQ_RAW`` and
 (every live order in one queue and one table entry, level aggregates equal to the
 sum of their orders).
 
+Mutated feed
+------------
+
+The ``feed`` test sends records made by the feed generator of ``dv/model/bw_stim.cpp``.
+Of the records, 55% are adds, 25% cancels, 15% modifies and 5% resyncs, and a
+quarantined session is resynchronized first seven times in ten. Cancels and modifies
+name orders the generator believes are resting. Modifies keep the price and lower the
+quantity, raise the quantity, or move the order to a new price. Limit prices follow
+each instrument's tiers, and 4% of them lie through the band and 3% outside it.
+
+Each record is mutated with a probability of 30%, with one of the following faults
+drawn uniformly, whatever its kind. A fault that the record's kind ignores (a zero
+quantity on a cancel, say) leaves a valid record, and the model decides the outcome
+in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Faults
+   * - Framing
+     - A bit flip anywhere in the 64 bytes, a truncated frame (1 to 7 beats), an
+       overlong frame (9 to 11 beats), no ``tlast`` on the eighth beat, a bad CRC,
+       ``tuser`` on one beat, ``tkeep`` not all ones on one beat
+   * - Header
+     - A session above 15, a kind of 0 or 5 to 255, a replayed or a skipped sequence
+       number, a non-zero reserved byte, a side or an order type above 1, an
+       instrument at or above ``NUM_INSTRUMENTS``
+   * - Quantities
+     - Quantity 0, exactly ``MAX_QUANTITY``, above it, a displayed quantity above the
+       quantity, a displayed quantity or a quantity off the lot size
+   * - Prices
+     - A negative price, a price off tick in a tier drawn at random, a price at or
+       above the maximum, below tier 0 or 2^40 above the last tier's lower bound
+   * - Book
+     - An add with a live key, a cancel or modify of an unknown key, of a live key
+       under another instrument, or with the side or type changed
+
+Sixteen instruments at the layout size and all 128 at full size are open, with one,
+two (with lots of 10) and four tiers, a collar of 20 ticks either side and one
+extension. Calls end after about 2,000 ns per instrument and handed-off instruments
+reopen, a quarter of them through a close. Ingress gaps and egress backpressure
+change every 4,000 records; one pattern in eight stalls egress for up to 2,000
+cycles. Every 5,000 records the test drains, compares ``ORDERS_LIVE``,
+``LEVELS_LIVE`` and ``STASH_USE``, runs the book monitor's whole-book comparison and
+checks that the count of acknowledgements and rejects equals the count of frames.
+Every 20,000 records and at the end it compares all registers, the 22 reject
+counters included. The test fails when a record kind missed any fault in a run of
+20,000 records or more, or when the mutated share leaves 27% to 33%.
+
+Book monitor
+------------
+
+A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance reports its
+instance path once and every write through a DPI-C call. The monitor maps instance
+paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
+is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
+are missing. It decodes entries by the layouts of the shared definitions: a level way
+RAM ``g_way[k]`` holds table k / 4, way k % 4 by bucket, the bitmap RAM holds the buy
+word in bits 63:0 and the sell word in bits 127:64 of row ``32 * instrument + row``,
+and the totals RAM of each side is addressed by instrument.
+
+After each message that changes a book (acknowledgements of adds, cancels and
+modifies, execution reports, purge cancels and residual orders) the monitor works out
+which entries of that instrument the model changed and queues the new values. A write
+that matches a queued value settles it and every older one, so writes that the block
+merges are accepted, and a write that comes before the model has the message waits
+for it. When the newest queued value of an entry is older than 20,000 cycles and 256
+messages, the test fails, naming the message that made the change, the table, the
+entry and both values. The engine holds the level, the totals entry and the bitmap
+row it last changed on each side in a write-back cache and queues level and bitmap
+writes, so those entries are exempt from the age limit while they stay the most
+recent of their side.
+
+At each quiet point the monitor compares every entry with the model's whole book. An
+entry whose last write is behind the model becomes a queued value under the same age
+limit, and a level whose order count and head and tail handles disagree (one order
+with two handles, or several with one) fails at once. Head and tail handles are the
+block's own, so only that structure is checked.
+
 Requirement corner cases and features
 =====================================
 
@@ -240,6 +324,37 @@ Requirement corner cases and features
        long egress stalls; the second seed runs the time of day at 3 ns a cycle.
        ``ORDERS_LIVE``, ``LEVELS_LIVE`` and ``STASH_USE`` are compared every
        2,000 records when no end is due
+   * - Mutated feed
+     - ``feed`` (layout seeds 1 and 2, full size seed 1)
+     - 100,000 records, 30% mutated as above, every reject's reason and every
+       message against the model, one message per frame, the book monitor after
+       each record and at quiet points, all registers and reject counters
+   * - Order-ID stash pressure
+     - ``stash_pressure``
+     - 30 keys whose buckets lie in two buckets of each table: displacement chains
+       that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
+       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full and the
+       book unchanged, three stash entries freed and taken again, ``TABLE_FULL`` and
+       ``STASH_HIGH`` raised, masked, read and cleared
+   * - Level stash pressure
+     - ``level_stash``
+     - A placement plan fills one table 0 bucket and the table 1 buckets of nine
+       keys, so eight levels land in the level stash and the ninth is
+       ``LEVEL_TABLE_FULL`` with the levels unchanged; one stash level trades away
+       in an auction and its entry is reused
+   * - Tiered ticks
+     - ``tiers``
+     - Bands over two, three and four tiers; an add on every tier's lower bound and
+       one tick below it, two off-tick prices in every tier, prices below tier 0 and
+       at the maximum; the band edges, through and outside prices; auctions that
+       cross at a tier boundary, one of them inside the collar
+   * - Interrupts and counters
+     - ``interrupts``
+     - ``COMMAND_DONE``, ``CONFIG_ERROR``, ``QUARANTINE``, ``TABLE_FULL``,
+       ``STASH_HIGH`` and ``HOLD_OVERFLOW`` each raised, masked in ``IRQ_ENABLE``
+       with ``irq`` low, read alone in ``IRQ_STATUS`` with ``irq`` high, and cleared;
+       every non-zero reject counter compared and cleared by a write with random
+       strobes
    * - Held records under traffic
      - ``random_hold``
      - 30,000 records as in ``random``, with six in ten aimed at an instrument
@@ -315,6 +430,18 @@ that guarantees it.
      - ``random``
    * - Ingress ``tvalid`` gap inside a frame
      - ``random``, ``reset_mid``
+   * - Every fault of the mutated feed on every record kind
+     - ``feed``
+   * - Displacement chain that moves two keys or more, order-ID stash full and reused
+     - ``stash_pressure``
+   * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL``
+       with the stash full
+     - ``level_stash``
+   * - Every tier's lower bound, off-tick prices in every tier, a band over two,
+       three and four tiers
+     - ``tiers``
+   * - Each interrupt but ``COUNTER_WRAP`` raised, masked, read and cleared
+     - ``interrupts``
 
 Known limitations
 =================
@@ -326,13 +453,18 @@ Known limitations
   completes; the ``bw_prc`` and ``bw_ing`` unit tests cover that cycle.
 * Register values that depend on timing (``HOLD_USE`` high-water mark, ``PHASE``
   bit 4, ``STATUS`` bit 1) are checked only in the tests that fix them.
-* No test places a level in the level table's stash. The placement rule sends a
-  new level to the emptier of its buckets, so filling both buckets of one key
-  takes far more live levels than a directed book can hold. The model covers the
-  rule, and ``LEVEL_TABLE_FULL`` is reached through the ``NUM_LEVELS`` limit.
-* The book inside the block is compared only through its messages and registers.
-  There is no monitor on the RAM write ports, because this plan is written from
-  the ports alone.
+* The level stash is filled only at the layout size, by ``level_stash``, which plans
+  its levels with the placement rule.
+* The book monitor does not decode the order-ID ways or the order store, because
+  their entry layouts are not in the shared definitions. It counts their writes,
+  and those tables are compared through messages, ``ORDERS_LIVE`` and ``STASH_USE``.
+  Stash entries of both hash tables are flops, so the monitor skips levels that
+  the model places in the stash.
+* Entries still waiting in the engine's cache or write queue at the end of a test
+  are reported and not compared.
+* ``COUNTER_WRAP`` needs 2^32 rejects of one reason, and the counters cannot be
+  loaded, so the wrap, and a set and a clear of an interrupt bit in one cycle, are
+  tested only in the ``bw_csr`` unit test.
 
 Planned cases
 =============
