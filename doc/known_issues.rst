@@ -23,6 +23,12 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
+   * - Indicative and export tests fail
+     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
+       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight``, ``latency_ind``
+       and ``tready_ind`` need indicative publication, and ``export_outcomes``,
+       ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
+       neither of which is built (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -39,11 +45,9 @@ Features not built in this release
    * - Feature
      - State
    * - Modify
-     - Rejected with ``UNSUPPORTED``. The op code is reserved.
-   * - Random end
-     - The per-instrument LFSR and draw-pending bit are kept in flops and reset, but
-       never advanced. Ends are scheduled only, so the random-end target is not
-       measured.
+     - Phase control sends every modify that passes its checks to the engine as a
+       ``MODIFY`` op, but the engine does not apply the op yet and sends no message
+       for it.
    * - Indicative publication
      - Not built (DR-05, DR-15). The rule it must follow is in the interface
        specification.
@@ -100,10 +104,6 @@ Verification gaps
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
-   * - Commands and ends
-     - The specification does not order a command against an end that fires while
-       the command is on its way, and the tests keep commands 2,000 cycles clear of
-       ends.
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.

@@ -94,7 +94,6 @@
 `define BW_RSN_LOT_SIZE 8'd14
 `define BW_RSN_INSTR_STATE 8'd15
 `define BW_RSN_HOLD_FULL 8'd16
-`define BW_RSN_UNSUPPORTED 8'd17
 `define BW_RSN_MODIFY_CHANGE 8'd17
 `define BW_RSN_DUPLICATE_ID 8'd18
 `define BW_RSN_UNKNOWN_ID 8'd19
@@ -161,6 +160,8 @@
 
 // Book version and indicative message fields
 `define BW_VERSION_W 32
+`define BW_BOOK_VER_W 16
+`define BW_EPOCH_W 8
 `define BW_MSG_IND_VERSION 63:48
 `define BW_MSG_IND_IMB_LO 127:96
 `define BW_MSG_IND_VOLUME 175:128

@@ -10,6 +10,7 @@ rtl/prc/bw_prc.v
 rtl/common/bw_ram_1r1w.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
+rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v
@@ -27,6 +28,11 @@ rtl/eng/bw_ost_store.v
 rtl/eng/bw_ost_queue.v
 rtl/eng/bw_ost_add.v
 rtl/eng/bw_ost_remove.v
+rtl/eng/bw_ost_front.v
+rtl/eng/bw_ost_cache.v
+rtl/eng/bw_ost_writes.v
+rtl/eng/bw_ost_out.v
+rtl/eng/bw_ost_ver.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v

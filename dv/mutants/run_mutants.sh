@@ -17,7 +17,7 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$out/$id
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r rtl dv tools sw Makefile "$dir/"
+  cp -r rtl dv tools syn sw Makefile "$dir/"
 
   # Apply the fault to the copy only, after checking the line still holds the drawn text
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id GONE $file:$line"; return; }
@@ -36,7 +36,8 @@ open(path, "w").write("\n".join(lines))
 PY
 
   local status=0
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) > "$dir/run.log" 2>&1 || status=$?
+  # Mutants run side by side, so each simulator build takes one job
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) > "$dir/run.log" 2>&1 || status=$?
   if [ ! -x "$dir/build/unit/$unit/sim" ]; then
     echo "$id NOT-BUILT $unit $file:$line"
   elif [ $status -eq 124 ]; then

@@ -110,6 +110,8 @@ class Harness {
 
   // Commands
   void wait_command_idle();
+  // Let the next commands be written close to their instrument's end
+  void allow_near_end(bool allow) { near_end_ok_ = allow; }
   int command(int instrument, int code, bool wait_done = true);
   void stage(const bw::InstrSetup& setup);
   void configure_open(int instrument, const bw::InstrSetup& setup);
@@ -207,12 +209,16 @@ class Harness {
   bool out_pending_ = false;
   Io out_hold_;
   std::vector<Seen> seen_;
+  uint64_t egress_busy_run_ = 0;
+  uint64_t busy_before_ = 0;
+  uint64_t last_not_ready_cycle_ = 0;
 
   // APB
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
 
+  bool near_end_ok_ = false;
   uint64_t last_progress_ = 0;
   uint32_t seq_[bw::kSessions];
   uint64_t coid_counter_ = 0;
@@ -225,6 +231,8 @@ class Harness {
 // Tests
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();
+std::map<std::string, TestFn>& ind_test_registry();
+void add_end_tests(std::map<std::string, TestFn>& registry);
 void register_feed_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 

@@ -801,6 +801,8 @@ std::map<std::string, TestFn>& test_registry() {
   static bool merged = false;
   if (!merged) {
     merged = true;
+    for (auto& entry : ind_test_registry()) registry.insert(entry);
+    add_end_tests(registry);
     register_feed_tests(registry);
   }
   return registry;

@@ -1,10 +1,5 @@
 // Phase control testbench
 
-#include <verilated.h>
-#if VM_COVERAGE
-#include <verilated_cov.h>
-#endif
-
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
@@ -18,6 +13,7 @@
 #include <vector>
 
 #include "Vbw_ctl.h"
+#include "bw_tb.h"
 #include "ctl_model.h"
 
 static const int NUM_INSTRUMENTS = 128;
@@ -41,6 +37,7 @@ struct Outcome {
 class Bench {
  public:
   Vbw_ctl* dut;
+  bw_tb::Clock<Vbw_ctl>* clock;
   std::mt19937_64 rng;
   Model model{NUM_INSTRUMENTS, HOLD_DEPTH};
   Config cfg;
@@ -77,10 +74,12 @@ class Bench {
   uint64_t last_take_cycle = 0;
   int ops_seen = 0;
   int swaps = 0;
+  int ind_cfg_seen = 0;
   uint32_t seq_counter = 1;
 
   explicit Bench(uint64_t seed) : rng(seed) {
     dut = new Vbw_ctl;
+    clock = new bw_tb::Clock<Vbw_ctl>(dut, Verilated::threadContextp());
     withhold.assign(NUM_INSTRUMENTS, false);
     planned.assign(NUM_INSTRUMENTS, std::deque<Outcome>());
     uncross_cycle.assign(NUM_INSTRUMENTS, 0);
@@ -88,6 +87,7 @@ class Bench {
   }
   ~Bench() {
     dut->final();
+    delete clock;
     delete dut;
   }
 
@@ -124,6 +124,9 @@ class Bench {
     dut->cfg_ext_max = cfg.ext_max;
     dut->cfg_ext_duration = cfg.ext_duration;
     dut->cfg_end = cfg.end;
+    dut->cfg_random_window = cfg.random_window;
+    dut->cfg_random_seed = cfg.random_seed;
+    dut->cfg_ind_interval = cfg.ind_interval;
   }
 
   bool any_command_busy() const {
@@ -172,8 +175,7 @@ class Bench {
       drive(dut->commit_data, c);
     }
 
-    dut->clk = 0;
-    dut->eval();
+    clock->Fall();
 
     bool tok_take = present && dut->s_tok_ready;
     bool op_take = dut->m_op_valid && dut->m_op_ready;
@@ -183,6 +185,9 @@ class Bench {
     int done_instr = dut->cmd_done_instrument;
     int done_result = dut->cmd_done_result;
     bool overflow = dut->hold_overflow;
+    bool ind_cfg = dut->ind_cfg_valid;
+    int ind_cfg_instr = dut->ind_cfg_instrument;
+    uint32_t ind_cfg_interval = dut->ind_cfg_interval;
 
     if (in_reset) {
       if (cycle > reset_start + 1) {
@@ -192,13 +197,10 @@ class Bench {
       }
     }
 
-    dut->clk = 1;
-    dut->eval();
+    clock->Rise();
     model.cycle = cycle;
-    if (Verilated::threadContextp()->gotError()) {
-      error("assertion failed in the checker");
-      Verilated::threadContextp()->gotError(false);
-    }
+    model.tod = tod;
+    if (bw_tb::TakeAssertion(Verilated::threadContextp())) error("assertion failed in the checker");
 
     if (!in_reset) {
       if (notice_index >= 0 && sent.code == OP_DONE) model.done(sent.instr, sent.flags, sent.aux, cfg);
@@ -218,6 +220,7 @@ class Bench {
         record_op_cycle[op_seen.get(op::INSTR)] = cycle;
       if (done_valid) check_done(done_instr, done_result);
       if (overflow) overflow_pulses++;
+      if (ind_cfg) check_ind_cfg(ind_cfg_instr, ind_cfg_interval);
       time_fire();
     }
     cycle++;
@@ -229,11 +232,13 @@ class Bench {
   // Fire ends in the model once every earlier record of the instrument has been taken
   void time_fire() {
     for (int i = 0; i < NUM_INSTRUMENTS; i++) {
-      if (!model.live(i) || !model.inst[i].list.empty() || tod < model.inst[i].end) continue;
+      if (!model.live(i) || !model.inst[i].list.empty() || model.inst[i].racing ||
+          tod < model.inst[i].end)
+        continue;
       bool earlier = false;
       for (const Token& t : pending)
         if (t.instrument_bound() && !t.is_cmd && t.instr == i && t.stamp < model.inst[i].end) earlier = true;
-      if (!earlier) model.fire(i);
+      if (!earlier) model.fire_by_time(i);
     }
   }
 
@@ -253,6 +258,14 @@ class Bench {
     last_op_cycle = cycle;
     int code = o.get(op::CODE);
     int reason = o.get(op::REASON);
+    if (code == OP_UNCROSS || code == OP_STATE) {
+      Instrument& s = model.inst[o.get(op::INSTR)];
+      bool call_state = code == OP_STATE && o.get(op::PHASE) == PH_CALL;
+      if (s.racing) model.resolve_race(o.get(op::INSTR), code == OP_UNCROSS || (call_state && s.undrawn), cfg);
+      if (s.fire_unseen && ((code == OP_UNCROSS && !s.unseen_draw) ||
+                            (call_state && s.unseen_draw && o.get(op::AUX) == s.end)))
+        s.fire_unseen = false;
+    }
     std::deque<OpBits>* queue;
     if (code == OP_ACK || (code == OP_REJECT && reason < RSN_INSTR_STATE)) {
       queue = &model.expect_global;
@@ -353,8 +366,21 @@ class Bench {
     }
   }
 
+  void check_ind_cfg(int i, uint32_t interval) {
+    Instrument& s = model.inst[i];
+    if (s.ind_configs == 0) {
+      error("indicative setting for instrument %d with no configure applied", i);
+      return;
+    }
+    s.ind_configs--;
+    ind_cfg_seen++;
+    if (interval != s.ind_interval)
+      error("indicative interval %u for instrument %d, expected %u", interval, i, s.ind_interval);
+  }
+
   void check_done(int i, int result) {
     Instrument& s = model.inst[i];
+    if (s.racing) model.resolve_race(i, false, cfg);
     if (!s.cmd_busy) error("command done for instrument %d with no command in flight", i);
     if (s.expect_done.empty()) {
       error("unexpected command done for instrument %d result %d", i, result);
@@ -427,7 +453,9 @@ class Bench {
   }
 
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
-    for (uint64_t k = 0; k < limit; k++) {
+    bw_tb::Watchdog watchdog(limit);
+    watchdog.Start(cycle);
+    while (!watchdog.Expired(cycle + 1)) {
       if (done()) return true;
       step();
     }
@@ -439,7 +467,7 @@ class Bench {
     if (!pending.empty() || !notices.empty()) return false;
     if (!model.expect_global.empty()) return false;
     for (const Instrument& s : model.inst)
-      if (!s.expect.empty() || !s.expect_done.empty()) return false;
+      if (!s.expect.empty() || !s.expect_done.empty() || s.ind_configs || s.racing) return false;
     return !dut->m_op_valid && cycle > last_op_cycle + 8 && cycle > last_take_cycle + 8;
   }
 
@@ -464,6 +492,7 @@ class Bench {
     pending.clear();
     tok_presented = false;
     model.reset();
+    ind_cfg_seen = 0;
     overflow_pulses = 0;
     ops_seen = 0;
     swaps = 0;
@@ -496,6 +525,7 @@ class Bench {
   }
 
   bool closed_bit(int i) { return (dut->instr_closed[i / 32] >> (i % 32)) & 1; }
+  bool open_bit(int i) { return (dut->instr_open[i / 32] >> (i % 32)) & 1; }
 };
 
 #include "ctl_tests.h"
@@ -503,18 +533,15 @@ class Bench {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::threadContextp()->fatalOnError(false);
-  uint64_t seed = 1;
-  for (int k = 1; k < argc; k++)
-    if (std::strncmp(argv[k], "+seed=", 6) == 0) seed = std::strtoull(argv[k] + 6, nullptr, 10);
-  std::printf("bw_ctl unit test, seed %" PRIu64 "\n", seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_ctl unit test", seed);
 
   const char* only = nullptr;
   for (int k = 1; k < argc; k++)
     if (std::strncmp(argv[k], "+test=", 6) == 0) only = argv[k] + 6;
 
   Bench bench(seed);
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   for (const TestCase& tc : test_cases()) {
     if (only && std::strcmp(only, tc.name) != 0) continue;
     int before = bench.errors;
@@ -523,18 +550,9 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     tc.run(bench);
     bench.drain();
-    if (bench.errors == before) {
-      passed++;
-      std::printf("PASS %s\n", tc.name);
-    } else {
-      failed++;
-      std::printf("FAIL %s (%d errors)\n", tc.name, bench.errors - before);
-    }
+    if (bench.errors != before) std::printf("  %d errors\n", bench.errors - before);
+    tally.Record(tc.name, bench.errors == before);
     std::fflush(stdout);
   }
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write();
-#endif
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return tally.Finish(Verilated::threadContextp());
 }

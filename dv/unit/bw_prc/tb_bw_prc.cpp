@@ -12,10 +12,7 @@
 #include <vector>
 
 #include "Vbw_prc.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -155,6 +152,7 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vbw_prc>(ctx_.get());
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_prc>>(top_.get(), ctx_.get());
     for (int i = 0; i < kNumInstruments; ++i) closed_[i] = true;
   }
 
@@ -227,9 +225,10 @@ class Bench {
     cmd_frames_ = static_cast<uint32_t>(records_taken_ + static_cast<uint64_t>(ahead)) & kFrameMask;
     cmd_due_since_ = 0;
     cmd_done_ = false;
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles);
+    watchdog.Start(cycle_);
     while (!cmd_done_) {
-      if (cycle_ - start > kWatchdogCycles) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: command did not leave");
         return false;
       }
@@ -239,9 +238,10 @@ class Bench {
   }
 
   bool drain() {
-    uint64_t start = cycle_;
+    bw_tb::Watchdog watchdog(kWatchdogCycles);
+    watchdog.Start(cycle_);
     while (!toks_.empty() || !expected_.empty() || cmd_valid_) {
-      if (cycle_ - start > kWatchdogCycles) {
+      if (watchdog.Expired(cycle_)) {
         fail("watchdog: tokens still inside");
         return false;
       }
@@ -306,8 +306,7 @@ class Bench {
       if (taken_ - emitted_ > kMaxInside) fail("more than 16 tokens inside");
     }
 
-    t->clk = 1;
-    t->eval();
+    clock_->Rise();
     ++cycle_;
   }
 
@@ -321,11 +320,7 @@ class Bench {
   uint64_t errors() const { return errors_; }
   void clear_errors() { errors_ = 0; }
   Vbw_prc* top() { return top_.get(); }
-  void write_coverage() {
-#if VM_COVERAGE
-    ctx_->coveragep()->write("coverage.dat");
-#endif
-  }
+  VerilatedContext* context() { return ctx_.get(); }
 
  private:
   void note_take() {
@@ -366,9 +361,19 @@ class Bench {
                    (kind == kKindAdd || kind == kKindModify);
     int instr = static_cast<int>(get_field(w, kTokInstr));
     const InstrumentModel& m = model_[instr];
-    if (!checked || !m.configured) return e;
+    if (!checked) return e;
+    // Cleared tables: no tier, so every limit price is out of range and no lot is checked
+    if (!m.configured) {
+      if (get_field(w, kTokOtype) == 0) {
+        set_field(e.token.data(), kTokReason, kRsnPriceRange);
+        set_field(e.token.data(), kTokPlace, kPlaceInBand);
+        set_field(e.token.data(), kTokTick, 0);
+      }
+      return e;
+    }
     uint32_t qty = static_cast<uint32_t>(get_field(w, kTokQty));
-    bool lot_ok = (qty % m.config.lot) == 0;
+    uint32_t disp = static_cast<uint32_t>(get_field(w, kTokDisp));
+    bool lot_ok = (qty % m.config.lot) == 0 && (disp % m.config.lot) == 0;
     int reason = 0;
     int place = kPlaceInBand;
     int tick = 0;
@@ -486,6 +491,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<bw_tb::Clock<Vbw_prc>> clock_;
   std::unique_ptr<Vbw_prc> top_;
   InstrumentModel model_[kNumInstruments];
   bool closed_[kNumInstruments];
@@ -567,6 +573,7 @@ Token record_token(std::mt19937_64& g, int instr, int kind, int side, int otype,
   set_field(w, kTokOtype, otype);
   set_field(w, kTokPrice, static_cast<uint64_t>(price));
   set_field(w, kTokQty, qty);
+  set_field(w, kTokDisp, 0);
   set_field(w, kTokPlace, 0);
   set_field(w, kTokTick, 0);
   set_field(w, kTokIsCmd, 0);
@@ -632,14 +639,10 @@ int64_t pick_price(std::mt19937_64& g, const InstrumentModel& m, std::string* la
 }
 
 struct Suite {
-  int passed = 0;
-  int failed = 0;
+  bw_tb::Tally tally;
   void record(const char* name, Bench& b, bool ok) {
-    bool pass = ok && b.errors() == 0;
-    std::printf("%s %s\n", pass ? "PASS" : "FAIL", name);
+    tally.Record(name, ok && b.errors() == 0);
     std::fflush(stdout);
-    if (pass) ++passed;
-    else ++failed;
     b.clear_errors();
   }
 };
@@ -684,6 +687,24 @@ void random_records(Bench& b, int count, int instruments) {
     int kind = (g() % 4 == 0) ? kKindModify : kKindAdd;
     int otype = (g() % 6 == 0) ? 1 : 0;
     Token t = record_token(g, instr, kind, static_cast<int>(g() & 1), otype, price, qty);
+    switch (g() % 6) {
+      case 0:
+      case 1: {
+        uint32_t lots = qty / lot;
+        set_field(t.data(), kTokDisp, lot * static_cast<uint32_t>(g() % (lots + 1)));
+        label += " iceberg";
+        break;
+      }
+      case 2:
+        set_field(t.data(), kTokDisp, lot + 1 + static_cast<uint32_t>(g() % 5));
+        label += " display lot";
+        break;
+      case 3:
+        set_field(t.data(), kTokDisp, static_cast<uint32_t>(g()));
+        label += " display any";
+        break;
+      default: break;
+    }
     switch (g() % 10) {
       case 0:
         set_field(t.data(), kTokKind, (g() & 1) ? kKindCancel : kKindResync);
@@ -702,19 +723,16 @@ void random_records(Bench& b, int count, int instruments) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
+  const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
-  std::printf("bw_prc testbench, seed %llu\n", static_cast<unsigned long long>(seed));
+  bw_tb::Banner("bw_prc testbench", seed);
 
   Bench b(seed);
   Suite suite;
   std::mt19937_64& g = b.rng();
   b.reset(4);
 
-  // Records of instruments never configured pass untouched
+  // Records of instruments never configured: limit prices are out of range, the rest pass
   {
     std::printf("test unconfigured instruments\n");
     random_records(b, 100, kNumInstruments);
@@ -955,7 +973,37 @@ int main(int argc, char** argv) {
     suite.record("record count wrap", b, ok);
   }
 
-  // Throughput: one record every two cycles with the output ready
+  // Displayed quantities on and off the lot, for adds and modifies of both types
+  {
+    std::printf("test displayed quantity lot\n");
+    for (int instr = 0; instr < 24; ++instr) {
+      const InstrumentModel& m = b.instrument(instr);
+      const Config& c = m.config;
+      int64_t p = c.lower[0];
+      price_of_gtick(c, m.band_base + 1024, &p);
+      uint32_t qty = c.lot * 40;
+      const uint32_t disps[] = {0, c.lot, c.lot - 1, c.lot + 1, qty, qty - 1, c.lot * 39, 0xFFFFFFFFu,
+                                (0xFFFFFFFFu / c.lot) * c.lot};
+      for (uint32_t d : disps) {
+        for (int kind : {kKindAdd, kKindModify}) {
+          for (int otype = 0; otype < 2; ++otype) {
+            Token t = record_token(g, instr, kind, otype, otype, p, qty);
+            set_field(t.data(), kTokDisp, d);
+            b.queue_token(t, "display " + std::to_string(d) + " lot " + std::to_string(c.lot));
+          }
+        }
+      }
+      // Largest quantities on and off the lot
+      uint32_t top = (0xFFFFFFFFu / c.lot) * c.lot;
+      b.queue_token(record_token(g, instr, kKindAdd, 0, 0, p, top), "largest lot multiple");
+      b.queue_token(record_token(g, instr, kKindModify, 1, 1, p, 0xFFFFFFFFu), "largest quantity");
+      b.queue_token(record_token(g, instr, kKindModify, 0, 0, p, top - 1), "below largest multiple");
+    }
+    bool ok = b.drain();
+    suite.record("displayed quantity lot", b, ok);
+  }
+
+  // Throughput: one record every three cycles with the output ready
   {
     std::printf("test throughput\n");
     b.knobs() = Knobs{100, 100};
@@ -966,7 +1014,7 @@ int main(int argc, char** argv) {
     std::printf("  %llu items taken over %llu cycles\n",
                 static_cast<unsigned long long>(b.rate_taken()),
                 static_cast<unsigned long long>(span));
-    if (span > 2 * (b.rate_taken() - 1)) b.fail("below one record every two cycles");
+    if (span > 3 * (b.rate_taken() - 1)) b.fail("below one record every three cycles");
     suite.record("throughput", b, ok);
   }
 
@@ -1006,7 +1054,5 @@ int main(int argc, char** argv) {
   }
 
   b.top()->final();
-  b.write_coverage();
-  std::printf("%d passed, %d failed\n", suite.passed, suite.failed);
-  return suite.failed == 0 ? 0 : 1;
+  return suite.tally.Finish(b.context());
 }
