@@ -27,6 +27,10 @@ class ModelDut : public tb::Dut {
         io.prdata = read(io.paddr);
       }
     }
+    // Interrupt output from the stand-in's own registers
+    uint32_t enable = 0;
+    if (model_) model_->reg_read(bw::REG_IRQ_ENABLE, &enable);
+    io.irq = model_ && (model_->irq_raw() & enable) ? 1 : 0;
     io.m_tkeep = 0xFFFF;
     io.m_tvalid = out_valid_;
     io.m_tlast = out_beat_ == 1;
