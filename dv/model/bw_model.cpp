@@ -231,6 +231,7 @@ void Model::oid_insert(int handle) {
   };
   auto place = [&](int table, int slot, int h) {
     oid_ways_[table][slot] = h;
+    if (oid_journal_) oid_journal_->push_back((table << 20) | slot);
     orders_[h].oid_loc = (table << 20) | slot;
   };
   uint32_t h[2];
@@ -290,6 +291,7 @@ void Model::oid_erase(int handle) {
     oid_stash_[loc & 0xFF] = -1;
   } else {
     oid_ways_[loc >> 20][loc & 0xFFFFF] = -1;
+    if (oid_journal_) oid_journal_->push_back(loc);
   }
   orders_[handle].oid_loc = -1;
 }

@@ -297,6 +297,8 @@ class Model {
   };
   std::vector<LevelView> level_views(int instrument) const;
   SideView side_view(int instrument, int side) const;
+  // Order-ID way entries written from now on, as table << 20 | bucket * 4 + way
+  void set_oid_journal(std::vector<int>* journal) { oid_journal_ = journal; }
 
   // Auction decision, exposed for hand-worked model tests
   struct Decision {
@@ -523,6 +525,7 @@ class Model {
   int oid_stash_[kStash];
   std::vector<uint32_t> lvl_ways_[2];  // key + 1, 0 empty
   uint32_t lvl_stash_[kStash];
+  std::vector<int>* oid_journal_ = nullptr;
 
   // Registers
   std::map<uint32_t, uint32_t> stage_words_;
