@@ -64,7 +64,9 @@ Features not built in this release
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``stash_pressure``, ``level_stash``, ``tiers`` and ``interrupts``. The
        order-ID ways and the order store are not decoded, because their entry
-       layouts are not in the shared definitions; the other tests do not run it.
+       layouts are not in the shared definitions: the monitor checks only which
+       order-ID entries are written, and counts the order store's writes. The other
+       tests do not run it.
 
 Limits of the design
 ====================

@@ -284,6 +284,13 @@ row it last changed on each side in a write-back cache and queues level and bitm
 writes, so those entries are exempt from the age limit while they stay the most
 recent of their side.
 
+The order-ID way entries have no layout in the shared definitions, so the monitor
+matches only where they are written: a way RAM ``g_way[k]`` holds table k / 4, way
+k % 4 by bucket, and every entry that the model writes for a message (an insert, each
+key a displacement moves, a delete) must see a write within the same age limit. This
+checks the hashing, the lowest-free-way rule and every displacement step, but not the
+entries' contents.
+
 At each quiet point the monitor compares every entry with the model's whole book. An
 entry whose last write is behind the model becomes a queued value under the same age
 limit, and a level whose order count and head and tail handles disagree (one order
@@ -673,8 +680,9 @@ Known limitations
 * The level stash is filled only at the layout size, by ``level_stash``, which plans
   its levels with the placement rule.
 * The book monitor does not decode the order-ID ways or the order store, because
-  their entry layouts are not in the shared definitions. It counts their writes,
-  and those tables are compared through messages, ``ORDERS_LIVE`` and ``STASH_USE``.
+  their entry layouts are not in the shared definitions. It checks where the
+  order-ID ways are written and counts the order store's writes, and the contents
+  of both are compared through messages, ``ORDERS_LIVE`` and ``STASH_USE``.
   Stash entries of both hash tables are flops, so the monitor skips levels that
   the model places in the stash.
 * Entries still waiting in the engine's cache or write queue at the end of a test

@@ -15,7 +15,9 @@ namespace {
 // bitmap RAM is addressed by instrument * 32 + row and holds the buy word in bits
 // 63:0 and the sell word in bits 127:64. The totals RAM g_side[s] holds side s,
 // addressed by instrument. The order-ID ways and the order store have no entry
-// layout in the shared definitions, so their writes are counted and not decoded.
+// layout in the shared definitions, so their contents are not decoded. An order-ID
+// way RAM g_way[k] holds table k / 4, way k % 4 by bucket (BW_OID_LOC_*), and each
+// entry the model changes must be written.
 struct TapTable {
   const char* path;
   int table;
@@ -40,7 +42,14 @@ const TapTable kTapTables[] = {
     {"u_eng.u_bmp.u_ram", kBitmap, 0},
     {"u_eng.u_agg.g_side[0].u_ram", kTotals, 0},
     {"u_eng.u_agg.g_side[1].u_ram", kTotals, 1},
-    {"u_eng.u_oid.g_way[", kOrderId, 0},
+    {"u_eng.u_oid.g_way[0].u_ram", kOrderId, 0},
+    {"u_eng.u_oid.g_way[1].u_ram", kOrderId, 1},
+    {"u_eng.u_oid.g_way[2].u_ram", kOrderId, 2},
+    {"u_eng.u_oid.g_way[3].u_ram", kOrderId, 3},
+    {"u_eng.u_oid.g_way[4].u_ram", kOrderId, 4},
+    {"u_eng.u_oid.g_way[5].u_ram", kOrderId, 5},
+    {"u_eng.u_oid.g_way[6].u_ram", kOrderId, 6},
+    {"u_eng.u_oid.g_way[7].u_ram", kOrderId, 7},
     {"u_eng.u_ost.", kOrderStore, 0},
 };
 
@@ -106,6 +115,7 @@ Monitor::Monitor(Harness& harness) : h_(harness) {
 }
 
 Monitor::~Monitor() {
+  h_.model().set_oid_journal(nullptr);
   h_.on_message = nullptr;
   tap_registry().sink = nullptr;
 }
@@ -148,16 +158,17 @@ void Monitor::attach() {
       break;
     }
   }
-  bool complete = level_ways.size() == 8 && found[kBitmap] == 1 && found[kTotals] == 2;
+  bool complete = level_ways.size() == 8 && found[kBitmap] == 1 && found[kTotals] == 2 && found[kOrderId] == 8;
   if (!complete) {
-    fail("book monitor: the level, bitmap and totals RAMs were not all found among " +
+    fail("the level, bitmap, totals and order-ID RAMs were not all found among " +
          std::to_string(registry.taps.size()) + " RAM taps; update the instance table");
     return;
   }
   active_ = true;
   registry.sink = [this](int id, uint32_t address, const uint32_t* words) { on_write(id, address, words); };
-  h_.note("book monitor on: 8 level ways, bitmap, 2 totals RAMs; " + std::to_string(found[kOrderId]) +
-          " order-ID and " + std::to_string(found[kOrderStore]) + " order-store RAMs counted only");
+  h_.model().set_oid_journal(&oid_journal_);
+  h_.note("book monitor on: 8 level ways, bitmap and 2 totals RAMs decoded, 8 order-ID ways matched by entry, " +
+          std::to_string(found[kOrderStore]) + " order-store RAMs counted");
 }
 
 void Monitor::fail(const std::string& what) {
@@ -197,6 +208,18 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
       v[0] = bits(words, 0, kRowBits);
       v[1] = bits(words, kRowBits, kRowBits);
       break;
+    case kOrderId: {
+      key = make_key(kOrderId, m.index, address);
+      Written& w = oid_entries_[key];
+      if (!w.expect.empty()) {
+        w.expect.pop_front();
+        ++oid_matched_;
+        if (w.expect.empty()) oid_waiting_.erase(key);
+      } else if (w.ahead < 4) {
+        ++w.ahead;
+      }
+      return;
+    }
     default: return;
   }
 
@@ -300,9 +323,34 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   waiting_.insert(key);
 }
 
+void Monitor::oid_changed(uint64_t key, const std::string& record) {
+  Written& w = oid_entries_[key];
+  if (w.ahead > 0) {
+    --w.ahead;
+    ++oid_matched_;
+    return;
+  }
+  Expect x;
+  x.record = record;
+  x.cycle = h_.cycle();
+  x.message = messages_;
+  w.expect.push_back(x);
+  oid_waiting_.insert(key);
+}
+
 void Monitor::on_message(const bw::Msg& msg) {
   if (!active_) return;
   ++messages_;
+
+  // Order-ID entries the model wrote for this message
+  if (!oid_journal_.empty()) {
+    std::string record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
+    for (int location : oid_journal_) {
+      int slot = location & 0xFFFFF;
+      oid_changed(make_key(kOrderId, (location >> 20) * 4 + slot % 4, uint32_t(slot / 4)), record);
+    }
+    oid_journal_.clear();
+  }
   int type = msg[0];
   bool changes = (type == bw::MSG_ACK && msg[2] >= 1 && msg[2] <= 3) || type == bw::MSG_EXEC ||
                  type == bw::MSG_PURGE || type == 8;
@@ -350,6 +398,19 @@ void Monitor::age_check() {
     if (e.expect.empty() || cacheable(key)) continue;
     const Expect& newest = e.expect.back();
     if (h_.cycle() - newest.cycle > kAgeCycles && messages_ - newest.message > kAgeMessages) late.push_back(key);
+  }
+  std::vector<uint64_t> unwritten;
+  for (uint64_t key : oid_waiting_) {
+    const Written& w = oid_entries_[key];
+    if (w.expect.empty()) continue;
+    const Expect& oldest = w.expect.front();
+    if (h_.cycle() - oldest.cycle > kAgeCycles && messages_ - oldest.message > kAgeMessages) unwritten.push_back(key);
+  }
+  for (uint64_t key : unwritten) {
+    Written& w = oid_entries_[key];
+    fail("after " + w.expect.front().record + ", " + entry_name(key) + " was never written");
+    w.expect.clear();
+    oid_waiting_.erase(key);
   }
   for (uint64_t key : late) {
     Entry& e = entries_[key];
@@ -434,7 +495,8 @@ void Monitor::checkpoint(const std::string& where) {
 std::string Monitor::summary() const {
   std::ostringstream text;
   text << "writes: level " << writes_[kLevel] << ", bitmap " << writes_[kBitmap] << ", totals " << writes_[kTotals]
-       << ", order-ID " << writes_[kOrderId] << " and order store " << writes_[kOrderStore]
+       << ", order-ID " << writes_[kOrderId] << " (" << oid_matched_ << " matched to the model's entries, "
+       << oid_waiting_.size() << " waiting), order store " << writes_[kOrderStore]
        << " not decoded; per-record matches " << matched_writes_ << ", merged " << coalesced_
        << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size();
   return text.str();
@@ -454,6 +516,10 @@ std::string Monitor::entry_name(uint64_t key) const {
     case kBitmap:
       std::snprintf(text, sizeof text, "bitmap row %u of instrument %u", address % kRowsPerInstrument,
                     address / kRowsPerInstrument);
+      break;
+    case kOrderId:
+      std::snprintf(text, sizeof text, "order-ID table %d way %d bucket %u", key_index(key) / 4, key_index(key) % 4,
+                    address);
       break;
     default: std::snprintf(text, sizeof text, "entry %llx", (unsigned long long)key); break;
   }

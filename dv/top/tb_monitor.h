@@ -72,6 +72,7 @@ class Monitor {
   std::map<uint64_t, Value> model_image(int instrument) const;
   std::string entry_name(uint64_t key) const;
   std::string value_text(uint64_t key, const Value& value) const;
+  void oid_changed(uint64_t key, const std::string& record);
   void fail(const std::string& what);
   bool cacheable(uint64_t key) const;
 
@@ -79,6 +80,16 @@ class Monitor {
   bool active_ = false;
   std::vector<Mapped> mapped_;
   std::map<uint64_t, Entry> entries_;
+
+  // Order-ID way entries: their layout is not published, so only the writes are matched
+  struct Written {
+    std::deque<Expect> expect;
+    int ahead = 0;
+  };
+  std::map<uint64_t, Written> oid_entries_;
+  std::set<uint64_t> oid_waiting_;
+  std::vector<int> oid_journal_;
+  uint64_t oid_matched_ = 0;
   std::set<uint64_t> waiting_;
   std::vector<std::map<uint64_t, Value>> model_cache_;
   uint64_t recent_totals_[2] = {~0ull, ~0ull};
