@@ -62,7 +62,8 @@ Features not built in this release
        instrument reopens or closes.
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
-       ``stash_pressure``, ``level_stash``, ``tiers`` and ``interrupts``. The
+       ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
+       and ``interrupts``. The
        order-ID ways and the order store are not decoded, because their entry
        layouts are not in the shared definitions: the monitor checks only which
        order-ID entries are written, and counts the order store's writes. The other

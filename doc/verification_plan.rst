@@ -392,8 +392,8 @@ Requirement corner cases and features
        and oversized quantities, unknown instruments, ``tuser``, ``tkeep``, bad
        sessions and kinds), changing ingress gaps and egress backpressure,
        long egress stalls; the second seed runs the time of day at 3 ns a cycle.
-       ``ORDERS_LIVE``, ``LEVELS_LIVE`` and ``STASH_USE`` are compared every
-       2,000 records when no end is due
+       ``ORDERS_LIVE``, ``LEVELS_LIVE`` and ``STASH_USE`` are compared, and the
+       book monitor compares the whole book, every 2,000 records when no end is due
    * - Mutated feed
      - ``feed`` (layout seeds 1 and 2, full size seed 1)
      - 100,000 records, 30% mutated as above, every reject's reason and every

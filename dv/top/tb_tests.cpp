@@ -4,6 +4,7 @@
 #include <set>
 
 #include "tb_harness.h"
+#include "tb_monitor.h"
 
 namespace tb {
 
@@ -79,6 +80,7 @@ bool no_end_within(Harness& h, uint64_t ns) {
 
 void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle, double hold_bias) {
   const int instruments = h.params().num_instruments;
+  Monitor monitor(h);
   std::vector<LiveOrder> live;
   std::vector<bool> quarantined(bw::kSessions, false);
   // A drift moves an instrument's prices so that some auctions land outside the collar
@@ -306,6 +308,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
         h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
         h.read_check(bw::REG_LEVELS_LIVE, "LEVELS_LIVE");
         h.read_check(bw::REG_STASH_USE, "STASH_USE");
+        monitor.checkpoint("record " + std::to_string(n + 1));
       }
     }
     if (n + 1 >= next_report) {
@@ -323,9 +326,11 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
   h.set_egress(EGRESS_RANDOM, 0.8);
   h.drain();
   if (no_end_within(h, 5000)) h.check_registers();
+  monitor.checkpoint("end of the session");
   close_all(h);
   h.drain();
   h.check_registers();
+  monitor.checkpoint("after closing every instrument");
   h.check(h.model().orders_live() == 0, "every order purged at the end");
 }
 
