@@ -547,6 +547,15 @@ Known limitations
   new level to the emptier of its buckets, so filling both buckets of one key
   takes far more live levels than a directed book can hold. The model covers the
   rule, and ``LEVEL_TABLE_FULL`` is reached through the ``NUM_LEVELS`` limit.
+* The scan position cannot be seen at the ports, so ``ind_race`` cannot aim a change
+  at a given distance from it. It sends changes at random prices across a wide book
+  for thousands of scans, and checks that some indicatives carried a version the
+  book had already left.
+* ``IND_ABANDONED`` is compared with the model only where the test fixes it (a
+  write clears it, and preemption by several uncrosses raises it), because which
+  scans are abandoned depends on timing the ports do not show.
+* A missing indicative is caught only by the tests that wait for a quiet period
+  and compare the last published figures (the indicative tests, ``tready_ind``).
 * The book inside the block is compared only through its messages and registers.
   There is no monitor on the RAM write ports, because this plan is written from
   the ports alone.
