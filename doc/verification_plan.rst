@@ -702,6 +702,15 @@ Known limitations
 * ``COUNTER_WRAP`` needs 2^32 rejects of one reason, and the counters cannot be
   loaded, so the wrap, and a set and a clear of an interrupt bit in one cycle, are
   tested only in the ``bw_csr`` unit test.
+* The scan position cannot be seen at the ports, so ``ind_race`` cannot aim a change
+  at a given distance from it. It sends changes at random prices across a wide book
+  for thousands of scans, and checks that some indicatives carried a version the
+  book had already left.
+* ``IND_ABANDONED`` is compared with the model only where the test fixes it (a
+  write clears it, and preemption by several uncrosses raises it), because which
+  scans are abandoned depends on timing the ports do not show.
+* A missing indicative is caught only by the tests that wait for a quiet period
+  and compare the last published figures (the indicative tests, ``tready_ind``).
 * The stand-in check drives commands near an end through the model's default
   outcome only, because the stand-in picks its messages as soon as a command is
   written. The model test follows both outcomes of a close and an open near an end.
