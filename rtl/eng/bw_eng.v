@@ -123,6 +123,26 @@ module bw_eng #(
     output wire [`BW_QTY_W-1:0] ost_walk_sell_rsp_disp,
     output wire [`BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
 
+    // Book version and phase epoch of one instrument
+    input wire [`BW_INSTR_W-1:0] ver_instrument,
+    output wire [`BW_BOOK_VER_W-1:0] ver_version,
+    output wire [`BW_EPOCH_W-1:0] ver_epoch,
+    output wire ver_settled,
+
+    // Indicative ops that published or were dropped
+    output wire ind_published,
+    output wire [`BW_INSTR_W-1:0] ind_published_instrument,
+    output wire ind_dropped,
+    output wire [`BW_INSTR_W-1:0] ind_dropped_instrument,
+
+    // Level writes as the level table takes them
+    output wire lvl_change_valid,
+    output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
+    output wire lvl_change_side,
+    output wire [`BW_TICK_W-1:0] lvl_change_tick,
+    output wire lvl_change_found,
+    output wire [`BW_SUM_W-1:0] lvl_change_qty,
+
     output wire [15:0] orders_live,
     output wire [15:0] levels_live,
     output wire [ 3:0] oid_stash_used,
@@ -229,6 +249,7 @@ module bw_eng #(
   );
 
   bw_ost #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS(NUM_ORDERS),
       .ORDER_W(ORDER_W)
   ) u_ost (
@@ -310,6 +331,20 @@ module bw_eng #(
       .m_msg_data(m_msg_data),
       .commit_valid(commit_valid),
       .commit_data(commit_data),
+      .ver_instrument(ver_instrument),
+      .ver_version(ver_version),
+      .ver_epoch(ver_epoch),
+      .ver_settled(ver_settled),
+      .ind_published(ind_published),
+      .ind_published_instrument(ind_published_instrument),
+      .ind_dropped(ind_dropped),
+      .ind_dropped_instrument(ind_dropped_instrument),
+      .lvl_change_valid(lvl_change_valid),
+      .lvl_change_instrument(lvl_change_instrument),
+      .lvl_change_side(lvl_change_side),
+      .lvl_change_tick(lvl_change_tick),
+      .lvl_change_found(lvl_change_found),
+      .lvl_change_qty(lvl_change_qty),
       .orders_live(orders_live),
       .free_handles(free_handles),
       .levels_held_removed(levels_held_removed),
