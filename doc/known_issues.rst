@@ -27,18 +27,20 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative and export tests fail
+   * - Indicative tests fail
      - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight``, ``latency_ind``
-       and ``tready_ind`` need indicative publication, and ``export_outcomes``,
-       ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
-       neither of which is built (``make test-top``).
-   * - Mutated feed and tiered-tick tests fail
-     - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
-       resting, and the residual export that the specification requires there is not
-       built, so the first hand-off of a non-empty book stops them
-       (``make test-top``). Modify and every reject reason matched the model up to
-       that point.
+       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight`` and ``tready_ind``
+       need indicative publication, which is not built. ``export_outcomes`` and
+       ``export_flow`` also check that an indicative was published during their
+       calls, and fail on that check alone (``make test-top``).
+   * - Record flow during an export or a purge
+     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
+       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
+       the 2% target that it applies to those windows. Records of the other
+       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
+       of 5,000). The engine commits one op at a time and the op arbiter gives record
+       ops one grant in four while export or purge ops wait, so records run at about
+       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -75,10 +77,6 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Through orders among themselves
-     - Through orders of one side rank in arrival order, not by limit price, which
-       departs from price-time priority when the uncross lies on the band edge and
-       the through orders are only partly filled (DR-16).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
