@@ -61,7 +61,7 @@ $(addprefix test-unit-,$(UNITS)): test-unit-%:
 # Top-level harness, built at the layout size and at full size
 SIZE_layout := $(addprefix -G,$(call top_params,layout))
 SIZE_full :=
-TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.cpp) \
+TOP_SOURCES = $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.cpp) \
 	$(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 TOP_SIM ?= $(SIM_VERILATE)
 TOP_VFLAGS ?= $(VFLAGS)

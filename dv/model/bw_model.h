@@ -277,6 +277,27 @@ class Model {
   // Consistency of the whole book against the tables
   bool self_check(std::string* error) const;
 
+  // Book contents by table entry, for the white-box monitor
+  struct LevelView {
+    int side = 0;
+    int index = 0;
+    int location = -1;
+    uint64_t qty = 0;
+    int count = 0;
+  };
+  struct QueueView {
+    int count = 0;
+    uint64_t total = 0;
+  };
+  struct SideView {
+    QueueView market;
+    QueueView through;
+    QueueView outside;
+    uint64_t in_band = 0;
+  };
+  std::vector<LevelView> level_views(int instrument) const;
+  SideView side_view(int instrument, int side) const;
+
   // Auction decision, exposed for hand-worked model tests
   struct Decision {
     int outcome = 0;  // 0 trade, 1 no cross, 2 extend, 3 no trade
@@ -299,6 +320,8 @@ class Model {
   // Indicative publication
   IndChecker& ind() { return ind_; }
   IndFigures indicative_figures(int instrument) const;
+  // For a stand-in of the block: an indicative that the rules allow now
+  bool next_indicative(uint64_t cycle, uint32_t pick, Msg* msg);
 
  private:
   struct Order {
@@ -425,7 +448,8 @@ class Model {
   };
   struct Candidate {
     // 0 chain head, 1 hold-full window, 2 held replay, 3 uncross, 4 purge, 5 draw message,
-    // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off
+    // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off,
+    // 8 a later record that shows the end fired ahead of the command near it
     int source = 0;
     int entry = -1;
     int instrument = -1;
@@ -532,9 +556,7 @@ class Model {
   bool ind_open(int instrument) const;
   void ind_sync();
   bool ind_match(const Msg& msg, std::string* error);
-  void bump_version(int instrument) { ++ind_version_[size_t(instrument)]; }
   IndChecker ind_;
-  std::vector<uint32_t> ind_version_;
 };
 
 }  // namespace bw

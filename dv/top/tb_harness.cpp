@@ -207,6 +207,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
         }
         error(why);
       }
+      if (on_message) on_message(out_msg_);
       if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {
       out_beat_ = 1;
@@ -435,7 +436,7 @@ int Harness::command(int instrument, int code, bool wait_done) {
 
   // The specification does not order a command against its instrument's end, so
   // keep commands clear of an end that is about to fire
-  if (instrument < params_.num_instruments) {
+  if (instrument < params_.num_instruments && !near_end_ok_) {
     const uint64_t window = kEndClearance * tod_step_;
     for (uint64_t i = 0; i < 4 * kWatchdogCycles; ++i) {
       int phase = model_->phase(instrument);
