@@ -19,6 +19,9 @@ Block diagram
                 |      (APB4)              +---------^-------------------^-----------+
                 |                                    | scan ports        | walker ports, uncross ops
                 +-- stamp front                    bw_unx ---------> bw_alc
+                                                     ^ |
+                                    jobs, figures    | v     indicative ops, version port
+                                                   bw_ind ------------------------> bw_eng
 
 One clock, one synchronous active-low reset. Every unit registers its outputs
 towards the next unit, except where a port below says otherwise.
@@ -61,8 +64,12 @@ Units and owners of state
      - Market, through and outside queues, in-band totals
      - 256-entry RAM
    * - ``bw_unx``
-     - Equilibrium scan and decision
-     - pipeline registers, job FIFO
+     - Equilibrium scan and decision, for uncross and indicative jobs
+     - pipeline registers, job FIFO, indicative start-view buffer in flops
+   * - ``bw_ind``
+     - Indicative scheduling, last figures, indicative ops
+     - per-instrument flag vectors in flops, version, time, interval, reference
+       price and figure tables in RAMs
    * - ``bw_alc``
      - Allocation walkers, purge walker, uncross op issue
      - walker state
@@ -284,7 +291,7 @@ record ops at least one grant in every four cycles in which both wait.
        as by a purge
      - no
    * - ``INDICATIVE``
-     - alc, for ind
+     - ind
      - ``INSTR``, ``PRICE``, ``VOLUME``, ``FLAGS`` (indicative flags), ``AUX``
        (imbalance, version), ``EPOCH``
      - indicative, or none when ``EPOCH`` differs from the instrument's phase epoch
@@ -375,6 +382,12 @@ The storage units share these rules:
   it, on every port of the unit.
 * The scan port has priority over the walker ports, which have priority over the
   engine port. A port that loses waits with ready low.
+* A scan request with ``scan_req_low`` set (an indicative read of ``bw_lvl`` or
+  ``bw_bmp``) ranks below the engine instead. It is granted, with ``scan_req_ready``,
+  only in a cycle in which no walker and no engine request is valid (in ``bw_bmp`` also
+  no fill or write-back is pending), so indicative scans never slow the engine. Its
+  answer then comes with the fixed latency of the port. A request with
+  ``scan_req_low`` clear is always accepted, so the uncross scan keeps its latencies.
 * After reset the unit clears its valid bits and then raises ``init_done``.
 
 Order-ID table, ``bw_oid``
@@ -444,8 +457,9 @@ write that makes a new level, and an entry with its valid bit clear removes one.
 Responses come with ``eng_rsp_valid``, in order. ``free_valid`` is low when
 ``NUM_LEVELS`` levels are live.
 
-Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_tick``, always
-accepted. Exactly 3 cycles later ``scan_rsp_valid`` comes with
+Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
+``scan_req_instrument``, ``scan_req_tick``, accepted at once unless ``scan_req_low``
+is set. Exactly 3 cycles after acceptance ``scan_rsp_valid`` comes with
 ``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head`` and the same for
 sell.
 
@@ -468,8 +482,9 @@ Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear
 Summary port: ``scan_sum_instrument`` in, ``scan_sum_buy`` and ``scan_sum_sell``
 (32 bits each, bit ``r`` set when row ``r`` has a set bit) one cycle later.
 
-Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_row``, always
-accepted. Exactly 2 cycles later ``scan_rsp_valid`` comes with
+Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
+``scan_req_instrument``, ``scan_req_row``, accepted at once unless ``scan_req_low`` is
+set. Exactly 2 cycles after acceptance ``scan_rsp_valid`` comes with
 ``scan_rsp_buy_word`` and ``scan_rsp_sell_word`` (bit ``k`` is band index
 ``64 * row + k``).
 
@@ -510,9 +525,33 @@ Engine ports at ``bw_eng``
 
 ``bw_eng`` passes each storage unit's scan and walker ports out under the unit's name
 (``lvl_scan_req_valid``, ``bmp_walk_buy_rsp_tick``, ``ost_walk_sell_req_handle`` and
-so on). Its other ports are ``s_rec_*`` and ``s_unx_*`` (ops from ctl and alc),
+so on). Its other ports are ``s_rec_*``, ``s_unx_*`` and ``s_ind_*`` (ops from ctl,
+alc and ind, the last at the lowest priority of the arbiter),
 ``m_msg_*`` (messages to egr), ``commit_valid`` and ``commit_data``, ``init_done``,
-``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``.
+``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``, and the
+indicative group in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ver_instrument`` in, ``ver_version``, ``ver_epoch``, ``ver_settled`` out
+     - book version (16 bits) and phase epoch (8 bits) of one instrument, one cycle
+       after ``ver_instrument``, counting every op committed up to that cycle;
+       ``ver_settled`` says that in that cycle the tables held every committed op and
+       none committed
+   * - ``lvl_change_valid``, ``lvl_change_instrument``, ``lvl_change_side``,
+       ``lvl_change_tick``, ``lvl_change_found``, ``lvl_change_qty``
+     - a level write as ``bw_lvl`` takes it, with the level's presence and quantity
+       before the write
+   * - ``bmp_change_valid``, ``bmp_change_instrument``, ``bmp_change_side``,
+       ``bmp_change_tick``, ``bmp_change_set``
+     - a bitmap write as ``bw_bmp`` takes it; a set found the bit clear and a clear
+       found it set
+   * - ``ind_published``, ``ind_dropped`` and their ``_instrument``
+     - an indicative op's message was handed to egress, or the op was dropped for a
+       stale epoch
 
 Egress and registers
 ====================
@@ -526,6 +565,97 @@ the ``cfg_*`` staging wires (``cfg_random_window``, ``cfg_random_seed`` and
 ``cmd_done_valid``, ``cmd_done_instrument`` and ``cmd_done_result`` from ``bw_ctl``.
 It counts ``ind_published_pulse`` and ``ind_abandoned_pulse`` from the indicative unit
 in ``IND_PUBLISHED`` and ``IND_ABANDONED``.
+
+Indicative publication
+======================
+
+``bw_ind`` chooses which instrument to scan and publishes the figures, and
+``bw_unx`` runs the scan. They share the one scan unit with the uncross, which
+always comes first.
+
+Scheduling, ``bw_ind``
+----------------------
+
+``bw_ind`` keeps one bit per instrument in flops for each of: not scanned since it
+entered the phase (``fresh``), book changed since the start of its last finished scan
+(``changed``), minimum interval passed (``time_ok``), last figures known, published
+since reset, interval configured and scanned since reset. An instrument is due when
+``instr_open & (changed | fresh) & time_ok``. A priority encoder takes the lowest due
+instrument at or above a rotating pointer, else the lowest due one, and the pointer
+moves past each instrument that starts a job.
+
+``changed`` and ``time_ok`` are kept by a sweep that visits one instrument per cycle:
+it reads the instrument's book version on the ``ver_*`` port and, from its own tables,
+the version at the start of its last finished scan, its last publication time and its
+interval. Four stages later it writes both bits, unless a scan finish, a publication
+or a configure of that instrument came in between, which then decides. A publication
+clears ``time_ok`` and a configure clears it until the sweep has compared the new
+interval. The sweep pauses while a job is offered and until its scan starts, since
+the port then reads the job's instrument. An uncross or state
+notice of an instrument on the commit bus sets ``fresh`` and forgets the last figures,
+because the phase epoch moves with exactly those ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Contents
+     - Wrapper
+   * - scanned version
+     - 16 bits per instrument, written at a finished scan
+     - ``bw_ram_1r1w``
+   * - publication time
+     - 64 bits, written with ``time_of_day`` in the cycle of ``ind_published``
+     - ``bw_ram_1r1w``
+   * - interval
+     - 32 bits, written by ``ind_cfg_valid``
+     - ``bw_ram_1r1w``
+   * - reference price
+     - 64 bits, written by ``ind_ref_valid`` when phase control writes its own copy
+     - ``bw_ram_1r1w``
+   * - last figures
+     - price, volume, imbalance and flags, 164 bits
+     - ``bw_ram_sp``
+
+Indicative sequence
+-------------------
+
+1. ``bw_ind`` offers the chosen instrument on ``job_valid``. ``bw_unx`` takes it
+   (``job_ready``) only when idle, with no uncross job waiting and no flush running.
+2. ``bw_unx`` waits for a cycle with ``ver_settled`` set. In that cycle the level,
+   bitmap and totals tables hold exactly the book at the version ``ver_version``
+   reports, because in the cycle before every committed op had been written back
+   and none committed.
+3. In that cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
+   summary and clears its start-view buffer, and ``bw_ind`` takes the version and
+   epoch of the job's instrument. Records keep flowing while the job waits; an
+   engine that never settles only delays the indicative.
+4. The indicative stream reads each non-empty row and then each band index with a bit
+   set, at low priority, and feeds the shared demand and supply pipeline and choice.
+   Every level change of the instrument at a band index above the last one read saves
+   the level's old presence and quantity (the first save per side and index wins), and
+   every bitmap write to a row not yet read saves the bit's old value. Rows and levels
+   are taken from the buffer where it holds them. A band index that ends up with no
+   level on either side is not a candidate, except 1,024.
+5. For an equilibrium at another index than 1,024, ``bw_unx`` reads that level again
+   and asks the order store's sell walker port (through ``bw_ind_port``, which gives
+   allocation the port first) for the price of a live order there. A change of that
+   level from the re-read until 15 cycles after the price returns abandons the job,
+   so the price never comes from a freed and reused handle.
+6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
+   start version, puts in the reference price where the flags say so, compares with
+   the last figures and, when they differ or are not known, sends the ``INDICATIVE``
+   op. On ``ind_published`` it stores the figures and ``time_of_day`` and closes the
+   interval, and on ``ind_dropped`` it keeps nothing.
+
+A job is abandoned when an uncross job arrives or its notice is on the bus, when an
+uncross or state notice of its instrument arrives, when the start-view buffer (16
+level and 16 bit entries) overflows, or when the price read is disturbed. The
+decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
+choice and a stale done pulse cannot end an uncross scan. An uncross can still start
+in the cycle after the abandon, because the accumulators are cleared at its start
+after the last stale token has passed them, so preemption adds no cycle to the
+trigger budget.
 
 Budgets
 =======

@@ -149,7 +149,6 @@
 `define BW_IND_SELL 2
 `define BW_IND_BEYOND 3
 `define BW_IND_FLAGS_W 4
-`define BW_IND_SYNC 7
 
 // Residual order message
 `define BW_RES_CODE_ORDER 8'd0

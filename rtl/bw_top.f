@@ -39,7 +39,11 @@ rtl/eng/bw_eng.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
+rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v
+rtl/ind/bw_ind_port.v
+rtl/ind/bw_ind.v
 rtl/alc/bw_alc_walker.v
 rtl/alc/bw_alc.v
 rtl/egr/bw_egr.v

@@ -4,4 +4,6 @@ rtl/common/bw_ram_sp.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
+rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v

@@ -9,6 +9,7 @@ module bw_bmp_checker (
     input logic eng_req_valid,
     input logic eng_req_ready,
     input logic scan_req_valid,
+    input logic scan_req_low,
     input logic scan_rsp_valid,
     input logic walk_buy_req_valid,
     input logic walk_buy_req_ready,
@@ -57,7 +58,9 @@ module bw_bmp_checker (
 
   // Engine changes wait for scans and walker searches
   a_scan_priority :
-  assert property (scan_req_valid |-> !eng_req_ready);
+  assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready);
+  a_low_scan_last :
+  assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
   a_walker_priority :
   assert property ((walk_buy_req_valid || walk_sell_req_valid || walk_buy_blocks ||
                     walk_sell_blocks) |-> !eng_req_ready);
@@ -129,7 +132,8 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .init_done(init_done),
     .eng_req_valid(eng_req_valid),
     .eng_req_ready(eng_req_ready),
-    .scan_req_valid(scan_req_valid),
+    .scan_req_valid(scan_fire),
+    .scan_req_low(scan_req_low),
     .scan_rsp_valid(scan_rsp_valid),
     .walk_buy_req_valid(walk_buy_req_valid),
     .walk_buy_req_ready(walk_buy_req_ready),

@@ -15,6 +15,7 @@ module bw_lvl_checker #(
     input logic [ 1:0] eng_req_cmd,
     input logic        eng_rsp_valid,
     input logic        scan_req_valid,
+    input logic        scan_req_low,
     input logic        scan_rsp_valid,
     input logic        walk_buy_req_valid,
     input logic        walk_buy_req_ready,
@@ -66,7 +67,9 @@ module bw_lvl_checker #(
 
   // Scan first, walkers next, engine last, one access a cycle
   a_scan_priority :
-  assert property (scan_req_valid |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
+  assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
+  a_low_scan_last :
+  assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
   a_walker_priority :
   assert property ((walk_buy_req_valid || walk_sell_req_valid) |-> !eng_req_ready);
   a_one_access :
@@ -141,7 +144,8 @@ bind bw_lvl bw_lvl_checker #(
     .eng_req_ready      (eng_req_ready),
     .eng_req_cmd        (eng_req_cmd),
     .eng_rsp_valid      (eng_rsp_valid),
-    .scan_req_valid     (scan_req_valid),
+    .scan_req_valid     (scan_fire),
+    .scan_req_low     (scan_req_low),
     .scan_rsp_valid     (scan_rsp_valid),
     .walk_buy_req_valid (walk_buy_req_valid),
     .walk_buy_req_ready (walk_buy_req_ready),

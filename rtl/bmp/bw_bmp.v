@@ -18,6 +18,8 @@ module bw_bmp #(
     output wire [`BW_BAND_ROWS-1:0] scan_sum_buy,
     output wire [`BW_BAND_ROWS-1:0] scan_sum_sell,
     input  wire                     scan_req_valid,
+    input  wire                     scan_req_low,
+    output wire                     scan_req_ready,
     input  wire [  `BW_INSTR_W-1:0] scan_req_instrument,
     input  wire [    `BW_ROW_W-1:0] scan_req_row,
     output wire                     scan_rsp_valid,
@@ -123,7 +125,8 @@ module bw_bmp #(
   wire eng_row_empty = !eng_sum_buy[eng_row] && !eng_sum_sell[eng_row];
 
   // Engine waits for scans, new searches, searches it could disturb, a fill and a write-back
-  assign eng_req_ready = init_done_reg && !scan_req_valid && !walk_buy_req_valid &&
+  wire scan_high = scan_req_valid && !scan_req_low;
+  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_req_valid &&
                          !walk_sell_req_valid && !walk_buy_blocks && !walk_sell_blocks &&
                          !fill_pending_reg && !wb_valid_reg;
 
@@ -163,9 +166,14 @@ module bw_bmp #(
   end
 
   // Grant the RAM to the scan, the walkers, an engine fill, then the write-back
-  wire scan_fire = init_done_reg && scan_req_valid;
-  wire walk_buy_grant = walk_buy_rd_request && !scan_req_valid;
-  wire walk_sell_grant = walk_sell_rd_request && !scan_req_valid && !walk_buy_rd_request;
+  // A low-priority scan read also waits for a pending fill, write-back or engine request
+  assign scan_req_ready = init_done_reg &&
+                          (!scan_req_low || (!walk_buy_req_valid && !walk_sell_req_valid &&
+                                             !walk_buy_rd_request && !walk_sell_rd_request &&
+                                             !eng_req_valid && !fill_pending_reg && !wb_valid_reg));
+  wire scan_fire = scan_req_valid && scan_req_ready;
+  wire walk_buy_grant = walk_buy_rd_request && !scan_high;
+  wire walk_sell_grant = walk_sell_rd_request && !scan_high && !walk_buy_rd_request;
   wire ram_read = scan_fire || walk_buy_grant || walk_sell_grant || eng_fill;
   wire wb_drain = wb_valid_reg && !ram_read;
 

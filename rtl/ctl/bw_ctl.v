@@ -38,6 +38,9 @@ module bw_ctl #(
     output wire                       ind_cfg_valid,
     output wire [    `BW_INSTR_W-1:0] ind_cfg_instrument,
     output wire [ `BW_INTERVAL_W-1:0] ind_cfg_interval,
+    output wire                       ind_ref_valid,
+    output wire [    `BW_INSTR_W-1:0] ind_ref_instrument,
+    output wire [    `BW_PRICE_W-1:0] ind_ref_price,
     /* verilator lint_off UNUSEDSIGNAL */
     // A smaller build reads only the low bits
     input  wire [    `BW_INSTR_W-1:0] phase_select,
@@ -945,5 +948,10 @@ module bw_ctl #(
   assign ind_cfg_valid       = ind_cfg_valid_reg;
   assign ind_cfg_instrument  = ind_cfg_instr_reg;
   assign ind_cfg_interval    = ind_cfg_interval_reg;
+
+  // Reference prices as they are written, for the indicative figures
+  assign ind_ref_valid       = ref_we;
+  assign ind_ref_instrument  = b_instr_reg;
+  assign ind_ref_price       = cfg_ref_price;
 
 endmodule

@@ -23,6 +23,9 @@ module bw_eng #(
     input wire s_unx_valid,
     output wire s_unx_ready,
     input wire [`BW_OP_W-1:0] s_unx_data,
+    input wire s_ind_valid,
+    output wire s_ind_ready,
+    input wire [`BW_OP_W-1:0] s_ind_data,
 
     // Messages to egress and commit notices
     output wire m_msg_valid,
@@ -33,6 +36,8 @@ module bw_eng #(
 
     // Scan and walker ports of the storage units
     input wire lvl_scan_req_valid,
+    input wire lvl_scan_req_low,
+    output wire lvl_scan_req_ready,
     input wire [`BW_INSTR_W-1:0] lvl_scan_req_instrument,
     input wire [`BW_TICK_W-1:0] lvl_scan_req_tick,
     output wire lvl_scan_rsp_valid,
@@ -64,6 +69,8 @@ module bw_eng #(
     output wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_buy,
     output wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_sell,
     input wire bmp_scan_req_valid,
+    input wire bmp_scan_req_low,
+    output wire bmp_scan_req_ready,
     input wire [`BW_INSTR_W-1:0] bmp_scan_req_instrument,
     input wire [`BW_ROW_W-1:0] bmp_scan_req_row,
     output wire bmp_scan_rsp_valid,
@@ -142,6 +149,13 @@ module bw_eng #(
     output wire [`BW_TICK_W-1:0] lvl_change_tick,
     output wire lvl_change_found,
     output wire [`BW_SUM_W-1:0] lvl_change_qty,
+
+    // Bitmap writes as the bitmap takes them
+    output wire bmp_change_valid,
+    output wire [`BW_INSTR_W-1:0] bmp_change_instrument,
+    output wire bmp_change_side,
+    output wire [`BW_TICK_W-1:0] bmp_change_tick,
+    output wire bmp_change_set,
 
     output wire [15:0] orders_live,
     output wire [15:0] levels_live,
@@ -233,6 +247,12 @@ module bw_eng #(
 
   assign init_done = oid_init_done && lvl_init_done && bmp_init_done && agg_init_done;
 
+  assign bmp_change_valid = bmp_req_valid && bmp_req_ready;
+  assign bmp_change_instrument = bmp_req_instrument;
+  assign bmp_change_side = bmp_req_side;
+  assign bmp_change_tick = bmp_req_tick;
+  assign bmp_change_set = bmp_req_set;
+
   bw_eng_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -243,6 +263,9 @@ module bw_eng #(
       .s_unx_valid(s_unx_valid),
       .s_unx_ready(s_unx_ready),
       .s_unx_data(s_unx_data),
+      .s_ind_valid(s_ind_valid),
+      .s_ind_ready(s_ind_ready),
+      .s_ind_data(s_ind_data),
       .m_op_valid(op_valid),
       .m_op_ready(op_ready),
       .m_op_data(op_data)
@@ -408,6 +431,8 @@ module bw_eng #(
       .eng_rsp_free_location(lvl_rsp_free_location),
       .eng_rsp_read_entry(lvl_rsp_read_entry),
       .scan_req_valid(lvl_scan_req_valid),
+      .scan_req_low(lvl_scan_req_low),
+      .scan_req_ready(lvl_scan_req_ready),
       .scan_req_instrument(lvl_scan_req_instrument),
       .scan_req_tick(lvl_scan_req_tick),
       .scan_rsp_valid(lvl_scan_rsp_valid),
@@ -455,6 +480,8 @@ module bw_eng #(
       .scan_sum_buy(bmp_scan_sum_buy),
       .scan_sum_sell(bmp_scan_sum_sell),
       .scan_req_valid(bmp_scan_req_valid),
+      .scan_req_low(bmp_scan_req_low),
+      .scan_req_ready(bmp_scan_req_ready),
       .scan_req_instrument(bmp_scan_req_instrument),
       .scan_req_row(bmp_scan_req_row),
       .scan_rsp_valid(bmp_scan_rsp_valid),

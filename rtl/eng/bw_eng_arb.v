@@ -12,6 +12,9 @@ module bw_eng_arb (
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
+    input  wire                s_ind_valid,
+    output wire                s_ind_ready,
+    input  wire [`BW_OP_W-1:0] s_ind_data,
     output wire                m_op_valid,
     input  wire                m_op_ready,
     output wire [`BW_OP_W-1:0] m_op_data
@@ -24,9 +27,11 @@ module bw_eng_arb (
   reg  [STREAK_W-1:0] streak_reg;
 
   wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
+  wire                unx_turn = s_unx_valid && !rec_turn;
+  wire                ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
   wire                grant_ok = enable && m_op_ready;
   wire                rec_fire = grant_ok && rec_turn;
-  wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
+  wire                unx_fire = grant_ok && unx_turn;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -38,9 +43,11 @@ module bw_eng_arb (
     end
   end
 
+  // Indicative ops take only a cycle that neither other source wants
   assign s_rec_ready = grant_ok && rec_turn;
-  assign s_unx_ready = grant_ok && !rec_turn;
-  assign m_op_valid  = enable && (s_rec_valid || s_unx_valid);
-  assign m_op_data   = rec_turn ? s_rec_data : s_unx_data;
+  assign s_unx_ready = grant_ok && !rec_turn && !ind_turn;
+  assign s_ind_ready = grant_ok && ind_turn;
+  assign m_op_valid  = enable && (s_rec_valid || s_unx_valid || s_ind_valid);
+  assign m_op_data   = rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data);
 
 endmodule

@@ -39,8 +39,13 @@ module bw_ind #(
     output wire                       m_op_valid,
     input  wire                       m_op_ready,
     output wire [       `BW_OP_W-1:0] m_op_data,
-    input  wire                       ind_sync,
+    input  wire                       ver_settled,
     input  wire                       ind_published,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Checked against the job by the bound checker
+    input  wire [    `BW_INSTR_W-1:0] ind_published_instrument,
+    input  wire [    `BW_INSTR_W-1:0] ind_dropped_instrument,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       ind_dropped,
     output wire                       ind_published_pulse,
     output wire                       ind_abandoned_pulse
@@ -57,12 +62,11 @@ module bw_ind #(
   localparam integer LAST = N - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
   localparam [2:0] PHASE_IDLE = 3'd0;
-  localparam [2:0] PHASE_SYNC = 3'd1;
-  localparam [2:0] PHASE_SCAN = 3'd2;
-  localparam [2:0] PHASE_READ = 3'd3;
-  localparam [2:0] PHASE_COMPARE = 3'd4;
-  localparam [2:0] PHASE_ISSUE = 3'd5;
-  localparam [2:0] PHASE_WAIT = 3'd6;
+  localparam [2:0] PHASE_SCAN = 3'd1;
+  localparam [2:0] PHASE_READ = 3'd2;
+  localparam [2:0] PHASE_COMPARE = 3'd3;
+  localparam [2:0] PHASE_ISSUE = 3'd4;
+  localparam [2:0] PHASE_WAIT = 3'd5;
 
   function [N-1:0] onehot;
     input [INDEX_W-1:0] index;
@@ -117,9 +121,7 @@ module bw_ind #(
   // Job in progress
   reg [2:0] phase_reg;
   reg [INDEX_W-1:0] job_reg;
-  reg ver_wait_reg;
-  reg sync_owed_reg;
-  reg dropped_reg;
+  reg started_reg;
   reg [15:0] start_version_reg;
   reg [7:0] start_epoch_reg;
   reg [FIG_W-1:0] figures_reg;
@@ -131,7 +133,6 @@ module bw_ind #(
   reg [SWEEP_STAGES-1:0] sweep_valid_reg;
   reg [INDEX_W-1:0] sweep_index_reg[0:SWEEP_STAGES-1];
   reg sweep_changed_reg[1:SWEEP_STAGES-1];
-  reg sweep_never_reg[1:SWEEP_STAGES-1];
   reg [HALF_T:0] sweep_lo_reg;
   reg [HALF_T-1:0] sweep_time_hi_reg;
   reg [TIME_W-1:0] sweep_next_reg;
@@ -154,7 +155,7 @@ module bw_ind #(
   // Offer the chosen instrument while it is still due
   wire [N-1:0] due = instr_open & (changed_reg | fresh_reg) & time_ok_reg;
   wire choice_due = due[choice_reg];
-  assign job_valid = (phase_reg == PHASE_IDLE) && !sync_owed_reg && choice_valid_reg && choice_due;
+  assign job_valid = (phase_reg == PHASE_IDLE) && choice_valid_reg && choice_due;
   wire job_fire = job_valid && job_ready;
 
   wire [INDEX_W:0] rotate_next = rotate_pick(due_reg, rotate_reg);
@@ -175,17 +176,20 @@ module bw_ind #(
 
   // Events that rewrite an instrument's sweep inputs
   wire finish = (phase_reg == PHASE_SCAN) && res_valid && !res_abandoned;
-  wire abandoned = ((phase_reg == PHASE_SYNC) || (phase_reg == PHASE_SCAN)) && res_valid && res_abandoned;
+  wire abandoned = (phase_reg == PHASE_SCAN) && res_valid && res_abandoned;
   wire publish = (phase_reg == PHASE_WAIT) && ind_published;
   wire [N-1:0] finish_mask = finish ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] publish_mask = publish ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] cfg_mask = ind_cfg_valid ? onehot(ind_cfg_instrument[INDEX_W-1:0]) : {N{1'b0}};
   wire [N-1:0] kill_mask = finish_mask | publish_mask | cfg_mask;
 
-  // Sweep every instrument's version and publication time, one per cycle, while no scan waits for its start
-  wire ver_hold = (phase_reg == PHASE_SYNC) || (phase_reg == PHASE_SCAN);
+  // Sweep every instrument's version and publication time, one per cycle, except while a job is
+  // offered or waits for its start, when the port reads the job's instrument
+  wire ver_hold = job_valid || ((phase_reg == PHASE_SCAN) && !started_reg);
   wire sweep_go = !ver_hold;
-  assign ver_instrument = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? job_reg : sweep_reg};
+  assign ver_instrument = {
+    {(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? (job_valid ? choice_reg : job_reg) : sweep_reg
+  };
 
   bw_ram_1r1w #(
       .DEPTH (N),
@@ -232,7 +236,9 @@ module bw_ind #(
   integer stage;
   wire [INDEX_W-1:0] s1_index = sweep_index_reg[0];
   wire [`BW_INTERVAL_W-1:0] s1_interval = configured_reg[s1_index] ? interval_rdata : {`BW_INTERVAL_W{1'b0}};
-  wire [HALF_T:0] s1_lo = {1'b0, time_rdata[HALF_T-1:0]} + {{(HALF_T + 1 - `BW_INTERVAL_W) {1'b0}}, s1_interval};
+  // An instrument that has not published since reset counts its last publication as time 0
+  wire [TIME_W-1:0] s1_time = published_reg[s1_index] ? time_rdata : {TIME_W{1'b0}};
+  wire [HALF_T:0] s1_lo = {1'b0, s1_time[HALF_T-1:0]} + {{(HALF_T + 1 - `BW_INTERVAL_W) {1'b0}}, s1_interval};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -253,20 +259,17 @@ module bw_ind #(
 
     // Compare the version and add the interval's low half
     sweep_changed_reg[1] <= scanned_reg[s1_index] && (ver_version != scanned_rdata);
-    sweep_never_reg[1] <= !published_reg[s1_index];
     sweep_lo_reg <= s1_lo;
-    sweep_time_hi_reg <= time_rdata[TIME_W-1:HALF_T];
+    sweep_time_hi_reg <= s1_time[TIME_W-1:HALF_T];
 
     // Finish the sum
     sweep_changed_reg[2] <= sweep_changed_reg[1];
-    sweep_never_reg[2] <= sweep_never_reg[1];
     sweep_next_reg <= {
       sweep_time_hi_reg + {{(HALF_T - 1) {1'b0}}, sweep_lo_reg[HALF_T]}, sweep_lo_reg[HALF_T-1:0]
     };
 
     // Compare with the time of day by halves
     sweep_changed_reg[3] <= sweep_changed_reg[2];
-    sweep_never_reg[3] <= sweep_never_reg[2];
     sweep_hi_gt_reg <= time_of_day[TIME_W-1:HALF_T] > sweep_next_reg[TIME_W-1:HALF_T];
     sweep_hi_eq_reg <= time_of_day[TIME_W-1:HALF_T] == sweep_next_reg[TIME_W-1:HALF_T];
     sweep_lo_ge_reg <= time_of_day[HALF_T-1:0] >= sweep_next_reg[HALF_T-1:0];
@@ -274,7 +277,7 @@ module bw_ind #(
 
   wire sweep_apply = sweep_valid_reg[SWEEP_STAGES-1] && !kill_mask[sweep_index_reg[SWEEP_STAGES-1]];
   wire [N-1:0] sweep_mask = sweep_apply ? onehot(sweep_index_reg[SWEEP_STAGES-1]) : {N{1'b0}};
-  wire sweep_time_ok = sweep_never_reg[SWEEP_STAGES-1] || sweep_hi_gt_reg || (sweep_hi_eq_reg && sweep_lo_ge_reg);
+  wire sweep_time_ok = sweep_hi_gt_reg || (sweep_hi_eq_reg && sweep_lo_ge_reg);
   wire sweep_changed = sweep_changed_reg[SWEEP_STAGES-1];
 
   // Keep the flags; a phase entry wins over a finish or a publication in the same cycle
@@ -290,7 +293,7 @@ module bw_ind #(
     end else begin
       fresh_reg <= (fresh_reg & ~finish_mask) | entry_mask;
       changed_reg    <= (changed_reg & ~sweep_mask & ~finish_mask) | (sweep_changed ? sweep_mask : {N{1'b0}});
-      time_ok_reg    <= (time_ok_reg & ~sweep_mask & ~publish_mask) | (sweep_time_ok ? sweep_mask : {N{1'b0}});
+      time_ok_reg    <= (time_ok_reg & ~sweep_mask & ~publish_mask & ~cfg_mask) | (sweep_time_ok ? sweep_mask : {N{1'b0}});
       known_reg <= (known_reg | publish_mask) & ~entry_mask;
       published_reg <= published_reg | publish_mask;
       configured_reg <= configured_reg | cfg_mask;
@@ -336,9 +339,7 @@ module bw_ind #(
     if (!rst_n) begin
       phase_reg           <= PHASE_IDLE;
       job_reg             <= {INDEX_W{1'b0}};
-      ver_wait_reg        <= 1'b0;
-      sync_owed_reg       <= 1'b0;
-      dropped_reg         <= 1'b0;
+      started_reg         <= 1'b0;
       start_version_reg   <= 16'd0;
       start_epoch_reg     <= 8'd0;
       published_pulse_reg <= 1'b0;
@@ -346,10 +347,10 @@ module bw_ind #(
     end else begin
       published_pulse_reg <= publish;
       abandoned_pulse_reg <= abandoned;
-      ver_wait_reg        <= (phase_reg == PHASE_SCAN) && ind_sync;
-      if (m_op_valid && m_op_ready && (phase_reg == PHASE_SYNC)) sync_owed_reg <= 1'b1;
-      else if (ind_sync) sync_owed_reg <= 1'b0;
-      if (ver_wait_reg) begin
+      // The scan unit starts in the first settled cycle of the job, with the version of the cycle before
+      if (job_fire) started_reg <= 1'b0;
+      else if ((phase_reg == PHASE_SCAN) && ver_settled) started_reg <= 1'b1;
+      if ((phase_reg == PHASE_SCAN) && ver_settled && !started_reg) begin
         start_version_reg <= ver_version;
         start_epoch_reg   <= ver_epoch;
       end
@@ -357,15 +358,9 @@ module bw_ind #(
       case (phase_reg)
         PHASE_IDLE: begin
           if (job_fire) begin
-            phase_reg   <= PHASE_SYNC;
-            job_reg     <= choice_reg;
-            dropped_reg <= 1'b0;
+            phase_reg <= PHASE_SCAN;
+            job_reg   <= choice_reg;
           end
-        end
-        PHASE_SYNC: begin
-          // The sync op goes out even when an uncross has already ended the job
-          if (abandoned) dropped_reg <= 1'b1;
-          if (m_op_ready) phase_reg <= (dropped_reg || abandoned) ? PHASE_IDLE : PHASE_SCAN;
         end
         PHASE_SCAN: begin
           if (res_valid) phase_reg <= res_abandoned ? PHASE_IDLE : PHASE_READ;
@@ -394,25 +389,21 @@ module bw_ind #(
     else if (phase_reg == PHASE_COMPARE) figures_reg <= figures_now;
   end
 
-  // Form the sync op, then the indicative op
+  // Form the indicative op
   reg [`BW_OP_W-1:0] op;
   always @(*) begin
-    op               = {`BW_OP_W{1'b0}};
-    op[`BW_OP_CODE]  = `BW_OP_INDICATIVE;
-    op[`BW_OP_INSTR] = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
-    if (phase_reg == PHASE_SYNC) begin
-      op[`BW_OP_FLAGS] = 8'd1 << `BW_IND_SYNC;
-    end else begin
-      op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
-      op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
-      op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
-      op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
-      op[`BW_OP_EPOCH]  = start_epoch_reg;
-    end
+    op                = {`BW_OP_W{1'b0}};
+    op[`BW_OP_CODE]   = `BW_OP_INDICATIVE;
+    op[`BW_OP_INSTR]  = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
+    op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
+    op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
+    op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
+    op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
+    op[`BW_OP_EPOCH]  = start_epoch_reg;
   end
 
   assign job_instrument      = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, choice_reg};
-  assign m_op_valid          = (phase_reg == PHASE_SYNC) || (phase_reg == PHASE_ISSUE);
+  assign m_op_valid          = (phase_reg == PHASE_ISSUE);
   assign m_op_data           = op;
   assign ind_published_pulse = published_pulse_reg;
   assign ind_abandoned_pulse = abandoned_pulse_reg;

@@ -33,6 +33,8 @@ module bw_lvl #(
     output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_free_location,
     output wire [`BW_LVL_ENTRY_W-1:0] eng_rsp_read_entry,
     input  wire                       scan_req_valid,
+    input  wire                       scan_req_low,
+    output wire                       scan_req_ready,
     input  wire [    `BW_INSTR_W-1:0] scan_req_instrument,
     input  wire [     `BW_TICK_W-1:0] scan_req_tick,
     output wire                       scan_rsp_valid,
@@ -133,13 +135,16 @@ module bw_lvl #(
   // Every lookup reads all eight ways, so one access is granted per cycle.
   reg  walk_turn_sell_reg;
 
-  wire scan_fire = init_done_reg && scan_req_valid;
-  assign walk_buy_req_ready  = init_done_reg && !scan_req_valid &&
+  // A low-priority scan request takes only a cycle that nobody else wants
+  wire scan_high = scan_req_valid && !scan_req_low;
+  assign scan_req_ready = init_done_reg &&
+                          (!scan_req_low || (!walk_buy_req_valid && !walk_sell_req_valid && !eng_req_valid));
+  wire scan_fire = scan_req_valid && scan_req_ready;
+  assign walk_buy_req_ready  = init_done_reg && !scan_high &&
                                !(walk_sell_req_valid && walk_turn_sell_reg);
-  assign walk_sell_req_ready = init_done_reg && !scan_req_valid &&
+  assign walk_sell_req_ready = init_done_reg && !scan_high &&
                                !(walk_buy_req_valid && !walk_turn_sell_reg);
-  assign eng_req_ready = init_done_reg && !scan_req_valid && !walk_buy_req_valid &&
-                         !walk_sell_req_valid;
+  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_req_valid && !walk_sell_req_valid;
 
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
   wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;

@@ -97,19 +97,49 @@ module bw_top #(
   wire [     `BW_LFSR_W-1:0] cfg_random_seed;
   wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval;
 
-  // Phase control towards indicative publication, and its counts towards the registers.
-  // The indicative unit takes the first group and drives the two pulses once it is wired.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Phase control towards indicative publication, and its counts towards the registers
   wire [NUM_INSTRUMENTS-1:0] instr_open;
   wire                       ind_cfg_valid;
   wire [    `BW_INSTR_W-1:0] ind_cfg_instrument;
   wire [ `BW_INTERVAL_W-1:0] ind_cfg_interval;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       ind_ref_valid;
+  wire [    `BW_INSTR_W-1:0] ind_ref_instrument;
+  wire [    `BW_PRICE_W-1:0] ind_ref_price;
   wire                       ind_published_pulse;
   wire                       ind_abandoned_pulse;
 
-  assign ind_published_pulse = 1'b0;
-  assign ind_abandoned_pulse = 1'b0;
+  // Indicative jobs, results, ops and price reads
+  wire                       ind_op_valid;
+  wire                       ind_op_ready;
+  wire [       `BW_OP_W-1:0] ind_op_data;
+  wire                       ind_job_valid;
+  wire                       ind_job_ready;
+  wire [    `BW_INSTR_W-1:0] ind_job_instrument;
+  wire                       ind_res_valid;
+  wire                       ind_res_abandoned;
+  wire [    `BW_INSTR_W-1:0] ind_res_instrument;
+  wire [`BW_IND_FLAGS_W-1:0] ind_res_flags;
+  wire [    `BW_PRICE_W-1:0] ind_res_price;
+  wire [      `BW_SUM_W-1:0] ind_res_volume;
+  wire [      `BW_SUM_W-1:0] ind_res_imbalance;
+  wire                       price_req_valid;
+  wire                       price_req_ready;
+  wire [   `BW_HANDLE_W-1:0] price_req_handle;
+  wire                       price_rsp_valid;
+  wire                       alc_ost_sell_req_valid;
+  wire                       alc_ost_sell_req_ready;
+  wire [   `BW_HANDLE_W-1:0] alc_ost_sell_req_handle;
+  wire                       alc_ost_sell_rsp_valid;
+  wire [    `BW_INSTR_W-1:0] ver_instrument;
+  wire                       bmp_change_valid;
+  wire [    `BW_INSTR_W-1:0] bmp_change_instrument;
+  wire                       bmp_change_side;
+  wire [     `BW_TICK_W-1:0] bmp_change_tick;
+  wire                       bmp_change_set;
+  wire                       lvl_scan_req_low;
+  wire                       lvl_scan_req_ready;
+  wire                       bmp_scan_req_low;
+  wire                       bmp_scan_req_ready;
 
   // Engine ops, messages and commit notices
   wire                       rec_op_valid;
@@ -243,12 +273,15 @@ module bw_top #(
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Engine outputs for allocation's export and the indicative unit, which do
-  // not read them yet
+  // Engine outputs for allocation's export, which does not read them yet
   wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
+  wire                       ver_settled;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
@@ -260,6 +293,7 @@ module bw_top #(
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                       unx_busy;
   wire                       alc_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -353,6 +387,9 @@ module bw_top #(
       .ind_cfg_valid      (ind_cfg_valid),
       .ind_cfg_instrument (ind_cfg_instrument),
       .ind_cfg_interval   (ind_cfg_interval),
+      .ind_ref_valid      (ind_ref_valid),
+      .ind_ref_instrument (ind_ref_instrument),
+      .ind_ref_price      (ind_ref_price),
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
@@ -384,12 +421,17 @@ module bw_top #(
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
+      .s_ind_valid                 (ind_op_valid),
+      .s_ind_ready                 (ind_op_ready),
+      .s_ind_data                  (ind_op_data),
       .m_msg_valid                 (msg_valid),
       .m_msg_ready                 (msg_ready),
       .m_msg_data                  (msg_data),
       .commit_valid                (commit_valid),
       .commit_data                 (commit_data),
       .lvl_scan_req_valid          (lvl_scan_req_valid),
+      .lvl_scan_req_low            (lvl_scan_req_low),
+      .lvl_scan_req_ready          (lvl_scan_req_ready),
       .lvl_scan_req_instrument     (lvl_scan_req_instrument),
       .lvl_scan_req_tick           (lvl_scan_req_tick),
       .lvl_scan_rsp_valid          (lvl_scan_rsp_valid),
@@ -403,6 +445,8 @@ module bw_top #(
       .bmp_scan_sum_buy            (bmp_scan_sum_buy),
       .bmp_scan_sum_sell           (bmp_scan_sum_sell),
       .bmp_scan_req_valid          (bmp_scan_req_valid),
+      .bmp_scan_req_low            (bmp_scan_req_low),
+      .bmp_scan_req_ready          (bmp_scan_req_ready),
       .bmp_scan_req_instrument     (bmp_scan_req_instrument),
       .bmp_scan_req_row            (bmp_scan_req_row),
       .bmp_scan_rsp_valid          (bmp_scan_rsp_valid),
@@ -479,7 +523,7 @@ module bw_top #(
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
-      .ver_instrument              ({`BW_INSTR_W{1'b0}}),
+      .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
       .ver_settled                 (ver_settled),
@@ -493,6 +537,11 @@ module bw_top #(
       .lvl_change_tick             (lvl_change_tick),
       .lvl_change_found            (lvl_change_found),
       .lvl_change_qty              (lvl_change_qty),
+      .bmp_change_valid            (bmp_change_valid),
+      .bmp_change_instrument       (bmp_change_instrument),
+      .bmp_change_side             (bmp_change_side),
+      .bmp_change_tick             (bmp_change_tick),
+      .bmp_change_set              (bmp_change_set),
       .orders_live                 (orders_live),
       .levels_live                 (levels_live),
       .oid_stash_used              (oid_stash_used),
@@ -508,6 +557,8 @@ module bw_top #(
       .commit_valid           (commit_valid),
       .commit_data            (commit_data),
       .lvl_scan_req_valid     (lvl_scan_req_valid),
+      .lvl_scan_req_low       (lvl_scan_req_low),
+      .lvl_scan_req_ready     (lvl_scan_req_ready),
       .lvl_scan_req_instrument(lvl_scan_req_instrument),
       .lvl_scan_req_tick      (lvl_scan_req_tick),
       .lvl_scan_rsp_valid     (lvl_scan_rsp_valid),
@@ -521,6 +572,8 @@ module bw_top #(
       .bmp_scan_sum_buy       (bmp_scan_sum_buy),
       .bmp_scan_sum_sell      (bmp_scan_sum_sell),
       .bmp_scan_req_valid     (bmp_scan_req_valid),
+      .bmp_scan_req_low       (bmp_scan_req_low),
+      .bmp_scan_req_ready     (bmp_scan_req_ready),
       .bmp_scan_req_instrument(bmp_scan_req_instrument),
       .bmp_scan_req_row       (bmp_scan_req_row),
       .bmp_scan_rsp_valid     (bmp_scan_rsp_valid),
@@ -541,7 +594,93 @@ module bw_top #(
       .dec_ref_price          (dec_ref_price),
       .dec_head               (dec_head),
       .dec_aux                (dec_aux),
-      .busy                   (unx_busy)
+      .busy                   (unx_busy),
+      .lvl_change_valid       (lvl_change_valid),
+      .lvl_change_instrument  (lvl_change_instrument),
+      .lvl_change_side        (lvl_change_side),
+      .lvl_change_tick        (lvl_change_tick),
+      .lvl_change_found       (lvl_change_found),
+      .lvl_change_qty         (lvl_change_qty),
+      .bmp_change_valid       (bmp_change_valid),
+      .bmp_change_instrument  (bmp_change_instrument),
+      .bmp_change_side        (bmp_change_side),
+      .bmp_change_tick        (bmp_change_tick),
+      .bmp_change_set         (bmp_change_set),
+      .ver_settled            (ver_settled),
+      .ind_job_valid          (ind_job_valid),
+      .ind_job_ready          (ind_job_ready),
+      .ind_job_instrument     (ind_job_instrument),
+      .ind_res_valid          (ind_res_valid),
+      .ind_res_abandoned      (ind_res_abandoned),
+      .ind_res_instrument     (ind_res_instrument),
+      .ind_res_flags          (ind_res_flags),
+      .ind_res_price          (ind_res_price),
+      .ind_res_volume         (ind_res_volume),
+      .ind_res_imbalance      (ind_res_imbalance),
+      .price_req_valid        (price_req_valid),
+      .price_req_ready        (price_req_ready),
+      .price_req_handle       (price_req_handle),
+      .price_rsp_valid        (price_rsp_valid),
+      .price_rsp_price        (ost_walk_sell_rsp_price)
+  );
+
+  // Indicative scheduling and publication
+  bw_ind #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_ind (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .time_of_day             (time_of_day),
+      .instr_open              (instr_open),
+      .ind_cfg_valid           (ind_cfg_valid),
+      .ind_cfg_instrument      (ind_cfg_instrument),
+      .ind_cfg_interval        (ind_cfg_interval),
+      .ref_valid               (ind_ref_valid),
+      .ref_instrument          (ind_ref_instrument),
+      .ref_price               (ind_ref_price),
+      .commit_valid            (commit_valid),
+      .commit_data             (commit_data),
+      .ver_instrument          (ver_instrument),
+      .ver_version             (ver_version),
+      .ver_epoch               (ver_epoch),
+      .job_valid               (ind_job_valid),
+      .job_ready               (ind_job_ready),
+      .job_instrument          (ind_job_instrument),
+      .res_valid               (ind_res_valid),
+      .res_abandoned           (ind_res_abandoned),
+      .res_instrument          (ind_res_instrument),
+      .res_flags               (ind_res_flags),
+      .res_price               (ind_res_price),
+      .res_volume              (ind_res_volume),
+      .res_imbalance           (ind_res_imbalance),
+      .m_op_valid              (ind_op_valid),
+      .m_op_ready              (ind_op_ready),
+      .m_op_data               (ind_op_data),
+      .ver_settled             (ver_settled),
+      .ind_published           (ind_published),
+      .ind_published_instrument(ind_published_instrument),
+      .ind_dropped             (ind_dropped),
+      .ind_dropped_instrument  (ind_dropped_instrument),
+      .ind_published_pulse     (ind_published_pulse),
+      .ind_abandoned_pulse     (ind_abandoned_pulse)
+  );
+
+  // Allocation keeps the order store's sell walker port; indicative price reads take its free cycles
+  bw_ind_port u_ind_port (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_alc_req_valid (alc_ost_sell_req_valid),
+      .s_alc_req_ready (alc_ost_sell_req_ready),
+      .s_alc_req_handle(alc_ost_sell_req_handle),
+      .s_alc_rsp_valid (alc_ost_sell_rsp_valid),
+      .s_unx_req_valid (price_req_valid),
+      .s_unx_req_ready (price_req_ready),
+      .s_unx_req_handle(price_req_handle),
+      .s_unx_rsp_valid (price_rsp_valid),
+      .m_req_valid     (ost_walk_sell_req_valid),
+      .m_req_ready     (ost_walk_sell_req_ready),
+      .m_req_handle    (ost_walk_sell_req_handle),
+      .m_rsp_valid     (ost_walk_sell_rsp_valid)
   );
 
   // Allocation and purge
@@ -621,10 +760,10 @@ module bw_top #(
       .agg_walk_sell_req_side      (agg_walk_sell_req_side),
       .agg_walk_sell_rsp_valid     (agg_walk_sell_rsp_valid),
       .agg_walk_sell_rsp_entry     (agg_walk_sell_rsp_entry),
-      .ost_walk_sell_req_valid     (ost_walk_sell_req_valid),
-      .ost_walk_sell_req_ready     (ost_walk_sell_req_ready),
-      .ost_walk_sell_req_handle    (ost_walk_sell_req_handle),
-      .ost_walk_sell_rsp_valid     (ost_walk_sell_rsp_valid),
+      .ost_walk_sell_req_valid     (alc_ost_sell_req_valid),
+      .ost_walk_sell_req_ready     (alc_ost_sell_req_ready),
+      .ost_walk_sell_req_handle    (alc_ost_sell_req_handle),
+      .ost_walk_sell_rsp_valid     (alc_ost_sell_rsp_valid),
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),

@@ -13,6 +13,8 @@ module bw_unx #(
     input  wire [   `BW_COMMIT_W-1:0] commit_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                       lvl_scan_req_valid,
+    output wire                       lvl_scan_req_low,
+    input  wire                       lvl_scan_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_scan_req_instrument,
     output wire [     `BW_TICK_W-1:0] lvl_scan_req_tick,
     input  wire                       lvl_scan_rsp_valid,
@@ -26,6 +28,8 @@ module bw_unx #(
     input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy,
     input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell,
     output wire                       bmp_scan_req_valid,
+    output wire                       bmp_scan_req_low,
+    input  wire                       bmp_scan_req_ready,
     output wire [    `BW_INSTR_W-1:0] bmp_scan_req_instrument,
     output wire [      `BW_ROW_W-1:0] bmp_scan_req_row,
     input  wire                       bmp_scan_rsp_valid,
@@ -49,7 +53,34 @@ module bw_unx #(
     output wire [    `BW_PRICE_W-1:0] dec_ref_price,
     output wire [   `BW_HANDLE_W-1:0] dec_head,
     output wire [               63:0] dec_aux,
-    output wire                       busy
+    output wire                       busy,
+    input  wire                       lvl_change_valid,
+    input  wire [    `BW_INSTR_W-1:0] lvl_change_instrument,
+    input  wire                       lvl_change_side,
+    input  wire [     `BW_TICK_W-1:0] lvl_change_tick,
+    input  wire                       lvl_change_found,
+    input  wire [      `BW_SUM_W-1:0] lvl_change_qty,
+    input  wire                       bmp_change_valid,
+    input  wire [    `BW_INSTR_W-1:0] bmp_change_instrument,
+    input  wire                       bmp_change_side,
+    input  wire [     `BW_TICK_W-1:0] bmp_change_tick,
+    input  wire                       bmp_change_set,
+    input  wire                       ver_settled,
+    input  wire                       ind_job_valid,
+    output wire                       ind_job_ready,
+    input  wire [    `BW_INSTR_W-1:0] ind_job_instrument,
+    output wire                       ind_res_valid,
+    output wire                       ind_res_abandoned,
+    output wire [    `BW_INSTR_W-1:0] ind_res_instrument,
+    output wire [`BW_IND_FLAGS_W-1:0] ind_res_flags,
+    output wire [    `BW_PRICE_W-1:0] ind_res_price,
+    output wire [      `BW_SUM_W-1:0] ind_res_volume,
+    output wire [      `BW_SUM_W-1:0] ind_res_imbalance,
+    output wire                       price_req_valid,
+    input  wire                       price_req_ready,
+    output wire [   `BW_HANDLE_W-1:0] price_req_handle,
+    input  wire                       price_rsp_valid,
+    input  wire [    `BW_PRICE_W-1:0] price_rsp_price
 );
 
   localparam integer SUM_W = `BW_SUM_W;
@@ -58,14 +89,26 @@ module bw_unx #(
   localparam integer JOB_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer JOB_AUX_W = `BW_AUX_BREACH_HIGH;
   localparam integer JOB_W = JOB_AUX_W + `BW_PRICE_W;
+  localparam integer FLAGS_W = `BW_IND_FLAGS_W;
+  localparam integer BMP_LATENCY = 2;
+  localparam integer LVL_LATENCY = 3;
+  localparam integer FLUSH_W = 4;
+  localparam integer GUARD_W = 4;
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = 4'd12;
+  localparam [GUARD_W-1:0] GUARD_CYCLES = 4'd15;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_SCAN = 2'd1;
-  localparam [1:0] STATE_DECIDE = 2'd2;
-  localparam [1:0] STATE_OFFER = 2'd3;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_SCAN = 4'd1;
+  localparam [3:0] STATE_DECIDE = 4'd2;
+  localparam [3:0] STATE_OFFER = 4'd3;
+  localparam [3:0] STATE_IND_WAIT = 4'd8;
+  localparam [3:0] STATE_IND_SCAN = 4'd9;
+  localparam [3:0] STATE_IND_LEVEL = 4'd10;
+  localparam [3:0] STATE_IND_PRICE = 4'd11;
+  localparam [3:0] STATE_IND_GUARD = 4'd12;
 
-  reg [1:0] state_reg;
+  reg [3:0] state_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg agg_req_valid_reg;
   reg totals_lo_valid_reg;
@@ -86,6 +129,36 @@ module bw_unx #(
   reg [`BW_HANDLE_W-1:0] dec_head_reg;
   reg [AUX_W-1:0] dec_aux_reg;
 
+  // Indicative job state
+  reg [`BW_INSTR_W-1:0] ind_instrument_reg;
+  reg [FLUSH_W-1:0] flush_reg;
+  reg [GUARD_W-1:0] guard_reg;
+  reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
+  reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
+  reg [LVL_LATENCY-1:0] reread_tag_reg;
+  reg reread_wait_reg;
+  reg price_wait_reg;
+  reg [`BW_HANDLE_W-1:0] price_handle_reg;
+  reg [`BW_PRICE_W-1:0] price_reg;
+  reg [`BW_TICK_W-1:0] win_tick_reg;
+  reg [SUM_W-1:0] win_volume_reg;
+  reg [SUM_W-1:0] win_abs_reg;
+  reg win_sell_reg;
+  reg win_no_cross_reg;
+  reg [HALF:0] sell_inband_lo_reg;
+  reg [HALF-1:0] sell_inband_hi_reg;
+  reg [SUM_W-1:0] supply_reg;
+  reg [HALF:0] excess_lo_reg;
+  reg [HALF:0] shortfall_lo_reg;
+  reg [SUM_W-1:0] book_abs_reg;
+  reg book_sell_reg;
+  reg res_valid_reg;
+  reg res_abandoned_reg;
+  reg [FLAGS_W-1:0] res_flags_reg;
+  reg [`BW_PRICE_W-1:0] res_price_reg;
+  reg [SUM_W-1:0] res_volume_reg;
+  reg [SUM_W-1:0] res_imbalance_reg;
+
   wire job_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
@@ -100,6 +173,13 @@ module bw_unx #(
   wire cand_cand;
   wire cand_last;
   wire [`BW_TICK_W-1:0] cand_tick;
+  wire [`BW_INSTR_W-1:0] cand_sum_instrument;
+  wire cand_bmp_req_valid;
+  wire [`BW_INSTR_W-1:0] cand_bmp_req_instrument;
+  wire [`BW_ROW_W-1:0] cand_bmp_req_row;
+  wire cand_lvl_req_valid;
+  wire [`BW_INSTR_W-1:0] cand_lvl_req_instrument;
+  wire [`BW_TICK_W-1:0] cand_lvl_req_tick;
   wire eval_valid;
   wire eval_cand;
   wire eval_last;
@@ -113,6 +193,54 @@ module bw_unx #(
   wire [`BW_TICK_W-1:0] pick_tick;
   wire [`BW_HANDLE_W-1:0] pick_head;
   wire [SUM_W-1:0] pick_volume;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The indicative side flag needs only the sell sign
+  wire pick_buy_surplus;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pick_sell_surplus;
+  wire [SUM_W-1:0] pick_abs;
+
+  // Indicative stream
+  wire [`BW_INSTR_W-1:0] ind_sum_instrument;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire ind_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ind_bmp_req_valid;
+  wire [`BW_ROW_W-1:0] ind_bmp_req_row;
+  wire ind_lvl_req_valid;
+  wire [`BW_TICK_W-1:0] ind_lvl_req_tick;
+  wire frontier_valid;
+  wire [`BW_TICK_W-1:0] frontier_tick;
+  wire [`BW_TICK_W-1:0] view_tick;
+  wire view_buy_hit;
+  wire view_buy_found;
+  wire [SUM_W-1:0] view_buy_qty;
+  wire view_sell_hit;
+  wire view_sell_found;
+  wire [SUM_W-1:0] view_sell_qty;
+  wire [`BW_ROW_W-1:0] view_row;
+  wire [`BW_WORD_BITS-1:0] view_row_buy_hit;
+  wire [`BW_WORD_BITS-1:0] view_row_buy_found;
+  wire [`BW_WORD_BITS-1:0] view_row_sell_hit;
+  wire [`BW_WORD_BITS-1:0] view_row_sell_found;
+  wire view_overflow;
+  wire row_frontier_valid;
+  wire [`BW_ROW_W-1:0] row_frontier;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire [$clog2(16+1)-1:0] view_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tok_valid;
+  wire tok_cand;
+  wire tok_last;
+  wire [`BW_TICK_W-1:0] tok_tick;
+  wire tok_buy_found;
+  wire [SUM_W-1:0] tok_buy_qty;
+  wire [`BW_HANDLE_W-1:0] tok_buy_head;
+  wire tok_sell_found;
+  wire [SUM_W-1:0] tok_sell_qty;
+  wire [`BW_HANDLE_W-1:0] tok_sell_head;
 
   // Queue a job for each uncross notice
   wire notice_uncross = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS);
@@ -138,9 +266,35 @@ module bw_unx #(
       .count  (job_count)
   );
 
-  // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
+  // Classify the scan unit's work
+  wire ind_state = state_reg[3];
+  wire unx_state = (state_reg != STATE_IDLE) && !ind_state;
+
+  // An uncross waiting or a phase change of the scanned instrument ends an indicative job
+  wire notice_phase = commit_valid && (commit_data[`BW_COMMIT_INSTR] == ind_instrument_reg) &&
+      ((commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS) || (commit_data[`BW_COMMIT_CODE] == `BW_OP_STATE));
+  wire reread_back = reread_tag_reg[LVL_LATENCY-1];
+  wire reread_found = lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found;
+  wire notice_level = lvl_change_valid && (lvl_change_instrument == ind_instrument_reg) &&
+      (lvl_change_tick == win_tick_reg);
+  wire watch_level = (state_reg == STATE_IND_PRICE) || (state_reg == STATE_IND_GUARD) ||
+      ((state_reg == STATE_IND_LEVEL) && reread_wait_reg);
+  wire view_live = ind_state && (state_reg != STATE_IND_WAIT);
+  wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || (view_live && view_overflow) ||
+      (watch_level && notice_level) || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
+
+  // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
+  // stale token has updated the accumulators, and stale tokens further down are kept from the choice
+  wire flush_active = (flush_reg != {FLUSH_W{1'b0}});
   assign start = (state_reg == STATE_IDLE) && job_valid && !notice_uncross;
 
+  // Take an indicative job when nothing else waits, and start it at the engine's next settled point
+  assign ind_job_ready = (state_reg == STATE_IDLE) && !job_valid && !notice_uncross && !flush_active;
+  wire ind_accept = ind_job_valid && ind_job_ready;
+  // Start in a cycle that follows a settled one: the tables then hold the book at the version read
+  wire ind_start = (state_reg == STATE_IND_WAIT) && ver_settled && !abandon;
+
+  // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
   bw_ram_sp #(
       .DEPTH (NUM_INSTRUMENTS),
       .WIDTH (JOB_W),
@@ -157,45 +311,164 @@ module bw_unx #(
   wire [`BW_PRICE_W-1:0] job_price = job_params[JOB_W-1:JOB_AUX_W];
   wire [  JOB_AUX_W-1:0] job_aux = job_params[JOB_AUX_W-1:0];
 
+  // Route the uncross scan's responses only to the uncross stream
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unx_bmp_tag_reg <= {BMP_LATENCY{1'b0}};
+      unx_lvl_tag_reg <= {LVL_LATENCY{1'b0}};
+    end else begin
+      unx_bmp_tag_reg <= {unx_bmp_tag_reg[BMP_LATENCY-2:0], cand_bmp_req_valid && !ind_state};
+      unx_lvl_tag_reg <= {unx_lvl_tag_reg[LVL_LATENCY-2:0], cand_lvl_req_valid && !ind_state};
+    end
+  end
+
+  wire unx_bmp_rsp_valid = bmp_scan_rsp_valid && unx_bmp_tag_reg[BMP_LATENCY-1];
+  wire unx_lvl_rsp_valid = lvl_scan_rsp_valid && unx_lvl_tag_reg[LVL_LATENCY-1];
+
   bw_unx_cand u_cand (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .start                  (start),
       .start_instrument       (job_instrument),
-      .bmp_scan_sum_instrument(bmp_scan_sum_instrument),
+      .bmp_scan_sum_instrument(cand_sum_instrument),
       .bmp_scan_sum_buy       (bmp_scan_sum_buy),
       .bmp_scan_sum_sell      (bmp_scan_sum_sell),
-      .bmp_scan_req_valid     (bmp_scan_req_valid),
-      .bmp_scan_req_instrument(bmp_scan_req_instrument),
-      .bmp_scan_req_row       (bmp_scan_req_row),
-      .bmp_scan_rsp_valid     (bmp_scan_rsp_valid),
+      .bmp_scan_req_valid     (cand_bmp_req_valid),
+      .bmp_scan_req_instrument(cand_bmp_req_instrument),
+      .bmp_scan_req_row       (cand_bmp_req_row),
+      .bmp_scan_rsp_valid     (unx_bmp_rsp_valid),
       .bmp_scan_rsp_buy_word  (bmp_scan_rsp_buy_word),
       .bmp_scan_rsp_sell_word (bmp_scan_rsp_sell_word),
-      .lvl_scan_req_valid     (lvl_scan_req_valid),
-      .lvl_scan_req_instrument(lvl_scan_req_instrument),
-      .lvl_scan_req_tick      (lvl_scan_req_tick),
+      .lvl_scan_req_valid     (cand_lvl_req_valid),
+      .lvl_scan_req_instrument(cand_lvl_req_instrument),
+      .lvl_scan_req_tick      (cand_lvl_req_tick),
       .token_valid            (cand_valid),
       .token_cand             (cand_cand),
       .token_last             (cand_last),
       .token_tick             (cand_tick)
   );
 
+  // Indicative start view and candidate stream
+  bw_unx_view #(
+      .DEPTH(16)
+  ) u_view (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .clear                (ind_start),
+      .active               (ind_start || view_live),
+      .instrument           (ind_instrument_reg),
+      .frontier_valid       (frontier_valid && !ind_start),
+      .frontier_tick        (frontier_tick),
+      .change_valid         (lvl_change_valid),
+      .change_instrument    (lvl_change_instrument),
+      .change_side          (lvl_change_side),
+      .change_tick          (lvl_change_tick),
+      .change_found         (lvl_change_found),
+      .change_qty           (lvl_change_qty),
+      .row_frontier_valid   (row_frontier_valid && !ind_start),
+      .row_frontier         (row_frontier),
+      .bit_change_valid     (bmp_change_valid),
+      .bit_change_instrument(bmp_change_instrument),
+      .bit_change_side      (bmp_change_side),
+      .bit_change_tick      (bmp_change_tick),
+      .bit_change_set       (bmp_change_set),
+      .level_tick           (view_tick),
+      .level_buy_hit        (view_buy_hit),
+      .level_buy_found      (view_buy_found),
+      .level_buy_qty        (view_buy_qty),
+      .level_sell_hit       (view_sell_hit),
+      .level_sell_found     (view_sell_found),
+      .level_sell_qty       (view_sell_qty),
+      .row                  (view_row),
+      .row_buy_hit          (view_row_buy_hit),
+      .row_buy_found        (view_row_buy_found),
+      .row_sell_hit         (view_row_sell_hit),
+      .row_sell_found       (view_row_sell_found),
+      .overflow             (view_overflow),
+      .used                 (view_used)
+  );
+
+  bw_unx_ind u_ind (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (ind_start),
+      .stop               (abandon),
+      .start_instrument   (ind_instrument_reg),
+      .instrument         (ind_sum_instrument),
+      .busy               (ind_busy),
+      .sum_buy            (bmp_scan_sum_buy),
+      .sum_sell           (bmp_scan_sum_sell),
+      .bmp_req_valid      (ind_bmp_req_valid),
+      .bmp_req_ready      (bmp_scan_req_ready),
+      .bmp_req_row        (ind_bmp_req_row),
+      .bmp_rsp_buy_word   (bmp_scan_rsp_buy_word),
+      .bmp_rsp_sell_word  (bmp_scan_rsp_sell_word),
+      .lvl_req_valid      (ind_lvl_req_valid),
+      .lvl_req_ready      (lvl_scan_req_ready),
+      .lvl_req_tick       (ind_lvl_req_tick),
+      .lvl_rsp_buy_found  (lvl_scan_rsp_buy_found),
+      .lvl_rsp_buy_qty    (lvl_scan_rsp_buy_qty),
+      .lvl_rsp_buy_head   (lvl_scan_rsp_buy_head),
+      .lvl_rsp_sell_found (lvl_scan_rsp_sell_found),
+      .lvl_rsp_sell_qty   (lvl_scan_rsp_sell_qty),
+      .lvl_rsp_sell_head  (lvl_scan_rsp_sell_head),
+      .frontier_valid     (frontier_valid),
+      .frontier_tick      (frontier_tick),
+      .view_tick          (view_tick),
+      .view_buy_hit       (view_buy_hit),
+      .view_buy_found     (view_buy_found),
+      .view_buy_qty       (view_buy_qty),
+      .view_sell_hit      (view_sell_hit),
+      .view_sell_found    (view_sell_found),
+      .view_sell_qty      (view_sell_qty),
+      .view_row           (view_row),
+      .view_row_buy_hit   (view_row_buy_hit),
+      .view_row_buy_found (view_row_buy_found),
+      .view_row_sell_hit  (view_row_sell_hit),
+      .view_row_sell_found(view_row_sell_found),
+      .row_frontier_valid (row_frontier_valid),
+      .row_frontier       (row_frontier),
+      .token_valid        (tok_valid),
+      .token_cand         (tok_cand),
+      .token_last         (tok_last),
+      .token_tick         (tok_tick),
+      .token_buy_found    (tok_buy_found),
+      .token_buy_qty      (tok_buy_qty),
+      .token_buy_head     (tok_buy_head),
+      .token_sell_found   (tok_sell_found),
+      .token_sell_qty     (tok_sell_qty),
+      .token_sell_head    (tok_sell_head)
+  );
+
+  // Feed the shared sums from whichever stream owns the scan unit
+  wire in_valid = ind_state ? (tok_valid && !abandon) : cand_valid;
+  wire in_cand = ind_state ? tok_cand : cand_cand;
+  wire in_last = ind_state ? tok_last : cand_last;
+  wire [`BW_TICK_W-1:0] in_tick = ind_state ? tok_tick : cand_tick;
+  wire in_buy_found = ind_state ? tok_buy_found : (unx_lvl_rsp_valid && lvl_scan_rsp_buy_found);
+  wire [SUM_W-1:0] in_buy_qty = ind_state ? tok_buy_qty : lvl_scan_rsp_buy_qty;
+  wire [`BW_HANDLE_W-1:0] in_buy_head = ind_state ? tok_buy_head : lvl_scan_rsp_buy_head;
+  wire in_sell_found = ind_state ? tok_sell_found : (unx_lvl_rsp_valid && lvl_scan_rsp_sell_found);
+  wire [SUM_W-1:0] in_sell_qty = ind_state ? tok_sell_qty : lvl_scan_rsp_sell_qty;
+  wire [`BW_HANDLE_W-1:0] in_sell_head = ind_state ? tok_sell_head : lvl_scan_rsp_sell_head;
+  wire sums_clear = start || ind_start;
+
   bw_unx_eval u_eval (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (start),
+      .clear           (sums_clear),
       .buy_const       (buy_const_reg),
       .sell_const      (sell_const_reg),
-      .in_valid        (cand_valid),
-      .in_cand         (cand_cand),
-      .in_last         (cand_last),
-      .in_tick         (cand_tick),
-      .in_buy_found    (lvl_scan_rsp_valid && lvl_scan_rsp_buy_found),
-      .in_buy_qty      (lvl_scan_rsp_buy_qty),
-      .in_buy_head     (lvl_scan_rsp_buy_head),
-      .in_sell_found   (lvl_scan_rsp_valid && lvl_scan_rsp_sell_found),
-      .in_sell_qty     (lvl_scan_rsp_sell_qty),
-      .in_sell_head    (lvl_scan_rsp_sell_head),
+      .in_valid        (in_valid),
+      .in_cand         (in_cand),
+      .in_last         (in_last),
+      .in_tick         (in_tick),
+      .in_buy_found    (in_buy_found),
+      .in_buy_qty      (in_buy_qty),
+      .in_buy_head     (in_buy_head),
+      .in_sell_found   (in_sell_found),
+      .in_sell_qty     (in_sell_qty),
+      .in_sell_head    (in_sell_head),
       .out_valid       (eval_valid),
       .out_cand        (eval_cand),
       .out_last        (eval_last),
@@ -207,26 +480,30 @@ module bw_unx #(
       .out_sell_surplus(eval_sell_surplus)
   );
 
+  // Tokens of an abandoned indicative job drain out of the sums unseen
   bw_unx_pick u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (start),
-      .in_valid       (eval_valid),
-      .in_cand        (eval_cand),
-      .in_last        (eval_last),
-      .in_tick        (eval_tick),
-      .in_head        (eval_head),
-      .in_volume      (eval_volume),
-      .in_abs_surplus (eval_abs),
-      .in_buy_surplus (eval_buy_surplus),
-      .in_sell_surplus(eval_sell_surplus),
-      .done           (pick_done),
-      .done_tick      (pick_tick),
-      .done_head      (pick_head),
-      .done_volume    (pick_volume)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (sums_clear),
+      .in_valid         (eval_valid && !flush_active),
+      .in_cand          (eval_cand),
+      .in_last          (eval_last),
+      .in_tick          (eval_tick),
+      .in_head          (eval_head),
+      .in_volume        (eval_volume),
+      .in_abs_surplus   (eval_abs),
+      .in_buy_surplus   (eval_buy_surplus),
+      .in_sell_surplus  (eval_sell_surplus),
+      .best_abs_surplus (pick_abs),
+      .done             (pick_done),
+      .done_tick        (pick_tick),
+      .done_head        (pick_head),
+      .done_volume      (pick_volume),
+      .done_buy_surplus (pick_buy_surplus),
+      .done_sell_surplus(pick_sell_surplus)
   );
 
-  // Read the side totals once per job
+  // Read the side totals once per job; an indicative read goes with the job's acceptance
   always @(posedge clk) begin
     if (!rst_n) agg_req_valid_reg <= 1'b0;
     else agg_req_valid_reg <= start;
@@ -241,6 +518,7 @@ module bw_unx #(
   wire [`BW_AGG_Q_W-1:0] sell_through = agg_scan_rsp_sell_entry[`BW_AGG_THROUGH];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      SUM_W-1:0] buy_inband = agg_scan_rsp_buy_entry[`BW_AGG_INBAND];
+  wire [      SUM_W-1:0] sell_inband = agg_scan_rsp_sell_entry[`BW_AGG_INBAND];
   wire [      SUM_W-1:0] buy_market_total = buy_market[`BW_AGG_Q_TOTAL];
   wire [      SUM_W-1:0] buy_through_total = buy_through[`BW_AGG_Q_TOTAL];
   wire [      SUM_W-1:0] sell_market_total = sell_market[`BW_AGG_Q_TOTAL];
@@ -261,6 +539,8 @@ module bw_unx #(
       buy_inband_hi_reg <= buy_inband[SUM_W-1:HALF];
       sell_market_hi_reg <= sell_market_total[SUM_W-1:HALF];
       sell_through_hi_reg <= sell_through_total[SUM_W-1:HALF];
+      sell_inband_lo_reg <= {1'b0, sell_inband[HALF-1:0]};
+      sell_inband_hi_reg <= sell_inband[SUM_W-1:HALF];
     end
     if (totals_lo_valid_reg) begin
       buy_const_reg <= {
@@ -272,6 +552,23 @@ module bw_unx #(
         sell_total_lo_reg[HALF-1:0]
       };
     end
+  end
+
+  // Form the whole book's imbalance for an indicative, D minus S, while the scan runs
+  wire [HALF:0] supply_lo = {1'b0, sell_const_reg[HALF-1:0]} + sell_inband_lo_reg;
+  always @(posedge clk) begin
+    supply_reg <= {
+      sell_const_reg[SUM_W-1:HALF] + sell_inband_hi_reg + {{(HALF - 1) {1'b0}}, supply_lo[HALF]},
+      supply_lo[HALF-1:0]
+    };
+    excess_lo_reg <= {1'b0, buy_const_reg[HALF-1:0]} - {1'b0, supply_reg[HALF-1:0]};
+    shortfall_lo_reg <= {1'b0, supply_reg[HALF-1:0]} - {1'b0, buy_const_reg[HALF-1:0]};
+    book_sell_reg <= supply_reg > buy_const_reg;
+    book_abs_reg <= book_sell_reg ?
+        {supply_reg[SUM_W-1:HALF] - buy_const_reg[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, shortfall_lo_reg[HALF]},
+         shortfall_lo_reg[HALF-1:0]} :
+        {buy_const_reg[SUM_W-1:HALF] - supply_reg[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, excess_lo_reg[HALF]},
+         excess_lo_reg[HALF-1:0]};
   end
 
   // Check the chosen price against the collar
@@ -299,71 +596,189 @@ module bw_unx #(
     extend_aux[`BW_AUX_BREACH_HIGH] = breach_high;
   end
 
+  // Re-read the winning level for a live head order, whose price is the level's price
+  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && lvl_scan_req_ready;
+  wire price_fire = (state_reg == STATE_IND_PRICE) && !price_wait_reg && price_req_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || abandon) reread_tag_reg <= {LVL_LATENCY{1'b0}};
+    else reread_tag_reg <= {reread_tag_reg[LVL_LATENCY-2:0], reread_fire};
+  end
+
   // Run one job at a time and hold the decision until it is taken
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= STATE_IDLE;
-      instrument_reg  <= {`BW_INSTR_W{1'b0}};
-      dec_valid_reg   <= 1'b0;
-      dec_outcome_reg <= `BW_OUT_NO_CROSS;
-      dec_tick_reg    <= REF_INDEX;
-      dec_volume_reg  <= {SUM_W{1'b0}};
-      dec_use_ref_reg <= 1'b0;
-      dec_head_reg    <= {`BW_HANDLE_W{1'b0}};
-      dec_aux_reg     <= {AUX_W{1'b0}};
+      state_reg          <= STATE_IDLE;
+      instrument_reg     <= {`BW_INSTR_W{1'b0}};
+      dec_valid_reg      <= 1'b0;
+      dec_outcome_reg    <= `BW_OUT_NO_CROSS;
+      dec_tick_reg       <= REF_INDEX;
+      dec_volume_reg     <= {SUM_W{1'b0}};
+      dec_use_ref_reg    <= 1'b0;
+      dec_head_reg       <= {`BW_HANDLE_W{1'b0}};
+      dec_aux_reg        <= {AUX_W{1'b0}};
+      ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
+      flush_reg          <= {FLUSH_W{1'b0}};
+      guard_reg          <= {GUARD_W{1'b0}};
+      reread_wait_reg    <= 1'b0;
+      price_wait_reg     <= 1'b0;
+      res_valid_reg      <= 1'b0;
+      res_abandoned_reg  <= 1'b0;
     end else begin
-      case (state_reg)
-        STATE_IDLE: begin
-          if (start) begin
-            state_reg      <= STATE_SCAN;
-            instrument_reg <= job_instrument;
+      res_valid_reg     <= 1'b0;
+      res_abandoned_reg <= 1'b0;
+      if (flush_active) flush_reg <= flush_reg - 1'b1;
+
+      if (abandon) begin
+        state_reg         <= STATE_IDLE;
+        flush_reg         <= FLUSH_CYCLES;
+        reread_wait_reg   <= 1'b0;
+        price_wait_reg    <= 1'b0;
+        res_valid_reg     <= 1'b1;
+        res_abandoned_reg <= 1'b1;
+      end else begin
+        case (state_reg)
+          STATE_IDLE: begin
+            if (start) begin
+              state_reg      <= STATE_SCAN;
+              instrument_reg <= job_instrument;
+            end else if (ind_accept) begin
+              state_reg          <= STATE_IND_WAIT;
+              ind_instrument_reg <= ind_job_instrument;
+            end
           end
-        end
-        STATE_SCAN: begin
-          if (pick_done) state_reg <= STATE_DECIDE;
-        end
-        STATE_DECIDE: begin
-          state_reg     <= STATE_OFFER;
-          dec_valid_reg <= 1'b1;
-          dec_head_reg  <= pick_head;
-          dec_aux_reg   <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-          if (no_cross) begin
-            dec_outcome_reg <= `BW_OUT_NO_CROSS;
-            dec_tick_reg    <= REF_INDEX;
-            dec_volume_reg  <= {SUM_W{1'b0}};
-            dec_use_ref_reg <= 1'b1;
-          end else begin
-            dec_tick_reg    <= pick_tick;
-            dec_volume_reg  <= pick_volume;
-            dec_use_ref_reg <= (pick_tick == REF_INDEX);
-            if (!(breach_low || breach_high)) dec_outcome_reg <= `BW_OUT_TRADE;
-            else if (may_extend) begin
-              dec_outcome_reg <= `BW_OUT_EXTEND;
-              dec_aux_reg     <= extend_aux;
-            end else dec_outcome_reg <= `BW_OUT_NO_TRADE;
+          STATE_IND_WAIT: begin
+            if (ind_start) state_reg <= STATE_IND_SCAN;
           end
-        end
-        default: begin
-          if (dec_ready) begin
-            state_reg     <= STATE_IDLE;
-            dec_valid_reg <= 1'b0;
+          STATE_SCAN: begin
+            // A done pulse of an abandoned indicative job can still be on its way
+            if (pick_done && !flush_active) state_reg <= STATE_DECIDE;
           end
-        end
-      endcase
+          STATE_DECIDE: begin
+            state_reg     <= STATE_OFFER;
+            dec_valid_reg <= 1'b1;
+            dec_head_reg  <= pick_head;
+            dec_aux_reg   <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
+            if (no_cross) begin
+              dec_outcome_reg <= `BW_OUT_NO_CROSS;
+              dec_tick_reg    <= REF_INDEX;
+              dec_volume_reg  <= {SUM_W{1'b0}};
+              dec_use_ref_reg <= 1'b1;
+            end else begin
+              dec_tick_reg    <= pick_tick;
+              dec_volume_reg  <= pick_volume;
+              dec_use_ref_reg <= (pick_tick == REF_INDEX);
+              if (!(breach_low || breach_high)) dec_outcome_reg <= `BW_OUT_TRADE;
+              else if (may_extend) begin
+                dec_outcome_reg <= `BW_OUT_EXTEND;
+                dec_aux_reg     <= extend_aux;
+              end else dec_outcome_reg <= `BW_OUT_NO_TRADE;
+            end
+          end
+          STATE_OFFER: begin
+            if (dec_ready) begin
+              state_reg     <= STATE_IDLE;
+              dec_valid_reg <= 1'b0;
+            end
+          end
+          STATE_IND_SCAN: begin
+            if (pick_done) begin
+              win_tick_reg     <= pick_tick;
+              win_volume_reg   <= pick_volume;
+              win_abs_reg      <= pick_abs;
+              win_sell_reg     <= pick_sell_surplus;
+              win_no_cross_reg <= no_cross;
+              if (no_cross || (pick_tick == REF_INDEX)) begin
+                state_reg <= STATE_IND_GUARD;
+                guard_reg <= {GUARD_W{1'b0}};
+              end else begin
+                state_reg <= STATE_IND_LEVEL;
+              end
+            end
+          end
+          STATE_IND_LEVEL: begin
+            if (reread_fire) reread_wait_reg <= 1'b1;
+            if (reread_back) begin
+              reread_wait_reg <= 1'b0;
+              state_reg <= STATE_IND_PRICE;
+              price_handle_reg <= lvl_scan_rsp_buy_found ? lvl_scan_rsp_buy_head : lvl_scan_rsp_sell_head;
+            end
+          end
+          STATE_IND_PRICE: begin
+            if (price_fire) price_wait_reg <= 1'b1;
+            if (price_wait_reg && price_rsp_valid) begin
+              price_wait_reg <= 1'b0;
+              price_reg      <= price_rsp_price;
+              state_reg      <= STATE_IND_GUARD;
+              guard_reg      <= GUARD_CYCLES;
+            end
+          end
+          default: begin
+            // Hold the price until no late level change of the winning level can still come
+            if (guard_reg != {GUARD_W{1'b0}}) guard_reg <= guard_reg - 1'b1;
+            else begin
+              state_reg     <= STATE_IDLE;
+              res_valid_reg <= 1'b1;
+            end
+          end
+        endcase
+      end
     end
   end
 
-  assign agg_scan_req_valid      = agg_req_valid_reg;
-  assign agg_scan_req_instrument = instrument_reg;
-  assign dec_valid               = dec_valid_reg;
-  assign dec_instrument          = instrument_reg;
-  assign dec_outcome             = dec_outcome_reg;
-  assign dec_tick                = dec_tick_reg;
-  assign dec_volume              = dec_volume_reg;
-  assign dec_use_ref             = dec_use_ref_reg;
-  assign dec_ref_price           = job_price;
-  assign dec_head                = dec_head_reg;
-  assign dec_aux                 = dec_aux_reg;
-  assign busy                    = job_valid || (state_reg != STATE_IDLE);
+  // Build the indicative figures
+  wire use_ref = win_no_cross_reg || (win_tick_reg == REF_INDEX);
+  always @(posedge clk) begin
+    if (state_reg == STATE_IND_GUARD) begin
+      res_flags_reg                    <= {FLAGS_W{1'b0}};
+      res_flags_reg[`BW_IND_NO_CROSS]  <= win_no_cross_reg;
+      res_flags_reg[`BW_IND_REF_PRICE] <= use_ref;
+      res_price_reg                    <= use_ref ? {`BW_PRICE_W{1'b0}} : price_reg;
+      if (win_no_cross_reg) begin
+        res_volume_reg              <= {SUM_W{1'b0}};
+        res_imbalance_reg           <= book_abs_reg;
+        res_flags_reg[`BW_IND_SELL] <= book_sell_reg;
+      end else begin
+        res_volume_reg              <= win_volume_reg;
+        res_imbalance_reg           <= win_abs_reg;
+        res_flags_reg[`BW_IND_SELL] <= win_sell_reg;
+      end
+    end
+  end
+
+  // Share the scan ports; indicative reads ask at low priority except the totals read at the start
+  wire reread_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
+  assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_req) : cand_lvl_req_valid;
+  assign lvl_scan_req_low = ind_state;
+  assign lvl_scan_req_instrument = ind_state ? ind_instrument_reg : cand_lvl_req_instrument;
+  assign lvl_scan_req_tick       = (state_reg == STATE_IND_LEVEL) ? win_tick_reg :
+      (ind_state ? ind_lvl_req_tick : cand_lvl_req_tick);
+  assign bmp_scan_sum_instrument = (ind_state || ind_start) ? ind_sum_instrument : cand_sum_instrument;
+  assign bmp_scan_req_valid = ind_state ? ind_bmp_req_valid : cand_bmp_req_valid;
+  assign bmp_scan_req_low = ind_state;
+  assign bmp_scan_req_instrument = ind_state ? ind_instrument_reg : cand_bmp_req_instrument;
+  assign bmp_scan_req_row = ind_state ? ind_bmp_req_row : cand_bmp_req_row;
+  assign agg_scan_req_valid = agg_req_valid_reg || ind_start;
+  assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument_reg;
+  assign price_req_valid = (state_reg == STATE_IND_PRICE) && !price_wait_reg;
+  assign price_req_handle = price_handle_reg;
+
+  assign dec_valid = dec_valid_reg;
+  assign dec_instrument = instrument_reg;
+  assign dec_outcome = dec_outcome_reg;
+  assign dec_tick = dec_tick_reg;
+  assign dec_volume = dec_volume_reg;
+  assign dec_use_ref = dec_use_ref_reg;
+  assign dec_ref_price = job_price;
+  assign dec_head = dec_head_reg;
+  assign dec_aux = dec_aux_reg;
+  assign busy = job_valid || unx_state;
+  assign ind_res_valid = res_valid_reg;
+  assign ind_res_abandoned = res_abandoned_reg;
+  assign ind_res_instrument = ind_instrument_reg;
+  assign ind_res_flags = res_flags_reg;
+  assign ind_res_price = res_price_reg;
+  assign ind_res_volume = res_volume_reg;
+  assign ind_res_imbalance = res_imbalance_reg;
 
 endmodule

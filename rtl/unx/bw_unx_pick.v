@@ -15,10 +15,13 @@ module bw_unx_pick (
     input  wire [   `BW_SUM_W-1:0] in_abs_surplus,
     input  wire                    in_buy_surplus,
     input  wire                    in_sell_surplus,
+    output wire [   `BW_SUM_W-1:0] best_abs_surplus,
     output wire                    done,
     output wire [  `BW_TICK_W-1:0] done_tick,
     output wire [`BW_HANDLE_W-1:0] done_head,
-    output wire [   `BW_SUM_W-1:0] done_volume
+    output wire [   `BW_SUM_W-1:0] done_volume,
+    output wire                    done_buy_surplus,
+    output wire                    done_sell_surplus
 );
 
   localparam integer SUM_W = `BW_SUM_W;
@@ -40,11 +43,16 @@ module bw_unx_pick (
   reg                     above_valid_reg;
   reg  [  `BW_TICK_W-1:0] above_tick_reg;
   reg  [`BW_HANDLE_W-1:0] above_head_reg;
+  reg  [             1:0] low_sign_reg;
+  reg  [             1:0] high_sign_reg;
+  reg  [             1:0] below_sign_reg;
+  reg  [             1:0] above_sign_reg;
   reg                     final_reg;
   reg                     done_reg;
   reg  [  `BW_TICK_W-1:0] done_tick_reg;
   reg  [`BW_HANDLE_W-1:0] done_head_reg;
   reg  [       SUM_W-1:0] done_volume_reg;
+  reg  [             1:0] done_sign_reg;
 
   // Compare halves side by side instead of one long carry chain
   wire                    volume_hi_gt = in_volume[SUM_W-1:HALF] > volume_reg[SUM_W-1:HALF];
@@ -64,6 +72,7 @@ module bw_unx_pick (
   wire                    better = !any_reg || volume_gt || (volume_eq && abs_lt);
   wire                    tied = any_reg && volume_eq && abs_eq;
   wire                    in_below = in_tick < REF_INDEX;
+  wire [             1:0] in_sign = {in_sell_surplus, in_buy_surplus};
 
   // Keep the best candidates seen so far and the bounds of their tie
   always @(posedge clk) begin
@@ -96,21 +105,28 @@ module bw_unx_pick (
     if (take && better) begin
       low_tick_reg   <= in_tick;
       low_head_reg   <= in_head;
+      low_sign_reg   <= in_sign;
       high_tick_reg  <= in_tick;
       high_head_reg  <= in_head;
+      high_sign_reg  <= in_sign;
       below_tick_reg <= in_tick;
       below_head_reg <= in_head;
+      below_sign_reg <= in_sign;
       above_tick_reg <= in_tick;
       above_head_reg <= in_head;
+      above_sign_reg <= in_sign;
     end else if (take && tied) begin
       high_tick_reg <= in_tick;
       high_head_reg <= in_head;
+      high_sign_reg <= in_sign;
       if (in_below) begin
         below_tick_reg <= in_tick;
         below_head_reg <= in_head;
+        below_sign_reg <= in_sign;
       end else if (!above_valid_reg) begin
         above_tick_reg <= in_tick;
         above_head_reg <= in_head;
+        above_sign_reg <= in_sign;
       end
     end
   end
@@ -138,22 +154,30 @@ module bw_unx_pick (
       if (all_buy) begin
         done_tick_reg <= high_tick_reg;
         done_head_reg <= high_head_reg;
+        done_sign_reg <= high_sign_reg;
       end else if (all_sell) begin
         done_tick_reg <= low_tick_reg;
         done_head_reg <= low_head_reg;
+        done_sign_reg <= low_sign_reg;
       end else if (take_above) begin
         done_tick_reg <= above_tick_reg;
         done_head_reg <= above_head_reg;
+        done_sign_reg <= above_sign_reg;
       end else begin
         done_tick_reg <= below_tick_reg;
         done_head_reg <= below_head_reg;
+        done_sign_reg <= below_sign_reg;
       end
     end
   end
+
+  assign best_abs_surplus = abs_reg;
 
   assign done        = done_reg;
   assign done_tick   = done_tick_reg;
   assign done_head   = done_head_reg;
   assign done_volume = done_volume_reg;
+  assign done_buy_surplus = done_sign_reg[0];
+  assign done_sell_surplus = done_sign_reg[1];
 
 endmodule

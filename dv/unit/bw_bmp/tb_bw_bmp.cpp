@@ -269,6 +269,7 @@ class Bench {
     const bool init = dut_->init_done && !in_reset;
     dut_->scan_sum_instrument = Instrument();
     dut_->scan_req_valid = 0;
+    dut_->scan_req_low = 0;
     if (init && !script_.empty()) {
       dut_->scan_req_valid = 1;
       dut_->scan_req_instrument = script_.front().instrument;

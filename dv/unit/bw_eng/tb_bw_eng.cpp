@@ -70,7 +70,10 @@ class Bench {
   void clear_inputs() {
     top_->s_rec_valid = 0;
     top_->s_unx_valid = 0;
+    top_->s_ind_valid = 0;
     top_->m_msg_ready = 1;
+    top_->lvl_scan_req_low = 0;
+    top_->bmp_scan_req_low = 0;
     top_->lvl_scan_req_valid = 0;
     top_->bmp_scan_req_valid = 0;
     top_->agg_scan_req_valid = 0;

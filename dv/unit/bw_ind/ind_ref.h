@@ -49,7 +49,9 @@ class IndReference {
     const auto& s = instruments_[i];
     if (!s.open) return false;
     const bool changed = !s.scanned_since_entry || (s.scanned_ever && version != s.scan_version);
-    const bool time_ok = !s.published_ever || now >= s.last_publication + s.interval;
+    // An instrument that has not published since reset counts its last publication as time 0
+    const uint64_t last = s.published_ever ? s.last_publication : 0;
+    const bool time_ok = now >= last + s.interval;
     return changed && time_ok;
   }
 

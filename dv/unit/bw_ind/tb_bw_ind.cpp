@@ -31,7 +31,6 @@ constexpr int kOpAuxLsb = 365;
 constexpr int kOpFlagsLsb = 429;
 constexpr int kOpEpochLsb = 440;
 constexpr int kFlagRefPrice = 1;
-constexpr int kFlagSync = 7;
 constexpr uint64_t kMask48 = (1ull << 48) - 1;
 constexpr uint64_t kDueBound = 40000;
 
@@ -58,7 +57,6 @@ uint64_t get_bits(const Wide& wide, int lsb, int width) {
 struct Pending {
   uint64_t cycle;
   int instrument;
-  bool sync;
   uint64_t epoch;
   IndFigures figures;
 };
@@ -192,7 +190,7 @@ class Bench {
     dut_->res_valid = 0;
     dut_->res_abandoned = 0;
     dut_->m_op_ready = 0;
-    dut_->ind_sync = 0;
+    dut_->ver_settled = settled_next_;
     dut_->ind_published = 0;
     dut_->ind_dropped = 0;
     dut_->instr_open = OpenMask();
@@ -246,20 +244,13 @@ class Bench {
       dut_->instr_open = OpenMask();
     }
 
-    // Sync and indicative ops commit in order after a delay
+    // Indicative ops commit in order after a delay
     if (!ops_.empty() && ops_.front().cycle <= cycle_) {
       const Pending op = ops_.front();
       ops_.pop_front();
-      if (op.sync) {
-        dut_->ind_sync = 1;
-        if (scan_.active && !scan_.started) {
-          scan_.started = true;
-          scan_.version = version_[scan_.instrument];
-          scan_.epoch = epoch_[scan_.instrument];
-          scan_.done_cycle = cycle_ + 5 + Random(60);
-        }
-      } else if (op.epoch == (epoch_[op.instrument] & 0xff)) {
+      if (op.epoch == (epoch_[op.instrument] & 0xff)) {
         dut_->ind_published = 1;
+        dut_->ind_published_instrument = op.instrument;
         ++published_;
         auto& s = ref_.at(op.instrument);
         if (s.published_ever && time_ < s.last_publication + s.interval)
@@ -267,8 +258,17 @@ class Bench {
         ref_.Publish(op.instrument, op.figures, time_);
       } else {
         dut_->ind_dropped = 1;
+        dut_->ind_dropped_instrument = op.instrument;
         ++dropped_;
       }
+    }
+
+    // The scan unit starts in the first settled cycle of its job, with the version the port gives then
+    if (scan_.active && !scan_.started && dut_->ver_settled) {
+      scan_.started = true;
+      scan_.version = dut_->ver_version;
+      scan_.epoch = dut_->ver_epoch;
+      scan_.done_cycle = cycle_ + 5 + Random(60);
     }
 
     // The scan unit: an uncross ends the job at any time
@@ -307,7 +307,8 @@ class Bench {
   // Check what the scheduler offers and sends in this cycle
   void Sample() {
     if (dut_->ver_instrument >= kInstruments) Error("version read of a missing instrument");
-    // The version port answers one cycle later with the book as of this cycle
+    // The version port answers one cycle later with the book as of this cycle, and so does the settled flag
+    settled_next_ = Random(100) < 30;
     next_version_ = static_cast<uint16_t>(version_[dut_->ver_instrument % kInstruments]);
     next_epoch_ = static_cast<uint8_t>(epoch_[dut_->ver_instrument % kInstruments]);
 
@@ -342,32 +343,25 @@ class Bench {
       const int instr = static_cast<int>(get_bits(dut_->m_op_data, kOpInstrLsb, 7));
       const uint64_t flags = get_bits(dut_->m_op_data, kOpFlagsLsb, 8);
       if (code != kOpIndicative) Error("op with code " + std::to_string(code));
-      Pending p{cycle_ + 3 + Random(30), instr, false, 0, {}};
-      if (flags & (1u << kFlagSync)) {
-        p.sync = true;
-        if (!scan_.active || scan_.instrument != instr) {
-          // A job ended by an uncross before its sync op left still sends it
-        }
+      Pending p{cycle_ + 3 + Random(30), instr, 0, {}};
+      IndFigures f;
+      f.price = get_bits(dut_->m_op_data, kOpPriceLsb, 64);
+      f.volume = get_bits(dut_->m_op_data, kOpVolumeLsb, 48);
+      f.flags = static_cast<uint32_t>(flags);
+      f.imbalance = get_bits(dut_->m_op_data, kOpAuxLsb, 48);
+      const uint64_t version = get_bits(dut_->m_op_data, kOpAuxLsb + 48, 16);
+      const uint64_t epoch = get_bits(dut_->m_op_data, kOpEpochLsb, 8);
+      if (!expect_op_) {
+        Error("indicative op for instrument " + std::to_string(instr) + " not expected");
       } else {
-        IndFigures f;
-        f.price = get_bits(dut_->m_op_data, kOpPriceLsb, 64);
-        f.volume = get_bits(dut_->m_op_data, kOpVolumeLsb, 48);
-        f.flags = static_cast<uint32_t>(flags);
-        f.imbalance = get_bits(dut_->m_op_data, kOpAuxLsb, 48);
-        const uint64_t version = get_bits(dut_->m_op_data, kOpAuxLsb + 48, 16);
-        const uint64_t epoch = get_bits(dut_->m_op_data, kOpEpochLsb, 8);
-        if (!expect_op_) {
-          Error("indicative op for instrument " + std::to_string(instr) + " not expected");
-        } else {
-          if (instr != expect_instr_) Error("indicative op for the wrong instrument");
-          if (f != expect_figures_) Error("indicative figures differ from the scan");
-          if (version != expect_version_) Error("indicative version is not the version at the sync point");
-          if (epoch != expect_epoch_) Error("indicative epoch is not the epoch at the sync point");
-        }
-        expect_op_ = false;
-        p.epoch = epoch;
-        p.figures = f;
+        if (instr != expect_instr_) Error("indicative op for the wrong instrument");
+        if (f != expect_figures_) Error("indicative figures differ from the scan");
+        if (version != expect_version_) Error("indicative version is not the version at the scan start");
+        if (epoch != expect_epoch_) Error("indicative epoch is not the epoch at the scan start");
       }
+      expect_op_ = false;
+      p.epoch = epoch;
+      p.figures = f;
       ops_.push_back(p);
     }
 
@@ -415,6 +409,7 @@ class Bench {
   int last_job_ = -1;
   uint16_t next_version_ = 0;
   uint8_t next_epoch_ = 0;
+  bool settled_next_ = false;
   uint64_t cycle_ = 0;
   uint64_t time_ = 1000;
   int errors_ = 0;

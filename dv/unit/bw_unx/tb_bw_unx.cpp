@@ -432,6 +432,14 @@ class Bench {
     top_->commit_valid = 0;
     clear_wide(top_->commit_data, 5);
     top_->lvl_scan_rsp_valid = 0;
+    top_->lvl_scan_req_ready = 1;
+    top_->bmp_scan_req_ready = 1;
+    top_->lvl_change_valid = 0;
+    top_->bmp_change_valid = 0;
+    top_->ver_settled = 0;
+    top_->ind_job_valid = 0;
+    top_->price_req_ready = 0;
+    top_->price_rsp_valid = 0;
     top_->lvl_scan_rsp_buy_found = random(2);
     top_->lvl_scan_rsp_sell_found = random(2);
     top_->lvl_scan_rsp_buy_qty = rng_() & 0xffffffffffffull;

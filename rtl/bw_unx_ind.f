@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/common/bw_fifo.v
+rtl/common/bw_ram_sp.v
+rtl/unx/bw_unx_cand.v
+rtl/unx/bw_unx_eval.v
+rtl/unx/bw_unx_pick.v
+rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_ind.v
+rtl/unx/bw_unx.v
