@@ -206,17 +206,24 @@ draw at once. When the select stage takes it, the execute stage steps the LFSR,
 clears the pending bit, sends ``STATE`` with the current phase, count and drawn end,
 and asks for a replay of the hold list.
 
-While the pending bit is set, the end comparators skip the instrument and every
-record or command of it goes to the hold list, so the draw's state message sits
-after the records stamped below the scheduled end and before every later one. An
-extension writes its end without a draw, because the undrawn bit is already clear.
+While the pending bit is set, the end comparators skip the instrument, and a new
+record or command of it waits at the execute stage instead of joining the hold list,
+which may be full. The waiting token compares its stamp with the end again every
+cycle, and the stage meanwhile publishes finished draws from the queue (so the draw
+it waits for cannot be stuck behind it). The draw's state message therefore sits
+after the records stamped below the scheduled end and before every later one. A
+held record replayed during a draw stops the replay, which resumes after the draw.
+An extension writes its end without a draw, because the undrawn bit is already
+clear.
 
 Engine ops
 ==========
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
 with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait.
+record ops at least one grant in every four cycles in which both wait. It holds the
+granted op in a register, which the order store takes one cycle after the grant at
+the earliest, and grants again in the cycle that the register empties.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +322,83 @@ notice in any cycle.
 A ``FILL`` lowers the order's remaining quantity, its level's quantity (or its
 queue's total) and the side's in-band total, and when the order is done it unlinks
 it, frees its handle and its order-ID entry, and removes its level and bitmap bit when
-the level empties. A ``PURGE`` does the same for the whole remaining quantity.
+the level empties. A partial fill also lowers the displayed quantity to the remaining
+quantity when it is larger. A ``PURGE`` does the same for the whole remaining
+quantity, and so does an ``EXPORT`` without ``BW_EXPORT_FIRST``.
+
+A ``MODIFY`` keeps the order's handle and order-ID entry. Its lookup runs ahead like
+a cancel's, and when its new place is in band it probes the new level as it issues,
+after writing back any cached entry of that price. It reads the order, rejects it with
+code 19 or 17 from the order's instrument, side and type, and decides whether the
+order keeps its place (same limit price, or a market order, and a quantity no higher
+than the remaining one). A kept place commits in one cycle: the quantities are
+rewritten and the level (from the probe) or queue total and the in-band total drop by
+the quantity given up. A move is checked against the probe for code 22 and then
+commits in two consecutive cycles. The first unlinks the order from its neighbours,
+takes it out of its level or queue and queues the bitmap clear of a level it empties.
+The second writes the order's new price, place, level location and quantities and
+appends it at the tail of its new level or queue, creating the level and queuing its
+bitmap set when needed. A move that returns to the level it left reuses that level,
+so the level is neither removed nor created. The store's walker ports are not ready
+in the second cycle, so a walker never reads an order half moved.
+
+An ``EXPORT`` reads the order by handle. With ``BW_EXPORT_FIRST`` it only sends the
+order's code 0 message. Without it, it sends code 1 when the order is an iceberg
+(displayed quantity non-zero and below the remaining quantity) and code 0 otherwise,
+and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
+phase epoch at commit and sends its message only when they are equal.
+
+Book version and phase epoch
+----------------------------
+
+``bw_ost`` counts, per instrument, a 16-bit book version (+1 at the commit of every
+accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and every
+``EXPORT`` that frees an order) and an 8-bit phase epoch (+1 at the commit of every
+``UNCROSS`` and ``STATE``). Both reset to 0 and wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``ver_instrument``
+     - in
+     - instrument to read
+   * - ``ver_version``, ``ver_epoch``
+     - out
+     - its version and epoch, one cycle after ``ver_instrument``, counting every op
+       committed up to and including that cycle
+   * - ``ver_settled``
+     - out
+     - one cycle after a cycle in which the level, bitmap and totals tables hold every
+       op committed before it and no book change commits; the version read in the
+       same cycle then matches the tables
+   * - ``ind_published``, ``ind_published_instrument``
+     - out
+     - an indicative message is handed to ``bw_egr`` in this cycle
+   * - ``ind_dropped``, ``ind_dropped_instrument``
+     - out
+     - an ``INDICATIVE`` whose epoch differs commits in this cycle, with no message
+   * - ``lvl_change_valid``, ``lvl_change_instrument``, ``lvl_change_side``,
+       ``lvl_change_tick``
+     - out
+     - a level write is accepted by ``bw_lvl`` in this cycle (create, update or
+       removal), one a cycle, in write order
+   * - ``lvl_change_found``, ``lvl_change_qty``
+     - out
+     - whether the level existed in the table before this write, and its aggregate
+       quantity then (0 when it did not)
+   * - ``bmp_change_valid``, ``bmp_change_instrument``, ``bmp_change_side``,
+       ``bmp_change_tick``, ``bmp_change_set``
+     - out
+     - a bitmap write is accepted by ``bw_bmp`` in this cycle; a set found the bit
+       clear and a clear found it set
+
+Commit is the cycle in which the sequencer writes the op's changes. Level and totals
+entries held in the engine's cache reach the tables when they are written back, so a
+level change notice carries the table's content before that write, which is the level
+as it stood before the first op whose change the write carries.
 
 Uncross sequence
 ----------------
@@ -375,6 +458,31 @@ The book engine
 that can reject an op completes before the op's first write, and ``bw_ost`` gives
 the storage units the semantics of ops run one at a time in commit order. Ops may
 overlap in the pipeline where they touch different state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_ost``
+     - sequencer: op states, checks, commit and the order store writes
+   * - ``bw_ost_front``
+     - op queue, next op and its order-ID lookup, order-ID port
+   * - ``bw_ost_cache``
+     - level and totals caches, probe result, level and totals ports, level change
+       notices
+   * - ``bw_ost_store``
+     - order RAMs and the store walker ports
+   * - ``bw_ost_free``
+     - handle free list
+   * - ``bw_ost_add``, ``bw_ost_remove``, ``bw_ost_queue``
+     - the entries an op places or removes
+   * - ``bw_ost_writes``
+     - queued level and bitmap writes
+   * - ``bw_ost_msg``, ``bw_ost_out``
+     - message image, message queue, commit notices, indicative outcomes
+   * - ``bw_ost_ver``
+     - book version and phase epoch
 
 The storage units share these rules:
 
@@ -518,7 +626,7 @@ Order store walker ports, ``bw_ost``
 
 ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
 ``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
-``rsp_price``.
+``rsp_disp`` (displayed quantity), ``rsp_price``.
 
 Engine ports at ``bw_eng``
 --------------------------
@@ -529,29 +637,7 @@ so on). Its other ports are ``s_rec_*``, ``s_unx_*`` and ``s_ind_*`` (ops from c
 alc and ind, the last at the lowest priority of the arbiter),
 ``m_msg_*`` (messages to egr), ``commit_valid`` and ``commit_data``, ``init_done``,
 ``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``, and the
-indicative group in the table below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Meaning
-   * - ``ver_instrument`` in, ``ver_version``, ``ver_epoch``, ``ver_settled`` out
-     - book version (16 bits) and phase epoch (8 bits) of one instrument, one cycle
-       after ``ver_instrument``, counting every op committed up to that cycle;
-       ``ver_settled`` says that in that cycle the tables held every committed op and
-       none committed
-   * - ``lvl_change_valid``, ``lvl_change_instrument``, ``lvl_change_side``,
-       ``lvl_change_tick``, ``lvl_change_found``, ``lvl_change_qty``
-     - a level write as ``bw_lvl`` takes it, with the level's presence and quantity
-       before the write
-   * - ``bmp_change_valid``, ``bmp_change_instrument``, ``bmp_change_side``,
-       ``bmp_change_tick``, ``bmp_change_set``
-     - a bitmap write as ``bw_bmp`` takes it; a set found the bit clear and a clear
-       found it set
-   * - ``ind_published``, ``ind_dropped`` and their ``_instrument``
-     - an indicative op's message was handed to egress, or the op was dropped for a
-       stale epoch
+version, indicative and level change signals of the book engine section.
 
 Egress and registers
 ====================
@@ -674,7 +760,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - End compare and fire in ctl
      - 4
    * - ``UNCROSS`` op to the engine, behind at most one record op in flight
-     - 10
+     - 11
    * - ``UNCROSS`` commit and notice
      - 6
    * - Scan job start: totals, summary, first row
@@ -684,24 +770,26 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Sum pipeline and decision
      - 10
    * - Slack
-     - 26
+     - 25
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still.
 
 The engine keeps the level and totals entries of the order it last changed on each
 side in a cache, and queues its level and bitmap writes (four deep) so a commit never
 waits for a port a walker holds. Every op that sends a commit notice waits until both
 queues have drained, so the scan, the walkers after a fence, and phase control never
-see a book with writes still held. A fill that completes the only order of a level
-removes the level without reading it.
+see a book with writes still held. While no op is in the sequencer, dirty cache
+entries are written back, so the tables catch up with the committed book within a few
+idle cycles. A fill that completes the only order of a level removes the level without
+reading it.
 
 Port budget
 -----------
 
-Accesses per op on each single-port RAM, against one per cycle. An add or cancel
-must average 6 cycles or better, and a fill 2.
+Accesses per op on each single-port RAM, against one per cycle. A record op (add,
+cancel or modify) must average 6 cycles or better, and a fill 2.
 
 .. list-table::
    :header-rows: 1
@@ -709,34 +797,52 @@ must average 6 cycles or better, and a fill 2.
    * - RAM
      - Add
      - Cancel
+     - Modify
      - Fill
+     - Export
      - Scan step
    * - order-ID ways (each)
      - 1 read, at most 1 write
      - 1 read, 1 write
+     - 1 read
      - 1 write when done
+     - 1 write (0 for an iceberg's first)
      - 0
    * - order fields (each)
      - 1 or 2 writes
      - 1 read, up to 2 writes
+     - 1 read; kept place 1 quantity write; move up to 2 writes of each link RAM,
+       1 of the others
      - 1 read, 1 write, 1 neighbour write when done
+     - 1 read, up to 2 writes (0 for an iceberg's first)
      - 0
    * - level ways (each)
      - 1 read, 1 write
      - 1 read, 1 write
+     - 1 probe when the new place is in band, 1 read of the level left unless cached
+       or the same, 1 write for each level touched
      - 1 read, 1 write (0 reads when cached or when the order is alone on its
        level)
+     - as a fill
      - 1 read
    * - bitmap rows
      - 0 or 1 write (row cached)
+     - 0 or 1 write
+     - 0, 1 or 2 writes
      - 0 or 1 write
      - 0 or 1 write
      - 1 read per non-empty row
    * - queue and totals
      - 1 read, 1 write
      - 1 read, 1 write
+     - 1 read, 1 write
      - 0 (cached during an allocation)
+     - as a fill
      - 1 read per scan
+
+The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
+4.6 and modifies (half kept, half moved) at 5.0 cycles per op, and a third each of
+adds, cancels and modifies at 5.3 cycles per record op (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2

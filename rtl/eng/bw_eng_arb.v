@@ -26,12 +26,18 @@ module bw_eng_arb (
   // Uncross grants in a row while a record op waits
   reg  [STREAK_W-1:0] streak_reg;
 
+  // Granted op, held until the engine takes it. The register keeps the grant
+  // select and its fan-out over the op word off the path into the op queue.
+  reg                 op_valid_reg;
+  reg  [`BW_OP_W-1:0] op_data_reg;
+
+  wire                slot_free = !op_valid_reg || m_op_ready;
   wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
-  wire                unx_turn = s_unx_valid && !rec_turn;
   wire                ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
-  wire                grant_ok = enable && m_op_ready;
+  wire                grant_ok = enable && slot_free;
   wire                rec_fire = grant_ok && rec_turn;
-  wire                unx_fire = grant_ok && unx_turn;
+  wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
+  wire                ind_fire = grant_ok && ind_turn;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -43,11 +49,25 @@ module bw_eng_arb (
     end
   end
 
-  // Indicative ops take only a cycle that neither other source wants
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_reg <= 1'b0;
+    end else if (slot_free) begin
+      op_valid_reg <= rec_fire || unx_fire || ind_fire;
+    end
+  end
+
+  // Indicative ops take only a grant that neither other source wants
+  always @(posedge clk) begin
+    if (rec_fire || unx_fire || ind_fire)
+      op_data_reg <= rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data);
+  end
+
   assign s_rec_ready = grant_ok && rec_turn;
   assign s_unx_ready = grant_ok && !rec_turn && !ind_turn;
   assign s_ind_ready = grant_ok && ind_turn;
-  assign m_op_valid  = enable && (s_rec_valid || s_unx_valid || s_ind_valid);
-  assign m_op_data   = rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data);
+  assign m_op_valid  = op_valid_reg;
+  assign m_op_data   = op_data_reg;
 
 endmodule

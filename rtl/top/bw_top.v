@@ -202,6 +202,7 @@ module bw_top #(
   wire [    `BW_PRICE_W-1:0] dec_ref_price;
   wire [   `BW_HANDLE_W-1:0] dec_head;
   wire [               63:0] dec_aux;
+  wire                       dec_beyond;
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
@@ -235,6 +236,7 @@ module bw_top #(
   wire                       ost_walk_buy_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty;
+  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price;
 
   // Walker ports, sell side
@@ -269,14 +271,8 @@ module bw_top #(
   wire                       ost_walk_sell_rsp_next_valid;
   wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty;
-  wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
-  // Busy flags are read by the units' bound checkers, not at this level
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Engine outputs for allocation's export, which does not read them yet
-  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp;
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
@@ -293,6 +289,7 @@ module bw_top #(
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
 
+  // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       unx_busy;
   wire                       alc_busy;
@@ -488,6 +485,7 @@ module bw_top #(
       .ost_walk_buy_rsp_next_valid (ost_walk_buy_rsp_next_valid),
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
@@ -520,9 +518,8 @@ module bw_top #(
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
-      .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
-      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
@@ -594,6 +591,7 @@ module bw_top #(
       .dec_ref_price          (dec_ref_price),
       .dec_head               (dec_head),
       .dec_aux                (dec_aux),
+      .dec_beyond             (dec_beyond),
       .busy                   (unx_busy),
       .lvl_change_valid       (lvl_change_valid),
       .lvl_change_instrument  (lvl_change_instrument),
@@ -699,6 +697,7 @@ module bw_top #(
       .dec_ref_price               (dec_ref_price),
       .dec_head                    (dec_head),
       .dec_aux                     (dec_aux),
+      .dec_beyond                  (dec_beyond),
       .commit_valid                (commit_valid),
       .commit_data                 (commit_data),
       .m_op_valid                  (unx_op_valid),
@@ -735,6 +734,7 @@ module bw_top #(
       .ost_walk_buy_rsp_next_valid (ost_walk_buy_rsp_next_valid),
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
+      .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
@@ -767,6 +767,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
+      .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .busy                        (alc_busy)
   );

@@ -38,11 +38,8 @@ module bw_unx #(
     output wire                       agg_scan_req_valid,
     output wire [    `BW_INSTR_W-1:0] agg_scan_req_instrument,
     input  wire                       agg_scan_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Queue heads and the outside queue play no part in the scan
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_scan_rsp_buy_entry,
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_scan_rsp_sell_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       dec_valid,
     input  wire                       dec_ready,
     output wire [    `BW_INSTR_W-1:0] dec_instrument,
@@ -53,6 +50,7 @@ module bw_unx #(
     output wire [    `BW_PRICE_W-1:0] dec_ref_price,
     output wire [   `BW_HANDLE_W-1:0] dec_head,
     output wire [               63:0] dec_aux,
+    output wire                       dec_beyond,
     output wire                       busy,
     input  wire                       lvl_change_valid,
     input  wire [    `BW_INSTR_W-1:0] lvl_change_instrument,
@@ -98,6 +96,7 @@ module bw_unx #(
   localparam [GUARD_W-1:0] GUARD_CYCLES = 4'd15;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
+  localparam [`BW_TICK_W-1:0] TICK_MIN = {`BW_TICK_W{1'b0}};
   localparam [3:0] STATE_IDLE = 4'd0;
   localparam [3:0] STATE_SCAN = 4'd1;
   localparam [3:0] STATE_DECIDE = 4'd2;
@@ -128,6 +127,7 @@ module bw_unx #(
   reg dec_use_ref_reg;
   reg [`BW_HANDLE_W-1:0] dec_head_reg;
   reg [AUX_W-1:0] dec_aux_reg;
+  reg dec_beyond_reg;
 
   // Indicative job state
   reg [`BW_INSTR_W-1:0] ind_instrument_reg;
@@ -141,13 +141,11 @@ module bw_unx #(
   reg [`BW_HANDLE_W-1:0] price_handle_reg;
   reg [`BW_PRICE_W-1:0] price_reg;
   reg [`BW_TICK_W-1:0] win_tick_reg;
-  reg [SUM_W-1:0] win_volume_reg;
   reg [SUM_W-1:0] win_abs_reg;
   reg win_sell_reg;
   reg win_no_cross_reg;
-  reg [HALF:0] sell_inband_lo_reg;
-  reg [HALF-1:0] sell_inband_hi_reg;
-  reg [SUM_W-1:0] supply_reg;
+  reg win_beyond_reg;
+  reg [SUM_W-1:0] win_report_reg;
   reg [HALF:0] excess_lo_reg;
   reg [HALF:0] shortfall_lo_reg;
   reg [SUM_W-1:0] book_abs_reg;
@@ -193,11 +191,18 @@ module bw_unx #(
   wire [`BW_TICK_W-1:0] pick_tick;
   wire [`BW_HANDLE_W-1:0] pick_head;
   wire [SUM_W-1:0] pick_volume;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The indicative side flag needs only the sell sign
   wire pick_buy_surplus;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire pick_sell_surplus;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire beyond_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire beyond_high_test;
+  wire beyond_low_test;
+  wire beyond_zero_high;
+  wire beyond_zero_low;
+  wire [SUM_W-1:0] total_demand;
+  wire [SUM_W-1:0] total_supply;
   wire [SUM_W-1:0] pick_abs;
 
   // Indicative stream
@@ -503,6 +508,22 @@ module bw_unx #(
       .done_sell_surplus(pick_sell_surplus)
   );
 
+  bw_unx_beyond u_beyond (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sums_clear),
+      .agg_valid     (agg_scan_rsp_valid),
+      .agg_buy_entry (agg_scan_rsp_buy_entry),
+      .agg_sell_entry(agg_scan_rsp_sell_entry),
+      .ready         (beyond_ready),
+      .high_test     (beyond_high_test),
+      .low_test      (beyond_low_test),
+      .zero_high     (beyond_zero_high),
+      .zero_low      (beyond_zero_low),
+      .demand        (total_demand),
+      .supply        (total_supply)
+  );
+
   // Read the side totals once per job; an indicative read goes with the job's acceptance
   always @(posedge clk) begin
     if (!rst_n) agg_req_valid_reg <= 1'b0;
@@ -518,7 +539,6 @@ module bw_unx #(
   wire [`BW_AGG_Q_W-1:0] sell_through = agg_scan_rsp_sell_entry[`BW_AGG_THROUGH];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [      SUM_W-1:0] buy_inband = agg_scan_rsp_buy_entry[`BW_AGG_INBAND];
-  wire [      SUM_W-1:0] sell_inband = agg_scan_rsp_sell_entry[`BW_AGG_INBAND];
   wire [      SUM_W-1:0] buy_market_total = buy_market[`BW_AGG_Q_TOTAL];
   wire [      SUM_W-1:0] buy_through_total = buy_through[`BW_AGG_Q_TOTAL];
   wire [      SUM_W-1:0] sell_market_total = sell_market[`BW_AGG_Q_TOTAL];
@@ -539,8 +559,6 @@ module bw_unx #(
       buy_inband_hi_reg <= buy_inband[SUM_W-1:HALF];
       sell_market_hi_reg <= sell_market_total[SUM_W-1:HALF];
       sell_through_hi_reg <= sell_through_total[SUM_W-1:HALF];
-      sell_inband_lo_reg <= {1'b0, sell_inband[HALF-1:0]};
-      sell_inband_hi_reg <= sell_inband[SUM_W-1:HALF];
     end
     if (totals_lo_valid_reg) begin
       buy_const_reg <= {
@@ -555,19 +573,14 @@ module bw_unx #(
   end
 
   // Form the whole book's imbalance for an indicative, D minus S, while the scan runs
-  wire [HALF:0] supply_lo = {1'b0, sell_const_reg[HALF-1:0]} + sell_inband_lo_reg;
   always @(posedge clk) begin
-    supply_reg <= {
-      sell_const_reg[SUM_W-1:HALF] + sell_inband_hi_reg + {{(HALF - 1) {1'b0}}, supply_lo[HALF]},
-      supply_lo[HALF-1:0]
-    };
-    excess_lo_reg <= {1'b0, buy_const_reg[HALF-1:0]} - {1'b0, supply_reg[HALF-1:0]};
-    shortfall_lo_reg <= {1'b0, supply_reg[HALF-1:0]} - {1'b0, buy_const_reg[HALF-1:0]};
-    book_sell_reg <= supply_reg > buy_const_reg;
+    excess_lo_reg <= {1'b0, total_demand[HALF-1:0]} - {1'b0, total_supply[HALF-1:0]};
+    shortfall_lo_reg <= {1'b0, total_supply[HALF-1:0]} - {1'b0, total_demand[HALF-1:0]};
+    book_sell_reg <= total_supply > total_demand;
     book_abs_reg <= book_sell_reg ?
-        {supply_reg[SUM_W-1:HALF] - buy_const_reg[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, shortfall_lo_reg[HALF]},
+        {total_supply[SUM_W-1:HALF] - total_demand[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, shortfall_lo_reg[HALF]},
          shortfall_lo_reg[HALF-1:0]} :
-        {buy_const_reg[SUM_W-1:HALF] - supply_reg[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, excess_lo_reg[HALF]},
+        {total_demand[SUM_W-1:HALF] - total_supply[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, excess_lo_reg[HALF]},
          excess_lo_reg[HALF-1:0]};
   end
 
@@ -578,8 +591,13 @@ module bw_unx #(
   wire [7:0] ext_max = job_aux[`BW_AUX_EXT_MAX];
   wire [`BW_TICK_W-1:0] ext_step = job_aux[`BW_AUX_EXT_STEP];
   wire no_cross = (pick_volume == {SUM_W{1'b0}});
-  wire breach_low = pick_tick < collar_low;
-  wire breach_high = pick_tick > collar_high;
+  wire beyond_high = (beyond_high_test && !no_cross && pick_buy_surplus) || beyond_zero_high;
+  wire beyond_low = (beyond_low_test && !no_cross && pick_sell_surplus) || beyond_zero_low;
+  wire beyond = beyond_high || beyond_low;
+  wire breach_low = beyond ? beyond_low : (pick_tick < collar_low);
+  wire breach_high = beyond ? beyond_high : (pick_tick > collar_high);
+  wire [`BW_TICK_W-1:0] report_tick = beyond ? (beyond_high ? TICK_MAX : TICK_MIN) : pick_tick;
+  wire [SUM_W-1:0] report_volume = beyond ? (beyond_high ? total_supply : total_demand) : pick_volume;
   wire may_extend = ext_count < ext_max;
   wire [`BW_TICK_W:0] widened_high = {1'b0, collar_high} + {1'b0, ext_step};
   wire [`BW_TICK_W-1:0] new_low = breach_low ? ((collar_low > ext_step) ? collar_low - ext_step : {`BW_TICK_W{1'b0}}) :
@@ -594,6 +612,8 @@ module bw_unx #(
     extend_aux[`BW_AUX_COLLAR_HI] = new_high;
     extend_aux[`BW_AUX_EXT_COUNT] = ext_count + 8'd1;
     extend_aux[`BW_AUX_BREACH_HIGH] = breach_high;
+    extend_aux[`BW_AUX_CAND_TICK] = report_tick;
+    extend_aux[`BW_AUX_BEYOND] = beyond;
   end
 
   // Re-read the winning level for a live head order, whose price is the level's price
@@ -617,6 +637,7 @@ module bw_unx #(
       dec_use_ref_reg    <= 1'b0;
       dec_head_reg       <= {`BW_HANDLE_W{1'b0}};
       dec_aux_reg        <= {AUX_W{1'b0}};
+      dec_beyond_reg     <= 1'b0;
       ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
       flush_reg          <= {FLUSH_W{1'b0}};
       guard_reg          <= {GUARD_W{1'b0}};
@@ -655,19 +676,20 @@ module bw_unx #(
             if (pick_done && !flush_active) state_reg <= STATE_DECIDE;
           end
           STATE_DECIDE: begin
-            state_reg     <= STATE_OFFER;
-            dec_valid_reg <= 1'b1;
-            dec_head_reg  <= pick_head;
-            dec_aux_reg   <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-            if (no_cross) begin
+            state_reg      <= STATE_OFFER;
+            dec_valid_reg  <= 1'b1;
+            dec_head_reg   <= pick_head;
+            dec_aux_reg    <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
+            dec_beyond_reg <= beyond;
+            if (no_cross && !beyond) begin
               dec_outcome_reg <= `BW_OUT_NO_CROSS;
               dec_tick_reg    <= REF_INDEX;
               dec_volume_reg  <= {SUM_W{1'b0}};
               dec_use_ref_reg <= 1'b1;
             end else begin
-              dec_tick_reg    <= pick_tick;
-              dec_volume_reg  <= pick_volume;
-              dec_use_ref_reg <= (pick_tick == REF_INDEX);
+              dec_tick_reg    <= report_tick;
+              dec_volume_reg  <= report_volume;
+              dec_use_ref_reg <= !beyond && (pick_tick == REF_INDEX);
               if (!(breach_low || breach_high)) dec_outcome_reg <= `BW_OUT_TRADE;
               else if (may_extend) begin
                 dec_outcome_reg <= `BW_OUT_EXTEND;
@@ -684,11 +706,13 @@ module bw_unx #(
           STATE_IND_SCAN: begin
             if (pick_done) begin
               win_tick_reg     <= pick_tick;
-              win_volume_reg   <= pick_volume;
               win_abs_reg      <= pick_abs;
               win_sell_reg     <= pick_sell_surplus;
               win_no_cross_reg <= no_cross;
-              if (no_cross || (pick_tick == REF_INDEX)) begin
+              win_beyond_reg   <= beyond;
+              win_report_reg   <= report_volume;
+              // No price read beyond the band, at the reference or without a cross
+              if (beyond || no_cross || (pick_tick == REF_INDEX)) begin
                 state_reg <= STATE_IND_GUARD;
                 guard_reg <= {GUARD_W{1'b0}};
               end else begin
@@ -726,20 +750,21 @@ module bw_unx #(
     end
   end
 
-  // Build the indicative figures
-  wire use_ref = win_no_cross_reg || (win_tick_reg == REF_INDEX);
+  // Build the indicative figures; beyond the band the price is 0 and the volume the far side's total,
+  // and the imbalance still comes from the band
+  wire use_ref = !win_beyond_reg && (win_no_cross_reg || (win_tick_reg == REF_INDEX));
   always @(posedge clk) begin
     if (state_reg == STATE_IND_GUARD) begin
-      res_flags_reg                    <= {FLAGS_W{1'b0}};
-      res_flags_reg[`BW_IND_NO_CROSS]  <= win_no_cross_reg;
+      res_flags_reg <= {FLAGS_W{1'b0}};
+      res_flags_reg[`BW_IND_NO_CROSS] <= win_no_cross_reg && !win_beyond_reg;
       res_flags_reg[`BW_IND_REF_PRICE] <= use_ref;
-      res_price_reg                    <= use_ref ? {`BW_PRICE_W{1'b0}} : price_reg;
+      res_flags_reg[`BW_IND_BEYOND] <= win_beyond_reg;
+      res_price_reg <= (use_ref || win_beyond_reg) ? {`BW_PRICE_W{1'b0}} : price_reg;
+      res_volume_reg <= win_no_cross_reg && !win_beyond_reg ? {SUM_W{1'b0}} : win_report_reg;
       if (win_no_cross_reg) begin
-        res_volume_reg              <= {SUM_W{1'b0}};
         res_imbalance_reg           <= book_abs_reg;
         res_flags_reg[`BW_IND_SELL] <= book_sell_reg;
       end else begin
-        res_volume_reg              <= win_volume_reg;
         res_imbalance_reg           <= win_abs_reg;
         res_flags_reg[`BW_IND_SELL] <= win_sell_reg;
       end
@@ -772,6 +797,7 @@ module bw_unx #(
   assign dec_ref_price = job_price;
   assign dec_head = dec_head_reg;
   assign dec_aux = dec_aux_reg;
+  assign dec_beyond = dec_beyond_reg;
   assign busy = job_valid || unx_state;
   assign ind_res_valid = res_valid_reg;
   assign ind_res_abandoned = res_abandoned_reg;

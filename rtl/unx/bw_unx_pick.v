@@ -171,13 +171,12 @@ module bw_unx_pick (
     end
   end
 
-  assign best_abs_surplus = abs_reg;
-
-  assign done        = done_reg;
-  assign done_tick   = done_tick_reg;
-  assign done_head   = done_head_reg;
-  assign done_volume = done_volume_reg;
-  assign done_buy_surplus = done_sign_reg[0];
+  assign best_abs_surplus  = abs_reg;
+  assign done              = done_reg;
+  assign done_tick         = done_tick_reg;
+  assign done_head         = done_head_reg;
+  assign done_volume       = done_volume_reg;
+  assign done_buy_surplus  = done_sign_reg[0];
   assign done_sell_surplus = done_sign_reg[1];
 
 endmodule
