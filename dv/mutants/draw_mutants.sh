@@ -7,8 +7,11 @@ table=dv/mutants/mutants.tsv
 count=${1:-30}
 pool=$(mktemp)
 
-# List candidate lines in the units' own RTL
-python3 dv/mutants/mutate.py candidates $(ls rtl/*/bw_*.v | grep -v -e '^rtl/common/' -e '^rtl/top/') > "$pool"
+# List candidate lines in the units' own RTL, or in the files given after the count
+# (a later unit's share is drawn from its own files only)
+shift || true
+files=${*:-$(ls rtl/*/bw_*.v | grep -v -e '^rtl/common/' -e '^rtl/top/')}
+python3 dv/mutants/mutate.py candidates $files > "$pool"
 
 # Keep lines already in the table out of the draw
 if [ -f "$table" ]; then
