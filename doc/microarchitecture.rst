@@ -668,7 +668,8 @@ entered the phase (``fresh``), book changed since the start of its last finished
 since reset, interval configured and scanned since reset. An instrument is due when
 ``instr_open & (changed | fresh) & time_ok``. A priority encoder takes the lowest due
 instrument at or above a rotating pointer, else the lowest due one, and the pointer
-moves past each instrument that starts a job.
+moves past each instrument that starts a job. The pointer starts at instrument 0
+after reset.
 
 ``changed`` and ``time_ok`` are kept by a sweep that visits one instrument per cycle:
 it reads the instrument's book version on the ``ver_*`` port and, from its own tables,

@@ -28,7 +28,8 @@ module bw_ind_checker #(
     input logic [    `BW_INSTR_W-1:0] ver_instrument,
     input logic                       ind_published_pulse,
     input logic                       ind_abandoned_pulse,
-    input logic                       abandoned
+    input logic                       abandoned,
+    input logic [                3:0] sweep_valid_reg
 );
 
   localparam logic [2:0] PHASE_IDLE = 3'd0;
@@ -79,14 +80,10 @@ module bw_ind_checker #(
       (ind_dropped && ind_dropped_instrument == job_reg) || !(ind_published || ind_dropped))
   else $error("indicative outcome for another instrument");
 
-  // Read the job's version from its offer until its scan starts
+  // Read the job's version until its scan starts
   a_version_port :
   assert property (@(posedge clk) disable iff (!rst_n) phase_reg == PHASE_SCAN && !started_reg |->
       ver_instrument == job_reg)
-  else $error("version port moved away from the job");
-
-  a_version_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> ver_instrument == job_instrument)
   else $error("version port moved away from the job");
 
   // Close the interval at a publication
@@ -102,6 +99,12 @@ module bw_ind_checker #(
   a_abandoned_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ind_abandoned_pulse == $past(abandoned))
   else $error("abandoned pulse out of step");
+
+  // Leave reset with no job, no op and no sweep result on its way
+  a_reset_clean :
+  assert property (@(posedge clk) $rose(rst_n) |->
+      phase_reg == PHASE_IDLE && !m_op_valid && sweep_valid_reg == '0)
+  else $error("indicative state not cleared by reset");
 
   // See every phase reached
   c_publish :
@@ -139,5 +142,6 @@ bind bw_ind bw_ind_checker #(
     .ver_instrument          (ver_instrument),
     .ind_published_pulse     (ind_published_pulse),
     .ind_abandoned_pulse     (ind_abandoned_pulse),
-    .abandoned               (abandoned)
+    .abandoned               (abandoned),
+    .sweep_valid_reg         (sweep_valid_reg)
 );

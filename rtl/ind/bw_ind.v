@@ -121,6 +121,7 @@ module bw_ind #(
   // Job in progress
   reg [2:0] phase_reg;
   reg [INDEX_W-1:0] job_reg;
+  reg armed_reg;
   reg started_reg;
   reg [15:0] start_version_reg;
   reg [7:0] start_epoch_reg;
@@ -183,13 +184,12 @@ module bw_ind #(
   wire [N-1:0] cfg_mask = ind_cfg_valid ? onehot(ind_cfg_instrument[INDEX_W-1:0]) : {N{1'b0}};
   wire [N-1:0] kill_mask = finish_mask | publish_mask | cfg_mask;
 
-  // Sweep every instrument's version and publication time, one per cycle, except while a job is
-  // offered or waits for its start, when the port reads the job's instrument
-  wire ver_hold = job_valid || ((phase_reg == PHASE_SCAN) && !started_reg);
+  // Sweep every instrument's version and publication time, one per cycle, except while a job waits
+  // for its start, when the port reads the job's instrument
+  wire ver_hold = (phase_reg == PHASE_SCAN) && !started_reg;
   wire sweep_go = !ver_hold;
-  assign ver_instrument = {
-    {(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? (job_valid ? choice_reg : job_reg) : sweep_reg
-  };
+  wire scan_start = (phase_reg == PHASE_SCAN) && armed_reg && ver_settled && !started_reg;
+  assign ver_instrument = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? job_reg : sweep_reg};
 
   bw_ram_1r1w #(
       .DEPTH (N),
@@ -339,6 +339,7 @@ module bw_ind #(
     if (!rst_n) begin
       phase_reg           <= PHASE_IDLE;
       job_reg             <= {INDEX_W{1'b0}};
+      armed_reg           <= 1'b0;
       started_reg         <= 1'b0;
       start_version_reg   <= 16'd0;
       start_epoch_reg     <= 8'd0;
@@ -347,10 +348,12 @@ module bw_ind #(
     end else begin
       published_pulse_reg <= publish;
       abandoned_pulse_reg <= abandoned;
-      // The scan unit starts in the first settled cycle of the job, with the version of the cycle before
+      // The scan unit starts in the first settled cycle from the job's second cycle on, with the
+      // version of the cycle before
+      armed_reg <= (phase_reg == PHASE_SCAN) && !job_fire;
       if (job_fire) started_reg <= 1'b0;
-      else if ((phase_reg == PHASE_SCAN) && ver_settled) started_reg <= 1'b1;
-      if ((phase_reg == PHASE_SCAN) && ver_settled && !started_reg) begin
+      else if (scan_start) started_reg <= 1'b1;
+      if (scan_start) begin
         start_version_reg <= ver_version;
         start_epoch_reg   <= ver_epoch;
       end

@@ -132,6 +132,7 @@ module bw_unx #(
   // Indicative job state
   reg [`BW_INSTR_W-1:0] ind_instrument_reg;
   reg [FLUSH_W-1:0] flush_reg;
+  reg ind_armed_reg;
   reg [GUARD_W-1:0] guard_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
@@ -296,8 +297,9 @@ module bw_unx #(
   // Take an indicative job when nothing else waits, and start it at the engine's next settled point
   assign ind_job_ready = (state_reg == STATE_IDLE) && !job_valid && !notice_uncross && !flush_active;
   wire ind_accept = ind_job_valid && ind_job_ready;
-  // Start in a cycle that follows a settled one: the tables then hold the book at the version read
-  wire ind_start = (state_reg == STATE_IND_WAIT) && ver_settled && !abandon;
+  // Start in a settled cycle, from the second cycle of the job on, when the version port reads the
+  // job's instrument: the tables then hold the book at the version read
+  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_armed_reg && ver_settled && !abandon;
 
   // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
   bw_ram_sp #(
@@ -640,6 +642,7 @@ module bw_unx #(
       dec_beyond_reg     <= 1'b0;
       ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
       flush_reg          <= {FLUSH_W{1'b0}};
+      ind_armed_reg      <= 1'b0;
       guard_reg          <= {GUARD_W{1'b0}};
       reread_wait_reg    <= 1'b0;
       price_wait_reg     <= 1'b0;
@@ -649,6 +652,7 @@ module bw_unx #(
       res_valid_reg     <= 1'b0;
       res_abandoned_reg <= 1'b0;
       if (flush_active) flush_reg <= flush_reg - 1'b1;
+      ind_armed_reg <= (state_reg == STATE_IND_WAIT) && !ind_accept;
 
       if (abandon) begin
         state_reg         <= STATE_IDLE;

@@ -96,6 +96,7 @@ class Bench {
   uint64_t time_step = 1;
   bool all_open = false;
   bool check_rotation = false;
+  int first_job_ = -1;
 
   void Reset() {
     dut_->rst_n = 0;
@@ -150,6 +151,7 @@ class Bench {
     uint64_t epoch = 0;
     uint64_t done_cycle = 0;
     bool abandon = false;
+    bool armed = false;
   };
 
   void Error(const std::string& what) {
@@ -263,13 +265,15 @@ class Bench {
       }
     }
 
-    // The scan unit starts in the first settled cycle of its job, with the version the port gives then
-    if (scan_.active && !scan_.started && dut_->ver_settled) {
+    // The scan unit starts in the first settled cycle from its job's second cycle on, with the version
+    // the port gives then
+    if (scan_.active && !scan_.started && scan_.armed && dut_->ver_settled) {
       scan_.started = true;
       scan_.version = dut_->ver_version;
       scan_.epoch = dut_->ver_epoch;
       scan_.done_cycle = cycle_ + 5 + Random(60);
     }
+    if (scan_.active) scan_.armed = true;
 
     // The scan unit: an uncross ends the job at any time
     bool uncross = static_cast<int>(Random(1000)) < uncross_percent;
@@ -327,6 +331,8 @@ class Bench {
       if (i >= kInstruments || !ref_.Due(i, version_[i], time_))
         Error("job offered for instrument " + std::to_string(i) + " that is not due");
       if (expect_op_) Error("job started while a changed figure is unpublished");
+      if (first_job_ >= 0 && last_job_ < 0 && i != first_job_)
+        Error("first job after reset went to instrument " + std::to_string(i));
       if (check_rotation && last_job_ >= 0 && i != (last_job_ + 1) % kInstruments)
         Error("rotation went from " + std::to_string(last_job_) + " to " + std::to_string(i));
       last_job_ = i;
@@ -449,6 +455,24 @@ int main(int argc, char** argv) {
     bench.Expect(bench.jobs() > 4 * kInstruments, "too few jobs in rotation");
     bench.check_rotation = false;
     bench.all_open = false;
+    bench.Quiesce();
+    bench.CheckCounters();
+  });
+  bench.RunCase("rotation starts at instrument 0 after reset", [&] {
+    bench.Reset();
+    bench.Configure(0);
+    bench.abandon_percent = 0;
+    bench.toggle_per_mille = 0;
+    bench.ready_percent = 0;
+    for (int i = 0; i < kInstruments; ++i) bench.Open(i);
+    bench.Run(200);
+    bench.ready_percent = 100;
+    bench.first_job_ = 0;
+    bench.ClearCounts();
+    bench.Run(2000);
+    bench.first_job_ = -1;
+    bench.ready_percent = 70;
+    bench.Expect(bench.jobs() > 0, "no job after the instruments opened");
     bench.Quiesce();
     bench.CheckCounters();
   });

@@ -460,7 +460,7 @@ class Bench {
     (void)engine_busy;
     if (job_.state == 1 && dut_->ind_job_ready) {
       job_.state = 2;
-      job_.settle_cycle = cycle_ + 1 + Random(20);
+      job_.settle_cycle = cycle_ + 2 + Random(20);
     }
     if (dut_->lvl_scan_req_low && !(job_.state >= 2) && dut_->lvl_scan_req_valid)
       Error("low-priority level read without an indicative job");
