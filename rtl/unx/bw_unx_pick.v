@@ -15,6 +15,7 @@ module bw_unx_pick (
     input  wire [   `BW_SUM_W-1:0] in_abs_surplus,
     input  wire                    in_buy_surplus,
     input  wire                    in_sell_surplus,
+    output wire [   `BW_SUM_W-1:0] best_abs_surplus,
     output wire                    done,
     output wire [  `BW_TICK_W-1:0] done_tick,
     output wire [`BW_HANDLE_W-1:0] done_head,
@@ -170,6 +171,7 @@ module bw_unx_pick (
     end
   end
 
+  assign best_abs_surplus  = abs_reg;
   assign done              = done_reg;
   assign done_tick         = done_tick_reg;
   assign done_head         = done_head_reg;
