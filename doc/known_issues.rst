@@ -80,12 +80,6 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans and the engine's caches
-     - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so the level, bitmap and totals
-       tables may lag the committed book while records keep arriving. A scan that
-       must match one book version has to start in a cycle in which ``ver_settled``
-       is high.
 
 Verification gaps
 =================

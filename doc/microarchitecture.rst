@@ -332,7 +332,10 @@ An ``EXPORT`` reads the order by handle. With ``BW_EXPORT_FIRST`` it only sends 
 order's code 0 message. Without it, it sends code 1 when the order is an iceberg
 (displayed quantity non-zero and below the remaining quantity) and code 0 otherwise,
 and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
-phase epoch at commit and sends its message only when they are equal.
+phase epoch at commit and sends its message only when they are equal. An
+``INDICATIVE`` with ``BW_IND_SYNC`` in its flags sends nothing: it writes back the
+cached entries and waits for the queued writes as a notice op does, and its commit
+pulses ``ind_sync``, so the tables then hold every op committed before it.
 
 Book version and phase epoch
 ----------------------------
@@ -355,11 +358,9 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
      - out
      - its version and epoch, one cycle after ``ver_instrument``, counting every op
        committed up to and including that cycle
-   * - ``ver_settled``
+   * - ``ind_sync``
      - out
-     - one cycle after a cycle in which the level, bitmap and totals tables hold every
-       op committed before it and no book change commits; the version read in the
-       same cycle then matches the tables
+     - a sync op commits in this cycle
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -379,7 +380,8 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
-as it stood before the first op whose change the write carries.
+as it stood before the first op whose change the write carries. A version read in the
+cycle of ``ind_sync`` matches the tables.
 
 Uncross sequence
 ----------------
@@ -722,8 +724,9 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - 1 read per scan
 
 The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
-4.6 and modifies (half kept, half moved) at 5.0 cycles per op, and a third each of
-adds, cancels and modifies at 5.3 cycles per record op (``make test-unit-bw_eng``).
+4.5 and modifies (half kept, half moved) at 4.9 to 5.1 cycles per op, and a third each
+of adds, cancels and modifies at 5.2 to 5.3 cycles per record op over its two seeds
+(``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2

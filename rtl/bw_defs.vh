@@ -148,6 +148,8 @@
 `define BW_IND_REF_PRICE 1
 `define BW_IND_SELL 2
 `define BW_IND_BEYOND 3
+`define BW_IND_FLAGS_W 4
+`define BW_IND_SYNC 7
 
 // Residual order message
 `define BW_RES_CODE_ORDER 8'd0

@@ -74,7 +74,9 @@ module bw_eng_checker #(
     input wire                   ind_dropped,
     input wire                   lvl_req_fire,
     input wire                   lvl_req_write,
-    input wire                   lvl_change_valid
+    input wire                   lvl_change_valid,
+    input wire                   sync_commit,
+    input wire                   cache_dirty
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -193,7 +195,13 @@ module bw_eng_checker #(
   // An indicative gives a message exactly when its epoch matches, else a drop
   a_indicative_message :
   assert property (@(posedge clk) disable iff (!rst_n)
-      indicative_commit |-> (msg_push == indicative_match) && (ind_dropped == !indicative_match));
+      indicative_commit && !sync_commit |->
+      (msg_push == indicative_match) && (ind_dropped == !indicative_match));
+
+  // A sync op commits with every change of the ops before it in the tables
+  a_sync_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_commit |-> writes_drained && !cache_dirty && !msg_push && !ind_dropped);
 
   a_drop_only_indicative :
   assert property (@(posedge clk) disable iff (!rst_n) ind_dropped |-> indicative_commit);
@@ -299,5 +307,8 @@ bind bw_eng bw_eng_checker #(
     .ind_dropped       (ind_dropped),
     .lvl_req_fire      (u_ost.lvl_req_valid && u_ost.lvl_req_ready),
     .lvl_req_write     (u_ost.lvl_req_cmd == `BW_LVLREQ_WRITE),
-    .lvl_change_valid  (lvl_change_valid)
+    .lvl_change_valid  (lvl_change_valid),
+    .sync_commit       (u_ost.commit_fire && u_ost.op_is_sync),
+    .cache_dirty       ((u_ost.u_cache.level_dirty_reg != 2'b00) || (u_ost.u_cache.totals_dirty_reg != 2'b00) ||
+                        u_ost.u_cache.level_wb_todo_reg || u_ost.u_cache.totals_wb_todo_reg)
 );

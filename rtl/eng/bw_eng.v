@@ -127,7 +127,6 @@ module bw_eng #(
     input wire [`BW_INSTR_W-1:0] ver_instrument,
     output wire [`BW_BOOK_VER_W-1:0] ver_version,
     output wire [`BW_EPOCH_W-1:0] ver_epoch,
-    output wire ver_settled,
 
     // Indicative ops that published or were dropped
     output wire ind_published,
@@ -142,6 +141,7 @@ module bw_eng #(
     output wire [`BW_TICK_W-1:0] lvl_change_tick,
     output wire lvl_change_found,
     output wire [`BW_SUM_W-1:0] lvl_change_qty,
+    output wire ind_sync,
 
     output wire [15:0] orders_live,
     output wire [15:0] levels_live,
@@ -334,7 +334,6 @@ module bw_eng #(
       .ver_instrument(ver_instrument),
       .ver_version(ver_version),
       .ver_epoch(ver_epoch),
-      .ver_settled(ver_settled),
       .ind_published(ind_published),
       .ind_published_instrument(ind_published_instrument),
       .ind_dropped(ind_dropped),
@@ -345,6 +344,7 @@ module bw_eng #(
       .lvl_change_tick(lvl_change_tick),
       .lvl_change_found(lvl_change_found),
       .lvl_change_qty(lvl_change_qty),
+      .ind_sync(ind_sync),
       .orders_live(orders_live),
       .free_handles(free_handles),
       .levels_held_removed(levels_held_removed),

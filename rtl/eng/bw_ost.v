@@ -104,7 +104,6 @@ module bw_ost #(
     input  wire [   `BW_INSTR_W-1:0] ver_instrument,
     output wire [`BW_BOOK_VER_W-1:0] ver_version,
     output wire [   `BW_EPOCH_W-1:0] ver_epoch,
-    output wire                      ver_settled,
 
     // Indicative outcomes
     output wire                   ind_published,
@@ -119,6 +118,7 @@ module bw_ost #(
     output wire [ `BW_TICK_W-1:0] lvl_change_tick,
     output wire                   lvl_change_found,
     output wire [  `BW_SUM_W-1:0] lvl_change_qty,
+    output wire                   ind_sync,
 
     output wire [15:0] orders_live,
     output wire [15:0] free_handles,
@@ -238,7 +238,9 @@ module bw_ost #(
   wire op_is_free = op_is_purge || (op_is_export && !op_flags[`BW_EXPORT_FIRST]);
   wire op_by_handle = op_is_fill || op_is_purge || op_is_export;
   wire op_is_remove = op_is_cancel || op_is_fill || op_is_free;
-  wire op_is_notice = (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
+  wire op_is_sync = op_is_indicative && op_flags[`BW_IND_SYNC];
+  // An indicative sync op flushes and drains like a notice op, so the tables match the book as it commits
+  wire op_is_notice = op_is_sync || (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
       (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
       (op_code == `BW_OP_FENCE) || (op_code == `BW_OP_DONE);
   wire op_is_simple = !op_is_add && !op_is_modify && !op_by_handle && !op_is_cancel;
@@ -447,7 +449,6 @@ module bw_ost #(
 
   // Cache and probe views
   wire cache_flushing;
-  wire cache_clean;
   wire cache_busy_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // The checker expects a level response only while one is in flight
@@ -1003,7 +1004,6 @@ module bw_ost #(
       .flush_price          (probe_first),
       .flushing             (cache_flushing),
       .idle                 (state_reg == S_IDLE),
-      .clean                (cache_clean),
       .drop_all             (issue_go && op_is_notice),
       .drop_price           (issue_first && op_places && add_in_band),
       .order_side           (order_side_now),
@@ -1106,8 +1106,6 @@ module bw_ost #(
       .count_instrument(op_instr),
       .count_version   (book_changed),
       .count_epoch     (phase_changed),
-      .settled         (cache_clean && writes_drained && !unlink_fire && !book_changed),
-      .ver_settled     (ver_settled),
       .epoch_instrument(op_instr),
       .epoch_value     (epoch_now),
       .ver_instrument  (ver_instrument),
@@ -1116,6 +1114,7 @@ module bw_ost #(
   );
 
   assign epoch_match = (op_epoch == epoch_now);
+  assign ind_sync = commit_fire && op_is_sync;
 
   // Messages and notices
 
@@ -1129,7 +1128,7 @@ module bw_ost #(
       .push_notice_valid       (notice_valid),
       .push_notice             (notice_data),
       .push_indicative         (op_is_indicative),
-      .drop                    (commit_fire && op_is_indicative && !epoch_match),
+      .drop                    (commit_fire && op_is_indicative && !op_is_sync && !epoch_match),
       .drop_instrument         (op_instr),
       .m_msg_valid             (m_msg_valid),
       .m_msg_ready             (m_msg_ready),

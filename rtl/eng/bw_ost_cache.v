@@ -15,7 +15,6 @@ module bw_ost_cache (
     input  wire                   flush_price,
     output wire                   flushing,
     input  wire                   idle,
-    output wire                   clean,
     input  wire                   drop_all,
     input  wire                   drop_price,
 
@@ -211,8 +210,6 @@ module bw_ost_cache (
   wire [1:0] write_back_mask = in_issue ? flush_level_mask : (idle ? level_dirty_reg : 2'b00);
   wire level_write_back = (write_back_mask != 2'b00);
   wire totals_write_back = in_issue ? flush_totals : (idle && (totals_dirty_reg != 2'b00));
-  assign clean = (level_dirty_reg == 2'b00) && (totals_dirty_reg == 2'b00) && !level_wb_todo_reg &&
-      !totals_wb_todo_reg;
 
   // Level port: queued write, flush, read, write-back, probe
 

@@ -168,7 +168,7 @@ module bw_ost_msg (
         end
       end
       `BW_OP_INDICATIVE: begin
-        msg_valid = epoch_match;
+        msg_valid = epoch_match && !flags[`BW_IND_SYNC];
         msg[`BW_MSG_TYPE] = `BW_MSG_INDICATIVE;
         msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_MARKET_DATA};
         msg[`BW_MSG_CODE] = flags;

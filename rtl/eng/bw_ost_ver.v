@@ -18,11 +18,7 @@ module bw_ost_ver #(
     input  wire [`BW_INSTR_W-1:0] epoch_instrument,
     output wire [`BW_EPOCH_W-1:0] epoch_value,
 
-    // The tables hold every op committed before this cycle, and none commits in it
-    input wire settled,
-
     // Registered read port
-    output reg                       ver_settled,
     input  wire [   `BW_INSTR_W-1:0] ver_instrument,
     output reg  [`BW_BOOK_VER_W-1:0] ver_version,
     output reg  [   `BW_EPOCH_W-1:0] ver_epoch
@@ -56,9 +52,7 @@ module bw_ost_ver #(
     if (!rst_n) begin
       ver_version <= {`BW_BOOK_VER_W{1'b0}};
       ver_epoch   <= {`BW_EPOCH_W{1'b0}};
-      ver_settled <= 1'b0;
     end else begin
-      ver_settled <= settled;
       ver_version <= version_reg[ver_instrument] + {{(`BW_BOOK_VER_W - 1) {1'b0}}, version_step && read_hit};
       ver_epoch <= epoch_reg[ver_instrument] + {{(`BW_EPOCH_W - 1) {1'b0}}, epoch_step && read_hit};
     end

@@ -254,7 +254,7 @@ module bw_top #(
   // Engine outputs for the indicative unit, which does not read them yet
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
-  wire                       ver_settled;
+  wire                       ind_sync;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
@@ -488,7 +488,6 @@ module bw_top #(
       .ver_instrument              ({`BW_INSTR_W{1'b0}}),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
-      .ver_settled                 (ver_settled),
       .ind_published               (ind_published),
       .ind_published_instrument    (ind_published_instrument),
       .ind_dropped                 (ind_dropped),
@@ -499,6 +498,7 @@ module bw_top #(
       .lvl_change_tick             (lvl_change_tick),
       .lvl_change_found            (lvl_change_found),
       .lvl_change_qty              (lvl_change_qty),
+      .ind_sync                    (ind_sync),
       .orders_live                 (orders_live),
       .levels_live                 (levels_live),
       .oid_stash_used              (oid_stash_used),

@@ -27,6 +27,7 @@ enum Reason { RSN_MODIFY_CHANGE = 17, RSN_DUPLICATE_ID = 18, RSN_UNKNOWN_ID = 19
 constexpr int CHAN_MARKET_DATA = 16;
 constexpr int CHAN_RESIDUAL = 17;
 constexpr int EXPORT_FIRST = 1;
+constexpr int IND_SYNC = 0x80;
 constexpr int BAND_TICKS = 2048;
 
 // One engine op, as the fields of the op bus
@@ -146,7 +147,8 @@ class Model {
       case OP_MODIFY: ev.msg = modify(op); break;
       case OP_EXPORT: ev.msg = export_order(op); break;
       case OP_INDICATIVE:
-        if (op.epoch == epoch_[size_t(op.instr)]) ev.msg = indicative(op);
+        // A sync op only marks the point at which the tables hold the book
+        if (!(op.flags & IND_SYNC) && op.epoch == epoch_[size_t(op.instr)]) ev.msg = indicative(op);
         break;
       case OP_REJECT: {
         Msg m;

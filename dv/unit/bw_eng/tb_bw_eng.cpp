@@ -186,6 +186,7 @@ class Bench {
         error("indicative published with another message");
     }
     if (top_->ind_dropped) ind_dropped_++;
+    if (top_->ind_sync) ind_syncs_++;
     if (top_->lvl_change_valid) level_notice();
 
     clock_->Rise();
@@ -934,7 +935,7 @@ class Bench {
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
   uint32_t seq_ = 0;
-  uint64_t ind_published_ = 0, ind_dropped_ = 0, level_notices_ = 0;
+  uint64_t ind_published_ = 0, ind_dropped_ = 0, ind_syncs_ = 0, level_notices_ = 0;
   std::map<std::tuple<int, int, int>, uint64_t> level_snapshot_;
   std::set<std::tuple<int, int, int>> level_noticed_;
 };
@@ -1307,23 +1308,16 @@ static void test_modify_random(Bench& b) {
   b.end("modify_random");
 }
 
-// With no op in flight the engine writes its caches back by itself, and
-// reports the tables settled
-static void test_settled(Bench& b) {
-  b.begin("settled_without_fence");
+// With no op in flight the engine writes its caches back by itself
+static void test_idle_write_back(Bench& b) {
+  b.begin("idle_write_back");
   fresh(b);
   for (int round = 0; round < 6; round++) {
     b.traffic(300, 0.0, 0.2, 0.3);
     b.drain();
-    int waited = 0;
-    for (; waited < 64; waited++) {
-      b.idle_step();
-      if (b.top_->ver_settled) break;
-    }
-    if (!b.top_->ver_settled) b.error("tables not settled %d cycles after the last op", waited);
-    b.check_book("settled, without a fence", false);
+    b.check_book("idle, without a fence", false);
   }
-  b.end("settled_without_fence");
+  b.end("idle_write_back");
 }
 
 static void test_modify_level_full(Bench& b) {
@@ -1552,8 +1546,8 @@ static void test_export(Bench& b) {
 static void test_indicative(Bench& b) {
   b.begin("indicative_epoch");
   fresh(b);
-  uint64_t pub = b.ind_published_, drop = b.ind_dropped_;
-  int expect_pub = 0, expect_drop = 0;
+  uint64_t pub = b.ind_published_, drop = b.ind_dropped_, syncs = b.ind_syncs_;
+  int expect_pub = 0, expect_drop = 0, expect_sync = 0;
   for (int i = 0; i < 120; i++) {
     int instr = int(b.rng_() % 16);
     if (b.rng_() % 3 == 0) {
@@ -1575,12 +1569,22 @@ static void test_indicative(Bench& b) {
     for (auto& q : b.unx_q_) epoch += (q.instr == instr && (q.code == OP_STATE || q.code == OP_UNCROSS));
     op.epoch = (b.rng_() % 4 == 0) ? (epoch + 1) & 0xFF : epoch & 0xFF;
     (op.epoch == (epoch & 0xFF) ? expect_pub : expect_drop)++;
+    // A sync op ahead of some indicatives, as the indicative unit sends one at a scan's start
+    if (b.rng_() % 4 == 0) {
+      Op sync = op;
+      sync.flags = IND_SYNC;
+      sync.epoch = int(b.rng_() & 0xFF);
+      b.push_unx(sync);
+      expect_sync++;
+    }
     b.push_unx(op);
     if (b.rng_() % 2) b.push_rec(b.random_add());
   }
   b.drain();
-  uint64_t got_pub = b.ind_published_ - pub, got_drop = b.ind_dropped_ - drop;
-  std::printf("  %llu published, %llu dropped\n", (unsigned long long)got_pub, (unsigned long long)got_drop);
+  uint64_t got_pub = b.ind_published_ - pub, got_drop = b.ind_dropped_ - drop, got_sync = b.ind_syncs_ - syncs;
+  std::printf("  %llu published, %llu dropped, %llu syncs\n", (unsigned long long)got_pub,
+              (unsigned long long)got_drop, (unsigned long long)got_sync);
+  if (got_sync != uint64_t(expect_sync)) b.error("%llu sync points, expected %d", (unsigned long long)got_sync, expect_sync);
   if (got_pub != uint64_t(expect_pub) || got_drop != uint64_t(expect_drop))
     b.error("indicative outcomes %llu/%llu, expected %d/%d", (unsigned long long)got_pub,
             (unsigned long long)got_drop, expect_pub, expect_drop);
@@ -1888,7 +1892,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_reset,
-      test_modify_basic, test_modify_random, test_settled, test_modify_level_full, test_modify_walker,
+      test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
   for (auto& t : tests) {

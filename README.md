@@ -78,7 +78,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
-| Add and cancel rate, store 75% full | 6 cycles per op | 4.90 (add), 4.56 (cancel) | `make test-unit-bw_eng` |
+| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.51 (cancel), 4.88 (modify), 5.20 (a third each) | `make test-unit-bw_eng` (seed 1) |
 | Random end on the model's nanosecond | exact | not measured: the random end is not built | |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
