@@ -33,6 +33,12 @@ Failing checks and missed targets
        and ``tready_ind`` need indicative publication, and ``export_outcomes``,
        ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
        neither of which is built (``make test-top``).
+   * - Mutated feed and tiered-tick tests fail
+     - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
+       resting, and the residual export that the specification requires there is not
+       built, so the first hand-off of a non-empty book stops them
+       (``make test-top``). Modify and every reject reason matched the model up to
+       that point.
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -55,9 +61,13 @@ Features not built in this release
      - Not built. After hand-off the residual book stays in the store until the
        instrument reopens or closes.
    * - White-box book monitor
-     - The monitor on the RAM write ports that DR-10 describes is not built. The
-       top-level tests check every message against the model and the live order and
-       level counts at quiet points, but not the stored book itself.
+     - Built for the levels, the bitmap and the side totals, and run by ``feed``,
+       ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
+       and ``interrupts``. The
+       order-ID ways and the order store are not decoded, because their entry
+       layouts are not in the shared definitions: the monitor checks only which
+       order-ID entries are written, and counts the order store's writes. The other
+       tests do not run it.
 
 Limits of the design
 ====================
@@ -80,6 +90,9 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
+   * - Phase control source size
+     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
+       split from it, just past the house limit of about 600.
 
 Verification gaps
 =================
@@ -91,8 +104,8 @@ Verification gaps
    * - Gap
      - Reason
    * - Level stash at top level
-     - No top-level test places a level in the level stash; the ``bw_lvl`` unit
-       test covers it at a small size.
+     - ``level_stash`` fills the level stash at the layout size only; the ``bw_lvl``
+       unit test covers it at a small size.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -103,6 +116,17 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound is proved for one order a side (``doc/formal.rst``).
+   * - Counter wrap and same-cycle interrupt set and clear
+     - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
+       no way to load a counter, so no top-level test wraps one. The interrupt set
+       cycle of an event is not visible at the ports, so no top-level test lands a
+       clear in it. Both are tested only by the ``bw_csr`` unit test.
+   * - Book monitor at the end of a test
+     - Entries still held in the engine's write-back cache or write queue when a
+       test ends are reported and not compared, because nothing forces them out.
+   * - Stash pressure at full size
+     - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
+       keys that share buckets of 8,192 or 4,096 takes far longer at full size.
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

@@ -199,17 +199,24 @@ draw at once. When the select stage takes it, the execute stage steps the LFSR,
 clears the pending bit, sends ``STATE`` with the current phase, count and drawn end,
 and asks for a replay of the hold list.
 
-While the pending bit is set, the end comparators skip the instrument and every
-record or command of it goes to the hold list, so the draw's state message sits
-after the records stamped below the scheduled end and before every later one. An
-extension writes its end without a draw, because the undrawn bit is already clear.
+While the pending bit is set, the end comparators skip the instrument, and a new
+record or command of it waits at the execute stage instead of joining the hold list,
+which may be full. The waiting token compares its stamp with the end again every
+cycle, and the stage meanwhile publishes finished draws from the queue (so the draw
+it waits for cannot be stuck behind it). The draw's state message therefore sits
+after the records stamped below the scheduled end and before every later one. A
+held record replayed during a draw stops the replay, which resumes after the draw.
+An extension writes its end without a draw, because the undrawn bit is already
+clear.
 
 Engine ops
 ==========
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
 with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait.
+record ops at least one grant in every four cycles in which both wait. It holds the
+granted op in a register, which the order store takes one cycle after the grant at
+the earliest, and grants again in the cycle that the register empties.
 
 .. list-table::
    :header-rows: 1
@@ -643,7 +650,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - End compare and fire in ctl
      - 4
    * - ``UNCROSS`` op to the engine, behind at most one record op in flight
-     - 10
+     - 11
    * - ``UNCROSS`` commit and notice
      - 6
    * - Scan job start: totals, summary, first row
@@ -653,10 +660,10 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Sum pipeline and decision
      - 10
    * - Slack
-     - 26
+     - 25
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still.
 
 The engine keeps the level and totals entries of the order it last changed on each
