@@ -277,7 +277,9 @@ module bw_top #(
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
-  wire                       ver_settled;
+  wire                       ind_sync;
+  // The indicative unit still waits on a settled level; the engine now reports a sync op's commit instead
+  wire                       ver_settled = ind_sync;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
@@ -523,7 +525,6 @@ module bw_top #(
       .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
-      .ver_settled                 (ver_settled),
       .ind_published               (ind_published),
       .ind_published_instrument    (ind_published_instrument),
       .ind_dropped                 (ind_dropped),
@@ -539,6 +540,7 @@ module bw_top #(
       .bmp_change_side             (bmp_change_side),
       .bmp_change_tick             (bmp_change_tick),
       .bmp_change_set              (bmp_change_set),
+      .ind_sync                    (ind_sync),
       .orders_live                 (orders_live),
       .levels_live                 (levels_live),
       .oid_stash_used              (oid_stash_used),
