@@ -400,9 +400,8 @@ one cycle. The end of an extension is not drawn: it is the end that fired plus
 ``EXT_DURATION``. A draw with an offset of 0 fires at once.
 
 A draw takes a few cycles. A record or command of the instrument that reaches the
-phase check while its draw is under way joins the instrument's hold list, as in the
-uncross phase, and is replayed right after the draw's state message. Such a record
-can therefore be rejected with ``HOLD_FULL``.
+phase check while its draw is under way waits for the draw's state message. It is not
+held, so it is never rejected with ``HOLD_FULL`` for the draw.
 
 The LFSR is a Galois register that shifts right: one step computes
 ``next = (LFSR >> 1) ^ (LFSR[0] ? 0x80200003 : 0)``, the polynomial
@@ -576,7 +575,8 @@ Book version
 ------------
 
 Each instrument counts the committed operations that change its book: accepted adds,
-cancels and modifies, fills, purge cancels and residual exports. The count is 0 after
+cancels and modifies, fills, purge cancels and residual exports (an iceberg's two
+messages count once). The count is 0 after
 reset, rises by one with each such operation, wraps at 2^32, and is never cleared
 otherwise. Indicative messages carry its low 16 bits as it stood when their scan
 started.
@@ -744,7 +744,9 @@ many changes to the instrument while it runs) is abandoned and counted in
 left the call or extension in which its scan started is dropped, so no indicative
 follows the instrument's close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a
 publication after every change. Indicative scans never delay an uncross beyond its
-budget.
+budget. A scan starts in a cycle in which every operation committed so far has
+reached the book's tables, so a record stream that never leaves the engine such a
+cycle delays indicatives, never records.
 
 Egress messages
 ===============

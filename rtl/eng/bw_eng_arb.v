@@ -12,6 +12,9 @@ module bw_eng_arb (
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
+    input  wire                s_ind_valid,
+    output wire                s_ind_ready,
+    input  wire [`BW_OP_W-1:0] s_ind_data,
     output wire                m_op_valid,
     input  wire                m_op_ready,
     output wire [`BW_OP_W-1:0] m_op_data
@@ -30,9 +33,11 @@ module bw_eng_arb (
 
   wire                slot_free = !op_valid_reg || m_op_ready;
   wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
+  wire                ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
   wire                grant_ok = enable && slot_free;
   wire                rec_fire = grant_ok && rec_turn;
   wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
+  wire                ind_fire = grant_ok && ind_turn;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -49,16 +54,19 @@ module bw_eng_arb (
     if (!rst_n) begin
       op_valid_reg <= 1'b0;
     end else if (slot_free) begin
-      op_valid_reg <= rec_fire || unx_fire;
+      op_valid_reg <= rec_fire || unx_fire || ind_fire;
     end
   end
 
+  // Indicative ops take only a grant that neither other source wants
   always @(posedge clk) begin
-    if (rec_fire || unx_fire) op_data_reg <= rec_turn ? s_rec_data : s_unx_data;
+    if (rec_fire || unx_fire || ind_fire)
+      op_data_reg <= rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data);
   end
 
   assign s_rec_ready = grant_ok && rec_turn;
-  assign s_unx_ready = grant_ok && !rec_turn;
+  assign s_unx_ready = grant_ok && !rec_turn && !ind_turn;
+  assign s_ind_ready = grant_ok && ind_turn;
   assign m_op_valid  = op_valid_reg;
   assign m_op_data   = op_data_reg;
 
