@@ -135,14 +135,20 @@ Timing and layout
 
    * - Item
      - Reason
-   * - Full-size timing is an estimate
-     - ``make synth`` meets 2.5 ns by the synthesis layout estimate (63 ps to spare),
-       but the unbuffered netlist report shows -2.69 ns on the fanout of macro
-       address nets, which only placement buffers. The full size has not been placed.
+   * - Full size placed in part
+     - ``make pnr-full`` places the two largest storage arrays at full size (the
+       order store's static fields and the order-ID table), and both meet 2.5 ns at
+       the slow corner, the static fields with only 62 ps to spare on the address
+       fanout. The rest of the full size is timed only by ``make synth``, whose
+       report before placement shows -2.65 ns on the same unbuffered address nets
+       (``doc/layout.rst``).
    * - Book engine as one unit
-     - ``make pnr`` places the engine's arbiter and storage units apart. A trial of
-       the whole ``bw_eng`` routed cleanly and was proved equal, but missed WC setup
-       by 201 ps (``make pnr UNITS=bw_eng``, ``doc/layout.rst``).
+     - ``make pnr`` places the engine's arbiter and storage units apart. The whole
+       ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
+       and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
+       miss is hold padding on port-to-register paths, because the port clock
+       assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
+       (``doc/layout.rst``).
    * - Units past 40,000 cells
      - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 47,000 cells.
    * - Top-level wiring

@@ -17,7 +17,8 @@ or for some units only::
 
    make pnr UNITS="bw_egr bw_csr bw_ing"
 
-``PNR_JOBS`` sets how many units run at once (2 by default). Every result stays in
+``PNR_JOBS`` sets how many units run at once (2 by default) and ``NUM_CORES`` how
+many cores each unit's flow takes (all by default). Every result stays in
 ``build/pnr/<unit>/``. The run ends with one table and a line of the form
 ``N passed, M failed``, and it exits non-zero when any unit fails. The tools that
 run each step are listed in ``tools/README.rst``.
@@ -33,7 +34,7 @@ Flow
      - What it does
    * - Synthesis
      - ``tools/synth_unit.tcl``
-     - Elaborates the unit at the layout size with the RAM wrappers mapped to the
+     - Elaborates the unit at the chosen size with the RAM wrappers mapped to the
        ASAP7 fakeram and fakeregfile macros, writes the RTL reference for the
        equivalence check, and synthesizes against the slow corner
    * - Place and route
@@ -195,14 +196,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 467
-     - 1,847
+     - 1,366
+     - 2,785
      - 0
-     - 164
-     - 905
-     - 74
-     - 1076
-     - 24
+     - 355
+     - 1081
+     - 56
+     - 1168
+     - 6
      - 0
      - 0
      - equal
@@ -315,10 +316,99 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
 
+Full size
+=========
+
+The full size (128 instruments, 32,768 orders, 8,192 levels, 8,192 order-ID
+buckets and 4,096 level buckets) is synthesized whole by ``make synth``, but it is
+far too large to place. Its largest storage arrays are placed and timed instead,
+as units of their own, with the configuration and constraints of the layout
+size::
+
+   make pnr-full
+
+This is ``make pnr SIZE=full``, and its results stay in ``build/pnr-full/<unit>/``.
+Both sizes are defined once, in ``syn/sizes.mk``, which the Makefile, the layout
+flow and the synthesis of ``make synth`` read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Macros
+   * - ``bw_ram_sp``
+     - The order store's static order fields (price, tick, place, type, side,
+       instrument, client order ID and session), 32,768 words of 154 bits, the
+       widest of its six arrays, through the RAM wrapper alone
+     - 64 (16 rows of 4 ``fakeram7_2048x39``)
+   * - ``bw_oid``
+     - The order-ID table with its eight ways of 8,192 buckets of 84 bits, and
+       its lookup, insert and displacement logic
+     - 96 (8 ways of 4 rows of 3 ``fakeram7_2048x39``)
+
+Both units pass (``make pnr-full``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - Macros
+     - Cell and macro area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted nets
+     - Equivalence
+   * - ``bw_ram_sp``
+     - 1,207
+     - 14,074
+     - 64
+     - 219,309
+     - 62
+     - 141
+     - 918
+     - 105
+     - 0
+     - 0
+     - equal
+   * - ``bw_oid``
+     - 10,360
+     - 25,497
+     - 96
+     - 330,142
+     - 116
+     - 51
+     - 875
+     - 12
+     - 0
+     - 0
+     - equal
+
+The worst WC setup path of ``bw_ram_sp`` runs from the address input to the
+address pin of a macro in a far row. Past the 600 ps input budget, the address
+takes about 1.1 ns of buffers and wire to reach all 64 macros, and hold repair adds
+about 1.0 ns of delay cells on the same path because the macros' clock arrives
+about 580 ps after the port clock. The path meets 2.5 ns with 62 ps to spare, so
+the address, control and write data need no register stage inside the macro
+tiles at this size. The read data leave through the row multiplexer with more than
+300 ps to spare against the 600 ps output budget. In ``bw_oid`` the worst path
+is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
+the same way; the paths through the ways' macros have more slack.
+
+The -2.65 ns that ``make synth`` reports on the fanout of macro address nets comes
+from timing the netlist before placement, with no buffer on nets that reach up to
+64 macro pins. Placement buffers those nets, and the placed arrays above
+meet timing.
+
 Units not run as a whole
 ========================
 
-``bw_eng`` synthesizes to about 62,700 cells at the layout size, past the limit
+``bw_eng`` synthesizes to about 73,000 cells at the layout size, past the limit
 for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
 (``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
 their own. What ``bw_eng`` adds around them (the ``init_done`` gate and two small
@@ -326,13 +416,45 @@ count adjustments) and the wiring of ``bw_top`` are not placed on their own.
 ``bw_prc`` and ``bw_ctl`` are also past 40,000 cells, but they are run whole
 because the flow closes them.
 
-``make pnr UNITS=bw_eng`` runs the whole engine as one unit. It routes with no DRC
-violation and no unrouted net, its routed netlist is proved equal to the RTL, and
-hold is met at both corners, but it misses WC setup by 201 ps. Its clock tree
-reaches 0.91 ns to 0.99 ns, so every input is padded for hold by about 0.8 ns
-against the port clock, and that padding lands on port-to-register paths such as
-``lvl_scan_req_valid`` to ``u_lvl.s0_tick_reg[6]``. The unit list therefore leaves
-it out.
+``make pnr UNITS=bw_eng`` runs the whole engine as one unit: 72,998 synthesized
+cells, 132,371 routed cells and 67 macros. It routes with no DRC violation and no
+unrouted net, and its routed netlist is proved equal to the RTL, but it misses
+timing at both corners. The unit list therefore leaves it out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - WC setup (ps)
+     - BC hold (ps)
+     - Worst WC setup path
+   * - Op arbiter without its output register
+     - -410
+     - -4
+     - ``s_rec_valid`` through the arbiter's grant select and its fan-out over the
+       op word into ``u_ost.u_op_queue``
+   * - Op arbiter with its output register
+     - -87
+     - -6
+     - ``agg_walk_buy_req_valid`` through the port choice of ``bw_agg`` to the
+       address of a totals macro
+
+The engine's clock tree reaches its registers and macros 0.7 ns to 0.9 ns after the
+clock root, while the port clock stands for neighbouring registers whose clock
+arrives after 150 ps. Every input must therefore be delayed by about 0.6 ns to meet
+hold, and hold repair places that padding where an input's short and long paths
+meet, up to 2 ns on one path. On the worst path with the arbiter register the logic takes
+about 0.45 ns and the padding about 2 ns. The arbiter register took the op word's
+select fan-out off such a path. The hold misses at BC are register-to-macro write
+data paths in ``bw_bmp``, where the routed clock skew exceeds the 10 ps hold margin.
+
+Two runs have been made, and the miss stands with the figures above. The fix that
+remains is in the constraints: give the port clock the insertion delay of the
+unit's own tree as its source latency, so that the port budgets stand for
+neighbours on the same tree and no input needs padding, and raise the hold repair
+margin for the macro write data. In the RTL, a register on every input of
+``bw_eng`` would move the padding onto paths without logic, at one more cycle on
+every storage port request.
 
 Notes
 =====

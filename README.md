@@ -59,14 +59,16 @@ side by side. Each run writes its own log under `build/`, and a failing run prin
 the last lines of its log.
 
 Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size) and `make pnr` (layout size). The tools that
-run each step, and their versions, are listed in `tools/README.rst`.
+`make formal`, `make synth` (full size), `make pnr` (layout size) and `make pnr-full`
+(the largest arrays at full size). The tools that run each step, and their
+versions, are listed in `tools/README.rst`.
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
 about 208,000 cells, so the flow places and routes it unit by unit from one
 configuration and one set of constraints (`doc/layout.rst`). The full size is
-synthesized and timed by `make synth`.
+synthesized and timed by `make synth`, and its largest storage arrays are placed by
+`make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
 ## Measured results
 
@@ -83,7 +85,8 @@ Each figure comes from the make target named beside it, run on this revision.
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 365,128 cells (72,471 registers), 1.165 mm² with macros; met with 63 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 408,497 cells (81,324 registers), 1.225 mm² with macros; met with 107 ps to spare by the synthesis layout estimate, while the report before placement shows -2.65 ns on unbuffered macro address fanout | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 13 units pass; see `doc/layout.rst` | `make pnr` |
 
 ## Documents
