@@ -140,8 +140,15 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.65 ns on the same unbuffered address nets
+       report before placement shows -3.45 ns on the same unbuffered address nets
        (``doc/layout.rst``).
+   * - Full-size synthesis misses 2.5 ns
+     - On this revision ``make synth`` misses the clock by 736 ps by its layout
+       estimate. The latest path starts at the row select register of the order
+       store's static fields, and synthesis cuts one combinational loop for timing,
+       the loop between the engine's totals cache and the engine port of
+       ``bw_agg`` that ``make elab`` reports. The revision before the engine's
+       modify, export and indicative work met the clock with 107 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
