@@ -147,8 +147,9 @@ Timing and layout
        estimate. The latest path starts at the row select register of the order
        store's static fields, and synthesis cuts one combinational loop for timing,
        the loop between the engine's totals cache and the engine port of
-       ``bw_agg`` that ``make elab`` reports. The revision before the engine's
-       modify, export and indicative work met the clock with 107 ps to spare.
+       ``bw_agg`` that ``make elab`` reports. An earlier revision, before the
+       indicative unit was wired into the engine, had no such loop and met the
+       clock with 107 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
