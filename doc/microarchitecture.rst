@@ -730,10 +730,10 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - as a fill
      - 1 read per scan
 
-The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
-4.5 and modifies (half kept, half moved) at 4.9 to 5.1 cycles per op, and a third each
-of adds, cancels and modifies at 5.2 to 5.3 cycles per record op over its two seeds
-(``make test-unit-bw_eng``).
+The ``bw_eng`` unit test measures, with the store 75% full and averaged over four
+rounds, adds at 4.9, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
+to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.2 to 5.3
+cycles per record op, on its two seeds (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
