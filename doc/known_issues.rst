@@ -96,9 +96,6 @@ Limits of the design
        tables may lag the committed book while records keep arriving. A scan that
        must match one book version has to start in a cycle in which ``ver_settled``
        is high.
-   * - Phase control source size
-     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
-       split from it, just past the house limit of about 600.
 
 Verification gaps
 =================

@@ -6,4 +6,6 @@ rtl/common/bw_mul_pipe.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
+rtl/ctl/bw_ctl_replay.v
+rtl/ctl/bw_ctl_done.v
 rtl/ctl/bw_ctl.v

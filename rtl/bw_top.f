@@ -11,6 +11,8 @@ rtl/common/bw_ram_1r1w.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
+rtl/ctl/bw_ctl_replay.v
+rtl/ctl/bw_ctl_done.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v

@@ -79,11 +79,6 @@ module bw_ctl #(
   localparam [1:0] DONE_EXTEND = 2'd1;
   localparam [1:0] DONE_PURGE = 2'd2;
 
-  // Replay states
-  localparam [1:0] RP_FETCH = 2'd0;
-  localparam [1:0] RP_DATA = 2'd1;
-  localparam [1:0] RP_AT_EXEC = 2'd2;
-
   localparam [`BW_REASON_W-1:0] NO_REASON = `BW_RSN_NONE;
 
   localparam integer FIFO_DEPTH = 2;
@@ -96,18 +91,12 @@ module bw_ctl #(
   reg  [                `BW_TICK_W-1:0] collar_lo_reg        [0:NUM_INSTRUMENTS-1];
   reg  [                `BW_TICK_W-1:0] collar_hi_reg        [0:NUM_INSTRUMENTS-1];
   reg  [                    LFSR_W-1:0] lfsr_reg             [0:NUM_INSTRUMENTS-1];
-  reg  [                           1:0] done_kind_reg        [0:NUM_INSTRUMENTS-1];
   reg  [           NUM_INSTRUMENTS-1:0] configured_reg;
   reg  [           NUM_INSTRUMENTS-1:0] draw_pending_reg;
   reg  [           NUM_INSTRUMENTS-1:0] undrawn_reg;
-  reg  [           NUM_INSTRUMENTS-1:0] done_pending_reg;
-  reg  [           NUM_INSTRUMENTS-1:0] replay_req_reg;
 
   reg                                   accept_reg;
 
-  // Candidate registers
-  reg                                   done_cand_valid_reg;
-  reg  [               `BW_INSTR_W-1:0] done_cand_instr_reg;
   reg                                   favor_replay_reg;
 
   // Execute stage
@@ -127,11 +116,6 @@ module bw_ctl #(
   reg  [                      HALF_W:0] x_lo_reg;
   reg  [                    HALF_W-1:0] x_end_hi_reg;
   reg  [                    HALF_W-1:0] x_dur_hi_reg;
-
-  // Replay
-  reg                                   rp_active_reg;
-  reg  [               `BW_INSTR_W-1:0] rp_instr_reg;
-  reg  [                           1:0] rp_state_reg;
 
   // Outputs
   reg                                   stamp_pop_reg;
@@ -180,14 +164,12 @@ module bw_ctl #(
   wire [                     IDX_W-1:0] a_index;
   wire [                     IDX_W-1:0] b_index;
   wire [                     IDX_W-1:0] rp_index;
-  wire [                     IDX_W-1:0] done_index;
   wire [                     IDX_W-1:0] select_index;
   wire [                     IDX_W-1:0] notice_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Select stage
   wire                                  a_go;
-  wire                                  rp_cand_valid;
   wire                                  sel_done;
   wire                                  sel_draw;
   wire                                  sel_fire;
@@ -265,18 +247,20 @@ module bw_ctl #(
   wire [                           7:0] notice_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                                   done_next_valid;
-  reg  [               `BW_INSTR_W-1:0] done_next_instr;
-  reg                                   rp_pick_valid;
-  reg  [               `BW_INSTR_W-1:0] rp_pick_instr;
-  wire                                  rp_read;
+  wire                                  done_cand_valid;
+  wire [               `BW_INSTR_W-1:0] done_cand_instr;
+  wire [                           1:0] done_cand_kind;
+  wire [           NUM_INSTRUMENTS-1:0] replay_request;
+  wire                                  rp_cand_valid;
+  wire [               `BW_INSTR_W-1:0] rp_instr;
+  wire                                  hold_read_valid;
+  wire                                  hold_read_next;
   wire                                  draw_end_we;
   wire [               `BW_INSTR_W-1:0] draw_end_instr;
   wire [                `BW_TIME_W-1:0] draw_end_value;
   wire                                  draw_done_valid;
   wire [               `BW_INSTR_W-1:0] draw_done_instr;
   wire [                    LFSR_W-1:0] b_lfsr;
-  wire                                  rp_chain;
   wire                                  hold_pop_last;
 
   // Build record ops from the token, with the raw fields in rejects
@@ -371,8 +355,7 @@ module bw_ctl #(
   assign in_index = in_instr[IDX_W-1:0];
   assign a_index = a_instr[IDX_W-1:0];
   assign b_index = b_instr_reg[IDX_W-1:0];
-  assign rp_index = rp_instr_reg[IDX_W-1:0];
-  assign done_index = done_cand_instr_reg[IDX_W-1:0];
+  assign rp_index = rp_instr[IDX_W-1:0];
   assign select_index = phase_select[IDX_W-1:0];
   assign notice_index = notice_instr[IDX_W-1:0];
 
@@ -382,19 +365,18 @@ module bw_ctl #(
   assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
       b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
   assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block && !b_waits;
-  assign rp_cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
 
-  assign sel_done = a_go && done_cand_valid_reg;
-  assign sel_draw = a_go && !done_cand_valid_reg && draw_done_valid;
-  assign sel_fire = a_go && !done_cand_valid_reg && !draw_done_valid && fire_valid;
-  assign sel_rp = a_go && !done_cand_valid_reg && !draw_done_valid && !fire_valid &&
+  assign sel_done = a_go && done_cand_valid;
+  assign sel_draw = a_go && !done_cand_valid && draw_done_valid;
+  assign sel_fire = a_go && !done_cand_valid && !draw_done_valid && fire_valid;
+  assign sel_rp = a_go && !done_cand_valid && !draw_done_valid && !fire_valid &&
       rp_cand_valid && (!in_valid || favor_replay_reg);
-  assign sel_in = a_go && !done_cand_valid_reg && !draw_done_valid && !fire_valid && in_valid &&
+  assign sel_in = a_go && !done_cand_valid && !draw_done_valid && !fire_valid && in_valid &&
       !(rp_cand_valid && favor_replay_reg);
   assign a_valid = sel_done || sel_draw || sel_fire || sel_rp || sel_in;
 
-  assign a_instr = sel_done ? done_cand_instr_reg : sel_draw ? draw_done_instr :
-      sel_fire ? fire_instr : sel_rp ? rp_instr_reg : in_data[`BW_TOK_INSTR];
+  assign a_instr = sel_done ? done_cand_instr : sel_draw ? draw_done_instr :
+      sel_fire ? fire_instr : sel_rp ? rp_instr : in_data[`BW_TOK_INSTR];
   assign a_token = sel_rp ? hold_data : in_data;
 
   // Compare both token sources with their ends before the pick, which keeps the pick off this path
@@ -462,7 +444,7 @@ module bw_ctl #(
         b_replay_reg    <= sel_rp;
         b_instr_reg     <= a_instr;
         b_token_reg     <= a_token;
-        b_done_kind_reg <= done_kind_reg[done_index];
+        b_done_kind_reg <= done_cand_kind;
         b_hi_gt_reg     <= sel_rp ? rp_hi_gt : in_hi_gt;
         b_hi_eq_reg     <= sel_rp ? rp_hi_eq : in_hi_eq;
         b_lo_ge_reg     <= sel_rp ? rp_lo_ge : in_lo_ge;
@@ -719,8 +701,7 @@ module bw_ctl #(
     for (g = 0; g < NUM_INSTRUMENTS; g = g + 1) begin : g_instr
       wire exec_here = b_exec && b_instr_reg == g;
       wire finish_here = finish_valid && finish_instr == g;
-      wire notice_here = notice_done && notice_instr == g;
-      wire extend_here = notice_here && notice_kind == DONE_EXTEND;
+      wire extend_here = notice_done && notice_instr == g && notice_kind == DONE_EXTEND;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -730,12 +711,9 @@ module bw_ctl #(
           collar_lo_reg[g]    <= {`BW_TICK_W{1'b0}};
           collar_hi_reg[g]    <= {`BW_TICK_W{1'b0}};
           lfsr_reg[g]         <= LFSR_RESET;
-          done_kind_reg[g]    <= DONE_PLAIN;
           configured_reg[g]   <= 1'b0;
           draw_pending_reg[g] <= 1'b0;
           undrawn_reg[g]      <= 1'b0;
-          done_pending_reg[g] <= 1'b0;
-          replay_req_reg[g]   <= 1'b0;
         end else begin
           if (exec_here && d_phase_we) phase_reg[g] <= d_phase;
 
@@ -772,19 +750,10 @@ module bw_ctl #(
 
           if (exec_here && d_draw) draw_pending_reg[g] <= 1'b1;
           else if (finish_here) draw_pending_reg[g] <= 1'b0;
-
-          if (notice_here) begin
-            done_pending_reg[g] <= 1'b1;
-            done_kind_reg[g]    <= notice_kind;
-          end else if (sel_done && done_cand_instr_reg == g) begin
-            done_pending_reg[g] <= 1'b0;
-          end
-
-          if ((exec_here && d_replay_req) || (finish_here && held[g])) replay_req_reg[g] <= 1'b1;
-          else if (!rp_active_reg && rp_pick_valid && rp_pick_instr == g) replay_req_reg[g] <= 1'b0;
         end
       end
 
+      assign replay_request[g] = (exec_here && d_replay_req) || (finish_here && held[g]);
       assign end_flat[g*`BW_TIME_W+:`BW_TIME_W] = end_reg[g];
       assign instr_open[g] = phase_reg[g] == `BW_PHASE_CALL || phase_reg[g] == `BW_PHASE_EXTENSION;
       assign live[g] = instr_open[g] && !held[g] && !draw_pending_reg[g];
@@ -793,34 +762,20 @@ module bw_ctl #(
     end
   endgenerate
 
-  // Queue the lowest pending done and the lowest replay request
-  integer k;
-  always @(*) begin
-    done_next_valid = 1'b0;
-    done_next_instr = {`BW_INSTR_W{1'b0}};
-    rp_pick_valid   = 1'b0;
-    rp_pick_instr   = {`BW_INSTR_W{1'b0}};
-    for (k = NUM_INSTRUMENTS - 1; k >= 0; k = k - 1) begin
-      if (done_pending_reg[k] && !(sel_done && done_cand_instr_reg == k[`BW_INSTR_W-1:0])) begin
-        done_next_valid = 1'b1;
-        done_next_instr = k[`BW_INSTR_W-1:0];
-      end
-      if (replay_req_reg[k]) begin
-        rp_pick_valid = 1'b1;
-        rp_pick_instr = k[`BW_INSTR_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_cand_valid_reg <= 1'b0;
-      done_cand_instr_reg <= {`BW_INSTR_W{1'b0}};
-    end else begin
-      done_cand_valid_reg <= done_next_valid;
-      done_cand_instr_reg <= done_next_instr;
-    end
-  end
+  // Queue done notices
+  bw_ctl_done #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_done (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .notice_valid(notice_done),
+      .notice_instr(notice_instr),
+      .notice_kind (notice_kind),
+      .take        (sel_done),
+      .cand_valid  (done_cand_valid),
+      .cand_instr  (done_cand_instr),
+      .cand_kind   (done_cand_kind)
+  );
 
   // Add the extension duration while the uncross runs. Nothing compares the end in that phase,
   // and an extension then finds it ready.
@@ -840,39 +795,24 @@ module bw_ctl #(
     end
   end
 
-  // Replay one instrument's list at a time, reading the next entry as the head leaves
-  assign rp_read = rp_active_reg && rp_state_reg == RP_FETCH && held[rp_index] &&
-      !(b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg);
-  assign rp_chain = b_exec && b_replay_reg && d_pop && !hold_pop_last;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rp_active_reg <= 1'b0;
-      rp_instr_reg  <= {`BW_INSTR_W{1'b0}};
-      rp_state_reg  <= RP_FETCH;
-    end else if (!rp_active_reg) begin
-      if (rp_pick_valid) begin
-        rp_active_reg <= 1'b1;
-        rp_instr_reg  <= rp_pick_instr;
-        rp_state_reg  <= RP_FETCH;
-      end
-    end else begin
-      case (rp_state_reg)
-        RP_FETCH: begin
-          if (!held[rp_index]) rp_active_reg <= 1'b0;
-          else if (rp_read) rp_state_reg <= RP_DATA;
-        end
-        RP_DATA: begin
-          if (sel_rp) rp_state_reg <= RP_AT_EXEC;
-        end
-        default: begin
-          if (b_exec && b_replay_reg && d_stop) rp_active_reg <= 1'b0;
-          else if (rp_chain) rp_state_reg <= RP_DATA;
-          else if (b_exec && b_replay_reg && d_pop) rp_state_reg <= RP_FETCH;
-        end
-      endcase
-    end
-  end
+  // Replay held lists
+  bw_ctl_replay #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_replay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (replay_request),
+      .held      (held),
+      .port_busy (b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg),
+      .take      (sel_rp),
+      .pop       (b_exec && b_replay_reg && d_pop),
+      .stop      (b_exec && b_replay_reg && d_stop),
+      .pop_last  (hold_pop_last),
+      .cand_valid(rp_cand_valid),
+      .instr     (rp_instr),
+      .read_valid(hold_read_valid),
+      .read_next (hold_read_next)
+  );
 
   bw_ctl_hold #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
@@ -886,9 +826,9 @@ module bw_ctl #(
       .append_instr (b_instr_reg),
       .append_data  (b_token_reg),
       .pop_valid    (b_exec && d_pop),
-      .read_valid   (rp_read || rp_chain),
-      .read_next    (rp_chain),
-      .replay_instr (rp_instr_reg),
+      .read_valid   (hold_read_valid),
+      .read_next    (hold_read_next),
+      .replay_instr (rp_instr),
       .read_data    (hold_data),
       .pop_last     (hold_pop_last),
       .nonempty     (held),
