@@ -184,6 +184,15 @@ a new token.
      - prc
      - instrument is closed
 
+Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
+instrument's notice is offered to the select stage first. A record or command of an
+instrument that is uncrossing, or that already has held records, joins that
+instrument's list in the hold queue (``bw_ctl_hold``). ``bw_ctl_replay`` keeps one
+replay request per instrument, set when a done notice or a finished draw finds the
+list not empty, and replays one list at a time, lowest instrument first. It reads
+the next entry while the previous one is at the execute stage. The select stage
+alternates between a replayed record and a new token when both wait.
+
 Random end
 ----------
 

@@ -94,13 +94,16 @@ Commands are written only after ingress has been idle for 40 cycles, and no reco
 is sent until the ``CMD`` write completes, so every record is on a known side of
 every command. ``command_backlog`` checks the rule with records still queued behind
 a stalled egress when the command is written. A command is also
-held back while its instrument's end is less than 2,000 cycles away, because the
-specification does not order a command against an end that fires while the
-command is on its way. The testbench
+held back while its instrument's end is less than 2,000 cycles away. That keeps it
+well clear of the end, where the interface specification (Commands that meet an end)
+applies it before the end fires, so its result has one expected value. The testbench
 waits for ``STATUS`` bit 1 to clear before it writes another command and then
 compares ``CMD_STATUS`` with the model's result. A directed case can mark a command
 ``near`` to write it at a chosen time against its instrument's end, without that hold
-and without waiting for its result; ``end_commands`` does so.
+and without waiting for its result. ``end_commands`` lands commands well before, close
+to and after their ends and accepts either outcome the specification allows close to
+an end, and the ``bw_ctl`` unit tests ``commands_meet_end`` and ``commands_meet_draw``
+do the same at the phase check, around a scheduled and a drawn end.
 
 How messages are checked
 ========================

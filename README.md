@@ -31,7 +31,8 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 - Four tick-size tiers per instrument, reciprocal tick and lot conversion with an
   exact back-multiply check, a 2,048-tick band around the reference price.
 - Phase machine per instrument (closed, call, uncross, extension, handed off,
-  closing) with scheduled ends, collar extensions, close with purge and reopen.
+  closing) with scheduled ends, random ends drawn from a per-instrument LFSR,
+  collar extensions, close with purge and reopen.
 - A shared 256-record hold queue for instruments that are uncrossing.
 - Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
   table hashed by instrument and tick so one probe returns both sides.
