@@ -521,6 +521,12 @@ Requirement corner cases and features
        ahead (either outcome), a close and an open after the end (export then closed
        without a purge, reopen), an open and a close after an extension notice (bad
        state, purge)
+   * - ``CLOSE`` and ``OPEN`` whose write completes in the last cycles before the end
+     - ``end_commands_tight``
+     - Five closes and five opens written 45 to 80 ns ahead of the 40-cycle quiet
+       period, so that some land before the end and some after it; the test prints
+       how many were near the end and how many of those the block applied after it,
+       and every outcome is checked against the one the model followed
    * - Random traffic over modify, icebergs, breaches and random ends
      - ``mechanisms``
      - 20,000 records over eight instruments, four in ten of them modifies of live
