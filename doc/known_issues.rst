@@ -133,6 +133,13 @@ Verification gaps
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
+   * - Commands near an end
+     - The specification leaves the outcome free for a command written less than
+       1,000 ns before its instrument's end. ``end_commands`` and
+       ``end_commands_tight`` check that each outcome the block shows is allowed, and
+       the block applied every command written 450 ns ahead before the end, so the
+       model's path for a command held from that far ahead is run only by the model
+       test (``make model``).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
