@@ -508,7 +508,8 @@ Requirement corner cases and features
    * - Extension, a cancel during it and a trade in the widened collar (DR-19)
      - ``extension_trade``
      - Candidate index in the notice, the cancel accepted in extension, the trade at
-       1,031 and the export after it
+       1,031 and the export after it, and a reopen that keeps the widened collar
+       (1,033 trades)
    * - Cancel, add and modify in the cycle the random end fires, and one cycle either
        side
      - ``random_end_cancel``, ``random_end_add``, ``random_end_modify``
