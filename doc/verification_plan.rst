@@ -517,7 +517,8 @@ Requirement corner cases and features
    * - Extension, a cancel during it and a trade in the widened collar (DR-19)
      - ``extension_trade``
      - Candidate index in the notice, the cancel accepted in extension, the trade at
-       1,031 and the export after it
+       1,031 and the export after it, and a reopen that keeps the widened collar
+       (1,033 trades)
    * - Cancel, add and modify in the cycle the random end fires, and one cycle either
        side
      - ``random_end_cancel``, ``random_end_add``, ``random_end_modify``
@@ -530,6 +531,12 @@ Requirement corner cases and features
        ahead (either outcome), a close and an open after the end (export then closed
        without a purge, reopen), an open and a close after an extension notice (bad
        state, purge)
+   * - ``CLOSE`` and ``OPEN`` whose write completes in the last cycles before the end
+     - ``end_commands_tight``
+     - Five closes and five opens written 45 to 80 ns ahead of the 40-cycle quiet
+       period, so that some land before the end and some after it; the test prints
+       how many were near the end and how many of those the block applied after it,
+       and every outcome is checked against the one the model followed
    * - Random traffic over modify, icebergs, breaches and random ends
      - ``mechanisms``
      - 20,000 records over eight instruments, four in ten of them modifies of live
