@@ -33,12 +33,6 @@ Failing checks and missed targets
        and ``tready_ind`` need indicative publication, and ``export_outcomes``,
        ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
        neither of which is built (``make test-top``).
-   * - Mutated feed and tiered-tick tests fail
-     - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
-       resting, and the residual export that the specification requires there is not
-       built, so the first hand-off of a non-empty book stops them
-       (``make test-top``). Modify and every reject reason matched the model up to
-       that point.
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
