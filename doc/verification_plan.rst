@@ -407,14 +407,15 @@ Requirement corner cases and features
      - ``stash_pressure``
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
        that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
-       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full and the
-       book unchanged, three stash entries freed and taken again, ``TABLE_FULL`` and
+       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
+       write to any book RAM and the book unchanged, three stash entries freed and
+       taken again, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
      - ``level_stash``
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
-       ``LEVEL_TABLE_FULL`` with the levels unchanged; one stash level trades away
+       ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
        in an auction and its entry is reused
    * - Tiered ticks
      - ``tiers``

@@ -492,6 +492,12 @@ void Monitor::checkpoint(const std::string& where) {
           std::to_string(behind) + " not yet written, " + std::to_string(mismatches) + " broken; " + summary());
 }
 
+uint64_t Monitor::book_writes() const {
+  uint64_t total = 0;
+  for (int table = kLevel; table <= kOrderStore; ++table) total += writes_[table];
+  return total;
+}
+
 std::string Monitor::summary() const {
   std::ostringstream text;
   text << "writes: level " << writes_[kLevel] << ", bitmap " << writes_[kBitmap] << ", totals " << writes_[kTotals]

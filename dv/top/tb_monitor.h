@@ -41,6 +41,9 @@ class Monitor {
   void checkpoint(const std::string& where);
   std::string summary() const;
 
+  // Writes seen to every book RAM, the order store included
+  uint64_t book_writes() const;
+
  private:
   enum Table { TABLE_LEVEL = 0, TABLE_BITMAP, TABLE_TOTALS, TABLE_ORDER_ID, TABLE_ORDER_STORE, TABLE_OTHER };
   using Value = std::array<uint64_t, 4>;

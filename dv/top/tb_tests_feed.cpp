@@ -331,13 +331,18 @@ void test_stash_pressure(Harness& h) {
     int live_before = h.model().orders_live();
     uint32_t rejects_before = h.model().reject_count(bw::RSN_ID_TABLE_FULL);
     int stash_before = h.model().oid_stash_used();
+    // Let the engine's cached writes settle, so that a reject shows no write at all
+    h.run(500);
+    uint64_t writes_before = monitor.book_writes();
     RecordFields f = add_record(h, 0, session, 0, price_at(0, 1000), 1);
     f.coid = key;
     h.send_record(f);
     h.drain();
     if (h.model().reject_count(bw::RSN_ID_TABLE_FULL) != rejects_before) {
-      // Rejected with the book unchanged: the same live orders and stash
+      // Rejected with the book unchanged: no RAM write, the same live orders and stash
       ++full_rejects;
+      if (monitor.active())
+        h.check(monitor.book_writes() == writes_before, "ID_TABLE_FULL writes no book RAM");
       h.check(stash_before == bw::kStash, "ID_TABLE_FULL only with the stash full");
       h.check(h.model().orders_live() == live_before, "ID_TABLE_FULL leaves the order count");
       h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
@@ -593,8 +598,11 @@ void test_level_stash(Harness& h) {
   h.check(h.model().lvl_stash_used() == bw::kStash, "level stash filled to 8");
   int live = h.model().levels_live();
   const LevelKey& extra = stash_keys[8];
+  h.run(500);
+  uint64_t writes_before = monitor.book_writes();
   h.send_record(add_record(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
   h.drain();
+  if (monitor.active()) h.check(monitor.book_writes() == writes_before, "LEVEL_TABLE_FULL writes no book RAM");
   h.check(h.model().reject_count(bw::RSN_LEVEL_TABLE_FULL) == 1, "a ninth stash level is LEVEL_TABLE_FULL");
   h.check(h.model().levels_live() == live, "LEVEL_TABLE_FULL leaves the levels");
   h.read_check(bw::REG_LEVELS_LIVE, "LEVELS_LIVE");
