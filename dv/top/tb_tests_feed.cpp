@@ -429,7 +429,7 @@ struct LevelKey {
 // Placement of new levels as the specification gives it, to plan the stimulus
 class LevelPlanner {
  public:
-  LevelPlanner(int instruments, int buckets, int avoid) : buckets_(buckets), avoid_(avoid) {
+  LevelPlanner(int instruments, int buckets, int avoid) {
     occ_[0].assign(size_t(buckets), 0);
     occ_[1].assign(size_t(buckets), 0);
     by_bucket_[0].resize(size_t(buckets));
@@ -519,8 +519,6 @@ class LevelPlanner {
   static uint64_t key(int instrument, int side, int index) {
     return uint64_t(instrument * bw::kBandTicks + index) * 2 + uint64_t(side);
   }
-  int buckets_;
-  int avoid_;
   std::vector<int> occ_[2];
   std::vector<int> hash_[2];
   std::vector<std::vector<int>> by_bucket_[2];
@@ -582,19 +580,17 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("buckets filled");
 
   // Eight stash levels, the first on the traded instrument, then one refused
-  uint64_t traded_coid = 0;
   for (size_t j = 0; j < 8; ++j) {
     const LevelKey& k = stash_keys[j];
     RecordFields f = add_record(h, k.instrument, 3, k.side, price_at(k.instrument, k.index), 10);
-    if (j == 0) traded_coid = f.coid;
     h.send_record(f);
     h.drain();
     h.check(h.model().level_location(k.instrument, k.side, k.index) >= (1 << 24), "the level goes to the stash");
     h.read_check(bw::REG_STASH_USE, "STASH_USE");
+    h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
     bool high = (h.model().irq_raw() >> bw::IRQ_STASH_HIGH) & 1u;
     h.check(high == (h.model().lvl_stash_used() > kStashThreshold), "STASH_HIGH follows the level stash");
   }
-  (void)traded_coid;
   h.check(h.model().lvl_stash_used() == bw::kStash, "level stash filled to 8");
   int live = h.model().levels_live();
   const LevelKey& extra = stash_keys[8];
