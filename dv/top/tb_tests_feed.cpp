@@ -3,10 +3,8 @@
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
-#include <functional>
 #include <set>
 
-#include "../model/bw_crc.h"
 #include "tb_harness.h"
 #include "tb_monitor.h"
 
@@ -154,8 +152,8 @@ void test_feed(Harness& h) {
   bw::Feed feed(h.rng()(), instruments, 0.30);
 
   // Every instrument live, ends staggered so that auctions run during the feed. A
-  // call lasts about as many records as there are instruments, so each instrument
-  // sees a few dozen records per auction at either size.
+  // call lasts about 2,000 ns per instrument, so each instrument sees about a
+  // hundred records per auction at either size.
   const uint64_t period = 2000 * uint64_t(instruments) * h.tod_step();
   for (int i = 0; i < instruments; ++i) {
     bw::InstrSetup s = feed_setup(i, h.now() + period + period / 10 * uint64_t(i % 5));
