@@ -172,7 +172,6 @@ void Monitor::attach() {
 }
 
 void Monitor::fail(const std::string& what) {
-  ++failures_;
   h_.error("book monitor: " + what);
 }
 
@@ -504,7 +503,8 @@ std::string Monitor::summary() const {
        << ", order-ID " << writes_[kOrderId] << " (" << oid_matched_ << " matched to the model's entries, "
        << oid_waiting_.size() << " waiting), order store " << writes_[kOrderStore]
        << " not decoded; per-record matches " << matched_writes_ << ", merged " << coalesced_
-       << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size();
+       << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size() << "; "
+       << checkpoints_ << " checkpoints compared " << compared_ << " entries";
   return text.str();
 }
 

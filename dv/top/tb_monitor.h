@@ -105,7 +105,6 @@ class Monitor {
   uint64_t coalesced_ = 0;
   uint64_t checkpoints_ = 0;
   uint64_t compared_ = 0;
-  int failures_ = 0;
 };
 
 }  // namespace tb
