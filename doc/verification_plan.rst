@@ -267,8 +267,10 @@ hand.
 Book monitor
 ------------
 
-A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance reports its
-instance path once and every write through a DPI-C call. The monitor maps instance
+A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance
+(``dv/top/tb_ram_tap.sv``) reports its instance path once and every write through a
+DPI-C call, so no signal needs to be public, and the same files build with the
+simulator's front end and with Verilator for the coverage run. The monitor maps instance
 paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
 is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
 are missing. It decodes entries by the layouts of the shared definitions: a level way
