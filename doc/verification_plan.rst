@@ -260,7 +260,7 @@ Every 20,000 records and at the end it compares all registers, the 22 reject
 counters included. The test fails when a record kind missed any fault in a run of
 20,000 records or more, or when the mutated share leaves 27% to 33%. A run of
 100,000 records took 2.6 to 3.4 minutes at the layout size (1.3 and 1.4 million
-cycles for seeds 2 and 1) and 4.7 minutes at full size (1.8 million cycles) on a
+cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycles) on a
 shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
 hand.
 
