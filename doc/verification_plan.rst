@@ -268,16 +268,18 @@ checks that the count of acknowledgements and rejects equals the count of frames
 Every 20,000 records and at the end it compares all registers, the 22 reject
 counters included. The test fails when a record kind missed any fault in a run of
 20,000 records or more, or when the mutated share leaves 27% to 33%. A run of
-100,000 records took 4.3 minutes at the layout size (1.5 million cycles) and 5.3
-minutes at full size (2.0 million cycles) on a shared eight-core machine
-(``make test-top``, before the residual export was built). ``BW_RECORDS`` sets a
-shorter run by hand.
+100,000 records took 2.6 to 3.4 minutes at the layout size (1.3 and 1.4 million
+cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycles) on a
+shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
+hand.
 
 Book monitor
 ------------
 
-A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance reports its
-instance path once and every write through a DPI-C call. The monitor maps instance
+A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance
+(``dv/top/tb_ram_tap.sv``) reports its instance path once and every write through a
+DPI-C call, so no signal needs to be public, and the same files build with the
+simulator's front end and with Verilator for the coverage run. The monitor maps instance
 paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
 is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
 are missing. It decodes entries by the layouts of the shared definitions: a level way
@@ -416,14 +418,15 @@ Requirement corner cases and features
      - ``stash_pressure``
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
        that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
-       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full and the
-       book unchanged, three stash entries freed and taken again, ``TABLE_FULL`` and
+       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
+       write to any book RAM and the book unchanged, three stash entries freed and
+       taken again, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
      - ``level_stash``
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
-       ``LEVEL_TABLE_FULL`` with the levels unchanged; one stash level trades away
+       ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
        in an auction and its entry is reused
    * - Tiered ticks
      - ``tiers``
