@@ -1114,7 +1114,15 @@ module bw_ost #(
   );
 
   assign epoch_match = (op_epoch == epoch_now);
-  assign ind_sync = commit_fire && op_is_sync;
+  // Register the sync pulse so the indicative unit never sits on the commit path
+  reg ind_sync_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) ind_sync_reg <= 1'b0;
+    else ind_sync_reg <= commit_fire && op_is_sync;
+  end
+
+  assign ind_sync = ind_sync_reg;
 
   // Messages and notices
 
