@@ -19,6 +19,9 @@ Block diagram
                 |      (APB4)              +---------^-------------------^-----------+
                 |                                    | scan ports        | walker ports, uncross ops
                 +-- stamp front                    bw_unx ---------> bw_alc
+                                                     ^ |
+                                    jobs, figures    | v     indicative ops, version port
+                                                   bw_ind ------------------------> bw_eng
 
 One clock, one synchronous active-low reset. Every unit registers its outputs
 towards the next unit, except where a port below says otherwise.
@@ -61,8 +64,12 @@ Units and owners of state
      - Market, through and outside queues, in-band totals
      - 256-entry RAM
    * - ``bw_unx``
-     - Equilibrium scan and decision
-     - pipeline registers, job FIFO
+     - Equilibrium scan and decision, for uncross and indicative jobs
+     - pipeline registers, job FIFO, indicative start-view buffer in flops
+   * - ``bw_ind``
+     - Indicative scheduling, last figures, indicative ops
+     - per-instrument flag vectors in flops, version, time, interval, reference
+       price and figure tables in RAMs
    * - ``bw_alc``
      - Allocation walkers, purge walker, uncross op issue
      - walker state
@@ -184,6 +191,15 @@ a new token.
      - prc
      - instrument is closed
 
+Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
+instrument's notice is offered to the select stage first. A record or command of an
+instrument that is uncrossing, or that already has held records, joins that
+instrument's list in the hold queue (``bw_ctl_hold``). ``bw_ctl_replay`` keeps one
+replay request per instrument, set when a done notice or a finished draw finds the
+list not empty, and replays one list at a time, lowest instrument first. It reads
+the next entry while the previous one is at the execute stage. The select stage
+alternates between a replayed record and a new token when both wait.
+
 Random end
 ----------
 
@@ -260,12 +276,14 @@ the earliest, and grants again in the cycle that the register empties.
      - yes
    * - ``AUCTION``
      - alc
-     - ``INSTR``, ``TICK``, ``VOLUME``, ``PRICE``, ``FLAGS``
+     - ``INSTR``, ``TICK``, ``VOLUME``, ``PRICE``, ``FLAGS`` (auction result flags,
+       ``BW_AUC_BEYOND`` included)
      - auction result
      - yes
    * - ``EXTENSION``
      - alc
-     - ``INSTR``, ``AUX`` (new collar, count, breach side), ``PRICE``
+     - ``INSTR``, ``AUX`` (new collar, count, breach side, candidate band index in
+       ``BW_AUX_CAND_TICK``, beyond flag in ``BW_AUX_BEYOND``), ``PRICE``
      - extension notice
      - yes
    * - ``FILL``
@@ -291,7 +309,7 @@ the earliest, and grants again in the cycle that the register empties.
        as by a purge
      - no
    * - ``INDICATIVE``
-     - alc, for ind
+     - ind
      - ``INSTR``, ``PRICE``, ``VOLUME``, ``FLAGS`` (indicative flags), ``AUX``
        (imbalance, version), ``EPOCH``
      - indicative, or none when ``EPOCH`` differs from the instrument's phase epoch
@@ -383,6 +401,11 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
      - out
      - whether the level existed in the table before this write, and its aggregate
        quantity then (0 when it did not)
+   * - ``bmp_change_valid``, ``bmp_change_instrument``, ``bmp_change_side``,
+       ``bmp_change_tick``, ``bmp_change_set``
+     - out
+     - a bitmap write is accepted by ``bw_bmp`` in this cycle; a set found the bit
+       clear and a clear found it set
 
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
@@ -395,14 +418,16 @@ Uncross sequence
 
 1. ``bw_ctl`` fires the end, sets the phase to uncross and sends ``UNCROSS``.
 2. Its commit notice queues a scan job in ``bw_unx``.
-3. ``bw_unx`` scans and hands a decision to ``bw_alc``.
+3. ``bw_unx`` scans, applies the beyond-band test and hands a decision to ``bw_alc``.
 4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
-   then the export; no cross or no trade, ``AUCTION`` then the export; extension,
-   ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new collar in ``AUX``.
-   The export is one ``EXPORT`` op per order (two for an iceberg, the first with
-   ``BW_EXPORT_FIRST``) in export order, then ``FENCE``, then ``DONE``.
-5. On the ``DONE`` notice ``bw_ctl`` sets the new phase, sends ``STATE`` and replays
-   the instrument's hold list.
+   and, on the fence's notice, the export; no cross or no trade, ``AUCTION`` then the
+   export; extension, ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new
+   collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order (two
+   for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
+   ``FENCE``, then, on that fence's notice, ``DONE`` with no flags.
+5. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
+   without flags), sends ``STATE`` and replays the instrument's hold list, whose
+   records are then rejected with ``INSTR_STATE``.
 
 Close sequence
 --------------
@@ -429,16 +454,68 @@ Decision to allocation
    * - ``dec_outcome``
      - ``BW_OUT_TRADE``, ``BW_OUT_NO_CROSS``, ``BW_OUT_EXTEND``, ``BW_OUT_NO_TRADE``
    * - ``dec_tick``, ``dec_volume``
-     - equilibrium band index and volume
+     - equilibrium band index and volume (2,047 and S, or 0 and D, beyond the band)
    * - ``dec_use_ref``
      - price is ``dec_ref_price`` (index 1,024)
+   * - ``dec_beyond``
+     - breach beyond the band; the price is 0 and no order is read for it
    * - ``dec_ref_price``
      - reference price from the job
    * - ``dec_head``
      - head order of a level at ``dec_tick``, whose price is the equilibrium price
        when ``dec_use_ref`` is low
    * - ``dec_aux``
-     - ``AUX`` for extension and done ops (new collar, new count, breach side)
+     - ``AUX`` for extension and done ops (new collar, new count, breach side, and
+       for an extension the candidate band index and the beyond flag)
+
+Beyond-band test
+----------------
+
+The scan reads both sides' ``bw_agg`` entries once, two cycles into the job, and
+``bw_unx_beyond`` turns them into the totals D and S, the market-and-through total of
+each side and whether the market, through and outside queues hold orders. Its four
+register stages (low halves, high halves, compares by halves, tests) finish about
+ten cycles before the last candidate leaves the sum pipeline, so the test adds no
+cycle to the decision. A checker assertion holds the decision stage to a finished
+test. At the decision, the winner's volume and the sign of its own surplus
+(``bw_unx_pick`` keeps the sign of every candidate it holds) complete the first two
+tests:
+
+* high side: non-zero volume, positive surplus, a through buy, and buy market plus
+  through total at least S;
+* low side: non-zero volume, negative surplus, a through sell, and sell market plus
+  through total at least D;
+* no supply: S zero, a buy market or through order, and a sell in the outside queue
+  (the mirror for no demand).
+
+A breach takes the place of the winner: band index 2,047 or 0, volume S or D, the
+breached side widened as for a collar breach, or no trade at the last extension.
+
+Residual export
+---------------
+
+The two ``bw_alc_walker`` instances run the export in a third mode next to
+allocation and purge. Each reads its side's queue heads from ``bw_agg``, then walks
+the market queue, the through queue, the levels from the best price (buys down from
+2,047, sells up from 0) and, once every level head has been queued, the outside
+queue. It reads each order's next link, quantity and displayed quantity
+(``rsp_disp``) before the order's op is issued, and an order whose displayed
+quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the first
+with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
+in a purge, while the sell walker reads ahead until its op queue is full.
+
+After a trade the export starts only on the notice of the allocation's ``FENCE``,
+so every fill has committed and its level and bitmap writes have drained before the
+first read. Within the export a walker reads an order before the op that frees it,
+searches the bitmap only beyond the levels it has already found, and reads each
+level's head before any op of that level, so no read meets a write of its own job.
+Export ops enter the engine through the uncross input of the op arbiter, which
+gives record ops of other instruments at least one grant in four.
+
+With every port ready the walkers issue about one export op per cycle from queues
+and deep levels and one every 1.97 cycles with every order alone on its level (the
+``bw_alc`` unit test prints both, ``make test-unit-bw_alc``), so the export keeps
+up with egress, which takes one message every 2 cycles.
 
 The book engine
 ===============
@@ -480,6 +557,12 @@ The storage units share these rules:
   it, on every port of the unit.
 * The scan port has priority over the walker ports, which have priority over the
   engine port. A port that loses waits with ready low.
+* A scan request with ``scan_req_low`` set (an indicative read of ``bw_lvl`` or
+  ``bw_bmp``) ranks below the engine instead. It is granted, with ``scan_req_ready``,
+  only in a cycle in which no walker and no engine request is valid (in ``bw_bmp`` also
+  no fill or write-back is pending), so indicative scans never slow the engine. Its
+  answer then comes with the fixed latency of the port. A request with
+  ``scan_req_low`` clear is always accepted, so the uncross scan keeps its latencies.
 * After reset the unit clears its valid bits and then raises ``init_done``.
 
 Order-ID table, ``bw_oid``
@@ -549,8 +632,9 @@ write that makes a new level, and an entry with its valid bit clear removes one.
 Responses come with ``eng_rsp_valid``, in order. ``free_valid`` is low when
 ``NUM_LEVELS`` levels are live.
 
-Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_tick``, always
-accepted. Exactly 3 cycles later ``scan_rsp_valid`` comes with
+Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
+``scan_req_instrument``, ``scan_req_tick``, accepted at once unless ``scan_req_low``
+is set. Exactly 3 cycles after acceptance ``scan_rsp_valid`` comes with
 ``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head`` and the same for
 sell.
 
@@ -573,8 +657,9 @@ Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear
 Summary port: ``scan_sum_instrument`` in, ``scan_sum_buy`` and ``scan_sum_sell``
 (32 bits each, bit ``r`` set when row ``r`` has a set bit) one cycle later.
 
-Scan port: ``scan_req_valid``, ``scan_req_instrument``, ``scan_req_row``, always
-accepted. Exactly 2 cycles later ``scan_rsp_valid`` comes with
+Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
+``scan_req_instrument``, ``scan_req_row``, accepted at once unless ``scan_req_low`` is
+set. Exactly 2 cycles after acceptance ``scan_rsp_valid`` comes with
 ``scan_rsp_buy_word`` and ``scan_rsp_sell_word`` (bit ``k`` is band index
 ``64 * row + k``).
 
@@ -599,7 +684,8 @@ queues (head, tail, count, total) and the in-band total. Engine port:
 ``eng_req_side``, ``eng_req_entry``; reads answer on ``eng_rsp_valid`` with
 ``eng_rsp_entry``. Scan port: ``scan_req_valid``, ``scan_req_instrument``, always
 accepted; exactly 2 cycles later ``scan_rsp_valid`` with ``scan_rsp_buy_entry`` and
-``scan_rsp_sell_entry``. Walker ports ``walk_buy_*`` and ``walk_sell_*``:
+``scan_rsp_sell_entry``, whose queue counts and totals and in-band totals the scan
+uses. Walker ports ``walk_buy_*`` and ``walk_sell_*``:
 ``req_valid``, ``req_ready``, ``req_instrument``, ``req_side``; then ``rsp_valid``,
 ``rsp_entry``. Output ``init_done``.
 
@@ -615,7 +701,8 @@ Engine ports at ``bw_eng``
 
 ``bw_eng`` passes each storage unit's scan and walker ports out under the unit's name
 (``lvl_scan_req_valid``, ``bmp_walk_buy_rsp_tick``, ``ost_walk_sell_req_handle`` and
-so on). Its other ports are ``s_rec_*`` and ``s_unx_*`` (ops from ctl and alc),
+so on). Its other ports are ``s_rec_*``, ``s_unx_*`` and ``s_ind_*`` (ops from ctl,
+alc and ind, the last at the lowest priority of the arbiter),
 ``m_msg_*`` (messages to egr), ``commit_valid`` and ``commit_data``, ``init_done``,
 ``orders_live``, ``levels_live``, ``oid_stash_used`` and ``lvl_stash_used``, and the
 version, indicative and level change signals of the book engine section.
@@ -632,6 +719,98 @@ the ``cfg_*`` staging wires (``cfg_random_window``, ``cfg_random_seed`` and
 ``cmd_done_valid``, ``cmd_done_instrument`` and ``cmd_done_result`` from ``bw_ctl``.
 It counts ``ind_published_pulse`` and ``ind_abandoned_pulse`` from the indicative unit
 in ``IND_PUBLISHED`` and ``IND_ABANDONED``.
+
+Indicative publication
+======================
+
+``bw_ind`` chooses which instrument to scan and publishes the figures, and
+``bw_unx`` runs the scan. They share the one scan unit with the uncross, which
+always comes first.
+
+Scheduling, ``bw_ind``
+----------------------
+
+``bw_ind`` keeps one bit per instrument in flops for each of: not scanned since it
+entered the phase (``fresh``), book changed since the start of its last finished scan
+(``changed``), minimum interval passed (``time_ok``), last figures known, published
+since reset, interval configured and scanned since reset. An instrument is due when
+``instr_open & (changed | fresh) & time_ok``. A priority encoder takes the lowest due
+instrument at or above a rotating pointer, else the lowest due one, and the pointer
+moves past each instrument that starts a job. The pointer starts at instrument 0
+after reset.
+
+``changed`` and ``time_ok`` are kept by a sweep that visits one instrument per cycle:
+it reads the instrument's book version on the ``ver_*`` port and, from its own tables,
+the version at the start of its last finished scan, its last publication time and its
+interval. Four stages later it writes both bits, unless a scan finish, a publication
+or a configure of that instrument came in between, which then decides. A publication
+clears ``time_ok`` and a configure clears it until the sweep has compared the new
+interval. The sweep pauses while a job is offered and until its scan starts, since
+the port then reads the job's instrument. An uncross or state
+notice of an instrument on the commit bus sets ``fresh`` and forgets the last figures,
+because the phase epoch moves with exactly those ops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Contents
+     - Wrapper
+   * - scanned version
+     - 16 bits per instrument, written at a finished scan
+     - ``bw_ram_1r1w``
+   * - publication time
+     - 64 bits, written with ``time_of_day`` in the cycle of ``ind_published``
+     - ``bw_ram_1r1w``
+   * - interval
+     - 32 bits, written by ``ind_cfg_valid``
+     - ``bw_ram_1r1w``
+   * - reference price
+     - 64 bits, written by ``ind_ref_valid`` when phase control writes its own copy
+     - ``bw_ram_1r1w``
+   * - last figures
+     - price, volume, imbalance and flags, 164 bits
+     - ``bw_ram_sp``
+
+Indicative sequence
+-------------------
+
+1. ``bw_ind`` offers the chosen instrument on ``job_valid``. ``bw_unx`` takes it
+   (``job_ready``) only when idle, with no uncross job waiting and no flush running.
+2. ``bw_unx`` waits for a cycle with ``ver_settled`` set. In that cycle the level,
+   bitmap and totals tables hold exactly the book at the version ``ver_version``
+   reports, because in the cycle before every committed op had been written back
+   and none committed.
+3. In that cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
+   summary and clears its start-view buffer, and ``bw_ind`` takes the version and
+   epoch of the job's instrument. Records keep flowing while the job waits; an
+   engine that never settles only delays the indicative.
+4. The indicative stream reads each non-empty row and then each band index with a bit
+   set, at low priority, and feeds the shared demand and supply pipeline and choice.
+   Every level change of the instrument at a band index above the last one read saves
+   the level's old presence and quantity (the first save per side and index wins), and
+   every bitmap write to a row not yet read saves the bit's old value. Rows and levels
+   are taken from the buffer where it holds them. A band index that ends up with no
+   level on either side is not a candidate, except 1,024.
+5. For an equilibrium at another index than 1,024, ``bw_unx`` reads that level again
+   and asks the order store's sell walker port (through ``bw_ind_port``, which gives
+   allocation the port first) for the price of a live order there. A change of that
+   level from the re-read until 15 cycles after the price returns abandons the job,
+   so the price never comes from a freed and reused handle.
+6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
+   start version, puts in the reference price where the flags say so, compares with
+   the last figures and, when they differ or are not known, sends the ``INDICATIVE``
+   op. On ``ind_published`` it stores the figures and ``time_of_day`` and closes the
+   interval, and on ``ind_dropped`` it keeps nothing.
+
+A job is abandoned when an uncross job arrives or its notice is on the bus, when an
+uncross or state notice of its instrument arrives, when the start-view buffer (16
+level and 16 bit entries) overflows, or when the price read is disturbed. The
+decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
+choice and a stale done pulse cannot end an uncross scan. An uncross can still start
+in the cycle after the abandon, because the accumulators are cleared at its start
+after the last stale token has passed them, so preemption adds no cycle to the
+trigger budget.
 
 Budgets
 =======
@@ -657,6 +836,8 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 8
    * - Candidates
      - L
+   * - Beyond-band test, alongside the candidates
+     - 0
    * - Sum pipeline and decision
      - 10
    * - Slack
@@ -664,7 +845,9 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
-end, for L of 2, 450 and 650, so the decision itself comes earlier still.
+end, for L of 2, 450 and 650, so the decision itself comes earlier still. The
+``bw_unx`` unit test (``make test-unit-bw_unx``) holds each decision to L + 30
+cycles after the uncross notice, with beyond-band books among its cases.
 
 The engine keeps the level and totals entries of the order it last changed on each
 side in a cache, and queues its level and bitmap writes (four deep) so a commit never
@@ -743,8 +926,12 @@ at one report every 2.000 cycles (``make test-top``).
 Allocation bound
 ----------------
 
-An allocation ends with its ``DONE`` op within 25 cycles of the decision for one
-order a side, when the engine accepts an op at least every other cycle; this is
-proved at a small size (``make formal``). Beyond that it takes one fill op every
-2 cycles per order touched.
+An allocation ends with its ``FENCE`` op within 24 cycles of the decision for one
+order a side, when the engine accepts an op at least every other cycle and commits
+each fence two cycles after it is sent; this is proved at a small size
+(``make formal``). The export of the residual book and the ``DONE`` op follow, and
+the whole job ends within 60 cycles at two orders a side in the allocation proof's
+simulation (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op
+every 2 cycles per order touched, and one export op every 1 to 2 cycles per order left
+in the book.
 

@@ -53,14 +53,20 @@ Running the tests
 =================
 
 ``make test-top`` builds the testbench twice, at the layout size and at the full
-size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). You can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). Each line
+is a make target of its own, ``top-NAME-SIZE-SEED``, whose output goes to
+``BUILD/top/SIZE/NAME-SEED.log``, so ``make -j"$(nproc)" test`` runs the lines and
+the unit tests side by side and prints the last lines of a failing run's log. You
+can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
 runs with ``make -C dv/model test`` and the stand-in check with
 ``make -C dv/top/mock``.
 
 Every run prints its progress, one line per test with its result, and a final line
-``N passed, M failed``. It exits non-zero when a test fails or an assertion in the
+``N passed, M failed``. The unit testbenches take their clock, watchdog, seed and
+pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit run
+that counts no passing case fails. It exits non-zero when a test fails or an assertion in the
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
 hold, on a missed target, on messages still outstanding at its end, and when
@@ -94,13 +100,16 @@ Commands are written only after ingress has been idle for 40 cycles, and no reco
 is sent until the ``CMD`` write completes, so every record is on a known side of
 every command. ``command_backlog`` checks the rule with records still queued behind
 a stalled egress when the command is written. A command is also
-held back while its instrument's end is less than 2,000 cycles away, because the
-specification does not order a command against an end that fires while the
-command is on its way. The testbench
+held back while its instrument's end is less than 2,000 cycles away. That keeps it
+well clear of the end, where the interface specification (Commands that meet an end)
+applies it before the end fires, so its result has one expected value. The testbench
 waits for ``STATUS`` bit 1 to clear before it writes another command and then
 compares ``CMD_STATUS`` with the model's result. A directed case can mark a command
 ``near`` to write it at a chosen time against its instrument's end, without that hold
-and without waiting for its result; ``end_commands`` does so.
+and without waiting for its result. ``end_commands`` lands commands well before, close
+to and after their ends and accepts either outcome the specification allows close to
+an end, and the ``bw_ctl`` unit tests ``commands_meet_end`` and ``commands_meet_draw``
+do the same at the phase check, around a scheduled and a drawn end.
 
 How messages are checked
 ========================
@@ -259,16 +268,18 @@ checks that the count of acknowledgements and rejects equals the count of frames
 Every 20,000 records and at the end it compares all registers, the 22 reject
 counters included. The test fails when a record kind missed any fault in a run of
 20,000 records or more, or when the mutated share leaves 27% to 33%. A run of
-100,000 records took 4.3 minutes at the layout size (1.5 million cycles) and 5.3
-minutes at full size (2.0 million cycles) on a shared eight-core machine
-(``make test-top``, before the residual export was built). ``BW_RECORDS`` sets a
-shorter run by hand.
+100,000 records took 2.6 to 3.4 minutes at the layout size (1.3 and 1.4 million
+cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycles) on a
+shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
+hand.
 
 Book monitor
 ------------
 
-A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance reports its
-instance path once and every write through a DPI-C call. The monitor maps instance
+A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance
+(``dv/top/tb_ram_tap.sv``) reports its instance path once and every write through a
+DPI-C call, so no signal needs to be public, and the same files build with the
+simulator's front end and with Verilator for the coverage run. The monitor maps instance
 paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
 is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
 are missing. It decodes entries by the layouts of the shared definitions: a level way
@@ -407,14 +418,15 @@ Requirement corner cases and features
      - ``stash_pressure``
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
        that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
-       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full and the
-       book unchanged, three stash entries freed and taken again, ``TABLE_FULL`` and
+       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
+       write to any book RAM and the book unchanged, three stash entries freed and
+       taken again, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
      - ``level_stash``
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
-       ``LEVEL_TABLE_FULL`` with the levels unchanged; one stash level trades away
+       ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
        in an auction and its entry is reused
    * - Tiered ticks
      - ``tiers``
@@ -508,7 +520,8 @@ Requirement corner cases and features
    * - Extension, a cancel during it and a trade in the widened collar (DR-19)
      - ``extension_trade``
      - Candidate index in the notice, the cancel accepted in extension, the trade at
-       1,031 and the export after it
+       1,031 and the export after it, and a reopen that keeps the widened collar
+       (1,033 trades)
    * - Cancel, add and modify in the cycle the random end fires, and one cycle either
        side
      - ``random_end_cancel``, ``random_end_add``, ``random_end_modify``
@@ -521,6 +534,12 @@ Requirement corner cases and features
        ahead (either outcome), a close and an open after the end (export then closed
        without a purge, reopen), an open and a close after an extension notice (bad
        state, purge)
+   * - ``CLOSE`` and ``OPEN`` whose write completes in the last cycles before the end
+     - ``end_commands_tight``
+     - Five closes and five opens written 45 to 80 ns ahead of the 40-cycle quiet
+       period, so that some land before the end and some after it; the test prints
+       how many were near the end and how many of those the block applied after it,
+       and every outcome is checked against the one the model followed
    * - Random traffic over modify, icebergs, breaches and random ends
      - ``mechanisms``
      - 20,000 records over eight instruments, four in ten of them modifies of live

@@ -172,7 +172,6 @@ void Monitor::attach() {
 }
 
 void Monitor::fail(const std::string& what) {
-  ++failures_;
   h_.error("book monitor: " + what);
 }
 
@@ -492,13 +491,20 @@ void Monitor::checkpoint(const std::string& where) {
           std::to_string(behind) + " not yet written, " + std::to_string(mismatches) + " broken; " + summary());
 }
 
+uint64_t Monitor::book_writes() const {
+  uint64_t total = 0;
+  for (int table = kLevel; table <= kOrderStore; ++table) total += writes_[table];
+  return total;
+}
+
 std::string Monitor::summary() const {
   std::ostringstream text;
   text << "writes: level " << writes_[kLevel] << ", bitmap " << writes_[kBitmap] << ", totals " << writes_[kTotals]
        << ", order-ID " << writes_[kOrderId] << " (" << oid_matched_ << " matched to the model's entries, "
        << oid_waiting_.size() << " waiting), order store " << writes_[kOrderStore]
        << " not decoded; per-record matches " << matched_writes_ << ", merged " << coalesced_
-       << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size();
+       << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size() << "; "
+       << checkpoints_ << " checkpoints compared " << compared_ << " entries";
   return text.str();
 }
 
