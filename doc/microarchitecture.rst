@@ -451,7 +451,7 @@ Beyond-band test
 The scan reads both sides' ``bw_agg`` entries once, two cycles into the job, and
 ``bw_unx_beyond`` turns them into the totals D and S, the market-and-through total of
 each side and whether the market, through and outside queues hold orders. Its four
-register stages (low halves, high halves, compares by halves, tests) finish about
+register stages (low halves, high halves, compares by halves, tests) finish at least
 ten cycles before the last candidate leaves the sum pipeline, so the test adds no
 cycle to the decision. A checker assertion holds the decision stage to a finished
 test. At the decision, the winner's volume and the sign of its own surplus
