@@ -81,15 +81,6 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans and the engine's caches
-     - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so the level, bitmap and totals
-       tables may lag the committed book while records keep arriving. A scan that
-       must match one book version has to start in a cycle in which ``ver_settled``
-       is high.
-   * - Phase control source size
-     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
-       split from it, just past the house limit of about 600.
 
 Verification gaps
 =================
@@ -125,6 +116,13 @@ Verification gaps
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
+   * - Commands near an end
+     - The specification leaves the outcome free for a command written less than
+       1,000 ns before its instrument's end. ``end_commands`` and
+       ``end_commands_tight`` check that each outcome the block shows is allowed, and
+       the block applied every command written 450 ns ahead before the end, so the
+       model's path for a command held from that far ahead is run only by the model
+       test (``make model``).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

@@ -11,6 +11,8 @@ rtl/common/bw_ram_1r1w.v
 rtl/ctl/bw_ctl_ends.v
 rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
+rtl/ctl/bw_ctl_replay.v
+rtl/ctl/bw_ctl_done.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v
@@ -40,7 +42,11 @@ rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
 rtl/unx/bw_unx_beyond.v
+rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v
+rtl/ind/bw_ind_port.v
+rtl/ind/bw_ind.v
 rtl/alc/bw_alc_walker.v
 rtl/alc/bw_alc.v
 rtl/egr/bw_egr.v
