@@ -54,9 +54,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Indicative publication
-     - Not built (DR-05, DR-15). The rule it must follow is in the interface
-       specification.
    * - Residual-book export
      - Not built. After hand-off the residual book stays in the store until the
        instrument reopens or closes.
@@ -90,12 +87,25 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans and the engine's caches
+   * - Indicative scans wait for a settled engine
      - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so the level, bitmap and totals
-       tables may lag the committed book while records keep arriving. A scan that
-       must match one book version has to start in a cycle in which ``ver_settled``
-       is high.
+       op flushes them or no op is in the sequencer, so an indicative scan starts only
+       in a cycle in which ``ver_settled`` is high. A record stream that never lets
+       the engine settle holds indicatives back indefinitely; it never holds records.
+       How long such waits get at full record rate has not been measured.
+   * - Indicative start-view buffer
+     - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
+       changes at more than 16 distinct levels while it runs is abandoned, so a book
+       that changes faster than it can be scanned publishes rarely (``ind_abandon``
+       and ``ind_race`` count 96 abandons each in their bursts).
+   * - Indicative price read
+     - The price of an equilibrium away from the reference is read from a live order
+       of that level through allocation's sell walker port, after the scan. A change
+       of that level from the re-read until 15 cycles after the price returns
+       abandons the scan, because the order could have been freed and its handle
+       reused. The 15-cycle guard assumes that the engine's level write of a freed
+       order reaches the level table within 15 cycles of the order store's write;
+       no test forces a longer delay.
    * - Phase control source size
      - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
        split from it, just past the house limit of about 600.

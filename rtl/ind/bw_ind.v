@@ -111,6 +111,7 @@ module bw_ind #(
   reg [N-1:0] published_reg;
   reg [N-1:0] configured_reg;
   reg [N-1:0] scanned_reg;
+  reg [N-1:0] in_phase_reg;
 
   // Rotation
   reg [N-1:0] due_reg;
@@ -147,11 +148,17 @@ module bw_ind #(
   wire [FIG_W-1:0] figures_rdata;
   wire [`BW_PRICE_W-1:0] ref_rdata;
 
-  // Phase entries seen on the notice bus: the epoch moves with every uncross and state op
+  // Phase entries seen on the notice bus. A state notice of call or extension enters the phase
+  // only when the instrument was outside it; a random end's draw repeats the current phase.
   wire [`BW_OP_CODE] notice_code = commit_data[`BW_COMMIT_CODE];
   wire [`BW_INSTR_W-1:0] notice_instr = commit_data[`BW_COMMIT_INSTR];
-  wire notice_entry = commit_valid && ((notice_code == `BW_OP_STATE) || (notice_code == `BW_OP_UNCROSS));
-  wire [N-1:0] entry_mask = notice_entry ? onehot(notice_instr[INDEX_W-1:0]) : {N{1'b0}};
+  wire [`BW_PHASE_W-1:0] notice_phase = commit_data[`BW_COMMIT_PHASE];
+  wire notice_open_phase = (notice_phase == `BW_PHASE_CALL) || (notice_phase == `BW_PHASE_EXTENSION);
+  wire notice_state = commit_valid && (notice_code == `BW_OP_STATE);
+  wire notice_uncross = commit_valid && (notice_code == `BW_OP_UNCROSS);
+  wire [N-1:0] notice_mask = onehot(notice_instr[INDEX_W-1:0]);
+  wire [N-1:0] entry_mask = (notice_state && notice_open_phase) ? (notice_mask & ~in_phase_reg) : {N{1'b0}};
+  wire [N-1:0] leave_mask = ((notice_state && !notice_open_phase) || notice_uncross) ? notice_mask : {N{1'b0}};
 
   // Offer the chosen instrument while it is still due
   wire [N-1:0] due = instr_open & (changed_reg | fresh_reg) & time_ok_reg;
@@ -181,6 +188,7 @@ module bw_ind #(
   wire publish = (phase_reg == PHASE_WAIT) && ind_published;
   wire [N-1:0] finish_mask = finish ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] publish_mask = publish ? onehot(job_reg) : {N{1'b0}};
+  wire [N-1:0] drop_mask = ((phase_reg == PHASE_WAIT) && ind_dropped) ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] cfg_mask = ind_cfg_valid ? onehot(ind_cfg_instrument[INDEX_W-1:0]) : {N{1'b0}};
   wire [N-1:0] kill_mask = finish_mask | publish_mask | cfg_mask;
 
@@ -290,14 +298,17 @@ module bw_ind #(
       published_reg  <= {N{1'b0}};
       configured_reg <= {N{1'b0}};
       scanned_reg    <= {N{1'b0}};
+      in_phase_reg   <= {N{1'b0}};
     end else begin
-      fresh_reg <= (fresh_reg & ~finish_mask) | entry_mask;
+      // A dropped indicative is scanned again, as its figures were not published
+      fresh_reg <= (fresh_reg & ~finish_mask) | entry_mask | drop_mask;
       changed_reg    <= (changed_reg & ~sweep_mask & ~finish_mask) | (sweep_changed ? sweep_mask : {N{1'b0}});
       time_ok_reg    <= (time_ok_reg & ~sweep_mask & ~publish_mask & ~cfg_mask) | (sweep_time_ok ? sweep_mask : {N{1'b0}});
       known_reg <= (known_reg | publish_mask) & ~entry_mask;
       published_reg <= published_reg | publish_mask;
       configured_reg <= configured_reg | cfg_mask;
       scanned_reg <= scanned_reg | finish_mask;
+      in_phase_reg <= (in_phase_reg | entry_mask) & ~leave_mask;
     end
   end
 

@@ -91,9 +91,9 @@ module bw_unx #(
   localparam integer BMP_LATENCY = 2;
   localparam integer LVL_LATENCY = 3;
   localparam integer FLUSH_W = 4;
-  localparam integer GUARD_W = 4;
+  localparam integer RETRY_W = 3;
   localparam [FLUSH_W-1:0] FLUSH_CYCLES = 4'd12;
-  localparam [GUARD_W-1:0] GUARD_CYCLES = 4'd15;
+  localparam [RETRY_W-1:0] RETRY_MAX = 3'd7;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
   localparam [`BW_TICK_W-1:0] TICK_MIN = {`BW_TICK_W{1'b0}};
@@ -105,7 +105,7 @@ module bw_unx #(
   localparam [3:0] STATE_IND_SCAN = 4'd9;
   localparam [3:0] STATE_IND_LEVEL = 4'd10;
   localparam [3:0] STATE_IND_PRICE = 4'd11;
-  localparam [3:0] STATE_IND_GUARD = 4'd12;
+  localparam [3:0] STATE_IND_DONE = 4'd12;
 
   reg [3:0] state_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
@@ -133,7 +133,8 @@ module bw_unx #(
   reg [`BW_INSTR_W-1:0] ind_instrument_reg;
   reg [FLUSH_W-1:0] flush_reg;
   reg ind_armed_reg;
-  reg [GUARD_W-1:0] guard_reg;
+  reg [RETRY_W-1:0] retry_reg;
+  reg window_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
   reg [LVL_LATENCY-1:0] reread_tag_reg;
@@ -281,13 +282,12 @@ module bw_unx #(
       ((commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS) || (commit_data[`BW_COMMIT_CODE] == `BW_OP_STATE));
   wire reread_back = reread_tag_reg[LVL_LATENCY-1];
   wire reread_found = lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found;
-  wire notice_level = lvl_change_valid && (lvl_change_instrument == ind_instrument_reg) &&
-      (lvl_change_tick == win_tick_reg);
-  wire watch_level = (state_reg == STATE_IND_PRICE) || (state_reg == STATE_IND_GUARD) ||
-      ((state_reg == STATE_IND_LEVEL) && reread_wait_reg);
+  wire price_back = (state_reg == STATE_IND_PRICE) && price_wait_reg && price_rsp_valid;
+  wire window_kept = window_reg && ver_settled;
+  wire retry_out = price_back && !window_kept && (retry_reg == RETRY_MAX);
   wire view_live = ind_state && (state_reg != STATE_IND_WAIT);
   wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || (view_live && view_overflow) ||
-      (watch_level && notice_level) || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
+      retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
 
   // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
   // stale token has updated the accumulators, and stale tokens further down are kept from the choice
@@ -619,7 +619,9 @@ module bw_unx #(
   end
 
   // Re-read the winning level for a live head order, whose price is the level's price
-  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && lvl_scan_req_ready;
+  // Read the level and its order's price only while the engine stays settled, so the order read
+  // is live and its handle cannot be freed and reused before its price comes back
+  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && lvl_scan_req_ready && ver_settled;
   wire price_fire = (state_reg == STATE_IND_PRICE) && !price_wait_reg && price_req_ready;
 
   always @(posedge clk) begin
@@ -643,7 +645,8 @@ module bw_unx #(
       ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
       flush_reg          <= {FLUSH_W{1'b0}};
       ind_armed_reg      <= 1'b0;
-      guard_reg          <= {GUARD_W{1'b0}};
+      retry_reg          <= {RETRY_W{1'b0}};
+      window_reg         <= 1'b0;
       reread_wait_reg    <= 1'b0;
       price_wait_reg     <= 1'b0;
       res_valid_reg      <= 1'b0;
@@ -716,16 +719,18 @@ module bw_unx #(
               win_beyond_reg   <= beyond;
               win_report_reg   <= report_volume;
               // No price read beyond the band, at the reference or without a cross
-              if (beyond || no_cross || (pick_tick == REF_INDEX)) begin
-                state_reg <= STATE_IND_GUARD;
-                guard_reg <= {GUARD_W{1'b0}};
-              end else begin
-                state_reg <= STATE_IND_LEVEL;
-              end
+              retry_reg        <= {RETRY_W{1'b0}};
+              if (beyond || no_cross || (pick_tick == REF_INDEX)) state_reg <= STATE_IND_DONE;
+              else state_reg <= STATE_IND_LEVEL;
             end
           end
           STATE_IND_LEVEL: begin
-            if (reread_fire) reread_wait_reg <= 1'b1;
+            if (reread_fire) begin
+              reread_wait_reg <= 1'b1;
+              window_reg      <= 1'b1;
+            end else if (!ver_settled) begin
+              window_reg <= 1'b0;
+            end
             if (reread_back) begin
               reread_wait_reg <= 1'b0;
               state_reg <= STATE_IND_PRICE;
@@ -734,20 +739,22 @@ module bw_unx #(
           end
           STATE_IND_PRICE: begin
             if (price_fire) price_wait_reg <= 1'b1;
-            if (price_wait_reg && price_rsp_valid) begin
+            if (!ver_settled) window_reg <= 1'b0;
+            // Read again when the engine moved on meanwhile
+            if (price_back) begin
               price_wait_reg <= 1'b0;
               price_reg      <= price_rsp_price;
-              state_reg      <= STATE_IND_GUARD;
-              guard_reg      <= GUARD_CYCLES;
+              if (window_kept) begin
+                state_reg <= STATE_IND_DONE;
+              end else begin
+                state_reg <= STATE_IND_LEVEL;
+                retry_reg <= retry_reg + 1'b1;
+              end
             end
           end
           default: begin
-            // Hold the price until no late level change of the winning level can still come
-            if (guard_reg != {GUARD_W{1'b0}}) guard_reg <= guard_reg - 1'b1;
-            else begin
-              state_reg     <= STATE_IDLE;
-              res_valid_reg <= 1'b1;
-            end
+            state_reg     <= STATE_IDLE;
+            res_valid_reg <= 1'b1;
           end
         endcase
       end
@@ -758,7 +765,7 @@ module bw_unx #(
   // and the imbalance still comes from the band
   wire use_ref = !win_beyond_reg && (win_no_cross_reg || (win_tick_reg == REF_INDEX));
   always @(posedge clk) begin
-    if (state_reg == STATE_IND_GUARD) begin
+    if (state_reg == STATE_IND_DONE) begin
       res_flags_reg <= {FLAGS_W{1'b0}};
       res_flags_reg[`BW_IND_NO_CROSS] <= win_no_cross_reg && !win_beyond_reg;
       res_flags_reg[`BW_IND_REF_PRICE] <= use_ref;

@@ -37,13 +37,19 @@ class IndReference {
   std::vector<IndInstrument>& table() { return instruments_; }
   IndInstrument& at(int i) { return instruments_[i]; }
 
-  // Entering call or extension forgets the published figures
+  // Entering call or extension forgets the published figures; a state message that repeats
+  // the open phase (a random end's draw) enters nothing
   void Enter(int i, bool open) {
     auto& s = instruments_[i];
+    if (open && !s.open) {
+      s.scanned_since_entry = false;
+      s.known = false;
+    }
     s.open = open;
-    s.scanned_since_entry = false;
-    s.known = false;
   }
+
+  // A dropped indicative leaves its figures unpublished, so the instrument is scanned again
+  void Drop(int i) { instruments_[i].scanned_since_entry = false; }
 
   bool Due(int i, uint64_t version, uint64_t now) const {
     const auto& s = instruments_[i];

@@ -20,6 +20,9 @@ namespace {
 constexpr int kInstruments = 16;
 constexpr int kCommitCodeLsb = 0;
 constexpr int kCommitInstrLsb = 4;
+constexpr int kCommitPhaseLsb = 11;
+constexpr uint64_t kPhaseClosed = 0;
+constexpr uint64_t kPhaseCall = 1;
 constexpr uint64_t kOpUncross = 6;
 constexpr uint64_t kOpState = 14;
 constexpr uint64_t kOpIndicative = 15;
@@ -127,7 +130,7 @@ class Bench {
 
   void Open(int i) {
     ref_.Enter(i, true);
-    notices_.push_back({kOpState, i});
+    notices_.push_back({kOpState, i, kPhaseCall});
   }
 
   void Run(uint64_t cycles) {
@@ -232,17 +235,19 @@ class Bench {
     if (notices_.empty() && static_cast<int>(Random(1000)) < toggle_per_mille) {
       const int i = static_cast<int>(Random(kInstruments));
       if (!(scan_.active && scan_.instrument == i) && !(expect_op_ && expect_instr_ == i)) {
-        ref_.Enter(i, !ref_.at(i).open || Random(2));
-        notices_.push_back({kOpState, i});
+        const bool open = !ref_.at(i).open || Random(2);
+        ref_.Enter(i, open);
+        notices_.push_back({kOpState, i, open ? kPhaseCall : kPhaseClosed});
       }
     }
     if (!notices_.empty()) {
       const auto notice = notices_.front();
       notices_.pop_front();
       dut_->commit_valid = 1;
-      set_bits(dut_->commit_data, kCommitCodeLsb, 4, notice.first);
-      set_bits(dut_->commit_data, kCommitInstrLsb, 7, notice.second);
-      ++epoch_[notice.second];
+      set_bits(dut_->commit_data, kCommitCodeLsb, 4, notice.code);
+      set_bits(dut_->commit_data, kCommitInstrLsb, 7, notice.instrument);
+      set_bits(dut_->commit_data, kCommitPhaseLsb, 3, notice.phase);
+      ++epoch_[notice.instrument];
       dut_->instr_open = OpenMask();
     }
 
@@ -261,6 +266,7 @@ class Bench {
       } else {
         dut_->ind_dropped = 1;
         dut_->ind_dropped_instrument = op.instrument;
+        ref_.Drop(op.instrument);
         ++dropped_;
       }
     }
@@ -404,7 +410,12 @@ class Bench {
   std::vector<uint64_t> epoch_;
   uint64_t due_since_[kInstruments] = {};
   std::deque<int> cfg_;
-  std::deque<std::pair<uint64_t, int>> notices_;
+  struct Notice {
+    uint64_t code;
+    int instrument;
+    uint64_t phase;
+  };
+  std::deque<Notice> notices_;
   std::deque<Pending> ops_;
   Scan scan_;
   bool expect_op_ = false;

@@ -202,6 +202,7 @@ class Bench {
   int state_per_mille = 0;
   int levels = 20;
   int bitmap_skew = 2;
+  int settle_percent = 100;
 
   void Reset() {
     dut_->rst_n = 0;
@@ -264,6 +265,7 @@ class Bench {
     bool quiet = false;
     bool disturbed = false;
     uint64_t settle_cycle = 0;
+    bool armed = false;
     uint64_t start_cycle = 0;
     Book snapshot;
   };
@@ -296,7 +298,7 @@ class Bench {
     dut_->dec_ready = 1;
     dut_->lvl_change_valid = 0;
     dut_->bmp_change_valid = 0;
-    dut_->ver_settled = 0;
+    dut_->ver_settled = settled_next_;
     dut_->ind_job_valid = 0;
     dut_->price_req_ready = 0;
     dut_->price_rsp_valid = 0;
@@ -352,9 +354,11 @@ class Bench {
     dut_->bmp_scan_sum_sell = sum_sell_;
 
     // Engine writes of the instrument: level writes carry the change notice
+    bool wrote = false;
     if (engine_busy && !writes_.empty() && job_.state != 2) {
       for (auto it = writes_.begin(); it != writes_.end(); ++it) {
         if (it->cycle > cycle_) continue;
+        wrote = true;
         Book& b = books_[pending_instr_];
         if (it->bitmap) {
           dut_->bmp_change_valid = 1;
@@ -438,8 +442,8 @@ class Bench {
       dut_->ind_job_valid = 1;
       dut_->ind_job_instrument = job_.instrument;
     }
-    if (job_.state == 2 && cycle_ >= job_.settle_cycle && writes_.empty()) {
-      dut_->ver_settled = 1;
+    // The scan starts in the first settled cycle from the job's second cycle on
+    if (job_.state == 2 && job_.armed && dut_->ver_settled) {
       job_.state = 3;
       job_.start_cycle = cycle_;
       job_.snapshot = books_[job_.instrument];
@@ -451,6 +455,12 @@ class Bench {
     dut_->bmp_scan_req_ready = !engine_busy;
     dut_->price_req_ready = Random(4) != 0;
 
+    // The engine reports settled a cycle after a cycle with no write and none pending
+    if (job_.state == 2) job_.armed = true;
+    const bool quiet = !wrote && writes_.empty();
+    settled_next_ = quiet && static_cast<int>(Random(100)) < settle_percent;
+    if (quiet && !settled_next_ && job_.state == 3) job_.disturbed = true;
+
     dut_->eval();
     Sample(engine_busy);
     Step();
@@ -460,7 +470,7 @@ class Bench {
     (void)engine_busy;
     if (job_.state == 1 && dut_->ind_job_ready) {
       job_.state = 2;
-      job_.settle_cycle = cycle_ + 2 + Random(20);
+      job_.settle_cycle = cycle_;
     }
     if (dut_->lvl_scan_req_low && !(job_.state >= 2) && dut_->lvl_scan_req_valid)
       Error("low-priority level read without an indicative job");
@@ -581,6 +591,7 @@ class Bench {
   std::deque<Write> writes_;
   std::deque<int> uncross_;
   int pending_instr_ = 0;
+  bool settled_next_ = false;
   Job job_;
   uint32_t sum_buy_ = 0;
   uint32_t sum_sell_ = 0;
@@ -616,12 +627,14 @@ int main(int argc, char** argv) {
   });
   bench.RunCase("busy engine ports slow the scan but not its figures", [&] {
     bench.busy_percent = 85;
+    bench.settle_percent = 90;
     bench.FillAll();
     bench.ClearCounts();
     bench.Run(30000);
     bench.Finish();
     bench.ExpectMatches(30);
     bench.busy_percent = 30;
+    bench.settle_percent = 100;
   });
   bench.RunCase("changes during the scan keep the start view", [&] {
     bench.change_percent = 30;
