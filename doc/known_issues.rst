@@ -27,12 +27,10 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative and export tests fail
-     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight``, ``latency_ind``
-       and ``tready_ind`` need indicative publication, and ``export_outcomes``,
-       ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
-       neither of which is built (``make test-top``).
+   * - Indicative and export runs not yet taken off the failure list
+     - ``tready_ind`` (both sizes) and ``export_wait`` (full size) stay listed in
+       ``dv/known_failures.txt`` until a run on the merged design shows them passing.
+       The other indicative and export runs pass on it (``make test-top``).
    * - Mutated feed and tiered-tick tests fail
      - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
        resting, and the residual export that the specification requires there is not
@@ -99,13 +97,11 @@ Limits of the design
        that changes faster than it can be scanned publishes rarely (``ind_abandon``
        and ``ind_race`` count 96 abandons each in their bursts).
    * - Indicative price read
-     - The price of an equilibrium away from the reference is read from a live order
-       of that level through allocation's sell walker port, after the scan. A change
-       of that level from the re-read until 15 cycles after the price returns
-       abandons the scan, because the order could have been freed and its handle
-       reused. The 15-cycle guard assumes that the engine's level write of a freed
-       order reaches the level table within 15 cycles of the order store's write;
-       no test forces a longer delay.
+     - The price of an in-band equilibrium away from the reference is read from the
+       head order of that level through allocation's sell walker port, after the
+       scan, and is kept only when the engine stayed settled from the level read to
+       the price. A record stream that leaves no settled window of about 6 cycles
+       makes the job retry and, after 8 reads, abandon.
    * - Phase control source size
      - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
        split from it, just past the house limit of about 600.

@@ -677,10 +677,11 @@ the version at the start of its last finished scan, its last publication time an
 interval. Four stages later it writes both bits, unless a scan finish, a publication
 or a configure of that instrument came in between, which then decides. A publication
 clears ``time_ok`` and a configure clears it until the sweep has compared the new
-interval. The sweep pauses while a job is offered and until its scan starts, since
-the port then reads the job's instrument. An uncross or state
-notice of an instrument on the commit bus sets ``fresh`` and forgets the last figures,
-because the phase epoch moves with exactly those ops.
+interval. The sweep pauses from a job's acceptance until its scan starts, since the
+port then reads the job's instrument. A state notice of call or extension for an
+instrument that was outside those phases sets ``fresh`` and forgets the last figures.
+A state notice that repeats the phase, as a random end's draw does, enters nothing,
+and an uncross notice or a state notice of any other phase leaves the phase.
 
 .. list-table::
    :header-rows: 1
@@ -724,20 +725,25 @@ Indicative sequence
    every bitmap write to a row not yet read saves the bit's old value. Rows and levels
    are taken from the buffer where it holds them. A band index that ends up with no
    level on either side is not a candidate, except 1,024.
-5. For an equilibrium at another index than 1,024, ``bw_unx`` reads that level again
-   and asks the order store's sell walker port (through ``bw_ind_port``, which gives
-   allocation the port first) for the price of a live order there. A change of that
-   level from the re-read until 15 cycles after the price returns abandons the job,
-   so the price never comes from a freed and reused handle.
+5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
+   reads that level again in a settled cycle and asks the order store's sell walker
+   port (through ``bw_ind_port``, which gives allocation the port first) for the price
+   of its head order. The price is kept only when ``ver_settled`` stayed high from the
+   re-read until the price returned, so the order was live and its handle could not
+   have been freed and reused. Otherwise the read is repeated, up to 8 times, and
+   then the job is abandoned.
 6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
    start version, puts in the reference price where the flags say so, compares with
    the last figures and, when they differ or are not known, sends the ``INDICATIVE``
    op. On ``ind_published`` it stores the figures and ``time_of_day`` and closes the
-   interval, and on ``ind_dropped`` it keeps nothing.
+   interval. On ``ind_dropped`` it keeps nothing and marks the instrument for a new
+   scan, which finds it due again if it is still in call or extension (a random end's
+   draw moves the epoch without leaving the phase).
 
 A job is abandoned when an uncross job arrives or its notice is on the bus, when an
 uncross or state notice of its instrument arrives, when the start-view buffer (16
-level and 16 bit entries) overflows, or when the price read is disturbed. The
+level and 16 bit entries) overflows, when the re-read finds the level gone, or when
+the price read is disturbed 8 times. The
 decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
 choice and a stale done pulse cannot end an uncross scan. An uncross can still start
 in the cycle after the abandon, because the accumulators are cleared at its start
