@@ -28,15 +28,18 @@ Failing checks and missed targets
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
    * - Indicative and export runs not yet taken off the failure list
-     - ``tready_ind`` (both sizes) and ``export_wait`` (full size) stay listed in
-       ``dv/known_failures.txt`` until a run on the merged design shows them passing.
-       The other indicative and export runs pass on it (``make test-top``).
-   * - Mutated feed and tiered-tick tests fail
-     - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
-       resting, and the residual export that the specification requires there is not
-       built, so the first hand-off of a non-empty book stops them
-       (``make test-top``). Modify and every reject reason matched the model up to
-       that point.
+     - ``tready_ind`` (both sizes) stays listed in ``dv/known_failures.txt`` until a
+       run on the merged design shows it passing. The other indicative runs, and the
+       indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
+       (``make test-top``).
+   * - Record flow during an export or a purge
+     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
+       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
+       the 2% target that it applies to those windows. Records of the other
+       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
+       of 5,000). The engine commits one op at a time and the op arbiter gives record
+       ops one grant in four while export or purge ops wait, so records run at about
+       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -52,9 +55,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Residual-book export
-     - Not built. After hand-off the residual book stays in the store until the
-       instrument reopens or closes.
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
@@ -73,14 +73,6 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Equilibrium beyond the band
-     - Outside orders take no part in the scan, so a book that crosses only beyond a
-       band edge is traded on its in-band candidates and handed off still crossed
-       (DR-14).
-   * - Through orders among themselves
-     - Through orders of one side rank in arrival order, not by limit price, which
-       departs from price-time priority when the uncross lies on the band edge and
-       the through orders are only partly filled (DR-16).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
@@ -102,9 +94,6 @@ Limits of the design
        scan, and is kept only when the engine stayed settled from the level read to
        the price. A record stream that leaves no settled window of about 6 cycles
        makes the job retry and, after 8 reads, abandon.
-   * - Phase control source size
-     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
-       split from it, just past the house limit of about 600.
 
 Verification gaps
 =================
@@ -127,7 +116,8 @@ Verification gaps
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
-       allocation bound is proved for one order a side (``doc/formal.rst``).
+       allocation bound, export included, is proved for one order a side with every
+       order fully displayed (Formal proofs, Allocation).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -139,6 +129,13 @@ Verification gaps
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
+   * - Commands near an end
+     - The specification leaves the outcome free for a command written less than
+       1,000 ns before its instrument's end. ``end_commands`` and
+       ``end_commands_tight`` check that each outcome the block shows is allowed, and
+       the block applied every command written 450 ns ahead before the end, so the
+       model's path for a command held from that far ahead is run only by the model
+       test (``make model``).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

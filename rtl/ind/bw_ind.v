@@ -39,7 +39,9 @@ module bw_ind #(
     output wire                       m_op_valid,
     input  wire                       m_op_ready,
     output wire [       `BW_OP_W-1:0] m_op_data,
-    input  wire                       ver_settled,
+    input  wire                       ind_sync,
+    input  wire                       sync_req,
+    input  wire                       ver_keep,
     input  wire                       ind_published,
     /* verilator lint_off UNUSEDSIGNAL */
     // Checked against the job by the bound checker
@@ -62,11 +64,12 @@ module bw_ind #(
   localparam integer LAST = N - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
   localparam [2:0] PHASE_IDLE = 3'd0;
-  localparam [2:0] PHASE_SCAN = 3'd1;
-  localparam [2:0] PHASE_READ = 3'd2;
-  localparam [2:0] PHASE_COMPARE = 3'd3;
-  localparam [2:0] PHASE_ISSUE = 3'd4;
-  localparam [2:0] PHASE_WAIT = 3'd5;
+  localparam [2:0] PHASE_SYNC = 3'd1;
+  localparam [2:0] PHASE_SCAN = 3'd2;
+  localparam [2:0] PHASE_READ = 3'd3;
+  localparam [2:0] PHASE_COMPARE = 3'd4;
+  localparam [2:0] PHASE_ISSUE = 3'd5;
+  localparam [2:0] PHASE_WAIT = 3'd6;
 
   function [N-1:0] onehot;
     input [INDEX_W-1:0] index;
@@ -122,8 +125,10 @@ module bw_ind #(
   // Job in progress
   reg [2:0] phase_reg;
   reg [INDEX_W-1:0] job_reg;
-  reg armed_reg;
   reg started_reg;
+  reg sync_owed_reg;
+  reg sync_ask_reg;
+  reg dropped_reg;
   reg [15:0] start_version_reg;
   reg [7:0] start_epoch_reg;
   reg [FIG_W-1:0] figures_reg;
@@ -163,7 +168,7 @@ module bw_ind #(
   // Offer the chosen instrument while it is still due
   wire [N-1:0] due = instr_open & (changed_reg | fresh_reg) & time_ok_reg;
   wire choice_due = due[choice_reg];
-  assign job_valid = (phase_reg == PHASE_IDLE) && choice_valid_reg && choice_due;
+  assign job_valid = (phase_reg == PHASE_IDLE) && !sync_owed_reg && !sync_ask_reg && choice_valid_reg && choice_due;
   wire job_fire = job_valid && job_ready;
 
   wire [INDEX_W:0] rotate_next = rotate_pick(due_reg, rotate_reg);
@@ -184,7 +189,7 @@ module bw_ind #(
 
   // Events that rewrite an instrument's sweep inputs
   wire finish = (phase_reg == PHASE_SCAN) && res_valid && !res_abandoned;
-  wire abandoned = (phase_reg == PHASE_SCAN) && res_valid && res_abandoned;
+  wire abandoned = ((phase_reg == PHASE_SYNC) || (phase_reg == PHASE_SCAN)) && res_valid && res_abandoned;
   wire publish = (phase_reg == PHASE_WAIT) && ind_published;
   wire [N-1:0] finish_mask = finish ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] publish_mask = publish ? onehot(job_reg) : {N{1'b0}};
@@ -193,11 +198,15 @@ module bw_ind #(
   wire [N-1:0] kill_mask = finish_mask | publish_mask | cfg_mask;
 
   // Sweep every instrument's version and publication time, one per cycle, except while a job waits
-  // for its start, when the port reads the job's instrument
-  wire ver_hold = (phase_reg == PHASE_SCAN) && !started_reg;
+  // for a sync point, when the port reads the job's instrument
+  wire ver_hold = (phase_reg == PHASE_SYNC) || ((phase_reg == PHASE_SCAN) && (!started_reg || ver_keep));
   wire sweep_go = !ver_hold;
-  wire scan_start = (phase_reg == PHASE_SCAN) && armed_reg && ver_settled && !started_reg;
+  wire scan_start = (phase_reg == PHASE_SCAN) && ind_sync && !started_reg;
   assign ver_instrument = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? job_reg : sweep_reg};
+
+  // Send a sync op for the job's start, and another whenever the scan unit asks for one; a request
+  // is held until the arbiter takes it, even when the job ends meanwhile
+  wire sync_send = (phase_reg == PHASE_SYNC) || sync_ask_reg;
 
   bw_ram_1r1w #(
       .DEPTH (N),
@@ -350,8 +359,10 @@ module bw_ind #(
     if (!rst_n) begin
       phase_reg           <= PHASE_IDLE;
       job_reg             <= {INDEX_W{1'b0}};
-      armed_reg           <= 1'b0;
       started_reg         <= 1'b0;
+      sync_owed_reg       <= 1'b0;
+      sync_ask_reg        <= 1'b0;
+      dropped_reg         <= 1'b0;
       start_version_reg   <= 16'd0;
       start_epoch_reg     <= 8'd0;
       published_pulse_reg <= 1'b0;
@@ -359,9 +370,12 @@ module bw_ind #(
     end else begin
       published_pulse_reg <= publish;
       abandoned_pulse_reg <= abandoned;
-      // The scan unit starts in the first settled cycle from the job's second cycle on, with the
-      // version of the cycle before
-      armed_reg <= (phase_reg == PHASE_SCAN) && !job_fire;
+      // The scan unit starts at the first sync pulse, with the version of the sync op's commit
+      if (sync_send && m_op_ready) sync_owed_reg <= 1'b1;
+      else if (ind_sync) sync_owed_reg <= 1'b0;
+      if (sync_ask_reg && m_op_ready) sync_ask_reg <= 1'b0;
+      else if ((phase_reg == PHASE_SCAN) && started_reg && sync_req && !sync_owed_reg && !res_valid)
+        sync_ask_reg <= 1'b1;
       if (job_fire) started_reg <= 1'b0;
       else if (scan_start) started_reg <= 1'b1;
       if (scan_start) begin
@@ -372,9 +386,15 @@ module bw_ind #(
       case (phase_reg)
         PHASE_IDLE: begin
           if (job_fire) begin
-            phase_reg <= PHASE_SCAN;
-            job_reg   <= choice_reg;
+            phase_reg   <= PHASE_SYNC;
+            job_reg     <= choice_reg;
+            dropped_reg <= 1'b0;
           end
+        end
+        PHASE_SYNC: begin
+          // The sync op goes out even when an uncross has already ended the job
+          if (abandoned) dropped_reg <= 1'b1;
+          if (m_op_ready) phase_reg <= (dropped_reg || abandoned) ? PHASE_IDLE : PHASE_SCAN;
         end
         PHASE_SCAN: begin
           if (res_valid) phase_reg <= res_abandoned ? PHASE_IDLE : PHASE_READ;
@@ -387,7 +407,7 @@ module bw_ind #(
           else phase_reg <= PHASE_IDLE;
         end
         PHASE_ISSUE: begin
-          if (m_op_ready) phase_reg <= PHASE_WAIT;
+          if (m_op_ready && !sync_ask_reg) phase_reg <= PHASE_WAIT;
         end
         PHASE_WAIT: begin
           if (ind_published || ind_dropped) phase_reg <= PHASE_IDLE;
@@ -403,21 +423,25 @@ module bw_ind #(
     else if (phase_reg == PHASE_COMPARE) figures_reg <= figures_now;
   end
 
-  // Form the indicative op
+  // Form the sync op or the indicative op
   reg [`BW_OP_W-1:0] op;
   always @(*) begin
-    op                = {`BW_OP_W{1'b0}};
-    op[`BW_OP_CODE]   = `BW_OP_INDICATIVE;
-    op[`BW_OP_INSTR]  = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
-    op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
-    op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
-    op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
-    op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
-    op[`BW_OP_EPOCH]  = start_epoch_reg;
+    op               = {`BW_OP_W{1'b0}};
+    op[`BW_OP_CODE]  = `BW_OP_INDICATIVE;
+    op[`BW_OP_INSTR] = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
+    if (sync_send) begin
+      op[`BW_OP_FLAGS] = 8'd1 << `BW_IND_SYNC;
+    end else begin
+      op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
+      op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
+      op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
+      op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
+      op[`BW_OP_EPOCH]  = start_epoch_reg;
+    end
   end
 
   assign job_instrument      = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, choice_reg};
-  assign m_op_valid          = (phase_reg == PHASE_ISSUE);
+  assign m_op_valid          = sync_send || (phase_reg == PHASE_ISSUE);
   assign m_op_data           = op;
   assign ind_published_pulse = published_pulse_reg;
   assign ind_abandoned_pulse = abandoned_pulse_reg;

@@ -63,7 +63,10 @@ module bw_unx #(
     input  wire                       bmp_change_side,
     input  wire [     `BW_TICK_W-1:0] bmp_change_tick,
     input  wire                       bmp_change_set,
-    input  wire                       ver_settled,
+    input  wire                       ind_sync,
+    input  wire [ `BW_BOOK_VER_W-1:0] ver_version,
+    output wire                       sync_req,
+    output wire                       ver_keep,
     input  wire                       ind_job_valid,
     output wire                       ind_job_ready,
     input  wire [    `BW_INSTR_W-1:0] ind_job_instrument,
@@ -132,9 +135,8 @@ module bw_unx #(
   // Indicative job state
   reg [`BW_INSTR_W-1:0] ind_instrument_reg;
   reg [FLUSH_W-1:0] flush_reg;
-  reg ind_armed_reg;
   reg [RETRY_W-1:0] retry_reg;
-  reg window_reg;
+  reg [`BW_BOOK_VER_W-1:0] price_version_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
   reg [LVL_LATENCY-1:0] reread_tag_reg;
@@ -283,9 +285,10 @@ module bw_unx #(
   wire reread_back = reread_tag_reg[LVL_LATENCY-1];
   wire reread_found = lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found;
   wire price_back = (state_reg == STATE_IND_PRICE) && price_wait_reg && price_rsp_valid;
-  wire window_kept = window_reg && ver_settled;
-  wire retry_out = price_back && !window_kept && (retry_reg == RETRY_MAX);
-  wire view_live = ind_state && (state_reg != STATE_IND_WAIT);
+  // The price holds when no book change of the instrument committed since the level was read at a sync point
+  wire price_kept = (ver_version == price_version_reg);
+  wire retry_out = price_back && !price_kept && (retry_reg == RETRY_MAX);
+  wire view_live = (state_reg == STATE_IND_SCAN);
   wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || (view_live && view_overflow) ||
       retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
 
@@ -299,7 +302,7 @@ module bw_unx #(
   wire ind_accept = ind_job_valid && ind_job_ready;
   // Start in a settled cycle, from the second cycle of the job on, when the version port reads the
   // job's instrument: the tables then hold the book at the version read
-  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_armed_reg && ver_settled && !abandon;
+  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_sync && !abandon;
 
   // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
   bw_ram_sp #(
@@ -618,10 +621,9 @@ module bw_unx #(
     extend_aux[`BW_AUX_BEYOND] = beyond;
   end
 
-  // Re-read the winning level for a live head order, whose price is the level's price
-  // Read the level and its order's price only while the engine stays settled, so the order read
-  // is live and its handle cannot be freed and reused before its price comes back
-  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && lvl_scan_req_ready && ver_settled;
+  // Re-read the winning level at a sync point, at scan priority, for a live order whose price is the
+  // level's price; its handle stays live while the instrument's version stands still
+  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && ind_sync;
   wire price_fire = (state_reg == STATE_IND_PRICE) && !price_wait_reg && price_req_ready;
 
   always @(posedge clk) begin
@@ -644,9 +646,8 @@ module bw_unx #(
       dec_beyond_reg     <= 1'b0;
       ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
       flush_reg          <= {FLUSH_W{1'b0}};
-      ind_armed_reg      <= 1'b0;
       retry_reg          <= {RETRY_W{1'b0}};
-      window_reg         <= 1'b0;
+      price_version_reg  <= {`BW_BOOK_VER_W{1'b0}};
       reread_wait_reg    <= 1'b0;
       price_wait_reg     <= 1'b0;
       res_valid_reg      <= 1'b0;
@@ -655,7 +656,6 @@ module bw_unx #(
       res_valid_reg     <= 1'b0;
       res_abandoned_reg <= 1'b0;
       if (flush_active) flush_reg <= flush_reg - 1'b1;
-      ind_armed_reg <= (state_reg == STATE_IND_WAIT) && !ind_accept;
 
       if (abandon) begin
         state_reg         <= STATE_IDLE;
@@ -726,10 +726,8 @@ module bw_unx #(
           end
           STATE_IND_LEVEL: begin
             if (reread_fire) begin
-              reread_wait_reg <= 1'b1;
-              window_reg      <= 1'b1;
-            end else if (!ver_settled) begin
-              window_reg <= 1'b0;
+              reread_wait_reg   <= 1'b1;
+              price_version_reg <= ver_version;
             end
             if (reread_back) begin
               reread_wait_reg <= 1'b0;
@@ -739,12 +737,11 @@ module bw_unx #(
           end
           STATE_IND_PRICE: begin
             if (price_fire) price_wait_reg <= 1'b1;
-            if (!ver_settled) window_reg <= 1'b0;
-            // Read again when the engine moved on meanwhile
+            // Read again at a new sync point when the instrument's book moved on meanwhile
             if (price_back) begin
               price_wait_reg <= 1'b0;
               price_reg      <= price_rsp_price;
-              if (window_kept) begin
+              if (price_kept) begin
                 state_reg <= STATE_IND_DONE;
               end else begin
                 state_reg <= STATE_IND_LEVEL;
@@ -783,9 +780,8 @@ module bw_unx #(
   end
 
   // Share the scan ports; indicative reads ask at low priority except the totals read at the start
-  wire reread_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
-  assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_req) : cand_lvl_req_valid;
-  assign lvl_scan_req_low = ind_state;
+  assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_fire) : cand_lvl_req_valid;
+  assign lvl_scan_req_low = ind_state && !reread_fire;
   assign lvl_scan_req_instrument = ind_state ? ind_instrument_reg : cand_lvl_req_instrument;
   assign lvl_scan_req_tick       = (state_reg == STATE_IND_LEVEL) ? win_tick_reg :
       (ind_state ? ind_lvl_req_tick : cand_lvl_req_tick);
@@ -798,6 +794,8 @@ module bw_unx #(
   assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument_reg;
   assign price_req_valid = (state_reg == STATE_IND_PRICE) && !price_wait_reg;
   assign price_req_handle = price_handle_reg;
+  assign sync_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
+  assign ver_keep = (state_reg == STATE_IND_LEVEL) || (state_reg == STATE_IND_PRICE);
 
   assign dec_valid = dec_valid_reg;
   assign dec_instrument = instrument_reg;

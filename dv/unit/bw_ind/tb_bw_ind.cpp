@@ -34,6 +34,7 @@ constexpr int kOpAuxLsb = 365;
 constexpr int kOpFlagsLsb = 429;
 constexpr int kOpEpochLsb = 440;
 constexpr int kFlagRefPrice = 1;
+constexpr int kFlagSync = 7;
 constexpr uint64_t kMask48 = (1ull << 48) - 1;
 constexpr uint64_t kDueBound = 40000;
 
@@ -60,6 +61,7 @@ uint64_t get_bits(const Wide& wide, int lsb, int width) {
 struct Pending {
   uint64_t cycle;
   int instrument;
+  bool sync;
   uint64_t epoch;
   IndFigures figures;
 };
@@ -154,7 +156,8 @@ class Bench {
     uint64_t epoch = 0;
     uint64_t done_cycle = 0;
     bool abandon = false;
-    bool armed = false;
+    bool second = false;
+    bool second_sent = false;
   };
 
   void Error(const std::string& what) {
@@ -195,7 +198,9 @@ class Bench {
     dut_->res_valid = 0;
     dut_->res_abandoned = 0;
     dut_->m_op_ready = 0;
-    dut_->ver_settled = settled_next_;
+    dut_->ind_sync = 0;
+    dut_->sync_req = scan_.active && scan_.started && scan_.second;
+    dut_->ver_keep = scan_.active && scan_.started && scan_.second;
     dut_->ind_published = 0;
     dut_->ind_dropped = 0;
     dut_->instr_open = OpenMask();
@@ -255,7 +260,19 @@ class Bench {
     if (!ops_.empty() && ops_.front().cycle <= cycle_) {
       const Pending op = ops_.front();
       ops_.pop_front();
-      if (op.epoch == (epoch_[op.instrument] & 0xff)) {
+      if (op.sync) {
+        // A sync op commits: the scan starts at its first one, and a second one ends its price wait
+        dut_->ind_sync = 1;
+        if (scan_.active && !scan_.started) {
+          scan_.started = true;
+          scan_.version = dut_->ver_version;
+          scan_.epoch = dut_->ver_epoch;
+          scan_.done_cycle = cycle_ + 5 + Random(60);
+          scan_.second = Random(2);
+        } else if (scan_.active && scan_.second && scan_.second_sent) {
+          scan_.second = false;
+        }
+      } else if (op.epoch == (epoch_[op.instrument] & 0xff)) {
         dut_->ind_published = 1;
         dut_->ind_published_instrument = op.instrument;
         ++published_;
@@ -271,19 +288,9 @@ class Bench {
       }
     }
 
-    // The scan unit starts in the first settled cycle from its job's second cycle on, with the version
-    // the port gives then
-    if (scan_.active && !scan_.started && scan_.armed && dut_->ver_settled) {
-      scan_.started = true;
-      scan_.version = dut_->ver_version;
-      scan_.epoch = dut_->ver_epoch;
-      scan_.done_cycle = cycle_ + 5 + Random(60);
-    }
-    if (scan_.active) scan_.armed = true;
-
     // The scan unit: an uncross ends the job at any time
     bool uncross = static_cast<int>(Random(1000)) < uncross_percent;
-    if (scan_.active && (uncross || (scan_.started && cycle_ >= scan_.done_cycle))) {
+    if (scan_.active && (uncross || (scan_.started && !scan_.second && cycle_ >= scan_.done_cycle))) {
       dut_->res_valid = 1;
       dut_->res_instrument = scan_.instrument;
       const bool abandon = uncross || scan_.abandon;
@@ -317,8 +324,9 @@ class Bench {
   // Check what the scheduler offers and sends in this cycle
   void Sample() {
     if (dut_->ver_instrument >= kInstruments) Error("version read of a missing instrument");
-    // The version port answers one cycle later with the book as of this cycle, and so does the settled flag
-    settled_next_ = Random(100) < 30;
+    // The version port answers one cycle later with the book as of this cycle
+    if (dut_->ver_keep && scan_.active && dut_->ver_instrument != scan_.instrument)
+      Error("version port left the job while the scan unit keeps it");
     next_version_ = static_cast<uint16_t>(version_[dut_->ver_instrument % kInstruments]);
     next_epoch_ = static_cast<uint8_t>(epoch_[dut_->ver_instrument % kInstruments]);
 
@@ -355,7 +363,15 @@ class Bench {
       const int instr = static_cast<int>(get_bits(dut_->m_op_data, kOpInstrLsb, 7));
       const uint64_t flags = get_bits(dut_->m_op_data, kOpFlagsLsb, 8);
       if (code != kOpIndicative) Error("op with code " + std::to_string(code));
-      Pending p{cycle_ + 3 + Random(30), instr, 0, {}};
+      Pending p{cycle_ + 3 + Random(30), instr, false, 0, {}};
+      if (flags & (1u << kFlagSync)) {
+        if (!scan_.active || instr != scan_.instrument) {
+          // A job that an uncross ended before its sync op left still sends it
+        } else if (scan_.started) {
+          scan_.second_sent = true;
+        }
+        p.sync = true;
+      } else {
       IndFigures f;
       f.price = get_bits(dut_->m_op_data, kOpPriceLsb, 64);
       f.volume = get_bits(dut_->m_op_data, kOpVolumeLsb, 48);
@@ -374,6 +390,7 @@ class Bench {
       expect_op_ = false;
       p.epoch = epoch;
       p.figures = f;
+      }
       ops_.push_back(p);
     }
 
@@ -426,7 +443,6 @@ class Bench {
   int last_job_ = -1;
   uint16_t next_version_ = 0;
   uint8_t next_epoch_ = 0;
-  bool settled_next_ = false;
   uint64_t cycle_ = 0;
   uint64_t time_ = 1000;
   int errors_ = 0;

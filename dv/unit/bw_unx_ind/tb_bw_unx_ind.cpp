@@ -202,7 +202,7 @@ class Bench {
   int state_per_mille = 0;
   int levels = 20;
   int bitmap_skew = 2;
-  int settle_percent = 100;
+  int sync_percent = 50;
 
   void Reset() {
     dut_->rst_n = 0;
@@ -298,7 +298,8 @@ class Bench {
     dut_->dec_ready = 1;
     dut_->lvl_change_valid = 0;
     dut_->bmp_change_valid = 0;
-    dut_->ver_settled = settled_next_;
+    dut_->ind_sync = sync_next_;
+    dut_->ver_version = version_next_;
     dut_->ind_job_valid = 0;
     dut_->price_req_ready = 0;
     dut_->price_rsp_valid = 0;
@@ -355,7 +356,8 @@ class Bench {
 
     // Engine writes of the instrument: level writes carry the change notice
     bool wrote = false;
-    if (engine_busy && !writes_.empty() && job_.state != 2) {
+    // No engine write in a sync op's pulse cycle, whose reads see the tables of the commit
+    if (engine_busy && !writes_.empty() && job_.state != 2 && !sync_next_) {
       for (auto it = writes_.begin(); it != writes_.end(); ++it) {
         if (it->cycle > cycle_) continue;
         wrote = true;
@@ -442,8 +444,8 @@ class Bench {
       dut_->ind_job_valid = 1;
       dut_->ind_job_instrument = job_.instrument;
     }
-    // The scan starts in the first settled cycle from the job's second cycle on
-    if (job_.state == 2 && job_.armed && dut_->ver_settled) {
+    // The scan starts at the first sync pulse of its job
+    if (job_.state == 2 && dut_->ind_sync) {
       job_.state = 3;
       job_.start_cycle = cycle_;
       job_.snapshot = books_[job_.instrument];
@@ -455,11 +457,13 @@ class Bench {
     dut_->bmp_scan_req_ready = !engine_busy;
     dut_->price_req_ready = Random(4) != 0;
 
-    // The engine reports settled a cycle after a cycle with no write and none pending
+    // A sync op commits in a cycle with no write, and its pulse comes a cycle later; the scan unit
+    // asks for one at the start and before each price read
+    if (wrote) ++version_[pending_instr_];
+    version_next_ = version_[job_.instrument];
+    const bool wants = (job_.state == 2 && job_.armed) || (job_.state == 3 && dut_->sync_req);
+    sync_next_ = wants && !wrote && static_cast<int>(Random(100)) < sync_percent;
     if (job_.state == 2) job_.armed = true;
-    const bool quiet = !wrote && writes_.empty();
-    settled_next_ = quiet && static_cast<int>(Random(100)) < settle_percent;
-    if (quiet && !settled_next_ && job_.state == 3) job_.disturbed = true;
 
     dut_->eval();
     Sample(engine_busy);
@@ -591,7 +595,9 @@ class Bench {
   std::deque<Write> writes_;
   std::deque<int> uncross_;
   int pending_instr_ = 0;
-  bool settled_next_ = false;
+  bool sync_next_ = false;
+  uint16_t version_next_ = 0;
+  uint16_t version_[kInstruments] = {};
   Job job_;
   uint32_t sum_buy_ = 0;
   uint32_t sum_sell_ = 0;
@@ -627,14 +633,14 @@ int main(int argc, char** argv) {
   });
   bench.RunCase("busy engine ports slow the scan but not its figures", [&] {
     bench.busy_percent = 85;
-    bench.settle_percent = 90;
+    bench.sync_percent = 20;
     bench.FillAll();
     bench.ClearCounts();
     bench.Run(30000);
     bench.Finish();
     bench.ExpectMatches(30);
     bench.busy_percent = 30;
-    bench.settle_percent = 100;
+    bench.sync_percent = 50;
   });
   bench.RunCase("changes during the scan keep the start view", [&] {
     bench.change_percent = 30;
