@@ -279,7 +279,8 @@ module bw_top #(
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
   wire                       ind_sync;
   // The indicative unit still waits on a settled level; the engine now reports a sync op's commit instead
-  wire                       ver_settled = ind_sync;
+  wire                       ind_sync_req;
+  wire                       ind_ver_keep;
   wire                       ind_published;
   wire [    `BW_INSTR_W-1:0] ind_published_instrument;
   wire                       ind_dropped;
@@ -606,7 +607,10 @@ module bw_top #(
       .bmp_change_side        (bmp_change_side),
       .bmp_change_tick        (bmp_change_tick),
       .bmp_change_set         (bmp_change_set),
-      .ver_settled            (ver_settled),
+      .ind_sync               (ind_sync),
+      .ver_version            (ver_version),
+      .sync_req               (ind_sync_req),
+      .ver_keep               (ind_ver_keep),
       .ind_job_valid          (ind_job_valid),
       .ind_job_ready          (ind_job_ready),
       .ind_job_instrument     (ind_job_instrument),
@@ -656,7 +660,9 @@ module bw_top #(
       .m_op_valid              (ind_op_valid),
       .m_op_ready              (ind_op_ready),
       .m_op_data               (ind_op_data),
-      .ver_settled             (ver_settled),
+      .ind_sync                (ind_sync),
+      .sync_req                (ind_sync_req),
+      .ver_keep                (ind_ver_keep),
       .ind_published           (ind_published),
       .ind_published_instrument(ind_published_instrument),
       .ind_dropped             (ind_dropped),
