@@ -57,8 +57,12 @@ Features not built in this release
    * - Feature
      - State
    * - Indicative publication
-     - Not built (DR-05, DR-15). The rule it must follow is in the interface
-       specification.
+     - Built, but no indicative message reaches egress at the top level: scans are
+       offered and are abandoned by uncrosses, yet none publishes and
+       ``IND_PUBLISHED`` stays 0. Every test that waits for the figures to settle
+       fails (``ind_figures``, ``ind_interval``, ``ind_race``, ``ind_abandon``,
+       ``ind_phase_race``, ``ind_end_inflight``, ``tready_ind``,
+       ``export_outcomes``, ``export_flow``; ``make test-top``).
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
