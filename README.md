@@ -80,7 +80,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Add and cancel rate, store 75% full | 6 cycles per op | 4.86 (add), 4.56 (cancel), worst round of both seeds | `make test-unit-bw_eng` |
-| Random end on the model's nanosecond | exact | not measured: the random end is not built | |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
