@@ -27,18 +27,20 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative and export tests fail
+   * - Indicative tests fail
      - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight``, ``latency_ind``
-       and ``tready_ind`` need indicative publication, and ``export_outcomes``,
-       ``export_mix``, ``export_flow`` and ``export_wait`` need the residual export,
-       neither of which is built (``make test-top``).
-   * - Mutated feed and tiered-tick tests fail
-     - ``feed`` (all three runs) and ``tiers`` hand instruments off with orders still
-       resting, and the residual export that the specification requires there is not
-       built, so the first hand-off of a non-empty book stops them
-       (``make test-top``). Modify and every reject reason matched the model up to
-       that point.
+       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight`` and ``tready_ind``
+       need indicative publication, which is not built. ``export_outcomes`` and
+       ``export_flow`` also check that an indicative was published during their
+       calls, and fail on that check alone (``make test-top``).
+   * - Record flow during an export or a purge
+     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
+       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
+       the 2% target that it applies to those windows. Records of the other
+       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
+       of 5,000). The engine commits one op at a time and the op arbiter gives record
+       ops one grant in four while export or purge ops wait, so records run at about
+       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -57,9 +59,6 @@ Features not built in this release
    * - Indicative publication
      - Not built (DR-05, DR-15). The rule it must follow is in the interface
        specification.
-   * - Residual-book export
-     - Not built. After hand-off the residual book stays in the store until the
-       instrument reopens or closes.
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
@@ -78,24 +77,10 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Equilibrium beyond the band
-     - Outside orders take no part in the scan, so a book that crosses only beyond a
-       band edge is traded on its in-band candidates and handed off still crossed
-       (DR-14).
-   * - Through orders among themselves
-     - Through orders of one side rank in arrival order, not by limit price, which
-       departs from price-time priority when the uncross lies on the band edge and
-       the through orders are only partly filled (DR-16).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans and the engine's caches
-     - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so the level, bitmap and totals
-       tables may lag the committed book while records keep arriving. A scan that
-       must match one book version has to start in a cycle in which ``ver_settled``
-       is high.
 
 Verification gaps
 =================
@@ -118,7 +103,8 @@ Verification gaps
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
-       allocation bound is proved for one order a side (``doc/formal.rst``).
+       allocation bound, export included, is proved for one order a side with every
+       order fully displayed (Formal proofs, Allocation).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -130,6 +116,13 @@ Verification gaps
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
+   * - Commands near an end
+     - The specification leaves the outcome free for a command written less than
+       1,000 ns before its instrument's end. ``end_commands`` and
+       ``end_commands_tight`` check that each outcome the block shows is allowed, and
+       the block applied every command written 450 ns ahead before the end, so the
+       model's path for a command held from that far ahead is run only by the model
+       test (``make model``).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models

@@ -5,4 +5,6 @@ rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
 rtl/unx/bw_unx_beyond.v
+rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v

@@ -3,10 +3,8 @@
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
-#include <functional>
 #include <set>
 
-#include "../model/bw_crc.h"
 #include "tb_harness.h"
 #include "tb_monitor.h"
 
@@ -154,8 +152,8 @@ void test_feed(Harness& h) {
   bw::Feed feed(h.rng()(), instruments, 0.30);
 
   // Every instrument live, ends staggered so that auctions run during the feed. A
-  // call lasts about as many records as there are instruments, so each instrument
-  // sees a few dozen records per auction at either size.
+  // call lasts about 2,000 ns per instrument, so each instrument sees about a
+  // hundred records per auction at either size.
   const uint64_t period = 2000 * uint64_t(instruments) * h.tod_step();
   for (int i = 0; i < instruments; ++i) {
     bw::InstrSetup s = feed_setup(i, h.now() + period + period / 10 * uint64_t(i % 5));
@@ -331,13 +329,18 @@ void test_stash_pressure(Harness& h) {
     int live_before = h.model().orders_live();
     uint32_t rejects_before = h.model().reject_count(bw::RSN_ID_TABLE_FULL);
     int stash_before = h.model().oid_stash_used();
+    // Let the engine's cached writes settle, so that a reject shows no write at all
+    h.run(500);
+    uint64_t writes_before = monitor.book_writes();
     RecordFields f = add_record(h, 0, session, 0, price_at(0, 1000), 1);
     f.coid = key;
     h.send_record(f);
     h.drain();
     if (h.model().reject_count(bw::RSN_ID_TABLE_FULL) != rejects_before) {
-      // Rejected with the book unchanged: the same live orders and stash
+      // Rejected with the book unchanged: no RAM write, the same live orders and stash
       ++full_rejects;
+      if (monitor.active())
+        h.check(monitor.book_writes() == writes_before, "ID_TABLE_FULL writes no book RAM");
       h.check(stash_before == bw::kStash, "ID_TABLE_FULL only with the stash full");
       h.check(h.model().orders_live() == live_before, "ID_TABLE_FULL leaves the order count");
       h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
@@ -424,7 +427,7 @@ struct LevelKey {
 // Placement of new levels as the specification gives it, to plan the stimulus
 class LevelPlanner {
  public:
-  LevelPlanner(int instruments, int buckets, int avoid) : buckets_(buckets), avoid_(avoid) {
+  LevelPlanner(int instruments, int buckets, int avoid) {
     occ_[0].assign(size_t(buckets), 0);
     occ_[1].assign(size_t(buckets), 0);
     by_bucket_[0].resize(size_t(buckets));
@@ -514,8 +517,6 @@ class LevelPlanner {
   static uint64_t key(int instrument, int side, int index) {
     return uint64_t(instrument * bw::kBandTicks + index) * 2 + uint64_t(side);
   }
-  int buckets_;
-  int avoid_;
   std::vector<int> occ_[2];
   std::vector<int> hash_[2];
   std::vector<std::vector<int>> by_bucket_[2];
@@ -577,24 +578,25 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("buckets filled");
 
   // Eight stash levels, the first on the traded instrument, then one refused
-  uint64_t traded_coid = 0;
   for (size_t j = 0; j < 8; ++j) {
     const LevelKey& k = stash_keys[j];
     RecordFields f = add_record(h, k.instrument, 3, k.side, price_at(k.instrument, k.index), 10);
-    if (j == 0) traded_coid = f.coid;
     h.send_record(f);
     h.drain();
     h.check(h.model().level_location(k.instrument, k.side, k.index) >= (1 << 24), "the level goes to the stash");
     h.read_check(bw::REG_STASH_USE, "STASH_USE");
+    h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
     bool high = (h.model().irq_raw() >> bw::IRQ_STASH_HIGH) & 1u;
     h.check(high == (h.model().lvl_stash_used() > kStashThreshold), "STASH_HIGH follows the level stash");
   }
-  (void)traded_coid;
   h.check(h.model().lvl_stash_used() == bw::kStash, "level stash filled to 8");
   int live = h.model().levels_live();
   const LevelKey& extra = stash_keys[8];
+  h.run(500);
+  uint64_t writes_before = monitor.book_writes();
   h.send_record(add_record(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
   h.drain();
+  if (monitor.active()) h.check(monitor.book_writes() == writes_before, "LEVEL_TABLE_FULL writes no book RAM");
   h.check(h.model().reject_count(bw::RSN_LEVEL_TABLE_FULL) == 1, "a ninth stash level is LEVEL_TABLE_FULL");
   h.check(h.model().levels_live() == live, "LEVEL_TABLE_FULL leaves the levels");
   h.read_check(bw::REG_LEVELS_LIVE, "LEVELS_LIVE");
