@@ -187,6 +187,10 @@ a new token.
    * - ``ind_cfg_valid``, ``ind_cfg_instrument``, ``ind_cfg_interval``
      - ind
      - pulse when a ``CONFIGURE`` is applied, with the staged ``IND_INTERVAL``
+   * - ``ind_ref_valid``, ``ind_ref_instrument``, ``ind_ref_price``
+     - ind
+     - pulse when an ``OPEN`` from closed writes the reference price table, with
+       the staged ``REF_PRICE``
    * - ``instr_closed[NUM_INSTRUMENTS]``
      - prc
      - instrument is closed
