@@ -359,8 +359,9 @@ order's code 0 message. Without it, it sends code 1 when the order is an iceberg
 and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
 phase epoch at commit and sends its message only when they are equal. An
 ``INDICATIVE`` with ``BW_IND_SYNC`` in its flags sends nothing: it writes back the
-cached entries and waits for the queued writes as a notice op does, and its commit
-pulses ``ind_sync``, so the tables then hold every op committed before it.
+cached entries and waits for the queued writes as a notice op does, and the cycle
+after its commit pulses ``ind_sync``, so the tables then hold every op committed
+before it.
 
 Book version and phase epoch
 ----------------------------
@@ -385,7 +386,7 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
        committed up to and including that cycle
    * - ``ind_sync``
      - out
-     - a sync op commits in this cycle
+     - a sync op committed in the cycle before
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -410,8 +411,9 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
-as it stood before the first op whose change the write carries. A version read in the
-cycle of ``ind_sync`` matches the tables.
+as it stood before the first op whose change the write carries. No op that changes
+the book commits in the cycle after a sync op, so a version read in the cycle of
+``ind_sync``, or in the cycle after it, matches the tables.
 
 Uncross sequence
 ----------------
