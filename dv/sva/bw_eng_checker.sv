@@ -76,7 +76,8 @@ module bw_eng_checker #(
     input wire                   lvl_req_write,
     input wire                   lvl_change_valid,
     input wire                   sync_commit,
-    input wire                   cache_dirty
+    input wire                   cache_dirty,
+    input wire                   book_change
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -203,6 +204,10 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_commit |-> writes_drained && !cache_dirty && !msg_push && !ind_dropped);
 
+  // The registered sync pulse still marks a book the tables hold
+  a_sync_quiet_after :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_commit |=> !book_change && !unlink_fire);
+
   a_drop_only_indicative :
   assert property (@(posedge clk) disable iff (!rst_n) ind_dropped |-> indicative_commit);
 
@@ -310,5 +315,6 @@ bind bw_eng bw_eng_checker #(
     .lvl_change_valid  (lvl_change_valid),
     .sync_commit       (u_ost.commit_fire && u_ost.op_is_sync),
     .cache_dirty       ((u_ost.u_cache.level_dirty_reg != 2'b00) || (u_ost.u_cache.totals_dirty_reg != 2'b00) ||
-                        u_ost.u_cache.level_wb_todo_reg || u_ost.u_cache.totals_wb_todo_reg)
+                        u_ost.u_cache.level_wb_todo_reg || u_ost.u_cache.totals_wb_todo_reg),
+    .book_change       (u_ost.book_changed)
 );
