@@ -744,9 +744,9 @@ many changes to the instrument while it runs) is abandoned and counted in
 left the call or extension in which its scan started is dropped, so no indicative
 follows the instrument's close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a
 publication after every change. Indicative scans never delay an uncross beyond its
-budget. A scan starts in a cycle in which every operation committed so far has
-reached the book's tables, so a record stream that never leaves the engine such a
-cycle delays indicatives, never records.
+budget. Indicative work takes only engine cycles that records and uncrosses leave
+free, so a record stream that keeps the engine busy delays indicatives, never
+records.
 
 Egress messages
 ===============

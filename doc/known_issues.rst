@@ -77,12 +77,11 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans wait for a settled engine
-     - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so an indicative scan starts only
-       in a cycle in which ``ver_settled`` is high. A record stream that never lets
-       the engine settle holds indicatives back indefinitely; it never holds records.
-       How long such waits get at full record rate has not been measured.
+   * - Indicative scans wait for sync ops
+     - Every indicative scan starts at a sync op, which takes the arbiter's lowest
+       priority and flushes the engine's caches like a notice op. A record stream that
+       keeps the arbiter busy delays indicatives; it never delays records. How long
+       such waits get at full record rate has not been measured.
    * - Indicative start-view buffer
      - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
        changes at more than 16 distinct levels while it runs is abandoned, so a book
@@ -90,10 +89,10 @@ Limits of the design
        and ``ind_race`` count 96 abandons each in their bursts).
    * - Indicative price read
      - The price of an in-band equilibrium away from the reference is read from the
-       head order of that level through allocation's sell walker port, after the
-       scan, and is kept only when the engine stayed settled from the level read to
-       the price. A record stream that leaves no settled window of about 6 cycles
-       makes the job retry and, after 8 reads, abandon.
+       head order of that level through allocation's sell walker port, at a second
+       sync op, and is kept only when the instrument's book version did not move until
+       the price returned. An instrument that changes at every such read makes the job
+       retry and, after 8 reads, abandon.
 
 Verification gaps
 =================

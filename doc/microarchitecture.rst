@@ -385,7 +385,7 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
        committed up to and including that cycle
    * - ``ind_sync``
      - out
-     - a sync op commits in this cycle
+     - a sync op committed in the cycle before
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -411,7 +411,7 @@ Commit is the cycle in which the sequencer writes the op's changes. Level and to
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
 as it stood before the first op whose change the write carries. A version read in the
-cycle of ``ind_sync`` matches the tables.
+cycle of the sync op's commit, which arrives with ``ind_sync``, matches the tables.
 
 Uncross sequence
 ----------------
@@ -778,14 +778,15 @@ Indicative sequence
 
 1. ``bw_ind`` offers the chosen instrument on ``job_valid``. ``bw_unx`` takes it
    (``job_ready``) only when idle, with no uncross job waiting and no flush running.
-2. ``bw_unx`` waits for a cycle with ``ver_settled`` set. In that cycle the level,
-   bitmap and totals tables hold exactly the book at the version ``ver_version``
-   reports, because in the cycle before every committed op had been written back
-   and none committed.
-3. In that cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
+2. ``bw_ind`` sends a sync op through the arbiter's lowest-priority input and holds
+   the version port on the job's instrument. The engine runs the op as a notice op
+   (it writes back its caches and drains its write queues), sends no message, and
+   pulses ``ind_sync`` in the cycle after its commit. No table write is accepted in
+   the commit cycle, so in the pulse cycle the level, bitmap and totals tables hold
+   exactly the book at the version ``ver_version`` then reports.
+3. In the pulse cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
    summary and clears its start-view buffer, and ``bw_ind`` takes the version and
-   epoch of the job's instrument. Records keep flowing while the job waits; an
-   engine that never settles only delays the indicative.
+   epoch. Records keep flowing while the job waits for its sync point.
 4. The indicative stream reads each non-empty row and then each band index with a bit
    set, at low priority, and feeds the shared demand and supply pipeline and choice.
    Every level change of the instrument at a band index above the last one read saves
@@ -794,12 +795,14 @@ Indicative sequence
    are taken from the buffer where it holds them. A band index that ends up with no
    level on either side is not a candidate, except 1,024.
 5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
-   reads that level again in a settled cycle and asks the order store's sell walker
-   port (through ``bw_ind_port``, which gives allocation the port first) for the price
-   of its head order. The price is kept only when ``ver_settled`` stayed high from the
-   re-read until the price returned, so the order was live and its handle could not
-   have been freed and reused. Otherwise the read is repeated, up to 8 times, and
-   then the job is abandoned.
+   asks (``sync_req``) for a second sync op, reads that level again at scan priority
+   in its pulse cycle, and asks the order store's sell walker port (through
+   ``bw_ind_port``, which gives allocation the port first) for the price of its head
+   order, while ``bw_ind`` holds the version port on the instrument (``ver_keep``).
+   The price is kept only when the instrument's version is the same when the price
+   returns as at the re-read: no order of the instrument was freed, so the head's
+   handle could not have been reused. Otherwise the read is repeated at a new sync
+   point, up to 8 times, and then the job is abandoned.
 6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
    start version, puts in the reference price where the flags say so, compares with
    the last figures and, when they differ or are not known, sends the ``INDICATIVE``
@@ -817,6 +820,13 @@ choice and a stale done pulse cannot end an uncross scan. An uncross can still s
 in the cycle after the abandon, because the accumulators are cleared at its start
 after the last stale token has passed them, so preemption adds no cycle to the
 trigger budget.
+
+The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
+result's first beat 497 cycles after an end that meets a running indicative scan of
+the same instrument with L = 450 (budget 514), and 697 cycles with L = 650 and four
+other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
+0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns,
+the same as without them.
 
 Budgets
 =======
