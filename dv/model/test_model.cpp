@@ -994,6 +994,31 @@ void test_random_end() {
   for (auto& x : d.out) residual += x[0] == MSG_RESIDUAL;
   check(residual == 2, "the two records below the drawn end rest and are exported");
   (void)in_auction;
+  // A draw message 1 ns off is refused
+  {
+    auto scene = [](Driver& x) {
+      InstrSetup t = default_setup(px("100.00"));
+      t.end = 100000;
+      for (auto& w : staging_writes(t)) x.model.reg_write(w.first, w.second, 0xF);
+      x.model.reg_write(REG_RANDOM_WINDOW, 1000, 0xF);
+      x.model.reg_write(REG_RANDOM_SEED, 0x80000000u, 0xF);
+      x.command(0, CMD_CONFIGURE);
+      x.command(0, CMD_OPEN);
+      x.drain();
+      while (x.now < 100010) x.step(10);
+    };
+    Driver good(small_params());
+    scene(good);
+    Driver bad(small_params());
+    scene(bad);
+    Msg draw;
+    check(good.model.next_expected(&draw) && draw[0] == MSG_STATE && msg_u64(draw, 16) == 100500, "draw of 100,500");
+    std::string why;
+    Msg late = draw;
+    late[16] += 1;
+    check(!bad.model.match(late, &why), "a draw 1 ns late is refused");
+    check(bad.model.match(draw, &why), "the exact draw is accepted");
+  }
   // OPEN from handed off draws again with the stepped LFSR, and extension ends are not drawn
   s.end = 300000;
   for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
