@@ -27,12 +27,11 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative tests fail
-     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight`` and ``tready_ind``
-       need indicative publication, which is not built. ``export_outcomes`` and
-       ``export_flow`` also check that an indicative was published during their
-       calls, and fail on that check alone (``make test-top``).
+   * - Indicative and export runs not yet taken off the failure list
+     - ``tready_ind`` (both sizes) stays listed in ``dv/known_failures.txt`` until a
+       run on the merged design shows it passing. The other indicative runs, and the
+       indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
+       (``make test-top``).
    * - Record flow during an export or a purge
      - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
        cycles of a 24,000-order export and 48.6% of a purge of the same book, against
@@ -56,9 +55,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Indicative publication
-     - Not built (DR-05, DR-15). The rule it must follow is in the interface
-       specification.
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
@@ -81,6 +77,23 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
+   * - Indicative scans wait for a settled engine
+     - The engine writes back its cached level and totals entries only when a notice
+       op flushes them or no op is in the sequencer, so an indicative scan starts only
+       in a cycle in which ``ver_settled`` is high. A record stream that never lets
+       the engine settle holds indicatives back indefinitely; it never holds records.
+       How long such waits get at full record rate has not been measured.
+   * - Indicative start-view buffer
+     - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
+       changes at more than 16 distinct levels while it runs is abandoned, so a book
+       that changes faster than it can be scanned publishes rarely (``ind_abandon``
+       and ``ind_race`` count 96 abandons each in their bursts).
+   * - Indicative price read
+     - The price of an in-band equilibrium away from the reference is read from the
+       head order of that level through allocation's sell walker port, after the
+       scan, and is kept only when the engine stayed settled from the level read to
+       the price. A record stream that leaves no settled window of about 6 cycles
+       makes the job retry and, after 8 reads, abandon.
 
 Verification gaps
 =================

@@ -187,6 +187,10 @@ a new token.
    * - ``ind_cfg_valid``, ``ind_cfg_instrument``, ``ind_cfg_interval``
      - ind
      - pulse when a ``CONFIGURE`` is applied, with the staged ``IND_INTERVAL``
+   * - ``ind_ref_valid``, ``ind_ref_instrument``, ``ind_ref_price``
+     - ind
+     - pulse when an ``OPEN`` from closed writes the reference price table, with
+       the staged ``REF_PRICE``
    * - ``instr_closed[NUM_INSTRUMENTS]``
      - prc
      - instrument is closed
@@ -359,8 +363,9 @@ order's code 0 message. Without it, it sends code 1 when the order is an iceberg
 and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
 phase epoch at commit and sends its message only when they are equal. An
 ``INDICATIVE`` with ``BW_IND_SYNC`` in its flags sends nothing: it writes back the
-cached entries and waits for the queued writes as a notice op does, and its commit
-pulses ``ind_sync``, so the tables then hold every op committed before it.
+cached entries and waits for the queued writes as a notice op does, and the cycle
+after its commit pulses ``ind_sync``, so the tables then hold every op committed
+before it.
 
 Book version and phase epoch
 ----------------------------
@@ -385,7 +390,7 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
        committed up to and including that cycle
    * - ``ind_sync``
      - out
-     - a sync op commits in this cycle
+     - a sync op committed in the cycle before
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -410,8 +415,9 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
-as it stood before the first op whose change the write carries. A version read in the
-cycle of ``ind_sync`` matches the tables.
+as it stood before the first op whose change the write carries. No op that changes
+the book commits in the cycle after a sync op, so a version read in the cycle of
+``ind_sync``, or in the cycle after it, matches the tables.
 
 Uncross sequence
 ----------------
@@ -474,7 +480,7 @@ Beyond-band test
 The scan reads both sides' ``bw_agg`` entries once, two cycles into the job, and
 ``bw_unx_beyond`` turns them into the totals D and S, the market-and-through total of
 each side and whether the market, through and outside queues hold orders. Its four
-register stages (low halves, high halves, compares by halves, tests) finish about
+register stages (low halves, high halves, compares by halves, tests) finish at least
 ten cycles before the last candidate leaves the sum pipeline, so the test adds no
 cycle to the decision. A checker assertion holds the decision stage to a finished
 test. At the decision, the winner's volume and the sign of its own surplus
@@ -745,10 +751,11 @@ the version at the start of its last finished scan, its last publication time an
 interval. Four stages later it writes both bits, unless a scan finish, a publication
 or a configure of that instrument came in between, which then decides. A publication
 clears ``time_ok`` and a configure clears it until the sweep has compared the new
-interval. The sweep pauses while a job is offered and until its scan starts, since
-the port then reads the job's instrument. An uncross or state
-notice of an instrument on the commit bus sets ``fresh`` and forgets the last figures,
-because the phase epoch moves with exactly those ops.
+interval. The sweep pauses from a job's acceptance until its scan starts, since the
+port then reads the job's instrument. A state notice of call or extension for an
+instrument that was outside those phases sets ``fresh`` and forgets the last figures.
+A state notice that repeats the phase, as a random end's draw does, enters nothing,
+and an uncross notice or a state notice of any other phase leaves the phase.
 
 .. list-table::
    :header-rows: 1
@@ -792,20 +799,25 @@ Indicative sequence
    every bitmap write to a row not yet read saves the bit's old value. Rows and levels
    are taken from the buffer where it holds them. A band index that ends up with no
    level on either side is not a candidate, except 1,024.
-5. For an equilibrium at another index than 1,024, ``bw_unx`` reads that level again
-   and asks the order store's sell walker port (through ``bw_ind_port``, which gives
-   allocation the port first) for the price of a live order there. A change of that
-   level from the re-read until 15 cycles after the price returns abandons the job,
-   so the price never comes from a freed and reused handle.
+5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
+   reads that level again in a settled cycle and asks the order store's sell walker
+   port (through ``bw_ind_port``, which gives allocation the port first) for the price
+   of its head order. The price is kept only when ``ver_settled`` stayed high from the
+   re-read until the price returned, so the order was live and its handle could not
+   have been freed and reused. Otherwise the read is repeated, up to 8 times, and
+   then the job is abandoned.
 6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
    start version, puts in the reference price where the flags say so, compares with
    the last figures and, when they differ or are not known, sends the ``INDICATIVE``
    op. On ``ind_published`` it stores the figures and ``time_of_day`` and closes the
-   interval, and on ``ind_dropped`` it keeps nothing.
+   interval. On ``ind_dropped`` it keeps nothing and marks the instrument for a new
+   scan, which finds it due again if it is still in call or extension (a random end's
+   draw moves the epoch without leaving the phase).
 
 A job is abandoned when an uncross job arrives or its notice is on the bus, when an
 uncross or state notice of its instrument arrives, when the start-view buffer (16
-level and 16 bit entries) overflows, or when the price read is disturbed. The
+level and 16 bit entries) overflows, when the re-read finds the level gone, or when
+the price read is disturbed 8 times. The
 decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
 choice and a stale done pulse cannot end an uncross scan. An uncross can still start
 in the cycle after the abandon, because the accumulators are cleared at its start
@@ -913,10 +925,10 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - as a fill
      - 1 read per scan
 
-The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
-4.5 and modifies (half kept, half moved) at 4.9 to 5.1 cycles per op, and a third each
-of adds, cancels and modifies at 5.2 to 5.3 cycles per record op over its two seeds
-(``make test-unit-bw_eng``).
+The ``bw_eng`` unit test measures, with the store 75% full and averaged over four
+rounds, adds at 4.9, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
+to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.2 to 5.3
+cycles per record op, on its two seeds (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2

@@ -63,7 +63,10 @@ module bw_unx #(
     input  wire                       bmp_change_side,
     input  wire [     `BW_TICK_W-1:0] bmp_change_tick,
     input  wire                       bmp_change_set,
-    input  wire                       ver_settled,
+    input  wire                       ind_sync,
+    input  wire [ `BW_BOOK_VER_W-1:0] ver_version,
+    output wire                       sync_req,
+    output wire                       ver_keep,
     input  wire                       ind_job_valid,
     output wire                       ind_job_ready,
     input  wire [    `BW_INSTR_W-1:0] ind_job_instrument,
@@ -91,9 +94,9 @@ module bw_unx #(
   localparam integer BMP_LATENCY = 2;
   localparam integer LVL_LATENCY = 3;
   localparam integer FLUSH_W = 4;
-  localparam integer GUARD_W = 4;
+  localparam integer RETRY_W = 3;
   localparam [FLUSH_W-1:0] FLUSH_CYCLES = 4'd12;
-  localparam [GUARD_W-1:0] GUARD_CYCLES = 4'd15;
+  localparam [RETRY_W-1:0] RETRY_MAX = 3'd7;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
   localparam [`BW_TICK_W-1:0] TICK_MIN = {`BW_TICK_W{1'b0}};
@@ -105,7 +108,7 @@ module bw_unx #(
   localparam [3:0] STATE_IND_SCAN = 4'd9;
   localparam [3:0] STATE_IND_LEVEL = 4'd10;
   localparam [3:0] STATE_IND_PRICE = 4'd11;
-  localparam [3:0] STATE_IND_GUARD = 4'd12;
+  localparam [3:0] STATE_IND_DONE = 4'd12;
 
   reg [3:0] state_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
@@ -132,8 +135,8 @@ module bw_unx #(
   // Indicative job state
   reg [`BW_INSTR_W-1:0] ind_instrument_reg;
   reg [FLUSH_W-1:0] flush_reg;
-  reg ind_armed_reg;
-  reg [GUARD_W-1:0] guard_reg;
+  reg [RETRY_W-1:0] retry_reg;
+  reg [`BW_BOOK_VER_W-1:0] price_version_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
   reg [LVL_LATENCY-1:0] reread_tag_reg;
@@ -281,13 +284,13 @@ module bw_unx #(
       ((commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS) || (commit_data[`BW_COMMIT_CODE] == `BW_OP_STATE));
   wire reread_back = reread_tag_reg[LVL_LATENCY-1];
   wire reread_found = lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found;
-  wire notice_level = lvl_change_valid && (lvl_change_instrument == ind_instrument_reg) &&
-      (lvl_change_tick == win_tick_reg);
-  wire watch_level = (state_reg == STATE_IND_PRICE) || (state_reg == STATE_IND_GUARD) ||
-      ((state_reg == STATE_IND_LEVEL) && reread_wait_reg);
-  wire view_live = ind_state && (state_reg != STATE_IND_WAIT);
+  wire price_back = (state_reg == STATE_IND_PRICE) && price_wait_reg && price_rsp_valid;
+  // The price holds when no book change of the instrument committed since the level was read at a sync point
+  wire price_kept = (ver_version == price_version_reg);
+  wire retry_out = price_back && !price_kept && (retry_reg == RETRY_MAX);
+  wire view_live = (state_reg == STATE_IND_SCAN);
   wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || (view_live && view_overflow) ||
-      (watch_level && notice_level) || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
+      retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
 
   // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
   // stale token has updated the accumulators, and stale tokens further down are kept from the choice
@@ -299,7 +302,7 @@ module bw_unx #(
   wire ind_accept = ind_job_valid && ind_job_ready;
   // Start in a settled cycle, from the second cycle of the job on, when the version port reads the
   // job's instrument: the tables then hold the book at the version read
-  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_armed_reg && ver_settled && !abandon;
+  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_sync && !abandon;
 
   // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
   bw_ram_sp #(
@@ -618,8 +621,9 @@ module bw_unx #(
     extend_aux[`BW_AUX_BEYOND] = beyond;
   end
 
-  // Re-read the winning level for a live head order, whose price is the level's price
-  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && lvl_scan_req_ready;
+  // Re-read the winning level at a sync point, at scan priority, for a live order whose price is the
+  // level's price; its handle stays live while the instrument's version stands still
+  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && ind_sync;
   wire price_fire = (state_reg == STATE_IND_PRICE) && !price_wait_reg && price_req_ready;
 
   always @(posedge clk) begin
@@ -642,8 +646,8 @@ module bw_unx #(
       dec_beyond_reg     <= 1'b0;
       ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
       flush_reg          <= {FLUSH_W{1'b0}};
-      ind_armed_reg      <= 1'b0;
-      guard_reg          <= {GUARD_W{1'b0}};
+      retry_reg          <= {RETRY_W{1'b0}};
+      price_version_reg  <= {`BW_BOOK_VER_W{1'b0}};
       reread_wait_reg    <= 1'b0;
       price_wait_reg     <= 1'b0;
       res_valid_reg      <= 1'b0;
@@ -652,7 +656,6 @@ module bw_unx #(
       res_valid_reg     <= 1'b0;
       res_abandoned_reg <= 1'b0;
       if (flush_active) flush_reg <= flush_reg - 1'b1;
-      ind_armed_reg <= (state_reg == STATE_IND_WAIT) && !ind_accept;
 
       if (abandon) begin
         state_reg         <= STATE_IDLE;
@@ -716,16 +719,16 @@ module bw_unx #(
               win_beyond_reg   <= beyond;
               win_report_reg   <= report_volume;
               // No price read beyond the band, at the reference or without a cross
-              if (beyond || no_cross || (pick_tick == REF_INDEX)) begin
-                state_reg <= STATE_IND_GUARD;
-                guard_reg <= {GUARD_W{1'b0}};
-              end else begin
-                state_reg <= STATE_IND_LEVEL;
-              end
+              retry_reg        <= {RETRY_W{1'b0}};
+              if (beyond || no_cross || (pick_tick == REF_INDEX)) state_reg <= STATE_IND_DONE;
+              else state_reg <= STATE_IND_LEVEL;
             end
           end
           STATE_IND_LEVEL: begin
-            if (reread_fire) reread_wait_reg <= 1'b1;
+            if (reread_fire) begin
+              reread_wait_reg   <= 1'b1;
+              price_version_reg <= ver_version;
+            end
             if (reread_back) begin
               reread_wait_reg <= 1'b0;
               state_reg <= STATE_IND_PRICE;
@@ -734,20 +737,21 @@ module bw_unx #(
           end
           STATE_IND_PRICE: begin
             if (price_fire) price_wait_reg <= 1'b1;
-            if (price_wait_reg && price_rsp_valid) begin
+            // Read again at a new sync point when the instrument's book moved on meanwhile
+            if (price_back) begin
               price_wait_reg <= 1'b0;
               price_reg      <= price_rsp_price;
-              state_reg      <= STATE_IND_GUARD;
-              guard_reg      <= GUARD_CYCLES;
+              if (price_kept) begin
+                state_reg <= STATE_IND_DONE;
+              end else begin
+                state_reg <= STATE_IND_LEVEL;
+                retry_reg <= retry_reg + 1'b1;
+              end
             end
           end
           default: begin
-            // Hold the price until no late level change of the winning level can still come
-            if (guard_reg != {GUARD_W{1'b0}}) guard_reg <= guard_reg - 1'b1;
-            else begin
-              state_reg     <= STATE_IDLE;
-              res_valid_reg <= 1'b1;
-            end
+            state_reg     <= STATE_IDLE;
+            res_valid_reg <= 1'b1;
           end
         endcase
       end
@@ -758,7 +762,7 @@ module bw_unx #(
   // and the imbalance still comes from the band
   wire use_ref = !win_beyond_reg && (win_no_cross_reg || (win_tick_reg == REF_INDEX));
   always @(posedge clk) begin
-    if (state_reg == STATE_IND_GUARD) begin
+    if (state_reg == STATE_IND_DONE) begin
       res_flags_reg <= {FLAGS_W{1'b0}};
       res_flags_reg[`BW_IND_NO_CROSS] <= win_no_cross_reg && !win_beyond_reg;
       res_flags_reg[`BW_IND_REF_PRICE] <= use_ref;
@@ -776,9 +780,8 @@ module bw_unx #(
   end
 
   // Share the scan ports; indicative reads ask at low priority except the totals read at the start
-  wire reread_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
-  assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_req) : cand_lvl_req_valid;
-  assign lvl_scan_req_low = ind_state;
+  assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_fire) : cand_lvl_req_valid;
+  assign lvl_scan_req_low = ind_state && !reread_fire;
   assign lvl_scan_req_instrument = ind_state ? ind_instrument_reg : cand_lvl_req_instrument;
   assign lvl_scan_req_tick       = (state_reg == STATE_IND_LEVEL) ? win_tick_reg :
       (ind_state ? ind_lvl_req_tick : cand_lvl_req_tick);
@@ -791,6 +794,8 @@ module bw_unx #(
   assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument_reg;
   assign price_req_valid = (state_reg == STATE_IND_PRICE) && !price_wait_reg;
   assign price_req_handle = price_handle_reg;
+  assign sync_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
+  assign ver_keep = (state_reg == STATE_IND_LEVEL) || (state_reg == STATE_IND_PRICE);
 
   assign dec_valid = dec_valid_reg;
   assign dec_instrument = instrument_reg;
