@@ -831,8 +831,9 @@ The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auc
 result's first beat 497 cycles after an end that meets a running indicative scan of
 the same instrument with L = 450 (budget 514), and 697 cycles with L = 650 and four
 other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
-0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns,
-the same as without them.
+0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
+the layout size (11,502 published) and at full size (12,417 published), the same as
+without them.
 
 Budgets
 =======
