@@ -107,6 +107,12 @@ Verification gaps
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.
+   * - Indicative unit tests
+     - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
+       by the units' designer. The scan unit's indicative test builds books without
+       through, outside or beyond-band orders, and the order store port share
+       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
+       level (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
