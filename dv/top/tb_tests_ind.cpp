@@ -798,6 +798,12 @@ TreadyResult tready_run(Harness& h, uint32_t interval, uint64_t records) {
   h.count_tready = true;
   for (uint64_t n = 0; n < records && !h.aborted(); ++n) {
     while (!h.ingress_idle()) h.tick();
+    if (n > 0 && n % 20000 == 0) {
+      std::printf("  %llu records, tready low on %llu of %llu cycles, %llu indicatives\n", (unsigned long long)n,
+                  (unsigned long long)h.tready_low_cycles, (unsigned long long)h.counted_cycles,
+                  (unsigned long long)(h.model().ind().messages() - seen_before));
+      std::fflush(stdout);
+    }
     int session = int(h.below(bw::kSessions));
     if (n % 5 == 4) {
       // One in five invalid
@@ -835,12 +841,6 @@ TreadyResult tready_run(Harness& h, uint32_t interval, uint64_t records) {
       RecordFields a = add_order(h, instrument, session, side, passive(instrument, side), 10);
       live.push_back(Resting{instrument, a.session, a.coid});
       h.send_record(a);
-    }
-    if ((n + 1) % 20000 == 0) {
-      std::printf("  %llu records, tready low on %llu of %llu cycles, %llu indicatives\n", (unsigned long long)(n + 1),
-                  (unsigned long long)h.tready_low_cycles, (unsigned long long)h.counted_cycles,
-                  (unsigned long long)(h.model().ind().messages() - seen_before));
-      std::fflush(stdout);
     }
   }
   h.wait_ingress_idle();
