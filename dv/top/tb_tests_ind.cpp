@@ -860,6 +860,8 @@ void test_tready_ind(Harness& h) {
 
   // Without indicatives (an interval longer than the run), then with them
   TreadyResult quiet = tready_run(h, kNoIndicatives, records);
+  h.note("without indicatives: tready low on " + std::to_string(100.0 * quiet.share) + "% of " +
+         std::to_string(quiet.cycles) + " cycles");
   for (int i = 0; i < h.params().num_instruments; ++i)
     if (h.model().phase(i) != bw::PH_CLOSED) h.command(i, bw::CMD_CLOSE);
   h.drain();
