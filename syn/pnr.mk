@@ -16,7 +16,7 @@ include $(ROOT)/tools/pnr_unit.mk
 # size only the largest storage arrays are placed: the order store's static
 # fields through the RAM wrapper alone, and the order-ID table with its eight ways.
 SIZE ?= layout
-UNITS_layout := bw_egr bw_csr bw_ing bw_eng_arb bw_agg bw_alc bw_bmp bw_unx bw_oid bw_lvl bw_ost bw_prc bw_ctl
+UNITS_layout := bw_egr bw_csr bw_ing bw_eng_arb bw_agg bw_alc bw_bmp bw_unx bw_ind bw_oid bw_lvl bw_ost bw_prc bw_ctl
 UNITS_full := bw_ram_sp bw_oid
 UNITS ?= $(UNITS_$(SIZE))
 PNR_JOBS ?= 2
@@ -39,6 +39,7 @@ PARAMS_bw_prc := $(INSTRUMENTS)
 PARAMS_bw_ctl := $(INSTRUMENTS) HOLD_DEPTH=$($(SIZE)_HOLD_DEPTH)
 PARAMS_bw_unx := $(INSTRUMENTS)
 PARAMS_bw_alc := $(INSTRUMENTS)
+PARAMS_bw_ind := $(INSTRUMENTS)
 PARAMS_bw_egr :=
 PARAMS_bw_csr := $(INSTRUMENTS) ORDERS_LOG2=$($(SIZE)_ORDER_W) LEVELS_LOG2=$($(SIZE)_LEVEL_W)
 PARAMS_bw_eng := $(INSTRUMENTS) $(ORDERS) $(LEVELS) $(OID_SIZE) $(LVL_SIZE)
