@@ -27,12 +27,11 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative tests fail
-     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight`` and ``tready_ind``
-       need indicative publication, which is not built. ``export_outcomes`` and
-       ``export_flow`` also check that an indicative was published during their
-       calls, and fail on that check alone (``make test-top``).
+   * - Indicative and export runs not yet taken off the failure list
+     - ``tready_ind`` (both sizes) stays listed in ``dv/known_failures.txt`` until a
+       run on the merged design shows it passing. The other indicative runs, and the
+       indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
+       (``make test-top``).
    * - Record flow during an export or a purge
      - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
        cycles of a 24,000-order export and 48.6% of a purge of the same book, against
@@ -56,13 +55,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Indicative publication
-     - Built, but no indicative message reaches egress at the top level: scans are
-       offered and are abandoned by uncrosses, yet none publishes and
-       ``IND_PUBLISHED`` stays 0. Every test that waits for the figures to settle
-       fails (``ind_figures``, ``ind_interval``, ``ind_race``, ``ind_abandon``,
-       ``ind_phase_race``, ``ind_end_inflight``, ``tready_ind``,
-       ``export_outcomes``, ``export_flow``; ``make test-top``).
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
@@ -85,6 +77,22 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
+   * - Indicative scans wait for sync ops
+     - Every indicative scan starts at a sync op, which takes the arbiter's lowest
+       priority and flushes the engine's caches like a notice op. A record stream that
+       keeps the arbiter busy delays indicatives; it never delays records. How long
+       such waits get at full record rate has not been measured.
+   * - Indicative start-view buffer
+     - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
+       changes at more than 16 distinct levels while it runs is abandoned, so a book
+       that changes faster than it can be scanned publishes rarely (``ind_abandon``
+       and ``ind_race`` count 96 abandons each in their bursts).
+   * - Indicative price read
+     - The price of an in-band equilibrium away from the reference is read from the
+       head order of that level through allocation's sell walker port, at a second
+       sync op, and is kept only when the instrument's book version did not move until
+       the price returned. An instrument that changes at every such read makes the job
+       retry and, after 8 reads, abandon.
 
 Verification gaps
 =================
@@ -143,14 +151,20 @@ Timing and layout
 
    * - Item
      - Reason
-   * - Full-size timing is an estimate
-     - ``make synth`` meets 2.5 ns by the synthesis layout estimate (63 ps to spare),
-       but the unbuffered netlist report shows -2.69 ns on the fanout of macro
-       address nets, which only placement buffers. The full size has not been placed.
+   * - Full size placed in part
+     - ``make pnr-full`` places the two largest storage arrays at full size (the
+       order store's static fields and the order-ID table), and both meet 2.5 ns at
+       the slow corner, the static fields with only 62 ps to spare on the address
+       fanout. The rest of the full size is timed only by ``make synth``, whose
+       report before placement shows -2.65 ns on the same unbuffered address nets
+       (``doc/layout.rst``).
    * - Book engine as one unit
-     - ``make pnr`` places the engine's arbiter and storage units apart. A trial of
-       the whole ``bw_eng`` routed cleanly and was proved equal, but missed WC setup
-       by 201 ps (``make pnr UNITS=bw_eng``, ``doc/layout.rst``).
+     - ``make pnr`` places the engine's arbiter and storage units apart. The whole
+       ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
+       and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
+       miss is hold padding on port-to-register paths, because the port clock
+       assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
+       (``doc/layout.rst``).
    * - Units past 40,000 cells
      - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 47,000 cells.
    * - Top-level wiring

@@ -15,6 +15,8 @@ module bw_ind_checker #(
     input logic [    `BW_INSTR_W-1:0] job_instrument,
     input logic [NUM_INSTRUMENTS-1:0] due,
     input logic                       started_reg,
+    input logic                       sync_owed_reg,
+    input logic                       ind_sync,
     input logic                       res_valid,
     input logic                       m_op_valid,
     input logic                       m_op_ready,
@@ -33,9 +35,12 @@ module bw_ind_checker #(
 );
 
   localparam logic [2:0] PHASE_IDLE = 3'd0;
-  localparam logic [2:0] PHASE_SCAN = 3'd1;
-  localparam logic [2:0] PHASE_ISSUE = 3'd4;
-  localparam logic [2:0] PHASE_WAIT = 3'd5;
+  localparam logic [2:0] PHASE_SYNC = 3'd1;
+  localparam logic [2:0] PHASE_SCAN = 3'd2;
+  localparam logic [2:0] PHASE_ISSUE = 3'd5;
+  localparam logic [2:0] PHASE_WAIT = 3'd6;
+
+  wire [7:0] op_flags = m_op_data[`BW_OP_FLAGS];
 
   wire [`BW_INSTR_W-1:0] op_instr = m_op_data[`BW_OP_INSTR];
 
@@ -52,21 +57,32 @@ module bw_ind_checker #(
       m_op_data[`BW_OP_CODE] == `BW_OP_INDICATIVE && op_instr == job_reg)
   else $error("op of another code or instrument");
 
-  // Send an op only after a finished scan
+  // Send an indicative only after a finished scan
   a_op_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid |-> phase_reg == PHASE_ISSUE)
-  else $error("op outside the issue phase");
+  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid && !op_flags[`BW_IND_SYNC] |->
+      phase_reg == PHASE_ISSUE)
+  else $error("indicative op outside the issue phase");
+
+  // Keep at most one sync op in flight
+  a_sync_single :
+  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid && op_flags[`BW_IND_SYNC] |-> !sync_owed_reg)
+  else $error("second sync op sent while one is in flight");
+
+  // See a sync pulse only for a sync op sent
+  a_sync_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) ind_sync |-> sync_owed_reg)
+  else $error("sync point without a sync op");
 
   // Offer only due instruments, one job at a time
   a_offer_due :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |->
-      due[job_instrument] && phase_reg == PHASE_IDLE)
+      due[job_instrument] && phase_reg == PHASE_IDLE && !sync_owed_reg)
   else $error("job offered for an instrument that is not due, or while busy");
 
   // Take a result only for the job in progress
   a_result_job :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |->
-      phase_reg == PHASE_SCAN)
+      phase_reg == PHASE_SYNC || phase_reg == PHASE_SCAN)
   else $error("scan result with no job");
 
   // See a publication or a drop only for the op in flight, of its instrument
@@ -82,7 +98,7 @@ module bw_ind_checker #(
 
   // Read the job's version until its scan starts
   a_version_port :
-  assert property (@(posedge clk) disable iff (!rst_n) phase_reg == PHASE_SCAN && !started_reg |->
+  assert property (@(posedge clk) disable iff (!rst_n) (phase_reg == PHASE_SYNC) || (phase_reg == PHASE_SCAN && !started_reg) |->
       ver_instrument == job_reg)
   else $error("version port moved away from the job");
 
@@ -129,6 +145,8 @@ bind bw_ind bw_ind_checker #(
     .job_instrument          (job_instrument),
     .due                     (due),
     .started_reg             (started_reg),
+    .sync_owed_reg           (sync_owed_reg),
+    .ind_sync                (ind_sync),
     .res_valid               (res_valid),
     .m_op_valid              (m_op_valid),
     .m_op_ready              (m_op_ready),

@@ -39,7 +39,9 @@ module bw_ind #(
     output wire                       m_op_valid,
     input  wire                       m_op_ready,
     output wire [       `BW_OP_W-1:0] m_op_data,
-    input  wire                       ver_settled,
+    input  wire                       ind_sync,
+    input  wire                       sync_req,
+    input  wire                       ver_keep,
     input  wire                       ind_published,
     /* verilator lint_off UNUSEDSIGNAL */
     // Checked against the job by the bound checker
@@ -62,11 +64,12 @@ module bw_ind #(
   localparam integer LAST = N - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
   localparam [2:0] PHASE_IDLE = 3'd0;
-  localparam [2:0] PHASE_SCAN = 3'd1;
-  localparam [2:0] PHASE_READ = 3'd2;
-  localparam [2:0] PHASE_COMPARE = 3'd3;
-  localparam [2:0] PHASE_ISSUE = 3'd4;
-  localparam [2:0] PHASE_WAIT = 3'd5;
+  localparam [2:0] PHASE_SYNC = 3'd1;
+  localparam [2:0] PHASE_SCAN = 3'd2;
+  localparam [2:0] PHASE_READ = 3'd3;
+  localparam [2:0] PHASE_COMPARE = 3'd4;
+  localparam [2:0] PHASE_ISSUE = 3'd5;
+  localparam [2:0] PHASE_WAIT = 3'd6;
 
   function [N-1:0] onehot;
     input [INDEX_W-1:0] index;
@@ -111,6 +114,7 @@ module bw_ind #(
   reg [N-1:0] published_reg;
   reg [N-1:0] configured_reg;
   reg [N-1:0] scanned_reg;
+  reg [N-1:0] in_phase_reg;
 
   // Rotation
   reg [N-1:0] due_reg;
@@ -121,8 +125,10 @@ module bw_ind #(
   // Job in progress
   reg [2:0] phase_reg;
   reg [INDEX_W-1:0] job_reg;
-  reg armed_reg;
   reg started_reg;
+  reg sync_owed_reg;
+  reg sync_ask_reg;
+  reg dropped_reg;
   reg [15:0] start_version_reg;
   reg [7:0] start_epoch_reg;
   reg [FIG_W-1:0] figures_reg;
@@ -147,16 +153,22 @@ module bw_ind #(
   wire [FIG_W-1:0] figures_rdata;
   wire [`BW_PRICE_W-1:0] ref_rdata;
 
-  // Phase entries seen on the notice bus: the epoch moves with every uncross and state op
+  // Phase entries seen on the notice bus. A state notice of call or extension enters the phase
+  // only when the instrument was outside it; a random end's draw repeats the current phase.
   wire [`BW_OP_CODE] notice_code = commit_data[`BW_COMMIT_CODE];
   wire [`BW_INSTR_W-1:0] notice_instr = commit_data[`BW_COMMIT_INSTR];
-  wire notice_entry = commit_valid && ((notice_code == `BW_OP_STATE) || (notice_code == `BW_OP_UNCROSS));
-  wire [N-1:0] entry_mask = notice_entry ? onehot(notice_instr[INDEX_W-1:0]) : {N{1'b0}};
+  wire [`BW_PHASE_W-1:0] notice_phase = commit_data[`BW_COMMIT_PHASE];
+  wire notice_open_phase = (notice_phase == `BW_PHASE_CALL) || (notice_phase == `BW_PHASE_EXTENSION);
+  wire notice_state = commit_valid && (notice_code == `BW_OP_STATE);
+  wire notice_uncross = commit_valid && (notice_code == `BW_OP_UNCROSS);
+  wire [N-1:0] notice_mask = onehot(notice_instr[INDEX_W-1:0]);
+  wire [N-1:0] entry_mask = (notice_state && notice_open_phase) ? (notice_mask & ~in_phase_reg) : {N{1'b0}};
+  wire [N-1:0] leave_mask = ((notice_state && !notice_open_phase) || notice_uncross) ? notice_mask : {N{1'b0}};
 
   // Offer the chosen instrument while it is still due
   wire [N-1:0] due = instr_open & (changed_reg | fresh_reg) & time_ok_reg;
   wire choice_due = due[choice_reg];
-  assign job_valid = (phase_reg == PHASE_IDLE) && choice_valid_reg && choice_due;
+  assign job_valid = (phase_reg == PHASE_IDLE) && !sync_owed_reg && !sync_ask_reg && choice_valid_reg && choice_due;
   wire job_fire = job_valid && job_ready;
 
   wire [INDEX_W:0] rotate_next = rotate_pick(due_reg, rotate_reg);
@@ -177,19 +189,24 @@ module bw_ind #(
 
   // Events that rewrite an instrument's sweep inputs
   wire finish = (phase_reg == PHASE_SCAN) && res_valid && !res_abandoned;
-  wire abandoned = (phase_reg == PHASE_SCAN) && res_valid && res_abandoned;
+  wire abandoned = ((phase_reg == PHASE_SYNC) || (phase_reg == PHASE_SCAN)) && res_valid && res_abandoned;
   wire publish = (phase_reg == PHASE_WAIT) && ind_published;
   wire [N-1:0] finish_mask = finish ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] publish_mask = publish ? onehot(job_reg) : {N{1'b0}};
+  wire [N-1:0] drop_mask = ((phase_reg == PHASE_WAIT) && ind_dropped) ? onehot(job_reg) : {N{1'b0}};
   wire [N-1:0] cfg_mask = ind_cfg_valid ? onehot(ind_cfg_instrument[INDEX_W-1:0]) : {N{1'b0}};
   wire [N-1:0] kill_mask = finish_mask | publish_mask | cfg_mask;
 
   // Sweep every instrument's version and publication time, one per cycle, except while a job waits
-  // for its start, when the port reads the job's instrument
-  wire ver_hold = (phase_reg == PHASE_SCAN) && !started_reg;
+  // for a sync point, when the port reads the job's instrument
+  wire ver_hold = (phase_reg == PHASE_SYNC) || ((phase_reg == PHASE_SCAN) && (!started_reg || ver_keep));
   wire sweep_go = !ver_hold;
-  wire scan_start = (phase_reg == PHASE_SCAN) && armed_reg && ver_settled && !started_reg;
+  wire scan_start = (phase_reg == PHASE_SCAN) && ind_sync && !started_reg;
   assign ver_instrument = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, ver_hold ? job_reg : sweep_reg};
+
+  // Send a sync op for the job's start, and another whenever the scan unit asks for one; a request
+  // is held until the arbiter takes it, even when the job ends meanwhile
+  wire sync_send = (phase_reg == PHASE_SYNC) || sync_ask_reg;
 
   bw_ram_1r1w #(
       .DEPTH (N),
@@ -290,14 +307,17 @@ module bw_ind #(
       published_reg  <= {N{1'b0}};
       configured_reg <= {N{1'b0}};
       scanned_reg    <= {N{1'b0}};
+      in_phase_reg   <= {N{1'b0}};
     end else begin
-      fresh_reg <= (fresh_reg & ~finish_mask) | entry_mask;
+      // A dropped indicative is scanned again, as its figures were not published
+      fresh_reg <= (fresh_reg & ~finish_mask) | entry_mask | drop_mask;
       changed_reg    <= (changed_reg & ~sweep_mask & ~finish_mask) | (sweep_changed ? sweep_mask : {N{1'b0}});
       time_ok_reg    <= (time_ok_reg & ~sweep_mask & ~publish_mask & ~cfg_mask) | (sweep_time_ok ? sweep_mask : {N{1'b0}});
       known_reg <= (known_reg | publish_mask) & ~entry_mask;
       published_reg <= published_reg | publish_mask;
       configured_reg <= configured_reg | cfg_mask;
       scanned_reg <= scanned_reg | finish_mask;
+      in_phase_reg <= (in_phase_reg | entry_mask) & ~leave_mask;
     end
   end
 
@@ -339,8 +359,10 @@ module bw_ind #(
     if (!rst_n) begin
       phase_reg           <= PHASE_IDLE;
       job_reg             <= {INDEX_W{1'b0}};
-      armed_reg           <= 1'b0;
       started_reg         <= 1'b0;
+      sync_owed_reg       <= 1'b0;
+      sync_ask_reg        <= 1'b0;
+      dropped_reg         <= 1'b0;
       start_version_reg   <= 16'd0;
       start_epoch_reg     <= 8'd0;
       published_pulse_reg <= 1'b0;
@@ -348,9 +370,12 @@ module bw_ind #(
     end else begin
       published_pulse_reg <= publish;
       abandoned_pulse_reg <= abandoned;
-      // The scan unit starts in the first settled cycle from the job's second cycle on, with the
-      // version of the cycle before
-      armed_reg <= (phase_reg == PHASE_SCAN) && !job_fire;
+      // The scan unit starts at the first sync pulse, with the version of the sync op's commit
+      if (sync_send && m_op_ready) sync_owed_reg <= 1'b1;
+      else if (ind_sync) sync_owed_reg <= 1'b0;
+      if (sync_ask_reg && m_op_ready) sync_ask_reg <= 1'b0;
+      else if ((phase_reg == PHASE_SCAN) && started_reg && sync_req && !sync_owed_reg && !res_valid)
+        sync_ask_reg <= 1'b1;
       if (job_fire) started_reg <= 1'b0;
       else if (scan_start) started_reg <= 1'b1;
       if (scan_start) begin
@@ -361,9 +386,15 @@ module bw_ind #(
       case (phase_reg)
         PHASE_IDLE: begin
           if (job_fire) begin
-            phase_reg <= PHASE_SCAN;
-            job_reg   <= choice_reg;
+            phase_reg   <= PHASE_SYNC;
+            job_reg     <= choice_reg;
+            dropped_reg <= 1'b0;
           end
+        end
+        PHASE_SYNC: begin
+          // The sync op goes out even when an uncross has already ended the job
+          if (abandoned) dropped_reg <= 1'b1;
+          if (m_op_ready) phase_reg <= (dropped_reg || abandoned) ? PHASE_IDLE : PHASE_SCAN;
         end
         PHASE_SCAN: begin
           if (res_valid) phase_reg <= res_abandoned ? PHASE_IDLE : PHASE_READ;
@@ -376,7 +407,7 @@ module bw_ind #(
           else phase_reg <= PHASE_IDLE;
         end
         PHASE_ISSUE: begin
-          if (m_op_ready) phase_reg <= PHASE_WAIT;
+          if (m_op_ready && !sync_ask_reg) phase_reg <= PHASE_WAIT;
         end
         PHASE_WAIT: begin
           if (ind_published || ind_dropped) phase_reg <= PHASE_IDLE;
@@ -392,21 +423,25 @@ module bw_ind #(
     else if (phase_reg == PHASE_COMPARE) figures_reg <= figures_now;
   end
 
-  // Form the indicative op
+  // Form the sync op or the indicative op
   reg [`BW_OP_W-1:0] op;
   always @(*) begin
-    op                = {`BW_OP_W{1'b0}};
-    op[`BW_OP_CODE]   = `BW_OP_INDICATIVE;
-    op[`BW_OP_INSTR]  = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
-    op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
-    op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
-    op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
-    op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
-    op[`BW_OP_EPOCH]  = start_epoch_reg;
+    op               = {`BW_OP_W{1'b0}};
+    op[`BW_OP_CODE]  = `BW_OP_INDICATIVE;
+    op[`BW_OP_INSTR] = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, job_reg};
+    if (sync_send) begin
+      op[`BW_OP_FLAGS] = 8'd1 << `BW_IND_SYNC;
+    end else begin
+      op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
+      op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
+      op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
+      op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
+      op[`BW_OP_EPOCH]  = start_epoch_reg;
+    end
   end
 
   assign job_instrument      = {{(`BW_INSTR_W - INDEX_W) {1'b0}}, choice_reg};
-  assign m_op_valid          = (phase_reg == PHASE_ISSUE);
+  assign m_op_valid          = sync_send || (phase_reg == PHASE_ISSUE);
   assign m_op_data           = op;
   assign ind_published_pulse = published_pulse_reg;
   assign ind_abandoned_pulse = abandoned_pulse_reg;

@@ -528,7 +528,8 @@ class Bench {
     top_->bmp_scan_req_ready = 1;
     top_->lvl_change_valid = 0;
     top_->bmp_change_valid = 0;
-    top_->ver_settled = 0;
+    top_->ind_sync = 0;
+    top_->ver_version = 0;
     top_->ind_job_valid = 0;
     top_->price_req_ready = 0;
     top_->price_rsp_valid = 0;

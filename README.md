@@ -60,14 +60,16 @@ side by side. Each run writes its own log under `build/`, and a failing run prin
 the last lines of its log.
 
 Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size) and `make pnr` (layout size). The tools that
-run each step, and their versions, are listed in `tools/README.rst`.
+`make formal`, `make synth` (full size), `make pnr` (layout size) and `make pnr-full`
+(the largest arrays at full size). The tools that run each step, and their
+versions, are listed in `tools/README.rst`.
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
 about 208,000 cells, so the flow places and routes it unit by unit from one
 configuration and one set of constraints (`doc/layout.rst`). The full size is
-synthesized and timed by `make synth`.
+synthesized and timed by `make synth`, and its largest storage arrays are placed by
+`make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
 ## Measured results
 
@@ -80,11 +82,12 @@ Each figure comes from the make target named beside it, run on this revision.
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
-| Random end on the model's nanosecond | exact | not measured: the random end is not built | |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 365,128 cells (72,471 registers), 1.165 mm² with macros; met with 63 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 408,497 cells (81,324 registers), 1.225 mm² with macros; met with 107 ps to spare by the synthesis layout estimate, while the report before placement shows -2.65 ns on unbuffered macro address fanout | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 13 units pass; see `doc/layout.rst` | `make pnr` |
 
 ## Documents
