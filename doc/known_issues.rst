@@ -17,10 +17,6 @@ Failing checks and missed targets
 
    * - Item
      - Reason
-   * - Mutants M06 and M14 have no line
-     - Both were drawn in ``rtl/eng/bw_ost.v`` on commit statements that the modify
-       rework removed, so ``make mutants`` reports them as gone. By the table's rule
-       the two rows leave it and two new rows are drawn.
    * - Mutant M28 survives
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index

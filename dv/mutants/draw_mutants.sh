@@ -15,16 +15,26 @@ python3 dv/mutants/mutate.py candidates $files > "$pool"
 
 # Keep lines already in the table out of the draw
 if [ -f "$table" ]; then
-  grep -v "^#" "$table" | tail -n +2 | cut -f3,4 | tr '\t' ':' > "$pool.used"
+  grep -v "^#" "$table" | tail -n +2 | cut -f3,4 | tr '\t' ':' | sed 's/$/:/' > "$pool.used"
   grep -v -F -f "$pool.used" "$pool" > "$pool.free" || true
 else
   printf 'id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n' > "$table"
   cp "$pool" "$pool.free"
 fi
 
-next=$(($(grep -v "^#" "$table" | tail -n +2 | wc -l) + 1))
-half=$((count / 2))
-for kind in control data; do
+# Number past every id ever used, retired rows included, so that no id is reused
+next_id() {
+  local last
+  last=$(grep -o -E '^(# )?M[0-9]+' "$table" | grep -o -E '[0-9]+' | sort -n | tail -1 || true)
+  echo $((10#${last:-0} + 1))
+}
+
+next=$(next_id)
+# MUTANT_KINDS=control (or data) draws the whole count as one kind, to replace rows
+# of that kind that left the table
+read -r -a kinds <<< "${MUTANT_KINDS:-control data}"
+half=$((count / ${#kinds[@]}))
+for kind in "${kinds[@]}"; do
   grep ":$kind\$" "$pool.free" | shuf -n "$half" --random-source=<(yes "bellwort-$kind-$next") |
     while IFS=: read -r file line _; do
       unit=bw_$(basename "$(dirname "$file")")
@@ -33,7 +43,7 @@ for kind in control data; do
         "$operator" "$old" "$new" "$unit" >> "$table"
       next=$((next + 1))
     done
-  next=$(($(grep -v "^#" "$table" | tail -n +2 | wc -l) + 1))
+  next=$(next_id)
 done
 rm -f "$pool" "$pool.used" "$pool.free"
 echo "mutant table: $(($(grep -v "^#" "$table" | wc -l) - 1)) rows"
