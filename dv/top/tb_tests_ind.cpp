@@ -798,6 +798,12 @@ TreadyResult tready_run(Harness& h, uint32_t interval, uint64_t records) {
   h.count_tready = true;
   for (uint64_t n = 0; n < records && !h.aborted(); ++n) {
     while (!h.ingress_idle()) h.tick();
+    if (n > 0 && n % 20000 == 0) {
+      std::printf("  %llu records, tready low on %llu of %llu cycles, %llu indicatives\n", (unsigned long long)n,
+                  (unsigned long long)h.tready_low_cycles, (unsigned long long)h.counted_cycles,
+                  (unsigned long long)(h.model().ind().messages() - seen_before));
+      std::fflush(stdout);
+    }
     int session = int(h.below(bw::kSessions));
     if (n % 5 == 4) {
       // One in five invalid
@@ -836,12 +842,6 @@ TreadyResult tready_run(Harness& h, uint32_t interval, uint64_t records) {
       live.push_back(Resting{instrument, a.session, a.coid});
       h.send_record(a);
     }
-    if ((n + 1) % 20000 == 0) {
-      std::printf("  %llu records, tready low on %llu of %llu cycles, %llu indicatives\n", (unsigned long long)(n + 1),
-                  (unsigned long long)h.tready_low_cycles, (unsigned long long)h.counted_cycles,
-                  (unsigned long long)(h.model().ind().messages() - seen_before));
-      std::fflush(stdout);
-    }
   }
   h.wait_ingress_idle();
   h.count_tready = false;
@@ -860,6 +860,8 @@ void test_tready_ind(Harness& h) {
 
   // Without indicatives (an interval longer than the run), then with them
   TreadyResult quiet = tready_run(h, kNoIndicatives, records);
+  h.note("without indicatives: tready low on " + std::to_string(100.0 * quiet.share) + "% of " +
+         std::to_string(quiet.cycles) + " cycles");
   for (int i = 0; i < h.params().num_instruments; ++i)
     if (h.model().phase(i) != bw::PH_CLOSED) h.command(i, bw::CMD_CLOSE);
   h.drain();
