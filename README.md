@@ -15,11 +15,13 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
  framing    ticks,     phases,    | op arbiter                      |
  CRC        lots,      ends,      | bw_oid  order-ID cuckoo table   |
  sessions   band       hold queue | bw_ost  orders, queues          |
-              ^                   | bw_lvl  levels  bw_bmp  bitmap  |
-              |                   | bw_agg  special queues, totals  |
-           bw_csr (APB4)          +----^------------------^---------+
-                                       | scan              | walkers, uncross ops
-                                    bw_unx -----------> bw_alc
+              ^           |       | bw_lvl  levels  bw_bmp  bitmap  |
+              |           |       | bw_agg  special queues, totals  |
+           bw_csr (APB4)  |       +----^----------^-------^---------+
+                          |            | scan     | ind   | walkers, uncross ops
+                          +-------> bw_ind <--> bw_unx --> bw_alc
+                                    indicative   scan       allocation,
+                                    scheduling              export, purge
 ```
 
 ## Features
@@ -36,8 +38,16 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 - A shared 256-record hold queue for instruments that are uncrossing.
 - Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
   table hashed by instrument and tick so one probe returns both sides.
-- One scan per instrument over both bitmaps, one distinct price per cycle, and
-  parallel buy and sell allocation walkers.
+- Add, cancel and modify of limit and market orders, with icebergs kept at their
+  full size in the auction; a lower quantity keeps the order's place, any other
+  change loses it.
+- One scan per instrument over both bitmaps, one distinct price per cycle, with the
+  equilibrium beyond either band edge detected from the side totals, and parallel buy
+  and sell allocation walkers.
+- Residual-book export after every hand-off, in priority order, on a channel of its
+  own.
+- Indicative price, volume and imbalance during the call, published on change with a
+  per-instrument minimum interval, from a start-of-scan view of the book.
 - 128-bit AXI4-Stream egress of 32-byte messages with per-channel sequence numbers.
 - APB4 registers for configuration, commands, counters and interrupts; a C header in
   `sw/bw_regs.h`.
