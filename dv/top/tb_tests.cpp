@@ -809,6 +809,7 @@ std::map<std::string, TestFn>& test_registry() {
     for (auto& entry : ind_test_registry()) registry.insert(entry);
     add_end_tests(registry);
     register_feed_tests(registry);
+    add_probe_tests(registry);
   }
   return registry;
 }
