@@ -564,6 +564,60 @@ Requirement corner cases and features
        100 cancels of the exporting instrument held and rejected with
        ``INSTR_STATE`` after the hand-off, an exported ID accepted again after the
        reopen
+   * - Reset in the middle of an export, an indicative scan, a modify burst and the
+       random-end draws, each followed by a record and an APB read in the first
+       cycle after reset
+     - ``probe_reset_export``, ``probe_reset_ind``, ``probe_reset_modify``,
+       ``probe_reset_draw``
+     - ``ID``, ``ORDERS_LIVE``, ``IND_PUBLISHED``, ``IND_ABANDONED`` and ``HOLD_USE``
+       read in the first cycles, the record handled once initialization ends, every
+       register after it, then a short auction (or two draws that match the model)
+       to show the block works again
+   * - Modify storm on one level across its instrument's end, held and replayed
+       after a trade or into an extension
+     - ``probe_modify_held``
+     - Modifies that keep, lose and move their place, sent from 400 ns before the
+       end to 3,000 ns after it, with another instrument's adds among them; every
+       message and register against the model
+   * - Modify storms while indicative scans run, and indicatives at a level whose
+       only order keeps moving
+     - ``probe_modify_ind``, ``probe_ind_head``
+     - Every indicative against the book state its version names, the last
+       figures after a quiet period, the book monitor; ``probe_ind_head`` requires
+       more than 50 indicatives priced away from the reference
+   * - Modifies with all ``NUM_LEVELS`` levels live
+     - ``probe_modify_full``
+     - Moves to new levels, to the through and outside queues and back, market
+       modifies with negative and off-tick prices, side, type and instrument
+       changes, with freed entries refilled at once; at least 50
+       ``LEVEL_TABLE_FULL`` rejects, and the purge order of every queue at the close
+   * - Icebergs as the marginal order of both sides in one auction
+     - ``probe_iceberg_margin``
+     - 48 auctions on eight instruments, with egress stalls; counts the auctions
+       that fill both icebergs and those that leave one partly filled, and the
+       export of each partly filled iceberg
+   * - Closes and reopens of other instruments during two exports
+     - ``probe_close_export``
+     - 18 close and reopen pairs written while 1,024 orders are exported under
+       egress backpressure, then each exporter closed and reopened
+   * - Egress stalled for long stretches during an allocation and an export
+     - ``probe_stall_export``
+     - Egress ready in bursts of up to 30 cycles between gaps of up to 1,500, with
+       another instrument's records arriving; the book monitor after the hand-off
+   * - Closes and records written around scheduled ends that draw a later end
+     - ``probe_draw_commands``
+     - Five rounds of eight instruments, closes written from 80 ns before to 40 ns
+       after the scheduled end, every draw matched and every instrument closed
+   * - A close held behind a full hold queue, and records behind it
+     - ``probe_hold_command``, ``probe_replay_close``
+     - A close written while its instrument allocates, a second command for it
+       refused, another instrument's close going ahead, records that overflow the
+       queue; the reduced case holds 20 records before the close and 20 after
+   * - 2^16 book changes inside one indicative interval
+     - ``probe_version_wrap``
+     - After a publication, changes that leave the figures alone and a last one
+       that moves them, 2^16 in all; one indicative with the new figures after the
+       interval, and none before
 
 Targets
 =======

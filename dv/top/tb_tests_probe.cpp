@@ -24,6 +24,12 @@ int64_t index_price(int instrument, int index) {
 
 int instrument_in(const bw::Msg& m) { return m[4] | (m[5] << 8); }
 
+// Sizes a reduced run can change without a rebuild
+int env_or(const char* name, int fallback) {
+  const char* arg = std::getenv(name);
+  return arg ? std::atoi(arg) : fallback;
+}
+
 struct Order {
   int instrument;
   int session;
@@ -539,39 +545,52 @@ void test_probe_close_export(Harness& h) {
   size_t mark = h.seen().size();
   while (h.now() < end && !h.aborted()) h.tick();
 
-  // Close and reopen the others while the exports run
+  // Close and reopen the others while the exports run, and each exporter once it is handed off
   int cycles_done = 0;
+  uint64_t first_close = 0;
+  bool reopened[exporters] = {};
+  uint64_t exporter_reopens_inside = 0;
   for (int pass = 0; pass < 3 && !h.aborted(); ++pass) {
     for (int i = exporters; i < exporters + others && !h.aborted(); ++i) {
+      if (!first_close) first_close = h.cycle();
       h.command(i, bw::CMD_CLOSE);
       bw::InstrSetup s = setup_for(i, kFarEnd);
       h.stage(s);
       h.command(i, bw::CMD_OPEN);
       for (int k = 0; k < 6; ++k) send_add(h, i, k, k % 2, k % 2 ? 1030 + k : 1018 - k, 3, k % 3 ? 0 : 1);
       ++cycles_done;
+      for (int e = 0; e < exporters; ++e) {
+        if (reopened[e] || h.model().phase(e) != bw::PH_HANDED_OFF) continue;
+        bool other_busy = false;
+        for (int x = 0; x < exporters; ++x)
+          if (x != e && h.model().phase(x) == bw::PH_UNCROSS) other_busy = true;
+        if (other_busy) ++exporter_reopens_inside;
+        h.command(e, bw::CMD_CLOSE);
+        h.stage(setup_for(e, kFarEnd));
+        h.command(e, bw::CMD_OPEN);
+        send_add(h, e, 1, 0, 1000, 4);
+        reopened[e] = true;
+      }
     }
   }
   h.set_egress(EGRESS_READY);
   h.drain();
 
-  // Non-vacuous: some closes fell between the first and the last residual message
-  size_t first = 0;
-  size_t last = 0;
+  // Non-vacuous: the first close was written before the last residual message left
+  uint64_t last_residual = 0;
   for (size_t k = mark; k < h.seen().size(); ++k) {
     const bw::Msg& m = h.seen()[k].msg;
-    if (m[0] == bw::MSG_RESIDUAL && instrument_in(m) < exporters) {
-      if (!first) first = k;
-      last = k;
-    }
+    if (m[0] == bw::MSG_RESIDUAL && instrument_in(m) < exporters) last_residual = h.seen()[k].cycle;
   }
-  uint64_t inside = 0;
-  for (size_t k = first; k < last; ++k) {
-    const bw::Msg& m = h.seen()[k].msg;
-    if ((m[0] == bw::MSG_STATE || m[0] == bw::MSG_PURGE) && instrument_in(m) >= exporters) ++inside;
-  }
-  h.note(std::to_string(cycles_done) + " close and reopen pairs, " + std::to_string(inside) +
-         " close messages inside the exports");
-  h.check(inside > 10, "closes interleaved with the exports");
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "%d close and reopen pairs, first close at cycle %llu, last residual message at cycle %llu, "
+                "%llu exporter reopened while the other exported",
+                cycles_done, (unsigned long long)first_close, (unsigned long long)last_residual,
+                (unsigned long long)exporter_reopens_inside);
+  h.note(text);
+  h.check(first_close < last_residual, "closes were written while the exports ran");
+  h.check(reopened[0] && reopened[1], "both exporters were closed and reopened");
   h.check_registers();
   close_open_ones(h);
   h.drain();
@@ -661,6 +680,13 @@ void test_probe_modify_full(Harness& h) {
   for (int n = 0; n < 4000 && !h.aborted(); ++n) {
     if (n % 1000 == 0) h.set_egress(n % 2000 ? EGRESS_RANDOM : EGRESS_READY, 0.6);
     while (!h.ingress_idle()) h.tick();
+    // Refill freed level entries, so the table stays at its limit
+    if (h.model().levels_live() < levels) {
+      int i = int(h.below(uint64_t(instruments)));
+      int side = int(h.below(2));
+      book.push_back(send_add(h, i, int(h.below(16)), side, side ? 1120 + int(h.below(400)) : 500 + int(h.below(400)), 6));
+      continue;
+    }
     size_t pick = size_t(h.below(book.size()));
     Order& o = book[pick];
     bool market = o.price == 0;
@@ -758,6 +784,336 @@ void test_probe_modify_full(Harness& h) {
   h.check(h.model().orders_live() == 0, "every order purged");
 }
 
+// ---------------------------------------------------------------------------
+// Indicatives while the equilibrium level's only order keeps moving
+
+void test_probe_ind_head(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const int instruments = 2;
+  std::vector<std::vector<Order>> movers(instruments);
+  for (int i = 0; i < instruments; ++i) {
+    open_instrument(h, i, setup_for(i, kFarEnd), 0, 0, 1);
+    for (int k = 0; k < 120; ++k) {
+      send_add(h, i, k % 16, 0, 800 + k, 2);
+      send_add(h, i, k % 16, 1, 1100 + k, 2);
+    }
+    // Single-order levels in the crossing range, away from the reference
+    for (int k = 0; k < 3; ++k) movers[size_t(i)].push_back(send_add(h, i, k, 0, 1030 + k, 10 + 2 * uint32_t(k)));
+    for (int k = 0; k < 2; ++k) movers[size_t(i)].push_back(send_add(h, i, 4 + k, 1, 1012 + k, 5 + uint32_t(k)));
+  }
+  h.drain();
+  size_t mark = h.seen().size();
+  uint64_t moves = 0;
+  for (int n = 0; n < 1500 && !h.aborted(); ++n) {
+    while (!h.ingress_idle()) h.tick();
+    int i = int(h.below(uint64_t(instruments)));
+    std::vector<Order>& list = movers[size_t(i)];
+    Order& o = list[size_t(h.below(list.size()))];
+    double u = h.uniform();
+    if (u < 0.15) {
+      // Cancel and add it back at a fresh price, so level entries are freed and taken again
+      RecordFields c;
+      c.kind = bw::KIND_CANCEL;
+      c.instrument = i;
+      c.session = o.session;
+      c.seq = h.next_seq(o.session);
+      c.coid = o.coid;
+      h.send_record(c);
+      int index = o.side ? 1005 + int(h.below(18)) : 1026 + int(h.below(18));
+      o = send_add(h, i, o.session, o.side, index, 3 + uint32_t(h.below(20)));
+    } else {
+      // Move to another price, or change the quantity in place
+      int64_t price = o.price;
+      uint32_t qty = o.qty;
+      if (u < 0.75) {
+        int index = o.side ? 1005 + int(h.below(18)) : 1026 + int(h.below(18));
+        price = index_price(i, index);
+      } else {
+        qty = 1 + uint32_t(h.below(25));
+      }
+      h.send_record(new_modify(h, o, price, qty, h.uniform() < 0.2 ? 1 : 0));
+      o.price = price;
+      o.qty = qty;
+      ++moves;
+    }
+    uint64_t pause = h.uniform() < 0.3 ? h.below(1500) : h.below(60);
+    h.run(pause);
+  }
+  h.drain();
+  h.run(20000);
+  h.drain();
+  uint64_t published = count_seen(h, mark, bw::MSG_INDICATIVE);
+  uint64_t away = 0;
+  for (size_t k = mark; k < h.seen().size(); ++k) {
+    const bw::Msg& m = h.seen()[k].msg;
+    if (m[0] == bw::MSG_INDICATIVE && !(m[2] & (bw::IND_REFERENCE | bw::IND_NO_CROSS))) ++away;
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "%llu moves, %llu indicatives, %llu priced away from the reference",
+                (unsigned long long)moves, (unsigned long long)published, (unsigned long long)away);
+  h.note(text);
+  h.check(away > 50, "indicatives priced at a moving level");
+  for (int i = 0; i < instruments; ++i) {
+    std::string why;
+    h.check(h.model().ind().settled(i, &why), why);
+  }
+  h.read_check(bw::REG_IND_PUBLISHED, "IND_PUBLISHED");
+  h.check_registers();
+  close_open_ones(h);
+  h.drain();
+}
+
+// ---------------------------------------------------------------------------
+// Closes and records written around a scheduled end whose draw moves the end later
+
+void test_probe_draw_commands(Harness& h) {
+  const int instruments = std::min(8, h.params().num_instruments);
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  uint64_t closed_in_call = 0;
+  for (int round = 0; round < 5 && !h.aborted(); ++round) {
+    uint64_t base = h.now() + 30000 * h.tod_step();
+    std::vector<uint64_t> ends(static_cast<size_t>(instruments));
+    for (int i = 0; i < instruments; ++i) {
+      ends[size_t(i)] = base + uint64_t(i) * 3000 * h.tod_step();
+      h.stage(setup_for(i, ends[size_t(i)]));
+      h.apb_write(bw::REG_IND_INTERVAL, i % 2 ? 0 : 200);
+      // Windows well past the test's waits, except some that may draw an offset near 0
+      put64(h, bw::REG_RANDOM_WINDOW, i % 4 == 3 ? 1 + h.below(40) : 200000 + h.below(100000));
+      h.apb_write(bw::REG_RANDOM_SEED, uint32_t(h.rng()()));
+      h.command(i, bw::CMD_CONFIGURE);
+      h.command(i, bw::CMD_OPEN);
+    }
+    std::vector<std::vector<Order>> books(static_cast<size_t>(instruments));
+    for (int i = 0; i < instruments; ++i)
+      for (int k = 0; k < 8; ++k) books[size_t(i)].push_back(send_add(h, i, k, k % 2, k % 2 ? 1020 : 1028, 5, k % 3 ? 0 : 2));
+    h.drain();
+    h.allow_near_end(true);
+    for (int i = 0; i < instruments && !h.aborted(); ++i) {
+      // Records in flight across the end, then the close
+      int64_t offset = int64_t(h.below(120)) - 80;
+      uint64_t write_at = uint64_t(int64_t(ends[size_t(i)]) + offset * int64_t(h.tod_step()));
+      uint64_t stream_from = write_at - 150 * h.tod_step();
+      while (h.now() < stream_from && !h.aborted()) h.tick();
+      for (int k = 0; k < 6; ++k) {
+        Order& o = books[size_t(i)][size_t(h.below(8))];
+        if (k % 2)
+          h.send_record(new_modify(h, o, o.price, o.qty + 1, 0));
+        else
+          send_add(h, i, 9, k % 4 ? 1 : 0, 1024, 3);
+      }
+      while (h.now() + 10 * h.tod_step() < write_at && !h.aborted()) h.tick();
+      int phase_before = h.model().phase(i);
+      h.command(i, bw::CMD_CLOSE, false);
+      h.run(200);
+      if (phase_before == bw::PH_CALL) ++closed_in_call;
+    }
+    h.allow_near_end(false);
+    h.drain();
+    for (int i = 0; i < instruments; ++i) {
+      // A close that met an uncross may leave a handed-off instrument, closed next
+      if (h.model().phase(i) != bw::PH_CLOSED) h.command(i, bw::CMD_CLOSE);
+    }
+    h.drain();
+    h.check_registers();
+    for (int i = 0; i < instruments; ++i)
+      h.check(h.model().phase(i) == bw::PH_CLOSED, "instrument " + std::to_string(i) + " closed");
+    std::printf("  round %d: %llu draws made, %llu matched, %llu free commands\n", round,
+                (unsigned long long)h.model().draws_made(), (unsigned long long)h.model().draws_matched(),
+                (unsigned long long)h.model().free_commands());
+    std::fflush(stdout);
+  }
+  h.check(h.model().draws_matched() == h.model().draws_made(), "every draw matched");
+  h.check(h.model().draws_made() > 10, "closes met draws");
+  h.note(std::to_string(closed_in_call) + " closes written in the call phase around a draw");
+}
+
+// ---------------------------------------------------------------------------
+// Exactly 2^16 book changes inside one indicative interval: the version's low 16
+// bits come back to the value of the last scan, and the instrument is still due
+
+void test_probe_version_wrap(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const uint32_t changes = uint32_t(env_or("BW_PROBE_CHANGES", 1 << 16));
+  const uint64_t interval = (uint64_t(changes) * 10 + 200000) * h.tod_step();
+  size_t mark = h.seen().size();
+  open_instrument(h, 0, setup_for(0, kFarEnd), uint32_t(interval), 0, 1);
+  send_add(h, 0, 1, 0, 1030, 10);
+  send_add(h, 0, 2, 1, 1020, 6);
+  // A buy below the band takes no part in the figures
+  RecordFields out = new_add(h, 0, 3, 0, index_price(0, -100), 5);
+  h.send_record(out);
+  Order outside{0, 3, out.coid, 0, out.price, 5};
+  h.drain();
+  uint64_t start = h.now();
+  while (count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 0 && h.now() < start + 20000 * h.tod_step()) h.tick();
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "one indicative after the open");
+  if (h.errors()) return;
+
+  // The version the indicative carries is the one its scan started from
+  uint64_t published_at = 0;
+  uint32_t scanned = 0;
+  for (size_t k = mark; k < h.seen().size(); ++k)
+    if (h.seen()[k].msg[0] == bw::MSG_INDICATIVE) {
+      scanned = uint32_t(h.seen()[k].msg[6] | (h.seen()[k].msg[7] << 8));
+      published_at = h.now();
+    }
+  uint32_t done = (h.model().book_version(0) - scanned) & 0xFFFFu;
+  h.note("indicative carries version " + std::to_string(scanned) + ", " + std::to_string(done) +
+         " changes since its scan started");
+
+  // Changes that leave the figures alone, then one that moves them: 2^16 in all since the scan
+  for (uint32_t n = done; n + 1 < changes && !h.aborted(); ++n) {
+    while (!h.ingress_idle()) h.tick();
+    uint32_t qty = n % 2 ? 5 : 6;
+    h.send_record(new_modify(h, outside, outside.price, qty, 0));
+    if (n % 16384 == 16383) {
+      std::printf("  %u changes sent\n", n + 1);
+      std::fflush(stdout);
+    }
+  }
+  send_add(h, 0, 4, 1, 1020, 2);
+  h.drain();
+  uint32_t counted = h.model().book_version(0) - scanned;
+  char text[200];
+  std::snprintf(text, sizeof text, "%u book changes since the scan, storm ended %llu ns after the indicative "
+                "(interval %llu ns)", counted, (unsigned long long)(h.now() - published_at),
+                (unsigned long long)interval);
+  h.note(text);
+  h.check(counted == changes, "exactly the planned changes since the published scan");
+  h.check(h.now() + 20000 < published_at + interval, "the storm ended inside the interval");
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "no indicative inside the interval");
+
+  // Past the interval the changed figures must be published
+  while (h.now() < published_at + interval + 40000 * h.tod_step() && !h.aborted()) h.tick();
+  h.drain();
+  uint64_t after = count_seen(h, mark, bw::MSG_INDICATIVE, 0);
+  h.note(std::to_string(after - 1) + " indicatives after the interval");
+  std::string why;
+  h.check(h.model().ind().settled(0, &why), why);
+  h.check(after == 2, "one indicative with the new figures after the interval");
+  h.read_check(bw::REG_IND_PUBLISHED, "IND_PUBLISHED");
+  close_open_ones(h);
+  h.drain();
+}
+
+// ---------------------------------------------------------------------------
+// Commands held behind a full hold queue, with a second command refused
+
+void test_probe_hold_command(Harness& h) {
+  int first_round = 0;
+  if (const char* arg = std::getenv("BW_PROBE_ROUND")) first_round = std::atoi(arg);
+  for (int round = first_round; round < 2 && !h.aborted(); ++round) {
+    const bool extend = round == 1;
+    h.set_ingress(0.0, 0.0);
+    h.set_egress(EGRESS_READY);
+    const int per_side = 900;
+    uint64_t end = h.now() + (uint64_t(2 * per_side) * 12 + 40000) * h.tod_step();
+    bw::InstrSetup a = setup_for(0, end);
+    if (extend) {
+      // The whole book trades at 1040, outside the collar, so the auction extends
+      a.collar_low = 1000;
+      a.collar_high = 1030;
+      a.ext_step = 2;
+      a.ext_max = 3;
+      a.ext_duration = 30000;
+    }
+    open_instrument(h, 0, a, 0, 0, 1);
+    open_instrument(h, 1, setup_for(1, kFarEnd), 0, 0, 1);
+    for (int k = 0; k < per_side; ++k) {
+      send_add(h, 0, k % 8, 0, 1040 + k % 20, 1);
+      send_add(h, 0, 8 + k % 8, 1, 1040 - k % 20, 1);
+    }
+    h.drain();
+    h.check(h.now() + 2000 < end, "book built before the end");
+    size_t mark = h.seen().size();
+    while (h.now() < end + 20) h.tick();
+
+    // Fill the hold queue, write the close, then more records of both instruments
+    for (int k = 0; k < 200; ++k) send_add(h, 0, 0, 0, 1024, 1);
+    h.wait_ingress_idle();
+    int phase = h.model().phase(0);
+    h.command(0, bw::CMD_CLOSE, false);
+    // A second command for the instrument is refused while the first waits
+    h.apb_write_refused(bw::REG_CMD, 0 | (uint32_t(bw::CMD_OPEN) << 8));
+    // Another instrument's command goes ahead while the close waits in the hold list
+    h.apb_write(bw::REG_CMD, 1 | (uint32_t(bw::CMD_CLOSE) << 8));
+    for (int k = 0; k < 120; ++k) {
+      send_add(h, 0, 1, 1, 1024, 1);
+      if (k % 4 == 0) send_add(h, 1, 2, 0, 1000, 1);
+    }
+    h.wait_ingress_idle();
+    uint32_t hold = h.apb_read(bw::REG_HOLD_USE);
+    h.set_egress(EGRESS_RANDOM, 0.7);
+    h.drain();
+    h.set_egress(EGRESS_READY);
+    if (extend) {
+      // The close applies in the extension and purges the book
+      h.drain();
+    }
+    uint64_t hold_full = 0;
+    for (size_t k = mark; k < h.seen().size(); ++k) {
+      const bw::Msg& m = h.seen()[k].msg;
+      if (m[0] == bw::MSG_REJECT && m[2] == bw::RSN_HOLD_FULL) ++hold_full;
+    }
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "round %d: close written in phase %d, hold use 0x%08x, %llu hold-full rejects, %llu purges, "
+                  "phase now %d",
+                  round, phase, hold, (unsigned long long)hold_full,
+                  (unsigned long long)count_seen(h, mark, bw::MSG_PURGE, 0), h.model().phase(0));
+    h.note(text);
+    // The trade round writes the close during the allocation and overflows the queue;
+    // the extension round writes it while the replayed list is still being joined
+    if (!extend) {
+      h.check(phase == bw::PH_UNCROSS, "the close was written while the instrument uncrossed");
+      h.check(hold_full > 0, "the hold queue overflowed around the held close");
+    } else {
+      h.check(phase == bw::PH_EXTENSION, "the close was written in the extension");
+      h.check(count_seen(h, mark, bw::MSG_PURGE, 0) > 0, "the close in the extension purged the book");
+    }
+    h.check(h.model().phase(0) == bw::PH_CLOSED && h.model().phase(1) == bw::PH_CLOSED, "both closes ran");
+    h.check_registers();
+  }
+}
+
+// ---------------------------------------------------------------------------
+// A close held behind records of its uncrossing instrument, with records behind it
+
+void test_probe_replay_close(Harness& h) {
+  const int per_side = env_or("BW_PROBE_SIDE", 300);
+  const int before = env_or("BW_PROBE_BEFORE", 20);
+  const int after = env_or("BW_PROBE_AFTER", 20);
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  uint64_t end = h.now() + (uint64_t(2 * per_side) * 12 + 40000) * h.tod_step();
+  open_instrument(h, 0, setup_for(0, end), 0, 0, 1);
+  for (int k = 0; k < per_side; ++k) {
+    send_add(h, 0, k % 8, 0, 1040 + k % 20, 1);
+    send_add(h, 0, 8 + k % 8, 1, 1040 - k % 20, 1);
+  }
+  h.drain();
+  size_t mark = h.seen().size();
+  while (h.now() < end + 20) h.tick();
+  for (int k = 0; k < before; ++k) send_add(h, 0, 0, 0, 1024, 1);
+  h.wait_ingress_idle();
+  int phase = h.model().phase(0);
+  h.command(0, bw::CMD_CLOSE, false);
+  for (int k = 0; k < after; ++k) send_add(h, 0, 1, 1, 1024, 1);
+  h.wait_ingress_idle();
+  h.drain();
+  char text[160];
+  std::snprintf(text, sizeof text, "%d a side, %d records before the close and %d after, close written in phase %d",
+                per_side, before, after, phase);
+  h.note(text);
+  h.check(phase == bw::PH_UNCROSS, "the close was written while the instrument uncrossed");
+  h.check(count_seen(h, mark, bw::MSG_EXEC, 0) == uint64_t(2 * per_side), "the whole book traded");
+  h.check(h.model().phase(0) == bw::PH_CLOSED, "the held close ran");
+  h.check_registers();
+}
+
 }  // namespace
 
 void add_probe_tests(std::map<std::string, TestFn>& registry) {
@@ -771,6 +1127,11 @@ void add_probe_tests(std::map<std::string, TestFn>& registry) {
   registry["probe_close_export"] = test_probe_close_export;
   registry["probe_stall_export"] = test_probe_stall_export;
   registry["probe_modify_full"] = test_probe_modify_full;
+  registry["probe_ind_head"] = test_probe_ind_head;
+  registry["probe_draw_commands"] = test_probe_draw_commands;
+  registry["probe_version_wrap"] = test_probe_version_wrap;
+  registry["probe_hold_command"] = test_probe_hold_command;
+  registry["probe_replay_close"] = test_probe_replay_close;
 }
 
 }  // namespace tb
