@@ -22,30 +22,54 @@ module bw_eng_arb (
 
   localparam integer STREAK_W = 2;
   localparam [STREAK_W-1:0] STREAK_MAX = 2'd3;
+  localparam integer RUN_W = 3;
+  localparam [RUN_W-1:0] RUN_MAX = 3'd7;
 
   // Uncross grants in a row while a record op waits
-  reg  [STREAK_W-1:0] streak_reg;
+  reg  [    STREAK_W-1:0] streak_reg;
+
+  // Record grants in a row while a light uncross op waits
+  reg  [       RUN_W-1:0] run_reg;
 
   // Granted op, held until the engine takes it. The register keeps the grant
   // select and its fan-out over the op word off the path into the op queue.
-  reg                 op_valid_reg;
-  reg  [`BW_OP_W-1:0] op_data_reg;
+  reg                     op_valid_reg;
+  reg  [    `BW_OP_W-1:0] op_data_reg;
 
-  wire                slot_free = !op_valid_reg || m_op_ready;
-  wire                rec_turn = s_rec_valid && (!s_unx_valid || (streak_reg == STREAK_MAX));
-  wire                ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
-  wire                grant_ok = enable && slot_free;
-  wire                rec_fire = grant_ok && rec_turn;
-  wire                unx_fire = grant_ok && s_unx_valid && !rec_turn;
-  wire                ind_fire = grant_ok && ind_turn;
+  // Records go first against export, purge, fence and done ops, so a full-rate
+  // feed keeps flowing through a large export or purge. The uncross op still
+  // gets one grant in eight.
+  wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
+  wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
+  wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
+  wire                    unx_light = unx_export || unx_sync;
+  wire                    unx_first = unx_light ? (run_reg == RUN_MAX) : (streak_reg != STREAK_MAX);
+
+  wire                    slot_free = !op_valid_reg || m_op_ready;
+  wire                    rec_turn = s_rec_valid && (!s_unx_valid || !unx_first);
+  wire                    ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
+  wire                    grant_ok = enable && slot_free;
+  wire                    rec_fire = grant_ok && rec_turn;
+  wire                    unx_fire = grant_ok && s_unx_valid && !rec_turn;
+  wire                    ind_fire = grant_ok && ind_turn;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       streak_reg <= {STREAK_W{1'b0}};
     end else if (rec_fire) begin
       streak_reg <= {STREAK_W{1'b0}};
-    end else if (unx_fire && s_rec_valid) begin
+    end else if (unx_fire && s_rec_valid && (streak_reg != STREAK_MAX)) begin
       streak_reg <= streak_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= {RUN_W{1'b0}};
+    end else if (unx_fire) begin
+      run_reg <= {RUN_W{1'b0}};
+    end else if (rec_fire && s_unx_valid && (run_reg != RUN_MAX)) begin
+      run_reg <= run_reg + 1'b1;
     end
   end
 

@@ -26,6 +26,7 @@ using namespace eng;
 static const Geometry GEOM{16, 1024, 64, 256, 8, 32, 5};
 static const uint64_t WATCHDOG_CYCLES = 20000;
 static const int STREAK_LIMIT = 3;
+static const int RUN_LIMIT = 7;
 
 // Op bus and other field positions of the shared definitions
 namespace f {
@@ -154,18 +155,27 @@ class Bench {
     if ((rec_fire || unx_fire) && !top_->init_done) error("op accepted before init_done");
     if (rec_fire && unx_fire) error("both op inputs granted in one cycle");
 
-    // Uncross ops first, records at least once in four grants while both wait
+    // Against fills and the other uncross ops, uncross first and records at least
+    // once in four grants; against export, purge, fence and done, records first and
+    // the uncross op at least once in eight
     if (top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
       both_wait_grants_++;
+      int code = unx_q_.front().code;
+      bool light = code == OP_EXPORT || code == OP_PURGE || code == OP_FENCE || code == OP_DONE;
+      if (light) light_wait_grants_++;
       if (unx_fire) {
-        streak_++;
-        if (streak_ > STREAK_LIMIT) error("record op starved for %d uncross grants", streak_);
+        if (light && run_ < RUN_LIMIT) error("uncross op granted ahead of a record op after %d records", run_);
+        if (!light && streak_ + 1 > STREAK_LIMIT) error("record op starved for %d uncross grants", streak_ + 1);
+        streak_ = std::min(streak_ + 1, STREAK_LIMIT);
       } else {
-        if (streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
-        streak_ = 0;
+        if (light && run_ + 1 > RUN_LIMIT) error("uncross op starved for %d record grants", run_ + 1);
+        if (!light && streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
+        run_ = std::min(run_ + 1, RUN_LIMIT);
         rec_turns_++;
+        if (light) light_rec_turns_++;
       }
     }
+    if (unx_fire) run_ = 0;
     if (rec_fire) {
       streak_ = 0;
       grant(rec_q_.front());
@@ -418,6 +428,7 @@ class Bench {
     rec_active_ = unx_active_ = false;
     expected_.clear();
     streak_ = 0;
+    run_ = 0;
   }
 
   void wait_init() {
@@ -934,7 +945,8 @@ class Bench {
   double gap_prob_ = 0.3, backpressure_ = 0.2, poke_rate_ = 0.0;
   bool poke_ = false;
   bool poke_taken_[8] = {};
-  int errors_ = 0, streak_ = 0;
+  int errors_ = 0, streak_ = 0, run_ = 0;
+  uint64_t light_wait_grants_ = 0, light_rec_turns_ = 0;
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
   uint32_t seq_ = 0;
@@ -1639,6 +1651,27 @@ static void test_arbiter(Bench& b) {
   b.end("arbiter_one_in_four");
 }
 
+static void test_arbiter_light(Bench& b) {
+  b.begin("arbiter_light_ops");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  uint64_t before = b.light_wait_grants_, turns = b.light_rec_turns_;
+  for (int i = 0; i < 200; i++) {
+    b.push_rec(b.random_record_other());
+    Op op = b.random_uncross_op();
+    op.code = (i & 1) ? OP_FENCE : OP_DONE;
+    b.push_unx(op);
+  }
+  b.drain();
+  uint64_t both = b.light_wait_grants_ - before, rec = b.light_rec_turns_ - turns;
+  std::printf("  %llu grants with records and fence or done ops waiting, %llu to records\n",
+              (unsigned long long)both, (unsigned long long)rec);
+  if (both < 100 || rec * 8 + 7 < both * 7 || (both - rec) * 8 + 7 < both)
+    b.error("arbiter share not exercised or not met");
+  b.end("arbiter_light_ops");
+}
+
 static void test_reset(Bench& b) {
   b.begin("reset_mid_traffic");
   fresh(b);
@@ -1894,7 +1927,7 @@ int main(int argc, char** argv) {
   const std::vector<std::function<void(Bench&)>> tests = {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
-      test_dr03,         test_purge,      test_arbiter,         test_reset,
+      test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
