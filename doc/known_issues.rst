@@ -32,14 +32,6 @@ Failing checks and missed targets
        run on the merged design shows it passing. The other indicative runs, and the
        indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
        (``make test-top``).
-   * - Record flow during an export or a purge
-     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
-       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
-       the 2% target that it applies to those windows. Records of the other
-       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
-       of 5,000). The engine commits one op at a time and the op arbiter gives record
-       ops one grant in four while export or purge ops wait, so records run at about
-       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -94,6 +86,13 @@ Limits of the design
        scan, and is kept only when the engine stayed settled from the level read to
        the price. A record stream that leaves no settled window of about 6 cycles
        makes the job retry and, after 8 reads, abandon.
+   * - Export and purge slow down under a full record feed
+     - Record ops of other instruments go first against export and purge ops, so a
+       large export or purge runs in the engine cycles the records leave.
+       ``export_wait`` (full size) measures one export op every 34 cycles and one
+       purge op every 38 while another instrument's records arrive at full rate,
+       against about 2 cycles alone, so the exported or closed instrument takes that
+       much longer to reach its next phase (``make test-top``).
 
 Verification gaps
 =================

@@ -233,10 +233,14 @@ Engine ops
 ==========
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
-with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait. It holds the
-granted op in a register, which the order store takes one cycle after the grant at
-the earliest, and grants again in the cycle that the register empties.
+with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
+that waits. Against ``FILL`` and the result ops it grants uncross ops first, but gives
+record ops at least one grant in every four in which both wait. Against ``EXPORT``,
+``PURGE``, ``FENCE`` and ``DONE`` it grants record ops first, but gives the uncross op
+at least one grant in every eight in which both wait (the reason is under Port
+budget). It holds the granted op in a register, which the order store takes one cycle
+after the grant at the earliest, and grants again in the cycle that the register
+empties.
 
 .. list-table::
    :header-rows: 1
@@ -515,8 +519,8 @@ so every fill has committed and its level and bitmap writes have drained before 
 first read. Within the export a walker reads an order before the op that frees it,
 searches the bitmap only beyond the levels it has already found, and reads each
 level's head before any op of that level, so no read meets a write of its own job.
-Export ops enter the engine through the uncross input of the op arbiter, which
-gives record ops of other instruments at least one grant in four.
+Export ops enter the engine through the uncross input of the op arbiter, where record
+ops of other instruments go first and the export keeps at least one grant in eight.
 
 With every port ready the walkers issue about one export op per cycle from queues
 and deep levels and one every 1.97 cycles with every order alone on its level (the
@@ -856,7 +860,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 25
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still. The
 ``bw_unx`` unit test (``make test-unit-bw_unx``) holds each decision to L + 30
 cycles after the uncross notice, with beyond-band books among its cases.
@@ -934,6 +938,19 @@ With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
 cycles uses those ports fully. The top-level test ``alloc_rate`` measures this case
 at one report every 2.000 cycles (``make test-top``).
+
+Records and a large export or purge share the engine. A full-rate feed delivers a
+record every 8 cycles and a record op may take 6, so the records need up to 6 of every
+8 engine cycles. An ``EXPORT`` or ``PURGE`` op takes about 2 cycles alone, so a share
+of one grant in two would leave the records no margin, and one in three or four holds
+them back. Records therefore go first against these ops, and the uncross op keeps one
+grant in eight, which bounds its wait while records back up. The export or purge
+then runs in the cycles the records leave. In ``export_wait`` (full size, ``make
+test-top``), whose flowing records add an order and cancel it at once, that is one
+export op every 34 cycles (24,000 orders and 3,429 first messages of icebergs in
+924,337 cycles) and one purge op every 38 (24,000 in 901,928 cycles). Fills keep the
+uncross-first order, because a fill every 2 cycles already uses the level table and
+bitmap ports fully.
 
 Allocation bound
 ----------------
