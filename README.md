@@ -87,7 +87,7 @@ Each figure comes from the make target named beside it, run on this revision.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,016 cycles | `make test-top` (`tready`) |
+| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make test-top` (`tready`) |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
