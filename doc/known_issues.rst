@@ -153,9 +153,19 @@ Timing and layout
    * - Item
      - Reason
    * - Full-size timing is an estimate
-     - ``make synth`` meets 2.5 ns by the synthesis layout estimate (63 ps to spare),
-       but the unbuffered netlist report shows -2.69 ns on the fanout of macro
-       address nets, which only placement buffers. The full size has not been placed.
+     - ``make synth`` reports the unbuffered netlist 2.86 ns short on the fanout of
+       macro address nets (the order store's static field tiles), which only placement
+       buffers. The full size has not been placed.
+   * - Full-size synthesis misses 2.5 ns by 14 ps
+     - By the synthesis layout estimate of ``make synth``, the latest path runs in
+       phase control from the execute stage's instrument register (``b_instr_reg``)
+       through the fire mask and the lowest-due pick of the end detection to
+       ``u_ends.fire_instr_reg``. Synthesis builds the pick over 128 instruments as a
+       chain. A path report of phase control synthesized alone at full size, which no
+       make target runs, shows the same path about 50 cells deep, 35 of them in the
+       chain, and met with 49 ps to spare. A pick built as a tree of groups would
+       remove most of the chain. The unit was left unchanged so that its layout figures
+       in the layout document hold for the RTL as committed.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. A trial of
        the whole ``bw_eng`` routed cleanly and was proved equal, but missed WC setup
