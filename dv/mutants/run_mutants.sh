@@ -8,14 +8,34 @@ table=dv/mutants/mutants.tsv
 active=dv/mutants/active_units.txt
 waivers=dv/mutants/waivers.tsv
 limit=${MUTANT_SECONDS:-900}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 
 [ -f "$table" ] || { echo "mutant table missing"; exit 1; }
 [ -f "$active" ] || { echo "active unit list missing"; exit 1; }
 
+# Run a test on a clean copy first: a mutant counts as killed only by a test that
+# passes without it
+run_base() {
+  local test=$1
+  local dir=$out/base/$test
+  rm -rf "$dir" && mkdir -p "$dir"
+  cp -r rtl dv tools syn sw Makefile "$dir/"
+  if (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) > "$dir/run.log" 2>&1; then
+    echo "baseline $test: pass"
+  else
+    echo "baseline $test: FAIL, see $dir/run.log"
+    echo "$test" >> "$out/base-failed.txt"
+  fi
+}
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local dir=$out/$id
+  if grep -qx -- "$test" "$out/base-failed.txt"; then
+    echo "$id UNCHECKED $unit $file:$line (its test fails without the mutant)"
+    return
+  fi
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r rtl dv tools syn sw Makefile "$dir/"
 
@@ -53,12 +73,26 @@ PY
     else
       echo "$id SURVIVED $unit $file:$line (equivalence not proved)"
     fi
+  elif [ -f "dv/mutants/equiv/$id.sby" ]; then
+    # A survivor with a miter job: prove the unit and its mutated copy equal from reset
+    sed -e "s#@GOLD_ROOT@#$PWD#g" -e "s#@GATE_ROOT@#$dir#g" "dv/mutants/equiv/$id.sby" > "$dir/equiv.sby"
+    if (cd "$dir" && timeout "$limit" sby -f equiv.sby > equiv.log 2>&1) && grep -q "^PASS" "$dir/equiv/status"; then
+      echo "$id EQUIVALENT $unit $file:$line"
+    else
+      echo "$id SURVIVED $unit $file:$line (equivalence not proved)"
+    fi
   else
     echo "$id SURVIVED $unit $file:$line"
   fi
 }
-export -f run_one
+export -f run_base run_one
 export out limit
+
+rm -f "$out/base-failed.txt"
+touch "$out/base-failed.txt"
+grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind operator old new test; do
+  if grep -qx "$unit" "$active"; then echo "$test"; fi
+done | sort -u | xargs -n 1 -P "$jobs" bash -c 'run_base "$@"' _
 
 grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind operator old new test; do
   if grep -qx "$unit" "$active"; then
@@ -66,7 +100,7 @@ grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line k
   else
     echo "$id PENDING $unit (its unit tests have not passed yet)" >&2
   fi
-done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
 
 # Every active mutant must be killed, or waived with a reason
 failed=0
