@@ -17,35 +17,34 @@ Failing checks and missed targets
 
    * - Item
      - Reason
-   * - Mutants M06 and M14 have no line
-     - Both were drawn in ``rtl/eng/bw_ost.v`` on commit statements that the modify
-       rework removed, so ``make mutants`` reports them as gone. By the table's rule
-       the two rows leave it and two new rows are drawn.
    * - Mutant M28 survives
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative tests fail
-     - The top-level tests ``ind_figures``, ``ind_interval``, ``ind_race``,
-       ``ind_abandon``, ``ind_phase_race``, ``ind_end_inflight`` and ``tready_ind``
-       need indicative publication, which is not built. ``export_outcomes`` and
-       ``export_flow`` also check that an indicative was published during their
-       calls, and fail on that check alone (``make test-top``).
-   * - Record flow during an export or a purge
-     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
-       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
-       the 2% target that it applies to those windows. Records of the other
-       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
-       of 5,000). The engine commits one op at a time and the op arbiter gives record
-       ops one grant in four while export or purge ops wait, so records run at about
-       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Replay request while the same instrument's replay runs
+     - ``probe_hold_command`` and ``probe_replay_close`` fail on the phase control
+       checker's ``a_replay_request_idle``. A ``CLOSE`` is written while its
+       instrument allocates, behind 20 held records, and 20 more records of the
+       instrument follow it into the hold list. After the hand-off the list replays,
+       the close runs, and the assertion fires as the closed state message is sent,
+       while the records behind the close are still being replayed. Every egress
+       message matches the model. With 10 records behind the close the run passes
+       (``make test-top``).
+   * - Book version compared in 16 bits for indicatives
+     - ``probe_version_wrap`` makes exactly 2^16 book changes inside one
+       ``IND_INTERVAL`` after a publication, the last of which changes the figures.
+       The specification counts the version to 2^32 and makes the instrument due
+       whenever it differs from the version at the start of the last finished scan,
+       but the block never scans it again, so the changed figures are not published
+       until the next change. With 2^16 - 1 changes the same run publishes
+       (``make test-top``).
 
 Features not built in this release
 ==================================
@@ -56,9 +55,6 @@ Features not built in this release
 
    * - Feature
      - State
-   * - Indicative publication
-     - Not built (DR-05, DR-15). The rule it must follow is in the interface
-       specification.
    * - White-box book monitor
      - Built for the levels, the bitmap and the side totals, and run by ``feed``,
        ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
@@ -81,9 +77,29 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Phase control source size
-     - ``rtl/ctl/bw_ctl.v`` holds about 630 lines of logic after the draw unit was
-       split from it, just past the house limit of about 600.
+   * - Indicative scans wait for sync ops
+     - Every indicative scan starts at a sync op, which takes the arbiter's lowest
+       priority and flushes the engine's caches like a notice op. A record stream that
+       keeps the arbiter busy delays indicatives; it never delays records. How long
+       such waits get at full record rate has not been measured.
+   * - Indicative start-view buffer
+     - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
+       changes at more than 16 distinct levels while it runs is abandoned, so a book
+       that changes faster than it can be scanned publishes rarely (``ind_abandon``
+       and ``ind_race`` count 96 abandons each in their bursts).
+   * - Indicative price read
+     - The price of an in-band equilibrium away from the reference is read from the
+       head order of that level through allocation's sell walker port, at a second
+       sync op, and is kept only when the instrument's book version did not move until
+       the price returned. An instrument that changes at every such read makes the job
+       retry and, after 8 reads, abandon.
+   * - Export and purge slow down under a full record feed
+     - Record ops of other instruments go first against export and purge ops, so a
+       large export or purge runs in the engine cycles the records leave.
+       ``export_wait`` (full size) measures one export op every 34 cycles and one
+       purge op every 38 while another instrument's records arrive at full rate,
+       against about 2 cycles alone, so the exported or closed instrument takes that
+       much longer to reach its next phase (``make test-top``).
 
 Verification gaps
 =================
@@ -103,6 +119,12 @@ Verification gaps
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.
+   * - Indicative unit tests
+     - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
+       by the units' designer. The scan unit's indicative test builds books without
+       through, outside or beyond-band orders, and the order store port share
+       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
+       level (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
@@ -119,6 +141,13 @@ Verification gaps
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
+   * - Commands near an end
+     - The specification leaves the outcome free for a command written less than
+       1,000 ns before its instrument's end. ``end_commands`` and
+       ``end_commands_tight`` check that each outcome the block shows is allowed, and
+       the block applied every command written 450 ns ahead before the end, so the
+       model's path for a command held from that far ahead is run only by the model
+       test (``make model``).
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
@@ -140,16 +169,18 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -3.45 ns on the same unbuffered address nets
+       report before placement shows -2.86 ns on the same unbuffered address nets
        (``doc/layout.rst``).
-   * - Full-size synthesis misses 2.5 ns
-     - On this revision ``make synth`` misses the clock by 736 ps by its layout
-       estimate. The latest path starts at the row select register of the order
-       store's static fields, and synthesis cuts one combinational loop for timing,
-       the loop between the engine's totals cache and the engine port of
-       ``bw_agg`` that ``make elab`` reports. An earlier revision, before the
-       indicative unit was wired into the engine, had no such loop and met the
-       clock with 107 ps to spare.
+   * - Full-size synthesis misses 2.5 ns by 14 ps
+     - By the synthesis layout estimate of ``make synth``, the latest path runs in
+       phase control from the execute stage's instrument register (``b_instr_reg``)
+       through the fire mask and the lowest-due pick of the end detection to
+       ``u_ends.fire_instr_reg``. Synthesis builds the pick over 128 instruments as a
+       chain. A path report of phase control synthesized alone at full size, which no
+       make target runs, shows the same path about 50 cells deep, 35 of them in the
+       chain, and met with 49 ps to spare. A pick built as a tree of groups would
+       remove most of the chain. The unit was left unchanged so that its layout figures
+       in the layout document hold for the RTL as committed.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps

@@ -187,9 +187,22 @@ a new token.
    * - ``ind_cfg_valid``, ``ind_cfg_instrument``, ``ind_cfg_interval``
      - ind
      - pulse when a ``CONFIGURE`` is applied, with the staged ``IND_INTERVAL``
+   * - ``ind_ref_valid``, ``ind_ref_instrument``, ``ind_ref_price``
+     - ind
+     - pulse when an ``OPEN`` from closed writes the reference price table, with
+       the staged ``REF_PRICE``
    * - ``instr_closed[NUM_INSTRUMENTS]``
      - prc
      - instrument is closed
+
+Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
+instrument's notice is offered to the select stage first. A record or command of an
+instrument that is uncrossing, or that already has held records, joins that
+instrument's list in the hold queue (``bw_ctl_hold``). ``bw_ctl_replay`` keeps one
+replay request per instrument, set when a done notice or a finished draw finds the
+list not empty, and replays one list at a time, lowest instrument first. It reads
+the next entry while the previous one is at the execute stage. The select stage
+alternates between a replayed record and a new token when both wait.
 
 Random end
 ----------
@@ -220,10 +233,14 @@ Engine ops
 ==========
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
-with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait. It holds the
-granted op in a register, which the order store takes one cycle after the grant at
-the earliest, and grants again in the cycle that the register empties.
+with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
+that waits. Against ``FILL`` and the result ops it grants uncross ops first, but gives
+record ops at least one grant in every four in which both wait. Against ``EXPORT``,
+``PURGE``, ``FENCE`` and ``DONE`` it grants record ops first, but gives the uncross op
+at least one grant in every eight in which both wait (the reason is under Port
+budget). It holds the granted op in a register, which the order store takes one cycle
+after the grant at the earliest, and grants again in the cycle that the register
+empties.
 
 .. list-table::
    :header-rows: 1
@@ -350,8 +367,9 @@ order's code 0 message. Without it, it sends code 1 when the order is an iceberg
 and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
 phase epoch at commit and sends its message only when they are equal. An
 ``INDICATIVE`` with ``BW_IND_SYNC`` in its flags sends nothing: it writes back the
-cached entries and waits for the queued writes as a notice op does, and its commit
-pulses ``ind_sync``, so the tables then hold every op committed before it.
+cached entries and waits for the queued writes as a notice op does, and the cycle
+after its commit pulses ``ind_sync``, so the tables then hold every op committed
+before it.
 
 Book version and phase epoch
 ----------------------------
@@ -376,7 +394,7 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
        committed up to and including that cycle
    * - ``ind_sync``
      - out
-     - a sync op commits in this cycle
+     - a sync op committed in the cycle before
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -401,8 +419,9 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
-as it stood before the first op whose change the write carries. A version read in the
-cycle of ``ind_sync`` matches the tables.
+as it stood before the first op whose change the write carries. No op that changes
+the book commits in the cycle after a sync op, so a version read in the cycle of
+``ind_sync``, or in the cycle after it, matches the tables.
 
 Uncross sequence
 ----------------
@@ -465,7 +484,7 @@ Beyond-band test
 The scan reads both sides' ``bw_agg`` entries once, two cycles into the job, and
 ``bw_unx_beyond`` turns them into the totals D and S, the market-and-through total of
 each side and whether the market, through and outside queues hold orders. Its four
-register stages (low halves, high halves, compares by halves, tests) finish about
+register stages (low halves, high halves, compares by halves, tests) finish at least
 ten cycles before the last candidate leaves the sum pipeline, so the test adds no
 cycle to the decision. A checker assertion holds the decision stage to a finished
 test. At the decision, the winner's volume and the sign of its own surplus
@@ -500,8 +519,8 @@ so every fill has committed and its level and bitmap writes have drained before 
 first read. Within the export a walker reads an order before the op that frees it,
 searches the bitmap only beyond the levels it has already found, and reads each
 level's head before any op of that level, so no read meets a write of its own job.
-Export ops enter the engine through the uncross input of the op arbiter, which
-gives record ops of other instruments at least one grant in four.
+Export ops enter the engine through the uncross input of the op arbiter, where record
+ops of other instruments go first and the export keeps at least one grant in eight.
 
 With every port ready the walkers issue about one export op per cycle from queues
 and deep levels and one every 1.97 cycles with every order alone on its level (the
@@ -736,10 +755,11 @@ the version at the start of its last finished scan, its last publication time an
 interval. Four stages later it writes both bits, unless a scan finish, a publication
 or a configure of that instrument came in between, which then decides. A publication
 clears ``time_ok`` and a configure clears it until the sweep has compared the new
-interval. The sweep pauses while a job is offered and until its scan starts, since
-the port then reads the job's instrument. An uncross or state
-notice of an instrument on the commit bus sets ``fresh`` and forgets the last figures,
-because the phase epoch moves with exactly those ops.
+interval. The sweep pauses from a job's acceptance until its scan starts, since the
+port then reads the job's instrument. A state notice of call or extension for an
+instrument that was outside those phases sets ``fresh`` and forgets the last figures.
+A state notice that repeats the phase, as a random end's draw does, enters nothing,
+and an uncross notice or a state notice of any other phase leaves the phase.
 
 .. list-table::
    :header-rows: 1
@@ -768,14 +788,15 @@ Indicative sequence
 
 1. ``bw_ind`` offers the chosen instrument on ``job_valid``. ``bw_unx`` takes it
    (``job_ready``) only when idle, with no uncross job waiting and no flush running.
-2. ``bw_unx`` waits for a cycle with ``ver_settled`` set. In that cycle the level,
-   bitmap and totals tables hold exactly the book at the version ``ver_version``
-   reports, because in the cycle before every committed op had been written back
-   and none committed.
-3. In that cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
+2. ``bw_ind`` sends a sync op through the arbiter's lowest-priority input and holds
+   the version port on the job's instrument. The engine runs the op as a notice op
+   (it writes back its caches and drains its write queues), sends no message, and
+   pulses ``ind_sync`` in the cycle after its commit. No table write is accepted in
+   the commit cycle, so in the pulse cycle the level, bitmap and totals tables hold
+   exactly the book at the version ``ver_version`` then reports.
+3. In the pulse cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
    summary and clears its start-view buffer, and ``bw_ind`` takes the version and
-   epoch of the job's instrument. Records keep flowing while the job waits; an
-   engine that never settles only delays the indicative.
+   epoch. Records keep flowing while the job waits for its sync point.
 4. The indicative stream reads each non-empty row and then each band index with a bit
    set, at low priority, and feeds the shared demand and supply pipeline and choice.
    Every level change of the instrument at a band index above the last one read saves
@@ -783,25 +804,40 @@ Indicative sequence
    every bitmap write to a row not yet read saves the bit's old value. Rows and levels
    are taken from the buffer where it holds them. A band index that ends up with no
    level on either side is not a candidate, except 1,024.
-5. For an equilibrium at another index than 1,024, ``bw_unx`` reads that level again
-   and asks the order store's sell walker port (through ``bw_ind_port``, which gives
-   allocation the port first) for the price of a live order there. A change of that
-   level from the re-read until 15 cycles after the price returns abandons the job,
-   so the price never comes from a freed and reused handle.
+5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
+   asks (``sync_req``) for a second sync op, reads that level again at scan priority
+   in its pulse cycle, and asks the order store's sell walker port (through
+   ``bw_ind_port``, which gives allocation the port first) for the price of its head
+   order, while ``bw_ind`` holds the version port on the instrument (``ver_keep``).
+   The price is kept only when the instrument's version is the same when the price
+   returns as at the re-read: no order of the instrument was freed, so the head's
+   handle could not have been reused. Otherwise the read is repeated at a new sync
+   point, up to 8 times, and then the job is abandoned.
 6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
    start version, puts in the reference price where the flags say so, compares with
    the last figures and, when they differ or are not known, sends the ``INDICATIVE``
    op. On ``ind_published`` it stores the figures and ``time_of_day`` and closes the
-   interval, and on ``ind_dropped`` it keeps nothing.
+   interval. On ``ind_dropped`` it keeps nothing and marks the instrument for a new
+   scan, which finds it due again if it is still in call or extension (a random end's
+   draw moves the epoch without leaving the phase).
 
 A job is abandoned when an uncross job arrives or its notice is on the bus, when an
 uncross or state notice of its instrument arrives, when the start-view buffer (16
-level and 16 bit entries) overflows, or when the price read is disturbed. The
+level and 16 bit entries) overflows, when the re-read finds the level gone, or when
+the price read is disturbed 8 times. The
 decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
 choice and a stale done pulse cannot end an uncross scan. An uncross can still start
 in the cycle after the abandon, because the accumulators are cleared at its start
 after the last stale token has passed them, so preemption adds no cycle to the
 trigger budget.
+
+The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
+result's first beat 497 cycles after an end that meets a running indicative scan of
+the same instrument with L = 450 (budget 514), and 697 cycles with L = 650 and four
+other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
+0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
+the layout size (11,502 published) and at full size (12,417 published), the same as
+without them.
 
 Budgets
 =======
@@ -904,15 +940,28 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - as a fill
      - 1 read per scan
 
-The ``bw_eng`` unit test measures, with the store 75% full, adds at 4.9, cancels at
-4.5 and modifies (half kept, half moved) at 4.9 to 5.1 cycles per op, and a third each
-of adds, cancels and modifies at 5.2 to 5.3 cycles per record op over its two seeds
-(``make test-unit-bw_eng``).
+The ``bw_eng`` unit test measures, with the store 75% full and averaged over four
+rounds, adds at 4.9, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
+to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.2 to 5.3
+cycles per record op, on its two seeds (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
 cycles uses those ports fully. The top-level test ``alloc_rate`` measures this case
 at one report every 2.000 cycles (``make test-top``).
+
+Records and a large export or purge share the engine. A full-rate feed delivers a
+record every 8 cycles and a record op may take 6, so the records need up to 6 of every
+8 engine cycles. An ``EXPORT`` or ``PURGE`` op takes about 2 cycles alone, so a share
+of one grant in two would leave the records no margin, and one in three or four holds
+them back. Records therefore go first against these ops, and the uncross op keeps one
+grant in eight, which bounds its wait while records back up. The export or purge
+then runs in the cycles the records leave. In ``export_wait`` (full size, ``make
+test-top``), whose flowing records add an order and cancel it at once, that is one
+export op every 34 cycles (24,000 orders and 3,429 first messages of icebergs in
+924,337 cycles) and one purge op every 38 (24,000 in 901,928 cycles). Fills keep the
+uncross-first order, because a fill every 2 cycles already uses the level table and
+bitmap ports fully.
 
 Allocation bound
 ----------------

@@ -100,13 +100,16 @@ Commands are written only after ingress has been idle for 40 cycles, and no reco
 is sent until the ``CMD`` write completes, so every record is on a known side of
 every command. ``command_backlog`` checks the rule with records still queued behind
 a stalled egress when the command is written. A command is also
-held back while its instrument's end is less than 2,000 cycles away, because the
-specification does not order a command against an end that fires while the
-command is on its way. The testbench
+held back while its instrument's end is less than 2,000 cycles away. That keeps it
+well clear of the end, where the interface specification (Commands that meet an end)
+applies it before the end fires, so its result has one expected value. The testbench
 waits for ``STATUS`` bit 1 to clear before it writes another command and then
 compares ``CMD_STATUS`` with the model's result. A directed case can mark a command
 ``near`` to write it at a chosen time against its instrument's end, without that hold
-and without waiting for its result; ``end_commands`` does so.
+and without waiting for its result. ``end_commands`` lands commands well before, close
+to and after their ends and accepts either outcome the specification allows close to
+an end, and the ``bw_ctl`` unit tests ``commands_meet_end`` and ``commands_meet_draw``
+do the same at the phase check, around a scheduled and a drawn end.
 
 How messages are checked
 ========================
@@ -265,16 +268,18 @@ checks that the count of acknowledgements and rejects equals the count of frames
 Every 20,000 records and at the end it compares all registers, the 22 reject
 counters included. The test fails when a record kind missed any fault in a run of
 20,000 records or more, or when the mutated share leaves 27% to 33%. A run of
-100,000 records took 4.3 minutes at the layout size (1.5 million cycles) and 5.3
-minutes at full size (2.0 million cycles) on a shared eight-core machine
-(``make test-top``, before the residual export was built). ``BW_RECORDS`` sets a
-shorter run by hand.
+100,000 records took 2.6 to 3.4 minutes at the layout size (1.3 and 1.4 million
+cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycles) on a
+shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
+hand.
 
 Book monitor
 ------------
 
-A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance reports its
-instance path once and every write through a DPI-C call. The monitor maps instance
+A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance
+(``dv/top/tb_ram_tap.sv``) reports its instance path once and every write through a
+DPI-C call, so no signal needs to be public, and the same files build with the
+simulator's front end and with Verilator for the coverage run. The monitor maps instance
 paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
 is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
 are missing. It decodes entries by the layouts of the shared definitions: a level way
@@ -413,14 +418,15 @@ Requirement corner cases and features
      - ``stash_pressure``
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
        that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
-       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full and the
-       book unchanged, three stash entries freed and taken again, ``TABLE_FULL`` and
+       exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
+       write to any book RAM and the book unchanged, three stash entries freed and
+       taken again, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
      - ``level_stash``
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
-       ``LEVEL_TABLE_FULL`` with the levels unchanged; one stash level trades away
+       ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
        in an auction and its entry is reused
    * - Tiered ticks
      - ``tiers``
@@ -514,7 +520,8 @@ Requirement corner cases and features
    * - Extension, a cancel during it and a trade in the widened collar (DR-19)
      - ``extension_trade``
      - Candidate index in the notice, the cancel accepted in extension, the trade at
-       1,031 and the export after it
+       1,031 and the export after it, and a reopen that keeps the widened collar
+       (1,033 trades)
    * - Cancel, add and modify in the cycle the random end fires, and one cycle either
        side
      - ``random_end_cancel``, ``random_end_add``, ``random_end_modify``
@@ -527,6 +534,12 @@ Requirement corner cases and features
        ahead (either outcome), a close and an open after the end (export then closed
        without a purge, reopen), an open and a close after an extension notice (bad
        state, purge)
+   * - ``CLOSE`` and ``OPEN`` whose write completes in the last cycles before the end
+     - ``end_commands_tight``
+     - Five closes and five opens written 45 to 80 ns ahead of the 40-cycle quiet
+       period, so that some land before the end and some after it; the test prints
+       how many were near the end and how many of those the block applied after it,
+       and every outcome is checked against the one the model followed
    * - Random traffic over modify, icebergs, breaches and random ends
      - ``mechanisms``
      - 20,000 records over eight instruments, four in ten of them modifies of live
@@ -551,6 +564,60 @@ Requirement corner cases and features
        100 cancels of the exporting instrument held and rejected with
        ``INSTR_STATE`` after the hand-off, an exported ID accepted again after the
        reopen
+   * - Reset in the middle of an export, an indicative scan, a modify burst and the
+       random-end draws, each followed by a record and an APB read in the first
+       cycle after reset
+     - ``probe_reset_export``, ``probe_reset_ind``, ``probe_reset_modify``,
+       ``probe_reset_draw``
+     - ``ID``, ``ORDERS_LIVE``, ``IND_PUBLISHED``, ``IND_ABANDONED`` and ``HOLD_USE``
+       read in the first cycles, the record handled once initialization ends, every
+       register after it, then a short auction (or two draws that match the model)
+       to show the block works again
+   * - Modify storm on one level across its instrument's end, held and replayed
+       after a trade or into an extension
+     - ``probe_modify_held``
+     - Modifies that keep, lose and move their place, sent from 400 ns before the
+       end to 3,000 ns after it, with another instrument's adds among them; every
+       message and register against the model
+   * - Modify storms while indicative scans run, and indicatives at a level whose
+       only order keeps moving
+     - ``probe_modify_ind``, ``probe_ind_head``
+     - Every indicative against the book state its version names, the last
+       figures after a quiet period, the book monitor; ``probe_ind_head`` requires
+       more than 50 indicatives priced away from the reference
+   * - Modifies with all ``NUM_LEVELS`` levels live
+     - ``probe_modify_full``
+     - Moves to new levels, to the through and outside queues and back, market
+       modifies with negative and off-tick prices, side, type and instrument
+       changes, with freed entries refilled at once; at least 50
+       ``LEVEL_TABLE_FULL`` rejects, and the purge order of every queue at the close
+   * - Icebergs as the marginal order of both sides in one auction
+     - ``probe_iceberg_margin``
+     - 48 auctions on eight instruments, with egress stalls; counts the auctions
+       that fill both icebergs and those that leave one partly filled, and the
+       export of each partly filled iceberg
+   * - Closes and reopens of other instruments during two exports
+     - ``probe_close_export``
+     - 18 close and reopen pairs written while 1,024 orders are exported under
+       egress backpressure, then each exporter closed and reopened
+   * - Egress stalled for long stretches during an allocation and an export
+     - ``probe_stall_export``
+     - Egress ready in bursts of up to 30 cycles between gaps of up to 1,500, with
+       another instrument's records arriving; the book monitor after the hand-off
+   * - Closes and records written around scheduled ends that draw a later end
+     - ``probe_draw_commands``
+     - Five rounds of eight instruments, closes written from 80 ns before to 40 ns
+       after the scheduled end, every draw matched and every instrument closed
+   * - A close held behind a full hold queue, and records behind it
+     - ``probe_hold_command``, ``probe_replay_close``
+     - A close written while its instrument allocates, a second command for it
+       refused, another instrument's close going ahead, records that overflow the
+       queue; the reduced case holds 20 records before the close and 20 after
+   * - 2^16 book changes inside one indicative interval
+     - ``probe_version_wrap``
+     - After a publication, changes that leave the figures alone and a last one
+       that moves them, 2^16 in all; one indicative with the new figures after the
+       interval, and none before
 
 Targets
 =======

@@ -14,6 +14,7 @@ module bw_unx_ind_checker (
     input logic                   flush_active,
     input logic                   view_live,
     input logic                   view_overflow,
+    input logic                   ind_sync,
     input logic                   ind_job_valid,
     input logic                   ind_job_ready,
     input logic                   ind_res_valid,
@@ -51,9 +52,11 @@ module bw_unx_ind_checker (
   assert property (@(posedge clk) disable iff (!rst_n) lvl_scan_req_valid && lvl_scan_req_low |-> ind_state)
   else $error("low-priority level read outside an indicative job");
 
+  // Only the price's level read goes at scan priority, and only at a sync point
   a_high_level :
-  assert property (@(posedge clk) disable iff (!rst_n) lvl_scan_req_valid && ind_state |-> lvl_scan_req_low)
-  else $error("indicative level read at scan priority");
+  assert property (@(posedge clk) disable iff (!rst_n) lvl_scan_req_valid && ind_state && !lvl_scan_req_low |->
+      ind_sync)
+  else $error("indicative level read at scan priority off a sync point");
 
   a_low_row :
   assert property (@(posedge clk) disable iff (!rst_n) bmp_scan_req_valid && ind_state |-> bmp_scan_req_low)
@@ -105,6 +108,7 @@ bind bw_unx bw_unx_ind_checker u_bw_unx_ind_checker (
     .flush_active      (flush_active),
     .view_live         (view_live),
     .view_overflow     (view_overflow),
+    .ind_sync          (ind_sync),
     .ind_job_valid     (ind_job_valid),
     .ind_job_ready     (ind_job_ready),
     .ind_res_valid     (ind_res_valid),
