@@ -10,10 +10,7 @@
 
 #include "Vbw_ind.h"
 #include "ind_ref.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -71,6 +68,7 @@ class Bench {
   Bench(VerilatedContext* context, uint64_t seed)
       : context_(context), rng_(seed), ref_(kInstruments), version_(kInstruments, 0), epoch_(kInstruments, 0) {
     dut_ = std::make_unique<Vbw_ind>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_ind>>(dut_.get(), context_);
   }
   ~Bench() { dut_->final(); }
 
@@ -79,17 +77,12 @@ class Bench {
     const int before = errors_;
     std::printf("case %s\n", name.c_str());
     body();
-    if (errors_ == before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu: %d jobs, %d published, %d abandoned, %d dropped\n", name.c_str(),
-                  (unsigned long long)cycle_, jobs_, published_, abandoned_, dropped_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    const bool pass = errors_ == before && !context_->gotError();
+    std::printf("  cycle %llu: %d jobs, %d published, %d abandoned, %d dropped\n", (unsigned long long)cycle_,
+                jobs_, published_, abandoned_, dropped_);
+    tally_.Record(name, pass);
   }
-  int passed() const { return passed_; }
-  int failed() const { return failed_; }
+  int Done() { return tally_.Finish(context_); }
 
   // Settings of a case
   int change_percent = 20;
@@ -207,10 +200,7 @@ class Bench {
   }
 
   void Step() {
-    dut_->clk = 0;
-    dut_->eval();
-    dut_->clk = 1;
-    dut_->eval();
+    clock_->Cycle();
     ++cycle_;
     time_ += time_step;
   }
@@ -421,6 +411,8 @@ class Bench {
  private:
   VerilatedContext* context_;
   std::unique_ptr<Vbw_ind> dut_;
+  std::unique_ptr<bw_tb::Clock<Vbw_ind>> clock_;
+  bw_tb::Tally tally_;
   std::mt19937_64 rng_;
   IndReference ref_;
   std::vector<uint64_t> version_;
@@ -446,8 +438,6 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t time_ = 1000;
   int errors_ = 0;
-  int passed_ = 0;
-  int failed_ = 0;
   int jobs_ = 0;
   int published_ = 0;
   int abandoned_ = 0;
@@ -462,10 +452,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("bw_ind testbench, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_ind testbench", seed);
 
   Bench bench(context.get(), seed);
   bench.RunCase("rotation over every instrument", [&] {
@@ -575,9 +563,5 @@ int main(int argc, char** argv) {
     bench.Quiesce();
     bench.CheckCounters();
   });
-  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return (bench.failed() > 0 || context->gotError()) ? 1 : 0;
+  return bench.Done();
 }

@@ -11,10 +11,7 @@
 #include <vector>
 
 #include "Vbw_unx.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -175,6 +172,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, uint64_t seed) : context_(context), rng_(seed) {
     dut_ = std::make_unique<Vbw_unx>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_unx>>(dut_.get(), context_);
   }
   ~Bench() { dut_->final(); }
 
@@ -183,17 +181,12 @@ class Bench {
     const int before = errors_;
     std::printf("case %s\n", name.c_str());
     body();
-    if (errors_ == before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu: %d scans, %d matched, %d abandoned, %d uncrosses\n", name.c_str(),
-                  (unsigned long long)cycle_, scans_, matched_, abandoned_, uncrosses_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    const bool pass = errors_ == before && !context_->gotError();
+    std::printf("  cycle %llu: %d scans, %d matched, %d abandoned, %d uncrosses\n", (unsigned long long)cycle_,
+                scans_, matched_, abandoned_, uncrosses_);
+    tally_.Record(name, pass);
   }
-  int passed() const { return passed_; }
-  int failed() const { return failed_; }
+  int Done() { return tally_.Finish(context_); }
 
   int busy_percent = 30;
   int change_percent = 0;
@@ -306,10 +299,7 @@ class Bench {
   }
 
   void Step() {
-    dut_->clk = 0;
-    dut_->eval();
-    dut_->clk = 1;
-    dut_->eval();
+    clock_->Cycle();
     ++cycle_;
   }
 
@@ -589,6 +579,8 @@ class Bench {
 
   VerilatedContext* context_;
   std::unique_ptr<Vbw_unx> dut_;
+  std::unique_ptr<bw_tb::Clock<Vbw_unx>> clock_;
+  bw_tb::Tally tally_;
   std::mt19937_64 rng_;
   Book books_[kInstruments];
   std::deque<Response> responses_;
@@ -603,8 +595,6 @@ class Bench {
   uint32_t sum_sell_ = 0;
   uint64_t cycle_ = 0;
   int errors_ = 0;
-  int passed_ = 0;
-  int failed_ = 0;
   int scans_ = 0;
   int matched_ = 0;
   int abandoned_ = 0;
@@ -617,10 +607,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("indicative scan testbench, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("indicative scan testbench", seed);
 
   Bench bench(context.get(), seed);
   bench.RunCase("quiet books give the auction's figures", [&] {
@@ -695,9 +683,5 @@ int main(int argc, char** argv) {
     bench.Finish();
     bench.ExpectMatches(10);
   });
-  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return (bench.failed() > 0 || context->gotError()) ? 1 : 0;
+  return bench.Done();
 }
