@@ -618,6 +618,11 @@ Requirement corner cases and features
      - After a publication, changes that leave the figures alone and a last one
        that moves them, 2^16 in all; one indicative with the new figures after the
        interval, and none before
+   * - 256 closes and reopens inside one indicative interval
+     - ``probe_epoch_wrap``
+     - The empty book published after the first open, then 256 close and reopen
+       pairs inside the interval; the figures are forgotten at each entry to the
+       call, so one indicative follows the interval
 
 Targets
 =======

@@ -1114,6 +1114,48 @@ void test_probe_replay_close(Harness& h) {
   h.check_registers();
 }
 
+// ---------------------------------------------------------------------------
+// 256 closes and reopens inside one indicative interval: the instrument has not been
+// scanned since it entered the call, so it publishes once the interval has passed
+
+void test_probe_epoch_wrap(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const int pairs = env_or("BW_PROBE_PAIRS", 256);
+  const uint64_t interval = (uint64_t(pairs) * 600 + 40000) * h.tod_step();
+  size_t mark = h.seen().size();
+  open_instrument(h, 0, setup_for(0, kFarEnd), uint32_t(interval), 0, 1);
+  uint64_t start = h.now();
+  while (count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 0 && h.now() < start + 20000 * h.tod_step()) h.tick();
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "one indicative after the open");
+  uint64_t published_at = h.now();
+
+  // Close and reopen, each time entering the call again with the same empty book
+  for (int n = 0; n < pairs && !h.aborted(); ++n) {
+    h.command(0, bw::CMD_CLOSE);
+    h.command(0, bw::CMD_OPEN);
+  }
+  h.drain();
+  char text[160];
+  std::snprintf(text, sizeof text, "%d closes and reopens done %llu ns after the indicative (interval %llu ns)", pairs,
+                (unsigned long long)(h.now() - published_at), (unsigned long long)interval);
+  h.note(text);
+  h.check(h.now() + 5000 < published_at + interval, "the reopens ended inside the interval");
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "no indicative inside the interval");
+
+  // The figures were forgotten at the last entry to the call, so they are published again
+  while (h.now() < published_at + interval + 20000 * h.tod_step() && !h.aborted()) h.tick();
+  h.drain();
+  uint64_t after = count_seen(h, mark, bw::MSG_INDICATIVE, 0);
+  h.note(std::to_string(after - 1) + " indicatives after the interval");
+  std::string why;
+  h.check(h.model().ind().settled(0, &why), why);
+  h.check(after == 2, "one indicative after the interval");
+  h.read_check(bw::REG_IND_PUBLISHED, "IND_PUBLISHED");
+  close_open_ones(h);
+  h.drain();
+}
+
 }  // namespace
 
 void add_probe_tests(std::map<std::string, TestFn>& registry) {
@@ -1132,6 +1174,7 @@ void add_probe_tests(std::map<std::string, TestFn>& registry) {
   registry["probe_version_wrap"] = test_probe_version_wrap;
   registry["probe_hold_command"] = test_probe_hold_command;
   registry["probe_replay_close"] = test_probe_replay_close;
+  registry["probe_epoch_wrap"] = test_probe_epoch_wrap;
 }
 
 }  // namespace tb
