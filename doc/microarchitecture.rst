@@ -233,10 +233,14 @@ Engine ops
 ==========
 
 ``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
-with valid and ready into ``bw_eng``. The arbiter grants uncross ops first, but gives
-record ops at least one grant in every four cycles in which both wait. It holds the
-granted op in a register, which the order store takes one cycle after the grant at
-the earliest, and grants again in the cycle that the register empties.
+with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
+that waits. Against ``FILL`` and the result ops it grants uncross ops first, but gives
+record ops at least one grant in every four in which both wait. Against ``EXPORT``,
+``PURGE``, ``FENCE`` and ``DONE`` it grants record ops first, but gives the uncross op
+at least one grant in every eight in which both wait (the reason is under Port
+budget). It holds the granted op in a register, which the order store takes one cycle
+after the grant at the earliest, and grants again in the cycle that the register
+empties.
 
 .. list-table::
    :header-rows: 1
@@ -363,8 +367,9 @@ order's code 0 message. Without it, it sends code 1 when the order is an iceberg
 and frees the order. An ``INDICATIVE`` compares its ``EPOCH`` with the instrument's
 phase epoch at commit and sends its message only when they are equal. An
 ``INDICATIVE`` with ``BW_IND_SYNC`` in its flags sends nothing: it writes back the
-cached entries and waits for the queued writes as a notice op does, and its commit
-pulses ``ind_sync``, so the tables then hold every op committed before it.
+cached entries and waits for the queued writes as a notice op does, and the cycle
+after its commit pulses ``ind_sync``, so the tables then hold every op committed
+before it.
 
 Book version and phase epoch
 ----------------------------
@@ -389,7 +394,7 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
        committed up to and including that cycle
    * - ``ind_sync``
      - out
-     - a sync op commits in this cycle
+     - a sync op committed in the cycle before
    * - ``ind_published``, ``ind_published_instrument``
      - out
      - an indicative message is handed to ``bw_egr`` in this cycle
@@ -414,8 +419,9 @@ accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and e
 Commit is the cycle in which the sequencer writes the op's changes. Level and totals
 entries held in the engine's cache reach the tables when they are written back, so a
 level change notice carries the table's content before that write, which is the level
-as it stood before the first op whose change the write carries. A version read in the
-cycle of ``ind_sync`` matches the tables.
+as it stood before the first op whose change the write carries. No op that changes
+the book commits in the cycle after a sync op, so a version read in the cycle of
+``ind_sync``, or in the cycle after it, matches the tables.
 
 Uncross sequence
 ----------------
@@ -513,8 +519,8 @@ so every fill has committed and its level and bitmap writes have drained before 
 first read. Within the export a walker reads an order before the op that frees it,
 searches the bitmap only beyond the levels it has already found, and reads each
 level's head before any op of that level, so no read meets a write of its own job.
-Export ops enter the engine through the uncross input of the op arbiter, which
-gives record ops of other instruments at least one grant in four.
+Export ops enter the engine through the uncross input of the op arbiter, where record
+ops of other instruments go first and the export keeps at least one grant in eight.
 
 With every port ready the walkers issue about one export op per cycle from queues
 and deep levels and one every 1.97 cycles with every order alone on its level (the
@@ -782,14 +788,15 @@ Indicative sequence
 
 1. ``bw_ind`` offers the chosen instrument on ``job_valid``. ``bw_unx`` takes it
    (``job_ready``) only when idle, with no uncross job waiting and no flush running.
-2. ``bw_unx`` waits for a cycle with ``ver_settled`` set. In that cycle the level,
-   bitmap and totals tables hold exactly the book at the version ``ver_version``
-   reports, because in the cycle before every committed op had been written back
-   and none committed.
-3. In that cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
+2. ``bw_ind`` sends a sync op through the arbiter's lowest-priority input and holds
+   the version port on the job's instrument. The engine runs the op as a notice op
+   (it writes back its caches and drains its write queues), sends no message, and
+   pulses ``ind_sync`` in the cycle after its commit. No table write is accepted in
+   the commit cycle, so in the pulse cycle the level, bitmap and totals tables hold
+   exactly the book at the version ``ver_version`` then reports.
+3. In the pulse cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
    summary and clears its start-view buffer, and ``bw_ind`` takes the version and
-   epoch of the job's instrument. Records keep flowing while the job waits; an
-   engine that never settles only delays the indicative.
+   epoch. Records keep flowing while the job waits for its sync point.
 4. The indicative stream reads each non-empty row and then each band index with a bit
    set, at low priority, and feeds the shared demand and supply pipeline and choice.
    Every level change of the instrument at a band index above the last one read saves
@@ -798,12 +805,14 @@ Indicative sequence
    are taken from the buffer where it holds them. A band index that ends up with no
    level on either side is not a candidate, except 1,024.
 5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
-   reads that level again in a settled cycle and asks the order store's sell walker
-   port (through ``bw_ind_port``, which gives allocation the port first) for the price
-   of its head order. The price is kept only when ``ver_settled`` stayed high from the
-   re-read until the price returned, so the order was live and its handle could not
-   have been freed and reused. Otherwise the read is repeated, up to 8 times, and
-   then the job is abandoned.
+   asks (``sync_req``) for a second sync op, reads that level again at scan priority
+   in its pulse cycle, and asks the order store's sell walker port (through
+   ``bw_ind_port``, which gives allocation the port first) for the price of its head
+   order, while ``bw_ind`` holds the version port on the instrument (``ver_keep``).
+   The price is kept only when the instrument's version is the same when the price
+   returns as at the re-read: no order of the instrument was freed, so the head's
+   handle could not have been reused. Otherwise the read is repeated at a new sync
+   point, up to 8 times, and then the job is abandoned.
 6. ``bw_unx`` hands ``bw_ind`` the figures, or an abandon. ``bw_ind`` stores the
    start version, puts in the reference price where the flags say so, compares with
    the last figures and, when they differ or are not known, sends the ``INDICATIVE``
@@ -821,6 +830,14 @@ choice and a stale done pulse cannot end an uncross scan. An uncross can still s
 in the cycle after the abandon, because the accumulators are cleared at its start
 after the last stale token has passed them, so preemption adds no cycle to the
 trigger budget.
+
+The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
+result's first beat 497 cycles after an end that meets a running indicative scan of
+the same instrument with L = 450 (budget 514), and 697 cycles with L = 650 and four
+other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
+0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
+the layout size (11,502 published) and at full size (12,417 published), the same as
+without them.
 
 Budgets
 =======
@@ -854,7 +871,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 25
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 48 to 49 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still. The
 ``bw_unx`` unit test (``make test-unit-bw_unx``) holds each decision to L + 30
 cycles after the uncross notice, with beyond-band books among its cases.
@@ -932,6 +949,19 @@ With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
 cycles uses those ports fully. The top-level test ``alloc_rate`` measures this case
 at one report every 2.000 cycles (``make test-top``).
+
+Records and a large export or purge share the engine. A full-rate feed delivers a
+record every 8 cycles and a record op may take 6, so the records need up to 6 of every
+8 engine cycles. An ``EXPORT`` or ``PURGE`` op takes about 2 cycles alone, so a share
+of one grant in two would leave the records no margin, and one in three or four holds
+them back. Records therefore go first against these ops, and the uncross op keeps one
+grant in eight, which bounds its wait while records back up. The export or purge
+then runs in the cycles the records leave. In ``export_wait`` (full size, ``make
+test-top``), whose flowing records add an order and cancel it at once, that is one
+export op every 34 cycles (24,000 orders and 3,429 first messages of icebergs in
+924,337 cycles) and one purge op every 38 (24,000 in 901,928 cycles). Fills keep the
+uncross-first order, because a fill every 2 cycles already uses the level table and
+bitmap ports fully.
 
 Allocation bound
 ----------------
