@@ -1049,10 +1049,6 @@ void test_probe_hold_command(Harness& h) {
     h.set_egress(EGRESS_RANDOM, 0.7);
     h.drain();
     h.set_egress(EGRESS_READY);
-    if (extend) {
-      // The close applies in the extension and purges the book
-      h.drain();
-    }
     uint64_t hold_full = 0;
     for (size_t k = mark; k < h.seen().size(); ++k) {
       const bw::Msg& m = h.seen()[k].msg;
