@@ -623,6 +623,11 @@ Requirement corner cases and features
      - The empty book published after the first open, then 256 close and reopen
        pairs inside the interval; the figures are forgotten at each entry to the
        call, so one indicative follows the interval
+   * - Reset while a hold list holding a close is replayed
+     - ``probe_reset_replay``
+     - Three records, a close and eight records held during an allocation, reset
+       up to 24 cycles after the hand-off state message, then the first-cycle
+       accesses and a short auction
 
 Targets
 =======

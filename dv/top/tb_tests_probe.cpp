@@ -1152,6 +1152,44 @@ void test_probe_epoch_wrap(Harness& h) {
   h.drain();
 }
 
+// ---------------------------------------------------------------------------
+// Reset while a hold list with a command in it is replayed
+
+void test_probe_reset_replay(Harness& h) {
+  for (int round = 0; round < 4 && !h.aborted(); ++round) {
+    h.set_ingress(0.0, 0.0);
+    h.set_egress(EGRESS_READY);
+    const int per_side = 60;
+    uint64_t end = h.now() + (uint64_t(2 * per_side) * 12 + 30000) * h.tod_step();
+    open_instrument(h, 0, setup_for(0, end), 0, 0, 1);
+    for (int k = 0; k < per_side; ++k) {
+      send_add(h, 0, k % 8, 0, 1040 + k % 20, 1);
+      send_add(h, 0, 8 + k % 8, 1, 1040 - k % 20, 1);
+    }
+    h.drain();
+    size_t mark = h.seen().size();
+    while (h.now() < end + 20) h.tick();
+    for (int k = 0; k < 3; ++k) send_add(h, 0, 0, 0, 1024, 1);
+    h.wait_ingress_idle();
+    h.command(0, bw::CMD_CLOSE, false);
+    for (int k = 0; k < 8; ++k) send_add(h, 0, 1, 1, 1024, 1);
+    // Reset a few cycles after the hand-off state message, inside the replay
+    uint64_t waited = 0;
+    while (count_seen(h, mark, bw::MSG_STATE, 0) == 0 && waited < 100000) {
+      h.tick();
+      ++waited;
+    }
+    h.check(count_seen(h, mark, bw::MSG_STATE, 0) == 1, "the hand-off state message left before the reset");
+    h.run(h.below(24));
+    h.note("reset inside the replay, round " + std::to_string(round));
+    h.reset(1 + int(h.below(3)), false);
+    after_reset(h, 2 + round);
+    short_auction(h, 1 + round % 3);
+    close_open_ones(h);
+    h.drain();
+  }
+}
+
 }  // namespace
 
 void add_probe_tests(std::map<std::string, TestFn>& registry) {
@@ -1171,6 +1209,7 @@ void add_probe_tests(std::map<std::string, TestFn>& registry) {
   registry["probe_hold_command"] = test_probe_hold_command;
   registry["probe_replay_close"] = test_probe_replay_close;
   registry["probe_epoch_wrap"] = test_probe_epoch_wrap;
+  registry["probe_reset_replay"] = test_probe_reset_replay;
 }
 
 }  // namespace tb
