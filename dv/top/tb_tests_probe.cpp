@@ -1049,10 +1049,6 @@ void test_probe_hold_command(Harness& h) {
     h.set_egress(EGRESS_RANDOM, 0.7);
     h.drain();
     h.set_egress(EGRESS_READY);
-    if (extend) {
-      // The close applies in the extension and purges the book
-      h.drain();
-    }
     uint64_t hold_full = 0;
     for (size_t k = mark; k < h.seen().size(); ++k) {
       const bw::Msg& m = h.seen()[k].msg;
@@ -1114,6 +1110,86 @@ void test_probe_replay_close(Harness& h) {
   h.check_registers();
 }
 
+// ---------------------------------------------------------------------------
+// 256 closes and reopens inside one indicative interval: the instrument has not been
+// scanned since it entered the call, so it publishes once the interval has passed
+
+void test_probe_epoch_wrap(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const int pairs = env_or("BW_PROBE_PAIRS", 256);
+  const uint64_t interval = (uint64_t(pairs) * 600 + 40000) * h.tod_step();
+  size_t mark = h.seen().size();
+  open_instrument(h, 0, setup_for(0, kFarEnd), uint32_t(interval), 0, 1);
+  uint64_t start = h.now();
+  while (count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 0 && h.now() < start + 20000 * h.tod_step()) h.tick();
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "one indicative after the open");
+  uint64_t published_at = h.now();
+
+  // Close and reopen, each time entering the call again with the same empty book
+  for (int n = 0; n < pairs && !h.aborted(); ++n) {
+    h.command(0, bw::CMD_CLOSE);
+    h.command(0, bw::CMD_OPEN);
+  }
+  h.drain();
+  char text[160];
+  std::snprintf(text, sizeof text, "%d closes and reopens done %llu ns after the indicative (interval %llu ns)", pairs,
+                (unsigned long long)(h.now() - published_at), (unsigned long long)interval);
+  h.note(text);
+  h.check(h.now() + 5000 < published_at + interval, "the reopens ended inside the interval");
+  h.check(count_seen(h, mark, bw::MSG_INDICATIVE, 0) == 1, "no indicative inside the interval");
+
+  // The figures were forgotten at the last entry to the call, so they are published again
+  while (h.now() < published_at + interval + 20000 * h.tod_step() && !h.aborted()) h.tick();
+  h.drain();
+  uint64_t after = count_seen(h, mark, bw::MSG_INDICATIVE, 0);
+  h.note(std::to_string(after - 1) + " indicatives after the interval");
+  std::string why;
+  h.check(h.model().ind().settled(0, &why), why);
+  h.check(after == 2, "one indicative after the interval");
+  h.read_check(bw::REG_IND_PUBLISHED, "IND_PUBLISHED");
+  close_open_ones(h);
+  h.drain();
+}
+
+// ---------------------------------------------------------------------------
+// Reset while a hold list with a command in it is replayed
+
+void test_probe_reset_replay(Harness& h) {
+  for (int round = 0; round < 4 && !h.aborted(); ++round) {
+    h.set_ingress(0.0, 0.0);
+    h.set_egress(EGRESS_READY);
+    const int per_side = 60;
+    uint64_t end = h.now() + (uint64_t(2 * per_side) * 12 + 30000) * h.tod_step();
+    open_instrument(h, 0, setup_for(0, end), 0, 0, 1);
+    for (int k = 0; k < per_side; ++k) {
+      send_add(h, 0, k % 8, 0, 1040 + k % 20, 1);
+      send_add(h, 0, 8 + k % 8, 1, 1040 - k % 20, 1);
+    }
+    h.drain();
+    size_t mark = h.seen().size();
+    while (h.now() < end + 20) h.tick();
+    for (int k = 0; k < 3; ++k) send_add(h, 0, 0, 0, 1024, 1);
+    h.wait_ingress_idle();
+    h.command(0, bw::CMD_CLOSE, false);
+    for (int k = 0; k < 8; ++k) send_add(h, 0, 1, 1, 1024, 1);
+    // Reset a few cycles after the hand-off state message, inside the replay
+    uint64_t waited = 0;
+    while (count_seen(h, mark, bw::MSG_STATE, 0) == 0 && waited < 100000) {
+      h.tick();
+      ++waited;
+    }
+    h.check(count_seen(h, mark, bw::MSG_STATE, 0) == 1, "the hand-off state message left before the reset");
+    h.run(h.below(24));
+    h.note("reset inside the replay, round " + std::to_string(round));
+    h.reset(1 + int(h.below(3)), false);
+    after_reset(h, 2 + round);
+    short_auction(h, 1 + round % 3);
+    close_open_ones(h);
+    h.drain();
+  }
+}
+
 }  // namespace
 
 void add_probe_tests(std::map<std::string, TestFn>& registry) {
@@ -1132,6 +1208,8 @@ void add_probe_tests(std::map<std::string, TestFn>& registry) {
   registry["probe_version_wrap"] = test_probe_version_wrap;
   registry["probe_hold_command"] = test_probe_hold_command;
   registry["probe_replay_close"] = test_probe_replay_close;
+  registry["probe_epoch_wrap"] = test_probe_epoch_wrap;
+  registry["probe_reset_replay"] = test_probe_reset_replay;
 }
 
 }  // namespace tb
