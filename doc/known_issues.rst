@@ -27,11 +27,6 @@ Failing checks and missed targets
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative and export runs not yet taken off the failure list
-     - ``tready_ind`` (both sizes) stays listed in ``dv/known_failures.txt`` until a
-       run on the merged design shows it passing. The other indicative runs, and the
-       indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
-       (``make test-top``).
    * - Record flow during an export or a purge
      - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
        cycles of a 24,000-order export and 48.6% of a purge of the same book, against

@@ -78,6 +78,9 @@ Each figure comes from the make target named beside it, run on this revision.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,016 cycles | `make test-top` (`tready`) |
+| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,502 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
+| The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
+| Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 47 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 to L + 49 (L = 2, 450, 650) | `make test-top` (`latency`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
