@@ -171,6 +171,13 @@ Timing and layout
        the whole ``bw_eng`` routed cleanly and was proved equal, but missed WC setup
        by 201 ps (``make pnr UNITS=bw_eng``, ``doc/layout.rst``).
    * - Units past 40,000 cells
-     - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 47,000 cells.
+     - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
+       synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
+       layout (``make pnr``).
+   * - Layout rows from an earlier revision
+     - The layout results of ``bw_egr``, ``bw_ing``, ``bw_agg``, ``bw_bmp``,
+       ``bw_oid`` and ``bw_lvl`` were not run again on the current RTL, because their
+       own logic changed little and the machine was shared. The RAM wrappers that they
+       place, and the scan read ports of ``bw_lvl`` and ``bw_bmp``, have changed since.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.

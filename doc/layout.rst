@@ -143,6 +143,12 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
+The rows of ``bw_csr``, ``bw_alc``, ``bw_unx``, ``bw_ind``, ``bw_ost``, ``bw_prc``
+and ``bw_ctl`` come from the current RTL. The other rows come from an earlier
+revision and were not run again. Since that run the RAM wrappers have changed,
+``bw_lvl`` and ``bw_bmp`` let indicative scan reads wait, and ``bw_eng_arb`` has
+gained a third op input.
+
 .. list-table::
    :header-rows: 1
 
@@ -171,14 +177,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_csr``
-     - 11,441
-     - 13,204
+     - 12,259
+     - 14,161
      - 0
-     - 1,739
-     - 594
-     - 54
-     - 1064
-     - 13
+     - 1,858
+     - 564
+     - 47
+     - 1065
+     - 10
      - 0
      - 0
      - equal
@@ -219,13 +225,13 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_alc``
-     - 8,605
-     - 9,899
+     - 8,925
+     - 10,358
      - 0
-     - 1,342
-     - 426
-     - 55
-     - 871
+     - 1,410
+     - 393
+     - 54
+     - 860
      - 13
      - 0
      - 0
@@ -243,14 +249,26 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_unx``
-     - 16,115
-     - 18,270
+     - 29,262
+     - 33,326
      - 0
-     - 2,638
-     - 428
-     - 43
-     - 1099
+     - 4,587
+     - 445
+     - 35
+     - 958
      - 8
+     - 0
+     - 0
+     - equal
+   * - ``bw_ind``
+     - 22,556
+     - 24,715
+     - 0
+     - 3,575
+     - 438
+     - 48
+     - 1084
+     - 13
      - 0
      - 0
      - equal
@@ -279,14 +297,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_ost``
-     - 25,088
-     - 39,583
+     - 30,324
+     - 54,389
      - 11
-     - 42,612
-     - 197
-     - 43
-     - 749
-     - 11
+     - 44,309
+     - 85
+     - 44
+     - 703
+     - 7
      - 0
      - 0
      - equal
@@ -303,14 +321,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_ctl``
-     - 47,360
-     - 59,245
+     - 59,410
+     - 75,989
      - 10
-     - 42,157
-     - 591
-     - 37
-     - 1240
-     - 10
+     - 44,243
+     - 508
+     - 39
+     - 1123
+     - 3
      - 0
      - 0
      - equal
