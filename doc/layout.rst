@@ -143,11 +143,10 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_csr``, ``bw_alc``, ``bw_unx``, ``bw_ind``, ``bw_ost``, ``bw_prc``
-and ``bw_ctl`` come from the current RTL. The other rows come from an earlier
-revision and were not run again. Since that run the RAM wrappers have changed,
-``bw_lvl`` and ``bw_bmp`` let indicative scan reads wait, and ``bw_eng_arb`` has
-gained a third op input.
+The rows of ``bw_csr``, ``bw_eng_arb``, ``bw_alc``, ``bw_unx``, ``bw_ind``,
+``bw_ost``, ``bw_prc`` and ``bw_ctl`` come from the current RTL. The other rows
+come from an earlier revision and were not run again. Since that run the RAM
+wrappers have changed, and ``bw_lvl`` and ``bw_bmp`` let indicative scan reads wait.
 
 .. list-table::
    :header-rows: 1
@@ -201,14 +200,14 @@ gained a third op input.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 467
-     - 1,847
+     - 1,821
+     - 3,727
      - 0
-     - 164
-     - 905
+     - 430
+     - 1082
      - 74
-     - 1076
-     - 24
+     - 1167
+     - 5
      - 0
      - 0
      - equal
@@ -309,14 +308,14 @@ gained a third op input.
      - 0
      - equal
    * - ``bw_prc``
-     - 45,888
-     - 65,554
+     - 47,693
+     - 62,014
      - 4
-     - 15,136
-     - 390
-     - 37
-     - 1086
-     - 6
+     - 14,971
+     - 389
+     - 33
+     - 1138
+     - 7
      - 0
      - 0
      - equal

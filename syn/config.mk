@@ -26,7 +26,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Size the core from the cell area
 export CORE_UTILIZATION ?= 40
 ifeq ($(UNIT),bw_eng_arb)
-# Give the arbiter a die whose edges hold its 1,353 pins
+# Give the arbiter a die whose edges hold its 1,803 pins
 export CORE_UTILIZATION = 5
 endif
 export CORE_ASPECT_RATIO = 1
