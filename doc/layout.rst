@@ -119,7 +119,7 @@ Layout settings
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C), both timed for
        setup and hold
    * - Core utilization
-     - 40 %, except 5 % for ``bw_eng_arb``, whose 1,353 pins need a longer die edge
+     - 40 %, except 5 % for ``bw_eng_arb``, whose 1,803 pins need a longer die edge
    * - Placement density
      - 0.55
    * - Macro halo
