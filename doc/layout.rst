@@ -120,7 +120,7 @@ Layout settings
      - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C), both timed for
        setup and hold
    * - Core utilization
-     - 40 %, except 5 % for ``bw_eng_arb``, whose 1,353 pins need a longer die edge
+     - 40 %, except 5 % for ``bw_eng_arb``, whose 1,803 pins need a longer die edge
    * - Placement density
      - 0.55
    * - Macro halo
@@ -143,6 +143,11 @@ routed, positive setup and hold slack at both corners, and the routed netlist
 proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
+
+The rows of ``bw_csr``, ``bw_eng_arb``, ``bw_alc``, ``bw_unx``, ``bw_ind``,
+``bw_ost``, ``bw_prc`` and ``bw_ctl`` come from the current RTL. The other rows
+come from an earlier revision and were not run again. Since that run the RAM
+wrappers have changed, and ``bw_lvl`` and ``bw_bmp`` let indicative scan reads wait.
 
 .. list-table::
    :header-rows: 1
@@ -172,14 +177,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_csr``
-     - 11,441
-     - 13,204
+     - 12,259
+     - 14,161
      - 0
-     - 1,739
-     - 594
-     - 54
-     - 1064
-     - 13
+     - 1,858
+     - 564
+     - 47
+     - 1065
+     - 10
      - 0
      - 0
      - equal
@@ -196,14 +201,14 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 1,366
-     - 2,785
+     - 1,821
+     - 3,727
      - 0
-     - 355
-     - 1081
-     - 56
-     - 1168
-     - 6
+     - 430
+     - 1082
+     - 74
+     - 1167
+     - 5
      - 0
      - 0
      - equal
@@ -220,13 +225,13 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_alc``
-     - 8,605
-     - 9,899
+     - 8,925
+     - 10,358
      - 0
-     - 1,342
-     - 426
-     - 55
-     - 871
+     - 1,410
+     - 393
+     - 54
+     - 860
      - 13
      - 0
      - 0
@@ -244,14 +249,26 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_unx``
-     - 16,115
-     - 18,270
+     - 29,262
+     - 33,326
      - 0
-     - 2,638
-     - 428
-     - 43
-     - 1099
+     - 4,587
+     - 445
+     - 35
+     - 958
      - 8
+     - 0
+     - 0
+     - equal
+   * - ``bw_ind``
+     - 22,556
+     - 24,715
+     - 0
+     - 3,575
+     - 438
+     - 48
+     - 1084
+     - 13
      - 0
      - 0
      - equal
@@ -280,38 +297,38 @@ and leave out tap and fill cells. Slack is the worst over the unit.
      - 0
      - equal
    * - ``bw_ost``
-     - 25,088
-     - 39,583
+     - 30,324
+     - 54,389
      - 11
-     - 42,612
-     - 197
-     - 43
-     - 749
-     - 11
+     - 44,309
+     - 85
+     - 44
+     - 703
+     - 7
      - 0
      - 0
      - equal
    * - ``bw_prc``
-     - 45,888
-     - 65,554
+     - 47,693
+     - 62,014
      - 4
-     - 15,136
-     - 390
-     - 37
-     - 1086
-     - 6
+     - 14,971
+     - 389
+     - 33
+     - 1138
+     - 7
      - 0
      - 0
      - equal
    * - ``bw_ctl``
-     - 47,360
-     - 59,245
+     - 59,410
+     - 75,989
      - 10
-     - 42,157
-     - 591
-     - 37
-     - 1240
-     - 10
+     - 44,243
+     - 508
+     - 39
+     - 1123
+     - 3
      - 0
      - 0
      - equal
