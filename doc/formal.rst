@@ -13,8 +13,12 @@ assertion. That second form is compiled only for simulation.
 
 You run every proof with ``make formal``. Each ``.sby`` file is one job, and
 ``make formal`` stops at the first job that does not end in PASS, so an undecided
-or bounded-out job counts as a failure. The six jobs take about seven minutes in all
-on 8 cores.
+or bounded-out job counts as a failure. On the present revision all six jobs
+pass. They ran one after another in 58 minutes on an eight-core machine that
+other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
+``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
+15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
+revision took about seven minutes in all on an unloaded machine.
 
 Proofs
 ======
