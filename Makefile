@@ -124,11 +124,22 @@ mutants-draw:
 coverage:
 	@LAYOUT_PARAMS="$(SIZE_layout)" dv/coverage/run_coverage.sh $(BUILD)/coverage
 
-formal:
-	@ls formal/*/*.sby > /dev/null 2>&1 || { echo "formal: no proof jobs found"; exit 1; }
-	@for job in $$(ls formal/*/*.sby); do \
-		echo "=== formal $$job"; (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$job .sby) $$(basename $$job)) || exit 1; \
-	done
+# Every proof job is a target of its own, so a parallel make runs them side by side
+FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
+FORMAL_RUNS := $(addprefix formal-,$(basename $(notdir $(FORMAL_JOBS))))
+.PHONY: $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+	@[ -n "$(FORMAL_RUNS)" ] || { echo "formal: no proof jobs found"; exit 1; }
+	@echo "formal: $(words $(FORMAL_RUNS)) jobs pass"
+
+$(FORMAL_RUNS): formal-%:
+	@job=$(filter %/$*.sby,$(FORMAL_JOBS)); \
+	echo "=== formal $$job"; \
+	mkdir -p $(BUILD)/formal; \
+	(cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1 \
+		|| { tail -30 $(BUILD)/formal/$*.log; echo "formal $*: fail"; exit 1; }; \
+	echo "formal $*: pass"
 
 synth:
 	@mkdir -p $(BUILD)/synth
