@@ -11,9 +11,10 @@ The properties are immediate assertions, because the proof front end takes no
 sequences, and the same harness carries each of them a second time as a concurrent
 assertion. That second form is compiled only for simulation.
 
-You run every proof with ``make formal``. Each ``.sby`` file is one job, and
-``make formal`` stops at the first job that does not end in PASS, so an undecided
-or bounded-out job counts as a failure. On the present revision all six jobs
+You run every proof with ``make formal``. Each ``.sby`` file is one job and one
+make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
+side. ``make formal`` fails when any job does not end in PASS, so an undecided or
+bounded-out job counts as a failure. On the present revision all six jobs
 pass. They ran one after another in 58 minutes on an eight-core machine that
 other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
 ``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
