@@ -37,14 +37,6 @@ Failing checks and missed targets
        while the records behind the close are still being replayed. Every egress
        message matches the model. With 10 records behind the close the run passes
        (``make test-top``).
-   * - Book version compared in 16 bits for indicatives
-     - ``probe_version_wrap`` makes exactly 2^16 book changes inside one
-       ``IND_INTERVAL`` after a publication, the last of which changes the figures.
-       The specification counts the version to 2^32 and makes the instrument due
-       whenever it differs from the version at the start of the last finished scan,
-       but the block never scans it again, so the changed figures are not published
-       until the next change. With 2^16 - 1 changes the same run publishes
-       (``make test-top``).
 
 Features not built in this release
 ==================================

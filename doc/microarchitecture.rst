@@ -374,7 +374,7 @@ before it.
 Book version and phase epoch
 ----------------------------
 
-``bw_ost`` counts, per instrument, a 16-bit book version (+1 at the commit of every
+``bw_ost`` counts, per instrument, a 32-bit book version (+1 at the commit of every
 accepted ``ADD``, ``CANCEL`` and ``MODIFY``, every ``FILL`` and ``PURGE``, and every
 ``EXPORT`` that frees an order) and an 8-bit phase epoch (+1 at the commit of every
 ``UNCROSS`` and ``STATE``). Both reset to 0 and wrap.
@@ -768,7 +768,7 @@ and an uncross notice or a state notice of any other phase leaves the phase.
      - Contents
      - Wrapper
    * - scanned version
-     - 16 bits per instrument, written at a finished scan
+     - 32 bits per instrument, written at a finished scan
      - ``bw_ram_1r1w``
    * - publication time
      - 64 bits, written with ``time_of_day`` in the cycle of ``ind_published``

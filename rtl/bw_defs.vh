@@ -162,7 +162,8 @@
 
 // Book version and indicative message fields
 `define BW_VERSION_W 32
-`define BW_BOOK_VER_W 16
+`define BW_BOOK_VER_W 32
+`define BW_MSG_VERSION_W 16
 `define BW_EPOCH_W 8
 `define BW_MSG_IND_VERSION 63:48
 `define BW_MSG_IND_IMB_LO 127:96

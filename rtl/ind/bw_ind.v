@@ -21,8 +21,8 @@ module bw_ind #(
     input  wire [   `BW_COMMIT_W-1:0] commit_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [    `BW_INSTR_W-1:0] ver_instrument,
-    input  wire [               15:0] ver_version,
-    input  wire [                7:0] ver_epoch,
+    input  wire [ `BW_BOOK_VER_W-1:0] ver_version,
+    input  wire [    `BW_EPOCH_W-1:0] ver_epoch,
     output wire                       job_valid,
     input  wire                       job_ready,
     output wire [    `BW_INSTR_W-1:0] job_instrument,
@@ -129,8 +129,8 @@ module bw_ind #(
   reg sync_owed_reg;
   reg sync_ask_reg;
   reg dropped_reg;
-  reg [15:0] start_version_reg;
-  reg [7:0] start_epoch_reg;
+  reg [`BW_BOOK_VER_W-1:0] start_version_reg;
+  reg [`BW_EPOCH_W-1:0] start_epoch_reg;
   reg [FIG_W-1:0] figures_reg;
   reg published_pulse_reg;
   reg abandoned_pulse_reg;
@@ -147,7 +147,7 @@ module bw_ind #(
   reg sweep_hi_eq_reg;
   reg sweep_lo_ge_reg;
 
-  wire [15:0] scanned_rdata;
+  wire [`BW_BOOK_VER_W-1:0] scanned_rdata;
   wire [TIME_W-1:0] time_rdata;
   wire [`BW_INTERVAL_W-1:0] interval_rdata;
   wire [FIG_W-1:0] figures_rdata;
@@ -210,7 +210,7 @@ module bw_ind #(
 
   bw_ram_1r1w #(
       .DEPTH (N),
-      .WIDTH (16),
+      .WIDTH (`BW_BOOK_VER_W),
       .ADDR_W(INDEX_W)
   ) u_scanned (
       .clk    (clk),
@@ -363,8 +363,8 @@ module bw_ind #(
       sync_owed_reg       <= 1'b0;
       sync_ask_reg        <= 1'b0;
       dropped_reg         <= 1'b0;
-      start_version_reg   <= 16'd0;
-      start_epoch_reg     <= 8'd0;
+      start_version_reg   <= {`BW_BOOK_VER_W{1'b0}};
+      start_epoch_reg     <= {`BW_EPOCH_W{1'b0}};
       published_pulse_reg <= 1'b0;
       abandoned_pulse_reg <= 1'b0;
     end else begin
@@ -432,11 +432,14 @@ module bw_ind #(
     if (sync_send) begin
       op[`BW_OP_FLAGS] = 8'd1 << `BW_IND_SYNC;
     end else begin
-      op[`BW_OP_PRICE]  = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
+      op[`BW_OP_PRICE] = figures_reg[FIG_W-1:FIG_W-`BW_PRICE_W];
       op[`BW_OP_VOLUME] = figures_reg[FLAGS_W+2*SUM_W-1:FLAGS_W+SUM_W];
-      op[`BW_OP_FLAGS]  = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
-      op[`BW_OP_AUX]    = {start_version_reg, figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]};
-      op[`BW_OP_EPOCH]  = start_epoch_reg;
+      op[`BW_OP_FLAGS] = {{(8 - FLAGS_W) {1'b0}}, figures_reg[FLAGS_W-1:0]};
+      // Carry the version's low 16 bits in the message
+      op[`BW_OP_AUX] = {
+        start_version_reg[`BW_MSG_VERSION_W-1:0], figures_reg[FLAGS_W+SUM_W-1:FLAGS_W]
+      };
+      op[`BW_OP_EPOCH] = start_epoch_reg;
     end
   end
 

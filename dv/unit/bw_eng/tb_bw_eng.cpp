@@ -770,9 +770,9 @@ class Bench {
     for (int instr = 0; instr < GEOM.instruments; instr++) {
       top_->ver_instrument = instr;
       idle_step();
-      if (top_->ver_version != (model_.version(instr) & 0xFFFF) || top_->ver_epoch != (model_.epoch(instr) & 0xFF))
+      if (top_->ver_version != model_.version(instr) || top_->ver_epoch != (model_.epoch(instr) & 0xFF))
         error("instrument %d version %u epoch %u, model %u and %u", instr, top_->ver_version, top_->ver_epoch,
-              model_.version(instr) & 0xFFFF, model_.epoch(instr) & 0xFF);
+              model_.version(instr), model_.epoch(instr) & 0xFF);
     }
   }
 

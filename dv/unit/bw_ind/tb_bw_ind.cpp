@@ -135,6 +135,11 @@ class Bench {
     notices_.push_back({kOpState, i, kPhaseCall});
   }
 
+  // Move every book by many changes at once, as a long run of changes between two reads would
+  void AddChanges(uint64_t count) {
+    for (int i = 0; i < kInstruments; ++i) version_[i] += count;
+  }
+
   void Run(uint64_t cycles) {
     for (uint64_t c = 0; c < cycles; ++c) Cycle();
   }
@@ -327,7 +332,7 @@ class Bench {
     // The version port answers one cycle later with the book as of this cycle
     if (dut_->ver_keep && scan_.active && dut_->ver_instrument != scan_.instrument)
       Error("version port left the job while the scan unit keeps it");
-    next_version_ = static_cast<uint16_t>(version_[dut_->ver_instrument % kInstruments]);
+    next_version_ = static_cast<uint32_t>(version_[dut_->ver_instrument % kInstruments]);
     next_epoch_ = static_cast<uint8_t>(epoch_[dut_->ver_instrument % kInstruments]);
 
     for (int i = 0; i < kInstruments; ++i) {
@@ -441,7 +446,7 @@ class Bench {
   uint64_t expect_version_ = 0;
   uint64_t expect_epoch_ = 0;
   int last_job_ = -1;
-  uint16_t next_version_ = 0;
+  uint32_t next_version_ = 0;
   uint8_t next_epoch_ = 0;
   uint64_t cycle_ = 0;
   uint64_t time_ = 1000;
@@ -560,6 +565,29 @@ int main(int argc, char** argv) {
     bench.uncross_percent = 0;
     bench.Quiesce();
     bench.CheckCounters();
+  });
+  bench.RunCase("changes of a multiple of 2^16 make instruments due", [&] {
+    bench.Reset();
+    bench.Configure(0);
+    bench.abandon_percent = 0;
+    bench.toggle_per_mille = 0;
+    bench.change_percent = 0;
+    for (int i = 0; i < kInstruments; ++i) bench.Open(i);
+    bench.Run(3000);
+    bench.Quiesce();
+    const uint64_t steps[] = {uint64_t(1) << 16, uint64_t(1) << 31};
+    for (const uint64_t step : steps) {
+      std::printf("  %llu changes on every instrument\n", (unsigned long long)step);
+      bench.ClearCounts();
+      bench.AddChanges(step);
+      bench.Run(3000);
+      bench.Quiesce();
+      bench.Expect(bench.jobs() == kInstruments, "instruments not scanned once after the changes");
+      bench.Expect(bench.published() == kInstruments, "changed figures not published after the changes");
+      bench.CheckCounters();
+    }
+    bench.change_percent = 20;
+    bench.abandon_percent = 10;
   });
   bench.RunCase("reset in mid-traffic", [&] {
     bench.Configure(0);

@@ -596,8 +596,8 @@ class Bench {
   std::deque<int> uncross_;
   int pending_instr_ = 0;
   bool sync_next_ = false;
-  uint16_t version_next_ = 0;
-  uint16_t version_[kInstruments] = {};
+  uint32_t version_next_ = 0;
+  uint32_t version_[kInstruments] = {};
   Job job_;
   uint32_t sum_buy_ = 0;
   uint32_t sum_sell_ = 0;
