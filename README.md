@@ -82,6 +82,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 47 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 to L + 49 (L = 2, 450, 650) | `make test-top` (`latency`) |
+| Another instrument's records, full rate, while a 24,000-order book is exported, then purged (full size) | `tready` low at most 2% of the window, no record waiting 5,000 cycles | missed: export 47.4% low, wait mean 396 and max 2,175 cycles; purge 48.6% low, mean 404 and max 413; alone 0.000%, mean 48.5 and max 50 (see the known issues) | `make test-top` (`export_wait`, full) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
