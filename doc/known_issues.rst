@@ -17,29 +17,34 @@ Failing checks and missed targets
 
    * - Item
      - Reason
-   * - Mutants M06 and M14 have no line
-     - Both were drawn in ``rtl/eng/bw_ost.v`` on commit statements that the modify
-       rework removed, so ``make mutants`` reports them as gone. By the table's rule
-       the two rows leave it and two new rows are drawn.
    * - Mutant M28 survives
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Record flow during an export or a purge
-     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
-       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
-       the 2% target that it applies to those windows. Records of the other
-       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
-       of 5,000). The engine commits one op at a time and the op arbiter gives record
-       ops one grant in four while export or purge ops wait, so records run at about
-       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Replay request while the same instrument's replay runs
+     - ``probe_hold_command`` and ``probe_replay_close`` fail on the phase control
+       checker's ``a_replay_request_idle``. A ``CLOSE`` is written while its
+       instrument allocates, behind 20 held records, and 20 more records of the
+       instrument follow it into the hold list. After the hand-off the list replays,
+       the close runs, and the assertion fires as the closed state message is sent,
+       while the records behind the close are still being replayed. Every egress
+       message matches the model. With 10 records behind the close the run passes
+       (``make test-top``).
+   * - Book version compared in 16 bits for indicatives
+     - ``probe_version_wrap`` makes exactly 2^16 book changes inside one
+       ``IND_INTERVAL`` after a publication, the last of which changes the figures.
+       The specification counts the version to 2^32 and makes the instrument due
+       whenever it differs from the version at the start of the last finished scan,
+       but the block never scans it again, so the changed figures are not published
+       until the next change. With 2^16 - 1 changes the same run publishes
+       (``make test-top``).
 
 Features not built in this release
 ==================================
@@ -88,6 +93,13 @@ Limits of the design
        sync op, and is kept only when the instrument's book version did not move until
        the price returned. An instrument that changes at every such read makes the job
        retry and, after 8 reads, abandon.
+   * - Export and purge slow down under a full record feed
+     - Record ops of other instruments go first against export and purge ops, so a
+       large export or purge runs in the engine cycles the records leave.
+       ``export_wait`` (full size) measures one export op every 34 cycles and one
+       purge op every 38 while another instrument's records arrive at full rate,
+       against about 2 cycles alone, so the exported or closed instrument takes that
+       much longer to reach its next phase (``make test-top``).
 
 Verification gaps
 =================
@@ -107,6 +119,12 @@ Verification gaps
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.
+   * - Indicative unit tests
+     - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
+       by the units' designer. The scan unit's indicative test builds books without
+       through, outside or beyond-band orders, and the order store port share
+       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
+       level (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
@@ -151,8 +169,18 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.65 ns on the same unbuffered address nets
+       report before placement shows -2.86 ns on the same unbuffered address nets
        (``doc/layout.rst``).
+   * - Full-size synthesis misses 2.5 ns by 14 ps
+     - By the synthesis layout estimate of ``make synth``, the latest path runs in
+       phase control from the execute stage's instrument register (``b_instr_reg``)
+       through the fire mask and the lowest-due pick of the end detection to
+       ``u_ends.fire_instr_reg``. Synthesis builds the pick over 128 instruments as a
+       chain. A path report of phase control synthesized alone at full size, which no
+       make target runs, shows the same path about 50 cells deep, 35 of them in the
+       chain, and met with 49 ps to spare. A pick built as a tree of groups would
+       remove most of the chain. The unit was left unchanged so that its layout figures
+       in the layout document hold for the RTL as committed.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps

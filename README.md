@@ -15,11 +15,13 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
  framing    ticks,     phases,    | op arbiter                      |
  CRC        lots,      ends,      | bw_oid  order-ID cuckoo table   |
  sessions   band       hold queue | bw_ost  orders, queues          |
-              ^                   | bw_lvl  levels  bw_bmp  bitmap  |
-              |                   | bw_agg  special queues, totals  |
-           bw_csr (APB4)          +----^------------------^---------+
-                                       | scan              | walkers, uncross ops
-                                    bw_unx -----------> bw_alc
+              ^           |       | bw_lvl  levels  bw_bmp  bitmap  |
+              |           |       | bw_agg  special queues, totals  |
+           bw_csr (APB4)  |       +----^----------^-------^---------+
+                          |            | scan     | ind   | walkers, uncross ops
+                          +-------> bw_ind <--> bw_unx --> bw_alc
+                                    indicative   scan       allocation,
+                                    scheduling              export, purge
 ```
 
 ## Features
@@ -36,8 +38,16 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 - A shared 256-record hold queue for instruments that are uncrossing.
 - Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
   table hashed by instrument and tick so one probe returns both sides.
-- One scan per instrument over both bitmaps, one distinct price per cycle, and
-  parallel buy and sell allocation walkers.
+- Add, cancel and modify of limit and market orders, with icebergs kept at their
+  full size in the auction; a lower quantity keeps the order's place, any other
+  change loses it.
+- One scan per instrument over both bitmaps, one distinct price per cycle, with the
+  equilibrium beyond either band edge detected from the side totals, and parallel buy
+  and sell allocation walkers.
+- Residual-book export after every hand-off, in priority order, on a channel of its
+  own.
+- Indicative price, volume and imbalance during the call, published on change with a
+  per-instrument minimum interval, from a start-of-scan view of the book.
 - 128-bit AXI4-Stream egress of 32-byte messages with per-channel sequence numbers.
 - APB4 registers for configuration, commands, counters and interrupts; a C header in
   `sw/bw_regs.h`.
@@ -77,20 +87,20 @@ Each figure comes from the make target named beside it, run on this revision.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,016 cycles | `make test-top` (`tready`) |
+| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make test-top` (`tready`) |
 | Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,502 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
 | The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 47 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
-| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 to L + 49 (L = 2, 450, 650) | `make test-top` (`latency`) |
-| Another instrument's records, full rate, while a 24,000-order book is exported, then purged (full size) | `tready` low at most 2% of the window, no record waiting 5,000 cycles | missed: export 47.4% low, wait mean 396 and max 2,175 cycles; purge 48.6% low, mean 404 and max 413; alone 0.000%, mean 48.5 and max 50 (see the known issues) | `make test-top` (`export_wait`, full) |
+| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
+| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.195% of 924,337 cycles (export), 0.000% of 901,928 cycles (purge) | `make test-top` (`export_wait`, full size) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 669 line points, 99.5% of 998 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 26 killed, 1 proved equivalent, 2 waived, 1 survivor listed | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 408,497 cells (81,324 registers), 1.225 mm² with macros; met with 107 ps to spare by the synthesis layout estimate, while the report before placement shows -2.65 ns on unbuffered macro address fanout | `make synth` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 477,965 cells (94,234 registers), 1.238 mm² with macros; missed by 14 ps by the synthesis layout estimate (phase control's end pick), while the unbuffered netlist report shows -2.86 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 13 units pass; see `doc/layout.rst` | `make pnr` |
 
