@@ -28,15 +28,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Replay request while the same instrument's replay runs
-     - ``probe_hold_command`` and ``probe_replay_close`` fail on the phase control
-       checker's ``a_replay_request_idle``. A ``CLOSE`` is written while its
-       instrument allocates, behind 20 held records, and 20 more records of the
-       instrument follow it into the hold list. After the hand-off the list replays,
-       the close runs, and the assertion fires as the closed state message is sent,
-       while the records behind the close are still being replayed. Every egress
-       message matches the model. With 10 records behind the close the run passes
-       (``make test-top``).
    * - Book version compared in 16 bits for indicatives
      - ``probe_version_wrap`` makes exactly 2^16 book changes inside one
        ``IND_INTERVAL`` after a publication, the last of which changes the figures.

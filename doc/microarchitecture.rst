@@ -200,7 +200,10 @@ instrument's notice is offered to the select stage first. A record or command of
 instrument that is uncrossing, or that already has held records, joins that
 instrument's list in the hold queue (``bw_ctl_hold``). ``bw_ctl_replay`` keeps one
 replay request per instrument, set when a done notice or a finished draw finds the
-list not empty, and replays one list at a time, lowest instrument first. It reads
+list not empty, and replays one list at a time, lowest instrument first. A done
+notice sets no request while its instrument's list is already replaying, because
+that replay drains the list (a ``CLOSE`` replayed from the list sends its closed
+state while the records behind it are still replayed). It reads
 the next entry while the previous one is at the execute stage. The select stage
 alternates between a replayed record and a new token when both wait.
 

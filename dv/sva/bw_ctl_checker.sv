@@ -214,7 +214,7 @@ bind bw_ctl bw_ctl_checker #(
     .notice_phase       (phase_reg[notice_index]),
     .notice_pending     (u_done.done_pending_reg[notice_index]),
     .replay_request     (b_exec && d_replay_req),
-    .replay_active      (u_replay.rp_active_reg),
+    .replay_active      (rp_active),
     .replay_instr       (rp_instr),
     .exec_instr         (b_instr_reg),
     .draw_start         (b_exec && d_draw),

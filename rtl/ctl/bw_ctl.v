@@ -254,6 +254,7 @@ module bw_ctl #(
   wire [               `BW_INSTR_W-1:0] done_cand_instr;
   wire [                           1:0] done_cand_kind;
   wire [           NUM_INSTRUMENTS-1:0] replay_request;
+  wire                                  rp_active;
   wire                                  rp_cand_valid;
   wire [               `BW_INSTR_W-1:0] rp_instr;
   wire                                  hold_read_valid;
@@ -535,7 +536,9 @@ module bw_ctl #(
         EV_DONE: begin
           d_phase_we   = 1'b1;
           d_op_push    = 1'b1;
-          d_replay_req = b_held;
+          // Ask for no replay while this instrument's list is replaying. That replay drains
+          // the list, and a second request would start it again once it ends.
+          d_replay_req = b_held && !(rp_active && rp_instr == b_instr_reg);
           case (b_done_kind_reg)
             DONE_PURGE: begin
               d_phase    = `BW_PHASE_CLOSED;
@@ -811,6 +814,7 @@ module bw_ctl #(
       .pop       (b_exec && b_replay_reg && d_pop),
       .stop      (b_exec && b_replay_reg && d_stop),
       .pop_last  (hold_pop_last),
+      .active    (rp_active),
       .cand_valid(rp_cand_valid),
       .instr     (rp_instr),
       .read_valid(hold_read_valid),

@@ -14,6 +14,7 @@ module bw_ctl_replay #(
     input  wire                       pop,
     input  wire                       stop,
     input  wire                       pop_last,
+    output wire                       active,
     output wire                       cand_valid,
     output wire [    `BW_INSTR_W-1:0] instr,
     output wire                       read_valid,
@@ -103,6 +104,7 @@ module bw_ctl_replay #(
     end
   end
 
+  assign active     = rp_active_reg;
   assign cand_valid = rp_active_reg && rp_state_reg == RP_DATA;
   assign instr      = rp_instr_reg;
   assign read_valid = rp_read || rp_chain;
