@@ -18,22 +18,26 @@ module bw_ctl_ends #(
 );
 
   localparam integer HALF_W = `BW_TIME_W / 2;
+  localparam integer PICK_LEVELS = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam integer PICK_LEAVES = 1 << PICK_LEVELS;
 
-  reg  [NUM_INSTRUMENTS-1:0] tod_lo_ge_reg;
-  reg  [NUM_INSTRUMENTS-1:0] tod_hi_gt_reg;
-  reg  [NUM_INSTRUMENTS-1:0] tod_hi_eq_reg;
-  reg  [NUM_INSTRUMENTS-1:0] front_lo_lt_reg;
-  reg  [NUM_INSTRUMENTS-1:0] front_hi_lt_reg;
-  reg  [NUM_INSTRUMENTS-1:0] front_hi_eq_reg;
-  reg  [NUM_INSTRUMENTS-1:0] live_reg;
-  reg                        front_valid_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] tod_lo_ge_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] tod_hi_gt_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] tod_hi_eq_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] front_lo_lt_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] front_hi_lt_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] front_hi_eq_reg;
+  reg  [                    NUM_INSTRUMENTS-1:0] live_reg;
+  reg                                            front_valid_reg;
 
-  reg                        fire_valid_reg;
-  reg  [    `BW_INSTR_W-1:0] fire_instr_reg;
-  reg                        fire_valid_next;
-  reg  [    `BW_INSTR_W-1:0] fire_instr_next;
+  reg                                            fire_valid_reg;
+  reg  [                        `BW_INSTR_W-1:0] fire_instr_reg;
+  reg                                            fire_valid_next;
+  reg  [                        `BW_INSTR_W-1:0] fire_instr_next;
 
-  wire [NUM_INSTRUMENTS-1:0] due;
+  wire [                    NUM_INSTRUMENTS-1:0] due;
+  wire [                      2*PICK_LEAVES-1:1] pick_valid;
+  wire [2*PICK_LEAVES*`BW_INSTR_W-1:`BW_INSTR_W] pick_instr;
 
   // Compare both halves of every end against the time and the stamp front
   genvar g;
@@ -78,17 +82,30 @@ module bw_ctl_ends #(
     end
   end
 
-  // Pick the lowest due instrument
-  integer k;
-  always @(*) begin
-    fire_valid_next = 1'b0;
-    fire_instr_next = {`BW_INSTR_W{1'b0}};
-    for (k = NUM_INSTRUMENTS - 1; k >= 0; k = k - 1) begin
-      if (due[k]) begin
-        fire_valid_next = 1'b1;
-        fire_instr_next = k[`BW_INSTR_W-1:0];
+  // Pick the lowest due instrument in a binary tree, lower half first at every node. A node
+  // with neither half due passes its lower half's index on, so no due instrument gives 0.
+  generate
+    for (g = 0; g < PICK_LEAVES; g = g + 1) begin : g_pick_leaf
+      if (g < NUM_INSTRUMENTS) begin : g_used
+        assign pick_valid[PICK_LEAVES+g] = due[g];
+      end else begin : g_pad
+        assign pick_valid[PICK_LEAVES+g] = 1'b0;
       end
+      localparam [`BW_INSTR_W-1:0] LEAF_INSTR = g;
+      assign pick_instr[(PICK_LEAVES+g)*`BW_INSTR_W+:`BW_INSTR_W] = LEAF_INSTR;
     end
+
+    for (g = 1; g < PICK_LEAVES; g = g + 1) begin : g_pick_node
+      wire take_lower = pick_valid[2*g] || !pick_valid[2*g+1];
+      assign pick_valid[g] = pick_valid[2*g] || pick_valid[2*g+1];
+      assign pick_instr[g*`BW_INSTR_W+:`BW_INSTR_W] = take_lower ?
+          pick_instr[2*g*`BW_INSTR_W+:`BW_INSTR_W] : pick_instr[(2*g+1)*`BW_INSTR_W+:`BW_INSTR_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    fire_valid_next = pick_valid[1];
+    fire_instr_next = pick_instr[`BW_INSTR_W+:`BW_INSTR_W];
   end
 
   always @(posedge clk) begin
