@@ -160,18 +160,14 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.65 ns on the same unbuffered address nets
+       report before placement shows -2.50 ns on the same unbuffered address nets
        (``doc/layout.rst``).
-   * - Full-size synthesis misses 2.5 ns by 14 ps
-     - By the synthesis layout estimate of ``make synth``, the latest path runs in
-       phase control from the execute stage's instrument register (``b_instr_reg``)
-       through the fire mask and the lowest-due pick of the end detection to
-       ``u_ends.fire_instr_reg``. Synthesis builds the pick over 128 instruments as a
-       chain. A path report of phase control synthesized alone at full size, which no
-       make target runs, shows the same path about 50 cells deep, 35 of them in the
-       chain, and met with 49 ps to spare. A pick built as a tree of groups would
-       remove most of the chain. The unit was left unchanged so that its layout figures
-       in the layout document hold for the RTL as committed.
+   * - Phase control placed before the tree end pick
+     - The end detection picks the lowest due instrument in a binary tree since
+       the full-size synthesis missed 2.5 ns on the old chain. ``make synth`` now meets
+       2.5 ns by its layout estimate with 53 ps to spare, and the unit and top
+       simulations pass, but ``make pnr`` was not rerun for ``bw_ctl``, so its figures
+       in the layout document were measured on the chain.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
