@@ -162,12 +162,14 @@ Timing and layout
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.50 ns on the same unbuffered address nets
        (``doc/layout.rst``).
-   * - Phase control placed before the tree end pick
+   * - Phase control misses best-corner hold by 0.8 ps with the tree end pick
      - The end detection picks the lowest due instrument in a binary tree since
-       the full-size synthesis missed 2.5 ns on the old chain. ``make synth`` now meets
-       2.5 ns by its layout estimate with 53 ps to spare, and the unit and top
-       simulations pass, but ``make pnr`` was not rerun for ``bw_ctl``, so its figures
-       in the layout document were measured on the chain.
+       the full-size synthesis missed 2.5 ns on the old chain, and ``make synth`` now
+       meets 2.5 ns by its layout estimate with 53 ps to spare. ``make pnr
+       UNITS=bw_ctl`` on this RTL gives 58,814 synthesized and 74,041 routed cells,
+       no DRC violation, an equal routed netlist and 422.91 ps of WC setup slack, but
+       -0.8 ps of BC hold slack, after one run. The phase control row of the layout
+       document still gives the figures measured before the change.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
