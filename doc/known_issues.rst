@@ -28,15 +28,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Replay request while the same instrument's replay runs
-     - ``probe_hold_command`` and ``probe_replay_close`` fail on the phase control
-       checker's ``a_replay_request_idle``. A ``CLOSE`` is written while its
-       instrument allocates, behind 20 held records, and 20 more records of the
-       instrument follow it into the hold list. After the hand-off the list replays,
-       the close runs, and the assertion fires as the closed state message is sent,
-       while the records behind the close are still being replayed. Every egress
-       message matches the model. With 10 records behind the close the run passes
-       (``make test-top``).
 
 Features not built in this release
 ==================================
@@ -161,18 +152,16 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.86 ns on the same unbuffered address nets
+       report before placement shows -2.50 ns on the same unbuffered address nets
        (``doc/layout.rst``).
-   * - Full-size synthesis misses 2.5 ns by 14 ps
-     - By the synthesis layout estimate of ``make synth``, the latest path runs in
-       phase control from the execute stage's instrument register (``b_instr_reg``)
-       through the fire mask and the lowest-due pick of the end detection to
-       ``u_ends.fire_instr_reg``. Synthesis builds the pick over 128 instruments as a
-       chain. A path report of phase control synthesized alone at full size, which no
-       make target runs, shows the same path about 50 cells deep, 35 of them in the
-       chain, and met with 49 ps to spare. A pick built as a tree of groups would
-       remove most of the chain. The unit was left unchanged so that its layout figures
-       in the layout document hold for the RTL as committed.
+   * - Phase control misses best-corner hold by 0.8 ps with the tree end pick
+     - The end detection picks the lowest due instrument in a binary tree since
+       the full-size synthesis missed 2.5 ns on the old chain, and ``make synth`` now
+       meets 2.5 ns by its layout estimate with 53 ps to spare. ``make pnr
+       UNITS=bw_ctl`` on this RTL gives 58,814 synthesized and 74,041 routed cells,
+       no DRC violation, an equal routed netlist and 422.91 ps of WC setup slack, but
+       -0.8 ps of BC hold slack, after one run. The phase control row of the layout
+       document still gives the figures measured before the change.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
