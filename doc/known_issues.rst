@@ -21,8 +21,16 @@ Failing checks and missed targets
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index
        is always a candidate, so no test can tell the difference. Its equivalence
-       holds only in the context of ``bw_unx``, and no equivalence proof of that
-       context has been run (``make mutants``).
+       holds only in the context of ``bw_unx``, where it rests on the scan of all
+       2,048 band indices, and no equivalence proof of that context has been run.
+       The two waivers that the table allows are taken by M16 and M27, whose
+       miter proof did not converge (Verification plan, Planted faults), so M28
+       is listed here and in the known failures (``make mutants``).
+   * - Coverage not measured on this revision
+     - The coverage run of the present revision, with the modify, export, beyond-band
+       and indicative logic, had not finished at the landing on a fully loaded
+       machine, so the 90% line and branch target is unmet until it does
+       (``make coverage``).
    * - Record flow during an export or a purge
      - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
        cycles of a 24,000-order export and 48.6% of a purge of the same book, against

@@ -698,6 +698,52 @@ that guarantees it.
    * - Each interrupt but ``COUNTER_WRAP`` raised, masked, read and cleared
      - ``interrupts``
 
+Line and branch coverage
+========================
+
+``make coverage`` builds every unit testbench and the top-level testbench at the
+layout size with the simulator's line coverage, runs every unit seed and every
+layout-size line of the run list, merges the data and counts the points in
+``rtl/``. A line point is a block of statements and a branch point is one arm of an
+``if`` or a ``case``. The target is 90% of each. Every exclusion is a file and line
+pattern in ``dv/coverage/exclusions.txt`` with its reason: the macro tiling
+wrappers are built only for synthesis. A run listed as a known failure still
+counts the lines it reached, and any other run that fails or writes no data fails
+the target. ``COVERAGE_JOBS`` sets how many builds and runs share the machine. The
+unit tests run while the top level builds, and their share alone is printed first.
+
+The present revision has not been measured: its run had not finished at the
+landing, so no figure is given here and the target counts as unmet until one is.
+
+Planted faults
+==============
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL
+and runs the unit test that the row names. Each test first runs on a clean copy,
+and a mutant counts as killed only by a test that passes there. A survivor is
+proved equal to the unmutated unit by the row's job in ``dv/mutants/equiv`` (an
+equivalence job, or a miter of the two copies from power-up), or is waived in
+``dv/mutants/waivers.tsv`` with its reason, at most two in all. A row whose line
+moves follows its drawn text to the nearest line that still holds it, and the
+table's line numbers are kept up to date. A row leaves the table only when its
+line is gone or it does not build. It then stays as a comment, so its number is
+never reused, and a row of the same kind is drawn from the same unit in its place.
+``MUTANT_JOBS`` sets how many mutants run side by side.
+
+On the present revision the table holds 32 rows. Two earlier rows left it when the
+modify rework removed their lines, and two control rows of the book engine were
+drawn in their place. Every named test passes on a clean copy. Of the 32 mutants,
+28 are killed, one (M20) is proved equivalent, two (M16 and M27) are waived, and
+M28 survives and is listed in the known issues. The run took 18 minutes with two
+mutants side by side on a fully loaded eight-core machine (``make mutants``).
+
+M16 and M27 change the reset value of a register in ``bw_alc`` that every job
+loads before it is read. The partitioned equivalence check matches registers by
+name, so it cannot take a changed reset value. A miter of the two copies of
+``bw_alc`` from power-up, at the allocation proof's narrowed widths, was tried on
+M16 with property-directed reachability. It had not converged after 25 minutes,
+so both rows stay waived and no miter job is in the table's folder.
+
 Known limitations
 =================
 

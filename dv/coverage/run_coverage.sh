@@ -51,15 +51,28 @@ queue() {
   echo "$listed $*" >> "$out/$list"
 }
 
-# Build the top level in the background while the unit tests build and run, since
-# it takes the longest
-echo "coverage build top (in the background)"
+# Build and run the top level in the background while the unit tests build and run,
+# since it takes the longest
 top_sources=$(ls dv/sva/*.sv dv/top/*.sv dv/top/*.cpp; ls dv/model/*.cpp | grep -v '/test_')
-mkdir -p "$out/top"
 read -r -a layout_params <<< "${LAYOUT_PARAMS:?the layout size parameters come from the Makefile}"
-verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \
-  "${layout_params[@]}" -o sim > "$out/top.log" 2>&1 &
-top_build=$!
+top_level() {
+  echo "coverage build top (in the background)"
+  mkdir -p "$out/top"
+  verilator "${flags[@]}" -Mdir "$out/top" -f rtl/bw_top.f $top_sources -CFLAGS -I"$PWD/dv/model" --top-module bw_top \
+    "${layout_params[@]}" -o sim > "$out/top.log" 2>&1 || {
+    echo "coverage build of the top level failed"
+    return 1
+  }
+  grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do
+    [ "$size" = layout ] || continue
+    queue top-runs.txt "top $name $size $seed" "top_${name}_$seed" "$out/top/sim" +test="$name" +seed="$seed" \
+      +cases="$PWD/dv/tests/cases" +verilator+rand+reset+2 +verilator+seed+"$seed" $rest
+  done
+  echo "coverage: $(wc -l < "$out/top-runs.txt") top-level runs, $jobs at a time"
+  xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ < "$out/top-runs.txt"
+}
+top_level &
+top_job=$!
 
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
@@ -70,7 +83,7 @@ for dir in dv/unit/*/; do
   verilator "${unit_flags[@]}" -Mdir "$out/unit/$unit" -f "rtl/$unit.f" $(ls "dv/sva/${unit}_checker.sv" 2>/dev/null) \
     $(ls "$dir"*.sv "$dir"*.cpp 2>/dev/null) -CFLAGS -I"$PWD/dv/common" "${extra[@]}" -o sim > "$out/unit-$unit.log" 2>&1 || {
     echo "coverage build of $unit failed"
-    kill "$top_build" 2> /dev/null
+    kill "$top_job" 2> /dev/null
     exit 1
   }
   for seed in $(cat "$dir/seeds"); do
@@ -78,26 +91,14 @@ for dir in dv/unit/*/; do
   done
 done
 
-# Run the unit tests while the top level builds, and report their share alone
+# Run the unit tests beside the top-level runs, and report their share alone
 echo "coverage: $(wc -l < "$out/unit-runs.txt") unit runs, $jobs at a time"
 xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ < "$out/unit-runs.txt"
 python3 dv/coverage/cov_report.py dv/coverage/exclusions.txt "$out"/data/unit_*.dat > "$out/report-unit.txt" || true
 echo "coverage of the unit tests alone: $(grep '^coverage line' "$out/report-unit.txt"), $(grep '^coverage branch' "$out/report-unit.txt")"
 
-echo "coverage: waiting for the top-level build"
-wait "$top_build" || {
-  echo "coverage build of the top level failed"
-  exit 1
-}
-grep -v '^#' dv/top/tests.txt | while read -r name size seed rest; do
-  [ "$size" = layout ] || continue
-  queue top-runs.txt "top $name $size $seed" "top_${name}_$seed" "$out/top/sim" +test="$name" +seed="$seed" +cases="$PWD/dv/tests/cases" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" $rest
-done
-
-# Run the top-level simulations side by side
-echo "coverage: $(wc -l < "$out/top-runs.txt") top-level runs, $jobs at a time"
-xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ < "$out/top-runs.txt"
+echo "coverage: waiting for the top-level runs"
+wait "$top_job" || exit 1
 
 if [ -f "$out/known.txt" ]; then
   echo "coverage: $(wc -l < "$out/known.txt") runs are known failures and their data is counted"
