@@ -175,9 +175,8 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_egr``, ``bw_ing``, ``bw_agg``, ``bw_bmp``,
-       ``bw_oid`` and ``bw_lvl`` were not run again on the current RTL, because their
-       own logic changed little and the machine was shared. The RAM wrappers that they
-       place, and the scan read ports of ``bw_lvl`` and ``bw_bmp``, have changed since.
+     - The layout results of ``bw_egr``, ``bw_ing``, ``bw_agg`` and ``bw_oid`` were
+       not run again on the current RTL, because their own logic has not changed and
+       the machine was shared. The RAM wrappers that they place have changed since.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.

@@ -143,10 +143,9 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_csr``, ``bw_eng_arb``, ``bw_alc``, ``bw_unx``, ``bw_ind``,
-``bw_ost``, ``bw_prc`` and ``bw_ctl`` come from the current RTL. The other rows
-come from an earlier revision and were not run again. Since that run the RAM
-wrappers have changed, and ``bw_lvl`` and ``bw_bmp`` let indicative scan reads wait.
+The rows of ``bw_egr``, ``bw_ing``, ``bw_agg`` and ``bw_oid`` come from an earlier
+revision and were not run again, although the RAM wrappers have changed since.
+Every other row comes from the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -236,14 +235,14 @@ wrappers have changed, and ``bw_lvl`` and ``bw_bmp`` let indicative scan reads w
      - 0
      - equal
    * - ``bw_bmp``
-     - 16,325
-     - 17,863
+     - 16,277
+     - 17,864
      - 4
-     - 15,722
-     - 703
-     - 62
-     - 989
-     - 3
+     - 15,726
+     - 655
+     - 71
+     - 965
+     - 13
      - 0
      - 0
      - equal
@@ -284,13 +283,13 @@ wrappers have changed, and ``bw_lvl`` and ``bw_bmp`` let indicative scan reads w
      - 0
      - equal
    * - ``bw_lvl``
-     - 10,164
-     - 14,637
+     - 10,144
+     - 15,084
      - 24
-     - 83,706
-     - 786
-     - 57
-     - 1035
+     - 83,562
+     - 904
+     - 56
+     - 1157
      - 15
      - 0
      - 0
