@@ -175,8 +175,8 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_egr``, ``bw_ing``, ``bw_agg`` and ``bw_oid`` were
-       not run again on the current RTL, because their own logic has not changed and
-       the machine was shared. The RAM wrappers that they place have changed since.
+     - The layout results of ``bw_egr`` and ``bw_ing`` were not run again on the
+       current RTL, because their own files have not changed and the machine was
+       shared.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.
