@@ -17,34 +17,26 @@ Failing checks and missed targets
 
    * - Item
      - Reason
-   * - Mutants M06 and M14 have no line
-     - Both were drawn in ``rtl/eng/bw_ost.v`` on commit statements that the modify
-       rework removed, so ``make mutants`` reports them as gone. By the table's rule
-       the two rows leave it and two new rows are drawn.
    * - Mutant M28 survives
      - The mutant sets the scan's best volume to all ones at reset and at each job
        start. The first candidate of every job overwrites it, and the reference index
        is always a candidate, so no test can tell the difference. Its equivalence
        holds only in the context of ``bw_unx``, and no equivalence proof of that
        context has been run (``make mutants``).
-   * - Indicative and export runs not yet taken off the failure list
-     - ``tready_ind`` (both sizes) stays listed in ``dv/known_failures.txt`` until a
-       run on the merged design shows it passing. The other indicative runs, and the
-       indicative checks of ``export_outcomes`` and ``export_flow``, pass on it
-       (``make test-top``).
-   * - Record flow during an export or a purge
-     - ``export_wait`` (full size) sees ingress ``tready`` low on 47.4% of the
-       cycles of a 24,000-order export and 48.6% of a purge of the same book, against
-       the 2% target that it applies to those windows. Records of the other
-       instrument keep flowing (longest wait 2,175 and 413 cycles, against its limit
-       of 5,000). The engine commits one op at a time and the op arbiter gives record
-       ops one grant in four while export or purge ops wait, so records run at about
-       half the ingress rate (``make test-top``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Replay request while the same instrument's replay runs
+     - ``probe_hold_command`` and ``probe_replay_close`` fail on the phase control
+       checker's ``a_replay_request_idle``. A ``CLOSE`` is written while its
+       instrument allocates, behind 20 held records, and 20 more records of the
+       instrument follow it into the hold list. After the hand-off the list replays,
+       the close runs, and the assertion fires as the closed state message is sent,
+       while the records behind the close are still being replayed. Every egress
+       message matches the model. With 10 records behind the close the run passes
+       (``make test-top``).
 
 Features not built in this release
 ==================================
@@ -77,12 +69,11 @@ Limits of the design
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
        slows it.
-   * - Indicative scans wait for a settled engine
-     - The engine writes back its cached level and totals entries only when a notice
-       op flushes them or no op is in the sequencer, so an indicative scan starts only
-       in a cycle in which ``ver_settled`` is high. A record stream that never lets
-       the engine settle holds indicatives back indefinitely; it never holds records.
-       How long such waits get at full record rate has not been measured.
+   * - Indicative scans wait for sync ops
+     - Every indicative scan starts at a sync op, which takes the arbiter's lowest
+       priority and flushes the engine's caches like a notice op. A record stream that
+       keeps the arbiter busy delays indicatives; it never delays records. How long
+       such waits get at full record rate has not been measured.
    * - Indicative start-view buffer
      - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
        changes at more than 16 distinct levels while it runs is abandoned, so a book
@@ -90,10 +81,17 @@ Limits of the design
        and ``ind_race`` count 96 abandons each in their bursts).
    * - Indicative price read
      - The price of an in-band equilibrium away from the reference is read from the
-       head order of that level through allocation's sell walker port, after the
-       scan, and is kept only when the engine stayed settled from the level read to
-       the price. A record stream that leaves no settled window of about 6 cycles
-       makes the job retry and, after 8 reads, abandon.
+       head order of that level through allocation's sell walker port, at a second
+       sync op, and is kept only when the instrument's book version did not move until
+       the price returned. An instrument that changes at every such read makes the job
+       retry and, after 8 reads, abandon.
+   * - Export and purge slow down under a full record feed
+     - Record ops of other instruments go first against export and purge ops, so a
+       large export or purge runs in the engine cycles the records leave.
+       ``export_wait`` (full size) measures one export op every 34 cycles and one
+       purge op every 38 while another instrument's records arrive at full rate,
+       against about 2 cycles alone, so the exported or closed instrument takes that
+       much longer to reach its next phase (``make test-top``).
 
 Verification gaps
 =================
@@ -113,6 +111,12 @@ Verification gaps
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written by the unit's designer. The
        top-level model is independent.
+   * - Indicative unit tests
+     - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
+       by the units' designer. The scan unit's indicative test builds books without
+       through, outside or beyond-band orders, and the order store port share
+       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
+       level (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
@@ -152,10 +156,13 @@ Timing and layout
 
    * - Item
      - Reason
-   * - Full-size timing is an estimate
-     - ``make synth`` reports the unbuffered netlist 2.86 ns short on the fanout of
-       macro address nets (the order store's static field tiles), which only placement
-       buffers. The full size has not been placed.
+   * - Full size placed in part
+     - ``make pnr-full`` places the two largest storage arrays at full size (the
+       order store's static fields and the order-ID table), and both meet 2.5 ns at
+       the slow corner, the static fields with only 62 ps to spare on the address
+       fanout. The rest of the full size is timed only by ``make synth``, whose
+       report before placement shows -2.86 ns on the same unbuffered address nets
+       (``doc/layout.rst``).
    * - Full-size synthesis misses 2.5 ns by 14 ps
      - By the synthesis layout estimate of ``make synth``, the latest path runs in
        phase control from the execute stage's instrument register (``b_instr_reg``)
@@ -167,9 +174,12 @@ Timing and layout
        remove most of the chain. The unit was left unchanged so that its layout figures
        in the layout document hold for the RTL as committed.
    * - Book engine as one unit
-     - ``make pnr`` places the engine's arbiter and storage units apart. A trial of
-       the whole ``bw_eng`` routed cleanly and was proved equal, but missed WC setup
-       by 201 ps (``make pnr UNITS=bw_eng``, ``doc/layout.rst``).
+     - ``make pnr`` places the engine's arbiter and storage units apart. The whole
+       ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
+       and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
+       miss is hold padding on port-to-register paths, because the port clock
+       assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
+       (``doc/layout.rst``).
    * - Units past 40,000 cells
      - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the

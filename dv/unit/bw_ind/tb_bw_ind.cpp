@@ -10,10 +10,7 @@
 
 #include "Vbw_ind.h"
 #include "ind_ref.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "bw_tb.h"
 
 namespace {
 
@@ -71,6 +68,7 @@ class Bench {
   Bench(VerilatedContext* context, uint64_t seed)
       : context_(context), rng_(seed), ref_(kInstruments), version_(kInstruments, 0), epoch_(kInstruments, 0) {
     dut_ = std::make_unique<Vbw_ind>(context_);
+    clock_ = std::make_unique<bw_tb::Clock<Vbw_ind>>(dut_.get(), context_);
   }
   ~Bench() { dut_->final(); }
 
@@ -79,17 +77,12 @@ class Bench {
     const int before = errors_;
     std::printf("case %s\n", name.c_str());
     body();
-    if (errors_ == before && !context_->gotError()) {
-      ++passed_;
-      std::printf("  pass %s at cycle %llu: %d jobs, %d published, %d abandoned, %d dropped\n", name.c_str(),
-                  (unsigned long long)cycle_, jobs_, published_, abandoned_, dropped_);
-    } else {
-      ++failed_;
-      std::printf("  FAIL %s\n", name.c_str());
-    }
+    const bool pass = errors_ == before && !context_->gotError();
+    std::printf("  cycle %llu: %d jobs, %d published, %d abandoned, %d dropped\n", (unsigned long long)cycle_,
+                jobs_, published_, abandoned_, dropped_);
+    tally_.Record(name, pass);
   }
-  int passed() const { return passed_; }
-  int failed() const { return failed_; }
+  int Done() { return tally_.Finish(context_); }
 
   // Settings of a case
   int change_percent = 20;
@@ -133,6 +126,11 @@ class Bench {
   void Open(int i) {
     ref_.Enter(i, true);
     notices_.push_back({kOpState, i, kPhaseCall});
+  }
+
+  // Move every book by many changes at once, as a long run of changes between two reads would
+  void AddChanges(uint64_t count) {
+    for (int i = 0; i < kInstruments; ++i) version_[i] += count;
   }
 
   void Run(uint64_t cycles) {
@@ -207,10 +205,7 @@ class Bench {
   }
 
   void Step() {
-    dut_->clk = 0;
-    dut_->eval();
-    dut_->clk = 1;
-    dut_->eval();
+    clock_->Cycle();
     ++cycle_;
     time_ += time_step;
   }
@@ -327,7 +322,7 @@ class Bench {
     // The version port answers one cycle later with the book as of this cycle
     if (dut_->ver_keep && scan_.active && dut_->ver_instrument != scan_.instrument)
       Error("version port left the job while the scan unit keeps it");
-    next_version_ = static_cast<uint16_t>(version_[dut_->ver_instrument % kInstruments]);
+    next_version_ = static_cast<uint32_t>(version_[dut_->ver_instrument % kInstruments]);
     next_epoch_ = static_cast<uint8_t>(epoch_[dut_->ver_instrument % kInstruments]);
 
     for (int i = 0; i < kInstruments; ++i) {
@@ -421,6 +416,8 @@ class Bench {
  private:
   VerilatedContext* context_;
   std::unique_ptr<Vbw_ind> dut_;
+  std::unique_ptr<bw_tb::Clock<Vbw_ind>> clock_;
+  bw_tb::Tally tally_;
   std::mt19937_64 rng_;
   IndReference ref_;
   std::vector<uint64_t> version_;
@@ -441,13 +438,11 @@ class Bench {
   uint64_t expect_version_ = 0;
   uint64_t expect_epoch_ = 0;
   int last_job_ = -1;
-  uint16_t next_version_ = 0;
+  uint32_t next_version_ = 0;
   uint8_t next_epoch_ = 0;
   uint64_t cycle_ = 0;
   uint64_t time_ = 1000;
   int errors_ = 0;
-  int passed_ = 0;
-  int failed_ = 0;
   int jobs_ = 0;
   int published_ = 0;
   int abandoned_ = 0;
@@ -462,10 +457,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  uint64_t seed = 1;
-  const char* arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = std::stoull(std::string(arg).substr(std::string("+seed=").size()));
-  std::printf("bw_ind testbench, seed %llu\n", (unsigned long long)seed);
+  const uint64_t seed = bw_tb::Seed(argc, argv);
+  bw_tb::Banner("bw_ind testbench", seed);
 
   Bench bench(context.get(), seed);
   bench.RunCase("rotation over every instrument", [&] {
@@ -561,6 +554,29 @@ int main(int argc, char** argv) {
     bench.Quiesce();
     bench.CheckCounters();
   });
+  bench.RunCase("changes of a multiple of 2^16 make instruments due", [&] {
+    bench.Reset();
+    bench.Configure(0);
+    bench.abandon_percent = 0;
+    bench.toggle_per_mille = 0;
+    bench.change_percent = 0;
+    for (int i = 0; i < kInstruments; ++i) bench.Open(i);
+    bench.Run(3000);
+    bench.Quiesce();
+    const uint64_t steps[] = {uint64_t(1) << 16, uint64_t(1) << 31};
+    for (const uint64_t step : steps) {
+      std::printf("  %llu changes on every instrument\n", (unsigned long long)step);
+      bench.ClearCounts();
+      bench.AddChanges(step);
+      bench.Run(3000);
+      bench.Quiesce();
+      bench.Expect(bench.jobs() == kInstruments, "instruments not scanned once after the changes");
+      bench.Expect(bench.published() == kInstruments, "changed figures not published after the changes");
+      bench.CheckCounters();
+    }
+    bench.change_percent = 20;
+    bench.abandon_percent = 10;
+  });
   bench.RunCase("reset in mid-traffic", [&] {
     bench.Configure(0);
     bench.toggle_per_mille = 10;
@@ -575,9 +591,5 @@ int main(int argc, char** argv) {
     bench.Quiesce();
     bench.CheckCounters();
   });
-  std::printf("%d passed, %d failed\n", bench.passed(), bench.failed());
-#if VM_COVERAGE
-  context->coveragep()->write("coverage.dat");
-#endif
-  return (bench.failed() > 0 || context->gotError()) ? 1 : 0;
+  return bench.Done();
 }
