@@ -185,8 +185,7 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_egr`` and ``bw_ing`` were not run again on the
-       current RTL, because their own files have not changed and the machine was
-       shared.
+     - The layout results of ``bw_ind`` and ``bw_eng_arb`` were measured on the RTL
+       before their latest change and were not run again in time.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.

@@ -144,8 +144,8 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_egr`` and ``bw_ing`` come from an earlier revision and were not
-run again. Every other row comes from the current RTL.
+The rows of ``bw_ind`` and ``bw_eng_arb`` come from the revision before their
+latest change. Every other row comes from the current RTL.
 
 .. list-table::
    :header-rows: 1
