@@ -144,8 +144,9 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_ind`` and ``bw_eng_arb`` come from the revision before their
-latest change. Every other row comes from the current RTL.
+The rows of ``bw_ind``, ``bw_eng_arb``, ``bw_unx`` and ``bw_ost`` come from the
+revision before the book version was widened to 32 bits and the arbiter's
+indicative input was last changed. Every other row comes from the current RTL.
 
 .. list-table::
    :header-rows: 1
