@@ -185,9 +185,9 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_ind``, ``bw_eng_arb``, ``bw_unx`` and ``bw_ost``,
-       and the full-size synthesis figures, were measured on the RTL before the book
-       version was widened to 32 bits and the arbiter's indicative input was last
-       changed, and were not run again in time.
+     - The layout results of ``bw_unx`` and ``bw_ost``, and the full-size synthesis
+       figures, were measured on the RTL before the book version was widened to 32
+       bits and the arbiter's indicative input was last changed, and were not run
+       again in time.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.

@@ -144,9 +144,8 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_ind``, ``bw_eng_arb``, ``bw_unx`` and ``bw_ost`` come from the
-revision before the book version was widened to 32 bits and the arbiter's
-indicative input was last changed. Every other row comes from the current RTL.
+The rows of ``bw_unx`` and ``bw_ost`` come from the revision before the book
+version was widened to 32 bits. Every other row comes from the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -200,14 +199,14 @@ indicative input was last changed. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 1,821
-     - 3,727
+     - 1,842
+     - 3,725
      - 0
-     - 430
-     - 1082
-     - 74
-     - 1167
-     - 5
+     - 440
+     - 910
+     - 69
+     - 1085
+     - 3
      - 0
      - 0
      - equal
@@ -260,13 +259,13 @@ indicative input was last changed. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_ind``
-     - 22,556
-     - 24,715
+     - 23,502
+     - 25,743
      - 0
-     - 3,575
-     - 438
-     - 48
-     - 1084
+     - 3,723
+     - 353
+     - 45
+     - 1082
      - 13
      - 0
      - 0

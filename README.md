@@ -102,7 +102,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (58 minutes on a fully loaded eight-core machine) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 477,965 cells (94,234 registers), 1.238 mm² with macros, measured just before the book version was widened; missed by 14 ps by the synthesis layout estimate (phase control's end pick), while the unbuffered netlist report shows -2.86 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass (the indicative unit added), 10 of them run on this revision and four just before the book version was widened; see `doc/layout.rst` | `make pnr` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass (the indicative unit added), 12 of them run on this revision and two just before the book version was widened; see `doc/layout.rst` | `make pnr` |
 
 ## Documents
 
