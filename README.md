@@ -100,9 +100,9 @@ Each figure comes from the make target named beside it, run on this revision.
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | not measured on this revision: the run had not finished at the landing | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 1 proved equivalent, 2 waived, 1 survivor listed in the known issues (18 minutes, two side by side) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (58 minutes on a fully loaded eight-core machine) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 480,170 cells (94,237 registers), 1.238 mm² with macros; met with 53 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.50 ns on macro address fanout | `make synth` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 480,170 cells (94,237 registers), 1.238 mm² with macros, measured just before the book version was widened to 32 bits; met with 53 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.50 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 13 units pass; see `doc/layout.rst` | `make pnr` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 14 units pass (the indicative unit added), most run on this revision and some just before the book version was widened; phase control misses BC hold by 0.8 ps after its end pick became a tree (one run); see `doc/layout.rst` | `make pnr` |
 
 ## Documents
 
