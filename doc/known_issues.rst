@@ -26,11 +26,14 @@ Failing checks and missed targets
        The two waivers that the table allows are taken by M16 and M27, whose
        miter proof did not converge (Verification plan, Planted faults), so M28
        is listed here and in the known failures (``make mutants``).
-   * - Coverage not measured on this revision
-     - The coverage run of the present revision, with the modify, export, beyond-band
-       and indicative logic, had not finished at the landing on a fully loaded
-       machine, so the 90% line and branch target is unmet until it does
-       (``make coverage``).
+   * - Coverage and mutants measured one merge behind
+     - ``make coverage`` and ``make mutants`` ran on the revision before the probe
+       tests, the op arbiter's third input change, the latest phase control change
+       and the new engine and indicative unit tests were merged, and have not run
+       on the present revision. The coverage run's merged report had not been
+       printed at the landing, so only its two parts are given (Verification plan,
+       Line and branch coverage). The mutant rows' lines are unchanged by that
+       merge (``make coverage``, ``make mutants``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured

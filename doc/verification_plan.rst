@@ -776,8 +776,19 @@ counts the lines it reached, and any other run that fails or writes no data fail
 the target. ``COVERAGE_JOBS`` sets how many builds and runs share the machine. The
 unit tests run while the top level builds, and their share alone is printed first.
 
-The present revision has not been measured: its run had not finished at the
-landing, so no figure is given here and the target counts as unmet until one is.
+The run was made on the revision before the probe tests, the op arbiter's third
+input change and the latest phase control change were merged. Every unit seed and
+all 61 layout-size runs passed. The unit tests alone reach 797 of 800 line points
+(99.6%) and 1,342 of 1,350 branch points (99.4%), and the top-level runs alone 794
+of 800 (99.2%) and 1,346 of 1,352 (99.6%). Both parts together cover at least as much as either, and the merged report of
+this run had not been printed at the landing. The points missed by the
+top-level runs lie in the order-ID displacement chain, the phase control, the
+allocation sequencer, the register file, the order store's write queue, the
+indicative scheduler and the read port of the dual-port RAM wrapper. Continuous
+assignments carry no points, so files made only of them (``bw_top``, ``bw_eng``,
+``bw_ost_out`` and the two hash units) add none. With the machine fully loaded
+by other builds, the builds took about 40 minutes, most of it the phase control
+unit, and the runs about 12 minutes three at a time (``make coverage``).
 
 Planted faults
 ==============
@@ -796,16 +807,17 @@ never reused, and a row of the same kind is drawn from the same unit in its plac
 
 On the present revision the table holds 32 rows. Two earlier rows left it when the
 modify rework removed their lines, and two control rows of the book engine were
-drawn in their place. Every named test passes on a clean copy. Of the 32 mutants,
-28 are killed, one (M20) is proved equivalent, two (M16 and M27) are waived, and
-M28 survives and is listed in the known issues. The run took 18 minutes with two
+drawn in their place. On the revision before the probe tests were merged, every
+named test passes on a clean copy, and of the 32 mutants 28 are killed, one (M20)
+is proved equivalent, two (M16 and M27) are waived, and M28 survives and is
+listed in the known issues. The run took 18 minutes with two
 mutants side by side on a fully loaded eight-core machine (``make mutants``).
 
 M16 and M27 change the reset value of a register in ``bw_alc`` that every job
 loads before it is read. The partitioned equivalence check matches registers by
 name, so it cannot take a changed reset value. A miter of the two copies of
 ``bw_alc`` from power-up, at the allocation proof's narrowed widths, was tried on
-M16 with property-directed reachability. It had not converged after 25 minutes,
+M16 with property-directed reachability. It had not converged after 40 minutes,
 so both rows stay waived and no miter job is in the table's folder.
 
 Known limitations
