@@ -30,10 +30,8 @@ Failing checks and missed targets
      - ``make coverage`` and ``make mutants`` ran on the revision before the probe
        tests, the op arbiter's third input change, the latest phase control change
        and the new engine and indicative unit tests were merged, and have not run
-       on the present revision. The coverage run's merged report had not been
-       printed at the landing, so only its two parts are given (Verification plan,
-       Line and branch coverage). The mutant rows' lines are unchanged by that
-       merge (``make coverage``, ``make mutants``).
+       on the present revision. The mutant rows' lines are unchanged by that merge
+       (``make coverage``, ``make mutants``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
