@@ -774,15 +774,17 @@ pattern in ``dv/coverage/exclusions.txt`` with its reason: the macro tiling
 wrappers are built only for synthesis. A run listed as a known failure still
 counts the lines it reached, and any other run that fails or writes no data fails
 the target. ``COVERAGE_JOBS`` sets how many builds and runs share the machine. The
-unit tests run while the top level builds, and their share alone is printed first.
+top level builds and runs beside the unit tests, and the unit tests' share alone is
+printed first.
 
 The run was made on the revision before the probe tests, the op arbiter's third
 input change and the latest phase control change were merged. Every unit seed and
 all 61 layout-size runs passed. The unit tests alone reach 797 of 800 line points
 (99.6%) and 1,342 of 1,350 branch points (99.4%), and the top-level runs alone 794
-of 800 (99.2%) and 1,346 of 1,352 (99.6%). Together they reach 798 of 800 line points (99.8%) and 1,350 of 1,352 branch
-points (99.9%), and the target passes. The points that the top-level runs miss lie in the order-ID displacement chain, the phase control, the
-allocation sequencer, the register file, the order store's write queue, the
+of 800 (99.2%) and 1,346 of 1,352 (99.6%). Together they reach 798 of 800 line
+points (99.8%) and 1,350 of 1,352 branch points (99.9%), and the target passes.
+The points that the top-level runs miss lie in the order-ID displacement chain,
+the phase control, the allocation sequencer, the register file, the order store's write queue, the
 indicative scheduler and the read port of the dual-port RAM wrapper. Continuous
 assignments carry no points, so files made only of them (``bw_top``, ``bw_eng``,
 ``bw_ost_out`` and the two hash units) add none. With the machine fully loaded
