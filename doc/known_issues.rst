@@ -109,11 +109,11 @@ Verification gaps
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
    * - Phase-control model
-     - The ``bw_ctl`` unit test's model was written by the unit's designer. The
-       top-level model is independent.
+     - The ``bw_ctl`` unit test's model was written alongside the unit's RTL, so it
+       is not independent of it. The top-level model is.
    * - Indicative unit tests
      - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
-       by the units' designer. The scan unit's indicative test builds books without
+       alongside the units' RTL. The scan unit's indicative test builds books without
        through, outside or beyond-band orders, and the order store port share
        (``bw_ind_port``) has no unit test of its own; both are covered only at the top
        level (``random``, ``ind_figures``, ``ind_race``).
