@@ -26,12 +26,6 @@ Failing checks and missed targets
        The two waivers that the table allows are taken by M16 and M27, whose
        miter proof did not converge (Verification plan, Planted faults), so M28
        is listed here and in the known failures (``make mutants``).
-   * - Coverage and mutants measured one merge behind
-     - ``make coverage`` and ``make mutants`` ran on the revision before the probe
-       tests, the op arbiter's third input change, the latest phase control change
-       and the new engine and indicative unit tests were merged, and have not run
-       on the present revision. The mutant rows' lines are unchanged by that merge
-       (``make coverage``, ``make mutants``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured

@@ -97,9 +97,9 @@ Each figure comes from the make target named beside it, run on this revision.
 | Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.195% of 924,337 cycles (export), 0.000% of 901,928 cycles (purge) | `make test-top` (`export_wait`, full size) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
-| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.8% of 800 line points, 99.9% of 1,352 branch points (Verilator's blocks and branch arms), on the revision before the probe tests and the op arbiter change | `make coverage` |
-| Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 1 proved equivalent, 2 waived, 1 survivor listed in the known issues (18 minutes, two side by side), on the revision before the probe tests and the op arbiter change | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (58 minutes on a fully loaded eight-core machine) | `make formal` |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 802 line points, 99.9% of 1,356 branch points (Verilator's blocks and branch arms) | `make coverage` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 1 proved equivalent, 2 waived, 1 survivor listed in the known issues (204 s on eight cores) | `make mutants` |
+| Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (218 s, side by side on eight cores) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 480,170 cells (94,237 registers), 1.238 mm² with macros, measured just before the book version was widened to 32 bits; met with 53 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.50 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 14 units pass (the indicative unit added), most run on this revision and some just before the book version was widened; phase control misses BC hold by 0.8 ps after its end pick became a tree (one run); see `doc/layout.rst` | `make pnr` |
