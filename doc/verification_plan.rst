@@ -777,12 +777,13 @@ the target. ``COVERAGE_JOBS`` sets how many builds and runs share the machine. T
 top level builds and runs beside the unit tests, and the unit tests' share alone is
 printed first.
 
-The run was made on the revision before the probe tests, the op arbiter's third
-input change and the latest phase control change were merged. Every unit seed and
-all 61 layout-size runs passed. The unit tests alone reach 797 of 800 line points
-(99.6%) and 1,342 of 1,350 branch points (99.4%), and the top-level runs alone 794
-of 800 (99.2%) and 1,346 of 1,352 (99.6%). Together they reach 798 of 800 line
-points (99.8%) and 1,350 of 1,352 branch points (99.9%), and the target passes.
+On the present revision, in a full CI run on eight cores, every unit seed and all
+78 top-level runs passed, and together they reach 799 of 802 line points (99.6%)
+and 1,354 of 1,356 branch points (99.9%), so the target passes (``make coverage``,
+25 minutes). On the revision before the probe tests were merged, the unit tests
+alone reached 797 of 800 line points (99.6%) and 1,342 of 1,350 branch points
+(99.4%), and the top-level runs alone 794 of 800 (99.2%) and 1,346 of 1,352
+(99.6%).
 The points that the top-level runs miss lie in the order-ID displacement chain,
 the phase control, the allocation sequencer, the register file, the order store's write queue, the
 indicative scheduler and the read port of the dual-port RAM wrapper. Continuous
@@ -808,11 +809,10 @@ never reused, and a row of the same kind is drawn from the same unit in its plac
 
 On the present revision the table holds 32 rows. Two earlier rows left it when the
 modify rework removed their lines, and two control rows of the book engine were
-drawn in their place. On the revision before the probe tests were merged, every
-named test passes on a clean copy, and of the 32 mutants 28 are killed, one (M20)
-is proved equivalent, two (M16 and M27) are waived, and M28 survives and is
-listed in the known issues. The run took 18 minutes with two
-mutants side by side on a fully loaded eight-core machine (``make mutants``).
+drawn in their place. On the present revision every named test passes on a clean
+copy, and of the 32 mutants 28 are killed, one (M20) is proved equivalent, two
+(M16 and M27) are waived, and M28 survives and is listed in the known issues. The
+run took 204 s with eight mutants side by side (``make mutants``).
 
 M16 and M27 change the reset value of a register in ``bw_alc`` that every job
 loads before it is read. The partitioned equivalence check matches registers by
