@@ -578,6 +578,45 @@ The storage units share these rules:
   ``scan_req_low`` clear is always accepted, so the uncross scan keeps its latencies.
 * After reset the unit clears its valid bits and then raises ``init_done``.
 
+Stored entries
+--------------
+
+The entry layouts of the order store and the order-ID ways are shared definitions
+in ``rtl/bw_defs.vh``, so the units that write them, the proofs and the testbench's
+book monitor decode them by the same names. A handle is the RAM address, and every
+handle field is ``BW_HANDLE_W`` bits wide at every size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entry
+     - Fields, from bit 0 up
+   * - order static fields (``u_static``)
+     - ``BW_ORD_STATIC_W``
+     - ``BW_ORD_PRICE``, ``BW_ORD_TICK``, ``BW_ORD_PLACE``, ``BW_ORD_OTYPE``,
+       ``BW_ORD_SIDE``, ``BW_ORD_INSTR``, ``BW_ORD_COID``, ``BW_ORD_SESSION``
+   * - order quantities (``u_qty``)
+     - ``BW_ORD_QTY_W``
+     - ``BW_ORD_REMAINING``, ``BW_ORD_DISPLAYED``
+   * - next and previous links (``u_next``, ``u_prev``)
+     - ``BW_ORD_LINK_W``
+     - ``BW_ORD_LINK_HANDLE``, ``BW_ORD_LINK_VALID``
+   * - level location (``u_lloc``)
+     - ``BW_LVL_LOC_W``
+     - the ``BW_LVL_LOC_*`` fields of an in-band order's level, zero for an order in a
+       special queue, whose place field names the queue
+   * - order-ID location (``u_oloc``)
+     - ``BW_OID_LOC_W``
+     - the ``BW_OID_LOC_*`` fields of the order's key
+   * - order-ID way (``g_way[k]``, table k / 4, way k % 4)
+     - ``BW_OID_ENTRY_W``
+     - ``BW_OID_HANDLE``, ``BW_OID_COID``, ``BW_OID_SESSION``, ``BW_OID_VALID``
+
+A link with its valid bit clear ends the queue at that side. The order store keeps
+no valid bit of its own: a handle is live while the order-ID table holds a key that
+maps to it.
+
 Order-ID table, ``bw_oid``
 --------------------------
 

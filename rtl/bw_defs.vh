@@ -325,6 +325,37 @@
 `define BW_AGG_OUTSIDE 281:188
 `define BW_AGG_INBAND 329:282
 
+// Order store static fields, one RAM word per handle
+`define BW_ORD_STATIC_W 154
+`define BW_ORD_PRICE 63:0
+`define BW_ORD_TICK 74:64
+`define BW_ORD_PLACE 76:75
+`define BW_ORD_OTYPE 77
+`define BW_ORD_SIDE 78
+`define BW_ORD_INSTR 85:79
+`define BW_ORD_COID 149:86
+`define BW_ORD_SESSION 153:150
+
+// Order store quantities
+`define BW_ORD_QTY_W 64
+`define BW_ORD_REMAINING 31:0
+`define BW_ORD_DISPLAYED 63:32
+
+// Order store next and previous links
+`define BW_ORD_LINK_W 16
+`define BW_ORD_LINK_HANDLE 14:0
+`define BW_ORD_LINK_VALID 15
+
+// Order-ID way entry
+`define BW_OID_ENTRY_W 84
+`define BW_OID_HANDLE 14:0
+`define BW_OID_COID 78:15
+`define BW_OID_SESSION 82:79
+`define BW_OID_VALID 83
+`define BW_OID_HANDLE_LSB 0
+`define BW_OID_COID_LSB 15
+`define BW_OID_SESSION_LSB 79
+
 // Order-ID table location: stash flag, table, bucket, way
 `define BW_OID_LOC_STASH 16
 `define BW_OID_LOC_TABLE 15

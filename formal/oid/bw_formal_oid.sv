@@ -213,7 +213,7 @@ module bw_formal_oid #(
   localparam integer WAYS = 4;
   localparam integer RAMS = 2 * WAYS;
   localparam integer SLOTS = RAMS * BUCKETS;
-  localparam integer ENTRY_W = `BW_HANDLE_W + `BW_COID_W + `BW_SESSION_W + 1;
+  localparam integer ENTRY_W = `BW_OID_ENTRY_W;
   localparam integer STASH_SLOTS = 8;
   localparam integer ALL_SLOTS = SLOTS + STASH_SLOTS;
 
@@ -243,8 +243,8 @@ module bw_formal_oid #(
           .crc1   (crc1)
       );
       wire [BUCKET_W-1:0] home = (TABLE == 1) ? crc1[BUCKET_W-1:0] : crc0[BUCKET_W-1:0];
-      assign slot_valid[g] = entry[ENTRY_W-1];
-      assign slot_key[g] = entry[`BW_HANDLE_W+:`BW_COID_W];
+      assign slot_valid[g] = entry[`BW_OID_VALID];
+      assign slot_key[g] = entry[`BW_OID_COID];
       assign slot_placed[g] = (home == BUCKET[BUCKET_W-1:0]) &&
           (entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W] == {`BW_SESSION_W{1'b0}});
       assign slot_handle_ok[g] = entry[`BW_HANDLE_W-1:0] ==

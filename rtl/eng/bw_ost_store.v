@@ -93,21 +93,9 @@ module bw_ost_store #(
     input  wire [`BW_OID_LOC_W-1:0] oid_loc_location
 );
 
-  // Static order fields
-  localparam integer ST_PRICE_LSB = 0;
-  localparam integer ST_TICK_LSB = ST_PRICE_LSB + `BW_PRICE_W;
-  localparam integer ST_PLACE_LSB = ST_TICK_LSB + `BW_TICK_W;
-  localparam integer ST_OTYPE_BIT = ST_PLACE_LSB + `BW_PLACE_W;
-  localparam integer ST_SIDE_BIT = ST_OTYPE_BIT + 1;
-  localparam integer ST_INSTR_LSB = ST_SIDE_BIT + 1;
-  localparam integer ST_COID_LSB = ST_INSTR_LSB + `BW_INSTR_W;
-  localparam integer ST_SESSION_LSB = ST_COID_LSB + `BW_COID_W;
-  localparam integer STATIC_W = ST_SESSION_LSB + `BW_SESSION_W;
-
-  // Quantities and links
-  localparam integer QTY_W = 2 * `BW_QTY_W;
-  localparam integer LINK_W = 1 + `BW_HANDLE_W;
-  localparam integer LINK_VALID_BIT = `BW_HANDLE_W;
+  localparam integer STATIC_W = `BW_ORD_STATIC_W;
+  localparam integer QTY_W = `BW_ORD_QTY_W;
+  localparam integer LINK_W = `BW_ORD_LINK_W;
 
   // Walkers wait while a modify that moves its order is half written
   wire walk_open = enable && !walk_hold;
@@ -120,13 +108,36 @@ module bw_ost_store #(
   wire [ORDER_W-1:0] qty_addr = qty_handle[ORDER_W-1:0];
   wire [ORDER_W-1:0] next_addr = next_handle[ORDER_W-1:0];
   wire [ORDER_W-1:0] prev_addr = prev_handle[ORDER_W-1:0];
-  wire [STATIC_W-1:0] static_wdata = {
-    add_session, add_coid, add_instr, add_side, add_otype, add_place, add_tick, add_price
-  };
-  wire [QTY_W-1:0] qty_wdata = {qty_displayed, qty_remaining};
-  wire [LINK_W-1:0] next_wdata = {next_link_valid, next_link};
-  wire [LINK_W-1:0] prev_wdata = {prev_link_valid, prev_link};
-  wire [LINK_W-1:0] tail_wdata = {1'b1, tail_link_next};
+  reg [STATIC_W-1:0] static_wdata;
+  reg [QTY_W-1:0] qty_wdata;
+  reg [LINK_W-1:0] next_wdata;
+  reg [LINK_W-1:0] prev_wdata;
+  reg [LINK_W-1:0] tail_wdata;
+
+  // Pack the entries by the shared field layout
+  always @(*) begin
+    static_wdata                    = {STATIC_W{1'b0}};
+    static_wdata[`BW_ORD_PRICE]     = add_price;
+    static_wdata[`BW_ORD_TICK]      = add_tick;
+    static_wdata[`BW_ORD_PLACE]     = add_place;
+    static_wdata[`BW_ORD_OTYPE]     = add_otype;
+    static_wdata[`BW_ORD_SIDE]      = add_side;
+    static_wdata[`BW_ORD_INSTR]     = add_instr;
+    static_wdata[`BW_ORD_COID]      = add_coid;
+    static_wdata[`BW_ORD_SESSION]   = add_session;
+    qty_wdata                       = {QTY_W{1'b0}};
+    qty_wdata[`BW_ORD_REMAINING]    = qty_remaining;
+    qty_wdata[`BW_ORD_DISPLAYED]    = qty_displayed;
+    next_wdata                      = {LINK_W{1'b0}};
+    next_wdata[`BW_ORD_LINK_VALID]  = next_link_valid;
+    next_wdata[`BW_ORD_LINK_HANDLE] = next_link;
+    prev_wdata                      = {LINK_W{1'b0}};
+    prev_wdata[`BW_ORD_LINK_VALID]  = prev_link_valid;
+    prev_wdata[`BW_ORD_LINK_HANDLE] = prev_link;
+    tail_wdata                      = {LINK_W{1'b0}};
+    tail_wdata[`BW_ORD_LINK_VALID]  = 1'b1;
+    tail_wdata[`BW_ORD_LINK_HANDLE] = tail_link_next;
+  end
   wire tail_go = tail_link_valid && !next_write && !walk_busy && !read;
   wire [ORDER_W-1:0] tail_addr = tail_link_handle[ORDER_W-1:0];
 
@@ -251,17 +262,17 @@ module bw_ost_store #(
   end
 
   assign walk_buy_rsp_valid = walk_buy_rsp_reg;
-  assign walk_buy_rsp_next_valid = next_rdata[LINK_VALID_BIT];
-  assign walk_buy_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
-  assign walk_buy_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
-  assign walk_buy_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
-  assign walk_buy_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+  assign walk_buy_rsp_next_valid = next_rdata[`BW_ORD_LINK_VALID];
+  assign walk_buy_rsp_next = next_rdata[`BW_ORD_LINK_HANDLE];
+  assign walk_buy_rsp_qty = qty_rdata[`BW_ORD_REMAINING];
+  assign walk_buy_rsp_disp = qty_rdata[`BW_ORD_DISPLAYED];
+  assign walk_buy_rsp_price = static_rdata[`BW_ORD_PRICE];
   assign walk_sell_rsp_valid = walk_sell_rsp_reg;
-  assign walk_sell_rsp_next_valid = next_rdata[LINK_VALID_BIT];
-  assign walk_sell_rsp_next = next_rdata[`BW_HANDLE_W-1:0];
-  assign walk_sell_rsp_qty = qty_rdata[`BW_QTY_W-1:0];
-  assign walk_sell_rsp_disp = qty_rdata[QTY_W-1:`BW_QTY_W];
-  assign walk_sell_rsp_price = static_rdata[ST_PRICE_LSB+:`BW_PRICE_W];
+  assign walk_sell_rsp_next_valid = next_rdata[`BW_ORD_LINK_VALID];
+  assign walk_sell_rsp_next = next_rdata[`BW_ORD_LINK_HANDLE];
+  assign walk_sell_rsp_qty = qty_rdata[`BW_ORD_REMAINING];
+  assign walk_sell_rsp_disp = qty_rdata[`BW_ORD_DISPLAYED];
+  assign walk_sell_rsp_price = static_rdata[`BW_ORD_PRICE];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -290,20 +301,20 @@ module bw_ost_store #(
   wire [LINK_W-1:0] order_next_link = fresh_reg ? next_rdata : next_reg;
   wire [LINK_W-1:0] order_prev_link = prev_fresh_reg ? prev_rdata : prev_reg;
 
-  assign order_session = order_static[ST_SESSION_LSB+:`BW_SESSION_W];
-  assign order_coid = order_static[ST_COID_LSB+:`BW_COID_W];
-  assign order_instr = order_static[ST_INSTR_LSB+:`BW_INSTR_W];
-  assign order_side = order_static[ST_SIDE_BIT];
-  assign order_otype = order_static[ST_OTYPE_BIT];
-  assign order_place = order_static[ST_PLACE_LSB+:`BW_PLACE_W];
-  assign order_tick = order_static[ST_TICK_LSB+:`BW_TICK_W];
-  assign order_price = order_static[ST_PRICE_LSB+:`BW_PRICE_W];
-  assign order_remaining = order_qty[`BW_QTY_W-1:0];
-  assign order_displayed = order_qty[QTY_W-1:`BW_QTY_W];
-  assign order_next_valid = order_next_link[LINK_VALID_BIT];
-  assign order_next = order_next_link[`BW_HANDLE_W-1:0];
-  assign order_prev_valid = order_prev_link[LINK_VALID_BIT];
-  assign order_prev = order_prev_link[`BW_HANDLE_W-1:0];
+  assign order_session = order_static[`BW_ORD_SESSION];
+  assign order_coid = order_static[`BW_ORD_COID];
+  assign order_instr = order_static[`BW_ORD_INSTR];
+  assign order_side = order_static[`BW_ORD_SIDE];
+  assign order_otype = order_static[`BW_ORD_OTYPE];
+  assign order_place = order_static[`BW_ORD_PLACE];
+  assign order_tick = order_static[`BW_ORD_TICK];
+  assign order_price = order_static[`BW_ORD_PRICE];
+  assign order_remaining = order_qty[`BW_ORD_REMAINING];
+  assign order_displayed = order_qty[`BW_ORD_DISPLAYED];
+  assign order_next_valid = order_next_link[`BW_ORD_LINK_VALID];
+  assign order_next = order_next_link[`BW_ORD_LINK_HANDLE];
+  assign order_prev_valid = order_prev_link[`BW_ORD_LINK_VALID];
+  assign order_prev = order_prev_link[`BW_ORD_LINK_HANDLE];
   assign order_level_loc = fresh_reg ? lloc_rdata : lloc_reg;
   assign order_oid_loc = fresh_reg ? oloc_rdata : oloc_reg;
 

@@ -40,11 +40,11 @@ module bw_oid #(
   localparam integer LOC_BUCKET_W = `BW_OID_LOC_W - 4;
 
   // Entry fields
-  localparam integer HANDLE_LSB = 0;
-  localparam integer COID_LSB = HANDLE_LSB + `BW_HANDLE_W;
-  localparam integer SESSION_LSB = COID_LSB + `BW_COID_W;
-  localparam integer VALID_BIT = SESSION_LSB + `BW_SESSION_W;
-  localparam integer ENTRY_W = VALID_BIT + 1;
+  localparam integer HANDLE_LSB = `BW_OID_HANDLE_LSB;
+  localparam integer COID_LSB = `BW_OID_COID_LSB;
+  localparam integer SESSION_LSB = `BW_OID_SESSION_LSB;
+  localparam integer VALID_BIT = `BW_OID_VALID;
+  localparam integer ENTRY_W = `BW_OID_ENTRY_W;
   localparam integer LAST_BUCKET = OID_BUCKETS - 1;
 
   // Initialization

@@ -41,10 +41,10 @@ module bw_oid_chain #(
 );
 
   // Entry fields
-  localparam integer HANDLE_LSB = 0;
-  localparam integer COID_LSB = HANDLE_LSB + `BW_HANDLE_W;
-  localparam integer SESSION_LSB = COID_LSB + `BW_COID_W;
-  localparam integer VALID_BIT = SESSION_LSB + `BW_SESSION_W;
+  localparam integer HANDLE_LSB = `BW_OID_HANDLE_LSB;
+  localparam integer COID_LSB = `BW_OID_COID_LSB;
+  localparam integer SESSION_LSB = `BW_OID_SESSION_LSB;
+  localparam integer VALID_BIT = `BW_OID_VALID;
 
   localparam integer LOC_BUCKET_W = `BW_OID_LOC_W - 4;
 
