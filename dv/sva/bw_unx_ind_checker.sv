@@ -13,7 +13,8 @@ module bw_unx_ind_checker (
     input logic                   abandon,
     input logic                   flush_active,
     input logic                   view_live,
-    input logic                   view_overflow,
+    input logic                   view_level_hit,
+    input logic                   view_row_hit,
     input logic                   ind_sync,
     input logic                   ind_job_valid,
     input logic                   ind_job_ready,
@@ -62,11 +63,6 @@ module bw_unx_ind_checker (
   assert property (@(posedge clk) disable iff (!rst_n) bmp_scan_req_valid && ind_state |-> bmp_scan_req_low)
   else $error("indicative row read at scan priority");
 
-  // Abandon a job whose start view overflowed
-  a_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) view_live && view_overflow |-> abandon)
-  else $error("overflowed start view kept");
-
   // Keep tokens of an abandoned job from the choice
   a_flush_gate :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !pick_in_valid)
@@ -89,10 +85,12 @@ module bw_unx_ind_checker (
       price_req_valid && $stable(price_req_handle))
   else $error("price read changed before it was taken");
 
+  c_view_level :
+  cover property (@(posedge clk) disable iff (!rst_n) view_live && view_level_hit);
+  c_view_row :
+  cover property (@(posedge clk) disable iff (!rst_n) view_live && view_row_hit);
   c_preempt :
   cover property (@(posedge clk) disable iff (!rst_n) ind_state && job_valid);
-  c_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) view_live && view_overflow);
 
 endmodule
 
@@ -107,7 +105,8 @@ bind bw_unx bw_unx_ind_checker u_bw_unx_ind_checker (
     .abandon           (abandon),
     .flush_active      (flush_active),
     .view_live         (view_live),
-    .view_overflow     (view_overflow),
+    .view_level_hit    (view_buy_hit || view_sell_hit),
+    .view_row_hit      (|{view_row_buy_hit, view_row_sell_hit}),
     .ind_sync          (ind_sync),
     .ind_job_valid     (ind_job_valid),
     .ind_job_ready     (ind_job_ready),

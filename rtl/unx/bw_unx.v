@@ -220,6 +220,7 @@ module bw_unx #(
   wire ind_lvl_req_valid;
   wire [`BW_TICK_W-1:0] ind_lvl_req_tick;
   wire frontier_valid;
+  wire view_read;
   wire [`BW_TICK_W-1:0] frontier_tick;
   wire [`BW_TICK_W-1:0] view_tick;
   wire view_buy_hit;
@@ -233,13 +234,8 @@ module bw_unx #(
   wire [`BW_WORD_BITS-1:0] view_row_buy_found;
   wire [`BW_WORD_BITS-1:0] view_row_sell_hit;
   wire [`BW_WORD_BITS-1:0] view_row_sell_found;
-  wire view_overflow;
   wire row_frontier_valid;
   wire [`BW_ROW_W-1:0] row_frontier;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker
-  wire [$clog2(16+1)-1:0] view_used;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire tok_valid;
   wire tok_cand;
   wire tok_last;
@@ -289,8 +285,7 @@ module bw_unx #(
   wire price_kept = (ver_version == price_version_reg);
   wire retry_out = price_back && !price_kept && (retry_reg == RETRY_MAX);
   wire view_live = (state_reg == STATE_IND_SCAN);
-  wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || (view_live && view_overflow) ||
-      retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
+  wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
 
   // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
   // stale token has updated the accumulators, and stale tokens further down are kept from the choice
@@ -359,9 +354,7 @@ module bw_unx #(
   );
 
   // Indicative start view and candidate stream
-  bw_unx_view #(
-      .DEPTH(16)
-  ) u_view (
+  bw_unx_view u_view (
       .clk                  (clk),
       .rst_n                (rst_n),
       .clear                (ind_start),
@@ -382,7 +375,8 @@ module bw_unx #(
       .bit_change_side      (bmp_change_side),
       .bit_change_tick      (bmp_change_tick),
       .bit_change_set       (bmp_change_set),
-      .level_tick           (view_tick),
+      .level_read           (view_read),
+      .level_read_tick      (view_tick),
       .level_buy_hit        (view_buy_hit),
       .level_buy_found      (view_buy_found),
       .level_buy_qty        (view_buy_qty),
@@ -393,9 +387,7 @@ module bw_unx #(
       .row_buy_hit          (view_row_buy_hit),
       .row_buy_found        (view_row_buy_found),
       .row_sell_hit         (view_row_sell_hit),
-      .row_sell_found       (view_row_sell_found),
-      .overflow             (view_overflow),
-      .used                 (view_used)
+      .row_sell_found       (view_row_sell_found)
   );
 
   bw_unx_ind u_ind (
@@ -424,6 +416,7 @@ module bw_unx #(
       .lvl_rsp_sell_head  (lvl_scan_rsp_sell_head),
       .frontier_valid     (frontier_valid),
       .frontier_tick      (frontier_tick),
+      .view_read          (view_read),
       .view_tick          (view_tick),
       .view_buy_hit       (view_buy_hit),
       .view_buy_found     (view_buy_found),

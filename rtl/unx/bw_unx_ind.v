@@ -28,6 +28,7 @@ module bw_unx_ind (
     input  wire [ `BW_HANDLE_W-1:0] lvl_rsp_sell_head,
     output wire                     frontier_valid,
     output wire [   `BW_TICK_W-1:0] frontier_tick,
+    output wire                     view_read,
     output wire [   `BW_TICK_W-1:0] view_tick,
     input  wire                     view_buy_hit,
     input  wire                     view_buy_found,
@@ -239,7 +240,7 @@ module bw_unx_ind (
     level_tick_reg[stage] <= level_tick_reg[stage-1];
   end
 
-  // Take each level from the start view where the buffer holds it
+  // Take each level from the start view where it holds the level
   wire back_buy_found = view_buy_hit ? view_buy_found : lvl_rsp_buy_found;
   wire back_sell_found = view_sell_hit ? view_sell_found : lvl_rsp_sell_found;
   wire [`BW_SUM_W-1:0] back_buy_qty = view_buy_hit ? view_buy_qty : lvl_rsp_buy_qty;
@@ -278,7 +279,8 @@ module bw_unx_ind (
   assign lvl_req_tick       = probe_tick;
   assign frontier_valid     = frontier_valid_reg;
   assign frontier_tick      = frontier_tick_reg;
-  assign view_tick          = back_tick;
+  assign view_read          = level_tag_reg[LVL_LATENCY-2];
+  assign view_tick          = level_tick_reg[LVL_LATENCY-2];
   assign view_row           = row_reg;
   assign token_valid        = token_valid_reg;
   assign token_cand         = token_cand_reg;

@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -249,7 +250,17 @@ class Bench {
   void ExpectAbandons(int at_least) {
     if (abandoned_ < at_least) Error("only " + std::to_string(abandoned_) + " scans abandoned");
   }
-  void ClearCounts() { scans_ = matched_ = abandoned_ = uncrosses_ = 0; }
+  // Distinct levels changed ahead of the scan's last level read, the most in one matched scan
+  void ExpectUnreadChanges(int at_least) {
+    std::printf("  at most %d distinct unread levels changed during one matched scan\n", most_changes_);
+    if (most_changes_ < at_least)
+      Error("at most " + std::to_string(most_changes_) + " unread levels changed during one scan");
+  }
+  void ExpectAbandonsBelow(int percent) {
+    if (abandoned_ * 100 >= percent * std::max(1, scans_))
+      Error(std::to_string(abandoned_) + " of " + std::to_string(scans_) + " scans abandoned");
+  }
+  void ClearCounts() { scans_ = matched_ = abandoned_ = uncrosses_ = most_changes_ = 0; }
 
  private:
   struct Job {
@@ -257,6 +268,9 @@ class Bench {
     int instrument = 0;
     bool quiet = false;
     bool disturbed = false;
+    int changes = 0;
+    int frontier = -1;
+    std::set<int> unread;
     uint64_t settle_cycle = 0;
     bool armed = false;
     uint64_t start_cycle = 0;
@@ -404,6 +418,8 @@ class Bench {
         else writes_.push_back(bw);
       }
       job_.disturbed = true;
+      if (tick > job_.frontier) job_.unread.insert(side * 4096 + tick);
+      job_.changes = static_cast<int>(job_.unread.size());
     }
 
     // Commit notices: uncrosses and phase changes
@@ -476,6 +492,7 @@ class Bench {
       if (dut_->lvl_scan_req_low && dut_->lvl_change_valid) Error("level read granted with an engine write");
       const Book& b = books_[instr];
       const int tick = dut_->lvl_scan_req_tick;
+      if (job_.state == 3 && dut_->lvl_scan_req_low) job_.frontier = std::max(job_.frontier, tick);
       Response r{};
       r.cycle = cycle_ + kLevelLatency;
       r.kind = 1;
@@ -550,6 +567,7 @@ class Bench {
           Error(text);
         } else {
           ++matched_;
+          most_changes_ = std::max(most_changes_, job_.changes);
         }
       }
       job_.state = 0;
@@ -598,6 +616,7 @@ class Bench {
   int scans_ = 0;
   int matched_ = 0;
   int abandoned_ = 0;
+  int most_changes_ = 0;
   int uncrosses_ = 0;
 };
 
@@ -650,6 +669,23 @@ int main(int argc, char** argv) {
     }
     bench.Finish();
     bench.ExpectMatches(40);
+    bench.change_percent = 0;
+    bench.quiet_percent = 30;
+  });
+  bench.RunCase("a deep book changing at many levels keeps its start view", [&] {
+    bench.levels = 600;
+    bench.change_percent = 15;
+    bench.quiet_percent = 0;
+    bench.ClearCounts();
+    for (int round = 0; round < 6; ++round) {
+      bench.FillAll();
+      bench.Run(8000);
+    }
+    bench.Finish();
+    bench.ExpectMatches(20);
+    bench.ExpectAbandonsBelow(10);
+    bench.ExpectUnreadChanges(32);
+    bench.levels = 20;
     bench.change_percent = 0;
     bench.quiet_percent = 30;
   });
