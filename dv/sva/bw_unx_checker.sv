@@ -131,7 +131,7 @@ bind bw_unx bw_unx_checker u_bw_unx_checker (
     .dec_head          (dec_head),
     .dec_aux           (dec_aux),
     .dec_beyond        (dec_beyond),
-    .deciding          (state_reg == STATE_DECIDE),
+    .deciding          (deciding),
     .beyond_ready      (beyond_ready),
     .busy              (busy)
 );

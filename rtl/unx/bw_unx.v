@@ -86,43 +86,20 @@ module bw_unx #(
 
   localparam integer SUM_W = `BW_SUM_W;
   localparam integer AUX_W = 64;
-  localparam integer HALF = SUM_W / 2;
   localparam integer JOB_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer JOB_AUX_W = `BW_AUX_BREACH_HIGH;
   localparam integer JOB_W = JOB_AUX_W + `BW_PRICE_W;
-  localparam integer FLAGS_W = `BW_IND_FLAGS_W;
   localparam integer BMP_LATENCY = 2;
   localparam integer LVL_LATENCY = 3;
-  localparam integer FLUSH_W = 4;
-  localparam integer RETRY_W = 3;
-  localparam [FLUSH_W-1:0] FLUSH_CYCLES = 4'd12;
-  localparam [RETRY_W-1:0] RETRY_MAX = 3'd7;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
-  localparam [`BW_TICK_W-1:0] TICK_MAX = {`BW_TICK_W{1'b1}};
-  localparam [`BW_TICK_W-1:0] TICK_MIN = {`BW_TICK_W{1'b0}};
-  localparam [3:0] STATE_IDLE = 4'd0;
-  localparam [3:0] STATE_SCAN = 4'd1;
-  localparam [3:0] STATE_DECIDE = 4'd2;
-  localparam [3:0] STATE_OFFER = 4'd3;
-  localparam [3:0] STATE_IND_WAIT = 4'd8;
-  localparam [3:0] STATE_IND_SCAN = 4'd9;
-  localparam [3:0] STATE_IND_LEVEL = 4'd10;
-  localparam [3:0] STATE_IND_PRICE = 4'd11;
-  localparam [3:0] STATE_IND_DONE = 4'd12;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_SCAN = 2'd1;
+  localparam [1:0] STATE_DECIDE = 2'd2;
+  localparam [1:0] STATE_OFFER = 2'd3;
 
-  reg [3:0] state_reg;
+  reg [1:0] state_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg agg_req_valid_reg;
-  reg totals_lo_valid_reg;
-  reg [HALF+1:0] buy_total_lo_reg;
-  reg [HALF:0] sell_total_lo_reg;
-  reg [HALF-1:0] buy_market_hi_reg;
-  reg [HALF-1:0] buy_through_hi_reg;
-  reg [HALF-1:0] buy_inband_hi_reg;
-  reg [HALF-1:0] sell_market_hi_reg;
-  reg [HALF-1:0] sell_through_hi_reg;
-  reg [SUM_W-1:0] buy_const_reg;
-  reg [SUM_W-1:0] sell_const_reg;
   reg dec_valid_reg;
   reg [1:0] dec_outcome_reg;
   reg [`BW_TICK_W-1:0] dec_tick_reg;
@@ -131,35 +108,8 @@ module bw_unx #(
   reg [`BW_HANDLE_W-1:0] dec_head_reg;
   reg [AUX_W-1:0] dec_aux_reg;
   reg dec_beyond_reg;
-
-  // Indicative job state
-  reg [`BW_INSTR_W-1:0] ind_instrument_reg;
-  reg [FLUSH_W-1:0] flush_reg;
-  reg [RETRY_W-1:0] retry_reg;
-  reg [`BW_BOOK_VER_W-1:0] price_version_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
-  reg [LVL_LATENCY-1:0] reread_tag_reg;
-  reg reread_wait_reg;
-  reg price_wait_reg;
-  reg [`BW_HANDLE_W-1:0] price_handle_reg;
-  reg [`BW_PRICE_W-1:0] price_reg;
-  reg [`BW_TICK_W-1:0] win_tick_reg;
-  reg [SUM_W-1:0] win_abs_reg;
-  reg win_sell_reg;
-  reg win_no_cross_reg;
-  reg win_beyond_reg;
-  reg [SUM_W-1:0] win_report_reg;
-  reg [HALF:0] excess_lo_reg;
-  reg [HALF:0] shortfall_lo_reg;
-  reg [SUM_W-1:0] book_abs_reg;
-  reg book_sell_reg;
-  reg res_valid_reg;
-  reg res_abandoned_reg;
-  reg [FLAGS_W-1:0] res_flags_reg;
-  reg [`BW_PRICE_W-1:0] res_price_reg;
-  reg [SUM_W-1:0] res_volume_reg;
-  reg [SUM_W-1:0] res_imbalance_reg;
 
   wire job_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,8 +158,28 @@ module bw_unx #(
   wire [SUM_W-1:0] total_demand;
   wire [SUM_W-1:0] total_supply;
   wire [SUM_W-1:0] pick_abs;
+  wire [SUM_W-1:0] buy_const;
+  wire [SUM_W-1:0] sell_const;
+  wire [SUM_W-1:0] book_abs;
+  wire book_sell;
+  wire no_cross;
+  wire beyond;
+  wire breach;
+  wire may_extend;
+  wire [`BW_TICK_W-1:0] report_tick;
+  wire [SUM_W-1:0] report_volume;
+  wire [AUX_W-1:0] extend_aux;
 
-  // Indicative stream
+  // Indicative job and stream
+  wire ind_state;
+  wire ind_start;
+  wire view_live;
+  wire abandon;
+  wire flush_active;
+  wire [`BW_INSTR_W-1:0] ind_instrument;
+  wire reread;
+  wire reread_fire;
+  wire [`BW_TICK_W-1:0] reread_tick;
   wire [`BW_INSTR_W-1:0] ind_sum_instrument;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
@@ -272,32 +242,65 @@ module bw_unx #(
   );
 
   // Classify the scan unit's work
-  wire ind_state = state_reg[3];
-  wire unx_state = (state_reg != STATE_IDLE) && !ind_state;
-
-  // An uncross waiting or a phase change of the scanned instrument ends an indicative job
-  wire notice_phase = commit_valid && (commit_data[`BW_COMMIT_INSTR] == ind_instrument_reg) &&
-      ((commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS) || (commit_data[`BW_COMMIT_CODE] == `BW_OP_STATE));
-  wire reread_back = reread_tag_reg[LVL_LATENCY-1];
-  wire reread_found = lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found;
-  wire price_back = (state_reg == STATE_IND_PRICE) && price_wait_reg && price_rsp_valid;
-  // The price holds when no book change of the instrument committed since the level was read at a sync point
-  wire price_kept = (ver_version == price_version_reg);
-  wire retry_out = price_back && !price_kept && (retry_reg == RETRY_MAX);
-  wire view_live = (state_reg == STATE_IND_SCAN);
-  wire abandon = ind_state && (job_valid || notice_uncross || notice_phase || retry_out || ((state_reg == STATE_IND_LEVEL) && reread_back && !reread_found));
+  wire unx_state = (state_reg != STATE_IDLE);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire deciding = (state_reg == STATE_DECIDE);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
   // stale token has updated the accumulators, and stale tokens further down are kept from the choice
-  wire flush_active = (flush_reg != {FLUSH_W{1'b0}});
-  assign start = (state_reg == STATE_IDLE) && job_valid && !notice_uncross;
+  assign start = !unx_state && !ind_state && job_valid && !notice_uncross;
 
-  // Take an indicative job when nothing else waits, and start it at the engine's next settled point
-  assign ind_job_ready = (state_reg == STATE_IDLE) && !job_valid && !notice_uncross && !flush_active;
-  wire ind_accept = ind_job_valid && ind_job_ready;
-  // Start in a settled cycle, from the second cycle of the job on, when the version port reads the
-  // job's instrument: the tables then hold the book at the version read
-  wire ind_start = (state_reg == STATE_IND_WAIT) && ind_sync && !abandon;
+  bw_unx_ind_job u_ind_job (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .commit_valid      (commit_valid),
+      .commit_code       (commit_data[`BW_COMMIT_CODE]),
+      .commit_instrument (commit_data[`BW_COMMIT_INSTR]),
+      .uncross_waiting   (job_valid || notice_uncross),
+      .unx_idle          (!unx_state),
+      .ind_job_valid     (ind_job_valid),
+      .ind_job_ready     (ind_job_ready),
+      .ind_job_instrument(ind_job_instrument),
+      .ind_sync          (ind_sync),
+      .ver_version       (ver_version),
+      .lvl_rsp_buy_found (lvl_scan_rsp_buy_found),
+      .lvl_rsp_buy_head  (lvl_scan_rsp_buy_head),
+      .lvl_rsp_sell_found(lvl_scan_rsp_sell_found),
+      .lvl_rsp_sell_head (lvl_scan_rsp_sell_head),
+      .pick_done         (pick_done),
+      .pick_tick         (pick_tick),
+      .pick_abs          (pick_abs),
+      .pick_sell_surplus (pick_sell_surplus),
+      .no_cross          (no_cross),
+      .beyond            (beyond),
+      .report_volume     (report_volume),
+      .book_abs          (book_abs),
+      .book_sell         (book_sell),
+      .active            (ind_state),
+      .scan_start        (ind_start),
+      .scanning          (view_live),
+      .abandon           (abandon),
+      .flush_active      (flush_active),
+      .instrument        (ind_instrument),
+      .reread            (reread),
+      .reread_fire       (reread_fire),
+      .reread_tick       (reread_tick),
+      .sync_req          (sync_req),
+      .ver_keep          (ver_keep),
+      .price_req_valid   (price_req_valid),
+      .price_req_ready   (price_req_ready),
+      .price_req_handle  (price_req_handle),
+      .price_rsp_valid   (price_rsp_valid),
+      .price_rsp_price   (price_rsp_price),
+      .res_valid         (ind_res_valid),
+      .res_abandoned     (ind_res_abandoned),
+      .res_flags         (ind_res_flags),
+      .res_price         (ind_res_price),
+      .res_volume        (ind_res_volume),
+      .res_imbalance     (ind_res_imbalance)
+  );
 
   // Keep each job's parameters by instrument; a notice takes the port, so a job start waits a cycle
   bw_ram_sp #(
@@ -359,7 +362,7 @@ module bw_unx #(
       .rst_n                (rst_n),
       .clear                (ind_start),
       .active               (ind_start || view_live),
-      .instrument           (ind_instrument_reg),
+      .instrument           (ind_instrument),
       .frontier_valid       (frontier_valid && !ind_start),
       .frontier_tick        (frontier_tick),
       .change_valid         (lvl_change_valid),
@@ -395,7 +398,7 @@ module bw_unx #(
       .rst_n              (rst_n),
       .start              (ind_start),
       .stop               (abandon),
-      .start_instrument   (ind_instrument_reg),
+      .start_instrument   (ind_instrument),
       .instrument         (ind_sum_instrument),
       .busy               (ind_busy),
       .sum_buy            (bmp_scan_sum_buy),
@@ -460,8 +463,8 @@ module bw_unx #(
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (sums_clear),
-      .buy_const       (buy_const_reg),
-      .sell_const      (sell_const_reg),
+      .buy_const       (buy_const),
+      .sell_const      (sell_const),
       .in_valid        (in_valid),
       .in_cand         (in_cand),
       .in_last         (in_last),
@@ -522,273 +525,116 @@ module bw_unx #(
       .supply        (total_supply)
   );
 
+  bw_unx_totals u_totals (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .agg_valid     (agg_scan_rsp_valid),
+      .agg_buy_entry (agg_scan_rsp_buy_entry),
+      .agg_sell_entry(agg_scan_rsp_sell_entry),
+      .demand        (total_demand),
+      .supply        (total_supply),
+      .buy_const     (buy_const),
+      .sell_const    (sell_const),
+      .book_abs      (book_abs),
+      .book_sell     (book_sell)
+  );
+
+  bw_unx_collar u_collar (
+      .job_aux          (job_aux),
+      .pick_tick        (pick_tick),
+      .pick_volume      (pick_volume),
+      .pick_buy_surplus (pick_buy_surplus),
+      .pick_sell_surplus(pick_sell_surplus),
+      .beyond_high_test (beyond_high_test),
+      .beyond_low_test  (beyond_low_test),
+      .beyond_zero_high (beyond_zero_high),
+      .beyond_zero_low  (beyond_zero_low),
+      .total_demand     (total_demand),
+      .total_supply     (total_supply),
+      .no_cross         (no_cross),
+      .beyond           (beyond),
+      .breach           (breach),
+      .may_extend       (may_extend),
+      .report_tick      (report_tick),
+      .report_volume    (report_volume),
+      .extend_aux       (extend_aux)
+  );
+
   // Read the side totals once per job; an indicative read goes with the job's acceptance
   always @(posedge clk) begin
     if (!rst_n) agg_req_valid_reg <= 1'b0;
     else agg_req_valid_reg <= start;
   end
 
-  // Add the unconditional totals in two halves
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the total of each queue counts
-  wire [`BW_AGG_Q_W-1:0] buy_market = agg_scan_rsp_buy_entry[`BW_AGG_MARKET];
-  wire [`BW_AGG_Q_W-1:0] buy_through = agg_scan_rsp_buy_entry[`BW_AGG_THROUGH];
-  wire [`BW_AGG_Q_W-1:0] sell_market = agg_scan_rsp_sell_entry[`BW_AGG_MARKET];
-  wire [`BW_AGG_Q_W-1:0] sell_through = agg_scan_rsp_sell_entry[`BW_AGG_THROUGH];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      SUM_W-1:0] buy_inband = agg_scan_rsp_buy_entry[`BW_AGG_INBAND];
-  wire [      SUM_W-1:0] buy_market_total = buy_market[`BW_AGG_Q_TOTAL];
-  wire [      SUM_W-1:0] buy_through_total = buy_through[`BW_AGG_Q_TOTAL];
-  wire [      SUM_W-1:0] sell_market_total = sell_market[`BW_AGG_Q_TOTAL];
-  wire [      SUM_W-1:0] sell_through_total = sell_through[`BW_AGG_Q_TOTAL];
-
-  always @(posedge clk) begin
-    if (!rst_n) totals_lo_valid_reg <= 1'b0;
-    else totals_lo_valid_reg <= agg_scan_rsp_valid;
-  end
-
-  always @(posedge clk) begin
-    if (agg_scan_rsp_valid) begin
-      buy_total_lo_reg <= {2'b00, buy_market_total[HALF-1:0]} + {2'b00, buy_through_total[HALF-1:0]} +
-          {2'b00, buy_inband[HALF-1:0]};
-      sell_total_lo_reg <= {1'b0, sell_market_total[HALF-1:0]} + {1'b0, sell_through_total[HALF-1:0]};
-      buy_market_hi_reg <= buy_market_total[SUM_W-1:HALF];
-      buy_through_hi_reg <= buy_through_total[SUM_W-1:HALF];
-      buy_inband_hi_reg <= buy_inband[SUM_W-1:HALF];
-      sell_market_hi_reg <= sell_market_total[SUM_W-1:HALF];
-      sell_through_hi_reg <= sell_through_total[SUM_W-1:HALF];
-    end
-    if (totals_lo_valid_reg) begin
-      buy_const_reg <= {
-        buy_market_hi_reg + buy_through_hi_reg + buy_inband_hi_reg + {{(HALF - 2) {1'b0}}, buy_total_lo_reg[HALF+1:HALF]},
-        buy_total_lo_reg[HALF-1:0]
-      };
-      sell_const_reg <= {
-        sell_market_hi_reg + sell_through_hi_reg + {{(HALF - 1) {1'b0}}, sell_total_lo_reg[HALF]},
-        sell_total_lo_reg[HALF-1:0]
-      };
-    end
-  end
-
-  // Form the whole book's imbalance for an indicative, D minus S, while the scan runs
-  always @(posedge clk) begin
-    excess_lo_reg <= {1'b0, total_demand[HALF-1:0]} - {1'b0, total_supply[HALF-1:0]};
-    shortfall_lo_reg <= {1'b0, total_supply[HALF-1:0]} - {1'b0, total_demand[HALF-1:0]};
-    book_sell_reg <= total_supply > total_demand;
-    book_abs_reg <= book_sell_reg ?
-        {total_supply[SUM_W-1:HALF] - total_demand[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, shortfall_lo_reg[HALF]},
-         shortfall_lo_reg[HALF-1:0]} :
-        {total_demand[SUM_W-1:HALF] - total_supply[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, excess_lo_reg[HALF]},
-         excess_lo_reg[HALF-1:0]};
-  end
-
-  // Check the chosen price against the collar
-  wire [`BW_TICK_W-1:0] collar_low = job_aux[`BW_AUX_COLLAR_LO];
-  wire [`BW_TICK_W-1:0] collar_high = job_aux[`BW_AUX_COLLAR_HI];
-  wire [7:0] ext_count = job_aux[`BW_AUX_EXT_COUNT];
-  wire [7:0] ext_max = job_aux[`BW_AUX_EXT_MAX];
-  wire [`BW_TICK_W-1:0] ext_step = job_aux[`BW_AUX_EXT_STEP];
-  wire no_cross = (pick_volume == {SUM_W{1'b0}});
-  wire beyond_high = (beyond_high_test && !no_cross && pick_buy_surplus) || beyond_zero_high;
-  wire beyond_low = (beyond_low_test && !no_cross && pick_sell_surplus) || beyond_zero_low;
-  wire beyond = beyond_high || beyond_low;
-  wire breach_low = beyond ? beyond_low : (pick_tick < collar_low);
-  wire breach_high = beyond ? beyond_high : (pick_tick > collar_high);
-  wire [`BW_TICK_W-1:0] report_tick = beyond ? (beyond_high ? TICK_MAX : TICK_MIN) : pick_tick;
-  wire [SUM_W-1:0] report_volume = beyond ? (beyond_high ? total_supply : total_demand) : pick_volume;
-  wire may_extend = ext_count < ext_max;
-  wire [`BW_TICK_W:0] widened_high = {1'b0, collar_high} + {1'b0, ext_step};
-  wire [`BW_TICK_W-1:0] new_low = breach_low ? ((collar_low > ext_step) ? collar_low - ext_step : {`BW_TICK_W{1'b0}}) :
-      collar_low;
-  wire [`BW_TICK_W-1:0] new_high = breach_high ? (widened_high[`BW_TICK_W] ? TICK_MAX : widened_high[`BW_TICK_W-1:0]) :
-      collar_high;
-
-  reg [AUX_W-1:0] extend_aux;
-  always @(*) begin
-    extend_aux = {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-    extend_aux[`BW_AUX_COLLAR_LO] = new_low;
-    extend_aux[`BW_AUX_COLLAR_HI] = new_high;
-    extend_aux[`BW_AUX_EXT_COUNT] = ext_count + 8'd1;
-    extend_aux[`BW_AUX_BREACH_HIGH] = breach_high;
-    extend_aux[`BW_AUX_CAND_TICK] = report_tick;
-    extend_aux[`BW_AUX_BEYOND] = beyond;
-  end
-
-  // Re-read the winning level at a sync point, at scan priority, for a live order whose price is the
-  // level's price; its handle stays live while the instrument's version stands still
-  wire reread_fire = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg && ind_sync;
-  wire price_fire = (state_reg == STATE_IND_PRICE) && !price_wait_reg && price_req_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n || abandon) reread_tag_reg <= {LVL_LATENCY{1'b0}};
-    else reread_tag_reg <= {reread_tag_reg[LVL_LATENCY-2:0], reread_fire};
-  end
-
-  // Run one job at a time and hold the decision until it is taken
+  // Run one uncross job at a time and hold the decision until it is taken
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg          <= STATE_IDLE;
-      instrument_reg     <= {`BW_INSTR_W{1'b0}};
-      dec_valid_reg      <= 1'b0;
-      dec_outcome_reg    <= `BW_OUT_NO_CROSS;
-      dec_tick_reg       <= REF_INDEX;
-      dec_volume_reg     <= {SUM_W{1'b0}};
-      dec_use_ref_reg    <= 1'b0;
-      dec_head_reg       <= {`BW_HANDLE_W{1'b0}};
-      dec_aux_reg        <= {AUX_W{1'b0}};
-      dec_beyond_reg     <= 1'b0;
-      ind_instrument_reg <= {`BW_INSTR_W{1'b0}};
-      flush_reg          <= {FLUSH_W{1'b0}};
-      retry_reg          <= {RETRY_W{1'b0}};
-      price_version_reg  <= {`BW_BOOK_VER_W{1'b0}};
-      reread_wait_reg    <= 1'b0;
-      price_wait_reg     <= 1'b0;
-      res_valid_reg      <= 1'b0;
-      res_abandoned_reg  <= 1'b0;
+      state_reg       <= STATE_IDLE;
+      instrument_reg  <= {`BW_INSTR_W{1'b0}};
+      dec_valid_reg   <= 1'b0;
+      dec_outcome_reg <= `BW_OUT_NO_CROSS;
+      dec_tick_reg    <= REF_INDEX;
+      dec_volume_reg  <= {SUM_W{1'b0}};
+      dec_use_ref_reg <= 1'b0;
+      dec_head_reg    <= {`BW_HANDLE_W{1'b0}};
+      dec_aux_reg     <= {AUX_W{1'b0}};
+      dec_beyond_reg  <= 1'b0;
     end else begin
-      res_valid_reg     <= 1'b0;
-      res_abandoned_reg <= 1'b0;
-      if (flush_active) flush_reg <= flush_reg - 1'b1;
-
-      if (abandon) begin
-        state_reg         <= STATE_IDLE;
-        flush_reg         <= FLUSH_CYCLES;
-        reread_wait_reg   <= 1'b0;
-        price_wait_reg    <= 1'b0;
-        res_valid_reg     <= 1'b1;
-        res_abandoned_reg <= 1'b1;
-      end else begin
-        case (state_reg)
-          STATE_IDLE: begin
-            if (start) begin
-              state_reg      <= STATE_SCAN;
-              instrument_reg <= job_instrument;
-            end else if (ind_accept) begin
-              state_reg          <= STATE_IND_WAIT;
-              ind_instrument_reg <= ind_job_instrument;
-            end
+      case (state_reg)
+        STATE_IDLE: begin
+          if (start) begin
+            state_reg      <= STATE_SCAN;
+            instrument_reg <= job_instrument;
           end
-          STATE_IND_WAIT: begin
-            if (ind_start) state_reg <= STATE_IND_SCAN;
+        end
+        STATE_SCAN: begin
+          // A done pulse of an abandoned indicative job can still be on its way
+          if (pick_done && !flush_active) state_reg <= STATE_DECIDE;
+        end
+        STATE_DECIDE: begin
+          state_reg      <= STATE_OFFER;
+          dec_valid_reg  <= 1'b1;
+          dec_head_reg   <= pick_head;
+          dec_aux_reg    <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
+          dec_beyond_reg <= beyond;
+          if (no_cross && !beyond) begin
+            dec_outcome_reg <= `BW_OUT_NO_CROSS;
+            dec_tick_reg    <= REF_INDEX;
+            dec_volume_reg  <= {SUM_W{1'b0}};
+            dec_use_ref_reg <= 1'b1;
+          end else begin
+            dec_tick_reg    <= report_tick;
+            dec_volume_reg  <= report_volume;
+            dec_use_ref_reg <= !beyond && (pick_tick == REF_INDEX);
+            if (!breach) dec_outcome_reg <= `BW_OUT_TRADE;
+            else if (may_extend) begin
+              dec_outcome_reg <= `BW_OUT_EXTEND;
+              dec_aux_reg     <= extend_aux;
+            end else dec_outcome_reg <= `BW_OUT_NO_TRADE;
           end
-          STATE_SCAN: begin
-            // A done pulse of an abandoned indicative job can still be on its way
-            if (pick_done && !flush_active) state_reg <= STATE_DECIDE;
-          end
-          STATE_DECIDE: begin
-            state_reg      <= STATE_OFFER;
-            dec_valid_reg  <= 1'b1;
-            dec_head_reg   <= pick_head;
-            dec_aux_reg    <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-            dec_beyond_reg <= beyond;
-            if (no_cross && !beyond) begin
-              dec_outcome_reg <= `BW_OUT_NO_CROSS;
-              dec_tick_reg    <= REF_INDEX;
-              dec_volume_reg  <= {SUM_W{1'b0}};
-              dec_use_ref_reg <= 1'b1;
-            end else begin
-              dec_tick_reg    <= report_tick;
-              dec_volume_reg  <= report_volume;
-              dec_use_ref_reg <= !beyond && (pick_tick == REF_INDEX);
-              if (!(breach_low || breach_high)) dec_outcome_reg <= `BW_OUT_TRADE;
-              else if (may_extend) begin
-                dec_outcome_reg <= `BW_OUT_EXTEND;
-                dec_aux_reg     <= extend_aux;
-              end else dec_outcome_reg <= `BW_OUT_NO_TRADE;
-            end
-          end
-          STATE_OFFER: begin
-            if (dec_ready) begin
-              state_reg     <= STATE_IDLE;
-              dec_valid_reg <= 1'b0;
-            end
-          end
-          STATE_IND_SCAN: begin
-            if (pick_done) begin
-              win_tick_reg     <= pick_tick;
-              win_abs_reg      <= pick_abs;
-              win_sell_reg     <= pick_sell_surplus;
-              win_no_cross_reg <= no_cross;
-              win_beyond_reg   <= beyond;
-              win_report_reg   <= report_volume;
-              // No price read beyond the band, at the reference or without a cross
-              retry_reg        <= {RETRY_W{1'b0}};
-              if (beyond || no_cross || (pick_tick == REF_INDEX)) state_reg <= STATE_IND_DONE;
-              else state_reg <= STATE_IND_LEVEL;
-            end
-          end
-          STATE_IND_LEVEL: begin
-            if (reread_fire) begin
-              reread_wait_reg   <= 1'b1;
-              price_version_reg <= ver_version;
-            end
-            if (reread_back) begin
-              reread_wait_reg <= 1'b0;
-              state_reg <= STATE_IND_PRICE;
-              price_handle_reg <= lvl_scan_rsp_buy_found ? lvl_scan_rsp_buy_head : lvl_scan_rsp_sell_head;
-            end
-          end
-          STATE_IND_PRICE: begin
-            if (price_fire) price_wait_reg <= 1'b1;
-            // Read again at a new sync point when the instrument's book moved on meanwhile
-            if (price_back) begin
-              price_wait_reg <= 1'b0;
-              price_reg      <= price_rsp_price;
-              if (price_kept) begin
-                state_reg <= STATE_IND_DONE;
-              end else begin
-                state_reg <= STATE_IND_LEVEL;
-                retry_reg <= retry_reg + 1'b1;
-              end
-            end
-          end
-          default: begin
+        end
+        default: begin
+          if (dec_ready) begin
             state_reg     <= STATE_IDLE;
-            res_valid_reg <= 1'b1;
+            dec_valid_reg <= 1'b0;
           end
-        endcase
-      end
-    end
-  end
-
-  // Build the indicative figures; beyond the band the price is 0 and the volume the far side's total,
-  // and the imbalance still comes from the band
-  wire use_ref = !win_beyond_reg && (win_no_cross_reg || (win_tick_reg == REF_INDEX));
-  always @(posedge clk) begin
-    if (state_reg == STATE_IND_DONE) begin
-      res_flags_reg <= {FLAGS_W{1'b0}};
-      res_flags_reg[`BW_IND_NO_CROSS] <= win_no_cross_reg && !win_beyond_reg;
-      res_flags_reg[`BW_IND_REF_PRICE] <= use_ref;
-      res_flags_reg[`BW_IND_BEYOND] <= win_beyond_reg;
-      res_price_reg <= (use_ref || win_beyond_reg) ? {`BW_PRICE_W{1'b0}} : price_reg;
-      res_volume_reg <= win_no_cross_reg && !win_beyond_reg ? {SUM_W{1'b0}} : win_report_reg;
-      if (win_no_cross_reg) begin
-        res_imbalance_reg           <= book_abs_reg;
-        res_flags_reg[`BW_IND_SELL] <= book_sell_reg;
-      end else begin
-        res_imbalance_reg           <= win_abs_reg;
-        res_flags_reg[`BW_IND_SELL] <= win_sell_reg;
-      end
+        end
+      endcase
     end
   end
 
   // Share the scan ports; indicative reads ask at low priority except the totals read at the start
   assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_fire) : cand_lvl_req_valid;
   assign lvl_scan_req_low = ind_state && !reread_fire;
-  assign lvl_scan_req_instrument = ind_state ? ind_instrument_reg : cand_lvl_req_instrument;
-  assign lvl_scan_req_tick       = (state_reg == STATE_IND_LEVEL) ? win_tick_reg :
-      (ind_state ? ind_lvl_req_tick : cand_lvl_req_tick);
+  assign lvl_scan_req_instrument = ind_state ? ind_instrument : cand_lvl_req_instrument;
+  assign lvl_scan_req_tick = reread ? reread_tick : (ind_state ? ind_lvl_req_tick : cand_lvl_req_tick);
   assign bmp_scan_sum_instrument = (ind_state || ind_start) ? ind_sum_instrument : cand_sum_instrument;
   assign bmp_scan_req_valid = ind_state ? ind_bmp_req_valid : cand_bmp_req_valid;
   assign bmp_scan_req_low = ind_state;
-  assign bmp_scan_req_instrument = ind_state ? ind_instrument_reg : cand_bmp_req_instrument;
+  assign bmp_scan_req_instrument = ind_state ? ind_instrument : cand_bmp_req_instrument;
   assign bmp_scan_req_row = ind_state ? ind_bmp_req_row : cand_bmp_req_row;
   assign agg_scan_req_valid = agg_req_valid_reg || ind_start;
-  assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument_reg;
-  assign price_req_valid = (state_reg == STATE_IND_PRICE) && !price_wait_reg;
-  assign price_req_handle = price_handle_reg;
-  assign sync_req = (state_reg == STATE_IND_LEVEL) && !reread_wait_reg;
-  assign ver_keep = (state_reg == STATE_IND_LEVEL) || (state_reg == STATE_IND_PRICE);
+  assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument;
 
   assign dec_valid = dec_valid_reg;
   assign dec_instrument = instrument_reg;
@@ -801,12 +647,6 @@ module bw_unx #(
   assign dec_aux = dec_aux_reg;
   assign dec_beyond = dec_beyond_reg;
   assign busy = job_valid || unx_state;
-  assign ind_res_valid = res_valid_reg;
-  assign ind_res_abandoned = res_abandoned_reg;
-  assign ind_res_instrument = ind_instrument_reg;
-  assign ind_res_flags = res_flags_reg;
-  assign ind_res_price = res_price_reg;
-  assign ind_res_volume = res_volume_reg;
-  assign ind_res_imbalance = res_imbalance_reg;
+  assign ind_res_instrument = ind_instrument;
 
 endmodule
