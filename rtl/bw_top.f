@@ -38,6 +38,7 @@ rtl/eng/bw_ost_ver.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
+rtl/unx/bw_unx_rows.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v

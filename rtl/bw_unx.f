@@ -2,6 +2,7 @@
 rtl/common/bw_fifo.v
 rtl/common/bw_ram_sp.v
 rtl/common/bw_ram_1r1w.v
+rtl/unx/bw_unx_rows.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v

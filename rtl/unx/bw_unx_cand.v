@@ -59,27 +59,6 @@ module bw_unx_cand (
     end
   endfunction
 
-  function [ROWS-1:0] row_below_mask;
-    input [ROWS-1:0] rows;
-    integer shift;
-    reg [ROWS-1:0] prefix;
-    begin
-      prefix = rows;
-      for (shift = 1; shift < ROWS; shift = shift * 2) prefix = prefix | (prefix << shift);
-      row_below_mask = prefix << 1;
-    end
-  endfunction
-
-  function [`BW_ROW_W-1:0] row_index;
-    input [ROWS-1:0] onehot;
-    integer bit_index;
-    begin
-      row_index = {`BW_ROW_W{1'b0}};
-      for (bit_index = 0; bit_index < ROWS; bit_index = bit_index + 1)
-      if (onehot[bit_index]) row_index = row_index | bit_index[`BW_ROW_W-1:0];
-    end
-  endfunction
-
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg sum_wait_reg;
   reg sum_pending_reg;
@@ -110,8 +89,19 @@ module bw_unx_cand (
   wire row_fifo_pop;
 
   // Pick the next non-empty row while credits remain
-  wire [ROWS-1:0] rows_below = row_below_mask(rows_left_reg);
-  wire [ROWS-1:0] row_lowest = rows_left_reg & ~rows_below;
+  wire [ROWS-1:0] band_rows;
+  wire [`BW_ROW_W-1:0] next_row;
+  wire [ROWS-1:0] rows_rest;
+
+  bw_unx_rows u_rows (
+      .sum_buy  (bmp_scan_sum_buy),
+      .sum_sell (bmp_scan_sum_sell),
+      .band_rows(band_rows),
+      .rows_left(rows_left_reg),
+      .next_row (next_row),
+      .rows_rest(rows_rest)
+  );
+
   wire [ROW_COUNT_W:0] row_reserved = {1'b0, inflight_reg} + {1'b0, row_count};
   wire row_credit = row_reserved < ROW_DEPTH[ROW_COUNT_W:0];
   wire row_issue = scanning_reg && (rows_left_reg != {ROWS{1'b0}}) && row_credit;
@@ -164,7 +154,7 @@ module bw_unx_cand (
       row_req_row_reg   <= {`BW_ROW_W{1'b0}};
     end else begin
       row_req_valid_reg <= row_issue;
-      if (row_issue) row_req_row_reg <= row_index(row_lowest);
+      if (row_issue) row_req_row_reg <= next_row;
 
       if (row_issue && !(bmp_scan_rsp_valid && scanning_reg)) inflight_reg <= inflight_reg + 1'b1;
       else if (!row_issue && bmp_scan_rsp_valid && scanning_reg)
@@ -179,9 +169,9 @@ module bw_unx_cand (
       end else if (sum_wait_reg) begin
         sum_wait_reg <= 1'b0;
       end else if (sum_pending_reg) begin
-        rows_left_reg <= bmp_scan_sum_buy | bmp_scan_sum_sell | ({{(ROWS - 1) {1'b0}}, 1'b1} << REF_ROW);
+        rows_left_reg <= band_rows;
       end else begin
-        if (row_issue) rows_left_reg <= rows_left_reg & rows_below;
+        if (row_issue) rows_left_reg <= rows_rest;
         if (emit_last || emit_end) scanning_reg <= 1'b0;
       end
     end

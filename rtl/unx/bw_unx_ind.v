@@ -76,17 +76,6 @@ module bw_unx_ind (
     end
   endfunction
 
-  function [ROWS-1:0] lowest_row_bit;
-    input [ROWS-1:0] rows;
-    integer shift;
-    reg [ROWS-1:0] prefix;
-    begin
-      prefix = rows;
-      for (shift = 1; shift < ROWS; shift = shift * 2) prefix = prefix | (prefix << shift);
-      lowest_row_bit = rows & ~(prefix << 1);
-    end
-  endfunction
-
   function [INDEX_W-1:0] word_index;
     input [WORD-1:0] onehot;
     integer bit_index;
@@ -94,16 +83,6 @@ module bw_unx_ind (
       word_index = {INDEX_W{1'b0}};
       for (bit_index = 0; bit_index < WORD; bit_index = bit_index + 1)
       if (onehot[bit_index]) word_index = word_index | bit_index[INDEX_W-1:0];
-    end
-  endfunction
-
-  function [`BW_ROW_W-1:0] row_index;
-    input [ROWS-1:0] onehot;
-    integer bit_index;
-    begin
-      row_index = {`BW_ROW_W{1'b0}};
-      for (bit_index = 0; bit_index < ROWS; bit_index = bit_index + 1)
-      if (onehot[bit_index]) row_index = row_index | bit_index[`BW_ROW_W-1:0];
     end
   endfunction
 
@@ -134,7 +113,19 @@ module bw_unx_ind (
   reg [`BW_HANDLE_W-1:0] token_sell_head_reg;
 
   // Read the next non-empty row once the current word is used up
-  wire [ROWS-1:0] row_lowest = lowest_row_bit(rows_left_reg);
+  wire [ROWS-1:0] band_rows;
+  wire [`BW_ROW_W-1:0] next_row;
+  wire [ROWS-1:0] rows_rest;
+
+  bw_unx_rows u_rows (
+      .sum_buy  (sum_buy),
+      .sum_sell (sum_sell),
+      .band_rows(band_rows),
+      .rows_left(rows_left_reg),
+      .next_row (next_row),
+      .rows_rest(rows_rest)
+  );
+
   wire row_issue = active_reg && !sum_wait_reg && !row_wait_reg && (word_reg == {WORD{1'b0}}) &&
       (rows_left_reg != {ROWS{1'b0}});
   wire row_fire = row_issue && bmp_req_ready;
@@ -202,14 +193,14 @@ module bw_unx_ind (
       end else begin
         if (sum_wait_reg) begin
           sum_wait_reg  <= 1'b0;
-          rows_left_reg <= sum_buy | sum_sell | ({{(ROWS - 1) {1'b0}}, 1'b1} << REF_ROW);
+          rows_left_reg <= band_rows;
         end
 
         if (row_fire) begin
           row_frontier_valid_reg <= 1'b1;
-          rows_left_reg          <= rows_left_reg & ~row_lowest;
+          rows_left_reg          <= rows_rest;
           row_wait_reg           <= 1'b1;
-          row_reg                <= row_index(row_lowest);
+          row_reg                <= next_row;
         end
 
         if (row_back && row_wait_reg) begin
@@ -274,7 +265,7 @@ module bw_unx_ind (
   assign row_frontier_valid = row_frontier_valid_reg;
   assign row_frontier       = row_reg;
   assign bmp_req_valid      = row_issue;
-  assign bmp_req_row        = row_index(row_lowest);
+  assign bmp_req_row        = next_row;
   assign lvl_req_valid      = level_issue;
   assign lvl_req_tick       = probe_tick;
   assign frontier_valid     = frontier_valid_reg;
