@@ -6,7 +6,8 @@ The plan was reviewed before design work by reviewers who had no part in it and
 worked only from the requirements and the plan. Each finding below came with a
 failing case. A second review of the plan added DR-14 to DR-18, and a review of the
 plan's later changes (the test for an equilibrium beyond the band, the start view of
-indicative scans and the residual export) added DR-19 to DR-23. The covering column
+indicative scans and the residual export) added DR-19 to DR-23. Resizing the start
+view for a busy instrument added DR-24. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -210,3 +211,15 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        0 and the volume the engine knows (the total supply or demand), never a price
        beyond the band.
      - top: ``beyond_through``; ``bw_unx`` two-through-buys case
+   * - DR-24
+     - One instrument in its call with 1,000 levels a side and a full-rate stream of
+       adds, cancels and modifies over them. A scan takes about 2,100 cycles and meets
+       about 260 records, which change about 130 to 150 distinct levels ahead of the
+       scan. The 16-entry start view overflowed in every scan, so the instrument never
+       published.
+     - high
+     - The start view keeps an entry for every band index of both sides (two
+       2,048-entry RAMs and saved marks in flops), so changes to the book never
+       abandon a scan.
+     - ``bw_unx_ind``: ``a deep book changing at many levels keeps its start view``;
+       top: ``ind_busy``, ``ind_race``, ``ind_abandon``

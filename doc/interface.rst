@@ -737,10 +737,15 @@ to egress, and two indicative messages of one instrument are never closer than i
 
 Records are never held for an indicative scan. A scan reads the book as it stood
 when it started, and its message carries the low 16 bits of the book version at that
-point, so its figures match exactly one book state. A scan that an uncross preempts,
-whose instrument changes phase while it runs, or that cannot keep its start view (too
-many changes to the instrument while it runs) is abandoned and counted in
-``IND_ABANDONED``, and the instrument stays due. An indicative whose instrument has
+point, so its figures match exactly one book state. Changes to the instrument's book
+while the scan runs never abandon it, however many levels they touch, so an
+instrument whose book changes at every record still publishes. A scan that an
+uncross preempts or whose instrument changes phase while it runs is abandoned and
+counted in ``IND_ABANDONED``, and the instrument stays due. A scan whose equilibrium
+is an in-band price other than the reference reads that price from a resting order
+of the winning level after the scan. It is also abandoned when that level has been
+emptied since the scan started, or when the instrument's book changes during each of
+8 such reads in a row. An indicative whose instrument has
 left the call or extension in which its scan started is dropped, so no indicative
 follows the instrument's close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a
 publication after every change. Indicative scans never delay an uncross beyond its

@@ -65,7 +65,8 @@ Units and owners of state
      - 256-entry RAM
    * - ``bw_unx``
      - Equilibrium scan and decision, for uncross and indicative jobs
-     - pipeline registers, job FIFO, indicative start-view buffer in flops
+     - pipeline registers, job FIFO, indicative start view (two 2,048-entry RAMs and
+       saved marks in flops)
    * - ``bw_ind``
      - Indicative scheduling, last figures, indicative ops
      - per-instrument flag vectors in flops, version, time, interval, reference
@@ -481,6 +482,38 @@ Decision to allocation
      - ``AUX`` for extension and done ops (new collar, new count, breach side, and
        for an extension the candidate band index and the beyond flag)
 
+Scan unit modules
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_unx``
+     - uncross job FIFO and parameters, decision state machine, scan port sharing
+   * - ``bw_unx_rows``
+     - row walk step of both candidate streams: rows to read from the summaries,
+       lowest row left and its index
+   * - ``bw_unx_cand``
+     - uncross candidate stream
+   * - ``bw_unx_ind``
+     - indicative candidate stream, corrected to the start view
+   * - ``bw_unx_view``
+     - indicative start view
+   * - ``bw_unx_ind_job``
+     - indicative job sequence, price read and figures
+   * - ``bw_unx_eval``
+     - demand, supply, volume and surplus pipeline
+   * - ``bw_unx_pick``
+     - choice by the four rules
+   * - ``bw_unx_beyond``
+     - totals D and S and the beyond-band test
+   * - ``bw_unx_totals``
+     - unconditional side totals and the whole book's imbalance
+   * - ``bw_unx_collar``
+     - collar check and the widened collar of an extension
+
 Beyond-band test
 ----------------
 
@@ -837,15 +870,12 @@ Indicative sequence
    the commit cycle, so in the pulse cycle the level, bitmap and totals tables hold
    exactly the book at the version ``ver_version`` then reports.
 3. In the pulse cycle ``bw_unx`` reads the totals at scan priority, reads the bitmap
-   summary and clears its start-view buffer, and ``bw_ind`` takes the version and
+   summary and clears its start view, and ``bw_ind`` takes the version and
    epoch. Records keep flowing while the job waits for its sync point.
 4. The indicative stream reads each non-empty row and then each band index with a bit
    set, at low priority, and feeds the shared demand and supply pipeline and choice.
-   Every level change of the instrument at a band index above the last one read saves
-   the level's old presence and quantity (the first save per side and index wins), and
-   every bitmap write to a row not yet read saves the bit's old value. Rows and levels
-   are taken from the buffer where it holds them. A band index that ends up with no
-   level on either side is not a candidate, except 1,024.
+   Rows and levels are corrected to the start view (see below). A band index that ends
+   up with no level on either side is not a candidate, except 1,024.
 5. For an equilibrium at another index than 1,024 and inside the band, ``bw_unx``
    asks (``sync_req``) for a second sync op, reads that level again at scan priority
    in its pulse cycle, and asks the order store's sell walker port (through
@@ -864,14 +894,12 @@ Indicative sequence
    draw moves the epoch without leaving the phase).
 
 A job is abandoned when an uncross job arrives or its notice is on the bus, when an
-uncross or state notice of its instrument arrives, when the start-view buffer (16
-level and 16 bit entries) overflows, when the re-read finds the level gone, or when
-the price read is disturbed 8 times. The
-decision logic flushes for 12 cycles after an abandon: its tokens are kept from the
-choice and a stale done pulse cannot end an uncross scan. An uncross can still start
-in the cycle after the abandon, because the accumulators are cleared at its start
-after the last stale token has passed them, so preemption adds no cycle to the
-trigger budget.
+uncross or state notice of its instrument arrives, when the re-read finds the level
+gone, or when the price read is disturbed 8 times. The decision logic flushes for 12
+cycles after an abandon: its tokens are kept from the choice and a stale done pulse
+cannot end an uncross scan. An uncross can still start in the cycle after the
+abandon, because the accumulators are cleared at its start after the last stale
+token has passed them, so preemption adds no cycle to the trigger budget.
 
 The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
 result's first beat 497 cycles after an end that meets a running indicative scan of
@@ -880,6 +908,45 @@ other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low 
 0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
 the layout size (11,502 published) and at full size (12,417 published), the same as
 without them.
+
+Start view
+----------
+
+``bw_unx_view`` keeps the book of the scanned instrument as it stood at the scan's
+start, for every band index of both sides, so it never fills. A smaller buffer with
+an overflow rule would starve a busy book. A scan of a book with 1,000 levels a side
+takes about 2,100 cycles, in which a full-rate feed brings about 260 records. Spread
+over the levels, and with a modify that changes the price touching two of them,
+these change about 130 to 150 distinct levels that the scan has not read yet, since
+on average half of the book lies ahead of the scan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Contents
+     - Written
+   * - old levels
+     - two ``bw_ram_1r1w`` of 2,048 x 49 bits (buy and sell), old presence and
+       quantity by band index
+     - at the first change of a level above the last band index read
+   * - level marks
+     - 2 x 2,048 flops, kept as 32 rows of 64
+     - with the old level
+   * - bit marks and old bits
+     - 4 x 2,048 flops
+     - at the first bitmap write of an index in a row not yet read
+   * - clear
+     - every mark, in one cycle
+     - in the sync pulse cycle that starts the scan
+
+A row read by the scan is corrected at once: bits with a mark take their old value.
+A level read looks the view up two cycles after its grant, reading the RAM and the
+marks together, so the answer is aligned with the level table's response. A change
+of that band index can only be saved up to the grant cycle, because the index is
+then no longer above the last one read, so the lookup always finds it. Changes of
+other instruments, and changes at or below the last band index or row read, save
+nothing.
 
 Budgets
 =======
