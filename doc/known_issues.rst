@@ -26,6 +26,15 @@ Failing checks and missed targets
        The two waivers that the table allows are taken by M16 and M27, whose
        miter proof did not converge (Verification plan, Planted faults), so M28
        is listed here and in the known failures (``make mutants``).
+   * - ``ind_busy`` fails at full size
+     - An instrument with 2,040 in-band prices whose book changes with every record
+       of a full feed (one record every 8 cycles, adds, cancels and modifies over
+       all its levels, ``IND_INTERVAL`` 0) publishes no indicative in 240,000
+       cycles, while about 130 of its scans are abandoned in every 20,000 cycles.
+       Each scan meets more changed levels than the start-view buffer holds (Limits
+       of the design). The requirements ask for publication on change, so the run
+       stays listed until a scan can finish under such a feed
+       (``make top-ind_busy-full-1``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -66,8 +75,13 @@ Limits of the design
    * - Indicative scans wait for sync ops
      - Every indicative scan starts at a sync op, which takes the arbiter's lowest
        priority and flushes the engine's caches like a notice op. A record stream that
-       keeps the arbiter busy delays indicatives; it never delays records. How long
-       such waits get at full record rate has not been measured.
+       keeps the arbiter busy delays indicatives; it never delays records. At full
+       size, a change to a book of one price a side is published 90 cycles after its
+       acknowledgement on average with the engine idle (at most 92), and 138 cycles
+       (at most 191) while another instrument's records arrive at full rate, so the
+       wait for the engine averages 48 cycles and reaches about 100. A book of 2,040
+       prices takes 2,252 cycles idle and 2,864 under the same feed
+       (``ind_busy``, ``make top-ind_busy-full-1``).
    * - Indicative start-view buffer
      - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
        changes at more than 16 distinct levels while it runs is abandoned, so a book

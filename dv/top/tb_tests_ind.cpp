@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 
@@ -1085,6 +1086,348 @@ void test_export_wait(Harness& h) {
   h.check_registers();
 }
 
+// ---------------------------------------------------------------------------
+// A wide book under a full record feed, with no minimum interval
+
+RecordFields modify_order(Harness& h, int instrument, int session, uint64_t coid, int side, int64_t price,
+                          uint32_t qty, uint32_t disp) {
+  RecordFields f;
+  f.kind = bw::KIND_MODIFY;
+  f.instrument = instrument;
+  f.session = session;
+  f.side = side;
+  f.otype = 0;
+  f.price = price;
+  f.qty = qty;
+  f.disp = disp;
+  f.seq = h.next_seq(session);
+  f.coid = coid;
+  return f;
+}
+
+// Keeps records queued ahead of the ingress port, so that with tready high one
+// record enters every 8 cycles
+class FullFeed {
+ public:
+  FullFeed(Harness& h, std::function<RecordFields()> next) : h_(h), next_(std::move(next)), base_(h.frames_sent) {}
+
+  void tick() {
+    while (sent_ - (h_.frames_sent - base_) < kAhead) push(next_());
+    h_.tick();
+  }
+  void push(const RecordFields& f) {
+    h_.send_record(f);
+    ++sent_;
+  }
+  uint64_t sent() const { return sent_; }
+
+ private:
+  static constexpr uint64_t kAhead = 4;
+  Harness& h_;
+  std::function<RecordFields()> next_;
+  uint64_t base_;
+  uint64_t sent_ = 0;
+};
+
+struct Spread {
+  uint64_t count = 0;
+  uint64_t total = 0;
+  uint64_t low = UINT64_MAX;
+  uint64_t high = 0;
+  void add(uint64_t value) {
+    ++count;
+    total += value;
+    low = std::min(low, value);
+    high = std::max(high, value);
+  }
+  std::string text() const {
+    if (!count) return "none";
+    char out[120];
+    std::snprintf(out, sizeof out, "mean %.0f min %llu max %llu cycles over %llu", double(total) / double(count),
+                  (unsigned long long)low, (unsigned long long)high, (unsigned long long)count);
+    return out;
+  }
+};
+
+uint32_t version_of(const bw::Msg& m) { return uint32_t(m[6] | (m[7] << 8)); }
+
+// Sends one change of an instrument that moves its figures, waits for its
+// acknowledgement and then for the indicative of that book version; gives the
+// cycles between the two last beats, or 0 when none came within the limit
+uint64_t change_to_indicative(Harness& h, FullFeed* feed, int instrument, const RecordFields& change,
+                              uint64_t limit) {
+  size_t next = h.seen().size();
+  if (feed)
+    feed->push(change);
+  else
+    h.send_record(change);
+  uint64_t start = h.cycle();
+  uint64_t ack_cycle = 0;
+  uint32_t version = 0;
+  while (h.cycle() - start < limit && !h.aborted()) {
+    if (feed)
+      feed->tick();
+    else
+      h.tick();
+    for (; next < h.seen().size(); ++next) {
+      const bw::Msg& m = h.seen()[next].msg;
+      if (instrument_of(m) != instrument) continue;
+      if (!ack_cycle && (m[0] == bw::MSG_ACK || m[0] == bw::MSG_REJECT) && bw::msg_u64(m, 16) == change.coid) {
+        h.check(m[0] == bw::MSG_ACK, "the probe change was accepted");
+        ack_cycle = h.seen()[next].cycle;
+        version = h.model().book_version(instrument) & 0xFFFFu;
+      } else if (ack_cycle && m[0] == bw::MSG_INDICATIVE && version_of(m) == version) {
+        return h.seen()[next].cycle - ack_cycle;
+      }
+    }
+  }
+  return 0;
+}
+
+// Probes an instrument that is otherwise quiet, toggling one order of its top
+// buy level in and out
+Spread probe_latency(Harness& h, FullFeed* feed, int instrument, int64_t price, int probes, uint64_t limit,
+                     const char* what) {
+  Spread spread;
+  int missed = 0;
+  for (int k = 0; k < probes && !h.aborted(); ++k) {
+    RecordFields add = add_order(h, instrument, 9, 0, price, 3);
+    RecordFields cancel = cancel_order(h, instrument, 9, add.coid);
+    for (const RecordFields& change : {add, cancel}) {
+      uint64_t lag = change_to_indicative(h, feed, instrument, change, limit);
+      if (lag)
+        spread.add(lag);
+      else
+        ++missed;
+    }
+  }
+  h.note(std::string(what) + ": change to indicative " + spread.text() + ", " + std::to_string(missed) +
+         " changes never published");
+  h.check(missed == 0, std::string(what) + ": a change was not published within " + std::to_string(limit) +
+                           " cycles");
+  return spread;
+}
+
+struct BusyOrder {
+  int session;
+  uint64_t coid;
+  int side;
+  int level;
+  uint32_t qty;
+  uint32_t disp;
+};
+
+void test_ind_busy(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const int wide = 0;
+  const int small = 1;
+  const int other = 2;
+  const int per_side = std::min(1020, h.params().num_levels * 3 / 8);
+  const int first_index = 4;
+  auto level_price = [&](int side, int level) { return price_at(wide, first_index + 2 * level + side); };
+  open_with_interval(h, wide, kFarEnd, 0);
+  open_with_interval(h, small, kFarEnd, 0);
+
+  // Build the wide book: every level holds one order that stays and one the feed may move
+  std::vector<BusyOrder> pool;
+  for (int k = 0; k < per_side && !h.aborted(); ++k) {
+    for (int side = 0; side < 2; ++side) {
+      h.send_record(add_order(h, wide, (2 * k + side) % 16, side, level_price(side, k), 10));
+      RecordFields f = add_order(h, wide, (2 * k + side + 5) % 16, side, level_price(side, k), uint32_t(1 + k % 9));
+      pool.push_back(BusyOrder{f.session, f.coid, side, k, f.qty, 0});
+      h.send_record(f);
+    }
+    if (k % 256 == 255) h.drain();
+  }
+  h.send_record(add_order(h, small, 1, 0, price_at(small, 1030), 20));
+  h.send_record(add_order(h, small, 2, 1, price_at(small, 1020), 15));
+  settle(h, 40000);
+  const int distinct = h.model().distinct_prices(wide);
+  h.note("wide book of " + std::to_string(h.model().orders_live()) + " orders on " + std::to_string(distinct) +
+         " distinct prices, " + std::to_string(per_side) + " levels a side");
+  h.check(per_side < 1000 || distinct >= 2 * per_side, "every level of the wide book is in the band");
+
+  // Change to indicative, first with the engine idle
+  const uint64_t limit = 400000;
+  const int probes = 12;
+  const int small_probes = 50;
+  const int64_t small_price = price_at(small, 1030);
+  const int64_t wide_price = level_price(0, per_side - 1);
+  Spread small_idle = probe_latency(h, nullptr, small, small_price, small_probes, limit, "small book, engine idle");
+  Spread wide_idle = probe_latency(h, nullptr, wide, wide_price, probes, limit, "wide book, engine idle");
+
+  // Then under a full feed of another instrument that takes no indicatives
+  open_with_interval(h, other, kFarEnd, kNoIndicatives);
+  uint64_t other_records = 0;
+  RecordFields other_last;
+  FullFeed other_feed(h, [&]() {
+    RecordFields f;
+    if (other_records % 2 == 0) {
+      int side = int(other_records / 2 % 2);
+      f = add_order(h, other, int(other_records % 16), side,
+                    price_at(other, side ? 1040 + int(other_records % 50) : 1000 - int(other_records % 50)), 1);
+      other_last = f;
+    } else {
+      f = cancel_order(h, other, other_last.session, other_last.coid);
+    }
+    ++other_records;
+    return f;
+  });
+  for (int k = 0; k < 400; ++k) other_feed.tick();
+  Spread small_busy = probe_latency(h, &other_feed, small, small_price, small_probes, limit,
+                                    "small book, full feed of another instrument");
+  Spread wide_busy = probe_latency(h, &other_feed, wide, wide_price, probes, limit,
+                                   "wide book, full feed of another instrument");
+  h.drain();
+  h.command(other, bw::CMD_CLOSE);
+  h.drain();
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "wait for the engine at full record rate: small book %.0f cycles more on average (max %llu against "
+                "%llu), wide book with L = %d %.0f cycles more (max %llu against %llu)",
+                small_busy.count && small_idle.count
+                    ? double(small_busy.total) / double(small_busy.count) - double(small_idle.total) / double(small_idle.count)
+                    : 0.0,
+                (unsigned long long)small_busy.high, (unsigned long long)small_idle.high, distinct,
+                wide_busy.count && wide_idle.count
+                    ? double(wide_busy.total) / double(wide_busy.count) - double(wide_idle.total) / double(wide_idle.count)
+                    : 0.0,
+                (unsigned long long)wide_busy.high, (unsigned long long)wide_idle.high);
+  h.note(text);
+
+  // The full feed on the wide book itself: adds, cancels and modifies over every level
+  std::deque<std::pair<uint32_t, uint64_t>> acked;  // book version and cycle of each acknowledgement
+  h.on_message = [&](const bw::Msg& m) {
+    if (m[0] == bw::MSG_ACK && instrument_of(m) == wide) acked.push_back({h.model().book_version(wide), h.cycle()});
+    if (acked.size() > 60000) acked.pop_front();
+  };
+  // Adds and cancels keep the movable orders near their number in the built book
+  uint64_t counts[3] = {0, 0, 0};
+  const size_t pool_target = pool.size();
+  FullFeed feed(h, [&]() {
+    double u = h.uniform();
+    int session = int(h.below(bw::kSessions));
+    if (pool.size() + 32 < pool_target)
+      u = 0.0;
+    else if (u < 0.35 && pool.size() > pool_target + 32)
+      u = 0.5;
+    if (u < 0.35) {
+      int side = int(h.below(2));
+      int level = int(h.below(uint64_t(per_side)));
+      uint32_t qty = uint32_t(1 + h.below(20));
+      uint32_t disp = qty > 1 && h.below(8) == 0 ? uint32_t(1 + h.below(qty - 1)) : 0;
+      RecordFields f = add_order(h, wide, session, side, level_price(side, level), qty, false, disp);
+      pool.push_back(BusyOrder{session, f.coid, side, level, qty, disp});
+      ++counts[0];
+      return f;
+    }
+    size_t pick = size_t(h.below(pool.size()));
+    BusyOrder o = pool[pick];
+    if (u < 0.7) {
+      pool[pick] = pool.back();
+      pool.pop_back();
+      ++counts[1];
+      return cancel_order(h, wide, o.session, o.coid);
+    }
+    // Quantity down in place, a move to another level, or quantity up
+    switch (h.below(3)) {
+      case 0:
+        if (o.qty > 1) {
+          o.qty = uint32_t(1 + h.below(o.qty - 1));
+          break;
+        }
+        // fall through
+      case 1: o.level = int(h.below(uint64_t(per_side))); break;
+      default: o.qty += uint32_t(1 + h.below(10)); break;
+    }
+    if (o.disp >= o.qty) o.disp = 0;
+    pool[pick] = o;
+    ++counts[2];
+    return modify_order(h, wide, o.session, o.coid, o.side, level_price(o.side, o.level), o.qty, o.disp);
+  });
+
+  const int windows = 12;
+  const uint64_t window_cycles = 20000;
+  size_t next = h.seen().size();
+  uint32_t abandoned_before = read_abandoned(h);
+  uint64_t stream_start = h.cycle();
+  uint64_t frames_before = h.frames_sent;
+  h.tready_low_cycles = 0;
+  h.counted_cycles = 0;
+  h.count_tready = true;
+  uint64_t last_publication = stream_start;
+  Spread gaps;
+  Spread start_lag;
+  Spread next_lag;
+  int empty_windows = 0;
+  uint64_t published = 0;
+  uint64_t rejects = 0;
+  for (int w = 0; w < windows && !h.aborted(); ++w) {
+    uint64_t window_published = 0;
+    uint64_t window_end = h.cycle() + window_cycles;
+    while (h.cycle() < window_end && !h.aborted()) {
+      feed.tick();
+      for (; next < h.seen().size(); ++next) {
+        const Harness::Seen& s = h.seen()[next];
+        if (instrument_of(s.msg) != wide) continue;
+        if (s.msg[0] == bw::MSG_REJECT) ++rejects;
+        if (s.msg[0] != bw::MSG_INDICATIVE) continue;
+        ++window_published;
+        gaps.add(s.cycle - last_publication);
+        last_publication = s.cycle;
+
+        // Ages of the start view: from the acknowledgement that made it, and
+        // from the one after it, before which the scan took its view
+        uint32_t version = version_of(s.msg);
+        for (size_t k = acked.size(); k-- > 0;) {
+          if ((acked[k].first & 0xFFFFu) != version) continue;
+          start_lag.add(s.cycle - acked[k].second);
+          if (k + 1 < acked.size()) next_lag.add(s.cycle - acked[k + 1].second);
+          break;
+        }
+      }
+    }
+    uint32_t abandoned = read_abandoned(h);
+    published += window_published;
+    if (!window_published) ++empty_windows;
+    std::snprintf(text, sizeof text, "window %d of %llu cycles: %llu indicatives, %u scans abandoned", w + 1,
+                  (unsigned long long)window_cycles, (unsigned long long)window_published,
+                  abandoned - abandoned_before);
+    h.note(text);
+    abandoned_before = abandoned;
+  }
+  uint64_t stream_cycles = h.cycle() - stream_start;
+  uint64_t stream_records = h.frames_sent - frames_before;
+  h.count_tready = false;
+  h.on_message = nullptr;
+  std::snprintf(text, sizeof text,
+                "full feed of %llu records (%llu adds, %llu cancels, %llu modifies) over %llu cycles on L = %d: "
+                "%llu indicatives, %d of %d windows without one; tready low on %.3f%% of the cycles",
+                (unsigned long long)stream_records, (unsigned long long)counts[0], (unsigned long long)counts[1],
+                (unsigned long long)counts[2], (unsigned long long)stream_cycles, distinct,
+                (unsigned long long)published, empty_windows, windows,
+                h.counted_cycles ? 100.0 * double(h.tready_low_cycles) / double(h.counted_cycles) : 100.0);
+  h.note(text);
+  h.note("cycles between indicatives: " + gaps.text());
+  h.note("acknowledgement of the start version to the indicative: " + start_lag.text());
+  h.note("acknowledgement of the next change to the indicative: " + next_lag.text());
+  h.check(rejects == 0, "every record of the feed was accepted");
+  // The record path takes a record every 6 cycles or better, so the feed keeps its rate
+  h.check(double(stream_records) * 8.0 >= 0.98 * double(stream_cycles), "the feed ran at one record every 8 cycles");
+
+  // A window holds more than two scans of the whole band in the quarter of the
+  // cycles that records at one every 8 cycles must leave free
+  h.check(published > 0, "the busy instrument published during the full feed");
+  h.check(empty_windows == 0, "the busy instrument published in every window of " + std::to_string(window_cycles) +
+                                  " cycles");
+
+  // Once the feed stops the last figures catch up with the book
+  settle(h, 40000);
+  report_checker(h);
+  h.check_registers();
+}
+
 }  // namespace
 
 std::map<std::string, TestFn>& ind_test_registry() {
@@ -1101,6 +1444,7 @@ std::map<std::string, TestFn>& ind_test_registry() {
       {"tready_ind", test_tready_ind},
       {"latency_ind", test_latency_ind},
       {"export_wait", test_export_wait},
+      {"ind_busy", test_ind_busy},
   };
   return registry;
 }
