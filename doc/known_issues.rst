@@ -26,15 +26,6 @@ Failing checks and missed targets
        The two waivers that the table allows are taken by M16 and M27, whose
        miter proof did not converge (Verification plan, Planted faults), so M28
        is listed here and in the known failures (``make mutants``).
-   * - ``ind_busy`` fails at full size
-     - An instrument with 2,040 in-band prices whose book changes with every record
-       of a full feed (one record every 8 cycles, adds, cancels and modifies over
-       all its levels, ``IND_INTERVAL`` 0) publishes no indicative in 240,000
-       cycles, while about 130 of its scans are abandoned in every 20,000 cycles.
-       Each scan meets more changed levels than the start-view buffer holds (Limits
-       of the design). The requirements ask for publication on change, so the run
-       stays listed until a scan can finish under such a feed
-       (``make top-ind_busy-full-1``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured
@@ -82,17 +73,15 @@ Limits of the design
        wait for the engine averages 48 cycles and reaches about 100. A book of 2,040
        prices takes 2,252 cycles idle and 2,864 under the same feed
        (``ind_busy``, ``make top-ind_busy-full-1``).
-   * - Indicative start-view buffer
-     - The buffer keeps 16 level and 16 bitmap entries. A scan of an instrument that
-       changes at more than 16 distinct levels while it runs is abandoned, so a book
-       that changes faster than it can be scanned publishes rarely (``ind_abandon``
-       and ``ind_race`` count 96 abandons each in their bursts).
    * - Indicative price read
      - The price of an in-band equilibrium away from the reference is read from the
        head order of that level through allocation's sell walker port, at a second
        sync op, and is kept only when the instrument's book version did not move until
        the price returned. An instrument that changes at every such read makes the job
-       retry and, after 8 reads, abandon.
+       retry and, after 8 reads, abandon. Under one record every 8 cycles on the
+       scanned instrument no job was abandoned (``ind_busy``,
+       ``make top-ind_busy-full-1``), but a denser stream of that instrument's book
+       changes, as after a stall of the record path, can still make it abandon.
    * - Export and purge slow down under a full record feed
      - Record ops of other instruments go first against export and purge ops, so a
        large export or purge runs in the engine cycles the records leave.

@@ -948,6 +948,12 @@ then no longer above the last one read, so the lookup always finds it. Changes o
 other instruments, and changes at or below the last band index or row read, save
 nothing.
 
+The top-level test ``ind_busy`` (``make test-top``, full size) feeds one instrument
+with 1,020 levels a side its own records at full rate, adds, cancels and modifies
+over all its levels, with ``IND_INTERVAL`` 0. It publishes 78 indicatives in
+240,024 cycles, 6 or 7 in every window of 20,000 cycles, with no scan abandoned,
+one every 3,044 cycles on average.
+
 Budgets
 =======
 

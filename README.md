@@ -91,6 +91,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,502 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
 | The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 47 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
+| Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
