@@ -940,13 +940,15 @@ on average half of the book lies ahead of the scan.
      - every mark, in one cycle
      - in the sync pulse cycle that starts the scan
 
-A row read by the scan is corrected at once: bits with a mark take their old value.
-A level read looks the view up two cycles after its grant, reading the RAM and the
+Each change is tested against the last band index or row read in its own cycle and
+staged for one cycle, so that the mark lookup starts from a register, and it lands in
+the view in the next cycle. Changes of other instruments, and changes at or below the
+last band index or row read, save nothing. A row read by the scan is corrected when
+it returns, two cycles after its grant: bits with a mark take their old value. A
+level read looks the view up two cycles after its grant, reading the RAM and the
 marks together, so the answer is aligned with the level table's response. A change
-of that band index can only be saved up to the grant cycle, because the index is
-then no longer above the last one read, so the lookup always finds it. Changes of
-other instruments, and changes at or below the last band index or row read, save
-nothing.
+of that band index is taken at the latest in the grant cycle (in practice a cycle
+earlier, since a level write holds the level port), so it has landed by then.
 
 The top-level test ``ind_busy`` (``make test-top``, full size) feeds one instrument
 with 1,020 levels a side its own records at full rate, adds, cancels and modifies

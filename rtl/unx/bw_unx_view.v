@@ -54,31 +54,66 @@ module bw_unx_view (
   reg level_buy_hit_reg;
   reg level_sell_hit_reg;
 
+  reg level_stage_valid_reg;
+  reg level_stage_side_reg;
+  reg [`BW_TICK_W-1:0] level_stage_tick_reg;
+  reg level_stage_found_reg;
+  reg [`BW_SUM_W-1:0] level_stage_qty_reg;
+  reg bit_stage_valid_reg;
+  reg bit_stage_side_reg;
+  reg [`BW_TICK_W-1:0] bit_stage_tick_reg;
+  reg bit_stage_set_reg;
+
   integer row_index;
 
-  // Save only the first change of a level the scan has not read yet; a clear empties the view first
-  wire [`BW_ROW_W-1:0] change_row = change_tick[`BW_TICK_W-1:BIT_W];
-  wire [BIT_W-1:0] change_bit = change_tick[BIT_W-1:0];
+  // Stage every change of the instrument that the scan has not read yet. The frontier is
+  // tested in the cycle of the change, and the mark lookup starts from a register.
+  wire [`BW_ROW_W-1:0] bit_change_row = bit_change_tick[`BW_TICK_W-1:BIT_W];
+  wire level_take = active && change_valid && (change_instrument == instrument) &&
+      (!frontier_valid || (change_tick > frontier_tick));
+  wire bit_take = active && bit_change_valid && (bit_change_instrument == instrument) &&
+      (!row_frontier_valid || (bit_change_row > row_frontier));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_stage_valid_reg <= 1'b0;
+      bit_stage_valid_reg   <= 1'b0;
+    end else begin
+      level_stage_valid_reg <= level_take;
+      bit_stage_valid_reg   <= bit_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    level_stage_side_reg  <= change_side;
+    level_stage_tick_reg  <= change_tick;
+    level_stage_found_reg <= change_found;
+    level_stage_qty_reg   <= change_qty;
+    bit_stage_side_reg    <= bit_change_side;
+    bit_stage_tick_reg    <= bit_change_tick;
+    bit_stage_set_reg     <= bit_change_set;
+  end
+
+  // Save only the first change of each level. A stage that meets the clear came from before the
+  // sync point, which the tables already hold, so it is dropped.
+  wire [`BW_ROW_W-1:0] change_row = level_stage_tick_reg[`BW_TICK_W-1:BIT_W];
+  wire [BIT_W-1:0] change_bit = level_stage_tick_reg[BIT_W-1:0];
   wire [WORD-1:0] change_onehot = {{(WORD - 1) {1'b0}}, 1'b1} << change_bit;
-  wire change_seen = (change_side == `BW_SIDE_SELL) ? level_sell_saved_reg[change_row][change_bit] :
+  wire change_seen = (level_stage_side_reg == `BW_SIDE_SELL) ? level_sell_saved_reg[change_row][change_bit] :
       level_buy_saved_reg[change_row][change_bit];
-  wire change_unread = !frontier_valid || (change_tick > frontier_tick);
-  wire change_save = active && change_valid && (change_instrument == instrument) && change_unread &&
-      (clear || !change_seen);
-  wire save_buy = change_save && (change_side != `BW_SIDE_SELL);
-  wire save_sell = change_save && (change_side == `BW_SIDE_SELL);
+  wire change_save = level_stage_valid_reg && !clear && !change_seen;
+  wire save_buy = change_save && (level_stage_side_reg != `BW_SIDE_SELL);
+  wire save_sell = change_save && (level_stage_side_reg == `BW_SIDE_SELL);
 
   // Keep the first old bit of every bitmap write to a row the scan has not read yet
-  wire [`BW_ROW_W-1:0] bit_row = bit_change_tick[`BW_TICK_W-1:BIT_W];
-  wire [BIT_W-1:0] bit_index = bit_change_tick[BIT_W-1:0];
+  wire [`BW_ROW_W-1:0] bit_row = bit_stage_tick_reg[`BW_TICK_W-1:BIT_W];
+  wire [BIT_W-1:0] bit_index = bit_stage_tick_reg[BIT_W-1:0];
   wire [WORD-1:0] bit_onehot = {{(WORD - 1) {1'b0}}, 1'b1} << bit_index;
-  wire bit_seen = (bit_change_side == `BW_SIDE_SELL) ? bit_sell_saved_reg[bit_row][bit_index] :
+  wire bit_seen = (bit_stage_side_reg == `BW_SIDE_SELL) ? bit_sell_saved_reg[bit_row][bit_index] :
       bit_buy_saved_reg[bit_row][bit_index];
-  wire bit_unread = !row_frontier_valid || (bit_row > row_frontier);
-  wire bit_save = active && bit_change_valid && (bit_change_instrument == instrument) && bit_unread &&
-      (clear || !bit_seen);
-  wire bit_save_buy = bit_save && (bit_change_side != `BW_SIDE_SELL);
-  wire bit_save_sell = bit_save && (bit_change_side == `BW_SIDE_SELL);
+  wire bit_save = bit_stage_valid_reg && !clear && !bit_seen;
+  wire bit_save_buy = bit_save && (bit_stage_side_reg != `BW_SIDE_SELL);
+  wire bit_save_sell = bit_save && (bit_stage_side_reg == `BW_SIDE_SELL);
 
   // Mark saved levels and bits by row
   always @(posedge clk) begin
@@ -107,10 +142,10 @@ module bw_unx_view (
   always @(posedge clk) begin
     if (bit_save_buy)
       bit_buy_old_reg[bit_row] <= (bit_buy_old_reg[bit_row] & ~bit_onehot) |
-          (bit_change_set ? {WORD{1'b0}} : bit_onehot);
+          (bit_stage_set_reg ? {WORD{1'b0}} : bit_onehot);
     if (bit_save_sell)
       bit_sell_old_reg[bit_row] <= (bit_sell_old_reg[bit_row] & ~bit_onehot) |
-          (bit_change_set ? {WORD{1'b0}} : bit_onehot);
+          (bit_stage_set_reg ? {WORD{1'b0}} : bit_onehot);
   end
 
   // Keep each saved level's old presence and quantity by band index
@@ -124,8 +159,8 @@ module bw_unx_view (
       .rd_addr(level_read_tick),
       .rd_data({level_buy_found, level_buy_qty}),
       .wr_en  (save_buy),
-      .wr_addr(change_tick),
-      .wr_data({change_found, change_qty})
+      .wr_addr(level_stage_tick_reg),
+      .wr_data({level_stage_found_reg, level_stage_qty_reg})
   );
 
   bw_ram_1r1w #(
@@ -138,8 +173,8 @@ module bw_unx_view (
       .rd_addr(level_read_tick),
       .rd_data({level_sell_found, level_sell_qty}),
       .wr_en  (save_sell),
-      .wr_addr(change_tick),
-      .wr_data({change_found, change_qty})
+      .wr_addr(level_stage_tick_reg),
+      .wr_data({level_stage_found_reg, level_stage_qty_reg})
   );
 
   // Look up both sides of one level a cycle after its read, with the RAM data
