@@ -18,18 +18,18 @@ module bw_unx_rows (
 
   integer shift;
   integer row_number;
-  reg [ROWS-1:0] below;
+  reg [ROWS-1:0] above;
   reg [`BW_ROW_W-1:0] index;
 
   // Mark every row above the lowest one left
   always @(*) begin
-    below = rows_left;
-    for (shift = 1; shift < ROWS; shift = shift * 2) below = below | (below << shift);
-    below = below << 1;
+    above = rows_left;
+    for (shift = 1; shift < ROWS; shift = shift * 2) above = above | (above << shift);
+    above = above << 1;
   end
 
   // Encode the lowest row left
-  wire [ROWS-1:0] lowest = rows_left & ~below;
+  wire [ROWS-1:0] lowest = rows_left & ~above;
   always @(*) begin
     index = {`BW_ROW_W{1'b0}};
     for (row_number = 0; row_number < ROWS; row_number = row_number + 1)
@@ -39,6 +39,6 @@ module bw_unx_rows (
   // Start from the summary's rows of both sides and the reference row
   assign band_rows = sum_buy | sum_sell | ({{(ROWS - 1) {1'b0}}, 1'b1} << REF_ROW);
   assign next_row  = index;
-  assign rows_rest = rows_left & below;
+  assign rows_rest = rows_left & above;
 
 endmodule
