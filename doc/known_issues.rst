@@ -68,7 +68,7 @@ Limits of the design
        priority and flushes the engine's caches like a notice op. A record stream that
        keeps the arbiter busy delays indicatives; it never delays records. At full
        size, a change to a book of one price a side is published 90 cycles after its
-       acknowledgement on average with the engine idle (at most 92), and 138 cycles
+       acknowledgement on average with the engine idle (at most 106), and 138 cycles
        (at most 191) while another instrument's records arrive at full rate, so the
        wait for the engine averages 48 cycles and reaches about 100. A book of 2,040
        prices takes 2,252 cycles idle and 2,864 under the same feed
