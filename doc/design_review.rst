@@ -6,8 +6,9 @@ The plan was reviewed before design work by reviewers who had no part in it and
 worked only from the requirements and the plan. Each finding below came with a
 failing case. A second review of the plan added DR-14 to DR-18, and a review of the
 plan's later changes (the test for an equilibrium beyond the band, the start view of
-indicative scans and the residual export) added DR-19 to DR-23. Resizing the start
-view for a busy instrument added DR-24. The covering column
+indicative scans and the residual export) added DR-19 to DR-23. DR-24 was found by
+working a busy instrument through the start view, and its fix has not had a review
+of its own. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 

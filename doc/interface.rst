@@ -745,13 +745,12 @@ counted in ``IND_ABANDONED``, and the instrument stays due. A scan whose equilib
 is an in-band price other than the reference reads that price from a resting order
 of the winning level after the scan. It is also abandoned when that level has been
 emptied since the scan started, or when the instrument's book changes during each of
-8 such reads in a row. An indicative whose instrument has
-left the call or extension in which its scan started is dropped, so no indicative
-follows the instrument's close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a
-publication after every change. Indicative scans never delay an uncross beyond its
-budget. Indicative work takes only engine cycles that records and uncrosses leave
-free, so a record stream that keeps the engine busy delays indicatives, never
-records.
+8 such reads in a row. An indicative whose instrument has left the call or extension
+in which its scan started is dropped, so no indicative follows the instrument's
+close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a publication after every
+change. Indicative scans never delay an uncross beyond its budget. Indicative work
+takes only engine cycles that records and uncrosses leave free, so a record stream
+that keeps the engine busy delays indicatives, never records.
 
 Egress messages
 ===============
