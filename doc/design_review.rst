@@ -214,10 +214,11 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - top: ``beyond_through``; ``bw_unx`` two-through-buys case
    * - DR-24
      - One instrument in its call with 1,000 levels a side and a full-rate stream of
-       adds, cancels and modifies over them. A scan takes about 2,100 cycles and meets
-       about 260 records, which change about 130 to 150 distinct levels ahead of the
-       scan. The 16-entry start view overflowed in every scan, so the instrument never
-       published.
+       adds, cancels and modifies over them. Worked by hand, a scan takes about 2,100
+       cycles and meets about 260 records, which change about 130 to 150 distinct
+       levels ahead of the scan. The 16-entry start view overflowed in every scan, so
+       the instrument never published (``ind_busy`` saw no indicative in 240,024
+       cycles and 128 abandons in 20,000).
      - high
      - The start view keeps an entry for every band index of both sides (two
        2,048-entry RAMs and saved marks in flops), so changes to the book never

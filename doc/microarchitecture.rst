@@ -914,11 +914,12 @@ Start view
 
 ``bw_unx_view`` keeps the book of the scanned instrument as it stood at the scan's
 start, for every band index of both sides, so it never fills. A smaller buffer with
-an overflow rule would starve a busy book. A scan of a book with 1,000 levels a side
-takes about 2,100 cycles, in which a full-rate feed brings about 260 records. Spread
-over the levels, and with a modify that changes the price touching two of them,
-these change about 130 to 150 distinct levels that the scan has not read yet, since
-on average half of the book lies ahead of the scan.
+an overflow rule would starve a busy book. Worked out by hand, a scan of a book with
+1,000 levels a side takes about 2,100 cycles, in which a full-rate feed brings about
+260 records. Spread over the levels, and with a modify that changes the price
+touching two of them, these change about 130 to 150 distinct levels that the scan
+has not read yet, since on average half of the book lies ahead of the scan. Any
+scan that waits longer for the level port meets more.
 
 .. list-table::
    :header-rows: 1
