@@ -228,6 +228,56 @@ class Harness {
   bool trace_ = false;
 };
 
+// Record builders and prices of the top-level tests. An instrument's reference
+// price is 100 plus its number, and band index i lies i - 1,024 ticks of 0.01 away.
+constexpr int64_t kTick = 1000000;
+
+inline int64_t ref_of(int instrument) { return (100 + instrument) * bw::kPriceScale; }
+
+inline int64_t price_at(int instrument, int index) { return ref_of(instrument) + int64_t(index - bw::kRefIndex) * kTick; }
+
+inline bw::RecordFields add_order(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
+                                  bool market = false, uint32_t disp = 0) {
+  bw::RecordFields f;
+  f.kind = bw::KIND_ADD;
+  f.instrument = instrument;
+  f.session = session;
+  f.side = side;
+  f.otype = market ? 1 : 0;
+  f.price = market ? 0 : price;
+  f.qty = qty;
+  f.disp = disp;
+  f.seq = h.next_seq(session);
+  f.coid = h.new_coid();
+  return f;
+}
+
+inline bw::RecordFields cancel_order(Harness& h, int instrument, int session, uint64_t coid) {
+  bw::RecordFields f;
+  f.kind = bw::KIND_CANCEL;
+  f.instrument = instrument;
+  f.session = session;
+  f.seq = h.next_seq(session);
+  f.coid = coid;
+  return f;
+}
+
+inline bw::RecordFields modify_order(Harness& h, int instrument, int session, uint64_t coid, int side, int64_t price,
+                                     uint32_t qty, uint32_t disp) {
+  bw::RecordFields f;
+  f.kind = bw::KIND_MODIFY;
+  f.instrument = instrument;
+  f.session = session;
+  f.side = side;
+  f.otype = 0;
+  f.price = price;
+  f.qty = qty;
+  f.disp = disp;
+  f.seq = h.next_seq(session);
+  f.coid = coid;
+  return f;
+}
+
 // Tests
 using TestFn = std::function<void(Harness&)>;
 std::map<std::string, TestFn>& test_registry();

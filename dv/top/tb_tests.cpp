@@ -12,42 +12,12 @@ namespace {
 
 using bw::RecordFields;
 
-constexpr int64_t kTick = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
 constexpr int kBudgetSlack = 64;
 
-int64_t ref_price(int instrument) { return (100 + instrument) * bw::kPriceScale; }
-
-int64_t at_index(int instrument, int index) { return ref_price(instrument) + int64_t(index - bw::kRefIndex) * kTick; }
-
-RecordFields add_fields(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
-                        bool market = false) {
-  RecordFields f;
-  f.kind = bw::KIND_ADD;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = market ? 1 : 0;
-  f.price = market ? 0 : price;
-  f.qty = qty;
-  f.seq = h.next_seq(session);
-  f.coid = h.new_coid();
-  return f;
-}
-
-RecordFields cancel_fields(Harness& h, int instrument, int session, uint64_t coid) {
-  RecordFields f;
-  f.kind = bw::KIND_CANCEL;
-  f.instrument = instrument;
-  f.session = session;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
-
 void open_all(Harness& h, int count, uint64_t end) {
   for (int i = 0; i < count; ++i) {
-    bw::InstrSetup s = bw::default_setup(ref_price(i));
+    bw::InstrSetup s = bw::default_setup(ref_of(i));
     s.end = end;
     h.configure_open(i, s);
   }
@@ -88,12 +58,12 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
 
   // Configure every instrument, some with tiers and lots
   for (int i = 0; i < instruments; ++i) {
-    bw::InstrSetup s = bw::default_setup(ref_price(i));
+    bw::InstrSetup s = bw::default_setup(ref_of(i));
     if (i % 4 == 1) s.lot_size = 10;
     if (i % 4 == 2) {
       // Second tier of 0.05 from ref + 0.50, continuous in global ticks
       s.tier_count = 2;
-      s.tiers[1].lower = ref_price(i) + 50 * kTick;
+      s.tiers[1].lower = ref_of(i) + 50 * kTick;
       s.tiers[1].tick_size = 5 * kTick;
       s.tiers[1].recip = bw::tick_recip(s.tiers[1].tick_size);
       s.tiers[1].base_tick = uint64_t(s.tiers[1].lower / kTick);
@@ -117,9 +87,9 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
     } else {
       offset = (side == 0 ? int(h.below(40)) - 25 : int(h.below(40)) - 15) + drift[size_t(instrument)];
     }
-    int64_t price = ref_price(instrument) + int64_t(offset) * kTick;
-    if (instrument % 4 == 2 && price >= ref_price(instrument) + 50 * kTick)
-      price -= (price - ref_price(instrument) - 50 * kTick) % (5 * kTick);
+    int64_t price = ref_of(instrument) + int64_t(offset) * kTick;
+    if (instrument % 4 == 2 && price >= ref_of(instrument) + 50 * kTick)
+      price -= (price - ref_of(instrument) - 50 * kTick) % (5 * kTick);
     return price;
   };
 
@@ -289,7 +259,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
         if (phase == bw::PH_HANDED_OFF && h.uniform() < 0.8) {
           double d = h.uniform();
           drift[size_t(i)] = d < 0.15 ? 35 : (d < 0.3 ? -35 : 0);
-          bw::InstrSetup s = bw::default_setup(ref_price(i));
+          bw::InstrSetup s = bw::default_setup(ref_of(i));
           s.end = h.now() + 10000 + h.below(30000);
           h.stage(s);
           if (h.uniform() < 0.25) {
@@ -364,14 +334,14 @@ void test_tready(Harness& h) {
 
   auto passive = [&](int instrument, int side) {
     int offset = 1 + int(h.below(uint64_t(levels_per_side)));
-    return at_index(instrument, side == 0 ? bw::kRefIndex - offset : bw::kRefIndex + offset);
+    return price_at(instrument, side == 0 ? bw::kRefIndex - offset : bw::kRefIndex + offset);
   };
 
   // Fill the store
   for (int k = 0; k < target_live; ++k) {
     int instrument = k % instruments;
     int side = (k / instruments) % 2;
-    RecordFields f = add_fields(h, instrument, k % bw::kSessions, side, passive(instrument, side), 10);
+    RecordFields f = add_order(h, instrument, k % bw::kSessions, side, passive(instrument, side), 10);
     live.push_back(LiveOrder{instrument, f.session, f.coid});
     h.send_record(f);
   }
@@ -396,7 +366,7 @@ void test_tready(Harness& h) {
     if (n % 5 == 4) {
       // One in five invalid: framing, CRC, field and range faults
       int instrument = int(h.below(uint64_t(instruments)));
-      f = add_fields(h, instrument, session, 0, passive(instrument, 0), 10);
+      f = add_order(h, instrument, session, 0, passive(instrument, 0), 10);
       switch (h.below(6)) {
         case 0: fault.bad_crc = true; h.set_seq(session, f.seq); break;
         case 1: fault.beats = 4; h.set_seq(session, f.seq); break;
@@ -417,11 +387,11 @@ void test_tready(Harness& h) {
       LiveOrder o = live[k];
       live[k] = live.back();
       live.pop_back();
-      h.send_record(cancel_fields(h, o.instrument, o.session, o.coid));
+      h.send_record(cancel_order(h, o.instrument, o.session, o.coid));
     } else {
       int instrument = int(h.below(uint64_t(instruments)));
       int side = int(h.below(2));
-      RecordFields a = add_fields(h, instrument, session, side, passive(instrument, side), 10);
+      RecordFields a = add_order(h, instrument, session, side, passive(instrument, side), 10);
       live.push_back(LiveOrder{instrument, a.session, a.coid});
       h.send_record(a);
     }
@@ -453,13 +423,13 @@ uint64_t build_time(Harness& h, int records) {
 
 void latency_case(Harness& h, int instrument, int buy_levels, int sell_levels) {
   uint64_t end = h.now() + build_time(h, buy_levels + sell_levels);
-  bw::InstrSetup s = bw::default_setup(ref_price(instrument));
+  bw::InstrSetup s = bw::default_setup(ref_of(instrument));
   s.end = end;
   h.configure_open(instrument, s);
   for (int k = 0; k < buy_levels; ++k)
-    h.send_record(add_fields(h, instrument, 1, 0, at_index(instrument, 700 + k), 10));
+    h.send_record(add_order(h, instrument, 1, 0, price_at(instrument, 700 + k), 10));
   for (int k = 0; k < sell_levels; ++k)
-    h.send_record(add_fields(h, instrument, 2, 1, at_index(instrument, 600 + 2 * k), 10));
+    h.send_record(add_order(h, instrument, 2, 1, price_at(instrument, 600 + 2 * k), 10));
   h.drain();
   h.check(h.now() + 1000 < end, "book built before the end");
   int distinct = h.model().distinct_prices(instrument);
@@ -502,15 +472,15 @@ void test_latency(Harness& h) {
 
 void alloc_rate_case(Harness& h, int instrument, bool alone) {
   uint64_t end = h.now() + build_time(h, 800);
-  bw::InstrSetup s = bw::default_setup(ref_price(instrument));
+  bw::InstrSetup s = bw::default_setup(ref_of(instrument));
   s.end = end;
   h.configure_open(instrument, s);
   const int per_side = 400;
   for (int k = 0; k < per_side; ++k) {
     int buy_index = alone ? 1100 + k : 1100;
     int sell_index = alone ? 600 + k : 600;
-    h.send_record(add_fields(h, instrument, 3, 0, at_index(instrument, buy_index), 5));
-    h.send_record(add_fields(h, instrument, 4, 1, at_index(instrument, sell_index), 5));
+    h.send_record(add_order(h, instrument, 3, 0, price_at(instrument, buy_index), 5));
+    h.send_record(add_order(h, instrument, 4, 1, price_at(instrument, sell_index), 5));
   }
   h.drain();
   h.clear_seen();
@@ -549,18 +519,18 @@ void test_hold_overflow(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   uint64_t end = h.now() + build_time(h, 1900);
-  bw::InstrSetup a = bw::default_setup(ref_price(0));
+  bw::InstrSetup a = bw::default_setup(ref_of(0));
   a.end = end;
   h.configure_open(0, a);
-  bw::InstrSetup b = bw::default_setup(ref_price(1));
+  bw::InstrSetup b = bw::default_setup(ref_of(1));
   b.end = kFarEnd;
   h.configure_open(1, b);
 
   // A long allocation for instrument 0: 950 orders a side, all filled
   const int per_side = 950;
   for (int k = 0; k < per_side; ++k) {
-    h.send_record(add_fields(h, 0, k % 8, 0, at_index(0, 1030 + k % 30), 1));
-    h.send_record(add_fields(h, 0, 8 + k % 8, 1, at_index(0, 1000 + k % 30), 1));
+    h.send_record(add_order(h, 0, k % 8, 0, price_at(0, 1030 + k % 30), 1));
+    h.send_record(add_order(h, 0, 8 + k % 8, 1, price_at(0, 1000 + k % 30), 1));
   }
   h.drain();
   h.clear_seen();
@@ -570,9 +540,9 @@ void test_hold_overflow(Harness& h) {
   int held_records = 300;
   int other = 0;
   for (int k = 0; k < held_records; ++k) {
-    h.send_record(add_fields(h, 0, 0, 0, at_index(0, 1024), 1));
+    h.send_record(add_order(h, 0, 0, 0, price_at(0, 1024), 1));
     if (k % 5 == 0) {
-      h.send_record(add_fields(h, 1, 1, 0, at_index(1, 1000), 1));
+      h.send_record(add_order(h, 1, 1, 0, price_at(1, 1000), 1));
       ++other;
     }
   }
@@ -607,7 +577,7 @@ void test_reset_mid(Harness& h) {
   h.set_egress(EGRESS_RANDOM, 0.7);
   for (int k = 0; k < 300; ++k) {
     int instrument = k % 2;
-    h.send_record(add_fields(h, instrument, k % 16, k % 2, at_index(instrument, 1014 + int(h.below(20))), 10));
+    h.send_record(add_order(h, instrument, k % 16, k % 2, price_at(instrument, 1014 + int(h.below(20))), 10));
   }
   h.run(1200 + h.below(400));
   h.note("reset in mid-traffic");
@@ -620,32 +590,32 @@ void test_reset_mid(Harness& h) {
   f.seq = 77;
   h.set_seq(3, 78);
   h.send_record(f);
-  h.send_record(add_fields(h, 0, 3, 0, ref_price(0), 10));
+  h.send_record(add_order(h, 0, 3, 0, ref_of(0), 10));
   uint32_t id = h.apb_read(bw::REG_ID);
   h.check(id == 0x42574155u, "ID reads in the first cycle after reset");
   h.read_check(bw::REG_MAX_QUANTITY, "MAX_QUANTITY");
   h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
   // A configure written during initialization runs once it ends
-  bw::InstrSetup s = bw::default_setup(ref_price(0));
+  bw::InstrSetup s = bw::default_setup(ref_of(0));
   h.stage(s);
   h.apb_write(bw::REG_CMD, 0 | (bw::CMD_CONFIGURE << 8));
   h.wait_init();
   h.drain();
   h.set_egress(EGRESS_READY);
   h.command(0, bw::CMD_OPEN);
-  h.send_record(add_fields(h, 0, 3, 0, ref_price(0), 10));
+  h.send_record(add_order(h, 0, 3, 0, ref_of(0), 10));
   h.drain();
   h.check_registers();
 
   // Reset again in the middle of an allocation with egress stalled now and then
   uint64_t end = h.now() + 30000;
-  bw::InstrSetup big = bw::default_setup(ref_price(1));
+  bw::InstrSetup big = bw::default_setup(ref_of(1));
   big.end = end;
   h.configure_open(1, big);
   h.set_ingress(0.0, 0.0);
   for (int k = 0; k < 400; ++k) {
-    h.send_record(add_fields(h, 1, k % 16, 0, ref_price(1), 1));
-    h.send_record(add_fields(h, 1, (k + 5) % 16, 1, ref_price(1), 1));
+    h.send_record(add_order(h, 1, k % 16, 0, ref_of(1), 1));
+    h.send_record(add_order(h, 1, (k + 5) % 16, 1, ref_of(1), 1));
   }
   h.set_egress(EGRESS_RANDOM, 0.5);
   uint64_t done_before = h.model().messages_matched();
@@ -691,7 +661,7 @@ void test_table_full(Harness& h) {
   }
   h.note("found 17 keys sharing a bucket pair");
   for (uint64_t key : keys) {
-    RecordFields f = add_fields(h, 0, 5, 0, at_index(0, 1000), 1);
+    RecordFields f = add_order(h, 0, 5, 0, price_at(0, 1000), 1);
     f.coid = key;
     h.send_record(f);
   }
@@ -700,8 +670,8 @@ void test_table_full(Harness& h) {
   h.check(h.model().oid_stash_used() == bw::kStash, "order-ID stash full");
   h.check_registers();
   // Free one stash entry and take it again
-  h.send_record(cancel_fields(h, 0, 5, keys[12]));
-  RecordFields again = add_fields(h, 0, 5, 0, at_index(0, 1000), 1);
+  h.send_record(cancel_order(h, 0, 5, keys[12]));
+  RecordFields again = add_order(h, 0, 5, 0, price_at(0, 1000), 1);
   again.coid = keys[16];
   h.send_record(again);
   h.drain();
@@ -712,28 +682,28 @@ void test_table_full(Harness& h) {
   for (int k = 0; made < levels + 2; ++k) {
     int instrument = k % instruments;
     int index = 100 + k / instruments;
-    h.send_record(add_fields(h, instrument, 6, 0, at_index(instrument, index), 1));
+    h.send_record(add_order(h, instrument, 6, 0, price_at(instrument, index), 1));
     ++made;
   }
   h.drain();
   h.check(h.model().reject_count(bw::RSN_LEVEL_TABLE_FULL) >= 2, "new levels past the limit are LEVEL_TABLE_FULL");
   h.check(h.model().levels_live() <= levels, "no more than NUM_LEVELS levels live");
-  h.send_record(add_fields(h, 0, 6, 0, at_index(0, 100), 1));
+  h.send_record(add_order(h, 0, 6, 0, price_at(0, 100), 1));
   h.drain();
 
   // Empty the stash, then market orders until the store is full, then two more
-  for (uint64_t key : keys) h.send_record(cancel_fields(h, 0, 5, key));
+  for (uint64_t key : keys) h.send_record(cancel_order(h, 0, 5, key));
   h.drain();
   int k = 0;
   while (h.model().orders_live() < h.params().num_orders && !h.aborted()) {
     int before = h.model().orders_live();
     int batch = std::min(64, h.params().num_orders - before);
-    for (int j = 0; j < batch; ++j, ++k) h.send_record(add_fields(h, k % instruments, 7, k % 2, 0, 1, true));
+    for (int j = 0; j < batch; ++j, ++k) h.send_record(add_order(h, k % instruments, 7, k % 2, 0, 1, true));
     h.drain();
     if (h.model().orders_live() == before) break;
   }
-  h.send_record(add_fields(h, 1, 7, 0, 0, 1, true));
-  h.send_record(add_fields(h, 2, 7, 1, 0, 1, true));
+  h.send_record(add_order(h, 1, 7, 0, 0, 1, true));
+  h.send_record(add_order(h, 2, 7, 1, 0, 1, true));
   h.drain();
   h.check(h.model().reject_count(bw::RSN_STORE_FULL) >= 2, "adds past NUM_ORDERS are STORE_FULL");
   h.check(h.model().orders_live() == h.params().num_orders, "store full");
@@ -751,20 +721,20 @@ void same_end(Harness& h, const std::vector<int>& instruments) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   for (int i : instruments) {
-    h.stage(bw::default_setup(ref_price(i)));
+    h.stage(bw::default_setup(ref_of(i)));
     h.command(i, bw::CMD_CONFIGURE);
   }
   // One end for all, far enough for the opens and the books
   uint64_t end = h.now() + (20000 + 300 * instruments.size()) * h.tod_step();
   for (int i : instruments) {
-    bw::InstrSetup s = bw::default_setup(ref_price(i));
+    bw::InstrSetup s = bw::default_setup(ref_of(i));
     s.end = end;
     h.stage(s);
     h.command(i, bw::CMD_OPEN);
   }
   for (int i : instruments) {
-    h.send_record(add_fields(h, i, i % 16, 0, at_index(i, 1030), 20));
-    h.send_record(add_fields(h, i, (i + 1) % 16, 1, at_index(i, 1020), 15));
+    h.send_record(add_order(h, i, i % 16, 0, price_at(i, 1030), 20));
+    h.send_record(add_order(h, i, (i + 1) % 16, 1, price_at(i, 1020), 15));
   }
   h.drain();
   h.check(h.now() + 100 < end, "books built before the end");

@@ -14,38 +14,8 @@ namespace {
 
 using bw::RecordFields;
 
-constexpr int64_t kCent = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
 constexpr int kStashThreshold = 5;
-
-int64_t reference(int instrument) { return (100 + instrument) * bw::kPriceScale; }
-
-int64_t price_at(int instrument, int index) { return reference(instrument) + int64_t(index - bw::kRefIndex) * kCent; }
-
-RecordFields add_record(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
-                        bool market = false) {
-  RecordFields f;
-  f.kind = bw::KIND_ADD;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = market ? 1 : 0;
-  f.price = market ? 0 : price;
-  f.qty = qty;
-  f.seq = h.next_seq(session);
-  f.coid = h.new_coid();
-  return f;
-}
-
-RecordFields cancel_record(Harness& h, int instrument, int session, uint64_t coid) {
-  RecordFields f;
-  f.kind = bw::KIND_CANCEL;
-  f.instrument = instrument;
-  f.session = session;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
 
 bool ends_clear(Harness& h, uint64_t ns) {
   for (int i = 0; i < h.params().num_instruments; ++i) {
@@ -85,27 +55,27 @@ double seconds_since(std::chrono::steady_clock::time_point start) {
 
 // Tier layouts by instrument: one tier, lots of 10, two tiers and four tiers
 bw::InstrSetup feed_setup(int instrument, uint64_t end) {
-  const int64_t ref = reference(instrument);
+  const int64_t ref = ref_of(instrument);
   bw::InstrSetup s = bw::default_setup(ref);
   switch (instrument % 4) {
     case 1: s.lot_size = 10; break;
     case 2:
       s.tier_count = 2;
-      s.tiers[1].lower = ref + 50 * kCent;
-      s.tiers[1].tick_size = uint32_t(5 * kCent);
-      s.tiers[1].base_tick = uint64_t(s.tiers[1].lower / kCent);
+      s.tiers[1].lower = ref + 50 * kTick;
+      s.tiers[1].tick_size = uint32_t(5 * kTick);
+      s.tiers[1].base_tick = uint64_t(s.tiers[1].lower / kTick);
       break;
     case 3: {
       // Ticks of 0.01, 0.02, 0.05 and 0.10; the band covers all four
       s.tier_count = 4;
-      s.tiers[1].lower = ref - 300 * kCent;
-      s.tiers[1].tick_size = uint32_t(2 * kCent);
-      s.tiers[1].base_tick = uint64_t(s.tiers[1].lower / kCent);
-      s.tiers[2].lower = ref + 200 * kCent;
-      s.tiers[2].tick_size = uint32_t(5 * kCent);
+      s.tiers[1].lower = ref - 300 * kTick;
+      s.tiers[1].tick_size = uint32_t(2 * kTick);
+      s.tiers[1].base_tick = uint64_t(s.tiers[1].lower / kTick);
+      s.tiers[2].lower = ref + 200 * kTick;
+      s.tiers[2].tick_size = uint32_t(5 * kTick);
       s.tiers[2].base_tick = s.tiers[1].base_tick + 250;
-      s.tiers[3].lower = ref + 1200 * kCent;
-      s.tiers[3].tick_size = uint32_t(10 * kCent);
+      s.tiers[3].lower = ref + 1200 * kTick;
+      s.tiers[3].tick_size = uint32_t(10 * kTick);
       s.tiers[3].base_tick = s.tiers[2].base_tick + 200;
       break;
     }
@@ -304,7 +274,7 @@ void test_stash_pressure(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   for (int i = 0; i < 2; ++i) {
-    bw::InstrSetup s = bw::default_setup(reference(i));
+    bw::InstrSetup s = bw::default_setup(ref_of(i));
     s.end = kFarEnd;
     h.configure_open(i, s);
   }
@@ -332,7 +302,7 @@ void test_stash_pressure(Harness& h) {
     // Let the engine's cached writes settle, so that a reject shows no write at all
     h.run(500);
     uint64_t writes_before = monitor.book_writes();
-    RecordFields f = add_record(h, 0, session, 0, price_at(0, 1000), 1);
+    RecordFields f = add_order(h, 0, session, 0, price_at(0, 1000), 1);
     f.coid = key;
     h.send_record(f);
     h.drain();
@@ -379,7 +349,7 @@ void test_stash_pressure(Harness& h) {
     if (h.model().oid_location(session, k) & (1 << 24)) in_stash.push_back(k);
   h.check(in_stash.size() == size_t(bw::kStash), "eight keys sit in the stash");
   for (size_t j = 0; j < 3 && j < in_stash.size(); ++j) {
-    h.send_record(cancel_record(h, 0, session, in_stash[j]));
+    h.send_record(cancel_order(h, 0, session, in_stash[j]));
     h.drain();
     h.read_check(bw::REG_STASH_USE, "STASH_USE");
   }
@@ -391,7 +361,7 @@ void test_stash_pressure(Harness& h) {
   monitor.checkpoint("three stash entries freed");
   std::vector<uint64_t> more = crowded_keys(h, session, t0, t1, 3, keys.back() + 1);
   for (uint64_t key : more) {
-    RecordFields f = add_record(h, 0, session, 1, price_at(0, 1050), 2);
+    RecordFields f = add_order(h, 0, session, 1, price_at(0, 1050), 2);
     f.coid = key;
     h.send_record(f);
     h.drain();
@@ -403,7 +373,7 @@ void test_stash_pressure(Harness& h) {
   monitor.checkpoint("stash reused");
 
   // Empty the table, then clear STASH_HIGH for good
-  for (uint64_t k : placed) h.send_record(cancel_record(h, 0, session, k));
+  for (uint64_t k : placed) h.send_record(cancel_order(h, 0, session, k));
   h.drain();
   h.read_check(bw::REG_STASH_USE, "STASH_USE");
   h.check(h.model().oid_stash_used() == 0, "order-ID stash empty");
@@ -530,7 +500,7 @@ void test_level_stash(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   for (int i = 0; i < traded; ++i) {
-    bw::InstrSetup s = bw::default_setup(reference(i));
+    bw::InstrSetup s = bw::default_setup(ref_of(i));
     s.end = kFarEnd;
     h.configure_open(i, s);
   }
@@ -563,13 +533,13 @@ void test_level_stash(Harness& h) {
 
   // The traded instrument ends once the stash is full
   uint64_t build = uint64_t(planner.plan.size() + 40) * 60 + 60000;
-  bw::InstrSetup ts = bw::default_setup(reference(traded));
+  bw::InstrSetup ts = bw::default_setup(ref_of(traded));
   ts.end = h.now() + build;
   h.configure_open(traded, ts);
 
   for (const LevelKey& k : planner.plan) {
     int64_t price = price_at(k.instrument, k.index);
-    h.send_record(add_record(h, k.instrument, k.index % bw::kSessions, k.side, price, 1));
+    h.send_record(add_order(h, k.instrument, k.index % bw::kSessions, k.side, price, 1));
   }
   h.drain();
   h.check(h.model().lvl_stash_used() == 0, "planned levels all sit in ways");
@@ -580,7 +550,7 @@ void test_level_stash(Harness& h) {
   // Eight stash levels, the first on the traded instrument, then one refused
   for (size_t j = 0; j < 8; ++j) {
     const LevelKey& k = stash_keys[j];
-    RecordFields f = add_record(h, k.instrument, 3, k.side, price_at(k.instrument, k.index), 10);
+    RecordFields f = add_order(h, k.instrument, 3, k.side, price_at(k.instrument, k.index), 10);
     h.send_record(f);
     h.drain();
     h.check(h.model().level_location(k.instrument, k.side, k.index) >= (1 << 24), "the level goes to the stash");
@@ -594,7 +564,7 @@ void test_level_stash(Harness& h) {
   const LevelKey& extra = stash_keys[8];
   h.run(500);
   uint64_t writes_before = monitor.book_writes();
-  h.send_record(add_record(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
+  h.send_record(add_order(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
   h.drain();
   if (monitor.active()) h.check(monitor.book_writes() == writes_before, "LEVEL_TABLE_FULL writes no book RAM");
   h.check(h.model().reject_count(bw::RSN_LEVEL_TABLE_FULL) == 1, "a ninth stash level is LEVEL_TABLE_FULL");
@@ -603,7 +573,7 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("LEVEL_TABLE_FULL reject");
 
   // Trade the stash level of the traded instrument away against a market sell
-  h.send_record(add_record(h, traded, 5, 1, 0, 10, true));
+  h.send_record(add_order(h, traded, 5, 1, 0, 10, true));
   h.drain();
   while (h.now() < ts.end + 100) h.tick();
   h.drain();
@@ -613,7 +583,7 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("stash level traded");
 
   // The freed entry takes the refused key
-  h.send_record(add_record(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
+  h.send_record(add_order(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
   h.drain();
   h.check(h.model().lvl_stash_used() == bw::kStash, "the freed level stash entry is reused");
   h.read_check(bw::REG_STASH_USE, "STASH_USE");
@@ -648,7 +618,7 @@ bw::InstrSetup tiered_setup(int64_t ref, const std::vector<TierSpec>& tiers, int
   return s;
 }
 
-int64_t px(double value) { return int64_t(value * 100.0 + (value >= 0 ? 0.5 : -0.5)) * kCent; }
+int64_t px(double value) { return int64_t(value * 100.0 + (value >= 0 ? 0.5 : -0.5)) * kTick; }
 
 void test_tiers(Harness& h) {
   Monitor monitor(h);
@@ -681,17 +651,17 @@ void test_tiers(Harness& h) {
     for (int t = 0; t < s.tier_count; ++t) {
       int64_t lower = s.tiers[t].lower;
       int64_t tick = s.tiers[t].tick_size;
-      h.send_record(add_record(h, i, 1, 0, lower, 5));
-      if (t > 0) h.send_record(add_record(h, i, 1, 1, lower - s.tiers[t - 1].tick_size, 5));
-      h.send_record(add_record(h, i, 2, 1, lower + 3 * tick, 5));
+      h.send_record(add_order(h, i, 1, 0, lower, 5));
+      if (t > 0) h.send_record(add_order(h, i, 1, 1, lower - s.tiers[t - 1].tick_size, 5));
+      h.send_record(add_order(h, i, 2, 1, lower + 3 * tick, 5));
       if (tick > 1) {
-        h.send_record(add_record(h, i, 2, 0, lower + tick / 2, 5));
-        h.send_record(add_record(h, i, 2, 1, lower + 7 * tick + 1, 5));
+        h.send_record(add_order(h, i, 2, 0, lower + tick / 2, 5));
+        h.send_record(add_order(h, i, 2, 1, lower + 7 * tick + 1, 5));
         off_tick += 2;
       }
     }
-    h.send_record(add_record(h, i, 3, 0, s.tiers[0].lower - kCent, 5));
-    h.send_record(add_record(h, i, 3, 1, s.max_price, 5));
+    h.send_record(add_order(h, i, 3, 0, s.tiers[0].lower - kTick, 5));
+    h.send_record(add_order(h, i, 3, 1, s.max_price, 5));
     range += 2;
   }
   h.drain();
@@ -720,25 +690,25 @@ void test_tiers(Harness& h) {
     int64_t low = bw::setup_price_at(s, ref_tick - bw::kRefIndex);
     int64_t high = bw::setup_price_at(s, ref_tick - bw::kRefIndex + bw::kBandTicks - 1);
     int64_t above = bw::setup_price_at(s, ref_tick - bw::kRefIndex + bw::kBandTicks);
-    if (low >= s.tiers[0].lower) h.send_record(add_record(h, i, 4, 0, low, 3));
-    h.send_record(add_record(h, i, 4, 1, high, 3));
+    if (low >= s.tiers[0].lower) h.send_record(add_order(h, i, 4, 0, low, 3));
+    h.send_record(add_order(h, i, 4, 1, high, 3));
     if (above < s.max_price) {
-      h.send_record(add_record(h, i, 5, 0, above, 2));
-      h.send_record(add_record(h, i, 5, 1, above, 2));
+      h.send_record(add_order(h, i, 5, 0, above, 2));
+      h.send_record(add_order(h, i, 5, 1, above, 2));
     }
   }
   h.drain();
 
   // Instrument 0 crosses across the boundary at 12.00, inside the collar
-  h.send_record(add_record(h, 0, 6, 0, px(12.10), 40));
-  h.send_record(add_record(h, 0, 6, 0, px(11.95), 30));
-  h.send_record(add_record(h, 0, 7, 1, px(11.90), 35));
-  h.send_record(add_record(h, 0, 7, 1, px(12.00), 30));
+  h.send_record(add_order(h, 0, 6, 0, px(12.10), 40));
+  h.send_record(add_order(h, 0, 6, 0, px(11.95), 30));
+  h.send_record(add_order(h, 0, 7, 1, px(11.90), 35));
+  h.send_record(add_order(h, 0, 7, 1, px(12.00), 30));
   // Instruments 1 and 2 cross at the tier boundary
-  h.send_record(add_record(h, 1, 6, 0, px(100.05), 20));
-  h.send_record(add_record(h, 1, 7, 1, px(99.99), 20));
-  h.send_record(add_record(h, 2, 6, 0, px(52.05), 20));
-  h.send_record(add_record(h, 2, 7, 1, px(51.98), 20));
+  h.send_record(add_order(h, 1, 6, 0, px(100.05), 20));
+  h.send_record(add_order(h, 1, 7, 1, px(99.99), 20));
+  h.send_record(add_order(h, 2, 6, 0, px(52.05), 20));
+  h.send_record(add_order(h, 2, 7, 1, px(51.98), 20));
   h.drain();
   monitor.checkpoint("tier books built");
   h.clear_seen();
@@ -768,7 +738,7 @@ void test_interrupts(Harness& h) {
   h.apb_write(bw::REG_IRQ_ENABLE, 0);
 
   // COMMAND_DONE
-  bw::InstrSetup s0 = bw::default_setup(reference(0));
+  bw::InstrSetup s0 = bw::default_setup(ref_of(0));
   s0.end = kFarEnd;
   h.configure_open(0, s0);
   irq_round(h, bw::IRQ_COMMAND_DONE, "COMMAND_DONE");
@@ -778,7 +748,7 @@ void test_interrupts(Harness& h) {
   irq_round(h, bw::IRQ_CONFIG_ERROR, "CONFIG_ERROR");
 
   // QUARANTINE: a sequence gap
-  RecordFields gap = add_record(h, 0, 11, 0, price_at(0, 1000), 1);
+  RecordFields gap = add_order(h, 0, 11, 0, price_at(0, 1000), 1);
   gap.seq += 5;
   h.send_record(gap);
   h.drain();
@@ -800,7 +770,7 @@ void test_interrupts(Harness& h) {
   const uint32_t mask = uint32_t(h.params().oid_buckets - 1);
   std::vector<uint64_t> keys = crowded_keys(h, 12, {a & mask}, {b & mask}, 17, 0x777000);
   for (uint64_t key : keys) {
-    RecordFields f = add_record(h, 0, 12, 1, price_at(0, 1040), 1);
+    RecordFields f = add_order(h, 0, 12, 1, price_at(0, 1040), 1);
     f.coid = key;
     h.send_record(f);
   }
@@ -809,23 +779,23 @@ void test_interrupts(Harness& h) {
   h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
   h.check(((h.model().irq_raw() >> bw::IRQ_STASH_HIGH) & 1u) == 1u, "STASH_HIGH above a threshold of 7");
   irq_round(h, bw::IRQ_TABLE_FULL, "TABLE_FULL");
-  for (uint64_t key : keys) h.send_record(cancel_record(h, 0, 12, key));
+  for (uint64_t key : keys) h.send_record(cancel_order(h, 0, 12, key));
   h.drain();
   irq_round(h, bw::IRQ_STASH_HIGH, "STASH_HIGH");
 
   // HOLD_OVERFLOW: egress held while an uncross waits, and 260 records behind it
-  bw::InstrSetup s1 = bw::default_setup(reference(1));
+  bw::InstrSetup s1 = bw::default_setup(ref_of(1));
   s1.end = h.now() + 60000;
   h.configure_open(1, s1);
   // More execution reports than egress can buffer, so the uncross waits for it
   for (int k = 0; k < 80; ++k) {
-    h.send_record(add_record(h, 1, 1, 0, price_at(1, 1030), 1));
-    h.send_record(add_record(h, 1, 2, 1, price_at(1, 1020), 1));
+    h.send_record(add_order(h, 1, 1, 0, price_at(1, 1030), 1));
+    h.send_record(add_order(h, 1, 2, 1, price_at(1, 1020), 1));
   }
   h.drain();
   h.set_egress(EGRESS_BLOCK);
   while (h.now() < s1.end + 200) h.tick();
-  for (int k = 0; k < 260; ++k) h.send_record(add_record(h, 1, k % 8, k % 2, price_at(1, 1000 + k % 40), 1));
+  for (int k = 0; k < 260; ++k) h.send_record(add_order(h, 1, k % 8, k % 2, price_at(1, 1000 + k % 40), 1));
   h.run(6000);
   h.set_egress(EGRESS_READY);
   h.drain();

@@ -15,43 +15,12 @@ namespace {
 
 using bw::RecordFields;
 
-constexpr int64_t kTick = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
 constexpr uint32_t kNoIndicatives = 0xFFFFFFFFu;
 constexpr int kBudgetSlack = 64;
 constexpr double kTreadyTarget = 0.02;
 
-int64_t ref_of(int instrument) { return (100 + instrument) * bw::kPriceScale; }
-
-int64_t price_at(int instrument, int index) { return ref_of(instrument) + int64_t(index - bw::kRefIndex) * kTick; }
-
 int instrument_of(const bw::Msg& m) { return m[4] | (m[5] << 8); }
-
-RecordFields add_order(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
-                       bool market = false, uint32_t disp = 0) {
-  RecordFields f;
-  f.kind = bw::KIND_ADD;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = market ? 1 : 0;
-  f.price = market ? 0 : price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(session);
-  f.coid = h.new_coid();
-  return f;
-}
-
-RecordFields cancel_order(Harness& h, int instrument, int session, uint64_t coid) {
-  RecordFields f;
-  f.kind = bw::KIND_CANCEL;
-  f.instrument = instrument;
-  f.session = session;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
 
 struct Resting {
   int instrument;
@@ -1088,22 +1057,6 @@ void test_export_wait(Harness& h) {
 
 // ---------------------------------------------------------------------------
 // A wide book under a full record feed, with no minimum interval
-
-RecordFields modify_order(Harness& h, int instrument, int session, uint64_t coid, int side, int64_t price,
-                          uint32_t qty, uint32_t disp) {
-  RecordFields f;
-  f.kind = bw::KIND_MODIFY;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = 0;
-  f.price = price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
 
 // Keeps records queued ahead of the ingress port, so that with tready high one
 // record enters every 8 cycles

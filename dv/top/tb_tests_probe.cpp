@@ -12,15 +12,8 @@ namespace {
 
 using bw::RecordFields;
 
-constexpr int64_t kStep = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
 constexpr uint32_t kIdValue = 0x42574155u;
-
-int64_t base_price(int instrument) { return (100 + instrument) * bw::kPriceScale; }
-
-int64_t index_price(int instrument, int index) {
-  return base_price(instrument) + int64_t(index - bw::kRefIndex) * kStep;
-}
 
 int instrument_in(const bw::Msg& m) { return m[4] | (m[5] << 8); }
 
@@ -39,39 +32,12 @@ struct Order {
   uint32_t qty;
 };
 
-RecordFields new_add(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
-                     uint32_t disp = 0, bool market = false) {
-  RecordFields f;
-  f.kind = bw::KIND_ADD;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = market ? 1 : 0;
-  f.price = market ? 0 : price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(session);
-  f.coid = h.new_coid();
-  return f;
-}
-
 RecordFields new_modify(Harness& h, const Order& o, int64_t price, uint32_t qty, uint32_t disp) {
-  RecordFields f;
-  f.kind = bw::KIND_MODIFY;
-  f.instrument = o.instrument;
-  f.session = o.session;
-  f.side = o.side;
-  f.otype = 0;
-  f.price = price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(o.session);
-  f.coid = o.coid;
-  return f;
+  return modify_order(h, o.instrument, o.session, o.coid, o.side, price, qty, disp);
 }
 
 Order send_add(Harness& h, int instrument, int session, int side, int index, uint32_t qty, uint32_t disp = 0) {
-  RecordFields f = new_add(h, instrument, session, side, index_price(instrument, index), qty, disp);
+  RecordFields f = add_order(h, instrument, session, side, price_at(instrument, index), qty, false, disp);
   h.send_record(f);
   return Order{instrument, session, f.coid, side, f.price, qty};
 }
@@ -93,7 +59,7 @@ void open_instrument(Harness& h, int instrument, const bw::InstrSetup& s, uint32
 }
 
 bw::InstrSetup setup_for(int instrument, uint64_t end) {
-  bw::InstrSetup s = bw::default_setup(base_price(instrument));
+  bw::InstrSetup s = bw::default_setup(ref_of(instrument));
   s.end = end;
   return s;
 }
@@ -120,7 +86,7 @@ void after_reset(Harness& h, int session) {
   sync.seq = 500 + uint32_t(session);
   h.set_seq(session, sync.seq + 1);
   h.send_record(sync);
-  h.send_record(new_add(h, 0, session, 0, base_price(0), 10));
+  h.send_record(add_order(h, 0, session, 0, ref_of(0), 10));
   uint32_t id = h.apb_read(bw::REG_ID);
   h.check(id == kIdValue, "ID reads in the first cycle after reset");
   h.read_check(bw::REG_ORDERS_LIVE, "ORDERS_LIVE");
@@ -251,7 +217,7 @@ void test_probe_reset_modify(Harness& h) {
       uint32_t qty = o.qty;
       if (u < 0.3) qty = std::max<uint32_t>(1, qty - 1);
       else if (u < 0.6) qty = qty + 3;
-      else price = index_price(0, o.side ? 1025 + int(h.below(10)) : 1015 + int(h.below(10)));
+      else price = price_at(0, o.side ? 1025 + int(h.below(10)) : 1015 + int(h.below(10)));
       uint32_t disp = h.uniform() < 0.3 ? std::min<uint32_t>(qty, 2) : 0;
       h.send_record(new_modify(h, o, price, qty, disp));
       o.price = price;
@@ -358,14 +324,14 @@ void test_probe_modify_held(Harness& h) {
         uint32_t qty = o.qty;
         if (u < 0.35) qty = std::max<uint32_t>(1, qty - 1 - uint32_t(h.below(3)));
         else if (u < 0.7) qty += 1 + uint32_t(h.below(5));
-        else if (u < 0.85) price = index_price(0, o.side ? 1041 + int(h.below(4)) : 1037 + int(h.below(4)));
-        else price = index_price(0, 1040);
+        else if (u < 0.85) price = price_at(0, o.side ? 1041 + int(h.below(4)) : 1037 + int(h.below(4)));
+        else price = price_at(0, 1040);
         uint32_t disp = h.uniform() < 0.25 ? std::min<uint32_t>(qty, 1 + uint32_t(h.below(3))) : 0;
         h.send_record(new_modify(h, o, price, qty, disp));
         o.price = price;
         o.qty = qty;
         ++sent;
-        if (sent % 5 == 0) h.send_record(new_add(h, 1, 15, sent % 2, index_price(1, 1020 + sent % 9), 2));
+        if (sent % 5 == 0) h.send_record(add_order(h, 1, 15, sent % 2, price_at(1, 1020 + sent % 9), 2));
       }
       h.tick();
     }
@@ -427,8 +393,8 @@ void test_probe_modify_ind(Harness& h) {
     int hot_index = o.side ? 1020 : 1030;
     if (u < 0.4) qty = std::max<uint32_t>(1, qty - 1);
     else if (u < 0.75) qty += 1 + uint32_t(h.below(3));
-    else if (u < 0.9) price = index_price(o.instrument, hot_index + int(h.below(5)) - 2);
-    else price = index_price(o.instrument, hot_index);
+    else if (u < 0.9) price = price_at(o.instrument, hot_index + int(h.below(5)) - 2);
+    else price = price_at(o.instrument, hot_index);
     uint32_t disp = h.uniform() < 0.2 ? std::min<uint32_t>(qty, 2) : 0;
     h.send_record(new_modify(h, o, price, qty, disp));
     o.price = price;
@@ -489,7 +455,7 @@ void test_probe_iceberg_margin(Harness& h) {
       send_add(h, i, 11, 1, 1035, 7, 2);
       if (round % 2) {
         send_add(h, i, 12, 0, 0, 6, 0);
-        RecordFields out = new_add(h, i, 13, 1, index_price(i, 2300), 9, 4);
+        RecordFields out = add_order(h, i, 13, 1, price_at(i, 2300), 9, false, 4);
         h.send_record(out);
       }
     }
@@ -663,7 +629,7 @@ void test_probe_modify_full(Harness& h) {
   }
   // Market orders to modify as well
   for (int i = 0; i < instruments; ++i) {
-    RecordFields f = new_add(h, i, 15, i % 2, 0, 12, 0, true);
+    RecordFields f = add_order(h, i, 15, i % 2, 0, 12, true);
     h.send_record(f);
     Order o{i, 15, f.coid, i % 2, 0, 12};
     book.push_back(o);
@@ -711,7 +677,7 @@ void test_probe_modify_full(Harness& h) {
     double v = h.uniform();
     if (market) {
       // The price of a market modify is ignored, even negative or off tick
-      price = v < 0.3 ? -int64_t(h.below(1000)) * kStep : int64_t(h.below(1u << 30));
+      price = v < 0.3 ? -int64_t(h.below(1000)) * kTick : int64_t(h.below(1u << 30));
       if (h.uniform() < 0.5) qty = std::max<uint32_t>(1, qty - 1);
       else qty += 1;
     } else if (v < 0.25) {
@@ -721,13 +687,13 @@ void test_probe_modify_full(Harness& h) {
     } else if (v < 0.65) {
       // A new in-band price, often one with no level yet
       int index = o.side ? 1030 + int(h.below(90)) : 960 + int(h.below(60));
-      price = index_price(o.instrument, index);
+      price = price_at(o.instrument, index);
     } else if (v < 0.75) {
       // Through the band
-      price = index_price(o.instrument, o.side ? -100 - int(h.below(5)) : 2200 + int(h.below(5)));
+      price = price_at(o.instrument, o.side ? -100 - int(h.below(5)) : 2200 + int(h.below(5)));
     } else if (v < 0.85) {
       // Outside the band
-      price = index_price(o.instrument, o.side ? 2200 + int(h.below(5)) : -100 - int(h.below(5)));
+      price = price_at(o.instrument, o.side ? 2200 + int(h.below(5)) : -100 - int(h.below(5)));
     } else {
       // Back to a level of another order of the same side
       const Order& other = book[size_t(h.below(book.size()))];
@@ -828,7 +794,7 @@ void test_probe_ind_head(Harness& h) {
       uint32_t qty = o.qty;
       if (u < 0.75) {
         int index = o.side ? 1005 + int(h.below(18)) : 1026 + int(h.below(18));
-        price = index_price(i, index);
+        price = price_at(i, index);
       } else {
         qty = 1 + uint32_t(h.below(25));
       }
@@ -943,7 +909,7 @@ void test_probe_version_wrap(Harness& h) {
   send_add(h, 0, 1, 0, 1030, 10);
   send_add(h, 0, 2, 1, 1020, 6);
   // A buy below the band takes no part in the figures
-  RecordFields out = new_add(h, 0, 3, 0, index_price(0, -100), 5);
+  RecordFields out = add_order(h, 0, 3, 0, price_at(0, -100), 5);
   h.send_record(out);
   Order outside{0, 3, out.coid, 0, out.price, 5};
   h.drain();
