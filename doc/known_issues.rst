@@ -95,11 +95,15 @@ Limits of the design
        retry and, after 8 reads, abandon.
    * - Export and purge slow down under a full record feed
      - Record ops of other instruments go first against export and purge ops, so a
-       large export or purge runs in the engine cycles the records leave.
-       ``export_wait`` (full size) measures one export op every 34 cycles and one
-       purge op every 38 while another instrument's records arrive at full rate,
-       against about 2 cycles alone, so the exported or closed instrument takes that
-       much longer to reach its next phase (``make test-top``).
+       large export or purge runs in the engine cycles the records leave. While
+       another instrument's records arrive at full rate, ``export_wait`` (full
+       size) exports a book of 24,000 orders (27,429 messages with the icebergs'
+       second ones) at one message every 33.6 cycles, or one order every 38.4, and
+       hands the instrument off 924,332 cycles after its end. A close purges the
+       same book at one order every 37.6 cycles and reaches closed 901,927 cycles
+       after the command. The specification's one export message every 2 cycles
+       with egress ready is therefore not met under such a feed. The test does not
+       measure the rate without one (``make top-export_wait-full-1``).
 
 Verification gaps
 =================

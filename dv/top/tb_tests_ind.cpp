@@ -1019,6 +1019,49 @@ void build_large(Harness& h, int instrument, int orders) {
   h.drain();
 }
 
+// Orders of one instrument's export or purge seen since a position in the egress
+// log, the cycles of its first and last message, and the cycle of the state
+// message that ends it
+struct BookOpFigures {
+  uint64_t orders = 0;
+  uint64_t messages = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t done = 0;
+};
+
+BookOpFigures book_op(Harness& h, int instrument, size_t from, int type, int final_phase) {
+  BookOpFigures f;
+  for (size_t k = from; k < h.seen().size(); ++k) {
+    const Harness::Seen& s = h.seen()[k];
+    if (instrument_of(s.msg) != instrument) continue;
+    if (s.msg[0] == type) ++f.messages;
+    if (s.msg[0] == type && s.msg[2] == 0) {
+      if (!f.orders) f.first = s.cycle;
+      f.last = s.cycle;
+      ++f.orders;
+    }
+    if (s.msg[0] == bw::MSG_STATE && s.msg[2] == final_phase && !f.done) f.done = s.cycle;
+  }
+  return f;
+}
+
+void print_book_op(Harness& h, const char* what, const BookOpFigures& f, uint64_t start, const char* from) {
+  double span = double(f.last - f.first);
+  double per_order = f.orders > 1 ? span / double(f.orders - 1) : 0.0;
+  double per_message = f.messages > 1 ? span / double(f.messages - 1) : 0.0;
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "%s under a full feed of another instrument: %llu orders in %llu messages, one order every %.1f "
+                "cycles and one message every %.1f from the first message to the last (%llu cycles); %llu cycles "
+                "from %s to the final state message",
+                what, (unsigned long long)f.orders, (unsigned long long)f.messages, per_order, per_message,
+                (unsigned long long)(f.last - f.first), (unsigned long long)(f.done > start ? f.done - start : 0),
+                from);
+  h.note(text);
+  h.check(f.orders > 0 && f.done > f.last, std::string(what) + ": every order left before the final state message");
+}
+
 void test_export_wait(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
@@ -1038,19 +1081,29 @@ void test_export_wait(Harness& h) {
   open_with_interval(h, 0, end, kNoIndicatives);
   build_large(h, 0, orders);
   h.check(h.model().orders_live() >= orders, "large book resting");
+  size_t export_mark = h.seen().size();
+  h.watch_time(end);
   while (h.now() < end) h.tick();
   WaitFigures exp = flow_during(h, 1, [&]() { return h.model().phase(0) != bw::PH_HANDED_OFF; }, 200000);
   print_wait(h, "during the export", exp, limit);
+  BookOpFigures exported = book_op(h, 0, export_mark, bw::MSG_RESIDUAL, bw::PH_HANDED_OFF);
+  print_book_op(h, "export", exported, h.watch_cycle(), "the end");
+  h.check(exported.orders == uint64_t(orders), "every order of the large book exported");
 
   // Purge of a large book by a close
   h.command(0, bw::CMD_CLOSE);
   h.drain();
   open_with_interval(h, 0, kFarEnd, kNoIndicatives);
   build_large(h, 0, orders);
+  size_t purge_mark = h.seen().size();
+  uint64_t close_cycle = h.cycle();
   h.apb_write(bw::REG_CMD, 0 | (bw::CMD_CLOSE << 8));
   WaitFigures purge = flow_during(h, 1, [&]() { return h.model().phase(0) != bw::PH_CLOSED; }, 200000);
   print_wait(h, "during the purge", purge, limit);
   h.drain();
+  BookOpFigures purged = book_op(h, 0, purge_mark, bw::MSG_PURGE, bw::PH_CLOSED);
+  print_book_op(h, "purge", purged, close_cycle, "the close command");
+  h.check(purged.orders == uint64_t(orders), "every order of the large book purged");
   h.check(h.model().command_result(h.model().last_command_id()) == bw::CMDRES_OK, "close completed");
   h.check_registers();
 }
