@@ -470,6 +470,21 @@ Requirement corner cases and features
        uncrosses while that book keeps changing; ``IND_ABANDONED`` must rise over the
        uncrosses, and a write clears it. The rise over the overflow burst is printed,
        because the specification does not size the start view
+   * - A wide book under a full record feed
+     - ``ind_busy`` (full size)
+     - A book of 1,020 levels a side (2,040 in-band prices) with ``IND_INTERVAL``
+       0 receives 30,000 records back to back, one every 8 cycles: adds, cancels
+       and modifies (quantity down in place, a move to another level, quantity up)
+       spread over all its levels. The indicatives and the rise of
+       ``IND_ABANDONED`` are printed for each of 12 windows of 20,000 cycles, and
+       every indicative is checked against the model. A whole-band scan in the
+       quarter of the cycles that such a feed must leave free takes about 8,192
+       cycles, so the run fails when a window holds no indicative, or when the last
+       figures differ from the book after the feed stops. Before the feed, single
+       changes to a book of one price a side and to the wide book are timed from
+       their acknowledgement to their indicative, with the engine idle and while
+       another instrument's records arrive at full rate, and the difference is
+       printed as the wait for the engine
    * - Close, end and reopen during a scan (DR-22)
      - ``ind_phase_race``
      - A close at four offsets into a scan, and four ends during scans each followed
@@ -688,7 +703,41 @@ Targets
        wait (last beat to its acknowledgement) is printed beside a run with nothing
        else going on. The run fails when ``tready`` is low on more than 2% of the
        window, or when a record waits 5,000 cycles, a tenth of the time the book
-       operation takes, which only a record held behind it could reach
+       operation takes, which only a record held behind it could reach. The test
+       also prints the export and purge rates per order and per message, and the
+       cycles from the end to the hand-off and from the close to closed, and fails
+       unless every order of the book is exported and purged before its final
+       state message
+
+Two full-size runs print figures that no target sets, shown here as measured on
+the present revision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Run
+   * - Export of 24,000 orders (27,429 messages) while another instrument's
+       records arrive at full rate
+     - one message every 33.6 cycles, one order every 38.4; hand-off 924,332
+       cycles after the end
+     - ``make top-export_wait-full-1``
+   * - Purge of 24,000 orders by a close under the same feed
+     - one order every 37.6 cycles; closed 901,927 cycles after the command
+     - ``make top-export_wait-full-1``
+   * - Acknowledgement of a change to indicative, book of one price a side
+     - 90 cycles on average (at most 92) with the engine idle, 138 (at most 191)
+       while another instrument's records arrive at full rate, over 100 changes
+     - ``make top-ind_busy-full-1``
+   * - The same for a book of 2,040 prices
+     - 2,252 cycles (at most 2,256) idle, 2,864 (at most 2,867) under the feed,
+       over 24 changes
+     - ``make top-ind_busy-full-1``
+   * - Indicatives of the 2,040-price book under its own full feed
+     - none in 240,024 cycles, with 128 to 131 scans abandoned in every 20,000
+       (a known failure)
+     - ``make top-ind_busy-full-1``
 
 The decision cycle cannot be seen at the ports, so the latency test observes the
 auction result's first beat instead. The 16 extra cycles are the fixed path from the
@@ -852,7 +901,8 @@ Known limitations
   write clears it, and preemption by several uncrosses raises it), because which
   scans are abandoned depends on timing the ports do not show.
 * A missing indicative is caught only by the tests that wait for a quiet period
-  and compare the last published figures (the indicative tests, ``tready_ind``).
+  and compare the last published figures (the indicative tests, ``tready_ind``),
+  and by ``ind_busy``, which counts the indicatives in each window of its feed.
 * The stand-in check drives commands near an end through the model's default
   outcome only, because the stand-in picks its messages as soon as a command is
   written. The model test follows both outcomes of a close and an open near an end.

@@ -1146,10 +1146,11 @@ struct Spread {
     low = std::min(low, value);
     high = std::max(high, value);
   }
+  double mean() const { return count ? double(total) / double(count) : 0.0; }
   std::string text() const {
     if (!count) return "none";
     char out[120];
-    std::snprintf(out, sizeof out, "mean %.0f min %llu max %llu cycles over %llu", double(total) / double(count),
+    std::snprintf(out, sizeof out, "mean %.0f min %llu max %llu cycles over %llu", mean(),
                   (unsigned long long)low, (unsigned long long)high, (unsigned long long)count);
     return out;
   }
@@ -1197,15 +1198,19 @@ Spread probe_latency(Harness& h, FullFeed* feed, int instrument, int64_t price, 
   Spread spread;
   int missed = 0;
   for (int k = 0; k < probes && !h.aborted(); ++k) {
+    // Build each record just before it is sent, so that its sequence number
+    // follows those of the feed records already queued
     RecordFields add = add_order(h, instrument, 9, 0, price, 3);
-    RecordFields cancel = cancel_order(h, instrument, 9, add.coid);
-    for (const RecordFields& change : {add, cancel}) {
-      uint64_t lag = change_to_indicative(h, feed, instrument, change, limit);
-      if (lag)
-        spread.add(lag);
-      else
-        ++missed;
-    }
+    uint64_t lag = change_to_indicative(h, feed, instrument, add, limit);
+    if (lag)
+      spread.add(lag);
+    else
+      ++missed;
+    lag = change_to_indicative(h, feed, instrument, cancel_order(h, instrument, 9, add.coid), limit);
+    if (lag)
+      spread.add(lag);
+    else
+      ++missed;
   }
   h.note(std::string(what) + ": change to indicative " + spread.text() + ", " + std::to_string(missed) +
          " changes never published");
@@ -1292,13 +1297,8 @@ void test_ind_busy(Harness& h) {
   std::snprintf(text, sizeof text,
                 "wait for the engine at full record rate: small book %.0f cycles more on average (max %llu against "
                 "%llu), wide book with L = %d %.0f cycles more (max %llu against %llu)",
-                small_busy.count && small_idle.count
-                    ? double(small_busy.total) / double(small_busy.count) - double(small_idle.total) / double(small_idle.count)
-                    : 0.0,
-                (unsigned long long)small_busy.high, (unsigned long long)small_idle.high, distinct,
-                wide_busy.count && wide_idle.count
-                    ? double(wide_busy.total) / double(wide_busy.count) - double(wide_idle.total) / double(wide_idle.count)
-                    : 0.0,
+                small_busy.mean() - small_idle.mean(), (unsigned long long)small_busy.high,
+                (unsigned long long)small_idle.high, distinct, wide_busy.mean() - wide_idle.mean(),
                 (unsigned long long)wide_busy.high, (unsigned long long)wide_idle.high);
   h.note(text);
 
