@@ -15,43 +15,12 @@ namespace {
 
 using bw::RecordFields;
 
-constexpr int64_t kTick = 1000000;  // 0.01
 constexpr uint64_t kFarEnd = uint64_t(1) << 62;
 constexpr uint32_t kNoIndicatives = 0xFFFFFFFFu;
 constexpr int kBudgetSlack = 64;
 constexpr double kTreadyTarget = 0.02;
 
-int64_t ref_of(int instrument) { return (100 + instrument) * bw::kPriceScale; }
-
-int64_t price_at(int instrument, int index) { return ref_of(instrument) + int64_t(index - bw::kRefIndex) * kTick; }
-
 int instrument_of(const bw::Msg& m) { return m[4] | (m[5] << 8); }
-
-RecordFields add_order(Harness& h, int instrument, int session, int side, int64_t price, uint32_t qty,
-                       bool market = false, uint32_t disp = 0) {
-  RecordFields f;
-  f.kind = bw::KIND_ADD;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = market ? 1 : 0;
-  f.price = market ? 0 : price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(session);
-  f.coid = h.new_coid();
-  return f;
-}
-
-RecordFields cancel_order(Harness& h, int instrument, int session, uint64_t coid) {
-  RecordFields f;
-  f.kind = bw::KIND_CANCEL;
-  f.instrument = instrument;
-  f.session = session;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
 
 struct Resting {
   int instrument;
@@ -1050,6 +1019,49 @@ void build_large(Harness& h, int instrument, int orders) {
   h.drain();
 }
 
+// Orders of one instrument's export or purge seen since a position in the egress
+// log, the cycles of its first and last message, and the cycle of the state
+// message that ends it
+struct BookOpFigures {
+  uint64_t orders = 0;
+  uint64_t messages = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t done = 0;
+};
+
+BookOpFigures book_op(Harness& h, int instrument, size_t from, int type, int final_phase) {
+  BookOpFigures f;
+  for (size_t k = from; k < h.seen().size(); ++k) {
+    const Harness::Seen& s = h.seen()[k];
+    if (instrument_of(s.msg) != instrument) continue;
+    if (s.msg[0] == type) ++f.messages;
+    if (s.msg[0] == type && s.msg[2] == 0) {
+      if (!f.orders) f.first = s.cycle;
+      f.last = s.cycle;
+      ++f.orders;
+    }
+    if (s.msg[0] == bw::MSG_STATE && s.msg[2] == final_phase && !f.done) f.done = s.cycle;
+  }
+  return f;
+}
+
+void print_book_op(Harness& h, const char* what, const BookOpFigures& f, uint64_t start, const char* from) {
+  double span = double(f.last - f.first);
+  double per_order = f.orders > 1 ? span / double(f.orders - 1) : 0.0;
+  double per_message = f.messages > 1 ? span / double(f.messages - 1) : 0.0;
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "%s under a full feed of another instrument: %llu orders in %llu messages, one order every %.1f "
+                "cycles and one message every %.1f from the first message to the last (%llu cycles); %llu cycles "
+                "from %s to the final state message",
+                what, (unsigned long long)f.orders, (unsigned long long)f.messages, per_order, per_message,
+                (unsigned long long)(f.last - f.first), (unsigned long long)(f.done > start ? f.done - start : 0),
+                from);
+  h.note(text);
+  h.check(f.orders > 0 && f.done > f.last, std::string(what) + ": every order left before the final state message");
+}
+
 void test_export_wait(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
@@ -1069,41 +1081,35 @@ void test_export_wait(Harness& h) {
   open_with_interval(h, 0, end, kNoIndicatives);
   build_large(h, 0, orders);
   h.check(h.model().orders_live() >= orders, "large book resting");
+  size_t export_mark = h.seen().size();
+  h.watch_time(end);
   while (h.now() < end) h.tick();
   WaitFigures exp = flow_during(h, 1, [&]() { return h.model().phase(0) != bw::PH_HANDED_OFF; }, 200000);
   print_wait(h, "during the export", exp, limit);
+  BookOpFigures exported = book_op(h, 0, export_mark, bw::MSG_RESIDUAL, bw::PH_HANDED_OFF);
+  print_book_op(h, "export", exported, h.watch_cycle(), "the end");
+  h.check(exported.orders == uint64_t(orders), "every order of the large book exported");
 
   // Purge of a large book by a close
   h.command(0, bw::CMD_CLOSE);
   h.drain();
   open_with_interval(h, 0, kFarEnd, kNoIndicatives);
   build_large(h, 0, orders);
+  size_t purge_mark = h.seen().size();
+  uint64_t close_cycle = h.cycle();
   h.apb_write(bw::REG_CMD, 0 | (bw::CMD_CLOSE << 8));
   WaitFigures purge = flow_during(h, 1, [&]() { return h.model().phase(0) != bw::PH_CLOSED; }, 200000);
   print_wait(h, "during the purge", purge, limit);
   h.drain();
+  BookOpFigures purged = book_op(h, 0, purge_mark, bw::MSG_PURGE, bw::PH_CLOSED);
+  print_book_op(h, "purge", purged, close_cycle, "the close command");
+  h.check(purged.orders == uint64_t(orders), "every order of the large book purged");
   h.check(h.model().command_result(h.model().last_command_id()) == bw::CMDRES_OK, "close completed");
   h.check_registers();
 }
 
 // ---------------------------------------------------------------------------
 // A wide book under a full record feed, with no minimum interval
-
-RecordFields modify_order(Harness& h, int instrument, int session, uint64_t coid, int side, int64_t price,
-                          uint32_t qty, uint32_t disp) {
-  RecordFields f;
-  f.kind = bw::KIND_MODIFY;
-  f.instrument = instrument;
-  f.session = session;
-  f.side = side;
-  f.otype = 0;
-  f.price = price;
-  f.qty = qty;
-  f.disp = disp;
-  f.seq = h.next_seq(session);
-  f.coid = coid;
-  return f;
-}
 
 // Keeps records queued ahead of the ingress port, so that with tready high one
 // record enters every 8 cycles
@@ -1140,10 +1146,11 @@ struct Spread {
     low = std::min(low, value);
     high = std::max(high, value);
   }
+  double mean() const { return count ? double(total) / double(count) : 0.0; }
   std::string text() const {
     if (!count) return "none";
     char out[120];
-    std::snprintf(out, sizeof out, "mean %.0f min %llu max %llu cycles over %llu", double(total) / double(count),
+    std::snprintf(out, sizeof out, "mean %.0f min %llu max %llu cycles over %llu", mean(),
                   (unsigned long long)low, (unsigned long long)high, (unsigned long long)count);
     return out;
   }
@@ -1191,15 +1198,19 @@ Spread probe_latency(Harness& h, FullFeed* feed, int instrument, int64_t price, 
   Spread spread;
   int missed = 0;
   for (int k = 0; k < probes && !h.aborted(); ++k) {
+    // Build each record just before it is sent, so that its sequence number
+    // follows those of the feed records already queued
     RecordFields add = add_order(h, instrument, 9, 0, price, 3);
-    RecordFields cancel = cancel_order(h, instrument, 9, add.coid);
-    for (const RecordFields& change : {add, cancel}) {
-      uint64_t lag = change_to_indicative(h, feed, instrument, change, limit);
-      if (lag)
-        spread.add(lag);
-      else
-        ++missed;
-    }
+    uint64_t lag = change_to_indicative(h, feed, instrument, add, limit);
+    if (lag)
+      spread.add(lag);
+    else
+      ++missed;
+    lag = change_to_indicative(h, feed, instrument, cancel_order(h, instrument, 9, add.coid), limit);
+    if (lag)
+      spread.add(lag);
+    else
+      ++missed;
   }
   h.note(std::string(what) + ": change to indicative " + spread.text() + ", " + std::to_string(missed) +
          " changes never published");
@@ -1286,13 +1297,8 @@ void test_ind_busy(Harness& h) {
   std::snprintf(text, sizeof text,
                 "wait for the engine at full record rate: small book %.0f cycles more on average (max %llu against "
                 "%llu), wide book with L = %d %.0f cycles more (max %llu against %llu)",
-                small_busy.count && small_idle.count
-                    ? double(small_busy.total) / double(small_busy.count) - double(small_idle.total) / double(small_idle.count)
-                    : 0.0,
-                (unsigned long long)small_busy.high, (unsigned long long)small_idle.high, distinct,
-                wide_busy.count && wide_idle.count
-                    ? double(wide_busy.total) / double(wide_busy.count) - double(wide_idle.total) / double(wide_idle.count)
-                    : 0.0,
+                small_busy.mean() - small_idle.mean(), (unsigned long long)small_busy.high,
+                (unsigned long long)small_idle.high, distinct, wide_busy.mean() - wide_idle.mean(),
                 (unsigned long long)wide_busy.high, (unsigned long long)wide_idle.high);
   h.note(text);
 
