@@ -727,7 +727,7 @@ the present revision.
      - one order every 37.6 cycles; closed 901,927 cycles after the command
      - ``make top-export_wait-full-1``
    * - Acknowledgement of a change to indicative, book of one price a side
-     - 90 cycles on average (at most 92) with the engine idle, 138 (at most 191)
+     - 90 cycles on average (at most 106) with the engine idle, 138 (at most 191)
        while another instrument's records arrive at full rate, over 100 changes
      - ``make top-ind_busy-full-1``
    * - The same for a book of 2,040 prices
@@ -735,8 +735,7 @@ the present revision.
        over 24 changes
      - ``make top-ind_busy-full-1``
    * - Indicatives of the 2,040-price book under its own full feed
-     - none in 240,024 cycles, with 128 to 131 scans abandoned in every 20,000
-       (a known failure)
+     - 78 in 240,024 cycles, 6 or 7 in every 20,000, with no scan abandoned
      - ``make top-ind_busy-full-1``
 
 The decision cycle cannot be seen at the ports, so the latency test observes the
