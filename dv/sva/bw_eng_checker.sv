@@ -288,12 +288,12 @@ bind bw_eng bw_eng_checker #(
     .alone_cached      (u_ost.alone_cached),
     .commit_fire       (u_ost.commit_fire),
     .unlink_fire       (u_ost.unlink_fire),
-    .unlinked          (u_ost.unlinked_reg),
+    .unlinked          (u_ost.unlinked),
     .walk_busy         (u_ost.walk_any),
     .modify_commit     (u_ost.commit_fire && u_ost.op_is_modify),
     .modify_ok         (u_ost.mod_ok),
-    .modify_keep       (u_ost.mod_keep_reg),
-    .modify_same_level (u_ost.mod_same_level_reg),
+    .modify_keep       (u_ost.mod_keep),
+    .modify_same_level (u_ost.mod_same_level),
     .modify_reason_class(
         (u_ost.mod_reason == `BW_RSN_MODIFY_CHANGE) ? 3'd1 :
         ((u_ost.mod_reason == `BW_RSN_LEVEL_TABLE_FULL) ? 3'd2 : 3'd0)),

@@ -130,13 +130,6 @@ module bw_ost #(
     output wire [2:0] stash_held_created
 );
 
-  // Sequencer states
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_ISSUE = 3'd1;
-  localparam [2:0] S_READ = 3'd2;
-  localparam [2:0] S_WAIT = 3'd3;
-  localparam [2:0] S_COMMIT = 3'd4;
-
   localparam integer LIVE_W = 16;
   localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
   localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
@@ -165,48 +158,13 @@ module bw_ost #(
   wire [`BW_HANDLE_W-1:0] free_handle;
   wire add_accept;
 
-  // Sequencer registers
+  // Current op
 
-  reg [2:0] state_reg;
   reg [`BW_OP_W-1:0] op_reg;
-  reg oid_pending_reg;
-  reg [`BW_REASON_W-1:0] reject_reason_reg;
-  reg issued_reg;
 
-  // Lookup result of the current op
-  reg key_have_reg;
-  reg key_found_reg;
-  reg key_full_reg;
-  reg [`BW_HANDLE_W-1:0] key_handle_reg;
-  reg [`BW_OID_LOC_W-1:0] key_location_reg;
-
-  // Where the pending requests point
-  reg delete_todo_reg;
-  reg pending_side_reg;
-  reg [`BW_INSTR_W-1:0] pending_instr_reg;
-  reg [`BW_LVL_LOC_W-1:0] pending_location_reg;
-  reg [`BW_OID_LOC_W-1:0] delete_location_reg;
-
-  // Deferred link of the old tail
-  reg link_pending_reg;
-  reg [`BW_HANDLE_W-1:0] link_handle_reg;
-  reg [`BW_HANDLE_W-1:0] link_next_reg;
-  reg [LIVE_W-1:0] orders_live_reg;
-
-  // The previous link of the current order has been read
-  reg prev_known_reg;
-
-  // Inserts whose location notices may still be on their way
-  reg [1:0] insert_age_reg;
-
-  // Modify decisions taken when the order is read, and its unlinked level
-  reg mod_keep_reg;
-  reg mod_same_level_reg;
-  reg [`BW_QTY_W-1:0] mod_diff_reg;
-  reg unlinked_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] mod_level_reg;
-
-  // Current op fields
+  always @(posedge clk) begin
+    if (seq_load) op_reg <= next_op;
+  end
 
   wire [`BW_OPCODE_W-1:0] op_code = op_reg[`BW_OP_CODE];
   wire [`BW_INSTR_W-1:0] op_instr = op_reg[`BW_OP_INSTR];
@@ -244,16 +202,79 @@ module bw_ost #(
       (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
       (op_code == `BW_OP_FENCE) || (op_code == `BW_OP_DONE);
   wire op_is_simple = !op_is_add && !op_is_modify && !op_by_handle && !op_is_cancel;
+  wire op_places = op_is_add || op_is_modify;
+
+  // Sequencer, modify decisions and commit
+
+  wire seq_busy;
+  wire in_issue;
+  wire in_read;
+  wire issue_go;
+  wire issue_first;
+  wire probe_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire writes_drained;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire oid_pending;
+  wire commit_state;
+  wire [`BW_REASON_W-1:0] reject_reason;
+  wire unlinked;
+  wire key_found_now;
+  wire key_full_now;
+  wire [`BW_HANDLE_W-1:0] key_handle;
+  wire prev_known;
+  wire rem_prev_valid;
+  wire rem_prev_ok;
+  wire new_level_probe;
+  wire new_level_read;
+  wire new_totals_read;
+  wire want_side;
+  wire [`BW_INSTR_W-1:0] want_instr;
+  wire [`BW_LVL_LOC_W-1:0] want_location;
+  wire pending_side;
+  wire [`BW_INSTR_W-1:0] pending_instr;
+  wire [`BW_LVL_LOC_W-1:0] pending_location;
+
+  wire mod_change_now;
+  wire mod_same_level_now;
+  wire mod_keep;
+  wire mod_same_level;
+  wire [`BW_QTY_W-1:0] mod_diff;
+  wire [`BW_LVL_ENTRY_W-1:0] mod_level;
+  wire mod_chain;
+  wire mod_keeps;
+  wire mod_from_probe;
+  wire [`BW_REASON_W-1:0] mod_reason;
+  wire mod_ok;
+  wire mod_keep_ok;
+  wire mod_move_ok;
+  wire mod_clears;
+
+  wire add_ok;
+  wire remove_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire remove_level_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire remove_writes_links;
+  wire commit_fire;
+  wire unlink_fire;
+  wire inserts_settled;
+  wire remove_to_cache;
+  wire remove_totals;
+  wire place_totals;
+  wire places_level;
+  wire level_write_push;
+  wire bitmap_set_push;
+  wire bitmap_write_push;
+  wire [LIVE_W-1:0] orders_live_count;
 
   // Order store
 
   wire walk_any;
   wire order_read;
   wire prev_read;
-  wire wait_done;
-  wire chain_read;
-  wire chain_prev;
-  wire key_read;
   wire [`BW_HANDLE_W-1:0] read_handle_now;
   wire [`BW_SESSION_W-1:0] order_session_now;
   wire [`BW_COID_W-1:0] order_coid_now;
@@ -271,26 +292,28 @@ module bw_ost #(
   wire [`BW_HANDLE_W-1:0] order_prev_now;
   wire [`BW_LVL_LOC_W-1:0] order_level_location;
   wire [`BW_OID_LOC_W-1:0] order_oid_location;
-  reg static_write;
-  reg qty_we;
-  reg [`BW_HANDLE_W-1:0] qty_handle;
-  reg [`BW_QTY_W-1:0] qty_remaining;
-  reg [`BW_QTY_W-1:0] qty_displayed;
-  reg next_we;
-  reg [`BW_HANDLE_W-1:0] next_handle;
-  reg next_link_valid;
-  reg [`BW_HANDLE_W-1:0] next_link;
-  reg prev_we;
-  reg [`BW_HANDLE_W-1:0] prev_handle;
-  reg prev_link_valid;
-  reg [`BW_HANDLE_W-1:0] prev_link;
+  wire static_write;
+  wire qty_we;
+  wire [`BW_HANDLE_W-1:0] qty_handle;
+  wire [`BW_QTY_W-1:0] qty_remaining;
+  wire [`BW_QTY_W-1:0] qty_displayed;
+  wire next_we;
+  wire [`BW_HANDLE_W-1:0] next_handle;
+  wire next_link_valid;
+  wire [`BW_HANDLE_W-1:0] next_link;
+  wire prev_we;
+  wire [`BW_HANDLE_W-1:0] prev_handle;
+  wire prev_link_valid;
+  wire [`BW_HANDLE_W-1:0] prev_link;
+  wire link_pending;
+  wire [`BW_HANDLE_W-1:0] link_handle;
+  wire [`BW_HANDLE_W-1:0] link_next;
   wire link_done;
   wire [`BW_LVL_LOC_W-1:0] add_level_location;
   wire add_in_band;
 
   // A modify rewrites its own order, an add takes a free handle
-  wire [`BW_HANDLE_W-1:0] place_handle = op_is_modify ? key_handle_reg : free_handle;
-
+  wire [`BW_HANDLE_W-1:0] place_handle = op_is_modify ? key_handle : free_handle;
   bw_ost_store #(
       .NUM_ORDERS(NUM_ORDERS),
       .ORDER_W   (ORDER_W)
@@ -316,7 +339,7 @@ module bw_ost #(
       .walk_sell_rsp_qty       (walk_sell_rsp_qty),
       .walk_sell_rsp_disp      (walk_sell_rsp_disp),
       .walk_sell_rsp_price     (walk_sell_rsp_price),
-      .walk_hold               (unlinked_reg),
+      .walk_hold               (unlinked),
       .walk_busy               (walk_any),
       .read                    (order_read),
       .read_prev               (prev_read),
@@ -360,10 +383,10 @@ module bw_ost #(
       .prev_handle             (prev_handle),
       .prev_link_valid         (prev_link_valid),
       .prev_link               (prev_link),
-      .tail_link_valid         (link_pending_reg),
+      .tail_link_valid         (link_pending),
       .tail_link_done          (link_done),
-      .tail_link_handle        (link_handle_reg),
-      .tail_link_next          (link_next_reg),
+      .tail_link_handle        (link_handle),
+      .tail_link_next          (link_next),
       .oid_loc_valid           (oid_loc_valid),
       .oid_loc_ready           (oid_loc_ready),
       .oid_loc_handle          (oid_loc_handle),
@@ -380,11 +403,11 @@ module bw_ost #(
       .next_op         (next_op),
       .next_ready      (next_ready),
       .next_load       (seq_load),
-      .current_busy    (state_reg != S_IDLE),
+      .current_busy    (seq_busy),
       .current_cancel  (op_is_cancel),
       .current_session (op_session),
       .current_coid    (op_coid),
-      .oid_pending     (oid_pending_reg),
+      .oid_pending     (oid_pending),
       .insert_valid    (oid_from_insert),
       .insert_accept   (add_accept),
       .insert_handle   (free_handle),
@@ -414,14 +437,6 @@ module bw_ost #(
       .lookup_room     (lookup_room)
   );
 
-  wire found_now = key_have_reg ? key_found_reg : lookup_found;
-  wire [`BW_HANDLE_W-1:0] handle_now = key_have_reg ? key_handle_reg : lookup_handle;
-  wire result_now = key_have_reg || lookup_valid;
-  wire op_by_key = op_is_add || op_is_cancel || op_is_modify;
-
-  // The current op takes the oldest result
-  assign lookup_take = !key_have_reg && lookup_valid && op_by_key && ((state_reg == S_ISSUE) || (state_reg == S_WAIT));
-
   // Free list
 
   wire free_ready;
@@ -429,8 +444,8 @@ module bw_ost #(
   // Availability is implied by the live count; the checker reads it
   wire free_available;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  free_take;
-  reg  free_give;
+  wire free_take;
+  wire free_give;
 
   bw_ost_free #(
       .NUM_ORDERS(NUM_ORDERS),
@@ -443,7 +458,7 @@ module bw_ost #(
       .take_handle(free_handle),
       .take       (free_take),
       .give       (free_give),
-      .give_handle(op_is_cancel ? key_handle_reg : op_handle),
+      .give_handle(op_is_cancel ? key_handle : op_handle),
       .free_count (free_handles)
   );
 
@@ -473,10 +488,7 @@ module bw_ost #(
 
   // Add, and the placing half of a modify that moves its order
 
-  wire key_found_now = key_have_reg ? key_found_reg : lookup_found;
-  wire key_full_now = key_have_reg ? key_full_reg : lookup_full;
-  // The second cycle of a move to the same level appends to the level it left
-  wire mod_chain = op_is_modify && mod_same_level_reg && unlinked_reg;
+
   wire [`BW_REASON_W-1:0] add_reason;
   wire add_owes;
   wire add_new_level;
@@ -495,13 +507,13 @@ module bw_ost #(
       .handle        (place_handle),
       .key_found     (key_found_now && !op_is_modify),
       .key_full      (key_full_now && !op_is_modify),
-      .store_full    ((orders_live_reg == ALL_ORDERS) && !op_is_modify),
+      .store_full    ((orders_live_count == ALL_ORDERS) && !op_is_modify),
       .buy_found     (probe_buy_found),
       .buy_location  (probe_buy_location),
-      .buy_entry     ((mod_chain && !op_side) ? mod_level_reg : probe_buy_entry),
+      .buy_entry     ((mod_chain && !op_side) ? mod_level : probe_buy_entry),
       .sell_found    (probe_sell_found),
       .sell_location (probe_sell_location),
-      .sell_entry    ((mod_chain && op_side) ? mod_level_reg : probe_sell_entry),
+      .sell_entry    ((mod_chain && op_side) ? mod_level : probe_sell_entry),
       .free_valid    (probe_free_valid),
       .free_location (probe_free_location),
       .totals        (op_totals_entry),
@@ -527,7 +539,7 @@ module bw_ost #(
   wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
   wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
   wire alone_cached = order_level_cached;
-  wire rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known_reg &&
+  wire rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known &&
       !order_prev_valid_now && !order_next_valid_now && !alone_cached;
   reg [`BW_LVL_ENTRY_W-1:0] alone_level;
   always @(*) begin
@@ -542,8 +554,6 @@ module bw_ost #(
     alone_level[`BW_LVL_TAIL] = op_handle;
   end
 
-  // A modify that stays on its level finds that level in its probe
-  wire mod_from_probe = op_is_modify && mod_same_level_reg;
   wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level : (mod_from_probe ? probe_side_entry : order_level_entry);
   wire rem_in_band;
   wire [`BW_QTY_W-1:0] rem_amount;
@@ -551,16 +561,12 @@ module bw_ost #(
   wire [`BW_QTY_W-1:0] rem_remaining_next;
   wire rem_empty;
   wire [`BW_HANDLE_W-1:0] rem_head;
-  wire rem_prev_valid;
   wire [`BW_LVL_ENTRY_W-1:0] rem_level_next;
   wire [`BW_AGG_ENTRY_W-1:0] rem_totals_next;
 
-  // A modify that keeps its place removes only the quantity it gives up
-  wire mod_keeps = op_is_modify && mod_keep_reg;
-
   bw_ost_remove u_remove (
       .is_fill       (op_is_fill || mod_keeps),
-      .fill_qty      (op_is_modify ? mod_diff_reg : op_fill_qty),
+      .fill_qty      (op_is_modify ? mod_diff : op_fill_qty),
       .otype         (order_otype_now),
       .place         (order_place_now),
       .remaining     (order_remaining_now),
@@ -581,73 +587,138 @@ module bw_ost #(
   );
 
   // Modify checks and decisions, taken as the order is read
-  wire mod_change_now = op_is_modify && ((order_side_now != op_side) || (order_otype_now != op_otype));
-  wire mod_same_price = (op_otype == `BW_OTYPE_MARKET) || (op_price == order_price_now);
-  wire mod_keep_now = mod_same_price && (op_qty <= order_remaining_now);
-  wire mod_same_level_now = rem_in_band && add_in_band && (order_tick_now == op_tick);
 
-  // Cache hits for the order just read
-  wire rem_level_hit = !rem_in_band || rem_alone || (op_is_modify && mod_same_level_now) || order_level_cached;
-  wire rem_totals_hit = order_totals_hit;
-  wire rem_deletes = rem_complete;
-  wire rem_instr_bad = (op_is_cancel || op_is_modify) && (order_instr_now != op_instr);
+  bw_ost_modify u_modify (
+      .clk            (clk),
+      .op_is_modify   (op_is_modify),
+      .op_side        (op_side),
+      .op_otype       (op_otype),
+      .op_price       (op_price),
+      .op_qty         (op_qty),
+      .op_tick        (op_tick),
+      .reject_reason  (reject_reason),
+      .add_reason     (add_reason),
+      .add_in_band    (add_in_band),
+      .in_read        (in_read),
+      .order_side     (order_side_now),
+      .order_otype    (order_otype_now),
+      .order_price    (order_price_now),
+      .order_remaining(order_remaining_now),
+      .order_tick     (order_tick_now),
+      .rem_in_band    (rem_in_band),
+      .rem_empty      (rem_empty),
+      .unlink_fire    (unlink_fire),
+      .unlinked       (unlinked),
+      .rem_level_next (rem_level_next),
+      .change_now     (mod_change_now),
+      .same_level_now (mod_same_level_now),
+      .keep           (mod_keep),
+      .same_level     (mod_same_level),
+      .diff           (mod_diff),
+      .level          (mod_level),
+      .chain          (mod_chain),
+      .keeps          (mod_keeps),
+      .from_probe     (mod_from_probe),
+      .reason         (mod_reason),
+      .ok             (mod_ok),
+      .keep_ok        (mod_keep_ok),
+      .move_ok        (mod_move_ok),
+      .clears         (mod_clears)
+  );
 
-  // Add and modify need their side's totals entry
-  wire add_totals_hit = op_totals_hit;
-  wire op_places = op_is_add || op_is_modify;
+  // Op states, lookups and store reads
 
-  // Per-state decisions
-
-  wire probe_first = op_places && add_in_band && !issued_reg;
-  wire in_issue = (state_reg == S_ISSUE);
-  wire in_read = (state_reg == S_READ);
-  // A notice waits for the queued level and bitmap writes, because its
-  // listener may start reading the book at once
   wire level_write_valid;
   wire bitmap_write_valid;
-  wire writes_drained = !level_write_valid && !bitmap_write_valid;
-  wire issue_go = in_issue && !cache_flushing && (!op_is_notice || writes_drained);
-  wire issue_first = issue_go && !issued_reg;
 
-  // Store reads wait for walkers, location notices, the deferred link and
-  // inserts whose notices are still arriving
-  wire oid_settled = (insert_age_reg == 2'd0) && oid_req_ready && !oid_loc_valid;
-  wire read_port_free = !walk_any && !oid_loc_valid && !link_pending_reg;
-  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free;
-  wire fill_read = issue_go && op_by_handle && read_port_free && oid_settled;
-  assign order_read = key_read || fill_read || chain_read;
-
-  wire [`BW_HANDLE_W-1:0] rem_handle = (op_is_cancel || op_is_modify) ? key_handle_reg : op_handle;
-  assign read_handle_now = chain_read ? next_op[`BW_OP_HANDLE] : ((op_is_cancel || op_is_modify) ? handle_now : op_handle);
-
-  // New requests raised this cycle
-  wire new_level_probe = issue_first && op_places && add_in_band;
-  wire new_totals_for_add = issue_first && op_places && !add_totals_hit;
-  wire read_ok = in_read && !rem_instr_bad && !mod_change_now;
-  wire take_ok = read_ok && !op_is_peek;
-  wire take_totals = take_ok && !op_is_modify;
-  wire new_level_read = take_ok && !rem_level_hit;
-  wire new_totals_read = (take_totals && !rem_totals_hit) || new_totals_for_add;
-  wire new_delete = take_ok && op_is_remove && rem_deletes;
-
-  wire want_delete = delete_todo_reg || new_delete;
-  // A modify's totals read was sent for its own instrument and side at issue
-  wire read_sets_pending = in_read && !op_is_modify;
-  wire want_side = read_sets_pending ? order_side_now : (in_issue ? op_side : pending_side_reg);
-  wire [`BW_INSTR_W-1:0] want_instr = read_sets_pending ? order_instr_now : (in_issue ? op_instr : pending_instr_reg);
-  wire [`BW_LVL_LOC_W-1:0] want_location = in_read ? order_level_location : pending_location_reg;
-  assign want_delete_location = in_read ? (op_is_cancel ? key_location_reg : order_oid_location) : delete_location_reg;
-
-  // A chained fill skips the previous link, which it needs only when the order
-  // is not at the head of its queue; it is read then before the commit
-  wire rem_is_head = (rem_handle == rem_head);
-  wire rem_prev_ok = prev_known_reg || rem_is_head;
-  assign rem_prev_valid = prev_known_reg && order_prev_valid_now;
-  wire head_ready = (read_ok && !new_level_read && !new_totals_read) ||
-      ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
-  wire prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
-      !rem_is_head;
-  assign prev_read = key_read || fill_read || prev_go || chain_prev;
+  bw_ost_seq u_seq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .op_is_add           (op_is_add),
+      .op_is_cancel        (op_is_cancel),
+      .op_is_modify        (op_is_modify),
+      .op_is_peek          (op_is_peek),
+      .op_by_handle        (op_by_handle),
+      .op_is_remove        (op_is_remove),
+      .op_is_notice        (op_is_notice),
+      .op_is_simple        (op_is_simple),
+      .op_places           (op_places),
+      .op_instr            (op_instr),
+      .op_side             (op_side),
+      .op_handle           (op_handle),
+      .next_valid          (next_valid),
+      .next_code           (next_op[`BW_OP_CODE]),
+      .next_handle         (next_op[`BW_OP_HANDLE]),
+      .next_ready          (next_ready),
+      .seq_load            (seq_load),
+      .lookup_valid        (lookup_valid),
+      .lookup_take         (lookup_take),
+      .lookup_found        (lookup_found),
+      .lookup_full         (lookup_full),
+      .lookup_handle       (lookup_handle),
+      .lookup_location     (lookup_location),
+      .key_found_now       (key_found_now),
+      .key_full_now        (key_full_now),
+      .key_handle          (key_handle),
+      .order_instr_now     (order_instr_now),
+      .order_side_now      (order_side_now),
+      .order_level_location(order_level_location),
+      .order_oid_location  (order_oid_location),
+      .order_prev_valid_now(order_prev_valid_now),
+      .order_level_cached  (order_level_cached),
+      .order_totals_hit    (order_totals_hit),
+      .op_totals_hit       (op_totals_hit),
+      .add_in_band         (add_in_band),
+      .rem_in_band         (rem_in_band),
+      .rem_alone           (rem_alone),
+      .rem_complete        (rem_complete),
+      .rem_head            (rem_head),
+      .mod_change_now      (mod_change_now),
+      .mod_same_level_now  (mod_same_level_now),
+      .walk_busy           (walk_any),
+      .oid_loc_valid       (oid_loc_valid),
+      .oid_req_ready       (oid_req_ready),
+      .oid_insert          (oid_from_insert),
+      .oid_write_ready     (oid_write_ready),
+      .inserts_settled     (inserts_settled),
+      .link_pending        (link_pending),
+      .cache_flushing      (cache_flushing),
+      .cache_busy_next     (cache_busy_next),
+      .level_write_valid   (level_write_valid),
+      .bitmap_write_valid  (bitmap_write_valid),
+      .prev_write          (prev_we),
+      .commit_fire         (commit_fire),
+      .unlink_fire         (unlink_fire),
+      .remove_writes_links (remove_writes_links),
+      .commit_state        (commit_state),
+      .reject_reason       (reject_reason),
+      .unlinked            (unlinked),
+      .busy                (seq_busy),
+      .in_issue            (in_issue),
+      .in_read             (in_read),
+      .issue_go            (issue_go),
+      .issue_first         (issue_first),
+      .probe_first         (probe_first),
+      .writes_drained      (writes_drained),
+      .oid_pending         (oid_pending),
+      .order_read          (order_read),
+      .prev_read           (prev_read),
+      .read_handle         (read_handle_now),
+      .prev_known          (prev_known),
+      .rem_prev_valid      (rem_prev_valid),
+      .rem_prev_ok         (rem_prev_ok),
+      .new_level_probe     (new_level_probe),
+      .new_level_read      (new_level_read),
+      .new_totals_read     (new_totals_read),
+      .want_side           (want_side),
+      .want_instr          (want_instr),
+      .want_location       (want_location),
+      .want_delete         (oid_from_delete),
+      .want_delete_location(want_delete_location),
+      .pending_side        (pending_side),
+      .pending_instr       (pending_instr),
+      .pending_location    (pending_location)
+  );
 
   // Commit
 
@@ -655,61 +726,105 @@ module bw_ost #(
   wire level_write_ready;
   wire [1:0] bitmap_side_ready;
   wire [1:0] bitmap_room_two;
-  wire add_ok = op_is_add && add_accept;
-  wire add_owed = op_is_add && add_owes;
-  wire remove_ok = op_is_remove && (reject_reason_reg == `BW_RSN_NONE);
-  wire remove_level_empty = rem_in_band && rem_empty;
-  wire simple_go = issue_go && op_is_simple;
-  wire fast_go = read_ok && !op_is_modify && !new_level_read && !new_totals_read && (!new_delete || oid_req_ready);
 
-  // A modify is rejected by the checks on its order, else by a full level table
-  wire [`BW_REASON_W-1:0] mod_reason = (reject_reason_reg != `BW_RSN_NONE) ? reject_reason_reg : add_reason;
-  wire mod_ok = op_is_modify && (mod_reason == `BW_RSN_NONE);
-  wire mod_keep_ok = mod_ok && mod_keep_reg;
-  wire mod_move_ok = mod_ok && !mod_keep_reg;
-  wire mod_clears = rem_in_band && rem_empty && !mod_same_level_reg;
+  bw_ost_commit #(
+      .LIVE_W(LIVE_W)
+  ) u_commit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .commit_state        (commit_state),
+      .op_is_add           (op_is_add),
+      .op_is_remove        (op_is_remove),
+      .op_is_sync          (op_is_sync),
+      .op_side             (op_side),
+      .op_qty              (op_qty),
+      .op_disp             (op_disp),
+      .op_handle           (op_handle),
+      .reject_reason       (reject_reason),
+      .unlinked            (unlinked),
+      .add_accept          (add_accept),
+      .add_owes            (add_owes),
+      .add_in_band         (add_in_band),
+      .add_new_level       (add_new_level),
+      .add_tail_valid      (add_tail_valid),
+      .add_tail            (add_tail),
+      .place_handle        (place_handle),
+      .rem_complete        (rem_complete),
+      .rem_prev_valid      (rem_prev_valid),
+      .rem_prev_ok         (rem_prev_ok),
+      .rem_in_band         (rem_in_band),
+      .rem_empty           (rem_empty),
+      .rem_alone           (rem_alone),
+      .rem_remaining_next  (rem_remaining_next),
+      .order_side_now      (order_side_now),
+      .order_disp          (order_disp),
+      .order_prev_now      (order_prev_now),
+      .order_next_valid_now(order_next_valid_now),
+      .order_next_now      (order_next_now),
+      .mod_ok              (mod_ok),
+      .mod_keep_ok         (mod_keep_ok),
+      .mod_move_ok         (mod_move_ok),
+      .mod_same_level      (mod_same_level),
+      .mod_clears          (mod_clears),
+      .msg_queue_ready     (msg_queue_ready),
+      .oid_req_valid       (oid_req_valid),
+      .oid_req_ready       (oid_req_ready),
+      .walk_busy           (walk_any),
+      .free_ready          (free_ready),
+      .level_write_ready   (level_write_ready),
+      .bitmap_side_ready   (bitmap_side_ready),
+      .bitmap_room_two     (bitmap_room_two),
+      .link_done           (link_done),
+      .add_ok              (add_ok),
+      .remove_ok           (remove_ok),
+      .remove_level_empty  (remove_level_empty),
+      .remove_writes_links (remove_writes_links),
+      .commit_fire         (commit_fire),
+      .unlink_fire         (unlink_fire),
+      .oid_insert          (oid_from_insert),
+      .inserts_settled     (inserts_settled),
+      .static_write        (static_write),
+      .qty_we              (qty_we),
+      .qty_handle          (qty_handle),
+      .qty_remaining       (qty_remaining),
+      .qty_displayed       (qty_displayed),
+      .next_we             (next_we),
+      .next_handle         (next_handle),
+      .next_link_valid     (next_link_valid),
+      .next_link           (next_link),
+      .prev_we             (prev_we),
+      .prev_handle         (prev_handle),
+      .prev_link_valid     (prev_link_valid),
+      .prev_link           (prev_link),
+      .link_pending        (link_pending),
+      .link_handle         (link_handle),
+      .link_next           (link_next),
+      .free_take           (free_take),
+      .free_give           (free_give),
+      .remove_to_cache     (remove_to_cache),
+      .remove_totals       (remove_totals),
+      .place_totals        (place_totals),
+      .places_level        (places_level),
+      .level_write_push    (level_write_push),
+      .bitmap_set_push     (bitmap_set_push),
+      .bitmap_write_push   (bitmap_write_push),
+      .orders_live         (orders_live_count),
+      .ind_sync            (ind_sync)
+  );
 
-  wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go || ((state_reg == S_WAIT) && wait_done);
+  assign orders_live = orders_live_count;
+
+  // Message image
+
   wire msg_valid;
   wire [`BW_MSG_W-1:0] msg_data;
   wire notice_valid;
   wire [`BW_COMMIT_W-1:0] notice_data;
   wire epoch_match;
 
-  // A move takes room for two bitmap writes of its side before it unlinks
-  wire move_bitmap_ok = unlinked_reg ? bitmap_side_ready[op_side] : bitmap_room_two[op_side];
-  wire remove_writes_links = remove_ok && (!rem_complete || rem_prev_valid);
-  wire commit_ok = msg_queue_ready &&
-      (!add_owed || oid_req_ready) &&
-      (!(add_ok || remove_writes_links || mod_ok) || !walk_any) &&
-      (!remove_ok || rem_prev_ok) &&
-      (!(add_ok || remove_ok || mod_ok) || !link_pending_reg) &&
-      (!(add_ok || remove_ok) || free_ready) &&
-      (!((add_ok || mod_ok) && add_in_band) || level_write_ready) &&
-      (!(add_ok && add_in_band) || bitmap_side_ready[op_side]) &&
-      (!mod_move_ok || move_bitmap_ok) &&
-      (!(remove_ok && remove_level_empty) || bitmap_side_ready[order_side_now]) &&
-      (!(remove_ok && rem_alone) || level_write_ready);
-
-  // A modify that moves its order unlinks it in one cycle and places it in the
-  // next, with the walkers held off between the two
-  wire unlink_fire = commit_state && commit_ok && mod_move_ok && !unlinked_reg;
-  wire commit_fire = commit_state && commit_ok && !(mod_move_ok && !unlinked_reg);
-
-  // A fill committing from the read cycle reads the next fill's order at once
-  wire [`BW_OPCODE_W-1:0] next_code = next_op[`BW_OP_CODE];
-  wire next_is_fill = next_valid && ((next_code == `BW_OP_FILL) || (next_code == `BW_OP_PURGE) ||
-      (next_code == `BW_OP_EXPORT));
-  assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
-      oid_settled;
-
-  // The chained order's previous link is read too unless the committing op
-  // writes that RAM this cycle
-  assign chain_prev = chain_read && !prev_we;
-
   bw_ost_msg u_msg (
       .op             (op_reg),
-      .reason         (op_is_add ? add_reason : (op_is_modify ? mod_reason : reject_reason_reg)),
+      .reason         (op_is_add ? add_reason : (op_is_modify ? mod_reason : reject_reason)),
       .order_session  (order_session_now),
       .order_coid     (order_coid_now),
       .order_instr    (order_instr_now),
@@ -720,7 +835,7 @@ module bw_ost #(
       .order_displayed(order_disp),
       .amount         (rem_amount),
       .complete       (rem_complete),
-      .kept           (mod_keep_reg),
+      .kept           (mod_keep),
       .epoch_match    (epoch_match),
       .msg_valid      (msg_valid),
       .msg            (msg_data),
@@ -728,222 +843,15 @@ module bw_ost #(
       .notice         (notice_data)
   );
 
-  // Store writes of the committing op; a partly filled iceberg shows at most
-  // what remains
-  wire [`BW_QTY_W-1:0] disp_left = (order_disp < rem_remaining_next) ? order_disp : rem_remaining_next;
-  always @(*) begin
-    static_write    = commit_fire && (add_ok || mod_move_ok);
-    qty_we          = 1'b0;
-    qty_handle      = place_handle;
-    qty_remaining   = op_qty;
-    qty_displayed   = op_disp;
-    next_we         = 1'b0;
-    next_handle     = place_handle;
-    next_link_valid = 1'b0;
-    next_link       = {`BW_HANDLE_W{1'b0}};
-    prev_we         = 1'b0;
-    prev_handle     = place_handle;
-    prev_link_valid = add_tail_valid;
-    prev_link       = add_tail;
-    if (commit_fire && (add_ok || mod_move_ok)) begin
-      qty_we  = 1'b1;
-      next_we = 1'b1;
-      prev_we = 1'b1;
-    end else if (commit_fire && mod_keep_ok) begin
-      qty_we = 1'b1;
-    end else if (unlink_fire || (commit_fire && remove_ok)) begin
-      qty_we          = !rem_complete;
-      qty_handle      = op_handle;
-      qty_remaining   = rem_remaining_next;
-      qty_displayed   = disp_left;
-      next_we         = rem_complete && rem_prev_valid;
-      next_handle     = order_prev_now;
-      next_link_valid = order_next_valid_now;
-      next_link       = order_next_now;
-      prev_we         = rem_complete && order_next_valid_now;
-      prev_handle     = order_next_now;
-      prev_link_valid = rem_prev_valid;
-      prev_link       = order_prev_now;
-    end
-    free_take = commit_fire && add_ok;
-    free_give = commit_fire && remove_ok && rem_complete;
-  end
-
-  // Order-ID writes: an add's insert or release, a removal's delete; only
-  // removals delete and only adds insert, so the two never meet
-  assign oid_from_insert = commit_fire && add_owed;
-  assign oid_from_delete = want_delete;
-  wire delete_fire = oid_from_delete && oid_write_ready;
-
-  // Loading the next op
-
-  wire seq_idle = (state_reg == S_IDLE) || commit_fire;
-  assign seq_load = seq_idle && next_ready;
-  wire [`BW_OPCODE_W-1:0] next_op_code_load = next_op[`BW_OP_CODE];
-  wire next_needs_oid = (next_op_code_load == `BW_OP_ADD) || (next_op_code_load == `BW_OP_CANCEL) ||
-      (next_op_code_load == `BW_OP_FILL) || (next_op_code_load == `BW_OP_PURGE) ||
-      (next_op_code_load == `BW_OP_EXPORT);
-
-  // Sequencer state
-
-  wire delete_todo_next = want_delete && !delete_fire;
-  wire key_have_next = key_have_reg || lookup_take;
-  assign wait_done = !cache_busy_next && !delete_todo_next && (!op_by_key || key_have_next);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg         <= S_IDLE;
-      prev_known_reg    <= 1'b0;
-      oid_pending_reg   <= 1'b0;
-      reject_reason_reg <= `BW_RSN_NONE;
-      key_have_reg      <= 1'b0;
-      issued_reg        <= 1'b0;
-      unlinked_reg      <= 1'b0;
-      delete_todo_reg   <= 1'b0;
-    end else begin
-      delete_todo_reg <= delete_todo_next;
-      if (lookup_take) key_have_reg <= 1'b1;
-      if (issue_go) issued_reg <= 1'b1;
-      if (unlink_fire) unlinked_reg <= 1'b1;
-      if (delete_fire || (in_read && !new_delete)) oid_pending_reg <= 1'b0;
-      if (oid_from_insert && oid_req_ready) oid_pending_reg <= 1'b0;
-
-      case (state_reg)
-        S_ISSUE: begin
-          if (issue_go) begin
-            if (op_is_add) begin
-              state_reg <= S_WAIT;
-            end else if (op_is_cancel || op_is_modify) begin
-              if (result_now && !found_now) begin
-                // A modify drains the probe and totals read it sent first
-                state_reg         <= op_is_modify ? S_WAIT : S_COMMIT;
-                reject_reason_reg <= `BW_RSN_UNKNOWN_ID;
-                oid_pending_reg   <= 1'b0;
-              end else if (order_read) begin
-                state_reg <= S_READ;
-              end
-            end else if (op_by_handle) begin
-              if (order_read) state_reg <= S_READ;
-            end
-          end
-        end
-        S_READ: begin
-          if (rem_instr_bad || mod_change_now) begin
-            state_reg         <= op_is_modify ? S_WAIT : S_COMMIT;
-            reject_reason_reg <= rem_instr_bad ? `BW_RSN_UNKNOWN_ID : `BW_RSN_MODIFY_CHANGE;
-            oid_pending_reg   <= 1'b0;
-          end else if (!commit_fire) begin
-            state_reg <= wait_done ? S_COMMIT : S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (wait_done) state_reg <= S_COMMIT;
-        end
-        default: ;
-      endcase
-
-      if (commit_fire) oid_pending_reg <= 1'b0;
-      if (key_read || fill_read || prev_go) prev_known_reg <= 1'b1;
-      if (seq_load) begin
-        prev_known_reg    <= chain_prev;
-        state_reg         <= chain_read ? S_READ : S_ISSUE;
-        oid_pending_reg   <= next_needs_oid;
-        reject_reason_reg <= `BW_RSN_NONE;
-        key_have_reg      <= 1'b0;
-        issued_reg        <= 1'b0;
-        unlinked_reg      <= 1'b0;
-      end else if (commit_fire) begin
-        state_reg    <= S_IDLE;
-        unlinked_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seq_load) op_reg <= next_op;
-  end
-
-  // Capture the lookup result for the current op
-  always @(posedge clk) begin
-    if (lookup_take) begin
-      key_found_reg    <= lookup_found;
-      key_full_reg     <= lookup_full;
-      key_handle_reg   <= lookup_handle;
-      key_location_reg <= lookup_location;
-    end
-  end
-
-  // Modify decisions and the level its order left
-  always @(posedge clk) begin
-    if (in_read && op_is_modify) begin
-      mod_keep_reg       <= mod_keep_now;
-      mod_same_level_reg <= mod_same_level_now;
-      mod_diff_reg       <= order_remaining_now - op_qty;
-    end
-    if (unlink_fire) mod_level_reg <= rem_level_next;
-  end
-
-  // Remember where the pending requests point
-  always @(posedge clk) begin
-    if (in_read) begin
-      pending_location_reg <= order_level_location;
-      delete_location_reg  <= op_is_cancel ? key_location_reg : order_oid_location;
-    end
-    if (read_sets_pending) begin
-      pending_side_reg  <= order_side_now;
-      pending_instr_reg <= order_instr_now;
-    end else if (issue_first && op_places) begin
-      pending_side_reg  <= op_side;
-      pending_instr_reg <= op_instr;
-    end
-  end
-
-  // Committed changes to the caches
-  wire remove_to_cache = (commit_fire && remove_ok && rem_in_band && !rem_alone) ||
-      (unlink_fire && rem_in_band && !mod_same_level_reg);
-  wire remove_totals = (commit_fire && (remove_ok || mod_keep_ok)) || unlink_fire;
-  wire place_totals = commit_fire && (add_ok || mod_move_ok);
-
-  // Deferred link and live count
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      link_pending_reg <= 1'b0;
-      orders_live_reg  <= {LIVE_W{1'b0}};
-      insert_age_reg   <= 2'd0;
-    end else begin
-      if (commit_fire && (add_ok || mod_move_ok) && add_tail_valid) link_pending_reg <= 1'b1;
-      else if (link_done) link_pending_reg <= 1'b0;
-
-      if (commit_fire && add_ok) orders_live_reg <= orders_live_reg + 1'b1;
-      else if (commit_fire && remove_ok && rem_complete) orders_live_reg <= orders_live_reg - 1'b1;
-
-      if (oid_req_valid && oid_req_ready && oid_from_insert && add_accept) insert_age_reg <= 2'd3;
-      else if (insert_age_reg != 2'd0) insert_age_reg <= insert_age_reg - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (commit_fire && (add_ok || mod_move_ok)) begin
-      link_handle_reg <= add_tail;
-      link_next_reg   <= place_handle;
-    end
-  end
-
   // Level and bitmap write queues, so a commit does not wait for a port that a
   // walker holds
 
-  wire places_level = (add_ok || mod_ok) && add_in_band;
-  wire level_write_push = commit_fire && (places_level || (remove_ok && rem_alone));
   wire level_write_pop;
   wire level_write_create;
   wire [`BW_LVL_LOC_W-1:0] level_write_location;
   wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
   wire level_write_found;
   wire [`BW_SUM_W-1:0] level_write_qty;
-  wire bitmap_set_push = commit_fire && (add_ok || mod_move_ok) && add_new_level;
-  wire bitmap_clear_push = (commit_fire && remove_ok && remove_level_empty) || (unlink_fire && mod_clears);
-  wire bitmap_write_push = bitmap_set_push || bitmap_clear_push;
   wire [2:0] queue_removed;
   wire [2:0] queue_removed_stash;
   wire [2:0] queue_created;
@@ -1003,7 +911,7 @@ module bw_ost #(
       .flush_all            (op_is_notice),
       .flush_price          (probe_first),
       .flushing             (cache_flushing),
-      .idle                 (state_reg == S_IDLE),
+      .idle                 (!seq_busy),
       .drop_all             (issue_go && op_is_notice),
       .drop_price           (issue_first && op_places && add_in_band),
       .order_side           (order_side_now),
@@ -1029,9 +937,9 @@ module bw_ost #(
       .read_location        (want_location),
       .totals_side          (want_side),
       .totals_instr         (want_instr),
-      .pending_side         (pending_side_reg),
-      .pending_instr        (pending_instr_reg),
-      .pending_location     (pending_location_reg),
+      .pending_side         (pending_side),
+      .pending_instr        (pending_instr),
+      .pending_location     (pending_location),
       .busy_next            (cache_busy_next),
       .level_waiting        (level_waiting),
       .level_update         (remove_to_cache),
@@ -1089,8 +997,6 @@ module bw_ost #(
       .stash_held_created   (stash_held_created)
   );
 
-  assign orders_live = orders_live_reg;
-
   // Book version and phase epoch
 
   wire [`BW_EPOCH_W-1:0] epoch_now;
@@ -1114,15 +1020,6 @@ module bw_ost #(
   );
 
   assign epoch_match = (op_epoch == epoch_now);
-  // Register the sync pulse so the indicative unit never sits on the commit path
-  reg ind_sync_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) ind_sync_reg <= 1'b0;
-    else ind_sync_reg <= commit_fire && op_is_sync;
-  end
-
-  assign ind_sync = ind_sync_reg;
 
   // Messages and notices
 
