@@ -13,6 +13,8 @@ rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl_replay.v
 rtl/ctl/bw_ctl_done.v
+rtl/ctl/bw_ctl_exec.v
+rtl/ctl/bw_ctl_phase.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v

@@ -59,8 +59,6 @@ module bw_ctl #(
   localparam integer USED_W = 9;
   localparam integer HALF_W = `BW_TIME_W / 2;
   localparam integer LFSR_W = `BW_LFSR_W;
-  localparam [LFSR_W-1:0] LFSR_RESET = `BW_LFSR_RESET;
-  localparam [LFSR_W-1:0] LFSR_MASK = `BW_LFSR_MASK;
 
   // Extension table word
   localparam integer EXT_DUR_LSB = 0;
@@ -82,21 +80,9 @@ module bw_ctl #(
   localparam [1:0] DONE_EXTEND = 2'd1;
   localparam [1:0] DONE_PURGE = 2'd2;
 
-  localparam [`BW_REASON_W-1:0] NO_REASON = `BW_RSN_NONE;
-
   localparam integer FIFO_DEPTH = 2;
   localparam integer FIFO_COUNT_W = 2;
 
-  // Per-instrument state
-  reg  [               `BW_PHASE_W-1:0] phase_reg            [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TIME_W-1:0] end_reg              [0:NUM_INSTRUMENTS-1];
-  reg  [                   COUNT_W-1:0] count_reg            [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TICK_W-1:0] collar_lo_reg        [0:NUM_INSTRUMENTS-1];
-  reg  [                `BW_TICK_W-1:0] collar_hi_reg        [0:NUM_INSTRUMENTS-1];
-  reg  [                    LFSR_W-1:0] lfsr_reg             [0:NUM_INSTRUMENTS-1];
-  reg  [           NUM_INSTRUMENTS-1:0] configured_reg;
-  reg  [           NUM_INSTRUMENTS-1:0] draw_pending_reg;
-  reg  [           NUM_INSTRUMENTS-1:0] undrawn_reg;
 
   reg                                   accept_reg;
 
@@ -112,13 +98,6 @@ module bw_ctl #(
   reg                                   b_hi_gt_reg;
   reg                                   b_hi_eq_reg;
   reg                                   b_lo_ge_reg;
-
-  // End extension pipeline
-  reg                                   x_valid_reg;
-  reg  [               `BW_INSTR_W-1:0] x_instr_reg;
-  reg  [                      HALF_W:0] x_lo_reg;
-  reg  [                    HALF_W-1:0] x_end_hi_reg;
-  reg  [                    HALF_W-1:0] x_dur_hi_reg;
 
   // Outputs
   reg                                   stamp_pop_reg;
@@ -193,32 +172,31 @@ module bw_ctl #(
   wire                                  rp_lo_ge;
 
   // Execute stage controls
-  reg                                   d_op_push;
-  reg  [                  `BW_OP_W-1:0] d_op;
-  reg                                   d_phase_we;
-  reg  [               `BW_PHASE_W-1:0] d_phase;
-  reg                                   d_end_we;
-  reg                                   d_count_clear;
-  reg                                   d_collar_we;
-  reg  [                `BW_TICK_W-1:0] d_collar_lo;
-  reg  [                `BW_TICK_W-1:0] d_collar_hi;
-  reg                                   d_configured;
-  reg                                   d_ext_we;
-  reg                                   d_ref_we;
-  reg                                   d_replay_req;
-  reg                                   d_stamp_pop;
-  reg                                   d_cmd_done;
-  reg  [                 `BW_CMD_W-1:0] d_cmd_result;
-  reg                                   d_append;
-  reg                                   d_overflow;
-  reg                                   d_pop;
-  reg                                   d_stop;
-  reg                                   d_retain;
-  reg                                   d_fire;
-  reg                                   d_draw;
-  reg                                   d_draw_done;
-  reg                                   d_finish_queued;
-  reg  [                `BW_TIME_W-1:0] d_aux;
+  wire                                  d_op_push;
+  wire [                  `BW_OP_W-1:0] d_op;
+  wire                                  d_phase_we;
+  wire [               `BW_PHASE_W-1:0] d_phase;
+  wire                                  d_end_we;
+  wire                                  d_count_clear;
+  wire                                  d_collar_we;
+  wire [                `BW_TICK_W-1:0] d_collar_lo;
+  wire [                `BW_TICK_W-1:0] d_collar_hi;
+  wire                                  d_configured;
+  wire                                  d_ext_we;
+  wire                                  d_ref_we;
+  wire                                  d_replay_req;
+  wire                                  d_stamp_pop;
+  wire                                  d_cmd_done;
+  wire [                 `BW_CMD_W-1:0] d_cmd_result;
+  wire                                  d_append;
+  wire                                  d_overflow;
+  wire                                  d_pop;
+  wire                                  d_stop;
+  wire                                  d_retain;
+  wire                                  d_fire;
+  wire                                  d_draw;
+  wire                                  d_draw_done;
+  wire                                  d_finish_queued;
 
   wire                                  b_exec;
   wire                                  b_free;
@@ -265,62 +243,17 @@ module bw_ctl #(
   wire                                  draw_done_valid;
   wire [               `BW_INSTR_W-1:0] draw_done_instr;
   wire [                    LFSR_W-1:0] b_lfsr;
+  wire                                  b_configured;
+  wire                                  b_undrawn;
+  wire [                `BW_TICK_W-1:0] b_collar_lo;
+  wire [                `BW_TICK_W-1:0] b_collar_hi;
+  wire [               `BW_PHASE_W-1:0] finish_phase;
+  wire [                   COUNT_W-1:0] finish_count;
+  wire [                `BW_TIME_W-1:0] finish_end;
+  wire [               `BW_PHASE_W-1:0] select_phase;
+  wire [                   COUNT_W-1:0] select_count;
   wire                                  hold_pop_last;
 
-  // Build record ops from the token, with the raw fields in rejects
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A record op needs only some of the token's fields
-  function [`BW_OP_W-1:0] record_op;
-    input [`BW_TOK_W-1:0] tok;
-    input [`BW_OPCODE_W-1:0] code;
-    input [`BW_REASON_W-1:0] reason;
-    reg [`BW_TIME_W-1:0] raw_aux;
-    reg [15:0] raw_instr;
-    begin
-      raw_instr                  = tok[`BW_TOK_INSTR_RAW];
-      raw_aux                    = {`BW_TIME_W{1'b0}};
-      raw_aux[`BW_AUX_INSTR_RAW] = raw_instr;
-      raw_aux[`BW_AUX_KIND_RAW]  = tok[`BW_TOK_KIND_RAW];
-      record_op                  = {`BW_OP_W{1'b0}};
-      record_op[`BW_OP_CODE]     = code;
-      record_op[`BW_OP_INSTR]    = tok[`BW_TOK_INSTR];
-      record_op[`BW_OP_SESSION]  = tok[`BW_TOK_SESSION];
-      record_op[`BW_OP_SIDE]     = tok[`BW_TOK_SIDE];
-      record_op[`BW_OP_OTYPE]    = tok[`BW_TOK_OTYPE];
-      record_op[`BW_OP_PLACE]    = tok[`BW_TOK_PLACE];
-      record_op[`BW_OP_TICK]     = tok[`BW_TOK_TICK];
-      record_op[`BW_OP_SEQ]      = tok[`BW_TOK_SEQ];
-      record_op[`BW_OP_COID]     = tok[`BW_TOK_COID];
-      record_op[`BW_OP_PRICE]    = tok[`BW_TOK_PRICE];
-      record_op[`BW_OP_QTY]      = tok[`BW_TOK_QTY];
-      record_op[`BW_OP_DISP]     = tok[`BW_TOK_DISP];
-      record_op[`BW_OP_CHANNEL]  = tok[`BW_TOK_CHANNEL];
-      record_op[`BW_OP_KIND]     = tok[`BW_TOK_KIND];
-      if (code == `BW_OP_REJECT) begin
-        record_op[`BW_OP_REASON] = reason;
-        record_op[`BW_OP_INSTR]  = raw_instr[`BW_INSTR_W-1:0];
-        record_op[`BW_OP_SIDE]   = tok[`BW_TOK_SIDE_RAW];
-        record_op[`BW_OP_OTYPE]  = tok[`BW_TOK_OTYPE_RAW];
-        record_op[`BW_OP_AUX]    = raw_aux;
-      end
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [`BW_OP_W-1:0] state_op;
-    input [`BW_INSTR_W-1:0] instr;
-    input [`BW_PHASE_W-1:0] phase;
-    input [COUNT_W-1:0] count;
-    input [`BW_TIME_W-1:0] end_time;
-    begin
-      state_op               = {`BW_OP_W{1'b0}};
-      state_op[`BW_OP_CODE]  = `BW_OP_STATE;
-      state_op[`BW_OP_INSTR] = instr;
-      state_op[`BW_OP_PHASE] = phase;
-      state_op[`BW_OP_FLAGS] = count;
-      state_op[`BW_OP_AUX]   = end_time;
-    end
-  endfunction
 
   // Take tokens
   bw_fifo #(
@@ -384,13 +317,11 @@ module bw_ctl #(
   assign a_token = sel_rp ? hold_data : in_data;
 
   // Compare both token sources with their ends before the pick, which keeps the pick off this path
-  assign in_end = end_reg[in_index];
   assign in_stamp = in_data[`BW_TOK_STAMP];
   assign in_hi_gt = in_stamp[`BW_TIME_W-1:HALF_W] > in_end[`BW_TIME_W-1:HALF_W];
   assign in_hi_eq = in_stamp[`BW_TIME_W-1:HALF_W] == in_end[`BW_TIME_W-1:HALF_W];
   assign in_lo_ge = in_stamp[HALF_W-1:0] >= in_end[HALF_W-1:0];
 
-  assign rp_end = end_reg[rp_index];
   assign rp_stamp = hold_data[`BW_TOK_STAMP];
   assign rp_hi_gt = rp_stamp[`BW_TIME_W-1:HALF_W] > rp_end[`BW_TIME_W-1:HALF_W];
   assign rp_hi_eq = rp_stamp[`BW_TIME_W-1:HALF_W] == rp_end[`BW_TIME_W-1:HALF_W];
@@ -462,15 +393,11 @@ module bw_ctl #(
     end
   end
 
+
   // Decide what the event does
-  assign b_phase = phase_reg[b_index];
   assign b_held = held[b_index];
   assign b_live = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
-  assign b_pending = draw_pending_reg[b_index];
-  assign b_lfsr = lfsr_reg[b_index];
   assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
-  assign b_end = end_reg[b_index];
-  assign b_count = count_reg[b_index];
   assign b_exec = b_valid_reg && out_ready;
   assign b_free = !b_valid_reg || (b_exec && !d_retain);
 
@@ -489,209 +416,75 @@ module bw_ctl #(
   assign finish_instr = d_finish_queued ? draw_done_instr : b_instr_reg;
   assign finish_index = finish_instr[IDX_W-1:0];
 
-  always @(*) begin
-    d_op_push       = 1'b0;
-    d_op            = {`BW_OP_W{1'b0}};
-    d_phase_we      = 1'b0;
-    d_phase         = b_phase;
-    d_end_we        = 1'b0;
-    d_count_clear   = 1'b0;
-    d_collar_we     = 1'b0;
-    d_collar_lo     = cfg_collar_lo;
-    d_collar_hi     = cfg_collar_hi;
-    d_configured    = 1'b0;
-    d_ext_we        = 1'b0;
-    d_ref_we        = 1'b0;
-    d_replay_req    = 1'b0;
-    d_stamp_pop     = 1'b0;
-    d_cmd_done      = 1'b0;
-    d_cmd_result    = `BW_CMDRES_OK;
-    d_append        = 1'b0;
-    d_overflow      = 1'b0;
-    d_pop           = 1'b0;
-    d_stop          = 1'b0;
-    d_retain        = 1'b0;
-    d_fire          = 1'b0;
-    d_draw          = 1'b0;
-    d_draw_done     = 1'b0;
-    d_finish_queued = 1'b0;
-    d_aux           = {`BW_TIME_W{1'b0}};
-
-    if (b_valid_reg)
-      case (b_kind_reg)
-        // Fire an end found by the comparators if it still stands
-        EV_FIRE: begin
-          if (b_live && !b_held && !b_pending) d_fire = 1'b1;
-        end
-
-        // Publish a drawn end
-        EV_DRAW: begin
-          d_draw_done = 1'b1;
-          d_op_push = 1'b1;
-          d_op = state_op(finish_instr, phase_reg[finish_index], count_reg[finish_index],
-                          end_reg[finish_index]);
-        end
-
-        // Finish an uncross or a purge
-        EV_DONE: begin
-          d_phase_we   = 1'b1;
-          d_op_push    = 1'b1;
-          // Ask for no replay while this instrument's list is replaying. That replay drains
-          // the list, and a second request would start it again once it ends.
-          d_replay_req = b_held && !(rp_active && rp_instr == b_instr_reg);
-          case (b_done_kind_reg)
-            DONE_PURGE: begin
-              d_phase    = `BW_PHASE_CLOSED;
-              d_op       = state_op(b_instr_reg, `BW_PHASE_CLOSED, b_count, {`BW_TIME_W{1'b0}});
-              d_cmd_done = 1'b1;
-            end
-            DONE_EXTEND: begin
-              d_phase = `BW_PHASE_EXTENSION;
-              d_op    = state_op(b_instr_reg, `BW_PHASE_EXTENSION, b_count, b_end);
-            end
-            default: begin
-              d_phase = `BW_PHASE_HANDED_OFF;
-              d_op    = state_op(b_instr_reg, `BW_PHASE_HANDED_OFF, b_count, {`BW_TIME_W{1'b0}});
-            end
-          endcase
-        end
-
-        // Records and commands
-        default: begin
-          if (b_waits) begin
-            d_retain = 1'b1;
-            if (draw_done_valid) begin
-              d_finish_queued = 1'b1;
-              d_op_push = 1'b1;
-              d_op = state_op(
-                finish_instr,
-                phase_reg[finish_index],
-                count_reg[finish_index],
-                end_reg[finish_index]
-              );
-            end
-          end else if (!b_is_cmd) begin
-            d_stamp_pop = !b_replay_reg;
-            if (b_token_reg[`BW_TOK_REASON] != `BW_RSN_NONE) begin
-              d_op_push = 1'b1;
-              d_op = record_op(b_token_reg, `BW_OP_REJECT, b_token_reg[`BW_TOK_REASON]);
-            end else if (b_kind == `BW_KIND_RESYNC) begin
-              d_op_push = 1'b1;
-              d_op      = record_op(b_token_reg, `BW_OP_ACK, NO_REASON);
-            end else if (!b_book_kind) begin
-              d_op_push = 1'b1;
-              d_op      = record_op(b_token_reg, `BW_OP_REJECT, `BW_RSN_KIND);
-              d_pop     = b_replay_reg;
-            end else if (b_must_wait) begin
-              if (b_replay_reg) begin
-                d_stop = 1'b1;
-              end else if (hold_full) begin
-                d_op_push  = 1'b1;
-                d_op       = record_op(b_token_reg, `BW_OP_REJECT, `BW_RSN_HOLD_FULL);
-                d_overflow = 1'b1;
-              end else begin
-                d_append = 1'b1;
-              end
-            end else if (!b_live) begin
-              d_op_push = 1'b1;
-              d_op      = record_op(b_token_reg, `BW_OP_REJECT, `BW_RSN_INSTR_STATE);
-              d_pop     = b_replay_reg;
-            end else if (b_ge_end) begin
-              // Fire first and look at the record again next cycle, when it will be held
-              d_fire      = 1'b1;
-              d_retain    = 1'b1;
-              d_stamp_pop = 1'b0;
-            end else begin
-              d_op_push = 1'b1;
-              d_op = record_op(
-                b_token_reg,
-                b_kind == `BW_KIND_ADD ? `BW_OP_ADD :
-                               b_kind == `BW_KIND_CANCEL ? `BW_OP_CANCEL : `BW_OP_MODIFY,
-                NO_REASON
-              );
-              d_pop = b_replay_reg;
-            end
-          end else if (b_must_wait) begin
-            if (b_replay_reg) d_stop = 1'b1;
-            else d_append = 1'b1;
-          end else begin
-            d_pop        = b_replay_reg;
-            d_cmd_done   = 1'b1;
-            d_cmd_result = `BW_CMDRES_BAD_STATE;
-            case (b_cmd)
-              `BW_CMD_CONFIGURE: begin
-                if (b_phase == `BW_PHASE_CLOSED) begin
-                  d_ext_we     = 1'b1;
-                  d_collar_we  = 1'b1;
-                  d_configured = 1'b1;
-                  d_cmd_result = `BW_CMDRES_OK;
-                end
-              end
-              `BW_CMD_OPEN: begin
-                if (b_phase == `BW_PHASE_CLOSED) begin
-                  if (!configured_reg[b_index] ||
-                    b_token_reg[`BW_TOK_CMD_RES] != `BW_CMDRES_OK) begin
-                    d_cmd_result = `BW_CMDRES_BAD_CONFIG;
-                  end else begin
-                    d_ref_we      = 1'b1;
-                    d_collar_we   = 1'b1;
-                    d_collar_lo   = ext_rdata[EXT_LO_LSB+:`BW_TICK_W];
-                    d_collar_hi   = ext_rdata[EXT_HI_LSB+:`BW_TICK_W];
-                    d_end_we      = 1'b1;
-                    d_count_clear = 1'b1;
-                    d_phase_we    = 1'b1;
-                    d_phase       = `BW_PHASE_CALL;
-                    d_op_push     = 1'b1;
-                    d_op          = state_op(b_instr_reg, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
-                    d_cmd_result  = `BW_CMDRES_OK;
-                  end
-                end else if (b_phase == `BW_PHASE_HANDED_OFF) begin
-                  d_end_we      = 1'b1;
-                  d_count_clear = 1'b1;
-                  d_phase_we    = 1'b1;
-                  d_phase       = `BW_PHASE_CALL;
-                  d_op_push     = 1'b1;
-                  d_op          = state_op(b_instr_reg, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
-                  d_cmd_result  = `BW_CMDRES_OK;
-                end
-              end
-              `BW_CMD_CLOSE: begin
-                if (b_live || b_phase == `BW_PHASE_HANDED_OFF) begin
-                  d_phase_we = 1'b1;
-                  d_phase = `BW_PHASE_CLOSING;
-                  d_op_push = 1'b1;
-                  d_op = state_op(b_instr_reg, `BW_PHASE_CLOSING, b_count, {`BW_TIME_W{1'b0}});
-                  d_cmd_done = 1'b0;
-                end
-              end
-              default: begin
-                d_cmd_result = `BW_CMDRES_BAD_STATE;
-              end
-            endcase
-          end
-        end
-      endcase
-
-    // Draw a random end in place of the first uncross of a scheduled end
-    if (d_fire && undrawn_reg[b_index]) begin
-      d_draw = 1'b1;
-    end else if (d_fire) begin
-      d_aux                    = {`BW_TIME_W{1'b0}};
-      d_aux[`BW_AUX_COLLAR_LO] = collar_lo_reg[b_index];
-      d_aux[`BW_AUX_COLLAR_HI] = collar_hi_reg[b_index];
-      d_aux[`BW_AUX_EXT_COUNT] = b_count;
-      d_aux[`BW_AUX_EXT_MAX]   = ext_rdata[EXT_MAX_LSB+:COUNT_W];
-      d_aux[`BW_AUX_EXT_STEP]  = ext_rdata[EXT_STEP_LSB+:`BW_TICK_W];
-      d_op_push                = 1'b1;
-      d_op                     = {`BW_OP_W{1'b0}};
-      d_op[`BW_OP_CODE]        = `BW_OP_UNCROSS;
-      d_op[`BW_OP_INSTR]       = b_instr_reg;
-      d_op[`BW_OP_PRICE]       = ref_rdata;
-      d_op[`BW_OP_AUX]         = d_aux;
-      d_phase_we               = 1'b1;
-      d_phase                  = `BW_PHASE_UNCROSS;
-    end
-  end
+  // Decide what the event does at the execute stage
+  bw_ctl_exec #(
+      .COUNT_W(COUNT_W)
+  ) u_exec (
+      .b_valid(b_valid_reg),
+      .b_event(b_kind_reg),
+      .b_replay(b_replay_reg),
+      .b_instr(b_instr_reg),
+      .b_token(b_token_reg),
+      .b_done_kind(b_done_kind_reg),
+      .b_kind(b_kind),
+      .b_is_cmd(b_is_cmd),
+      .b_cmd(b_cmd),
+      .b_book_kind(b_book_kind),
+      .b_must_wait(b_must_wait),
+      .b_waits(b_waits),
+      .b_ge_end(b_ge_end),
+      .b_phase(b_phase),
+      .b_held(b_held),
+      .b_live(b_live),
+      .b_pending(b_pending),
+      .b_end(b_end),
+      .b_count(b_count),
+      .b_configured(b_configured),
+      .b_undrawn(b_undrawn),
+      .b_collar_lo(b_collar_lo),
+      .b_collar_hi(b_collar_hi),
+      .ext_collar_lo(ext_rdata[EXT_LO_LSB+:`BW_TICK_W]),
+      .ext_collar_hi(ext_rdata[EXT_HI_LSB+:`BW_TICK_W]),
+      .ext_max(ext_rdata[EXT_MAX_LSB+:COUNT_W]),
+      .ext_step(ext_rdata[EXT_STEP_LSB+:`BW_TICK_W]),
+      .ref_price(ref_rdata),
+      .draw_done_valid(draw_done_valid),
+      .finish_instr(finish_instr),
+      .finish_phase(finish_phase),
+      .finish_count(finish_count),
+      .finish_end(finish_end),
+      .rp_active(rp_active),
+      .rp_instr(rp_instr),
+      .hold_full(hold_full),
+      .cfg_end(cfg_end),
+      .cfg_collar_lo(cfg_collar_lo),
+      .cfg_collar_hi(cfg_collar_hi),
+      .d_op_push(d_op_push),
+      .d_op(d_op),
+      .d_phase_we(d_phase_we),
+      .d_phase(d_phase),
+      .d_end_we(d_end_we),
+      .d_count_clear(d_count_clear),
+      .d_collar_we(d_collar_we),
+      .d_collar_lo(d_collar_lo),
+      .d_collar_hi(d_collar_hi),
+      .d_configured(d_configured),
+      .d_ext_we(d_ext_we),
+      .d_ref_we(d_ref_we),
+      .d_replay_req(d_replay_req),
+      .d_stamp_pop(d_stamp_pop),
+      .d_cmd_done(d_cmd_done),
+      .d_cmd_result(d_cmd_result),
+      .d_append(d_append),
+      .d_overflow(d_overflow),
+      .d_pop(d_pop),
+      .d_stop(d_stop),
+      .d_retain(d_retain),
+      .d_fire(d_fire),
+      .d_draw(d_draw),
+      .d_draw_done(d_draw_done),
+      .d_finish_queued(d_finish_queued)
+  );
 
   // Take commit notices of done ops
   assign notice_done = commit_valid && commit_data[`BW_COMMIT_CODE] == `BW_OP_DONE;
@@ -701,72 +494,73 @@ module bw_ctl #(
   assign notice_kind = notice_flags[`BW_DONE_PURGE] ? DONE_PURGE :
       notice_flags[`BW_DONE_EXTEND] ? DONE_EXTEND : DONE_PLAIN;
 
-  // Update per-instrument state
-  genvar g;
-  generate
-    for (g = 0; g < NUM_INSTRUMENTS; g = g + 1) begin : g_instr
-      wire exec_here = b_exec && b_instr_reg == g;
-      wire finish_here = finish_valid && finish_instr == g;
-      wire extend_here = notice_done && notice_instr == g && notice_kind == DONE_EXTEND;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          phase_reg[g]        <= `BW_PHASE_CLOSED;
-          end_reg[g]          <= {`BW_TIME_W{1'b0}};
-          count_reg[g]        <= {COUNT_W{1'b0}};
-          collar_lo_reg[g]    <= {`BW_TICK_W{1'b0}};
-          collar_hi_reg[g]    <= {`BW_TICK_W{1'b0}};
-          lfsr_reg[g]         <= LFSR_RESET;
-          configured_reg[g]   <= 1'b0;
-          draw_pending_reg[g] <= 1'b0;
-          undrawn_reg[g]      <= 1'b0;
-        end else begin
-          if (exec_here && d_phase_we) phase_reg[g] <= d_phase;
-
-          if (exec_here && d_end_we) end_reg[g] <= cfg_end;
-          else if (draw_end_we && draw_end_instr == g) end_reg[g] <= draw_end_value;
-          else if (x_valid_reg && x_instr_reg == g)
-            end_reg[g] <= {
-              x_end_hi_reg + x_dur_hi_reg + {{(HALF_W - 1) {1'b0}}, x_lo_reg[HALF_W]},
-              x_lo_reg[HALF_W-1:0]
-            };
-
-          if (exec_here && d_count_clear) count_reg[g] <= {COUNT_W{1'b0}};
-          else if (extend_here) count_reg[g] <= notice_aux[`BW_AUX_EXT_COUNT];
-
-          if (exec_here && d_collar_we) begin
-            collar_lo_reg[g] <= d_collar_lo;
-            collar_hi_reg[g] <= d_collar_hi;
-          end else if (extend_here) begin
-            collar_lo_reg[g] <= notice_aux[`BW_AUX_COLLAR_LO];
-            collar_hi_reg[g] <= notice_aux[`BW_AUX_COLLAR_HI];
-          end
-
-          if (exec_here && d_configured) configured_reg[g] <= 1'b1;
-
-          // Load the LFSR at a configure and step it once per draw
-          if (exec_here && d_configured)
-            lfsr_reg[g] <= (cfg_random_seed == {LFSR_W{1'b0}}) ? LFSR_RESET : cfg_random_seed;
-          else if (finish_here)
-            lfsr_reg[g] <= (lfsr_reg[g] >> 1) ^ (lfsr_reg[g][0] ? LFSR_MASK : {LFSR_W{1'b0}});
-
-          // Draw once for each scheduled end of an instrument with a random window
-          if (exec_here && d_end_we) undrawn_reg[g] <= ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W] != 0;
-          else if (exec_here && d_draw) undrawn_reg[g] <= 1'b0;
-
-          if (exec_here && d_draw) draw_pending_reg[g] <= 1'b1;
-          else if (finish_here) draw_pending_reg[g] <= 1'b0;
-        end
-      end
-
-      assign replay_request[g] = (exec_here && d_replay_req) || (finish_here && held[g]);
-      assign end_flat[g*`BW_TIME_W+:`BW_TIME_W] = end_reg[g];
-      assign instr_open[g] = phase_reg[g] == `BW_PHASE_CALL || phase_reg[g] == `BW_PHASE_EXTENSION;
-      assign live[g] = instr_open[g] && !held[g] && !draw_pending_reg[g];
-      assign fire_mask[g] = (sel_fire && fire_instr == g) || (b_valid_reg && b_instr_reg == g);
-      assign instr_closed[g] = phase_reg[g] == `BW_PHASE_CLOSED;
-    end
-  endgenerate
+  // Keep the phase, end and draw state of every instrument
+  bw_ctl_phase #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .COUNT_W(COUNT_W),
+      .IDX_W(IDX_W)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .b_valid(b_valid_reg),
+      .b_exec(b_exec),
+      .b_instr(b_instr_reg),
+      .d_phase_we(d_phase_we),
+      .d_phase(d_phase),
+      .d_end_we(d_end_we),
+      .d_count_clear(d_count_clear),
+      .d_collar_we(d_collar_we),
+      .d_collar_lo(d_collar_lo),
+      .d_collar_hi(d_collar_hi),
+      .d_configured(d_configured),
+      .d_fire(d_fire),
+      .d_draw(d_draw),
+      .replay_req(d_replay_req),
+      .cfg_end(cfg_end),
+      .cfg_random_seed(cfg_random_seed),
+      .ext_window(ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W]),
+      .ext_duration(ext_rdata[EXT_DUR_LSB+:`BW_TIME_W]),
+      .draw_end_we(draw_end_we),
+      .draw_end_instr(draw_end_instr),
+      .draw_end_value(draw_end_value),
+      .finish_valid(finish_valid),
+      .finish_instr(finish_instr),
+      .extend_valid(notice_done && notice_kind == DONE_EXTEND),
+      .extend_instr(notice_instr),
+      .extend_count(notice_aux[`BW_AUX_EXT_COUNT]),
+      .extend_collar_lo(notice_aux[`BW_AUX_COLLAR_LO]),
+      .extend_collar_hi(notice_aux[`BW_AUX_COLLAR_HI]),
+      .held(held),
+      .sel_fire(sel_fire),
+      .fire_instr(fire_instr),
+      .replay_request(replay_request),
+      .end_flat(end_flat),
+      .live(live),
+      .fire_mask(fire_mask),
+      .instr_open(instr_open),
+      .instr_closed(instr_closed),
+      .in_index(in_index),
+      .rp_index(rp_index),
+      .b_index(b_index),
+      .finish_index(finish_index),
+      .select_index(select_index),
+      .in_end(in_end),
+      .rp_end(rp_end),
+      .b_phase(b_phase),
+      .b_end(b_end),
+      .b_count(b_count),
+      .b_lfsr(b_lfsr),
+      .b_pending(b_pending),
+      .b_configured(b_configured),
+      .b_undrawn(b_undrawn),
+      .b_collar_lo(b_collar_lo),
+      .b_collar_hi(b_collar_hi),
+      .finish_phase(finish_phase),
+      .finish_count(finish_count),
+      .finish_end(finish_end),
+      .select_phase(select_phase),
+      .select_count(select_count)
+  );
 
   // Queue done notices
   bw_ctl_done #(
@@ -782,24 +576,6 @@ module bw_ctl #(
       .cand_instr  (done_cand_instr),
       .cand_kind   (done_cand_kind)
   );
-
-  // Add the extension duration while the uncross runs. Nothing compares the end in that phase,
-  // and an extension then finds it ready.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      x_valid_reg  <= 1'b0;
-      x_instr_reg  <= {`BW_INSTR_W{1'b0}};
-      x_lo_reg     <= {(HALF_W + 1) {1'b0}};
-      x_end_hi_reg <= {HALF_W{1'b0}};
-      x_dur_hi_reg <= {HALF_W{1'b0}};
-    end else begin
-      x_valid_reg  <= b_exec && d_fire && !d_draw;
-      x_instr_reg  <= b_instr_reg;
-      x_lo_reg     <= {1'b0, b_end[HALF_W-1:0]} + {1'b0, ext_rdata[EXT_DUR_LSB+:HALF_W]};
-      x_end_hi_reg <= b_end[`BW_TIME_W-1:HALF_W];
-      x_dur_hi_reg <= ext_rdata[EXT_DUR_LSB+HALF_W+:HALF_W];
-    end
-  end
 
   // Replay held lists
   bw_ctl_replay #(
@@ -915,8 +691,8 @@ module bw_ctl #(
       cmd_done_instr_reg   <= b_instr_reg;
       cmd_done_result_reg  <= d_cmd_result;
       overflow_reg         <= b_exec && d_overflow;
-      phase_value_reg      <= phase_reg[select_index];
-      phase_count_reg      <= count_reg[select_index];
+      phase_value_reg      <= select_phase;
+      phase_count_reg      <= select_count;
       ind_cfg_valid_reg    <= b_exec && d_configured;
       ind_cfg_instr_reg    <= b_instr_reg;
       ind_cfg_interval_reg <= cfg_ind_interval;

@@ -1,0 +1,346 @@
+// Execute-stage decisions for records, commands and phase events
+
+`include "bw_defs.vh"
+
+module bw_ctl_exec #(
+    parameter integer COUNT_W = 8
+) (
+    // Event at the execute stage
+    input wire                   b_valid,
+    input wire [            1:0] b_event,
+    input wire                   b_replay,
+    input wire [`BW_INSTR_W-1:0] b_instr,
+    input wire [  `BW_TOK_W-1:0] b_token,
+    input wire [            1:0] b_done_kind,
+    input wire [ `BW_KIND_W-1:0] b_kind,
+    input wire                   b_is_cmd,
+    input wire [  `BW_CMD_W-1:0] b_cmd,
+    input wire                   b_book_kind,
+    input wire                   b_must_wait,
+    input wire                   b_waits,
+    input wire                   b_ge_end,
+
+    // Its instrument
+    input wire [`BW_PHASE_W-1:0] b_phase,
+    input wire                   b_held,
+    input wire                   b_live,
+    input wire                   b_pending,
+    input wire [ `BW_TIME_W-1:0] b_end,
+    input wire [    COUNT_W-1:0] b_count,
+    input wire                   b_configured,
+    input wire                   b_undrawn,
+    input wire [ `BW_TICK_W-1:0] b_collar_lo,
+    input wire [ `BW_TICK_W-1:0] b_collar_hi,
+    input wire [ `BW_TICK_W-1:0] ext_collar_lo,
+    input wire [ `BW_TICK_W-1:0] ext_collar_hi,
+    input wire [    COUNT_W-1:0] ext_max,
+    input wire [ `BW_TICK_W-1:0] ext_step,
+    input wire [`BW_PRICE_W-1:0] ref_price,
+
+    // Finished draw and replay
+    input wire                   draw_done_valid,
+    input wire [`BW_INSTR_W-1:0] finish_instr,
+    input wire [`BW_PHASE_W-1:0] finish_phase,
+    input wire [    COUNT_W-1:0] finish_count,
+    input wire [ `BW_TIME_W-1:0] finish_end,
+    input wire                   rp_active,
+    input wire [`BW_INSTR_W-1:0] rp_instr,
+    input wire                   hold_full,
+
+    // Staged settings
+    input wire [`BW_TIME_W-1:0] cfg_end,
+    input wire [`BW_TICK_W-1:0] cfg_collar_lo,
+    input wire [`BW_TICK_W-1:0] cfg_collar_hi,
+
+    output reg                   d_op_push,
+    output reg [   `BW_OP_W-1:0] d_op,
+    output reg                   d_phase_we,
+    output reg [`BW_PHASE_W-1:0] d_phase,
+    output reg                   d_end_we,
+    output reg                   d_count_clear,
+    output reg                   d_collar_we,
+    output reg [ `BW_TICK_W-1:0] d_collar_lo,
+    output reg [ `BW_TICK_W-1:0] d_collar_hi,
+    output reg                   d_configured,
+    output reg                   d_ext_we,
+    output reg                   d_ref_we,
+    output reg                   d_replay_req,
+    output reg                   d_stamp_pop,
+    output reg                   d_cmd_done,
+    output reg [  `BW_CMD_W-1:0] d_cmd_result,
+    output reg                   d_append,
+    output reg                   d_overflow,
+    output reg                   d_pop,
+    output reg                   d_stop,
+    output reg                   d_retain,
+    output reg                   d_fire,
+    output reg                   d_draw,
+    output reg                   d_draw_done,
+    output reg                   d_finish_queued
+);
+
+  // Events at the execute stage
+  localparam [1:0] EV_DRAW = 2'd0;
+  localparam [1:0] EV_DONE = 2'd1;
+  localparam [1:0] EV_FIRE = 2'd2;
+
+  localparam [1:0] DONE_EXTEND = 2'd1;
+  localparam [1:0] DONE_PURGE = 2'd2;
+
+  localparam [`BW_REASON_W-1:0] NO_REASON = `BW_RSN_NONE;
+
+  reg [`BW_TIME_W-1:0] d_aux;
+
+  // Build record ops from the token, with the raw fields in rejects
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A record op needs only some of the token's fields
+  function [`BW_OP_W-1:0] record_op;
+    input [`BW_TOK_W-1:0] tok;
+    input [`BW_OPCODE_W-1:0] code;
+    input [`BW_REASON_W-1:0] reason;
+    reg [`BW_TIME_W-1:0] raw_aux;
+    reg [15:0] raw_instr;
+    begin
+      raw_instr                  = tok[`BW_TOK_INSTR_RAW];
+      raw_aux                    = {`BW_TIME_W{1'b0}};
+      raw_aux[`BW_AUX_INSTR_RAW] = raw_instr;
+      raw_aux[`BW_AUX_KIND_RAW]  = tok[`BW_TOK_KIND_RAW];
+      record_op                  = {`BW_OP_W{1'b0}};
+      record_op[`BW_OP_CODE]     = code;
+      record_op[`BW_OP_INSTR]    = tok[`BW_TOK_INSTR];
+      record_op[`BW_OP_SESSION]  = tok[`BW_TOK_SESSION];
+      record_op[`BW_OP_SIDE]     = tok[`BW_TOK_SIDE];
+      record_op[`BW_OP_OTYPE]    = tok[`BW_TOK_OTYPE];
+      record_op[`BW_OP_PLACE]    = tok[`BW_TOK_PLACE];
+      record_op[`BW_OP_TICK]     = tok[`BW_TOK_TICK];
+      record_op[`BW_OP_SEQ]      = tok[`BW_TOK_SEQ];
+      record_op[`BW_OP_COID]     = tok[`BW_TOK_COID];
+      record_op[`BW_OP_PRICE]    = tok[`BW_TOK_PRICE];
+      record_op[`BW_OP_QTY]      = tok[`BW_TOK_QTY];
+      record_op[`BW_OP_DISP]     = tok[`BW_TOK_DISP];
+      record_op[`BW_OP_CHANNEL]  = tok[`BW_TOK_CHANNEL];
+      record_op[`BW_OP_KIND]     = tok[`BW_TOK_KIND];
+      if (code == `BW_OP_REJECT) begin
+        record_op[`BW_OP_REASON] = reason;
+        record_op[`BW_OP_INSTR]  = raw_instr[`BW_INSTR_W-1:0];
+        record_op[`BW_OP_SIDE]   = tok[`BW_TOK_SIDE_RAW];
+        record_op[`BW_OP_OTYPE]  = tok[`BW_TOK_OTYPE_RAW];
+        record_op[`BW_OP_AUX]    = raw_aux;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [`BW_OP_W-1:0] state_op;
+    input [`BW_INSTR_W-1:0] instr;
+    input [`BW_PHASE_W-1:0] phase;
+    input [COUNT_W-1:0] count;
+    input [`BW_TIME_W-1:0] end_time;
+    begin
+      state_op               = {`BW_OP_W{1'b0}};
+      state_op[`BW_OP_CODE]  = `BW_OP_STATE;
+      state_op[`BW_OP_INSTR] = instr;
+      state_op[`BW_OP_PHASE] = phase;
+      state_op[`BW_OP_FLAGS] = count;
+      state_op[`BW_OP_AUX]   = end_time;
+    end
+  endfunction
+
+  always @(*) begin
+    d_op_push       = 1'b0;
+    d_op            = {`BW_OP_W{1'b0}};
+    d_phase_we      = 1'b0;
+    d_phase         = b_phase;
+    d_end_we        = 1'b0;
+    d_count_clear   = 1'b0;
+    d_collar_we     = 1'b0;
+    d_collar_lo     = cfg_collar_lo;
+    d_collar_hi     = cfg_collar_hi;
+    d_configured    = 1'b0;
+    d_ext_we        = 1'b0;
+    d_ref_we        = 1'b0;
+    d_replay_req    = 1'b0;
+    d_stamp_pop     = 1'b0;
+    d_cmd_done      = 1'b0;
+    d_cmd_result    = `BW_CMDRES_OK;
+    d_append        = 1'b0;
+    d_overflow      = 1'b0;
+    d_pop           = 1'b0;
+    d_stop          = 1'b0;
+    d_retain        = 1'b0;
+    d_fire          = 1'b0;
+    d_draw          = 1'b0;
+    d_draw_done     = 1'b0;
+    d_finish_queued = 1'b0;
+    d_aux           = {`BW_TIME_W{1'b0}};
+
+    if (b_valid)
+      case (b_event)
+        // Fire an end found by the comparators if it still stands
+        EV_FIRE: begin
+          if (b_live && !b_held && !b_pending) d_fire = 1'b1;
+        end
+
+        // Publish a drawn end
+        EV_DRAW: begin
+          d_draw_done = 1'b1;
+          d_op_push = 1'b1;
+          d_op = state_op(finish_instr, finish_phase, finish_count, finish_end);
+        end
+
+        // Finish an uncross or a purge
+        EV_DONE: begin
+          d_phase_we   = 1'b1;
+          d_op_push    = 1'b1;
+          // Ask for no replay while this instrument's list is replaying. That replay drains
+          // the list, and a second request would start it again once it ends.
+          d_replay_req = b_held && !(rp_active && rp_instr == b_instr);
+          case (b_done_kind)
+            DONE_PURGE: begin
+              d_phase    = `BW_PHASE_CLOSED;
+              d_op       = state_op(b_instr, `BW_PHASE_CLOSED, b_count, {`BW_TIME_W{1'b0}});
+              d_cmd_done = 1'b1;
+            end
+            DONE_EXTEND: begin
+              d_phase = `BW_PHASE_EXTENSION;
+              d_op    = state_op(b_instr, `BW_PHASE_EXTENSION, b_count, b_end);
+            end
+            default: begin
+              d_phase = `BW_PHASE_HANDED_OFF;
+              d_op    = state_op(b_instr, `BW_PHASE_HANDED_OFF, b_count, {`BW_TIME_W{1'b0}});
+            end
+          endcase
+        end
+
+        // Records and commands
+        default: begin
+          if (b_waits) begin
+            d_retain = 1'b1;
+            if (draw_done_valid) begin
+              d_finish_queued = 1'b1;
+              d_op_push = 1'b1;
+              d_op = state_op(finish_instr, finish_phase, finish_count, finish_end);
+            end
+          end else if (!b_is_cmd) begin
+            d_stamp_pop = !b_replay;
+            if (b_token[`BW_TOK_REASON] != `BW_RSN_NONE) begin
+              d_op_push = 1'b1;
+              d_op = record_op(b_token, `BW_OP_REJECT, b_token[`BW_TOK_REASON]);
+            end else if (b_kind == `BW_KIND_RESYNC) begin
+              d_op_push = 1'b1;
+              d_op      = record_op(b_token, `BW_OP_ACK, NO_REASON);
+            end else if (!b_book_kind) begin
+              d_op_push = 1'b1;
+              d_op      = record_op(b_token, `BW_OP_REJECT, `BW_RSN_KIND);
+              d_pop     = b_replay;
+            end else if (b_must_wait) begin
+              if (b_replay) begin
+                d_stop = 1'b1;
+              end else if (hold_full) begin
+                d_op_push  = 1'b1;
+                d_op       = record_op(b_token, `BW_OP_REJECT, `BW_RSN_HOLD_FULL);
+                d_overflow = 1'b1;
+              end else begin
+                d_append = 1'b1;
+              end
+            end else if (!b_live) begin
+              d_op_push = 1'b1;
+              d_op      = record_op(b_token, `BW_OP_REJECT, `BW_RSN_INSTR_STATE);
+              d_pop     = b_replay;
+            end else if (b_ge_end) begin
+              // Fire first and look at the record again next cycle, when it will be held
+              d_fire      = 1'b1;
+              d_retain    = 1'b1;
+              d_stamp_pop = 1'b0;
+            end else begin
+              d_op_push = 1'b1;
+              d_op = record_op(
+                b_token,
+                b_kind == `BW_KIND_ADD ? `BW_OP_ADD :
+                               b_kind == `BW_KIND_CANCEL ? `BW_OP_CANCEL : `BW_OP_MODIFY,
+                NO_REASON
+              );
+              d_pop = b_replay;
+            end
+          end else if (b_must_wait) begin
+            if (b_replay) d_stop = 1'b1;
+            else d_append = 1'b1;
+          end else begin
+            d_pop        = b_replay;
+            d_cmd_done   = 1'b1;
+            d_cmd_result = `BW_CMDRES_BAD_STATE;
+            case (b_cmd)
+              `BW_CMD_CONFIGURE: begin
+                if (b_phase == `BW_PHASE_CLOSED) begin
+                  d_ext_we     = 1'b1;
+                  d_collar_we  = 1'b1;
+                  d_configured = 1'b1;
+                  d_cmd_result = `BW_CMDRES_OK;
+                end
+              end
+              `BW_CMD_OPEN: begin
+                if (b_phase == `BW_PHASE_CLOSED) begin
+                  if (!b_configured || b_token[`BW_TOK_CMD_RES] != `BW_CMDRES_OK) begin
+                    d_cmd_result = `BW_CMDRES_BAD_CONFIG;
+                  end else begin
+                    d_ref_we      = 1'b1;
+                    d_collar_we   = 1'b1;
+                    d_collar_lo   = ext_collar_lo;
+                    d_collar_hi   = ext_collar_hi;
+                    d_end_we      = 1'b1;
+                    d_count_clear = 1'b1;
+                    d_phase_we    = 1'b1;
+                    d_phase       = `BW_PHASE_CALL;
+                    d_op_push     = 1'b1;
+                    d_op          = state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
+                    d_cmd_result  = `BW_CMDRES_OK;
+                  end
+                end else if (b_phase == `BW_PHASE_HANDED_OFF) begin
+                  d_end_we      = 1'b1;
+                  d_count_clear = 1'b1;
+                  d_phase_we    = 1'b1;
+                  d_phase       = `BW_PHASE_CALL;
+                  d_op_push     = 1'b1;
+                  d_op          = state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
+                  d_cmd_result  = `BW_CMDRES_OK;
+                end
+              end
+              `BW_CMD_CLOSE: begin
+                if (b_live || b_phase == `BW_PHASE_HANDED_OFF) begin
+                  d_phase_we = 1'b1;
+                  d_phase = `BW_PHASE_CLOSING;
+                  d_op_push = 1'b1;
+                  d_op = state_op(b_instr, `BW_PHASE_CLOSING, b_count, {`BW_TIME_W{1'b0}});
+                  d_cmd_done = 1'b0;
+                end
+              end
+              default: begin
+                d_cmd_result = `BW_CMDRES_BAD_STATE;
+              end
+            endcase
+          end
+        end
+      endcase
+
+    // Draw a random end in place of the first uncross of a scheduled end
+    if (d_fire && b_undrawn) begin
+      d_draw = 1'b1;
+    end else if (d_fire) begin
+      d_aux                    = {`BW_TIME_W{1'b0}};
+      d_aux[`BW_AUX_COLLAR_LO] = b_collar_lo;
+      d_aux[`BW_AUX_COLLAR_HI] = b_collar_hi;
+      d_aux[`BW_AUX_EXT_COUNT] = b_count;
+      d_aux[`BW_AUX_EXT_MAX]   = ext_max;
+      d_aux[`BW_AUX_EXT_STEP]  = ext_step;
+      d_op_push                = 1'b1;
+      d_op                     = {`BW_OP_W{1'b0}};
+      d_op[`BW_OP_CODE]        = `BW_OP_UNCROSS;
+      d_op[`BW_OP_INSTR]       = b_instr;
+      d_op[`BW_OP_PRICE]       = ref_price;
+      d_op[`BW_OP_AUX]         = d_aux;
+      d_phase_we               = 1'b1;
+      d_phase                  = `BW_PHASE_UNCROSS;
+    end
+  end
+
+endmodule
