@@ -83,7 +83,6 @@ module bw_ctl #(
   localparam integer FIFO_DEPTH = 2;
   localparam integer FIFO_COUNT_W = 2;
 
-
   reg                                   accept_reg;
 
   reg                                   favor_replay_reg;

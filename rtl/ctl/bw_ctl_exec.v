@@ -1,4 +1,4 @@
-// Execute-stage decisions for records, commands and phase events
+// Phase control execute decisions
 
 `include "bw_defs.vh"
 

@@ -1,11 +1,11 @@
-// Per-instrument phase, end, extension, collar and random end state
+// Phase control instrument state
 
 `include "bw_defs.vh"
 
 module bw_ctl_phase #(
     parameter integer NUM_INSTRUMENTS = 128,
     parameter integer COUNT_W         = 8,
-    parameter integer IDX_W           = 7
+    parameter integer IDX_W           = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
     input wire clk,
     input wire rst_n,

@@ -1,4 +1,4 @@
-// Commit of the current op and its writes
+// Order store commit and writes
 
 `include "bw_defs.vh"
 

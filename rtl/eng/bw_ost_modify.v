@@ -1,4 +1,4 @@
-// Modify checks and decisions
+// Order store modify decisions
 
 `include "bw_defs.vh"
 

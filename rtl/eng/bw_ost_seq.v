@@ -1,4 +1,4 @@
-// Op states, lookups and store reads
+// Order store op states and reads
 
 `include "bw_defs.vh"
 
