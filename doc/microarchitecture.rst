@@ -195,6 +195,29 @@ a new token.
      - prc
      - instrument is closed
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_ctl``
+     - token and op FIFOs, select stage, execute stage, extension and reference
+       tables, output registers
+   * - ``bw_ctl_exec``
+     - decision for the event at the execute stage (record, command, fired end,
+       finished draw or done notice) and the op it sends
+   * - ``bw_ctl_phase``
+     - each instrument's phase, end, extension count, collar, LFSR, undrawn and
+       pending bits, and the end extension
+   * - ``bw_ctl_ends``
+     - end comparators
+   * - ``bw_ctl_draw``
+     - random end draws and the queue of finished draws
+   * - ``bw_ctl_done``
+     - done notice queue
+   * - ``bw_ctl_hold``, ``bw_ctl_replay``
+     - hold queue and the replay of held lists
+
 Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
 instrument's notice is offered to the select stage first. A record or command of an
 instrument that is uncrossing, or that already has held records, joins that
@@ -545,7 +568,15 @@ overlap in the pipeline where they touch different state.
    * - Module
      - Job
    * - ``bw_ost``
-     - sequencer: op states, checks, commit and the order store writes
+     - current op, its decoding and the connections of the units below
+   * - ``bw_ost_seq``
+     - op states, order-ID lookup results, store reads, and the level, totals
+       and delete requests of the op
+   * - ``bw_ost_modify``
+     - modify checks, keep or move decision and modify reject reason
+   * - ``bw_ost_commit``
+     - commit decision, order store writes, free list and cache updates, level
+       and bitmap write pushes, deferred tail link and live order count
    * - ``bw_ost_front``
      - op queue, next op and its order-ID lookup, order-ID port
    * - ``bw_ost_cache``
