@@ -201,14 +201,17 @@ a new token.
    * - Module
      - Job
    * - ``bw_ctl``
-     - token and op FIFOs, select stage, execute stage, extension and reference
-       tables, output registers
+     - token and op FIFOs, extension and reference tables, and the connections of
+       the units below
+   * - ``bw_ctl_select``
+     - select stage and the execute stage registers
    * - ``bw_ctl_exec``
      - decision for the event at the execute stage (record, command, fired end,
-       finished draw or done notice) and the op it sends
+       finished draw or done notice), the op it sends, and the stamp, command
+       result, overflow and configure outputs
    * - ``bw_ctl_phase``
      - each instrument's phase, end, extension count, collar, LFSR, undrawn and
-       pending bits, and the end extension
+       pending bits, the end extension, and the phase readout
    * - ``bw_ctl_ends``
      - end comparators
    * - ``bw_ctl_draw``

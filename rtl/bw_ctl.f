@@ -8,6 +8,7 @@ rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl_replay.v
 rtl/ctl/bw_ctl_done.v
+rtl/ctl/bw_ctl_select.v
 rtl/ctl/bw_ctl_exec.v
 rtl/ctl/bw_ctl_phase.v
 rtl/ctl/bw_ctl.v

@@ -57,7 +57,6 @@ module bw_ctl #(
 
   localparam integer COUNT_W = 8;
   localparam integer USED_W = 9;
-  localparam integer HALF_W = `BW_TIME_W / 2;
   localparam integer LFSR_W = `BW_LFSR_W;
 
   // Extension table word
@@ -70,10 +69,7 @@ module bw_ctl #(
   localparam integer EXT_W = EXT_WINDOW_LSB + `BW_WINDOW_W;
   localparam integer IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
 
-  // Events at the execute stage
-  localparam [1:0] EV_DRAW = 2'd0;
-  localparam [1:0] EV_DONE = 2'd1;
-  localparam [1:0] EV_FIRE = 2'd2;
+  // Token event at the execute stage
   localparam [1:0] EV_TOKEN = 2'd3;
 
   localparam [1:0] DONE_PLAIN = 2'd0;
@@ -84,31 +80,6 @@ module bw_ctl #(
   localparam integer FIFO_COUNT_W = 2;
 
   reg                                   accept_reg;
-
-  reg                                   favor_replay_reg;
-
-  // Execute stage
-  reg                                   b_valid_reg;
-  reg  [                           1:0] b_kind_reg;
-  reg                                   b_replay_reg;
-  reg  [               `BW_INSTR_W-1:0] b_instr_reg;
-  reg  [                 `BW_TOK_W-1:0] b_token_reg;
-  reg  [                           1:0] b_done_kind_reg;
-  reg                                   b_hi_gt_reg;
-  reg                                   b_hi_eq_reg;
-  reg                                   b_lo_ge_reg;
-
-  // Outputs
-  reg                                   stamp_pop_reg;
-  reg                                   cmd_done_valid_reg;
-  reg  [               `BW_INSTR_W-1:0] cmd_done_instr_reg;
-  reg  [                 `BW_CMD_W-1:0] cmd_done_result_reg;
-  reg                                   overflow_reg;
-  reg  [               `BW_PHASE_W-1:0] phase_value_reg;
-  reg  [                   COUNT_W-1:0] phase_count_reg;
-  reg                                   ind_cfg_valid_reg;
-  reg  [               `BW_INSTR_W-1:0] ind_cfg_instr_reg;
-  reg  [            `BW_INTERVAL_W-1:0] ind_cfg_interval_reg;
 
   // FIFO counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,7 +121,6 @@ module bw_ctl #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Select stage
-  wire                                  a_go;
   wire                                  sel_done;
   wire                                  sel_draw;
   wire                                  sel_fire;
@@ -158,17 +128,8 @@ module bw_ctl #(
   wire                                  sel_in;
   wire                                  a_valid;
   wire [               `BW_INSTR_W-1:0] a_instr;
-  wire [                 `BW_TOK_W-1:0] a_token;
   wire [                `BW_TIME_W-1:0] in_end;
-  wire [                `BW_TIME_W-1:0] in_stamp;
   wire [                `BW_TIME_W-1:0] rp_end;
-  wire [                `BW_TIME_W-1:0] rp_stamp;
-  wire                                  in_hi_gt;
-  wire                                  in_hi_eq;
-  wire                                  in_lo_ge;
-  wire                                  rp_hi_gt;
-  wire                                  rp_hi_eq;
-  wire                                  rp_lo_ge;
 
   // Execute stage controls
   wire                                  d_op_push;
@@ -184,11 +145,7 @@ module bw_ctl #(
   wire                                  d_ext_we;
   wire                                  d_ref_we;
   wire                                  d_replay_req;
-  wire                                  d_stamp_pop;
-  wire                                  d_cmd_done;
-  wire [                 `BW_CMD_W-1:0] d_cmd_result;
   wire                                  d_append;
-  wire                                  d_overflow;
   wire                                  d_pop;
   wire                                  d_stop;
   wire                                  d_retain;
@@ -198,19 +155,20 @@ module bw_ctl #(
   wire                                  d_finish_queued;
 
   wire                                  b_exec;
-  wire                                  b_free;
-  wire                                  b_cmd_block;
-  wire                                  b_may_retain;
+  wire                                  b_valid;
+  wire [                           1:0] b_event;
+  wire                                  b_replay;
+  wire [               `BW_INSTR_W-1:0] b_instr;
+  wire [                 `BW_TOK_W-1:0] b_token;
+  wire [                           1:0] b_done_kind;
+  wire [                `BW_KIND_W-1:0] b_kind;
+  wire                                  b_is_cmd;
+  wire [                 `BW_CMD_W-1:0] b_cmd;
+  wire                                  b_book_kind;
   wire [               `BW_PHASE_W-1:0] b_phase;
   wire                                  b_held;
-  wire                                  b_live;
   wire                                  b_pending;
-  wire                                  b_bound;
   wire                                  b_waits;
-  wire [                `BW_TIME_W-1:0] b_stamp;
-  wire                                  b_stamp_hi_gt;
-  wire                                  b_stamp_hi_eq;
-  wire                                  b_stamp_lo_ge;
   wire [               `BW_INSTR_W-1:0] finish_instr;
   wire [                     IDX_W-1:0] finish_index;
   wire                                  finish_valid;
@@ -249,8 +207,6 @@ module bw_ctl #(
   wire [               `BW_PHASE_W-1:0] finish_phase;
   wire [                   COUNT_W-1:0] finish_count;
   wire [                `BW_TIME_W-1:0] finish_end;
-  wire [               `BW_PHASE_W-1:0] select_phase;
-  wire [                   COUNT_W-1:0] select_count;
   wire                                  hold_pop_last;
 
 
@@ -279,52 +235,14 @@ module bw_ctl #(
   end
 
   // Look at the token at the execute stage
-  wire [`BW_KIND_W-1:0] b_kind = b_token_reg[`BW_TOK_KIND];
-  wire b_is_cmd = b_token_reg[`BW_TOK_IS_CMD];
-  wire b_book_kind = b_kind == `BW_KIND_ADD || b_kind == `BW_KIND_CANCEL ||
-      b_kind == `BW_KIND_MODIFY;
-  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || b_pending || (!b_replay_reg && b_held);
-  wire [`BW_CMD_W-1:0] b_cmd = b_token_reg[`BW_TOK_CMD];
-
   // Cut instruments down to table indexes
   assign in_instr = in_data[`BW_TOK_INSTR];
   assign in_index = in_instr[IDX_W-1:0];
   assign a_index = a_instr[IDX_W-1:0];
-  assign b_index = b_instr_reg[IDX_W-1:0];
+  assign b_index = b_instr[IDX_W-1:0];
   assign rp_index = rp_instr[IDX_W-1:0];
   assign select_index = phase_select[IDX_W-1:0];
   assign notice_index = notice_instr[IDX_W-1:0];
-
-  // Pick the next event. A command at the execute stage may write the tables, and a record at or
-  // past its end may stay a second cycle to fire first, so nothing is picked behind either.
-  assign b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_is_cmd;
-  assign b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
-      b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
-  assign a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block && !b_waits;
-
-  assign sel_done = a_go && done_cand_valid;
-  assign sel_draw = a_go && !done_cand_valid && draw_done_valid;
-  assign sel_fire = a_go && !done_cand_valid && !draw_done_valid && fire_valid;
-  assign sel_rp = a_go && !done_cand_valid && !draw_done_valid && !fire_valid &&
-      rp_cand_valid && (!in_valid || favor_replay_reg);
-  assign sel_in = a_go && !done_cand_valid && !draw_done_valid && !fire_valid && in_valid &&
-      !(rp_cand_valid && favor_replay_reg);
-  assign a_valid = sel_done || sel_draw || sel_fire || sel_rp || sel_in;
-
-  assign a_instr = sel_done ? done_cand_instr : sel_draw ? draw_done_instr :
-      sel_fire ? fire_instr : sel_rp ? rp_instr : in_data[`BW_TOK_INSTR];
-  assign a_token = sel_rp ? hold_data : in_data;
-
-  // Compare both token sources with their ends before the pick, which keeps the pick off this path
-  assign in_stamp = in_data[`BW_TOK_STAMP];
-  assign in_hi_gt = in_stamp[`BW_TIME_W-1:HALF_W] > in_end[`BW_TIME_W-1:HALF_W];
-  assign in_hi_eq = in_stamp[`BW_TIME_W-1:HALF_W] == in_end[`BW_TIME_W-1:HALF_W];
-  assign in_lo_ge = in_stamp[HALF_W-1:0] >= in_end[HALF_W-1:0];
-
-  assign rp_stamp = hold_data[`BW_TOK_STAMP];
-  assign rp_hi_gt = rp_stamp[`BW_TIME_W-1:HALF_W] > rp_end[`BW_TIME_W-1:HALF_W];
-  assign rp_hi_eq = rp_stamp[`BW_TIME_W-1:HALF_W] == rp_end[`BW_TIME_W-1:HALF_W];
-  assign rp_lo_ge = rp_stamp[HALF_W-1:0] >= rp_end[HALF_W-1:0];
 
   // Read the instrument tables, which only a command at the execute stage writes
   assign ext_we = b_exec && d_ext_we;
@@ -358,83 +276,78 @@ module bw_ctl #(
       .rdata(ref_rdata)
   );
 
-  // Load the execute stage
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid_reg      <= 1'b0;
-      b_kind_reg       <= EV_DONE;
-      b_replay_reg     <= 1'b0;
-      b_instr_reg      <= {`BW_INSTR_W{1'b0}};
-      b_token_reg      <= {`BW_TOK_W{1'b0}};
-      b_done_kind_reg  <= DONE_PLAIN;
-      b_hi_gt_reg      <= 1'b0;
-      b_hi_eq_reg      <= 1'b0;
-      b_lo_ge_reg      <= 1'b0;
-      favor_replay_reg <= 1'b0;
-    end else begin
-      if (b_free) begin
-        b_valid_reg     <= a_valid;
-        b_kind_reg      <= sel_done ? EV_DONE : sel_draw ? EV_DRAW : sel_fire ? EV_FIRE : EV_TOKEN;
-        b_replay_reg    <= sel_rp;
-        b_instr_reg     <= a_instr;
-        b_token_reg     <= a_token;
-        b_done_kind_reg <= done_cand_kind;
-        b_hi_gt_reg     <= sel_rp ? rp_hi_gt : in_hi_gt;
-        b_hi_eq_reg     <= sel_rp ? rp_hi_eq : in_hi_eq;
-        b_lo_ge_reg     <= sel_rp ? rp_lo_ge : in_lo_ge;
-      end else if (b_waits) begin
-        b_hi_gt_reg <= b_stamp_hi_gt;
-        b_hi_eq_reg <= b_stamp_hi_eq;
-        b_lo_ge_reg <= b_stamp_lo_ge;
-      end
-      if (sel_rp) favor_replay_reg <= 1'b0;
-      else if (sel_in) favor_replay_reg <= 1'b1;
-    end
-  end
-
-
   // Decide what the event does
   assign b_held = held[b_index];
-  assign b_live = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
-  assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
-  assign b_exec = b_valid_reg && out_ready;
-  assign b_free = !b_valid_reg || (b_exec && !d_retain);
-
-  // A new record or command of an instrument whose draw is under way waits here, comparing its
-  // stamp with the end each cycle, so it sees the drawn end once the draw is published. It must
-  // not go to the hold list, which may be full.
-  assign b_bound = b_is_cmd || (b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_book_kind);
-  assign b_waits = b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg && b_bound && b_pending;
-  assign b_stamp = b_token_reg[`BW_TOK_STAMP];
-  assign b_stamp_hi_gt = b_stamp[`BW_TIME_W-1:HALF_W] > b_end[`BW_TIME_W-1:HALF_W];
-  assign b_stamp_hi_eq = b_stamp[`BW_TIME_W-1:HALF_W] == b_end[`BW_TIME_W-1:HALF_W];
-  assign b_stamp_lo_ge = b_stamp[HALF_W-1:0] >= b_end[HALF_W-1:0];
-
   // Publish finished draws as events of their own, or from the queue while a token waits
   assign finish_valid = b_exec && (d_draw_done || d_finish_queued);
-  assign finish_instr = d_finish_queued ? draw_done_instr : b_instr_reg;
+  assign finish_instr = d_finish_queued ? draw_done_instr : b_instr;
   assign finish_index = finish_instr[IDX_W-1:0];
+
+  // Pick the next event and load the execute stage
+  bw_ctl_select u_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done_cand_valid(done_cand_valid),
+      .done_cand_instr(done_cand_instr),
+      .done_cand_kind(done_cand_kind),
+      .draw_done_valid(draw_done_valid),
+      .draw_done_instr(draw_done_instr),
+      .fire_valid(fire_valid),
+      .fire_instr(fire_instr),
+      .rp_cand_valid(rp_cand_valid),
+      .rp_instr(rp_instr),
+      .hold_data(hold_data),
+      .rp_end(rp_end),
+      .in_valid(in_valid),
+      .in_data(in_data),
+      .in_end(in_end),
+      .out_ready(out_ready),
+      .d_retain(d_retain),
+      .b_pending(b_pending),
+      .b_end(b_end),
+      .sel_done(sel_done),
+      .sel_draw(sel_draw),
+      .sel_fire(sel_fire),
+      .sel_rp(sel_rp),
+      .sel_in(sel_in),
+      .a_valid(a_valid),
+      .a_instr(a_instr),
+      .b_valid(b_valid),
+      .b_event(b_event),
+      .b_replay(b_replay),
+      .b_instr(b_instr),
+      .b_token(b_token),
+      .b_done_kind(b_done_kind),
+      .b_kind(b_kind),
+      .b_is_cmd(b_is_cmd),
+      .b_cmd(b_cmd),
+      .b_book_kind(b_book_kind),
+      .b_ge_end(b_ge_end),
+      .b_waits(b_waits),
+      .b_exec(b_exec)
+  );
 
   // Decide what the event does at the execute stage
   bw_ctl_exec #(
       .COUNT_W(COUNT_W)
   ) u_exec (
-      .b_valid(b_valid_reg),
-      .b_event(b_kind_reg),
-      .b_replay(b_replay_reg),
-      .b_instr(b_instr_reg),
-      .b_token(b_token_reg),
-      .b_done_kind(b_done_kind_reg),
+      .clk(clk),
+      .rst_n(rst_n),
+      .b_exec(b_exec),
+      .b_valid(b_valid),
+      .b_event(b_event),
+      .b_replay(b_replay),
+      .b_instr(b_instr),
+      .b_token(b_token),
+      .b_done_kind(b_done_kind),
       .b_kind(b_kind),
       .b_is_cmd(b_is_cmd),
       .b_cmd(b_cmd),
       .b_book_kind(b_book_kind),
-      .b_must_wait(b_must_wait),
       .b_waits(b_waits),
       .b_ge_end(b_ge_end),
       .b_phase(b_phase),
       .b_held(b_held),
-      .b_live(b_live),
       .b_pending(b_pending),
       .b_end(b_end),
       .b_count(b_count),
@@ -456,6 +369,7 @@ module bw_ctl #(
       .rp_instr(rp_instr),
       .hold_full(hold_full),
       .cfg_end(cfg_end),
+      .cfg_ind_interval(cfg_ind_interval),
       .cfg_collar_lo(cfg_collar_lo),
       .cfg_collar_hi(cfg_collar_hi),
       .d_op_push(d_op_push),
@@ -471,18 +385,22 @@ module bw_ctl #(
       .d_ext_we(d_ext_we),
       .d_ref_we(d_ref_we),
       .d_replay_req(d_replay_req),
-      .d_stamp_pop(d_stamp_pop),
-      .d_cmd_done(d_cmd_done),
-      .d_cmd_result(d_cmd_result),
       .d_append(d_append),
-      .d_overflow(d_overflow),
       .d_pop(d_pop),
       .d_stop(d_stop),
       .d_retain(d_retain),
       .d_fire(d_fire),
       .d_draw(d_draw),
       .d_draw_done(d_draw_done),
-      .d_finish_queued(d_finish_queued)
+      .d_finish_queued(d_finish_queued),
+      .stamp_pop(stamp_pop),
+      .cmd_done_valid(cmd_done_valid),
+      .cmd_done_instrument(cmd_done_instrument),
+      .cmd_done_result(cmd_done_result),
+      .hold_overflow(hold_overflow),
+      .ind_cfg_valid(ind_cfg_valid),
+      .ind_cfg_instrument(ind_cfg_instrument),
+      .ind_cfg_interval(ind_cfg_interval)
   );
 
   // Take commit notices of done ops
@@ -501,9 +419,9 @@ module bw_ctl #(
   ) u_phase (
       .clk(clk),
       .rst_n(rst_n),
-      .b_valid(b_valid_reg),
+      .b_valid(b_valid),
       .b_exec(b_exec),
-      .b_instr(b_instr_reg),
+      .b_instr(b_instr),
       .d_phase_we(d_phase_we),
       .d_phase(d_phase),
       .d_end_we(d_end_we),
@@ -557,8 +475,8 @@ module bw_ctl #(
       .finish_phase(finish_phase),
       .finish_count(finish_count),
       .finish_end(finish_end),
-      .select_phase(select_phase),
-      .select_count(select_count)
+      .phase_value(phase_value),
+      .phase_ext_count(phase_ext_count)
   );
 
   // Queue done notices
@@ -584,10 +502,10 @@ module bw_ctl #(
       .rst_n     (rst_n),
       .request   (replay_request),
       .held      (held),
-      .port_busy (b_valid_reg && b_kind_reg == EV_TOKEN && !b_replay_reg),
+      .port_busy (b_valid && b_event == EV_TOKEN && !b_replay),
       .take      (sel_rp),
-      .pop       (b_exec && b_replay_reg && d_pop),
-      .stop      (b_exec && b_replay_reg && d_stop),
+      .pop       (b_exec && b_replay && d_pop),
+      .stop      (b_exec && b_replay && d_stop),
       .pop_last  (hold_pop_last),
       .active    (rp_active),
       .cand_valid(rp_cand_valid),
@@ -605,8 +523,8 @@ module bw_ctl #(
       .rst_n        (rst_n),
       .append_valid (b_exec && d_append),
       .append_is_cmd(b_is_cmd),
-      .append_instr (b_instr_reg),
-      .append_data  (b_token_reg),
+      .append_instr (b_instr),
+      .append_data  (b_token),
       .pop_valid    (b_exec && d_pop),
       .read_valid   (hold_read_valid),
       .read_next    (hold_read_next),
@@ -640,7 +558,7 @@ module bw_ctl #(
       .clk         (clk),
       .rst_n       (rst_n),
       .start_valid (b_exec && d_draw),
-      .start_instr (b_instr_reg),
+      .start_instr (b_instr),
       .start_window(ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W]),
       .start_lfsr  (b_lfsr),
       .end_flat    (end_flat),
@@ -669,51 +587,12 @@ module bw_ctl #(
       .count  (out_count)
   );
 
-
-
-  // Register the outputs. The stamp front then trails by a cycle, which can only delay an end.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stamp_pop_reg        <= 1'b0;
-      cmd_done_valid_reg   <= 1'b0;
-      cmd_done_instr_reg   <= {`BW_INSTR_W{1'b0}};
-      cmd_done_result_reg  <= `BW_CMDRES_OK;
-      overflow_reg         <= 1'b0;
-      phase_value_reg      <= `BW_PHASE_CLOSED;
-      phase_count_reg      <= {COUNT_W{1'b0}};
-      ind_cfg_valid_reg    <= 1'b0;
-      ind_cfg_instr_reg    <= {`BW_INSTR_W{1'b0}};
-      ind_cfg_interval_reg <= {`BW_INTERVAL_W{1'b0}};
-    end else begin
-      stamp_pop_reg        <= b_exec && d_stamp_pop;
-      cmd_done_valid_reg   <= b_exec && d_cmd_done;
-      cmd_done_instr_reg   <= b_instr_reg;
-      cmd_done_result_reg  <= d_cmd_result;
-      overflow_reg         <= b_exec && d_overflow;
-      phase_value_reg      <= select_phase;
-      phase_count_reg      <= select_count;
-      ind_cfg_valid_reg    <= b_exec && d_configured;
-      ind_cfg_instr_reg    <= b_instr_reg;
-      ind_cfg_interval_reg <= cfg_ind_interval;
-    end
-  end
-
-  assign stamp_pop           = stamp_pop_reg;
-  assign cmd_done_valid      = cmd_done_valid_reg;
-  assign cmd_done_instrument = cmd_done_instr_reg;
-  assign cmd_done_result     = cmd_done_result_reg;
-  assign hold_overflow       = overflow_reg;
-  assign hold_used           = used;
-  assign hold_high           = high;
-  assign phase_value         = phase_value_reg;
-  assign phase_ext_count     = phase_count_reg;
-  assign ind_cfg_valid       = ind_cfg_valid_reg;
-  assign ind_cfg_instrument  = ind_cfg_instr_reg;
-  assign ind_cfg_interval    = ind_cfg_interval_reg;
+  assign hold_used          = used;
+  assign hold_high          = high;
 
   // Reference prices as they are written, for the indicative figures
-  assign ind_ref_valid       = ref_we;
-  assign ind_ref_instrument  = b_instr_reg;
-  assign ind_ref_price       = cfg_ref_price;
+  assign ind_ref_valid      = ref_we;
+  assign ind_ref_instrument = b_instr;
+  assign ind_ref_price      = cfg_ref_price;
 
 endmodule

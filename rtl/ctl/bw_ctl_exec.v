@@ -5,7 +5,11 @@
 module bw_ctl_exec #(
     parameter integer COUNT_W = 8
 ) (
+    input wire clk,
+    input wire rst_n,
+
     // Event at the execute stage
+    input wire                   b_exec,
     input wire                   b_valid,
     input wire [            1:0] b_event,
     input wire                   b_replay,
@@ -16,14 +20,12 @@ module bw_ctl_exec #(
     input wire                   b_is_cmd,
     input wire [  `BW_CMD_W-1:0] b_cmd,
     input wire                   b_book_kind,
-    input wire                   b_must_wait,
     input wire                   b_waits,
     input wire                   b_ge_end,
 
     // Its instrument
     input wire [`BW_PHASE_W-1:0] b_phase,
     input wire                   b_held,
-    input wire                   b_live,
     input wire                   b_pending,
     input wire [ `BW_TIME_W-1:0] b_end,
     input wire [    COUNT_W-1:0] b_count,
@@ -49,6 +51,7 @@ module bw_ctl_exec #(
 
     // Staged settings
     input wire [`BW_TIME_W-1:0] cfg_end,
+    input wire [`BW_INTERVAL_W-1:0] cfg_ind_interval,
     input wire [`BW_TICK_W-1:0] cfg_collar_lo,
     input wire [`BW_TICK_W-1:0] cfg_collar_hi,
 
@@ -65,18 +68,24 @@ module bw_ctl_exec #(
     output reg                   d_ext_we,
     output reg                   d_ref_we,
     output reg                   d_replay_req,
-    output reg                   d_stamp_pop,
-    output reg                   d_cmd_done,
-    output reg [  `BW_CMD_W-1:0] d_cmd_result,
     output reg                   d_append,
-    output reg                   d_overflow,
     output reg                   d_pop,
     output reg                   d_stop,
     output reg                   d_retain,
     output reg                   d_fire,
     output reg                   d_draw,
     output reg                   d_draw_done,
-    output reg                   d_finish_queued
+    output reg                   d_finish_queued,
+
+    // Registered results
+    output wire                      stamp_pop,
+    output wire                      cmd_done_valid,
+    output wire [   `BW_INSTR_W-1:0] cmd_done_instrument,
+    output wire [     `BW_CMD_W-1:0] cmd_done_result,
+    output wire                      hold_overflow,
+    output wire                      ind_cfg_valid,
+    output wire [   `BW_INSTR_W-1:0] ind_cfg_instrument,
+    output wire [`BW_INTERVAL_W-1:0] ind_cfg_interval
 );
 
   // Events at the execute stage
@@ -89,7 +98,25 @@ module bw_ctl_exec #(
 
   localparam [`BW_REASON_W-1:0] NO_REASON = `BW_RSN_NONE;
 
+  reg d_stamp_pop;
+  reg d_cmd_done;
+  reg [`BW_CMD_W-1:0] d_cmd_result;
+  reg d_overflow;
   reg [`BW_TIME_W-1:0] d_aux;
+
+  reg stamp_pop_reg;
+  reg cmd_done_valid_reg;
+  reg [`BW_INSTR_W-1:0] cmd_done_instr_reg;
+  reg [`BW_CMD_W-1:0] cmd_done_result_reg;
+  reg overflow_reg;
+  reg ind_cfg_valid_reg;
+  reg [`BW_INSTR_W-1:0] ind_cfg_instr_reg;
+  reg [`BW_INTERVAL_W-1:0] ind_cfg_interval_reg;
+
+  wire b_live = b_phase == `BW_PHASE_CALL || b_phase == `BW_PHASE_EXTENSION;
+
+  // A token waits while its instrument uncrosses or draws, and behind held records
+  wire b_must_wait = b_phase == `BW_PHASE_UNCROSS || b_pending || (!b_replay && b_held);
 
   // Build record ops from the token, with the raw fields in rejects
   /* verilator lint_off UNUSEDSIGNAL */
@@ -342,5 +369,37 @@ module bw_ctl_exec #(
       d_phase                  = `BW_PHASE_UNCROSS;
     end
   end
+
+  // Register the outputs. The stamp front then trails by a cycle, which can only delay an end.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_pop_reg        <= 1'b0;
+      cmd_done_valid_reg   <= 1'b0;
+      cmd_done_instr_reg   <= {`BW_INSTR_W{1'b0}};
+      cmd_done_result_reg  <= `BW_CMDRES_OK;
+      overflow_reg         <= 1'b0;
+      ind_cfg_valid_reg    <= 1'b0;
+      ind_cfg_instr_reg    <= {`BW_INSTR_W{1'b0}};
+      ind_cfg_interval_reg <= {`BW_INTERVAL_W{1'b0}};
+    end else begin
+      stamp_pop_reg        <= b_exec && d_stamp_pop;
+      cmd_done_valid_reg   <= b_exec && d_cmd_done;
+      cmd_done_instr_reg   <= b_instr;
+      cmd_done_result_reg  <= d_cmd_result;
+      overflow_reg         <= b_exec && d_overflow;
+      ind_cfg_valid_reg    <= b_exec && d_configured;
+      ind_cfg_instr_reg    <= b_instr;
+      ind_cfg_interval_reg <= cfg_ind_interval;
+    end
+  end
+
+  assign stamp_pop           = stamp_pop_reg;
+  assign cmd_done_valid      = cmd_done_valid_reg;
+  assign cmd_done_instrument = cmd_done_instr_reg;
+  assign cmd_done_result     = cmd_done_result_reg;
+  assign hold_overflow       = overflow_reg;
+  assign ind_cfg_valid       = ind_cfg_valid_reg;
+  assign ind_cfg_instrument  = ind_cfg_instr_reg;
+  assign ind_cfg_interval    = ind_cfg_interval_reg;
 
 endmodule

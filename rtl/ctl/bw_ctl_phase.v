@@ -75,8 +75,8 @@ module bw_ctl_phase #(
     output wire [`BW_PHASE_W-1:0] finish_phase,
     output wire [    COUNT_W-1:0] finish_count,
     output wire [ `BW_TIME_W-1:0] finish_end,
-    output wire [`BW_PHASE_W-1:0] select_phase,
-    output wire [    COUNT_W-1:0] select_count
+    output wire [`BW_PHASE_W-1:0] phase_value,
+    output wire [    COUNT_W-1:0] phase_ext_count
 );
 
   localparam integer HALF_W = `BW_TIME_W / 2;
@@ -93,6 +93,9 @@ module bw_ctl_phase #(
   reg [NUM_INSTRUMENTS-1:0] configured_reg;
   reg [NUM_INSTRUMENTS-1:0] draw_pending_reg;
   reg [NUM_INSTRUMENTS-1:0] undrawn_reg;
+
+  reg [    `BW_PHASE_W-1:0] phase_value_reg;
+  reg [        COUNT_W-1:0] phase_count_reg;
 
   // End extension pipeline
   reg                       x_valid_reg;
@@ -116,8 +119,6 @@ module bw_ctl_phase #(
   assign finish_phase = phase_reg[finish_index];
   assign finish_count = count_reg[finish_index];
   assign finish_end = end_reg[finish_index];
-  assign select_phase = phase_reg[select_index];
-  assign select_count = count_reg[select_index];
 
   // Update per-instrument state
   genvar g;
@@ -203,5 +204,19 @@ module bw_ctl_phase #(
       x_dur_hi_reg <= ext_duration[`BW_TIME_W-1:HALF_W];
     end
   end
+
+  // Register the phase and extension count of the selected instrument
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_value_reg <= `BW_PHASE_CLOSED;
+      phase_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      phase_value_reg <= phase_reg[select_index];
+      phase_count_reg <= count_reg[select_index];
+    end
+  end
+
+  assign phase_value = phase_value_reg;
+  assign phase_ext_count = phase_count_reg;
 
 endmodule
