@@ -565,13 +565,25 @@ that can reject an op completes before the op's first write, and ``bw_ost`` give
 the storage units the semantics of ops run one at a time in commit order. Ops may
 overlap in the pipeline where they touch different state.
 
+``bw_ost`` holds ``bw_ost_store``, ``bw_ost_cache`` and ``bw_ost_ctrl``. ``bw_ost_ctrl``
+holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify``,
+``bw_ost_add`` and ``bw_ost_remove``) and ``bw_ost_apply`` (with ``bw_ost_commit``,
+``bw_ost_free``, ``bw_ost_writes``, ``bw_ost_msg``, ``bw_ost_ver`` and ``bw_ost_out``).
+
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Job
    * - ``bw_ost``
-     - current op, its decoding and the connections of the units below
+     - order store, caches and the connections of the control below
+   * - ``bw_ost_ctrl``
+     - connections of the op intake and decision side to the commit side
+   * - ``bw_ost_decide``
+     - current op and its decoding, with the op queue, states, modify decisions
+       and the entries an op places or removes
+   * - ``bw_ost_apply``
+     - commit, with the free list, write queues, messages and book version
    * - ``bw_ost_seq``
      - op states, order-ID lookup results, store reads, and the level, totals
        and delete requests of the op

@@ -41,6 +41,9 @@ rtl/eng/bw_ost_ver.v
 rtl/eng/bw_ost_modify.v
 rtl/eng/bw_ost_seq.v
 rtl/eng/bw_ost_commit.v
+rtl/eng/bw_ost_decide.v
+rtl/eng/bw_ost_apply.v
+rtl/eng/bw_ost_ctrl.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
