@@ -196,6 +196,32 @@ a new token.
      - prc
      - instrument is closed
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_ctl``
+     - token and op FIFOs, extension and reference tables, and the connections of
+       the units below
+   * - ``bw_ctl_select``
+     - select stage and the execute stage registers
+   * - ``bw_ctl_exec``
+     - decision for the event at the execute stage (record, command, fired end,
+       finished draw or done notice), the op it sends, and the stamp, command
+       result, overflow and configure outputs
+   * - ``bw_ctl_phase``
+     - each instrument's phase, end, extension count, collar, LFSR, undrawn and
+       pending bits, the end extension, and the phase readout
+   * - ``bw_ctl_ends``
+     - end comparators
+   * - ``bw_ctl_draw``
+     - random end draws and the queue of finished draws
+   * - ``bw_ctl_done``
+     - done notice queue
+   * - ``bw_ctl_hold``, ``bw_ctl_replay``
+     - hold queue and the replay of held lists
+
 Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
 instrument's notice is offered to the select stage first. A record or command of an
 instrument that is uncrossing, or that already has held records, joins that
@@ -572,13 +598,33 @@ that can reject an op completes before the op's first write, and ``bw_ost`` give
 the storage units the semantics of ops run one at a time in commit order. Ops may
 overlap in the pipeline where they touch different state.
 
+``bw_ost`` holds ``bw_ost_store``, ``bw_ost_cache`` and ``bw_ost_ctrl``. ``bw_ost_ctrl``
+holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify``,
+``bw_ost_add`` and ``bw_ost_remove``) and ``bw_ost_apply`` (with ``bw_ost_commit``,
+``bw_ost_free``, ``bw_ost_writes``, ``bw_ost_msg``, ``bw_ost_ver`` and ``bw_ost_out``).
+
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Job
    * - ``bw_ost``
-     - sequencer: op states, checks, commit and the order store writes
+     - order store, caches and the connections of the control below
+   * - ``bw_ost_ctrl``
+     - connections of the op intake and decision side to the commit side
+   * - ``bw_ost_decide``
+     - current op and its decoding, with the op queue, states, modify decisions
+       and the entries an op places or removes
+   * - ``bw_ost_apply``
+     - commit, with the free list, write queues, messages and book version
+   * - ``bw_ost_seq``
+     - op states, order-ID lookup results, store reads, and the level, totals
+       and delete requests of the op
+   * - ``bw_ost_modify``
+     - modify checks, keep or move decision and modify reject reason
+   * - ``bw_ost_commit``
+     - commit decision, order store writes, free list and cache updates, level
+       and bitmap write pushes, deferred tail link and live order count
    * - ``bw_ost_front``
      - op queue, next op and its order-ID lookup, order-ID port
    * - ``bw_ost_cache``
