@@ -371,10 +371,11 @@ Time stamps and auction membership
 
 Each record is stamped with ``time_of_day`` in the cycle in which its last beat is
 accepted. A record belongs to its instrument's current auction exactly when its stamp
-is below the instrument's end time. The end fires at the first cycle in which
-``time_of_day`` has reached the end and every record stamped below it has passed
-the phase check, or earlier, when a record of that instrument stamped at or after the
-end reaches the phase check. Ends that fire in the same cycle are taken in ascending
+is below the instrument's end time. The end compares sample ``time_of_day`` one
+cycle late, so the end fires at the earliest in the cycle after the first cycle in
+which ``time_of_day`` has reached the end, once every record stamped below it has
+passed the phase check, or earlier, when a record of that instrument stamped at or
+after the end reaches the phase check. Ends that fire in the same cycle are taken in ascending
 instrument order.
 
 Random end

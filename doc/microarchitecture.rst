@@ -941,6 +941,8 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
 
    * - Stage
      - Cycles
+   * - ``time_of_day`` sample register in ``bw_top``
+     - 1
    * - End compare and fire in ctl
      - 4
    * - ``UNCROSS`` op to the engine, behind at most one record op in flight
@@ -956,7 +958,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
    * - Sum pipeline and decision
      - 10
    * - Slack
-     - 25
+     - 24
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the

@@ -298,6 +298,16 @@ module bw_top #(
   wire                       alc_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Sample time of day for the end compares
+  // The end compares fan every bit out to each instrument, so they start from this
+  // register rather than the port. Ends therefore see the time one cycle late.
+  reg  [     `BW_TIME_W-1:0] time_of_day_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) time_of_day_reg <= {`BW_TIME_W{1'b0}};
+    else time_of_day_reg <= time_of_day;
+  end
+
   // Framing and validation
   bw_ing #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
@@ -360,7 +370,7 @@ module bw_top #(
   ) u_ctl (
       .clk                (clk),
       .rst_n              (rst_n),
-      .time_of_day        (time_of_day),
+      .time_of_day        (time_of_day_reg),
       .s_tok_valid        (prc_tok_valid),
       .s_tok_ready        (prc_tok_ready),
       .s_tok_data         (prc_tok_data),
