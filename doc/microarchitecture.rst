@@ -772,6 +772,24 @@ the ``cfg_*`` staging wires (``cfg_random_window``, ``cfg_random_seed`` and
 It counts ``ind_published_pulse`` and ``ind_abandoned_pulse`` from the indicative unit
 in ``IND_PUBLISHED`` and ``IND_ABANDONED``.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_csr``
+     - APB4 decode, read image, access classes, plain registers, indicative counts,
+       interrupts
+   * - ``bw_csr_cmd``
+     - ``CMD`` and ``CMD_STATUS``, configure checks, command FIFO, commands in
+       flight per instrument
+   * - ``bw_csr_recip_check``
+     - reciprocal check of the staged tiers and lot size for ``CONFIGURE``
+   * - ``bw_csr_stage``
+     - staging registers and the tier table behind the ``cfg_*`` wires
+   * - ``bw_csr_counters``
+     - reject counters per reason
+
 Indicative publication
 ======================
 

@@ -52,5 +52,7 @@ rtl/alc/bw_alc.v
 rtl/egr/bw_egr.v
 rtl/csr/bw_csr_recip_check.v
 rtl/csr/bw_csr_counters.v
+rtl/csr/bw_csr_stage.v
+rtl/csr/bw_csr_cmd.v
 rtl/csr/bw_csr.v
 rtl/top/bw_top.v

@@ -135,8 +135,8 @@ bind bw_csr bw_csr_checker u_bw_csr_checker (
     .inflight_wide      (inflight_wide),
     .irq_raw_reg        (irq_raw_reg),
     .irq_enable_reg     (irq_enable_reg),
-    .cmd_fifo_count     (cmd_fifo_count),
-    .cmd_issue          (cmd_issue),
+    .cmd_fifo_count     (u_cmd.cmd_fifo_count),
+    .cmd_issue          (u_cmd.cmd_issue),
     .ind_published_clear(write_ind_published),
     .ind_published_pulse(ind_published_pulse),
     .ind_published_reg  (ind_published_reg)
