@@ -931,7 +931,7 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - bits 31:16 major and 15:0 minor release number, 0x00010000 for release 1.0
    * - 0x008
      - ``GEOMETRY``
      - RO

@@ -14,7 +14,9 @@ namespace bw {
 namespace {
 
 constexpr uint32_t kIdValue = 0x42574155u;
-constexpr uint32_t kVersionValue = 0x00010000u;
+constexpr uint32_t kVersionMajor = 1;
+constexpr uint32_t kVersionMinor = 0;
+constexpr uint32_t kVersionValue = (kVersionMajor << 16) | kVersionMinor;
 constexpr int kInstrMask = 0x7F;
 constexpr int kCollarMask = 0x7FF;
 

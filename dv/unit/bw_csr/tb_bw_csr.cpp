@@ -41,6 +41,9 @@ static_assert(BW_REG_PHASE == 0x04C && BW_REG_TIER_COUNT == 0x080 && BW_REG_END_
 static_assert(BW_REG_TIER_LOWER_LO(3) == 0x160 && BW_REG_TIER_BASE_HI(2) == 0x158, "header tier offsets");
 static_assert(BW_REG_TIER_RECIP_HI(1) == 0x130 && BW_REG_REJECT_COUNT(22) == 0x258, "header offsets");
 static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010000u, "header values");
+static_assert(((BW_VERSION_VALUE & BW_VERSION_MAJOR_MASK) >> BW_VERSION_MAJOR_SHIFT) == 1u &&
+                  ((BW_VERSION_VALUE & BW_VERSION_MINOR_MASK) >> BW_VERSION_MINOR_SHIFT) == 0u,
+              "release 1.0");
 static_assert(BW_IRQ_CONFIG_ERROR == 0x10u && BW_IRQ_COMMAND_DONE == 0x40u, "header interrupt bits");
 static_assert(BW_CMD_CODE_SHIFT == 8u && BW_CMD_CLOSE == 3u && BW_PHASE_CLOSING == 5u, "header commands");
 static_assert(BW_RSN_LEVEL_TABLE_FULL == 22u && BW_RSN_HOLD_FULL == 16u && BW_MSG_PURGE == 7u, "header codes");
