@@ -160,10 +160,13 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - high
      - The purge runs as one op per order from the allocation unit, interleaved with
        other instruments' records through the op arbiter, and the closing
-       instrument's records are rejected from the close onward.
+       instrument's records are rejected from the close onward. The arbiter lets
+       purge and export ops in as bursts of up to eight while no record waits, so a
+       record waits behind at most seven of them.
      - top: ``close_held``, ``close_large`` (1,600 purges while 300 records of
-       another instrument are acknowledged); the time other instruments wait is
-       not measured
+       another instrument are acknowledged), ``export_wait`` (full size: records of
+       another instrument at full rate through a 24,000-order export and purge);
+       ``bw_eng``: ``arbiter_light_burst``
    * - DR-19
      - Collar [1000, 1050], a buy of 100 at 1100 and a sell of 100 at 1080, so the
        equilibrium 1080 is outside the collar. The book was exported after the

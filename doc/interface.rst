@@ -1188,6 +1188,10 @@ Where requests meet
        write completes is ahead of the command, and every later record is behind it
    * - An uncross and other instruments' records
      - Free interleaving of their messages
+   * - A residual export or a close's purge and other instruments' records
+     - Free interleaving of their messages. The records go first, so a full-rate
+       feed keeps flowing (``s_axis_tready`` low on at most 2% of cycles), and the
+       export or purge takes the engine time the records leave
    * - Held records and new records of the same instrument
      - Held records first
    * - A second command for one instrument

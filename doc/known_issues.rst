@@ -80,12 +80,13 @@ Limits of the design
        the price returned. An instrument that changes at every such read makes the job
        retry and, after 8 reads, abandon.
    * - Export and purge slow down under a full record feed
-     - Record ops of other instruments go first against export and purge ops, so a
-       large export or purge runs in the engine cycles the records leave.
-       ``export_wait`` (full size) measures one export op every 34 cycles and one
-       purge op every 38 while another instrument's records arrive at full rate,
-       against about 2 cycles alone, so the exported or closed instrument takes that
-       much longer to reach its next phase (``make test-top``).
+     - Record ops of other instruments go first against export and purge ops, which
+       enter the engine in bursts of up to eight while no record waits. With
+       another instrument's records at full rate, ``export_wait`` (full size) measures
+       one export op every 20.2 cycles and one purge op every 20.3, against about 2
+       alone, so a 24,000-order book takes 1.39 ms to hand off (``make test-top``).
+       Each of that test's orders is cancelled right after its add, so the records
+       leave the engine few idle cycles.
 
 Verification gaps
 =================

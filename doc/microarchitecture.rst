@@ -239,11 +239,16 @@ Engine ops
 with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
 that waits. Against ``FILL`` and the result ops it grants uncross ops first, but gives
 record ops at least one grant in every four in which both wait. Against ``EXPORT``,
-``PURGE``, ``FENCE`` and ``DONE`` it grants record ops first, but gives the uncross op
-at least one grant in every eight in which both wait (the reason is under Port
-budget). It holds the granted op in a register, which the order store takes one cycle
-after the grant at the earliest, and grants again in the cycle that the register
-empties.
+``PURGE``, ``FENCE`` and ``DONE`` (the light ops) it grants record ops first. A light
+op granted while no record op waits opens a burst, in which the next seven light ops
+also go ahead of record ops. The burst ends after those seven, at a record grant
+(when the uncross input has no op ready) or at an uncross op that is not light.
+Outside a burst a waiting light op gets at least one grant in every 32 in which both
+wait. The reason is under Port budget. A record op that waits therefore sees at most
+seven uncross grants before its own, and a light op that waits sees at most 31 record
+grants. The book engine checker asserts both bounds. The arbiter holds the granted
+op in a register, which the order store takes one cycle after the grant at the
+earliest, and grants again in the cycle that the register empties.
 
 .. list-table::
    :header-rows: 1
@@ -523,7 +528,8 @@ first read. Within the export a walker reads an order before the op that frees i
 searches the bitmap only beyond the levels it has already found, and reads each
 level's head before any op of that level, so no read meets a write of its own job.
 Export ops enter the engine through the uncross input of the op arbiter, where record
-ops of other instruments go first and the export keeps at least one grant in eight.
+ops of other instruments go first and the export runs in bursts of up to eight ops
+(see Engine ops).
 
 With every port ready the walkers issue about one export op per cycle from queues
 and deep levels and one every 1.97 cycles with every order alone on its level (the
@@ -1012,16 +1018,20 @@ at one report every 2.000 cycles (``make test-top``).
 
 Records and a large export or purge share the engine. A full-rate feed delivers a
 record every 8 cycles and a record op may take 6, so the records need up to 6 of every
-8 engine cycles. An ``EXPORT`` or ``PURGE`` op takes about 2 cycles alone, so a share
-of one grant in two would leave the records no margin, and one in three or four holds
-them back. Records therefore go first against these ops, and the uncross op keeps one
-grant in eight, which bounds its wait while records back up. The export or purge
-then runs in the cycles the records leave. In ``export_wait`` (full size, ``make
-test-top``), whose flowing records add an order and cancel it at once, that is one
-export op every 34 cycles (24,000 orders and 3,429 first messages of icebergs in
-924,337 cycles) and one purge op every 38 (24,000 in 901,928 cycles). Fills keep the
-uncross-first order, because a fill every 2 cycles already uses the level table and
-bitmap ports fully.
+8 engine cycles, and more when one record's op waits for the one before it (the
+``export_wait`` feed cancels each order right after adding it). An ``EXPORT`` or
+``PURGE`` op costs the order store least right behind another one (1.65 and 1.77
+cycles in the ``bw_eng`` unit test, ``make test-unit-bw_eng``) and more between two
+record ops, and a record that waits behind light ops makes the records after it queue
+too. The arbiter therefore grants records first and lets light ops in as bursts of up
+to eight, each opened only while no record waits. A record then waits behind at most
+seven light ops, and the export or purge runs in the engine cycles the records leave.
+In ``export_wait`` (full size, ``make test-top``) that is one export op every 20.2
+cycles (24,000 orders and 3,429 first messages of icebergs in 554,169 cycles, 1.39 ms
+at 400 MHz) and one purge op every 20.3 (24,000 in 488,080 cycles), with ingress
+``tready`` low on 0.325% and 0.000% of those cycles. Fills keep the uncross-first
+order, because a fill every 2 cycles already uses the level table and bitmap ports
+fully.
 
 Allocation bound
 ----------------

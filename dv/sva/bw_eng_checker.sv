@@ -12,6 +12,7 @@ module bw_eng_checker #(
     input wire                    s_rec_ready,
     input wire                    s_unx_valid,
     input wire                    s_unx_ready,
+    input wire                    s_unx_light,
     input wire                    m_msg_valid,
     input wire                    m_msg_ready,
     input wire [   `BW_MSG_W-1:0] m_msg_data,
@@ -104,6 +105,30 @@ module bw_eng_checker #(
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready));
+
+  // A waiting record op sees at most seven uncross grants, and a waiting light
+  // op at most 31 record grants
+  localparam integer RECORD_WAIT_MAX = 7;
+  localparam integer LIGHT_WAIT_MAX = 31;
+  integer record_waited;
+  integer light_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_rec_valid || s_rec_ready) record_waited <= 0;
+    else if (s_unx_valid && s_unx_ready) record_waited <= record_waited + 1;
+    if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_waited <= 0;
+    else if (s_rec_valid && s_rec_ready) light_waited <= light_waited + 1;
+  end
+
+  a_record_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) record_waited <= RECORD_WAIT_MAX);
+
+  a_light_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) light_waited <= LIGHT_WAIT_MAX);
+
+  // A light op burst holds a record op back
+  c_record_behind_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) record_waited >= 2);
 
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -254,6 +279,7 @@ bind bw_eng bw_eng_checker #(
     .s_rec_ready       (s_rec_ready),
     .s_unx_valid       (s_unx_valid),
     .s_unx_ready       (s_unx_ready),
+    .s_unx_light       (u_arb.unx_light),
     .m_msg_valid       (m_msg_valid),
     .m_msg_ready       (m_msg_ready),
     .m_msg_data        (m_msg_data),

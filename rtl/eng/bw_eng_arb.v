@@ -22,8 +22,10 @@ module bw_eng_arb (
 
   localparam integer STREAK_W = 2;
   localparam [STREAK_W-1:0] STREAK_MAX = 2'd3;
-  localparam integer RUN_W = 3;
-  localparam [RUN_W-1:0] RUN_MAX = 3'd7;
+  localparam integer RUN_W = 5;
+  localparam [RUN_W-1:0] RUN_MAX = 5'd31;
+  localparam integer BURST_W = 3;
+  localparam [BURST_W-1:0] BURST_MORE = 3'd7;
 
   // Uncross grants in a row while a record op waits
   reg  [    STREAK_W-1:0] streak_reg;
@@ -31,19 +33,26 @@ module bw_eng_arb (
   // Record grants in a row while a light uncross op waits
   reg  [       RUN_W-1:0] run_reg;
 
+  // Light ops still to grant in the current burst
+  reg  [     BURST_W-1:0] burst_reg;
+
   // Granted op, held until the engine takes it. The register keeps the grant
   // select and its fan-out over the op word off the path into the op queue.
   reg                     op_valid_reg;
   reg  [    `BW_OP_W-1:0] op_data_reg;
 
   // Records go first against export, purge, fence and done ops, so a full-rate
-  // feed keeps flowing through a large export or purge. The uncross op still
-  // gets one grant in eight.
+  // feed keeps flowing through a large export or purge. A light op granted while
+  // no record waits opens a burst of eight, which holds records back for at most
+  // seven more light grants. Export and purge ops in a row cost the order store
+  // fewer cycles each than one placed between two records. A light op that waits
+  // still gets one grant in 32.
   wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
   wire                    unx_light = unx_export || unx_sync;
-  wire                    unx_first = unx_light ? (run_reg == RUN_MAX) : (streak_reg != STREAK_MAX);
+  wire                    light_first = (burst_reg != {BURST_W{1'b0}}) || (run_reg == RUN_MAX);
+  wire                    unx_first = unx_light ? light_first : (streak_reg != STREAK_MAX);
 
   wire                    slot_free = !op_valid_reg || m_op_ready;
   wire                    rec_turn = s_rec_valid && (!s_unx_valid || !unx_first);
@@ -70,6 +79,19 @@ module bw_eng_arb (
       run_reg <= {RUN_W{1'b0}};
     end else if (rec_fire && s_unx_valid && (run_reg != RUN_MAX)) begin
       run_reg <= run_reg + 1'b1;
+    end
+  end
+
+  // Open, count down and end light bursts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_reg <= {BURST_W{1'b0}};
+    end else if (rec_fire) begin
+      burst_reg <= {BURST_W{1'b0}};
+    end else if (unx_fire) begin
+      if (!unx_light) burst_reg <= {BURST_W{1'b0}};
+      else if (burst_reg != {BURST_W{1'b0}}) burst_reg <= burst_reg - 1'b1;
+      else if (!s_rec_valid) burst_reg <= BURST_MORE;
     end
   end
 

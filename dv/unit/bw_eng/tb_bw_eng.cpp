@@ -26,7 +26,8 @@ using namespace eng;
 static const Geometry GEOM{16, 1024, 64, 256, 8, 32, 5};
 static const uint64_t WATCHDOG_CYCLES = 20000;
 static const int STREAK_LIMIT = 3;
-static const int RUN_LIMIT = 7;
+static const int RUN_LIMIT = 31;
+static const int BURST_LIMIT = 8;
 
 // Op bus and other field positions of the shared definitions
 namespace f {
@@ -156,18 +157,23 @@ class Bench {
     if (rec_fire && unx_fire) error("both op inputs granted in one cycle");
 
     // Against fills and the other uncross ops, uncross first and records at least
-    // once in four grants; against export, purge, fence and done, records first and
-    // the uncross op at least once in eight
+    // once in four grants. Against export, purge, fence and done, records first,
+    // except in a burst of up to eight light ops that opens when a light op is
+    // granted with no record waiting, and the uncross op at least once in 32.
+    int unx_code = unx_active_ ? unx_q_.front().code : 0;
+    bool unx_light = unx_code == OP_EXPORT || unx_code == OP_PURGE || unx_code == OP_FENCE || unx_code == OP_DONE;
     if (top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
       both_wait_grants_++;
-      int code = unx_q_.front().code;
-      bool light = code == OP_EXPORT || code == OP_PURGE || code == OP_FENCE || code == OP_DONE;
+      bool light = unx_light;
       if (light) light_wait_grants_++;
       if (unx_fire) {
-        if (light && run_ < RUN_LIMIT) error("uncross op granted ahead of a record op after %d records", run_);
+        if (light && burst_ == 0 && run_ < RUN_LIMIT)
+          error("uncross op granted ahead of a record op after %d records, outside a burst", run_);
         if (!light && streak_ + 1 > STREAK_LIMIT) error("record op starved for %d uncross grants", streak_ + 1);
         streak_ = std::min(streak_ + 1, STREAK_LIMIT);
+        if (light && burst_ > 0) burst_grants_++;
       } else {
+        if (light && burst_ > 0) error("record op granted inside a burst of light ops");
         if (light && run_ + 1 > RUN_LIMIT) error("uncross op starved for %d record grants", run_ + 1);
         if (!light && streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
         run_ = std::min(run_ + 1, RUN_LIMIT);
@@ -175,6 +181,20 @@ class Bench {
         if (light) light_rec_turns_++;
       }
     }
+
+    // A waiting record op sees at most seven uncross grants
+    if (top_->s_rec_valid && unx_fire) {
+      rec_waited_grants_++;
+      max_rec_waited_ = std::max(max_rec_waited_, rec_waited_grants_);
+      if (rec_waited_grants_ > BURST_LIMIT - 1)
+        error("record op waited behind %d uncross grants", rec_waited_grants_);
+    }
+    if (rec_fire || !top_->s_rec_valid) rec_waited_grants_ = 0;
+
+    if (rec_fire) burst_ = 0;
+    else if (unx_fire && !unx_light) burst_ = 0;
+    else if (unx_fire && burst_ > 0) burst_--;
+    else if (unx_fire && !top_->s_rec_valid) burst_ = BURST_LIMIT - 1;
     if (unx_fire) run_ = 0;
     if (rec_fire) {
       streak_ = 0;
@@ -429,6 +449,8 @@ class Bench {
     expected_.clear();
     streak_ = 0;
     run_ = 0;
+    burst_ = 0;
+    rec_waited_grants_ = 0;
   }
 
   void wait_init() {
@@ -945,7 +967,8 @@ class Bench {
   double gap_prob_ = 0.3, backpressure_ = 0.2, poke_rate_ = 0.0;
   bool poke_ = false;
   bool poke_taken_[8] = {};
-  int errors_ = 0, streak_ = 0, run_ = 0;
+  int errors_ = 0, streak_ = 0, run_ = 0, burst_ = 0, rec_waited_grants_ = 0, max_rec_waited_ = 0;
+  uint64_t burst_grants_ = 0;
   uint64_t light_wait_grants_ = 0, light_rec_turns_ = 0;
   int progress_ = 0;
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
@@ -1667,9 +1690,33 @@ static void test_arbiter_light(Bench& b) {
   uint64_t both = b.light_wait_grants_ - before, rec = b.light_rec_turns_ - turns;
   std::printf("  %llu grants with records and fence or done ops waiting, %llu to records\n",
               (unsigned long long)both, (unsigned long long)rec);
-  if (both < 100 || rec * 8 + 7 < both * 7 || (both - rec) * 8 + 7 < both)
+  if (both < 100 || rec * 32 + 31 < both * 31 || (both - rec) * 32 + 31 < both)
     b.error("arbiter share not exercised or not met");
   b.end("arbiter_light_ops");
+}
+
+// Records with gaps against a stream of fence and done ops: a light op granted
+// while no record waits opens a burst, which a record then waits behind
+static void test_arbiter_burst(Bench& b) {
+  b.begin("arbiter_light_burst");
+  fresh(b);
+  b.gap_prob_ = 0.6;
+  b.backpressure_ = 0.0;
+  uint64_t before = b.burst_grants_;
+  b.max_rec_waited_ = 0;
+  for (int i = 0; i < 300; i++) {
+    b.push_rec(b.random_record_other());
+    Op op = b.random_uncross_op();
+    op.code = (i & 1) ? OP_FENCE : OP_DONE;
+    b.push_unx(op);
+    b.push_unx(op);
+  }
+  b.drain();
+  uint64_t burst = b.burst_grants_ - before;
+  std::printf("  %llu light grants inside bursts ahead of a waiting record, longest wait %d grants\n",
+              (unsigned long long)burst, b.max_rec_waited_);
+  if (burst < 20 || b.max_rec_waited_ < 2) b.error("light bursts not exercised");
+  b.end("arbiter_light_burst");
 }
 
 static void test_reset(Bench& b) {
@@ -1927,7 +1974,7 @@ int main(int argc, char** argv) {
   const std::vector<std::function<void(Bench&)>> tests = {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
-      test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_reset,
+      test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
