@@ -1189,9 +1189,11 @@ Where requests meet
    * - An uncross and other instruments' records
      - Free interleaving of their messages
    * - A residual export or a close's purge and other instruments' records
-     - Free interleaving of their messages. The records go first, so a full-rate
-       feed keeps flowing (``s_axis_tready`` low on at most 2% of cycles), and the
-       export or purge takes the engine time the records leave
+     - Free interleaving of their messages. The records go first. A record waits
+       for at most seven export, purge, fence or done operations that the engine
+       admits after the record reaches it, so a full-rate feed keeps flowing
+       (``s_axis_tready`` low on at most 2% of cycles), and the export or purge
+       takes the engine time the records leave
    * - Held records and new records of the same instrument
      - Held records first
    * - A second command for one instrument
