@@ -78,8 +78,9 @@ module bw_csr_cmd #(
   reg cmd_any_done_reg;
   reg [NUM_INSTRUMENTS-1:0] inflight_reg;
 
-  // Capture the command word in the setup phase. The bytes a write leaves out
-  // keep the last command's fields.
+  // Capture the command word in the setup phase, where the bytes a write leaves
+  // out keep the last command's fields. No reset is needed because an access
+  // phase always follows a setup phase.
   always @(posedge clk) begin
     if (apb_setup) begin
       new_instr_reg <= s_apb_pstrb[CMD_INSTR_LANE] ? s_apb_pwdata[INSTR_W-1:0] : cmd_instr_reg;
