@@ -1157,7 +1157,8 @@ a level on either side, for a trigger that finds the scan unit idle. Allocation
 issues one execution report every 2 cycles when egress is ready and nothing else
 competes, and the record path takes a record every 6 cycles or better on average,
 with modifies in the mix. The residual export sends one message every 2 cycles when
-egress is ready, so an order costs 2 egress cycles and an iceberg 4.
+egress is ready and no records of other instruments compete (see Where requests
+meet), so an order costs 2 egress cycles and an iceberg 4.
 The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
 and gives each RAM's accesses per operation.
 

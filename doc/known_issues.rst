@@ -95,12 +95,15 @@ Limits of the design
        retry and, after 8 reads, abandon.
    * - Export and purge slow down under a full record feed
      - Record ops of other instruments go first against export and purge ops, which
-       enter the engine in bursts of up to eight while no record waits. With
-       another instrument's records at full rate, ``export_wait`` (full size) measures
-       one export op every 20.2 cycles and one purge op every 20.3, against about 2
-       alone, so a 24,000-order book takes 1.39 ms to hand off (``make test-top``).
-       Each of that test's orders is cancelled right after its add, so the records
-       leave the engine few idle cycles.
+       enter the engine in bursts of up to eight while no record waits. While
+       another instrument's records arrive at full rate, ``export_wait`` (full
+       size) exports a book of 24,000 orders (27,429 messages) at one message every
+       20.1 cycles and hands the instrument off 554,163 cycles after its end, and a
+       close purges the same book at one order every 20.3 cycles and reaches closed
+       488,077 cycles after the command (``make top-export_wait-full-1``). Each of
+       that feed's orders is cancelled right after its add, so the records leave the
+       engine few idle cycles. The specification's export rate of one message every
+       2 cycles applies with no such feed, which this test does not measure.
 
 Verification gaps
 =================

@@ -1026,12 +1026,12 @@ record ops, and a record that waits behind light ops makes the records after it 
 too. The arbiter therefore grants records first and lets light ops in as bursts of up
 to eight, each opened only while no record waits. A record then waits behind at most
 seven light ops, and the export or purge runs in the engine cycles the records leave.
-In ``export_wait`` (full size, ``make test-top``) that is one export op every 20.2
-cycles (24,000 orders and 3,429 first messages of icebergs in 554,169 cycles, 1.39 ms
-at 400 MHz) and one purge op every 20.3 (24,000 in 488,080 cycles), with ingress
-``tready`` low on 0.325% and 0.000% of those cycles. Fills keep the uncross-first
-order, because a fill every 2 cycles already uses the level table and bitmap ports
-fully.
+In ``export_wait`` (full size, ``make test-top``) the export sends one message every
+20.1 cycles (24,000 orders in 27,429 messages) and hands off 554,163 cycles (1.39 ms
+at 400 MHz) after the end, and the purge removes one order every 20.3 cycles and
+reaches closed 488,077 cycles after the command, with ingress ``tready`` low on 0.325%
+and 0.000% of the cycles of each. Fills keep the uncross-first order, because a fill
+every 2 cycles already uses the level table and bitmap ports fully.
 
 Allocation bound
 ----------------

@@ -720,11 +720,11 @@ the present revision.
      - Run
    * - Export of 24,000 orders (27,429 messages) while another instrument's
        records arrive at full rate
-     - one message every 33.6 cycles, one order every 38.4; hand-off 924,332
+     - one message every 20.1 cycles, one order every 23.0; hand-off 554,163
        cycles after the end
      - ``make top-export_wait-full-1``
    * - Purge of 24,000 orders by a close under the same feed
-     - one order every 37.6 cycles; closed 901,927 cycles after the command
+     - one order every 20.3 cycles; closed 488,077 cycles after the command
      - ``make top-export_wait-full-1``
    * - Acknowledgement of a change to indicative, book of one price a side
      - 90 cycles on average (at most 92) with the engine idle, 138 (at most 191)

@@ -95,7 +95,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,169 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
-| Export and purge of that book while the other instrument's records arrive at full rate | none set | one export op every 20.2 cycles (24,000 orders and 3,429 first messages of icebergs), one purge op every 20.3; the export takes 554,169 cycles (1.39 ms at 400 MHz) | `make test-top` (`export_wait`, full size) |
+| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages, one order every 23.0), hand-off 554,163 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 802 line points, 99.9% of 1,356 branch points (Verilator's blocks and branch arms) | `make coverage` |
