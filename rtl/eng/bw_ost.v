@@ -130,167 +130,113 @@ module bw_ost #(
     output wire [2:0] stash_held_created
 );
 
-  // Sequencer states
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_ISSUE = 3'd1;
-  localparam [2:0] S_READ = 3'd2;
-  localparam [2:0] S_WAIT = 3'd3;
-  localparam [2:0] S_COMMIT = 3'd4;
-
   localparam integer LIVE_W = 16;
-  localparam [LIVE_W-1:0] ALL_ORDERS = NUM_ORDERS[LIVE_W-1:0];
-  localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
 
-  // Front: op queue, next op and its lookup
-
-  wire next_valid;
-  wire [`BW_OP_W-1:0] next_op;
-  wire next_ready;
-  wire seq_load;
-  wire oid_write_ready;
-  wire lookup_valid;
-  wire lookup_take;
-  wire lookup_found;
-  wire lookup_full;
-  wire [`BW_HANDLE_W-1:0] lookup_handle;
-  wire [`BW_OID_LOC_W-1:0] lookup_location;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The checker holds the lookup FIFO never full on a push
-  wire lookup_push;
-  wire lookup_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire oid_from_insert;
-  wire oid_from_delete;
-  wire [`BW_OID_LOC_W-1:0] want_delete_location;
-  wire [`BW_HANDLE_W-1:0] free_handle;
-  wire add_accept;
-
-  // Sequencer registers
-
-  reg [2:0] state_reg;
-  reg [`BW_OP_W-1:0] op_reg;
-  reg oid_pending_reg;
-  reg [`BW_REASON_W-1:0] reject_reason_reg;
-  reg issued_reg;
-
-  // Lookup result of the current op
-  reg key_have_reg;
-  reg key_found_reg;
-  reg key_full_reg;
-  reg [`BW_HANDLE_W-1:0] key_handle_reg;
-  reg [`BW_OID_LOC_W-1:0] key_location_reg;
-
-  // Where the pending requests point
-  reg delete_todo_reg;
-  reg pending_side_reg;
-  reg [`BW_INSTR_W-1:0] pending_instr_reg;
-  reg [`BW_LVL_LOC_W-1:0] pending_location_reg;
-  reg [`BW_OID_LOC_W-1:0] delete_location_reg;
-
-  // Deferred link of the old tail
-  reg link_pending_reg;
-  reg [`BW_HANDLE_W-1:0] link_handle_reg;
-  reg [`BW_HANDLE_W-1:0] link_next_reg;
-  reg [LIVE_W-1:0] orders_live_reg;
-
-  // The previous link of the current order has been read
-  reg prev_known_reg;
-
-  // Inserts whose location notices may still be on their way
-  reg [1:0] insert_age_reg;
-
-  // Modify decisions taken when the order is read, and its unlinked level
-  reg mod_keep_reg;
-  reg mod_same_level_reg;
-  reg [`BW_QTY_W-1:0] mod_diff_reg;
-  reg unlinked_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] mod_level_reg;
-
-  // Current op fields
-
-  wire [`BW_OPCODE_W-1:0] op_code = op_reg[`BW_OP_CODE];
-  wire [`BW_INSTR_W-1:0] op_instr = op_reg[`BW_OP_INSTR];
-  wire [`BW_SESSION_W-1:0] op_session = op_reg[`BW_OP_SESSION];
-  wire op_side = op_reg[`BW_OP_SIDE];
-  wire op_otype = op_reg[`BW_OP_OTYPE];
-  wire [`BW_PLACE_W-1:0] op_place = op_reg[`BW_OP_PLACE];
-  wire [`BW_TICK_W-1:0] op_tick = op_reg[`BW_OP_TICK];
-  wire [`BW_COID_W-1:0] op_coid = op_reg[`BW_OP_COID];
-  wire [`BW_PRICE_W-1:0] op_price = op_reg[`BW_OP_PRICE];
-  wire [`BW_QTY_W-1:0] op_qty = op_reg[`BW_OP_QTY];
-  wire [`BW_QTY_W-1:0] op_disp = op_reg[`BW_OP_DISP];
-  wire [`BW_HANDLE_W-1:0] op_handle = op_reg[`BW_OP_HANDLE];
-  wire [`BW_QTY_W-1:0] op_fill_qty = op_reg[`BW_OP_FILL_QTY];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the export flag is read here; the message copies the rest
-  wire [7:0] op_flags = op_reg[`BW_OP_FLAGS];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`BW_EPOCH_W-1:0] op_epoch = op_reg[`BW_OP_EPOCH];
-
-  wire op_is_add = (op_code == `BW_OP_ADD);
-  wire op_is_cancel = (op_code == `BW_OP_CANCEL);
-  wire op_is_modify = (op_code == `BW_OP_MODIFY);
-  wire op_is_fill = (op_code == `BW_OP_FILL);
-  wire op_is_purge = (op_code == `BW_OP_PURGE);
-  wire op_is_export = (op_code == `BW_OP_EXPORT);
-  wire op_is_indicative = (op_code == `BW_OP_INDICATIVE);
-  wire op_is_peek = op_is_export && op_flags[`BW_EXPORT_FIRST];
-  wire op_is_free = op_is_purge || (op_is_export && !op_flags[`BW_EXPORT_FIRST]);
-  wire op_by_handle = op_is_fill || op_is_purge || op_is_export;
-  wire op_is_remove = op_is_cancel || op_is_fill || op_is_free;
-  wire op_is_sync = op_is_indicative && op_flags[`BW_IND_SYNC];
-  // An indicative sync op flushes and drains like a notice op, so the tables match the book as it commits
-  wire op_is_notice = op_is_sync || (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
-      (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
-      (op_code == `BW_OP_FENCE) || (op_code == `BW_OP_DONE);
-  wire op_is_simple = !op_is_add && !op_is_modify && !op_by_handle && !op_is_cancel;
-
-  // Order store
-
-  wire walk_any;
-  wire order_read;
-  wire prev_read;
-  wire wait_done;
-  wire chain_read;
-  wire chain_prev;
-  wire key_read;
-  wire [`BW_HANDLE_W-1:0] read_handle_now;
-  wire [`BW_SESSION_W-1:0] order_session_now;
+  // Nets between the store, the caches and the control
+  wire add_in_band;
+  wire [`BW_LVL_LOC_W-1:0] add_level_location;
+  wire [`BW_AGG_ENTRY_W-1:0] add_totals_next;
+  wire cache_busy_next;
+  wire cache_flushing;
+  wire in_issue;
+  wire issue_first;
+  wire issue_go;
+  wire level_write_create;
+  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
+  wire level_write_found;
+  wire [`BW_LVL_LOC_W-1:0] level_write_location;
+  wire level_write_pop;
+  wire [`BW_SUM_W-1:0] level_write_qty;
+  wire level_write_valid;
+  wire link_done;
+  wire [`BW_HANDLE_W-1:0] link_handle;
+  wire [`BW_HANDLE_W-1:0] link_next;
+  wire link_pending;
+  wire new_level_probe;
+  wire new_level_read;
+  wire new_totals_read;
+  wire [`BW_HANDLE_W-1:0] next_handle;
+  wire [`BW_HANDLE_W-1:0] next_link;
+  wire next_link_valid;
+  wire next_we;
+  wire [`BW_COID_W-1:0] op_coid;
+  wire [`BW_INSTR_W-1:0] op_instr;
+  wire op_is_notice;
+  wire op_otype;
+  wire [`BW_PLACE_W-1:0] op_place;
+  wire op_places;
+  wire [`BW_PRICE_W-1:0] op_price;
+  wire [`BW_SESSION_W-1:0] op_session;
+  wire op_side;
+  wire [`BW_TICK_W-1:0] op_tick;
+  wire [`BW_AGG_ENTRY_W-1:0] op_totals_entry;
+  wire op_totals_hit;
   wire [`BW_COID_W-1:0] order_coid_now;
+  wire [`BW_QTY_W-1:0] order_disp;
   wire [`BW_INSTR_W-1:0] order_instr_now;
-  wire order_side_now;
+  wire order_level_cached;
+  wire [`BW_LVL_ENTRY_W-1:0] order_level_entry;
+  wire [`BW_LVL_LOC_W-1:0] order_level_location;
+  wire [`BW_HANDLE_W-1:0] order_next_now;
+  wire order_next_valid_now;
+  wire [`BW_OID_LOC_W-1:0] order_oid_location;
   wire order_otype_now;
   wire [`BW_PLACE_W-1:0] order_place_now;
-  wire [`BW_TICK_W-1:0] order_tick_now;
-  wire [`BW_PRICE_W-1:0] order_price_now;
-  wire [`BW_QTY_W-1:0] order_remaining_now;
-  wire [`BW_QTY_W-1:0] order_disp;
-  wire order_next_valid_now;
-  wire [`BW_HANDLE_W-1:0] order_next_now;
-  wire order_prev_valid_now;
   wire [`BW_HANDLE_W-1:0] order_prev_now;
-  wire [`BW_LVL_LOC_W-1:0] order_level_location;
-  wire [`BW_OID_LOC_W-1:0] order_oid_location;
-  reg static_write;
-  reg qty_we;
-  reg [`BW_HANDLE_W-1:0] qty_handle;
-  reg [`BW_QTY_W-1:0] qty_remaining;
-  reg [`BW_QTY_W-1:0] qty_displayed;
-  reg next_we;
-  reg [`BW_HANDLE_W-1:0] next_handle;
-  reg next_link_valid;
-  reg [`BW_HANDLE_W-1:0] next_link;
-  reg prev_we;
-  reg [`BW_HANDLE_W-1:0] prev_handle;
-  reg prev_link_valid;
-  reg [`BW_HANDLE_W-1:0] prev_link;
-  wire link_done;
-  wire [`BW_LVL_LOC_W-1:0] add_level_location;
-  wire add_in_band;
+  wire order_prev_valid_now;
+  wire [`BW_PRICE_W-1:0] order_price_now;
+  wire order_read;
+  wire [`BW_QTY_W-1:0] order_remaining_now;
+  wire [`BW_SESSION_W-1:0] order_session_now;
+  wire order_side_now;
+  wire [`BW_TICK_W-1:0] order_tick_now;
+  wire [`BW_AGG_ENTRY_W-1:0] order_totals_entry;
+  wire order_totals_hit;
+  wire [`BW_INSTR_W-1:0] pending_instr;
+  wire [`BW_LVL_LOC_W-1:0] pending_location;
+  wire pending_side;
+  wire [`BW_HANDLE_W-1:0] place_handle;
+  wire place_totals;
+  wire [`BW_HANDLE_W-1:0] prev_handle;
+  wire [`BW_HANDLE_W-1:0] prev_link;
+  wire prev_link_valid;
+  wire prev_read;
+  wire prev_we;
+  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry;
+  wire probe_buy_found;
+  wire [`BW_LVL_LOC_W-1:0] probe_buy_location;
+  wire probe_first;
+  wire [`BW_LVL_LOC_W-1:0] probe_free_location;
+  wire probe_free_valid;
+  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry;
+  wire probe_sell_found;
+  wire [`BW_LVL_LOC_W-1:0] probe_sell_location;
+  wire [`BW_QTY_W-1:0] qty_displayed;
+  wire [`BW_HANDLE_W-1:0] qty_handle;
+  wire [`BW_QTY_W-1:0] qty_remaining;
+  wire qty_we;
+  wire [2:0] queue_created;
+  wire [2:0] queue_created_stash;
+  wire [2:0] queue_removed;
+  wire [2:0] queue_removed_stash;
+  wire [`BW_HANDLE_W-1:0] read_handle_now;
+  wire [`BW_LVL_ENTRY_W-1:0] rem_level_next;
+  wire [`BW_AGG_ENTRY_W-1:0] rem_totals_next;
+  wire remove_to_cache;
+  wire remove_totals;
+  wire seq_busy;
+  wire static_write;
+  wire unlinked;
+  wire walk_any;
+  wire [`BW_INSTR_W-1:0] want_instr;
+  wire [`BW_LVL_LOC_W-1:0] want_location;
+  wire want_side;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire level_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // A modify rewrites its own order, an add takes a free handle
-  wire [`BW_HANDLE_W-1:0] place_handle = op_is_modify ? key_handle_reg : free_handle;
-
+  // Order store
   bw_ost_store #(
       .NUM_ORDERS(NUM_ORDERS),
       .ORDER_W   (ORDER_W)
@@ -316,7 +262,7 @@ module bw_ost #(
       .walk_sell_rsp_qty       (walk_sell_rsp_qty),
       .walk_sell_rsp_disp      (walk_sell_rsp_disp),
       .walk_sell_rsp_price     (walk_sell_rsp_price),
-      .walk_hold               (unlinked_reg),
+      .walk_hold               (unlinked),
       .walk_busy               (walk_any),
       .read                    (order_read),
       .read_prev               (prev_read),
@@ -360,639 +306,17 @@ module bw_ost #(
       .prev_handle             (prev_handle),
       .prev_link_valid         (prev_link_valid),
       .prev_link               (prev_link),
-      .tail_link_valid         (link_pending_reg),
+      .tail_link_valid         (link_pending),
       .tail_link_done          (link_done),
-      .tail_link_handle        (link_handle_reg),
-      .tail_link_next          (link_next_reg),
+      .tail_link_handle        (link_handle),
+      .tail_link_next          (link_next),
       .oid_loc_valid           (oid_loc_valid),
       .oid_loc_ready           (oid_loc_ready),
       .oid_loc_handle          (oid_loc_handle),
       .oid_loc_location        (oid_loc_location)
   );
 
-  bw_ost_front u_front (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_op_valid      (s_op_valid),
-      .s_op_ready      (s_op_ready),
-      .s_op_data       (s_op_data),
-      .next_valid      (next_valid),
-      .next_op         (next_op),
-      .next_ready      (next_ready),
-      .next_load       (seq_load),
-      .current_busy    (state_reg != S_IDLE),
-      .current_cancel  (op_is_cancel),
-      .current_session (op_session),
-      .current_coid    (op_coid),
-      .oid_pending     (oid_pending_reg),
-      .insert_valid    (oid_from_insert),
-      .insert_accept   (add_accept),
-      .insert_handle   (free_handle),
-      .delete_valid    (oid_from_delete),
-      .delete_location (want_delete_location),
-      .write_ready     (oid_write_ready),
-      .oid_req_valid   (oid_req_valid),
-      .oid_req_ready   (oid_req_ready),
-      .oid_req_cmd     (oid_req_cmd),
-      .oid_req_session (oid_req_session),
-      .oid_req_coid    (oid_req_coid),
-      .oid_req_handle  (oid_req_handle),
-      .oid_req_location(oid_req_location),
-      .oid_req_reserve (oid_req_reserve),
-      .oid_rsp_valid   (oid_rsp_valid),
-      .oid_rsp_found   (oid_rsp_found),
-      .oid_rsp_handle  (oid_rsp_handle),
-      .oid_rsp_location(oid_rsp_location),
-      .oid_rsp_full    (oid_rsp_full),
-      .lookup_valid    (lookup_valid),
-      .lookup_take     (lookup_take),
-      .lookup_found    (lookup_found),
-      .lookup_full     (lookup_full),
-      .lookup_handle   (lookup_handle),
-      .lookup_location (lookup_location),
-      .lookup_push     (lookup_push),
-      .lookup_room     (lookup_room)
-  );
-
-  wire found_now = key_have_reg ? key_found_reg : lookup_found;
-  wire [`BW_HANDLE_W-1:0] handle_now = key_have_reg ? key_handle_reg : lookup_handle;
-  wire result_now = key_have_reg || lookup_valid;
-  wire op_by_key = op_is_add || op_is_cancel || op_is_modify;
-
-  // The current op takes the oldest result
-  assign lookup_take = !key_have_reg && lookup_valid && op_by_key && ((state_reg == S_ISSUE) || (state_reg == S_WAIT));
-
-  // Free list
-
-  wire free_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Availability is implied by the live count; the checker reads it
-  wire free_available;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  free_take;
-  reg  free_give;
-
-  bw_ost_free #(
-      .NUM_ORDERS(NUM_ORDERS),
-      .ORDER_W   (ORDER_W)
-  ) u_free (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ready      (free_ready),
-      .available  (free_available),
-      .take_handle(free_handle),
-      .take       (free_take),
-      .give       (free_give),
-      .give_handle(op_is_cancel ? key_handle_reg : op_handle),
-      .free_count (free_handles)
-  );
-
-  // Cache and probe views
-  wire cache_flushing;
-  wire cache_busy_next;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The checker expects a level response only while one is in flight
-  wire level_waiting;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire order_level_cached;
-  wire [`BW_LVL_ENTRY_W-1:0] order_level_entry;
-  wire order_totals_hit;
-  wire [`BW_AGG_ENTRY_W-1:0] order_totals_entry;
-  wire op_totals_hit;
-  wire [`BW_AGG_ENTRY_W-1:0] op_totals_entry;
-  wire probe_buy_found;
-  wire [`BW_LVL_LOC_W-1:0] probe_buy_location;
-  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry;
-  wire probe_sell_found;
-  wire [`BW_LVL_LOC_W-1:0] probe_sell_location;
-  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry;
-  wire probe_free_valid;
-  wire [`BW_LVL_LOC_W-1:0] probe_free_location;
-  wire probe_side_found = op_side ? probe_sell_found : probe_buy_found;
-  wire [`BW_LVL_ENTRY_W-1:0] probe_side_entry = op_side ? probe_sell_entry : probe_buy_entry;
-
-  // Add, and the placing half of a modify that moves its order
-
-  wire key_found_now = key_have_reg ? key_found_reg : lookup_found;
-  wire key_full_now = key_have_reg ? key_full_reg : lookup_full;
-  // The second cycle of a move to the same level appends to the level it left
-  wire mod_chain = op_is_modify && mod_same_level_reg && unlinked_reg;
-  wire [`BW_REASON_W-1:0] add_reason;
-  wire add_owes;
-  wire add_new_level;
-  wire [`BW_LVL_ENTRY_W-1:0] add_level_entry;
-  wire add_tail_valid;
-  wire [`BW_HANDLE_W-1:0] add_tail;
-  wire [`BW_AGG_ENTRY_W-1:0] add_totals_next;
-
-  bw_ost_add u_add (
-      .instr         (op_instr),
-      .side          (op_side),
-      .otype         (op_otype),
-      .place         (op_place),
-      .tick          (op_tick),
-      .qty           (op_qty),
-      .handle        (place_handle),
-      .key_found     (key_found_now && !op_is_modify),
-      .key_full      (key_full_now && !op_is_modify),
-      .store_full    ((orders_live_reg == ALL_ORDERS) && !op_is_modify),
-      .buy_found     (probe_buy_found),
-      .buy_location  (probe_buy_location),
-      .buy_entry     ((mod_chain && !op_side) ? mod_level_reg : probe_buy_entry),
-      .sell_found    (probe_sell_found),
-      .sell_location (probe_sell_location),
-      .sell_entry    ((mod_chain && op_side) ? mod_level_reg : probe_sell_entry),
-      .free_valid    (probe_free_valid),
-      .free_location (probe_free_location),
-      .totals        (op_totals_entry),
-      .reason        (add_reason),
-      .owed          (add_owes),
-      .in_band       (add_in_band),
-      .new_level     (add_new_level),
-      .level_location(add_level_location),
-      .level_entry   (add_level_entry),
-      .tail_valid    (add_tail_valid),
-      .tail          (add_tail),
-      .totals_next   (add_totals_next)
-  );
-
-  assign add_accept = (add_reason == `BW_RSN_NONE);
-
-  // Cancel, fill, purge, export and the unlinking half of a modify: remove
-  // quantity from the order and its queue
-
-  // A fill that completes an order alone on its level removes the level, so
-  // the old entry is not read and a one-order entry of the same key stands in
-  wire op_is_fill_like = op_is_fill || op_is_free;
-  wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
-  wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
-  wire alone_cached = order_level_cached;
-  wire rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known_reg &&
-      !order_prev_valid_now && !order_next_valid_now && !alone_cached;
-  reg [`BW_LVL_ENTRY_W-1:0] alone_level;
-  always @(*) begin
-    alone_level = {`BW_LVL_ENTRY_W{1'b0}};
-    alone_level[`BW_LVL_VALID] = 1'b1;
-    alone_level[`BW_LVL_INSTR] = order_instr_now;
-    alone_level[`BW_LVL_SIDE] = order_side_now;
-    alone_level[`BW_LVL_TICK] = order_tick_now;
-    alone_level[`BW_LVL_QTY] = {SUM_PAD, order_remaining_now};
-    alone_level[`BW_LVL_COUNT] = 16'd1;
-    alone_level[`BW_LVL_HEAD] = op_handle;
-    alone_level[`BW_LVL_TAIL] = op_handle;
-  end
-
-  // A modify that stays on its level finds that level in its probe
-  wire mod_from_probe = op_is_modify && mod_same_level_reg;
-  wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level : (mod_from_probe ? probe_side_entry : order_level_entry);
-  wire rem_in_band;
-  wire [`BW_QTY_W-1:0] rem_amount;
-  wire rem_complete;
-  wire [`BW_QTY_W-1:0] rem_remaining_next;
-  wire rem_empty;
-  wire [`BW_HANDLE_W-1:0] rem_head;
-  wire rem_prev_valid;
-  wire [`BW_LVL_ENTRY_W-1:0] rem_level_next;
-  wire [`BW_AGG_ENTRY_W-1:0] rem_totals_next;
-
-  // A modify that keeps its place removes only the quantity it gives up
-  wire mod_keeps = op_is_modify && mod_keep_reg;
-
-  bw_ost_remove u_remove (
-      .is_fill       (op_is_fill || mod_keeps),
-      .fill_qty      (op_is_modify ? mod_diff_reg : op_fill_qty),
-      .otype         (order_otype_now),
-      .place         (order_place_now),
-      .remaining     (order_remaining_now),
-      .next_valid    (order_next_valid_now),
-      .next          (order_next_now),
-      .prev_valid    (rem_prev_valid),
-      .prev          (order_prev_now),
-      .level         (rem_level),
-      .totals        (order_totals_entry),
-      .in_band       (rem_in_band),
-      .amount        (rem_amount),
-      .complete      (rem_complete),
-      .remaining_next(rem_remaining_next),
-      .queue_empty   (rem_empty),
-      .head          (rem_head),
-      .level_next    (rem_level_next),
-      .totals_next   (rem_totals_next)
-  );
-
-  // Modify checks and decisions, taken as the order is read
-  wire mod_change_now = op_is_modify && ((order_side_now != op_side) || (order_otype_now != op_otype));
-  wire mod_same_price = (op_otype == `BW_OTYPE_MARKET) || (op_price == order_price_now);
-  wire mod_keep_now = mod_same_price && (op_qty <= order_remaining_now);
-  wire mod_same_level_now = rem_in_band && add_in_band && (order_tick_now == op_tick);
-
-  // Cache hits for the order just read
-  wire rem_level_hit = !rem_in_band || rem_alone || (op_is_modify && mod_same_level_now) || order_level_cached;
-  wire rem_totals_hit = order_totals_hit;
-  wire rem_deletes = rem_complete;
-  wire rem_instr_bad = (op_is_cancel || op_is_modify) && (order_instr_now != op_instr);
-
-  // Add and modify need their side's totals entry
-  wire add_totals_hit = op_totals_hit;
-  wire op_places = op_is_add || op_is_modify;
-
-  // Per-state decisions
-
-  wire probe_first = op_places && add_in_band && !issued_reg;
-  wire in_issue = (state_reg == S_ISSUE);
-  wire in_read = (state_reg == S_READ);
-  // A notice waits for the queued level and bitmap writes, because its
-  // listener may start reading the book at once
-  wire level_write_valid;
-  wire bitmap_write_valid;
-  wire writes_drained = !level_write_valid && !bitmap_write_valid;
-  wire issue_go = in_issue && !cache_flushing && (!op_is_notice || writes_drained);
-  wire issue_first = issue_go && !issued_reg;
-
-  // Store reads wait for walkers, location notices, the deferred link and
-  // inserts whose notices are still arriving
-  wire oid_settled = (insert_age_reg == 2'd0) && oid_req_ready && !oid_loc_valid;
-  wire read_port_free = !walk_any && !oid_loc_valid && !link_pending_reg;
-  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free;
-  wire fill_read = issue_go && op_by_handle && read_port_free && oid_settled;
-  assign order_read = key_read || fill_read || chain_read;
-
-  wire [`BW_HANDLE_W-1:0] rem_handle = (op_is_cancel || op_is_modify) ? key_handle_reg : op_handle;
-  assign read_handle_now = chain_read ? next_op[`BW_OP_HANDLE] : ((op_is_cancel || op_is_modify) ? handle_now : op_handle);
-
-  // New requests raised this cycle
-  wire new_level_probe = issue_first && op_places && add_in_band;
-  wire new_totals_for_add = issue_first && op_places && !add_totals_hit;
-  wire read_ok = in_read && !rem_instr_bad && !mod_change_now;
-  wire take_ok = read_ok && !op_is_peek;
-  wire take_totals = take_ok && !op_is_modify;
-  wire new_level_read = take_ok && !rem_level_hit;
-  wire new_totals_read = (take_totals && !rem_totals_hit) || new_totals_for_add;
-  wire new_delete = take_ok && op_is_remove && rem_deletes;
-
-  wire want_delete = delete_todo_reg || new_delete;
-  // A modify's totals read was sent for its own instrument and side at issue
-  wire read_sets_pending = in_read && !op_is_modify;
-  wire want_side = read_sets_pending ? order_side_now : (in_issue ? op_side : pending_side_reg);
-  wire [`BW_INSTR_W-1:0] want_instr = read_sets_pending ? order_instr_now : (in_issue ? op_instr : pending_instr_reg);
-  wire [`BW_LVL_LOC_W-1:0] want_location = in_read ? order_level_location : pending_location_reg;
-  assign want_delete_location = in_read ? (op_is_cancel ? key_location_reg : order_oid_location) : delete_location_reg;
-
-  // A chained fill skips the previous link, which it needs only when the order
-  // is not at the head of its queue; it is read then before the commit
-  wire rem_is_head = (rem_handle == rem_head);
-  wire rem_prev_ok = prev_known_reg || rem_is_head;
-  assign rem_prev_valid = prev_known_reg && order_prev_valid_now;
-  wire head_ready = (read_ok && !new_level_read && !new_totals_read) ||
-      ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
-  wire prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
-      !rem_is_head;
-  assign prev_read = key_read || fill_read || prev_go || chain_prev;
-
-  // Commit
-
-  wire msg_queue_ready;
-  wire level_write_ready;
-  wire [1:0] bitmap_side_ready;
-  wire [1:0] bitmap_room_two;
-  wire add_ok = op_is_add && add_accept;
-  wire add_owed = op_is_add && add_owes;
-  wire remove_ok = op_is_remove && (reject_reason_reg == `BW_RSN_NONE);
-  wire remove_level_empty = rem_in_band && rem_empty;
-  wire simple_go = issue_go && op_is_simple;
-  wire fast_go = read_ok && !op_is_modify && !new_level_read && !new_totals_read && (!new_delete || oid_req_ready);
-
-  // A modify is rejected by the checks on its order, else by a full level table
-  wire [`BW_REASON_W-1:0] mod_reason = (reject_reason_reg != `BW_RSN_NONE) ? reject_reason_reg : add_reason;
-  wire mod_ok = op_is_modify && (mod_reason == `BW_RSN_NONE);
-  wire mod_keep_ok = mod_ok && mod_keep_reg;
-  wire mod_move_ok = mod_ok && !mod_keep_reg;
-  wire mod_clears = rem_in_band && rem_empty && !mod_same_level_reg;
-
-  wire commit_state = (state_reg == S_COMMIT) || simple_go || fast_go || ((state_reg == S_WAIT) && wait_done);
-  wire msg_valid;
-  wire [`BW_MSG_W-1:0] msg_data;
-  wire notice_valid;
-  wire [`BW_COMMIT_W-1:0] notice_data;
-  wire epoch_match;
-
-  // A move takes room for two bitmap writes of its side before it unlinks
-  wire move_bitmap_ok = unlinked_reg ? bitmap_side_ready[op_side] : bitmap_room_two[op_side];
-  wire remove_writes_links = remove_ok && (!rem_complete || rem_prev_valid);
-  wire commit_ok = msg_queue_ready &&
-      (!add_owed || oid_req_ready) &&
-      (!(add_ok || remove_writes_links || mod_ok) || !walk_any) &&
-      (!remove_ok || rem_prev_ok) &&
-      (!(add_ok || remove_ok || mod_ok) || !link_pending_reg) &&
-      (!(add_ok || remove_ok) || free_ready) &&
-      (!((add_ok || mod_ok) && add_in_band) || level_write_ready) &&
-      (!(add_ok && add_in_band) || bitmap_side_ready[op_side]) &&
-      (!mod_move_ok || move_bitmap_ok) &&
-      (!(remove_ok && remove_level_empty) || bitmap_side_ready[order_side_now]) &&
-      (!(remove_ok && rem_alone) || level_write_ready);
-
-  // A modify that moves its order unlinks it in one cycle and places it in the
-  // next, with the walkers held off between the two
-  wire unlink_fire = commit_state && commit_ok && mod_move_ok && !unlinked_reg;
-  wire commit_fire = commit_state && commit_ok && !(mod_move_ok && !unlinked_reg);
-
-  // A fill committing from the read cycle reads the next fill's order at once
-  wire [`BW_OPCODE_W-1:0] next_code = next_op[`BW_OP_CODE];
-  wire next_is_fill = next_valid && ((next_code == `BW_OP_FILL) || (next_code == `BW_OP_PURGE) ||
-      (next_code == `BW_OP_EXPORT));
-  assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
-      oid_settled;
-
-  // The chained order's previous link is read too unless the committing op
-  // writes that RAM this cycle
-  assign chain_prev = chain_read && !prev_we;
-
-  bw_ost_msg u_msg (
-      .op             (op_reg),
-      .reason         (op_is_add ? add_reason : (op_is_modify ? mod_reason : reject_reason_reg)),
-      .order_session  (order_session_now),
-      .order_coid     (order_coid_now),
-      .order_instr    (order_instr_now),
-      .order_side     (order_side_now),
-      .order_otype    (order_otype_now),
-      .order_price    (order_price_now),
-      .order_remaining(order_remaining_now),
-      .order_displayed(order_disp),
-      .amount         (rem_amount),
-      .complete       (rem_complete),
-      .kept           (mod_keep_reg),
-      .epoch_match    (epoch_match),
-      .msg_valid      (msg_valid),
-      .msg            (msg_data),
-      .notice_valid   (notice_valid),
-      .notice         (notice_data)
-  );
-
-  // Store writes of the committing op; a partly filled iceberg shows at most
-  // what remains
-  wire [`BW_QTY_W-1:0] disp_left = (order_disp < rem_remaining_next) ? order_disp : rem_remaining_next;
-  always @(*) begin
-    static_write    = commit_fire && (add_ok || mod_move_ok);
-    qty_we          = 1'b0;
-    qty_handle      = place_handle;
-    qty_remaining   = op_qty;
-    qty_displayed   = op_disp;
-    next_we         = 1'b0;
-    next_handle     = place_handle;
-    next_link_valid = 1'b0;
-    next_link       = {`BW_HANDLE_W{1'b0}};
-    prev_we         = 1'b0;
-    prev_handle     = place_handle;
-    prev_link_valid = add_tail_valid;
-    prev_link       = add_tail;
-    if (commit_fire && (add_ok || mod_move_ok)) begin
-      qty_we  = 1'b1;
-      next_we = 1'b1;
-      prev_we = 1'b1;
-    end else if (commit_fire && mod_keep_ok) begin
-      qty_we = 1'b1;
-    end else if (unlink_fire || (commit_fire && remove_ok)) begin
-      qty_we          = !rem_complete;
-      qty_handle      = op_handle;
-      qty_remaining   = rem_remaining_next;
-      qty_displayed   = disp_left;
-      next_we         = rem_complete && rem_prev_valid;
-      next_handle     = order_prev_now;
-      next_link_valid = order_next_valid_now;
-      next_link       = order_next_now;
-      prev_we         = rem_complete && order_next_valid_now;
-      prev_handle     = order_next_now;
-      prev_link_valid = rem_prev_valid;
-      prev_link       = order_prev_now;
-    end
-    free_take = commit_fire && add_ok;
-    free_give = commit_fire && remove_ok && rem_complete;
-  end
-
-  // Order-ID writes: an add's insert or release, a removal's delete; only
-  // removals delete and only adds insert, so the two never meet
-  assign oid_from_insert = commit_fire && add_owed;
-  assign oid_from_delete = want_delete;
-  wire delete_fire = oid_from_delete && oid_write_ready;
-
-  // Loading the next op
-
-  wire seq_idle = (state_reg == S_IDLE) || commit_fire;
-  assign seq_load = seq_idle && next_ready;
-  wire [`BW_OPCODE_W-1:0] next_op_code_load = next_op[`BW_OP_CODE];
-  wire next_needs_oid = (next_op_code_load == `BW_OP_ADD) || (next_op_code_load == `BW_OP_CANCEL) ||
-      (next_op_code_load == `BW_OP_FILL) || (next_op_code_load == `BW_OP_PURGE) ||
-      (next_op_code_load == `BW_OP_EXPORT);
-
-  // Sequencer state
-
-  wire delete_todo_next = want_delete && !delete_fire;
-  wire key_have_next = key_have_reg || lookup_take;
-  assign wait_done = !cache_busy_next && !delete_todo_next && (!op_by_key || key_have_next);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg         <= S_IDLE;
-      prev_known_reg    <= 1'b0;
-      oid_pending_reg   <= 1'b0;
-      reject_reason_reg <= `BW_RSN_NONE;
-      key_have_reg      <= 1'b0;
-      issued_reg        <= 1'b0;
-      unlinked_reg      <= 1'b0;
-      delete_todo_reg   <= 1'b0;
-    end else begin
-      delete_todo_reg <= delete_todo_next;
-      if (lookup_take) key_have_reg <= 1'b1;
-      if (issue_go) issued_reg <= 1'b1;
-      if (unlink_fire) unlinked_reg <= 1'b1;
-      if (delete_fire || (in_read && !new_delete)) oid_pending_reg <= 1'b0;
-      if (oid_from_insert && oid_req_ready) oid_pending_reg <= 1'b0;
-
-      case (state_reg)
-        S_ISSUE: begin
-          if (issue_go) begin
-            if (op_is_add) begin
-              state_reg <= S_WAIT;
-            end else if (op_is_cancel || op_is_modify) begin
-              if (result_now && !found_now) begin
-                // A modify drains the probe and totals read it sent first
-                state_reg         <= op_is_modify ? S_WAIT : S_COMMIT;
-                reject_reason_reg <= `BW_RSN_UNKNOWN_ID;
-                oid_pending_reg   <= 1'b0;
-              end else if (order_read) begin
-                state_reg <= S_READ;
-              end
-            end else if (op_by_handle) begin
-              if (order_read) state_reg <= S_READ;
-            end
-          end
-        end
-        S_READ: begin
-          if (rem_instr_bad || mod_change_now) begin
-            state_reg         <= op_is_modify ? S_WAIT : S_COMMIT;
-            reject_reason_reg <= rem_instr_bad ? `BW_RSN_UNKNOWN_ID : `BW_RSN_MODIFY_CHANGE;
-            oid_pending_reg   <= 1'b0;
-          end else if (!commit_fire) begin
-            state_reg <= wait_done ? S_COMMIT : S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (wait_done) state_reg <= S_COMMIT;
-        end
-        default: ;
-      endcase
-
-      if (commit_fire) oid_pending_reg <= 1'b0;
-      if (key_read || fill_read || prev_go) prev_known_reg <= 1'b1;
-      if (seq_load) begin
-        prev_known_reg    <= chain_prev;
-        state_reg         <= chain_read ? S_READ : S_ISSUE;
-        oid_pending_reg   <= next_needs_oid;
-        reject_reason_reg <= `BW_RSN_NONE;
-        key_have_reg      <= 1'b0;
-        issued_reg        <= 1'b0;
-        unlinked_reg      <= 1'b0;
-      end else if (commit_fire) begin
-        state_reg    <= S_IDLE;
-        unlinked_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seq_load) op_reg <= next_op;
-  end
-
-  // Capture the lookup result for the current op
-  always @(posedge clk) begin
-    if (lookup_take) begin
-      key_found_reg    <= lookup_found;
-      key_full_reg     <= lookup_full;
-      key_handle_reg   <= lookup_handle;
-      key_location_reg <= lookup_location;
-    end
-  end
-
-  // Modify decisions and the level its order left
-  always @(posedge clk) begin
-    if (in_read && op_is_modify) begin
-      mod_keep_reg       <= mod_keep_now;
-      mod_same_level_reg <= mod_same_level_now;
-      mod_diff_reg       <= order_remaining_now - op_qty;
-    end
-    if (unlink_fire) mod_level_reg <= rem_level_next;
-  end
-
-  // Remember where the pending requests point
-  always @(posedge clk) begin
-    if (in_read) begin
-      pending_location_reg <= order_level_location;
-      delete_location_reg  <= op_is_cancel ? key_location_reg : order_oid_location;
-    end
-    if (read_sets_pending) begin
-      pending_side_reg  <= order_side_now;
-      pending_instr_reg <= order_instr_now;
-    end else if (issue_first && op_places) begin
-      pending_side_reg  <= op_side;
-      pending_instr_reg <= op_instr;
-    end
-  end
-
-  // Committed changes to the caches
-  wire remove_to_cache = (commit_fire && remove_ok && rem_in_band && !rem_alone) ||
-      (unlink_fire && rem_in_band && !mod_same_level_reg);
-  wire remove_totals = (commit_fire && (remove_ok || mod_keep_ok)) || unlink_fire;
-  wire place_totals = commit_fire && (add_ok || mod_move_ok);
-
-  // Deferred link and live count
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      link_pending_reg <= 1'b0;
-      orders_live_reg  <= {LIVE_W{1'b0}};
-      insert_age_reg   <= 2'd0;
-    end else begin
-      if (commit_fire && (add_ok || mod_move_ok) && add_tail_valid) link_pending_reg <= 1'b1;
-      else if (link_done) link_pending_reg <= 1'b0;
-
-      if (commit_fire && add_ok) orders_live_reg <= orders_live_reg + 1'b1;
-      else if (commit_fire && remove_ok && rem_complete) orders_live_reg <= orders_live_reg - 1'b1;
-
-      if (oid_req_valid && oid_req_ready && oid_from_insert && add_accept) insert_age_reg <= 2'd3;
-      else if (insert_age_reg != 2'd0) insert_age_reg <= insert_age_reg - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (commit_fire && (add_ok || mod_move_ok)) begin
-      link_handle_reg <= add_tail;
-      link_next_reg   <= place_handle;
-    end
-  end
-
-  // Level and bitmap write queues, so a commit does not wait for a port that a
-  // walker holds
-
-  wire places_level = (add_ok || mod_ok) && add_in_band;
-  wire level_write_push = commit_fire && (places_level || (remove_ok && rem_alone));
-  wire level_write_pop;
-  wire level_write_create;
-  wire [`BW_LVL_LOC_W-1:0] level_write_location;
-  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
-  wire level_write_found;
-  wire [`BW_SUM_W-1:0] level_write_qty;
-  wire bitmap_set_push = commit_fire && (add_ok || mod_move_ok) && add_new_level;
-  wire bitmap_clear_push = (commit_fire && remove_ok && remove_level_empty) || (unlink_fire && mod_clears);
-  wire bitmap_write_push = bitmap_set_push || bitmap_clear_push;
-  wire [2:0] queue_removed;
-  wire [2:0] queue_removed_stash;
-  wire [2:0] queue_created;
-  wire [2:0] queue_created_stash;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The checker bounds the held counts by it
-  wire [2:0] level_write_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  bw_ost_writes u_writes (
-      .clk(clk),
-      .rst_n(rst_n),
-      .level_push(level_write_push),
-      .level_push_ready(level_write_ready),
-      .level_push_create(places_level && add_new_level),
-      .level_push_location(places_level ? add_level_location : order_level_location),
-      .level_push_entry(add_ok || mod_move_ok ? add_level_entry : rem_level_next),
-      .level_push_found(places_level ? probe_side_found : 1'b1),
-      .level_push_qty        (places_level ? probe_side_entry[`BW_LVL_QTY] : {SUM_PAD, order_remaining_now}),
-      .level_valid(level_write_valid),
-      .level_pop(level_write_pop),
-      .level_create(level_write_create),
-      .level_location(level_write_location),
-      .level_entry(level_write_entry),
-      .level_found(level_write_found),
-      .level_qty(level_write_qty),
-      .bitmap_push(bitmap_write_push),
-      .bitmap_push_set(bitmap_set_push),
-      .bitmap_push_side(bitmap_set_push ? op_side : order_side_now),
-      .bitmap_push_instrument(bitmap_set_push ? op_instr : order_instr_now),
-      .bitmap_push_tick(bitmap_set_push ? op_tick : order_tick_now),
-      .bitmap_ready(bitmap_side_ready),
-      .bitmap_room_two(bitmap_room_two),
-      .bitmap_valid(bitmap_write_valid),
-      .bmp_req_valid(bmp_req_valid),
-      .bmp_req_ready(bmp_req_ready),
-      .bmp_req_set(bmp_req_set),
-      .bmp_req_instrument(bmp_req_instrument),
-      .bmp_req_side(bmp_req_side),
-      .bmp_req_tick(bmp_req_tick),
-      .queue_removed(queue_removed),
-      .queue_removed_stash(queue_removed_stash),
-      .queue_created(queue_created),
-      .queue_created_stash(queue_created_stash),
-      .level_count(level_write_count)
-  );
-
   // Caches and the level and totals ports
-
   bw_ost_cache u_cache (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -1003,7 +327,7 @@ module bw_ost #(
       .flush_all            (op_is_notice),
       .flush_price          (probe_first),
       .flushing             (cache_flushing),
-      .idle                 (state_reg == S_IDLE),
+      .idle                 (!seq_busy),
       .drop_all             (issue_go && op_is_notice),
       .drop_price           (issue_first && op_places && add_in_band),
       .order_side           (order_side_now),
@@ -1029,9 +353,9 @@ module bw_ost #(
       .read_location        (want_location),
       .totals_side          (want_side),
       .totals_instr         (want_instr),
-      .pending_side         (pending_side_reg),
-      .pending_instr        (pending_instr_reg),
-      .pending_location     (pending_location_reg),
+      .pending_side         (pending_side),
+      .pending_instr        (pending_instr),
+      .pending_location     (pending_location),
       .busy_next            (cache_busy_next),
       .level_waiting        (level_waiting),
       .level_update         (remove_to_cache),
@@ -1089,64 +413,151 @@ module bw_ost #(
       .stash_held_created   (stash_held_created)
   );
 
-  assign orders_live = orders_live_reg;
-
-  // Book version and phase epoch
-
-  wire [`BW_EPOCH_W-1:0] epoch_now;
-  wire book_changed = commit_fire && (add_ok || remove_ok || mod_ok);
-  wire phase_changed = commit_fire && ((op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE));
-
-  bw_ost_ver #(
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
-  ) u_ver (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .count_valid     (book_changed || phase_changed),
-      .count_instrument(op_instr),
-      .count_version   (book_changed),
-      .count_epoch     (phase_changed),
-      .epoch_instrument(op_instr),
-      .epoch_value     (epoch_now),
-      .ver_instrument  (ver_instrument),
-      .ver_version     (ver_version),
-      .ver_epoch       (ver_epoch)
-  );
-
-  assign epoch_match = (op_epoch == epoch_now);
-  // Register the sync pulse so the indicative unit never sits on the commit path
-  reg ind_sync_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) ind_sync_reg <= 1'b0;
-    else ind_sync_reg <= commit_fire && op_is_sync;
-  end
-
-  assign ind_sync = ind_sync_reg;
-
-  // Messages and notices
-
-  bw_ost_out u_out (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .push                    (commit_fire && (msg_valid || notice_valid)),
-      .push_ready              (msg_queue_ready),
-      .push_msg_valid          (msg_valid),
-      .push_msg                (msg_data),
-      .push_notice_valid       (notice_valid),
-      .push_notice             (notice_data),
-      .push_indicative         (op_is_indicative),
-      .drop                    (commit_fire && op_is_indicative && !op_is_sync && !epoch_match),
-      .drop_instrument         (op_instr),
-      .m_msg_valid             (m_msg_valid),
-      .m_msg_ready             (m_msg_ready),
-      .m_msg_data              (m_msg_data),
-      .commit_valid            (commit_valid),
-      .commit_data             (commit_data),
-      .ind_published           (ind_published),
+  // Op intake, decisions and commit
+  bw_ost_ctrl #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS(NUM_ORDERS),
+      .ORDER_W(ORDER_W),
+      .LIVE_W(LIVE_W)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_in_band(add_in_band),
+      .add_level_location(add_level_location),
+      .add_totals_next(add_totals_next),
+      .bmp_req_instrument(bmp_req_instrument),
+      .bmp_req_ready(bmp_req_ready),
+      .bmp_req_set(bmp_req_set),
+      .bmp_req_side(bmp_req_side),
+      .bmp_req_tick(bmp_req_tick),
+      .bmp_req_valid(bmp_req_valid),
+      .cache_busy_next(cache_busy_next),
+      .cache_flushing(cache_flushing),
+      .commit_data(commit_data),
+      .commit_valid(commit_valid),
+      .free_handles(free_handles),
+      .in_issue(in_issue),
+      .ind_dropped(ind_dropped),
+      .ind_dropped_instrument(ind_dropped_instrument),
+      .ind_published(ind_published),
       .ind_published_instrument(ind_published_instrument),
-      .ind_dropped             (ind_dropped),
-      .ind_dropped_instrument  (ind_dropped_instrument)
+      .ind_sync(ind_sync),
+      .issue_first(issue_first),
+      .issue_go(issue_go),
+      .level_write_create(level_write_create),
+      .level_write_entry(level_write_entry),
+      .level_write_found(level_write_found),
+      .level_write_location(level_write_location),
+      .level_write_pop(level_write_pop),
+      .level_write_qty(level_write_qty),
+      .level_write_valid(level_write_valid),
+      .link_done(link_done),
+      .link_handle(link_handle),
+      .link_next(link_next),
+      .link_pending(link_pending),
+      .m_msg_data(m_msg_data),
+      .m_msg_ready(m_msg_ready),
+      .m_msg_valid(m_msg_valid),
+      .new_level_probe(new_level_probe),
+      .new_level_read(new_level_read),
+      .new_totals_read(new_totals_read),
+      .next_handle(next_handle),
+      .next_link(next_link),
+      .next_link_valid(next_link_valid),
+      .next_we(next_we),
+      .oid_loc_valid(oid_loc_valid),
+      .oid_req_cmd(oid_req_cmd),
+      .oid_req_coid(oid_req_coid),
+      .oid_req_handle(oid_req_handle),
+      .oid_req_location(oid_req_location),
+      .oid_req_ready(oid_req_ready),
+      .oid_req_reserve(oid_req_reserve),
+      .oid_req_session(oid_req_session),
+      .oid_req_valid(oid_req_valid),
+      .oid_rsp_found(oid_rsp_found),
+      .oid_rsp_full(oid_rsp_full),
+      .oid_rsp_handle(oid_rsp_handle),
+      .oid_rsp_location(oid_rsp_location),
+      .oid_rsp_valid(oid_rsp_valid),
+      .op_coid(op_coid),
+      .op_instr(op_instr),
+      .op_is_notice(op_is_notice),
+      .op_otype(op_otype),
+      .op_place(op_place),
+      .op_places(op_places),
+      .op_price(op_price),
+      .op_session(op_session),
+      .op_side(op_side),
+      .op_tick(op_tick),
+      .op_totals_entry(op_totals_entry),
+      .op_totals_hit(op_totals_hit),
+      .order_coid_now(order_coid_now),
+      .order_disp(order_disp),
+      .order_instr_now(order_instr_now),
+      .order_level_cached(order_level_cached),
+      .order_level_entry(order_level_entry),
+      .order_level_location(order_level_location),
+      .order_next_now(order_next_now),
+      .order_next_valid_now(order_next_valid_now),
+      .order_oid_location(order_oid_location),
+      .order_otype_now(order_otype_now),
+      .order_place_now(order_place_now),
+      .order_prev_now(order_prev_now),
+      .order_prev_valid_now(order_prev_valid_now),
+      .order_price_now(order_price_now),
+      .order_read(order_read),
+      .order_remaining_now(order_remaining_now),
+      .order_session_now(order_session_now),
+      .order_side_now(order_side_now),
+      .order_tick_now(order_tick_now),
+      .order_totals_entry(order_totals_entry),
+      .order_totals_hit(order_totals_hit),
+      .orders_live(orders_live),
+      .pending_instr(pending_instr),
+      .pending_location(pending_location),
+      .pending_side(pending_side),
+      .place_handle(place_handle),
+      .place_totals(place_totals),
+      .prev_handle(prev_handle),
+      .prev_link(prev_link),
+      .prev_link_valid(prev_link_valid),
+      .prev_read(prev_read),
+      .prev_we(prev_we),
+      .probe_buy_entry(probe_buy_entry),
+      .probe_buy_found(probe_buy_found),
+      .probe_buy_location(probe_buy_location),
+      .probe_first(probe_first),
+      .probe_free_location(probe_free_location),
+      .probe_free_valid(probe_free_valid),
+      .probe_sell_entry(probe_sell_entry),
+      .probe_sell_found(probe_sell_found),
+      .probe_sell_location(probe_sell_location),
+      .qty_displayed(qty_displayed),
+      .qty_handle(qty_handle),
+      .qty_remaining(qty_remaining),
+      .qty_we(qty_we),
+      .queue_created(queue_created),
+      .queue_created_stash(queue_created_stash),
+      .queue_removed(queue_removed),
+      .queue_removed_stash(queue_removed_stash),
+      .read_handle_now(read_handle_now),
+      .rem_level_next(rem_level_next),
+      .rem_totals_next(rem_totals_next),
+      .remove_to_cache(remove_to_cache),
+      .remove_totals(remove_totals),
+      .s_op_data(s_op_data),
+      .s_op_ready(s_op_ready),
+      .s_op_valid(s_op_valid),
+      .seq_busy(seq_busy),
+      .static_write(static_write),
+      .unlinked(unlinked),
+      .ver_epoch(ver_epoch),
+      .ver_instrument(ver_instrument),
+      .ver_version(ver_version),
+      .walk_any(walk_any),
+      .want_instr(want_instr),
+      .want_location(want_location),
+      .want_side(want_side)
   );
 
 endmodule
