@@ -371,10 +371,11 @@ Time stamps and auction membership
 
 Each record is stamped with ``time_of_day`` in the cycle in which its last beat is
 accepted. A record belongs to its instrument's current auction exactly when its stamp
-is below the instrument's end time. The end fires at the first cycle in which
-``time_of_day`` has reached the end and every record stamped below it has passed
-the phase check, or earlier, when a record of that instrument stamped at or after the
-end reaches the phase check. Ends that fire in the same cycle are taken in ascending
+is below the instrument's end time. The end compares sample ``time_of_day`` one
+cycle late, so the end fires at the earliest in the cycle after the first cycle in
+which ``time_of_day`` has reached the end, once every record stamped below it has
+passed the phase check, or earlier, when a record of that instrument stamped at or
+after the end reaches the phase check. Ends that fire in the same cycle are taken in ascending
 instrument order.
 
 Random end
@@ -935,7 +936,7 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - bits 31:16 major and 15:0 minor release number, 0x00010000 for release 1.0
    * - 0x008
      - ``GEOMETRY``
      - RO
@@ -1161,7 +1162,8 @@ a level on either side, for a trigger that finds the scan unit idle. Allocation
 issues one execution report every 2 cycles when egress is ready and nothing else
 competes, and the record path takes a record every 6 cycles or better on average,
 with modifies in the mix. The residual export sends one message every 2 cycles when
-egress is ready, so an order costs 2 egress cycles and an iceberg 4.
+egress is ready and no records of other instruments compete (see Where requests
+meet), so an order costs 2 egress cycles and an iceberg 4.
 The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
 and gives each RAM's accesses per operation.
 
@@ -1192,6 +1194,12 @@ Where requests meet
        write completes is ahead of the command, and every later record is behind it
    * - An uncross and other instruments' records
      - Free interleaving of their messages
+   * - A residual export or a close's purge and other instruments' records
+     - Free interleaving of their messages. The records go first. A record waits
+       for at most seven export, purge, fence or done operations that the engine
+       admits after the record reaches it, so a full-rate feed keeps flowing
+       (``s_axis_tready`` low on at most 2% of cycles), and the export or purge
+       takes the engine time the records leave
    * - Held records and new records of the same instrument
      - Held records first
    * - A second command for one instrument
