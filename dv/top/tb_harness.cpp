@@ -1,5 +1,6 @@
 // Top-level testbench harness
 #include "tb_harness.h"
+#include "tb_cover.h"
 
 #include <cstdio>
 #include <cstdlib>
@@ -200,7 +201,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
       ++tally[{out_msg_[0], out_msg_[2]}];
       if (verbose_) note("egress " + bw::describe_msg(out_msg_));
       std::string why;
-      if (!model_->match(out_msg_, &why)) {
+      if (!cover_match(*this, out_msg_, &why)) {
         if (out_msg_[0] == bw::MSG_AUCTION || out_msg_[0] == bw::MSG_EXTENSION) {
           int instrument = out_msg_[4] | (out_msg_[5] << 8);
           if (instrument < params_.num_instruments) why += "\n  " + model_->book_summary(instrument);
@@ -222,6 +223,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
     ++beat_index_;
     if (beat_index_ == f.beats.size()) {
       model_->frame(current_, io_.time_of_day);
+      cover_record(current_);
       last_stamps.push_back(io_.time_of_day);
       if (last_stamps.size() > 16) last_stamps.erase(last_stamps.begin());
       frames_.pop_front();
@@ -339,6 +341,7 @@ bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
   bool expect_err;
   if (addr == bw::REG_CMD) {
     bool refused = false;
+    cover_command(*model_, data);
     model_->cmd_write(data, io_.time_of_day, &refused);
     expect_err = refused;
   } else {

@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <set>
 
+#include "tb_cover.h"
 #include "tb_harness.h"
 #include "tb_monitor.h"
 
@@ -246,6 +247,7 @@ void test_feed(Harness& h) {
     for (int m = 0; m < bw::MUT_COUNT; ++m) {
       total += sent[k][m];
       if (m) mutated += sent[k][m];
+      if (k && m) cover_hit(cover_name("feed", kinds[k], bw::mutation_name(m)), sent[k][m]);
       if (sent[k][m]) line += " " + std::string(bw::mutation_name(m)) + " " + std::to_string(sent[k][m]) + ",";
     }
     if (k) std::printf("%s\n", line.c_str());
@@ -297,6 +299,7 @@ void irq_round(Harness& h, int bit, const char* name) {
   h.run(2);
   h.check(h.irq() == bool(h.model().irq_raw() & mask), std::string("irq follows ") + name + " after its clear");
   h.apb_write(bw::REG_IRQ_ENABLE, 0);
+  cover_hit(cover_name("irq", name, "round"), h.errors() == 0);
 }
 
 void test_stash_pressure(Harness& h) {
@@ -352,6 +355,7 @@ void test_stash_pressure(Harness& h) {
     for (size_t j = 0; j < placed.size(); ++j)
       if (h.model().oid_location(session, placed[j]) != before[j]) ++moved;
     longest_chain = std::max(longest_chain, moved);
+    cover_hit("oid_chain_two_keys", moved >= 2);
     placed.push_back(key);
     h.read_check(bw::REG_STASH_USE, "STASH_USE");
     h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
@@ -682,12 +686,14 @@ void test_tiers(Harness& h) {
       int64_t lower = s.tiers[t].lower;
       int64_t tick = s.tiers[t].tick_size;
       h.send_record(add_record(h, i, 1, 0, lower, 5));
+      cover_hit(cover_name("tier", std::to_string(t), "lower_bound"));
       if (t > 0) h.send_record(add_record(h, i, 1, 1, lower - s.tiers[t - 1].tick_size, 5));
       h.send_record(add_record(h, i, 2, 1, lower + 3 * tick, 5));
       if (tick > 1) {
         h.send_record(add_record(h, i, 2, 0, lower + tick / 2, 5));
         h.send_record(add_record(h, i, 2, 1, lower + 7 * tick + 1, 5));
         off_tick += 2;
+        cover_hit(cover_name("tier", std::to_string(t), "off_tick"));
       }
     }
     h.send_record(add_record(h, i, 3, 0, s.tiers[0].lower - kCent, 5));
@@ -716,6 +722,7 @@ void test_tiers(Harness& h) {
     }
     h.note("instrument " + std::to_string(i) + ": band covers " + std::to_string(covered.size()) + " tiers");
     h.check(int(covered.size()) == s.tier_count, "the band spans every tier of the instrument");
+    cover_hit(cover_name("band_over", std::to_string(covered.size()), "tiers"), int(covered.size()) == s.tier_count);
     // Orders at both band edges, through and outside
     int64_t low = bw::setup_price_at(s, ref_tick - bw::kRefIndex);
     int64_t high = bw::setup_price_at(s, ref_tick - bw::kRefIndex + bw::kBandTicks - 1);

@@ -6,6 +6,7 @@
 #include <map>
 #include <set>
 
+#include "tb_cover.h"
 #include "tb_harness.h"
 
 namespace tb {
@@ -410,6 +411,7 @@ void test_ind_abandon(Harness& h) {
                 after_overflow - start, after_preemption - after_overflow, instruments - 1);
   h.note(text);
   h.check(after_preemption > after_overflow, "uncrosses that meet a running scan abandon it");
+  cover_hit("scan_abandoned", after_preemption > after_overflow);
   h.apb_write(bw::REG_IND_ABANDONED, 1);
   h.check(read_abandoned(h) == 0, "IND_ABANDONED is cleared by a write");
   report_checker(h);

@@ -4,6 +4,7 @@
 #include <string>
 
 #include "Vbw_top.h"
+#include "tb_cover.h"
 #include "tb_harness.h"
 #include "tb_runner.h"
 #include "verilated.h"
@@ -99,6 +100,7 @@ int main(int argc, char** argv) {
   {
     VerilatedDut dut(context);
     status = tb::run_tests(&dut, tests, seed, cases, tod_step ? tod_step : 1);
+    tb::cover_print();
     if (dut.assertion_failures) {
       std::printf("%d assertion failures\n", dut.assertion_failures);
       status = 1;
