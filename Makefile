@@ -120,9 +120,12 @@ mutants:
 mutants-draw:
 	@dv/mutants/draw_mutants.sh
 
-# Line and branch coverage of the RTL over the unit and top-level tests
+# Line and branch coverage of the RTL and the plan's cover points, over the unit and
+# top-level tests; its builds and runs share this make's jobs, or take COVERAGE_JOBS
+COVERAGE_JOBS ?= $(shell nproc)
 coverage:
-	@LAYOUT_PARAMS="$(SIZE_layout)" dv/coverage/run_coverage.sh $(BUILD)/coverage
+	+@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) \
+		BUILD=$(BUILD) LAYOUT_PARAMS="$(SIZE_layout)" coverage
 
 # Every proof job is a target of its own, so a parallel make runs them side by side
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
