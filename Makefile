@@ -127,6 +127,14 @@ coverage:
 	+@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) \
 		BUILD=$(BUILD) LAYOUT_PARAMS="$(SIZE_layout)" coverage
 
+# Continuous integration: a step's marker, holding the time it passed, is written only
+# once the step passes, so that one keep-going make runs every step on one set of jobs
+# and tells which ones failed
+CI_STEPS := test coverage formal mutants lint elab
+.PHONY: $(addprefix ci-,$(CI_STEPS))
+$(addprefix ci-,$(CI_STEPS)): ci-%: %
+	@mkdir -p $(BUILD)/ci && date +%s > $(BUILD)/ci/$*.passed
+
 # Every proof job is a target of its own, so a parallel make runs them side by side
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))
 FORMAL_RUNS := $(addprefix formal-,$(basename $(notdir $(FORMAL_JOBS))))
