@@ -55,6 +55,11 @@ void restart(CoverState& s, const Harness& h) {
   s.icebergs.clear();
 }
 
+// Reasons that a modify's own fields or the book decide
+const std::set<int> modify_reasons = {bw::RSN_QUANTITY,      bw::RSN_PRICE_RANGE,   bw::RSN_OFF_TICK,
+                                      bw::RSN_LOT_SIZE,      bw::RSN_MODIFY_CHANGE, bw::RSN_UNKNOWN_ID,
+                                      bw::RSN_LEVEL_TABLE_FULL};
+
 const char* side_name(const bw::Msg& msg) { return (msg[3] & 1) ? "sell" : "buy"; }
 
 }  // namespace
@@ -150,7 +155,7 @@ bool cover_match(Harness& h, const bw::Msg& msg, std::string* why) {
         cover_hit("hold_replayed");
         if (ins.exported) cover_hit("held_reject_after_export");
       }
-      if (msg[24] == bw::KIND_MODIFY) cover_hit("modify_reject_" + std::to_string(code));
+      if (msg[24] == bw::KIND_MODIFY && modify_reasons.count(code)) cover_hit("modify_reject_" + std::to_string(code));
       if (code == bw::RSN_LEVEL_TABLE_FULL && model.lvl_stash_used() == bw::kStash)
         cover_hit("level_table_full_stash_full");
       break;
