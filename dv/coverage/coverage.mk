@@ -2,7 +2,8 @@
 
 # Every build and run is a target of its own, so that the make that calls this file
 # shares its jobs among them, and the simulator's own compile step joins those jobs.
-# The Makefile passes BUILD and the layout size parameters.
+# The Makefile passes BUILD, the layout size parameters and the logs of the full-size
+# runs, whose cover points are counted with those of the layout-size runs.
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -10,19 +11,23 @@ COV := $(abspath $(BUILD))/coverage
 LAYOUT_PARAMS ?= $(error LAYOUT_PARAMS must come from the Makefile)
 
 COV_FLAGS := --cc --exe --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-	--x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl --coverage-line
+	--x-initial unique -CFLAGS -std=c++17 -Irtl --coverage-line
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_SOURCES := $(wildcard dv/sva/*.sv) $(wildcard dv/top/*.sv) $(wildcard dv/top/*.cpp) \
 	$(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 
-.PHONY: coverage force
+.PHONY: coverage runs force
 force:
 
-# Verilate into a folder, then compile there on whatever jobs this make has free
+# Verilate into a folder, then compile there on whatever jobs this make has free. The
+# model's run-time code and the testbench take -O1, while the code run once at start-up
+# takes -O0: with coverage its point tables make single functions of over ten thousand
+# calls, which took the compiler most of an hour at -O1 on a loaded machine
 define cov_build
 mkdir -p $(1)
 verilator $(COV_FLAGS) -Mdir $(1) $(2) -o sim > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
-$(MAKE) --no-print-directory -C $(1) -f $$(cd $(1) && ls V*.mk | grep -v '_classes\.mk$$') >> $(1)/build.log 2>&1 \
+$(MAKE) --no-print-directory -C $(1) -f $$(cd $(1) && ls V*.mk | grep -v '_classes\.mk$$') \
+	OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0 >> $(1)/build.log 2>&1 \
 	|| { tail -40 $(1)/build.log; exit 1; }
 endef
 
@@ -61,5 +66,7 @@ $(foreach line,$(TOP_ORDER),$(eval $(call top_run,$(word 1,$(subst -, ,$(line)))
 	awk -v n=$(word 1,$(subst -, ,$(line))) -v d=$(word 2,$(subst -, ,$(line))) \
 	'!/^\#/ && $$1 == n && $$2 == "layout" && $$3 == d {$$1 = $$2 = $$3 = ""; print}' dv/top/tests.txt))))
 
-coverage: $(COV)/top/sim $(foreach name,$(TOP_NAMES) $(UNIT_NAMES),$(COV)/run/$(name)/status)
-	@dv/coverage/report.sh $(COV) $(TOP_NAMES) $(UNIT_NAMES)
+runs: $(COV)/top/sim $(foreach name,$(TOP_NAMES) $(UNIT_NAMES),$(COV)/run/$(name)/status)
+
+coverage: runs
+	@FULL_LOGS="$(FULL_LOGS)" dv/coverage/report.sh $(COV) $(TOP_NAMES) $(UNIT_NAMES)
