@@ -121,11 +121,19 @@ mutants-draw:
 	@dv/mutants/draw_mutants.sh
 
 # Line and branch coverage of the RTL and the plan's cover points, over the unit and
-# top-level tests; its builds and runs share this make's jobs, or take COVERAGE_JOBS
+# top-level tests; its builds and runs share this make's jobs, or take COVERAGE_JOBS.
+# The full-size lines of the run list are the test step's own runs, and their cover
+# points are counted with the rest
+TOP_FULL_RUNS := $(foreach run,$(TOP_RUNS),$(if $(findstring -full-,$(run)),$(run)))
 COVERAGE_JOBS ?= $(shell nproc)
-coverage:
-	+@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) \
-		BUILD=$(BUILD) LAYOUT_PARAMS="$(SIZE_layout)" coverage
+COVERAGE_MAKE = +@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk \
+	$(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) BUILD=$(BUILD) LAYOUT_PARAMS="$(SIZE_layout)"
+.PHONY: coverage-runs
+coverage-runs:
+	$(COVERAGE_MAKE) runs
+coverage: coverage-runs $(TOP_FULL_RUNS)
+	$(COVERAGE_MAKE) FULL_LOGS="$(foreach run,$(TOP_FULL_RUNS),$(TOP_BUILD)/full/$(word 2,$(subst -, ,$(run)))-$(word \
+		4,$(subst -, ,$(run))).log)" coverage
 
 # Continuous integration: a step's marker, holding the time it passed, is written only
 # once the step passes, so that one keep-going make runs every step on one set of jobs

@@ -30,7 +30,8 @@ def main():
     reached_by = defaultdict(list)
     status = 0
     for log in logs:
-        run = log.split("/")[-2] if "/" in log else log
+        parts = log.split("/")
+        run = parts[-2] if parts[-1] == "log.txt" else "/".join(parts[-2:]).replace(".log", "")
         found = {}
         named = None
         with open(log, encoding="latin-1") as handle:

@@ -35,8 +35,11 @@ python3 dv/coverage/cov_report.py dv/coverage/exclusions.txt "${all[@]}" > "$out
 grep -v '^coverage' "$out/report.txt" | awk '$NF + 0 < 100'
 grep '^coverage' "$out/report.txt"
 
-# Cover points of the plan, from the tallies that each top-level run prints
-python3 dv/coverage/cover_report.py dv/coverage/cover_points.txt "${logs[@]}" > "$out/cover-points.txt" || status=1
+# Cover points of the plan, from the tallies that each top-level run prints, the
+# full-size runs of the test step among them
+read -r -a full <<< "${FULL_LOGS:-}"
+python3 dv/coverage/cover_report.py dv/coverage/cover_points.txt "${logs[@]}" "${full[@]}" > "$out/cover-points.txt" \
+  || status=1
 cat "$out/cover-points.txt"
 
 if [ $failed -gt 0 ]; then
