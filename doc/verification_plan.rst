@@ -699,68 +699,138 @@ include.
 Cover points
 ============
 
-Each run prints a tally of the messages it checked by type and code. The random and
-directed tests together must reach the following, and the test named is the one
-that guarantees it.
+Every top-level run counts the cover points below and prints the tallies at its end,
+one line per point (``cover point NAME COUNT``), after the tally of messages by type
+and code. The counting is in ``dv/top/tb_cover.cpp``. Most points are counted from
+the egress messages as the scoreboard matches them, with the model's state just
+before and just after each match (hold lists, stash use, draws and the indicative
+check's own counts). The ``CMD`` writes and the records the model takes are seen
+too. Where only a test knows the condition, the test counts the point itself
+(``stash_pressure``, ``ind_abandon``, ``tiers``, ``interrupts`` and ``feed``).
+
+``make coverage`` adds up the tallies of its top-level runs
+(``dv/coverage/cover_report.py``) against the list in
+``dv/coverage/cover_points.txt``, which splits each row below into the points it
+names. The target fails when a listed point has no hit, when a run counts a point
+the list does not name, and when a run's log holds no complete tally. The test
+named in each row is the one that guarantees the point. The hits are those that
+``make coverage`` counted on the present revision, over its 78 layout-size runs and
+the six full-size runs of the test step.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
+     - Counted as
      - Test
+     - Hits
    * - Every reject reason 1 to 22
+     - A reject with that reason
      - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``
+     - 1: 5,574, 2: 53,222, 3: 44,253, 4: 5,469, 5: 5,421, 6: 2,636, 7: 5,354, 8: 38,480, 9: 11,126, 10: 38,750, 11: 43,049, 12: 5,132, 13: 36,943, 14: 3,085, 15: 79,668, 16: 112, 17: 694, 18: 807, 19: 102,442, 20: 2, 21: 8, 22: 1,243
    * - Auction outcomes: trade, no cross, extension, no trade
+     - An auction result with neither the no-cross nor the no-trade flag, one with each of those flags, an extension notice
      - ``collar``, ``no_cross``, ``random``
+     - trade 3,748, no cross 1,839, extension 1,379, no trade 1,015
    * - Trade at the reference index and at a level index
+     - A trade whose result carries the reference-price flag, and one whose result does not
      - ``market_only``, ``plateau``
+     - reference 245, level 3,503
    * - Partial fill of the marginal order on each side
+     - An execution report that leaves its order partly filled, by side; in an auction only the last order filled on a side can be
      - ``through_edge``, ``random``
+     - buy 1,806, sell 1,609
    * - Iceberg in an auction
+     - An execution report of an order whose add or modify was acknowledged with a displayed quantity below its quantity
      - ``random``
+     - reports 6,766
    * - Held record replayed, ``HOLD_FULL``
+     - An acknowledgement or reject whose match shortens the model's hold lists; a ``HOLD_FULL`` reject
      - ``hold_overflow``, ``cancel_at_end``
+     - replayed 13,760, HOLD_FULL 112
    * - Command held behind an uncross
+     - A ``CMD`` write for an instrument that the model has uncrossing
      - ``close_held``
+     - writes 19
    * - Order-ID displacement chain ending in the stash
+     - An add acknowledged with the model's order-ID stash use raised
      - ``table_full``
+     - adds 28
    * - Egress stalled with a message waiting
+     - Cycles with ``tvalid`` high and ``tready`` low
      - ``random``
+     - cycles 5,069,998
    * - Ingress ``tvalid`` gap inside a frame
+     - Cycles inside a frame with ``tvalid`` low
      - ``random``, ``reset_mid``
+     - cycles 119,735
    * - Indicative of each flag (no cross, reference, sell imbalance, beyond the band)
+     - An indicative with that flag set
      - ``ind_figures``
+     - no cross 53,065, reference 55,643, sell imbalance 42,664, beyond 2,853
    * - Indicative carrying a version the book has moved past
+     - An indicative that the indicative check found behind the book
      - ``ind_race``
+     - indicatives 24,592
    * - Indicative interval checked on a pair
+     - A pair that the indicative check tested for the interval
      - ``ind_interval``
+     - pairs 25,173
    * - Scan abandoned (``IND_ABANDONED`` rises)
+     - ``ind_abandon`` reads a rise over the uncrosses
      - ``ind_abandon``
+     - rises 1
    * - Modify kept and moved, each modify reject
-     - ``modify_keep``, ``modify_move``, ``modify_rejects``
+     - A modify acknowledged with and without the kept-place bit; a reject of a modify with reason 11, 12, 13, 14, 17, 19 or 22
+     - ``modify_keep``, ``modify_move``, ``modify_rejects``, ``feed`` (reason 12)
+     - kept 41,284, moved 56,811; rejects 11: 1,793, 12: 818, 13: 517, 14: 323, 17: 694, 19: 22,302, 22: 154
    * - Breach beyond the band at each edge, with volume and without
+     - An auction result with the beyond-the-band flag, at band index 0 or 2,047, with a zero or non-zero volume
      - ``beyond_edges``, ``beyond_zero``, ``beyond_through``
+     - low with volume 90, low without 3, high with volume 100, high without 4
    * - Random-end draw, a draw of offset 0, a drawn end firing
+     - A state message that the model matches as a draw; a draw whose end equals the end of the instrument's last call or extension state message; an auction result or extension notice after a draw
      - ``random_end``
+     - draws 2,188, offset 0 283, fired 1,074
    * - Command applied after an end it was written close to
-     - ``end_commands``, model test
-   * - Residual export after a trade, no cross and no trade, with an iceberg's
-       second message
+     - The model follows the outcome in which the end fired first
+     - ``end_commands_tight``, ``probe_draw_commands``, model test (``end_commands`` does not reach it)
+     - commands 19
+   * - Residual export after a trade, no cross and no trade, with an iceberg's second message
+     - The first residual order after each kind of result; a residual order of code 1
      - ``export_outcomes``, ``export_mix``
+     - trade 3,723, no cross 318, no trade 1,015, second messages 16,194
    * - Held record rejected after an export
+     - A replayed record rejected, of an instrument whose book was exported after its last auction result
      - ``export_flow``
+     - rejects 11,544
    * - Every fault of the mutated feed on every record kind
+     - The feed test's count of records of each kind that carried each fault (28 faults on 4 kinds)
      - ``feed``
+     - 112 points, each 132 to 1,876 records (fewest: ``feed_resync_bad_crc``)
    * - Displacement chain that moves two keys or more, order-ID stash full and reused
+     - ``stash_pressure`` sees an insert move two keys or more; an add that takes the eighth stash entry; an add that takes a stash entry after one was freed
      - ``stash_pressure``
-   * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL``
-       with the stash full
+     - chains 6, full 5, reused 4
+   * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL`` with the stash full
+     - An add or modify that raises the model's level stash use; an execution report that lowers it; a raise after a fall; ``LEVEL_TABLE_FULL`` with eight entries in use
      - ``level_stash``
-   * - Every tier's lower bound, off-tick prices in every tier, a band over two,
-       three and four tiers
+     - placed 9, traded 1, reused 1, refused 1
+   * - Every tier's lower bound, off-tick prices in every tier, a band over two, three and four tiers
+     - ``tiers`` sends an add on each tier's lower bound and off-tick prices in each tier, and finds the band over that many tiers
      - ``tiers``
+     - lower bound 0: 3, 1: 3, 2: 2, 3: 1; off tick 0: 3, 1: 3, 2: 2, 3: 1; bands 2: 1, 3: 1, 4: 1
    * - Each interrupt but ``COUNTER_WRAP`` raised, masked, read and cleared
+     - A round of raise, mask, read and clear that ends with no error in the test
      - ``interrupts``
+     - COMMAND_DONE 1, CONFIG_ERROR 1, QUARANTINE 1, TABLE_FULL 2, STASH_HIGH 2, HOLD_OVERFLOW 1
+
+The coverage step also counts the cover points of the full-size lines of the run
+list. Those lines are runs of the test step (``make test``), which ``make coverage``
+depends on, so CI runs each of them once, and their tallies are added to those of the
+layout-size runs. A draw of offset 0 is reached only there, by ``random_end`` at full
+size, whose windows include 1 ns. Line and branch coverage is counted at the layout
+size alone.
 
 Line and branch coverage
 ========================
@@ -773,24 +843,31 @@ layout-size line of the run list, merges the data and counts the points in
 pattern in ``dv/coverage/exclusions.txt`` with its reason: the macro tiling
 wrappers are built only for synthesis. A run listed as a known failure still
 counts the lines it reached, and any other run that fails or writes no data fails
-the target. ``COVERAGE_JOBS`` sets how many builds and runs share the machine. The
-top level builds and runs beside the unit tests, and the unit tests' share alone is
-printed first.
+the target.
 
-On the present revision, in a full CI run on eight cores, every unit seed and all
-78 top-level runs passed, and together they reach 799 of 802 line points (99.6%)
-and 1,354 of 1,356 branch points (99.9%), so the target passes (``make coverage``,
-25 minutes). On the revision before the probe tests were merged, the unit tests
-alone reached 797 of 800 line points (99.6%) and 1,342 of 1,350 branch points
-(99.4%), and the top-level runs alone 794 of 800 (99.2%) and 1,346 of 1,352
-(99.6%).
-The points that the top-level runs miss lie in the order-ID displacement chain,
-the phase control, the allocation sequencer, the register file, the order store's write queue, the
-indicative scheduler and the read port of the dual-port RAM wrapper. Continuous
-assignments carry no points, so files made only of them (``bw_top``, ``bw_eng``,
-``bw_ost_out`` and the two hash units) add none. With the machine fully loaded
-by other builds, the builds took about 40 minutes, most of it the phase control
-unit, and the runs about 5 to 12 minutes three at a time (``make coverage``).
+Each build and each run is a target of ``dv/coverage/coverage.mk``, which
+``make coverage`` calls as a sub-make. Under a parallel make (``make -j8 coverage``,
+or beside the other steps in CI) they share that make's jobs, and the compile step
+of each build joins them, so a large build spreads over the free cores. Without
+``-j``, ``COVERAGE_JOBS`` (the core count by default) sets the jobs. The code that
+runs once at start-up is compiled at ``-O0``, because with coverage the simulator
+writes each unit's point table as one function of over ten thousand calls, which
+takes far longer to compile at ``-O1``. A run is repeated only when
+its simulator was rebuilt, and the top-level runs start longest first, by the run
+times of the last measured run in ``dv/coverage/run_seconds.txt``. The report gives
+the unit tests' share alone, then the total, then the cover points.
+
+On the present revision every unit seed and all 78 layout-size top-level runs
+passed. The unit tests alone reach 799 of 803 line points (99.5%) and 1,346 of 1,354
+branch points (99.4%), and the top-level runs alone 797 of 803 (99.3%) and 1,350 of
+1,356 (99.6%). Together they reach 800 of 803 line points (99.6%) and 1,354 of 1,356
+branch points (99.9%), so the target passes. The points left lie in the register
+file, the phase control, the order store's write queue, the indicative scheduler and
+the read port of the dual-port RAM wrapper. Continuous assignments carry no points, so
+files made only of them (``bw_top``, ``bw_eng``, ``bw_ost_out`` and the two hash
+units) add none. With six jobs on a machine loaded by other builds, ``make coverage``
+took 35 minutes, beside the six full-size runs it depends on. Its own builds and runs
+took about 1,470 CPU seconds, and the whole target 2,550 (``make coverage``).
 
 Planted faults
 ==============
