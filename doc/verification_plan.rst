@@ -763,8 +763,9 @@ too. Where only a test knows the condition, the test counts the point itself
 names. The target fails when a listed point has no hit, when a run counts a point
 the list does not name, and when a run's log holds no complete tally. The test
 named in each row is the one that guarantees the point. The hits are those that
-``make coverage`` counted on the present revision, over its 78 layout-size runs and
-the six full-size runs of the test step.
+``make coverage`` counted over its 78 layout-size runs and the six full-size runs of
+the test step, on the revision just before ``ind_busy`` joined the run list, so that
+run's tallies are not in them.
 
 .. list-table::
    :header-rows: 1
@@ -906,7 +907,8 @@ its simulator was rebuilt, and the top-level runs start longest first, by the ru
 times of the last measured run in ``dv/coverage/run_seconds.txt``. The report gives
 the unit tests' share alone, then the total, then the cover points.
 
-On the present revision every unit seed and all 78 layout-size top-level runs
+On the revision just before ``ind_busy`` joined the run list (a full-size run, which
+adds no line or branch data), every unit seed and all 78 layout-size top-level runs
 passed. The unit tests alone reach 799 of 803 line points (99.5%) and 1,346 of 1,354
 branch points (99.4%), and the top-level runs alone 797 of 803 (99.3%) and 1,350 of
 1,356 (99.6%). Together they reach 800 of 803 line points (99.6%) and 1,354 of 1,356
