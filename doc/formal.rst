@@ -185,3 +185,16 @@ for allocation, so they also reach full tables, displacement chains that end in 
 stash, and full allocations. The bound of 60 cycles at two orders per side, export
 included, is checked there only. The slowest of 800 random jobs took 53 cycles
 (``make test-unit-bw_formal_alc``).
+
+Mutant equivalence
+==================
+
+Two planted faults are proved harmless in ``dv/mutants/equiv`` (Verification plan,
+Planted faults). M20 is a partitioned equivalence check of the bitmap walker.
+M28 is a miter job: ``M28.sby`` instantiates ``bw_unx_pick`` and its mutated copy
+side by side on the same free inputs from reset and asserts that every output is
+equal. It assumes that a job ends only after it has offered a candidate, which
+is the pick checker's assertion ``a_candidate_first`` in ``dv/sva``, checked in
+every top-level test. PDR proves the miter in about 10 s, and the job fails within
+3 cycles when the assumption is left out, because an empty job then reports a volume
+of all ones in place of zero.

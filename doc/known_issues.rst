@@ -17,15 +17,6 @@ Failing checks and missed targets
 
    * - Item
      - Reason
-   * - Mutant M28 survives
-     - The mutant sets the scan's best volume to all ones at reset and at each job
-       start. The first candidate of every job overwrites it, and the reference index
-       is always a candidate, so no test can tell the difference. Its equivalence
-       holds only in the context of ``bw_unx``, where it rests on the scan of all
-       2,048 band indices, and no equivalence proof of that context has been run.
-       The two waivers that the table allows are taken by M16 and M27, whose
-       miter proof did not converge (Verification plan, Planted faults), so M28
-       is listed here and in the known failures (``make mutants``).
    * - Allocation rate reading
      - The ``alloc_rate`` test takes the rate over the middle 80% of the reports.
        That reading of "sustains" was chosen after the first runs, which measured

@@ -810,16 +810,29 @@ never reused, and a row of the same kind is drawn from the same unit in its plac
 On the present revision the table holds 32 rows. Two earlier rows left it when the
 modify rework removed their lines, and two control rows of the book engine were
 drawn in their place. On the present revision every named test passes on a clean
-copy, and of the 32 mutants 28 are killed, one (M20) is proved equivalent, two
-(M16 and M27) are waived, and M28 survives and is listed in the known issues. The
-run took 204 s with eight mutants side by side (``make mutants``).
+copy, and of the 32 mutants 28 are killed, two (M20 and M28) are proved
+equivalent and two (M16 and M27) are waived. The run took 204 s with eight mutants
+side by side (``make mutants``), before the miter job of M28 was added. That job
+alone, run through the same script on a table that held only its row, passed in
+about 10 s after its unit test (``make mutants``).
 
 M16 and M27 change the reset value of a register in ``bw_alc`` that every job
 loads before it is read. The partitioned equivalence check matches registers by
 name, so it cannot take a changed reset value. A miter of the two copies of
 ``bw_alc`` from power-up, at the allocation proof's narrowed widths, was tried on
 M16 with property-directed reachability. It had not converged after 40 minutes,
-so both rows stay waived and no miter job is in the table's folder.
+so both rows stay waived and no miter job is in the table's folder for them.
+
+M28 sets the scan pick's best volume to all ones at reset and at each job start.
+The value is read only when a job ends, and a job that has offered a candidate has
+overwritten it. The miter ``M28.sby`` compares ``bw_unx_pick`` with its mutated copy
+from reset under the assumption that no job ends before its first candidate, and
+property-directed reachability proves every output equal. The same job without the
+assumption fails in 3 cycles. The assumption is the assertion
+``a_candidate_first`` of the scan pick's checker (``dv/sva``), which runs in every
+top-level test. The scan makes it hold because the reference index is always a
+candidate of an uncross scan and of an indicative scan, and the tokens of an
+abandoned indicative job are kept from the pick.
 
 Known limitations
 =================
