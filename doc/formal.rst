@@ -2,8 +2,9 @@
 Formal proofs
 =============
 
-Three units carry proofs at small sizes: the order store's handle free list
-(``bw_ost_free``), the order-ID table (``bw_oid``) and allocation (``bw_alc``). Each
+Four harnesses carry proofs at small sizes: the order store's handle free list
+(``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``) and the
+order store's price-time queues in the book engine (``bw_eng``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -14,8 +15,9 @@ assertion. That second form is compiled only for simulation.
 You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
-bounded-out job counts as a failure. On the present revision all six jobs
-pass. They ran one after another in 58 minutes on an eight-core machine that
+bounded-out job counts as a failure. The six jobs other than ``bw_formal_ost``
+passed on the revision before the queue proof was added and were not run again
+for it. They ran one after another in 58 minutes on an eight-core machine that
 other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
 ``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
 15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
@@ -61,6 +63,12 @@ Proofs
      - ``bw_alc``, two orders per side
      - BMC
      - 21 cycles
+     - PASS
+   * - ``bw_formal_ost``
+     - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
+       from reset
+     - BMC
+     - 20 cycles
      - PASS
 
 Handle free list
@@ -171,11 +179,71 @@ narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bi
 Purge jobs, through-band orders, orders outside the band and icebergs (the harness
 shows every order fully displayed) are not part of these proofs.
 
+Order store queues
+------------------
+
+The harness instantiates the whole book engine (``bw_eng``) with one instrument,
+4 handles, 2 buckets in each hash table and 2-bit client order IDs, and drives its
+record and uncross op ports itself. Record ops are adds, cancels and modifies with a
+free side, type, price and quantity, on two in-band prices (band indices 1023 and
+1024) or in the market queue, so a modify can keep its place, move within its price
+or move to the other price or queue. The engine sees them back to back, as the
+phase unit sends them. At a quiet point the harness may instead start a run of
+fills, as allocation does after reading the queues through the walker ports: it
+takes a free choice of queue, fills its first orders in queue order in full and
+the last one in part or in full, or purges them, and sends the ``FILL`` or
+``PURGE`` ops back to back. It sends no record op while a run is on its way,
+because the phase unit holds the records of an uncrossing instrument. The egress
+ready is free. The walker and scan ports are idle, and indicative ops are not sent.
+
+The engine keeps levels and totals in a write-back cache (``bw_ost_cache``) and
+queues level and bitmap writes (``bw_ost_writes``), so the tables lag the committed
+book. The properties are therefore stated at quiet points: every op sent has its
+message, the sequencer is idle, no cached level or total is dirty, no write-back,
+deferred tail link or queued write is pending, and this has held for 4 cycles. At
+every quiet point the harness reads the order store, the free list, the level ways,
+the special queues of ``bw_agg`` and the order-ID ways and stash by hierarchical
+reference, walks each valid queue from its head, and asserts that:
+
+* each queue's links run from its head to its tail over exactly its count of
+  orders, with matching previous links, no previous link at the head and no next
+  link at the tail (``links_ok``);
+* every order in a queue is live and has the queue's side and place, and an order
+  on a level has the level's band index and location and a non-zero remaining
+  quantity (``orders_ok``);
+* every live handle is in exactly one queue and no free handle is in any
+  (``once_ok``);
+* no two levels share a side and price, no valid level is empty, and the level
+  stash is empty, which holds because the ways have room for every level of this
+  book (``levels_ok``);
+* every live handle has exactly one order-ID entry, at the location the order
+  keeps, and no free handle has one (``hash_ok``);
+* each queue's quantity equals the sum of its orders' remaining quantities, each
+  side's in-band total equals the sum over its levels, and ``orders_live`` equals
+  the number of live handles (``count_ok``).
+
+The job is a bounded model check from reset to a depth of 20 cycles, which took
+5.2 minutes on an eight-core machine that other builds kept fully loaded, 2.1 of
+them in the solver (``make formal-bw_formal_ost``). An unbounded engine was not used: the
+model holds about 120,000 variables per cycle, with every RAM of the engine as
+registers, and the bounded check already slows to minutes a cycle at that depth.
+The first quiet point with an order live comes 17 cycles after reset (seen in
+simulation), when an add sent as soon as the engine leaves its table clearing has
+committed. The depth therefore covers every single record op from reset, in
+band or in the market queue, and rejects of cancels and modifies, but no second
+op and no fill. Longer sequences, fills, purges, modifies that keep or move an
+order, back pressure and full tables rest on the simulation of the same harness
+below. The proof front end turns the local variables of a function in the level table
+into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
+its register. The script deletes that latch. The register only carries the index
+of a level found in the stash, and the stash stays empty at this size, which the
+proof checks.
+
 Simulation
 ==========
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
-``bw_formal_oid`` and ``bw_formal_alc`` under ``dv/unit``), where a C++ testbench
+``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``), where a C++ testbench
 drives random stimulus and checks the unit against its own reference: the set of
 live handles, the set of live keys as each lookup was accepted, and the fills that
 price-time priority gives for each random book. The concurrent forms of the
@@ -185,6 +253,21 @@ for allocation, so they also reach full tables, displacement chains that end in 
 stash, and full allocations. The bound of 60 cycles at two orders per side, export
 included, is checked there only. The slowest of 800 random jobs took 53 cycles
 (``make test-unit-bw_formal_alc``).
+
+The queue harness runs with 8 handles and 4-bit keys, so adds also meet a full
+store and duplicate keys. The testbench sends records in bursts with pauses between
+them, so the engine falls quiet often, starts runs of fills in the pauses, and
+holds the egress ready low in one case and resets the engine in mid-traffic in
+another. Each of the six cases runs 40,000 cycles and fails unless it reaches quiet
+points, a book with every handle live and runs of fills, and the run fails unless
+it commits adds, cancels, fills or purges, modifies that keep their place, modifies
+that move and moves back to their own level. With seed 1 the cases checked the
+properties at 8,195 to 11,614 quiet points each, 4,247 to 6,933 of them with every
+handle live, and the run committed 3,423 adds, 1,961 cancels, 1,742 fills and
+purges in 1,148 runs, 362 modifies that kept their place and 802 that moved, 236 of
+them back to their own level (``make test-unit-bw_formal_ost``). Every case of the
+same run fails when the removal of the last order of a queue leaves the old tail
+in place.
 
 Mutant equivalence
 ==================

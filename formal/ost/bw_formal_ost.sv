@@ -43,7 +43,8 @@ module bw_formal_ost #(
     output wire        once_ok,
     output wire        levels_ok,
     output wire        hash_ok,
-    output wire        count_ok
+    output wire        count_ok,
+    output wire [ 5:0] events
 );
 
   localparam integer OP_W = `BW_OP_W;
@@ -52,7 +53,7 @@ module bw_formal_ost #(
   localparam integer LVL_RAMS = 8;
   localparam integer LVL_SLOTS = LVL_RAMS * LVL_BUCKETS;
   localparam integer LVL_STASH = 8;
-  localparam integer LEVELS = LVL_SLOTS + LVL_STASH;
+  localparam integer LEVELS = LVL_SLOTS;
   localparam integer SPECIALS = 6;
   localparam integer QUEUES = LEVELS + SPECIALS;
   localparam integer OID_RAMS = 8;
@@ -61,8 +62,9 @@ module bw_formal_ost #(
   localparam integer KEYS = OID_SLOTS + OID_STASH;
   localparam integer Q_W = `BW_AGG_Q_W;
   localparam [`BW_TICK_W-1:0] TICK_LOW = 11'd1023;
-  localparam [`BW_PRICE_W-1:0] PRICE_BASE = 64'd100000000;
-  localparam [`BW_PRICE_W-1:0] PRICE_STEP = 64'd500000;
+  localparam [`BW_PRICE_W-1:0] PRICE_LOW = 64'd611500000;
+  localparam [`BW_PRICE_W-1:0] PRICE_HIGH = 64'd612000000;
+  localparam [`BW_PRICE_W-1:0] PRICE_FILL = 64'd100000000;
 
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
@@ -304,24 +306,14 @@ module bw_formal_ost #(
   wire [`BW_TICK_W-1:0] queue_tick[0:QUEUES-1];
   wire [`BW_INSTR_W-1:0] queue_instr[0:QUEUES-1];
   wire [`BW_LVL_LOC_W-1:0] queue_loc[0:QUEUES-1];
-  wire [`BW_LVL_LOC_W-1:0] queue_loc_mask[0:QUEUES-1];
   wire [`BW_SUM_W-1:0] inband_total[0:1];
 
   generate
     for (g = 0; g < LEVELS; g = g + 1) begin : g_level
-      wire [`BW_LVL_ENTRY_W-1:0] entry;
-      if (g < LVL_SLOTS) begin : g_way_entry
-        localparam integer RAM = g / LVL_BUCKETS;
-        localparam integer BUCKET = g % LVL_BUCKETS;
-        assign entry = u_eng.u_lvl.g_way[RAM].u_ram.g_flops.mem_reg[BUCKET];
-        assign queue_loc[g] = {1'b0, RAM[2], BUCKET[11:0], RAM[1:0]};
-        assign queue_loc_mask[g] = {`BW_LVL_LOC_W{1'b1}};
-      end else begin : g_stash_entry
-        localparam integer INDEX = g - LVL_SLOTS;
-        assign entry = u_eng.u_lvl.stash_reg[INDEX];
-        assign queue_loc[g] = {1'b1, 12'd0, INDEX[2:0]};
-        assign queue_loc_mask[g] = {1'b1, 12'd0, 3'b111};
-      end
+      localparam integer RAM = g / LVL_BUCKETS;
+      localparam integer BUCKET = g % LVL_BUCKETS;
+      wire [`BW_LVL_ENTRY_W-1:0] entry = u_eng.u_lvl.g_way[RAM].u_ram.g_flops.mem_reg[BUCKET];
+      assign queue_loc[g]   = {1'b0, RAM[2], BUCKET[11:0], RAM[1:0]};
       assign queue_valid[g] = entry[`BW_LVL_VALID];
       assign queue_level[g] = 1'b1;
       assign queue_side[g]  = entry[`BW_LVL_SIDE];
@@ -350,10 +342,18 @@ module bw_formal_ost #(
       assign queue_tick[LEVELS+g] = {`BW_TICK_W{1'b0}};
       assign queue_instr[LEVELS+g] = {`BW_INSTR_W{1'b0}};
       assign queue_loc[LEVELS+g] = {`BW_LVL_LOC_W{1'b0}};
-      assign queue_loc_mask[LEVELS+g] = {`BW_LVL_LOC_W{1'b0}};
       if (KIND == 0) begin : g_inband
         assign inband_total[SIDE] = entry[`BW_AGG_INBAND];
       end
+    end
+  endgenerate
+
+  // Level stash entries, unused while the ways have room for every level of the book
+  wire [LVL_STASH-1:0] level_stash_valid;
+
+  generate
+    for (g = 0; g < LVL_STASH; g = g + 1) begin : g_level_stash
+      assign level_stash_valid[g] = u_eng.u_lvl.stash_reg[g][`BW_LVL_VALID];
     end
   endgenerate
 
@@ -436,7 +436,7 @@ module bw_formal_ost #(
                 (order_instr[at] != {`BW_INSTR_W{1'b0}}))
               orders_good = 1'b0;
             if (queue_level[q] && ((order_tick[at] != queue_tick[q]) ||
-                                   ((order_lloc[at] & queue_loc_mask[q]) != queue_loc[q])))
+                                   (order_lloc[at] != queue_loc[q])))
               orders_good = 1'b0;
             if (remaining[at] == {`BW_QTY_W{1'b0}}) orders_good = 1'b0;
             sum = sum + {{(`BW_SUM_W - `BW_QTY_W) {1'b0}}, remaining[at]};
@@ -472,7 +472,8 @@ module bw_formal_ost #(
     end
     if (live_count != orders_live) count_good = 1'b0;
 
-    // Keep one level per side and price, and every level non-empty
+    // Keep one level per side and price, every level non-empty, and the level stash empty
+    if (level_stash_valid != {LVL_STASH{1'b0}}) levels_good = 1'b0;
     for (q = 0; q < LEVELS; q = q + 1) begin
       if (queue_valid[q] && (queue_count[q] == 16'd0)) levels_good = 1'b0;
       for (r = 0; r < q; r = r + 1) begin
@@ -483,12 +484,23 @@ module bw_formal_ost #(
     end
   end
 
-  assign links_ok  = links_good;
+  // Commits by kind, for the testbench's tally: add, cancel, fill or purge, modify
+  // that keeps, modify that moves, move back to its own level
+  assign events = {
+    u_eng.u_ost.unlink_fire && u_eng.u_ost.mod_same_level_reg,
+    u_eng.u_ost.unlink_fire,
+    u_eng.u_ost.commit_fire && u_eng.u_ost.mod_ok && u_eng.u_ost.mod_keeps,
+    u_eng.u_ost.commit_fire && u_eng.u_ost.remove_ok && !u_eng.u_ost.op_is_cancel,
+    u_eng.u_ost.commit_fire && u_eng.u_ost.remove_ok && u_eng.u_ost.op_is_cancel,
+    u_eng.u_ost.commit_fire && u_eng.u_ost.add_ok
+  };
+
+  assign links_ok = links_good;
   assign orders_ok = orders_good;
-  assign once_ok   = once_good;
+  assign once_ok = once_good;
   assign levels_ok = levels_good;
-  assign hash_ok   = hash_good;
-  assign count_ok  = count_good;
+  assign hash_ok = hash_good;
+  assign count_ok = count_good;
 
   // Ops owed a message, and the quiet points at which the tables hold the whole book
 
@@ -530,6 +542,7 @@ module bw_formal_ost #(
   reg run_reg;
 
   wire [`BW_TICK_W-1:0] op_tick = TICK_LOW + {10'd0, tick_reg};
+  wire [`BW_PRICE_W-1:0] op_price = tick_reg ? PRICE_HIGH : PRICE_LOW;
   wire [3:0] op_code = (kind_reg == 2'd1) ? `BW_OP_CANCEL : ((kind_reg == 2'd2) ? `BW_OP_MODIFY : `BW_OP_ADD);
   wire [`BW_QTY_W-1:0] op_qty = {{(`BW_QTY_W - 2) {1'b0}}, qty_reg} + 1'b1;
 
@@ -542,7 +555,7 @@ module bw_formal_ost #(
     rec_data[`BW_OP_TICK] = market_reg ? {`BW_TICK_W{1'b0}} : op_tick;
     rec_data[`BW_OP_SEQ] = {24'd0, seq_reg};
     rec_data[`BW_OP_COID] = {{(`BW_COID_W - KEY_BITS) {1'b0}}, key_reg};
-    rec_data[`BW_OP_PRICE]    = market_reg ? {`BW_PRICE_W{1'b0}} : PRICE_BASE + PRICE_STEP * {53'd0, op_tick};
+    rec_data[`BW_OP_PRICE]    = market_reg ? {`BW_PRICE_W{1'b0}} : op_price;
     rec_data[`BW_OP_QTY] = op_qty;
     rec_data[`BW_OP_DISP] = disp_reg ? {{(`BW_QTY_W - 1) {1'b0}}, 1'b1} : {`BW_QTY_W{1'b0}};
     rec_data[`BW_OP_KIND] = (kind_reg == 2'd1) ? 3'd2 : ((kind_reg == 2'd2) ? 3'd3 : 3'd1);
@@ -641,7 +654,7 @@ module bw_formal_ost #(
     unx_data[`BW_OP_SIDE]     = run_side_reg;
     unx_data[`BW_OP_HANDLE]   = run_handle_reg[run_index_reg];
     unx_data[`BW_OP_TICK]     = run_tick_reg[run_index_reg];
-    unx_data[`BW_OP_PRICE]    = run_purge_reg ? {`BW_PRICE_W{1'b0}} : PRICE_BASE;
+    unx_data[`BW_OP_PRICE]    = run_purge_reg ? {`BW_PRICE_W{1'b0}} : PRICE_FILL;
     unx_data[`BW_OP_FILL_QTY] = run_purge_reg ? {`BW_QTY_W{1'b0}} : run_qty_reg[run_index_reg];
   end
 

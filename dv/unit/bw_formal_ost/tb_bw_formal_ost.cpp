@@ -15,6 +15,9 @@ constexpr int kOrders = 8;
 constexpr int kQueues = 30;
 constexpr uint64_t kWatchdog = 2000000;
 constexpr int kInitLimit = 200;
+constexpr int kEvents = 6;
+const char *const kEventNames[kEvents] = {"adds",           "cancels",      "fills and purges",
+                                          "modifies kept", "modifies moved", "moves back to their level"};
 
 struct Case {
   const char *name;
@@ -56,6 +59,16 @@ class Bench {
     printf("%s: %d quiet points, %d with every handle live, %d runs of fills, %d errors\n", c.name,
            quiet_points_, full_points_, runs_, errors_);
     return errors_ == 0;
+  }
+
+  // Every kind of commit must have been seen over all cases
+  bool tally_events() {
+    bool all = true;
+    for (int e = 0; e < kEvents; e++) {
+      printf("committed %s: %llu\n", kEventNames[e], (unsigned long long)events_[e]);
+      if (events_[e] == 0) all = false;
+    }
+    return all;
   }
 
  private:
@@ -128,6 +141,7 @@ class Bench {
       if (!top_->count_ok) fail("counts or totals disagree", 0);
     }
     bool was_run = top_->fill_run;
+    for (int e = 0; e < kEvents; e++) events_[e] += (top_->events >> e) & 1;
     tick();
     if (!was_run && top_->fill_run) runs_++;
   }
@@ -143,6 +157,7 @@ class Bench {
   int full_points_ = 0;
   int runs_ = 0;
   int pause_ = 0;
+  uint64_t events_[kEvents] = {};
 };
 
 }  // namespace
@@ -166,5 +181,6 @@ int main(int argc, char **argv) {
   };
   bw_tb::Tally tally;
   for (const Case &c : cases) tally.Record(c.name, bench.run(c));
+  tally.Record("every kind of commit", bench.tally_events());
   return tally.Finish(ctx.get());
 }
