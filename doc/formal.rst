@@ -264,7 +264,7 @@ it commits adds, cancels, fills or purges, modifies that keep their place, modif
 that move and moves back to their own level. With seed 1 the cases checked the
 properties at 8,195 to 11,614 quiet points each, 4,247 to 6,933 of them with every
 handle live, and the run committed 3,423 adds, 1,961 cancels, 1,742 fills and
-purges in 1,148 runs, 362 modifies that kept their place and 802 that moved, 236 of
+purges in 1,128 runs, 362 modifies that kept their place and 802 that moved, 236 of
 them back to their own level (``make test-unit-bw_formal_ost``). Every case of the
 same run fails when the removal of the last order of a queue leaves the old tail
 in place.
