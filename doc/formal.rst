@@ -223,13 +223,14 @@ reference, walks each valid queue from its head, and asserts that:
   the number of live handles (``count_ok``).
 
 The job is a bounded model check from reset to a depth of 20 cycles, which took
-5.2 minutes on an eight-core machine that other builds kept fully loaded, 2.1 of
+5.7 minutes on an eight-core machine that other builds kept fully loaded, 2.6 of
 them in the solver (``make formal-bw_formal_ost``). An unbounded engine was not used: the
 model holds about 120,000 variables per cycle, with every RAM of the engine as
 registers, and the bounded check already slows to minutes a cycle at that depth.
 The first quiet point with an order live comes 17 cycles after reset (seen in
 simulation), when an add sent as soon as the engine leaves its table clearing has
-committed. The depth therefore covers every single record op from reset, in
+committed. The job fails at that cycle when an add leaves its level's quantity
+unchanged. The depth therefore covers every single record op from reset, in
 band or in the market queue, and rejects of cancels and modifies, but no second
 op and no fill. Longer sequences, fills, purges, modifies that keep or move an
 order, back pressure and full tables rest on the simulation of the same harness
