@@ -185,14 +185,15 @@ Order store queues
 The harness instantiates the whole book engine (``bw_eng``) with one instrument,
 4 handles, 2 buckets in each hash table and 2-bit client order IDs, and drives its
 record and uncross op ports itself. Record ops are adds, cancels and modifies with a
-free side, type, price and quantity, on two in-band prices (band indices 1023 and
-1024) or in the market queue, so a modify can keep its place, move within its price
-or move to the other price or queue. The engine sees them back to back, as the
+free side, type and price, a quantity of 1 to 4 and a displayed quantity of 0 or 1,
+on two in-band prices (band indices 1023 and 1024) or in the market queue, so a
+modify can keep its place, move within its price or move to the other price or
+queue. The engine sees them back to back, as the
 phase unit sends them. At a quiet point the harness may instead start a run of
-fills, as allocation does after reading the queues through the walker ports: it
-takes a free choice of queue, fills its first orders in queue order in full and
-the last one in part or in full, or purges them, and sends the ``FILL`` or
-``PURGE`` ops back to back. It sends no record op while a run is on its way,
+fills. It reads a freely chosen queue by path, where allocation would read it
+through the walker ports, fills its first orders in queue order in full and the
+last one in part or in full, or purges them, and sends the ``FILL`` or ``PURGE``
+ops back to back. It sends no record op while a run is on its way,
 because the phase unit holds the records of an uncrossing instrument. The egress
 ready is free. The walker and scan ports are idle, and indicative ops are not sent.
 

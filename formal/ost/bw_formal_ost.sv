@@ -2,6 +2,9 @@
 
 `include "bw_defs.vh"
 
+// Path of the handle free list inside the book engine
+`define BW_FORMAL_FREE u_eng.u_ost.u_free
+
 module bw_formal_ost #(
     parameter integer NUM_ORDERS   = 4,
     parameter integer ORDER_W      = 2,
@@ -241,6 +244,19 @@ module bw_formal_ost #(
       .lvl_stash_used              (lvl_stash_used)
   );
 
+  // Sequencer, commit and write queue state, read by path
+  wire seq_idle = (u_eng.u_ost.state_reg == 3'd0);
+  wire link_pending = u_eng.u_ost.link_pending_reg;
+  wire level_writes_waiting = u_eng.u_ost.u_writes.level_valid;
+  wire bitmap_writes_waiting = u_eng.u_ost.u_writes.bitmap_valid;
+  wire commit_fire = u_eng.u_ost.commit_fire;
+  wire unlink_fire = u_eng.u_ost.unlink_fire;
+  wire move_same_level = u_eng.u_ost.mod_same_level_reg;
+  wire modify_keeps = u_eng.u_ost.mod_ok && u_eng.u_ost.mod_keeps;
+  wire remove_ok = u_eng.u_ost.remove_ok;
+  wire cancel_op = u_eng.u_ost.op_is_cancel;
+  wire add_ok = u_eng.u_ost.add_ok;
+
   // Stored orders
 
   wire [HW-1:0] next_handle[0:NUM_ORDERS-1];
@@ -257,10 +273,10 @@ module bw_formal_ost #(
   wire [NUM_ORDERS-1:0] live;
 
   // Freed handles sit in the top register and the stack; never-used ones lie past the fresh count
-  wire [COUNT_W-1:0] fresh = u_eng.u_ost.u_free.fresh_reg;
-  wire [COUNT_W-1:0] depth = u_eng.u_ost.u_free.depth_reg;
-  wire top_valid = u_eng.u_ost.u_free.top_valid_reg;
-  wire [ORDER_W-1:0] top = u_eng.u_ost.u_free.top_reg;
+  wire [COUNT_W-1:0] fresh = `BW_FORMAL_FREE.fresh_reg;
+  wire [COUNT_W-1:0] depth = `BW_FORMAL_FREE.depth_reg;
+  wire top_valid = `BW_FORMAL_FREE.top_valid_reg;
+  wire [ORDER_W-1:0] top = `BW_FORMAL_FREE.top_reg;
 
   genvar g;
   generate
@@ -274,7 +290,7 @@ module bw_formal_ost #(
       always @(*) begin
         stacked = 1'b0;
         for (s = 0; s < NUM_ORDERS; s = s + 1) begin
-          if ((s < depth) && (u_eng.u_ost.u_free.u_stack.g_flops.mem_reg[s] == g[ORDER_W-1:0]))
+          if ((s < depth) && (`BW_FORMAL_FREE.u_stack.g_flops.mem_reg[s] == g[ORDER_W-1:0]))
             stacked = 1'b1;
         end
       end
@@ -487,12 +503,12 @@ module bw_formal_ost #(
   // Commits by kind, for the testbench's tally: add, cancel, fill or purge, modify
   // that keeps, modify that moves, move back to its own level
   assign events = {
-    u_eng.u_ost.unlink_fire && u_eng.u_ost.mod_same_level_reg,
-    u_eng.u_ost.unlink_fire,
-    u_eng.u_ost.commit_fire && u_eng.u_ost.mod_ok && u_eng.u_ost.mod_keeps,
-    u_eng.u_ost.commit_fire && u_eng.u_ost.remove_ok && !u_eng.u_ost.op_is_cancel,
-    u_eng.u_ost.commit_fire && u_eng.u_ost.remove_ok && u_eng.u_ost.op_is_cancel,
-    u_eng.u_ost.commit_fire && u_eng.u_ost.add_ok
+    unlink_fire && move_same_level,
+    unlink_fire,
+    commit_fire && modify_keeps,
+    commit_fire && remove_ok && !cancel_op,
+    commit_fire && remove_ok && cancel_op,
+    commit_fire && add_ok
   };
 
   assign links_ok = links_good;
@@ -511,10 +527,10 @@ module bw_formal_ost #(
   wire msg_fire = m_msg_valid && msg_ready;
 
   wire engine_calm = (owed_reg == 4'd0) && !rec_valid_reg && !unx_valid &&
-      (u_eng.u_ost.state_reg == 3'd0) && !u_eng.u_ost.link_pending_reg &&
+      seq_idle && !link_pending &&
       (u_eng.u_ost.u_cache.level_dirty_reg == 2'b00) && (u_eng.u_ost.u_cache.totals_dirty_reg == 2'b00) &&
       !u_eng.u_ost.u_cache.level_wb_todo_reg && !u_eng.u_ost.u_cache.totals_wb_todo_reg &&
-      !u_eng.u_ost.u_writes.level_valid && !u_eng.u_ost.u_writes.bitmap_valid;
+      !level_writes_waiting && !bitmap_writes_waiting;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -697,3 +713,4 @@ module bw_formal_ost #(
 `endif
 
 endmodule
+`undef BW_FORMAL_FREE
