@@ -226,9 +226,12 @@ reference, walks each valid queue from its head, and asserts that:
 The job is a bounded model check from reset to a depth of 20 cycles, which took
 7.8 minutes on an eight-core machine that other builds kept fully loaded
 (``make formal-bw_formal_ost``). Of its 5.9 minutes of processor time, 2.7 went to
-the solver and the rest to reading and bit-blasting the engine. An unbounded engine was not used: the
-model holds about 120,000 variables per cycle, with every RAM of the engine as
-registers, and the bounded check already slows to minutes a cycle at that depth.
+the solver and the rest to reading and bit-blasting the engine. No unbounded
+engine was run, because the model holds about 120,000 variables per cycle, with
+every RAM of the engine as registers, and the bounded check already takes minutes a
+cycle at that depth. An unbounded proof would have to start, as the order-ID table
+jobs do, from any consistent quiet book and cover one op from there, and it has not
+been built.
 The first quiet point with an order live comes 17 cycles after reset (seen in
 simulation), when an add sent as soon as the engine leaves its table clearing has
 committed. The job fails at that cycle when an add leaves its level's quantity
@@ -246,8 +249,8 @@ Simulation
 ==========
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
-``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``), where a C++ testbench
-drives random stimulus and checks the unit against its own reference: the set of
+``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``),
+where a C++ testbench drives random stimulus and checks the unit against its own reference: the set of
 live handles, the set of live keys as each lookup was accepted, and the fills that
 price-time priority gives for each random book. The concurrent forms of the
 properties are checked in the same runs. The simulations use the full widths, 16
