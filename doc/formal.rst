@@ -250,10 +250,11 @@ Simulation
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
 ``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``),
-where a C++ testbench drives random stimulus and checks the unit against its own reference: the set of
-live handles, the set of live keys as each lookup was accepted, and the fills that
-price-time priority gives for each random book. The concurrent forms of the
-properties are checked in the same runs. The simulations use the full widths, 16
+where a C++ testbench drives random stimulus. The first three testbenches also
+check the unit against a reference of their own: the set of live handles, the set
+of live keys as each lookup was accepted, and the fills that price-time priority
+gives for each random book. The concurrent forms of the properties are checked in
+the same runs. The simulations use the full widths, 16
 handles for the free list, 6-bit keys for the order-ID table and two orders per side
 for allocation, so they also reach full tables, displacement chains that end in the
 stash, and full allocations. The bound of 60 cycles at two orders per side, export
