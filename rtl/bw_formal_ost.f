@@ -24,6 +24,12 @@ rtl/eng/bw_ost_cache.v
 rtl/eng/bw_ost_writes.v
 rtl/eng/bw_ost_out.v
 rtl/eng/bw_ost_ver.v
+rtl/eng/bw_ost_modify.v
+rtl/eng/bw_ost_seq.v
+rtl/eng/bw_ost_commit.v
+rtl/eng/bw_ost_decide.v
+rtl/eng/bw_ost_apply.v
+rtl/eng/bw_ost_ctrl.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v

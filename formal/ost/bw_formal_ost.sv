@@ -3,7 +3,7 @@
 `include "bw_defs.vh"
 
 // Path of the handle free list inside the book engine
-`define BW_FORMAL_FREE u_eng.u_ost.u_free
+`define BW_FORMAL_FREE u_eng.u_ost.u_ctrl.u_apply.u_free
 
 module bw_formal_ost #(
     parameter integer NUM_ORDERS   = 4,
@@ -245,17 +245,17 @@ module bw_formal_ost #(
   );
 
   // Sequencer, commit and write queue state, read by path
-  wire seq_idle = (u_eng.u_ost.state_reg == 3'd0);
-  wire link_pending = u_eng.u_ost.link_pending_reg;
-  wire level_writes_waiting = u_eng.u_ost.u_writes.level_valid;
-  wire bitmap_writes_waiting = u_eng.u_ost.u_writes.bitmap_valid;
-  wire commit_fire = u_eng.u_ost.commit_fire;
-  wire unlink_fire = u_eng.u_ost.unlink_fire;
-  wire move_same_level = u_eng.u_ost.mod_same_level_reg;
-  wire modify_keeps = u_eng.u_ost.mod_ok && u_eng.u_ost.mod_keeps;
-  wire remove_ok = u_eng.u_ost.remove_ok;
-  wire cancel_op = u_eng.u_ost.op_is_cancel;
-  wire add_ok = u_eng.u_ost.add_ok;
+  wire seq_idle = (u_eng.u_ost.u_ctrl.u_decide.u_seq.state_reg == 3'd0);
+  wire link_pending = u_eng.u_ost.u_ctrl.u_apply.u_commit.link_pending_reg;
+  wire level_writes_waiting = u_eng.u_ost.u_ctrl.u_apply.u_writes.level_valid;
+  wire bitmap_writes_waiting = u_eng.u_ost.u_ctrl.u_apply.u_writes.bitmap_valid;
+  wire commit_fire = u_eng.u_ost.u_ctrl.u_apply.commit_fire;
+  wire unlink_fire = u_eng.u_ost.u_ctrl.u_apply.unlink_fire;
+  wire move_same_level = u_eng.u_ost.u_ctrl.u_decide.u_modify.mod_same_level_reg;
+  wire modify_keeps = u_eng.u_ost.u_ctrl.u_apply.mod_ok && u_eng.u_ost.u_ctrl.u_decide.mod_keeps;
+  wire remove_ok = u_eng.u_ost.u_ctrl.u_apply.remove_ok;
+  wire cancel_op = u_eng.u_ost.u_ctrl.u_apply.op_is_cancel;
+  wire add_ok = u_eng.u_ost.u_ctrl.u_apply.add_ok;
 
   // Stored orders
 
