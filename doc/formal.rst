@@ -224,8 +224,8 @@ reference, walks each valid queue from its head, and asserts that:
   the number of live handles (``count_ok``).
 
 The job is a bounded model check from reset to a depth of 20 cycles, which took
-7.8 minutes on an eight-core machine that other builds kept fully loaded
-(``make formal-bw_formal_ost``). Of its 5.9 minutes of processor time, 2.7 went to
+8.8 minutes on an eight-core machine that other builds kept fully loaded
+(``make formal-bw_formal_ost``). Of its 5.9 minutes of processor time, 3.5 went to
 the solver and the rest to reading and bit-blasting the engine. No unbounded
 engine was run, because the model holds about 120,000 variables per cycle, with
 every RAM of the engine as registers, and the bounded check already takes minutes a
