@@ -237,9 +237,13 @@ simulation), when an add sent as soon as the engine leaves its table clearing ha
 committed. The job fails at that cycle when an add leaves its level's quantity
 unchanged. The depth therefore covers every single record op from reset, in
 band or in the market queue, and rejects of cancels and modifies, but no second
-op and no fill. Longer sequences, fills, purges, modifies that keep or move an
-order, back pressure and full tables rest on the simulation of the same harness
-below. The proof front end turns the local variables of a function in the level table
+op and no fill. The same job with a depth of 23 cycles reaches the quiet point
+after two record ops sent back to back (22 cycles after reset in simulation), so it
+covers an add followed at once by a cancel or a modify of the same order. It passed
+in 19.4 minutes on the revision before the order store's control moved into more
+files, and it is left out of ``make formal`` for its time. Longer sequences, fills,
+purges, modifies after a quiet point, back pressure and full tables rest on the
+simulation of the same harness below. The proof front end turns the local variables of a function in the level table
 into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
 its register. The script deletes that latch. The register only carries the index
 of a level found in the stash, and the stash stays empty at this size, which the
