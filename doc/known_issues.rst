@@ -85,16 +85,16 @@ Limits of the design
        the price returned. An instrument that changes at every such read makes the job
        retry and, after 8 reads, abandon.
    * - Export and purge slow down under a full record feed
-     - Record ops of other instruments go first against export and purge ops, so a
-       large export or purge runs in the engine cycles the records leave. While
+     - Record ops of other instruments go first against export and purge ops, which
+       enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
-       size) exports a book of 24,000 orders (27,429 messages with the icebergs'
-       second ones) at one message every 33.6 cycles, or one order every 38.4, and
-       hands the instrument off 924,332 cycles after its end. A close purges the
-       same book at one order every 37.6 cycles and reaches closed 901,927 cycles
-       after the command. The specification's one export message every 2 cycles
-       with egress ready is therefore not met under such a feed. The test does not
-       measure the rate without one (``make top-export_wait-full-1``).
+       size) exports a book of 24,000 orders (27,429 messages) at one message every
+       20.1 cycles and hands the instrument off 554,163 cycles after its end, and a
+       close purges the same book at one order every 20.3 cycles and reaches closed
+       488,077 cycles after the command (``make top-export_wait-full-1``). Each of
+       that feed's orders is cancelled right after its add, so the records leave the
+       engine few idle cycles. The specification's export rate of one message every
+       2 cycles applies with no such feed, which this test does not measure.
 
 Verification gaps
 =================
