@@ -224,9 +224,9 @@ reference, walks each valid queue from its head, and asserts that:
   the number of live handles (``count_ok``).
 
 The job is a bounded model check from reset to a depth of 20 cycles, which took
-8.8 minutes on an eight-core machine that other builds kept fully loaded
-(``make formal-bw_formal_ost``). Of its 5.9 minutes of processor time, 3.5 went to
-the solver and the rest to reading and bit-blasting the engine. No unbounded
+4.7 minutes on a lightly loaded machine (``make formal-bw_formal_ost``). Of its 5.1
+minutes of processor time, 2.2 went to the solver and the rest to reading and
+bit-blasting the engine. Under a full load from other builds it took 8.8 minutes. No unbounded
 engine was run, because the model holds about 120,000 variables per cycle, with
 every RAM of the engine as registers, and the bounded check already takes minutes a
 cycle at that depth. An unbounded proof would have to start, as the order-ID table
