@@ -35,4 +35,10 @@ export PLACE_DENSITY ?= 0.55
 
 # Repair hold at the fast corner with a little margin
 export HOLD_SLACK_MARGIN = 10
+ifeq ($(UNIT),bw_ctl)
+# Repair the phase control's hold with more margin. With 10 ps its routed
+# design missed best-corner hold by 0.8 ps, because detailed routing moved
+# paths that the repair had left just inside its margin.
+export HOLD_SLACK_MARGIN = 30
+endif
 export TNS_END_PERCENT = 100
