@@ -21,6 +21,7 @@ VFLAGS := --cc --exe --build --assert --timing -O2 -Wno-fatal -Wno-lint -Wno-sty
 	--x-assign unique --x-initial unique -CFLAGS "-O1 -std=c++17" -Irtl -j $(JOBS)
 
 .PHONY: all lint test test-unit test-top elab coverage formal mutants mutants-draw synth pnr pnr-full model clean
+.PHONY: netlist netlist-top netlist-reset pnr-top
 .PHONY: $(addprefix test-unit-,$(UNITS)) $(addprefix lint-,$(LINT_TOPS))
 
 all: lint test elab
@@ -153,6 +154,63 @@ pnr:
 
 pnr-full:
 	@$(MAKE) --no-print-directory pnr SIZE=full
+
+# The whole top at the layout size as one run of the flow
+pnr-top:
+	@$(MAKE) --no-print-directory pnr UNITS=bw_top
+
+# Synthesized netlist of the whole top at the layout size, the one the layout flow
+# starts from. It runs the top-level harness without the white-box parts (RAM write
+# taps, bound unit checkers), which have nothing to attach to in a netlist, and
+# leaves reset from unknown state with every control output known.
+NETLIST_BUILD := $(BUILD)/netlist
+NETLIST := $(NETLIST_BUILD)/synth/bw_top.v
+NETLIST_TESTS ?= smoke random
+NETLIST_RECORDS ?= 10000
+NETLIST_MACROS := $(wildcard syn/models/*.v)
+NETLIST_HARNESS := dv/netlist/bw_top_port_checker.sv dv/sva/bw_axis_checker.sv dv/sva/bw_apb_checker.sv \
+	$(filter-out dv/top/tb_ram_tap.cpp,$(wildcard dv/top/*.cpp)) $(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
+
+netlist: netlist-top netlist-reset
+
+$(NETLIST): $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f') syn/unit.sdc tools/synth_unit.tcl
+	@echo "netlist: synthesis of bw_top at the layout size"
+	@rm -rf $(NETLIST_BUILD)/synth && mkdir -p $(NETLIST_BUILD)/synth
+	@$(SYNTH_RUN) tools/synth_unit.tcl $(CURDIR) $(NETLIST_BUILD)/synth bw_top rtl/bw_top.f syn/unit.sdc \
+		$(call top_params,layout) > $(NETLIST_BUILD)/synth.log 2>&1 \
+		|| { tail -20 $(NETLIST_BUILD)/synth.log; echo "netlist: synthesis failed"; exit 1; }
+	@[ -s $@ ] || { echo "netlist: synthesis wrote no netlist"; exit 1; }
+	@echo "netlist: $$(grep -c '_ASAP7_75t_R ' $@) cells"
+
+$(NETLIST_BUILD)/top/sim: $(NETLIST) $(NETLIST_MACROS) $(NETLIST_HARNESS) $(wildcard dv/top/*.h dv/model/*.h)
+	@echo "netlist: build the top-level harness on the netlist"
+	@mkdir -p $(NETLIST_BUILD)/top
+	@$(SIM_VERILATE) $(VFLAGS) -Mdir $(NETLIST_BUILD)/top $(NETLIST) $(NETLIST_MACROS) $(NETLIST_CELLS_VERILATE) \
+		$(NETLIST_HARNESS) -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/dv/model --top-module bw_top -o sim \
+		> $(NETLIST_BUILD)/top/build.log 2>&1 || { tail -40 $(NETLIST_BUILD)/top/build.log; exit 1; }
+
+netlist-top: $(NETLIST_BUILD)/top/sim
+	@for name in $(NETLIST_TESTS); do \
+		log=$(NETLIST_BUILD)/top/$$name.log; \
+		if BW_RECORDS=$(NETLIST_RECORDS) $(NETLIST_BUILD)/top/sim +test=$$name +seed=1 +verilator+rand+reset+2 \
+			+verilator+seed+1 > $$log 2>&1 < /dev/null; then \
+			grep -q "^test $$name passed" $$log || { echo "netlist top $$name: FAIL, no result line"; exit 1; }; \
+			echo "netlist top $$name: pass, $$(grep "^test $$name passed" $$log)"; \
+		else \
+			echo "netlist top $$name: FAIL, last lines of $$log"; tail -40 $$log; exit 1; \
+		fi; \
+	done
+
+netlist-reset: $(NETLIST) $(NETLIST_MACROS) dv/netlist/tb_reset_x.sv
+	@echo "netlist: reset from unknown state"
+	@mkdir -p $(NETLIST_BUILD)/reset
+	@$(call SIM_X,tb_reset_x) dv/netlist/tb_reset_x.sv $(NETLIST) $(NETLIST_MACROS) $(NETLIST_CELLS_X) \
+		> $(NETLIST_BUILD)/reset/run.log 2>&1 \
+		|| { tail -30 $(NETLIST_BUILD)/reset/run.log; echo "netlist reset: FAIL"; exit 1; }
+	@grep -q "every control output known" $(NETLIST_BUILD)/reset/run.log \
+		|| { tail -30 $(NETLIST_BUILD)/reset/run.log; echo "netlist reset: FAIL, no result line"; exit 1; }
+	@grep "reset from unknown state" $(NETLIST_BUILD)/reset/run.log
+	@echo "netlist reset: pass"
 
 clean:
 	rm -rf $(BUILD)

@@ -49,6 +49,7 @@ PARAMS_bw_oid := $(OID_SIZE)
 PARAMS_bw_lvl := $(INSTRUMENTS) $(LEVELS) $(LVL_SIZE)
 PARAMS_bw_bmp := $(INSTRUMENTS)
 PARAMS_bw_agg := $(INSTRUMENTS)
+PARAMS_bw_top := $(call top_params,$(SIZE))
 
 # The static order fields (price, tick, place, type, side, instrument, client
 # order ID and session) are the order store's widest array
