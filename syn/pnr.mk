@@ -65,7 +65,7 @@ FLOW_INPUTS := $(SYN)/config.mk $(SYN)/unit.sdc $(SYN)/unit_report.tcl
 # Run the stock flow with the router executable, outside this make's own flags
 FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN)/config.mk UNIT=$(1) UNIT_BUILD=$(BUILD)/$(1) \
-	WORK_HOME=$(BUILD)/$(1)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+	WORK_HOME=$(BUILD)/$(1)/flow OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) $(PNR_UNIT_ARGS_$(1))
 
 .PHONY: all rows table clean
 .DELETE_ON_ERROR:
