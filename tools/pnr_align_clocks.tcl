@@ -1,0 +1,2 @@
+# Port clock that follows the clock tree
+align_virtual_clocks -follow
