@@ -134,6 +134,13 @@ Verification gaps
        the block applied every command written 450 ns ahead before the end, so the
        model's path for a command held from that far ahead is run only by the model
        test (``make model``).
+   * - Netlist runs
+     - ``make netlist`` runs ``smoke`` and one 10,000-record ``random`` session on
+       the synthesized netlist of the whole top, at the layout size only and
+       without the book monitor and the unit checkers, which attach to RAM
+       wrappers and unit boundaries that synthesis flattens. The reset check from
+       unknown values keeps every input idle but for ``STATUS`` reads. The routed
+       netlist is not simulated.
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
@@ -155,16 +162,8 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.50 ns on the same unbuffered address nets
+       report before placement shows -2.82 ns on the same unbuffered address nets
        (``doc/layout.rst``).
-   * - Phase control misses best-corner hold by 0.8 ps with the tree end pick
-     - The end detection picks the lowest due instrument in a binary tree since
-       the full-size synthesis missed 2.5 ns on the old chain, and ``make synth`` now
-       meets 2.5 ns by its layout estimate with 53 ps to spare. ``make pnr
-       UNITS=bw_ctl`` on this RTL gives 58,814 synthesized and 74,041 routed cells,
-       no DRC violation, an equal routed netlist and 422.91 ps of WC setup slack, but
-       -0.8 ps of BC hold slack, after one run. The phase control row of the layout
-       document still gives the figures measured before the change.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -177,9 +176,8 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_unx`` and ``bw_ost``, and the full-size synthesis
-       figures, were measured on the RTL before the book version was widened to 32
-       bits and the arbiter's indicative input was last changed, and were not run
-       again in time.
+     - The layout results of ``bw_unx`` and ``bw_ost`` were measured on the RTL
+       before the book version was widened to 32 bits and the arbiter's
+       indicative input was last changed, and were not run again in time.
    * - Top-level wiring
      - The wiring of ``bw_top`` between the units is not placed.

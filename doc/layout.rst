@@ -5,9 +5,11 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to about 208,000 cells at that size, far past the
-40,000 cells that one run of the flow is meant to take, so every unit is placed
-and routed as its own top from one configuration and one set of constraints.
+The whole block synthesizes to 270,833 cells at that size (``make netlist``), far
+past the 40,000 cells that one run of the flow is meant to take, so every unit is
+placed and routed as its own top from one configuration and one set of
+constraints. The whole top is also run as one unit, apart from ``make pnr``
+(section Whole top).
 
 You run the flow with::
 
@@ -126,9 +128,14 @@ Layout settings
    * - Macro halo
      - 2 um
    * - Hold repair margin
-     - 10 ps
+     - 10 ps, 30 ps for ``bw_ctl``
    * - Clock tree skew limit
      - 40 ps (an option of the router, in ``tools/pnr_unit.mk``)
+
+The phase control takes a larger hold repair margin. With 10 ps, detailed routing
+moved some of its paths that repair had left just inside the margin, and the
+routed unit missed BC hold by 0.8 ps. With 30 ps it keeps 17 ps at BC and still
+has 391 ps of WC setup slack.
 
 The skew limit matters in the units with macros. With the router's default limit
 of a tenth of the period, the trees of ``bw_ost`` and ``bw_prc`` left about 200 ps
@@ -319,14 +326,14 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_ctl``
-     - 59,410
-     - 75,989
+     - 58,814
+     - 82,407
      - 10
-     - 44,243
-     - 508
-     - 39
-     - 1123
-     - 3
+     - 44,720
+     - 391
+     - 57
+     - 1131
+     - 17
      - 0
      - 0
      - equal
@@ -362,7 +369,8 @@ flow and the synthesis of ``make synth`` read.
        its lookup, insert and displacement logic
      - 96 (8 ways of 4 rows of 3 ``fakeram7_2048x39``)
 
-Both units pass (``make pnr-full``):
+Both units pass on this revision (``make pnr-full``, 25 minutes with two cores
+of a loaded machine, one unit at a time):
 
 .. list-table::
    :header-rows: 1
@@ -415,7 +423,7 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.50 ns that ``make synth`` reports on the fanout of macro address nets comes
+The -2.82 ns that ``make synth`` reports on the fanout of macro address nets comes
 from timing the netlist before placement, with no buffer on nets that reach up to
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.

@@ -792,6 +792,52 @@ assignments carry no points, so files made only of them (``bw_top``, ``bw_eng``,
 by other builds, the builds took about 40 minutes, most of it the phase control
 unit, and the runs about 5 to 12 minutes three at a time (``make coverage``).
 
+Synthesized netlist
+===================
+
+``make netlist`` synthesizes the whole ``bw_top`` at the layout size with the
+unit layout flow's synthesis script and constraints, so the netlist under test is
+the one that the layout of the whole top starts from. It then runs two checks on
+that netlist, with the ASAP7 cell models and the simulation models of the RAM
+macros in ``syn/models``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Pass rule
+   * - ``make netlist-top``
+     - The top-level testbench with the netlist in place of the RTL, from a random
+       two-state start, running ``smoke`` and a ``random`` session of 10,000 records
+       (``NETLIST_RECORDS``), both with seed 1
+     - Every message matches the model, as in the RTL runs
+   * - ``make netlist-reset``
+     - ``dv/netlist/tb_reset_x.sv`` starts the netlist with every register and
+       macro word unknown in the four-state simulator, holds ``rst_n`` low for one
+       cycle with every input known and idle, then runs 2,000 cycles with a
+       ``STATUS`` read in the first cycle after reset and every 16 cycles after it
+     - ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``, ``m_axis_tkeep``,
+       ``s_apb_pready``, ``s_apb_pslverr`` and ``irq`` are known in every cycle
+       from the first one after reset, every ``STATUS`` read returns known data,
+       ``STATUS`` bit 0 is set within the 2,000 cycles, and ``s_axis_tready`` is
+       high at the end
+
+The specification sets no minimum reset length and states that every register
+reads its reset value in the cycle after ``rst_n`` rises, so the reset check
+holds ``rst_n`` low for a single cycle (``+reset_cycles=N`` lengthens it).
+
+The netlist has no RAM wrapper instances and no unit boundaries left, so the
+white-box parts of the testbench are left out of the netlist build: the RAM write
+taps (the book monitor reports itself off) and the SystemVerilog checkers bound to
+the units. The port protocol checkers of the egress stream and the APB slave are
+bound to the netlist's top instead (``dv/netlist/bw_top_port_checker.sv``).
+
+To show that the reset check can fail, it was run on a copy of the RTL whose
+egress valid register had lost its reset, synthesized the same way. It reported
+``m_axis_tvalid`` unknown from the first cycle after reset and failed. That copy
+is not kept in the project.
+
 Planted faults
 ==============
 

@@ -70,13 +70,14 @@ side by side. Each run writes its own log under `build/`, and a failing run prin
 the last lines of its log.
 
 Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size), `make pnr` (layout size) and `make pnr-full`
-(the largest arrays at full size). The tools that run each step, and their
-versions, are listed in `tools/README.rst`.
+`make formal`, `make synth` (full size), `make pnr` (layout size), `make pnr-full`
+(the largest arrays at full size), `make pnr-top` (the whole top at the layout
+size) and `make netlist` (tests on the synthesized netlist of the whole top). The
+tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
-about 208,000 cells, so the flow places and routes it unit by unit from one
+about 271,000 cells, so the flow places and routes it unit by unit from one
 configuration and one set of constraints (`doc/layout.rst`). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
 `make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
@@ -100,9 +101,11 @@ Each figure comes from the make target named beside it, run on this revision.
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 802 line points, 99.9% of 1,356 branch points (Verilator's blocks and branch arms) | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 1 proved equivalent, 2 waived, 1 survivor listed in the known issues (204 s on eight cores) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (218 s, side by side on eight cores) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 480,170 cells (94,237 registers), 1.238 mm² with macros, measured just before the book version was widened to 32 bits; met with 53 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.50 ns on macro address fanout | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 13 of 14 units pass (the indicative unit added), most run on this revision and some just before the book version was widened; phase control misses BC hold by 0.8 ps after its end pick became a tree (one run); see `doc/layout.rst` | `make pnr` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass, most run on this revision and some just before the book version was widened; phase control on this revision with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 270,833-cell netlist (book monitor and unit checkers left out) | `make netlist` |
+| Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
 ## Documents
 
