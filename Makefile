@@ -167,6 +167,7 @@ NETLIST_BUILD := $(BUILD)/netlist
 NETLIST := $(NETLIST_BUILD)/synth/bw_top.v
 NETLIST_TESTS ?= smoke random
 NETLIST_RECORDS ?= 10000
+NETLIST_RESET_CYCLES ?= 1
 NETLIST_MACROS := $(wildcard syn/models/*.v)
 NETLIST_HARNESS := dv/netlist/bw_top_port_checker.sv dv/sva/bw_axis_checker.sv dv/sva/bw_apb_checker.sv \
 	$(filter-out dv/top/tb_ram_tap.cpp,$(wildcard dv/top/*.cpp)) $(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
@@ -205,7 +206,7 @@ netlist-reset: $(NETLIST) $(NETLIST_MACROS) dv/netlist/tb_reset_x.sv
 	@echo "netlist: reset from unknown state"
 	@mkdir -p $(NETLIST_BUILD)/reset
 	@$(call SIM_X,tb_reset_x) dv/netlist/tb_reset_x.sv $(NETLIST) $(NETLIST_MACROS) $(NETLIST_CELLS_X) \
-		> $(NETLIST_BUILD)/reset/run.log 2>&1 \
+		+reset_cycles=$(NETLIST_RESET_CYCLES) > $(NETLIST_BUILD)/reset/run.log 2>&1 \
 		|| { tail -30 $(NETLIST_BUILD)/reset/run.log; echo "netlist reset: FAIL"; exit 1; }
 	@grep -q "every control output known" $(NETLIST_BUILD)/reset/run.log \
 		|| { tail -30 $(NETLIST_BUILD)/reset/run.log; echo "netlist reset: FAIL, no result line"; exit 1; }

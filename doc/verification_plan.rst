@@ -825,7 +825,7 @@ macros in ``syn/models``:
 
 The specification sets no minimum reset length and states that every register
 reads its reset value in the cycle after ``rst_n`` rises, so the reset check
-holds ``rst_n`` low for a single cycle (``+reset_cycles=N`` lengthens it).
+holds ``rst_n`` low for a single cycle (``NETLIST_RESET_CYCLES`` lengthens it).
 
 The netlist has no RAM wrapper instances and no unit boundaries left, so the
 white-box parts of the testbench are left out of the netlist build: the RAM write
