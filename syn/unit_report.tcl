@@ -3,9 +3,9 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-source_step_tcl PRE UNIT_REPORT
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
+source_step_tcl PRE UNIT_REPORT
 
 set figures [open $::env(UNIT_FIGURES) w]
 
