@@ -179,5 +179,11 @@ Timing and layout
      - The layout results of ``bw_unx`` and ``bw_ost`` were measured on the RTL
        before the book version was widened to 32 bits and the arbiter's
        indicative input was last changed, and were not run again in time.
-   * - Top-level wiring
-     - The wiring of ``bw_top`` between the units is not placed.
+   * - Whole top misses WC setup by 29 ps
+     - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
+       wiring of ``bw_top`` between them. In its one complete run on this
+       revision the whole top routes with no DRC violation and no unrouted net,
+       its routed netlist is proved equal to the RTL, and it meets hold at both
+       corners and setup at BC, but it misses WC setup by 29.06 ps on the
+       ``time_of_day`` inputs of the end comparisons in the phase control and the
+       indicative scheduler (``doc/layout.rst``, section Whole top).

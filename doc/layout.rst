@@ -428,6 +428,68 @@ from timing the netlist before placement, with no buffer on nets that reach up t
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
 
+Whole top
+=========
+
+The whole ``bw_top`` at the layout size runs as one unit of the same flow, with
+the same settings and constraints as the units::
+
+   make pnr-top
+
+This is ``make pnr UNITS=bw_top``, and its results stay in ``build/pnr/bw_top/``.
+It differs from the unit runs in one setting. The clock reaches the whole top's
+registers about 780 ps after the clock root at WC, and the 150 ps source latency
+of the port clock in the unit constraints then stands for neighbours whose clock
+comes more than 600 ps earlier. Against it the APB read data missed WC setup by up
+to 725 ps after the clock tree, and every input would need that difference as hold
+padding. The neighbouring blocks of the chip sit on the same balanced tree, so the
+whole top's port clock is made to follow its own tree before every timed step and
+before the corner report (``tools/pnr_unit.mk``). The budgets of 600 ps and 50 ps
+then apply as if the neighbours' registers were clocked with the top's own.
+
+One run on this revision reached the end of the flow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Synthesized cells
+     - 270,833 (67,639 registers)
+   * - Routed cells (without tap cells)
+     - 345,960
+   * - Macros
+     - 81
+   * - Cell and macro area
+     - 308,400 um² in a die of 870 um by 870 um
+   * - WC setup slack
+     - -29.07 ps
+   * - WC hold slack
+     - 0.10 ps
+   * - BC setup slack
+     - 415.32 ps
+   * - BC hold slack
+     - 7.59 ps
+   * - DRC violations, unrouted nets
+     - 0, 0
+   * - Equivalence of the routed netlist with the RTL
+     - equal, 81 macros compared at their pins
+   * - Run time
+     - 3 minutes of synthesis, then 48 minutes with three cores of a loaded
+       machine (load average 25 to 30): 39 of layout, 16 of them in timing repair
+       after the clock tree, and 8 of equivalence; 5.9 GB of memory at most
+
+It misses WC setup on two input paths, from ``time_of_day`` to the end comparison
+registers of the phase control (``u_ctl.u_ends.tod_lo_ge_reg``, -12.60 ps) and of
+the indicative scheduler (``u_ind.sweep_lo_ge_reg``, -29.06 ps). Every other
+path meets both corners. Past the 600 ps input budget, the worst path takes about
+1,090 ps of buffers and hold padding on the ``time_of_day`` net and about 750 ps
+in a ripple compare of some 15 gates. The router reports that one port clock
+latency has to serve both corners, whose trees differ, so the port figures are
+pessimistic, and the hold padding on this input probably comes from that. The
+unit runs do not see these paths, because there the port clock's 150 ps lies far
+ahead of the clock at the registers, which leaves inputs more time.
+
 Units not run as a whole
 ========================
 

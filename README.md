@@ -104,6 +104,7 @@ Each figure comes from the make target named beside it, run on this revision.
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass, most run on this revision and some just before the book version was widened; phase control on this revision with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs (one run, listed in the known issues) | `make pnr-top` |
 | Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 270,833-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
