@@ -186,4 +186,4 @@ Timing and layout
        its routed netlist is proved equal to the RTL, and it meets hold at both
        corners and setup at BC, but it misses WC setup by 29.06 ps on the
        ``time_of_day`` inputs of the end comparisons in the phase control and the
-       indicative scheduler (``doc/layout.rst``, section Whole top).
+       indicative scheduler (Layout, section Whole top).
