@@ -5,9 +5,11 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to about 208,000 cells at that size, far past the
-40,000 cells that one run of the flow is meant to take, so every unit is placed
-and routed as its own top from one configuration and one set of constraints.
+The whole block synthesizes to 270,833 cells at that size (``make netlist``), far
+past the 40,000 cells that one run of the flow is meant to take, so every unit is
+placed and routed as its own top from one configuration and one set of
+constraints. The whole top is also run as one unit, apart from ``make pnr``
+(section Whole top).
 
 You run the flow with::
 
@@ -126,9 +128,14 @@ Layout settings
    * - Macro halo
      - 2 um
    * - Hold repair margin
-     - 10 ps
+     - 10 ps, 30 ps for ``bw_ctl``
    * - Clock tree skew limit
      - 40 ps (an option of the router, in ``tools/pnr_unit.mk``)
+
+The phase control takes a larger hold repair margin. With 10 ps, detailed routing
+moved some of its paths that repair had left just inside the margin, and the
+routed unit missed BC hold by 0.8 ps. With 30 ps it keeps 17 ps at BC and still
+has 391 ps of WC setup slack.
 
 The skew limit matters in the units with macros. With the router's default limit
 of a tenth of the period, the trees of ``bw_ost`` and ``bw_prc`` left about 200 ps
@@ -319,14 +326,14 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_ctl``
-     - 59,410
-     - 75,989
+     - 58,814
+     - 82,407
      - 10
-     - 44,243
-     - 508
-     - 39
-     - 1123
-     - 3
+     - 44,720
+     - 391
+     - 57
+     - 1131
+     - 17
      - 0
      - 0
      - equal
@@ -362,7 +369,8 @@ flow and the synthesis of ``make synth`` read.
        its lookup, insert and displacement logic
      - 96 (8 ways of 4 rows of 3 ``fakeram7_2048x39``)
 
-Both units pass (``make pnr-full``):
+Both units pass on this revision (``make pnr-full``, 25 minutes with two cores
+of a loaded machine, one unit at a time):
 
 .. list-table::
    :header-rows: 1
@@ -415,10 +423,72 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.50 ns that ``make synth`` reports on the fanout of macro address nets comes
+The -2.82 ns that ``make synth`` reports on the fanout of macro address nets comes
 from timing the netlist before placement, with no buffer on nets that reach up to
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
+
+Whole top
+=========
+
+The whole ``bw_top`` at the layout size runs as one unit of the same flow, with
+the same settings and constraints as the units::
+
+   make pnr-top
+
+This is ``make pnr UNITS=bw_top``, and its results stay in ``build/pnr/bw_top/``.
+It differs from the unit runs in one setting. The clock reaches the whole top's
+registers about 780 ps after the clock root at WC, and the 150 ps source latency
+of the port clock in the unit constraints then stands for neighbours whose clock
+comes more than 600 ps earlier. Against it the APB read data missed WC setup by up
+to 725 ps after the clock tree, and every input would need that difference as hold
+padding. The neighbouring blocks of the chip sit on the same balanced tree, so the
+whole top's port clock is made to follow its own tree before every timed step and
+before the corner report (``tools/pnr_unit.mk``). The budgets of 600 ps and 50 ps
+then apply as if the neighbours' registers were clocked with the top's own.
+
+One run on this revision reached the end of the flow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Synthesized cells
+     - 270,833 (67,639 registers)
+   * - Routed cells (without tap cells)
+     - 345,960
+   * - Macros
+     - 81
+   * - Cell and macro area
+     - 308,400 um² in a die of 870 um by 870 um
+   * - WC setup slack
+     - -29.07 ps
+   * - WC hold slack
+     - 0.10 ps
+   * - BC setup slack
+     - 415.32 ps
+   * - BC hold slack
+     - 7.59 ps
+   * - DRC violations, unrouted nets
+     - 0, 0
+   * - Equivalence of the routed netlist with the RTL
+     - equal, 81 macros compared at their pins
+   * - Run time
+     - 3 minutes of synthesis, then 48 minutes with three cores of a loaded
+       machine (load average 25 to 30): 39 of layout, 16 of them in timing repair
+       after the clock tree, and 8 of equivalence; 5.9 GB of memory at most
+
+It misses WC setup on two input paths, from ``time_of_day`` to the end comparison
+registers of the phase control (``u_ctl.u_ends.tod_lo_ge_reg``, -12.60 ps) and of
+the indicative scheduler (``u_ind.sweep_lo_ge_reg``, -29.06 ps). Every other
+path meets both corners. Past the 600 ps input budget, the worst path takes about
+1,090 ps of buffers and hold padding on the ``time_of_day`` net and about 750 ps
+in a ripple compare of some 15 gates. The router reports that one port clock
+latency has to serve both corners, whose trees differ, so the port figures are
+pessimistic, and the hold padding on this input probably comes from that. The
+unit runs do not see these paths, because there the port clock's 150 ps lies far
+ahead of the clock at the registers, which leaves inputs more time.
 
 Units not run as a whole
 ========================
