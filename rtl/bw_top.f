@@ -47,11 +47,15 @@ rtl/eng/bw_ost_ctrl.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
+rtl/unx/bw_unx_rows.v
 rtl/unx/bw_unx_cand.v
 rtl/unx/bw_unx_eval.v
 rtl/unx/bw_unx_pick.v
 rtl/unx/bw_unx_beyond.v
 rtl/unx/bw_unx_view.v
+rtl/unx/bw_unx_totals.v
+rtl/unx/bw_unx_collar.v
+rtl/unx/bw_unx_ind_job.v
 rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v
 rtl/ind/bw_ind_port.v
