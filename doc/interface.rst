@@ -728,7 +728,9 @@ An instrument in call or extension is due for a scan when its book version diffe
 from the version at the start of its last finished scan, or it has not been scanned
 since it entered the phase, and ``time_of_day`` has reached its last publication time
 plus its ``IND_INTERVAL`` (an instrument that has not published since reset counts
-its last publication time as 0). Due instruments are scanned one at a time in rotation, when
+its last publication time as 0). The interval compare samples ``time_of_day`` one
+cycle late, so an instrument becomes due at the earliest in the cycle after
+``time_of_day`` reaches that time. Due instruments are scanned one at a time in rotation, when
 no uncross is waiting for the scan unit. A finished scan publishes only when its price,
 volume, imbalance or flags differ from the instrument's last published figures, which
 are forgotten each time the instrument enters call or extension. The publication time

@@ -113,7 +113,13 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation).
+       order fully displayed (Formal proofs, Allocation). The order store queue
+       proof is bounded to 20 cycles from reset, which reaches single record ops
+       only, because the first quiet point with a live order comes at cycle 17. A
+       run to 23 cycles, which covers two ops back to back, passed once and is kept
+       out of ``make formal`` for its 19 minutes. Fills, purges and modifies of a
+       resting order are checked only by the proof's simulation twin
+       (``make test-unit-bw_formal_ost``).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -174,14 +180,21 @@ Timing and layout
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``bw_unx`` and ``bw_ost`` were measured on the RTL
-       before the book version was widened to 32 bits and the arbiter's
-       indicative input was last changed, and were not run again in time.
+     - The layout results of ``doc/layout.rst`` were measured before this
+       revision's changes to the op arbiter, the register file split, the order
+       store split, the scan unit's band-indexed start view (two 2,048-entry RAMs
+       and about 12,000 flops more) and the time of day sample registers. The phase
+       control row was measured just before its split, which a sequential
+       equivalence check showed to change no register. The units were not placed
+       again in time.
    * - Whole top misses WC setup by 29 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. In its one complete run on this
-       revision the whole top routes with no DRC violation and no unrouted net,
-       its routed netlist is proved equal to the RTL, and it meets hold at both
-       corners and setup at BC, but it misses WC setup by 29.06 ps on the
-       ``time_of_day`` inputs of the end comparisons in the phase control and the
-       indicative scheduler (Layout, section Whole top).
+       wiring of ``bw_top`` between them. In its one complete run, on the revision
+       before the phase control and order store splits, the whole top routes with
+       no DRC violation and no unrouted net, its routed netlist is proved equal to
+       the RTL, and it meets hold at both corners and setup at BC, but it misses WC
+       setup by 29.06 ps on the ``time_of_day`` inputs of the end comparisons in
+       the phase control and the indicative scheduler (Layout, section Whole top).
+       The RTL now samples ``time_of_day`` into a register before both comparisons,
+       so those paths start from a register. The whole top has not been placed
+       again, and one of its two attempts is used.

@@ -107,6 +107,7 @@ module bw_ind #(
   endfunction
 
   // Per-instrument flags
+  reg [TIME_W-1:0] time_of_day_reg;
   reg [N-1:0] fresh_reg;
   reg [N-1:0] changed_reg;
   reg [N-1:0] time_ok_reg;
@@ -287,9 +288,18 @@ module bw_ind #(
 
     // Compare with the time of day by halves
     sweep_changed_reg[3] <= sweep_changed_reg[2];
-    sweep_hi_gt_reg <= time_of_day[TIME_W-1:HALF_T] > sweep_next_reg[TIME_W-1:HALF_T];
-    sweep_hi_eq_reg <= time_of_day[TIME_W-1:HALF_T] == sweep_next_reg[TIME_W-1:HALF_T];
-    sweep_lo_ge_reg <= time_of_day[HALF_T-1:0] >= sweep_next_reg[HALF_T-1:0];
+    sweep_hi_gt_reg <= time_of_day_reg[TIME_W-1:HALF_T] > sweep_next_reg[TIME_W-1:HALF_T];
+    sweep_hi_eq_reg <= time_of_day_reg[TIME_W-1:HALF_T] == sweep_next_reg[TIME_W-1:HALF_T];
+    sweep_lo_ge_reg <= time_of_day_reg[HALF_T-1:0] >= sweep_next_reg[HALF_T-1:0];
+  end
+
+  // Sample time of day for the interval compare
+  // The compare starts from this register rather than the port, to keep the port's
+  // long input net off it. A late compare only makes an instrument due later, while
+  // the publication time is still written from the port.
+  always @(posedge clk) begin
+    if (!rst_n) time_of_day_reg <= {TIME_W{1'b0}};
+    else time_of_day_reg <= time_of_day;
   end
 
   wire sweep_apply = sweep_valid_reg[SWEEP_STAGES-1] && !kill_mask[sweep_index_reg[SWEEP_STAGES-1]];
