@@ -231,7 +231,7 @@ void Model::oid_insert(int handle) {
   };
   auto place = [&](int table, int slot, int h) {
     oid_ways_[table][slot] = h;
-    if (oid_journal_) oid_journal_->push_back((table << 20) | slot);
+    if (oid_journal_) oid_journal_->insert(oid_journal_->end(), {(table << 20) | slot, h});
     orders_[h].oid_loc = (table << 20) | slot;
   };
   uint32_t h[2];
@@ -291,7 +291,7 @@ void Model::oid_erase(int handle) {
     oid_stash_[loc & 0xFF] = -1;
   } else {
     oid_ways_[loc >> 20][loc & 0xFFFFF] = -1;
-    if (oid_journal_) oid_journal_->push_back(loc);
+    if (oid_journal_) oid_journal_->insert(oid_journal_->end(), {loc, -1});
   }
   orders_[handle].oid_loc = -1;
 }
@@ -1971,6 +1971,50 @@ Model::SideView Model::side_view(int instrument, int side) const {
   v.outside = queue(bs.outside);
   for (auto& kv : bs.levels) v.in_band += kv.second.qty;
   return v;
+}
+
+Model::OrderView Model::order_view(int handle) const {
+  const Order& o = orders_[handle];
+  OrderView v;
+  v.live = o.live;
+  v.handle = handle;
+  v.instrument = o.instrument;
+  v.side = o.side;
+  v.session = o.session;
+  v.coid = o.coid;
+  v.otype = o.otype;
+  v.place = o.place;
+  v.index = o.index;
+  v.price = o.price;
+  v.qty = o.qty;
+  v.disp = o.disp;
+  v.oid_location = o.oid_loc;
+  return v;
+}
+
+std::vector<Model::QueueOrders> Model::queue_views(int instrument, int side) const {
+  const BookSide& bs = instruments_[instrument].side[side];
+  std::vector<QueueOrders> out;
+  auto add = [&](int place, int index, int location, const std::deque<int>& q) {
+    QueueOrders v;
+    v.place = place;
+    v.index = index;
+    v.location = location;
+    for (int h : q) v.orders.push_back(order_view(h));
+    out.push_back(v);
+  };
+  add(PLACE_MARKET, 0, -1, bs.market);
+  add(PLACE_THROUGH, 0, -1, bs.through);
+  add(PLACE_OUTSIDE, 0, -1, bs.outside);
+  for (auto& kv : bs.levels) add(PLACE_IN_BAND, kv.first, kv.second.loc, kv.second.queue);
+  return out;
+}
+
+int Model::oid_way_handle(int location) const {
+  int table = location >> 20;
+  int slot = location & 0xFFFFF;
+  if (table < 0 || table > 1 || slot >= int(oid_ways_[table].size())) return -1;
+  return oid_ways_[table][size_t(slot)];
 }
 
 }  // namespace bw

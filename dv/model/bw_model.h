@@ -297,7 +297,37 @@ class Model {
   };
   std::vector<LevelView> level_views(int instrument) const;
   SideView side_view(int instrument, int side) const;
-  // Order-ID way entries written from now on, as table << 20 | bucket * 4 + way
+  // Resting orders of one side, queue by queue (market, through, outside, then the
+  // levels by band index), each queue in rank order. Handles are the model's own
+  struct OrderView {
+    bool live = false;
+    int handle = -1;
+    int session = 0;
+    uint64_t coid = 0;
+    int otype = 0;
+    int place = 0;
+    int index = 0;
+    int64_t price = 0;
+    uint32_t qty = 0;
+    uint32_t disp = 0;
+    int oid_location = -1;
+    int instrument = 0;
+    int side = 0;
+  };
+  struct QueueOrders {
+    int place = 0;
+    int index = 0;
+    int location = -1;  // level location for an in-band queue
+    std::vector<OrderView> orders;
+  };
+  std::vector<QueueOrders> queue_views(int instrument, int side) const;
+  // Handle held by an order-ID way entry (table << 20 | bucket * 4 + way), -1 when free
+  int oid_way_handle(int location) const;
+  // Handle of the live order under a key, -1 when none
+  int order_handle(int session, uint64_t coid) const { return oid_find(session, coid); }
+  OrderView order_view(int handle) const;
+  // Order-ID way entries written from now on, in write order, as pairs of the
+  // location (table << 20 | bucket * 4 + way) and the handle placed there (-1 for a delete)
   void set_oid_journal(std::vector<int>* journal) { oid_journal_ = journal; }
 
   // Auction decision, exposed for hand-worked model tests

@@ -240,6 +240,7 @@ void Harness::run(uint64_t cycles) {
 }
 
 void Harness::reset(int cycles, bool check_init) {
+  if (on_reset) on_reset(true);
   in_reset_ = true;
   io_.rst_n = 0;
   io_.psel = 0;
@@ -285,6 +286,7 @@ bool Harness::wait_init() {
     }
   }
   note("initialization done after " + std::to_string(cycle_ - start) + " cycles");
+  if (on_reset) on_reset(false);
   return true;
 }
 

@@ -14,6 +14,8 @@
 
 namespace tb {
 
+class Monitor;
+
 // Pin values of bw_top, inputs then outputs
 struct Io {
   uint8_t rst_n = 0;
@@ -168,6 +170,10 @@ class Harness {
 
   // Observer of each message once the model has taken it
   std::function<void(const bw::Msg&)> on_message;
+  // Observer of a reset: true as it starts, false once initialization is done
+  std::function<void(bool)> on_reset;
+  // The book monitor of the running test
+  Monitor* monitor = nullptr;
 
  private:
   void drive_ingress();

@@ -1,6 +1,7 @@
 // White-box book monitor
 #include "tb_monitor.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <sstream>
@@ -10,47 +11,56 @@ namespace tb {
 namespace {
 
 // RAM wrapper instances and the tables they hold. Entry layouts are those of the
-// shared definitions: level entry BW_LVL_*, totals entry BW_AGG_*. A level way RAM
-// g_way[k] holds table k / 4, way k % 4, addressed by bucket (BW_LVL_LOC_*). The
-// bitmap RAM is addressed by instrument * 32 + row and holds the buy word in bits
-// 63:0 and the sell word in bits 127:64. The totals RAM g_side[s] holds side s,
-// addressed by instrument. The order-ID ways and the order store have no entry
-// layout in the shared definitions, so their contents are not decoded. An order-ID
-// way RAM g_way[k] holds table k / 4, way k % 4 by bucket (BW_OID_LOC_*), and each
-// entry the model changes must be written.
+// shared definitions. A level way RAM g_way[k] holds table k / 4, way k % 4 by
+// bucket, and so does an order-ID way RAM. The bitmap RAM is addressed by
+// instrument * 32 + row and holds the buy word in bits 63:0 and the sell word in
+// bits 127:64. The totals RAM g_side[s] holds side s, addressed by instrument. The
+// order store RAMs are addressed by handle.
 struct TapTable {
   const char* path;
   int table;
   int index;
+  int width;
 };
 
 constexpr int kLevel = 0;
 constexpr int kBitmap = 1;
 constexpr int kTotals = 2;
 constexpr int kOrderId = 3;
-constexpr int kOrderStore = 4;
+constexpr int kStatic = 4;
+constexpr int kQty = 5;
+constexpr int kNext = 6;
+constexpr int kPrev = 7;
+constexpr int kLevelLoc = 8;
+constexpr int kOidLoc = 9;
+constexpr int kOther = 10;
 
 const TapTable kTapTables[] = {
-    {"u_eng.u_lvl.g_way[0].u_ram", kLevel, 0},
-    {"u_eng.u_lvl.g_way[1].u_ram", kLevel, 1},
-    {"u_eng.u_lvl.g_way[2].u_ram", kLevel, 2},
-    {"u_eng.u_lvl.g_way[3].u_ram", kLevel, 3},
-    {"u_eng.u_lvl.g_way[4].u_ram", kLevel, 4},
-    {"u_eng.u_lvl.g_way[5].u_ram", kLevel, 5},
-    {"u_eng.u_lvl.g_way[6].u_ram", kLevel, 6},
-    {"u_eng.u_lvl.g_way[7].u_ram", kLevel, 7},
-    {"u_eng.u_bmp.u_ram", kBitmap, 0},
-    {"u_eng.u_agg.g_side[0].u_ram", kTotals, 0},
-    {"u_eng.u_agg.g_side[1].u_ram", kTotals, 1},
-    {"u_eng.u_oid.g_way[0].u_ram", kOrderId, 0},
-    {"u_eng.u_oid.g_way[1].u_ram", kOrderId, 1},
-    {"u_eng.u_oid.g_way[2].u_ram", kOrderId, 2},
-    {"u_eng.u_oid.g_way[3].u_ram", kOrderId, 3},
-    {"u_eng.u_oid.g_way[4].u_ram", kOrderId, 4},
-    {"u_eng.u_oid.g_way[5].u_ram", kOrderId, 5},
-    {"u_eng.u_oid.g_way[6].u_ram", kOrderId, 6},
-    {"u_eng.u_oid.g_way[7].u_ram", kOrderId, 7},
-    {"u_eng.u_ost.", kOrderStore, 0},
+    {"u_eng.u_lvl.g_way[0].u_ram", kLevel, 0, 114},
+    {"u_eng.u_lvl.g_way[1].u_ram", kLevel, 1, 114},
+    {"u_eng.u_lvl.g_way[2].u_ram", kLevel, 2, 114},
+    {"u_eng.u_lvl.g_way[3].u_ram", kLevel, 3, 114},
+    {"u_eng.u_lvl.g_way[4].u_ram", kLevel, 4, 114},
+    {"u_eng.u_lvl.g_way[5].u_ram", kLevel, 5, 114},
+    {"u_eng.u_lvl.g_way[6].u_ram", kLevel, 6, 114},
+    {"u_eng.u_lvl.g_way[7].u_ram", kLevel, 7, 114},
+    {"u_eng.u_bmp.u_ram", kBitmap, 0, 128},
+    {"u_eng.u_agg.g_side[0].u_ram", kTotals, 0, 330},
+    {"u_eng.u_agg.g_side[1].u_ram", kTotals, 1, 330},
+    {"u_eng.u_oid.g_way[0].u_ram", kOrderId, 0, 84},
+    {"u_eng.u_oid.g_way[1].u_ram", kOrderId, 1, 84},
+    {"u_eng.u_oid.g_way[2].u_ram", kOrderId, 2, 84},
+    {"u_eng.u_oid.g_way[3].u_ram", kOrderId, 3, 84},
+    {"u_eng.u_oid.g_way[4].u_ram", kOrderId, 4, 84},
+    {"u_eng.u_oid.g_way[5].u_ram", kOrderId, 5, 84},
+    {"u_eng.u_oid.g_way[6].u_ram", kOrderId, 6, 84},
+    {"u_eng.u_oid.g_way[7].u_ram", kOrderId, 7, 84},
+    {"u_eng.u_ost.u_store.u_static", kStatic, 0, 154},
+    {"u_eng.u_ost.u_store.u_qty", kQty, 0, 64},
+    {"u_eng.u_ost.u_store.u_next", kNext, 0, 16},
+    {"u_eng.u_ost.u_store.u_prev", kPrev, 0, 16},
+    {"u_eng.u_ost.u_store.u_lloc", kLevelLoc, 0, 16},
+    {"u_eng.u_ost.u_store.u_oloc", kOidLoc, 0, 17},
 };
 
 // Field positions of the shared definitions
@@ -67,10 +77,20 @@ constexpr int kAggTotalW = 48;
 constexpr int kAggInBandLo = 282;
 constexpr int kRowsPerInstrument = 32;
 constexpr int kRowBits = 64;
+constexpr int kOrdPriceLo = 0, kOrdTickLo = 64, kOrdPlaceLo = 75, kOrdOtype = 77, kOrdSide = 78;
+constexpr int kOrdInstrLo = 79, kOrdCoidLo = 86, kOrdSessionLo = 150;
+constexpr int kOrdDisplayedLo = 32;
+constexpr int kLinkValid = 15;
+constexpr int kOidCoidLo = 15, kOidSessionLo = 79, kOidValid = 83;
+constexpr uint32_t kLvlLocStash = 1u << 15, kLvlLocTable = 1u << 14;
+constexpr uint32_t kOidLocStash = 1u << 16, kOidLocTable = 1u << 15;
 
 constexpr uint64_t kAgeCycles = 20000;
 constexpr uint64_t kAgeMessages = 256;
-constexpr size_t kAheadLimit = 64;
+constexpr size_t kAheadLimit = 512;
+// Writes of one op to one entry (a move that returns to its level) come this close
+constexpr uint64_t kMergeCycles = 64;
+constexpr int kMaxReports = 12;
 
 uint64_t bits(const uint32_t* words, int lo, int width) {
   uint64_t value = 0;
@@ -87,8 +107,53 @@ uint64_t make_key(int table, int index, uint32_t address) {
 int key_table(uint64_t key) { return int(key >> 40); }
 int key_index(uint64_t key) { return int((key >> 20) & 0xFFFFF); }
 uint32_t key_address(uint64_t key) { return uint32_t(key & 0xFFFFF); }
+bool store_table(int table) { return table >= kStatic && table <= kOidLoc; }
 
 uint64_t queue_word(int count, uint64_t total) { return (uint64_t(count) << 48) | total; }
+uint64_t link_word(int handle) { return handle < 0 ? 0 : (uint64_t(1) << 16) | uint64_t(handle); }
+
+// Model locations are table << 20 | bucket * 4 + way, or 1 << 24 | entry in the stash
+uint64_t level_key(int location) {
+  int slot = location & 0xFFFFF;
+  return make_key(kLevel, (location >> 20) * 4 + slot % 4, uint32_t(slot / 4));
+}
+uint64_t oid_key(int location) {
+  int slot = location & 0xFFFFF;
+  return make_key(kOrderId, (location >> 20) * 4 + slot % 4, uint32_t(slot / 4));
+}
+bool in_stash(int location) { return (location & (1 << 24)) != 0; }
+uint32_t level_location_field(int location) {
+  if (in_stash(location)) return kLvlLocStash | uint32_t(location & 0xFF);
+  return ((location >> 20) ? kLvlLocTable : 0) | uint32_t(location & 0xFFFFF);
+}
+uint32_t oid_location_field(int location) {
+  if (in_stash(location)) return kOidLocStash | uint32_t(location & 0xFF);
+  return ((location >> 20) ? kOidLocTable : 0) | uint32_t(location & 0xFFFFF);
+}
+
+uint64_t static_word(int place, int otype, int side, int instrument, int tick) {
+  return uint64_t(place) | (uint64_t(otype) << 2) | (uint64_t(side) << 3) | (uint64_t(instrument) << 4) |
+         (uint64_t(tick) << 16);
+}
+
+// Fields the specification leaves open are not compared: the handle of an
+// order-ID entry (checked against the queues at checkpoints), the links of a
+// level entry, the tick of an order that is not in band and the price of a
+// market order
+std::array<uint64_t, 4> masked(int table, std::array<uint64_t, 4> v) {
+  switch (table) {
+    case kLevel: v[3] = 0; break;
+    case kOrderId: v[2] = 0; break;
+    case kStatic:
+      if ((v[1] & 3) != bw::PLACE_IN_BAND) v[1] &= 0xFFFF;
+      if ((v[1] & 3) == bw::PLACE_MARKET) v[0] = 0;
+      break;
+    default: break;
+  }
+  return v;
+}
+
+uint64_t order_key(int session, uint64_t coid) { return (coid << 4) ^ (coid >> 60) ^ uint64_t(session) ^ (uint64_t(session) << 56); }
 
 // Entry to trace, as table:index:address, for debugging the monitor
 uint64_t trace_key() {
@@ -110,30 +175,45 @@ TapRegistry& tap_registry() {
 
 Monitor::Monitor(Harness& harness) : h_(harness) {
   model_cache_.resize(size_t(h_.params().num_instruments));
+  model_orders_.resize(size_t(h_.params().num_instruments));
+  for (int side = 0; side < 2; ++side) queue_links_[side].assign(size_t(h_.params().num_instruments), {});
+  rtl_of_.assign(size_t(h_.params().num_orders), -1);
+  model_of_.assign(size_t(h_.params().num_orders), -1);
+  size_t rows = size_t(h_.params().num_instruments * kRowsPerInstrument);
+  bitmap_rows_.assign(rows, Value{});
+  stored_rows_.assign(rows, Value{});
+  row_written_.assign(rows, 0);
+  for (size_t r = 0; r < rows; ++r) rows_held_.insert(uint32_t(r));
   attach();
   h_.on_message = [this](const bw::Msg& msg) { on_message(msg); };
+  h_.on_reset = [this](bool starting) { on_reset(starting); };
 }
 
 Monitor::~Monitor() {
   h_.model().set_oid_journal(nullptr);
   h_.on_message = nullptr;
+  h_.on_reset = nullptr;
   tap_registry().sink = nullptr;
+  tap_registry().bitmap_sink = nullptr;
 }
 
 void Monitor::attach() {
   TapRegistry& registry = tap_registry();
-  if (!registry.built) {
+  if (!registry.built || !registry.bitmap_tap) {
     h_.note("book monitor off: this build has no RAM taps");
     return;
   }
+  bool list = std::getenv("BW_MONITOR_TAPS") != nullptr;
   mapped_.assign(registry.taps.size(), Mapped());
-  int found[TABLE_OTHER + 1] = {};
-  std::set<int> level_ways;
+  std::set<std::pair<int, int>> found;
   for (size_t id = 0; id < registry.taps.size(); ++id) {
     std::string path = registry.taps[id].path;
     const std::string tail = ".u_tap";
     if (path.size() > tail.size() && path.compare(path.size() - tail.size(), tail.size(), tail) == 0)
       path.resize(path.size() - tail.size());
+    if (list)
+      h_.note("RAM tap " + path + " depth " + std::to_string(registry.taps[id].depth) + " width " +
+              std::to_string(registry.taps[id].width));
     // A wrapper inside another wrapper is reported by the outer one
     bool nested = false;
     for (size_t other = 0; other < registry.taps.size(); ++other) {
@@ -144,35 +224,72 @@ void Monitor::attach() {
     }
     if (nested) continue;
     for (const TapTable& t : kTapTables) {
-      size_t at = path.find(t.path);
-      if (at == std::string::npos) continue;
+      const std::string name = t.path;
+      if (path.size() < name.size() || path.compare(path.size() - name.size(), name.size(), name) != 0) continue;
       mapped_[id].table = t.table;
       mapped_[id].index = t.index;
-      if (t.table == kLevel) {
-        level_ways.insert(t.index);
-        if (registry.taps[id].width != 114) fail("level way RAM " + path + " is not 114 bits wide");
-      }
-      if (t.table == kTotals && registry.taps[id].width != 330) fail("totals RAM " + path + " is not 330 bits wide");
-      if (t.table == kBitmap && registry.taps[id].width != 2 * kRowBits) fail("bitmap RAM " + path + " is not 128 bits wide");
-      ++found[t.table];
+      if (registry.taps[id].width != t.width)
+        fail("RAM " + path + " is " + std::to_string(registry.taps[id].width) + " bits wide, not " +
+             std::to_string(t.width));
+      if (store_table(t.table) && registry.taps[id].depth < h_.params().num_orders)
+        fail("order store RAM " + path + " holds fewer entries than there are handles");
+      if (!found.insert({t.table, t.index}).second) fail("two RAM taps map to the entries of " + path);
       break;
     }
   }
-  bool complete = level_ways.size() == 8 && found[kBitmap] == 1 && found[kTotals] == 2 && found[kOrderId] == 8;
-  if (!complete) {
-    fail("the level, bitmap, totals and order-ID RAMs were not all found among " +
-         std::to_string(registry.taps.size()) + " RAM taps; update the instance table");
+  size_t wanted = sizeof kTapTables / sizeof kTapTables[0];
+  if (found.size() != wanted) {
+    std::string missing;
+    for (const TapTable& t : kTapTables)
+      if (!found.count({t.table, t.index})) missing += std::string(" ") + t.path;
+    fail("these book RAMs were not found among " + std::to_string(registry.taps.size()) +
+         " RAM taps, so the instance table needs an update:" + missing);
     return;
   }
   active_ = true;
   registry.sink = [this](int id, uint32_t address, const uint32_t* words) { on_write(id, address, words); };
+  registry.bitmap_sink = [this](int instrument, int side, int tick, bool set) { on_bitmap(instrument, side, tick, set); };
   h_.model().set_oid_journal(&oid_journal_);
-  h_.note("book monitor on: 8 level ways, bitmap and 2 totals RAMs decoded, 8 order-ID ways matched by entry, " +
-          std::to_string(found[kOrderStore]) + " order-store RAMs counted");
+  h_.note("book monitor on: 8 level ways, the bitmap, 2 totals RAMs, 8 order-ID ways and 6 order store RAMs decoded");
 }
 
-void Monitor::fail(const std::string& what) {
-  h_.error("book monitor: " + what);
+void Monitor::fail(const std::string& what) { h_.error("book monitor: " + what); }
+
+void Monitor::disable(const std::string& why) {
+  if (!active_) return;
+  active_ = false;
+  tap_registry().sink = nullptr;
+  tap_registry().bitmap_sink = nullptr;
+  h_.model().set_oid_journal(nullptr);
+  h_.note("book monitor off: " + why);
+}
+
+void Monitor::on_reset(bool starting) {
+  if (!active_) return;
+  if (!starting) {
+    in_reset_ = false;
+    h_.model().set_oid_journal(&oid_journal_);
+    return;
+  }
+  in_reset_ = true;
+  for (auto& kv : entries_) {
+    kv.second.expect.clear();
+    kv.second.ahead.clear();
+    kv.second.model_known = false;
+  }
+  waiting_.clear();
+  ahead_keys_.clear();
+  oid_journal_.clear();
+  for (auto& image : model_cache_) image.clear();
+  for (auto& orders : model_orders_) orders.clear();
+  std::fill(rtl_of_.begin(), rtl_of_.end(), -1);
+  std::fill(model_of_.begin(), model_of_.end(), -1);
+  rejects_.clear();
+  // The bitmap RAM is not cleared by a reset, so no row is known until written
+  std::fill(bitmap_rows_.begin(), bitmap_rows_.end(), Value{});
+  std::fill(row_written_.begin(), row_written_.end(), 0);
+  for (size_t r = 0; r < bitmap_rows_.size(); ++r) rows_held_.insert(uint32_t(r));
+  for (int side = 0; side < 2; ++side) recent_totals_[side] = recent_level_[side] = recent_row_[side] = ~0ull;
 }
 
 // ---------------------------------------------------------------------------
@@ -199,40 +316,74 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
       for (int q = 0; q < 3; ++q) {
         int lo = q * kAggQueueW;
         v[q] = queue_word(int(bits(words, lo + kAggCountLo, kAggCountW)), bits(words, lo + kAggTotalLo, kAggTotalW));
+        if (address < queue_links_[m.index].size()) {
+          queue_links_[m.index][address][size_t(2 * q)] = int(bits(words, lo + kAggHeadLo, kHandleW));
+          queue_links_[m.index][address][size_t(2 * q + 1)] = int(bits(words, lo + kAggTailLo, kHandleW));
+        }
       }
       v[3] = bits(words, kAggInBandLo, kAggTotalW);
       break;
-    case kBitmap:
-      key = make_key(kBitmap, 0, address);
-      v[0] = bits(words, 0, kRowBits);
-      v[1] = bits(words, kRowBits, kRowBits);
-      break;
-    case kOrderId: {
-      key = make_key(kOrderId, m.index, address);
-      Written& w = oid_entries_[key];
-      if (!w.expect.empty()) {
-        w.expect.pop_front();
-        ++oid_matched_;
-        if (w.expect.empty()) oid_waiting_.erase(key);
-      } else if (w.ahead < 4) {
-        ++w.ahead;
+    case kBitmap: {
+      // The two sides share a row but change apart, so each side is an entry
+      Value row{bits(words, 0, kRowBits), bits(words, kRowBits, kRowBits), 0, 0};
+      if (address < bitmap_rows_.size()) {
+        if (row == bitmap_rows_[address]) rows_held_.erase(address);
+        row_written_[address] = 1;
+        stored_rows_[address] = row;
       }
+      apply_write(make_key(kBitmap, 0, address), Value{row[0], 0, 0, 0});
+      apply_write(make_key(kBitmap, 1, address), Value{row[1], 0, 0, 0});
       return;
     }
+    case kOrderId:
+      key = make_key(kOrderId, m.index, address);
+      if (bits(words, kOidValid, 1)) {
+        v[0] = 1 | (bits(words, kOidSessionLo, 4) << 8);
+        v[1] = bits(words, kOidCoidLo, 64);
+        v[2] = bits(words, 0, kHandleW);
+      }
+      break;
+    case kStatic:
+      key = make_key(kStatic, 0, address);
+      v[0] = bits(words, kOrdPriceLo, 64);
+      v[1] = static_word(int(bits(words, kOrdPlaceLo, 2)), int(bits(words, kOrdOtype, 1)), int(bits(words, kOrdSide, 1)),
+                         int(bits(words, kOrdInstrLo, 7)), int(bits(words, kOrdTickLo, 11)));
+      v[2] = bits(words, kOrdCoidLo, 64);
+      v[3] = bits(words, kOrdSessionLo, 4);
+      key_owner_[order_key(int(v[3]), v[2])] = int(address);
+      break;
+    case kQty:
+      key = make_key(kQty, 0, address);
+      v[0] = bits(words, 0, 32);
+      v[1] = bits(words, kOrdDisplayedLo, 32);
+      break;
+    case kNext:
+    case kPrev:
+      key = make_key(m.table, 0, address);
+      v[0] = bits(words, kLinkValid, 1) ? link_word(int(bits(words, 0, kHandleW))) : 0;
+      break;
+    case kLevelLoc:
+      key = make_key(kLevelLoc, 0, address);
+      v[0] = bits(words, 0, 16);
+      break;
+    case kOidLoc:
+      key = make_key(kOidLoc, 0, address);
+      v[0] = bits(words, 0, 17);
+      break;
     default: return;
   }
 
-  if (key == trace_key()) h_.note("monitor trace: write " + value_text(key, v));
+  apply_write(key, v);
+}
 
-  // Links are checked at checkpoints only, so compare without them
+void Monitor::apply_write(uint64_t key, const Value& v) {
+  if (key == trace_key()) h_.note("monitor trace: write " + value_text(key, v) + " at cycle " + std::to_string(h_.cycle()));
+  int table = key_table(key);
   Entry& e = entries_[key];
-  Value previous = e.rtl;
+  Value previous = masked(table, e.rtl);
   e.rtl = v;
-  Value cmp = v;
-  if (m.table == kLevel) {
-    cmp[3] = 0;
-    previous[3] = 0;
-  }
+  if (in_reset_) return;
+  Value cmp = masked(table, v);
   for (size_t j = 0; j < e.expect.size(); ++j) {
     if (e.expect[j].value != cmp) continue;
     coalesced_ += j;
@@ -242,30 +393,149 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
     if (e.expect.empty()) waiting_.erase(key);
     return;
   }
+  // Rewriting the value an entry holds changes nothing
   if (cmp == previous) return;
-  e.ahead.push_back({cmp, h_.cycle()});
-  if (e.ahead.size() > kAheadLimit) e.ahead.pop_front();
+  // A write back to the model's value closes the steps of one op (a move that
+  // unlinks an order and links it again)
+  if (e.model_known && e.expect.empty() && cmp == e.model && !e.ahead.empty() &&
+      h_.cycle() - e.ahead.front().cycle <= kMergeCycles) {
+    passed_over_ += e.ahead.size();
+    e.ahead.clear();
+    ahead_keys_.erase(key);
+    return;
+  }
+  Write w;
+  w.value = cmp;
+  w.before = previous;
+  w.cycle = h_.cycle();
+  w.message = messages_;
+  e.ahead.push_back(w);
+  ahead_keys_.insert(key);
+  if (e.ahead.size() > kAheadLimit) {
+    fail(entry_name(key) + " was written " + std::to_string(kAheadLimit) +
+         " times with values the model has not reached");
+    e.ahead.pop_front();
+  }
+}
+
+void Monitor::on_bitmap(int instrument, int side, int tick, bool set) {
+  ++bitmap_changes_;
+  uint32_t address = uint32_t(instrument * kRowsPerInstrument + tick / kRowBits);
+  if (address >= bitmap_rows_.size()) {
+    fail("the engine changed bitmap bit " + std::to_string(tick) + " of instrument " + std::to_string(instrument) +
+         ", which does not exist");
+    return;
+  }
+  uint64_t& word = bitmap_rows_[address][size_t(side & 1)];
+  uint64_t bit = uint64_t(1) << (tick % kRowBits);
+  word = set ? word | bit : word & ~bit;
+  if (row_written_[address] && stored_rows_[address] == bitmap_rows_[address])
+    rows_held_.erase(address);
+  else
+    rows_held_.insert(address);
 }
 
 // ---------------------------------------------------------------------------
 // Model side
 
-std::map<uint64_t, Monitor::Value> Monitor::model_image(int instrument) const {
-  std::map<uint64_t, Value> image;
+// Store entries of every order of an instrument whose handle in the block is known
+void Monitor::order_image(int instrument, Image& image) {
+  bw::Model& model = h_.model();
+  std::set<int>& known = model_orders_[size_t(instrument)];
+  std::set<int> now;
+  for (int side = 0; side < 2; ++side) {
+    std::vector<bw::Model::QueueOrders> queues = model.queue_views(instrument, side);
+    for (const auto& q : queues) {
+      for (const auto& o : q.orders) {
+        now.insert(o.handle);
+        if (rtl_of_[size_t(o.handle)] < 0 || mapped_key_.empty() ||
+            mapped_key_[size_t(o.handle)] != order_key(o.session, o.coid))
+          learn_handle(o.handle);
+      }
+    }
+    for (const auto& q : queues) {
+      for (size_t k = 0; k < q.orders.size(); ++k) {
+        const auto& o = q.orders[k];
+        int rtl = rtl_of_[size_t(o.handle)];
+        if (rtl < 0) continue;
+        uint32_t a = uint32_t(rtl);
+        Value v{};
+        v[0] = uint64_t(o.price);
+        v[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0);
+        v[2] = o.coid;
+        v[3] = uint64_t(o.session);
+        image.push_back({make_key(kStatic, 0, a), v});
+        image.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0}});
+        int next = k + 1 < q.orders.size() ? rtl_of_[size_t(q.orders[k + 1].handle)] : -1;
+        int prev = k > 0 ? rtl_of_[size_t(q.orders[k - 1].handle)] : -1;
+        if (k + 1 == q.orders.size() || next >= 0) image.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0}});
+        if (k == 0 || prev >= 0) image.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0}});
+        uint32_t lloc = q.place == bw::PLACE_IN_BAND ? level_location_field(q.location) : 0;
+        image.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0}});
+        image.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0}});
+      }
+    }
+  }
+  for (int handle : known)
+    if (!now.count(handle)) unmap_model(handle);
+  known.swap(now);
+}
+
+// The block's handle of an order: the one whose static fields were last written
+// with the order's key
+int Monitor::learn_handle(int model_handle) {
+  bw::Model::OrderView o = h_.model().order_view(model_handle);
+  uint64_t key = order_key(o.session, o.coid);
+  auto it = key_owner_.find(key);
+  if (it == key_owner_.end()) return -1;
+  int rtl = it->second;
+  if (rtl < 0 || rtl >= int(model_of_.size())) return -1;
+  int other = model_of_[size_t(rtl)];
+  if (other >= 0 && other != model_handle) {
+    bw::Model::OrderView p = h_.model().order_view(other);
+    if (p.live && rtl_of_[size_t(other)] == rtl && order_key(p.session, p.coid) == mapped_key_[size_t(other)]) {
+      fail("handle " + std::to_string(rtl) + " holds order " + std::to_string(o.coid) + " of session " +
+           std::to_string(o.session) + " while order " + std::to_string(p.coid) + " of session " +
+           std::to_string(p.session) + " rests on it");
+      return -1;
+    }
+  }
+  map_handle(model_handle, rtl);
+  return rtl;
+}
+
+void Monitor::map_handle(int model_handle, int rtl_handle) {
+  if (mapped_key_.empty()) mapped_key_.assign(size_t(h_.params().num_orders), 0);
+  int old = rtl_of_[size_t(model_handle)];
+  if (old >= 0 && model_of_[size_t(old)] == model_handle) model_of_[size_t(old)] = -1;
+  int other = model_of_[size_t(rtl_handle)];
+  if (other >= 0 && rtl_of_[size_t(other)] == rtl_handle) rtl_of_[size_t(other)] = -1;
+  rtl_of_[size_t(model_handle)] = rtl_handle;
+  model_of_[size_t(rtl_handle)] = model_handle;
+  bw::Model::OrderView o = h_.model().order_view(model_handle);
+  mapped_key_[size_t(model_handle)] = order_key(o.session, o.coid);
+}
+
+void Monitor::unmap_model(int model_handle) {
+  int rtl = rtl_of_[size_t(model_handle)];
+  rtl_of_[size_t(model_handle)] = -1;
+  if (rtl >= 0 && model_of_[size_t(rtl)] == model_handle) model_of_[size_t(rtl)] = -1;
+}
+
+Monitor::Image Monitor::model_image(int instrument) {
+  Image image;
   bw::Model& model = h_.model();
   std::vector<uint64_t> rows[2];
   rows[0].assign(kRowsPerInstrument, 0);
   rows[1].assign(kRowsPerInstrument, 0);
   for (const auto& level : model.level_views(instrument)) {
     rows[level.side][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
-    if (level.location < 0 || (level.location & (1 << 24))) continue;  // stash entries are flops
-    int table = level.location >> 20;
-    int slot = level.location & 0xFFFFF;
+    if (level.location < 0 || in_stash(level.location)) continue;  // stash entries are flops
     Value v{};
     v[0] = 1 | (uint64_t(instrument) << 8) | (uint64_t(level.side) << 16) | (uint64_t(level.index) << 24);
     v[1] = level.qty;
     v[2] = uint64_t(level.count);
-    image[make_key(kLevel, table * 4 + slot % 4, uint32_t(slot / 4))] = v;
+    image.push_back({level_key(level.location), v});
   }
   for (int side = 0; side < 2; ++side) {
     bw::Model::SideView s = model.side_view(instrument, side);
@@ -274,14 +544,15 @@ std::map<uint64_t, Monitor::Value> Monitor::model_image(int instrument) const {
     v[1] = queue_word(s.through.count, s.through.total);
     v[2] = queue_word(s.outside.count, s.outside.total);
     v[3] = s.in_band;
-    image[make_key(kTotals, side, uint32_t(instrument))] = v;
+    image.push_back({make_key(kTotals, side, uint32_t(instrument)), v});
   }
-  for (int r = 0; r < kRowsPerInstrument; ++r) {
-    Value v{};
-    v[0] = rows[0][size_t(r)];
-    v[1] = rows[1][size_t(r)];
-    image[make_key(kBitmap, 0, uint32_t(instrument * kRowsPerInstrument + r))] = v;
-  }
+  for (int r = 0; r < kRowsPerInstrument; ++r)
+    for (int side = 0; side < 2; ++side)
+      image.push_back({make_key(kBitmap, side, uint32_t(instrument * kRowsPerInstrument + r)),
+                       Value{rows[side][size_t(r)], 0, 0, 0}});
+  order_image(instrument, image);
+  std::sort(image.begin(), image.end(),
+            [](const std::pair<uint64_t, Value>& a, const std::pair<uint64_t, Value>& b) { return a.first < b.first; });
   return image;
 }
 
@@ -295,17 +566,27 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
 
   // The block usually writes before its message leaves, so look ahead first
   for (size_t j = 0; j < e.ahead.size(); ++j) {
-    if (e.ahead[j].first != value) continue;
+    if (e.ahead[j].value != value) continue;
+    // Earlier writes are passed over only as steps of the same op
+    for (size_t k = 0; k < j; ++k) {
+      if (e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
+        if (++unexplained_ <= kMaxReports) fail(unexplained(key, e.ahead[k]));
+      } else {
+        ++passed_over_;
+      }
+    }
     e.ahead.erase(e.ahead.begin(), e.ahead.begin() + long(j) + 1);
+    if (e.ahead.empty()) ahead_keys_.erase(key);
     e.matched = value;
     e.expect.clear();
     waiting_.erase(key);
     ++matched_writes_;
     return;
   }
-  Value current = e.rtl;
-  if (key_table(key) == kLevel) current[3] = 0;
-  if (value == current && e.ahead.empty()) {
+  // Only the cached tables merge changes; the others write every step
+  Value current = masked(key_table(key), e.rtl);
+  bool merges = key_table(key) == kLevel || key_table(key) == kTotals || key_table(key) == kBitmap;
+  if (value == current && e.ahead.empty() && (merges || e.expect.empty())) {
     // Back to what the RAM holds: the writes between may be merged
     coalesced_ += e.expect.size();
     e.expect.clear();
@@ -322,58 +603,84 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   waiting_.insert(key);
 }
 
-void Monitor::oid_changed(uint64_t key, const std::string& record) {
-  Written& w = oid_entries_[key];
-  if (w.ahead > 0) {
-    --w.ahead;
-    ++oid_matched_;
-    return;
-  }
-  Expect x;
-  x.record = record;
-  x.cycle = h_.cycle();
-  x.message = messages_;
-  w.expect.push_back(x);
-  oid_waiting_.insert(key);
+// A store entry of a freed handle holds nothing the model fixes
+void Monitor::model_forgets(uint64_t key) {
+  auto it = entries_.find(key);
+  if (it == entries_.end()) return;
+  Entry& e = it->second;
+  e.model_known = false;
+  e.expect.clear();
+  e.ahead.clear();
+  waiting_.erase(key);
+  ahead_keys_.erase(key);
 }
 
 void Monitor::on_message(const bw::Msg& msg) {
-  if (!active_) return;
+  if (!active_ || in_reset_) return;
   ++messages_;
+  int type = msg[0];
+  if (type == bw::MSG_REJECT) {
+    Reject r;
+    r.message = messages_;
+    r.cycle = h_.cycle();
+    r.text = bw::describe_msg(msg);
+    rejects_.push_back(r);
+    if (rejects_.size() > 256) rejects_.pop_front();
+  }
 
+  std::string record;
   // Order-ID entries the model wrote for this message
   if (!oid_journal_.empty()) {
-    std::string record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
-    for (int location : oid_journal_) {
-      int slot = location & 0xFFFFF;
-      oid_changed(make_key(kOrderId, (location >> 20) * 4 + slot % 4, uint32_t(slot / 4)), record);
+    record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
+    bw::Model& model = h_.model();
+    for (size_t step = 0; step + 1 < oid_journal_.size(); step += 2) {
+      int location = oid_journal_[step];
+      int handle = oid_journal_[step + 1];
+      Value v{};
+      if (handle >= 0) {
+        bw::Model::OrderView o = model.order_view(handle);
+        v[0] = 1 | (uint64_t(o.session) << 8);
+        v[1] = o.coid;
+      }
+      model_changed(oid_key(location), v, record);
+      // A moved key's order records each place it takes
+      if (handle >= 0 && rtl_of_[size_t(handle)] < 0) learn_handle(handle);
+      if (handle >= 0 && rtl_of_[size_t(handle)] >= 0)
+        model_changed(make_key(kOidLoc, 0, uint32_t(rtl_of_[size_t(handle)])),
+                      Value{oid_location_field(location), 0, 0, 0}, record);
     }
     oid_journal_.clear();
   }
-  int type = msg[0];
   bool changes = (type == bw::MSG_ACK && msg[2] >= 1 && msg[2] <= 3) || type == bw::MSG_EXEC ||
-                 type == bw::MSG_PURGE || type == 8;
+                 type == bw::MSG_PURGE || type == bw::MSG_RESIDUAL;
   if (changes) {
     int instrument = msg[4] | (msg[5] << 8);
     if (instrument < h_.params().num_instruments) {
-      std::map<uint64_t, Value> image = model_image(instrument);
-      std::string record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
-      std::map<uint64_t, Value>& old = model_cache_[size_t(instrument)];
-      for (auto& kv : old) {
-        if (image.count(kv.first)) continue;
-        model_changed(kv.first, Value{}, record);
-        if (key_table(kv.first) == kLevel) recent_level_[(kv.second[0] >> 16) & 1] = kv.first;
-      }
-      for (auto& kv : image) {
-        auto it = old.find(kv.first);
-        Value before = it == old.end() ? Value{} : it->second;
-        if (it != old.end() && before == kv.second) continue;
-        model_changed(kv.first, kv.second, record);
-        if (key_table(kv.first) == kTotals) recent_totals_[key_index(kv.first)] = kv.first;
-        if (key_table(kv.first) == kLevel) recent_level_[(kv.second[0] >> 16) & 1] = kv.first;
-        if (key_table(kv.first) == kBitmap) {
-          if (before[0] != kv.second[0]) recent_row_[0] = kv.first;
-          if (before[1] != kv.second[1]) recent_row_[1] = kv.first;
+      if (record.empty()) record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
+      Image image = model_image(instrument);
+      Image& old = model_cache_[size_t(instrument)];
+      size_t i = 0, j = 0;
+      auto changed = [&](uint64_t key, const Value& before, const Value& value) {
+        int table = key_table(key);
+        model_changed(key, value, record);
+        if (table == kTotals) recent_totals_[key_index(key)] = key;
+        if (table == kLevel) recent_level_[((value[0] | before[0]) >> 16) & 1] = key;
+        if (table == kBitmap) recent_row_[key_index(key)] = key;
+      };
+      while (i < old.size() || j < image.size()) {
+        if (j == image.size() || (i < old.size() && old[i].first < image[j].first)) {
+          if (store_table(key_table(old[i].first)))
+            model_forgets(old[i].first);
+          else
+            changed(old[i].first, old[i].second, Value{});
+          ++i;
+        } else if (i == old.size() || image[j].first < old[i].first) {
+          changed(image[j].first, Value{}, image[j].second);
+          ++j;
+        } else {
+          if (old[i].second != image[j].second) changed(image[j].first, old[i].second, image[j].second);
+          ++i;
+          ++j;
         }
       }
       old.swap(image);
@@ -385,9 +692,21 @@ void Monitor::on_message(const bw::Msg& msg) {
 // The engine keeps the level, the totals entry and the bitmap row it last changed
 // on each side in a write-back cache, so those may lag in the RAM until evicted
 bool Monitor::cacheable(uint64_t key) const {
+  if (key_table(key) == kBitmap && rows_held_.count(key_address(key))) return true;
   for (int side = 0; side < 2; ++side)
     if (key == recent_level_[side] || key == recent_totals_[side] || key == recent_row_[side]) return true;
   return false;
+}
+
+std::string Monitor::unexplained(uint64_t key, const Write& write) const {
+  std::string text = "the write in cycle " + std::to_string(write.cycle) + " changed " + entry_name(key) + " from " +
+                     value_text(key, write.before) + " to " + value_text(key, write.value) +
+                     ", which no accepted record explains";
+  std::string near;
+  for (const Reject& r : rejects_)
+    if (r.message > write.message && r.message <= write.message + 32) near += "\n    " + r.text;
+  if (!near.empty()) text += "; rejected records whose messages followed it:" + near;
+  return text;
 }
 
 void Monitor::age_check() {
@@ -398,74 +717,306 @@ void Monitor::age_check() {
     const Expect& newest = e.expect.back();
     if (h_.cycle() - newest.cycle > kAgeCycles && messages_ - newest.message > kAgeMessages) late.push_back(key);
   }
-  std::vector<uint64_t> unwritten;
-  for (uint64_t key : oid_waiting_) {
-    const Written& w = oid_entries_[key];
-    if (w.expect.empty()) continue;
-    const Expect& oldest = w.expect.front();
-    if (h_.cycle() - oldest.cycle > kAgeCycles && messages_ - oldest.message > kAgeMessages) unwritten.push_back(key);
-  }
-  for (uint64_t key : unwritten) {
-    Written& w = oid_entries_[key];
-    fail("after " + w.expect.front().record + ", " + entry_name(key) + " was never written");
-    w.expect.clear();
-    oid_waiting_.erase(key);
-  }
   for (uint64_t key : late) {
     Entry& e = entries_[key];
     const Expect& newest = e.expect.back();
     fail("after " + newest.record + ", " + entry_name(key) + " should hold " + value_text(key, newest.value) +
-         " but its last write holds " + value_text(key, e.rtl) + " (" + std::to_string(e.expect.size()) +
-         " model changes not written)");
+         " but its last write holds " + value_text(key, masked(key_table(key), e.rtl)) + " (" +
+         std::to_string(e.expect.size()) + " model changes not written)");
     e.matched = newest.value;
     e.expect.clear();
     e.ahead.clear();
     waiting_.erase(key);
   }
+
+  // Writes the model never reached: a rejected record, or a change nothing asked for
+  std::vector<uint64_t> stale;
+  for (uint64_t key : ahead_keys_) {
+    Entry& e = entries_[key];
+    while (!e.ahead.empty()) {
+      const Write& w = e.ahead.front();
+      if (h_.cycle() - w.cycle <= kAgeCycles || messages_ - w.message <= kAgeMessages) break;
+      if (++unexplained_ <= kMaxReports) fail(unexplained(key, w));
+      e.ahead.pop_front();
+    }
+    if (e.ahead.empty()) stale.push_back(key);
+  }
+  for (uint64_t key : stale) ahead_keys_.erase(key);
 }
 
 // ---------------------------------------------------------------------------
 // Whole-book comparison
 
-void Monitor::checkpoint(const std::string& where) {
-  if (!active_) return;
+void Monitor::final_checkpoint(const std::string& where) {
+  if (!active_ || in_reset_ || h_.aborted()) return;
+  // Let the engine idle with no book change so that its dirty entries are written back
+  for (int attempt = 0; attempt < 20; ++attempt) {
+    if (h_.model().pending() != 0 && !h_.drain()) return;
+    uint64_t before = messages_;
+    uint64_t writes = book_writes();
+    h_.run(300);
+    if (messages_ == before && h_.model().pending() == 0) {
+      h_.note("book monitor: " + std::to_string(book_writes() - writes) + " book writes while the engine idled");
+      checkpoint(where, true);
+      return;
+    }
+  }
+  fail(where + ": the block did not go quiet for 300 cycles in 20 tries, so the book was not compared");
+}
+
+int Monitor::check_structure(const std::string& where, bool strict, const std::set<uint64_t>& behind) {
+  bw::Model& model = h_.model();
+  const int orders = h_.params().num_orders;
+  std::vector<int> visited(size_t(orders), 0);
+  int broken = 0;
+  auto report = [&](const std::string& what) {
+    if (++broken <= kMaxReports) fail(where + ": " + what);
+  };
+  auto rtl_value = [&](uint64_t key) -> Value {
+    auto it = entries_.find(key);
+    return it == entries_.end() ? Value{} : masked(key_table(key), it->second.rtl);
+  };
+  auto link = [&](int table, int handle) -> int {
+    auto it = entries_.find(make_key(table, 0, uint32_t(handle)));
+    if (it == entries_.end() || !(it->second.rtl[0] >> 16)) return -1;
+    return int(it->second.rtl[0] & 0xFFFF);
+  };
+  int walked = 0;
+  for (int instrument = 0; instrument < h_.params().num_instruments; ++instrument) {
+    for (int side = 0; side < 2; ++side) {
+      std::vector<bw::Model::QueueOrders> queues = model.queue_views(instrument, side);
+      for (size_t qi = 0; qi < queues.size(); ++qi) {
+        const auto& q = queues[qi];
+        size_t n = q.orders.size();
+        if (n == 0) continue;
+        char name[96];
+        static const char* const places[4] = {"level", "through queue", "outside queue", "market queue"};
+        if (q.place == bw::PLACE_IN_BAND)
+          std::snprintf(name, sizeof name, "instrument %d side %d level %d", instrument, side, q.index);
+        else
+          std::snprintf(name, sizeof name, "instrument %d side %d %s", instrument, side, places[q.place]);
+
+        // Head and tail from the table entry, unless the entry is a flop or not yet written back
+        int head = -1, tail = -1;
+        bool known = false;
+        if (q.place == bw::PLACE_IN_BAND) {
+          uint64_t key = level_key(q.location);
+          if (!in_stash(q.location) && !behind.count(key)) {
+            auto it = entries_.find(key);
+            if (it != entries_.end() && (it->second.rtl[0] & 1)) {
+              head = int(it->second.rtl[3] & 0xFFFF);
+              tail = int(it->second.rtl[3] >> 16);
+              known = true;
+            }
+          }
+        } else {
+          uint64_t key = make_key(kTotals, side, uint32_t(instrument));
+          if (!behind.count(key)) {
+            int slot = q.place == bw::PLACE_MARKET ? 0 : (q.place == bw::PLACE_THROUGH ? 1 : 2);
+            head = queue_links_[side][size_t(instrument)][size_t(2 * slot)];
+            tail = queue_links_[side][size_t(instrument)][size_t(2 * slot + 1)];
+            known = true;
+          }
+        }
+        if (!known) {
+          auto it = key_owner_.find(order_key(q.orders[0].session, q.orders[0].coid));
+          if (it != key_owner_.end()) head = it->second;
+        }
+        if (head < 0) {
+          report(std::string(name) + ": no head handle holds its first order");
+          continue;
+        }
+        if (known && link(kPrev, head) >= 0)
+          report(std::string(name) + ": head handle " + std::to_string(head) + " has a previous link");
+
+        // Walk from the head, comparing each order in rank order
+        int prev = -1;
+        int at = head;
+        size_t k = 0;
+        for (; k < n; ++k) {
+          const auto& o = q.orders[k];
+          if (at < 0 || at >= orders) {
+            report(std::string(name) + ": the walk ends after " + std::to_string(k) + " of " + std::to_string(n) +
+                   " orders");
+            break;
+          }
+          if (visited[size_t(at)]) {
+            report(std::string(name) + ": handle " + std::to_string(at) + " is reached twice");
+            break;
+          }
+          visited[size_t(at)] = 1;
+          ++walked;
+          map_handle(o.handle, at);
+          Value want{};
+          want[0] = uint64_t(o.price);
+          want[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0);
+          want[2] = o.coid;
+          want[3] = uint64_t(o.session);
+          Value got = rtl_value(make_key(kStatic, 0, uint32_t(at)));
+          std::string order = std::string(name) + " order " + std::to_string(k + 1) + " of " + std::to_string(n) +
+                              " (handle " + std::to_string(at) + ", session " + std::to_string(o.session) +
+                              " order ID " + std::to_string(o.coid) + ")";
+          if (masked(kStatic, got) != masked(kStatic, want))
+            report(order + ": static fields " + value_text(make_key(kStatic, 0, 0), got) + ", expected " +
+                   value_text(make_key(kStatic, 0, 0), want));
+          Value qty = rtl_value(make_key(kQty, 0, uint32_t(at)));
+          if (qty[0] != o.qty || qty[1] != o.disp)
+            report(order + ": remaining " + std::to_string(qty[0]) + " displayed " + std::to_string(qty[1]) +
+                   ", expected " + std::to_string(o.qty) + " and " + std::to_string(o.disp));
+          if (link(kPrev, at) != prev)
+            report(order + ": previous link " + std::to_string(link(kPrev, at)) + ", expected " + std::to_string(prev));
+          uint64_t lloc = rtl_value(make_key(kLevelLoc, 0, uint32_t(at)))[0];
+          uint32_t want_lloc = q.place == bw::PLACE_IN_BAND ? level_location_field(q.location) : 0;
+          if (lloc != want_lloc)
+            report(order + ": level location 0x" + std::to_string(lloc) + ", expected " + std::to_string(want_lloc));
+          uint64_t oloc = rtl_value(make_key(kOidLoc, 0, uint32_t(at)))[0];
+          if (oloc != oid_location_field(o.oid_location))
+            report(order + ": order-ID location " + std::to_string(oloc) + ", expected " +
+                   std::to_string(oid_location_field(o.oid_location)));
+
+          // Its key in the order-ID table, or in the stash
+          if (in_stash(o.oid_location)) {
+            ++stash_orders_;
+          } else {
+            Value entry = entries_.count(oid_key(o.oid_location)) ? entries_[oid_key(o.oid_location)].rtl : Value{};
+            if (!(entry[0] & 1) || entry[0] >> 8 != uint64_t(o.session) || entry[1] != o.coid ||
+                entry[2] != uint64_t(at))
+              report(order + ": " + entry_name(oid_key(o.oid_location)) + " holds " +
+                     value_text(oid_key(o.oid_location), entry));
+          }
+          prev = at;
+          at = link(kNext, at);
+        }
+        if (k == n && at >= 0)
+          report(std::string(name) + ": the walk goes on past its " + std::to_string(n) + " orders to handle " +
+                 std::to_string(at));
+        if (k == n && known && tail != prev)
+          report(std::string(name) + ": tail handle " + std::to_string(tail) + ", but the last order is on " +
+                 std::to_string(prev));
+      }
+    }
+  }
+  orders_walked_ += uint64_t(walked);
+  if (walked != model.orders_live())
+    report(std::to_string(walked) + " orders walked, the model holds " + std::to_string(model.orders_live()));
+
+  // Every valid order-ID way entry keys a live order on its own handle
+  for (auto& kv : entries_) {
+    if (key_table(kv.first) != kOrderId || !(kv.second.rtl[0] & 1)) continue;
+    int index = key_index(kv.first);
+    int location = ((index / 4) << 20) | int(key_address(kv.first) * 4 + uint32_t(index % 4));
+    int handle = model.oid_way_handle(location);
+    int rtl = int(kv.second.rtl[2]);
+    if (handle < 0) {
+      report(entry_name(kv.first) + " holds " + value_text(kv.first, kv.second.rtl) + " but keys no live order");
+    } else if (rtl_of_[size_t(handle)] != rtl || !visited[size_t(rtl)]) {
+      report(entry_name(kv.first) + " holds " + value_text(kv.first, kv.second.rtl) + ", whose order rests on handle " +
+             std::to_string(rtl_of_[size_t(handle)]));
+    }
+  }
+  (void)strict;
+  return broken;
+}
+
+void Monitor::checkpoint(const std::string& where, bool strict) {
+  if (!active_ || in_reset_) return;
   ++checkpoints_;
+  bool quiet = h_.model().pending() == 0;
+
+  // Every write the model has not reached by a quiet point changed the book unasked
+  if (quiet) {
+    for (uint64_t key : ahead_keys_) {
+      Entry& e = entries_[key];
+      for (const Write& w : e.ahead)
+        if (++unexplained_ <= kMaxReports) fail(where + ": " + unexplained(key, w));
+      e.ahead.clear();
+    }
+    ahead_keys_.clear();
+  }
+
+  // Level and totals entries the cache still holds
+  std::vector<Image> images(size_t(h_.params().num_instruments));
+  std::set<uint64_t> behind_keys;
+  for (int i = 0; i < h_.params().num_instruments; ++i) {
+    images[size_t(i)] = model_image(i);
+    for (auto& kv : images[size_t(i)]) {
+      int table = key_table(kv.first);
+      if (table != kLevel && table != kTotals) continue;
+      auto it = entries_.find(kv.first);
+      Value got = it == entries_.end() ? Value{} : masked(table, it->second.rtl);
+      if (got != kv.second) behind_keys.insert(kv.first);
+    }
+  }
+  int broken = check_structure(where, strict, behind_keys);
+
+  // Entry by entry, with the handles the walk found
   std::map<uint64_t, Value> image;
   for (int i = 0; i < h_.params().num_instruments; ++i) {
-    std::map<uint64_t, Value> part = model_image(i);
-    model_cache_[size_t(i)] = part;
+    Image part = model_image(i);
     image.insert(part.begin(), part.end());
+    model_cache_[size_t(i)].swap(part);
+  }
+  bw::Model& model = h_.model();
+  for (auto& kv : entries_) {
+    if (key_table(kv.first) != kOrderId) continue;
+    int index = key_index(kv.first);
+    int location = ((index / 4) << 20) | int(key_address(kv.first) * 4 + uint32_t(index % 4));
+    int handle = model.oid_way_handle(location);
+    Value v{};
+    if (handle >= 0) {
+      bw::Model::OrderView o = model.order_view(handle);
+      v[0] = 1 | (uint64_t(o.session) << 8);
+      v[1] = o.coid;
+    }
+    image[kv.first] = v;
   }
   int mismatches = 0;
   uint64_t compared = 0;
   std::vector<uint64_t> held;
   int behind = 0;
+  int rows_held = 0;
   auto compare = [&](uint64_t key, const Value& want, Entry& e) {
     ++compared;
-    Value got = e.rtl;
-    if (key_table(key) == kLevel) {
-      // Links: one order has the same head and tail, more have different ones
-      uint64_t head = got[3] & 0xFFFF;
-      uint64_t tail = got[3] >> 16;
-      if (got[0] & 1) {
-        if ((got[2] == 1) != (head == tail) && mismatches < 5) {
-          ++mismatches;
-          fail(where + ": " + entry_name(key) + " holds " + std::to_string(got[2]) + " orders with head " +
-               std::to_string(head) + " and tail " + std::to_string(tail));
+    int table = key_table(key);
+    Value got = masked(table, e.rtl);
+    e.model = want;
+    e.model_known = true;
+    e.ahead.clear();
+    e.expect.clear();
+    if (table == kBitmap && quiet) {
+      // The row as the engine's changes leave it, then the RAM unless the unit holds the row
+      uint32_t address = key_address(key);
+      Value logical{bitmap_rows_[address][size_t(key_index(key))], 0, 0, 0};
+      if (logical != want && ++mismatches <= kMaxReports)
+        fail(where + ": the engine's changes leave " + entry_name(key) + " at " + value_text(key, logical) +
+             ", the model " + value_text(key, want));
+      if (rows_held_.count(address)) {
+        // Compared through the changes; its write-back must still match
+        e.matched = got;
+        if (got != want) {
+          ++rows_held;
+          Expect x;
+          x.value = want;
+          x.record = e.last_record;
+          x.cycle = h_.cycle();
+          x.message = messages_;
+          e.expect.push_back(x);
+          held.push_back(key);
         }
+        return;
       }
-      got[3] = 0;
     }
-    if (got != want) {
-      // The engine queues and caches writes, so an entry behind the model is held
-      // as pending and must be written within the ageing bound
+    if (got == want) {
+      e.matched = got;
+      return;
+    }
+    bool cached = table == kLevel || table == kTotals || table == kBitmap;
+    if (cached && !strict) {
+      // The engine queues and caches these writes, so an entry behind the model is
+      // held as pending and must be written within the ageing bound
       ++deferred_;
       ++behind;
-      e.model = want;
-      e.model_known = true;
       e.matched = got;
-      e.ahead.clear();
-      e.expect.clear();
       Expect x;
       x.value = want;
       x.record = e.last_record;
@@ -475,36 +1026,41 @@ void Monitor::checkpoint(const std::string& where) {
       held.push_back(key);
       return;
     }
-    e.model = want;
-    e.model_known = true;
+    if (++mismatches <= kMaxReports)
+      fail(where + ": " + entry_name(key) + " holds " + value_text(key, got) + ", the model " + value_text(key, want));
     e.matched = got;
-    e.expect.clear();
-    e.ahead.clear();
   };
   for (auto& kv : image) compare(kv.first, kv.second, entries_[kv.first]);
-  for (auto& kv : entries_)
-    if (!image.count(kv.first)) compare(kv.first, Value{}, kv.second);
+  for (auto& kv : entries_) {
+    int table = key_table(kv.first);
+    if (image.count(kv.first) || store_table(table)) continue;
+    compare(kv.first, Value{}, kv.second);
+  }
   waiting_.clear();
   waiting_.insert(held.begin(), held.end());
   compared_ += compared;
-  h_.note("book monitor at " + where + ": " + std::to_string(compared) + " entries compared, " +
-          std::to_string(behind) + " not yet written, " + std::to_string(mismatches) + " broken; " + summary());
+  if (strict) rows_held_at_end_ = uint64_t(rows_held);
+  h_.note("book monitor at " + where + (strict ? " (strict)" : "") + ": " + std::to_string(compared) +
+          " entries compared, " + std::to_string(behind) + " not yet written, " + std::to_string(rows_held) +
+          " bitmap words held by the bitmap unit, " +
+          std::to_string(mismatches + broken) + " broken; " + summary());
 }
 
 uint64_t Monitor::book_writes() const {
   uint64_t total = 0;
-  for (int table = kLevel; table <= kOrderStore; ++table) total += writes_[table];
+  for (int table = kLevel; table <= kOidLoc; ++table) total += writes_[table];
   return total;
 }
 
 std::string Monitor::summary() const {
   std::ostringstream text;
   text << "writes: level " << writes_[kLevel] << ", bitmap " << writes_[kBitmap] << ", totals " << writes_[kTotals]
-       << ", order-ID " << writes_[kOrderId] << " (" << oid_matched_ << " matched to the model's entries, "
-       << oid_waiting_.size() << " waiting), order store " << writes_[kOrderStore]
-       << " not decoded; per-record matches " << matched_writes_ << ", merged " << coalesced_
-       << ", entries behind the model at checkpoints " << deferred_ << ", pending now " << waiting_.size() << "; "
-       << checkpoints_ << " checkpoints compared " << compared_ << " entries";
+       << ", order-ID " << writes_[kOrderId] << ", order store " << writes_[kStatic] + writes_[kQty] << " fields "
+       << writes_[kNext] + writes_[kPrev] << " links " << writes_[kLevelLoc] + writes_[kOidLoc]
+       << " locations, bitmap changes " << bitmap_changes_ << "; per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
+       << passed_over_ << ", unexplained " << unexplained_ << ", entries behind the model at checkpoints " << deferred_
+       << ", pending now " << waiting_.size() << "; " << checkpoints_ << " checkpoints compared " << compared_
+       << " entries and walked " << orders_walked_ << " orders (" << stash_orders_ << " keyed in the stash)";
   return text.str();
 }
 
@@ -520,38 +1076,57 @@ std::string Monitor::entry_name(uint64_t key) const {
       std::snprintf(text, sizeof text, "totals entry of instrument %u side %d", address, key_index(key));
       break;
     case kBitmap:
-      std::snprintf(text, sizeof text, "bitmap row %u of instrument %u", address % kRowsPerInstrument,
-                    address / kRowsPerInstrument);
+      std::snprintf(text, sizeof text, "bitmap row %u of instrument %u side %d", address % kRowsPerInstrument,
+                    address / kRowsPerInstrument, key_index(key));
       break;
     case kOrderId:
       std::snprintf(text, sizeof text, "order-ID table %d way %d bucket %u", key_index(key) / 4, key_index(key) % 4,
                     address);
       break;
+    case kStatic: std::snprintf(text, sizeof text, "static fields of handle %u", address); break;
+    case kQty: std::snprintf(text, sizeof text, "quantities of handle %u", address); break;
+    case kNext: std::snprintf(text, sizeof text, "next link of handle %u", address); break;
+    case kPrev: std::snprintf(text, sizeof text, "previous link of handle %u", address); break;
+    case kLevelLoc: std::snprintf(text, sizeof text, "level location of handle %u", address); break;
+    case kOidLoc: std::snprintf(text, sizeof text, "order-ID location of handle %u", address); break;
     default: std::snprintf(text, sizeof text, "entry %llx", (unsigned long long)key); break;
   }
   return text;
 }
 
 std::string Monitor::value_text(uint64_t key, const Value& v) const {
-  char text[200];
+  char text[240];
+  auto u = [](uint64_t x) { return (unsigned long long)x; };
   switch (key_table(key)) {
     case kLevel:
       if (!(v[0] & 1)) return "no level";
       std::snprintf(text, sizeof text, "level instrument %llu side %llu index %llu qty %llu count %llu",
-                    (unsigned long long)((v[0] >> 8) & 0xFF), (unsigned long long)((v[0] >> 16) & 1),
-                    (unsigned long long)(v[0] >> 24), (unsigned long long)v[1], (unsigned long long)v[2]);
+                    u((v[0] >> 8) & 0xFF), u((v[0] >> 16) & 1), u(v[0] >> 24), u(v[1]), u(v[2]));
       break;
     case kTotals:
-      std::snprintf(text, sizeof text, "market %llu/%llu through %llu/%llu outside %llu/%llu in-band %llu",
-                    (unsigned long long)(v[0] >> 48), (unsigned long long)(v[0] & 0xFFFFFFFFFFFFull),
-                    (unsigned long long)(v[1] >> 48), (unsigned long long)(v[1] & 0xFFFFFFFFFFFFull),
-                    (unsigned long long)(v[2] >> 48), (unsigned long long)(v[2] & 0xFFFFFFFFFFFFull),
-                    (unsigned long long)v[3]);
+      std::snprintf(text, sizeof text, "market %llu/%llu through %llu/%llu outside %llu/%llu in-band %llu", u(v[0] >> 48),
+                    u(v[0] & 0xFFFFFFFFFFFFull), u(v[1] >> 48), u(v[1] & 0xFFFFFFFFFFFFull), u(v[2] >> 48),
+                    u(v[2] & 0xFFFFFFFFFFFFull), u(v[3]));
       break;
-    default:
-      std::snprintf(text, sizeof text, "buy 0x%016llx sell 0x%016llx", (unsigned long long)v[0],
-                    (unsigned long long)v[1]);
+    case kBitmap:
+      std::snprintf(text, sizeof text, "word 0x%016llx", u(v[0]));
       break;
+    case kOrderId:
+      if (!(v[0] & 1)) return "no key";
+      std::snprintf(text, sizeof text, "key session %llu order ID %llu handle %llu", u(v[0] >> 8), u(v[1]), u(v[2]));
+      break;
+    case kStatic:
+      std::snprintf(text, sizeof text, "price %lld place %llu type %llu side %llu instrument %llu tick %llu order ID %llu session %llu",
+                    (long long)v[0], u(v[1] & 3), u((v[1] >> 2) & 1), u((v[1] >> 3) & 1), u((v[1] >> 4) & 0x7F),
+                    u(v[1] >> 16), u(v[2]), u(v[3]));
+      break;
+    case kQty: std::snprintf(text, sizeof text, "remaining %llu displayed %llu", u(v[0]), u(v[1])); break;
+    case kNext:
+    case kPrev:
+      if (!(v[0] >> 16)) return "no link";
+      std::snprintf(text, sizeof text, "link to %llu", u(v[0] & 0xFFFF));
+      break;
+    default: std::snprintf(text, sizeof text, "0x%llx", u(v[0])); break;
   }
   return text;
 }

@@ -7,6 +7,8 @@
 #include <map>
 #include <set>
 #include <string>
+#include <unordered_map>
+#include <utility>
 #include <vector>
 
 #include "tb_harness.h"
@@ -25,6 +27,9 @@ struct TapRegistry {
   bool built = false;  // the simulator carries the taps
   std::vector<RamTap> taps;
   std::function<void(int, uint32_t, const uint32_t*)> sink;
+  // Bit changes the engine hands to the bitmap unit
+  bool bitmap_tap = false;
+  std::function<void(int, int, int, bool)> bitmap_sink;
 };
 TapRegistry& tap_registry();
 
@@ -37,19 +42,47 @@ class Monitor {
   // Whether the tables were found; without taps in the build the monitor is off
   bool active() const { return active_; }
 
-  // Compare every entry of the tables with the model's book, at a quiet point
-  void checkpoint(const std::string& where);
+  // Compare every entry of the tables with the model's book, at a quiet point.
+  // Level, bitmap and totals entries still held in the engine's cache may lag
+  // unless strict is set
+  void checkpoint(const std::string& where, bool strict = false);
+  // Let the engine go idle until it has written back its cache, then compare strictly
+  void final_checkpoint(const std::string& where);
   std::string summary() const;
 
   // Writes seen to every book RAM, the order store included
   uint64_t book_writes() const;
 
+  // A reset of the block: forget every expectation, follow the new model
+  void on_reset(bool starting);
+  // Leave the book unchecked in a test that cannot run the monitor, saying why
+  void disable(const std::string& why);
+
  private:
-  enum Table { TABLE_LEVEL = 0, TABLE_BITMAP, TABLE_TOTALS, TABLE_ORDER_ID, TABLE_ORDER_STORE, TABLE_OTHER };
+  enum Table {
+    TABLE_LEVEL = 0,
+    TABLE_BITMAP,
+    TABLE_TOTALS,
+    TABLE_ORDER_ID,
+    TABLE_STATIC,
+    TABLE_QTY,
+    TABLE_NEXT,
+    TABLE_PREV,
+    TABLE_LEVEL_LOC,
+    TABLE_OID_LOC,
+    TABLE_OTHER
+  };
   using Value = std::array<uint64_t, 4>;
+  using Image = std::vector<std::pair<uint64_t, Value>>;
   struct Expect {
     Value value;
     std::string record;
+    uint64_t cycle = 0;
+    uint64_t message = 0;
+  };
+  struct Write {
+    Value value;
+    Value before;
     uint64_t cycle = 0;
     uint64_t message = 0;
   };
@@ -60,41 +93,68 @@ class Monitor {
     bool model_known = false;
     std::string last_record;
     std::deque<Expect> expect;
-    std::deque<std::pair<Value, uint64_t>> ahead;
+    std::deque<Write> ahead;
   };
   struct Mapped {
     int table = TABLE_OTHER;
     int index = 0;
   };
+  struct Reject {
+    uint64_t message = 0;
+    uint64_t cycle = 0;
+    std::string text;
+  };
 
   void attach();
   void on_write(int tap, uint32_t address, const uint32_t* words);
+  void apply_write(uint64_t key, const Value& value);
+  void on_bitmap(int instrument, int side, int tick, bool set);
   void on_message(const bw::Msg& msg);
   void model_changed(uint64_t key, const Value& value, const std::string& record);
+  void model_forgets(uint64_t key);
   void age_check();
-  std::map<uint64_t, Value> model_image(int instrument) const;
+  Image model_image(int instrument);
+  void order_image(int instrument, Image& image);
+  int learn_handle(int model_handle);
+  void map_handle(int model_handle, int rtl_handle);
+  void unmap_model(int model_handle);
   std::string entry_name(uint64_t key) const;
   std::string value_text(uint64_t key, const Value& value) const;
-  void oid_changed(uint64_t key, const std::string& record);
+  std::string unexplained(uint64_t key, const Write& write) const;
   void fail(const std::string& what);
   bool cacheable(uint64_t key) const;
+  int check_structure(const std::string& where, bool strict, const std::set<uint64_t>& behind);
 
   Harness& h_;
   bool active_ = false;
+  bool in_reset_ = false;
   std::vector<Mapped> mapped_;
-  std::map<uint64_t, Entry> entries_;
+  std::unordered_map<uint64_t, Entry> entries_;
 
-  // Order-ID way entries: their layout is not published, so only the writes are matched
-  struct Written {
-    std::deque<Expect> expect;
-    int ahead = 0;
-  };
-  std::map<uint64_t, Written> oid_entries_;
-  std::set<uint64_t> oid_waiting_;
+  // Queue heads and tails of the totals entries, by side and instrument
+  std::vector<std::array<int, 6>> queue_links_[2];
+  // Latest handle whose static fields were written with a key
+  std::unordered_map<uint64_t, int> key_owner_;
+  // Model handle to the block's handle and back
+  std::vector<int> rtl_of_;
+  std::vector<int> model_of_;
+  std::vector<uint64_t> mapped_key_;
+  std::vector<std::set<int>> model_orders_;
+
+  // Bitmap rows as the engine's changes leave them, and the rows whose last
+  // changes the bitmap unit has not yet written to its RAM
+  std::vector<Value> bitmap_rows_;
+  std::vector<Value> stored_rows_;
+  std::vector<char> row_written_;
+  std::set<uint32_t> rows_held_;
+  uint64_t bitmap_changes_ = 0;
+  uint64_t rows_held_at_end_ = 0;
+
   std::vector<int> oid_journal_;
-  uint64_t oid_matched_ = 0;
   std::set<uint64_t> waiting_;
-  std::vector<std::map<uint64_t, Value>> model_cache_;
+  std::set<uint64_t> ahead_keys_;
+  std::vector<Image> model_cache_;
+  std::deque<Reject> rejects_;
   uint64_t recent_totals_[2] = {~0ull, ~0ull};
   uint64_t recent_level_[2] = {~0ull, ~0ull};
   uint64_t recent_row_[2] = {~0ull, ~0ull};
@@ -103,8 +163,12 @@ class Monitor {
   uint64_t writes_[TABLE_OTHER + 1] = {};
   uint64_t matched_writes_ = 0;
   uint64_t coalesced_ = 0;
+  uint64_t passed_over_ = 0;
+  uint64_t unexplained_ = 0;
   uint64_t checkpoints_ = 0;
   uint64_t compared_ = 0;
+  uint64_t orders_walked_ = 0;
+  uint64_t stash_orders_ = 0;
 };
 
 }  // namespace tb

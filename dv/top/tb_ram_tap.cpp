@@ -6,7 +6,10 @@ namespace {
 
 // Mark the taps as built into this simulator
 struct TapsBuilt {
-  TapsBuilt() { tb::tap_registry().built = true; }
+  TapsBuilt() {
+    tb::tap_registry().built = true;
+    tb::tap_registry().bitmap_tap = true;
+  }
 } taps_built;
 
 }  // namespace
@@ -26,4 +29,9 @@ extern "C" void bw_tap_write(int id, int address, const svBitVecVal* data) {
   if (id < 0 || size_t(id) >= registry.taps.size()) return;
   ++registry.taps[size_t(id)].writes;
   if (registry.sink) registry.sink(id, uint32_t(address), reinterpret_cast<const uint32_t*>(data));
+}
+
+extern "C" void bw_tap_bitmap(int instrument, int side, int tick, int set) {
+  tb::TapRegistry& registry = tb::tap_registry();
+  if (registry.bitmap_sink) registry.bitmap_sink(instrument, side, tick, set != 0);
 }

@@ -4,6 +4,7 @@
 #include <stdexcept>
 
 #include "tb_harness.h"
+#include "tb_monitor.h"
 #include "tb_runner.h"
 
 namespace tb {
@@ -53,6 +54,9 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
     try {
       h.set_tod_step(tod_step);
       h.reset(8, true);
+      // Every test runs the book monitor, and its book is compared once more at the end
+      Monitor monitor(h);
+      h.monitor = &monitor;
       auto& registry = test_registry();
       auto it = registry.find(name);
       if (it != registry.end()) {
@@ -62,7 +66,10 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
         h.drain();
       }
       if (h.model().pending() != 0) h.error("test ended with messages outstanding: " + h.model().pending_summary());
+      monitor.final_checkpoint("end of the test");
+      h.monitor = nullptr;
     } catch (const std::exception& e) {
+      h.monitor = nullptr;
       std::printf("test %s stopped: %s\n", name.c_str(), e.what());
       if (h.errors() == before) h.error(e.what());
     }

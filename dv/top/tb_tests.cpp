@@ -80,7 +80,7 @@ bool no_end_within(Harness& h, uint64_t ns) {
 
 void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle, double hold_bias) {
   const int instruments = h.params().num_instruments;
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   std::vector<LiveOrder> live;
   std::vector<bool> quarantined(bw::kSessions, false);
   // A drift moves an instrument's prices so that some auctions land outside the collar

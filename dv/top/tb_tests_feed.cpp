@@ -148,7 +148,7 @@ void test_feed(Harness& h) {
   uint64_t records = 100000;
   if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
   const int instruments = h.params().num_instruments;
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   bw::Feed feed(h.rng()(), instruments, 0.30);
 
   // Every instrument live, ends staggered so that auctions run during the feed. A
@@ -300,7 +300,7 @@ void irq_round(Harness& h, int bit, const char* name) {
 }
 
 void test_stash_pressure(Harness& h) {
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   for (int i = 0; i < 2; ++i) {
@@ -524,7 +524,7 @@ class LevelPlanner {
 };
 
 void test_level_stash(Harness& h) {
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   const int instruments = h.params().num_instruments;
   const int traded = instruments - 1;
   h.set_ingress(0.0, 0.0);
@@ -651,7 +651,7 @@ bw::InstrSetup tiered_setup(int64_t ref, const std::vector<TierSpec>& tiers, int
 int64_t px(double value) { return int64_t(value * 100.0 + (value >= 0 ? 0.5 : -0.5)) * kCent; }
 
 void test_tiers(Harness& h) {
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_RANDOM, 0.7);
   uint64_t end = h.now() + 400000;
@@ -762,7 +762,7 @@ void test_tiers(Harness& h) {
 // Counters and interrupts
 
 void test_interrupts(Harness& h) {
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   h.apb_write(bw::REG_IRQ_ENABLE, 0);

@@ -404,7 +404,7 @@ void test_probe_modify_held(Harness& h) {
 void test_probe_modify_ind(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   open_instrument(h, 0, setup_for(0, kFarEnd), 0, 0, 1);
   open_instrument(h, 1, setup_for(1, kFarEnd), 300, 0, 1);
   for (int k = 0; k < 250; ++k) {
@@ -603,7 +603,7 @@ void test_probe_close_export(Harness& h) {
 void test_probe_stall_export(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   const int per_side = 300;
   uint64_t end = h.now() + (uint64_t(per_side) * 40 + 40000) * h.tod_step();
   open_instrument(h, 0, setup_for(0, end), 0, 0, 1);
@@ -646,7 +646,7 @@ void test_probe_modify_full(Harness& h) {
   const int levels = h.params().num_levels;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  Monitor monitor(h);
+  Monitor& monitor = *h.monitor;
   for (int i = 0; i < instruments; ++i) open_instrument(h, i, setup_for(i, kFarEnd), 0, 0, 1);
 
   // One order per level until NUM_LEVELS levels are live
