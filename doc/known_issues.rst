@@ -35,20 +35,7 @@ Failing checks and missed targets
 Features not built in this release
 ==================================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - White-box book monitor
-     - Built for the levels, the bitmap and the side totals, and run by ``feed``,
-       ``random``, ``random_hold``, ``stash_pressure``, ``level_stash``, ``tiers``
-       and ``interrupts``. The
-       order-ID ways and the order store are not decoded, because their entry
-       layouts are not in the shared definitions: the monitor checks only which
-       order-ID entries are written, and counts the order store's writes. The other
-       tests do not run it.
+Every feature of this release is built.
 
 Limits of the design
 ====================
@@ -121,9 +108,14 @@ Verification gaps
        no way to load a counter, so no top-level test wraps one. The interrupt set
        cycle of an event is not visible at the ports, so no top-level test lands a
        clear in it. Both are tested only by the ``bw_csr`` unit test.
-   * - Book monitor at the end of a test
-     - Entries still held in the engine's write-back cache or write queue when a
-       test ends are reported and not compared, because nothing forces them out.
+   * - Stash entries in the book monitor
+     - The stash entries of the order-ID and level tables are flops, so the book
+       monitor does not see them. It walks the orders behind them and checks the
+       locations those orders record, and the tests compare ``STASH_USE``.
+   * - Bitmap rows held for write-back
+     - The bitmap unit can keep a changed row after the engine goes idle, and no
+       port makes it write the row. The book monitor compares such a row through
+       the changes the unit accepted on its engine port.
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.

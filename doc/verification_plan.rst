@@ -37,9 +37,11 @@ Parts
      - ``dv/tests/cases``
      - Stimulus and hand-worked expectations, one file per case
    * - Book monitor
-     - ``dv/top/tb_monitor.cpp``, ``dv/top/tb_ram_tap.sv``
-     - Rebuilds the stored levels, bitmap rows and side totals from the RAM wrappers'
-       write ports and compares them with the model's book, entry by entry
+     - ``dv/top/tb_monitor.cpp``, ``dv/top/tb_ram_tap.sv``,
+       ``dv/top/tb_bitmap_tap.sv``
+     - Rebuilds the stored book (levels, bitmap rows, side totals, order-ID ways and
+       the order store) from the RAM wrappers' write ports, checks the writes of each
+       record, walks every queue and compares the whole book with the model's
    * - Stand-in check
      - ``dv/top/mock``
      - Runs the testbench against a second copy of the model that picks a random
@@ -281,36 +283,123 @@ A module bound into every ``bw_ram_sp`` and ``bw_ram_1r1w`` instance
 DPI-C call, so no signal needs to be public, and the same files build with the
 simulator's front end and with Verilator for the coverage run. The monitor maps instance
 paths to tables with one table in ``dv/top/tb_monitor.cpp``, so a renamed instance
-is a one-line change, and it fails when the level ways, the bitmap or the totals RAMs
-are missing. It decodes entries by the layouts of the shared definitions: a level way
-RAM ``g_way[k]`` holds table k / 4, way k % 4 by bucket, the bitmap RAM holds the buy
-word in bits 63:0 and the sell word in bits 127:64 of row ``32 * instrument + row``,
-and the totals RAM of each side is addressed by instrument.
+is a one-line change, and it fails when any of the RAMs below is missing or has
+another width. It decodes every entry by the layouts of the shared definitions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Instance under ``u_eng``
+     - Address
+     - Entry
+   * - Level ways
+     - ``u_lvl.g_way[k].u_ram`` (table k / 4, way k % 4)
+     - bucket
+     - ``BW_LVL_*``
+   * - Bitmap
+     - ``u_bmp.u_ram``
+     - ``32 * instrument + row``
+     - buy word in bits 63:0, sell word in bits 127:64, one entry each
+   * - Queues and totals
+     - ``u_agg.g_side[s].u_ram``
+     - instrument
+     - ``BW_AGG_*``
+   * - Order-ID ways
+     - ``u_oid.g_way[k].u_ram`` (table k / 4, way k % 4)
+     - bucket
+     - ``BW_OID_*``
+   * - Order store
+     - ``u_ost.u_store.u_static``, ``u_qty``, ``u_next``, ``u_prev``, ``u_lloc``,
+       ``u_oloc``
+     - handle
+     - ``BW_ORD_*``, ``BW_LVL_LOC_*``, ``BW_OID_LOC_*``
+
+A second bound module (``dv/top/tb_bitmap_tap.sv``) reports every set and clear that
+the bitmap unit accepts on its engine port. The unit can hold a changed row for
+write-back after the engine goes idle, and its RAM is not cleared by a reset, so the
+monitor also rebuilds every row from these changes. A row whose RAM copy differs from
+the rebuilt one, or that has not been written since the last reset, is compared
+through the rebuilt row.
+
+The block picks its own handles. The monitor learns the handle of each order from the
+static fields written with the order's key (session and client order ID), and every
+checkpoint takes the handles again from the queue walks and checks them against the
+order-ID entries.
+
+Checks after each record
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 After each message that changes a book (acknowledgements of adds, cancels and
 modifies, execution reports, purge cancels and residual orders) the monitor works out
-which entries of that instrument the model changed and queues the new values. A write
-that matches a queued value settles it and every older one, so writes that the block
-merges are accepted, and a write that comes before the model has the message waits
-for it. When the newest queued value of an entry is older than 20,000 cycles and 256
-messages, the test fails, naming the message that made the change, the table, the
-entry and both values. The engine holds the level, the totals entry and the bitmap
-row it last changed on each side in a write-back cache and queues level and bitmap
-writes, so those entries are exempt from the age limit while they stay the most
-recent of their side.
+which entries of that instrument the model changed and queues the new values: levels,
+bitmap words, totals, and for each order its static fields, quantities, links, level
+location and order-ID location. Order-ID way entries and order-ID locations are
+queued for every step the model's insert takes, so every displacement step of the
+chain must be written, in order, and so must every delete. A write that matches a
+queued value settles it and every older one, and a write that comes before the model
+has the message waits for it. The level, totals and bitmap entries may merge queued
+values, because the engine caches them. When the newest queued value of an entry is
+older than 20,000 cycles and 256 messages, the test fails, naming the message that made
+the change, the entry and both values. An entry the engine may still hold in its cache
+(the level, totals entry and bitmap word it last changed on each side, and a bitmap row
+the bitmap unit holds) is exempt from the age limit while it stays so.
 
-The order-ID way entries have no layout in the shared definitions, so the monitor
-matches only where they are written: a way RAM ``g_way[k]`` holds table k / 4, way
-k % 4 by bucket, and every entry that the model writes for a message (an insert, each
-key a displacement moves, a delete) must see a write within the same age limit. This
-checks the hashing, the lowest-free-way rule and every displacement step, but not the
-entries' contents.
+A write that changes an entry to a value the model never reaches has no accepted
+record behind it. The test fails on such a write when it is older than the same age
+limit, or at the next quiet checkpoint, naming the entry, both values and the rejected
+records whose messages followed the write. A rejected record changes nothing in the
+model, so this is the check that a rejected record leaves the book bit-identical: any
+write it makes that changes a book entry fails the test. A write of the value an entry
+already holds is no change. Writes that return an entry to the model's value within 64
+cycles are steps of one op (a move unlinks an order and links it again) and are
+accepted. The ``feed`` runs send 30% mutated records through this check.
 
-At each quiet point the monitor compares every entry with the model's whole book. An
-entry whose last write is behind the model becomes a queued value under the same age
-limit, and a level whose order count and head and tail handles disagree (one order
-with two handles, or several with one) fails at once. Head and tail handles are the
-block's own, so only that structure is checked.
+Checks at checkpoints
+~~~~~~~~~~~~~~~~~~~~~
+
+At each quiet point the monitor compares the whole book with the model:
+
+* Every live order is reached by a walk from the head of its queue (the level entry
+  for an in-band level, the totals entry for the market, through and outside queues),
+  in the model's price-time order. At each order it compares the static fields, the
+  remaining and displayed quantities, the previous link, the level location and the
+  order-ID location. The walk must end on the queue's tail with no next link, and no
+  handle may be reached twice in the whole book, so every live order sits in exactly
+  one queue and no free handle is linked.
+* The key of every live order sits in the order-ID way the model places it in, with
+  the walked handle. Every valid way entry must key a live order on that order's
+  handle, so no free handle is keyed, and the count of walked orders must equal the
+  model's live orders.
+* Every level entry (quantity, order count, head and tail), bitmap word and totals
+  entry equals the model's. Each level's displayed total is checked order by order,
+  because the level entry holds none.
+
+The specification leaves some stored fields open, and those are not compared: the
+handle in an order-ID entry (compared with the walks instead), the tick of an order
+outside the band and the price of a market order (whose price is ignored and exported
+as 0). Checkpoints that a test takes mid-run may find level and totals entries still
+in the engine's cache; those become queued values under the age limit.
+
+Stash entries of both hash tables are flops, not RAMs. An order whose key the model
+keeps in the order-ID stash is still walked, its order-ID location must name that
+stash entry, and no way may hold its key. A level in the level stash is walked from the
+handle whose static fields hold its first order, and each of its orders must name that
+stash entry as its level location. The stash level's own quantity, count, head and
+tail are not compared, and the stash counts are compared through ``STASH_USE`` by the
+tests that fill the stashes.
+
+End of a test
+~~~~~~~~~~~~~
+
+The test runner builds the monitor before each test, so every top-level test runs it,
+and a test that takes checkpoints of its own uses the same monitor. When the test
+ends, the runner drains the block and lets it idle for 300 cycles with no message,
+during which the engine writes back its cache, and then compares strictly: every level
+and totals entry must have reached its RAM. A bitmap row the bitmap unit still holds is
+compared through the rebuilt row, and its write-back is not awaited. When 20 tries do
+not give a quiet window, the test fails. Across a reset the monitor drops every queued
+value and follows the new model once initialization is done.
 
 Requirement corner cases and features
 =====================================
@@ -833,14 +922,11 @@ Known limitations
   bit 4, ``STATUS`` bit 1) are checked only in the tests that fix them.
 * The level stash is filled only at the layout size, by ``level_stash``, which plans
   its levels with the placement rule.
-* The book monitor does not decode the order-ID ways or the order store, because
-  their entry layouts are not in the shared definitions. It checks where the
-  order-ID ways are written and counts the order store's writes, and the contents
-  of both are compared through messages, ``ORDERS_LIVE`` and ``STASH_USE``.
-  Stash entries of both hash tables are flops, so the monitor skips levels that
-  the model places in the stash.
-* Entries still waiting in the engine's cache or write queue at the end of a test
-  are reported and not compared.
+* The book monitor cannot see the stash entries of either hash table, which are
+  flops. It walks the orders of a stash level and checks the location each order
+  records, but not the stash level's quantity, count, head and tail.
+* A bitmap row that the bitmap unit holds for write-back is compared through the
+  changes the unit accepted on its engine port, not through its RAM copy.
 * ``COUNTER_WRAP`` needs 2^32 rejects of one reason, and the counters cannot be
   loaded, so the wrap, and a set and a clear of an interrupt bit in one cycle, are
   tested only in the ``bw_csr`` unit test.

@@ -395,15 +395,6 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   }
   // Rewriting the value an entry holds changes nothing
   if (cmp == previous) return;
-  // A write back to the model's value closes the steps of one op (a move that
-  // unlinks an order and links it again)
-  if (e.model_known && e.expect.empty() && cmp == e.model && !e.ahead.empty() &&
-      h_.cycle() - e.ahead.front().cycle <= kMergeCycles) {
-    passed_over_ += e.ahead.size();
-    e.ahead.clear();
-    ahead_keys_.erase(key);
-    return;
-  }
   Write w;
   w.value = cmp;
   w.before = previous;
@@ -564,9 +555,25 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   e.model_known = true;
   e.last_record = record;
 
-  // The block usually writes before its message leaves, so look ahead first
-  for (size_t j = 0; j < e.ahead.size(); ++j) {
-    if (e.ahead[j].value != value) continue;
+  // The block usually writes before its message leaves, so look ahead first. A
+  // match that opens a run of steps returning the entry to its value within a few
+  // cycles gives way to a later match, because the run then belongs to one op
+  auto find = [&](size_t from) {
+    for (size_t j = from; j < e.ahead.size(); ++j)
+      if (e.ahead[j].value == value) return j;
+    return e.ahead.size();
+  };
+  size_t first = find(0);
+  while (first < e.ahead.size()) {
+    size_t end = first;
+    for (size_t m = first + 1; m < e.ahead.size() && e.ahead[m].cycle - e.ahead[first].cycle <= kMergeCycles; ++m)
+      if (e.ahead[m].value == e.ahead[first].before) end = m;
+    size_t later = end > first ? find(end + 1) : e.ahead.size();
+    if (later == e.ahead.size()) break;
+    first = later;
+  }
+  for (size_t j = first; j < e.ahead.size(); ++j) {
+    if (j > 0) j -= drop_steps(e.ahead, j);
     // Earlier writes are passed over only as steps of the same op
     for (size_t k = 0; k < j; ++k) {
       if (e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
@@ -601,6 +608,29 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   x.message = messages_;
   e.expect.push_back(x);
   waiting_.insert(key);
+}
+
+// Drop runs of writes among the first count that return an entry to the value it
+// held within a few cycles: the steps of one op (a move unlinks an order and links
+// it again). Returns how many were dropped
+size_t Monitor::drop_steps(std::deque<Write>& ahead, size_t count) {
+  size_t dropped = 0;
+  size_t i = 0;
+  while (i < count) {
+    size_t end = i;
+    for (size_t m = i + 1; m < count && ahead[m].cycle - ahead[i].cycle <= kMergeCycles; ++m)
+      if (ahead[m].value == ahead[i].before) end = m;
+    if (end == i) {
+      ++i;
+      continue;
+    }
+    size_t run = end - i + 1;
+    ahead.erase(ahead.begin() + long(i), ahead.begin() + long(end) + 1);
+    count -= run;
+    dropped += run;
+  }
+  passed_over_ += dropped;
+  return dropped;
 }
 
 // A store entry of a freed handle holds nothing the model fixes
@@ -733,6 +763,7 @@ void Monitor::age_check() {
   std::vector<uint64_t> stale;
   for (uint64_t key : ahead_keys_) {
     Entry& e = entries_[key];
+    if (!e.ahead.empty() && h_.cycle() - e.ahead.front().cycle > kAgeCycles) drop_steps(e.ahead, e.ahead.size());
     while (!e.ahead.empty()) {
       const Write& w = e.ahead.front();
       if (h_.cycle() - w.cycle <= kAgeCycles || messages_ - w.message <= kAgeMessages) break;
@@ -927,6 +958,7 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
   if (quiet) {
     for (uint64_t key : ahead_keys_) {
       Entry& e = entries_[key];
+      drop_steps(e.ahead, e.ahead.size());
       for (const Write& w : e.ahead)
         if (++unexplained_ <= kMaxReports) fail(where + ": " + unexplained(key, w));
       e.ahead.clear();

@@ -112,6 +112,7 @@ class Monitor {
   void on_message(const bw::Msg& msg);
   void model_changed(uint64_t key, const Value& value, const std::string& record);
   void model_forgets(uint64_t key);
+  size_t drop_steps(std::deque<Write>& ahead, size_t count);
   void age_check();
   Image model_image(int instrument);
   void order_image(int instrument, Image& image);
