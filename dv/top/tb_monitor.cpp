@@ -633,16 +633,16 @@ size_t Monitor::drop_steps(std::deque<Write>& ahead, size_t count) {
   return dropped;
 }
 
-// A store entry of a freed handle holds nothing the model fixes
+// A store entry of a freed handle holds nothing the model fixes. Writes the model
+// has not reached stay queued: the block may already have given the handle to a
+// newer order, and a write that no order explains is still a fault
 void Monitor::model_forgets(uint64_t key) {
   auto it = entries_.find(key);
   if (it == entries_.end()) return;
   Entry& e = it->second;
   e.model_known = false;
   e.expect.clear();
-  e.ahead.clear();
   waiting_.erase(key);
-  ahead_keys_.erase(key);
 }
 
 void Monitor::on_message(const bw::Msg& msg) {
