@@ -386,6 +386,13 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   Value cmp = masked(table, v);
   for (size_t j = 0; j < e.expect.size(); ++j) {
     if (e.expect[j].value != cmp) continue;
+    // Only the cached tables may merge changes; the others write every step
+    if (j > 0 && table != kLevel && table != kTotals && table != kBitmap) {
+      if (++unwritten_ <= kMaxReports)
+        fail("after " + e.expect[0].record + ", " + entry_name(key) + " should hold " +
+             value_text(key, e.expect[0].value) + " but the block went on to " + value_text(key, cmp) +
+             " without writing it");
+    }
     coalesced_ += j;
     e.expect.erase(e.expect.begin(), e.expect.begin() + long(j) + 1);
     e.matched = cmp;

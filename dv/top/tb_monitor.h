@@ -166,6 +166,7 @@ class Monitor {
   uint64_t coalesced_ = 0;
   uint64_t passed_over_ = 0;
   uint64_t unexplained_ = 0;
+  uint64_t unwritten_ = 0;
   uint64_t checkpoints_ = 0;
   uint64_t compared_ = 0;
   uint64_t orders_walked_ = 0;
