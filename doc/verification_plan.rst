@@ -351,9 +351,9 @@ limit, or at the next quiet checkpoint, naming the entry, both values and the re
 records whose messages followed the write. A rejected record changes nothing in the
 model, so this is the check that a rejected record leaves the book bit-identical: any
 write it makes that changes a book entry fails the test. A write of the value an entry
-already holds is no change. Writes that return an entry to the model's value within 64
-cycles are steps of one op (a move unlinks an order and links it again) and are
-accepted. The ``feed`` runs send 30% mutated records through this check.
+already holds is no change. A run of writes that returns an entry to its value within
+64 cycles is taken as the steps of one op (a move unlinks an order and links it again)
+unless the model reaches those values later. The ``feed`` runs send 30% mutated records through this check.
 
 Checks at checkpoints
 ~~~~~~~~~~~~~~~~~~~~~
@@ -399,7 +399,8 @@ during which the engine writes back its cache, and then compares strictly: every
 and totals entry must have reached its RAM. A bitmap row the bitmap unit still holds is
 compared through the rebuilt row, and its write-back is not awaited. When 20 tries do
 not give a quiet window, the test fails. Across a reset the monitor drops every queued
-value and follows the new model once initialization is done.
+value and follows the new model once initialization is done. The stand-in check builds
+no RAM taps, so the monitor is off there and says so in its log.
 
 Requirement corner cases and features
 =====================================
