@@ -402,6 +402,39 @@ not give a quiet window, the test fails. Across a reset the monitor drops every 
 value and follows the new model once initialization is done. The stand-in check builds
 no RAM taps, so the monitor is off there and says so in its log.
 
+Runtime
+~~~~~~~
+
+The cost of the monitor was measured on the three long runs, each run before and after
+the monitor decoded the whole book, the two side by side on the shared eight-core
+machine at a load average of 25 to 30. The figures are the simulator's CPU time, taken
+with the shell's ``time`` around the commands of ``make top-tready-layout-1``,
+``top-feed-full-1`` and ``top-tready_ind-full-1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - After
+   * - ``tready`` layout, seed 1
+     - 152 s
+     - 197 s
+   * - ``feed`` full, seed 1
+     - 177 s
+     - 174 s
+   * - ``tready_ind`` full, seed 1
+     - 421 s
+     - 601 s
+
+Before the change the monitor decoded only the levels, the bitmap and the totals and
+ran in seven tests, so ``tready`` and ``tready_ind`` ran without it. The ``feed`` run
+already ran it and took about the same CPU time with the whole-book decode. The
+"after" build also holds the testbench changes merged in the meantime. The monitor
+adds about 30% to ``tready`` and 43% to ``tready_ind`` at full size, whose per-record
+comparison rebuilds the entries of every resting order of the instrument a message
+names.
+
 Requirement corner cases and features
 =====================================
 

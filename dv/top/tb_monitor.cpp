@@ -87,7 +87,7 @@ constexpr uint32_t kOidLocStash = 1u << 16, kOidLocTable = 1u << 15;
 
 constexpr uint64_t kAgeCycles = 20000;
 constexpr uint64_t kAgeMessages = 256;
-constexpr size_t kAheadLimit = 512;
+constexpr size_t kAheadLimit = 8192;
 // Writes of one op to one entry (a move that returns to its level) come this close
 constexpr uint64_t kMergeCycles = 64;
 constexpr int kMaxReports = 12;
@@ -247,8 +247,22 @@ void Monitor::attach() {
     return;
   }
   active_ = true;
-  registry.sink = [this](int id, uint32_t address, const uint32_t* words) { on_write(id, address, words); };
-  registry.bitmap_sink = [this](int instrument, int side, int tick, bool set) { on_bitmap(instrument, side, tick, set); };
+  // A failure inside a DPI call must not unwind through the simulator, so it is
+  // raised again at the next message
+  registry.sink = [this](int id, uint32_t address, const uint32_t* words) {
+    try {
+      on_write(id, address, words);
+    } catch (...) {
+      stopped_ = true;
+    }
+  };
+  registry.bitmap_sink = [this](int instrument, int side, int tick, bool set) {
+    try {
+      on_bitmap(instrument, side, tick, set);
+    } catch (...) {
+      stopped_ = true;
+    }
+  };
   h_.model().set_oid_journal(&oid_journal_);
   h_.note("book monitor on: 8 level ways, the bitmap, 2 totals RAMs, 8 order-ID ways and 6 order store RAMs decoded");
 }
@@ -410,8 +424,18 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   e.ahead.push_back(w);
   ahead_keys_.insert(key);
   if (e.ahead.size() > kAheadLimit) {
-    fail(entry_name(key) + " was written " + std::to_string(kAheadLimit) +
-         " times with values the model has not reached");
+    if (++overflows_ == 1) {
+      std::string owners;
+      if (table == kTotals)
+        for (int i = 0; i < h_.params().num_instruments; ++i)
+          for (const auto& kv : model_cache_[size_t(i)])
+            if (key_table(kv.first) == kTotals && kv.second == e.ahead.back().value)
+              owners += " " + entry_name(kv.first);
+      fail(entry_name(key) + " was written " + std::to_string(kAheadLimit) +
+           " times with values the model has not reached; the newest holds " + value_text(key, e.ahead.back().value) +
+           ", the model " + value_text(key, e.model) +
+           (owners.empty() ? std::string() : ", as the model holds for" + owners));
+    }
     e.ahead.pop_front();
   }
 }
@@ -653,6 +677,10 @@ void Monitor::model_forgets(uint64_t key) {
 }
 
 void Monitor::on_message(const bw::Msg& msg) {
+  if (stopped_) {
+    stopped_ = false;
+    fail("stopped after too many errors in RAM writes");
+  }
   if (!active_ || in_reset_) return;
   ++messages_;
   int type = msg[0];

@@ -167,6 +167,8 @@ class Monitor {
   uint64_t passed_over_ = 0;
   uint64_t unexplained_ = 0;
   uint64_t unwritten_ = 0;
+  uint64_t overflows_ = 0;
+  bool stopped_ = false;
   uint64_t checkpoints_ = 0;
   uint64_t compared_ = 0;
   uint64_t orders_walked_ = 0;
