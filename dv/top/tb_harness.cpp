@@ -207,6 +207,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
         }
         error(why);
       }
+      if (monitor_message) monitor_message(out_msg_);
       if (on_message) on_message(out_msg_);
       if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {

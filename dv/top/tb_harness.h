@@ -170,6 +170,8 @@ class Harness {
 
   // Observer of each message once the model has taken it
   std::function<void(const bw::Msg&)> on_message;
+  // The book monitor's own observer of each message, which a test's observer leaves in place
+  std::function<void(const bw::Msg&)> monitor_message;
   // Observer of a reset: true as it starts, false once initialization is done
   std::function<void(bool)> on_reset;
   // The book monitor of the running test

@@ -185,13 +185,13 @@ Monitor::Monitor(Harness& harness) : h_(harness) {
   row_written_.assign(rows, 0);
   for (size_t r = 0; r < rows; ++r) rows_held_.insert(uint32_t(r));
   attach();
-  h_.on_message = [this](const bw::Msg& msg) { on_message(msg); };
+  h_.monitor_message = [this](const bw::Msg& msg) { on_message(msg); };
   h_.on_reset = [this](bool starting) { on_reset(starting); };
 }
 
 Monitor::~Monitor() {
   h_.model().set_oid_journal(nullptr);
-  h_.on_message = nullptr;
+  h_.monitor_message = nullptr;
   h_.on_reset = nullptr;
   tap_registry().sink = nullptr;
   tap_registry().bitmap_sink = nullptr;
