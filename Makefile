@@ -120,9 +120,28 @@ mutants:
 mutants-draw:
 	@dv/mutants/draw_mutants.sh
 
-# Line and branch coverage of the RTL over the unit and top-level tests
-coverage:
-	@LAYOUT_PARAMS="$(SIZE_layout)" dv/coverage/run_coverage.sh $(BUILD)/coverage
+# Line and branch coverage of the RTL and the plan's cover points, over the unit and
+# top-level tests; its builds and runs share this make's jobs, or take COVERAGE_JOBS.
+# The full-size lines of the run list are the test step's own runs, and their cover
+# points are counted with the rest
+TOP_FULL_RUNS := $(foreach run,$(TOP_RUNS),$(if $(findstring -full-,$(run)),$(run)))
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_MAKE = +@$(MAKE) --no-print-directory -f dv/coverage/coverage.mk \
+	$(if $(filter -j%,$(MAKEFLAGS)),,-j$(COVERAGE_JOBS)) BUILD=$(BUILD) LAYOUT_PARAMS="$(SIZE_layout)"
+.PHONY: coverage-runs
+coverage-runs:
+	$(COVERAGE_MAKE) runs
+coverage: coverage-runs $(TOP_FULL_RUNS)
+	$(COVERAGE_MAKE) FULL_LOGS="$(foreach run,$(TOP_FULL_RUNS),$(TOP_BUILD)/full/$(word 2,$(subst -, ,$(run)))-$(word \
+		4,$(subst -, ,$(run))).log)" coverage
+
+# Continuous integration: a step's marker, holding the time it passed, is written only
+# once the step passes, so that one keep-going make runs every step on one set of jobs
+# and tells which ones failed
+CI_STEPS := test coverage formal mutants lint elab
+.PHONY: $(addprefix ci-,$(CI_STEPS))
+$(addprefix ci-,$(CI_STEPS)): ci-%: %
+	@mkdir -p $(BUILD)/ci && date +%s > $(BUILD)/ci/$*.passed
 
 # Every proof job is a target of its own, so a parallel make runs them side by side
 FORMAL_JOBS := $(sort $(wildcard formal/*/*.sby))

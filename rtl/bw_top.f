@@ -13,6 +13,9 @@ rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl_replay.v
 rtl/ctl/bw_ctl_done.v
+rtl/ctl/bw_ctl_select.v
+rtl/ctl/bw_ctl_exec.v
+rtl/ctl/bw_ctl_phase.v
 rtl/ctl/bw_ctl.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v
@@ -35,6 +38,12 @@ rtl/eng/bw_ost_cache.v
 rtl/eng/bw_ost_writes.v
 rtl/eng/bw_ost_out.v
 rtl/eng/bw_ost_ver.v
+rtl/eng/bw_ost_modify.v
+rtl/eng/bw_ost_seq.v
+rtl/eng/bw_ost_commit.v
+rtl/eng/bw_ost_decide.v
+rtl/eng/bw_ost_apply.v
+rtl/eng/bw_ost_ctrl.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
@@ -52,5 +61,7 @@ rtl/alc/bw_alc.v
 rtl/egr/bw_egr.v
 rtl/csr/bw_csr_recip_check.v
 rtl/csr/bw_csr_counters.v
+rtl/csr/bw_csr_stage.v
+rtl/csr/bw_csr_cmd.v
 rtl/csr/bw_csr.v
 rtl/top/bw_top.v

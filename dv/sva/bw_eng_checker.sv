@@ -12,6 +12,7 @@ module bw_eng_checker #(
     input wire                    s_rec_ready,
     input wire                    s_unx_valid,
     input wire                    s_unx_ready,
+    input wire                    s_unx_light,
     input wire                    m_msg_valid,
     input wire                    m_msg_ready,
     input wire [   `BW_MSG_W-1:0] m_msg_data,
@@ -104,6 +105,30 @@ module bw_eng_checker #(
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready));
+
+  // A waiting record op sees at most seven uncross grants, and a waiting light
+  // op at most 31 record grants
+  localparam integer RECORD_WAIT_MAX = 7;
+  localparam integer LIGHT_WAIT_MAX = 31;
+  integer record_waited;
+  integer light_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_rec_valid || s_rec_ready) record_waited <= 0;
+    else if (s_unx_valid && s_unx_ready) record_waited <= record_waited + 1;
+    if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_waited <= 0;
+    else if (s_rec_valid && s_rec_ready) light_waited <= light_waited + 1;
+  end
+
+  a_record_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) record_waited <= RECORD_WAIT_MAX);
+
+  a_light_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) light_waited <= LIGHT_WAIT_MAX);
+
+  // A light op burst holds a record op back
+  c_record_behind_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) record_waited >= 2);
 
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -254,6 +279,7 @@ bind bw_eng bw_eng_checker #(
     .s_rec_ready       (s_rec_ready),
     .s_unx_valid       (s_unx_valid),
     .s_unx_ready       (s_unx_ready),
+    .s_unx_light       (u_arb.unx_light),
     .m_msg_valid       (m_msg_valid),
     .m_msg_ready       (m_msg_ready),
     .m_msg_data        (m_msg_data),
@@ -261,60 +287,60 @@ bind bw_eng bw_eng_checker #(
     .commit_code       (commit_data[`BW_COMMIT_CODE]),
     .orders_live       (orders_live),
     .free_handles      (free_handles),
-    .ors_push          (u_ost.lookup_push),
-    .ors_fifo_ready    (u_ost.lookup_room),
-    .free_take         (u_ost.free_take),
-    .free_give         (u_ost.free_give),
-    .free_ready        (u_ost.free_ready),
-    .free_available    (u_ost.free_available),
+    .ors_push          (u_ost.u_ctrl.u_decide.lookup_push),
+    .ors_fifo_ready    (u_ost.u_ctrl.u_decide.lookup_room),
+    .free_take         (u_ost.u_ctrl.u_apply.free_take),
+    .free_give         (u_ost.u_ctrl.u_apply.free_give),
+    .free_ready        (u_ost.u_ctrl.u_apply.free_ready),
+    .free_available    (u_ost.u_ctrl.u_apply.free_available),
     .lvl_rsp_valid     (u_ost.lvl_rsp_valid),
     .lvl_wait          (u_ost.level_waiting),
     .agg_rsp_valid     (u_ost.agg_rsp_valid),
     .agg_wait          (u_ost.u_cache.totals_wait_reg),
-    .fill_commit       (u_ost.commit_fire && u_ost.op_is_fill && u_ost.remove_ok),
-    .fill_qty          (u_ost.op_fill_qty),
+    .fill_commit       (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_decide.op_is_fill && u_ost.u_ctrl.u_apply.remove_ok),
+    .fill_qty          (u_ost.u_ctrl.u_decide.op_fill_qty),
     .order_remaining   (u_ost.order_remaining_now),
-    .level_write_push  (u_ost.level_write_push),
-    .level_write_ready (u_ost.level_write_ready),
-    .bitmap_write_push (u_ost.bitmap_write_push),
-    .bitmap_write_ready(u_ost.bitmap_side_ready[u_ost.u_writes.bitmap_push_side]),
-    .level_write_count (u_ost.level_write_count),
+    .level_write_push  (u_ost.u_ctrl.u_apply.level_write_push),
+    .level_write_ready (u_ost.u_ctrl.u_apply.level_write_ready),
+    .bitmap_write_push (u_ost.u_ctrl.u_apply.bitmap_write_push),
+    .bitmap_write_ready(u_ost.u_ctrl.u_apply.bitmap_side_ready[u_ost.u_ctrl.u_apply.u_writes.bitmap_push_side]),
+    .level_write_count (u_ost.u_ctrl.u_apply.level_write_count),
     .queue_removed     (u_ost.queue_removed),
     .queue_created     (u_ost.queue_created),
-    .notice_commit     (u_ost.commit_fire && u_ost.op_is_notice),
-    .writes_drained    (u_ost.writes_drained),
-    .alone_commit      (u_ost.commit_fire && u_ost.remove_ok && u_ost.rem_alone),
-    .alone_empties     (u_ost.remove_level_empty),
-    .alone_cached      (u_ost.alone_cached),
-    .commit_fire       (u_ost.commit_fire),
-    .unlink_fire       (u_ost.unlink_fire),
-    .unlinked          (u_ost.unlinked_reg),
+    .notice_commit     (u_ost.u_ctrl.commit_fire && u_ost.op_is_notice),
+    .writes_drained    (u_ost.u_ctrl.u_decide.writes_drained),
+    .alone_commit      (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_alone),
+    .alone_empties     (u_ost.u_ctrl.u_apply.remove_level_empty),
+    .alone_cached      (u_ost.u_ctrl.u_decide.alone_cached),
+    .commit_fire       (u_ost.u_ctrl.commit_fire),
+    .unlink_fire       (u_ost.u_ctrl.unlink_fire),
+    .unlinked          (u_ost.unlinked),
     .walk_busy         (u_ost.walk_any),
-    .modify_commit     (u_ost.commit_fire && u_ost.op_is_modify),
-    .modify_ok         (u_ost.mod_ok),
-    .modify_keep       (u_ost.mod_keep_reg),
-    .modify_same_level (u_ost.mod_same_level_reg),
+    .modify_commit     (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.op_is_modify),
+    .modify_ok         (u_ost.u_ctrl.mod_ok),
+    .modify_keep       (u_ost.u_ctrl.mod_keep),
+    .modify_same_level (u_ost.u_ctrl.mod_same_level),
     .modify_reason_class(
-        (u_ost.mod_reason == `BW_RSN_MODIFY_CHANGE) ? 3'd1 :
-        ((u_ost.mod_reason == `BW_RSN_LEVEL_TABLE_FULL) ? 3'd2 : 3'd0)),
+        (u_ost.u_ctrl.mod_reason == `BW_RSN_MODIFY_CHANGE) ? 3'd1 :
+        ((u_ost.u_ctrl.mod_reason == `BW_RSN_LEVEL_TABLE_FULL) ? 3'd2 : 3'd0)),
     .store_static_write(u_ost.static_write),
     .store_qty_write   (u_ost.qty_we),
     .store_next_write  (u_ost.next_we),
     .store_prev_write  (u_ost.prev_we),
-    .free_change       (u_ost.free_take || u_ost.free_give),
+    .free_change       (u_ost.u_ctrl.u_apply.free_take || u_ost.u_ctrl.u_apply.free_give),
     .cache_change      (u_ost.remove_to_cache || u_ost.remove_totals || u_ost.place_totals),
-    .modify_qty        (u_ost.op_qty),
+    .modify_qty        (u_ost.u_ctrl.op_qty),
     .order_qty_before  (u_ost.order_remaining_now),
-    .peek_commit       (u_ost.commit_fire && u_ost.op_is_peek),
-    .indicative_commit (u_ost.commit_fire && u_ost.op_is_indicative),
-    .indicative_match  (u_ost.epoch_match),
-    .msg_push          (u_ost.commit_fire && u_ost.msg_valid),
+    .peek_commit       (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_decide.op_is_peek),
+    .indicative_commit (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.op_is_indicative),
+    .indicative_match  (u_ost.u_ctrl.u_apply.epoch_match),
+    .msg_push          (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_apply.msg_valid),
     .ind_dropped       (ind_dropped),
     .lvl_req_fire      (u_ost.lvl_req_valid && u_ost.lvl_req_ready),
     .lvl_req_write     (u_ost.lvl_req_cmd == `BW_LVLREQ_WRITE),
     .lvl_change_valid  (lvl_change_valid),
-    .sync_commit       (u_ost.commit_fire && u_ost.op_is_sync),
+    .sync_commit       (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.op_is_sync),
     .cache_dirty       ((u_ost.u_cache.level_dirty_reg != 2'b00) || (u_ost.u_cache.totals_dirty_reg != 2'b00) ||
                         u_ost.u_cache.level_wb_todo_reg || u_ost.u_cache.totals_wb_todo_reg),
-    .book_change       (u_ost.book_changed)
+    .book_change       (u_ost.u_ctrl.u_apply.book_changed)
 );
