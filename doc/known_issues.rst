@@ -131,9 +131,10 @@ Verification gaps
        monitor does not see them. It walks the orders behind them and checks the
        locations those orders record, and the tests compare ``STASH_USE``.
    * - Bitmap rows held for write-back
-     - The bitmap unit can keep a changed row after the engine goes idle, and no
-       port makes it write the row. The book monitor compares such a row through
-       the changes the unit accepted on its engine port.
+     - The bitmap unit can keep a changed row after the engine has idled for 300
+       cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
+       book monitor compares such a row through the changes the unit accepted on
+       its engine port.
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
