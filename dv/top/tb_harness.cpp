@@ -208,6 +208,7 @@ void Harness::after_edge(bool in_fire, bool out_fire, bool apb_done) {
         }
         error(why);
       }
+      if (monitor_message) monitor_message(out_msg_);
       if (on_message) on_message(out_msg_);
       if (trace_) std::fprintf(stderr, "H %d %s\n", model_->orders_live(), bw::describe_msg(out_msg_).c_str());
     } else {
@@ -242,6 +243,7 @@ void Harness::run(uint64_t cycles) {
 }
 
 void Harness::reset(int cycles, bool check_init) {
+  if (on_reset) on_reset(true);
   in_reset_ = true;
   io_.rst_n = 0;
   io_.psel = 0;
@@ -287,6 +289,7 @@ bool Harness::wait_init() {
     }
   }
   note("initialization done after " + std::to_string(cycle_ - start) + " cycles");
+  if (on_reset) on_reset(false);
   return true;
 }
 
