@@ -746,11 +746,16 @@ instrument whose book changes at every record still publishes. A scan that an
 uncross preempts or whose instrument changes phase while it runs is abandoned and
 counted in ``IND_ABANDONED``, and the instrument stays due. A scan whose equilibrium
 is an in-band price other than the reference reads that price from a resting order
-of the winning level after the scan. It is also abandoned when that level has been
-emptied since the scan started, or when the instrument's book changes during each of
-8 such reads in a row. An indicative whose instrument has left the call or extension
-in which its scan started is dropped, so no indicative follows the instrument's
-close, uncross or reopen. ``IND_INTERVAL`` of 0 allows a publication after every
+of the winning level after the scan. It is also abandoned when that read finds no
+level of the instrument and side at that tick, or when the instrument's book changes
+during each of 8 such reads in a row. A level that was emptied and created again at
+the same tick while the scan ran does not abandon it, because the price is the
+tick's price either way. An indicative whose instrument has left the call or
+extension in which its scan started is dropped, so no indicative follows the
+instrument's close, uncross or reopen. The state message of a random-end draw
+counts as a phase change for this rule although the phase stays the same. It
+abandons a running scan of the instrument, which stays due, and drops an indicative
+of it not yet published. ``IND_INTERVAL`` of 0 allows a publication after every
 change. Indicative scans never delay an uncross beyond its budget. Indicative work
 takes only engine cycles that records and uncrosses leave free, so a record stream
 that keeps the engine busy delays indicatives, never records.
