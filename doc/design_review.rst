@@ -7,8 +7,10 @@ worked only from the requirements and the plan. Each finding below came with a
 failing case. A second review of the plan added DR-14 to DR-18, and a review of the
 plan's later changes (the test for an equilibrium beyond the band, the start view of
 indicative scans and the residual export) added DR-19 to DR-23. DR-24 was found by
-working a busy instrument through the start view, and its fix has not had a review
-of its own. The covering column
+working a busy instrument through the start view. A review of the release's last
+changes (the light-op bursts of the op arbiter, the band-indexed start view and the
+time of day sample registers) by a reviewer who had no part in them added DR-25 to
+DR-28. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -228,3 +230,34 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        abandon a scan.
      - ``bw_unx_ind``: ``a deep book changing at many levels keeps its start view``;
        top: ``ind_busy``, ``ind_race``, ``ind_abandon``
+   * - DR-25
+     - A scan's winner at index 1,030 whose buy level was emptied and created again
+       while the scan ran. The specification said the scan is abandoned, but the
+       price re-read finds the new level and the scan publishes.
+     - medium
+     - The specification now states the rule as built: the scan is abandoned only
+       when the re-read finds no level at the tick, because the price is the tick's
+       price either way.
+     - no directed test (listed in the known issues); ``ind_race`` and ``ind_busy``
+       change levels across a wide book during scans
+   * - DR-26
+     - A random-end draw during a running indicative scan. The draw's state message
+       moved the phase epoch and abandoned the scan, which the specification did not
+       allow, since the phase stays the same.
+     - medium
+     - The specification now states that a draw's state message abandons a running
+       scan, which stays due, and drops an indicative not yet published.
+     - no directed test (listed in the known issues)
+   * - DR-27
+     - An end fires while another instrument's residual export runs. Its ``UNCROSS``
+       op can wait behind the rest of a burst of eight light ops, which the trigger
+       budget did not count.
+     - low
+     - LATENCY_EXPORT_FIX
+     - top: ``latency_export``
+   * - DR-28
+     - The latency figures of the documents predated the time of day sample register,
+       which adds one cycle from the end to the result.
+     - low
+     - The figures were measured again on this revision.
+     - top: ``latency``, ``latency_ind``

@@ -121,6 +121,12 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
+   * - Indicative scan against a re-created level or a draw
+     - No test aims a change at the winning level of a running scan, nor a
+       random-end draw at a running scan, because the scan's position and the
+       winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
+       specification states both rules, and the model checks every published figure
+       against the book at the message's version.
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.
