@@ -1111,6 +1111,224 @@ void test_export_wait(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// Decision latency against L + 64 while another instrument exports or purges a
+// large book
+
+// An ending instrument whose uncross is timed, with the same book as the latency test
+struct LatencyProbe {
+  int instrument = 0;
+  int distinct = 0;
+  uint64_t end = 0;
+  uint64_t end_cycle = 0;
+  uint64_t result_cycle = 0;
+};
+
+// Open an instrument with a book of the given levels a side, buys from index 700 and
+// sells from 600 every second index
+void build_probe(Harness& h, LatencyProbe& p, int levels) {
+  open_with_interval(h, p.instrument, p.end, kNoIndicatives);
+  for (int k = 0; k < levels; ++k)
+    h.send_record(add_order(h, p.instrument, 1, 0, price_at(p.instrument, 700 + k), 10));
+  for (int k = 0; k < levels; ++k)
+    h.send_record(add_order(h, p.instrument, 2, 1, price_at(p.instrument, 600 + 2 * k), 10));
+}
+
+// Rest a book of this many orders over this many levels, one buy crossing the best sells
+void build_wide(Harness& h, int instrument, int orders, int levels, bool cross) {
+  const int per_side = levels / 2;
+  for (int k = 0; k < orders && !h.aborted(); ++k) {
+    int side = k % 2;
+    int index = side ? 1030 + (k / 2) % per_side : 1018 - (k / 2) % per_side;
+    h.send_record(add_order(h, instrument, k % 16, side, price_at(instrument, index), 2));
+  }
+  if (cross) h.send_record(add_order(h, instrument, 0, 0, price_at(instrument, 1031), 5));
+}
+
+// Cycles of the first and last export or purge message of the large book, counted
+// from the cycle that started the operation
+struct OpWindow {
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t orders = 0;
+};
+
+// Worst latency over the rounds, as the excess over L
+struct WorstLatency {
+  int over = 0;
+  long excess = -1000000;
+  uint64_t latency = 0;
+  int distinct = 0;
+  int count = 0;
+};
+
+// One run of the large book's operation with probes ending at these offsets (cycles
+// after the trigger). The large book leaves room for the books of this many probes,
+// so that a run without probes measures the same operation.
+OpWindow book_op_round(Harness& h, bool purge, int probe_levels, int room, const std::vector<uint64_t>& offsets,
+                       WorstLatency& worst) {
+  const int large = 0;
+  const int probe_orders = 2 * probe_levels * room;
+  const int orders = h.params().num_orders - probe_orders - 16;
+  // Levels are kept a side, and a margin leaves the hashed table room to place them
+  const int levels = h.params().num_levels - probe_orders - 32;
+  const uint64_t step = h.tod_step();
+  const uint64_t trigger = h.now() + (uint64_t(orders + probe_orders) * 12 + 4000) * step;
+
+  // Open the probes, then the large book
+  std::vector<LatencyProbe> probes;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    LatencyProbe p;
+    p.instrument = 1 + int(k);
+    p.end = trigger + offsets[k] * step;
+    build_probe(h, p, probe_levels);
+    probes.push_back(p);
+  }
+  open_with_interval(h, large, purge ? kFarEnd : trigger, kNoIndicatives);
+  build_wide(h, large, orders, levels, !purge);
+  h.drain();
+  h.check(h.now() + 1000 < trigger, "books built before the trigger");
+  for (auto& p : probes) p.distinct = h.model().distinct_prices(p.instrument);
+
+  // Run from the trigger until the large book and every probe are done
+  size_t mark = h.seen().size();
+  size_t scan = mark;
+  uint64_t trigger_cycle = 0;
+  size_t results = 0;
+  const int final_phase = purge ? bw::PH_CLOSED : bw::PH_HANDED_OFF;
+  while (!h.aborted()) {
+    for (auto& p : probes)
+      if (!p.end_cycle && h.now() >= p.end) p.end_cycle = h.cycle();
+    if (!trigger_cycle && h.now() >= trigger) {
+      trigger_cycle = h.cycle();
+      if (purge) {
+        h.apb_write(bw::REG_CMD, large | (bw::CMD_CLOSE << 8));
+        for (auto& p : probes) h.check(p.end_cycle || h.now() < p.end, "no probe end passed during the close write");
+        continue;
+      }
+    }
+    h.tick();
+    for (; scan < h.seen().size(); ++scan) {
+      const bw::Msg& m = h.seen()[scan].msg;
+      if (m[0] != bw::MSG_AUCTION && m[0] != bw::MSG_EXTENSION) continue;
+      for (auto& p : probes)
+        if (instrument_of(m) == p.instrument && !p.result_cycle) {
+          p.result_cycle = h.seen()[scan].cycle;
+          ++results;
+        }
+    }
+    if (trigger_cycle && results == probes.size() && h.model().phase(large) == final_phase && h.model().pending() == 0)
+      break;
+    if (h.now() > trigger + 2000000 * step) break;
+  }
+  h.drain();
+
+  // Window of the large book's operation
+  OpWindow w;
+  const int type = purge ? bw::MSG_PURGE : bw::MSG_RESIDUAL;
+  for (size_t k = mark; k < h.seen().size(); ++k) {
+    const Harness::Seen& s = h.seen()[k];
+    if (instrument_of(s.msg) != large || s.msg[0] != type || s.msg[2] != 0) continue;
+    if (!w.orders) w.first = s.cycle - trigger_cycle;
+    w.last = s.cycle - trigger_cycle;
+    ++w.orders;
+  }
+  h.check(w.orders + 8 >= uint64_t(orders), "the large book's orders left in the operation");
+
+  // Latency of every probe, measured as the latency test does
+  for (auto& p : probes) {
+    h.check(p.result_cycle != 0, "auction result of the probe seen");
+    h.check(p.end_cycle != 0, "end of the probe reached");
+    if (!p.result_cycle || !p.end_cycle) continue;
+    uint64_t first_beat = p.result_cycle - 1;
+    uint64_t latency = first_beat - p.end_cycle;
+    uint64_t budget = uint64_t(p.distinct) + kBudgetSlack;
+    long at = long(p.end_cycle - trigger_cycle);
+    char text[300];
+    std::snprintf(text, sizeof text,
+                  "%s, end %ld cycles after the trigger (%s window %llu..%llu): L = %d, auction result first beat "
+                  "%llu cycles after the end (budget L + 64 = %llu)",
+                  purge ? "purge" : "export", at, purge ? "purge" : "export", (unsigned long long)w.first,
+                  (unsigned long long)w.last, p.distinct, (unsigned long long)latency, (unsigned long long)budget);
+    h.note(text);
+    ++worst.count;
+    if (latency > budget) ++worst.over;
+    if (long(latency) - p.distinct > worst.excess) {
+      worst.excess = long(latency) - p.distinct;
+      worst.latency = latency;
+      worst.distinct = p.distinct;
+    }
+  }
+
+  // Close every instrument for the next round
+  for (auto& p : probes) h.command(p.instrument, bw::CMD_CLOSE);
+  if (!purge) h.command(large, bw::CMD_CLOSE);
+  h.drain();
+  return w;
+}
+
+// Offsets spread over a window, each moved on by its own count of cycles so that the
+// ends meet the operation at different points of its bursts
+std::vector<uint64_t> spread_offsets(const OpWindow& w, int count) {
+  std::vector<uint64_t> offsets;
+  for (int k = 0; k < count; ++k)
+    offsets.push_back(w.first + (w.last - w.first) * uint64_t(2 * k + 1) / uint64_t(2 * count) + uint64_t(k));
+  return offsets;
+}
+
+// Hold one group of ends to the budget, with its worst case
+void check_group(Harness& h, const char* what, const WorstLatency& group, WorstLatency& worst) {
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "%s: %d of %d ends above L + 64, worst L = %d with the first beat %llu cycles after the end (L + %ld)",
+                what, group.over, group.count, group.distinct, (unsigned long long)group.latency, group.excess);
+  h.note(text);
+  h.check(group.count > 0 && group.over == 0, std::string("decision latency target missed, ") + text);
+  worst.count += group.count;
+  worst.over += group.over;
+  if (group.excess > worst.excess) {
+    worst.excess = group.excess;
+    worst.latency = group.latency;
+    worst.distinct = group.distinct;
+  }
+}
+
+void test_latency_export(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const int ends = 10;
+  WorstLatency worst;
+  for (bool purge : {false, true}) {
+    const char* what = purge ? "purge" : "export";
+    WorstLatency unused;
+
+    // Ten small books ending over one operation
+    OpWindow alone = book_op_round(h, purge, 1, ends, {}, unused);
+    std::printf("  %s alone: %llu orders, messages %llu..%llu cycles after the trigger\n", what,
+                (unsigned long long)alone.orders, (unsigned long long)alone.first, (unsigned long long)alone.last);
+    std::fflush(stdout);
+    WorstLatency small;
+    book_op_round(h, purge, 1, ends, spread_offsets(alone, ends), small);
+    check_group(h, purge ? "during the purge, L = 2" : "during the export, L = 2", small, worst);
+
+    // One wide book ending at a time, the large book rebuilt for each end
+    alone = book_op_round(h, purge, 300, 1, {}, unused);
+    std::printf("  %s alone beside a wide book: %llu orders, messages %llu..%llu cycles after the trigger\n", what,
+                (unsigned long long)alone.orders, (unsigned long long)alone.first, (unsigned long long)alone.last);
+    std::fflush(stdout);
+    WorstLatency wide;
+    for (uint64_t offset : spread_offsets(alone, ends)) book_op_round(h, purge, 300, 1, {offset}, wide);
+    check_group(h, purge ? "during the purge, L = 450" : "during the export, L = 450", wide, worst);
+  }
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "worst of %d ends (%d above L + 64): L = %d, first beat %llu cycles after the end, L + %ld",
+                worst.count, worst.over, worst.distinct, (unsigned long long)worst.latency, worst.excess);
+  h.note(text);
+  h.check(worst.count == 4 * ends, "every end measured");
+  h.check_registers();
+}
+
+// ---------------------------------------------------------------------------
 // A wide book under a full record feed, with no minimum interval
 
 // Keeps records queued ahead of the ingress port, so that with tready high one
@@ -1452,6 +1670,7 @@ std::map<std::string, TestFn>& ind_test_registry() {
       {"tready_ind", test_tready_ind},
       {"latency_ind", test_latency_ind},
       {"export_wait", test_export_wait},
+      {"latency_export", test_latency_export},
       {"ind_busy", test_ind_busy},
   };
   return registry;
