@@ -22,6 +22,19 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Decision latency during a large export or purge
+     - An end that fires while another instrument exports or purges a large book
+       is not answered until that operation is over. Its auction result's first
+       beat comes 11 or 12 cycles after the operation's last message, and ends that
+       queue up behind it follow about 63 cycles apart, so the latency grows with
+       the part of the operation still to run. At the layout size, with about 2,000
+       orders exported or purged, the 40 ends measured were all above L + 64: up to
+       L + 5,805 for L = 2 and L + 3,715 for L = 450, and at least L + 199 for an
+       end near the close of the operation. The interface and the
+       microarchitecture documents state the budget only for a trigger that finds
+       the scan unit idle, while the requirement carries no such condition. Whether
+       the price decision itself waits, or only its result, cannot be seen at the
+       ports (``latency_export``, ``make top-latency_export-layout-1``).
 
 Features not built in this release
 ==================================

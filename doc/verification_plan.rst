@@ -811,6 +811,18 @@ Targets
        with books of 300 prices have just changed, and with a change to the
        instrument itself 150 ns before its end, so that the end fires during scans
        (its own among them)
+   * - Price decided within L + 64 cycles, during a large export or purge
+     - ``latency_export`` (``make top-latency_export-layout-1``)
+     - At the layout size, instrument 0 fills the order store and level table
+       beside the other books. Its end makes it trade and export about 2,000
+       orders (1,430 beside a book of L = 450), and in a second phase a close
+       purges a book of the same size. A run
+       with no other end measures the window of export or purge messages, and ten
+       ends of other instruments are then placed over that window, each a cycle
+       further into the arbiter's burst pattern: ten books of L = 2 in one run and
+       one book of L = 450 in each of ten runs, the large book rebuilt for each.
+       Every latency is measured as in ``latency`` and printed with the worst. Fails
+       when any end exceeds L + 64
    * - The random end falls on the model's nanosecond exactly
      - ``random_end`` (full size, 1 ns and 3 ns steps)
      - Eight rounds in which all 128 instruments are configured with a new window
