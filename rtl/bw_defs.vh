@@ -325,36 +325,43 @@
 `define BW_AGG_OUTSIDE 281:188
 `define BW_AGG_INBAND 329:282
 
-// Order store static fields, one RAM word per handle
-`define BW_ORD_STATIC_W 154
-`define BW_ORD_PRICE 63:0
-`define BW_ORD_TICK 74:64
-`define BW_ORD_PLACE 76:75
-`define BW_ORD_OTYPE 77
-`define BW_ORD_SIDE 78
-`define BW_ORD_INSTR 85:79
-`define BW_ORD_COID 149:86
-`define BW_ORD_SESSION 153:150
+// Order store static fields, one RAM word per handle. Positions follow the field
+// widths, so a proof that narrows a width keeps a consistent layout.
+`define BW_ORD_PRICE_LSB 0
+`define BW_ORD_TICK_LSB (`BW_ORD_PRICE_LSB + `BW_PRICE_W)
+`define BW_ORD_PLACE_LSB (`BW_ORD_TICK_LSB + `BW_TICK_W)
+`define BW_ORD_OTYPE (`BW_ORD_PLACE_LSB + `BW_PLACE_W)
+`define BW_ORD_SIDE (`BW_ORD_OTYPE + 1)
+`define BW_ORD_INSTR_LSB (`BW_ORD_SIDE + 1)
+`define BW_ORD_COID_LSB (`BW_ORD_INSTR_LSB + `BW_INSTR_W)
+`define BW_ORD_SESSION_LSB (`BW_ORD_COID_LSB + `BW_COID_W)
+`define BW_ORD_STATIC_W (`BW_ORD_SESSION_LSB + `BW_SESSION_W)
+`define BW_ORD_PRICE (`BW_ORD_TICK_LSB-1):`BW_ORD_PRICE_LSB
+`define BW_ORD_TICK (`BW_ORD_PLACE_LSB-1):`BW_ORD_TICK_LSB
+`define BW_ORD_PLACE (`BW_ORD_OTYPE-1):`BW_ORD_PLACE_LSB
+`define BW_ORD_INSTR (`BW_ORD_COID_LSB-1):`BW_ORD_INSTR_LSB
+`define BW_ORD_COID (`BW_ORD_SESSION_LSB-1):`BW_ORD_COID_LSB
+`define BW_ORD_SESSION (`BW_ORD_STATIC_W-1):`BW_ORD_SESSION_LSB
 
 // Order store quantities
-`define BW_ORD_QTY_W 64
-`define BW_ORD_REMAINING 31:0
-`define BW_ORD_DISPLAYED 63:32
+`define BW_ORD_QTY_W (2 * `BW_QTY_W)
+`define BW_ORD_REMAINING (`BW_QTY_W-1):0
+`define BW_ORD_DISPLAYED (`BW_ORD_QTY_W-1):`BW_QTY_W
 
 // Order store next and previous links
-`define BW_ORD_LINK_W 16
-`define BW_ORD_LINK_HANDLE 14:0
-`define BW_ORD_LINK_VALID 15
+`define BW_ORD_LINK_W (`BW_HANDLE_W + 1)
+`define BW_ORD_LINK_HANDLE (`BW_HANDLE_W-1):0
+`define BW_ORD_LINK_VALID `BW_HANDLE_W
 
 // Order-ID way entry
-`define BW_OID_ENTRY_W 84
-`define BW_OID_HANDLE 14:0
-`define BW_OID_COID 78:15
-`define BW_OID_SESSION 82:79
-`define BW_OID_VALID 83
 `define BW_OID_HANDLE_LSB 0
-`define BW_OID_COID_LSB 15
-`define BW_OID_SESSION_LSB 79
+`define BW_OID_COID_LSB (`BW_OID_HANDLE_LSB + `BW_HANDLE_W)
+`define BW_OID_SESSION_LSB (`BW_OID_COID_LSB + `BW_COID_W)
+`define BW_OID_VALID (`BW_OID_SESSION_LSB + `BW_SESSION_W)
+`define BW_OID_ENTRY_W (`BW_OID_VALID + 1)
+`define BW_OID_HANDLE (`BW_OID_COID_LSB-1):`BW_OID_HANDLE_LSB
+`define BW_OID_COID (`BW_OID_SESSION_LSB-1):`BW_OID_COID_LSB
+`define BW_OID_SESSION (`BW_OID_VALID-1):`BW_OID_SESSION_LSB
 
 // Order-ID table location: stash flag, table, bucket, way
 `define BW_OID_LOC_STASH 16
