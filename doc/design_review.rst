@@ -251,10 +251,13 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
    * - DR-27
      - An end fires while another instrument's residual export runs. Its ``UNCROSS``
        op can wait behind the rest of a burst of eight light ops, which the trigger
-       budget did not count.
-     - low
-     - LATENCY_EXPORT_FIX
-     - top: ``latency_export``
+       budget did not count. The test written for the case showed more: the end is
+       not answered until the whole export or purge is over.
+     - high
+     - Not fixed in this release. The scan unit and allocation serve one uncross at
+       a time, and the budget holds only for a trigger that finds them idle. The
+       miss is listed in the known issues.
+     - top: ``latency_export`` (a listed known failure)
    * - DR-28
      - The latency figures of the documents predated the time of day sample register,
        which adds one cycle from the end to the result.

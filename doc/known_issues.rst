@@ -34,7 +34,10 @@ Failing checks and missed targets
        microarchitecture documents state the budget only for a trigger that finds
        the scan unit idle, while the requirement carries no such condition. Whether
        the price decision itself waits, or only its result, cannot be seen at the
-       ports (``latency_export``, ``make top-latency_export-layout-1``).
+       ports (``latency_export``, ``make top-latency_export-layout-1``). At full
+       size, the export of a 24,000-order book under a full record feed takes
+       554,163 cycles (``export_wait``), and an end of another instrument in that
+       time waits for it.
 
 Features not built in this release
 ==================================
