@@ -143,6 +143,11 @@ Verification gaps
        winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
        specification states both rules, and the model checks every published figure
        against the book at the message's version.
+   * - Book monitor cost on a very large book
+     - The monitor images the whole instrument of every message that changes a
+       book, so its cost grows with the square of one instrument's book. ``export_wait``
+       at full size (24,000 orders on one instrument) runs without it (Verification
+       plan, Book monitor).
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.

@@ -393,7 +393,13 @@ End of a test
 ~~~~~~~~~~~~~
 
 The test runner builds the monitor before each test, so every top-level test runs it,
-and a test that takes checkpoints of its own uses the same monitor. When the test
+and a test that takes checkpoints of its own uses the same monitor. The one exception
+is ``export_wait`` at full size, which turns the monitor off at its start and says so
+in its log. The monitor works out the model's changes for a message by imaging the
+message's whole instrument, and for one book of 24,000 orders that took the run past
+an hour. The same export and purge paths run under the monitor at the layout size in
+``export_outcomes``, ``export_mix``, ``export_flow``, ``close_large`` and
+``latency_export``. When the test
 ends, the runner drains the block and lets it idle for 300 cycles with no message,
 during which the engine writes back its cache, and then compares strictly: every level
 and totals entry must have reached its RAM. A bitmap row the bitmap unit still holds is
