@@ -1061,7 +1061,7 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 24
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
-result 46 to 47 cycles plus L after the cycle in which ``time_of_day`` reaches the
+result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
 end, for L of 2, 450 and 650, so the decision itself comes earlier still. The
 ``bw_unx`` unit test (``make test-unit-bw_unx``) holds each decision to L + 30
 cycles after the uncross notice, with beyond-band books among its cases.

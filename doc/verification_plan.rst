@@ -65,6 +65,12 @@ as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model tes
 runs with ``make -C dv/model test`` and the stand-in check with
 ``make -C dv/top/mock``.
 
+The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
+as further targets of the same make, so every step shares one set of jobs and the
+make keeps going past a failure to report each step. On this revision the whole run
+passed in 1,059 s on eight cores, with 101 minutes of processor time. The test step
+finished last, on its full-size runs.
+
 Every run prints its progress, one line per test with its result, and a final line
 ``N passed, M failed``. The unit testbenches take their clock, watchdog, seed and
 pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit run
@@ -903,9 +909,9 @@ too. Where only a test knows the condition, the test counts the point itself
 names. The target fails when a listed point has no hit, when a run counts a point
 the list does not name, and when a run's log holds no complete tally. The test
 named in each row is the one that guarantees the point. The hits are those that
-``make coverage`` counted over its 78 layout-size runs and the six full-size runs of
-the test step, on the revision just before ``ind_busy`` joined the run list, so that
-run's tallies are not in them.
+``make coverage`` counted in the CI run of this revision, over its 79 layout-size runs
+and the seven full-size runs of the test step. A row of more than twelve points gives
+their number and range.
 
 .. list-table::
    :header-rows: 1
@@ -917,103 +923,115 @@ run's tallies are not in them.
    * - Every reject reason 1 to 22
      - A reject with that reason
      - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``
-     - 1: 5,574, 2: 53,222, 3: 44,253, 4: 5,469, 5: 5,421, 6: 2,636, 7: 5,354, 8: 38,480, 9: 11,126, 10: 38,750, 11: 43,049, 12: 5,132, 13: 36,943, 14: 3,085, 15: 79,668, 16: 112, 17: 694, 18: 807, 19: 102,442, 20: 2, 21: 8, 22: 1,243
+     - 22 points, each 2 to 103,824 (fewest: ``reject_20``)
    * - Auction outcomes: trade, no cross, extension, no trade
      - An auction result with neither the no-cross nor the no-trade flag, one with each of those flags, an extension notice
      - ``collar``, ``no_cross``, ``random``
-     - trade 3,748, no cross 1,839, extension 1,379, no trade 1,015
+     - ``auction_trade`` 4,068, ``auction_no_cross`` 1,756, ``auction_extension``
+       1,486, ``auction_no_trade`` 1,086
    * - Trade at the reference index and at a level index
      - A trade whose result carries the reference-price flag, and one whose result does not
      - ``market_only``, ``plateau``
-     - reference 245, level 3,503
+     - ``trade_at_reference`` 244, ``trade_at_level`` 3,824
    * - Partial fill of the marginal order on each side
      - An execution report that leaves its order partly filled, by side; in an auction only the last order filled on a side can be
      - ``through_edge``, ``random``
-     - buy 1,806, sell 1,609
+     - ``partial_fill_buy`` 1,898, ``partial_fill_sell`` 1,763
    * - Iceberg in an auction
      - An execution report of an order whose add or modify was acknowledged with a displayed quantity below its quantity
      - ``random``
-     - reports 6,766
+     - ``iceberg_filled`` 6,743
    * - Held record replayed, ``HOLD_FULL``
      - An acknowledgement or reject whose match shortens the model's hold lists; a ``HOLD_FULL`` reject
      - ``hold_overflow``, ``cancel_at_end``
-     - replayed 13,760, HOLD_FULL 112
+     - ``hold_replayed`` 12,820, ``hold_full`` 112
    * - Command held behind an uncross
      - A ``CMD`` write for an instrument that the model has uncrossing
      - ``close_held``
-     - writes 19
+     - ``command_held_uncross`` 26
    * - Order-ID displacement chain ending in the stash
      - An add acknowledged with the model's order-ID stash use raised
      - ``table_full``
-     - adds 28
+     - ``oid_chain_to_stash`` 28
    * - Egress stalled with a message waiting
      - Cycles with ``tvalid`` high and ``tready`` low
      - ``random``
-     - cycles 5,069,998
+     - ``egress_stall_cycles`` 5,320,227
    * - Ingress ``tvalid`` gap inside a frame
      - Cycles inside a frame with ``tvalid`` low
      - ``random``, ``reset_mid``
-     - cycles 119,735
+     - ``ingress_gap_in_frame`` 104,804
    * - Indicative of each flag (no cross, reference, sell imbalance, beyond the band)
      - An indicative with that flag set
      - ``ind_figures``
-     - no cross 53,065, reference 55,643, sell imbalance 42,664, beyond 2,853
+     - ``ind_no_cross`` 54,177, ``ind_reference`` 56,759, ``ind_sell_imbalance``
+       43,798, ``ind_beyond_band`` 2,899
    * - Indicative carrying a version the book has moved past
      - An indicative that the indicative check found behind the book
      - ``ind_race``
-     - indicatives 24,592
+     - ``ind_stale_version`` 25,118
    * - Indicative interval checked on a pair
      - A pair that the indicative check tested for the interval
      - ``ind_interval``
-     - pairs 25,173
+     - ``ind_interval_pair`` 25,163
    * - Scan abandoned (``IND_ABANDONED`` rises)
      - ``ind_abandon`` reads a rise over the uncrosses
      - ``ind_abandon``
-     - rises 1
+     - ``scan_abandoned`` 1
    * - Modify kept and moved, each modify reject
      - A modify acknowledged with and without the kept-place bit; a reject of a modify with reason 11, 12, 13, 14, 17, 19 or 22
      - ``modify_keep``, ``modify_move``, ``modify_rejects``, ``feed`` (reason 12)
-     - kept 41,284, moved 56,811; rejects 11: 1,793, 12: 818, 13: 517, 14: 323, 17: 694, 19: 22,302, 22: 154
+     - ``modify_kept`` 43,835, ``modify_moved`` 62,665, ``modify_reject_11`` 1,816,
+       ``modify_reject_12`` 835, ``modify_reject_13`` 521, ``modify_reject_14`` 303,
+       ``modify_reject_17`` 638, ``modify_reject_19`` 22,364, ``modify_reject_22`` 154
    * - Breach beyond the band at each edge, with volume and without
      - An auction result with the beyond-the-band flag, at band index 0 or 2,047, with a zero or non-zero volume
      - ``beyond_edges``, ``beyond_zero``, ``beyond_through``
-     - low with volume 90, low without 3, high with volume 100, high without 4
+     - ``beyond_low_volume`` 85, ``beyond_low_no_volume`` 3, ``beyond_high_volume``
+       107, ``beyond_high_no_volume`` 3
    * - Random-end draw, a draw of offset 0, a drawn end firing
      - A state message that the model matches as a draw; a draw whose end equals the end of the instrument's last call or extension state message; an auction result or extension notice after a draw
      - ``random_end``
-     - draws 2,188, offset 0 283, fired 1,074
+     - ``random_end_draw`` 2,191, ``draw_offset_zero`` 292, ``drawn_end_fired`` 1,085
    * - Command applied after an end it was written close to
      - The model follows the outcome in which the end fired first
      - ``end_commands_tight``, ``probe_draw_commands``, model test (``end_commands`` does not reach it)
-     - commands 19
+     - ``command_after_end`` 19
    * - Residual export after a trade, no cross and no trade, with an iceberg's second message
      - The first residual order after each kind of result; a residual order of code 1
      - ``export_outcomes``, ``export_mix``
-     - trade 3,723, no cross 318, no trade 1,015, second messages 16,194
+     - ``export_after_trade`` 4,022, ``export_after_no_cross`` 323,
+       ``export_after_no_trade`` 1,086, ``export_iceberg_second`` 16,280
    * - Held record rejected after an export
      - A replayed record rejected, of an instrument whose book was exported after its last auction result
      - ``export_flow``
-     - rejects 11,544
+     - ``held_reject_after_export`` 10,667
    * - Every fault of the mutated feed on every record kind
      - The feed test's count of records of each kind that carried each fault (28 faults on 4 kinds)
      - ``feed``
-     - 112 points, each 132 to 1,876 records (fewest: ``feed_resync_bad_crc``)
+     - 112 points, each 136 to 1,898 (fewest: ``feed_resync_qty_above_max``)
    * - Displacement chain that moves two keys or more, order-ID stash full and reused
      - ``stash_pressure`` sees an insert move two keys or more; an add that takes the eighth stash entry; an add that takes a stash entry after one was freed
      - ``stash_pressure``
-     - chains 6, full 5, reused 4
+     - ``oid_chain_two_keys`` 6, ``oid_stash_full`` 5, ``oid_stash_reused`` 4
    * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL`` with the stash full
      - An add or modify that raises the model's level stash use; an execution report that lowers it; a raise after a fall; ``LEVEL_TABLE_FULL`` with eight entries in use
      - ``level_stash``
-     - placed 9, traded 1, reused 1, refused 1
+     - ``level_in_stash`` 9, ``level_stash_traded`` 1, ``level_stash_reused`` 1,
+       ``level_table_full_stash_full`` 1
    * - Every tier's lower bound, off-tick prices in every tier, a band over two, three and four tiers
      - ``tiers`` sends an add on each tier's lower bound and off-tick prices in each tier, and finds the band over that many tiers
      - ``tiers``
-     - lower bound 0: 3, 1: 3, 2: 2, 3: 1; off tick 0: 3, 1: 3, 2: 2, 3: 1; bands 2: 1, 3: 1, 4: 1
+     - ``tier_0_lower_bound`` 3, ``tier_1_lower_bound`` 3, ``tier_2_lower_bound`` 2,
+       ``tier_3_lower_bound`` 1, ``tier_0_off_tick`` 3, ``tier_1_off_tick`` 3,
+       ``tier_2_off_tick`` 2, ``tier_3_off_tick`` 1, ``band_over_2_tiers`` 1,
+       ``band_over_3_tiers`` 1, ``band_over_4_tiers`` 1
    * - Each interrupt but ``COUNTER_WRAP`` raised, masked, read and cleared
      - A round of raise, mask, read and clear that ends with no error in the test
      - ``interrupts``
-     - COMMAND_DONE 1, CONFIG_ERROR 1, QUARANTINE 1, TABLE_FULL 2, STASH_HIGH 2, HOLD_OVERFLOW 1
+     - ``irq_command_done_round`` 1, ``irq_config_error_round`` 1,
+       ``irq_quarantine_round`` 1, ``irq_table_full_round`` 2, ``irq_stash_high_round``
+       2, ``irq_hold_overflow_round`` 1
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -1047,18 +1065,16 @@ its simulator was rebuilt, and the top-level runs start longest first, by the ru
 times of the last measured run in ``dv/coverage/run_seconds.txt``. The report gives
 the unit tests' share alone, then the total, then the cover points.
 
-On the revision just before ``ind_busy`` joined the run list (a full-size run, which
-adds no line or branch data), every unit seed and all 78 layout-size top-level runs
-passed. The unit tests alone reach 799 of 803 line points (99.5%) and 1,346 of 1,354
-branch points (99.4%), and the top-level runs alone 797 of 803 (99.3%) and 1,350 of
-1,356 (99.6%). Together they reach 800 of 803 line points (99.6%) and 1,354 of 1,356
-branch points (99.9%), so the target passes. The points left lie in the register
+In the CI run of this revision every unit seed and all 79 layout-size top-level runs
+passed (``latency_export`` as a listed known failure, whose data is counted). The
+unit tests alone reach 802 of 806 line points (99.5%) and 1,338 of 1,346 branch
+points (99.4%). Together with the top-level runs they reach 804 of 807 line points
+(99.6%) and 1,347 of 1,350 branch points (99.8%), so the target passes. The points left lie in the register
 file, the phase control, the order store's write queue, the indicative scheduler and
 the read port of the dual-port RAM wrapper. Continuous assignments carry no points, so
 files made only of them (``bw_top``, ``bw_eng``, ``bw_ost_out`` and the two hash
-units) add none. With six jobs on a machine loaded by other builds, ``make coverage``
-took 35 minutes, beside the six full-size runs it depends on. Its own builds and runs
-took about 1,470 CPU seconds, and the whole target 2,550 (``make coverage``).
+units) add none. In that CI run, with every step sharing the eight cores, the
+coverage step finished 1,059 s after the start (``make coverage``).
 
 Synthesized netlist
 ===================

@@ -84,29 +84,35 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Each figure comes from the make target named beside it, run on this revision.
+Each figure comes from the make target named beside it. The test, coverage, mutant
+and proof figures come from one run of `.ci/run` on this revision, which passed in
+1,059 s on eight cores. The synthesis, layout and netlist figures were measured
+earlier in this release, before the last RTL changes (the start view, the arbiter's
+light bursts, the unit splits and the time of day registers), and are not yet run
+again on this revision.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make test-top` (`tready`) |
-| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,502 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
+| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,489 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
 | The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
-| Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 47 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
+| Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
-| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 46 to L + 47 (L = 2, 450, 650) | `make test-top` (`latency`) |
+| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 47 to L + 48 (L = 2, 450, 650) | `make test-top` (`latency`) |
+| Uncross decision for an end that meets another instrument's export or purge of about 2,000 orders, layout size | L + 64 cycles | missed: 40 of 40 ends above the budget, worst L + 5,805, because the end waits for the whole export or purge (listed in the known issues) | `make test-top` (`latency_export`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
-| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,169 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
-| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages, one order every 23.0), hand-off 554,163 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
-| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.64 (cancel), 5.06 (modify), 5.46 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
-| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 469 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
-| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 802 line points, 99.9% of 1,356 branch points (Verilator's blocks and branch arms) | `make coverage` |
-| Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 1 proved equivalent, 2 waived, 1 survivor listed in the known issues (204 s on eight cores) | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound) | pass | 6 of 6 jobs pass (218 s, side by side on eight cores) | `make formal` |
+| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,170 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
+| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages, one order every 23.0), hand-off 554,164 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
+| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.09 (modify), 5.46 (adds and cancels mixed), 5.44 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 457 and 512 drawn ends fired | `make test-top` (`random_end`, full size) |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 2 proved equivalent (M20, M28), 2 waived (M16, M27) | `make mutants` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 20 cycles from reset (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass, most run on this revision and some just before the book version was widened; phase control on this revision with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs (one run, listed in the known issues) | `make pnr-top` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units passed when last run, before this revision's splits, start view and arbiter change; phase control with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs, which the RTL now samples into registers (one run of two, on an earlier revision, listed in the known issues) | `make pnr-top` |
 | Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 270,833-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
