@@ -915,8 +915,14 @@ The egress stream is the order in which the book changed. The following holds:
   side and then the sell side, each queue and level in arrival order, and their interleaving with other instruments' messages is
   free.
 * Of several instruments whose ends fire in one cycle, the lowest instrument's
-  uncross starts first. Uncrosses run one at a time, in the order in which they
-  started.
+  uncross starts first. Uncrosses are decided one at a time, and their auction
+  results and extension notices come in the order in which they started. An
+  auction result or extension notice may come while an earlier uncross still
+  allocates, exports its residual book or waits for its state message, and while
+  a close's purge runs. Its execution reports, residual export and state message
+  follow those of every earlier uncross. Allocations, exports and purges run one
+  at a time: a purge starts only when no decided uncross is waiting for its
+  allocation.
 * An indicative message sits in the commit order like any other, after every change
   to its instrument's book that its version counts.
 
@@ -1165,7 +1171,11 @@ Budgets
 
 The uncross decision must come within L + 64 cycles of the cycle in which
 ``time_of_day`` reaches an end, where L is the number of distinct in-band prices with
-a level on either side, for a trigger that finds the scan unit idle. Allocation
+a level on either side, for a trigger that finds no other uncross in the scan unit
+and fewer than four decided uncrosses waiting for allocation. This
+holds while another instrument allocates, exports or purges: the decision is
+published as its auction result or extension notice while that work goes on, and
+only the instrument's execution reports and export wait for it. Allocation
 issues one execution report every 2 cycles when egress is ready and nothing else
 competes, and the record path takes a record every 6 cycles or better on average,
 with modifies in the mix. The residual export sends one message every 2 cycles when
@@ -1196,6 +1206,11 @@ Where requests meet
      - The records are never held; the scan reports its start view
    * - Ends of several instruments in one cycle
      - Lowest instrument first
+   * - An end and another instrument's allocation, export or purge
+     - The end's auction result or extension notice is published while the other
+       instrument's work runs; its execution reports, export and state message
+       follow that work. Up to four decided uncrosses wait for
+       allocation, and a further decision waits in the scan unit
    * - A command and records of its instrument
      - A record whose last beat is accepted before the cycle in which the ``CMD``
        write completes is ahead of the command, and every later record is behind it
