@@ -1172,7 +1172,7 @@ Budgets
 The uncross decision must come within L + 64 cycles of the cycle in which
 ``time_of_day`` reaches an end, where L is the number of distinct in-band prices with
 a level on either side, for a trigger that finds no other uncross in the scan unit
-and fewer than four decided uncrosses waiting for allocation. This
+and fewer than 16 decided uncrosses waiting for allocation. This
 holds while another instrument allocates, exports or purges: the decision is
 published as its auction result or extension notice while that work goes on, and
 only the instrument's execution reports and export wait for it. Allocation
@@ -1209,7 +1209,7 @@ Where requests meet
    * - An end and another instrument's allocation, export or purge
      - The end's auction result or extension notice is published while the other
        instrument's work runs; its execution reports, export and state message
-       follow that work. Up to four decided uncrosses wait for
+       follow that work. Up to 16 decided uncrosses wait for
        allocation, and a further decision waits in the scan unit
    * - A command and records of its instrument
      - A record whose last beat is accepted before the cycle in which the ``CMD``
