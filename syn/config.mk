@@ -23,6 +23,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Put each register file macro at an offset where its edge pins route clean
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_offsets.tcl
+
 # Size the core from the cell area
 export CORE_UTILIZATION ?= 40
 ifeq ($(UNIT),bw_eng_arb)

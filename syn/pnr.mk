@@ -60,7 +60,7 @@ PARAMS_bw_ram_sp := DEPTH=$($(SIZE)_ORDERS) WIDTH=$(ORDER_STATIC_W) ADDR_W=$($(S
 file_list = $(if $(wildcard $(ROOT)/rtl/$(1).f),rtl/$(1).f,rtl/bw_eng.f)
 
 RTL_SOURCES := $(shell find $(ROOT)/rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
-FLOW_INPUTS := $(SYN)/config.mk $(SYN)/unit.sdc $(SYN)/unit_report.tcl
+FLOW_INPUTS := $(SYN)/config.mk $(SYN)/macro_offsets.tcl $(SYN)/unit.sdc $(SYN)/unit_report.tcl
 
 # Run the stock flow with the router executable, outside this make's own flags
 FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
@@ -90,7 +90,8 @@ $(BUILD)/%/synth/netlist.done: $(RTL_SOURCES) $(SYN)/unit.sdc $(ROOT)/tools/synt
 	@touch $@
 
 # Place and route one unit; every step leaves its exit status
-$(BUILD)/%/flow.status: $(BUILD)/%/synth/netlist.done $(SYN)/config.mk $(SYN)/unit.sdc $(ROOT)/tools/pnr_unit.mk
+$(BUILD)/%/flow.status: $(BUILD)/%/synth/netlist.done $(SYN)/config.mk $(SYN)/macro_offsets.tcl $(SYN)/unit.sdc \
+		$(ROOT)/tools/pnr_unit.mk
 	@rm -rf $(BUILD)/$*/flow
 	@if [ "$$(cat $(BUILD)/$*/synth/status)" = 0 ]; then \
 		echo "pnr $*: place and route"; \
