@@ -186,8 +186,9 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.82 ns on the same unbuffered address nets
-       (``doc/layout.rst``).
+       report before placement shows -2.61 ns on the same unbuffered address nets
+       (``doc/layout.rst``), and whose estimate of the layout leaves only 2 ps on a
+       phase control path.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -196,17 +197,21 @@ Timing and layout
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
        (``doc/layout.rst``).
    * - Units past 40,000 cells
-     - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
-       synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
-       layout (``make pnr``).
-   * - Layout rows from an earlier revision
-     - The layout results of ``doc/layout.rst`` were measured before this
-       revision's changes to the op arbiter, the register file split, the order
-       store split, the scan unit's band-indexed start view (two 2,048-entry RAMs
-       and about 12,000 flops more) and the time of day sample registers. The phase
-       control row was measured just before its split, which a sequential
-       equivalence check showed to change no register. The units were not placed
-       again in time.
+     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 74,000,
+       48,000 and 59,000 synthesized cells, and ``bw_ost`` grows from 32,000 to
+       53,000 cells in the layout (``make pnr``).
+   * - Register file offsets found by trial
+     - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
+       macro are those of one or two macros per orientation that routed clean in
+       one ``bw_unx`` run. With them all 32 macros of that unit route clean (7 in
+       R0, 2 in MX, 6 in R180 and 17 in MY). They are not derived from the
+       router's pin access rules, so another placement, such as that of the whole
+       top, can still meet a combination that fails. M4 spacing violations that
+       stay at register file pins through detailed routing point at this.
+   * - Whole top and whole engine from earlier revisions
+     - The unit and full-size rows of ``doc/layout.rst`` were measured on the RTL
+       of revision ``d2f68b9``. The whole top and the whole engine were not placed
+       again on it.
    * - Whole top misses WC setup by 29 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. In its one complete run, on the revision

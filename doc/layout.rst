@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 270,833 cells at that size (``make netlist``), far
+The whole block synthesizes to 316,700 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -131,16 +131,33 @@ Layout settings
      - 10 ps, 30 ps for ``bw_ctl``
    * - Clock tree skew limit
      - 40 ps (an option of the router, in ``tools/pnr_unit.mk``)
+   * - Register file offsets
+     - Each ``fakeregfile_128x64`` is moved after macro placement to a fixed
+       offset against the track grid (``syn/macro_offsets.tcl``)
 
 The phase control takes a larger hold repair margin. With 10 ps, detailed routing
 moved some of its paths that repair had left just inside the margin, and the
 routed unit missed BC hold by 0.8 ps. With 30 ps it keeps 17 ps at BC and still
-has 391 ps of WC setup slack.
+has 482 ps of WC setup slack.
 
 The skew limit matters in the units with macros. With the router's default limit
 of a tenth of the period, the trees of ``bw_ost`` and ``bw_prc`` left about 200 ps
 between the macro clock pins and the registers, and hold repair ran out of its
 buffer allowance.
+
+The register file offsets matter in ``bw_unx``, whose band-indexed start view keeps
+two 2,048-entry level tables in 32 ``fakeregfile_128x64`` macros. Their signal pins
+lie on M4 at the macro edge, 24 nm from the ends of the macro's own M4 supply
+straps. Where the macro placer left them, detailed routing kept about 1,830 M4
+spacing violations from the first iteration to the thirteenth, between 79 and 215
+at the pins of each of 16 macros and at most 11 at any other. A macro that fails
+on all its pins or on almost none points at the access pattern that the router
+chooses by the macro's orientation and its offset against the M3 and M5 tracks.
+The offsets in ``syn/macro_offsets.tcl`` are those of macros that routed clean in
+that run, taken modulo 144 nm, the common period of the M3 and M5 tracks. Each
+macro moves by 72 nm at most, and with the offsets the unit routes with no
+violation after six iterations. Of the units, only ``bw_unx`` holds register files.
+The whole top holds the same 32.
 
 Results
 =======
@@ -151,8 +168,9 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-The rows of ``bw_unx`` and ``bw_ost`` come from the revision before the book
-version was widened to 32 bits. Every other row comes from the current RTL.
+Every row was measured on the RTL of revision ``d2f68b9``. The ``bw_unx`` row
+comes from a run with the register file offsets, and the other rows from runs
+just before they were added, which move nothing in those units.
 
 .. list-table::
    :header-rows: 1
@@ -183,13 +201,13 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - equal
    * - ``bw_csr``
      - 12,259
-     - 14,161
+     - 14,231
      - 0
-     - 1,858
-     - 564
-     - 47
-     - 1065
-     - 10
+     - 1,861
+     - 588
+     - 48
+     - 1061
+     - 11
      - 0
      - 0
      - equal
@@ -206,14 +224,14 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 1,842
-     - 3,725
+     - 1,873
+     - 3,767
      - 0
-     - 440
-     - 910
-     - 69
-     - 1085
-     - 3
+     - 444
+     - 890
+     - 79
+     - 1073
+     - 4
      - 0
      - 0
      - equal
@@ -254,26 +272,26 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_unx``
-     - 29,262
-     - 33,326
-     - 0
-     - 4,587
-     - 445
-     - 35
-     - 958
+     - 74,288
+     - 90,802
+     - 32
+     - 21,426
+     - 480
+     - 42
+     - 935
      - 8
      - 0
      - 0
      - equal
    * - ``bw_ind``
-     - 23,502
-     - 25,743
+     - 23,708
+     - 26,040
      - 0
-     - 3,723
+     - 3,759
      - 353
-     - 45
-     - 1082
-     - 13
+     - 44
+     - 1038
+     - 10
      - 0
      - 0
      - equal
@@ -302,14 +320,14 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_ost``
-     - 30,324
-     - 54,389
+     - 31,619
+     - 53,016
      - 11
-     - 44,309
-     - 85
-     - 44
-     - 703
-     - 7
+     - 44,244
+     - 115
+     - 45
+     - 681
+     - 9
      - 0
      - 0
      - equal
@@ -326,13 +344,13 @@ version was widened to 32 bits. Every other row comes from the current RTL.
      - 0
      - equal
    * - ``bw_ctl``
-     - 58,814
-     - 82,407
+     - 58,586
+     - 83,645
      - 10
-     - 44,720
-     - 391
-     - 57
-     - 1131
+     - 44,706
+     - 482
+     - 69
+     - 1209
      - 17
      - 0
      - 0
@@ -369,8 +387,8 @@ flow and the synthesis of ``make synth`` read.
        its lookup, insert and displacement logic
      - 96 (8 ways of 4 rows of 3 ``fakeram7_2048x39``)
 
-Both units pass on this revision (``make pnr-full``, 25 minutes with two cores
-of a loaded machine, one unit at a time):
+Both units pass on the RTL of revision ``d2f68b9`` (``make pnr-full``, 9 minutes
+with three cores of a loaded machine, one unit at a time):
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +409,7 @@ of a loaded machine, one unit at a time):
      - 1,207
      - 14,074
      - 64
-     - 219,309
+     - 219,308
      - 62
      - 141
      - 918
@@ -423,7 +441,7 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.82 ns that ``make synth`` reports on the fanout of macro address nets comes
+The -2.61 ns that ``make synth`` reports on the fanout of macro address nets comes
 from timing the netlist before placement, with no buffer on nets that reach up to
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
@@ -447,7 +465,8 @@ whole top's port clock is made to follow its own tree before every timed step an
 before the corner report (``tools/pnr_unit.mk``). The budgets of 600 ps and 50 ps
 then apply as if the neighbours' registers were clocked with the top's own.
 
-One run on this revision reached the end of the flow:
+One run, on a revision before the phase control and order store splits, reached
+the end of the flow:
 
 .. list-table::
    :header-rows: 1
@@ -498,8 +517,8 @@ for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
 (``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
 their own. What ``bw_eng`` adds around them (the ``init_done`` gate and two small
 count adjustments) and the wiring of ``bw_top`` are not placed on their own.
-``bw_prc`` and ``bw_ctl`` are also past 40,000 cells, but they are run whole
-because the flow closes them.
+``bw_unx``, ``bw_prc`` and ``bw_ctl`` are also past 40,000 cells, but they are run
+whole because the flow closes them.
 
 ``make pnr UNITS=bw_eng`` runs the whole engine as one unit: 72,998 synthesized
 cells, 132,371 routed cells and 67 macros. It routes with no DRC violation and no

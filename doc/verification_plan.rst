@@ -1117,12 +1117,12 @@ taps (the book monitor reports itself off) and the SystemVerilog checkers bound 
 the units. The port protocol checkers of the egress stream and the APB slave are
 bound to the netlist's top instead (``dv/netlist/bw_top_port_checker.sv``).
 
-On this revision both checks pass on the 270,833-cell netlist (``make netlist``).
-``smoke`` and the ``random`` session (9,970 records sent, 13,155 messages checked,
-60 uncrosses) match the model, and every control output is known in all 2,000
-cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513 cycles after it.
-The target took 10 minutes on a loaded machine, 4.6 minutes of processor time, so
-it runs at sign-off and stays out of the per-landing CI.
+On the RTL of revision ``d2f68b9`` both checks pass on the 316,700-cell netlist
+(``make netlist``). ``smoke`` and the ``random`` session (9,961 records, 13,296
+messages checked, 102 uncrosses) match the model, and every control output is
+known in all 2,000 cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513
+cycles after it. The target took 13 minutes on a loaded machine, 6.2 minutes of
+processor time, so it runs at sign-off and stays out of the per-landing CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported

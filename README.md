@@ -86,10 +86,9 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 Each figure comes from the make target named beside it. The test, coverage, mutant
 and proof figures come from one run of `.ci/run` on this revision, which passed in
-1,059 s on eight cores. The synthesis, layout and netlist figures were measured
-earlier in this release, before the last RTL changes (the start view, the arbiter's
-light bursts, the unit splits and the time of day registers), and are not yet run
-again on this revision.
+1,059 s on eight cores. The synthesis, unit layout, full-size layout and netlist
+figures were measured on the RTL of revision `d2f68b9`. The whole top and the whole
+engine were placed on earlier revisions and not again on this one.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -109,11 +108,11 @@ again on this revision.
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 2 proved equivalent (M20, M28), 2 waived (M16, M27) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 20 cycles from reset (see the known issues) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units passed when last run, before this revision's splits, start view and arbiter change; phase control with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 545,311 cells (109,619 registers), 1.256 mm² with macros; met with 2 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.61 ns on macro address fanout (12 minutes on a loaded machine) | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (9 minutes on a loaded machine) | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; the scan unit's 32 register file macros are moved to track offsets where their pins route clean; least slack 115 ps WC setup (order store) and 3.9 ps BC hold (op arbiter); see `doc/layout.rst` | `make pnr` |
 | Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs, which the RTL now samples into registers (one run of two, on an earlier revision, listed in the known issues) | `make pnr-top` |
-| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 270,833-cell netlist (book monitor and unit checkers left out) | `make netlist` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 316,700-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
 ## Documents
