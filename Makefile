@@ -1,5 +1,8 @@
 # Bellwort-AUE build and test targets
 
+# Keep the included files' rules from becoming the default goal
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include syn/sizes.mk
 
@@ -32,7 +35,8 @@ lint: $(addprefix lint-,$(LINT_TOPS))
 $(addprefix lint-,$(LINT_TOPS)): lint-%:
 	@echo "lint $*"
 	@verilator --lint-only -Wall -Irtl -f rtl/$*.f --top-module $*
-	@slang -q -Irtl -f rtl/$*.f --top $* 
+	@slang -q -Irtl -f rtl/$*.f --top $*
+	@echo "lint $*: pass"
 
 # Self-checking unit and top-level tests. Every unit and every top-level run is a
 # target of its own with its own log, so that `make -j N test` runs them side by
@@ -113,6 +117,7 @@ elab:
 	@echo "elab bw_top"
 	@mkdir -p $(BUILD)/elab
 	@$(ELAB_CHECK) --top bw_top -f rtl/bw_top.f
+	@echo "elab bw_top: pass"
 
 # Planted test bugs, each applied to a copy of the RTL
 mutants:
