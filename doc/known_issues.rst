@@ -187,20 +187,20 @@ Timing and layout
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.82 ns on the same unbuffered address nets
-       (``doc/layout.rst``).
+       (Layout, section Full size).
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
        and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
        miss is hold padding on port-to-register paths, because the port clock
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
-       (``doc/layout.rst``).
+       (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
      - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``doc/layout.rst`` were measured before this
+     - The results of the layout document were measured before this
        revision's changes to the op arbiter, the register file split, the order
        store split, the scan unit's band-indexed start view (two 2,048-entry RAMs
        and about 12,000 flops more) and the time of day sample registers. The phase

@@ -23,7 +23,7 @@ or for some units only::
 many cores each unit's flow takes (all by default). Every result stays in
 ``build/pnr/<unit>/``. The run ends with one table and a line of the form
 ``N passed, M failed``, and it exits non-zero when any unit fails. The tools that
-run each step are listed in ``tools/README.rst``.
+run each step are listed in the README of the ``tools`` folder.
 
 Flow
 ====
