@@ -59,11 +59,14 @@ size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). Each 
 is a make target of its own, ``top-NAME-SIZE-SEED``, whose output goes to
 ``BUILD/top/SIZE/NAME-SEED.log``, so ``make -j"$(nproc)" test`` runs the lines and
 the unit tests side by side and prints the last lines of a failing run's log. You
-can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+can run one test by hand with ``BUILD/top/SIZE/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
-runs with ``make -C dv/model test`` and the stand-in check with
-``make -C dv/top/mock``.
+runs with ``make -C dv/model test``. ``make -C dv/top/mock`` builds the stand-in
+check, which you run from the top folder as ``build/ver/mock/mock +test=random
++seed=1``. It must pass as it is and fail with ``BW_MOCK_FAULT`` set to any value
+from 1 to 4. ``make test`` runs the model test (as ``make model``) but not the
+stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
@@ -1122,7 +1125,7 @@ On this revision both checks pass on the 270,833-cell netlist (``make netlist``)
 60 uncrosses) match the model, and every control output is known in all 2,000
 cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513 cycles after it.
 The target took 10 minutes on a loaded machine, 4.6 minutes of processor time, so
-it runs at sign-off and stays out of the per-landing CI.
+it runs at sign-off and stays out of the CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported
