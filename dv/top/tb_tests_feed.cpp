@@ -238,18 +238,70 @@ void test_feed(Harness& h) {
 // ---------------------------------------------------------------------------
 // Order-ID stash pressure
 
-// Keys of one session whose buckets lie in a few buckets of each table
-std::vector<uint64_t> crowded_keys(Harness& h, int session, const std::set<uint32_t>& t0,
-                                   const std::set<uint32_t>& t1, size_t count, uint64_t from) {
-  const uint32_t mask = uint32_t(h.params().oid_buckets - 1);
-  std::vector<uint64_t> keys;
-  for (uint64_t coid = from; keys.size() < count; ++coid) {
-    uint32_t a, b;
-    bw::Model::oid_hashes(session, coid, &a, &b);
-    if (t0.count(a & mask) && t1.count(b & mask)) keys.push_back(coid);
+// Client order IDs of one session that land in chosen buckets. Both bucket hashes are
+// CRCs of a fixed-length key and so affine in the ID's bits. A random ID is moved onto
+// its buckets by flipping, for each wrong bucket bit, a set of ID bits found once by
+// elimination, and every key made is checked against the model's hashes.
+class BucketKeys {
+ public:
+  BucketKeys(Harness& h, int session) : h_(h), session_(session) {
+    while ((1 << bits_) < h.params().oid_buckets) ++bits_;
+    const int width = 2 * bits_;
+    const uint32_t origin = code(0);
+
+    // Reduce the images of the 64 ID bits to one row per bucket bit
+    std::vector<std::pair<uint32_t, uint64_t>> rows;
+    for (int j = 0; j < 64; ++j) rows.push_back({code(uint64_t(1) << j) ^ origin, uint64_t(1) << j});
+    for (int bit = 0; bit < width; ++bit) {
+      size_t pivot = size_t(bit);
+      while (pivot < rows.size() && !((rows[pivot].first >> bit) & 1u)) ++pivot;
+      if (pivot == rows.size()) {
+        h.error("order-ID bucket bit " + std::to_string(bit) + " does not depend on the client order ID");
+        return;
+      }
+      std::swap(rows[pivot], rows[size_t(bit)]);
+      for (size_t r = 0; r < rows.size(); ++r) {
+        if (r != size_t(bit) && ((rows[r].first >> bit) & 1u)) {
+          rows[r].first ^= rows[size_t(bit)].first;
+          rows[r].second ^= rows[size_t(bit)].second;
+        }
+      }
+    }
+    for (int bit = 0; bit < width; ++bit) flip_.push_back(rows[size_t(bit)].second);
   }
-  return keys;
-}
+
+  // A new key of the session whose buckets are in t0 and t1
+  uint64_t next(const std::vector<uint32_t>& t0, const std::vector<uint32_t>& t1) {
+    while (!h_.aborted()) {
+      uint32_t want = t0[h_.below(t0.size())] | (t1[h_.below(t1.size())] << bits_);
+      uint64_t coid = h_.rng()();
+      uint32_t wrong = code(coid) ^ want;
+      for (size_t bit = 0; bit < flip_.size(); ++bit)
+        if ((wrong >> bit) & 1u) coid ^= flip_[bit];
+      if (code(coid) != want) {
+        h_.error("a steered client order ID missed its buckets, so the bucket hash is not affine");
+        return 0;
+      }
+      if (coid != 0 && used_.insert(coid).second) return coid;
+    }
+    return 0;
+  }
+
+  // Both tables' buckets of a key, table 1's above table 0's
+  uint32_t code(uint64_t coid) const {
+    uint32_t a, b;
+    bw::Model::oid_hashes(session_, coid, &a, &b);
+    const uint32_t mask = (1u << bits_) - 1u;
+    return (a & mask) | ((b & mask) << bits_);
+  }
+
+ private:
+  Harness& h_;
+  int session_;
+  int bits_ = 0;
+  std::vector<uint64_t> flip_;
+  std::set<uint64_t> used_;
+};
 
 // Raise, mask, read and clear one interrupt bit, checking the irq output at each step
 void irq_round(Harness& h, int bit, const char* name) {
@@ -273,6 +325,7 @@ void irq_round(Harness& h, int bit, const char* name) {
 }
 
 void test_stash_pressure(Harness& h) {
+  auto start = std::chrono::steady_clock::now();
   Monitor& monitor = *h.monitor;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
@@ -288,10 +341,16 @@ void test_stash_pressure(Harness& h) {
   uint32_t h0, h1;
   bw::Model::oid_hashes(session, 0x123456, &h0, &h1);
   const uint32_t mask = uint32_t(h.params().oid_buckets - 1);
-  std::set<uint32_t> t0 = {h0 & mask, (h0 + 77) & mask};
-  std::set<uint32_t> t1 = {h1 & mask, (h1 + 131) & mask};
-  std::vector<uint64_t> keys = crowded_keys(h, session, t0, t1, 30, 0x100000);
-  h.note("found 30 keys over two buckets of each order-ID table");
+  const std::vector<uint32_t> t0 = {h0 & mask, (h0 + 77) & mask};
+  const std::vector<uint32_t> t1 = {h1 & mask, (h1 + 131) & mask};
+  BucketKeys finder(h, session);
+  std::vector<uint64_t> keys;
+  while (keys.size() < 30 && !h.aborted()) keys.push_back(finder.next(t0, t1));
+  if (h.errors()) return;
+  char text[120];
+  std::snprintf(text, sizeof text, "made 30 keys over two buckets of each order-ID table in %.3f s",
+                seconds_since(start));
+  h.note(text);
 
   std::vector<uint64_t> placed;
   int longest_chain = 0;
@@ -363,8 +422,8 @@ void test_stash_pressure(Harness& h) {
                               }),
                placed.end());
   monitor.checkpoint("three stash entries freed");
-  std::vector<uint64_t> more = crowded_keys(h, session, t0, t1, 3, keys.back() + 1);
-  for (uint64_t key : more) {
+  for (int j = 0; j < 3; ++j) {
+    uint64_t key = finder.next(t0, t1);
     RecordFields f = add_order(h, 0, session, 1, price_at(0, 1050), 2);
     f.coid = key;
     h.send_record(f);
@@ -377,9 +436,11 @@ void test_stash_pressure(Harness& h) {
   monitor.checkpoint("stash reused");
 
   // Empty the table, then clear STASH_HIGH for good
-  for (uint64_t k : placed) h.send_record(cancel_order(h, 0, session, k));
-  h.drain();
-  h.read_check(bw::REG_STASH_USE, "STASH_USE");
+  for (uint64_t k : placed) {
+    h.send_record(cancel_order(h, 0, session, k));
+    h.drain();
+    h.read_check(bw::REG_STASH_USE, "STASH_USE");
+  }
   h.check(h.model().oid_stash_used() == 0, "order-ID stash empty");
   irq_round(h, bw::IRQ_STASH_HIGH, "STASH_HIGH");
   monitor.checkpoint("order-ID table emptied");
@@ -387,6 +448,8 @@ void test_stash_pressure(Harness& h) {
   close_every(h);
   h.drain();
   h.check_registers();
+  std::snprintf(text, sizeof text, "stash_pressure took %.1f s", seconds_since(start));
+  h.note(text);
 }
 
 // ---------------------------------------------------------------------------
@@ -498,6 +561,7 @@ class LevelPlanner {
 };
 
 void test_level_stash(Harness& h) {
+  auto start = std::chrono::steady_clock::now();
   Monitor& monitor = *h.monitor;
   const int instruments = h.params().num_instruments;
   const int traded = instruments - 1;
@@ -552,9 +616,11 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("buckets filled");
 
   // Eight stash levels, the first on the traded instrument, then one refused
+  std::vector<RecordFields> stash_orders;
   for (size_t j = 0; j < 8; ++j) {
     const LevelKey& k = stash_keys[j];
     RecordFields f = add_order(h, k.instrument, 3, k.side, price_at(k.instrument, k.index), 10);
+    if (j > 0) stash_orders.push_back(f);
     h.send_record(f);
     h.drain();
     h.check(h.model().level_location(k.instrument, k.side, k.index) >= (1 << 24), "the level goes to the stash");
@@ -587,16 +653,35 @@ void test_level_stash(Harness& h) {
   monitor.checkpoint("stash level traded");
 
   // The freed entry takes the refused key
-  h.send_record(add_order(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10));
+  RecordFields retry = add_order(h, extra.instrument, 4, extra.side, price_at(extra.instrument, extra.index), 10);
+  stash_orders.push_back(retry);
+  h.send_record(retry);
   h.drain();
   h.check(h.model().lvl_stash_used() == bw::kStash, "the freed level stash entry is reused");
   h.read_check(bw::REG_STASH_USE, "STASH_USE");
   h.check_registers();
   monitor.checkpoint("level stash reused");
+
+  // Cancel the only order of four stash levels, then let the close purge the other four
+  for (size_t j = 0; j < 4; ++j) {
+    const RecordFields& f = stash_orders[j];
+    int used = h.model().lvl_stash_used();
+    h.send_record(cancel_order(h, f.instrument, f.session, f.coid));
+    h.drain();
+    h.check(h.model().lvl_stash_used() == used - 1, "a cancel frees its level's stash entry");
+    h.read_check(bw::REG_STASH_USE, "STASH_USE");
+    h.read_check(bw::REG_LEVELS_LIVE, "LEVELS_LIVE");
+    h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
+  }
+  monitor.checkpoint("four stash levels cancelled");
   close_every(h);
   h.drain();
+  h.check(h.model().lvl_stash_used() == 0, "level stash empty after closing");
   h.check_registers();
   monitor.checkpoint("after closing");
+  char text[80];
+  std::snprintf(text, sizeof text, "level_stash took %.1f s", seconds_since(start));
+  h.note(text);
 }
 
 // ---------------------------------------------------------------------------
@@ -775,7 +860,9 @@ void test_interrupts(Harness& h) {
   uint32_t a, b;
   bw::Model::oid_hashes(12, 0x777000, &a, &b);
   const uint32_t mask = uint32_t(h.params().oid_buckets - 1);
-  std::vector<uint64_t> keys = crowded_keys(h, 12, {a & mask}, {b & mask}, 17, 0x777000);
+  BucketKeys finder(h, 12);
+  std::vector<uint64_t> keys;
+  while (keys.size() < 17 && !h.aborted()) keys.push_back(finder.next({a & mask}, {b & mask}));
   for (uint64_t key : keys) {
     RecordFields f = add_order(h, 0, 12, 1, price_at(0, 1040), 1);
     f.coid = key;
