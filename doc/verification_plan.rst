@@ -281,6 +281,47 @@ cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycle
 shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
 hand.
 
+Stash pressure
+--------------
+
+``stash_pressure`` needs client order IDs whose buckets lie in two chosen buckets of
+each order-ID table. At full size a search over consecutive IDs finds one in about
+17 million. Both bucket hashes are CRCs of a fixed-length key, so every bucket bit is
+an affine function of the ID's 64 bits. The test finds once, by elimination over
+those bits, a set of ID bits that flips each bucket bit alone. It then draws each key
+from the run's seed and flips the sets for the bucket bits that differ from the
+chosen buckets. Every key is checked against the model's hashes, and a key that
+misses its buckets fails the run. ``interrupts`` makes its 17 keys on one bucket pair
+the same way. ``level_stash`` plans its levels over every (instrument, band index)
+key, 262,144 at full size, which takes well under a second.
+
+Each test prints its run time. These were measured with two runs side by side on a
+shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Run time
+     - Cycles
+     - Make target
+   * - ``stash_pressure`` at the layout size
+     - 4.7 s, keys made in 0.1 s
+     - 35,238
+     - ``make top-stash_pressure-layout-1``
+   * - ``stash_pressure`` at full size
+     - 5.1 s, keys made in 0.1 s
+     - 47,590
+     - ``make top-stash_pressure-full-1``
+   * - ``level_stash`` at the layout size
+     - 10.2 s
+     - 75,628
+     - ``make top-level_stash-layout-1``
+   * - ``level_stash`` at full size
+     - 20.1 s
+     - 128,490
+     - ``make top-level_stash-full-1``
+
 Book monitor
 ------------
 
@@ -550,19 +591,22 @@ Requirement corner cases and features
        message against the model, one message per frame, the book monitor after
        each record and at quiet points, all registers and reject counters
    * - Order-ID stash pressure
-     - ``stash_pressure``
+     - ``stash_pressure`` (layout and full size)
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
-       that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
+       that move up to 8 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
        exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
        write to any book RAM and the book unchanged, three stash entries freed and
-       taken again, ``TABLE_FULL`` and
+       taken again, the table emptied one cancel at a time with ``STASH_USE`` after
+       each, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
-     - ``level_stash``
+     - ``level_stash`` (layout and full size)
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
        ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
-       in an auction and its entry is reused
+       in an auction and its entry is reused, four are freed by cancels with
+       ``STASH_USE`` after each, and the close purges the rest and leaves the level
+       stash empty
    * - Tiered ticks
      - ``tiers``
      - Bands over two, three and four tiers; an add on every tier's lower bound and
