@@ -97,9 +97,6 @@ Verification gaps
 
    * - Gap
      - Reason
-   * - Level stash at top level
-     - ``level_stash`` fills the level stash at the layout size only; the ``bw_lvl``
-       unit test covers it at a small size.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -148,9 +145,6 @@ Verification gaps
        book, so its cost grows with the square of one instrument's book. ``export_wait``
        at full size (24,000 orders on one instrument) runs without it (Verification
        plan, Book monitor).
-   * - Stash pressure at full size
-     - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
-       keys that share buckets of 8,192 or 4,096 takes far longer at full size.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and
