@@ -919,10 +919,12 @@ The egress stream is the order in which the book changed. The following holds:
   results and extension notices come in the order in which they started. An
   auction result or extension notice may come while an earlier uncross still
   allocates, exports its residual book or waits for its state message, and while
-  a close's purge runs. Its execution reports, residual export and state message
-  follow those of every earlier uncross. Allocations, exports and purges run one
-  at a time: a purge starts only when no decided uncross is waiting for its
-  allocation.
+  a close's purge runs. Its execution reports and residual export follow those of
+  every earlier uncross. Allocations, exports and purges run one at a time, and a
+  purge starts only when no decided uncross is waiting for its allocation. The
+  state message that ends an uncross, and the closed state message that ends a
+  purge, follow that job's own messages but may come after messages of the next
+  job.
 * An indicative message sits in the commit order like any other, after every change
   to its instrument's book that its version counts.
 
@@ -1208,8 +1210,8 @@ Where requests meet
      - Lowest instrument first
    * - An end and another instrument's allocation, export or purge
      - The end's auction result or extension notice is published while the other
-       instrument's work runs; its execution reports, export and state message
-       follow that work. Up to 16 decided uncrosses wait for
+       instrument's work runs; its execution reports and export follow that
+       work. Up to 16 decided uncrosses wait for
        allocation, and a further decision waits in the scan unit
    * - A command and records of its instrument
      - A record whose last beat is accepted before the cycle in which the ``CMD``
