@@ -1511,6 +1511,7 @@ void Model::apply(const Candidate& c) {
       Instrument& ins = instruments_[c.instrument];
       ins.draw_pending = false;
       ++draws_matched_;
+      ind_.draw(c.instrument);
       break;
     }
     case 6: {
@@ -1527,6 +1528,7 @@ void Model::apply(const Candidate& c) {
       if (ins.draw_pending) {
         ins.draw_pending = false;
         ++draws_matched_;
+        ind_.draw(c.instrument);
       } else {
         uncrosses_[ins.uncross].started = true;
       }

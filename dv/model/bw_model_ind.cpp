@@ -57,7 +57,7 @@ bool IndChecker::changed(int instrument, uint32_t version, bool open) const {
   const Instrument& s = state_[size_t(instrument)];
   if (s.history.empty()) return true;
   const Version& last = s.history.back();
-  return last.version != version || last.open != open;
+  return s.drawn || last.version != version || last.open != open;
 }
 
 void IndChecker::observe(int instrument, uint32_t version, bool open, const IndFigures& figures) {
@@ -69,6 +69,7 @@ void IndChecker::observe(int instrument, uint32_t version, bool open, const IndF
     ++s.epoch;
     s.has_published = false;
   }
+  s.drawn = false;
   Version v;
   v.version = version;
   v.epoch = s.epoch;
@@ -76,6 +77,12 @@ void IndChecker::observe(int instrument, uint32_t version, bool open, const IndF
   v.figures = figures;
   s.history.push_back(v);
   if (s.history.size() > kHistoryDepth) s.history.pop_front();
+}
+
+void IndChecker::draw(int instrument) {
+  Instrument& s = state_[size_t(instrument)];
+  ++s.epoch;
+  s.drawn = true;
 }
 
 void IndChecker::first_beat(uint64_t cycle, uint64_t time, uint64_t busy_run, uint64_t last_not_ready) {
@@ -141,7 +148,9 @@ bool IndChecker::check(const uint8_t* m, std::string* error) {
     return false;
   }
   if (!found) {
-    text << "version " << chosen << " belongs to an earlier call or extension, or to another phase (book at version "
+    text << "version " << chosen
+         << " belongs to an earlier call or extension, to another phase, or to a scan that a random-end draw "
+            "abandoned (book at version "
          << now.version << ")";
     *error = text.str();
     return false;

@@ -35,6 +35,10 @@ class IndChecker {
   bool changed(int instrument, uint32_t version, bool open) const;
   void observe(int instrument, uint32_t version, bool open, const IndFigures& figures);
 
+  // A random-end draw's state message: scans started before it are abandoned and
+  // their indicatives dropped, so the next book state starts an epoch of its own
+  void draw(int instrument);
+
   // IND_INTERVAL copied by a CONFIGURE
   void set_interval(int instrument, uint32_t interval) { state_[size_t(instrument)].interval = interval; }
 
@@ -78,6 +82,7 @@ class IndChecker {
   struct Instrument {
     std::deque<Version> history;
     uint32_t epoch = 0;
+    bool drawn = false;  // a draw's epoch waits for its first book state
     uint32_t interval = 0;
     bool has_published = false;  // in the current call or extension
     IndFigures published;

@@ -1147,6 +1147,37 @@ void test_commands_near_end() {
         "OPEN after the hand-off reopens the call");
 }
 
+// An indicative of a book older than a draw message is refused after it, one of the
+// book the draw left is taken
+void test_ind_draw_epoch() {
+  IndChecker c(1);
+  IndFigures before;
+  before.price = 100;
+  before.volume = 10;
+  IndFigures after = before;
+  after.volume = 12;
+  c.observe(0, 7, true, before);
+  c.observe(0, 8, true, after);
+  c.draw(0);
+  check(c.changed(0, 8, true), "a draw asks for a book state of its own");
+  c.observe(0, 8, true, after);
+  auto message = [](uint32_t version, const IndFigures& f) {
+    uint8_t m[32] = {};
+    m[0] = 9;
+    m[1] = 16;
+    m[6] = uint8_t(version);
+    m[7] = uint8_t(version >> 8);
+    for (int i = 0; i < 8; ++i) m[16 + i] = uint8_t(f.volume >> (8 * i));
+    for (int i = 0; i < 8; ++i) m[24 + i] = uint8_t(uint64_t(f.price) >> (8 * i));
+    return std::vector<uint8_t>(m, m + 32);
+  };
+  std::string why;
+  c.first_beat(100, 1000, 0, 0);
+  check(!c.check(message(7, before).data(), &why), "an indicative of the book before the draw is refused");
+  c.first_beat(200, 2000, 0, 0);
+  check(c.check(message(8, after).data(), &why), "an indicative of the book the draw left is taken: " + why);
+}
+
 }  // namespace
 
 int main() {
@@ -1172,6 +1203,7 @@ int main() {
       {"beyond_band", test_beyond_band},
       {"random_end", test_random_end},
       {"commands_near_end", test_commands_near_end},
+      {"ind_draw_epoch", test_ind_draw_epoch},
   };
   int passed = 0;
   int failed = 0;
