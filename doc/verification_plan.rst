@@ -155,16 +155,19 @@ An indicative (type 9) is not taken from a stream. The model keeps, for each
 instrument, every book state it has passed through since the last 16,384: the book
 version, whether the instrument takes indicatives (call or extension, and the uncross
 until its auction result or extension notice has left), the phase epoch (a count of
-entries to call or extension), and the figures the auction rules give on that book.
+entries to call or extension and of random-end draw messages), and the figures the
+auction rules give on that book.
 A type 9 message must satisfy all of the following when it arrives:
 
 * Its version names the latest state whose version is congruent to it modulo 2^16,
   so it never runs ahead of the changes already seen.
 * The instrument takes indicatives now, and that state lies in the current epoch, so
-  no indicative follows a close's state message or an auction result, and no scan of
-  an earlier call publishes in a later one.
+  no indicative follows a close's state message or an auction result, no scan of
+  an earlier call publishes in a later one, and no scan that read a book older than
+  a random-end draw's state message publishes after it.
 * Its price, volume, imbalance, side and flags equal the figures of that state.
-* Its figures differ from the last ones published in the current epoch.
+* Its figures differ from the last ones published since the instrument entered call
+  or extension.
 * Its first beat leaves no less than ``IND_INTERVAL`` after the first beat of the
   instrument's previous indicative, less a tolerance.
 
@@ -176,6 +179,11 @@ no sooner after its hand-off than the earlier one did, and the earlier one can h
 waited at most for the unbroken run of egress beats just ahead of it. The tolerance
 is that run plus 4 cycles, in nanoseconds at the run's time step. Pairs seen under
 backpressure are not checked for the interval.
+
+A draw message starts an epoch at the version the book has when it leaves. A scan
+that started before the draw at that same version cannot be told at the ports from
+one that started after it, so only an indicative of an older version is caught.
+``ind_draw`` changes the book during each scan it aims a draw at for that reason.
 
 Indicatives are counted for ``IND_PUBLISHED``, which the indicative tests read at
 quiet points. After a quiet period longer than the interval, these tests also check
@@ -630,6 +638,34 @@ Requirement corner cases and features
      - 100 records stamped before the end arrive during a scan of a wide book and
        the end fires during it; all are acknowledged before the auction result, none
        is held or rejected
+   * - Winning level emptied and created again during a scan (DR-25)
+     - ``ind_recreate``
+     - A book of 242 prices whose equilibrium is a buy level six ticks above the
+       reference, with ``IND_INTERVAL`` 1,000 ns. Each sweep changes the figures
+       twice, so the instrument becomes due exactly one interval after the first
+       indicative, and then sends a cancel of the winning level's only order and at
+       once an add of the same quantity at the same price. The cancel's first beat
+       moves one cycle per sweep, from 67 cycles before the due time to 8 cycles after
+       the publication, as measured at the ports by an unaimed sweep in the same run.
+       ``IND_ABANDONED`` is read around each sweep. The abandoned sweeps must form one
+       run no longer than the cancel-to-add gap plus 16 cycles (the re-read found no
+       level), the sweeps ahead of that run must include some that published the
+       scan's start version after the add (the re-read found the re-created level),
+       and after each sweep the last figures must equal the book's
+   * - Random-end draw during a scan (DR-26)
+     - ``ind_draw``
+     - A book of 162 prices with ``IND_INTERVAL`` 0 and a ``RANDOM_WINDOW`` whose
+       first draw lands far past the sweep. Each sweep opens the instrument with its
+       scheduled end at an offset from the stamp of a first change, which starts a
+       scan, and a second change 80 cycles later moves the book on while that scan
+       runs. The offset moves one cycle per sweep, from 16 cycles before the first
+       change to 16 cycles after the last publication, as measured at the ports by
+       an unaimed sweep in the same run, and the instrument is closed after each
+       sweep. No indicative of the start version may follow a draw that left after
+       the second change. Some draws must abandon a running scan
+       (``IND_ABANDONED``), some must drop the start version after the book moved
+       on, no draw that met no running scan may abandon one, and after each sweep the
+       last figures must equal the book's
    * - Modify that keeps its place: a lower quantity, a displayed quantity alone, and
        a higher quantity that loses it
      - ``modify_keep``
@@ -978,6 +1014,16 @@ their number and range.
      - ``ind_abandon`` reads a rise over the uncrosses
      - ``ind_abandon``
      - ``scan_abandoned`` 1
+   * - Price re-read after the winning level was emptied and created again, and after it was emptied
+     - ``ind_recreate`` counts the sweeps ahead of its abandoned run that published the scan's start version after the add, and the sweeps of that run
+     - ``ind_recreate``
+     - ``ind_reread_recreated_level`` 288, ``ind_reread_empty_level`` 8 (counted by
+       ``make top-ind_recreate-layout-1``, not yet by a coverage run)
+   * - Random-end draw that abandons a running scan, and one that drops the start version after the book moved on
+     - ``ind_draw`` counts the sweeps in which ``IND_ABANDONED`` rose, and those whose draw followed the second change while the start version was never published
+     - ``ind_draw``
+     - ``ind_draw_abandoned_scan`` 445, ``ind_draw_dropped_start`` 189 (counted by
+       ``make top-ind_draw-layout-1``, not yet by a coverage run)
    * - Modify kept and moved, each modify reject
      - A modify acknowledged with and without the kept-place bit; a reject of a modify with reason 11, 12, 13, 14, 17, 19 or 22
      - ``modify_keep``, ``modify_move``, ``modify_rejects``, ``feed`` (reason 12)
@@ -1195,6 +1241,12 @@ Known limitations
   at a given distance from it. It sends changes at random prices across a wide book
   for thousands of scans, and checks that some indicatives carried a version the
   book had already left.
+* ``ind_recreate`` and ``ind_draw`` aim at a scan without seeing it. They fix the
+  scan's start at the ports (one interval after an indicative, or a record's
+  commit) and move a change or a draw across it one cycle per sweep. The price
+  re-read is located only by the run of sweeps that ``IND_ABANDONED`` shows, so a
+  block that abandons at the re-read in no sweep fails ``ind_recreate`` without
+  telling which rule it broke.
 * ``IND_ABANDONED`` is compared with the model only where the test fixes it (a
   write clears it, and preemption by several uncrosses raises it), because which
   scans are abandoned depends on timing the ports do not show.
