@@ -238,8 +238,8 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - The specification now states the rule as built: the scan is abandoned only
        when the re-read finds no level at the tick, because the price is the tick's
        price either way.
-     - no directed test (listed in the known issues); ``ind_race`` and ``ind_busy``
-       change levels across a wide book during scans
+     - top: ``ind_recreate`` (the cancel and re-add swept across a running scan one
+       cycle per run, 288 runs whose re-read found the re-created level)
    * - DR-26
      - A random-end draw during a running indicative scan. The draw's state message
        moved the phase epoch and abandoned the scan, which the specification did not
@@ -247,7 +247,8 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - medium
      - The specification now states that a draw's state message abandons a running
        scan, which stays due, and drops an indicative not yet published.
-     - no directed test (listed in the known issues)
+     - top: ``ind_draw`` (the end swept across a running scan one cycle per run, 445
+       draws that abandoned a scan)
    * - DR-27
      - An end fires while another instrument's residual export runs. Its ``UNCROSS``
        op can wait behind the rest of a burst of eight light ops, which the trigger

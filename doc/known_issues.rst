@@ -134,12 +134,6 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Indicative scan against a re-created level or a draw
-     - No test aims a change at the winning level of a running scan, nor a
-       random-end draw at a running scan, because the scan's position and the
-       winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
-       specification states both rules, and the model checks every published figure
-       against the book at the message's version.
    * - Book monitor cost on a very large book
      - The monitor images the whole instrument of every message that changes a
        book, so its cost grows with the square of one instrument's book. ``export_wait``
