@@ -54,31 +54,59 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
 ## Using it
 
-The interface specification is in `doc/interface.rst`; the microarchitecture, the
-unit contracts and the budgets are in `doc/microarchitecture.rst`. Every size is a
-parameter of `bw_top`.
+The interface specification gives what is seen at the ports and registers, and the
+microarchitecture document gives the units, their contracts and the budgets (the
+files are listed under Documents below). Every size is a parameter of `bw_top`.
 
-The tests run with:
+### What you need
+
+Every target needs GNU make, bash, awk and g++ with C++17. The tests also need the
+simulator, `make lint` Verilator and slang, and `make elab` synthesis. `make
+coverage` adds `verilator_coverage` and python3, `make formal` SymbiYosys and Yosys,
+and `make mutants` python3, SymbiYosys and eqy. The layout and netlist targets need
+OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`. The README of
+`tools/` names the tool that runs each step and the versions used. `.ci/run`
+installs make, g++ and python3 when they are missing and stops when another tool
+is. Nothing in your home folder is needed.
+
+### Running the tests
 
 ```
-make -j"$(nproc)" test
+make -j3 test
 ```
+
+Give `-j` the number of cores you can spare. `make test` builds and runs the unit
+testbenches, builds the top-level testbench at the layout size and at full size,
+runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
+`make -j3 test` took 49 minutes on an eight-core machine shared with other work (a
+load average of about 20), most of it in the full-size runs. `make lint` took half a
+minute and `make elab` a few seconds.
 
 Every unit test and every top-level run is a make target of its own
-(`make test-unit-bw_oid`, `make top-smoke-layout-1`), so a parallel make runs them
-side by side. Each run writes its own log under `build/`, and a failing run prints
-the last lines of its log.
+(`make test-unit-bw_oid`, `make top-smoke-layout-1`), and each prints one line as
+it ends, such as `top smoke layout 1: pass`, and `make` exits with 0 when all of
+them pass. A run listed in `dv/known_failures.txt` prints `known failure` and does
+not stop the suite, but it fails the suite once it passes, so that the list is kept
+current. `make lint` prints `lint <top>: pass` for each shipped file list,
+and `make elab` prints `elab bw_top: pass`.
 
-Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size), `make pnr` (layout size), `make pnr-full`
-(the largest arrays at full size), `make pnr-top` (the whole top at the layout
-size) and `make netlist` (tests on the synthesized netlist of the whole top). The
-tools that run each step, and their versions, are listed in `tools/README.rst`.
+A unit run logs to `build/unit/<unit>/seed-<N>.log` and a top-level run to
+`build/top/<size>/<test>-<seed>.log`, with each build's `build.log` beside them. A
+failing run prints the last 40 lines of its log. You can run a top-level test by
+hand with `build/top/layout/sim +test=smoke +seed=1`.
+
+### Other targets
+
+`make` alone runs `lint`, `test` and `elab`. The others are `make mutants`,
+`make coverage`, `make formal`, `make synth` (full size), `make pnr` (layout
+size), `make pnr-full` (the largest arrays at full size), `make pnr-top` (the
+whole top at the layout size) and `make netlist` (tests on the synthesized netlist
+of the whole top).
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
 about 271,000 cells, so the flow places and routes it unit by unit from one
-configuration and one set of constraints (`doc/layout.rst`). The full size is
+configuration and one set of constraints (see the layout document). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
 `make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
