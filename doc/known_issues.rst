@@ -153,6 +153,11 @@ Verification gaps
        wrappers and unit boundaries that synthesis flattens. The reset check from
        unknown values keeps every input idle but for ``STATUS`` reads. The routed
        netlist is not simulated.
+   * - Elaboration check on dead logic
+     - ``make elab`` refuses a latch or a combinational loop in logic that reaches
+       an output, which was shown on a copy of the RTL with both planted. The same
+       faults planted in logic that drives nothing passed, because such logic is
+       removed before the check. Lint (``make lint``) still reads every line.
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
