@@ -47,6 +47,7 @@ module bw_formal_ost #(
     output wire        levels_ok,
     output wire        hash_ok,
     output wire        count_ok,
+    output wire        state_ok,
     output wire [ 5:0] events
 );
 
@@ -500,6 +501,106 @@ module bw_formal_ost #(
     end
   end
 
+  // Engine state beside the book
+
+  localparam [`BW_TICK_W-1:0] TICK_HIGH = TICK_LOW + 1'b1;
+
+  wire [`BW_LVL_ENTRY_W-1:0] level_entry[0:LEVELS-1];
+  wire [LEVELS-1:0] level_placed;
+  wire [`BW_AGG_ENTRY_W-1:0] totals_entry[0:1];
+
+  generate
+    for (g = 0; g < LEVELS; g = g + 1) begin : g_place
+      localparam integer RAM = g / LVL_BUCKETS;
+      localparam integer BUCKET = g % LVL_BUCKETS;
+      wire [LVL_BUCKET_W-1:0] bucket0;
+      wire [LVL_BUCKET_W-1:0] bucket1;
+      bw_lvl_hash #(
+          .BUCKET_W(LVL_BUCKET_W)
+      ) u_hash (
+          .instrument(queue_instr[g]),
+          .tick      (queue_tick[g]),
+          .bucket0   (bucket0),
+          .bucket1   (bucket1)
+      );
+      assign level_entry[g] = u_eng.u_lvl.g_way[RAM].u_ram.g_flops.mem_reg[BUCKET];
+      assign level_placed[g] = !queue_valid[g] ||
+          (((RAM < 4) ? bucket0 : bucket1) == BUCKET[LVL_BUCKET_W-1:0]);
+    end
+    for (g = 0; g < 2; g = g + 1) begin : g_totals
+      assign totals_entry[g] = u_eng.u_agg.g_side[g].u_ram.g_flops.mem_reg[0];
+    end
+  endgenerate
+
+  wire [1:0] cache_level_valid = u_eng.u_ost.u_cache.level_valid_reg;
+  wire [1:0] cache_totals_valid = u_eng.u_ost.u_cache.totals_valid_reg;
+
+  // Pipelines and request queues of the engine and its tables, all empty
+  wire pipes_idle = !u_eng.u_arb.op_valid_reg &&
+      !u_eng.u_ost.u_ctrl.u_decide.u_front.next_valid &&
+      (u_eng.u_ost.u_ctrl.u_decide.u_front.u_op_queue.count_reg == 2'd0) &&
+      (u_eng.u_ost.u_ctrl.u_decide.u_front.u_lookups.count_reg == 2'd0) &&
+      (u_eng.u_ost.u_ctrl.u_apply.u_out.u_msg_queue.count_reg == 3'd0) &&
+      !u_eng.u_ost.u_ctrl.u_decide.u_seq.oid_pending_reg &&
+      !u_eng.u_ost.u_ctrl.u_decide.u_seq.delete_todo_reg &&
+      !u_eng.u_ost.u_store.fresh_reg && !u_eng.u_ost.u_store.prev_fresh_reg &&
+      (u_eng.u_ost.u_cache.level_count_reg == 2'd0) &&
+      !u_eng.u_ost.u_cache.level_read_todo_reg && !u_eng.u_ost.u_cache.level_probe_todo_reg &&
+      !u_eng.u_ost.u_cache.totals_read_todo_reg && !u_eng.u_ost.u_cache.totals_wait_reg &&
+      !`BW_FORMAL_FREE.refill_reg &&
+      u_eng.u_lvl.init_done_reg && !u_eng.u_lvl.s0_valid_reg && !u_eng.u_lvl.s1_valid_reg &&
+      !u_eng.u_lvl.eng_rsp_valid_reg &&
+      u_eng.u_oid.init_done_reg && !u_eng.u_oid.s1_valid_reg && !u_eng.u_oid.s2_valid_reg &&
+      !u_eng.u_oid.s3_lookup_reg && !u_eng.u_oid.rsp_valid_reg && !u_eng.u_oid.loc_valid_reg &&
+      (u_eng.u_oid.u_chain.state_reg == 3'd0) &&
+      u_eng.u_agg.init_done_reg && !u_eng.u_agg.eng_data_reg && !u_eng.u_agg.eng_rsp_valid_reg &&
+      u_eng.u_bmp.init_done_reg && !u_eng.u_bmp.fill_pending_reg;
+
+  reg state_good;
+  reg cache_match;
+  integer f;
+
+  always @(*) begin
+    state_good = 1'b1;
+
+    // Keep the free list to distinct handles that were handed out before
+    if ((fresh > NUM_ORDERS) || (depth > fresh)) state_good = 1'b0;
+    if (top_valid && ({1'b0, top} >= fresh)) state_good = 1'b0;
+    for (f = 0; f < NUM_ORDERS; f = f + 1) begin
+      if (f < depth) begin
+        if ({1'b0, `BW_FORMAL_FREE.u_stack.g_flops.mem_reg[f]} >= fresh) state_good = 1'b0;
+        if (top_valid && (`BW_FORMAL_FREE.u_stack.g_flops.mem_reg[f] == top)) state_good = 1'b0;
+        for (r = 0; r < f; r = r + 1) begin
+          if (`BW_FORMAL_FREE.u_stack.g_flops.mem_reg[f] == `BW_FORMAL_FREE.u_stack.g_flops.mem_reg[r])
+            state_good = 1'b0;
+        end
+      end
+    end
+
+    // Keep every level in a bucket of its own hash, on one of the two prices
+    if (level_placed != {LEVELS{1'b1}}) state_good = 1'b0;
+    for (q = 0; q < LEVELS; q = q + 1) begin
+      if (queue_valid[q] && (queue_tick[q] != TICK_LOW) && (queue_tick[q] != TICK_HIGH))
+        state_good = 1'b0;
+    end
+
+    // Hold in each clean cache entry what the table holds
+    for (f = 0; f < 2; f = f + 1) begin
+      if (cache_level_valid[f]) begin
+        cache_match = 1'b0;
+        for (q = 0; q < LEVELS; q = q + 1) begin
+          if ((queue_loc[q] == u_eng.u_ost.u_cache.level_location_reg[f]) &&
+              (level_entry[q] == u_eng.u_ost.u_cache.level_entry_reg[f]))
+            cache_match = 1'b1;
+        end
+        if (!cache_match) state_good = 1'b0;
+      end
+      if (cache_totals_valid[f] && (u_eng.u_ost.u_cache.totals_instr_reg[f] == {`BW_INSTR_W{1'b0}}) &&
+          (u_eng.u_ost.u_cache.totals_entry_reg[f] != totals_entry[f]))
+        state_good = 1'b0;
+    end
+  end
+
   // Commits by kind, for the testbench's tally: add, cancel, fill or purge, modify
   // that keeps, modify that moves, move back to its own level
   assign events = {
@@ -517,6 +618,7 @@ module bw_formal_ost #(
   assign levels_ok = levels_good;
   assign hash_ok = hash_good;
   assign count_ok = count_good;
+  assign state_ok = state_good;
 
   // Ops owed a message, and the quiet points at which the tables hold the whole book
 
@@ -543,7 +645,9 @@ module bw_formal_ost #(
     end
   end
 
-  assign quiet = rst_n && init_done && engine_calm && (settle_reg == SETTLE[3:0]);
+  // Calm for SETTLE cycles, by which time the pipelines must be empty
+  wire settled = rst_n && init_done && engine_calm && (settle_reg == SETTLE[3:0]);
+  assign quiet = rst_n && init_done && engine_calm && pipes_idle;
 
   // Record ops: adds, cancels and modifies of one instrument on two prices and the market queue
 
@@ -683,8 +787,11 @@ module bw_formal_ost #(
       assert (levels_good);
       assert (hash_good);
       assert (count_good);
+      assert (state_good);
     end
+    if (settled) assert (pipes_idle);
   end
+
 
   // Reach a quiet book with orders on both prices and in the market queue, and a run of fills
   always @(*) begin
@@ -708,6 +815,10 @@ module bw_formal_ost #(
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> hash_good);
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> count_good);
+  a_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pipes_idle);
+  a_state :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> state_good);
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) quiet && (live_count == NUM_ORDERS));
 `endif

@@ -139,6 +139,7 @@ class Bench {
       if (!top_->levels_ok) fail("level entries inconsistent", 0);
       if (!top_->hash_ok) fail("order-ID entries disagree with the live handles", 0);
       if (!top_->count_ok) fail("counts or totals disagree", 0);
+      if (!top_->state_ok) fail("free list, level placement or caches disagree with the tables", 0);
     }
     bool was_run = top_->fill_run;
     for (int e = 0; e < kEvents; e++) events_[e] += (top_->events >> e) & 1;
