@@ -97,9 +97,6 @@ Verification gaps
 
    * - Gap
      - Reason
-   * - Level stash at top level
-     - ``level_stash`` fills the level stash at the layout size only; the ``bw_lvl``
-       unit test covers it at a small size.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -137,20 +134,11 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Indicative scan against a re-created level or a draw
-     - No test aims a change at the winning level of a running scan, nor a
-       random-end draw at a running scan, because the scan's position and the
-       winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
-       specification states both rules, and the model checks every published figure
-       against the book at the message's version.
    * - Book monitor cost on a very large book
      - The monitor images the whole instrument of every message that changes a
        book, so its cost grows with the square of one instrument's book. ``export_wait``
        at full size (24,000 orders on one instrument) runs without it (Verification
        plan, Book monitor).
-   * - Stash pressure at full size
-     - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
-       keys that share buckets of 8,192 or 4,096 takes far longer at full size.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and
