@@ -68,7 +68,7 @@ Proofs
      - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
        from reset
      - BMC
-     - 20 cycles
+     - 16 cycles
      - PASS
 
 Handle free list
@@ -201,8 +201,13 @@ The engine keeps levels and totals in a write-back cache (``bw_ost_cache``) and
 queues level and bitmap writes (``bw_ost_writes``), so the tables lag the committed
 book. The properties are therefore stated at quiet points: every op sent has its
 message, the sequencer is idle, no cached level or total is dirty, no write-back,
-deferred tail link or queued write is pending, and this has held for 4 cycles. At
-every quiet point the harness reads the order store, the free list, the level ways,
+deferred tail link or queued write is pending, and every pipeline and request queue
+of the engine and its tables is empty, including the order-ID table's location
+notice, which comes last. A quiet point is checked in every such cycle, so the
+first one after an op comes as soon as the op has finished. A separate assertion
+states that the pipelines are empty once the engine has been calm for 4 cycles, so
+every point at which earlier revisions of the harness checked the book is still a
+quiet point. At every quiet point the harness reads the order store, the free list, the level ways,
 the special queues of ``bw_agg`` and the order-ID ways and stash by hierarchical
 reference, walks each valid queue from its head, and asserts that:
 
@@ -221,29 +226,47 @@ reference, walks each valid queue from its head, and asserts that:
   keeps, and no free handle has one (``hash_ok``);
 * each queue's quantity equals the sum of its orders' remaining quantities, each
   side's in-band total equals the sum over its levels, and ``orders_live`` equals
-  the number of live handles (``count_ok``).
+  the number of live handles (``count_ok``);
+* the free list holds distinct handles below its fresh count, with the top register
+  not also on the stack, every valid level sits in a bucket of its own hash on one
+  of the two prices, and each clean cached level and total equals the table's copy
+  (``state_ok``).
 
-The job is a bounded model check from reset to a depth of 20 cycles, which took
-4.7 minutes on a lightly loaded machine (``make formal-bw_formal_ost``). Of its 5.1
-minutes of processor time, 2.2 went to the solver and the rest to reading and
-bit-blasting the engine. Under a full load from other builds it took 8.8 minutes. No unbounded
-engine was run, because the model holds about 120,000 variables per cycle, with
-every RAM of the engine as registers, and the bounded check already takes minutes a
-cycle at that depth. An unbounded proof would have to start, as the order-ID table
-jobs do, from any consistent quiet book and cover one op from there, and it has not
-been built.
-The first quiet point with an order live comes 17 cycles after reset (seen in
-simulation), when an add sent as soon as the engine leaves its table clearing has
-committed. The job fails at that cycle when an add leaves its level's quantity
-unchanged. The depth therefore covers every single record op from reset, in
-band or in the market queue, and rejects of cancels and modifies, but no second
-op and no fill. The same job with a depth of 23 cycles reaches the quiet point
-after two record ops sent back to back (22 cycles after reset in simulation), so it
-covers an add followed at once by a cancel or a modify of the same order. It passed
-in 19.4 minutes on the revision before the order store's control moved into more
-files, and it is left out of ``make formal`` for its time. Longer sequences, fills,
-purges, modifies after a quiet point, back pressure and full tables rest on the
-simulation of the same harness below. The proof front end turns the local variables of a function in the level table
+The last property is what a proof starting from any quiet book would have to assume
+besides the others. Checking it here shows that every quiet point that the proof
+and the simulation reach meets such a start state.
+
+The job is a bounded model check from reset to a depth of 16 cycles
+(``make formal-bw_formal_ost``). It took 4.9 minutes of processor time, 1.9 of them
+in the solver and the rest in reading and bit-blasting the engine, and 18.6 minutes
+of wall time on a machine that other builds kept loaded far beyond its eight cores.
+The table clearing ends 3 cycles after reset, and an add sent at once commits at
+cycle 11 and reaches the first quiet point with an order live at cycle 15, after the
+order-ID location notice at cycle 14. These cycles were read from a cover trace of
+the same harness, which is not part of ``make formal``. The depth therefore covers
+every single record op from reset, in band or in the market queue, and rejects of
+cancels and modifies, but no second op and no fill. The job fails at cycle 15 when
+the level table places a new level in the bucket of the other hash table, which
+only ``state_ok`` sees after one op. Each further cycle costs minutes. In a run to
+20 cycles under a heavier load, cycle 16 alone took the solver 3.7 minutes, and
+cycle 17 had not finished after another 8 minutes. By the same timing a fill needs
+a depth of about 27 cycles from reset (an add, a quiet point, the run and the next
+quiet point), which is out of reach of this job.
+
+No unbounded engine was run on this job, because the model holds about 120,000
+variables per cycle, with every RAM of the engine as registers. A version of the
+harness that starts from any quiet book meeting every property above, out of reset,
+was built and run outside the repository to decide whether one op from such a book
+keeps the properties. It did not decide the first cycle after the start, in which
+no op has arrived yet. abc's BMC ran 10 minutes on its first version without
+finding a spurious failure (a table response register left free) that yices then
+found in 3 minutes, and yices ran 5 minutes on the corrected version without an
+answer. The likely cause is that the solver has to show that the queue walk over an
+unchanged book gives the same result, which is costly at the bit level. That job
+is therefore not part of ``make formal``, and longer sequences, fills, purges,
+modifies of a resting order, back pressure and full tables rest on the simulation
+of the same harness below.
+The proof front end turns the local variables of a function in the level table
 into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
 its register. The script deletes that latch. The register only carries the index
 of a level found in the stash, and the stash stays empty at this size, which the
@@ -273,12 +296,13 @@ another. Each of the six cases runs 40,000 cycles and fails unless it reaches qu
 points, a book with every handle live and runs of fills, and the run fails unless
 it commits adds, cancels, fills or purges, modifies that keep their place, modifies
 that move and moves back to their own level. With seed 1 the cases checked the
-properties at 8,195 to 11,614 quiet points each, 4,247 to 6,933 of them with every
-handle live, and the run committed 3,423 adds, 1,961 cancels, 1,742 fills and
-purges in 1,128 runs, 362 modifies that kept their place and 802 that moved, 236 of
+properties at 10,275 to 13,870 quiet points each, 4,447 to 8,438 of them with every
+handle live, and the run committed 3,734 adds, 1,953 cancels, 2,108 fills and
+purges in 1,349 runs, 326 modifies that kept their place and 829 that moved, 233 of
 them back to their own level (``make test-unit-bw_formal_ost``). Every case of the
 same run fails when the removal of the last order of a queue leaves the old tail
-in place.
+in place, and every case fails, ``state_ok`` among the properties, when the level
+table places new levels in the bucket of the other hash table.
 
 Mutant equivalence
 ==================

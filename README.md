@@ -108,7 +108,7 @@ again on this revision.
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 457 and 512 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 2 proved equivalent (M20, M28), 2 waived (M16, M27) | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 20 cycles from reset (see the known issues) | `make formal` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units passed when last run, before this revision's splits, start view and arbiter change; phase control with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
