@@ -113,13 +113,14 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue
-       proof is bounded to 20 cycles from reset, which reaches single record ops
-       only, because the first quiet point with a live order comes at cycle 17. A
-       run to 23 cycles, which covers two ops back to back, passed once and is kept
-       out of ``make formal`` for its 19 minutes. Fills, purges and modifies of a
-       resting order are checked only by the proof's simulation twin
-       (``make test-unit-bw_formal_ost``).
+       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       is bounded to 16 cycles from reset. It checks the book, with the free list,
+       level placement and cache contents, at every calm cycle with empty pipelines,
+       and the first such point with a live order comes at cycle 15, so it reaches
+       single record ops only. A fill would need about 27 cycles, and a proof started
+       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
+       purges and modifies of a resting order, are checked only by the proof's
+       simulation twin (``make test-unit-bw_formal_ost``).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
