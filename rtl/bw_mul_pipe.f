@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/common/bw_mul_pipe.v
