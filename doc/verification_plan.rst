@@ -1133,6 +1133,60 @@ layout-size runs. A draw of offset 0 is reached only there, by ``random_end`` at
 size, whose windows include 1 ns. Line and branch coverage is counted at the layout
 size alone.
 
+Multiplier and port share unit tests
+====================================
+
+The pipelined multiplier ``bw_mul_pipe`` and the order store port share
+``bw_ind_port`` are tested through their parents and also have unit testbenches of
+their own. Both testbenches were written from the modules' ports and parameters,
+the microarchitecture document and the parents' instances, without the module
+bodies. Each runs on the seeds in its ``seeds`` file, and a wrong product, a wrong
+latency, a lost, duplicated or misrouted answer or a broken priority fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What is checked
+   * - ``bw_mul_pipe``
+       (``make test-unit-bw_mul_pipe``, seeds 1, 7 and 23)
+     - The testbench top holds one instance at each width the design uses: 40 x 41
+       bits (forward tick conversion), 41 x 32 bits (back-multiply check) and 40 x 32
+       bits with a 7-bit tag (random end draw). Every product must equal the exact
+       128-bit product of its operands, which the testbench also checks against a
+       product of 32-bit digits of its own, and must leave with its tag exactly 6
+       cycles after its operands, and ``m_valid`` must be low in all other cycles. The
+       cases are a reset from a random state with nothing leaving it, one isolated
+       offer of all ones whose latency is printed, corner operands back to back
+       (zero, one, all ones, half range, 16-bit and 32-bit digit boundaries,
+       alternating bits, and every single bit against every single bit and against
+       all ones, 1,553 to 1,923 pairs per width), 60,000 cycles of random operands
+       on all three instances at once with back-to-back, 50%, 10%, burst and
+       alternate offers, and 20 resets with products in flight and offers held
+       during the reset, none of which may leave, each followed by an offer in the
+       first cycle after reset.
+   * - ``bw_ind_port``
+       (``make test-unit-bw_ind_port``, seeds 1, 7 and 23)
+     - The model of the order store's sell walker port answers, in order, exactly
+       one cycle after it accepts a request, and lowers ready at random. In every
+       cycle the testbench checks that the store sees a request only when a
+       requester offers one, with that requester's handle, and that a request is
+       handed over exactly when the store takes it. Allocation goes first when both
+       ask, and a requester that waits alone in a cycle in which the store is ready
+       must be taken. Every store answer must reach exactly one requester in the
+       same cycle, and that requester must have the answered handle as its oldest
+       outstanding request. Nothing may remain outstanding at the end of a case.
+       The directed cases are both requests in one cycle with the store ready and
+       with it stalled, a waiting price read overtaken by a later allocation
+       request, an answer meeting a new request in one cycle, a price read held
+       behind 20 back-to-back allocation requests and taken in the first free
+       cycle, and allocation and price reads alternating with the same handles.
+       The random case runs 120,000 cycles over six mixes of request rates and
+       store ready rates, with stretches of full-rate allocation. The reset case
+       resets 30 times in mid-traffic and offers requests from both sides in the first
+       cycle after reset.
+
 Line and branch coverage
 ========================
 
