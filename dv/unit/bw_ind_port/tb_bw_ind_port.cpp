@@ -237,7 +237,10 @@ class Bench {
   uint64_t random(uint64_t limit) { return limit ? rng_() % limit : 0; }
 
   // Handles from a small set, so that both sides often name the same one
-  uint32_t random_handle() { return random(4) ? static_cast<uint32_t>(random(8)) : static_cast<uint32_t>(rng_()) & kHandleMask; }
+  uint32_t random_handle() {
+    if (random(4)) return static_cast<uint32_t>(random(8));
+    return static_cast<uint32_t>(rng_()) & kHandleMask;
+  }
 
   void fail(const std::string& what) {
     if (errors_ < 8) std::printf("  error at cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
