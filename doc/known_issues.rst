@@ -106,9 +106,8 @@ Verification gaps
    * - Indicative unit tests
      - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
        alongside the units' RTL. The scan unit's indicative test builds books without
-       through, outside or beyond-band orders, and the order store port share
-       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
-       level (``random``, ``ind_figures``, ``ind_race``).
+       through, outside or beyond-band orders, which only the top-level tests give it
+       (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
@@ -159,8 +158,6 @@ Verification gaps
        an output, which was shown on a copy of the RTL with both planted. The same
        faults planted in logic that drives nothing passed, because such logic is
        removed before the check. Lint (``make lint``) still reads every line.
-   * - Multiplier
-     - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
      - The simulation models of the ASAP7 macros in ``syn/models`` assume that read
        data holds through writes and idle cycles. The macros' Liberty views state no
