@@ -97,9 +97,6 @@ Verification gaps
 
    * - Gap
      - Reason
-   * - Level stash at top level
-     - ``level_stash`` fills the level stash at the layout size only; the ``bw_lvl``
-       unit test covers it at a small size.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -109,20 +106,20 @@ Verification gaps
    * - Indicative unit tests
      - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
        alongside the units' RTL. The scan unit's indicative test builds books without
-       through, outside or beyond-band orders, and the order store port share
-       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
-       level (``random``, ``ind_figures``, ``ind_race``).
+       through, outside or beyond-band orders, which only the top-level tests give it
+       (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue
-       proof is bounded to 20 cycles from reset, which reaches single record ops
-       only, because the first quiet point with a live order comes at cycle 17. A
-       run to 23 cycles, which covers two ops back to back, passed once and is kept
-       out of ``make formal`` for its 19 minutes. Fills, purges and modifies of a
-       resting order are checked only by the proof's simulation twin
-       (``make test-unit-bw_formal_ost``).
+       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       is bounded to 16 cycles from reset. It checks the book, with the free list,
+       level placement and cache contents, at every calm cycle with empty pipelines,
+       and the first such point with a live order comes at cycle 15, so it reaches
+       single record ops only. A fill would need about 27 cycles, and a proof started
+       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
+       purges and modifies of a resting order, are checked only by the proof's
+       simulation twin (``make test-unit-bw_formal_ost``).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -137,20 +134,11 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Indicative scan against a re-created level or a draw
-     - No test aims a change at the winning level of a running scan, nor a
-       random-end draw at a running scan, because the scan's position and the
-       winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
-       specification states both rules, and the model checks every published figure
-       against the book at the message's version.
    * - Book monitor cost on a very large book
      - The monitor images the whole instrument of every message that changes a
        book, so its cost grows with the square of one instrument's book. ``export_wait``
        at full size (24,000 orders on one instrument) runs without it (Verification
        plan, Book monitor).
-   * - Stash pressure at full size
-     - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
-       keys that share buckets of 8,192 or 4,096 takes far longer at full size.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and
@@ -165,8 +153,11 @@ Verification gaps
        wrappers and unit boundaries that synthesis flattens. The reset check from
        unknown values keeps every input idle but for ``STATUS`` reads. The routed
        netlist is not simulated.
-   * - Multiplier
-     - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
+   * - Elaboration check on dead logic
+     - ``make elab`` refuses a latch or a combinational loop in logic that reaches
+       an output, which was shown on a copy of the RTL with both planted. The same
+       faults planted in logic that drives nothing passed, because such logic is
+       removed before the check. Lint (``make lint``) still reads every line.
    * - Macro models
      - The simulation models of the ASAP7 macros in ``syn/models`` assume that read
        data holds through writes and idle cycles. The macros' Liberty views state no
@@ -187,7 +178,7 @@ Timing and layout
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.61 ns on the same unbuffered address nets
-       (``doc/layout.rst``), and whose estimate of the layout leaves only 2 ps on a
+       (Layout, section Full size), and whose estimate of the layout leaves only 2 ps on a
        phase control path.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
@@ -195,7 +186,7 @@ Timing and layout
        and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
        miss is hold padding on port-to-register paths, because the port clock
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
-       (``doc/layout.rst``).
+       (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
      - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 74,000,
        48,000 and 59,000 synthesized cells, and ``bw_ost`` grows from 32,000 to
@@ -209,9 +200,9 @@ Timing and layout
        top, can still meet a combination that fails. M4 spacing violations that
        stay at register file pins through detailed routing point at this.
    * - Whole top and whole engine from earlier revisions
-     - The unit and full-size rows of ``doc/layout.rst`` were measured on the RTL
-       of revision ``d2f68b9``. The whole top and the whole engine were not placed
-       again on it.
+     - The unit and full-size results of the layout document were measured on
+       the RTL of revision ``d2f68b9``. The whole top and the whole engine were not
+       placed again on it.
    * - Whole top misses WC setup by 29 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. In its one complete run, on the revision

@@ -59,11 +59,14 @@ size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). Each 
 is a make target of its own, ``top-NAME-SIZE-SEED``, whose output goes to
 ``BUILD/top/SIZE/NAME-SEED.log``, so ``make -j"$(nproc)" test`` runs the lines and
 the unit tests side by side and prints the last lines of a failing run's log. You
-can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+can run one test by hand with ``BUILD/top/SIZE/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
-runs with ``make -C dv/model test`` and the stand-in check with
-``make -C dv/top/mock``.
+runs with ``make -C dv/model test``. ``make -C dv/top/mock`` builds the stand-in
+check, which you run from the top folder as ``build/ver/mock/mock +test=random
++seed=1``. It must pass as it is and fail with ``BW_MOCK_FAULT`` set to any value
+from 1 to 4. ``make test`` runs the model test (as ``make model``) but not the
+stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
@@ -155,16 +158,19 @@ An indicative (type 9) is not taken from a stream. The model keeps, for each
 instrument, every book state it has passed through since the last 16,384: the book
 version, whether the instrument takes indicatives (call or extension, and the uncross
 until its auction result or extension notice has left), the phase epoch (a count of
-entries to call or extension), and the figures the auction rules give on that book.
+entries to call or extension and of random-end draw messages), and the figures the
+auction rules give on that book.
 A type 9 message must satisfy all of the following when it arrives:
 
 * Its version names the latest state whose version is congruent to it modulo 2^16,
   so it never runs ahead of the changes already seen.
 * The instrument takes indicatives now, and that state lies in the current epoch, so
-  no indicative follows a close's state message or an auction result, and no scan of
-  an earlier call publishes in a later one.
+  no indicative follows a close's state message or an auction result, no scan of
+  an earlier call publishes in a later one, and no scan that read a book older than
+  a random-end draw's state message publishes after it.
 * Its price, volume, imbalance, side and flags equal the figures of that state.
-* Its figures differ from the last ones published in the current epoch.
+* Its figures differ from the last ones published since the instrument entered call
+  or extension.
 * Its first beat leaves no less than ``IND_INTERVAL`` after the first beat of the
   instrument's previous indicative, less a tolerance.
 
@@ -176,6 +182,11 @@ no sooner after its hand-off than the earlier one did, and the earlier one can h
 waited at most for the unbroken run of egress beats just ahead of it. The tolerance
 is that run plus 4 cycles, in nanoseconds at the run's time step. Pairs seen under
 backpressure are not checked for the interval.
+
+A draw message starts an epoch at the version the book has when it leaves. A scan
+that started before the draw at that same version cannot be told at the ports from
+one that started after it, so only an indicative of an older version is caught.
+``ind_draw`` changes the book during each scan it aims a draw at for that reason.
 
 Indicatives are counted for ``IND_PUBLISHED``, which the indicative tests read at
 quiet points. After a quiet period longer than the interval, these tests also check
@@ -280,6 +291,47 @@ counters included. The test fails when a record kind missed any fault in a run o
 cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycles) on a
 shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
 hand.
+
+Stash pressure
+--------------
+
+``stash_pressure`` needs client order IDs whose buckets lie in two chosen buckets of
+each order-ID table. At full size a search over consecutive IDs finds one in about
+17 million. Both bucket hashes are CRCs of a fixed-length key, so every bucket bit is
+an affine function of the ID's 64 bits. The test finds once, by elimination over
+those bits, a set of ID bits that flips each bucket bit alone. It then draws each key
+from the run's seed and flips the sets for the bucket bits that differ from the
+chosen buckets. Every key is checked against the model's hashes, and a key that
+misses its buckets fails the run. ``interrupts`` makes its 17 keys on one bucket pair
+the same way. ``level_stash`` plans its levels over every (instrument, band index)
+key, 262,144 at full size, which takes well under a second.
+
+Each test prints its run time. These were measured with two runs side by side on a
+shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Run time
+     - Cycles
+     - Make target
+   * - ``stash_pressure`` at the layout size
+     - 4.7 s, keys made in 0.1 s
+     - 35,238
+     - ``make top-stash_pressure-layout-1``
+   * - ``stash_pressure`` at full size
+     - 5.1 s, keys made in 0.1 s
+     - 47,590
+     - ``make top-stash_pressure-full-1``
+   * - ``level_stash`` at the layout size
+     - 10.2 s
+     - 75,628
+     - ``make top-level_stash-layout-1``
+   * - ``level_stash`` at full size
+     - 20.1 s
+     - 128,490
+     - ``make top-level_stash-full-1``
 
 Book monitor
 ------------
@@ -550,19 +602,22 @@ Requirement corner cases and features
        message against the model, one message per frame, the book monitor after
        each record and at quiet points, all registers and reject counters
    * - Order-ID stash pressure
-     - ``stash_pressure``
+     - ``stash_pressure`` (layout and full size)
      - 30 keys whose buckets lie in two buckets of each table: displacement chains
-       that move up to 7 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
+       that move up to 8 keys, ``STASH_USE`` after each insert, ``STASH_HIGH`` raised
        exactly above a threshold of 5, ``ID_TABLE_FULL`` with the stash full, no
        write to any book RAM and the book unchanged, three stash entries freed and
-       taken again, ``TABLE_FULL`` and
+       taken again, the table emptied one cancel at a time with ``STASH_USE`` after
+       each, ``TABLE_FULL`` and
        ``STASH_HIGH`` raised, masked, read and cleared
    * - Level stash pressure
-     - ``level_stash``
+     - ``level_stash`` (layout and full size)
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine
        keys, so eight levels land in the level stash and the ninth is
        ``LEVEL_TABLE_FULL`` with no write to any book RAM; one stash level trades away
-       in an auction and its entry is reused
+       in an auction and its entry is reused, four are freed by cancels with
+       ``STASH_USE`` after each, and the close purges the rest and leaves the level
+       stash empty
    * - Tiered ticks
      - ``tiers``
      - Bands over two, three and four tiers; an add on every tier's lower bound and
@@ -630,6 +685,34 @@ Requirement corner cases and features
      - 100 records stamped before the end arrive during a scan of a wide book and
        the end fires during it; all are acknowledged before the auction result, none
        is held or rejected
+   * - Winning level emptied and created again during a scan (DR-25)
+     - ``ind_recreate``
+     - A book of 242 prices whose equilibrium is a buy level six ticks above the
+       reference, with ``IND_INTERVAL`` 1,000 ns. Each sweep changes the figures
+       twice, so the instrument becomes due exactly one interval after the first
+       indicative, and then sends a cancel of the winning level's only order and at
+       once an add of the same quantity at the same price. The cancel's first beat
+       moves one cycle per sweep, from 67 cycles before the due time to 8 cycles after
+       the publication, as measured at the ports by an unaimed sweep in the same run.
+       ``IND_ABANDONED`` is read around each sweep. The abandoned sweeps must form one
+       run no longer than the cancel-to-add gap plus 16 cycles (the re-read found no
+       level), the sweeps ahead of that run must include some that published the
+       scan's start version after the add (the re-read found the re-created level),
+       and after each sweep the last figures must equal the book's
+   * - Random-end draw during a scan (DR-26)
+     - ``ind_draw``
+     - A book of 162 prices with ``IND_INTERVAL`` 0 and a ``RANDOM_WINDOW`` whose
+       first draw lands far past the sweep. Each sweep opens the instrument with its
+       scheduled end at an offset from the stamp of a first change, which starts a
+       scan, and a second change 80 cycles later moves the book on while that scan
+       runs. The offset moves one cycle per sweep, from 16 cycles before the first
+       change to 16 cycles after the last publication, as measured at the ports by
+       an unaimed sweep in the same run, and the instrument is closed after each
+       sweep. No indicative of the start version may follow a draw that left after
+       the second change. Some draws must abandon a running scan
+       (``IND_ABANDONED``), some must drop the start version after the book moved
+       on, no draw that met no running scan may abandon one, and after each sweep the
+       last figures must equal the book's
    * - Modify that keeps its place: a lower quantity, a displayed quantity alone, and
        a higher quantity that loses it
      - ``modify_keep``
@@ -978,6 +1061,16 @@ their number and range.
      - ``ind_abandon`` reads a rise over the uncrosses
      - ``ind_abandon``
      - ``scan_abandoned`` 1
+   * - Price re-read after the winning level was emptied and created again, and after it was emptied
+     - ``ind_recreate`` counts the sweeps ahead of its abandoned run that published the scan's start version after the add, and the sweeps of that run
+     - ``ind_recreate``
+     - ``ind_reread_recreated_level`` 288, ``ind_reread_empty_level`` 8 (counted by
+       ``make top-ind_recreate-layout-1``, not yet by a coverage run)
+   * - Random-end draw that abandons a running scan, and one that drops the start version after the book moved on
+     - ``ind_draw`` counts the sweeps in which ``IND_ABANDONED`` rose, and those whose draw followed the second change while the start version was never published
+     - ``ind_draw``
+     - ``ind_draw_abandoned_scan`` 445, ``ind_draw_dropped_start`` 189 (counted by
+       ``make top-ind_draw-layout-1``, not yet by a coverage run)
    * - Modify kept and moved, each modify reject
      - A modify acknowledged with and without the kept-place bit; a reject of a modify with reason 11, 12, 13, 14, 17, 19 or 22
      - ``modify_keep``, ``modify_move``, ``modify_rejects``, ``feed`` (reason 12)
@@ -1039,6 +1132,60 @@ depends on, so CI runs each of them once, and their tallies are added to those o
 layout-size runs. A draw of offset 0 is reached only there, by ``random_end`` at full
 size, whose windows include 1 ns. Line and branch coverage is counted at the layout
 size alone.
+
+Multiplier and port share unit tests
+====================================
+
+The pipelined multiplier ``bw_mul_pipe`` and the order store port share
+``bw_ind_port`` are tested through their parents and also have unit testbenches of
+their own. Both testbenches were written from the modules' ports and parameters,
+the microarchitecture document and the parents' instances, without the module
+bodies. Each runs on the seeds in its ``seeds`` file, and a wrong product, a wrong
+latency, a lost, duplicated or misrouted answer or a broken priority fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What is checked
+   * - ``bw_mul_pipe``
+       (``make test-unit-bw_mul_pipe``, seeds 1, 7 and 23)
+     - The testbench top holds one instance at each width the design uses: 40 x 41
+       bits (forward tick conversion), 41 x 32 bits (back-multiply check) and 40 x 32
+       bits with a 7-bit tag (random end draw). Every product must equal the exact
+       128-bit product of its operands, which the testbench also checks against a
+       product of 32-bit digits of its own, and must leave with its tag exactly 6
+       cycles after its operands, and ``m_valid`` must be low in all other cycles. The
+       cases are a reset from a random state with nothing leaving it, one isolated
+       offer of all ones whose latency is printed, corner operands back to back
+       (zero, one, all ones, half range, 16-bit and 32-bit digit boundaries,
+       alternating bits, and every single bit against every single bit and against
+       all ones, 1,553 to 1,923 pairs per width), 60,000 cycles of random operands
+       on all three instances at once with back-to-back, 50%, 10%, burst and
+       alternate offers, and 20 resets with products in flight and offers held
+       during the reset, none of which may leave, each followed by an offer in the
+       first cycle after reset.
+   * - ``bw_ind_port``
+       (``make test-unit-bw_ind_port``, seeds 1, 7 and 23)
+     - The model of the order store's sell walker port answers, in order, exactly
+       one cycle after it accepts a request, and lowers ready at random. In every
+       cycle the testbench checks that the store sees a request only when a
+       requester offers one, with that requester's handle, and that a request is
+       handed over exactly when the store takes it. Allocation goes first when both
+       ask, and a requester that waits alone in a cycle in which the store is ready
+       must be taken. Every store answer must reach exactly one requester in the
+       same cycle, and that requester must have the answered handle as its oldest
+       outstanding request. Nothing may remain outstanding at the end of a case.
+       The directed cases are both requests in one cycle with the store ready and
+       with it stalled, a waiting price read overtaken by a later allocation
+       request, an answer meeting a new request in one cycle, a price read held
+       behind 20 back-to-back allocation requests and taken in the first free
+       cycle, and allocation and price reads alternating with the same handles.
+       The random case runs 120,000 cycles over six mixes of request rates and
+       store ready rates, with stretches of full-rate allocation. The reset case
+       resets 30 times in mid-traffic and offers requests from both sides in the first
+       cycle after reset.
 
 Line and branch coverage
 ========================
@@ -1122,7 +1269,7 @@ On the RTL of revision ``d2f68b9`` both checks pass on the 316,700-cell netlist
 messages checked, 102 uncrosses) match the model, and every control output is
 known in all 2,000 cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513
 cycles after it. The target took 13 minutes on a loaded machine, 6.2 minutes of
-processor time, so it runs at sign-off and stays out of the per-landing CI.
+processor time, so it runs at sign-off and stays out of the CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported
@@ -1195,6 +1342,12 @@ Known limitations
   at a given distance from it. It sends changes at random prices across a wide book
   for thousands of scans, and checks that some indicatives carried a version the
   book had already left.
+* ``ind_recreate`` and ``ind_draw`` aim at a scan without seeing it. They fix the
+  scan's start at the ports (one interval after an indicative, or a record's
+  commit) and move a change or a draw across it one cycle per sweep. The price
+  re-read is located only by the run of sweeps that ``IND_ABANDONED`` shows, so a
+  block that abandons at the re-read in no sweep fails ``ind_recreate`` without
+  telling which rule it broke.
 * ``IND_ABANDONED`` is compared with the model only where the test fixes it (a
   write clears it, and preemption by several uncrosses raises it), because which
   scans are abandoned depends on timing the ports do not show.

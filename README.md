@@ -54,31 +54,59 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
 ## Using it
 
-The interface specification is in `doc/interface.rst`; the microarchitecture, the
-unit contracts and the budgets are in `doc/microarchitecture.rst`. Every size is a
-parameter of `bw_top`.
+The interface specification gives what is seen at the ports and registers, and the
+microarchitecture document gives the units, their contracts and the budgets (the
+files are listed under Documents below). Every size is a parameter of `bw_top`.
 
-The tests run with:
+### What you need
+
+Every target needs GNU make, bash, awk and g++ with C++17. The tests also need the
+simulator, `make lint` Verilator and slang, and `make elab` synthesis. `make
+coverage` adds `verilator_coverage` and python3, `make formal` SymbiYosys and Yosys,
+and `make mutants` python3, SymbiYosys and eqy. The layout and netlist targets need
+OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`. The README of
+`tools/` names the tool that runs each step and the versions used. `.ci/run`
+installs make, g++ and python3 when they are missing and stops when another tool
+is. Nothing in your home folder is needed.
+
+### Running the tests
 
 ```
-make -j"$(nproc)" test
+make -j3 test
 ```
+
+Give `-j` the number of cores you can spare. `make test` builds and runs the unit
+testbenches, builds the top-level testbench at the layout size and at full size,
+runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
+`make -j3 test` took 49 minutes on an eight-core machine shared with other work (a
+load average of about 20), most of it in the full-size runs. `make lint` took half a
+minute and `make elab` a few seconds.
 
 Every unit test and every top-level run is a make target of its own
-(`make test-unit-bw_oid`, `make top-smoke-layout-1`), so a parallel make runs them
-side by side. Each run writes its own log under `build/`, and a failing run prints
-the last lines of its log.
+(`make test-unit-bw_oid`, `make top-smoke-layout-1`), and each prints one line as
+it ends, such as `top smoke layout 1: pass`, and `make` exits with 0 when all of
+them pass. A run listed in `dv/known_failures.txt` prints `known failure` and does
+not stop the suite, but it fails the suite once it passes, so that the list is kept
+current. `make lint` prints `lint <top>: pass` for each shipped file list,
+and `make elab` prints `elab bw_top: pass`.
 
-Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size), `make pnr` (layout size), `make pnr-full`
-(the largest arrays at full size), `make pnr-top` (the whole top at the layout
-size) and `make netlist` (tests on the synthesized netlist of the whole top). The
-tools that run each step, and their versions, are listed in `tools/README.rst`.
+A unit run logs to `build/unit/<unit>/seed-<N>.log` and a top-level run to
+`build/top/<size>/<test>-<seed>.log`, with each build's `build.log` beside them. A
+failing run prints the last 40 lines of its log. You can run a top-level test by
+hand with `build/top/layout/sim +test=smoke +seed=1`.
+
+### Other targets
+
+`make` alone runs `lint`, `test` and `elab`. The others are `make mutants`,
+`make coverage`, `make formal`, `make synth` (full size), `make pnr` (layout
+size), `make pnr-full` (the largest arrays at full size), `make pnr-top` (the
+whole top at the layout size) and `make netlist` (tests on the synthesized netlist
+of the whole top).
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
 about 271,000 cells, so the flow places and routes it unit by unit from one
-configuration and one set of constraints (`doc/layout.rst`). The full size is
+configuration and one set of constraints (see the layout document). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
 `make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
@@ -107,7 +135,7 @@ engine were placed on earlier revisions and not again on this one.
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 457 and 512 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 2 proved equivalent (M20, M28), 2 waived (M16, M27) | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 20 cycles from reset (see the known issues) | `make formal` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 545,311 cells (109,619 registers), 1.256 mm² with macros; met with 2 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.61 ns on macro address fanout (12 minutes on a loaded machine) | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (9 minutes on a loaded machine) | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; the scan unit's 32 register file macros are moved to track offsets where their pins route clean; least slack 115 ps WC setup (order store) and 3.9 ps BC hold (op arbiter); see `doc/layout.rst` | `make pnr` |
