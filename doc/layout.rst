@@ -148,16 +148,16 @@ buffer allowance.
 The register file offsets matter in ``bw_unx``, whose band-indexed start view keeps
 two 2,048-entry level tables in 32 ``fakeregfile_128x64`` macros. Their signal pins
 lie on M4 at the macro edge, 24 nm from the ends of the macro's own M4 supply
-straps. Where the macro placer left them, detailed routing kept about 1,830 M4
-spacing violations from the first iteration to the thirteenth, between 79 and 215
-at the pins of each of 16 macros and at most 11 at any other. A macro that fails
-on all its pins or on almost none points at the access pattern that the router
-chooses by the macro's orientation and its offset against the M3 and M5 tracks.
-The offsets in ``syn/macro_offsets.tcl`` are those of macros that routed clean in
-that run, taken modulo 144 nm, the common period of the M3 and M5 tracks. Each
-macro moves by 72 nm at most, and with the offsets the unit routes with no
-violation after six iterations. Of the units, only ``bw_unx`` holds register files.
-The whole top holds the same 32.
+straps. Where the macro placer left them, detailed routing kept between 1,825 and
+2,002 M4 spacing violations in each of its first 13 iterations, and in the twelfth
+between 79 and 215 at the pins of each of 16 macros and at most 11 at any other. A
+macro that fails on all its pins or on almost none points at the access pattern
+that the router chooses by the macro's orientation and its offset against the M3
+and M5 tracks. The offsets in ``syn/macro_offsets.tcl`` are those of macros that
+routed clean in that run, taken modulo 144 nm, the common period of the M3 and M5
+tracks. Each macro moves by 72 nm at most, and with the offsets the unit routes
+with no violation after six iterations. Of the units, only ``bw_unx`` holds
+register files. The whole top holds the same 32.
 
 Results
 =======
