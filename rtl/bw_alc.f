@@ -1,4 +1,5 @@
 +incdir+rtl
 rtl/common/bw_fifo.v
 rtl/alc/bw_alc_walker.v
+rtl/alc/bw_alc_head.v
 rtl/alc/bw_alc.v

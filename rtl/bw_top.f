@@ -61,6 +61,7 @@ rtl/unx/bw_unx.v
 rtl/ind/bw_ind_port.v
 rtl/ind/bw_ind.v
 rtl/alc/bw_alc_walker.v
+rtl/alc/bw_alc_head.v
 rtl/alc/bw_alc.v
 rtl/egr/bw_egr.v
 rtl/csr/bw_csr_recip_check.v

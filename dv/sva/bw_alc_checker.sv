@@ -38,46 +38,140 @@ module bw_alc_checker (
     input logic                    sell_head_ready,
     input logic                    sell_level_push,
     input logic                    sell_level_ready,
+    input logic [ `BW_INSTR_W-1:0] dec_instrument,
+    input logic                    job_push,
+    input logic                    job_room,
+    input logic                    job_take,
+    input logic                    purge_take,
+    input logic [ `BW_INSTR_W-1:0] job_instrument,
+    input logic                    head_op_valid,
+    input logic [ `BW_INSTR_W-1:0] head_instrument,
+    input logic                    head_send,
+    input logic                    first_sent,
+    input logic                    buy_ost_req_valid,
+    input logic                    buy_ost_req_ready,
+    input logic                    buy_ost_rsp_valid,
+    input logic                    walker_ost_req_fire,
+    input logic                    walker_ost_rsp_valid,
+    input logic                    price_req_fire,
+    input logic                    price_rsp_take,
     input logic                    busy
 );
+
+  localparam int TRACK = 32;
+  localparam int TRACK_W = 5;
+  localparam int READS = 8;
+  localparam int READS_W = 3;
+  localparam int STARTS = 4;
+  localparam int STARTS_W = 2;
 
   logic                    op_fire;
   logic [             3:0] op_code;
   logic [     `BW_SUM_W:0] fill_wide;
   logic                    fence_notice;
-  logic                    expect_fence_reg;
+  logic                    head_code;
+  logic                    export_first;
+  logic                    job_done;
+
+  // Decided uncrosses by their head ops, oldest first: instrument, trade, hand-off, extension,
+  // volume. The front entry is the job whose walks and done op come next.
+  logic [ `BW_INSTR_W-1:0] track_instrument    [ TRACK];
+  logic [             2:0] track_kind          [ TRACK];
+  logic [   `BW_SUM_W-1:0] track_volume        [ TRACK];
+  logic [     TRACK_W-1:0] head_ptr_reg;
+  logic [     TRACK_W-1:0] done_ptr_reg;
+  logic [     TRACK_W-1:0] start_ptr_reg;
+  logic [       TRACK_W:0] decided_reg;
+  logic [ `BW_INSTR_W-1:0] dec_track_reg       [ TRACK];
+  logic [     TRACK_W-1:0] dec_wr_reg;
+  logic [     TRACK_W-1:0] dec_rd_reg;
+  logic [ `BW_INSTR_W-1:0] sent_track_reg      [ TRACK];
+  logic [     TRACK_W-1:0] sent_wr_reg;
+  logic                    front_valid;
+  logic                    front_trade;
+  logic                    front_handoff;
+  logic                    front_extension;
+  logic [   `BW_SUM_W-1:0] front_volume;
+
+  // Buy order store reads in flight, tagged with their requester (1 for the price read)
+  logic                    read_tag_reg        [ READS];
+  logic [     READS_W-1:0] read_wr_reg;
+  logic [     READS_W-1:0] read_rd_reg;
+  logic [       READS_W:0] reads_reg;
+
   logic                    fence_done_reg;
-  logic                    trade_reg;
-  logic [   `BW_SUM_W-1:0] volume_reg;
+  logic                    fills_committed_reg;
   logic [     `BW_SUM_W:0] buy_sum_reg;
   logic [     `BW_SUM_W:0] sell_sum_reg;
-  logic                    extension_reg;
-  logic                    export_ok_reg;
+  logic                    start_purge_reg     [STARTS];
+  logic [    STARTS_W-1:0] start_wr_reg;
+  logic [    STARTS_W-1:0] start_rd_reg;
+  logic [      STARTS_W:0] starts_reg;
+  logic                    op_done;
   logic                    first_pending_reg;
   logic [`BW_HANDLE_W-1:0] first_handle_reg;
-  logic                    export_first;
 
   assign op_fire = m_op_valid && m_op_ready;
   assign op_code = m_op_data[`BW_OP_CODE];
   assign fill_wide = {{(`BW_SUM_W + 1 - `BW_QTY_W) {1'b0}}, m_op_data[`BW_OP_FILL_QTY]};
   assign fence_notice = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_FENCE);
   assign export_first = m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_EXPORT_FIRST);
+  assign head_code = (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION);
+  assign job_done = op_fire && (op_code == `BW_OP_DONE) && !(m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_DONE_PURGE));
+  assign op_done = op_fire && (op_code == `BW_OP_DONE);
+  assign front_valid = (decided_reg != '0) && (starts_reg != '0) && !start_purge_reg[start_rd_reg];
+  assign front_trade = front_valid && track_kind[done_ptr_reg][2];
+  assign front_handoff = front_valid && track_kind[done_ptr_reg][1];
+  assign front_extension = front_valid && track_kind[done_ptr_reg][0];
+  assign front_volume = track_volume[done_ptr_reg];
 
-  // Follow each job from its first op to its done
+  // Follow each decided uncross from its head op to its done op
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expect_fence_reg  <= 1'b0;
-      fence_done_reg    <= 1'b0;
-      trade_reg         <= 1'b0;
-      volume_reg        <= '0;
-      buy_sum_reg       <= '0;
-      sell_sum_reg      <= '0;
-      extension_reg     <= 1'b0;
-      export_ok_reg     <= 1'b0;
-      first_pending_reg <= 1'b0;
+      head_ptr_reg  <= '0;
+      done_ptr_reg  <= '0;
+      start_ptr_reg <= '0;
+      decided_reg   <= '0;
+      dec_wr_reg    <= '0;
+      dec_rd_reg    <= '0;
+      sent_wr_reg   <= '0;
+    end else begin
+      if (dec_valid && dec_ready) begin
+        dec_track_reg[dec_wr_reg] <= dec_instrument;
+        dec_wr_reg <= dec_wr_reg + 1'b1;
+      end
+      if (op_fire && head_code) begin
+        track_instrument[head_ptr_reg] <= m_op_data[`BW_OP_INSTR];
+        track_kind[head_ptr_reg] <= {
+          (op_code == `BW_OP_AUCTION) && ((m_op_data[`BW_OP_FLAGS] & 8'h5) == 8'h0),
+          (op_code == `BW_OP_AUCTION) && ((m_op_data[`BW_OP_FLAGS] & 8'h5) != 8'h0),
+          op_code == `BW_OP_EXTENSION
+        };
+        track_volume[head_ptr_reg] <= m_op_data[`BW_OP_VOLUME];
+        head_ptr_reg <= head_ptr_reg + 1'b1;
+      end
+      if (head_send) begin
+        dec_rd_reg <= dec_rd_reg + 1'b1;
+        sent_track_reg[sent_wr_reg] <= head_instrument;
+        sent_wr_reg <= sent_wr_reg + 1'b1;
+      end
+      if (job_take) start_ptr_reg <= start_ptr_reg + 1'b1;
+      if (job_done) done_ptr_reg <= done_ptr_reg + 1'b1;
+      decided_reg <= decided_reg + (op_fire && head_code) - job_done;
+    end
+  end
+
+  // Follow the running job's fences and fills
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_done_reg      <= 1'b0;
+      fills_committed_reg <= 1'b0;
+      buy_sum_reg         <= '0;
+      sell_sum_reg        <= '0;
+      first_pending_reg   <= 1'b0;
     end else begin
       if (fence_notice) fence_done_reg <= 1'b1;
-      if (fence_notice && trade_reg) export_ok_reg <= 1'b1;
+      if (fence_notice && front_trade) fills_committed_reg <= 1'b1;
       if (op_fire && op_code == `BW_OP_EXPORT) begin
         first_pending_reg <= export_first;
         first_handle_reg  <= m_op_data[`BW_OP_HANDLE];
@@ -86,33 +180,90 @@ module bw_alc_checker (
       end
       if (op_fire) begin
         case (op_code)
-          `BW_OP_AUCTION: begin
-            trade_reg    <= (m_op_data[`BW_OP_FLAGS] & 8'h5) == 8'h0;
-            expect_fence_reg <= 1'b1;
-            export_ok_reg <= (m_op_data[`BW_OP_FLAGS] & 8'h5) != 8'h0;
-            volume_reg   <= m_op_data[`BW_OP_VOLUME];
-            buy_sum_reg  <= '0;
-            sell_sum_reg <= '0;
-          end
-          `BW_OP_PURGE:     expect_fence_reg <= 1'b1;
-          `BW_OP_EXTENSION: extension_reg <= 1'b1;
           `BW_OP_FILL: begin
             if (m_op_data[`BW_OP_SIDE]) sell_sum_reg <= sell_sum_reg + fill_wide;
             else buy_sum_reg <= buy_sum_reg + fill_wide;
           end
-          `BW_OP_FENCE:     fence_done_reg <= 1'b0;
+          `BW_OP_FENCE: fence_done_reg <= 1'b0;
           `BW_OP_DONE: begin
-            expect_fence_reg <= 1'b0;
-            trade_reg        <= 1'b0;
-            fence_done_reg   <= 1'b0;
-            extension_reg    <= 1'b0;
-            export_ok_reg    <= 1'b0;
+            fence_done_reg      <= 1'b0;
+            fills_committed_reg <= 1'b0;
+            buy_sum_reg         <= '0;
+            sell_sum_reg        <= '0;
           end
-          default:          ;
+          default:      ;
         endcase
       end
     end
   end
+
+  // Jobs and purges in the order they started; the oldest owns the ops up to its done op
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_wr_reg <= '0;
+      start_rd_reg <= '0;
+      starts_reg   <= '0;
+    end else begin
+      if (job_take || purge_take) begin
+        start_purge_reg[start_wr_reg] <= purge_take;
+        start_wr_reg <= start_wr_reg + 1'b1;
+      end
+      if (op_done) start_rd_reg <= start_rd_reg + 1'b1;
+      starts_reg <= starts_reg + (job_take || purge_take) - op_done;
+    end
+  end
+
+  // Tag each buy order store read with its requester
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_wr_reg <= '0;
+      read_rd_reg <= '0;
+      reads_reg   <= '0;
+    end else begin
+      if (buy_ost_req_valid && buy_ost_req_ready) begin
+        read_tag_reg[read_wr_reg] <= price_req_fire;
+        read_wr_reg <= read_wr_reg + 1'b1;
+      end
+      if (buy_ost_rsp_valid) read_rd_reg <= read_rd_reg + 1'b1;
+      reads_reg <= reads_reg + (buy_ost_req_valid && buy_ost_req_ready) - buy_ost_rsp_valid;
+    end
+  end
+
+  // Queue no job beyond the queue's depth
+  a_job_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_room)
+  else $error("decided uncross lost on a full job queue");
+
+  // Send head ops in decision order, and start jobs in head op order
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n) head_send |->
+      dec_rd_reg != dec_wr_reg && dec_track_reg[dec_rd_reg] == head_instrument)
+  else $error("head op out of decision order");
+
+  a_job_order :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |->
+      start_ptr_reg != sent_wr_reg && sent_track_reg[start_ptr_reg] == job_instrument)
+  else $error("job started out of head op order");
+
+  // Read the price only with no walker read in flight, and route every response to its requester
+  a_price_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) price_req_fire |-> reads_reg == '0 && buy_ost_req_ready)
+  else $error("price read with %0d buy reads in flight", reads_reg);
+
+  a_read_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) buy_ost_rsp_valid |->
+      reads_reg != '0 && price_rsp_take == read_tag_reg[read_rd_reg] &&
+      walker_ost_rsp_valid == !read_tag_reg[read_rd_reg])
+  else $error("buy order store response routed to the wrong requester");
+
+  a_walker_held :
+  assert property (@(posedge clk) disable iff (!rst_n) walker_ost_req_fire |-> !price_req_fire)
+  else $error("walker read and price read in one cycle");
+
+  // Put no head op between an iceberg's two export messages
+  a_head_not_in_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) head_send |-> !first_sent)
+  else $error("head op between an iceberg's two export messages");
 
   // Hold each op steady until it is taken
   a_op_stable :
@@ -151,11 +302,12 @@ module bw_alc_checker (
 
   // Export only after a hand-off outcome, and in a trade only once its fills have committed
   a_export_after_fills :
-  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_EXPORT |-> export_ok_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_EXPORT |->
+      front_handoff || (front_trade && fills_committed_reg))
   else $error("export op before the allocation's fence committed, or with no hand-off outcome");
 
   a_no_export_on_extension :
-  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_EXPORT |-> !extension_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_EXPORT |-> !front_extension)
   else $error("export op after an extension notice");
 
   // Follow an iceberg's first export message with its second
@@ -166,19 +318,19 @@ module bw_alc_checker (
 
   // Allocate exactly the volume on each side before the fence
   a_buy_volume :
-  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_FENCE && trade_reg |->
-      buy_sum_reg == {1'b0, volume_reg})
-  else $error("buy side allocated %0d of volume %0d", buy_sum_reg, volume_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_FENCE && front_trade |->
+      buy_sum_reg == {1'b0, front_volume})
+  else $error("buy side allocated %0d of volume %0d", buy_sum_reg, front_volume);
 
   a_sell_volume :
-  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_FENCE && trade_reg |->
-      sell_sum_reg == {1'b0, volume_reg})
-  else $error("sell side allocated %0d of volume %0d", sell_sum_reg, volume_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_FENCE && front_trade |->
+      sell_sum_reg == {1'b0, front_volume})
+  else $error("sell side allocated %0d of volume %0d", sell_sum_reg, front_volume);
 
   // Send done only once the fence has committed
   a_done_after_fence :
-  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid && op_code == `BW_OP_DONE &&
-      (expect_fence_reg || m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_DONE_PURGE)) |-> fence_done_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_DONE &&
+      (!front_extension || m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_DONE_PURGE)) |-> fence_done_reg)
   else $error("done before the fence committed");
 
   // Lose no close notice and overflow no walker queue
@@ -193,48 +345,80 @@ module bw_alc_checker (
       (!sell_head_push || sell_head_ready) && (!sell_level_push || sell_level_ready))
   else $error("walker queue overflow");
 
-  // Stay busy while an op waits
+  // Stay busy while an op or a decided uncross waits
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid |-> busy)
-  else $error("op waiting while not busy");
+  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid || head_op_valid || job_take |-> busy)
+  else $error("op or job waiting while not busy");
+
+  // Fill and export only for the job at the front, and finish only a job that was published
+  a_job_started :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && !head_code |-> starts_reg != '0)
+  else $error("op with no job or purge started");
+
+  a_start_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_take || purge_take) |-> starts_reg < STARTS)
+  else $error("checker start queue too shallow");
+
+  a_job_published :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && (op_code == `BW_OP_FILL ||
+      op_code == `BW_OP_EXPORT || job_done) |-> front_valid &&
+      m_op_data[`BW_OP_INSTR] == track_instrument[done_ptr_reg])
+  else $error("job op with no published decision at the front");
 
 endmodule
 
 bind bw_alc bw_alc_checker u_bw_alc_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .m_op_valid        (m_op_valid),
-    .m_op_ready        (m_op_ready),
-    .m_op_data         (m_op_data),
-    .commit_valid      (commit_valid),
-    .commit_data       (commit_data),
-    .dec_valid         (dec_valid),
-    .dec_ready         (dec_ready),
-    .purge_push        (notice_close),
-    .purge_fifo_ready  (purge_fifo_ready),
-    .buy_op_valid      (buy_op_valid),
-    .buy_purge         (u_buy.purge_reg),
-    .buy_export        (u_buy.export_reg),
-    .buy_op_through    (buy_op_through),
-    .buy_op_fill_qty   (buy_op_fill_qty),
-    .buy_op_order_qty  (buy_op_order_qty),
-    .buy_op_push       (u_buy.op_push),
-    .buy_op_fifo_ready (u_buy.op_fifo_ready),
-    .buy_head_push     (u_buy.head_push),
-    .buy_head_ready    (u_buy.head_ready),
-    .buy_level_push    (u_buy.level_push),
-    .buy_level_ready   (u_buy.level_ready),
-    .sell_op_valid     (sell_op_valid),
-    .sell_purge        (u_sell.purge_reg),
-    .sell_export       (u_sell.export_reg),
-    .sell_op_through   (sell_op_through),
-    .sell_op_fill_qty  (sell_op_fill_qty),
-    .sell_op_order_qty (sell_op_order_qty),
-    .sell_op_push      (u_sell.op_push),
-    .sell_op_fifo_ready(u_sell.op_fifo_ready),
-    .sell_head_push    (u_sell.head_push),
-    .sell_head_ready   (u_sell.head_ready),
-    .sell_level_push   (u_sell.level_push),
-    .sell_level_ready  (u_sell.level_ready),
-    .busy              (busy)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_op_valid          (m_op_valid),
+    .m_op_ready          (m_op_ready),
+    .m_op_data           (m_op_data),
+    .commit_valid        (commit_valid),
+    .commit_data         (commit_data),
+    .dec_valid           (dec_valid),
+    .dec_ready           (dec_ready),
+    .purge_push          (notice_close),
+    .purge_fifo_ready    (purge_fifo_ready),
+    .buy_op_valid        (buy_op_valid),
+    .buy_purge           (u_buy.purge_reg),
+    .buy_export          (u_buy.export_reg),
+    .buy_op_through      (buy_op_through),
+    .buy_op_fill_qty     (buy_op_fill_qty),
+    .buy_op_order_qty    (buy_op_order_qty),
+    .buy_op_push         (u_buy.op_push),
+    .buy_op_fifo_ready   (u_buy.op_fifo_ready),
+    .buy_head_push       (u_buy.head_push),
+    .buy_head_ready      (u_buy.head_ready),
+    .buy_level_push      (u_buy.level_push),
+    .buy_level_ready     (u_buy.level_ready),
+    .sell_op_valid       (sell_op_valid),
+    .sell_purge          (u_sell.purge_reg),
+    .sell_export         (u_sell.export_reg),
+    .sell_op_through     (sell_op_through),
+    .sell_op_fill_qty    (sell_op_fill_qty),
+    .sell_op_order_qty   (sell_op_order_qty),
+    .sell_op_push        (u_sell.op_push),
+    .sell_op_fifo_ready  (u_sell.op_fifo_ready),
+    .sell_head_push      (u_sell.head_push),
+    .sell_head_ready     (u_sell.head_ready),
+    .sell_level_push     (u_sell.level_push),
+    .sell_level_ready    (u_sell.level_ready),
+    .dec_instrument      (dec_instrument),
+    .job_push            (job_push),
+    .job_room            (job_room),
+    .job_take            (job_take),
+    .purge_take          (purge_take),
+    .job_instrument      (job_instrument),
+    .head_op_valid       (head_op_valid),
+    .head_instrument     (head_op_data[`BW_OP_INSTR]),
+    .head_send           (head_send),
+    .first_sent          (first_sent_reg),
+    .buy_ost_req_valid   (ost_walk_buy_req_valid),
+    .buy_ost_req_ready   (ost_walk_buy_req_ready),
+    .buy_ost_rsp_valid   (ost_walk_buy_rsp_valid),
+    .walker_ost_req_fire (buy_ost_req_valid && buy_ost_req_ready),
+    .walker_ost_rsp_valid(buy_ost_rsp_valid),
+    .price_req_fire      (u_head.price_fire),
+    .price_rsp_take      (u_head.price_take),
+    .busy                (busy)
 );

@@ -104,28 +104,25 @@ module bw_alc #(
   localparam integer PURGE_COUNT_W = $clog2(NUM_INSTRUMENTS + 1);
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_COUNT_W = 2;
-  localparam [3:0] STATE_IDLE = 4'd0;
-  localparam [3:0] STATE_PRICE = 4'd1;
-  localparam [3:0] STATE_PRICE_WAIT = 4'd2;
-  localparam [3:0] STATE_HEAD = 4'd3;
-  localparam [3:0] STATE_WALK = 4'd4;
-  localparam [3:0] STATE_FENCE = 4'd5;
-  localparam [3:0] STATE_FENCE_WAIT = 4'd6;
-  localparam [3:0] STATE_DONE = 4'd7;
-  localparam [3:0] STATE_EXPORT = 4'd8;
+  localparam integer JOB_DEPTH = 16;
+  localparam integer JOB_COUNT_W = 5;
+  localparam integer JOB_W = `BW_INSTR_W + 2 + `BW_TICK_W + `BW_SUM_W + `BW_PRICE_W + AUX_W;
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_WALK = 3'd1;
+  localparam [2:0] STATE_FENCE = 3'd2;
+  localparam [2:0] STATE_FENCE_WAIT = 3'd3;
+  localparam [2:0] STATE_DONE = 3'd4;
+  localparam [2:0] STATE_EXPORT = 3'd5;
 
-  reg [3:0] state_reg;
+  reg [2:0] state_reg;
   reg purge_reg;
   reg export_reg;
-  reg beyond_reg;
   reg first_sent_reg;
   reg [`BW_INSTR_W-1:0] instrument_reg;
   reg [1:0] outcome_reg;
   reg [`BW_TICK_W-1:0] tick_reg;
   reg [`BW_SUM_W-1:0] volume_reg;
-  reg use_ref_reg;
   reg [`BW_PRICE_W-1:0] price_reg;
-  reg [`BW_HANDLE_W-1:0] head_reg;
   reg [AUX_W-1:0] aux_reg;
   reg walk_start_reg;
   reg sell_turn_reg;
@@ -138,6 +135,7 @@ module bw_alc #(
   wire purge_fifo_ready;
   wire [PURGE_COUNT_W-1:0] purge_count;
   wire [OUT_COUNT_W-1:0] out_count;
+  wire [JOB_COUNT_W-1:0] job_count;
   wire [`BW_QTY_W-1:0] buy_op_order_qty;
   wire [`BW_QTY_W-1:0] sell_op_order_qty;
   wire buy_op_through;
@@ -147,6 +145,17 @@ module bw_alc #(
   wire out_push;
   reg [OP_W-1:0] out_data;
 
+  wire head_idle;
+  wire head_op_valid;
+  wire head_send;
+  wire [OP_W-1:0] head_op_data;
+  wire job_room;
+  wire job_push;
+  wire [JOB_W-1:0] job_push_data;
+  wire job_valid;
+  wire job_take;
+  wire [JOB_W-1:0] job_data;
+
   wire buy_active;
   wire buy_op_valid;
   wire buy_op_ready;
@@ -154,7 +163,9 @@ module bw_alc #(
   wire [`BW_QTY_W-1:0] buy_op_fill_qty;
   wire buy_op_iceberg;
   wire buy_ost_req_valid;
+  wire buy_ost_req_ready;
   wire [`BW_HANDLE_W-1:0] buy_ost_req_handle;
+  wire buy_ost_rsp_valid;
   wire sell_active;
   wire sell_op_valid;
   wire sell_op_ready;
@@ -186,14 +197,74 @@ module bw_alc #(
       .count  (purge_count)
   );
 
-  // Take a decision first, else a purge
-  wire idle = (state_reg == STATE_IDLE);
-  wire dec_take = idle && dec_valid;
-  assign purge_take = idle && !dec_valid && purge_valid;
-  assign dec_ready  = idle;
+  // Publish each decision as it comes and queue its job
+  bw_alc_head #(
+      .JOB_W(JOB_W)
+  ) u_head (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_valid        (dec_valid),
+      .dec_ready        (dec_ready),
+      .dec_instrument   (dec_instrument),
+      .dec_outcome      (dec_outcome),
+      .dec_tick         (dec_tick),
+      .dec_volume       (dec_volume),
+      .dec_use_ref      (dec_use_ref),
+      .dec_ref_price    (dec_ref_price),
+      .dec_head         (dec_head),
+      .dec_aux          (dec_aux),
+      .dec_beyond       (dec_beyond),
+      .job_room         (job_room),
+      .job_push         (job_push),
+      .job_data         (job_push_data),
+      .op_valid         (head_op_valid),
+      .op_ready         (head_send),
+      .op_data          (head_op_data),
+      .walker_req_valid (buy_ost_req_valid),
+      .walker_req_ready (buy_ost_req_ready),
+      .walker_req_handle(buy_ost_req_handle),
+      .ost_req_ready    (ost_walk_buy_req_ready),
+      .ost_req_valid    (ost_walk_buy_req_valid),
+      .ost_req_handle   (ost_walk_buy_req_handle),
+      .ost_rsp_valid    (ost_walk_buy_rsp_valid),
+      .ost_rsp_price    (ost_walk_buy_rsp_price),
+      .walker_rsp_valid (buy_ost_rsp_valid),
+      .idle             (head_idle)
+  );
 
-  // Issue ops through a small queue so the handshake holds steady; a purge and an export finish
-  // the buy side first
+  bw_fifo #(
+      .WIDTH  (JOB_W),
+      .DEPTH  (JOB_DEPTH),
+      .COUNT_W(JOB_COUNT_W)
+  ) u_job_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(job_push),
+      .s_ready(job_room),
+      .s_data (job_push_data),
+      .m_valid(job_valid),
+      .m_ready(job_take),
+      .m_data (job_data),
+      .count  (job_count)
+  );
+
+  // Take a queued job first, else a purge once no decision waits anywhere
+  wire idle = (state_reg == STATE_IDLE);
+  assign job_take   = idle && job_valid;
+  assign purge_take = idle && !job_valid && head_idle && !dec_valid && purge_valid;
+
+  wire [`BW_INSTR_W-1:0] job_instrument;
+  wire [1:0] job_outcome;
+  wire [`BW_TICK_W-1:0] job_tick;
+  wire [`BW_SUM_W-1:0] job_volume;
+  wire [`BW_PRICE_W-1:0] job_price;
+  wire [AUX_W-1:0] job_aux;
+  assign {job_instrument, job_outcome, job_tick, job_volume, job_price, job_aux} = job_data;
+
+  // Give the head op the op queue first, except between an iceberg's two export messages.
+  // A purge and an export finish the buy side first.
+  assign head_send = head_op_valid && !first_sent_reg && out_ready;
+  wire job_slot = out_ready && !(head_op_valid && !first_sent_reg);
   wire walk_phase = (state_reg == STATE_WALK);
   wire buy_side_first = purge_reg || export_reg;
   wire buy_turn = walk_phase && buy_op_valid && (buy_side_first || !sell_op_valid || !sell_turn_reg);
@@ -202,12 +273,11 @@ module bw_alc #(
   // Send an iceberg's first export message and keep its walker op for the second
   wire turn_iceberg = sell_turn ? sell_op_iceberg : buy_op_iceberg;
   wire export_first = export_reg && (buy_turn || sell_turn) && turn_iceberg && !first_sent_reg;
-  wire head_op = (state_reg == STATE_HEAD);
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
-  assign out_push      = out_ready && (head_op || fence_op || done_op || buy_turn || sell_turn);
-  assign buy_op_ready  = out_ready && buy_turn;
-  assign sell_op_ready = out_ready && sell_turn;
+  assign out_push      = head_send || (job_slot && (fence_op || done_op || buy_turn || sell_turn));
+  assign buy_op_ready  = job_slot && buy_turn;
+  assign sell_op_ready = job_slot && sell_turn;
   wire buy_op_pop = buy_op_ready && !export_first;
   wire sell_op_pop = sell_op_ready && !export_first;
 
@@ -227,31 +297,12 @@ module bw_alc #(
       .count  (out_count)
   );
 
-  // Flag the auction result
-  reg [FLAGS_W-1:0] auction_flags;
-  always @(*) begin
-    auction_flags = {FLAGS_W{1'b0}};
-    auction_flags[`BW_AUC_NO_CROSS] = (outcome_reg == `BW_OUT_NO_CROSS);
-    auction_flags[`BW_AUC_REF_PRICE] = use_ref_reg;
-    auction_flags[`BW_AUC_NO_TRADE] = (outcome_reg == `BW_OUT_NO_TRADE);
-    auction_flags[`BW_AUC_BEYOND] = beyond_reg;
-  end
-
   // Format the op of this cycle
   always @(*) begin
     out_data = {OP_W{1'b0}};
     out_data[`BW_OP_INSTR] = instrument_reg;
-    if (head_op) begin
-      out_data[`BW_OP_TICK]   = tick_reg;
-      out_data[`BW_OP_VOLUME] = volume_reg;
-      out_data[`BW_OP_PRICE]  = price_reg;
-      if (outcome_reg == `BW_OUT_EXTEND) begin
-        out_data[`BW_OP_CODE] = `BW_OP_EXTENSION;
-        out_data[`BW_OP_AUX]  = aux_reg;
-      end else begin
-        out_data[`BW_OP_CODE]  = `BW_OP_AUCTION;
-        out_data[`BW_OP_FLAGS] = auction_flags;
-      end
+    if (head_send) begin
+      out_data = head_op_data;
     end else if (fence_op) begin
       out_data[`BW_OP_CODE] = `BW_OP_FENCE;
     end else if (done_op) begin
@@ -277,8 +328,7 @@ module bw_alc #(
     end
   end
 
-  // Sequence one job at a time
-  wire price_fire = (state_reg == STATE_PRICE) && ost_walk_buy_req_ready;
+  // Run one job at a time
   wire walkers_idle = !buy_active && !sell_active && !walk_start_reg;
 
   always @(posedge clk) begin
@@ -286,45 +336,40 @@ module bw_alc #(
       state_reg      <= STATE_IDLE;
       purge_reg      <= 1'b0;
       export_reg     <= 1'b0;
-      beyond_reg     <= 1'b0;
       first_sent_reg <= 1'b0;
       instrument_reg <= {`BW_INSTR_W{1'b0}};
       outcome_reg    <= `BW_OUT_NO_CROSS;
       tick_reg       <= {`BW_TICK_W{1'b0}};
       volume_reg     <= {`BW_SUM_W{1'b0}};
-      use_ref_reg    <= 1'b0;
       price_reg      <= {`BW_PRICE_W{1'b0}};
-      head_reg       <= {`BW_HANDLE_W{1'b0}};
       aux_reg        <= {AUX_W{1'b0}};
       walk_start_reg <= 1'b0;
       sell_turn_reg  <= 1'b0;
     end else begin
       walk_start_reg <= 1'b0;
-      if (buy_turn && out_ready) sell_turn_reg <= 1'b1;
-      else if (sell_turn && out_ready) sell_turn_reg <= 1'b0;
-      if (export_first && out_ready) first_sent_reg <= 1'b1;
+      if (buy_op_ready) sell_turn_reg <= 1'b1;
+      else if (sell_op_ready) sell_turn_reg <= 1'b0;
+      if (export_first && job_slot) first_sent_reg <= 1'b1;
       else if (buy_op_pop || sell_op_pop) first_sent_reg <= 1'b0;
 
       case (state_reg)
         STATE_IDLE: begin
-          if (dec_take) begin
+          if (job_take) begin
             purge_reg      <= 1'b0;
             export_reg     <= 1'b0;
-            beyond_reg     <= dec_beyond;
-            instrument_reg <= dec_instrument;
-            outcome_reg    <= dec_outcome;
-            tick_reg       <= dec_tick;
-            volume_reg     <= dec_volume;
-            use_ref_reg    <= dec_use_ref;
-            price_reg      <= dec_beyond ? {`BW_PRICE_W{1'b0}} : dec_ref_price;
-            head_reg       <= dec_head;
-            aux_reg        <= dec_aux;
-            walk_start_reg <= (dec_outcome == `BW_OUT_TRADE);
-            state_reg      <= (dec_use_ref || dec_beyond) ? STATE_HEAD : STATE_PRICE;
+            instrument_reg <= job_instrument;
+            outcome_reg    <= job_outcome;
+            tick_reg       <= job_tick;
+            volume_reg     <= job_volume;
+            price_reg      <= job_price;
+            aux_reg        <= job_aux;
+            walk_start_reg <= (job_outcome == `BW_OUT_TRADE);
+            if (job_outcome == `BW_OUT_TRADE) state_reg <= STATE_WALK;
+            else if (job_outcome == `BW_OUT_EXTEND) state_reg <= STATE_DONE;
+            else state_reg <= STATE_EXPORT;
           end else if (purge_take) begin
             purge_reg      <= 1'b1;
             export_reg     <= 1'b0;
-            beyond_reg     <= 1'b0;
             instrument_reg <= purge_instrument;
             tick_reg       <= {`BW_TICK_W{1'b0}};
             volume_reg     <= {`BW_SUM_W{1'b0}};
@@ -333,27 +378,11 @@ module bw_alc #(
             state_reg      <= STATE_WALK;
           end
         end
-        STATE_PRICE: begin
-          if (price_fire) state_reg <= STATE_PRICE_WAIT;
-        end
-        STATE_PRICE_WAIT: begin
-          if (ost_walk_buy_rsp_valid) begin
-            price_reg <= ost_walk_buy_rsp_price;
-            state_reg <= STATE_HEAD;
-          end
-        end
-        STATE_HEAD: begin
-          if (out_ready) begin
-            if (outcome_reg == `BW_OUT_TRADE) state_reg <= STATE_WALK;
-            else if (outcome_reg == `BW_OUT_EXTEND) state_reg <= STATE_DONE;
-            else state_reg <= STATE_EXPORT;
-          end
-        end
         STATE_WALK: begin
           if (walkers_idle) state_reg <= STATE_FENCE;
         end
         STATE_FENCE: begin
-          if (out_ready) state_reg <= STATE_FENCE_WAIT;
+          if (job_slot) state_reg <= STATE_FENCE_WAIT;
         end
         STATE_FENCE_WAIT: begin
           if (notice_fence) state_reg <= (purge_reg || export_reg) ? STATE_DONE : STATE_EXPORT;
@@ -366,18 +395,11 @@ module bw_alc #(
           state_reg      <= STATE_WALK;
         end
         default: begin
-          if (out_ready) state_reg <= STATE_IDLE;
+          if (job_slot) state_reg <= STATE_IDLE;
         end
       endcase
     end
   end
-
-  // Read the uncross price through the buy walker port; the walkers start their reads alongside
-  // and hold their ops until the auction op has gone
-  wire price_req = (state_reg == STATE_PRICE);
-  wire price_wait = (state_reg == STATE_PRICE_WAIT);
-  assign ost_walk_buy_req_valid  = price_req || buy_ost_req_valid;
-  assign ost_walk_buy_req_handle = price_req ? head_reg : buy_ost_req_handle;
 
   bw_alc_walker #(
       .SIDE(`BW_SIDE_BUY)
@@ -423,9 +445,9 @@ module bw_alc #(
       .agg_rsp_valid     (agg_walk_buy_rsp_valid),
       .agg_rsp_entry     (agg_walk_buy_rsp_entry),
       .ost_req_valid     (buy_ost_req_valid),
-      .ost_req_ready     (ost_walk_buy_req_ready && !price_req),
+      .ost_req_ready     (buy_ost_req_ready),
       .ost_req_handle    (buy_ost_req_handle),
-      .ost_rsp_valid     (ost_walk_buy_rsp_valid && !price_wait),
+      .ost_rsp_valid     (buy_ost_rsp_valid),
       .ost_rsp_next_valid(ost_walk_buy_rsp_next_valid),
       .ost_rsp_next      (ost_walk_buy_rsp_next),
       .ost_rsp_qty       (ost_walk_buy_rsp_qty),
@@ -485,6 +507,6 @@ module bw_alc #(
       .ost_rsp_disp      (ost_walk_sell_rsp_disp)
   );
 
-  assign busy = !idle || purge_valid || m_op_valid;
+  assign busy = !idle || !head_idle || job_valid || purge_valid || m_op_valid;
 
 endmodule

@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -313,6 +314,7 @@ struct DecisionIn {
   int head = 0;
   uint64_t aux = 0;
   bool beyond = false;
+  int serial = -1;
 };
 
 struct Expected {
@@ -408,6 +410,8 @@ class Bench {
     expected_.clear();
     pending_dec_.clear();
     pending_close_.clear();
+    hooks_.clear();
+    pair_pending_ = false;
     failures_ = 0;
   }
 
@@ -484,7 +488,8 @@ class Bench {
     return best;
   }
 
-  void queue_decision(const DecisionIn& decision) {
+  int queue_decision(DecisionIn decision) {
+    decision.serial = next_serial_++;
     Expected expected;
     expected.decision = decision;
     expected.price = decision.beyond ? 0 : (decision.use_ref ? decision.ref_price : book_.orders[decision.head].price);
@@ -503,18 +508,38 @@ class Bench {
     expected.fences_expected = decision.outcome == kOutTrade ? 2 : (decision.outcome == kOutExtend ? 0 : 1);
     expected_.push_back(expected);
     pending_dec_.push_back(decision);
+    return decision.serial;
   }
 
-  void queue_purge(int instrument) {
+  int queue_purge(int instrument) {
     Expected expected;
     expected.purge = true;
     expected.fences_expected = 1;
     expected.decision.instrument = instrument;
+    expected.decision.serial = next_serial_++;
     auto order = reference_purge(book_, instrument);
     expected.purges.assign(order.begin(), order.end());
     expected_.push_back(expected);
     pending_close_.push_back(instrument);
+    return expected.decision.serial;
   }
+
+  // Work injected during a run once its condition holds, and the cycles at which each job's
+  // decision was offered, taken, published, fenced and done
+  void at(std::function<bool()> when, std::function<void()> what) { hooks_.push_back({when, what, false}); }
+
+  struct Times {
+    uint64_t offered = 0;
+    uint64_t taken = 0;
+    uint64_t head = 0;
+    uint64_t first_fence = 0;
+    uint64_t last_fence = 0;
+    uint64_t done = 0;
+  };
+  std::map<int, Times> times_;
+  uint64_t cycle() const { return cycle_; }
+  int purges_seen() const { return purges_seen_; }
+  bool head_seen(int serial) const { return times_.count(serial) && times_.at(serial).head != 0; }
 
   // Run until every queued job is done
   bool run(const std::string& name, int op_ready_percent, int reset_after_fills = -1, int reset_after_exports = -1) {
@@ -522,6 +547,8 @@ class Bench {
     failures_ = 0;
     fills_seen_ = 0;
     exports_seen_ = 0;
+    purges_seen_ = 0;
+    pair_pending_ = false;
     side_fills_[0] = side_fills_[1] = 0;
     first_fill_ = 0;
     last_fill_ = 0;
@@ -542,11 +569,18 @@ class Bench {
         apply_reset(2);
         return true;
       }
+      for (Hook& hook : hooks_) {
+        if (!hook.done && hook.when()) {
+          hook.done = true;
+          hook.what();
+        }
+      }
       idle_inputs();
       drive_ports();
       drive_engine();
       if (!pending_dec_.empty()) {
         const DecisionIn& d = pending_dec_.front();
+        if (times_[d.serial].offered == 0) times_[d.serial].offered = cycle_;
         top_->dec_valid = 1;
         top_->dec_instrument = d.instrument;
         top_->dec_outcome = d.outcome;
@@ -576,7 +610,10 @@ class Bench {
       top_->m_op_ready = static_cast<int>(random(100)) < op_ready_percent;
       top_->eval();
       sample_ports();
-      if (top_->dec_valid && top_->dec_ready) pending_dec_.pop_front();
+      if (top_->dec_valid && top_->dec_ready) {
+        times_[pending_dec_.front().serial].taken = cycle_;
+        pending_dec_.pop_front();
+      }
       if (top_->m_op_valid && top_->m_op_ready) take_op();
       step();
     }
@@ -587,6 +624,9 @@ class Bench {
       step();
     }
     if (top_->busy) fail("busy after the last job");
+    for (const Hook& hook : hooks_)
+      if (!hook.done) fail("injected work never started");
+    hooks_.clear();
     return failures_ == 0;
   }
 
@@ -873,20 +913,37 @@ class Bench {
     uint64_t due = std::max(cycle_ + delay, engine_.empty() ? 0 : engine_.back().due + 1);
     engine_.push_back({due, code, instrument, side, handle, fill_qty, op_flags});
 
-    if (expected_.empty()) {
-      fail("op " + std::to_string(code) + " with no job running");
+    // Nothing goes between an iceberg's two export messages
+    if (pair_pending_ && !(code == kCodeExport && handle == pair_handle_))
+      fail("op " + std::to_string(code) + " between an iceberg's two export messages");
+    pair_pending_ = code == kCodeExport && (op_flags & kExportFirst);
+    pair_handle_ = handle;
+
+    // An auction or extension op belongs to the oldest decision not yet published, every other op
+    // to the running job
+    bool head_op = code == kCodeAuction || code == kCodeExtension;
+    Expected* match = nullptr;
+    for (Expected& candidate : expected_) {
+      if (!head_op || (!candidate.purge && !candidate.head_seen)) {
+        match = &candidate;
+        break;
+      }
+    }
+    if (match == nullptr) {
+      fail("op " + std::to_string(code) + (head_op ? " with no decision waiting" : " with no job running"));
       return;
     }
-    Expected& e = expected_.front();
+    Expected& e = *match;
     const DecisionIn& d = e.decision;
+    Times& t = times_[d.serial];
     if (instrument != d.instrument) fail("op for the wrong instrument");
     auto expect = [&](bool condition, const std::string& what) {
       if (!condition) fail(what);
     };
 
     if (code == kCodeAuction || code == kCodeExtension) {
-      expect(!e.purge && !e.head_seen, "auction or extension op out of place");
       e.head_seen = true;
+      t.head = cycle_;
       uint64_t price = get_bits(data, kOpPrice, 64);
       if (code == kCodeExtension) {
         expect(d.outcome == kOutExtend, "extension op for another outcome");
@@ -924,6 +981,7 @@ class Bench {
       expect(get_bits(data, kOpPrice, 64) == e.price, "fill price");
     } else if (code == kCodePurge) {
       expect(e.purge && !e.fence_seen, "purge op out of place");
+      ++purges_seen_;
       if (e.purges.empty()) {
         fail("purge beyond the book");
       } else {
@@ -963,6 +1021,8 @@ class Bench {
       expect(e.purges.empty(), "fence before the whole purge");
       ++e.fences;
       e.fence_seen = true;
+      if (t.first_fence == 0) t.first_fence = cycle_;
+      t.last_fence = cycle_;
       fence_commit_cycle_ = 0;
     } else if (code == kCodeDone) {
       int flags = get_bits(data, kOpFlags, 8);
@@ -978,6 +1038,7 @@ class Bench {
       if (e.fences_expected != 0)
         expect(fence_commit_cycle_ != 0 && fence_commit_cycle_ < cycle_, "done before the fence notice");
       expect(e.exports.empty(), "done before the whole export");
+      t.done = cycle_;
       expected_.pop_front();
     } else {
       fail("unexpected op code " + std::to_string(code));
@@ -1007,6 +1068,16 @@ class Bench {
   std::deque<Expected> expected_;
   std::deque<DecisionIn> pending_dec_;
   std::deque<int> pending_close_;
+  struct Hook {
+    std::function<bool()> when;
+    std::function<void()> what;
+    bool done;
+  };
+  std::vector<Hook> hooks_;
+  int next_serial_ = 0;
+  int purges_seen_ = 0;
+  bool pair_pending_ = false;
+  int pair_handle_ = 0;
   uint64_t fence_commit_cycle_ = 0;
   std::string name_;
   int failures_ = 0;
@@ -1223,6 +1294,145 @@ int main(int argc, char** argv) {
     bench.queue_purge(ids[3]);
     report("decisions_back_to_back", bench.run("decisions_back_to_back", 70));
     bench.clear_book(ids[1]);
+  }
+
+  // Decisions published while another instrument's job runs: the head op comes within a few
+  // cycles of the offer and before the running job's done op, and the job waits its turn
+  {
+    bench.set_ports(1, 4, 70);
+    const uint64_t kHeadLatency = 16;
+    auto published_early = [&](const std::string& name, int running, int waiting, uint64_t before) {
+      const Bench::Times& r = bench.times_[running];
+      const Bench::Times& w = bench.times_[waiting];
+      bool ok = w.head != 0 && w.head < before && w.head - w.offered <= kHeadLatency && w.done > r.done;
+      printf("  %s: offered at %llu, published %llu cycles later, running job done at %llu, waiting job done at "
+             "%llu\n",
+             name.c_str(), static_cast<unsigned long long>(w.offered),
+             static_cast<unsigned long long>(w.head - w.offered), static_cast<unsigned long long>(r.done),
+             static_cast<unsigned long long>(w.done));
+      if (!ok) printf("  FAIL %s: decision not published while the other job ran\n", name.c_str());
+      return ok;
+    };
+
+    // During an export walk
+    int a = instrument();
+    int b = (a + 3) % kInstruments;
+    bench.build_book(a, 60, 4, 2, 2, 2, 1000);
+    bench.build_book(b, 20, 3, 1, 1, 1, 1000);
+    DecisionIn no_cross;
+    no_cross.instrument = a;
+    no_cross.outcome = kOutNoCross;
+    int running = bench.queue_decision(no_cross);
+    int waiting = -1;
+    bench.at([&]() { return bench.exports_seen() >= 20; },
+             [&]() { waiting = bench.queue_decision(bench.trade_decision(b, bench.crossing_tick(b))); });
+    bool ok = bench.run("decision_during_export", 100);
+    ok = published_early("decision_during_export", running, waiting, bench.times_[running].last_fence) && ok;
+    report("decision_during_export", ok);
+
+    // An extension during an export
+    bench.build_book(a, 60, 4, 2, 2, 2, 1000);
+    running = bench.queue_decision(no_cross);
+    bench.at([&]() { return bench.exports_seen() >= 20; },
+             [&]() {
+               auto extend = bench.trade_decision(b, bench.crossing_tick(b));
+               extend.outcome = kOutExtend;
+               extend.beyond = false;
+               extend.aux = (1ull << 49) | (2ull << 22) | 0x77;
+               waiting = bench.queue_decision(extend);
+             });
+    ok = bench.run("extension_during_export", 100);
+    ok = published_early("extension_during_export", running, waiting, bench.times_[running].last_fence) && ok;
+    report("extension_during_export", ok);
+
+    // During a purge
+    bench.build_book(a, 60, 4, 2, 2, 2, 1000);
+    running = bench.queue_purge(a);
+    bench.at([&]() { return bench.purges_seen() >= 20; },
+             [&]() { waiting = bench.queue_decision(bench.trade_decision(b, bench.crossing_tick(b))); });
+    ok = bench.run("decision_during_purge", 100);
+    ok = published_early("decision_during_purge", running, waiting, bench.times_[running].last_fence) && ok;
+    report("decision_during_purge", ok);
+
+    // During a long fill walk
+    bench.build_book(a, 80, 5, 2, 2, 0, 1000);
+    bench.build_book(b, 20, 3, 1, 1, 1, 1000);
+    running = bench.queue_decision(bench.trade_decision(a, bench.crossing_tick(a)));
+    bench.at([&]() { return bench.fills_seen() >= 20; },
+             [&]() { waiting = bench.queue_decision(bench.trade_decision(b, bench.crossing_tick(b))); });
+    ok = bench.run("decision_during_fill_walk", 100);
+    ok = published_early("decision_during_fill_walk", running, waiting, bench.times_[running].first_fence) && ok;
+    report("decision_during_fill_walk", ok);
+    bench.clear_book(a);
+    bench.clear_book(b);
+
+    // 17 decisions behind one large export: 16 wait in the job queue and the last is held
+    int big = instrument();
+    bench.build_book(big, 150, 6, 3, 3, 3, 1000);
+    no_cross.instrument = big;
+    running = bench.queue_decision(no_cross);
+    std::vector<int> queued;
+    bench.at([&]() { return bench.exports_seen() >= 10; },
+             [&]() {
+               for (int k = 1; k <= 17; ++k) {
+                 int id = (big + k) % kInstruments;
+                 bench.build_book(id, 4, 2, 1, 0, 1, 300);
+                 if (k % 3 == 0) {
+                   DecisionIn nc;
+                   nc.instrument = id;
+                   nc.outcome = kOutNoCross;
+                   nc.ref_price = 1000 + k;
+                   queued.push_back(bench.queue_decision(nc));
+                 } else {
+                   queued.push_back(bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id))));
+                 }
+               }
+             });
+    ok = bench.run("seventeen_decisions_behind_export", 100);
+    const Bench::Times& r = bench.times_[running];
+    int early = 0;
+    for (int k = 0; k < 16; ++k)
+      if (bench.times_[queued[k]].head != 0 && bench.times_[queued[k]].head < r.last_fence) ++early;
+    const Bench::Times& last = bench.times_[queued[16]];
+    printf("  seventeen_decisions_behind_export: %d of 16 published before the export ended at %llu, the 17th "
+           "taken at %llu\n",
+           early, static_cast<unsigned long long>(r.last_fence), static_cast<unsigned long long>(last.taken));
+    if (early != 16 || last.taken <= r.last_fence) {
+      printf("  FAIL seventeen_decisions_behind_export: the job queue did not hold exactly 16 decisions\n");
+      ok = false;
+    }
+    report("seventeen_decisions_behind_export", ok);
+    for (int k = 0; k <= 17; ++k) bench.clear_book((big + k) % kInstruments);
+
+    // A close queued behind decided uncrosses purges after them
+    bench.build_book(a, 60, 4, 2, 2, 2, 1000);
+    bench.build_book(b, 10, 3, 1, 1, 1, 1000);
+    int c = (b + 3) % kInstruments;
+    int d = (c + 3) % kInstruments;
+    bench.build_book(c, 10, 3, 1, 1, 1, 1000);
+    bench.build_book(d, 30, 3, 1, 1, 1, 1000);
+    no_cross.instrument = a;
+    running = bench.queue_decision(no_cross);
+    int purge = -1;
+    int second = -1;
+    bench.at([&]() { return bench.exports_seen() >= 10; },
+             [&]() {
+               waiting = bench.queue_decision(bench.trade_decision(b, bench.crossing_tick(b)));
+               second = bench.queue_decision(bench.trade_decision(c, bench.crossing_tick(c)));
+             });
+    bench.at([&]() { return waiting >= 0 && bench.head_seen(second); }, [&]() { purge = bench.queue_purge(d); });
+    ok = bench.run("close_behind_decided_uncrosses", 100);
+    printf("  close_behind_decided_uncrosses: jobs done at %llu, %llu and %llu, purge done at %llu\n",
+           static_cast<unsigned long long>(bench.times_[running].done),
+           static_cast<unsigned long long>(bench.times_[waiting].done),
+           static_cast<unsigned long long>(bench.times_[second].done),
+           static_cast<unsigned long long>(bench.times_[purge].done));
+    if (!(bench.times_[purge].done > bench.times_[second].done)) {
+      printf("  FAIL close_behind_decided_uncrosses: purge ran ahead of a decided uncross\n");
+      ok = false;
+    }
+    report("close_behind_decided_uncrosses", ok);
+    for (int id : {a, b, c}) bench.clear_book(id);
   }
 
   // Reset in mid-allocation and in mid-export, then a decision in the first cycle after reset
