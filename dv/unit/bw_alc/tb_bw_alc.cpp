@@ -614,6 +614,7 @@ class Bench {
         times_[pending_dec_.front().serial].taken = cycle_;
         pending_dec_.pop_front();
       }
+      if (top_->m_op_valid) ++offered_cycles_;
       if (top_->m_op_valid && top_->m_op_ready) take_op();
       step();
     }
@@ -636,6 +637,13 @@ class Bench {
   }
 
   int fills_seen() const { return fills_seen_; }
+
+  // Share of the cycles between the first and the last fill in which an op was offered
+  double offered_share() const {
+    if (fills_seen_ < 2) return 0.0;
+    return static_cast<double>(offered_at_last_fill_ - offered_at_first_fill_) /
+           static_cast<double>(last_fill_ - first_fill_);
+  }
 
   // Export messages per cycle between the first and the last
   double export_rate() const {
@@ -961,7 +969,11 @@ class Bench {
       }
     } else if (code == kCodeFill) {
       expect(!e.purge && e.head_seen && !e.fence_seen, "fill out of place");
-      if (fills_seen_ == 0) first_fill_ = cycle_;
+      if (fills_seen_ == 0) {
+        first_fill_ = cycle_;
+        offered_at_first_fill_ = offered_cycles_;
+      }
+      offered_at_last_fill_ = offered_cycles_;
       if (side_fills_[side] == 0) side_first_[side] = cycle_;
       side_last_[side] = cycle_;
       ++side_fills_[side];
@@ -1084,6 +1096,9 @@ class Bench {
   int fills_seen_ = 0;
   uint64_t first_fill_ = 0;
   uint64_t last_fill_ = 0;
+  uint64_t offered_cycles_ = 0;
+  uint64_t offered_at_first_fill_ = 0;
+  uint64_t offered_at_last_fill_ = 0;
   int exports_seen_ = 0;
   uint64_t first_export_ = 0;
   uint64_t last_export_ = 0;
@@ -1537,6 +1552,26 @@ int main(int argc, char** argv) {
       report(rc.name, ok);
       bench.clear_book(id);
     }
+    bench.set_ports(1, 4, 70);
+  }
+
+  // Both walkers keep the op port supplied while the engine takes an op in about 70% of the cycles
+  {
+    bench.set_ports(2, 2, 100);
+    int id = instrument();
+    bench.build_book(id, 60, 12, 0, 0, 0, 1000);
+    bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
+    bool ok = bench.run("rate_under_backpressure", 70);
+    double share = bench.offered_share();
+    printf("  rate_under_backpressure: %d buy and %d sell fills, an op offered in %.3f of the cycles of the "
+           "allocation\n",
+           bench.side_fills_[0], bench.side_fills_[1], share);
+    if (bench.side_fills_[0] < 100 || bench.side_fills_[1] < 100 || share < 0.95) {
+      printf("  FAIL rate_under_backpressure: the op port went without an op while the walkers had work\n");
+      ok = false;
+    }
+    report("rate_under_backpressure", ok);
+    bench.clear_book(id);
     bench.set_ports(1, 4, 70);
   }
 
