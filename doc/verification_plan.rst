@@ -1144,21 +1144,41 @@ line is gone or it does not build. It then stays as a comment, so its number is
 never reused, and a row of the same kind is drawn from the same unit in its place.
 ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-On the present revision the table holds 32 rows. Two earlier rows left it when the
-modify rework removed their lines, and two control rows of the book engine were
-drawn in their place. On the present revision every named test passes on a clean
-copy, and of the 32 mutants 28 are killed, two (M20 and M28) are proved
-equivalent and two (M16 and M27) are waived. The run took 204 s with eight mutants
-side by side (``make mutants``), before the miter job of M28 was added. That job
-alone, run through the same script on a table that held only its row, passed in
-about 10 s after its unit test (``make mutants``).
+On the present revision the table holds 34 rows. Three earlier rows left it when
+their lines were removed (two by the modify rework, one by the allocation head
+stage), and a row of the same kind was drawn from the same unit in the place of
+each. The allocation head stage (``bw_alc_head``) added one control and one data
+row of its own. The last full run, on the revision before the head stage, had every
+named test passing on a clean copy, and of the 32 mutants 28 were killed, two (M20
+and M28) proved equivalent and two (M16 and M27) waived. It took 204 s with eight
+mutants side by side (``make mutants``), before the miter job of M28 was added.
+That job alone, run through the same script on a table that held only its row,
+passed in about 10 s after its unit test (``make mutants``).
 
-M16 and M27 change the reset value of a register in ``bw_alc`` that every job
-loads before it is read. The partitioned equivalence check matches registers by
-name, so it cannot take a changed reset value. A miter of the two copies of
-``bw_alc`` from power-up, at the allocation proof's narrowed widths, was tried on
-M16 with property-directed reachability. It had not converged after 40 minutes,
-so both rows stay waived and no miter job is in the table's folder for them.
+For the head stage, the script was run on a copy of the project whose table held
+only the ``bw_alc`` rows (``make mutants`` with ``MUTANT_JOBS=2``). M02, M04, M07,
+M25, M35 and M36 are killed, M16 and M37 are proved equivalent, and M27 is waived.
+That run took 190 s with two mutants side by side. The rest of the table was not
+run again.
+
+M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
+``aux_reg``, which every decision loads before the op that reads them. The miter
+``head_miter.sv`` (jobs ``M16.sby`` and ``M37.sby``) compares ``bw_alc_head`` with
+its mutated copy from reset. It compares every handshake output in every cycle, and
+each data output only in the cycles in which ``bw_alc`` takes it: the job word with
+``job_push``, the op word with ``op_valid`` and the read handle with
+``ost_req_valid``. Property-directed reachability proves both in a few seconds. The
+same job fails on a copy whose reset test is negated and on one that inverts the
+price it reads.
+
+M27 changes the reset value of the sequencer's ``tick_reg`` in ``bw_alc``, which
+every queued job and every purge load before it is read. The partitioned
+equivalence check matches registers by name, so it cannot take a changed reset
+value. A miter of two copies of the whole of ``bw_alc`` from power-up, at the
+allocation proof's narrowed widths, was tried on the earlier M16 row (then a
+register of ``bw_alc`` itself) with property-directed reachability. It had not
+converged after 40 minutes, so M27 stays waived and no miter job is in the table's
+folder for it.
 
 M28 sets the scan pick's best volume to all ones at reset and at each job start.
 The value is read only when a job ends, and a job that has offered a candidate has
