@@ -57,12 +57,12 @@ Proofs
    * - ``bw_formal_alc``
      - ``bw_alc``, one order per side
      - BMC
-     - 27 cycles, which covers the allocation and a short export
+     - 28 cycles, which covers the allocation and a short export
      - PASS
    * - ``bw_formal_alc_two``
      - ``bw_alc``, two orders per side
      - BMC
-     - 21 cycles
+     - 25 cycles
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
@@ -162,19 +162,23 @@ the storage units. The proof states that:
   no cross or no trade), or an extension's ``DONE``, is sent within ``STEP_BOUND``
   cycles of the decision, and the ``DONE`` op within ``BOUND`` cycles.
 
-With one order per side and a step bound of 24 cycles, a depth of 27 cycles covers
+With one order per side and a step bound of 25 cycles, a depth of 28 cycles covers
 the decision in the first cycle after reset and the whole step bound, so the first
 three properties hold for every op sent within that depth and the step bound is
 decided for every book, decision and stall pattern of that size. The same job fails
-with a step bound of 22, and it fails when the walker fills the marginal order in
-full, so neither the bound nor the volume check is vacuous. The ``DONE`` op of a
+with a step bound of 24, and it fails when the walker fills the marginal order in
+full, so neither the bound nor the volume check is vacuous. The decision passes
+through the head stage, which reads the price, sends the auction op and queues the
+job before the sequencer starts the walkers, so the walkers start five cycles after
+the decision is taken and the bound counts those cycles. The ``DONE`` op of a
 trade comes after a second fence and the export, past the depth. A run with a
 ``DONE`` bound of 40 cycles and a depth of 43 found a job that ran past 40 cycles,
 and each cycle of depth beyond that costs about a minute, so the ``DONE`` bound
 (``BOUND`` = 60) rests on the simulation. With two orders per side the job runs to
-21 cycles, which checks every fill that a job issues within that time and the
+25 cycles, which checks every fill that a job issues within that time and the
 volume only for allocations that end within it, so the bounds and most volume
-checks at that size rest on the simulation. Both jobs
+checks at that size rest on the simulation. Its depth allows for the head stage's
+cycles before the walkers start. Both jobs
 narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bits.
 Purge jobs, through-band orders, orders outside the band and icebergs (the harness
 shows every order fully displayed) are not part of these proofs.

@@ -464,13 +464,17 @@ Uncross sequence
 1. ``bw_ctl`` fires the end, sets the phase to uncross and sends ``UNCROSS``.
 2. Its commit notice queues a scan job in ``bw_unx``.
 3. ``bw_unx`` scans, applies the beyond-band test and hands a decision to ``bw_alc``.
-4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
-   and, on the fence's notice, the export; no cross or no trade, ``AUCTION`` then the
-   export; extension, ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new
-   collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order (two
-   for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
+4. The head stage of ``bw_alc`` takes the decision at once, even while another
+   instrument's job runs, reads the equilibrium price from the head order when the
+   price is neither the reference price nor beyond the band, and sends ``AUCTION``
+   (``EXTENSION`` for an extension). It then places the job in the job queue.
+5. The sequencer of ``bw_alc`` takes queued jobs in order and sends, by outcome:
+   trade, ``FILL`` ops then ``FENCE`` and, on the fence's notice, the export; no
+   cross or no trade, the export; extension, ``DONE`` with ``BW_DONE_EXTEND`` and the
+   new collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order
+   (two for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
    ``FENCE``, then, on that fence's notice, ``DONE`` with no flags.
-5. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
+6. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
    without flags), sends ``STATE`` and replays the instrument's hold list, whose
    records are then rejected with ``INSTR_STATE``.
 
@@ -478,9 +482,10 @@ Close sequence
 --------------
 
 1. ``bw_ctl`` sets the phase to closing and sends ``STATE`` (closing).
-2. Its commit notice queues a purge job in ``bw_alc``, which sends a ``PURGE`` per
-   resting order, then ``FENCE``, then, on the fence's notice, ``DONE`` with
-   ``BW_DONE_PURGE``.
+2. Its commit notice queues a purge job in ``bw_alc``. The sequencer starts it once
+   no decided uncross waits in the head stage or the job queue, and sends a
+   ``PURGE`` per resting order, then ``FENCE``, then, on the fence's notice,
+   ``DONE`` with ``BW_DONE_PURGE``.
 3. On the ``DONE`` notice ``bw_ctl`` sets closed, sends ``STATE`` (closed) and reports
    the command done.
 
@@ -512,6 +517,39 @@ Decision to allocation
    * - ``dec_aux``
      - ``AUX`` for extension and done ops (new collar, new count, breach side, and
        for an extension the candidate band index and the beyond flag)
+
+Allocation modules
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_alc``
+     - purge queue, job queue, sequencer, op queue into the engine and its sharing
+   * - ``bw_alc_head``
+     - decision hand-over, price read, auction or extension op, buy order store
+       port sharing
+   * - ``bw_alc_walker``
+     - one side's walk for allocation, purge and export
+
+The head stage takes a decision when it is idle and the job queue has room. The
+job queue holds 16 decided uncrosses in flops. Only the buy walker's order store
+port returns the price, so the head stage shares it. It holds the walker's new
+reads, waits until the walker's reads in flight have returned (it counts them, and
+the port answers in order), issues its read, and takes the next response as the
+price. The walker keeps at most one order read in flight, so each decision that
+needs a price holds the walker's reads for about twice the order store's read
+latency.
+
+The head stage's op enters the op queue into the engine (two entries) ahead of the
+sequencer's ops, except between the two ``EXPORT`` ops of an iceberg, which stay
+back to back. In a cycle in which the head op is queued, the walker and sequencer
+ops wait, so none is lost. The sequencer takes a queued job first, and a purge only
+when the head stage is idle, no decision is offered and the job queue is empty.
+``busy`` stays high while the head stage, the job queue or the purge queue holds
+work.
 
 Scan unit modules
 -----------------
@@ -1034,7 +1072,9 @@ Trigger budget
 --------------
 
 The uncross price must be decided within L + 64 cycles of the cycle in which
-``time_of_day`` reaches the end, for a trigger that finds the scan unit idle.
+``time_of_day`` reaches the end, for a trigger that finds no other uncross in the
+scan unit and fewer than 16 decided uncrosses waiting for allocation. The table
+counts a trigger that finds ``bw_alc`` idle.
 
 .. list-table::
    :header-rows: 1
@@ -1057,8 +1097,32 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 0
    * - Sum pipeline and decision
      - 10
+   * - Head stage: price read, auction op into the op queue
+     - 3
    * - Slack
-     - 24
+     - 21
+
+A trigger that comes while another instrument allocates, exports or purges adds
+these cycles in ``bw_alc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Buy order store port drain: the walker's one read in flight
+     - up to the order store's read latency
+   * - Price read, behind the walker's reads that the port already accepted
+     - as when idle
+   * - Op queue into the engine: up to two export, purge or fill ops ahead of the
+       auction op
+     - one arbiter grant per op ahead (see Engine ops for how light ops wait
+       behind records)
+
+The top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
+of the auction result 78 to 98 cycles after the end for L = 2 during a 2,010-order
+export, and 513 to 530 cycles for L = 450 beside a 1,430-order export, against
+L + 64 (see the known issues).
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
@@ -1160,12 +1224,17 @@ every 2 cycles already uses the level table and bitmap ports fully.
 Allocation bound
 ----------------
 
-An allocation ends with its ``FENCE`` op within 24 cycles of the decision for one
-order a side, when the engine accepts an op at least every other cycle and commits
-each fence two cycles after it is sent; this is proved at a small size
-(``make formal``). The export of the residual book and the ``DONE`` op follow, and
-the whole job ends within 60 cycles at two orders a side in the allocation proof's
-simulation (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op
-every 2 cycles per order touched, and one export op every 1 to 2 cycles per order left
-in the book.
+An allocation ends with its ``FENCE`` op within 25 cycles of the decision for one
+order a side, when the job queue is empty, the engine accepts an op at least every
+other cycle and commits each fence two cycles after it is sent; this is proved at a
+small size (``make formal``), and the same proof fails at 24 cycles. The count
+includes the head stage. With a price to read, the walkers start five cycles after
+the decision is taken: the price request, its response, the auction op and the job
+into their queues, the sequencer's take of the job, and the walkers' start. A
+decision whose price needs no read saves two of them. The export of the residual
+book and the ``DONE`` op follow, and the whole job ends within 60 cycles (54 at the
+slowest) at two orders a side in the allocation proof's simulation
+(``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op every 2
+cycles per order touched, and one export op every 1 to 2 cycles per order left in
+the book.
 
