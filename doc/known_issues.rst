@@ -24,20 +24,24 @@ Failing checks and missed targets
        target of 2. Both figures are printed (``make test-top``).
    * - Decision latency during a large export or purge
      - An end that fires while another instrument exports or purges a large book
-       is not answered until that operation is over. Its auction result's first
-       beat comes 11 or 12 cycles after the operation's last message, and ends that
-       queue up behind it follow about 63 cycles apart, so the latency grows with
-       the part of the operation still to run. At the layout size, with about 2,000
-       orders exported or purged, the 40 ends measured were all above L + 64: up to
-       L + 5,805 for L = 2 and L + 3,715 for L = 450, and at least L + 199 for an
-       end near the close of the operation. The interface and the
-       microarchitecture documents state the budget only for a trigger that finds
-       the scan unit idle, while the requirement carries no such condition. Whether
-       the price decision itself waits, or only its result, cannot be seen at the
-       ports (``latency_export``, ``make top-latency_export-layout-1``). At full
-       size, the export of a 24,000-order book under a full record feed takes
-       554,163 cycles (``export_wait``), and an end of another instrument in that
-       time waits for it.
+       is published while that operation runs, but not within L + 64. At the
+       layout size, 39 of the 40 ends measured came late: with L = 2 the auction
+       result's first beat came 78 to 98 cycles after the end during a 2,010-order
+       export and 77 to 95 during a 2,012-order purge, and with L = 450 it came
+       513 to 534 cycles after the end beside a 1,430-order export and 517 to 538
+       beside a 1,432-order purge (``latency_export``,
+       ``make top-latency_export-layout-1``). Probes in a copy of the RTL, run on
+       the ends with L = 2 during the export, put the cycles beyond an idle trigger
+       in the engine's op arbiter, where the ``UNCROSS`` op waits for a burst of
+       export ops (3 to 23 cycles), in the engine's pipeline of export ops already
+       granted (about 9 cycles each for the ``UNCROSS`` commit and for the auction
+       op), and in the allocation unit's head stage and op queue, where the
+       auction op waits behind an export op (7 to 9 cycles). Egress held one
+       message when the result arrived. While records stream into the engine, a light op is granted
+       only once in 32 grants, so an auction op queued behind export or purge ops
+       waits longer still; no test measures that case. At full size, the export
+       of a 24,000-order book under a full record feed takes 554,163 cycles
+       (``export_wait``).
 
 Features not built in this release
 ==================================

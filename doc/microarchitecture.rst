@@ -1119,10 +1119,11 @@ these cycles in ``bw_alc``:
      - one arbiter grant per op ahead (see Engine ops for how light ops wait
        behind records)
 
-The top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
-of the auction result 78 to 98 cycles after the end for L = 2 during a 2,010-order
-export, and 513 to 530 cycles for L = 450 beside a 1,430-order export, against
-L + 64 (see the known issues).
+The top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees the
+first beat of the auction result 77 to 98 cycles after the end for L = 2 during a
+2,000-order export or purge, and 513 to 538 cycles for L = 450 beside a 1,430-order
+one, against L + 64. Most of the excess lies in the engine's op arbiter and
+pipeline rather than in ``bw_alc`` (see the known issues).
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
