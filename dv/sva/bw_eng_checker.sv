@@ -13,6 +13,7 @@ module bw_eng_checker #(
     input wire                    s_unx_valid,
     input wire                    s_unx_ready,
     input wire                    s_unx_light,
+    input wire                    s_rec_uncross,
     input wire                    m_msg_valid,
     input wire                    m_msg_ready,
     input wire [   `BW_MSG_W-1:0] m_msg_data,
@@ -125,6 +126,18 @@ module bw_eng_checker #(
 
   a_light_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) light_waited <= LIGHT_WAIT_MAX);
+
+  // A waiting UNCROSS op sees at most one light grant, the one of the cycle it arrives in
+  localparam integer UNCROSS_LIGHT_MAX = 1;
+  integer uncross_light_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_rec_uncross || s_rec_ready) uncross_light_waited <= 0;
+    else if (s_unx_valid && s_unx_ready && s_unx_light) uncross_light_waited <= uncross_light_waited + 1;
+  end
+
+  a_uncross_light_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_light_waited <= UNCROSS_LIGHT_MAX);
 
   // A light op burst holds a record op back
   c_record_behind_burst :
@@ -280,6 +293,7 @@ bind bw_eng bw_eng_checker #(
     .s_unx_valid       (s_unx_valid),
     .s_unx_ready       (s_unx_ready),
     .s_unx_light       (u_arb.unx_light),
+    .s_rec_uncross     (u_arb.rec_uncross),
     .m_msg_valid       (m_msg_valid),
     .m_msg_ready       (m_msg_ready),
     .m_msg_data        (m_msg_data),

@@ -262,9 +262,11 @@ module bw_alc #(
   assign {job_instrument, job_outcome, job_tick, job_volume, job_price, job_aux} = job_data;
 
   // Give the head op the op queue first, except between an iceberg's two export messages.
-  // A purge and an export finish the buy side first.
+  // Hold the running job's ops from the decision's take to its auction op, so that the
+  // engine grants at most the op already presented ahead of it. A purge and an export
+  // finish the buy side first.
   assign head_send = head_op_valid && !first_sent_reg && out_ready;
-  wire job_slot = out_ready && !(head_op_valid && !first_sent_reg);
+  wire job_slot = out_ready && (head_idle || first_sent_reg);
   wire walk_phase = (state_reg == STATE_WALK);
   wire buy_side_first = purge_reg || export_reg;
   wire buy_turn = walk_phase && buy_op_valid && (buy_side_first || !sell_op_valid || !sell_turn_reg);

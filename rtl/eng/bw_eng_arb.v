@@ -46,12 +46,15 @@ module bw_eng_arb (
   // no record waits opens a burst of eight, which holds records back for at most
   // seven more light grants. Export and purge ops in a row cost the order store
   // fewer cycles each than one placed between two records. A light op that waits
-  // still gets one grant in 32.
+  // still gets one grant in 32. A waiting UNCROSS op ends a burst at once, because
+  // the uncross decision budget runs from its end.
   wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
   wire                    unx_light = unx_export || unx_sync;
-  wire                    light_first = (burst_reg != {BURST_W{1'b0}}) || (run_reg == RUN_MAX);
+  wire                    rec_uncross = s_rec_valid && (s_rec_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
+  wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !rec_uncross;
+  wire                    light_first = burst_on || (run_reg == RUN_MAX);
   wire                    unx_first = unx_light ? light_first : (streak_reg != STREAK_MAX);
 
   wire                    slot_free = !op_valid_reg || m_op_ready;
