@@ -24,23 +24,25 @@ Failing checks and missed targets
        target of 2. Both figures are printed (``make test-top``).
    * - Decision latency during a large export or purge
      - An end that fires while another instrument exports or purges a large book
-       is published while that operation runs, but not within L + 64. At the
-       layout size, 39 of the 40 ends measured came late: with L = 2 the auction
-       result's first beat came 78 to 98 cycles after the end during a 2,010-order
-       export and 77 to 95 during a 2,012-order purge, and with L = 450 it came
-       513 to 534 cycles after the end beside a 1,430-order export and 517 to 538
-       beside a 1,432-order purge (``latency_export``,
-       ``make top-latency_export-layout-1``). Probes in a copy of the RTL, run on
-       the ends with L = 2 during the export, put the cycles beyond an idle trigger
-       in the engine's op arbiter, where the ``UNCROSS`` op waits for a burst of
-       export ops (3 to 23 cycles), in the engine's pipeline of export ops already
-       granted (about 9 cycles each for the ``UNCROSS`` commit and for the auction
-       op), and in the allocation unit's head stage and op queue, where the
-       auction op waits behind an export op (7 to 9 cycles). Egress held one
-       message when the result arrived. While records stream into the engine, a light op is granted
-       only once in 32 grants, so an auction op queued behind export or purge ops
-       waits longer still; no test measures that case. At full size, the export
-       of a 24,000-order book under a full record feed takes 554,163 cycles
+       is published while that operation runs, but not always within L + 64. At
+       the layout size, 26 of the 40 ends measured came late: with L = 2 the
+       auction result's first beat came 71 to 75 cycles after the end during a
+       2,010-order export and during a 2,012-order purge, and with L = 450 it came
+       509 to 518 cycles after the end beside a 1,430-order export or purge
+       (``latency_export``, ``make top-latency_export-layout-1``). Probes in a copy
+       of the RTL, run on the ends with L = 2 during the export, put the cycles
+       beyond an idle trigger (20 to 24) in the book engine, which finishes the
+       export ops it has already taken before the ``UNCROSS`` op commits (about 9
+       cycles) and again before the auction op's message leaves (about 9 cycles),
+       and in the one export op that the allocation unit's op queue already
+       presents ahead of the auction op (2 to 5 cycles). Egress held one message
+       when the result arrived. The engine drains its queued ops before every op
+       that sends a notice, which keeps the book consistent for the scan and phase
+       control, so those cycles stay. While records stream into the engine, a
+       light op is granted only once in 32 grants, so an auction op behind the
+       presented export or purge op waits longer still; no test measures that
+       case. At full size, the export of a 24,000-order book under a full record
+       feed takes 554,163 cycles
        (``export_wait``).
 
 Features not built in this release

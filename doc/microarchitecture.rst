@@ -270,10 +270,13 @@ record ops at least one grant in every four in which both wait. Against ``EXPORT
 op granted while no record op waits opens a burst, in which the next seven light ops
 also go ahead of record ops. The burst ends after those seven, at a record grant
 (when the uncross input has no op ready) or at an uncross op that is not light.
-Outside a burst a waiting light op gets at least one grant in every 32 in which both
-wait. The reason is under Port budget. A record op that waits therefore sees at most
-seven uncross grants before its own, and a light op that waits sees at most 31 record
-grants. The book engine checker asserts both bounds. The arbiter holds the granted
+An ``UNCROSS`` record op does not wait for a burst, because the trigger budget runs
+from its end. It goes at the next grant, unless a light op is owed its one grant in
+32. Outside a burst a waiting light op gets at least one grant in every 32 in which
+both wait. The reason is under Port budget. A record op that waits therefore sees at
+most seven uncross grants before its own, an ``UNCROSS`` op at most one light grant,
+and a light op that waits sees at most 31 record grants. The book engine checker
+asserts the three bounds. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
 
@@ -543,10 +546,12 @@ price. The walker keeps at most one order read in flight, so each decision that
 needs a price holds the walker's reads for about twice the order store's read
 latency.
 
-The head stage's op enters the op queue into the engine (two entries) ahead of the
-sequencer's ops, except between the two ``EXPORT`` ops of an iceberg, which stay
-back to back. In a cycle in which the head op is queued, the walker and sequencer
-ops wait, so none is lost. The sequencer takes a queued job first, and a purge only
+From the cycle after the head stage takes a decision until its op is queued, the
+running job's ops stay out of the op queue into the engine (two entries), unless
+the second ``EXPORT`` op of an iceberg is due, because the two stay back to back.
+The queue drains meanwhile, so the auction op finds at most the op that the queue
+already presents to the engine ahead of it. A presented op stays until the engine
+takes it. A walker op that waits stays in its walker's queue, so none is lost. The sequencer takes a queued job first, and a purge only
 when the head stage is idle, no decision is offered and the job queue is empty.
 ``busy`` stays high while the head stage, the job queue or the purge queue holds
 work.
@@ -1103,27 +1108,30 @@ counts a trigger that finds ``bw_alc`` idle.
      - 21
 
 A trigger that comes while another instrument allocates, exports or purges adds
-these cycles in ``bw_alc``:
+these cycles:
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Cycles
+   * - ``UNCROSS`` op at the engine's op arbiter: a light op owed its grant
+     - one grant at most
    * - Buy order store port drain: the walker's one read in flight
      - up to the order store's read latency
    * - Price read, behind the walker's reads that the port already accepted
      - as when idle
-   * - Op queue into the engine: up to two export, purge or fill ops ahead of the
-       auction op
-     - one arbiter grant per op ahead (see Engine ops for how light ops wait
-       behind records)
+   * - Op queue into the engine: the op already presented ahead of the auction op
+     - one arbiter grant (see Engine ops for how light ops wait behind records)
+   * - Book engine: export, purge or fill ops it has taken ahead of the ``UNCROSS``
+       op and ahead of the auction op
+     - about 9 each during the export of ``latency_export``
 
 The top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees the
-first beat of the auction result 77 to 98 cycles after the end for L = 2 during a
-2,000-order export or purge, and 513 to 538 cycles for L = 450 beside a 1,430-order
-one, against L + 64. Most of the excess lies in the engine's op arbiter and
-pipeline rather than in ``bw_alc`` (see the known issues).
+first beat of the auction result 71 to 75 cycles after the end for L = 2 during a
+2,000-order export or purge, and 509 to 518 cycles for L = 450 beside a 1,430-order
+one, against L + 64. Most of the excess is the engine finishing the export ops it
+has already taken (see the known issues).
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
