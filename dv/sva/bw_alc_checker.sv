@@ -43,6 +43,9 @@ module bw_alc_checker (
     input logic                    job_room,
     input logic                    job_take,
     input logic                    purge_take,
+    input logic                    purge_valid,
+    input logic                    job_valid,
+    input logic                    head_idle,
     input logic [ `BW_INSTR_W-1:0] job_instrument,
     input logic                    head_op_valid,
     input logic [ `BW_INSTR_W-1:0] head_instrument,
@@ -345,10 +348,21 @@ module bw_alc_checker (
       (!sell_head_push || sell_head_ready) && (!sell_level_push || sell_level_ready))
   else $error("walker queue overflow");
 
-  // Stay busy while an op or a decided uncross waits
+  // Stay busy while an op, a decided uncross or a close waits
   a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) m_op_valid || head_op_valid || job_take |-> busy)
-  else $error("op or job waiting while not busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_op_valid || !head_idle || job_valid || purge_valid |-> busy)
+  else $error("op, job or close waiting while not busy");
+
+  // Start a purge only when no decided uncross waits for its allocation
+  a_purge_after_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n) purge_take |-> head_idle && !job_valid && !dec_valid)
+  else $error("purge started while a decided uncross waits");
+
+  // Keep at most one buy order store read in flight, so a price read waits one read at most
+  a_one_read_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_reg <= 1)
+  else $error("%0d buy order store reads in flight", reads_reg);
 
   // Fill and export only for the job at the front, and finish only a job that was published
   a_job_started :
@@ -408,6 +422,9 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .job_room            (job_room),
     .job_take            (job_take),
     .purge_take          (purge_take),
+    .purge_valid         (purge_valid),
+    .job_valid           (job_valid),
+    .head_idle           (head_idle),
     .job_instrument      (job_instrument),
     .head_op_valid       (head_op_valid),
     .head_instrument     (head_op_data[`BW_OP_INSTR]),
