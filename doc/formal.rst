@@ -21,7 +21,11 @@ for it. They ran one after another in 58 minutes on an eight-core machine that
 other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
 ``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
 15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
-revision took about seven minutes in all on an unloaded machine.
+revision took about seven minutes in all on an unloaded machine. The two allocation
+jobs were run again for the allocation head stage, on a machine with a load of
+about 25: ``bw_formal_alc`` passed in 2.7 minutes and ``bw_formal_alc_two`` in 20
+minutes. ``bw_formal_alc_two`` ran on the revision before the op queue hold and the
+arbiter change, and was not run again after them.
 
 Proofs
 ======
