@@ -126,6 +126,7 @@ module bw_alc #(
   reg [AUX_W-1:0] aux_reg;
   reg walk_start_reg;
   reg sell_turn_reg;
+  reg light_hold_reg;
 
   wire purge_valid;
   wire [`BW_INSTR_W-1:0] purge_instrument;
@@ -267,6 +268,20 @@ module bw_alc #(
   // finish the buy side first.
   assign head_send = head_op_valid && !first_sent_reg && out_ready;
   wire job_slot = out_ready && (head_idle || first_sent_reg);
+
+  // Hold export and purge ops from an UNCROSS notice to the next auction op, so that the
+  // engine has drained them when the auction op arrives. The hold lapses while the job
+  // queue is full, because the decision then waits in the scan unit for this job to end.
+  wire notice_uncross = commit_valid && (notice_code == `BW_OP_UNCROSS);
+  wire light_hold = light_hold_reg && job_room && (export_reg || purge_reg) && !first_sent_reg;
+  wire walker_slot = job_slot && !light_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) light_hold_reg <= 1'b0;
+    else if (notice_uncross) light_hold_reg <= 1'b1;
+    else if (head_send) light_hold_reg <= 1'b0;
+  end
+
   wire walk_phase = (state_reg == STATE_WALK);
   wire buy_side_first = purge_reg || export_reg;
   wire buy_turn = walk_phase && buy_op_valid && (buy_side_first || !sell_op_valid || !sell_turn_reg);
@@ -277,9 +292,9 @@ module bw_alc #(
   wire export_first = export_reg && (buy_turn || sell_turn) && turn_iceberg && !first_sent_reg;
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
-  assign out_push      = head_send || (job_slot && (fence_op || done_op || buy_turn || sell_turn));
-  assign buy_op_ready  = job_slot && buy_turn;
-  assign sell_op_ready = job_slot && sell_turn;
+  assign out_push      = head_send || (job_slot && (fence_op || done_op)) || (walker_slot && (buy_turn || sell_turn));
+  assign buy_op_ready = walker_slot && buy_turn;
+  assign sell_op_ready = walker_slot && sell_turn;
   wire buy_op_pop = buy_op_ready && !export_first;
   wire sell_op_pop = sell_op_ready && !export_first;
 
@@ -351,7 +366,7 @@ module bw_alc #(
       walk_start_reg <= 1'b0;
       if (buy_op_ready) sell_turn_reg <= 1'b1;
       else if (sell_op_ready) sell_turn_reg <= 1'b0;
-      if (export_first && job_slot) first_sent_reg <= 1'b1;
+      if (export_first && walker_slot) first_sent_reg <= 1'b1;
       else if (buy_op_pop || sell_op_pop) first_sent_reg <= 1'b0;
 
       case (state_reg)

@@ -35,6 +35,7 @@ constexpr int kOpFillQty = 285;
 constexpr int kOpVolume = 317;
 constexpr int kOpAux = 365;
 constexpr int kOpFlags = 429;
+constexpr int kCodeUncross = 6;
 constexpr int kCodeFence = 7;
 constexpr int kCodeAuction = 8;
 constexpr int kCodeFill = 9;
@@ -412,6 +413,8 @@ class Bench {
     pending_close_.clear();
     hooks_.clear();
     pair_pending_ = false;
+    pending_uncross_ = 0;
+    uncross_notice_cycle_ = 0;
     failures_ = 0;
   }
 
@@ -539,6 +542,12 @@ class Bench {
   std::map<int, Times> times_;
   uint64_t cycle() const { return cycle_; }
   int purges_seen() const { return purges_seen_; }
+
+  // An UNCROSS notice on the commit bus, and the most export or purge ops seen between
+  // one and the next auction or extension op
+  void notice_uncross() { ++pending_uncross_; }
+  int max_light_after_notice() const { return max_light_after_notice_; }
+  void clear_light_after_notice() { max_light_after_notice_ = 0; }
   bool head_seen(int serial) const { return times_.count(serial) && times_.at(serial).head != 0; }
 
   // Run until every queued job is done
@@ -592,7 +601,15 @@ class Bench {
         top_->dec_aux = d.aux;
         top_->dec_beyond = d.beyond;
       }
-      if (!pending_close_.empty() && !top_->commit_valid) {
+      if (pending_uncross_ > 0 && !top_->commit_valid) {
+        clear_wide(top_->commit_data, 5);
+        set_bits(top_->commit_data, 0, 4, kCodeUncross);
+        set_bits(top_->commit_data, kCommitInstr, 7, random(kInstruments));
+        top_->commit_valid = 1;
+        --pending_uncross_;
+        uncross_notice_cycle_ = cycle_;
+        light_after_notice_ = 0;
+      } else if (!pending_close_.empty() && !top_->commit_valid) {
         clear_wide(top_->commit_data, 5);
         set_bits(top_->commit_data, 0, 4, kCodeState);
         set_bits(top_->commit_data, kCommitInstr, 7, pending_close_.front());
@@ -912,6 +929,14 @@ class Bench {
   void take_op() {
     auto& data = top_->m_op_data;
     int code = get_bits(data, kOpCode, 4);
+    if (uncross_notice_cycle_ != 0) {
+      if (code == kCodeAuction || code == kCodeExtension) {
+        max_light_after_notice_ = std::max(max_light_after_notice_, light_after_notice_);
+        uncross_notice_cycle_ = 0;
+      } else if (code == kCodeExport || code == kCodePurge) {
+        ++light_after_notice_;
+      }
+    }
     int instrument = get_bits(data, kOpInstr, 7);
     int side = get_bits(data, kOpSide, 1);
     int handle = get_bits(data, kOpHandle, 15);
@@ -1087,6 +1112,10 @@ class Bench {
   };
   std::vector<Hook> hooks_;
   int next_serial_ = 0;
+  int pending_uncross_ = 0;
+  uint64_t uncross_notice_cycle_ = 0;
+  int light_after_notice_ = 0;
+  int max_light_after_notice_ = 0;
   int purges_seen_ = 0;
   bool pair_pending_ = false;
   int pair_handle_ = 0;
@@ -1339,10 +1368,23 @@ int main(int argc, char** argv) {
     no_cross.outcome = kOutNoCross;
     int running = bench.queue_decision(no_cross);
     int waiting = -1;
+    uint64_t notice_at = 0;
+    bench.clear_light_after_notice();
     bench.at([&]() { return bench.exports_seen() >= 20; },
+             [&]() {
+               bench.notice_uncross();
+               notice_at = bench.cycle();
+             });
+    bench.at([&]() { return notice_at != 0 && bench.cycle() >= notice_at + 30; },
              [&]() { waiting = bench.queue_decision(bench.trade_decision(b, bench.crossing_tick(b))); });
     bool ok = bench.run("decision_during_export", 100);
     ok = published_early("decision_during_export", running, waiting, bench.times_[running].last_fence) && ok;
+    printf("  decision_during_export: %d export ops between the UNCROSS notice and the auction op\n",
+           bench.max_light_after_notice());
+    if (bench.max_light_after_notice() > 4) {
+      printf("  FAIL decision_during_export: export ops went on after the UNCROSS notice\n");
+      ok = false;
+    }
     report("decision_during_export", ok);
 
     // An extension during an export
@@ -1389,6 +1431,7 @@ int main(int argc, char** argv) {
     std::vector<int> queued;
     bench.at([&]() { return bench.exports_seen() >= 10; },
              [&]() {
+               for (int k = 1; k <= 17; ++k) bench.notice_uncross();
                for (int k = 1; k <= 17; ++k) {
                  int id = (big + k) % kInstruments;
                  bench.build_book(id, 4, 2, 1, 0, 1, 300);
@@ -1403,6 +1446,8 @@ int main(int argc, char** argv) {
                  }
                }
              });
+    // An UNCROSS notice with the job queue full must not hold the export that frees it
+    bench.at([&]() { return queued.size() == 17 && bench.head_seen(queued[15]); }, [&]() { bench.notice_uncross(); });
     ok = bench.run("seventeen_decisions_behind_export", 100);
     const Bench::Times& r = bench.times_[running];
     int early = 0;
