@@ -551,7 +551,17 @@ running job's ops stay out of the op queue into the engine (two entries), unless
 the second ``EXPORT`` op of an iceberg is due, because the two stay back to back.
 The queue drains meanwhile, so the auction op finds at most the op that the queue
 already presents to the engine ahead of it. A presented op stays until the engine
-takes it. A walker op that waits stays in its walker's queue, so none is lost. The sequencer takes a queued job first, and a purge only
+takes it. A walker op that waits stays in its walker's queue, so none is lost.
+
+Earlier still, from the ``UNCROSS`` notice of any instrument until the next
+auction or extension op is queued, the running job issues no ``EXPORT`` or
+``PURGE`` op (the second of an iceberg's pair still goes). The engine then
+finishes the export or purge ops it holds while the scan runs, and the auction op
+finds it idle. Fills, fences and done ops are not held. The hold lapses while the
+job queue is full, because the decision then waits in the scan unit until the
+running job ends, and holding that job would stop both. An export or purge
+therefore pauses for the scan of every uncross that starts during it, about
+L + 30 cycles each. The sequencer takes a queued job first, and a purge only
 when the head stage is idle, no decision is offered and the job queue is empty.
 ``busy`` stays high while the head stage, the job queue or the purge queue holds
 work.
