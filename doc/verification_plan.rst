@@ -1202,9 +1202,8 @@ passed in about 10 s after its unit test (``make mutants``).
 For the head stage, the script was run on a copy of the project whose table held
 only the ``bw_alc`` rows (``make mutants`` with ``MUTANT_JOBS=2``). M02, M04, M07,
 M25, M35 and M36 are killed, M16 and M37 are proved equivalent, and M27 is waived.
-That run took 188 s with two mutants side by side, on the revision with the op
-queue hold and before the last checker assertions were added. The rest of the table
-was not run again.
+That run took 162 s with two mutants side by side. The rest of the table was not
+run again.
 
 M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
 ``aux_reg``, which every decision loads before the op that reads them. The miter
