@@ -22,28 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Decision latency during a large export or purge
-     - An end that fires while another instrument exports or purges a large book
-       is published while that operation runs, but not always within L + 64. At
-       the layout size, 26 of the 40 ends measured came late: with L = 2 the
-       auction result's first beat came 71 to 75 cycles after the end during a
-       2,010-order export and during a 2,012-order purge, and with L = 450 it came
-       509 to 518 cycles after the end beside a 1,430-order export or purge
-       (``latency_export``, ``make top-latency_export-layout-1``). Probes in a copy
-       of the RTL, run on the ends with L = 2 during the export, put the cycles
-       beyond an idle trigger (20 to 24) in the book engine, which finishes the
-       export ops it has already taken before the ``UNCROSS`` op commits (about 9
-       cycles) and again before the auction op's message leaves (about 9 cycles),
-       and in the one export op that the allocation unit's op queue already
-       presents ahead of the auction op (2 to 5 cycles). Egress held one message
-       when the result arrived. The engine drains its queued ops before every op
-       that sends a notice, which keeps the book consistent for the scan and phase
-       control, so those cycles stay. While records stream into the engine, a
-       light op is granted only once in 32 grants, so an auction op behind the
-       presented export or purge op waits longer still; no test measures that
-       case. At full size, the export of a 24,000-order book under a full record
-       feed takes 554,163 cycles
-       (``export_wait``).
 
 Features not built in this release
 ==================================
@@ -59,6 +37,14 @@ Limits of the design
 
    * - Limit
      - Reason
+   * - Auction op behind a presented export op while records stream
+     - The allocation unit holds export and purge ops from an ``UNCROSS`` notice,
+       but an export or purge op that its op queue already presents to the engine
+       stays ahead of the auction op. While record ops keep the engine's arbiter
+       busy (a hold list replaying after another instrument's uncross, for
+       example), that light op gets only one grant in 32, so the auction result
+       can come later than L + 64. This was found by reading the design, and no
+       test measures it.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation

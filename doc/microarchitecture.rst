@@ -1133,15 +1133,17 @@ these cycles:
      - as when idle
    * - Op queue into the engine: the op already presented ahead of the auction op
      - one arbiter grant (see Engine ops for how light ops wait behind records)
-   * - Book engine: export, purge or fill ops it has taken ahead of the ``UNCROSS``
-       op and ahead of the auction op
-     - about 9 each during the export of ``latency_export``
+   * - Book engine: export, purge or fill ops it took before the ``UNCROSS`` op
+     - 8 to 9 during the export of ``latency_export``
 
-The top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees the
-first beat of the auction result 71 to 75 cycles after the end for L = 2 during a
-2,000-order export or purge, and 509 to 518 cycles for L = 450 beside a 1,430-order
-one, against L + 64. Most of the excess is the engine finishing the export ops it
-has already taken (see the known issues).
+Export and purge ops are held from the ``UNCROSS`` notice (see Allocation
+modules), so the engine is idle again when the auction op arrives. The top-level
+test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
+of the auction result 58 to 61 cycles after the end for L = 2 during a 2,000-order
+export or purge, and 502 to 507 cycles for L = 450 beside a 1,430-order one, so
+every end it measures is within L + 64. In the same test, ten ends with L = 2
+during the 2,010-order export bring its last message 393 cycles later than with no
+end during it, and ten during the 2,012-order purge 497 cycles later.
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
