@@ -105,13 +105,14 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue
-       proof is bounded to 20 cycles from reset, which reaches single record ops
-       only, because the first quiet point with a live order comes at cycle 17. A
-       run to 23 cycles, which covers two ops back to back, passed once and is kept
-       out of ``make formal`` for its 19 minutes. Fills, purges and modifies of a
-       resting order are checked only by the proof's simulation twin
-       (``make test-unit-bw_formal_ost``).
+       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       is bounded to 16 cycles from reset. It checks the book, with the free list,
+       level placement and cache contents, at every calm cycle with empty pipelines,
+       and the first such point with a live order comes at cycle 15, so it reaches
+       single record ops only. A fill would need about 27 cycles, and a proof started
+       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
+       purges and modifies of a resting order, are checked only by the proof's
+       simulation twin (``make test-unit-bw_formal_ost``).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -126,12 +127,6 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Indicative scan against a re-created level or a draw
-     - No test aims a change at the winning level of a running scan, nor a
-       random-end draw at a running scan, because the scan's position and the
-       winner cannot be seen at the ports (Design review, DR-25 and DR-26). The
-       specification states both rules, and the model checks every published figure
-       against the book at the message's version.
    * - Book monitor cost on a very large book
      - The monitor images the whole instrument of every message that changes a
        book, so its cost grows with the square of one instrument's book. ``export_wait``
@@ -151,6 +146,11 @@ Verification gaps
        wrappers and unit boundaries that synthesis flattens. The reset check from
        unknown values keeps every input idle but for ``STATUS`` reads. The routed
        netlist is not simulated.
+   * - Elaboration check on dead logic
+     - ``make elab`` refuses a latch or a combinational loop in logic that reaches
+       an output, which was shown on a copy of the RTL with both planted. The same
+       faults planted in logic that drives nothing passed, because such logic is
+       removed before the check. Lint (``make lint``) still reads every line.
    * - Multiplier
      - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
    * - Macro models
@@ -173,20 +173,20 @@ Timing and layout
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.82 ns on the same unbuffered address nets
-       (``doc/layout.rst``).
+       (Layout, section Full size).
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
        and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
        miss is hold padding on port-to-register paths, because the port clock
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
-       (``doc/layout.rst``).
+       (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
      - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
        synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
        layout (``make pnr``).
    * - Layout rows from an earlier revision
-     - The layout results of ``doc/layout.rst`` were measured before this
+     - The results of the layout document were measured before this
        revision's changes to the op arbiter, the register file split, the order
        store split, the scan unit's band-indexed start view (two 2,048-entry RAMs
        and about 12,000 flops more) and the time of day sample registers. The phase
