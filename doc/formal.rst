@@ -23,9 +23,10 @@ other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
 15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
 revision took about seven minutes in all on an unloaded machine. The two allocation
 jobs were run again for the allocation head stage, on a machine with a load of
-about 25: ``bw_formal_alc`` passed in 2.7 minutes and ``bw_formal_alc_two`` in 20
-minutes. ``bw_formal_alc_two`` ran on the revision before the op queue hold and the
-arbiter change, and was not run again after them.
+about 20 to 25: ``bw_formal_alc`` passed in 4.5 minutes on the present revision,
+and ``bw_formal_alc_two`` in 22 minutes on the revision before the export and purge
+hold. The harness sends no ``UNCROSS`` notice, so that hold never engages in it,
+and the job was not run again.
 
 Proofs
 ======
