@@ -22,22 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Decision latency during a large export or purge
-     - An end that fires while another instrument exports or purges a large book
-       is not answered until that operation is over. Its auction result's first
-       beat comes 11 or 12 cycles after the operation's last message, and ends that
-       queue up behind it follow about 63 cycles apart, so the latency grows with
-       the part of the operation still to run. At the layout size, with about 2,000
-       orders exported or purged, the 40 ends measured were all above L + 64: up to
-       L + 5,805 for L = 2 and L + 3,715 for L = 450, and at least L + 199 for an
-       end near the close of the operation. The interface and the
-       microarchitecture documents state the budget only for a trigger that finds
-       the scan unit idle, while the requirement carries no such condition. Whether
-       the price decision itself waits, or only its result, cannot be seen at the
-       ports (``latency_export``, ``make top-latency_export-layout-1``). At full
-       size, the export of a 24,000-order book under a full record feed takes
-       554,163 cycles (``export_wait``), and an end of another instrument in that
-       time waits for it.
 
 Features not built in this release
 ==================================
@@ -53,6 +37,14 @@ Limits of the design
 
    * - Limit
      - Reason
+   * - Auction op behind a presented export op while records stream
+     - The allocation unit holds export and purge ops from an ``UNCROSS`` notice,
+       but an export or purge op that its op queue already presents to the engine
+       stays ahead of the auction op. While record ops keep the engine's arbiter
+       busy (a hold list replaying after another instrument's uncross, for
+       example), that light op gets only one grant in 32, so the auction result
+       can come later than L + 64. This was found by reading the design, and no
+       test measures it.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
