@@ -10,7 +10,8 @@ indicative scans and the residual export) added DR-19 to DR-23. DR-24 was found 
 working a busy instrument through the start view. A review of the release's last
 changes (the light-op bursts of the op arbiter, the band-indexed start view and the
 time of day sample registers) by a reviewer who had no part in them added DR-25 to
-DR-28. The covering column
+DR-28. Two reviews of the allocation head stage and its job queue, by reviewers who
+had no part in them, added DR-29 to DR-33. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -255,13 +256,57 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        budget did not count. The test written for the case showed more: the end is
        not answered until the whole export or purge is over.
      - high
-     - Not fixed in this release. The scan unit and allocation serve one uncross at
-       a time, and the budget holds only for a trigger that finds them idle. The
-       miss is listed in the known issues.
-     - top: ``latency_export`` (a listed known failure)
+     - Allocation now publishes each decision from a head stage while another
+       instrument allocates, exports or purges, and queues up to 16 decided jobs.
+       The arbiter lets a waiting ``UNCROSS`` op end a light-op burst, and
+       allocation holds export and purge ops from an ``UNCROSS`` notice to the next
+       auction op. The specification's ordering rules changed with it.
+     - top: ``latency_export``, ``order_alloc_end``, ``order_queue_full``
    * - DR-28
      - The latency figures of the documents predated the time of day sample register,
        which adds one cycle from the end to the result.
      - low
      - The figures were measured again on this revision.
      - top: ``latency``, ``latency_ind``
+   * - DR-29
+     - The allocation proof jobs did not list the new head stage's file, so
+       ``make formal`` failed to elaborate the allocation bound.
+     - high
+     - The proof file lists name it, and the bound was derived again for the head
+       stage (first fence within 25 cycles of the decision).
+     - ``make formal`` (``bw_formal_alc``, ``bw_formal_alc_two``)
+   * - DR-30
+     - With decisions queued, the next job's execution reports came before the state
+       message that ends the previous uncross, which the specification then forbade.
+       Phase control sends that message on the ``DONE`` notice while allocation
+       already runs the next job, as the previous design did.
+     - medium
+     - The specification now states the built rule: state messages that end jobs come
+       in job order, each after its own job's messages, and their place among later
+       jobs' messages is free. The scoreboard checks exactly that.
+     - top: ``random`` (layout seeds 1 and 2), ``random_hold``
+   * - DR-31
+     - An end during another instrument's export of about 2,000 orders published its
+       auction result up to L + 96 cycles after the end. The ``UNCROSS`` op waited
+       behind a light-op burst, and both it and the auction op waited for export ops
+       the engine had already taken.
+     - high
+     - The arbiter change and the export and purge hold of DR-27. The worst of 40
+       ends is now L + 59.
+     - top: ``latency_export``; unit: ``bw_alc`` cases ``decision_during_export`` and
+       ``seventeen_decisions_behind_export``
+   * - DR-32
+     - An export or purge op that allocation's op queue already presents to the
+       engine stays ahead of the auction op, and while records keep the arbiter busy
+       it gets one grant in 32, so the result can come later than L + 64.
+     - medium
+     - Not fixed in this release. Listed in the known issues; found by reading, and
+       no test measures it.
+     - none (listed in the known issues)
+   * - DR-33
+     - The allocation checker did not assert that a purge waits for decided uncrosses,
+       that ``busy`` covers queued jobs, or a progress bound on the head stage.
+     - low
+     - The first two are asserted. The head stage has no progress bound of its own;
+       a stuck head stage stops the top-level tests at their cycle watchdog.
+     - ``dv/sva/bw_alc_checker.sv`` in every ``bw_alc`` unit and top-level run
