@@ -259,7 +259,7 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - Allocation now publishes each decision from a head stage while another
        instrument allocates, exports or purges, and queues up to 16 decided jobs.
        The arbiter lets a waiting ``UNCROSS`` op end a light-op burst, and
-       allocation holds export and purge ops from an ``UNCROSS`` notice to the next
+       allocation holds its walker ops from an ``UNCROSS`` notice to that uncross's
        auction op. The specification's ordering rules changed with it.
      - top: ``latency_export``, ``order_alloc_end``, ``order_queue_full``
    * - DR-28
@@ -291,7 +291,7 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        behind a light-op burst, and both it and the auction op waited for export ops
        the engine had already taken.
      - high
-     - The arbiter change and the export and purge hold of DR-27. The worst of 40
+     - The arbiter change and the walker hold of DR-27. The worst of 40
        ends is now L + 59.
      - top: ``latency_export``; unit: ``bw_alc`` cases ``decision_during_export`` and
        ``seventeen_decisions_behind_export``

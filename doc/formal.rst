@@ -24,9 +24,11 @@ other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
 revision took about seven minutes in all on an unloaded machine. The two allocation
 jobs were run again for the allocation head stage, on a machine with a load of
 about 20 to 25: ``bw_formal_alc`` passed in 4.5 minutes on the present revision,
-and ``bw_formal_alc_two`` in 22 minutes on the revision before the export and purge
-hold. The harness sends no ``UNCROSS`` notice, so that hold never engages in it,
-and the job was not run again.
+and ``bw_formal_alc_two`` in 22 minutes on the revision before the walker hold.
+The harness sends no ``UNCROSS`` notice, so that hold never engages in it, and the
+job was not run again. The bound holds for an allocation that no other uncross
+interrupts: each uncross that starts during it pauses its walker ops until that
+uncross's auction op is queued.
 
 Proofs
 ======

@@ -38,7 +38,7 @@ Limits of the design
    * - Limit
      - Reason
    * - Auction op behind a presented export op while records stream
-     - The allocation unit holds export and purge ops from an ``UNCROSS`` notice,
+     - The allocation unit holds its walker ops from an ``UNCROSS`` notice,
        but an export or purge op that its op queue already presents to the engine
        stays ahead of the auction op. While record ops keep the engine's arbiter
        busy (a hold list replaying after another instrument's uncross, for

@@ -553,14 +553,16 @@ The queue drains meanwhile, so the auction op finds at most the op that the queu
 already presents to the engine ahead of it. A presented op stays until the engine
 takes it. A walker op that waits stays in its walker's queue, so none is lost.
 
-Earlier still, from the ``UNCROSS`` notice of any instrument until the next
-auction or extension op is queued, the running job issues no ``EXPORT`` or
-``PURGE`` op (the second of an iceberg's pair still goes). The engine then
-finishes the export or purge ops it holds while the scan runs, and the auction op
-finds it idle. Fills, fences and done ops are not held. The hold lapses while the
-job queue is full, because the decision then waits in the scan unit until the
-running job ends, and holding that job would stop both. An export or purge
-therefore pauses for the scan of every uncross that starts during it, about
+Earlier still, from the ``UNCROSS`` notice of any instrument until that
+uncross's auction or extension op is queued, the running job issues no walker op
+(``FILL``, ``EXPORT`` or ``PURGE``; the second of an iceberg's pair still goes). A
+counter of notices not yet answered by a head op keeps the hold for every
+uncross that starts before the last one's op is queued. The engine then finishes
+the ops it holds while the scan runs, and the auction op finds it idle. Fences and
+done ops are not held. The hold lapses while the job queue is full, because the
+decision then waits in the scan unit until the running job ends, and holding that
+job would stop both. An allocation, export or purge therefore pauses for the scan
+of every uncross that starts during it, about
 L + 30 cycles each. The sequencer takes a queued job first, and a purge only
 when the head stage is idle, no decision is offered and the job queue is empty.
 ``busy`` stays high while the head stage, the job queue or the purge queue holds

@@ -58,6 +58,8 @@ module bw_alc_checker (
     input logic                    walker_ost_rsp_valid,
     input logic                    price_req_fire,
     input logic                    price_rsp_take,
+    input logic                    walker_hold,
+    input logic                    walker_op_ready,
     input logic                    busy
 );
 
@@ -379,6 +381,11 @@ module bw_alc_checker (
       m_op_data[`BW_OP_INSTR] == track_instrument[done_ptr_reg])
   else $error("job op with no published decision at the front");
 
+  // No walker op while an UNCROSS notice waits for its auction op
+  a_walker_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) walker_hold |-> !walker_op_ready)
+  else $error("walker op issued while an uncross waits for its auction op");
+
 endmodule
 
 bind bw_alc bw_alc_checker u_bw_alc_checker (
@@ -437,5 +444,7 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .walker_ost_rsp_valid(buy_ost_rsp_valid),
     .price_req_fire      (u_head.price_fire),
     .price_rsp_take      (u_head.price_take),
+    .walker_hold         (walker_hold),
+    .walker_op_ready     (buy_op_ready || sell_op_ready),
     .busy                (busy)
 );

@@ -126,7 +126,7 @@ module bw_alc #(
   reg [AUX_W-1:0] aux_reg;
   reg walk_start_reg;
   reg sell_turn_reg;
-  reg light_hold_reg;
+  reg [PURGE_COUNT_W-1:0] uncross_pending_reg;
 
   wire purge_valid;
   wire [`BW_INSTR_W-1:0] purge_instrument;
@@ -269,17 +269,20 @@ module bw_alc #(
   assign head_send = head_op_valid && !first_sent_reg && out_ready;
   wire job_slot = out_ready && (head_idle || first_sent_reg);
 
-  // Hold export and purge ops from an UNCROSS notice to the next auction op, so that the
-  // engine has drained them when the auction op arrives. The hold lapses while the job
-  // queue is full, because the decision then waits in the scan unit for this job to end.
+  // Hold the running job's walker ops while an UNCROSS notice waits for its auction op, so
+  // that the engine has drained them when the auction op arrives. Each notice leads to
+  // exactly one head op. The hold lapses while the job queue is full, because the decision
+  // then waits in the scan unit for this job to end.
   wire notice_uncross = commit_valid && (notice_code == `BW_OP_UNCROSS);
-  wire light_hold = light_hold_reg && job_room && (export_reg || purge_reg) && !first_sent_reg;
-  wire walker_slot = job_slot && !light_hold;
+  wire uncross_waiting = (uncross_pending_reg != {PURGE_COUNT_W{1'b0}});
+  wire walker_hold = uncross_waiting && job_room && !first_sent_reg;
+  wire walker_slot = job_slot && !walker_hold;
 
   always @(posedge clk) begin
-    if (!rst_n) light_hold_reg <= 1'b0;
-    else if (notice_uncross) light_hold_reg <= 1'b1;
-    else if (head_send) light_hold_reg <= 1'b0;
+    if (!rst_n) uncross_pending_reg <= {PURGE_COUNT_W{1'b0}};
+    else if (notice_uncross && !head_send) uncross_pending_reg <= uncross_pending_reg + 1'b1;
+    else if (head_send && !notice_uncross && uncross_waiting)
+      uncross_pending_reg <= uncross_pending_reg - 1'b1;
   end
 
   wire walk_phase = (state_reg == STATE_WALK);

@@ -1446,8 +1446,15 @@ int main(int argc, char** argv) {
                  }
                }
              });
-    // An UNCROSS notice with the job queue full must not hold the export that frees it
-    bench.at([&]() { return queued.size() == 17 && bench.head_seen(queued[15]); }, [&]() { bench.notice_uncross(); });
+    // An UNCROSS notice with the job queue full must not hold the export that frees it; its
+    // decision follows the 17th, as the scan unit would give it
+    bench.at([&]() { return queued.size() == 17 && bench.head_seen(queued[15]); },
+             [&]() {
+               bench.notice_uncross();
+               int id = (big + 18) % kInstruments;
+               bench.build_book(id, 4, 2, 1, 0, 1, 300);
+               queued.push_back(bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id))));
+             });
     ok = bench.run("seventeen_decisions_behind_export", 100);
     const Bench::Times& r = bench.times_[running];
     int early = 0;
@@ -1462,7 +1469,7 @@ int main(int argc, char** argv) {
       ok = false;
     }
     report("seventeen_decisions_behind_export", ok);
-    for (int k = 0; k <= 17; ++k) bench.clear_book((big + k) % kInstruments);
+    for (int k = 0; k <= 18; ++k) bench.clear_book((big + k) % kInstruments);
 
     // A close queued behind decided uncrosses purges after them
     bench.build_book(a, 60, 4, 2, 2, 2, 1000);
