@@ -1333,6 +1333,143 @@ void test_latency_export(Harness& h) {
   h.check_registers();
 }
 
+
+// Review probe: a second end whose UNCROSS notice lands between the first end's
+// decision and its auction op, swept over the spacing of the two ends
+void test_probe_hold_pair(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  WorstLatency unused;
+  OpWindow alone = book_op_round(h, false, 1, 2, {}, unused);
+  uint64_t base = (alone.first + alone.last) / 2;
+  std::printf("  export alone: messages %llu..%llu, base %llu\n", (unsigned long long)alone.first,
+              (unsigned long long)alone.last, (unsigned long long)base);
+  std::fflush(stdout);
+  int over = 0;
+  for (int d = 14; d <= 40; d += 1) {
+    WorstLatency group;
+    book_op_round(h, false, 1, 2, {base, base + uint64_t(d)}, group);
+    std::printf("  spacing %d: %d of %d over, worst L = %d latency %llu (L + %ld)\n", d, group.over, group.count,
+                group.distinct, (unsigned long long)group.latency, group.excess);
+    std::fflush(stdout);
+    over += group.over;
+  }
+  h.check(over == 0, "every probe end within L + 64");
+}
+
+
+// Review probe: ends of small books while another instrument allocates a crossing book
+OpWindow probe_alloc_round(Harness& h, int pairs, const std::vector<uint64_t>& offsets, WorstLatency& worst) {
+  const int large = 0;
+  const uint64_t step = h.tod_step();
+  const uint64_t trigger = h.now() + (uint64_t(2 * pairs) * 12 + 4000) * step;
+  std::vector<LatencyProbe> probes;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    LatencyProbe p;
+    p.instrument = 1 + int(k);
+    p.end = trigger + offsets[k] * step;
+    build_probe(h, p, 1);
+    probes.push_back(p);
+  }
+  open_with_interval(h, large, trigger, kNoIndicatives);
+  for (int k = 0; k < 2 * pairs && !h.aborted(); ++k) {
+    int side = k % 2;
+    int index = side ? 1023 - (k / 2) % 10 : 1025 + (k / 2) % 10;
+    h.send_record(add_order(h, large, k % 16, side, price_at(large, index), 2));
+  }
+  h.drain();
+  h.check(h.now() + 1000 < trigger, "books built before the trigger");
+  for (auto& p : probes) p.distinct = h.model().distinct_prices(p.instrument);
+  size_t mark = h.seen().size();
+  size_t scan = mark;
+  uint64_t trigger_cycle = 0;
+  size_t results = 0;
+  while (!h.aborted()) {
+    for (auto& p : probes)
+      if (!p.end_cycle && h.now() >= p.end) p.end_cycle = h.cycle();
+    if (!trigger_cycle && h.now() >= trigger) trigger_cycle = h.cycle();
+    h.tick();
+    for (; scan < h.seen().size(); ++scan) {
+      const bw::Msg& m = h.seen()[scan].msg;
+      if (m[0] != bw::MSG_AUCTION && m[0] != bw::MSG_EXTENSION) continue;
+      for (auto& p : probes)
+        if (instrument_of(m) == p.instrument && !p.result_cycle) {
+          p.result_cycle = h.seen()[scan].cycle;
+          ++results;
+        }
+    }
+    if (trigger_cycle && results == probes.size() && h.model().phase(large) == bw::PH_HANDED_OFF &&
+        h.model().pending() == 0)
+      break;
+    if (h.now() > trigger + 2000000 * step) break;
+  }
+  h.drain();
+  OpWindow w;
+  for (size_t k = mark; k < h.seen().size(); ++k) {
+    const Harness::Seen& s = h.seen()[k];
+    if (instrument_of(s.msg) != large || s.msg[0] != bw::MSG_EXEC) continue;
+    if (!w.orders) w.first = s.cycle - trigger_cycle;
+    w.last = s.cycle - trigger_cycle;
+    ++w.orders;
+  }
+  for (auto& p : probes) {
+    h.check(p.result_cycle != 0 && p.end_cycle != 0, "probe seen");
+    if (!p.result_cycle || !p.end_cycle) continue;
+    uint64_t latency = p.result_cycle - 1 - p.end_cycle;
+    uint64_t budget = uint64_t(p.distinct) + kBudgetSlack;
+    std::printf("  allocation window %llu..%llu (%llu reports), end %lld after the trigger: L = %d, first beat %llu "
+                "after the end (budget %llu)\n",
+                (unsigned long long)w.first, (unsigned long long)w.last, (unsigned long long)w.orders,
+                (long long)(p.end_cycle - trigger_cycle), p.distinct, (unsigned long long)latency,
+                (unsigned long long)budget);
+    ++worst.count;
+    if (latency > budget) ++worst.over;
+    if (long(latency) - p.distinct > worst.excess) {
+      worst.excess = long(latency) - p.distinct;
+      worst.latency = latency;
+      worst.distinct = p.distinct;
+    }
+  }
+  for (auto& p : probes) h.command(p.instrument, bw::CMD_CLOSE);
+  h.command(large, bw::CMD_CLOSE);
+  h.drain();
+  return w;
+}
+
+void test_probe_alloc_latency(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  WorstLatency unused;
+  OpWindow alone = probe_alloc_round(h, 800, {}, unused);
+  std::printf("  allocation alone: %llu reports, %llu..%llu\n", (unsigned long long)alone.orders,
+              (unsigned long long)alone.first, (unsigned long long)alone.last);
+  WorstLatency group;
+  probe_alloc_round(h, 800, spread_offsets(alone, 10), group);
+  std::printf("  during the allocation: %d of %d over, worst L = %d latency %llu (L + %ld)\n", group.over,
+              group.count, group.distinct, (unsigned long long)group.latency, group.excess);
+  h.check(group.count > 0 && group.over == 0, "every probe end within L + 64 during the allocation");
+}
+
+
+// Review probe: ends of instruments with empty books during an export and a purge
+void test_probe_empty_end(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  for (bool purge : {false, true}) {
+    WorstLatency unused;
+    OpWindow alone = book_op_round(h, purge, 0, 4, {}, unused);
+    WorstLatency group;
+    OpWindow w = book_op_round(h, purge, 0, 4, spread_offsets(alone, 4), group);
+    std::printf("  %s with empty-book ends: %llu orders, window %llu..%llu (alone %llu..%llu), %d of %d over, worst "
+                "L = %d latency %llu\n",
+                purge ? "purge" : "export", (unsigned long long)w.orders, (unsigned long long)w.first,
+                (unsigned long long)w.last, (unsigned long long)alone.first, (unsigned long long)alone.last,
+                group.over, group.count, group.distinct, (unsigned long long)group.latency);
+    h.check(group.count == 4 && group.over == 0, "empty-book ends within L + 64");
+  }
+  h.check_registers();
+}
+
 // ---------------------------------------------------------------------------
 // A wide book under a full record feed, with no minimum interval
 
@@ -1676,6 +1813,9 @@ std::map<std::string, TestFn>& ind_test_registry() {
       {"latency_ind", test_latency_ind},
       {"export_wait", test_export_wait},
       {"latency_export", test_latency_export},
+      {"probe_hold_pair", test_probe_hold_pair},
+      {"probe_empty_end", test_probe_empty_end},
+      {"probe_alloc_latency", test_probe_alloc_latency},
       {"ind_busy", test_ind_busy},
   };
   return registry;
