@@ -922,9 +922,9 @@ The egress stream is the order in which the book changed. The following holds:
   a close's purge runs. Its execution reports and residual export follow those of
   every earlier uncross. Allocations, exports and purges run one at a time, and a
   purge starts only when no decided uncross is waiting for its allocation. The
-  state messages that end uncrosses, and the closed state messages that end
-  purges, come in the order of their jobs, each after its own job's messages. Their
-  place among the messages of later jobs is free.
+  state message that ends an uncross, and the closed state message that ends a
+  purge, come after that job's own messages. Their place among the messages of
+  other jobs, their state messages included, is free.
 * An indicative message sits in the commit order like any other, after every change
   to its instrument's book that its version counts.
 
