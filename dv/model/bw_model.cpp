@@ -147,6 +147,9 @@ void Model::reset() {
   window_.clear();
   uncrosses_.clear();
   purges_.clear();
+  alloc_queue_.clear();
+  active_purge_ = -1;
+  last_finish_index_ = 0;
   for (auto& c : channel_seq_) c = 0;
   messages_matched_ = 0;
   hold_full_seen_ = 0;
@@ -162,6 +165,20 @@ void Model::reset() {
 void Model::advance(uint64_t now, uint64_t cycle) {
   now_ = now;
   cycle_ = cycle;
+
+  // Track the cycle in which each end is reached. An end set when time of day has
+  // already passed it was reached at a cycle the ports do not show
+  for (Instrument& ins : instruments_) {
+    if (ins.reach_end != ins.end) {
+      ins.reach_end = ins.end;
+      ins.reached = ins.end <= now;
+      ins.reach_known = !ins.reached;
+      ins.reach_cycle = cycle;
+    } else if (!ins.reached && ins.end <= now) {
+      ins.reached = true;
+      ins.reach_cycle = cycle;
+    }
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -1105,6 +1122,10 @@ void Model::start_uncross(int instrument) {
       }
     }
   }
+  // Start window: the end fires at the earliest after the cycle that reached it, and
+  // at the latest once the last message that it waited for was seen
+  job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
+  job.late = std::max(ins.reach_cycle + 1, ins.event_cycle);
   ins.phase = PH_UNCROSS;
   ins.uncross = int(uncrosses_.size());
   uncrosses_.push_back(job);
@@ -1147,9 +1168,12 @@ void Model::finish_uncross(int instrument) {
     ins.alt_open = -1;
   }
   ins.phase = job.new_phase;
+  if (!alloc_queue_.empty() && alloc_queue_.front() == ins.uncross) alloc_queue_.pop_front();
+  last_finish_index_ = messages_matched_;
   ins.uncross = -1;
   ins.had_final = true;
   ins.last_final_cycle = cycle_;
+  ins.event_cycle = cycle_;
   ++uncrosses_done_;
 }
 
@@ -1166,8 +1190,47 @@ void Model::start_purge(int instrument, int command) {
     for (auto& kv : bs.levels)
       for (int h : kv.second.queue) job.handles.push_back(h);
   }
+  job.closing_index = messages_matched_;
   ins.purge = int(purges_.size());
   purges_.push_back(job);
+}
+
+// Whether one uncross certainly started before another. Ends that fire in one cycle
+// start in ascending instrument order
+bool Model::starts_before(const UncrossJob& first, const UncrossJob& second) const {
+  return first.late < second.early || (first.late == second.early && first.instrument < second.instrument);
+}
+
+// Auction results come in start order, and at most the waiting decisions and the
+// one in the scan unit are published ahead of their allocation
+bool Model::result_allowed(int job) const {
+  const UncrossJob& self = uncrosses_[job];
+  for (const Instrument& other : instruments_) {
+    if (other.uncross < 0 || other.uncross == job) continue;
+    const UncrossJob& earlier = uncrosses_[other.uncross];
+    if (!earlier.started && starts_before(earlier, self)) return false;
+  }
+  int waiting = int(alloc_queue_.size());
+  if (waiting && uncrosses_[alloc_queue_.front()].worked) --waiting;
+  return waiting < kDecidedWaiting + 1;
+}
+
+// Reports, export and state message follow every earlier uncross and never run
+// during a purge
+bool Model::work_allowed(int job) const {
+  return active_purge_ < 0 && !alloc_queue_.empty() && alloc_queue_.front() == job;
+}
+
+// A purge runs alone, and starts only when no uncross that was decided before it
+// could start waits for its allocation
+bool Model::purge_allowed(const PurgeJob& job) const {
+  if (job.started) return true;
+  if (active_purge_ >= 0) return false;
+  if (!alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked) return false;
+  uint64_t mark = std::max(job.closing_index, last_finish_index_);
+  for (int id : alloc_queue_)
+    if (uncrosses_[id].result_index < mark) return false;
+  return true;
 }
 
 // ---------------------------------------------------------------------------
@@ -1231,7 +1294,10 @@ void Model::fire_ready() {
   for (int i = 0; i < params_.num_instruments; ++i) try_fire(i);
 }
 
-void Model::resolve(Entry& e) { e.state = ENTRY_DONE; }
+void Model::resolve(Entry& e) {
+  e.state = ENTRY_DONE;
+  if (e.has_instrument || e.is_cmd) instruments_[e.instrument].event_cycle = cycle_;
+}
 
 void Model::close_window_before(int entry_id) {
   std::vector<int> keep;
@@ -1367,8 +1433,8 @@ std::vector<Model::Candidate> Model::candidates() {
       if (!job.started) {
         c.step = 0;
         c.msg = job.first;
-        out.push_back(c);
-      } else {
+        if (result_allowed(ins.uncross)) out.push_back(c);
+      } else if (work_allowed(ins.uncross)) {
         bool any = false;
         for (int s = 0; s < 2; ++s) {
           if (job.next[s] < job.fills[s].size()) {
@@ -1418,7 +1484,7 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end);
       out.push_back(c);
     }
-    if (ins.purge >= 0) {
+    if (ins.purge >= 0 && purge_allowed(purges_[ins.purge])) {
       PurgeJob& job = purges_[ins.purge];
       Candidate c;
       c.source = 4;
@@ -1474,12 +1540,16 @@ void Model::apply(const Candidate& c) {
       UncrossJob& job = uncrosses_[ins.uncross];
       if (c.step == 0) {
         job.started = true;
+        job.result_index = messages_matched_;
+        alloc_queue_.push_back(ins.uncross);
       } else if (c.step == 1 || c.step == 2) {
+        job.worked = true;
         int s = c.step - 1;
         const Fill& f = job.fills[s][job.next[s]++];
         reduce_order(f.handle, f.qty);
         ++ins.version;
       } else if (c.step == 4) {
+        job.worked = true;
         const Residual& r = job.exports[job.next_export++];
         // An iceberg's first message leaves the order in place for its second
         if (r.code == 1 || !r.iceberg) {
@@ -1494,12 +1564,16 @@ void Model::apply(const Candidate& c) {
     case 4: {
       Instrument& ins = instruments_[c.instrument];
       PurgeJob& job = purges_[ins.purge];
+      job.started = true;
+      active_purge_ = c.instrument;
       if (c.step == 0) {
         remove_order(job.handles[job.next++]);
         ++ins.version;
       } else {
         ins.phase = PH_CLOSED;
         ins.purge = -1;
+        active_purge_ = -1;
+        ins.event_cycle = cycle_;
         Entry& cmd = entries_[job.command];
         cmd.cmd_result = CMDRES_OK;
         cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
@@ -1510,6 +1584,7 @@ void Model::apply(const Candidate& c) {
     case 5: {
       Instrument& ins = instruments_[c.instrument];
       ins.draw_pending = false;
+      ins.event_cycle = cycle_;
       ++draws_matched_;
       break;
     }
@@ -1528,7 +1603,11 @@ void Model::apply(const Candidate& c) {
         ins.draw_pending = false;
         ++draws_matched_;
       } else {
-        uncrosses_[ins.uncross].started = true;
+        // The start window of an end that a command near it hid is not checked
+        UncrossJob& job = uncrosses_[ins.uncross];
+        job.started = true;
+        job.result_index = messages_matched_;
+        alloc_queue_.push_back(ins.uncross);
       }
       break;
     }
@@ -1559,6 +1638,7 @@ void Model::apply(const Candidate& c) {
       ins.ext_count = 0;
       ins.end = stg.end;
       ins.draw_armed = ins.config.random_window != 0;
+      ins.event_cycle = cycle_;
       e.cmd_result = CMDRES_OK;
       cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
       if (!ins.alt_config_error) irq_raw_ &= ~(1u << IRQ_CONFIG_ERROR);

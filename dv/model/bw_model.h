@@ -147,6 +147,7 @@ constexpr int kWindowBits = 40;
 constexpr uint64_t kCommandLead = 1000;
 constexpr int kResidualIceberg = 1 << 2;
 constexpr int kAckKept = 1 << 0;
+constexpr int kDecidedWaiting = 16;
 
 using Msg = std::array<uint8_t, kMsgBytes>;
 
@@ -407,6 +408,13 @@ class Model {
     int purge = -1;                // active purge stream
     uint64_t last_final_cycle = 0;
     bool had_final = false;
+    // Cycle in which time of day reached the end, and the last message of the
+    // instrument that the end had to wait for
+    uint64_t reach_end = UINT64_MAX;
+    uint64_t reach_cycle = 0;
+    bool reached = false;
+    bool reach_known = false;  // reached after the end was set, so the cycle is exact
+    uint64_t event_cycle = 0;
   };
   struct Session {
     uint32_t expected = 1;
@@ -464,12 +472,19 @@ class Model {
     bool export_built = false;
     std::vector<Residual> exports;
     size_t next_export = 0;
+    // Start window: the earliest cycle the end can have fired, and the latest when it fires at once
+    uint64_t early = 0;
+    uint64_t late = 0;
+    uint64_t result_index = 0;  // place of the auction result in the matched stream
+    bool worked = false;        // a report, export or state message of it was matched
   };
   struct PurgeJob {
     int instrument = 0;
     std::vector<int> handles;
     size_t next = 0;
     int command = -1;
+    uint64_t closing_index = 0;  // place of the closing state message in the matched stream
+    bool started = false;
   };
   struct Outcome {
     bool silent = false;
@@ -531,6 +546,10 @@ class Model {
   void start_uncross(int instrument);
   void finish_uncross(int instrument);
   void start_purge(int instrument, int command);
+  bool starts_before(const UncrossJob& first, const UncrossJob& second) const;
+  bool result_allowed(int job) const;
+  bool work_allowed(int job) const;
+  bool purge_allowed(const PurgeJob& job) const;
   std::vector<Candidate> candidates();
   void apply(const Candidate& candidate);
   void resolve(Entry& entry);
@@ -575,6 +594,9 @@ class Model {
   std::vector<int> window_;
   std::vector<UncrossJob> uncrosses_;
   std::vector<PurgeJob> purges_;
+  std::deque<int> alloc_queue_;  // published uncrosses, in start order, until their state message
+  int active_purge_ = -1;        // instrument whose purge has sent a message and not yet its closed message
+  uint64_t last_finish_index_ = 0;
   uint32_t channel_seq_[kChannels] = {};
   uint64_t messages_matched_ = 0;
   uint64_t hold_full_seen_ = 0;

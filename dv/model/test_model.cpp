@@ -578,6 +578,202 @@ void test_scoreboard_orders() {
   check(!d.model.match(bad[0], &why), "channel sequence gap refused");
 }
 
+// Two uncrosses and a close of a third instrument. Instruments 0 and 1 each trade
+// 15 at 100.00 (buys coid 200 and 201, sell 202 for instrument 0, then 203 to 205),
+// and instrument 2 rests one buy (coid 206) that the close purges
+struct OrderScene {
+  uint64_t end0 = 50000;
+  uint64_t end1 = 50500;
+  bool close = false;
+};
+
+void build_order_scene(Driver& d, const OrderScene& scene) {
+  InstrSetup s0 = default_setup(px("100.00"));
+  s0.end = scene.end0;
+  d.setup(0, s0);
+  InstrSetup s1 = default_setup(px("100.00"));
+  s1.end = scene.end1;
+  d.setup(1, s1);
+  d.setup(2, default_setup(px("100.00")));
+  d.next_coid = 200;
+  for (int i = 0; i < 2; ++i) {
+    d.add(i, 1, 0, false, "100.00", 10);
+    d.add(i, 1, 0, false, "100.00", 5);
+    d.add(i, 2, 1, false, "100.00", 15);
+  }
+  d.add(2, 3, 0, false, "99.00", 4);
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  if (scene.close) d.command(2, CMD_CLOSE);
+  uint64_t last = std::min<uint64_t>(std::max(scene.end0, scene.end1), 60000);
+  while (d.now < last + 1000) d.step(100);
+}
+
+int accepted_in(const OrderScene& scene, const std::vector<Msg>& order) {
+  Driver d(small_params());
+  build_order_scene(d, scene);
+  int count = 0;
+  for (const Msg& m : renumber(order)) {
+    std::string why;
+    if (!d.model.match(m, &why)) {
+      if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
+      return count;
+    }
+    ++count;
+  }
+  return count;
+}
+
+// Messages of the scene by name: R result, B and b buys, S sell fill, F state, per instrument
+struct OrderNames {
+  Msg result[2]{}, buy[2]{}, buy2[2]{}, sell[2]{}, state[2]{};
+  Msg closing{}, purge{}, closed{};
+  bool complete() const {
+    for (int i = 0; i < 2; ++i)
+      if (!result[i][0] || !buy[i][0] || !buy2[i][0] || !sell[i][0] || !state[i][0]) return false;
+    return true;
+  }
+};
+
+OrderNames name_scene(const OrderScene& scene) {
+  Driver ref(small_params());
+  build_order_scene(ref, scene);
+  ref.out.clear();
+  ref.drain();
+  OrderNames n;
+  for (auto& m : ref.out) {
+    int instrument = m[4] | (m[5] << 8);
+    uint64_t coid = msg_u64(m, 16);
+    if (m[0] == MSG_AUCTION && instrument < 2) n.result[instrument] = m;
+    if (m[0] == MSG_EXEC && coid >= 200 && coid < 206) {
+      int k = int(coid - 200);
+      Msg* slot[3] = {n.buy, n.buy2, n.sell};
+      slot[k % 3][k / 3] = m;
+    }
+    if (m[0] == MSG_STATE && m[2] == PH_HANDED_OFF && instrument < 2) n.state[instrument] = m;
+    if (m[0] == MSG_STATE && m[2] == PH_CLOSING) n.closing = m;
+    if (m[0] == MSG_STATE && m[2] == PH_CLOSED) n.closed = m;
+    if (m[0] == MSG_PURGE) n.purge = m;
+  }
+  return n;
+}
+
+void test_scoreboard_uncross_order() {
+  std::printf("scoreboard_uncross_order\n");
+  OrderScene later;
+  OrderNames n = name_scene(later);
+  check(n.complete(), "two uncrosses give every message");
+  if (!n.complete()) return;
+  const Msg *R = n.result, *B = n.buy, *b = n.buy2, *S = n.sell, *F = n.state;
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], F[0], B[1], b[1], S[1], F[1]}) == 10,
+        "a later result overtakes the earlier uncross's reports");
+  check(accepted_in(later, {R[0], B[0], R[1], b[0], S[0], F[0], S[1], B[1], b[1], F[1]}) == 10,
+        "a later result during the earlier allocation");
+  check(accepted_in(later, {R[1], R[0]}) == 0, "results out of start order refused");
+  check(accepted_in(later, {R[0], R[1], B[1]}) == 2, "a later uncross's report before the earlier one's refused");
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], B[1]}) == 5,
+        "a later uncross's report before the earlier state message refused");
+
+  // Ends in one cycle start lowest instrument first
+  OrderScene same;
+  same.end1 = same.end0;
+  n = name_scene(same);
+  check(n.complete() && accepted_in(same, {n.result[1]}) == 0, "same-cycle ends: higher instrument first refused");
+  check(accepted_in(same, {n.result[0], n.result[1], n.sell[0], n.buy[0], n.buy2[0], n.state[0], n.buy[1], n.buy2[1],
+                           n.sell[1], n.state[1]}) == 10,
+        "same-cycle ends: lowest instrument first");
+
+  // The earlier end belongs to the higher instrument
+  OrderScene swapped;
+  swapped.end0 = 50500;
+  swapped.end1 = 50000;
+  n = name_scene(swapped);
+  check(n.complete() && accepted_in(swapped, {n.result[0]}) == 0, "later end's result first refused");
+  check(accepted_in(swapped, {n.result[1], n.result[0], n.buy[1], n.buy2[1], n.sell[1], n.state[1], n.buy[0],
+                              n.buy2[0], n.sell[0], n.state[0]}) == 10,
+        "earlier end first, whatever the instrument");
+}
+
+void test_scoreboard_purge_order() {
+  std::printf("scoreboard_purge_order\n");
+  OrderScene scene;
+  scene.end1 = uint64_t(1) << 62;
+  scene.close = true;
+  OrderNames n = name_scene(scene);
+  check(n.result[0][0] && n.closing[0] && n.purge[0] && n.closed[0], "uncross and close give every message");
+  if (!n.closing[0]) return;
+  const Msg R = n.result[0], B = n.buy[0], b = n.buy2[0], S = n.sell[0], F = n.state[0];
+  const Msg C = n.closing, P = n.purge, D = n.closed;
+  check(accepted_in(scene, {R, C, B, b, S, F, P, D}) == 8, "purge after the allocation decided before the close");
+  check(accepted_in(scene, {R, C, P}) == 2, "purge ahead of an uncross decided before the close refused");
+  check(accepted_in(scene, {C, P, R, D, B, b, S, F}) == 8, "result published during the purge");
+  check(accepted_in(scene, {C, P, R, B}) == 3, "report during the purge refused");
+  check(accepted_in(scene, {C, R, P, D, B, b, S, F}) == 8, "result between the close and its purge, either order");
+  check(accepted_in(scene, {C, R, B, P}) == 3, "purge during an allocation refused");
+  check(accepted_in(scene, {C, R, B, b, S, F, P, D}) == 8, "purge after the allocation");
+}
+
+// Eighteen ends with no allocation running: 16 decisions wait and one more comes
+// from the scan unit, so the eighteenth result waits for an allocation to start
+Params limit_params() {
+  Params p = small_params();
+  p.num_instruments = 20;
+  p.num_orders = 128;
+  p.num_levels = 64;
+  return p;
+}
+
+void build_limit_scene(Driver& d, int ends) {
+  for (int i = 0; i < ends; ++i) {
+    InstrSetup s = default_setup(px("100.00"));
+    s.end = 50000 + uint64_t(i) * 200;
+    d.setup(i, s);
+    d.add(i, 1, 0, false, "100.00", 3);
+    d.add(i, 2, 1, false, "100.00", 3);
+  }
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 50000 + uint64_t(ends) * 200 + 1000) d.step(100);
+}
+
+void test_scoreboard_decided_limit() {
+  std::printf("scoreboard_decided_limit\n");
+  const int ends = 18;
+  Driver ref(limit_params());
+  build_limit_scene(ref, ends);
+  ref.out.clear();
+  ref.drain();
+  std::vector<Msg> results;
+  Msg first_fill{};
+  for (auto& m : ref.out) {
+    if (m[0] == MSG_AUCTION) results.push_back(m);
+    if (m[0] == MSG_EXEC && (m[4] | (m[5] << 8)) == 0 && !first_fill[0]) first_fill = m;
+  }
+  check(results.size() == size_t(ends) && first_fill[0], "every end gives its result");
+  if (results.size() != size_t(ends) || !first_fill[0]) return;
+  auto accepted_limit = [&](const std::vector<Msg>& order) {
+    Driver d(limit_params());
+    build_limit_scene(d, ends);
+    int count = 0;
+    for (const Msg& m : renumber(order)) {
+      std::string why;
+      if (!d.model.match(m, &why)) {
+        if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
+        return count;
+      }
+      ++count;
+    }
+    return count;
+  };
+  check(accepted_limit(results) == kDecidedWaiting + 1, "an eighteenth result with none allocated refused");
+  std::vector<Msg> order(results.begin(), results.begin() + kDecidedWaiting + 1);
+  order.push_back(first_fill);
+  order.push_back(results.back());
+  check(accepted_limit(order) == kDecidedWaiting + 3, "the eighteenth result once the first allocation runs");
+}
+
 void test_export() {
   std::printf("export\n");
   Driver d(small_params());
@@ -1163,6 +1359,9 @@ int main() {
       {"sessions_and_rejects", test_sessions_and_rejects},
       {"close_purge", test_close_purge},
       {"scoreboard_orders", test_scoreboard_orders},
+      {"scoreboard_uncross_order", test_scoreboard_uncross_order},
+      {"scoreboard_purge_order", test_scoreboard_purge_order},
+      {"scoreboard_decided_limit", test_scoreboard_decided_limit},
       {"export", test_export},
       {"export_no_cross", test_export_no_cross},
       {"modify_place", test_modify_place},
