@@ -1246,6 +1246,8 @@ int Model::count_held_records() const {
 
 int Model::held_now() const { return count_held_records(); }
 
+bool Model::work_running() const { return !alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked; }
+
 // Whether the instrument's end can fire now. A command near the end that comes first
 // lets it fire only when the block shows it did (free_ahead)
 bool Model::end_reached(int instrument, bool* free_ahead) {

@@ -263,6 +263,9 @@ class Model {
   uint64_t hold_full_seen() const { return hold_full_seen_; }
   uint64_t uncrosses_done() const { return uncrosses_done_; }
   int held_now() const;
+  // Uncross work as the matched stream shows it
+  bool work_running() const;
+  bool purge_running() const { return active_purge_ >= 0; }
 
   // Table probes for directed tests
   static void oid_hashes(int session, uint64_t coid, uint32_t* h0, uint32_t* h1);

@@ -103,6 +103,8 @@ bool cover_match(Harness& h, const bw::Msg& msg, std::string* why) {
   uint64_t after_end = model.free_commands_after();
   uint64_t interval_checks = model.ind().interval_checks();
   uint64_t stale = model.ind().stale_versions();
+  bool work_running = model.work_running();
+  bool purge_running = model.purge_running();
   if (!model.match(msg, why)) return false;
 
   // Port activity since the previous message
@@ -165,6 +167,8 @@ bool cover_match(Harness& h, const bw::Msg& msg, std::string* why) {
       if (lvl_change < 0) cover_hit("level_stash_traded");
       break;
     case bw::MSG_AUCTION: {
+      if (work_running) cover_hit("result_during_uncross_work");
+      if (purge_running) cover_hit("result_during_purge");
       if (code & 1)
         ins.outcome = "no_cross";
       else if (code & 4)
@@ -185,6 +189,8 @@ bool cover_match(Harness& h, const bw::Msg& msg, std::string* why) {
     }
     case bw::MSG_EXTENSION:
       cover_hit("auction_extension");
+      if (work_running) cover_hit("result_during_uncross_work");
+      if (purge_running) cover_hit("result_during_purge");
       if (ins.drawn) cover_hit("drawn_end_fired");
       ins.drawn = false;
       ins.outcome = nullptr;

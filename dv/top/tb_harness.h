@@ -293,6 +293,7 @@ std::map<std::string, TestFn>& ind_test_registry();
 void add_end_tests(std::map<std::string, TestFn>& registry);
 void register_feed_tests(std::map<std::string, TestFn>& registry);
 void add_probe_tests(std::map<std::string, TestFn>& registry);
+void add_order_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

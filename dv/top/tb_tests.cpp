@@ -780,6 +780,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_end_tests(registry);
     register_feed_tests(registry);
     add_probe_tests(registry);
+    add_order_tests(registry);
   }
   return registry;
 }

@@ -10,6 +10,7 @@
 #include "tb_cover.h"
 #include "tb_harness.h"
 #include "tb_monitor.h"
+#include "tb_order.h"
 
 namespace tb {
 
@@ -1164,6 +1165,7 @@ struct WorstLatency {
   uint64_t latency = 0;
   int distinct = 0;
   int count = 0;
+  int outside = 0;  // ends for which the ports do not show the budget's condition
 };
 
 // One run of the large book's operation with probes ending at these offsets (cycles
@@ -1193,6 +1195,7 @@ OpWindow book_op_round(Harness& h, bool purge, int probe_levels, int room, const
   h.drain();
   h.check(h.now() + 1000 < trigger, "books built before the trigger");
   for (auto& p : probes) p.distinct = h.model().distinct_prices(p.instrument);
+  const int large_distinct = h.model().distinct_prices(large);
 
   // Run from the trigger until the large book and every probe are done
   size_t mark = h.seen().size();
@@ -1239,8 +1242,31 @@ OpWindow book_op_round(Harness& h, bool purge, int probe_levels, int room, const
   }
   h.check(w.orders + 8 >= uint64_t(orders), "the large book's orders left in the operation");
 
-  // Latency of every probe, measured as the latency test does
+  // Which ends the budget holds for, from the egress log: no earlier end's result
+  // still to come and fewer than 16 results ahead of their allocation
+  std::vector<EndTiming> timings;
+  if (!purge) {
+    EndTiming own;
+    own.instrument = large;
+    own.end = trigger;
+    own.reach_cycle = trigger_cycle;
+    own.distinct = large_distinct;
+    timings.push_back(own);
+  }
   for (auto& p : probes) {
+    EndTiming e;
+    e.instrument = p.instrument;
+    e.end = p.end;
+    e.reach_cycle = p.end_cycle;
+    e.distinct = p.distinct;
+    timings.push_back(e);
+  }
+  judge_ends(h, mark, timings);
+
+  // Latency of every probe, measured as the latency test does
+  for (size_t k = 0; k < probes.size(); ++k) {
+    const LatencyProbe& p = probes[k];
+    const EndTiming& e = timings[k + (purge ? 0 : 1)];
     h.check(p.result_cycle != 0, "auction result of the probe seen");
     h.check(p.end_cycle != 0, "end of the probe reached");
     if (!p.result_cycle || !p.end_cycle) continue;
@@ -1248,13 +1274,19 @@ OpWindow book_op_round(Harness& h, bool purge, int probe_levels, int room, const
     uint64_t latency = first_beat - p.end_cycle;
     uint64_t budget = uint64_t(p.distinct) + kBudgetSlack;
     long at = long(p.end_cycle - trigger_cycle);
-    char text[300];
+    char text[400];
     std::snprintf(text, sizeof text,
                   "%s, end %ld cycles after the trigger (%s window %llu..%llu): L = %d, auction result first beat "
-                  "%llu cycles after the end (budget L + 64 = %llu)",
+                  "%llu cycles after the end (budget L + 64 = %llu), %s, %d decided waiting: %s",
                   purge ? "purge" : "export", at, purge ? "purge" : "export", (unsigned long long)w.first,
-                  (unsigned long long)w.last, p.distinct, (unsigned long long)latency, (unsigned long long)budget);
+                  (unsigned long long)w.last, p.distinct, (unsigned long long)latency, (unsigned long long)budget,
+                  e.in_scan ? "an earlier end's result not yet out" : "scan unit free", e.waiting,
+                  e.held ? "held to the budget" : "outside the budget's condition");
     h.note(text);
+    if (!e.held) {
+      ++worst.outside;
+      continue;
+    }
     ++worst.count;
     if (latency > budget) ++worst.over;
     if (long(latency) - p.distinct > worst.excess) {
@@ -1284,12 +1316,17 @@ std::vector<uint64_t> spread_offsets(const OpWindow& w, int count) {
 void check_group(Harness& h, const char* what, const WorstLatency& group, WorstLatency& worst) {
   char text[240];
   std::snprintf(text, sizeof text,
-                "%s: %d of %d ends above L + 64, worst L = %d with the first beat %llu cycles after the end (L + %ld)",
-                what, group.over, group.count, group.distinct, (unsigned long long)group.latency, group.excess);
+                "%s: %d of %d ends held to the budget are above L + 64 (%d outside its condition), worst L = %d with "
+                "the first beat %llu cycles after the end (L + %ld)",
+                what, group.over, group.count, group.outside, group.distinct, (unsigned long long)group.latency,
+                group.excess);
   h.note(text);
+  std::printf("  %s\n", text);
+  std::fflush(stdout);
   h.check(group.count > 0 && group.over == 0, std::string("decision latency target missed, ") + text);
   worst.count += group.count;
   worst.over += group.over;
+  worst.outside += group.outside;
   if (group.excess > worst.excess) {
     worst.excess = group.excess;
     worst.latency = group.latency;
@@ -1326,10 +1363,12 @@ void test_latency_export(Harness& h) {
   }
   char text[200];
   std::snprintf(text, sizeof text,
-                "worst of %d ends (%d above L + 64): L = %d, first beat %llu cycles after the end, L + %ld",
-                worst.count, worst.over, worst.distinct, (unsigned long long)worst.latency, worst.excess);
+                "worst of %d ends held to the budget (%d above L + 64, %d outside its condition): L = %d, first beat "
+                "%llu cycles after the end, L + %ld",
+                worst.count, worst.over, worst.outside, worst.distinct, (unsigned long long)worst.latency,
+                worst.excess);
   h.note(text);
-  h.check(worst.count == 4 * ends, "every end measured");
+  h.check(worst.count == 4 * ends, "every end met the budget's condition at the ports");
   h.check_registers();
 }
 
