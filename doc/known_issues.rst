@@ -23,21 +23,19 @@ Failing checks and missed targets
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
    * - Decision latency during a large export or purge
-     - An end that fires while another instrument exports or purges a large book
-       is not answered until that operation is over. Its auction result's first
-       beat comes 11 or 12 cycles after the operation's last message, and ends that
-       queue up behind it follow about 63 cycles apart, so the latency grows with
-       the part of the operation still to run. At the layout size, with about 2,000
-       orders exported or purged, the 40 ends measured were all above L + 64: up to
-       L + 5,805 for L = 2 and L + 3,715 for L = 450, and at least L + 199 for an
-       end near the close of the operation. The interface and the
-       microarchitecture documents state the budget only for a trigger that finds
-       the scan unit idle, while the requirement carries no such condition. Whether
-       the price decision itself waits, or only its result, cannot be seen at the
-       ports (``latency_export``, ``make top-latency_export-layout-1``). At full
-       size, the export of a 24,000-order book under a full record feed takes
-       554,163 cycles (``export_wait``), and an end of another instrument in that
-       time waits for it.
+     - The budget of L + 64 now holds for an end that finds no other uncross in the
+       scan unit and fewer than 16 decided uncrosses waiting, also while another
+       instrument exports or purges. With the decision queue in the allocation
+       unit, the auction result of such an end comes during the export or purge,
+       but late: at the layout size 39 of 40 ends were above the budget, by up to
+       32 cycles (L + 96 for L = 2, L + 88 for L = 450), all 40 of them meeting the
+       budget's condition at the ports (``latency_export``,
+       ``make top-latency_export-layout-1``). At full size, 8 of 16 ends of L = 2
+       during an export of 4,000 orders were above it, the worst at L + 72
+       (``order_queue_full``, ``make top-order_queue_full-full-1``). Without the
+       decision queue the result waits for the whole operation, thousands of cycles.
+       At full size, the export of a 24,000-order book under a full record feed
+       takes 554,163 cycles (``export_wait``)
 
 Features not built in this release
 ==================================

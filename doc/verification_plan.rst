@@ -28,7 +28,8 @@ Parts
    * - Model test
      - ``dv/model/test_model.cpp``
      - The specification's CRC example frame, CRC check values, hash placements and
-       the corner-case auctions, worked by hand
+       the corner-case auctions, worked by hand, and message orders that the
+       scoreboard must accept or refuse (``make model``)
    * - Testbench
      - ``dv/top``
      - Ingress driver, egress monitor, APB driver, time-of-day driver, scoreboard,
@@ -142,11 +143,38 @@ channel must count from 1 in the order its messages leave the block.
    * - Uncross, per instrument
      - Auction result or extension notice first, then the buy and the sell
        execution reports each in rank order with free interleaving between the two
-       sides, then the state message. It starts only after every record of the
-       instrument stamped before the end
+       sides, then the residual export, then the state message. It starts only
+       after every record of the instrument stamped before the end
+   * - Auction results of all instruments
+     - Start order, where the ports show it (see below). At most 17 results wait
+       ahead of their allocation: the 16 that the specification queues and the
+       decision that waits in the scan unit
+   * - Uncross work of all instruments
+     - Execution reports, export and state message of one uncross at a time, in
+       the order of the auction results. None comes while a purge runs
    * - Purge, per close
      - Purge cancels in the specification's queue order, then the closed state
-       message, after the closing state message
+       message, after the closing state message. A purge runs alone. Its first
+       message waits for every uncross whose auction result came before the
+       closing state message or before the last finished uncross's state message,
+       and for a running allocation or export
+
+Start order
+-----------
+
+An end fires at the earliest in the cycle after the time of day reaches it, and at
+the latest once every record of the instrument stamped before it has passed the
+phase check. The model records, for every end, the cycle in which the time of day
+reached it, and for every instrument the cycle of the last message that its end had
+to wait for (a record of the instrument, the state message of its previous uncross,
+its draw message, its open). One uncross must start before another when its latest
+start is earlier than the other's earliest, or in the same cycle with a lower
+instrument number. The auction result of an uncross is refused while such an earlier
+uncross has not published its own. Where the windows overlap the order is free,
+because the cycle in which each end fired cannot be seen at the ports. An end that
+was set when the time of day had already passed it (a short draw, or an extension
+whose end has gone by) has no earliest start, and an end that fired ahead of a
+command near it is not ordered against other ends.
 
 Indicative messages
 -------------------
@@ -833,8 +861,43 @@ Targets
        ends of other instruments are then placed over that window, each a cycle
        further into the arbiter's burst pattern: ten books of L = 2 in one run and
        one book of L = 450 in each of ten runs, the large book rebuilt for each.
-       Every latency is measured as in ``latency`` and printed with the worst. Fails
-       when any end exceeds L + 64
+       Every latency is measured as in ``latency``. The budget holds for an end
+       when, at the cycle in which the time of day reached it, every earlier end's
+       result has left the block and fewer than 16 results are out with no
+       execution report, export message or state message of their own yet. Both
+       are read from the egress log, so the test may leave out an end that the
+       design would count, never the reverse. Each group prints its count of ends
+       held and left out and its worst figure. Fails when an end held to the
+       budget exceeds L + 64, or when any of the 40 ends is left out
+   * - Price decided within L + 64 cycles during another instrument's allocation
+     - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
+     - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of
+       execution reports). Instrument 1, with L = 2, ends 1,500 cycles after it.
+       Fails unless that end falls between instrument 0's first execution report
+       and its state message, and when the end, with the budget's condition read as
+       in ``latency_export``, exceeds L + 64
+   * - Extension outcome during another instrument's export
+     - ``order_extension_export`` (``make top-order_extension_export-layout-1``)
+     - Instrument 0 exports 1,600 orders. Instrument 1 ends during the export with
+       its equilibrium four ticks above the collar and extends once. Its extension
+       notice is held to L + 64, its extension state message must follow instrument
+       0's state message, and the extended auction must then trade
+   * - A close while decided uncrosses wait
+     - ``order_close_waits`` (``make top-order_close_waits-layout-1``)
+     - Instrument 0 fills 600 orders a side. Instruments 1 and 2 end 300 and 500
+       cycles after it, and the close of instrument 3 (20 resting orders) is
+       written 200 cycles after the second of those ends. Fails unless both results
+       are out with no execution report when the close is written, when the first
+       purge cancel does not follow the state messages of all three uncrosses, and
+       when an end exceeds L + 64
+   * - Sixteen decided uncrosses waiting and one more in the scan unit
+     - ``order_queue_full`` (full size, ``make top-order_queue_full-full-1``)
+     - Instrument 0 exports 4,000 orders. Instruments 1 to 18 (L = 2) end 100
+       cycles apart during the export. Every message is checked by the scoreboard,
+       results must come in end order, and each end that meets the budget's
+       condition is held to L + 64. Fails when fewer than 16 ends meet the
+       condition. The layout size has 16 instruments, too few for 18 ends beside
+       the exporting one
    * - The random end falls on the model's nanosecond exactly
      - ``random_end`` (full size, 1 ns and 3 ns steps)
      - Eight rounds in which all 128 instruments are configured with a new window
@@ -1032,6 +1095,13 @@ their number and range.
      - ``irq_command_done_round`` 1, ``irq_config_error_round`` 1,
        ``irq_quarantine_round`` 1, ``irq_table_full_round`` 2, ``irq_stash_high_round``
        2, ``irq_hold_overflow_round`` 1
+   * - Results published during other work, the decision queue full, a purge after waiting uncrosses
+     - An auction result or extension notice matched while another uncross's execution reports or export have begun and its state message has not come, or while a purge runs; an extension notice before the exporting instrument's state message; 16 results out with no report of their own; a purge whose first cancel follows the state messages of uncrosses that waited when the close was written
+     - ``order_alloc_end``, ``latency_export``, ``order_extension_export``, ``order_queue_full``, ``order_close_waits``
+     - Not yet counted by ``make coverage``, which was not run for these points. A
+       design that decides one uncross at a time after the previous one's work
+       never reaches them, so the coverage step fails on them until the
+       decision queue is in the RTL
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -1174,9 +1244,10 @@ abandoned indicative job are kept from the pick.
 Known limitations
 =================
 
-* The scoreboard does not order the uncrosses of instruments whose ends differ,
-  because the cycle in which each fired cannot be seen from outside. The two
-  same-end tests check ascending order where the specification fixes it.
+* The scoreboard orders auction results only where the start windows above do not
+  overlap. The cap of waiting results is 17, one above the queue of 16, because
+  the specification does not say whether the decision that waits in the scan unit
+  is published.
 * No test accepts a record's last beat in the very cycle in which a ``CMD`` write
   completes; the ``bw_prc`` and ``bw_ing`` unit tests cover that cycle.
 * Register values that depend on timing (``HOLD_USE`` high-water mark, ``PHASE``
