@@ -148,6 +148,7 @@ void Model::reset() {
   uncrosses_.clear();
   purges_.clear();
   alloc_queue_.clear();
+  closing_.clear();
   active_purge_ = -1;
   last_finish_index_ = 0;
   for (auto& c : channel_seq_) c = 0;
@@ -1168,8 +1169,7 @@ void Model::finish_uncross(int instrument) {
     ins.alt_open = -1;
   }
   ins.phase = job.new_phase;
-  if (!alloc_queue_.empty() && alloc_queue_.front() == ins.uncross) alloc_queue_.pop_front();
-  last_finish_index_ = messages_matched_;
+  leave_closing(ins.uncross);
   ins.uncross = -1;
   ins.had_final = true;
   ins.last_final_cycle = cycle_;
@@ -1215,22 +1215,47 @@ bool Model::result_allowed(int job) const {
   return waiting < kDecidedWaiting + 1;
 }
 
-// Reports, export and state message follow every earlier uncross and never run
-// during a purge
+// Reports and export follow every earlier uncross and never run during a purge's
+// cancels. A job starts only once the state message of every job but the one
+// before it was seen
 bool Model::work_allowed(int job) const {
-  return active_purge_ < 0 && !alloc_queue_.empty() && alloc_queue_.front() == job;
+  return active_purge_ < 0 && closing_.size() <= 1 && !alloc_queue_.empty() && alloc_queue_.front() == job;
 }
 
 // A purge runs alone, and starts only when no uncross that was decided before it
 // could start waits for its allocation
 bool Model::purge_allowed(const PurgeJob& job) const {
   if (job.started) return true;
-  if (active_purge_ >= 0) return false;
+  if (active_purge_ >= 0 || closing_.size() > 1) return false;
   if (!alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked) return false;
   uint64_t mark = std::max(job.closing_index, last_finish_index_);
   for (int id : alloc_queue_)
     if (uncrosses_[id].result_index < mark) return false;
   return true;
+}
+
+bool Model::in_closing(int tag) const { return std::find(closing_.begin(), closing_.end(), tag) != closing_.end(); }
+
+void Model::leave_closing(int tag) {
+  auto it = std::find(closing_.begin(), closing_.end(), tag);
+  if (it != closing_.end()) closing_.erase(it);
+}
+
+// Move the uncross at the head of the allocation queue to the closing list once its
+// last report and export message was seen. One with no report or export leaves as
+// soon as it may start, and marks no finish because the ports do not show when the
+// allocation took it
+void Model::settle_jobs() {
+  while (!alloc_queue_.empty() && work_allowed(alloc_queue_.front())) {
+    int id = alloc_queue_.front();
+    UncrossJob& job = uncrosses_[id];
+    if (job.next[0] < job.fills[0].size() || job.next[1] < job.fills[1].size()) return;
+    if (job.new_phase == PH_HANDED_OFF && !job.export_built) build_export(job);
+    if (job.next_export < job.exports.size()) return;
+    alloc_queue_.pop_front();
+    closing_.push_back(id);
+    if (job.worked) last_finish_index_ = job.last_work_index;
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -1368,6 +1393,7 @@ void Model::walk() {
 }
 
 std::vector<Model::Candidate> Model::candidates() {
+  settle_jobs();
   std::vector<Candidate> out;
   if (head_ < entries_.size()) {
     Entry& e = entries_[head_];
@@ -1436,6 +1462,12 @@ std::vector<Model::Candidate> Model::candidates() {
         c.step = 0;
         c.msg = job.first;
         if (result_allowed(ins.uncross)) out.push_back(c);
+      } else if (in_closing(ins.uncross)) {
+        c.step = 3;
+        int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
+        uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
+        c.msg = state_msg(i, job.new_phase, count, end);
+        out.push_back(c);
       } else if (work_allowed(ins.uncross)) {
         bool any = false;
         for (int s = 0; s < 2; ++s) {
@@ -1451,12 +1483,6 @@ std::vector<Model::Candidate> Model::candidates() {
         if (!any && job.next_export < job.exports.size()) {
           c.step = 4;
           c.msg = residual_msg(job.exports[job.next_export]);
-          out.push_back(c);
-        } else if (!any) {
-          c.step = 3;
-          int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
-          uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
-          c.msg = state_msg(i, job.new_phase, count, end);
           out.push_back(c);
         }
       }
@@ -1546,12 +1572,14 @@ void Model::apply(const Candidate& c) {
         alloc_queue_.push_back(ins.uncross);
       } else if (c.step == 1 || c.step == 2) {
         job.worked = true;
+        job.last_work_index = messages_matched_;
         int s = c.step - 1;
         const Fill& f = job.fills[s][job.next[s]++];
         reduce_order(f.handle, f.qty);
         ++ins.version;
       } else if (c.step == 4) {
         job.worked = true;
+        job.last_work_index = messages_matched_;
         const Residual& r = job.exports[job.next_export++];
         // An iceberg's first message leaves the order in place for its second
         if (r.code == 1 || !r.iceberg) {
@@ -1567,14 +1595,21 @@ void Model::apply(const Candidate& c) {
       Instrument& ins = instruments_[c.instrument];
       PurgeJob& job = purges_[ins.purge];
       job.started = true;
-      active_purge_ = c.instrument;
       if (c.step == 0) {
+        active_purge_ = c.instrument;
         remove_order(job.handles[job.next++]);
         ++ins.version;
+        // The last cancel ends the purge's work, and its closed message may trail
+        // the next job's messages
+        if (job.next == job.handles.size()) {
+          active_purge_ = -1;
+          closing_.push_back(purge_tag(ins.purge));
+          last_finish_index_ = messages_matched_;
+        }
       } else {
+        leave_closing(purge_tag(ins.purge));
         ins.phase = PH_CLOSED;
         ins.purge = -1;
-        active_purge_ = -1;
         ins.event_cycle = cycle_;
         Entry& cmd = entries_[job.command];
         cmd.cmd_result = CMDRES_OK;

@@ -478,8 +478,9 @@ class Model {
     // Start window: the earliest cycle the end can have fired, and the latest when it fires at once
     uint64_t early = 0;
     uint64_t late = 0;
-    uint64_t result_index = 0;  // place of the auction result in the matched stream
-    bool worked = false;        // a report, export or state message of it was matched
+    uint64_t result_index = 0;     // place of the auction result in the matched stream
+    bool worked = false;           // a report or export message of it was matched
+    uint64_t last_work_index = 0;  // place of its latest report or export message
   };
   struct PurgeJob {
     int instrument = 0;
@@ -553,6 +554,10 @@ class Model {
   bool result_allowed(int job) const;
   bool work_allowed(int job) const;
   bool purge_allowed(const PurgeJob& job) const;
+  static int purge_tag(int purge) { return -1 - purge; }
+  bool in_closing(int tag) const;
+  void leave_closing(int tag);
+  void settle_jobs();
   std::vector<Candidate> candidates();
   void apply(const Candidate& candidate);
   void resolve(Entry& entry);
@@ -597,8 +602,9 @@ class Model {
   std::vector<int> window_;
   std::vector<UncrossJob> uncrosses_;
   std::vector<PurgeJob> purges_;
-  std::deque<int> alloc_queue_;  // published uncrosses, in start order, until their state message
-  int active_purge_ = -1;        // instrument whose purge has sent a message and not yet its closed message
+  std::deque<int> alloc_queue_;  // published uncrosses, in start order, until their last report or export
+  std::deque<int> closing_;      // jobs done with their work and not yet with their state message (purges by purge_tag)
+  int active_purge_ = -1;        // instrument whose purge has sent a cancel and not yet its last
   uint64_t last_finish_index_ = 0;
   uint32_t channel_seq_[kChannels] = {};
   uint64_t messages_matched_ = 0;

@@ -579,8 +579,9 @@ void test_scoreboard_orders() {
 }
 
 // Two uncrosses and a close of a third instrument. Instruments 0 and 1 each trade
-// 15 at 100.00 (buys coid 200 and 201, sell 202 for instrument 0, then 203 to 205),
-// and instrument 2 rests one buy (coid 206) that the close purges
+// 15 at 100.00 (buys coid 200 and 201, sell 202 for instrument 0, then 203 to 205)
+// and keep one buy at 99.00 for their export (coid 206 and 207). Instrument 2 rests
+// two buys (coid 208 and 209) that the close purges
 struct OrderScene {
   uint64_t end0 = 50000;
   uint64_t end1 = 50500;
@@ -601,7 +602,10 @@ void build_order_scene(Driver& d, const OrderScene& scene) {
     d.add(i, 1, 0, false, "100.00", 5);
     d.add(i, 2, 1, false, "100.00", 15);
   }
+  d.add(0, 1, 0, false, "99.00", 4);
+  d.add(1, 1, 0, false, "99.00", 4);
   d.add(2, 3, 0, false, "99.00", 4);
+  d.add(2, 3, 0, false, "98.00", 2);
   d.drain();
   for (auto& c : g_scene_base) c = 0;
   for (auto& m : d.out) ++g_scene_base[m[1]];
@@ -625,13 +629,14 @@ int accepted_in(const OrderScene& scene, const std::vector<Msg>& order) {
   return count;
 }
 
-// Messages of the scene by name: R result, B and b buys, S sell fill, F state, per instrument
+// Messages of the scene by name, per instrument: R result, B and b buys, S sell
+// fill, X residual, F state. C, P and D are the close's messages
 struct OrderNames {
-  Msg result[2]{}, buy[2]{}, buy2[2]{}, sell[2]{}, state[2]{};
-  Msg closing{}, purge{}, closed{};
+  Msg result[2]{}, buy[2]{}, buy2[2]{}, sell[2]{}, residual[2]{}, state[2]{};
+  Msg closing{}, purge[2]{}, closed{};
   bool complete() const {
     for (int i = 0; i < 2; ++i)
-      if (!result[i][0] || !buy[i][0] || !buy2[i][0] || !sell[i][0] || !state[i][0]) return false;
+      if (!result[i][0] || !buy[i][0] || !buy2[i][0] || !sell[i][0] || !residual[i][0] || !state[i][0]) return false;
     return true;
   }
 };
@@ -642,6 +647,7 @@ OrderNames name_scene(const OrderScene& scene) {
   ref.out.clear();
   ref.drain();
   OrderNames n;
+  int purges = 0;
   for (auto& m : ref.out) {
     int instrument = m[4] | (m[5] << 8);
     uint64_t coid = msg_u64(m, 16);
@@ -651,10 +657,11 @@ OrderNames name_scene(const OrderScene& scene) {
       Msg* slot[3] = {n.buy, n.buy2, n.sell};
       slot[k % 3][k / 3] = m;
     }
+    if (m[0] == MSG_RESIDUAL && instrument < 2) n.residual[instrument] = m;
     if (m[0] == MSG_STATE && m[2] == PH_HANDED_OFF && instrument < 2) n.state[instrument] = m;
     if (m[0] == MSG_STATE && m[2] == PH_CLOSING) n.closing = m;
     if (m[0] == MSG_STATE && m[2] == PH_CLOSED) n.closed = m;
-    if (m[0] == MSG_PURGE) n.purge = m;
+    if (m[0] == MSG_PURGE && purges < 2) n.purge[purges++] = m;
   }
   return n;
 }
@@ -665,23 +672,33 @@ void test_scoreboard_uncross_order() {
   OrderNames n = name_scene(later);
   check(n.complete(), "two uncrosses give every message");
   if (!n.complete()) return;
-  const Msg *R = n.result, *B = n.buy, *b = n.buy2, *S = n.sell, *F = n.state;
-  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], F[0], B[1], b[1], S[1], F[1]}) == 10,
+  const Msg *R = n.result, *B = n.buy, *b = n.buy2, *S = n.sell, *X = n.residual, *F = n.state;
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], F[0], B[1], b[1], S[1], X[1], F[1]}) == 12,
         "a later result overtakes the earlier uncross's reports");
-  check(accepted_in(later, {R[0], B[0], R[1], b[0], S[0], F[0], S[1], B[1], b[1], F[1]}) == 10,
+  check(accepted_in(later, {R[0], B[0], R[1], b[0], S[0], X[0], F[0], S[1], B[1], b[1], X[1], F[1]}) == 12,
         "a later result during the earlier allocation");
   check(accepted_in(later, {R[1], R[0]}) == 0, "results out of start order refused");
   check(accepted_in(later, {R[0], R[1], B[1]}) == 2, "a later uncross's report before the earlier one's refused");
+  check(accepted_in(later, {R[0], R[1], B[0], B[1]}) == 3, "reports of two uncrosses interleaved refused");
   check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], B[1]}) == 5,
-        "a later uncross's report before the earlier state message refused");
+        "a later uncross's report before the earlier export refused");
+
+  // The state message follows its own uncross and may trail the next one's messages
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], F[0], b[1], S[1], X[1], F[1]}) == 12,
+        "the earlier state message after the next uncross's first report");
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[1], F[0]}) == 12,
+        "the earlier state message after the next uncross's state message");
+  check(accepted_in(later, {R[0], B[0], b[0], S[0], F[0]}) == 4, "a state message before its own export refused");
+  check(accepted_in(later, {R[0], B[0], F[0]}) == 2, "a state message before its own last report refused");
+  check(accepted_in(later, {R[0], F[0]}) == 1, "a state message right after its own result refused");
 
   // Ends in one cycle start lowest instrument first
   OrderScene same;
   same.end1 = same.end0;
   n = name_scene(same);
   check(n.complete() && accepted_in(same, {n.result[1]}) == 0, "same-cycle ends: higher instrument first refused");
-  check(accepted_in(same, {n.result[0], n.result[1], n.sell[0], n.buy[0], n.buy2[0], n.state[0], n.buy[1], n.buy2[1],
-                           n.sell[1], n.state[1]}) == 10,
+  check(accepted_in(same, {n.result[0], n.result[1], n.sell[0], n.buy[0], n.buy2[0], n.residual[0], n.state[0],
+                           n.buy[1], n.buy2[1], n.sell[1], n.residual[1], n.state[1]}) == 12,
         "same-cycle ends: lowest instrument first");
 
   // The earlier end belongs to the higher instrument
@@ -690,8 +707,8 @@ void test_scoreboard_uncross_order() {
   swapped.end1 = 50000;
   n = name_scene(swapped);
   check(n.complete() && accepted_in(swapped, {n.result[0]}) == 0, "later end's result first refused");
-  check(accepted_in(swapped, {n.result[1], n.result[0], n.buy[1], n.buy2[1], n.sell[1], n.state[1], n.buy[0],
-                              n.buy2[0], n.sell[0], n.state[0]}) == 10,
+  check(accepted_in(swapped, {n.result[1], n.result[0], n.buy[1], n.buy2[1], n.sell[1], n.residual[1], n.state[1],
+                              n.buy[0], n.buy2[0], n.sell[0], n.residual[0], n.state[0]}) == 12,
         "earlier end first, whatever the instrument");
 }
 
@@ -701,17 +718,21 @@ void test_scoreboard_purge_order() {
   scene.end1 = uint64_t(1) << 62;
   scene.close = true;
   OrderNames n = name_scene(scene);
-  check(n.result[0][0] && n.closing[0] && n.purge[0] && n.closed[0], "uncross and close give every message");
-  if (!n.closing[0]) return;
-  const Msg R = n.result[0], B = n.buy[0], b = n.buy2[0], S = n.sell[0], F = n.state[0];
-  const Msg C = n.closing, P = n.purge, D = n.closed;
-  check(accepted_in(scene, {R, C, B, b, S, F, P, D}) == 8, "purge after the allocation decided before the close");
+  bool named = n.result[0][0] && n.residual[0][0] && n.closing[0] && n.purge[0][0] && n.purge[1][0] && n.closed[0];
+  check(named, "uncross and close give every message");
+  if (!named) return;
+  const Msg R = n.result[0], B = n.buy[0], b = n.buy2[0], S = n.sell[0], X = n.residual[0], F = n.state[0];
+  const Msg C = n.closing, P = n.purge[0], Q = n.purge[1], D = n.closed;
+  check(accepted_in(scene, {R, C, B, b, S, X, F, P, Q, D}) == 10, "purge after the allocation decided before the close");
   check(accepted_in(scene, {R, C, P}) == 2, "purge ahead of an uncross decided before the close refused");
-  check(accepted_in(scene, {C, P, R, D, B, b, S, F}) == 8, "result published during the purge");
-  check(accepted_in(scene, {C, P, R, B}) == 3, "report during the purge refused");
-  check(accepted_in(scene, {C, R, P, D, B, b, S, F}) == 8, "result between the close and its purge, either order");
+  check(accepted_in(scene, {C, P, R, Q, D, B, b, S, X, F}) == 10, "result published during the purge");
+  check(accepted_in(scene, {C, P, R, B}) == 3, "report during the purge's cancels refused");
+  check(accepted_in(scene, {C, P, R, Q, B, b, D, S, X, F}) == 10, "closed message after the next uncross's reports");
+  check(accepted_in(scene, {C, R, P, Q, D, B, b, S, X, F}) == 10, "result between the close and its purge, either order");
   check(accepted_in(scene, {C, R, B, P}) == 3, "purge during an allocation refused");
-  check(accepted_in(scene, {C, R, B, b, S, F, P, D}) == 8, "purge after the allocation");
+  check(accepted_in(scene, {C, R, B, b, S, P}) == 5, "purge before the allocation's export refused");
+  check(accepted_in(scene, {C, R, B, b, S, X, F, P, Q, D}) == 10, "purge after the allocation");
+  check(accepted_in(scene, {C, R, B, b, S, X, P, F, Q, D}) == 10, "state message among the next purge's cancels");
 }
 
 // Eighteen ends with no allocation running: 16 decisions wait and one more comes
@@ -772,6 +793,50 @@ void test_scoreboard_decided_limit() {
   order.push_back(first_fill);
   order.push_back(results.back());
   check(accepted_limit(order) == kDecidedWaiting + 3, "the eighteenth result once the first allocation runs");
+}
+
+// Three uncrosses in a row: a state message may trail the next uncross's messages,
+// never those of the one after it
+void test_scoreboard_state_lag() {
+  std::printf("scoreboard_state_lag\n");
+  const int ends = 3;
+  Driver ref(limit_params());
+  build_limit_scene(ref, ends);
+  ref.out.clear();
+  ref.drain();
+  Msg result[ends]{}, state[ends]{};
+  std::vector<Msg> fills[ends];
+  for (auto& m : ref.out) {
+    int instrument = m[4] | (m[5] << 8);
+    if (instrument >= ends) continue;
+    if (m[0] == MSG_AUCTION) result[instrument] = m;
+    if (m[0] == MSG_EXEC) fills[instrument].push_back(m);
+    if (m[0] == MSG_STATE && m[2] == PH_HANDED_OFF) state[instrument] = m;
+  }
+  bool named = true;
+  for (int i = 0; i < ends; ++i) named = named && result[i][0] && state[i][0] && fills[i].size() == 2;
+  check(named, "three uncrosses give every message");
+  if (!named) return;
+  auto accepted_lag = [&](const std::vector<Msg>& order) {
+    Driver d(limit_params());
+    build_limit_scene(d, ends);
+    int count = 0;
+    for (const Msg& m : renumber(order)) {
+      std::string why;
+      if (!d.model.match(m, &why)) {
+        if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
+        return count;
+      }
+      ++count;
+    }
+    return count;
+  };
+  std::vector<Msg> lagging = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
+                              fills[1][1], state[0], fills[2][0], fills[2][1], state[1], state[2]};
+  check(accepted_lag(lagging) == 12, "each state message trails the next uncross only");
+  std::vector<Msg> too_late = {result[0], result[1], result[2], fills[0][0], fills[0][1],
+                               fills[1][0], fills[1][1], fills[2][0]};
+  check(accepted_lag(too_late) == 7, "a report two uncrosses past an outstanding state message refused");
 }
 
 void test_export() {
@@ -1362,6 +1427,7 @@ int main() {
       {"scoreboard_uncross_order", test_scoreboard_uncross_order},
       {"scoreboard_purge_order", test_scoreboard_purge_order},
       {"scoreboard_decided_limit", test_scoreboard_decided_limit},
+      {"scoreboard_state_lag", test_scoreboard_state_lag},
       {"export", test_export},
       {"export_no_cross", test_export_no_cross},
       {"modify_place", test_modify_place},
