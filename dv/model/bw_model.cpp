@@ -1623,6 +1623,7 @@ void Model::apply(const Candidate& c) {
       ins.draw_pending = false;
       ins.event_cycle = cycle_;
       ++draws_matched_;
+      ind_.draw(c.instrument);
       break;
     }
     case 6: {
@@ -1639,6 +1640,7 @@ void Model::apply(const Candidate& c) {
       if (ins.draw_pending) {
         ins.draw_pending = false;
         ++draws_matched_;
+        ind_.draw(c.instrument);
       } else {
         // The start window of an end that a command near it hid is not checked
         UncrossJob& job = uncrosses_[ins.uncross];

@@ -781,6 +781,7 @@ std::map<std::string, TestFn>& test_registry() {
     register_feed_tests(registry);
     add_probe_tests(registry);
     add_order_tests(registry);
+    add_scan_tests(registry);
   }
   return registry;
 }
