@@ -149,6 +149,8 @@ void Model::reset() {
   purges_.clear();
   alloc_queue_.clear();
   closing_.clear();
+  resolved_prefix_ = 0;
+  prefix_done_.clear();
   active_purge_ = -1;
   last_finish_index_ = 0;
   for (auto& c : channel_seq_) c = 0;
@@ -1127,6 +1129,7 @@ void Model::start_uncross(int instrument) {
   // at the latest once the last message that it waited for was seen
   job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
   job.late = std::max(ins.reach_cycle + 1, ins.event_cycle);
+  job.end = ins.end;
   ins.phase = PH_UNCROSS;
   ins.uncross = int(uncrosses_.size());
   uncrosses_.push_back(job);
@@ -1195,15 +1198,35 @@ void Model::start_purge(int instrument, int command) {
   purges_.push_back(job);
 }
 
+// Cycle by which every record stamped below an end has passed the phase check, as
+// the latest of their messages, or UINT64_MAX while one of them has not been seen.
+// Records of every instrument count, because an end waits for all of them
+uint64_t Model::records_passed(uint64_t end) {
+  while (resolved_prefix_ < entries_.size() && entries_[resolved_prefix_].state == ENTRY_DONE) {
+    const Entry& e = entries_[resolved_prefix_];
+    uint64_t last = prefix_done_.empty() ? 0 : prefix_done_.back();
+    prefix_done_.push_back(e.is_cmd ? last : std::max(last, e.done_cycle));
+    ++resolved_prefix_;
+  }
+  auto below = std::partition_point(entries_.begin(), entries_.begin() + long(resolved_prefix_),
+                                    [end](const Entry& e) { return e.stamp < end; });
+  size_t count = size_t(below - entries_.begin());
+  if (count == resolved_prefix_ && resolved_prefix_ < entries_.size() && entries_[resolved_prefix_].stamp < end)
+    return UINT64_MAX;
+  return count ? prefix_done_[count - 1] : 0;
+}
+
 // Whether one uncross certainly started before another. Ends that fire in one cycle
 // start in ascending instrument order
-bool Model::starts_before(const UncrossJob& first, const UncrossJob& second) const {
-  return first.late < second.early || (first.late == second.early && first.instrument < second.instrument);
+bool Model::starts_before(const UncrossJob& first, const UncrossJob& second) {
+  uint64_t late = std::max(first.late, records_passed(first.end));
+  if (late == UINT64_MAX) return false;
+  return late < second.early || (late == second.early && first.instrument < second.instrument);
 }
 
 // Auction results come in start order, and at most the waiting decisions and the
 // one in the scan unit are published ahead of their allocation
-bool Model::result_allowed(int job) const {
+bool Model::result_allowed(int job) {
   const UncrossJob& self = uncrosses_[job];
   for (const Instrument& other : instruments_) {
     if (other.uncross < 0 || other.uncross == job) continue;
@@ -1323,6 +1346,7 @@ void Model::fire_ready() {
 
 void Model::resolve(Entry& e) {
   e.state = ENTRY_DONE;
+  e.done_cycle = cycle_;
   if (e.has_instrument || e.is_cmd) instruments_[e.instrument].event_cycle = cycle_;
 }
 

@@ -452,6 +452,7 @@ class Model {
     bool holdable = false;
     int hold_bound = 0;
     bool free_cmd = false;  // command that may meet its instrument's end either way
+    uint64_t done_cycle = 0;
   };
   struct Fill {
     int handle;
@@ -478,6 +479,7 @@ class Model {
     // Start window: the earliest cycle the end can have fired, and the latest when it fires at once
     uint64_t early = 0;
     uint64_t late = 0;
+    uint64_t end = 0;
     uint64_t result_index = 0;     // place of the auction result in the matched stream
     bool worked = false;           // a report or export message of it was matched
     uint64_t last_work_index = 0;  // place of its latest report or export message
@@ -550,8 +552,9 @@ class Model {
   void start_uncross(int instrument);
   void finish_uncross(int instrument);
   void start_purge(int instrument, int command);
-  bool starts_before(const UncrossJob& first, const UncrossJob& second) const;
-  bool result_allowed(int job) const;
+  uint64_t records_passed(uint64_t end);
+  bool starts_before(const UncrossJob& first, const UncrossJob& second);
+  bool result_allowed(int job);
   bool work_allowed(int job) const;
   bool purge_allowed(const PurgeJob& job) const;
   static int purge_tag(int purge) { return -1 - purge; }
@@ -603,6 +606,8 @@ class Model {
   std::vector<UncrossJob> uncrosses_;
   std::vector<PurgeJob> purges_;
   std::deque<int> alloc_queue_;  // published uncrosses, in start order, until their last report or export
+  size_t resolved_prefix_ = 0;         // leading entries whose message was seen
+  std::vector<uint64_t> prefix_done_;  // latest message cycle of the records among them
   std::deque<int> closing_;      // jobs done with their work and not yet with their state message (purges by purge_tag)
   int active_purge_ = -1;        // instrument whose purge has sent a cancel and not yet its last
   uint64_t last_finish_index_ = 0;
