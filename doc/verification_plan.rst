@@ -150,24 +150,30 @@ channel must count from 1 in the order its messages leave the block.
        ahead of their allocation: the 16 that the specification queues and the
        decision that waits in the scan unit
    * - Uncross work of all instruments
-     - Execution reports, export and state message of one uncross at a time, in
-       the order of the auction results. None comes while a purge runs
+     - Execution reports and export of one uncross at a time, in the order of the
+       auction results, and never among a purge's cancels. The state message may
+       trail the next job's messages (see below)
    * - Purge, per close
      - Purge cancels in the specification's queue order, then the closed state
-       message, after the closing state message. A purge runs alone. Its first
+       message, after the closing state message. The cancels run alone. The first
        message waits for every uncross whose auction result came before the
-       closing state message or before the last finished uncross's state message,
-       and for a running allocation or export
+       closing state message or before the previous job's last report, export
+       message or cancel, and for a running allocation, export or purge
 
 Start order
 -----------
 
 An end fires at the earliest in the cycle after the time of day reaches it, and at
-the latest once every record of the instrument stamped before it has passed the
+the latest once every record stamped below it, of any instrument, has passed the
 phase check. The model records, for every end, the cycle in which the time of day
-reached it, and for every instrument the cycle of the last message that its end had
-to wait for (a record of the instrument, the state message of its previous uncross,
-its draw message, its open). One uncross must start before another when its latest
+reached it, the cycle of the last message of its own instrument that the end had to
+wait for (the state message of its previous uncross, its draw message, its open),
+and the cycle by which the messages of all records stamped below the end were seen.
+The latest start is the latest of these, and is unknown while a record stamped below
+the end has no message yet (a held record, for instance). When the record path
+stalls behind egress backpressure, ends of several instruments wait for the same
+records and fire in one cycle, lowest instrument first, so the records of other
+instruments must count. One uncross must start before another when its latest
 start is earlier than the other's earliest, or in the same cycle with a lower
 instrument number. The auction result of an uncross is refused while such an earlier
 uncross has not published its own. Where the windows overlap the order is free,
@@ -175,6 +181,29 @@ because the cycle in which each end fired cannot be seen at the ports. An end th
 was set when the time of day had already passed it (a short draw, or an extension
 whose end has gone by) has no earliest start, and an end that fired ahead of a
 command near it is not ordered against other ends.
+
+State messages that end a job
+-----------------------------
+
+The state message that ends an uncross, and the closed state message that ends a
+purge, must follow that job's own messages and may come after messages of the next
+job. The scoreboard takes an uncross out of the allocation order once its last
+execution report or export message is seen, and accepts its state message from then
+on. An uncross with neither (an extension, or a hand-off of an empty book) leaves the
+allocation order as soon as it may start, which is once every earlier job has sent
+its last report, export message or cancel. A job's first report, export message or
+cancel is refused while the state message of any job but the one just before it is
+missing, so a state message may trail the next job and never the one after it. The
+specification does not order the state messages of two consecutive jobs against each
+other, and neither does the scoreboard.
+
+The model test (``make model``) holds the scoreboard to this rule with hand-built
+message orders. It must accept a state message after the next uncross's first
+report, after the next uncross's own state message, and among the cancels of a purge
+that follows, and a closed message after the next uncross's reports. It must refuse a
+state message before its own uncross's last report or export message, reports of two
+uncrosses interleaved, a report among a purge's cancels, and a report of the third
+uncross while the first one's state message is missing.
 
 Indicative messages
 -------------------
@@ -961,15 +990,16 @@ Targets
      - Instrument 0 exports 1,600 orders. Instrument 1 ends during the export with
        its equilibrium four ticks above the collar and extends once. Its extension
        notice is held to L + 64, its extension state message must follow instrument
-       0's state message, and the extended auction must then trade
+       0's last export message, and the extended auction must then trade
    * - A close while decided uncrosses wait
      - ``order_close_waits`` (``make top-order_close_waits-layout-1``)
      - Instrument 0 fills 600 orders a side. Instruments 1 and 2 end 300 and 500
        cycles after it, and the close of instrument 3 (20 resting orders) is
        written 200 cycles after the second of those ends. Fails unless both results
        are out with no execution report when the close is written, when the first
-       purge cancel does not follow the state messages of all three uncrosses, and
-       when an end exceeds L + 64
+       purge cancel does not follow every report and export message of the three
+       uncrosses and the state messages of the first two, and when an end exceeds
+       L + 64
    * - Sixteen decided uncrosses waiting and one more in the scan unit
      - ``order_queue_full`` (full size, ``make top-order_queue_full-full-1``)
      - Instrument 0 exports 4,000 orders. Instruments 1 to 18 (L = 2) end 100
@@ -1186,7 +1216,7 @@ their number and range.
        ``irq_quarantine_round`` 1, ``irq_table_full_round`` 2, ``irq_stash_high_round``
        2, ``irq_hold_overflow_round`` 1
    * - Results published during other work, the decision queue full, a purge after waiting uncrosses
-     - An auction result or extension notice matched while another uncross's execution reports or export have begun and its state message has not come, or while a purge runs; an extension notice before the exporting instrument's state message; 16 results out with no report of their own; a purge whose first cancel follows the state messages of uncrosses that waited when the close was written
+     - An auction result or extension notice matched while another uncross's execution reports or export have begun and its state message has not come, or while a purge runs; an extension notice before the exporting instrument's state message; 16 results out with no report of their own; a purge whose first cancel follows the work of uncrosses that waited when the close was written
      - ``order_alloc_end``, ``latency_export``, ``order_extension_export``, ``order_queue_full``, ``order_close_waits``
      - Not yet counted by ``make coverage``, which was not run for these points. A
        design that decides one uncross at a time after the previous one's work
