@@ -22,20 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Decision latency during a large export or purge
-     - The budget of L + 64 holds for an end that finds no other uncross in the
-       scan unit and fewer than 16 decided uncrosses waiting, also while another
-       instrument exports or purges. The auction result of such an end comes during
-       the export or purge, but late for a small book. At the layout size, with
-       about 2,000 orders exported or purged, 26 of the 40 ends were above the
-       budget: all 20 of L = 2, the worst at L + 73, and 6 of the 20 of L = 450, the
-       worst at L + 68. All 40 met the budget's condition at the ports
-       (``latency_export``, ``make top-latency_export-layout-1``). At full size, all
-       17 ends of L = 2 held to the budget during an export of 4,000 orders met it,
-       the worst at L + 60 (``order_queue_full``,
-       ``make top-order_queue_full-full-1``). At full size, the export of a
-       24,000-order book under a full record feed takes 554,163 cycles
-       (``export_wait``)
 
 Features not built in this release
 ==================================
