@@ -1239,17 +1239,16 @@ bool Model::result_allowed(int job) {
 }
 
 // Reports and export follow every earlier uncross and never run during a purge's
-// cancels. A job starts only once the state message of every job but the one
-// before it was seen
+// cancels
 bool Model::work_allowed(int job) const {
-  return active_purge_ < 0 && closing_.size() <= 1 && !alloc_queue_.empty() && alloc_queue_.front() == job;
+  return active_purge_ < 0 && !alloc_queue_.empty() && alloc_queue_.front() == job;
 }
 
 // A purge runs alone, and starts only when no uncross that was decided before it
 // could start waits for its allocation
 bool Model::purge_allowed(const PurgeJob& job) const {
   if (job.started) return true;
-  if (active_purge_ >= 0 || closing_.size() > 1) return false;
+  if (active_purge_ >= 0) return false;
   if (!alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked) return false;
   uint64_t mark = std::max(job.closing_index, last_finish_index_);
   for (int id : alloc_queue_)
@@ -1487,11 +1486,12 @@ std::vector<Model::Candidate> Model::candidates() {
         c.msg = job.first;
         if (result_allowed(ins.uncross)) out.push_back(c);
       } else if (in_closing(ins.uncross)) {
+        // State messages come in job order
         c.step = 3;
         int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
         uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
         c.msg = state_msg(i, job.new_phase, count, end);
-        out.push_back(c);
+        if (closing_.front() == ins.uncross) out.push_back(c);
       } else if (work_allowed(ins.uncross)) {
         bool any = false;
         for (int s = 0; s < 2; ++s) {
@@ -1545,11 +1545,14 @@ std::vector<Model::Candidate> Model::candidates() {
         int h = job.handles[job.next];
         c.step = 0;
         c.msg = order_msg(MSG_PURGE, h, orders_[h].qty, 0, orders_[h].price);
+        out.push_back(c);
       } else {
+        // The closed message keeps job order with the state messages
         c.step = 1;
         c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
+        bool first = job.handles.empty() ? closing_.empty() : closing_.front() == purge_tag(ins.purge);
+        if (first) out.push_back(c);
       }
-      out.push_back(c);
     }
   }
   return out;

@@ -683,11 +683,14 @@ void test_scoreboard_uncross_order() {
   check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], B[1]}) == 5,
         "a later uncross's report before the earlier export refused");
 
-  // The state message follows its own uncross and may trail the next one's messages
+  // The state message follows its own uncross and may trail later ones' messages,
+  // but state messages keep job order
   check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], F[0], b[1], S[1], X[1], F[1]}) == 12,
         "the earlier state message after the next uncross's first report");
-  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[1], F[0]}) == 12,
-        "the earlier state message after the next uncross's state message");
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[0], F[1]}) == 12,
+        "the earlier state message after the next uncross's export");
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[1]}) == 10,
+        "the later state message before the earlier one refused");
   check(accepted_in(later, {R[0], B[0], b[0], S[0], F[0]}) == 4, "a state message before its own export refused");
   check(accepted_in(later, {R[0], B[0], F[0]}) == 2, "a state message before its own last report refused");
   check(accepted_in(later, {R[0], F[0]}) == 1, "a state message right after its own result refused");
@@ -733,6 +736,8 @@ void test_scoreboard_purge_order() {
   check(accepted_in(scene, {C, R, B, b, S, P}) == 5, "purge before the allocation's export refused");
   check(accepted_in(scene, {C, R, B, b, S, X, F, P, Q, D}) == 10, "purge after the allocation");
   check(accepted_in(scene, {C, R, B, b, S, X, P, F, Q, D}) == 10, "state message among the next purge's cancels");
+  check(accepted_in(scene, {C, R, B, b, S, X, P, Q, F, D}) == 10, "state message after the next purge's cancels");
+  check(accepted_in(scene, {C, R, B, b, S, X, P, Q, D}) == 8, "closed message before the earlier state message refused");
 }
 
 // Eighteen ends with no allocation running: 16 decisions wait and one more comes
@@ -795,8 +800,8 @@ void test_scoreboard_decided_limit() {
   check(accepted_limit(order) == kDecidedWaiting + 3, "the eighteenth result once the first allocation runs");
 }
 
-// Three uncrosses in a row: a state message may trail the next uncross's messages,
-// never those of the one after it
+// Three uncrosses in a row: a state message may trail the messages of every later
+// uncross, and the state messages keep job order
 void test_scoreboard_state_lag() {
   std::printf("scoreboard_state_lag\n");
   const int ends = 3;
@@ -833,10 +838,15 @@ void test_scoreboard_state_lag() {
   };
   std::vector<Msg> lagging = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
                               fills[1][1], state[0], fills[2][0], fills[2][1], state[1], state[2]};
-  check(accepted_lag(lagging) == 12, "each state message trails the next uncross only");
-  std::vector<Msg> too_late = {result[0], result[1], result[2], fills[0][0], fills[0][1],
-                               fills[1][0], fills[1][1], fills[2][0]};
-  check(accepted_lag(too_late) == 7, "a report two uncrosses past an outstanding state message refused");
+  check(accepted_lag(lagging) == 12, "each state message trails the next uncross");
+  std::vector<Msg> trailing = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
+                               fills[1][1], fills[2][0], fills[2][1], state[0], state[1], state[2]};
+  check(accepted_lag(trailing) == 12, "a state message after the messages of two later uncrosses");
+  std::vector<Msg> swapped = {result[0], result[1], result[2], fills[0][0], fills[0][1],
+                              fills[1][0], fills[1][1], state[1]};
+  check(accepted_lag(swapped) == 7, "state messages out of job order refused");
+  std::vector<Msg> early = {result[0], result[1], fills[0][0], state[0]};
+  check(accepted_lag(early) == 3, "a state message before its own last report refused");
 }
 
 void test_export() {
