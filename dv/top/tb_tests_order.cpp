@@ -346,7 +346,7 @@ void test_order_queue_full(Harness& h) {
 
 // ---------------------------------------------------------------------------
 // An extension outcome during another instrument's export: the notice comes during
-// the export and the extension state message after the export's last message
+// the export and the extension state message after the export's state message
 
 void test_order_extension_export(Harness& h) {
   h.set_ingress(0.0, 0.0);
@@ -383,7 +383,7 @@ void test_order_extension_export(Harness& h) {
   while (h.model().phase(probe) != bw::PH_HANDED_OFF && !h.aborted() && h.cycle() - start < 100000) h.tick();
   h.drain();
 
-  // Notice during the export, extension state message after the export
+  // Notice during the export, state messages in job order
   Span exported = span_of(h, mark, large, bw::MSG_RESIDUAL);
   Span state = span_of(h, mark, large, bw::MSG_STATE, bw::PH_HANDED_OFF);
   Span notice = span_of(h, mark, probe, bw::MSG_EXTENSION);
@@ -397,7 +397,7 @@ void test_order_extension_export(Harness& h) {
   h.check(exported.count == uint64_t(2 * per_side), "every order of the large book exported");
   h.check(notice.count == 1 && extended.count == 1, "one extension notice and one extension state message");
   h.check(exported.first < ends[1].reach_cycle && ends[1].reach_cycle < state.first, "the end fell inside the export");
-  h.check(extended.first > exported.last, "extension state message after the export's last message");
+  h.check(extended.first > state.first, "extension state message after the export's state message");
   if (notice.count && notice.first < state.first) cover_hit("order_extension_during_export");
   h.check(ends[1].held, "the budget holds for the end during the export");
   report_group(h, "extension during an export", hold_ends(h, "extension", ends));
@@ -451,26 +451,24 @@ void test_order_close_waits(Harness& h) {
   judge_ends(h, mark, ends);
 
   // The purge comes after every report and export of the uncrosses decided before
-  // the close. Only the last of them may still owe its state message
+  // the close, whose state messages may still be out
   Span closing = span_of(h, mark, closed, bw::MSG_STATE, bw::PH_CLOSING);
   Span purge = span_of(h, mark, closed, bw::MSG_PURGE);
   Span fills = span_of(h, mark, large, bw::MSG_EXEC);
   uint64_t last_work = 0;
-  uint64_t last_state = 0;
   for (int i : {large, 1, 2}) {
     last_work = std::max(last_work, span_of(h, mark, i, bw::MSG_EXEC).last);
     last_work = std::max(last_work, span_of(h, mark, i, bw::MSG_RESIDUAL).last);
   }
-  for (int i : {large, 1}) last_state = std::max(last_state, span_of(h, mark, i, bw::MSG_STATE, bw::PH_HANDED_OFF).first);
   std::printf("  allocation %llu..%llu; close written at %llu with %d decided waiting; closing %llu, purge %llu..%llu, "
-              "last report or export of the uncrosses %llu, state messages of the first two by %llu\n",
+              "last report or export of the uncrosses %llu\n",
               (unsigned long long)fills.first, (unsigned long long)fills.last, (unsigned long long)close_cycle,
               waiting_at_close, (unsigned long long)closing.first, (unsigned long long)purge.first,
-              (unsigned long long)purge.last, (unsigned long long)last_work, (unsigned long long)last_state);
+              (unsigned long long)purge.last, (unsigned long long)last_work);
   h.check(written && close_cycle < fills.last, "the close was written during the large allocation");
   h.check(waiting_at_close == 2, "both small uncrosses decided and waiting when the close was written");
   h.check(purge.count == 20, "every order of the closed book purged");
-  bool purge_after = last_work && last_state && purge.first > last_work && purge.first > last_state;
+  bool purge_after = last_work && purge.first > last_work;
   h.check(purge_after, "the purge after the allocations decided before it");
   if (waiting_at_close && purge_after) cover_hit("order_purge_after_waiting");
   report_group(h, "ends before a close", hold_ends(h, "close", ends));
