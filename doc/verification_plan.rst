@@ -154,11 +154,12 @@ channel must count from 1 in the order its messages leave the block.
        decision that waits in the scan unit
    * - Uncross work of all instruments
      - Execution reports and export of one uncross at a time, in the order of the
-       auction results, and never among a purge's cancels. The state message may
-       trail the next job's messages (see below)
+       auction results, and never among a purge's cancels. State messages come in
+       job order and may trail later jobs' messages (see below)
    * - Purge, per close
      - Purge cancels in the specification's queue order, then the closed state
-       message, after the closing state message. The cancels run alone. The first
+       message, after the closing state message. The cancels run alone, and the
+       closed message keeps job order with the state messages. The first
        message waits for every uncross whose auction result came before the
        closing state message or before the previous job's last report, export
        message or cancel, and for a running allocation, export or purge
@@ -188,25 +189,23 @@ command near it is not ordered against other ends.
 State messages that end a job
 -----------------------------
 
-The state message that ends an uncross, and the closed state message that ends a
-purge, must follow that job's own messages and may come after messages of the next
-job. The scoreboard takes an uncross out of the allocation order once its last
-execution report or export message is seen, and accepts its state message from then
-on. An uncross with neither (an extension, or a hand-off of an empty book) leaves the
-allocation order as soon as it may start, which is once every earlier job has sent
-its last report, export message or cancel. A job's first report, export message or
-cancel is refused while the state message of any job but the one just before it is
-missing, so a state message may trail the next job and never the one after it. The
-specification does not order the state messages of two consecutive jobs against each
-other, and neither does the scoreboard.
+The state messages that end uncrosses, and the closed messages that end purges,
+come in the order of their jobs, each after its own job's messages, and may come
+anywhere among the messages of later jobs. The scoreboard takes an uncross out of the
+allocation order once its last execution report or export message is seen, and a
+purge once its last cancel is seen, and puts the job on a list of jobs that owe their
+state message. Only the first job on that list may send it. An uncross with neither
+reports nor export (an extension, or a hand-off of an empty book) joins the list as
+soon as every earlier job has sent its last report, export message or cancel, and a
+purge with nothing to cancel sends its closed message only when the list is empty.
 
 The model test (``make model``) holds the scoreboard to this rule with hand-built
 message orders. It must accept a state message after the next uncross's first
-report, after the next uncross's own state message, and among the cancels of a purge
-that follows, and a closed message after the next uncross's reports. It must refuse a
-state message before its own uncross's last report or export message, reports of two
-uncrosses interleaved, a report among a purge's cancels, and a report of the third
-uncross while the first one's state message is missing.
+report, after the messages of two later uncrosses, and among or after the cancels of
+a purge that follows, and a closed message after the next uncross's reports. It must
+refuse a state message before its own uncross's last report or export message, state
+messages out of job order, a closed message ahead of an earlier uncross's state
+message, reports of two uncrosses interleaved, and a report among a purge's cancels.
 
 Indicative messages
 -------------------
@@ -993,7 +992,7 @@ Targets
      - Instrument 0 exports 1,600 orders. Instrument 1 ends during the export with
        its equilibrium four ticks above the collar and extends once. Its extension
        notice is held to L + 64, its extension state message must follow instrument
-       0's last export message, and the extended auction must then trade
+       0's state message, and the extended auction must then trade
    * - A close while decided uncrosses wait
      - ``order_close_waits`` (``make top-order_close_waits-layout-1``)
      - Instrument 0 fills 600 orders a side. Instruments 1 and 2 end 300 and 500
@@ -1001,8 +1000,7 @@ Targets
        written 200 cycles after the second of those ends. Fails unless both results
        are out with no execution report when the close is written, when the first
        purge cancel does not follow every report and export message of the three
-       uncrosses and the state messages of the first two, and when an end exceeds
-       L + 64
+       uncrosses, and when an end exceeds L + 64
    * - Sixteen decided uncrosses waiting and one more in the scan unit
      - ``order_queue_full`` (full size, ``make top-order_queue_full-full-1``)
      - Instrument 0 exports 4,000 orders. Instruments 1 to 18 (L = 2) end 100
