@@ -1256,6 +1256,17 @@ bool Model::purge_allowed(const PurgeJob& job) const {
   return true;
 }
 
+// A purge with nothing to cancel sends only its closed message, and the ports do not
+// show when the allocation took it. Its closed message waits only for the state
+// messages of the uncrosses decided before the close, which it cannot overtake
+bool Model::empty_purge_allowed(const PurgeJob& job) const {
+  for (int id : alloc_queue_)
+    if (uncrosses_[id].result_index < job.closing_index) return false;
+  for (int tag : closing_)
+    if (tag >= 0 && uncrosses_[tag].result_index < job.closing_index) return false;
+  return true;
+}
+
 bool Model::in_closing(int tag) const { return std::find(closing_.begin(), closing_.end(), tag) != closing_.end(); }
 
 void Model::leave_closing(int tag) {
@@ -1536,7 +1547,14 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end);
       out.push_back(c);
     }
-    if (ins.purge >= 0 && purge_allowed(purges_[ins.purge])) {
+    if (ins.purge >= 0 && purges_[ins.purge].handles.empty()) {
+      Candidate c;
+      c.source = 4;
+      c.instrument = i;
+      c.step = 1;
+      c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
+      if (empty_purge_allowed(purges_[ins.purge])) out.push_back(c);
+    } else if (ins.purge >= 0 && purge_allowed(purges_[ins.purge])) {
       PurgeJob& job = purges_[ins.purge];
       Candidate c;
       c.source = 4;
@@ -1550,8 +1568,7 @@ std::vector<Model::Candidate> Model::candidates() {
         // The closed message keeps job order with the state messages
         c.step = 1;
         c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
-        bool first = job.handles.empty() ? closing_.empty() : closing_.front() == purge_tag(ins.purge);
-        if (first) out.push_back(c);
+        if (closing_.front() == purge_tag(ins.purge)) out.push_back(c);
       }
     }
   }

@@ -557,6 +557,7 @@ class Model {
   bool result_allowed(int job);
   bool work_allowed(int job) const;
   bool purge_allowed(const PurgeJob& job) const;
+  bool empty_purge_allowed(const PurgeJob& job) const;
   static int purge_tag(int purge) { return -1 - purge; }
   bool in_closing(int tag) const;
   void leave_closing(int tag);

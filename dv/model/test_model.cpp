@@ -586,6 +586,7 @@ struct OrderScene {
   uint64_t end0 = 50000;
   uint64_t end1 = 50500;
   bool close = false;
+  bool empty_close = false;  // instrument 2 rests nothing, so its purge cancels nothing
 };
 
 void build_order_scene(Driver& d, const OrderScene& scene) {
@@ -604,8 +605,10 @@ void build_order_scene(Driver& d, const OrderScene& scene) {
   }
   d.add(0, 1, 0, false, "99.00", 4);
   d.add(1, 1, 0, false, "99.00", 4);
-  d.add(2, 3, 0, false, "99.00", 4);
-  d.add(2, 3, 0, false, "98.00", 2);
+  if (!scene.empty_close) {
+    d.add(2, 3, 0, false, "99.00", 4);
+    d.add(2, 3, 0, false, "98.00", 2);
+  }
   d.drain();
   for (auto& c : g_scene_base) c = 0;
   for (auto& m : d.out) ++g_scene_base[m[1]];
@@ -738,6 +741,16 @@ void test_scoreboard_purge_order() {
   check(accepted_in(scene, {C, R, B, b, S, X, P, F, Q, D}) == 10, "state message among the next purge's cancels");
   check(accepted_in(scene, {C, R, B, b, S, X, P, Q, F, D}) == 10, "state message after the next purge's cancels");
   check(accepted_in(scene, {C, R, B, b, S, X, P, Q, D}) == 8, "closed message before the earlier state message refused");
+
+  // A purge with nothing to cancel may have been taken at any time after the close
+  OrderScene empty = scene;
+  empty.empty_close = true;
+  n = name_scene(empty);
+  check(n.closing[0] && n.closed[0] && !n.purge[0][0], "an empty close gives closing and closed messages only");
+  const Msg E = n.closing, G = n.closed;
+  check(accepted_in(empty, {R, E, B, b, S, X, G}) == 6, "empty purge's closed message before an earlier uncross's state refused");
+  check(accepted_in(empty, {R, E, B, b, S, X, F, G}) == 8, "empty purge's closed message after the earlier uncross");
+  check(accepted_in(empty, {E, R, B, G, b, S, X, F}) == 8, "empty purge's closed message among a later uncross's reports");
 }
 
 // Eighteen ends with no allocation running: 16 decisions wait and one more comes
