@@ -196,8 +196,11 @@ allocation order once its last execution report or export message is seen, and a
 purge once its last cancel is seen, and puts the job on a list of jobs that owe their
 state message. Only the first job on that list may send it. An uncross with neither
 reports nor export (an extension, or a hand-off of an empty book) joins the list as
-soon as every earlier job has sent its last report, export message or cancel, and a
-purge with nothing to cancel sends its closed message only when the list is empty.
+soon as every earlier job has sent its last report, export message or cancel. A
+purge with nothing to cancel sends only its closed message, and the ports do not show
+when the allocation took it, so its closed message waits only for the state messages
+of the uncrosses whose auction results came before the close's closing state
+message.
 
 The model test (``make model``) holds the scoreboard to this rule with hand-built
 message orders. It must accept a state message after the next uncross's first
@@ -205,7 +208,8 @@ report, after the messages of two later uncrosses, and among or after the cancel
 a purge that follows, and a closed message after the next uncross's reports. It must
 refuse a state message before its own uncross's last report or export message, state
 messages out of job order, a closed message ahead of an earlier uncross's state
-message, reports of two uncrosses interleaved, and a report among a purge's cancels.
+message (also of a purge with nothing to cancel), reports of two uncrosses
+interleaved, and a report among a purge's cancels.
 
 Indicative messages
 -------------------
