@@ -147,6 +147,12 @@ void Model::reset() {
   window_.clear();
   uncrosses_.clear();
   purges_.clear();
+  alloc_queue_.clear();
+  closing_.clear();
+  resolved_prefix_ = 0;
+  prefix_done_.clear();
+  active_purge_ = -1;
+  last_finish_index_ = 0;
   for (auto& c : channel_seq_) c = 0;
   messages_matched_ = 0;
   hold_full_seen_ = 0;
@@ -162,6 +168,20 @@ void Model::reset() {
 void Model::advance(uint64_t now, uint64_t cycle) {
   now_ = now;
   cycle_ = cycle;
+
+  // Track the cycle in which each end is reached. An end set when time of day has
+  // already passed it was reached at a cycle the ports do not show
+  for (Instrument& ins : instruments_) {
+    if (ins.reach_end != ins.end) {
+      ins.reach_end = ins.end;
+      ins.reached = ins.end <= now;
+      ins.reach_known = !ins.reached;
+      ins.reach_cycle = cycle;
+    } else if (!ins.reached && ins.end <= now) {
+      ins.reached = true;
+      ins.reach_cycle = cycle;
+    }
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -1105,6 +1125,11 @@ void Model::start_uncross(int instrument) {
       }
     }
   }
+  // Start window: the end fires at the earliest after the cycle that reached it, and
+  // at the latest once the last message that it waited for was seen
+  job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
+  job.late = std::max(ins.reach_cycle + 1, ins.event_cycle);
+  job.end = ins.end;
   ins.phase = PH_UNCROSS;
   ins.uncross = int(uncrosses_.size());
   uncrosses_.push_back(job);
@@ -1147,9 +1172,11 @@ void Model::finish_uncross(int instrument) {
     ins.alt_open = -1;
   }
   ins.phase = job.new_phase;
+  leave_closing(ins.uncross);
   ins.uncross = -1;
   ins.had_final = true;
   ins.last_final_cycle = cycle_;
+  ins.event_cycle = cycle_;
   ++uncrosses_done_;
 }
 
@@ -1166,8 +1193,102 @@ void Model::start_purge(int instrument, int command) {
     for (auto& kv : bs.levels)
       for (int h : kv.second.queue) job.handles.push_back(h);
   }
+  job.closing_index = messages_matched_;
   ins.purge = int(purges_.size());
   purges_.push_back(job);
+}
+
+// Cycle by which every record stamped below an end has passed the phase check, as
+// the latest of their messages, or UINT64_MAX while one of them has not been seen.
+// Records of every instrument count, because an end waits for all of them
+uint64_t Model::records_passed(uint64_t end) {
+  while (resolved_prefix_ < entries_.size() && entries_[resolved_prefix_].state == ENTRY_DONE) {
+    const Entry& e = entries_[resolved_prefix_];
+    uint64_t last = prefix_done_.empty() ? 0 : prefix_done_.back();
+    prefix_done_.push_back(e.is_cmd ? last : std::max(last, e.done_cycle));
+    ++resolved_prefix_;
+  }
+  auto below = std::partition_point(entries_.begin(), entries_.begin() + long(resolved_prefix_),
+                                    [end](const Entry& e) { return e.stamp < end; });
+  size_t count = size_t(below - entries_.begin());
+  if (count == resolved_prefix_ && resolved_prefix_ < entries_.size() && entries_[resolved_prefix_].stamp < end)
+    return UINT64_MAX;
+  return count ? prefix_done_[count - 1] : 0;
+}
+
+// Whether one uncross certainly started before another. Ends that fire in one cycle
+// start in ascending instrument order
+bool Model::starts_before(const UncrossJob& first, const UncrossJob& second) {
+  uint64_t late = std::max(first.late, records_passed(first.end));
+  if (late == UINT64_MAX) return false;
+  return late < second.early || (late == second.early && first.instrument < second.instrument);
+}
+
+// Auction results come in start order, and at most the waiting decisions and the
+// one in the scan unit are published ahead of their allocation
+bool Model::result_allowed(int job) {
+  const UncrossJob& self = uncrosses_[job];
+  for (const Instrument& other : instruments_) {
+    if (other.uncross < 0 || other.uncross == job) continue;
+    const UncrossJob& earlier = uncrosses_[other.uncross];
+    if (!earlier.started && starts_before(earlier, self)) return false;
+  }
+  int waiting = int(alloc_queue_.size());
+  if (waiting && uncrosses_[alloc_queue_.front()].worked) --waiting;
+  return waiting < kDecidedWaiting + 1;
+}
+
+// Reports and export follow every earlier uncross and never run during a purge's
+// cancels
+bool Model::work_allowed(int job) const {
+  return active_purge_ < 0 && !alloc_queue_.empty() && alloc_queue_.front() == job;
+}
+
+// A purge runs alone, and starts only when no uncross that was decided before it
+// could start waits for its allocation
+bool Model::purge_allowed(const PurgeJob& job) const {
+  if (job.started) return true;
+  if (active_purge_ >= 0) return false;
+  if (!alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked) return false;
+  uint64_t mark = std::max(job.closing_index, last_finish_index_);
+  for (int id : alloc_queue_)
+    if (uncrosses_[id].result_index < mark) return false;
+  return true;
+}
+
+// A purge with nothing to cancel sends only its closed message, and the ports do not
+// show when the allocation took it. Its closed message waits only for the state
+// messages of the uncrosses decided before the close, which it cannot overtake
+bool Model::empty_purge_allowed(const PurgeJob& job) const {
+  for (int id : alloc_queue_)
+    if (uncrosses_[id].result_index < job.closing_index) return false;
+  for (int tag : closing_)
+    if (tag >= 0 && uncrosses_[tag].result_index < job.closing_index) return false;
+  return true;
+}
+
+bool Model::in_closing(int tag) const { return std::find(closing_.begin(), closing_.end(), tag) != closing_.end(); }
+
+void Model::leave_closing(int tag) {
+  auto it = std::find(closing_.begin(), closing_.end(), tag);
+  if (it != closing_.end()) closing_.erase(it);
+}
+
+// Move the uncross at the head of the allocation queue to the closing list once its
+// last report and export message was seen. One with no report or export leaves as
+// soon as it may start, and marks no finish because the ports do not show when the
+// allocation took it
+void Model::settle_jobs() {
+  while (!alloc_queue_.empty() && work_allowed(alloc_queue_.front())) {
+    int id = alloc_queue_.front();
+    UncrossJob& job = uncrosses_[id];
+    if (job.next[0] < job.fills[0].size() || job.next[1] < job.fills[1].size()) return;
+    if (job.new_phase == PH_HANDED_OFF && !job.export_built) build_export(job);
+    if (job.next_export < job.exports.size()) return;
+    alloc_queue_.pop_front();
+    closing_.push_back(id);
+    if (job.worked) last_finish_index_ = job.last_work_index;
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -1182,6 +1303,8 @@ int Model::count_held_records() const {
 }
 
 int Model::held_now() const { return count_held_records(); }
+
+bool Model::work_running() const { return !alloc_queue_.empty() && uncrosses_[alloc_queue_.front()].worked; }
 
 // Whether the instrument's end can fire now. A command near the end that comes first
 // lets it fire only when the block shows it did (free_ahead)
@@ -1231,7 +1354,11 @@ void Model::fire_ready() {
   for (int i = 0; i < params_.num_instruments; ++i) try_fire(i);
 }
 
-void Model::resolve(Entry& e) { e.state = ENTRY_DONE; }
+void Model::resolve(Entry& e) {
+  e.state = ENTRY_DONE;
+  e.done_cycle = cycle_;
+  if (e.has_instrument || e.is_cmd) instruments_[e.instrument].event_cycle = cycle_;
+}
 
 void Model::close_window_before(int entry_id) {
   std::vector<int> keep;
@@ -1300,6 +1427,7 @@ void Model::walk() {
 }
 
 std::vector<Model::Candidate> Model::candidates() {
+  settle_jobs();
   std::vector<Candidate> out;
   if (head_ < entries_.size()) {
     Entry& e = entries_[head_];
@@ -1367,8 +1495,15 @@ std::vector<Model::Candidate> Model::candidates() {
       if (!job.started) {
         c.step = 0;
         c.msg = job.first;
-        out.push_back(c);
-      } else {
+        if (result_allowed(ins.uncross)) out.push_back(c);
+      } else if (in_closing(ins.uncross)) {
+        // State messages come in job order
+        c.step = 3;
+        int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
+        uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
+        c.msg = state_msg(i, job.new_phase, count, end);
+        if (closing_.front() == ins.uncross) out.push_back(c);
+      } else if (work_allowed(ins.uncross)) {
         bool any = false;
         for (int s = 0; s < 2; ++s) {
           if (job.next[s] < job.fills[s].size()) {
@@ -1383,12 +1518,6 @@ std::vector<Model::Candidate> Model::candidates() {
         if (!any && job.next_export < job.exports.size()) {
           c.step = 4;
           c.msg = residual_msg(job.exports[job.next_export]);
-          out.push_back(c);
-        } else if (!any) {
-          c.step = 3;
-          int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
-          uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
-          c.msg = state_msg(i, job.new_phase, count, end);
           out.push_back(c);
         }
       }
@@ -1418,7 +1547,14 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end);
       out.push_back(c);
     }
-    if (ins.purge >= 0) {
+    if (ins.purge >= 0 && purges_[ins.purge].handles.empty()) {
+      Candidate c;
+      c.source = 4;
+      c.instrument = i;
+      c.step = 1;
+      c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
+      if (empty_purge_allowed(purges_[ins.purge])) out.push_back(c);
+    } else if (ins.purge >= 0 && purge_allowed(purges_[ins.purge])) {
       PurgeJob& job = purges_[ins.purge];
       Candidate c;
       c.source = 4;
@@ -1427,11 +1563,13 @@ std::vector<Model::Candidate> Model::candidates() {
         int h = job.handles[job.next];
         c.step = 0;
         c.msg = order_msg(MSG_PURGE, h, orders_[h].qty, 0, orders_[h].price);
+        out.push_back(c);
       } else {
+        // The closed message keeps job order with the state messages
         c.step = 1;
         c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
+        if (closing_.front() == purge_tag(ins.purge)) out.push_back(c);
       }
-      out.push_back(c);
     }
   }
   return out;
@@ -1474,12 +1612,18 @@ void Model::apply(const Candidate& c) {
       UncrossJob& job = uncrosses_[ins.uncross];
       if (c.step == 0) {
         job.started = true;
+        job.result_index = messages_matched_;
+        alloc_queue_.push_back(ins.uncross);
       } else if (c.step == 1 || c.step == 2) {
+        job.worked = true;
+        job.last_work_index = messages_matched_;
         int s = c.step - 1;
         const Fill& f = job.fills[s][job.next[s]++];
         reduce_order(f.handle, f.qty);
         ++ins.version;
       } else if (c.step == 4) {
+        job.worked = true;
+        job.last_work_index = messages_matched_;
         const Residual& r = job.exports[job.next_export++];
         // An iceberg's first message leaves the order in place for its second
         if (r.code == 1 || !r.iceberg) {
@@ -1494,12 +1638,23 @@ void Model::apply(const Candidate& c) {
     case 4: {
       Instrument& ins = instruments_[c.instrument];
       PurgeJob& job = purges_[ins.purge];
+      job.started = true;
       if (c.step == 0) {
+        active_purge_ = c.instrument;
         remove_order(job.handles[job.next++]);
         ++ins.version;
+        // The last cancel ends the purge's work, and its closed message may trail
+        // the next job's messages
+        if (job.next == job.handles.size()) {
+          active_purge_ = -1;
+          closing_.push_back(purge_tag(ins.purge));
+          last_finish_index_ = messages_matched_;
+        }
       } else {
+        leave_closing(purge_tag(ins.purge));
         ins.phase = PH_CLOSED;
         ins.purge = -1;
+        ins.event_cycle = cycle_;
         Entry& cmd = entries_[job.command];
         cmd.cmd_result = CMDRES_OK;
         cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
@@ -1510,6 +1665,7 @@ void Model::apply(const Candidate& c) {
     case 5: {
       Instrument& ins = instruments_[c.instrument];
       ins.draw_pending = false;
+      ins.event_cycle = cycle_;
       ++draws_matched_;
       ind_.draw(c.instrument);
       break;
@@ -1530,7 +1686,11 @@ void Model::apply(const Candidate& c) {
         ++draws_matched_;
         ind_.draw(c.instrument);
       } else {
-        uncrosses_[ins.uncross].started = true;
+        // The start window of an end that a command near it hid is not checked
+        UncrossJob& job = uncrosses_[ins.uncross];
+        job.started = true;
+        job.result_index = messages_matched_;
+        alloc_queue_.push_back(ins.uncross);
       }
       break;
     }
@@ -1561,6 +1721,7 @@ void Model::apply(const Candidate& c) {
       ins.ext_count = 0;
       ins.end = stg.end;
       ins.draw_armed = ins.config.random_window != 0;
+      ins.event_cycle = cycle_;
       e.cmd_result = CMDRES_OK;
       cmd_status_ = uint32_t(CMDRES_OK) | (uint32_t(c.instrument) << 8) | (1u << 16);
       if (!ins.alt_config_error) irq_raw_ &= ~(1u << IRQ_CONFIG_ERROR);

@@ -147,6 +147,7 @@ constexpr int kWindowBits = 40;
 constexpr uint64_t kCommandLead = 1000;
 constexpr int kResidualIceberg = 1 << 2;
 constexpr int kAckKept = 1 << 0;
+constexpr int kDecidedWaiting = 16;
 
 using Msg = std::array<uint8_t, kMsgBytes>;
 
@@ -262,6 +263,9 @@ class Model {
   uint64_t hold_full_seen() const { return hold_full_seen_; }
   uint64_t uncrosses_done() const { return uncrosses_done_; }
   int held_now() const;
+  // Uncross work as the matched stream shows it
+  bool work_running() const;
+  bool purge_running() const { return active_purge_ >= 0; }
 
   // Table probes for directed tests
   static void oid_hashes(int session, uint64_t coid, uint32_t* h0, uint32_t* h1);
@@ -407,6 +411,13 @@ class Model {
     int purge = -1;                // active purge stream
     uint64_t last_final_cycle = 0;
     bool had_final = false;
+    // Cycle in which time of day reached the end, and the last message of the
+    // instrument that the end had to wait for
+    uint64_t reach_end = UINT64_MAX;
+    uint64_t reach_cycle = 0;
+    bool reached = false;
+    bool reach_known = false;  // reached after the end was set, so the cycle is exact
+    uint64_t event_cycle = 0;
   };
   struct Session {
     uint32_t expected = 1;
@@ -441,6 +452,7 @@ class Model {
     bool holdable = false;
     int hold_bound = 0;
     bool free_cmd = false;  // command that may meet its instrument's end either way
+    uint64_t done_cycle = 0;
   };
   struct Fill {
     int handle;
@@ -464,12 +476,21 @@ class Model {
     bool export_built = false;
     std::vector<Residual> exports;
     size_t next_export = 0;
+    // Start window: the earliest cycle the end can have fired, and the latest when it fires at once
+    uint64_t early = 0;
+    uint64_t late = 0;
+    uint64_t end = 0;
+    uint64_t result_index = 0;     // place of the auction result in the matched stream
+    bool worked = false;           // a report or export message of it was matched
+    uint64_t last_work_index = 0;  // place of its latest report or export message
   };
   struct PurgeJob {
     int instrument = 0;
     std::vector<int> handles;
     size_t next = 0;
     int command = -1;
+    uint64_t closing_index = 0;  // place of the closing state message in the matched stream
+    bool started = false;
   };
   struct Outcome {
     bool silent = false;
@@ -531,6 +552,16 @@ class Model {
   void start_uncross(int instrument);
   void finish_uncross(int instrument);
   void start_purge(int instrument, int command);
+  uint64_t records_passed(uint64_t end);
+  bool starts_before(const UncrossJob& first, const UncrossJob& second);
+  bool result_allowed(int job);
+  bool work_allowed(int job) const;
+  bool purge_allowed(const PurgeJob& job) const;
+  bool empty_purge_allowed(const PurgeJob& job) const;
+  static int purge_tag(int purge) { return -1 - purge; }
+  bool in_closing(int tag) const;
+  void leave_closing(int tag);
+  void settle_jobs();
   std::vector<Candidate> candidates();
   void apply(const Candidate& candidate);
   void resolve(Entry& entry);
@@ -575,6 +606,12 @@ class Model {
   std::vector<int> window_;
   std::vector<UncrossJob> uncrosses_;
   std::vector<PurgeJob> purges_;
+  std::deque<int> alloc_queue_;  // published uncrosses, in start order, until their last report or export
+  size_t resolved_prefix_ = 0;         // leading entries whose message was seen
+  std::vector<uint64_t> prefix_done_;  // latest message cycle of the records among them
+  std::deque<int> closing_;      // jobs done with their work and not yet with their state message (purges by purge_tag)
+  int active_purge_ = -1;        // instrument whose purge has sent a cancel and not yet its last
+  uint64_t last_finish_index_ = 0;
   uint32_t channel_seq_[kChannels] = {};
   uint64_t messages_matched_ = 0;
   uint64_t hold_full_seen_ = 0;
