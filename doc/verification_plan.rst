@@ -154,12 +154,13 @@ channel must count from 1 in the order its messages leave the block.
        decision that waits in the scan unit
    * - Uncross work of all instruments
      - Execution reports and export of one uncross at a time, in the order of the
-       auction results, and never among a purge's cancels. State messages come in
-       job order and may trail later jobs' messages (see below)
+       auction results, and never among a purge's cancels. A state message follows
+       its own job's messages and may trail other jobs' messages, their state
+       messages included (see below)
    * - Purge, per close
      - Purge cancels in the specification's queue order, then the closed state
        message, after the closing state message. The cancels run alone, and the
-       closed message keeps job order with the state messages. The first
+       closed message may come before or after other jobs' state messages. The first
        message waits for every uncross whose auction result came before the
        closing state message or before the previous job's last report, export
        message or cancel, and for a running allocation, export or purge
@@ -189,26 +190,26 @@ command near it is not ordered against other ends.
 State messages that end a job
 -----------------------------
 
-The state messages that end uncrosses, and the closed messages that end purges,
-come in the order of their jobs, each after its own job's messages, and may come
-anywhere among the messages of later jobs. The scoreboard takes an uncross out of the
+The state message that ends an uncross, and the closed message that ends a purge,
+come after that job's own messages and anywhere among the messages of other jobs,
+their state messages included. The scoreboard takes an uncross out of the
 allocation order once its last execution report or export message is seen, and a
-purge once its last cancel is seen, and puts the job on a list of jobs that owe their
-state message. Only the first job on that list may send it. An uncross with neither
-reports nor export (an extension, or a hand-off of an empty book) joins the list as
-soon as every earlier job has sent its last report, export message or cancel. A
-purge with nothing to cancel sends only its closed message, and the ports do not show
-when the allocation took it, so its closed message waits only for the state messages
-of the uncrosses whose auction results came before the close's closing state
-message.
+purge once its last cancel is seen, and then accepts the job's state message at any
+point. An uncross with neither reports nor export (an extension, or a hand-off of
+an empty book) may send it as soon as every earlier job has sent its last report,
+export message or cancel. A purge with nothing to cancel sends only its closed
+message, and the ports do not show when the allocation took it, so its closed
+message waits only for the reports and export of the uncrosses whose auction results
+came before the close's closing state message.
 
 The model test (``make model``) holds the scoreboard to this rule with hand-built
 message orders. It must accept a state message after the next uncross's first
-report, after the messages of two later uncrosses, and among or after the cancels of
-a purge that follows, and a closed message after the next uncross's reports. It must
-refuse a state message before its own uncross's last report or export message, state
-messages out of job order, a closed message ahead of an earlier uncross's state
-message (also of a purge with nothing to cancel), reports of two uncrosses
+report, after the messages of two later uncrosses, among or after the cancels of a
+purge that follows, and after a later uncross's state message, and a closed message
+after the next uncross's reports or before an earlier uncross's state message. It
+must refuse a state message before its own uncross's last report or export message,
+a closed message before its own last cancel, the closed message of a purge with
+nothing to cancel before an earlier uncross's export, reports of two uncrosses
 interleaved, and a report among a purge's cancels.
 
 Indicative messages

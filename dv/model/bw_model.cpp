@@ -1257,13 +1257,11 @@ bool Model::purge_allowed(const PurgeJob& job) const {
 }
 
 // A purge with nothing to cancel sends only its closed message, and the ports do not
-// show when the allocation took it. Its closed message waits only for the state
-// messages of the uncrosses decided before the close, which it cannot overtake
+// show when the allocation took it. Its closed message waits only for the work of the
+// uncrosses decided before the close, which runs before the purge
 bool Model::empty_purge_allowed(const PurgeJob& job) const {
   for (int id : alloc_queue_)
     if (uncrosses_[id].result_index < job.closing_index) return false;
-  for (int tag : closing_)
-    if (tag >= 0 && uncrosses_[tag].result_index < job.closing_index) return false;
   return true;
 }
 
@@ -1497,12 +1495,12 @@ std::vector<Model::Candidate> Model::candidates() {
         c.msg = job.first;
         if (result_allowed(ins.uncross)) out.push_back(c);
       } else if (in_closing(ins.uncross)) {
-        // State messages come in job order
+        // A state message may come once its own job's work is seen, in any order with other jobs
         c.step = 3;
         int count = ins.ext_count + (job.new_phase == PH_EXTENSION ? 1 : 0);
         uint64_t end = ins.end + (job.new_phase == PH_EXTENSION ? ins.config.ext_duration : 0);
         c.msg = state_msg(i, job.new_phase, count, end);
-        if (closing_.front() == ins.uncross) out.push_back(c);
+        out.push_back(c);
       } else if (work_allowed(ins.uncross)) {
         bool any = false;
         for (int s = 0; s < 2; ++s) {
@@ -1565,10 +1563,10 @@ std::vector<Model::Candidate> Model::candidates() {
         c.msg = order_msg(MSG_PURGE, h, orders_[h].qty, 0, orders_[h].price);
         out.push_back(c);
       } else {
-        // The closed message keeps job order with the state messages
+        // The closed message follows its own cancels, in any order with other jobs' state messages
         c.step = 1;
         c.msg = state_msg(i, PH_CLOSED, ins.ext_count, 0);
-        if (closing_.front() == purge_tag(ins.purge)) out.push_back(c);
+        out.push_back(c);
       }
     }
   }

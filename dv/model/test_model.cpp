@@ -687,13 +687,13 @@ void test_scoreboard_uncross_order() {
         "a later uncross's report before the earlier export refused");
 
   // The state message follows its own uncross and may trail later ones' messages,
-  // but state messages keep job order
+  // state messages of other uncrosses included
   check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], F[0], b[1], S[1], X[1], F[1]}) == 12,
         "the earlier state message after the next uncross's first report");
   check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[0], F[1]}) == 12,
         "the earlier state message after the next uncross's export");
-  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[1]}) == 10,
-        "the later state message before the earlier one refused");
+  check(accepted_in(later, {R[0], R[1], B[0], b[0], S[0], X[0], B[1], b[1], S[1], X[1], F[1], F[0]}) == 12,
+        "the later state message before the earlier one");
   check(accepted_in(later, {R[0], B[0], b[0], S[0], F[0]}) == 4, "a state message before its own export refused");
   check(accepted_in(later, {R[0], B[0], F[0]}) == 2, "a state message before its own last report refused");
   check(accepted_in(later, {R[0], F[0]}) == 1, "a state message right after its own result refused");
@@ -740,7 +740,8 @@ void test_scoreboard_purge_order() {
   check(accepted_in(scene, {C, R, B, b, S, X, F, P, Q, D}) == 10, "purge after the allocation");
   check(accepted_in(scene, {C, R, B, b, S, X, P, F, Q, D}) == 10, "state message among the next purge's cancels");
   check(accepted_in(scene, {C, R, B, b, S, X, P, Q, F, D}) == 10, "state message after the next purge's cancels");
-  check(accepted_in(scene, {C, R, B, b, S, X, P, Q, D}) == 8, "closed message before the earlier state message refused");
+  check(accepted_in(scene, {C, R, B, b, S, X, P, Q, D, F}) == 10, "closed message before the earlier state message");
+  check(accepted_in(scene, {C, R, B, b, S, X, P, D}) == 7, "closed message before its own last cancel refused");
 
   // A purge with nothing to cancel may have been taken at any time after the close
   OrderScene empty = scene;
@@ -748,7 +749,8 @@ void test_scoreboard_purge_order() {
   n = name_scene(empty);
   check(n.closing[0] && n.closed[0] && !n.purge[0][0], "an empty close gives closing and closed messages only");
   const Msg E = n.closing, G = n.closed;
-  check(accepted_in(empty, {R, E, B, b, S, X, G}) == 6, "empty purge's closed message before an earlier uncross's state refused");
+  check(accepted_in(empty, {R, E, B, b, S, X, G, F}) == 8, "empty purge's closed message before an earlier uncross's state");
+  check(accepted_in(empty, {R, E, B, b, S, G}) == 5, "empty purge's closed message before an earlier uncross's export refused");
   check(accepted_in(empty, {R, E, B, b, S, X, F, G}) == 8, "empty purge's closed message after the earlier uncross");
   check(accepted_in(empty, {E, R, B, G, b, S, X, F}) == 8, "empty purge's closed message among a later uncross's reports");
 }
@@ -813,8 +815,8 @@ void test_scoreboard_decided_limit() {
   check(accepted_limit(order) == kDecidedWaiting + 3, "the eighteenth result once the first allocation runs");
 }
 
-// Three uncrosses in a row: a state message may trail the messages of every later
-// uncross, and the state messages keep job order
+// Three uncrosses in a row: a state message may trail the messages and the state
+// messages of every later uncross, never its own work
 void test_scoreboard_state_lag() {
   std::printf("scoreboard_state_lag\n");
   const int ends = 3;
@@ -855,9 +857,11 @@ void test_scoreboard_state_lag() {
   std::vector<Msg> trailing = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
                                fills[1][1], fills[2][0], fills[2][1], state[0], state[1], state[2]};
   check(accepted_lag(trailing) == 12, "a state message after the messages of two later uncrosses");
-  std::vector<Msg> swapped = {result[0], result[1], result[2], fills[0][0], fills[0][1],
-                              fills[1][0], fills[1][1], state[1]};
-  check(accepted_lag(swapped) == 7, "state messages out of job order refused");
+  std::vector<Msg> swapped = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
+                              fills[1][1], state[1], fills[2][0], fills[2][1], state[2], state[0]};
+  check(accepted_lag(swapped) == 12, "state messages out of job order");
+  std::vector<Msg> before_work = {result[0], result[1], result[2], fills[0][0], fills[0][1], state[1]};
+  check(accepted_lag(before_work) == 5, "a state message before its own job's reports refused");
   std::vector<Msg> early = {result[0], result[1], fills[0][0], state[0]};
   check(accepted_lag(early) == 3, "a state message before its own last report refused");
 }

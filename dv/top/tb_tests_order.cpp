@@ -383,7 +383,7 @@ void test_order_extension_export(Harness& h) {
   while (h.model().phase(probe) != bw::PH_HANDED_OFF && !h.aborted() && h.cycle() - start < 100000) h.tick();
   h.drain();
 
-  // Notice during the export, state messages in job order
+  // Notice during the export, each state message after its own job's messages
   Span exported = span_of(h, mark, large, bw::MSG_RESIDUAL);
   Span state = span_of(h, mark, large, bw::MSG_STATE, bw::PH_HANDED_OFF);
   Span notice = span_of(h, mark, probe, bw::MSG_EXTENSION);
@@ -397,7 +397,8 @@ void test_order_extension_export(Harness& h) {
   h.check(exported.count == uint64_t(2 * per_side), "every order of the large book exported");
   h.check(notice.count == 1 && extended.count == 1, "one extension notice and one extension state message");
   h.check(exported.first < ends[1].reach_cycle && ends[1].reach_cycle < state.first, "the end fell inside the export");
-  h.check(extended.first > state.first, "extension state message after the export's state message");
+  h.check(extended.first > notice.first, "extension state message after its own extension notice");
+  h.check(state.first > exported.last, "hand-off state message after the last export message");
   if (notice.count && notice.first < state.first) cover_hit("order_extension_during_export");
   h.check(ends[1].held, "the budget holds for the end during the export");
   report_group(h, "extension during an export", hold_ends(h, "extension", ends));
