@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 316,700 cells at that size (``make netlist``), far
+The whole block synthesizes to 327,458 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -168,9 +168,9 @@ proved equal to the RTL. Synthesized cells are counted before placement. Routed
 cells include the buffers that placement, the clock tree and timing repair add,
 and leave out tap and fill cells. Slack is the worst over the unit.
 
-Every row was measured on the RTL of revision ``d2f68b9``. The ``bw_unx`` row
-comes from a run with the register file offsets, and the other rows from runs
-just before they were added, which move nothing in those units.
+Every row was measured on the RTL of revision ``1160e7d``, in one run of ``make
+pnr`` with the register file offsets (40 minutes with two cores of a loaded
+machine, one unit at a time).
 
 .. list-table::
    :header-rows: 1
@@ -224,14 +224,14 @@ just before they were added, which move nothing in those units.
      - 0
      - equal
    * - ``bw_eng_arb``
-     - 1,873
-     - 3,767
+     - 1,879
+     - 3,791
      - 0
      - 444
-     - 890
-     - 79
-     - 1073
-     - 4
+     - 925
+     - 66
+     - 1091
+     - 3
      - 0
      - 0
      - equal
@@ -248,14 +248,14 @@ just before they were added, which move nothing in those units.
      - 0
      - equal
    * - ``bw_alc``
-     - 8,925
-     - 10,358
+     - 20,213
+     - 22,422
      - 0
-     - 1,410
-     - 393
-     - 54
-     - 860
-     - 13
+     - 3,263
+     - 365
+     - 28
+     - 869
+     - 14
      - 0
      - 0
      - equal
@@ -387,8 +387,8 @@ flow and the synthesis of ``make synth`` read.
        its lookup, insert and displacement logic
      - 96 (8 ways of 4 rows of 3 ``fakeram7_2048x39``)
 
-Both units pass on the RTL of revision ``d2f68b9`` (``make pnr-full``, 9 minutes
-with three cores of a loaded machine, one unit at a time):
+Both units pass on the RTL of revision ``1160e7d`` (``make pnr-full``, 8 minutes
+with two cores of a loaded machine, one unit at a time):
 
 .. list-table::
    :header-rows: 1
@@ -441,7 +441,7 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.61 ns that ``make synth`` reports on the fanout of macro address nets comes
+The -2.69 ns that ``make synth`` reports on the fanout of macro address nets comes
 from timing the netlist before placement, with no buffer on nets that reach up to
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
@@ -465,8 +465,9 @@ whole top's port clock is made to follow its own tree before every timed step an
 before the corner report (``tools/pnr_unit.mk``). The budgets of 600 ps and 50 ps
 then apply as if the neighbours' registers were clocked with the top's own.
 
-One run, on a revision before the phase control and order store splits, reached
-the end of the flow:
+On the RTL of revision ``1160e7d`` the whole top routes with no DRC violation and
+no unrouted net, meets setup at both corners, and its routed netlist is proved
+equal to the RTL, but it misses hold at both corners on the APB outputs:
 
 .. list-table::
    :header-rows: 1
@@ -474,40 +475,51 @@ the end of the flow:
    * - Figure
      - Value
    * - Synthesized cells
-     - 270,833 (67,639 registers)
+     - 327,571 (82,180 registers)
    * - Routed cells (without tap cells)
-     - 345,960
+     - 439,059
    * - Macros
-     - 81
+     - 113
    * - Cell and macro area
-     - 308,400 um² in a die of 870 um by 870 um
+     - 329,458 um² in a die of 895 um by 895 um
    * - WC setup slack
-     - -29.07 ps
+     - 59.90 ps
    * - WC hold slack
-     - 0.10 ps
+     - -166.84 ps
    * - BC setup slack
-     - 415.32 ps
+     - 374.81 ps
    * - BC hold slack
-     - 7.59 ps
+     - -284.08 ps
    * - DRC violations, unrouted nets
      - 0, 0
    * - Equivalence of the routed netlist with the RTL
-     - equal, 81 macros compared at their pins
+     - equal, 113 macros compared at their pins
    * - Run time
-     - 3 minutes of synthesis, then 48 minutes with three cores of a loaded
-       machine (load average 25 to 30): 39 of layout, 16 of them in timing repair
-       after the clock tree, and 8 of equivalence; 5.9 GB of memory at most
+     - 34 minutes with three cores of a loaded machine: 3 of synthesis, 29 of
+       layout (9 of them in the clock tree step and its timing repair, 5 in
+       detailed routing) and 3 of the corner report and equivalence; 6.0 GB of
+       memory in detailed routing
 
-It misses WC setup on two input paths, from ``time_of_day`` to the end comparison
-registers of the phase control (``u_ctl.u_ends.tod_lo_ge_reg``, -12.60 ps) and of
-the indicative scheduler (``u_ind.sweep_lo_ge_reg``, -29.06 ps). Every other
-path meets both corners. Past the 600 ps input budget, the worst path takes about
-1,090 ps of buffers and hold padding on the ``time_of_day`` net and about 750 ps
-in a ripple compare of some 15 gates. The router reports that one port clock
-latency has to serve both corners, whose trees differ, so the port figures are
-pessimistic, and the hold padding on this input probably comes from that. The
-unit runs do not see these paths, because there the port clock's 150 ps lies far
-ahead of the clock at the registers, which leaves inputs more time.
+Every endpoint that misses hold is an output of the register block
+(``s_apb_pslverr`` and bits of ``s_apb_prdata``) on a path that starts at an APB
+input. ``s_apb_pslverr`` and ``s_apb_prdata`` are gated by the transfer inputs,
+so ``s_apb_pwrite`` reaches them through about 300 ps of logic and no register.
+The port clock that follows the tree takes a latency of 539 ps at the launch of
+such a path and 1,081 ps at its capture, because one port clock has to serve the
+trees of both corners. The path therefore needs 1,051 ps of arrival at the output
+and has 885 ps at WC and 767 ps at BC. Hold repair reported that it could not
+meet every hold check within its margin. The same outputs are also reached from
+registers of the register block with only 79 ps of WC setup slack, and repair did
+not pad the input branch on its own. Every register endpoint meets hold at both
+corners (7 ps at BC at least), and no port path of the units sees this miss,
+because there the port clock has a fixed latency of 150 ps.
+
+Setup is met at both corners. The worst WC setup paths end at
+``u_csr.u_stage.ref_price_reg`` (59.90 ps) and at ``s_apb_pslverr`` (78.72 ps).
+The ``time_of_day`` inputs that missed WC setup on an earlier revision now reach
+the end and sweep comparisons through a register, and no longer limit the top.
+The register file offsets moved all 32 register files of the top, and detailed
+routing converged with no violation after six iterations.
 
 Units not run as a whole
 ========================
