@@ -187,22 +187,24 @@ Timing and layout
      - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
        macro are those of one or two macros per orientation that routed clean in
        one ``bw_unx`` run. With them all 32 macros of that unit route clean (7 in
-       R0, 2 in MX, 6 in R180 and 17 in MY). They are not derived from the
-       router's pin access rules, so another placement, such as that of the whole
-       top, can still meet a combination that fails. M4 spacing violations that
-       stay at register file pins through detailed routing point at this.
-   * - Whole top and whole engine from earlier revisions
-     - The unit and full-size results of the layout document were measured on
-       the RTL of revision ``d2f68b9``. The whole top and the whole engine were not
+       R0, 2 in MX, 6 in R180 and 17 in MY), and so do the 32 of the whole top
+       (6 in R0 and 26 in MY). They are not derived from the router's pin access
+       rules, so another placement can still meet a combination that fails. M4
+       spacing violations that stay at register file pins through detailed
+       routing point at this.
+   * - Whole engine from an earlier revision
+     - The unit, full-size and whole-top results of the layout document were
+       measured on the RTL of revision ``1160e7d``. The whole engine was not
        placed again on it.
-   * - Whole top misses WC setup by 29 ps
+   * - Whole top misses hold on the APB outputs
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. In its one complete run, on the revision
-       before the phase control and order store splits, the whole top routes with
-       no DRC violation and no unrouted net, its routed netlist is proved equal to
-       the RTL, and it meets hold at both corners and setup at BC, but it misses WC
-       setup by 29.06 ps on the ``time_of_day`` inputs of the end comparisons in
-       the phase control and the indicative scheduler (Layout, section Whole top).
-       The RTL now samples ``time_of_day`` into a register before both comparisons,
-       so those paths start from a register. The whole top has not been placed
-       again, and one of its two attempts is used.
+       wiring of ``bw_top`` between them. On the RTL of revision ``1160e7d`` the
+       whole top routes with no DRC violation and no unrouted net, meets setup at
+       both corners, and its routed netlist is proved equal to the RTL, but it
+       misses hold by 166.84 ps at WC and 284.08 ps at BC on ``s_apb_pslverr`` and
+       ``s_apb_prdata`` (Layout, section Whole top). Both outputs are gated by the
+       APB transfer inputs, so each has a path from ``s_apb_pwrite`` without a
+       register, and the port clock that follows the tree times such a path with
+       539 ps of latency at its launch and 1,081 ps at its capture. The units
+       meet hold, and every register endpoint of the whole top meets it too. The
+       whole top was run once on this revision.
