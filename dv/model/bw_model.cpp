@@ -382,9 +382,18 @@ int Model::add_order(const Entry& e, int place, int index) {
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
-    case PLACE_MARKET: bs.market.push_back(handle); break;
-    case PLACE_THROUGH: bs.through.push_back(handle); break;
-    case PLACE_OUTSIDE: bs.outside.push_back(handle); break;
+    case PLACE_MARKET:
+      journal_link(handle, bs.market);
+      bs.market.push_back(handle);
+      break;
+    case PLACE_THROUGH:
+      journal_link(handle, bs.through);
+      bs.through.push_back(handle);
+      break;
+    case PLACE_OUTSIDE:
+      journal_link(handle, bs.outside);
+      bs.outside.push_back(handle);
+      break;
     default: {
       auto it = bs.levels.find(index);
       if (it == bs.levels.end()) {
@@ -396,6 +405,7 @@ int Model::add_order(const Entry& e, int place, int index) {
         it = bs.levels.emplace(index, level).first;
       }
       it->second.qty += e.qty;
+      journal_link(handle, it->second.queue);
       it->second.queue.push_back(handle);
       break;
     }
@@ -404,20 +414,40 @@ int Model::add_order(const Entry& e, int place, int index) {
   return handle;
 }
 
+void Model::journal_edit(int kind, int handle, int prev, int next) {
+  if (!book_journal_) return;
+  BookEdit edit;
+  edit.kind = kind;
+  edit.handle = handle;
+  edit.prev = prev;
+  edit.next = next;
+  book_journal_->push_back(edit);
+}
+
+// Record an append before it is made, with the tail it follows
+void Model::journal_link(int handle, const std::deque<int>& queue) {
+  journal_edit(EDIT_LINK, handle, queue.empty() ? -1 : queue.back(), -1);
+}
+
+void Model::unlink_order(int handle, std::deque<int>& queue) {
+  auto it = std::find(queue.begin(), queue.end(), handle);
+  if (it == queue.end()) return;
+  int prev = it == queue.begin() ? -1 : *(it - 1);
+  int next = it + 1 == queue.end() ? -1 : *(it + 1);
+  journal_edit(EDIT_UNLINK, handle, prev, next);
+  queue.erase(it);
+}
+
 void Model::remove_order(int handle) {
   Order& o = orders_[handle];
   BookSide& bs = instruments_[o.instrument].side[o.side];
-  auto unlink = [handle](std::deque<int>& q) {
-    auto it = std::find(q.begin(), q.end(), handle);
-    if (it != q.end()) q.erase(it);
-  };
   switch (o.place) {
-    case PLACE_MARKET: unlink(bs.market); break;
-    case PLACE_THROUGH: unlink(bs.through); break;
-    case PLACE_OUTSIDE: unlink(bs.outside); break;
+    case PLACE_MARKET: unlink_order(handle, bs.market); break;
+    case PLACE_THROUGH: unlink_order(handle, bs.through); break;
+    case PLACE_OUTSIDE: unlink_order(handle, bs.outside); break;
     default: {
       auto it = bs.levels.find(o.index);
-      unlink(it->second.queue);
+      unlink_order(handle, it->second.queue);
       it->second.qty -= o.qty;
       if (it->second.queue.empty()) {
         lvl_erase(it->second.loc);
@@ -442,6 +472,7 @@ void Model::reduce_order(int handle, uint32_t qty) {
   o.qty -= qty;
   // A partly filled iceberg shows at most what remains
   if (o.disp > o.qty) o.disp = o.qty;
+  journal_edit(EDIT_CHANGE, handle, -1, -1);
 }
 
 void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
@@ -454,6 +485,7 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     }
     o.qty = e.qty;
     o.disp = e.disp;
+    journal_edit(EDIT_CHANGE, handle, -1, -1);
     return;
   }
 
@@ -468,17 +500,13 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
   }
 
   // Unlink from the old place
-  auto unlink = [handle](std::deque<int>& q) {
-    auto it = std::find(q.begin(), q.end(), handle);
-    if (it != q.end()) q.erase(it);
-  };
   switch (o.place) {
-    case PLACE_MARKET: unlink(bs.market); break;
-    case PLACE_THROUGH: unlink(bs.through); break;
-    case PLACE_OUTSIDE: unlink(bs.outside); break;
+    case PLACE_MARKET: unlink_order(handle, bs.market); break;
+    case PLACE_THROUGH: unlink_order(handle, bs.through); break;
+    case PLACE_OUTSIDE: unlink_order(handle, bs.outside); break;
     default: {
       auto it = bs.levels.find(o.index);
-      unlink(it->second.queue);
+      unlink_order(handle, it->second.queue);
       it->second.qty -= o.qty;
       bool same = place == PLACE_IN_BAND && index == o.index;
       if (it->second.queue.empty() && !same) {
@@ -496,12 +524,22 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
   o.qty = e.qty;
   o.disp = e.disp;
   switch (place) {
-    case PLACE_MARKET: bs.market.push_back(handle); break;
-    case PLACE_THROUGH: bs.through.push_back(handle); break;
-    case PLACE_OUTSIDE: bs.outside.push_back(handle); break;
+    case PLACE_MARKET:
+      journal_link(handle, bs.market);
+      bs.market.push_back(handle);
+      break;
+    case PLACE_THROUGH:
+      journal_link(handle, bs.through);
+      bs.through.push_back(handle);
+      break;
+    case PLACE_OUTSIDE:
+      journal_link(handle, bs.outside);
+      bs.outside.push_back(handle);
+      break;
     default: {
       Level& level = bs.levels[index];
       level.qty += e.qty;
+      journal_link(handle, level.queue);
       level.queue.push_back(handle);
       break;
     }
@@ -1957,6 +1995,18 @@ std::vector<Model::LevelView> Model::level_views(int instrument) const {
     }
   }
   return out;
+}
+
+bool Model::level_view(int instrument, int side, int index, LevelView* view) const {
+  const auto& levels = instruments_[instrument].side[side].levels;
+  auto it = levels.find(index);
+  if (it == levels.end()) return false;
+  view->side = side;
+  view->index = index;
+  view->location = it->second.loc;
+  view->qty = it->second.qty;
+  view->count = int(it->second.queue.size());
+  return true;
 }
 
 Model::SideView Model::side_view(int instrument, int side) const {

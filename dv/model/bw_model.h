@@ -329,6 +329,19 @@ class Model {
   // Order-ID way entries written from now on, in write order, as pairs of the
   // location (table << 20 | bucket * 4 + way) and the handle placed there (-1 for a delete)
   void set_oid_journal(std::vector<int>* journal) { oid_journal_ = journal; }
+  // Queue edits of resting orders from now on, in edit order. A link appends the
+  // order after prev (-1 for an empty queue), an unlink takes it from between prev
+  // and next, and a change alters its quantities in place
+  enum BookEditKind { EDIT_LINK = 0, EDIT_UNLINK = 1, EDIT_CHANGE = 2 };
+  struct BookEdit {
+    int kind = EDIT_CHANGE;
+    int handle = -1;
+    int prev = -1;
+    int next = -1;
+  };
+  void set_book_journal(std::vector<BookEdit>* journal) { book_journal_ = journal; }
+  // One in-band level; false when the side has no level at that index
+  bool level_view(int instrument, int side, int index, LevelView* view) const;
 
   // Auction decision, exposed for hand-worked model tests
   struct Decision {
@@ -556,6 +569,10 @@ class Model {
   std::vector<uint32_t> lvl_ways_[2];  // key + 1, 0 empty
   uint32_t lvl_stash_[kStash];
   std::vector<int>* oid_journal_ = nullptr;
+  std::vector<BookEdit>* book_journal_ = nullptr;
+  void journal_edit(int kind, int handle, int prev, int next);
+  void journal_link(int handle, const std::deque<int>& queue);
+  void unlink_order(int handle, std::deque<int>& queue);
 
   // Registers
   std::map<uint32_t, uint32_t> stage_words_;
