@@ -174,13 +174,17 @@ TapRegistry& tap_registry() {
 }
 
 Monitor::Monitor(Harness& harness) : h_(harness) {
-  model_cache_.resize(size_t(h_.params().num_instruments));
   model_orders_.resize(size_t(h_.params().num_instruments));
+  resting_.assign(size_t(h_.params().num_orders), Resting());
+  for (int side = 0; side < 2; ++side) sums_[side].assign(size_t(h_.params().num_instruments), SideSums());
+  image_owner_.assign(size_t(h_.params().num_orders), -1);
+  imaged_rtl_.assign(size_t(h_.params().num_orders), -1);
   for (int side = 0; side < 2; ++side) queue_links_[side].assign(size_t(h_.params().num_instruments), {});
   rtl_of_.assign(size_t(h_.params().num_orders), -1);
   model_of_.assign(size_t(h_.params().num_orders), -1);
   size_t rows = size_t(h_.params().num_instruments * kRowsPerInstrument);
   bitmap_rows_.assign(rows, Value{});
+  model_rows_.assign(rows, Value{});
   stored_rows_.assign(rows, Value{});
   row_written_.assign(rows, 0);
   for (size_t r = 0; r < rows; ++r) rows_held_.insert(uint32_t(r));
@@ -191,6 +195,7 @@ Monitor::Monitor(Harness& harness) : h_(harness) {
 
 Monitor::~Monitor() {
   h_.model().set_oid_journal(nullptr);
+  h_.model().set_book_journal(nullptr);
   h_.monitor_message = nullptr;
   h_.on_reset = nullptr;
   tap_registry().sink = nullptr;
@@ -264,6 +269,8 @@ void Monitor::attach() {
     }
   };
   h_.model().set_oid_journal(&oid_journal_);
+  h_.model().set_book_journal(&book_journal_);
+  rebuild_copy(std::map<uint64_t, Value>());
   h_.note("book monitor on: 8 level ways, the bitmap, 2 totals RAMs, 8 order-ID ways and 6 order store RAMs decoded");
 }
 
@@ -275,6 +282,7 @@ void Monitor::disable(const std::string& why) {
   tap_registry().sink = nullptr;
   tap_registry().bitmap_sink = nullptr;
   h_.model().set_oid_journal(nullptr);
+  h_.model().set_book_journal(nullptr);
   h_.note("book monitor off: " + why);
 }
 
@@ -283,6 +291,8 @@ void Monitor::on_reset(bool starting) {
   if (!starting) {
     in_reset_ = false;
     h_.model().set_oid_journal(&oid_journal_);
+    h_.model().set_book_journal(&book_journal_);
+    rebuild_copy(std::map<uint64_t, Value>());
     return;
   }
   in_reset_ = true;
@@ -294,7 +304,7 @@ void Monitor::on_reset(bool starting) {
   waiting_.clear();
   ahead_keys_.clear();
   oid_journal_.clear();
-  for (auto& image : model_cache_) image.clear();
+  book_journal_.clear();
   for (auto& orders : model_orders_) orders.clear();
   std::fill(rtl_of_.begin(), rtl_of_.end(), -1);
   std::fill(model_of_.begin(), model_of_.end(), -1);
@@ -427,10 +437,9 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
     if (++overflows_ == 1) {
       std::string owners;
       if (table == kTotals)
-        for (int i = 0; i < h_.params().num_instruments; ++i)
-          for (const auto& kv : model_cache_[size_t(i)])
-            if (key_table(kv.first) == kTotals && kv.second == e.ahead.back().value)
-              owners += " " + entry_name(kv.first);
+        for (const auto& kv : image_)
+          if (key_table(kv.first) == kTotals && kv.second == e.ahead.back().value)
+            owners += " " + entry_name(kv.first);
       fail(entry_name(key) + " was written " + std::to_string(kAheadLimit) +
            " times with values the model has not reached; the newest holds " + value_text(key, e.ahead.back().value) +
            ", the model " + value_text(key, e.model) +
@@ -531,7 +540,10 @@ void Monitor::map_handle(int model_handle, int rtl_handle) {
   int old = rtl_of_[size_t(model_handle)];
   if (old >= 0 && model_of_[size_t(old)] == model_handle) model_of_[size_t(old)] = -1;
   int other = model_of_[size_t(rtl_handle)];
-  if (other >= 0 && rtl_of_[size_t(other)] == rtl_handle) rtl_of_[size_t(other)] = -1;
+  if (other >= 0 && other != model_handle && rtl_of_[size_t(other)] == rtl_handle) {
+    rtl_of_[size_t(other)] = -1;
+    remapped_.push_back(other);
+  }
   rtl_of_[size_t(model_handle)] = rtl_handle;
   model_of_[size_t(rtl_handle)] = model_handle;
   bw::Model::OrderView o = h_.model().order_view(model_handle);
@@ -666,14 +678,15 @@ size_t Monitor::drop_steps(std::deque<Write>& ahead, size_t count) {
 
 // A store entry of a freed handle holds nothing the model fixes. Writes the model
 // has not reached stay queued: the block may already have given the handle to a
-// newer order, and a write that no order explains is still a fault
+// newer order, and a write that no order explains is still a fault. Values queued
+// while the order rested stay queued too, so that a write the block skipped for an
+// order that left soon after still fails the age limit
 void Monitor::model_forgets(uint64_t key) {
   auto it = entries_.find(key);
   if (it == entries_.end()) return;
   Entry& e = it->second;
   e.model_known = false;
-  e.expect.clear();
-  waiting_.erase(key);
+  if (e.expect.empty()) waiting_.erase(key);
 }
 
 void Monitor::on_message(const bw::Msg& msg) {
@@ -716,42 +729,394 @@ void Monitor::on_message(const bw::Msg& msg) {
     }
     oid_journal_.clear();
   }
-  bool changes = (type == bw::MSG_ACK && msg[2] >= 1 && msg[2] <= 3) || type == bw::MSG_EXEC ||
-                 type == bw::MSG_PURGE || type == bw::MSG_RESIDUAL;
-  if (changes) {
-    int instrument = msg[4] | (msg[5] << 8);
-    if (instrument < h_.params().num_instruments) {
-      if (record.empty()) record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
-      Image image = model_image(instrument);
-      Image& old = model_cache_[size_t(instrument)];
-      size_t i = 0, j = 0;
-      auto changed = [&](uint64_t key, const Value& before, const Value& value) {
-        int table = key_table(key);
-        model_changed(key, value, record);
-        if (table == kTotals) recent_totals_[key_index(key)] = key;
-        if (table == kLevel) recent_level_[((value[0] | before[0]) >> 16) & 1] = key;
-        if (table == kBitmap) recent_row_[key_index(key)] = key;
-      };
-      while (i < old.size() || j < image.size()) {
-        if (j == image.size() || (i < old.size() && old[i].first < image[j].first)) {
-          if (store_table(key_table(old[i].first)))
-            model_forgets(old[i].first);
-          else
-            changed(old[i].first, old[i].second, Value{});
-          ++i;
-        } else if (i == old.size() || image[j].first < old[i].first) {
-          changed(image[j].first, Value{}, image[j].second);
-          ++j;
-        } else {
-          if (old[i].second != image[j].second) changed(image[j].first, old[i].second, image[j].second);
-          ++i;
-          ++j;
-        }
-      }
-      old.swap(image);
-    }
+  if (!book_journal_.empty() || !unmapped_.empty() || !remapped_.empty()) {
+    if (record.empty()) record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
+    follow_edits(record);
   }
   if (messages_ % 64 == 0) age_check();
+}
+
+// Store entries of one resting order on a known block handle. A link to a
+// neighbour whose block handle is not yet known is left out
+void Monitor::order_entries(int model_handle, int rtl_handle, Image& entries) const {
+  bw::Model& model = h_.model();
+  bw::Model::OrderView o = model.order_view(model_handle);
+  const Resting& r = resting_[size_t(model_handle)];
+  uint32_t a = uint32_t(rtl_handle);
+  int location = -1;
+  if (o.place == bw::PLACE_IN_BAND) {
+    auto it = level_locations_.find((uint32_t(o.instrument) << 12) | (uint32_t(o.side) << 11) | uint32_t(o.index));
+    if (it != level_locations_.end()) location = it->second;
+  }
+  Value v{};
+  v[0] = uint64_t(o.price);
+  v[1] = static_word(o.place, o.otype, o.side, o.instrument, o.place == bw::PLACE_IN_BAND ? o.index : 0);
+  v[2] = o.coid;
+  v[3] = uint64_t(o.session);
+  entries.push_back({make_key(kStatic, 0, a), v});
+  entries.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0}});
+  int next = r.next >= 0 ? rtl_of_[size_t(r.next)] : -1;
+  int prev = r.prev >= 0 ? rtl_of_[size_t(r.prev)] : -1;
+  if (r.next < 0 || next >= 0) entries.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0}});
+  if (r.prev < 0 || prev >= 0) entries.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0}});
+  uint32_t lloc = o.place == bw::PLACE_IN_BAND ? level_location_field(location) : 0;
+  entries.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0}});
+  entries.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0}});
+}
+
+void Monitor::image_changed(uint64_t key, const Value& before, const Value& value, const std::string& record) {
+  int table = key_table(key);
+  model_changed(key, value, record);
+  if (table == kTotals) recent_totals_[key_index(key)] = key;
+  if (table == kLevel) recent_level_[((value[0] | before[0]) >> 16) & 1] = key;
+  if (table == kBitmap) recent_row_[key_index(key)] = key;
+}
+
+// Apply the model's queue edits of one message to the copy of its book, and queue
+// the entries that the touched orders, their neighbours, levels, bitmap rows and
+// side totals now hold
+void Monitor::follow_edits(const std::string& record) {
+  bw::Model& model = h_.model();
+  const int orders = h_.params().num_orders;
+  auto copy_fault = [&](const std::string& what) {
+    if (++copy_faults_ <= kMaxReports) fail("after " + record + ", the copy of the model's book " + what);
+  };
+
+  // Replay the links
+  std::set<int> touched;
+  for (const bw::Model::BookEdit& edit : book_journal_) {
+    ++edits_;
+    int handle = edit.handle;
+    if (handle < 0 || handle >= orders || edit.prev >= orders || edit.next >= orders) {
+      copy_fault("receives an edit of handle " + std::to_string(handle) + ", which does not exist");
+      continue;
+    }
+    touched.insert(handle);
+    Resting& r = resting_[size_t(handle)];
+    if (edit.kind == bw::Model::EDIT_LINK) {
+      if (edit.prev >= 0) {
+        if (resting_[size_t(edit.prev)].next >= 0)
+          copy_fault("links handle " + std::to_string(handle) + " after " + std::to_string(edit.prev) +
+                     ", which is not its queue's tail");
+        resting_[size_t(edit.prev)].next = handle;
+        touched.insert(edit.prev);
+      }
+      r.prev = edit.prev;
+      r.next = -1;
+    } else if (edit.kind == bw::Model::EDIT_UNLINK) {
+      if (r.prev != edit.prev || r.next != edit.next)
+        copy_fault("holds handle " + std::to_string(handle) + " between " + std::to_string(r.prev) + " and " +
+                   std::to_string(r.next) + ", the model unlinks it from between " + std::to_string(edit.prev) +
+                   " and " + std::to_string(edit.next));
+      if (edit.prev >= 0) {
+        resting_[size_t(edit.prev)].next = edit.next;
+        touched.insert(edit.prev);
+      }
+      if (edit.next >= 0) {
+        resting_[size_t(edit.next)].prev = edit.prev;
+        touched.insert(edit.next);
+      }
+      r.prev = -1;
+      r.next = -1;
+    }
+  }
+  book_journal_.clear();
+  touched.insert(unmapped_.begin(), unmapped_.end());
+  touched.insert(remapped_.begin(), remapped_.end());
+  remapped_.clear();
+
+  // Places, quantities and totals of the touched orders
+  std::set<uint32_t> levels;
+  std::set<std::pair<int, int>> sides;
+  for (int handle : touched) {
+    Resting& r = resting_[size_t(handle)];
+    bw::Model::OrderView o = model.order_view(handle);
+    if (r.live) {
+      SideSums& sums = sums_[r.side][size_t(r.instrument)];
+      if (r.place == bw::PLACE_IN_BAND) {
+        sums.in_band -= r.qty;
+        levels.insert((uint32_t(r.instrument) << 12) | (uint32_t(r.side) << 11) | uint32_t(r.index));
+      } else {
+        int slot = r.place == bw::PLACE_MARKET ? 0 : (r.place == bw::PLACE_THROUGH ? 1 : 2);
+        sums.count[slot] -= 1;
+        sums.total[slot] -= r.qty;
+      }
+      sides.insert({r.instrument, r.side});
+    }
+    if (o.live) {
+      SideSums& sums = sums_[o.side][size_t(o.instrument)];
+      if (o.place == bw::PLACE_IN_BAND) {
+        sums.in_band += o.qty;
+        levels.insert((uint32_t(o.instrument) << 12) | (uint32_t(o.side) << 11) | uint32_t(o.index));
+      } else {
+        int slot = o.place == bw::PLACE_MARKET ? 0 : (o.place == bw::PLACE_THROUGH ? 1 : 2);
+        sums.count[slot] += 1;
+        sums.total[slot] += o.qty;
+      }
+      sides.insert({o.instrument, o.side});
+    } else if (r.prev >= 0 || r.next >= 0) {
+      copy_fault("still links handle " + std::to_string(handle) + ", which the model freed");
+    }
+    r.live = o.live;
+    r.instrument = o.instrument;
+    r.side = o.side;
+    r.place = o.place;
+    r.index = o.index;
+    r.qty = o.qty;
+  }
+
+  // New entry values, applied in key order as a whole-instrument image would be
+  std::map<uint64_t, std::pair<bool, Value>> changes;
+  for (uint32_t level : levels) {
+    int instrument = int(level >> 12);
+    int side = int((level >> 11) & 1);
+    int index = int(level & 0x7FF);
+    bw::Model::LevelView view;
+    bool exists = model.level_view(instrument, side, index, &view);
+    auto it = level_locations_.find(level);
+    int old = it == level_locations_.end() ? -1 : it->second;
+    if (old >= 0 && !in_stash(old) && (!exists || view.location != old)) changes[level_key(old)] = {false, Value{}};
+    if (exists) {
+      level_locations_[level] = view.location;
+      if (view.location >= 0 && !in_stash(view.location)) {
+        Value v{};
+        v[0] = 1 | (uint64_t(instrument) << 8) | (uint64_t(side) << 16) | (uint64_t(index) << 24);
+        v[1] = view.qty;
+        v[2] = uint64_t(view.count);
+        changes[level_key(view.location)] = {true, v};
+      }
+    } else if (it != level_locations_.end()) {
+      level_locations_.erase(it);
+    }
+    uint32_t row = uint32_t(instrument * kRowsPerInstrument + index / kRowBits);
+    uint64_t& word = model_rows_[row][size_t(side)];
+    uint64_t bit = uint64_t(1) << (index % kRowBits);
+    word = exists ? word | bit : word & ~bit;
+    changes[make_key(kBitmap, side, row)] = {true, Value{word, 0, 0, 0}};
+  }
+  for (const auto& side : sides) {
+    const SideSums& sums = sums_[side.second][size_t(side.first)];
+    Value v{};
+    for (int slot = 0; slot < 3; ++slot) v[size_t(slot)] = queue_word(sums.count[slot], sums.total[slot]);
+    v[3] = sums.in_band;
+    changes[make_key(kTotals, side.second, uint32_t(side.first))] = {true, v};
+  }
+
+  // Block handles of the touched orders, and the neighbours whose links to them can
+  // now be given
+  std::vector<int> work(touched.begin(), touched.end());
+  for (size_t k = 0; k < work.size(); ++k) {
+    int handle = work[k];
+    bw::Model::OrderView o = model.order_view(handle);
+    if (!o.live) continue;
+    if (rtl_of_[size_t(handle)] < 0 || mapped_key_.empty() ||
+        mapped_key_[size_t(handle)] != order_key(o.session, o.coid))
+      learn_handle(handle);
+    std::vector<int> more;
+    more.swap(remapped_);
+    if (rtl_of_[size_t(handle)] != imaged_rtl_[size_t(handle)]) {
+      more.push_back(resting_[size_t(handle)].prev);
+      more.push_back(resting_[size_t(handle)].next);
+    }
+    for (int other : more)
+      if (other >= 0 && touched.insert(other).second) work.push_back(other);
+  }
+
+  // Store entries: those of a block handle that no longer holds its order go first,
+  // then the entries of each touched order
+  for (int handle : touched) {
+    int was = imaged_rtl_[size_t(handle)];
+    bool live = resting_[size_t(handle)].live;
+    if (was >= 0 && (!live || rtl_of_[size_t(handle)] != was)) {
+      if (image_owner_[size_t(was)] == handle) {
+        for (int table = kStatic; table <= kOidLoc; ++table) changes[make_key(table, 0, uint32_t(was))] = {false, Value{}};
+        image_owner_[size_t(was)] = -1;
+      }
+      imaged_rtl_[size_t(handle)] = -1;
+    }
+    if (!live) {
+      unmap_model(handle);
+      unmapped_.erase(handle);
+    }
+  }
+  for (int handle : touched) {
+    if (!resting_[size_t(handle)].live) continue;
+    int rtl = rtl_of_[size_t(handle)];
+    if (rtl < 0) {
+      unmapped_.insert(handle);
+      continue;
+    }
+    unmapped_.erase(handle);
+    Image entries;
+    order_entries(handle, rtl, entries);
+    for (int table = kStatic; table <= kOidLoc; ++table) changes[make_key(table, 0, uint32_t(rtl))] = {false, Value{}};
+    for (const auto& kv : entries) changes[kv.first] = {true, kv.second};
+    int owner = image_owner_[size_t(rtl)];
+    if (owner >= 0 && owner != handle && imaged_rtl_[size_t(owner)] == rtl) imaged_rtl_[size_t(owner)] = -1;
+    image_owner_[size_t(rtl)] = handle;
+    imaged_rtl_[size_t(handle)] = rtl;
+  }
+
+  // Queue what changed, as the difference from the last image
+  for (const auto& change : changes) {
+    uint64_t key = change.first;
+    auto it = image_.find(key);
+    if (!change.second.first) {
+      if (it == image_.end()) continue;
+      Value before = it->second;
+      image_.erase(it);
+      if (store_table(key_table(key)))
+        model_forgets(key);
+      else
+        image_changed(key, before, Value{}, record);
+      continue;
+    }
+    const Value& value = change.second.second;
+    if (it != image_.end() && it->second == value) continue;
+    Value before = it == image_.end() ? Value{} : it->second;
+    image_[key] = value;
+    image_changed(key, before, value, record);
+  }
+}
+
+// Take the copy of the model's book from the model itself, with the image a
+// checkpoint built
+void Monitor::rebuild_copy(const std::map<uint64_t, Value>& image) {
+  bw::Model& model = h_.model();
+  book_journal_.clear();
+  remapped_.clear();
+  unmapped_.clear();
+  std::fill(resting_.begin(), resting_.end(), Resting());
+  for (int side = 0; side < 2; ++side) std::fill(sums_[side].begin(), sums_[side].end(), SideSums());
+  level_locations_.clear();
+  std::fill(model_rows_.begin(), model_rows_.end(), Value{});
+  for (int instrument = 0; instrument < h_.params().num_instruments; ++instrument) {
+    for (const auto& level : model.level_views(instrument)) {
+      level_locations_[(uint32_t(instrument) << 12) | (uint32_t(level.side) << 11) | uint32_t(level.index)] =
+          level.location;
+      model_rows_[size_t(instrument * kRowsPerInstrument + level.index / kRowBits)][size_t(level.side)] |=
+          uint64_t(1) << (level.index % kRowBits);
+    }
+    for (int side = 0; side < 2; ++side) {
+      SideSums& sums = sums_[side][size_t(instrument)];
+      for (const auto& q : model.queue_views(instrument, side)) {
+        for (size_t k = 0; k < q.orders.size(); ++k) {
+          const auto& o = q.orders[k];
+          Resting& r = resting_[size_t(o.handle)];
+          r.live = true;
+          r.instrument = instrument;
+          r.side = side;
+          r.place = q.place;
+          r.index = q.index;
+          r.qty = o.qty;
+          r.prev = k > 0 ? q.orders[k - 1].handle : -1;
+          r.next = k + 1 < q.orders.size() ? q.orders[k + 1].handle : -1;
+          if (q.place == bw::PLACE_IN_BAND) {
+            sums.in_band += o.qty;
+          } else {
+            int slot = q.place == bw::PLACE_MARKET ? 0 : (q.place == bw::PLACE_THROUGH ? 1 : 2);
+            sums.count[slot] += 1;
+            sums.total[slot] += o.qty;
+          }
+          if (rtl_of_[size_t(o.handle)] < 0) unmapped_.insert(o.handle);
+        }
+      }
+    }
+  }
+  image_.clear();
+  image_.insert(image.begin(), image.end());
+  std::fill(image_owner_.begin(), image_owner_.end(), -1);
+  std::fill(imaged_rtl_.begin(), imaged_rtl_.end(), -1);
+  for (const auto& kv : image) {
+    if (key_table(kv.first) != kStatic) continue;
+    int rtl = int(key_address(kv.first));
+    int owner = model_of_[size_t(rtl)];
+    if (owner < 0) continue;
+    image_owner_[size_t(rtl)] = owner;
+    imaged_rtl_[size_t(owner)] = rtl;
+  }
+}
+
+// The copy of the model's book, and the image the messages left, against the model
+// and a whole image built at a checkpoint
+int Monitor::check_copy(const std::string& where, const std::map<uint64_t, Value>& image) {
+  bw::Model& model = h_.model();
+  int faults = 0;
+  auto report = [&](const std::string& what) {
+    if (++faults <= kMaxReports) fail(where + ": the copy of the model's book " + what);
+  };
+  int live = 0;
+  for (const Resting& r : resting_)
+    if (r.live) ++live;
+  if (live != model.orders_live())
+    report("holds " + std::to_string(live) + " orders, the model " + std::to_string(model.orders_live()));
+  size_t levels = 0;
+  for (int instrument = 0; instrument < h_.params().num_instruments; ++instrument) {
+    std::vector<uint64_t> rows[2];
+    rows[0].assign(kRowsPerInstrument, 0);
+    rows[1].assign(kRowsPerInstrument, 0);
+    for (const auto& level : model.level_views(instrument)) {
+      ++levels;
+      rows[level.side][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
+      auto it = level_locations_.find((uint32_t(instrument) << 12) | (uint32_t(level.side) << 11) |
+                                      uint32_t(level.index));
+      if (it == level_locations_.end() || it->second != level.location)
+        report("places instrument " + std::to_string(instrument) + " side " + std::to_string(level.side) +
+               " level " + std::to_string(level.index) + " elsewhere");
+    }
+    for (int side = 0; side < 2; ++side) {
+      for (int r = 0; r < kRowsPerInstrument; ++r)
+        if (model_rows_[size_t(instrument * kRowsPerInstrument + r)][size_t(side)] != rows[side][size_t(r)])
+          report("differs in bitmap row " + std::to_string(r) + " of instrument " + std::to_string(instrument) +
+                 " side " + std::to_string(side));
+      bw::Model::SideView view = model.side_view(instrument, side);
+      const SideSums& sums = sums_[side][size_t(instrument)];
+      if (sums.count[0] != view.market.count || sums.total[0] != view.market.total ||
+          sums.count[1] != view.through.count || sums.total[1] != view.through.total ||
+          sums.count[2] != view.outside.count || sums.total[2] != view.outside.total || sums.in_band != view.in_band)
+        report("differs in the totals of instrument " + std::to_string(instrument) + " side " + std::to_string(side));
+      for (const auto& q : model.queue_views(instrument, side)) {
+        for (size_t k = 0; k < q.orders.size(); ++k) {
+          const auto& o = q.orders[k];
+          const Resting& r = resting_[size_t(o.handle)];
+          int prev = k > 0 ? q.orders[k - 1].handle : -1;
+          int next = k + 1 < q.orders.size() ? q.orders[k + 1].handle : -1;
+          if (!r.live || r.instrument != instrument || r.side != side || r.place != q.place ||
+              (q.place == bw::PLACE_IN_BAND && r.index != q.index) || r.qty != o.qty || r.prev != prev ||
+              r.next != next)
+            report("differs at model handle " + std::to_string(o.handle) + " of instrument " +
+                   std::to_string(instrument) + " side " + std::to_string(side));
+        }
+      }
+    }
+  }
+  if (levels != level_locations_.size())
+    report("holds " + std::to_string(level_locations_.size()) + " levels, the model " + std::to_string(levels));
+
+  // Entries the messages left against the whole image. Store entries count only for
+  // orders on the same block handle in both
+  auto same_owner = [&](uint64_t key) {
+    int rtl = int(key_address(key));
+    int owner = image_owner_[size_t(rtl)];
+    return owner >= 0 && model_of_[size_t(rtl)] == owner && imaged_rtl_[size_t(owner)] == rtl;
+  };
+  for (const auto& kv : image) {
+    if (store_table(key_table(kv.first)) && !same_owner(kv.first)) continue;
+    auto it = image_.find(kv.first);
+    Value held = it == image_.end() ? Value{} : it->second;
+    bool missing = it == image_.end() && (store_table(key_table(kv.first)) || key_table(kv.first) == kLevel);
+    if (missing || held != kv.second)
+      report("leaves " + entry_name(kv.first) + " at " + (missing ? std::string("nothing") : value_text(kv.first, held)) +
+             ", the model holds " + value_text(kv.first, kv.second));
+  }
+  for (const auto& kv : image_) {
+    if (image.count(kv.first)) continue;
+    if (store_table(key_table(kv.first)) && !same_owner(kv.first)) continue;
+    if (key_table(kv.first) == kBitmap && kv.second == Value{}) continue;
+    report("leaves " + entry_name(kv.first) + " at " + value_text(kv.first, kv.second) + ", which the model lacks");
+  }
+  copy_faults_ += uint64_t(faults);
+  return faults;
 }
 
 // The engine keeps the level, the totals entry and the bitmap row it last changed
@@ -1001,11 +1366,17 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
     ahead_keys_.clear();
   }
 
-  // Level and totals entries the cache still holds
+  // Edits the model made since its last message
+  if (!book_journal_.empty()) follow_edits(where);
+
+  // Level and totals entries the cache still holds, and the copy of the model's book
+  // that the messages kept
   std::vector<Image> images(size_t(h_.params().num_instruments));
   std::set<uint64_t> behind_keys;
+  std::map<uint64_t, Value> whole;
   for (int i = 0; i < h_.params().num_instruments; ++i) {
     images[size_t(i)] = model_image(i);
+    whole.insert(images[size_t(i)].begin(), images[size_t(i)].end());
     for (auto& kv : images[size_t(i)]) {
       int table = key_table(kv.first);
       if (table != kLevel && table != kTotals) continue;
@@ -1014,15 +1385,17 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
       if (got != kv.second) behind_keys.insert(kv.first);
     }
   }
-  int broken = check_structure(where, strict, behind_keys);
+  int broken = check_copy(where, whole);
+  whole.clear();
+  broken += check_structure(where, strict, behind_keys);
 
   // Entry by entry, with the handles the walk found
   std::map<uint64_t, Value> image;
   for (int i = 0; i < h_.params().num_instruments; ++i) {
     Image part = model_image(i);
     image.insert(part.begin(), part.end());
-    model_cache_[size_t(i)].swap(part);
   }
+  rebuild_copy(image);
   bw::Model& model = h_.model();
   for (auto& kv : entries_) {
     if (key_table(kv.first) != kOrderId) continue;
@@ -1098,11 +1471,29 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
     e.matched = got;
   };
   for (auto& kv : image) compare(kv.first, kv.second, entries_[kv.first]);
+  int unwritten = 0;
   for (auto& kv : entries_) {
     int table = key_table(kv.first);
-    if (image.count(kv.first) || store_table(table)) continue;
+    if (image.count(kv.first)) continue;
+    if (store_table(table)) {
+      // Values queued for an order that has left: written by the end, else still
+      // under the age limit
+      Entry& e = kv.second;
+      if (e.expect.empty()) continue;
+      if (!strict) {
+        held.push_back(kv.first);
+        continue;
+      }
+      if (++unwritten <= kMaxReports)
+        fail(where + ": after " + e.expect.back().record + ", " + entry_name(kv.first) + " should hold " +
+             value_text(kv.first, e.expect.back().value) + " but its last write holds " +
+             value_text(kv.first, masked(table, e.rtl)));
+      e.expect.clear();
+      continue;
+    }
     compare(kv.first, Value{}, kv.second);
   }
+  mismatches += unwritten;
   waiting_.clear();
   waiting_.insert(held.begin(), held.end());
   compared_ += compared;
@@ -1127,7 +1518,8 @@ std::string Monitor::summary() const {
        << " locations, bitmap changes " << bitmap_changes_ << "; per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
        << passed_over_ << ", unexplained " << unexplained_ << ", entries behind the model at checkpoints " << deferred_
        << ", pending now " << waiting_.size() << "; " << checkpoints_ << " checkpoints compared " << compared_
-       << " entries and walked " << orders_walked_ << " orders (" << stash_orders_ << " keyed in the stash)";
+       << " entries and walked " << orders_walked_ << " orders (" << stash_orders_ << " keyed in the stash); "
+       << edits_ << " queue edits followed, " << copy_faults_ << " faults in the copy of the model's book";
   return text.str();
 }
 

@@ -110,6 +110,11 @@ class Monitor {
   void apply_write(uint64_t key, const Value& value);
   void on_bitmap(int instrument, int side, int tick, bool set);
   void on_message(const bw::Msg& msg);
+  void follow_edits(const std::string& record);
+  void order_entries(int model_handle, int rtl_handle, Image& entries) const;
+  void image_changed(uint64_t key, const Value& before, const Value& value, const std::string& record);
+  void rebuild_copy(const std::map<uint64_t, Value>& image);
+  int check_copy(const std::string& where, const std::map<uint64_t, Value>& image);
   void model_changed(uint64_t key, const Value& value, const std::string& record);
   void model_forgets(uint64_t key);
   size_t drop_steps(std::deque<Write>& ahead, size_t count);
@@ -154,7 +159,40 @@ class Monitor {
   std::vector<int> oid_journal_;
   std::set<uint64_t> waiting_;
   std::set<uint64_t> ahead_keys_;
-  std::vector<Image> model_cache_;
+  // The model's book as last imaged, kept from the model's queue edits so that a
+  // message costs what it touched: each order's place, quantity and queue links
+  // (model handles), the side totals, the level locations and the bitmap rows
+  struct Resting {
+    bool live = false;
+    int instrument = 0;
+    int side = 0;
+    int place = 0;
+    int index = 0;
+    uint32_t qty = 0;
+    int prev = -1;
+    int next = -1;
+  };
+  struct SideSums {
+    int count[3] = {};
+    uint64_t total[3] = {};
+    uint64_t in_band = 0;
+  };
+  std::vector<bw::Model::BookEdit> book_journal_;
+  std::vector<Resting> resting_;
+  std::vector<SideSums> sums_[2];
+  std::unordered_map<uint32_t, int> level_locations_;
+  std::vector<Value> model_rows_;
+  // Live model handles whose block handle is not yet known
+  std::set<int> unmapped_;
+  // Model handles that lost their block handle to another order
+  std::vector<int> remapped_;
+  // Entries of the model's book by key, and which order the store entries of each
+  // block handle describe
+  std::unordered_map<uint64_t, Value> image_;
+  std::vector<int> image_owner_;
+  std::vector<int> imaged_rtl_;
+  uint64_t edits_ = 0;
+  uint64_t copy_faults_ = 0;
   std::deque<Reject> rejects_;
   uint64_t recent_totals_[2] = {~0ull, ~0ull};
   uint64_t recent_level_[2] = {~0ull, ~0ull};
