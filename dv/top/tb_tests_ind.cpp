@@ -9,7 +9,6 @@
 
 #include "tb_cover.h"
 #include "tb_harness.h"
-#include "tb_monitor.h"
 
 namespace tb {
 
@@ -1066,10 +1065,6 @@ void print_book_op(Harness& h, const char* what, const BookOpFigures& f, uint64_
 }
 
 void test_export_wait(Harness& h) {
-  // Run without the book monitor: it images the whole instrument after every message,
-  // which for one book of 24,000 orders takes this run past an hour
-  if (h.monitor)
-    h.monitor->disable("export_wait images a 24,000-order book after every message, too slow for the test step");
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
   const int orders = std::min(24000, h.params().num_orders * 3 / 4);
