@@ -148,6 +148,19 @@ Verification gaps
        book, so its cost grows with the square of one instrument's book. ``export_wait``
        at full size (24,000 orders on one instrument) runs without it (Verification
        plan, Book monitor).
+   * - Passing wrong values in cached book entries
+     - The engine caches level, totals and bitmap entries, so the book monitor lets
+       their queued values merge. A write of a wrong value to such an entry is taken
+       as a merged step when the model reaches that value later. A run that showed
+       the monitor one level write with an order count one too high passed
+       ``close_large``, because the next order at that level gave the level that
+       count. Only a wrong value that stays, or one the model never reaches, fails.
+   * - Handle of an order-ID entry
+     - The book monitor compares the handle an order-ID way entry holds only at
+       checkpoints, with the handles of the live orders. A wrong handle written for
+       an order that leaves the book before the next checkpoint is not seen. A run
+       that showed the monitor one order-ID write with another handle passed
+       ``close_large``, whose orders are purged before its only checkpoint.
    * - Stash pressure at full size
      - ``stash_pressure`` and ``level_stash`` run at the layout size only. Finding
        keys that share buckets of 8,192 or 4,096 takes far longer at full size.

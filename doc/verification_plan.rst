@@ -336,11 +336,19 @@ order-ID entries.
 Checks after each record
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-After each message that changes a book (acknowledgements of adds, cancels and
-modifies, execution reports, purge cancels and residual orders) the monitor works out
-which entries of that instrument the model changed and queues the new values: levels,
-bitmap words, totals, and for each order its static fields, quantities, links, level
-location and order-ID location. Order-ID way entries and order-ID locations are
+The model reports every queue edit it makes to a resting order: a link at a queue's
+tail after the order that was the tail, an unlink from between two neighbours, and a
+change of quantities in place. The monitor keeps its own copy of the model's book from
+these edits (each order's place, quantity and neighbours, the level locations, the
+bitmap rows and the side totals). After each message that changes a book
+(acknowledgements of adds, cancels and modifies, execution reports, purge cancels and
+residual orders) it works out the entries that the message's edits touched and queues
+their new values: the static fields, quantities, links, level location and order-ID
+location of each edited order, the links of its old and new neighbours, its level
+before and after the edit, the bitmap word of a level that came or went, and the totals
+of its side. The work per message therefore does not grow with the size of the book.
+An order whose handle in the block is not yet known is taken up again at each message
+until the handle is learned. Order-ID way entries and order-ID locations are
 queued for every step the model's insert takes, so every displacement step of the
 chain must be written, in order, and so must every delete. A write that matches a
 queued value settles it and every older one, and a write that comes before the model
@@ -349,7 +357,10 @@ values, because the engine caches them. When the newest queued value of an entry
 older than 20,000 cycles and 256 messages, the test fails, naming the message that made
 the change, the entry and both values. An entry the engine may still hold in its cache
 (the level, totals entry and bitmap word it last changed on each side, and a bitmap row
-the bitmap unit holds) is exempt from the age limit while it stays so.
+the bitmap unit holds) is exempt from the age limit while it stays so. Values queued
+for an order's store entries stay queued when the order leaves the book, so a write the
+block skipped for an order that left soon after still fails the age limit, and the
+strict comparison at the end of a test fails any that remain.
 
 A write that changes an entry to a value the model never reaches has no accepted
 record behind it. The test fails on such a write when it is older than the same age
@@ -380,6 +391,11 @@ At each quiet point the monitor compares the whole book with the model:
 * Every level entry (quantity, order count, head and tail), bitmap word and totals
   entry equals the model's. Each level's displayed total is checked order by order,
   because the level entry holds none.
+* The monitor's copy of the model's book equals the model's book, order by order,
+  level by level and side by side, and the entry values it queued from the copy equal
+  those of a whole image of the model's book (store entries for the orders whose
+  handle in the block it already knew). A fault in this bookkeeping fails the test,
+  and the copy is then taken again from the model.
 
 The specification leaves some stored fields open, and those are not compared: the
 handle in an order-ID entry (compared with the walks instead), the tick of an order
@@ -399,13 +415,8 @@ End of a test
 ~~~~~~~~~~~~~
 
 The test runner builds the monitor before each test, so every top-level test runs it,
-and a test that takes checkpoints of its own uses the same monitor. The one exception
-is ``export_wait`` at full size, which turns the monitor off at its start and says so
-in its log. The monitor works out the model's changes for a message by imaging the
-message's whole instrument, and for one book of 24,000 orders that took the run past
-an hour. The same export and purge paths run under the monitor at the layout size in
-``export_outcomes``, ``export_mix``, ``export_flow``, ``close_large`` and
-``latency_export``. When the test
+``export_wait`` at full size with its book of 24,000 orders on one instrument
+included, and a test that takes checkpoints of its own uses the same monitor. When the test
 ends, the runner drains the block and lets it idle for 300 cycles with no message,
 during which the engine writes back its cache, and then compares strictly: every level
 and totals entry must have reached its RAM. A bitmap row the bitmap unit still holds is
@@ -446,6 +457,17 @@ already ran it and took about the same CPU time with the whole-book decode. The
 adds about 30% to ``tready`` and 43% to ``tready_ind`` at full size, whose per-record
 comparison rebuilds the entries of every resting order of the instrument a message
 names.
+
+The monitor now follows the model's queue edits instead, and ``export_wait`` at full
+size runs under it. Its cost was measured with the shell's ``time`` around the command
+of ``make top-export_wait-full-1``, on the same machine at a load average of 20 to 26.
+The monitor that imaged the whole instrument after each message had used 966 s of CPU
+time, 43 minutes after its start, when the first book of 24,000 orders was complete,
+before its export, its second book and its purge. With the monitor that follows the
+edits, the whole run took 241 s of CPU time and 12 minutes 47 s. The incremental
+monitor settled exactly as many queued values per record, and merged as many, as the
+imaging monitor in ``smoke``, ``close_large``, ``random`` (seed 1) and ``export_wait``
+at the layout size.
 
 Requirement corner cases and features
 =====================================
