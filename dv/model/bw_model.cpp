@@ -1549,6 +1549,7 @@ void Model::apply(const Candidate& c) {
       Instrument& ins = instruments_[c.instrument];
       ins.draw_pending = false;
       ++draws_matched_;
+      ind_.draw(c.instrument);
       break;
     }
     case 6: {
@@ -1565,6 +1566,7 @@ void Model::apply(const Candidate& c) {
       if (ins.draw_pending) {
         ins.draw_pending = false;
         ++draws_matched_;
+        ind_.draw(c.instrument);
       } else {
         uncrosses_[ins.uncross].started = true;
       }
