@@ -507,16 +507,15 @@ adds about 30% to ``tready`` and 43% to ``tready_ind`` at full size, whose per-r
 comparison rebuilds the entries of every resting order of the instrument a message
 names.
 
-The monitor now follows the model's queue edits instead, and ``export_wait`` at full
-size runs under it. Its cost was measured with the shell's ``time`` around the command
-of ``make top-export_wait-full-1``, on the same machine at a load average of 20 to 26.
-The monitor that imaged the whole instrument after each message had used 966 s of CPU
-time, 43 minutes after its start, when the first book of 24,000 orders was complete,
-before its export, its second book and its purge. With the monitor that follows the
-edits, the whole run took 241 s of CPU time and 12 minutes 47 s. The incremental
-monitor settled exactly as many queued values per record, and merged as many, as the
-imaging monitor in ``smoke``, ``close_large``, ``random`` (seed 1) and ``export_wait``
-at the layout size.
+The monitor was then changed to follow the model's queue edits, and ``export_wait``
+at full size runs under it. Its cost was measured with the shell's ``time`` around the
+command of ``make top-export_wait-full-1``, on the same machine at a load average of 20
+to 26. The monitor that imaged the whole instrument after each message had used 3,052 s
+of CPU time after 89 minutes, when it was stopped in the purge of the second book, the
+last of the test's four book operations. With the monitor that follows the edits, the
+whole run took 263 s of CPU time and 11 minutes 13 s. The two monitors settled exactly
+as many queued values per record, and merged as many, in ``smoke``, ``close_large``,
+``random`` (seed 1) and ``export_wait`` at the layout size.
 
 Requirement corner cases and features
 =====================================
