@@ -22,22 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Decision latency during a large export or purge
-     - An end that fires while another instrument exports or purges a large book
-       is not answered until that operation is over. Its auction result's first
-       beat comes 11 or 12 cycles after the operation's last message, and ends that
-       queue up behind it follow about 63 cycles apart, so the latency grows with
-       the part of the operation still to run. At the layout size, with about 2,000
-       orders exported or purged, the 40 ends measured were all above L + 64: up to
-       L + 5,805 for L = 2 and L + 3,715 for L = 450, and at least L + 199 for an
-       end near the close of the operation. The interface and the
-       microarchitecture documents state the budget only for a trigger that finds
-       the scan unit idle, while the requirement carries no such condition. Whether
-       the price decision itself waits, or only its result, cannot be seen at the
-       ports (``latency_export``, ``make top-latency_export-layout-1``). At full
-       size, the export of a 24,000-order book under a full record feed takes
-       554,163 cycles (``export_wait``), and an end of another instrument in that
-       time waits for it.
 
 Features not built in this release
 ==================================
@@ -53,6 +37,14 @@ Limits of the design
 
    * - Limit
      - Reason
+   * - Auction op behind a presented export op while records stream
+     - The allocation unit holds export and purge ops from an ``UNCROSS`` notice,
+       but an export or purge op that its op queue already presents to the engine
+       stays ahead of the auction op. While record ops keep the engine's arbiter
+       busy (a hold list replaying after another instrument's uncross, for
+       example), that light op gets only one grant in 32, so the auction result
+       can come later than L + 64. This was found by reading the design, and no
+       test measures it.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
@@ -106,20 +98,20 @@ Verification gaps
    * - Indicative unit tests
      - The ``bw_ind`` and ``bw_unx_ind`` unit tests and their references were written
        alongside the units' RTL. The scan unit's indicative test builds books without
-       through, outside or beyond-band orders, and the order store port share
-       (``bw_ind_port``) has no unit test of its own; both are covered only at the top
-       level (``random``, ``ind_figures``, ``ind_race``).
+       through, outside or beyond-band orders, which only the top-level tests give it
+       (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue
-       proof is bounded to 20 cycles from reset, which reaches single record ops
-       only, because the first quiet point with a live order comes at cycle 17. A
-       run to 23 cycles, which covers two ops back to back, passed once and is kept
-       out of ``make formal`` for its 19 minutes. Fills, purges and modifies of a
-       resting order are checked only by the proof's simulation twin
-       (``make test-unit-bw_formal_ost``).
+       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       is bounded to 16 cycles from reset. It checks the book, with the free list,
+       level placement and cache contents, at every calm cycle with empty pipelines,
+       and the first such point with a live order comes at cycle 15, so it reaches
+       single record ops only. A fill would need about 27 cycles, and a proof started
+       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
+       purges and modifies of a resting order, are checked only by the proof's
+       simulation twin (``make test-unit-bw_formal_ost``).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -166,8 +158,11 @@ Verification gaps
        wrappers and unit boundaries that synthesis flattens. The reset check from
        unknown values keeps every input idle but for ``STATUS`` reads. The routed
        netlist is not simulated.
-   * - Multiplier
-     - ``bw_mul_pipe`` has no test of its own; it is tested through ``bw_prc``.
+   * - Elaboration check on dead logic
+     - ``make elab`` refuses a latch or a combinational loop in logic that reaches
+       an output, which was shown on a copy of the RTL with both planted. The same
+       faults planted in logic that drives nothing passed, because such logic is
+       removed before the check. Lint (``make lint``) still reads every line.
    * - Macro models
      - The simulation models of the ASAP7 macros in ``syn/models`` assume that read
        data holds through writes and idle cycles. The macros' Liberty views state no
@@ -187,27 +182,32 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.82 ns on the same unbuffered address nets
-       (``doc/layout.rst``).
+       report before placement shows -2.61 ns on the same unbuffered address nets
+       (Layout, section Full size), and whose estimate of the layout leaves only 2 ps on a
+       phase control path.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
        and BC hold by 6 ps (``make pnr UNITS=bw_eng``), after two runs. The setup
        miss is hold padding on port-to-register paths, because the port clock
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
-       (``doc/layout.rst``).
+       (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
-     - ``bw_prc`` and ``bw_ctl`` are placed whole at about 46,000 and 59,000
-       synthesized cells, and ``bw_ost`` grows from 30,000 to 54,000 cells in the
-       layout (``make pnr``).
-   * - Layout rows from an earlier revision
-     - The layout results of ``doc/layout.rst`` were measured before this
-       revision's changes to the op arbiter, the register file split, the order
-       store split, the scan unit's band-indexed start view (two 2,048-entry RAMs
-       and about 12,000 flops more) and the time of day sample registers. The phase
-       control row was measured just before its split, which a sequential
-       equivalence check showed to change no register. The units were not placed
-       again in time.
+     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 74,000,
+       48,000 and 59,000 synthesized cells, and ``bw_ost`` grows from 32,000 to
+       53,000 cells in the layout (``make pnr``).
+   * - Register file offsets found by trial
+     - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
+       macro are those of one or two macros per orientation that routed clean in
+       one ``bw_unx`` run. With them all 32 macros of that unit route clean (7 in
+       R0, 2 in MX, 6 in R180 and 17 in MY). They are not derived from the
+       router's pin access rules, so another placement, such as that of the whole
+       top, can still meet a combination that fails. M4 spacing violations that
+       stay at register file pins through detailed routing point at this.
+   * - Whole top and whole engine from earlier revisions
+     - The unit and full-size results of the layout document were measured on
+       the RTL of revision ``d2f68b9``. The whole top and the whole engine were not
+       placed again on it.
    * - Whole top misses WC setup by 29 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. In its one complete run, on the revision

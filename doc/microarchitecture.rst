@@ -270,10 +270,13 @@ record ops at least one grant in every four in which both wait. Against ``EXPORT
 op granted while no record op waits opens a burst, in which the next seven light ops
 also go ahead of record ops. The burst ends after those seven, at a record grant
 (when the uncross input has no op ready) or at an uncross op that is not light.
-Outside a burst a waiting light op gets at least one grant in every 32 in which both
-wait. The reason is under Port budget. A record op that waits therefore sees at most
-seven uncross grants before its own, and a light op that waits sees at most 31 record
-grants. The book engine checker asserts both bounds. The arbiter holds the granted
+An ``UNCROSS`` record op does not wait for a burst, because the trigger budget runs
+from its end. It goes at the next grant, unless a light op is owed its one grant in
+32. Outside a burst a waiting light op gets at least one grant in every 32 in which
+both wait. The reason is under Port budget. A record op that waits therefore sees at
+most seven uncross grants before its own, an ``UNCROSS`` op at most one light grant,
+and a light op that waits sees at most 31 record grants. The book engine checker
+asserts the three bounds. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
 
@@ -464,13 +467,17 @@ Uncross sequence
 1. ``bw_ctl`` fires the end, sets the phase to uncross and sends ``UNCROSS``.
 2. Its commit notice queues a scan job in ``bw_unx``.
 3. ``bw_unx`` scans, applies the beyond-band test and hands a decision to ``bw_alc``.
-4. ``bw_alc`` sends, by outcome: trade, ``AUCTION`` then ``FILL`` ops then ``FENCE``
-   and, on the fence's notice, the export; no cross or no trade, ``AUCTION`` then the
-   export; extension, ``EXTENSION`` then ``DONE`` with ``BW_DONE_EXTEND`` and the new
-   collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order (two
-   for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
+4. The head stage of ``bw_alc`` takes the decision at once, even while another
+   instrument's job runs, reads the equilibrium price from the head order when the
+   price is neither the reference price nor beyond the band, and sends ``AUCTION``
+   (``EXTENSION`` for an extension). It then places the job in the job queue.
+5. The sequencer of ``bw_alc`` takes queued jobs in order and sends, by outcome:
+   trade, ``FILL`` ops then ``FENCE`` and, on the fence's notice, the export; no
+   cross or no trade, the export; extension, ``DONE`` with ``BW_DONE_EXTEND`` and the
+   new collar in ``AUX``, and no export. The export is one ``EXPORT`` op per order
+   (two for an iceberg, the first with ``BW_EXPORT_FIRST``) in export order, then
    ``FENCE``, then, on that fence's notice, ``DONE`` with no flags.
-5. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
+6. On the ``DONE`` notice ``bw_ctl`` sets the new phase (handed off for a ``DONE``
    without flags), sends ``STATE`` and replays the instrument's hold list, whose
    records are then rejected with ``INSTR_STATE``.
 
@@ -478,9 +485,10 @@ Close sequence
 --------------
 
 1. ``bw_ctl`` sets the phase to closing and sends ``STATE`` (closing).
-2. Its commit notice queues a purge job in ``bw_alc``, which sends a ``PURGE`` per
-   resting order, then ``FENCE``, then, on the fence's notice, ``DONE`` with
-   ``BW_DONE_PURGE``.
+2. Its commit notice queues a purge job in ``bw_alc``. The sequencer starts it once
+   no decided uncross waits in the head stage or the job queue, and sends a
+   ``PURGE`` per resting order, then ``FENCE``, then, on the fence's notice,
+   ``DONE`` with ``BW_DONE_PURGE``.
 3. On the ``DONE`` notice ``bw_ctl`` sets closed, sends ``STATE`` (closed) and reports
    the command done.
 
@@ -512,6 +520,51 @@ Decision to allocation
    * - ``dec_aux``
      - ``AUX`` for extension and done ops (new collar, new count, breach side, and
        for an extension the candidate band index and the beyond flag)
+
+Allocation modules
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bw_alc``
+     - purge queue, job queue, sequencer, op queue into the engine and its sharing
+   * - ``bw_alc_head``
+     - decision hand-over, price read, auction or extension op, buy order store
+       port sharing
+   * - ``bw_alc_walker``
+     - one side's walk for allocation, purge and export
+
+The head stage takes a decision when it is idle and the job queue has room. The
+job queue holds 16 decided uncrosses in flops. Only the buy walker's order store
+port returns the price, so the head stage shares it. It holds the walker's new
+reads, waits until the walker's reads in flight have returned (it counts them, and
+the port answers in order), issues its read, and takes the next response as the
+price. The walker keeps at most one order read in flight, so each decision that
+needs a price holds the walker's reads for about twice the order store's read
+latency.
+
+From the cycle after the head stage takes a decision until its op is queued, the
+running job's ops stay out of the op queue into the engine (two entries), unless
+the second ``EXPORT`` op of an iceberg is due, because the two stay back to back.
+The queue drains meanwhile, so the auction op finds at most the op that the queue
+already presents to the engine ahead of it. A presented op stays until the engine
+takes it. A walker op that waits stays in its walker's queue, so none is lost.
+
+Earlier still, from the ``UNCROSS`` notice of any instrument until the next
+auction or extension op is queued, the running job issues no ``EXPORT`` or
+``PURGE`` op (the second of an iceberg's pair still goes). The engine then
+finishes the export or purge ops it holds while the scan runs, and the auction op
+finds it idle. Fills, fences and done ops are not held. The hold lapses while the
+job queue is full, because the decision then waits in the scan unit until the
+running job ends, and holding that job would stop both. An export or purge
+therefore pauses for the scan of every uncross that starts during it, about
+L + 30 cycles each. The sequencer takes a queued job first, and a purge only
+when the head stage is idle, no decision is offered and the job queue is empty.
+``busy`` stays high while the head stage, the job queue or the purge queue holds
+work.
 
 Scan unit modules
 -----------------
@@ -1034,7 +1087,9 @@ Trigger budget
 --------------
 
 The uncross price must be decided within L + 64 cycles of the cycle in which
-``time_of_day`` reaches the end, for a trigger that finds the scan unit idle.
+``time_of_day`` reaches the end, for a trigger that finds no other uncross in the
+scan unit and fewer than 16 decided uncrosses waiting for allocation. The table
+counts a trigger that finds ``bw_alc`` idle.
 
 .. list-table::
    :header-rows: 1
@@ -1057,8 +1112,38 @@ The uncross price must be decided within L + 64 cycles of the cycle in which
      - 0
    * - Sum pipeline and decision
      - 10
+   * - Head stage: price read, auction op into the op queue
+     - 3
    * - Slack
-     - 24
+     - 21
+
+A trigger that comes while another instrument allocates, exports or purges adds
+these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - ``UNCROSS`` op at the engine's op arbiter: a light op owed its grant
+     - one grant at most
+   * - Buy order store port drain: the walker's one read in flight
+     - up to the order store's read latency
+   * - Price read, behind the walker's reads that the port already accepted
+     - as when idle
+   * - Op queue into the engine: the op already presented ahead of the auction op
+     - one arbiter grant (see Engine ops for how light ops wait behind records)
+   * - Book engine: export, purge or fill ops it took before the ``UNCROSS`` op
+     - 8 to 9 during the export of ``latency_export``
+
+Export and purge ops are held from the ``UNCROSS`` notice (see Allocation
+modules), so the engine is idle again when the auction op arrives. The top-level
+test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
+of the auction result 58 to 61 cycles after the end for L = 2 during a 2,000-order
+export or purge, and 502 to 507 cycles for L = 450 beside a 1,430-order one, so
+every end it measures is within L + 64. In the same test, ten ends with L = 2
+during the 2,010-order export bring its last message 393 cycles later than with no
+end during it, and ten during the 2,012-order purge 497 cycles later.
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
@@ -1160,12 +1245,17 @@ every 2 cycles already uses the level table and bitmap ports fully.
 Allocation bound
 ----------------
 
-An allocation ends with its ``FENCE`` op within 24 cycles of the decision for one
-order a side, when the engine accepts an op at least every other cycle and commits
-each fence two cycles after it is sent; this is proved at a small size
-(``make formal``). The export of the residual book and the ``DONE`` op follow, and
-the whole job ends within 60 cycles at two orders a side in the allocation proof's
-simulation (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op
-every 2 cycles per order touched, and one export op every 1 to 2 cycles per order left
-in the book.
+An allocation ends with its ``FENCE`` op within 25 cycles of the decision for one
+order a side, when the job queue is empty, the engine accepts an op at least every
+other cycle and commits each fence two cycles after it is sent; this is proved at a
+small size (``make formal``), and the same proof fails at 24 cycles. The count
+includes the head stage. With a price to read, the walkers start five cycles after
+the decision is taken: the price request, its response, the auction op and the job
+into their queues, the sequencer's take of the job, and the walkers' start. A
+decision whose price needs no read saves two of them. The export of the residual
+book and the ``DONE`` op follow, and the whole job ends within 60 cycles (54 at the
+slowest) at two orders a side in the allocation proof's simulation
+(``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op every 2
+cycles per order touched, and one export op every 1 to 2 cycles per order left in
+the book.
 

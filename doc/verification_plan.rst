@@ -59,11 +59,14 @@ size, and runs every line of ``dv/top/tests.txt`` (test name, size, seed). Each 
 is a make target of its own, ``top-NAME-SIZE-SEED``, whose output goes to
 ``BUILD/top/SIZE/NAME-SEED.log``, so ``make -j"$(nproc)" test`` runs the lines and
 the unit tests side by side and prints the last lines of a failing run's log. You
-can run one test by hand with ``BUILD/sim +test=NAME +seed=N``.
+can run one test by hand with ``BUILD/top/SIZE/sim +test=NAME +seed=N``.
 ``+test`` takes a comma-separated list. A name that is not a generated test is read
 as ``dv/tests/cases/NAME.case`` (``+cases=DIR`` moves the folder). The model test
-runs with ``make -C dv/model test`` and the stand-in check with
-``make -C dv/top/mock``.
+runs with ``make -C dv/model test``. ``make -C dv/top/mock`` builds the stand-in
+check, which you run from the top folder as ``build/ver/mock/mock +test=random
++seed=1``. It must pass as it is and fail with ``BW_MOCK_FAULT`` set to any value
+from 1 to 4. ``make test`` runs the model test (as ``make model``) but not the
+stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
@@ -1151,6 +1154,60 @@ layout-size runs. A draw of offset 0 is reached only there, by ``random_end`` at
 size, whose windows include 1 ns. Line and branch coverage is counted at the layout
 size alone.
 
+Multiplier and port share unit tests
+====================================
+
+The pipelined multiplier ``bw_mul_pipe`` and the order store port share
+``bw_ind_port`` are tested through their parents and also have unit testbenches of
+their own. Both testbenches were written from the modules' ports and parameters,
+the microarchitecture document and the parents' instances, without the module
+bodies. Each runs on the seeds in its ``seeds`` file, and a wrong product, a wrong
+latency, a lost, duplicated or misrouted answer or a broken priority fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What is checked
+   * - ``bw_mul_pipe``
+       (``make test-unit-bw_mul_pipe``, seeds 1, 7 and 23)
+     - The testbench top holds one instance at each width the design uses: 40 x 41
+       bits (forward tick conversion), 41 x 32 bits (back-multiply check) and 40 x 32
+       bits with a 7-bit tag (random end draw). Every product must equal the exact
+       128-bit product of its operands, which the testbench also checks against a
+       product of 32-bit digits of its own, and must leave with its tag exactly 6
+       cycles after its operands, and ``m_valid`` must be low in all other cycles. The
+       cases are a reset from a random state with nothing leaving it, one isolated
+       offer of all ones whose latency is printed, corner operands back to back
+       (zero, one, all ones, half range, 16-bit and 32-bit digit boundaries,
+       alternating bits, and every single bit against every single bit and against
+       all ones, 1,553 to 1,923 pairs per width), 60,000 cycles of random operands
+       on all three instances at once with back-to-back, 50%, 10%, burst and
+       alternate offers, and 20 resets with products in flight and offers held
+       during the reset, none of which may leave, each followed by an offer in the
+       first cycle after reset.
+   * - ``bw_ind_port``
+       (``make test-unit-bw_ind_port``, seeds 1, 7 and 23)
+     - The model of the order store's sell walker port answers, in order, exactly
+       one cycle after it accepts a request, and lowers ready at random. In every
+       cycle the testbench checks that the store sees a request only when a
+       requester offers one, with that requester's handle, and that a request is
+       handed over exactly when the store takes it. Allocation goes first when both
+       ask, and a requester that waits alone in a cycle in which the store is ready
+       must be taken. Every store answer must reach exactly one requester in the
+       same cycle, and that requester must have the answered handle as its oldest
+       outstanding request. Nothing may remain outstanding at the end of a case.
+       The directed cases are both requests in one cycle with the store ready and
+       with it stalled, a waiting price read overtaken by a later allocation
+       request, an answer meeting a new request in one cycle, a price read held
+       behind 20 back-to-back allocation requests and taken in the first free
+       cycle, and allocation and price reads alternating with the same handles.
+       The random case runs 120,000 cycles over six mixes of request rates and
+       store ready rates, with stretches of full-rate allocation. The reset case
+       resets 30 times in mid-traffic and offers requests from both sides in the first
+       cycle after reset.
+
 Line and branch coverage
 ========================
 
@@ -1228,12 +1285,12 @@ taps (the book monitor reports itself off) and the SystemVerilog checkers bound 
 the units. The port protocol checkers of the egress stream and the APB slave are
 bound to the netlist's top instead (``dv/netlist/bw_top_port_checker.sv``).
 
-On this revision both checks pass on the 270,833-cell netlist (``make netlist``).
-``smoke`` and the ``random`` session (9,970 records sent, 13,155 messages checked,
-60 uncrosses) match the model, and every control output is known in all 2,000
-cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513 cycles after it.
-The target took 10 minutes on a loaded machine, 4.6 minutes of processor time, so
-it runs at sign-off and stays out of the per-landing CI.
+On the RTL of revision ``d2f68b9`` both checks pass on the 316,700-cell netlist
+(``make netlist``). ``smoke`` and the ``random`` session (9,961 records, 13,296
+messages checked, 102 uncrosses) match the model, and every control output is
+known in all 2,000 cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513
+cycles after it. The target took 13 minutes on a loaded machine, 6.2 minutes of
+processor time, so it runs at sign-off and stays out of the CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported
@@ -1255,21 +1312,41 @@ line is gone or it does not build. It then stays as a comment, so its number is
 never reused, and a row of the same kind is drawn from the same unit in its place.
 ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-On the present revision the table holds 32 rows. Two earlier rows left it when the
-modify rework removed their lines, and two control rows of the book engine were
-drawn in their place. On the present revision every named test passes on a clean
-copy, and of the 32 mutants 28 are killed, two (M20 and M28) are proved
-equivalent and two (M16 and M27) are waived. The run took 204 s with eight mutants
-side by side (``make mutants``), before the miter job of M28 was added. That job
-alone, run through the same script on a table that held only its row, passed in
-about 10 s after its unit test (``make mutants``).
+On the present revision the table holds 34 rows. Three earlier rows left it when
+their lines were removed (two by the modify rework, one by the allocation head
+stage), and a row of the same kind was drawn from the same unit in the place of
+each. The allocation head stage (``bw_alc_head``) added one control and one data
+row of its own. The last full run, on the revision before the head stage, had every
+named test passing on a clean copy, and of the 32 mutants 28 were killed, two (M20
+and M28) proved equivalent and two (M16 and M27) waived. It took 204 s with eight
+mutants side by side (``make mutants``), before the miter job of M28 was added.
+That job alone, run through the same script on a table that held only its row,
+passed in about 10 s after its unit test (``make mutants``).
 
-M16 and M27 change the reset value of a register in ``bw_alc`` that every job
-loads before it is read. The partitioned equivalence check matches registers by
-name, so it cannot take a changed reset value. A miter of the two copies of
-``bw_alc`` from power-up, at the allocation proof's narrowed widths, was tried on
-M16 with property-directed reachability. It had not converged after 40 minutes,
-so both rows stay waived and no miter job is in the table's folder for them.
+For the head stage, the script was run on a copy of the project whose table held
+only the ``bw_alc`` rows (``make mutants`` with ``MUTANT_JOBS=2``). M02, M04, M07,
+M25, M35 and M36 are killed, M16 and M37 are proved equivalent, and M27 is waived.
+That run took 162 s with two mutants side by side. The rest of the table was not
+run again.
+
+M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
+``aux_reg``, which every decision loads before the op that reads them. The miter
+``head_miter.sv`` (jobs ``M16.sby`` and ``M37.sby``) compares ``bw_alc_head`` with
+its mutated copy from reset. It compares every handshake output in every cycle, and
+each data output only in the cycles in which ``bw_alc`` takes it: the job word with
+``job_push``, the op word with ``op_valid`` and the read handle with
+``ost_req_valid``. Property-directed reachability proves both in a few seconds. The
+same job fails on a copy whose reset test is negated and on one that inverts the
+price it reads.
+
+M27 changes the reset value of the sequencer's ``tick_reg`` in ``bw_alc``, which
+every queued job and every purge load before it is read. The partitioned
+equivalence check matches registers by name, so it cannot take a changed reset
+value. A miter of two copies of the whole of ``bw_alc`` from power-up, at the
+allocation proof's narrowed widths, was tried on the earlier M16 row (then a
+register of ``bw_alc`` itself) with property-directed reachability. It had not
+converged after 40 minutes, so M27 stays waived and no miter job is in the table's
+folder for it.
 
 M28 sets the scan pick's best volume to all ones at reset and at each job start.
 The value is read only when a job ends, and a job that has offered a candidate has

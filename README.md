@@ -54,31 +54,59 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
 ## Using it
 
-The interface specification is in `doc/interface.rst`; the microarchitecture, the
-unit contracts and the budgets are in `doc/microarchitecture.rst`. Every size is a
-parameter of `bw_top`.
+The interface specification gives what is seen at the ports and registers, and the
+microarchitecture document gives the units, their contracts and the budgets (the
+files are listed under Documents below). Every size is a parameter of `bw_top`.
 
-The tests run with:
+### What you need
+
+Every target needs GNU make, bash, awk and g++ with C++17. The tests also need the
+simulator, `make lint` Verilator and slang, and `make elab` synthesis. `make
+coverage` adds `verilator_coverage` and python3, `make formal` SymbiYosys and Yosys,
+and `make mutants` python3, SymbiYosys and eqy. The layout and netlist targets need
+OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`. The README of
+`tools/` names the tool that runs each step and the versions used. `.ci/run`
+installs make, g++ and python3 when they are missing and stops when another tool
+is. Nothing in your home folder is needed.
+
+### Running the tests
 
 ```
-make -j"$(nproc)" test
+make -j3 test
 ```
+
+Give `-j` the number of cores you can spare. `make test` builds and runs the unit
+testbenches, builds the top-level testbench at the layout size and at full size,
+runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
+`make -j3 test` took 49 minutes on an eight-core machine shared with other work (a
+load average of about 20), most of it in the full-size runs. `make lint` took half a
+minute and `make elab` a few seconds.
 
 Every unit test and every top-level run is a make target of its own
-(`make test-unit-bw_oid`, `make top-smoke-layout-1`), so a parallel make runs them
-side by side. Each run writes its own log under `build/`, and a failing run prints
-the last lines of its log.
+(`make test-unit-bw_oid`, `make top-smoke-layout-1`), and each prints one line as
+it ends, such as `top smoke layout 1: pass`, and `make` exits with 0 when all of
+them pass. A run listed in `dv/known_failures.txt` prints `known failure` and does
+not stop the suite, but it fails the suite once it passes, so that the list is kept
+current. `make lint` prints `lint <top>: pass` for each shipped file list,
+and `make elab` prints `elab bw_top: pass`.
 
-Other targets: `make lint`, `make elab`, `make mutants`, `make coverage`,
-`make formal`, `make synth` (full size), `make pnr` (layout size), `make pnr-full`
-(the largest arrays at full size), `make pnr-top` (the whole top at the layout
-size) and `make netlist` (tests on the synthesized netlist of the whole top). The
-tools that run each step, and their versions, are listed in `tools/README.rst`.
+A unit run logs to `build/unit/<unit>/seed-<N>.log` and a top-level run to
+`build/top/<size>/<test>-<seed>.log`, with each build's `build.log` beside them. A
+failing run prints the last 40 lines of its log. You can run a top-level test by
+hand with `build/top/layout/sim +test=smoke +seed=1`.
+
+### Other targets
+
+`make` alone runs `lint`, `test` and `elab`. The others are `make mutants`,
+`make coverage`, `make formal`, `make synth` (full size), `make pnr` (layout
+size), `make pnr-full` (the largest arrays at full size), `make pnr-top` (the
+whole top at the layout size) and `make netlist` (tests on the synthesized netlist
+of the whole top).
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size the block is
 about 271,000 cells, so the flow places and routes it unit by unit from one
-configuration and one set of constraints (`doc/layout.rst`). The full size is
+configuration and one set of constraints (see the layout document). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
 `make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
@@ -86,10 +114,9 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 Each figure comes from the make target named beside it. The test, coverage, mutant
 and proof figures come from one run of `.ci/run` on this revision, which passed in
-1,059 s on eight cores. The synthesis, layout and netlist figures were measured
-earlier in this release, before the last RTL changes (the start view, the arbiter's
-light bursts, the unit splits and the time of day registers), and are not yet run
-again on this revision.
+1,059 s on eight cores. The synthesis, unit layout, full-size layout and netlist
+figures were measured on the RTL of revision `d2f68b9`. The whole top and the whole
+engine were placed on earlier revisions and not again on this one.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -99,7 +126,7 @@ again on this revision.
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 47 to L + 48 (L = 2, 450, 650) | `make test-top` (`latency`) |
-| Uncross decision for an end that meets another instrument's export or purge of about 2,000 orders, layout size | L + 64 cycles | missed: 40 of 40 ends above the budget, worst L + 5,805, because the end waits for the whole export or purge (listed in the known issues) | `make test-top` (`latency_export`) |
+| Uncross decision for an end that meets another instrument's export or purge of about 2,000 orders, layout size | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
 | Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,170 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
@@ -107,13 +134,13 @@ again on this revision.
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.09 (modify), 5.46 (adds and cancels mixed), 5.44 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 457 and 512 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
-| Planted test bugs caught | 30 of 30, at most 2 waived | 32 drawn: 28 killed, 2 proved equivalent (M20, M28), 2 waived (M16, M27) | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 20 cycles from reset (see the known issues) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 494,399 cells (98,397 registers), 1.240 mm² with macros; met with 81 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.82 ns on macro address fanout (11 minutes on a loaded machine) | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (25 minutes on a loaded machine) | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units passed when last run, before this revision's splits, start view and arbiter change; phase control with a 30 ps hold repair margin, 391 ps WC setup and 17 ps BC hold slack; see `doc/layout.rst` | `make pnr` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 34 in the table (M03 retired, M35 to M37 drawn for the allocation head stage). Allocation rows, run again on this revision: 6 killed, 2 proved equivalent (M16, M37), 1 waived (M27). Other rows, last run before the head stage: 23 killed, 2 proved equivalent (M20, M28) | `make mutants` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 545,311 cells (109,619 registers), 1.256 mm² with macros; met with 2 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.61 ns on macro address fanout (12 minutes on a loaded machine) | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (9 minutes on a loaded machine) | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; the scan unit's 32 register file macros are moved to track offsets where their pins route clean; least slack 115 ps WC setup (order store) and 3.9 ps BC hold (op arbiter); see `doc/layout.rst` | `make pnr` |
 | Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs, which the RTL now samples into registers (one run of two, on an earlier revision, listed in the known issues) | `make pnr-top` |
-| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 270,833-cell netlist (book monitor and unit checkers left out) | `make netlist` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 316,700-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
 ## Documents
