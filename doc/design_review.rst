@@ -11,7 +11,7 @@ working a busy instrument through the start view. A review of the release's last
 changes (the light-op bursts of the op arbiter, the band-indexed start view and the
 time of day sample registers) by a reviewer who had no part in them added DR-25 to
 DR-28. Two reviews of the allocation head stage and its job queue, by reviewers who
-had no part in them, added DR-29 to DR-33. The covering column
+had no part in them, added DR-29 to DR-36. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -291,7 +291,7 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        behind a light-op burst, and both it and the auction op waited for export ops
        the engine had already taken.
      - high
-     - The arbiter change and the walker hold of DR-27. The worst of 40
+     - The arbiter change and the walker hold of DR-27 and DR-34. The worst of 40
        ends is now L + 59.
      - top: ``latency_export``; unit: ``bw_alc`` cases ``decision_during_export`` and
        ``seventeen_decisions_behind_export``
@@ -307,6 +307,33 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - The allocation checker did not assert that a purge waits for decided uncrosses,
        that ``busy`` covers queued jobs, or a progress bound on the head stage.
      - low
-     - The first two are asserted. The head stage has no progress bound of its own;
-       a stuck head stage stops the top-level tests at their cycle watchdog.
+     - The first two are asserted, and so is the walker hold (no walker op while it
+       holds). The head stage has no progress bound of its own; a stuck head stage
+       stops the top-level tests at their cycle watchdog.
      - ``dv/sva/bw_alc_checker.sv`` in every ``bw_alc`` unit and top-level run
+   * - DR-34
+     - An end during another instrument's allocation of 1,600 fills published its
+       auction result 65 to 68 cycles after the end for L = 2 (6 of 10 ends above
+       L + 64), because the hold covered only export and purge ops. A second
+       uncross that started before the first one's auction op ended the hold early.
+     - high
+     - The hold now covers every walker op, fills included, and a counter of
+       ``UNCROSS`` notices not yet answered by a head op keeps it for every uncross
+       that starts. The same ends now take 59 to 61 cycles.
+     - top: ``probe_alloc_latency``, ``probe_hold_pair``; mutant M38 (hold removed)
+   * - DR-35
+     - The engine unit test never sends an ``UNCROSS`` op on the record input, so the
+       arbiter's rule that such an op ends a light burst, and its assertion, are not
+       reached there. Undoing the rule is caught only by the top-level latency test.
+     - low
+     - Not fixed in this release; listed in the known issues.
+     - top: ``latency_export``
+   * - DR-36
+     - The walker hold pauses a running allocation, export or purge for the whole
+       scan of every uncross that starts during it, about L + 35 cycles each, so a
+       wide book (L near 2,000) ending during an export holds it for about 2,000
+       cycles.
+     - low
+     - Stated in the microarchitecture document; the export has no rate target
+       under other traffic.
+     - top: ``latency_export`` (the export's end moves 393 cycles for ten ends of L = 2)

@@ -112,6 +112,11 @@ Verification gaps
        from any quiet book did not decide within 10 minutes. Op sequences, and fills,
        purges and modifies of a resting order, are checked only by the proof's
        simulation twin (``make test-unit-bw_formal_ost``).
+   * - Arbiter rule for an ``UNCROSS`` op in the engine unit test
+     - The engine unit test sends ``UNCROSS`` ops only on the allocation input, so the
+       arbiter's rule that an ``UNCROSS`` record op ends a light-op burst, and its
+       bound assertion, are reached only at the top level. A copy with the rule
+       undone was caught only by ``latency_export`` (Design review, DR-35).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
