@@ -563,7 +563,7 @@ done ops are not held. The hold lapses while the job queue is full, because the
 decision then waits in the scan unit until the running job ends, and holding that
 job would stop both. An allocation, export or purge therefore pauses for the scan
 of every uncross that starts during it, about
-L + 30 cycles each. The sequencer takes a queued job first, and a purge only
+L + 35 cycles each. The sequencer takes a queued job first, and a purge only
 when the head stage is idle, no decision is offered and the job queue is empty.
 ``busy`` stays high while the head stage, the job queue or the purge queue holds
 work.
