@@ -1182,7 +1182,10 @@ issues one execution report every 2 cycles when egress is ready and nothing else
 competes, and the record path takes a record every 6 cycles or better on average,
 with modifies in the mix. The residual export sends one message every 2 cycles when
 egress is ready and no records of other instruments compete (see Where requests
-meet), so an order costs 2 egress cycles and an iceberg 4.
+meet), so an order costs 2 egress cycles and an iceberg 4. An allocation, export
+or purge pauses while another instrument's uncross is scanned, from its ``UNCROSS``
+until its auction result or extension notice is on its way, so that the result
+meets the budget above.
 The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
 and gives each RAM's accesses per operation.
 
