@@ -7,6 +7,14 @@ finds the equilibrium price by the volume, surplus, market-pressure and
 reference-price rules, allocates fills in price-time priority, and hands the residual
 book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
+This is release 1.0, and the `VERSION` register reads 1.0 (`0x00010000`). It holds
+every unit and feature of the requirements' three releases: the end-to-end engine
+with limit and market orders and scheduled ends, then modify, icebergs, tiered
+ticks, collar extensions, random ends, the hold queue, stash pressure and full
+validation, and then indicative publication, counters, interrupts and residual-book
+export. What it does not yet do, and every target it misses, is listed in the
+known issues document.
+
 ```
  s_axis (64-bit records)                                          m_axis (128-bit messages)
     |                                                                     ^
@@ -44,6 +52,9 @@ book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 - One scan per instrument over both bitmaps, one distinct price per cycle, with the
   equilibrium beyond either band edge detected from the side totals, and parallel buy
   and sell allocation walkers.
+- Each auction result is published as soon as it is decided, also while another
+  instrument allocates, exports or purges, with up to 16 decided uncrosses queued
+  for allocation.
 - Residual-book export after every hand-off, in priority order, on a channel of its
   own.
 - Indicative price, volume and imbalance during the call, published on change with a
