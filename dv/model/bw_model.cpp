@@ -300,6 +300,7 @@ void Model::oid_insert(int handle) {
     if (oid_stash_[i] < 0) {
       oid_stash_[i] = moving;
       orders_[moving].oid_loc = (1 << 24) | i;
+      if (oid_journal_) oid_journal_->insert(oid_journal_->end(), {(1 << 24) | i, moving});
       return;
     }
   }

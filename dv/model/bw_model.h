@@ -331,7 +331,8 @@ class Model {
   int order_handle(int session, uint64_t coid) const { return oid_find(session, coid); }
   OrderView order_view(int handle) const;
   // Order-ID way entries written from now on, in write order, as pairs of the
-  // location (table << 20 | bucket * 4 + way) and the handle placed there (-1 for a delete)
+  // location (table << 20 | bucket * 4 + way, or 1 << 24 | entry for a key moved to the
+  // stash) and the handle placed there (-1 for a delete from a way)
   void set_oid_journal(std::vector<int>* journal) { oid_journal_ = journal; }
   // Queue edits of resting orders from now on, in edit order. A link appends the
   // order after prev (-1 for an empty queue), an unlink takes it from between prev

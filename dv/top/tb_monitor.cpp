@@ -304,6 +304,7 @@ void Monitor::on_reset(bool starting) {
   waiting_.clear();
   ahead_keys_.clear();
   oid_journal_.clear();
+  moved_.clear();
   book_journal_.clear();
   for (auto& orders : model_orders_) orders.clear();
   std::fill(rtl_of_.begin(), rtl_of_.end(), -1);
@@ -720,16 +721,18 @@ void Monitor::on_message(const bw::Msg& msg) {
         v[0] = 1 | (uint64_t(o.session) << 8);
         v[1] = o.coid;
       }
-      model_changed(oid_key(location), v, record);
+      // Stash entries are flops, so only the moved key's order shows its new place
+      if (!in_stash(location)) model_changed(oid_key(location), v, record);
       // A moved key's order records each place it takes
       if (handle >= 0 && rtl_of_[size_t(handle)] < 0) learn_handle(handle);
       if (handle >= 0 && rtl_of_[size_t(handle)] >= 0)
         model_changed(make_key(kOidLoc, 0, uint32_t(rtl_of_[size_t(handle)])),
                       Value{oid_location_field(location), 0, 0, 0}, record);
+      if (handle >= 0) moved_.insert(handle);
     }
     oid_journal_.clear();
   }
-  if (!book_journal_.empty() || !unmapped_.empty() || !remapped_.empty()) {
+  if (!book_journal_.empty() || !unmapped_.empty() || !remapped_.empty() || !moved_.empty()) {
     if (record.empty()) record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
     follow_edits(record);
   }
@@ -824,6 +827,9 @@ void Monitor::follow_edits(const std::string& record) {
   touched.insert(unmapped_.begin(), unmapped_.end());
   touched.insert(remapped_.begin(), remapped_.end());
   remapped_.clear();
+  // Keys the order-ID table moved change their orders' recorded places
+  touched.insert(moved_.begin(), moved_.end());
+  moved_.clear();
 
   // Places, quantities and totals of the touched orders
   std::set<uint32_t> levels;

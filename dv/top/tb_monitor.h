@@ -157,6 +157,7 @@ class Monitor {
   uint64_t rows_held_at_end_ = 0;
 
   std::vector<int> oid_journal_;
+  std::set<int> moved_;  // model handles whose order-ID keys moved in this message
   std::set<uint64_t> waiting_;
   std::set<uint64_t> ahead_keys_;
   // The model's book as last imaged, kept from the model's queue edits so that a
