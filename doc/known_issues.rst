@@ -112,6 +112,11 @@ Verification gaps
        from any quiet book did not decide within 10 minutes. Op sequences, and fills,
        purges and modifies of a resting order, are checked only by the proof's
        simulation twin (``make test-unit-bw_formal_ost``).
+   * - Arbiter rule for an ``UNCROSS`` op in the engine unit test
+     - The engine unit test sends ``UNCROSS`` ops only on the allocation input, so the
+       arbiter's rule that an ``UNCROSS`` record op ends a light-op burst, and its
+       bound assertion, are reached only at the top level. A copy with the rule
+       undone was caught only by ``latency_export`` (Design review, DR-35).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -126,11 +131,19 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Book monitor cost on a very large book
-     - The monitor images the whole instrument of every message that changes a
-       book, so its cost grows with the square of one instrument's book. ``export_wait``
-       at full size (24,000 orders on one instrument) runs without it (Verification
-       plan, Book monitor).
+   * - Passing wrong values in cached book entries
+     - The engine caches level, totals and bitmap entries, so the book monitor lets
+       their queued values merge. A write of a wrong value to such an entry is taken
+       as a merged step when the model reaches that value later. A run that showed
+       the monitor one level write with an order count one too high passed
+       ``close_large``, because the next order at that level gave the level that
+       count. Only a wrong value that stays, or one the model never reaches, fails.
+   * - Handle of an order-ID entry
+     - The book monitor compares the handle an order-ID way entry holds only at
+       checkpoints, with the handles of the live orders. A wrong handle written for
+       an order that leaves the book before the next checkpoint is not seen. A run
+       that showed the monitor one order-ID write with another handle passed
+       ``close_large``, whose orders are purged before its only checkpoint.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and
