@@ -182,9 +182,9 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 62 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.61 ns on the same unbuffered address nets
-       (Layout, section Full size), and whose estimate of the layout leaves only 2 ps on a
-       phase control path.
+       report before placement shows -2.69 ns on the same unbuffered address nets
+       (Layout, section Full size), while its estimate of the layout meets 2.5 ns
+       with 104 ps to spare on a phase control path.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -219,5 +219,7 @@ Timing and layout
        APB transfer inputs, so each has a path from ``s_apb_pwrite`` without a
        register, and the port clock that follows the tree times such a path with
        539 ps of latency at its launch and 1,081 ps at its capture. The units
-       meet hold, and every register endpoint of the whole top meets it too. The
-       whole top was run once on this revision.
+       meet hold, and every register endpoint of the whole top meets it too. This
+       was the second and last attempt at the whole top (the first, on an earlier
+       revision, missed WC setup by 29 ps on ``time_of_day`` paths that now start
+       from a register), so the unit-by-unit layout stays the layout result.
