@@ -72,7 +72,7 @@ stand-in check.
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
 make keeps going past a failure to report each step. On this revision the whole run
-passed in 1,059 s on eight cores, with 101 minutes of processor time. The test step
+passed in 1,196 s on eight cores, with 130 minutes of processor time. The test step
 finished last, on its full-size runs.
 
 Every run prints its progress, one line per test with its result, and a final line
@@ -1109,9 +1109,11 @@ too. Where only a test knows the condition, the test counts the point itself
 names. The target fails when a listed point has no hit, when a run counts a point
 the list does not name, and when a run's log holds no complete tally. The test
 named in each row is the one that guarantees the point. The hits are those that
-``make coverage`` counted in the CI run of this revision, over its 79 layout-size runs
-and the seven full-size runs of the test step. A row of more than twelve points gives
-their number and range.
+``make coverage`` counted in an earlier CI run, over 79 layout-size and seven
+full-size runs, and rows added since give the hits of the runs that added them. The
+CI run of this revision reached all 211 points over its 87 layout-size and ten
+full-size runs (``make coverage``), with hit counts that were not copied into the
+table. A row of more than twelve points gives their number and range.
 
 .. list-table::
    :header-rows: 1
@@ -1336,16 +1338,17 @@ its simulator was rebuilt, and the top-level runs start longest first, by the ru
 times of the last measured run in ``dv/coverage/run_seconds.txt``. The report gives
 the unit tests' share alone, then the total, then the cover points.
 
-In the CI run of this revision every unit seed and all 79 layout-size top-level runs
-passed (``latency_export`` as a listed known failure, whose data is counted). The
-unit tests alone reach 802 of 806 line points (99.5%) and 1,338 of 1,346 branch
-points (99.4%). Together with the top-level runs they reach 804 of 807 line points
-(99.6%) and 1,347 of 1,350 branch points (99.8%), so the target passes. The points left lie in the register
-file, the phase control, the order store's write queue, the indicative scheduler and
-the read port of the dual-port RAM wrapper. Continuous assignments carry no points, so
-files made only of them (``bw_top``, ``bw_eng``, ``bw_ost_out`` and the two hash
-units) add none. In that CI run, with every step sharing the eight cores, the
-coverage step finished 1,059 s after the start (``make coverage``).
+In the CI run of this revision every unit seed and all 97 top-level runs passed,
+with no run listed as a known failure. The unit tests alone reach 812 of 816 line
+points (99.5%) and 1,350 of 1,358 branch points (99.4%). Together with the
+top-level runs they reach 814 of 817 line points (99.6%) and 1,357 of 1,360 branch
+points (99.8%), so the target passes, and all 211 cover points are reached. The
+points left lie in the register file, the phase control, the order store's write
+queue, the indicative scheduler and the read port of the dual-port RAM wrapper.
+Continuous assignments carry no points, so files made only of them (``bw_top``,
+``bw_eng``, ``bw_ost_out`` and the two hash units) add none. In that CI run, with
+every step sharing the eight cores, the coverage step finished 1,196 s after the
+start (``make coverage``).
 
 Synthesized netlist
 ===================
@@ -1415,22 +1418,14 @@ line is gone or it does not build. It then stays as a comment, so its number is
 never reused, and a row of the same kind is drawn from the same unit in its place.
 ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-On the present revision the table holds 34 rows. Three earlier rows left it when
+On the present revision the table holds 35 rows. Three earlier rows left it when
 their lines were removed (two by the modify rework, one by the allocation head
 stage), and a row of the same kind was drawn from the same unit in the place of
 each. The allocation head stage (``bw_alc_head``) added one control and one data
-row of its own. The last full run, on the revision before the head stage, had every
-named test passing on a clean copy, and of the 32 mutants 28 were killed, two (M20
-and M28) proved equivalent and two (M16 and M27) waived. It took 204 s with eight
-mutants side by side (``make mutants``), before the miter job of M28 was added.
-That job alone, run through the same script on a table that held only its row,
-passed in about 10 s after its unit test (``make mutants``).
-
-For the head stage, the script was run on a copy of the project whose table held
-only the ``bw_alc`` rows (``make mutants`` with ``MUTANT_JOBS=2``). M02, M04, M07,
-M25, M35 and M36 are killed, M16 and M37 are proved equivalent, and M27 is waived.
-That run took 162 s with two mutants side by side. The rest of the table was not
-run again.
+row of its own, and M38 removes the allocation's walker hold. In the CI run of this
+revision every named test passed on a clean copy, and of the 35 mutants 30 were
+killed, four (M16, M20, M28 and M37) proved equivalent and one (M27) waived
+(``make mutants``).
 
 M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
 ``aux_reg``, which every decision loads before the op that reads them. The miter

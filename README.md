@@ -123,35 +123,38 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Each figure comes from the make target named beside it. The test, coverage, mutant
-and proof figures come from one run of `.ci/run` on this revision, which passed in
-1,059 s on eight cores. The synthesis, unit layout, full-size layout and netlist
-figures were measured on the RTL of revision `d2f68b9`. The whole top and the whole
-engine were placed on earlier revisions and not again on this one.
+Each figure comes from the make target named beside it, on this revision. The RTL
+has not changed since revision `8ac8d24`, and the layout, synthesis and netlist runs
+were made on revision `1160e7d`, whose RTL, constraints and layout settings are
+those of this revision. The test, coverage, mutant and proof figures come from one
+run of `.ci/run` on a clean clone of this revision's RTL and tests, which passed in
+1,196 s on eight cores.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make test-top` (`tready`) |
 | Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,489 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
 | The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
+| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 (L = 2), L + 47 (L = 450 and 650) | `make test-top` (`latency`) |
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
+| Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
+| Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 59 to 61 cycles for L = 2 (L + 59 at worst) | `make test-top` (`probe_alloc_latency`) |
+| Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 ends held to the budget, worst L + 49; the two ends that found the queue full or the scan unit busy published after the export | `make test-top` (`order_queue_full`, full) |
+| Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
+| Allocation, every order alone on its level | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
+| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,171 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
+| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages), hand-off 554,165 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
-| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 47 to L + 48 (L = 2, 450, 650) | `make test-top` (`latency`) |
-| Uncross decision for an end that meets another instrument's export or purge of about 2,000 orders, layout size | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
-| Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
-| Allocation, every order alone on its level | one report every 2 cycles | 2.000 | `make test-top` (`alloc_rate`) |
-| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,170 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
-| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages, one order every 23.0), hand-off 554,164 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.09 (modify), 5.46 (adds and cancels mixed), 5.44 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
-| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 457 and 512 drawn ends fired | `make test-top` (`random_end`, full size) |
-| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 807 line points, 99.8% of 1,350 branch points (Verilator's blocks and branch arms); 202 of 202 cover points of the verification plan reached | `make coverage` |
-| Planted test bugs caught | 30 of 30, at most 2 waived | 34 in the table (M03 retired, M35 to M37 drawn for the allocation head stage). Allocation rows, run again on this revision: 6 killed, 2 proved equivalent (M16, M37), 1 waived (M27). Other rows, last run before the head stage: 23 killed, 2 proved equivalent (M20, M28) | `make mutants` |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 455 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 817 line points, 99.8% of 1,360 branch points (Verilator's blocks and branch arms); 211 of 211 cover points of the verification plan reached over 97 runs | `make coverage` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 35 in the table: 30 killed, 4 proved equivalent (M16, M20, M28, M37), 1 waived (M27) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 545,311 cells (109,619 registers), 1.256 mm² with macros; met with 2 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.61 ns on macro address fanout (12 minutes on a loaded machine) | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL (9 minutes on a loaded machine) | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; the scan unit's 32 register file macros are moved to track offsets where their pins route clean; least slack 115 ps WC setup (order store) and 3.9 ps BC hold (op arbiter); see `doc/layout.rst` | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 345,960 routed cells and 81 macros, no DRC, equal to RTL, BC setup 415 ps and hold 7.6 ps, WC hold 0.1 ps, but WC setup -29.07 ps on `time_of_day` inputs, which the RTL now samples into registers (one run of two, on an earlier revision, listed in the known issues) | `make pnr-top` |
-| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session pass on the 316,700-cell netlist (book monitor and unit checkers left out) | `make netlist` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 556,797 cells (112,942 registers), 1.258 mm² with macros; met with 104 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter); the scan unit's 32 register file macros are moved to track offsets where their pins route clean (layout document) | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed: 439,059 routed cells and 113 macros, no DRC, equal to RTL, setup met (WC 59.9 ps, BC 374.8 ps), but hold missed by 166.8 ps (WC) and 284.1 ps (BC) on the APB outputs' paths from `s_apb_pwrite`; second and last attempt, listed in the known issues | `make pnr-top` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,943 records, 13,727 messages) pass on the 327,458-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
 ## Documents
