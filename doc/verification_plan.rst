@@ -943,6 +943,20 @@ Requirement corner cases and features
      - Three records, a close and eight records held during an allocation, reset
        up to 24 cycles after the hand-off state message, then the first-cycle
        accesses and a short auction
+   * - Ends during another instrument's allocation
+     - ``probe_alloc_latency``
+     - An allocation of 1,600 crossing orders, and ten one-price books whose ends
+       are spread over it; each auction result is held to L + 64 cycles after its
+       end
+   * - Two ends close together during an export
+     - ``probe_hold_pair``
+     - During an export of about 2,000 orders a second end follows the first by 14
+       to 40 cycles in 27 rounds; the first is held to L + 64, and the second too
+       wherever the ports show that the scan unit was free for it
+   * - Ends of empty books during an export and a purge
+     - ``probe_empty_end``
+     - Four ends of instruments with no orders during another instrument's export
+       and purge, each held to L + 64
 
 Targets
 =======
