@@ -72,7 +72,7 @@ stand-in check.
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
 make keeps going past a failure to report each step. On this revision the whole run
-passed in 1,196 s on eight cores, with 130 minutes of processor time. The test step
+passed in 1,030 s on eight cores, with 126 minutes of processor time. The test step
 finished last, on its full-size runs.
 
 Every run prints its progress, one line per test with its result, and a final line
@@ -1361,7 +1361,7 @@ points left lie in the register file, the phase control, the order store's write
 queue, the indicative scheduler and the read port of the dual-port RAM wrapper.
 Continuous assignments carry no points, so files made only of them (``bw_top``,
 ``bw_eng``, ``bw_ost_out`` and the two hash units) add none. In that CI run, with
-every step sharing the eight cores, the coverage step finished 1,196 s after the
+every step sharing the eight cores, the coverage step finished 1,030 s after the
 start (``make coverage``).
 
 Synthesized netlist

@@ -127,8 +127,8 @@ Each figure comes from the make target named beside it, on this revision. The RT
 has not changed since revision `8ac8d24`, and the layout, synthesis and netlist runs
 were made on revision `1160e7d`, whose RTL, constraints and layout settings are
 those of this revision. The test, coverage, mutant and proof figures come from one
-run of `.ci/run` on a clean clone of this revision's RTL and tests, which passed in
-1,196 s on eight cores.
+run of `.ci/run` on a clean clone of this revision, which passed in 1,030 s on
+eight cores.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
