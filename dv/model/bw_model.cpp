@@ -403,18 +403,9 @@ int Model::add_order(const Entry& e, int place, int index) {
   oid_insert(handle);
   BookSide& bs = instruments_[e.instrument].side[e.side];
   switch (place) {
-    case PLACE_MARKET:
-      journal_link(handle, bs.market);
-      bs.market.push_back(handle);
-      break;
-    case PLACE_THROUGH:
-      journal_link(handle, bs.through);
-      bs.through.push_back(handle);
-      break;
-    case PLACE_OUTSIDE:
-      journal_link(handle, bs.outside);
-      bs.outside.push_back(handle);
-      break;
+    case PLACE_MARKET: link_order(handle, bs.market); break;
+    case PLACE_THROUGH: link_order(handle, bs.through); break;
+    case PLACE_OUTSIDE: link_order(handle, bs.outside); break;
     default: {
       auto it = bs.levels.find(index);
       if (it == bs.levels.end()) {
@@ -426,8 +417,7 @@ int Model::add_order(const Entry& e, int place, int index) {
         it = bs.levels.emplace(index, level).first;
       }
       it->second.qty += e.qty;
-      journal_link(handle, it->second.queue);
-      it->second.queue.push_back(handle);
+      link_order(handle, it->second.queue);
       break;
     }
   }
@@ -445,9 +435,10 @@ void Model::journal_edit(int kind, int handle, int prev, int next) {
   book_journal_->push_back(edit);
 }
 
-// Record an append before it is made, with the tail it follows
-void Model::journal_link(int handle, const std::deque<int>& queue) {
+// Append at the tail, journalled with the tail it follows
+void Model::link_order(int handle, std::deque<int>& queue) {
   journal_edit(EDIT_LINK, handle, queue.empty() ? -1 : queue.back(), -1);
+  queue.push_back(handle);
 }
 
 void Model::unlink_order(int handle, std::deque<int>& queue) {
@@ -545,23 +536,13 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
   o.qty = e.qty;
   o.disp = e.disp;
   switch (place) {
-    case PLACE_MARKET:
-      journal_link(handle, bs.market);
-      bs.market.push_back(handle);
-      break;
-    case PLACE_THROUGH:
-      journal_link(handle, bs.through);
-      bs.through.push_back(handle);
-      break;
-    case PLACE_OUTSIDE:
-      journal_link(handle, bs.outside);
-      bs.outside.push_back(handle);
-      break;
+    case PLACE_MARKET: link_order(handle, bs.market); break;
+    case PLACE_THROUGH: link_order(handle, bs.through); break;
+    case PLACE_OUTSIDE: link_order(handle, bs.outside); break;
     default: {
       Level& level = bs.levels[index];
       level.qty += e.qty;
-      journal_link(handle, level.queue);
-      level.queue.push_back(handle);
+      link_order(handle, level.queue);
       break;
     }
   }

@@ -603,7 +603,7 @@ class Model {
   std::vector<int>* oid_journal_ = nullptr;
   std::vector<BookEdit>* book_journal_ = nullptr;
   void journal_edit(int kind, int handle, int prev, int next);
-  void journal_link(int handle, const std::deque<int>& queue);
+  void link_order(int handle, std::deque<int>& queue);
   void unlink_order(int handle, std::deque<int>& queue);
 
   // Registers
