@@ -524,9 +524,8 @@ void build_uncross_scene(Driver& d) {
   d.add(1, 4, 0, false, "99.00", 1);   // coid 104, another instrument
 }
 
-int accepted(const std::vector<Msg>& order) {
-  Driver d(small_params());
-  build_uncross_scene(d);
+// Messages of an order the model takes, up to its first refusal
+int count_matched(Driver& d, const std::vector<Msg>& order) {
   int count = 0;
   for (const Msg& m : renumber(order)) {
     std::string why;
@@ -537,6 +536,12 @@ int accepted(const std::vector<Msg>& order) {
     ++count;
   }
   return count;
+}
+
+int accepted(const std::vector<Msg>& order) {
+  Driver d(small_params());
+  build_uncross_scene(d);
+  return count_matched(d, order);
 }
 
 void test_scoreboard_orders() {
@@ -620,16 +625,7 @@ void build_order_scene(Driver& d, const OrderScene& scene) {
 int accepted_in(const OrderScene& scene, const std::vector<Msg>& order) {
   Driver d(small_params());
   build_order_scene(d, scene);
-  int count = 0;
-  for (const Msg& m : renumber(order)) {
-    std::string why;
-    if (!d.model.match(m, &why)) {
-      if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
-      return count;
-    }
-    ++count;
-  }
-  return count;
+  return count_matched(d, order);
 }
 
 // Messages of the scene by name, per instrument: R result, B and b buys, S sell
@@ -797,16 +793,7 @@ void test_scoreboard_decided_limit() {
   auto accepted_limit = [&](const std::vector<Msg>& order) {
     Driver d(limit_params());
     build_limit_scene(d, ends);
-    int count = 0;
-    for (const Msg& m : renumber(order)) {
-      std::string why;
-      if (!d.model.match(m, &why)) {
-        if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
-        return count;
-      }
-      ++count;
-    }
-    return count;
+    return count_matched(d, order);
   };
   check(accepted_limit(results) == kDecidedWaiting + 1, "an eighteenth result with none allocated refused");
   std::vector<Msg> order(results.begin(), results.begin() + kDecidedWaiting + 1);
@@ -840,16 +827,7 @@ void test_scoreboard_state_lag() {
   auto accepted_lag = [&](const std::vector<Msg>& order) {
     Driver d(limit_params());
     build_limit_scene(d, ends);
-    int count = 0;
-    for (const Msg& m : renumber(order)) {
-      std::string why;
-      if (!d.model.match(m, &why)) {
-        if (std::getenv("BW_DEBUG")) std::printf("    refused: %s\n", why.c_str());
-        return count;
-      }
-      ++count;
-    }
-    return count;
+    return count_matched(d, order);
   };
   std::vector<Msg> lagging = {result[0], result[1], result[2], fills[0][0], fills[0][1], fills[1][0],
                               fills[1][1], state[0], fills[2][0], fills[2][1], state[1], state[2]};
