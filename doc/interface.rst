@@ -195,7 +195,11 @@ A record is one frame of exactly 8 beats (64 bytes) with ``tlast`` on the eighth
    * - 4-5
      - instrument
      - 0 to ``NUM_INSTRUMENTS`` - 1
-   * - 6-7
+   * - 6
+     - order class
+     - add and modify: 0 regular, 1 closing-only (CO), 2 imbalance-only (IO);
+       cancel and resync: reserved, zero
+   * - 7
      - reserved
      - zero
    * - 8-11
@@ -242,16 +246,18 @@ and a CRC of 0x12258B06, sent as ``06 8b 25 12``. The first beat's ``tdata`` is
 A cancel uses kind, session, sequence number, instrument and client order ID, and
 ignores side, order type, price and the quantities. A modify uses every field of an
 add: it names a live order by session and client order ID and carries the order's
-side and type, its new limit price (ignored for a market order), its new quantity and
-its new displayed quantity. A resync uses kind, session and sequence number only.
-Reserved bytes must be zero in every kind.
+side, type and class, its new limit price (ignored for a market order), its new
+quantity and its new displayed quantity. A resync uses kind, session and sequence
+number only. Reserved bytes must be zero in every kind.
 
 Validation and reject reasons
 =============================
 
 Every frame yields exactly one message: an acknowledgement or a reject. When several
-reasons apply, the lowest code is reported. The checks run in code order, and a
-record that fails one is not checked further.
+reasons apply, the first in check order is reported. The checks run in code order,
+except that the order class checks (codes 23 to 25) run after code 16 and before
+code 17, and a record that fails one is not checked further. The check order is
+therefore 1 to 16, 23 to 25, then 17 to 22.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +293,8 @@ record that fails one is not checked further.
    * - 9
      - ``FIELD``
      - a reserved byte is non-zero, or an add or modify has side or order type
-       above 1
+       above 1, an order class above 2, or order class 2 (IO) with order type 1
+       (market)
    * - 10
      - ``INSTR_RANGE``
      - instrument not below ``NUM_INSTRUMENTS``
@@ -313,8 +320,8 @@ record that fails one is not checked further.
      - the record had to be held and the hold queue was full
    * - 17
      - ``MODIFY_CHANGE``
-     - modify of an order live under the record's instrument whose side or order
-       type differs from the order's own
+     - modify of an order live under the record's instrument whose side, order
+       type or order class differs from the order's own
    * - 18
      - ``DUPLICATE_ID``
      - add whose (session, client order ID) is live
@@ -330,8 +337,21 @@ record that fails one is not checked further.
      - add whose key finds both buckets full and the stash full
    * - 22
      - ``LEVEL_TABLE_FULL``
-     - add or modify that needs a new level, and ``NUM_LEVELS`` levels are live or
-       both buckets and the stash are full
+     - add or modify that needs a new level, and either the level is the first of
+       its price level while ``NUM_LEVELS`` price levels are live, or both buckets
+       and the stash are full
+   * - 23
+     - ``CO_AUCTION``
+     - add or modify of class CO while the instrument's auction is not a closing
+       auction
+   * - 24
+     - ``IO_AUCTION``
+     - add or modify of class IO while the instrument's auction is a volatility
+       auction
+   * - 25
+     - ``IO_PLACE``
+     - add or modify of class IO whose limit price is through the band or outside
+       it
 
 Codes 1 to 4 are framing faults. Codes 12 and 13 are checked only for limit adds and
 modifies, and code 14 for every add and modify. A market order's price is ignored. An
@@ -339,7 +359,9 @@ instrument that has not been configured since reset has no tier and a maximum pr
 of 0, so every limit price fails code 12, and code 14 is not checked for it.
 Codes 17 to 22 are decided by the book before any change, so a rejected record
 leaves the book bit-identical. For a modify that leaves its level, the level it
-leaves still counts as live and its entry as used when code 22 is decided.
+leaves still counts as live and its entry as used when code 22 is decided. Codes 23
+to 25 are decided with the phase check (see Auction kinds and auction-only orders),
+so a record refused for its class never reaches the book.
 
 A reject goes to the channel of the session named in byte 1 when that byte is below
 16, even for a framing fault, and otherwise to the market-data channel. A frame too
@@ -540,12 +562,12 @@ Modify
 ------
 
 A modify changes a live order's limit price, quantity and displayed quantity. It
-cannot change the order's side or type (code 17). The record's price is placed as for
-an add, so a modify can move a limit order between any two places: from one in-band
-level to another, or into or out of the through and outside queues. Levels are created
-and removed, and bitmap bits set and cleared, exactly as an add and a cancel would. A
-modify that needs a new level places it in the level table before it removes the level
-it leaves, so the new level never takes the old one's entry.
+cannot change the order's side, type or class (code 17). The record's price is placed
+as for an add, so a modify can move a limit order between any two places: from one
+in-band level to another, or into or out of the through and outside queues. Levels
+are created and removed, and bitmap bits set and cleared, exactly as an add and a
+cancel would. A modify that needs a new level places it in the level table before it
+removes the level it leaves, so the new level never takes the old one's entry.
 
 * A modify that keeps the limit price (any price, for a market order) and lowers the
   quantity keeps the order's place in its queue.
@@ -606,14 +628,22 @@ deleted.
 The level table
 ---------------
 
-Levels are keyed by (instrument, side, band index). The bucket comes from the
-instrument byte followed by the band index as two bytes, 3 bytes in all, hashed as for
-the order-ID table into two tables of ``LVL_BUCKETS`` buckets of four ways, so the buy
-and sell levels of one price share a pair of buckets. A new level takes the lowest free
-way of the emptier of its two buckets (table 0 when they are equal), else the lowest
-free entry of an 8-entry stash. Levels never move. An add that needs a new level is
-rejected with ``LEVEL_TABLE_FULL`` when ``NUM_LEVELS`` levels are live or there is no
-free entry.
+Levels are keyed by (instrument, side, band index, level class), where the level
+class is regular or IO (see Auction kinds and auction-only orders). The bucket comes
+from the instrument byte followed by the band index as two bytes, 3 bytes in all,
+hashed as for the order-ID table into two tables of ``LVL_BUCKETS`` buckets of four
+ways, so every level of one price, buy and sell, regular and IO, shares a pair of
+buckets. A new level takes the lowest free way of the emptier of its two buckets
+(table 0 when they are equal), else the lowest free entry of an 8-entry stash. Levels
+never move.
+
+A price level is an (instrument, side, band index) with a level of either class.
+``NUM_LEVELS`` and ``LEVELS_LIVE`` count price levels, so an IO level beside a
+regular level of the same price does not count again. An add or modify that needs a
+new level is rejected with ``LEVEL_TABLE_FULL`` when the new level would be the first
+of its price level and ``NUM_LEVELS`` price levels are live, or when there is no free
+entry. A book without IO orders has one level per price level, so the rule is then
+the same as counting levels.
 
 A rejected record leaves every table bit-identical.
 
@@ -621,8 +651,9 @@ The auction
 ===========
 
 When an end fires, the instrument enters the uncross phase. The scan considers every
-band index with a level on either side, and the reference index 1,024 always. At a
-candidate ``p``:
+band index with a regular level on either side, and the reference index 1,024 always.
+IO orders follow the rules of Auction kinds and auction-only orders. At a candidate
+``p``:
 
 * demand is the quantity of the buy market and through queues plus the quantity of
   in-band buys at ``p`` and above;
@@ -685,7 +716,8 @@ Each side is allocated in rank order: its market queue, then its through queue, 
 its in-band levels from the best price towards the equilibrium, each in arrival order.
 Every order is filled up to its remaining quantity until the side's volume is used, so
 exactly one order per side may be filled partially. A fully filled order leaves the
-book.
+book. The side opposite the surplus then fills IO orders as given under Allocation
+with IO orders.
 
 Residual export
 ---------------
@@ -694,9 +726,11 @@ Every outcome that hands the instrument off (a trade, no cross, and no trade aft
 last extension) exports the instrument's residual book on the residual-book channel
 and empties it, and an extension notice never does. Each resting order gives one
 residual-order message (type 8, code 0), and an iceberg gives a second one (code 1)
-right after it with its displayed quantity. The buy side is exported first. Each side
-goes in rank order: its market queue, its through queue, its in-band levels from the
-best price, then its outside queue, each in arrival order. Every exported order is
+right after it with its displayed quantity. CO and IO orders are expired instead, as
+given under Expiry at hand-off. The buy side is exported first. Each side goes in
+rank order: its market queue, its through queue, its regular in-band levels from the
+best price, its IO levels from the best price, then its outside queue, each in
+arrival order. Every exported order is
 freed with its level, bitmap bit, totals and order-ID entry, so its client order ID
 can be used again at once. The state message of the hand-off follows the last export
 message, and a handed-off instrument has an empty book.
@@ -759,6 +793,208 @@ of it not yet published. ``IND_INTERVAL`` of 0 allows a publication after every
 change. Indicative scans never delay an uncross beyond its budget. Indicative work
 takes only engine cycles that records and uncrosses leave free, so a record stream
 that keeps the engine busy delays indicatives, never records.
+
+Auction kinds and auction-only orders
+=====================================
+
+Every call belongs to an auction kind: opening, closing or volatility. Beside
+regular orders, a call can take orders of two auction-only classes. A closing-only
+(CO) order takes part in a closing auction exactly as a regular order does. An
+imbalance-only (IO) order never sets the price and trades only against the surplus
+that the regular orders leave at the equilibrium. Neither class reaches the
+continuous matching engine. A feed without CO and IO orders, with ``AUCTION_KIND``
+never written, gives exactly the messages and register values of release 1.0, apart
+from ``VERSION``.
+
+Auction kind
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Kind
+     - Classes accepted in call and extension
+   * - 0
+     - opening
+     - regular, IO
+   * - 1
+     - closing
+     - regular, CO, IO
+   * - 2
+     - volatility
+     - regular
+
+``OPEN`` takes the kind staged in ``AUCTION_KIND``, from closed and from handed off
+alike, and the instrument keeps it until its next ``OPEN`` that completes without a
+fault. Every instrument's kind is 0 after reset. A ``CMD`` write of ``OPEN`` while
+``AUCTION_KIND`` holds 3 answers ``pslverr``, raises ``CONFIG_ERROR`` and issues
+nothing. You read an instrument's kind in ``PHASE`` bits 17:16. Every state message
+carries its instrument's kind in byte 24, so the state message that announces a call
+names the kind of that call.
+
+Order class
+-----------
+
+Byte 6 of an add or modify is the order class: 0 regular, 1 CO, 2 IO. In a cancel and
+a resync it is reserved and must be zero. An add or modify is rejected with ``FIELD``
+when its class is above 2, and when it is an IO market order. A CO order may be a
+limit or a market order. The class is kept with the order, and a modify whose class
+differs from the order's own is rejected with ``MODIFY_CHANGE``.
+
+An add or modify of class CO or IO is then checked against the instrument's auction
+kind and the place of its price:
+
+* ``CO_AUCTION`` (23) when the class is CO and the auction is not a closing auction;
+* ``IO_AUCTION`` (24) when the class is IO and the auction is a volatility auction;
+* ``IO_PLACE`` (25) when the class is IO and the limit price is through the band or
+  outside it.
+
+These checks run after ``HOLD_FULL`` (16) and before ``MODIFY_CHANGE`` (17), the one
+exception to code order, and in code order among themselves. They are made when the
+record passes the phase check, and for a held record when it is replayed, against the
+instrument's kind at that point. A record reaches them only in call or extension,
+because ``INSTR_STATE`` and the hold list come first, so a CO order is accepted only
+in the call or extension of a closing auction, and an IO order only in the call or
+extension of an opening or closing auction and only at an in-band price. A record
+refused for its class never reaches the book. A CO add in an opening auction whose
+client order ID is live is therefore rejected with ``CO_AUCTION``, not
+``DUPLICATE_ID``, and the same holds with the order store or a table full. The same
+add that arrives while its instrument uncrosses and finds the hold queue full is
+rejected with ``HOLD_FULL``. A cancel carries no class and is never checked for one,
+so you cancel a CO or IO order like any other.
+
+The book
+--------
+
+A CO order rests where a regular order of its type and price rests (a level, or the
+market, through or outside queue), and it behaves as a regular order in everything up
+to hand-off. An IO order always rests at an in-band IO level, which is kept apart from
+the regular level of the same price. A band index can therefore hold a regular and an
+IO level on each side. The orders of an IO level keep arrival order, and the book
+rules above (cancel, modify, icebergs and the order in which a modify keeps or loses
+its place) apply to IO levels as they do to regular ones.
+
+The block keeps one occupancy bitmap per class and side, four in all, so the
+allocation never visits a band index that holds only levels of the other class.
+Price levels, the count that ``NUM_LEVELS`` limits and ``LEVELS_LIVE`` reports, are
+given under The level table. At full size, 8,192 price levels that each hold one
+regular and one IO level take 16,384 of the level table's 32,768 entries and are
+accepted. In the trigger budget, L counts every band index with a level of either
+class on either side.
+
+The auction with IO orders
+--------------------------
+
+IO orders take no part in choosing the price. Demand, supply, volume and surplus are
+computed from regular and CO orders alone, by the rules of The auction, and a band
+index is a candidate only when a regular level lies there on either side, or when it
+is 1,024. A band index that holds only IO levels is never a candidate. The totals D
+and S of the beyond-band test contain no IO quantity. The equilibrium p0, its volume
+v0, its surplus s0, the collar check, the beyond-band test and the outcome are
+therefore those of the same book without its IO orders.
+
+IO demand at p0 is the quantity of IO buys at band index p0 and above, and IO supply
+is the quantity of IO sells at p0 and below. When the auction trades (v0 is not zero,
+p0 lies in the collar and there is no breach beyond the band), the IO orders on the
+side opposite the surplus add an extra volume:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Surplus
+     - Extra volume
+     - Remaining imbalance
+   * - s0 > 0 (buy surplus)
+     - ``min(s0, IO supply)``
+     - ``s0 - extra``
+   * - s0 < 0 (sell surplus)
+     - ``min(-s0, IO demand)``
+     - ``s0 + extra``
+   * - s0 = 0
+     - 0
+     - 0
+
+The auction trades V = v0 + extra at the price of p0. IO orders on the surplus side
+never trade, and neither do IO orders beyond p0. When v0 is zero no IO order trades,
+and the outcome is the one the regular orders give (no cross, or a breach beyond the
+band). Extensions and no-trade results are decided exactly as without IO orders, and
+an extension keeps every IO order in the book.
+
+As an example, take a regular buy of 500 at band index 1,030, a regular sell of 300
+at 1,020, and IO sells of 150 at 1,025 and 100 at 1,035, with a collar that contains
+1,030. The candidates are 1,020, 1,024 and 1,030 (1,025 holds only an IO level), each
+with volume 300 and surplus +200, so the highest, 1,030, wins with v0 = 300 and s0 =
++200. The IO supply at 1,030 is 150, so the extra volume is 150, V is 450 and the
+remaining imbalance 50 on the buy side. The regular sell and the IO sell at 1,025 are
+filled completely, the buy is filled 450 of 500, and the IO sell at 1,035 does not
+trade.
+
+Allocation with IO orders
+-------------------------
+
+The surplus side is allocated as in Outcomes, filling V from its regular and CO
+orders in rank order. Its eligible quantity is exactly ``v0 + |s0|``, so V never
+exceeds it. The side opposite the surplus first fills its eligible regular and CO
+orders in rank order. They total exactly v0 and are all filled completely. It then
+fills the extra volume from its IO levels, from the best price towards p0 (buys from
+the highest band index down, sells from the lowest up), each level in arrival order.
+When s0 is zero, or no IO order of that side reaches p0, no IO order fills. Each side
+still fills at most one order partially: on the surplus side a regular or CO order,
+and on the opposite side an IO order. IO orders get execution reports (type 3) like
+any other, at the auction price, and the buy and sell allocations each equal V.
+
+With egress ready and nothing else competing, allocation issues one execution report
+every 2 cycles also with IO orders in the book, however many band indices between
+two fills hold only levels of the other class. The switch from the regular orders to
+the IO levels of the opposite side adds at most 8 cycles to the allocation, once per
+uncross.
+
+Expiry at hand-off
+------------------
+
+CO and IO orders never reach the residual book. On every path to hand-off (a trade,
+no cross, and no trade after the last extension) the residual export walks each side
+in the order below. It sends a regular order's residual-order messages on the
+residual-book channel as before, and it expires each CO and IO order with one purge
+cancel (type 7) of code 1 on the channel of the order's own session.
+
+1. The market queue.
+2. The through queue.
+3. The regular levels, from the best price.
+4. The IO levels, from the best price.
+5. The outside queue.
+
+Each queue and level goes in arrival order, and the buy side goes first. CO orders
+are expired at their place in the queues and regular levels, between the regular
+orders around them. An expiry carries the order's side and type in byte 3, its
+instrument, its remaining quantity as the quantity removed, its client order ID and
+its limit price (0 for a market order), exactly as a close's purge cancel does apart
+from its code. Each expiry is one message, also for an iceberg, so it costs 2 egress
+cycles. The expired order is freed with its level, bitmap bit, totals and order-ID
+entry as an exported order is, and it counts once in the book version. Expiries are
+part of the residual export, so they follow every execution report of the uncross
+and precede its state message.
+
+An extension notice expires nothing. ``CLOSE`` purges CO and IO orders like any
+other, with purge cancels of code 0, and never expires them. Its purge takes each
+side's IO levels after its regular levels, in ascending band index.
+
+Indicatives and the auction result
+----------------------------------
+
+An indicative carries p0's price, the volume V and the remaining imbalance in its
+existing fields, with the extra volume computed as for the auction whenever v0 is not
+zero and there is no breach beyond the band. An indicative shows the equilibrium also
+outside the collar, and the extra volume is then computed there too. The imbalance
+side bit follows the remaining imbalance and is clear when it is zero. A no-cross
+book and a breach beyond the band give the figures of Indicative publication, which
+contain no IO quantity. The extra volume is not published on its own, because the
+indicative message has no room for it.
+
+The auction result carries V in its volume field. The extra volume and the remaining
+imbalance do not fit beside its other fields and are not published. The execution
+reports of IO orders add up to the extra volume.
 
 Egress messages
 ===============
@@ -851,11 +1087,11 @@ channel numbers its messages from 1 after reset, modulo 2^32.
      - new phase
      - extension count
      - end time (call and extension), else 0
-     - zero
+     - byte 24 the instrument's auction kind, bytes 25-31 zero
    * - 7
      - purge cancel
      - order's session
-     - zero
+     - 0 for a close's purge, 1 for an expiry at hand-off
      - quantity removed
      - client order ID
      - price (0 for market orders)
@@ -911,9 +1147,10 @@ The egress stream is the order in which the book changed. The following holds:
   instruments' records is free.
 * A close's state message (closing), its purge cancels and its final state message
   (closed) keep that order. The purge cancels come from the market queue, the through
-  queue, the outside queue and then the levels in ascending band index, of the buy
-  side and then the sell side, each queue and level in arrival order, and their interleaving with other instruments' messages is
-  free.
+  queue, the outside queue, the regular levels in ascending band index and then the
+  IO levels in ascending band index, of the buy side and then the sell side, each
+  queue and level in arrival order, and their interleaving with other instruments'
+  messages is free.
 * Of several instruments whose ends fire in one cycle, the lowest instrument's
   uncross starts first. Uncrosses are decided one at a time, and their auction
   results and extension notices come in the order in which they started. An
@@ -951,7 +1188,7 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x004
      - ``VERSION``
      - RO
-     - bits 31:16 major and 15:0 minor release number, 0x00010000 for release 1.0
+     - bits 31:16 major and 15:0 minor release number, 0x00010001 for release 1.1
    * - 0x008
      - ``GEOMETRY``
      - RO
@@ -987,7 +1224,8 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x028
      - ``LEVELS_LIVE``
      - RO
-     - live levels
+     - live price levels (levels of either class at one instrument, side and band
+       index count once)
    * - 0x02C
      - ``STASH_USE``
      - RO
@@ -1026,7 +1264,8 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x04C
      - ``PHASE``
      - RO
-     - bits 2:0 phase, bit 4 command in flight, bits 15:8 extension count
+     - bits 2:0 phase, bit 4 command in flight, bits 15:8 extension count, bits
+       17:16 auction kind
    * - 0x080
      - ``TIER_COUNT``
      - RW
@@ -1076,6 +1315,11 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
      - ``IND_INTERVAL``
      - RW
      - 32 bits, minimum nanoseconds between two indicatives of the instrument
+   * - 0x0C8
+     - ``AUCTION_KIND``
+     - RW
+     - bits 1:0, auction kind used by ``OPEN`` (0 opening, 1 closing, 2
+       volatility); a ``CMD`` write of ``OPEN`` while it holds 3 is refused
    * - 0x100 + 0x20 t
      - ``TIER[t].LOWER``
      - RW
@@ -1095,7 +1339,8 @@ without wait states except a ``CMD`` write, which may hold ``pready`` low for up
    * - 0x200 + 4 r
      - ``REJECT_COUNT[r]``
      - RW
-     - rejects with reason ``r`` (1 to 22); any write clears it; wraps to 0
+     - rejects with reason ``r`` (1 to 25, up to offset 0x264); any write clears
+       it; wraps to 0
 
 Register words with a 64-bit value take the low half at the lower address. Offset
 0x11C + 0x20 t and ``REJECT_COUNT[0]`` are unmapped, and staging registers
@@ -1237,3 +1482,24 @@ Where requests meet
      - The write wins (the same for ``IND_PUBLISHED`` and ``IND_ABANDONED``)
    * - ``IRQ_RAW`` set and write-one-to-clear in one cycle
      - The set wins
+   * - A CO or IO record that fails a class check and a later check (duplicate or
+       unknown ID, store or table full, a side, type or class change)
+     - The class code (23 to 25)
+   * - A CO or IO record that fails a class check and ``INSTR_STATE`` or
+       ``HOLD_FULL``
+     - ``INSTR_STATE`` or ``HOLD_FULL``; the class is checked only when the record
+       is applied
+   * - A held CO or IO record and an ``OPEN`` held ahead of it that changes the
+       auction kind
+     - The ``OPEN`` is applied first, and the record is checked against the new kind
+       at its replay
+   * - A held CO or IO record with no ``OPEN`` ahead of it in the hold list, and an
+       uncross that hands off
+     - Replayed while handed off and rejected with ``INSTR_STATE``
+   * - A held CO or IO record and an extension
+     - Replayed in extension and checked against the unchanged kind
+   * - A cancel or modify of a CO or IO order and the hand-off that expires it
+     - Held, and replayed after the export, so it is rejected with ``INSTR_STATE``
+   * - ``CLOSE`` and resting CO or IO orders
+     - Purged with code 0 like any order; applied after an uncross that hands off,
+       the close finds them already expired
