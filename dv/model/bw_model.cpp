@@ -15,8 +15,12 @@ namespace {
 
 constexpr uint32_t kIdValue = 0x42574155u;
 constexpr uint32_t kVersionMajor = 1;
-constexpr uint32_t kVersionMinor = 0;
+constexpr uint32_t kVersionMinor = 1;
 constexpr uint32_t kVersionValue = (kVersionMajor << 16) | kVersionMinor;
+constexpr uint32_t kVersionWithoutKinds = kVersionMajor << 16;
+constexpr uint32_t kLevelClassKey = 1u << 19;
+constexpr uint32_t kAuctionKindMask = 0x3;
+constexpr int kPhaseKindShift = 16;
 constexpr int kInstrMask = 0x7F;
 constexpr int kCollarMask = 0x7FF;
 
@@ -124,6 +128,7 @@ void Model::reset() {
   for (int h = params_.num_orders - 1; h >= 0; --h) free_handles_.push_back(h);
   orders_live_ = 0;
   levels_live_ = 0;
+  level_entries_ = 0;
   for (int t = 0; t < 2; ++t) {
     oid_ways_[t].assign(params_.oid_buckets * kWays, -1);
     lvl_ways_[t].assign(params_.lvl_buckets * kWays, 0);
@@ -226,8 +231,8 @@ int Model::oid_location(int session, uint64_t coid) const {
   return orders_[handle].oid_loc;
 }
 
-int Model::level_location(int instrument, int side, int band_index) const {
-  const auto& levels = instruments_[instrument].side[side].levels;
+int Model::level_location(int instrument, int side, int band_index, int level_class) const {
+  const auto& levels = instruments_[instrument].side[side].levels_of(level_class);
   auto it = levels.find(band_index);
   return it == levels.end() ? -1 : it->second.loc;
 }
@@ -319,9 +324,10 @@ void Model::oid_erase(int handle) {
   orders_[handle].oid_loc = -1;
 }
 
+// The first level of a price level counts against NUM_LEVELS, a second one of the
+// other class only takes an entry
 int Model::lvl_free_location(int instrument, int side, int index) const {
-  (void)side;
-  if (levels_live_ >= params_.num_levels) return -1;
+  if (!price_level_live(instrument, side, index) && levels_live_ >= params_.num_levels) return -1;
   uint32_t h[2];
   lvl_hashes(instrument, index, &h[0], &h[1]);
   int bucket[2];
@@ -342,14 +348,15 @@ int Model::lvl_free_location(int instrument, int side, int index) const {
   return -1;
 }
 
-void Model::lvl_insert(int instrument, int side, int index, int location) {
+void Model::lvl_insert(int instrument, int side, int index, int level_class, int location) {
   uint32_t key = (uint32_t(instrument) << 12) | (uint32_t(side) << 11) | uint32_t(index);
+  if (level_class == CLASS_IO) key |= kLevelClassKey;
   if (location & (1 << 24)) {
     lvl_stash_[location & 0xFF] = key + 1;
   } else {
     lvl_ways_[location >> 20][location & 0xFFFFF] = key + 1;
   }
-  ++levels_live_;
+  ++level_entries_;
 }
 
 void Model::lvl_erase(int location) {
@@ -358,7 +365,35 @@ void Model::lvl_erase(int location) {
   } else {
     lvl_ways_[location >> 20][location & 0xFFFFF] = 0;
   }
-  --levels_live_;
+  --level_entries_;
+}
+
+bool Model::price_level_live(int instrument, int side, int index) const {
+  const BookSide& bs = instruments_[instrument].side[side];
+  return bs.levels.count(index) || bs.io_levels.count(index);
+}
+
+// Whether a limit order of this class at an in-band index needs a new level
+bool Model::needs_level(int instrument, int side, int index, int level_class) const {
+  return !instruments_[instrument].side[side].levels_of(level_class).count(index);
+}
+
+Model::Level& Model::create_level(int instrument, int side, int index, int level_class, int64_t price) {
+  int loc = lvl_free_location(instrument, side, index);
+  if (!price_level_live(instrument, side, index)) ++levels_live_;
+  lvl_insert(instrument, side, index, level_class, loc);
+  Level level;
+  level.loc = loc;
+  level.price = price;
+  return instruments_[instrument].side[side].levels_of(level_class).emplace(index, level).first->second;
+}
+
+void Model::erase_level(int instrument, int side, int index, int level_class) {
+  auto& levels = instruments_[instrument].side[side].levels_of(level_class);
+  auto it = levels.find(index);
+  lvl_erase(it->second.loc);
+  levels.erase(it);
+  if (!price_level_live(instrument, side, index)) --levels_live_;
 }
 
 int Model::oid_stash_used() const {
@@ -394,6 +429,7 @@ int Model::add_order(const Entry& e, int place, int index) {
   o.instrument = e.instrument;
   o.side = e.side;
   o.otype = e.otype;
+  o.order_class = e.order_class;
   o.place = place;
   o.index = index;
   o.price = (place == PLACE_MARKET) ? 0 : e.price;
@@ -407,17 +443,12 @@ int Model::add_order(const Entry& e, int place, int index) {
     case PLACE_THROUGH: link_order(handle, bs.through); break;
     case PLACE_OUTSIDE: link_order(handle, bs.outside); break;
     default: {
-      auto it = bs.levels.find(index);
-      if (it == bs.levels.end()) {
-        int loc = lvl_free_location(e.instrument, e.side, index);
-        lvl_insert(e.instrument, e.side, index, loc);
-        Level level;
-        level.loc = loc;
-        level.price = e.price;
-        it = bs.levels.emplace(index, level).first;
-      }
-      it->second.qty += e.qty;
-      link_order(handle, it->second.queue);
+      auto& levels = bs.levels_of(e.order_class);
+      auto it = levels.find(index);
+      Level& level =
+          it != levels.end() ? it->second : create_level(e.instrument, e.side, index, e.order_class, e.price);
+      level.qty += e.qty;
+      link_order(handle, level.queue);
       break;
     }
   }
@@ -458,13 +489,10 @@ void Model::remove_order(int handle) {
     case PLACE_THROUGH: unlink_order(handle, bs.through); break;
     case PLACE_OUTSIDE: unlink_order(handle, bs.outside); break;
     default: {
-      auto it = bs.levels.find(o.index);
+      auto it = bs.levels_of(o.order_class).find(o.index);
       unlink_order(handle, it->second.queue);
       it->second.qty -= o.qty;
-      if (it->second.queue.empty()) {
-        lvl_erase(it->second.loc);
-        bs.levels.erase(it);
-      }
+      if (it->second.queue.empty()) erase_level(o.instrument, o.side, o.index, o.order_class);
       break;
     }
   }
@@ -480,7 +508,7 @@ void Model::reduce_order(int handle, uint32_t qty) {
     remove_order(handle);
     return;
   }
-  if (o.place == PLACE_IN_BAND) instruments_[o.instrument].side[o.side].levels[o.index].qty -= qty;
+  if (o.place == PLACE_IN_BAND) instruments_[o.instrument].side[o.side].levels_of(o.order_class)[o.index].qty -= qty;
   o.qty -= qty;
   // A partly filled iceberg shows at most what remains
   if (o.disp > o.qty) o.disp = o.qty;
@@ -490,9 +518,10 @@ void Model::reduce_order(int handle, uint32_t qty) {
 void Model::modify_order(int handle, const Entry& e, int place, int index, bool keep) {
   Order& o = orders_[handle];
   BookSide& bs = instruments_[o.instrument].side[o.side];
+  auto& levels = bs.levels_of(o.order_class);
   if (keep) {
     if (o.place == PLACE_IN_BAND) {
-      Level& level = bs.levels[o.index];
+      Level& level = levels[o.index];
       level.qty = level.qty - o.qty + e.qty;
     }
     o.qty = e.qty;
@@ -502,14 +531,7 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
   }
 
   // Place a new level before the old one goes, as code 22 counts the old one as used
-  if (place == PLACE_IN_BAND && !bs.levels.count(index)) {
-    int loc = lvl_free_location(e.instrument, e.side, index);
-    lvl_insert(e.instrument, e.side, index, loc);
-    Level level;
-    level.loc = loc;
-    level.price = e.price;
-    bs.levels.emplace(index, level);
-  }
+  if (place == PLACE_IN_BAND && !levels.count(index)) create_level(e.instrument, e.side, index, o.order_class, e.price);
 
   // Unlink from the old place
   switch (o.place) {
@@ -517,14 +539,11 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     case PLACE_THROUGH: unlink_order(handle, bs.through); break;
     case PLACE_OUTSIDE: unlink_order(handle, bs.outside); break;
     default: {
-      auto it = bs.levels.find(o.index);
+      auto it = levels.find(o.index);
       unlink_order(handle, it->second.queue);
       it->second.qty -= o.qty;
       bool same = place == PLACE_IN_BAND && index == o.index;
-      if (it->second.queue.empty() && !same) {
-        lvl_erase(it->second.loc);
-        bs.levels.erase(it);
-      }
+      if (it->second.queue.empty() && !same) erase_level(o.instrument, o.side, o.index, o.order_class);
       break;
     }
   }
@@ -540,7 +559,7 @@ void Model::modify_order(int handle, const Entry& e, int place, int index, bool 
     case PLACE_THROUGH: link_order(handle, bs.through); break;
     case PLACE_OUTSIDE: link_order(handle, bs.outside); break;
     default: {
-      Level& level = bs.levels[index];
+      Level& level = levels[index];
       level.qty += e.qty;
       link_order(handle, level.queue);
       break;
@@ -624,6 +643,7 @@ Msg Model::ack_msg(const Entry& e, uint32_t qty, bool kept) const {
 
 Msg Model::residual_msg(const Residual& r) const {
   const Order& o = orders_[r.handle];
+  if (r.expire) return order_msg(MSG_PURGE, r.handle, o.qty, kPurgeExpiry, o.price);
   Msg m{};
   m[0] = MSG_RESIDUAL;
   m[1] = kChanResidual;
@@ -642,7 +662,7 @@ Msg Model::residual_msg(const Residual& r) const {
   return m;
 }
 
-Msg Model::state_msg(int instrument, int phase, int ext_count, uint64_t end) const {
+Msg Model::state_msg(int instrument, int phase, int ext_count, uint64_t end, int kind) const {
   Msg m{};
   m[0] = MSG_STATE;
   m[1] = kChanMarketData;
@@ -650,6 +670,7 @@ Msg Model::state_msg(int instrument, int phase, int ext_count, uint64_t end) con
   put16(&m[4], uint16_t(instrument));
   put32(&m[12], uint32_t(ext_count));
   if (phase == PH_CALL || phase == PH_EXTENSION) put64(&m[16], end);
+  m[kStateKindByte] = uint8_t(kind >= 0 ? kind : instruments_[instrument].auction_kind);
   return m;
 }
 
@@ -740,11 +761,14 @@ Model::Entry Model::decode(const std::vector<Beat>& beats, uint64_t stamp) {
     ++s.expected;
   }
 
-  // Fields
-  bool reserved = get16(b + 6) != 0 || get32(b + 12) != 0;
-  for (int i = 40; i < 60; ++i) reserved |= b[i] != 0;
+  // Fields. Byte 6 is the order class of an add or modify, and reserved otherwise
   bool add_like = e.kind == KIND_ADD || e.kind == KIND_MODIFY;
-  if (reserved || (add_like && (e.side > 1 || e.otype > 1))) return reject(RSN_FIELD);
+  bool class_field = params_.auction_kinds && add_like;
+  bool reserved = (!class_field && b[kClassByte] != 0) || b[kClassByte + 1] != 0 || get32(b + 12) != 0;
+  for (int i = 40; i < 60; ++i) reserved |= b[i] != 0;
+  if (class_field) e.order_class = b[kClassByte];
+  bool bad_class = e.order_class > CLASS_IO || (e.order_class == CLASS_IO && e.otype == 1);
+  if (reserved || (add_like && (e.side > 1 || e.otype > 1)) || bad_class) return reject(RSN_FIELD);
   if (e.kind == KIND_RESYNC) return e;
   if (e.instr_raw >= params_.num_instruments) return reject(RSN_INSTR_RANGE);
   e.has_instrument = true;
@@ -815,13 +839,19 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
   }
   if (ins.phase == PH_CLOSED || ins.phase == PH_CLOSING || ins.phase == PH_HANDED_OFF)
     return reject(RSN_INSTR_STATE);
+
+  // Class checks come between HOLD_FULL and MODIFY_CHANGE, against the kind now
+  if (add_like) {
+    int reason = class_check(e, place);
+    if (reason) return reject(reason);
+  }
   if (e.kind == KIND_MODIFY) return evaluate_modify(e, apply, place, index);
 
   if (e.kind == KIND_ADD) {
     if (oid_find(e.session, e.coid) >= 0) return reject(RSN_DUPLICATE_ID);
     if (orders_live_ >= params_.num_orders) return reject(RSN_STORE_FULL);
     if (!oid_has_room(e.session, e.coid)) return reject(RSN_ID_TABLE_FULL);
-    if (place == PLACE_IN_BAND && !ins.side[e.side].levels.count(index) &&
+    if (place == PLACE_IN_BAND && needs_level(e.instrument, e.side, index, e.order_class) &&
         lvl_free_location(e.instrument, e.side, index) < 0)
       return reject(RSN_LEVEL_TABLE_FULL);
     out.msg = ack_msg(e, e.qty);
@@ -843,6 +873,15 @@ Model::Outcome Model::evaluate_record(Entry& e, bool apply) {
   return out;
 }
 
+// CO only in a closing auction, IO not in a volatility auction and only in band
+int Model::class_check(const Entry& e, int place) const {
+  const Instrument& ins = instruments_[e.instrument];
+  if (e.order_class == CLASS_CO && ins.auction_kind != AUCTION_CLOSING) return RSN_CO_AUCTION;
+  if (e.order_class == CLASS_IO && ins.auction_kind == AUCTION_VOLATILITY) return RSN_IO_AUCTION;
+  if (e.order_class == CLASS_IO && place != PLACE_IN_BAND) return RSN_IO_PLACE;
+  return RSN_NONE;
+}
+
 Model::Outcome Model::evaluate_modify(Entry& e, bool apply, int place, int index) {
   Outcome out;
   auto reject = [&](int reason) {
@@ -854,7 +893,8 @@ Model::Outcome Model::evaluate_modify(Entry& e, bool apply, int place, int index
   Instrument& ins = instruments_[e.instrument];
   int handle = oid_find(e.session, e.coid);
   if (handle >= 0 && orders_[handle].instrument == e.instrument &&
-      (orders_[handle].side != e.side || orders_[handle].otype != e.otype))
+      (orders_[handle].side != e.side || orders_[handle].otype != e.otype ||
+       orders_[handle].order_class != e.order_class))
     return reject(RSN_MODIFY_CHANGE);
   if (handle < 0 || orders_[handle].instrument != e.instrument) return reject(RSN_UNKNOWN_ID);
   const Order& o = orders_[handle];
@@ -862,7 +902,7 @@ Model::Outcome Model::evaluate_modify(Entry& e, bool apply, int place, int index
   // Same price and no more quantity keeps the place
   bool same_price = e.otype == 1 || o.price == e.price;
   bool keep = same_price && e.qty <= o.qty;
-  if (!keep && place == PLACE_IN_BAND && !ins.side[e.side].levels.count(index) &&
+  if (!keep && place == PLACE_IN_BAND && needs_level(e.instrument, e.side, index, o.order_class) &&
       lvl_free_location(e.instrument, e.side, index) < 0)
     return reject(RSN_LEVEL_TABLE_FULL);
   out.msg = ack_msg(e, e.qty, keep);
@@ -906,7 +946,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
           result = CMDRES_BAD_CONFIG;
           out.silent = true;
         } else {
-          out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end);
+          out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end, stg.auction_kind);
           if (apply) {
             ins.band_base = global - kRefIndex;
             ins.ref_price = stg.ref_price;
@@ -915,7 +955,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
           }
         }
       } else if (ins.phase == PH_HANDED_OFF) {
-        out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end);
+        out.msg = state_msg(e.instrument, PH_CALL, 0, stg.end, stg.auction_kind);
       } else {
         result = CMDRES_BAD_STATE;
         out.silent = true;
@@ -929,6 +969,7 @@ Model::Outcome Model::evaluate_command(Entry& e, bool apply) {
         ins.phase = PH_CALL;
         ins.ext_count = 0;
         ins.end = stg.end;
+        ins.auction_kind = stg.auction_kind;
         ins.draw_armed = ins.config.random_window != 0;
       }
       break;
@@ -1043,6 +1084,7 @@ Model::Decision Model::decide(int instrument) const {
   bool low = crossed && d.surplus < 0 && !sell.through.empty() && sell_fixed >= total_demand;
   if (total_supply == 0 && (!buy.market.empty() || !buy.through.empty()) && !sell.outside.empty()) high = true;
   if (total_demand == 0 && (!sell.market.empty() || !sell.through.empty()) && !buy.outside.empty()) low = true;
+  d.remaining = d.surplus;
   if (high || low) {
     d.beyond = true;
     d.high = high;
@@ -1070,7 +1112,24 @@ Model::Decision Model::decide(int instrument) const {
     d.outcome = (ins.ext_count < ins.config.ext_max) ? 2 : 3;
   else
     d.outcome = 0;
+  io_figures(instrument, &d);
   return d;
+}
+
+// IO sums at the equilibrium, and the extra volume that IO orders opposite the
+// surplus add to it
+void Model::io_figures(int instrument, Decision* d) const {
+  const Instrument& ins = instruments_[instrument];
+  d->io_demand = 0;
+  d->io_supply = 0;
+  for (auto& kv : ins.side[0].io_levels)
+    if (kv.first >= d->index) d->io_demand += kv.second.qty;
+  for (auto& kv : ins.side[1].io_levels)
+    if (kv.first <= d->index) d->io_supply += kv.second.qty;
+  d->extra = 0;
+  if (d->surplus > 0) d->extra = std::min(uint64_t(d->surplus), d->io_supply);
+  if (d->surplus < 0) d->extra = std::min(uint64_t(-d->surplus), d->io_demand);
+  d->remaining = d->surplus > 0 ? d->surplus - int64_t(d->extra) : d->surplus + int64_t(d->extra);
 }
 
 uint32_t Model::lfsr_step(uint32_t value) { return (value >> 1) ^ ((value & 1u) ? kLfsrMask : 0u); }
@@ -1109,7 +1168,7 @@ Msg Model::first_end_msg(int instrument) const {
     m[0] = MSG_AUCTION;
     m[2] = uint8_t(flags);
     put32(&m[12], uint32_t(d.index));
-    put64(&m[16], d.volume);
+    put64(&m[16], d.outcome == 0 ? d.traded() : d.volume);
     put64(&m[24], uint64_t(d.price));
   }
   return m;
@@ -1123,28 +1182,7 @@ void Model::start_uncross(int instrument) {
   job.first = first_end_msg(instrument);
   const Decision& d = job.decision;
   job.new_phase = d.outcome == 2 ? PH_EXTENSION : PH_HANDED_OFF;
-  if (d.outcome == 0) {
-    job.trade_price = d.price;
-    for (int s = 0; s < 2; ++s) {
-      const BookSide& bs = ins.side[s];
-      uint64_t left = d.volume;
-      auto take = [&](int h) {
-        if (left == 0) return;
-        uint32_t q = uint32_t(std::min<uint64_t>(left, orders_[h].qty));
-        job.fills[s].push_back(Fill{h, q, q == orders_[h].qty});
-        left -= q;
-      };
-      for (int h : bs.market) take(h);
-      for (int h : bs.through) take(h);
-      if (s == 0) {
-        for (auto it = bs.levels.rbegin(); it != bs.levels.rend() && it->first >= d.index; ++it)
-          for (int h : it->second.queue) take(h);
-      } else {
-        for (auto it = bs.levels.begin(); it != bs.levels.end() && it->first <= d.index; ++it)
-          for (int h : it->second.queue) take(h);
-      }
-    }
-  }
+  if (d.outcome == 0) allocate(instrument, &job);
   // Start window: the end fires at the earliest after the cycle that reached it, and
   // at the latest once the last message that it waited for was seen
   job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
@@ -1155,6 +1193,41 @@ void Model::start_uncross(int instrument) {
   uncrosses_.push_back(job);
 }
 
+// Fills of a trade. Each side fills V in rank order from its regular and CO orders,
+// and the side opposite the surplus, whose eligible ones total v0, then fills the
+// extra volume from its IO levels, from the best price towards the equilibrium
+void Model::allocate(int instrument, UncrossJob* job) const {
+  const Instrument& ins = instruments_[instrument];
+  const Decision& d = job->decision;
+  job->trade_price = d.price;
+  const int opposite = d.surplus > 0 ? 1 : (d.surplus < 0 ? 0 : -1);
+  for (int s = 0; s < 2; ++s) {
+    const BookSide& bs = ins.side[s];
+    uint64_t left = d.traded();
+    auto take = [&](int h) {
+      if (left == 0) return;
+      uint32_t q = uint32_t(std::min<uint64_t>(left, orders_[h].qty));
+      job->fills[s].push_back(Fill{h, q, q == orders_[h].qty});
+      left -= q;
+    };
+    auto walk_levels = [&](const std::map<int, Level>& levels) {
+      if (s == 0) {
+        for (auto it = levels.rbegin(); it != levels.rend() && it->first >= d.index; ++it)
+          for (int h : it->second.queue) take(h);
+      } else {
+        for (auto it = levels.begin(); it != levels.end() && it->first <= d.index; ++it)
+          for (int h : it->second.queue) take(h);
+      }
+    };
+    for (int h : bs.market) take(h);
+    for (int h : bs.through) take(h);
+    walk_levels(bs.levels);
+    if (s == opposite) walk_levels(bs.io_levels);
+    if (left != 0) std::fprintf(stderr, "model: side %d of instrument %d left %llu unallocated\n", s, instrument,
+                                (unsigned long long)left);
+  }
+}
+
 // The residual book in export order: buy side first, each side in rank order, outside last
 void Model::build_export(UncrossJob& job) {
   job.export_built = true;
@@ -1163,19 +1236,27 @@ void Model::build_export(UncrossJob& job) {
     const BookSide& bs = ins.side[s];
     std::vector<int> handles(bs.market.begin(), bs.market.end());
     handles.insert(handles.end(), bs.through.begin(), bs.through.end());
-    if (s == 0) {
-      for (auto it = bs.levels.rbegin(); it != bs.levels.rend(); ++it)
-        handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
-    } else {
-      for (auto it = bs.levels.begin(); it != bs.levels.end(); ++it)
-        handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
+    for (const auto* levels : {&bs.levels, &bs.io_levels}) {
+      if (s == 0) {
+        for (auto it = levels->rbegin(); it != levels->rend(); ++it)
+          handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
+      } else {
+        for (auto it = levels->begin(); it != levels->end(); ++it)
+          handles.insert(handles.end(), it->second.queue.begin(), it->second.queue.end());
+      }
     }
     handles.insert(handles.end(), bs.outside.begin(), bs.outside.end());
+
+    // CO and IO orders expire with one message each, icebergs included
     for (int h : handles) {
       const Order& o = orders_[h];
+      if (o.order_class != CLASS_REGULAR) {
+        job.exports.push_back(Residual{h, 0, false, true});
+        continue;
+      }
       bool iceberg = o.disp != 0 && o.disp < o.qty;
-      job.exports.push_back(Residual{h, 0, iceberg});
-      if (iceberg) job.exports.push_back(Residual{h, 1, true});
+      job.exports.push_back(Residual{h, 0, iceberg, false});
+      if (iceberg) job.exports.push_back(Residual{h, 1, true, false});
     }
   }
 }
@@ -1211,6 +1292,8 @@ void Model::start_purge(int instrument, int command) {
     for (int h : bs.through) job.handles.push_back(h);
     for (int h : bs.outside) job.handles.push_back(h);
     for (auto& kv : bs.levels)
+      for (int h : kv.second.queue) job.handles.push_back(h);
+    for (auto& kv : bs.io_levels)
       for (int h : kv.second.queue) job.handles.push_back(h);
   }
   job.closing_index = messages_matched_;
@@ -1562,7 +1645,7 @@ std::vector<Model::Candidate> Model::candidates() {
       c.source = 7;
       c.instrument = i;
       c.entry = open.id;
-      c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end);
+      c.msg = state_msg(i, PH_CALL, 0, stagings_[open.staging].end, stagings_[open.staging].auction_kind);
       out.push_back(c);
     }
     if (ins.purge >= 0 && purges_[ins.purge].handles.empty()) {
@@ -1738,6 +1821,7 @@ void Model::apply(const Candidate& c) {
       ins.phase = PH_CALL;
       ins.ext_count = 0;
       ins.end = stg.end;
+      ins.auction_kind = stg.auction_kind;
       ins.draw_armed = ins.config.random_window != 0;
       ins.event_cycle = cycle_;
       e.cmd_result = CMDRES_OK;
@@ -1827,16 +1911,19 @@ bool Model::reg_mapped(uint32_t addr) {
   if (addr <= REG_QUARANTINE) return true;
   if (addr >= REG_CMD && addr <= REG_PHASE) return true;
   if (addr == REG_IND_PUBLISHED || addr == REG_IND_ABANDONED) return true;
-  if (addr >= REG_TIER_COUNT && addr <= REG_IND_INTERVAL) return true;
+  if (addr >= REG_TIER_COUNT && addr <= REG_AUCTION_KIND) return true;
   if (addr >= REG_TIER_BASE && addr < REG_TIER_BASE + kTiers * REG_TIER_STRIDE)
     return (addr - REG_TIER_BASE) % REG_TIER_STRIDE <= 0x18;
   return addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT;
 }
 
+// L of the trigger budget counts band indices with a level of either class
 int Model::distinct_prices(int instrument) const {
   std::set<int> indices;
-  for (int s = 0; s < 2; ++s)
+  for (int s = 0; s < 2; ++s) {
     for (auto& kv : instruments_[instrument].side[s].levels) indices.insert(kv.first);
+    for (auto& kv : instruments_[instrument].side[s].io_levels) indices.insert(kv.first);
+  }
   return int(indices.size());
 }
 
@@ -1893,6 +1980,7 @@ int Model::cmd_write(uint32_t value, uint64_t now, bool* refused) {
     if (c.collar_low > kRefIndex || c.collar_high < kRefIndex) ok = false;
     if (!ok) bad = true;
   }
+  if (code == CMD_OPEN && staging_.auction_kind == kAuctionKindRefused) bad = true;
   *refused = bad;
   if (bad) {
     irq_raw_ |= 1u << IRQ_CONFIG_ERROR;
@@ -1942,6 +2030,8 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
     case REG_IND_ABANDONED: return false;
     default: break;
   }
+  if (!params_.auction_kinds && (addr == REG_AUCTION_KIND || addr >= REG_REJECT_COUNT + 4 * RSN_CO_AUCTION))
+    return true;
   if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
     reject_count_[(addr - REG_REJECT_COUNT) / 4] = 0;
     return false;
@@ -1966,6 +2056,7 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
     case REG_RANDOM_SEED:
     case REG_IND_INTERVAL: word_mask = 0xFFFFFFFF; break;
     case REG_RANDOM_WINDOW + 4: word_mask = 0xFF; break;
+    case REG_AUCTION_KIND: word_mask = kAuctionKindMask; break;
     case REG_COLLAR: word_mask = 0x07FF07FF; break;
     case REG_EXTENSION: word_mask = 0x00FF07FF; break;
     default: break;
@@ -2013,13 +2104,14 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
   }
   staging_.ref_price = int64_t(w64(REG_REF_PRICE));
   staging_.end = w64(REG_END);
+  staging_.auction_kind = int(w(REG_AUCTION_KIND));
   return false;
 }
 
 bool Model::reg_read(uint32_t addr, uint32_t* value) const {
   switch (addr) {
     case REG_ID: *value = kIdValue; return true;
-    case REG_VERSION: *value = kVersionValue; return true;
+    case REG_VERSION: *value = params_.auction_kinds ? kVersionValue : kVersionWithoutKinds; return true;
     case REG_GEOMETRY:
       *value = uint32_t(params_.num_instruments) | (uint32_t(log2_exact(params_.num_orders)) << 16) |
                (uint32_t(log2_exact(params_.num_levels)) << 24);
@@ -2038,10 +2130,13 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
     case REG_PHASE_SELECT: *value = phase_select_; return true;
     case REG_PHASE:
       if (phase_select_ >= uint32_t(params_.num_instruments)) return false;
-      *value = uint32_t(instruments_[phase_select_].phase) | (uint32_t(instruments_[phase_select_].ext_count) << 8);
+      *value = uint32_t(instruments_[phase_select_].phase) | (uint32_t(instruments_[phase_select_].ext_count) << 8) |
+               (uint32_t(instruments_[phase_select_].auction_kind) << kPhaseKindShift);
       return true;
     default: break;
   }
+  if (!params_.auction_kinds && (addr == REG_AUCTION_KIND || addr >= REG_REJECT_COUNT + 4 * RSN_CO_AUCTION))
+    return false;
   if (addr > REG_REJECT_COUNT && addr < REG_REJECT_COUNT + 4 * RSN_COUNT && (addr & 3) == 0) {
     *value = reject_count_[(addr - REG_REJECT_COUNT) / 4];
     return true;
@@ -2060,20 +2155,23 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
 std::string Model::book_summary(int instrument) const {
   std::ostringstream text;
   const Instrument& ins = instruments_[instrument];
-  text << "book of instrument " << instrument << " (phase " << ins.phase << ", ref " << ins.ref_price << ", collar "
-       << ins.collar_low << ".." << ins.collar_high << ")";
+  text << "book of instrument " << instrument << " (phase " << ins.phase << ", kind " << ins.auction_kind << ", ref "
+       << ins.ref_price << ", collar " << ins.collar_low << ".." << ins.collar_high << ")";
   static const char* const places[] = {"level", "through", "outside", "market"};
+  static const char* const classes[] = {"", " CO", " IO"};
   for (int s = 0; s < 2; ++s) {
     const BookSide& bs = ins.side[s];
     auto line = [&](int h) {
       const Order& o = orders_[h];
-      text << "\n    " << (s ? "sell " : "buy  ") << places[o.place] << " index " << o.index << " qty " << o.qty
-           << " coid 0x" << std::hex << o.coid << std::dec << " session " << o.session;
+      text << "\n    " << (s ? "sell " : "buy  ") << places[o.place] << classes[o.order_class] << " index " << o.index
+           << " qty " << o.qty << " coid 0x" << std::hex << o.coid << std::dec << " session " << o.session;
     };
     for (int h : bs.market) line(h);
     for (int h : bs.through) line(h);
     for (int h : bs.outside) line(h);
     for (auto& kv : bs.levels)
+      for (int h : kv.second.queue) line(h);
+    for (auto& kv : bs.io_levels)
       for (int h : kv.second.queue) line(h);
   }
   return text.str();
@@ -2083,21 +2181,31 @@ bool Model::self_check(std::string* error) const {
   std::ostringstream text;
   std::vector<int> seen(params_.num_orders, 0);
   int levels = 0;
+  int entries = 0;
   for (int i = 0; i < params_.num_instruments; ++i) {
     for (int s = 0; s < 2; ++s) {
       const BookSide& bs = instruments_[i].side[s];
-      for (const auto* q : {&bs.market, &bs.through, &bs.outside})
-        for (int h : *q) ++seen[h];
-      for (auto& kv : bs.levels) {
-        ++levels;
-        uint64_t sum = 0;
-        for (int h : kv.second.queue) {
+      for (const auto* q : {&bs.market, &bs.through, &bs.outside}) {
+        for (int h : *q) {
           ++seen[h];
-          sum += orders_[h].qty;
-          if (orders_[h].index != kv.first) text << "order " << h << " sits at the wrong level\n";
+          if (orders_[h].order_class == CLASS_IO) text << "IO order " << h << " outside an IO level\n";
         }
-        if (sum != kv.second.qty) text << "level " << i << "/" << s << "/" << kv.first << " aggregate mismatch\n";
-        if (kv.second.queue.empty()) text << "empty level kept\n";
+      }
+      for (int level_class : {int(CLASS_REGULAR), int(CLASS_IO)}) {
+        for (auto& kv : bs.levels_of(level_class)) {
+          ++entries;
+          if (level_class == CLASS_IO || !bs.io_levels.count(kv.first)) ++levels;
+          uint64_t sum = 0;
+          for (int h : kv.second.queue) {
+            ++seen[h];
+            sum += orders_[h].qty;
+            if (orders_[h].index != kv.first) text << "order " << h << " sits at the wrong level\n";
+            if ((orders_[h].order_class == CLASS_IO) != (level_class == CLASS_IO))
+              text << "order " << h << " sits at a level of another class\n";
+          }
+          if (sum != kv.second.qty) text << "level " << i << "/" << s << "/" << kv.first << " aggregate mismatch\n";
+          if (kv.second.queue.empty()) text << "empty level kept\n";
+        }
       }
     }
   }
@@ -2116,7 +2224,12 @@ bool Model::self_check(std::string* error) const {
     for (int v : oid_ways_[t]) slots += v >= 0;
   for (int i = 0; i < kStash; ++i) slots += oid_stash_[i] >= 0;
   if (live != orders_live_ || slots != live) text << "live order count mismatch\n";
-  if (levels != levels_live_) text << "live level count mismatch\n";
+  if (levels != levels_live_) text << "live price level count mismatch\n";
+  int used = 0;
+  for (int t = 0; t < 2; ++t)
+    for (uint32_t v : lvl_ways_[t]) used += v != 0;
+  for (int i = 0; i < kStash; ++i) used += lvl_stash_[i] != 0;
+  if (entries != level_entries_ || used != entries) text << "level entry count mismatch\n";
   *error = text.str();
   return error->empty();
 }
@@ -2126,26 +2239,30 @@ bool Model::self_check(std::string* error) const {
 
 std::vector<Model::LevelView> Model::level_views(int instrument) const {
   std::vector<LevelView> out;
-  for (int s = 0; s < 2; ++s) {
-    for (auto& kv : instruments_[instrument].side[s].levels) {
-      LevelView v;
-      v.side = s;
-      v.index = kv.first;
-      v.location = kv.second.loc;
-      v.qty = kv.second.qty;
-      v.count = int(kv.second.queue.size());
-      out.push_back(v);
+  for (int level_class : {int(CLASS_REGULAR), int(CLASS_IO)}) {
+    for (int s = 0; s < 2; ++s) {
+      for (auto& kv : instruments_[instrument].side[s].levels_of(level_class)) {
+        LevelView v;
+        v.side = s;
+        v.index = kv.first;
+        v.level_class = level_class;
+        v.location = kv.second.loc;
+        v.qty = kv.second.qty;
+        v.count = int(kv.second.queue.size());
+        out.push_back(v);
+      }
     }
   }
   return out;
 }
 
-bool Model::level_view(int instrument, int side, int index, LevelView* view) const {
-  const auto& levels = instruments_[instrument].side[side].levels;
+bool Model::level_view(int instrument, int side, int index, LevelView* view, int level_class) const {
+  const auto& levels = instruments_[instrument].side[side].levels_of(level_class);
   auto it = levels.find(index);
   if (it == levels.end()) return false;
   view->side = side;
   view->index = index;
+  view->level_class = level_class;
   view->location = it->second.loc;
   view->qty = it->second.qty;
   view->count = int(it->second.queue.size());
@@ -2165,6 +2282,7 @@ Model::SideView Model::side_view(int instrument, int side) const {
   v.through = queue(bs.through);
   v.outside = queue(bs.outside);
   for (auto& kv : bs.levels) v.in_band += kv.second.qty;
+  for (auto& kv : bs.io_levels) v.io_in_band += kv.second.qty;
   return v;
 }
 
@@ -2178,6 +2296,7 @@ Model::OrderView Model::order_view(int handle) const {
   v.session = o.session;
   v.coid = o.coid;
   v.otype = o.otype;
+  v.order_class = o.order_class;
   v.place = o.place;
   v.index = o.index;
   v.price = o.price;
@@ -2190,18 +2309,20 @@ Model::OrderView Model::order_view(int handle) const {
 std::vector<Model::QueueOrders> Model::queue_views(int instrument, int side) const {
   const BookSide& bs = instruments_[instrument].side[side];
   std::vector<QueueOrders> out;
-  auto add = [&](int place, int index, int location, const std::deque<int>& q) {
+  auto add = [&](int place, int index, int location, const std::deque<int>& q, int level_class) {
     QueueOrders v;
     v.place = place;
     v.index = index;
+    v.level_class = level_class;
     v.location = location;
     for (int h : q) v.orders.push_back(order_view(h));
     out.push_back(v);
   };
-  add(PLACE_MARKET, 0, -1, bs.market);
-  add(PLACE_THROUGH, 0, -1, bs.through);
-  add(PLACE_OUTSIDE, 0, -1, bs.outside);
-  for (auto& kv : bs.levels) add(PLACE_IN_BAND, kv.first, kv.second.loc, kv.second.queue);
+  add(PLACE_MARKET, 0, -1, bs.market, CLASS_REGULAR);
+  add(PLACE_THROUGH, 0, -1, bs.through, CLASS_REGULAR);
+  add(PLACE_OUTSIDE, 0, -1, bs.outside, CLASS_REGULAR);
+  for (auto& kv : bs.levels) add(PLACE_IN_BAND, kv.first, kv.second.loc, kv.second.queue, CLASS_REGULAR);
+  for (auto& kv : bs.io_levels) add(PLACE_IN_BAND, kv.first, kv.second.loc, kv.second.queue, CLASS_IO);
   return out;
 }
 

@@ -18,11 +18,17 @@ struct Params {
   int oid_buckets = 512;
   int lvl_buckets = 512;
   int hold_depth = 256;
+  // Release 1.1 adds auction kinds and the CO and IO classes. Off, the model answers
+  // as release 1.0 does (byte 6 reserved, AUCTION_KIND and the counters of codes 23 to
+  // 25 unmapped, VERSION 1.0), for a block that does not have the feature yet
+  bool auction_kinds = false;
 };
 
 // Record kinds, sides, types and places
 enum Kind { KIND_ADD = 1, KIND_CANCEL = 2, KIND_MODIFY = 3, KIND_RESYNC = 4 };
 enum Place { PLACE_IN_BAND = 0, PLACE_THROUGH = 1, PLACE_OUTSIDE = 2, PLACE_MARKET = 3 };
+enum AuctionKind { AUCTION_OPENING = 0, AUCTION_CLOSING = 1, AUCTION_VOLATILITY = 2 };
+enum OrderClass { CLASS_REGULAR = 0, CLASS_CO = 1, CLASS_IO = 2 };
 
 // Reject reasons
 enum Reason {
@@ -49,7 +55,10 @@ enum Reason {
   RSN_STORE_FULL = 20,
   RSN_ID_TABLE_FULL = 21,
   RSN_LEVEL_TABLE_FULL = 22,
-  RSN_COUNT = 23
+  RSN_CO_AUCTION = 23,
+  RSN_IO_AUCTION = 24,
+  RSN_IO_PLACE = 25,
+  RSN_COUNT = 26
 };
 
 enum Phase {
@@ -120,6 +129,7 @@ enum Register {
   REG_RANDOM_WINDOW = 0x0B8,
   REG_RANDOM_SEED = 0x0C0,
   REG_IND_INTERVAL = 0x0C4,
+  REG_AUCTION_KIND = 0x0C8,
   REG_TIER_BASE = 0x100,
   REG_TIER_STRIDE = 0x20,
   REG_REJECT_COUNT = 0x200
@@ -148,6 +158,11 @@ constexpr uint64_t kCommandLead = 1000;
 constexpr int kResidualIceberg = 1 << 2;
 constexpr int kAckKept = 1 << 0;
 constexpr int kDecidedWaiting = 16;
+constexpr int kPurgeClose = 0;
+constexpr int kPurgeExpiry = 1;
+constexpr int kStateKindByte = 24;
+constexpr int kClassByte = 6;
+constexpr int kAuctionKindRefused = 3;
 
 using Msg = std::array<uint8_t, kMsgBytes>;
 
@@ -185,6 +200,7 @@ struct Staging {
   InstrConfig config;
   int64_t ref_price = 0;
   uint64_t end = 0;
+  int auction_kind = AUCTION_OPENING;
 };
 
 // Decoded ingress record
@@ -239,10 +255,14 @@ class Model {
 
   // Book and table queries for tests
   int orders_live() const { return orders_live_; }
+  // Price levels (instrument, side, band index) of either class, as LEVELS_LIVE counts them
   int levels_live() const { return levels_live_; }
+  // Level table entries in use, one per level of each class
+  int level_entries() const { return level_entries_; }
   int oid_stash_used() const;
   int lvl_stash_used() const;
   int phase(int instrument) const { return instruments_[instrument].phase; }
+  int auction_kind(int instrument) const { return instruments_[instrument].auction_kind; }
   // Book version: committed operations that changed the instrument's book, modulo 2^32
   uint32_t book_version(int instrument) const { return instruments_[instrument].version; }
   uint32_t lfsr(int instrument) const { return instruments_[instrument].lfsr; }
@@ -272,7 +292,7 @@ class Model {
   static void lvl_hashes(int instrument, int band_index, uint32_t* h0, uint32_t* h1);
   // Locations: -1 absent, 1 << 24 | entry for the stash, else table << 20 | bucket * 4 + way
   int oid_location(int session, uint64_t coid) const;
-  int level_location(int instrument, int side, int band_index) const;
+  int level_location(int instrument, int side, int band_index, int level_class = CLASS_REGULAR) const;
   bool price_to_tick(int instrument, int64_t price, int* reason, int64_t* global_tick) const;
 
   // One line per resting order of an instrument, in rank order
@@ -285,6 +305,7 @@ class Model {
   struct LevelView {
     int side = 0;
     int index = 0;
+    int level_class = CLASS_REGULAR;
     int location = -1;
     uint64_t qty = 0;
     int count = 0;
@@ -297,12 +318,14 @@ class Model {
     QueueView market;
     QueueView through;
     QueueView outside;
-    uint64_t in_band = 0;
+    uint64_t in_band = 0;     // regular and CO orders at regular levels
+    uint64_t io_in_band = 0;  // IO orders at IO levels
   };
   std::vector<LevelView> level_views(int instrument) const;
   SideView side_view(int instrument, int side) const;
-  // Resting orders of one side, queue by queue (market, through, outside, then the
-  // levels by band index), each queue in rank order. Handles are the model's own
+  // Resting orders of one side, queue by queue (market, through, outside, the regular
+  // levels by band index, then the IO levels by band index), each queue in rank order.
+  // Handles are the model's own
   struct OrderView {
     bool live = false;
     int handle = -1;
@@ -317,10 +340,12 @@ class Model {
     int oid_location = -1;
     int instrument = 0;
     int side = 0;
+    int order_class = CLASS_REGULAR;
   };
   struct QueueOrders {
     int place = 0;
     int index = 0;
+    int level_class = CLASS_REGULAR;
     int location = -1;  // level location for an in-band queue
     std::vector<OrderView> orders;
   };
@@ -345,10 +370,12 @@ class Model {
     int next = -1;
   };
   void set_book_journal(std::vector<BookEdit>* journal) { book_journal_ = journal; }
-  // One in-band level; false when the side has no level at that index
-  bool level_view(int instrument, int side, int index, LevelView* view) const;
+  // One in-band level; false when the side has no level of that class at that index
+  bool level_view(int instrument, int side, int index, LevelView* view, int level_class = CLASS_REGULAR) const;
 
-  // Auction decision, exposed for hand-worked model tests
+  // Auction decision, exposed for hand-worked model tests. Volume and surplus are
+  // those of the regular and CO orders (v0 and s0, or the beyond-band figures). The
+  // IO figures are set whenever v0 is not zero and there is no breach beyond the band
   struct Decision {
     int outcome = 0;  // 0 trade, 1 no cross, 2 extend, 3 no trade
     int index = kRefIndex;
@@ -357,6 +384,12 @@ class Model {
     int64_t price = 0;
     bool beyond = false;  // breach beyond the band
     bool high = false;    // breach on the high side
+    uint64_t io_demand = 0;  // IO buys at the index and above
+    uint64_t io_supply = 0;  // IO sells at the index and below
+    uint64_t extra = 0;      // IO volume opposite the surplus
+    int64_t remaining = 0;   // surplus left after the extra volume
+    // Volume that trades when the outcome is a trade (V = v0 + extra)
+    uint64_t traded() const { return volume + extra; }
   };
   Decision decide(int instrument) const;
 
@@ -381,6 +414,7 @@ class Model {
     int instrument = 0;
     int side = 0;
     int otype = 0;
+    int order_class = CLASS_REGULAR;
     int place = 0;
     int index = 0;
     int64_t price = 0;
@@ -398,7 +432,12 @@ class Model {
     std::deque<int> market;
     std::deque<int> through;
     std::deque<int> outside;
-    std::map<int, Level> levels;
+    std::map<int, Level> levels;     // regular and CO orders
+    std::map<int, Level> io_levels;  // IO orders
+    std::map<int, Level>& levels_of(int order_class) { return order_class == CLASS_IO ? io_levels : levels; }
+    const std::map<int, Level>& levels_of(int order_class) const {
+      return order_class == CLASS_IO ? io_levels : levels;
+    }
   };
   struct Instrument {
     bool configured = false;
@@ -410,6 +449,7 @@ class Model {
     int collar_high = 0;
     int ext_count = 0;
     uint64_t end = 0;
+    int auction_kind = AUCTION_OPENING;
     BookSide side[2];
     uint32_t version = 0;
     uint32_t lfsr = 1;
@@ -450,6 +490,7 @@ class Model {
     int session = 0;
     int side = 0;
     int otype = 0;
+    int order_class = CLASS_REGULAR;
     int side_bit = 0;
     int otype_bit = 0;
     int instrument = 0;
@@ -477,6 +518,7 @@ class Model {
     int handle;
     int code;
     bool iceberg;
+    bool expire;  // a CO or IO order, expired on its session's channel
   };
   struct UncrossJob {
     int instrument = 0;
@@ -537,7 +579,8 @@ class Model {
   Msg ack_msg(const Entry& entry, uint32_t qty, bool kept = false) const;
   Msg residual_msg(const Residual& item) const;
   Outcome evaluate_modify(Entry& entry, bool apply, int place, int index);
-  Msg state_msg(int instrument, int phase, int ext_count, uint64_t end) const;
+  // The kind defaults to the instrument's own; an OPEN names the kind it sets
+  Msg state_msg(int instrument, int phase, int ext_count, uint64_t end, int kind = -1) const;
   Msg order_msg(int type, int handle, uint32_t qty, int code, int64_t price) const;
   void count_reject(int reason);
 
@@ -552,8 +595,15 @@ class Model {
   void oid_insert(int handle);
   void oid_erase(int handle);
   int lvl_free_location(int instrument, int side, int index) const;
-  void lvl_insert(int instrument, int side, int index, int location);
+  void lvl_insert(int instrument, int side, int index, int level_class, int location);
   void lvl_erase(int location);
+  bool price_level_live(int instrument, int side, int index) const;
+  bool needs_level(int instrument, int side, int index, int level_class) const;
+  Level& create_level(int instrument, int side, int index, int level_class, int64_t price);
+  void erase_level(int instrument, int side, int index, int level_class);
+  int class_check(const Entry& entry, int place) const;
+  void io_figures(int instrument, Decision* decision) const;
+  void allocate(int instrument, UncrossJob* job) const;
   void update_stash_irq();
 
   // Scoreboard
@@ -596,6 +646,7 @@ class Model {
   std::vector<int> free_handles_;
   int orders_live_ = 0;
   int levels_live_ = 0;
+  int level_entries_ = 0;
   std::vector<int> oid_ways_[2];
   int oid_stash_[kStash];
   std::vector<uint32_t> lvl_ways_[2];  // key + 1, 0 empty

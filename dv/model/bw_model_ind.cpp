@@ -288,8 +288,9 @@ IndFigures Model::indicative_figures(int instrument) const {
 
   // The imbalance comes from the band: the winner's surplus, or D minus S when
   // no in-band price has a volume (a breach beyond the band has a non-zero surplus
-  // exactly when the band crossed)
-  int64_t surplus = d.surplus;
+  // exactly when the band crossed). IO orders count only at an in-band equilibrium,
+  // also outside the collar, as the extra volume and the surplus it takes up
+  int64_t surplus = d.beyond ? d.surplus : d.remaining;
   bool crossed = d.beyond ? d.surplus != 0 : d.outcome != 1;
   if (!crossed) {
     uint64_t total[2] = {0, 0};
@@ -311,7 +312,7 @@ IndFigures Model::indicative_figures(int instrument) const {
     f.flags = IND_NO_CROSS | IND_REFERENCE;
   } else {
     f.price = d.price;
-    f.volume = d.volume;
+    f.volume = d.traded();
     if (d.index == kRefIndex) f.flags = IND_REFERENCE;
   }
   if (surplus < 0) {

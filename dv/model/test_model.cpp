@@ -126,6 +126,7 @@ struct Driver {
 
 Params small_params() {
   Params p;
+  p.auction_kinds = true;
   p.num_instruments = 4;
   p.num_orders = 64;
   p.num_levels = 32;
