@@ -21,6 +21,7 @@ void build_record(const RecordFields& f, uint8_t b[kRecordBytes]) {
   b[2] = uint8_t(f.side);
   b[3] = uint8_t(f.otype);
   put(b + 4, uint64_t(f.instrument), 2);
+  b[kClassByte] = uint8_t(f.order_class);
   put(b + 8, f.seq, 4);
   put(b + 16, f.coid, 8);
   put(b + 24, uint64_t(f.price), 8);
@@ -70,6 +71,7 @@ std::vector<std::pair<uint32_t, uint32_t>> staging_writes(const InstrSetup& s) {
     w64(base + 0x0C, s.tiers[t].recip);
     w64(base + 0x14, s.tiers[t].base_tick);
   }
+  if (s.auction_kind >= 0) w.push_back({REG_AUCTION_KIND, uint32_t(s.auction_kind)});
   return w;
 }
 

@@ -21,6 +21,7 @@ struct RecordFields {
   int64_t price = 0;
   uint32_t qty = 0;
   uint32_t disp = 0;
+  int order_class = CLASS_REGULAR;  // byte 6
 };
 
 struct InstrSetup {
@@ -35,6 +36,8 @@ struct InstrSetup {
   uint64_t ext_duration = 0;
   int64_t ref_price = 0;
   uint64_t end = 0;
+  // Kind staged in AUCTION_KIND for the OPEN; -1 leaves the register alone
+  int auction_kind = -1;
 };
 
 // Fill a 64-byte record and its CRC

@@ -51,7 +51,7 @@ struct Driver {
     model.frame(record_to_beats(bytes), now);
   }
   uint64_t add(int instrument, int session, int side, bool market, const char* price, uint32_t qty,
-               uint32_t disp = 0) {
+               uint32_t disp = 0, int order_class = CLASS_REGULAR) {
     RecordFields f;
     f.kind = KIND_ADD;
     f.session = session;
@@ -63,13 +63,14 @@ struct Driver {
     f.price = market ? 0 : px(price);
     f.qty = qty;
     f.disp = disp;
+    f.order_class = order_class;
     uint8_t b[kRecordBytes];
     build_record(f, b);
     send_bytes(b);
     return f.coid;
   }
   void modify(int instrument, int session, uint64_t coid, int side, bool market, const char* price, uint32_t qty,
-              uint32_t disp = 0) {
+              uint32_t disp = 0, int order_class = CLASS_REGULAR) {
     RecordFields f;
     f.kind = KIND_MODIFY;
     f.session = session;
@@ -81,6 +82,7 @@ struct Driver {
     f.price = market ? 0 : px(price);
     f.qty = qty;
     f.disp = disp;
+    f.order_class = order_class;
     uint8_t b[kRecordBytes];
     build_record(f, b);
     send_bytes(b);
@@ -1445,6 +1447,831 @@ void test_ind_draw_epoch() {
   check(c.check(message(8, after).data(), &why), "an indicative of the book the draw left is taken: " + why);
 }
 
+// ---------------------------------------------------------------------------
+// Auction kinds and the CO and IO classes
+
+InstrSetup kind_setup(int kind) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  s.auction_kind = kind;
+  return s;
+}
+
+// An execution report, residual order or purge cancel, by its fields
+struct Seen {
+  int type = 0;
+  uint64_t coid = 0;
+  int code = 0;
+  uint32_t qty = 0;
+  int channel = 0;
+  int64_t price = 0;  // tail, except for a residual order's second message
+  bool operator==(const Seen& o) const {
+    return type == o.type && coid == o.coid && code == o.code && qty == o.qty && channel == o.channel &&
+           price == o.price;
+  }
+};
+
+std::string seen_text(const std::vector<Seen>& list) {
+  std::string text;
+  for (const Seen& s : list) {
+    char item[128];
+    std::snprintf(item, sizeof item, "\n      type %d coid %llu code %d qty %u chan %d price %lld", s.type,
+                  (unsigned long long)s.coid, s.code, s.qty, s.channel, (long long)s.price);
+    text += item;
+  }
+  return text;
+}
+
+Seen seen_of(const Msg& m) {
+  Seen s;
+  s.type = m[0];
+  s.coid = msg_u64(m, 16);
+  s.code = m[2];
+  s.qty = msg_u32(m, 12);
+  s.channel = m[1];
+  s.price = int64_t(msg_u64(m, 24));
+  return s;
+}
+
+// Execution reports of one side, in stream order
+std::vector<Seen> fills_of(const std::vector<Msg>& msgs, int side) {
+  std::vector<Seen> out;
+  for (auto& m : msgs)
+    if (m[0] == MSG_EXEC && (m[3] & 1) == side) out.push_back(seen_of(m));
+  return out;
+}
+
+// Residual orders and purge cancels, in stream order
+std::vector<Seen> exports_of(const std::vector<Msg>& msgs) {
+  std::vector<Seen> out;
+  for (auto& m : msgs)
+    if (m[0] == MSG_RESIDUAL || m[0] == MSG_PURGE) out.push_back(seen_of(m));
+  return out;
+}
+
+Seen fill(uint64_t coid, uint32_t qty, bool complete, int session, const char* price) {
+  return Seen{MSG_EXEC, coid, complete ? 1 : 0, qty, session, px(price)};
+}
+Seen residual(uint64_t coid, uint32_t qty, const char* price) {
+  return Seen{MSG_RESIDUAL, coid, 0, qty, kChanResidual, price ? px(price) : 0};
+}
+Seen expiry(uint64_t coid, uint32_t qty, int session, const char* price) {
+  return Seen{MSG_PURGE, coid, kPurgeExpiry, qty, session, price ? px(price) : 0};
+}
+Seen purge(uint64_t coid, uint32_t qty, int session, const char* price) {
+  return Seen{MSG_PURGE, coid, kPurgeClose, qty, session, price ? px(price) : 0};
+}
+
+void check_list(const std::vector<Seen>& seen, const std::vector<Seen>& want, const std::string& what) {
+  check(seen == want, what + ":" + "\n    seen" + seen_text(seen) + "\n    want" + seen_text(want));
+}
+
+void check_auction(const Msg& m, int flags, int index, uint64_t volume, const char* price, const std::string& what) {
+  bool ok = m[0] == MSG_AUCTION && m[2] == flags && msg_u32(m, 12) == uint32_t(index) && msg_u64(m, 16) == volume &&
+            int64_t(msg_u64(m, 24)) == px(price);
+  check(ok, what + ": " + describe_msg(m));
+}
+
+void check_figures(const IndFigures& f, const char* price, uint64_t volume, uint64_t imbalance, int flags,
+                   const std::string& what) {
+  bool ok = f.price == px(price) && f.volume == volume && f.imbalance == imbalance && f.flags == flags;
+  check(ok, what + ": " + describe_figures(f));
+}
+
+// Reject codes of the acknowledgements and rejects, 0 for an acknowledgement, and
+// minus the type of any other message
+std::vector<int> reject_codes(const std::vector<Msg>& msgs) {
+  std::vector<int> codes;
+  for (auto& m : msgs) codes.push_back(m[0] == MSG_REJECT ? m[2] : (m[0] == MSG_ACK ? 0 : -m[0]));
+  return codes;
+}
+
+void check_codes(const std::vector<Msg>& msgs, const std::vector<int>& want, const std::string& what) {
+  std::vector<int> seen = reject_codes(msgs);
+  std::string text = what + ": seen";
+  for (int c : seen) text += " " + std::to_string(c);
+  text += ", want";
+  for (int c : want) text += " " + std::to_string(c);
+  check(seen == want, text);
+}
+
+// IO sells take up a buy surplus, fully and partly, and IO buys a sell surplus
+void test_io_offset() {
+  std::printf("io_offset\n");
+  {
+    // Regular buy 500 at 1030 and sell 300 at 1020 give v0 300 and s0 +200 at 1030 (the
+    // candidates 1020, 1024 and 1030 all have +200, so the highest wins). IO sells of
+    // 120 at 1022 and 200 at 1025 offer 320 at 1030, so the extra volume is 200 and V 500
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_CLOSING));
+    uint64_t buy = d.add(0, 1, 0, false, "100.06", 500);
+    uint64_t sell = d.add(0, 2, 1, false, "99.96", 300);
+    uint64_t io1 = d.add(0, 3, 1, false, "99.98", 120, 0, CLASS_IO);
+    uint64_t io2 = d.add(0, 4, 1, false, "100.01", 200, 0, CLASS_IO);
+    uint64_t io3 = d.add(0, 5, 1, false, "100.11", 100, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.06", 500, 0, 0, "indicative: V 500, no imbalance left");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1030, 500, "100.06", "trade V = 300 + 200 at 100.06");
+    check_list(fills_of(d.out, 0), {fill(buy, 500, true, 1, "100.06")}, "buy fills");
+    check_list(fills_of(d.out, 1),
+               {fill(sell, 300, true, 2, "100.06"), fill(io1, 120, true, 3, "100.06"),
+                fill(io2, 80, false, 4, "100.06")},
+               "sell fills: the regular sell, then IO from the lowest price, the second partly");
+    check_list(exports_of(d.out), {expiry(io2, 120, 4, "100.01"), expiry(io3, 100, 5, "100.11")},
+               "both IO remainders expire, best price first");
+    check(d.model.orders_live() == 0 && d.model.levels_live() == 0, "book empty after the hand-off");
+  }
+  {
+    // The example of the specification: IO sells of 150 at 1025 and 100 at 1035 give an
+    // extra volume of 150, V 450 and a remaining imbalance of 50 on the buy side
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_OPENING));
+    uint64_t buy = d.add(0, 1, 0, false, "100.06", 500);
+    uint64_t sell = d.add(0, 2, 1, false, "99.96", 300);
+    uint64_t io1 = d.add(0, 3, 1, false, "100.01", 150, 0, CLASS_IO);
+    uint64_t io2 = d.add(0, 4, 1, false, "100.11", 100, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.06", 450, 50, 0, "indicative: V 450, 50 left on the buy side");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1030, 450, "100.06", "trade V = 300 + 150 at 100.06");
+    check_list(fills_of(d.out, 0), {fill(buy, 450, false, 1, "100.06")}, "buy filled 450 of 500");
+    check_list(fills_of(d.out, 1), {fill(sell, 300, true, 2, "100.06"), fill(io1, 150, true, 3, "100.06")},
+               "sell fills: the regular sell, then the IO sell at 1025");
+    check_list(exports_of(d.out), {residual(buy, 50, "100.06"), expiry(io2, 100, 4, "100.11")},
+               "the buy remainder is exported, the IO sell beyond p0 expires");
+  }
+  {
+    // Mirror: regular sell 500 at 1018 and buy 300 at 1028 give s0 -200, and the lowest
+    // of the tied candidates (1018, 1024, 1028) wins. IO buys at 1023 and above take 150
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_CLOSING));
+    uint64_t sell = d.add(0, 1, 1, false, "99.94", 500);
+    uint64_t buy = d.add(0, 2, 0, false, "100.04", 300);
+    uint64_t io1 = d.add(0, 3, 0, false, "99.99", 150, 0, CLASS_IO);
+    uint64_t io2 = d.add(0, 4, 0, false, "99.89", 100, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "99.94", 450, 50, IND_SELL_SIDE,
+                  "indicative: V 450, 50 left on the sell side");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1018, 450, "99.94", "trade V = 300 + 150 at 99.94");
+    check_list(fills_of(d.out, 0), {fill(buy, 300, true, 2, "99.94"), fill(io1, 150, true, 3, "99.94")},
+               "buy fills: the regular buy, then the IO buy at 1023");
+    check_list(fills_of(d.out, 1), {fill(sell, 450, false, 1, "99.94")}, "sell filled 450 of 500");
+    check_list(exports_of(d.out), {expiry(io2, 100, 4, "99.89"), residual(sell, 50, "99.94")},
+               "buy side first: the IO buy below p0 expires, then the sell remainder");
+  }
+  {
+    // Mirror, fully: IO buys of 250 at 1023 cover the surplus of 200, one filled partly
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_OPENING));
+    uint64_t sell = d.add(0, 1, 1, false, "99.94", 500);
+    uint64_t buy = d.add(0, 2, 0, false, "100.04", 300);
+    uint64_t io1 = d.add(0, 3, 0, false, "99.99", 250, 0, CLASS_IO);
+    d.take();
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1018, 500, "99.94", "trade V = 300 + 200");
+    check_list(fills_of(d.out, 0), {fill(buy, 300, true, 2, "99.94"), fill(io1, 200, false, 3, "99.94")},
+               "the IO buy fills 200 of 250");
+    check_list(fills_of(d.out, 1), {fill(sell, 500, true, 1, "99.94")}, "the sell fills completely");
+    check_list(exports_of(d.out), {expiry(io1, 50, 3, "99.99")}, "the IO remainder of 50 expires");
+  }
+}
+
+// IO orders on the surplus side, and IO orders beyond p0, never fill
+void test_io_no_fill() {
+  std::printf("io_no_fill\n");
+  Driver d(small_params());
+  d.setup(0, kind_setup(AUCTION_CLOSING));
+  // s0 +200 at 1030 as above. The IO buy at 1040 sits on the surplus side, the IO sell at
+  // 1031 beyond p0, and only the IO sell at 1030 itself counts: extra 50, V 350
+  uint64_t buy = d.add(0, 1, 0, false, "100.06", 500);
+  uint64_t sell = d.add(0, 2, 1, false, "99.96", 300);
+  uint64_t io_buy = d.add(0, 3, 0, false, "100.16", 400, 0, CLASS_IO);
+  uint64_t io_at = d.add(0, 4, 1, false, "100.06", 50, 0, CLASS_IO);
+  uint64_t io_beyond = d.add(0, 5, 1, false, "100.07", 80, 0, CLASS_IO);
+  d.take();
+  check_figures(d.model.indicative_figures(0), "100.06", 350, 150, 0, "indicative: V 350, 150 left on the buy side");
+  Msg m = run_auction(d, 100000);
+  check_auction(m, 0, 1030, 350, "100.06", "trade V = 300 + 50");
+  check_list(fills_of(d.out, 0), {fill(buy, 350, false, 1, "100.06")}, "no IO buy fills on the surplus side");
+  check_list(fills_of(d.out, 1), {fill(sell, 300, true, 2, "100.06"), fill(io_at, 50, true, 4, "100.06")},
+             "the IO sell at p0 fills, the one beyond does not");
+  check_list(exports_of(d.out),
+             {residual(buy, 150, "100.06"), expiry(io_buy, 400, 3, "100.16"), expiry(io_beyond, 80, 5, "100.07")},
+             "export and expiries");
+}
+
+// Band indices with IO levels alone are never candidates
+void test_io_only_tick() {
+  std::printf("io_only_tick\n");
+  {
+    // Buys 100 at 1040 and 50 at 1030, sells 100 at 1030 and 50 at 1040. The candidates
+    // 1030 (volume 100, +50) and 1040 (100, -50) tie, and 1030 is nearer the reference.
+    // 1035 would have volume 100 and surplus 0 and win, but holds only an IO sell. The
+    // IO sell at 1028 gives an extra volume of 20 at 1030
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_OPENING));
+    uint64_t buy_high = d.add(0, 1, 0, false, "100.16", 100);
+    uint64_t buy_low = d.add(0, 1, 0, false, "100.06", 50);
+    uint64_t sell_low = d.add(0, 2, 1, false, "100.06", 100);
+    uint64_t sell_high = d.add(0, 2, 1, false, "100.16", 50);
+    uint64_t io_mid = d.add(0, 3, 1, false, "100.11", 30, 0, CLASS_IO);
+    uint64_t io_low = d.add(0, 4, 1, false, "100.04", 20, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.06", 120, 30, 0, "indicative: 1030, V 120, 30 left");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1030, 120, "100.06", "1030 wins, not the IO-only 1035");
+    check_list(fills_of(d.out, 0), {fill(buy_high, 100, true, 1, "100.06"), fill(buy_low, 20, false, 1, "100.06")},
+               "buy fills from the best price");
+    check_list(fills_of(d.out, 1), {fill(sell_low, 100, true, 2, "100.06"), fill(io_low, 20, true, 4, "100.06")},
+               "sell fills: the eligible regular sell, then the IO sell at 1028");
+    check_list(exports_of(d.out),
+               {residual(buy_low, 30, "100.06"), residual(sell_high, 50, "100.16"), expiry(io_mid, 30, 3, "100.11")},
+               "regular levels export before the IO levels of their side");
+  }
+  {
+    // A regular buy and sell of 100 at 1030 trade with surplus 0. IO buys and sells of
+    // 500 at 1025 would make 1025 win with 600 if they counted, and with s0 = 0 none fills
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_CLOSING));
+    uint64_t buy = d.add(0, 1, 0, false, "100.06", 100);
+    uint64_t sell = d.add(0, 2, 1, false, "100.06", 100);
+    uint64_t io_buy = d.add(0, 3, 0, false, "100.01", 500, 0, CLASS_IO);
+    uint64_t io_sell = d.add(0, 4, 1, false, "100.01", 500, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.06", 100, 0, 0, "indicative: 1030, V 100");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1030, 100, "100.06", "trade 100 at 1030");
+    check_list(fills_of(d.out, 0), {fill(buy, 100, true, 1, "100.06")}, "buy: the regular order only");
+    check_list(fills_of(d.out, 1), {fill(sell, 100, true, 2, "100.06")}, "sell: the regular order only");
+    check_list(exports_of(d.out), {expiry(io_buy, 500, 3, "100.01"), expiry(io_sell, 500, 4, "100.01")},
+               "both IO orders expire");
+  }
+}
+
+// A tied range whose winner is the reference or its far end, with other IO sums at the
+// other points that could have won
+void test_io_plateau() {
+  std::printf("io_plateau\n");
+  {
+    // Buys 100 at 1030 and 100 at 1018, sells 100 at 1018 and 100 at 1024: 1018 (+100),
+    // 1024 (-100) and 1030 (-100) tie on volume 100 and |surplus| 100 with mixed signs,
+    // so the reference wins with s0 -100. IO demand is 95 at 1018, 55 at 1024 and 25 at
+    // 1030, so the extra volume is 55
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_CLOSING));
+    uint64_t buy_high = d.add(0, 1, 0, false, "100.06", 100);
+    uint64_t buy_low = d.add(0, 1, 0, false, "99.94", 100);
+    uint64_t sell_low = d.add(0, 2, 1, false, "99.94", 100);
+    uint64_t sell_ref = d.add(0, 2, 1, false, "100.00", 100);
+    uint64_t io_26 = d.add(0, 3, 0, false, "100.02", 30, 0, CLASS_IO);
+    uint64_t io_20 = d.add(0, 4, 0, false, "99.96", 40, 0, CLASS_IO);
+    uint64_t io_35 = d.add(0, 5, 0, false, "100.11", 25, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.00", 155, 45, IND_REFERENCE | IND_SELL_SIDE,
+                  "indicative: the reference, V 155, 45 left on the sell side");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 2, 1024, 155, "100.00", "the reference wins, V = 100 + 55");
+    check_list(fills_of(d.out, 0),
+               {fill(buy_high, 100, true, 1, "100.00"), fill(io_35, 25, true, 5, "100.00"),
+                fill(io_26, 30, true, 3, "100.00")},
+               "buy fills: the regular buy at 1030, then IO from the highest price down to 1024");
+    check_list(fills_of(d.out, 1), {fill(sell_low, 100, true, 2, "100.00"), fill(sell_ref, 55, false, 2, "100.00")},
+               "sell fills V = 155 from the lowest price");
+    check_list(exports_of(d.out),
+               {residual(buy_low, 100, "99.94"), expiry(io_20, 40, 4, "99.96"), residual(sell_ref, 45, "100.00")},
+               "export and expiries");
+  }
+  {
+    // A buy of 200 at 1040 and a sell of 100 at 1010: 1010, 1024 and 1040 all have volume
+    // 100 and surplus +100, so the highest, the far end, wins. IO supply is 0 at 1010, 30
+    // at 1024 and 70 at 1040
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_OPENING));
+    uint64_t buy = d.add(0, 1, 0, false, "100.16", 200);
+    uint64_t sell = d.add(0, 2, 1, false, "99.86", 100);
+    uint64_t io_12 = d.add(0, 3, 1, false, "99.88", 30, 0, CLASS_IO);
+    uint64_t io_30 = d.add(0, 4, 1, false, "100.06", 40, 0, CLASS_IO);
+    uint64_t io_45 = d.add(0, 5, 1, false, "100.21", 50, 0, CLASS_IO);
+    d.take();
+    check_figures(d.model.indicative_figures(0), "100.16", 170, 30, 0, "indicative: the far end, V 170, 30 left");
+    Msg m = run_auction(d, 100000);
+    check_auction(m, 0, 1040, 170, "100.16", "the far end wins, V = 100 + 70");
+    check_list(fills_of(d.out, 0), {fill(buy, 170, false, 1, "100.16")}, "buy fills 170 of 200");
+    check_list(fills_of(d.out, 1),
+               {fill(sell, 100, true, 2, "100.16"), fill(io_12, 30, true, 3, "100.16"),
+                fill(io_30, 40, true, 4, "100.16")},
+               "sell fills: regular, then IO at 1012 and 1030");
+    check_list(exports_of(d.out), {residual(buy, 30, "100.16"), expiry(io_45, 50, 5, "100.21")},
+               "export and expiry");
+  }
+}
+
+// No regular cross: IO orders that cross each other and the regular book never trade
+void test_io_no_cross() {
+  std::printf("io_no_cross\n");
+  Driver d(small_params());
+  d.setup(0, kind_setup(AUCTION_OPENING));
+  uint64_t buy = d.add(0, 1, 0, false, "99.90", 100);
+  uint64_t sell = d.add(0, 2, 1, false, "100.10", 70);
+  uint64_t io_buy = d.add(0, 3, 0, false, "100.20", 50, 0, CLASS_IO);
+  uint64_t io_sell = d.add(0, 4, 1, false, "99.80", 20, 0, CLASS_IO);
+  d.take();
+  check_figures(d.model.indicative_figures(0), "100.00", 0, 30, IND_NO_CROSS | IND_REFERENCE,
+                "indicative: no cross, imbalance D - S = 30 without IO");
+  Msg m = run_auction(d, 100000);
+  check_auction(m, 3, 1024, 0, "100.00", "no cross at the reference");
+  check(fills_of(d.out, 0).empty() && fills_of(d.out, 1).empty(), "no execution report");
+  check_list(exports_of(d.out),
+             {residual(buy, 100, "99.90"), expiry(io_buy, 50, 3, "100.20"), residual(sell, 70, "100.10"),
+              expiry(io_sell, 20, 4, "99.80")},
+             "regular orders exported and IO orders expired, buy side first");
+  check(d.model.phase(0) == PH_HANDED_OFF && d.model.orders_live() == 0, "handed off with an empty book");
+}
+
+// An extension keeps CO and IO orders, and the last one expires them
+void test_io_last_extension() {
+  std::printf("io_last_extension\n");
+  Driver d(small_params());
+  InstrSetup s = kind_setup(AUCTION_CLOSING);
+  s.collar_low = 1000;
+  s.collar_high = 1030;
+  s.ext_step = 5;
+  s.ext_max = 1;
+  s.ext_duration = 50000;
+  d.setup(0, s);
+  // p0 1074 (volume 10, +20) lies above the collar. IO supply there is 15
+  uint64_t buy = d.add(0, 1, 0, false, "100.50", 30);
+  uint64_t sell = d.add(0, 2, 1, false, "100.50", 10);
+  uint64_t io = d.add(0, 3, 1, false, "100.40", 15, 0, CLASS_IO);
+  uint64_t co = d.add(0, 4, 0, false, "99.00", 5, 0, CLASS_CO);
+  d.take();
+  check_figures(d.model.indicative_figures(0), "100.50", 25, 5, 0,
+                "indicative outside the collar: V = 10 + 15, 5 left");
+  Msg m = run_auction(d, 100000);
+  check(m[0] == MSG_EXTENSION && m[2] == 1 && msg_u32(m, 12) == 1 &&
+            msg_u64(m, 16) == (1000u | (1035u << 16) | (uint64_t(1074) << 32)) &&
+            int64_t(msg_u64(m, 24)) == px("100.50"),
+        "extension on the high side, candidate 1074: " + describe_msg(m));
+  check(exports_of(d.out).empty() && d.model.orders_live() == 4, "the extension expires nothing");
+  const Msg* state = last_of(d.out, MSG_STATE);
+  check(state && (*state)[2] == PH_EXTENSION && (*state)[kStateKindByte] == AUCTION_CLOSING,
+        "extension state message carries the closing kind");
+  m = run_auction(d, 150000);
+  check_auction(m, 4, 1074, 10, "100.50", "no trade after the last extension, volume v0");
+  check(fills_of(d.out, 0).empty() && fills_of(d.out, 1).empty(), "no execution report");
+  check_list(exports_of(d.out),
+             {residual(buy, 30, "100.50"), expiry(co, 5, 4, "99.00"), residual(sell, 10, "100.50"),
+              expiry(io, 15, 3, "100.40")},
+             "the CO buy expires at its place among the regular levels, the IO sell after them");
+  check(d.model.orders_live() == 0 && d.model.phase(0) == PH_HANDED_OFF, "handed off empty");
+}
+
+// The class codes come after HOLD_FULL and INSTR_STATE, and ahead of every book check
+void test_class_check_order() {
+  std::printf("class_check_order\n");
+  Params p = small_params();
+  Driver d(p);
+  d.setup(0, kind_setup(AUCTION_OPENING));
+  d.setup(1, kind_setup(AUCTION_VOLATILITY));
+  d.take();
+  d.next_coid = 500;
+  d.add(0, 1, 0, false, "99.00", 10);                    // 500, accepted
+  d.next_coid = 500;
+  d.add(0, 1, 0, false, "100.00", 10, 0, CLASS_CO);      // live ID: CO_AUCTION
+  d.next_coid = 500;
+  d.add(0, 1, 0, false, "111.00", 10, 0, CLASS_IO);      // live ID, through: IO_PLACE
+  d.next_coid = 500;
+  d.add(0, 1, 0, false, "99.00", 10);                    // DUPLICATE_ID
+  d.next_coid = 600;
+  d.add(1, 2, 1, false, "101.00", 10);                   // 600, accepted
+  d.next_coid = 600;
+  d.add(1, 2, 1, false, "111.00", 10, 0, CLASS_IO);      // live ID, through: IO_AUCTION first
+  d.modify(0, 1, 777, 0, false, "99.00", 5, 0, CLASS_CO);  // unknown ID: CO_AUCTION
+  d.add(2, 1, 0, true, nullptr, 5, 0, CLASS_CO);         // closed instrument: INSTR_STATE
+  auto msgs = d.take();
+  std::vector<int> want = {0, RSN_CO_AUCTION, RSN_IO_PLACE, RSN_DUPLICATE_ID, 0, RSN_IO_AUCTION, RSN_CO_AUCTION,
+                           RSN_INSTR_STATE};
+  check_codes(msgs, want, "class codes before 17 to 22, after 15");
+
+  // Store full: the class code still wins, and an IO add that passes its checks gets 20
+  Driver f(p);
+  f.setup(0, kind_setup(AUCTION_OPENING));
+  for (int k = 0; k < p.num_orders; ++k) f.add(0, k % kSessions, 0, false, "99.00", 1);
+  f.take();
+  check(f.model.orders_live() == p.num_orders, "store full");
+  f.add(0, 1, 0, false, "99.00", 1, 0, CLASS_CO);
+  f.add(0, 1, 0, false, "80.00", 1, 0, CLASS_IO);
+  f.add(0, 1, 0, false, "99.00", 1, 0, CLASS_IO);
+  msgs = f.take();
+  check_codes(msgs, {RSN_CO_AUCTION, RSN_IO_PLACE, RSN_STORE_FULL}, "store full: 23, 25, then 20 for a valid IO add");
+
+  // HOLD_FULL wins: with one hold entry, the second held CO add is refused for the
+  // queue, and the first is replayed after the hand-off and refused for the phase
+  Params h = p;
+  h.hold_depth = 1;
+  Driver q(h);
+  q.setup(0, kind_setup(AUCTION_OPENING));
+  q.add(0, 1, 0, false, "100.00", 10);
+  q.add(0, 2, 1, false, "100.00", 10);
+  q.drain();
+  while (q.now < 100000) q.step(100);
+  uint64_t first = q.add(0, 3, 0, false, "100.00", 5, 0, CLASS_CO);
+  uint64_t second = q.add(0, 4, 0, false, "100.00", 5, 0, CLASS_CO);
+  q.out.clear();
+  q.drain();
+  int first_code = -1;
+  int second_code = -1;
+  for (auto& m : q.out) {
+    if (m[0] == MSG_REJECT && msg_u64(m, 16) == first) first_code = m[2];
+    if (m[0] == MSG_REJECT && msg_u64(m, 16) == second) second_code = m[2];
+  }
+  check(second_code == RSN_HOLD_FULL, "a CO add that finds the hold queue full: HOLD_FULL");
+  check(first_code == RSN_INSTR_STATE, "the held CO add replayed after the hand-off: INSTR_STATE");
+}
+
+// Field errors and class refusals of add records
+void test_class_refusals() {
+  std::printf("class_refusals\n");
+  Driver d(small_params());
+  d.setup(0, kind_setup(AUCTION_OPENING));
+  d.setup(1, kind_setup(AUCTION_VOLATILITY));
+  d.setup(2, kind_setup(AUCTION_CLOSING));
+  d.take();
+  uint32_t version = d.model.book_version(0);
+  d.add(0, 1, 0, true, nullptr, 10, 0, CLASS_IO);         // IO market: FIELD
+  d.add(0, 1, 0, false, "111.00", 10, 0, CLASS_IO);       // IO buy through: IO_PLACE
+  d.add(0, 1, 0, false, "80.00", 10, 0, CLASS_IO);        // IO buy outside
+  d.add(0, 1, 1, false, "89.00", 10, 0, CLASS_IO);        // IO sell through
+  d.add(0, 1, 1, false, "120.00", 10, 0, CLASS_IO);       // IO sell outside
+  d.add(0, 1, 0, false, "99.00", 10, 0, 3);               // class 3: FIELD
+  d.add(0, 1, 0, false, "99.00", 10, 0, CLASS_CO);        // CO in an opening auction
+  d.add(0, 1, 0, false, "99.005", 10, 0, CLASS_IO);       // off tick before the class
+  d.add(0, 1, 0, false, "99.00", 0, 0, CLASS_IO);         // zero quantity before the class
+  uint64_t io = d.add(0, 1, 0, false, "99.00", 10, 0, CLASS_IO);  // accepted
+  d.add(1, 2, 0, false, "99.00", 10, 0, CLASS_IO);        // IO in a volatility auction
+  d.add(1, 2, 0, false, "111.00", 10, 0, CLASS_IO);       // IO_AUCTION before IO_PLACE
+  d.add(1, 2, 0, true, nullptr, 10, 0, CLASS_CO);         // CO in a volatility auction
+  d.add(2, 3, 0, true, nullptr, 10, 0, CLASS_CO);         // CO market in a closing auction
+  d.add(2, 3, 0, false, "111.00", 10, 0, CLASS_CO);       // CO through in a closing auction
+  d.add(2, 3, 1, false, "101.00", 10, 0, CLASS_IO);       // IO in a closing auction
+  auto msgs = d.take();
+  std::vector<int> want = {RSN_FIELD,      RSN_IO_PLACE,   RSN_IO_PLACE, RSN_IO_PLACE, RSN_IO_PLACE, RSN_FIELD,
+                           RSN_CO_AUCTION, RSN_OFF_TICK,   RSN_QUANTITY, 0,            RSN_IO_AUCTION,
+                           RSN_IO_AUCTION, RSN_CO_AUCTION, 0,            0,            0};
+  check_codes(msgs, want, "field errors, class codes and accepted CO and IO adds");
+  check(d.model.book_version(0) == version + 1, "refused records leave the book as it was");
+  check(d.model.reject_count(RSN_CO_AUCTION) == 2 && d.model.reject_count(RSN_IO_AUCTION) == 2 &&
+            d.model.reject_count(RSN_IO_PLACE) == 4 && d.model.reject_count(RSN_FIELD) == 2,
+        "reject counters of codes 23 to 25");
+  uint32_t value = 0;
+  check(d.model.reg_read(REG_REJECT_COUNT + 4 * RSN_IO_PLACE, &value) && value == 4, "REJECT_COUNT[25] reads 4");
+  check(d.model.irq_raw() == ((1u << IRQ_COMMAND_DONE)), "no table-full or other interrupt from the class codes");
+  const Msg* ack = nullptr;
+  for (auto& m : msgs)
+    if (m[0] == MSG_ACK && msg_u64(m, 16) == io) ack = &m;
+  check(ack && (*ack)[3] == 0 && msg_u32(*ack, 24) == 10, "an IO add is acknowledged like any add");
+
+  // Byte 6 is reserved in a cancel and a resync, and byte 7 in every record
+  auto send = [&](RecordFields f, int byte, uint8_t value) {
+    uint8_t b[kRecordBytes];
+    build_record(f, b);
+    b[byte] = value;
+    seal_record(b);
+    d.send_bytes(b);
+  };
+  RecordFields cancel;
+  cancel.kind = KIND_CANCEL;
+  cancel.session = 1;
+  cancel.instrument = 0;
+  cancel.coid = io;
+  cancel.seq = d.seq[1]++;
+  send(cancel, kClassByte, CLASS_IO);
+  RecordFields resync;
+  resync.kind = KIND_RESYNC;
+  resync.session = 5;
+  resync.seq = 40;
+  send(resync, kClassByte, 1);
+  RecordFields add;
+  add.kind = KIND_ADD;
+  add.session = 1;
+  add.instrument = 0;
+  add.side = 0;
+  add.price = px("99.00");
+  add.qty = 1;
+  add.coid = 9000;
+  add.seq = d.seq[1]++;
+  send(add, kClassByte + 1, 1);
+  msgs = d.take();
+  check_codes(msgs, {RSN_FIELD, RSN_FIELD, RSN_FIELD}, "class byte in a cancel and a resync, byte 7 in an add: FIELD");
+  check(d.model.expected_seq(5) == 41, "the refused resync still resynchronized its session");
+  check(d.model.order_handle(1, io) >= 0, "the IO order is still live");
+}
+
+// A modify keeps the order's class, and the class checks come ahead of MODIFY_CHANGE
+void test_class_modify() {
+  std::printf("class_modify\n");
+  Driver d(small_params());
+  d.setup(0, kind_setup(AUCTION_CLOSING));
+  d.setup(1, kind_setup(AUCTION_OPENING));
+  uint64_t regular = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t co = d.add(0, 1, 0, false, "99.00", 10, 0, CLASS_CO);
+  uint64_t io = d.add(0, 1, 0, false, "99.50", 10, 0, CLASS_IO);
+  uint64_t other = d.add(1, 2, 1, false, "101.00", 10);
+  d.take();
+  uint32_t version = d.model.book_version(0);
+  d.modify(0, 1, regular, 0, false, "99.00", 10, 0, CLASS_CO);  // MODIFY_CHANGE
+  d.modify(0, 1, co, 0, false, "99.00", 10);                    // MODIFY_CHANGE
+  d.modify(0, 1, co, 0, false, "99.00", 10, 0, CLASS_IO);       // passes the IO checks, then 17
+  d.modify(0, 1, io, 0, false, "99.50", 10);                    // MODIFY_CHANGE
+  d.modify(0, 1, io, 0, false, "99.50", 10, 0, CLASS_CO);       // MODIFY_CHANGE
+  d.modify(0, 1, io, 0, false, "111.00", 10, 0, CLASS_IO);      // IO_PLACE before 17
+  d.modify(0, 1, io, 0, true, nullptr, 10, 0, CLASS_IO);        // IO market: FIELD
+  d.modify(1, 2, other, 1, false, "101.00", 5, 0, CLASS_CO);    // CO_AUCTION before 17
+  d.modify(1, 2, 4242, 1, false, "101.00", 5, 0, CLASS_IO);     // IO in opening, unknown ID: 19
+  auto msgs = d.take();
+  std::vector<int> want = {RSN_MODIFY_CHANGE, RSN_MODIFY_CHANGE, RSN_MODIFY_CHANGE, RSN_MODIFY_CHANGE,
+                           RSN_MODIFY_CHANGE, RSN_IO_PLACE,      RSN_FIELD,         RSN_CO_AUCTION,
+                           RSN_UNKNOWN_ID};
+  check_codes(msgs, want, "class changes refused with 17, after the class codes");
+  check(d.model.book_version(0) == version, "refused modifies leave the book");
+
+  // An IO modify moves between IO levels and keeps or loses its place as any order does
+  check(d.model.level_location(0, 0, 974, CLASS_IO) >= 0 && d.model.level_location(0, 0, 974) < 0,
+        "the IO buy rests at an IO level of its own at 974");
+  d.modify(0, 1, io, 0, false, "99.60", 10, 0, CLASS_IO);
+  d.modify(0, 1, io, 0, false, "99.60", 5, 0, CLASS_IO);
+  msgs = d.take();
+  check(msgs.size() == 2 && msgs[0][0] == MSG_ACK && msgs[0][28] == 0 && msgs[1][0] == MSG_ACK && msgs[1][28] == 1,
+        "a new price loses the place, a lower quantity keeps it");
+  check(d.model.level_location(0, 0, 984, CLASS_IO) >= 0 && d.model.level_location(0, 0, 974, CLASS_IO) < 0 &&
+            d.model.levels_live() == 3,
+        "the IO level moved from 974 to 984 (price levels 924 and 984, and one of instrument 1)");
+  Model::OrderView view = d.model.order_view(d.model.order_handle(1, io));
+  check(view.order_class == CLASS_IO && view.qty == 5 && view.index == 984, "the order keeps class IO");
+  view = d.model.order_view(d.model.order_handle(1, co));
+  check(view.order_class == CLASS_CO && view.qty == 10, "the CO order is unchanged");
+}
+
+// Export of a no-cross book with every kind of place and class, in the walk's order
+void test_expiry_order() {
+  std::printf("expiry_order\n");
+  Driver d(small_params());
+  InstrSetup s = kind_setup(AUCTION_CLOSING);
+  s.ext_max = 0;
+  d.setup(0, s);
+  d.take();
+  uint32_t version = d.model.book_version(0);
+  uint64_t m1 = d.add(0, 1, 0, true, nullptr, 6);
+  uint64_t m2 = d.add(0, 2, 0, true, nullptr, 7, 0, CLASS_CO);
+  uint64_t t1 = d.add(0, 3, 0, false, "111.00", 4);
+  uint64_t t2 = d.add(0, 4, 0, false, "112.00", 3, 0, CLASS_CO);
+  uint64_t r1 = d.add(0, 5, 0, false, "99.00", 10);
+  uint64_t c1 = d.add(0, 6, 0, false, "99.00", 20, 5, CLASS_CO);
+  uint64_t r2 = d.add(0, 7, 0, false, "99.00", 20, 5);
+  uint64_t i1 = d.add(0, 8, 0, false, "99.50", 8, 0, CLASS_IO);
+  uint64_t i2 = d.add(0, 9, 0, false, "98.00", 9, 0, CLASS_IO);
+  uint64_t o1 = d.add(0, 10, 0, false, "80.00", 2);
+  uint64_t o2 = d.add(0, 11, 0, false, "79.00", 1, 0, CLASS_CO);
+  uint64_t j1 = d.add(0, 12, 1, false, "101.00", 11, 0, CLASS_IO);
+  uint64_t j2 = d.add(0, 13, 1, false, "100.50", 12, 0, CLASS_IO);
+  d.take();
+  check(d.model.book_version(0) == version + 13, "thirteen adds");
+  // No regular sell, so no cross
+  Msg m = run_auction(d, 100000);
+  check_auction(m, 3, 1024, 0, "100.00", "no cross");
+  Seen r2_second{MSG_RESIDUAL, r2, 1, 5, kChanResidual, 20};
+  check_list(exports_of(d.out),
+             {residual(m1, 6, nullptr), expiry(m2, 7, 2, nullptr), residual(t1, 4, "111.00"),
+              expiry(t2, 3, 4, "112.00"), residual(r1, 10, "99.00"), expiry(c1, 20, 6, "99.00"),
+              residual(r2, 20, "99.00"), r2_second, expiry(i1, 8, 8, "99.50"), expiry(i2, 9, 9, "98.00"),
+              residual(o1, 2, "80.00"), expiry(o2, 1, 11, "79.00"), expiry(j2, 12, 13, "100.50"),
+              expiry(j1, 11, 12, "101.00")},
+             "market, through, regular levels, IO levels, outside; CO in place; one expiry for a CO iceberg");
+  for (auto& x : d.out) {
+    if (x[0] == MSG_PURGE && msg_u64(x, 16) == m2) check(x[3] == 2 && x[4] == 0, "market CO expiry: byte 3 type bit");
+    if (x[0] == MSG_PURGE && msg_u64(x, 16) == j1) check(x[3] == 1, "IO sell expiry: byte 3 side bit");
+  }
+  size_t last_export = 0, state_at = 0;
+  for (size_t i = 0; i < d.out.size(); ++i) {
+    if (d.out[i][0] == MSG_RESIDUAL || d.out[i][0] == MSG_PURGE) last_export = i;
+    if (d.out[i][0] == MSG_STATE && d.out[i][2] == PH_HANDED_OFF) state_at = i;
+  }
+  check(state_at > last_export, "the hand-off state message follows the last expiry");
+  check(d.model.book_version(0) == version + 13 + 13, "each order counts once as it leaves, the iceberg too");
+  check(d.model.orders_live() == 0 && d.model.levels_live() == 0 && d.model.level_entries() == 0, "book empty");
+}
+
+// CLOSE in a closing call purges CO and IO orders with code 0, IO levels last on each side
+void test_close_with_classes() {
+  std::printf("close_with_classes\n");
+  Driver d(small_params());
+  InstrSetup s = kind_setup(AUCTION_CLOSING);
+  s.end = 1000000;
+  d.setup(0, s);
+  uint64_t r = d.add(0, 1, 0, false, "99.00", 10);
+  uint64_t c = d.add(0, 2, 0, false, "99.00", 11, 0, CLASS_CO);
+  uint64_t i1 = d.add(0, 3, 0, false, "99.50", 12, 0, CLASS_IO);
+  uint64_t gone = d.add(0, 4, 0, false, "98.00", 13, 0, CLASS_IO);
+  uint64_t m = d.add(0, 5, 0, true, nullptr, 14, 0, CLASS_CO);
+  uint64_t i3 = d.add(0, 6, 1, false, "101.00", 15, 0, CLASS_IO);
+  uint64_t sell = d.add(0, 7, 1, false, "101.00", 16);
+  uint64_t t = d.add(0, 8, 1, false, "89.00", 17, 0, CLASS_CO);
+  d.take();
+  check(d.model.levels_live() == 4 && d.model.level_entries() == 5, "four price levels in five level entries");
+  d.cancel(0, 4, gone);
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_ACK && msg_u32(msgs[0], 24) == 13 && d.model.levels_live() == 3,
+        "an IO order is cancelled like any other");
+  uint64_t i2 = d.add(0, 4, 0, false, "98.00", 13, 0, CLASS_IO);
+  d.take();
+  d.command(0, CMD_CLOSE);
+  msgs = d.take();
+  check(msgs.size() == 10 && msgs.front()[0] == MSG_STATE && msgs.front()[2] == PH_CLOSING &&
+            msgs.front()[kStateKindByte] == AUCTION_CLOSING && msgs.back()[2] == PH_CLOSED &&
+            msgs.back()[kStateKindByte] == AUCTION_CLOSING,
+        "closing and closed messages carry the closing kind");
+  check_list(exports_of(msgs),
+             {purge(m, 14, 5, nullptr), purge(r, 10, 1, "99.00"), purge(c, 11, 2, "99.00"), purge(i2, 13, 4, "98.00"),
+              purge(i1, 12, 3, "99.50"), purge(t, 17, 8, "89.00"), purge(sell, 16, 7, "101.00"),
+              purge(i3, 15, 6, "101.00")},
+             "purge order: market, through, outside, regular levels, then IO levels, each ascending");
+  check(d.model.orders_live() == 0 && d.model.levels_live() == 0 && d.model.phase(0) == PH_CLOSED, "closed empty");
+  d.model.reg_write(REG_PHASE_SELECT, 0, 0xF);
+  uint32_t phase = 0;
+  check(d.model.reg_read(REG_PHASE, &phase) && phase == (PH_CLOSED | (AUCTION_CLOSING << 16)),
+        "a closed instrument keeps its kind in PHASE");
+}
+
+// AUCTION_KIND, its readback in PHASE and state messages, and the refused kind 3
+void test_kind_registers() {
+  std::printf("kind_registers\n");
+  Driver d(small_params());
+  uint32_t value = 0;
+  check(d.model.reg_read(REG_VERSION, &value) && value == 0x00010001u, "VERSION reads 1.1");
+  check(Model::reg_mapped(REG_AUCTION_KIND) && Model::reg_mapped(REG_REJECT_COUNT + 4 * 25) &&
+            !Model::reg_mapped(REG_REJECT_COUNT + 4 * 26) && !Model::reg_mapped(REG_AUCTION_KIND + 4),
+        "AUCTION_KIND and REJECT_COUNT[23..25] are mapped, the next words are not");
+  check(!d.model.reg_write(REG_AUCTION_KIND, 0xFFFFFFFFu, 0xF) && d.model.reg_read(REG_AUCTION_KIND, &value) &&
+            value == 3,
+        "AUCTION_KIND keeps bits 1:0");
+  InstrSetup s = kind_setup(-1);
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.command(0, CMD_CONFIGURE);
+  d.take();
+  uint32_t irq_before = d.model.irq_raw();
+  check(d.command(0, CMD_OPEN) == -1, "OPEN with kind 3 refused");
+  check(!(irq_before & (1u << IRQ_CONFIG_ERROR)) && (d.model.irq_raw() & (1u << IRQ_CONFIG_ERROR)),
+        "and raises CONFIG_ERROR");
+  check(d.take().empty() && d.model.phase(0) == PH_CLOSED, "nothing issued");
+
+  d.model.reg_write(REG_AUCTION_KIND, AUCTION_VOLATILITY, 0xF);
+  d.command(0, CMD_OPEN);
+  auto msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][0] == MSG_STATE && msgs[0][2] == PH_CALL &&
+            msgs[0][kStateKindByte] == AUCTION_VOLATILITY && msgs[0][25] == 0,
+        "the call's state message carries kind 2 in byte 24");
+  d.model.reg_write(REG_PHASE_SELECT, 0, 0xF);
+  check(d.model.reg_read(REG_PHASE, &value) && value == (PH_CALL | (AUCTION_VOLATILITY << 16)), "PHASE bits 17:16");
+
+  // A no-cross hand-off keeps the kind, and the reopen takes the newly staged one
+  d.model.reg_write(REG_AUCTION_KIND, AUCTION_OPENING, 0xF);
+  run_auction(d, 100000);
+  const Msg* state = last_of(d.out, MSG_STATE);
+  check(state && (*state)[2] == PH_HANDED_OFF && (*state)[kStateKindByte] == AUCTION_VOLATILITY,
+        "the hand-off message carries the kind of its call");
+  d.out.clear();
+  d.model.reg_write(REG_AUCTION_KIND, AUCTION_CLOSING, 0xF);
+  d.model.reg_write(REG_END, 500000, 0xF);
+  d.command(0, CMD_OPEN);
+  msgs = d.take();
+  check(msgs.size() == 1 && msgs[0][2] == PH_CALL && msgs[0][kStateKindByte] == AUCTION_CLOSING &&
+            d.model.auction_kind(0) == AUCTION_CLOSING,
+        "OPEN from handed off takes the staged kind: " + (msgs.empty() ? std::string("none") : describe_msg(msgs[0])));
+
+  // An OPEN that fails keeps the old kind
+  int open = d.command(1, CMD_OPEN);
+  d.take();
+  d.model.reg_write(REG_PHASE_SELECT, 1, 0xF);
+  check(d.model.command_result(open) == CMDRES_BAD_CONFIG && d.model.reg_read(REG_PHASE, &value) && value == 0,
+        "an unconfigured OPEN fails and leaves kind 0");
+}
+
+// A held CO or IO record is checked against the kind of an OPEN held ahead of it
+void test_held_kind_replay() {
+  std::printf("held_kind_replay\n");
+  for (int scene = 0; scene < 3; ++scene) {
+    Driver d(small_params());
+    d.setup(0, kind_setup(AUCTION_OPENING));
+    d.add(0, 1, 0, false, "100.00", 10);
+    d.add(0, 2, 1, false, "100.00", 10);
+    d.drain();
+    d.out.clear();
+    while (d.now < 100010) d.step(10);
+    if (scene < 2) {
+      InstrSetup again = kind_setup(scene == 0 ? AUCTION_CLOSING : AUCTION_VOLATILITY);
+      again.end = 300000;
+      for (auto& w : staging_writes(again)) d.model.reg_write(w.first, w.second, 0xF);
+      d.command(0, CMD_OPEN);
+    }
+    uint64_t held = d.add(0, 3, 0, false, "100.00", 5, 0, scene == 1 ? CLASS_IO : CLASS_CO);
+    d.drain();
+    const Msg* result = d.find(MSG_AUCTION);
+    check(result && msg_u64(*result, 16) == 10, "the opening auction trades 10");
+    const Msg* answer = nullptr;
+    for (auto& m : d.out)
+      if (msg_u64(m, 16) == held && (m[0] == MSG_ACK || m[0] == MSG_REJECT)) answer = &m;
+    if (scene == 0) {
+      const Msg* call = last_of(d.out, MSG_STATE);
+      check(call && (*call)[2] == PH_CALL && (*call)[kStateKindByte] == AUCTION_CLOSING,
+            "the held OPEN reopens a closing call");
+      check(answer && (*answer)[0] == MSG_ACK, "the held CO add is accepted in the closing call");
+    } else if (scene == 1) {
+      check(answer && (*answer)[0] == MSG_REJECT && (*answer)[2] == RSN_IO_AUCTION,
+            "the held IO add is refused in the volatility call");
+    } else {
+      check(answer && (*answer)[0] == MSG_REJECT && (*answer)[2] == RSN_INSTR_STATE,
+            "without an OPEN the held CO add finds the instrument handed off");
+    }
+  }
+}
+
+// LEVELS_LIVE and NUM_LEVELS count price levels of either class
+void test_price_levels() {
+  std::printf("price_levels\n");
+  Params p = small_params();
+  p.num_orders = 128;
+  Driver d(p);
+  d.setup(0, kind_setup(AUCTION_OPENING));
+  auto price_of = [](int index) {
+    static char text[16];
+    int cents = 10000 + index - kRefIndex;
+    std::snprintf(text, sizeof text, "%d.%02d", cents / 100, cents % 100);
+    return text;
+  };
+  std::vector<uint64_t> regular, io;
+  for (int k = 0; k < p.num_levels; ++k) {
+    regular.push_back(d.add(0, 1, 0, false, price_of(1000 - k), 1));
+    if (k < p.num_levels - 1) io.push_back(d.add(0, 2, 0, false, price_of(1000 - k), 1, 0, CLASS_IO));
+  }
+  auto msgs = d.take();
+  int acks = 0;
+  for (auto& m : msgs) acks += m[0] == MSG_ACK;
+  check(acks == 2 * p.num_levels - 1, "32 price levels, 31 of them with an IO level too");
+  check(d.model.levels_live() == p.num_levels && d.model.level_entries() == 2 * p.num_levels - 1,
+        "LEVELS_LIVE counts 32 price levels in 63 entries");
+  uint32_t value = 0;
+  check(d.model.reg_read(REG_LEVELS_LIVE, &value) && value == uint32_t(p.num_levels), "LEVELS_LIVE reads 32");
+  io.push_back(d.add(0, 2, 0, false, price_of(1000 - (p.num_levels - 1)), 1, 0, CLASS_IO));
+  d.add(0, 1, 0, false, price_of(900), 1);
+  d.add(0, 2, 0, false, price_of(900), 1, 0, CLASS_IO);
+  d.add(0, 3, 1, false, price_of(1000), 1);
+  d.add(0, 3, 1, false, price_of(1000), 1, 0, CLASS_IO);
+  d.modify(0, 2, io[0], 0, false, price_of(901), 1, 0, CLASS_IO);
+  msgs = d.take();
+  check_codes(msgs,
+              {0, RSN_LEVEL_TABLE_FULL, RSN_LEVEL_TABLE_FULL, RSN_LEVEL_TABLE_FULL, RSN_LEVEL_TABLE_FULL,
+               RSN_LEVEL_TABLE_FULL},
+              "an IO level beside a regular one is accepted, a new price level of either class or side is not");
+  check(d.model.levels_live() == p.num_levels && d.model.level_entries() == 2 * p.num_levels, "64 entries");
+
+  // Cancelling one class keeps the price level, cancelling both frees it
+  d.cancel(0, 2, io[0]);
+  d.add(0, 2, 0, false, price_of(900), 1, 0, CLASS_IO);
+  d.cancel(0, 1, regular[0]);
+  uint64_t fresh = d.add(0, 2, 0, false, price_of(900), 1, 0, CLASS_IO);
+  msgs = d.take();
+  check_codes(msgs, {0, RSN_LEVEL_TABLE_FULL, 0, 0}, "the price level goes only with its last level");
+  check(d.model.levels_live() == p.num_levels && d.model.level_entries() == 2 * p.num_levels - 1 &&
+            d.model.level_location(0, 0, 900, CLASS_IO) >= 0 && d.model.level_location(0, 0, 900) < 0,
+        "an IO-only price level at 900");
+  (void)fresh;
+  std::string error;
+  check(d.model.self_check(&error), "book consistent: " + error);
+}
+
+// With the feature off the model answers as release 1.0
+void test_kinds_off() {
+  std::printf("kinds_off\n");
+  Params p = small_params();
+  p.auction_kinds = false;
+  Driver d(p);
+  uint32_t value = 0;
+  check(d.model.reg_read(REG_VERSION, &value) && value == 0x00010000u, "VERSION reads 1.0");
+  check(d.model.reg_write(REG_AUCTION_KIND, 1, 0xF), "AUCTION_KIND answers pslverr");
+  check(d.model.reg_write(REG_REJECT_COUNT + 4 * RSN_CO_AUCTION, 0, 0xF) &&
+            !d.model.reg_read(REG_REJECT_COUNT + 4 * RSN_IO_PLACE, &value),
+        "REJECT_COUNT[23..25] unmapped");
+  d.setup(0, kind_setup(-1));
+  d.take();
+  d.add(0, 1, 0, false, "99.00", 10, 0, CLASS_CO);
+  d.add(0, 1, 0, false, "99.00", 10, 0, CLASS_IO);
+  d.add(0, 1, 0, false, "99.00", 10);
+  auto msgs = d.take();
+  check_codes(msgs, {RSN_FIELD, RSN_FIELD, 0}, "byte 6 is reserved");
+}
+
 }  // namespace
 
 int main() {
@@ -1475,6 +2302,21 @@ int main() {
       {"random_end", test_random_end},
       {"commands_near_end", test_commands_near_end},
       {"ind_draw_epoch", test_ind_draw_epoch},
+      {"io_offset", test_io_offset},
+      {"io_no_fill", test_io_no_fill},
+      {"io_only_tick", test_io_only_tick},
+      {"io_plateau", test_io_plateau},
+      {"io_no_cross", test_io_no_cross},
+      {"io_last_extension", test_io_last_extension},
+      {"class_check_order", test_class_check_order},
+      {"class_refusals", test_class_refusals},
+      {"class_modify", test_class_modify},
+      {"expiry_order", test_expiry_order},
+      {"close_with_classes", test_close_with_classes},
+      {"kind_registers", test_kind_registers},
+      {"held_kind_replay", test_held_kind_replay},
+      {"price_levels", test_price_levels},
+      {"kinds_off", test_kinds_off},
   };
   int passed = 0;
   int failed = 0;
