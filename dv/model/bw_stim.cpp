@@ -149,17 +149,35 @@ int64_t setup_price_at(const InstrSetup& setup, int64_t global_tick) {
 }
 
 // ---------------------------------------------------------------------------
+// Order classes
+
+int draw_class(std::mt19937_64& rng, const ClassMix& mix, int auction_kind, bool market, bool in_band) {
+  if (!mix.on()) return CLASS_REGULAR;
+  double u = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+  if (u < mix.co) return auction_kind == AUCTION_CLOSING ? CLASS_CO : CLASS_REGULAR;
+  if (u < mix.co + mix.io && auction_kind != AUCTION_VOLATILITY && !market && in_band) return CLASS_IO;
+  return CLASS_REGULAR;
+}
+
+int draw_auction_kind(std::mt19937_64& rng, const ClassMix& mix) {
+  double u = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+  if (u < mix.volatility) return AUCTION_VOLATILITY;
+  return u < mix.volatility + (1.0 - mix.volatility) / 2 ? AUCTION_OPENING : AUCTION_CLOSING;
+}
+
+// ---------------------------------------------------------------------------
 // Mutated feed
 
 const char* mutation_name(int mutation) {
-  static const char* const names[MUT_COUNT] = {
+  static const char* const names[MUT_CLASS_END] = {
       "none",          "bit flip",          "truncated",        "overlong",       "no tlast",
       "bad crc",       "tuser",             "tkeep",            "bad session",    "bad kind",
       "replay",        "gap",               "reserved byte",    "bad side",       "bad type",
       "unknown instr", "zero qty",          "max qty",          "qty above max",  "disp above qty",
       "disp off lot",  "qty off lot",       "negative price",   "off tick",       "price range",
-      "duplicate id",  "unknown id",        "other instrument", "changed side"};
-  return mutation >= 0 && mutation < MUT_COUNT ? names[mutation] : "?";
+      "duplicate id",  "unknown id",        "other instrument", "changed side",   "bad class",
+      "io market",     "class for kind",    "io place",         "changed class"};
+  return mutation >= 0 && mutation < MUT_CLASS_END ? names[mutation] : "?";
 }
 
 Feed::Feed(uint64_t seed, int num_instruments, double mutation_share)
@@ -195,7 +213,7 @@ int64_t Feed::band_price(int instrument, int index) const {
   return setup_price_at(setups_[size_t(instrument)], ref_tick_[size_t(instrument)] - kRefIndex + index);
 }
 
-int64_t Feed::valid_price(int instrument, int side) {
+int64_t Feed::valid_price(int instrument, int side, bool* in_band) {
   double u = uniform();
   int index;
   if (u < 0.04) {
@@ -205,6 +223,12 @@ int64_t Feed::valid_price(int instrument, int side) {
   } else {
     index = kRefIndex + (side == 0 ? int(below(40)) - 25 : int(below(40)) - 15) + drift_[size_t(instrument)];
   }
+  if (in_band) *in_band = index >= 0 && index < kBandTicks;
+  return band_price(instrument, index);
+}
+
+int64_t Feed::in_band_price(int instrument, int side) {
+  int index = kRefIndex + (side == 0 ? int(below(40)) - 25 : int(below(40)) - 15) + drift_[size_t(instrument)];
   return band_price(instrument, index);
 }
 
@@ -218,7 +242,9 @@ RecordFields Feed::valid_record(const Model& model, int kind, int instrument) {
   if (kind == KIND_ADD) {
     f.side = int(below(2));
     f.otype = uniform() < 0.1 ? 1 : 0;
-    f.price = f.otype ? 0 : valid_price(instrument, f.side);
+    bool in_band = false;
+    f.price = f.otype ? 0 : valid_price(instrument, f.side, &in_band);
+    f.order_class = draw_class(rng_, class_mix_, model.auction_kind(instrument), f.otype == 1, in_band);
     f.qty = lot * uint32_t(1 + below(20));
     if (uniform() < 0.15) f.disp = lot * uint32_t(below(f.qty / lot + 1));
     f.coid = new_coid();
@@ -230,6 +256,7 @@ RecordFields Feed::valid_record(const Model& model, int kind, int instrument) {
     f.coid = o.coid;
     f.side = o.side;
     f.otype = o.otype;
+    if (kind == KIND_MODIFY) f.order_class = o.order_class;
     if (kind == KIND_CANCEL) {
       live_[k] = live_.back();
       live_.pop_back();
@@ -244,20 +271,22 @@ RecordFields Feed::valid_record(const Model& model, int kind, int instrument) {
         f.qty = o.qty + olot * uint32_t(1 + below(5));  // larger, loses place
       } else {
         f.qty = olot * uint32_t(1 + below(20));
-        if (!o.otype) f.price = valid_price(o.instrument, o.side);  // new price
+        // New price, kept in band for an IO order
+        if (!o.otype) {
+          f.price = o.order_class == CLASS_IO ? in_band_price(o.instrument, o.side) : valid_price(o.instrument, o.side);
+        }
       }
       if (uniform() < 0.2) f.disp = olot * uint32_t(below(f.qty / olot + 1));
       o.qty = f.qty;
       o.price = f.price;
     }
   }
-  (void)model;
   return f;
 }
 
 int Feed::pick_mutation(int kind) {
   (void)kind;
-  return 1 + int(below(MUT_COUNT - 1));
+  return 1 + int(below((class_mix_.on() ? MUT_CLASS_END : MUT_COUNT) - 1));
 }
 
 FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutation) {
@@ -328,6 +357,30 @@ FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutatio
       else f.otype ^= 1;
       if (f.otype == 0 && f.price == 0) f.price = valid_price(instrument, f.side);
       break;
+
+    // Class faults: byte 6 out of range (or set in a cancel or resync), an IO market
+    // order, a class the auction kind refuses where there is one, an IO price through
+    // or outside the band, and another class on a modify
+    case MUT_BAD_CLASS:
+      f.order_class = (f.kind == KIND_ADD || f.kind == KIND_MODIFY) ? 3 + int(below(253)) : 1 + int(below(255));
+      break;
+    case MUT_IO_MARKET:
+      f.order_class = CLASS_IO;
+      f.otype = 1;
+      f.price = 0;
+      break;
+    case MUT_CLASS_KIND:
+      f.order_class = model.auction_kind(instrument) == AUCTION_VOLATILITY && uniform() < 0.5 ? CLASS_IO : CLASS_CO;
+      break;
+    case MUT_IO_PLACE: {
+      f.order_class = CLASS_IO;
+      f.otype = 0;
+      bool through = uniform() < 0.5;
+      int index = (f.side == 0) == through ? kBandTicks + int(below(40)) : -1 - int(below(40));
+      f.price = band_price(instrument, index);
+      break;
+    }
+    case MUT_CHANGE_CLASS: f.order_class = (f.order_class + 1 + int(below(2))) % 3; break;
     default: break;
   }
   if (mutation == MUT_REPLAY || mutation == MUT_GAP) {
@@ -341,6 +394,9 @@ FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutatio
   if (mutation == MUT_RESERVED) {
     static const int reserved[] = {6, 7, 12, 13, 14, 15};
     int at = uniform() < 0.4 ? reserved[below(6)] : 40 + int(below(20));
+    // With classes in the feed, byte 6 of an add or modify is the class
+    bool class_field = f.kind == KIND_ADD || f.kind == KIND_MODIFY;
+    if (class_mix_.on() && class_field && at == kClassByte) at = kClassByte + 1;
     bytes[at] = uint8_t(1 + below(255));
     seal_record(bytes);
   }
@@ -372,6 +428,7 @@ FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutatio
   out.base_kind = fields.kind;
   out.session = f.session;
   out.instrument = f.instrument;
+  out.order_class = f.order_class;
   return out;
 }
 
@@ -428,6 +485,7 @@ FeedFrame Feed::next(const Model& model, int instrument) {
     o.session = f.session;
     o.side = f.side;
     o.otype = f.otype;
+    o.order_class = f.order_class;
     o.coid = f.coid;
     o.price = f.price;
     o.qty = f.qty;

@@ -58,6 +58,22 @@ std::string format_price(int64_t price);
 bool setup_global_tick(const InstrSetup& setup, int64_t price, int64_t* global_tick);
 int64_t setup_price_at(const InstrSetup& setup, int64_t global_tick);
 
+// Share of CO and IO orders among valid adds, none by default. A drawn CO order is
+// kept only in a closing auction, and a drawn IO order only as an in-band limit
+// order in an opening or closing auction, so that valid records stay valid
+struct ClassMix {
+  double co = 0.0;
+  double io = 0.0;
+  double volatility = 0.2;  // share of volatility auctions among drawn kinds
+  bool on() const { return co > 0.0 || io > 0.0; }
+};
+
+// The class of a valid add. Draws nothing from the generator while the mix is off
+int draw_class(std::mt19937_64& rng, const ClassMix& mix, int auction_kind, bool market, bool in_band);
+
+// An auction kind for an OPEN: opening and closing alike, volatility at its share
+int draw_auction_kind(std::mt19937_64& rng, const ClassMix& mix);
+
 // Mutations of the feed; each names the fault it plants
 enum Mutation {
   MUT_NONE = 0,
@@ -89,7 +105,15 @@ enum Mutation {
   MUT_UNKNOWN_ID,
   MUT_OTHER_INSTRUMENT,
   MUT_CHANGE_SIDE,
-  MUT_COUNT
+  MUT_COUNT,
+  // Order class faults follow the release 1.0 ones and are drawn only with a class
+  // mix, so that counts sized by MUT_COUNT stay valid while it is off
+  MUT_BAD_CLASS = MUT_COUNT,
+  MUT_IO_MARKET,
+  MUT_CLASS_KIND,
+  MUT_IO_PLACE,
+  MUT_CHANGE_CLASS,
+  MUT_CLASS_END
 };
 const char* mutation_name(int mutation);
 
@@ -101,6 +125,7 @@ struct FeedFrame {
   int mutation = MUT_NONE;
   int session = 0;
   int instrument = 0;
+  int order_class = CLASS_REGULAR;  // byte 6 as sent
 };
 
 // An order the feed believes is resting
@@ -109,6 +134,7 @@ struct FeedOrder {
   int session = 0;
   int side = 0;
   int otype = 0;
+  int order_class = CLASS_REGULAR;
   uint64_t coid = 0;
   int64_t price = 0;
   uint32_t qty = 0;
@@ -124,6 +150,9 @@ class Feed {
   void set_drift(int instrument, int ticks) { drift_[size_t(instrument)] = ticks; }
   void set_max_quantity(uint32_t value) { max_quantity_ = value; }
   void set_kind_mix(double add, double cancel, double modify, double resync);
+  // CO and IO orders among the adds, and class faults among the mutations
+  void set_class_mix(const ClassMix& mix) { class_mix_ = mix; }
+  const ClassMix& class_mix() const { return class_mix_; }
   void forget_instrument(int instrument);
   uint64_t new_coid() { return ++coid_; }
 
@@ -139,7 +168,8 @@ class Feed {
   uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
 
  private:
-  int64_t valid_price(int instrument, int side);
+  int64_t valid_price(int instrument, int side, bool* in_band = nullptr);
+  int64_t in_band_price(int instrument, int side);
   int64_t band_price(int instrument, int index) const;
   RecordFields valid_record(const Model& model, int kind, int instrument);
   int pick_mutation(int kind);
@@ -148,6 +178,7 @@ class Feed {
   int num_instruments_;
   double share_;
   double mix_[4] = {0.55, 0.25, 0.15, 0.05};
+  ClassMix class_mix_;
   uint32_t max_quantity_ = 1000000000u;
   uint64_t coid_ = 0x7000000000000000ull;
   std::vector<InstrSetup> setups_;

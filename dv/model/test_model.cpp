@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -2272,6 +2273,86 @@ void test_kinds_off() {
   check_codes(msgs, {RSN_FIELD, RSN_FIELD, 0}, "byte 6 is reserved");
 }
 
+
+// The feed with a class mix: valid CO and IO orders trade and expire, and every class
+// fault reaches the model. Without the mix it plants no class at all
+void test_feed_classes() {
+  std::printf("feed_classes\n");
+  for (int with_mix = 0; with_mix < 2; ++with_mix) {
+    Params p = small_params();
+    p.num_orders = 512;
+    p.num_levels = 256;
+    p.oid_buckets = 128;
+    p.lvl_buckets = 128;
+    Driver d(p);
+    Feed feed(11, p.num_instruments, 0.30);
+    ClassMix mix;
+    if (with_mix) {
+      mix.co = 0.15;
+      mix.io = 0.25;
+    }
+    feed.set_class_mix(mix);
+    auto open = [&](int instrument, bool reopen) {
+      InstrSetup s = default_setup(px("100.00"));
+      s.end = d.now + 20000 + 3000 * uint64_t(instrument);
+      s.collar_low = 1004;
+      s.collar_high = 1044;
+      s.ext_max = 1;
+      s.ext_duration = 3000;
+      if (with_mix) s.auction_kind = draw_auction_kind(feed.rng(), mix);
+      feed.set_instrument(instrument, s);
+      for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+      if (!reopen) d.command(instrument, CMD_CONFIGURE);
+      d.command(instrument, CMD_OPEN);
+    };
+    for (int i = 0; i < p.num_instruments; ++i) open(i, false);
+    d.drain();
+    std::set<uint64_t> io_orders;
+    uint64_t mutations[MUT_CLASS_END] = {};
+    int classed = 0;
+    int io_fills = 0;
+    int expiries = 0;
+    bool consistent = true;
+    std::string error;
+    for (int n = 0; n < 20000; ++n) {
+      FeedFrame f = feed.next(d.model);
+      ++mutations[f.mutation];
+      if (f.order_class != CLASS_REGULAR) ++classed;
+      if (f.mutation == MUT_NONE && f.kind == KIND_ADD && f.order_class == CLASS_IO) io_orders.insert(f.beats[2].data);
+      d.step(8);
+      d.model.frame(f.beats, d.now);
+      d.drain();
+      for (auto& m : d.out) {
+        if (m[0] == MSG_EXEC && io_orders.count(msg_u64(m, 16))) ++io_fills;
+        if (m[0] == MSG_PURGE && m[2] == kPurgeExpiry) ++expiries;
+      }
+      d.out.clear();
+      for (int i = 0; i < p.num_instruments; ++i)
+        if (d.model.phase(i) == PH_HANDED_OFF) open(i, true);
+      if (n % 1000 == 999 && consistent) consistent = d.model.self_check(&error);
+    }
+    if (!with_mix) {
+      check(classed == 0 && mutations[MUT_BAD_CLASS] == 0 && d.model.reject_count(RSN_CO_AUCTION) == 0,
+            "without a mix the feed plants no class");
+      check(consistent, "book consistent: " + error);
+      continue;
+    }
+    char text[200];
+    std::snprintf(text, sizeof text, "%d classed records, %d IO fills, %d expiries, codes 23-25: %u %u %u", classed,
+                  io_fills, expiries, d.model.reject_count(RSN_CO_AUCTION), d.model.reject_count(RSN_IO_AUCTION),
+                  d.model.reject_count(RSN_IO_PLACE));
+    std::printf("  %s\n", text);
+    check(consistent, "book consistent: " + error);
+    check(io_fills > 0 && expiries > 0, std::string("IO orders fill and CO and IO orders expire: ") + text);
+    check(d.model.reject_count(RSN_CO_AUCTION) > 0 && d.model.reject_count(RSN_IO_AUCTION) > 0 &&
+              d.model.reject_count(RSN_IO_PLACE) > 0,
+          std::string("every class code is seen: ") + text);
+    bool every = true;
+    for (int m = MUT_BAD_CLASS; m < MUT_CLASS_END; ++m) every = every && mutations[m] > 0;
+    check(every, "every class fault is drawn");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -2317,6 +2398,7 @@ int main() {
       {"held_kind_replay", test_held_kind_replay},
       {"price_levels", test_price_levels},
       {"kinds_off", test_kinds_off},
+      {"feed_classes", test_feed_classes},
   };
   int passed = 0;
   int failed = 0;
