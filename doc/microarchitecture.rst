@@ -1082,6 +1082,238 @@ over all its levels, with ``IND_INTERVAL`` 0. It publishes 78 indicatives in
 240,024 cycles, 6 or 7 in every window of 20,000 cycles, with no scan abandoned,
 one every 3,044 cycles on average.
 
+Auction kinds and auction-only orders
+=====================================
+
+This section fixes the boundaries between units for the auction kinds and the CO and
+IO orders of the interface specification. Every unit keeps its other contracts. The
+class of an order travels with it from ``bw_ing`` to the order store, the kind stays
+in ``bw_ctl``, and IO quantities stay apart from regular ones in every table and sum.
+
+Shared fields
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+     - Bits
+     - Meaning
+   * - record
+     - ``BW_REC_CLASS``
+     - 55:48
+     - order class of an add or modify (byte 6); byte 7 stays reserved
+       (``BW_REC_RSVD7``)
+   * - token
+     - ``BW_TOK_CLASS``
+     - 362:361
+     - order class of an add or modify that passed code 9, otherwise 0
+   * - op
+     - ``BW_OP_CLASS``
+     - 449:448
+     - order class of an ``ADD`` or ``MODIFY``
+   * - op
+     - ``BW_OP_AUCTION_KIND``
+     - 451:450
+     - the instrument's kind in a ``STATE`` op
+   * - op flags
+     - ``BW_EXPORT_EXPIRE``
+     - 1
+     - an ``EXPORT`` of a CO or IO order: one expiry message, and the order is freed
+   * - op flags
+     - ``BW_WALK_SIBLING``
+     - 2
+     - a ``FILL``, ``PURGE`` or ``EXPORT`` whose order's level has a level of the
+       other class at its instrument, side and tick when the op commits
+   * - order static fields
+     - ``BW_ORD_CLASS``
+     - 2 bits above ``BW_ORD_SESSION``
+     - order class, written by ``ADD``, kept by ``MODIFY``
+   * - level entry
+     - ``BW_LVL_IO``
+     - 114
+     - level class, part of the key: 0 regular (also CO orders), 1 IO
+   * - totals entry
+     - ``BW_AGG_IO``
+     - 377:330
+     - in-band IO total of the side; ``BW_AGG_INBAND`` holds no IO quantity
+   * - bitmap row
+     - plane ``p``
+     - ``64 p + 63 : 64 p``
+     - ``p = 2 * class + side``: buy and sell regular words where they are today,
+       buy and sell IO words above them (``BW_BMP_PLANE_*``)
+   * - state message
+     - ``BW_MSG_STATE_KIND``
+     - 199:192
+     - auction kind (byte 24)
+
+The entries that gain a field grow with it: a level entry to 115 bits, a totals
+entry to 378, a static order word by 2 bits and a bitmap row to 256 bits
+(``BW_BMP_ROW_DATA_W``).
+
+Record path and phase control
+-----------------------------
+
+``bw_ing`` checks byte 6 with the other fields of code 9 (a class above IO, an IO
+market order, and a non-zero byte 6 in a cancel or resync) and writes the class
+into the token. ``bw_prc`` already places every limit add and modify, and its
+``PLACE`` is what the IO placement check reads. The hold queue stores whole tokens,
+so a held record keeps its class and place until it is replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``cfg_auction_kind``
+     - csr
+     - ctl
+     - staged ``AUCTION_KIND``, stable while a command is in flight
+   * - ``phase_kind``
+     - ctl
+     - csr
+     - kind of the ``phase_select`` instrument, beside ``phase_value``
+
+``bw_csr`` refuses the ``CMD`` write of an ``OPEN`` while the staged kind is 3.
+``bw_ctl`` keeps each instrument's kind in flops and writes it when an ``OPEN``
+completes without a fault. The execute stage makes the class checks for a record
+that is not held and for a replayed one, after the phase and hold decisions, from
+the token's class and place and the instrument's kind, and sends a refused record
+as a ``REJECT`` op with reason 23, 24 or 25. An accepted add or modify carries the
+class in ``BW_OP_CLASS``, and every ``STATE`` op carries the instrument's kind,
+which ``bw_ost`` writes into byte 24 of the state message.
+
+Book engine
+-----------
+
+``bw_ost`` stores the class at an ``ADD`` and rejects a ``MODIFY`` with code 17
+when ``BW_OP_CLASS`` differs from the stored class, beside the side and type
+compare. An IO order goes to the IO level of its tick and side, its quantity to
+``BW_AGG_IO``, and its bit to the IO plane of its side.
+
+``levels_live`` of ``bw_lvl`` counts price levels. Every level write that creates
+an entry or clears one says in ``eng_req_price`` whether it also creates or
+removes the price level, that is, whether the other class's level of the same
+instrument, side and tick is absent. A record op learns this from a probe of the
+tick, which returns every level there, corrected by the engine's forwarding of
+entries that earlier ops have not yet written. A cancel or a modify that may empty
+its level therefore probes the tick rather than reading the level by location, at
+the same one access. A walker op carries it in ``BW_WALK_SIBLING``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - Change
+   * - ``bw_lvl``
+     - engine
+     - a probe also returns ``eng_rsp_buy_io_found``, ``eng_rsp_buy_io_location``,
+       ``eng_rsp_buy_io_entry`` and the same for sell; ``eng_rsp_free_valid`` means
+       a free entry exists, and ``eng_rsp_room`` that fewer than ``NUM_LEVELS``
+       price levels are live; a write carries ``eng_req_price``
+   * - ``bw_lvl``
+     - scan
+     - the response also carries ``scan_rsp_buy_io_found``,
+       ``scan_rsp_buy_io_qty`` and the same for sell, in the same cycle
+   * - ``bw_lvl``
+     - walkers
+     - ``req_io`` selects the level class; the response also carries
+       ``rsp_sibling``, set when the other class's level at that tick is live
+   * - ``bw_bmp``
+     - engine
+     - ``eng_req_io`` selects the plane with ``eng_req_side``
+   * - ``bw_bmp``
+     - summary
+     - ``scan_sum_buy_io`` and ``scan_sum_sell_io`` beside the regular summaries
+   * - ``bw_bmp``
+     - scan
+     - ``scan_rsp_buy_io_word`` and ``scan_rsp_sell_io_word`` beside the regular
+       words, in the same cycle
+   * - ``bw_bmp``
+     - walkers
+     - ``req_io`` selects the plane; a search never looks at the other plane
+   * - ``bw_agg``
+     - scan
+     - the entries it returns hold ``BW_AGG_IO``
+   * - ``bw_ost``
+     - walkers
+     - the response also carries ``rsp_class``
+   * - ``bw_ost``
+     - changes
+     - ``lvl_change_io`` and ``bmp_change_io`` beside the level and bitmap change
+       notices
+
+Scan and decision
+-----------------
+
+``bw_unx`` walks the union of the four planes and reads the regular and IO
+quantities of each tick in its one level probe, so L counts every tick with a level
+of either class. Only a tick with a regular bit, and 1,024, feeds the choice. Beside
+the regular sums it keeps the running IO sums, starting from the IO totals it reads
+with the other totals, and it holds the IO sums at each point that can still win:
+both ends of the tied range and the reference tick. After the decision it computes
+the extra volume and the remaining imbalance. The start view saves IO presence and
+quantity with the regular ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``dec_volume``
+     - unx
+     - alc
+     - V, which the head stage publishes in the ``AUCTION`` op
+   * - ``dec_extra``
+     - unx
+     - alc
+     - extra volume, 48 bits, 0 unless the result trades
+   * - ``dec_io_side``
+     - unx
+     - alc
+     - side of the IO pass, opposite the surplus
+   * - ``ind_res_volume``, ``ind_res_imbalance``
+     - unx
+     - ind
+     - V and the remaining imbalance, with the side flag of the remaining
+       imbalance
+
+Allocation and hand-off
+-----------------------
+
+Each ``bw_alc_walker`` searches the plane of the pass it runs. The surplus side's
+walker fills V from its regular pass. The other walker fills ``dec_volume`` minus
+``dec_extra`` from its regular pass and then, when ``dec_extra`` is not zero, runs
+the IO pass over the IO plane from the best price towards the equilibrium. It may
+search the IO plane and read the first IO orders before the regular pass ends, so
+the switch costs at most 8 cycles, and its IO fill ops follow its regular ones.
+
+The export walk of each side takes the market queue, the through queue, the regular
+plane, the IO plane and the outside queue. An order whose ``rsp_class`` is CO or IO
+becomes one ``EXPORT`` op with ``BW_EXPORT_EXPIRE`` and never a first iceberg op,
+and ``bw_ost`` sends it as a purge cancel with code 1 on the order's session. The
+purge takes the regular plane and then the IO plane.
+
+A walker sets ``BW_WALK_SIBLING`` for a regular level from the level lookup's
+``rsp_sibling``, because IO levels do not change until the walk reaches them. It
+clears it for an IO level, because every walk takes a side's IO levels after the
+regular levels at the same ticks have gone: the IO pass covers only ticks whose
+regular orders all filled, and the export and purge take the whole regular plane
+first.
+
+Registers
+---------
+
+``bw_egr`` already passes every reject's reason, and ``bw_csr_counters`` counts
+reasons 1 to 25. ``bw_csr`` adds ``AUCTION_KIND`` to the staging registers, the kind
+to ``PHASE`` and 0x00010001 to ``VERSION``.
+
 Budgets
 =======
 

@@ -23,6 +23,8 @@
 `define BW_CRC_W 32
 `define BW_OID_LOC_W 17
 `define BW_LVL_LOC_W 16
+`define BW_CLASS_W 2
+`define BW_AUCTION_KIND_W 2
 
 // Band geometry
 `define BW_BAND_TICKS 2048
@@ -50,6 +52,8 @@
 `define BW_REC_OTYPE 31:24
 `define BW_REC_INSTR 47:32
 `define BW_REC_RSVD0 63:48
+`define BW_REC_CLASS 55:48
+`define BW_REC_RSVD7 63:56
 `define BW_REC_SEQ 95:64
 `define BW_REC_RSVD1 127:96
 `define BW_REC_COID 191:128
@@ -76,7 +80,18 @@
 `define BW_PLACE_OUTSIDE 2'd2
 `define BW_PLACE_MARKET 2'd3
 
-// Reject reasons, in priority order (lowest code wins)
+// Order classes
+`define BW_CLASS_REGULAR 2'd0
+`define BW_CLASS_CO 2'd1
+`define BW_CLASS_IO 2'd2
+
+// Auction kinds
+`define BW_AUCTION_OPENING 2'd0
+`define BW_AUCTION_CLOSING 2'd1
+`define BW_AUCTION_VOLATILITY 2'd2
+
+// Reject reasons. Checks run in code order, except that the class codes 23 to 25
+// run after HOLD_FULL and before MODIFY_CHANGE.
 `define BW_RSN_NONE 8'd0
 `define BW_RSN_MAC_ERROR 8'd1
 `define BW_RSN_FRAME_LENGTH 8'd2
@@ -100,6 +115,9 @@
 `define BW_RSN_STORE_FULL 8'd20
 `define BW_RSN_ID_TABLE_FULL 8'd21
 `define BW_RSN_LEVEL_TABLE_FULL 8'd22
+`define BW_RSN_CO_AUCTION 8'd23
+`define BW_RSN_IO_AUCTION 8'd24
+`define BW_RSN_IO_PLACE 8'd25
 `define BW_RSN_COUNT 23
 
 // Egress channels
@@ -150,6 +168,13 @@
 `define BW_IND_BEYOND 3
 `define BW_IND_FLAGS_W 4
 `define BW_IND_SYNC 7
+
+// State message auction kind, byte 24
+`define BW_MSG_STATE_KIND 199:192
+
+// Purge cancel codes
+`define BW_PURGE_CODE_CLOSE 8'd0
+`define BW_PURGE_CODE_EXPIRE 8'd1
 
 // Residual order message
 `define BW_RES_CODE_ORDER 8'd0
@@ -217,7 +242,7 @@
 `define BW_OP_INDICATIVE 4'd15
 
 // Engine op bus
-`define BW_OP_W 448
+`define BW_OP_W 452
 `define BW_OP_CODE 3:0
 `define BW_OP_INSTR 10:4
 `define BW_OP_SESSION 14:11
@@ -240,6 +265,8 @@
 `define BW_OP_FLAGS 436:429
 `define BW_OP_PHASE 439:437
 `define BW_OP_EPOCH 447:440
+`define BW_OP_CLASS 449:448
+`define BW_OP_AUCTION_KIND 451:450
 
 // Auxiliary word of an uncross token and an extension op
 `define BW_AUX_COLLAR_LO 10:0
@@ -253,6 +280,13 @@
 
 // Flags of an export op: the first of an iceberg's two messages frees nothing
 `define BW_EXPORT_FIRST 0
+
+// An export op of a CO or IO order sends one expiry and frees the order
+`define BW_EXPORT_EXPIRE 1
+
+// Flag of a fill, purge or export op: the level of the other class at the order's
+// instrument, side and tick is live when the op commits
+`define BW_WALK_SIBLING 2
 
 // Auxiliary word of an indicative op
 `define BW_AUX_IND_IMB 47:0
@@ -286,7 +320,8 @@
 `define BW_TOK_KIND_RAW 358:351
 `define BW_TOK_SIDE_RAW 359
 `define BW_TOK_OTYPE_RAW 360
-`define BW_TOK_RSVD 383:361
+`define BW_TOK_CLASS 362:361
+`define BW_TOK_RSVD 383:363
 
 // Commit notice from the engine
 `define BW_COMMIT_W 160
@@ -312,6 +347,7 @@
 `define BW_LVL_COUNT 83:68
 `define BW_LVL_HEAD 98:84
 `define BW_LVL_TAIL 113:99
+`define BW_LVL_IO 114
 
 // Special queue and side totals entry, per instrument and side
 `define BW_AGG_Q_W 94
@@ -324,6 +360,7 @@
 `define BW_AGG_THROUGH 187:94
 `define BW_AGG_OUTSIDE 281:188
 `define BW_AGG_INBAND 329:282
+`define BW_AGG_IO 377:330
 
 // Order store static fields, one RAM word per handle. Positions follow the field
 // widths, so a proof that narrows a width keeps a consistent layout.
@@ -336,12 +373,14 @@
 `define BW_ORD_COID_LSB (`BW_ORD_INSTR_LSB + `BW_INSTR_W)
 `define BW_ORD_SESSION_LSB (`BW_ORD_COID_LSB + `BW_COID_W)
 `define BW_ORD_STATIC_W (`BW_ORD_SESSION_LSB + `BW_SESSION_W)
+`define BW_ORD_CLASS_LSB (`BW_ORD_SESSION_LSB + `BW_SESSION_W)
 `define BW_ORD_PRICE (`BW_ORD_TICK_LSB-1):`BW_ORD_PRICE_LSB
 `define BW_ORD_TICK (`BW_ORD_PLACE_LSB-1):`BW_ORD_TICK_LSB
 `define BW_ORD_PLACE (`BW_ORD_OTYPE-1):`BW_ORD_PLACE_LSB
 `define BW_ORD_INSTR (`BW_ORD_COID_LSB-1):`BW_ORD_INSTR_LSB
 `define BW_ORD_COID (`BW_ORD_SESSION_LSB-1):`BW_ORD_COID_LSB
-`define BW_ORD_SESSION (`BW_ORD_STATIC_W-1):`BW_ORD_SESSION_LSB
+`define BW_ORD_SESSION (`BW_ORD_CLASS_LSB-1):`BW_ORD_SESSION_LSB
+`define BW_ORD_CLASS (`BW_ORD_CLASS_LSB+`BW_CLASS_W-1):`BW_ORD_CLASS_LSB
 
 // Order store quantities
 `define BW_ORD_QTY_W (2 * `BW_QTY_W)
@@ -374,6 +413,15 @@
 `define BW_LVL_LOC_TABLE 14
 `define BW_LVL_LOC_BUCKET 13:2
 `define BW_LVL_LOC_WAY 1:0
+
+// Bitmap planes, word 2 * class + side of a row, class 0 regular and 1 IO
+`define BW_BMP_PLANES 4
+`define BW_BMP_PLANE_W 2
+`define BW_BMP_PLANE_BUY 2'd0
+`define BW_BMP_PLANE_SELL 2'd1
+`define BW_BMP_PLANE_BUY_IO 2'd2
+`define BW_BMP_PLANE_SELL_IO 2'd3
+`define BW_BMP_ROW_DATA_W (`BW_BMP_PLANES * `BW_WORD_BITS)
 
 // Storage request commands
 `define BW_OIDREQ_LOOKUP 2'd0

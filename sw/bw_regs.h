@@ -44,6 +44,7 @@
 #define BW_REG_RANDOM_WINDOW_HI 0x0BCu
 #define BW_REG_RANDOM_SEED 0x0C0u
 #define BW_REG_IND_INTERVAL 0x0C4u
+#define BW_REG_AUCTION_KIND 0x0C8u
 
 /* Tier t registers */
 #define BW_TIERS 4u
@@ -56,7 +57,7 @@
 #define BW_REG_TIER_BASE_LO(t) (0x114u + BW_REG_TIER_STRIDE * (t))
 #define BW_REG_TIER_BASE_HI(t) (0x118u + BW_REG_TIER_STRIDE * (t))
 
-/* Reject counter of reason r, 1 to 22 */
+/* Reject counter of reason r, 1 to 25 */
 #define BW_REG_REJECT_COUNT(r) (0x200u + 4u * (r))
 
 /* Fixed values */
@@ -136,6 +137,8 @@
 #define BW_PHASE_CMD_IN_FLIGHT 0x00000010u
 #define BW_PHASE_EXT_COUNT_SHIFT 8u
 #define BW_PHASE_EXT_COUNT_MASK 0x0000FF00u
+#define BW_PHASE_KIND_SHIFT 16u
+#define BW_PHASE_KIND_MASK 0x00030000u
 
 /* Phases */
 #define BW_PHASE_CLOSED 0u
@@ -144,6 +147,13 @@
 #define BW_PHASE_EXTENSION 3u
 #define BW_PHASE_HANDED_OFF 4u
 #define BW_PHASE_CLOSING 5u
+
+/* AUCTION_KIND field and auction kinds, also in PHASE and byte 24 of a state message */
+#define BW_AUCTION_KIND_MASK 0x3u
+#define BW_AUCTION_OPENING 0u
+#define BW_AUCTION_CLOSING 1u
+#define BW_AUCTION_VOLATILITY 2u
+#define BW_STATE_KIND_BYTE 24u
 
 /* Staging fields */
 #define BW_TIER_COUNT_MASK 0x7u
@@ -186,13 +196,22 @@
 #define BW_RSN_STORE_FULL 20u
 #define BW_RSN_ID_TABLE_FULL 21u
 #define BW_RSN_LEVEL_TABLE_FULL 22u
-#define BW_RSN_LAST 22u
+#define BW_RSN_CO_AUCTION 23u
+#define BW_RSN_IO_AUCTION 24u
+#define BW_RSN_IO_PLACE 25u
+#define BW_RSN_LAST 25u
 
 /* Record kinds */
 #define BW_KIND_ADD 1u
 #define BW_KIND_CANCEL 2u
 #define BW_KIND_MODIFY 3u
 #define BW_KIND_RESYNC 4u
+
+/* Order class in byte 6 of an add or modify */
+#define BW_CLASS_BYTE 6u
+#define BW_CLASS_REGULAR 0u
+#define BW_CLASS_CO 1u
+#define BW_CLASS_IO 2u
 
 /* Egress message types */
 #define BW_MSG_ACK 1u
@@ -224,6 +243,10 @@
 #define BW_INDICATIVE_REF_PRICE (1u << 1)
 #define BW_INDICATIVE_SELL (1u << 2)
 #define BW_INDICATIVE_BEYOND (1u << 3)
+
+/* Purge cancel codes */
+#define BW_PURGE_CLOSE 0u
+#define BW_PURGE_EXPIRE 1u
 
 /* Residual order codes and the iceberg bit of byte 3 */
 #define BW_RESIDUAL_ORDER 0u
