@@ -169,6 +169,69 @@ Both streams follow AXI4-Stream: a beat moves in a cycle in which valid and read
 are both high, and valid, once raised, stays high with stable data until the beat
 moves. The block may lower ``s_axis_tready`` at any time, including inside a frame.
 
+APB timing
+----------
+
+The APB slave drives ``s_apb_pready``, ``s_apb_prdata`` and ``s_apb_pslverr``
+straight from registers, so no input reaches them in the same cycle. The block
+decides a transfer in the cycle of its setup phase. It decodes the address, reads
+the register and settles whether the transfer answers ``pslverr``, and it presents
+that response in the access phase. A ``CMD`` write is decided later, in its last
+wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Wait states
+     - Decided in
+   * - Read of any address
+     - 0
+     - setup phase
+   * - Write to any address but ``CMD``
+     - 0
+     - setup phase
+   * - ``CMD`` write with command ``CONFIGURE``
+     - 1 to 32, while the staged settings are checked
+     - last wait state
+   * - Any other ``CMD`` write
+     - 1
+     - the wait state
+
+``s_apb_pready`` is high in exactly one cycle of each transfer, the cycle that
+completes it, and low in every other cycle. ``s_apb_pslverr`` is high only in that
+cycle of a transfer that answers an error. ``s_apb_prdata`` holds the read value in
+that cycle of a read and is 0 in every other cycle, including the completing cycle
+of a write. ``psel`` can stay high from one transfer to the next, and a setup phase
+in the cycle after a completing cycle is served like any other, so back-to-back
+reads and writes take two cycles each.
+
+A read returns the value the register holds in the cycle of its setup phase. A
+change in a later cycle of the transfer, such as a counter that counts in the
+access phase, is returned by the next read. A write takes effect at the clock edge
+that completes it, so a read whose setup phase follows in the next cycle returns
+the new value. What a transfer has decided stands until it completes. Only an APB
+transfer can issue a command, so between decision and completion a command can
+finish but none can start, and a write refused because a command was in flight is
+still refused when that command finishes in the meantime.
+
+The outputs below are not driven straight from a register. Every other output is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Driven by
+     - Reason
+   * - ``s_axis_tready``
+     - ``rst_n`` and two registers (the ingress buffer has room, initialization
+       is done) through one gate
+     - It is low in every cycle in which ``rst_n`` is low, so that no beat is
+       accepted at a clock edge that resets the block
+   * - ``m_axis_tkeep``
+     - a constant, all ones
+     - Every message fills both beats
+
 Ingress records
 ===============
 
@@ -934,8 +997,8 @@ Registers
 Registers are 32 bits wide. Reserved bits read as zero, and writes to them are
 ignored. A read or write of an unmapped address, or a write to a read-only register,
 completes with ``pslverr``. Partial writes follow ``pstrb``. Every access completes
-without wait states except a ``CMD`` write, which may hold ``pready`` low for up to
-32 cycles while it checks the staged settings.
+without wait states except a ``CMD`` write, which takes one, or up to 32 for a
+``CONFIGURE`` while the staged settings are checked (see Ports, APB timing).
 
 .. list-table::
    :header-rows: 1
@@ -1158,13 +1221,24 @@ Interrupts
 Reset and initialization
 ========================
 
-There is one clock domain, and ``rst_n`` resets all of it. In the cycle after
-``rst_n`` rises, every register reads its reset value and APB accesses are served.
-The block then clears the valid bits of its tables, which takes at most
+There is one clock domain, and ``rst_n`` resets all of it. The reset is
+synchronous, so the block is reset at every rising edge of ``clk`` at which
+``rst_n`` is low. In the first cycle in which ``rst_n`` is high again, every
+register reads its reset value and APB transfers are served, so a setup phase in
+that cycle completes in the next cycle without wait states. The block then clears
+the valid bits of its tables, which takes at most
 ``max(OID_BUCKETS, LVL_BUCKETS, 32 * NUM_INSTRUMENTS) + 64`` cycles (8,256 at full size).
-Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low, and
-``s_apb_pready`` is low while ``rst_n`` is low.
-Commands written in that time are accepted and run once it ends. Reset in mid-traffic
+Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low.
+Commands written in that time are accepted and run once it ends.
+
+``s_apb_pready`` is low from the first rising edge at which ``rst_n`` is low until
+the first transfer after the reset completes. A transfer that has its setup phase
+or a wait state in a cycle in which ``rst_n`` is low loses what was decided for it.
+The block decides it again in the first cycle in which ``rst_n`` is high, as if
+that cycle were its setup phase, and it completes one cycle later, or after its
+wait states for a ``CMD`` write. A transfer whose completing cycle is the cycle in
+which ``rst_n`` falls completes at that edge with the response decided before, and
+the reset then clears whatever its write changed, as it clears every register. Reset in mid-traffic
 discards any partly received frame and any message not yet sent, clears every session,
 phase, counter and table, and restarts the channel sequence numbers at 1.
 
@@ -1233,7 +1307,12 @@ Where requests meet
      - Refused with ``pslverr``
    * - Staging writes while a command is in flight
      - Refused with ``pslverr``
-   * - Reject counter increment and an APB write to it in one cycle
+   * - A register change and a read of that register
+     - The read returns the value in the cycle of its setup phase, and a change in
+       a later cycle of the transfer is seen by the next read
+   * - Reject counter increment and an APB write to it in the cycle in which the
+       write completes
      - The write wins (the same for ``IND_PUBLISHED`` and ``IND_ABANDONED``)
-   * - ``IRQ_RAW`` set and write-one-to-clear in one cycle
+   * - ``IRQ_RAW`` set and write-one-to-clear in the cycle in which the write
+       completes
      - The set wins
