@@ -130,21 +130,23 @@ module bw_csr #(
   localparam integer WINDOW_W = `BW_WINDOW_W;
   localparam integer IND_COUNT_W = 32;
 
-  // APB access decode
+  // APB transfer phases
+  reg pready_reg;
+  reg pslverr_reg;
+  reg [31:0] prdata_reg;
+  wire cmd_waiting;
+
   wire apb_access = s_apb_psel && s_apb_penable;
   wire apb_setup = s_apb_psel && !s_apb_penable;
+  wire apb_done = apb_access && pready_reg;
 
-  // Capture the address in the setup phase, so the access phase decodes from
-  // flops. It takes no reset because an access phase always follows a setup phase.
-  reg [WORD_W-1:0] word_reg;
+  // Decide a transfer in its setup phase. An access phase with no response due
+  // and no command waiting lost its setup phase to a reset, so it is decided
+  // again there to keep the master from waiting forever.
+  wire apb_request = apb_setup || (apb_access && !pready_reg && !cmd_waiting);
 
-  always @(posedge clk) begin
-    if (apb_setup) begin
-      word_reg <= s_apb_paddr[11:2];
-    end
-  end
-
-  wire [WORD_W-1:0] word = word_reg;
+  // Decode the request address
+  wire [WORD_W-1:0] word = s_apb_paddr[11:2];
   wire tier_window = (word[9:5] == TIER_WINDOW);
   wire [1:0] tier_index = word[4:3];
   wire [2:0] tier_field = word[2:0];
@@ -165,7 +167,7 @@ module bw_csr #(
   wire [(1 << INSTR_W)-1:0] inflight_wide;
   wire [31:0] cmd_image;
   wire [31:0] cmd_status_image;
-  wire access_ready;
+  wire cmd_respond;
   wire cmd_refused;
   wire cmd_refuse;
   wire [31:0] counter_count;
@@ -289,7 +291,9 @@ module bw_csr #(
     end
   end
 
-  // Merge the write data into the current image by byte strobes
+  // Merge the write data into the current image by byte strobes. IRQ_RAW merges
+  // into zero, so the image holds exactly the bits to clear.
+  wire write_clear = (word == ADDR_IRQ_RAW[11:2]);
   reg [31:0] write_image;
   reg [31:0] strobe_mask;
   integer    lane;
@@ -298,32 +302,64 @@ module bw_csr #(
     for (lane = 0; lane < 4; lane = lane + 1) begin
       strobe_mask[lane*8+:8] = {8{s_apb_pstrb[lane]}};
     end
-    write_image = (read_image & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+    write_image = ((write_clear ? 32'd0 : read_image) & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
   end
 
-  // Classify the access
-  wire cmd_access = apb_access && s_apb_pwrite && reg_mapped && !tier_window && !counter_window &&
-      (word == ADDR_CMD[11:2]);
-  wire apb_error = !reg_mapped || (s_apb_pwrite && !reg_writable) ||
-      (s_apb_pwrite && reg_staging && any_inflight) || (cmd_access && cmd_refused);
-  wire apb_done = apb_access && access_ready;
-  wire write_commit = apb_done && s_apb_pwrite && !apb_error;
+  // Classify the request
+  wire cmd_request = apb_request && s_apb_pwrite && (word == ADDR_CMD[11:2]);
+  wire plain_request = apb_request && !cmd_request;
+  wire request_error = !reg_mapped || (s_apb_pwrite && !reg_writable) ||
+      (s_apb_pwrite && reg_staging && any_inflight);
 
-  // Select the register a committed write lands in
-  wire write_plain = write_commit && !tier_window && !counter_window;
-  wire write_tier = write_commit && tier_window;
+  // Keep a decided write until it completes. The registered outputs stand for the
+  // decision, so the data registers take no reset.
+  reg [WORD_W-1:0] commit_word_reg;
+  reg [31:0] commit_image_reg;
+  reg commit_reg;
+
+  always @(posedge clk) begin
+    if (plain_request) begin
+      commit_word_reg  <= word;
+      commit_image_reg <= write_image;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) commit_reg <= 1'b0;
+    else commit_reg <= plain_request && s_apb_pwrite && !request_error;
+  end
+
+  // Present the response in the cycle after the decision
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pready_reg  <= 1'b0;
+      pslverr_reg <= 1'b0;
+      prdata_reg  <= 32'd0;
+    end else begin
+      pready_reg  <= plain_request || cmd_respond;
+      pslverr_reg <= (plain_request && request_error) || (cmd_respond && cmd_refused);
+      prdata_reg  <= (plain_request && !s_apb_pwrite) ? read_image : 32'd0;
+    end
+  end
+
+  // Select the register a completed write lands in
+  wire write_commit = apb_done && commit_reg;
+  wire commit_tier = (commit_word_reg[9:5] == TIER_WINDOW);
+  wire commit_counter = (commit_word_reg[9:7] == COUNTER_WINDOW);
+  wire write_plain = write_commit && !commit_tier && !commit_counter;
+  wire write_tier = write_commit && commit_tier;
 
   bw_csr_cmd #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_cmd (
       .clk                (clk),
       .rst_n              (rst_n),
-      .apb_setup          (apb_setup),
-      .apb_access         (apb_access),
+      .apb_done           (apb_done),
       .s_apb_pwdata       (s_apb_pwdata),
       .s_apb_pstrb        (s_apb_pstrb),
-      .cmd_access         (cmd_access),
-      .access_ready       (access_ready),
+      .cmd_request        (cmd_request),
+      .cmd_waiting        (cmd_waiting),
+      .cmd_respond        (cmd_respond),
       .cmd_refused        (cmd_refused),
       .cmd_refuse         (cmd_refuse),
       .cmd_image          (cmd_image),
@@ -355,8 +391,8 @@ module bw_csr #(
       .rst_n            (rst_n),
       .write_plain      (write_plain),
       .write_tier       (write_tier),
-      .word             (word),
-      .write_image      (write_image),
+      .word             (commit_word_reg),
+      .write_image      (commit_image_reg),
       .cfg_tier_count   (cfg_tier_count),
       .cfg_tier_lower   (cfg_tier_lower),
       .cfg_tier_size    (cfg_tier_size),
@@ -378,20 +414,25 @@ module bw_csr #(
   );
 
   // Write plain registers
+  wire write_irq_enable = write_plain && (commit_word_reg == ADDR_IRQ_ENABLE[11:2]);
+  wire [IRQ_W-1:0] irq_enable_next = write_irq_enable ? commit_image_reg[IRQ_W-1:0] : irq_enable_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_enable_reg      <= {IRQ_W{1'b0}};
       stash_threshold_reg <= STASH_THRESHOLD_RESET;
       max_quantity_reg    <= MAX_QUANTITY_RESET;
       phase_select_reg    <= {INSTR_W{1'b0}};
-    end else if (write_plain) begin
-      case (word)
-        ADDR_IRQ_ENABLE[11:2]: irq_enable_reg <= write_image[IRQ_W-1:0];
-        ADDR_STASH_THRESHOLD[11:2]: stash_threshold_reg <= write_image[3:0];
-        ADDR_MAX_QUANTITY[11:2]: max_quantity_reg <= write_image;
-        ADDR_PHASE_SELECT[11:2]: phase_select_reg <= write_image[INSTR_W-1:0];
-        default: ;
-      endcase
+    end else begin
+      irq_enable_reg <= irq_enable_next;
+      if (write_plain) begin
+        case (commit_word_reg)
+          ADDR_STASH_THRESHOLD[11:2]: stash_threshold_reg <= commit_image_reg[3:0];
+          ADDR_MAX_QUANTITY[11:2]: max_quantity_reg <= commit_image_reg;
+          ADDR_PHASE_SELECT[11:2]: phase_select_reg <= commit_image_reg[INSTR_W-1:0];
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -403,16 +444,16 @@ module bw_csr #(
       .rst_n       (rst_n),
       .count_valid (reject_valid),
       .count_reason(reject_reason),
-      .clear_valid (write_commit && counter_window),
-      .clear_reason(counter_reason),
+      .clear_valid (write_commit && commit_counter),
+      .clear_reason({1'b0, commit_word_reg[6:0]}),
       .read_reason (counter_reason),
       .read_count  (counter_count),
       .wrap        (counter_wrap)
   );
 
   // Count indicative publications and abandoned scans, with a write winning over a pulse
-  wire write_ind_published = write_plain && (word == ADDR_IND_PUBLISHED[11:2]);
-  wire write_ind_abandoned = write_plain && (word == ADDR_IND_ABANDONED[11:2]);
+  wire write_ind_published = write_plain && (commit_word_reg == ADDR_IND_PUBLISHED[11:2]);
+  wire write_ind_abandoned = write_plain && (commit_word_reg == ADDR_IND_ABANDONED[11:2]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -428,8 +469,8 @@ module bw_csr #(
 
   // Raise and clear interrupts, with a set winning over a clear
   reg [IRQ_W-1:0] irq_set;
-  wire [IRQ_W-1:0] irq_clear = (write_plain && word == ADDR_IRQ_RAW[11:2]) ?
-      (s_apb_pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irq_clear = (write_plain && commit_word_reg == ADDR_IRQ_RAW[11:2]) ?
+      commit_image_reg[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire reject_table_full = reject_valid && (reject_reason >= `BW_RSN_STORE_FULL) &&
       (reject_reason <= `BW_RSN_LEVEL_TABLE_FULL);
 
@@ -444,18 +485,33 @@ module bw_csr #(
     irq_set[`BW_IRQ_COMMAND_DONE] = cmd_done_valid;
   end
 
+  wire [IRQ_W-1:0] irq_raw_next = (irq_raw_reg & ~irq_clear) | irq_set;
+
+  // Register the interrupt pin from the next raw and enable bits, so it moves in
+  // the same cycle as IRQ_STATUS
+  reg irq_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) irq_raw_reg <= {IRQ_W{1'b0}};
-    else irq_raw_reg <= (irq_raw_reg & ~irq_clear) | irq_set;
+    if (!rst_n) begin
+      irq_raw_reg <= {IRQ_W{1'b0}};
+      irq_reg     <= 1'b0;
+    end else begin
+      irq_raw_reg <= irq_raw_next;
+      irq_reg     <= |(irq_raw_next & irq_enable_next);
+    end
   end
 
-  // Hold pready low while rst_n is low, so that no transfer completes in reset
-  assign s_apb_pready     = rst_n && access_ready;
-  assign s_apb_pslverr    = s_apb_pready && apb_access && apb_error;
-  assign s_apb_prdata     = (apb_access && !s_apb_pwrite) ? read_image : 32'd0;
-  assign irq              = |(irq_raw_reg & irq_enable_reg);
+  assign s_apb_pready     = pready_reg;
+  assign s_apb_pslverr    = pslverr_reg;
+  assign s_apb_prdata     = prdata_reg;
+  assign irq              = irq_reg;
 
   assign cfg_max_quantity = max_quantity_reg;
-  assign phase_select     = phase_select_reg;
+
+  // Select a written instrument while its write completes. The phase is read back
+  // through a register, and a PHASE read decided in the next cycle must see it.
+  wire write_phase_select = commit_reg && (commit_word_reg == ADDR_PHASE_SELECT[11:2]);
+
+  assign phase_select = write_phase_select ? commit_image_reg[INSTR_W-1:0] : phase_select_reg;
 
 endmodule

@@ -9,15 +9,15 @@ module bw_csr_cmd #(
     input wire rst_n,
 
     // APB access
-    input  wire        apb_setup,
-    input  wire        apb_access,
+    input  wire        apb_done,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the command fields are read
     input  wire [31:0] s_apb_pwdata,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 3:0] s_apb_pstrb,
-    input  wire        cmd_access,
-    output wire        access_ready,
+    input  wire        cmd_request,
+    output wire        cmd_waiting,
+    output wire        cmd_respond,
     output wire        cmd_refused,
     output wire        cmd_refuse,
     output wire [31:0] cmd_image,
@@ -78,11 +78,11 @@ module bw_csr_cmd #(
   reg cmd_any_done_reg;
   reg [NUM_INSTRUMENTS-1:0] inflight_reg;
 
-  // Capture the command word in the setup phase, where the bytes a write leaves
-  // out keep the last command's fields. No reset is needed because an access
-  // phase always follows a setup phase.
+  // Capture the command word with the request, where the bytes a write leaves
+  // out keep the last command's fields. No reset is needed because the word is
+  // read only while the request waits.
   always @(posedge clk) begin
-    if (apb_setup) begin
+    if (cmd_request) begin
       new_instr_reg <= s_apb_pstrb[CMD_INSTR_LANE] ? s_apb_pwdata[INSTR_W-1:0] : cmd_instr_reg;
       new_code_reg  <= s_apb_pstrb[CMD_CODE_LANE] ? s_apb_pwdata[CMD_CODE_LSB+:`BW_CMD_W] : cmd_code_reg;
     end
@@ -104,7 +104,8 @@ module bw_csr_cmd #(
   // Command checks
   wire [INSTR_W-1:0] new_instr = new_instr_reg;
   wire [`BW_CMD_W-1:0] new_code = new_code_reg;
-  wire cmd_configure = cmd_access && (new_code == `BW_CMD_CONFIGURE);
+  reg waiting_reg;
+  wire cmd_configure = waiting_reg && (new_code == `BW_CMD_CONFIGURE);
   wire new_instr_ok = ({1'b0, new_instr} < INSTR_LIMIT);
   wire new_instr_busy = new_instr_ok && inflight_wide[new_instr];
   wire cmd_fifo_ready;
@@ -128,18 +129,40 @@ module bw_csr_cmd #(
       ((new_code == `BW_CMD_CONFIGURE) && !config_ok);
 
   wire check_start = cmd_configure && !check_started_reg;
-  assign access_ready = !cmd_configure || (check_started_reg && check_done);
 
-  // Hold pready low through the configure check
+  // Wait one cycle, or through the configure check, then answer
+  assign cmd_respond = waiting_reg && (!cmd_configure || (check_started_reg && check_done));
+  assign cmd_waiting = waiting_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) waiting_reg <= 1'b0;
+    else if (cmd_request) waiting_reg <= 1'b1;
+    else if (cmd_respond) waiting_reg <= 1'b0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) check_started_reg <= 1'b0;
-    else if (!apb_access || access_ready) check_started_reg <= 1'b0;
+    else if (cmd_respond) check_started_reg <= 1'b0;
     else if (check_start) check_started_reg <= 1'b1;
   end
 
-  wire apb_done = apb_access && access_ready;
-  wire cmd_issue = apb_done && cmd_access && !cmd_refused;
-  assign cmd_refuse = apb_done && cmd_access && cmd_refused;
+  // Keep the answer until the write completes, so the issue follows what pslverr showed
+  reg answered_reg;
+  reg refused_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answered_reg <= 1'b0;
+      refused_reg  <= 1'b0;
+    end else begin
+      answered_reg <= cmd_respond;
+      refused_reg  <= cmd_respond && cmd_refused;
+    end
+  end
+
+  wire cmd_done = apb_done && answered_reg;
+  wire cmd_issue = cmd_done && !refused_reg;
+  assign cmd_refuse = cmd_done && refused_reg;
 
   // Reciprocal check
   bw_csr_recip_check u_recip_check (
@@ -260,7 +283,7 @@ module bw_csr_cmd #(
     if (!rst_n) begin
       cmd_instr_reg <= {INSTR_W{1'b0}};
       cmd_code_reg  <= `BW_CMD_NONE;
-    end else if (apb_done && cmd_access) begin
+    end else if (cmd_done) begin
       cmd_instr_reg <= new_instr;
       cmd_code_reg  <= new_code;
     end
