@@ -15,6 +15,7 @@ module bw_top_port_checker (
     input logic [ 31:0] s_apb_pwdata,
     input logic [  3:0] s_apb_pstrb,
     input logic         s_apb_pready,
+    input logic [ 31:0] s_apb_prdata,
     input logic         s_apb_pslverr
 );
 
@@ -49,6 +50,7 @@ module bw_top_port_checker (
       .pwdata (s_apb_pwdata),
       .pstrb  (s_apb_pstrb),
       .pready (s_apb_pready),
+      .prdata (s_apb_prdata),
       .pslverr(s_apb_pslverr)
   );
 
@@ -69,5 +71,6 @@ bind bw_top bw_top_port_checker u_port_checker (
     .s_apb_pwdata (s_apb_pwdata),
     .s_apb_pstrb  (s_apb_pstrb),
     .s_apb_pready (s_apb_pready),
+    .s_apb_prdata (s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr)
 );

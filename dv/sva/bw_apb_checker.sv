@@ -14,6 +14,7 @@ module bw_apb_checker #(
     input logic [  DATA_W-1:0] pwdata,
     input logic [DATA_W/8-1:0] pstrb,
     input logic                pready,
+    input logic [  DATA_W-1:0] prdata,
     input logic                pslverr
 );
 
@@ -62,6 +63,25 @@ module bw_apb_checker #(
   a_error_at_completion :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
   else $error("pslverr outside a completing access");
+
+  // Raise ready only in the one cycle that completes an access
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  a_ready_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  else $error("pready high in two cycles in a row");
+
+  // Drive read data only in the completing cycle of a read
+  a_data_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == '0)
+  else $error("prdata not zero outside a completing read");
+
+  // Clear the registered response at every reset edge
+  a_reset_response :
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0)
+  else $error("APB response after a reset edge");
 
   // Bound the wait states
   a_wait_bound :

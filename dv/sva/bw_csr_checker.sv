@@ -12,6 +12,7 @@ module bw_csr_checker (
     input logic [                31:0] s_apb_pwdata,
     input logic [                 3:0] s_apb_pstrb,
     input logic                        s_apb_pready,
+    input logic [                31:0] s_apb_prdata,
     input logic                        s_apb_pslverr,
     input logic                        irq,
     input logic                        init_done,
@@ -50,8 +51,61 @@ module bw_csr_checker (
       .pwdata (s_apb_pwdata),
       .pstrb  (s_apb_pstrb),
       .pready (s_apb_pready),
+      .prdata (s_apb_prdata),
       .pslverr(s_apb_pslverr)
   );
+
+  // Register offsets the timing rules name
+  localparam logic [9:0] WORD_IRQ_RAW = 10'h004;
+  localparam logic [9:0] WORD_IRQ_ENABLE = 10'h005;
+  localparam logic [9:0] WORD_IND_PUBLISHED = 10'h00E;
+  localparam logic [9:0] WORD_CMD = 10'h010;
+  localparam int IRQ_W = `BW_IRQ_W;
+
+  wire apb_setup = s_apb_psel && !s_apb_penable;
+  wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready;
+  wire [9:0] word = s_apb_paddr[11:2];
+  wire cmd_setup = apb_setup && s_apb_pwrite && word == WORD_CMD;
+
+  // Answer every transfer but a CMD write in the access phase
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup && !cmd_setup |=> s_apb_pready)
+  else $error("wait state on a transfer other than a CMD write");
+
+  // Hold a CMD write one cycle, or through the check of a configure
+  a_cmd_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_setup |=> !s_apb_pready)
+  else $error("CMD write answered without a wait state");
+
+  a_cmd_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_setup && s_apb_pstrb[1] && s_apb_pwdata[9:8] != `BW_CMD_CONFIGURE |=> !s_apb_pready ##1 s_apb_pready)
+  else $error("CMD write other than a configure not answered after one wait state");
+
+  // Return the value held in the setup cycle, also for registers that change in the access cycle
+  a_read_irq_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_setup && !s_apb_pwrite && word == WORD_IRQ_RAW |=> s_apb_prdata == {
+        {(32 - IRQ_W) {1'b0}}, $past(
+      irq_raw_reg
+  )})
+  else $error("IRQ_RAW read did not return its setup-cycle value");
+
+  a_read_ind_published :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_setup && !s_apb_pwrite && word == WORD_IND_PUBLISHED |=> s_apb_prdata == $past(
+      ind_published_reg
+  ))
+  else $error("IND_PUBLISHED read did not return its setup-cycle value");
+
+  // Land a write at the edge that completes it
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_done && s_apb_pwrite && !s_apb_pslverr && word == WORD_IRQ_ENABLE && s_apb_pstrb[0] |=>
+      irq_enable_reg == $past(
+      s_apb_pwdata[IRQ_W-1:0]
+  ))
+  else $error("IRQ_ENABLE write did not land at its completing edge");
 
   // Hold a command until the record path takes it
   a_cmd_held :
@@ -122,6 +176,7 @@ bind bw_csr bw_csr_checker u_bw_csr_checker (
     .s_apb_pwdata       (s_apb_pwdata),
     .s_apb_pstrb        (s_apb_pstrb),
     .s_apb_pready       (s_apb_pready),
+    .s_apb_prdata       (s_apb_prdata),
     .s_apb_pslverr      (s_apb_pslverr),
     .irq                (irq),
     .init_done          (init_done),

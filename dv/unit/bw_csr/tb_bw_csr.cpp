@@ -159,6 +159,26 @@ struct Completion {
   uint32_t result;
 };
 
+// A transfer as the APB timing of the specification decides it: in the cycle of
+// its request (the setup phase, or an access phase that a reset left undecided),
+// or for a CMD write in its last wait state
+struct Decision {
+  bool valid = false;
+  bool command = false;
+  bool configure = false;
+  bool write = false;
+  uint32_t addr = 0;
+  Access access = kUnmapped;
+  bool error = false;
+  uint32_t rdata = 0;
+  uint32_t merged = 0;
+  uint32_t clear = 0;
+  uint32_t cmd_instr = 0;
+  uint32_t cmd_code = 0;
+  int age = 0;
+  bool refused_last = false;
+};
+
 class Bench {
  public:
   explicit Bench(uint64_t seed) : rng_(seed) {
@@ -413,22 +433,27 @@ class Bench {
     done_now_.instrument = 0xFFFFFFFFu;
     drive_background();
     top_->eval();
-    // The phase port answers the selected instrument at once
-    top_->phase_value = inputs_.phase[top_->phase_select & 0x7F];
-    top_->phase_ext_count = inputs_.ext_count[top_->phase_select & 0x7F];
-    top_->eval();
+    // The phase port answers the instrument selected in the previous cycle, through
+    // a register as the phase control does
+    uint32_t select = top_->phase_select & 0x7F;
 
     if (top_->rst_n) {
       check_outputs();
       edge_model();
+    } else if (reset_edges_ == 0) {
+      // A response presented in the cycle rst_n falls completes at the reset edge
+      check_response();
+      decision_ = Decision();
     } else {
-      // Registered outputs clear at the first reset edge, pready at once
-      if (top_->s_apb_pready) fail("pready high in reset");
-      if (reset_edges_ > 0 && top_->m_cmd_valid) fail("m_cmd_valid high after a reset edge");
+      // Registered outputs are clear after the first reset edge
+      if (top_->s_apb_pready || top_->s_apb_pslverr || top_->s_apb_prdata) fail("APB response after a reset edge");
+      if (top_->m_cmd_valid) fail("m_cmd_valid high after a reset edge");
     }
     reset_edges_ = top_->rst_n ? 0 : reset_edges_ + 1;
 
     clock_->Rise();
+    top_->phase_value = inputs_.phase[select];
+    top_->phase_ext_count = inputs_.ext_count[select];
     clock_->Fall();
     ++cycle_;
     if (bw_tb::TakeAssertion(context_.get())) fail("assertion failed");
@@ -448,8 +473,34 @@ class Bench {
       expect(top_->m_cmd_code, model_.fifo.front().second, "m_cmd_code");
       expect(top_->m_cmd_frames, model_.fifo.front().frames, "m_cmd_frames");
     }
+    check_response();
+  }
+
+  // Check the registered APB response of this cycle against the decision
+  void check_response() {
+    const Decision& d = decision_;
+    bool pready = top_->s_apb_pready;
+    bool allowed = false;
+    bool required = false;
+    if (d.valid && !d.command) {
+      allowed = required = d.age == 1;
+    } else if (d.valid && !d.configure) {
+      allowed = required = d.age == 2;
+    } else if (d.valid) {
+      allowed = d.age >= 2 && d.age <= kCmdMaxWait + 1;
+      required = d.age == kCmdMaxWait + 1;
+    }
+    if (pready && !allowed) fail("pready high in a cycle that completes no decided transfer");
+    if (!pready && required) fail("pready low in the cycle the decided transfer must complete");
+    if (!pready) {
+      if (top_->s_apb_pslverr) fail("pslverr high without pready");
+      if (top_->s_apb_prdata != 0) fail("prdata not zero without pready");
+    } else if (allowed) {
+      expect(top_->s_apb_prdata, d.write ? 0 : d.rdata, d.write ? "prdata of a write" : "read data");
+      expect(top_->s_apb_pslverr, d.command ? d.refused_last : d.error, "pslverr");
+    }
     if (top_->s_apb_psel && top_->s_apb_penable) {
-      if (!top_->s_apb_pready) {
+      if (!pready) {
         ++waits_;
       } else {
         completed_ = true;
@@ -457,6 +508,39 @@ class Bench {
         last_error_ = top_->s_apb_pslverr;
       }
     }
+  }
+
+  // Refusal of the waiting command if it were decided in this cycle
+  bool command_refused(const Decision& d) const {
+    const Model& m = model_;
+    return d.cmd_instr >= kInstruments || m.inflight[d.cmd_instr] || d.cmd_code == 0 ||
+           m.fifo.size() == kCmdFifoDepth || (d.cmd_code == 1 && !m.config_ok());
+  }
+
+  // Decide a transfer from the state of this cycle
+  void decide() {
+    const Model& m = model_;
+    Decision d;
+    d.valid = true;
+    d.addr = top_->s_apb_paddr;
+    d.write = top_->s_apb_pwrite;
+    d.access = classify(d.addr);
+    uint32_t mask = strobe_mask(top_->s_apb_pstrb);
+    uint32_t image = model_read(d.addr);
+    d.command = d.write && d.access == kCommand;
+    if (d.command) {
+      uint32_t merged = (image & ~mask) | (top_->s_apb_pwdata & mask);
+      d.cmd_instr = merged & 0x7F;
+      d.cmd_code = (merged >> 8) & 3;
+      d.configure = d.cmd_code == 1;
+    } else {
+      d.error = d.access == kUnmapped || (d.write && d.access == kReadOnly) ||
+                (d.write && d.access == kStaging && m.any_inflight());
+      d.rdata = d.write ? 0 : image;
+      d.merged = (image & ~mask) | (top_->s_apb_pwdata & mask);
+      d.clear = top_->s_apb_pwdata & mask & 0x7Fu;
+    }
+    decision_ = d;
   }
 
   void edge_model() {
@@ -475,47 +559,40 @@ class Bench {
     if (top_->oid_stash_used > m.stash_threshold || top_->lvl_stash_used > m.stash_threshold)
       set |= 1u << kIrqStashHigh;
 
-    // APB access completing at this edge
-    if (top_->s_apb_psel && top_->s_apb_penable && top_->s_apb_pready) {
-      uint32_t addr = top_->s_apb_paddr;
-      bool write = top_->s_apb_pwrite;
-      uint32_t mask = strobe_mask(top_->s_apb_pstrb);
-      Access access = classify(addr);
-      uint32_t image = model_read(addr);
-      bool error = false;
-      if (access == kUnmapped) error = true;
-      else if (write && access == kReadOnly) error = true;
-      else if (write && access == kStaging && m.any_inflight()) error = true;
-      if (!write) {
-        expect(top_->s_apb_prdata, image, "read data");
-      } else if (access == kCommand) {
-        uint32_t merged = (image & ~mask) | (top_->s_apb_pwdata & mask);
-        uint32_t instr = merged & 0x7F;
-        uint32_t code = (merged >> 8) & 3;
-        bool refused = instr >= kInstruments || m.inflight[instr] || code == 0 ||
-                       m.fifo.size() == kCmdFifoDepth || (code == 1 && !m.config_ok());
-        error = refused;
-        m.cmd_instr = instr;
-        m.cmd_code = code;
+    // A waiting command decides from this cycle's state when it answers next cycle
+    bool refused_now = decision_.valid && decision_.command && command_refused(decision_);
+
+    // APB transfer completing at this edge, with what was decided for it
+    if (top_->s_apb_psel && top_->s_apb_penable && top_->s_apb_pready && decision_.valid) {
+      const Decision& d = decision_;
+      if (d.command) {
+        bool refused = d.refused_last;
+        m.cmd_instr = d.cmd_instr;
+        m.cmd_code = d.cmd_code;
         if (refused) {
           set |= 1u << kIrqConfigError;
         } else {
           cmd_issue = true;
-          issue_instr = instr;
-          issue_code = code;
+          issue_instr = d.cmd_instr;
+          issue_code = d.cmd_code;
           issue_frames = top_->frame_count;
           issued_frames_.push_back(issue_frames);
         }
         last_cmd_refused_ = refused;
-      } else if (!error) {
-        uint32_t merged = (image & ~mask) | (top_->s_apb_pwdata & mask);
-        if (access == kWriteClear) clear = top_->s_apb_pwdata & mask & 0x7Fu;
-        else if (access == kCounter) clear_counter = static_cast<int>(((addr & 0xFFFu) >> 2) - 0x80);
-        else if (access == kIndCounter && (addr & 0xFFFu) == 0x038) clear_published = true;
-        else if (access == kIndCounter) clear_abandoned = true;
-        else model_write(addr, merged);
+      } else if (d.write && !d.error) {
+        if (d.access == kWriteClear) clear = d.clear;
+        else if (d.access == kCounter) clear_counter = static_cast<int>(((d.addr & 0xFFFu) >> 2) - 0x80);
+        else if (d.access == kIndCounter && (d.addr & 0xFFFu) == 0x038) clear_published = true;
+        else if (d.access == kIndCounter) clear_abandoned = true;
+        else model_write(d.addr, d.merged);
       }
-      expect(top_->s_apb_pslverr, error, "pslverr");
+      decision_ = Decision();
+    } else if (top_->s_apb_psel && (!top_->s_apb_penable || !decision_.valid)) {
+      decide();
+    }
+    if (decision_.valid) {
+      if (decision_.age > 0) decision_.refused_last = refused_now;
+      ++decision_.age;
     }
 
     // Interrupt sources
@@ -580,7 +657,14 @@ class Bench {
     top_->s_apb_paddr = addr & 0xFFF;
     top_->s_apb_pwdata = data;
     top_->s_apb_pstrb = write ? strb : 0;
+    if (race_setup_) apply_race();
     tick();
+    if (race_setup_) {
+      race_setup_ = false;
+      forced_reject_ = -1;
+      forced_hold_ = forced_quarantine_ = false;
+      forced_ind_ = false;
+    }
     top_->s_apb_penable = 1;
     completed_ = false;
     waits_ = 0;
@@ -594,13 +678,17 @@ class Bench {
     }
     if (!completed_) fail("watchdog: APB access never completed");
     uint32_t cmd_image = cmd_before;
-    bool configure = write && classify(addr) == kCommand &&
-                     ((((cmd_image & ~strobe_mask(strb)) | (data & strobe_mask(strb))) >> 8) & 3) == 1;
+    bool command = write && classify(addr) == kCommand;
+    bool configure = command && ((((cmd_image & ~strobe_mask(strb)) | (data & strobe_mask(strb))) >> 8) & 3) == 1;
     if (waits_ > kCmdMaxWait) fail("more than 32 wait states");
-    if (waits_ > 0 && !configure) fail("wait states on an access other than a configure command");
-    idle_bus();
-    int gap = static_cast<int>(random(3));
-    for (int i = 0; i < gap; ++i) tick();
+    if (!command && waits_ != 0) fail("wait states on an access other than a CMD write");
+    if (command && !configure && waits_ != 1) fail("a CMD write other than a configure took other than one wait state");
+    if (configure && waits_ < 1) fail("a configure took no wait state");
+    if (!hold_bus_) {
+      idle_bus();
+      int gap = static_cast<int>(random(3));
+      for (int i = 0; i < gap; ++i) tick();
+    }
     return {last_rdata_, last_error_, waits_};
   }
 
@@ -614,9 +702,9 @@ class Bench {
     forced_quarantine_ = race_quarantine_;
   }
 
-  void reset(int cycles) {
+  void reset(int cycles, bool keep_bus = false) {
     top_->rst_n = 0;
-    idle_bus();
+    if (!keep_bus) idle_bus();
     for (int i = 0; i < cycles; ++i) tick();
     model_.reset();
     completions_.clear();
@@ -1196,6 +1284,172 @@ class Bench {
     }
   }
 
+  // Transfers back to back with psel held high: each setup phase follows the
+  // completing cycle of the one before, and each transfer is checked cycle by cycle
+  void case_back_to_back() {
+    quiet();
+    reset(2);
+    hold_bus_ = true;
+    auto timed = [&](bool is_write, uint32_t addr, uint32_t data, int cycles, const char* what) {
+      uint64_t start = cycle_;
+      Result result = apb(is_write, addr, data);
+      if (static_cast<int>(cycle_ - start) != cycles) {
+        char text[160];
+        snprintf(text, sizeof text, "%s took %d cycles with psel held, expected %d", what,
+                 static_cast<int>(cycle_ - start), cycles);
+        fail(text);
+      }
+      if (!top_->s_apb_psel) fail("psel dropped between held transfers");
+      return result;
+    };
+    for (int round = 0; round < 40; ++round) {
+      uint32_t value = random32();
+      // Write then read the same register in the next transfer
+      timed(true, 0x020, value, 2, "MAX_QUANTITY write");
+      expect(timed(false, 0x020, 0, 2, "MAX_QUANTITY read").rdata, value, "MAX_QUANTITY read right after its write");
+      // Errors on a read and on a write, between good transfers
+      if (!timed(false, 0x050 + 4 * random(12), 0, 2, "unmapped read").error) fail("unmapped read without pslverr");
+      if (!timed(true, 0x000, value, 2, "ID write").error) fail("read-only write without pslverr");
+      expect(timed(false, 0x000, 0, 2, "ID read").rdata, 0x42574155u, "ID after a refused write");
+      if (!timed(true, 0x11C + 0x20 * random(4), value, 2, "unmapped tier write").error)
+        fail("unmapped tier write without pslverr");
+      // Select an instrument and read its phase in the next transfer
+      uint32_t instrument = random(kInstruments);
+      timed(true, 0x048, instrument, 2, "PHASE_SELECT write");
+      expect(timed(false, 0x04C, 0, 2, "PHASE read").rdata & 7, inputs_.phase[instrument], "PHASE right after its select");
+      // Clear a counter and read it in the next transfer
+      uint32_t reason = 1 + random(kReasonLast);
+      idle_bus();
+      preset_counter(reason, value | 1);
+      timed(true, 0x200 + 4 * reason, 0, 2, "counter clear");
+      expect(timed(false, 0x200 + 4 * reason, 0, 2, "counter read").rdata, 0, "counter right after its clear");
+      // A command takes one wait state, and the staging write behind it is refused
+      idle_bus();
+      settle();
+      bool issued = !timed(true, 0x040, random(kInstruments) | (2u << 8), 3, "OPEN write").error;
+      if (!issued) fail("OPEN refused with nothing in flight");
+      if (!timed(true, 0x084, value, 2, "staging write behind a command").error)
+        fail("staging write right after a command without pslverr");
+      if (!timed(true, 0x040, kInstruments | (2u << 8), 3, "refused OPEN write").error)
+        fail("OPEN of an instrument out of range without pslverr");
+    }
+    hold_bus_ = false;
+    idle_bus();
+    settle();
+  }
+
+  // Reads of a register that changes in the setup cycle, the access cycle or between
+  void case_read_changes() {
+    quiet();
+    reset(2);
+    for (int round = 0; round < 20; ++round) {
+      uint32_t reason = 1 + random(kReasonLast);
+      uint32_t before = model_.counters[reason];
+      // An increment in the access cycle is returned by the next read
+      race_reject_ = static_cast<int>(reason);
+      race_hook_ = true;
+      expect(read(0x200 + 4 * reason), before, "counter read while it counts in the access cycle");
+      race_reject_ = -1;
+      expect(read(0x200 + 4 * reason), before + 1, "counter read after it counted");
+      // An increment in the setup cycle lands at its end, after the read's sample
+      race_reject_ = static_cast<int>(reason);
+      race_setup_ = true;
+      expect(read(0x200 + 4 * reason), before + 1, "counter read while it counts in the setup cycle");
+      race_reject_ = -1;
+      expect(read(0x200 + 4 * reason), before + 2, "counter read after it counted in the setup cycle");
+      // An interrupt raised in the access cycle
+      write(0x010, 0x7F);
+      race_hold_ = true;
+      race_hook_ = true;
+      expect(read(0x010) & 1u, 0, "IRQ_RAW read while HOLD_OVERFLOW rises in the access cycle");
+      race_hold_ = false;
+      expect(read(0x010) & 1u, 1, "IRQ_RAW read after HOLD_OVERFLOW rose");
+      // An indicative count in the access cycle
+      uint32_t published = model_.ind_published;
+      race_ind_ = true;
+      race_hook_ = true;
+      expect(read(0x038), published, "IND_PUBLISHED read while it counts in the access cycle");
+      race_ind_ = false;
+      expect(read(0x038), published + 1, "IND_PUBLISHED read after it counted");
+    }
+  }
+
+  // Transfers at the edges of a reset: completing in the cycle rst_n falls, cut off
+  // in the setup phase or a wait state, and started in the first cycle after reset
+  void case_reset_edges() {
+    for (int round = 0; round < 24; ++round) {
+      quiet();
+      reset(2);
+      write(0x014, 0x7F);
+      write(0x020, 12345);
+      int kind = round % 4;
+      if (kind == 0 || kind == 1) {
+        // The access phase is the cycle in which rst_n falls: the transfer completes
+        // with the response decided in its setup phase, and the reset clears its write
+        bool is_write = kind == 1;
+        top_->s_apb_psel = 1;
+        top_->s_apb_penable = 0;
+        top_->s_apb_pwrite = is_write;
+        top_->s_apb_paddr = is_write ? 0x020 : 0x014;
+        top_->s_apb_pwdata = 777;
+        top_->s_apb_pstrb = is_write ? 0xF : 0;
+        tick();
+        top_->s_apb_penable = 1;
+        top_->rst_n = 0;
+        completed_ = false;
+        tick();
+        if (!completed_) fail("transfer presented in the cycle rst_n fell did not complete");
+        if (!is_write) expect(last_rdata_, 0x7F, "read completing at the reset edge");
+        if (last_error_) fail("pslverr on a transfer completing at the reset edge");
+        idle_bus();
+        reset(1 + random(3));
+      } else {
+        // The setup phase, and maybe some access cycles, fall in reset; the access
+        // phase then waits and is decided in the first cycle after reset ends
+        bool command = kind == 3;
+        top_->s_apb_psel = 1;
+        top_->s_apb_penable = 0;
+        top_->s_apb_pwrite = command ? 1 : chance(50);
+        top_->s_apb_paddr = command ? 0x040 : (top_->s_apb_pwrite ? 0x01C : 0x020);
+        top_->s_apb_pwdata = command ? (random(kInstruments) | (3u << 8)) : 9;
+        top_->s_apb_pstrb = top_->s_apb_pwrite ? 0xF : 0;
+        top_->rst_n = 0;
+        tick();
+        top_->s_apb_penable = 1;
+        reset(static_cast<int>(random(3)), true);
+        decision_ = Decision();
+        completed_ = false;
+        int cycles = 0;
+        while (!completed_ && cycles < 40) {
+          tick();
+          ++cycles;
+        }
+        int want = command ? 3 : 2;
+        if (cycles != want) {
+          char text[120];
+          snprintf(text, sizeof text, "transfer cut by reset completed %d cycles after reset ended, expected %d", cycles,
+                   want);
+          fail(text);
+        }
+        if (command && last_error_) fail("CLOSE decided after reset answered pslverr");
+        if (!command && !top_->s_apb_pwrite) expect(last_rdata_, 1000000000u, "MAX_QUANTITY read decided after reset");
+        idle_bus();
+        for (int i = 0; i < 3; ++i) tick();
+        reset(1 + random(3));
+      }
+      // The first cycle after reset: a setup phase there completes with no wait state
+      switch (random(4)) {
+        case 0: expect(read(0x014), 0, "IRQ_ENABLE in the first cycle after reset"); break;
+        case 1: if (!apb(false, 0x3FC, 0).error) fail("unmapped read after reset without pslverr"); break;
+        case 2: if (!apb(true, 0x024, 1).error) fail("read-only write after reset without pslverr"); break;
+        default: if (!write(0x01C, 3)) fail("write in the first cycle after reset refused"); break;
+      }
+      expect(read(0x020), 1000000000u, "MAX_QUANTITY after reset");
+      check_all_registers();
+      check_cfg();
+    }
+  }
+
   VerilatedContext* context() { return context_.get(); }
 
  private:
@@ -1207,6 +1461,7 @@ class Bench {
   Inputs inputs_;
   std::deque<Completion> completions_;
   Completion done_now_{};
+  Decision decision_;
   uint64_t cycle_ = 0;
   uint64_t commands_taken_ = 0;
   int case_errors_ = 0;
@@ -1225,6 +1480,8 @@ class Bench {
   bool forced_ind_ = false;
   bool race_ind_ = false;
   bool race_hook_ = false;
+  bool race_setup_ = false;
+  bool hold_bus_ = false;
   int race_reject_ = -1;
   bool race_hold_ = false;
   bool race_quarantine_ = false;
@@ -1255,5 +1512,8 @@ int main(int argc, char** argv) {
   run("random_mix", &Bench::case_random_mix);
   run("indicative_counters", &Bench::case_indicative_counters);
   run("reset_mid_traffic", &Bench::case_reset_mid_traffic);
+  run("back_to_back", &Bench::case_back_to_back);
+  run("read_changes", &Bench::case_read_changes);
+  run("reset_edges", &Bench::case_reset_edges);
   return tally.Finish(bench.context());
 }
