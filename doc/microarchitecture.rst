@@ -912,17 +912,59 @@ the ``cfg_*`` staging wires (``cfg_random_window``, ``cfg_random_seed`` and
 It counts ``ind_published_pulse`` and ``ind_abandoned_pulse`` from the indicative unit
 in ``IND_PUBLISHED`` and ``IND_ABANDONED``.
 
+Every APB output of ``bw_csr`` and the ``irq`` pin come straight from registers. In
+the setup phase ``bw_csr`` decodes ``s_apb_paddr`` from the port, selects the read
+image and works out ``pslverr``, and it loads the response at the end of that cycle,
+so the access phase completes without a wait state. The same cycle keeps the word
+address and the write image (the current value merged with ``pwdata`` by ``pstrb``,
+or only the bits to clear for ``IRQ_RAW``), and the write lands from those registers
+at the edge that completes the transfer. A ``CMD`` write goes to ``bw_csr_cmd``,
+which waits one cycle, or until the reciprocal check of a ``CONFIGURE`` is done,
+decides the refusal from its own registers and then raises the response. The
+command is issued at the completing edge with that cycle's frame count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded
+     - Holds
+   * - ``pready_reg``, ``pslverr_reg``, ``prdata_reg``
+     - every cycle
+     - the response decided in the previous cycle, and zero otherwise
+   * - ``commit_word_reg``, ``commit_image_reg``
+     - at a request other than a ``CMD`` write
+     - the word address and the image the write will land
+   * - ``commit_reg``
+     - every cycle
+     - a write decided without an error, which lands if the transfer completes
+   * - ``waiting_reg``, ``answered_reg``, ``refused_reg`` (``bw_csr_cmd``)
+     - every cycle
+     - a ``CMD`` write waiting, and the answer it was given
+   * - ``irq_reg``
+     - every cycle
+     - the OR of the next ``IRQ_RAW`` and ``IRQ_ENABLE`` bits, so the pin moves in
+       the same cycle as ``IRQ_STATUS``
+
+An access phase with no response due and no command waiting has lost its setup
+phase to a reset. ``bw_csr`` decides it in place, so the master is answered one
+cycle later instead of waiting forever. ``bw_ctl`` returns the phase through a
+register, so ``phase_select`` shows a written selection during its write's
+completing cycle already, and a ``PHASE`` read decided in the next cycle sees the new
+instrument. The read path starts at the address port, with the 600 ps input
+budget, and ends at ``prdata_reg``.
+
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Job
    * - ``bw_csr``
-     - APB4 decode, read image, access classes, plain registers, indicative counts,
-       interrupts
+     - APB4 decode, read image, access classes, response and write registers,
+       plain registers, indicative counts, interrupts
    * - ``bw_csr_cmd``
-     - ``CMD`` and ``CMD_STATUS``, configure checks, command FIFO, commands in
-       flight per instrument
+     - ``CMD`` and ``CMD_STATUS``, the wait of a ``CMD`` write, configure checks,
+       command FIFO, commands in flight per instrument
    * - ``bw_csr_recip_check``
      - reciprocal check of the staged tiers and lot size for ``CONFIGURE``
    * - ``bw_csr_stage``
