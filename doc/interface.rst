@@ -224,8 +224,8 @@ The outputs below are not driven straight from a register. Every other output is
      - Driven by
      - Reason
    * - ``s_axis_tready``
-     - ``rst_n`` and two registers (the ingress buffer has room, initialization
-       is done) through one gate
+     - An AND of ``rst_n``, the ingress ready register and the registers that
+       mark initialization done in the four table units
      - It is low in every cycle in which ``rst_n`` is low, so that no beat is
        accepted at a clock edge that resets the block
    * - ``m_axis_tkeep``
