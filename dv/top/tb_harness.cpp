@@ -277,9 +277,12 @@ bool Harness::wait_init() {
   uint64_t limit = uint64_t(std::max(std::max(params_.oid_buckets, params_.lvl_buckets), 32 * params_.num_instruments)) + 64;
   uint64_t start = cycle_;
   while (true) {
+    // A read returns STATUS as it stands in its setup phase, so only activity up to
+    // that cycle came before a "not done" answer
+    uint64_t setup_cycle = cycle_;
     uint32_t status = apb_read(bw::REG_STATUS);
     if (status & kStatusInitDone) break;
-    if (first_active_cycle_) {
+    if (first_active_cycle_ && first_active_cycle_ <= setup_cycle) {
       error("ingress tready or egress tvalid high before initialization is done");
       return false;
     }
