@@ -173,7 +173,7 @@ APB timing
 ----------
 
 The APB slave drives ``s_apb_pready``, ``s_apb_prdata`` and ``s_apb_pslverr``
-straight from registers, so no input reaches them in the same cycle. The block
+from registers, so no input but ``rst_n`` reaches them in the same cycle. The block
 decides a transfer in the cycle of its setup phase. It decodes the address, reads
 the register and settles whether the transfer answers ``pslverr``, and it presents
 that response in the access phase. A ``CMD`` write is decided later, in its last
@@ -201,8 +201,8 @@ wait state.
 ``s_apb_pready`` is high in exactly one cycle of each transfer, the cycle that
 completes it, and low in every other cycle. ``s_apb_pslverr`` is high only in that
 cycle of a transfer that answers an error. ``s_apb_prdata`` holds the read value in
-that cycle of a read and is 0 in every other cycle, including the completing cycle
-of a write. ``psel`` can stay high from one transfer to the next, and a setup phase
+that cycle of a read and is 0 in every other cycle in which ``rst_n`` is high,
+including the completing cycle of a write. ``psel`` can stay high from one transfer to the next, and a setup phase
 in the cycle after a completing cycle is served like any other, so back-to-back
 reads and writes take two cycles each.
 
@@ -228,6 +228,10 @@ The outputs below are not driven straight from a register. Every other output is
        mark initialization done in the four table units
      - It is low in every cycle in which ``rst_n`` is low, so that no beat is
        accepted at a clock edge that resets the block
+   * - ``s_apb_pready``
+     - An AND of ``rst_n`` and the response register
+     - It is low in every cycle in which ``rst_n`` is low, so that no transfer
+       completes at a clock edge that resets the block
    * - ``m_axis_tkeep``
      - a constant, all ones
      - Every message fills both beats
@@ -1231,14 +1235,15 @@ the valid bits of its tables, which takes at most
 Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low.
 Commands written in that time are accepted and run once it ends.
 
-``s_apb_pready`` is low from the first rising edge at which ``rst_n`` is low until
-the first transfer after the reset completes. A transfer that has its setup phase
-or a wait state in a cycle in which ``rst_n`` is low loses what was decided for it.
-The block decides it again in the first cycle in which ``rst_n`` is high, as if
-that cycle were its setup phase, and it completes one cycle later, or after its
-wait states for a ``CMD`` write. A transfer whose completing cycle is the cycle in
-which ``rst_n`` falls completes at that edge with the response decided before, and
-the reset then clears whatever its write changed, as it clears every register. Reset in mid-traffic
+``s_apb_pready`` is low in every cycle in which ``rst_n`` is low, and after the
+reset until the first transfer after it completes, so no transfer completes at an
+edge that resets the block. A transfer that has its setup phase, a wait state or
+its access phase in a cycle in which ``rst_n`` is low loses what was decided for
+it. The block decides it again in the first cycle in which ``rst_n`` is high, as
+if that cycle were its setup phase, and it completes one cycle later, or after its
+wait states for a ``CMD`` write. In a cycle in which ``rst_n`` is low,
+``s_apb_prdata`` and ``s_apb_pslverr`` can hold a response that does not
+complete, so you read them only with ``s_apb_pready``. Reset in mid-traffic
 discards any partly received frame and any message not yet sent, clears every session,
 phase, counter and table, and restarts the channel sequence numbers at 1.
 

@@ -83,6 +83,11 @@ module bw_apb_checker #(
   assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0)
   else $error("APB response after a reset edge");
 
+  // Complete no transfer while rst_n is low
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("pready high while rst_n is low");
+
   // Bound the wait states
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wait_count <= MAX_WAIT)

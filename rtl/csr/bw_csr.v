@@ -501,7 +501,9 @@ module bw_csr #(
     end
   end
 
-  assign s_apb_pready     = pready_reg;
+  // Hold pready low while rst_n is low, so a transfer never completes at an edge
+  // that resets the block. It is then decided again once the reset ends.
+  assign s_apb_pready     = pready_reg && rst_n;
   assign s_apb_pslverr    = pslverr_reg;
   assign s_apb_prdata     = prdata_reg;
   assign irq              = irq_reg;

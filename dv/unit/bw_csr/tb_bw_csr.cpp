@@ -441,8 +441,8 @@ class Bench {
       check_outputs();
       edge_model();
     } else if (reset_edges_ == 0) {
-      // A response presented in the cycle rst_n falls completes at the reset edge
-      check_response();
+      // No transfer completes in the cycle rst_n falls; its decision is lost
+      if (top_->s_apb_pready) fail("pready high in the cycle rst_n falls");
       decision_ = Decision();
     } else {
       // Registered outputs are clear after the first reset edge
@@ -1374,7 +1374,7 @@ class Bench {
     }
   }
 
-  // Transfers at the edges of a reset: completing in the cycle rst_n falls, cut off
+  // Transfers at the edges of a reset: in their access phase in the cycle rst_n falls, cut off
   // in the setup phase or a wait state, and started in the first cycle after reset
   void case_reset_edges() {
     for (int round = 0; round < 24; ++round) {
@@ -1384,8 +1384,8 @@ class Bench {
       write(0x020, 12345);
       int kind = round % 4;
       if (kind == 0 || kind == 1) {
-        // The access phase is the cycle in which rst_n falls: the transfer completes
-        // with the response decided in its setup phase, and the reset clears its write
+        // The access phase is the cycle in which rst_n falls: pready stays low, and
+        // the transfer is decided again in the first cycle after reset ends
         bool is_write = kind == 1;
         top_->s_apb_psel = 1;
         top_->s_apb_penable = 0;
@@ -1398,10 +1398,29 @@ class Bench {
         top_->rst_n = 0;
         completed_ = false;
         tick();
-        if (!completed_) fail("transfer presented in the cycle rst_n fell did not complete");
-        if (!is_write) expect(last_rdata_, 0x7F, "read completing at the reset edge");
-        if (last_error_) fail("pslverr on a transfer completing at the reset edge");
+        if (completed_) fail("transfer completed in the cycle rst_n fell");
+        reset(static_cast<int>(random(3)), true);
+        decision_ = Decision();
+        int cycles = 0;
+        while (!completed_ && cycles < 40) {
+          tick();
+          ++cycles;
+        }
+        if (cycles != 2) {
+          char text[120];
+          snprintf(text, sizeof text, "transfer cut at the reset edge completed %d cycles after reset ended, expected 2",
+                   cycles);
+          fail(text);
+        }
+        if (last_error_) fail("pslverr on a transfer decided again after reset");
+        uint32_t data = last_rdata_;
         idle_bus();
+        tick();
+        if (is_write) {
+          expect(read(0x020), 777, "write decided again after reset");
+        } else {
+          expect(read(0x014), data, "read decided again after reset");
+        }
         reset(1 + random(3));
       } else {
         // The setup phase, and maybe some access cycles, fall in reset; the access
