@@ -1059,7 +1059,8 @@ book and a breach beyond the band give the figures of Indicative publication, wh
 contain no IO quantity. The extra volume is not published on its own, because the
 indicative message has no room for it.
 
-The auction result carries V in its volume field. The extra volume and the remaining
+The auction result of a trade carries V in its volume field, and a result without
+a trade carries v0, as it does without IO orders. The extra volume and the remaining
 imbalance do not fit beside its other fields and are not published. The execution
 reports of IO orders add up to the extra volume.
 
