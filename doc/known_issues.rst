@@ -22,6 +22,12 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Decision latency behind a replaying hold list
+     - ``latency_replay`` fails. While one instrument's held records replay into
+       the engine and another instrument's export has begun, 11 of 12 ends of a
+       book with L = 2 publish their auction result 85 to 504 cycles after the end,
+       against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
+       below, Auction op behind a presented export op while records stream.
 
 Features not built in this release
 ==================================
@@ -43,8 +49,8 @@ Limits of the design
        stays ahead of the auction op. While record ops keep the engine's arbiter
        busy (a hold list replaying after another instrument's uncross, for
        example), that light op gets only one grant in 32, so the auction result
-       can come later than L + 64. This was found by reading the design, and no
-       test measures it.
+       can come later than L + 64. This was found by reading the design and is
+       measured by ``latency_replay`` (Failing checks and missed targets).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation

@@ -295,6 +295,7 @@ void register_feed_tests(std::map<std::string, TestFn>& registry);
 void add_probe_tests(std::map<std::string, TestFn>& registry);
 void add_order_tests(std::map<std::string, TestFn>& registry);
 void add_scan_tests(std::map<std::string, TestFn>& registry);
+void add_replay_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb

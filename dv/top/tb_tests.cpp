@@ -782,6 +782,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_probe_tests(registry);
     add_order_tests(registry);
     add_scan_tests(registry);
+    add_replay_tests(registry);
   }
   return registry;
 }
