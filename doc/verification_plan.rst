@@ -1020,6 +1020,22 @@ Targets
        design would count, never the reverse. Each group prints its count of ends
        held and left out and its worst figure. Fails when an end held to the
        budget exceeds L + 64, or when any of the 40 ends is left out
+   * - Price decided within L + 64 cycles while another instrument's hold list
+       replays beside a large export
+     - ``latency_replay`` (``make top-latency_replay-layout-1``)
+     - Instrument 0 exports 500 icebergs (1,000 messages). Instrument 1 ends behind
+       it with its equilibrium above the collar, so its extension waits for that
+       export while 90 adds and their cancels arrive back to back and are held.
+       Instrument 2 ends next with 1,527 orders that do not cross, so its export
+       starts as the held records replay. A run with no other end measures the
+       replay, and twelve ends of a book with L = 2 are then placed from 40 cycles
+       before the extension state message to the last replayed acknowledgement,
+       each a cycle further on and one in each run, with the books built again for
+       each. Latency and the budget's condition are read as in ``latency_export``,
+       and every end is printed. Fails when an end exceeds L + 64, when any end is
+       left out, or when fewer than half of the ends fall between the extension
+       state message and the last replayed acknowledgement while the large export
+       still runs, because the test then misses the case it is for
    * - Price decided within L + 64 cycles during another instrument's allocation
      - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
      - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of
@@ -1265,6 +1281,11 @@ table. A row of more than twelve points gives their number and range.
        design that decides one uncross at a time after the previous one's work
        never reaches them, so the coverage step fails on them until the
        decision queue is in the RTL
+   * - End during a hold-list replay beside a running export
+     - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
+     - ``latency_replay``
+     - ``end_during_replay_and_export`` 10 (counted by
+       ``make top-latency_replay-layout-1``, not yet by a coverage run)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
