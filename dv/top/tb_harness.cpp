@@ -139,6 +139,7 @@ void Harness::tick() {
   drive_ingress();
   drive_egress();
   dut_->settle(io_);
+  check_apb_pins();
 
   // Sample the handshakes the clock edge will take
   bool in_fire = io_.s_tvalid && io_.s_tready;
@@ -160,6 +161,8 @@ void Harness::tick() {
   dut_->clock(io_);
   ++cycle_;
   sampled_ = before;
+  reset_edge_before_ = !before.rst_n;
+  if (reset_edge_before_) apb_pins_known_ = true;
   after_edge(in_fire, out_fire, apb_done);
 
   // Egress stability while stalled
@@ -243,17 +246,27 @@ void Harness::run(uint64_t cycles) {
 }
 
 void Harness::reset(int cycles, bool check_init) {
+  begin_reset(false);
+  for (int i = 0; i < cycles; ++i) tick();
+  end_reset(check_init);
+}
+
+void Harness::begin_reset(bool keep_apb) {
   if (on_reset) on_reset(true);
   in_reset_ = true;
   io_.rst_n = 0;
-  io_.psel = 0;
-  io_.penable = 0;
+  if (!keep_apb) {
+    io_.psel = 0;
+    io_.penable = 0;
+  }
   io_.s_tvalid = 0;
   frames_.clear();
   in_frame_ = false;
   gap_ = 0;
   out_beat_ = 0;
-  for (int i = 0; i < cycles; ++i) tick();
+}
+
+void Harness::end_reset(bool check_init) {
   model_.reset(new bw::Model(params_));
   for (auto& s : seq_) s = 1;
   if (io_.time_of_day < kTimeBase) io_.time_of_day = kTimeBase;
@@ -314,7 +327,7 @@ uint32_t Harness::apb_read(uint32_t addr, bool* slverr) {
   io_.psel = 0;
   io_.penable = 0;
   if (!apb_done_) error("APB read of " + std::to_string(addr) + " never completed");
-  if (waits > 1) error("APB read of " + std::to_string(addr) + " took wait states");
+  if (apb_done_) check_wait_states(false, addr, 0, waits);
   bool expect_err = !bw::Model::reg_mapped(addr);
   if (apb_err_ != expect_err)
     error("APB read of 0x" + std::to_string(addr) + (apb_err_ ? " answered pslverr" : " missed pslverr"));
@@ -339,8 +352,7 @@ bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
   io_.penable = 0;
   io_.pwrite = 0;
   if (!apb_done_) error("APB write of " + std::to_string(addr) + " never completed");
-  if (waits > (addr == bw::REG_CMD ? kCmdWaitStates + 1 : 1))
-    error("APB write of " + std::to_string(addr) + " took " + std::to_string(waits - 1) + " wait states");
+  if (apb_done_) check_wait_states(true, addr, data, waits);
   bool expect_err;
   if (addr == bw::REG_CMD) {
     bool refused = false;
@@ -369,15 +381,73 @@ void Harness::apb_write_refused(uint32_t addr, uint32_t data) {
   tick();
   io_.penable = 1;
   apb_done_ = false;
-  for (int waits = 0; waits < kApbTimeout && !apb_done_; ++waits) tick();
+  int waits = 0;
+  for (; waits < kApbTimeout && !apb_done_; ++waits) tick();
   io_.psel = 0;
   io_.penable = 0;
   io_.pwrite = 0;
   char text[96];
   std::snprintf(text, sizeof text, "APB write of 0x%03x = 0x%08x while a command is in flight", addr, data);
   if (!apb_done_) error(std::string(text) + " never completed");
+  if (apb_done_) check_wait_states(true, addr, data, waits);
   if (!apb_err_) error(std::string(text) + " did not answer pslverr");
   if (addr == bw::REG_CMD) model_->note_refused_command();
+}
+
+void Harness::apb_pins(bool psel, bool penable, bool pwrite, uint32_t addr, uint32_t wdata, uint32_t strb) {
+  io_.psel = psel;
+  io_.penable = penable;
+  io_.pwrite = pwrite;
+  io_.paddr = uint16_t(addr);
+  io_.pwdata = wdata;
+  io_.pstrb = uint8_t(strb);
+}
+
+Io Harness::outputs_with(const Io& inputs) {
+  Io trial = inputs;
+  dut_->settle(trial);
+  dut_->settle(io_);
+  return trial;
+}
+
+// Response pins in every cycle: pready only in the cycle that completes a transfer,
+// and never in the cycle after a reset edge; pslverr only in a completing cycle;
+// prdata 0 but in the completing cycle of a read
+void Harness::check_apb_pins() {
+  if (!apb_pins_known_) return;
+  const bool access = io_.psel && io_.penable;
+  const bool completing = access && io_.pready;
+  const char* fault = nullptr;
+  if (io_.pready && !access)
+    fault = "pready high outside an access phase";
+  else if (io_.pready && reset_edge_before_)
+    fault = "pready high in the cycle after a clock edge with rst_n low";
+  else if (io_.pslverr && !completing)
+    fault = "pslverr high outside the cycle that completes a transfer";
+  else if (io_.prdata != 0 && !(completing && !io_.pwrite))
+    fault = "prdata not 0 outside the cycle that completes a read";
+  if (!fault) return;
+  char text[200];
+  std::snprintf(text, sizeof text, "APB %s (psel %d penable %d pwrite %d rst_n %d, pready %d pslverr %d prdata 0x%08x)",
+                fault, io_.psel, io_.penable, io_.pwrite, io_.rst_n, io_.pready, io_.pslverr, io_.prdata);
+  error(text);
+}
+
+// Wait states of a completed transfer: none, but one for a CMD write and 1 to 32 for
+// a CMD write of CONFIGURE
+void Harness::check_wait_states(bool write, uint32_t addr, uint32_t data, int waits) {
+  int states = waits - 1;
+  int least = 0;
+  int most = 0;
+  if (write && addr == bw::REG_CMD) {
+    least = 1;
+    most = ((data >> 8) & 3) == bw::CMD_CONFIGURE ? kCmdWaitStates : 1;
+  }
+  if (states >= least && states <= most) return;
+  char text[160];
+  std::snprintf(text, sizeof text, "APB %s of 0x%03x = 0x%08x took %d wait states, expected %d to %d",
+                write ? "write" : "read", addr, data, states, least, most);
+  error(text);
 }
 
 bool Harness::read_check(uint32_t addr, const char* name) {

@@ -82,6 +82,10 @@ class Harness {
   void tick();
   void run(uint64_t cycles);
   void reset(int cycles, bool check_init);
+  // Reset in two steps, so that a test can drive the cycles between. With keep_apb
+  // the APB pins stay as the test left them
+  void begin_reset(bool keep_apb);
+  void end_reset(bool check_init);
   bool wait_init();
 
   // Ingress
@@ -109,6 +113,14 @@ class Harness {
   // A write that the block must refuse for a reason the model does not time
   void apb_write_refused(uint32_t addr, uint32_t data);
   void check_registers();
+  // APB pins for the next cycle, for a test that drives its transfers cycle by cycle
+  void apb_pins(bool psel, bool penable, bool pwrite, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF);
+  // Pins of the cycle that the last clock edge closed
+  const Io& last_cycle() const { return sampled_; }
+  // Inputs set for the next cycle, and the outputs that cycle would show with other
+  // inputs; the next tick drives and settles its own inputs again
+  const Io& pins() const { return io_; }
+  Io outputs_with(const Io& inputs);
 
   // Commands
   void wait_command_idle();
@@ -181,6 +193,8 @@ class Harness {
   void drive_ingress();
   void drive_egress();
   void after_edge(bool in_fire, bool out_fire, bool apb_done);
+  void check_apb_pins();
+  void check_wait_states(bool write, uint32_t addr, uint32_t data, int waits);
 
   Dut* dut_;
   bw::Params params_;
@@ -225,6 +239,8 @@ class Harness {
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
+  bool apb_pins_known_ = false;
+  bool reset_edge_before_ = false;
 
   bool near_end_ok_ = false;
   uint64_t last_progress_ = 0;
@@ -296,6 +312,7 @@ void add_probe_tests(std::map<std::string, TestFn>& registry);
 void add_order_tests(std::map<std::string, TestFn>& registry);
 void add_scan_tests(std::map<std::string, TestFn>& registry);
 void add_replay_tests(std::map<std::string, TestFn>& registry);
+void add_apb_tests(std::map<std::string, TestFn>& registry);
 bool run_case_file(Harness& h, const std::string& path);
 
 }  // namespace tb
