@@ -783,6 +783,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_order_tests(registry);
     add_scan_tests(registry);
     add_replay_tests(registry);
+    add_apb_tests(registry);
   }
   return registry;
 }
