@@ -187,6 +187,10 @@ uint64_t run_transfers(Harness& h, const std::vector<Transfer>& list, bool hold_
     }
     if (bool(c.pslverr) != error)
       h.error(name + (c.pslverr ? ": answered pslverr" : ": missed pslverr"));
+    else if (t.refused && t.addr != bw::REG_CMD)
+      cover_hit("apb_staging_refused_in_flight");
+    if (t.write && t.addr == bw::REG_CMD)
+      h.note(name + ": wait states " + std::to_string(waits) + (c.pslverr ? ", pslverr" : ""));
     if (!t.write && !error && known && (c.prdata & t.value_mask) != (expected & t.value_mask)) {
       char text[160];
       std::snprintf(text, sizeof text, ": read 0x%08x, expected 0x%08x under mask 0x%08x", c.prdata, expected,
@@ -215,6 +219,7 @@ void back_to_back(Harness& h, const std::vector<Transfer>& list, const std::stri
                 list.size(), (unsigned long long)cycles, (unsigned long long)expected);
   h.note(text);
   h.check(cycles == expected, std::string(text));
+  if (cycles == expected && list.size() > 1) cover_hit("apb_back_to_back_psel_held");
 }
 
 // Wait for every command to finish and compare CMD_STATUS with the model
@@ -231,6 +236,78 @@ std::vector<Transfer> staging(const bw::InstrSetup& setup) {
   std::vector<Transfer> list;
   for (auto& w : bw::staging_writes(setup)) list.push_back(wr(w.first, w.second));
   return list;
+}
+
+// Staging writes across the end of a command, each between two STATUS reads with
+// psel held. A write is decided in its setup phase, so one set up while the command
+// is in flight is refused even when the command ends before the write completes, and
+// one set up after it has ended is accepted. The reads around each write bound that.
+void staging_across_command_end(Harness& h, int instrument) {
+  h.command(instrument, bw::CMD_OPEN);
+  for (int k = 0; k < 40; ++k)
+    h.send_record(add_order(h, instrument, k % 16, k % 2, price_at(instrument, k % 2 ? 1040 : 1000), 1));
+  h.drain();
+  h.command(instrument, bw::CMD_CLOSE, false);
+  const int id = h.model().last_command_id();
+
+  struct Step {
+    bool busy_before = false;
+    bool busy_after = false;
+    bool refused = false;
+    uint32_t data = 0;
+  };
+  std::vector<Step> steps;
+  auto transfer = [&](bool write, uint32_t addr, uint32_t data, bool* slverr) {
+    h.apb_pins(true, false, write, addr, data, 0xF);
+    h.tick();
+    h.apb_pins(true, true, write, addr, data, 0xF);
+    h.tick();
+    const Io& c = h.last_cycle();
+    if (!c.pready) h.error("transfer across the end of a command took a wait state");
+    *slverr = c.pslverr;
+    return c.prdata;
+  };
+  bool slverr = false;
+  bool busy = transfer(false, bw::REG_STATUS, 0, &slverr) & kStatusCmdBusy;
+  int idle_reads = 0;
+  for (uint32_t k = 0; idle_reads < 4 && k < 2000 && !h.aborted(); ++k) {
+    Step step;
+    step.busy_before = busy;
+    step.data = 100 + k;
+    transfer(true, bw::REG_LOT_SIZE, step.data, &step.refused);
+    busy = transfer(false, bw::REG_STATUS, 0, &slverr) & kStatusCmdBusy;
+    step.busy_after = busy;
+    idle_reads = busy ? 0 : idle_reads + 1;
+    steps.push_back(step);
+  }
+  h.apb_pins(false, false, false, 0, 0, 0);
+  h.tick();
+
+  // Refusals form a prefix, bounded by the reads around each write
+  int refused_count = 0;
+  int accepted_count = 0;
+  bool accepted_seen = false;
+  uint32_t last_accepted = 0;
+  for (const Step& step : steps) {
+    if (step.refused) {
+      ++refused_count;
+      h.check(!accepted_seen, "a staging write refused after one was accepted");
+      h.check(step.busy_before, "a staging write refused although the read before it showed no command");
+    } else {
+      ++accepted_count;
+      accepted_seen = true;
+      last_accepted = step.data;
+      h.model().reg_write(bw::REG_LOT_SIZE, step.data, 0xF);
+      h.check(!step.busy_after, "a staging write accepted although the read after it showed the command");
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "staging writes across the end of a close: %d refused, %d accepted", refused_count,
+                accepted_count);
+  h.note(text);
+  h.check(refused_count > 0 && accepted_count > 0, "staging writes met the close in flight and after it");
+  settle_commands(h, id);
+  back_to_back(h, {rd(bw::REG_LOT_SIZE, last_accepted), wr(bw::REG_LOT_SIZE, 1)}, "last accepted staging write kept");
 }
 
 // ---------------------------------------------------------------------------
@@ -330,8 +407,7 @@ void test_apb_transfers(Harness& h) {
                 wr(bw::REG_IRQ_RAW, 0xFFFFFFFFu)},
                "staging kept");
   h.check(h.model().phase(2) == bw::PH_CLOSED, "the close ran");
-  cover_hit("apb_back_to_back_psel_held");
-  cover_hit("apb_staging_refused_in_flight");
+  staging_across_command_end(h, 2);
   h.check_registers();
 }
 
@@ -340,6 +416,7 @@ void test_apb_transfers(Harness& h) {
 
 // Reads of reset values and a write, from the first cycle after reset
 void first_cycle_transfers(Harness& h, const std::string& what) {
+  const int before = h.errors();
   h.check(h.pins().rst_n == 1 && h.last_cycle().rst_n == 0, what + ": next cycle is the first after reset");
   back_to_back(h,
                {rd(bw::REG_ID, kIdValue), rd(bw::REG_STASH_THRESHOLD, kStashThresholdReset),
@@ -348,6 +425,7 @@ void first_cycle_transfers(Harness& h, const std::string& what) {
                 rd(bw::REG_LOT_SIZE, 0), rd(bw::REG_HOLD_USE, 0), wr(bw::REG_STASH_THRESHOLD, 4),
                 rd(bw::REG_STASH_THRESHOLD, 4), wr(bw::REG_STASH_THRESHOLD, kStashThresholdReset)},
                what + ", first cycle after reset", true);
+  if (h.errors() == before) cover_hit("apb_first_cycle_after_reset");
 }
 
 // A transfer that the falling edge of rst_n completes: its response was decided
@@ -363,6 +441,7 @@ void complete_at_reset(Harness& h, const Transfer& t, bool error, const std::str
   h.check(bool(c.pslverr) == error, what + (error ? ": missed pslverr" : ": answered pslverr"));
   if (!t.write && !error && t.has_value)
     h.check(c.prdata == t.value, what + ": read value in the cycle in which rst_n falls");
+  if (!c.rst_n && c.pready && bool(c.pslverr) == error) cover_hit("apb_completed_as_reset_falls");
   h.apb_pins(false, false, false, 0, 0, 0);
   h.run(3);
   h.end_reset(false);
@@ -419,6 +498,7 @@ void decide_after_reset(Harness& h, const Transfer& t, bool setup_in_reset, cons
     if (t.has_value) h.check(c.prdata == t.value, what + ": read value after reset");
   }
   h.check(bool(c.pslverr) == error, what + (error ? ": missed pslverr" : ": answered pslverr"));
+  if (cycles - 1 == 1 + expected_waits && bool(c.pslverr) == error) cover_hit("apb_decided_again_after_reset");
   h.apb_pins(false, false, false, 0, 0, 0);
   h.tick();
 }
@@ -493,7 +573,6 @@ void test_apb_reset(Harness& h) {
   h.wait_init();
   decide_after_reset(h, wr(bw::REG_CMD, cmd(0, 0)), false, "refused command whose wait state met the reset");
   h.wait_init();
-  cover_hit("apb_transfer_across_reset");
   h.drain();
   h.check_registers();
 }
