@@ -81,8 +81,9 @@ pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit ru
 that counts no passing case fails. It exits non-zero when a test fails or an assertion in the
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
-hold, on a missed target, on messages still outstanding at its end, and when
-neither port moves for 200,000 cycles (the watchdog).
+hold, on a missed target, on messages still outstanding at its end, on an APB
+response pin outside the timing of the specification, and when neither port moves
+for 200,000 cycles (the watchdog).
 
 Stimulus
 ========
@@ -100,13 +101,20 @@ Stimulus
      - ``tready`` always high, random with a set probability, in random bursts, or
        held low
    * - APB
-     - Setup and access phases with random ``pprot``; every write's ``pslverr`` and
-       every read's value and ``pslverr`` are checked against the model
+     - Setup and access phases with random ``pprot``, each transfer held until
+       ``pready`` and to the wait states of the specification; every write's
+       ``pslverr`` and every read's value and ``pslverr`` are checked against the
+       model. In every cycle ``pready`` must be low outside the cycle that completes
+       a transfer and in the cycle after a clock edge with ``rst_n`` low,
+       ``pslverr`` low outside a completing cycle, and ``prdata`` 0 outside the
+       completing cycle of a read. A test can also drive the pins cycle by cycle,
+       with ``psel`` held from one transfer to the next and across a reset
    * - Time of day
      - Starts at 1,000,000 ns after reset and rises by a set step each cycle (1 ns by
        default); it holds during reset
    * - Reset
-     - Applied at the start of every test, and in mid-traffic in ``reset_mid``
+     - Applied at the start of every test, and in mid-traffic in ``reset_mid`` and
+       ``apb_reset``
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
@@ -667,6 +675,34 @@ Requirement corner cases and features
        restart at 1; a second reset lands in the middle of an allocation with
        egress stalled now and then, and the book reads empty in the first cycle
        after it
+   * - Register transfers back to back with ``psel`` held, errors on reads and
+       writes, command wait states and refused writes
+     - ``apb_transfers``
+     - Every transfer takes two cycles with ``psel`` held and one more when it drops,
+       with ``pready`` low in each setup phase; a write is read back in the next
+       setup phase, with partial strobes, and a ``PHASE`` read right behind its
+       ``PHASE_SELECT`` write shows the new instrument; ``pslverr`` on reads of
+       unmapped addresses and on writes to unmapped and read-only registers; one
+       wait state on each ``CMD`` write and 1 to 32 on a configure, with command 0,
+       an instrument out of range and a configure with a lot size of 0 refused; six
+       staging writes and a second command refused while a close purges 300
+       orders, and the staged values kept; staging writes, each between two
+       ``STATUS`` reads, across the end of a close, refused when the read before
+       shows the command, accepted when the read after shows none, and never
+       refused after one was accepted. In idle cycles and the setup and access
+       phases of the reads and commands, no output may move when the APB inputs,
+       the stream inputs and the time of day change within the cycle, and none but
+       ``s_axis_tready`` when ``rst_n`` does
+   * - APB transfers at the edges of a reset
+     - ``apb_reset``
+     - Thirteen transfers with ``psel`` held from the first cycle after an idle
+       reset, and again after a reset during an allocation with records in flight,
+       each without wait states and reading reset values; a write, a read-only
+       write, a read and an unmapped read that complete in the cycle in which
+       ``rst_n`` falls, with the response decided before it and the write cleared
+       by the reset; reads and writes set up in reset, and command writes whose
+       wait state met it, which must complete one cycle (two for a command) after
+       the first cycle out of reset and take effect
    * - Random sessions
      - ``random`` (seeds 1 and 2)
      - 100,000 records over all instruments: limit and market adds, cancels,
@@ -1281,6 +1317,14 @@ table. A row of more than twelve points gives their number and range.
        design that decides one uncross at a time after the previous one's work
        never reaches them, so the coverage step fails on them until the
        decision queue is in the RTL
+   * - APB transfers with ``psel`` held, refused while a command is in flight, and at the edges of a reset
+     - A back-to-back sequence that took two cycles a transfer; a staging write that answered ``pslverr`` while a command was in flight; a first-cycle sequence after a reset with no error; a transfer that completed in the cycle in which ``rst_n`` falls with the response decided before it; a transfer decided again after a reset that completed on time
+     - ``apb_transfers``, ``apb_reset``
+     - ``apb_back_to_back_psel_held`` 11, ``apb_staging_refused_in_flight`` 6,
+       ``apb_first_cycle_after_reset`` 2, ``apb_completed_as_reset_falls`` 4,
+       ``apb_decided_again_after_reset`` 5 (counted by
+       ``make top-apb_transfers-layout-1`` and ``make top-apb_reset-layout-1``, not
+       yet by a coverage run)
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``
