@@ -414,8 +414,9 @@ Io Harness::outputs_with(const Io& inputs) {
 }
 
 // Response pins in every cycle: pready only in the cycle that completes a transfer,
-// and never in the cycle after a reset edge; pslverr only in a completing cycle;
-// prdata 0 but in the completing cycle of a read
+// never while rst_n is low nor in the cycle after a reset edge; with rst_n high,
+// pslverr only in a completing cycle and prdata 0 but in the completing cycle of a
+// read. In reset, prdata and pslverr may hold a response that does not complete.
 void Harness::check_apb_pins() {
   if (!apb_pins_known_) return;
   const bool access = io_.psel && io_.penable;
@@ -423,11 +424,13 @@ void Harness::check_apb_pins() {
   const char* fault = nullptr;
   if (io_.pready && !access)
     fault = "pready high outside an access phase";
+  else if (io_.pready && !io_.rst_n)
+    fault = "pready high while rst_n is low";
   else if (io_.pready && reset_edge_before_)
     fault = "pready high in the cycle after a clock edge with rst_n low";
-  else if (io_.pslverr && !completing)
+  else if (io_.rst_n && io_.pslverr && !completing)
     fault = "pslverr high outside the cycle that completes a transfer";
-  else if (io_.prdata != 0 && !(completing && !io_.pwrite))
+  else if (io_.rst_n && io_.prdata != 0 && !(completing && !io_.pwrite))
     fault = "prdata not 0 outside the cycle that completes a read";
   if (!fault) return;
   char text[200];

@@ -74,8 +74,9 @@ std::string describe(const Transfer& t) {
   return text;
 }
 
-// Every output but s_axis_tready and m_axis_tkeep comes from a register, so no input
-// may move an output before the clock edge. s_axis_tready may follow rst_n alone.
+// Every output but s_axis_tready, s_apb_pready and m_axis_tkeep comes from a
+// register, so no input may move an output before the clock edge. The two ready
+// outputs may follow rst_n alone.
 void check_registered(Harness& h, const std::string& where) {
   const Io base = h.outputs_with(h.pins());
   std::vector<Io> variants;
@@ -102,11 +103,10 @@ void check_registered(Harness& h, const std::string& where) {
   variants.push_back(reset);
   for (size_t v = 0; v < variants.size(); ++v) {
     const Io out = h.outputs_with(variants[v]);
-    bool same = out.pready == base.pready && out.prdata == base.prdata && out.pslverr == base.pslverr &&
-                out.irq == base.irq && out.m_tvalid == base.m_tvalid && out.m_tlast == base.m_tlast &&
-                out.m_tkeep == base.m_tkeep;
+    bool same = out.prdata == base.prdata && out.pslverr == base.pslverr && out.irq == base.irq &&
+                out.m_tvalid == base.m_tvalid && out.m_tlast == base.m_tlast && out.m_tkeep == base.m_tkeep;
     for (int i = 0; i < 4; ++i) same = same && out.m_tdata[i] == base.m_tdata[i];
-    if (v + 1 < variants.size()) same = same && out.s_tready == base.s_tready;
+    if (v + 1 < variants.size()) same = same && out.s_tready == base.s_tready && out.pready == base.pready;
     if (!same) {
       static const char* const names[] = {"APB inputs", "stream inputs and the time of day", "rst_n"};
       char text[240];
@@ -428,27 +428,9 @@ void first_cycle_transfers(Harness& h, const std::string& what) {
   if (h.errors() == before) cover_hit("apb_first_cycle_after_reset");
 }
 
-// A transfer that the falling edge of rst_n completes: its response was decided
-// before the reset, and the reset then clears what it wrote
-void complete_at_reset(Harness& h, const Transfer& t, bool error, const std::string& what) {
-  h.apb_pins(true, false, t.write, t.addr, t.data, t.strb);
-  h.tick();
-  h.apb_pins(true, true, t.write, t.addr, t.data, t.strb);
-  h.begin_reset(true);
-  h.tick();
-  const Io& c = h.last_cycle();
-  h.check(!c.rst_n && c.pready, what + ": completes in the cycle in which rst_n falls");
-  h.check(bool(c.pslverr) == error, what + (error ? ": missed pslverr" : ": answered pslverr"));
-  if (!t.write && !error && t.has_value)
-    h.check(c.prdata == t.value, what + ": read value in the cycle in which rst_n falls");
-  if (!c.rst_n && c.pready && bool(c.pslverr) == error) cover_hit("apb_completed_as_reset_falls");
-  h.apb_pins(false, false, false, 0, 0, 0);
-  h.run(3);
-  h.end_reset(false);
-}
-
-// A transfer whose setup phase, or wait state, falls in reset cycles is decided again
-// in the first cycle after reset and completes after its wait states
+// A transfer whose setup phase, access phase or wait state falls in reset cycles does
+// not complete there. It is decided again in the first cycle after reset and
+// completes after its wait states
 void decide_after_reset(Harness& h, const Transfer& t, bool setup_in_reset, const std::string& what) {
   const int reset_cycles = 4;
   if (setup_in_reset) {
@@ -498,7 +480,8 @@ void decide_after_reset(Harness& h, const Transfer& t, bool setup_in_reset, cons
     if (t.has_value) h.check(c.prdata == t.value, what + ": read value after reset");
   }
   h.check(bool(c.pslverr) == error, what + (error ? ": missed pslverr" : ": answered pslverr"));
-  if (cycles - 1 == 1 + expected_waits && bool(c.pslverr) == error) cover_hit("apb_decided_again_after_reset");
+  if (cycles - 1 == 1 + expected_waits && bool(c.pslverr) == error)
+    cover_hit(setup_in_reset ? "apb_setup_in_reset" : "apb_access_in_reset");
   h.apb_pins(false, false, false, 0, 0, 0);
   h.tick();
 }
@@ -538,6 +521,12 @@ void test_apb_reset(Harness& h) {
     allocating = !h.seen().empty() && h.seen().back().msg[0] == bw::MSG_EXEC;
   }
   h.check(allocating && !h.ingress_idle(), "an allocation and records in flight before the reset");
+
+  // Outputs held against the inputs while both streams move
+  for (int i = 0; i < 256 && !h.ingress_idle(); ++i) {
+    if (i % 16 == 0) check_registered(h, "allocation with records in flight");
+    h.tick();
+  }
   h.note("reset in mid-traffic");
   h.begin_reset(false);
   h.run(2);
@@ -548,18 +537,20 @@ void test_apb_reset(Harness& h) {
   h.drain();
   h.check_registers();
 
-  // Transfers that the falling edge of rst_n completes
-  complete_at_reset(h, wr(bw::REG_STASH_THRESHOLD, 2), false, "write completing at the reset");
-  back_to_back(h, {rd(bw::REG_STASH_THRESHOLD, kStashThresholdReset)}, "the reset cleared the write");
+  // Transfers whose access phase falls in the cycle in which rst_n falls: none
+  // completes at the resetting edge, and each is decided again after the reset
+  decide_after_reset(h, wr(bw::REG_STASH_THRESHOLD, 2), false, "write whose access phase met the reset");
+  back_to_back(h, {rd(bw::REG_STASH_THRESHOLD, 2), wr(bw::REG_STASH_THRESHOLD, kStashThresholdReset)},
+               "write decided after the reset took effect");
   h.wait_init();
-  complete_at_reset(h, wr(bw::REG_ID, 1), true, "read-only write completing at the reset");
+  decide_after_reset(h, wr(bw::REG_ID, 1), false, "read-only write whose access phase met the reset");
   h.wait_init();
-  complete_at_reset(h, rd(bw::REG_ID, kIdValue), false, "read completing at the reset");
+  decide_after_reset(h, rd(bw::REG_ID, kIdValue), false, "read whose access phase met the reset");
   h.wait_init();
-  complete_at_reset(h, rd(0x11C), true, "unmapped read completing at the reset");
+  decide_after_reset(h, rd(0x11C), false, "unmapped read whose access phase met the reset");
   h.wait_init();
 
-  // Transfers cut by a reset and decided again after it
+  // Transfers set up in reset, or with a wait state in it, decided again after it
   decide_after_reset(h, rd(bw::REG_STASH_THRESHOLD, kStashThresholdReset), true, "read set up in reset");
   h.wait_init();
   decide_after_reset(h, wr(bw::REG_STASH_THRESHOLD, 5), true, "write set up in reset");
