@@ -105,10 +105,11 @@ Stimulus
        ``pready`` and to the wait states of the specification; every write's
        ``pslverr`` and every read's value and ``pslverr`` are checked against the
        model. In every cycle ``pready`` must be low outside the cycle that completes
-       a transfer and in the cycle after a clock edge with ``rst_n`` low,
-       ``pslverr`` low outside a completing cycle, and ``prdata`` 0 outside the
-       completing cycle of a read. A test can also drive the pins cycle by cycle,
-       with ``psel`` held from one transfer to the next and across a reset
+       a transfer, while ``rst_n`` is low and in the cycle after a clock edge with
+       ``rst_n`` low, and with ``rst_n`` high ``pslverr`` must be low outside a
+       completing cycle and ``prdata`` 0 outside the completing cycle of a read. A
+       test can also drive the pins cycle by cycle, with ``psel`` held from one
+       transfer to the next and across a reset
    * - Time of day
      - Starts at 1,000,000 ns after reset and rises by a set step each cycle (1 ns by
        default); it holds during reset
@@ -692,17 +693,18 @@ Requirement corner cases and features
        refused after one was accepted. In idle cycles and the setup and access
        phases of the reads and commands, no output may move when the APB inputs,
        the stream inputs and the time of day change within the cycle, and none but
-       ``s_axis_tready`` when ``rst_n`` does
+       ``s_axis_tready`` and ``s_apb_pready`` when ``rst_n`` does
    * - APB transfers at the edges of a reset
      - ``apb_reset``
      - Thirteen transfers with ``psel`` held from the first cycle after an idle
-       reset, and again after a reset during an allocation with records in flight,
-       each without wait states and reading reset values; a write, a read-only
-       write, a read and an unmapped read that complete in the cycle in which
-       ``rst_n`` falls, with the response decided before it and the write cleared
-       by the reset; reads and writes set up in reset, and command writes whose
-       wait state met it, which must complete one cycle (two for a command) after
-       the first cycle out of reset and take effect
+       reset, and again after a reset during an allocation with records in flight
+       (where no output may move with the inputs within a cycle), each without
+       wait states and reading reset values. A write, a read-only write, a read and
+       an unmapped read whose access phase falls in the cycle in which ``rst_n``
+       falls, reads and writes set up in reset, and command writes whose wait
+       state meets it: none may complete in reset, and each must complete one cycle
+       (two for a command) after the first cycle out of reset, with the response
+       of a transfer decided then, and take effect
    * - Random sessions
      - ``random`` (seeds 1 and 2)
      - 100,000 records over all instruments: limit and market adds, cancels,
@@ -1318,11 +1320,11 @@ table. A row of more than twelve points gives their number and range.
        never reaches them, so the coverage step fails on them until the
        decision queue is in the RTL
    * - APB transfers with ``psel`` held, refused while a command is in flight, and at the edges of a reset
-     - A back-to-back sequence that took two cycles a transfer; a staging write that answered ``pslverr`` while a command was in flight; a first-cycle sequence after a reset with no error; a transfer that completed in the cycle in which ``rst_n`` falls with the response decided before it; a transfer decided again after a reset that completed on time
+     - A back-to-back sequence that took two cycles a transfer; a staging write that answered ``pslverr`` while a command was in flight; a first-cycle sequence after a reset with no error; a transfer set up in reset, and one whose access phase or wait state met it, decided again and completed on time after it
      - ``apb_transfers``, ``apb_reset``
-     - ``apb_back_to_back_psel_held`` 11, ``apb_staging_refused_in_flight`` 6,
-       ``apb_first_cycle_after_reset`` 2, ``apb_completed_as_reset_falls`` 4,
-       ``apb_decided_again_after_reset`` 5 (counted by
+     - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
+       ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
+       ``apb_access_in_reset`` 6 (counted by
        ``make top-apb_transfers-layout-1`` and ``make top-apb_reset-layout-1``, not
        yet by a coverage run)
    * - End during a hold-list replay beside a running export
