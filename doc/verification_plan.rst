@@ -81,8 +81,9 @@ pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit ru
 that counts no passing case fails. It exits non-zero when a test fails or an assertion in the
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
-hold, on a missed target, on messages still outstanding at its end, and when
-neither port moves for 200,000 cycles (the watchdog).
+hold, on a missed target, on messages still outstanding at its end, on an APB
+response pin outside the timing of the specification, and when neither port moves
+for 200,000 cycles (the watchdog).
 
 Stimulus
 ========
@@ -100,13 +101,21 @@ Stimulus
      - ``tready`` always high, random with a set probability, in random bursts, or
        held low
    * - APB
-     - Setup and access phases with random ``pprot``; every write's ``pslverr`` and
-       every read's value and ``pslverr`` are checked against the model
+     - Setup and access phases with random ``pprot``, each transfer held until
+       ``pready`` and to the wait states of the specification; every write's
+       ``pslverr`` and every read's value and ``pslverr`` are checked against the
+       model. In every cycle ``pready`` must be low outside the cycle that completes
+       a transfer, while ``rst_n`` is low and in the cycle after a clock edge with
+       ``rst_n`` low, and with ``rst_n`` high ``pslverr`` must be low outside a
+       completing cycle and ``prdata`` 0 outside the completing cycle of a read. A
+       test can also drive the pins cycle by cycle, with ``psel`` held from one
+       transfer to the next and across a reset
    * - Time of day
      - Starts at 1,000,000 ns after reset and rises by a set step each cycle (1 ns by
        default); it holds during reset
    * - Reset
-     - Applied at the start of every test, and in mid-traffic in ``reset_mid``
+     - Applied at the start of every test, and in mid-traffic in ``reset_mid`` and
+       ``apb_reset``
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
@@ -667,6 +676,35 @@ Requirement corner cases and features
        restart at 1; a second reset lands in the middle of an allocation with
        egress stalled now and then, and the book reads empty in the first cycle
        after it
+   * - Register transfers back to back with ``psel`` held, errors on reads and
+       writes, command wait states and refused writes
+     - ``apb_transfers``
+     - Every transfer takes two cycles with ``psel`` held and one more when it drops,
+       with ``pready`` low in each setup phase; a write is read back in the next
+       setup phase, with partial strobes, and a ``PHASE`` read right behind its
+       ``PHASE_SELECT`` write shows the new instrument; ``pslverr`` on reads of
+       unmapped addresses and on writes to unmapped and read-only registers; one
+       wait state on each ``CMD`` write and 1 to 32 on a configure, with command 0,
+       an instrument out of range and a configure with a lot size of 0 refused; six
+       staging writes and a second command refused while a close purges 300
+       orders, and the staged values kept; staging writes, each between two
+       ``STATUS`` reads, across the end of a close, refused when the read before
+       shows the command, accepted when the read after shows none, and never
+       refused after one was accepted. In idle cycles and the setup and access
+       phases of the reads and commands, no output may move when the APB inputs,
+       the stream inputs and the time of day change within the cycle, and none but
+       ``s_axis_tready`` and ``s_apb_pready`` when ``rst_n`` does
+   * - APB transfers at the edges of a reset
+     - ``apb_reset``
+     - Thirteen transfers with ``psel`` held from the first cycle after an idle
+       reset, and again after a reset during an allocation with records in flight
+       (where no output may move with the inputs within a cycle), each without
+       wait states and reading reset values. A write, a read-only write, a read and
+       an unmapped read whose access phase falls in the cycle in which ``rst_n``
+       falls, reads and writes set up in reset, and command writes whose wait
+       state meets it: none may complete in reset, and each must complete one cycle
+       (two for a command) after the first cycle out of reset, with the response
+       of a transfer decided then, and take effect
    * - Random sessions
      - ``random`` (seeds 1 and 2)
      - 100,000 records over all instruments: limit and market adds, cancels,
@@ -1020,6 +1058,22 @@ Targets
        design would count, never the reverse. Each group prints its count of ends
        held and left out and its worst figure. Fails when an end held to the
        budget exceeds L + 64, or when any of the 40 ends is left out
+   * - Price decided within L + 64 cycles while another instrument's hold list
+       replays beside a large export
+     - ``latency_replay`` (``make top-latency_replay-layout-1``)
+     - Instrument 0 exports 500 icebergs (1,000 messages). Instrument 1 ends behind
+       it with its equilibrium above the collar, so its extension waits for that
+       export while 90 adds and their cancels arrive back to back and are held.
+       Instrument 2 ends next with 1,527 orders that do not cross, so its export
+       starts as the held records replay. A run with no other end measures the
+       replay, and twelve ends of a book with L = 2 are then placed from 40 cycles
+       before the extension state message to the last replayed acknowledgement,
+       each a cycle further on and one in each run, with the books built again for
+       each. Latency and the budget's condition are read as in ``latency_export``,
+       and every end is printed. Fails when an end exceeds L + 64, when any end is
+       left out, or when fewer than half of the ends fall between the extension
+       state message and the last replayed acknowledgement while the large export
+       still runs, because the test then misses the case it is for
    * - Price decided within L + 64 cycles during another instrument's allocation
      - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
      - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of
@@ -1265,6 +1319,19 @@ table. A row of more than twelve points gives their number and range.
        design that decides one uncross at a time after the previous one's work
        never reaches them, so the coverage step fails on them until the
        decision queue is in the RTL
+   * - APB transfers with ``psel`` held, refused while a command is in flight, and at the edges of a reset
+     - A back-to-back sequence that took two cycles a transfer; a staging write that answered ``pslverr`` while a command was in flight; a first-cycle sequence after a reset with no error; a transfer set up in reset, and one whose access phase or wait state met it, decided again and completed on time after it
+     - ``apb_transfers``, ``apb_reset``
+     - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
+       ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
+       ``apb_access_in_reset`` 6 (counted by
+       ``make top-apb_transfers-layout-1`` and ``make top-apb_reset-layout-1``, not
+       yet by a coverage run)
+   * - End during a hold-list replay beside a running export
+     - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
+     - ``latency_replay``
+     - ``end_during_replay_and_export`` 10 (counted by
+       ``make top-latency_replay-layout-1``, not yet by a coverage run)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
