@@ -90,6 +90,10 @@ constexpr uint64_t kAgeMessages = 256;
 constexpr size_t kAheadLimit = 8192;
 // Writes of one op to one entry (a move that returns to its level) come this close
 constexpr uint64_t kMergeCycles = 64;
+// A cached entry's write may come this many cycles before the first order store
+// write of the op whose change it carries
+constexpr uint64_t kCommitSlack = 0;
+constexpr uint64_t kNoCycle = ~0ull;
 constexpr int kMaxReports = 12;
 
 uint64_t bits(const uint32_t* words, int lo, int width) {
@@ -108,6 +112,8 @@ int key_table(uint64_t key) { return int(key >> 40); }
 int key_index(uint64_t key) { return int((key >> 20) & 0xFFFFF); }
 uint32_t key_address(uint64_t key) { return uint32_t(key & 0xFFFFF); }
 bool store_table(int table) { return table >= kStatic && table <= kOidLoc; }
+// Tables whose entries the engine caches, so that their queued values may merge
+bool cached_table(int table) { return table == kLevel || table == kTotals || table == kBitmap; }
 
 uint64_t queue_word(int count, uint64_t total) { return (uint64_t(count) << 48) | total; }
 uint64_t link_word(int handle) { return handle < 0 ? 0 : (uint64_t(1) << 16) | uint64_t(handle); }
@@ -136,14 +142,11 @@ uint64_t static_word(int place, int otype, int side, int instrument, int tick) {
          (uint64_t(tick) << 16);
 }
 
-// Fields the specification leaves open are not compared: the handle of an
-// order-ID entry (checked against the queues at checkpoints), the links of a
-// level entry, the tick of an order that is not in band and the price of a
-// market order
+// Fields the specification leaves open are not compared: the links of a level
+// entry, the tick of an order that is not in band and the price of a market order
 std::array<uint64_t, 4> masked(int table, std::array<uint64_t, 4> v) {
   switch (table) {
     case kLevel: v[3] = 0; break;
-    case kOrderId: v[2] = 0; break;
     case kStatic:
       if ((v[1] & 3) != bw::PLACE_IN_BAND) v[1] &= 0xFFFF;
       if ((v[1] & 3) == bw::PLACE_MARKET) v[0] = 0;
@@ -296,6 +299,7 @@ void Monitor::on_reset(bool starting) {
     return;
   }
   in_reset_ = true;
+  op_commit_ = kNoCycle;
   for (auto& kv : entries_) {
     kv.second.expect.clear();
     kv.second.ahead.clear();
@@ -407,12 +411,13 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   Entry& e = entries_[key];
   Value previous = masked(table, e.rtl);
   e.rtl = v;
+  e.written = h_.cycle();
   if (in_reset_) return;
   Value cmp = masked(table, v);
   for (size_t j = 0; j < e.expect.size(); ++j) {
     if (e.expect[j].value != cmp) continue;
     // Only the cached tables may merge changes; the others write every step
-    if (j > 0 && table != kLevel && table != kTotals && table != kBitmap) {
+    if (j > 0 && !cached_table(table)) {
       if (++unwritten_ <= kMaxReports)
         fail("after " + e.expect[0].record + ", " + entry_name(key) + " should hold " +
              value_text(key, e.expect[0].value) + " but the block went on to " + value_text(key, cmp) +
@@ -599,16 +604,24 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   e.model_known = true;
   e.last_record = record;
 
+  // A cached entry is written back after the op that changed it has committed, so
+  // a write that came before the op's first order store write cannot carry its value
+  int table = key_table(key);
+  bool merges = cached_table(table);
+  bool timed = merges && op_commit_ != kNoCycle;
+  auto in_time = [&](size_t j) { return !timed || e.ahead[j].cycle + kCommitSlack >= op_commit_; };
+
   // The block usually writes before its message leaves, so look ahead first. A
   // match that opens a run of steps returning the entry to its value within a few
-  // cycles gives way to a later match, because the run then belongs to one op
+  // cycles gives way to a later match, because the run then belongs to one op. A
+  // cached entry is written only with the values of whole ops, so it takes no steps
   auto find = [&](size_t from) {
     for (size_t j = from; j < e.ahead.size(); ++j)
-      if (e.ahead[j].value == value) return j;
+      if (e.ahead[j].value == value && in_time(j)) return j;
     return e.ahead.size();
   };
   size_t first = find(0);
-  while (first < e.ahead.size()) {
+  while (!merges && first < e.ahead.size()) {
     size_t end = first;
     for (size_t m = first + 1; m < e.ahead.size() && e.ahead[m].cycle - e.ahead[first].cycle <= kMergeCycles; ++m)
       if (e.ahead[m].value == e.ahead[first].before) end = m;
@@ -616,16 +629,44 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
     if (later == e.ahead.size()) break;
     first = later;
   }
-  for (size_t j = first; j < e.ahead.size(); ++j) {
-    if (j > 0) j -= drop_steps(e.ahead, j);
+  if (first == e.ahead.size() && timed) {
+    // Report a write of this value that came before the op committed
+    for (size_t j = 0; j < e.ahead.size(); ++j) {
+      if (e.ahead[j].value != value) continue;
+      if (++early_writes_ <= kMaxReports)
+        fail("the write in cycle " + std::to_string(e.ahead[j].cycle) + " changed " + entry_name(key) + " from " +
+             value_text(key, e.ahead[j].before) + " to " + value_text(key, value) + ", the value that " + record +
+             " gives it, but that op committed later: its first order store write came in cycle " +
+             std::to_string(op_commit_));
+      e.ahead.erase(e.ahead.begin() + long(j));
+      if (e.ahead.empty()) ahead_keys_.erase(key);
+      break;
+    }
+  }
+  if (first < e.ahead.size()) {
+    size_t j = first;
+    if (j > 0 && !merges) j -= drop_steps(e.ahead, j);
     // Earlier writes are passed over only as steps of the same op
     for (size_t k = 0; k < j; ++k) {
-      if (e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
+      if (merges || e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
         if (++unexplained_ <= kMaxReports) fail(unexplained(key, e.ahead[k]));
       } else {
         ++passed_over_;
       }
     }
+    // Every step of an order-ID insert or delete is written, so a value the block
+    // went past is a fault (the deferred tail link can merge a store entry's changes)
+    if (table == kOrderId && !e.expect.empty() && ++unwritten_ <= kMaxReports)
+      fail("after " + e.expect[0].record + ", " + entry_name(key) + " should hold " +
+           value_text(key, e.expect[0].value) + " but the block went on to " + value_text(key, value) +
+           " without writing it");
+    uint64_t cycle = e.ahead[j].cycle;
+    if (timed) {
+      ++commit_checked_;
+      least_lead_ = std::min(least_lead_, int64_t(cycle) - int64_t(op_commit_));
+    }
+    // The first store write of a message's op is no later than its commit
+    if (store_table(table)) op_commit_ = std::min(op_commit_, cycle);
     e.ahead.erase(e.ahead.begin(), e.ahead.begin() + long(j) + 1);
     if (e.ahead.empty()) ahead_keys_.erase(key);
     e.matched = value;
@@ -635,9 +676,10 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
     return;
   }
   // Only the cached tables merge changes; the others write every step
-  Value current = masked(key_table(key), e.rtl);
-  bool merges = key_table(key) == kLevel || key_table(key) == kTotals || key_table(key) == kBitmap;
+  Value current = masked(table, e.rtl);
   if (value == current && e.ahead.empty() && (merges || e.expect.empty())) {
+    // A store entry rewritten with the value it held still marks its op's commit
+    if (store_table(table) && e.written != kNoCycle) op_commit_ = std::min(op_commit_, e.written);
     // Back to what the RAM holds: the writes between may be merged
     coalesced_ += e.expect.size();
     e.expect.clear();
@@ -708,6 +750,7 @@ void Monitor::on_message(const bw::Msg& msg) {
   }
 
   std::string record;
+  op_commit_ = kNoCycle;
   // Order-ID entries the model wrote for this message
   if (!oid_journal_.empty()) {
     record = "message " + std::to_string(messages_) + " (" + bw::describe_msg(msg) + ")";
@@ -720,11 +763,23 @@ void Monitor::on_message(const bw::Msg& msg) {
         bw::Model::OrderView o = model.order_view(handle);
         v[0] = 1 | (uint64_t(o.session) << 8);
         v[1] = o.coid;
+        if (rtl_of_[size_t(handle)] < 0 || mapped_key_.empty() ||
+            mapped_key_[size_t(handle)] != order_key(o.session, o.coid))
+          learn_handle(handle);
+        // The entry must name the handle whose static fields hold this key
+        int rtl = rtl_of_[size_t(handle)];
+        if (rtl < 0) {
+          fail("after " + record + ", order " + std::to_string(o.coid) + " of session " + std::to_string(o.session) +
+               " is keyed in the order-ID table, but no handle's static fields were written with its key");
+          v[2] = ~0ull;
+        } else {
+          v[2] = uint64_t(rtl);
+          if (!in_stash(location)) ++handles_checked_;
+        }
       }
       // Stash entries are flops, so only the moved key's order shows its new place
       if (!in_stash(location)) model_changed(oid_key(location), v, record);
       // A moved key's order records each place it takes
-      if (handle >= 0 && rtl_of_[size_t(handle)] < 0) learn_handle(handle);
       if (handle >= 0 && rtl_of_[size_t(handle)] >= 0)
         model_changed(make_key(kOidLoc, 0, uint32_t(rtl_of_[size_t(handle)])),
                       Value{oid_location_field(location), 0, 0, 0}, record);
@@ -963,8 +1018,16 @@ void Monitor::follow_edits(const std::string& record) {
     imaged_rtl_[size_t(handle)] = rtl;
   }
 
-  // Queue what changed, as the difference from the last image
-  for (const auto& change : changes) {
+  // Queue what changed, as the difference from the last image. Store entries go
+  // first, because their writes mark when the op committed
+  std::vector<const std::pair<const uint64_t, std::pair<bool, Value>>*> order;
+  order.reserve(changes.size());
+  for (const auto& change : changes)
+    if (store_table(key_table(change.first))) order.push_back(&change);
+  for (const auto& change : changes)
+    if (!store_table(key_table(change.first))) order.push_back(&change);
+  for (const auto* pointer : order) {
+    const auto& change = *pointer;
     uint64_t key = change.first;
     auto it = image_.find(key);
     if (!change.second.first) {
@@ -1169,7 +1232,8 @@ void Monitor::age_check() {
   std::vector<uint64_t> stale;
   for (uint64_t key : ahead_keys_) {
     Entry& e = entries_[key];
-    if (!e.ahead.empty() && h_.cycle() - e.ahead.front().cycle > kAgeCycles) drop_steps(e.ahead, e.ahead.size());
+    if (!e.ahead.empty() && h_.cycle() - e.ahead.front().cycle > kAgeCycles && !cached_table(key_table(key)))
+      drop_steps(e.ahead, e.ahead.size());
     while (!e.ahead.empty()) {
       const Write& w = e.ahead.front();
       if (h_.cycle() - w.cycle <= kAgeCycles || messages_ - w.message <= kAgeMessages) break;
@@ -1364,7 +1428,7 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
   if (quiet) {
     for (uint64_t key : ahead_keys_) {
       Entry& e = entries_[key];
-      drop_steps(e.ahead, e.ahead.size());
+      if (!cached_table(key_table(key))) drop_steps(e.ahead, e.ahead.size());
       for (const Write& w : e.ahead)
         if (++unexplained_ <= kMaxReports) fail(where + ": " + unexplained(key, w));
       e.ahead.clear();
@@ -1373,6 +1437,7 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
   }
 
   // Edits the model made since its last message
+  op_commit_ = kNoCycle;
   if (!book_journal_.empty()) follow_edits(where);
 
   // Level and totals entries the cache still holds, and the copy of the model's book
@@ -1413,6 +1478,10 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
       bw::Model::OrderView o = model.order_view(handle);
       v[0] = 1 | (uint64_t(o.session) << 8);
       v[1] = o.coid;
+      // The walks above gave each live order its handle, and report an order they
+      // could not reach
+      int rtl = rtl_of_[size_t(handle)];
+      v[2] = rtl >= 0 ? uint64_t(rtl) : kv.second.rtl[2];
     }
     image[kv.first] = v;
   }
@@ -1456,7 +1525,7 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
       e.matched = got;
       return;
     }
-    bool cached = table == kLevel || table == kTotals || table == kBitmap;
+    bool cached = cached_table(table);
     if (cached && !strict) {
       // The engine queues and caches these writes, so an entry behind the model is
       // held as pending and must be written within the ageing bound
@@ -1522,7 +1591,10 @@ std::string Monitor::summary() const {
        << ", order-ID " << writes_[kOrderId] << ", order store " << writes_[kStatic] + writes_[kQty] << " fields "
        << writes_[kNext] + writes_[kPrev] << " links " << writes_[kLevelLoc] + writes_[kOidLoc]
        << " locations, bitmap changes " << bitmap_changes_ << "; per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
-       << passed_over_ << ", unexplained " << unexplained_ << ", entries behind the model at checkpoints " << deferred_
+       << passed_over_ << ", unexplained " << unexplained_ << ", cached writes timed against their op's commit "
+       << commit_checked_ << " (least lead " << (commit_checked_ ? std::to_string(least_lead_) : std::string("none"))
+       << " cycles), before it " << early_writes_ << ", order-ID handles expected " << handles_checked_
+       << ", entries behind the model at checkpoints " << deferred_
        << ", pending now " << waiting_.size() << "; " << checkpoints_ << " checkpoints compared " << compared_
        << " entries and walked " << orders_walked_ << " orders (" << stash_orders_ << " keyed in the stash); "
        << edits_ << " queue edits followed, " << copy_faults_ << " faults in the copy of the model's book";

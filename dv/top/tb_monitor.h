@@ -88,6 +88,7 @@ class Monitor {
   };
   struct Entry {
     Value rtl{};
+    uint64_t written = ~0ull;  // cycle of the last write, ~0 before the first
     Value matched{};
     Value model{};
     bool model_known = false;
@@ -200,6 +201,13 @@ class Monitor {
   uint64_t recent_row_[2] = {~0ull, ~0ull};
   uint64_t deferred_ = 0;
   uint64_t messages_ = 0;
+  // Cycle of the first order store write of the op behind the message being
+  // followed, before which that op cannot have committed; ~0 when none was seen
+  uint64_t op_commit_ = ~0ull;
+  uint64_t commit_checked_ = 0;
+  uint64_t early_writes_ = 0;
+  int64_t least_lead_ = INT64_MAX;
+  uint64_t handles_checked_ = 0;
   uint64_t writes_[TABLE_OTHER + 1] = {};
   uint64_t matched_writes_ = 0;
   uint64_t coalesced_ = 0;
