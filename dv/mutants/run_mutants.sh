@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every active mutant against its unit's own test, each on a copy of the RTL
+# Run every active mutant against the test its row names, each on a copy of the RTL
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -58,7 +58,12 @@ PY
   local status=0
   # Mutants run side by side, so each simulator build takes one job
   (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) > "$dir/run.log" 2>&1 || status=$?
-  if [ ! -x "$dir/build/unit/$unit/sim" ]; then
+  # A row names a unit test, or a top-level run as top-<test>-<size>-<seed>
+  local sim=$dir/build/unit/$unit/sim
+  case $test in
+    top-*) sim=$dir/build/top/$(echo "$test" | cut -d- -f3)/sim ;;
+  esac
+  if [ ! -x "$sim" ]; then
     echo "$id NOT-BUILT $unit $file:$line"
   elif [ $status -eq 124 ]; then
     echo "$id TIMEOUT $unit $file:$line"
