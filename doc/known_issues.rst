@@ -122,6 +122,17 @@ Verification gaps
        no way to load a counter, so no top-level test wraps one. The interrupt set
        cycle of an event is not visible at the ports, so no top-level test lands a
        clear in it. Both are tested only by the ``bw_csr`` unit test.
+   * - Late writes of cached book entries
+     - The book monitor holds every write of a level, totals or bitmap entry to the
+       value of an op that had committed by then, and takes the op's first order store
+       write as the earliest cycle of its commit. It cannot see when the engine queued
+       a write-back, so a write of a value older than the last committed op passes
+       when a later write brings the entry up to date. An op that writes no order
+       store entry before its message (the export of an order alone on its level)
+       gives no commit cycle, so a write of its value is accepted at any time. An
+       order store entry may skip a queued value when both writes come before their
+       messages, because the deferred tail link merges two changes of a next link that
+       way. Only order-ID entries must write every value.
    * - Stash entries in the book monitor
      - The stash entries of the order-ID and level tables are flops, so the book
        monitor does not see them. It walks the orders behind them and checks the
@@ -131,19 +142,6 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Passing wrong values in cached book entries
-     - The engine caches level, totals and bitmap entries, so the book monitor lets
-       their queued values merge. A write of a wrong value to such an entry is taken
-       as a merged step when the model reaches that value later. A run that showed
-       the monitor one level write with an order count one too high passed
-       ``close_large``, because the next order at that level gave the level that
-       count. Only a wrong value that stays, or one the model never reaches, fails.
-   * - Handle of an order-ID entry
-     - The book monitor compares the handle an order-ID way entry holds only at
-       checkpoints, with the handles of the live orders. A wrong handle written for
-       an order that leaves the book before the next checkpoint is not seen. A run
-       that showed the monitor one order-ID write with another handle passed
-       ``close_large``, whose orders are purged before its only checkpoint.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and

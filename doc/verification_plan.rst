@@ -442,9 +442,9 @@ the rebuilt one, or that has not been written since the last reset, is compared
 through the rebuilt row.
 
 The block picks its own handles. The monitor learns the handle of each order from the
-static fields written with the order's key (session and client order ID), and every
-checkpoint takes the handles again from the queue walks and checks them against the
-order-ID entries.
+static fields written with the order's key (session and client order ID). Every
+order-ID entry written for an order must hold that handle, and every checkpoint takes
+the handles again from the queue walks and checks them against the order-ID entries.
 
 Checks after each record
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,17 +463,38 @@ of its side. The work per message therefore does not grow with the size of the b
 An order whose handle in the block is not yet known is taken up again at each message
 until the handle is learned. Order-ID way entries and order-ID locations are
 queued for every step the model's insert takes, so every displacement step of the
-chain must be written, in order, and so must every delete. A write that matches a
-queued value settles it and every older one, and a write that comes before the model
-has the message waits for it. The level, totals and bitmap entries may merge queued
-values, because the engine caches them. When the newest queued value of an entry is
-older than 20,000 cycles and 256 messages, the test fails, naming the message that made
-the change, the entry and both values. An entry the engine may still hold in its cache
-(the level, totals entry and bitmap word it last changed on each side, and a bitmap row
-the bitmap unit holds) is exempt from the age limit while it stays so. Values queued
-for an order's store entries stay queued when the order leaves the book, so a write the
-block skipped for an order that left soon after still fails the age limit, and the
-strict comparison at the end of a test fails any that remain.
+chain must be written, in order, and so must every delete. An order-ID entry is
+queued with the handle of its order, and a key placed in the table before any
+handle's static fields hold it fails the test. A write that matches a queued value
+settles it and every older one, and a write that comes before the model has the
+message waits for it. A later value of an order-ID entry that the block writes
+without writing the earlier ones fails the test, so a wrong handle fails even when
+its order leaves the book a few cycles later.
+
+The level, totals and bitmap entries may merge queued values, because the engine
+caches them and writes them back later. A write of such an entry must equal the
+entry's value after one op, in commit order, that is no older than the op whose value
+the entry last received and that had committed by the cycle of the write. The
+sequencer writes the order store in the op's commit cycle, so the op cannot have
+committed before the first order store write that matches its message. The write of an
+order-ID location moved by a displacement comes earlier than the commit and a deferred
+tail link later, so the earliest write counts. A write of a cached entry that carries
+an op's value and comes before that cycle fails the test at once, naming the write,
+the message and the cycle. An op that writes no store entry before its message (the
+export of an order alone on its level, for example) gives no cycle, and a write of its
+value is then accepted at any time. A cached entry takes no steps between two ops, so
+a write that no op's value explains fails when a later write of the entry settles a
+queued value, when it is older than the age limit below, or at the next quiet
+checkpoint.
+
+When the newest queued value of an entry is older than 20,000 cycles and 256 messages,
+the test fails, naming the message that made the change, the entry and both values. An
+entry the engine may still hold in its cache (the level, totals entry and bitmap word
+it last changed on each side, and a bitmap row the bitmap unit holds) is exempt from
+the age limit while it stays so. Values queued for an order's store entries stay
+queued when the order leaves the book, so a write the block skipped for an order that
+left soon after still fails the age limit, and the strict comparison at the end of a
+test fails any that remain.
 
 A write that changes an entry to a value the model never reaches has no accepted
 record behind it. The test fails on such a write when it is older than the same age
@@ -481,9 +502,10 @@ limit, or at the next quiet checkpoint, naming the entry, both values and the re
 records whose messages followed the write. A rejected record changes nothing in the
 model, so this is the check that a rejected record leaves the book bit-identical: any
 write it makes that changes a book entry fails the test. A write of the value an entry
-already holds is no change. A run of writes that returns an entry to its value within
-64 cycles is taken as the steps of one op (a move unlinks an order and links it again)
-unless the model reaches those values later. The ``feed`` runs send 30% mutated records through this check.
+already holds is no change. A run of order store or order-ID writes that returns an
+entry to its value within 64 cycles is taken as the steps of one op (a move unlinks an
+order and links it again) unless the model reaches those values later. The ``feed``
+runs send 30% mutated records through this check.
 
 Checks at checkpoints
 ~~~~~~~~~~~~~~~~~~~~~
@@ -511,10 +533,10 @@ At each quiet point the monitor compares the whole book with the model:
   and the copy is then taken again from the model.
 
 The specification leaves some stored fields open, and those are not compared: the
-handle in an order-ID entry (compared with the walks instead), the tick of an order
-outside the band and the price of a market order (whose price is ignored and exported
-as 0). Checkpoints that a test takes mid-run may find level and totals entries still
-in the engine's cache; those become queued values under the age limit.
+links of a level entry (compared through the walks), the tick of an order outside the
+band and the price of a market order (whose price is ignored and exported as 0).
+Checkpoints that a test takes mid-run may find level and totals entries still in the
+engine's cache; those become queued values under the age limit.
 
 Stash entries of both hash tables are flops, not RAMs. An order whose key the model
 keeps in the order-ID stash is still walked, its order-ID location must name that
@@ -580,6 +602,13 @@ last of the test's four book operations. With the monitor that follows the edits
 whole run took 263 s of CPU time and 11 minutes 13 s. The two monitors settled exactly
 as many queued values per record, and merged as many, in ``smoke``, ``close_large``,
 ``random`` (seed 1) and ``export_wait`` at the layout size.
+
+The check of each cached write against its op's commit and of each order-ID entry's
+handle was measured the same way. The simulator command of
+``make top-export_wait-full-1`` ran side by side with that of the revision before the
+checks, at a load average of 4 to 7. The run took 392 s of CPU time with the checks and 381 s
+without them. Both are higher than the 263 s above because the machine was busier, so
+only the two figures of one measurement are compared.
 
 Requirement corner cases and features
 =====================================
@@ -1421,25 +1450,53 @@ Planted faults
 ==============
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL
-and runs the unit test that the row names. Each test first runs on a clean copy,
-and a mutant counts as killed only by a test that passes there. A survivor is
-proved equal to the unmutated unit by the row's job in ``dv/mutants/equiv`` (an
-equivalence job, or a miter of the two copies from power-up), or is waived in
-``dv/mutants/waivers.tsv`` with its reason, at most two in all. A row whose line
-moves follows its drawn text to the nearest line that still holds it, and the
-table's line numbers are kept up to date. A row leaves the table only when its
-line is gone or it does not build. It then stays as a comment, so its number is
-never reused, and a row of the same kind is drawn from the same unit in its place.
-``MUTANT_JOBS`` sets how many mutants run side by side.
+and runs the test that the row names. That is a unit test, or a top-level run named by
+its make target (``top-close_live-layout-1``), which kills the mutant when it exits
+with an error. Each test first runs on a clean copy, and a mutant counts as killed
+only by a test that passes there. A survivor is proved equal to the unmutated unit by
+the row's job in ``dv/mutants/equiv`` (an equivalence job, or a miter of the two
+copies from power-up), or is waived in ``dv/mutants/waivers.tsv`` with its reason, at
+most two in all. A row whose line moves follows its drawn text to the nearest line
+that still holds it, and the table's line numbers are kept up to date. A row leaves
+the table only when its line is gone or it does not build. It then stays as a comment,
+so its number is never reused, and a row of the same kind is drawn from the same unit
+in its place. ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-On the present revision the table holds 35 rows. Three earlier rows left it when
-their lines were removed (two by the modify rework, one by the allocation head
-stage), and a row of the same kind was drawn from the same unit in the place of
-each. The allocation head stage (``bw_alc_head``) added one control and one data
-row of its own, and M38 removes the allocation's walker hold. In the CI run of this
-revision every named test passed on a clean copy, and of the 35 mutants 30 were
-killed, four (M16, M20, M28 and M37) proved equivalent and one (M27) waived
-(``make mutants``).
+The table holds 37 rows. Three earlier rows left it when their lines were removed
+(two by the modify rework, one by the allocation head stage), and a row of the same
+kind was drawn from the same unit in the place of each. The allocation head stage
+(``bw_alc_head``) added one control and one data row of its own, M38 removes the
+allocation's walker hold, and M39 and M40 are the book monitor's faults below. In the
+CI run of release 1.0, which held the first 35 rows, every named test passed on a
+clean copy, and of the 35 mutants 30 were killed, four (M16, M20, M28 and M37)
+proved equivalent and one (M27) waived (``make mutants``).
+
+M39 and M40 are planted by hand in the write data of two book RAMs, and each names a
+run in which only the book monitor can see it:
+
+* M39 adds one to the order count of every level entry that the engine writes back
+  from its cache while the sequencer is idle. The cache itself keeps the right
+  count.
+* M40 flips the lowest bit of the handle in every order-ID entry that an insert
+  writes, so the key names another handle. A cancel or modify of the order would
+  then find the wrong one, so the row's run leaves every order by a purge.
+
+In each run the wrong entries are gone before the next checkpoint.
+``export_outcomes`` exports its residual books, which removes each wrong level within
+a few dozen cycles, and ``close_live`` purges every order it adds. The book monitor
+before its write-by-write checks passed both runs with the mutant applied. Run by
+``dv/mutants/run_mutants.sh`` on a table of these two rows, both runs passed on a
+clean copy and both mutants were killed, M39 on a level write that no op's value
+explains and M40 on the order-ID entries queued with their orders' handles. Both
+also fail ``close_large`` with either monitor, because its purge writes back counts
+that the model never reaches, and its second instrument's orders stay in the book
+with their wrong handles.
+
+M39 writes counts that the model never reaches, so it does not need the commit check
+of cached entries. That check was shown by a copy of the monitor that changed one
+level write of ``close_large`` to the count and quantity of the next order at that
+level, which the monitor before the check passed. With the check the run fails at
+that write, which came 6 cycles before the next order's first order store write.
 
 M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
 ``aux_reg``, which every decision loads before the op that reads them. The miter
