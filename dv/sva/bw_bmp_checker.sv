@@ -21,6 +21,8 @@ module bw_bmp_checker (
     input logic walk_buy_word_empty,
     input logic walk_buy_held_cached,
     input logic walk_buy_held_agrees,
+    input logic walk_buy_found_cached,
+    input logic walk_buy_found_set,
     input logic walk_sell_req_valid,
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
@@ -31,15 +33,18 @@ module bw_bmp_checker (
     input logic walk_sell_word_empty,
     input logic walk_sell_held_cached,
     input logic walk_sell_held_agrees,
+    input logic walk_sell_found_cached,
+    input logic walk_sell_found_set,
     input logic scan_data_valid,
     input logic fill_pending,
     input logic cache_valid,
     input logic wb_valid,
     input logic addresses_match,
-    input logic cache_sum_buy,
-    input logic cache_sum_sell,
-    input logic cache_buy_occupied,
-    input logic cache_sell_occupied
+    input logic [`BW_BMP_PLANES-1:0] cache_sums,
+    input logic [`BW_BMP_PLANES-1:0] cache_occupied,
+    input logic apply_valid,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_changed,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot
 );
 
   wire eng_fire = eng_req_valid && eng_req_ready;
@@ -115,14 +120,23 @@ module bw_bmp_checker (
   a_scan_data_no_fill :
   assert property (scan_data_valid |-> !fill_pending);
 
-  // Cache, write-back buffer and summary agree
+  // Cache, write-back buffer and summary agree, plane by plane
   a_fill_not_cached :
   assert property (fill_pending |-> !cache_valid);
   a_distinct_rows :
   assert property (cache_valid && wb_valid |-> !addresses_match);
   a_cache_summary :
-  assert property (cache_valid |-> (cache_sum_buy == cache_buy_occupied) &&
-                   (cache_sum_sell == cache_sell_occupied));
+  assert property (cache_valid |-> cache_sums == cache_occupied);
+
+  // A change alters exactly its own bit, never another plane
+  a_plane_change :
+  assert property (apply_valid |-> (apply_changed & ~apply_onehot) == '0);
+
+  // A tick found in a cached row is set in the walker's own plane
+  a_walk_buy_plane :
+  assert property (walk_buy_rsp_valid && walk_buy_found_cached |-> walk_buy_found_set);
+  a_walk_sell_plane :
+  assert property (walk_sell_rsp_valid && walk_sell_found_cached |-> walk_sell_found_set);
 
 endmodule
 
@@ -145,8 +159,11 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_buy_word_empty(u_walk_buy.word_reg == '0),
     .walk_buy_held_cached(u_walk_buy.held_valid_reg && cache_valid_reg && !fill_pending_reg &&
                           (cache_addr_reg == {u_walk_buy.instr_reg[INDEX_W-1:0], u_walk_buy.row_reg})),
-    .walk_buy_held_agrees(u_walk_buy.word_reg == (u_walk_buy.side_reg ? cache_data_reg[2*WORD_BITS-1:WORD_BITS] :
-                                                       cache_data_reg[WORD_BITS-1:0])),
+    .walk_buy_held_agrees(u_walk_buy.word_reg == plane_word(cache_data_reg, u_walk_buy.plane_reg)),
+    .walk_buy_found_cached(walk_buy_rsp_found && cache_valid_reg && !fill_pending_reg &&
+                           (cache_addr_reg == {u_walk_buy.instr_reg[INDEX_W-1:0],
+                                               walk_buy_rsp_tick[`BW_TICK_W-1:BIT_W]})),
+    .walk_buy_found_set(cache_data_reg[{u_walk_buy.plane_reg, walk_buy_rsp_tick[BIT_W-1:0]}]),
     .walk_sell_req_valid(walk_sell_req_valid),
     .walk_sell_req_ready(walk_sell_req_ready),
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
@@ -157,15 +174,27 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_sell_word_empty(u_walk_sell.word_reg == '0),
     .walk_sell_held_cached(u_walk_sell.held_valid_reg && cache_valid_reg && !fill_pending_reg &&
                           (cache_addr_reg == {u_walk_sell.instr_reg[INDEX_W-1:0], u_walk_sell.row_reg})),
-    .walk_sell_held_agrees(u_walk_sell.word_reg == (u_walk_sell.side_reg ? cache_data_reg[2*WORD_BITS-1:WORD_BITS] :
-                                                       cache_data_reg[WORD_BITS-1:0])),
+    .walk_sell_held_agrees(u_walk_sell.word_reg == plane_word(
+        cache_data_reg, u_walk_sell.plane_reg
+    )),
+    .walk_sell_found_cached(walk_sell_rsp_found && cache_valid_reg && !fill_pending_reg &&
+                            (cache_addr_reg == {u_walk_sell.instr_reg[INDEX_W-1:0],
+                                                walk_sell_rsp_tick[`BW_TICK_W-1:BIT_W]})),
+    .walk_sell_found_set(cache_data_reg[{u_walk_sell.plane_reg, walk_sell_rsp_tick[BIT_W-1:0]}]),
     .scan_data_valid(scan_data_valid_reg),
     .fill_pending(fill_pending_reg),
     .cache_valid(cache_valid_reg),
     .wb_valid(wb_valid_reg),
     .addresses_match(cache_addr_reg == wb_addr_reg),
-    .cache_sum_buy(sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
-    .cache_sell_occupied(|cache_data_reg[2*WORD_BITS-1:WORD_BITS]),
-    .cache_sum_sell(sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]),
-    .cache_buy_occupied(|cache_data_reg[WORD_BITS-1:0])
+    .cache_sums(row_occupancy(sum_reg[cache_addr_reg[ADDR_W-1:ROW_W]], cache_addr_reg[ROW_W-1:0])),
+    .cache_occupied({
+      |plane_word(cache_data_reg, 2'd3),
+      |plane_word(cache_data_reg, 2'd2),
+      |plane_word(cache_data_reg, 2'd1),
+      |plane_word(cache_data_reg, 2'd0)
+    }),
+    .apply_valid(apply_valid),
+    .apply_changed(apply_data ^ (fill_pending_reg ? row_forward :
+                                 eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}})),
+    .apply_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {apply_plane, (fill_pending_reg ? fill_bit_reg : eng_bit)})
 );

@@ -44,7 +44,7 @@ const TapTable kTapTables[] = {
     {"u_eng.u_lvl.g_way[5].u_ram", kLevel, 5, 114},
     {"u_eng.u_lvl.g_way[6].u_ram", kLevel, 6, 114},
     {"u_eng.u_lvl.g_way[7].u_ram", kLevel, 7, 114},
-    {"u_eng.u_bmp.u_ram", kBitmap, 0, 128},
+    {"u_eng.u_bmp.u_ram", kBitmap, 0, 256},
     {"u_eng.u_agg.g_side[0].u_ram", kTotals, 0, 330},
     {"u_eng.u_agg.g_side[1].u_ram", kTotals, 1, 330},
     {"u_eng.u_oid.g_way[0].u_ram", kOrderId, 0, 84},

@@ -13,10 +13,13 @@ module bw_bmp #(
     input  wire                     eng_req_set,
     input  wire [  `BW_INSTR_W-1:0] eng_req_instrument,
     input  wire                     eng_req_side,
+    input  wire                     eng_req_io,
     input  wire [   `BW_TICK_W-1:0] eng_req_tick,
     input  wire [  `BW_INSTR_W-1:0] scan_sum_instrument,
     output wire [`BW_BAND_ROWS-1:0] scan_sum_buy,
     output wire [`BW_BAND_ROWS-1:0] scan_sum_sell,
+    output wire [`BW_BAND_ROWS-1:0] scan_sum_buy_io,
+    output wire [`BW_BAND_ROWS-1:0] scan_sum_sell_io,
     input  wire                     scan_req_valid,
     input  wire                     scan_req_low,
     output wire                     scan_req_ready,
@@ -25,10 +28,13 @@ module bw_bmp #(
     output wire                     scan_rsp_valid,
     output wire [`BW_WORD_BITS-1:0] scan_rsp_buy_word,
     output wire [`BW_WORD_BITS-1:0] scan_rsp_sell_word,
+    output wire [`BW_WORD_BITS-1:0] scan_rsp_buy_io_word,
+    output wire [`BW_WORD_BITS-1:0] scan_rsp_sell_io_word,
     input  wire                     walk_buy_req_valid,
     output wire                     walk_buy_req_ready,
     input  wire [  `BW_INSTR_W-1:0] walk_buy_req_instrument,
     input  wire                     walk_buy_req_side,
+    input  wire                     walk_buy_req_io,
     input  wire [   `BW_TICK_W-1:0] walk_buy_req_tick,
     input  wire                     walk_buy_req_down,
     output wire                     walk_buy_rsp_valid,
@@ -38,6 +44,7 @@ module bw_bmp #(
     output wire                     walk_sell_req_ready,
     input  wire [  `BW_INSTR_W-1:0] walk_sell_req_instrument,
     input  wire                     walk_sell_req_side,
+    input  wire                     walk_sell_req_io,
     input  wire [   `BW_TICK_W-1:0] walk_sell_req_tick,
     input  wire                     walk_sell_req_down,
     output wire                     walk_sell_rsp_valid,
@@ -46,9 +53,12 @@ module bw_bmp #(
 );
 
   localparam integer WORD_BITS = `BW_WORD_BITS;
-  localparam integer ROW_DATA_W = 2 * WORD_BITS;
+  localparam integer PLANES = `BW_BMP_PLANES;
+  localparam integer PLANE_W = `BW_BMP_PLANE_W;
+  localparam integer ROW_DATA_W = `BW_BMP_ROW_DATA_W;
   localparam integer ROWS = `BW_BAND_ROWS;
   localparam integer ROW_W = `BW_ROW_W;
+  localparam integer SUM_W = PLANES * ROWS;
   localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
   localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam integer ADDR_W = INDEX_W + ROW_W;
@@ -56,19 +66,44 @@ module bw_bmp #(
 
   integer i;
 
-  // Apply one set or clear to a row of {sell word, buy word}
+  // Apply one set or clear to one plane of a row
   function [ROW_DATA_W-1:0] apply_change;
     input [ROW_DATA_W-1:0] row;
-    input side;
+    input [PLANE_W-1:0] plane;
     input [BIT_W-1:0] bit_index;
     input set;
-    reg [WORD_BITS-1:0] word;
-    reg [WORD_BITS-1:0] onehot;
+    reg [ROW_DATA_W-1:0] onehot;
     begin
-      onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << bit_index;
-      word = side ? row[ROW_DATA_W-1:WORD_BITS] : row[WORD_BITS-1:0];
-      word = set ? (word | onehot) : (word & ~onehot);
-      apply_change = side ? {word, row[WORD_BITS-1:0]} : {row[ROW_DATA_W-1:WORD_BITS], word};
+      onehot = {{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {plane, bit_index};
+      apply_change = set ? (row | onehot) : (row & ~onehot);
+    end
+  endfunction
+
+  // Select the word of one plane
+  function [WORD_BITS-1:0] plane_word;
+    input [ROW_DATA_W-1:0] row;
+    input [PLANE_W-1:0] plane;
+    begin
+      plane_word = row[plane*WORD_BITS+:WORD_BITS];
+    end
+  endfunction
+
+  // Select the summary of one plane
+  function [ROWS-1:0] plane_summary;
+    input [SUM_W-1:0] sums;
+    input [PLANE_W-1:0] plane;
+    begin
+      plane_summary = sums[plane*ROWS+:ROWS];
+    end
+  endfunction
+
+  // Gather the summary bit of one row from every plane
+  function [PLANES-1:0] row_occupancy;
+    input [SUM_W-1:0] sums;
+    input [ROW_W-1:0] row;
+    integer p;
+    begin
+      for (p = 0; p < PLANES; p = p + 1) row_occupancy[p] = sums[{p[PLANE_W-1:0], row}];
     end
   endfunction
 
@@ -85,9 +120,8 @@ module bw_bmp #(
 
   assign init_done = init_done_reg;
 
-  // Summaries in flops
-  reg [ROWS-1:0] sum_buy_reg[0:NUM_INSTRUMENTS-1];
-  reg [ROWS-1:0] sum_sell_reg[0:NUM_INSTRUMENTS-1];
+  // Summaries in flops, plane p in bits 32 p + 31 to 32 p
+  reg [SUM_W-1:0] sum_reg[0:NUM_INSTRUMENTS-1];
 
   // Row cache, write-back buffer and pending fill
   reg cache_valid_reg;
@@ -98,19 +132,19 @@ module bw_bmp #(
   reg [ROW_DATA_W-1:0] wb_data_reg;
   reg fill_pending_reg;
   reg fill_set_reg;
-  reg fill_side_reg;
+  reg [PLANE_W-1:0] fill_plane_reg;
   reg [BIT_W-1:0] fill_bit_reg;
 
   // Walkers
   wire walk_buy_rd_request;
   wire [`BW_INSTR_W-1:0] walk_buy_rd_instrument;
   wire [ROW_W-1:0] walk_buy_rd_row;
-  wire walk_buy_side;
+  wire [PLANE_W-1:0] walk_buy_plane;
   wire walk_buy_blocks;
   wire walk_sell_rd_request;
   wire [`BW_INSTR_W-1:0] walk_sell_rd_instrument;
   wire [ROW_W-1:0] walk_sell_rd_row;
-  wire walk_sell_side;
+  wire [PLANE_W-1:0] walk_sell_plane;
   wire walk_sell_blocks;
   wire [ROW_DATA_W-1:0] row_forward;
 
@@ -119,10 +153,11 @@ module bw_bmp #(
   wire [ADDR_W-1:0] eng_addr = {eng_index, eng_req_tick[`BW_TICK_W-1:BIT_W]};
   wire [ROW_W-1:0] eng_row = eng_req_tick[`BW_TICK_W-1:BIT_W];
   wire [BIT_W-1:0] eng_bit = eng_req_tick[BIT_W-1:0];
-  wire [ROWS-1:0] eng_sum_buy = sum_buy_reg[eng_index];
-  wire [ROWS-1:0] eng_sum_sell = sum_sell_reg[eng_index];
+  wire [PLANE_W-1:0] eng_plane = {eng_req_io, eng_req_side};
+  wire [SUM_W-1:0] eng_sums = sum_reg[eng_index];
+  wire [PLANES-1:0] eng_occupancy = row_occupancy(eng_sums, eng_row);
   wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
-  wire eng_row_empty = !eng_sum_buy[eng_row] && !eng_sum_sell[eng_row];
+  wire eng_row_empty = ~|eng_occupancy;
 
   // Engine waits for scans, new searches, searches it could disturb, a fill and a write-back
   wire scan_high = scan_req_valid && !scan_req_low;
@@ -139,29 +174,25 @@ module bw_bmp #(
   wire [ADDR_W-1:0] apply_addr = fill_pending_reg ? cache_addr_reg : eng_addr;
   wire [INDEX_W-1:0] apply_index = apply_addr[ADDR_W-1:ROW_W];
   wire [ROW_W-1:0] apply_row = apply_addr[ROW_W-1:0];
-  wire apply_side = fill_pending_reg ? fill_side_reg : eng_req_side;
+  wire [PLANE_W-1:0] apply_plane = fill_pending_reg ? fill_plane_reg : eng_plane;
   wire [ROW_DATA_W-1:0] fill_data = apply_change(
-      row_forward, fill_side_reg, fill_bit_reg, fill_set_reg
+      row_forward, fill_plane_reg, fill_bit_reg, fill_set_reg
   );
-  wire fill_occupied = fill_side_reg ? (|fill_data[ROW_DATA_W-1:WORD_BITS]) :
-                                       (|fill_data[WORD_BITS-1:0]);
+  wire fill_occupied = |plane_word(fill_data, fill_plane_reg);
   wire [ROW_DATA_W-1:0] local_data = apply_change(
-      eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}}, eng_req_side, eng_bit, eng_req_set
+      eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}}, eng_plane, eng_bit, eng_req_set
   );
-  wire local_occupied = eng_req_side ? (|local_data[ROW_DATA_W-1:WORD_BITS]) :
-                                       (|local_data[WORD_BITS-1:0]);
+  wire local_occupied = |plane_word(local_data, eng_plane);
   wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? fill_data : local_data;
   wire apply_occupied = fill_pending_reg ? fill_occupied : local_occupied;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_INSTRUMENTS; i = i + 1) begin
-        sum_buy_reg[i]  <= {ROWS{1'b0}};
-        sum_sell_reg[i] <= {ROWS{1'b0}};
+        sum_reg[i] <= {SUM_W{1'b0}};
       end
     end else if (apply_valid) begin
-      if (apply_side) sum_sell_reg[apply_index][apply_row] <= apply_occupied;
-      else sum_buy_reg[apply_index][apply_row] <= apply_occupied;
+      sum_reg[apply_index][{apply_plane, apply_row}] <= apply_occupied;
     end
   end
 
@@ -225,7 +256,7 @@ module bw_bmp #(
     if (eng_fire) begin
       cache_addr_reg <= eng_addr;
       fill_set_reg   <= eng_req_set;
-      fill_side_reg  <= eng_req_side;
+      fill_plane_reg <= eng_plane;
       fill_bit_reg   <= eng_bit;
       if (!eng_hit) begin
         wb_addr_reg <= cache_addr_reg;
@@ -235,58 +266,49 @@ module bw_bmp #(
     if (apply_valid) cache_data_reg <= apply_data;
   end
 
-  // Hand each walker its summary
+  // Hand each walker the summary of its own plane
   wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
   wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
-  wire [ROWS-1:0] walk_buy_summary = walk_buy_side ? sum_sell_reg[walk_buy_index] :
-                                     sum_buy_reg[walk_buy_index];
-  wire [ROWS-1:0] walk_sell_summary = walk_sell_side ? sum_sell_reg[walk_sell_index] :
-                                      sum_buy_reg[walk_sell_index];
+  wire [ROWS-1:0] walk_buy_summary = plane_summary(sum_reg[walk_buy_index], walk_buy_plane);
+  wire [ROWS-1:0] walk_sell_summary = plane_summary(sum_reg[walk_sell_index], walk_sell_plane);
 
   // Forward the newest copy of the row just read
-  // The RAM is never cleared, so a row whose summary bit is clear reads as zero. The summary
+  // The RAM is never cleared, so a word whose summary bit is clear reads as zero. The summary
   // bits are taken when the read is issued, because nothing changes them before the data
   // arrives except a fill of the cached row, which is forwarded. A walker keeps only its own
-  // side of the row, so only that side is unmasked for it.
+  // plane of the row, so only that plane is unmasked for it.
   reg [ADDR_W-1:0] rd_addr_reg;
-  reg rd_buy_occupied_reg;
-  reg rd_sell_occupied_reg;
-  reg rd_buy_occupied;
-  reg rd_sell_occupied;
+  reg [PLANES-1:0] rd_occupied_reg;
+  reg [PLANES-1:0] rd_occupied;
   wire [INDEX_W-1:0] scan_index = scan_req_instrument[INDEX_W-1:0];
-  wire [ROWS-1:0] scan_sum_buy_row = sum_buy_reg[scan_index];
-  wire [ROWS-1:0] scan_sum_sell_row = sum_sell_reg[scan_index];
+  wire [PLANES-1:0] scan_occupancy = row_occupancy(sum_reg[scan_index], scan_req_row);
   wire walk_buy_occupied = walk_buy_summary[walk_buy_rd_row];
   wire walk_sell_occupied = walk_sell_summary[walk_sell_rd_row];
+  wire [PLANES-1:0] walk_buy_onehot = {{(PLANES - 1) {1'b0}}, 1'b1} << walk_buy_plane;
+  wire [PLANES-1:0] walk_sell_onehot = {{(PLANES - 1) {1'b0}}, 1'b1} << walk_sell_plane;
 
   always @* begin
-    if (scan_fire) begin
-      rd_buy_occupied  = scan_sum_buy_row[scan_req_row];
-      rd_sell_occupied = scan_sum_sell_row[scan_req_row];
-    end else if (walk_buy_grant) begin
-      rd_buy_occupied  = walk_buy_occupied && !walk_buy_side;
-      rd_sell_occupied = walk_buy_occupied && walk_buy_side;
-    end else if (walk_sell_grant) begin
-      rd_buy_occupied  = walk_sell_occupied && !walk_sell_side;
-      rd_sell_occupied = walk_sell_occupied && walk_sell_side;
-    end else begin
-      rd_buy_occupied  = eng_sum_buy[eng_row];
-      rd_sell_occupied = eng_sum_sell[eng_row];
-    end
+    if (scan_fire) rd_occupied = scan_occupancy;
+    else if (walk_buy_grant) rd_occupied = walk_buy_onehot & {PLANES{walk_buy_occupied}};
+    else if (walk_sell_grant) rd_occupied = walk_sell_onehot & {PLANES{walk_sell_occupied}};
+    else rd_occupied = eng_occupancy;
   end
 
   always @(posedge clk) begin
     if (ram_read) begin
-      rd_addr_reg          <= ram_addr;
-      rd_buy_occupied_reg  <= rd_buy_occupied;
-      rd_sell_occupied_reg <= rd_sell_occupied;
+      rd_addr_reg     <= ram_addr;
+      rd_occupied_reg <= rd_occupied;
     end
   end
 
-  wire [ROW_DATA_W-1:0] ram_masked = {
-    ram_rdata[ROW_DATA_W-1:WORD_BITS] & {WORD_BITS{rd_sell_occupied_reg}},
-    ram_rdata[WORD_BITS-1:0] & {WORD_BITS{rd_buy_occupied_reg}}
-  };
+  reg [ROW_DATA_W-1:0] ram_masked;
+
+  always @* begin
+    for (i = 0; i < PLANES; i = i + 1) begin
+      ram_masked[i*WORD_BITS+:WORD_BITS] = ram_rdata[i*WORD_BITS+:WORD_BITS] &
+                                           {WORD_BITS{rd_occupied_reg[i]}};
+    end
+  end
 
   assign row_forward = (cache_valid_reg && (cache_addr_reg == rd_addr_reg)) ? cache_data_reg :
                        (wb_valid_reg && (wb_addr_reg == rd_addr_reg)) ? wb_data_reg : ram_masked;
@@ -311,32 +333,31 @@ module bw_bmp #(
   end
 
   assign scan_rsp_valid = scan_rsp_valid_reg;
-  assign scan_rsp_buy_word = scan_rsp_row_reg[WORD_BITS-1:0];
-  assign scan_rsp_sell_word = scan_rsp_row_reg[ROW_DATA_W-1:WORD_BITS];
+  assign scan_rsp_buy_word = plane_word(scan_rsp_row_reg, `BW_BMP_PLANE_BUY);
+  assign scan_rsp_sell_word = plane_word(scan_rsp_row_reg, `BW_BMP_PLANE_SELL);
+  assign scan_rsp_buy_io_word = plane_word(scan_rsp_row_reg, `BW_BMP_PLANE_BUY_IO);
+  assign scan_rsp_sell_io_word = plane_word(scan_rsp_row_reg, `BW_BMP_PLANE_SELL_IO);
 
   // Answer summary reads in one cycle, with a pending fill forwarded
   wire [INDEX_W-1:0] sum_index = scan_sum_instrument[INDEX_W-1:0];
-  reg [ROWS-1:0] sum_port_buy;
-  reg [ROWS-1:0] sum_port_sell;
-  reg [ROWS-1:0] scan_sum_buy_reg;
-  reg [ROWS-1:0] scan_sum_sell_reg;
+  reg  [  SUM_W-1:0] sum_port;
+  reg  [  SUM_W-1:0] scan_sum_reg;
 
   always @* begin
-    sum_port_buy  = sum_buy_reg[sum_index];
-    sum_port_sell = sum_sell_reg[sum_index];
+    sum_port = sum_reg[sum_index];
     if (fill_pending_reg && (cache_addr_reg[ADDR_W-1:ROW_W] == sum_index)) begin
-      if (fill_side_reg) sum_port_sell[cache_addr_reg[ROW_W-1:0]] = fill_occupied;
-      else sum_port_buy[cache_addr_reg[ROW_W-1:0]] = fill_occupied;
+      sum_port[{fill_plane_reg, cache_addr_reg[ROW_W-1:0]}] = fill_occupied;
     end
   end
 
   always @(posedge clk) begin
-    scan_sum_buy_reg  <= sum_port_buy;
-    scan_sum_sell_reg <= sum_port_sell;
+    scan_sum_reg <= sum_port;
   end
 
-  assign scan_sum_buy  = scan_sum_buy_reg;
-  assign scan_sum_sell = scan_sum_sell_reg;
+  assign scan_sum_buy = plane_summary(scan_sum_reg, `BW_BMP_PLANE_BUY);
+  assign scan_sum_sell = plane_summary(scan_sum_reg, `BW_BMP_PLANE_SELL);
+  assign scan_sum_buy_io = plane_summary(scan_sum_reg, `BW_BMP_PLANE_BUY_IO);
+  assign scan_sum_sell_io = plane_summary(scan_sum_reg, `BW_BMP_PLANE_SELL_IO);
 
   bw_bmp_walker u_walk_buy (
       .clk              (clk),
@@ -346,6 +367,7 @@ module bw_bmp #(
       .req_ready        (walk_buy_req_ready),
       .req_instrument   (walk_buy_req_instrument),
       .req_side         (walk_buy_req_side),
+      .req_io           (walk_buy_req_io),
       .req_tick         (walk_buy_req_tick),
       .req_down         (walk_buy_req_down),
       .rsp_valid        (walk_buy_rsp_valid),
@@ -356,12 +378,12 @@ module bw_bmp #(
       .rd_row           (walk_buy_rd_row),
       .rd_grant         (walk_buy_grant),
       .row_data         (row_forward),
-      .side             (walk_buy_side),
+      .plane            (walk_buy_plane),
       .summary          (walk_buy_summary),
       .change_valid     (eng_fire),
       .change_set       (eng_req_set),
       .change_instrument(eng_req_instrument),
-      .change_side      (eng_req_side),
+      .change_plane     (eng_plane),
       .change_tick      (eng_req_tick),
       .change_blocked   (walk_buy_blocks)
   );
@@ -374,6 +396,7 @@ module bw_bmp #(
       .req_ready        (walk_sell_req_ready),
       .req_instrument   (walk_sell_req_instrument),
       .req_side         (walk_sell_req_side),
+      .req_io           (walk_sell_req_io),
       .req_tick         (walk_sell_req_tick),
       .req_down         (walk_sell_req_down),
       .rsp_valid        (walk_sell_rsp_valid),
@@ -384,12 +407,12 @@ module bw_bmp #(
       .rd_row           (walk_sell_rd_row),
       .rd_grant         (walk_sell_grant),
       .row_data         (row_forward),
-      .side             (walk_sell_side),
+      .plane            (walk_sell_plane),
       .summary          (walk_sell_summary),
       .change_valid     (eng_fire),
       .change_set       (eng_req_set),
       .change_instrument(eng_req_instrument),
-      .change_side      (eng_req_side),
+      .change_plane     (eng_plane),
       .change_tick      (eng_req_tick),
       .change_blocked   (walk_sell_blocks)
   );

@@ -3,34 +3,36 @@
 `include "bw_defs.vh"
 
 module bw_bmp_walker (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       init_done,
-    input  wire                       req_valid,
-    output wire                       req_ready,
-    input  wire [    `BW_INSTR_W-1:0] req_instrument,
-    input  wire                       req_side,
-    input  wire [     `BW_TICK_W-1:0] req_tick,
-    input  wire                       req_down,
-    output wire                       rsp_valid,
-    output wire                       rsp_found,
-    output wire [     `BW_TICK_W-1:0] rsp_tick,
-    output wire                       rd_request,
-    output wire [    `BW_INSTR_W-1:0] rd_instrument,
-    output wire [      `BW_ROW_W-1:0] rd_row,
-    input  wire                       rd_grant,
-    input  wire [2*`BW_WORD_BITS-1:0] row_data,
-    output wire                       side,
-    input  wire [  `BW_BAND_ROWS-1:0] summary,
-    input  wire                       change_valid,
-    input  wire                       change_set,
-    input  wire [    `BW_INSTR_W-1:0] change_instrument,
-    input  wire                       change_side,
-    input  wire [     `BW_TICK_W-1:0] change_tick,
-    output wire                       change_blocked
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          init_done,
+    input  wire                          req_valid,
+    output wire                          req_ready,
+    input  wire [       `BW_INSTR_W-1:0] req_instrument,
+    input  wire                          req_side,
+    input  wire                          req_io,
+    input  wire [        `BW_TICK_W-1:0] req_tick,
+    input  wire                          req_down,
+    output wire                          rsp_valid,
+    output wire                          rsp_found,
+    output wire [        `BW_TICK_W-1:0] rsp_tick,
+    output wire                          rd_request,
+    output wire [       `BW_INSTR_W-1:0] rd_instrument,
+    output wire [         `BW_ROW_W-1:0] rd_row,
+    input  wire                          rd_grant,
+    input  wire [`BW_BMP_ROW_DATA_W-1:0] row_data,
+    output wire [   `BW_BMP_PLANE_W-1:0] plane,
+    input  wire [     `BW_BAND_ROWS-1:0] summary,
+    input  wire                          change_valid,
+    input  wire                          change_set,
+    input  wire [       `BW_INSTR_W-1:0] change_instrument,
+    input  wire [   `BW_BMP_PLANE_W-1:0] change_plane,
+    input  wire [        `BW_TICK_W-1:0] change_tick,
+    output wire                          change_blocked
 );
 
   localparam integer WORD_BITS = `BW_WORD_BITS;
+  localparam integer PLANE_W = `BW_BMP_PLANE_W;
   localparam integer ROWS = `BW_BAND_ROWS;
   localparam integer ROW_W = `BW_ROW_W;
   localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
@@ -97,7 +99,7 @@ module bw_bmp_walker (
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [`BW_INSTR_W-1:0] instr_reg;
-  reg side_reg;
+  reg [PLANE_W-1:0] plane_reg;
   reg down_reg;
   reg [ROW_W-1:0] row_reg;
   reg [ROW_W-1:0] row_next;
@@ -114,9 +116,10 @@ module bw_bmp_walker (
   reg [`BW_TICK_W-1:0] rsp_tick_next;
 
   wire req_fire = req_valid && req_ready;
+  wire [PLANE_W-1:0] req_plane = {req_io, req_side};
 
   // Answer a search that starts in the row held from the last one without a RAM read
-  wire held_hit = held_valid_reg && (req_instrument == instr_reg) && (req_side == side_reg) &&
+  wire held_hit = held_valid_reg && (req_instrument == instr_reg) && (req_plane == plane_reg) &&
       (req_tick[`BW_TICK_W-1:BIT_W] == row_reg);
 
   assign req_ready = init_done && (state_reg == ST_IDLE);
@@ -124,11 +127,11 @@ module bw_bmp_walker (
   assign rd_request = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
   assign rd_instrument = instr_reg;
   assign rd_row = row_reg;
-  assign side = side_reg;
+  assign plane = plane_reg;
 
   // Hold off an engine change that a running search could see, and any change while it reads
-  // A change behind the start tick cannot alter the result, so it goes ahead.
-  wire change_in_range = (change_instrument == instr_reg) && (change_side == side_reg) &&
+  // A change behind the start tick or in another plane cannot alter the result, so it goes ahead.
+  wire change_in_range = (change_instrument == instr_reg) && (change_plane == plane_reg) &&
                          (down_reg ? (change_tick <= start_tick_reg) :
                                      (change_tick >= start_tick_reg));
   assign change_blocked = rd_request || (busy && change_in_range);
@@ -214,11 +217,11 @@ module bw_bmp_walker (
   // The word captured from the RAM misses an engine change accepted in the same cycle, and a
   // held word misses every later one, so each change to the row is applied here as well.
   wire capture = (state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT);
-  wire [WORD_BITS-1:0] captured = side_reg ? row_data[2*WORD_BITS-1:WORD_BITS] : row_data[WORD_BITS-1:0];
+  wire [WORD_BITS-1:0] captured = row_data[plane_reg*WORD_BITS+:WORD_BITS];
   wire [WORD_BITS-1:0] word_base = capture ? captured : word_reg;
   wire [WORD_BITS-1:0] change_onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << change_tick[BIT_W-1:0];
   wire snoop = change_valid && (capture || held_valid_reg) && (change_instrument == instr_reg) &&
-      (change_side == side_reg) && (change_tick[`BW_TICK_W-1:BIT_W] == row_reg);
+      (change_plane == plane_reg) && (change_tick[`BW_TICK_W-1:BIT_W] == row_reg);
 
   always @* begin
     word_next = word_base;
@@ -241,7 +244,7 @@ module bw_bmp_walker (
     rsp_tick_reg  <= rsp_tick_next;
     if (req_fire) begin
       instr_reg <= req_instrument;
-      side_reg <= req_side;
+      plane_reg <= req_plane;
       down_reg <= req_down;
       bit_reg <= req_tick[BIT_W-1:0];
       start_tick_reg <= req_tick;

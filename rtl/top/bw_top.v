@@ -274,6 +274,16 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
+  // IO planes of the bitmap, for the scan and allocation units that take them up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io;
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       bmp_walk_buy_req_io = 1'b0;
+  wire                       bmp_walk_sell_req_io = 1'b0;
+
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
@@ -462,6 +472,10 @@ module bw_top #(
       .bmp_scan_rsp_valid          (bmp_scan_rsp_valid),
       .bmp_scan_rsp_buy_word       (bmp_scan_rsp_buy_word),
       .bmp_scan_rsp_sell_word      (bmp_scan_rsp_sell_word),
+      .bmp_scan_sum_buy_io         (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io        (bmp_scan_sum_sell_io),
+      .bmp_scan_rsp_buy_io_word    (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word   (bmp_scan_rsp_sell_io_word),
       .agg_scan_req_valid          (agg_scan_req_valid),
       .agg_scan_req_instrument     (agg_scan_req_instrument),
       .agg_scan_rsp_valid          (agg_scan_rsp_valid),
@@ -482,6 +496,7 @@ module bw_top #(
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -515,6 +530,7 @@ module bw_top #(
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),

@@ -1,5 +1,6 @@
 // Occupancy bitmap testbench
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -15,6 +16,7 @@
 namespace {
 
 constexpr int kInstruments = 128;
+constexpr int kPlanes = 4;
 constexpr int kTicks = 2048;
 constexpr int kRows = 32;
 constexpr int kRowBits = 64;
@@ -22,36 +24,43 @@ constexpr int kScanLatency = 2;
 constexpr int kSummaryLatency = 1;
 constexpr int kWalkBound = 12;
 constexpr int kHeldLatency = 2;
+constexpr uint64_t kRegularBound = 8;
 constexpr int kEngineBound = 400;
 constexpr uint64_t kWatchdogCycles = 2000000;
 
-// Reference bitmap of every instrument and side
+// Reference bitmap of every instrument and plane (2 * class + side)
 class Model {
  public:
   Model() { Reset(); }
-  void Reset() { bits_.assign(kInstruments * 2 * kTicks, 0); }
-  bool Get(int instrument, int side, int tick) const { return bits_[Index(instrument, side, tick)]; }
-  void Set(int instrument, int side, int tick, bool value) {
-    bits_[Index(instrument, side, tick)] = value ? 1 : 0;
+  void Reset() { bits_.assign(kInstruments * kPlanes * kTicks, 0); }
+  bool Get(int instrument, int plane, int tick) const { return bits_[Index(instrument, plane, tick)]; }
+  void Set(int instrument, int plane, int tick, bool value) {
+    bits_[Index(instrument, plane, tick)] = value ? 1 : 0;
   }
-  uint64_t Word(int instrument, int side, int row) const {
+  uint64_t Word(int instrument, int plane, int row) const {
     uint64_t word = 0;
     for (int k = 0; k < kRowBits; ++k) {
-      if (Get(instrument, side, row * kRowBits + k)) word |= 1ull << k;
+      if (Get(instrument, plane, row * kRowBits + k)) word |= 1ull << k;
     }
     return word;
   }
-  uint32_t Summary(int instrument, int side) const {
+  uint32_t Summary(int instrument, int plane) const {
     uint32_t summary = 0;
     for (int r = 0; r < kRows; ++r) {
-      if (Word(instrument, side, r)) summary |= 1u << r;
+      if (Word(instrument, plane, r)) summary |= 1u << r;
     }
     return summary;
   }
-  // Brute-force nearest set bit at or beyond the start tick
-  bool Search(int instrument, int side, int tick, bool down, int* found) const {
+  // Ticks of a row with a bit in any plane, as the scan walks them
+  uint64_t Union(int instrument, int row) const {
+    uint64_t word = 0;
+    for (int p = 0; p < kPlanes; ++p) word |= Word(instrument, p, row);
+    return word;
+  }
+  // Brute-force nearest set bit of one plane at or beyond the start tick
+  bool Search(int instrument, int plane, int tick, bool down, int* found) const {
     for (int t = tick; t >= 0 && t < kTicks; t += down ? -1 : 1) {
-      if (Get(instrument, side, t)) {
+      if (Get(instrument, plane, t)) {
         *found = t;
         return true;
       }
@@ -65,7 +74,7 @@ class Model {
   }
 
  private:
-  static int Index(int instrument, int side, int tick) { return (instrument * 2 + side) * kTicks + tick; }
+  static int Index(int instrument, int plane, int tick) { return (instrument * kPlanes + plane) * kTicks + tick; }
   std::vector<uint8_t> bits_;
 };
 
@@ -78,19 +87,19 @@ struct Mix {
   int instruments = 3;
   int rows = 8;
   int chain = 0;
+  int io = 0;
   bool new_requests = true;
 };
 
 struct ScanExpect {
   uint64_t cycle;
-  uint64_t buy;
-  uint64_t sell;
+  uint64_t words[kPlanes];
+  uint64_t all;
 };
 
 struct SummaryExpect {
   uint64_t cycle;
-  uint32_t buy;
-  uint32_t sell;
+  uint32_t sums[kPlanes];
 };
 
 struct WalkExpect {
@@ -98,10 +107,25 @@ struct WalkExpect {
   bool found;
   int tick;
   int instrument;
-  int side;
+  int plane;
   int start;
   bool down;
   uint64_t issued = 0;
+};
+
+// What the walker answered to the last search, and how long it took
+struct LastWalkView {
+  bool found;
+  int tick;
+  uint64_t cycles;
+};
+
+// A search the case orders, in place of a random one
+struct WalkOrder {
+  int instrument;
+  int plane;
+  int tick;
+  bool down;
 };
 
 struct Coverage {
@@ -115,6 +139,11 @@ struct Coverage {
   int quick_answers = 0;
   int searches = 0;
   uint64_t search_cycles = 0;
+  uint64_t slowest_search = 0;
+  int io_searches = 0;
+  int io_changes = 0;
+  int other_plane_changes = 0;
+  int mixed_rows = 0;
   void Clear() { *this = Coverage(); }
 };
 
@@ -179,6 +208,9 @@ class Bench {
     summary_expect_.clear();
     walk_expect_[0].clear();
     walk_expect_[1].clear();
+    walk_orders_[0].clear();
+    walk_orders_[1].clear();
+    change_list_.clear();
     engine_hold_ = false;
     walk_hold_[0] = walk_hold_[1] = false;
     script_.clear();
@@ -212,18 +244,53 @@ class Bench {
     quiet.new_requests = false;
     mix_ = quiet;
     for (int i = 0; i < kInstruments; ++i) {
-      for (int s = 0; s < 2; ++s) {
+      for (int p = 0; p < kPlanes; ++p) {
         for (int t = 0; t < kTicks; ++t) {
-          if (model_.Get(i, s, t)) clear_list_.push_back({i, s, t});
+          if (model_.Get(i, p, t)) change_list_.push_back({i, p, t, false});
         }
       }
     }
     Drain();
-    while (!clear_list_.empty()) Step();
+    while (!change_list_.empty()) Step();
     Drain();
     mix_ = saved;
     if (model_.Count() != 0) Error("bitmap not empty after clearing every bit");
   }
+
+  // Set or clear a list of bits through the engine port, in order, with nothing else running
+  void Apply(const std::vector<std::pair<int, int>>& bits, int instrument, bool set) {
+    Mix saved = mix_;
+    Mix quiet;
+    quiet.new_requests = false;
+    mix_ = quiet;
+    Drain();
+    for (const auto& b : bits) change_list_.push_back({instrument, b.first, b.second, set});
+    while (!change_list_.empty() || engine_hold_) Step();
+    Run(3);
+    mix_ = saved;
+  }
+
+  // Run ordered searches one after another on one walker, each started as soon as the
+  // walker is free, and check each against the reference
+  void Walk(int walker, const std::vector<WalkOrder>& orders) {
+    Mix saved = mix_;
+    Mix quiet;
+    quiet.new_requests = false;
+    mix_ = quiet;
+    Drain();
+    for (const WalkOrder& o : orders) walk_orders_[walker].push_back(o);
+    int guard = 0;
+    while (!walk_orders_[walker].empty() || walk_hold_[walker] || !walk_expect_[walker].empty()) {
+      Step();
+      if (++guard > 100000) {
+        Error("ordered searches never finished");
+        break;
+      }
+    }
+    mix_ = saved;
+  }
+
+  const LastWalkView& last_walk(int w) const { return last_view_[w]; }
 
   void Step() {
     const bool in_reset = !dut_->rst_n;
@@ -245,8 +312,9 @@ class Bench {
  private:
   struct Change {
     int instrument;
-    int side;
+    int plane;
     int tick;
+    bool set;
   };
   struct RowRead {
     int instrument;
@@ -255,7 +323,7 @@ class Bench {
   struct LastWalk {
     bool found;
     int instrument;
-    int side;
+    int plane;
     int tick;
     bool down;
   };
@@ -264,6 +332,7 @@ class Bench {
   int Instrument() { return static_cast<int>(rng_() % mix_.instruments); }
   int Row() { return row_pool_[rng_() % mix_.rows]; }
   int Tick() { return Row() * kRowBits + static_cast<int>(rng_() % kRowBits); }
+  int Class() { return Chance(mix_.io) ? 1 : 0; }
 
   void Drive(bool in_reset) {
     const bool init = dut_->init_done && !in_reset;
@@ -287,42 +356,48 @@ class Bench {
       }
     }
     for (int w = 0; w < 2; ++w) {
-      if (!walk_hold_[w] && walk_expect_[w].empty() &&
-          ((mix_.new_requests && Chance(mix_.walk)) || offer_during_init_)) {
+      if (!walk_hold_[w] && walk_expect_[w].empty() && init && !walk_orders_[w].empty()) {
+        const WalkOrder o = walk_orders_[w].front();
+        walk_orders_[w].pop_front();
+        walk_hold_[w] = true;
+        SetWalk(w, o.instrument, o.plane, o.tick, o.down);
+      } else if (!walk_hold_[w] && walk_expect_[w].empty() &&
+                 ((mix_.new_requests && Chance(mix_.walk)) || offer_during_init_)) {
         walk_hold_[w] = true;
         // Continue past the last bit found, as an allocation walker does
         const LastWalk& last = last_walk_[w];
         const int after = last.down ? last.tick - 1 : last.tick + 1;
         if (last.found && after >= 0 && after < kTicks && Chance(mix_.chain)) {
-          SetWalk(w, last.instrument, last.side, after, last.down);
+          SetWalk(w, last.instrument, last.plane, after, last.down);
           WalkValid(w, true);
           continue;
         }
         const bool near_change = Chance(40);
         int instrument = near_change ? last_change_.instrument : Instrument();
-        int side = Chance(80) ? w : 1 - w;
-        if (near_change) side = last_change_.side;
+        int plane = 2 * Class() + (Chance(80) ? w : 1 - w);
+        if (near_change) plane = last_change_.plane;
         int tick = near_change ? last_change_.tick : (Chance(50) ? Tick() : static_cast<int>(rng_() % kTicks));
         if (Chance(5)) tick = Chance(50) ? 0 : kTicks - 1;
-        SetWalk(w, instrument, side, tick, Chance(50));
+        SetWalk(w, instrument, plane, tick, Chance(50));
       }
       WalkValid(w, walk_hold_[w]);
     }
     if (!engine_hold_) {
-      if (!clear_list_.empty()) {
-        engine_change_ = clear_list_.front();
-        engine_set_ = false;
-        clear_list_.pop_front();
+      if (!change_list_.empty()) {
+        engine_change_ = change_list_.front();
+        engine_set_ = engine_change_.set;
+        change_list_.pop_front();
         engine_hold_ = true;
         engine_since_ = cycle_;
       } else if ((mix_.new_requests && Chance(mix_.engine)) || offer_during_init_) {
         Change c;
         if (Chance(mix_.same_row)) {
+          // Another plane of the row just changed, or the same one
           c = last_change_;
-          c.side = static_cast<int>(rng_() & 1);
+          c.plane = 2 * Class() + static_cast<int>(rng_() & 1);
           c.tick = (c.tick / kRowBits) * kRowBits + static_cast<int>(rng_() % kRowBits);
         } else {
-          c = {Instrument(), static_cast<int>(rng_() & 1), Tick()};
+          c = {Instrument(), 2 * Class() + static_cast<int>(rng_() & 1), Tick(), false};
         }
         engine_change_ = c;
         engine_set_ = Chance(mix_.set);
@@ -333,19 +408,22 @@ class Bench {
     dut_->eng_req_valid = engine_hold_ ? 1 : 0;
     dut_->eng_req_set = engine_set_ ? 1 : 0;
     dut_->eng_req_instrument = engine_change_.instrument;
-    dut_->eng_req_side = engine_change_.side;
+    dut_->eng_req_side = engine_change_.plane & 1;
+    dut_->eng_req_io = engine_change_.plane >> 1;
     dut_->eng_req_tick = engine_change_.tick;
   }
 
-  void SetWalk(int w, int instrument, int side, int tick, bool down) {
+  void SetWalk(int w, int instrument, int plane, int tick, bool down) {
     if (w == 0) {
       dut_->walk_buy_req_instrument = instrument;
-      dut_->walk_buy_req_side = side;
+      dut_->walk_buy_req_side = plane & 1;
+      dut_->walk_buy_req_io = plane >> 1;
       dut_->walk_buy_req_tick = tick;
       dut_->walk_buy_req_down = down;
     } else {
       dut_->walk_sell_req_instrument = instrument;
-      dut_->walk_sell_req_side = side;
+      dut_->walk_sell_req_side = plane & 1;
+      dut_->walk_sell_req_io = plane >> 1;
       dut_->walk_sell_req_tick = tick;
       dut_->walk_sell_req_down = down;
     }
@@ -359,17 +437,24 @@ class Bench {
   void Check() {
     const bool init = dut_->init_done;
 
-    // Summary port, one cycle
+    // Summary port, one cycle, each plane and their union
     if (!summary_expect_.empty() && summary_expect_.front().cycle == cycle_) {
-      if (dut_->scan_sum_buy != summary_expect_.front().buy ||
-          dut_->scan_sum_sell != summary_expect_.front().sell) {
-        Error("summary differs from the reference");
+      const SummaryExpect& e = summary_expect_.front();
+      const uint32_t seen[kPlanes] = {dut_->scan_sum_buy, dut_->scan_sum_sell, dut_->scan_sum_buy_io,
+                                      dut_->scan_sum_sell_io};
+      for (int p = 0; p < kPlanes; ++p) {
+        if (seen[p] != e.sums[p]) Error("summary of plane " + std::to_string(p) + " differs from the reference");
+      }
+      if ((seen[0] | seen[1] | seen[2] | seen[3]) != (e.sums[0] | e.sums[1] | e.sums[2] | e.sums[3])) {
+        Error("union of the summaries differs from the reference");
       }
       summary_expect_.pop_front();
     }
     if (init) {
       const int i = dut_->scan_sum_instrument;
-      summary_expect_.push_back({cycle_ + kSummaryLatency, model_.Summary(i, 0), model_.Summary(i, 1)});
+      SummaryExpect e{cycle_ + kSummaryLatency, {}};
+      for (int p = 0; p < kPlanes; ++p) e.sums[p] = model_.Summary(i, p);
+      summary_expect_.push_back(e);
     }
 
     // Scan row port, exactly two cycles
@@ -378,9 +463,14 @@ class Bench {
       Error(dut_->scan_rsp_valid ? "scan response not expected" : "scan response missing");
     }
     if (scan_due) {
-      if (dut_->scan_rsp_valid && (dut_->scan_rsp_buy_word != scan_expect_.front().buy ||
-                                   dut_->scan_rsp_sell_word != scan_expect_.front().sell)) {
-        Error("scan row differs from the reference");
+      const ScanExpect& e = scan_expect_.front();
+      const uint64_t seen[kPlanes] = {dut_->scan_rsp_buy_word, dut_->scan_rsp_sell_word, dut_->scan_rsp_buy_io_word,
+                                      dut_->scan_rsp_sell_io_word};
+      if (dut_->scan_rsp_valid) {
+        for (int p = 0; p < kPlanes; ++p) {
+          if (seen[p] != e.words[p]) Error("scan word of plane " + std::to_string(p) + " differs from the reference");
+        }
+        if ((seen[0] | seen[1] | seen[2] | seen[3]) != e.all) Error("union of the scan words differs from the reference");
       }
       scan_expect_.pop_front();
     }
@@ -402,8 +492,11 @@ class Bench {
           const uint64_t latency = cycle_ - e.issued;
           ++coverage_.searches;
           coverage_.search_cycles += latency;
+          coverage_.slowest_search = std::max(coverage_.slowest_search, latency);
           if (latency <= kHeldLatency) ++coverage_.quick_answers;
-          last_walk_[w] = {e.found, e.instrument, e.side, e.tick, e.down};
+          if (e.plane >= 2) ++coverage_.io_searches;
+          last_walk_[w] = {e.found, e.instrument, e.plane, e.tick, e.down};
+          last_view_[w] = {static_cast<bool>(rsp_found[w]), rsp_tick[w], latency};
           walk_expect_[w].pop_front();
         }
       } else if (!walk_expect_[w].empty()) {
@@ -426,22 +519,25 @@ class Bench {
       const bool expect_ready = init && walk_expect_[w].empty();
       if (wr[w] != expect_ready) Error("walker ready wrong");
     }
-    // A change waits for any search whose result it could alter
+    // A change waits for any search whose result it could alter, and never for a search of
+    // another plane
     bool disturbs = false;
+    bool other_plane = false;
     const bool searching = !walk_expect_[0].empty() || !walk_expect_[1].empty();
+    const int change_plane = 2 * dut_->eng_req_io + dut_->eng_req_side;
     for (int w = 0; w < 2; ++w) {
       for (const WalkExpect& e : walk_expect_[w]) {
         const int t = dut_->eng_req_tick;
-        if (e.instrument == dut_->eng_req_instrument && e.side == dut_->eng_req_side &&
-            (e.down ? t <= e.start : t >= e.start)) {
-          disturbs = true;
-        }
+        const bool in_range = e.instrument == dut_->eng_req_instrument && (e.down ? t <= e.start : t >= e.start);
+        if (in_range && e.plane == change_plane) disturbs = true;
+        if (in_range && e.plane != change_plane && t / kRowBits == e.start / kRowBits) other_plane = true;
       }
     }
     if (dut_->eng_req_ready && (!init || scan || wv[0] || wv[1] || disturbs)) {
       Error("engine ready while a scan or walker has priority");
     }
     if (dut_->eng_req_valid && dut_->eng_req_ready && searching) ++coverage_.changes_during_search;
+    if (dut_->eng_req_valid && dut_->eng_req_ready && other_plane) ++coverage_.other_plane_changes;
     if (engine_hold_ && !dut_->eng_req_ready) ++coverage_.engine_waits;
     // Scans may hold the engine off indefinitely, anything else only briefly
     if (engine_hold_ && scan) ++engine_since_;
@@ -457,17 +553,25 @@ class Bench {
       if (i == last_change_.instrument && r == last_change_.tick / kRowBits && cycle_ - last_change_cycle_ < 4) {
         ++coverage_.forwarded_scans;
       }
-      scan_expect_.push_back({cycle_ + kScanLatency, model_.Word(i, 0, r), model_.Word(i, 1, r)});
+      ScanExpect e{cycle_ + kScanLatency, {}, model_.Union(i, r)};
+      int planes = 0;
+      for (int p = 0; p < kPlanes; ++p) {
+        e.words[p] = model_.Word(i, p, r);
+        planes += e.words[p] != 0;
+      }
+      if (planes > 1) ++coverage_.mixed_rows;
+      scan_expect_.push_back(e);
     }
     for (int w = 0; w < 2; ++w) {
       if (wv[w] && wr[w]) {
         const int i = w ? dut_->walk_sell_req_instrument : dut_->walk_buy_req_instrument;
         const int s = w ? dut_->walk_sell_req_side : dut_->walk_buy_req_side;
+        const int io = w ? dut_->walk_sell_req_io : dut_->walk_buy_req_io;
         const int t = w ? dut_->walk_sell_req_tick : dut_->walk_buy_req_tick;
         const bool down = w ? dut_->walk_sell_req_down : dut_->walk_buy_req_down;
-        WalkExpect e{kWalkBound, false, 0, i, s, t, down};
+        WalkExpect e{kWalkBound, false, 0, i, 2 * io + s, t, down};
         e.issued = cycle_;
-        e.found = model_.Search(i, s, t, down, &e.tick);
+        e.found = model_.Search(i, 2 * io + s, t, down, &e.tick);
         if (e.found && e.tick / kRowBits == t / kRowBits) ++coverage_.hits_found;
         if (e.found && e.tick / kRowBits != t / kRowBits) ++coverage_.next_row_found;
         if (!e.found) ++coverage_.misses;
@@ -480,7 +584,8 @@ class Bench {
       }
     }
     if (dut_->eng_req_valid && dut_->eng_req_ready) {
-      model_.Set(engine_change_.instrument, engine_change_.side, engine_change_.tick, engine_set_);
+      model_.Set(engine_change_.instrument, engine_change_.plane, engine_change_.tick, engine_set_);
+      if (engine_change_.plane >= 2) ++coverage_.io_changes;
       last_change_ = engine_change_;
       last_change_cycle_ = cycle_;
       engine_hold_ = false;
@@ -501,14 +606,16 @@ class Bench {
   std::deque<SummaryExpect> summary_expect_;
   std::deque<WalkExpect> walk_expect_[2];
   std::deque<RowRead> script_;
-  std::deque<Change> clear_list_;
+  std::deque<Change> change_list_;
+  std::deque<WalkOrder> walk_orders_[2];
   bool walk_hold_[2] = {false, false};
   LastWalk last_walk_[2] = {{false, 0, 0, 0, false}, {false, 0, 0, 0, false}};
+  LastWalkView last_view_[2] = {{false, 0, 0}, {false, 0, 0}};
   bool engine_hold_ = false;
   bool engine_set_ = false;
-  Change engine_change_{0, 0, 0};
+  Change engine_change_{0, 0, 0, false};
   uint64_t engine_since_ = 0;
-  Change last_change_{0, 0, 0};
+  Change last_change_{0, 0, 0, false};
   uint64_t last_change_cycle_ = 0;
   bool offer_during_init_ = false;
   uint64_t cycle_ = 0;
@@ -598,6 +705,96 @@ int main(int argc, char** argv) {
                   c.quick_answers, kHeldLatency, c.searches ? double(c.search_cycles) / c.searches : 0.0);
       require(c.quick_answers > c.searches / 4, "searches answered from the held row");
       require(c.changes_during_search > 0, "change accepted beside a running search");
+    });
+
+    bench.RunCase("IO requests held at zero leave the IO planes empty", [&] {
+      bench.coverage().Clear();
+      Mix mix;
+      bench.set_mix(mix);
+      bench.Run(5000);
+      bench.Drain();
+      bench.SweepAll(4);
+      require(bench.coverage().io_changes == 0 && bench.coverage().io_searches == 0, "no IO request offered");
+    });
+
+    bench.RunCase("one tick in every plane, cleared plane by plane", [&] {
+      constexpr int kInstrument = 99;
+      constexpr int kTick = 1500;
+      bench.Apply({{0, kTick}, {1, kTick}, {2, kTick}, {3, kTick}}, kInstrument, true);
+      for (int cleared = 0; cleared < kPlanes; ++cleared) {
+        bench.Apply({{cleared, kTick}}, kInstrument, false);
+        std::vector<WalkOrder> orders;
+        for (int p = 0; p < kPlanes; ++p) orders.push_back({kInstrument, p, 0, false});
+        bench.Walk(cleared % 2, orders);
+        bench.SweepAll(kInstrument + 1);
+      }
+    });
+
+    bench.RunCase("random mix on four planes", [&] {
+      bench.coverage().Clear();
+      Mix mix;
+      mix.io = 50;
+      bench.set_mix(mix);
+      bench.Run(30000);
+      bench.Drain();
+      const Coverage& c = bench.coverage();
+      require(c.io_changes > 0, "IO plane changes");
+      require(c.io_searches > 0, "IO plane searches");
+      require(c.other_plane_changes > 0, "change in another plane of a searched row, let through");
+      require(c.mixed_rows > 0, "scan of a row with bits in more than one plane");
+      require(c.next_row_found > 0, "search ending in a later row");
+      bench.SweepAll(kInstruments);
+    });
+
+    bench.RunCase("regular searches pass over IO-only ticks", [&] {
+      // Regular buys at 2000 and 1030 and IO buys at every tick between, the
+      // book of the design review's walker case
+      constexpr int kInstrument = 100;
+      std::vector<std::pair<int, int>> bits = {{0, 2000}, {0, 1030}};
+      for (int t = 1031; t <= 1999; ++t) bits.push_back({2, t});
+      bench.Apply(bits, kInstrument, true);
+      bench.coverage().Clear();
+      bench.Walk(0, {{kInstrument, 0, 2047, true}, {kInstrument, 0, 1999, true}, {kInstrument, 0, 1029, true}});
+      const uint64_t regular_slowest = bench.coverage().slowest_search;
+      std::printf("  regular plane down: slowest search %llu cycles\n", (unsigned long long)regular_slowest);
+      if (regular_slowest > kRegularBound) bench.Error("a regular search took longer than two row reads");
+      bench.coverage().Clear();
+      bench.Walk(0, {{kInstrument, 0, 1031, false}, {kInstrument, 0, 2001, false}});
+      if (bench.coverage().slowest_search > kRegularBound) bench.Error("a regular search up took longer than two row reads");
+      // The IO plane holds every tick between, and the sell planes nothing
+      std::vector<WalkOrder> io_orders;
+      for (int t = 2047; t >= 1030; --t) io_orders.push_back({kInstrument, 2, t, true});
+      bench.coverage().Clear();
+      bench.Walk(0, io_orders);
+      std::printf("  IO plane down: %d searches, %.2f cycles each\n", bench.coverage().searches,
+                  bench.coverage().searches ? double(bench.coverage().search_cycles) / bench.coverage().searches : 0.0);
+      bench.Walk(1, {{kInstrument, 1, 0, false}, {kInstrument, 3, 0, false}, {kInstrument, 3, 2047, true}});
+      bench.SweepAll(kInstrument + 1);
+      bench.Apply(bits, kInstrument, false);
+    });
+
+    bench.RunCase("alternating regular and IO ticks", [&] {
+      // Buys: regular at even ticks and IO at odd ones; sells the other way round
+      constexpr int kInstrument = 101;
+      std::vector<std::pair<int, int>> bits;
+      for (int t = 1100; t <= 1300; ++t) bits.push_back({(t % 2) ? 2 : 0, t});
+      for (int t = 900; t <= 1100; ++t) bits.push_back({(t % 2) ? 1 : 3, t});
+      bench.Apply(bits, kInstrument, true);
+      std::vector<WalkOrder> buys;
+      for (int t = 1300; t >= 1098; t -= 2) buys.push_back({kInstrument, 0, t, true});
+      std::vector<WalkOrder> sells;
+      for (int t = 900; t <= 1102; t += 2) sells.push_back({kInstrument, 1, t, false});
+      bench.coverage().Clear();
+      bench.Walk(0, buys);
+      bench.Walk(1, sells);
+      const Coverage& c = bench.coverage();
+      const double average = c.searches ? double(c.search_cycles) / c.searches : 0.0;
+      std::printf("  %d regular searches, %.2f cycles each, slowest %llu\n", c.searches, average,
+                  (unsigned long long)c.slowest_search);
+      if (c.slowest_search > kRegularBound) bench.Error("a regular search took longer than two row reads");
+      require(c.quick_answers > c.searches / 2, "searches answered from the held row");
+      bench.SweepAll(kInstrument + 1);
+      bench.Apply(bits, kInstrument, false);
     });
 
     bench.RunCase("scan every cycle", [&] {

@@ -83,6 +83,8 @@ class Bench {
     top_->lvl_walk_sell_req_valid = 0;
     top_->bmp_walk_buy_req_valid = 0;
     top_->bmp_walk_sell_req_valid = 0;
+    top_->bmp_walk_buy_req_io = 0;
+    top_->bmp_walk_sell_req_io = 0;
     top_->agg_walk_buy_req_valid = 0;
     top_->agg_walk_sell_req_valid = 0;
     top_->ost_walk_buy_req_valid = 0;
