@@ -28,11 +28,14 @@ module bw_lvl_checker #(
     input logic        s2_valid,
     input logic [ 7:0] way_hit_buy,
     input logic [ 7:0] way_hit_sell,
+    input logic [ 7:0] way_hit_buy_io,
+    input logic [ 7:0] way_hit_sell_io,
     input logic [ 7:0] stash_hit_buy,
     input logic [ 7:0] stash_hit_sell,
+    input logic [ 7:0] stash_hit_buy_io,
+    input logic [ 7:0] stash_hit_sell_io,
     input logic        s1_valid,
     input logic        pick_probe,
-    input logic        pick_table_full,
     input logic [ 7:0] pick_stash_valid,
     input logic [ 2:0] pick_used0,
     input logic [ 2:0] pick_used1,
@@ -117,18 +120,24 @@ module bw_lvl_checker #(
   assert property (s1_valid |-> $onehot0(stash_hit_buy));
   a_unique_stash_sell :
   assert property (s1_valid |-> $onehot0(stash_hit_sell));
+  a_unique_buy_io :
+  assert property (s2_valid |-> $onehot0(way_hit_buy_io));
+  a_unique_sell_io :
+  assert property (s2_valid |-> $onehot0(way_hit_sell_io));
+  a_unique_stash_buy_io :
+  assert property (s1_valid |-> $onehot0(stash_hit_buy_io));
+  a_unique_stash_sell_io :
+  assert property (s1_valid |-> $onehot0(stash_hit_sell_io));
 
   // A new level goes to the stash only when both its buckets are full
   a_stash_after_buckets :
   assert property (pick_probe && pick_free_valid && pick_free_in_stash |->
                    pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS));
 
-  // A probe refuses a slot only at the level limit or with buckets and stash all full
+  // A probe finds no free slot only with buckets and stash all full
   a_refusal_cause :
-  assert property (pick_probe && !pick_free_valid |-> pick_table_full ||
-                   (&pick_stash_valid && pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS)));
-  a_limit_refuses :
-  assert property (pick_probe && pick_table_full |-> !pick_free_valid);
+  assert property (pick_probe && !pick_free_valid |->
+                   &pick_stash_valid && pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS));
 
 endmodule
 
@@ -145,7 +154,7 @@ bind bw_lvl bw_lvl_checker #(
     .eng_req_cmd        (eng_req_cmd),
     .eng_rsp_valid      (eng_rsp_valid),
     .scan_req_valid     (scan_fire),
-    .scan_req_low     (scan_req_low),
+    .scan_req_low       (scan_req_low),
     .scan_rsp_valid     (scan_rsp_valid),
     .walk_buy_req_valid (walk_buy_req_valid),
     .walk_buy_req_ready (walk_buy_req_ready),
@@ -158,11 +167,14 @@ bind bw_lvl bw_lvl_checker #(
     .s2_valid           (s1_valid_reg),
     .way_hit_buy        (u_pick.way_hit_buy),
     .way_hit_sell       (u_pick.way_hit_sell),
+    .way_hit_buy_io     (u_pick.way_hit_buy_io),
+    .way_hit_sell_io    (u_pick.way_hit_sell_io),
     .stash_hit_buy      (stash_hit_buy),
     .stash_hit_sell     (stash_hit_sell),
+    .stash_hit_buy_io   (stash_hit_buy_io),
+    .stash_hit_sell_io  (stash_hit_sell_io),
     .s1_valid           (s0_lookup),
     .pick_probe         (s1_valid_reg && (s1_src_reg == SRC_PROBE)),
-    .pick_table_full    (s1_full_reg),
     .pick_stash_valid   (s1_stash_valid_reg),
     .pick_used0         (u_pick.used0),
     .pick_used1         (u_pick.used1),

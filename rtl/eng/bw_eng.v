@@ -47,24 +47,32 @@ module bw_eng #(
     output wire lvl_scan_rsp_sell_found,
     output wire [`BW_SUM_W-1:0] lvl_scan_rsp_sell_qty,
     output wire [`BW_HANDLE_W-1:0] lvl_scan_rsp_sell_head,
+    output wire lvl_scan_rsp_buy_io_found,
+    output wire [`BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty,
+    output wire lvl_scan_rsp_sell_io_found,
+    output wire [`BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty,
     input wire lvl_walk_buy_req_valid,
     output wire lvl_walk_buy_req_ready,
     input wire [`BW_INSTR_W-1:0] lvl_walk_buy_req_instrument,
     input wire lvl_walk_buy_req_side,
     input wire [`BW_TICK_W-1:0] lvl_walk_buy_req_tick,
+    input wire lvl_walk_buy_req_io,
     output wire lvl_walk_buy_rsp_valid,
     output wire lvl_walk_buy_rsp_found,
     output wire [`BW_LVL_LOC_W-1:0] lvl_walk_buy_rsp_location,
     output wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_buy_rsp_entry,
+    output wire lvl_walk_buy_rsp_sibling,
     input wire lvl_walk_sell_req_valid,
     output wire lvl_walk_sell_req_ready,
     input wire [`BW_INSTR_W-1:0] lvl_walk_sell_req_instrument,
     input wire lvl_walk_sell_req_side,
     input wire [`BW_TICK_W-1:0] lvl_walk_sell_req_tick,
+    input wire lvl_walk_sell_req_io,
     output wire lvl_walk_sell_rsp_valid,
     output wire lvl_walk_sell_rsp_found,
     output wire [`BW_LVL_LOC_W-1:0] lvl_walk_sell_rsp_location,
     output wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_sell_rsp_entry,
+    output wire lvl_walk_sell_rsp_sibling,
     input wire [`BW_INSTR_W-1:0] bmp_scan_sum_instrument,
     output wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_buy,
     output wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_sell,
@@ -120,6 +128,7 @@ module bw_eng #(
     output wire [`BW_QTY_W-1:0] ost_walk_buy_rsp_qty,
     output wire [`BW_QTY_W-1:0] ost_walk_buy_rsp_disp,
     output wire [`BW_PRICE_W-1:0] ost_walk_buy_rsp_price,
+    output wire [`BW_CLASS_W-1:0] ost_walk_buy_rsp_class,
     input wire ost_walk_sell_req_valid,
     output wire ost_walk_sell_req_ready,
     input wire [`BW_HANDLE_W-1:0] ost_walk_sell_req_handle,
@@ -129,6 +138,7 @@ module bw_eng #(
     output wire [`BW_QTY_W-1:0] ost_walk_sell_rsp_qty,
     output wire [`BW_QTY_W-1:0] ost_walk_sell_rsp_disp,
     output wire [`BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
+    output wire [`BW_CLASS_W-1:0] ost_walk_sell_rsp_class,
 
     // Book version and phase epoch of one instrument
     input wire [`BW_INSTR_W-1:0] ver_instrument,
@@ -145,6 +155,7 @@ module bw_eng #(
     output wire lvl_change_valid,
     output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
     output wire lvl_change_side,
+    output wire lvl_change_io,
     output wire [`BW_TICK_W-1:0] lvl_change_tick,
     output wire lvl_change_found,
     output wire [`BW_SUM_W-1:0] lvl_change_qty,
@@ -154,6 +165,7 @@ module bw_eng #(
     output wire bmp_change_valid,
     output wire [`BW_INSTR_W-1:0] bmp_change_instrument,
     output wire bmp_change_side,
+    output wire bmp_change_io,
     output wire [`BW_TICK_W-1:0] bmp_change_tick,
     output wire bmp_change_set,
 
@@ -198,6 +210,7 @@ module bw_eng #(
   wire [`BW_LVL_LOC_W-1:0] lvl_req_location;
   wire [`BW_LVL_ENTRY_W-1:0] lvl_req_entry;
   wire lvl_req_create;
+  wire lvl_req_price;
   wire lvl_rsp_valid;
   wire lvl_rsp_buy_found;
   wire [`BW_LVL_LOC_W-1:0] lvl_rsp_buy_location;
@@ -205,6 +218,13 @@ module bw_eng #(
   wire lvl_rsp_sell_found;
   wire [`BW_LVL_LOC_W-1:0] lvl_rsp_sell_location;
   wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_entry;
+  wire lvl_rsp_buy_io_found;
+  wire [`BW_LVL_LOC_W-1:0] lvl_rsp_buy_io_location;
+  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_buy_io_entry;
+  wire lvl_rsp_sell_io_found;
+  wire [`BW_LVL_LOC_W-1:0] lvl_rsp_sell_io_location;
+  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_io_entry;
+  wire lvl_rsp_room;
   wire lvl_rsp_free_valid;
   wire [`BW_LVL_LOC_W-1:0] lvl_rsp_free_location;
   wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_read_entry;
@@ -216,6 +236,7 @@ module bw_eng #(
   wire bmp_req_set;
   wire [`BW_INSTR_W-1:0] bmp_req_instrument;
   wire bmp_req_side;
+  wire bmp_req_io;
   wire [`BW_TICK_W-1:0] bmp_req_tick;
 
   // Totals engine port
@@ -250,6 +271,7 @@ module bw_eng #(
   assign bmp_change_valid = bmp_req_valid && bmp_req_ready;
   assign bmp_change_instrument = bmp_req_instrument;
   assign bmp_change_side = bmp_req_side;
+  assign bmp_change_io = bmp_req_io;
   assign bmp_change_tick = bmp_req_tick;
   assign bmp_change_set = bmp_req_set;
 
@@ -307,6 +329,7 @@ module bw_eng #(
       .lvl_req_location(lvl_req_location),
       .lvl_req_entry(lvl_req_entry),
       .lvl_req_create(lvl_req_create),
+      .lvl_req_price(lvl_req_price),
       .lvl_rsp_valid(lvl_rsp_valid),
       .lvl_rsp_buy_found(lvl_rsp_buy_found),
       .lvl_rsp_buy_location(lvl_rsp_buy_location),
@@ -314,6 +337,13 @@ module bw_eng #(
       .lvl_rsp_sell_found(lvl_rsp_sell_found),
       .lvl_rsp_sell_location(lvl_rsp_sell_location),
       .lvl_rsp_sell_entry(lvl_rsp_sell_entry),
+      .lvl_rsp_buy_io_found(lvl_rsp_buy_io_found),
+      .lvl_rsp_buy_io_location(lvl_rsp_buy_io_location),
+      .lvl_rsp_buy_io_entry(lvl_rsp_buy_io_entry),
+      .lvl_rsp_sell_io_found(lvl_rsp_sell_io_found),
+      .lvl_rsp_sell_io_location(lvl_rsp_sell_io_location),
+      .lvl_rsp_sell_io_entry(lvl_rsp_sell_io_entry),
+      .lvl_rsp_room(lvl_rsp_room),
       .lvl_rsp_free_valid(lvl_rsp_free_valid),
       .lvl_rsp_free_location(lvl_rsp_free_location),
       .lvl_rsp_read_entry(lvl_rsp_read_entry),
@@ -322,6 +352,7 @@ module bw_eng #(
       .bmp_req_set(bmp_req_set),
       .bmp_req_instrument(bmp_req_instrument),
       .bmp_req_side(bmp_req_side),
+      .bmp_req_io(bmp_req_io),
       .bmp_req_tick(bmp_req_tick),
       .agg_req_valid(agg_req_valid),
       .agg_req_ready(agg_req_ready),
@@ -340,6 +371,7 @@ module bw_eng #(
       .walk_buy_rsp_qty(ost_walk_buy_rsp_qty),
       .walk_buy_rsp_disp(ost_walk_buy_rsp_disp),
       .walk_buy_rsp_price(ost_walk_buy_rsp_price),
+      .walk_buy_rsp_class(ost_walk_buy_rsp_class),
       .walk_sell_req_valid(ost_walk_sell_req_valid),
       .walk_sell_req_ready(ost_walk_sell_req_ready),
       .walk_sell_req_handle(ost_walk_sell_req_handle),
@@ -349,6 +381,7 @@ module bw_eng #(
       .walk_sell_rsp_qty(ost_walk_sell_rsp_qty),
       .walk_sell_rsp_disp(ost_walk_sell_rsp_disp),
       .walk_sell_rsp_price(ost_walk_sell_rsp_price),
+      .walk_sell_rsp_class(ost_walk_sell_rsp_class),
       .m_msg_valid(m_msg_valid),
       .m_msg_ready(m_msg_ready),
       .m_msg_data(m_msg_data),
@@ -364,6 +397,7 @@ module bw_eng #(
       .lvl_change_valid(lvl_change_valid),
       .lvl_change_instrument(lvl_change_instrument),
       .lvl_change_side(lvl_change_side),
+      .lvl_change_io(lvl_change_io),
       .lvl_change_tick(lvl_change_tick),
       .lvl_change_found(lvl_change_found),
       .lvl_change_qty(lvl_change_qty),
@@ -420,6 +454,7 @@ module bw_eng #(
       .eng_req_location(lvl_req_location),
       .eng_req_entry(lvl_req_entry),
       .eng_req_create(lvl_req_create),
+      .eng_req_price(lvl_req_price),
       .eng_rsp_valid(lvl_rsp_valid),
       .eng_rsp_buy_found(lvl_rsp_buy_found),
       .eng_rsp_buy_location(lvl_rsp_buy_location),
@@ -427,6 +462,13 @@ module bw_eng #(
       .eng_rsp_sell_found(lvl_rsp_sell_found),
       .eng_rsp_sell_location(lvl_rsp_sell_location),
       .eng_rsp_sell_entry(lvl_rsp_sell_entry),
+      .eng_rsp_buy_io_found(lvl_rsp_buy_io_found),
+      .eng_rsp_buy_io_location(lvl_rsp_buy_io_location),
+      .eng_rsp_buy_io_entry(lvl_rsp_buy_io_entry),
+      .eng_rsp_sell_io_found(lvl_rsp_sell_io_found),
+      .eng_rsp_sell_io_location(lvl_rsp_sell_io_location),
+      .eng_rsp_sell_io_entry(lvl_rsp_sell_io_entry),
+      .eng_rsp_room(lvl_rsp_room),
       .eng_rsp_free_valid(lvl_rsp_free_valid),
       .eng_rsp_free_location(lvl_rsp_free_location),
       .eng_rsp_read_entry(lvl_rsp_read_entry),
@@ -442,24 +484,32 @@ module bw_eng #(
       .scan_rsp_sell_found(lvl_scan_rsp_sell_found),
       .scan_rsp_sell_qty(lvl_scan_rsp_sell_qty),
       .scan_rsp_sell_head(lvl_scan_rsp_sell_head),
+      .scan_rsp_buy_io_found(lvl_scan_rsp_buy_io_found),
+      .scan_rsp_buy_io_qty(lvl_scan_rsp_buy_io_qty),
+      .scan_rsp_sell_io_found(lvl_scan_rsp_sell_io_found),
+      .scan_rsp_sell_io_qty(lvl_scan_rsp_sell_io_qty),
       .walk_buy_req_valid(lvl_walk_buy_req_valid),
       .walk_buy_req_ready(lvl_walk_buy_req_ready),
       .walk_buy_req_instrument(lvl_walk_buy_req_instrument),
       .walk_buy_req_side(lvl_walk_buy_req_side),
       .walk_buy_req_tick(lvl_walk_buy_req_tick),
+      .walk_buy_req_io(lvl_walk_buy_req_io),
       .walk_buy_rsp_valid(lvl_walk_buy_rsp_valid),
       .walk_buy_rsp_found(lvl_walk_buy_rsp_found),
       .walk_buy_rsp_location(lvl_walk_buy_rsp_location),
       .walk_buy_rsp_entry(lvl_walk_buy_rsp_entry),
+      .walk_buy_rsp_sibling(lvl_walk_buy_rsp_sibling),
       .walk_sell_req_valid(lvl_walk_sell_req_valid),
       .walk_sell_req_ready(lvl_walk_sell_req_ready),
       .walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .walk_sell_req_side(lvl_walk_sell_req_side),
       .walk_sell_req_tick(lvl_walk_sell_req_tick),
+      .walk_sell_req_io(lvl_walk_sell_req_io),
       .walk_sell_rsp_valid(lvl_walk_sell_rsp_valid),
       .walk_sell_rsp_found(lvl_walk_sell_rsp_found),
       .walk_sell_rsp_location(lvl_walk_sell_rsp_location),
       .walk_sell_rsp_entry(lvl_walk_sell_rsp_entry),
+      .walk_sell_rsp_sibling(lvl_walk_sell_rsp_sibling),
       .levels_live(table_levels_live),
       .stash_used(table_stash_used)
   );

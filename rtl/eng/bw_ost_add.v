@@ -9,6 +9,7 @@ module bw_ost_add (
     input wire                    otype,
     input wire [ `BW_PLACE_W-1:0] place,
     input wire [  `BW_TICK_W-1:0] tick,
+    input wire                    io,
     input wire [   `BW_QTY_W-1:0] qty,
     input wire [`BW_HANDLE_W-1:0] handle,
 
@@ -16,12 +17,14 @@ module bw_ost_add (
     input wire                       key_found,
     input wire                       key_full,
     input wire                       store_full,
-    input wire                       buy_found,
-    input wire [  `BW_LVL_LOC_W-1:0] buy_location,
-    input wire [`BW_LVL_ENTRY_W-1:0] buy_entry,
-    input wire                       sell_found,
-    input wire [  `BW_LVL_LOC_W-1:0] sell_location,
-    input wire [`BW_LVL_ENTRY_W-1:0] sell_entry,
+    input wire                       found,
+    input wire [  `BW_LVL_LOC_W-1:0] found_location,
+    // The key bits of a probed entry are rebuilt from the op
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`BW_LVL_ENTRY_W-1:0] found_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                       sibling,
+    input wire                       room,
     input wire                       free_valid,
     input wire [  `BW_LVL_LOC_W-1:0] free_location,
     input wire [`BW_AGG_ENTRY_W-1:0] totals,
@@ -31,6 +34,7 @@ module bw_ost_add (
     output wire                       owed,
     output wire                       in_band,
     output wire                       new_level,
+    output wire                       new_price,
     output wire [  `BW_LVL_LOC_W-1:0] level_location,
     output reg  [`BW_LVL_ENTRY_W-1:0] level_entry,
     output wire                       tail_valid,
@@ -42,12 +46,7 @@ module bw_ost_add (
   localparam [`BW_SUM_W-`BW_QTY_W-1:0] SUM_PAD = {(`BW_SUM_W - `BW_QTY_W) {1'b0}};
 
   wire [`BW_AGG_Q_W-1:0] queue;
-  wire found = side ? sell_found : buy_found;
-  wire [`BW_LVL_LOC_W-1:0] found_location = side ? sell_location : buy_location;
-  // The key bits of a probed entry are rebuilt from the op
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BW_LVL_ENTRY_W-1:0] found_entry = side ? sell_entry : buy_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BW_SUM_W-1:0] inband_now;
 
   wire [`BW_HANDLE_W-1:0] new_head;
   wire [COUNT_W-1:0] new_count;
@@ -58,24 +57,29 @@ module bw_ost_add (
       .totals     (totals),
       .otype      (otype),
       .place      (place),
+      .io         (io),
       .queue_in   ({new_total, new_count, handle, new_head}),
       .inband_in  (inband_total),
+      .inband     (inband_now),
       .in_band    (in_band),
       .queue      (queue),
       .totals_next(totals_next)
   );
+
+  // A new level beside the other class's level of its price takes no price level
+  assign new_level = in_band && !found;
+  assign new_price = new_level && !sibling;
 
   // Checks in code order
   always @(*) begin
     if (key_found) reason = `BW_RSN_DUPLICATE_ID;
     else if (store_full) reason = `BW_RSN_STORE_FULL;
     else if (key_full) reason = `BW_RSN_ID_TABLE_FULL;
-    else if (in_band && !found && !free_valid) reason = `BW_RSN_LEVEL_TABLE_FULL;
+    else if (new_level && (!free_valid || (new_price && !room))) reason = `BW_RSN_LEVEL_TABLE_FULL;
     else reason = `BW_RSN_NONE;
   end
 
   assign owed = !key_found && !key_full;
-  assign new_level = in_band && !found;
   assign level_location = found ? found_location : free_location;
 
   // Queue the add joins, as head, tail, count and total
@@ -93,7 +97,7 @@ module bw_ost_add (
   assign new_head = tail_valid ? old_head : handle;
   assign new_count = old_count + 1'b1;
   assign new_total = old_total + {SUM_PAD, qty};
-  assign inband_total = totals[`BW_AGG_INBAND] + (in_band ? {SUM_PAD, qty} : {`BW_SUM_W{1'b0}});
+  assign inband_total = inband_now + (in_band ? {SUM_PAD, qty} : {`BW_SUM_W{1'b0}});
 
   always @(*) begin
     level_entry = {`BW_LVL_ENTRY_W{1'b0}};
@@ -105,6 +109,7 @@ module bw_ost_add (
     level_entry[`BW_LVL_COUNT] = new_count;
     level_entry[`BW_LVL_HEAD] = new_head;
     level_entry[`BW_LVL_TAIL] = handle;
+    level_entry[`BW_LVL_IO] = io;
   end
 
 

@@ -15,6 +15,7 @@ module bw_ost_apply #(
     input wire [`BW_LVL_ENTRY_W-1:0] add_level_entry,
     input wire [`BW_LVL_LOC_W-1:0] add_level_location,
     input wire  add_new_level,
+    input wire  add_new_price,
     input wire  add_owes,
     input wire [`BW_REASON_W-1:0] add_reason,
     input wire [`BW_HANDLE_W-1:0] add_tail,
@@ -24,6 +25,7 @@ module bw_ost_apply #(
     input wire  bmp_req_ready,
     output wire  bmp_req_set,
     output wire  bmp_req_side,
+    output wire  bmp_req_io,
     output wire [ `BW_TICK_W-1:0] bmp_req_tick,
     output wire  bmp_req_valid,
     output wire [`BW_COMMIT_W-1:0] commit_data,
@@ -40,6 +42,10 @@ module bw_ost_apply #(
     output wire  inserts_settled,
     input wire [`BW_HANDLE_W-1:0] key_handle,
     output wire  level_write_create,
+    output wire  level_push_valid,
+    output wire  level_push_create,
+    output wire [`BW_LVL_ENTRY_W-1:0] level_push_entry,
+    output wire  level_write_price,
     output wire [`BW_LVL_ENTRY_W-1:0] level_write_entry,
     output wire  level_write_found,
     output wire [`BW_LVL_LOC_W-1:0] level_write_location,
@@ -91,6 +97,7 @@ module bw_ost_apply #(
     input wire  order_otype_now,
     input wire [`BW_HANDLE_W-1:0] order_prev_now,
     input wire [`BW_PRICE_W-1:0] order_price_now,
+    input wire [`BW_CLASS_W-1:0] order_class_now,
     input wire [`BW_QTY_W-1:0] order_remaining_now,
     input wire [`BW_SESSION_W-1:0] order_session_now,
     input wire  order_side_now,
@@ -292,6 +299,19 @@ module bw_ost_apply #(
       .notice         (notice_data)
   );
 
+  // Class of the level an op places or removes, and whether it is a price level's last
+  wire op_io = (op[`BW_OP_CLASS] == `BW_CLASS_IO);
+  wire order_io = (order_class_now == `BW_CLASS_IO);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the sibling flag is read here
+  wire [7:0] op_flags = op[`BW_OP_FLAGS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire alone_price = !op_flags[`BW_WALK_SIBLING];
+
+  assign level_push_valid  = level_write_push;
+  assign level_push_create = places_level && add_new_level;
+  assign level_push_entry  = add_ok || mod_move_ok ? add_level_entry : rem_level_next;
+
   // Level and bitmap write queues, so a commit does not wait for a port that a
   // walker holds
   bw_ost_writes u_writes (
@@ -299,14 +319,16 @@ module bw_ost_apply #(
       .rst_n(rst_n),
       .level_push(level_write_push),
       .level_push_ready(level_write_ready),
-      .level_push_create(places_level && add_new_level),
+      .level_push_create(level_push_create),
+      .level_push_price(places_level ? add_new_price : alone_price),
       .level_push_location(places_level ? add_level_location : order_level_location),
-      .level_push_entry(add_ok || mod_move_ok ? add_level_entry : rem_level_next),
+      .level_push_entry(level_push_entry),
       .level_push_found(places_level ? probe_side_found : 1'b1),
       .level_push_qty        (places_level ? probe_side_entry[`BW_LVL_QTY] : {SUM_PAD, order_remaining_now}),
       .level_valid(level_write_valid),
       .level_pop(level_write_pop),
       .level_create(level_write_create),
+      .level_price(level_write_price),
       .level_location(level_write_location),
       .level_entry(level_write_entry),
       .level_found(level_write_found),
@@ -314,6 +336,7 @@ module bw_ost_apply #(
       .bitmap_push(bitmap_write_push),
       .bitmap_push_set(bitmap_set_push),
       .bitmap_push_side(bitmap_set_push ? op_side : order_side_now),
+      .bitmap_push_io(bitmap_set_push ? op_io : order_io),
       .bitmap_push_instrument(bitmap_set_push ? op_instr : order_instr_now),
       .bitmap_push_tick(bitmap_set_push ? op_tick : order_tick_now),
       .bitmap_ready(bitmap_side_ready),
@@ -324,6 +347,7 @@ module bw_ost_apply #(
       .bmp_req_set(bmp_req_set),
       .bmp_req_instrument(bmp_req_instrument),
       .bmp_req_side(bmp_req_side),
+      .bmp_req_io(bmp_req_io),
       .bmp_req_tick(bmp_req_tick),
       .queue_removed(queue_removed),
       .queue_removed_stash(queue_removed_stash),

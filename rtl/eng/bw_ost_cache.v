@@ -21,6 +21,8 @@ module bw_ost_cache (
     // Order just read
     input  wire                       order_side,
     input  wire [    `BW_INSTR_W-1:0] order_instr,
+    input  wire [     `BW_TICK_W-1:0] order_tick,
+    input  wire [    `BW_CLASS_W-1:0] order_class,
     input  wire [  `BW_LVL_LOC_W-1:0] order_level_location,
     output wire                       order_level_cached,
     output wire [`BW_LVL_ENTRY_W-1:0] order_level_entry,
@@ -36,6 +38,13 @@ module bw_ost_cache (
     output wire                       probe_sell_found,
     output wire [  `BW_LVL_LOC_W-1:0] probe_sell_location,
     output wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry,
+    output wire                       probe_buy_io_found,
+    output wire [  `BW_LVL_LOC_W-1:0] probe_buy_io_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] probe_buy_io_entry,
+    output wire                       probe_sell_io_found,
+    output wire [  `BW_LVL_LOC_W-1:0] probe_sell_io_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] probe_sell_io_entry,
+    output wire                       probe_room,
     output wire                       probe_free_valid,
     output wire [  `BW_LVL_LOC_W-1:0] probe_free_location,
 
@@ -64,6 +73,13 @@ module bw_ost_cache (
     input  wire                       level_write_valid,
     output wire                       level_write_pop,
     input  wire                       level_write_create,
+    input  wire                       level_push_valid,
+    input  wire                       level_push_create,
+    // Only the key and valid bit of a queued write are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`BW_LVL_ENTRY_W-1:0] level_push_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       level_write_price,
     input  wire [  `BW_LVL_LOC_W-1:0] level_write_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] level_write_entry,
     input  wire                       level_write_found,
@@ -73,11 +89,12 @@ module bw_ost_cache (
     output wire                       lvl_req_valid,
     input  wire                       lvl_req_ready,
     output reg  [                1:0] lvl_req_cmd,
-    output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
-    output wire [     `BW_TICK_W-1:0] lvl_req_tick,
+    output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
+    output reg  [     `BW_TICK_W-1:0] lvl_req_tick,
     output reg  [  `BW_LVL_LOC_W-1:0] lvl_req_location,
     output reg  [`BW_LVL_ENTRY_W-1:0] lvl_req_entry,
     output reg                        lvl_req_create,
+    output reg                        lvl_req_price,
     input  wire                       lvl_rsp_valid,
     input  wire                       lvl_rsp_buy_found,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_buy_location,
@@ -85,6 +102,13 @@ module bw_ost_cache (
     input  wire                       lvl_rsp_sell_found,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_sell_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_entry,
+    input  wire                       lvl_rsp_buy_io_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_buy_io_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_buy_io_entry,
+    input  wire                       lvl_rsp_sell_io_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_sell_io_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_sell_io_entry,
+    input  wire                       lvl_rsp_room,
     input  wire                       lvl_rsp_free_valid,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_free_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_read_entry,
@@ -103,6 +127,7 @@ module bw_ost_cache (
     output wire                   lvl_change_valid,
     output wire [`BW_INSTR_W-1:0] lvl_change_instrument,
     output wire                   lvl_change_side,
+    output wire                   lvl_change_io,
     output wire [ `BW_TICK_W-1:0] lvl_change_tick,
     output reg                    lvl_change_found,
     output reg  [  `BW_SUM_W-1:0] lvl_change_qty,
@@ -139,6 +164,13 @@ module bw_ost_cache (
   reg probe_sell_found_reg;
   reg [`BW_LVL_LOC_W-1:0] probe_sell_location_reg;
   reg [`BW_LVL_ENTRY_W-1:0] probe_sell_entry_reg;
+  reg probe_buy_io_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_buy_io_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_buy_io_entry_reg;
+  reg probe_sell_io_found_reg;
+  reg [`BW_LVL_LOC_W-1:0] probe_sell_io_location_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] probe_sell_io_entry_reg;
+  reg probe_room_reg;
   reg probe_free_valid_reg;
   reg [`BW_LVL_LOC_W-1:0] probe_free_location_reg;
 
@@ -149,6 +181,8 @@ module bw_ost_cache (
   reg [`BW_LVL_ENTRY_W-1:0] level_entry_reg[0:1];
   reg [1:0] level_table_found_reg;
   reg [`BW_SUM_W-1:0] level_table_qty_reg[0:1];
+  reg [1:0] level_sibling_reg;
+  reg [1:0] level_price_reg;
   reg [1:0] totals_valid_reg;
   reg [1:0] totals_dirty_reg;
   reg [`BW_INSTR_W-1:0] totals_instr_reg[0:1];
@@ -159,6 +193,7 @@ module bw_ost_cache (
   reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg;
   reg victim_table_found_reg;
   reg [`BW_SUM_W-1:0] victim_table_qty_reg;
+  reg victim_price_reg;
   reg [`BW_INSTR_W-1:0] victim_totals_instr_reg;
   reg victim_totals_side_reg;
   reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
@@ -173,6 +208,13 @@ module bw_ost_cache (
   assign probe_sell_found = probe_arriving ? lvl_rsp_sell_found : probe_sell_found_reg;
   assign probe_sell_location = probe_arriving ? lvl_rsp_sell_location : probe_sell_location_reg;
   assign probe_sell_entry = probe_arriving ? lvl_rsp_sell_entry : probe_sell_entry_reg;
+  assign probe_buy_io_found = probe_arriving ? lvl_rsp_buy_io_found : probe_buy_io_found_reg;
+  assign probe_buy_io_location = probe_arriving ? lvl_rsp_buy_io_location : probe_buy_io_location_reg;
+  assign probe_buy_io_entry = probe_arriving ? lvl_rsp_buy_io_entry : probe_buy_io_entry_reg;
+  assign probe_sell_io_found = probe_arriving ? lvl_rsp_sell_io_found : probe_sell_io_found_reg;
+  assign probe_sell_io_location = probe_arriving ? lvl_rsp_sell_io_location : probe_sell_io_location_reg;
+  assign probe_sell_io_entry = probe_arriving ? lvl_rsp_sell_io_entry : probe_sell_io_entry_reg;
+  assign probe_room = probe_arriving ? lvl_rsp_room : probe_room_reg;
   assign probe_free_valid = probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg;
   assign probe_free_location = probe_arriving ? lvl_rsp_free_location : probe_free_location_reg;
 
@@ -227,31 +269,42 @@ module bw_ost_cache (
   wire level_fire = lvl_req_valid && lvl_req_ready;
   wire level_issue = level_fire && (level_from_read || level_from_probe);
   assign level_write_pop = level_write_valid && lvl_req_ready;
-  assign lvl_req_instrument = op_instr;
-  assign lvl_req_tick = op_tick;
+  // Key of the level a read fetches, sent with it so that the read also finds the
+  // level of the other class at that price
+  reg  [`BW_INSTR_W-1:0] read_instr_reg;
+  reg  [ `BW_TICK_W-1:0] read_tick_reg;
+  wire [`BW_INSTR_W-1:0] read_instr = new_level_read ? order_instr : read_instr_reg;
+  wire [ `BW_TICK_W-1:0] read_tick = new_level_read ? order_tick : read_tick_reg;
 
   always @(*) begin
-    lvl_req_cmd      = `BW_LVLREQ_WRITE;
-    lvl_req_location = level_write_location;
-    lvl_req_entry    = level_write_entry;
-    lvl_req_create   = 1'b0;
-    lvl_change_found = level_write_found;
-    lvl_change_qty   = level_write_qty;
+    lvl_req_cmd        = `BW_LVLREQ_WRITE;
+    lvl_req_instrument = op_instr;
+    lvl_req_tick       = op_tick;
+    lvl_req_location   = level_write_location;
+    lvl_req_entry      = level_write_entry;
+    lvl_req_create     = 1'b0;
+    lvl_req_price      = level_write_price;
+    lvl_change_found   = level_write_found;
+    lvl_change_qty     = level_write_qty;
     if (level_from_queue) begin
       lvl_req_create = level_write_create;
     end else if (level_from_flush) begin
       lvl_req_location = level_location_reg[flush_level_side];
       lvl_req_entry    = level_entry_reg[flush_level_side];
+      lvl_req_price    = level_price_reg[flush_level_side];
       lvl_change_found = level_table_found_reg[flush_level_side];
       lvl_change_qty   = level_table_qty_reg[flush_level_side];
     end else if (level_from_wb) begin
       lvl_req_location = victim_level_location_reg;
       lvl_req_entry    = victim_level_entry_reg;
+      lvl_req_price    = victim_price_reg;
       lvl_change_found = victim_table_found_reg;
       lvl_change_qty   = victim_table_qty_reg;
     end else if (level_from_read) begin
-      lvl_req_cmd      = `BW_LVLREQ_READ;
-      lvl_req_location = read_location;
+      lvl_req_cmd        = `BW_LVLREQ_READ;
+      lvl_req_instrument = read_instr;
+      lvl_req_tick       = read_tick;
+      lvl_req_location   = read_location;
     end else if (level_from_probe) begin
       lvl_req_cmd = `BW_LVLREQ_PROBE;
     end
@@ -262,6 +315,7 @@ module bw_ost_cache (
   assign lvl_change_valid = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
   assign lvl_change_instrument = lvl_req_entry[`BW_LVL_INSTR];
   assign lvl_change_side = lvl_req_entry[`BW_LVL_SIDE];
+  assign lvl_change_io = lvl_req_entry[`BW_LVL_IO];
   assign lvl_change_tick = lvl_req_entry[`BW_LVL_TICK];
 
   // Totals port: flush, read, write-back
@@ -343,15 +397,85 @@ module bw_ost_cache (
   // Capture probe results
   always @(posedge clk) begin
     if (probe_arriving) begin
-      probe_buy_found_reg     <= lvl_rsp_buy_found;
-      probe_buy_location_reg  <= lvl_rsp_buy_location;
-      probe_buy_entry_reg     <= lvl_rsp_buy_entry;
-      probe_sell_found_reg    <= lvl_rsp_sell_found;
-      probe_sell_location_reg <= lvl_rsp_sell_location;
-      probe_sell_entry_reg    <= lvl_rsp_sell_entry;
-      probe_free_valid_reg    <= lvl_rsp_free_valid;
-      probe_free_location_reg <= lvl_rsp_free_location;
+      probe_buy_found_reg        <= lvl_rsp_buy_found;
+      probe_buy_location_reg     <= lvl_rsp_buy_location;
+      probe_buy_entry_reg        <= lvl_rsp_buy_entry;
+      probe_sell_found_reg       <= lvl_rsp_sell_found;
+      probe_sell_location_reg    <= lvl_rsp_sell_location;
+      probe_sell_entry_reg       <= lvl_rsp_sell_entry;
+      probe_buy_io_found_reg     <= lvl_rsp_buy_io_found;
+      probe_buy_io_location_reg  <= lvl_rsp_buy_io_location;
+      probe_buy_io_entry_reg     <= lvl_rsp_buy_io_entry;
+      probe_sell_io_found_reg    <= lvl_rsp_sell_io_found;
+      probe_sell_io_location_reg <= lvl_rsp_sell_io_location;
+      probe_sell_io_entry_reg    <= lvl_rsp_sell_io_entry;
+      probe_room_reg             <= lvl_rsp_room;
+      probe_free_valid_reg       <= lvl_rsp_free_valid;
+      probe_free_location_reg    <= lvl_rsp_free_location;
     end
+  end
+
+  // Whether the other class's level at a cached level's price is live. A read
+  // takes it from the table, unless the entry the read replaces is that level
+  // with a change the table has not yet seen.
+  wire order_io = (order_class == `BW_CLASS_IO);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_LVL_ENTRY_W-1:0] replaced_entry = level_entry_reg[order_side];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire replaced_sibling = level_valid_reg[order_side] && level_dirty_reg[order_side] &&
+      (replaced_entry[`BW_LVL_INSTR] == order_instr) && (replaced_entry[`BW_LVL_TICK] == order_tick) &&
+      (replaced_entry[`BW_LVL_IO] != order_io);
+  reg read_io_reg;
+  reg read_override_reg;
+  reg read_override_live_reg;
+
+  always @(posedge clk) begin
+    if (new_level_read) begin
+      read_instr_reg         <= order_instr;
+      read_tick_reg          <= order_tick;
+      read_io_reg            <= order_io;
+      read_override_reg      <= replaced_sibling;
+      read_override_live_reg <= replaced_entry[`BW_LVL_VALID];
+    end
+  end
+
+  reg table_sibling;
+  always @(*) begin
+    case ({
+      read_io_reg, pending_side
+    })
+      2'b01:   table_sibling = lvl_rsp_sell_io_found;
+      2'b10:   table_sibling = lvl_rsp_buy_found;
+      2'b11:   table_sibling = lvl_rsp_sell_found;
+      default: table_sibling = lvl_rsp_buy_io_found;
+    endcase
+  end
+  wire read_sibling = read_override_reg ? read_override_live_reg : table_sibling;
+
+  // A level created or removed by a queued write is the other level of a cached one
+  reg [1:0] push_sibling_hit;
+  always @(*) begin
+    for (side = 0; side < 2; side = side + 1) begin
+      push_sibling_hit[side] = level_push_valid && level_valid_reg[side] &&
+          (level_push_entry[`BW_LVL_SIDE] == side[0]) &&
+          (level_push_entry[`BW_LVL_INSTR] == level_entry_reg[side][`BW_LVL_INSTR]) &&
+          (level_push_entry[`BW_LVL_TICK] == level_entry_reg[side][`BW_LVL_TICK]) &&
+          (level_push_entry[`BW_LVL_IO] != level_entry_reg[side][`BW_LVL_IO]);
+    end
+  end
+
+  // A removal held in the cache takes a price level with it when no other level is left there
+  always @(posedge clk) begin
+    if (read_arriving) level_sibling_reg[pending_side] <= read_sibling;
+    for (side = 0; side < 2; side = side + 1) begin
+      if (push_sibling_hit[side] && !level_push_entry[`BW_LVL_VALID])
+        level_sibling_reg[side] <= 1'b0;
+      else if (push_sibling_hit[side] && level_push_create) level_sibling_reg[side] <= 1'b1;
+    end
+    if (level_update && !level_update_entry[`BW_LVL_VALID]) begin
+      level_price_reg[order_side] <= !level_sibling_reg[order_side];
+    end
+    if (new_level_wb) victim_price_reg <= level_price_reg[order_side];
   end
 
   // Cache flags
@@ -428,6 +552,7 @@ module bw_ost_cache (
   assign cache_removed[0] = level_dirty_reg[0] && !level_entry_reg[0][`BW_LVL_VALID];
   assign cache_removed[1] = level_dirty_reg[1] && !level_entry_reg[1][`BW_LVL_VALID];
   wire victim_removed = level_wb_todo_reg && !victim_level_entry_reg[`BW_LVL_VALID];
+  wire [2:0] held_price = {victim_price_reg, level_price_reg[1], level_price_reg[0]};
   wire [2:0] stash_flags = {
     victim_level_location_reg[`BW_LVL_LOC_STASH],
     level_location_reg[1][`BW_LVL_LOC_STASH],
@@ -436,8 +561,9 @@ module bw_ost_cache (
   wire [2:0] held_removed = {victim_removed, cache_removed};
   wire [2:0] held_removed_stash = held_removed & stash_flags;
 
-  assign levels_held_removed = {3'b000, held_removed[0]} + {3'b000, held_removed[1]} + {3'b000, held_removed[2]} +
-      {1'b0, queue_removed};
+  wire [2:0] held_removed_price = held_removed & held_price;
+  assign levels_held_removed = {3'b000, held_removed_price[0]} + {3'b000, held_removed_price[1]} +
+      {3'b000, held_removed_price[2]} + {1'b0, queue_removed};
   assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
       {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash};
   assign levels_held_created = queue_created;

@@ -13,6 +13,7 @@ module bw_ost_decide #(
     output wire [`BW_LVL_ENTRY_W-1:0] add_level_entry,
     output wire [  `BW_LVL_LOC_W-1:0] add_level_location,
     output wire                       add_new_level,
+    output wire                       add_new_price,
     output wire                       add_owes,
     output wire [   `BW_REASON_W-1:0] add_reason,
     output wire [   `BW_HANDLE_W-1:0] add_tail,
@@ -57,6 +58,7 @@ module bw_ost_decide #(
     input  wire [  `BW_OID_LOC_W-1:0] oid_rsp_location,
     input  wire                       oid_rsp_valid,
     output wire [   `BW_OPCODE_W-1:0] op_code,
+    output wire [    `BW_CLASS_W-1:0] op_class,
     output wire [     `BW_COID_W-1:0] op_coid,
     output wire [      `BW_QTY_W-1:0] op_disp,
     output wire [    `BW_EPOCH_W-1:0] op_epoch,
@@ -92,6 +94,7 @@ module bw_ost_decide #(
     input  wire [   `BW_HANDLE_W-1:0] order_prev_now,
     input  wire                       order_prev_valid_now,
     input  wire [    `BW_PRICE_W-1:0] order_price_now,
+    input  wire [    `BW_CLASS_W-1:0] order_class_now,
     output wire                       order_read,
     input  wire [      `BW_QTY_W-1:0] order_remaining_now,
     input  wire                       order_side_now,
@@ -114,8 +117,15 @@ module bw_ost_decide #(
     input  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_entry,
     input  wire                       probe_sell_found,
     input  wire [  `BW_LVL_LOC_W-1:0] probe_sell_location,
-    output wire [`BW_LVL_ENTRY_W-1:0] probe_side_entry,
-    output wire                       probe_side_found,
+    input  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_io_entry,
+    input  wire                       probe_buy_io_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] probe_buy_io_location,
+    input  wire [`BW_LVL_ENTRY_W-1:0] probe_sell_io_entry,
+    input  wire                       probe_sell_io_found,
+    input  wire [  `BW_LVL_LOC_W-1:0] probe_sell_io_location,
+    input  wire                       probe_room,
+    output reg  [`BW_LVL_ENTRY_W-1:0] probe_side_entry,
+    output reg                        probe_side_found,
     output wire [   `BW_HANDLE_W-1:0] read_handle_now,
     output wire [   `BW_REASON_W-1:0] reject_reason,
     output wire                       rem_alone,
@@ -195,13 +205,14 @@ module bw_ost_decide #(
   assign op_place = op_reg[`BW_OP_PLACE];
   assign op_tick = op_reg[`BW_OP_TICK];
   assign op_coid = op_reg[`BW_OP_COID];
+  assign op_class = op_reg[`BW_OP_CLASS];
   assign op_price = op_reg[`BW_OP_PRICE];
   assign op_qty = op_reg[`BW_OP_QTY];
   assign op_disp = op_reg[`BW_OP_DISP];
   assign op_handle = op_reg[`BW_OP_HANDLE];
   wire [`BW_QTY_W-1:0] op_fill_qty = op_reg[`BW_OP_FILL_QTY];
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the export flag is read here; the message copies the rest
+  // Only the export and sibling flags are read here; the message copies the rest
   wire [7:0] op_flags = op_reg[`BW_OP_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
   assign op_epoch = op_reg[`BW_OP_EPOCH];
@@ -273,8 +284,40 @@ module bw_ost_decide #(
       .lookup_room     (lookup_room)
   );
 
-  assign probe_side_found = op_side ? probe_sell_found : probe_buy_found;
-  assign probe_side_entry = op_side ? probe_sell_entry : probe_buy_entry;
+  // Probe results of the op's own level and of the other class's level at its price
+  wire op_io = (op_class == `BW_CLASS_IO);
+  reg [`BW_LVL_LOC_W-1:0] probe_side_location;
+  reg probe_sibling_found;
+  wire [1:0] op_plane = {op_io, op_side};
+
+  always @(*) begin
+    case (op_plane)
+      2'b01: begin
+        probe_side_found    = probe_sell_found;
+        probe_side_entry    = probe_sell_entry;
+        probe_side_location = probe_sell_location;
+        probe_sibling_found = probe_sell_io_found;
+      end
+      2'b10: begin
+        probe_side_found    = probe_buy_io_found;
+        probe_side_entry    = probe_buy_io_entry;
+        probe_side_location = probe_buy_io_location;
+        probe_sibling_found = probe_buy_found;
+      end
+      2'b11: begin
+        probe_side_found    = probe_sell_io_found;
+        probe_side_entry    = probe_sell_io_entry;
+        probe_side_location = probe_sell_io_location;
+        probe_sibling_found = probe_sell_found;
+      end
+      default: begin
+        probe_side_found    = probe_buy_found;
+        probe_side_entry    = probe_buy_entry;
+        probe_side_location = probe_buy_location;
+        probe_sibling_found = probe_buy_io_found;
+      end
+    endcase
+  end
 
   // Add, and the placing half of a modify that moves its order
   bw_ost_add u_add (
@@ -283,17 +326,17 @@ module bw_ost_decide #(
       .otype         (op_otype),
       .place         (op_place),
       .tick          (op_tick),
+      .io            (op_io),
       .qty           (op_qty),
       .handle        (place_handle),
       .key_found     (key_found_now && !op_is_modify),
       .key_full      (key_full_now && !op_is_modify),
       .store_full    ((orders_live_count == ALL_ORDERS) && !op_is_modify),
-      .buy_found     (probe_buy_found),
-      .buy_location  (probe_buy_location),
-      .buy_entry     ((mod_chain && !op_side) ? mod_level : probe_buy_entry),
-      .sell_found    (probe_sell_found),
-      .sell_location (probe_sell_location),
-      .sell_entry    ((mod_chain && op_side) ? mod_level : probe_sell_entry),
+      .found         (probe_side_found),
+      .found_location(probe_side_location),
+      .found_entry   (mod_chain ? mod_level : probe_side_entry),
+      .sibling       (probe_sibling_found),
+      .room          (probe_room),
       .free_valid    (probe_free_valid),
       .free_location (probe_free_location),
       .totals        (op_totals_entry),
@@ -301,6 +344,7 @@ module bw_ost_decide #(
       .owed          (add_owes),
       .in_band       (add_in_band),
       .new_level     (add_new_level),
+      .new_price     (add_new_price),
       .level_location(add_level_location),
       .level_entry   (add_level_entry),
       .tail_valid    (add_tail_valid),
@@ -331,6 +375,7 @@ module bw_ost_decide #(
     alone_level[`BW_LVL_COUNT] = 16'd1;
     alone_level[`BW_LVL_HEAD] = op_handle;
     alone_level[`BW_LVL_TAIL] = op_handle;
+    alone_level[`BW_LVL_IO] = (order_class_now == `BW_CLASS_IO);
   end
 
   wire [`BW_LVL_ENTRY_W-1:0] rem_level = rem_alone ? alone_level : (mod_from_probe ? probe_side_entry : order_level_entry);
@@ -340,6 +385,7 @@ module bw_ost_decide #(
       .fill_qty      (op_is_modify ? mod_diff : op_fill_qty),
       .otype         (order_otype_now),
       .place         (order_place_now),
+      .io            (order_class_now == `BW_CLASS_IO),
       .remaining     (order_remaining_now),
       .next_valid    (order_next_valid_now),
       .next          (order_next_now),

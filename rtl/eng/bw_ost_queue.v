@@ -6,8 +6,10 @@ module bw_ost_queue (
     input  wire [`BW_AGG_ENTRY_W-1:0] totals,
     input  wire                       otype,
     input  wire [    `BW_PLACE_W-1:0] place,
+    input  wire                       io,
     input  wire [    `BW_AGG_Q_W-1:0] queue_in,
     input  wire [      `BW_SUM_W-1:0] inband_in,
+    output wire [      `BW_SUM_W-1:0] inband,
     output wire                       in_band,
     output reg  [    `BW_AGG_Q_W-1:0] queue,
     output reg  [`BW_AGG_ENTRY_W-1:0] totals_next
@@ -30,6 +32,9 @@ module bw_ost_queue (
 
   assign in_band = (kind == KIND_LEVEL);
 
+  // IO orders rest only in band, and their quantity stays out of the in-band total
+  assign inband  = io ? totals[`BW_AGG_IO] : totals[`BW_AGG_INBAND];
+
   // Select the queue record, and place the new one with the in-band total
   always @(*) begin
     case (kind)
@@ -38,7 +43,8 @@ module bw_ost_queue (
       default: queue = totals[`BW_AGG_MARKET];
     endcase
     totals_next = totals;
-    totals_next[`BW_AGG_INBAND] = inband_in;
+    if (io) totals_next[`BW_AGG_IO] = inband_in;
+    else totals_next[`BW_AGG_INBAND] = inband_in;
     case (kind)
       KIND_MARKET: totals_next[`BW_AGG_MARKET] = queue_in;
       KIND_THROUGH: totals_next[`BW_AGG_THROUGH] = queue_in;

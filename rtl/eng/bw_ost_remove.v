@@ -7,6 +7,7 @@ module bw_ost_remove (
     input  wire [      `BW_QTY_W-1:0] fill_qty,
     input  wire                       otype,
     input  wire [    `BW_PLACE_W-1:0] place,
+    input  wire                       io,
     input  wire [      `BW_QTY_W-1:0] remaining,
     input  wire                       next_valid,
     input  wire [   `BW_HANDLE_W-1:0] next,
@@ -34,13 +35,16 @@ module bw_ost_remove (
   wire [COUNT_W-1:0] new_count;
   wire [`BW_SUM_W-1:0] new_total;
   wire [`BW_SUM_W-1:0] inband_total;
+  wire [`BW_SUM_W-1:0] inband_now;
 
   bw_ost_queue u_queue (
       .totals     (totals),
       .otype      (otype),
       .place      (place),
+      .io         (io),
       .queue_in   ({new_total, new_count, new_tail, new_head}),
       .inband_in  (inband_total),
+      .inband     (inband_now),
       .in_band    (in_band),
       .queue      (queue),
       .totals_next(totals_next)
@@ -63,12 +67,13 @@ module bw_ost_remove (
   assign queue_empty = (new_count == {COUNT_W{1'b0}});
   assign new_head = queue_empty ? {`BW_HANDLE_W{1'b0}} : ((complete && !prev_valid) ? next : old_head);
   assign new_tail = queue_empty ? {`BW_HANDLE_W{1'b0}} : ((complete && !next_valid) ? prev : old_tail);
-  assign inband_total = totals[`BW_AGG_INBAND] - (in_band ? {SUM_PAD, amount} : {`BW_SUM_W{1'b0}});
+  assign inband_total = inband_now - (in_band ? {SUM_PAD, amount} : {`BW_SUM_W{1'b0}});
 
   // An emptied level keeps its key with the valid bit clear
   always @(*) begin
     level_next = {`BW_LVL_ENTRY_W{1'b0}};
     level_next[LVL_KEY_W-1:0] = level[LVL_KEY_W-1:0];
+    level_next[`BW_LVL_IO] = level[`BW_LVL_IO];
     if (queue_empty) begin
       level_next[`BW_LVL_VALID] = 1'b0;
     end else begin

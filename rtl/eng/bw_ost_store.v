@@ -21,6 +21,7 @@ module bw_ost_store #(
     output wire [   `BW_QTY_W-1:0] walk_buy_rsp_qty,
     output wire [   `BW_QTY_W-1:0] walk_buy_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_buy_rsp_price,
+    output wire [ `BW_CLASS_W-1:0] walk_buy_rsp_class,
     input  wire                    walk_sell_req_valid,
     output wire                    walk_sell_req_ready,
     input  wire [`BW_HANDLE_W-1:0] walk_sell_req_handle,
@@ -30,6 +31,7 @@ module bw_ost_store #(
     output wire [   `BW_QTY_W-1:0] walk_sell_rsp_qty,
     output wire [   `BW_QTY_W-1:0] walk_sell_rsp_disp,
     output wire [ `BW_PRICE_W-1:0] walk_sell_rsp_price,
+    output wire [ `BW_CLASS_W-1:0] walk_sell_rsp_class,
     input  wire                    walk_hold,
     output wire                    walk_busy,
 
@@ -46,6 +48,7 @@ module bw_ost_store #(
     output wire [  `BW_PLACE_W-1:0] order_place,
     output wire [   `BW_TICK_W-1:0] order_tick,
     output wire [  `BW_PRICE_W-1:0] order_price,
+    output wire [  `BW_CLASS_W-1:0] order_class,
     output wire [    `BW_QTY_W-1:0] order_remaining,
     output wire [    `BW_QTY_W-1:0] order_displayed,
     output wire                     order_next_valid,
@@ -66,6 +69,7 @@ module bw_ost_store #(
     input wire [  `BW_PLACE_W-1:0] add_place,
     input wire [   `BW_TICK_W-1:0] add_tick,
     input wire [  `BW_PRICE_W-1:0] add_price,
+    input wire [  `BW_CLASS_W-1:0] add_class,
     input wire [`BW_LVL_LOC_W-1:0] add_level_loc,
     input wire                     qty_write,
     input wire [ `BW_HANDLE_W-1:0] qty_handle,
@@ -125,6 +129,7 @@ module bw_ost_store #(
     static_wdata[`BW_ORD_INSTR]     = add_instr;
     static_wdata[`BW_ORD_COID]      = add_coid;
     static_wdata[`BW_ORD_SESSION]   = add_session;
+    static_wdata[`BW_ORD_CLASS]     = add_class;
     qty_wdata                       = {QTY_W{1'b0}};
     qty_wdata[`BW_ORD_REMAINING]    = qty_remaining;
     qty_wdata[`BW_ORD_DISPLAYED]    = qty_displayed;
@@ -267,12 +272,14 @@ module bw_ost_store #(
   assign walk_buy_rsp_qty = qty_rdata[`BW_ORD_REMAINING];
   assign walk_buy_rsp_disp = qty_rdata[`BW_ORD_DISPLAYED];
   assign walk_buy_rsp_price = static_rdata[`BW_ORD_PRICE];
+  assign walk_buy_rsp_class = static_rdata[`BW_ORD_CLASS];
   assign walk_sell_rsp_valid = walk_sell_rsp_reg;
   assign walk_sell_rsp_next_valid = next_rdata[`BW_ORD_LINK_VALID];
   assign walk_sell_rsp_next = next_rdata[`BW_ORD_LINK_HANDLE];
   assign walk_sell_rsp_qty = qty_rdata[`BW_ORD_REMAINING];
   assign walk_sell_rsp_disp = qty_rdata[`BW_ORD_DISPLAYED];
   assign walk_sell_rsp_price = static_rdata[`BW_ORD_PRICE];
+  assign walk_sell_rsp_class = static_rdata[`BW_ORD_CLASS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,6 +316,7 @@ module bw_ost_store #(
   assign order_place = order_static[`BW_ORD_PLACE];
   assign order_tick = order_static[`BW_ORD_TICK];
   assign order_price = order_static[`BW_ORD_PRICE];
+  assign order_class = order_static[`BW_ORD_CLASS];
   assign order_remaining = order_qty[`BW_ORD_REMAINING];
   assign order_displayed = order_qty[`BW_ORD_DISPLAYED];
   assign order_next_valid = order_next_link[`BW_ORD_LINK_VALID];

@@ -10,6 +10,7 @@ module bw_ost_writes (
     input  wire                       level_push,
     output wire                       level_push_ready,
     input  wire                       level_push_create,
+    input  wire                       level_push_price,
     input  wire [  `BW_LVL_LOC_W-1:0] level_push_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] level_push_entry,
     input  wire                       level_push_found,
@@ -19,6 +20,7 @@ module bw_ost_writes (
     output wire                       level_valid,
     input  wire                       level_pop,
     output wire                       level_create,
+    output wire                       level_price,
     output wire [  `BW_LVL_LOC_W-1:0] level_location,
     output wire [`BW_LVL_ENTRY_W-1:0] level_entry,
     output wire                       level_found,
@@ -28,6 +30,7 @@ module bw_ost_writes (
     input  wire                   bitmap_push,
     input  wire                   bitmap_push_set,
     input  wire                   bitmap_push_side,
+    input  wire                   bitmap_push_io,
     input  wire [`BW_INSTR_W-1:0] bitmap_push_instrument,
     input  wire [ `BW_TICK_W-1:0] bitmap_push_tick,
     output wire [            1:0] bitmap_ready,
@@ -40,9 +43,10 @@ module bw_ost_writes (
     output wire                   bmp_req_set,
     output wire [`BW_INSTR_W-1:0] bmp_req_instrument,
     output wire                   bmp_req_side,
+    output wire                   bmp_req_io,
     output wire [ `BW_TICK_W-1:0] bmp_req_tick,
 
-    // Level creations and removals still in the queue
+    // Level creations and removals still in the queue, price levels and stash entries
     output reg  [2:0] queue_removed,
     output reg  [2:0] queue_removed_stash,
     output reg  [2:0] queue_created,
@@ -52,8 +56,8 @@ module bw_ost_writes (
 
   localparam integer WRITE_DEPTH = 4;
   localparam integer WRITE_COUNT_W = 3;
-  localparam integer LEVEL_WRITE_W = 2 + `BW_SUM_W + `BW_LVL_LOC_W + `BW_LVL_ENTRY_W;
-  localparam integer BITMAP_WRITE_W = 1 + `BW_INSTR_W + `BW_TICK_W;
+  localparam integer LEVEL_WRITE_W = 3 + `BW_SUM_W + `BW_LVL_LOC_W + `BW_LVL_ENTRY_W;
+  localparam integer BITMAP_WRITE_W = 2 + `BW_INSTR_W + `BW_TICK_W;
   localparam integer BIT_W = `BW_TICK_W - `BW_ROW_W;
   localparam [WRITE_COUNT_W-1:0] WRITE_FULL = WRITE_DEPTH[WRITE_COUNT_W-1:0];
   localparam [WRITE_COUNT_W-1:0] WRITE_ROOM_TWO = WRITE_DEPTH[WRITE_COUNT_W-1:0] - 3'd2;
@@ -71,7 +75,12 @@ module bw_ost_writes (
       .s_valid(level_push),
       .s_ready(level_push_ready),
       .s_data({
-        level_push_create, level_push_found, level_push_qty, level_push_location, level_push_entry
+        level_push_price,
+        level_push_create,
+        level_push_found,
+        level_push_qty,
+        level_push_location,
+        level_push_entry
       }),
       .m_valid(level_valid),
       .m_ready(level_pop),
@@ -82,14 +91,15 @@ module bw_ost_writes (
   assign level_entry = level_data[`BW_LVL_ENTRY_W-1:0];
   assign level_location = level_data[`BW_LVL_ENTRY_W+:`BW_LVL_LOC_W];
   assign level_qty = level_data[`BW_LVL_ENTRY_W+`BW_LVL_LOC_W+:`BW_SUM_W];
-  assign level_found = level_data[LEVEL_WRITE_W-2];
-  assign level_create = level_data[LEVEL_WRITE_W-1];
+  assign level_found = level_data[LEVEL_WRITE_W-3];
+  assign level_create = level_data[LEVEL_WRITE_W-2];
+  assign level_price = level_data[LEVEL_WRITE_W-1];
 
   // Bitmap writes queue per side. Writes of the two sides touch different bits,
   // so they may be sent out of order, and a side that stays in the row of the
   // last write avoids a row fill in the bitmap.
   wire [BITMAP_WRITE_W-1:0] bitmap_data_in = {
-    bitmap_push_set, bitmap_push_instrument, bitmap_push_tick
+    bitmap_push_io, bitmap_push_set, bitmap_push_instrument, bitmap_push_tick
   };
   wire [1:0] side_valid;
   wire [BITMAP_WRITE_W-1:0] side_data[0:1];
@@ -142,7 +152,8 @@ module bw_ost_writes (
   end
 
   wire [BITMAP_WRITE_W-1:0] head = side_data[pick];
-  assign bmp_req_set = head[BITMAP_WRITE_W-1];
+  assign bmp_req_io = head[BITMAP_WRITE_W-1];
+  assign bmp_req_set = head[BITMAP_WRITE_W-2];
   assign bmp_req_instrument = head[`BW_TICK_W+:`BW_INSTR_W];
   assign bmp_req_side = pick;
   assign bmp_req_tick = head[`BW_TICK_W-1:0];
@@ -183,11 +194,15 @@ module bw_ost_writes (
       queue_created       <= {WRITE_COUNT_W{1'b0}};
       queue_created_stash <= {WRITE_COUNT_W{1'b0}};
     end else begin
-      queue_removed <= step(queue_removed, push_removed, pop_removed);
+      queue_removed <= step(
+          queue_removed, push_removed && level_push_price, pop_removed && level_price
+      );
       queue_removed_stash <= step(
           queue_removed_stash, push_removed && push_stash, pop_removed && pop_stash
       );
-      queue_created <= step(queue_created, push_created, pop_created);
+      queue_created <= step(
+          queue_created, push_created && level_push_price, pop_created && level_price
+      );
       queue_created_stash <= step(
           queue_created_stash, push_created && push_stash, pop_created && pop_stash
       );

@@ -22,6 +22,7 @@ module bw_lvl #(
     input  wire [  `BW_LVL_LOC_W-1:0] eng_req_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] eng_req_entry,
     input  wire                       eng_req_create,
+    input  wire                       eng_req_price,
     output wire                       eng_rsp_valid,
     output wire                       eng_rsp_buy_found,
     output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_buy_location,
@@ -29,9 +30,16 @@ module bw_lvl #(
     output wire                       eng_rsp_sell_found,
     output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_sell_location,
     output wire [`BW_LVL_ENTRY_W-1:0] eng_rsp_sell_entry,
+    output wire                       eng_rsp_buy_io_found,
+    output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_buy_io_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] eng_rsp_buy_io_entry,
+    output wire                       eng_rsp_sell_io_found,
+    output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_sell_io_location,
+    output wire [`BW_LVL_ENTRY_W-1:0] eng_rsp_sell_io_entry,
     output wire                       eng_rsp_free_valid,
     output wire [  `BW_LVL_LOC_W-1:0] eng_rsp_free_location,
     output wire [`BW_LVL_ENTRY_W-1:0] eng_rsp_read_entry,
+    output wire                       eng_rsp_room,
     input  wire                       scan_req_valid,
     input  wire                       scan_req_low,
     output wire                       scan_req_ready,
@@ -44,24 +52,32 @@ module bw_lvl #(
     output wire                       scan_rsp_sell_found,
     output wire [      `BW_SUM_W-1:0] scan_rsp_sell_qty,
     output wire [   `BW_HANDLE_W-1:0] scan_rsp_sell_head,
+    output wire                       scan_rsp_buy_io_found,
+    output wire [      `BW_SUM_W-1:0] scan_rsp_buy_io_qty,
+    output wire                       scan_rsp_sell_io_found,
+    output wire [      `BW_SUM_W-1:0] scan_rsp_sell_io_qty,
     input  wire                       walk_buy_req_valid,
     output wire                       walk_buy_req_ready,
     input  wire [    `BW_INSTR_W-1:0] walk_buy_req_instrument,
     input  wire                       walk_buy_req_side,
     input  wire [     `BW_TICK_W-1:0] walk_buy_req_tick,
+    input  wire                       walk_buy_req_io,
     output wire                       walk_buy_rsp_valid,
     output wire                       walk_buy_rsp_found,
     output wire [  `BW_LVL_LOC_W-1:0] walk_buy_rsp_location,
     output wire [`BW_LVL_ENTRY_W-1:0] walk_buy_rsp_entry,
+    output wire                       walk_buy_rsp_sibling,
     input  wire                       walk_sell_req_valid,
     output wire                       walk_sell_req_ready,
     input  wire [    `BW_INSTR_W-1:0] walk_sell_req_instrument,
     input  wire                       walk_sell_req_side,
     input  wire [     `BW_TICK_W-1:0] walk_sell_req_tick,
+    input  wire                       walk_sell_req_io,
     output wire                       walk_sell_rsp_valid,
     output wire                       walk_sell_rsp_found,
     output wire [  `BW_LVL_LOC_W-1:0] walk_sell_rsp_location,
     output wire [`BW_LVL_ENTRY_W-1:0] walk_sell_rsp_entry,
+    output wire                       walk_sell_rsp_sibling,
     output wire [               15:0] levels_live,
     output wire [                3:0] stash_used
 );
@@ -165,12 +181,14 @@ module bw_lvl #(
   reg [`BW_INSTR_W-1:0] grant_instr;
   reg [`BW_TICK_W-1:0] grant_tick;
   reg grant_side;
+  reg grant_io;
   reg [SRC_W-1:0] grant_src;
 
   always @* begin
     grant_instr = eng_req_instrument;
     grant_tick  = eng_req_tick;
     grant_side  = `BW_SIDE_BUY;
+    grant_io    = 1'b0;
     case (eng_req_cmd)
       `BW_LVLREQ_READ:  grant_src = SRC_READ;
       `BW_LVLREQ_WRITE: grant_src = SRC_WRITE;
@@ -184,11 +202,13 @@ module bw_lvl #(
       grant_instr = walk_buy_req_instrument;
       grant_tick  = walk_buy_req_tick;
       grant_side  = walk_buy_req_side;
+      grant_io    = walk_buy_req_io;
       grant_src   = SRC_WALK_BUY;
     end else if (walk_sell_fire) begin
       grant_instr = walk_sell_req_instrument;
       grant_tick  = walk_sell_req_tick;
       grant_side  = walk_sell_req_side;
+      grant_io    = walk_sell_req_io;
       grant_src   = SRC_WALK_SELL;
     end
   end
@@ -200,9 +220,11 @@ module bw_lvl #(
   reg [`BW_INSTR_W-1:0] s0_instr_reg;
   reg [`BW_TICK_W-1:0] s0_tick_reg;
   reg s0_side_reg;
+  reg s0_io_reg;
   reg [LOC_W-1:0] s0_loc_reg;
   reg [ENTRY_W-1:0] s0_entry_reg;
   reg s0_create_reg;
+  reg s0_price_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,9 +240,11 @@ module bw_lvl #(
       s0_instr_reg  <= grant_instr;
       s0_tick_reg   <= grant_tick;
       s0_side_reg   <= grant_side;
+      s0_io_reg     <= grant_io;
       s0_loc_reg    <= eng_req_location;
       s0_entry_reg  <= eng_req_entry;
       s0_create_reg <= eng_req_create;
+      s0_price_reg  <= eng_req_price;
     end
   end
 
@@ -247,7 +271,8 @@ module bw_lvl #(
   wire [LVL_BUCKET_W-1:0] loc_bucket = loc_bucket_field[LVL_BUCKET_W-1:0];
   wire [STASH_IDX_W-1:0] loc_stash_index = s0_loc_reg[STASH_IDX_W-1:0];
 
-  // Way RAMs, table 0 in ways 0-3 and table 1 in ways 4-7
+  // Way RAMs, table 0 in ways 0-3 and table 1 in ways 4-7. A read also looks its key
+  // up in the other ways, so it finds the level of the other class at that tick.
   wire [NUM_RAMS*ENTRY_W-1:0] ram_rdata;
   wire [ENTRY_W-1:0] ram_wdata = init_busy ? {ENTRY_W{1'b0}} : s0_entry_reg;
 
@@ -255,11 +280,12 @@ module bw_lvl #(
   generate
     for (g = 0; g < NUM_RAMS; g = g + 1) begin : g_way
       wire selected = !loc_stash && (loc_ram == g[RAM_IDX_W-1:0]);
-      wire ram_en = init_busy || s0_lookup || ((s0_read || s0_write) && selected);
+      wire ram_en = init_busy || s0_lookup || s0_read || (s0_write && selected);
       wire ram_we = init_busy || (s0_write && selected);
       wire [LVL_BUCKET_W-1:0] lookup_bucket = (g < NUM_WAYS) ? bucket0 : bucket1;
+      wire by_location = s0_write || (s0_read && selected);
       wire [LVL_BUCKET_W-1:0] ram_addr = init_busy ? init_addr_reg :
-                                         s0_lookup ? lookup_bucket : loc_bucket;
+                                         by_location ? loc_bucket : lookup_bucket;
 
       bw_ram_sp #(
           .DEPTH (LVL_BUCKETS),
@@ -305,11 +331,11 @@ module bw_lvl #(
 
   assign stash_used = stash_used_reg;
 
-  // Count live levels
+  // Count live price levels, each (instrument, side, tick) with a level of either class
   reg [LIVE_W-1:0] levels_live_reg;
-  wire live_add = s0_write && s0_create_reg && s0_entry_reg[`BW_LVL_VALID];
-  wire live_remove = s0_write && !s0_create_reg && !s0_entry_reg[`BW_LVL_VALID];
-  wire table_full = (levels_live_reg >= NUM_LEVELS[LIVE_W-1:0]);
+  wire live_add = s0_write && s0_create_reg && s0_price_reg && s0_entry_reg[`BW_LVL_VALID];
+  wire live_remove = s0_write && !s0_create_reg && s0_price_reg && !s0_entry_reg[`BW_LVL_VALID];
+  wire room = (levels_live_reg < NUM_LEVELS[LIVE_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,30 +349,35 @@ module bw_lvl #(
 
   assign levels_live = levels_live_reg;
 
-  // Match the stash against the key while the RAMs read
-  reg [STASH_DEPTH-1:0] stash_hit_buy;
-  reg [STASH_DEPTH-1:0] stash_hit_sell;
-  reg [ENTRY_W-1:0] stash_buy_entry;
-  reg [ENTRY_W-1:0] stash_sell_entry;
+  // Match the stash against the key while the RAMs read, plane 2 * class + side
+  localparam integer NUM_PLANES = 4;
+  reg [STASH_DEPTH-1:0] stash_hit[0:NUM_PLANES-1];
+  reg [ENTRY_W-1:0] stash_plane_entry[0:NUM_PLANES-1];
+  integer plane;
 
   always @* begin
-    for (i = 0; i < STASH_DEPTH; i = i + 1) begin
-      stash_hit_buy[i] = stash_reg[i][`BW_LVL_VALID] &&
-                         (stash_reg[i][`BW_LVL_INSTR] == s0_instr_reg) &&
-                         (stash_reg[i][`BW_LVL_TICK] == s0_tick_reg) &&
-                         (stash_reg[i][`BW_LVL_SIDE] == `BW_SIDE_BUY);
-      stash_hit_sell[i] = stash_reg[i][`BW_LVL_VALID] &&
-                          (stash_reg[i][`BW_LVL_INSTR] == s0_instr_reg) &&
-                          (stash_reg[i][`BW_LVL_TICK] == s0_tick_reg) &&
-                          (stash_reg[i][`BW_LVL_SIDE] == `BW_SIDE_SELL);
-    end
-    stash_buy_entry  = {ENTRY_W{1'b0}};
-    stash_sell_entry = {ENTRY_W{1'b0}};
-    for (i = STASH_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (stash_hit_buy[i]) stash_buy_entry = stash_reg[i];
-      if (stash_hit_sell[i]) stash_sell_entry = stash_reg[i];
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
+      for (i = 0; i < STASH_DEPTH; i = i + 1) begin
+        stash_hit[plane][i] = stash_reg[i][`BW_LVL_VALID] &&
+                              (stash_reg[i][`BW_LVL_INSTR] == s0_instr_reg) &&
+                              (stash_reg[i][`BW_LVL_TICK] == s0_tick_reg) &&
+                              (stash_reg[i][`BW_LVL_SIDE] == plane[0]) &&
+                              (stash_reg[i][`BW_LVL_IO] == plane[1]);
+      end
+      stash_plane_entry[plane] = {ENTRY_W{1'b0}};
+      for (i = STASH_DEPTH - 1; i >= 0; i = i - 1) begin
+        if (stash_hit[plane][i]) stash_plane_entry[plane] = stash_reg[i];
+      end
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [STASH_DEPTH-1:0] stash_hit_buy = stash_hit[0];
+  wire [STASH_DEPTH-1:0] stash_hit_sell = stash_hit[1];
+  wire [STASH_DEPTH-1:0] stash_hit_buy_io = stash_hit[2];
+  wire [STASH_DEPTH-1:0] stash_hit_sell_io = stash_hit[3];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Carry the request and the stash result while the RAM data arrives
   reg s1_valid_reg;
@@ -354,16 +385,14 @@ module bw_lvl #(
   reg [`BW_INSTR_W-1:0] s1_instr_reg;
   reg [`BW_TICK_W-1:0] s1_tick_reg;
   reg s1_side_reg;
+  reg s1_io_reg;
   reg [LVL_BUCKET_W-1:0] s1_bucket0_reg;
   reg [LVL_BUCKET_W-1:0] s1_bucket1_reg;
-  reg s1_full_reg;
+  reg s1_room_reg;
   reg [LOC_W-1:0] s1_loc_reg;
-  reg s1_stash_buy_hit_reg;
-  reg s1_stash_sell_hit_reg;
-  reg [STASH_IDX_W-1:0] s1_stash_buy_index_reg;
-  reg [STASH_IDX_W-1:0] s1_stash_sell_index_reg;
-  reg [ENTRY_W-1:0] s1_stash_buy_entry_reg;
-  reg [ENTRY_W-1:0] s1_stash_sell_entry_reg;
+  reg [NUM_PLANES-1:0] s1_stash_hit_reg;
+  reg [STASH_IDX_W-1:0] s1_stash_index_reg[0:NUM_PLANES-1];
+  reg [ENTRY_W-1:0] s1_stash_entry_reg[0:NUM_PLANES-1];
   reg [ENTRY_W-1:0] s1_stash_read_entry_reg;
   reg [STASH_DEPTH-1:0] s1_stash_valid_reg;
 
@@ -381,18 +410,18 @@ module bw_lvl #(
       s1_instr_reg            <= s0_instr_reg;
       s1_tick_reg             <= s0_tick_reg;
       s1_side_reg             <= s0_side_reg;
+      s1_io_reg               <= s0_io_reg;
       s1_bucket0_reg          <= bucket0;
       s1_bucket1_reg          <= bucket1;
-      s1_full_reg             <= table_full;
+      s1_room_reg             <= room;
       s1_loc_reg              <= s0_loc_reg;
-      s1_stash_buy_hit_reg    <= |stash_hit_buy;
-      s1_stash_sell_hit_reg   <= |stash_hit_sell;
-      s1_stash_buy_index_reg  <= lowest_index(stash_hit_buy);
-      s1_stash_sell_index_reg <= lowest_index(stash_hit_sell);
-      s1_stash_buy_entry_reg  <= stash_buy_entry;
-      s1_stash_sell_entry_reg <= stash_sell_entry;
       s1_stash_read_entry_reg <= stash_reg[loc_stash_index];
       s1_stash_valid_reg      <= stash_valid;
+      for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
+        s1_stash_hit_reg[plane]   <= |stash_hit[plane];
+        s1_stash_index_reg[plane] <= lowest_index(stash_hit[plane]);
+        s1_stash_entry_reg[plane] <= stash_plane_entry[plane];
+      end
     end
   end
 
@@ -403,6 +432,12 @@ module bw_lvl #(
   wire sell_found;
   wire [LOC_W-1:0] sell_location;
   wire [ENTRY_W-1:0] sell_entry;
+  wire buy_io_found;
+  wire [LOC_W-1:0] buy_io_location;
+  wire [ENTRY_W-1:0] buy_io_entry;
+  wire sell_io_found;
+  wire [LOC_W-1:0] sell_io_location;
+  wire [ENTRY_W-1:0] sell_io_entry;
   wire free_valid;
   wire [LOC_W-1:0] free_location;
 
@@ -413,27 +448,38 @@ module bw_lvl #(
       .STASH_DEPTH (STASH_DEPTH),
       .STASH_IDX_W (STASH_IDX_W)
   ) u_pick (
-      .way_entries     (ram_rdata),
-      .instrument      (s1_instr_reg),
-      .tick            (s1_tick_reg),
-      .bucket0         (s1_bucket0_reg),
-      .bucket1         (s1_bucket1_reg),
-      .stash_buy_hit   (s1_stash_buy_hit_reg),
-      .stash_buy_index (s1_stash_buy_index_reg),
-      .stash_buy_entry (s1_stash_buy_entry_reg),
-      .stash_sell_hit  (s1_stash_sell_hit_reg),
-      .stash_sell_index(s1_stash_sell_index_reg),
-      .stash_sell_entry(s1_stash_sell_entry_reg),
-      .stash_valid     (s1_stash_valid_reg),
-      .table_full      (s1_full_reg),
-      .buy_found       (buy_found),
-      .buy_location    (buy_location),
-      .buy_entry       (buy_entry),
-      .sell_found      (sell_found),
-      .sell_location   (sell_location),
-      .sell_entry      (sell_entry),
-      .free_valid      (free_valid),
-      .free_location   (free_location)
+      .way_entries        (ram_rdata),
+      .instrument         (s1_instr_reg),
+      .tick               (s1_tick_reg),
+      .bucket0            (s1_bucket0_reg),
+      .bucket1            (s1_bucket1_reg),
+      .stash_buy_hit      (s1_stash_hit_reg[0]),
+      .stash_buy_index    (s1_stash_index_reg[0]),
+      .stash_buy_entry    (s1_stash_entry_reg[0]),
+      .stash_sell_hit     (s1_stash_hit_reg[1]),
+      .stash_sell_index   (s1_stash_index_reg[1]),
+      .stash_sell_entry   (s1_stash_entry_reg[1]),
+      .stash_buy_io_hit   (s1_stash_hit_reg[2]),
+      .stash_buy_io_index (s1_stash_index_reg[2]),
+      .stash_buy_io_entry (s1_stash_entry_reg[2]),
+      .stash_sell_io_hit  (s1_stash_hit_reg[3]),
+      .stash_sell_io_index(s1_stash_index_reg[3]),
+      .stash_sell_io_entry(s1_stash_entry_reg[3]),
+      .stash_valid        (s1_stash_valid_reg),
+      .buy_found          (buy_found),
+      .buy_location       (buy_location),
+      .buy_entry          (buy_entry),
+      .sell_found         (sell_found),
+      .sell_location      (sell_location),
+      .sell_entry         (sell_entry),
+      .buy_io_found       (buy_io_found),
+      .buy_io_location    (buy_io_location),
+      .buy_io_entry       (buy_io_entry),
+      .sell_io_found      (sell_io_found),
+      .sell_io_location   (sell_io_location),
+      .sell_io_entry      (sell_io_entry),
+      .free_valid         (free_valid),
+      .free_location      (free_location)
   );
 
   // Pick the entry for a walker or a read
@@ -442,10 +488,44 @@ module bw_lvl #(
   wire s1_is_read = (s1_src_reg == SRC_READ);
   wire [ENTRY_W-1:0] read_entry = s1_loc_stash ? s1_stash_read_entry_reg :
                                   ram_rdata[s1_loc_ram*ENTRY_W+:ENTRY_W];
-  wire one_found = s1_is_read || (s1_side_reg ? sell_found : buy_found);
-  wire [LOC_W-1:0] one_location = s1_is_read ? s1_loc_reg :
-                                  s1_side_reg ? sell_location : buy_location;
-  wire [ENTRY_W-1:0] one_entry = s1_is_read ? read_entry : s1_side_reg ? sell_entry : buy_entry;
+  reg walk_found;
+  reg [LOC_W-1:0] walk_location;
+  reg [ENTRY_W-1:0] walk_entry;
+  reg walk_sibling;
+  wire [1:0] walk_plane = {s1_io_reg, s1_side_reg};
+
+  always @* begin
+    case (walk_plane)
+      2'b01: begin
+        walk_found    = sell_found;
+        walk_location = sell_location;
+        walk_entry    = sell_entry;
+        walk_sibling  = sell_io_found;
+      end
+      2'b10: begin
+        walk_found    = buy_io_found;
+        walk_location = buy_io_location;
+        walk_entry    = buy_io_entry;
+        walk_sibling  = buy_found;
+      end
+      2'b11: begin
+        walk_found    = sell_io_found;
+        walk_location = sell_io_location;
+        walk_entry    = sell_io_entry;
+        walk_sibling  = sell_found;
+      end
+      default: begin
+        walk_found    = buy_found;
+        walk_location = buy_location;
+        walk_entry    = buy_entry;
+        walk_sibling  = buy_io_found;
+      end
+    endcase
+  end
+
+  wire one_found = s1_is_read || walk_found;
+  wire [LOC_W-1:0] one_location = s1_is_read ? s1_loc_reg : walk_location;
+  wire [ENTRY_W-1:0] one_entry = s1_is_read ? read_entry : walk_entry;
 
   // Register the responses
   reg eng_rsp_valid_reg;
@@ -458,11 +538,19 @@ module bw_lvl #(
   reg res_sell_found_reg;
   reg [LOC_W-1:0] res_sell_location_reg;
   reg [ENTRY_W-1:0] res_sell_entry_reg;
+  reg res_buy_io_found_reg;
+  reg [LOC_W-1:0] res_buy_io_location_reg;
+  reg [ENTRY_W-1:0] res_buy_io_entry_reg;
+  reg res_sell_io_found_reg;
+  reg [LOC_W-1:0] res_sell_io_location_reg;
+  reg [ENTRY_W-1:0] res_sell_io_entry_reg;
+  reg res_room_reg;
   reg res_free_valid_reg;
   reg [LOC_W-1:0] res_free_location_reg;
   reg res_one_found_reg;
   reg [LOC_W-1:0] res_one_location_reg;
   reg [ENTRY_W-1:0] res_one_entry_reg;
+  reg res_sibling_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,46 +568,67 @@ module bw_lvl #(
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      res_buy_found_reg     <= buy_found;
-      res_buy_location_reg  <= buy_location;
-      res_buy_entry_reg     <= buy_entry;
-      res_sell_found_reg    <= sell_found;
-      res_sell_location_reg <= sell_location;
-      res_sell_entry_reg    <= sell_entry;
-      res_free_valid_reg    <= free_valid;
-      res_free_location_reg <= free_location;
-      res_one_found_reg     <= one_found;
-      res_one_location_reg  <= one_location;
-      res_one_entry_reg     <= one_entry;
+      res_buy_found_reg        <= buy_found;
+      res_buy_location_reg     <= buy_location;
+      res_buy_entry_reg        <= buy_entry;
+      res_sell_found_reg       <= sell_found;
+      res_sell_location_reg    <= sell_location;
+      res_sell_entry_reg       <= sell_entry;
+      res_buy_io_found_reg     <= buy_io_found;
+      res_buy_io_location_reg  <= buy_io_location;
+      res_buy_io_entry_reg     <= buy_io_entry;
+      res_sell_io_found_reg    <= sell_io_found;
+      res_sell_io_location_reg <= sell_io_location;
+      res_sell_io_entry_reg    <= sell_io_entry;
+      res_room_reg             <= s1_room_reg;
+      res_free_valid_reg       <= free_valid;
+      res_free_location_reg    <= free_location;
+      res_one_found_reg        <= one_found;
+      res_one_location_reg     <= one_location;
+      res_one_entry_reg        <= one_entry;
+      res_sibling_reg          <= walk_sibling;
     end
   end
 
-  assign eng_rsp_valid          = eng_rsp_valid_reg;
-  assign eng_rsp_buy_found      = res_buy_found_reg;
-  assign eng_rsp_buy_location   = res_buy_location_reg;
-  assign eng_rsp_buy_entry      = res_buy_entry_reg;
-  assign eng_rsp_sell_found     = res_sell_found_reg;
-  assign eng_rsp_sell_location  = res_sell_location_reg;
-  assign eng_rsp_sell_entry     = res_sell_entry_reg;
-  assign eng_rsp_free_valid     = res_free_valid_reg;
-  assign eng_rsp_free_location  = res_free_location_reg;
-  assign eng_rsp_read_entry     = res_one_entry_reg;
+  assign eng_rsp_valid            = eng_rsp_valid_reg;
+  assign eng_rsp_buy_found        = res_buy_found_reg;
+  assign eng_rsp_buy_location     = res_buy_location_reg;
+  assign eng_rsp_buy_entry        = res_buy_entry_reg;
+  assign eng_rsp_sell_found       = res_sell_found_reg;
+  assign eng_rsp_sell_location    = res_sell_location_reg;
+  assign eng_rsp_sell_entry       = res_sell_entry_reg;
+  assign eng_rsp_buy_io_found     = res_buy_io_found_reg;
+  assign eng_rsp_buy_io_location  = res_buy_io_location_reg;
+  assign eng_rsp_buy_io_entry     = res_buy_io_entry_reg;
+  assign eng_rsp_sell_io_found    = res_sell_io_found_reg;
+  assign eng_rsp_sell_io_location = res_sell_io_location_reg;
+  assign eng_rsp_sell_io_entry    = res_sell_io_entry_reg;
+  assign eng_rsp_room             = res_room_reg;
+  assign eng_rsp_free_valid       = res_free_valid_reg;
+  assign eng_rsp_free_location    = res_free_location_reg;
+  assign eng_rsp_read_entry       = res_one_entry_reg;
 
-  assign scan_rsp_valid         = scan_rsp_valid_reg;
-  assign scan_rsp_buy_found     = res_buy_found_reg;
-  assign scan_rsp_buy_qty       = res_buy_entry_reg[`BW_LVL_QTY];
-  assign scan_rsp_buy_head      = res_buy_entry_reg[`BW_LVL_HEAD];
-  assign scan_rsp_sell_found    = res_sell_found_reg;
-  assign scan_rsp_sell_qty      = res_sell_entry_reg[`BW_LVL_QTY];
-  assign scan_rsp_sell_head     = res_sell_entry_reg[`BW_LVL_HEAD];
+  assign scan_rsp_valid           = scan_rsp_valid_reg;
+  assign scan_rsp_buy_found       = res_buy_found_reg;
+  assign scan_rsp_buy_qty         = res_buy_entry_reg[`BW_LVL_QTY];
+  assign scan_rsp_buy_head        = res_buy_entry_reg[`BW_LVL_HEAD];
+  assign scan_rsp_sell_found      = res_sell_found_reg;
+  assign scan_rsp_sell_qty        = res_sell_entry_reg[`BW_LVL_QTY];
+  assign scan_rsp_sell_head       = res_sell_entry_reg[`BW_LVL_HEAD];
+  assign scan_rsp_buy_io_found    = res_buy_io_found_reg;
+  assign scan_rsp_buy_io_qty      = res_buy_io_entry_reg[`BW_LVL_QTY];
+  assign scan_rsp_sell_io_found   = res_sell_io_found_reg;
+  assign scan_rsp_sell_io_qty     = res_sell_io_entry_reg[`BW_LVL_QTY];
 
-  assign walk_buy_rsp_valid     = walk_buy_rsp_valid_reg;
-  assign walk_buy_rsp_found     = res_one_found_reg;
-  assign walk_buy_rsp_location  = res_one_location_reg;
-  assign walk_buy_rsp_entry     = res_one_entry_reg;
-  assign walk_sell_rsp_valid    = walk_sell_rsp_valid_reg;
-  assign walk_sell_rsp_found    = res_one_found_reg;
-  assign walk_sell_rsp_location = res_one_location_reg;
-  assign walk_sell_rsp_entry    = res_one_entry_reg;
+  assign walk_buy_rsp_valid       = walk_buy_rsp_valid_reg;
+  assign walk_buy_rsp_found       = res_one_found_reg;
+  assign walk_buy_rsp_location    = res_one_location_reg;
+  assign walk_buy_rsp_entry       = res_one_entry_reg;
+  assign walk_buy_rsp_sibling     = res_sibling_reg;
+  assign walk_sell_rsp_valid      = walk_sell_rsp_valid_reg;
+  assign walk_sell_rsp_found      = res_one_found_reg;
+  assign walk_sell_rsp_location   = res_one_location_reg;
+  assign walk_sell_rsp_entry      = res_one_entry_reg;
+  assign walk_sell_rsp_sibling    = res_sibling_reg;
 
 endmodule

@@ -292,6 +292,23 @@ module bw_top #(
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
 
+  // IO fields of the book's scan, walker and change ports, for the scan and allocation
+  // units that take them up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       lvl_scan_rsp_buy_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty;
+  wire                       lvl_scan_rsp_sell_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty;
+  wire                       lvl_walk_buy_rsp_sibling;
+  wire                       lvl_walk_sell_rsp_sibling;
+  wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
+  wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
+  wire                       lvl_change_io;
+  wire                       bmp_change_io;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       lvl_walk_buy_req_io = 1'b0;
+  wire                       lvl_walk_sell_req_io = 1'b0;
+
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       unx_busy;
@@ -451,6 +468,10 @@ module bw_top #(
       .lvl_scan_rsp_sell_found     (lvl_scan_rsp_sell_found),
       .lvl_scan_rsp_sell_qty       (lvl_scan_rsp_sell_qty),
       .lvl_scan_rsp_sell_head      (lvl_scan_rsp_sell_head),
+      .lvl_scan_rsp_buy_io_found   (lvl_scan_rsp_buy_io_found),
+      .lvl_scan_rsp_buy_io_qty     (lvl_scan_rsp_buy_io_qty),
+      .lvl_scan_rsp_sell_io_found  (lvl_scan_rsp_sell_io_found),
+      .lvl_scan_rsp_sell_io_qty    (lvl_scan_rsp_sell_io_qty),
       .bmp_scan_sum_instrument     (bmp_scan_sum_instrument),
       .bmp_scan_sum_buy            (bmp_scan_sum_buy),
       .bmp_scan_sum_sell           (bmp_scan_sum_sell),
@@ -472,10 +493,12 @@ module bw_top #(
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
@@ -500,15 +523,18 @@ module bw_top #(
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
@@ -533,6 +559,7 @@ module bw_top #(
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
@@ -543,12 +570,14 @@ module bw_top #(
       .lvl_change_valid            (lvl_change_valid),
       .lvl_change_instrument       (lvl_change_instrument),
       .lvl_change_side             (lvl_change_side),
+      .lvl_change_io               (lvl_change_io),
       .lvl_change_tick             (lvl_change_tick),
       .lvl_change_found            (lvl_change_found),
       .lvl_change_qty              (lvl_change_qty),
       .bmp_change_valid            (bmp_change_valid),
       .bmp_change_instrument       (bmp_change_instrument),
       .bmp_change_side             (bmp_change_side),
+      .bmp_change_io               (bmp_change_io),
       .bmp_change_tick             (bmp_change_tick),
       .bmp_change_set              (bmp_change_set),
       .ind_sync                    (ind_sync),

@@ -7,8 +7,11 @@ module bw_unx_beyond (
     input  wire                       rst_n,
     input  wire                       clear,
     input  wire                       agg_valid,
+    // The IO totals take no part in the test
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_buy_entry,
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_sell_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       ready,
     output wire                       high_test,
     output wire                       low_test,

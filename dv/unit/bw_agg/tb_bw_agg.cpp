@@ -14,7 +14,7 @@
 namespace {
 
 constexpr int kInstruments = 128;
-constexpr int kEntryBits = 330;
+constexpr int kEntryBits = 378;
 constexpr int kEntryWords = (kEntryBits + 31) / 32;
 constexpr int kScanLatency = 2;
 constexpr int kReadLatency = 2;

@@ -54,6 +54,8 @@ struct Op {
   int flags = 0;
   int phase = 0;
   int epoch = 0;
+  int order_class = 0;
+  int auction_kind = 0;
 };
 
 // A 32-byte message image and a commit notice

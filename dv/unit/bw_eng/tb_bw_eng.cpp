@@ -28,13 +28,14 @@ static const uint64_t WATCHDOG_CYCLES = 20000;
 static const int STREAK_LIMIT = 3;
 static const int RUN_LIMIT = 31;
 static const int BURST_LIMIT = 8;
+static const int kOpWords = (452 + 31) / 32;
 
 // Op bus and other field positions of the shared definitions
 namespace f {
 constexpr int CODE = 0, INSTR = 4, SESSION = 11, SIDE = 15, OTYPE = 16, PLACE = 17, TICK = 19,
               SEQ = 30, COID = 62, PRICE = 126, QTY = 190, DISP = 222, REASON = 254,
               CHANNEL = 262, KIND = 267, HANDLE = 270, FILL_QTY = 285, VOLUME = 317, AUX = 365,
-              FLAGS = 429, PHASE = 437, EPOCH = 440;
+              FLAGS = 429, PHASE = 437, EPOCH = 440, CLASS = 448, AUCTION_KIND = 450;
 constexpr int C_CODE = 0, C_INSTR = 4, C_PHASE = 11, C_FLAGS = 14, C_AUX = 22, C_PRICE = 86;
 constexpr int L_VALID = 0, L_INSTR = 1, L_SIDE = 8, L_TICK = 9, L_QTY = 20, L_COUNT = 68,
               L_HEAD = 84, L_TAIL = 99;
@@ -87,10 +88,12 @@ class Bench {
     top_->agg_walk_sell_req_valid = 0;
     top_->ost_walk_buy_req_valid = 0;
     top_->ost_walk_sell_req_valid = 0;
+    top_->lvl_walk_buy_req_io = 0;
+    top_->lvl_walk_sell_req_io = 0;
   }
 
   void encode(const Op& op, uint32_t* w) {
-    for (int i = 0; i < 14; i++) w[i] = 0;
+    for (int i = 0; i < kOpWords; i++) w[i] = 0;
     set_bits(w, f::CODE, 4, op.code);
     set_bits(w, f::INSTR, 7, op.instr);
     set_bits(w, f::SESSION, 4, op.session);
@@ -113,6 +116,8 @@ class Bench {
     set_bits(w, f::FLAGS, 8, op.flags);
     set_bits(w, f::PHASE, 3, op.phase);
     set_bits(w, f::EPOCH, 8, op.epoch);
+    set_bits(w, f::CLASS, 2, op.order_class);
+    set_bits(w, f::AUCTION_KIND, 2, op.auction_kind);
   }
 
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {

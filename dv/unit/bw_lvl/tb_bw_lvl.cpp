@@ -40,10 +40,12 @@ struct WalkPorts {
   CData* req_instrument;
   CData* req_side;
   SData* req_tick;
+  CData* req_io;
   CData* rsp_valid;
   CData* rsp_found;
   SData* rsp_location;
   VlWide<4>* rsp_entry;
+  CData* rsp_sibling;
 };
 
 struct Ports {
@@ -56,6 +58,7 @@ struct Ports {
   SData* eng_req_location;
   VlWide<4>* eng_req_entry;
   CData* eng_req_create;
+  CData* eng_req_price;
   CData* eng_rsp_valid;
   CData* eng_rsp_buy_found;
   SData* eng_rsp_buy_location;
@@ -63,6 +66,13 @@ struct Ports {
   CData* eng_rsp_sell_found;
   SData* eng_rsp_sell_location;
   VlWide<4>* eng_rsp_sell_entry;
+  CData* eng_rsp_buy_io_found;
+  SData* eng_rsp_buy_io_location;
+  VlWide<4>* eng_rsp_buy_io_entry;
+  CData* eng_rsp_sell_io_found;
+  SData* eng_rsp_sell_io_location;
+  VlWide<4>* eng_rsp_sell_io_entry;
+  CData* eng_rsp_room;
   CData* eng_rsp_free_valid;
   SData* eng_rsp_free_location;
   VlWide<4>* eng_rsp_read_entry;
@@ -76,6 +86,10 @@ struct Ports {
   CData* scan_rsp_sell_found;
   QData* scan_rsp_sell_qty;
   SData* scan_rsp_sell_head;
+  CData* scan_rsp_buy_io_found;
+  QData* scan_rsp_buy_io_qty;
+  CData* scan_rsp_sell_io_found;
+  QData* scan_rsp_sell_io_qty;
   WalkPorts walk[2];
   SData* levels_live;
   CData* stash_used;
@@ -87,10 +101,12 @@ struct Ports {
   p.walk[w].req_instrument = &top->pre##_##name##_req_instrument; \
   p.walk[w].req_side = &top->pre##_##name##_req_side;   \
   p.walk[w].req_tick = &top->pre##_##name##_req_tick;   \
+  p.walk[w].req_io = &top->pre##_##name##_req_io;       \
   p.walk[w].rsp_valid = &top->pre##_##name##_rsp_valid; \
   p.walk[w].rsp_found = &top->pre##_##name##_rsp_found; \
   p.walk[w].rsp_location = &top->pre##_##name##_rsp_location; \
-  p.walk[w].rsp_entry = &top->pre##_##name##_rsp_entry;
+  p.walk[w].rsp_entry = &top->pre##_##name##_rsp_entry; \
+  p.walk[w].rsp_sibling = &top->pre##_##name##_rsp_sibling;
 
 #define LVL_PORTS(p, top, pre)                                   \
   p.init_done = &top->pre##_init_done;                           \
@@ -102,6 +118,7 @@ struct Ports {
   p.eng_req_location = &top->pre##_eng_req_location;             \
   p.eng_req_entry = &top->pre##_eng_req_entry;                   \
   p.eng_req_create = &top->pre##_eng_req_create;                 \
+  p.eng_req_price = &top->pre##_eng_req_price;                   \
   p.eng_rsp_valid = &top->pre##_eng_rsp_valid;                   \
   p.eng_rsp_buy_found = &top->pre##_eng_rsp_buy_found;           \
   p.eng_rsp_buy_location = &top->pre##_eng_rsp_buy_location;     \
@@ -109,6 +126,13 @@ struct Ports {
   p.eng_rsp_sell_found = &top->pre##_eng_rsp_sell_found;         \
   p.eng_rsp_sell_location = &top->pre##_eng_rsp_sell_location;   \
   p.eng_rsp_sell_entry = &top->pre##_eng_rsp_sell_entry;         \
+  p.eng_rsp_buy_io_found = &top->pre##_eng_rsp_buy_io_found;     \
+  p.eng_rsp_buy_io_location = &top->pre##_eng_rsp_buy_io_location; \
+  p.eng_rsp_buy_io_entry = &top->pre##_eng_rsp_buy_io_entry;     \
+  p.eng_rsp_sell_io_found = &top->pre##_eng_rsp_sell_io_found;   \
+  p.eng_rsp_sell_io_location = &top->pre##_eng_rsp_sell_io_location; \
+  p.eng_rsp_sell_io_entry = &top->pre##_eng_rsp_sell_io_entry;   \
+  p.eng_rsp_room = &top->pre##_eng_rsp_room;                     \
   p.eng_rsp_free_valid = &top->pre##_eng_rsp_free_valid;         \
   p.eng_rsp_free_location = &top->pre##_eng_rsp_free_location;   \
   p.eng_rsp_read_entry = &top->pre##_eng_rsp_read_entry;         \
@@ -122,6 +146,10 @@ struct Ports {
   p.scan_rsp_sell_found = &top->pre##_scan_rsp_sell_found;       \
   p.scan_rsp_sell_qty = &top->pre##_scan_rsp_sell_qty;           \
   p.scan_rsp_sell_head = &top->pre##_scan_rsp_sell_head;         \
+  p.scan_rsp_buy_io_found = &top->pre##_scan_rsp_buy_io_found;   \
+  p.scan_rsp_buy_io_qty = &top->pre##_scan_rsp_buy_io_qty;       \
+  p.scan_rsp_sell_io_found = &top->pre##_scan_rsp_sell_io_found; \
+  p.scan_rsp_sell_io_qty = &top->pre##_scan_rsp_sell_io_qty;     \
   LVL_WALK(p, top, pre, 0, walk_buy)                             \
   LVL_WALK(p, top, pre, 1, walk_sell)                            \
   p.levels_live = &top->pre##_levels_live;                       \
@@ -505,6 +533,7 @@ class Unit {
         *p_.walk[w].req_instrument = k.instrument;
         *p_.walk[w].req_tick = k.tick;
         *p_.walk[w].req_side = Chance(80) ? w : 1 - w;
+        *p_.walk[w].req_io = 0;
       }
       *p_.walk[w].req_valid = walk_hold_[w] ? 1 : 0;
     }
@@ -527,6 +556,7 @@ class Unit {
     *p_.eng_req_location = engine_op_.location;
     ToWide(engine_op_.entry, p_.eng_req_entry);
     *p_.eng_req_create = engine_op_.create ? 1 : 0;
+    *p_.eng_req_price = 1;
   }
 
   // Check outputs before the clock edge and apply this cycle's handshakes
@@ -735,12 +765,13 @@ class Unit {
                    FromWide(*p_.eng_rsp_buy_entry), e.buy);
         CheckFound("probe sell", *p_.eng_rsp_sell_found, *p_.eng_rsp_sell_location,
                    FromWide(*p_.eng_rsp_sell_entry), e.sell);
-        if (*p_.eng_rsp_free_valid != e.slot.valid) Error("free_valid wrong");
+        const bool free_valid = *p_.eng_rsp_free_valid && *p_.eng_rsp_room;
+        if (free_valid != e.slot.valid) Error("free_valid wrong");
         if (e.slot.valid && *p_.eng_rsp_free_location != e.slot.location) {
           Error("free_location breaks the placement rule");
         }
         if (churn_ != nullptr) {
-          const char* problem = churn_->OnProbe(*p_.eng_rsp_free_valid, *p_.eng_rsp_free_location,
+          const char* problem = churn_->OnProbe(free_valid, *p_.eng_rsp_free_location,
                                                 *p_.eng_rsp_buy_found, *p_.eng_rsp_sell_found,
                                                 *p_.stash_used, e);
           if (problem != nullptr) Error(problem);
