@@ -9,6 +9,7 @@ module bw_ost_modify (
     input wire                    op_is_modify,
     input wire                    op_side,
     input wire                    op_otype,
+    input wire [ `BW_CLASS_W-1:0] op_class,
     input wire [ `BW_PRICE_W-1:0] op_price,
     input wire [   `BW_QTY_W-1:0] op_qty,
     input wire [  `BW_TICK_W-1:0] op_tick,
@@ -20,6 +21,7 @@ module bw_ost_modify (
     input wire                   in_read,
     input wire                   order_side,
     input wire                   order_otype,
+    input wire [`BW_CLASS_W-1:0] order_class,
     input wire [`BW_PRICE_W-1:0] order_price,
     input wire [  `BW_QTY_W-1:0] order_remaining,
     input wire [ `BW_TICK_W-1:0] order_tick,
@@ -53,7 +55,8 @@ module bw_ost_modify (
   reg [`BW_LVL_ENTRY_W-1:0] mod_level_reg;
 
   // Check and decide as the order is read
-  assign change_now = op_is_modify && ((order_side != op_side) || (order_otype != op_otype));
+  assign change_now = op_is_modify &&
+      ((order_side != op_side) || (order_otype != op_otype) || (order_class != op_class));
   wire mod_same_price = (op_otype == `BW_OTYPE_MARKET) || (op_price == order_price);
   wire mod_keep_now = mod_same_price && (op_qty <= order_remaining);
   assign same_level_now = rem_in_band && add_in_band && (order_tick == op_tick);

@@ -45,6 +45,9 @@ module bw_ost_msg (
   // An iceberg shows less than it holds; its last export message gives the displayed quantity
   wire iceberg = (order_displayed != {`BW_QTY_W{1'b0}}) && (order_displayed < order_remaining);
   wire export_second = !flags[`BW_EXPORT_FIRST] && iceberg;
+
+  // A CO or IO order leaves at hand-off as one purge cancel on its own session
+  wire expire = flags[`BW_EXPORT_EXPIRE];
   wire [`BW_PRICE_W-1:0] order_limit = (order_otype == `BW_OTYPE_MARKET) ? {`BW_PRICE_W{1'b0}} : order_price;
 
   // Zero-extend the narrow fields
@@ -113,6 +116,7 @@ module bw_ost_msg (
         msg[`BW_MSG_CODE] = {5'd0, op[`BW_OP_PHASE]};
         msg[`BW_MSG_WORD] = {24'd0, op[`BW_OP_FLAGS]};
         msg[`BW_MSG_COID] = aux;
+        msg[`BW_MSG_STATE_KIND] = {6'd0, op[`BW_OP_AUCTION_KIND]};
       end
       `BW_OP_AUCTION: begin
         msg[`BW_MSG_TYPE] = `BW_MSG_AUCTION;
@@ -145,6 +149,7 @@ module bw_ost_msg (
       `BW_OP_PURGE: begin
         msg[`BW_MSG_TYPE] = `BW_MSG_PURGE;
         msg[`BW_MSG_CHANNEL] = {3'd0, order_channel};
+        msg[`BW_MSG_CODE] = `BW_PURGE_CODE_CLOSE;
         msg[`BW_MSG_SIDE] = side_byte(order_side, order_otype);
         msg[`BW_MSG_INSTR] = instr_half(order_instr);
         msg[`BW_MSG_WORD] = amount;
@@ -152,21 +157,32 @@ module bw_ost_msg (
         msg[`BW_MSG_TAIL] = order_limit;
       end
       `BW_OP_EXPORT: begin
-        msg[`BW_MSG_TYPE] = `BW_MSG_RESIDUAL;
-        msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_RESIDUAL};
-        msg[`BW_MSG_SIDE] = side_byte(order_side, order_otype);
-        msg[SIDE_LSB+`BW_RES_ICEBERG] = iceberg;
-        msg[`BW_MSG_INSTR] = instr_half(order_instr);
-        msg[`BW_MSG_RES_SESSION] = {4'd0, order_session};
-        msg[`BW_MSG_COID] = order_coid;
-        if (export_second) begin
-          msg[`BW_MSG_CODE] = `BW_RES_CODE_DISPLAY;
-          msg[`BW_MSG_WORD] = order_displayed;
-          msg[`BW_MSG_TAIL_LO] = order_remaining;
-        end else begin
-          msg[`BW_MSG_CODE] = `BW_RES_CODE_ORDER;
-          msg[`BW_MSG_WORD] = order_remaining;
+        if (expire) begin
+          msg[`BW_MSG_TYPE] = `BW_MSG_PURGE;
+          msg[`BW_MSG_CHANNEL] = {3'd0, order_channel};
+          msg[`BW_MSG_CODE] = `BW_PURGE_CODE_EXPIRE;
+          msg[`BW_MSG_SIDE] = side_byte(order_side, order_otype);
+          msg[`BW_MSG_INSTR] = instr_half(order_instr);
+          msg[`BW_MSG_WORD] = amount;
+          msg[`BW_MSG_COID] = order_coid;
           msg[`BW_MSG_TAIL] = order_limit;
+        end else begin
+          msg[`BW_MSG_TYPE] = `BW_MSG_RESIDUAL;
+          msg[`BW_MSG_CHANNEL] = {3'd0, `BW_CHAN_RESIDUAL};
+          msg[`BW_MSG_SIDE] = side_byte(order_side, order_otype);
+          msg[SIDE_LSB+`BW_RES_ICEBERG] = iceberg;
+          msg[`BW_MSG_INSTR] = instr_half(order_instr);
+          msg[`BW_MSG_RES_SESSION] = {4'd0, order_session};
+          msg[`BW_MSG_COID] = order_coid;
+          if (export_second) begin
+            msg[`BW_MSG_CODE] = `BW_RES_CODE_DISPLAY;
+            msg[`BW_MSG_WORD] = order_displayed;
+            msg[`BW_MSG_TAIL_LO] = order_remaining;
+          end else begin
+            msg[`BW_MSG_CODE] = `BW_RES_CODE_ORDER;
+            msg[`BW_MSG_WORD] = order_remaining;
+            msg[`BW_MSG_TAIL] = order_limit;
+          end
         end
       end
       `BW_OP_INDICATIVE: begin
