@@ -40,7 +40,21 @@ module bw_lvl_checker #(
     input logic [ 2:0] pick_used0,
     input logic [ 2:0] pick_used1,
     input logic        pick_free_valid,
-    input logic        pick_free_in_stash
+    input logic        pick_free_in_stash,
+    input logic        pick_buy_found,
+    input logic        pick_buy_io,
+    input logic        pick_sell_found,
+    input logic        pick_sell_io,
+    input logic        pick_buy_io_found,
+    input logic        pick_buy_io_io,
+    input logic        pick_sell_io_found,
+    input logic        pick_sell_io_io,
+    input logic        walk_lookup,
+    input logic        walk_io,
+    input logic        walk_found,
+    input logic        walk_found_io,
+    input logic        price_create,
+    input logic        price_room
 );
 
   localparam integer STASH_DEPTH = 8;
@@ -129,6 +143,17 @@ module bw_lvl_checker #(
   a_unique_stash_sell_io :
   assert property (s1_valid |-> $onehot0(stash_hit_sell_io));
 
+  // Each plane of a lookup holds only levels of its own class
+  a_plane_class :
+  assert property (s2_valid |-> (!pick_buy_found || !pick_buy_io) && (!pick_sell_found || !pick_sell_io) &&
+                   (!pick_buy_io_found || pick_buy_io_io) && (!pick_sell_io_found || pick_sell_io_io));
+  a_walk_class :
+  assert property (walk_lookup && walk_found |-> walk_found_io == walk_io);
+
+  // A new price level is written only while fewer than the limit are live
+  a_price_room :
+  assert property (price_create |-> price_room);
+
   // A new level goes to the stash only when both its buckets are full
   a_stash_after_buckets :
   assert property (pick_probe && pick_free_valid && pick_free_in_stash |->
@@ -179,5 +204,19 @@ bind bw_lvl bw_lvl_checker #(
     .pick_used0         (u_pick.used0),
     .pick_used1         (u_pick.used1),
     .pick_free_valid    (u_pick.free_valid),
-    .pick_free_in_stash (u_pick.free_location[`BW_LVL_LOC_STASH])
+    .pick_free_in_stash (u_pick.free_location[`BW_LVL_LOC_STASH]),
+    .pick_buy_found     (u_pick.buy_found),
+    .pick_buy_io        (u_pick.buy_entry[`BW_LVL_IO]),
+    .pick_sell_found    (u_pick.sell_found),
+    .pick_sell_io       (u_pick.sell_entry[`BW_LVL_IO]),
+    .pick_buy_io_found  (u_pick.buy_io_found),
+    .pick_buy_io_io     (u_pick.buy_io_entry[`BW_LVL_IO]),
+    .pick_sell_io_found (u_pick.sell_io_found),
+    .pick_sell_io_io    (u_pick.sell_io_entry[`BW_LVL_IO]),
+    .walk_lookup        (s1_valid_reg && ((s1_src_reg == SRC_WALK_BUY) || (s1_src_reg == SRC_WALK_SELL))),
+    .walk_io            (s1_io_reg),
+    .walk_found         (walk_found),
+    .walk_found_io      (walk_entry[`BW_LVL_IO]),
+    .price_create       (live_add),
+    .price_room         (room)
 );

@@ -16,6 +16,9 @@ namespace {
 constexpr int kInstruments = 128;
 constexpr int kEntryBits = 378;
 constexpr int kEntryWords = (kEntryBits + 31) / 32;
+constexpr int kInbandLsb = 282;
+constexpr int kIoLsb = 330;
+constexpr int kSumBits = 48;
 constexpr int kScanLatency = 2;
 constexpr int kReadLatency = 2;
 constexpr uint64_t kWatchdogCycles = 2000000;
@@ -145,6 +148,42 @@ class Bench {
     Drain();
   }
 
+  // Write every side's IO total beside a different in-band total, then read them back
+  // through the scan, both walkers and the engine
+  void IoTotals() {
+    for (int instrument = 0; instrument < kInstruments; ++instrument) {
+      for (int side = 0; side < 2; ++side) {
+        Entry entry(kEntryWords, 0);
+        const uint64_t io = 0xA00000000000ull | (static_cast<uint64_t>(instrument) << 8) | side;
+        const uint64_t inband = 0x500000000000ull | (static_cast<uint64_t>(instrument) << 8) | side;
+        SetField(&entry, kIoLsb, io);
+        SetField(&entry, kInbandLsb, inband);
+        int tries = 0;
+        while (true) {
+          Idle();
+          DriveEngine(true, instrument, side, entry);
+          if (Step(true) || ++tries > 4) break;
+        }
+      }
+    }
+    for (int instrument = 0; instrument < kInstruments; ++instrument) {
+      Idle();
+      dut_->scan_req_valid = 1;
+      dut_->scan_req_instrument = instrument;
+      Step(true);
+      Idle();
+      dut_->walk_buy_req_valid = 1;
+      dut_->walk_buy_req_instrument = instrument;
+      dut_->walk_buy_req_side = 1;
+      dut_->walk_sell_req_valid = 1;
+      dut_->walk_sell_req_instrument = instrument;
+      dut_->walk_sell_req_side = 0;
+      Step(true);
+    }
+    Drain();
+    ReadAll();
+  }
+
   // Scan in consecutive cycles and check the fixed latency under a stream
   void ScanStream(int cycles) {
     for (int i = 0; i < cycles; ++i) {
@@ -163,6 +202,13 @@ class Bench {
  private:
   bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
   int Instrument() { return static_cast<int>(rng_() % span_); }
+
+  static void SetField(Entry* entry, int lsb, uint64_t value) {
+    for (int i = 0; i < kSumBits; ++i) {
+      const int bit = lsb + i;
+      if ((value >> i) & 1) (*entry)[bit / 32] |= 1u << (bit % 32);
+    }
+  }
 
   Entry RandomEntry() {
     Entry entry(kEntryWords);
@@ -339,6 +385,7 @@ int main(int argc, char** argv) {
       bench.RandomTraffic(3000, 30, 30, 70, 8);
     });
     bench.RunCase("engine entries after traffic", [&] { bench.ReadAll(); });
+    bench.RunCase("IO totals kept beside the in-band totals", [&] { bench.IoTotals(); });
   } catch (const std::exception& e) {
     bench.Stop(e.what());
   }

@@ -10,7 +10,8 @@ namespace lvl {
 
 using u128 = unsigned __int128;
 
-constexpr int kEntryBits = 114;
+constexpr int kEntryBits = 115;
+constexpr int kIoBit = 114;
 constexpr int kTables = 2;
 constexpr int kWays = 4;
 constexpr int kStash = 8;
@@ -33,6 +34,7 @@ struct Level {
   int count = 0;
   int head = 0;
   int tail = 0;
+  bool io = false;
 };
 
 inline u128 Pack(const Level& l) {
@@ -45,6 +47,7 @@ inline u128 Pack(const Level& l) {
   v |= static_cast<u128>(l.count & 0xFFFF) << 68;
   v |= static_cast<u128>(l.head & 0x7FFF) << 84;
   v |= static_cast<u128>(l.tail & 0x7FFF) << 99;
+  v |= static_cast<u128>(l.io ? 1 : 0) << kIoBit;
   return v;
 }
 
@@ -54,6 +57,7 @@ inline int RawSide(u128 v) { return static_cast<int>((v >> 8) & 1); }
 inline int RawTick(u128 v) { return static_cast<int>((v >> 9) & 0x7FF); }
 inline uint64_t RawQty(u128 v) { return static_cast<uint64_t>((v >> 20) & 0xFFFFFFFFFFFFull); }
 inline int RawHead(u128 v) { return static_cast<int>((v >> 84) & 0x7FFF); }
+inline bool RawIo(u128 v) { return ((v >> kIoBit) & 1) != 0; }
 
 // Reflected CRC-32 with initial value and final XOR of all ones
 inline uint32_t Crc32(const uint8_t* data, int length, uint32_t poly) {
@@ -74,8 +78,11 @@ struct Found {
   u128 entry = 0;
 };
 
+// valid: a new price level can be created (a free entry and fewer than NUM_LEVELS price
+// levels live); free: a free entry exists
 struct Slot {
   bool valid = false;
+  bool free = false;
   int location = 0;
   bool in_stash = false;
   bool no_room = false;
@@ -121,9 +128,15 @@ class Model {
     return ways_[table * kWays + (location & kLocWayMask)][bucket];
   }
 
-  void Write(int location, u128 entry, bool create) {
-    if (create && RawValid(entry)) ++live_;
-    if (!create && !RawValid(entry)) --live_;
+  // A level written alone at its price, with no level of the other class there
+  bool PriceFlag(u128 entry) const {
+    return !Lookup(RawInstrument(entry), RawTick(entry), RawSide(entry), !RawIo(entry)).found;
+  }
+
+  // live_ counts price levels, so a write changes it only with its price flag
+  void Write(int location, u128 entry, bool create, bool price) {
+    if (create && price && RawValid(entry)) ++live_;
+    if (!create && price && !RawValid(entry)) --live_;
     if (location >> kLocStash & 1) {
       stash_[location & kLocStashIndexMask] = entry;
       return;
@@ -151,14 +164,16 @@ class Model {
     return locations;
   }
 
-  Found Lookup(int instrument, int tick, int side) const {
+  bool Room() const { return live_ < num_levels_; }
+
+  Found Lookup(int instrument, int tick, int side, bool io = false) const {
     Found result;
     int bucket[2];
     Buckets(instrument, tick, &bucket[0], &bucket[1]);
     for (int table = 0; table < kTables; ++table) {
       for (int way = 0; way < kWays; ++way) {
         const u128 e = ways_[table * kWays + way][bucket[table]];
-        if (Matches(e, instrument, tick, side)) {
+        if (Matches(e, instrument, tick, side, io)) {
           result.found = true;
           result.location = WayLocation(table, bucket[table], way);
           result.entry = e;
@@ -167,7 +182,7 @@ class Model {
       }
     }
     for (int i = 0; i < kStash; ++i) {
-      if (Matches(stash_[i], instrument, tick, side)) {
+      if (Matches(stash_[i], instrument, tick, side, io)) {
         result.found = true;
         result.location = StashLocation(i);
         result.entry = stash_[i];
@@ -191,6 +206,7 @@ class Model {
     const int table = used[1] < used[0] ? 1 : 0;
     for (int way = 0; way < kWays; ++way) {
       if (!RawValid(ways_[table * kWays + way][bucket[table]])) {
+        slot.free = true;
         slot.valid = live_ < num_levels_;
         slot.location = WayLocation(table, bucket[table], way);
         return slot;
@@ -198,6 +214,7 @@ class Model {
     }
     for (int i = 0; i < kStash; ++i) {
       if (!RawValid(stash_[i])) {
+        slot.free = true;
         slot.valid = live_ < num_levels_;
         slot.location = StashLocation(i);
         slot.in_stash = true;
@@ -209,8 +226,9 @@ class Model {
   }
 
  private:
-  static bool Matches(u128 e, int instrument, int tick, int side) {
-    return RawValid(e) && RawInstrument(e) == instrument && RawTick(e) == tick && RawSide(e) == side;
+  static bool Matches(u128 e, int instrument, int tick, int side, bool io) {
+    return RawValid(e) && RawInstrument(e) == instrument && RawTick(e) == tick && RawSide(e) == side &&
+           RawIo(e) == io;
   }
 
   int buckets_;

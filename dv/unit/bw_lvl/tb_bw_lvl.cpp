@@ -174,6 +174,7 @@ struct Mix {
   int update = 15;
   int remove = 15;
   int read = 10;
+  int io = 35;
   bool new_requests = true;
   bool hot_keys = false;
 };
@@ -185,6 +186,10 @@ struct EngineOp {
   int location = 0;
   u128 entry = 0;
   bool create = false;
+  // A create placed at the slot the reference names when it is sent
+  bool at_free_slot = false;
+  // A read whose key is that of the level at its location
+  bool keyed = false;
 };
 
 struct Key {
@@ -192,21 +197,27 @@ struct Key {
   int tick;
 };
 
+// Every level of one price, plane 2 * class + side
+struct Planes {
+  lvl::Found plane[4];
+};
+
 struct EngineExpect {
   uint64_t cycle;
   bool is_read;
-  lvl::Found buy;
-  lvl::Found sell;
+  Planes found;
   lvl::Slot slot;
   u128 raw;
   int live = 0;
+  bool room = false;
+  bool keyed = true;
 };
 
 struct LookupExpect {
   uint64_t cycle;
-  lvl::Found buy;
-  lvl::Found sell;
+  Planes found;
   int side;
+  bool io;
 };
 
 // Figures of one churn run
@@ -417,6 +428,11 @@ struct Coverage {
   int engine_waits = 0;
   int walker_waits = 0;
   int both_sides = 0;
+  int both_classes = 0;
+  int shared_creates = 0;
+  int shared_removals = 0;
+  int walk_siblings = 0;
+  int read_siblings = 0;
   void Clear() { *this = Coverage(); }
 };
 
@@ -490,6 +506,18 @@ class Unit {
     script_.push_back(op);
   }
 
+  // Create a level at the slot the reference names when the write is sent
+  void QueueCreate(int instrument, int tick, int side, bool io) {
+    EngineOp op;
+    op.cmd = kCmdWrite;
+    op.create = true;
+    op.at_free_slot = true;
+    op.instrument = instrument;
+    op.tick = tick;
+    op.entry = lvl::Pack(RandomPayload(instrument, tick, side, io));
+    script_.push_back(op);
+  }
+
   // Remove every live level with writes of a cleared valid bit
   void QueueRemoveAll() {
     for (int location : model_.LiveLocations()) {
@@ -533,7 +561,7 @@ class Unit {
         *p_.walk[w].req_instrument = k.instrument;
         *p_.walk[w].req_tick = k.tick;
         *p_.walk[w].req_side = Chance(80) ? w : 1 - w;
-        *p_.walk[w].req_io = 0;
+        *p_.walk[w].req_io = Chance(mix_.io) ? 1 : 0;
       }
       *p_.walk[w].req_valid = walk_hold_[w] ? 1 : 0;
     }
@@ -542,6 +570,11 @@ class Unit {
         engine_op_ = script_.front();
         script_.pop_front();
         engine_hold_ = true;
+        if (engine_op_.at_free_slot) {
+          const lvl::Slot slot = model_.FreeSlot(engine_op_.instrument, engine_op_.tick);
+          if (!slot.free) Error("no free entry for a scripted level");
+          engine_op_.location = slot.location;
+        }
       } else if (churn_ != nullptr && init) {
         engine_hold_ = churn_->NextOp(&engine_op_);
       } else if (mix_.new_requests && Chance(mix_.engine)) {
@@ -556,7 +589,7 @@ class Unit {
     *p_.eng_req_location = engine_op_.location;
     ToWide(engine_op_.entry, p_.eng_req_entry);
     *p_.eng_req_create = engine_op_.create ? 1 : 0;
-    *p_.eng_req_price = 1;
+    *p_.eng_req_price = model_.PriceFlag(engine_op_.entry) ? 1 : 0;
   }
 
   // Check outputs before the clock edge and apply this cycle's handshakes
@@ -590,31 +623,35 @@ class Unit {
       const int i = *p_.scan_req_instrument;
       const int t = *p_.scan_req_tick;
       NoteLookup(i, t);
-      scan_expect_.push_back({cycle + kLatency, model_.Lookup(i, t, 0), model_.Lookup(i, t, 1), 0});
+      scan_expect_.push_back({cycle + kLatency, LookupAll(i, t), 0, false});
     }
     for (int w = 0; w < 2; ++w) {
       if (*p_.walk[w].req_valid && *p_.walk[w].req_ready) {
         const int i = *p_.walk[w].req_instrument;
         const int t = *p_.walk[w].req_tick;
         const int side = *p_.walk[w].req_side;
+        const bool io = *p_.walk[w].req_io;
         NoteLookup(i, t);
-        walk_expect_[w].push_back(
-            {cycle + kLatency, model_.Lookup(i, t, 0), model_.Lookup(i, t, 1), side});
+        walk_expect_[w].push_back({cycle + kLatency, LookupAll(i, t), side, io});
         walk_hold_[w] = false;
         turn_sell_ = (w == 0);
       }
     }
     if (*p_.eng_req_valid && *p_.eng_req_ready) {
       engine_hold_ = false;
-      EngineExpect e{cycle + kLatency, false, {}, {}, {}, 0};
+      EngineExpect e{cycle + kLatency, false, {}, {}, 0, 0, false, true};
       switch (engine_op_.cmd) {
         case kCmdProbe:
           NoteLookup(engine_op_.instrument, engine_op_.tick);
-          e.buy = model_.Lookup(engine_op_.instrument, engine_op_.tick, 0);
-          e.sell = model_.Lookup(engine_op_.instrument, engine_op_.tick, 1);
+          e.found = LookupAll(engine_op_.instrument, engine_op_.tick);
           e.slot = model_.FreeSlot(engine_op_.instrument, engine_op_.tick);
           e.live = model_.live();
-          if (e.buy.found && e.sell.found) ++coverage_.both_sides;
+          e.room = model_.Room();
+          if (e.found.plane[0].found && e.found.plane[1].found) ++coverage_.both_sides;
+          if ((e.found.plane[0].found && e.found.plane[2].found) ||
+              (e.found.plane[1].found && e.found.plane[3].found)) {
+            ++coverage_.both_classes;
+          }
           if (!e.slot.valid && e.slot.no_room) ++coverage_.room_denials;
           if (!e.slot.valid && !e.slot.no_room) ++coverage_.limit_denials;
           engine_expect_.push_back(e);
@@ -622,22 +659,36 @@ class Unit {
         case kCmdRead:
           e.is_read = true;
           e.raw = model_.Read(engine_op_.location);
+          e.found = LookupAll(engine_op_.instrument, engine_op_.tick);
+          e.keyed = engine_op_.keyed;
           engine_expect_.push_back(e);
           break;
-        default:
+        default: {
           if (engine_op_.create && (engine_op_.location >> lvl::kLocStash & 1)) {
             ++coverage_.stash_creates;
           }
-          model_.Write(engine_op_.location, engine_op_.entry, engine_op_.create);
+          const bool price = model_.PriceFlag(engine_op_.entry);
+          if (engine_op_.create && !price) ++coverage_.shared_creates;
+          if (!engine_op_.create && !lvl::RawValid(engine_op_.entry) && !price) ++coverage_.shared_removals;
+          model_.Write(engine_op_.location, engine_op_.entry, engine_op_.create, price);
           last_write_cycle_ = cycle;
           last_write_key_ = {lvl::RawInstrument(engine_op_.entry), lvl::RawTick(engine_op_.entry)};
           break;
+        }
       }
     }
   }
 
  private:
   bool Chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
+
+  Planes LookupAll(int instrument, int tick) const {
+    Planes p;
+    for (int plane = 0; plane < 4; ++plane) {
+      p.plane[plane] = model_.Lookup(instrument, tick, plane & 1, plane >= 2);
+    }
+    return p;
+  }
 
   Key PickKey() {
     const auto& keys = (mix_.hot_keys && !hot_keys_.empty()) ? hot_keys_ : keys_;
@@ -651,9 +702,10 @@ class Unit {
     }
   }
 
-  lvl::Level RandomPayload(int instrument, int tick, int side) {
+  lvl::Level RandomPayload(int instrument, int tick, int side, bool io) {
     lvl::Level l;
     l.valid = true;
+    l.io = io;
     l.instrument = instrument;
     l.tick = tick;
     l.side = side;
@@ -665,14 +717,16 @@ class Unit {
   }
 
   // Pick a live level from the keys in use
-  bool PickLive(Key* key, int* side, lvl::Found* found) {
+  bool PickLive(Key* key, int* side, bool* io, lvl::Found* found) {
     for (int tries = 0; tries < 16; ++tries) {
       const Key k = PickKey();
       const int s = static_cast<int>(rng_() & 1);
-      const lvl::Found f = model_.Lookup(k.instrument, k.tick, s);
+      const bool c = Chance(mix_.io);
+      const lvl::Found f = model_.Lookup(k.instrument, k.tick, s, c);
       if (f.found) {
         *key = k;
         *side = s;
+        *io = c;
         *found = f;
         return true;
       }
@@ -694,40 +748,48 @@ class Unit {
     }
     if ((pick -= mix_.create) < 0) {
       const int side = static_cast<int>(rng_() & 1);
+      const bool io = Chance(mix_.io);
       const lvl::Slot slot = model_.FreeSlot(k.instrument, k.tick);
-      if (model_.Lookup(k.instrument, k.tick, side).found || !slot.valid) {
+      // A level beside the other class's level of its price needs no room for a price level
+      const bool shared = model_.Lookup(k.instrument, k.tick, side, !io).found;
+      if (model_.Lookup(k.instrument, k.tick, side, io).found || !slot.free || (!shared && !slot.valid)) {
         op.cmd = kCmdProbe;
         return op;
       }
       op.cmd = kCmdWrite;
       op.create = true;
       op.location = slot.location;
-      op.entry = lvl::Pack(RandomPayload(k.instrument, k.tick, side));
+      op.entry = lvl::Pack(RandomPayload(k.instrument, k.tick, side, io));
       return op;
     }
     Key live_key{0, 0};
     int side = 0;
+    bool io = false;
     lvl::Found found;
-    const bool have_live = PickLive(&live_key, &side, &found);
+    const bool have_live = PickLive(&live_key, &side, &io, &found);
     if ((pick -= mix_.update) < 0) {
       if (!have_live) return op;
       op.cmd = kCmdWrite;
       op.location = found.location;
-      op.entry = lvl::Pack(RandomPayload(live_key.instrument, live_key.tick, side));
+      op.entry = lvl::Pack(RandomPayload(live_key.instrument, live_key.tick, side, io));
       return op;
     }
     if ((pick -= mix_.remove) < 0) {
       if (!have_live) return op;
       op.cmd = kCmdWrite;
       op.location = found.location;
-      lvl::Level gone = RandomPayload(live_key.instrument, live_key.tick, side);
+      lvl::Level gone = RandomPayload(live_key.instrument, live_key.tick, side, io);
       gone.valid = false;
       op.entry = lvl::Pack(gone);
       return op;
     }
+    // A read names its level's key, so it finds the other levels of that price too
     op.cmd = kCmdRead;
     if (have_live && Chance(70)) {
       op.location = found.location;
+      op.instrument = live_key.instrument;
+      op.tick = live_key.tick;
+      op.keyed = true;
     } else {
       op.location = RandomLocation();
     }
@@ -758,15 +820,28 @@ class Unit {
     }
     if (eng_due && *p_.eng_rsp_valid) {
       const EngineExpect& e = engine_expect_.front();
+      const char* what = e.is_read ? "read" : "probe";
+      // A read finds the other levels of its price only when it names its level's key
+      if (e.keyed) {
+      CheckFound((std::string(what) + " buy").c_str(), *p_.eng_rsp_buy_found, *p_.eng_rsp_buy_location,
+                 FromWide(*p_.eng_rsp_buy_entry), e.found.plane[0]);
+      CheckFound((std::string(what) + " sell").c_str(), *p_.eng_rsp_sell_found, *p_.eng_rsp_sell_location,
+                 FromWide(*p_.eng_rsp_sell_entry), e.found.plane[1]);
+      CheckFound((std::string(what) + " IO buy").c_str(), *p_.eng_rsp_buy_io_found,
+                 *p_.eng_rsp_buy_io_location, FromWide(*p_.eng_rsp_buy_io_entry), e.found.plane[2]);
+      CheckFound((std::string(what) + " IO sell").c_str(), *p_.eng_rsp_sell_io_found,
+                 *p_.eng_rsp_sell_io_location, FromWide(*p_.eng_rsp_sell_io_entry), e.found.plane[3]);
+      }
       if (e.is_read) {
         if (FromWide(*p_.eng_rsp_read_entry) != e.raw) Error("read entry wrong");
+        if (e.keyed && lvl::RawValid(e.raw)) {
+          const int other = (lvl::RawIo(e.raw) ? 0 : 2) + lvl::RawSide(e.raw);
+          if (e.found.plane[other].found) ++coverage_.read_siblings;
+        }
       } else {
-        CheckFound("probe buy", *p_.eng_rsp_buy_found, *p_.eng_rsp_buy_location,
-                   FromWide(*p_.eng_rsp_buy_entry), e.buy);
-        CheckFound("probe sell", *p_.eng_rsp_sell_found, *p_.eng_rsp_sell_location,
-                   FromWide(*p_.eng_rsp_sell_entry), e.sell);
+        if (*p_.eng_rsp_free_valid != e.slot.free) Error("free_valid wrong");
+        if (*p_.eng_rsp_room != e.room) Error("room wrong");
         const bool free_valid = *p_.eng_rsp_free_valid && *p_.eng_rsp_room;
-        if (free_valid != e.slot.valid) Error("free_valid wrong");
         if (e.slot.valid && *p_.eng_rsp_free_location != e.slot.location) {
           Error("free_location breaks the placement rule");
         }
@@ -786,16 +861,27 @@ class Unit {
     }
     if (scan_due && *p_.scan_rsp_valid) {
       const LookupExpect& e = scan_expect_.front();
-      if (*p_.scan_rsp_buy_found != e.buy.found || *p_.scan_rsp_sell_found != e.sell.found) {
+      const lvl::Found& buy = e.found.plane[0];
+      const lvl::Found& sell = e.found.plane[1];
+      const lvl::Found& buy_io = e.found.plane[2];
+      const lvl::Found& sell_io = e.found.plane[3];
+      if (*p_.scan_rsp_buy_found != buy.found || *p_.scan_rsp_sell_found != sell.found ||
+          *p_.scan_rsp_buy_io_found != buy_io.found || *p_.scan_rsp_sell_io_found != sell_io.found) {
         Error("scan found flags wrong");
       }
-      if (e.buy.found && (*p_.scan_rsp_buy_qty != lvl::RawQty(e.buy.entry) ||
-                          *p_.scan_rsp_buy_head != lvl::RawHead(e.buy.entry))) {
+      if (buy.found && (*p_.scan_rsp_buy_qty != lvl::RawQty(buy.entry) ||
+                        *p_.scan_rsp_buy_head != lvl::RawHead(buy.entry))) {
         Error("scan buy quantity or head wrong");
       }
-      if (e.sell.found && (*p_.scan_rsp_sell_qty != lvl::RawQty(e.sell.entry) ||
-                           *p_.scan_rsp_sell_head != lvl::RawHead(e.sell.entry))) {
+      if (sell.found && (*p_.scan_rsp_sell_qty != lvl::RawQty(sell.entry) ||
+                         *p_.scan_rsp_sell_head != lvl::RawHead(sell.entry))) {
         Error("scan sell quantity or head wrong");
+      }
+      if (buy_io.found && *p_.scan_rsp_buy_io_qty != lvl::RawQty(buy_io.entry)) {
+        Error("scan IO buy quantity wrong");
+      }
+      if (sell_io.found && *p_.scan_rsp_sell_io_qty != lvl::RawQty(sell_io.entry)) {
+        Error("scan IO sell quantity wrong");
       }
     }
     if (scan_due) scan_expect_.pop_front();
@@ -808,8 +894,12 @@ class Unit {
       }
       if (due && *p_.walk[w].rsp_valid) {
         const LookupExpect& e = queue.front();
+        const int own = (e.io ? 2 : 0) + e.side;
+        const int other = (e.io ? 0 : 2) + e.side;
         CheckFound(w ? "walk sell" : "walk buy", *p_.walk[w].rsp_found, *p_.walk[w].rsp_location,
-                   FromWide(*p_.walk[w].rsp_entry), e.side ? e.sell : e.buy);
+                   FromWide(*p_.walk[w].rsp_entry), e.found.plane[own]);
+        if (*p_.walk[w].rsp_sibling != e.found.plane[other].found) Error("walker sibling flag wrong");
+        if (e.found.plane[other].found) ++coverage_.walk_siblings;
       }
       if (due) queue.pop_front();
     }
@@ -1197,6 +1287,7 @@ int main(int argc, char** argv) {
       Mix mix;
       mix.create = 80;
       mix.remove = 3;
+      mix.io = 0;
       small.set_mix(mix);
       int guard = 0;
       while (small.model().live() < small.model().num_levels() && ++guard < 50000) bench.Step();
@@ -1217,6 +1308,23 @@ int main(int argc, char** argv) {
       bench.Run(4000);
       bench.Drain(small);
       Require(bench, small.coverage().hazards > 20, "lookups right after writes");
+    });
+
+    bench.RunCase("small: IO levels beside regular ones at one tick", [&] {
+      Empty(bench, small);
+      small.coverage().Clear();
+      small.SetSpan(2, 8);
+      Mix mix;
+      mix.io = 50;
+      mix.read = 20;
+      small.set_mix(mix);
+      bench.Run(20000);
+      bench.Drain(small);
+      Require(bench, small.coverage().both_classes > 0, "probe finding a regular and an IO level of one side");
+      Require(bench, small.coverage().shared_creates > 0, "level created beside the other class's level");
+      Require(bench, small.coverage().shared_removals > 0, "level removed beside the other class's level");
+      Require(bench, small.coverage().walk_siblings > 0, "walker lookup with a live level of the other class");
+      Require(bench, small.coverage().read_siblings > 0, "read finding the level of the other class");
     });
 
     bench.RunCase("small: scan every cycle", [&] {
@@ -1275,6 +1383,7 @@ int main(int argc, char** argv) {
       mix.update = 2;
       mix.remove = 1;
       mix.read = 2;
+      mix.io = 0;
       full.set_mix(mix);
       int guard = 0;
       while (full.model().live() < full.model().num_levels() && ++guard < 200000) bench.Step();
@@ -1282,6 +1391,42 @@ int main(int argc, char** argv) {
       bench.Drain(full);
       Require(bench, full.model().live() == full.model().num_levels(), "table at the level limit");
       Require(bench, full.coverage().limit_denials > 0, "free_valid low at the limit");
+    });
+
+    // Every price level holds a regular and an IO level, half of them created IO first:
+    // 128 instruments with buys at band indices 992 to 1023 and sells at 1024 to 1055
+    bench.RunCase("full: 8,192 price levels with a regular and an IO level each", [&] {
+      Empty(bench, full);
+      full.coverage().Clear();
+      Mix quiet;
+      quiet.new_requests = false;
+      full.set_mix(quiet);
+      int price_levels = 0;
+      for (int instrument = 0; instrument < 128; ++instrument) {
+        for (int tick = 992; tick < 1056; ++tick) {
+          const int side = tick >= 1024 ? 1 : 0;
+          const bool io_first = ((instrument + tick) & 1) != 0;
+          full.QueueProbe(instrument, tick);
+          full.QueueCreate(instrument, tick, side, io_first);
+          full.QueueProbe(instrument, tick);
+          full.QueueCreate(instrument, tick, side, !io_first);
+          ++price_levels;
+        }
+        bench.Drain(full);
+      }
+      std::printf("  %d price levels live in %d entries, stash %d\n", full.model().live(),
+                  static_cast<int>(full.model().LiveLocations().size()), full.model().StashUsed());
+      if (full.model().live() != price_levels) bench.Fail("price levels missing");
+      if (static_cast<int>(full.model().LiveLocations().size()) != 2 * price_levels) {
+        bench.Fail("levels missing");
+      }
+      // The next new price level finds a free entry and no room
+      full.QueueProbe(5, 7);
+      bench.Drain(full);
+      Require(bench, full.coverage().shared_creates == price_levels, "second level of every price level");
+      Require(bench, full.coverage().limit_denials > 0, "no room for a new price level with entries free");
+      Empty(bench, full);
+      Require(bench, full.coverage().shared_removals > 0, "removal beside the other class's level");
     });
 
     bench.RunCase("full: reset in mid-traffic", [&] {
