@@ -28,16 +28,33 @@ module bw_lvl_checker #(
     input logic        s2_valid,
     input logic [ 7:0] way_hit_buy,
     input logic [ 7:0] way_hit_sell,
+    input logic [ 7:0] way_hit_buy_io,
+    input logic [ 7:0] way_hit_sell_io,
     input logic [ 7:0] stash_hit_buy,
     input logic [ 7:0] stash_hit_sell,
+    input logic [ 7:0] stash_hit_buy_io,
+    input logic [ 7:0] stash_hit_sell_io,
     input logic        s1_valid,
     input logic        pick_probe,
-    input logic        pick_table_full,
     input logic [ 7:0] pick_stash_valid,
     input logic [ 2:0] pick_used0,
     input logic [ 2:0] pick_used1,
     input logic        pick_free_valid,
-    input logic        pick_free_in_stash
+    input logic        pick_free_in_stash,
+    input logic        pick_buy_found,
+    input logic        pick_buy_io,
+    input logic        pick_sell_found,
+    input logic        pick_sell_io,
+    input logic        pick_buy_io_found,
+    input logic        pick_buy_io_io,
+    input logic        pick_sell_io_found,
+    input logic        pick_sell_io_io,
+    input logic        walk_lookup,
+    input logic        walk_io,
+    input logic        walk_found,
+    input logic        walk_found_io,
+    input logic        price_create,
+    input logic        price_room
 );
 
   localparam integer STASH_DEPTH = 8;
@@ -117,18 +134,35 @@ module bw_lvl_checker #(
   assert property (s1_valid |-> $onehot0(stash_hit_buy));
   a_unique_stash_sell :
   assert property (s1_valid |-> $onehot0(stash_hit_sell));
+  a_unique_buy_io :
+  assert property (s2_valid |-> $onehot0(way_hit_buy_io));
+  a_unique_sell_io :
+  assert property (s2_valid |-> $onehot0(way_hit_sell_io));
+  a_unique_stash_buy_io :
+  assert property (s1_valid |-> $onehot0(stash_hit_buy_io));
+  a_unique_stash_sell_io :
+  assert property (s1_valid |-> $onehot0(stash_hit_sell_io));
+
+  // Each plane of a lookup holds only levels of its own class
+  a_plane_class :
+  assert property (s2_valid |-> (!pick_buy_found || !pick_buy_io) && (!pick_sell_found || !pick_sell_io) &&
+                   (!pick_buy_io_found || pick_buy_io_io) && (!pick_sell_io_found || pick_sell_io_io));
+  a_walk_class :
+  assert property (walk_lookup && walk_found |-> walk_found_io == walk_io);
+
+  // A new price level is written only while fewer than the limit are live
+  a_price_room :
+  assert property (price_create |-> price_room);
 
   // A new level goes to the stash only when both its buckets are full
   a_stash_after_buckets :
   assert property (pick_probe && pick_free_valid && pick_free_in_stash |->
                    pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS));
 
-  // A probe refuses a slot only at the level limit or with buckets and stash all full
+  // A probe finds no free slot only with buckets and stash all full
   a_refusal_cause :
-  assert property (pick_probe && !pick_free_valid |-> pick_table_full ||
-                   (&pick_stash_valid && pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS)));
-  a_limit_refuses :
-  assert property (pick_probe && pick_table_full |-> !pick_free_valid);
+  assert property (pick_probe && !pick_free_valid |->
+                   &pick_stash_valid && pick_used0 == 3'(NUM_WAYS) && pick_used1 == 3'(NUM_WAYS));
 
 endmodule
 
@@ -145,7 +179,7 @@ bind bw_lvl bw_lvl_checker #(
     .eng_req_cmd        (eng_req_cmd),
     .eng_rsp_valid      (eng_rsp_valid),
     .scan_req_valid     (scan_fire),
-    .scan_req_low     (scan_req_low),
+    .scan_req_low       (scan_req_low),
     .scan_rsp_valid     (scan_rsp_valid),
     .walk_buy_req_valid (walk_buy_req_valid),
     .walk_buy_req_ready (walk_buy_req_ready),
@@ -158,14 +192,31 @@ bind bw_lvl bw_lvl_checker #(
     .s2_valid           (s1_valid_reg),
     .way_hit_buy        (u_pick.way_hit_buy),
     .way_hit_sell       (u_pick.way_hit_sell),
+    .way_hit_buy_io     (u_pick.way_hit_buy_io),
+    .way_hit_sell_io    (u_pick.way_hit_sell_io),
     .stash_hit_buy      (stash_hit_buy),
     .stash_hit_sell     (stash_hit_sell),
+    .stash_hit_buy_io   (stash_hit_buy_io),
+    .stash_hit_sell_io  (stash_hit_sell_io),
     .s1_valid           (s0_lookup),
     .pick_probe         (s1_valid_reg && (s1_src_reg == SRC_PROBE)),
-    .pick_table_full    (s1_full_reg),
     .pick_stash_valid   (s1_stash_valid_reg),
     .pick_used0         (u_pick.used0),
     .pick_used1         (u_pick.used1),
     .pick_free_valid    (u_pick.free_valid),
-    .pick_free_in_stash (u_pick.free_location[`BW_LVL_LOC_STASH])
+    .pick_free_in_stash (u_pick.free_location[`BW_LVL_LOC_STASH]),
+    .pick_buy_found     (u_pick.buy_found),
+    .pick_buy_io        (u_pick.buy_entry[`BW_LVL_IO]),
+    .pick_sell_found    (u_pick.sell_found),
+    .pick_sell_io       (u_pick.sell_entry[`BW_LVL_IO]),
+    .pick_buy_io_found  (u_pick.buy_io_found),
+    .pick_buy_io_io     (u_pick.buy_io_entry[`BW_LVL_IO]),
+    .pick_sell_io_found (u_pick.sell_io_found),
+    .pick_sell_io_io    (u_pick.sell_io_entry[`BW_LVL_IO]),
+    .walk_lookup        (s1_valid_reg && ((s1_src_reg == SRC_WALK_BUY) || (s1_src_reg == SRC_WALK_SELL))),
+    .walk_io            (s1_io_reg),
+    .walk_found         (walk_found),
+    .walk_found_io      (walk_entry[`BW_LVL_IO]),
+    .price_create       (live_add),
+    .price_room         (room)
 );
