@@ -61,6 +61,10 @@ module bw_bmp_checker (
   a_no_scan_before_init :
   assert property (scan_req_valid |-> init_done);
 
+  // A reset drops a pending write-back, so the RAM is written only after initialization
+  a_no_write_before_init :
+  assert property (!init_done |-> !wb_valid);
+
   // Engine changes wait for scans and walker searches
   a_scan_priority :
   assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready);
