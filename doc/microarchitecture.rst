@@ -843,29 +843,53 @@ valid bit, so the engine never clears an entry twice.
 Bitmap, ``bw_bmp``
 ------------------
 
-Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear),
-``eng_req_instrument``, ``eng_req_side``, ``eng_req_tick``. Writes only.
+A row of the bitmap RAM holds the four plane words of one instrument and 64 band
+indices, ``BW_BMP_ROW_DATA_W`` (256) bits with plane ``p = 2 * class + side`` in bits
+``64 p + 63`` to ``64 p``: the regular buy and sell words, then the IO buy and sell
+words. Each instrument keeps a 32-bit summary per plane in flops. A summary bit also
+marks its word as valid, because the RAM is never cleared: every read masks a word
+whose summary bit is clear, so a reset alone initializes the unit.
 
-Summary port: ``scan_sum_instrument`` in, ``scan_sum_buy`` and ``scan_sum_sell``
-(32 bits each, bit ``r`` set when row ``r`` has a set bit) one cycle later.
+Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear),
+``eng_req_instrument``, ``eng_req_side``, ``eng_req_io``, ``eng_req_tick``. Writes
+only. A change sets or clears one bit of the plane that ``eng_req_io`` and
+``eng_req_side`` select, in a row the unit keeps in a register. The row is read once
+when the engine first changes it (unless every plane of it is empty) and written back
+once when the engine moves to another row.
+
+Summary port: ``scan_sum_instrument`` in, then one cycle later ``scan_sum_buy``,
+``scan_sum_sell``, ``scan_sum_buy_io`` and ``scan_sum_sell_io`` (32 bits each, bit
+``r`` set when row ``r`` of that plane has a set bit).
 
 Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
 ``scan_req_instrument``, ``scan_req_row``, accepted at once unless ``scan_req_low`` is
 set. Exactly 2 cycles after acceptance ``scan_rsp_valid`` comes with
-``scan_rsp_buy_word`` and ``scan_rsp_sell_word`` (bit ``k`` is band index
-``64 * row + k``).
+``scan_rsp_buy_word``, ``scan_rsp_sell_word``, ``scan_rsp_buy_io_word`` and
+``scan_rsp_sell_io_word`` (bit ``k`` is band index ``64 * row + k``). The scan forms
+the union of the four words and of the four summaries itself.
 
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
-``req_instrument``, ``req_side``, ``req_tick``, ``req_down``; then ``rsp_valid``,
-``rsp_found``, ``rsp_tick``: the set bit nearest ``req_tick``, inclusive, towards
-lower indices when ``req_down`` is set and higher ones otherwise. Each walker port keeps the row word of its last search and applies
-to it every engine change granted for that row, so a search that starts in that row
+``req_instrument``, ``req_side``, ``req_io``, ``req_tick``, ``req_down``; then
+``rsp_valid``, ``rsp_found``, ``rsp_tick``: the set bit of the selected plane nearest
+``req_tick``, inclusive, towards lower indices when ``req_down`` is set and higher ones
+otherwise. A search reads only its own plane's summary and word, so band indices with
+bits in other planes alone cost it nothing, and a search never takes more than two row
+reads. Each walker port keeps the row word of its last search and applies to it every
+engine change granted for that plane and row, so a search that starts in that row
 answers in 2 cycles (5 when it continues into a later row) without a RAM read.
 Otherwise a search answers in 4 cycles when the bit is in its start row and 7 when
-it is not, plus any cycles the scan holds the RAM. A search does not see a clear that the engine has not yet had accepted,
-which is why a walker never searches a level that its own ops may still empty.
+it is not, plus any cycles the scan holds the RAM. While a search runs, an engine
+change to its own plane at or beyond its start index waits, and a change to any other
+plane goes ahead. A search does not see a clear that the engine has not yet had
+accepted, which is why a walker never searches a level that its own ops may still
+empty.
 
 Output ``init_done``.
+
+At full size the bitmap RAM is 4,096 rows of 256 bits, which the macro tiling builds
+from 14 macros of 2,048 words by 39 bits (two rows of seven), where the 128-bit row of
+release 1.0 took 8. At the layout size it is 512 rows, one row of seven such macros
+(4 before).
 
 Queues and totals, ``bw_agg``
 -----------------------------
