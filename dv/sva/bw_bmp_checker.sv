@@ -190,7 +190,12 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .cache_valid(cache_valid_reg),
     .wb_valid(wb_valid_reg),
     .addresses_match(cache_addr_reg == wb_addr_reg),
-    .cache_sums(row_occupancy(sum_reg[cache_addr_reg[ADDR_W-1:ROW_W]], cache_addr_reg[ROW_W-1:0])),
+    .cache_sums({
+      sum_sell_io_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_buy_io_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]
+    }),
     .cache_occupied({
       |plane_word(cache_data_reg, 2'd3),
       |plane_word(cache_data_reg, 2'd2),

@@ -120,8 +120,12 @@ module bw_bmp #(
 
   assign init_done = init_done_reg;
 
-  // Summaries in flops, plane p in bits 32 p + 31 to 32 p
-  reg [SUM_W-1:0] sum_reg[0:NUM_INSTRUMENTS-1];
+  // Summaries in flops, one array per plane to keep each array within the synthesis
+  // limit for flop arrays
+  reg [ROWS-1:0] sum_buy_reg[0:NUM_INSTRUMENTS-1];
+  reg [ROWS-1:0] sum_sell_reg[0:NUM_INSTRUMENTS-1];
+  reg [ROWS-1:0] sum_buy_io_reg[0:NUM_INSTRUMENTS-1];
+  reg [ROWS-1:0] sum_sell_io_reg[0:NUM_INSTRUMENTS-1];
 
   // Row cache, write-back buffer and pending fill
   reg cache_valid_reg;
@@ -154,7 +158,12 @@ module bw_bmp #(
   wire [ROW_W-1:0] eng_row = eng_req_tick[`BW_TICK_W-1:BIT_W];
   wire [BIT_W-1:0] eng_bit = eng_req_tick[BIT_W-1:0];
   wire [PLANE_W-1:0] eng_plane = {eng_req_io, eng_req_side};
-  wire [SUM_W-1:0] eng_sums = sum_reg[eng_index];
+  wire [SUM_W-1:0] eng_sums = {
+    sum_sell_io_reg[eng_index],
+    sum_buy_io_reg[eng_index],
+    sum_sell_reg[eng_index],
+    sum_buy_reg[eng_index]
+  };
   wire [PLANES-1:0] eng_occupancy = row_occupancy(eng_sums, eng_row);
   wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
   wire eng_row_empty = ~|eng_occupancy;
@@ -189,10 +198,18 @@ module bw_bmp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_INSTRUMENTS; i = i + 1) begin
-        sum_reg[i] <= {SUM_W{1'b0}};
+        sum_buy_reg[i]     <= {ROWS{1'b0}};
+        sum_sell_reg[i]    <= {ROWS{1'b0}};
+        sum_buy_io_reg[i]  <= {ROWS{1'b0}};
+        sum_sell_io_reg[i] <= {ROWS{1'b0}};
       end
     end else if (apply_valid) begin
-      sum_reg[apply_index][{apply_plane, apply_row}] <= apply_occupied;
+      case (apply_plane)
+        `BW_BMP_PLANE_BUY: sum_buy_reg[apply_index][apply_row] <= apply_occupied;
+        `BW_BMP_PLANE_SELL: sum_sell_reg[apply_index][apply_row] <= apply_occupied;
+        `BW_BMP_PLANE_BUY_IO: sum_buy_io_reg[apply_index][apply_row] <= apply_occupied;
+        default: sum_sell_io_reg[apply_index][apply_row] <= apply_occupied;
+      endcase
     end
   end
 
@@ -269,8 +286,20 @@ module bw_bmp #(
   // Hand each walker the summary of its own plane
   wire [INDEX_W-1:0] walk_buy_index = walk_buy_rd_instrument[INDEX_W-1:0];
   wire [INDEX_W-1:0] walk_sell_index = walk_sell_rd_instrument[INDEX_W-1:0];
-  wire [ROWS-1:0] walk_buy_summary = plane_summary(sum_reg[walk_buy_index], walk_buy_plane);
-  wire [ROWS-1:0] walk_sell_summary = plane_summary(sum_reg[walk_sell_index], walk_sell_plane);
+  wire [SUM_W-1:0] walk_buy_sums = {
+    sum_sell_io_reg[walk_buy_index],
+    sum_buy_io_reg[walk_buy_index],
+    sum_sell_reg[walk_buy_index],
+    sum_buy_reg[walk_buy_index]
+  };
+  wire [SUM_W-1:0] walk_sell_sums = {
+    sum_sell_io_reg[walk_sell_index],
+    sum_buy_io_reg[walk_sell_index],
+    sum_sell_reg[walk_sell_index],
+    sum_buy_reg[walk_sell_index]
+  };
+  wire [ROWS-1:0] walk_buy_summary = plane_summary(walk_buy_sums, walk_buy_plane);
+  wire [ROWS-1:0] walk_sell_summary = plane_summary(walk_sell_sums, walk_sell_plane);
 
   // Forward the newest copy of the row just read
   // The RAM is never cleared, so a word whose summary bit is clear reads as zero. The summary
@@ -281,7 +310,13 @@ module bw_bmp #(
   reg [PLANES-1:0] rd_occupied_reg;
   reg [PLANES-1:0] rd_occupied;
   wire [INDEX_W-1:0] scan_index = scan_req_instrument[INDEX_W-1:0];
-  wire [PLANES-1:0] scan_occupancy = row_occupancy(sum_reg[scan_index], scan_req_row);
+  wire [SUM_W-1:0] scan_sums = {
+    sum_sell_io_reg[scan_index],
+    sum_buy_io_reg[scan_index],
+    sum_sell_reg[scan_index],
+    sum_buy_reg[scan_index]
+  };
+  wire [PLANES-1:0] scan_occupancy = row_occupancy(scan_sums, scan_req_row);
   wire walk_buy_occupied = walk_buy_summary[walk_buy_rd_row];
   wire walk_sell_occupied = walk_sell_summary[walk_sell_rd_row];
   wire [PLANES-1:0] walk_buy_onehot = {{(PLANES - 1) {1'b0}}, 1'b1} << walk_buy_plane;
@@ -344,7 +379,12 @@ module bw_bmp #(
   reg  [  SUM_W-1:0] scan_sum_reg;
 
   always @* begin
-    sum_port = sum_reg[sum_index];
+    sum_port = {
+      sum_sell_io_reg[sum_index],
+      sum_buy_io_reg[sum_index],
+      sum_sell_reg[sum_index],
+      sum_buy_reg[sum_index]
+    };
     if (fill_pending_reg && (cache_addr_reg[ADDR_W-1:ROW_W] == sum_index)) begin
       sum_port[{fill_plane_reg, cache_addr_reg[ROW_W-1:0]}] = fill_occupied;
     end
