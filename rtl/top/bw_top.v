@@ -274,6 +274,16 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
+  // IO planes of the bitmap, for the scan and allocation units that take them up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io;
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       bmp_walk_buy_req_io = 1'b0;
+  wire                       bmp_walk_sell_req_io = 1'b0;
+
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
@@ -291,6 +301,23 @@ module bw_top #(
   wire [     `BW_TICK_W-1:0] lvl_change_tick;
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
+
+  // IO fields of the book's scan, walker and change ports, for the scan and allocation
+  // units that take them up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       lvl_scan_rsp_buy_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty;
+  wire                       lvl_scan_rsp_sell_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty;
+  wire                       lvl_walk_buy_rsp_sibling;
+  wire                       lvl_walk_sell_rsp_sibling;
+  wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
+  wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
+  wire                       lvl_change_io;
+  wire                       bmp_change_io;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       lvl_walk_buy_req_io = 1'b0;
+  wire                       lvl_walk_sell_req_io = 1'b0;
 
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -451,6 +478,10 @@ module bw_top #(
       .lvl_scan_rsp_sell_found     (lvl_scan_rsp_sell_found),
       .lvl_scan_rsp_sell_qty       (lvl_scan_rsp_sell_qty),
       .lvl_scan_rsp_sell_head      (lvl_scan_rsp_sell_head),
+      .lvl_scan_rsp_buy_io_found   (lvl_scan_rsp_buy_io_found),
+      .lvl_scan_rsp_buy_io_qty     (lvl_scan_rsp_buy_io_qty),
+      .lvl_scan_rsp_sell_io_found  (lvl_scan_rsp_sell_io_found),
+      .lvl_scan_rsp_sell_io_qty    (lvl_scan_rsp_sell_io_qty),
       .bmp_scan_sum_instrument     (bmp_scan_sum_instrument),
       .bmp_scan_sum_buy            (bmp_scan_sum_buy),
       .bmp_scan_sum_sell           (bmp_scan_sum_sell),
@@ -462,6 +493,10 @@ module bw_top #(
       .bmp_scan_rsp_valid          (bmp_scan_rsp_valid),
       .bmp_scan_rsp_buy_word       (bmp_scan_rsp_buy_word),
       .bmp_scan_rsp_sell_word      (bmp_scan_rsp_sell_word),
+      .bmp_scan_sum_buy_io         (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io        (bmp_scan_sum_sell_io),
+      .bmp_scan_rsp_buy_io_word    (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word   (bmp_scan_rsp_sell_io_word),
       .agg_scan_req_valid          (agg_scan_req_valid),
       .agg_scan_req_instrument     (agg_scan_req_instrument),
       .agg_scan_rsp_valid          (agg_scan_rsp_valid),
@@ -472,16 +507,19 @@ module bw_top #(
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -500,21 +538,25 @@ module bw_top #(
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -533,6 +575,7 @@ module bw_top #(
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
@@ -543,12 +586,14 @@ module bw_top #(
       .lvl_change_valid            (lvl_change_valid),
       .lvl_change_instrument       (lvl_change_instrument),
       .lvl_change_side             (lvl_change_side),
+      .lvl_change_io               (lvl_change_io),
       .lvl_change_tick             (lvl_change_tick),
       .lvl_change_found            (lvl_change_found),
       .lvl_change_qty              (lvl_change_qty),
       .bmp_change_valid            (bmp_change_valid),
       .bmp_change_instrument       (bmp_change_instrument),
       .bmp_change_side             (bmp_change_side),
+      .bmp_change_io               (bmp_change_io),
       .bmp_change_tick             (bmp_change_tick),
       .bmp_change_set              (bmp_change_set),
       .ind_sync                    (ind_sync),
