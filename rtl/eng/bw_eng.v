@@ -531,7 +531,7 @@ module bw_eng #(
       .eng_req_set(bmp_req_set),
       .eng_req_instrument(bmp_req_instrument),
       .eng_req_side(bmp_req_side),
-      .eng_req_io(1'b0),
+      .eng_req_io(bmp_req_io),
       .eng_req_tick(bmp_req_tick),
       .scan_sum_instrument(bmp_scan_sum_instrument),
       .scan_sum_buy(bmp_scan_sum_buy),

@@ -155,7 +155,6 @@ module bw_ost #(
   wire issue_go;
   wire level_write_create;
   wire level_push_valid;
-  wire level_push_create;
   wire [`BW_LVL_ENTRY_W-1:0] level_push_entry;
   wire level_write_price;
   wire [`BW_LVL_ENTRY_W-1:0] level_write_entry;
@@ -404,7 +403,6 @@ module bw_ost #(
       .level_write_pop         (level_write_pop),
       .level_write_create      (level_write_create),
       .level_push_valid        (level_push_valid),
-      .level_push_create       (level_push_create),
       .level_push_entry        (level_push_entry),
       .order_tick              (order_tick_now),
       .order_class             (order_class_now),
@@ -498,7 +496,6 @@ module bw_ost #(
       .issue_go(issue_go),
       .level_write_create(level_write_create),
       .level_push_valid(level_push_valid),
-      .level_push_create(level_push_create),
       .level_push_entry(level_push_entry),
       .level_write_price(level_write_price),
       .level_write_entry(level_write_entry),

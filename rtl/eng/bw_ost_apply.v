@@ -43,7 +43,6 @@ module bw_ost_apply #(
     input wire [`BW_HANDLE_W-1:0] key_handle,
     output wire  level_write_create,
     output wire  level_push_valid,
-    output wire  level_push_create,
     output wire [`BW_LVL_ENTRY_W-1:0] level_push_entry,
     output wire  level_write_price,
     output wire [`BW_LVL_ENTRY_W-1:0] level_write_entry,
@@ -308,9 +307,9 @@ module bw_ost_apply #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire alone_price = !op_flags[`BW_WALK_SIBLING];
 
-  assign level_push_valid  = level_write_push;
-  assign level_push_create = places_level && add_new_level;
-  assign level_push_entry  = add_ok || mod_move_ok ? add_level_entry : rem_level_next;
+  assign level_push_valid = level_write_push;
+  wire level_push_create = places_level && add_new_level;
+  assign level_push_entry = add_ok || mod_move_ok ? add_level_entry : rem_level_next;
 
   // Level and bitmap write queues, so a commit does not wait for a port that a
   // walker holds

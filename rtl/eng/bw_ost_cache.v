@@ -74,7 +74,6 @@ module bw_ost_cache (
     output wire                       level_write_pop,
     input  wire                       level_write_create,
     input  wire                       level_push_valid,
-    input  wire                       level_push_create,
     // Only the key and valid bit of a queued write are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`BW_LVL_ENTRY_W-1:0] level_push_entry,
@@ -452,29 +451,31 @@ module bw_ost_cache (
   end
   wire read_sibling = read_override_reg ? read_override_live_reg : table_sibling;
 
+  // A removal may commit in the cycle its level's read arrives
+  wire order_sibling = (read_arriving && (pending_side == order_side)) ? read_sibling :
+      level_sibling_reg[order_side];
+
   // A level created or removed by a queued write is the other level of a cached one
-  reg [1:0] push_sibling_hit;
-  always @(*) begin
-    for (side = 0; side < 2; side = side + 1) begin
-      push_sibling_hit[side] = level_push_valid && level_valid_reg[side] &&
-          (level_push_entry[`BW_LVL_SIDE] == side[0]) &&
-          (level_push_entry[`BW_LVL_INSTR] == level_entry_reg[side][`BW_LVL_INSTR]) &&
-          (level_push_entry[`BW_LVL_TICK] == level_entry_reg[side][`BW_LVL_TICK]) &&
-          (level_push_entry[`BW_LVL_IO] != level_entry_reg[side][`BW_LVL_IO]);
+  wire [1:0] push_sibling_hit;
+  genvar hit_side;
+  generate
+    for (hit_side = 0; hit_side < 2; hit_side = hit_side + 1) begin : g_push_sibling
+      assign push_sibling_hit[hit_side] = level_push_valid && level_valid_reg[hit_side] &&
+          (level_push_entry[`BW_LVL_SIDE] == hit_side) &&
+          (level_push_entry[`BW_LVL_INSTR] == level_entry_reg[hit_side][`BW_LVL_INSTR]) &&
+          (level_push_entry[`BW_LVL_TICK] == level_entry_reg[hit_side][`BW_LVL_TICK]) &&
+          (level_push_entry[`BW_LVL_IO] != level_entry_reg[hit_side][`BW_LVL_IO]);
     end
-  end
+  endgenerate
+
 
   // A removal held in the cache takes a price level with it when no other level is left there
   always @(posedge clk) begin
     if (read_arriving) level_sibling_reg[pending_side] <= read_sibling;
-    for (side = 0; side < 2; side = side + 1) begin
-      if (push_sibling_hit[side] && !level_push_entry[`BW_LVL_VALID])
-        level_sibling_reg[side] <= 1'b0;
-      else if (push_sibling_hit[side] && level_push_create) level_sibling_reg[side] <= 1'b1;
-    end
-    if (level_update && !level_update_entry[`BW_LVL_VALID]) begin
-      level_price_reg[order_side] <= !level_sibling_reg[order_side];
-    end
+    if (push_sibling_hit[0]) level_sibling_reg[0] <= level_push_entry[`BW_LVL_VALID];
+    if (push_sibling_hit[1]) level_sibling_reg[1] <= level_push_entry[`BW_LVL_VALID];
+    if (level_update && !level_update_entry[`BW_LVL_VALID])
+      level_price_reg[order_side] <= !order_sibling;
     if (new_level_wb) victim_price_reg <= level_price_reg[order_side];
   end
 
@@ -562,11 +563,36 @@ module bw_ost_cache (
   wire [2:0] held_removed_stash = held_removed & stash_flags;
 
   wire [2:0] held_removed_price = held_removed & held_price;
+
+  // A write the table took in the last cycle reaches its counts one cycle later
+  wire write_fire = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
+  wire write_stash = lvl_req_location[`BW_LVL_LOC_STASH];
+  wire write_removes = write_fire && !lvl_req_create && !lvl_req_entry[`BW_LVL_VALID];
+  wire write_creates = write_fire && lvl_req_create && lvl_req_entry[`BW_LVL_VALID];
+  reg landing_removed_reg;
+  reg landing_removed_stash_reg;
+  reg landing_created_reg;
+  reg landing_created_stash_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      landing_removed_reg       <= 1'b0;
+      landing_removed_stash_reg <= 1'b0;
+      landing_created_reg       <= 1'b0;
+      landing_created_stash_reg <= 1'b0;
+    end else begin
+      landing_removed_reg       <= write_removes && lvl_req_price;
+      landing_removed_stash_reg <= write_removes && write_stash;
+      landing_created_reg       <= write_creates && lvl_req_price;
+      landing_created_stash_reg <= write_creates && write_stash;
+    end
+  end
+
   assign levels_held_removed = {3'b000, held_removed_price[0]} + {3'b000, held_removed_price[1]} +
-      {3'b000, held_removed_price[2]} + {1'b0, queue_removed};
+      {3'b000, held_removed_price[2]} + {1'b0, queue_removed} + {3'b000, landing_removed_reg};
   assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
-      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash};
-  assign levels_held_created = queue_created;
-  assign stash_held_created = queue_created_stash;
+      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash} + {3'b000, landing_removed_stash_reg};
+  assign levels_held_created = queue_created + {2'b00, landing_created_reg};
+  assign stash_held_created = queue_created_stash + {2'b00, landing_created_stash_reg};
 
 endmodule
