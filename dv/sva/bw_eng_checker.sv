@@ -3,7 +3,8 @@
 `include "bw_defs.vh"
 
 module bw_eng_checker #(
-    parameter integer NUM_ORDERS = 32768
+    parameter integer NUM_ORDERS = 32768,
+    parameter integer NUM_LEVELS = 8192
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -79,7 +80,23 @@ module bw_eng_checker #(
     input wire                   lvl_change_valid,
     input wire                   sync_commit,
     input wire                   cache_dirty,
-    input wire                   book_change
+    input wire                   book_change,
+
+    // Order classes and price levels
+    input wire [15:0] levels_live,
+    input wire        place_commit,
+    input wire        place_io_level,
+    input wire        place_io_order,
+    input wire        place_new_level,
+    input wire        place_new_price,
+    input wire        io_accept,
+    input wire        io_in_band,
+    input wire        walk_cache_removal,
+    input wire        walk_flag,
+    input wire        cache_sibling,
+    input wire        expire_commit,
+    input wire        expire_first,
+    input wire        expire_frees
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -254,6 +271,34 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lvl_change_valid == (lvl_req_fire && lvl_req_write));
 
+  // Live price levels never exceed the limit
+  a_price_levels_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(levels_live) <= NUM_LEVELS);
+
+  // An order joins a level of its own class, and an IO order only an in-band one
+  a_level_class :
+  assert property (@(posedge clk) disable iff (!rst_n) place_commit |-> place_io_level == place_io_order);
+
+  a_io_in_band :
+  assert property (@(posedge clk) disable iff (!rst_n) io_accept |-> io_in_band);
+
+  // A walker's sibling flag agrees with the engine's own view of a level it holds
+  a_walk_sibling :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_cache_removal |-> walk_flag == cache_sibling);
+
+  // An expiry is a single op that frees its order
+  a_expire_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_commit |-> !expire_first && expire_frees);
+
+  c_level_beside_other_class :
+  cover property (@(posedge clk) disable iff (!rst_n) place_commit && place_new_level && !place_new_price);
+
+  c_expire :
+  cover property (@(posedge clk) disable iff (!rst_n) expire_commit);
+
+  c_walk_removal_with_sibling :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_cache_removal && cache_sibling);
+
   c_modify_keep :
   cover property (@(posedge clk) disable iff (!rst_n) modify_commit && modify_ok && modify_keep);
 
@@ -283,7 +328,8 @@ module bw_eng_checker #(
 endmodule
 
 bind bw_eng bw_eng_checker #(
-    .NUM_ORDERS(NUM_ORDERS)
+    .NUM_ORDERS(NUM_ORDERS),
+    .NUM_LEVELS(NUM_LEVELS)
 ) u_bw_eng_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -356,5 +402,22 @@ bind bw_eng bw_eng_checker #(
     .sync_commit       (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.op_is_sync),
     .cache_dirty       ((u_ost.u_cache.level_dirty_reg != 2'b00) || (u_ost.u_cache.totals_dirty_reg != 2'b00) ||
                         u_ost.u_cache.level_wb_todo_reg || u_ost.u_cache.totals_wb_todo_reg),
-    .book_change       (u_ost.u_ctrl.u_apply.book_changed)
+    .book_change       (u_ost.u_ctrl.u_apply.book_changed),
+    .levels_live       (levels_live),
+    .place_commit      (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_apply.places_level),
+    .place_io_level    (u_ost.u_ctrl.add_level_entry[`BW_LVL_IO]),
+    .place_io_order    (u_ost.u_ctrl.op_class == `BW_CLASS_IO),
+    .place_new_level   (u_ost.u_ctrl.add_new_level),
+    .place_new_price   (u_ost.u_ctrl.add_new_price),
+    .io_accept         (u_ost.u_ctrl.commit_fire && (u_ost.u_ctrl.u_apply.add_ok || u_ost.u_ctrl.mod_move_ok) &&
+                        (u_ost.u_ctrl.op_class == `BW_CLASS_IO)),
+    .io_in_band        (u_ost.add_in_band),
+    .walk_cache_removal(u_ost.u_cache.level_update && !u_ost.u_cache.level_update_entry[`BW_LVL_VALID] &&
+                        u_ost.u_ctrl.u_decide.op_by_handle),
+    .walk_flag         (u_ost.u_ctrl.u_decide.op_flags[`BW_WALK_SIBLING]),
+    .cache_sibling     (u_ost.u_cache.order_sibling),
+    .expire_commit     (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_decide.op_is_export &&
+                        u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_EXPIRE]),
+    .expire_first      (u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_FIRST]),
+    .expire_frees      (u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_complete)
 );

@@ -27,6 +27,10 @@ enum Reason { RSN_MODIFY_CHANGE = 17, RSN_DUPLICATE_ID = 18, RSN_UNKNOWN_ID = 19
 constexpr int CHAN_MARKET_DATA = 16;
 constexpr int CHAN_RESIDUAL = 17;
 constexpr int EXPORT_FIRST = 1;
+constexpr int EXPORT_EXPIRE = 2;
+constexpr int WALK_SIBLING = 4;
+constexpr int CLASS_REGULAR = 0, CLASS_CO = 1, CLASS_IO = 2;
+constexpr int PURGE_CLOSE = 0, PURGE_EXPIRE = 1;
 constexpr int IND_SYNC = 0x80;
 constexpr int BAND_TICKS = 2048;
 
@@ -103,6 +107,8 @@ struct Order {
   uint64_t price;
   uint32_t rem, disp;
   int handle = -1;
+  int cls = CLASS_REGULAR;
+  bool io() const { return cls == CLASS_IO; }
 };
 
 struct Geometry {
@@ -183,6 +189,7 @@ class Model {
         m.put(4, 2, op.instr);
         m.put(12, 4, op.flags);
         m.put(16, 8, op.aux);
+        m.put(24, 1, op.auction_kind);
         ev.msg = m;
         break;
       }
@@ -230,8 +237,8 @@ class Model {
     return ev;
   }
 
-  // Book views for the checks
-  using LevelKey = std::tuple<int, int, int>;
+  // Book views for the checks; a level is keyed by instrument, side, tick and class (1 for IO)
+  using LevelKey = std::tuple<int, int, int, int>;
   const std::map<LevelKey, std::deque<uint64_t>>& levels() const { return levels_; }
   const std::deque<uint64_t>& special(int instr, int side, int kind) const {
     return special_[index_special(instr, side, kind)];
@@ -264,13 +271,18 @@ class Model {
     for (auto& s : lvl_stash_) n += s.valid;
     return n;
   }
-  uint64_t inband_total(int instr, int side) const {
+  // In-band total of the regular levels of a side, or of its IO levels
+  uint64_t inband_total(int instr, int side, bool io = false) const {
     uint64_t t = 0;
     for (auto& [k, q] : levels_) {
-      if (std::get<0>(k) != instr || std::get<1>(k) != side) continue;
+      if (std::get<0>(k) != instr || std::get<1>(k) != side || std::get<3>(k) != int(io)) continue;
       for (auto id : q) t += orders_.at(id).rem;
     }
     return t;
+  }
+  // Whether the level of the other class at an order's price is live
+  bool sibling_live(const Order& o) const {
+    return levels_.count(LevelKey{o.instr, o.side, o.tick, o.io() ? 0 : 1}) != 0;
   }
   uint64_t queue_total(const std::deque<uint64_t>& q) const {
     uint64_t t = 0;
@@ -296,7 +308,7 @@ class Model {
   };
   struct LvlSlot {
     bool valid = false;
-    int instr = 0, side = 0, tick = 0;
+    int instr = 0, side = 0, tick = 0, io = 0;
   };
 
   static int side_byte(int side, int otype) { return (side & 1) | ((otype & 1) << 1); }
@@ -381,9 +393,13 @@ class Model {
     throw std::runtime_error("model: order-ID delete of an absent key");
   }
 
-  // Level table: room check, placement, removal
-  bool lvl_room(int instr, int tick) {
-    if (levels_live_ >= g_.levels) return false;
+  // Level table: room check, placement, removal. levels_live_ counts price levels, so a
+  // level beside the other class's level of its price needs an entry but no room.
+  bool price_live(int instr, int side, int tick) const {
+    return levels_.count(LevelKey{instr, side, tick, 0}) != 0 || levels_.count(LevelKey{instr, side, tick, 1}) != 0;
+  }
+  bool lvl_room(int instr, int side, int tick) {
+    if (!price_live(instr, side, tick) && levels_live_ >= g_.levels) return false;
     int b0 = lvl_bucket(0, instr, tick), b1 = lvl_bucket(1, instr, tick);
     for (int w = 0; w < 4; w++) {
       if (!lvl_slot(0, b0, w).valid || !lvl_slot(1, b1, w).valid) return true;
@@ -393,7 +409,7 @@ class Model {
     }
     return false;
   }
-  void lvl_place(int instr, int side, int tick) {
+  void lvl_place(int instr, int side, int tick, int io) {
     int b0 = lvl_bucket(0, instr, tick), b1 = lvl_bucket(1, instr, tick);
     int used0 = 0, used1 = 0;
     for (int w = 0; w < 4; w++) {
@@ -402,8 +418,8 @@ class Model {
     }
     int t = used1 < used0 ? 1 : 0;
     int b = t ? b1 : b0;
-    LvlSlot s{true, instr, side, tick};
-    levels_live_++;
+    LvlSlot s{true, instr, side, tick, io};
+    if (!price_live(instr, side, tick)) levels_live_++;
     for (int w = 0; w < 4; w++) {
       if (!lvl_slot(t, b, w).valid) {
         lvl_slot(t, b, w) = s;
@@ -418,16 +434,17 @@ class Model {
     }
     throw std::runtime_error("model: level stash overflow");
   }
-  void lvl_remove(int instr, int side, int tick) {
-    levels_live_--;
+  // Called after the level left levels_
+  void lvl_remove(int instr, int side, int tick, int io) {
+    if (!price_live(instr, side, tick)) levels_live_--;
     for (auto& s : lvl_) {
-      if (s.valid && s.instr == instr && s.side == side && s.tick == tick) {
+      if (s.valid && s.instr == instr && s.side == side && s.tick == tick && s.io == io) {
         s = LvlSlot{};
         return;
       }
     }
     for (auto& s : lvl_stash_) {
-      if (s.valid && s.instr == instr && s.side == side && s.tick == tick) {
+      if (s.valid && s.instr == instr && s.side == side && s.tick == tick && s.io == io) {
         s = LvlSlot{};
         return;
       }
@@ -450,17 +467,18 @@ class Model {
 
   Msg add(const Op& op) {
     int kind = queue_kind(op.otype, op.place);
-    LevelKey lk{op.instr, op.side, op.tick};
+    int io = op.order_class == CLASS_IO ? 1 : 0;
+    LevelKey lk{op.instr, op.side, op.tick, io};
     bool level_exists = kind == Q_LEVEL && levels_.count(lk) != 0;
     if (by_key_.count({op.session, op.coid})) return reject(op, RSN_DUPLICATE_ID);
     if (int(orders_.size()) >= g_.orders) return reject(op, RSN_STORE_FULL);
     if (!oid_room(op.session, op.coid)) return reject(op, RSN_ID_TABLE_FULL);
-    if (kind == Q_LEVEL && !level_exists && !lvl_room(op.instr, op.tick))
+    if (kind == Q_LEVEL && !level_exists && !lvl_room(op.instr, op.side, op.tick))
       return reject(op, RSN_LEVEL_TABLE_FULL);
     oid_insert(op.session, op.coid);
-    if (kind == Q_LEVEL && !level_exists) lvl_place(op.instr, op.side, op.tick);
+    if (kind == Q_LEVEL && !level_exists) lvl_place(op.instr, op.side, op.tick, io);
     Order o{next_id_++, op.session, op.coid, op.instr, op.side, op.otype, op.place, op.tick,
-            op.price, op.qty, op.disp, -1};
+            op.price, op.qty, op.disp, -1, op.order_class};
     orders_[o.id] = o;
     by_key_[{op.session, op.coid}] = o.id;
     if (kind == Q_LEVEL) levels_[lk].push_back(o.id);
@@ -482,7 +500,7 @@ class Model {
   void unlink(const Order& o) {
     int kind = queue_kind(o.otype, o.place);
     std::deque<uint64_t>* q;
-    LevelKey lk{o.instr, o.side, o.tick};
+    LevelKey lk{o.instr, o.side, o.tick, o.io() ? 1 : 0};
     if (kind == Q_LEVEL) q = &levels_[lk];
     else q = &special_[index_special(o.instr, o.side, kind)];
     for (auto it = q->begin(); it != q->end(); ++it) {
@@ -493,7 +511,7 @@ class Model {
     }
     if (kind == Q_LEVEL && q->empty()) {
       levels_.erase(lk);
-      lvl_remove(o.instr, o.side, o.tick);
+      lvl_remove(o.instr, o.side, o.tick, o.io() ? 1 : 0);
     }
     oid_delete(o.session, o.coid);
     by_key_.erase({o.session, o.coid});
@@ -554,7 +572,7 @@ class Model {
   // unless the order goes straight back to that level
   void unqueue(const Order& o, bool keep_level) {
     int kind = queue_kind(o.otype, o.place);
-    LevelKey lk{o.instr, o.side, o.tick};
+    LevelKey lk{o.instr, o.side, o.tick, o.io() ? 1 : 0};
     std::deque<uint64_t>& q = kind == Q_LEVEL ? levels_[lk] : special_[index_special(o.instr, o.side, kind)];
     for (auto it = q.begin(); it != q.end(); ++it) {
       if (*it == o.id) {
@@ -564,7 +582,7 @@ class Model {
     }
     if (kind == Q_LEVEL && q.empty() && !keep_level) {
       levels_.erase(lk);
-      lvl_remove(o.instr, o.side, o.tick);
+      lvl_remove(o.instr, o.side, o.tick, o.io() ? 1 : 0);
     }
   }
 
@@ -573,17 +591,19 @@ class Model {
     if (it == by_key_.end() || orders_.at(it->second).instr != op.instr)
       return reject(op, RSN_UNKNOWN_ID);
     Order& o = orders_.at(it->second);
-    if (o.side != op.side || o.otype != op.otype) return reject(op, RSN_MODIFY_CHANGE);
+    if (o.side != op.side || o.otype != op.otype || o.cls != op.order_class)
+      return reject(op, RSN_MODIFY_CHANGE);
     bool same_price = op.otype == 1 || o.price == op.price;
     bool keep = same_price && op.qty <= o.rem;
     int kind = queue_kind(op.otype, op.place);
-    LevelKey lk{op.instr, op.side, op.tick};
+    int io = o.io() ? 1 : 0;
+    LevelKey lk{op.instr, op.side, op.tick, io};
     bool exists = kind == Q_LEVEL && levels_.count(lk) != 0;
-    if (!keep && kind == Q_LEVEL && !exists && !lvl_room(op.instr, op.tick))
+    if (!keep && kind == Q_LEVEL && !exists && !lvl_room(op.instr, op.side, op.tick))
       return reject(op, RSN_LEVEL_TABLE_FULL);
     if (!keep) {
       // The new level is placed while the old one still counts as live
-      if (kind == Q_LEVEL && !exists) lvl_place(op.instr, op.side, op.tick);
+      if (kind == Q_LEVEL && !exists) lvl_place(op.instr, op.side, op.tick, io);
       bool same_level = kind == Q_LEVEL && queue_kind(o.otype, o.place) == Q_LEVEL && o.tick == op.tick;
       unqueue(o, same_level);
       o.place = op.place;
@@ -613,6 +633,23 @@ class Model {
     Order* found = find_handle(op.handle);
     if (!found) throw std::runtime_error("model: export of an unknown handle");
     Order& o = *found;
+    if (op.flags & EXPORT_EXPIRE) {
+      // One purge cancel of code 1 on the order's own session, and the order leaves
+      Msg m;
+      m.put(0, 1, MSG_PURGE);
+      m.put(1, 1, o.session);
+      m.put(2, 1, PURGE_EXPIRE);
+      m.put(3, 1, side_byte(o.side, o.otype));
+      m.put(4, 2, o.instr);
+      m.put(12, 4, o.rem);
+      m.put(16, 8, o.coid);
+      m.put(24, 8, o.otype == 1 ? 0 : o.price);
+      version_[size_t(o.instr)]++;
+      Order copy = o;
+      unlink(copy);
+      orders_.erase(copy.id);
+      return m;
+    }
     bool iceberg = o.disp != 0 && o.disp < o.rem;
     bool first = (op.flags & EXPORT_FIRST) != 0;
     bool second = !first && iceberg;

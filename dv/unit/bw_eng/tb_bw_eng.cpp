@@ -40,7 +40,9 @@ constexpr int C_CODE = 0, C_INSTR = 4, C_PHASE = 11, C_FLAGS = 14, C_AUX = 22, C
 constexpr int L_VALID = 0, L_INSTR = 1, L_SIDE = 8, L_TICK = 9, L_QTY = 20, L_COUNT = 68,
               L_HEAD = 84, L_TAIL = 99;
 constexpr int A_Q[3] = {0, 94, 188};
-constexpr int A_HEAD = 0, A_TAIL = 15, A_COUNT = 30, A_TOTAL = 46, A_INBAND = 282;
+constexpr int A_HEAD = 0, A_TAIL = 15, A_COUNT = 30, A_TOTAL = 46, A_INBAND = 282, A_IO = 330;
+constexpr int L_IO = 114;
+constexpr int AGG_WORDS = (378 + 31) / 32;
 }  // namespace f
 
 static void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
@@ -144,6 +146,7 @@ class Bench {
       if (unx_gap_ > 0) unx_gap_--;
       else unx_active_ = true;
     }
+    if (unx_active_) set_sibling(unx_q_.front());
     top_->s_rec_valid = rec_active_;
     top_->s_unx_valid = unx_active_;
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
@@ -241,6 +244,19 @@ class Bench {
     }
   }
 
+  // A walker op says whether the other class's level at its order's price is live
+  // when it commits, which is the model's book before the op
+  void set_sibling(Op& op) {
+    bool walker = op.code == OP_FILL || op.code == OP_PURGE ||
+                  (op.code == OP_EXPORT && !(op.flags & EXPORT_FIRST));
+    if (!walker || sibling_fixed_) return;
+    const Order* o = model_.find_handle(op.handle);
+    op.flags &= ~WALK_SIBLING;
+    if (o != nullptr && o->place == PLACE_IN_BAND && o->otype == 0 && model_.sibling_live(*o)) {
+      op.flags |= WALK_SIBLING;
+    }
+  }
+
   // Level reads on the buy walker port, as allocation makes them ahead of its fills
   void walker_drive() {
     if (!top_->lvl_walk_buy_req_valid && !walk_q_.empty()) {
@@ -248,6 +264,7 @@ class Bench {
       top_->lvl_walk_buy_req_instrument = std::get<0>(walk_q_.front());
       top_->lvl_walk_buy_req_side = std::get<1>(walk_q_.front());
       top_->lvl_walk_buy_req_tick = std::get<2>(walk_q_.front());
+      top_->lvl_walk_buy_req_io = 0;
     }
   }
 
@@ -474,9 +491,10 @@ class Bench {
 
   // ---------------------------------------------------------------- ops
   Op add(int instr, int side, int otype, int place, int tick, uint32_t qty, int session,
-         uint64_t coid) {
+         uint64_t coid, int cls = CLASS_REGULAR) {
     Op op;
     op.code = OP_ADD;
+    op.order_class = cls;
     op.kind = 1;
     op.instr = instr;
     op.side = side;
@@ -511,9 +529,10 @@ class Bench {
     return 100000000ull + uint64_t(place) * 7 + uint64_t(variant) * 1000003ull;
   }
   Op modify(int instr, int session, uint64_t coid, int side, int otype, int place, int tick, uint32_t qty,
-            uint32_t disp, uint64_t price) {
+            uint32_t disp, uint64_t price, int cls = CLASS_REGULAR) {
     Op op;
     op.code = OP_MODIFY;
+    op.order_class = cls;
     op.kind = 3;
     op.instr = instr;
     op.session = session;
@@ -531,10 +550,11 @@ class Bench {
   }
   // Modify a live order to a new place, keeping its side and type
   Op modify_to(const Order& o, int place, int tick, uint32_t qty, uint32_t disp, int variant = 0) {
-    return modify(o.instr, o.session, o.coid, o.side, o.otype, place, tick, qty, disp, price_of(place, tick, variant));
+    return modify(o.instr, o.session, o.coid, o.side, o.otype, place, tick, qty, disp, price_of(place, tick, variant),
+                  o.cls);
   }
   Op modify_keep(const Order& o, uint32_t qty, uint32_t disp) {
-    Op op = modify(o.instr, o.session, o.coid, o.side, o.otype, o.place, o.tick, qty, disp, o.price);
+    Op op = modify(o.instr, o.session, o.coid, o.side, o.otype, o.place, o.tick, qty, disp, o.price, o.cls);
     op.place = o.place;
     op.tick = o.tick;
     return op;
@@ -561,12 +581,15 @@ class Bench {
     } else {
       double p = uni(rng_);
       int place = p < 0.7 ? PLACE_IN_BAND : (p < 0.85 ? PLACE_THROUGH : PLACE_OUTSIDE);
+      // IO orders stay in band
+      if (o.cls == CLASS_IO) place = PLACE_IN_BAND;
       int tick = 1020 + int(rng_() % uint64_t(tick_span));
       op = modify_to(o, place, tick, qty, disp, int(rng_() % 3));
     }
     if (r < 0.09) op.instr = (op.instr + 1 + int(rng_() % 15)) % 16;
     else if (r < 0.12) op.side ^= 1;
     else if (r < 0.14) op.otype ^= 1;
+    else if (r < 0.16) op.order_class = (op.order_class + 1 + int(rng_() % 2)) % 3;
     return op;
   }
   Op random_add(int instr_limit = 16, int tick_span = 6) {
@@ -578,7 +601,11 @@ class Bench {
     int tick = place == PLACE_IN_BAND ? 1020 + int(rng_() % uint64_t(tick_span)) : 0;
     if (place == PLACE_OUTSIDE) tick = 0;
     uint32_t qty = 1 + uint32_t(rng_() % 999999);
-    return add(instr, side, otype, place, tick, qty, int(rng_() % 16), next_coid());
+    // CO orders of any type and place, IO orders as in-band limits only
+    double c = uni(rng_);
+    int cls = c < io_share_ ? CLASS_IO : (c < io_share_ + 0.15 ? CLASS_CO : CLASS_REGULAR);
+    if (cls == CLASS_IO && (otype != 0 || place != PLACE_IN_BAND)) cls = CLASS_CO;
+    return add(instr, side, otype, place, tick, qty, int(rng_() % 16), next_coid(), cls);
   }
   uint64_t next_coid() { return 0x5A00000000000000ull ^ (rng_() & 0x00FFFFFFFFFFFFFFull); }
   Op random_cancel() {
@@ -619,6 +646,7 @@ class Bench {
     op.phase = int(rng_() % 6);
     op.flags = int(rng_() & 0xFF);
     op.aux = rng_() & 0x0003FFFFFFFFFFFFull;
+    op.auction_kind = int(rng_() % 3);
     op.price = rng_();
     op.tick = int(rng_() % 2048);
     op.volume = rng_() & 0xFFFFFFFFFFFFull;
@@ -661,7 +689,8 @@ class Bench {
     return side ? top_->bmp_scan_sum_sell : top_->bmp_scan_sum_buy;
   }
 
-  std::pair<uint64_t, uint64_t> scan_row(int instr, int row) {
+  // Words of the four planes of a row, plane 2 * class + side
+  std::array<uint64_t, 4> scan_row(int instr, int row) {
     top_->bmp_scan_req_valid = 1;
     top_->bmp_scan_req_instrument = instr;
     top_->bmp_scan_req_row = row;
@@ -669,13 +698,16 @@ class Bench {
     top_->bmp_scan_req_valid = 0;
     for (int i = 0; i < 8 && !top_->bmp_scan_rsp_valid; i++) idle_step();
     if (!top_->bmp_scan_rsp_valid) error("bitmap scan gave no response");
-    return {top_->bmp_scan_rsp_buy_word, top_->bmp_scan_rsp_sell_word};
+    return {top_->bmp_scan_rsp_buy_word, top_->bmp_scan_rsp_sell_word, top_->bmp_scan_rsp_buy_io_word,
+            top_->bmp_scan_rsp_sell_io_word};
   }
 
   struct LevelScan {
     bool buy_found, sell_found;
     uint64_t buy_qty, sell_qty;
     int buy_head, sell_head;
+    bool buy_io_found, sell_io_found;
+    uint64_t buy_io_qty, sell_io_qty;
   };
   LevelScan scan_level(int instr, int tick) {
     top_->lvl_scan_req_valid = 1;
@@ -687,14 +719,17 @@ class Bench {
     if (!top_->lvl_scan_rsp_valid) error("level scan gave no response");
     return {bool(top_->lvl_scan_rsp_buy_found), bool(top_->lvl_scan_rsp_sell_found),
             top_->lvl_scan_rsp_buy_qty, top_->lvl_scan_rsp_sell_qty,
-            int(top_->lvl_scan_rsp_buy_head), int(top_->lvl_scan_rsp_sell_head)};
+            int(top_->lvl_scan_rsp_buy_head), int(top_->lvl_scan_rsp_sell_head),
+            bool(top_->lvl_scan_rsp_buy_io_found), bool(top_->lvl_scan_rsp_sell_io_found),
+            top_->lvl_scan_rsp_buy_io_qty, top_->lvl_scan_rsp_sell_io_qty};
   }
 
-  bool walk_level(int instr, int side, int tick, uint32_t* entry) {
+  bool walk_level(int instr, int side, int tick, int io, uint32_t* entry, bool* sibling) {
     top_->lvl_walk_buy_req_valid = 1;
     top_->lvl_walk_buy_req_instrument = instr;
     top_->lvl_walk_buy_req_side = side;
     top_->lvl_walk_buy_req_tick = tick;
+    top_->lvl_walk_buy_req_io = io;
     for (int i = 0; i < 16; i++) {
       top_->clk = 0;
       top_->eval();
@@ -708,6 +743,8 @@ class Bench {
     for (int i = 0; i < 8 && !top_->lvl_walk_buy_rsp_valid; i++) idle_step();
     if (!top_->lvl_walk_buy_rsp_valid) error("level walker gave no response");
     for (int i = 0; i < 4; i++) entry[i] = top_->lvl_walk_buy_rsp_entry[i];
+    *sibling = top_->lvl_walk_buy_rsp_sibling;
+    top_->lvl_walk_buy_req_io = 0;
     return top_->lvl_walk_buy_rsp_found;
   }
 
@@ -718,7 +755,7 @@ class Bench {
     top_->agg_scan_req_valid = 0;
     for (int i = 0; i < 8 && !top_->agg_scan_rsp_valid; i++) idle_step();
     if (!top_->agg_scan_rsp_valid) error("totals scan gave no response");
-    for (int i = 0; i < 11; i++) {
+    for (int i = 0; i < f::AGG_WORDS; i++) {
       buy[i] = top_->agg_scan_rsp_buy_entry[i];
       sell[i] = top_->agg_scan_rsp_sell_entry[i];
     }
@@ -763,7 +800,7 @@ class Bench {
   // level as that check found it
   void level_notice() {
     auto key = std::make_tuple(int(top_->lvl_change_instrument), int(top_->lvl_change_side),
-                               int(top_->lvl_change_tick));
+                               int(top_->lvl_change_tick), int(top_->lvl_change_io));
     level_notices_++;
     if (level_noticed_.count(key)) return;
     level_noticed_.insert(key);
@@ -771,26 +808,27 @@ class Bench {
     bool found = it != level_snapshot_.end();
     uint64_t qty = found ? it->second : 0;
     if (bool(top_->lvl_change_found) != found || uint64_t(top_->lvl_change_qty) != qty)
-      error("level notice %d/%d/%d: found %d qty %llu, the last book check had found %d qty %llu",
-            std::get<0>(key), std::get<1>(key), std::get<2>(key), int(top_->lvl_change_found),
+      error("level notice %d/%d/%d/%d: found %d qty %llu, the last book check had found %d qty %llu",
+            std::get<0>(key), std::get<1>(key), std::get<2>(key), std::get<3>(key), int(top_->lvl_change_found),
             (unsigned long long)top_->lvl_change_qty, found, (unsigned long long)qty);
   }
-  std::map<std::tuple<int, int, int>, uint64_t> level_state() {
-    std::map<std::tuple<int, int, int>, uint64_t> now;
+  std::map<Model::LevelKey, uint64_t> level_state() {
+    std::map<Model::LevelKey, uint64_t> now;
     for (auto& [k, q] : model_.levels()) now[k] = model_.queue_total(q);
     return now;
   }
   void level_snapshot() {
     auto now = level_state();
     // Every level that changed since the last check was announced
-    std::set<std::tuple<int, int, int>> keys;
+    std::set<Model::LevelKey> keys;
     for (auto& [k, v] : now) keys.insert(k);
     for (auto& [k, v] : level_snapshot_) keys.insert(k);
     for (auto& k : keys) {
       auto a = level_snapshot_.find(k), b = now.find(k);
       bool same = (a == level_snapshot_.end()) == (b == now.end()) && (a == level_snapshot_.end() || a->second == b->second);
       if (!same && !level_noticed_.count(k))
-        error("level %d/%d/%d changed without a notice", std::get<0>(k), std::get<1>(k), std::get<2>(k));
+        error("level %d/%d/%d/%d changed without a notice", std::get<0>(k), std::get<1>(k), std::get<2>(k),
+              std::get<3>(k));
     }
     level_snapshot_ = now;
     level_noticed_.clear();
@@ -818,31 +856,39 @@ class Bench {
     for (auto& kv : model_.orders()) kv.second.handle = -1;
     int before = errors_;
     for (int instr = 0; instr < GEOM.instruments; instr++) {
-      // Bitmap rows and words
-      uint64_t words[2][32] = {};
+      // Bitmap rows and words of the four planes, plane 2 * class + side
+      uint64_t words[4][32] = {};
       for (auto& [k, q] : model_.levels()) {
         if (std::get<0>(k) != instr) continue;
         int t = std::get<2>(k);
-        words[std::get<1>(k)][t / 64] |= 1ull << (t % 64);
+        words[2 * std::get<3>(k) + std::get<1>(k)][t / 64] |= 1ull << (t % 64);
       }
-      uint32_t sum_exp[2] = {0, 0};
-      for (int s = 0; s < 2; s++) {
+      uint32_t sum_exp[4] = {0, 0, 0, 0};
+      for (int plane = 0; plane < 4; plane++) {
         for (int r = 0; r < 32; r++) {
-          if (words[s][r]) sum_exp[s] |= 1u << r;
+          if (words[plane][r]) sum_exp[plane] |= 1u << r;
         }
       }
-      uint32_t sum_buy = scan_summary(instr, 0);
-      uint32_t sum_sell = top_->bmp_scan_sum_sell;
-      if (sum_buy != sum_exp[0] || sum_sell != sum_exp[1])
-        error("instrument %d bitmap summary %08x/%08x, model %08x/%08x", instr, sum_buy,
-              sum_sell, sum_exp[0], sum_exp[1]);
+      uint32_t sum_got[4];
+      sum_got[0] = scan_summary(instr, 0);
+      sum_got[1] = top_->bmp_scan_sum_sell;
+      sum_got[2] = top_->bmp_scan_sum_buy_io;
+      sum_got[3] = top_->bmp_scan_sum_sell_io;
+      uint32_t rows = 0;
+      for (int plane = 0; plane < 4; plane++) {
+        if (sum_got[plane] != sum_exp[plane])
+          error("instrument %d bitmap plane %d summary %08x, model %08x", instr, plane, sum_got[plane],
+                sum_exp[plane]);
+        rows |= sum_got[plane] | sum_exp[plane];
+      }
       for (int r = 0; r < 32; r++) {
-        if (!(((sum_buy | sum_exp[0] | sum_sell | sum_exp[1]) >> r) & 1)) continue;
-        auto [wb, ws] = scan_row(instr, r);
-        if (wb != words[0][r] || ws != words[1][r])
-          error("instrument %d row %d words %016llx/%016llx, model %016llx/%016llx", instr, r,
-                (unsigned long long)wb, (unsigned long long)ws,
-                (unsigned long long)words[0][r], (unsigned long long)words[1][r]);
+        if (!((rows >> r) & 1)) continue;
+        auto got = scan_row(instr, r);
+        for (int plane = 0; plane < 4; plane++) {
+          if (got[plane] != words[plane][r])
+            error("instrument %d row %d plane %d word %016llx, model %016llx", instr, r, plane,
+                  (unsigned long long)got[plane], (unsigned long long)words[plane][r]);
+        }
       }
 
       // Levels through the scan and walker ports
@@ -852,38 +898,44 @@ class Bench {
       }
       for (int t : ticks) {
         LevelScan ls = scan_level(instr, t);
-        for (int s = 0; s < 2; s++) {
-          auto it = model_.levels().find({instr, s, t});
+        for (int plane = 0; plane < 4; plane++) {
+          int s = plane & 1, io = plane >> 1;
+          auto it = model_.levels().find({instr, s, t, io});
           bool exp = it != model_.levels().end();
-          bool got = s ? ls.sell_found : ls.buy_found;
+          bool other = model_.levels().count({instr, s, t, 1 - io}) != 0;
+          bool got = io ? (s ? ls.sell_io_found : ls.buy_io_found) : (s ? ls.sell_found : ls.buy_found);
           if (got != exp) {
-            error("instrument %d side %d tick %d: scan found %d, model %d", instr, s, t, got, exp);
+            error("instrument %d side %d tick %d class %d: scan found %d, model %d", instr, s, t, io, got, exp);
             continue;
           }
           if (!exp) continue;
-          uint64_t qty = s ? ls.sell_qty : ls.buy_qty;
+          uint64_t qty = io ? (s ? ls.sell_io_qty : ls.buy_io_qty) : (s ? ls.sell_qty : ls.buy_qty);
           if (qty != model_.queue_total(it->second))
-            error("instrument %d side %d tick %d: scan qty %llu, model %llu", instr, s, t,
+            error("instrument %d side %d tick %d class %d: scan qty %llu, model %llu", instr, s, t, io,
                   (unsigned long long)qty, (unsigned long long)model_.queue_total(it->second));
           uint32_t e[4];
-          if (!walk_level(instr, s, t, e)) {
-            error("instrument %d side %d tick %d: walker did not find the level", instr, s, t);
+          bool sibling = false;
+          if (!walk_level(instr, s, t, io, e, &sibling)) {
+            error("instrument %d side %d tick %d class %d: walker did not find the level", instr, s, t, io);
             continue;
           }
+          if (sibling != other) error("instrument %d side %d tick %d class %d: sibling %d, model %d", instr, s, t,
+                                      io, sibling, other);
           if (!get_bits(e, f::L_VALID, 1) || int(get_bits(e, f::L_INSTR, 7)) != instr ||
-              int(get_bits(e, f::L_SIDE, 1)) != s || int(get_bits(e, f::L_TICK, 11)) != t)
-            error("instrument %d side %d tick %d: level key wrong", instr, s, t);
+              int(get_bits(e, f::L_SIDE, 1)) != s || int(get_bits(e, f::L_TICK, 11)) != t ||
+              int(get_bits(e, f::L_IO, 1)) != io)
+            error("instrument %d side %d tick %d class %d: level key wrong", instr, s, t, io);
           if (get_bits(e, f::L_QTY, 48) != model_.queue_total(it->second))
-            error("instrument %d side %d tick %d: level qty wrong", instr, s, t);
+            error("instrument %d side %d tick %d class %d: level qty wrong", instr, s, t, io);
           char what[64];
-          std::snprintf(what, sizeof what, "level %d/%d/%d", instr, s, t);
+          std::snprintf(what, sizeof what, "level %d/%d/%d/%d", instr, s, t, io);
           walk_queue(what, int(get_bits(e, f::L_HEAD, 15)), int(get_bits(e, f::L_TAIL, 15)),
                      int(get_bits(e, f::L_COUNT, 16)), it->second);
         }
       }
 
       // Totals and special queues
-      uint32_t ab[11], as[11];
+      uint32_t ab[f::AGG_WORDS], as[f::AGG_WORDS];
       scan_agg(instr, ab, as);
       for (int s = 0; s < 2; s++) {
         uint32_t* a = s ? as : ab;
@@ -891,6 +943,10 @@ class Bench {
           error("instrument %d side %d in-band total %llu, model %llu", instr, s,
                 (unsigned long long)get_bits(a, f::A_INBAND, 48),
                 (unsigned long long)model_.inband_total(instr, s));
+        if (get_bits(a, f::A_IO, 48) != model_.inband_total(instr, s, true))
+          error("instrument %d side %d IO total %llu, model %llu", instr, s,
+                (unsigned long long)get_bits(a, f::A_IO, 48),
+                (unsigned long long)model_.inband_total(instr, s, true));
         for (int k = 1; k <= 3; k++) {
           const auto& q = model_.special(instr, s, k);
           int base = f::A_Q[k - 1];
@@ -981,8 +1037,10 @@ class Bench {
   uint64_t cycle_ = 0, messages_ = 0, notices_ = 0, both_wait_grants_ = 0, rec_turns_ = 0;
   uint32_t seq_ = 0;
   uint64_t ind_published_ = 0, ind_dropped_ = 0, ind_syncs_ = 0, level_notices_ = 0;
-  std::map<std::tuple<int, int, int>, uint64_t> level_snapshot_;
-  std::set<std::tuple<int, int, int>> level_noticed_;
+  std::map<Model::LevelKey, uint64_t> level_snapshot_;
+  std::set<Model::LevelKey> level_noticed_;
+  double io_share_ = 0.15;
+  bool sibling_fixed_ = false;
 };
 
 // -------------------------------------------------------------------- tests
@@ -1452,7 +1510,7 @@ static void test_modify_walker(Bench& b) {
   b.check_book("before");
   int moved = 0, kept = 0, reads = 0;
   for (int round = 0; round < 40; round++) {
-    const auto& q = b.model_.levels().at({5, 0, 1020});
+    const auto& q = b.model_.levels().at({5, 0, 1020, 0});
     if (q.size() < 3) break;
     const Order& target = b.model_.orders().at(q[1]);
     const Order& ahead = b.model_.orders().at(q[0]);
@@ -1809,7 +1867,7 @@ static void test_rate_add_cancel(Bench& b) {
     };
     auto make_modify = [&](const Order& o, bool keep) {
       if (keep || o.otype == 1) return b.modify_keep(o, o.rem > 1 ? o.rem - 1 : o.rem, 0);
-      int place = b.uni(b.rng_) < 0.8 ? PLACE_IN_BAND : PLACE_THROUGH;
+      int place = (b.uni(b.rng_) < 0.8 || o.cls == CLASS_IO) ? PLACE_IN_BAND : PLACE_THROUGH;
       return b.modify_to(o, place, 1020 + int(b.rng_() % 2), o.rem + 1, 0, int(b.rng_() % 3));
     };
     for (int i = 0; i < block; i++) mods.push_back(make_modify(pick_order(), i & 1));
@@ -1919,7 +1977,7 @@ static void test_rate_fill_sparse(Bench& b) {
   for (int i = 0; i < per_side; i++) {
     for (int s = 0; s < 2; s++) {
       int tick = s ? 1001 + i : 1000 - i;
-      const auto& q = b.model_.levels().at({9, s, tick});
+      const auto& q = b.model_.levels().at({9, s, tick, 0});
       Order& o = b.model_.orders().at(q.front());
       Op op;
       op.code = OP_FILL;
@@ -1961,6 +2019,238 @@ static void test_rate_fill_sparse(Bench& b) {
   b.end("rate_fill_sparse");
 }
 
+
+// ------------------------------------------------------- order classes
+
+// Push one export op per order, expiring CO and IO orders
+static int expire_queue(Bench& b, const std::deque<uint64_t>& ids) {
+  int expired = 0;
+  for (auto id : ids) {
+    Order& o = b.model_.orders().at(id);
+    Op op;
+    op.code = OP_EXPORT;
+    op.instr = o.instr;
+    op.side = o.side;
+    op.handle = o.handle;
+    if (o.cls != CLASS_REGULAR) {
+      op.flags = EXPORT_EXPIRE;
+      expired++;
+    } else if (o.disp != 0 && o.disp < o.rem) {
+      op.flags = EXPORT_FIRST;
+      b.push_unx(op);
+      op.flags = 0;
+    }
+    b.push_unx(op);
+  }
+  return expired;
+}
+
+// Regular, CO and IO orders share ticks on both sides; IO orders rest at levels of
+// their own, and a level that empties beside the other class's level keeps its price level
+static void test_io_levels(Bench& b) {
+  b.begin("io_levels_beside_regular");
+  fresh(b);
+  uint64_t k = 0x810000;
+  const int instr = 3;
+  for (int round = 0; round < 3; round++) {
+    for (int side = 0; side < 2; side++) {
+      for (int tick = 1020; tick < 1024; tick++) {
+        int cls = (round + tick + side) % 3;
+        b.push_rec(b.add(instr, side, 0, PLACE_IN_BAND, tick, 100 + tick + round, round + 4 * side, k++, cls));
+      }
+    }
+  }
+  // A tick with IO levels alone, and IO orders of another instrument
+  for (int side = 0; side < 2; side++) {
+    b.push_rec(b.add(instr, side, 0, PLACE_IN_BAND, 1030, 40, 9, k++, CLASS_IO));
+    b.push_rec(b.add(instr + 1, side, 0, PLACE_IN_BAND, 1020, 50, 9, k++, CLASS_IO));
+  }
+  b.drain();
+  b.check_book("regular, CO and IO orders at shared ticks");
+  int shared = 0;
+  for (auto& [key, q] : b.model_.levels()) {
+    if (std::get<3>(key) == 1 && b.model_.levels().count({std::get<0>(key), std::get<1>(key), std::get<2>(key), 0}))
+      shared++;
+  }
+  std::printf("  %d IO levels beside a regular level, %d price levels for %zu levels\n", shared,
+              b.model_.levels_live(), b.model_.levels().size());
+  if (shared < 4) b.error("too few IO levels beside regular ones");
+
+  // Cancel every regular and CO order of two ticks, so IO levels stay alone there
+  std::vector<std::pair<int, uint64_t>> gone;
+  for (auto& [id, o] : b.model_.orders()) {
+    if (o.instr == instr && (o.tick == 1021 || o.tick == 1022) && o.cls != CLASS_IO) gone.push_back({o.session, o.coid});
+  }
+  for (auto& [session, coid] : gone) b.push_rec(b.cancel(instr, session, coid));
+  b.drain();
+  b.check_book("regular levels emptied beside IO levels");
+
+  // Move IO orders onto ticks with and without a regular level, and lower one in place
+  std::vector<Order> io_orders;
+  for (auto& [id, o] : b.model_.orders()) {
+    if (o.instr == instr && o.cls == CLASS_IO) io_orders.push_back(o);
+  }
+  int moves = 0;
+  for (auto& o : io_orders) {
+    int tick = 1020 + (moves % 5);
+    if (moves % 4 == 3) b.push_rec(b.modify_keep(o, o.rem > 1 ? o.rem - 1 : o.rem, 0));
+    else b.push_rec(b.modify_to(o, PLACE_IN_BAND, tick, o.rem + 10, 0));
+    moves++;
+  }
+  b.drain();
+  b.check_book("IO orders moved between ticks");
+
+  // Fill a side in rank order, walker sibling flags set as at commit
+  std::vector<std::deque<uint64_t>> fills;
+  for (auto& [key, q] : b.model_.levels()) {
+    if (std::get<0>(key) == instr && std::get<1>(key) == 0) fills.push_back(q);
+  }
+  for (auto& q : fills) b.fill_queue(q, OP_FILL, 0.2, 4242);
+  b.drain();
+  b.check_book("buy side filled");
+
+  // Expire CO and IO orders and export the rest of both instruments
+  int expired = 0;
+  for (int i = instr; i <= instr + 1; i++) {
+    for (int s = 0; s < 2; s++) {
+      for (int kind = 1; kind <= 3; kind++) expired += expire_queue(b, b.model_.special(i, s, kind));
+      std::vector<std::deque<uint64_t>> levels;
+      for (auto& [key, q] : b.model_.levels()) {
+        if (std::get<0>(key) == i && std::get<1>(key) == s) levels.push_back(q);
+      }
+      for (auto& q : levels) expired += expire_queue(b, q);
+    }
+  }
+  b.drain();
+  std::printf("  %d orders expired\n", expired);
+  if (expired == 0) b.error("no order expired");
+  b.check_book("after expiry and export");
+  if (b.model_.orders_live() != 0) b.error("orders left after the export");
+  b.end("io_levels_beside_regular");
+}
+
+// NUM_LEVELS counts price levels: each of them takes a regular and an IO level
+static void test_price_levels(Bench& b) {
+  b.begin("price_level_limit");
+  fresh(b);
+  uint64_t k = 0x820000;
+  std::vector<std::pair<int, uint64_t>> regular, io;
+  for (int i = 0; i < GEOM.levels; i++) {
+    int instr = i % 16, side = (i / 16) & 1, tick = 900 + i / 32;
+    uint64_t rk = k++, ik = k++;
+    bool io_first = (i % 3) == 0;
+    if (io_first) b.push_rec(b.add(instr, side, 0, PLACE_IN_BAND, tick, 10, 1, ik, CLASS_IO));
+    b.push_rec(b.add(instr, side, 0, PLACE_IN_BAND, tick, 10, 1, rk, i % 5 == 0 ? CLASS_CO : CLASS_REGULAR));
+    if (!io_first) b.push_rec(b.add(instr, side, 0, PLACE_IN_BAND, tick, 10, 1, ik, CLASS_IO));
+    regular.push_back({instr, rk});
+    io.push_back({instr, ik});
+  }
+  b.drain();
+  int accepted = 0;
+  for (auto& r : regular) accepted += b.model_.find_key(1, r.second) != nullptr;
+  for (auto& r : io) accepted += b.model_.find_key(1, r.second) != nullptr;
+  std::printf("  %d of %d orders accepted on %d price levels, %zu levels\n", accepted, 2 * GEOM.levels,
+              b.model_.levels_live(), b.model_.levels().size());
+  if (accepted != 2 * GEOM.levels || b.model_.levels_live() != GEOM.levels)
+    b.error("the limit's price levels with two levels each were not all accepted");
+  b.check_book("every price level with a regular and an IO level");
+
+  // A new price level of either class is refused, a second order of a live one is not
+  uint64_t r1 = k++, r2 = k++, r3 = k++;
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 950, 10, 2, r1));
+  b.push_rec(b.add(0, 1, 0, PLACE_IN_BAND, 951, 10, 2, r2, CLASS_IO));
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 900, 10, 2, r3, CLASS_IO));
+  b.drain();
+  if (b.model_.find_key(2, r1) || b.model_.find_key(2, r2) || !b.model_.find_key(2, r3))
+    b.error("new price levels not refused at the limit");
+
+  // At the limit, an IO level is created again beside the regular level it had left
+  b.push_rec(b.cancel(io[7].first, 1, io[7].second));
+  b.drain();
+  uint64_t r5 = k++;
+  b.push_rec(b.add(io[7].first, (7 / 16) & 1, 0, PLACE_IN_BAND, 900 + 7 / 32, 12, 2, r5, CLASS_IO));
+  b.drain();
+  if (!b.model_.find_key(2, r5)) b.error("IO level beside a regular one refused at the limit");
+
+  // A price level whose regular level leaves stays live while its IO level rests
+  b.push_rec(b.cancel(regular[0].first, 1, regular[0].second));
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 952, 10, 2, k++));
+  b.drain();
+  if (b.model_.levels_live() != GEOM.levels) b.error("price level count moved with one class left");
+  b.push_rec(b.cancel(io[0].first, 1, io[0].second));
+  b.push_rec(b.cancel(0, 2, r3));
+  uint64_t r4 = k++;
+  b.push_rec(b.add(0, 0, 0, PLACE_IN_BAND, 953, 10, 2, r4, CLASS_IO));
+  b.drain();
+  if (!b.model_.find_key(2, r4)) b.error("new price level refused after one left");
+  b.check_book("price level limit");
+
+  // Fills empty the regular level and then the IO level of each price, as walkers do
+  for (int s = 0; s < 2; s++) {
+    for (int io_pass = 0; io_pass < 2; io_pass++) {
+      for (auto& [key, q] : b.model_.levels()) {
+        if (std::get<0>(key) == 5 && std::get<1>(key) == s && std::get<3>(key) == io_pass)
+          b.fill_queue(q, OP_FILL, 0.0, 1111);
+      }
+      b.drain();
+    }
+  }
+  b.check_book("fills beside the other class's level");
+  b.end("price_level_limit");
+}
+
+// A modify keeps the class: another class is refused with code 17
+static void test_modify_class(Bench& b) {
+  b.begin("modify_class");
+  fresh(b);
+  uint64_t k = 0x830000;
+  for (int cls = 0; cls < 3; cls++) {
+    for (int i = 0; i < 4; i++) b.push_rec(b.add(2, i & 1, 0, PLACE_IN_BAND, 1020 + i, 100, 3, k++, cls));
+  }
+  b.push_rec(b.add(2, 0, 1, PLACE_MARKET, 0, 80, 3, k++, CLASS_CO));
+  b.drain();
+  std::vector<Order> orders;
+  for (auto& [id, o] : b.model_.orders()) orders.push_back(o);
+  int changed = 0;
+  for (auto& o : orders) {
+    for (int other = 0; other < 3; other++) {
+      if (other == o.cls) continue;
+      Op op = b.modify_to(o, PLACE_IN_BAND, 1021, o.rem + 5, 0);
+      op.order_class = other;
+      b.push_rec(op);
+      changed++;
+    }
+    b.push_rec(b.modify_keep(o, o.rem - 1, 0));
+    if (o.otype == 0) b.push_rec(b.modify_to(o, PLACE_IN_BAND, 1023, o.rem + 7, 0));
+  }
+  b.drain();
+  b.check_book("after modifies that keep or change the class");
+  for (auto& o : orders) {
+    const Order* now = b.model_.find_key(o.session, o.coid);
+    if (!now || now->cls != o.cls) b.error("order %llx lost its class", (unsigned long long)o.coid);
+  }
+  std::printf("  %d modifies refused for their class\n", changed);
+  b.end("modify_class");
+}
+
+// Every state message carries its op's auction kind in byte 24
+static void test_state_kind(Bench& b) {
+  b.begin("state_kind");
+  fresh(b);
+  for (int i = 0; i < 24; i++) {
+    Op st;
+    st.code = OP_STATE;
+    st.instr = i % 16;
+    st.phase = 1 + i % 5;
+    st.flags = i;
+    st.aux = 0x1000 + uint64_t(i);
+    st.auction_kind = i % 3;
+    b.push_rec(st);
+  }
+  b.drain();
+  b.end("state_kind");
+}
+
 int main(int argc, char** argv) {
   const uint64_t seed = bw_tb::Seed(argc, argv);
   Verilated::commandArgs(argc, argv);
@@ -1983,7 +2273,8 @@ int main(int argc, char** argv) {
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
-      test_export,       test_indicative,
+      test_export,       test_indicative,  test_io_levels,       test_price_levels,  test_modify_class,
+      test_state_kind,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
   for (auto& t : tests) {
     try {
