@@ -317,7 +317,8 @@ earliest, and grants again in the cycle that the register empties.
      - yes, to unx
    * - ``STATE``
      - ctl
-     - ``INSTR``, ``PHASE``, ``FLAGS`` (extension count), ``AUX`` (end time)
+     - ``INSTR``, ``PHASE``, ``FLAGS`` (extension count), ``AUX`` (end time),
+       ``AUCTION_KIND`` (byte 24)
      - state
      - yes
    * - ``AUCTION``
@@ -334,13 +335,14 @@ earliest, and grants again in the cycle that the register empties.
      - yes
    * - ``FILL``
      - alc
-     - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``
+     - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``, ``FLAGS``
+       (``BW_WALK_SIBLING``)
      - execution report
      - no
    * - ``PURGE``
      - alc
-     - ``INSTR``, ``HANDLE``
-     - purge cancel
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_WALK_SIBLING``)
+     - purge cancel (code 0)
      - no
    * - ``MODIFY``
      - ctl
@@ -349,10 +351,12 @@ earliest, and grants again in the cycle that the register empties.
      - no
    * - ``EXPORT``
      - alc
-     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``)
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``, ``BW_EXPORT_EXPIRE``,
+       ``BW_WALK_SIBLING``)
      - residual order; with ``BW_EXPORT_FIRST`` the code 0 message of an iceberg
-       and no change, otherwise the order's last message, and the order is freed
-       as by a purge
+       and no change, with ``BW_EXPORT_EXPIRE`` one purge cancel of code 1 on the
+       order's session, otherwise the order's last message; except for the first,
+       the order is freed as by a purge
      - no
    * - ``INDICATIVE``
      - ind
@@ -814,31 +818,37 @@ Level table, ``bw_lvl``
 
 Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_cmd``
 (``BW_LVLREQ_PROBE``, ``WRITE``, ``READ``), ``eng_req_instrument``, ``eng_req_tick``,
-``eng_req_location``, ``eng_req_entry``, ``eng_req_create``. A probe returns both
-sides' entries at (instrument, tick) in ``eng_rsp_buy_found``,
-``eng_rsp_buy_location``, ``eng_rsp_buy_entry`` and the same for sell, and in
+``eng_req_location``, ``eng_req_entry``, ``eng_req_create``, ``eng_req_price``. A
+probe returns every level at (instrument, tick) in ``eng_rsp_buy_found``,
+``eng_rsp_buy_location``, ``eng_rsp_buy_entry``, the same for sell, and the same
+again for the IO levels (``eng_rsp_buy_io_found`` and so on). It also returns in
 ``eng_rsp_free_valid`` and ``eng_rsp_free_location`` the slot a new level of that
-price would take. A read returns ``eng_rsp_read_entry`` of ``eng_req_location``. A
-write stores ``eng_req_entry`` at ``eng_req_location``; ``eng_req_create`` marks the
-write that makes a new level, and an entry with its valid bit clear removes one.
-Responses come with ``eng_rsp_valid``, in order. ``free_valid`` is low when
-``NUM_LEVELS`` levels are live.
+price would take, and in ``eng_rsp_room`` whether fewer than ``NUM_LEVELS`` price
+levels are live. A read returns ``eng_rsp_read_entry`` of ``eng_req_location``, and
+when ``eng_req_instrument`` and ``eng_req_tick`` are the key of the level at that
+location it also returns every level of that price as a probe does, in the same
+access. A write stores ``eng_req_entry`` at ``eng_req_location``; ``eng_req_create``
+marks the write that makes a new level, an entry with its valid bit clear removes
+one, and ``eng_req_price`` says that the write also creates or removes the price
+level. Responses come with ``eng_rsp_valid``, in order.
 
 Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
 ``scan_req_instrument``, ``scan_req_tick``, accepted at once unless ``scan_req_low``
 is set. Exactly 3 cycles after acceptance ``scan_rsp_valid`` comes with
-``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head`` and the same for
-sell.
+``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head``, the same for
+sell, and ``scan_rsp_buy_io_found``, ``scan_rsp_buy_io_qty`` and the same for sell.
 
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
-``req_instrument``, ``req_side``, ``req_tick``; then ``rsp_valid``, ``rsp_found``,
-``rsp_location``, ``rsp_entry``.
+``req_instrument``, ``req_side``, ``req_tick``, ``req_io``; then ``rsp_valid``,
+``rsp_found``, ``rsp_location``, ``rsp_entry`` of the level of the class asked for,
+and ``rsp_sibling``, set when the other class's level at that tick is live.
 
 Outputs ``levels_live``, ``stash_used``, ``init_done``. Every lookup reads all eight
 ways, so the unit takes one access per cycle: the scan, then the two walkers in turn,
 then the engine. Probes, reads and walker lookups answer 3 cycles after acceptance.
-``levels_live`` rises on a write with create and falls on a write that clears the
-valid bit, so the engine never clears an entry twice.
+``levels_live`` counts price levels: it rises on a write with create and price and
+falls on a write with price that clears the valid bit, so the engine never clears an
+entry twice.
 
 Bitmap, ``bw_bmp``
 ------------------
@@ -871,7 +881,8 @@ Queues and totals, ``bw_agg``
 -----------------------------
 
 One ``BW_AGG_ENTRY_W``-bit entry per instrument and side: market, through and outside
-queues (head, tail, count, total) and the in-band total. Engine port:
+queues (head, tail, count, total), the in-band total of the regular levels and the
+total of the IO levels. Engine port:
 ``eng_req_valid``, ``eng_req_ready``, ``eng_req_write``, ``eng_req_instrument``,
 ``eng_req_side``, ``eng_req_entry``; reads answer on ``eng_rsp_valid`` with
 ``eng_rsp_entry``. Scan port: ``scan_req_valid``, ``scan_req_instrument``, always
@@ -886,7 +897,7 @@ Order store walker ports, ``bw_ost``
 
 ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
 ``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
-``rsp_disp`` (displayed quantity), ``rsp_price``.
+``rsp_disp`` (displayed quantity), ``rsp_price``, ``rsp_class``.
 
 Engine ports at ``bw_eng``
 --------------------------
@@ -1239,11 +1250,24 @@ compare. An IO order goes to the IO level of its tick and side, its quantity to
 ``levels_live`` of ``bw_lvl`` counts price levels. Every level write that creates
 an entry or clears one says in ``eng_req_price`` whether it also creates or
 removes the price level, that is, whether the other class's level of the same
-instrument, side and tick is absent. A record op learns this from a probe of the
-tick, which returns every level there, corrected by the engine's forwarding of
-entries that earlier ops have not yet written. A cancel or a modify that may empty
-its level therefore probes the tick rather than reading the level by location, at
-the same one access. A walker op carries it in ``BW_WALK_SIBLING``.
+instrument, side and tick is absent. An add or modify learns this for the level it
+creates from its probe, which follows the write-back of every cached level of its
+price and the queued writes, so it sees the committed book. An op that reads the
+level it may empty sends the level's key with the read, which finds the other
+class's level in the same access; the cached level it replaces takes precedence
+when it is that other level with a change the table has not yet seen. Each cached
+level keeps that answer, and every queued write of a level of the other class at its
+price (a creation, an update or a removal) updates it, so a cancel or fill that hits
+the cache needs no access at all. A removal held in the cache keeps the price flag
+it had at its commit for its write-back. A fill, purge or export that removes a
+level without reading it (the only order of an uncached level) takes the flag from
+``BW_WALK_SIBLING``; the book engine checker asserts that a walker's flag agrees
+with the engine's own answer wherever the engine holds the level.
+
+``LEVELS_LIVE`` is the table's count corrected by the creations and removals the
+engine still holds in its cache and write queue, and by a write the table took in
+the cycle before, whose count lands one cycle later, so the register is exact in
+every cycle.
 
 .. list-table::
    :header-rows: 1
