@@ -45,6 +45,18 @@ Limits of the design
        example), that light op gets only one grant in 32, so the auction result
        can come later than L + 64. This was found by reading the design, and no
        test measures it.
+   * - Price levels with two levels each depend on the hash
+     - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a
+       regular and an IO level fills half of the level table's entries. Whether all of
+       them find a slot depends on how their keys hash: the level table's reference
+       model places 1,024 such price levels at the layout size and 8,192 at full size
+       for books of consecutive band indices, but refuses 4 of 2,048 levels at the
+       layout size for 16 instruments with ticks three apart on both sides (both
+       buckets and the stash full), and 888 of 16,384 at full size for ticks 31 apart.
+       The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
+       table section of the interface specification allows. Found with the reference
+       model of the level table bench; the bench's full-size case uses consecutive
+       ticks.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
