@@ -52,8 +52,8 @@ PARAMS_bw_agg := $(INSTRUMENTS)
 PARAMS_bw_top := $(call top_params,$(SIZE))
 
 # The static order fields (price, tick, place, type, side, instrument, client
-# order ID and session) are the order store's widest array
-ORDER_STATIC_W := 154
+# order ID, session and class) are the order store's widest array
+ORDER_STATIC_W := 156
 PARAMS_bw_ram_sp := DEPTH=$($(SIZE)_ORDERS) WIDTH=$(ORDER_STATIC_W) ADDR_W=$($(SIZE)_ORDER_W)
 
 # Units without a file list of their own take the engine's
