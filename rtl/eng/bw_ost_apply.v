@@ -298,7 +298,7 @@ module bw_ost_apply #(
       .notice         (notice_data)
   );
 
-  // Class of the level an op places or removes, and whether it is a price level's last
+  // Find the class of the level an op places or removes, and the price flag of a removal
   wire op_io = (op[`BW_OP_CLASS] == `BW_CLASS_IO);
   wire order_io = (order_class_now == `BW_CLASS_IO);
   /* verilator lint_off UNUSEDSIGNAL */

@@ -268,8 +268,8 @@ module bw_ost_cache (
   wire level_fire = lvl_req_valid && lvl_req_ready;
   wire level_issue = level_fire && (level_from_read || level_from_probe);
   assign level_write_pop = level_write_valid && lvl_req_ready;
-  // Key of the level a read fetches, sent with it so that the read also finds the
-  // level of the other class at that price
+  // Send the level's key with a read, so that the read also finds the level of the
+  // other class at that price
   reg  [`BW_INSTR_W-1:0] read_instr_reg;
   reg  [ `BW_TICK_W-1:0] read_tick_reg;
   wire [`BW_INSTR_W-1:0] read_instr = new_level_read ? order_instr : read_instr_reg;
@@ -414,9 +414,9 @@ module bw_ost_cache (
     end
   end
 
-  // Whether the other class's level at a cached level's price is live. A read
-  // takes it from the table, unless the entry the read replaces is that level
-  // with a change the table has not yet seen.
+  // Track whether the other class's level at a cached level's price is live. A read
+  // takes it from the table, unless the entry the read replaces is that level with
+  // a change the table has not yet seen.
   wire order_io = (order_class == `BW_CLASS_IO);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BW_LVL_ENTRY_W-1:0] replaced_entry = level_entry_reg[order_side];

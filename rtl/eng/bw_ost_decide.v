@@ -284,7 +284,7 @@ module bw_ost_decide #(
       .lookup_room     (lookup_room)
   );
 
-  // Probe results of the op's own level and of the other class's level at its price
+  // Select the probe results of the op's own level and of the other class's level at its price
   wire op_io = (op_class == `BW_CLASS_IO);
   reg [`BW_LVL_LOC_W-1:0] probe_side_location;
   reg probe_sibling_found;
