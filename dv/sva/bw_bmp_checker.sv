@@ -61,6 +61,10 @@ module bw_bmp_checker (
   a_no_scan_before_init :
   assert property (scan_req_valid |-> init_done);
 
+  // A reset drops a pending write-back, so the RAM is written only after initialization
+  a_no_write_before_init :
+  assert property (!init_done |-> !wb_valid);
+
   // Engine changes wait for scans and walker searches
   a_scan_priority :
   assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready);
@@ -186,7 +190,12 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .cache_valid(cache_valid_reg),
     .wb_valid(wb_valid_reg),
     .addresses_match(cache_addr_reg == wb_addr_reg),
-    .cache_sums(row_occupancy(sum_reg[cache_addr_reg[ADDR_W-1:ROW_W]], cache_addr_reg[ROW_W-1:0])),
+    .cache_sums({
+      sum_sell_io_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_buy_io_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_sell_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]],
+      sum_buy_reg[cache_addr_reg[ADDR_W-1:ROW_W]][cache_addr_reg[ROW_W-1:0]]
+    }),
     .cache_occupied({
       |plane_word(cache_data_reg, 2'd3),
       |plane_word(cache_data_reg, 2'd2),
