@@ -106,6 +106,24 @@ module bw_ing_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) frame_count == frames_in[15:0])
   else $error("frame count %0d, frames in %0d", frame_count, frames_in[15:0]);
 
+  // The order class travels only with an add or modify, and never as an IO market order
+  wire [`BW_CLASS_W-1:0] tok_class = m_tok_data[`BW_TOK_CLASS];
+  wire [ `BW_KIND_W-1:0] tok_kind = m_tok_data[`BW_TOK_KIND];
+
+  a_class_add_modify :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid && tok_class != `BW_CLASS_REGULAR |->
+      (tok_kind == `BW_KIND_ADD || tok_kind == `BW_KIND_MODIFY))
+  else $error("class %0d in a token of kind %0d", tok_class, tok_kind);
+
+  a_io_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid && tok_class == `BW_CLASS_IO |->
+      m_tok_data[`BW_TOK_OTYPE] == `BW_OTYPE_LIMIT)
+  else $error("IO class in a market token");
+
+  a_class_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> tok_class <= `BW_CLASS_IO)
+  else $error("class %0d out of range", tok_class);
+
   // Quarantine flags
   a_quarantine_set :
   assert property (@(posedge clk) disable iff (!rst_n) quarantine_set |-> (quarantine != 16'd0))

@@ -53,6 +53,9 @@ module bw_ing #(
   localparam [7:0] KIND_MODIFY_RAW = 8'd3;
   localparam [7:0] KIND_RESYNC_RAW = 8'd4;
   localparam [7:0] FLAG_MAX = 8'd1;
+  localparam [7:0] CLASS_MAX = {6'd0, `BW_CLASS_IO};
+  localparam [7:0] CLASS_IO_RAW = {6'd0, `BW_CLASS_IO};
+  localparam [7:0] OTYPE_LIMIT_RAW = 8'd0;
   localparam integer FRAME_COUNT_W = 16;
 
   // Beat acceptance, gated by reset and enable so nothing moves in reset
@@ -200,6 +203,7 @@ module bw_ing #(
   wire [7:0] rec_side = frame_record_reg[`BW_REC_SIDE];
   wire [7:0] rec_otype = frame_record_reg[`BW_REC_OTYPE];
   wire [15:0] rec_instr = frame_record_reg[`BW_REC_INSTR];
+  wire [7:0] rec_class = frame_record_reg[`BW_REC_CLASS];
   wire [`BW_SEQ_W-1:0] rec_seq = frame_record_reg[`BW_REC_SEQ];
   wire [`BW_QTY_W-1:0] rec_qty = frame_record_reg[`BW_REC_QTY];
   wire [`BW_QTY_W-1:0] rec_disp = frame_record_reg[`BW_REC_DISP];
@@ -220,9 +224,13 @@ module bw_ing #(
   wire kind_add_modify = (rec_kind == KIND_ADD_RAW) || (rec_kind == KIND_MODIFY_RAW);
   wire kind_resync = (rec_kind == KIND_RESYNC_RAW);
   wire kind_bad = (rec_kind < KIND_ADD_RAW) || (rec_kind > KIND_RESYNC_RAW);
-  wire reserved_bad = (frame_record_reg[`BW_REC_RSVD0] != 0) ||
+  wire reserved_bad = (frame_record_reg[`BW_REC_RSVD7] != 0) ||
       (frame_record_reg[`BW_REC_RSVD1] != 0) || (frame_record_reg[`BW_REC_RSVD2] != 0);
-  wire field_bad = reserved_bad || (kind_add_modify && ((rec_side > FLAG_MAX) ||
+
+  // Byte 6 is the order class of an add or modify and reserved in every other kind
+  wire class_bad = kind_add_modify ? ((rec_class > CLASS_MAX) ||
+      ((rec_class == CLASS_IO_RAW) && (rec_otype != OTYPE_LIMIT_RAW))) : (rec_class != 8'd0);
+  wire field_bad = reserved_bad || class_bad || (kind_add_modify && ((rec_side > FLAG_MAX) ||
       (rec_otype > FLAG_MAX)));
   wire instr_bad = !kind_resync && (rec_instr >= INSTR_LIMIT);
   wire quantity_bad = kind_add_modify && ((rec_qty == {`BW_QTY_W{1'b0}}) ||
@@ -304,6 +312,7 @@ module bw_ing #(
     token_fields[`BW_TOK_KIND_RAW] = rec_kind;
     token_fields[`BW_TOK_SIDE_RAW] = rec_side[0];
     token_fields[`BW_TOK_OTYPE_RAW] = rec_otype[0];
+    if (kind_add_modify && !field_bad) token_fields[`BW_TOK_CLASS] = rec_class[`BW_CLASS_W-1:0];
   end
 
   always @(posedge clk) begin

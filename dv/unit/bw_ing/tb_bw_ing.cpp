@@ -49,7 +49,8 @@ constexpr Field kTokInstrRaw{335, 16};
 constexpr Field kTokKindRaw{351, 8};
 constexpr Field kTokSideRaw{359, 1};
 constexpr Field kTokOtypeRaw{360, 1};
-constexpr Field kTokRsvd{361, 23};
+constexpr Field kTokClass{361, 2};
+constexpr Field kTokRsvd{363, 21};
 
 // Reject reasons
 enum Reason : int {
@@ -68,6 +69,9 @@ enum Reason : int {
 };
 
 enum Kind : int { kNone = 0, kAdd = 1, kCancel = 2, kModify = 3, kResync = 4 };
+
+// Order classes in byte 6 of an add or modify
+enum OrderClass : int { kRegular = 0, kClosingOnly = 1, kImbalanceOnly = 2 };
 
 uint64_t get_field(const uint32_t* words, Field f) {
   uint64_t value = 0;
@@ -104,7 +108,7 @@ uint64_t get_le(const uint8_t* p, int n) {
 void seal(Record& r) { put_le(r.bytes + 60, crc32_zlib(r.bytes, 60), 4); }
 
 Record make_record(int kind, int session, int side, int otype, int instr, uint32_t seq,
-                   uint64_t coid, uint64_t price, uint32_t qty, uint32_t disp) {
+                   uint64_t coid, uint64_t price, uint32_t qty, uint32_t disp, int order_class = 0) {
   Record r;
   std::memset(r.bytes, 0, sizeof(r.bytes));
   r.bytes[0] = static_cast<uint8_t>(kind);
@@ -112,6 +116,7 @@ Record make_record(int kind, int session, int side, int otype, int instr, uint32
   r.bytes[2] = static_cast<uint8_t>(side);
   r.bytes[3] = static_cast<uint8_t>(otype);
   put_le(r.bytes + 4, static_cast<uint64_t>(instr), 2);
+  r.bytes[6] = static_cast<uint8_t>(order_class);
   put_le(r.bytes + 8, seq, 4);
   put_le(r.bytes + 16, coid, 8);
   put_le(r.bytes + 24, price, 8);
@@ -142,7 +147,7 @@ Frame frame_of(const Record& r) {
 // Expected token, computed from the specification
 struct Expected {
   uint64_t kind, reason, channel, session, seq, instr, side, otype, coid, price, qty, disp, stamp;
-  uint64_t instr_raw, kind_raw, side_raw, otype_raw;
+  uint64_t instr_raw, kind_raw, side_raw, otype_raw, order_class;
   std::string label;
 };
 
@@ -187,11 +192,15 @@ struct Model {
     uint32_t seq = static_cast<uint32_t>(get_le(b + 8, 4));
     uint32_t qty = static_cast<uint32_t>(get_le(b + 32, 4));
     uint32_t disp = static_cast<uint32_t>(get_le(b + 36, 4));
-    bool reserved_bad = false;
-    for (int i : {6, 7, 12, 13, 14, 15}) reserved_bad |= b[i] != 0;
-    for (int i = 40; i < 60; ++i) reserved_bad |= b[i] != 0;
     bool add_modify = kind_raw == kAdd || kind_raw == kModify;
     bool resync = kind_raw == kResync;
+    // Byte 6 is the order class of an add or modify and reserved in every other kind
+    int class_raw = b[6];
+    bool reserved_bad = !add_modify && class_raw != 0;
+    for (int i : {7, 12, 13, 14, 15}) reserved_bad |= b[i] != 0;
+    for (int i = 40; i < 60; ++i) reserved_bad |= b[i] != 0;
+    bool class_bad = add_modify && (class_raw > kImbalanceOnly || (class_raw == kImbalanceOnly && otype_raw != 0));
+    bool field_bad = reserved_bad || class_bad || (add_modify && (side_raw > 1 || otype_raw > 1));
 
     int reason = kOk;
     if (user) {
@@ -224,7 +233,7 @@ struct Model {
         consumed = true;
       }
       if (consumed) {
-        if (reserved_bad || (add_modify && (side_raw > 1 || otype_raw > 1))) {
+        if (field_bad) {
           reason = kFieldBad;
         } else if (!resync && instr_raw >= kNumInstruments) {
           reason = kInstrRange;
@@ -252,6 +261,8 @@ struct Model {
     e.kind_raw = kind_raw;
     e.side_raw = side_raw & 1;
     e.otype_raw = otype_raw & 1;
+    // The class travels for an add or modify whose fields pass code 9, and is 0 otherwise
+    e.order_class = (add_modify && !field_bad) ? static_cast<uint64_t>(class_raw) : 0;
     e.label = f.label;
     return e;
   }
@@ -488,7 +499,7 @@ class Bench {
         {"CMD", kTokCmd, 0},                 {"CMD_RES", kTokCmdRes, 0},
         {"INSTR_RAW", kTokInstrRaw, e.instr_raw}, {"KIND_RAW", kTokKindRaw, e.kind_raw},
         {"SIDE_RAW", kTokSideRaw, e.side_raw},    {"OTYPE_RAW", kTokOtypeRaw, e.otype_raw},
-        {"RSVD", kTokRsvd, 0},
+        {"CLASS", kTokClass, e.order_class},      {"RSVD", kTokRsvd, 0},
     };
     for (const Cmp& c : cmps) {
       uint64_t got = get_field(w, c.f);
@@ -550,8 +561,10 @@ struct Source {
     uint32_t qty = 1 + static_cast<uint32_t>(g() % 1000000);
     uint32_t disp = (g() & 1) ? static_cast<uint32_t>(g() % (qty + 1)) : 0;
     uint64_t price = g() % 100000000000ull;
+    int order_class = kind == kCancel ? kRegular : static_cast<int>(g() % 3);
+    if (order_class == kImbalanceOnly && otype == 1) order_class = kClosingOnly;
     return make_record(kind, session, side, otype, instr, next_seq[session]++, g(), price, qty,
-                       disp);
+                       disp, order_class);
   }
 };
 
@@ -573,13 +586,17 @@ enum Fault {
   kFaultQtyZero,
   kFaultQtyMax,
   kFaultDisp,
+  kFaultClass,
+  kFaultIoMarket,
+  kFaultClassByte,
   kFaultCount
 };
 
 const char* fault_name(int f) {
   static const char* names[] = {"tuser",   "short",    "long",   "tkeep", "crc",  "session",
                                 "kind",    "gap",      "replay", "reserved", "side", "otype",
-                                "instr",   "qty-zero", "qty-max", "disp"};
+                                "instr",   "qty-zero", "qty-max", "disp", "class",  "io-market",
+                                "class-byte"};
   return names[f];
 }
 
@@ -624,6 +641,19 @@ void field_fault(Record& r, int fault, std::mt19937_64& g, uint32_t max_quantity
       put_le(r.bytes + 36, q + 1 + g() % 10, 4);
       break;
     }
+    case kFaultClass:
+      r.bytes[0] = (g() & 1) ? 1 : 3;
+      r.bytes[6] = static_cast<uint8_t>(3 + g() % 253);
+      break;
+    case kFaultIoMarket:
+      r.bytes[0] = (g() & 1) ? 1 : 3;
+      r.bytes[3] = 1;
+      r.bytes[6] = kImbalanceOnly;
+      break;
+    case kFaultClassByte:
+      r.bytes[0] = (g() & 1) ? kCancel : kResync;
+      r.bytes[6] = static_cast<uint8_t>(1 + g() % 255);
+      break;
     default: break;
   }
 }
@@ -830,6 +860,61 @@ int main(int argc, char** argv) {
     bool ok = bench.drain();
     bench.check_quarantine();
     suite.record("field corners", bench, ok);
+  }
+
+  // Order class in byte 6: each class with each order type, and the class among other faults
+  {
+    std::printf("test order class corners\n");
+    bench.reset(3);
+    src.reset();
+    auto rec = [&](int kind, int s, int otype, int instr, uint32_t qty, int order_class, const std::string& label) {
+      Record r = make_record(kind, s, static_cast<int>(g() & 1), otype, instr, src.next_seq[s]++, g(),
+                             100000000ull, qty, 0, order_class);
+      Frame f = frame_of(r);
+      f.label = label;
+      bench.queue(f);
+    };
+    for (int kind : {kAdd, kModify}) {
+      std::string k = kind == kAdd ? "add " : "modify ";
+      rec(kind, 1, 0, 3, 10, kRegular, k + "regular limit");
+      rec(kind, 1, 1, 3, 10, kRegular, k + "regular market");
+      rec(kind, 1, 0, 3, 10, kClosingOnly, k + "CO limit");
+      rec(kind, 1, 1, 3, 10, kClosingOnly, k + "CO market");
+      rec(kind, 1, 0, 3, 10, kImbalanceOnly, k + "IO limit");
+      rec(kind, 1, 1, 3, 10, kImbalanceOnly, k + "IO market");
+      rec(kind, 1, 2, 3, 10, kImbalanceOnly, k + "IO with order type 2");
+      rec(kind, 1, 0, 3, 10, 3, k + "class 3");
+      rec(kind, 1, 0, 3, 10, 255, k + "class 255");
+      rec(kind, 1, 1, kNumInstruments, 0, kImbalanceOnly, k + "IO market, instrument and quantity bad");
+      rec(kind, 1, 0, kNumInstruments, 10, kClosingOnly, k + "CO with instrument out of range");
+      rec(kind, 1, 0, 3, 0, kImbalanceOnly, k + "IO limit with quantity zero");
+      // A class that passes code 9 stays in the token behind a sequence reject
+      Record gap = make_record(kind, 2, 0, 0, 3, src.next_seq[2] + 5, g(), 100, 10, 0, kImbalanceOnly);
+      Frame f = frame_of(gap);
+      f.label = k + "IO limit with a sequence gap";
+      bench.queue(f);
+      Record sync = make_record(kResync, 2, 0, 0, 0, 900, 0, 0, 0, 0);
+      src.next_seq[2] = 901;
+      f = frame_of(sync);
+      f.label = "resync after the gap";
+      bench.queue(f);
+      // Byte 7 stays reserved beside a valid class
+      Record seven = make_record(kind, 1, 0, 0, 3, src.next_seq[1]++, g(), 100, 10, 0, kClosingOnly);
+      seven.bytes[7] = 1;
+      seal(seven);
+      f = frame_of(seven);
+      f.label = k + "CO with byte 7 set";
+      bench.queue(f);
+    }
+    rec(kCancel, 3, 0, 3, 0, kRegular, "cancel with byte 6 zero");
+    rec(kCancel, 3, 0, 3, 0, kClosingOnly, "cancel with byte 6 one");
+    rec(kCancel, 3, 0, 3, 0, kImbalanceOnly, "cancel with byte 6 two");
+    rec(kResync, 4, 0, 0, 0, kImbalanceOnly, "resync with byte 6 two");
+    rec(kAdd, 4, 0, 3, 10, kClosingOnly, "CO add after a resync that failed code 9");
+    rec(5, 5, 0, 3, 10, kClosingOnly, "kind 5 with a class");
+    bool ok = bench.drain();
+    bench.check_quarantine();
+    suite.record("order class corners", bench, ok);
   }
 
   // Faults in combination, so the lowest code must win
