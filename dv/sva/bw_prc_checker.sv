@@ -105,6 +105,23 @@ module bw_prc_checker #(
   ))
   else $error("output token changed or dropped before ready");
 
+  // A limit add or modify that passes leaves placed against the band, never as a market
+  // order, so the IO placement check downstream can read its place
+  wire out_record = m_tok_valid && !m_tok_data[`BW_TOK_IS_CMD] &&
+      m_tok_data[`BW_TOK_REASON] == `BW_RSN_NONE &&
+      (m_tok_data[`BW_TOK_KIND] == `BW_KIND_ADD || m_tok_data[`BW_TOK_KIND] == `BW_KIND_MODIFY);
+
+  a_limit_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_record && m_tok_data[`BW_TOK_OTYPE] == `BW_OTYPE_LIMIT |->
+      m_tok_data[`BW_TOK_PLACE] != `BW_PLACE_MARKET)
+  else $error("limit order placed as a market order");
+
+  a_off_band_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_record && m_tok_data[`BW_TOK_PLACE] != `BW_PLACE_IN_BAND |-> m_tok_data[`BW_TOK_TICK] == 0)
+  else $error("band index on an order placed off the band");
+
   // Rate and occupancy
   a_take_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> !take ##1 !take)

@@ -48,6 +48,8 @@ constexpr Field kTokQty{189, 32};
 constexpr Field kTokDisp{221, 32};
 constexpr Field kTokStamp{253, 64};
 constexpr Field kTokPlace{317, 2};
+constexpr Field kTokClass{361, 2};
+constexpr Field kTokRsvd{363, 21};
 constexpr Field kTokTick{319, 11};
 constexpr Field kTokIsCmd{330, 1};
 constexpr Field kTokCmd{331, 2};
@@ -581,7 +583,11 @@ Token record_token(std::mt19937_64& g, int instr, int kind, int side, int otype,
   set_field(w, kTokCmdRes, 0);
   set_field(w, kTokInstrRaw, instr);
   set_field(w, kTokKindRaw, kind);
-  set_field(w, Field{361, 23}, 0);
+  // Ingress passes the class of an add or modify, and never an IO market order
+  int order_class = (kind == kKindAdd || kind == kKindModify) ? static_cast<int>(g() % 3) : 0;
+  if (order_class == 2 && otype == 1) order_class = 1;
+  set_field(w, kTokClass, order_class);
+  set_field(w, kTokRsvd, 0);
   return t;
 }
 
@@ -770,6 +776,29 @@ int main(int argc, char** argv) {
     }
     bool ok = b.drain();
     suite.record("band edges", b, ok);
+  }
+
+  // IO adds and modifies around the band edges keep their class and get the place that the
+  // phase check refuses through or outside the band
+  {
+    std::printf("test IO placement\n");
+    for (int instr = 0; instr < 24; ++instr) {
+      const InstrumentModel& m = b.instrument(instr);
+      static const int edges[] = {-1, 0, 2047, 2048};
+      for (int e : edges) {
+        int64_t p;
+        if (!price_of_gtick(m.config, m.band_base + e, &p)) continue;
+        for (int side = 0; side < 2; ++side) {
+          for (int kind : {kKindAdd, kKindModify}) {
+            Token t = record_token(g, instr, kind, side, 0, p, m.config.lot);
+            set_field(t.data(), kTokClass, 2);
+            b.queue_token(t, "IO edge " + std::to_string(e));
+          }
+        }
+      }
+    }
+    bool ok = b.drain();
+    suite.record("IO placement", b, ok);
   }
 
   // Tier boundaries and off tick by one unit
