@@ -6,55 +6,58 @@ module bw_ctl_checker #(
     parameter integer NUM_INSTRUMENTS = 128,
     parameter integer HOLD_DEPTH      = 256
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    s_tok_valid,
-    input wire                    s_tok_ready,
-    input wire [   `BW_TOK_W-1:0] s_tok_data,
-    input wire                    m_op_valid,
-    input wire                    m_op_ready,
-    input wire [    `BW_OP_W-1:0] m_op_data,
-    input wire                    commit_valid,
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          s_tok_valid,
+    input wire                          s_tok_ready,
+    input wire [         `BW_TOK_W-1:0] s_tok_data,
+    input wire                          m_op_valid,
+    input wire                          m_op_ready,
+    input wire [          `BW_OP_W-1:0] m_op_data,
+    input wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the code and instrument of a notice are checked
-    input wire [`BW_COMMIT_W-1:0] commit_data,
+    input wire [      `BW_COMMIT_W-1:0] commit_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                    cmd_done_valid,
-    input wire [ `BW_INSTR_W-1:0] cmd_done_instrument,
-    input wire [             8:0] hold_used,
-    input wire [             8:0] hold_high,
-    input wire                    stamp_pop,
-    input wire                    stamp_front_valid,
-    input wire                    op_push,
+    input wire                          cmd_done_valid,
+    input wire [       `BW_INSTR_W-1:0] cmd_done_instrument,
+    input wire [                   8:0] hold_used,
+    input wire [                   8:0] hold_high,
+    input wire                          stamp_pop,
+    input wire                          stamp_front_valid,
+    input wire                          op_push,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the code of an op is checked
-    input wire [    `BW_OP_W-1:0] op_data,
+    // Only the code, class, reason, place and kind of an op are checked
+    input wire [          `BW_OP_W-1:0] op_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `BW_PHASE_W-1:0] op_phase,
-    input wire                    append_valid,
-    input wire                    read_valid,
-    input wire                    pop_valid,
-    input wire                    extend_valid,
-    input wire [ `BW_INSTR_W-1:0] extend_instr,
-    input wire [             8:0] fresh_count,
-    input wire [             8:0] free_count,
-    input wire                    append_cmd,
-    input wire [ `BW_INSTR_W-1:0] append_instr,
-    input wire                    pop_cmd,
-    input wire [ `BW_INSTR_W-1:0] pop_instr,
-    input wire [ `BW_PHASE_W-1:0] notice_phase,
-    input wire                    notice_pending,
-    input wire                    replay_request,
-    input wire                    replay_active,
-    input wire [ `BW_INSTR_W-1:0] replay_instr,
-    input wire [ `BW_INSTR_W-1:0] exec_instr,
-    input wire                    draw_start,
-    input wire                    draw_finish,
-    input wire                    finish_pending,
-    input wire [ `BW_PHASE_W-1:0] finish_phase,
-    input wire                    exec_pending,
-    input wire                    draw_queue_push,
-    input wire                    draw_queue_ready
+    input wire [       `BW_PHASE_W-1:0] op_phase,
+    input wire                          append_valid,
+    input wire                          read_valid,
+    input wire                          pop_valid,
+    input wire                          extend_valid,
+    input wire [       `BW_INSTR_W-1:0] extend_instr,
+    input wire [                   8:0] fresh_count,
+    input wire [                   8:0] free_count,
+    input wire                          append_cmd,
+    input wire [       `BW_INSTR_W-1:0] append_instr,
+    input wire                          pop_cmd,
+    input wire [       `BW_INSTR_W-1:0] pop_instr,
+    input wire [       `BW_PHASE_W-1:0] notice_phase,
+    input wire                          notice_pending,
+    input wire                          replay_request,
+    input wire                          replay_active,
+    input wire [       `BW_INSTR_W-1:0] replay_instr,
+    input wire [       `BW_INSTR_W-1:0] exec_instr,
+    input wire                          draw_start,
+    input wire                          draw_finish,
+    input wire                          finish_pending,
+    input wire [       `BW_PHASE_W-1:0] finish_phase,
+    input wire                          exec_pending,
+    input wire                          draw_queue_push,
+    input wire                          draw_queue_ready,
+    input wire [`BW_AUCTION_KIND_W-1:0] op_auction_kind,
+    input wire                          kind_write,
+    input wire [`BW_AUCTION_KIND_W-1:0] kind_written
 );
 
   reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
@@ -66,6 +69,10 @@ module bw_ctl_checker #(
   wire [`BW_OPCODE_W-1:0] push_code = op_data[`BW_OP_CODE];
   wire push_book = push_code == `BW_OP_ADD || push_code == `BW_OP_CANCEL ||
       push_code == `BW_OP_MODIFY;
+  wire [`BW_CLASS_W-1:0] push_class = op_data[`BW_OP_CLASS];
+  wire [`BW_REASON_W-1:0] push_reason = op_data[`BW_OP_REASON];
+  wire push_class_reject = push_code == `BW_OP_REJECT && push_reason >= `BW_RSN_CO_AUCTION &&
+      push_reason <= `BW_RSN_IO_PLACE;
 
   // Track commands in flight
   always @(posedge clk) begin
@@ -172,6 +179,33 @@ module bw_ctl_checker #(
   a_draw_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) draw_queue_push |-> draw_queue_ready);
 
+  // Check order classes: the book never gets a record its auction refuses, and a class code
+  // comes only for a record applied in call or extension
+  a_book_class_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_book |->
+      !(push_class == `BW_CLASS_CO && op_auction_kind != `BW_AUCTION_CLOSING) &&
+      !(push_class == `BW_CLASS_IO && (op_auction_kind == `BW_AUCTION_VOLATILITY ||
+      op_data[`BW_OP_PLACE] != `BW_PLACE_IN_BAND)));
+
+  a_cancel_no_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_code == `BW_OP_CANCEL |-> push_class == `BW_CLASS_REGULAR);
+
+  a_class_reject_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_class_reject |-> op_phase == `BW_PHASE_CALL ||
+      op_phase == `BW_PHASE_EXTENSION);
+
+  a_state_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_code == `BW_OP_STATE |-> op_data[`BW_OP_AUCTION_KIND] <=
+      `BW_AUCTION_VOLATILITY);
+
+  a_kind_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kind_write |-> kind_written <= `BW_AUCTION_VOLATILITY);
+
   a_no_record_in_draw :
   assert property (@(posedge clk) disable iff (!rst_n) op_push && push_book |-> !exec_pending);
 
@@ -223,5 +257,8 @@ bind bw_ctl bw_ctl_checker #(
     .finish_phase       (u_phase.phase_reg[finish_index]),
     .exec_pending       (b_pending),
     .draw_queue_push    (u_draw.add_valid_reg),
-    .draw_queue_ready   (u_draw.done_push_ready)
+    .draw_queue_ready   (u_draw.done_push_ready),
+    .op_auction_kind    (b_auction_kind),
+    .kind_write         (b_exec && d_kind_we),
+    .kind_written       (cfg_auction_kind)
 );

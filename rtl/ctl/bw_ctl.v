@@ -6,53 +6,55 @@ module bw_ctl #(
     parameter integer NUM_INSTRUMENTS = 128,
     parameter integer HOLD_DEPTH      = 256
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [     `BW_TIME_W-1:0] time_of_day,
-    input  wire                       s_tok_valid,
-    output wire                       s_tok_ready,
-    input  wire [      `BW_TOK_W-1:0] s_tok_data,
-    input  wire                       stamp_front_valid,
-    input  wire [     `BW_TIME_W-1:0] stamp_front,
-    output wire                       stamp_pop,
-    output wire                       m_op_valid,
-    input  wire                       m_op_ready,
-    output wire [       `BW_OP_W-1:0] m_op_data,
-    input  wire                       commit_valid,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [        `BW_TIME_W-1:0] time_of_day,
+    input  wire                          s_tok_valid,
+    output wire                          s_tok_ready,
+    input  wire [         `BW_TOK_W-1:0] s_tok_data,
+    input  wire                          stamp_front_valid,
+    input  wire [        `BW_TIME_W-1:0] stamp_front,
+    output wire                          stamp_pop,
+    output wire                          m_op_valid,
+    input  wire                          m_op_ready,
+    output wire [          `BW_OP_W-1:0] m_op_data,
+    input  wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only done notices matter here
-    input  wire [   `BW_COMMIT_W-1:0] commit_data,
+    input  wire [      `BW_COMMIT_W-1:0] commit_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [NUM_INSTRUMENTS-1:0] instr_closed,
-    output wire [NUM_INSTRUMENTS-1:0] instr_open,
-    input  wire [    `BW_PRICE_W-1:0] cfg_ref_price,
-    input  wire [     `BW_TICK_W-1:0] cfg_collar_lo,
-    input  wire [     `BW_TICK_W-1:0] cfg_collar_hi,
-    input  wire [     `BW_TICK_W-1:0] cfg_ext_step,
-    input  wire [                7:0] cfg_ext_max,
-    input  wire [     `BW_TIME_W-1:0] cfg_ext_duration,
-    input  wire [     `BW_TIME_W-1:0] cfg_end,
-    input  wire [   `BW_WINDOW_W-1:0] cfg_random_window,
-    input  wire [     `BW_LFSR_W-1:0] cfg_random_seed,
-    input  wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval,
-    output wire                       ind_cfg_valid,
-    output wire [    `BW_INSTR_W-1:0] ind_cfg_instrument,
-    output wire [ `BW_INTERVAL_W-1:0] ind_cfg_interval,
-    output wire                       ind_ref_valid,
-    output wire [    `BW_INSTR_W-1:0] ind_ref_instrument,
-    output wire [    `BW_PRICE_W-1:0] ind_ref_price,
+    output wire [   NUM_INSTRUMENTS-1:0] instr_closed,
+    output wire [   NUM_INSTRUMENTS-1:0] instr_open,
+    input  wire [       `BW_PRICE_W-1:0] cfg_ref_price,
+    input  wire [        `BW_TICK_W-1:0] cfg_collar_lo,
+    input  wire [        `BW_TICK_W-1:0] cfg_collar_hi,
+    input  wire [        `BW_TICK_W-1:0] cfg_ext_step,
+    input  wire [                   7:0] cfg_ext_max,
+    input  wire [        `BW_TIME_W-1:0] cfg_ext_duration,
+    input  wire [        `BW_TIME_W-1:0] cfg_end,
+    input  wire [      `BW_WINDOW_W-1:0] cfg_random_window,
+    input  wire [        `BW_LFSR_W-1:0] cfg_random_seed,
+    input  wire [    `BW_INTERVAL_W-1:0] cfg_ind_interval,
+    input  wire [`BW_AUCTION_KIND_W-1:0] cfg_auction_kind,
+    output wire                          ind_cfg_valid,
+    output wire [       `BW_INSTR_W-1:0] ind_cfg_instrument,
+    output wire [    `BW_INTERVAL_W-1:0] ind_cfg_interval,
+    output wire                          ind_ref_valid,
+    output wire [       `BW_INSTR_W-1:0] ind_ref_instrument,
+    output wire [       `BW_PRICE_W-1:0] ind_ref_price,
     /* verilator lint_off UNUSEDSIGNAL */
     // A smaller build reads only the low bits
-    input  wire [    `BW_INSTR_W-1:0] phase_select,
+    input  wire [       `BW_INSTR_W-1:0] phase_select,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [    `BW_PHASE_W-1:0] phase_value,
-    output wire [                7:0] phase_ext_count,
-    output wire                       cmd_done_valid,
-    output wire [    `BW_INSTR_W-1:0] cmd_done_instrument,
-    output wire [      `BW_CMD_W-1:0] cmd_done_result,
-    output wire [                8:0] hold_used,
-    output wire [                8:0] hold_high,
-    output wire                       hold_overflow
+    output wire [       `BW_PHASE_W-1:0] phase_value,
+    output wire [                   7:0] phase_ext_count,
+    output wire [`BW_AUCTION_KIND_W-1:0] phase_kind,
+    output wire                          cmd_done_valid,
+    output wire [       `BW_INSTR_W-1:0] cmd_done_instrument,
+    output wire [         `BW_CMD_W-1:0] cmd_done_result,
+    output wire [                   8:0] hold_used,
+    output wire [                   8:0] hold_high,
+    output wire                          hold_overflow
 );
 
   localparam integer COUNT_W = 8;
@@ -137,6 +139,7 @@ module bw_ctl #(
   wire                                  d_phase_we;
   wire [               `BW_PHASE_W-1:0] d_phase;
   wire                                  d_end_we;
+  wire                                  d_kind_we;
   wire                                  d_count_clear;
   wire                                  d_collar_we;
   wire [                `BW_TICK_W-1:0] d_collar_lo;
@@ -207,6 +210,8 @@ module bw_ctl #(
   wire [               `BW_PHASE_W-1:0] finish_phase;
   wire [                   COUNT_W-1:0] finish_count;
   wire [                `BW_TIME_W-1:0] finish_end;
+  wire [        `BW_AUCTION_KIND_W-1:0] b_auction_kind;
+  wire [        `BW_AUCTION_KIND_W-1:0] finish_auction_kind;
   wire                                  hold_pop_last;
 
 
@@ -360,11 +365,13 @@ module bw_ctl #(
       .ext_max(ext_rdata[EXT_MAX_LSB+:COUNT_W]),
       .ext_step(ext_rdata[EXT_STEP_LSB+:`BW_TICK_W]),
       .ref_price(ref_rdata),
+      .b_auction_kind(b_auction_kind),
       .draw_done_valid(draw_done_valid),
       .finish_instr(finish_instr),
       .finish_phase(finish_phase),
       .finish_count(finish_count),
       .finish_end(finish_end),
+      .finish_auction_kind(finish_auction_kind),
       .rp_active(rp_active),
       .rp_instr(rp_instr),
       .hold_full(hold_full),
@@ -372,11 +379,13 @@ module bw_ctl #(
       .cfg_ind_interval(cfg_ind_interval),
       .cfg_collar_lo(cfg_collar_lo),
       .cfg_collar_hi(cfg_collar_hi),
+      .cfg_auction_kind(cfg_auction_kind),
       .d_op_push(d_op_push),
       .d_op(d_op),
       .d_phase_we(d_phase_we),
       .d_phase(d_phase),
       .d_end_we(d_end_we),
+      .d_kind_we(d_kind_we),
       .d_count_clear(d_count_clear),
       .d_collar_we(d_collar_we),
       .d_collar_lo(d_collar_lo),
@@ -425,6 +434,7 @@ module bw_ctl #(
       .d_phase_we(d_phase_we),
       .d_phase(d_phase),
       .d_end_we(d_end_we),
+      .d_kind_we(d_kind_we),
       .d_count_clear(d_count_clear),
       .d_collar_we(d_collar_we),
       .d_collar_lo(d_collar_lo),
@@ -434,6 +444,7 @@ module bw_ctl #(
       .d_draw(d_draw),
       .replay_req(d_replay_req),
       .cfg_end(cfg_end),
+      .cfg_auction_kind(cfg_auction_kind),
       .cfg_random_seed(cfg_random_seed),
       .ext_window(ext_rdata[EXT_WINDOW_LSB+:`BW_WINDOW_W]),
       .ext_duration(ext_rdata[EXT_DUR_LSB+:`BW_TIME_W]),
@@ -476,7 +487,10 @@ module bw_ctl #(
       .finish_count(finish_count),
       .finish_end(finish_end),
       .phase_value(phase_value),
-      .phase_ext_count(phase_ext_count)
+      .phase_ext_count(phase_ext_count),
+      .b_auction_kind(b_auction_kind),
+      .finish_auction_kind(finish_auction_kind),
+      .phase_kind(phase_kind)
   );
 
   // Queue done notices

@@ -24,42 +24,46 @@ module bw_ctl_exec #(
     input wire                   b_ge_end,
 
     // Its instrument
-    input wire [`BW_PHASE_W-1:0] b_phase,
-    input wire                   b_held,
-    input wire                   b_pending,
-    input wire [ `BW_TIME_W-1:0] b_end,
-    input wire [    COUNT_W-1:0] b_count,
-    input wire                   b_configured,
-    input wire                   b_undrawn,
-    input wire [ `BW_TICK_W-1:0] b_collar_lo,
-    input wire [ `BW_TICK_W-1:0] b_collar_hi,
-    input wire [ `BW_TICK_W-1:0] ext_collar_lo,
-    input wire [ `BW_TICK_W-1:0] ext_collar_hi,
-    input wire [    COUNT_W-1:0] ext_max,
-    input wire [ `BW_TICK_W-1:0] ext_step,
-    input wire [`BW_PRICE_W-1:0] ref_price,
+    input wire [       `BW_PHASE_W-1:0] b_phase,
+    input wire                          b_held,
+    input wire                          b_pending,
+    input wire [        `BW_TIME_W-1:0] b_end,
+    input wire [           COUNT_W-1:0] b_count,
+    input wire                          b_configured,
+    input wire                          b_undrawn,
+    input wire [        `BW_TICK_W-1:0] b_collar_lo,
+    input wire [        `BW_TICK_W-1:0] b_collar_hi,
+    input wire [        `BW_TICK_W-1:0] ext_collar_lo,
+    input wire [        `BW_TICK_W-1:0] ext_collar_hi,
+    input wire [           COUNT_W-1:0] ext_max,
+    input wire [        `BW_TICK_W-1:0] ext_step,
+    input wire [       `BW_PRICE_W-1:0] ref_price,
+    input wire [`BW_AUCTION_KIND_W-1:0] b_auction_kind,
 
     // Finished draw and replay
-    input wire                   draw_done_valid,
-    input wire [`BW_INSTR_W-1:0] finish_instr,
-    input wire [`BW_PHASE_W-1:0] finish_phase,
-    input wire [    COUNT_W-1:0] finish_count,
-    input wire [ `BW_TIME_W-1:0] finish_end,
-    input wire                   rp_active,
-    input wire [`BW_INSTR_W-1:0] rp_instr,
-    input wire                   hold_full,
+    input wire                          draw_done_valid,
+    input wire [       `BW_INSTR_W-1:0] finish_instr,
+    input wire [       `BW_PHASE_W-1:0] finish_phase,
+    input wire [           COUNT_W-1:0] finish_count,
+    input wire [        `BW_TIME_W-1:0] finish_end,
+    input wire [`BW_AUCTION_KIND_W-1:0] finish_auction_kind,
+    input wire                          rp_active,
+    input wire [       `BW_INSTR_W-1:0] rp_instr,
+    input wire                          hold_full,
 
     // Staged settings
     input wire [`BW_TIME_W-1:0] cfg_end,
     input wire [`BW_INTERVAL_W-1:0] cfg_ind_interval,
     input wire [`BW_TICK_W-1:0] cfg_collar_lo,
     input wire [`BW_TICK_W-1:0] cfg_collar_hi,
+    input wire [`BW_AUCTION_KIND_W-1:0] cfg_auction_kind,
 
     output reg                   d_op_push,
     output reg [   `BW_OP_W-1:0] d_op,
     output reg                   d_phase_we,
     output reg [`BW_PHASE_W-1:0] d_phase,
     output reg                   d_end_we,
+    output reg                   d_kind_we,
     output reg                   d_count_clear,
     output reg                   d_collar_we,
     output reg [ `BW_TICK_W-1:0] d_collar_lo,
@@ -147,6 +151,7 @@ module bw_ctl_exec #(
       record_op[`BW_OP_DISP]     = tok[`BW_TOK_DISP];
       record_op[`BW_OP_CHANNEL]  = tok[`BW_TOK_CHANNEL];
       record_op[`BW_OP_KIND]     = tok[`BW_TOK_KIND];
+      if (code == `BW_OP_ADD || code == `BW_OP_MODIFY) record_op[`BW_OP_CLASS] = tok[`BW_TOK_CLASS];
       if (code == `BW_OP_REJECT) begin
         record_op[`BW_OP_REASON] = reason;
         record_op[`BW_OP_INSTR]  = raw_instr[`BW_INSTR_W-1:0];
@@ -163,15 +168,33 @@ module bw_ctl_exec #(
     input [`BW_PHASE_W-1:0] phase;
     input [COUNT_W-1:0] count;
     input [`BW_TIME_W-1:0] end_time;
+    input [`BW_AUCTION_KIND_W-1:0] auction_kind;
     begin
-      state_op               = {`BW_OP_W{1'b0}};
-      state_op[`BW_OP_CODE]  = `BW_OP_STATE;
-      state_op[`BW_OP_INSTR] = instr;
-      state_op[`BW_OP_PHASE] = phase;
-      state_op[`BW_OP_FLAGS] = count;
-      state_op[`BW_OP_AUX]   = end_time;
+      state_op                      = {`BW_OP_W{1'b0}};
+      state_op[`BW_OP_CODE]         = `BW_OP_STATE;
+      state_op[`BW_OP_INSTR]        = instr;
+      state_op[`BW_OP_PHASE]        = phase;
+      state_op[`BW_OP_FLAGS]        = count;
+      state_op[`BW_OP_AUX]          = end_time;
+      state_op[`BW_OP_AUCTION_KIND] = auction_kind;
     end
   endfunction
+
+  // Check the class of an add or modify against the auction kind and its place
+  wire [ `BW_CLASS_W-1:0] b_class = b_token[`BW_TOK_CLASS];
+  reg  [`BW_REASON_W-1:0] class_reason;
+
+  always @(*) begin
+    if (b_class == `BW_CLASS_CO && b_auction_kind != `BW_AUCTION_CLOSING) begin
+      class_reason = `BW_RSN_CO_AUCTION;
+    end else if (b_class == `BW_CLASS_IO && b_auction_kind == `BW_AUCTION_VOLATILITY) begin
+      class_reason = `BW_RSN_IO_AUCTION;
+    end else if (b_class == `BW_CLASS_IO && b_token[`BW_TOK_PLACE] != `BW_PLACE_IN_BAND) begin
+      class_reason = `BW_RSN_IO_PLACE;
+    end else begin
+      class_reason = NO_REASON;
+    end
+  end
 
   always @(*) begin
     d_op_push       = 1'b0;
@@ -179,6 +202,7 @@ module bw_ctl_exec #(
     d_phase_we      = 1'b0;
     d_phase         = b_phase;
     d_end_we        = 1'b0;
+    d_kind_we       = 1'b0;
     d_count_clear   = 1'b0;
     d_collar_we     = 1'b0;
     d_collar_lo     = cfg_collar_lo;
@@ -212,7 +236,8 @@ module bw_ctl_exec #(
         EV_DRAW: begin
           d_draw_done = 1'b1;
           d_op_push = 1'b1;
-          d_op = state_op(finish_instr, finish_phase, finish_count, finish_end);
+          d_op =
+              state_op(finish_instr, finish_phase, finish_count, finish_end, finish_auction_kind);
         end
 
         // Finish an uncross or a purge
@@ -224,17 +249,19 @@ module bw_ctl_exec #(
           d_replay_req = b_held && !(rp_active && rp_instr == b_instr);
           case (b_done_kind)
             DONE_PURGE: begin
-              d_phase    = `BW_PHASE_CLOSED;
-              d_op       = state_op(b_instr, `BW_PHASE_CLOSED, b_count, {`BW_TIME_W{1'b0}});
+              d_phase = `BW_PHASE_CLOSED;
+              d_op =
+                  state_op(b_instr, `BW_PHASE_CLOSED, b_count, {`BW_TIME_W{1'b0}}, b_auction_kind);
               d_cmd_done = 1'b1;
             end
             DONE_EXTEND: begin
               d_phase = `BW_PHASE_EXTENSION;
-              d_op    = state_op(b_instr, `BW_PHASE_EXTENSION, b_count, b_end);
+              d_op = state_op(b_instr, `BW_PHASE_EXTENSION, b_count, b_end, b_auction_kind);
             end
             default: begin
               d_phase = `BW_PHASE_HANDED_OFF;
-              d_op    = state_op(b_instr, `BW_PHASE_HANDED_OFF, b_count, {`BW_TIME_W{1'b0}});
+              d_op = state_op(b_instr, `BW_PHASE_HANDED_OFF, b_count, {`BW_TIME_W{1'b0}},
+                              b_auction_kind);
             end
           endcase
         end
@@ -246,7 +273,8 @@ module bw_ctl_exec #(
             if (draw_done_valid) begin
               d_finish_queued = 1'b1;
               d_op_push = 1'b1;
-              d_op = state_op(finish_instr, finish_phase, finish_count, finish_end);
+              d_op = state_op(finish_instr, finish_phase, finish_count, finish_end,
+                              finish_auction_kind);
             end
           end else if (!b_is_cmd) begin
             d_stamp_pop = !b_replay;
@@ -279,6 +307,10 @@ module bw_ctl_exec #(
               d_fire      = 1'b1;
               d_retain    = 1'b1;
               d_stamp_pop = 1'b0;
+            end else if (class_reason != NO_REASON) begin
+              d_op_push = 1'b1;
+              d_op      = record_op(b_token, `BW_OP_REJECT, class_reason);
+              d_pop     = b_replay;
             end else begin
               d_op_push = 1'b1;
               d_op = record_op(
@@ -310,26 +342,30 @@ module bw_ctl_exec #(
                   if (!b_configured || b_token[`BW_TOK_CMD_RES] != `BW_CMDRES_OK) begin
                     d_cmd_result = `BW_CMDRES_BAD_CONFIG;
                   end else begin
-                    d_ref_we      = 1'b1;
-                    d_collar_we   = 1'b1;
-                    d_collar_lo   = ext_collar_lo;
-                    d_collar_hi   = ext_collar_hi;
-                    d_end_we      = 1'b1;
+                    d_ref_we = 1'b1;
+                    d_collar_we = 1'b1;
+                    d_collar_lo = ext_collar_lo;
+                    d_collar_hi = ext_collar_hi;
+                    d_end_we = 1'b1;
+                    d_kind_we = 1'b1;
                     d_count_clear = 1'b1;
-                    d_phase_we    = 1'b1;
-                    d_phase       = `BW_PHASE_CALL;
-                    d_op_push     = 1'b1;
-                    d_op          = state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
-                    d_cmd_result  = `BW_CMDRES_OK;
+                    d_phase_we = 1'b1;
+                    d_phase = `BW_PHASE_CALL;
+                    d_op_push = 1'b1;
+                    d_op = state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end,
+                                    cfg_auction_kind);
+                    d_cmd_result = `BW_CMDRES_OK;
                   end
                 end else if (b_phase == `BW_PHASE_HANDED_OFF) begin
-                  d_end_we      = 1'b1;
+                  d_end_we = 1'b1;
+                  d_kind_we = 1'b1;
                   d_count_clear = 1'b1;
-                  d_phase_we    = 1'b1;
-                  d_phase       = `BW_PHASE_CALL;
-                  d_op_push     = 1'b1;
-                  d_op          = state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end);
-                  d_cmd_result  = `BW_CMDRES_OK;
+                  d_phase_we = 1'b1;
+                  d_phase = `BW_PHASE_CALL;
+                  d_op_push = 1'b1;
+                  d_op =
+                      state_op(b_instr, `BW_PHASE_CALL, {COUNT_W{1'b0}}, cfg_end, cfg_auction_kind);
+                  d_cmd_result = `BW_CMDRES_OK;
                 end
               end
               `BW_CMD_CLOSE: begin
@@ -337,7 +373,8 @@ module bw_ctl_exec #(
                   d_phase_we = 1'b1;
                   d_phase = `BW_PHASE_CLOSING;
                   d_op_push = 1'b1;
-                  d_op = state_op(b_instr, `BW_PHASE_CLOSING, b_count, {`BW_TIME_W{1'b0}});
+                  d_op = state_op(b_instr, `BW_PHASE_CLOSING, b_count, {`BW_TIME_W{1'b0}},
+                                  b_auction_kind);
                   d_cmd_done = 1'b0;
                 end
               end

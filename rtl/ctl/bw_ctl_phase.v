@@ -17,6 +17,7 @@ module bw_ctl_phase #(
     input wire                   d_phase_we,
     input wire [`BW_PHASE_W-1:0] d_phase,
     input wire                   d_end_we,
+    input wire                   d_kind_we,
     input wire                   d_count_clear,
     input wire                   d_collar_we,
     input wire [ `BW_TICK_W-1:0] d_collar_lo,
@@ -27,10 +28,11 @@ module bw_ctl_phase #(
     input wire                   replay_req,
 
     // Settings and the extension table word of the instrument
-    input wire [  `BW_TIME_W-1:0] cfg_end,
-    input wire [  `BW_LFSR_W-1:0] cfg_random_seed,
+    input wire [`BW_TIME_W-1:0] cfg_end,
+    input wire [`BW_AUCTION_KIND_W-1:0] cfg_auction_kind,
+    input wire [`BW_LFSR_W-1:0] cfg_random_seed,
     input wire [`BW_WINDOW_W-1:0] ext_window,
-    input wire [  `BW_TIME_W-1:0] ext_duration,
+    input wire [`BW_TIME_W-1:0] ext_duration,
 
     // Drawn ends, finished draws and extensions
     input wire                   draw_end_we,
@@ -76,7 +78,12 @@ module bw_ctl_phase #(
     output wire [    COUNT_W-1:0] finish_count,
     output wire [ `BW_TIME_W-1:0] finish_end,
     output wire [`BW_PHASE_W-1:0] phase_value,
-    output wire [    COUNT_W-1:0] phase_ext_count
+    output wire [    COUNT_W-1:0] phase_ext_count,
+
+    // Auction kinds
+    output wire [`BW_AUCTION_KIND_W-1:0] b_auction_kind,
+    output wire [`BW_AUCTION_KIND_W-1:0] finish_auction_kind,
+    output wire [`BW_AUCTION_KIND_W-1:0] phase_kind
 );
 
   localparam integer HALF_W = `BW_TIME_W / 2;
@@ -84,25 +91,27 @@ module bw_ctl_phase #(
   localparam [LFSR_W-1:0] LFSR_RESET = `BW_LFSR_RESET;
   localparam [LFSR_W-1:0] LFSR_MASK = `BW_LFSR_MASK;
 
-  reg [    `BW_PHASE_W-1:0] phase_reg        [0:NUM_INSTRUMENTS-1];
-  reg [     `BW_TIME_W-1:0] end_reg          [0:NUM_INSTRUMENTS-1];
-  reg [        COUNT_W-1:0] count_reg        [0:NUM_INSTRUMENTS-1];
-  reg [     `BW_TICK_W-1:0] collar_lo_reg    [0:NUM_INSTRUMENTS-1];
-  reg [     `BW_TICK_W-1:0] collar_hi_reg    [0:NUM_INSTRUMENTS-1];
-  reg [         LFSR_W-1:0] lfsr_reg         [0:NUM_INSTRUMENTS-1];
-  reg [NUM_INSTRUMENTS-1:0] configured_reg;
-  reg [NUM_INSTRUMENTS-1:0] draw_pending_reg;
-  reg [NUM_INSTRUMENTS-1:0] undrawn_reg;
+  reg [       `BW_PHASE_W-1:0] phase_reg        [0:NUM_INSTRUMENTS-1];
+  reg [        `BW_TIME_W-1:0] end_reg          [0:NUM_INSTRUMENTS-1];
+  reg [           COUNT_W-1:0] count_reg        [0:NUM_INSTRUMENTS-1];
+  reg [        `BW_TICK_W-1:0] collar_lo_reg    [0:NUM_INSTRUMENTS-1];
+  reg [        `BW_TICK_W-1:0] collar_hi_reg    [0:NUM_INSTRUMENTS-1];
+  reg [            LFSR_W-1:0] lfsr_reg         [0:NUM_INSTRUMENTS-1];
+  reg [`BW_AUCTION_KIND_W-1:0] kind_reg         [0:NUM_INSTRUMENTS-1];
+  reg [   NUM_INSTRUMENTS-1:0] configured_reg;
+  reg [   NUM_INSTRUMENTS-1:0] draw_pending_reg;
+  reg [   NUM_INSTRUMENTS-1:0] undrawn_reg;
 
-  reg [    `BW_PHASE_W-1:0] phase_value_reg;
-  reg [        COUNT_W-1:0] phase_count_reg;
+  reg [       `BW_PHASE_W-1:0] phase_value_reg;
+  reg [           COUNT_W-1:0] phase_count_reg;
+  reg [`BW_AUCTION_KIND_W-1:0] phase_kind_reg;
 
   // End extension pipeline
-  reg                       x_valid_reg;
-  reg [    `BW_INSTR_W-1:0] x_instr_reg;
-  reg [           HALF_W:0] x_lo_reg;
-  reg [         HALF_W-1:0] x_end_hi_reg;
-  reg [         HALF_W-1:0] x_dur_hi_reg;
+  reg                          x_valid_reg;
+  reg [       `BW_INSTR_W-1:0] x_instr_reg;
+  reg [              HALF_W:0] x_lo_reg;
+  reg [            HALF_W-1:0] x_end_hi_reg;
+  reg [            HALF_W-1:0] x_dur_hi_reg;
 
   // Read the instrument state
   assign in_end = end_reg[in_index];
@@ -119,6 +128,8 @@ module bw_ctl_phase #(
   assign finish_phase = phase_reg[finish_index];
   assign finish_count = count_reg[finish_index];
   assign finish_end = end_reg[finish_index];
+  assign b_auction_kind = kind_reg[b_index];
+  assign finish_auction_kind = kind_reg[finish_index];
 
   // Update per-instrument state
   genvar g;
@@ -136,6 +147,7 @@ module bw_ctl_phase #(
           collar_lo_reg[g]    <= {`BW_TICK_W{1'b0}};
           collar_hi_reg[g]    <= {`BW_TICK_W{1'b0}};
           lfsr_reg[g]         <= LFSR_RESET;
+          kind_reg[g]         <= `BW_AUCTION_OPENING;
           configured_reg[g]   <= 1'b0;
           draw_pending_reg[g] <= 1'b0;
           undrawn_reg[g]      <= 1'b0;
@@ -149,6 +161,8 @@ module bw_ctl_phase #(
               x_end_hi_reg + x_dur_hi_reg + {{(HALF_W - 1) {1'b0}}, x_lo_reg[HALF_W]},
               x_lo_reg[HALF_W-1:0]
             };
+
+          if (exec_here && d_kind_we) kind_reg[g] <= cfg_auction_kind;
 
           if (exec_here && d_count_clear) count_reg[g] <= {COUNT_W{1'b0}};
           else if (extend_here) count_reg[g] <= extend_count;
@@ -205,18 +219,21 @@ module bw_ctl_phase #(
     end
   end
 
-  // Register the phase and extension count of the selected instrument
+  // Register the phase, extension count and kind of the selected instrument
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_value_reg <= `BW_PHASE_CLOSED;
       phase_count_reg <= {COUNT_W{1'b0}};
+      phase_kind_reg  <= `BW_AUCTION_OPENING;
     end else begin
       phase_value_reg <= phase_reg[select_index];
       phase_count_reg <= count_reg[select_index];
+      phase_kind_reg  <= kind_reg[select_index];
     end
   end
 
   assign phase_value = phase_value_reg;
   assign phase_ext_count = phase_count_reg;
+  assign phase_kind = phase_kind_reg;
 
 endmodule

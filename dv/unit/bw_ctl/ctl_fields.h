@@ -33,6 +33,7 @@ constexpr Field INSTR_RAW{335, 16};
 constexpr Field KIND_RAW{351, 8};
 constexpr Field SIDE_RAW{359, 1};
 constexpr Field OTYPE_RAW{360, 1};
+constexpr Field CLASS{361, 2};
 constexpr int WORDS = 12;
 }  // namespace tok
 
@@ -56,7 +57,9 @@ constexpr Field KIND{267, 3};
 constexpr Field AUX{365, 64};
 constexpr Field FLAGS{429, 8};
 constexpr Field PHASE{437, 3};
-constexpr int WORDS = 14;
+constexpr Field CLASS{448, 2};
+constexpr Field AUCTION_KIND{450, 2};
+constexpr int WORDS = 15;
 }  // namespace op
 
 // Commit notice
@@ -93,7 +96,17 @@ enum OpCode {
   OP_DONE = 12,
   OP_STATE = 14
 };
-enum Reason { RSN_KIND = 5, RSN_INSTR_STATE = 15, RSN_HOLD_FULL = 16 };
+enum Reason {
+  RSN_KIND = 5,
+  RSN_INSTR_STATE = 15,
+  RSN_HOLD_FULL = 16,
+  RSN_CO_AUCTION = 23,
+  RSN_IO_AUCTION = 24,
+  RSN_IO_PLACE = 25
+};
+enum OrderClass { CLASS_REGULAR = 0, CLASS_CO = 1, CLASS_IO = 2 };
+enum AuctionKind { AUCTION_OPENING = 0, AUCTION_CLOSING = 1, AUCTION_VOLATILITY = 2 };
+enum Place { PLACE_IN_BAND = 0, PLACE_THROUGH = 1, PLACE_OUTSIDE = 2, PLACE_MARKET = 3 };
 enum DoneFlag { DONE_PURGE = 0, DONE_EXTEND = 1 };
 
 template <int N>

@@ -31,6 +31,7 @@ struct Token {
   int kind_raw = 0;
   int side_raw = 0;
   int otype_raw = 0;
+  int order_class = CLASS_REGULAR;
 
   bool is_record() const { return !is_cmd; }
   bool book_kind() const { return kind == K_ADD || kind == K_CANCEL || kind == K_MODIFY; }
@@ -60,6 +61,7 @@ struct Token {
     b.set(tok::KIND_RAW, kind_raw);
     b.set(tok::SIDE_RAW, side_raw);
     b.set(tok::OTYPE_RAW, otype_raw);
+    b.set(tok::CLASS, order_class);
     return b;
   }
 };
@@ -76,6 +78,7 @@ struct Config {
   uint64_t random_window = 0;
   uint32_t random_seed = 0;
   uint32_t ind_interval = 0;
+  int auction_kind = AUCTION_OPENING;
 };
 
 // One step of the random end LFSR
@@ -102,6 +105,7 @@ inline OpBits record_op(const Token& t, int code, int reason) {
   o.set(op::DISP, t.disp);
   o.set(op::CHANNEL, t.channel);
   o.set(op::KIND, t.kind);
+  if (code == OP_ADD || code == OP_MODIFY) o.set(op::CLASS, t.order_class);
   if (code == OP_REJECT) {
     o.set(op::REASON, reason);
     o.set(op::INSTR, t.instr_raw & 0x7f);
@@ -115,14 +119,23 @@ inline OpBits record_op(const Token& t, int code, int reason) {
   return o;
 }
 
-inline OpBits state_op(int instr, int phase, int count, uint64_t end_time) {
+inline OpBits state_op(int instr, int phase, int count, uint64_t end_time, int auction_kind) {
   OpBits o;
   o.set(op::CODE, OP_STATE);
   o.set(op::INSTR, instr);
   o.set(op::PHASE, phase);
   o.set(op::FLAGS, count);
   o.set(op::AUX, end_time);
+  o.set(op::AUCTION_KIND, auction_kind);
   return o;
+}
+
+// Class checks of an applied add or modify, in code order among themselves
+inline int class_reason(const Token& t, int auction_kind) {
+  if (t.order_class == CLASS_CO && auction_kind != AUCTION_CLOSING) return RSN_CO_AUCTION;
+  if (t.order_class == CLASS_IO && auction_kind == AUCTION_VOLATILITY) return RSN_IO_AUCTION;
+  if (t.order_class == CLASS_IO && t.place != PLACE_IN_BAND) return RSN_IO_PLACE;
+  return 0;
 }
 
 struct Instrument {
@@ -145,6 +158,8 @@ struct Instrument {
   uint64_t scheduled_end = 0;
   uint32_t ind_interval = 0;
   int ind_configs = 0;
+  int auction_kind = AUCTION_OPENING;
+  int class_rejects = 0;
   std::deque<Token> list;
   std::deque<OpBits> expect;
   std::deque<int> expect_done;
@@ -219,7 +234,7 @@ struct Model {
       s.end += draw_offset(s.lfsr, s.window);
       s.lfsr = lfsr_step(s.lfsr);
       s.draws++;
-      s.expect.push_back(state_op(i, s.phase, s.count, s.end));
+      s.expect.push_back(state_op(i, s.phase, s.count, s.end, s.auction_kind));
       return false;
     }
     s.expect.push_back(uncross_op(i));
@@ -278,6 +293,12 @@ struct Model {
     while (t.stamp >= s.end) {
       if (fire(t.instr)) return false;
     }
+    int reason = class_reason(t, s.auction_kind);
+    if (reason) {
+      s.expect.push_back(record_op(t, OP_REJECT, reason));
+      s.class_rejects++;
+      return true;
+    }
     int code = t.kind == K_ADD ? OP_ADD : t.kind == K_CANCEL ? OP_CANCEL : OP_MODIFY;
     s.expect.push_back(record_op(t, code, 0));
     return true;
@@ -316,7 +337,8 @@ struct Model {
             s.undrawn = s.window != 0;
             s.count = 0;
             s.phase = PH_CALL;
-            s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end));
+            s.auction_kind = cfg.auction_kind;
+            s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end, s.auction_kind));
             result = RES_OK;
           }
         } else if (s.phase == PH_HANDED) {
@@ -324,14 +346,15 @@ struct Model {
           s.undrawn = s.window != 0;
           s.count = 0;
           s.phase = PH_CALL;
-          s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end));
+          s.auction_kind = cfg.auction_kind;
+          s.expect.push_back(state_op(t.instr, PH_CALL, 0, s.end, s.auction_kind));
           result = RES_OK;
         }
         break;
       case CMD_CLOSE:
         if (live(t.instr) || s.phase == PH_HANDED) {
           s.phase = PH_CLOSING;
-          s.expect.push_back(state_op(t.instr, PH_CLOSING, s.count, 0));
+          s.expect.push_back(state_op(t.instr, PH_CLOSING, s.count, 0, s.auction_kind));
           return;
         }
         break;
@@ -425,7 +448,7 @@ struct Model {
     Instrument& s = inst[i];
     if (flags & (1 << DONE_PURGE)) {
       s.phase = PH_CLOSED;
-      s.expect.push_back(state_op(i, PH_CLOSED, s.count, 0));
+      s.expect.push_back(state_op(i, PH_CLOSED, s.count, 0, s.auction_kind));
       s.expect_done.push_back(RES_OK);
     } else if (flags & (1 << DONE_EXTEND)) {
       s.collar_lo = (aux_word >> aux::COLLAR_LO.lsb) & 0x7ff;
@@ -433,10 +456,10 @@ struct Model {
       s.count = (aux_word >> aux::EXT_COUNT.lsb) & 0xff;
       s.end += s.ext_duration;
       s.phase = PH_EXT;
-      s.expect.push_back(state_op(i, PH_EXT, s.count, s.end));
+      s.expect.push_back(state_op(i, PH_EXT, s.count, s.end, s.auction_kind));
     } else {
       s.phase = PH_HANDED;
-      s.expect.push_back(state_op(i, PH_HANDED, s.count, 0));
+      s.expect.push_back(state_op(i, PH_HANDED, s.count, 0, s.auction_kind));
     }
     replay(i, cfg);
   }

@@ -343,6 +343,7 @@ struct RandomPlan {
 static void random_traffic(Bench& b, const RandomPlan& plan) {
   b.ready_prob = 0.75;
   b.tok_valid_prob = 0.8;
+  b.class_prob = 0.3;
   b.extend_prob = plan.extend_prob;
   b.tod_step_max = 3;
   b.done_delay_max = plan.done_delay_max;
@@ -382,12 +383,14 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
         if (s.phase == PH_HANDED && b.chance(0.7)) {
           if (!b.any_command_busy()) {
             b.cfg.end = b.tod + 1000 + b.rand_below(3000);
+            b.cfg.auction_kind = b.rand_below(3);
             b.send_command(i, CMD_OPEN);
             commands++;
           }
         } else if (s.phase == PH_CLOSED) {
           if (!b.any_command_busy()) {
             b.cfg.end = b.tod + 1000 + b.rand_below(3000);
+            b.cfg.auction_kind = b.rand_below(3);
             b.send_command(i, b.chance(0.5) ? CMD_CONFIGURE : CMD_OPEN);
             commands++;
           }
@@ -412,8 +415,13 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
               b.ops_seen, commands, b.uncross_order.size(), draws, (int)b.dut->hold_high, replayed_uncrosses, b.swaps);
   if ((int)b.dut->hold_used != b.model.held)
     b.error("hold_used %d, model holds %d", (int)b.dut->hold_used, b.model.held);
+  int class_rejects = 0;
+  for (const Instrument& s : b.model.inst) class_rejects += s.class_rejects;
+  std::printf("  %d records refused for their class\n", class_rejects);
+  if (class_rejects == 0) b.error("no record met a class check");
   b.ready_prob = 1.0;
   b.tok_valid_prob = 1.0;
+  b.class_prob = 0.0;
   b.extend_prob = 0.0;
   b.tod_step_max = 1;
   b.done_delay_max = 40;
@@ -762,6 +770,146 @@ static void indicative_settings(Bench& b) {
   if (b.ind_cfg_seen != 3) b.error("%d indicative settings for three applied configures", b.ind_cfg_seen);
 }
 
+static Config config_kind(uint64_t end, int auction_kind) {
+  Config c = config_ending(end);
+  c.auction_kind = auction_kind;
+  return c;
+}
+
+// Every class at every place in each auction kind, with the kind read back in PHASE
+static void class_checks_each_kind(Bench& b) {
+  const int first = 0;
+  for (int kind = AUCTION_OPENING; kind <= AUCTION_VOLATILITY; kind++)
+    b.open_all({first + kind}, config_kind(b.tod + 1000000, kind));
+  for (int kind = AUCTION_OPENING; kind <= AUCTION_VOLATILITY; kind++) {
+    if (b.read_kind(first + kind) != kind) b.error("instrument %d reads kind %d, opened as %d", first + kind,
+                                                   b.read_kind(first + kind), kind);
+    for (int order_class = CLASS_REGULAR; order_class <= CLASS_IO; order_class++) {
+      for (int place = PLACE_IN_BAND; place <= PLACE_MARKET; place++) {
+        if (order_class == CLASS_IO && place == PLACE_MARKET) continue;
+        b.send(b.class_record(first + kind, K_ADD, order_class, place));
+        b.send(b.class_record(first + kind, K_MODIFY, order_class, place));
+      }
+    }
+    b.send_record(first + kind, K_CANCEL);
+  }
+  b.drain();
+  int rejects = 0;
+  for (int kind = AUCTION_OPENING; kind <= AUCTION_VOLATILITY; kind++) rejects += b.model.inst[first + kind].class_rejects;
+  std::printf("  %d of 66 adds and modifies refused for their class\n", rejects);
+  // Opening: CO at 4 places and IO through and outside; closing: IO through and outside; volatility: CO and IO
+  if (rejects != 2 * (6 + 2 + 7)) b.error("%d class rejects, expected 30", rejects);
+}
+
+// DR-38 at the phase check: the class code comes before anything the book decides, and after
+// INSTR_STATE and HOLD_FULL
+static void dr38_class_check_order(Bench& b) {
+  uint64_t end = b.tod + 300;
+  b.open_all({34}, config_kind(end + 1000000, AUCTION_OPENING));
+  Config c = config_kind(end, AUCTION_OPENING);
+  c.ext_duration = 100000;
+  b.open_all({33}, c);
+
+  // A CO add in an opening call leaves as a reject with code 23, never as an add for the book
+  // to refuse as a duplicate
+  Token co = b.class_record(34, K_ADD, CLASS_CO, PLACE_IN_BAND);
+  b.send(co);
+  b.send(co);
+  b.send(b.class_record(34, K_ADD, CLASS_IO, PLACE_OUTSIDE));
+  b.drain();
+  if (b.model.inst[34].class_rejects != 3) b.error("instrument 34 counted %d class rejects", b.model.inst[34].class_rejects);
+
+  // A CO add on a closed instrument is refused for its state
+  b.send(b.class_record(35, K_ADD, CLASS_CO, PLACE_IN_BAND));
+  b.drain();
+
+  // With the hold queue full the same records are refused with HOLD_FULL
+  b.withhold[33] = true;
+  b.planned[33].push_back(Outcome{true, true});
+  wait_uncross(b, 33);
+  for (int k = 0; k < HOLD_DEPTH; k++) {
+    b.send_record(33, K_ADD);
+    b.step();
+  }
+  b.drain();
+  b.send(b.class_record(33, K_ADD, CLASS_CO, PLACE_IN_BAND));
+  b.send(b.class_record(33, K_MODIFY, CLASS_IO, PLACE_THROUGH));
+  b.drain();
+  b.check_hold(HOLD_DEPTH, HOLD_DEPTH, 2);
+  if (b.model.inst[33].class_rejects != 0) b.error("a class code came ahead of HOLD_FULL");
+  b.release(33);
+  b.drain();
+  b.check_hold(0, HOLD_DEPTH, 2);
+}
+
+// Held CO and IO records are checked at their replay against the kind then in force
+static void held_class_records_across_open(Bench& b) {
+  struct Round {
+    int old_kind;
+    bool reopen;
+    int new_kind;
+  };
+  const Round rounds[] = {
+      {AUCTION_OPENING, true, AUCTION_CLOSING},
+      {AUCTION_CLOSING, true, AUCTION_VOLATILITY},
+      {AUCTION_VOLATILITY, true, AUCTION_OPENING},
+      {AUCTION_CLOSING, false, AUCTION_CLOSING},
+  };
+  int instr = 36;
+  for (const Round& r : rounds) {
+    b.open_all({instr}, config_kind(b.tod + 200, r.old_kind));
+    b.withhold[instr] = true;
+    wait_uncross(b, instr);
+    if (r.reopen) {
+      b.set_config(config_kind(b.tod + 1000000, r.new_kind));
+      b.send_command(instr, CMD_OPEN);
+    }
+    for (int order_class = CLASS_REGULAR; order_class <= CLASS_IO; order_class++) {
+      b.send(b.class_record(instr, K_ADD, order_class, PLACE_IN_BAND));
+      b.send(b.class_record(instr, K_MODIFY, order_class, PLACE_THROUGH));
+    }
+    b.send_record(instr, K_CANCEL);
+    b.drain();
+    b.check_hold(7, 7, 0);
+    b.release(instr);
+    b.drain();
+    int kind = b.read_kind(instr);
+    std::printf("  kind %d, %s, kind %d after replay, %d class rejects\n", r.old_kind,
+                r.reopen ? "open held ahead" : "no open held", kind, b.model.inst[instr].class_rejects);
+    if (kind != (r.reopen ? r.new_kind : r.old_kind)) b.error("instrument %d reads kind %d after replay", instr, kind);
+    instr++;
+  }
+
+  // A held CO record replayed in an extension meets the unchanged kind
+  b.open_all({instr}, config_kind(b.tod + 200, AUCTION_OPENING));
+  b.withhold[instr] = true;
+  b.planned[instr].push_back(Outcome{true, false});
+  wait_uncross(b, instr);
+  b.send(b.class_record(instr, K_ADD, CLASS_CO, PLACE_MARKET));
+  b.send(b.class_record(instr, K_ADD, CLASS_IO, PLACE_IN_BAND));
+  b.drain();
+  b.release(instr);
+  b.drain();
+  if (b.read_phase(instr) != PH_EXT) b.error("instrument %d should be in extension", instr);
+  if (b.model.inst[instr].class_rejects != 1) b.error("%d class rejects in the extension", b.model.inst[instr].class_rejects);
+}
+
+// A refused or failed OPEN keeps the kind; only an OPEN that completes without a fault takes a new one
+static void kind_kept_by_failed_open(Bench& b) {
+  b.open_all({45}, config_kind(b.tod + 1000000, AUCTION_CLOSING));
+  b.set_config(config_kind(b.tod + 1000000, AUCTION_VOLATILITY));
+  b.send_command(45, CMD_OPEN);
+  b.drain();
+  b.send_command(46, CMD_OPEN, RES_BAD_CONFIG);
+  b.drain();
+  if (b.read_kind(45) != AUCTION_CLOSING) b.error("a bad-state OPEN changed the kind");
+  if (b.read_kind(46) != AUCTION_OPENING) b.error("a bad-configuration OPEN changed the kind");
+  b.send(b.class_record(45, K_ADD, CLASS_CO, PLACE_IN_BAND));
+  b.send_command(45, CMD_CLOSE);
+  b.drain();
+  if (b.read_kind(45) != AUCTION_CLOSING) b.error("a close changed the kind");
+}
+
 static std::vector<TestCase> test_cases() {
   return {
       {"first_cycle_after_reset", first_cycle_after_reset},
@@ -789,6 +937,10 @@ static std::vector<TestCase> test_cases() {
       {"commands_meet_end", [](Bench& b) { commands_meet_end(b, false); }},
       {"commands_meet_draw", [](Bench& b) { commands_meet_end(b, true); }},
       {"indicative_settings_and_open_flags", indicative_settings},
+      {"class_checks_each_kind", class_checks_each_kind},
+      {"dr38_class_check_order", dr38_class_check_order},
+      {"held_class_records_across_open", held_class_records_across_open},
+      {"kind_kept_by_failed_open", kind_kept_by_failed_open},
       {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500, 0}); }},
       {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300, 0}); }},
       {"random_traffic_random_ends",

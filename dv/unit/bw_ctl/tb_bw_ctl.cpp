@@ -64,6 +64,7 @@ class Bench {
   std::vector<std::deque<Outcome>> planned;
   bool noise_notices = true;
   int tod_step_max = 1;
+  double class_prob = 0.0;
 
   // Observations
   std::vector<int> uncross_order;
@@ -127,6 +128,7 @@ class Bench {
     dut->cfg_random_window = cfg.random_window;
     dut->cfg_random_seed = cfg.random_seed;
     dut->cfg_ind_interval = cfg.ind_interval;
+    dut->cfg_auction_kind = cfg.auction_kind;
   }
 
   bool any_command_busy() const {
@@ -412,6 +414,23 @@ class Bench {
     t.kind_raw = kind;
     t.side_raw = t.side;
     t.otype_raw = t.otype;
+    if (class_prob > 0 && (kind == K_ADD || kind == K_MODIFY) && chance(class_prob))
+      set_class(t, chance(0.5) ? CLASS_CO : CLASS_IO, chance(0.25) ? (int)rand_below(3) : PLACE_IN_BAND);
+    return t;
+  }
+
+  // Give a record a class and a place that agrees with its order type. Ingress refuses IO
+  // market orders, so an IO record never has the market place.
+  static void set_class(Token& t, int order_class, int place) {
+    t.order_class = order_class;
+    t.place = place;
+    t.otype = place == PLACE_MARKET ? 1 : 0;
+    t.otype_raw = t.otype;
+  }
+
+  Token class_record(int i, int kind, int order_class, int place) {
+    Token t = record(i, kind);
+    set_class(t, order_class, place);
     return t;
   }
 
@@ -522,6 +541,12 @@ class Bench {
     dut->phase_select = i;
     run(2);
     return dut->phase_value;
+  }
+
+  int read_kind(int i) {
+    dut->phase_select = i;
+    run(2);
+    return dut->phase_kind;
   }
 
   bool closed_bit(int i) { return (dut->instr_closed[i / 32] >> (i % 32)) & 1; }
