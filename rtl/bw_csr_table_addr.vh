@@ -19,3 +19,4 @@ localparam [11:0] ADDR_RANDOM_WINDOW_LO = 12'h0B8;
 localparam [11:0] ADDR_RANDOM_WINDOW_HI = 12'h0BC;
 localparam [11:0] ADDR_RANDOM_SEED = 12'h0C0;
 localparam [11:0] ADDR_IND_INTERVAL = 12'h0C4;
+localparam [11:0] ADDR_AUCTION_KIND = 12'h0C8;

@@ -118,7 +118,7 @@
 `define BW_RSN_CO_AUCTION 8'd23
 `define BW_RSN_IO_AUCTION 8'd24
 `define BW_RSN_IO_PLACE 8'd25
-`define BW_RSN_COUNT 23
+`define BW_RSN_COUNT 26
 
 // Egress channels
 `define BW_CHANNELS 18

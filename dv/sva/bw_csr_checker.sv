@@ -3,34 +3,37 @@
 `include "bw_defs.vh"
 
 module bw_csr_checker (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        s_apb_psel,
-    input logic                        s_apb_penable,
-    input logic                        s_apb_pwrite,
-    input logic [                11:0] s_apb_paddr,
-    input logic [                31:0] s_apb_pwdata,
-    input logic [                 3:0] s_apb_pstrb,
-    input logic                        s_apb_pready,
-    input logic [                31:0] s_apb_prdata,
-    input logic                        s_apb_pslverr,
-    input logic                        irq,
-    input logic                        init_done,
-    input logic                        m_cmd_valid,
-    input logic                        m_cmd_ready,
-    input logic [     `BW_INSTR_W-1:0] m_cmd_instrument,
-    input logic [       `BW_CMD_W-1:0] m_cmd_code,
-    input logic [                15:0] m_cmd_frames,
-    input logic                        cmd_done_valid,
-    input logic [     `BW_INSTR_W-1:0] cmd_done_instrument,
-    input logic [(1<<`BW_INSTR_W)-1:0] inflight_wide,
-    input logic [       `BW_IRQ_W-1:0] irq_raw_reg,
-    input logic [       `BW_IRQ_W-1:0] irq_enable_reg,
-    input logic [                 2:0] cmd_fifo_count,
-    input logic                        cmd_issue,
-    input logic                        ind_published_clear,
-    input logic                        ind_published_pulse,
-    input logic [                31:0] ind_published_reg
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_apb_psel,
+    input logic                          s_apb_penable,
+    input logic                          s_apb_pwrite,
+    input logic [                  11:0] s_apb_paddr,
+    input logic [                  31:0] s_apb_pwdata,
+    input logic [                   3:0] s_apb_pstrb,
+    input logic                          s_apb_pready,
+    input logic [                  31:0] s_apb_prdata,
+    input logic                          s_apb_pslverr,
+    input logic                          irq,
+    input logic                          init_done,
+    input logic                          m_cmd_valid,
+    input logic                          m_cmd_ready,
+    input logic [       `BW_INSTR_W-1:0] m_cmd_instrument,
+    input logic [         `BW_CMD_W-1:0] m_cmd_code,
+    input logic [                  15:0] m_cmd_frames,
+    input logic                          cmd_done_valid,
+    input logic [       `BW_INSTR_W-1:0] cmd_done_instrument,
+    input logic [  (1<<`BW_INSTR_W)-1:0] inflight_wide,
+    input logic [         `BW_IRQ_W-1:0] irq_raw_reg,
+    input logic [         `BW_IRQ_W-1:0] irq_enable_reg,
+    input logic [                   2:0] cmd_fifo_count,
+    input logic                          cmd_issue,
+    input logic                          ind_published_clear,
+    input logic                          ind_published_pulse,
+    input logic [                  31:0] ind_published_reg,
+    input logic                          any_inflight,
+    input logic [         `BW_CMD_W-1:0] cmd_issue_code,
+    input logic [`BW_AUCTION_KIND_W-1:0] auction_kind
 );
 
   localparam logic [2:0] CMD_FIFO_DEPTH = 3'd4;
@@ -164,6 +167,16 @@ module bw_csr_checker (
       ind_published_reg
   ) + 32'd1);
 
+  // Never issue an OPEN with the refused kind, and hold the kind while a command is in flight
+  a_open_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_issue && cmd_issue_code == `BW_CMD_OPEN |-> auction_kind <= `BW_AUCTION_VOLATILITY)
+  else $error("OPEN issued with auction kind %0d", auction_kind);
+
+  a_kind_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) any_inflight |=> $stable(auction_kind))
+  else $error("auction kind changed while a command was in flight");
+
 endmodule
 
 bind bw_csr bw_csr_checker u_bw_csr_checker (
@@ -194,5 +207,8 @@ bind bw_csr bw_csr_checker u_bw_csr_checker (
     .cmd_issue          (u_cmd.cmd_issue),
     .ind_published_clear(write_ind_published),
     .ind_published_pulse(ind_published_pulse),
-    .ind_published_reg  (ind_published_reg)
+    .ind_published_reg  (ind_published_reg),
+    .any_inflight       (any_inflight),
+    .cmd_issue_code     (u_cmd.new_code),
+    .auction_kind       (cfg_auction_kind)
 );

@@ -46,6 +46,7 @@ module bw_csr #(
     output wire [              `BW_WINDOW_W-1:0] cfg_random_window,
     output wire [                `BW_LFSR_W-1:0] cfg_random_seed,
     output wire [            `BW_INTERVAL_W-1:0] cfg_ind_interval,
+    output wire [        `BW_AUCTION_KIND_W-1:0] cfg_auction_kind,
     input  wire                                  ind_published_pulse,
     input  wire                                  ind_abandoned_pulse,
     output wire                                  m_cmd_valid,
@@ -59,6 +60,7 @@ module bw_csr #(
     output wire [               `BW_INSTR_W-1:0] phase_select,
     input  wire [               `BW_PHASE_W-1:0] phase_value,
     input  wire [                           7:0] phase_ext_count,
+    input  wire [        `BW_AUCTION_KIND_W-1:0] phase_kind,
     input  wire                                  reject_valid,
     input  wire [              `BW_REASON_W-1:0] reject_reason,
     input  wire [                          15:0] orders_live,
@@ -111,7 +113,7 @@ module bw_csr #(
   // Fixed values
   localparam [31:0] ID_VALUE = 32'h42574155;
   localparam [15:0] VERSION_MAJOR = 16'd1;
-  localparam [15:0] VERSION_MINOR = 16'd0;
+  localparam [15:0] VERSION_MINOR = 16'd1;
   localparam [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
   localparam [15:0] GEOMETRY_INSTRUMENTS = NUM_INSTRUMENTS[15:0];
   localparam [7:0] GEOMETRY_ORDERS = ORDERS_LOG2[7:0];
@@ -209,9 +211,9 @@ module bw_csr #(
         end
       endcase
     end else if (counter_window) begin
-      reg_mapped   = (counter_reason >= `BW_RSN_MAC_ERROR) && (counter_reason <= `BW_RSN_LEVEL_TABLE_FULL);
+      reg_mapped   = (counter_reason >= `BW_RSN_MAC_ERROR) && (counter_reason <= `BW_RSN_IO_PLACE);
       reg_writable = reg_mapped;
-      read_image = counter_count;
+      read_image   = counter_count;
     end else begin
       case (word)
         ADDR_ID[11:2]: read_image = ID_VALUE;
@@ -258,7 +260,7 @@ module bw_csr #(
           reg_writable = 1'b1;
         end
         ADDR_PHASE[11:2]:
-        read_image = {16'd0, phase_ext_count, 3'd0, phase_inflight, 1'b0, phase_value};
+        read_image = {14'd0, phase_kind, phase_ext_count, 3'd0, phase_inflight, 1'b0, phase_value};
         ADDR_TIER_COUNT[11:2]: read_image[2:0] = cfg_tier_count;
         ADDR_LOT_SIZE[11:2]: read_image = cfg_lot_size;
         ADDR_LOT_RECIP_LO[11:2]: read_image = cfg_lot_recip[HALF_W-1:0];
@@ -278,13 +280,14 @@ module bw_csr #(
         read_image[WINDOW_W-HALF_W-1:0] = cfg_random_window[WINDOW_W-1:HALF_W];
         ADDR_RANDOM_SEED[11:2]: read_image = cfg_random_seed;
         ADDR_IND_INTERVAL[11:2]: read_image = cfg_ind_interval;
+        ADDR_AUCTION_KIND[11:2]: read_image[`BW_AUCTION_KIND_W-1:0] = cfg_auction_kind;
         default: reg_mapped = 1'b0;
       endcase
       if (word >= ADDR_TIER_COUNT[11:2] && word <= ADDR_END_HI[11:2]) begin
         reg_writable = reg_mapped;
         reg_staging  = reg_mapped;
       end
-      if (word >= ADDR_RANDOM_WINDOW_LO[11:2] && word <= ADDR_IND_INTERVAL[11:2]) begin
+      if (word >= ADDR_RANDOM_WINDOW_LO[11:2] && word <= ADDR_AUCTION_KIND[11:2]) begin
         reg_writable = reg_mapped;
         reg_staging  = reg_mapped;
       end
@@ -374,6 +377,7 @@ module bw_csr #(
       .lot_recip          (cfg_lot_recip),
       .collar_lo          (cfg_collar_lo),
       .collar_hi          (cfg_collar_hi),
+      .auction_kind       (cfg_auction_kind),
       .init_done          (init_done),
       .frame_count        (frame_count),
       .m_cmd_valid        (m_cmd_valid),
@@ -410,7 +414,8 @@ module bw_csr #(
       .cfg_end          (cfg_end),
       .cfg_random_window(cfg_random_window),
       .cfg_random_seed  (cfg_random_seed),
-      .cfg_ind_interval (cfg_ind_interval)
+      .cfg_ind_interval (cfg_ind_interval),
+      .cfg_auction_kind (cfg_auction_kind)
   );
 
   // Write plain registers

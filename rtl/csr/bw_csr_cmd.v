@@ -36,6 +36,7 @@ module bw_csr_cmd #(
     input wire [           `BW_LOT_RECIP_W-1:0] lot_recip,
     input wire [                `BW_TICK_W-1:0] collar_lo,
     input wire [                `BW_TICK_W-1:0] collar_hi,
+    input wire [        `BW_AUCTION_KIND_W-1:0] auction_kind,
 
     // Commands towards the record path and their results
     input  wire                   init_done,
@@ -53,6 +54,7 @@ module bw_csr_cmd #(
   localparam [`BW_INSTR_W:0] INSTR_LIMIT = NUM_INSTRUMENTS[`BW_INSTR_W:0];
   localparam [2:0] TIER_COUNT_MIN = 3'd1;
   localparam [2:0] TIER_COUNT_MAX = 3'd4;
+  localparam [`BW_AUCTION_KIND_W-1:0] AUCTION_KIND_BAD = 2'd3;
 
   localparam integer PRICE_W = `BW_PRICE_W;
   localparam integer HALF_W = 32;
@@ -126,7 +128,8 @@ module bw_csr_cmd #(
 
   wire config_ok = static_ok_reg && tiers_recip_ok && recip_ok[`BW_TIERS];
   assign cmd_refused = !new_instr_ok || new_instr_busy || (new_code == `BW_CMD_NONE) || !cmd_fifo_ready ||
-      ((new_code == `BW_CMD_CONFIGURE) && !config_ok);
+      ((new_code == `BW_CMD_CONFIGURE) && !config_ok) ||
+      ((new_code == `BW_CMD_OPEN) && (auction_kind == AUCTION_KIND_BAD));
 
   wire check_start = cmd_configure && !check_started_reg;
 

@@ -27,7 +27,8 @@ module bw_csr_stage (
     output wire [                `BW_TIME_W-1:0] cfg_end,
     output wire [              `BW_WINDOW_W-1:0] cfg_random_window,
     output wire [                `BW_LFSR_W-1:0] cfg_random_seed,
-    output wire [            `BW_INTERVAL_W-1:0] cfg_ind_interval
+    output wire [            `BW_INTERVAL_W-1:0] cfg_ind_interval,
+    output wire [        `BW_AUCTION_KIND_W-1:0] cfg_auction_kind
 );
 
   // Register offsets
@@ -68,6 +69,7 @@ module bw_csr_stage (
   reg [`BW_WINDOW_W-1:0] random_window_reg;
   reg [`BW_LFSR_W-1:0] random_seed_reg;
   reg [`BW_INTERVAL_W-1:0] ind_interval_reg;
+  reg [`BW_AUCTION_KIND_W-1:0] auction_kind_reg;
 
   wire [1:0] tier_index = word[4:3];
   wire [2:0] tier_field = word[2:0];
@@ -91,6 +93,7 @@ module bw_csr_stage (
       random_window_reg <= {WINDOW_W{1'b0}};
       random_seed_reg   <= {`BW_LFSR_W{1'b0}};
       ind_interval_reg  <= {`BW_INTERVAL_W{1'b0}};
+      auction_kind_reg  <= `BW_AUCTION_OPENING;
     end else if (write_plain) begin
       case (word)
         ADDR_TIER_COUNT[11:2]: tier_count_reg <= write_image[2:0];
@@ -118,6 +121,7 @@ module bw_csr_stage (
         random_window_reg[WINDOW_W-1:HALF_W] <= write_image[WINDOW_W-HALF_W-1:0];
         ADDR_RANDOM_SEED[11:2]: random_seed_reg <= write_image;
         ADDR_IND_INTERVAL[11:2]: ind_interval_reg <= write_image;
+        ADDR_AUCTION_KIND[11:2]: auction_kind_reg <= write_image[`BW_AUCTION_KIND_W-1:0];
         default: ;
       endcase
     end
@@ -168,5 +172,6 @@ module bw_csr_stage (
   assign cfg_random_window = random_window_reg;
   assign cfg_random_seed = random_seed_reg;
   assign cfg_ind_interval = ind_interval_reg;
+  assign cfg_auction_kind = auction_kind_reg;
 
 endmodule

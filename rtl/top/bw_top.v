@@ -42,6 +42,7 @@ module bw_top #(
   localparam integer OID_BUCKET_W = $clog2(OID_BUCKETS);
   localparam integer LVL_BUCKET_W = $clog2(LVL_BUCKETS);
   localparam integer TIERS = `BW_TIERS;
+  localparam integer KIND_W = `BW_AUCTION_KIND_W;
 
   // Initialization
   wire                       init_done;
@@ -75,6 +76,7 @@ module bw_top #(
   wire [    `BW_INSTR_W-1:0] phase_select;
   wire [    `BW_PHASE_W-1:0] phase_value;
   wire [                7:0] phase_ext_count;
+  wire [         KIND_W-1:0] phase_kind;
 
   // Staged configuration
   wire [                2:0] cfg_tier_count;
@@ -96,6 +98,7 @@ module bw_top #(
   wire [   `BW_WINDOW_W-1:0] cfg_random_window;
   wire [     `BW_LFSR_W-1:0] cfg_random_seed;
   wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval;
+  wire [         KIND_W-1:0] cfg_auction_kind;
 
   // Phase control towards indicative publication, and its counts towards the registers
   wire [NUM_INSTRUMENTS-1:0] instr_open;
@@ -394,6 +397,7 @@ module bw_top #(
       .cfg_random_window  (cfg_random_window),
       .cfg_random_seed    (cfg_random_seed),
       .cfg_ind_interval   (cfg_ind_interval),
+      .cfg_auction_kind   (cfg_auction_kind),
       .ind_cfg_valid      (ind_cfg_valid),
       .ind_cfg_instrument (ind_cfg_instrument),
       .ind_cfg_interval   (ind_cfg_interval),
@@ -403,6 +407,7 @@ module bw_top #(
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
+      .phase_kind         (phase_kind),
       .cmd_done_valid     (cmd_done_valid),
       .cmd_done_instrument(cmd_done_instrument),
       .cmd_done_result    (cmd_done_result),
@@ -846,6 +851,7 @@ module bw_top #(
       .cfg_random_window  (cfg_random_window),
       .cfg_random_seed    (cfg_random_seed),
       .cfg_ind_interval   (cfg_ind_interval),
+      .cfg_auction_kind   (cfg_auction_kind),
       .ind_published_pulse(ind_published_pulse),
       .ind_abandoned_pulse(ind_abandoned_pulse),
       .m_cmd_valid        (cmd_valid),
@@ -859,6 +865,7 @@ module bw_top #(
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
+      .phase_kind         (phase_kind),
       .reject_valid       (reject_valid),
       .reject_reason      (reject_reason),
       .orders_live        (orders_live),

@@ -29,7 +29,7 @@ constexpr int kIrqQuarantine = 3;
 constexpr int kIrqConfigError = 4;
 constexpr int kIrqCounterWrap = 5;
 constexpr int kIrqCommandDone = 6;
-constexpr int kReasonLast = 22;
+constexpr int kReasonLast = 25;
 constexpr int kCmdFifoDepth = 4;
 constexpr int kCmdMaxWait = 32;
 constexpr uint64_t kWatchdogCycles = 2000000;
@@ -40,10 +40,17 @@ static_assert(BW_REG_MAX_QUANTITY == 0x020 && BW_REG_QUARANTINE == 0x034 && BW_R
 static_assert(BW_REG_PHASE == 0x04C && BW_REG_TIER_COUNT == 0x080 && BW_REG_END_HI == 0x0B4, "header offsets");
 static_assert(BW_REG_TIER_LOWER_LO(3) == 0x160 && BW_REG_TIER_BASE_HI(2) == 0x158, "header tier offsets");
 static_assert(BW_REG_TIER_RECIP_HI(1) == 0x130 && BW_REG_REJECT_COUNT(22) == 0x258, "header offsets");
-static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010000u, "header values");
+static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010001u, "header values");
 static_assert(((BW_VERSION_VALUE & BW_VERSION_MAJOR_MASK) >> BW_VERSION_MAJOR_SHIFT) == 1u &&
-                  ((BW_VERSION_VALUE & BW_VERSION_MINOR_MASK) >> BW_VERSION_MINOR_SHIFT) == 0u,
-              "release 1.0");
+                  ((BW_VERSION_VALUE & BW_VERSION_MINOR_MASK) >> BW_VERSION_MINOR_SHIFT) == 1u,
+              "release 1.1");
+static_assert(BW_REG_AUCTION_KIND == 0x0C8 && BW_REG_REJECT_COUNT(25) == 0x264 && BW_RSN_LAST == 25u,
+              "header auction kind and counter offsets");
+static_assert(BW_PHASE_KIND_SHIFT == 16u && BW_PHASE_KIND_MASK == 0x00030000u && BW_AUCTION_KIND_MASK == 3u,
+              "header kind fields");
+static_assert(BW_RSN_CO_AUCTION == 23u && BW_RSN_IO_AUCTION == 24u && BW_RSN_IO_PLACE == 25u &&
+                  BW_AUCTION_CLOSING == 1u && BW_AUCTION_VOLATILITY == 2u,
+              "header class codes and kinds");
 static_assert(BW_IRQ_CONFIG_ERROR == 0x10u && BW_IRQ_COMMAND_DONE == 0x40u, "header interrupt bits");
 static_assert(BW_CMD_CODE_SHIFT == 8u && BW_CMD_CLOSE == 3u && BW_PHASE_CLOSING == 5u, "header commands");
 static_assert(BW_RSN_LEVEL_TABLE_FULL == 22u && BW_RSN_HOLD_FULL == 16u && BW_MSG_PURGE == 7u, "header codes");
@@ -97,6 +104,7 @@ struct Model {
   uint32_t size[4];
   uint64_t random_window;
   uint32_t random_seed, ind_interval;
+  uint32_t auction_kind;
   uint32_t ind_published, ind_abandoned;
 
   void reset() {
@@ -116,6 +124,7 @@ struct Model {
     for (int t = 0; t < 4; ++t) lower[t] = recip[t] = base[t] = size[t] = 0;
     random_window = 0;
     random_seed = ind_interval = 0;
+    auction_kind = 0;
     ind_published = ind_abandoned = 0;
   }
 
@@ -151,6 +160,7 @@ struct Inputs {
   uint32_t frame_count = 0;
   uint32_t phase[128];
   uint32_t ext_count[128];
+  uint32_t kind[128];
 };
 
 struct Completion {
@@ -189,6 +199,7 @@ class Bench {
     for (int i = 0; i < 128; ++i) {
       inputs_.phase[i] = random(6);
       inputs_.ext_count[i] = random(256);
+      inputs_.kind[i] = random(3);
     }
     idle_bus();
     top_->preset_valid = 0;
@@ -252,7 +263,7 @@ class Bench {
       default:
         break;
     }
-    if (word * 4 >= 0x080 && word * 4 <= 0x0C4) return kStaging;
+    if (word * 4 >= 0x080 && word * 4 <= 0x0C8) return kStaging;
     return kUnmapped;
   }
 
@@ -276,7 +287,7 @@ class Bench {
     bool phase_ok = m.phase_select < kInstruments;
     switch (word * 4) {
       case 0x000: return 0x42574155u;
-      case 0x004: return 0x00010000u;
+      case 0x004: return 0x00010001u;
       case 0x008: return kInstruments | (kOrdersLog2 << 16) | (kLevelsLog2 << 24);
       case 0x00C: return (init_done_ ? 1u : 0u) | (m.any_inflight() ? 2u : 0u);
       case 0x010: return m.irq_raw;
@@ -296,7 +307,7 @@ class Bench {
       case 0x048: return m.phase_select;
       case 0x04C:
         return inputs_.phase[m.phase_select] | ((phase_ok && m.inflight[m.phase_select]) ? 0x10u : 0u) |
-               (inputs_.ext_count[m.phase_select] << 8);
+               (inputs_.ext_count[m.phase_select] << 8) | (inputs_.kind[m.phase_select] << 16);
       case 0x080: return m.tier_count;
       case 0x084: return m.lot_size;
       case 0x088: return static_cast<uint32_t>(m.lot_recip);
@@ -315,6 +326,7 @@ class Bench {
       case 0x0BC: return static_cast<uint32_t>(m.random_window >> 32) & 0xFFu;
       case 0x0C0: return m.random_seed;
       case 0x0C4: return m.ind_interval;
+      case 0x0C8: return m.auction_kind;
       default: return 0;
     }
   }
@@ -364,6 +376,7 @@ class Bench {
       case 0x0BC: set_high(m.random_window, value, 0xFFull); break;
       case 0x0C0: m.random_seed = value; break;
       case 0x0C4: m.ind_interval = value; break;
+      case 0x0C8: m.auction_kind = value & 3u; break;
       default: break;
     }
   }
@@ -454,6 +467,7 @@ class Bench {
     clock_->Rise();
     top_->phase_value = inputs_.phase[select];
     top_->phase_ext_count = inputs_.ext_count[select];
+    top_->phase_kind = inputs_.kind[select];
     clock_->Fall();
     ++cycle_;
     if (bw_tb::TakeAssertion(context_.get())) fail("assertion failed");
@@ -514,7 +528,8 @@ class Bench {
   bool command_refused(const Decision& d) const {
     const Model& m = model_;
     return d.cmd_instr >= kInstruments || m.inflight[d.cmd_instr] || d.cmd_code == 0 ||
-           m.fifo.size() == kCmdFifoDepth || (d.cmd_code == 1 && !m.config_ok());
+           m.fifo.size() == kCmdFifoDepth || (d.cmd_code == 1 && !m.config_ok()) ||
+           (d.cmd_code == 2 && m.auction_kind == 3);
   }
 
   // Decide a transfer from the state of this cycle
@@ -744,6 +759,7 @@ class Bench {
     expect(top_->cfg_random_window, m.random_window, "cfg_random_window");
     expect(top_->cfg_random_seed, m.random_seed, "cfg_random_seed");
     expect(top_->cfg_ind_interval, m.ind_interval, "cfg_ind_interval");
+    expect(top_->cfg_auction_kind, m.auction_kind, "cfg_auction_kind");
     expect(top_->phase_select, m.phase_select, "phase_select");
     for (int t = 0; t < 4; ++t) {
       expect(wide_bits(top_->cfg_tier_lower.data(), 64 * t, 64), m.lower[t], "cfg_tier_lower");
@@ -860,7 +876,7 @@ class Bench {
     check_all_registers();
     // Read-write registers with random strobes
     std::vector<uint32_t> writable = {0x014, 0x01C, 0x020, 0x048};
-    for (uint32_t addr = 0x080; addr <= 0x0C4; addr += 4) writable.push_back(addr);
+    for (uint32_t addr = 0x080; addr <= 0x0C8; addr += 4) writable.push_back(addr);
     for (uint32_t t = 0; t < 4; ++t)
       for (uint32_t k = 0; k < 7; ++k) writable.push_back(0x100 + 0x20 * t + 4 * k);
     for (int round = 0; round < 600; ++round) {
@@ -1196,7 +1212,7 @@ class Bench {
       uint32_t pick = random(100);
       uint32_t addr;
       if (pick < 10) addr = 0x040;
-      else if (pick < 30) addr = 0x080 + 4 * random(14);
+      else if (pick < 30) addr = 0x080 + 4 * random(19);
       else if (pick < 50) addr = 0x100 + 4 * random(32);
       else if (pick < 65) addr = 0x200 + 4 * random(32);
       else addr = 4 * random(1024);
@@ -1450,6 +1466,74 @@ class Bench {
     }
   }
 
+  // AUCTION_KIND: a staging register whose value 3 refuses OPEN, the kind in PHASE, and the
+  // counters of the class codes
+  void case_auction_kind() {
+    quiet();
+    reset(2);
+    expect(read(0x0C8), 0, "AUCTION_KIND after reset");
+    for (uint32_t value : {1u, 2u, 3u, 0xFFFFFFFEu, 0x5u}) {
+      write(0x0C8, value);
+      expect(read(0x0C8), value & 3u, "AUCTION_KIND read back");
+      check_cfg();
+    }
+    write(0x0C8, 3);
+    write(0x0C8, 0, 0xE);
+    expect(read(0x0C8), 3, "AUCTION_KIND after a write without its byte");
+
+    // OPEN is refused while the kind is 3, with CONFIG_ERROR and nothing issued
+    cmd_ready_pct_ = 0;
+    write(0x010, 0x7F);
+    if (write(0x040, 4 | (2u << 8))) fail("OPEN accepted with AUCTION_KIND 3");
+    expect((read(0x010) >> kIrqConfigError) & 1, 1, "CONFIG_ERROR after a refused OPEN");
+    expect(read(0x00C) & 2, 0, "STATUS after a refused OPEN");
+    if (!model_.fifo.empty() || top_->m_cmd_valid) fail("a refused OPEN was issued");
+    expect(read(0x040), 4 | (2u << 8), "CMD after a refused OPEN");
+
+    // CONFIGURE and CLOSE do not look at the kind
+    stage_good_config();
+    configure(5, true, "a good configuration with AUCTION_KIND 3");
+    if (!write(0x040, 6 | (3u << 8))) fail("CLOSE refused with AUCTION_KIND 3");
+    cmd_ready_pct_ = 100;
+    settle();
+
+    // Every other kind lets OPEN through, and stays while the OPEN is in flight
+    for (uint32_t kind = 0; kind < 3; ++kind) {
+      write(0x0C8, kind);
+      cmd_ready_pct_ = 0;
+      if (!write(0x040, (7 + kind) | (2u << 8))) fail("OPEN refused with a kind below 3");
+      if (write(0x0C8, 3)) fail("AUCTION_KIND written while a command is in flight");
+      expect(read(0x0C8), kind, "AUCTION_KIND after a refused write");
+      expect(top_->cfg_auction_kind, kind, "cfg_auction_kind while the OPEN is in flight");
+      cmd_ready_pct_ = 100;
+      settle();
+    }
+
+    // PHASE bits 17:16 carry the selected instrument's kind
+    for (uint32_t i = 0; i < kInstruments; ++i) {
+      write(0x048, i);
+      uint32_t phase = read(0x04C);
+      expect((phase >> 16) & 3u, inputs_.kind[i], "PHASE kind");
+      expect(phase >> 18, 0, "PHASE bits above the kind");
+    }
+
+    // The class codes have counters of their own and raise no TABLE_FULL
+    write(0x010, 0x7F);
+    for (uint32_t reason = 23; reason <= 25; ++reason) {
+      forced_reject_ = static_cast<int>(reason);
+      tick();
+      tick();
+      forced_reject_ = -1;
+      tick();
+      expect(read(0x200 + 4 * reason), 2, "class code counter");
+      write(0x200 + 4 * reason, 0, 0x2);
+      expect(read(0x200 + 4 * reason), 0, "class code counter after its clear");
+    }
+    expect((read(0x010) >> kIrqTableFull) & 1, 0, "TABLE_FULL after class codes");
+    if (!apb(false, 0x268, 0).error) fail("REJECT_COUNT[26] read without pslverr");
+    expect(read(0x004), 0x00010001u, "VERSION");
+  }
+
   VerilatedContext* context() { return context_.get(); }
 
  private:
@@ -1515,5 +1599,6 @@ int main(int argc, char** argv) {
   run("back_to_back", &Bench::case_back_to_back);
   run("read_changes", &Bench::case_read_changes);
   run("reset_edges", &Bench::case_reset_edges);
+  run("auction_kind", &Bench::case_auction_kind);
   return tally.Finish(bench.context());
 }
