@@ -14,6 +14,8 @@ bw::Params params_from_geometry(uint32_t geometry) {
   p.num_instruments = int(geometry & 0xFFFF);
   p.num_orders = 1 << ((geometry >> 16) & 0xFF);
   p.num_levels = 1 << ((geometry >> 24) & 0xFF);
+  // The block has the auction kinds and order classes of release 1.1
+  p.auction_kinds = true;
   // Bucket counts are not in GEOMETRY: the layout and full sizes of the specification
   if (p.num_instruments >= 128) {
     p.oid_buckets = 8192;

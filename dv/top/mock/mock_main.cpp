@@ -60,6 +60,7 @@ class ModelDut : public tb::Dut {
     if (!io.rst_n) {
       delete model_;
       bw::Params p;
+      p.auction_kinds = true;
       model_ = new bw::Model(p);
       init_left_ = 500;
       last_cmd_ = -1;
