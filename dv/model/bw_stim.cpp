@@ -339,7 +339,9 @@ FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutatio
   if (mutation == MUT_RESERVED) {
     static const int reserved[] = {6, 7, 12, 13, 14, 15};
     int at = uniform() < 0.4 ? reserved[below(6)] : 40 + int(below(20));
-    bytes[at] = uint8_t(1 + below(255));
+    // Byte 6 of an add or modify is the order class, so a fault there is a class above IO
+    bool class_byte = at == kClassByte && (f.kind == KIND_ADD || f.kind == KIND_MODIFY);
+    bytes[at] = class_byte ? uint8_t(CLASS_IO + 1 + below(255 - CLASS_IO)) : uint8_t(1 + below(255));
     seal_record(bytes);
   }
   if (mutation == MUT_BAD_CRC) bytes[60 + below(4)] ^= uint8_t(1u << below(8));

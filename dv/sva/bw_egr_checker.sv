@@ -87,7 +87,7 @@ module bw_egr_checker (
   // Count only real reject reasons
   a_reject_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reject_valid |-> reject_reason >= `BW_RSN_MAC_ERROR && reject_reason <= `BW_RSN_LEVEL_TABLE_FULL)
+      reject_valid |-> reject_reason >= `BW_RSN_MAC_ERROR && reject_reason <= `BW_RSN_IO_PLACE)
   else $error("reject pulse with an unknown reason");
 
 endmodule

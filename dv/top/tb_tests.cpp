@@ -196,6 +196,9 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
         case 15:
           fault.reserved_byte = int(h.uniform() < 0.5 ? 6 + h.below(2) : 40 + h.below(20));
           fault.reserved_value = uint8_t(1 + h.below(255));
+          // Byte 6 of an add or modify is the order class, so a fault there is a class above IO
+          if (fault.reserved_byte == bw::kClassByte && (f.kind == bw::KIND_ADD || f.kind == bw::KIND_MODIFY))
+            fault.reserved_value = uint8_t(bw::CLASS_IO + 1 + fault.reserved_value % (255 - bw::CLASS_IO));
           break;
         case 16:
           if (f.kind == bw::KIND_ADD) f.side = 2 + int(h.below(5));
