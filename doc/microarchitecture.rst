@@ -212,7 +212,7 @@ a new token.
        result, overflow and configure outputs
    * - ``bw_ctl_phase``
      - each instrument's phase, end, extension count, collar, LFSR, undrawn and
-       pending bits, the end extension, and the phase readout
+       pending bits and auction kind, the end extension, and the phase readout
    * - ``bw_ctl_ends``
      - end comparators
    * - ``bw_ctl_draw``
@@ -1227,6 +1227,32 @@ the token's class and place and the instrument's kind, and sends a refused recor
 as a ``REJECT`` op with reason 23, 24 or 25. An accepted add or modify carries the
 class in ``BW_OP_CLASS``, and every ``STATE`` op carries the instrument's kind,
 which ``bw_ost`` writes into byte 24 of the state message.
+
+``bw_ing`` writes the class of an add or modify whose fields pass code 9 also when a
+sequence check then rejects it, because a reject never reads it. Every other token
+carries class 0, a cancel among them, so the class checks never refuse a cancel.
+
+``bw_ctl_phase`` keeps the kind beside the phase, 0 (opening) after reset, and
+registers the selected instrument's kind for ``PHASE`` with the phase and the
+extension count. The ``STATE`` op of an ``OPEN`` carries the staged kind it writes.
+Every other ``STATE`` op carries the kind the instrument keeps: those of a draw, an
+extension, a hand-off, a ``CLOSE`` and the closed state after its purge. An
+``OPEN`` that completes with bad state or bad configuration writes nothing.
+
+The class checks sit in ``bw_ctl_exec`` behind every other decision for a record: a
+reject from upstream, a kind that is not a book kind, the wait for a draw, the hold
+list and ``HOLD_FULL``, ``INSTR_STATE``, and the fire of an end that the record's
+stamp has reached. Such a record fires the end, is held at its next look and meets
+the class checks when it is replayed. A replayed ``OPEN`` writes the kind at the
+execute stage, and the select stage picks nothing behind a command there, so the
+record replayed after it is checked against the new kind. The checks read the
+kind from the same flops and through the same instrument select as the phase, so
+they add no stage to the record path.
+
+``bw_csr_stage`` holds ``AUCTION_KIND`` with the other staging registers, so a
+write to it is refused while a command is in flight. ``bw_csr_cmd`` refuses an
+``OPEN`` with kind 3 from its own registers when it answers the ``CMD`` write, like
+its other refusals, and ``bw_csr_counters`` keeps the counters of reasons 1 to 25.
 
 Book engine
 -----------
