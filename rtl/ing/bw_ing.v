@@ -227,7 +227,7 @@ module bw_ing #(
   wire reserved_bad = (frame_record_reg[`BW_REC_RSVD7] != 0) ||
       (frame_record_reg[`BW_REC_RSVD1] != 0) || (frame_record_reg[`BW_REC_RSVD2] != 0);
 
-  // Byte 6 is the order class of an add or modify and reserved in every other kind
+  // Check byte 6, the class of an add or modify and reserved in every other kind
   wire class_bad = kind_add_modify ? ((rec_class > CLASS_MAX) ||
       ((rec_class == CLASS_IO_RAW) && (rec_otype != OTYPE_LIMIT_RAW))) : (rec_class != 8'd0);
   wire field_bad = reserved_bad || class_bad || (kind_add_modify && ((rec_side > FLAG_MAX) ||
