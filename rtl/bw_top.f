@@ -55,6 +55,8 @@ rtl/unx/bw_unx_beyond.v
 rtl/unx/bw_unx_view.v
 rtl/unx/bw_unx_totals.v
 rtl/unx/bw_unx_collar.v
+rtl/unx/bw_unx_extra.v
+rtl/unx/bw_unx_decide.v
 rtl/unx/bw_unx_ind_job.v
 rtl/unx/bw_unx_ind.v
 rtl/unx/bw_unx.v

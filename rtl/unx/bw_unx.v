@@ -24,9 +24,15 @@ module bw_unx #(
     input  wire                       lvl_scan_rsp_sell_found,
     input  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_qty,
     input  wire [   `BW_HANDLE_W-1:0] lvl_scan_rsp_sell_head,
+    input  wire                       lvl_scan_rsp_buy_io_found,
+    input  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty,
+    input  wire                       lvl_scan_rsp_sell_io_found,
+    input  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty,
     output wire [    `BW_INSTR_W-1:0] bmp_scan_sum_instrument,
     input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy,
     input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell,
+    input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io,
+    input  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io,
     output wire                       bmp_scan_req_valid,
     output wire                       bmp_scan_req_low,
     input  wire                       bmp_scan_req_ready,
@@ -35,6 +41,8 @@ module bw_unx #(
     input  wire                       bmp_scan_rsp_valid,
     input  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_word,
     input  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_word,
+    input  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word,
+    input  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word,
     output wire                       agg_scan_req_valid,
     output wire [    `BW_INSTR_W-1:0] agg_scan_req_instrument,
     input  wire                       agg_scan_rsp_valid,
@@ -46,6 +54,8 @@ module bw_unx #(
     output wire [                1:0] dec_outcome,
     output wire [     `BW_TICK_W-1:0] dec_tick,
     output wire [      `BW_SUM_W-1:0] dec_volume,
+    output wire [      `BW_SUM_W-1:0] dec_extra,
+    output wire                       dec_io_side,
     output wire                       dec_use_ref,
     output wire [    `BW_PRICE_W-1:0] dec_ref_price,
     output wire [   `BW_HANDLE_W-1:0] dec_head,
@@ -55,12 +65,14 @@ module bw_unx #(
     input  wire                       lvl_change_valid,
     input  wire [    `BW_INSTR_W-1:0] lvl_change_instrument,
     input  wire                       lvl_change_side,
+    input  wire                       lvl_change_io,
     input  wire [     `BW_TICK_W-1:0] lvl_change_tick,
     input  wire                       lvl_change_found,
     input  wire [      `BW_SUM_W-1:0] lvl_change_qty,
     input  wire                       bmp_change_valid,
     input  wire [    `BW_INSTR_W-1:0] bmp_change_instrument,
     input  wire                       bmp_change_side,
+    input  wire                       bmp_change_io,
     input  wire [     `BW_TICK_W-1:0] bmp_change_tick,
     input  wire                       bmp_change_set,
     input  wire                       ind_sync,
@@ -91,23 +103,10 @@ module bw_unx #(
   localparam integer JOB_W = JOB_AUX_W + `BW_PRICE_W;
   localparam integer BMP_LATENCY = 2;
   localparam integer LVL_LATENCY = 3;
+  localparam integer PLANES = `BW_BMP_PLANES;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_SCAN = 2'd1;
-  localparam [1:0] STATE_DECIDE = 2'd2;
-  localparam [1:0] STATE_OFFER = 2'd3;
 
-  reg [1:0] state_reg;
-  reg [`BW_INSTR_W-1:0] instrument_reg;
   reg agg_req_valid_reg;
-  reg dec_valid_reg;
-  reg [1:0] dec_outcome_reg;
-  reg [`BW_TICK_W-1:0] dec_tick_reg;
-  reg [SUM_W-1:0] dec_volume_reg;
-  reg dec_use_ref_reg;
-  reg [`BW_HANDLE_W-1:0] dec_head_reg;
-  reg [AUX_W-1:0] dec_aux_reg;
-  reg dec_beyond_reg;
   reg [BMP_LATENCY-1:0] unx_bmp_tag_reg;
   reg [LVL_LATENCY-1:0] unx_lvl_tag_reg;
 
@@ -147,6 +146,13 @@ module bw_unx #(
   wire [SUM_W-1:0] pick_volume;
   wire pick_buy_surplus;
   wire pick_sell_surplus;
+  wire [SUM_W-1:0] pick_extra;
+  wire pick_covered;
+  wire [SUM_W/2:0] pick_volume_lo;
+  wire [SUM_W/2:0] pick_abs_lo;
+  wire [SUM_W-1:0] eval_extra;
+  wire eval_covered;
+  wire [SUM_W-1:0] io_buy_total;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker
   wire beyond_ready;
@@ -164,11 +170,16 @@ module bw_unx #(
   wire book_sell;
   wire no_cross;
   wire beyond;
-  wire breach;
-  wire may_extend;
-  wire [`BW_TICK_W-1:0] report_tick;
-  wire [SUM_W-1:0] report_volume;
-  wire [AUX_W-1:0] extend_aux;
+  wire figures_valid;
+  wire [SUM_W-1:0] figures_volume;
+  wire [SUM_W-1:0] figures_imbalance;
+  wire figures_sell;
+  wire unx_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker
+  wire deciding;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BW_INSTR_W-1:0] instrument;
 
   // Indicative job and stream
   wire ind_state;
@@ -193,17 +204,12 @@ module bw_unx #(
   wire view_read;
   wire [`BW_TICK_W-1:0] frontier_tick;
   wire [`BW_TICK_W-1:0] view_tick;
-  wire view_buy_hit;
-  wire view_buy_found;
-  wire [SUM_W-1:0] view_buy_qty;
-  wire view_sell_hit;
-  wire view_sell_found;
-  wire [SUM_W-1:0] view_sell_qty;
+  wire [PLANES-1:0] view_hit;
+  wire [PLANES-1:0] view_found;
+  wire [PLANES*SUM_W-1:0] view_qty;
   wire [`BW_ROW_W-1:0] view_row;
-  wire [`BW_WORD_BITS-1:0] view_row_buy_hit;
-  wire [`BW_WORD_BITS-1:0] view_row_buy_found;
-  wire [`BW_WORD_BITS-1:0] view_row_sell_hit;
-  wire [`BW_WORD_BITS-1:0] view_row_sell_found;
+  wire [PLANES*`BW_WORD_BITS-1:0] view_row_hit;
+  wire [PLANES*`BW_WORD_BITS-1:0] view_row_found;
   wire row_frontier_valid;
   wire [`BW_ROW_W-1:0] row_frontier;
   wire tok_valid;
@@ -216,6 +222,10 @@ module bw_unx #(
   wire tok_sell_found;
   wire [SUM_W-1:0] tok_sell_qty;
   wire [`BW_HANDLE_W-1:0] tok_sell_head;
+  wire tok_buy_io_found;
+  wire [SUM_W-1:0] tok_buy_io_qty;
+  wire tok_sell_io_found;
+  wire [SUM_W-1:0] tok_sell_io_qty;
 
   // Queue a job for each uncross notice
   wire notice_uncross = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS);
@@ -241,13 +251,6 @@ module bw_unx #(
       .count  (job_count)
   );
 
-  // Classify the scan unit's work
-  wire unx_state = (state_reg != STATE_IDLE);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker
-  wire deciding = (state_reg == STATE_DECIDE);
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // An uncross may start in the cycle after an abandon: the clear at its start lands after the last
   // stale token has updated the accumulators, and stale tokens further down are kept from the choice
   assign start = !unx_state && !ind_state && job_valid && !notice_uncross;
@@ -269,13 +272,13 @@ module bw_unx #(
       .lvl_rsp_buy_head  (lvl_scan_rsp_buy_head),
       .lvl_rsp_sell_found(lvl_scan_rsp_sell_found),
       .lvl_rsp_sell_head (lvl_scan_rsp_sell_head),
-      .pick_done         (pick_done),
+      .figures_valid     (figures_valid),
       .pick_tick         (pick_tick),
-      .pick_abs          (pick_abs),
-      .pick_sell_surplus (pick_sell_surplus),
       .no_cross          (no_cross),
       .beyond            (beyond),
-      .report_volume     (report_volume),
+      .figures_volume    (figures_volume),
+      .figures_imbalance (figures_imbalance),
+      .figures_sell      (figures_sell),
       .book_abs          (book_abs),
       .book_sell         (book_sell),
       .active            (ind_state),
@@ -334,26 +337,30 @@ module bw_unx #(
   wire unx_lvl_rsp_valid = lvl_scan_rsp_valid && unx_lvl_tag_reg[LVL_LATENCY-1];
 
   bw_unx_cand u_cand (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .start                  (start),
-      .start_instrument       (job_instrument),
-      .bmp_scan_sum_instrument(cand_sum_instrument),
-      .bmp_scan_sum_buy       (bmp_scan_sum_buy),
-      .bmp_scan_sum_sell      (bmp_scan_sum_sell),
-      .bmp_scan_req_valid     (cand_bmp_req_valid),
-      .bmp_scan_req_instrument(cand_bmp_req_instrument),
-      .bmp_scan_req_row       (cand_bmp_req_row),
-      .bmp_scan_rsp_valid     (unx_bmp_rsp_valid),
-      .bmp_scan_rsp_buy_word  (bmp_scan_rsp_buy_word),
-      .bmp_scan_rsp_sell_word (bmp_scan_rsp_sell_word),
-      .lvl_scan_req_valid     (cand_lvl_req_valid),
-      .lvl_scan_req_instrument(cand_lvl_req_instrument),
-      .lvl_scan_req_tick      (cand_lvl_req_tick),
-      .token_valid            (cand_valid),
-      .token_cand             (cand_cand),
-      .token_last             (cand_last),
-      .token_tick             (cand_tick)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .start                    (start),
+      .start_instrument         (job_instrument),
+      .bmp_scan_sum_instrument  (cand_sum_instrument),
+      .bmp_scan_sum_buy         (bmp_scan_sum_buy),
+      .bmp_scan_sum_sell        (bmp_scan_sum_sell),
+      .bmp_scan_sum_buy_io      (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io     (bmp_scan_sum_sell_io),
+      .bmp_scan_req_valid       (cand_bmp_req_valid),
+      .bmp_scan_req_instrument  (cand_bmp_req_instrument),
+      .bmp_scan_req_row         (cand_bmp_req_row),
+      .bmp_scan_rsp_valid       (unx_bmp_rsp_valid),
+      .bmp_scan_rsp_buy_word    (bmp_scan_rsp_buy_word),
+      .bmp_scan_rsp_sell_word   (bmp_scan_rsp_sell_word),
+      .bmp_scan_rsp_buy_io_word (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word(bmp_scan_rsp_sell_io_word),
+      .lvl_scan_req_valid       (cand_lvl_req_valid),
+      .lvl_scan_req_instrument  (cand_lvl_req_instrument),
+      .lvl_scan_req_tick        (cand_lvl_req_tick),
+      .token_valid              (cand_valid),
+      .token_cand               (cand_cand),
+      .token_last               (cand_last),
+      .token_tick               (cand_tick)
   );
 
   // Indicative start view and candidate stream
@@ -368,6 +375,7 @@ module bw_unx #(
       .change_valid         (lvl_change_valid),
       .change_instrument    (lvl_change_instrument),
       .change_side          (lvl_change_side),
+      .change_io            (lvl_change_io),
       .change_tick          (lvl_change_tick),
       .change_found         (lvl_change_found),
       .change_qty           (lvl_change_qty),
@@ -376,79 +384,85 @@ module bw_unx #(
       .bit_change_valid     (bmp_change_valid),
       .bit_change_instrument(bmp_change_instrument),
       .bit_change_side      (bmp_change_side),
+      .bit_change_io        (bmp_change_io),
       .bit_change_tick      (bmp_change_tick),
       .bit_change_set       (bmp_change_set),
       .level_read           (view_read),
       .level_read_tick      (view_tick),
-      .level_buy_hit        (view_buy_hit),
-      .level_buy_found      (view_buy_found),
-      .level_buy_qty        (view_buy_qty),
-      .level_sell_hit       (view_sell_hit),
-      .level_sell_found     (view_sell_found),
-      .level_sell_qty       (view_sell_qty),
+      .level_hit            (view_hit),
+      .level_found          (view_found),
+      .level_qty            (view_qty),
       .row                  (view_row),
-      .row_buy_hit          (view_row_buy_hit),
-      .row_buy_found        (view_row_buy_found),
-      .row_sell_hit         (view_row_sell_hit),
-      .row_sell_found       (view_row_sell_found)
+      .row_hit              (view_row_hit),
+      .row_found            (view_row_found)
   );
 
   bw_unx_ind u_ind (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .start              (ind_start),
-      .stop               (abandon),
-      .start_instrument   (ind_instrument),
-      .instrument         (ind_sum_instrument),
-      .busy               (ind_busy),
-      .sum_buy            (bmp_scan_sum_buy),
-      .sum_sell           (bmp_scan_sum_sell),
-      .bmp_req_valid      (ind_bmp_req_valid),
-      .bmp_req_ready      (bmp_scan_req_ready),
-      .bmp_req_row        (ind_bmp_req_row),
-      .bmp_rsp_buy_word   (bmp_scan_rsp_buy_word),
-      .bmp_rsp_sell_word  (bmp_scan_rsp_sell_word),
-      .lvl_req_valid      (ind_lvl_req_valid),
-      .lvl_req_ready      (lvl_scan_req_ready),
-      .lvl_req_tick       (ind_lvl_req_tick),
-      .lvl_rsp_buy_found  (lvl_scan_rsp_buy_found),
-      .lvl_rsp_buy_qty    (lvl_scan_rsp_buy_qty),
-      .lvl_rsp_buy_head   (lvl_scan_rsp_buy_head),
-      .lvl_rsp_sell_found (lvl_scan_rsp_sell_found),
-      .lvl_rsp_sell_qty   (lvl_scan_rsp_sell_qty),
-      .lvl_rsp_sell_head  (lvl_scan_rsp_sell_head),
-      .frontier_valid     (frontier_valid),
-      .frontier_tick      (frontier_tick),
-      .view_read          (view_read),
-      .view_tick          (view_tick),
-      .view_buy_hit       (view_buy_hit),
-      .view_buy_found     (view_buy_found),
-      .view_buy_qty       (view_buy_qty),
-      .view_sell_hit      (view_sell_hit),
-      .view_sell_found    (view_sell_found),
-      .view_sell_qty      (view_sell_qty),
-      .view_row           (view_row),
-      .view_row_buy_hit   (view_row_buy_hit),
-      .view_row_buy_found (view_row_buy_found),
-      .view_row_sell_hit  (view_row_sell_hit),
-      .view_row_sell_found(view_row_sell_found),
-      .row_frontier_valid (row_frontier_valid),
-      .row_frontier       (row_frontier),
-      .token_valid        (tok_valid),
-      .token_cand         (tok_cand),
-      .token_last         (tok_last),
-      .token_tick         (tok_tick),
-      .token_buy_found    (tok_buy_found),
-      .token_buy_qty      (tok_buy_qty),
-      .token_buy_head     (tok_buy_head),
-      .token_sell_found   (tok_sell_found),
-      .token_sell_qty     (tok_sell_qty),
-      .token_sell_head    (tok_sell_head)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (ind_start),
+      .stop                 (abandon),
+      .start_instrument     (ind_instrument),
+      .instrument           (ind_sum_instrument),
+      .busy                 (ind_busy),
+      .sum_buy              (bmp_scan_sum_buy),
+      .sum_sell             (bmp_scan_sum_sell),
+      .sum_buy_io           (bmp_scan_sum_buy_io),
+      .sum_sell_io          (bmp_scan_sum_sell_io),
+      .bmp_req_valid        (ind_bmp_req_valid),
+      .bmp_req_ready        (bmp_scan_req_ready),
+      .bmp_req_row          (ind_bmp_req_row),
+      .bmp_rsp_buy_word     (bmp_scan_rsp_buy_word),
+      .bmp_rsp_sell_word    (bmp_scan_rsp_sell_word),
+      .bmp_rsp_buy_io_word  (bmp_scan_rsp_buy_io_word),
+      .bmp_rsp_sell_io_word (bmp_scan_rsp_sell_io_word),
+      .lvl_req_valid        (ind_lvl_req_valid),
+      .lvl_req_ready        (lvl_scan_req_ready),
+      .lvl_req_tick         (ind_lvl_req_tick),
+      .lvl_rsp_buy_found    (lvl_scan_rsp_buy_found),
+      .lvl_rsp_buy_qty      (lvl_scan_rsp_buy_qty),
+      .lvl_rsp_buy_head     (lvl_scan_rsp_buy_head),
+      .lvl_rsp_sell_found   (lvl_scan_rsp_sell_found),
+      .lvl_rsp_sell_qty     (lvl_scan_rsp_sell_qty),
+      .lvl_rsp_sell_head    (lvl_scan_rsp_sell_head),
+      .lvl_rsp_buy_io_found (lvl_scan_rsp_buy_io_found),
+      .lvl_rsp_buy_io_qty   (lvl_scan_rsp_buy_io_qty),
+      .lvl_rsp_sell_io_found(lvl_scan_rsp_sell_io_found),
+      .lvl_rsp_sell_io_qty  (lvl_scan_rsp_sell_io_qty),
+      .frontier_valid       (frontier_valid),
+      .frontier_tick        (frontier_tick),
+      .view_read            (view_read),
+      .view_tick            (view_tick),
+      .view_hit             (view_hit),
+      .view_found           (view_found),
+      .view_qty             (view_qty),
+      .view_row             (view_row),
+      .view_row_hit         (view_row_hit),
+      .view_row_found       (view_row_found),
+      .row_frontier_valid   (row_frontier_valid),
+      .row_frontier         (row_frontier),
+      .token_valid          (tok_valid),
+      .token_cand           (tok_cand),
+      .token_last           (tok_last),
+      .token_tick           (tok_tick),
+      .token_buy_found      (tok_buy_found),
+      .token_buy_qty        (tok_buy_qty),
+      .token_buy_head       (tok_buy_head),
+      .token_sell_found     (tok_sell_found),
+      .token_sell_qty       (tok_sell_qty),
+      .token_sell_head      (tok_sell_head),
+      .token_buy_io_found   (tok_buy_io_found),
+      .token_buy_io_qty     (tok_buy_io_qty),
+      .token_sell_io_found  (tok_sell_io_found),
+      .token_sell_io_qty    (tok_sell_io_qty)
   );
 
-  // Feed the shared sums from whichever stream owns the scan unit
+  // Feed the shared sums from whichever stream owns the scan unit. A band index read by the uncross
+  // stream is a candidate only with a regular level on either side, or at the reference.
+  wire unx_cand = cand_cand &&
+      (lvl_scan_rsp_buy_found || lvl_scan_rsp_sell_found || (cand_tick == REF_INDEX));
   wire in_valid = ind_state ? (tok_valid && !abandon) : cand_valid;
-  wire in_cand = ind_state ? tok_cand : cand_cand;
+  wire in_cand = ind_state ? tok_cand : unx_cand;
   wire in_last = ind_state ? tok_last : cand_last;
   wire [`BW_TICK_W-1:0] in_tick = ind_state ? tok_tick : cand_tick;
   wire in_buy_found = ind_state ? tok_buy_found : (unx_lvl_rsp_valid && lvl_scan_rsp_buy_found);
@@ -457,6 +471,10 @@ module bw_unx #(
   wire in_sell_found = ind_state ? tok_sell_found : (unx_lvl_rsp_valid && lvl_scan_rsp_sell_found);
   wire [SUM_W-1:0] in_sell_qty = ind_state ? tok_sell_qty : lvl_scan_rsp_sell_qty;
   wire [`BW_HANDLE_W-1:0] in_sell_head = ind_state ? tok_sell_head : lvl_scan_rsp_sell_head;
+  wire in_buy_io_found = ind_state ? tok_buy_io_found : (unx_lvl_rsp_valid && lvl_scan_rsp_buy_io_found);
+  wire [SUM_W-1:0] in_buy_io_qty = ind_state ? tok_buy_io_qty : lvl_scan_rsp_buy_io_qty;
+  wire in_sell_io_found = ind_state ? tok_sell_io_found : (unx_lvl_rsp_valid && lvl_scan_rsp_sell_io_found);
+  wire [SUM_W-1:0] in_sell_io_qty = ind_state ? tok_sell_io_qty : lvl_scan_rsp_sell_io_qty;
   wire sums_clear = start || ind_start;
 
   bw_unx_eval u_eval (
@@ -465,6 +483,7 @@ module bw_unx #(
       .clear           (sums_clear),
       .buy_const       (buy_const),
       .sell_const      (sell_const),
+      .io_buy_total    (io_buy_total),
       .in_valid        (in_valid),
       .in_cand         (in_cand),
       .in_last         (in_last),
@@ -475,6 +494,10 @@ module bw_unx #(
       .in_sell_found   (in_sell_found),
       .in_sell_qty     (in_sell_qty),
       .in_sell_head    (in_sell_head),
+      .in_buy_io_found (in_buy_io_found),
+      .in_buy_io_qty   (in_buy_io_qty),
+      .in_sell_io_found(in_sell_io_found),
+      .in_sell_io_qty  (in_sell_io_qty),
       .out_valid       (eval_valid),
       .out_cand        (eval_cand),
       .out_last        (eval_last),
@@ -483,7 +506,9 @@ module bw_unx #(
       .out_volume      (eval_volume),
       .out_abs_surplus (eval_abs),
       .out_buy_surplus (eval_buy_surplus),
-      .out_sell_surplus(eval_sell_surplus)
+      .out_sell_surplus(eval_sell_surplus),
+      .out_extra       (eval_extra),
+      .out_covered     (eval_covered)
   );
 
   // Tokens of an abandoned indicative job drain out of the sums unseen
@@ -500,13 +525,19 @@ module bw_unx #(
       .in_abs_surplus   (eval_abs),
       .in_buy_surplus   (eval_buy_surplus),
       .in_sell_surplus  (eval_sell_surplus),
+      .in_extra         (eval_extra),
+      .in_covered       (eval_covered),
       .best_abs_surplus (pick_abs),
       .done             (pick_done),
       .done_tick        (pick_tick),
       .done_head        (pick_head),
       .done_volume      (pick_volume),
       .done_buy_surplus (pick_buy_surplus),
-      .done_sell_surplus(pick_sell_surplus)
+      .done_sell_surplus(pick_sell_surplus),
+      .done_extra       (pick_extra),
+      .done_covered     (pick_covered),
+      .done_volume_lo   (pick_volume_lo),
+      .done_abs_lo      (pick_abs_lo)
   );
 
   bw_unx_beyond u_beyond (
@@ -535,29 +566,9 @@ module bw_unx #(
       .supply        (total_supply),
       .buy_const     (buy_const),
       .sell_const    (sell_const),
+      .io_buy_total  (io_buy_total),
       .book_abs      (book_abs),
       .book_sell     (book_sell)
-  );
-
-  bw_unx_collar u_collar (
-      .job_aux          (job_aux),
-      .pick_tick        (pick_tick),
-      .pick_volume      (pick_volume),
-      .pick_buy_surplus (pick_buy_surplus),
-      .pick_sell_surplus(pick_sell_surplus),
-      .beyond_high_test (beyond_high_test),
-      .beyond_low_test  (beyond_low_test),
-      .beyond_zero_high (beyond_zero_high),
-      .beyond_zero_low  (beyond_zero_low),
-      .total_demand     (total_demand),
-      .total_supply     (total_supply),
-      .no_cross         (no_cross),
-      .beyond           (beyond),
-      .breach           (breach),
-      .may_extend       (may_extend),
-      .report_tick      (report_tick),
-      .report_volume    (report_volume),
-      .extend_aux       (extend_aux)
   );
 
   // Read the side totals once per job; an indicative read goes with the job's acceptance
@@ -566,62 +577,51 @@ module bw_unx #(
     else agg_req_valid_reg <= start;
   end
 
-  // Run one uncross job at a time and hold the decision until it is taken
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg       <= STATE_IDLE;
-      instrument_reg  <= {`BW_INSTR_W{1'b0}};
-      dec_valid_reg   <= 1'b0;
-      dec_outcome_reg <= `BW_OUT_NO_CROSS;
-      dec_tick_reg    <= REF_INDEX;
-      dec_volume_reg  <= {SUM_W{1'b0}};
-      dec_use_ref_reg <= 1'b0;
-      dec_head_reg    <= {`BW_HANDLE_W{1'b0}};
-      dec_aux_reg     <= {AUX_W{1'b0}};
-      dec_beyond_reg  <= 1'b0;
-    end else begin
-      case (state_reg)
-        STATE_IDLE: begin
-          if (start) begin
-            state_reg      <= STATE_SCAN;
-            instrument_reg <= job_instrument;
-          end
-        end
-        STATE_SCAN: begin
-          // A done pulse of an abandoned indicative job can still be on its way
-          if (pick_done && !flush_active) state_reg <= STATE_DECIDE;
-        end
-        STATE_DECIDE: begin
-          state_reg      <= STATE_OFFER;
-          dec_valid_reg  <= 1'b1;
-          dec_head_reg   <= pick_head;
-          dec_aux_reg    <= {{(AUX_W - JOB_AUX_W) {1'b0}}, job_aux};
-          dec_beyond_reg <= beyond;
-          if (no_cross && !beyond) begin
-            dec_outcome_reg <= `BW_OUT_NO_CROSS;
-            dec_tick_reg    <= REF_INDEX;
-            dec_volume_reg  <= {SUM_W{1'b0}};
-            dec_use_ref_reg <= 1'b1;
-          end else begin
-            dec_tick_reg    <= report_tick;
-            dec_volume_reg  <= report_volume;
-            dec_use_ref_reg <= !beyond && (pick_tick == REF_INDEX);
-            if (!breach) dec_outcome_reg <= `BW_OUT_TRADE;
-            else if (may_extend) begin
-              dec_outcome_reg <= `BW_OUT_EXTEND;
-              dec_aux_reg     <= extend_aux;
-            end else dec_outcome_reg <= `BW_OUT_NO_TRADE;
-          end
-        end
-        default: begin
-          if (dec_ready) begin
-            state_reg     <= STATE_IDLE;
-            dec_valid_reg <= 1'b0;
-          end
-        end
-      endcase
-    end
-  end
+  bw_unx_decide u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (start),
+      .start_instrument (job_instrument),
+      .job_aux          (job_aux),
+      .flush_active     (flush_active),
+      .pick_done        (pick_done),
+      .pick_tick        (pick_tick),
+      .pick_head        (pick_head),
+      .pick_volume      (pick_volume),
+      .pick_abs         (pick_abs),
+      .pick_buy_surplus (pick_buy_surplus),
+      .pick_sell_surplus(pick_sell_surplus),
+      .pick_extra       (pick_extra),
+      .pick_covered     (pick_covered),
+      .pick_volume_lo   (pick_volume_lo),
+      .pick_abs_lo      (pick_abs_lo),
+      .beyond_high_test (beyond_high_test),
+      .beyond_low_test  (beyond_low_test),
+      .beyond_zero_high (beyond_zero_high),
+      .beyond_zero_low  (beyond_zero_low),
+      .total_demand     (total_demand),
+      .total_supply     (total_supply),
+      .active           (unx_state),
+      .deciding         (deciding),
+      .instrument       (instrument),
+      .no_cross         (no_cross),
+      .beyond           (beyond),
+      .figures_valid    (figures_valid),
+      .figures_volume   (figures_volume),
+      .figures_imbalance(figures_imbalance),
+      .figures_sell     (figures_sell),
+      .dec_valid        (dec_valid),
+      .dec_ready        (dec_ready),
+      .dec_outcome      (dec_outcome),
+      .dec_tick         (dec_tick),
+      .dec_volume       (dec_volume),
+      .dec_extra        (dec_extra),
+      .dec_io_side      (dec_io_side),
+      .dec_use_ref      (dec_use_ref),
+      .dec_head         (dec_head),
+      .dec_aux          (dec_aux),
+      .dec_beyond       (dec_beyond)
+  );
 
   // Share the scan ports; indicative reads ask at low priority except the totals read at the start
   assign lvl_scan_req_valid = ind_state ? (ind_lvl_req_valid || reread_fire) : cand_lvl_req_valid;
@@ -634,18 +634,10 @@ module bw_unx #(
   assign bmp_scan_req_instrument = ind_state ? ind_instrument : cand_bmp_req_instrument;
   assign bmp_scan_req_row = ind_state ? ind_bmp_req_row : cand_bmp_req_row;
   assign agg_scan_req_valid = agg_req_valid_reg || ind_start;
-  assign agg_scan_req_instrument = agg_req_valid_reg ? instrument_reg : ind_instrument;
+  assign agg_scan_req_instrument = agg_req_valid_reg ? instrument : ind_instrument;
 
-  assign dec_valid = dec_valid_reg;
-  assign dec_instrument = instrument_reg;
-  assign dec_outcome = dec_outcome_reg;
-  assign dec_tick = dec_tick_reg;
-  assign dec_volume = dec_volume_reg;
-  assign dec_use_ref = dec_use_ref_reg;
+  assign dec_instrument = instrument;
   assign dec_ref_price = job_price;
-  assign dec_head = dec_head_reg;
-  assign dec_aux = dec_aux_reg;
-  assign dec_beyond = dec_beyond_reg;
   assign busy = job_valid || unx_state;
   assign ind_res_instrument = ind_instrument;
 

@@ -10,12 +10,16 @@ module bw_unx_cand (
     output wire [  `BW_INSTR_W-1:0] bmp_scan_sum_instrument,
     input  wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_buy,
     input  wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_sell,
+    input  wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io,
+    input  wire [`BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io,
     output wire                     bmp_scan_req_valid,
     output wire [  `BW_INSTR_W-1:0] bmp_scan_req_instrument,
     output wire [    `BW_ROW_W-1:0] bmp_scan_req_row,
     input  wire                     bmp_scan_rsp_valid,
     input  wire [`BW_WORD_BITS-1:0] bmp_scan_rsp_buy_word,
     input  wire [`BW_WORD_BITS-1:0] bmp_scan_rsp_sell_word,
+    input  wire [`BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word,
+    input  wire [`BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word,
     output wire                     lvl_scan_req_valid,
     output wire [  `BW_INSTR_W-1:0] lvl_scan_req_instrument,
     output wire [   `BW_TICK_W-1:0] lvl_scan_req_tick,
@@ -94,22 +98,24 @@ module bw_unx_cand (
   wire [ROWS-1:0] rows_rest;
 
   bw_unx_rows u_rows (
-      .sum_buy  (bmp_scan_sum_buy),
-      .sum_sell (bmp_scan_sum_sell),
-      .band_rows(band_rows),
-      .rows_left(rows_left_reg),
-      .next_row (next_row),
-      .rows_rest(rows_rest)
+      .sum_buy    (bmp_scan_sum_buy),
+      .sum_sell   (bmp_scan_sum_sell),
+      .sum_buy_io (bmp_scan_sum_buy_io),
+      .sum_sell_io(bmp_scan_sum_sell_io),
+      .band_rows  (band_rows),
+      .rows_left  (rows_left_reg),
+      .next_row   (next_row),
+      .rows_rest  (rows_rest)
   );
 
   wire [ROW_COUNT_W:0] row_reserved = {1'b0, inflight_reg} + {1'b0, row_count};
   wire row_credit = row_reserved < ROW_DEPTH[ROW_COUNT_W:0];
   wire row_issue = scanning_reg && (rows_left_reg != {ROWS{1'b0}}) && row_credit;
 
-  // Merge both sides of a returned row, with the reference always present
+  // Merge all four planes of a returned row, with the reference always present
   wire [WORD-1:0] ref_word = {{(WORD - 1) {1'b0}}, 1'b1} << REF_BIT;
   wire [        WORD-1:0] row_union =
-      bmp_scan_rsp_buy_word | bmp_scan_rsp_sell_word |
+      bmp_scan_rsp_buy_word | bmp_scan_rsp_sell_word | bmp_scan_rsp_buy_io_word | bmp_scan_rsp_sell_io_word |
       ((row_tag_reg[BMP_LATENCY-1] == REF_ROW) ? ref_word : {WORD{1'b0}});
 
   // Take the lowest band index of the current word

@@ -8,6 +8,7 @@ module bw_unx_eval (
     input  wire                    clear,
     input  wire [   `BW_SUM_W-1:0] buy_const,
     input  wire [   `BW_SUM_W-1:0] sell_const,
+    input  wire [   `BW_SUM_W-1:0] io_buy_total,
     input  wire                    in_valid,
     input  wire                    in_cand,
     input  wire                    in_last,
@@ -18,6 +19,10 @@ module bw_unx_eval (
     input  wire                    in_sell_found,
     input  wire [   `BW_SUM_W-1:0] in_sell_qty,
     input  wire [`BW_HANDLE_W-1:0] in_sell_head,
+    input  wire                    in_buy_io_found,
+    input  wire [   `BW_SUM_W-1:0] in_buy_io_qty,
+    input  wire                    in_sell_io_found,
+    input  wire [   `BW_SUM_W-1:0] in_sell_io_qty,
     output wire                    out_valid,
     output wire                    out_cand,
     output wire                    out_last,
@@ -26,12 +31,15 @@ module bw_unx_eval (
     output wire [   `BW_SUM_W-1:0] out_volume,
     output wire [   `BW_SUM_W-1:0] out_abs_surplus,
     output wire                    out_buy_surplus,
-    output wire                    out_sell_surplus
+    output wire                    out_sell_surplus,
+    output wire [   `BW_SUM_W-1:0] out_extra,
+    output wire                    out_covered
 );
 
   localparam integer SUM_W = `BW_SUM_W;
   localparam integer HALF = SUM_W / 2;
   localparam integer STAGES = 8;
+  localparam integer IO_DELAY = 2;
 
   // Token tags through every stage
   reg valid_reg[0:STAGES-1];
@@ -89,6 +97,32 @@ module bw_unx_eval (
   reg buy_surplus_reg;
   reg sell_surplus_reg;
 
+  // IO buys and sells, summed beside the regular sides from stage 0 to stage 4 and held to stage 6
+  reg [SUM_W-1:0] io_buy_qty_reg;
+  reg [SUM_W-1:0] io_sell_qty_reg;
+  reg [HALF-1:0] io_buy_acc_lo_reg;
+  reg [HALF-1:0] io_sell_acc_lo_reg;
+  reg [HALF-1:0] io_below_lo_reg;
+  reg [HALF-1:0] io_cum_lo_reg;
+  reg io_buy_carry_reg;
+  reg io_sell_carry_reg;
+  reg [HALF-1:0] io_buy_qty_hi_reg;
+  reg [HALF-1:0] io_sell_qty_hi_reg;
+  reg [HALF-1:0] io_buy_acc_hi_reg;
+  reg [HALF-1:0] io_sell_acc_hi_reg;
+  reg [SUM_W-1:0] io_below_reg;
+  reg [SUM_W-1:0] io_cum_reg;
+  reg [HALF-1:0] io_demand_lo_reg;
+  reg io_demand_borrow_reg;
+  reg [HALF-1:0] io_below_hi_reg;
+  reg [SUM_W-1:0] io_cum3_reg;
+  reg [SUM_W-1:0] io_demand_reg[0:IO_DELAY];
+  reg [SUM_W-1:0] io_supply_reg[0:IO_DELAY];
+
+  // Stage 7: the extra volume that the IO side opposite the surplus could add here
+  reg [SUM_W-1:0] extra_reg;
+  reg covered_reg;
+
   wire [HALF:0] buy_lo_sum = {1'b0, buy_acc_lo_reg} + {1'b0, buy_qty_reg[HALF-1:0]};
   wire [HALF:0] sell_lo_sum = {1'b0, sell_acc_lo_reg} + {1'b0, sell_qty_reg[HALF-1:0]};
   wire [        HALF-1:0] buy_hi_sum = buy_acc_hi_reg + buy_qty_hi_reg + {{(HALF - 1) {1'b0}}, buy_carry_reg};
@@ -105,6 +139,21 @@ module bw_unx_eval (
       {1'b0, demand5_reg[SUM_W-1:HALF]} - {1'b0, supply5_reg[SUM_W-1:HALF]} - {{HALF{1'b0}}, excess_borrow_reg};
   wire [        HALF-1:0] shortfall_hi =
       supply5_reg[SUM_W-1:HALF] - demand5_reg[SUM_W-1:HALF] - {{(HALF - 1) {1'b0}}, shortfall_borrow_reg};
+  wire [HALF:0] io_buy_lo_sum = {1'b0, io_buy_acc_lo_reg} + {1'b0, io_buy_qty_reg[HALF-1:0]};
+  wire [HALF:0] io_sell_lo_sum = {1'b0, io_sell_acc_lo_reg} + {1'b0, io_sell_qty_reg[HALF-1:0]};
+  wire [        HALF-1:0] io_buy_hi_sum =
+      io_buy_acc_hi_reg + io_buy_qty_hi_reg + {{(HALF - 1) {1'b0}}, io_buy_carry_reg};
+  wire [        HALF-1:0] io_sell_hi_sum =
+      io_sell_acc_hi_reg + io_sell_qty_hi_reg + {{(HALF - 1) {1'b0}}, io_sell_carry_reg};
+  wire [HALF:0] io_demand_lo = {1'b0, io_buy_total[HALF-1:0]} - {1'b0, io_below_reg[HALF-1:0]};
+  wire [        HALF-1:0] io_demand_hi =
+      io_buy_total[SUM_W-1:HALF] - io_below_hi_reg - {{(HALF - 1) {1'b0}}, io_demand_borrow_reg};
+  wire [SUM_W-1:0] abs6 = short_reg ? shortfall_reg : excess_reg;
+  wire [SUM_W-1:0] io_opposite = short_reg ? io_demand_reg[IO_DELAY] : io_supply_reg[IO_DELAY];
+  wire io_hi_lt = io_opposite[SUM_W-1:HALF] < abs6[SUM_W-1:HALF];
+  wire io_hi_eq = io_opposite[SUM_W-1:HALF] == abs6[SUM_W-1:HALF];
+  wire io_lo_lt = io_opposite[HALF-1:0] < abs6[HALF-1:0];
+  wire io_less = io_hi_lt || (io_hi_eq && io_lo_lt);
 
   // Move the tags
   integer stage;
@@ -202,12 +251,68 @@ module bw_unx_eval (
     supply6_reg          <= supply5_reg;
   end
 
-  // Pick the smaller side and the magnitude of the surplus
+  // Pick the smaller side and the magnitude of the surplus, and cap the IO side opposite it by the
+  // surplus. A buy surplus meets the IO sells at the band index and below, a sell surplus the IO buys
+  // at it and above, and a zero surplus takes nothing.
   always @(posedge clk) begin
     volume_reg       <= short_reg ? demand6_reg : supply6_reg;
-    abs_reg          <= short_reg ? shortfall_reg : excess_reg;
+    abs_reg          <= abs6;
+    extra_reg        <= io_less ? io_opposite : abs6;
+    covered_reg      <= !io_less;
     buy_surplus_reg  <= !short_reg && (excess_reg != {SUM_W{1'b0}});
     sell_surplus_reg <= short_reg;
+  end
+
+  // Register the IO quantities, zero where no IO level exists
+  always @(posedge clk) begin
+    io_buy_qty_reg  <= in_buy_io_found ? in_buy_io_qty : {SUM_W{1'b0}};
+    io_sell_qty_reg <= in_sell_io_found ? in_sell_io_qty : {SUM_W{1'b0}};
+  end
+
+  // Accumulate the IO sides in halves as the regular ones, on every band index read
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      io_buy_acc_lo_reg  <= {HALF{1'b0}};
+      io_sell_acc_lo_reg <= {HALF{1'b0}};
+      io_buy_acc_hi_reg  <= {HALF{1'b0}};
+      io_sell_acc_hi_reg <= {HALF{1'b0}};
+    end else begin
+      if (valid_reg[0]) begin
+        io_buy_acc_lo_reg  <= io_buy_lo_sum[HALF-1:0];
+        io_sell_acc_lo_reg <= io_sell_lo_sum[HALF-1:0];
+      end
+      if (valid_reg[1]) begin
+        io_buy_acc_hi_reg  <= io_buy_hi_sum;
+        io_sell_acc_hi_reg <= io_sell_hi_sum;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    io_below_lo_reg    <= io_buy_acc_lo_reg;
+    io_cum_lo_reg      <= io_sell_lo_sum[HALF-1:0];
+    io_buy_carry_reg   <= valid_reg[0] && io_buy_lo_sum[HALF];
+    io_sell_carry_reg  <= valid_reg[0] && io_sell_lo_sum[HALF];
+    io_buy_qty_hi_reg  <= valid_reg[0] ? io_buy_qty_reg[SUM_W-1:HALF] : {HALF{1'b0}};
+    io_sell_qty_hi_reg <= valid_reg[0] ? io_sell_qty_reg[SUM_W-1:HALF] : {HALF{1'b0}};
+
+    io_below_reg       <= {io_buy_acc_hi_reg, io_below_lo_reg};
+    io_cum_reg         <= {io_sell_hi_sum, io_cum_lo_reg};
+  end
+
+  // Form IO demand from the IO buys below the band index and IO supply from the IO sells up to it
+  always @(posedge clk) begin
+    io_demand_lo_reg     <= io_demand_lo[HALF-1:0];
+    io_demand_borrow_reg <= io_demand_lo[HALF];
+    io_below_hi_reg      <= io_below_reg[SUM_W-1:HALF];
+    io_cum3_reg          <= io_cum_reg;
+
+    io_demand_reg[0]     <= {io_demand_hi, io_demand_lo_reg};
+    io_supply_reg[0]     <= io_cum3_reg;
+    for (stage = 1; stage <= IO_DELAY; stage = stage + 1) begin
+      io_demand_reg[stage] <= io_demand_reg[stage-1];
+      io_supply_reg[stage] <= io_supply_reg[stage-1];
+    end
   end
 
   assign out_valid        = valid_reg[STAGES-1];
@@ -219,5 +324,7 @@ module bw_unx_eval (
   assign out_abs_surplus  = abs_reg;
   assign out_buy_surplus  = buy_surplus_reg;
   assign out_sell_surplus = sell_surplus_reg;
+  assign out_extra        = extra_reg;
+  assign out_covered      = covered_reg;
 
 endmodule

@@ -3,56 +3,63 @@
 `include "bw_defs.vh"
 
 module bw_unx_ind (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     start,
-    input  wire                     stop,
-    input  wire [  `BW_INSTR_W-1:0] start_instrument,
-    output wire [  `BW_INSTR_W-1:0] instrument,
-    output wire                     busy,
-    input  wire [`BW_BAND_ROWS-1:0] sum_buy,
-    input  wire [`BW_BAND_ROWS-1:0] sum_sell,
-    output wire                     bmp_req_valid,
-    input  wire                     bmp_req_ready,
-    output wire [    `BW_ROW_W-1:0] bmp_req_row,
-    input  wire [`BW_WORD_BITS-1:0] bmp_rsp_buy_word,
-    input  wire [`BW_WORD_BITS-1:0] bmp_rsp_sell_word,
-    output wire                     lvl_req_valid,
-    input  wire                     lvl_req_ready,
-    output wire [   `BW_TICK_W-1:0] lvl_req_tick,
-    input  wire                     lvl_rsp_buy_found,
-    input  wire [    `BW_SUM_W-1:0] lvl_rsp_buy_qty,
-    input  wire [ `BW_HANDLE_W-1:0] lvl_rsp_buy_head,
-    input  wire                     lvl_rsp_sell_found,
-    input  wire [    `BW_SUM_W-1:0] lvl_rsp_sell_qty,
-    input  wire [ `BW_HANDLE_W-1:0] lvl_rsp_sell_head,
-    output wire                     frontier_valid,
-    output wire [   `BW_TICK_W-1:0] frontier_tick,
-    output wire                     view_read,
-    output wire [   `BW_TICK_W-1:0] view_tick,
-    input  wire                     view_buy_hit,
-    input  wire                     view_buy_found,
-    input  wire [    `BW_SUM_W-1:0] view_buy_qty,
-    input  wire                     view_sell_hit,
-    input  wire                     view_sell_found,
-    input  wire [    `BW_SUM_W-1:0] view_sell_qty,
-    output wire [    `BW_ROW_W-1:0] view_row,
-    input  wire [`BW_WORD_BITS-1:0] view_row_buy_hit,
-    input  wire [`BW_WORD_BITS-1:0] view_row_buy_found,
-    input  wire [`BW_WORD_BITS-1:0] view_row_sell_hit,
-    input  wire [`BW_WORD_BITS-1:0] view_row_sell_found,
-    output wire                     row_frontier_valid,
-    output wire [    `BW_ROW_W-1:0] row_frontier,
-    output wire                     token_valid,
-    output wire                     token_cand,
-    output wire                     token_last,
-    output wire [   `BW_TICK_W-1:0] token_tick,
-    output wire                     token_buy_found,
-    output wire [    `BW_SUM_W-1:0] token_buy_qty,
-    output wire [ `BW_HANDLE_W-1:0] token_buy_head,
-    output wire                     token_sell_found,
-    output wire [    `BW_SUM_W-1:0] token_sell_qty,
-    output wire [ `BW_HANDLE_W-1:0] token_sell_head
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    start,
+    input  wire                                    stop,
+    input  wire [                 `BW_INSTR_W-1:0] start_instrument,
+    output wire [                 `BW_INSTR_W-1:0] instrument,
+    output wire                                    busy,
+    input  wire [               `BW_BAND_ROWS-1:0] sum_buy,
+    input  wire [               `BW_BAND_ROWS-1:0] sum_sell,
+    input  wire [               `BW_BAND_ROWS-1:0] sum_buy_io,
+    input  wire [               `BW_BAND_ROWS-1:0] sum_sell_io,
+    output wire                                    bmp_req_valid,
+    input  wire                                    bmp_req_ready,
+    output wire [                   `BW_ROW_W-1:0] bmp_req_row,
+    input  wire [               `BW_WORD_BITS-1:0] bmp_rsp_buy_word,
+    input  wire [               `BW_WORD_BITS-1:0] bmp_rsp_sell_word,
+    input  wire [               `BW_WORD_BITS-1:0] bmp_rsp_buy_io_word,
+    input  wire [               `BW_WORD_BITS-1:0] bmp_rsp_sell_io_word,
+    output wire                                    lvl_req_valid,
+    input  wire                                    lvl_req_ready,
+    output wire [                  `BW_TICK_W-1:0] lvl_req_tick,
+    input  wire                                    lvl_rsp_buy_found,
+    input  wire [                   `BW_SUM_W-1:0] lvl_rsp_buy_qty,
+    input  wire [                `BW_HANDLE_W-1:0] lvl_rsp_buy_head,
+    input  wire                                    lvl_rsp_sell_found,
+    input  wire [                   `BW_SUM_W-1:0] lvl_rsp_sell_qty,
+    input  wire [                `BW_HANDLE_W-1:0] lvl_rsp_sell_head,
+    input  wire                                    lvl_rsp_buy_io_found,
+    input  wire [                   `BW_SUM_W-1:0] lvl_rsp_buy_io_qty,
+    input  wire                                    lvl_rsp_sell_io_found,
+    input  wire [                   `BW_SUM_W-1:0] lvl_rsp_sell_io_qty,
+    output wire                                    frontier_valid,
+    output wire [                  `BW_TICK_W-1:0] frontier_tick,
+    output wire                                    view_read,
+    output wire [                  `BW_TICK_W-1:0] view_tick,
+    input  wire [              `BW_BMP_PLANES-1:0] view_hit,
+    input  wire [              `BW_BMP_PLANES-1:0] view_found,
+    input  wire [    `BW_BMP_PLANES*`BW_SUM_W-1:0] view_qty,
+    output wire [                   `BW_ROW_W-1:0] view_row,
+    input  wire [`BW_BMP_PLANES*`BW_WORD_BITS-1:0] view_row_hit,
+    input  wire [`BW_BMP_PLANES*`BW_WORD_BITS-1:0] view_row_found,
+    output wire                                    row_frontier_valid,
+    output wire [                   `BW_ROW_W-1:0] row_frontier,
+    output wire                                    token_valid,
+    output wire                                    token_cand,
+    output wire                                    token_last,
+    output wire [                  `BW_TICK_W-1:0] token_tick,
+    output wire                                    token_buy_found,
+    output wire [                   `BW_SUM_W-1:0] token_buy_qty,
+    output wire [                `BW_HANDLE_W-1:0] token_buy_head,
+    output wire                                    token_sell_found,
+    output wire [                   `BW_SUM_W-1:0] token_sell_qty,
+    output wire [                `BW_HANDLE_W-1:0] token_sell_head,
+    output wire                                    token_buy_io_found,
+    output wire [                   `BW_SUM_W-1:0] token_buy_io_qty,
+    output wire                                    token_sell_io_found,
+    output wire [                   `BW_SUM_W-1:0] token_sell_io_qty
 );
 
   localparam integer ROWS = `BW_BAND_ROWS;
@@ -64,6 +71,8 @@ module bw_unx_ind (
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
   localparam [`BW_ROW_W-1:0] REF_ROW = REF_INDEX[`BW_TICK_W-1:INDEX_W];
   localparam [INDEX_W-1:0] REF_BIT = REF_INDEX[INDEX_W-1:0];
+  localparam integer SUM_W = `BW_SUM_W;
+  localparam integer PLANES = `BW_BMP_PLANES;
 
   function [WORD-1:0] lowest_word_bit;
     input [WORD-1:0] word;
@@ -111,6 +120,10 @@ module bw_unx_ind (
   reg token_sell_found_reg;
   reg [`BW_SUM_W-1:0] token_sell_qty_reg;
   reg [`BW_HANDLE_W-1:0] token_sell_head_reg;
+  reg token_buy_io_found_reg;
+  reg [SUM_W-1:0] token_buy_io_qty_reg;
+  reg token_sell_io_found_reg;
+  reg [SUM_W-1:0] token_sell_io_qty_reg;
 
   // Read the next non-empty row once the current word is used up
   wire [ROWS-1:0] band_rows;
@@ -118,12 +131,14 @@ module bw_unx_ind (
   wire [ROWS-1:0] rows_rest;
 
   bw_unx_rows u_rows (
-      .sum_buy  (sum_buy),
-      .sum_sell (sum_sell),
-      .band_rows(band_rows),
-      .rows_left(rows_left_reg),
-      .next_row (next_row),
-      .rows_rest(rows_rest)
+      .sum_buy    (sum_buy),
+      .sum_sell   (sum_sell),
+      .sum_buy_io (sum_buy_io),
+      .sum_sell_io(sum_sell_io),
+      .band_rows  (band_rows),
+      .rows_left  (rows_left_reg),
+      .next_row   (next_row),
+      .rows_rest  (rows_rest)
   );
 
   wire row_issue = active_reg && !sum_wait_reg && !row_wait_reg && (word_reg == {WORD{1'b0}}) &&
@@ -131,11 +146,15 @@ module bw_unx_ind (
   wire row_fire = row_issue && bmp_req_ready;
   wire row_back = row_tag_reg[BMP_LATENCY-1];
 
-  // Correct the row to the start view and add the reference
+  // Correct every plane of the row to the start view and add the reference
   wire [WORD-1:0] ref_word = {{(WORD - 1) {1'b0}}, 1'b1} << REF_BIT;
-  wire [WORD-1:0] view_buy_word = (bmp_rsp_buy_word & ~view_row_buy_hit) | view_row_buy_found;
-  wire [WORD-1:0] view_sell_word = (bmp_rsp_sell_word & ~view_row_sell_hit) | view_row_sell_found;
-  wire [        WORD-1:0] row_word = view_buy_word | view_sell_word |
+  wire [PLANES*WORD-1:0] rsp_planes = {
+    bmp_rsp_sell_io_word, bmp_rsp_buy_io_word, bmp_rsp_sell_word, bmp_rsp_buy_word
+  };
+  wire [PLANES*WORD-1:0] view_planes = (rsp_planes & ~view_row_hit) | view_row_found;
+  wire [        WORD-1:0] row_word =
+      view_planes[`BW_BMP_PLANE_BUY*WORD+:WORD] | view_planes[`BW_BMP_PLANE_SELL*WORD+:WORD] |
+      view_planes[`BW_BMP_PLANE_BUY_IO*WORD+:WORD] | view_planes[`BW_BMP_PLANE_SELL_IO*WORD+:WORD] |
       ((row_reg == REF_ROW) ? ref_word : {WORD{1'b0}});
 
   // Probe one band index per granted cycle
@@ -232,10 +251,21 @@ module bw_unx_ind (
   end
 
   // Take each level from the start view where it holds the level
-  wire back_buy_found = view_buy_hit ? view_buy_found : lvl_rsp_buy_found;
-  wire back_sell_found = view_sell_hit ? view_sell_found : lvl_rsp_sell_found;
-  wire [`BW_SUM_W-1:0] back_buy_qty = view_buy_hit ? view_buy_qty : lvl_rsp_buy_qty;
-  wire [`BW_SUM_W-1:0] back_sell_qty = view_sell_hit ? view_sell_qty : lvl_rsp_sell_qty;
+  wire [PLANES-1:0] rsp_found = {
+    lvl_rsp_sell_io_found, lvl_rsp_buy_io_found, lvl_rsp_sell_found, lvl_rsp_buy_found
+  };
+  wire [PLANES*SUM_W-1:0] rsp_qty = {
+    lvl_rsp_sell_io_qty, lvl_rsp_buy_io_qty, lvl_rsp_sell_qty, lvl_rsp_buy_qty
+  };
+  wire [PLANES-1:0] back_found = (rsp_found & ~view_hit) | (view_found & view_hit);
+  reg [PLANES*SUM_W-1:0] back_qty;
+  integer plane;
+  always @(*) begin
+    for (plane = 0; plane < PLANES; plane = plane + 1)
+    back_qty[plane*SUM_W+:SUM_W] = view_hit[plane] ? view_qty[plane*SUM_W+:SUM_W] : rsp_qty[plane*SUM_W+:SUM_W];
+  end
+  wire back_buy_found = back_found[`BW_BMP_PLANE_BUY];
+  wire back_sell_found = back_found[`BW_BMP_PLANE_SELL];
 
   // A probe that finds no level on either side is not a candidate, except the reference
   always @(posedge clk) begin
@@ -250,38 +280,47 @@ module bw_unx_ind (
     end
   end
 
+  // IO levels count on every band index read, never as candidates
   always @(posedge clk) begin
-    token_tick_reg       <= back_tick;
-    token_buy_found_reg  <= back_buy_found;
-    token_buy_qty_reg    <= back_buy_qty;
-    token_buy_head_reg   <= lvl_rsp_buy_head;
-    token_sell_found_reg <= back_sell_found;
-    token_sell_qty_reg   <= back_sell_qty;
-    token_sell_head_reg  <= lvl_rsp_sell_head;
+    token_tick_reg          <= back_tick;
+    token_buy_found_reg     <= back_buy_found;
+    token_buy_qty_reg       <= back_qty[`BW_BMP_PLANE_BUY*SUM_W+:SUM_W];
+    token_buy_head_reg      <= lvl_rsp_buy_head;
+    token_sell_found_reg    <= back_sell_found;
+    token_sell_qty_reg      <= back_qty[`BW_BMP_PLANE_SELL*SUM_W+:SUM_W];
+    token_sell_head_reg     <= lvl_rsp_sell_head;
+    token_buy_io_found_reg  <= level_back && back_found[`BW_BMP_PLANE_BUY_IO];
+    token_buy_io_qty_reg    <= back_qty[`BW_BMP_PLANE_BUY_IO*SUM_W+:SUM_W];
+    token_sell_io_found_reg <= level_back && back_found[`BW_BMP_PLANE_SELL_IO];
+    token_sell_io_qty_reg   <= back_qty[`BW_BMP_PLANE_SELL_IO*SUM_W+:SUM_W];
   end
 
-  assign instrument         = start ? start_instrument : instrument_reg;
-  assign busy               = active_reg;
-  assign row_frontier_valid = row_frontier_valid_reg;
-  assign row_frontier       = row_reg;
-  assign bmp_req_valid      = row_issue;
-  assign bmp_req_row        = next_row;
-  assign lvl_req_valid      = level_issue;
-  assign lvl_req_tick       = probe_tick;
-  assign frontier_valid     = frontier_valid_reg;
-  assign frontier_tick      = frontier_tick_reg;
-  assign view_read          = level_tag_reg[LVL_LATENCY-2];
-  assign view_tick          = level_tick_reg[LVL_LATENCY-2];
-  assign view_row           = row_reg;
-  assign token_valid        = token_valid_reg;
-  assign token_cand         = token_cand_reg;
-  assign token_last         = token_last_reg;
-  assign token_tick         = token_tick_reg;
-  assign token_buy_found    = token_buy_found_reg;
-  assign token_buy_qty      = token_buy_qty_reg;
-  assign token_buy_head     = token_buy_head_reg;
-  assign token_sell_found   = token_sell_found_reg;
-  assign token_sell_qty     = token_sell_qty_reg;
-  assign token_sell_head    = token_sell_head_reg;
+  assign instrument          = start ? start_instrument : instrument_reg;
+  assign busy                = active_reg;
+  assign row_frontier_valid  = row_frontier_valid_reg;
+  assign row_frontier        = row_reg;
+  assign bmp_req_valid       = row_issue;
+  assign bmp_req_row         = next_row;
+  assign lvl_req_valid       = level_issue;
+  assign lvl_req_tick        = probe_tick;
+  assign frontier_valid      = frontier_valid_reg;
+  assign frontier_tick       = frontier_tick_reg;
+  assign view_read           = level_tag_reg[LVL_LATENCY-2];
+  assign view_tick           = level_tick_reg[LVL_LATENCY-2];
+  assign view_row            = row_reg;
+  assign token_valid         = token_valid_reg;
+  assign token_cand          = token_cand_reg;
+  assign token_last          = token_last_reg;
+  assign token_tick          = token_tick_reg;
+  assign token_buy_found     = token_buy_found_reg;
+  assign token_buy_qty       = token_buy_qty_reg;
+  assign token_buy_head      = token_buy_head_reg;
+  assign token_sell_found    = token_sell_found_reg;
+  assign token_sell_qty      = token_sell_qty_reg;
+  assign token_sell_head     = token_sell_head_reg;
+  assign token_buy_io_found  = token_buy_io_found_reg;
+  assign token_buy_io_qty    = token_buy_io_qty_reg;
+  assign token_sell_io_found = token_sell_io_found_reg;
+  assign token_sell_io_qty   = token_sell_io_qty_reg;
 
 endmodule

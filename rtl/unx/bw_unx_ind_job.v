@@ -19,13 +19,13 @@ module bw_unx_ind_job (
     input  wire [   `BW_HANDLE_W-1:0] lvl_rsp_buy_head,
     input  wire                       lvl_rsp_sell_found,
     input  wire [   `BW_HANDLE_W-1:0] lvl_rsp_sell_head,
-    input  wire                       pick_done,
+    input  wire                       figures_valid,
     input  wire [     `BW_TICK_W-1:0] pick_tick,
-    input  wire [      `BW_SUM_W-1:0] pick_abs,
-    input  wire                       pick_sell_surplus,
     input  wire                       no_cross,
     input  wire                       beyond,
-    input  wire [      `BW_SUM_W-1:0] report_volume,
+    input  wire [      `BW_SUM_W-1:0] figures_volume,
+    input  wire [      `BW_SUM_W-1:0] figures_imbalance,
+    input  wire                       figures_sell,
     input  wire [      `BW_SUM_W-1:0] book_abs,
     input  wire                       book_sell,
     output wire                       active,
@@ -157,13 +157,13 @@ module bw_unx_ind_job (
             if (scan_start) state_reg <= STATE_SCAN;
           end
           STATE_SCAN: begin
-            if (pick_done) begin
+            if (figures_valid) begin
               win_tick_reg     <= pick_tick;
-              win_abs_reg      <= pick_abs;
-              win_sell_reg     <= pick_sell_surplus;
+              win_abs_reg      <= figures_imbalance;
+              win_sell_reg     <= figures_sell;
               win_no_cross_reg <= no_cross;
               win_beyond_reg   <= beyond;
-              win_report_reg   <= report_volume;
+              win_report_reg   <= figures_volume;
               // No price read beyond the band, at the reference or without a cross
               retry_reg        <= {RETRY_W{1'b0}};
               if (beyond || no_cross || (pick_tick == REF_INDEX)) state_reg <= STATE_DONE;

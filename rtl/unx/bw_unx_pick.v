@@ -15,18 +15,26 @@ module bw_unx_pick (
     input  wire [   `BW_SUM_W-1:0] in_abs_surplus,
     input  wire                    in_buy_surplus,
     input  wire                    in_sell_surplus,
+    input  wire [   `BW_SUM_W-1:0] in_extra,
+    input  wire                    in_covered,
     output wire [   `BW_SUM_W-1:0] best_abs_surplus,
     output wire                    done,
     output wire [  `BW_TICK_W-1:0] done_tick,
     output wire [`BW_HANDLE_W-1:0] done_head,
     output wire [   `BW_SUM_W-1:0] done_volume,
     output wire                    done_buy_surplus,
-    output wire                    done_sell_surplus
+    output wire                    done_sell_surplus,
+    output wire [   `BW_SUM_W-1:0] done_extra,
+    output wire                    done_covered,
+    output wire [   `BW_SUM_W/2:0] done_volume_lo,
+    output wire [   `BW_SUM_W/2:0] done_abs_lo
 );
 
   localparam integer SUM_W = `BW_SUM_W;
   localparam integer HALF = SUM_W / 2;
   localparam [`BW_TICK_W-1:0] REF_INDEX = `BW_REF_INDEX;
+  localparam integer LOW_W = HALF + 1;
+  localparam integer FILL_W = 2 * LOW_W + SUM_W + 1;
 
   reg                     any_reg;
   reg  [       SUM_W-1:0] volume_reg;
@@ -53,6 +61,11 @@ module bw_unx_pick (
   reg  [`BW_HANDLE_W-1:0] done_head_reg;
   reg  [       SUM_W-1:0] done_volume_reg;
   reg  [             1:0] done_sign_reg;
+  reg  [      FILL_W-1:0] low_fill_reg;
+  reg  [      FILL_W-1:0] high_fill_reg;
+  reg  [      FILL_W-1:0] below_fill_reg;
+  reg  [      FILL_W-1:0] above_fill_reg;
+  reg  [      FILL_W-1:0] done_fill_reg;
 
   // Compare halves side by side instead of one long carry chain
   wire                    volume_hi_gt = in_volume[SUM_W-1:HALF] > volume_reg[SUM_W-1:HALF];
@@ -73,6 +86,11 @@ module bw_unx_pick (
   wire                    tied = any_reg && volume_eq && abs_eq;
   wire                    in_below = in_tick < REF_INDEX;
   wire [             1:0] in_sign = {in_sell_surplus, in_buy_surplus};
+  // Keep with each point the extra volume of the IO side opposite its surplus, and the low halves of
+  // the volume with it and of the surplus without it
+  wire [       LOW_W-1:0] in_volume_lo = {1'b0, in_volume[HALF-1:0]} + {1'b0, in_extra[HALF-1:0]};
+  wire [       LOW_W-1:0] in_abs_lo = {1'b0, in_abs_surplus[HALF-1:0]} - {1'b0, in_extra[HALF-1:0]};
+  wire [      FILL_W-1:0] in_fill = {in_abs_lo, in_volume_lo, in_covered, in_extra};
 
   // Keep the best candidates seen so far and the bounds of their tie
   always @(posedge clk) begin
@@ -106,27 +124,34 @@ module bw_unx_pick (
       low_tick_reg   <= in_tick;
       low_head_reg   <= in_head;
       low_sign_reg   <= in_sign;
+      low_fill_reg   <= in_fill;
       high_tick_reg  <= in_tick;
       high_head_reg  <= in_head;
       high_sign_reg  <= in_sign;
+      high_fill_reg  <= in_fill;
       below_tick_reg <= in_tick;
       below_head_reg <= in_head;
       below_sign_reg <= in_sign;
+      below_fill_reg <= in_fill;
       above_tick_reg <= in_tick;
       above_head_reg <= in_head;
       above_sign_reg <= in_sign;
+      above_fill_reg <= in_fill;
     end else if (take && tied) begin
       high_tick_reg <= in_tick;
       high_head_reg <= in_head;
       high_sign_reg <= in_sign;
+      high_fill_reg <= in_fill;
       if (in_below) begin
         below_tick_reg <= in_tick;
         below_head_reg <= in_head;
         below_sign_reg <= in_sign;
+        below_fill_reg <= in_fill;
       end else if (!above_valid_reg) begin
         above_tick_reg <= in_tick;
         above_head_reg <= in_head;
         above_sign_reg <= in_sign;
+        above_fill_reg <= in_fill;
       end
     end
   end
@@ -155,18 +180,22 @@ module bw_unx_pick (
         done_tick_reg <= high_tick_reg;
         done_head_reg <= high_head_reg;
         done_sign_reg <= high_sign_reg;
+        done_fill_reg <= high_fill_reg;
       end else if (all_sell) begin
         done_tick_reg <= low_tick_reg;
         done_head_reg <= low_head_reg;
         done_sign_reg <= low_sign_reg;
+        done_fill_reg <= low_fill_reg;
       end else if (take_above) begin
         done_tick_reg <= above_tick_reg;
         done_head_reg <= above_head_reg;
         done_sign_reg <= above_sign_reg;
+        done_fill_reg <= above_fill_reg;
       end else begin
         done_tick_reg <= below_tick_reg;
         done_head_reg <= below_head_reg;
         done_sign_reg <= below_sign_reg;
+        done_fill_reg <= below_fill_reg;
       end
     end
   end
@@ -178,5 +207,9 @@ module bw_unx_pick (
   assign done_volume       = done_volume_reg;
   assign done_buy_surplus  = done_sign_reg[0];
   assign done_sell_surplus = done_sign_reg[1];
+  assign done_extra        = done_fill_reg[SUM_W-1:0];
+  assign done_covered      = done_fill_reg[SUM_W];
+  assign done_volume_lo    = done_fill_reg[SUM_W+LOW_W:SUM_W+1];
+  assign done_abs_lo       = done_fill_reg[FILL_W-1:SUM_W+LOW_W+1];
 
 endmodule

@@ -5,6 +5,8 @@
 module bw_unx_rows (
     input  wire [`BW_BAND_ROWS-1:0] sum_buy,
     input  wire [`BW_BAND_ROWS-1:0] sum_sell,
+    input  wire [`BW_BAND_ROWS-1:0] sum_buy_io,
+    input  wire [`BW_BAND_ROWS-1:0] sum_sell_io,
     output wire [`BW_BAND_ROWS-1:0] band_rows,
     input  wire [`BW_BAND_ROWS-1:0] rows_left,
     output wire [    `BW_ROW_W-1:0] next_row,
@@ -36,9 +38,9 @@ module bw_unx_rows (
     if (lowest[row_number]) index = index | row_number[`BW_ROW_W-1:0];
   end
 
-  // Start from the summary's rows of both sides and the reference row
-  assign band_rows = sum_buy | sum_sell | ({{(ROWS - 1) {1'b0}}, 1'b1} << REF_ROW);
-  assign next_row  = index;
+  // Start from the summaries of all four planes and the reference row
+  assign band_rows = sum_buy | sum_sell | sum_buy_io | sum_sell_io | ({{(ROWS - 1) {1'b0}}, 1'b1} << REF_ROW);
+  assign next_row = index;
   assign rows_rest = rows_left & above;
 
 endmodule

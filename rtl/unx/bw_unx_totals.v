@@ -15,6 +15,7 @@ module bw_unx_totals (
     input  wire [      `BW_SUM_W-1:0] supply,
     output wire [      `BW_SUM_W-1:0] buy_const,
     output wire [      `BW_SUM_W-1:0] sell_const,
+    output wire [      `BW_SUM_W-1:0] io_buy_total,
     output wire [      `BW_SUM_W-1:0] book_abs,
     output wire                       book_sell
 );
@@ -32,6 +33,7 @@ module bw_unx_totals (
   reg  [       HALF-1:0] sell_through_hi_reg;
   reg  [      SUM_W-1:0] buy_const_reg;
   reg  [      SUM_W-1:0] sell_const_reg;
+  reg  [      SUM_W-1:0] io_buy_total_reg;
   reg  [         HALF:0] excess_lo_reg;
   reg  [         HALF:0] shortfall_lo_reg;
   reg  [      SUM_W-1:0] book_abs_reg;
@@ -66,6 +68,7 @@ module bw_unx_totals (
       buy_inband_hi_reg <= buy_inband[SUM_W-1:HALF];
       sell_market_hi_reg <= sell_market_total[SUM_W-1:HALF];
       sell_through_hi_reg <= sell_through_total[SUM_W-1:HALF];
+      io_buy_total_reg <= agg_buy_entry[`BW_AGG_IO];
     end
     if (totals_lo_valid_reg) begin
       buy_const_reg <= {
@@ -91,9 +94,10 @@ module bw_unx_totals (
          excess_lo_reg[HALF-1:0]};
   end
 
-  assign buy_const  = buy_const_reg;
+  assign buy_const = buy_const_reg;
   assign sell_const = sell_const_reg;
-  assign book_abs   = book_abs_reg;
-  assign book_sell  = book_sell_reg;
+  assign io_buy_total = io_buy_total_reg;
+  assign book_abs = book_abs_reg;
+  assign book_sell = book_sell_reg;
 
 endmodule
