@@ -14,7 +14,9 @@ module bw_mutant_m28 (
     input wire [   `BW_SUM_W-1:0] in_volume,
     input wire [   `BW_SUM_W-1:0] in_abs_surplus,
     input wire                    in_buy_surplus,
-    input wire                    in_sell_surplus
+    input wire                    in_sell_surplus,
+    input wire [   `BW_SUM_W-1:0] in_extra,
+    input wire                    in_covered
 );
 
   // The proof starts from this value
@@ -33,6 +35,10 @@ module bw_mutant_m28 (
   wire [   `BW_SUM_W-1:0] gold_volume;
   wire                    gold_buy;
   wire                    gold_sell;
+  wire [   `BW_SUM_W-1:0] gold_extra;
+  wire                    gold_covered;
+  wire [   `BW_SUM_W/2:0] gold_volume_lo;
+  wire [   `BW_SUM_W/2:0] gold_abs_lo;
   wire [   `BW_SUM_W-1:0] gate_abs;
   wire                    gate_done;
   wire [  `BW_TICK_W-1:0] gate_tick;
@@ -40,6 +46,10 @@ module bw_mutant_m28 (
   wire [   `BW_SUM_W-1:0] gate_volume;
   wire                    gate_buy;
   wire                    gate_sell;
+  wire [   `BW_SUM_W-1:0] gate_extra;
+  wire                    gate_covered;
+  wire [   `BW_SUM_W/2:0] gate_volume_lo;
+  wire [   `BW_SUM_W/2:0] gate_abs_lo;
 
   bw_unx_pick_gold u_gold (
       .clk              (clk),
@@ -54,13 +64,19 @@ module bw_mutant_m28 (
       .in_abs_surplus   (in_abs_surplus),
       .in_buy_surplus   (in_buy_surplus),
       .in_sell_surplus  (in_sell_surplus),
+      .in_extra         (in_extra),
+      .in_covered       (in_covered),
       .best_abs_surplus (gold_abs),
       .done             (gold_done),
       .done_tick        (gold_tick),
       .done_head        (gold_head),
       .done_volume      (gold_volume),
       .done_buy_surplus (gold_buy),
-      .done_sell_surplus(gold_sell)
+      .done_sell_surplus(gold_sell),
+      .done_extra       (gold_extra),
+      .done_covered     (gold_covered),
+      .done_volume_lo   (gold_volume_lo),
+      .done_abs_lo      (gold_abs_lo)
   );
 
   bw_unx_pick_gate u_gate (
@@ -76,13 +92,19 @@ module bw_mutant_m28 (
       .in_abs_surplus   (in_abs_surplus),
       .in_buy_surplus   (in_buy_surplus),
       .in_sell_surplus  (in_sell_surplus),
+      .in_extra         (in_extra),
+      .in_covered       (in_covered),
       .best_abs_surplus (gate_abs),
       .done             (gate_done),
       .done_tick        (gate_tick),
       .done_head        (gate_head),
       .done_volume      (gate_volume),
       .done_buy_surplus (gate_buy),
-      .done_sell_surplus(gate_sell)
+      .done_sell_surplus(gate_sell),
+      .done_extra       (gate_extra),
+      .done_covered     (gate_covered),
+      .done_volume_lo   (gate_volume_lo),
+      .done_abs_lo      (gate_abs_lo)
   );
 
   // Follow whether the job has offered a candidate, as the scan checker does
@@ -115,6 +137,10 @@ module bw_mutant_m28 (
         assert (gold_volume == gate_volume);
         assert (gold_buy == gate_buy);
         assert (gold_sell == gate_sell);
+        assert (gold_extra == gate_extra);
+        assert (gold_covered == gate_covered);
+        assert (gold_volume_lo == gate_volume_lo);
+        assert (gold_abs_lo == gate_abs_lo);
       end
     end
   end

@@ -44,7 +44,11 @@ constexpr int kAggMarketTotalLsb = 46;
 constexpr int kAggThroughTotalLsb = kAggQueueWidth + 46;
 constexpr int kAggOutsideTotalLsb = 2 * kAggQueueWidth + 46;
 constexpr int kAggInbandLsb = 282;
+constexpr int kAggIoLsb = 330;
 constexpr int kAggQueueCountLsb = 30;
+constexpr int kAggWords = 12;
+constexpr int kSideBuy = 0;
+constexpr int kSideSell = 1;
 
 // Outcomes
 constexpr int kOutTrade = 0;
@@ -79,10 +83,13 @@ struct Level {
   uint16_t head = 0;
 };
 
-// Queue totals with their order counts; a live order holds at least one lot
+// Queue totals with their order counts; a live order holds at least one lot. IO levels rest in
+// the band beside the regular ones and take no part in choosing the price.
 struct Book {
   std::map<int, Level> buy;
   std::map<int, Level> sell;
+  std::map<int, uint64_t> io_buy;
+  std::map<int, uint64_t> io_sell;
   uint64_t buy_market = 0;
   uint64_t buy_through = 0;
   uint64_t buy_outside = 0;
@@ -124,6 +131,8 @@ struct Decision {
   int outcome = 0;
   int tick = 0;
   uint64_t volume = 0;
+  uint64_t extra = 0;
+  int io_side = kSideBuy;
   bool use_ref = false;
   bool beyond = false;
   uint64_t aux = 0;
@@ -139,12 +148,33 @@ uint64_t job_aux(const Job& job) {
   return aux;
 }
 
-int distinct_prices(const Book& book) {
+// Band indices with a level of either class on either side
+std::vector<int> level_ticks(const Book& book) {
   std::vector<int> ticks;
   for (auto& entry : book.buy) ticks.push_back(entry.first);
   for (auto& entry : book.sell) ticks.push_back(entry.first);
+  for (auto& entry : book.io_buy) ticks.push_back(entry.first);
+  for (auto& entry : book.io_sell) ticks.push_back(entry.first);
   std::sort(ticks.begin(), ticks.end());
-  return static_cast<int>(std::unique(ticks.begin(), ticks.end()) - ticks.begin());
+  ticks.erase(std::unique(ticks.begin(), ticks.end()), ticks.end());
+  return ticks;
+}
+
+int distinct_prices(const Book& book) { return static_cast<int>(level_ticks(book).size()); }
+
+// IO buys at the band index and above, and IO sells at it and below
+uint64_t io_demand_at(const Book& book, int tick) {
+  uint64_t total = 0;
+  for (auto& entry : book.io_buy)
+    if (entry.first >= tick) total += entry.second;
+  return total;
+}
+
+uint64_t io_supply_at(const Book& book, int tick) {
+  uint64_t total = 0;
+  for (auto& entry : book.io_sell)
+    if (entry.first <= tick) total += entry.second;
+  return total;
 }
 
 // Brute-force evaluation of the equilibrium rules over every candidate
@@ -215,6 +245,11 @@ Decision reference_decision(const Job& job) {
       if (point.tick == chosen) chosen_surplus = point.surplus;
   }
 
+  // The IO side opposite the surplus fills what it can of it
+  uint64_t extra = 0;
+  if (chosen_surplus > 0) extra = std::min<uint64_t>(chosen_surplus, io_supply_at(book, chosen));
+  if (chosen_surplus < 0) extra = std::min<uint64_t>(-chosen_surplus, io_demand_at(book, chosen));
+
   // The equilibrium beyond a band edge, and the books with no supply or no demand
   uint64_t total_demand = book.buy_market + book.buy_through;
   uint64_t total_supply = book.sell_market + book.sell_through;
@@ -255,6 +290,9 @@ Decision reference_decision(const Job& job) {
   }
   if (!low && !high) {
     decision.outcome = kOutTrade;
+    decision.extra = extra;
+    decision.volume += extra;
+    decision.io_side = chosen_surplus > 0 ? kSideSell : kSideBuy;
   } else if (job.ext_count < job.ext_max) {
     decision.outcome = kOutExtend;
     int new_low = low ? std::max(0, job.collar_low - job.ext_step) : job.collar_low;
@@ -318,6 +356,19 @@ class Bench {
     return book;
   }
 
+  // IO levels on both sides around a center, some at ticks of regular levels and some alone
+  void add_io(Book& book, int levels, int center, int spread, uint64_t qty_max) {
+    std::vector<int> regular;
+    for (auto& entry : book.buy) regular.push_back(entry.first);
+    for (auto& entry : book.sell) regular.push_back(entry.first);
+    for (int i = 0; i < levels; ++i) {
+      int tick = std::clamp(center + static_cast<int>(random(2 * spread + 1)) - spread, 0, kBandTicks - 1);
+      if (!regular.empty() && random(3) == 0) tick = regular[random(regular.size())];
+      if (random(2)) book.io_buy[tick] = 1 + random(qty_max);
+      else book.io_sell[tick] = 1 + random(qty_max);
+    }
+  }
+
   // Keep order counts consistent with the totals of directed books
   static void settle_counts(Book& book) {
     auto settle = [](uint64_t total, int& count) {
@@ -358,6 +409,7 @@ class Bench {
     int spread = 5 + static_cast<int>(random(200));
     job.book = random_book(levels, levels, center + gap, center - gap, spread, qty_max);
     if (random(4) == 0) add_heavy_through(job.book, random(2) == 0);
+    if (random(2) == 0) add_io(job.book, 1 + static_cast<int>(random(levels + 20)), center, spread + 40, qty_max);
     job.collar_low = 1024 - static_cast<int>(random(400));
     job.collar_high = 1024 + static_cast<int>(random(400));
     job.ext_max = static_cast<int>(random(4));
@@ -452,6 +504,9 @@ class Bench {
     if (top_->dec_outcome != expected.outcome) fail("outcome", top_->dec_outcome, expected.outcome);
     if (top_->dec_tick != expected.tick) fail("tick", top_->dec_tick, expected.tick);
     if (top_->dec_volume != expected.volume) fail("volume", top_->dec_volume, expected.volume);
+    if (top_->dec_extra != expected.extra) fail("extra volume", top_->dec_extra, expected.extra);
+    if (expected.outcome == kOutTrade && top_->dec_io_side != expected.io_side)
+      fail("IO side", top_->dec_io_side, expected.io_side);
     if (top_->dec_use_ref != expected.use_ref) fail("use_ref", top_->dec_use_ref, expected.use_ref);
     if (top_->dec_beyond != expected.beyond) fail("beyond", top_->dec_beyond, expected.beyond);
     if (top_->dec_ref_price != job.ref_price) fail("reference price", top_->dec_ref_price, job.ref_price);
@@ -464,10 +519,9 @@ class Bench {
       if (!head_ok) fail("head of a level at the tick", top_->dec_head, 0);
     }
 
-    // Probes cover exactly the candidates, ascending, one per cycle
-    std::vector<int> candidates;
-    for (auto& entry : job.book.buy) candidates.push_back(entry.first);
-    for (auto& entry : job.book.sell) candidates.push_back(entry.first);
+    // Probes cover exactly the band indices with a level of either class and the reference,
+    // ascending, one per cycle
+    std::vector<int> candidates = level_ticks(job.book);
     candidates.push_back(kRefIndex);
     std::sort(candidates.begin(), candidates.end());
     candidates.erase(std::unique(candidates.begin(), candidates.end()), candidates.end());
@@ -514,9 +568,11 @@ class Bench {
     ++outcomes_[top_->dec_outcome & 3];
     if (top_->dec_beyond) ++beyond_;
     if (verbose_ || !ok)
-      printf("  %s: instrument %d, L %d, %s at %d%s, volume %llu, %llu cycles\n", job.name.c_str(), job.instrument,
-             prices, outcome_name(top_->dec_outcome), top_->dec_tick, top_->dec_beyond ? " beyond the band" : "",
-             static_cast<unsigned long long>(top_->dec_volume), static_cast<unsigned long long>(latency));
+      printf("  %s: instrument %d, L %d, %s at %d%s, volume %llu (extra %llu), %llu cycles\n", job.name.c_str(),
+             job.instrument, prices, outcome_name(top_->dec_outcome), top_->dec_tick,
+             top_->dec_beyond ? " beyond the band" : "", static_cast<unsigned long long>(top_->dec_volume),
+             static_cast<unsigned long long>(top_->dec_extra), static_cast<unsigned long long>(latency));
+    if (top_->dec_extra != 0) ++io_trades_;
     return ok;
   }
 
@@ -527,7 +583,9 @@ class Bench {
     top_->lvl_scan_req_ready = 1;
     top_->bmp_scan_req_ready = 1;
     top_->lvl_change_valid = 0;
+    top_->lvl_change_io = 0;
     top_->bmp_change_valid = 0;
+    top_->bmp_change_io = 0;
     top_->ind_sync = 0;
     top_->ver_version = 0;
     top_->ind_job_valid = 0;
@@ -537,9 +595,15 @@ class Bench {
     top_->lvl_scan_rsp_sell_found = random(2);
     top_->lvl_scan_rsp_buy_qty = rng_() & 0xffffffffffffull;
     top_->lvl_scan_rsp_sell_qty = rng_() & 0xffffffffffffull;
+    top_->lvl_scan_rsp_buy_io_found = random(2);
+    top_->lvl_scan_rsp_sell_io_found = random(2);
+    top_->lvl_scan_rsp_buy_io_qty = rng_() & 0xffffffffffffull;
+    top_->lvl_scan_rsp_sell_io_qty = rng_() & 0xffffffffffffull;
     top_->bmp_scan_rsp_valid = 0;
     top_->bmp_scan_rsp_buy_word = rng_();
     top_->bmp_scan_rsp_sell_word = rng_();
+    top_->bmp_scan_rsp_buy_io_word = rng_();
+    top_->bmp_scan_rsp_sell_io_word = rng_();
     top_->agg_scan_rsp_valid = 0;
     top_->dec_ready = 0;
   }
@@ -550,14 +614,16 @@ class Bench {
     return nullptr;
   }
 
-  uint64_t row_word(const std::map<int, Level>& side, int row) {
+  template <typename Side>
+  uint64_t row_word(const Side& side, int row) {
     uint64_t word = 0;
     for (auto& entry : side)
       if (entry.first / kWordBits == row) word |= 1ull << (entry.first % kWordBits);
     return word;
   }
 
-  uint32_t summary(const std::map<int, Level>& side) {
+  template <typename Side>
+  uint32_t summary(const Side& side) {
     uint32_t rows = 0;
     for (auto& entry : side) rows |= 1u << (entry.first / kWordBits);
     return rows;
@@ -568,12 +634,16 @@ class Bench {
     const Book* sum_book = book_of(sum_instrument_);
     top_->bmp_scan_sum_buy = sum_book ? summary(sum_book->buy) : static_cast<uint32_t>(rng_());
     top_->bmp_scan_sum_sell = sum_book ? summary(sum_book->sell) : static_cast<uint32_t>(rng_());
+    top_->bmp_scan_sum_buy_io = sum_book ? summary(sum_book->io_buy) : static_cast<uint32_t>(rng_());
+    top_->bmp_scan_sum_sell_io = sum_book ? summary(sum_book->io_sell) : static_cast<uint32_t>(rng_());
     while (!scheduled_rows_.empty() && scheduled_rows_.front().due == cycle_) {
       const Book* book = book_of(scheduled_rows_.front().instrument);
       int row = scheduled_rows_.front().index;
       top_->bmp_scan_rsp_valid = 1;
       top_->bmp_scan_rsp_buy_word = book ? row_word(book->buy, row) : 0;
       top_->bmp_scan_rsp_sell_word = book ? row_word(book->sell, row) : 0;
+      top_->bmp_scan_rsp_buy_io_word = book ? row_word(book->io_buy, row) : 0;
+      top_->bmp_scan_rsp_sell_io_word = book ? row_word(book->io_sell, row) : 0;
       scheduled_rows_.pop_front();
     }
     while (!scheduled_levels_.empty() && scheduled_levels_.front().due == cycle_) {
@@ -594,12 +664,21 @@ class Bench {
         top_->lvl_scan_rsp_sell_qty = sell->second.qty;
         top_->lvl_scan_rsp_sell_head = sell->second.head;
       }
+      // IO levels answer in the same probe, with noise in the quantity of a missing one
+      auto io_buy = book ? book->io_buy.find(tick) : std::map<int, uint64_t>::const_iterator();
+      auto io_sell = book ? book->io_sell.find(tick) : std::map<int, uint64_t>::const_iterator();
+      bool io_buy_found = book && io_buy != book->io_buy.end();
+      bool io_sell_found = book && io_sell != book->io_sell.end();
+      top_->lvl_scan_rsp_buy_io_found = io_buy_found;
+      top_->lvl_scan_rsp_sell_io_found = io_sell_found;
+      if (io_buy_found) top_->lvl_scan_rsp_buy_io_qty = io_buy->second;
+      if (io_sell_found) top_->lvl_scan_rsp_sell_io_qty = io_sell->second;
       scheduled_levels_.pop_front();
     }
     while (!scheduled_aggs_.empty() && scheduled_aggs_.front().due == cycle_) {
       const Book* book = book_of(scheduled_aggs_.front().instrument);
-      clear_wide(top_->agg_scan_rsp_buy_entry, 11);
-      clear_wide(top_->agg_scan_rsp_sell_entry, 11);
+      clear_wide(top_->agg_scan_rsp_buy_entry, kAggWords);
+      clear_wide(top_->agg_scan_rsp_sell_entry, kAggWords);
       // Heads and tails carry noise the scan must ignore
       for (int q = 0; q < 3; ++q) {
         set_bits(top_->agg_scan_rsp_buy_entry, q * kAggQueueWidth, 30, rng_());
@@ -624,6 +703,12 @@ class Bench {
         set_bits(top_->agg_scan_rsp_sell_entry, kAggMarketTotalLsb, 48, book->sell_market);
         set_bits(top_->agg_scan_rsp_sell_entry, kAggThroughTotalLsb, 48, book->sell_through);
         set_bits(top_->agg_scan_rsp_sell_entry, kAggInbandLsb, 48, sell_inband);
+        uint64_t io_buy_total = 0;
+        for (auto& entry : book->io_buy) io_buy_total += entry.second;
+        uint64_t io_sell_total = 0;
+        for (auto& entry : book->io_sell) io_sell_total += entry.second;
+        set_bits(top_->agg_scan_rsp_buy_entry, kAggIoLsb, 48, io_buy_total);
+        set_bits(top_->agg_scan_rsp_sell_entry, kAggIoLsb, 48, io_sell_total);
       }
       top_->agg_scan_rsp_valid = 1;
       scheduled_aggs_.pop_front();
@@ -665,6 +750,7 @@ class Bench {
   int64_t worst_margin_ = INT64_MAX;
   int outcomes_[4] = {0, 0, 0, 0};
   int beyond_ = 0;
+  int io_trades_ = 0;
   bool verbose_ = true;
 
  private:
@@ -691,6 +777,17 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bw_tb::Tally tally;
   auto report = [&](const std::string& name, bool ok) { tally.Record(name, ok); };
+  // Check the bench's own reference against figures worked out by hand before the run
+  auto hand = [&](const Job& job, int outcome, int tick, uint64_t volume, uint64_t extra) {
+    Decision expected = reference_decision(job);
+    bool ok = expected.outcome == outcome && expected.tick == tick && expected.volume == volume &&
+              expected.extra == extra;
+    if (!ok)
+      printf("  FAIL %s: reference gives %s at %d, volume %llu, extra %llu against the hand-worked figures\n",
+             job.name.c_str(), outcome_name(expected.outcome), expected.tick,
+             static_cast<unsigned long long>(expected.volume), static_cast<unsigned long long>(expected.extra));
+    report(job.name + "_hand", ok);
+  };
   auto single = [&](Job job, int ready_percent) {
     bool ok = bench.run_jobs({job}, {0}, ready_percent);
     bench.settle(4);
@@ -995,6 +1092,233 @@ int main(int argc, char** argv) {
     report("reset_mid_scan_then_first_cycle_notice", ok);
   }
 
+  // The specification's example: IO sells of 150 at 1,025 and 100 at 1,035 against a buy surplus of
+  // 200 at 1,030 add 150, and the IO sell beyond the price stays
+  {
+    Job job = bench.random_job("io_specification_example");
+    job.collar_low = 1000;
+    job.collar_high = 1050;
+    job.book = Book();
+    job.book.buy[1030] = Level{500, 101};
+    job.book.sell[1020] = Level{300, 102};
+    job.book.io_sell[1025] = 150;
+    job.book.io_sell[1035] = 100;
+    hand(job, kOutTrade, 1030, 450, 150);
+    single(job, 100);
+  }
+
+  // An IO sell that covers the surplus exactly, and one that is larger than it
+  {
+    Job job = bench.random_job("io_covers_surplus");
+    job.collar_low = 1000;
+    job.collar_high = 1050;
+    job.book = Book();
+    job.book.buy[1030] = Level{500, 103};
+    job.book.sell[1020] = Level{300, 104};
+    job.book.io_sell[1025] = 200;
+    hand(job, kOutTrade, 1030, 500, 200);
+    single(job, 100);
+    job.name = "io_larger_than_surplus";
+    job.book.io_sell[1025] = 350;
+    job.book.io_sell[1030] = 20;
+    hand(job, kOutTrade, 1030, 500, 200);
+    single(job, 100);
+    job.name = "io_sell_surplus_mirror";
+    job.book = Book();
+    job.book.sell[1010] = Level{400, 105};
+    job.book.buy[1020] = Level{150, 106};
+    job.book.io_buy[1015] = 60;
+    job.book.io_buy[1010] = 70;
+    job.book.io_buy[1005] = 80;
+    hand(job, kOutTrade, 1010, 280, 130);
+    single(job, 100);
+  }
+
+  // IO orders on the surplus side never add volume, and a zero surplus takes none
+  {
+    Job job = bench.random_job("io_on_surplus_side");
+    job.collar_low = 1000;
+    job.collar_high = 1050;
+    job.book = Book();
+    job.book.buy[1030] = Level{500, 107};
+    job.book.sell[1020] = Level{300, 108};
+    job.book.io_buy[1030] = 200;
+    job.book.io_buy[1040] = 100;
+    job.book.io_sell[1040] = 100;
+    hand(job, kOutTrade, 1030, 300, 0);
+    single(job, 100);
+    job.name = "io_zero_surplus";
+    job.book = Book();
+    job.book.buy[1030] = Level{100, 109};
+    job.book.sell[1020] = Level{100, 110};
+    job.book.io_buy[1025] = 40;
+    job.book.io_sell[1022] = 40;
+    hand(job, kOutTrade, 1024, 100, 0);
+    single(job, 100);
+  }
+
+  // IO orders resting with no regular cross, and a book of IO orders alone, trade nothing
+  {
+    Job job = bench.random_job("io_no_regular_cross");
+    job.book = Book();
+    job.book.buy[1000] = Level{100, 111};
+    job.book.sell[1050] = Level{100, 112};
+    job.book.io_buy[1060] = 50;
+    job.book.io_sell[990] = 50;
+    hand(job, kOutNoCross, kRefIndex, 0, 0);
+    single(job, 100);
+    job.name = "io_only_book";
+    job.book = Book();
+    job.book.io_buy[1030] = 70;
+    job.book.io_buy[1031] = 70;
+    job.book.io_sell[1010] = 90;
+    hand(job, kOutNoCross, kRefIndex, 0, 0);
+    single(job, 100);
+  }
+
+  // A band index with IO levels alone is never a candidate. With a sell surplus at every candidate
+  // the lowest of the tie wins, so an IO-only index at 1,010 would take the price from 1,024.
+  {
+    Job job = bench.random_job("io_only_tick_would_win");
+    job.collar_low = 900;
+    job.collar_high = 1150;
+    job.book = Book();
+    job.book.sell_market = 200;
+    job.book.buy[1040] = Level{100, 113};
+    job.book.sell[1030] = Level{1, 114};
+    job.book.io_buy[1010] = 60;
+    job.book.io_sell[1010] = 60;
+    hand(job, kOutTrade, 1024, 100, 0);
+    single(job, 100);
+    // Mirror: with a buy surplus at every candidate the highest wins, and IO at 1,045 would take it
+    job.name = "io_only_tick_would_win_high";
+    job.book = Book();
+    job.book.buy_market = 200;
+    job.book.sell[1000] = Level{100, 115};
+    job.book.buy[1010] = Level{1, 116};
+    job.book.io_sell[1045] = 60;
+    job.book.io_buy[1045] = 60;
+    hand(job, kOutTrade, 1024, 100, 0);
+    single(job, 100);
+  }
+
+  // A tie across the reference with surpluses of both signs: the reference wins, and the IO sums
+  // differ at every point that could win
+  {
+    Job job = bench.random_job("io_tie_reference_wins");
+    job.collar_low = 900;
+    job.collar_high = 1150;
+    job.book = Book();
+    job.book.buy[1040] = Level{100, 117};
+    job.book.buy[1015] = Level{20, 118};
+    job.book.sell[1000] = Level{100, 119};
+    job.book.sell[1020] = Level{20, 120};
+    job.book.io_buy[1030] = 15;
+    job.book.io_buy[1000] = 10;
+    job.book.io_buy[1045] = 3;
+    job.book.io_sell[1010] = 7;
+    hand(job, kOutTrade, 1024, 118, 18);
+    single(job, 100);
+    // The same tie without the reference inside it: every candidate above the reference
+    job.name = "io_tie_nearest_above_wins";
+    job.book = Book();
+    job.book.buy[1080] = Level{100, 121};
+    job.book.buy[1055] = Level{20, 122};
+    job.book.sell[1040] = Level{100, 123};
+    job.book.sell[1060] = Level{20, 124};
+    job.book.io_sell[1038] = 9;
+    job.book.io_sell[1035] = 4;
+    job.book.io_sell[1050] = 6;
+    job.book.io_buy[1070] = 11;
+    job.book.io_buy[1058] = 5;
+    hand(job, kOutTrade, 1040, 113, 13);
+    single(job, 100);
+  }
+
+  // A plateau with a buy surplus at every point: the far end wins and takes the IO sells up to it
+  {
+    Job job = bench.random_job("io_plateau_far_end_high");
+    job.collar_low = 900;
+    job.collar_high = 1150;
+    job.book = Book();
+    job.book.buy[1050] = Level{200, 125};
+    job.book.sell[990] = Level{100, 126};
+    job.book.io_sell[1000] = 30;
+    job.book.io_sell[1040] = 40;
+    job.book.io_sell[1060] = 50;
+    hand(job, kOutTrade, 1050, 170, 70);
+    single(job, 100);
+    job.name = "io_plateau_far_end_low";
+    job.book = Book();
+    job.book.sell[1000] = Level{200, 127};
+    job.book.buy[1060] = Level{100, 128};
+    job.book.io_buy[995] = 25;
+    job.book.io_buy[1010] = 35;
+    job.book.io_buy[1070] = 45;
+    hand(job, kOutTrade, 1000, 180, 80);
+    single(job, 100);
+  }
+
+  // Outside the collar and beyond the band the IO orders add nothing
+  {
+    Job job = bench.random_job("io_outside_collar_extends");
+    job.collar_low = 1000;
+    job.collar_high = 1100;
+    job.ext_count = 0;
+    job.ext_max = 2;
+    job.ext_step = 30;
+    job.book = Book();
+    job.book.buy[1101] = Level{700, 129};
+    job.book.sell[1101] = Level{500, 130};
+    job.book.io_sell[1090] = 100;
+    hand(job, kOutExtend, 1101, 500, 0);
+    single(job, 100);
+    job.name = "io_outside_collar_no_trade";
+    job.ext_count = 2;
+    hand(job, kOutNoTrade, 1101, 500, 0);
+    single(job, 100);
+    job.name = "io_beyond_band_high";
+    job.ext_count = 0;
+    job.book = Book();
+    job.book.buy[1000] = Level{50, 131};
+    job.book.buy[1010] = Level{30, 132};
+    job.book.sell[990] = Level{100, 133};
+    job.book.sell[1005] = Level{60, 134};
+    job.book.buy_through = 200;
+    job.book.buy_through_count = 2;
+    job.book.io_sell[995] = 500;
+    job.book.io_buy[1020] = 500;
+    hand(job, kOutExtend, kBandTicks - 1, 160, 0);
+    single(job, 100);
+  }
+
+  // Carries across the halves of the IO sums and the extra volume
+  {
+    Job job = bench.random_job("io_wide_quantities");
+    job.collar_low = 0;
+    job.collar_high = 2047;
+    job.book = Book();
+    job.book.buy[1030] = Level{(1ull << 40) + 5, 135};
+    job.book.sell[1020] = Level{(1ull << 24) + 3, 136};
+    job.book.io_sell[1021] = (1ull << 24) - 1;
+    job.book.io_sell[1022] = (1ull << 24) - 1;
+    job.book.io_sell[1023] = (1ull << 30) + 77;
+    single(job, 100);
+  }
+
+  // Budget with IO levels alone on a third of the band
+  {
+    Job job = bench.random_job("io_budget_dense");
+    job.book = Book();
+    for (int tick = 0; tick < kBandTicks; ++tick) {
+      if (tick % 3 == 0) job.book.buy[tick] = Level{1 + static_cast<uint64_t>(tick % 17) * 1000, 137};
+      if (tick % 3 == 1) job.book.sell[tick] = Level{1 + static_cast<uint64_t>(tick % 13) * 1000, 138};
+      if (tick % 3 == 2) job.book.io_sell[tick] = 1 + static_cast<uint64_t>(tick % 11);
+      if (tick % 5 == 0) job.book.io_buy[tick] = 1 + static_cast<uint64_t>(tick % 7);
+    }
+    single(job, 100);
+  }
+
   // Random books with backpressure on the decision
   {
     bench.verbose_ = false;
@@ -1012,6 +1336,7 @@ int main(int argc, char** argv) {
 
   printf("outcomes: %d trade, %d no cross, %d extend, %d no trade, %d of them beyond the band\n", bench.outcomes_[0],
          bench.outcomes_[1], bench.outcomes_[2], bench.outcomes_[3], bench.beyond_);
+  printf("trades with IO volume: %d\n", bench.io_trades_);
   printf("worst budget margin %lld cycles\n", static_cast<long long>(bench.worst_margin_));
   return tally.Finish(bench.context());
 }

@@ -32,6 +32,9 @@ constexpr uint64_t kOpState = 14;
 constexpr int kAggMarketTotalLsb = 46;
 constexpr int kAggThroughTotalLsb = 94 + 46;
 constexpr int kAggInbandLsb = 282;
+constexpr int kAggIoLsb = 330;
+constexpr int kAggWords = 12;
+constexpr int kPlanes = 4;
 constexpr int kFlagNoCross = 1;
 constexpr int kFlagRefPrice = 2;
 constexpr int kFlagSell = 4;
@@ -54,11 +57,12 @@ struct Level {
   uint32_t head;
 };
 
-// One instrument's book as the storage units hold it
+// One instrument's book as the storage units hold it, by plane: regular buy and sell, then IO buy
+// and sell (plane 2 * class + side)
 struct Book {
-  std::map<int, Level> side[2];
+  std::map<int, Level> side[kPlanes];
   uint64_t market[2] = {0, 0};
-  uint64_t bits_row[2][kRows] = {};
+  uint64_t bits_row[kPlanes][kRows] = {};
   uint64_t Inband(int s) const {
     uint64_t total = 0;
     for (const auto& kv : side[s]) total += kv.second.qty;
@@ -73,6 +77,7 @@ struct Result {
   int tick = kRefIndex;
   uint64_t volume = 0;
   uint64_t imbalance = 0;
+  uint64_t extra = 0;
 };
 
 uint64_t TickPrice(int tick) { return 700000 + 13ull * tick; }
@@ -141,10 +146,20 @@ Result Auction(const Book& b) {
       }
     }
   }
+  // The IO side opposite the surplus adds what it can, and the imbalance is what remains
+  uint64_t io_opposite = 0;
+  if (win.sign > 0)
+    for (const auto& kv : b.side[3])
+      if (kv.first <= win.tick) io_opposite += kv.second.qty;
+  if (win.sign < 0)
+    for (const auto& kv : b.side[2])
+      if (kv.first >= win.tick) io_opposite += kv.second.qty;
+  const uint64_t extra = std::min(win.abs, io_opposite);
   r.tick = win.tick;
-  r.volume = win.volume;
-  r.imbalance = win.abs;
-  r.sell = win.sign < 0;
+  r.volume = win.volume + extra;
+  r.imbalance = win.abs - extra;
+  r.sell = win.sign < 0 && r.imbalance != 0;
+  r.extra = extra;
   r.ref = win.tick == kRefIndex;
   return r;
 }
@@ -152,10 +167,12 @@ Result Auction(const Book& b) {
 struct Response {
   uint64_t cycle;
   int kind;  // 0 row, 1 level, 2 totals, 3 price
-  uint64_t buy_word, sell_word;
+  uint64_t words[kPlanes];
   bool buy_found, sell_found;
   uint64_t buy_qty, sell_qty;
   uint32_t buy_head, sell_head;
+  bool io_found[2];
+  uint64_t io_qty[2];
   Book totals;
   uint64_t price;
 };
@@ -163,7 +180,7 @@ struct Response {
 struct Write {
   uint64_t cycle;
   bool bitmap;
-  int side;
+  int plane;
   int tick;
   bool exists;
   uint64_t qty;
@@ -183,8 +200,8 @@ class Bench {
     std::printf("case %s\n", name.c_str());
     body();
     const bool pass = errors_ == before && !context_->gotError();
-    std::printf("  cycle %llu: %d scans, %d matched, %d abandoned, %d uncrosses\n", (unsigned long long)cycle_,
-                scans_, matched_, abandoned_, uncrosses_);
+    std::printf("  cycle %llu: %d scans, %d matched (%d with IO volume), %d abandoned, %d uncrosses (%d with IO volume)\n",
+                (unsigned long long)cycle_, scans_, matched_, io_matched_, abandoned_, uncrosses_, io_uncrosses_);
     tally_.Record(name, pass);
   }
   int Done() { return tally_.Finish(context_); }
@@ -197,6 +214,7 @@ class Bench {
   int levels = 20;
   int bitmap_skew = 2;
   int sync_percent = 50;
+  int io_percent = 0;
 
   void Reset() {
     dut_->rst_n = 0;
@@ -218,7 +236,8 @@ class Bench {
       const int side = static_cast<int>(Random(2));
       const int tick = std::max(1, std::min(2046, kRefIndex - span / 2 + static_cast<int>(Random(span))));
       const int shifted = side == 0 ? tick + static_cast<int>(Random(40)) : tick - static_cast<int>(Random(40));
-      SetLevel(b, side, std::max(1, std::min(2046, shifted)), true, 1 + Random(500));
+      const int plane = static_cast<int>(Random(100)) < io_percent ? side + 2 : side;
+      SetLevel(b, plane, std::max(1, std::min(2046, shifted)), true, 1 + Random(500));
     }
     b.market[0] = Random(3) == 0 ? Random(300) : 0;
     b.market[1] = Random(3) == 0 ? Random(300) : 0;
@@ -247,6 +266,9 @@ class Bench {
   void ExpectMatches(int at_least) {
     if (matched_ < at_least) Error("only " + std::to_string(matched_) + " scans matched the reference");
   }
+  void ExpectIoMatches(int at_least) {
+    if (io_matched_ < at_least) Error("only " + std::to_string(io_matched_) + " matched scans had IO volume");
+  }
   void ExpectAbandons(int at_least) {
     if (abandoned_ < at_least) Error("only " + std::to_string(abandoned_) + " scans abandoned");
   }
@@ -260,7 +282,7 @@ class Bench {
     if (abandoned_ * 100 >= percent * std::max(1, scans_))
       Error(std::to_string(abandoned_) + " of " + std::to_string(scans_) + " scans abandoned");
   }
-  void ClearCounts() { scans_ = matched_ = abandoned_ = uncrosses_ = most_changes_ = 0; }
+  void ClearCounts() { scans_ = matched_ = io_matched_ = abandoned_ = uncrosses_ = io_uncrosses_ = most_changes_ = 0; }
 
  private:
   struct Job {
@@ -283,14 +305,14 @@ class Bench {
   }
   uint64_t Random(uint64_t n) { return rng_() % n; }
 
-  static void SetLevel(Book& b, int side, int tick, bool exists, uint64_t qty) {
+  static void SetLevel(Book& b, int plane, int tick, bool exists, uint64_t qty) {
     const int row = tick / kWordBits, bit = tick % kWordBits;
     if (exists) {
-      b.side[side][tick] = {qty, HeadHandle(side, tick, static_cast<int>(qty))};
-      b.bits_row[side][row] |= 1ull << bit;
+      b.side[plane][tick] = {qty, HeadHandle(plane & 1, tick, static_cast<int>(qty))};
+      b.bits_row[plane][row] |= 1ull << bit;
     } else {
-      b.side[side].erase(tick);
-      b.bits_row[side][row] &= ~(1ull << bit);
+      b.side[plane].erase(tick);
+      b.bits_row[plane][row] &= ~(1ull << bit);
     }
   }
 
@@ -304,7 +326,9 @@ class Bench {
     dut_->agg_scan_rsp_valid = 0;
     dut_->dec_ready = 1;
     dut_->lvl_change_valid = 0;
+    dut_->lvl_change_io = 0;
     dut_->bmp_change_valid = 0;
+    dut_->bmp_change_io = 0;
     dut_->ind_sync = sync_next_;
     dut_->ver_version = version_next_;
     dut_->ind_job_valid = 0;
@@ -329,8 +353,10 @@ class Bench {
       }
       if (it->kind == 0) {
         dut_->bmp_scan_rsp_valid = 1;
-        dut_->bmp_scan_rsp_buy_word = it->buy_word;
-        dut_->bmp_scan_rsp_sell_word = it->sell_word;
+        dut_->bmp_scan_rsp_buy_word = it->words[0];
+        dut_->bmp_scan_rsp_sell_word = it->words[1];
+        dut_->bmp_scan_rsp_buy_io_word = it->words[2];
+        dut_->bmp_scan_rsp_sell_io_word = it->words[3];
       } else if (it->kind == 1) {
         dut_->lvl_scan_rsp_valid = 1;
         dut_->lvl_scan_rsp_buy_found = it->buy_found;
@@ -339,14 +365,20 @@ class Bench {
         dut_->lvl_scan_rsp_sell_qty = it->sell_qty;
         dut_->lvl_scan_rsp_buy_head = it->buy_head;
         dut_->lvl_scan_rsp_sell_head = it->sell_head;
+        dut_->lvl_scan_rsp_buy_io_found = it->io_found[0];
+        dut_->lvl_scan_rsp_sell_io_found = it->io_found[1];
+        dut_->lvl_scan_rsp_buy_io_qty = it->io_qty[0];
+        dut_->lvl_scan_rsp_sell_io_qty = it->io_qty[1];
       } else if (it->kind == 2) {
         dut_->agg_scan_rsp_valid = 1;
-        for (int w = 0; w < 11; ++w) dut_->agg_scan_rsp_buy_entry[w] = dut_->agg_scan_rsp_sell_entry[w] = 0;
+        for (int w = 0; w < kAggWords; ++w) dut_->agg_scan_rsp_buy_entry[w] = dut_->agg_scan_rsp_sell_entry[w] = 0;
         set_bits(dut_->agg_scan_rsp_buy_entry, kAggMarketTotalLsb, 48, it->totals.market[0]);
         set_bits(dut_->agg_scan_rsp_buy_entry, kAggInbandLsb, 48, it->totals.Inband(0));
         set_bits(dut_->agg_scan_rsp_sell_entry, kAggMarketTotalLsb, 48, it->totals.market[1]);
         set_bits(dut_->agg_scan_rsp_sell_entry, kAggInbandLsb, 48, it->totals.Inband(1));
         set_bits(dut_->agg_scan_rsp_buy_entry, kAggThroughTotalLsb, 48, 0);
+        set_bits(dut_->agg_scan_rsp_buy_entry, kAggIoLsb, 48, it->totals.Inband(2));
+        set_bits(dut_->agg_scan_rsp_sell_entry, kAggIoLsb, 48, it->totals.Inband(3));
       } else {
         dut_->price_rsp_valid = 1;
         dut_->price_rsp_price = it->price;
@@ -355,8 +387,10 @@ class Bench {
     }
 
     // Summary port answers a cycle later
-    dut_->bmp_scan_sum_buy = sum_buy_;
-    dut_->bmp_scan_sum_sell = sum_sell_;
+    dut_->bmp_scan_sum_buy = sum_[0];
+    dut_->bmp_scan_sum_sell = sum_[1];
+    dut_->bmp_scan_sum_buy_io = sum_[2];
+    dut_->bmp_scan_sum_sell_io = sum_[3];
 
     // Engine writes of the instrument: level writes carry the change notice
     bool wrote = false;
@@ -369,24 +403,27 @@ class Bench {
         if (it->bitmap) {
           dut_->bmp_change_valid = 1;
           dut_->bmp_change_instrument = pending_instr_;
-          dut_->bmp_change_side = it->side;
+          dut_->bmp_change_side = it->plane & 1;
+          dut_->bmp_change_io = it->plane >> 1;
           dut_->bmp_change_tick = it->tick;
           dut_->bmp_change_set = it->exists;
           const int row = it->tick / kWordBits, bit = it->tick % kWordBits;
-          if (it->exists) b.bits_row[it->side][row] |= 1ull << bit;
-          else b.bits_row[it->side][row] &= ~(1ull << bit);
+          if (it->exists) b.bits_row[it->plane][row] |= 1ull << bit;
+          else b.bits_row[it->plane][row] &= ~(1ull << bit);
         } else {
-          auto found = b.side[it->side].find(it->tick);
+          auto found = b.side[it->plane].find(it->tick);
           dut_->lvl_change_valid = 1;
           dut_->lvl_change_instrument = pending_instr_;
-          dut_->lvl_change_side = it->side;
+          dut_->lvl_change_side = it->plane & 1;
+          dut_->lvl_change_io = it->plane >> 1;
           dut_->lvl_change_tick = it->tick;
-          dut_->lvl_change_found = found != b.side[it->side].end();
-          dut_->lvl_change_qty = found != b.side[it->side].end() ? found->second.qty : 0;
-          const uint64_t bits = b.bits_row[it->side][it->tick / kWordBits];
-          if (it->exists) b.side[it->side][it->tick] = {it->qty, HeadHandle(it->side, it->tick, static_cast<int>(it->qty))};
-          else b.side[it->side].erase(it->tick);
-          b.bits_row[it->side][it->tick / kWordBits] = bits;
+          dut_->lvl_change_found = found != b.side[it->plane].end();
+          dut_->lvl_change_qty = found != b.side[it->plane].end() ? found->second.qty : 0;
+          const uint64_t bits = b.bits_row[it->plane][it->tick / kWordBits];
+          if (it->exists)
+            b.side[it->plane][it->tick] = {it->qty, HeadHandle(it->plane & 1, it->tick, static_cast<int>(it->qty))};
+          else b.side[it->plane].erase(it->tick);
+          b.bits_row[it->plane][it->tick / kWordBits] = bits;
         }
         writes_.erase(it);
         break;
@@ -399,26 +436,32 @@ class Bench {
       pending_instr_ = job_.instrument;
       const Book& b = books_[pending_instr_];
       const int side = static_cast<int>(Random(2));
+      const int plane = static_cast<int>(Random(100)) < io_percent ? side + 2 : side;
       int tick;
-      if (!b.side[side].empty() && Random(2)) {
-        auto it = b.side[side].begin();
-        std::advance(it, Random(b.side[side].size()));
+      if (!b.side[plane].empty() && Random(2)) {
+        auto it = b.side[plane].begin();
+        std::advance(it, Random(b.side[plane].size()));
+        tick = it->first;
+      } else if (Random(3) == 0 && !b.side[plane ^ 2].empty()) {
+        // A level of the other class at a tick that already holds one
+        auto it = b.side[plane ^ 2].begin();
+        std::advance(it, Random(b.side[plane ^ 2].size()));
         tick = it->first;
       } else {
         tick = 1 + static_cast<int>(Random(2046));
       }
       const bool exists = Random(3) != 0;
       const uint64_t qty = 1 + Random(500);
-      const bool had = b.side[side].count(tick) != 0;
+      const bool had = b.side[plane].count(tick) != 0;
       const int skew = static_cast<int>(Random(2 * bitmap_skew + 1)) - bitmap_skew;
-      writes_.push_back({cycle_ + std::max(0, -skew), false, side, tick, exists, qty});
+      writes_.push_back({cycle_ + std::max(0, -skew), false, plane, tick, exists, qty});
       if (had != exists) {
-        Write bw{cycle_ + std::max(0, skew), true, side, tick, exists, qty};
+        Write bw{cycle_ + std::max(0, skew), true, plane, tick, exists, qty};
         if (skew < 0) writes_.push_front(bw);
         else writes_.push_back(bw);
       }
       job_.disturbed = true;
-      if (tick > job_.frontier) job_.unread.insert(side * 4096 + tick);
+      if (tick > job_.frontier) job_.unread.insert(plane * 4096 + tick);
       job_.changes = static_cast<int>(job_.unread.size());
     }
 
@@ -503,6 +546,11 @@ class Bench {
       r.sell_qty = r.sell_found ? sf->second.qty : Random(1000);
       r.buy_head = r.buy_found ? bf->second.head : 0;
       r.sell_head = r.sell_found ? sf->second.head : 0;
+      for (int s = 0; s < 2; ++s) {
+        auto io = b.side[2 + s].find(tick);
+        r.io_found[s] = io != b.side[2 + s].end();
+        r.io_qty[s] = r.io_found[s] ? io->second.qty : Random(1000);
+      }
       responses_.push_back(r);
     }
     if (dut_->bmp_scan_req_valid && (!dut_->bmp_scan_req_low || dut_->bmp_scan_req_ready)) {
@@ -510,8 +558,7 @@ class Bench {
       Response r{};
       r.cycle = cycle_ + kRowLatency;
       r.kind = 0;
-      r.buy_word = b.bits_row[0][dut_->bmp_scan_req_row];
-      r.sell_word = b.bits_row[1][dut_->bmp_scan_req_row];
+      for (int plane = 0; plane < kPlanes; ++plane) r.words[plane] = b.bits_row[plane][dut_->bmp_scan_req_row];
       responses_.push_back(r);
     }
     if (dut_->agg_scan_req_valid) {
@@ -531,11 +578,11 @@ class Bench {
       r.price = TickPrice(tick);
       responses_.push_back(r);
     }
-    sum_buy_ = sum_sell_ = 0;
     const Book& sb = books_[dut_->bmp_scan_sum_instrument % kInstruments];
-    for (int row = 0; row < kRows; ++row) {
-      if (sb.bits_row[0][row]) sum_buy_ |= 1u << row;
-      if (sb.bits_row[1][row]) sum_sell_ |= 1u << row;
+    for (int plane = 0; plane < kPlanes; ++plane) {
+      sum_[plane] = 0;
+      for (int row = 0; row < kRows; ++row)
+        if (sb.bits_row[plane][row]) sum_[plane] |= 1u << row;
     }
 
     // Indicative results
@@ -567,6 +614,7 @@ class Bench {
           Error(text);
         } else {
           ++matched_;
+          if (want.extra != 0) ++io_matched_;
           most_changes_ = std::max(most_changes_, job_.changes);
         }
       }
@@ -589,8 +637,10 @@ class Bench {
         const int outcome = dut_->dec_outcome;
         if (dut_->dec_instrument != i) Error("decision for the wrong instrument");
         if (want.no_cross ? outcome != kOutNoCross
-                          : (outcome != kOutTrade || dut_->dec_tick != want.tick || dut_->dec_volume != want.volume))
+                          : (outcome != kOutTrade || dut_->dec_tick != want.tick || dut_->dec_volume != want.volume ||
+                             dut_->dec_extra != want.extra))
           Error("uncross decision differs from the reference");
+        if (want.extra != 0) ++io_uncrosses_;
       }
     }
   }
@@ -609,12 +659,13 @@ class Bench {
   uint32_t version_next_ = 0;
   uint32_t version_[kInstruments] = {};
   Job job_;
-  uint32_t sum_buy_ = 0;
-  uint32_t sum_sell_ = 0;
+  uint32_t sum_[kPlanes] = {};
   uint64_t cycle_ = 0;
   int errors_ = 0;
   int scans_ = 0;
   int matched_ = 0;
+  int io_matched_ = 0;
+  int io_uncrosses_ = 0;
   int abandoned_ = 0;
   int most_changes_ = 0;
   int uncrosses_ = 0;
@@ -673,6 +724,50 @@ int main(int argc, char** argv) {
     bench.quiet_percent = 30;
   });
   bench.RunCase("a deep book changing at many levels keeps its start view", [&] {
+    bench.levels = 600;
+    bench.change_percent = 15;
+    bench.quiet_percent = 0;
+    bench.ClearCounts();
+    for (int round = 0; round < 6; ++round) {
+      bench.FillAll();
+      bench.Run(8000);
+    }
+    bench.Finish();
+    bench.ExpectMatches(20);
+    bench.ExpectAbandonsBelow(10);
+    bench.ExpectUnreadChanges(32);
+    bench.levels = 20;
+    bench.change_percent = 0;
+    bench.quiet_percent = 30;
+  });
+  bench.RunCase("IO levels give the auction's figures with the extra volume", [&] {
+    bench.io_percent = 40;
+    bench.ClearCounts();
+    for (int round = 0; round < 6; ++round) {
+      bench.FillAll();
+      bench.Run(4000);
+    }
+    bench.Finish();
+    bench.ExpectMatches(40);
+    bench.ExpectIoMatches(5);
+  });
+  bench.RunCase("changes of IO levels during the scan keep the start view", [&] {
+    bench.change_percent = 30;
+    bench.quiet_percent = 0;
+    bench.bitmap_skew = 3;
+    bench.ClearCounts();
+    for (int round = 0; round < 12; ++round) {
+      bench.FillAll();
+      bench.Run(6000);
+    }
+    bench.Finish();
+    bench.ExpectMatches(40);
+    bench.ExpectIoMatches(5);
+    bench.change_percent = 0;
+    bench.quiet_percent = 30;
+    bench.bitmap_skew = 2;
+  });
+  bench.RunCase("a deep book with IO levels changing at many of them keeps its start view", [&] {
     bench.levels = 600;
     bench.change_percent = 15;
     bench.quiet_percent = 0;
