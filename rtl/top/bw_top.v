@@ -203,6 +203,11 @@ module bw_top #(
   wire [   `BW_HANDLE_W-1:0] dec_head;
   wire [               63:0] dec_aux;
   wire                       dec_beyond;
+  // The IO pass of the decision, for the allocation unit that takes it up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      `BW_SUM_W-1:0] dec_extra;
+  wire                       dec_io_side;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
@@ -274,13 +279,11 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
-  // IO planes of the bitmap, for the scan and allocation units that take them up
-  /* verilator lint_off UNUSEDSIGNAL */
+  // IO planes of the bitmap; the walkers' plane select waits for the allocation unit
   wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io;
   wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io;
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       bmp_walk_buy_req_io = 1'b0;
   wire                       bmp_walk_sell_req_io = 1'b0;
 
@@ -302,19 +305,20 @@ module bw_top #(
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
 
-  // IO fields of the book's scan, walker and change ports, for the scan and allocation
-  // units that take them up
-  /* verilator lint_off UNUSEDSIGNAL */
+  // IO fields of the book's scan and change ports
   wire                       lvl_scan_rsp_buy_io_found;
   wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty;
   wire                       lvl_scan_rsp_sell_io_found;
   wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty;
+  wire                       lvl_change_io;
+  wire                       bmp_change_io;
+
+  // IO fields of the walker ports, for the allocation unit that takes them up
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                       lvl_walk_buy_rsp_sibling;
   wire                       lvl_walk_sell_rsp_sibling;
   wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
   wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
-  wire                       lvl_change_io;
-  wire                       bmp_change_io;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                       lvl_walk_buy_req_io = 1'b0;
   wire                       lvl_walk_sell_req_io = 1'b0;
@@ -607,80 +611,92 @@ module bw_top #(
   bw_unx #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_unx (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .commit_valid           (commit_valid),
-      .commit_data            (commit_data),
-      .lvl_scan_req_valid     (lvl_scan_req_valid),
-      .lvl_scan_req_low       (lvl_scan_req_low),
-      .lvl_scan_req_ready     (lvl_scan_req_ready),
-      .lvl_scan_req_instrument(lvl_scan_req_instrument),
-      .lvl_scan_req_tick      (lvl_scan_req_tick),
-      .lvl_scan_rsp_valid     (lvl_scan_rsp_valid),
-      .lvl_scan_rsp_buy_found (lvl_scan_rsp_buy_found),
-      .lvl_scan_rsp_buy_qty   (lvl_scan_rsp_buy_qty),
-      .lvl_scan_rsp_buy_head  (lvl_scan_rsp_buy_head),
-      .lvl_scan_rsp_sell_found(lvl_scan_rsp_sell_found),
-      .lvl_scan_rsp_sell_qty  (lvl_scan_rsp_sell_qty),
-      .lvl_scan_rsp_sell_head (lvl_scan_rsp_sell_head),
-      .bmp_scan_sum_instrument(bmp_scan_sum_instrument),
-      .bmp_scan_sum_buy       (bmp_scan_sum_buy),
-      .bmp_scan_sum_sell      (bmp_scan_sum_sell),
-      .bmp_scan_req_valid     (bmp_scan_req_valid),
-      .bmp_scan_req_low       (bmp_scan_req_low),
-      .bmp_scan_req_ready     (bmp_scan_req_ready),
-      .bmp_scan_req_instrument(bmp_scan_req_instrument),
-      .bmp_scan_req_row       (bmp_scan_req_row),
-      .bmp_scan_rsp_valid     (bmp_scan_rsp_valid),
-      .bmp_scan_rsp_buy_word  (bmp_scan_rsp_buy_word),
-      .bmp_scan_rsp_sell_word (bmp_scan_rsp_sell_word),
-      .agg_scan_req_valid     (agg_scan_req_valid),
-      .agg_scan_req_instrument(agg_scan_req_instrument),
-      .agg_scan_rsp_valid     (agg_scan_rsp_valid),
-      .agg_scan_rsp_buy_entry (agg_scan_rsp_buy_entry),
-      .agg_scan_rsp_sell_entry(agg_scan_rsp_sell_entry),
-      .dec_valid              (dec_valid),
-      .dec_ready              (dec_ready),
-      .dec_instrument         (dec_instrument),
-      .dec_outcome            (dec_outcome),
-      .dec_tick               (dec_tick),
-      .dec_volume             (dec_volume),
-      .dec_use_ref            (dec_use_ref),
-      .dec_ref_price          (dec_ref_price),
-      .dec_head               (dec_head),
-      .dec_aux                (dec_aux),
-      .dec_beyond             (dec_beyond),
-      .busy                   (unx_busy),
-      .lvl_change_valid       (lvl_change_valid),
-      .lvl_change_instrument  (lvl_change_instrument),
-      .lvl_change_side        (lvl_change_side),
-      .lvl_change_tick        (lvl_change_tick),
-      .lvl_change_found       (lvl_change_found),
-      .lvl_change_qty         (lvl_change_qty),
-      .bmp_change_valid       (bmp_change_valid),
-      .bmp_change_instrument  (bmp_change_instrument),
-      .bmp_change_side        (bmp_change_side),
-      .bmp_change_tick        (bmp_change_tick),
-      .bmp_change_set         (bmp_change_set),
-      .ind_sync               (ind_sync),
-      .ver_version            (ver_version),
-      .sync_req               (ind_sync_req),
-      .ver_keep               (ind_ver_keep),
-      .ind_job_valid          (ind_job_valid),
-      .ind_job_ready          (ind_job_ready),
-      .ind_job_instrument     (ind_job_instrument),
-      .ind_res_valid          (ind_res_valid),
-      .ind_res_abandoned      (ind_res_abandoned),
-      .ind_res_instrument     (ind_res_instrument),
-      .ind_res_flags          (ind_res_flags),
-      .ind_res_price          (ind_res_price),
-      .ind_res_volume         (ind_res_volume),
-      .ind_res_imbalance      (ind_res_imbalance),
-      .price_req_valid        (price_req_valid),
-      .price_req_ready        (price_req_ready),
-      .price_req_handle       (price_req_handle),
-      .price_rsp_valid        (price_rsp_valid),
-      .price_rsp_price        (ost_walk_sell_rsp_price)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .commit_valid              (commit_valid),
+      .commit_data               (commit_data),
+      .lvl_scan_req_valid        (lvl_scan_req_valid),
+      .lvl_scan_req_low          (lvl_scan_req_low),
+      .lvl_scan_req_ready        (lvl_scan_req_ready),
+      .lvl_scan_req_instrument   (lvl_scan_req_instrument),
+      .lvl_scan_req_tick         (lvl_scan_req_tick),
+      .lvl_scan_rsp_valid        (lvl_scan_rsp_valid),
+      .lvl_scan_rsp_buy_found    (lvl_scan_rsp_buy_found),
+      .lvl_scan_rsp_buy_qty      (lvl_scan_rsp_buy_qty),
+      .lvl_scan_rsp_buy_head     (lvl_scan_rsp_buy_head),
+      .lvl_scan_rsp_sell_found   (lvl_scan_rsp_sell_found),
+      .lvl_scan_rsp_sell_qty     (lvl_scan_rsp_sell_qty),
+      .lvl_scan_rsp_sell_head    (lvl_scan_rsp_sell_head),
+      .lvl_scan_rsp_buy_io_found (lvl_scan_rsp_buy_io_found),
+      .lvl_scan_rsp_buy_io_qty   (lvl_scan_rsp_buy_io_qty),
+      .lvl_scan_rsp_sell_io_found(lvl_scan_rsp_sell_io_found),
+      .lvl_scan_rsp_sell_io_qty  (lvl_scan_rsp_sell_io_qty),
+      .bmp_scan_sum_instrument   (bmp_scan_sum_instrument),
+      .bmp_scan_sum_buy          (bmp_scan_sum_buy),
+      .bmp_scan_sum_sell         (bmp_scan_sum_sell),
+      .bmp_scan_sum_buy_io       (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io      (bmp_scan_sum_sell_io),
+      .bmp_scan_req_valid        (bmp_scan_req_valid),
+      .bmp_scan_req_low          (bmp_scan_req_low),
+      .bmp_scan_req_ready        (bmp_scan_req_ready),
+      .bmp_scan_req_instrument   (bmp_scan_req_instrument),
+      .bmp_scan_req_row          (bmp_scan_req_row),
+      .bmp_scan_rsp_valid        (bmp_scan_rsp_valid),
+      .bmp_scan_rsp_buy_word     (bmp_scan_rsp_buy_word),
+      .bmp_scan_rsp_sell_word    (bmp_scan_rsp_sell_word),
+      .bmp_scan_rsp_buy_io_word  (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word (bmp_scan_rsp_sell_io_word),
+      .agg_scan_req_valid        (agg_scan_req_valid),
+      .agg_scan_req_instrument   (agg_scan_req_instrument),
+      .agg_scan_rsp_valid        (agg_scan_rsp_valid),
+      .agg_scan_rsp_buy_entry    (agg_scan_rsp_buy_entry),
+      .agg_scan_rsp_sell_entry   (agg_scan_rsp_sell_entry),
+      .dec_valid                 (dec_valid),
+      .dec_ready                 (dec_ready),
+      .dec_instrument            (dec_instrument),
+      .dec_outcome               (dec_outcome),
+      .dec_tick                  (dec_tick),
+      .dec_volume                (dec_volume),
+      .dec_extra                 (dec_extra),
+      .dec_io_side               (dec_io_side),
+      .dec_use_ref               (dec_use_ref),
+      .dec_ref_price             (dec_ref_price),
+      .dec_head                  (dec_head),
+      .dec_aux                   (dec_aux),
+      .dec_beyond                (dec_beyond),
+      .busy                      (unx_busy),
+      .lvl_change_valid          (lvl_change_valid),
+      .lvl_change_instrument     (lvl_change_instrument),
+      .lvl_change_side           (lvl_change_side),
+      .lvl_change_io             (lvl_change_io),
+      .lvl_change_tick           (lvl_change_tick),
+      .lvl_change_found          (lvl_change_found),
+      .lvl_change_qty            (lvl_change_qty),
+      .bmp_change_valid          (bmp_change_valid),
+      .bmp_change_instrument     (bmp_change_instrument),
+      .bmp_change_side           (bmp_change_side),
+      .bmp_change_io             (bmp_change_io),
+      .bmp_change_tick           (bmp_change_tick),
+      .bmp_change_set            (bmp_change_set),
+      .ind_sync                  (ind_sync),
+      .ver_version               (ver_version),
+      .sync_req                  (ind_sync_req),
+      .ver_keep                  (ind_ver_keep),
+      .ind_job_valid             (ind_job_valid),
+      .ind_job_ready             (ind_job_ready),
+      .ind_job_instrument        (ind_job_instrument),
+      .ind_res_valid             (ind_res_valid),
+      .ind_res_abandoned         (ind_res_abandoned),
+      .ind_res_instrument        (ind_res_instrument),
+      .ind_res_flags             (ind_res_flags),
+      .ind_res_price             (ind_res_price),
+      .ind_res_volume            (ind_res_volume),
+      .ind_res_imbalance         (ind_res_imbalance),
+      .price_req_valid           (price_req_valid),
+      .price_req_ready           (price_req_ready),
+      .price_req_handle          (price_req_handle),
+      .price_rsp_valid           (price_rsp_valid),
+      .price_rsp_price           (ost_walk_sell_rsp_price)
   );
 
   // Indicative scheduling and publication
