@@ -577,7 +577,7 @@ Scan unit modules
    * - Module
      - Job
    * - ``bw_unx``
-     - uncross job FIFO and parameters, decision state machine, scan port sharing
+     - uncross job FIFO and parameters, scan port sharing
    * - ``bw_unx_rows``
      - row walk step of both candidate streams: rows to read from the summaries,
        lowest row left and its index
@@ -590,15 +590,20 @@ Scan unit modules
    * - ``bw_unx_ind_job``
      - indicative job sequence, price read and figures
    * - ``bw_unx_eval``
-     - demand, supply, volume and surplus pipeline
+     - demand, supply, volume and surplus pipeline, with the IO sums and each
+       candidate's extra volume
    * - ``bw_unx_pick``
-     - choice by the four rules
+     - choice by the four rules, keeping each point's extra volume
    * - ``bw_unx_beyond``
      - totals D and S and the beyond-band test
    * - ``bw_unx_totals``
      - unconditional side totals and the whole book's imbalance
    * - ``bw_unx_collar``
      - collar check and the widened collar of an extension
+   * - ``bw_unx_decide``
+     - decision state machine, outcome and the decision's fields
+   * - ``bw_unx_extra``
+     - V and the remaining imbalance of the chosen candidate
 
 Beyond-band test
 ----------------
@@ -1095,14 +1100,14 @@ scan that waits longer for the level port meets more.
      - Contents
      - Written
    * - old levels
-     - two ``bw_ram_1r1w`` of 2,048 x 49 bits (buy and sell), old presence and
-       quantity by band index
+     - four ``bw_ram_1r1w`` of 2,048 x 49 bits, one per bitmap plane (regular and
+       IO, buy and sell), old presence and quantity by band index
      - at the first change of a level above the last band index read
    * - level marks
-     - 2 x 2,048 flops, kept as 32 rows of 64
+     - 4 x 2,048 flops, kept as 128 rows of 64
      - with the old level
    * - bit marks and old bits
-     - 4 x 2,048 flops
+     - 8 x 2,048 flops
      - at the first bitmap write of an index in a row not yet read
    * - clear
      - every mark, in one cycle
@@ -1294,12 +1299,26 @@ Scan and decision
 
 ``bw_unx`` walks the union of the four planes and reads the regular and IO
 quantities of each tick in its one level probe, so L counts every tick with a level
-of either class. Only a tick with a regular bit, and 1,024, feeds the choice. Beside
-the regular sums it keeps the running IO sums, starting from the IO totals it reads
-with the other totals, and it holds the IO sums at each point that can still win:
-both ends of the tied range and the reference tick. After the decision it computes
-the extra volume and the remaining imbalance. The start view saves IO presence and
-quantity with the regular ones.
+of either class. A tick is a candidate only when the probe finds a regular level on
+either side, or it is 1,024, and the indicative stream applies the same rule after
+its start-view correction. Beside the regular sums the scan keeps the running IO
+sums, starting from the IO totals it reads with the other totals. The start view
+saves IO presence and quantity with the regular ones.
+
+The compare with the surplus is made before the choice, so the decision keeps the
+latency of release 1.0. The last stage of ``bw_unx_eval`` caps the IO sum opposite
+each candidate's surplus by the surplus (IO supply for a buy surplus, IO demand for
+a sell surplus, nothing for a zero surplus). ``bw_unx_pick`` keeps that extra
+volume at its four points, which hold every point that can still win (both ends of
+the tied range, the highest tied candidate below 1,024 and the lowest at or above
+it, which is 1,024 itself when the tie spans it). With it the pick keeps the low
+halves of v0 plus the extra volume and of the surplus minus it. ``bw_unx_extra``
+adds the high halves in the cycle that release 1.0 spent in its decide state, and
+zeroes the extra volume for a book with no cross or a breach beyond the band.
+``dec_io_side`` is the sell side for a buy surplus and the buy side otherwise, and
+``dec_extra`` is 0 for every outcome other than a trade. The bound checker holds
+the IO sums of a finished scan to the IO totals read at its start, and the extra
+volume to at most the surplus.
 
 .. list-table::
    :header-rows: 1
