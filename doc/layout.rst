@@ -146,7 +146,8 @@ between the macro clock pins and the registers, and hold repair ran out of its
 buffer allowance.
 
 The register file offsets matter in ``bw_unx``, whose band-indexed start view keeps
-two 2,048-entry level tables in 32 ``fakeregfile_128x64`` macros. Their signal pins
+four 2,048-entry level tables (regular and IO, buy and sell) in 64
+``fakeregfile_128x64`` macros. Their signal pins
 lie on M4 at the macro edge, 24 nm from the ends of the macro's own M4 supply
 straps. Where the macro placer left them, detailed routing kept between 1,825 and
 2,002 M4 spacing violations in each of its first 13 iterations, and in the twelfth
@@ -157,7 +158,7 @@ and M5 tracks. The offsets in ``syn/macro_offsets.tcl`` are those of macros that
 routed clean in that run, taken modulo 144 nm, the common period of the M3 and M5
 tracks. Each macro moves by 72 nm at most, and with the offsets the unit routes
 with no violation after six iterations. Of the units, only ``bw_unx`` holds
-register files. The whole top holds the same 32.
+register files. The whole top holds the same 64.
 
 Results
 =======
