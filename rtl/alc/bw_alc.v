@@ -13,6 +13,8 @@ module bw_alc #(
     input  wire [                1:0] dec_outcome,
     input  wire [     `BW_TICK_W-1:0] dec_tick,
     input  wire [      `BW_SUM_W-1:0] dec_volume,
+    input  wire [      `BW_SUM_W-1:0] dec_extra,
+    input  wire                       dec_io_side,
     input  wire                       dec_use_ref,
     input  wire [    `BW_PRICE_W-1:0] dec_ref_price,
     input  wire [   `BW_HANDLE_W-1:0] dec_head,
@@ -31,16 +33,19 @@ module bw_alc #(
     output wire [    `BW_INSTR_W-1:0] lvl_walk_buy_req_instrument,
     output wire                       lvl_walk_buy_req_side,
     output wire [     `BW_TICK_W-1:0] lvl_walk_buy_req_tick,
+    output wire                       lvl_walk_buy_req_io,
     input  wire                       lvl_walk_buy_rsp_valid,
     input  wire                       lvl_walk_buy_rsp_found,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_walk_buy_rsp_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_buy_rsp_entry,
+    input  wire                       lvl_walk_buy_rsp_sibling,
     output wire                       bmp_walk_buy_req_valid,
     input  wire                       bmp_walk_buy_req_ready,
     output wire [    `BW_INSTR_W-1:0] bmp_walk_buy_req_instrument,
     output wire                       bmp_walk_buy_req_side,
     output wire [     `BW_TICK_W-1:0] bmp_walk_buy_req_tick,
     output wire                       bmp_walk_buy_req_down,
+    output wire                       bmp_walk_buy_req_io,
     input  wire                       bmp_walk_buy_rsp_valid,
     input  wire                       bmp_walk_buy_rsp_found,
     input  wire [     `BW_TICK_W-1:0] bmp_walk_buy_rsp_tick,
@@ -58,22 +63,26 @@ module bw_alc #(
     input  wire [   `BW_HANDLE_W-1:0] ost_walk_buy_rsp_next,
     input  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_qty,
     input  wire [      `BW_QTY_W-1:0] ost_walk_buy_rsp_disp,
+    input  wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class,
     input  wire [    `BW_PRICE_W-1:0] ost_walk_buy_rsp_price,
     output wire                       lvl_walk_sell_req_valid,
     input  wire                       lvl_walk_sell_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_walk_sell_req_instrument,
     output wire                       lvl_walk_sell_req_side,
     output wire [     `BW_TICK_W-1:0] lvl_walk_sell_req_tick,
+    output wire                       lvl_walk_sell_req_io,
     input  wire                       lvl_walk_sell_rsp_valid,
     input  wire                       lvl_walk_sell_rsp_found,
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_walk_sell_rsp_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_sell_rsp_entry,
+    input  wire                       lvl_walk_sell_rsp_sibling,
     output wire                       bmp_walk_sell_req_valid,
     input  wire                       bmp_walk_sell_req_ready,
     output wire [    `BW_INSTR_W-1:0] bmp_walk_sell_req_instrument,
     output wire                       bmp_walk_sell_req_side,
     output wire [     `BW_TICK_W-1:0] bmp_walk_sell_req_tick,
     output wire                       bmp_walk_sell_req_down,
+    output wire                       bmp_walk_sell_req_io,
     input  wire                       bmp_walk_sell_rsp_valid,
     input  wire                       bmp_walk_sell_rsp_found,
     input  wire [     `BW_TICK_W-1:0] bmp_walk_sell_rsp_tick,
@@ -91,6 +100,7 @@ module bw_alc #(
     input  wire [   `BW_HANDLE_W-1:0] ost_walk_sell_rsp_next,
     input  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_qty,
     input  wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp,
+    input  wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class,
     /* verilator lint_off UNUSEDSIGNAL */
     // The price of a sell order is never read; the buy port reads the uncross price
     input  wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price,
@@ -106,7 +116,7 @@ module bw_alc #(
   localparam integer OUT_COUNT_W = 2;
   localparam integer JOB_DEPTH = 16;
   localparam integer JOB_COUNT_W = 5;
-  localparam integer JOB_W = `BW_INSTR_W + 2 + `BW_TICK_W + `BW_SUM_W + `BW_PRICE_W + AUX_W;
+  localparam integer JOB_W = `BW_INSTR_W + 2 + `BW_TICK_W + 2 * `BW_SUM_W + 1 + `BW_PRICE_W + AUX_W;
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_WALK = 3'd1;
   localparam [2:0] STATE_FENCE = 3'd2;
@@ -122,6 +132,8 @@ module bw_alc #(
   reg [1:0] outcome_reg;
   reg [`BW_TICK_W-1:0] tick_reg;
   reg [`BW_SUM_W-1:0] volume_reg;
+  reg [`BW_SUM_W-1:0] extra_reg;
+  reg io_side_reg;
   reg [`BW_PRICE_W-1:0] price_reg;
   reg [AUX_W-1:0] aux_reg;
   reg walk_start_reg;
@@ -141,6 +153,8 @@ module bw_alc #(
   wire [`BW_QTY_W-1:0] sell_op_order_qty;
   wire buy_op_through;
   wire sell_op_through;
+  wire buy_op_io;
+  wire sell_op_io;
   /* verilator lint_on UNUSEDSIGNAL */
   wire out_ready;
   wire out_push;
@@ -163,6 +177,8 @@ module bw_alc #(
   wire [`BW_HANDLE_W-1:0] buy_op_handle;
   wire [`BW_QTY_W-1:0] buy_op_fill_qty;
   wire buy_op_iceberg;
+  wire buy_op_sibling;
+  wire buy_op_expire;
   wire buy_ost_req_valid;
   wire buy_ost_req_ready;
   wire [`BW_HANDLE_W-1:0] buy_ost_req_handle;
@@ -173,6 +189,8 @@ module bw_alc #(
   wire [`BW_HANDLE_W-1:0] sell_op_handle;
   wire [`BW_QTY_W-1:0] sell_op_fill_qty;
   wire sell_op_iceberg;
+  wire sell_op_sibling;
+  wire sell_op_expire;
 
   // Watch the notices for closes and for the fence of the running job
   wire [`BW_OPCODE_W-1:0] notice_code = commit_data[`BW_COMMIT_CODE];
@@ -210,6 +228,8 @@ module bw_alc #(
       .dec_outcome      (dec_outcome),
       .dec_tick         (dec_tick),
       .dec_volume       (dec_volume),
+      .dec_extra        (dec_extra),
+      .dec_io_side      (dec_io_side),
       .dec_use_ref      (dec_use_ref),
       .dec_ref_price    (dec_ref_price),
       .dec_head         (dec_head),
@@ -258,9 +278,11 @@ module bw_alc #(
   wire [1:0] job_outcome;
   wire [`BW_TICK_W-1:0] job_tick;
   wire [`BW_SUM_W-1:0] job_volume;
+  wire [`BW_SUM_W-1:0] job_extra;
+  wire job_io_side;
   wire [`BW_PRICE_W-1:0] job_price;
   wire [AUX_W-1:0] job_aux;
-  assign {job_instrument, job_outcome, job_tick, job_volume, job_price, job_aux} = job_data;
+  assign {job_instrument, job_outcome, job_tick, job_volume, job_extra, job_io_side, job_price, job_aux} = job_data;
 
   // Give the head op the op queue first, except between an iceberg's two export messages.
   // Hold the running job's ops from the decision's take to its auction op, so that the
@@ -293,6 +315,17 @@ module bw_alc #(
   // Send an iceberg's first export message and keep its walker op for the second
   wire turn_iceberg = sell_turn ? sell_op_iceberg : buy_op_iceberg;
   wire export_first = export_reg && (buy_turn || sell_turn) && turn_iceberg && !first_sent_reg;
+
+  // Flag a walker op's sibling level, and the expiry of a CO or IO order
+  wire turn_sibling = sell_turn ? sell_op_sibling : buy_op_sibling;
+  wire turn_expire = export_reg && (sell_turn ? sell_op_expire : buy_op_expire);
+  reg [FLAGS_W-1:0] walk_flags;
+  always @(*) begin
+    walk_flags = {FLAGS_W{1'b0}};
+    walk_flags[`BW_EXPORT_FIRST] = export_first;
+    walk_flags[`BW_EXPORT_EXPIRE] = turn_expire;
+    walk_flags[`BW_WALK_SIBLING] = turn_sibling;
+  end
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
   assign out_push      = head_send || (job_slot && (fence_op || done_op)) || (walker_slot && (buy_turn || sell_turn));
@@ -337,13 +370,14 @@ module bw_alc #(
       out_data[`BW_OP_CODE]   = `BW_OP_EXPORT;
       out_data[`BW_OP_SIDE]   = sell_turn;
       out_data[`BW_OP_HANDLE] = sell_turn ? sell_op_handle : buy_op_handle;
-      out_data[`BW_OP_FLAGS]  = {{(FLAGS_W - 1) {1'b0}}, export_first} << `BW_EXPORT_FIRST;
+      out_data[`BW_OP_FLAGS]  = walk_flags;
     end else begin
       out_data[`BW_OP_CODE]   = purge_reg ? `BW_OP_PURGE : `BW_OP_FILL;
       out_data[`BW_OP_SIDE]   = sell_turn;
       out_data[`BW_OP_HANDLE] = sell_turn ? sell_op_handle : buy_op_handle;
       out_data[`BW_OP_TICK]   = tick_reg;
       out_data[`BW_OP_PRICE]  = purge_reg ? {`BW_PRICE_W{1'b0}} : price_reg;
+      out_data[`BW_OP_FLAGS]  = walk_flags;
       if (!purge_reg) out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
     end
   end
@@ -361,6 +395,8 @@ module bw_alc #(
       outcome_reg    <= `BW_OUT_NO_CROSS;
       tick_reg       <= {`BW_TICK_W{1'b0}};
       volume_reg     <= {`BW_SUM_W{1'b0}};
+      extra_reg      <= {`BW_SUM_W{1'b0}};
+      io_side_reg    <= `BW_SIDE_BUY;
       price_reg      <= {`BW_PRICE_W{1'b0}};
       aux_reg        <= {AUX_W{1'b0}};
       walk_start_reg <= 1'b0;
@@ -381,6 +417,8 @@ module bw_alc #(
             outcome_reg    <= job_outcome;
             tick_reg       <= job_tick;
             volume_reg     <= job_volume;
+            extra_reg      <= job_extra;
+            io_side_reg    <= job_io_side;
             price_reg      <= job_price;
             aux_reg        <= job_aux;
             walk_start_reg <= (job_outcome == `BW_OUT_TRADE);
@@ -393,6 +431,7 @@ module bw_alc #(
             instrument_reg <= purge_instrument;
             tick_reg       <= {`BW_TICK_W{1'b0}};
             volume_reg     <= {`BW_SUM_W{1'b0}};
+            extra_reg      <= {`BW_SUM_W{1'b0}};
             aux_reg        <= {AUX_W{1'b0}};
             walk_start_reg <= 1'b1;
             state_reg      <= STATE_WALK;
@@ -421,6 +460,12 @@ module bw_alc #(
     end
   end
 
+  // Give the IO orders' volume to the side opposite the surplus, and V less that to its regular
+  // orders
+  wire fill_job = !purge_reg && !export_reg;
+  wire [`BW_SUM_W-1:0] buy_extra = (fill_job && (io_side_reg == `BW_SIDE_BUY)) ? extra_reg : {`BW_SUM_W{1'b0}};
+  wire [`BW_SUM_W-1:0] sell_extra = (fill_job && (io_side_reg == `BW_SIDE_SELL)) ? extra_reg : {`BW_SUM_W{1'b0}};
+
   bw_alc_walker #(
       .SIDE(`BW_SIDE_BUY)
   ) u_buy (
@@ -432,6 +477,7 @@ module bw_alc #(
       .start_instrument  (instrument_reg),
       .start_tick        (tick_reg),
       .start_volume      (volume_reg),
+      .start_extra       (buy_extra),
       .active            (buy_active),
       .op_valid          (buy_op_valid),
       .op_ready          (buy_op_pop),
@@ -440,21 +486,27 @@ module bw_alc #(
       .op_order_qty      (buy_op_order_qty),
       .op_iceberg        (buy_op_iceberg),
       .op_through        (buy_op_through),
+      .op_sibling        (buy_op_sibling),
+      .op_expire         (buy_op_expire),
+      .op_io             (buy_op_io),
       .lvl_req_valid     (lvl_walk_buy_req_valid),
       .lvl_req_ready     (lvl_walk_buy_req_ready),
       .lvl_req_instrument(lvl_walk_buy_req_instrument),
       .lvl_req_side      (lvl_walk_buy_req_side),
       .lvl_req_tick      (lvl_walk_buy_req_tick),
+      .lvl_req_io        (lvl_walk_buy_req_io),
       .lvl_rsp_valid     (lvl_walk_buy_rsp_valid),
       .lvl_rsp_found     (lvl_walk_buy_rsp_found),
       .lvl_rsp_location  (lvl_walk_buy_rsp_location),
       .lvl_rsp_entry     (lvl_walk_buy_rsp_entry),
+      .lvl_rsp_sibling   (lvl_walk_buy_rsp_sibling),
       .bmp_req_valid     (bmp_walk_buy_req_valid),
       .bmp_req_ready     (bmp_walk_buy_req_ready),
       .bmp_req_instrument(bmp_walk_buy_req_instrument),
       .bmp_req_side      (bmp_walk_buy_req_side),
       .bmp_req_tick      (bmp_walk_buy_req_tick),
       .bmp_req_down      (bmp_walk_buy_req_down),
+      .bmp_req_io        (bmp_walk_buy_req_io),
       .bmp_rsp_valid     (bmp_walk_buy_rsp_valid),
       .bmp_rsp_found     (bmp_walk_buy_rsp_found),
       .bmp_rsp_tick      (bmp_walk_buy_rsp_tick),
@@ -471,7 +523,8 @@ module bw_alc #(
       .ost_rsp_next_valid(ost_walk_buy_rsp_next_valid),
       .ost_rsp_next      (ost_walk_buy_rsp_next),
       .ost_rsp_qty       (ost_walk_buy_rsp_qty),
-      .ost_rsp_disp      (ost_walk_buy_rsp_disp)
+      .ost_rsp_disp      (ost_walk_buy_rsp_disp),
+      .ost_rsp_class     (ost_walk_buy_rsp_class)
   );
 
   bw_alc_walker #(
@@ -485,6 +538,7 @@ module bw_alc #(
       .start_instrument  (instrument_reg),
       .start_tick        (tick_reg),
       .start_volume      (volume_reg),
+      .start_extra       (sell_extra),
       .active            (sell_active),
       .op_valid          (sell_op_valid),
       .op_ready          (sell_op_pop),
@@ -493,21 +547,27 @@ module bw_alc #(
       .op_order_qty      (sell_op_order_qty),
       .op_iceberg        (sell_op_iceberg),
       .op_through        (sell_op_through),
+      .op_sibling        (sell_op_sibling),
+      .op_expire         (sell_op_expire),
+      .op_io             (sell_op_io),
       .lvl_req_valid     (lvl_walk_sell_req_valid),
       .lvl_req_ready     (lvl_walk_sell_req_ready),
       .lvl_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_req_side      (lvl_walk_sell_req_side),
       .lvl_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_req_io        (lvl_walk_sell_req_io),
       .lvl_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_req_valid     (bmp_walk_sell_req_valid),
       .bmp_req_ready     (bmp_walk_sell_req_ready),
       .bmp_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_req_side      (bmp_walk_sell_req_side),
       .bmp_req_tick      (bmp_walk_sell_req_tick),
       .bmp_req_down      (bmp_walk_sell_req_down),
+      .bmp_req_io        (bmp_walk_sell_req_io),
       .bmp_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -524,7 +584,8 @@ module bw_alc #(
       .ost_rsp_next_valid(ost_walk_sell_rsp_next_valid),
       .ost_rsp_next      (ost_walk_sell_rsp_next),
       .ost_rsp_qty       (ost_walk_sell_rsp_qty),
-      .ost_rsp_disp      (ost_walk_sell_rsp_disp)
+      .ost_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_rsp_class     (ost_walk_sell_rsp_class)
   );
 
   assign busy = !idle || !head_idle || job_valid || purge_valid || m_op_valid;

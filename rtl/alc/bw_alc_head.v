@@ -13,6 +13,8 @@ module bw_alc_head #(
     input  wire [             1:0] dec_outcome,
     input  wire [  `BW_TICK_W-1:0] dec_tick,
     input  wire [   `BW_SUM_W-1:0] dec_volume,
+    input  wire [   `BW_SUM_W-1:0] dec_extra,
+    input  wire                    dec_io_side,
     input  wire                    dec_use_ref,
     input  wire [ `BW_PRICE_W-1:0] dec_ref_price,
     input  wire [`BW_HANDLE_W-1:0] dec_head,
@@ -50,6 +52,8 @@ module bw_alc_head #(
   reg [1:0] outcome_reg;
   reg [`BW_TICK_W-1:0] tick_reg;
   reg [`BW_SUM_W-1:0] volume_reg;
+  reg [`BW_SUM_W-1:0] extra_reg;
+  reg io_side_reg;
   reg use_ref_reg;
   reg [`BW_PRICE_W-1:0] price_reg;
   reg [`BW_HANDLE_W-1:0] head_reg;
@@ -93,7 +97,9 @@ module bw_alc_head #(
   // Publish the result, then queue the job behind it
   assign op_valid = (state_reg == STATE_SEND);
   assign job_push = op_valid && op_ready;
-  assign job_data = {instrument_reg, outcome_reg, tick_reg, volume_reg, price_reg, aux_reg};
+  assign job_data = {
+    instrument_reg, outcome_reg, tick_reg, volume_reg, extra_reg, io_side_reg, price_reg, aux_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -102,6 +108,8 @@ module bw_alc_head #(
       outcome_reg    <= `BW_OUT_NO_CROSS;
       tick_reg       <= {`BW_TICK_W{1'b0}};
       volume_reg     <= {`BW_SUM_W{1'b0}};
+      extra_reg      <= {`BW_SUM_W{1'b0}};
+      io_side_reg    <= `BW_SIDE_BUY;
       use_ref_reg    <= 1'b0;
       price_reg      <= {`BW_PRICE_W{1'b0}};
       head_reg       <= {`BW_HANDLE_W{1'b0}};
@@ -115,6 +123,8 @@ module bw_alc_head #(
             outcome_reg    <= dec_outcome;
             tick_reg       <= dec_tick;
             volume_reg     <= dec_volume;
+            extra_reg      <= dec_extra;
+            io_side_reg    <= dec_io_side;
             use_ref_reg    <= dec_use_ref;
             price_reg      <= dec_beyond ? {`BW_PRICE_W{1'b0}} : dec_ref_price;
             head_reg       <= dec_head;

@@ -13,6 +13,7 @@ module bw_alc_walker #(
     input  wire [    `BW_INSTR_W-1:0] start_instrument,
     input  wire [     `BW_TICK_W-1:0] start_tick,
     input  wire [      `BW_SUM_W-1:0] start_volume,
+    input  wire [      `BW_SUM_W-1:0] start_extra,
     output wire                       active,
     output wire                       op_valid,
     input  wire                       op_ready,
@@ -21,11 +22,15 @@ module bw_alc_walker #(
     output wire [      `BW_QTY_W-1:0] op_order_qty,
     output wire                       op_iceberg,
     output wire                       op_through,
+    output wire                       op_sibling,
+    output wire                       op_expire,
+    output wire                       op_io,
     output wire                       lvl_req_valid,
     input  wire                       lvl_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
     output wire                       lvl_req_side,
     output wire [     `BW_TICK_W-1:0] lvl_req_tick,
+    output wire                       lvl_req_io,
     input  wire                       lvl_rsp_valid,
     input  wire                       lvl_rsp_found,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,12 +38,14 @@ module bw_alc_walker #(
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_location,
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       lvl_rsp_sibling,
     output wire                       bmp_req_valid,
     input  wire                       bmp_req_ready,
     output wire [    `BW_INSTR_W-1:0] bmp_req_instrument,
     output wire                       bmp_req_side,
     output wire [     `BW_TICK_W-1:0] bmp_req_tick,
     output wire                       bmp_req_down,
+    output wire                       bmp_req_io,
     input  wire                       bmp_rsp_valid,
     input  wire                       bmp_rsp_found,
     input  wire [     `BW_TICK_W-1:0] bmp_rsp_tick,
@@ -48,7 +55,7 @@ module bw_alc_walker #(
     output wire                       agg_req_side,
     input  wire                       agg_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tails, totals and the in-band total are not needed to walk
+    // Tails, queue totals and the in-band total are not needed to walk
     input  wire [`BW_AGG_ENTRY_W-1:0] agg_rsp_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                       ost_req_valid,
@@ -58,7 +65,8 @@ module bw_alc_walker #(
     input  wire                       ost_rsp_next_valid,
     input  wire [   `BW_HANDLE_W-1:0] ost_rsp_next,
     input  wire [      `BW_QTY_W-1:0] ost_rsp_qty,
-    input  wire [      `BW_QTY_W-1:0] ost_rsp_disp
+    input  wire [      `BW_QTY_W-1:0] ost_rsp_disp,
+    input  wire [    `BW_CLASS_W-1:0] ost_rsp_class
 );
 
   localparam integer SUM_W = `BW_SUM_W;
@@ -71,8 +79,9 @@ module bw_alc_walker #(
   localparam integer LEVEL_COUNT_W = 3;
   localparam integer OP_DEPTH = 4;
   localparam integer OP_COUNT_W = 3;
-  localparam integer HEAD_ENTRY_W = HANDLE_W + 1;
-  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 3;
+  localparam integer HEAD_ENTRY_W = HANDLE_W + 3;
+  localparam integer LEVEL_ENTRY_W = TICK_W + 1;
+  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 6;
   localparam integer AGG_QUEUES = 3;
   localparam [TICK_W-1:0] TICK_MAX = {TICK_W{1'b1}};
   localparam [TICK_W-1:0] TICK_MIN = {TICK_W{1'b0}};
@@ -92,6 +101,11 @@ module bw_alc_walker #(
   reg [SUM_W-1:0] left_reg;
   reg stop_reg;
 
+  // IO plane walk after the regular one, and the IO orders' volume in an allocation
+  reg io_walk_reg;
+  reg io_pass_reg;
+  reg [SUM_W-1:0] extra_reg;
+
   // Queue heads from the side totals
   reg agg_req_reg;
   reg agg_wait_reg;
@@ -102,6 +116,7 @@ module bw_alc_walker #(
   // Level finder
   reg search_more_reg;
   reg [TICK_W-1:0] search_tick_reg;
+  reg plane_reg;
   reg bmp_req_reg;
   reg bmp_wait_reg;
   reg [CREDIT_W-1:0] level_credit_reg;
@@ -111,6 +126,8 @@ module bw_alc_walker #(
   reg chase_wait_reg;
   reg [HANDLE_W-1:0] chase_handle_reg;
   reg chase_through_reg;
+  reg chase_sibling_reg;
+  reg chase_io_reg;
   reg pending_valid_reg;
   reg [HANDLE_W-1:0] pending_handle_reg;
   reg order_valid_reg;
@@ -118,18 +135,26 @@ module bw_alc_walker #(
   reg [QTY_W-1:0] order_qty_reg;
   reg [QTY_W-1:0] order_disp_reg;
   reg order_through_reg;
+  reg order_sibling_reg;
+  reg order_io_reg;
+  reg [`BW_CLASS_W-1:0] order_class_reg;
 
   wire head_valid;
   wire [HANDLE_W-1:0] head_data;
   wire head_through;
+  wire head_sibling;
+  wire head_io;
   wire head_ready;
   wire [HEAD_COUNT_W-1:0] head_count;
   wire head_push;
   wire [HANDLE_W-1:0] head_push_data;
   wire head_push_through;
+  wire head_push_sibling;
+  wire head_push_io;
   wire head_pop;
   wire level_valid;
   wire [TICK_W-1:0] level_tick;
+  wire level_io;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker; credits keep these FIFOs from filling
   wire level_ready;
@@ -149,6 +174,7 @@ module bw_alc_walker #(
   wire down = !purge_reg && (SIDE == `BW_SIDE_BUY);
   wire [TICK_W-1:0] search_end = down ? TICK_MIN : TICK_MAX;
   wire [TICK_W-1:0] search_first = (!start_purge && (SIDE == `BW_SIDE_BUY)) ? TICK_MAX : TICK_MIN;
+  wire [TICK_W-1:0] search_restart = down ? TICK_MAX : TICK_MIN;
 
   // Read the queue heads once per job
   wire agg_fire = agg_req_reg && agg_req_ready;
@@ -171,8 +197,14 @@ module bw_alc_walker #(
   wire bmp_more = bmp_in_bound && (bmp_rsp_tick != search_end) && (bmp_rsp_tick != bound_reg);
   wire                     bmp_issue = active_reg && fixed_done_reg && !stop_reg && level_room && search_more_reg &&
       !bmp_req_reg && !bmp_wait_reg;
-  wire bmp_direct = active_reg && !stop_reg && level_room && bmp_take && bmp_more;
+
+  // Turn to the IO plane's best price once the regular plane is done, while the regular orders
+  // found are still being read
+  wire planes_left = io_walk_reg && !plane_reg;
+  wire plane_switch = planes_left && !stop_reg && bmp_take && !bmp_more;
+  wire bmp_direct = active_reg && !stop_reg && level_room && bmp_take && (bmp_more || plane_switch);
   wire [TICK_W-1:0] bmp_next_tick = down ? bmp_rsp_tick - 1'b1 : bmp_rsp_tick + 1'b1;
+  wire [TICK_W-1:0] bmp_step_tick = plane_switch ? search_restart : bmp_next_tick;
   wire bmp_fire = bmp_req_valid && bmp_req_ready;
   assign level_push = bmp_take && bmp_in_bound && !stop_reg;
 
@@ -181,16 +213,23 @@ module bw_alc_walker #(
   wire lvl_fire = level_valid && !stop_reg && lvl_req_ready;
   wire lvl_take = lvl_rsp_valid && (lvl_wait_reg != {CREDIT_W{1'b0}});
   wire lvl_push = lvl_take && lvl_rsp_found && !stop_reg;
+  wire lvl_rsp_io = lvl_rsp_entry[`BW_LVL_IO];
   assign level_pop = lvl_fire || level_drop;
 
   // Push the outside head of an export once every level head is queued
-  wire levels_done = fixed_done_reg && !search_more_reg && !bmp_req_reg && !bmp_wait_reg && !level_valid &&
-      (lvl_wait_reg == {CREDIT_W{1'b0}});
+  wire levels_done = fixed_done_reg && !search_more_reg && !planes_left && !bmp_req_reg && !bmp_wait_reg &&
+      !level_valid && (lvl_wait_reg == {CREDIT_W{1'b0}});
   wire outside_push = active_reg && export_reg && fixed_valid_reg[2] && levels_done && head_ready;
 
   assign head_push = fixed_push || lvl_push || outside_push;
   assign head_push_data = fixed_push ? fixed_data : (outside_push ? fixed_head_reg[2] : lvl_rsp_entry[`BW_LVL_HEAD]);
   assign head_push_through = fixed_push && fixed_first[1];
+
+  // Flag a regular level's sibling as the lookup found it, because IO levels do not change before
+  // the walk reaches them. Every walk reaches an IO level only after the regular orders at its tick
+  // have left, so an IO level's ops carry no sibling.
+  assign head_push_sibling = lvl_push && !lvl_rsp_io && lvl_rsp_sibling;
+  assign head_push_io = lvl_push && lvl_rsp_io;
 
   // A level leaves the credit count once its head is queued or it is dropped
   wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_take} + {1'b0, level_drop};
@@ -215,7 +254,9 @@ module bw_alc_walker #(
   wire [SUM_W:0] left_after = {1'b0, left_reg} - {{(SUM_W + 1 - QTY_W) {1'b0}}, order_qty_reg};
   wire order_covers = left_after[SUM_W] || (left_after[SUM_W-1:0] == {SUM_W{1'b0}});
   wire order_use = order_valid_reg && !stop_reg;
-  wire order_iceberg = export_reg && (order_disp_reg != {QTY_W{1'b0}}) && (order_disp_reg < order_qty_reg);
+  wire order_expire = export_reg && (order_class_reg != `BW_CLASS_REGULAR);
+  wire                     order_iceberg = export_reg && !order_expire && (order_disp_reg != {QTY_W{1'b0}}) &&
+      (order_disp_reg < order_qty_reg);
   assign op_push = order_use && (!fill_mode || (order_qty_reg != {QTY_W{1'b0}}));
   assign op_data = {
     order_handle_reg,
@@ -223,14 +264,23 @@ module bw_alc_walker #(
     left_reg[QTY_W-1:0],
     fill_mode && order_covers,
     order_iceberg,
-    order_through_reg
+    order_through_reg,
+    order_sibling_reg,
+    order_expire,
+    order_io_reg
   };
+
+  // The regular orders of the IO pass's side total exactly its regular volume, so the order
+  // that covers it hands the walk over to the IO orders
+  wire io_refill = io_walk_reg && !io_pass_reg;
+  wire [SUM_W-1:0] left_refill = io_refill ? extra_reg : {SUM_W{1'b0}};
 
   // Finish once nothing is left to read and every op has left
   wire reads_idle = !agg_req_reg && !agg_wait_reg && !bmp_req_reg && !bmp_wait_reg &&
       (lvl_wait_reg == {CREDIT_W{1'b0}}) && !level_valid && !chase_wait_reg && !pending_valid_reg &&
       !order_valid_reg;
-  wire exhausted = fixed_done_reg && !search_more_reg && !head_valid && (fixed_valid_reg == {AGG_QUEUES{1'b0}});
+  wire                     exhausted = fixed_done_reg && !search_more_reg && !planes_left && !head_valid &&
+      (fixed_valid_reg == {AGG_QUEUES{1'b0}});
   wire finish = active_reg && reads_idle && (stop_reg || exhausted) && !op_fifo_valid;
 
   bw_fifo #(
@@ -242,15 +292,15 @@ module bw_alc_walker #(
       .rst_n  (rst_n),
       .s_valid(head_push),
       .s_ready(head_ready),
-      .s_data ({head_push_data, head_push_through}),
+      .s_data ({head_push_data, head_push_through, head_push_sibling, head_push_io}),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data ({head_data, head_through}),
+      .m_data ({head_data, head_through, head_sibling, head_io}),
       .count  (head_count)
   );
 
   bw_fifo #(
-      .WIDTH  (TICK_W),
+      .WIDTH  (LEVEL_ENTRY_W),
       .DEPTH  (LEVEL_DEPTH),
       .COUNT_W(LEVEL_COUNT_W)
   ) u_level_fifo (
@@ -258,10 +308,10 @@ module bw_alc_walker #(
       .rst_n  (rst_n),
       .s_valid(level_push),
       .s_ready(level_ready),
-      .s_data (bmp_rsp_tick),
+      .s_data ({bmp_rsp_tick, plane_reg}),
       .m_valid(level_valid),
       .m_ready(level_pop),
-      .m_data (level_tick),
+      .m_data ({level_tick, level_io}),
       .count  (level_count)
   );
 
@@ -270,15 +320,25 @@ module bw_alc_walker #(
       .DEPTH  (OP_DEPTH),
       .COUNT_W(OP_COUNT_W)
   ) u_op_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(op_push),
       .s_ready(op_fifo_ready),
-      .s_data (op_data),
+      .s_data(op_data),
       .m_valid(op_fifo_valid),
       .m_ready(op_ready),
-      .m_data ({op_handle, op_order_qty, queued_left, queued_covers, op_iceberg, op_through}),
-      .count  (op_count)
+      .m_data({
+        op_handle,
+        op_order_qty,
+        queued_left,
+        queued_covers,
+        op_iceberg,
+        op_through,
+        op_sibling,
+        op_expire,
+        op_io
+      }),
+      .count(op_count)
   );
 
   // Job and side totals
@@ -291,6 +351,9 @@ module bw_alc_walker #(
       bound_reg       <= {TICK_W{1'b0}};
       left_reg        <= {SUM_W{1'b0}};
       stop_reg        <= 1'b0;
+      io_walk_reg     <= 1'b0;
+      io_pass_reg     <= 1'b0;
+      extra_reg       <= {SUM_W{1'b0}};
       agg_req_reg     <= 1'b0;
       agg_wait_reg    <= 1'b0;
       fixed_valid_reg <= {AGG_QUEUES{1'b0}};
@@ -301,8 +364,11 @@ module bw_alc_walker #(
       export_reg      <= start_export;
       instrument_reg  <= start_instrument;
       bound_reg       <= start_purge ? TICK_MAX : (start_export ? ~search_first : start_tick);
-      left_reg        <= start_volume;
+      left_reg        <= start_volume - start_extra;
       stop_reg        <= !start_purge && !start_export && (start_volume == {SUM_W{1'b0}});
+      io_walk_reg     <= !start_purge && !start_export && (start_extra != {SUM_W{1'b0}});
+      io_pass_reg     <= 1'b0;
+      extra_reg       <= start_extra;
       agg_req_reg     <= 1'b1;
       agg_wait_reg    <= 1'b0;
       fixed_valid_reg <= {AGG_QUEUES{1'b0}};
@@ -316,6 +382,7 @@ module bw_alc_walker #(
         agg_wait_reg <= 1'b0;
         fixed_valid_reg[0] <= agg_rsp_entry[MARKET_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
         fixed_valid_reg[1] <= agg_rsp_entry[THROUGH_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}};
+        if (purge_reg || export_reg) io_walk_reg <= agg_rsp_entry[`BW_AGG_IO] != {SUM_W{1'b0}};
         fixed_valid_reg[2] <= (purge_reg || export_reg) &&
             (agg_rsp_entry[OUTSIDE_LSB+Q_COUNT_LSB+:Q_COUNT_W] != {Q_COUNT_W{1'b0}});
       end
@@ -326,8 +393,9 @@ module bw_alc_walker #(
         fixed_done_reg <= 1'b1;
 
       if (op_push && fill_mode) begin
-        left_reg <= order_covers ? {SUM_W{1'b0}} : left_after[SUM_W-1:0];
-        if (order_covers) stop_reg <= 1'b1;
+        left_reg <= order_covers ? left_refill : left_after[SUM_W-1:0];
+        if (order_covers && io_refill) io_pass_reg <= 1'b1;
+        if (order_covers && !io_refill) stop_reg <= 1'b1;
       end
       if (finish) active_reg <= 1'b0;
     end
@@ -346,6 +414,7 @@ module bw_alc_walker #(
     if (!rst_n) begin
       search_more_reg  <= 1'b0;
       search_tick_reg  <= {TICK_W{1'b0}};
+      plane_reg        <= 1'b0;
       bmp_req_reg      <= 1'b0;
       bmp_wait_reg     <= 1'b0;
       level_credit_reg <= {CREDIT_W{1'b0}};
@@ -353,6 +422,7 @@ module bw_alc_walker #(
     end else if (start) begin
       search_more_reg  <= 1'b1;
       search_tick_reg  <= search_first;
+      plane_reg        <= 1'b0;
       level_credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if ((bmp_issue || bmp_direct) && !bmp_fire) bmp_req_reg <= 1'b1;
@@ -360,9 +430,10 @@ module bw_alc_walker #(
       if (bmp_fire) bmp_wait_reg <= 1'b1;
       else if (bmp_take) bmp_wait_reg <= 1'b0;
       if (bmp_take) begin
-        search_more_reg <= bmp_more;
-        search_tick_reg <= bmp_next_tick;
+        search_more_reg <= bmp_more || plane_switch;
+        search_tick_reg <= bmp_step_tick;
       end
+      if (plane_switch) plane_reg <= 1'b1;
       if (stop_reg) search_more_reg <= 1'b0;
 
       level_credit_reg <= level_credit_reg + {{(CREDIT_W - 1) {1'b0}}, bmp_issue || bmp_direct} -
@@ -401,12 +472,17 @@ module bw_alc_walker #(
     if (ost_fire) begin
       chase_handle_reg  <= ost_req_handle;
       chase_through_reg <= from_head ? head_through : chase_through_reg;
+      chase_sibling_reg <= from_head ? head_sibling : chase_sibling_reg;
+      chase_io_reg      <= from_head ? head_io : chase_io_reg;
     end
     if (chase_take) begin
       order_handle_reg  <= chase_handle_reg;
       order_qty_reg     <= ost_rsp_qty;
       order_disp_reg    <= ost_rsp_disp;
       order_through_reg <= chase_through_reg;
+      order_sibling_reg <= chase_sibling_reg;
+      order_io_reg      <= chase_io_reg;
+      order_class_reg   <= ost_rsp_class;
     end
   end
 
@@ -418,11 +494,13 @@ module bw_alc_walker #(
   assign lvl_req_instrument = instrument_reg;
   assign lvl_req_side = SIDE;
   assign lvl_req_tick = level_tick;
+  assign lvl_req_io = level_io;
   assign bmp_req_valid = bmp_req_reg || bmp_direct;
   assign bmp_req_instrument = instrument_reg;
   assign bmp_req_side = SIDE;
-  assign bmp_req_tick = bmp_req_reg ? search_tick_reg : bmp_next_tick;
+  assign bmp_req_tick = bmp_req_reg ? search_tick_reg : bmp_step_tick;
   assign bmp_req_down = down;
+  assign bmp_req_io = plane_reg || (!bmp_req_reg && plane_switch);
   assign agg_req_valid = agg_req_reg;
   assign agg_req_instrument = instrument_reg;
   assign agg_req_side = SIDE;

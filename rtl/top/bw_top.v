@@ -198,6 +198,8 @@ module bw_top #(
   wire [                1:0] dec_outcome;
   wire [     `BW_TICK_W-1:0] dec_tick;
   wire [      `BW_SUM_W-1:0] dec_volume;
+  wire [      `BW_SUM_W-1:0] dec_extra;
+  wire                       dec_io_side;
   wire                       dec_use_ref;
   wire [    `BW_PRICE_W-1:0] dec_ref_price;
   wire [   `BW_HANDLE_W-1:0] dec_head;
@@ -281,8 +283,8 @@ module bw_top #(
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                       bmp_walk_buy_req_io = 1'b0;
-  wire                       bmp_walk_sell_req_io = 1'b0;
+  wire                       bmp_walk_buy_req_io;
+  wire                       bmp_walk_sell_req_io;
 
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
@@ -309,15 +311,17 @@ module bw_top #(
   wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty;
   wire                       lvl_scan_rsp_sell_io_found;
   wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty;
+  wire                       lvl_change_io;
+  wire                       bmp_change_io;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Class fields of the walker ports
+  wire                       lvl_walk_buy_req_io;
+  wire                       lvl_walk_sell_req_io;
   wire                       lvl_walk_buy_rsp_sibling;
   wire                       lvl_walk_sell_rsp_sibling;
   wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
   wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
-  wire                       lvl_change_io;
-  wire                       bmp_change_io;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                       lvl_walk_buy_req_io = 1'b0;
-  wire                       lvl_walk_sell_req_io = 1'b0;
 
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -645,6 +649,8 @@ module bw_top #(
       .dec_outcome            (dec_outcome),
       .dec_tick               (dec_tick),
       .dec_volume             (dec_volume),
+      .dec_extra              (dec_extra),
+      .dec_io_side            (dec_io_side),
       .dec_use_ref            (dec_use_ref),
       .dec_ref_price          (dec_ref_price),
       .dec_head               (dec_head),
@@ -756,6 +762,8 @@ module bw_top #(
       .dec_outcome                 (dec_outcome),
       .dec_tick                    (dec_tick),
       .dec_volume                  (dec_volume),
+      .dec_extra                   (dec_extra),
+      .dec_io_side                 (dec_io_side),
       .dec_use_ref                 (dec_use_ref),
       .dec_ref_price               (dec_ref_price),
       .dec_head                    (dec_head),
@@ -771,16 +779,19 @@ module bw_top #(
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -798,22 +809,26 @@ module bw_top #(
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -831,6 +846,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .busy                        (alc_busy)
   );
