@@ -60,7 +60,34 @@ module bw_alc_checker (
     input logic                    price_rsp_take,
     input logic                    walker_hold,
     input logic                    walker_op_ready,
-    input logic                    busy
+    input logic                    busy,
+    input logic [   `BW_SUM_W-1:0] dec_extra,
+    input logic                    dec_io_side,
+    input logic [  `BW_TICK_W-1:0] dec_tick,
+    input logic                    walk_start,
+    input logic                    fill_start,
+    input logic                    buy_op_pop,
+    input logic                    buy_op_io,
+    input logic                    buy_op_sibling,
+    input logic                    buy_order_valid,
+    input logic                    buy_order_io,
+    input logic [ `BW_CLASS_W-1:0] buy_order_class,
+    input logic                    buy_io_pass,
+    input logic                    buy_lvl_fire,
+    input logic [  `BW_TICK_W-1:0] buy_lvl_tick,
+    input logic                    buy_bmp_fire,
+    input logic                    buy_bmp_io,
+    input logic                    sell_op_pop,
+    input logic                    sell_op_io,
+    input logic                    sell_op_sibling,
+    input logic                    sell_order_valid,
+    input logic                    sell_order_io,
+    input logic [ `BW_CLASS_W-1:0] sell_order_class,
+    input logic                    sell_io_pass,
+    input logic                    sell_lvl_fire,
+    input logic [  `BW_TICK_W-1:0] sell_lvl_tick,
+    input logic                    sell_bmp_fire,
+    input logic                    sell_bmp_io
 );
 
   localparam int TRACK = 32;
@@ -80,17 +107,17 @@ module bw_alc_checker (
 
   // Decided uncrosses by their head ops, oldest first: instrument, trade, hand-off, extension,
   // volume. The front entry is the job whose walks and done op come next.
-  logic [ `BW_INSTR_W-1:0] track_instrument    [ TRACK];
-  logic [             2:0] track_kind          [ TRACK];
-  logic [   `BW_SUM_W-1:0] track_volume        [ TRACK];
+  logic [ `BW_INSTR_W-1:0] track_instrument     [ TRACK];
+  logic [             2:0] track_kind           [ TRACK];
+  logic [   `BW_SUM_W-1:0] track_volume         [ TRACK];
   logic [     TRACK_W-1:0] head_ptr_reg;
   logic [     TRACK_W-1:0] done_ptr_reg;
   logic [     TRACK_W-1:0] start_ptr_reg;
   logic [       TRACK_W:0] decided_reg;
-  logic [ `BW_INSTR_W-1:0] dec_track_reg       [ TRACK];
+  logic [ `BW_INSTR_W-1:0] dec_track_reg        [ TRACK];
   logic [     TRACK_W-1:0] dec_wr_reg;
   logic [     TRACK_W-1:0] dec_rd_reg;
-  logic [ `BW_INSTR_W-1:0] sent_track_reg      [ TRACK];
+  logic [ `BW_INSTR_W-1:0] sent_track_reg       [ TRACK];
   logic [     TRACK_W-1:0] sent_wr_reg;
   logic                    front_valid;
   logic                    front_trade;
@@ -99,7 +126,7 @@ module bw_alc_checker (
   logic [   `BW_SUM_W-1:0] front_volume;
 
   // Buy order store reads in flight, tagged with their requester (1 for the price read)
-  logic                    read_tag_reg        [ READS];
+  logic                    read_tag_reg         [ READS];
   logic [     READS_W-1:0] read_wr_reg;
   logic [     READS_W-1:0] read_rd_reg;
   logic [       READS_W:0] reads_reg;
@@ -108,13 +135,35 @@ module bw_alc_checker (
   logic                    fills_committed_reg;
   logic [     `BW_SUM_W:0] buy_sum_reg;
   logic [     `BW_SUM_W:0] sell_sum_reg;
-  logic                    start_purge_reg     [STARTS];
+  logic                    start_purge_reg      [STARTS];
   logic [    STARTS_W-1:0] start_wr_reg;
   logic [    STARTS_W-1:0] start_rd_reg;
   logic [      STARTS_W:0] starts_reg;
   logic                    op_done;
   logic                    first_pending_reg;
   logic [`BW_HANDLE_W-1:0] first_handle_reg;
+
+  // IO pass of each decision in decision order, and the running job's IO and regular fills per
+  // side, counted as the walkers hand their ops over
+  logic [   `BW_SUM_W-1:0] dec_extra_track      [ TRACK];
+  logic                    dec_side_track       [ TRACK];
+  logic [  `BW_TICK_W-1:0] dec_tick_track       [ TRACK];
+  logic [     TRACK_W-1:0] run_ptr;
+  logic [   `BW_SUM_W-1:0] run_extra;
+  logic                    run_io_side;
+  logic [  `BW_TICK_W-1:0] run_tick;
+  logic                    buy_fill_walk;
+  logic                    sell_fill_walk;
+  logic                    buy_io_owner;
+  logic                    sell_io_owner;
+  logic [     `BW_SUM_W:0] buy_io_sum_reg;
+  logic [     `BW_SUM_W:0] sell_io_sum_reg;
+  logic                    buy_partial_reg;
+  logic                    sell_partial_reg;
+  logic                    buy_io_searched_reg;
+  logic                    sell_io_searched_reg;
+  logic                    buy_partial;
+  logic                    sell_partial;
 
   assign op_fire = m_op_valid && m_op_ready;
   assign op_code = m_op_data[`BW_OP_CODE];
@@ -129,6 +178,16 @@ module bw_alc_checker (
   assign front_handoff = front_valid && track_kind[done_ptr_reg][1];
   assign front_extension = front_valid && track_kind[done_ptr_reg][0];
   assign front_volume = track_volume[done_ptr_reg];
+  assign run_ptr = start_ptr_reg - 1'b1;
+  assign run_extra = dec_extra_track[run_ptr];
+  assign run_io_side = dec_side_track[run_ptr];
+  assign run_tick = dec_tick_track[run_ptr];
+  assign buy_fill_walk = !buy_purge && !buy_export;
+  assign sell_fill_walk = !sell_purge && !sell_export;
+  assign buy_io_owner = (run_extra != '0) && (run_io_side == `BW_SIDE_BUY);
+  assign sell_io_owner = (run_extra != '0) && (run_io_side == `BW_SIDE_SELL);
+  assign buy_partial = buy_op_pop && buy_fill_walk && (buy_op_fill_qty < buy_op_order_qty);
+  assign sell_partial = sell_op_pop && sell_fill_walk && (sell_op_fill_qty < sell_op_order_qty);
 
   // Follow each decided uncross from its head op to its done op
   always_ff @(posedge clk) begin
@@ -143,6 +202,9 @@ module bw_alc_checker (
     end else begin
       if (dec_valid && dec_ready) begin
         dec_track_reg[dec_wr_reg] <= dec_instrument;
+        dec_extra_track[dec_wr_reg] <= dec_extra;
+        dec_side_track[dec_wr_reg] <= dec_io_side;
+        dec_tick_track[dec_wr_reg] <= dec_tick;
         dec_wr_reg <= dec_wr_reg + 1'b1;
       end
       if (op_fire && head_code) begin
@@ -215,6 +277,39 @@ module bw_alc_checker (
       end
       if (op_done) start_rd_reg <= start_rd_reg + 1'b1;
       starts_reg <= starts_reg + (job_take || purge_take) - op_done;
+    end
+  end
+
+  // Sum the IO fills of the running job per side, note partial fills, and note an IO plane search
+  // since the walker's start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buy_io_sum_reg       <= '0;
+      sell_io_sum_reg      <= '0;
+      buy_partial_reg      <= 1'b0;
+      sell_partial_reg     <= 1'b0;
+      buy_io_searched_reg  <= 1'b0;
+      sell_io_searched_reg <= 1'b0;
+    end else begin
+      if (buy_op_pop && buy_fill_walk && buy_op_io)
+        buy_io_sum_reg <= buy_io_sum_reg + {{(`BW_SUM_W + 1 - `BW_QTY_W) {1'b0}}, buy_op_fill_qty};
+      if (sell_op_pop && sell_fill_walk && sell_op_io)
+        sell_io_sum_reg <= sell_io_sum_reg + {{(`BW_SUM_W + 1 - `BW_QTY_W) {1'b0}}, sell_op_fill_qty};
+      if (buy_partial) buy_partial_reg <= 1'b1;
+      if (sell_partial) sell_partial_reg <= 1'b1;
+      if (fill_start) begin
+        buy_io_sum_reg   <= '0;
+        sell_io_sum_reg  <= '0;
+        buy_partial_reg  <= 1'b0;
+        sell_partial_reg <= 1'b0;
+      end
+      if (walk_start) begin
+        buy_io_searched_reg  <= 1'b0;
+        sell_io_searched_reg <= 1'b0;
+      end else begin
+        if (buy_bmp_fire && buy_bmp_io) buy_io_searched_reg <= 1'b1;
+        if (sell_bmp_fire && sell_bmp_io) sell_io_searched_reg <= 1'b1;
+      end
     end
   end
 
@@ -386,6 +481,89 @@ module bw_alc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) walker_hold |-> !walker_op_ready)
   else $error("walker op issued while an uncross waits for its auction op");
 
+  // Fill IO orders only on the side opposite the surplus, and only when the auction gives them a
+  // volume
+  a_buy_io_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) buy_op_pop && buy_fill_walk && buy_op_io |-> buy_io_owner)
+  else $error("IO buy filled on the surplus side or without extra volume");
+
+  a_sell_io_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) sell_op_pop && sell_fill_walk && sell_op_io |->
+      sell_io_owner)
+  else $error("IO sell filled on the surplus side or without extra volume");
+
+  a_surplus_no_io_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_bmp_fire && buy_bmp_io && buy_fill_walk |-> buy_io_owner) and
+      (sell_bmp_fire && sell_bmp_io && sell_fill_walk |-> sell_io_owner))
+  else $error("IO plane searched in an allocation that gives that side no IO volume");
+
+  // Fill exactly the extra volume from the IO orders
+  a_io_volume :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && op_code == `BW_OP_FENCE && front_trade |->
+      buy_io_sum_reg == (buy_io_owner ? {1'b0, run_extra} : '0) &&
+      sell_io_sum_reg == (sell_io_owner ? {1'b0, run_extra} : '0))
+  else
+    $error(
+        "IO fills %0d buy and %0d sell for extra volume %0d",
+        buy_io_sum_reg,
+        sell_io_sum_reg,
+        run_extra
+    );
+
+  // Fill the IO side's regular orders completely before its IO orders, and at most one order a side
+  // partially
+  a_io_side_regular_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_op_pop && buy_fill_walk && !buy_op_io && buy_io_owner |-> buy_op_fill_qty == buy_op_order_qty) and
+      (sell_op_pop && sell_fill_walk && !sell_op_io && sell_io_owner |-> sell_op_fill_qty == sell_op_order_qty))
+  else $error("regular order filled partially on the side of the IO pass");
+
+  a_io_after_regular :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_order_valid && buy_fill_walk |-> buy_order_io == buy_io_pass) and
+      (sell_order_valid && sell_fill_walk |-> sell_order_io == sell_io_pass))
+  else $error("IO order allocated in the regular pass, or a regular one in the IO pass");
+
+  a_one_partial :
+  assert property (@(posedge clk) disable iff (!rst_n) !(buy_partial && buy_partial_reg) &&
+      !(sell_partial && sell_partial_reg))
+  else $error("second partial fill on one side");
+
+  // Fill no order beyond the equilibrium, in either plane
+  a_no_fill_beyond_p0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_lvl_fire && buy_fill_walk |-> buy_lvl_tick >= run_tick) and
+      (sell_lvl_fire && sell_fill_walk |-> sell_lvl_tick <= run_tick))
+  else $error("level beyond the equilibrium read for allocation");
+
+  // Keep the class of an order to the plane it was found in, and flag no sibling for an IO level
+  a_class_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_order_valid |-> buy_order_io == (buy_order_class == `BW_CLASS_IO)) and
+      (sell_order_valid |-> sell_order_io == (sell_order_class == `BW_CLASS_IO)))
+  else $error("order class differs from the plane it was found in");
+
+  a_io_no_sibling :
+  assert property (@(posedge clk) disable iff (!rst_n) !(buy_op_pop && buy_op_io && buy_op_sibling) &&
+      !(sell_op_pop && sell_op_io && sell_op_sibling))
+  else $error("op of an IO level flagged with a sibling level");
+
+  // Walk the regular plane before the IO plane in every job
+  a_regular_plane_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buy_bmp_fire && !buy_bmp_io |-> !buy_io_searched_reg) and
+      (sell_bmp_fire && !sell_bmp_io |-> !sell_io_searched_reg))
+  else $error("regular plane searched after the IO plane");
+
+  // Expire an order in one message, and flag expiry and first messages on exports only
+  a_expire_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && (op_code == `BW_OP_FILL ||
+      op_code == `BW_OP_PURGE || op_code == `BW_OP_EXPORT) |->
+      !(m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_EXPORT_EXPIRE) && m_op_data[`BW_OP_FLAGS] & (8'd1 << `BW_EXPORT_FIRST)) &&
+      (op_code == `BW_OP_EXPORT || !(m_op_data[`BW_OP_FLAGS] & ((8'd1 << `BW_EXPORT_EXPIRE) | (8'd1 << `BW_EXPORT_FIRST)))))
+  else $error("expiry or first-message flag on the wrong op");
+
 endmodule
 
 bind bw_alc bw_alc_checker u_bw_alc_checker (
@@ -446,5 +624,32 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .price_rsp_take      (u_head.price_take),
     .walker_hold         (walker_hold),
     .walker_op_ready     (buy_op_ready || sell_op_ready),
-    .busy                (busy)
+    .busy                (busy),
+    .dec_extra           (dec_extra),
+    .dec_io_side         (dec_io_side),
+    .dec_tick            (dec_tick),
+    .walk_start          (walk_start_reg),
+    .fill_start          (walk_start_reg && fill_job),
+    .buy_op_pop          (buy_op_pop),
+    .buy_op_io           (buy_op_io),
+    .buy_op_sibling      (buy_op_sibling),
+    .buy_order_valid     (u_buy.order_use),
+    .buy_order_io        (u_buy.order_io_reg),
+    .buy_order_class     (u_buy.order_class_reg),
+    .buy_io_pass         (u_buy.io_pass_reg),
+    .buy_lvl_fire        (lvl_walk_buy_req_valid && lvl_walk_buy_req_ready),
+    .buy_lvl_tick        (lvl_walk_buy_req_tick),
+    .buy_bmp_fire        (bmp_walk_buy_req_valid && bmp_walk_buy_req_ready),
+    .buy_bmp_io          (bmp_walk_buy_req_io),
+    .sell_op_pop         (sell_op_pop),
+    .sell_op_io          (sell_op_io),
+    .sell_op_sibling     (sell_op_sibling),
+    .sell_order_valid    (u_sell.order_use),
+    .sell_order_io       (u_sell.order_io_reg),
+    .sell_order_class    (u_sell.order_class_reg),
+    .sell_io_pass        (u_sell.io_pass_reg),
+    .sell_lvl_fire       (lvl_walk_sell_req_valid && lvl_walk_sell_req_ready),
+    .sell_lvl_tick       (lvl_walk_sell_req_tick),
+    .sell_bmp_fire       (bmp_walk_sell_req_valid && bmp_walk_sell_req_ready),
+    .sell_bmp_io         (bmp_walk_sell_req_io)
 );
