@@ -55,6 +55,7 @@ constexpr int kAggQueueWidth = 94;
 constexpr int kAggCount = 30;
 constexpr int kAggTotal = 46;
 constexpr int kAggInband = 282;
+constexpr int kAggIo = 330;
 constexpr int kLvlValid = 0;
 constexpr int kLvlInstr = 1;
 constexpr int kLvlSide = 8;
@@ -63,6 +64,12 @@ constexpr int kLvlQty = 20;
 constexpr int kLvlCount = 68;
 constexpr int kLvlHead = 84;
 constexpr int kLvlTail = 99;
+constexpr int kLvlIo = 114;
+
+// Order classes
+constexpr int kRegular = 0;
+constexpr int kClosingOnly = 1;
+constexpr int kImbalanceOnly = 2;
 
 // Flags
 constexpr int kFlagNoCross = 1;
@@ -70,6 +77,8 @@ constexpr int kFlagRefPrice = 2;
 constexpr int kFlagNoTrade = 4;
 constexpr int kFlagBeyond = 8;
 constexpr int kExportFirst = 1;
+constexpr int kExportExpire = 2;
+constexpr int kWalkSibling = 4;
 constexpr int kDonePurge = 1;
 constexpr int kDoneExtend = 2;
 
@@ -116,15 +125,19 @@ struct Order {
   uint32_t qty = 0;
   uint32_t disp = 0;
   uint64_t price = 0;
+  int cls = kRegular;
   bool live = false;
 };
+
+// Level key: instrument, side, band index and level class (1 for IO)
+using LevelKey = std::tuple<int, int, int, int>;
 
 // Book of every instrument: orders, queues in arrival order and levels
 class BookModel {
  public:
   std::vector<Order> orders = std::vector<Order>(kHandles);
   std::map<std::tuple<int, int, int>, std::deque<int>> queues;
-  std::map<std::tuple<int, int, int>, std::deque<int>> levels;
+  std::map<LevelKey, std::deque<int>> levels;
   std::vector<int> free_handles;
 
   void reset(std::mt19937_64& rng) {
@@ -138,7 +151,7 @@ class BookModel {
 
   static uint64_t tick_price(int tick) { return 5000000000ull + static_cast<uint64_t>(tick) * 1000000ull; }
 
-  int add(int instrument, int side, Queue queue, int tick, uint32_t qty, uint32_t disp = 0) {
+  int add(int instrument, int side, Queue queue, int tick, uint32_t qty, uint32_t disp = 0, int cls = kRegular) {
     int handle = free_handles.back();
     free_handles.pop_back();
     Order& order = orders[handle];
@@ -148,20 +161,26 @@ class BookModel {
     order.tick = tick;
     order.qty = qty;
     order.disp = disp;
+    order.cls = cls;
     order.live = true;
     if (queue == kMarket) order.price = 0;
     else if (queue == kLevel) order.price = tick_price(tick);
     else order.price = tick_price(side ? -5 : kBandTicks + 5);
     if (queue == kLevel)
-      levels[{instrument, side, tick}].push_back(handle);
+      levels[{instrument, side, tick, cls == kImbalanceOnly}].push_back(handle);
     else
       queues[{instrument, side, queue}].push_back(handle);
     return handle;
   }
 
+  LevelKey key_of(int handle) const {
+    const Order& order = orders[handle];
+    return {order.instrument, order.side, order.tick, order.cls == kImbalanceOnly};
+  }
+
   std::deque<int>* list_of(int handle) {
     Order& order = orders[handle];
-    if (order.queue == kLevel) return &levels[{order.instrument, order.side, order.tick}];
+    if (order.queue == kLevel) return &levels[key_of(handle)];
     return &queues[{order.instrument, order.side, order.queue}];
   }
 
@@ -169,7 +188,7 @@ class BookModel {
     Order& order = orders[handle];
     std::deque<int>* list = list_of(handle);
     list->erase(std::find(list->begin(), list->end(), handle));
-    if (order.queue == kLevel && list->empty()) levels.erase({order.instrument, order.side, order.tick});
+    if (order.queue == kLevel && list->empty()) levels.erase(key_of(handle));
     order.live = false;
     free_handles.insert(free_handles.begin(), handle);
   }
@@ -186,18 +205,24 @@ class BookModel {
     return queues[{instrument, side, queue_id}];
   }
 
-  bool level_exists(int instrument, int side, int tick) { return levels.count({instrument, side, tick}) != 0; }
+  bool level_exists(int instrument, int side, int tick, int io = 0) {
+    return levels.count({instrument, side, tick, io}) != 0;
+  }
 
-  uint64_t level_qty(int instrument, int side, int tick) {
+  std::deque<int>& level(int instrument, int side, int tick, int io = 0) { return levels[{instrument, side, tick, io}]; }
+
+  uint64_t level_qty(int instrument, int side, int tick, int io = 0) {
     uint64_t total = 0;
-    for (int h : levels[{instrument, side, tick}]) total += orders[h].qty;
+    auto it = levels.find({instrument, side, tick, io});
+    if (it != levels.end())
+      for (int h : it->second) total += orders[h].qty;
     return total;
   }
 
-  // Nearest level at or beyond the tick in the given direction
-  bool search(int instrument, int side, int tick, bool down, int* found) {
+  // Nearest level of one class at or beyond the tick in the given direction
+  bool search(int instrument, int side, int tick, bool down, int io, int* found) {
     for (int t = tick; t >= 0 && t < kBandTicks; t += down ? -1 : 1) {
-      if (level_exists(instrument, side, t)) {
+      if (level_exists(instrument, side, t, io)) {
         *found = t;
         return true;
       }
@@ -224,6 +249,19 @@ class BookModel {
       if (level_exists(instrument, 1, t)) total += level_qty(instrument, 1, t);
     return total;
   }
+
+  // IO buys at the tick and above, IO sells at the tick and below
+  uint64_t io_demand(int instrument, int tick) {
+    uint64_t total = 0;
+    for (int t = tick; t < kBandTicks; ++t) total += level_qty(instrument, 0, t, 1);
+    return total;
+  }
+
+  uint64_t io_supply(int instrument, int tick) {
+    uint64_t total = 0;
+    for (int t = 0; t <= tick; ++t) total += level_qty(instrument, 1, t, 1);
+    return total;
+  }
 };
 
 struct Fill {
@@ -231,27 +269,40 @@ struct Fill {
   uint32_t qty;
 };
 
-// Independent allocation by the rank rules
-std::vector<Fill> reference_allocation(BookModel& book, int instrument, int side, int tick, uint64_t volume) {
-  std::vector<int> ranked;
-  for (int h : book.queue(instrument, side, kMarket)) ranked.push_back(h);
-  for (int h : book.queue(instrument, side, kThrough)) ranked.push_back(h);
-  if (side == 0) {
-    for (int t = kBandTicks - 1; t >= tick; --t)
-      if (book.level_exists(instrument, 0, t))
-        for (int h : book.levels[{instrument, 0, t}]) ranked.push_back(h);
-  } else {
-    for (int t = 0; t <= tick; ++t)
-      if (book.level_exists(instrument, 1, t))
-        for (int h : book.levels[{instrument, 1, t}]) ranked.push_back(h);
+// Levels of one class of a side from the best price towards a tick, each in arrival order
+void ranked_levels(BookModel& book, int instrument, int side, int io, int tick, std::vector<int>* ranked) {
+  for (int i = 0; i < kBandTicks; ++i) {
+    int t = side == 0 ? kBandTicks - 1 - i : i;
+    if (side == 0 ? t < tick : t > tick) break;
+    if (book.level_exists(instrument, side, t, io))
+      for (int h : book.level(instrument, side, t, io)) ranked->push_back(h);
   }
-  std::vector<Fill> fills;
+}
+
+void fill_in_order(BookModel& book, const std::vector<int>& ranked, uint64_t volume, std::vector<Fill>* fills) {
   uint64_t left = volume;
   for (int h : ranked) {
     if (left == 0) break;
     uint32_t qty = static_cast<uint32_t>(std::min<uint64_t>(left, book.orders[h].qty));
-    fills.push_back({h, qty});
+    fills->push_back({h, qty});
     left -= qty;
+  }
+}
+
+// Independent allocation by the rank rules: the side's regular and CO orders fill its volume less
+// the extra volume, and its IO orders, when the side is opposite the surplus, fill the extra volume
+std::vector<Fill> reference_allocation(BookModel& book, int instrument, int side, int tick, uint64_t volume,
+                                       uint64_t extra = 0) {
+  std::vector<int> ranked;
+  for (int h : book.queue(instrument, side, kMarket)) ranked.push_back(h);
+  for (int h : book.queue(instrument, side, kThrough)) ranked.push_back(h);
+  ranked_levels(book, instrument, side, 0, tick, &ranked);
+  std::vector<Fill> fills;
+  fill_in_order(book, ranked, volume - extra, &fills);
+  if (extra != 0) {
+    std::vector<int> io_ranked;
+    ranked_levels(book, instrument, side, 1, tick, &io_ranked);
+    fill_in_order(book, io_ranked, extra, &fills);
   }
   return fills;
 }
@@ -270,37 +321,43 @@ void apply_fill(BookModel& book, int handle, uint32_t qty) {
 struct Export {
   int handle;
   bool first;
+  bool expire;
 };
 
-// Residual export order: buy side first, market, through, levels from the best price, outside
+// Residual export order: buy side first, market, through, regular levels from the best price, IO
+// levels from the best price, outside. A CO or IO order is expired in one message.
 std::vector<Export> reference_export(BookModel& book, int instrument) {
   std::vector<int> ranked;
   for (int side = 0; side < 2; ++side) {
     for (int h : book.queue(instrument, side, kMarket)) ranked.push_back(h);
     for (int h : book.queue(instrument, side, kThrough)) ranked.push_back(h);
-    for (int i = 0; i < kBandTicks; ++i) {
-      int t = side == 0 ? kBandTicks - 1 - i : i;
-      if (book.level_exists(instrument, side, t))
-        for (int h : book.levels[{instrument, side, t}]) ranked.push_back(h);
-    }
+    ranked_levels(book, instrument, side, 0, side == 0 ? 0 : kBandTicks - 1, &ranked);
+    ranked_levels(book, instrument, side, 1, side == 0 ? 0 : kBandTicks - 1, &ranked);
     for (int h : book.queue(instrument, side, kOutside)) ranked.push_back(h);
   }
   std::vector<Export> exports;
   for (int h : ranked) {
-    if (is_iceberg(book.orders[h])) exports.push_back({h, true});
-    exports.push_back({h, false});
+    if (book.orders[h].cls != kRegular) {
+      exports.push_back({h, false, true});
+      continue;
+    }
+    if (is_iceberg(book.orders[h])) exports.push_back({h, true, false});
+    exports.push_back({h, false, false});
   }
   return exports;
 }
 
+// Close purge order: market, through and outside queues, then regular levels and IO levels, each
+// in ascending band index
 std::vector<int> reference_purge(BookModel& book, int instrument) {
   std::vector<int> order;
   for (int side = 0; side < 2; ++side) {
     for (Queue q : {kMarket, kThrough, kOutside})
       for (int h : book.queue(instrument, side, q)) order.push_back(h);
-    for (int t = 0; t < kBandTicks; ++t)
-      if (book.level_exists(instrument, side, t))
-        for (int h : book.levels[{instrument, side, t}]) order.push_back(h);
+    for (int io = 0; io < 2; ++io)
+      for (int t = 0; t < kBandTicks; ++t)
+        if (book.level_exists(instrument, side, t, io))
+          for (int h : book.level(instrument, side, t, io)) order.push_back(h);
   }
   return order;
 }
@@ -315,6 +372,8 @@ struct DecisionIn {
   int head = 0;
   uint64_t aux = 0;
   bool beyond = false;
+  uint64_t extra = 0;
+  int io_side = 0;
   int serial = -1;
 };
 
@@ -327,6 +386,7 @@ struct Expected {
   std::deque<Export> exports;
   uint64_t side_total[2] = {0, 0};
   bool head_seen = false;
+  bool io_seen[2] = {false, false};
   bool fence_seen = false;
   bool done_seen = false;
   int fences = 0;
@@ -418,13 +478,15 @@ class Bench {
     failures_ = 0;
   }
 
-  // Random book for one instrument; about one order in four shows only part of its quantity
+  // Random book for one instrument; about one order in four shows only part of its quantity. With
+  // auction-only orders, one order in five is CO and one level in three is an IO level.
   void build_book(int instrument, int levels_per_side, int orders_per_level, int market, int through, int outside,
-                  uint32_t qty_max) {
-    auto add = [&](int side, Queue queue, int tick) {
+                  uint32_t qty_max, bool auction_only = false) {
+    auto add = [&](int side, Queue queue, int tick, bool io = false) {
       uint32_t qty = 1 + random(qty_max);
       uint32_t disp = random(4) == 0 ? static_cast<uint32_t>(random(static_cast<uint64_t>(qty) + 1)) : 0;
-      book_.add(instrument, side, queue, tick, qty, disp);
+      int cls = io ? kImbalanceOnly : (auction_only && random(5) == 0 ? kClosingOnly : kRegular);
+      book_.add(instrument, side, queue, tick, qty, disp, cls);
     };
     for (int side = 0; side < 2; ++side) {
       for (int i = 0; i < market; ++i) add(side, kMarket, 0);
@@ -433,7 +495,8 @@ class Bench {
       for (int i = 0; i < levels_per_side; ++i) {
         int tick = side == 0 ? 900 + random(250) : 850 + random(250);
         int count = 1 + random(orders_per_level);
-        for (int k = 0; k < count; ++k) add(side, kLevel, tick);
+        bool io = auction_only && random(3) == 0;
+        for (int k = 0; k < count; ++k) add(side, kLevel, tick, io);
       }
     }
   }
@@ -449,13 +512,15 @@ class Bench {
     decision.instrument = instrument;
     decision.outcome = kOutTrade;
     decision.tick = tick;
-    decision.volume = std::min(book_.demand(instrument, tick), book_.supply(instrument, tick));
+    uint64_t demand = book_.demand(instrument, tick);
+    uint64_t supply = book_.supply(instrument, tick);
+    decision.volume = std::min(demand, supply);
     decision.use_ref = (tick == kRefIndex);
     decision.ref_price = 0x100000000ull + random(1ull << 40);
     decision.aux = rng_() & ((1ull << 50) - 1);
     if (!decision.use_ref) {
-      if (book_.level_exists(instrument, 0, tick)) decision.head = book_.levels[{instrument, 0, tick}].front();
-      else if (book_.level_exists(instrument, 1, tick)) decision.head = book_.levels[{instrument, 1, tick}].front();
+      if (book_.level_exists(instrument, 0, tick)) decision.head = book_.level(instrument, 0, tick).front();
+      else if (book_.level_exists(instrument, 1, tick)) decision.head = book_.level(instrument, 1, tick).front();
     }
 
     // A volume that leaves a through order short is an equilibrium beyond that side's edge
@@ -471,8 +536,20 @@ class Bench {
         break;
       }
     }
+
+    // IO orders opposite the surplus add the extra volume to a trade
+    if (decision.outcome == kOutTrade && decision.volume != 0 && demand != supply) {
+      decision.io_side = demand > supply ? 1 : 0;
+      uint64_t surplus = demand > supply ? demand - supply : supply - demand;
+      uint64_t io = demand > supply ? book_.io_supply(instrument, tick) : book_.io_demand(instrument, tick);
+      decision.extra = std::min(surplus, io);
+      decision.volume += decision.extra;
+      if (decision.extra != 0) ++io_decisions_;
+    }
     return decision;
   }
+
+  int io_decisions_ = 0;
 
   int beyond_decisions_ = 0;
 
@@ -499,7 +576,8 @@ class Bench {
     BookModel residual = book_;
     if (decision.outcome == kOutTrade) {
       for (int side = 0; side < 2; ++side) {
-        auto fills = reference_allocation(book_, decision.instrument, side, decision.tick, decision.volume);
+        auto fills = reference_allocation(book_, decision.instrument, side, decision.tick, decision.volume,
+                                          side == decision.io_side ? decision.extra : 0);
         expected.side_fills[side].assign(fills.begin(), fills.end());
         for (const Fill& fill : fills) apply_fill(residual, fill.handle, fill.qty);
       }
@@ -559,6 +637,13 @@ class Bench {
     purges_seen_ = 0;
     pair_pending_ = false;
     side_fills_[0] = side_fills_[1] = 0;
+    io_fills_[0] = io_fills_[1] = 0;
+    io_searches_[0] = io_searches_[1] = 0;
+    first_io_fill_[0] = first_io_fill_[1] = 0;
+    last_io_fill_[0] = last_io_fill_[1] = 0;
+    first_regular_fill_[0] = first_regular_fill_[1] = 0;
+    last_regular_fill_[0] = last_regular_fill_[1] = 0;
+    expiries_seen_ = 0;
     first_fill_ = 0;
     last_fill_ = 0;
     bw_tb::Watchdog watchdog(kWatchdog);
@@ -600,6 +685,8 @@ class Bench {
         top_->dec_head = d.head;
         top_->dec_aux = d.aux;
         top_->dec_beyond = d.beyond;
+        top_->dec_extra = d.extra;
+        top_->dec_io_side = d.io_side;
       }
       if (pending_uncross_ > 0 && !top_->commit_valid) {
         clear_wide(top_->commit_data, 5);
@@ -669,6 +756,7 @@ class Bench {
   }
 
   int exports_seen() const { return exports_seen_; }
+  uint64_t export_span() const { return last_export_ - first_export_; }
 
   BookModel book_;
 
@@ -704,6 +792,8 @@ class Bench {
     top_->dec_instrument = random(kInstruments);
     top_->dec_outcome = random(4);
     top_->dec_beyond = random(2);
+    top_->dec_extra = rng_() & ((1ull << 48) - 1);
+    top_->dec_io_side = random(2);
     top_->commit_valid = 0;
     clear_wide(top_->commit_data, 5);
     top_->m_op_ready = 0;
@@ -721,6 +811,10 @@ class Bench {
     top_->ost_walk_sell_rsp_qty = rng_();
     top_->ost_walk_buy_rsp_disp = rng_();
     top_->ost_walk_sell_rsp_disp = rng_();
+    top_->ost_walk_buy_rsp_class = random(4);
+    top_->ost_walk_sell_rsp_class = random(4);
+    top_->lvl_walk_buy_rsp_sibling = random(2);
+    top_->lvl_walk_sell_rsp_sibling = random(2);
   }
 
   // Present responses due now and random readies
@@ -748,6 +842,7 @@ class Bench {
           top_->ost_walk_buy_rsp_qty = f[2];
           top_->ost_walk_buy_rsp_price = f[3];
           top_->ost_walk_buy_rsp_disp = f[4];
+          top_->ost_walk_buy_rsp_class = f[5];
         } else {
           top_->ost_walk_sell_rsp_valid = 1;
           top_->ost_walk_sell_rsp_next_valid = f[0];
@@ -755,6 +850,7 @@ class Bench {
           top_->ost_walk_sell_rsp_qty = f[2];
           top_->ost_walk_sell_rsp_price = f[3];
           top_->ost_walk_sell_rsp_disp = f[4];
+          top_->ost_walk_sell_rsp_class = f[5];
         }
         ost_[side].pending.pop_front();
       }
@@ -762,6 +858,7 @@ class Bench {
         auto& f = lvl_[side].pending.front().fields;
         auto& entry = side ? top_->lvl_walk_sell_rsp_entry : top_->lvl_walk_buy_rsp_entry;
         clear_wide(entry, 4);
+        set_bits(entry, kLvlIo, 1, f[7]);
         set_bits(entry, kLvlValid, 1, f[0]);
         set_bits(entry, kLvlInstr, 7, f[1]);
         set_bits(entry, kLvlSide, 1, side);
@@ -774,10 +871,12 @@ class Bench {
           top_->lvl_walk_sell_rsp_valid = 1;
           top_->lvl_walk_sell_rsp_found = f[0];
           top_->lvl_walk_sell_rsp_location = random(1 << 16);
+          top_->lvl_walk_sell_rsp_sibling = f[8];
         } else {
           top_->lvl_walk_buy_rsp_valid = 1;
           top_->lvl_walk_buy_rsp_found = f[0];
           top_->lvl_walk_buy_rsp_location = random(1 << 16);
+          top_->lvl_walk_buy_rsp_sibling = f[8];
         }
         lvl_[side].pending.pop_front();
       }
@@ -797,7 +896,7 @@ class Bench {
       if (agg_[side].due(cycle_)) {
         auto& f = agg_[side].pending.front().fields;
         auto& entry = side ? top_->agg_walk_sell_rsp_entry : top_->agg_walk_buy_rsp_entry;
-        clear_wide(entry, 11);
+        clear_wide(entry, 12);
         for (int q = 0; q < 3; ++q) {
           int lsb = q * kAggQueueWidth;
           set_bits(entry, lsb, 15, f[q * 4 + 0]);
@@ -806,6 +905,7 @@ class Bench {
           set_bits(entry, lsb + kAggTotal, 48, f[q * 4 + 3]);
         }
         set_bits(entry, kAggInband, 48, f[12]);
+        set_bits(entry, kAggIo, 48, f[13]);
         if (side) top_->agg_walk_sell_rsp_valid = 1;
         else top_->agg_walk_buy_rsp_valid = 1;
         agg_[side].pending.pop_front();
@@ -837,12 +937,13 @@ class Bench {
         Order& order = book_.orders[handle];
         if (!order.live) {
           fail("DR-01: read of order " + std::to_string(handle) + ", which is no longer in the book");
-          ost_[side].schedule(cycle_, rng_, {random(2), random(kHandles), rng_() & 0xffffffff, rng_(), rng_() & 0xffffffff});
+          ost_[side].schedule(cycle_, rng_,
+                              {random(2), random(kHandles), rng_() & 0xffffffff, rng_(), rng_() & 0xffffffff, random(3)});
         } else {
           bool next_valid = false;
           int next = book_.next_of(handle, &next_valid);
           ost_[side].schedule(cycle_, rng_, {next_valid, next_valid ? static_cast<uint64_t>(next) : random(kHandles),
-                                             order.qty, order.price, order.disp});
+                                             order.qty, order.price, order.disp, static_cast<uint64_t>(order.cls)});
         }
       }
       bool lvl_valid = side ? top_->lvl_walk_sell_req_valid : top_->lvl_walk_buy_req_valid;
@@ -850,16 +951,20 @@ class Bench {
         int instrument = side ? top_->lvl_walk_sell_req_instrument : top_->lvl_walk_buy_req_instrument;
         int req_side = side ? top_->lvl_walk_sell_req_side : top_->lvl_walk_buy_req_side;
         int tick = side ? top_->lvl_walk_sell_req_tick : top_->lvl_walk_buy_req_tick;
+        int io = side ? top_->lvl_walk_sell_req_io : top_->lvl_walk_buy_req_io;
         if (!job_instrument(instrument) || req_side != side) fail("level read of the wrong instrument or side");
-        if (!book_.level_exists(instrument, req_side, tick)) {
-          fail("DR-01: read of level " + std::to_string(tick) + ", which is no longer in the book");
-          lvl_[side].schedule(cycle_, rng_, {0, 0, 0, 0, 0, 0, 0});
+        if (!book_.level_exists(instrument, req_side, tick, io)) {
+          fail("DR-01: read of level " + std::to_string(tick) + (io ? " (IO)" : "") +
+               ", which is not in the book");
+          lvl_[side].schedule(cycle_, rng_, {0, 0, 0, 0, 0, 0, 0, static_cast<uint64_t>(io), 0});
         } else {
-          auto& list = book_.levels[{instrument, req_side, tick}];
+          auto& list = book_.level(instrument, req_side, tick, io);
+          bool sibling = book_.level_exists(instrument, req_side, tick, !io);
           lvl_[side].schedule(cycle_, rng_,
                               {1, static_cast<uint64_t>(instrument), static_cast<uint64_t>(tick),
-                               book_.level_qty(instrument, req_side, tick), list.size(),
-                               static_cast<uint64_t>(list.front()), static_cast<uint64_t>(list.back())});
+                               book_.level_qty(instrument, req_side, tick, io), list.size(),
+                               static_cast<uint64_t>(list.front()), static_cast<uint64_t>(list.back()),
+                               static_cast<uint64_t>(io), sibling});
         }
       }
       bool bmp_valid = side ? top_->bmp_walk_sell_req_valid : top_->bmp_walk_buy_req_valid;
@@ -868,9 +973,13 @@ class Bench {
         int req_side = side ? top_->bmp_walk_sell_req_side : top_->bmp_walk_buy_req_side;
         int tick = side ? top_->bmp_walk_sell_req_tick : top_->bmp_walk_buy_req_tick;
         bool down = side ? top_->bmp_walk_sell_req_down : top_->bmp_walk_buy_req_down;
+        int io = side ? top_->bmp_walk_sell_req_io : top_->bmp_walk_buy_req_io;
         if (!job_instrument(instrument) || req_side != side) fail("bitmap search of the wrong instrument or side");
+        // Count IO plane searches of an allocation, before its first fence
+        if (io && !expected_.empty() && !expected_.front().purge && expected_.front().fences == 0)
+          ++io_searches_[side];
         int found = 0;
-        bool any = book_.search(instrument, req_side, tick, down, &found);
+        bool any = book_.search(instrument, req_side, tick, down, io, &found);
         bmp_[side].schedule(cycle_, rng_, {any, any ? static_cast<uint64_t>(found) : random(kBandTicks)});
       }
       bool agg_valid = side ? top_->agg_walk_sell_req_valid : top_->agg_walk_buy_req_valid;
@@ -889,12 +998,27 @@ class Bench {
           fields.push_back(book_.queue_total(instrument, req_side, q));
         }
         for (auto& level : book_.levels)
-          if (std::get<0>(level.first) == instrument && std::get<1>(level.first) == req_side)
+          if (std::get<0>(level.first) == instrument && std::get<1>(level.first) == req_side &&
+              std::get<3>(level.first) == 0)
             inband += book_.level_qty(instrument, req_side, std::get<2>(level.first));
         fields.push_back(inband);
+        fields.push_back(req_side == 0 ? book_.io_demand(instrument, 0) : book_.io_supply(instrument, kBandTicks - 1));
         agg_[side].schedule(cycle_, rng_, fields);
       }
     }
+  }
+
+  // The sibling flag of a walker op must say whether a level of the other class sits at the order's
+  // instrument, side and band index as the op commits
+  void check_sibling(const EngineOp& op) {
+    if (op.handle < 0 || op.handle >= kHandles || !book_.orders[op.handle].live) return;
+    const Order& order = book_.orders[op.handle];
+    bool want = order.queue == kLevel &&
+                book_.level_exists(order.instrument, order.side, order.tick, order.cls != kImbalanceOnly);
+    bool seen = (op.flags & kWalkSibling) != 0;
+    if (seen != want)
+      fail(std::string("sibling flag ") + (seen ? "set" : "clear") + " on op " + std::to_string(op.code) +
+           " of order " + std::to_string(op.handle) + " at band index " + std::to_string(order.tick));
   }
 
   // Commit ops in order after a delay, with a notice for those that have one
@@ -902,6 +1026,7 @@ class Bench {
     if (engine_.empty() || engine_.front().due > cycle_) return;
     EngineOp op = engine_.front();
     engine_.pop_front();
+    if (op.code == kCodeFill || op.code == kCodePurge || op.code == kCodeExport) check_sibling(op);
     if (op.code == kCodeFill) {
       Order& order = book_.orders[op.handle];
       if (!order.live || op.fill_qty > order.qty) {
@@ -916,6 +1041,7 @@ class Bench {
     } else if (op.code == kCodeExport) {
       if (!book_.orders[op.handle].live) fail("export of an order not in the book");
       else if (!(op.flags & kExportFirst)) book_.remove(op.handle);
+      else if (op.flags & kExportExpire) fail("expiry sent as the first of two messages");
     } else {
       clear_wide(top_->commit_data, 5);
       set_bits(top_->commit_data, 0, 4, op.code);
@@ -1002,6 +1128,18 @@ class Bench {
       if (side_fills_[side] == 0) side_first_[side] = cycle_;
       side_last_[side] = cycle_;
       ++side_fills_[side];
+      expect((op_flags & (kExportFirst | kExportExpire)) == 0, "fill op with an export flag");
+      bool io_order = book_.orders[handle].cls == kImbalanceOnly;
+      if (io_order) {
+        if (io_fills_[side] == 0) first_io_fill_[side] = cycle_;
+        last_io_fill_[side] = cycle_;
+        ++io_fills_[side];
+        e.io_seen[side] = true;
+      } else {
+        if (e.io_seen[side]) fail("regular fill after an IO fill on one side");
+        if (last_regular_fill_[side] == 0) first_regular_fill_[side] = cycle_;
+        last_regular_fill_[side] = cycle_;
+      }
       last_fill_ = cycle_;
       ++fills_seen_;
       if (e.side_fills[side].empty()) {
@@ -1018,6 +1156,7 @@ class Bench {
       expect(get_bits(data, kOpPrice, 64) == e.price, "fill price");
     } else if (code == kCodePurge) {
       expect(e.purge && !e.fence_seen, "purge op out of place");
+      expect((op_flags & (kExportFirst | kExportExpire)) == 0, "purge op with an export flag");
       ++purges_seen_;
       if (e.purges.empty()) {
         fail("purge beyond the book");
@@ -1040,9 +1179,12 @@ class Bench {
         Export want = e.exports.front();
         e.exports.pop_front();
         bool first = (op_flags & kExportFirst) != 0;
-        expect(handle == want.handle && first == want.first,
+        bool expire = (op_flags & kExportExpire) != 0;
+        if (expire) ++expiries_seen_;
+        expect(handle == want.handle && first == want.first && expire == want.expire,
                "export of order " + std::to_string(handle) + (first ? " (first of two)" : "") +
-                   ", reference order " + std::to_string(want.handle) + (want.first ? " (first of two)" : ""));
+                   (expire ? " (expiry)" : "") + ", reference order " + std::to_string(want.handle) +
+                   (want.first ? " (first of two)" : "") + (want.expire ? " (expiry)" : ""));
         expect(side == book_.orders[want.handle].side, "export side");
       }
     } else if (code == kCodeFence) {
@@ -1136,6 +1278,18 @@ class Bench {
   int side_fills_[2] = {0, 0};
   uint64_t side_first_[2] = {0, 0};
   uint64_t side_last_[2] = {0, 0};
+  int io_fills_[2] = {0, 0};
+  int io_searches_[2] = {0, 0};
+  uint64_t first_io_fill_[2] = {0, 0};
+  uint64_t last_io_fill_[2] = {0, 0};
+  uint64_t first_regular_fill_[2] = {0, 0};
+  uint64_t last_regular_fill_[2] = {0, 0};
+  int expiries_seen_ = 0;
+
+  // Cycles between a side's last regular fill and its first IO fill, less the 2 cycles of the rate
+  int io_switch_cost(int side) const {
+    return static_cast<int>(first_io_fill_[side] - last_regular_fill_[side]) - 2;
+  }
 
   // Fills per cycle of one walker between its first and last fill
   double side_rate(int side) const {
@@ -1651,18 +1805,300 @@ int main(int argc, char** argv) {
     bench.set_ports(1, 4, 70);
   }
 
+
+  // IO pass on the sell side of a buy surplus, with the IO supply below the surplus: every IO sell
+  // up to p0 fills, the one beyond p0 and the IO buy on the surplus side do not. The CO sell rests
+  // at 1,025 beside an IO level, so its fill carries the sibling flag and the IO fill there does
+  // not.
+  auto io_sell_book = [&](int id, uint32_t io_at_1025, uint32_t io_at_1028) {
+    bench.book_.add(id, 0, kLevel, 1030, 500);
+    bench.book_.add(id, 0, kLevel, 1040, 200, 50);
+    bench.book_.add(id, 1, kLevel, 1020, 300);
+    bench.book_.add(id, 1, kLevel, 1025, 100, 0, kClosingOnly);
+    bench.book_.add(id, 1, kLevel, 1025, io_at_1025, 0, kImbalanceOnly);
+    bench.book_.add(id, 1, kLevel, 1028, io_at_1028, 0, kImbalanceOnly);
+    bench.book_.add(id, 1, kLevel, 1035, 100, 0, kImbalanceOnly);
+    bench.book_.add(id, 0, kLevel, 1031, 80, 0, kImbalanceOnly);
+  };
+  auto io_case = [&](const std::string& name, DecisionIn decision, uint64_t want_extra, uint64_t want_volume,
+                     int want_io_side, int want_io_fills) {
+    bool ok = decision.extra == want_extra && decision.volume == want_volume &&
+              (want_extra == 0 || decision.io_side == want_io_side);
+    if (!ok)
+      printf("  FAIL %s: bench decision extra %llu volume %llu, worked by hand as %llu and %llu\n", name.c_str(),
+             static_cast<unsigned long long>(decision.extra), static_cast<unsigned long long>(decision.volume),
+             static_cast<unsigned long long>(want_extra), static_cast<unsigned long long>(want_volume));
+    bench.queue_decision(decision);
+    ok = bench.run(name, 80) && ok;
+    int other = 1 - want_io_side;
+    printf("  %s: V %llu, extra %llu, %d IO fills on the %s side, %d on the other, %d IO searches there\n",
+           name.c_str(), static_cast<unsigned long long>(decision.volume),
+           static_cast<unsigned long long>(decision.extra), bench.io_fills_[want_io_side],
+           want_io_side ? "sell" : "buy", bench.io_fills_[other], bench.io_searches_[other]);
+    if (bench.io_fills_[want_io_side] != want_io_fills || bench.io_fills_[other] != 0 ||
+        bench.io_searches_[other] != 0) {
+      printf("  FAIL %s: IO fills differ from the worked case\n", name.c_str());
+      ok = false;
+    }
+    report(name, ok);
+  };
+  {
+    bench.set_ports(1, 4, 70);
+    int id = instrument();
+    io_sell_book(id, 150, 60);
+    io_case("io_sells_fill_buy_surplus_fully", bench.trade_decision(id, 1030), 210, 610, 1, 2);
+    io_sell_book(id, 250, 100);
+    io_case("io_sells_fill_buy_surplus_partly", bench.trade_decision(id, 1030), 300, 700, 1, 2);
+
+    // The mirror: IO buys from the highest index down fill a sell surplus at 1,020
+    auto io_buy_book = [&](uint32_t io_at_1025, uint32_t io_at_1022) {
+      bench.book_.add(id, 1, kLevel, 1020, 500);
+      bench.book_.add(id, 1, kLevel, 1010, 200, 50);
+      bench.book_.add(id, 0, kLevel, 1030, 300);
+      bench.book_.add(id, 0, kLevel, 1025, 100, 0, kClosingOnly);
+      bench.book_.add(id, 0, kLevel, 1025, io_at_1025, 0, kImbalanceOnly);
+      bench.book_.add(id, 0, kLevel, 1022, io_at_1022, 0, kImbalanceOnly);
+      bench.book_.add(id, 0, kLevel, 1015, 100, 0, kImbalanceOnly);
+      bench.book_.add(id, 1, kLevel, 1019, 80, 0, kImbalanceOnly);
+    };
+    io_buy_book(150, 60);
+    io_case("io_buys_fill_sell_surplus_fully", bench.trade_decision(id, 1020), 210, 610, 0, 2);
+    io_buy_book(250, 100);
+    io_case("io_buys_fill_sell_surplus_partly", bench.trade_decision(id, 1020), 300, 700, 0, 2);
+
+    // IO orders beyond p0 and on the surplus side only: no extra volume, and no IO plane search
+    bench.book_.add(id, 0, kLevel, 1030, 500);
+    bench.book_.add(id, 1, kLevel, 1020, 300);
+    bench.book_.add(id, 1, kLevel, 1031, 400, 0, kImbalanceOnly);
+    bench.book_.add(id, 1, kLevel, 1040, 400, 0, kImbalanceOnly);
+    for (int t = 1021; t <= 1035; ++t) bench.book_.add(id, 0, kLevel, t, 7, 0, kImbalanceOnly);
+    io_case("io_beyond_p0_and_on_surplus_side", bench.trade_decision(id, 1030), 0, 300, 1, 0);
+
+    // No surplus: IO orders on both sides at p0 stay out
+    bench.book_.add(id, 0, kLevel, 1030, 300);
+    bench.book_.add(id, 1, kLevel, 1020, 300);
+    bench.book_.add(id, 0, kLevel, 1030, 50, 0, kImbalanceOnly);
+    bench.book_.add(id, 1, kLevel, 1020, 50, 0, kImbalanceOnly);
+    io_case("io_with_no_surplus", bench.trade_decision(id, 1030), 0, 300, 1, 0);
+  }
+
+  // DR-37: regular buys 500 at 2,000 and 500 at 1,030, a regular sell of 600 at 1,030 and one IO
+  // buy at every index from 1,031 to 1,999. The IO buys sit on the surplus side, so the buy walker
+  // goes from 2,000 to 1,030 without an IO search, and the export expires all 969.
+  {
+    bench.set_unit_latencies(1, 3, 2, 2);
+    int id = instrument();
+    bench.book_.add(id, 0, kLevel, 2000, 500);
+    bench.book_.add(id, 0, kLevel, 1030, 500);
+    bench.book_.add(id, 1, kLevel, 1030, 600);
+    for (int t = 1031; t <= 1999; ++t) bench.book_.add(id, 0, kLevel, t, 1, 0, kImbalanceOnly);
+    auto decision = bench.trade_decision(id, 1030);
+    bench.queue_decision(decision);
+    bool ok = bench.run("dr37_book", 100);
+    printf("  dr37_book: %d fills (%d IO), %d IO searches in the allocation, %d expiries, %d export messages "
+           "in %llu cycles\n",
+           bench.fills_seen(), bench.io_fills_[0] + bench.io_fills_[1], bench.io_searches_[0] + bench.io_searches_[1],
+           bench.expiries_seen_, bench.exports_seen(), static_cast<unsigned long long>(bench.export_span()));
+    // One message every 2 cycles, and at most 8 more for the turn to the IO plane
+    if (decision.extra != 0 || bench.fills_seen() != 3 || bench.io_searches_[0] + bench.io_searches_[1] != 0 ||
+        bench.expiries_seen_ != 969 || bench.export_span() > 2ull * (bench.exports_seen() - 1) + 8) {
+      printf("  FAIL dr37_book: allocation touched the IO plane, or the export fell behind egress\n");
+      ok = false;
+    }
+    report("dr37_book", ok);
+    bench.set_ports(1, 4, 70);
+  }
+
+  // Rates with IO orders: regular levels 5 band indices apart with IO-only indices between them on
+  // both sides, and a sell side of alternating regular and IO indices (or a market sell and IO
+  // indices) behind one large market buy. Each pass of the IO side's walker holds one fill every 2
+  // cycles. The switch to the IO orders costs at most 8 cycles: the gap between the last regular
+  // and the first IO fill beyond the 2 cycles of the rate, or, where the walk starts with the IO
+  // orders, the allocation's length beyond that of the same book with those orders regular.
+  {
+    bench.set_unit_latencies(1, 3, 2, 2);
+    struct IoRateCase {
+      const char* name;
+      bool alternating;
+      bool market_only;
+    };
+    for (IoRateCase rc : {IoRateCase{"io_rate_regular_levels_apart", false, false},
+                          IoRateCase{"io_rate_alternating_sell_side", true, false},
+                          IoRateCase{"io_rate_regular_market_only", true, true}}) {
+      int id = instrument();
+      std::mt19937_64 sizes(seed * 31 + 5);
+      auto qty = [&](uint32_t max) { return 1 + static_cast<uint32_t>(sizes() % max); };
+      auto build = [&](int io_class) {
+        sizes.seed(seed * 31 + 5);
+        if (!rc.alternating) {
+          bench.book_.add(id, 0, kMarket, 0, 20000);
+          for (int k = 0; k < 150; ++k) {
+            bench.book_.add(id, 0, kLevel, 1200 + 5 * k, qty(1000));
+            bench.book_.add(id, 1, kLevel, 300 + 5 * k, qty(1000));
+            for (int j = 1; j < 5; ++j) {
+              bench.book_.add(id, 0, kLevel, 1200 + 5 * k + j, qty(100), 0, io_class);
+              bench.book_.add(id, 1, kLevel, 300 + 5 * k + j, qty(100), 0, io_class);
+            }
+          }
+          return bench.crossing_tick(id);
+        }
+        bench.book_.add(id, 0, kMarket, 0, 4000000000u);
+        if (rc.market_only) bench.book_.add(id, 1, kMarket, 0, 5000);
+        else
+          for (int k = 0; k < 100; ++k) bench.book_.add(id, 1, kLevel, 800 + 2 * k, qty(1000));
+        for (int k = 0; k < 150; ++k) bench.book_.add(id, 1, kLevel, 801 + 2 * k, qty(1000), 0, io_class);
+        return rc.market_only ? kRefIndex : 998;
+      };
+
+      // The same book with the IO orders regular, where the walk starts with them
+      uint64_t regular_length = 0;
+      if (rc.alternating) {
+        int tick = build(kRegular);
+        int serial = bench.queue_decision(bench.trade_decision(id, tick));
+        bool ok = bench.run(std::string(rc.name) + "_as_regular", 100);
+        regular_length = bench.times_[serial].first_fence - bench.times_[serial].taken;
+        if (!ok) report(std::string(rc.name) + "_as_regular", false);
+      }
+
+      int tick = build(kImbalanceOnly);
+      auto decision = bench.trade_decision(id, tick);
+      int serial = bench.queue_decision(decision);
+      bool ok = bench.run(rc.name, 100);
+      int s = decision.io_side;
+      uint64_t length = bench.times_[serial].first_fence - bench.times_[serial].taken;
+      int regular_fills = bench.side_fills_[s] - bench.io_fills_[s];
+      double regular_rate = regular_fills < 2 ? 1.0
+                                              : static_cast<double>(regular_fills - 1) /
+                                                    (bench.last_regular_fill_[s] - bench.first_regular_fill_[s]);
+      double io_rate = static_cast<double>(bench.io_fills_[s] - 1) / (bench.last_io_fill_[s] - bench.first_io_fill_[s]);
+      int cost = rc.alternating ? static_cast<int>(length - regular_length) : bench.io_switch_cost(s);
+      printf("  %s: %d buy and %d sell fills, %d IO, %.3f fills per cycle, %.3f and %.3f per walker, IO side "
+             "%.3f in its regular pass and %.3f in its IO pass, switch %d cycles",
+             rc.name, bench.side_fills_[0], bench.side_fills_[1], bench.io_fills_[s], bench.fill_rate(),
+             bench.side_rate(0), bench.side_rate(1), regular_rate, io_rate, cost);
+      if (rc.alternating)
+        printf(" (%llu cycles to the fence, %llu as regular)", static_cast<unsigned long long>(length),
+               static_cast<unsigned long long>(regular_length));
+      printf("\n");
+      if (decision.extra == 0 || bench.io_fills_[s] < 20 || bench.fills_seen() < 100 || regular_rate < 0.5 ||
+          io_rate < 0.5 || cost > 8) {
+        printf("  FAIL %s: below one fill every 2 cycles, or the switch to the IO pass took too long\n", rc.name);
+        ok = false;
+      }
+      report(rc.name, ok);
+      bench.clear_book(id);
+    }
+    bench.set_ports(1, 4, 70);
+  }
+
+  // Expiry at hand-off mixed with residual export: CO orders in every queue and among the regular
+  // orders of a level, CO and IO icebergs, IO levels beside and apart from regular ones
+  {
+    int id = instrument();
+    auto expiry_book = [&]() {
+      for (int side = 0; side < 2; ++side) {
+        bench.book_.add(id, side, kMarket, 0, 15);
+        bench.book_.add(id, side, kMarket, 0, 16, 4, kClosingOnly);
+        bench.book_.add(id, side, kThrough, 0, 17, 0, kClosingOnly);
+        bench.book_.add(id, side, kThrough, 0, 18, 6);
+        bench.book_.add(id, side, kOutside, 0, 19, 0, kClosingOnly);
+        bench.book_.add(id, side, kOutside, 0, 20, 5);
+        for (int t : {600, 1000, 1500}) {
+          bench.book_.add(id, side, kLevel, t, 21, 7);
+          bench.book_.add(id, side, kLevel, t, 22, 3, kClosingOnly);
+          bench.book_.add(id, side, kLevel, t, 23);
+          bench.book_.add(id, side, kLevel, t, 24, 0, kImbalanceOnly);
+          bench.book_.add(id, side, kLevel, t, 25, 5, kImbalanceOnly);
+        }
+        for (int t : {700, 1300}) bench.book_.add(id, side, kLevel, t, 26, 0, kImbalanceOnly);
+      }
+    };
+    expiry_book();
+    DecisionIn no_cross;
+    no_cross.instrument = id;
+    no_cross.outcome = kOutNoCross;
+    no_cross.ref_price = 4242;
+    bench.queue_decision(no_cross);
+    bool ok = bench.run("expiry_mixed_with_export", 70);
+    printf("  expiry_mixed_with_export: %d export messages, %d expiries\n", bench.exports_seen(),
+           bench.expiries_seen_);
+    if (bench.expiries_seen_ != 2 * (3 + 3 * 3 + 2)) ok = false;
+    report("expiry_mixed_with_export", ok);
+
+    // An extension expires nothing, a no-trade result expires everything
+    expiry_book();
+    auto extend = bench.trade_decision(id, kRefIndex);
+    extend.outcome = kOutExtend;
+    extend.beyond = false;
+    extend.volume -= extend.extra;
+    extend.extra = 0;
+    bench.queue_decision(extend);
+    ok = bench.run("extension_keeps_co_and_io", 70);
+    if (bench.expiries_seen_ != 0 || bench.exports_seen() != 0) ok = false;
+    report("extension_keeps_co_and_io", ok);
+    auto no_trade = extend;
+    no_trade.outcome = kOutNoTrade;
+    bench.queue_decision(no_trade);
+    ok = bench.run("no_trade_expires_co_and_io", 70);
+    if (bench.expiries_seen_ != 2 * (3 + 3 * 3 + 2)) ok = false;
+    report("no_trade_expires_co_and_io", ok);
+
+    // A trade with an IO pass, then the residual export expires what is left of the IO and CO orders
+    io_sell_book(id, 250, 100);
+    bench.book_.add(id, 0, kLevel, 1035, 40, 10, kClosingOnly);
+    bench.book_.add(id, 1, kOutside, 0, 30, 0, kClosingOnly);
+    bench.queue_decision(bench.trade_decision(id, 1030));
+    ok = bench.run("expiry_after_io_trade", 70);
+    printf("  expiry_after_io_trade: %d IO fills, %d expiries\n", bench.io_fills_[1], bench.expiries_seen_);
+    if (bench.io_fills_[1] != 2 || bench.expiries_seen_ != 4) ok = false;
+    report("expiry_after_io_trade", ok);
+
+    // A close purges IO levels after the regular ones, each in ascending band index
+    expiry_book();
+    bench.queue_purge(id);
+    report("purge_with_io_levels", bench.run("purge_with_io_levels", 70));
+  }
+
+  // Trades with IO passes of several instruments queued back to back, and a reset in mid IO pass
+  {
+    int ids[3];
+    ids[0] = instrument();
+    for (int k = 1; k < 3; ++k) ids[k] = (ids[k - 1] + 7) % kInstruments;
+    for (int k = 0; k < 3; ++k) bench.build_book(ids[k], 25, 3, 1, 1, 1, 2000, true);
+    int with_io = 0;
+    for (int k = 0; k < 3; ++k) {
+      auto decision = bench.trade_decision(ids[k], bench.crossing_tick(ids[k]));
+      if (decision.extra != 0) ++with_io;
+      bench.queue_decision(decision);
+    }
+    printf("  io_decisions_back_to_back: %d of 3 decisions with an IO pass\n", with_io);
+    report("io_decisions_back_to_back", bench.run("io_decisions_back_to_back", 70));
+
+    int id = instrument();
+    bench.book_.add(id, 0, kMarket, 0, 4000000000u);
+    for (int k = 0; k < 40; ++k) bench.book_.add(id, 1, kLevel, 800 + 2 * k, 1 + bench.random(1000));
+    for (int k = 0; k < 40; ++k) bench.book_.add(id, 1, kLevel, 801 + 2 * k, 1 + bench.random(1000), 0, kImbalanceOnly);
+    bench.queue_decision(bench.trade_decision(id, 878));
+    bench.run("reset_mid_io_pass", 100, 55, -1);
+    bench.clear_book(id);
+    io_sell_book(id, 250, 100);
+    bench.queue_decision(bench.trade_decision(id, 1030));
+    report("reset_mid_io_pass_then_first_cycle_decision", bench.run("io_after_reset", 100));
+  }
+
   // Random books, latencies and backpressure
   for (int i = 0; i < 40; ++i) {
     int id = instrument();
     bench.set_ports(1, 1 + static_cast<int>(pick() % 5), 40 + static_cast<int>(pick() % 61));
     bench.engine_delay_ = 1 + static_cast<int>(pick() % 12);
+    bool auction_only = (i % 2) == 1;
     bench.build_book(id, 1 + pick() % 40, 1 + pick() % 5, pick() % 3, pick() % 3, pick() % 3,
-                     1 + static_cast<uint32_t>(pick() % 100000));
+                     1 + static_cast<uint32_t>(pick() % 100000), auction_only);
     bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id)));
     std::string name = "random_trade_" + std::to_string(i);
     report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
     bench.build_book(id, 1 + pick() % 40, 1 + pick() % 5, pick() % 3, pick() % 3, pick() % 3,
-                     1 + static_cast<uint32_t>(pick() % 100000));
+                     1 + static_cast<uint32_t>(pick() % 100000), auction_only);
     bench.queue_purge(id);
     name = "random_purge_" + std::to_string(i);
     report(name, bench.run(name, 30 + static_cast<int>(pick() % 71)));
@@ -1670,5 +2106,6 @@ int main(int argc, char** argv) {
   }
 
   printf("%d random trade decisions became no trade beyond the band\n", bench.beyond_decisions_);
+  printf("%d trade decisions had an IO pass\n", bench.io_decisions_);
   return tally.Finish(bench.context());
 }
