@@ -1264,7 +1264,9 @@ egress is ready and no records of other instruments compete (see Where requests
 meet), so an order costs 2 egress cycles and an iceberg 4. An allocation, export
 or purge pauses while another instrument's uncross is scanned, from its ``UNCROSS``
 until its auction result or extension notice is on its way, so that the result
-meets the budget above.
+meets the budget above. Records of other instruments and indicative scans pause for
+the same reason, from the cycle the engine admits the ``UNCROSS`` until it admits the
+result (see Where requests meet).
 The microarchitecture document, section Budgets, spends the 64 cycles stage by stage
 and gives each RAM's accesses per operation.
 
@@ -1299,13 +1301,18 @@ Where requests meet
      - A record whose last beat is accepted before the cycle in which the ``CMD``
        write completes is ahead of the command, and every later record is behind it
    * - An uncross and other instruments' records
-     - Free interleaving of their messages
+     - Free interleaving of their messages. From the cycle the engine admits the
+       ``UNCROSS`` until it admits the auction result or extension notice, the
+       records wait, unless 16 decided uncrosses already wait for allocation. A
+       waiting record lets at most seven operations of allocation go ahead of it
+       in that time. At a full-rate feed this can lower
+       ``s_axis_tready`` during the scan of a book with many prices
    * - A residual export or a close's purge and other instruments' records
-     - Free interleaving of their messages. The records go first. A record waits
-       for at most seven export, purge, fence or done operations that the engine
-       admits after the record reaches it, so a full-rate feed keeps flowing
-       (``s_axis_tready`` low on at most 2% of cycles), and the export or purge
-       takes the engine time the records leave
+     - Free interleaving of their messages. The records go first, except while an
+       uncross is decided (above). A record waits for at most seven export, purge,
+       fence or done operations that the engine admits after the record reaches it,
+       so a full-rate feed keeps flowing (``s_axis_tready`` low on at most 2% of
+       cycles), and the export or purge takes the engine time the records leave
    * - Held records and new records of the same instrument
      - Held records first
    * - A second command for one instrument
