@@ -26,6 +26,7 @@ module bw_alc #(
     output wire                       m_op_valid,
     input  wire                       m_op_ready,
     output wire [       `BW_OP_W-1:0] m_op_data,
+    output wire                       uncross_due,
     output wire                       lvl_walk_buy_req_valid,
     input  wire                       lvl_walk_buy_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_walk_buy_req_instrument,
@@ -127,6 +128,7 @@ module bw_alc #(
   reg walk_start_reg;
   reg sell_turn_reg;
   reg [PURGE_COUNT_W-1:0] uncross_pending_reg;
+  reg [OUT_COUNT_W-1:0] head_queued_reg;
 
   wire purge_valid;
   wire [`BW_INSTR_W-1:0] purge_instrument;
@@ -277,6 +279,19 @@ module bw_alc #(
   wire uncross_waiting = (uncross_pending_reg != {PURGE_COUNT_W{1'b0}});
   wire walker_hold = uncross_waiting && job_room && !first_sent_reg;
   wire walker_slot = job_slot && !walker_hold;
+
+  // Count auction and extension ops queued for the engine
+  wire [`BW_OPCODE_W-1:0] out_code = m_op_data[`BW_OP_CODE];
+  wire head_out = m_op_valid && m_op_ready &&
+      ((out_code == `BW_OP_AUCTION) || (out_code == `BW_OP_EXTENSION));
+
+  always @(posedge clk) begin
+    if (!rst_n) head_queued_reg <= {OUT_COUNT_W{1'b0}};
+    else if (head_send && !head_out) head_queued_reg <= head_queued_reg + 1'b1;
+    else if (head_out && !head_send) head_queued_reg <= head_queued_reg - 1'b1;
+  end
+
+  assign uncross_due = (uncross_waiting && job_room) || (head_queued_reg != {OUT_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) uncross_pending_reg <= {PURGE_COUNT_W{1'b0}};

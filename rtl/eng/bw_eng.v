@@ -23,6 +23,7 @@ module bw_eng #(
     input wire s_unx_valid,
     output wire s_unx_ready,
     input wire [`BW_OP_W-1:0] s_unx_data,
+    input wire uncross_due,
     input wire s_ind_valid,
     output wire s_ind_ready,
     input wire [`BW_OP_W-1:0] s_ind_data,
@@ -253,6 +254,9 @@ module bw_eng #(
   assign bmp_change_tick = bmp_req_tick;
   assign bmp_change_set = bmp_req_set;
 
+  // Tell the arbiter when an UNCROSS op has committed
+  wire uncross_notice = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS);
+
   bw_eng_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -263,6 +267,8 @@ module bw_eng #(
       .s_unx_valid(s_unx_valid),
       .s_unx_ready(s_unx_ready),
       .s_unx_data(s_unx_data),
+      .uncross_due(uncross_due),
+      .uncross_notice(uncross_notice),
       .s_ind_valid(s_ind_valid),
       .s_ind_ready(s_ind_ready),
       .s_ind_data(s_ind_data),

@@ -12,6 +12,8 @@ module bw_eng_arb (
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
+    input  wire                uncross_due,
+    input  wire                uncross_notice,
     input  wire                s_ind_valid,
     output wire                s_ind_ready,
     input  wire [`BW_OP_W-1:0] s_ind_data,
@@ -20,12 +22,14 @@ module bw_eng_arb (
     output wire [`BW_OP_W-1:0] m_op_data
 );
 
-  localparam integer STREAK_W = 2;
-  localparam [STREAK_W-1:0] STREAK_MAX = 2'd3;
+  localparam integer STREAK_W = 3;
+  localparam [STREAK_W-1:0] STREAK_HEAVY = 3'd3;
+  localparam [STREAK_W-1:0] STREAK_MAX = 3'd7;
   localparam integer RUN_W = 5;
   localparam [RUN_W-1:0] RUN_MAX = 5'd31;
   localparam integer BURST_W = 3;
   localparam [BURST_W-1:0] BURST_MORE = 3'd7;
+  localparam integer INSIDE_W = 3;
 
   // Uncross grants in a row while a record op waits
   reg  [    STREAK_W-1:0] streak_reg;
@@ -35,6 +39,9 @@ module bw_eng_arb (
 
   // Light ops still to grant in the current burst
   reg  [     BURST_W-1:0] burst_reg;
+
+  // UNCROSS ops granted whose notice has not come yet
+  reg  [    INSIDE_W-1:0] inside_reg;
 
   // Granted op, held until the engine takes it. The register keeps the grant
   // select and its fan-out over the op word off the path into the op queue.
@@ -54,12 +61,23 @@ module bw_eng_arb (
   wire                    unx_light = unx_export || unx_sync;
   wire                    rec_uncross = s_rec_valid && (s_rec_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
   wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !rec_uncross;
-  wire                    light_first = burst_on || (run_reg == RUN_MAX);
-  wire                    unx_first = unx_light ? light_first : (streak_reg != STREAK_MAX);
+  wire                    light_owed = (run_reg == RUN_MAX);
+  wire                    heavy_first = (streak_reg < STREAK_HEAVY);
+  wire                    share_first = unx_light ? (burst_on || light_owed) : heavy_first;
+
+  // From the grant of an UNCROSS op until its auction op is granted, only allocation's
+  // ops and UNCROSS ops enter, so that the engine has drained when the auction op
+  // arrives. Other record ops wait, and get one grant after seven uncross grants in a
+  // row, which keeps their bound.
+  wire                    hold = uncross_due || (inside_reg != {INSIDE_W{1'b0}});
+  wire                    streak_full = (streak_reg == STREAK_MAX);
+  wire                    due_first = rec_uncross ? (unx_light && light_owed) : !streak_full;
+  wire                    unx_first = hold ? due_first : share_first;
+  wire                    rec_open = !hold || rec_uncross || streak_full;
 
   wire                    slot_free = !op_valid_reg || m_op_ready;
-  wire                    rec_turn = s_rec_valid && (!s_unx_valid || !unx_first);
-  wire                    ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid;
+  wire                    rec_turn = s_rec_valid && rec_open && (!s_unx_valid || !unx_first);
+  wire                    ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid && !hold;
   wire                    grant_ok = enable && slot_free;
   wire                    rec_fire = grant_ok && rec_turn;
   wire                    unx_fire = grant_ok && s_unx_valid && !rec_turn;
@@ -83,6 +101,15 @@ module bw_eng_arb (
     end else if (rec_fire && s_unx_valid && (run_reg != RUN_MAX)) begin
       run_reg <= run_reg + 1'b1;
     end
+  end
+
+  // Count UNCROSS ops in the engine. Only phase control sends them, on the record
+  // input, but one on the uncross input is counted too, so that every notice has its grant.
+  wire uncross_grant = (rec_fire && rec_uncross) || (unx_fire && (unx_code == `BW_OP_UNCROSS));
+  always @(posedge clk) begin
+    if (!rst_n) inside_reg <= {INSIDE_W{1'b0}};
+    else if (uncross_grant && !uncross_notice) inside_reg <= inside_reg + 1'b1;
+    else if (uncross_notice && !uncross_grant) inside_reg <= inside_reg - 1'b1;
   end
 
   // Open, count down and end light bursts

@@ -148,6 +148,7 @@ module bw_top #(
   wire                       unx_op_valid;
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
+  wire                       uncross_due;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -431,6 +432,7 @@ module bw_top #(
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
+      .uncross_due                 (uncross_due),
       .s_ind_valid                 (ind_op_valid),
       .s_ind_ready                 (ind_op_ready),
       .s_ind_data                  (ind_op_data),
@@ -721,6 +723,7 @@ module bw_top #(
       .m_op_valid                  (unx_op_valid),
       .m_op_ready                  (unx_op_ready),
       .m_op_data                   (unx_op_data),
+      .uncross_due                 (uncross_due),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
