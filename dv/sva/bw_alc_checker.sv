@@ -60,6 +60,7 @@ module bw_alc_checker (
     input logic                    price_rsp_take,
     input logic                    walker_hold,
     input logic                    walker_op_ready,
+    input logic                    uncross_due,
     input logic                    busy
 );
 
@@ -386,6 +387,46 @@ module bw_alc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) walker_hold |-> !walker_op_ready)
   else $error("walker op issued while an uncross waits for its auction op");
 
+  // The engine is told an uncross is due from its notice, while the job queue has room,
+  // until the engine takes its auction or extension op. Unit tests send decisions with
+  // no notice, so a head op closes a notice only when one is open.
+  localparam int DUE_W = 8;
+  logic [DUE_W-1:0] notices_open_reg;
+  logic [      1:0] results_queued_reg;
+  logic             uncross_notice;
+  logic             result_taken;
+
+  assign uncross_notice = commit_valid && (commit_data[`BW_COMMIT_CODE] == `BW_OP_UNCROSS);
+  assign result_taken   = op_fire && ((op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notices_open_reg   <= '0;
+      results_queued_reg <= '0;
+    end else begin
+      notices_open_reg <= notices_open_reg + DUE_W'(uncross_notice) -
+          DUE_W'(head_send && ((notices_open_reg != '0) || uncross_notice));
+      results_queued_reg <= results_queued_reg + 2'(head_send) - 2'(result_taken);
+    end
+  end
+
+  a_due_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncross_due == (((notices_open_reg != '0) && job_room) || (results_queued_reg != '0)))
+  else $error("uncross due flag does not follow the notices and queued results");
+
+  a_result_queued_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) results_queued_reg <= 2'd2)
+  else $error("more auction ops queued than the op queue holds");
+
+  a_due_at_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_op_valid && ((op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION)) |-> uncross_due)
+  else $error("auction op presented to the engine without the due flag");
+
+  c_due_with_result_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) uncross_due && (notices_open_reg == '0));
+
 endmodule
 
 bind bw_alc bw_alc_checker u_bw_alc_checker (
@@ -445,6 +486,7 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .price_req_fire      (u_head.price_fire),
     .price_rsp_take      (u_head.price_take),
     .walker_hold         (walker_hold),
+    .uncross_due         (uncross_due),
     .walker_op_ready     (buy_op_ready || sell_op_ready),
     .busy                (busy)
 );

@@ -13,7 +13,11 @@ module bw_eng_checker #(
     input wire                    s_unx_valid,
     input wire                    s_unx_ready,
     input wire                    s_unx_light,
+    input wire                    s_unx_uncross,
     input wire                    s_rec_uncross,
+    input wire                    s_ind_valid,
+    input wire                    s_ind_ready,
+    input wire                    uncross_due,
     input wire                    m_msg_valid,
     input wire                    m_msg_ready,
     input wire [   `BW_MSG_W-1:0] m_msg_data,
@@ -138,6 +142,48 @@ module bw_eng_checker #(
 
   a_uncross_light_bound :
   assert property (@(posedge clk) disable iff (!rst_n) uncross_light_waited <= UNCROSS_LIGHT_MAX);
+
+  // From the grant of an UNCROSS op until its notice, and while allocation says an
+  // uncross is due, another record op goes only after seven uncross grants in a row, an
+  // UNCROSS record op waits only for a light op owed its turn, and no indicative op enters
+  localparam int INSIDE_MAX = 6;
+  integer uncross_inside;
+  logic   uncross_notice;
+  logic   uncross_hold;
+
+  assign uncross_notice = commit_valid && (notice_code == `BW_OP_UNCROSS);
+  assign uncross_hold   = uncross_due || (uncross_inside != 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) uncross_inside <= 0;
+    else
+      uncross_inside <= uncross_inside + int'(s_rec_valid && s_rec_ready && s_rec_uncross) +
+          int'(s_unx_valid && s_unx_ready && s_unx_uncross) - int'(uncross_notice);
+  end
+
+  a_uncross_inside_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_inside >= 0 && uncross_inside <= INSIDE_MAX);
+
+  a_notice_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_notice |-> uncross_inside != 0);
+
+  a_hold_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross |-> record_waited == RECORD_WAIT_MAX);
+
+  a_hold_uncross_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncross_hold && s_rec_uncross && s_unx_valid && s_unx_ready |-> s_unx_light);
+
+  a_hold_no_indicative :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_hold |-> !(s_ind_valid && s_ind_ready));
+
+  c_record_held_for_uncross :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      uncross_hold && !uncross_due && s_rec_valid && !s_rec_uncross && !s_rec_ready);
+
+  c_record_after_seven_in_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross);
 
   // A light op burst holds a record op back
   c_record_behind_burst :
@@ -293,7 +339,11 @@ bind bw_eng bw_eng_checker #(
     .s_unx_valid       (s_unx_valid),
     .s_unx_ready       (s_unx_ready),
     .s_unx_light       (u_arb.unx_light),
+    .s_unx_uncross     (u_arb.unx_code == `BW_OP_UNCROSS),
     .s_rec_uncross     (u_arb.rec_uncross),
+    .s_ind_valid       (s_ind_valid),
+    .s_ind_ready       (s_ind_ready),
+    .uncross_due       (uncross_due),
     .m_msg_valid       (m_msg_valid),
     .m_msg_ready       (m_msg_ready),
     .m_msg_data        (m_msg_data),
