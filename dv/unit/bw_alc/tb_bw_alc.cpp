@@ -547,7 +547,13 @@ class Bench {
   // one and the next auction or extension op
   void notice_uncross() { ++pending_uncross_; }
   int max_light_after_notice() const { return max_light_after_notice_; }
-  void clear_light_after_notice() { max_light_after_notice_ = 0; }
+  void clear_light_after_notice() {
+    max_light_after_notice_ = 0;
+    due_expected_ = due_missing_ = due_stray_ = 0;
+  }
+  uint64_t due_expected() const { return due_expected_; }
+  uint64_t due_missing() const { return due_missing_; }
+  uint64_t due_stray() const { return due_stray_; }
   bool head_seen(int serial) const { return times_.count(serial) && times_.at(serial).head != 0; }
 
   // Run until every queued job is done
@@ -632,6 +638,16 @@ class Bench {
         pending_dec_.pop_front();
       }
       if (top_->m_op_valid) ++offered_cycles_;
+
+      // The engine is told an uncross is due from the cycle after its notice until it
+      // takes the auction or extension op
+      if (uncross_notice_cycle_ != 0 && cycle_ > uncross_notice_cycle_) {
+        ++due_expected_;
+        if (!top_->uncross_due) ++due_missing_;
+      }
+      if (uncross_notice_cycle_ == 0 && pending_uncross_ == 0 && top_->uncross_due && !top_->m_op_valid &&
+          top_->dec_ready)
+        ++due_stray_;
       if (top_->m_op_valid && top_->m_op_ready) take_op();
       step();
     }
@@ -1114,6 +1130,7 @@ class Bench {
   int next_serial_ = 0;
   int pending_uncross_ = 0;
   uint64_t uncross_notice_cycle_ = 0;
+  uint64_t due_expected_ = 0, due_missing_ = 0, due_stray_ = 0;
   int light_after_notice_ = 0;
   int max_light_after_notice_ = 0;
   int purges_seen_ = 0;
@@ -1383,6 +1400,14 @@ int main(int argc, char** argv) {
            bench.max_light_after_notice());
     if (bench.max_light_after_notice() > 4) {
       printf("  FAIL decision_during_export: export ops went on after the UNCROSS notice\n");
+      ok = false;
+    }
+    printf("  decision_during_export: uncross due in %llu of %llu cycles from the notice to the auction op, "
+           "%llu cycles due with nothing open\n",
+           static_cast<unsigned long long>(bench.due_expected() - bench.due_missing()),
+           static_cast<unsigned long long>(bench.due_expected()), static_cast<unsigned long long>(bench.due_stray()));
+    if (bench.due_expected() < 20 || bench.due_missing() != 0 || bench.due_stray() != 0) {
+      printf("  FAIL decision_during_export: the engine was not told the uncross is due\n");
       ok = false;
     }
     report("decision_during_export", ok);

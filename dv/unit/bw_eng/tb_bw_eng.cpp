@@ -73,6 +73,7 @@ class Bench {
     top_->s_rec_valid = 0;
     top_->s_unx_valid = 0;
     top_->s_ind_valid = 0;
+    top_->uncross_due = 0;
     top_->m_msg_ready = 1;
     top_->lvl_scan_req_low = 0;
     top_->bmp_scan_req_low = 0;
@@ -139,6 +140,7 @@ class Bench {
     }
     top_->s_rec_valid = rec_active_;
     top_->s_unx_valid = unx_active_;
+    top_->uncross_due = due_;
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
     top_->m_msg_ready = (uni(rng_) < backpressure_) ? 0 : 1;
@@ -162,24 +164,59 @@ class Bench {
     // granted with no record waiting, and the uncross op at least once in 32.
     int unx_code = unx_active_ ? unx_q_.front().code : 0;
     bool unx_light = unx_code == OP_EXPORT || unx_code == OP_PURGE || unx_code == OP_FENCE || unx_code == OP_DONE;
+    bool rec_uncross = rec_active_ && rec_q_.front().code == OP_UNCROSS;
+
+    // From the grant of an UNCROSS op until its notice, and while an uncross is due,
+    // uncross ops and UNCROSS record ops go first, and another record op gets one grant
+    // only after seven uncross grants in a row
+    bool hold = due_ || inside_ > 0;
+    if (hold) {
+      if (rec_fire && !rec_uncross && rec_waited_grants_ < BURST_LIMIT - 1)
+        error("record op granted while an uncross is decided, after %d uncross grants", rec_waited_grants_);
+      if (unx_fire && rec_uncross && !unx_light) error("uncross op granted ahead of a waiting UNCROSS record op");
+      if (unx_fire && top_->s_rec_valid) hold_unx_grants_++;
+      if (rec_fire && !rec_uncross) hold_rec_grants_++;
+      if (top_->s_rec_valid && !rec_uncross && !rec_fire) hold_rec_waits_++;
+    }
     if (top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
       both_wait_grants_++;
       bool light = unx_light;
       if (light) light_wait_grants_++;
       if (unx_fire) {
-        if (light && burst_ == 0 && run_ < RUN_LIMIT)
+        if (!hold && light && burst_ == 0 && run_ < RUN_LIMIT)
           error("uncross op granted ahead of a record op after %d records, outside a burst", run_);
-        if (!light && streak_ + 1 > STREAK_LIMIT) error("record op starved for %d uncross grants", streak_ + 1);
+        if (!hold && !light && streak_ + 1 > STREAK_LIMIT)
+          error("record op starved for %d uncross grants", streak_ + 1);
         streak_ = std::min(streak_ + 1, STREAK_LIMIT);
         if (light && burst_ > 0) burst_grants_++;
       } else {
-        if (light && burst_ > 0) error("record op granted inside a burst of light ops");
+        if (!hold && light && burst_ > 0 && !rec_uncross) error("record op granted inside a burst of light ops");
         if (light && run_ + 1 > RUN_LIMIT) error("uncross op starved for %d record grants", run_ + 1);
-        if (!light && streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
+        if (!hold && !light && streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
         run_ = std::min(run_ + 1, RUN_LIMIT);
         rec_turns_++;
         if (light) light_rec_turns_++;
       }
+    }
+
+    // A waiting UNCROSS record op ends a burst, and sees at most one light grant, one owed
+    // its turn in 32
+    if (rec_uncross && unx_fire && unx_light && run_ < RUN_LIMIT)
+      error("light op granted ahead of a waiting UNCROSS record op after %d records", run_);
+    if (rec_uncross && unx_fire) {
+      uncross_light_waited_++;
+      if (uncross_light_waited_ > 1) error("UNCROSS record op waited behind %d grants", uncross_light_waited_);
+    }
+    if (!rec_uncross || rec_fire) uncross_light_waited_ = 0;
+    if (rec_fire && rec_uncross) uncross_record_grants_++;
+
+    // Count UNCROSS ops between their grant and their notice
+    bool notice_uncross = top_->commit_valid && get_bits(top_->commit_data.data(), f::C_CODE, 4) == OP_UNCROSS;
+    if (rec_fire && rec_uncross) inside_++;
+    if (unx_fire && unx_code == OP_UNCROSS) inside_++;
+    if (notice_uncross) {
+      if (inside_ == 0) error("UNCROSS notice with no UNCROSS op granted");
+      else inside_--;
     }
 
     // A waiting record op sees at most seven uncross grants
@@ -451,6 +488,9 @@ class Bench {
     run_ = 0;
     burst_ = 0;
     rec_waited_grants_ = 0;
+    inside_ = 0;
+    uncross_light_waited_ = 0;
+    due_ = false;
   }
 
   void wait_init() {
@@ -968,6 +1008,9 @@ class Bench {
   bool poke_ = false;
   bool poke_taken_[8] = {};
   int errors_ = 0, streak_ = 0, run_ = 0, burst_ = 0, rec_waited_grants_ = 0, max_rec_waited_ = 0;
+  bool due_ = false;
+  int inside_ = 0, uncross_light_waited_ = 0;
+  uint64_t hold_unx_grants_ = 0, hold_rec_grants_ = 0, hold_rec_waits_ = 0, uncross_record_grants_ = 0;
   uint64_t burst_grants_ = 0;
   uint64_t light_wait_grants_ = 0, light_rec_turns_ = 0;
   int progress_ = 0;
@@ -1719,6 +1762,68 @@ static void test_arbiter_burst(Bench& b) {
   b.end("arbiter_light_burst");
 }
 
+// An uncross is due for a stretch of cycles while records and uncross ops stream:
+// records wait, and get one grant after seven uncross grants in a row
+static void test_arbiter_due(Bench& b) {
+  b.begin("arbiter_uncross_due");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  uint64_t unx = b.hold_unx_grants_, rec = b.hold_rec_grants_, waits = b.hold_rec_waits_;
+  for (int round = 0; round < 6; round++) {
+    for (int i = 0; i < 60; i++) {
+      b.push_rec(b.random_record_other());
+      Op op = b.random_uncross_op();
+      if (round & 1) op.code = (i & 1) ? OP_FENCE : OP_DONE;
+      b.push_unx(op);
+    }
+    b.due_ = true;
+    for (int k = 0; k < 250; k++) b.step();
+    b.due_ = false;
+    b.drain();
+  }
+  unx = b.hold_unx_grants_ - unx;
+  rec = b.hold_rec_grants_ - rec;
+  waits = b.hold_rec_waits_ - waits;
+  std::printf("  while due: %llu uncross grants with a record waiting, %llu record grants, %llu cycles a record waited\n",
+              (unsigned long long)unx, (unsigned long long)rec, (unsigned long long)waits);
+  if (unx < 200 || waits < 500 || rec == 0 || rec * (BURST_LIMIT - 1) > unx)
+    b.error("hold of records while an uncross is due not exercised or not met");
+  b.check_book("after the due windows");
+  b.end("arbiter_uncross_due");
+}
+
+// UNCROSS ops on the record input among records and bursts of light ops: each waits
+// for at most one light grant, and records behind it wait for its notice
+static void test_arbiter_uncross_record(Bench& b) {
+  b.begin("arbiter_uncross_record");
+  fresh(b);
+  b.gap_prob_ = 0.5;
+  b.backpressure_ = 0.0;
+  uint64_t uncross = b.uncross_record_grants_, waits = b.hold_rec_waits_, bursts = b.burst_grants_;
+  for (int i = 0; i < 400; i++) {
+    b.push_rec(b.random_record_other());
+    if (i % 8 == 5) {
+      Op u = b.random_uncross_op();
+      u.code = OP_UNCROSS;
+      b.push_rec(u);
+    }
+    Op op = b.random_uncross_op();
+    op.code = (i & 1) ? OP_FENCE : OP_DONE;
+    b.push_unx(op);
+    b.push_unx(op);
+  }
+  b.drain();
+  uncross = b.uncross_record_grants_ - uncross;
+  waits = b.hold_rec_waits_ - waits;
+  bursts = b.burst_grants_ - bursts;
+  std::printf("  %llu UNCROSS record ops, %llu cycles a record waited for a notice, %llu light grants in bursts\n",
+              (unsigned long long)uncross, (unsigned long long)waits, (unsigned long long)bursts);
+  if (uncross != 50 || waits < 100 || bursts < 20) b.error("UNCROSS record ops not exercised");
+  b.check_book("after UNCROSS record ops");
+  b.end("arbiter_uncross_record");
+}
+
 static void test_reset(Bench& b) {
   b.begin("reset_mid_traffic");
   fresh(b);
@@ -1974,7 +2079,8 @@ int main(int argc, char** argv) {
   const std::vector<std::function<void(Bench&)>> tests = {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
-      test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst, test_reset,
+      test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst,
+      test_arbiter_due,  test_arbiter_uncross_record, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,
       test_rate_add_cancel, test_rate_fill, test_rate_fill_sparse};
