@@ -10,6 +10,8 @@ module bw_mutant_head (
     input wire [             1:0] dec_outcome,
     input wire [  `BW_TICK_W-1:0] dec_tick,
     input wire [   `BW_SUM_W-1:0] dec_volume,
+    input wire [   `BW_SUM_W-1:0] dec_extra,
+    input wire                    dec_io_side,
     input wire                    dec_use_ref,
     input wire [ `BW_PRICE_W-1:0] dec_ref_price,
     input wire [`BW_HANDLE_W-1:0] dec_head,
@@ -24,7 +26,7 @@ module bw_mutant_head (
     input wire [ `BW_PRICE_W-1:0] ost_rsp_price
 );
 
-  localparam integer JOB_W = `BW_INSTR_W + 2 + `BW_TICK_W + `BW_SUM_W + `BW_PRICE_W + 64;
+  localparam integer JOB_W = `BW_INSTR_W + 2 + `BW_TICK_W + 2 * `BW_SUM_W + 1 + `BW_PRICE_W + 64;
 
   // The proof starts from this value
   reg first_reg = 1'b1;
@@ -67,6 +69,8 @@ module bw_mutant_head (
       .dec_outcome      (dec_outcome),
       .dec_tick         (dec_tick),
       .dec_volume       (dec_volume),
+      .dec_extra        (dec_extra),
+      .dec_io_side      (dec_io_side),
       .dec_use_ref      (dec_use_ref),
       .dec_ref_price    (dec_ref_price),
       .dec_head         (dec_head),
@@ -101,6 +105,8 @@ module bw_mutant_head (
       .dec_outcome      (dec_outcome),
       .dec_tick         (dec_tick),
       .dec_volume       (dec_volume),
+      .dec_extra        (dec_extra),
+      .dec_io_side      (dec_io_side),
       .dec_use_ref      (dec_use_ref),
       .dec_ref_price    (dec_ref_price),
       .dec_head         (dec_head),
