@@ -1635,6 +1635,8 @@ int main(int argc, char** argv) {
                queued.push_back(bench.queue_decision(bench.trade_decision(id, bench.crossing_tick(id))));
              });
     ok = bench.run("seventeen_decisions_behind_export", 100);
+    // A run cut short by its watchdog may not have queued the decisions
+    while (queued.size() < 17) queued.push_back(-1);
     const Bench::Times& r = bench.times_[running];
     int early = 0;
     for (int k = 0; k < 16; ++k)
