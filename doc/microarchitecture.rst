@@ -637,9 +637,9 @@ Residual export
 
 The two ``bw_alc_walker`` instances run the export in a third mode next to
 allocation and purge. Each reads its side's queue heads from ``bw_agg``, then walks
-the market queue, the through queue, the levels from the best price (buys down from
-2,047, sells up from 0) and, once every level head has been queued, the outside
-queue. It reads each order's next link, quantity and displayed quantity
+the market queue, the through queue, the regular levels from the best price (buys
+down from 2,047, sells up from 0), the IO levels in the same direction and, once
+every level head has been queued, the outside queue. It reads each order's next link, quantity and displayed quantity
 (``rsp_disp``) before the order's op is issued, and an order whose displayed
 quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the first
 with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
@@ -1379,11 +1379,34 @@ the IO pass over the IO plane from the best price towards the equilibrium. It ma
 search the IO plane and read the first IO orders before the regular pass ends, so
 the switch costs at most 8 cycles, and its IO fill ops follow its regular ones.
 
+The head stage carries ``dec_extra`` and ``dec_io_side`` into the job queue beside
+V, which widens each of its 16 entries by 49 bits. At its start the walker opposite
+the surplus takes V minus the extra volume as its remaining volume and keeps the
+extra volume aside. The surplus walker gets no extra volume and never searches its
+IO plane. The regular and CO orders of the side opposite the surplus total exactly
+v0, so the order that brings the remaining volume to zero is the last of them. In
+the same cycle the walker loads the extra volume as the remaining volume, and only
+the order that covers it stops the walk. The hand-over reuses the one subtract of
+the remaining volume, so it adds no cycle to an order.
+
+The level finder turns to the IO plane as soon as its last regular search answers,
+issuing the first IO search straight from that response, with the same bound. The
+IO levels and their head orders then queue behind the regular ones in the walker's
+own FIFOs, whose entries carry the level's class, and the order store reads them
+while the last regular orders are still being filled. The ``bw_alc`` unit test
+(``make test-unit-bw_alc``) measures the switch with every order alone on its
+level: the first IO fill follows the last regular fill 2 cycles later, at the rate
+of the pass, and an allocation whose regular volume lies in the market queue alone
+ends 2 cycles later than the same book with its IO orders regular. Each pass holds
+one fill every 2 cycles.
+
 The export walk of each side takes the market queue, the through queue, the regular
 plane, the IO plane and the outside queue. An order whose ``rsp_class`` is CO or IO
 becomes one ``EXPORT`` op with ``BW_EXPORT_EXPIRE`` and never a first iceberg op,
 and ``bw_ost`` sends it as a purge cancel with code 1 on the order's session. The
-purge takes the regular plane and then the IO plane.
+purge takes the regular plane and then the IO plane. Export and purge read the
+side's ``BW_AGG_IO`` with its queue heads and skip the IO plane when it is zero, so
+a book without IO orders is walked in the same cycles as in release 1.0.
 
 A walker sets ``BW_WALK_SIBLING`` for a regular level from the level lookup's
 ``rsp_sibling``, because IO levels do not change until the walk reaches them. It
@@ -1391,6 +1414,12 @@ clears it for an IO level, because every walk takes a side's IO levels after the
 regular levels at the same ticks have gone: the IO pass covers only ticks whose
 regular orders all filled, and the export and purge take the whole regular plane
 first.
+
+The allocation checker follows each decision's extra volume and IO side. It holds
+IO fills to the side opposite the surplus and to exactly the extra volume, the
+regular fills of that side to whole orders, the regular plane ahead of the IO plane
+in every walk, no level read beyond the equilibrium in either plane, each order's
+class to the plane it was found in, and no sibling flag on an IO level's op.
 
 Registers
 ---------
@@ -1576,5 +1605,6 @@ book and the ``DONE`` op follow, and the whole job ends within 60 cycles (54 at 
 slowest) at two orders a side in the allocation proof's simulation
 (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op every 2
 cycles per order touched, and one export op every 1 to 2 cycles per order left in
-the book.
+the book. The proof's book holds regular orders only, so the bound does not yet
+cover an IO pass.
 
