@@ -151,6 +151,7 @@ module bw_top #(
   wire                       unx_op_valid;
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
+  wire                       uncross_due;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -201,16 +202,13 @@ module bw_top #(
   wire [                1:0] dec_outcome;
   wire [     `BW_TICK_W-1:0] dec_tick;
   wire [      `BW_SUM_W-1:0] dec_volume;
+  wire [      `BW_SUM_W-1:0] dec_extra;
+  wire                       dec_io_side;
   wire                       dec_use_ref;
   wire [    `BW_PRICE_W-1:0] dec_ref_price;
   wire [   `BW_HANDLE_W-1:0] dec_head;
   wire [               63:0] dec_aux;
   wire                       dec_beyond;
-  // The IO pass of the decision, for the allocation unit that takes it up
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      `BW_SUM_W-1:0] dec_extra;
-  wire                       dec_io_side;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
@@ -282,13 +280,13 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
-  // IO planes of the bitmap; the walkers' plane select waits for the allocation unit
+  // IO planes of the bitmap
   wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io;
   wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io;
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
   wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
-  wire                       bmp_walk_buy_req_io = 1'b0;
-  wire                       bmp_walk_sell_req_io = 1'b0;
+  wire                       bmp_walk_buy_req_io;
+  wire                       bmp_walk_sell_req_io;
 
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
@@ -316,15 +314,13 @@ module bw_top #(
   wire                       lvl_change_io;
   wire                       bmp_change_io;
 
-  // IO fields of the walker ports, for the allocation unit that takes them up
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Class fields of the walker ports
+  wire                       lvl_walk_buy_req_io;
+  wire                       lvl_walk_sell_req_io;
   wire                       lvl_walk_buy_rsp_sibling;
   wire                       lvl_walk_sell_rsp_sibling;
   wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
   wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                       lvl_walk_buy_req_io = 1'b0;
-  wire                       lvl_walk_sell_req_io = 1'b0;
 
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -467,6 +463,7 @@ module bw_top #(
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
+      .uncross_due                 (uncross_due),
       .s_ind_valid                 (ind_op_valid),
       .s_ind_ready                 (ind_op_ready),
       .s_ind_data                  (ind_op_data),
@@ -777,6 +774,8 @@ module bw_top #(
       .dec_outcome                 (dec_outcome),
       .dec_tick                    (dec_tick),
       .dec_volume                  (dec_volume),
+      .dec_extra                   (dec_extra),
+      .dec_io_side                 (dec_io_side),
       .dec_use_ref                 (dec_use_ref),
       .dec_ref_price               (dec_ref_price),
       .dec_head                    (dec_head),
@@ -787,21 +786,25 @@ module bw_top #(
       .m_op_valid                  (unx_op_valid),
       .m_op_ready                  (unx_op_ready),
       .m_op_data                   (unx_op_data),
+      .uncross_due                 (uncross_due),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -819,22 +822,26 @@ module bw_top #(
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -852,6 +859,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .busy                        (alc_busy)
   );
