@@ -38,10 +38,12 @@ export PLACE_DENSITY ?= 0.55
 
 # Repair hold at the fast corner with a little margin
 export HOLD_SLACK_MARGIN = 10
-ifeq ($(UNIT),bw_ctl)
-# Repair the phase control's hold with more margin. With 10 ps its routed
-# design missed best-corner hold by 0.8 ps, because detailed routing moved
-# paths that the repair had left just inside its margin.
+ifneq ($(filter bw_ctl bw_top,$(UNIT)),)
+# Repair the hold of the phase control and of the whole top with more margin.
+# With 10 ps the routed phase control missed best-corner hold by 0.8 ps, and the
+# routed whole top missed it by up to 11 ps at both corners (time of day and
+# ingress stamp registers, egress data), because detailed routing moved paths
+# that the repair had left just inside its margin.
 export HOLD_SLACK_MARGIN = 30
 endif
 export TNS_END_PERCENT = 100
