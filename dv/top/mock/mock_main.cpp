@@ -5,6 +5,7 @@
 #include <random>
 #include <string>
 
+#include "../tb_cover.h"
 #include "../tb_harness.h"
 #include "../tb_runner.h"
 
@@ -16,10 +17,14 @@ class ModelDut : public tb::Dut {
 
   void settle(tb::Io& io) override {
     io.s_tready = ready_;
-    io.pready = io.psel && io.penable;
+    // A CMD write takes one wait state, and no transfer completes in reset or in the
+    // cycle after it
+    bool access = io.psel && io.penable;
+    bool waits = io.pwrite && io.paddr == bw::REG_CMD && !cmd_waited_;
+    io.pready = access && !waits && io.rst_n && !after_reset_;
     io.prdata = 0;
     io.pslverr = 0;
-    if (io.psel && io.penable && model_) {
+    if (io.pready && model_) {
       if (io.pwrite) {
         io.pslverr = pending_err_;
       } else {
@@ -51,12 +56,14 @@ class ModelDut : public tb::Dut {
         pending_err_ = model_->reg_write(io.paddr, io.pwdata, io.pstrb);
       }
       pending_write_ = false;
-      io.pslverr = pending_err_;
+      io.pslverr = io.pready && pending_err_;
     }
   }
 
   void clock(tb::Io& io) override {
     ++cycle_;
+    cmd_waited_ = io.psel && io.penable && !io.pready;
+    after_reset_ = !io.rst_n;
     if (!io.rst_n) {
       delete model_;
       bw::Params p;
@@ -151,6 +158,8 @@ class ModelDut : public tb::Dut {
   bw::Msg out_{};
   std::vector<bw::Beat> beats_;
   bool pending_write_ = false;
+  bool cmd_waited_ = false;
+  bool after_reset_ = false;
   bool pending_err_ = false;
   int last_cmd_ = -1;
   int fault_ = std::getenv("BW_MOCK_FAULT") ? std::atoi(std::getenv("BW_MOCK_FAULT")) : 0;
@@ -174,5 +183,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+cases=", 0) == 0) cases = a.substr(7);
   }
   ModelDut dut(seed);
-  return tb::run_tests(&dut, tests, seed, cases, 1);
+  int status = tb::run_tests(&dut, tests, seed, cases, 1);
+  tb::cover_print();
+  return status;
 }
