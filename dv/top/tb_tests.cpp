@@ -48,7 +48,19 @@ bool no_end_within(Harness& h, uint64_t ns) {
   return true;
 }
 
-void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle, double hold_bias) {
+// Whether a limit price is in its instrument's band
+bool in_band(Harness& h, int instrument, int64_t price) {
+  int reason = 0;
+  int64_t global = 0;
+  if (!h.model().price_to_tick(instrument, price, &reason, &global)) return false;
+  int64_t index = global - h.model().band_base(instrument);
+  return index >= 0 && index < bw::kBandTicks;
+}
+
+// With a class mix, each OPEN stages a drawn auction kind and valid adds carry CO and IO
+// orders where the kind takes them; without one the stimulus is that of release 1.0
+void random_session(Harness& h, uint64_t records, double invalid_share, bool lifecycle, double hold_bias,
+                    const bw::ClassMix& mix = bw::ClassMix()) {
   const int instruments = h.params().num_instruments;
   Monitor& monitor = *h.monitor;
   std::vector<LiveOrder> live;
@@ -74,6 +86,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
     s.ext_max = 1;
     s.ext_duration = 4000;
     s.end = h.now() + 20000 + 4000 * uint64_t(i % 3);
+    if (mix.on()) s.auction_kind = bw::draw_auction_kind(h.rng(), mix);
     h.configure_open(i, s);
   }
 
@@ -155,6 +168,9 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
       f.qty = qty;
       if (h.uniform() < 0.1) f.disp = qty / 2;
       f.coid = h.new_coid();
+      if (mix.on())
+        f.order_class = bw::draw_class(h.rng(), mix, h.model().auction_kind(instrument), market,
+                                       !market && in_band(h, instrument, f.price));
     } else if (u < 0.92 && !live.empty()) {
       size_t k = size_t(h.below(live.size()));
       LiveOrder o = live[k];
@@ -261,6 +277,7 @@ void random_session(Harness& h, uint64_t records, double invalid_share, bool lif
           drift[size_t(i)] = d < 0.15 ? 35 : (d < 0.3 ? -35 : 0);
           bw::InstrSetup s = bw::default_setup(ref_of(i));
           s.end = h.now() + 10000 + h.below(30000);
+          if (mix.on()) s.auction_kind = bw::draw_auction_kind(h.rng(), mix);
           h.stage(s);
           if (h.uniform() < 0.25) {
             h.command(i, bw::CMD_CLOSE);
@@ -313,6 +330,15 @@ void test_random(Harness& h) {
 }
 
 // Records aimed at uncrossing instruments, so that hold lists grow and overflow
+// The random session with a share of CO and IO orders in opening and closing auctions
+void test_random_kinds(Harness& h) {
+  uint64_t records = 100000;
+  if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
+  random_session(h, records, 0.2, true, 0.0, kinds_mix());
+  h.note("random session with CO and IO orders: " + std::to_string(h.model().uncrosses_done()) + " uncrosses, " +
+         std::to_string(h.model().messages_matched()) + " messages");
+}
+
 void test_random_hold(Harness& h) {
   uint64_t records = 30000;
   if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
@@ -323,11 +349,27 @@ void test_random_hold(Harness& h) {
 // ---------------------------------------------------------------------------
 // Ingress rate with the store 75% full and a fifth invalid
 
-void test_tready(Harness& h) {
+void tready_run(Harness& h, const bw::ClassMix& mix) {
   const int instruments = h.params().num_instruments;
   const int target_live = h.params().num_orders * 3 / 4;
   const int levels_per_side = std::max(1, (h.params().num_levels * 7 / 8) / (2 * instruments));
-  open_all(h, instruments, kFarEnd);
+  if (mix.on()) {
+    // Opening and closing auctions only, so that every passive add may carry a class
+    bw::ClassMix kinds = mix;
+    kinds.volatility = 0.0;
+    for (int i = 0; i < instruments; ++i) {
+      bw::InstrSetup s = bw::default_setup(ref_of(i));
+      s.end = kFarEnd;
+      s.auction_kind = bw::draw_auction_kind(h.rng(), kinds);
+      h.configure_open(i, s);
+    }
+  } else {
+    open_all(h, instruments, kFarEnd);
+  }
+  auto with_class = [&](RecordFields f) {
+    if (mix.on()) f.order_class = bw::draw_class(h.rng(), mix, h.model().auction_kind(f.instrument), false, true);
+    return f;
+  };
   std::vector<LiveOrder> live;
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
@@ -341,7 +383,7 @@ void test_tready(Harness& h) {
   for (int k = 0; k < target_live; ++k) {
     int instrument = k % instruments;
     int side = (k / instruments) % 2;
-    RecordFields f = add_order(h, instrument, k % bw::kSessions, side, passive(instrument, side), 10);
+    RecordFields f = with_class(add_order(h, instrument, k % bw::kSessions, side, passive(instrument, side), 10));
     live.push_back(LiveOrder{instrument, f.session, f.coid});
     h.send_record(f);
   }
@@ -391,7 +433,7 @@ void test_tready(Harness& h) {
     } else {
       int instrument = int(h.below(uint64_t(instruments)));
       int side = int(h.below(2));
-      RecordFields a = add_order(h, instrument, session, side, passive(instrument, side), 10);
+      RecordFields a = with_class(add_order(h, instrument, session, side, passive(instrument, side), 10));
       live.push_back(LiveOrder{instrument, a.session, a.coid});
       h.send_record(a);
     }
@@ -412,6 +454,11 @@ void test_tready(Harness& h) {
   h.drain();
   h.check_registers();
 }
+
+void test_tready(Harness& h) { tready_run(h, bw::ClassMix()); }
+
+// The ingress rate with a share of CO and IO orders among the adds
+void test_tready_kinds(Harness& h) { tready_run(h, kinds_mix()); }
 
 // ---------------------------------------------------------------------------
 // Decision latency against L + 64
@@ -764,6 +811,8 @@ std::map<std::string, TestFn>& test_registry() {
   static std::map<std::string, TestFn> registry = {
       {"random", test_random},
       {"random_hold", test_random_hold},
+      {"random_kinds", test_random_kinds},
+      {"tready_kinds", test_tready_kinds},
       {"tready", test_tready},
       {"latency", test_latency},
       {"alloc_rate", test_alloc_rate},
@@ -784,6 +833,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_scan_tests(registry);
     add_replay_tests(registry);
     add_apb_tests(registry);
+    add_kinds_tests(registry);
   }
   return registry;
 }

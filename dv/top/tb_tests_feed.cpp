@@ -114,26 +114,34 @@ void set_traffic(Harness& h, uint64_t pattern) {
   }
 }
 
-void test_feed(Harness& h) {
+void feed_run(Harness& h, const bw::ClassMix& mix) {
   auto start = std::chrono::steady_clock::now();
   uint64_t records = 100000;
   if (const char* arg = std::getenv("BW_RECORDS")) records = std::strtoull(arg, nullptr, 0);
   const int instruments = h.params().num_instruments;
   Monitor& monitor = *h.monitor;
   bw::Feed feed(h.rng()(), instruments, 0.30);
+  // With a class mix every OPEN draws its auction kind, and class faults join the mutations
+  feed.set_class_mix(mix);
+  const int mutations = mix.on() ? int(bw::MUT_CLASS_END) : int(bw::MUT_COUNT);
+  auto setup = [&](int instrument, uint64_t end) {
+    bw::InstrSetup s = feed_setup(instrument, end);
+    if (mix.on()) s.auction_kind = bw::draw_auction_kind(feed.rng(), mix);
+    return s;
+  };
 
   // Every instrument live, ends staggered so that auctions run during the feed. A
   // call lasts about 2,000 ns per instrument, so each instrument sees about a
   // hundred records per auction at either size.
   const uint64_t period = 2000 * uint64_t(instruments) * h.tod_step();
   for (int i = 0; i < instruments; ++i) {
-    bw::InstrSetup s = feed_setup(i, h.now() + period + period / 10 * uint64_t(i % 5));
+    bw::InstrSetup s = setup(i, h.now() + period + period / 10 * uint64_t(i % 5));
     feed.set_instrument(i, s);
     h.configure_open(i, s);
   }
   h.note("all " + std::to_string(instruments) + " instruments open");
 
-  uint64_t sent[5][bw::MUT_COUNT] = {};
+  uint64_t sent[5][bw::MUT_CLASS_END] = {};
   uint64_t pattern = 0;
   uint64_t next_lifecycle = 400;
   for (uint64_t n = 0; n < records && !h.aborted(); ++n) {
@@ -157,7 +165,7 @@ void test_feed(Harness& h) {
         if (h.model().phase(i) != bw::PH_HANDED_OFF || h.uniform() >= 0.8) continue;
         double d = h.uniform();
         feed.set_drift(i, d < 0.15 ? 35 : (d < 0.3 ? -35 : 0));
-        bw::InstrSetup s = feed_setup(i, h.now() + period / 3 + h.below(period));
+        bw::InstrSetup s = setup(i, h.now() + period / 3 + h.below(period));
         h.stage(s);
         if (h.uniform() < 0.25) {
           h.command(i, bw::CMD_CLOSE);
@@ -214,7 +222,7 @@ void test_feed(Harness& h) {
   uint64_t total = 0;
   for (int k = 0; k < 5; ++k) {
     std::string line = std::string("  ") + kinds[k] + ":";
-    for (int m = 0; m < bw::MUT_COUNT; ++m) {
+    for (int m = 0; m < mutations; ++m) {
       total += sent[k][m];
       if (m) mutated += sent[k][m];
       if (k && m) cover_hit(cover_name("feed", kinds[k], bw::mutation_name(m)), sent[k][m]);
@@ -228,12 +236,17 @@ void test_feed(Harness& h) {
   h.note(text + monitor.summary());
   if (records >= 20000) {
     for (int k = 1; k <= 4; ++k)
-      for (int m = 1; m < bw::MUT_COUNT; ++m)
+      for (int m = 1; m < mutations; ++m)
         if (!sent[k][m])
           h.error(std::string("cover: no ") + kinds[k] + " record with mutation " + bw::mutation_name(m));
     h.check(mutated * 100 >= total * 27 && mutated * 100 <= total * 33, "about 30% of the records mutated");
   }
 }
+
+void test_feed(Harness& h) { feed_run(h, bw::ClassMix()); }
+
+// The mutated feed with CO and IO orders in opening and closing auctions and the class faults
+void test_feed_kinds(Harness& h) { feed_run(h, kinds_mix()); }
 
 // ---------------------------------------------------------------------------
 // Order-ID stash pressure
@@ -913,6 +926,7 @@ void test_interrupts(Harness& h) {
 
 void register_feed_tests(std::map<std::string, TestFn>& registry) {
   registry["feed"] = test_feed;
+  registry["feed_kinds"] = test_feed_kinds;
   registry["stash_pressure"] = test_stash_pressure;
   registry["level_stash"] = test_level_stash;
   registry["tiers"] = test_tiers;
