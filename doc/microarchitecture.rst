@@ -212,7 +212,7 @@ a new token.
        result, overflow and configure outputs
    * - ``bw_ctl_phase``
      - each instrument's phase, end, extension count, collar, LFSR, undrawn and
-       pending bits, the end extension, and the phase readout
+       pending bits and auction kind, the end extension, and the phase readout
    * - ``bw_ctl_ends``
      - end comparators
    * - ``bw_ctl_draw``
@@ -317,7 +317,8 @@ earliest, and grants again in the cycle that the register empties.
      - yes, to unx
    * - ``STATE``
      - ctl
-     - ``INSTR``, ``PHASE``, ``FLAGS`` (extension count), ``AUX`` (end time)
+     - ``INSTR``, ``PHASE``, ``FLAGS`` (extension count), ``AUX`` (end time),
+       ``AUCTION_KIND`` (byte 24)
      - state
      - yes
    * - ``AUCTION``
@@ -334,13 +335,14 @@ earliest, and grants again in the cycle that the register empties.
      - yes
    * - ``FILL``
      - alc
-     - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``
+     - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``, ``FLAGS``
+       (``BW_WALK_SIBLING``)
      - execution report
      - no
    * - ``PURGE``
      - alc
-     - ``INSTR``, ``HANDLE``
-     - purge cancel
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_WALK_SIBLING``)
+     - purge cancel (code 0)
      - no
    * - ``MODIFY``
      - ctl
@@ -349,10 +351,12 @@ earliest, and grants again in the cycle that the register empties.
      - no
    * - ``EXPORT``
      - alc
-     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``)
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``, ``BW_EXPORT_EXPIRE``,
+       ``BW_WALK_SIBLING``)
      - residual order; with ``BW_EXPORT_FIRST`` the code 0 message of an iceberg
-       and no change, otherwise the order's last message, and the order is freed
-       as by a purge
+       and no change, with ``BW_EXPORT_EXPIRE`` one purge cancel of code 1 on the
+       order's session, otherwise the order's last message; except for the first,
+       the order is freed as by a purge
      - no
    * - ``INDICATIVE``
      - ind
@@ -577,7 +581,7 @@ Scan unit modules
    * - Module
      - Job
    * - ``bw_unx``
-     - uncross job FIFO and parameters, decision state machine, scan port sharing
+     - uncross job FIFO and parameters, scan port sharing
    * - ``bw_unx_rows``
      - row walk step of both candidate streams: rows to read from the summaries,
        lowest row left and its index
@@ -590,15 +594,20 @@ Scan unit modules
    * - ``bw_unx_ind_job``
      - indicative job sequence, price read and figures
    * - ``bw_unx_eval``
-     - demand, supply, volume and surplus pipeline
+     - demand, supply, volume and surplus pipeline, with the IO sums and each
+       candidate's extra volume
    * - ``bw_unx_pick``
-     - choice by the four rules
+     - choice by the four rules, keeping each point's extra volume
    * - ``bw_unx_beyond``
      - totals D and S and the beyond-band test
    * - ``bw_unx_totals``
      - unconditional side totals and the whole book's imbalance
    * - ``bw_unx_collar``
      - collar check and the widened collar of an extension
+   * - ``bw_unx_decide``
+     - decision state machine, outcome and the decision's fields
+   * - ``bw_unx_extra``
+     - V and the remaining imbalance of the chosen candidate
 
 Beyond-band test
 ----------------
@@ -628,9 +637,9 @@ Residual export
 
 The two ``bw_alc_walker`` instances run the export in a third mode next to
 allocation and purge. Each reads its side's queue heads from ``bw_agg``, then walks
-the market queue, the through queue, the levels from the best price (buys down from
-2,047, sells up from 0) and, once every level head has been queued, the outside
-queue. It reads each order's next link, quantity and displayed quantity
+the market queue, the through queue, the regular levels from the best price (buys
+down from 2,047, sells up from 0), the IO levels in the same direction and, once
+every level head has been queued, the outside queue. It reads each order's next link, quantity and displayed quantity
 (``rsp_disp``) before the order's op is issued, and an order whose displayed
 quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the first
 with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
@@ -814,64 +823,95 @@ Level table, ``bw_lvl``
 
 Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_cmd``
 (``BW_LVLREQ_PROBE``, ``WRITE``, ``READ``), ``eng_req_instrument``, ``eng_req_tick``,
-``eng_req_location``, ``eng_req_entry``, ``eng_req_create``. A probe returns both
-sides' entries at (instrument, tick) in ``eng_rsp_buy_found``,
-``eng_rsp_buy_location``, ``eng_rsp_buy_entry`` and the same for sell, and in
+``eng_req_location``, ``eng_req_entry``, ``eng_req_create``, ``eng_req_price``. A
+probe returns every level at (instrument, tick) in ``eng_rsp_buy_found``,
+``eng_rsp_buy_location``, ``eng_rsp_buy_entry``, the same for sell, and the same
+again for the IO levels (``eng_rsp_buy_io_found`` and so on). It also returns in
 ``eng_rsp_free_valid`` and ``eng_rsp_free_location`` the slot a new level of that
-price would take. A read returns ``eng_rsp_read_entry`` of ``eng_req_location``. A
-write stores ``eng_req_entry`` at ``eng_req_location``; ``eng_req_create`` marks the
-write that makes a new level, and an entry with its valid bit clear removes one.
-Responses come with ``eng_rsp_valid``, in order. ``free_valid`` is low when
-``NUM_LEVELS`` levels are live.
+price would take, and in ``eng_rsp_room`` whether fewer than ``NUM_LEVELS`` price
+levels are live. A read returns ``eng_rsp_read_entry`` of ``eng_req_location``, and
+when ``eng_req_instrument`` and ``eng_req_tick`` are the key of the level at that
+location it also returns every level of that price as a probe does, in the same
+access. A write stores ``eng_req_entry`` at ``eng_req_location``; ``eng_req_create``
+marks the write that makes a new level, an entry with its valid bit clear removes
+one, and ``eng_req_price`` says that the write also creates or removes the price
+level. Responses come with ``eng_rsp_valid``, in order.
 
 Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
 ``scan_req_instrument``, ``scan_req_tick``, accepted at once unless ``scan_req_low``
 is set. Exactly 3 cycles after acceptance ``scan_rsp_valid`` comes with
-``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head`` and the same for
-sell.
+``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head``, the same for
+sell, and ``scan_rsp_buy_io_found``, ``scan_rsp_buy_io_qty`` and the same for sell.
 
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
-``req_instrument``, ``req_side``, ``req_tick``; then ``rsp_valid``, ``rsp_found``,
-``rsp_location``, ``rsp_entry``.
+``req_instrument``, ``req_side``, ``req_tick``, ``req_io``; then ``rsp_valid``,
+``rsp_found``, ``rsp_location``, ``rsp_entry`` of the level of the class asked for,
+and ``rsp_sibling``, set when the other class's level at that tick is live.
 
 Outputs ``levels_live``, ``stash_used``, ``init_done``. Every lookup reads all eight
 ways, so the unit takes one access per cycle: the scan, then the two walkers in turn,
 then the engine. Probes, reads and walker lookups answer 3 cycles after acceptance.
-``levels_live`` rises on a write with create and falls on a write that clears the
-valid bit, so the engine never clears an entry twice.
+``levels_live`` counts price levels: it rises on a write with create and price and
+falls on a write with price that clears the valid bit, so the engine never clears an
+entry twice.
 
 Bitmap, ``bw_bmp``
 ------------------
 
-Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear),
-``eng_req_instrument``, ``eng_req_side``, ``eng_req_tick``. Writes only.
+A row of the bitmap RAM holds the four plane words of one instrument and 64 band
+indices, ``BW_BMP_ROW_DATA_W`` (256) bits with plane ``p = 2 * class + side`` in bits
+``64 p + 63`` to ``64 p``: the regular buy and sell words, then the IO buy and sell
+words. Each instrument keeps a 32-bit summary per plane in flops. A summary bit also
+marks its word as valid, because the RAM is never cleared: every read masks a word
+whose summary bit is clear, so a reset alone initializes the unit.
 
-Summary port: ``scan_sum_instrument`` in, ``scan_sum_buy`` and ``scan_sum_sell``
-(32 bits each, bit ``r`` set when row ``r`` has a set bit) one cycle later.
+Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear),
+``eng_req_instrument``, ``eng_req_side``, ``eng_req_io``, ``eng_req_tick``. Writes
+only. A change sets or clears one bit of the plane that ``eng_req_io`` and
+``eng_req_side`` select, in a row the unit keeps in a register. The row is read once
+when the engine first changes it (unless every plane of it is empty) and written back
+once when the engine moves to another row.
+
+Summary port: ``scan_sum_instrument`` in, then one cycle later ``scan_sum_buy``,
+``scan_sum_sell``, ``scan_sum_buy_io`` and ``scan_sum_sell_io`` (32 bits each, bit
+``r`` set when row ``r`` of that plane has a set bit).
 
 Scan port: ``scan_req_valid``, ``scan_req_low``, ``scan_req_ready``,
 ``scan_req_instrument``, ``scan_req_row``, accepted at once unless ``scan_req_low`` is
 set. Exactly 2 cycles after acceptance ``scan_rsp_valid`` comes with
-``scan_rsp_buy_word`` and ``scan_rsp_sell_word`` (bit ``k`` is band index
-``64 * row + k``).
+``scan_rsp_buy_word``, ``scan_rsp_sell_word``, ``scan_rsp_buy_io_word`` and
+``scan_rsp_sell_io_word`` (bit ``k`` is band index ``64 * row + k``). The scan forms
+the union of the four words and of the four summaries itself.
 
 Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
-``req_instrument``, ``req_side``, ``req_tick``, ``req_down``; then ``rsp_valid``,
-``rsp_found``, ``rsp_tick``: the set bit nearest ``req_tick``, inclusive, towards
-lower indices when ``req_down`` is set and higher ones otherwise. Each walker port keeps the row word of its last search and applies
-to it every engine change granted for that row, so a search that starts in that row
+``req_instrument``, ``req_side``, ``req_io``, ``req_tick``, ``req_down``; then
+``rsp_valid``, ``rsp_found``, ``rsp_tick``: the set bit of the selected plane nearest
+``req_tick``, inclusive, towards lower indices when ``req_down`` is set and higher ones
+otherwise. A search reads only its own plane's summary and word, so band indices with
+bits in other planes alone cost it nothing, and a search never takes more than two row
+reads. Each walker port keeps the row word of its last search and applies to it every
+engine change granted for that plane and row, so a search that starts in that row
 answers in 2 cycles (5 when it continues into a later row) without a RAM read.
 Otherwise a search answers in 4 cycles when the bit is in its start row and 7 when
-it is not, plus any cycles the scan holds the RAM. A search does not see a clear that the engine has not yet had accepted,
-which is why a walker never searches a level that its own ops may still empty.
+it is not, plus any cycles the scan holds the RAM. While a search runs, an engine
+change to its own plane at or beyond its start index waits, and a change to any other
+plane goes ahead. A search does not see a clear that the engine has not yet had
+accepted, which is why a walker never searches a level that its own ops may still
+empty.
 
 Output ``init_done``.
+
+At full size the bitmap RAM is 4,096 rows of 256 bits, which the macro tiling builds
+from 14 macros of 2,048 words by 39 bits (two rows of seven), where the 128-bit row of
+release 1.0 took 8. At the layout size it is 512 rows, one row of seven such macros
+(4 before).
 
 Queues and totals, ``bw_agg``
 -----------------------------
 
 One ``BW_AGG_ENTRY_W``-bit entry per instrument and side: market, through and outside
-queues (head, tail, count, total) and the in-band total. Engine port:
+queues (head, tail, count, total), the in-band total of the regular levels and the
+total of the IO levels. Engine port:
 ``eng_req_valid``, ``eng_req_ready``, ``eng_req_write``, ``eng_req_instrument``,
 ``eng_req_side``, ``eng_req_entry``; reads answer on ``eng_rsp_valid`` with
 ``eng_rsp_entry``. Scan port: ``scan_req_valid``, ``scan_req_instrument``, always
@@ -886,7 +926,7 @@ Order store walker ports, ``bw_ost``
 
 ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``, ``req_handle``; then
 ``rsp_valid``, ``rsp_next_valid``, ``rsp_next``, ``rsp_qty`` (remaining quantity),
-``rsp_disp`` (displayed quantity), ``rsp_price``.
+``rsp_disp`` (displayed quantity), ``rsp_price``, ``rsp_class``.
 
 Engine ports at ``bw_eng``
 --------------------------
@@ -1095,14 +1135,14 @@ scan that waits longer for the level port meets more.
      - Contents
      - Written
    * - old levels
-     - two ``bw_ram_1r1w`` of 2,048 x 49 bits (buy and sell), old presence and
-       quantity by band index
+     - four ``bw_ram_1r1w`` of 2,048 x 49 bits, one per bitmap plane (regular and
+       IO, buy and sell), old presence and quantity by band index
      - at the first change of a level above the last band index read
    * - level marks
-     - 2 x 2,048 flops, kept as 32 rows of 64
+     - 4 x 2,048 flops, kept as 128 rows of 64
      - with the old level
    * - bit marks and old bits
-     - 4 x 2,048 flops
+     - 8 x 2,048 flops
      - at the first bitmap write of an index in a row not yet read
    * - clear
      - every mark, in one cycle
@@ -1228,6 +1268,32 @@ as a ``REJECT`` op with reason 23, 24 or 25. An accepted add or modify carries t
 class in ``BW_OP_CLASS``, and every ``STATE`` op carries the instrument's kind,
 which ``bw_ost`` writes into byte 24 of the state message.
 
+``bw_ing`` writes the class of an add or modify whose fields pass code 9 also when a
+sequence check then rejects it, because a reject never reads it. Every other token
+carries class 0, a cancel among them, so the class checks never refuse a cancel.
+
+``bw_ctl_phase`` keeps the kind beside the phase, 0 (opening) after reset, and
+registers the selected instrument's kind for ``PHASE`` with the phase and the
+extension count. The ``STATE`` op of an ``OPEN`` carries the staged kind it writes.
+Every other ``STATE`` op carries the kind the instrument keeps: those of a draw, an
+extension, a hand-off, a ``CLOSE`` and the closed state after its purge. An
+``OPEN`` that completes with bad state or bad configuration writes nothing.
+
+The class checks sit in ``bw_ctl_exec`` behind every other decision for a record: a
+reject from upstream, a kind that is not a book kind, the wait for a draw, the hold
+list and ``HOLD_FULL``, ``INSTR_STATE``, and the fire of an end that the record's
+stamp has reached. Such a record fires the end, is held at its next look and meets
+the class checks when it is replayed. A replayed ``OPEN`` writes the kind at the
+execute stage, and the select stage picks nothing behind a command there, so the
+record replayed after it is checked against the new kind. The checks read the
+kind from the same flops and through the same instrument select as the phase, so
+they add no stage to the record path.
+
+``bw_csr_stage`` holds ``AUCTION_KIND`` with the other staging registers, so a
+write to it is refused while a command is in flight. ``bw_csr_cmd`` refuses an
+``OPEN`` with kind 3 from its own registers when it answers the ``CMD`` write, like
+its other refusals, and ``bw_csr_counters`` keeps the counters of reasons 1 to 25.
+
 Book engine
 -----------
 
@@ -1239,11 +1305,24 @@ compare. An IO order goes to the IO level of its tick and side, its quantity to
 ``levels_live`` of ``bw_lvl`` counts price levels. Every level write that creates
 an entry or clears one says in ``eng_req_price`` whether it also creates or
 removes the price level, that is, whether the other class's level of the same
-instrument, side and tick is absent. A record op learns this from a probe of the
-tick, which returns every level there, corrected by the engine's forwarding of
-entries that earlier ops have not yet written. A cancel or a modify that may empty
-its level therefore probes the tick rather than reading the level by location, at
-the same one access. A walker op carries it in ``BW_WALK_SIBLING``.
+instrument, side and tick is absent. An add or modify learns this for the level it
+creates from its probe, which follows the write-back of every cached level of its
+price and the queued writes, so it sees the committed book. An op that reads the
+level it may empty sends the level's key with the read, which finds the other
+class's level in the same access; the cached level it replaces takes precedence
+when it is that other level with a change the table has not yet seen. Each cached
+level keeps that answer, and every queued write of a level of the other class at its
+price (a creation, an update or a removal) updates it, so a cancel or fill that hits
+the cache needs no access at all. A removal held in the cache keeps the price flag
+it had at its commit for its write-back. A fill, purge or export that removes a
+level without reading it (the only order of an uncached level) takes the flag from
+``BW_WALK_SIBLING``; the book engine checker asserts that a walker's flag agrees
+with the engine's own answer wherever the engine holds the level.
+
+``LEVELS_LIVE`` is the table's count corrected by the creations and removals the
+engine still holds in its cache and write queue, and by a write the table took in
+the cycle before, whose count lands one cycle later, so the register is exact in
+every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1294,12 +1373,26 @@ Scan and decision
 
 ``bw_unx`` walks the union of the four planes and reads the regular and IO
 quantities of each tick in its one level probe, so L counts every tick with a level
-of either class. Only a tick with a regular bit, and 1,024, feeds the choice. Beside
-the regular sums it keeps the running IO sums, starting from the IO totals it reads
-with the other totals, and it holds the IO sums at each point that can still win:
-both ends of the tied range and the reference tick. After the decision it computes
-the extra volume and the remaining imbalance. The start view saves IO presence and
-quantity with the regular ones.
+of either class. A tick is a candidate only when the probe finds a regular level on
+either side, or it is 1,024, and the indicative stream applies the same rule after
+its start-view correction. Beside the regular sums the scan keeps the running IO
+sums, starting from the IO totals it reads with the other totals. The start view
+saves IO presence and quantity with the regular ones.
+
+The compare with the surplus is made before the choice, so the decision keeps the
+latency of release 1.0. The last stage of ``bw_unx_eval`` caps the IO sum opposite
+each candidate's surplus by the surplus (IO supply for a buy surplus, IO demand for
+a sell surplus, nothing for a zero surplus). ``bw_unx_pick`` keeps that extra
+volume at its four points, which hold every point that can still win (both ends of
+the tied range, the highest tied candidate below 1,024 and the lowest at or above
+it, which is 1,024 itself when the tie spans it). With it the pick keeps the low
+halves of v0 plus the extra volume and of the surplus minus it. ``bw_unx_extra``
+adds the high halves in the cycle that release 1.0 spent in its decide state, and
+zeroes the extra volume for a book with no cross or a breach beyond the band.
+``dec_io_side`` is the sell side for a buy surplus and the buy side otherwise, and
+``dec_extra`` is 0 for every outcome other than a trade. The bound checker holds
+the IO sums of a finished scan to the IO totals read at its start, and the extra
+volume to at most the surplus.
 
 .. list-table::
    :header-rows: 1
@@ -1336,11 +1429,34 @@ the IO pass over the IO plane from the best price towards the equilibrium. It ma
 search the IO plane and read the first IO orders before the regular pass ends, so
 the switch costs at most 8 cycles, and its IO fill ops follow its regular ones.
 
+The head stage carries ``dec_extra`` and ``dec_io_side`` into the job queue beside
+V, which widens each of its 16 entries by 49 bits. At its start the walker opposite
+the surplus takes V minus the extra volume as its remaining volume and keeps the
+extra volume aside. The surplus walker gets no extra volume and never searches its
+IO plane. The regular and CO orders of the side opposite the surplus total exactly
+v0, so the order that brings the remaining volume to zero is the last of them. In
+the same cycle the walker loads the extra volume as the remaining volume, and only
+the order that covers it stops the walk. The hand-over reuses the one subtract of
+the remaining volume, so it adds no cycle to an order.
+
+The level finder turns to the IO plane as soon as its last regular search answers,
+issuing the first IO search straight from that response, with the same bound. The
+IO levels and their head orders then queue behind the regular ones in the walker's
+own FIFOs, whose entries carry the level's class, and the order store reads them
+while the last regular orders are still being filled. The ``bw_alc`` unit test
+(``make test-unit-bw_alc``) measures the switch with every order alone on its
+level: the first IO fill follows the last regular fill 2 cycles later, at the rate
+of the pass, and an allocation whose regular volume lies in the market queue alone
+ends 2 cycles later than the same book with its IO orders regular. Each pass holds
+one fill every 2 cycles.
+
 The export walk of each side takes the market queue, the through queue, the regular
 plane, the IO plane and the outside queue. An order whose ``rsp_class`` is CO or IO
 becomes one ``EXPORT`` op with ``BW_EXPORT_EXPIRE`` and never a first iceberg op,
 and ``bw_ost`` sends it as a purge cancel with code 1 on the order's session. The
-purge takes the regular plane and then the IO plane.
+purge takes the regular plane and then the IO plane. Export and purge read the
+side's ``BW_AGG_IO`` with its queue heads and skip the IO plane when it is zero, so
+a book without IO orders is walked in the same cycles as in release 1.0.
 
 A walker sets ``BW_WALK_SIBLING`` for a regular level from the level lookup's
 ``rsp_sibling``, because IO levels do not change until the walk reaches them. It
@@ -1348,6 +1464,12 @@ clears it for an IO level, because every walk takes a side's IO levels after the
 regular levels at the same ticks have gone: the IO pass covers only ticks whose
 regular orders all filled, and the export and purge take the whole regular plane
 first.
+
+The allocation checker follows each decision's extra volume and IO side. It holds
+IO fills to the side opposite the surplus and to exactly the extra volume, the
+regular fills of that side to whole orders, the regular plane ahead of the IO plane
+in every walk, no level read beyond the equilibrium in either plane, each order's
+class to the plane it was found in, and no sibling flag on an IO level's op.
 
 Registers
 ---------
@@ -1533,5 +1655,6 @@ book and the ``DONE`` op follow, and the whole job ends within 60 cycles (54 at 
 slowest) at two orders a side in the allocation proof's simulation
 (``make test-unit-bw_formal_alc``). Beyond that a job takes one fill op every 2
 cycles per order touched, and one export op every 1 to 2 cycles per order left in
-the book.
+the book. The proof's book holds regular orders only, so the bound does not yet
+cover an IO pass.
 

@@ -397,7 +397,9 @@ FeedFrame Feed::make(const Model& model, const RecordFields& fields, int mutatio
     // With classes in the feed, byte 6 of an add or modify is the class
     bool class_field = f.kind == KIND_ADD || f.kind == KIND_MODIFY;
     if (class_mix_.on() && class_field && at == kClassByte) at = kClassByte + 1;
-    bytes[at] = uint8_t(1 + below(255));
+    // A fault left on byte 6 of an add or modify is a class above IO, so it stays a field error
+    bool class_byte = class_field && at == kClassByte;
+    bytes[at] = class_byte ? uint8_t(CLASS_IO + 1 + below(255 - CLASS_IO)) : uint8_t(1 + below(255));
     seal_record(bytes);
   }
   if (mutation == MUT_BAD_CRC) bytes[60 + below(4)] ^= uint8_t(1u << below(8));

@@ -284,7 +284,7 @@ module bw_ost_decide #(
       .lookup_room     (lookup_room)
   );
 
-  // Probe results of the op's own level and of the other class's level at its price
+  // Select the probe results of the op's own level and of the other class's level at its price
   wire op_io = (op_class == `BW_CLASS_IO);
   reg [`BW_LVL_LOC_W-1:0] probe_side_location;
   reg probe_sibling_found;
@@ -409,6 +409,7 @@ module bw_ost_decide #(
       .op_is_modify   (op_is_modify),
       .op_side        (op_side),
       .op_otype       (op_otype),
+      .op_class       (op_class),
       .op_price       (op_price),
       .op_qty         (op_qty),
       .op_tick        (op_tick),
@@ -418,6 +419,7 @@ module bw_ost_decide #(
       .in_read        (in_read),
       .order_side     (order_side_now),
       .order_otype    (order_otype_now),
+      .order_class    (order_class_now),
       .order_price    (order_price_now),
       .order_remaining(order_remaining_now),
       .order_tick     (order_tick_now),
