@@ -8,11 +8,13 @@ module bw_bmp_tap (
     input wire        eng_req_set,
     input wire [ 6:0] eng_req_instrument,
     input wire        eng_req_side,
+    input wire        eng_req_io,
     input wire [10:0] eng_req_tick
 );
   import "DPI-C" function void bw_tap_bitmap(
     input int instrument,
     input int side,
+    input int io,
     input int tick,
     input int set
   );
@@ -21,7 +23,8 @@ module bw_bmp_tap (
   // holds for write-back is rebuilt from these
   always @(posedge clk) begin
     if (rst_n && eng_req_valid && eng_req_ready)
-      bw_tap_bitmap(32'(eng_req_instrument), 32'(eng_req_side), 32'(eng_req_tick), 32'(eng_req_set));
+      bw_tap_bitmap(32'(eng_req_instrument), 32'(eng_req_side), 32'(eng_req_io), 32'(eng_req_tick),
+                    32'(eng_req_set));
   end
 endmodule
 
@@ -33,5 +36,6 @@ bind bw_bmp bw_bmp_tap u_bitmap_tap (
     .eng_req_set       (eng_req_set),
     .eng_req_instrument(eng_req_instrument),
     .eng_req_side      (eng_req_side),
+    .eng_req_io        (eng_req_io),
     .eng_req_tick      (eng_req_tick)
 );

@@ -13,9 +13,10 @@ namespace {
 // RAM wrapper instances and the tables they hold. Entry layouts are those of the
 // shared definitions. A level way RAM g_way[k] holds table k / 4, way k % 4 by
 // bucket, and so does an order-ID way RAM. The bitmap RAM is addressed by
-// instrument * 32 + row and holds the buy word in bits 63:0 and the sell word in
-// bits 127:64. The totals RAM g_side[s] holds side s, addressed by instrument. The
-// order store RAMs are addressed by handle.
+// instrument * 32 + row and holds one 64-bit word per plane, plane 2 * class + side
+// (regular buy, regular sell, IO buy, IO sell) in bits 64 p + 63 : 64 p. The totals
+// RAM g_side[s] holds side s, addressed by instrument. The order store RAMs are
+// addressed by handle.
 struct TapTable {
   const char* path;
   int table;
@@ -71,14 +72,17 @@ constexpr int kLvlTickLo = 9, kLvlTickW = 11;
 constexpr int kLvlQtyLo = 20, kLvlQtyW = 48;
 constexpr int kLvlCountLo = 68, kLvlCountW = 16;
 constexpr int kLvlHeadLo = 84, kLvlTailLo = 99, kHandleW = 15;
+constexpr int kLvlIo = 114;
 constexpr int kAggQueueW = 94;
 constexpr int kAggHeadLo = 0, kAggTailLo = 15, kAggCountLo = 30, kAggCountW = 16, kAggTotalLo = 46;
 constexpr int kAggTotalW = 48;
 constexpr int kAggInBandLo = 282;
+constexpr int kAggIoLo = 330;
 constexpr int kRowsPerInstrument = 32;
 constexpr int kRowBits = 64;
+constexpr int kPlanes = 4;
 constexpr int kOrdPriceLo = 0, kOrdTickLo = 64, kOrdPlaceLo = 75, kOrdOtype = 77, kOrdSide = 78;
-constexpr int kOrdInstrLo = 79, kOrdCoidLo = 86, kOrdSessionLo = 150;
+constexpr int kOrdInstrLo = 79, kOrdCoidLo = 86, kOrdSessionLo = 150, kOrdClassLo = 154;
 constexpr int kOrdDisplayedLo = 32;
 constexpr int kLinkValid = 15;
 constexpr int kOidCoidLo = 15, kOidSessionLo = 79, kOidValid = 83;
@@ -137,14 +141,28 @@ uint32_t oid_location_field(int location) {
   return ((location >> 20) ? kOidLocTable : 0) | uint32_t(location & 0xFFFFF);
 }
 
-uint64_t static_word(int place, int otype, int side, int instrument, int tick) {
+uint64_t static_word(int place, int otype, int side, int instrument, int tick, int order_class) {
   return uint64_t(place) | (uint64_t(otype) << 2) | (uint64_t(side) << 3) | (uint64_t(instrument) << 4) |
-         (uint64_t(tick) << 16);
+         (uint64_t(order_class) << 11) | (uint64_t(tick) << 16);
 }
+
+// A level's first word: valid, instrument, side, band index and the IO class bit
+constexpr int kLevelIoShift = 40;
+uint64_t level_word(int instrument, int side, int index, bool io) {
+  return 1 | (uint64_t(instrument) << 8) | (uint64_t(side) << 16) | (uint64_t(index) << 24) |
+         (uint64_t(io) << kLevelIoShift);
+}
+
+// A level of the model's book by instrument, side, band index and class
+uint32_t level_id(int instrument, int side, int index, bool io) {
+  return (uint32_t(io) << 19) | (uint32_t(instrument) << 12) | (uint32_t(side) << 11) | uint32_t(index);
+}
+
+int plane_of(int side, bool io) { return (io ? 2 : 0) + side; }
 
 // Fields the specification leaves open are not compared: the links of a level
 // entry, the tick of an order that is not in band and the price of a market order
-std::array<uint64_t, 4> masked(int table, std::array<uint64_t, 4> v) {
+std::array<uint64_t, 5> masked(int table, std::array<uint64_t, 5> v) {
   switch (table) {
     case kLevel: v[3] = 0; break;
     case kStatic:
@@ -190,6 +208,7 @@ Monitor::Monitor(Harness& harness) : h_(harness) {
   model_rows_.assign(rows, Value{});
   stored_rows_.assign(rows, Value{});
   row_written_.assign(rows, 0);
+  row_changed_.assign(rows, 0);
   for (size_t r = 0; r < rows; ++r) rows_held_.insert(uint32_t(r));
   attach();
   h_.monitor_message = [this](const bw::Msg& msg) { on_message(msg); };
@@ -264,9 +283,9 @@ void Monitor::attach() {
       stopped_ = true;
     }
   };
-  registry.bitmap_sink = [this](int instrument, int side, int tick, bool set) {
+  registry.bitmap_sink = [this](int instrument, int side, bool io, int tick, bool set) {
     try {
-      on_bitmap(instrument, side, tick, set);
+      on_bitmap(instrument, side, io, tick, set);
     } catch (...) {
       stopped_ = true;
     }
@@ -274,7 +293,9 @@ void Monitor::attach() {
   h_.model().set_oid_journal(&oid_journal_);
   h_.model().set_book_journal(&book_journal_);
   rebuild_copy(std::map<uint64_t, Value>());
-  h_.note("book monitor on: 8 level ways, the bitmap, 2 totals RAMs, 8 order-ID ways and 6 order store RAMs decoded");
+  h_.note(
+      "book monitor on: 8 level ways, the bitmap's four planes, 2 totals RAMs, 8 order-ID ways and 6 order store RAMs "
+      "decoded");
 }
 
 void Monitor::fail(const std::string& what) { h_.error("book monitor: " + what); }
@@ -293,6 +314,11 @@ void Monitor::on_reset(bool starting) {
   if (!active_) return;
   if (!starting) {
     in_reset_ = false;
+    // The bitmap RAM keeps its rows through a reset while the book is empty, so a row's
+    // first write after it may clear stale bits of planes the model never changed.
+    // Every plane therefore counts as empty until written
+    for (auto& kv : entries_)
+      if (key_table(kv.first) == kBitmap) kv.second.rtl = Value{};
     h_.model().set_oid_journal(&oid_journal_);
     h_.model().set_book_journal(&book_journal_);
     rebuild_copy(std::map<uint64_t, Value>());
@@ -317,8 +343,10 @@ void Monitor::on_reset(bool starting) {
   // The bitmap RAM is not cleared by a reset, so no row is known until written
   std::fill(bitmap_rows_.begin(), bitmap_rows_.end(), Value{});
   std::fill(row_written_.begin(), row_written_.end(), 0);
+  std::fill(row_changed_.begin(), row_changed_.end(), 0);
   for (size_t r = 0; r < bitmap_rows_.size(); ++r) rows_held_.insert(uint32_t(r));
-  for (int side = 0; side < 2; ++side) recent_totals_[side] = recent_level_[side] = recent_row_[side] = ~0ull;
+  for (int side = 0; side < 2; ++side) recent_totals_[side] = ~0ull;
+  for (int plane = 0; plane < kPlanes; ++plane) recent_level_[plane] = recent_row_[plane] = ~0ull;
 }
 
 // ---------------------------------------------------------------------------
@@ -333,8 +361,8 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
     case kLevel:
       key = make_key(kLevel, m.index, address);
       if (bits(words, kLvlValid, 1)) {
-        v[0] = 1 | (bits(words, kLvlInstrLo, kLvlInstrW) << 8) | (bits(words, kLvlSide, 1) << 16) |
-               (bits(words, kLvlTickLo, kLvlTickW) << 24);
+        v[0] = level_word(int(bits(words, kLvlInstrLo, kLvlInstrW)), int(bits(words, kLvlSide, 1)),
+                          int(bits(words, kLvlTickLo, kLvlTickW)), bits(words, kLvlIo, 1) != 0);
         v[1] = bits(words, kLvlQtyLo, kLvlQtyW);
         v[2] = bits(words, kLvlCountLo, kLvlCountW);
         v[3] = bits(words, kLvlHeadLo, kHandleW) | (bits(words, kLvlTailLo, kHandleW) << 16);
@@ -351,17 +379,19 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
         }
       }
       v[3] = bits(words, kAggInBandLo, kAggTotalW);
+      v[4] = bits(words, kAggIoLo, kAggTotalW);
       break;
     case kBitmap: {
-      // The two sides share a row but change apart, so each side is an entry
-      Value row{bits(words, 0, kRowBits), bits(words, kRowBits, kRowBits), 0, 0};
+      // The four planes share a row but change apart, so each plane is an entry
+      Value row{};
+      for (int plane = 0; plane < kPlanes; ++plane) row[size_t(plane)] = bits(words, plane * kRowBits, kRowBits);
       if (address < bitmap_rows_.size()) {
         if (row == bitmap_rows_[address]) rows_held_.erase(address);
         row_written_[address] = 1;
         stored_rows_[address] = row;
       }
-      apply_write(make_key(kBitmap, 0, address), Value{row[0], 0, 0, 0});
-      apply_write(make_key(kBitmap, 1, address), Value{row[1], 0, 0, 0});
+      for (int plane = 0; plane < kPlanes; ++plane)
+        apply_write(make_key(kBitmap, plane, address), Value{row[size_t(plane)], 0, 0, 0, 0});
       return;
     }
     case kOrderId:
@@ -376,7 +406,8 @@ void Monitor::on_write(int tap, uint32_t address, const uint32_t* words) {
       key = make_key(kStatic, 0, address);
       v[0] = bits(words, kOrdPriceLo, 64);
       v[1] = static_word(int(bits(words, kOrdPlaceLo, 2)), int(bits(words, kOrdOtype, 1)), int(bits(words, kOrdSide, 1)),
-                         int(bits(words, kOrdInstrLo, 7)), int(bits(words, kOrdTickLo, 11)));
+                         int(bits(words, kOrdInstrLo, 7)), int(bits(words, kOrdTickLo, 11)),
+                         int(bits(words, kOrdClassLo, 2)));
       v[2] = bits(words, kOrdCoidLo, 64);
       v[3] = bits(words, kOrdSessionLo, 4);
       key_owner_[order_key(int(v[3]), v[2])] = int(address);
@@ -455,7 +486,7 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   }
 }
 
-void Monitor::on_bitmap(int instrument, int side, int tick, bool set) {
+void Monitor::on_bitmap(int instrument, int side, bool io, int tick, bool set) {
   ++bitmap_changes_;
   uint32_t address = uint32_t(instrument * kRowsPerInstrument + tick / kRowBits);
   if (address >= bitmap_rows_.size()) {
@@ -463,7 +494,8 @@ void Monitor::on_bitmap(int instrument, int side, int tick, bool set) {
          ", which does not exist");
     return;
   }
-  uint64_t& word = bitmap_rows_[address][size_t(side & 1)];
+  row_changed_[address] = 1;
+  uint64_t& word = bitmap_rows_[address][size_t(plane_of(side & 1, io))];
   uint64_t bit = uint64_t(1) << (tick % kRowBits);
   word = set ? word | bit : word & ~bit;
   if (row_written_[address] && stored_rows_[address] == bitmap_rows_[address])
@@ -498,18 +530,20 @@ void Monitor::order_image(int instrument, Image& image) {
         uint32_t a = uint32_t(rtl);
         Value v{};
         v[0] = uint64_t(o.price);
-        v[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0);
+        v[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0,
+                           o.order_class);
         v[2] = o.coid;
         v[3] = uint64_t(o.session);
         image.push_back({make_key(kStatic, 0, a), v});
-        image.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0}});
+        image.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0, 0}});
         int next = k + 1 < q.orders.size() ? rtl_of_[size_t(q.orders[k + 1].handle)] : -1;
         int prev = k > 0 ? rtl_of_[size_t(q.orders[k - 1].handle)] : -1;
-        if (k + 1 == q.orders.size() || next >= 0) image.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0}});
-        if (k == 0 || prev >= 0) image.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0}});
+        if (k + 1 == q.orders.size() || next >= 0)
+          image.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0, 0}});
+        if (k == 0 || prev >= 0) image.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0, 0}});
         uint32_t lloc = q.place == bw::PLACE_IN_BAND ? level_location_field(q.location) : 0;
-        image.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0}});
-        image.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0}});
+        image.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0, 0}});
+        image.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0, 0}});
       }
     }
   }
@@ -565,14 +599,14 @@ void Monitor::unmap_model(int model_handle) {
 Monitor::Image Monitor::model_image(int instrument) {
   Image image;
   bw::Model& model = h_.model();
-  std::vector<uint64_t> rows[2];
-  rows[0].assign(kRowsPerInstrument, 0);
-  rows[1].assign(kRowsPerInstrument, 0);
+  std::vector<uint64_t> rows[kPlanes];
+  for (auto& plane : rows) plane.assign(kRowsPerInstrument, 0);
   for (const auto& level : model.level_views(instrument)) {
-    rows[level.side][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
+    bool io = level.level_class == bw::CLASS_IO;
+    rows[plane_of(level.side, io)][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
     if (level.location < 0 || in_stash(level.location)) continue;  // stash entries are flops
     Value v{};
-    v[0] = 1 | (uint64_t(instrument) << 8) | (uint64_t(level.side) << 16) | (uint64_t(level.index) << 24);
+    v[0] = level_word(instrument, level.side, level.index, io);
     v[1] = level.qty;
     v[2] = uint64_t(level.count);
     image.push_back({level_key(level.location), v});
@@ -584,12 +618,13 @@ Monitor::Image Monitor::model_image(int instrument) {
     v[1] = queue_word(s.through.count, s.through.total);
     v[2] = queue_word(s.outside.count, s.outside.total);
     v[3] = s.in_band;
+    v[4] = s.io_in_band;
     image.push_back({make_key(kTotals, side, uint32_t(instrument)), v});
   }
   for (int r = 0; r < kRowsPerInstrument; ++r)
-    for (int side = 0; side < 2; ++side)
-      image.push_back({make_key(kBitmap, side, uint32_t(instrument * kRowsPerInstrument + r)),
-                       Value{rows[side][size_t(r)], 0, 0, 0}});
+    for (int plane = 0; plane < kPlanes; ++plane)
+      image.push_back({make_key(kBitmap, plane, uint32_t(instrument * kRowsPerInstrument + r)),
+                       Value{rows[plane][size_t(r)], 0, 0, 0, 0}});
   order_image(instrument, image);
   std::sort(image.begin(), image.end(),
             [](const std::pair<uint64_t, Value>& a, const std::pair<uint64_t, Value>& b) { return a.first < b.first; });
@@ -803,30 +838,34 @@ void Monitor::order_entries(int model_handle, int rtl_handle, Image& entries) co
   uint32_t a = uint32_t(rtl_handle);
   int location = -1;
   if (o.place == bw::PLACE_IN_BAND) {
-    auto it = level_locations_.find((uint32_t(o.instrument) << 12) | (uint32_t(o.side) << 11) | uint32_t(o.index));
+    auto it = level_locations_.find(level_id(o.instrument, o.side, o.index, o.order_class == bw::CLASS_IO));
     if (it != level_locations_.end()) location = it->second;
   }
   Value v{};
   v[0] = uint64_t(o.price);
-  v[1] = static_word(o.place, o.otype, o.side, o.instrument, o.place == bw::PLACE_IN_BAND ? o.index : 0);
+  v[1] = static_word(o.place, o.otype, o.side, o.instrument, o.place == bw::PLACE_IN_BAND ? o.index : 0,
+                     o.order_class);
   v[2] = o.coid;
   v[3] = uint64_t(o.session);
   entries.push_back({make_key(kStatic, 0, a), v});
-  entries.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0}});
+  entries.push_back({make_key(kQty, 0, a), Value{o.qty, o.disp, 0, 0, 0}});
   int next = r.next >= 0 ? rtl_of_[size_t(r.next)] : -1;
   int prev = r.prev >= 0 ? rtl_of_[size_t(r.prev)] : -1;
-  if (r.next < 0 || next >= 0) entries.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0}});
-  if (r.prev < 0 || prev >= 0) entries.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0}});
+  if (r.next < 0 || next >= 0) entries.push_back({make_key(kNext, 0, a), Value{link_word(next), 0, 0, 0, 0}});
+  if (r.prev < 0 || prev >= 0) entries.push_back({make_key(kPrev, 0, a), Value{link_word(prev), 0, 0, 0, 0}});
   uint32_t lloc = o.place == bw::PLACE_IN_BAND ? level_location_field(location) : 0;
-  entries.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0}});
-  entries.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0}});
+  entries.push_back({make_key(kLevelLoc, 0, a), Value{lloc, 0, 0, 0, 0}});
+  entries.push_back({make_key(kOidLoc, 0, a), Value{oid_location_field(o.oid_location), 0, 0, 0, 0}});
 }
 
 void Monitor::image_changed(uint64_t key, const Value& before, const Value& value, const std::string& record) {
   int table = key_table(key);
   model_changed(key, value, record);
   if (table == kTotals) recent_totals_[key_index(key)] = key;
-  if (table == kLevel) recent_level_[((value[0] | before[0]) >> 16) & 1] = key;
+  if (table == kLevel) {
+    uint64_t word = value[0] | before[0];
+    recent_level_[plane_of(int((word >> 16) & 1), ((word >> kLevelIoShift) & 1) != 0)] = key;
+  }
   if (table == kBitmap) recent_row_[key_index(key)] = key;
 }
 
@@ -895,8 +934,8 @@ void Monitor::follow_edits(const std::string& record) {
     if (r.live) {
       SideSums& sums = sums_[r.side][size_t(r.instrument)];
       if (r.place == bw::PLACE_IN_BAND) {
-        sums.in_band -= r.qty;
-        levels.insert((uint32_t(r.instrument) << 12) | (uint32_t(r.side) << 11) | uint32_t(r.index));
+        (r.io ? sums.io_in_band : sums.in_band) -= r.qty;
+        levels.insert(level_id(r.instrument, r.side, r.index, r.io));
       } else {
         int slot = r.place == bw::PLACE_MARKET ? 0 : (r.place == bw::PLACE_THROUGH ? 1 : 2);
         sums.count[slot] -= 1;
@@ -904,11 +943,12 @@ void Monitor::follow_edits(const std::string& record) {
       }
       sides.insert({r.instrument, r.side});
     }
+    bool io = o.order_class == bw::CLASS_IO;
     if (o.live) {
       SideSums& sums = sums_[o.side][size_t(o.instrument)];
       if (o.place == bw::PLACE_IN_BAND) {
-        sums.in_band += o.qty;
-        levels.insert((uint32_t(o.instrument) << 12) | (uint32_t(o.side) << 11) | uint32_t(o.index));
+        (io ? sums.io_in_band : sums.in_band) += o.qty;
+        levels.insert(level_id(o.instrument, o.side, o.index, io));
       } else {
         int slot = o.place == bw::PLACE_MARKET ? 0 : (o.place == bw::PLACE_THROUGH ? 1 : 2);
         sums.count[slot] += 1;
@@ -923,17 +963,19 @@ void Monitor::follow_edits(const std::string& record) {
     r.side = o.side;
     r.place = o.place;
     r.index = o.index;
+    r.io = io;
     r.qty = o.qty;
   }
 
   // New entry values, applied in key order as a whole-instrument image would be
   std::map<uint64_t, std::pair<bool, Value>> changes;
   for (uint32_t level : levels) {
-    int instrument = int(level >> 12);
+    int instrument = int((level >> 12) & 0x7F);
     int side = int((level >> 11) & 1);
     int index = int(level & 0x7FF);
+    bool io = ((level >> 19) & 1) != 0;
     bw::Model::LevelView view;
-    bool exists = model.level_view(instrument, side, index, &view);
+    bool exists = model.level_view(instrument, side, index, &view, io ? bw::CLASS_IO : bw::CLASS_REGULAR);
     auto it = level_locations_.find(level);
     int old = it == level_locations_.end() ? -1 : it->second;
     if (old >= 0 && !in_stash(old) && (!exists || view.location != old)) changes[level_key(old)] = {false, Value{}};
@@ -941,7 +983,7 @@ void Monitor::follow_edits(const std::string& record) {
       level_locations_[level] = view.location;
       if (view.location >= 0 && !in_stash(view.location)) {
         Value v{};
-        v[0] = 1 | (uint64_t(instrument) << 8) | (uint64_t(side) << 16) | (uint64_t(index) << 24);
+        v[0] = level_word(instrument, side, index, io);
         v[1] = view.qty;
         v[2] = uint64_t(view.count);
         changes[level_key(view.location)] = {true, v};
@@ -950,16 +992,18 @@ void Monitor::follow_edits(const std::string& record) {
       level_locations_.erase(it);
     }
     uint32_t row = uint32_t(instrument * kRowsPerInstrument + index / kRowBits);
-    uint64_t& word = model_rows_[row][size_t(side)];
+    int plane = plane_of(side, io);
+    uint64_t& word = model_rows_[row][size_t(plane)];
     uint64_t bit = uint64_t(1) << (index % kRowBits);
     word = exists ? word | bit : word & ~bit;
-    changes[make_key(kBitmap, side, row)] = {true, Value{word, 0, 0, 0}};
+    changes[make_key(kBitmap, plane, row)] = {true, Value{word, 0, 0, 0, 0}};
   }
   for (const auto& side : sides) {
     const SideSums& sums = sums_[side.second][size_t(side.first)];
     Value v{};
     for (int slot = 0; slot < 3; ++slot) v[size_t(slot)] = queue_word(sums.count[slot], sums.total[slot]);
     v[3] = sums.in_band;
+    v[4] = sums.io_in_band;
     changes[make_key(kTotals, side.second, uint32_t(side.first))] = {true, v};
   }
 
@@ -1061,9 +1105,9 @@ void Monitor::rebuild_copy(const std::map<uint64_t, Value>& image) {
   std::fill(model_rows_.begin(), model_rows_.end(), Value{});
   for (int instrument = 0; instrument < h_.params().num_instruments; ++instrument) {
     for (const auto& level : model.level_views(instrument)) {
-      level_locations_[(uint32_t(instrument) << 12) | (uint32_t(level.side) << 11) | uint32_t(level.index)] =
-          level.location;
-      model_rows_[size_t(instrument * kRowsPerInstrument + level.index / kRowBits)][size_t(level.side)] |=
+      bool io = level.level_class == bw::CLASS_IO;
+      level_locations_[level_id(instrument, level.side, level.index, io)] = level.location;
+      model_rows_[size_t(instrument * kRowsPerInstrument + level.index / kRowBits)][size_t(plane_of(level.side, io))] |=
           uint64_t(1) << (level.index % kRowBits);
     }
     for (int side = 0; side < 2; ++side) {
@@ -1077,11 +1121,12 @@ void Monitor::rebuild_copy(const std::map<uint64_t, Value>& image) {
           r.side = side;
           r.place = q.place;
           r.index = q.index;
+          r.io = q.level_class == bw::CLASS_IO;
           r.qty = o.qty;
           r.prev = k > 0 ? q.orders[k - 1].handle : -1;
           r.next = k + 1 < q.orders.size() ? q.orders[k + 1].handle : -1;
           if (q.place == bw::PLACE_IN_BAND) {
-            sums.in_band += o.qty;
+            (r.io ? sums.io_in_band : sums.in_band) += o.qty;
           } else {
             int slot = q.place == bw::PLACE_MARKET ? 0 : (q.place == bw::PLACE_THROUGH ? 1 : 2);
             sums.count[slot] += 1;
@@ -1121,28 +1166,29 @@ int Monitor::check_copy(const std::string& where, const std::map<uint64_t, Value
     report("holds " + std::to_string(live) + " orders, the model " + std::to_string(model.orders_live()));
   size_t levels = 0;
   for (int instrument = 0; instrument < h_.params().num_instruments; ++instrument) {
-    std::vector<uint64_t> rows[2];
-    rows[0].assign(kRowsPerInstrument, 0);
-    rows[1].assign(kRowsPerInstrument, 0);
+    std::vector<uint64_t> rows[kPlanes];
+    for (auto& plane : rows) plane.assign(kRowsPerInstrument, 0);
     for (const auto& level : model.level_views(instrument)) {
       ++levels;
-      rows[level.side][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
-      auto it = level_locations_.find((uint32_t(instrument) << 12) | (uint32_t(level.side) << 11) |
-                                      uint32_t(level.index));
+      bool io = level.level_class == bw::CLASS_IO;
+      rows[plane_of(level.side, io)][size_t(level.index / kRowBits)] |= uint64_t(1) << (level.index % kRowBits);
+      auto it = level_locations_.find(level_id(instrument, level.side, level.index, io));
       if (it == level_locations_.end() || it->second != level.location)
         report("places instrument " + std::to_string(instrument) + " side " + std::to_string(level.side) +
-               " level " + std::to_string(level.index) + " elsewhere");
+               (io ? " IO level " : " level ") + std::to_string(level.index) + " elsewhere");
     }
-    for (int side = 0; side < 2; ++side) {
+    for (int plane = 0; plane < kPlanes; ++plane)
       for (int r = 0; r < kRowsPerInstrument; ++r)
-        if (model_rows_[size_t(instrument * kRowsPerInstrument + r)][size_t(side)] != rows[side][size_t(r)])
+        if (model_rows_[size_t(instrument * kRowsPerInstrument + r)][size_t(plane)] != rows[plane][size_t(r)])
           report("differs in bitmap row " + std::to_string(r) + " of instrument " + std::to_string(instrument) +
-                 " side " + std::to_string(side));
+                 " plane " + std::to_string(plane));
+    for (int side = 0; side < 2; ++side) {
       bw::Model::SideView view = model.side_view(instrument, side);
       const SideSums& sums = sums_[side][size_t(instrument)];
       if (sums.count[0] != view.market.count || sums.total[0] != view.market.total ||
           sums.count[1] != view.through.count || sums.total[1] != view.through.total ||
-          sums.count[2] != view.outside.count || sums.total[2] != view.outside.total || sums.in_band != view.in_band)
+          sums.count[2] != view.outside.count || sums.total[2] != view.outside.total || sums.in_band != view.in_band ||
+          sums.io_in_band != view.io_in_band)
         report("differs in the totals of instrument " + std::to_string(instrument) + " side " + std::to_string(side));
       for (const auto& q : model.queue_views(instrument, side)) {
         for (size_t k = 0; k < q.orders.size(); ++k) {
@@ -1151,8 +1197,8 @@ int Monitor::check_copy(const std::string& where, const std::map<uint64_t, Value
           int prev = k > 0 ? q.orders[k - 1].handle : -1;
           int next = k + 1 < q.orders.size() ? q.orders[k + 1].handle : -1;
           if (!r.live || r.instrument != instrument || r.side != side || r.place != q.place ||
-              (q.place == bw::PLACE_IN_BAND && r.index != q.index) || r.qty != o.qty || r.prev != prev ||
-              r.next != next)
+              (q.place == bw::PLACE_IN_BAND && (r.index != q.index || r.io != (q.level_class == bw::CLASS_IO))) ||
+              r.qty != o.qty || r.prev != prev || r.next != next)
             report("differs at model handle " + std::to_string(o.handle) + " of instrument " +
                    std::to_string(instrument) + " side " + std::to_string(side));
         }
@@ -1189,11 +1235,14 @@ int Monitor::check_copy(const std::string& where, const std::map<uint64_t, Value
 }
 
 // The engine keeps the level, the totals entry and the bitmap row it last changed
-// on each side in a write-back cache, so those may lag in the RAM until evicted
+// on each side in a write-back cache, so those may lag in the RAM until evicted. A
+// regular and an IO level, and the words of each plane, are counted apart
 bool Monitor::cacheable(uint64_t key) const {
   if (key_table(key) == kBitmap && rows_held_.count(key_address(key))) return true;
   for (int side = 0; side < 2; ++side)
-    if (key == recent_level_[side] || key == recent_totals_[side] || key == recent_row_[side]) return true;
+    if (key == recent_totals_[side]) return true;
+  for (int plane = 0; plane < kPlanes; ++plane)
+    if (key == recent_level_[plane] || key == recent_row_[plane]) return true;
   return false;
 }
 
@@ -1293,7 +1342,8 @@ int Monitor::check_structure(const std::string& where, bool strict, const std::s
         char name[96];
         static const char* const places[4] = {"level", "through queue", "outside queue", "market queue"};
         if (q.place == bw::PLACE_IN_BAND)
-          std::snprintf(name, sizeof name, "instrument %d side %d level %d", instrument, side, q.index);
+          std::snprintf(name, sizeof name, "instrument %d side %d %s %d", instrument, side,
+                        q.level_class == bw::CLASS_IO ? "IO level" : "level", q.index);
         else
           std::snprintf(name, sizeof name, "instrument %d side %d %s", instrument, side, places[q.place]);
 
@@ -1350,7 +1400,8 @@ int Monitor::check_structure(const std::string& where, bool strict, const std::s
           map_handle(o.handle, at);
           Value want{};
           want[0] = uint64_t(o.price);
-          want[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0);
+          want[1] = static_word(q.place, o.otype, side, instrument, q.place == bw::PLACE_IN_BAND ? q.index : 0,
+                                o.order_class);
           want[2] = o.coid;
           want[3] = uint64_t(o.session);
           Value got = rtl_value(make_key(kStatic, 0, uint32_t(at)));
@@ -1434,6 +1485,25 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
       e.ahead.clear();
     }
     ahead_keys_.clear();
+  }
+
+  // The bitmap unit writes back the row it changes once it moves to another, so at a
+  // quiet point every changed row but one must hold in its RAM what the changes left
+  if (quiet) {
+    ++held_row_checks_;
+    std::vector<uint32_t> lagging;
+    for (size_t r = 0; r < row_changed_.size(); ++r)
+      if (row_changed_[r] && (row_written_[r] ? stored_rows_[r] != bitmap_rows_[r] : bitmap_rows_[r] != Value{}))
+        lagging.push_back(uint32_t(r));
+    if (lagging.size() > 1) {
+      std::string rows;
+      for (size_t k = 0; k < lagging.size() && k < 6; ++k)
+        rows += " " + std::to_string(lagging[k] % kRowsPerInstrument) + " of instrument " +
+                std::to_string(lagging[k] / kRowsPerInstrument) + ",";
+      fail(where + ": " + std::to_string(lagging.size()) +
+           " bitmap rows hold in their RAM other words than the engine's changes left, where the bitmap unit holds "
+           "one back at most: rows" + rows.substr(0, rows.size() - 1));
+    }
   }
 
   // Edits the model made since its last message
@@ -1590,7 +1660,8 @@ std::string Monitor::summary() const {
   text << "writes: level " << writes_[kLevel] << ", bitmap " << writes_[kBitmap] << ", totals " << writes_[kTotals]
        << ", order-ID " << writes_[kOrderId] << ", order store " << writes_[kStatic] + writes_[kQty] << " fields "
        << writes_[kNext] + writes_[kPrev] << " links " << writes_[kLevelLoc] + writes_[kOidLoc]
-       << " locations, bitmap changes " << bitmap_changes_ << "; per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
+       << " locations, bitmap changes " << bitmap_changes_ << " (held rows checked at " << held_row_checks_
+       << " quiet points); per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
        << passed_over_ << ", unexplained " << unexplained_ << ", cached writes timed against their op's commit "
        << commit_checked_ << " (least lead " << (commit_checked_ ? std::to_string(least_lead_) : std::string("none"))
        << " cycles), before it " << early_writes_ << ", order-ID handles expected " << handles_checked_
@@ -1612,10 +1683,12 @@ std::string Monitor::entry_name(uint64_t key) const {
     case kTotals:
       std::snprintf(text, sizeof text, "totals entry of instrument %u side %d", address, key_index(key));
       break;
-    case kBitmap:
-      std::snprintf(text, sizeof text, "bitmap row %u of instrument %u side %d", address % kRowsPerInstrument,
-                    address / kRowsPerInstrument, key_index(key));
+    case kBitmap: {
+      static const char* const planes[kPlanes] = {"buy", "sell", "IO buy", "IO sell"};
+      std::snprintf(text, sizeof text, "bitmap row %u of instrument %u, %s plane", address % kRowsPerInstrument,
+                    address / kRowsPerInstrument, planes[key_index(key) & 3]);
       break;
+    }
     case kOrderId:
       std::snprintf(text, sizeof text, "order-ID table %d way %d bucket %u", key_index(key) / 4, key_index(key) % 4,
                     address);
@@ -1637,13 +1710,14 @@ std::string Monitor::value_text(uint64_t key, const Value& v) const {
   switch (key_table(key)) {
     case kLevel:
       if (!(v[0] & 1)) return "no level";
-      std::snprintf(text, sizeof text, "level instrument %llu side %llu index %llu qty %llu count %llu",
-                    u((v[0] >> 8) & 0xFF), u((v[0] >> 16) & 1), u(v[0] >> 24), u(v[1]), u(v[2]));
+      std::snprintf(text, sizeof text, "%slevel instrument %llu side %llu index %llu qty %llu count %llu",
+                    ((v[0] >> kLevelIoShift) & 1) ? "IO " : "", u((v[0] >> 8) & 0xFF), u((v[0] >> 16) & 1),
+                    u((v[0] >> 24) & 0x7FF), u(v[1]), u(v[2]));
       break;
     case kTotals:
-      std::snprintf(text, sizeof text, "market %llu/%llu through %llu/%llu outside %llu/%llu in-band %llu", u(v[0] >> 48),
-                    u(v[0] & 0xFFFFFFFFFFFFull), u(v[1] >> 48), u(v[1] & 0xFFFFFFFFFFFFull), u(v[2] >> 48),
-                    u(v[2] & 0xFFFFFFFFFFFFull), u(v[3]));
+      std::snprintf(text, sizeof text, "market %llu/%llu through %llu/%llu outside %llu/%llu in-band %llu IO %llu",
+                    u(v[0] >> 48), u(v[0] & 0xFFFFFFFFFFFFull), u(v[1] >> 48), u(v[1] & 0xFFFFFFFFFFFFull),
+                    u(v[2] >> 48), u(v[2] & 0xFFFFFFFFFFFFull), u(v[3]), u(v[4]));
       break;
     case kBitmap:
       std::snprintf(text, sizeof text, "word 0x%016llx", u(v[0]));
@@ -1653,9 +1727,11 @@ std::string Monitor::value_text(uint64_t key, const Value& v) const {
       std::snprintf(text, sizeof text, "key session %llu order ID %llu handle %llu", u(v[0] >> 8), u(v[1]), u(v[2]));
       break;
     case kStatic:
-      std::snprintf(text, sizeof text, "price %lld place %llu type %llu side %llu instrument %llu tick %llu order ID %llu session %llu",
+      std::snprintf(text, sizeof text,
+                    "price %lld place %llu type %llu side %llu instrument %llu class %llu tick %llu order ID %llu "
+                    "session %llu",
                     (long long)v[0], u(v[1] & 3), u((v[1] >> 2) & 1), u((v[1] >> 3) & 1), u((v[1] >> 4) & 0x7F),
-                    u(v[1] >> 16), u(v[2]), u(v[3]));
+                    u((v[1] >> 11) & 3), u(v[1] >> 16), u(v[2]), u(v[3]));
       break;
     case kQty: std::snprintf(text, sizeof text, "remaining %llu displayed %llu", u(v[0]), u(v[1])); break;
     case kNext:

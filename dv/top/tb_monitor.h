@@ -27,9 +27,9 @@ struct TapRegistry {
   bool built = false;  // the simulator carries the taps
   std::vector<RamTap> taps;
   std::function<void(int, uint32_t, const uint32_t*)> sink;
-  // Bit changes the engine hands to the bitmap unit
+  // Bit changes the engine hands to the bitmap unit: instrument, side, IO plane, tick, set
   bool bitmap_tap = false;
-  std::function<void(int, int, int, bool)> bitmap_sink;
+  std::function<void(int, int, bool, int, bool)> bitmap_sink;
 };
 TapRegistry& tap_registry();
 
@@ -72,7 +72,7 @@ class Monitor {
     TABLE_OID_LOC,
     TABLE_OTHER
   };
-  using Value = std::array<uint64_t, 4>;
+  using Value = std::array<uint64_t, 5>;
   using Image = std::vector<std::pair<uint64_t, Value>>;
   struct Expect {
     Value value;
@@ -109,7 +109,7 @@ class Monitor {
   void attach();
   void on_write(int tap, uint32_t address, const uint32_t* words);
   void apply_write(uint64_t key, const Value& value);
-  void on_bitmap(int instrument, int side, int tick, bool set);
+  void on_bitmap(int instrument, int side, bool io, int tick, bool set);
   void on_message(const bw::Msg& msg);
   void follow_edits(const std::string& record);
   void order_entries(int model_handle, int rtl_handle, Image& entries) const;
@@ -148,11 +148,15 @@ class Monitor {
   std::vector<uint64_t> mapped_key_;
   std::vector<std::set<int>> model_orders_;
 
-  // Bitmap rows as the engine's changes leave them, and the rows whose last
-  // changes the bitmap unit has not yet written to its RAM
+  // Bitmap rows as the engine's changes leave them, one word per plane (2 * class +
+  // side), and the rows whose last changes the bitmap unit has not yet written to its RAM
   std::vector<Value> bitmap_rows_;
   std::vector<Value> stored_rows_;
   std::vector<char> row_written_;
+  // Rows the engine changed since the last reset; the bitmap unit holds at most one of
+  // them back from its RAM at a quiet point
+  std::vector<char> row_changed_;
+  uint64_t held_row_checks_ = 0;
   std::set<uint32_t> rows_held_;
   uint64_t bitmap_changes_ = 0;
   uint64_t rows_held_at_end_ = 0;
@@ -170,6 +174,7 @@ class Monitor {
     int side = 0;
     int place = 0;
     int index = 0;
+    bool io = false;
     uint32_t qty = 0;
     int prev = -1;
     int next = -1;
@@ -178,6 +183,7 @@ class Monitor {
     int count[3] = {};
     uint64_t total[3] = {};
     uint64_t in_band = 0;
+    uint64_t io_in_band = 0;
   };
   std::vector<bw::Model::BookEdit> book_journal_;
   std::vector<Resting> resting_;
@@ -196,9 +202,11 @@ class Monitor {
   uint64_t edits_ = 0;
   uint64_t copy_faults_ = 0;
   std::deque<Reject> rejects_;
+  // The level last changed on each side and class, the totals entry of each side and
+  // the bitmap word of each plane
   uint64_t recent_totals_[2] = {~0ull, ~0ull};
-  uint64_t recent_level_[2] = {~0ull, ~0ull};
-  uint64_t recent_row_[2] = {~0ull, ~0ull};
+  uint64_t recent_level_[4] = {~0ull, ~0ull, ~0ull, ~0ull};
+  uint64_t recent_row_[4] = {~0ull, ~0ull, ~0ull, ~0ull};
   uint64_t deferred_ = 0;
   uint64_t messages_ = 0;
   // Cycle of the first order store write of the op behind the message being

@@ -31,7 +31,7 @@ extern "C" void bw_tap_write(int id, int address, const svBitVecVal* data) {
   if (registry.sink) registry.sink(id, uint32_t(address), reinterpret_cast<const uint32_t*>(data));
 }
 
-extern "C" void bw_tap_bitmap(int instrument, int side, int tick, int set) {
+extern "C" void bw_tap_bitmap(int instrument, int side, int io, int tick, int set) {
   tb::TapRegistry& registry = tb::tap_registry();
-  if (registry.bitmap_sink) registry.bitmap_sink(instrument, side, tick, set != 0);
+  if (registry.bitmap_sink) registry.bitmap_sink(instrument, side, io != 0, tick, set != 0);
 }
