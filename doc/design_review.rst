@@ -11,7 +11,10 @@ working a busy instrument through the start view. A review of the release's last
 changes (the light-op bursts of the op arbiter, the band-indexed start view and the
 time of day sample registers) by a reviewer who had no part in them added DR-25 to
 DR-28. Two reviews of the allocation head stage and its job queue, by reviewers who
-had no part in them, added DR-29 to DR-36. The covering column
+had no part in them, added DR-29 to DR-36. The auction kinds and the closing-only
+and imbalance-only orders of release 1.1 were reviewed before their design by a
+reviewer with no part in them, who worked books with IO orders through the scan and
+the allocation, and added DR-37 to DR-40. The covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -337,3 +340,55 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - Stated in the microarchitecture document; the export has no rate target
        under other traffic.
      - top: ``latency_export`` (the export's end moves 393 cycles for ten ends of L = 2)
+   * - DR-37
+     - Regular buys of 500 at index 2000 and 500 at 1030, a regular sell of 600 at
+       1030, and IO buys of one lot at every index from 1031 to 1999. With one
+       bitmap bit for both classes the buy walker probes 969 IO-only ticks between
+       its first and its second fill, 3 reports in about 975 cycles against one
+       every 2.
+     - high
+     - One occupancy plane per class and side, each with its summary. The scan walks
+       the union of the four planes, and each walker searches only the plane of its
+       own class, so it never visits a tick of the other class.
+     - top: ``io_alloc_rate`` (the same book with 150 orders on each regular level:
+       the IO-only ticks cost nothing, 2.004 cycles per report with and without
+       them, which misses the target by the 2 cycles of a move between two deep
+       levels, listed in the known issues; an alternating book of regular and IO
+       levels, 2.000), ``random_kinds``, ``feed_kinds``; the book monitor compares
+       all four planes
+   * - DR-38
+     - A CO add in an opening auction whose client order ID is live on its session.
+       Code order gives ``DUPLICATE_ID`` (18), while the class is refused first with
+       a code above 22, and ``STORE_FULL``, ``ID_TABLE_FULL`` and ``HOLD_FULL``
+       diverge the same way.
+     - medium
+     - The specification states the check order: the class codes 23 to 25 run after
+       ``HOLD_FULL`` and before ``MODIFY_CHANGE``, as the one exception to code
+       order, decided at the phase check or at replay.
+     - top: ``class_refusals`` (the class code ahead of a duplicate and an unknown
+       ID, a changed class, a full order-ID table and a full order store, and the CO
+       adds past a full hold queue refused with ``HOLD_FULL``), ``class_book``
+       (held records checked against the kind an ``OPEN`` ahead of them set),
+       ``feed_kinds``
+   * - DR-39
+     - The indicative message has one free byte, so publishing the extra volume could
+       not be met without changing a field, and the model and the design would pick
+       different encodings.
+     - medium
+     - An indicative publishes p0, V and the remaining imbalance in its existing
+       fields, and the extra volume is not published.
+     - top: ``ind_kinds`` (ten books checked against the model and by hand, and
+       again after changes to IO orders alone); every indicative of the tests with
+       IO orders is checked against the model
+   * - DR-40
+     - 4,096 price levels each holding one regular and one IO order take 8,192
+       entries, so the next add at a new price is refused with
+       ``LEVEL_TABLE_FULL`` while only 4,096 price levels are live, below the
+       required 8,192.
+     - medium
+     - ``NUM_LEVELS`` counts price levels (instrument, side, band index) of either
+       class, and the level table's ways stay at most half full.
+     - top: ``io_levels_full`` at the layout size (1,024 price levels of two levels
+       each accepted, ``LEVELS_LIVE`` reads 1,024, a new price level of either class
+       refused, a regular level beside a live IO level accepted) and at full size
+       (8,192)
