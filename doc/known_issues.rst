@@ -24,10 +24,10 @@ Failing checks and missed targets
        target of 2. Both figures are printed (``make test-top``).
    * - Decision latency behind a replaying hold list
      - ``latency_replay`` fails. While one instrument's held records replay into
-       the engine and another instrument's export has begun, 11 of 12 ends of a
-       book with L = 2 publish their auction result 85 to 504 cycles after the end,
+       the engine and another instrument's export has begun, 10 of 12 ends of a
+       book with L = 2 publish their auction result 86 to 100 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
-       below, Auction op behind a presented export op while records stream.
+       below, Decision behind a full record path.
 
 Features not built in this release
 ==================================
@@ -43,14 +43,27 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Auction op behind a presented export op while records stream
-     - The allocation unit holds its walker ops from an ``UNCROSS`` notice,
-       but an export or purge op that its op queue already presents to the engine
-       stays ahead of the auction op. While record ops keep the engine's arbiter
-       busy (a hold list replaying after another instrument's uncross, for
-       example), that light op gets only one grant in 32, so the auction result
-       can come later than L + 64. This was found by reading the design and is
-       measured by ``latency_replay`` (Failing checks and missed targets).
+   * - Decision behind a full record path
+     - An end whose ``UNCROSS`` op finds the record path full, as a hold-list
+       replay leaves it, waits for the record ops queued ahead of it. Up to eight
+       can be there (the phase unit's execute stage and op queue, the arbiter's
+       register, and the order store's op queue, next op and current op), with one
+       light op owed its grant. An add followed by a cancel of the same order
+       takes about 7 cycles at the order store, so this wait alone exceeds the 16
+       cycles that the budget leaves over the idle path. The auction op no longer
+       waits behind the allocation op presented ahead of it, nor behind record ops
+       (Engine ops in the microarchitecture document), which took ``latency_replay``
+       from L + 502 to L + 98. Meeting the budget here needs the ``UNCROSS`` op,
+       and the auction op, to overtake other instruments' queued record ops in the
+       phase unit and the order store, or a replay that cannot fill the record path.
+   * - Records wait while an uncross is decided
+     - From the grant of an ``UNCROSS`` op until its auction or extension op is
+       granted, about L + 35 cycles or more, other instruments' record ops wait.
+       Ingress holds 32 records, about 250 cycles of a full-rate feed, so by that
+       count ``s_axis_tready`` drops during the scan of a book with more than about
+       200 prices, and a run of ends holds records through all their scans. No test
+       measures a full-rate feed against such an end; ``export_wait`` has one, whose
+       longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
@@ -118,11 +131,6 @@ Verification gaps
        from any quiet book did not decide within 10 minutes. Op sequences, and fills,
        purges and modifies of a resting order, are checked only by the proof's
        simulation twin (``make test-unit-bw_formal_ost``).
-   * - Arbiter rule for an ``UNCROSS`` op in the engine unit test
-     - The engine unit test sends ``UNCROSS`` ops only on the allocation input, so the
-       arbiter's rule that an ``UNCROSS`` record op ends a light-op burst, and its
-       bound assertion, are reached only at the top level. A copy with the rule
-       undone was caught only by ``latency_export`` (Design review, DR-35).
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set

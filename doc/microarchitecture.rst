@@ -280,6 +280,18 @@ asserts the three bounds. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
 
+These shares change while an uncross is decided. From the grant of an ``UNCROSS``
+op until the engine takes allocation's auction or extension op for it, the arbiter
+grants the uncross input first, and an ``UNCROSS`` record op ahead of everything but
+a light op owed its one grant in 32. Other record ops wait, and get one grant after
+seven uncross grants in a row, so the bound of seven still holds. Indicative ops
+wait. No record op is then admitted behind the ``UNCROSS`` op, the engine drains
+while the scan runs, and the auction op, and the allocation op presented ahead of
+it, find no record op in their way. The arbiter opens the window itself, counting
+the ``UNCROSS`` ops it has granted until their commit notices, and allocation keeps
+it open from the notice with ``uncross_due`` (see Allocation modules). The book
+engine checker asserts the window's rules.
+
 .. list-table::
    :header-rows: 1
 
@@ -567,6 +579,13 @@ L + 35 cycles each. The sequencer takes a queued job first, and a purge only
 when the head stage is idle, no decision is offered and the job queue is empty.
 ``busy`` stays high while the head stage, the job queue or the purge queue holds
 work.
+
+Allocation drives ``uncross_due`` to the engine's arbiter while the notice counter
+is not zero and the job queue has room, or while an auction or extension op waits
+in the op queue into the engine, counted from its push until the engine takes it.
+The flag keeps record ops out of the engine (see Engine ops), so the op that the
+queue already presents, and the auction op behind it, go at the next two grants.
+It lapses with a full job queue, as the walker hold does.
 
 Scan unit modules
 -----------------
@@ -1176,7 +1195,7 @@ these cycles:
    * - Price read, behind the walker's reads that the port already accepted
      - as when idle
    * - Op queue into the engine: the op already presented ahead of the auction op
-     - one arbiter grant (see Engine ops for how light ops wait behind records)
+     - one grant, with no record op ahead of it (see Engine ops)
    * - Book engine: export, purge or fill ops it took before the ``UNCROSS`` op
      - 8 to 9 during the export of ``latency_export``
 
@@ -1188,6 +1207,18 @@ export or purge, and 502 to 507 cycles for L = 450 beside a 1,430-order one, so
 every end it measures is within L + 64. In the same test, ten ends with L = 2
 during the 2,010-order export bring its last message 393 cycles later than with no
 end during it, and ten during the 2,012-order purge 497 cycles later.
+
+The arbiter keeps other record ops out from the grant of an ``UNCROSS`` op until the
+auction or extension op is granted (see Engine ops), so the auction op meets neither
+record ops nor an allocation op that waits behind them. The ``UNCROSS`` op itself still
+queues behind the record ops ahead of it. While a hold-list replay keeps the record
+path full, up to eight can be there (the phase unit's execute stage and two-entry op
+queue, the arbiter's register, and the order store's two-entry op queue, next op and
+current op), with one light op owed its grant, and an add followed by a cancel of the
+same order costs about 7 cycles at the order store. That wait alone exceeds the slack.
+The top-level test ``latency_replay`` (``make top-latency_replay-layout-1``) sees the
+first beat 86 to 100 cycles after the end for L = 2 during such a replay, and 56 and
+50 cycles for the ends just before and after it (see the known issues).
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the
@@ -1280,11 +1311,18 @@ too. The arbiter therefore grants records first and lets light ops in as bursts 
 to eight, each opened only while no record waits. A record then waits behind at most
 seven light ops, and the export or purge runs in the engine cycles the records leave.
 In ``export_wait`` (full size, ``make test-top``) the export sends one message every
-20.1 cycles (24,000 orders in 27,429 messages) and hands off 554,163 cycles (1.39 ms
+19.9 cycles (24,000 orders in 27,429 messages) and hands off 548,304 cycles (1.37 ms
 at 400 MHz) after the end, and the purge removes one order every 20.3 cycles and
-reaches closed 488,077 cycles after the command, with ingress ``tready`` low on 0.325%
+reaches closed 488,078 cycles after the command, with ingress ``tready`` low on 0.336%
 and 0.000% of the cycles of each. Fills keep the uncross-first order, because a fill
 every 2 cycles already uses the level table and bitmap ports fully.
+
+Record ops also wait while an uncross is decided (see Engine ops), from the grant of
+its ``UNCROSS`` op until its result op is granted, about L + 35 cycles. Ingress holds
+32 records, about 250 cycles of a full-rate feed, so by that count ``tready`` drops
+only during the scan of a book with more than about 200 prices. In ``export_wait`` the
+large book's own end (about 2,000 prices) makes the longest record wait of the test,
+2,049 cycles.
 
 Allocation bound
 ----------------
