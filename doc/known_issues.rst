@@ -63,6 +63,14 @@ Limits of the design
        table section of the interface specification allows. Found with the reference
        model of the level table bench; the bench's full-size case uses consecutive
        ticks.
+   * - Ends that fire while 8 generations wait
+     - The phase control keeps ends that are due while its op output is stalled in
+       up to 8 generations, oldest first, so a later end never overtakes a waiting
+       one. An end that becomes due while 8 generations already wait joins the
+       youngest, and that generation is taken in instrument order, so its uncross
+       can start ahead of one whose end fired a few cycles earlier. This takes nine
+       distinct end times reached during one stall of the op output. Found by
+       reading the design; no test reaches it.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation

@@ -214,13 +214,22 @@ a new token.
      - each instrument's phase, end, extension count, collar, LFSR, undrawn and
        pending bits and auction kind, the end extension, and the phase readout
    * - ``bw_ctl_ends``
-     - end comparators
+     - end comparators and the queue of ends waiting to fire
    * - ``bw_ctl_draw``
      - random end draws and the queue of finished draws
    * - ``bw_ctl_done``
      - done notice queue
    * - ``bw_ctl_hold``, ``bw_ctl_replay``
      - hold queue and the replay of held lists
+
+An end is due once its comparators show it reached and no record stamped below it
+is ahead of the phase check. ``bw_ctl_ends`` keeps the due ends in generations, one
+per cycle in which new ends became due, and offers the lowest instrument of the
+oldest generation to the select stage. When the op output is stalled, a later end
+therefore never overtakes one that waits, which keeps the start order of uncrosses
+to the order in which their ends fired. Up to 8 generations wait apart. Ends that
+become due while 8 generations already wait join the youngest one and are taken
+in instrument order among its members.
 
 Done notices wait in ``bw_ctl_done``, one per instrument, and the lowest
 instrument's notice is offered to the select stage first. A record or command of an

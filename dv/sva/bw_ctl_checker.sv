@@ -57,7 +57,12 @@ module bw_ctl_checker #(
     input wire                          draw_queue_ready,
     input wire [`BW_AUCTION_KIND_W-1:0] op_auction_kind,
     input wire                          kind_write,
-    input wire [`BW_AUCTION_KIND_W-1:0] kind_written
+    input wire [`BW_AUCTION_KIND_W-1:0] kind_written,
+    input wire                          fire_valid,
+    input wire                          fire_taken,
+    input wire [       `BW_INSTR_W-1:0] fire_instr,
+    input wire [   NUM_INSTRUMENTS-1:0] ends_reached,
+    input wire [   NUM_INSTRUMENTS-1:0] ends_reached_before
 );
 
   reg [NUM_INSTRUMENTS-1:0] cmd_busy_reg;
@@ -209,6 +214,27 @@ module bw_ctl_checker #(
   a_no_record_in_draw :
   assert property (@(posedge clk) disable iff (!rst_n) op_push && push_book |-> !exec_pending);
 
+  // Keep a waiting end ahead of ends reached after it was offered
+  reg                       wait_valid_reg;
+  reg [    `BW_INSTR_W-1:0] wait_instr_reg;
+  reg [NUM_INSTRUMENTS-1:0] wait_seen_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_valid_reg <= 1'b0;
+      wait_instr_reg <= {`BW_INSTR_W{1'b0}};
+      wait_seen_reg  <= {NUM_INSTRUMENTS{1'b0}};
+    end else begin
+      wait_valid_reg <= fire_valid && !fire_taken;
+      wait_instr_reg <= fire_instr;
+      wait_seen_reg  <= ends_reached_before;
+    end
+  end
+
+  a_waiting_end_not_overtaken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_reg && fire_valid && fire_instr != wait_instr_reg && ends_reached[wait_instr_reg] |->
+      wait_seen_reg[fire_instr]);
+
 endmodule
 
 bind bw_ctl bw_ctl_checker #(
@@ -260,5 +286,10 @@ bind bw_ctl bw_ctl_checker #(
     .draw_queue_ready   (u_draw.done_push_ready),
     .op_auction_kind    (b_auction_kind),
     .kind_write         (b_exec && d_kind_we),
-    .kind_written       (cfg_auction_kind)
+    .kind_written       (cfg_auction_kind),
+    .fire_valid         (fire_valid),
+    .fire_taken         (sel_fire),
+    .fire_instr         (fire_instr),
+    .ends_reached       (u_ends.reached),
+    .ends_reached_before(u_ends.reached_reg)
 );

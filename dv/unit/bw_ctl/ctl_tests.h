@@ -159,6 +159,31 @@ static void ends_in_one_cycle(Bench& b, int count) {
   b.drain();
 }
 
+// Stall the op output while a higher instrument's end and then a lower one's are reached
+static void ends_wait_in_order(Bench& b) {
+  uint64_t end = b.tod + 2000;
+  b.open_all({21}, config_ending(end + 1000000));
+  b.open_all({20}, config_ending(end - 400));
+  b.open_all({12}, config_ending(end));
+  b.open_all({3}, config_ending(end + 400));
+  b.uncross_order.clear();
+
+  // Fill the op output with records and the execute stage with the first end
+  b.ready_prob = 0.0;
+  for (int k = 0; k < 2; k++) b.send_record(21, K_ADD);
+  b.run_until([&] { return b.tod >= end + 800; }, 20000, "every end reached");
+
+  // Release the output and expect the ends in the order they were reached
+  b.ready_prob = 1.0;
+  b.run_until([&] { return b.uncross_order.size() == 3; }, 20000, "three uncross ops");
+  if (b.uncross_order[0] != 20 || b.uncross_order[1] != 12 || b.uncross_order[2] != 3)
+    b.error("uncross order %d, %d, %d, expected 20, 12, 3", b.uncross_order[0], b.uncross_order[1],
+            b.uncross_order[2]);
+  else
+    std::printf("  the ends fired in the order they were reached after the stall\n");
+  b.drain();
+}
+
 static void hold_overflow(Bench& b) {
   uint64_t end = b.tod + 300;
   b.open_all({31}, config_ending(end + 1000000));
@@ -920,6 +945,7 @@ static std::vector<TestCase> test_cases() {
       {"cancel_add_around_fire", records_around_fire},
       {"two_ends_one_cycle", [](Bench& b) { ends_in_one_cycle(b, 2); }},
       {"all_ends_one_cycle", [](Bench& b) { ends_in_one_cycle(b, NUM_INSTRUMENTS); }},
+      {"ends_wait_in_order", ends_wait_in_order},
       {"hold_overflow_and_replay", hold_overflow},
       {"dr12_close_meets_held_records_dr11_reopen", close_meets_held},
       {"extension_collar_and_end", extension},
