@@ -1476,6 +1476,46 @@ void test_reset_kinds(Harness& h) {
   h.check_registers();
 }
 
+// ---------------------------------------------------------------------------
+// Ends reached while egress is held off, with a lower instrument's end last
+
+void test_ends_wait_order(Harness& h) {
+  h.set_egress(EGRESS_READY);
+  const std::vector<int> order = {8, 9, 10, 11, 12, 14, 3};
+  const uint64_t step = 2000 * h.tod_step();
+  const uint64_t end = h.now() + build_time(h, 60 * int(order.size()));
+  for (size_t k = 0; k < order.size(); ++k) open_kind(h, order[k], k % 2 ? kClosing : kVolatility, end + k * step);
+
+  // Give each instrument a book of 30 fills a side
+  for (int instrument : order) {
+    for (int k = 0; k < 30; ++k) {
+      h.send_record(class_add(h, instrument, k % 8, kBuy, 1030, 1, kRegular));
+      h.send_record(class_add(h, instrument, 8 + k % 8, kSell, 1020, 1, kRegular));
+    }
+  }
+  h.drain();
+  h.clear_seen();
+  const uint64_t done = h.model().uncrosses_done();
+
+  // Hold egress off past every end, so the later ends wait behind the first uncrosses
+  h.set_egress(EGRESS_BLOCK);
+  while (h.now() < end + order.size() * step + step && !h.aborted()) h.tick();
+  h.set_egress(EGRESS_READY);
+  wait_uncrosses(h, done + order.size());
+  h.drain();
+
+  // Check the results came in the order the ends were reached
+  std::vector<int> seen;
+  for (const auto& s : h.seen())
+    if (s.msg[0] == bw::MSG_AUCTION || s.msg[0] == bw::MSG_EXTENSION) seen.push_back(instrument_of(s.msg));
+  std::string text;
+  for (int instrument : seen) text += " " + std::to_string(instrument);
+  h.note("auction results in the order" + text);
+  h.check(seen == order, "auction results in the order the ends were reached (8 9 10 11 12 14 3)");
+  check_empty(h, order);
+  h.check_registers();
+}
+
 }  // namespace
 
 bw::ClassMix kinds_mix() {
@@ -1499,6 +1539,7 @@ void add_kinds_tests(std::map<std::string, TestFn>& registry) {
   registry["io_levels_full"] = test_io_levels_full;
   registry["ind_kinds"] = test_ind_kinds;
   registry["reset_kinds"] = test_reset_kinds;
+  registry["ends_wait_order"] = test_ends_wait_order;
 }
 
 }  // namespace tb
