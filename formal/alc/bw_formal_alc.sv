@@ -4,38 +4,47 @@
 
 module bw_formal_alc #(
     parameter integer ORDERS = 2,
+    parameter integer IO_ORDERS = 2,
     parameter integer PERIOD = 2,
     parameter integer READ_PERIOD = 1,
-    parameter integer BOUND = 60,
-    parameter integer STEP_BOUND = 30,
+    parameter integer BOUND = 96,
+    parameter integer STEP_BOUND = 42,
     parameter integer FENCE_LAG = 2
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [           ORDERS-1:0] book_live_buy,
-    input  wire [           ORDERS-1:0] book_live_sell,
-    input  wire [           ORDERS-1:0] book_market_buy,
-    input  wire [           ORDERS-1:0] book_market_sell,
-    input  wire [ORDERS*`BW_TICK_W-1:0] book_tick_buy,
-    input  wire [ORDERS*`BW_TICK_W-1:0] book_tick_sell,
-    input  wire [ ORDERS*`BW_QTY_W-1:0] book_qty_buy,
-    input  wire [ ORDERS*`BW_QTY_W-1:0] book_qty_sell,
-    input  wire [                  1:0] dec_pick_outcome,
-    input  wire [       `BW_TICK_W-1:0] dec_pick_tick,
-    input  wire                         dec_pick_use_ref,
-    input  wire                         dec_pick_beyond,
-    input  wire                         op_ready_in,
-    input  wire [                  4:0] port_ready_in,
-    output wire                         op_fire,
-    output wire [                  3:0] op_code,
-    output wire                         op_side,
-    output wire [     `BW_HANDLE_W-1:0] op_handle,
-    output wire [        `BW_QTY_W-1:0] op_fill_qty,
-    output wire                         decision_taken,
-    output wire                         done_seen,
-    output wire [        `BW_SUM_W-1:0] volume,
-    output wire [        `BW_SUM_W-1:0] filled_buy,
-    output wire [        `BW_SUM_W-1:0] filled_sell
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire [              ORDERS-1:0] book_live_buy,
+    input  wire [              ORDERS-1:0] book_live_sell,
+    input  wire [              ORDERS-1:0] book_market_buy,
+    input  wire [              ORDERS-1:0] book_market_sell,
+    input  wire [   ORDERS*`BW_TICK_W-1:0] book_tick_buy,
+    input  wire [   ORDERS*`BW_TICK_W-1:0] book_tick_sell,
+    input  wire [    ORDERS*`BW_QTY_W-1:0] book_qty_buy,
+    input  wire [    ORDERS*`BW_QTY_W-1:0] book_qty_sell,
+    input  wire [           IO_ORDERS-1:0] book_io_live_buy,
+    input  wire [           IO_ORDERS-1:0] book_io_live_sell,
+    input  wire [IO_ORDERS*`BW_TICK_W-1:0] book_io_tick_buy,
+    input  wire [IO_ORDERS*`BW_TICK_W-1:0] book_io_tick_sell,
+    input  wire [ IO_ORDERS*`BW_QTY_W-1:0] book_io_qty_buy,
+    input  wire [ IO_ORDERS*`BW_QTY_W-1:0] book_io_qty_sell,
+    input  wire [                     1:0] dec_pick_outcome,
+    input  wire [          `BW_TICK_W-1:0] dec_pick_tick,
+    input  wire                            dec_pick_use_ref,
+    input  wire                            dec_pick_beyond,
+    input  wire                            op_ready_in,
+    input  wire [                     4:0] port_ready_in,
+    output wire                            op_fire,
+    output wire [                     3:0] op_code,
+    output wire                            op_side,
+    output wire [        `BW_HANDLE_W-1:0] op_handle,
+    output wire [           `BW_QTY_W-1:0] op_fill_qty,
+    output wire                            decision_taken,
+    output wire                            done_seen,
+    output wire [           `BW_SUM_W-1:0] volume,
+    output wire [           `BW_SUM_W-1:0] extra,
+    output wire                            io_side,
+    output wire [           `BW_SUM_W-1:0] filled_buy,
+    output wire [           `BW_SUM_W-1:0] filled_sell
 );
 
   localparam integer QTY_W = `BW_QTY_W;
@@ -55,7 +64,8 @@ module bw_formal_alc #(
   localparam integer Q_COUNT_LSB = 30;
   localparam integer Q_COUNT_W = 16;
   localparam [HANDLE_W-1:0] SELL_BASE = 4;
-  localparam integer SLOT_W = (ORDERS > 2) ? 2 : 1;
+  localparam integer SLOTS = ORDERS + IO_ORDERS;
+  localparam integer SLOT_W = (SLOTS > 2) ? 2 : 1;
 
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
@@ -69,11 +79,13 @@ module bw_formal_alc #(
     if (first_reg) assume (!rst_n);
   end
 
-  // Fix the book during reset: per side, up to ORDERS orders in the market queue or on a level
-  reg [ORDERS-1:0] live_reg[0:SIDES-1];
-  reg [ORDERS-1:0] market_reg[0:SIDES-1];
-  reg [TICK_W-1:0] tick_reg[0:SIDES-1][0:ORDERS-1];
-  reg [QTY_W-1:0] qty_reg[0:SIDES-1][0:ORDERS-1];
+  // Fix the book during reset: per side, up to ORDERS regular orders in the market queue or on a
+  // level, then up to IO_ORDERS IO orders on IO levels
+  reg [SLOTS-1:0] live_reg[0:SIDES-1];
+  reg [SLOTS-1:0] market_reg[0:SIDES-1];
+  reg [TICK_W-1:0] tick_reg[0:SIDES-1][0:SLOTS-1];
+  reg [QTY_W-1:0] qty_reg[0:SIDES-1][0:SLOTS-1];
+  wire [SLOTS-1:0] io_slot = {{IO_ORDERS{1'b1}}, {ORDERS{1'b0}}};
   reg [1:0] outcome_reg;
   reg [TICK_W-1:0] dec_tick_reg;
   reg use_ref_reg;
@@ -84,15 +96,21 @@ module bw_formal_alc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg[0]   <= book_live_buy;
-      live_reg[1]   <= book_live_sell;
-      market_reg[0] <= book_market_buy;
-      market_reg[1] <= book_market_sell;
+      live_reg[0]   <= {book_io_live_buy, book_live_buy};
+      live_reg[1]   <= {book_io_live_sell, book_live_sell};
+      market_reg[0] <= {{IO_ORDERS{1'b0}}, book_market_buy};
+      market_reg[1] <= {{IO_ORDERS{1'b0}}, book_market_sell};
       for (i = 0; i < ORDERS; i = i + 1) begin
         tick_reg[0][i] <= book_tick_buy[i*TICK_W+:TICK_W];
         tick_reg[1][i] <= book_tick_sell[i*TICK_W+:TICK_W];
         qty_reg[0][i]  <= book_qty_buy[i*QTY_W+:QTY_W];
         qty_reg[1][i]  <= book_qty_sell[i*QTY_W+:QTY_W];
+      end
+      for (i = 0; i < IO_ORDERS; i = i + 1) begin
+        tick_reg[0][ORDERS+i] <= book_io_tick_buy[i*TICK_W+:TICK_W];
+        tick_reg[1][ORDERS+i] <= book_io_tick_sell[i*TICK_W+:TICK_W];
+        qty_reg[0][ORDERS+i]  <= book_io_qty_buy[i*QTY_W+:QTY_W];
+        qty_reg[1][ORDERS+i]  <= book_io_qty_sell[i*QTY_W+:QTY_W];
       end
       outcome_reg  <= dec_pick_outcome;
       dec_tick_reg <= dec_pick_tick;
@@ -108,29 +126,43 @@ module bw_formal_alc #(
   always @(*) begin
     if (rst_n) begin
       for (s = 0; s < SIDES; s = s + 1) begin
-        for (i = 0; i < ORDERS; i = i + 1) begin
+        for (i = 0; i < SLOTS; i = i + 1) begin
           if (live_reg[s][i]) assume (qty_reg[s][i] != {QTY_W{1'b0}});
         end
       end
     end
   end
 
-  // Sum what each side offers at the decision tick: buys at or above it, sells at or below it
-  reg [SIDES-1:0] eligible[0:ORDERS-1];
-  reg [SUM_W-1:0] offered [ 0:SIDES-1];
+  // Sum what each side offers at the decision tick, buys at or above it and sells at or below it,
+  // apart for regular and IO orders
+  reg [SIDES-1:0] eligible[0:SLOTS-1];
+  reg [SUM_W-1:0] offered[0:SIDES-1];
+  reg [SUM_W-1:0] offered_io[0:SIDES-1];
 
   always @(*) begin
     for (s = 0; s < SIDES; s = s + 1) begin
       offered[s] = {SUM_W{1'b0}};
-      for (i = 0; i < ORDERS; i = i + 1) begin
+      offered_io[s] = {SUM_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
         eligible[i][s] = live_reg[s][i] && (market_reg[s][i] ||
             ((s == 0) ? (tick_reg[s][i] >= dec_tick_reg) : (tick_reg[s][i] <= dec_tick_reg)));
-        if (eligible[i][s]) offered[s] = offered[s] + {{(SUM_W - QTY_W) {1'b0}}, qty_reg[s][i]};
+        if (eligible[i][s] && !io_slot[i])
+          offered[s] = offered[s] + {{(SUM_W - QTY_W) {1'b0}}, qty_reg[s][i]};
+        if (eligible[i][s] && io_slot[i])
+          offered_io[s] = offered_io[s] + {{(SUM_W - QTY_W) {1'b0}}, qty_reg[s][i]};
       end
     end
   end
 
-  assign volume = (offered[0] < offered[1]) ? offered[0] : offered[1];
+  // Take v0 from the regular orders, and in a trade with v0 above zero the extra volume from the
+  // IO orders opposite the surplus, up to the surplus
+  wire [SUM_W-1:0] regular_volume = (offered[0] < offered[1]) ? offered[0] : offered[1];
+  wire [SUM_W-1:0] surplus = (offered[0] > offered[1]) ? offered[0] - offered[1] : offered[1] - offered[0];
+  assign io_side = (offered[0] > offered[1]) ? `BW_SIDE_SELL : `BW_SIDE_BUY;
+  wire [SUM_W-1:0] io_offered = offered_io[io_side];
+  wire io_trade = (outcome_reg == `BW_OUT_TRADE) && (regular_volume != {SUM_W{1'b0}});
+  assign extra  = !io_trade ? {SUM_W{1'b0}} : ((surplus < io_offered) ? surplus : io_offered);
+  assign volume = regular_volume + extra;
 
   // Stall the op port at most PERIOD - 1 cycles in a row, and each read port READ_PERIOD - 1
   reg  [STALL_W-1:0] stall_reg  [0:PORTS-1];
@@ -172,10 +204,13 @@ module bw_formal_alc #(
   wire [TICK_W-1:0] lvl_req_tick[0:SIDES-1];
   wire [TICK_W-1:0] bmp_req_tick[0:SIDES-1];
   wire [SIDES-1:0] bmp_req_down;
+  wire [SIDES-1:0] bmp_req_io;
+  wire [SIDES-1:0] lvl_req_io;
   wire [HANDLE_W-1:0] ost_req_handle[0:SIDES-1];
   reg [SIDES-1:0] lvl_rsp_valid;
   reg [SIDES-1:0] lvl_rsp_found;
   reg [`BW_LVL_ENTRY_W-1:0] lvl_rsp_entry[0:SIDES-1];
+  reg [SIDES-1:0] lvl_rsp_sibling;
   reg [SIDES-1:0] bmp_rsp_valid;
   reg [SIDES-1:0] bmp_rsp_found;
   reg [TICK_W-1:0] bmp_rsp_tick[0:SIDES-1];
@@ -185,6 +220,7 @@ module bw_formal_alc #(
   reg [SIDES-1:0] ost_rsp_next_valid;
   reg [HANDLE_W-1:0] ost_rsp_next[0:SIDES-1];
   reg [QTY_W-1:0] ost_rsp_qty[0:SIDES-1];
+  reg [`BW_CLASS_W-1:0] ost_rsp_class[0:SIDES-1];
 
   assign port_wait[PORT_LVL] = |lvl_req_valid;
   assign port_wait[PORT_BMP] = |bmp_req_valid;
@@ -204,8 +240,8 @@ module bw_formal_alc #(
       .dec_outcome                 (outcome_reg),
       .dec_tick                    (dec_tick_reg),
       .dec_volume                  (volume),
-      .dec_extra                   ({SUM_W{1'b0}}),
-      .dec_io_side                 (1'b0),
+      .dec_extra                   (extra),
+      .dec_io_side                 (io_side),
       .dec_use_ref                 (use_ref_reg),
       .dec_ref_price               ({`BW_PRICE_W{1'b0}}),
       .dec_head                    ({HANDLE_W{1'b0}}),
@@ -221,19 +257,19 @@ module bw_formal_alc #(
       .lvl_walk_buy_req_instrument (),
       .lvl_walk_buy_req_side       (),
       .lvl_walk_buy_req_tick       (lvl_req_tick[0]),
-      .lvl_walk_buy_req_io         (),
+      .lvl_walk_buy_req_io         (lvl_req_io[0]),
       .lvl_walk_buy_rsp_valid      (lvl_rsp_valid[0]),
       .lvl_walk_buy_rsp_found      (lvl_rsp_found[0]),
       .lvl_walk_buy_rsp_location   ({`BW_LVL_LOC_W{1'b0}}),
       .lvl_walk_buy_rsp_entry      (lvl_rsp_entry[0]),
-      .lvl_walk_buy_rsp_sibling    (1'b0),
+      .lvl_walk_buy_rsp_sibling    (lvl_rsp_sibling[0]),
       .bmp_walk_buy_req_valid      (bmp_req_valid[0]),
       .bmp_walk_buy_req_ready      (port_ready[PORT_BMP]),
       .bmp_walk_buy_req_instrument (),
       .bmp_walk_buy_req_side       (),
       .bmp_walk_buy_req_tick       (bmp_req_tick[0]),
       .bmp_walk_buy_req_down       (bmp_req_down[0]),
-      .bmp_walk_buy_req_io         (),
+      .bmp_walk_buy_req_io         (bmp_req_io[0]),
       .bmp_walk_buy_rsp_valid      (bmp_rsp_valid[0]),
       .bmp_walk_buy_rsp_found      (bmp_rsp_found[0]),
       .bmp_walk_buy_rsp_tick       (bmp_rsp_tick[0]),
@@ -251,26 +287,26 @@ module bw_formal_alc #(
       .ost_walk_buy_rsp_next       (ost_rsp_next[0]),
       .ost_walk_buy_rsp_qty        (ost_rsp_qty[0]),
       .ost_walk_buy_rsp_disp       ({QTY_W{1'b0}}),
-      .ost_walk_buy_rsp_class      (`BW_CLASS_REGULAR),
+      .ost_walk_buy_rsp_class      (ost_rsp_class[0]),
       .ost_walk_buy_rsp_price      ({`BW_PRICE_W{1'b0}}),
       .lvl_walk_sell_req_valid     (lvl_req_valid[1]),
       .lvl_walk_sell_req_ready     (port_ready[PORT_LVL]),
       .lvl_walk_sell_req_instrument(),
       .lvl_walk_sell_req_side      (),
       .lvl_walk_sell_req_tick      (lvl_req_tick[1]),
-      .lvl_walk_sell_req_io        (),
+      .lvl_walk_sell_req_io        (lvl_req_io[1]),
       .lvl_walk_sell_rsp_valid     (lvl_rsp_valid[1]),
       .lvl_walk_sell_rsp_found     (lvl_rsp_found[1]),
       .lvl_walk_sell_rsp_location  ({`BW_LVL_LOC_W{1'b0}}),
       .lvl_walk_sell_rsp_entry     (lvl_rsp_entry[1]),
-      .lvl_walk_sell_rsp_sibling   (1'b0),
+      .lvl_walk_sell_rsp_sibling   (lvl_rsp_sibling[1]),
       .bmp_walk_sell_req_valid     (bmp_req_valid[1]),
       .bmp_walk_sell_req_ready     (port_ready[PORT_BMP]),
       .bmp_walk_sell_req_instrument(),
       .bmp_walk_sell_req_side      (),
       .bmp_walk_sell_req_tick      (bmp_req_tick[1]),
       .bmp_walk_sell_req_down      (bmp_req_down[1]),
-      .bmp_walk_sell_req_io        (),
+      .bmp_walk_sell_req_io        (bmp_req_io[1]),
       .bmp_walk_sell_rsp_valid     (bmp_rsp_valid[1]),
       .bmp_walk_sell_rsp_found     (bmp_rsp_found[1]),
       .bmp_walk_sell_rsp_tick      (bmp_rsp_tick[1]),
@@ -288,7 +324,7 @@ module bw_formal_alc #(
       .ost_walk_sell_rsp_next      (ost_rsp_next[1]),
       .ost_walk_sell_rsp_qty       (ost_rsp_qty[1]),
       .ost_walk_sell_rsp_disp      ({QTY_W{1'b0}}),
-      .ost_walk_sell_rsp_class     (`BW_CLASS_REGULAR),
+      .ost_walk_sell_rsp_class     (ost_rsp_class[1]),
       .ost_walk_sell_rsp_price     ({`BW_PRICE_W{1'b0}}),
       .busy                        ()
   );
@@ -298,12 +334,15 @@ module bw_formal_alc #(
   reg [SIDES-1:0] bmp_hit;
   reg [TICK_W-1:0] bmp_hit_tick[0:SIDES-1];
   reg [SIDES-1:0] lvl_hit;
+  reg [SIDES-1:0] lvl_sibling;
   reg [HANDLE_W-1:0] lvl_head[0:SIDES-1];
   reg [HANDLE_W-1:0] market_head[0:SIDES-1];
   reg [SIDES-1:0] link_valid;
   reg [HANDLE_W-1:0] link_next[0:SIDES-1];
   reg [QTY_W-1:0] read_qty[0:SIDES-1];
+  reg [SIDES-1:0] read_io;
   reg [ORDERS-1:0] market_count[0:SIDES-1];
+  reg [SUM_W-1:0] io_total[0:SIDES-1];
   reg [HANDLE_W-1:0] base;
   reg [HANDLE_W-1:0] index;
   reg [TICK_W-1:0] candidate;
@@ -312,12 +351,12 @@ module bw_formal_alc #(
     for (s = 0; s < SIDES; s = s + 1) begin
       base = (s == 0) ? {HANDLE_W{1'b0}} : SELL_BASE;
 
-      // Nearest level at or beyond the searched tick
+      // Nearest level of the searched plane at or beyond the searched tick
       bmp_hit[s] = 1'b0;
       bmp_hit_tick[s] = {TICK_W{1'b0}};
-      for (i = 0; i < ORDERS; i = i + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
         candidate = tick_reg[s][i];
-        if (live_reg[s][i] && !market_reg[s][i] &&
+        if (live_reg[s][i] && !market_reg[s][i] && (io_slot[i] == bmp_req_io[s]) &&
             (bmp_req_down[s] ? (candidate <= bmp_req_tick[s]) : (candidate >= bmp_req_tick[s])) &&
             (!bmp_hit[s] || (bmp_req_down[s] ? (candidate > bmp_hit_tick[s]) : (candidate < bmp_hit_tick[s])))) begin
           bmp_hit[s] = 1'b1;
@@ -325,20 +364,29 @@ module bw_formal_alc #(
         end
       end
 
-      // Oldest order of a level, and of the market queue
+      // Oldest order of a level of the requested class, whether the other class has a level at that
+      // tick, the oldest order of the market queue, and the IO total
       lvl_hit[s] = 1'b0;
+      lvl_sibling[s] = 1'b0;
       lvl_head[s] = {HANDLE_W{1'b0}};
       market_head[s] = {HANDLE_W{1'b0}};
       market_count[s] = {ORDERS{1'b0}};
-      for (i = ORDERS - 1; i >= 0; i = i - 1) begin
+      io_total[s] = {SUM_W{1'b0}};
+      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
         if (live_reg[s][i] && !market_reg[s][i] && (tick_reg[s][i] == lvl_req_tick[s])) begin
-          lvl_hit[s]  = 1'b1;
-          lvl_head[s] = base + i[HANDLE_W-1:0];
+          if (io_slot[i] == lvl_req_io[s]) begin
+            lvl_hit[s]  = 1'b1;
+            lvl_head[s] = base + i[HANDLE_W-1:0];
+          end else begin
+            lvl_sibling[s] = 1'b1;
+          end
         end
         if (live_reg[s][i] && market_reg[s][i]) begin
           market_head[s]  = base + i[HANDLE_W-1:0];
           market_count[s] = market_count[s] + 1'b1;
         end
+        if (live_reg[s][i] && io_slot[i])
+          io_total[s] = io_total[s] + {{(SUM_W - QTY_W) {1'b0}}, qty_reg[s][i]};
       end
 
       // Next order in the same queue
@@ -346,12 +394,16 @@ module bw_formal_alc #(
       link_valid[s] = 1'b0;
       link_next[s] = {HANDLE_W{1'b0}};
       read_qty[s] = {QTY_W{1'b0}};
-      for (i = 0; i < ORDERS; i = i + 1) begin
-        if (index == i[HANDLE_W-1:0]) read_qty[s] = qty_reg[s][i];
+      read_io[s] = 1'b0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (index == i[HANDLE_W-1:0]) begin
+          read_qty[s] = qty_reg[s][i];
+          read_io[s]  = io_slot[i];
+        end
       end
-      for (j = ORDERS - 1; j >= 0; j = j - 1) begin
-        for (i = 0; i < ORDERS; i = i + 1) begin
-          if ((index == i[HANDLE_W-1:0]) && (j > i) && live_reg[s][j] &&
+      for (j = SLOTS - 1; j >= 0; j = j - 1) begin
+        for (i = 0; i < SLOTS; i = i + 1) begin
+          if ((index == i[HANDLE_W-1:0]) && (j > i) && live_reg[s][j] && (io_slot[j] == io_slot[i]) &&
               (market_reg[s][j] == market_reg[s][i]) &&
               (market_reg[s][i] || (tick_reg[s][j] == tick_reg[s][i]))) begin
             link_valid[s] = 1'b1;
@@ -371,14 +423,18 @@ module bw_formal_alc #(
       lvl_rsp_found[s] <= lvl_hit[s];
       lvl_rsp_entry[s] <= {`BW_LVL_ENTRY_W{1'b0}};
       lvl_rsp_entry[s][`BW_LVL_HEAD] <= {{(15 - HANDLE_W) {1'b0}}, lvl_head[s]};
+      lvl_rsp_entry[s][`BW_LVL_IO] <= lvl_req_io[s];
+      lvl_rsp_sibling[s] <= lvl_sibling[s];
       bmp_rsp_found[s] <= bmp_hit[s];
       bmp_rsp_tick[s] <= bmp_hit_tick[s];
       agg_rsp_entry[s] <= {`BW_AGG_ENTRY_W{1'b0}};
       agg_rsp_entry[s][Q_HEAD_LSB+:HANDLE_W] <= market_head[s];
       agg_rsp_entry[s][Q_COUNT_LSB+:Q_COUNT_W] <= {{(Q_COUNT_W - ORDERS) {1'b0}}, market_count[s]};
+      agg_rsp_entry[s][`BW_AGG_IO] <= {{(48 - SUM_W) {1'b0}}, io_total[s]};
       ost_rsp_next_valid[s] <= link_valid[s];
       ost_rsp_next[s] <= link_next[s];
       ost_rsp_qty[s] <= read_qty[s];
+      ost_rsp_class[s] <= read_io[s] ? `BW_CLASS_IO : `BW_CLASS_REGULAR;
     end
   end
 
@@ -393,10 +449,13 @@ module bw_formal_alc #(
   wire fence_fire = op_fire && (op_code == `BW_OP_FENCE);
   wire done_fire = op_fire && (op_code == `BW_OP_DONE);
   wire export_fire = op_fire && (op_code == `BW_OP_EXPORT);
+  wire [7:0] op_flags = m_op_data[`BW_OP_FLAGS];
+  wire export_expire = op_flags[`BW_EXPORT_EXPIRE];
   wire [HANDLE_W-1:0] fill_base = op_side ? SELL_BASE : {HANDLE_W{1'b0}};
   wire [HANDLE_W-1:0] fill_index = op_handle - fill_base;
   wire [SLOT_W-1:0] fill_slot = fill_index[SLOT_W-1:0];
-  wire fill_in_range = (fill_index < ORDERS[HANDLE_W-1:0]);
+  wire fill_in_range = (fill_index < SLOTS[HANDLE_W-1:0]);
+  wire fill_io = fill_in_range && io_slot[fill_slot];
 
   // Commit the fence a fixed time after it is sent
   reg [FENCE_LAG-1:0] fence_delay_reg;
@@ -414,14 +473,15 @@ module bw_formal_alc #(
 
   // Count fills, time and the ops seen
   reg [SUM_W-1:0] filled_reg[0:SIDES-1];
-  reg [ORDERS-1:0] filled_order_reg[0:SIDES-1];
+  reg [SUM_W-1:0] filled_io_reg[0:SIDES-1];
+  reg [SLOTS-1:0] filled_order_reg[0:SIDES-1];
   reg [TIME_W-1:0] elapsed_reg;
   reg done_reg;
   reg head_seen_reg;
   reg fence_seen_reg;
   reg fence_commit_reg;
   reg step_done_reg;
-  reg [ORDERS-1:0] exported_reg[0:SIDES-1];
+  reg [SLOTS-1:0] exported_reg[0:SIDES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -434,8 +494,9 @@ module bw_formal_alc #(
       elapsed_reg      <= {TIME_W{1'b0}};
       for (s = 0; s < SIDES; s = s + 1) begin
         filled_reg[s] <= {SUM_W{1'b0}};
-        filled_order_reg[s] <= {ORDERS{1'b0}};
-        exported_reg[s] <= {ORDERS{1'b0}};
+        filled_io_reg[s] <= {SUM_W{1'b0}};
+        filled_order_reg[s] <= {SLOTS{1'b0}};
+        exported_reg[s] <= {SLOTS{1'b0}};
       end
     end else begin
       if (dec_fire) taken_reg <= 1'b1;
@@ -452,6 +513,8 @@ module bw_formal_alc #(
       if (fill_fire) begin
         filled_reg[op_side] <= filled_reg[op_side] + {{(SUM_W - QTY_W) {1'b0}}, op_fill_qty};
         filled_order_reg[op_side][fill_slot] <= 1'b1;
+        if (fill_io)
+          filled_io_reg[op_side] <= filled_io_reg[op_side] + {{(SUM_W - QTY_W) {1'b0}}, op_fill_qty};
       end
     end
   end
@@ -464,13 +527,15 @@ module bw_formal_alc #(
   wire trade = (outcome_reg == `BW_OUT_TRADE);
   wire extend = (outcome_reg == `BW_OUT_EXTEND);
 
-  // Fill only a resting order on the executable side of the price, once, within its quantity
+  // Fill only a resting order on the executable side of the price, once, within its quantity, and
+  // an IO order only opposite the surplus
   always @(*) begin
     if (rst_n && fill_fire) begin
       assert (trade && head_seen_reg && !fence_seen_reg);
       assert (fill_in_range);
       if (fill_in_range) begin
         assert (eligible[fill_slot][op_side]);
+        assert (!fill_io || (op_side == io_side));
         assert (!filled_order_reg[op_side][fill_slot]);
         assert (op_fill_qty != {QTY_W{1'b0}});
         assert (op_fill_qty <= qty_reg[op_side][fill_slot]);
@@ -478,11 +543,13 @@ module bw_formal_alc #(
     end
   end
 
-  // Fill exactly the volume on each side by the allocation's fence, and keep it to the done op
+  // Fill exactly the volume on each side by the allocation's fence, the extra volume of it from IO
+  // orders, and keep it to the done op
   always @(*) begin
     if (rst_n && fence_fire && trade && !fence_seen_reg) begin
       assert (filled_reg[0] == volume);
       assert (filled_reg[1] == volume);
+      assert (filled_io_reg[io_side] == extra);
     end
     if (rst_n && done_fire) begin
       assert (head_seen_reg);
@@ -504,6 +571,7 @@ module bw_formal_alc #(
       if (fill_in_range) begin
         assert (live_reg[op_side][fill_slot]);
         assert (!exported_reg[op_side][fill_slot]);
+        assert (export_expire == io_slot[fill_slot]);
       end
     end
   end
@@ -515,28 +583,32 @@ module bw_formal_alc #(
     if (rst_n && !step_done_reg) assert (elapsed_reg < STEP_BOUND[TIME_W-1:0]);
   end
 
-  // Reach a trade that fills two orders on each side
+  // Reach a trade that fills two orders on each side, and one whose extra volume is filled
   always @(*) begin
     if (rst_n) cover (done_fire && trade && (&filled_order_reg[0]) && (&filled_order_reg[1]));
+    if (rst_n) cover (done_fire && trade && (filled_io_reg[io_side] != {SUM_W{1'b0}}));
   end
 
 `ifndef BW_PROOF
   // Concurrent twins of the properties above, run by the simulator
   wire fill_order_ok = fill_in_range && eligible[fill_slot][op_side] && !filled_order_reg[op_side][fill_slot] &&
-      (op_fill_qty != {QTY_W{1'b0}}) && (op_fill_qty <= qty_reg[op_side][fill_slot]);
+      (op_fill_qty != {QTY_W{1'b0}}) && (op_fill_qty <= qty_reg[op_side][fill_slot]) &&
+      (!fill_io || (op_side == io_side));
   wire fill_phase_ok = trade && head_seen_reg && !fence_seen_reg;
   wire done_order_ok = head_seen_reg && (fence_seen_reg == !extend);
   wire export_ok = head_seen_reg && !extend && (!trade || fence_commit_reg) && fill_in_range &&
-      live_reg[op_side][fill_slot] && !exported_reg[op_side][fill_slot];
+      live_reg[op_side][fill_slot] && !exported_reg[op_side][fill_slot] && (export_expire == io_slot[fill_slot]);
   wire volume_met = !trade || ((filled_reg[0] == volume) && (filled_reg[1] == volume));
+  wire extra_met = !trade || (filled_io_reg[io_side] == extra);
 
   assert property (@(posedge clk) disable iff (!rst_n) fill_fire |-> fill_phase_ok && fill_order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) done_fire |-> done_order_ok && volume_met);
-  assert property (@(posedge clk) disable iff (!rst_n) fence_fire && !fence_seen_reg |-> volume_met);
+  assert property (@(posedge clk) disable iff (!rst_n) fence_fire && !fence_seen_reg |-> volume_met && extra_met);
   assert property (@(posedge clk) disable iff (!rst_n) export_fire |-> export_ok);
   assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:BOUND] done_fire);
   assert property (@(posedge clk) disable iff (!rst_n) dec_fire |-> ##[1:STEP_BOUND] (fence_fire || done_fire));
   cover property (@(posedge clk) disable iff (!rst_n) done_fire && trade);
+  cover property (@(posedge clk) disable iff (!rst_n) done_fire && trade && (filled_io_reg[io_side] != {SUM_W{1'b0}}));
 `endif
 
 endmodule

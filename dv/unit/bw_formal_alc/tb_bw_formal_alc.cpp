@@ -14,14 +14,20 @@
 #ifndef BW_TB_ORDERS
 #define BW_TB_ORDERS 2
 #endif
+#ifndef BW_TB_IO_ORDERS
+#define BW_TB_IO_ORDERS 2
+#endif
 
 namespace {
 
 constexpr int kOrders = BW_TB_ORDERS;
+constexpr int kIoOrders = BW_TB_IO_ORDERS;
+constexpr int kSlots = kOrders + kIoOrders;
 constexpr int kSides = 2;
 constexpr int kSellBase = 4;
 constexpr int kTickW = 11;
-constexpr int kBound = 60;
+constexpr int kBound = 96;
+constexpr int kStepBound = 42;
 constexpr int kCases = 400;
 constexpr int kWatchdog = 400;
 
@@ -50,6 +56,7 @@ void set_word(VlWide<N> &port, int index, uint32_t value) {
 struct Order {
   bool live;
   bool market;
+  bool io;
   int tick;
   uint32_t qty;
 };
@@ -60,7 +67,7 @@ struct Fill {
 };
 
 struct Book {
-  Order order[kSides][kOrders];
+  Order order[kSides][kSlots];
   int outcome;
   int tick;
   bool use_ref;
@@ -73,12 +80,16 @@ class Bench {
       : ctx_(ctx), top_(top), clock_(top, ctx), rng_(seed) {}
 
   int worst_latency() const { return worst_; }
+  int io_trades() const { return io_trades_; }
+  int worst_step() const { return worst_step_; }
 
   bool run(int index) {
     errors_ = 0;
     Book book = random_book();
     std::vector<Fill> expected[kSides];
-    uint64_t volume = reference(book, expected);
+    uint64_t extra = 0;
+    int io_side = 0;
+    uint64_t volume = reference(book, expected, extra, io_side);
     load(book);
 
     std::vector<Fill> seen[kSides];
@@ -118,12 +129,21 @@ class Bench {
             fail("export outside the hand-off", code);
           exported[top_->op_side].push_back(int(top_->op_handle));
         } else if (code == kCodeFence) {
+          if (!fence_seen) {
+            int step = cycle - taken_at;
+            worst_step_ = std::max(worst_step_, step);
+            if (step > kStepBound) fail("first fence later than the step bound", step);
+          }
           fence_seen = true;
           ++fences;
         } else if (code == kCodeDone) {
           if (!head_seen || fences != fences_expected) fail("done out of sequence", code);
           done = true;
           int latency = cycle - taken_at;
+          if (!fence_seen) {
+            worst_step_ = std::max(worst_step_, latency);
+            if (latency > kStepBound) fail("extension's done op later than the step bound", latency);
+          }
           worst_ = std::max(worst_, latency);
           if (latency > kBound) fail("done op later than the bound", latency);
         } else {
@@ -135,11 +155,13 @@ class Bench {
     }
     if (!done) fail("no done op before the watchdog", kWatchdog);
     if (uint64_t(top_->volume) != volume) fail("harness volume differs from the reference", long(top_->volume));
+    if (uint64_t(top_->extra) != extra) fail("harness extra volume differs from the reference", long(top_->extra));
+    if (int(top_->io_side) != io_side) fail("harness IO side differs from the reference", int(top_->io_side));
 
     // Export each live order once, the buy side first
     for (int s = 0; s < kSides; s++) {
       size_t live = 0;
-      for (int i = 0; i < kOrders; i++) live += book.order[s][i].live;
+      for (int i = 0; i < kSlots; i++) live += book.order[s][i].live;
       if (book.outcome != kExtend && exported[s].size() != live) fail("export count differs", long(exported[s].size()));
       std::vector<int> sorted = exported[s];
       std::sort(sorted.begin(), sorted.end());
@@ -155,9 +177,11 @@ class Bench {
       }
     }
     bool pass = errors_ == 0;
+    if (book.outcome == kTrade && extra != 0) io_trades_++;
     if (!pass || index % 50 == 0)
-      printf("case %d: %s, outcome %d, volume %llu, %zu buy and %zu sell fills\n", index, pass ? "PASS" : "FAIL",
-             book.outcome, (unsigned long long)volume, seen[0].size(), seen[1].size());
+      printf("case %d: %s, outcome %d, volume %llu, extra %llu, %zu buy and %zu sell fills\n", index,
+             pass ? "PASS" : "FAIL", book.outcome, (unsigned long long)volume, (unsigned long long)extra,
+             seen[0].size(), seen[1].size());
     return pass;
   }
 
@@ -171,10 +195,11 @@ class Bench {
     Book book{};
     int spread = 1 + int(rng_() % 8);
     for (int s = 0; s < kSides; s++) {
-      for (int i = 0; i < kOrders; i++) {
+      for (int i = 0; i < kSlots; i++) {
         Order &o = book.order[s][i];
+        o.io = i >= kOrders;
         o.live = rng_() % 5 != 0;
-        o.market = rng_() % 4 == 0;
+        o.market = !o.io && rng_() % 4 == 0;
         o.tick = 1000 + int(rng_() % spread);
         o.qty = 1 + uint32_t(rng_() % 15);
       }
@@ -187,32 +212,41 @@ class Bench {
     return book;
   }
 
-  // Walk each side in priority order: market queue, then levels from the best price to the uncross tick
-  uint64_t reference(const Book &book, std::vector<Fill> expected[kSides]) {
+  // Walk each side in priority order: market queue, then levels from the best price to the uncross
+  // tick. The side opposite the surplus then fills the extra volume from its IO levels in the same
+  // order.
+  uint64_t reference(const Book &book, std::vector<Fill> expected[kSides], uint64_t &extra, int &io_side) {
     uint64_t offered[kSides] = {0, 0};
+    uint64_t offered_io[kSides] = {0, 0};
     std::vector<int> order[kSides];
     for (int s = 0; s < kSides; s++) {
-      for (int i = 0; i < kOrders; i++) {
+      for (int i = 0; i < kSlots; i++) {
         const Order &o = book.order[s][i];
         bool eligible = o.live && (o.market || (s == 0 ? o.tick >= book.tick : o.tick <= book.tick));
         if (!eligible) continue;
-        offered[s] += o.qty;
+        (o.io ? offered_io[s] : offered[s]) += o.qty;
         order[s].push_back(i);
       }
       std::stable_sort(order[s].begin(), order[s].end(), [&](int a, int b) {
         const Order &x = book.order[s][a];
         const Order &y = book.order[s][b];
+        if (x.io != y.io) return y.io;
         if (x.market != y.market) return x.market;
         if (x.market) return false;
         return s == 0 ? x.tick > y.tick : x.tick < y.tick;
       });
     }
-    uint64_t volume = std::min(offered[0], offered[1]);
+    uint64_t regular = std::min(offered[0], offered[1]);
+    io_side = offered[0] > offered[1] ? 1 : 0;
+    uint64_t surplus = offered[0] > offered[1] ? offered[0] - offered[1] : offered[1] - offered[0];
+    extra = (book.outcome == kTrade && regular != 0) ? std::min(surplus, offered_io[io_side]) : 0;
+    uint64_t volume = regular + extra;
     if (book.outcome != kTrade) return volume;
     for (int s = 0; s < kSides; s++) {
       uint64_t left = volume;
       for (int i : order[s]) {
         if (left == 0) break;
+        if (book.order[s][i].io && (s != io_side || extra == 0)) break;
         uint32_t qty = book.order[s][i].qty;
         uint32_t fill = uint32_t(std::min<uint64_t>(qty, left));
         expected[s].push_back({(s == 0 ? 0 : kSellBase) + i, fill});
@@ -227,12 +261,19 @@ class Bench {
     uint32_t live[kSides] = {0, 0};
     uint32_t market[kSides] = {0, 0};
     uint64_t ticks[kSides] = {0, 0};
+    uint32_t io_live[kSides] = {0, 0};
+    uint64_t io_ticks[kSides] = {0, 0};
     for (int s = 0; s < kSides; s++) {
       for (int i = 0; i < kOrders; i++) {
         const Order &o = book.order[s][i];
         live[s] |= uint32_t(o.live) << i;
         market[s] |= uint32_t(o.market) << i;
         ticks[s] |= uint64_t(o.tick) << (i * kTickW);
+      }
+      for (int i = 0; i < kIoOrders; i++) {
+        const Order &o = book.order[s][kOrders + i];
+        io_live[s] |= uint32_t(o.live) << i;
+        io_ticks[s] |= uint64_t(o.tick) << (i * kTickW);
       }
     }
     top_->book_live_buy = live[0];
@@ -244,6 +285,14 @@ class Bench {
     for (int i = 0; i < kOrders; i++) {
       set_word(top_->book_qty_buy, i, book.order[0][i].qty);
       set_word(top_->book_qty_sell, i, book.order[1][i].qty);
+    }
+    top_->book_io_live_buy = io_live[0];
+    top_->book_io_live_sell = io_live[1];
+    top_->book_io_tick_buy = io_ticks[0];
+    top_->book_io_tick_sell = io_ticks[1];
+    for (int i = 0; i < kIoOrders; i++) {
+      set_word(top_->book_io_qty_buy, i, book.order[0][kOrders + i].qty);
+      set_word(top_->book_io_qty_sell, i, book.order[1][kOrders + i].qty);
     }
     top_->dec_pick_outcome = book.outcome;
     top_->dec_pick_tick = book.tick;
@@ -264,6 +313,8 @@ class Bench {
   std::mt19937_64 rng_;
   int errors_ = 0;
   int worst_ = 0;
+  int io_trades_ = 0;
+  int worst_step_ = 0;
 };
 
 }  // namespace
@@ -281,5 +332,11 @@ int main(int argc, char **argv) {
   for (int i = 0; i < kCases; i++) tally.Count(bench.run(i));
   top->final();
   printf("slowest done op %d cycles after the decision, bound %d\n", bench.worst_latency(), kBound);
+  printf("slowest first fence %d cycles after the decision, bound %d\n", bench.worst_step(), kStepBound);
+  printf("%d trades filled an extra volume from IO orders\n", bench.io_trades());
+  if (bench.io_trades() == 0) {
+    printf("FAIL: no trade filled IO orders\n");
+    return 1;
+  }
   return tally.Finish(ctx.get());
 }
