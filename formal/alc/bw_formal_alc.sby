@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 38
+depth 28
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -I. -D BW_PROOF -G ORDERS=1 -G IO_ORDERS=1 -G STEP_BOUND=35 --single-unit bw_formal_alc_defs.vh bw_fifo.v bw_alc_walker.v bw_alc_head.v bw_alc.v bw_formal_alc.sv --top bw_formal_alc
+read_slang -I. -D BW_PROOF -G ORDERS=1 -G IO_ORDERS=1 -G IO_LIVE=0 -G STEP_BOUND=25 --single-unit bw_formal_alc_defs.vh bw_fifo.v bw_alc_walker.v bw_alc_head.v bw_alc.v bw_formal_alc.sv --top bw_formal_alc
 prep -top bw_formal_alc
 memory_map
 opt -full

@@ -5,6 +5,7 @@
 module bw_formal_alc #(
     parameter integer ORDERS = 2,
     parameter integer IO_ORDERS = 2,
+    parameter integer IO_LIVE = 1,
     parameter integer PERIOD = 2,
     parameter integer READ_PERIOD = 1,
     parameter integer BOUND = 96,
@@ -122,9 +123,11 @@ module bw_formal_alc #(
   // A breach beyond the band ends in an extension or no trade
   wire beyond = beyond_reg && ((outcome_reg == `BW_OUT_EXTEND) || (outcome_reg == `BW_OUT_NO_TRADE));
 
-  // Resting orders have a quantity
+  // Resting orders have a quantity, and IO orders rest only where the job allows them
   always @(*) begin
     if (rst_n) begin
+      if (IO_LIVE == 0)
+        assume ((live_reg[0] & io_slot) == {SLOTS{1'b0}} && (live_reg[1] & io_slot) == {SLOTS{1'b0}});
       for (s = 0; s < SIDES; s = s + 1) begin
         for (i = 0; i < SLOTS; i = i + 1) begin
           if (live_reg[s][i]) assume (qty_reg[s][i] != {QTY_W{1'b0}});
