@@ -28,7 +28,8 @@ and ``bw_formal_alc_two`` in 22 minutes on the revision before the walker hold.
 The harness sends no ``UNCROSS`` notice, so that hold never engages in it, and the
 job was not run again. The bound holds for an allocation that no other uncross
 interrupts: each uncross that starts during it pauses its walker ops until that
-uncross's auction op is queued.
+uncross's auction op is queued. The allocation jobs were run again for the IO pass,
+with the times given under Allocation.
 
 Proofs
 ======
@@ -62,14 +63,19 @@ Proofs
      - 17 cycles
      - PASS
    * - ``bw_formal_alc``
-     - ``bw_alc``, one order per side
+     - ``bw_alc``, one regular order per side
      - BMC
      - 28 cycles, which covers the allocation and a short export
      - PASS
-   * - ``bw_formal_alc_two``
-     - ``bw_alc``, two orders per side
+   * - ``bw_formal_alc_io``
+     - ``bw_alc``, one regular and one IO order per side
      - BMC
-     - 25 cycles
+     - 35 cycles
+     - PASS
+   * - ``bw_formal_alc_two``
+     - ``bw_alc``, two regular orders and one IO order per side
+     - BMC
+     - 22 cycles
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
@@ -145,50 +151,118 @@ the check does see the table that a chain leaves.
 Allocation
 ----------
 
-The harness fixes a book during reset: per side, up to ``ORDERS`` orders, each live
-or not, in the market queue or on a level, with a tick and a non-zero quantity. It
-answers the walkers' bitmap, level, queue-total and order reads one cycle after each
-request from that book, and offers one decision right after reset, with a free
-outcome, uncross tick, price source and beyond-band flag (for an extension or no
-trade) and with the volume equal to the smaller of what each side offers at the
-uncross tick. The book does not change under the job, so the residual export that
-follows every outcome but an extension names every live order. It holds
-``m_op_ready`` low at most one cycle in a row (``PERIOD`` = 2), and commits each
-``FENCE`` two cycles after it is sent. The walkers' read ports are always ready, since their arbitration belongs to
-the storage units. The proof states that:
+The harness fixes a book during reset. Per side it holds up to ``ORDERS`` regular
+orders, each live or not, in the market queue or on a level, and up to
+``IO_ORDERS`` IO orders on IO levels, each live or not. Every order has a tick and
+a non-zero quantity. The harness answers the walkers' bitmap searches from the plane
+they name and their level reads from the levels of the class they name, with the
+flag for the other class's level at that tick. It answers queue-total reads with
+the side's IO quantity and order reads with the order's class, each one cycle after
+the request. It offers one decision right after reset, with a free outcome, uncross
+tick, price source and beyond-band flag (for an extension or no trade), and derives
+its volume as the scan unit does:
+
+* v0 is the smaller of what each side's regular orders offer at the uncross tick;
+* the IO side (``dec_io_side``) is the sell side when the buy side offers more, else
+  the buy side;
+* in a trade with v0 above zero, the extra volume (``dec_extra``) is the smaller of
+  the surplus and what the IO side's IO orders offer at the uncross tick, and it is
+  zero otherwise;
+* the volume is V = v0 + extra.
+
+The book does not change under the job, so the residual export that follows every
+outcome but an extension names every live order. The harness holds ``m_op_ready``
+low at most one cycle in a row (``PERIOD`` = 2), and commits each ``FENCE`` two
+cycles after it is sent. The walkers' read ports are always ready, since their
+arbitration belongs to the storage units. The proof states that:
 
 * every ``FILL`` belongs to a trade, comes after the auction op and before the fence,
   and names an order on the executable side of the price that was not filled before,
-  with a fill of at least 1 and at most its quantity;
+  with a fill of at least 1 and at most its quantity, and it names an IO order only
+  on the IO side, so no IO order on the surplus side fills;
 * every ``EXPORT`` comes after the auction op of an outcome other than an
   extension, in a trade only once the allocation's fence has committed, and names a
-  live order that was not exported before;
-* at the allocation's fence each side's fills sum to the volume, and at the ``DONE``
-  op a fence came first for every outcome but an extension;
+  live order that was not exported before, with the expiry flag set exactly for an
+  IO order;
+* at the allocation's fence each side's fills sum to V and the IO side's IO fills
+  sum to the extra volume, and at the ``DONE`` op a fence came first for every
+  outcome but an extension;
 * the first ``FENCE`` (the end of the fills in a trade, the end of the export after
   no cross or no trade), or an extension's ``DONE``, is sent within ``STEP_BOUND``
   cycles of the decision, and the ``DONE`` op within ``BOUND`` cycles.
 
-With one order per side and a step bound of 25 cycles, a depth of 28 cycles covers
-the decision in the first cycle after reset and the whole step bound, so the first
-three properties hold for every op sent within that depth and the step bound is
-decided for every book, decision and stall pattern of that size. The same job fails
-with a step bound of 24, and it fails when the walker fills the marginal order in
-full, so neither the bound nor the volume check is vacuous. The decision passes
-through the head stage, which reads the price, sends the auction op and queues the
-job before the sequencer starts the walkers, so the walkers start five cycles after
-the decision is taken and the bound counts those cycles. The ``DONE`` op of a
-trade comes after a second fence and the export, past the depth. A run with a
-``DONE`` bound of 40 cycles and a depth of 43 found a job that ran past 40 cycles,
-and each cycle of depth beyond that costs about a minute, so the ``DONE`` bound
-(``BOUND`` = 60) rests on the simulation. With two orders per side the job runs to
-25 cycles, which checks every fill that a job issues within that time and the
-volume only for allocations that end within it, so the bounds and most volume
-checks at that size rest on the simulation. Its depth allows for the head stage's
-cycles before the walkers start. Both jobs
-narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bits.
-Purge jobs, through-band orders, orders outside the band and icebergs (the harness
-shows every order fully displayed) are not part of these proofs.
+The decision passes through the head stage, which reads the price, sends the
+auction op and queues the job before the sequencer starts the walkers, so the
+walkers start five cycles after the decision is taken and the bound counts those
+cycles. Three jobs run the harness. Each narrows quantities to 4 bits, sums to 6
+bits, handles to 3 bits and ticks to 3 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Book a side
+     - Step bound
+     - Depth
+     - What it decides
+   * - ``make formal-bw_formal_alc``
+     - one regular order, no IO order
+     - 25
+     - 28
+     - every property and the step bound, so it is a complete proof of the step
+       bound for that book size
+   * - ``make formal-bw_formal_alc_io``
+     - one regular and one IO order
+     - 35
+     - 35
+     - the first three properties for every op sent within the depth, not the step
+       bound
+   * - ``make formal-bw_formal_alc_two``
+     - two regular orders and one IO order
+     - 42
+     - 22
+     - every fill sent within the depth, and the volume only for allocations that
+       end within it
+
+The step bound of 35 cycles for the IO book is the release 1.0 bound of 25 cycles,
+plus the IO pass's switch cost of at most 8 cycles from the specification and 2
+cycles for the one further fill. A depth of 38 cycles would cover the whole step
+bound, but the solver's time per cycle of depth grew beyond the time available.
+A run to 38 cycles had decided every cycle up to 34 after 35 minutes beside other
+builds, taking 3 to 5 minutes for each of its last cycles, and it was stopped there.
+The job is set to the 35 cycles that run decided and was not run again on its own at
+that depth, and its step bound therefore rests on the simulation below. The job with
+one regular order a side passed in 3.3 minutes, and fails at cycle 26 with a step
+bound of 24. The run of the two-order job to 25 cycles had decided every cycle up to
+21 after 20 minutes, 12 of them on cycle 21 alone, and it was stopped there. That
+job is set to 22 cycles and was likewise not run again at that depth. A run of the
+IO job with a property-directed reachability engine in place of the bounded check
+proved 5 of its assertion outputs for every depth and had left the others undecided
+when it was stopped after 6.5 minutes.
+
+A planted fault that hands the extra volume to the surplus side's walker instead of
+the IO side's makes the IO job fail at cycle 16 on the volume check, and it makes
+the simulation twin fail 128 of 400 cases, with the new IO-side and extra-volume
+assertions among those that fire. An earlier run with a ``DONE`` bound of 40
+cycles found a job that ran past 40 cycles, and the ``DONE`` op of a trade comes
+after a second fence and the export, past every depth above, so the ``DONE`` bound
+rests on the simulation. Purge jobs, CO orders, through-band orders,
+orders outside the band and icebergs (the harness shows every order fully
+displayed) are not part of these proofs.
+
+The simulation twin (``make test-unit-bw_formal_alc``) runs the same harness with
+two regular and two IO orders a side at full widths, with every property above as a
+concurrent assertion. Its bench compares the fills with a reference that fills the
+IO side's regular orders and then its IO levels from the best price, checks the
+harness's V, extra volume and IO side, and fails if no case filled an extra volume.
+Its bounds are 42 cycles to the first fence (the release 1.0 figure of 30 for two
+orders a side, plus 8 for the switch and 2 for each IO fill) and 96 cycles to the
+``DONE`` op (the release 1.0 figure of 60, plus 12 for the IO pass and 12 a side for
+exporting the IO levels, which allows 8 to switch planes and 2 for each IO order).
+Over seeds 1 and 2 the slowest first fence came 34 cycles after the decision and the
+slowest ``DONE`` op 64 cycles after it, and 133 and 123 of the 400 cases a seed
+filled an extra volume. The same bench built with one regular and one IO order a
+side saw at most 27 cycles to the first fence over four seeds.
 
 Order store queues
 ------------------

@@ -122,7 +122,10 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       order fully displayed (Formal proofs, Allocation). With one regular and one IO
+       order a side the allocation proof is bounded to 35 cycles, short of its
+       35-cycle step bound, so the bound with IO orders rests on the simulation twin
+       (``make test-unit-bw_formal_alc``). The order store queue proof
        is bounded to 16 cycles from reset. It checks the book, with the free list,
        level placement and cache contents, at every calm cycle with empty pipelines,
        and the first such point with a live order comes at cycle 15, so it reaches

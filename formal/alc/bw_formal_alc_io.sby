@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 38
+depth 35
 
 [engines]
 abc bmc3
