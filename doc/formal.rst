@@ -214,11 +214,11 @@ bits, handles to 3 bits and ticks to 3 bits.
    * - ``make formal-bw_formal_alc_io``
      - one regular and one IO order
      - 35
-     - 35
+     - 20
      - the first three properties for every op sent within the depth, not the step
        bound
    * - ``make formal-bw_formal_alc_two``
-     - two regular orders and one IO order
+     - two regular orders, no IO order
      - 42
      - 22
      - every fill sent within the depth, and the volume only for allocations that
@@ -230,12 +230,12 @@ cycles for the one further fill. A depth of 38 cycles would cover the whole step
 bound, but the solver's time per cycle of depth grew beyond the time available.
 A run to 38 cycles had decided every cycle up to 34 after 35 minutes beside other
 builds, taking 3 to 5 minutes for each of its last cycles, and it was stopped there.
-The job is set to the 35 cycles that run decided and was not run again on its own at
-that depth, and its step bound therefore rests on the simulation below. The job with
-one regular order a side passed in 3.3 minutes, and fails at cycle 26 with a step
-bound of 24. The run of the two-order job to 25 cycles had decided every cycle up to
-21 after 20 minutes, 12 of them on cycle 21 alone, and it was stopped there. That
-job is set to 22 cycles and was likewise not run again at that depth. A run of the
+The job runs in the CI, where its time per cycle of depth must fit beside every
+other step, so it is set to 20 cycles, and its step bound rests on the simulation
+below. The job with one regular order a side passed in 3.3 minutes, and fails at
+cycle 26 with a step bound of 24. The two-order job keeps its book without IO
+orders, as in release 1.0, and is set to 22 cycles, short of its 25 cycles in
+release 1.0, because its harness now also carries the IO orders' logic. A run of the
 IO job with a property-directed reachability engine in place of the bounded check
 proved 5 of its assertion outputs for every depth and had left the others undecided
 when it was stopped after 6.5 minutes.

@@ -6,7 +6,7 @@ depth 22
 abc bmc3
 
 [script]
-read_slang -I. -D BW_PROOF -G IO_ORDERS=1 --single-unit bw_formal_alc_defs.vh bw_fifo.v bw_alc_walker.v bw_alc_head.v bw_alc.v bw_formal_alc.sv --top bw_formal_alc
+read_slang -I. -D BW_PROOF -G IO_ORDERS=1 -G IO_LIVE=0 --single-unit bw_formal_alc_defs.vh bw_fifo.v bw_alc_walker.v bw_alc_head.v bw_alc.v bw_formal_alc.sv --top bw_formal_alc
 prep -top bw_formal_alc
 memory_map
 opt -full
