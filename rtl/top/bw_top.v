@@ -42,6 +42,7 @@ module bw_top #(
   localparam integer OID_BUCKET_W = $clog2(OID_BUCKETS);
   localparam integer LVL_BUCKET_W = $clog2(LVL_BUCKETS);
   localparam integer TIERS = `BW_TIERS;
+  localparam integer KIND_W = `BW_AUCTION_KIND_W;
 
   // Initialization
   wire                       init_done;
@@ -75,6 +76,7 @@ module bw_top #(
   wire [    `BW_INSTR_W-1:0] phase_select;
   wire [    `BW_PHASE_W-1:0] phase_value;
   wire [                7:0] phase_ext_count;
+  wire [         KIND_W-1:0] phase_kind;
 
   // Staged configuration
   wire [                2:0] cfg_tier_count;
@@ -96,6 +98,7 @@ module bw_top #(
   wire [   `BW_WINDOW_W-1:0] cfg_random_window;
   wire [     `BW_LFSR_W-1:0] cfg_random_seed;
   wire [ `BW_INTERVAL_W-1:0] cfg_ind_interval;
+  wire [         KIND_W-1:0] cfg_auction_kind;
 
   // Phase control towards indicative publication, and its counts towards the registers
   wire [NUM_INSTRUMENTS-1:0] instr_open;
@@ -148,6 +151,7 @@ module bw_top #(
   wire                       unx_op_valid;
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
+  wire                       uncross_due;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -198,6 +202,8 @@ module bw_top #(
   wire [                1:0] dec_outcome;
   wire [     `BW_TICK_W-1:0] dec_tick;
   wire [      `BW_SUM_W-1:0] dec_volume;
+  wire [      `BW_SUM_W-1:0] dec_extra;
+  wire                       dec_io_side;
   wire                       dec_use_ref;
   wire [    `BW_PRICE_W-1:0] dec_ref_price;
   wire [   `BW_HANDLE_W-1:0] dec_head;
@@ -274,6 +280,14 @@ module bw_top #(
   wire [      `BW_QTY_W-1:0] ost_walk_sell_rsp_disp;
   wire [    `BW_PRICE_W-1:0] ost_walk_sell_rsp_price;
 
+  // IO planes of the bitmap
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_buy_io;
+  wire [  `BW_BAND_ROWS-1:0] bmp_scan_sum_sell_io;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_buy_io_word;
+  wire [  `BW_WORD_BITS-1:0] bmp_scan_rsp_sell_io_word;
+  wire                       bmp_walk_buy_req_io;
+  wire                       bmp_walk_sell_req_io;
+
   // Book version, indicative outcomes and level changes towards the indicative units
   wire [ `BW_BOOK_VER_W-1:0] ver_version;
   wire [    `BW_EPOCH_W-1:0] ver_epoch;
@@ -291,6 +305,22 @@ module bw_top #(
   wire [     `BW_TICK_W-1:0] lvl_change_tick;
   wire                       lvl_change_found;
   wire [      `BW_SUM_W-1:0] lvl_change_qty;
+
+  // IO fields of the book's scan and change ports
+  wire                       lvl_scan_rsp_buy_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_buy_io_qty;
+  wire                       lvl_scan_rsp_sell_io_found;
+  wire [      `BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty;
+  wire                       lvl_change_io;
+  wire                       bmp_change_io;
+
+  // Class fields of the walker ports
+  wire                       lvl_walk_buy_req_io;
+  wire                       lvl_walk_sell_req_io;
+  wire                       lvl_walk_buy_rsp_sibling;
+  wire                       lvl_walk_sell_rsp_sibling;
+  wire [    `BW_CLASS_W-1:0] ost_walk_buy_rsp_class;
+  wire [    `BW_CLASS_W-1:0] ost_walk_sell_rsp_class;
 
   // Busy flags are read by the units' bound checkers, not at this level
   /* verilator lint_off UNUSEDSIGNAL */
@@ -394,6 +424,7 @@ module bw_top #(
       .cfg_random_window  (cfg_random_window),
       .cfg_random_seed    (cfg_random_seed),
       .cfg_ind_interval   (cfg_ind_interval),
+      .cfg_auction_kind   (cfg_auction_kind),
       .ind_cfg_valid      (ind_cfg_valid),
       .ind_cfg_instrument (ind_cfg_instrument),
       .ind_cfg_interval   (ind_cfg_interval),
@@ -403,6 +434,7 @@ module bw_top #(
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
+      .phase_kind         (phase_kind),
       .cmd_done_valid     (cmd_done_valid),
       .cmd_done_instrument(cmd_done_instrument),
       .cmd_done_result    (cmd_done_result),
@@ -431,6 +463,7 @@ module bw_top #(
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
+      .uncross_due                 (uncross_due),
       .s_ind_valid                 (ind_op_valid),
       .s_ind_ready                 (ind_op_ready),
       .s_ind_data                  (ind_op_data),
@@ -451,6 +484,10 @@ module bw_top #(
       .lvl_scan_rsp_sell_found     (lvl_scan_rsp_sell_found),
       .lvl_scan_rsp_sell_qty       (lvl_scan_rsp_sell_qty),
       .lvl_scan_rsp_sell_head      (lvl_scan_rsp_sell_head),
+      .lvl_scan_rsp_buy_io_found   (lvl_scan_rsp_buy_io_found),
+      .lvl_scan_rsp_buy_io_qty     (lvl_scan_rsp_buy_io_qty),
+      .lvl_scan_rsp_sell_io_found  (lvl_scan_rsp_sell_io_found),
+      .lvl_scan_rsp_sell_io_qty    (lvl_scan_rsp_sell_io_qty),
       .bmp_scan_sum_instrument     (bmp_scan_sum_instrument),
       .bmp_scan_sum_buy            (bmp_scan_sum_buy),
       .bmp_scan_sum_sell           (bmp_scan_sum_sell),
@@ -462,6 +499,10 @@ module bw_top #(
       .bmp_scan_rsp_valid          (bmp_scan_rsp_valid),
       .bmp_scan_rsp_buy_word       (bmp_scan_rsp_buy_word),
       .bmp_scan_rsp_sell_word      (bmp_scan_rsp_sell_word),
+      .bmp_scan_sum_buy_io         (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io        (bmp_scan_sum_sell_io),
+      .bmp_scan_rsp_buy_io_word    (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word   (bmp_scan_rsp_sell_io_word),
       .agg_scan_req_valid          (agg_scan_req_valid),
       .agg_scan_req_instrument     (agg_scan_req_instrument),
       .agg_scan_rsp_valid          (agg_scan_rsp_valid),
@@ -472,16 +513,19 @@ module bw_top #(
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -500,21 +544,25 @@ module bw_top #(
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -533,6 +581,7 @@ module bw_top #(
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ver_instrument              (ver_instrument),
       .ver_version                 (ver_version),
       .ver_epoch                   (ver_epoch),
@@ -543,12 +592,14 @@ module bw_top #(
       .lvl_change_valid            (lvl_change_valid),
       .lvl_change_instrument       (lvl_change_instrument),
       .lvl_change_side             (lvl_change_side),
+      .lvl_change_io               (lvl_change_io),
       .lvl_change_tick             (lvl_change_tick),
       .lvl_change_found            (lvl_change_found),
       .lvl_change_qty              (lvl_change_qty),
       .bmp_change_valid            (bmp_change_valid),
       .bmp_change_instrument       (bmp_change_instrument),
       .bmp_change_side             (bmp_change_side),
+      .bmp_change_io               (bmp_change_io),
       .bmp_change_tick             (bmp_change_tick),
       .bmp_change_set              (bmp_change_set),
       .ind_sync                    (ind_sync),
@@ -562,80 +613,92 @@ module bw_top #(
   bw_unx #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_unx (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .commit_valid           (commit_valid),
-      .commit_data            (commit_data),
-      .lvl_scan_req_valid     (lvl_scan_req_valid),
-      .lvl_scan_req_low       (lvl_scan_req_low),
-      .lvl_scan_req_ready     (lvl_scan_req_ready),
-      .lvl_scan_req_instrument(lvl_scan_req_instrument),
-      .lvl_scan_req_tick      (lvl_scan_req_tick),
-      .lvl_scan_rsp_valid     (lvl_scan_rsp_valid),
-      .lvl_scan_rsp_buy_found (lvl_scan_rsp_buy_found),
-      .lvl_scan_rsp_buy_qty   (lvl_scan_rsp_buy_qty),
-      .lvl_scan_rsp_buy_head  (lvl_scan_rsp_buy_head),
-      .lvl_scan_rsp_sell_found(lvl_scan_rsp_sell_found),
-      .lvl_scan_rsp_sell_qty  (lvl_scan_rsp_sell_qty),
-      .lvl_scan_rsp_sell_head (lvl_scan_rsp_sell_head),
-      .bmp_scan_sum_instrument(bmp_scan_sum_instrument),
-      .bmp_scan_sum_buy       (bmp_scan_sum_buy),
-      .bmp_scan_sum_sell      (bmp_scan_sum_sell),
-      .bmp_scan_req_valid     (bmp_scan_req_valid),
-      .bmp_scan_req_low       (bmp_scan_req_low),
-      .bmp_scan_req_ready     (bmp_scan_req_ready),
-      .bmp_scan_req_instrument(bmp_scan_req_instrument),
-      .bmp_scan_req_row       (bmp_scan_req_row),
-      .bmp_scan_rsp_valid     (bmp_scan_rsp_valid),
-      .bmp_scan_rsp_buy_word  (bmp_scan_rsp_buy_word),
-      .bmp_scan_rsp_sell_word (bmp_scan_rsp_sell_word),
-      .agg_scan_req_valid     (agg_scan_req_valid),
-      .agg_scan_req_instrument(agg_scan_req_instrument),
-      .agg_scan_rsp_valid     (agg_scan_rsp_valid),
-      .agg_scan_rsp_buy_entry (agg_scan_rsp_buy_entry),
-      .agg_scan_rsp_sell_entry(agg_scan_rsp_sell_entry),
-      .dec_valid              (dec_valid),
-      .dec_ready              (dec_ready),
-      .dec_instrument         (dec_instrument),
-      .dec_outcome            (dec_outcome),
-      .dec_tick               (dec_tick),
-      .dec_volume             (dec_volume),
-      .dec_use_ref            (dec_use_ref),
-      .dec_ref_price          (dec_ref_price),
-      .dec_head               (dec_head),
-      .dec_aux                (dec_aux),
-      .dec_beyond             (dec_beyond),
-      .busy                   (unx_busy),
-      .lvl_change_valid       (lvl_change_valid),
-      .lvl_change_instrument  (lvl_change_instrument),
-      .lvl_change_side        (lvl_change_side),
-      .lvl_change_tick        (lvl_change_tick),
-      .lvl_change_found       (lvl_change_found),
-      .lvl_change_qty         (lvl_change_qty),
-      .bmp_change_valid       (bmp_change_valid),
-      .bmp_change_instrument  (bmp_change_instrument),
-      .bmp_change_side        (bmp_change_side),
-      .bmp_change_tick        (bmp_change_tick),
-      .bmp_change_set         (bmp_change_set),
-      .ind_sync               (ind_sync),
-      .ver_version            (ver_version),
-      .sync_req               (ind_sync_req),
-      .ver_keep               (ind_ver_keep),
-      .ind_job_valid          (ind_job_valid),
-      .ind_job_ready          (ind_job_ready),
-      .ind_job_instrument     (ind_job_instrument),
-      .ind_res_valid          (ind_res_valid),
-      .ind_res_abandoned      (ind_res_abandoned),
-      .ind_res_instrument     (ind_res_instrument),
-      .ind_res_flags          (ind_res_flags),
-      .ind_res_price          (ind_res_price),
-      .ind_res_volume         (ind_res_volume),
-      .ind_res_imbalance      (ind_res_imbalance),
-      .price_req_valid        (price_req_valid),
-      .price_req_ready        (price_req_ready),
-      .price_req_handle       (price_req_handle),
-      .price_rsp_valid        (price_rsp_valid),
-      .price_rsp_price        (ost_walk_sell_rsp_price)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .commit_valid              (commit_valid),
+      .commit_data               (commit_data),
+      .lvl_scan_req_valid        (lvl_scan_req_valid),
+      .lvl_scan_req_low          (lvl_scan_req_low),
+      .lvl_scan_req_ready        (lvl_scan_req_ready),
+      .lvl_scan_req_instrument   (lvl_scan_req_instrument),
+      .lvl_scan_req_tick         (lvl_scan_req_tick),
+      .lvl_scan_rsp_valid        (lvl_scan_rsp_valid),
+      .lvl_scan_rsp_buy_found    (lvl_scan_rsp_buy_found),
+      .lvl_scan_rsp_buy_qty      (lvl_scan_rsp_buy_qty),
+      .lvl_scan_rsp_buy_head     (lvl_scan_rsp_buy_head),
+      .lvl_scan_rsp_sell_found   (lvl_scan_rsp_sell_found),
+      .lvl_scan_rsp_sell_qty     (lvl_scan_rsp_sell_qty),
+      .lvl_scan_rsp_sell_head    (lvl_scan_rsp_sell_head),
+      .lvl_scan_rsp_buy_io_found (lvl_scan_rsp_buy_io_found),
+      .lvl_scan_rsp_buy_io_qty   (lvl_scan_rsp_buy_io_qty),
+      .lvl_scan_rsp_sell_io_found(lvl_scan_rsp_sell_io_found),
+      .lvl_scan_rsp_sell_io_qty  (lvl_scan_rsp_sell_io_qty),
+      .bmp_scan_sum_instrument   (bmp_scan_sum_instrument),
+      .bmp_scan_sum_buy          (bmp_scan_sum_buy),
+      .bmp_scan_sum_sell         (bmp_scan_sum_sell),
+      .bmp_scan_sum_buy_io       (bmp_scan_sum_buy_io),
+      .bmp_scan_sum_sell_io      (bmp_scan_sum_sell_io),
+      .bmp_scan_req_valid        (bmp_scan_req_valid),
+      .bmp_scan_req_low          (bmp_scan_req_low),
+      .bmp_scan_req_ready        (bmp_scan_req_ready),
+      .bmp_scan_req_instrument   (bmp_scan_req_instrument),
+      .bmp_scan_req_row          (bmp_scan_req_row),
+      .bmp_scan_rsp_valid        (bmp_scan_rsp_valid),
+      .bmp_scan_rsp_buy_word     (bmp_scan_rsp_buy_word),
+      .bmp_scan_rsp_sell_word    (bmp_scan_rsp_sell_word),
+      .bmp_scan_rsp_buy_io_word  (bmp_scan_rsp_buy_io_word),
+      .bmp_scan_rsp_sell_io_word (bmp_scan_rsp_sell_io_word),
+      .agg_scan_req_valid        (agg_scan_req_valid),
+      .agg_scan_req_instrument   (agg_scan_req_instrument),
+      .agg_scan_rsp_valid        (agg_scan_rsp_valid),
+      .agg_scan_rsp_buy_entry    (agg_scan_rsp_buy_entry),
+      .agg_scan_rsp_sell_entry   (agg_scan_rsp_sell_entry),
+      .dec_valid                 (dec_valid),
+      .dec_ready                 (dec_ready),
+      .dec_instrument            (dec_instrument),
+      .dec_outcome               (dec_outcome),
+      .dec_tick                  (dec_tick),
+      .dec_volume                (dec_volume),
+      .dec_extra                 (dec_extra),
+      .dec_io_side               (dec_io_side),
+      .dec_use_ref               (dec_use_ref),
+      .dec_ref_price             (dec_ref_price),
+      .dec_head                  (dec_head),
+      .dec_aux                   (dec_aux),
+      .dec_beyond                (dec_beyond),
+      .busy                      (unx_busy),
+      .lvl_change_valid          (lvl_change_valid),
+      .lvl_change_instrument     (lvl_change_instrument),
+      .lvl_change_side           (lvl_change_side),
+      .lvl_change_io             (lvl_change_io),
+      .lvl_change_tick           (lvl_change_tick),
+      .lvl_change_found          (lvl_change_found),
+      .lvl_change_qty            (lvl_change_qty),
+      .bmp_change_valid          (bmp_change_valid),
+      .bmp_change_instrument     (bmp_change_instrument),
+      .bmp_change_side           (bmp_change_side),
+      .bmp_change_io             (bmp_change_io),
+      .bmp_change_tick           (bmp_change_tick),
+      .bmp_change_set            (bmp_change_set),
+      .ind_sync                  (ind_sync),
+      .ver_version               (ver_version),
+      .sync_req                  (ind_sync_req),
+      .ver_keep                  (ind_ver_keep),
+      .ind_job_valid             (ind_job_valid),
+      .ind_job_ready             (ind_job_ready),
+      .ind_job_instrument        (ind_job_instrument),
+      .ind_res_valid             (ind_res_valid),
+      .ind_res_abandoned         (ind_res_abandoned),
+      .ind_res_instrument        (ind_res_instrument),
+      .ind_res_flags             (ind_res_flags),
+      .ind_res_price             (ind_res_price),
+      .ind_res_volume            (ind_res_volume),
+      .ind_res_imbalance         (ind_res_imbalance),
+      .price_req_valid           (price_req_valid),
+      .price_req_ready           (price_req_ready),
+      .price_req_handle          (price_req_handle),
+      .price_rsp_valid           (price_rsp_valid),
+      .price_rsp_price           (ost_walk_sell_rsp_price)
   );
 
   // Indicative scheduling and publication
@@ -711,6 +774,8 @@ module bw_top #(
       .dec_outcome                 (dec_outcome),
       .dec_tick                    (dec_tick),
       .dec_volume                  (dec_volume),
+      .dec_extra                   (dec_extra),
+      .dec_io_side                 (dec_io_side),
       .dec_use_ref                 (dec_use_ref),
       .dec_ref_price               (dec_ref_price),
       .dec_head                    (dec_head),
@@ -721,21 +786,25 @@ module bw_top #(
       .m_op_valid                  (unx_op_valid),
       .m_op_ready                  (unx_op_ready),
       .m_op_data                   (unx_op_data),
+      .uncross_due                 (uncross_due),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
       .lvl_walk_buy_req_tick       (lvl_walk_buy_req_tick),
+      .lvl_walk_buy_req_io         (lvl_walk_buy_req_io),
       .lvl_walk_buy_rsp_valid      (lvl_walk_buy_rsp_valid),
       .lvl_walk_buy_rsp_found      (lvl_walk_buy_rsp_found),
       .lvl_walk_buy_rsp_location   (lvl_walk_buy_rsp_location),
       .lvl_walk_buy_rsp_entry      (lvl_walk_buy_rsp_entry),
+      .lvl_walk_buy_rsp_sibling    (lvl_walk_buy_rsp_sibling),
       .bmp_walk_buy_req_valid      (bmp_walk_buy_req_valid),
       .bmp_walk_buy_req_ready      (bmp_walk_buy_req_ready),
       .bmp_walk_buy_req_instrument (bmp_walk_buy_req_instrument),
       .bmp_walk_buy_req_side       (bmp_walk_buy_req_side),
       .bmp_walk_buy_req_tick       (bmp_walk_buy_req_tick),
       .bmp_walk_buy_req_down       (bmp_walk_buy_req_down),
+      .bmp_walk_buy_req_io         (bmp_walk_buy_req_io),
       .bmp_walk_buy_rsp_valid      (bmp_walk_buy_rsp_valid),
       .bmp_walk_buy_rsp_found      (bmp_walk_buy_rsp_found),
       .bmp_walk_buy_rsp_tick       (bmp_walk_buy_rsp_tick),
@@ -753,22 +822,26 @@ module bw_top #(
       .ost_walk_buy_rsp_next       (ost_walk_buy_rsp_next),
       .ost_walk_buy_rsp_qty        (ost_walk_buy_rsp_qty),
       .ost_walk_buy_rsp_disp       (ost_walk_buy_rsp_disp),
+      .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
       .lvl_walk_sell_req_tick      (lvl_walk_sell_req_tick),
+      .lvl_walk_sell_req_io        (lvl_walk_sell_req_io),
       .lvl_walk_sell_rsp_valid     (lvl_walk_sell_rsp_valid),
       .lvl_walk_sell_rsp_found     (lvl_walk_sell_rsp_found),
       .lvl_walk_sell_rsp_location  (lvl_walk_sell_rsp_location),
       .lvl_walk_sell_rsp_entry     (lvl_walk_sell_rsp_entry),
+      .lvl_walk_sell_rsp_sibling   (lvl_walk_sell_rsp_sibling),
       .bmp_walk_sell_req_valid     (bmp_walk_sell_req_valid),
       .bmp_walk_sell_req_ready     (bmp_walk_sell_req_ready),
       .bmp_walk_sell_req_instrument(bmp_walk_sell_req_instrument),
       .bmp_walk_sell_req_side      (bmp_walk_sell_req_side),
       .bmp_walk_sell_req_tick      (bmp_walk_sell_req_tick),
       .bmp_walk_sell_req_down      (bmp_walk_sell_req_down),
+      .bmp_walk_sell_req_io        (bmp_walk_sell_req_io),
       .bmp_walk_sell_rsp_valid     (bmp_walk_sell_rsp_valid),
       .bmp_walk_sell_rsp_found     (bmp_walk_sell_rsp_found),
       .bmp_walk_sell_rsp_tick      (bmp_walk_sell_rsp_tick),
@@ -786,6 +859,7 @@ module bw_top #(
       .ost_walk_sell_rsp_next      (ost_walk_sell_rsp_next),
       .ost_walk_sell_rsp_qty       (ost_walk_sell_rsp_qty),
       .ost_walk_sell_rsp_disp      (ost_walk_sell_rsp_disp),
+      .ost_walk_sell_rsp_class     (ost_walk_sell_rsp_class),
       .ost_walk_sell_rsp_price     (ost_walk_sell_rsp_price),
       .busy                        (alc_busy)
   );
@@ -846,6 +920,7 @@ module bw_top #(
       .cfg_random_window  (cfg_random_window),
       .cfg_random_seed    (cfg_random_seed),
       .cfg_ind_interval   (cfg_ind_interval),
+      .cfg_auction_kind   (cfg_auction_kind),
       .ind_published_pulse(ind_published_pulse),
       .ind_abandoned_pulse(ind_abandoned_pulse),
       .m_cmd_valid        (cmd_valid),
@@ -859,6 +934,7 @@ module bw_top #(
       .phase_select       (phase_select),
       .phase_value        (phase_value),
       .phase_ext_count    (phase_ext_count),
+      .phase_kind         (phase_kind),
       .reject_valid       (reject_valid),
       .reject_reason      (reject_reason),
       .orders_live        (orders_live),
