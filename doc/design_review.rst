@@ -14,7 +14,10 @@ DR-28. Two reviews of the allocation head stage and its job queue, by reviewers 
 had no part in them, added DR-29 to DR-36. The auction kinds and the closing-only
 and imbalance-only orders of release 1.1 were reviewed before their design by a
 reviewer with no part in them, who worked books with IO orders through the scan and
-the allocation, and added DR-37 to DR-40. The covering column
+the allocation, and added DR-37 to DR-40. A reviewer with no part in it worked
+cases through the arbiter's window around an uncross, the change made for the
+auction result behind a presented export op, and added DR-41 to DR-45. The covering
+column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -392,3 +395,49 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        each accepted, ``LEVELS_LIVE`` reads 1,024, a new price level of either class
        refused, a regular level beside a live IO level accepted) and at full size
        (8,192)
+   * - DR-41
+     - Another instrument's held records replay at full rate (an add and a cancel
+       of one key, about 7 cycles per op) while a third instrument exports. An end
+       with L = 2 finds up to eight record ops and one owed light op ahead of its
+       ``UNCROSS`` op, about 63 cycles to its commit against about 10 when idle,
+       so its result comes near L + 100 even with the auction op granted at once.
+     - high
+     - Not fixed in this release. The auction op no longer waits behind a
+       presented export op or record ops, which took the worst end from L + 502 to
+       L + 98. Meeting the budget needs the ``UNCROSS`` op to overtake other
+       instruments' queued record ops in the phase control and the order store.
+       Listed in the known issues.
+     - top: ``latency_replay`` (listed as a known failure)
+   * - DR-42
+     - With records held for a whole scan, an end with L = 800 lets a full-rate
+       feed fill the record path, and the next end (L = 2) finds seven record ops
+       ahead of its ``UNCROSS`` op, about L + 80.
+     - high
+     - Not fixed in this release; records wait from the ``UNCROSS`` grant until
+       the auction op's grant. Listed in the known issues with DR-43.
+     - none (listed in the known issues)
+   * - DR-43
+     - Records stop for L + 35 to L + 65 cycles per end, so a chain of 256
+       extensions of a book with L = 2,048 holds ingress for about 500,000 cycles,
+       and 18 such ends use the 2% ``tready`` budget of a 200,000-record run.
+     - medium
+     - Not fixed in this release. ``export_wait`` (one end with L near 2,000)
+       keeps ``tready`` low on 0.3% of its cycles; no test runs a chain of wide
+       ends under a full-rate feed. Listed in the known issues.
+     - top: ``export_wait`` (full size)
+   * - DR-44
+     - Before an ``UNCROSS`` notice a ``FILL`` and another instrument's ``UNCROSS``
+       wait at once, and two rules of the window each grant one of them.
+     - low
+     - The microarchitecture document, section Engine ops, states one order for
+       the window, and the engine checker asserts the record and light-op bounds.
+     - unit: ``bw_eng``; top: ``latency_replay``, ``latency_export``
+   * - DR-45
+     - An end with egress held low for 200 cycles, or two ends in one cycle of which
+       the first scanned has L = 500, cannot meet L + 64 although the budget's
+       stated conditions hold.
+     - low
+     - The budget in the interface specification now also requires egress ready
+       and no other uncross whose end came earlier or in the same cycle still
+       undecided.
+     - top: ``latency``, ``same_end_two``

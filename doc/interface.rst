@@ -1498,8 +1498,9 @@ Budgets
 
 The uncross decision must come within L + 64 cycles of the cycle in which
 ``time_of_day`` reaches an end, where L is the number of distinct in-band prices with
-a level on either side, for a trigger that finds no other uncross in the scan unit
-and fewer than 16 decided uncrosses waiting for allocation. This
+a level on either side, for a trigger that finds no other uncross in the scan unit,
+no other uncross whose end came earlier or in the same cycle still undecided, and
+fewer than 16 decided uncrosses waiting for allocation, with egress ready. This
 holds while another instrument allocates, exports or purges: the decision is
 published as its auction result or extension notice while that work goes on, and
 only the instrument's execution reports and export wait for it. Allocation
