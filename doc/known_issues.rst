@@ -22,6 +22,18 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Allocation rate across a move between deep levels
+     - ``io_alloc_rate`` fails. On the DR-37 book, with 150 orders on each regular
+       level, allocation gives one report every 2.004 cycles over the middle 80% of
+       its 600 reports (2.007 over all), against one every 2 cycles. The IO-only
+       ticks cost nothing: the same book without its IO orders gives the same
+       figures. The 2 cycles are lost where a side moves from one level of several
+       orders to the next, because the first fill at the new level finds its level
+       entry outside the engine's cache and waits 3 cycles for the read, and the
+       order store has no spare port to win the cycles back. Release 1.0 has the
+       same loss, which ``alloc_rate`` does not reach (one level a side, or one
+       order a level). The fix is to carry the level's location in the fill op so
+       that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
    * - Decision latency behind a replaying hold list
      - ``latency_replay`` fails. While one instrument's held records replay into
        the engine and another instrument's export has begun, 10 of 12 ends of a
@@ -144,16 +156,21 @@ Verification gaps
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
        order fully displayed (Formal proofs, Allocation). With one regular and one IO
-       order a side the allocation proof is bounded to 35 cycles, short of its
+       order a side the allocation proof is bounded to 20 cycles, short of its
        35-cycle step bound, so the bound with IO orders rests on the simulation twin
-       (``make test-unit-bw_formal_alc``). The order store queue proof
+       (``make test-unit-bw_formal_alc``), and the two-order job is bounded to 22
+       cycles, short of the 25 of release 1.0. The order store queue proof
        is bounded to 16 cycles from reset. It checks the book, with the free list,
        level placement and cache contents, at every calm cycle with empty pipelines,
        and the first such point with a live order comes at cycle 15, so it reaches
        single record ops only. A fill would need about 27 cycles, and a proof started
        from any quiet book did not decide within 10 minutes. Op sequences, and fills,
        purges and modifies of a resting order, are checked only by the proof's
-       simulation twin (``make test-unit-bw_formal_ost``).
+       simulation twin (``make test-unit-bw_formal_ost``). Step proofs of each store
+       and order-ID op from any quiet book that satisfies the book's invariant were
+       begun for this release and are not finished, so none of them is a job of
+       ``make formal``, and the store and hash keep the bounded jobs above. The
+       order class is not among the fields these proofs read.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
