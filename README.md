@@ -7,13 +7,16 @@ finds the equilibrium price by the volume, surplus, market-pressure and
 reference-price rules, allocates fills in price-time priority, and hands the residual
 book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
-This is release 1.0, and the `VERSION` register reads 1.0 (`0x00010000`). It holds
+This is release 1.1, and the `VERSION` register reads 1.1 (`0x00010001`). It holds
 every unit and feature of the requirements' three releases: the end-to-end engine
 with limit and market orders and scheduled ends, then modify, icebergs, tiered
 ticks, collar extensions, random ends, the hold queue, stash pressure and full
 validation, and then indicative publication, counters, interrupts and residual-book
-export. What it does not yet do, and every target it misses, is listed in the
-known issues document.
+export. Release 1.1 adds the first item of the requirements' later work: auction
+kinds (opening, closing, volatility) with closing-only and imbalance-only orders. It
+also drives every APB output from a register. A feed without the new order classes
+gives the messages of release 1.0. What the block does not yet do, and every target
+it misses, is listed in the known issues document.
 
 ```
  s_axis (64-bit records)                                          m_axis (128-bit messages)
@@ -36,20 +39,26 @@ known issues document.
 
 - 64-bit AXI4-Stream ingress of 64-byte records with CRC-32, framing and field
   checks, 16 sessions with sequence tracking, quarantine and resync.
-- Exactly one acknowledgement or reject per record, with the lowest applicable of 22
-  reject codes.
+- Exactly one acknowledgement or reject per record, with the first applicable of 25
+  reject codes in the stated check order.
 - Four tick-size tiers per instrument, reciprocal tick and lot conversion with an
   exact back-multiply check, a 2,048-tick band around the reference price.
 - Phase machine per instrument (closed, call, uncross, extension, handed off,
   closing) with scheduled ends, random ends drawn from a per-instrument LFSR,
   collar extensions, close with purge and reopen.
 - A shared 256-record hold queue for instruments that are uncrossing.
+- Auction kinds per instrument (opening, closing, volatility), staged for each
+  `OPEN`. Closing-only orders take part only in closing auctions. Imbalance-only
+  orders rest at in-band levels of their own, never set the price, and fill only
+  against the surplus that regular orders leave at the equilibrium. Both classes
+  expire at hand-off instead of reaching the residual book.
 - Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
   table hashed by instrument and tick so one probe returns both sides.
 - Add, cancel and modify of limit and market orders, with icebergs kept at their
   full size in the auction; a lower quantity keeps the order's place, any other
   change loses it.
-- One scan per instrument over both bitmaps, one distinct price per cycle, with the
+- One scan per instrument over the four occupancy planes (regular and imbalance-only,
+  buy and sell), one distinct price per cycle, with the
   equilibrium beyond either band edge detected from the side totals, and parallel buy
   and sell allocation walkers.
 - Each auction result is published as soon as it is decided, also while another
@@ -60,7 +69,8 @@ known issues document.
 - Indicative price, volume and imbalance during the call, published on change with a
   per-instrument minimum interval, from a start-of-scan view of the book.
 - 128-bit AXI4-Stream egress of 32-byte messages with per-channel sequence numbers.
-- APB4 registers for configuration, commands, counters and interrupts; a C header in
+- APB4 registers for configuration, commands, counters and interrupts, answered
+  from registers with no wait state except for commands; a C header in
   `sw/bw_regs.h`.
 
 ## Using it
