@@ -58,9 +58,9 @@ it misses, is listed in the known issues document.
   full size in the auction; a lower quantity keeps the order's place, any other
   change loses it.
 - One scan per instrument over the four occupancy planes (regular and imbalance-only,
-  buy and sell), one distinct price per cycle, with the
-  equilibrium beyond either band edge detected from the side totals, and parallel buy
-  and sell allocation walkers.
+  buy and sell), one distinct price per cycle, with the equilibrium beyond either
+  band edge detected from the side totals, and parallel buy and sell allocation
+  walkers.
 - Each auction result is published as soon as it is decided, also while another
   instrument allocates, exports or purges, with up to 16 decided uncrosses queued
   for allocation.
