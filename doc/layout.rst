@@ -447,6 +447,133 @@ from timing the netlist before placement, with no buffer on nets that reach up t
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
 
+Release 1.1 runs
+================
+
+The unit table above was measured on release 1.0. For release 1.1, ``make pnr
+UNITS="bw_ing bw_prc bw_csr bw_lvl bw_agg bw_bmp bw_ind bw_egr bw_oid bw_unx
+bw_ctl"`` was run on revision ``6f83595``, and all 11 units pass: every net routed,
+no DRC violation, no negative slack at WC or BC, and each routed netlist equal to its
+RTL. Of their RTL only ``bw_ctl_ends`` changed after that revision (the ordered
+firing of waiting ends), so the ``bw_ctl`` row is of the earlier phase control. The
+order store (``bw_ost``), the op arbiter (``bw_eng_arb``) and allocation (``bw_alc``)
+were not placed again on release 1.1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - Macros
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bw_agg``
+     - 6,197
+     - 9,710
+     - 4
+     - 1040.72
+     - 55.00
+     - 1148.07
+     - 21.25
+   * - ``bw_bmp``
+     - 28,557
+     - 31,540
+     - 7
+     - 718.62
+     - 48.80
+     - 994.15
+     - 13.48
+   * - ``bw_csr``
+     - 13,192
+     - 15,055
+     - 0
+     - 523.87
+     - 49.09
+     - 1140.49
+     - 10.80
+   * - ``bw_ctl``
+     - 59,708
+     - 83,255
+     - 10
+     - 392.00
+     - 60.81
+     - 1137.15
+     - 20.19
+   * - ``bw_egr``
+     - 7,186
+     - 7,914
+     - 0
+     - 1145.74
+     - 59.26
+     - 1475.18
+     - 6.53
+   * - ``bw_ind``
+     - 23,712
+     - 25,853
+     - 0
+     - 369.09
+     - 44.17
+     - 986.75
+     - 8.63
+   * - ``bw_ing``
+     - 20,636
+     - 22,586
+     - 0
+     - 702.48
+     - 43.07
+     - 1195.78
+     - 14.26
+   * - ``bw_lvl``
+     - 14,284
+     - 22,529
+     - 24
+     - 896.11
+     - 59.77
+     - 1163.83
+     - 15.92
+   * - ``bw_oid``
+     - 8,574
+     - 13,117
+     - 24
+     - 236.53
+     - 44.89
+     - 1031.90
+     - 9.82
+   * - ``bw_prc``
+     - 47,693
+     - 62,014
+     - 4
+     - 389.05
+     - 33.00
+     - 1138.34
+     - 6.91
+   * - ``bw_unx``
+     - 139,001
+     - 168,483
+     - 64
+     - 296.69
+     - 33.16
+     - 917.20
+     - 8.75
+
+The bitmap unit doubles its row for the four occupancy planes (7 macros in place of
+4), and the scan unit doubles its start view (64 register files in place of 32).
+
+The whole top was run once on revision ``a90c4bc``, which holds the registered APB
+response but not the auction kinds (``make pnr-top``). It routes with no DRC
+violation and no unrouted net, its routed netlist is equal to the RTL, and it meets
+setup at both corners (WC 179.47 ps, BC 570.30 ps), with 329,415 synthesized and
+380,805 routed cells and 113 macros. The APB outputs now meet hold (``s_apb_pready``
+with 382 ps at WC). Hold misses by 11.27 ps at WC (a ``time_of_day`` input register)
+and 7.92 ps at BC (``m_axis_tdata[28]``), with a few more endpoints of the ingress
+stamp queue and two macro data pins within 8 ps. The layout settings now repair the
+whole top's hold with 30 ps of margin, as for the phase control. A second run with
+that margin on the release 1.1 RTL was started and had not finished when this
+revision was written, so it gives no result.
+
 Whole top
 =========
 
