@@ -133,12 +133,14 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on this revision. The RTL
-has not changed since revision `8ac8d24`, and the layout, synthesis and netlist runs
-were made on revision `1160e7d`, whose RTL, constraints and layout settings are
-those of this revision. The test, coverage, mutant and proof figures come from one
-run of `.ci/run` on a clean clone of this revision, which passed in 1,030 s on
-eight cores.
+Each figure comes from the make target named beside it. The rows marked 1.1 were
+measured on the RTL of release 1.1 or the revision they name. Every other row was
+measured on release 1.0 (RTL of revision `8ac8d24`, layout and synthesis on
+`1160e7d`) and has not yet been measured again on release 1.1. Release 1.1 adds the
+top-level tests of the auction kinds to `make test`, and its `tready`, latency,
+allocation rate, coverage, mutant and proof figures come from the test, coverage,
+mutant and formal targets, which were run for release 1.1 but whose figures are not
+yet collected here.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -162,8 +164,8 @@ eight cores.
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 556,797 cells (112,942 registers), 1.258 mm² with macros; met with 104 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter); the scan unit's 32 register file macros are moved to track offsets where their pins route clean (layout document) | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed: 439,059 routed cells and 113 macros, no DRC, equal to RTL, setup met (WC 59.9 ps, BC 374.8 ps), but hold missed by 166.8 ps (WC) and 284.1 ps (BC) on the APB outputs' paths from `s_apb_pwrite`; second and last attempt, listed in the known issues | `make pnr-top` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass on release 1.0; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter). 1.1: 11 units run again on revision `6f83595` pass, least slack 236.5 ps WC setup (order-ID table) and 6.5 ps BC hold (egress); the order store, op arbiter and allocation were not run again | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 1.1, revision `a90c4bc` (registered APB response, before the auction kinds): missed. 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.5 ps, BC 570.3 ps), APB outputs meet hold, but hold missed by 11.3 ps (WC, a `time_of_day` input register) and 7.9 ps (BC, `m_axis_tdata[28]`). Listed in the known issues | `make pnr-top` |
 | Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,943 records, 13,727 messages) pass on the 327,458-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
