@@ -261,17 +261,21 @@ Timing and layout
      - The unit, full-size and whole-top results of the layout document were
        measured on the RTL of revision ``1160e7d``. The whole engine was not
        placed again on it.
-   * - Whole top misses hold on the APB outputs
+   * - Whole top misses hold by 11 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. On the RTL of revision ``1160e7d`` the
-       whole top routes with no DRC violation and no unrouted net, meets setup at
-       both corners, and its routed netlist is proved equal to the RTL, but it
-       misses hold by 166.84 ps at WC and 284.08 ps at BC on ``s_apb_pslverr`` and
-       ``s_apb_prdata`` (Layout, section Whole top). Both outputs are gated by the
-       APB transfer inputs, so each has a path from ``s_apb_pwrite`` without a
-       register, and the port clock that follows the tree times such a path with
-       539 ps of latency at its launch and 1,081 ps at its capture. The units
-       meet hold, and every register endpoint of the whole top meets it too. This
-       was the second and last attempt at the whole top (the first, on an earlier
-       revision, missed WC setup by 29 ps on ``time_of_day`` paths that now start
-       from a register), so the unit-by-unit layout stays the layout result.
+       wiring of ``bw_top`` between them. With the registered APB response (revision
+       ``a90c4bc``, before the auction kinds) the whole top routes with no DRC
+       violation, is equal to the RTL, meets setup at both corners, and its APB
+       outputs now meet hold, but hold misses by 11.27 ps at WC on a
+       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``
+       (Layout, section Release 1.1 runs). The layout settings now give the whole
+       top the phase control's 30 ps hold margin. The run with that margin on the
+       release 1.1 RTL, the second and last attempt, had not finished, so the
+       unit-by-unit layout stays the layout result.
+   * - Release 1.1 figures not yet collected
+     - The full-size synthesis (``make synth``), the full-size arrays (``make
+       pnr-full``), the netlist runs (``make netlist``) and the layout of the order
+       store, the op arbiter and allocation were not run again on release 1.1. The
+       figures of the test, coverage, mutant and formal targets of release 1.1 are
+       not yet in the README. ``random_kinds`` at full size is in the run list and
+       had not been run before this revision.
