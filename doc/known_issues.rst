@@ -270,7 +270,7 @@ Timing and layout
        ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``
        (Layout, section Release 1.1 runs). The layout settings now give the whole
        top the phase control's 30 ps hold margin. The run with that margin on the
-       release 1.1 RTL, the second and last attempt, had not finished, so the
+       release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
        unit-by-unit layout stays the layout result.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make

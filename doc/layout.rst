@@ -571,8 +571,8 @@ with 382 ps at WC). Hold misses by 11.27 ps at WC (a ``time_of_day`` input regis
 and 7.92 ps at BC (``m_axis_tdata[28]``), with a few more endpoints of the ingress
 stamp queue and two macro data pins within 8 ps. The layout settings now repair the
 whole top's hold with 30 ps of margin, as for the phase control. A second run with
-that margin on the release 1.1 RTL was started and had not finished when this
-revision was written, so it gives no result.
+that margin on the release 1.1 RTL was started and stopped during synthesis, so it
+gives no result.
 
 Whole top
 =========
