@@ -1529,7 +1529,12 @@ the table only when its line is gone or it does not build. It then stays as a co
 so its number is never reused, and a row of the same kind is drawn from the same unit
 in its place. ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-The table holds 38 rows. Four earlier rows left it when their lines were removed
+The table holds 75 rows. Release 1.1 added M42 to M79 for the logic of the
+auction kinds, each drawn from the unit it changed and killed by that unit's test
+when it was added (M76 is proved equivalent by its head stage miter job), and the
+rows of units drawn on separate branches were renumbered when they were merged.
+Two bitmap rows (M42 and M45) were chosen by hand, because the operator list found
+no line of the plane logic to change. Four earlier rows left it when their lines were removed
 (two by the modify rework, one by the allocation head stage and one by the
 registered APB response), and a row of the same kind was drawn from the same unit in
 the place of each (M39 for the last). The allocation head stage
