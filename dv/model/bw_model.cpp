@@ -1183,6 +1183,12 @@ void Model::start_uncross(int instrument) {
   const Decision& d = job.decision;
   job.new_phase = d.outcome == 2 ? PH_EXTENSION : PH_HANDED_OFF;
   if (d.outcome == 0) allocate(instrument, &job);
+  // An end that the time of day passed in this step was not yet marked reached, so
+  // mark it here rather than take the cycle its end was set
+  if (ins.reach_end == ins.end && !ins.reached && ins.end <= now_) {
+    ins.reached = true;
+    ins.reach_cycle = cycle_;
+  }
   // Start window: the end fires at the earliest after the cycle that reached it, and
   // at the latest once the last message that it waited for was seen
   job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
