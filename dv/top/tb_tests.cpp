@@ -837,6 +837,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_replay_tests(registry);
     add_apb_tests(registry);
     add_kinds_tests(registry);
+    add_wide_tests(registry);
   }
   return registry;
 }
