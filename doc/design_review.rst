@@ -415,16 +415,18 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - high
      - Not fixed in this release; records wait from the ``UNCROSS`` grant until
        the auction op's grant. Listed in the known issues with DR-43.
-     - none (listed in the known issues)
+     - top: ``tready_ends`` (listed as a known failure)
    * - DR-43
      - Records stop for L + 35 to L + 65 cycles per end, so a chain of 256
        extensions of a book with L = 2,048 holds ingress for about 500,000 cycles,
        and 18 such ends use the 2% ``tready`` budget of a 200,000-record run.
      - medium
      - Not fixed in this release. ``export_wait`` (one end with L near 2,000)
-       keeps ``tready`` low on 0.3% of its cycles; no test runs a chain of wide
-       ends under a full-rate feed. Listed in the known issues.
-     - top: ``export_wait`` (full size)
+       keeps ``tready`` low on 0.3% of its cycles, and ``tready_ends`` runs chains
+       of ends of books of 454 to 2,000 prices under a full-rate feed. Listed in
+       the known issues.
+     - top: ``export_wait`` (full size), ``tready_ends`` (listed as a known
+       failure)
    * - DR-44
      - Before an ``UNCROSS`` notice a ``FILL`` and another instrument's ``UNCROSS``
        wait at once, and two rules of the window each grant one of them.

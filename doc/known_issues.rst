@@ -40,6 +40,22 @@ Failing checks and missed targets
        book with L = 2 publish their auction result 86 to 100 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Decision behind a full record path.
+   * - Decision latency and ``tready`` against wide ends
+     - ``tready_ends`` fails at both sizes. While other instruments' records
+       arrive at full rate, every end that the budget holds publishes its result
+       after L + 64. A book that ends alone gives L + 73 to L + 87 for L of 454 to
+       2,000, against L + 47 for one end of the same kind of book with no records
+       arriving, and a book whose end comes L + 100 cycles after another book's end
+       gives L + 150 to L + 166 (``make top-tready_ends-layout-1``,
+       ``make top-tready_ends-full-1``). The cause of the miss for an end alone
+       has not been found. The feed's record ops queued ahead of the ``UNCROSS``
+       op, as in the limit Decision behind a full record path, are a likely one.
+       The end behind another is DR-42. At full size, four books of
+       1,000 prices that end on chains of eight extensions keep ``tready`` low on
+       5.780% of 1,493,491 cycles, with a longest stretch of 3,963 cycles when all
+       four end in one cycle, against the 2% target. At the layout size two books
+       of 454 prices give 1.626% of 1,297,202 cycles, with a longest stretch of 818
+       cycles. This is the limit Records wait while an uncross is decided.
 
 Features not built in this release
 ==================================
@@ -73,8 +89,10 @@ Limits of the design
        granted, about L + 35 cycles or more, other instruments' record ops wait.
        Ingress holds 32 records, about 250 cycles of a full-rate feed, so by that
        count ``s_axis_tready`` drops during the scan of a book with more than about
-       200 prices, and a run of ends holds records through all their scans. No test
-       measures a full-rate feed against such an end; ``export_wait`` has one, whose
+       200 prices, and a run of ends holds records through all their scans.
+       ``tready_ends`` measures this against chains of ends of books of 454 to
+       2,000 prices under a full-rate feed (see Decision latency and ``tready``
+       against wide ends above), and ``export_wait`` has one such end, whose
        longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
    * - Price levels with two levels each depend on the hash
      - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a

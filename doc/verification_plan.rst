@@ -1152,6 +1152,28 @@ Targets
        cycles from the end to the hand-off and from the close to closed, and fails
        unless every order of the book is exported and purged before its final
        state message
+   * - ``tready`` low on at most 2% of cycles, and the price decided within L + 64
+       cycles, while wide books end
+     - ``tready_ends`` (layout and full size, ``make top-tready_ends-layout-1``)
+     - The ``tready`` feed (adds and cancels that keep the store at 75%, one record
+       in five invalid) runs at full rate on every instrument but the first two, or
+       the first four at full size, with indicatives off. Those instruments hold
+       books of 454 prices each (1,000 at full size) whose equilibrium lies at band
+       index 1,060, above the collar for a whole chain of eight extensions, so each
+       end scans the whole book and the ninth hands off with no trade. In the first
+       phase the books end one after another, each L + 100 cycles after the one
+       before. In the second they end in one cycle, and in the third one book of 908
+       prices (2,000 at full size) ends alone. The ends of a chain lie 48,484 cycles
+       apart, so that the three phases take about 200,000 records. One end of a
+       454-price book (1,000 at full size) is measured first with no records
+       arriving. The model must hold the planned L when it takes each result. The
+       test prints the share of cycles with ``tready`` low for each phase and for
+       the whole feed, the longest stretch with ``tready`` low, and the latency of
+       every end, read as in ``latency_export`` together with the budget's
+       condition. Fails when ``tready`` is low on more than 2% of the feed's cycles,
+       or when an end held to the budget exceeds L + 64. The layout run took 8
+       minutes (4.0 minutes of CPU time) and the full-size run 11 minutes (6.0 of
+       CPU time) on the shared eight-core machine
 
 Two full-size runs print figures that no target sets, shown here as measured on
 the present revision.
@@ -1361,6 +1383,11 @@ table. A row of more than twelve points gives their number and range.
      - ``latency_replay``
      - ``end_during_replay_and_export`` 10 (counted by
        ``make top-latency_replay-layout-1``, not yet by a coverage run)
+   * - Wide ends that meet under a full feed
+     - An end of ``tready_ends`` reached in the cycle of another wide book's end, and one reached at most 200 cycles after another wide book's result
+     - ``tready_ends``
+     - ``wide_ends_same_cycle`` 18, ``wide_end_after_wide_result`` 9 (counted by
+       ``make top-tready_ends-layout-1``, not yet by a coverage run)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
