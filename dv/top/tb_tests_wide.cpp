@@ -37,6 +37,9 @@ constexpr int kMaxSingleBookPrices = 2000;
 // Ends of the first phase come this many cycles after the previous book's, on top of its L
 constexpr uint64_t kChainGap = 100;
 
+// A phase fails when its books are not handed off this many cycles after their last end
+constexpr uint64_t kHandOffLimit = 1000000;
+
 int instrument_of(const bw::Msg& m) { return m[4] | (m[5] << 8); }
 
 struct Resting {
@@ -278,8 +281,9 @@ void test_tready_ends(Harness& h) {
     alone[0].end = end;
     alone[0].distinct = book_prices;
     alone[0].reach_cycle = reach_cycle(end);
-    while (!h.aborted() && h.model().phase(0) != bw::PH_HANDED_OFF && h.now() < end + 200000 * step) h.tick();
+    while (!h.aborted() && h.model().phase(0) != bw::PH_HANDED_OFF && h.now() < end + kHandOffLimit * step) h.tick();
     h.drain();
+    h.check(h.model().phase(0) == bw::PH_HANDED_OFF, "baseline book handed off");
     judge_ends(h, mark, alone);
     report_group(h, "end without the feed", hold_ends(h, "without the feed", alone));
     ++baseline_results;
@@ -333,6 +337,11 @@ void test_tready_ends(Harness& h) {
     };
     uint64_t n = 0;
     while (!h.aborted() && !done()) {
+      if (h.now() > ends.back().end + kHandOffLimit * step) {
+        h.error(phase.name + ": books not handed off within " + std::to_string(kHandOffLimit) +
+                " cycles of the last end: " + h.model().pending_summary());
+        break;
+      }
       if (n % 5 != 4 && !build.empty()) {
         const PlannedAdd& a = build.front();
         h.send_record(add_order(h, a.instrument, a.session, a.side, price_at(a.instrument, a.index), a.qty));
