@@ -1172,8 +1172,8 @@ Targets
        every end, read as in ``latency_export`` together with the budget's
        condition. Fails when ``tready`` is low on more than 2% of the feed's cycles,
        or when an end held to the budget exceeds L + 64. The layout run took 8
-       minutes (4.0 minutes of CPU time) and the full-size run 11 minutes (6.0 of
-       CPU time) on the shared eight-core machine
+       minutes (4.1 minutes of CPU time) and the full-size run 11 to 13 minutes
+       (6.0 to 6.3 of CPU time) on the shared eight-core machine
 
 Two full-size runs print figures that no target sets, shown here as measured on
 the present revision.
