@@ -3,6 +3,7 @@ rtl/common/bw_crc32_step.v
 rtl/common/bw_ram_sp.v
 rtl/common/bw_ram_1r1w.v
 rtl/common/bw_fifo.v
+rtl/common/bw_op_fifo.v
 rtl/oid/bw_oid_hash.v
 rtl/oid/bw_oid_stash.v
 rtl/oid/bw_oid_chain.v

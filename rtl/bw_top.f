@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/common/bw_crc32_step.v
 rtl/common/bw_fifo.v
+rtl/common/bw_op_fifo.v
 rtl/ing/bw_ing.v
 rtl/common/bw_ram_sp.v
 rtl/common/bw_mul_pipe.v
@@ -13,6 +14,7 @@ rtl/ctl/bw_ctl_hold.v
 rtl/ctl/bw_ctl_draw.v
 rtl/ctl/bw_ctl_replay.v
 rtl/ctl/bw_ctl_done.v
+rtl/ctl/bw_ctl_send.v
 rtl/ctl/bw_ctl_select.v
 rtl/ctl/bw_ctl_exec.v
 rtl/ctl/bw_ctl_phase.v

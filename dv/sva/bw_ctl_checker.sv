@@ -14,6 +14,13 @@ module bw_ctl_checker #(
     input wire                          m_op_valid,
     input wire                          m_op_ready,
     input wire [          `BW_OP_W-1:0] m_op_data,
+    input wire                          m_uncross_valid,
+    input wire                          m_uncross_ready,
+    input wire [          `BW_OP_W-1:0] m_uncross_data,
+    input wire                          lane_busy,
+    input wire                          out_ready,
+    input wire                          exec_event_fire,
+    input wire                          exec_taken,
     input wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the code and instrument of a notice are checked
@@ -105,6 +112,76 @@ module bw_ctl_checker #(
       m_op_valid && !m_op_ready |=> m_op_valid && $stable(
       m_op_data
   ));
+
+  a_uncross_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_uncross_valid && !m_uncross_ready |=> m_uncross_valid && $stable(
+      m_uncross_data
+  ));
+
+  a_uncross_lane_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_uncross_valid |-> m_uncross_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
+
+  // Every UNCROSS op takes the lane, and only when it is free
+  a_lane_free_at_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_push && push_code == `BW_OP_UNCROSS |-> !lane_busy);
+
+  // An event other than a fired end is taken only with room for its op, so it finds the
+  // op FIFO ready in its first cycle at the execute stage
+  a_take_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_taken && !exec_event_fire |=> out_ready);
+
+  // The lane passes other instruments' ops, never an op of its own instrument queued
+  // before it. A shadow of the op FIFO's instruments, numbered by push, gives the ops
+  // still queued that came before the lane's op.
+  localparam integer SHADOW = 8;
+  reg [`BW_INSTR_W-1:0] shadow_reg[0:SHADOW-1];
+  integer pushed, popped, pushed_at_lane;
+  reg [`BW_INSTR_W-1:0] lane_instr_reg;
+  wire fifo_push = op_push && push_code != `BW_OP_UNCROSS;
+  wire fifo_pop = m_op_valid && m_op_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pushed <= 0;
+      popped <= 0;
+      pushed_at_lane <= 0;
+    end else begin
+      if (fifo_push) begin
+        shadow_reg[pushed%SHADOW] <= op_data[`BW_OP_INSTR];
+        pushed <= pushed + 1;
+      end
+      if (fifo_pop) popped <= popped + 1;
+      if (op_push && push_code == `BW_OP_UNCROSS) begin
+        pushed_at_lane <= pushed;
+        lane_instr_reg <= op_data[`BW_OP_INSTR];
+      end
+    end
+  end
+
+  logic older_same;
+  always_comb begin
+    older_same = 1'b0;
+    for (int k = 0; k < SHADOW; k++)
+      if (popped + k < pushed_at_lane && shadow_reg[(popped+k)%SHADOW] == lane_instr_reg)
+        older_same = 1'b1;
+  end
+
+  a_lane_after_own_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_uncross_valid && m_uncross_ready |-> !older_same);
+
+  a_shadow_deep_enough :
+  assert property (@(posedge clk) disable iff (!rst_n) pushed - popped <= SHADOW);
+
+  c_lane_passes_op :
+  cover property (@(posedge clk) disable iff (!rst_n) m_uncross_valid && m_uncross_ready && m_op_valid);
+
+  c_lane_waits_own_op :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_busy && !m_uncross_valid);
 
   a_tok_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -249,6 +326,13 @@ bind bw_ctl bw_ctl_checker #(
     .m_op_valid         (m_op_valid),
     .m_op_ready         (m_op_ready),
     .m_op_data          (m_op_data),
+    .m_uncross_valid    (m_uncross_valid),
+    .m_uncross_ready    (m_uncross_ready),
+    .m_uncross_data     (m_uncross_data),
+    .lane_busy          (u_send.lane_valid_reg),
+    .out_ready          (u_send.fifo_ready),
+    .exec_event_fire    (sel_fire),
+    .exec_taken         (a_valid),
     .commit_valid       (commit_valid),
     .commit_data        (commit_data),
     .cmd_done_valid     (cmd_done_valid),

@@ -15,7 +15,15 @@ module bw_eng_checker #(
     input wire                    s_unx_ready,
     input wire                    s_unx_light,
     input wire                    s_unx_uncross,
-    input wire                    s_rec_uncross,
+    input wire                    s_end_valid,
+    input wire                    s_end_ready,
+    input wire [`BW_OPCODE_W-1:0] s_end_code,
+    input wire                    store_take,
+    input wire [`BW_OPCODE_W-1:0] store_take_code,
+    input wire [ `BW_INSTR_W-1:0] store_take_instr,
+    input wire [`BW_OPCODE_W-1:0] store_commit_code,
+    input wire [ `BW_INSTR_W-1:0] store_commit_instr,
+    input wire                    store_parked,
     input wire                    s_ind_valid,
     input wire                    s_ind_ready,
     input wire                    uncross_due,
@@ -126,7 +134,26 @@ module bw_eng_checker #(
   // One grant per cycle, none before the tables are cleared
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready));
+      !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready) &&
+      !(s_end_valid && s_end_ready && ((s_rec_valid && s_rec_ready) || (s_unx_valid && s_unx_ready))));
+
+  // The phase unit's own input carries only UNCROSS ops, and holds a waiting one still
+  a_end_uncross_only :
+  assert property (@(posedge clk) disable iff (!rst_n) s_end_valid |-> s_end_code == `BW_OP_UNCROSS);
+
+  a_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && !s_end_ready |=> s_end_valid && $stable(
+      s_end_code
+  ));
+
+  // A waiting UNCROSS op goes ahead of every record op, and of every uncross op but a light one
+  a_end_before_records :
+  assert property (@(posedge clk) disable iff (!rst_n) s_end_valid |-> !(s_rec_valid && s_rec_ready));
+
+  a_end_before_heavy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && s_unx_valid && s_unx_ready |-> s_unx_light);
 
   // A waiting record op sees at most seven uncross grants, and a waiting light
   // op at most 31 record grants
@@ -153,7 +180,7 @@ module bw_eng_checker #(
   integer uncross_light_waited;
 
   always @(posedge clk) begin
-    if (!rst_n || !s_rec_uncross || s_rec_ready) uncross_light_waited <= 0;
+    if (!rst_n || !s_end_valid || s_end_ready) uncross_light_waited <= 0;
     else if (s_unx_valid && s_unx_ready && s_unx_light) uncross_light_waited <= uncross_light_waited + 1;
   end
 
@@ -161,8 +188,8 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) uncross_light_waited <= UNCROSS_LIGHT_MAX);
 
   // From the grant of an UNCROSS op until its notice, and while allocation says an
-  // uncross is due, another record op goes only after seven uncross grants in a row, an
-  // UNCROSS record op waits only for a light op owed its turn, and no indicative op enters
+  // uncross is due, a record op goes only after seven uncross grants in a row, and no
+  // indicative op enters
   localparam int INSIDE_MAX = 6;
   integer uncross_inside;
   logic   uncross_notice;
@@ -174,7 +201,7 @@ module bw_eng_checker #(
   always @(posedge clk) begin
     if (!rst_n) uncross_inside <= 0;
     else
-      uncross_inside <= uncross_inside + int'(s_rec_valid && s_rec_ready && s_rec_uncross) +
+      uncross_inside <= uncross_inside + int'(s_end_valid && s_end_ready) +
           int'(s_unx_valid && s_unx_ready && s_unx_uncross) - int'(uncross_notice);
   end
 
@@ -186,21 +213,68 @@ module bw_eng_checker #(
 
   a_hold_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross |-> record_waited == RECORD_WAIT_MAX);
-
-  a_hold_uncross_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && s_rec_uncross && s_unx_valid && s_unx_ready |-> s_unx_light);
+      uncross_hold && s_rec_valid && s_rec_ready |-> record_waited == RECORD_WAIT_MAX);
 
   a_hold_no_indicative :
   assert property (@(posedge clk) disable iff (!rst_n) uncross_hold |-> !(s_ind_valid && s_ind_ready));
 
   c_record_held_for_uncross :
   cover property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && !uncross_due && s_rec_valid && !s_rec_uncross && !s_rec_ready);
+      uncross_hold && !uncross_due && s_rec_valid && !s_rec_ready);
 
   c_record_after_seven_in_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross);
+  cover property (@(posedge clk) disable iff (!rst_n) uncross_hold && s_rec_valid && s_rec_ready);
+
+  // An UNCROSS op passes other instruments' ops in the order store, never its own
+  // instrument's. Each op taken commits once, so counts per instrument tell whether every
+  // op taken ahead of the UNCROSS op has committed before it, and none taken after it.
+  // Phase control sends one UNCROSS op per instrument at a time. A second one, as a unit
+  // test can send, is not followed.
+  localparam integer INSTR_SLOTS = 1 << `BW_INSTR_W;
+  integer taken_ops[INSTR_SLOTS];
+  integer done_ops[INSTR_SLOTS];
+  integer ahead_ops[INSTR_SLOTS];
+  logic [INSTR_SLOTS-1:0] uncross_waiting;
+  wire store_commit = u_ost.u_ctrl.commit_fire;
+  wire take_uncross = store_take && store_take_code == `BW_OP_UNCROSS;
+  wire commit_uncross = store_commit && store_commit_code == `BW_OP_UNCROSS;
+  wire take_followed = take_uncross && !uncross_waiting[store_take_instr];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < INSTR_SLOTS; i++) begin
+        taken_ops[i] <= 0;
+        done_ops[i]  <= 0;
+        ahead_ops[i] <= 0;
+      end
+      uncross_waiting <= '0;
+    end else begin
+      if (store_take && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
+      if (store_commit && !commit_uncross)
+        done_ops[store_commit_instr] <= done_ops[store_commit_instr] + 1;
+      if (take_followed) begin
+        ahead_ops[store_take_instr] <= taken_ops[store_take_instr];
+        uncross_waiting[store_take_instr] <= 1'b1;
+      end
+      if (commit_uncross) uncross_waiting[store_commit_instr] <= 1'b0;
+    end
+  end
+
+  a_uncross_after_own_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_uncross && uncross_waiting[store_commit_instr] |->
+      done_ops[store_commit_instr] == ahead_ops[store_commit_instr]);
+
+  a_own_ops_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_commit && !commit_uncross && uncross_waiting[store_commit_instr] |->
+      done_ops[store_commit_instr] < ahead_ops[store_commit_instr]);
+
+  c_uncross_parks_next :
+  cover property (@(posedge clk) disable iff (!rst_n) store_parked);
+
+  c_uncross_passes_record :
+  cover property (@(posedge clk) disable iff (!rst_n) s_end_valid && s_end_ready && s_rec_valid);
 
   // A light op burst holds a record op back
   c_record_behind_burst :
@@ -386,7 +460,15 @@ bind bw_eng bw_eng_checker #(
     .s_unx_ready       (s_unx_ready),
     .s_unx_light       (u_arb.unx_light),
     .s_unx_uncross     (u_arb.unx_code == `BW_OP_UNCROSS),
-    .s_rec_uncross     (u_arb.rec_uncross),
+    .s_end_valid       (s_uncross_valid),
+    .s_end_ready       (s_uncross_ready),
+    .s_end_code        (s_uncross_data[`BW_OP_CODE]),
+    .store_take        (op_valid && op_ready),
+    .store_take_code   (op_data[`BW_OP_CODE]),
+    .store_take_instr  (op_data[`BW_OP_INSTR]),
+    .store_commit_code (u_ost.u_ctrl.u_decide.op_code),
+    .store_commit_instr(u_ost.u_ctrl.u_decide.op_instr),
+    .store_parked      (u_ost.u_ctrl.u_decide.u_front.first_swap),
     .s_ind_valid       (s_ind_valid),
     .s_ind_ready       (s_ind_ready),
     .uncross_due       (uncross_due),

@@ -18,6 +18,9 @@ module bw_ctl #(
     output wire                          m_op_valid,
     input  wire                          m_op_ready,
     output wire [          `BW_OP_W-1:0] m_op_data,
+    output wire                          m_uncross_valid,
+    input  wire                          m_uncross_ready,
+    output wire [          `BW_OP_W-1:0] m_uncross_data,
     input  wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only done notices matter here
@@ -71,7 +74,8 @@ module bw_ctl #(
   localparam integer EXT_W = EXT_WINDOW_LSB + `BW_WINDOW_W;
   localparam integer IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
 
-  // Token event at the execute stage
+  // Fired end and token events at the execute stage
+  localparam [1:0] EV_FIRE = 2'd2;
   localparam [1:0] EV_TOKEN = 2'd3;
 
   localparam [1:0] DONE_PLAIN = 2'd0;
@@ -80,19 +84,22 @@ module bw_ctl #(
 
   localparam integer FIFO_DEPTH = 2;
   localparam integer FIFO_COUNT_W = 2;
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_COUNT_W = 3;
 
   reg                                   accept_reg;
 
   // FIFO counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [              FIFO_COUNT_W-1:0] in_count;
-  wire [              FIFO_COUNT_W-1:0] out_count;
+  wire [               OUT_COUNT_W-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire                                  in_ready;
   wire                                  in_valid;
   wire [                 `BW_TOK_W-1:0] in_data;
-  wire                                  out_ready;
+  wire                                  exec_ready;
+  wire                                  op_room;
 
   wire [                 `BW_TOK_W-1:0] hold_data;
   wire [           NUM_INSTRUMENTS-1:0] held;
@@ -306,7 +313,8 @@ module bw_ctl #(
       .in_valid(in_valid),
       .in_data(in_data),
       .in_end(in_end),
-      .out_ready(out_ready),
+      .exec_ready(exec_ready),
+      .op_room(op_room),
       .d_retain(d_retain),
       .b_pending(b_pending),
       .b_end(b_end),
@@ -584,21 +592,26 @@ module bw_ctl #(
       .done_instr  (draw_done_instr)
   );
 
-  // Send ops
-  bw_fifo #(
-      .WIDTH  (`BW_OP_W),
-      .DEPTH  (FIFO_DEPTH),
-      .COUNT_W(FIFO_COUNT_W)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(b_exec && d_op_push),
-      .s_ready(out_ready),
-      .s_data (d_op),
-      .m_valid(m_op_valid),
-      .m_ready(m_op_ready),
-      .m_data (m_op_data),
-      .count  (out_count)
+  // Send ops, with UNCROSS ops in a lane of their own
+  bw_ctl_send #(
+      .DEPTH  (OUT_DEPTH),
+      .COUNT_W(OUT_COUNT_W)
+  ) u_send (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .b_fire_event   (b_event == EV_FIRE),
+      .b_may_fire     (b_event == EV_TOKEN && b_ge_end),
+      .push_valid     (b_exec && d_op_push),
+      .push_data      (d_op),
+      .exec_ready     (exec_ready),
+      .op_room        (op_room),
+      .m_op_valid     (m_op_valid),
+      .m_op_ready     (m_op_ready),
+      .m_op_data      (m_op_data),
+      .m_uncross_valid(m_uncross_valid),
+      .m_uncross_ready(m_uncross_ready),
+      .m_uncross_data (m_uncross_data),
+      .count          (out_count)
   );
 
   assign hold_used          = used;

@@ -23,7 +23,8 @@ module bw_ctl_select (
     input wire [ `BW_TIME_W-1:0] in_end,
 
     // Execute stage
-    input  wire                   out_ready,
+    input  wire                   exec_ready,
+    input  wire                   op_room,
     input  wire                   d_retain,
     input  wire                   b_pending,
     input  wire [ `BW_TIME_W-1:0] b_end,
@@ -82,14 +83,18 @@ module bw_ctl_select (
   wire b_cmd_block = b_valid_reg && b_kind_reg == EV_TOKEN && b_is_cmd;
   wire b_may_retain = b_valid_reg && b_kind_reg == EV_TOKEN && !b_is_cmd && b_book_kind &&
       b_token_reg[`BW_TOK_REASON] == `BW_RSN_NONE && b_ge_end;
-  wire a_go = (!b_valid_reg || out_ready) && !b_may_retain && !b_cmd_block && !b_waits;
+  wire a_go = (!b_valid_reg || exec_ready) && !b_may_retain && !b_cmd_block && !b_waits;
 
-  assign sel_done = a_go && done_cand_valid;
-  assign sel_draw = a_go && !done_cand_valid && draw_done_valid;
+  // Take an event that sends a queued op only while the op FIFO has room for it. A fired end
+  // sends its UNCROSS op in a lane of its own, so it goes whenever the stage moves.
+  wire a_queue = a_go && op_room;
+
+  assign sel_done = a_queue && done_cand_valid;
+  assign sel_draw = a_queue && !done_cand_valid && draw_done_valid;
   assign sel_fire = a_go && !done_cand_valid && !draw_done_valid && fire_valid;
-  assign sel_rp = a_go && !done_cand_valid && !draw_done_valid && !fire_valid &&
+  assign sel_rp = a_queue && !done_cand_valid && !draw_done_valid && !fire_valid &&
       rp_cand_valid && (!in_valid || favor_replay_reg);
-  assign sel_in = a_go && !done_cand_valid && !draw_done_valid && !fire_valid && in_valid &&
+  assign sel_in = a_queue && !done_cand_valid && !draw_done_valid && !fire_valid && in_valid &&
       !(rp_cand_valid && favor_replay_reg);
   assign a_valid = sel_done || sel_draw || sel_fire || sel_rp || sel_in;
 
@@ -109,7 +114,7 @@ module bw_ctl_select (
   wire rp_lo_ge = rp_stamp[HALF_W-1:0] >= rp_end[HALF_W-1:0];
 
   assign b_ge_end = b_hi_gt_reg || (b_hi_eq_reg && b_lo_ge_reg);
-  assign b_exec   = b_valid_reg && out_ready;
+  assign b_exec   = b_valid_reg && exec_ready;
   wire b_free = !b_valid_reg || (b_exec && !d_retain);
 
   // A new record or command of an instrument whose draw is under way waits here, comparing its

@@ -16,10 +16,13 @@ module bw_eng #(
     input  wire rst_n,
     output wire init_done,
 
-    // Record ops from the phase unit, uncross ops from allocation
+    // Record and UNCROSS ops from the phase unit, uncross ops from allocation
     input wire s_rec_valid,
     output wire s_rec_ready,
     input wire [`BW_OP_W-1:0] s_rec_data,
+    input wire s_uncross_valid,
+    output wire s_uncross_ready,
+    input wire [`BW_OP_W-1:0] s_uncross_data,
     input wire s_unx_valid,
     output wire s_unx_ready,
     input wire [`BW_OP_W-1:0] s_unx_data,
@@ -292,6 +295,9 @@ module bw_eng #(
       .s_rec_valid(s_rec_valid),
       .s_rec_ready(s_rec_ready),
       .s_rec_data(s_rec_data),
+      .s_end_valid(s_uncross_valid),
+      .s_end_ready(s_uncross_ready),
+      .s_end_data(s_uncross_data),
       .s_unx_valid(s_unx_valid),
       .s_unx_ready(s_unx_ready),
       .s_unx_data(s_unx_data),

@@ -9,6 +9,9 @@ module bw_eng_arb (
     input  wire                s_rec_valid,
     output wire                s_rec_ready,
     input  wire [`BW_OP_W-1:0] s_rec_data,
+    input  wire                s_end_valid,
+    output wire                s_end_ready,
+    input  wire [`BW_OP_W-1:0] s_end_data,
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
@@ -59,8 +62,7 @@ module bw_eng_arb (
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
   wire                    unx_light = unx_export || unx_sync;
-  wire                    rec_uncross = s_rec_valid && (s_rec_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
-  wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !rec_uncross;
+  wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !s_end_valid;
   wire                    light_owed = (run_reg == RUN_MAX);
   wire                    heavy_first = (streak_reg < STREAK_HEAVY);
   wire                    share_first = unx_light ? (burst_on || light_owed) : heavy_first;
@@ -71,16 +73,21 @@ module bw_eng_arb (
   // row, which keeps their bound.
   wire                    hold = uncross_due || (inside_reg != {INSIDE_W{1'b0}});
   wire                    streak_full = (streak_reg == STREAK_MAX);
-  wire                    due_first = rec_uncross ? (unx_light && light_owed) : !streak_full;
-  wire                    unx_first = hold ? due_first : share_first;
-  wire                    rec_open = !hold || rec_uncross || streak_full;
+  wire                    unx_first = hold ? !streak_full : share_first;
+  wire                    rec_open = !hold || streak_full;
 
+  // UNCROSS ops of the phase unit go first, but for a light op owed its one grant in 32
   wire                    slot_free = !op_valid_reg || m_op_ready;
-  wire                    rec_turn = s_rec_valid && rec_open && (!s_unx_valid || !unx_first);
-  wire                    ind_turn = s_ind_valid && !s_rec_valid && !s_unx_valid && !hold;
+  wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && light_owed);
+  wire                    rec_wins = !s_unx_valid || !unx_first;
+  wire                    rec_turn = !end_turn && s_rec_valid && rec_open && rec_wins;
+  wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid;
+  wire                    ops_idle = !s_rec_valid && !s_unx_valid && !s_end_valid;
+  wire                    ind_turn = s_ind_valid && ops_idle && !hold;
   wire                    grant_ok = enable && slot_free;
+  wire                    end_fire = grant_ok && end_turn;
   wire                    rec_fire = grant_ok && rec_turn;
-  wire                    unx_fire = grant_ok && s_unx_valid && !rec_turn;
+  wire                    unx_fire = grant_ok && unx_turn;
   wire                    ind_fire = grant_ok && ind_turn;
 
   always @(posedge clk) begin
@@ -98,14 +105,14 @@ module bw_eng_arb (
       run_reg <= {RUN_W{1'b0}};
     end else if (unx_fire) begin
       run_reg <= {RUN_W{1'b0}};
-    end else if (rec_fire && s_unx_valid && (run_reg != RUN_MAX)) begin
+    end else if ((rec_fire || end_fire) && s_unx_valid && (run_reg != RUN_MAX)) begin
       run_reg <= run_reg + 1'b1;
     end
   end
 
-  // Count UNCROSS ops in the engine. Only phase control sends them, on the record
+  // Count UNCROSS ops in the engine. Only phase control sends them, on their own
   // input, but one on the uncross input is counted too, so that every notice has its grant.
-  wire uncross_grant = (rec_fire && rec_uncross) || (unx_fire && (unx_code == `BW_OP_UNCROSS));
+  wire uncross_grant = end_fire || (unx_fire && (unx_code == `BW_OP_UNCROSS));
   always @(posedge clk) begin
     if (!rst_n) inside_reg <= {INSIDE_W{1'b0}};
     else if (uncross_grant && !uncross_notice) inside_reg <= inside_reg + 1'b1;
@@ -116,7 +123,7 @@ module bw_eng_arb (
   always @(posedge clk) begin
     if (!rst_n) begin
       burst_reg <= {BURST_W{1'b0}};
-    end else if (rec_fire) begin
+    end else if (rec_fire || end_fire) begin
       burst_reg <= {BURST_W{1'b0}};
     end else if (unx_fire) begin
       if (!unx_light) burst_reg <= {BURST_W{1'b0}};
@@ -130,18 +137,20 @@ module bw_eng_arb (
     if (!rst_n) begin
       op_valid_reg <= 1'b0;
     end else if (slot_free) begin
-      op_valid_reg <= rec_fire || unx_fire || ind_fire;
+      op_valid_reg <= end_fire || rec_fire || unx_fire || ind_fire;
     end
   end
 
   // Indicative ops take only a grant that neither other source wants
   always @(posedge clk) begin
-    if (rec_fire || unx_fire || ind_fire)
-      op_data_reg <= rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data);
+    if (end_fire || rec_fire || unx_fire || ind_fire)
+      op_data_reg <= end_turn ? s_end_data :
+          (rec_turn ? s_rec_data : (ind_turn ? s_ind_data : s_unx_data));
   end
 
+  assign s_end_ready = grant_ok && end_turn;
   assign s_rec_ready = grant_ok && rec_turn;
-  assign s_unx_ready = grant_ok && !rec_turn && !ind_turn;
+  assign s_unx_ready = grant_ok && unx_turn;
   assign s_ind_ready = grant_ok && ind_turn;
   assign m_op_valid  = op_valid_reg;
   assign m_op_data   = op_data_reg;

@@ -62,31 +62,61 @@ module bw_ost_front (
   localparam integer LOOKUP_W = 2 + `BW_HANDLE_W + `BW_OID_LOC_W;
   localparam integer LOOKUP_COUNT_W = 2;
 
-  // Op queue
+  // Op queue, with a slot that lets an UNCROSS op pass other instruments' queued ops
 
   wire queue_valid;
   wire [`BW_OP_W-1:0] queue_data;
   wire queue_pop;
+  wire queue_ready;
+  wire first_behind;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is not needed, the FIFO ready is enough
   wire [OP_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bw_fifo #(
-      .WIDTH  (`BW_OP_W),
+  reg first_valid_reg;
+  reg [`BW_OP_W-1:0] first_data_reg;
+
+  wire first_pop;
+  wire s_first = (s_op_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
+  wire first_take = s_op_valid && s_first && !first_valid_reg;
+  assign s_op_ready = s_first ? !first_valid_reg : queue_ready;
+
+  bw_op_fifo #(
       .DEPTH  (2),
       .COUNT_W(OP_COUNT_W)
   ) u_op_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_op_valid),
-      .s_ready(s_op_ready),
-      .s_data (s_op_data),
-      .m_valid(queue_valid),
-      .m_ready(queue_pop),
-      .m_data (queue_data),
-      .count  (queue_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_op_valid && !s_first),
+      .s_ready    (queue_ready),
+      .s_data     (s_op_data),
+      .m_valid    (queue_valid),
+      .m_ready    (queue_pop),
+      .m_data     (queue_data),
+      .count      (queue_count),
+      .mark       (first_take),
+      .match_instr(first_data_reg[`BW_OP_INSTR]),
+      .match      (first_behind)
   );
+
+  // The UNCROSS op goes next once every queued op of its own instrument that was ahead of
+  // it has left
+  wire first_go = first_valid_reg && !first_behind;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid_reg <= 1'b0;
+    end else if (first_take) begin
+      first_valid_reg <= 1'b1;
+    end else if (first_pop) begin
+      first_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_take) first_data_reg <= s_op_data;
+  end
 
   // Key stage
 
@@ -106,14 +136,36 @@ module bw_ost_front (
   wire key_fire = key_issue && oid_req_ready;
 
   assign next_ready = next_valid && (!next_needs_key || key_done_reg || key_fire);
-  assign queue_pop  = queue_valid && (!next_valid || next_load);
+
+  // The UNCROSS op also passes the next op of another instrument, which is parked with its
+  // lookup state and goes next again once the UNCROSS op has loaded. A lookup already sent
+  // stays valid, because an UNCROSS op writes no order-ID entry.
+  reg park_valid_reg;
+  reg park_key_reg;
+  reg [`BW_OP_W-1:0] park_op_reg;
+
+  wire next_passable = (next_code != `BW_OP_UNCROSS) &&
+      (next_op[`BW_OP_INSTR] != first_data_reg[`BW_OP_INSTR]);
+  wire first_swap = first_go && !park_valid_reg && next_valid && !next_load && next_passable;
+  wire park_back = park_valid_reg && next_load;
+  assign first_pop = first_go && !park_valid_reg && (!next_valid || next_load || first_swap);
+  assign queue_pop = queue_valid && !first_go && !park_valid_reg && (!next_valid || next_load);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_valid   <= 1'b0;
-      key_done_reg <= 1'b0;
+      next_valid     <= 1'b0;
+      key_done_reg   <= 1'b0;
+      park_valid_reg <= 1'b0;
+      park_key_reg   <= 1'b0;
     end else begin
-      if (queue_pop) begin
+      if (first_swap) begin
+        park_valid_reg <= 1'b1;
+        park_key_reg   <= key_done_reg || key_fire;
+        key_done_reg   <= 1'b0;
+      end else if (park_back) begin
+        park_valid_reg <= 1'b0;
+        key_done_reg   <= park_key_reg;
+      end else if (queue_pop || first_pop) begin
         next_valid   <= 1'b1;
         key_done_reg <= 1'b0;
       end else if (next_load) begin
@@ -126,7 +178,13 @@ module bw_ost_front (
   end
 
   always @(posedge clk) begin
-    if (queue_pop) next_op <= queue_data;
+    if (first_swap) park_op_reg <= next_op;
+  end
+
+  always @(posedge clk) begin
+    if (first_pop) next_op <= first_data_reg;
+    else if (park_back) next_op <= park_op_reg;
+    else if (queue_pop) next_op <= queue_data;
   end
 
   // Order-ID port: the current op's write, else the next op's lookup

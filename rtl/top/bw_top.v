@@ -148,6 +148,9 @@ module bw_top #(
   wire                       rec_op_valid;
   wire                       rec_op_ready;
   wire [       `BW_OP_W-1:0] rec_op_data;
+  wire                       end_op_valid;
+  wire                       end_op_ready;
+  wire [       `BW_OP_W-1:0] end_op_data;
   wire                       unx_op_valid;
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
@@ -410,6 +413,9 @@ module bw_top #(
       .m_op_valid         (rec_op_valid),
       .m_op_ready         (rec_op_ready),
       .m_op_data          (rec_op_data),
+      .m_uncross_valid    (end_op_valid),
+      .m_uncross_ready    (end_op_ready),
+      .m_uncross_data     (end_op_data),
       .commit_valid       (commit_valid),
       .commit_data        (commit_data),
       .instr_closed       (instr_closed),
@@ -460,6 +466,9 @@ module bw_top #(
       .s_rec_valid                 (rec_op_valid),
       .s_rec_ready                 (rec_op_ready),
       .s_rec_data                  (rec_op_data),
+      .s_uncross_valid             (end_op_valid),
+      .s_uncross_ready             (end_op_ready),
+      .s_uncross_data              (end_op_data),
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),

@@ -436,8 +436,10 @@ static void random_traffic(Bench& b, const RandomPlan& plan) {
   b.drain();
   int draws = 0;
   for (const Instrument& s : b.model.inst) draws += s.draws;
-  std::printf("  %d ops, %d commands, %zu uncrosses, %d draws, hold high %d, queue emptied %d times, %d closing swaps\n",
-              b.ops_seen, commands, b.uncross_order.size(), draws, (int)b.dut->hold_high, replayed_uncrosses, b.swaps);
+  std::printf("  %d ops, %d commands, %zu uncrosses (%d taken beside a queued op), %d draws, hold high %d, queue "
+              "emptied %d times, %d closing swaps\n",
+              b.ops_seen, commands, b.uncross_order.size(), b.lane_passes, draws, (int)b.dut->hold_high,
+              replayed_uncrosses, b.swaps);
   if ((int)b.dut->hold_used != b.model.held)
     b.error("hold_used %d, model holds %d", (int)b.dut->hold_used, b.model.held);
   int class_rejects = 0;

@@ -75,6 +75,7 @@ class Bench {
   uint64_t last_take_cycle = 0;
   int ops_seen = 0;
   int swaps = 0;
+  int lane_passes = 0;
   int ind_cfg_seen = 0;
   uint32_t seq_counter = 1;
 
@@ -154,6 +155,7 @@ class Bench {
     dut->stamp_front_valid = !stamps.empty();
     dut->stamp_front = stamps.empty() ? 0 : stamps.front();
     dut->m_op_ready = chance(ready_prob);
+    dut->m_uncross_ready = chance(ready_prob);
     drive_config();
 
     // Send at most one commit notice
@@ -182,6 +184,8 @@ class Bench {
     bool tok_take = present && dut->s_tok_ready;
     bool op_take = dut->m_op_valid && dut->m_op_ready;
     OpBits op_seen = sample<op::WORDS>(dut->m_op_data);
+    bool uncross_take = dut->m_uncross_valid && dut->m_uncross_ready;
+    OpBits uncross_seen = sample<op::WORDS>(dut->m_uncross_data);
     bool pop = dut->stamp_pop;
     bool done_valid = dut->cmd_done_valid;
     int done_instr = dut->cmd_done_instrument;
@@ -195,6 +199,7 @@ class Bench {
       if (cycle > reset_start + 1) {
         if (dut->s_tok_ready) error("s_tok_ready high in reset");
         if (dut->m_op_valid) error("m_op_valid high in reset");
+        if (dut->m_uncross_valid) error("m_uncross_valid high in reset");
         if (pop) error("stamp_pop in reset");
       }
     }
@@ -218,6 +223,11 @@ class Bench {
         else stamps.pop_front();
       }
       if (op_take) check_op(op_seen);
+      if (uncross_take) {
+        if (uncross_seen.get(op::CODE) != OP_UNCROSS) error("an op other than UNCROSS in the UNCROSS lane");
+        if (op_take) lane_passes++;
+        check_op(uncross_seen);
+      }
       if (op_take && (op_seen.get(op::CODE) == OP_ADD || op_seen.get(op::CODE) == OP_CANCEL))
         record_op_cycle[op_seen.get(op::INSTR)] = cycle;
       if (done_valid) check_done(done_instr, done_result);
@@ -487,7 +497,7 @@ class Bench {
     if (!model.expect_global.empty()) return false;
     for (const Instrument& s : model.inst)
       if (!s.expect.empty() || !s.expect_done.empty() || s.ind_configs || s.racing) return false;
-    return !dut->m_op_valid && cycle > last_op_cycle + 8 && cycle > last_take_cycle + 8;
+    return !dut->m_op_valid && !dut->m_uncross_valid && cycle > last_op_cycle + 8 && cycle > last_take_cycle + 8;
   }
 
   bool drain() { return run_until([this] { return quiet(); }, DRAIN_LIMIT, "drain"); }

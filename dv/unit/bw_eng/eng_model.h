@@ -76,6 +76,7 @@ struct Notice {
 struct Event {
   std::optional<Msg> msg;
   std::optional<Notice> notice;
+  int instr = -1;  // instrument of the op that gave it
 };
 
 // Reflected CRC-32 over bytes

@@ -74,6 +74,7 @@ class Bench {
   // ---------------------------------------------------------------- driving
   void clear_inputs() {
     top_->s_rec_valid = 0;
+    top_->s_uncross_valid = 0;
     top_->s_unx_valid = 0;
     top_->s_ind_valid = 0;
     top_->uncross_due = 0;
@@ -147,11 +148,17 @@ class Bench {
       if (unx_gap_ > 0) unx_gap_--;
       else unx_active_ = true;
     }
+    if (!end_active_ && !end_q_.empty()) {
+      if (end_gap_ > 0) end_gap_--;
+      else end_active_ = true;
+    }
     if (unx_active_) set_sibling(unx_q_.front());
     top_->s_rec_valid = rec_active_;
     top_->s_unx_valid = unx_active_;
+    top_->s_uncross_valid = end_active_;
     top_->uncross_due = due_;
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
+    if (end_active_) encode(end_q_.front(), top_->s_uncross_data.data());
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
     top_->m_msg_ready = (uni(rng_) < backpressure_) ? 0 : 1;
     if (poke_) poke_drive();
@@ -165,8 +172,9 @@ class Bench {
 
     bool rec_fire = top_->s_rec_valid && top_->s_rec_ready;
     bool unx_fire = top_->s_unx_valid && top_->s_unx_ready;
-    if ((rec_fire || unx_fire) && !top_->init_done) error("op accepted before init_done");
-    if (rec_fire && unx_fire) error("both op inputs granted in one cycle");
+    bool end_fire = top_->s_uncross_valid && top_->s_uncross_ready;
+    if ((rec_fire || unx_fire || end_fire) && !top_->init_done) error("op accepted before init_done");
+    if (int(rec_fire) + int(unx_fire) + int(end_fire) > 1) error("two op inputs granted in one cycle");
 
     // Against fills and the other uncross ops, uncross first and records at least
     // once in four grants. Against export, purge, fence and done, records first,
@@ -174,21 +182,25 @@ class Bench {
     // granted with no record waiting, and the uncross op at least once in 32.
     int unx_code = unx_active_ ? unx_q_.front().code : 0;
     bool unx_light = unx_code == OP_EXPORT || unx_code == OP_PURGE || unx_code == OP_FENCE || unx_code == OP_DONE;
-    bool rec_uncross = rec_active_ && rec_q_.front().code == OP_UNCROSS;
+    // An UNCROSS op of the phase unit, on its own input, goes ahead of every record op and
+    // of every uncross op but a light one owed its turn
+    bool end_waits = end_active_;
+    if (end_waits && rec_fire) error("record op granted ahead of a waiting UNCROSS op");
+    if (end_waits && unx_fire && !(unx_light && run_ >= RUN_LIMIT))
+      error("uncross op granted ahead of a waiting UNCROSS op after %d records", run_);
 
     // From the grant of an UNCROSS op until its notice, and while an uncross is due,
-    // uncross ops and UNCROSS record ops go first, and another record op gets one grant
-    // only after seven uncross grants in a row
+    // uncross ops go first, and a record op gets one grant only after seven uncross
+    // grants in a row
     bool hold = due_ || inside_ > 0;
     if (hold) {
-      if (rec_fire && !rec_uncross && rec_waited_grants_ < BURST_LIMIT - 1)
+      if (rec_fire && rec_waited_grants_ < BURST_LIMIT - 1)
         error("record op granted while an uncross is decided, after %d uncross grants", rec_waited_grants_);
-      if (unx_fire && rec_uncross && !unx_light) error("uncross op granted ahead of a waiting UNCROSS record op");
       if (unx_fire && top_->s_rec_valid) hold_unx_grants_++;
-      if (rec_fire && !rec_uncross) hold_rec_grants_++;
-      if (top_->s_rec_valid && !rec_uncross && !rec_fire) hold_rec_waits_++;
+      if (rec_fire) hold_rec_grants_++;
+      if (top_->s_rec_valid && !rec_fire) hold_rec_waits_++;
     }
-    if (top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
+    if (!end_waits && top_->s_rec_valid && top_->s_unx_valid && (rec_fire || unx_fire)) {
       both_wait_grants_++;
       bool light = unx_light;
       if (light) light_wait_grants_++;
@@ -200,7 +212,7 @@ class Bench {
         streak_ = std::min(streak_ + 1, STREAK_LIMIT);
         if (light && burst_ > 0) burst_grants_++;
       } else {
-        if (!hold && light && burst_ > 0 && !rec_uncross) error("record op granted inside a burst of light ops");
+        if (!hold && light && burst_ > 0) error("record op granted inside a burst of light ops");
         if (light && run_ + 1 > RUN_LIMIT) error("uncross op starved for %d record grants", run_ + 1);
         if (!hold && !light && streak_ < STREAK_LIMIT) error("record op granted ahead of a waiting uncross op");
         run_ = std::min(run_ + 1, RUN_LIMIT);
@@ -209,20 +221,19 @@ class Bench {
       }
     }
 
-    // A waiting UNCROSS record op ends a burst, and sees at most one light grant, one owed
-    // its turn in 32
-    if (rec_uncross && unx_fire && unx_light && run_ < RUN_LIMIT)
-      error("light op granted ahead of a waiting UNCROSS record op after %d records", run_);
-    if (rec_uncross && unx_fire) {
+    // A waiting UNCROSS op ends a burst, and sees at most one light grant, one owed its
+    // turn in 32
+    if (end_waits && unx_fire) {
       uncross_light_waited_++;
-      if (uncross_light_waited_ > 1) error("UNCROSS record op waited behind %d grants", uncross_light_waited_);
+      if (uncross_light_waited_ > 1) error("UNCROSS op waited behind %d grants", uncross_light_waited_);
     }
-    if (!rec_uncross || rec_fire) uncross_light_waited_ = 0;
-    if (rec_fire && rec_uncross) uncross_record_grants_++;
+    if (!end_waits || end_fire) uncross_light_waited_ = 0;
+    if (end_fire) uncross_record_grants_++;
+    if (end_fire && top_->s_rec_valid) uncross_passed_++;
 
     // Count UNCROSS ops between their grant and their notice
     bool notice_uncross = top_->commit_valid && get_bits(top_->commit_data.data(), f::C_CODE, 4) == OP_UNCROSS;
-    if (rec_fire && rec_uncross) inside_++;
+    if (end_fire) inside_++;
     if (unx_fire && unx_code == OP_UNCROSS) inside_++;
     if (notice_uncross) {
       if (inside_ == 0) error("UNCROSS notice with no UNCROSS op granted");
@@ -238,11 +249,18 @@ class Bench {
     }
     if (rec_fire || !top_->s_rec_valid) rec_waited_grants_ = 0;
 
-    if (rec_fire) burst_ = 0;
+    if (rec_fire || end_fire) burst_ = 0;
     else if (unx_fire && !unx_light) burst_ = 0;
     else if (unx_fire && burst_ > 0) burst_--;
     else if (unx_fire && !top_->s_rec_valid) burst_ = BURST_LIMIT - 1;
     if (unx_fire) run_ = 0;
+    if (end_fire && top_->s_unx_valid) run_ = std::min(run_ + 1, RUN_LIMIT);
+    if (end_fire) {
+      grant(end_q_.front());
+      end_q_.pop_front();
+      end_active_ = false;
+      end_gap_ = draw_gap();
+    }
     if (rec_fire) {
       streak_ = 0;
       grant(rec_q_.front());
@@ -413,6 +431,7 @@ class Bench {
   void grant(const Op& op) {
     grant_cycles_.push_back(cycle_);
     Event ev = model_.apply(op);
+    ev.instr = op.instr;
     if (ev.msg || ev.notice) expected_.push_back(ev);
   }
 
@@ -420,6 +439,27 @@ class Bench {
     if (expected_.empty()) {
       error("unexpected output (message %d, notice %d)", msg_fire, notice);
       return;
+    }
+    // An UNCROSS op passes other instruments' ops queued in the order store, so its notice
+    // is matched with the first UNCROSS event expected, which must be of its instrument,
+    // with no event of that instrument ahead of it
+    const uint32_t* cw = top_->commit_data.data();
+    if (notice && !msg_fire && int(get_bits(cw, f::C_CODE, 4)) == OP_UNCROSS &&
+        !(expected_.front().notice && expected_.front().notice->code == OP_UNCROSS)) {
+      int instr = int(get_bits(cw, f::C_INSTR, 7));
+      for (auto it = expected_.begin(); it != expected_.end(); ++it) {
+        if (it->notice && it->notice->code == OP_UNCROSS && !it->msg) {
+          if (it->notice->instr != instr) error("UNCROSS notice of instrument %d ahead of an earlier one", instr);
+          expected_.erase(it);
+          uncross_early_++;
+          notices_++;
+          return;
+        }
+        if (it->instr == instr) {
+          error("UNCROSS notice of instrument %d passed an op of its own instrument", instr);
+          break;
+        }
+      }
     }
     Event ev = expected_.front();
     expected_.pop_front();
@@ -461,7 +501,8 @@ class Bench {
   }
 
   bool idle() const {
-    return rec_q_.empty() && unx_q_.empty() && !rec_active_ && !unx_active_ && expected_.empty();
+    return rec_q_.empty() && unx_q_.empty() && end_q_.empty() && !rec_active_ && !unx_active_ &&
+        !end_active_ && expected_.empty();
   }
 
   // Run until every op is granted and every output seen
@@ -474,7 +515,8 @@ class Bench {
         error("watchdog: engine hung with %zu outputs outstanding", expected_.size());
         rec_q_.clear();
         unx_q_.clear();
-        rec_active_ = unx_active_ = false;
+        end_q_.clear();
+        rec_active_ = unx_active_ = end_active_ = false;
         expected_.clear();
         return;
       }
@@ -506,7 +548,8 @@ class Bench {
     level_noticed_.clear();
     rec_q_.clear();
     unx_q_.clear();
-    rec_active_ = unx_active_ = false;
+    end_q_.clear();
+    rec_active_ = unx_active_ = end_active_ = false;
     expected_.clear();
     streak_ = 0;
     run_ = 0;
@@ -694,6 +737,7 @@ class Bench {
   }
 
   void push_rec(const Op& op) { rec_q_.push_back(op); }
+  void push_end(const Op& op) { end_q_.push_back(op); }
   void push_unx(const Op& op) { unx_q_.push_back(op); }
 
   // Random traffic on both inputs
@@ -1061,12 +1105,12 @@ class Bench {
   uint64_t trace_from_ = 0;
   Model model_;
   std::mt19937_64 rng_;
-  std::deque<Op> rec_q_, unx_q_;
+  std::deque<Op> rec_q_, unx_q_, end_q_;
   std::deque<std::tuple<int, int, int>> walk_q_;
   std::deque<Event> expected_;
   std::vector<uint64_t> grant_cycles_;
-  bool rec_active_ = false, unx_active_ = false;
-  int rec_gap_ = 0, unx_gap_ = 0;
+  bool rec_active_ = false, unx_active_ = false, end_active_ = false;
+  int rec_gap_ = 0, unx_gap_ = 0, end_gap_ = 0;
   double gap_prob_ = 0.3, backpressure_ = 0.2, poke_rate_ = 0.0;
   bool poke_ = false;
   bool poke_taken_[8] = {};
@@ -1074,6 +1118,7 @@ class Bench {
   bool due_ = false;
   int inside_ = 0, uncross_light_waited_ = 0;
   uint64_t hold_unx_grants_ = 0, hold_rec_grants_ = 0, hold_rec_waits_ = 0, uncross_record_grants_ = 0;
+  uint64_t uncross_passed_ = 0, uncross_early_ = 0;
   uint64_t burst_grants_ = 0;
   uint64_t light_wait_grants_ = 0, light_rec_turns_ = 0;
   int progress_ = 0;
@@ -1858,20 +1903,22 @@ static void test_arbiter_due(Bench& b) {
   b.end("arbiter_uncross_due");
 }
 
-// UNCROSS ops on the record input among records and bursts of light ops: each waits
-// for at most one light grant, and records behind it wait for its notice
+// UNCROSS ops on their own input among records and bursts of light ops: each waits for
+// at most one light grant, passes the records queued ahead of it, and records behind it
+// wait for its notice
 static void test_arbiter_uncross_record(Bench& b) {
   b.begin("arbiter_uncross_record");
   fresh(b);
   b.gap_prob_ = 0.5;
   b.backpressure_ = 0.0;
   uint64_t uncross = b.uncross_record_grants_, waits = b.hold_rec_waits_, bursts = b.burst_grants_;
+  uint64_t passed = b.uncross_passed_, early = b.uncross_early_;
   for (int i = 0; i < 400; i++) {
     b.push_rec(b.random_record_other());
     if (i % 8 == 5) {
       Op u = b.random_uncross_op();
       u.code = OP_UNCROSS;
-      b.push_rec(u);
+      b.push_end(u);
     }
     Op op = b.random_uncross_op();
     op.code = (i & 1) ? OP_FENCE : OP_DONE;
@@ -1882,11 +1929,45 @@ static void test_arbiter_uncross_record(Bench& b) {
   uncross = b.uncross_record_grants_ - uncross;
   waits = b.hold_rec_waits_ - waits;
   bursts = b.burst_grants_ - bursts;
-  std::printf("  %llu UNCROSS record ops, %llu cycles a record waited for a notice, %llu light grants in bursts\n",
-              (unsigned long long)uncross, (unsigned long long)waits, (unsigned long long)bursts);
-  if (uncross != 50 || waits < 100 || bursts < 20) b.error("UNCROSS record ops not exercised");
+  passed = b.uncross_passed_ - passed;
+  early = b.uncross_early_ - early;
+  std::printf("  %llu UNCROSS ops, %llu granted past a waiting record, %llu notices ahead of earlier ops, "
+              "%llu cycles a record waited for a notice, %llu light grants in bursts\n",
+              (unsigned long long)uncross, (unsigned long long)passed, (unsigned long long)early,
+              (unsigned long long)waits, (unsigned long long)bursts);
+  if (uncross != 50 || passed < 10 || waits < 100 || bursts < 20) b.error("UNCROSS ops not exercised");
   b.check_book("after UNCROSS record ops");
   b.end("arbiter_uncross_record");
+}
+
+// UNCROSS ops among a steady stream of adds and cancels: each passes the queued ops of
+// other instruments in the order store, and its notice comes ahead of theirs, but never
+// ahead of an op of its own instrument
+static void test_uncross_passes_store(Bench& b) {
+  b.begin("uncross_passes_store");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  uint64_t uncross = b.uncross_record_grants_, early = b.uncross_early_;
+  int sent = 0;
+  for (int i = 0; i < 6000; i++) {
+    if (b.rec_q_.size() < 4) b.push_rec((b.rng_() & 1) ? b.random_cancel() : b.random_add());
+    if (i % 50 == 25) {
+      Op u = b.random_uncross_op();
+      u.code = OP_UNCROSS;
+      b.push_end(u);
+      sent++;
+    }
+    b.step();
+  }
+  b.drain();
+  uncross = b.uncross_record_grants_ - uncross;
+  early = b.uncross_early_ - early;
+  std::printf("  %llu UNCROSS ops, %llu notices ahead of earlier ops\n", (unsigned long long)uncross,
+              (unsigned long long)early);
+  if (int(uncross) != sent || early < uint64_t(sent) / 2) b.error("UNCROSS ops did not pass the order store queue");
+  b.check_book("after UNCROSS ops among adds and cancels");
+  b.end("uncross_passes_store");
 }
 
 static void test_reset(Bench& b) {
@@ -2377,7 +2458,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst,
-      test_arbiter_due,  test_arbiter_uncross_record, test_reset,
+      test_arbiter_due,  test_arbiter_uncross_record, test_uncross_passes_store, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,  test_io_levels,       test_price_levels,  test_modify_class,
       test_state_kind,
