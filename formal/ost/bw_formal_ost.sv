@@ -115,6 +115,9 @@ module bw_formal_ost #(
       .s_rec_valid                 (rec_valid_reg),
       .s_rec_ready                 (s_rec_ready),
       .s_rec_data                  (rec_data),
+      .s_uncross_valid             (1'b0),
+      .s_uncross_ready             (),
+      .s_uncross_data              ({OP_W{1'b0}}),
       .uncross_due                 (1'b0),
       .s_unx_valid                 (unx_valid),
       .s_unx_ready                 (s_unx_ready),
@@ -547,6 +550,8 @@ module bw_formal_ost #(
   // Pipelines and request queues of the engine and its tables, all empty
   wire pipes_idle = !u_eng.u_arb.op_valid_reg &&
       !u_eng.u_ost.u_ctrl.u_decide.u_front.next_valid &&
+      !u_eng.u_ost.u_ctrl.u_decide.u_front.first_valid_reg &&
+      !u_eng.u_ost.u_ctrl.u_decide.u_front.park_valid_reg &&
       (u_eng.u_ost.u_ctrl.u_decide.u_front.u_op_queue.count_reg == 2'd0) &&
       (u_eng.u_ost.u_ctrl.u_decide.u_front.u_lookups.count_reg == 2'd0) &&
       (u_eng.u_ost.u_ctrl.u_apply.u_out.u_msg_queue.count_reg == 3'd0) &&
