@@ -332,8 +332,10 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        arbiter's rule that such an op ends a light burst, and its assertion, are not
        reached there. Undoing the rule is caught only by the top-level latency test.
      - low
-     - Not fixed in this release; listed in the known issues.
-     - top: ``latency_export``
+     - ``UNCROSS`` ops now have an input of their own, and the engine unit test sends
+       them there among records and bursts of light ops.
+     - unit: ``bw_eng`` cases ``arbiter_uncross_record`` and ``uncross_passes_store``;
+       top: ``latency_export``
    * - DR-36
      - The walker hold pauses a running allocation, export or purge for the whole
        scan of every uncross that starts during it, about L + 35 cycles each, so a
@@ -342,7 +344,7 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - low
      - Stated in the microarchitecture document; the export has no rate target
        under other traffic.
-     - top: ``latency_export`` (the export's end moves 393 cycles for ten ends of L = 2)
+     - top: ``latency_export`` (the export's end moves 492 cycles for ten ends of L = 2)
    * - DR-37
      - Regular buys of 500 at index 2000 and 500 at 1030, a regular sell of 600 at
        1030, and IO buys of one lot at every index from 1031 to 1999. With one
@@ -402,20 +404,22 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        ``UNCROSS`` op, about 63 cycles to its commit against about 10 when idle,
        so its result comes near L + 100 even with the auction op granted at once.
      - high
-     - Not fixed in this release. The auction op no longer waits behind a
-       presented export op or record ops, which took the worst end from L + 502 to
-       L + 98. Meeting the budget needs the ``UNCROSS`` op to overtake other
-       instruments' queued record ops in the phase control and the order store.
-       Listed in the known issues.
-     - top: ``latency_replay`` (listed as a known failure)
+     - Phase control sends ``UNCROSS`` ops on a lane of their own, which the arbiter
+       grants ahead of record ops, and takes no new event while its op FIFO could
+       stall it. The order store lets an ``UNCROSS`` op pass the queued and next
+       ops of other instruments (Engine ops in the microarchitecture document). The
+       worst of the twelve ends is now L + 56. An end behind its own instrument's
+       replayed records still waits for them, and is listed in the known issues.
+     - top: ``latency_replay``; unit: ``bw_eng`` case ``uncross_passes_store``
    * - DR-42
      - With records held for a whole scan, an end with L = 800 lets a full-rate
        feed fill the record path, and the next end (L = 2) finds seven record ops
        ahead of its ``UNCROSS`` op, about L + 80.
      - high
-     - Not fixed in this release; records wait from the ``UNCROSS`` grant until
-       the auction op's grant. Listed in the known issues with DR-43.
-     - none (listed in the known issues)
+     - The next end's ``UNCROSS`` op passes those record ops, as for DR-41. Records
+       still wait from the ``UNCROSS`` grant until the auction op's grant, which is
+       listed in the known issues with DR-43.
+     - none (no test runs an end behind a wide one under a full-rate feed)
    * - DR-43
      - Records stop for L + 35 to L + 65 cycles per end, so a chain of 256
        extensions of a book with L = 2,048 holds ingress for about 500,000 cycles,

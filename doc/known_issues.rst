@@ -34,12 +34,6 @@ Failing checks and missed targets
        same loss, which ``alloc_rate`` does not reach (one level a side, or one
        order a level). The fix is to carry the level's location in the fill op so
        that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
-   * - Decision latency behind a replaying hold list
-     - ``latency_replay`` fails. While one instrument's held records replay into
-       the engine and another instrument's export has begun, 10 of 12 ends of a
-       book with L = 2 publish their auction result 86 to 100 cycles after the end,
-       against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
-       below, Decision behind a full record path.
 
 Features not built in this release
 ==================================
@@ -55,19 +49,18 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Decision behind a full record path
-     - An end whose ``UNCROSS`` op finds the record path full, as a hold-list
-       replay leaves it, waits for the record ops queued ahead of it. Up to eight
-       can be there (the phase unit's execute stage and op queue, the arbiter's
-       register, and the order store's op queue, next op and current op), with one
-       light op owed its grant. An add followed by a cancel of the same order
-       takes about 7 cycles at the order store, so this wait alone exceeds the 16
-       cycles that the budget leaves over the idle path. The auction op no longer
-       waits behind the allocation op presented ahead of it, nor behind record ops
-       (Engine ops in the microarchitecture document), which took ``latency_replay``
-       from L + 502 to L + 98. Meeting the budget here needs the ``UNCROSS`` op,
-       and the auction op, to overtake other instruments' queued record ops in the
-       phase unit and the order store, or a replay that cannot fill the record path.
+   * - Decision behind an instrument's own records
+     - An ``UNCROSS`` op passes the queued ops of other instruments (Engine ops in the
+       microarchitecture document), but never a record of its own instrument sent
+       before it, because those records belong to the auction. An end that fires
+       right after its instrument's own held records were replayed can find up to
+       nine of them still in the record path (the phase unit's four-entry op FIFO,
+       the arbiter's register, and the order store's op queue, next op and current
+       op), one more than the phase unit held before its op FIFO grew from two
+       entries. At about 6.5 cycles each for adds and cancels they add about 60
+       cycles, more than the budget's slack. Found by reading the design; no test
+       measures it. ``latency_replay`` measures ends beside another instrument's
+       replay, whose worst is now L + 56 (``make top-latency_replay-layout-1``).
    * - Records wait while an uncross is decided
      - From the grant of an ``UNCROSS`` op until its auction or extension op is
        granted, about L + 35 cycles or more, other instruments' record ops wait.
@@ -171,6 +164,12 @@ Verification gaps
        begun for this release and are not finished, so none of them is a job of
        ``make formal``, and the store and hash keep the bounded jobs above. The
        order class is not among the fields these proofs read.
+   * - Review of the passing ``UNCROSS`` op
+     - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
+       op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
+       microarchitecture document), have not yet been reviewed by a reviewer with no
+       part in them. The checkers of both units assert the order of each
+       instrument's ops, and the order store proof does not send ``UNCROSS`` ops.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set

@@ -83,7 +83,8 @@ Units and owners of state
 
 Shared modules: ``bw_ram_sp`` (one port, read data one cycle after a read, held
 until the next read), ``bw_ram_1r1w``, ``bw_fifo`` (flops, data at the head visible
-combinationally), ``bw_crc32_step`` (reflected CRC over whole bytes, with the
+combinationally), ``bw_op_fifo`` (a ``bw_fifo`` of ops that also tells whether an
+entry held at its last mark is of a given instrument), ``bw_crc32_step`` (reflected CRC over whole bytes, with the
 polynomial as a parameter). Every memory goes through a RAM wrapper.
 
 The RAM wrappers hold one behavioural array. When ``BW_SRAM_MACROS`` is defined,
@@ -202,8 +203,10 @@ a new token.
    * - Module
      - Job
    * - ``bw_ctl``
-     - token and op FIFOs, extension and reference tables, and the connections of
-       the units below
+     - token FIFO, extension and reference tables, and the connections of the units
+       below
+   * - ``bw_ctl_send``
+     - op FIFO, the ``UNCROSS`` lane, and the room and ready of the execute stage
    * - ``bw_ctl_select``
      - select stage and the execute stage registers
    * - ``bw_ctl_exec``
@@ -243,6 +246,19 @@ state while the records behind it are still replayed). It reads
 the next entry while the previous one is at the execute stage. The select stage
 alternates between a replayed record and a new token when both wait.
 
+Ops leave through ``bw_ctl_send``. Every op but ``UNCROSS`` goes into a four-entry op
+FIFO. An ``UNCROSS`` op goes into a lane of its own, a one-entry register with its own
+valid and ready into the engine, and the execute stage holds a fired end only while
+the lane is full. The select stage takes a done notice, a finished draw, a replayed
+record or a new token only while the op FIFO holds at most two ops, so the op of the
+event always finds room and the execute stage never holds a record that waits for
+the FIFO. A fired end is taken whenever the execute stage moves. An end that fires
+while a hold-list replay keeps the record path full is therefore taken at once and
+does not queue behind the records already sent. The lane offers its op to the
+engine once every op of the same instrument that was in the op FIFO when the lane
+was loaded has left. Ops pushed later stay behind it, because the arbiter grants
+the lane first.
+
 Random end
 ----------
 
@@ -271,17 +287,17 @@ clear.
 Engine ops
 ==========
 
-``bw_ctl`` sends record ops, and ``bw_alc`` uncross ops, as ``BW_OP_W``-bit words
-with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
+``bw_ctl`` sends record ops, and ``UNCROSS`` ops on their own input, and ``bw_alc``
+sends uncross ops, as ``BW_OP_W``-bit words with valid and ready into ``bw_eng``. The arbiter's order depends on the uncross op
 that waits. Against ``FILL`` and the result ops it grants uncross ops first, but gives
 record ops at least one grant in every four in which both wait. Against ``EXPORT``,
 ``PURGE``, ``FENCE`` and ``DONE`` (the light ops) it grants record ops first. A light
 op granted while no record op waits opens a burst, in which the next seven light ops
 also go ahead of record ops. The burst ends after those seven, at a record grant
 (when the uncross input has no op ready) or at an uncross op that is not light.
-An ``UNCROSS`` record op does not wait for a burst, because the trigger budget runs
-from its end. It goes at the next grant, unless a light op is owed its one grant in
-32. Outside a burst a waiting light op gets at least one grant in every 32 in which
+An ``UNCROSS`` op on its own input does not wait for a burst, because the trigger
+budget runs from its end. It goes at the next grant ahead of every record op, unless a
+light op is owed its one grant in 32. Outside a burst a waiting light op gets at least one grant in every 32 in which
 both wait. The reason is under Port budget. A record op that waits therefore sees at
 most seven uncross grants before its own, an ``UNCROSS`` op at most one light grant,
 and a light op that waits sees at most 31 record grants. The book engine checker
@@ -291,15 +307,38 @@ earliest, and grants again in the cycle that the register empties.
 
 These shares change while an uncross is decided. From the grant of an ``UNCROSS``
 op until the engine takes allocation's auction or extension op for it, the arbiter
-grants the uncross input first, and an ``UNCROSS`` record op ahead of everything but
-a light op owed its one grant in 32. Other record ops wait, and get one grant after
-seven uncross grants in a row, so the bound of seven still holds. Indicative ops
-wait. No record op is then admitted behind the ``UNCROSS`` op, the engine drains
-while the scan runs, and the auction op, and the allocation op presented ahead of
-it, find no record op in their way. The arbiter opens the window itself, counting
+grants the uncross input first, and a later ``UNCROSS`` op ahead of everything but a
+light op owed its one grant in 32. Record ops wait, and get one grant after seven
+uncross grants in a row, so the bound of seven still holds. Indicative ops wait. No
+record op is then admitted behind the ``UNCROSS`` op, the engine drains while the
+scan runs, and the auction op, and the allocation op presented ahead of it, find no
+record op in their way. The arbiter opens the window itself, counting
 the ``UNCROSS`` ops it has granted until their commit notices, and allocation keeps
 it open from the notice with ``uncross_due`` (see Allocation modules). The book
 engine checker asserts the window's rules.
+
+The order store takes an ``UNCROSS`` op into a one-entry slot beside its two-entry op
+queue, with ready low only while the slot is full. The slot goes next ahead of the
+queue once every queued op of the same instrument that was there when the slot was
+loaded has left. When the next op, which may have sent its order-ID lookup already,
+is of another instrument and is not an ``UNCROSS`` op, it is parked with its lookup
+state, the ``UNCROSS`` op takes its place, and the parked op goes next again as soon
+as the ``UNCROSS`` op has loaded, ahead of the slot and the queue. A sent lookup stays
+valid, because an ``UNCROSS`` op writes no order-ID entry, and its result waits in the
+lookup FIFO. An ``UNCROSS`` op therefore waits in the order store only for the op
+being worked on and for ops of its own instrument that came before it.
+
+The ops of one instrument keep their order from phase control to commit, and so do
+``UNCROSS`` ops among themselves. An ``UNCROSS`` op may pass ops of other
+instruments, which the interface specification allows, because it sends no message
+and the messages of other instruments' records, and their interleaving with an
+uncross, are free (Ordering). Its commit notice can then come ahead of their
+messages and notices. The listeners of commit notices (the scan unit, allocation,
+indicative scheduling and the book version) follow each instrument apart, so this
+changes nothing for them. Records of the uncrossing instrument stamped at or after
+the end are held from the fire on, so none follows its ``UNCROSS`` op. A reject of
+such a record for a full hold queue can, and it goes after the ``UNCROSS`` op. The
+phase control and book engine checkers assert both orders.
 
 .. list-table::
    :header-rows: 1
@@ -724,7 +763,8 @@ holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify`
      - commit decision, order store writes, free list and cache updates, level
        and bitmap write pushes, deferred tail link and live order count
    * - ``bw_ost_front``
-     - op queue, next op and its order-ID lookup, order-ID port
+     - op queue and ``UNCROSS`` slot, next op and its order-ID lookup, parked op,
+       order-ID port
    * - ``bw_ost_cache``
      - level and totals caches, probe result, level and totals ports, level change
        notices
@@ -1137,8 +1177,8 @@ abandon, because the accumulators are cleared at its start after the last stale
 token has passed them, so preemption adds no cycle to the trigger budget.
 
 The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
-result's first beat 497 cycles after an end that meets a running indicative scan of
-the same instrument with L = 450 (budget 514), and 697 cycles with L = 650 and four
+result's first beat 498 cycles after an end that meets a running indicative scan of
+the same instrument with L = 450 (budget 514), and 698 cycles with L = 650 and four
 other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
 0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
 the layout size (11,502 published) and at full size (12,417 published), the same as
@@ -1565,23 +1605,41 @@ these cycles:
 Export and purge ops are held from the ``UNCROSS`` notice (see Allocation
 modules), so the engine is idle again when the auction op arrives. The top-level
 test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
-of the auction result 58 to 61 cycles after the end for L = 2 during a 2,000-order
-export or purge, and 502 to 507 cycles for L = 450 beside a 1,430-order one, so
+of the auction result 51 to 59 cycles after the end for L = 2 during a 2,000-order
+export or purge, and 498 to 505 cycles for L = 450 beside a 1,430-order one, so
 every end it measures is within L + 64. In the same test, ten ends with L = 2
-during the 2,010-order export bring its last message 393 cycles later than with no
-end during it, and ten during the 2,012-order purge 497 cycles later.
+during the 2,010-order export bring its last message 492 cycles later than with no
+end during it, and ten during the 2,012-order purge 533 cycles later.
 
 The arbiter keeps other record ops out from the grant of an ``UNCROSS`` op until the
 auction or extension op is granted (see Engine ops), so the auction op meets neither
-record ops nor an allocation op that waits behind them. The ``UNCROSS`` op itself still
-queues behind the record ops ahead of it. While a hold-list replay keeps the record
-path full, up to eight can be there (the phase unit's execute stage and two-entry op
-queue, the arbiter's register, and the order store's two-entry op queue, next op and
-current op), with one light op owed its grant, and an add followed by a cancel of the
-same order costs about 7 cycles at the order store. That wait alone exceeds the slack.
-The top-level test ``latency_replay`` (``make top-latency_replay-layout-1``) sees the
-first beat 86 to 100 cycles after the end for L = 2 during such a replay, and 56 and
-50 cycles for the ends just before and after it (see the known issues).
+record ops nor an allocation op that waits behind them. The ``UNCROSS`` op itself
+passes the record ops of other instruments that a full record path holds, as a
+hold-list replay leaves it. A trigger that comes while the record path is full adds
+these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Fired end at the select stage, while the execute stage holds another event
+     - 1
+   * - ``UNCROSS`` op in its lane at the engine's op arbiter: a light op owed its grant
+     - one grant at most
+   * - The record op that the arbiter holds while the order store's op queue is full
+     - up to the rest of the op being worked on
+   * - The op being worked on when the ``UNCROSS`` op reaches the order store
+     - up to one op, about 8 cycles for a cancel
+   * - Ops of the same instrument sent before the ``UNCROSS`` op
+     - each its own time, as when idle
+
+The last row holds records stamped before the end, which belong to the auction. An
+add followed by a cancel of the same order, as a replay of held records brings, costs
+about 13 cycles for both rows above it together. The top-level test
+``latency_replay`` (``make top-latency_replay-layout-1``) sees the first beat of the
+auction result 49 to 58 cycles after the end for L = 2 during such a replay beside a
+1,527-order export, so every end it measures is within L + 64.
 
 The top-level test ``latency`` (``make test-top``) sees the first beat of the auction
 result 47 to 48 cycles plus L after the cycle in which ``time_of_day`` reaches the

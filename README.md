@@ -151,6 +151,7 @@ yet collected here.
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
 | Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
 | Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 59 to 61 cycles for L = 2 (L + 59 at worst) | `make test-top` (`probe_alloc_latency`) |
+| Uncross decision for an end while another instrument's held records replay beside a 1,527-order export | L + 64 cycles | 1.1: 12 of 12 ends within the budget, 49 to 58 cycles for L = 2 (L + 56 at worst) | `make test-top` (`latency_replay`) |
 | Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 ends held to the budget, worst L + 49; the two ends that found the queue full or the scan unit busy published after the export | `make test-top` (`order_queue_full`, full) |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
