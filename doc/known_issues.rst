@@ -117,9 +117,9 @@ Limits of the design
        enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
        size) exports a book of 24,000 orders (27,429 messages) at one message every
-       20.1 cycles and hands the instrument off 554,163 cycles after its end, and a
+       19.9 cycles and hands the instrument off 548,304 cycles after its end, and a
        close purges the same book at one order every 20.3 cycles and reaches closed
-       488,077 cycles after the command (``make top-export_wait-full-1``). Each of
+       488,078 cycles after the command (``make top-export_wait-full-1``). Each of
        that feed's orders is cancelled right after its add, so the records leave the
        engine few idle cycles. The specification's export rate of one message every
        2 cycles applies with no such feed, which this test does not measure.
