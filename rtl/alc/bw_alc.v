@@ -181,6 +181,9 @@ module bw_alc #(
   wire buy_op_iceberg;
   wire buy_op_sibling;
   wire buy_op_expire;
+  wire [`BW_LVL_LOC_W-1:0] buy_op_level_location;
+  wire [`BW_TICK_W-1:0] buy_op_level_tick;
+  wire buy_op_level_ahead;
   wire buy_ost_req_valid;
   wire buy_ost_req_ready;
   wire [`BW_HANDLE_W-1:0] buy_ost_req_handle;
@@ -193,6 +196,9 @@ module bw_alc #(
   wire sell_op_iceberg;
   wire sell_op_sibling;
   wire sell_op_expire;
+  wire [`BW_LVL_LOC_W-1:0] sell_op_level_location;
+  wire [`BW_TICK_W-1:0] sell_op_level_tick;
+  wire sell_op_level_ahead;
 
   // Watch the notices for closes and for the fence of the running job
   wire [`BW_OPCODE_W-1:0] notice_code = commit_data[`BW_COMMIT_CODE];
@@ -341,6 +347,16 @@ module bw_alc #(
     walk_flags[`BW_EXPORT_EXPIRE] = turn_expire;
     walk_flags[`BW_WALK_SIBLING] = turn_sibling;
   end
+
+  // Pass the order's level on with a fill
+  reg [AUX_W-1:0] fill_aux;
+  always @(*) begin
+    fill_aux = {AUX_W{1'b0}};
+    fill_aux[`BW_AUX_LEVEL_LOC] = sell_turn ? sell_op_level_location : buy_op_level_location;
+    fill_aux[`BW_AUX_LEVEL_TICK] = sell_turn ? sell_op_level_tick : buy_op_level_tick;
+    fill_aux[`BW_AUX_LEVEL_IO] = sell_turn ? sell_op_io : buy_op_io;
+    fill_aux[`BW_AUX_LEVEL_AHEAD] = sell_turn ? sell_op_level_ahead : buy_op_level_ahead;
+  end
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
   assign out_push      = head_send || (job_slot && (fence_op || done_op)) || (walker_slot && (buy_turn || sell_turn));
@@ -393,7 +409,10 @@ module bw_alc #(
       out_data[`BW_OP_TICK]   = tick_reg;
       out_data[`BW_OP_PRICE]  = purge_reg ? {`BW_PRICE_W{1'b0}} : price_reg;
       out_data[`BW_OP_FLAGS]  = walk_flags;
-      if (!purge_reg) out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
+      if (!purge_reg) begin
+        out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
+        out_data[`BW_OP_AUX]      = fill_aux;
+      end
     end
   end
 
@@ -504,6 +523,9 @@ module bw_alc #(
       .op_sibling        (buy_op_sibling),
       .op_expire         (buy_op_expire),
       .op_io             (buy_op_io),
+      .op_level_location (buy_op_level_location),
+      .op_level_tick     (buy_op_level_tick),
+      .op_level_ahead    (buy_op_level_ahead),
       .lvl_req_valid     (lvl_walk_buy_req_valid),
       .lvl_req_ready     (lvl_walk_buy_req_ready),
       .lvl_req_instrument(lvl_walk_buy_req_instrument),
@@ -565,6 +587,9 @@ module bw_alc #(
       .op_sibling        (sell_op_sibling),
       .op_expire         (sell_op_expire),
       .op_io             (sell_op_io),
+      .op_level_location (sell_op_level_location),
+      .op_level_tick     (sell_op_level_tick),
+      .op_level_ahead    (sell_op_level_ahead),
       .lvl_req_valid     (lvl_walk_sell_req_valid),
       .lvl_req_ready     (lvl_walk_sell_req_ready),
       .lvl_req_instrument(lvl_walk_sell_req_instrument),

@@ -25,6 +25,9 @@ module bw_alc_walker #(
     output wire                       op_sibling,
     output wire                       op_expire,
     output wire                       op_io,
+    output wire [  `BW_LVL_LOC_W-1:0] op_level_location,
+    output wire [     `BW_TICK_W-1:0] op_level_tick,
+    output wire                       op_level_ahead,
     output wire                       lvl_req_valid,
     input  wire                       lvl_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -33,9 +36,9 @@ module bw_alc_walker #(
     output wire                       lvl_req_io,
     input  wire                       lvl_rsp_valid,
     input  wire                       lvl_rsp_found,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the head of a level is walked; the location serves the engine
     input  wire [  `BW_LVL_LOC_W-1:0] lvl_rsp_location,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the key, count and head of a level serve the walk
     input  wire [`BW_LVL_ENTRY_W-1:0] lvl_rsp_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       lvl_rsp_sibling,
@@ -79,9 +82,11 @@ module bw_alc_walker #(
   localparam integer LEVEL_COUNT_W = 3;
   localparam integer OP_DEPTH = 4;
   localparam integer OP_COUNT_W = 3;
-  localparam integer HEAD_ENTRY_W = HANDLE_W + 3;
+  localparam integer WHERE_W = `BW_LVL_LOC_W + TICK_W + 1;
+  localparam integer HEAD_ENTRY_W = HANDLE_W + 3 + WHERE_W;
   localparam integer LEVEL_ENTRY_W = TICK_W + 1;
-  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 6;
+  localparam integer OP_ENTRY_W = HANDLE_W + 2 * QTY_W + 6 + WHERE_W;
+  localparam [15:0] ONE_ORDER = 16'd1;
   localparam integer AGG_QUEUES = 3;
   localparam [TICK_W-1:0] TICK_MAX = {TICK_W{1'b1}};
   localparam [TICK_W-1:0] TICK_MIN = {TICK_W{1'b0}};
@@ -128,6 +133,7 @@ module bw_alc_walker #(
   reg chase_through_reg;
   reg chase_sibling_reg;
   reg chase_io_reg;
+  reg [WHERE_W-1:0] chase_where_reg;
   reg pending_valid_reg;
   reg [HANDLE_W-1:0] pending_handle_reg;
   reg order_valid_reg;
@@ -138,12 +144,14 @@ module bw_alc_walker #(
   reg order_sibling_reg;
   reg order_io_reg;
   reg [`BW_CLASS_W-1:0] order_class_reg;
+  reg [WHERE_W-1:0] order_where_reg;
 
   wire head_valid;
   wire [HANDLE_W-1:0] head_data;
   wire head_through;
   wire head_sibling;
   wire head_io;
+  wire [WHERE_W-1:0] head_where;
   wire head_ready;
   wire [HEAD_COUNT_W-1:0] head_count;
   wire head_push;
@@ -151,6 +159,7 @@ module bw_alc_walker #(
   wire head_push_through;
   wire head_push_sibling;
   wire head_push_io;
+  wire [WHERE_W-1:0] head_push_where;
   wire head_pop;
   wire level_valid;
   wire [TICK_W-1:0] level_tick;
@@ -231,6 +240,12 @@ module bw_alc_walker #(
   assign head_push_sibling = lvl_push && !lvl_rsp_io && lvl_rsp_sibling;
   assign head_push_io = lvl_push && lvl_rsp_io;
 
+  // Tell the engine where a level of several orders sits, so that it reads the level ahead of
+  // the first fill there
+  wire lvl_rsp_deep = lvl_rsp_entry[`BW_LVL_COUNT] > ONE_ORDER;
+  assign head_push_where = lvl_push ? {lvl_rsp_location, lvl_rsp_entry[`BW_LVL_TICK], lvl_rsp_deep} :
+      {WHERE_W{1'b0}};
+
   // A level leaves the credit count once its head is queued or it is dropped
   wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_take} + {1'b0, level_drop};
 
@@ -267,7 +282,8 @@ module bw_alc_walker #(
     order_through_reg,
     order_sibling_reg,
     order_expire,
-    order_io_reg
+    order_io_reg,
+    order_where_reg
   };
 
   // The regular orders of the IO pass's side total exactly its regular volume, so the order
@@ -288,15 +304,17 @@ module bw_alc_walker #(
       .DEPTH  (HEAD_DEPTH),
       .COUNT_W(HEAD_COUNT_W)
   ) u_head_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(head_push),
       .s_ready(head_ready),
-      .s_data ({head_push_data, head_push_through, head_push_sibling, head_push_io}),
+      .s_data({
+        head_push_data, head_push_through, head_push_sibling, head_push_io, head_push_where
+      }),
       .m_valid(head_valid),
       .m_ready(head_pop),
-      .m_data ({head_data, head_through, head_sibling, head_io}),
-      .count  (head_count)
+      .m_data({head_data, head_through, head_sibling, head_io, head_where}),
+      .count(head_count)
   );
 
   bw_fifo #(
@@ -336,7 +354,10 @@ module bw_alc_walker #(
         op_through,
         op_sibling,
         op_expire,
-        op_io
+        op_io,
+        op_level_location,
+        op_level_tick,
+        op_level_ahead
       }),
       .count(op_count)
   );
@@ -474,6 +495,7 @@ module bw_alc_walker #(
       chase_through_reg <= from_head ? head_through : chase_through_reg;
       chase_sibling_reg <= from_head ? head_sibling : chase_sibling_reg;
       chase_io_reg      <= from_head ? head_io : chase_io_reg;
+      chase_where_reg   <= from_head ? head_where : chase_where_reg;
     end
     if (chase_take) begin
       order_handle_reg  <= chase_handle_reg;
@@ -483,6 +505,7 @@ module bw_alc_walker #(
       order_sibling_reg <= chase_sibling_reg;
       order_io_reg      <= chase_io_reg;
       order_class_reg   <= ost_rsp_class;
+      order_where_reg   <= chase_where_reg;
     end
   end
 

@@ -255,10 +255,19 @@ module bw_ost #(
   wire [`BW_INSTR_W-1:0] want_instr;
   wire [`BW_LVL_LOC_W-1:0] want_location;
   wire want_side;
+  wire level_ahead_read;
+  wire [`BW_LVL_LOC_W-1:0] op_level_location;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire level_waiting;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read the level of a fill ahead as the op arrives, while the ops before it run
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] arriving_aux = s_op_data[`BW_OP_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ahead_request = s_op_valid && s_op_ready && (s_op_data[`BW_OP_CODE] == `BW_OP_FILL) &&
+      arriving_aux[`BW_AUX_LEVEL_AHEAD];
 
   // Order store
   bw_ost_store #(
@@ -351,6 +360,14 @@ module bw_ost #(
       .op_instr                (op_instr),
       .op_tick                 (op_tick),
       .op_side                 (op_side),
+      .ahead_request           (ahead_request),
+      .ahead_side              (s_op_data[`BW_OP_SIDE]),
+      .ahead_instr             (s_op_data[`BW_OP_INSTR]),
+      .ahead_tick              (arriving_aux[`BW_AUX_LEVEL_TICK]),
+      .ahead_io                (arriving_aux[`BW_AUX_LEVEL_IO]),
+      .ahead_location          (arriving_aux[`BW_AUX_LEVEL_LOC]),
+      .ahead_read              (level_ahead_read),
+      .ahead_read_location     (op_level_location),
       .in_issue                (in_issue),
       .flush_all               (op_is_notice),
       .flush_price             (probe_first),
@@ -539,6 +556,8 @@ module bw_ost #(
       .op_otype(op_otype),
       .op_place(op_place),
       .op_places(op_places),
+      .level_ahead_read(level_ahead_read),
+      .op_level_location(op_level_location),
       .op_price(op_price),
       .op_session(op_session),
       .op_side(op_side),

@@ -18,6 +18,16 @@ module bw_ost_cache (
     input  wire                   drop_all,
     input  wire                   drop_price,
 
+    // Levels of arriving fills to read ahead, and the fill in its read cycle that may take one
+    input wire                     ahead_request,
+    input wire                     ahead_side,
+    input wire [  `BW_INSTR_W-1:0] ahead_instr,
+    input wire [   `BW_TICK_W-1:0] ahead_tick,
+    input wire                     ahead_io,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_location,
+    input wire                     ahead_read,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
+
     // Order just read
     input  wire                       order_side,
     input  wire [    `BW_INSTR_W-1:0] order_instr,
@@ -143,6 +153,8 @@ module bw_ost_cache (
 );
 
   localparam integer TAG_COUNT_W = 2;
+  localparam [1:0] TAG_READ = 2'd0;
+  localparam [1:0] TAG_PROBE = 2'd1;
 
   // Requests still to send
   reg level_wb_todo_reg;
@@ -152,9 +164,27 @@ module bw_ost_cache (
   reg totals_read_todo_reg;
   reg totals_wait_reg;
 
-  // Level reads and probes in flight, oldest in bit 0, set for a probe
+  // Level reads and probes in flight, at most three, oldest tag in bits 1:0. A tag is
+  // TAG_READ, TAG_PROBE or a read ahead with its side in bit 0 and bit 1 set.
   reg [TAG_COUNT_W-1:0] level_count_reg;
-  reg [1:0] level_tag_reg;
+  reg [TAG_COUNT_W-1:0] seq_count_reg;
+  reg [5:0] level_tag_reg;
+
+  // Level read ahead for each side: wanted, in flight, no longer wanted in flight, held
+  reg [1:0] ahead_want_reg;
+  reg [1:0] ahead_wait_reg;
+  reg [1:0] ahead_stale_reg;
+  reg [1:0] ahead_valid_reg;
+  reg [`BW_LVL_LOC_W-1:0] ahead_location_reg[0:1];
+  reg [`BW_INSTR_W-1:0] ahead_instr_reg[0:1];
+  reg [`BW_TICK_W-1:0] ahead_tick_reg[0:1];
+  reg [1:0] ahead_io_reg;
+  reg [`BW_LVL_ENTRY_W-1:0] ahead_entry_reg[0:1];
+  reg [1:0] ahead_sibling_reg;
+
+  // A replacement that waits for the victim buffer to drain
+  reg capture_wait_reg;
+  reg capture_side_reg;
 
   // Probe result
   reg probe_buy_found_reg;
@@ -198,8 +228,11 @@ module bw_ost_cache (
   reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
 
   // Responses are used in the cycle they arrive, the captured copy after
-  wire probe_arriving = lvl_rsp_valid && level_tag_reg[0];
-  wire read_arriving = lvl_rsp_valid && !level_tag_reg[0];
+  wire [1:0] oldest_tag = level_tag_reg[1:0];
+  wire probe_arriving = lvl_rsp_valid && (oldest_tag == TAG_PROBE);
+  wire read_arriving = lvl_rsp_valid && (oldest_tag == TAG_READ);
+  wire ahead_arriving = lvl_rsp_valid && oldest_tag[1];
+  wire ahead_arriving_side = oldest_tag[0];
 
   assign probe_buy_found = probe_arriving ? lvl_rsp_buy_found : probe_buy_found_reg;
   assign probe_buy_location = probe_arriving ? lvl_rsp_buy_location : probe_buy_location_reg;
@@ -217,18 +250,36 @@ module bw_ost_cache (
   assign probe_free_valid = probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg;
   assign probe_free_location = probe_arriving ? lvl_rsp_free_location : probe_free_location_reg;
 
+  // A fill takes its level from the read ahead when the cache misses it. The choice
+  // uses the location the op carries, so that it waits for no store read.
+  wire ahead_cached = level_valid_reg[op_side] && (level_location_reg[op_side] == ahead_read_location);
+  wire ahead_victim_free = !level_valid_reg[op_side] || !level_dirty_reg[op_side] ||
+      (!level_wb_todo_reg && !capture_wait_reg);
+  wire ahead_hit = ahead_read && ahead_valid_reg[op_side] && (ahead_location_reg[op_side] == ahead_read_location) &&
+      !ahead_cached && ahead_victim_free;
+
   // Entries for the order just read and for the op's own side
-  assign order_level_cached = level_valid_reg[order_side] && (level_location_reg[order_side] == order_level_location);
-  assign order_level_entry = (read_arriving && (pending_side == order_side)) ? lvl_rsp_read_entry :
-      level_entry_reg[order_side];
+  assign order_level_cached = ahead_hit ||
+      (level_valid_reg[order_side] && (level_location_reg[order_side] == order_level_location));
+  assign order_level_entry = ahead_hit ? ahead_entry_reg[op_side] :
+      ((read_arriving && (pending_side == order_side)) ? lvl_rsp_read_entry : level_entry_reg[order_side]);
   assign order_totals_hit = totals_valid_reg[order_side] && (totals_instr_reg[order_side] == order_instr);
   assign order_totals_entry = (agg_rsp_valid && (pending_side == order_side)) ? agg_rsp_entry :
       totals_entry_reg[order_side];
   assign op_totals_hit = totals_valid_reg[op_side] && (totals_instr_reg[op_side] == op_instr);
   assign op_totals_entry = (agg_rsp_valid && (pending_side == op_side)) ? agg_rsp_entry : totals_entry_reg[op_side];
 
-  // A read that replaces a dirty entry writes the old one back
-  wire new_level_wb = new_level_read && level_valid_reg[order_side] && level_dirty_reg[order_side];
+  // A read or a taken read ahead that replaces a dirty entry writes the old one back. A
+  // read that finds the victim buffer still full waits until it has drained, because the
+  // read may land before the old write-back leaves.
+  wire read_wb = new_level_read && level_valid_reg[order_side] && level_dirty_reg[order_side];
+  wire ahead_wb = ahead_hit && level_valid_reg[op_side] && level_dirty_reg[op_side];
+  wire victim_busy = level_wb_todo_reg;
+  wire capture_late = capture_wait_reg && !victim_busy;
+  wire new_level_wb = (read_wb && !victim_busy) || ahead_wb || capture_late;
+  wire wb_side = capture_late ? capture_side_reg : (ahead_wb ? op_side : order_side);
+  wire capture_wait_next = capture_wait_reg ? victim_busy : (read_wb && victim_busy);
+  wire read_blocked = capture_wait_reg || (read_wb && victim_busy);
   wire new_totals_wb = new_totals_read && totals_valid_reg[totals_side] && totals_dirty_reg[totals_side];
 
   // A placing op flushes a cached level only when it is removed or is the
@@ -252,21 +303,40 @@ module bw_ost_cache (
   wire level_write_back = (write_back_mask != 2'b00);
   wire totals_write_back = in_issue ? flush_totals : (idle && (totals_dirty_reg != 2'b00));
 
-  // Level port: queued write, flush, read, write-back, probe
+  // Level port: queued write, flush, read, write-back, probe, read ahead
 
-  wire want_level_wb = level_wb_todo_reg || new_level_wb;
+  // Send a wanted read ahead unless the cache has taken that level meanwhile
+  reg [1:0] ahead_cached_now;
+  integer ahead_side_index;
+  always @(*) begin
+    for (ahead_side_index = 0; ahead_side_index < 2; ahead_side_index = ahead_side_index + 1) begin
+      ahead_cached_now[ahead_side_index] = level_valid_reg[ahead_side_index] &&
+          (level_location_reg[ahead_side_index] == ahead_location_reg[ahead_side_index]);
+    end
+  end
+  wire [1:0] ahead_ready = ahead_want_reg & ~ahead_wait_reg & ~ahead_cached_now;
+  wire ahead_issue_side = !ahead_ready[0];
+
+  wire want_level_wb = level_wb_todo_reg;
   wire want_level_read = level_read_todo_reg || new_level_read;
   wire want_level_probe = level_probe_todo_reg || new_level_probe;
+  wire want_level_ahead = (ahead_ready != 2'b00);
+  wire read_go = want_level_read && !read_blocked;
   wire flush_level_side = !write_back_mask[0];
   wire level_from_queue = level_write_valid;
   wire level_from_flush = !level_from_queue && level_write_back;
-  wire level_from_read = !level_from_queue && !level_from_flush && want_level_read;
-  wire level_from_wb = !level_from_queue && !level_from_flush && !want_level_read && want_level_wb;
+  wire level_from_read = !level_from_queue && !level_from_flush && read_go;
+  wire level_from_wb = !level_from_queue && !level_from_flush && !read_go && want_level_wb;
   wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb &&
       want_level_probe;
-  assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read || level_from_probe;
+  wire level_from_ahead = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb &&
+      !want_level_probe && want_level_ahead;
+  assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read ||
+      level_from_probe || level_from_ahead;
   wire level_fire = lvl_req_valid && lvl_req_ready;
-  wire level_issue = level_fire && (level_from_read || level_from_probe);
+  wire seq_issue = level_fire && (level_from_read || level_from_probe);
+  wire ahead_fire = level_fire && level_from_ahead;
+  wire level_issue = seq_issue || ahead_fire;
   assign level_write_pop = level_write_valid && lvl_req_ready;
   // Send the level's key with a read, so that the read also finds the level of the
   // other class at that price
@@ -306,6 +376,11 @@ module bw_ost_cache (
       lvl_req_location   = read_location;
     end else if (level_from_probe) begin
       lvl_req_cmd = `BW_LVLREQ_PROBE;
+    end else if (level_from_ahead) begin
+      lvl_req_cmd        = `BW_LVLREQ_READ;
+      lvl_req_instrument = ahead_instr_reg[ahead_issue_side];
+      lvl_req_tick       = ahead_tick_reg[ahead_issue_side];
+      lvl_req_location   = ahead_location_reg[ahead_issue_side];
     end
     if (!lvl_change_found) lvl_change_qty = {`BW_SUM_W{1'b0}};
   end
@@ -346,28 +421,34 @@ module bw_ost_cache (
 
   // Requests and responses outstanding
 
-  wire level_wb_todo_next = want_level_wb && !(level_from_wb && lvl_req_ready);
+  wire level_wb_todo_next = new_level_wb || (level_wb_todo_reg && !(level_from_wb && lvl_req_ready));
   wire level_read_todo_next = want_level_read && !(level_from_read && lvl_req_ready);
   wire level_probe_todo_next = want_level_probe && !(level_from_probe && lvl_req_ready);
   wire totals_wb_todo_next = want_totals_wb && !(totals_from_wb && agg_req_ready);
   wire totals_read_todo_next = want_totals_read && !(totals_from_read && agg_req_ready);
   wire [TAG_COUNT_W-1:0] level_count_next = level_count_reg + {{(TAG_COUNT_W - 1) {1'b0}}, level_issue} -
       {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid};
+  wire seq_answer = read_arriving || probe_arriving;
+  wire [TAG_COUNT_W-1:0] seq_count_next = seq_count_reg + {{(TAG_COUNT_W - 1) {1'b0}}, seq_issue} -
+      {{(TAG_COUNT_W - 1) {1'b0}}, seq_answer};
   wire totals_wait_next = (totals_wait_reg && !agg_rsp_valid) || (totals_fire && totals_from_read);
+  // The op waits for its own reads and probes, never for a read ahead
   assign busy_next = level_wb_todo_next || level_read_todo_next || level_probe_todo_next || totals_wb_todo_next ||
-      totals_read_todo_next || (level_count_next != {TAG_COUNT_W{1'b0}}) || totals_wait_next;
+      totals_read_todo_next || (seq_count_next != {TAG_COUNT_W{1'b0}}) || totals_wait_next || capture_wait_next;
   assign level_waiting = (level_count_reg != {TAG_COUNT_W{1'b0}});
 
   // Shift out the answered tag, place a new one behind the rest
-  reg [1:0] level_tag_next;
+  wire [1:0] issue_tag = level_from_ahead ? {1'b1, ahead_issue_side} : (level_from_probe ? TAG_PROBE : TAG_READ);
+  wire [TAG_COUNT_W-1:0] tag_slot = level_count_reg - {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid};
+  reg [5:0] level_tag_next;
   always @(*) begin
-    level_tag_next = lvl_rsp_valid ? {1'b0, level_tag_reg[1]} : level_tag_reg;
+    level_tag_next = lvl_rsp_valid ? {2'b00, level_tag_reg[5:2]} : level_tag_reg;
     if (level_issue) begin
-      if ((level_count_reg - {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid}) == {TAG_COUNT_W{1'b0}}) begin
-        level_tag_next[0] = level_from_probe;
-      end else begin
-        level_tag_next[1] = level_from_probe;
-      end
+      case (tag_slot)
+        2'd0:    level_tag_next[1:0] = issue_tag;
+        2'd1:    level_tag_next[3:2] = issue_tag;
+        default: level_tag_next[5:4] = issue_tag;
+      endcase
     end
   end
 
@@ -380,7 +461,9 @@ module bw_ost_cache (
       totals_read_todo_reg <= 1'b0;
       totals_wait_reg      <= 1'b0;
       level_count_reg      <= {TAG_COUNT_W{1'b0}};
-      level_tag_reg        <= 2'b00;
+      seq_count_reg        <= {TAG_COUNT_W{1'b0}};
+      level_tag_reg        <= 6'd0;
+      capture_wait_reg     <= 1'b0;
     end else begin
       level_wb_todo_reg    <= level_wb_todo_next;
       level_read_todo_reg  <= level_read_todo_next;
@@ -389,7 +472,10 @@ module bw_ost_cache (
       totals_read_todo_reg <= totals_read_todo_next;
       totals_wait_reg      <= totals_wait_next;
       level_count_reg      <= level_count_next;
+      seq_count_reg        <= seq_count_next;
       level_tag_reg        <= level_tag_next;
+      capture_wait_reg     <= capture_wait_next;
+      if (read_wb && victim_busy) capture_side_reg <= order_side;
     end
   end
 
@@ -451,9 +537,31 @@ module bw_ost_cache (
   end
   wire read_sibling = read_override_reg ? read_override_live_reg : table_sibling;
 
+  // A level read ahead takes the flag from the table in the same way, and from the
+  // entry it replaces when that is its other level with changes not yet written
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_LVL_ENTRY_W-1:0] ahead_replaced = level_entry_reg[op_side];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ahead_override = level_valid_reg[op_side] && level_dirty_reg[op_side] &&
+      (ahead_replaced[`BW_LVL_INSTR] == ahead_instr_reg[op_side]) &&
+      (ahead_replaced[`BW_LVL_TICK] == ahead_tick_reg[op_side]) && (ahead_replaced[`BW_LVL_IO] != ahead_io_reg[op_side]);
+  wire ahead_sibling = ahead_override ? ahead_replaced[`BW_LVL_VALID] : ahead_sibling_reg[op_side];
+
+  reg ahead_table_sibling;
+  always @(*) begin
+    case ({
+      ahead_io_reg[ahead_arriving_side], ahead_arriving_side
+    })
+      2'b01:   ahead_table_sibling = lvl_rsp_sell_io_found;
+      2'b10:   ahead_table_sibling = lvl_rsp_buy_found;
+      2'b11:   ahead_table_sibling = lvl_rsp_sell_found;
+      default: ahead_table_sibling = lvl_rsp_buy_io_found;
+    endcase
+  end
+
   // A removal may commit in the cycle its level's read arrives
-  wire order_sibling = (read_arriving && (pending_side == order_side)) ? read_sibling :
-      level_sibling_reg[order_side];
+  wire order_sibling = ahead_hit ? ahead_sibling :
+      ((read_arriving && (pending_side == order_side)) ? read_sibling : level_sibling_reg[order_side]);
 
   // A level created or removed by a queued write is the other level of a cached one
   wire [1:0] push_sibling_hit;
@@ -472,11 +580,12 @@ module bw_ost_cache (
   // A removal held in the cache takes a price level with it when no other level is left there
   always @(posedge clk) begin
     if (read_arriving) level_sibling_reg[pending_side] <= read_sibling;
+    if (ahead_hit) level_sibling_reg[op_side] <= ahead_sibling;
     if (push_sibling_hit[0]) level_sibling_reg[0] <= level_push_entry[`BW_LVL_VALID];
     if (push_sibling_hit[1]) level_sibling_reg[1] <= level_push_entry[`BW_LVL_VALID];
     if (level_update && !level_update_entry[`BW_LVL_VALID])
       level_price_reg[order_side] <= !order_sibling;
-    if (new_level_wb) victim_price_reg <= level_price_reg[order_side];
+    if (new_level_wb) victim_price_reg <= level_price_reg[wb_side];
   end
 
   // Cache flags
@@ -493,11 +602,12 @@ module bw_ost_cache (
       if (totals_fire && totals_from_flush) totals_dirty_reg[flush_totals_side] <= 1'b0;
 
       // A replaced entry moves to the victim buffer until written back
-      if (new_level_wb) level_dirty_reg[order_side] <= 1'b0;
+      if (new_level_wb) level_dirty_reg[wb_side] <= 1'b0;
       if (new_totals_wb) totals_dirty_reg[totals_side] <= 1'b0;
 
       // Reads fill the entry of their side
       if (read_arriving) level_valid_reg[pending_side] <= 1'b1;
+      if (ahead_hit) level_valid_reg[op_side] <= 1'b1;
       if (agg_rsp_valid) totals_valid_reg[pending_side] <= 1'b1;
 
       // Flushed entries are dropped
@@ -519,10 +629,10 @@ module bw_ost_cache (
 
   always @(posedge clk) begin
     if (new_level_wb) begin
-      victim_level_location_reg <= level_location_reg[order_side];
-      victim_level_entry_reg    <= level_entry_reg[order_side];
-      victim_table_found_reg    <= level_table_found_reg[order_side];
-      victim_table_qty_reg      <= level_table_qty_reg[order_side];
+      victim_level_location_reg <= level_location_reg[wb_side];
+      victim_level_entry_reg    <= level_entry_reg[wb_side];
+      victim_table_found_reg    <= level_table_found_reg[wb_side];
+      victim_table_qty_reg      <= level_table_qty_reg[wb_side];
     end
     if (new_totals_wb) begin
       victim_totals_instr_reg <= totals_instr_reg[totals_side];
@@ -535,6 +645,12 @@ module bw_ost_cache (
       level_table_found_reg[pending_side] <= 1'b1;
       level_table_qty_reg[pending_side]   <= lvl_rsp_read_entry[`BW_LVL_QTY];
     end
+    if (ahead_hit) begin
+      level_entry_reg[op_side]       <= ahead_entry_reg[op_side];
+      level_location_reg[op_side]    <= ahead_location_reg[op_side];
+      level_table_found_reg[op_side] <= 1'b1;
+      level_table_qty_reg[op_side]   <= ahead_entry_reg[op_side][`BW_LVL_QTY];
+    end
     if (level_fire && level_from_flush) begin
       level_table_found_reg[flush_level_side] <= level_entry_reg[flush_level_side][`BW_LVL_VALID];
       level_table_qty_reg[flush_level_side]   <= level_entry_reg[flush_level_side][`BW_LVL_QTY];
@@ -546,6 +662,78 @@ module bw_ost_cache (
     if (totals_place) totals_entry_reg[op_side] <= totals_place_entry;
     if (totals_remove) totals_entry_reg[order_side] <= totals_remove_entry;
     if (level_update) level_entry_reg[order_side] <= level_update_entry;
+  end
+
+  // Read ahead bookkeeping. A read ahead is dropped when a write that the table takes
+  // or the write queue receives touches its price on its side, or when the cache reads
+  // the same level, so that a held read ahead always equals the table's entry.
+  wire port_write = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
+
+  // Take a new level for a side unless the cache or the read ahead already holds it
+  wire request_cached = level_valid_reg[ahead_side] && (level_location_reg[ahead_side] == ahead_location);
+  wire request_known = (ahead_want_reg[ahead_side] || ahead_valid_reg[ahead_side] ||
+      (ahead_wait_reg[ahead_side] && !ahead_stale_reg[ahead_side])) &&
+      (ahead_location_reg[ahead_side] == ahead_location);
+  wire ahead_target = ahead_request && !request_cached && !request_known;
+
+  genvar ahead_index;
+  generate
+    for (ahead_index = 0; ahead_index < 2; ahead_index = ahead_index + 1) begin : g_ahead
+      localparam [0:0] SIDE = ahead_index;
+      wire drop = drop_all ||
+          (port_write && ((lvl_req_location == ahead_location_reg[ahead_index]) ||
+          ((lvl_req_entry[`BW_LVL_SIDE] == SIDE) &&
+          (lvl_req_entry[`BW_LVL_INSTR] == ahead_instr_reg[ahead_index]) &&
+          (lvl_req_entry[`BW_LVL_TICK] == ahead_tick_reg[ahead_index])))) ||
+          (level_push_valid && (level_push_entry[`BW_LVL_SIDE] == SIDE) &&
+          (level_push_entry[`BW_LVL_INSTR] == ahead_instr_reg[ahead_index]) &&
+          (level_push_entry[`BW_LVL_TICK] == ahead_tick_reg[ahead_index])) ||
+          (read_arriving && (pending_side == SIDE) && (pending_location == ahead_location_reg[ahead_index]));
+      wire arriving = ahead_arriving && (ahead_arriving_side == SIDE);
+      wire keep = arriving && !ahead_stale_reg[ahead_index] && !drop && !ahead_cached_now[ahead_index];
+      wire send = ahead_fire && (ahead_issue_side == SIDE);
+      wire take = ahead_hit && (op_side == SIDE);
+      wire target = ahead_target && (ahead_side == SIDE);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ahead_want_reg[ahead_index]  <= 1'b0;
+          ahead_wait_reg[ahead_index]  <= 1'b0;
+          ahead_stale_reg[ahead_index] <= 1'b0;
+          ahead_valid_reg[ahead_index] <= 1'b0;
+        end else begin
+          // Wanted until sent, or until the cache holds the level
+          if (target) ahead_want_reg[ahead_index] <= 1'b1;
+          else if (send || drop_all || (ahead_want_reg[ahead_index] && ahead_cached_now[ahead_index]))
+            ahead_want_reg[ahead_index] <= 1'b0;
+
+          // One read in flight, let go when its level is no longer wanted
+          if (send) ahead_wait_reg[ahead_index] <= 1'b1;
+          else if (arriving) ahead_wait_reg[ahead_index] <= 1'b0;
+          if (send) ahead_stale_reg[ahead_index] <= drop || target;
+          else if (arriving) ahead_stale_reg[ahead_index] <= 1'b0;
+          else if (ahead_wait_reg[ahead_index] && (drop || target))
+            ahead_stale_reg[ahead_index] <= 1'b1;
+
+          // Held from its answer until taken, dropped or replaced
+          if (target || take || drop) ahead_valid_reg[ahead_index] <= 1'b0;
+          else if (keep) ahead_valid_reg[ahead_index] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (ahead_target) begin
+      ahead_location_reg[ahead_side] <= ahead_location;
+      ahead_instr_reg[ahead_side]    <= ahead_instr;
+      ahead_tick_reg[ahead_side]     <= ahead_tick;
+      ahead_io_reg[ahead_side]       <= ahead_io;
+    end
+    if (ahead_arriving) begin
+      ahead_entry_reg[ahead_arriving_side]   <= lvl_rsp_read_entry;
+      ahead_sibling_reg[ahead_arriving_side] <= ahead_table_sibling;
+    end
   end
 
   // Count removed levels not yet written back, and created ones not yet sent

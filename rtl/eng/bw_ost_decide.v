@@ -77,6 +77,8 @@ module bw_ost_decide #(
     output wire [    `BW_PRICE_W-1:0] op_price,
     output wire [      `BW_QTY_W-1:0] op_qty,
     output wire [       `BW_OP_W-1:0] op,
+    output wire                       level_ahead_read,
+    output wire [  `BW_LVL_LOC_W-1:0] op_level_location,
     output wire [  `BW_SESSION_W-1:0] op_session,
     output wire                       op_side,
     output wire [     `BW_TICK_W-1:0] op_tick,
@@ -216,6 +218,11 @@ module bw_ost_decide #(
   wire [7:0] op_flags = op_reg[`BW_OP_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
   assign op_epoch = op_reg[`BW_OP_EPOCH];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A fill carries its level's location and read-ahead flag here
+  wire [63:0] op_aux = op_reg[`BW_OP_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign op_level_location = op_aux[`BW_AUX_LEVEL_LOC];
 
   assign op_is_add = (op_code == `BW_OP_ADD);
   assign op_is_cancel = (op_code == `BW_OP_CANCEL);
@@ -229,6 +236,9 @@ module bw_ost_decide #(
   wire op_by_handle = op_is_fill || op_is_purge || op_is_export;
   assign op_is_remove = op_is_cancel || op_is_fill || op_is_free;
   assign op_is_sync = op_is_indicative && op_flags[`BW_IND_SYNC];
+
+  // A fill whose level was read ahead may take it as its order is read
+  assign level_ahead_read = in_read && op_is_fill && op_aux[`BW_AUX_LEVEL_AHEAD];
   // An indicative sync op flushes and drains like a notice op, so the tables match the book as it commits
   assign op_is_notice = op_is_sync || (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
       (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
