@@ -100,7 +100,26 @@ module bw_eng_checker #(
     input wire        cache_sibling,
     input wire        expire_commit,
     input wire        expire_first,
-    input wire        expire_frees
+    input wire        expire_frees,
+
+    // Level read ahead and the victim buffer
+    input wire                     ahead_read,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
+    input wire [`BW_LVL_LOC_W-1:0] order_level_location,
+    input wire                     ahead_op_side,
+    input wire                     order_side,
+    input wire                     ahead_take,
+    input wire [              1:0] ahead_held,
+    input wire [              1:0] ahead_cached,
+    input wire [              1:0] ahead_wait,
+    input wire                     ahead_arriving,
+    input wire                     ahead_arriving_side,
+    input wire [              1:0] level_tags,
+    input wire                     level_issue,
+    input wire                     victim_load,
+    input wire                     victim_busy,
+    input wire                     capture_wait,
+    input wire                     read_sent
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -336,6 +355,42 @@ module bw_eng_checker #(
   a_expire_frees :
   assert property (@(posedge clk) disable iff (!rst_n) expire_commit |-> !expire_first && expire_frees);
 
+  // A fill that may take a level read ahead names the level its order sits on
+  a_ahead_location :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_read |-> (ahead_read_location == order_level_location) && (ahead_op_side == order_side));
+
+  // A held read ahead never copies the level its side's cache holds
+  a_ahead_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) (ahead_held & ahead_cached) == 2'b00);
+
+  // One read ahead per side in flight, and at most three level requests in all
+  a_ahead_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_arriving |-> ahead_wait[ahead_arriving_side]);
+
+  a_level_tags_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (level_tags == 2'd3) && level_issue |-> lvl_rsp_valid);
+
+  // The victim buffer takes an entry only once its last one has been written back, and
+  // a read that waits for it is sent only after
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_load |-> !victim_busy);
+
+  a_read_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait);
+
+  a_take_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_take |-> !capture_wait);
+
+  c_ahead_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) ahead_take);
+
+  c_ahead_replaces_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n) ahead_take && victim_load);
+
+  c_read_waits_for_victim :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_wait);
+
   c_level_beside_other_class :
   cover property (@(posedge clk) disable iff (!rst_n) place_commit && place_new_level && !place_new_price);
 
@@ -469,5 +524,22 @@ bind bw_eng bw_eng_checker #(
     .expire_commit     (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_decide.op_is_export &&
                         u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_EXPIRE]),
     .expire_first      (u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_FIRST]),
-    .expire_frees      (u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_complete)
+    .expire_frees      (u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_complete),
+    .ahead_read        (u_ost.level_ahead_read),
+    .ahead_read_location(u_ost.op_level_location),
+    .order_level_location(u_ost.order_level_location),
+    .ahead_op_side     (u_ost.op_side),
+    .order_side        (u_ost.order_side_now),
+    .ahead_take        (u_ost.u_cache.ahead_hit),
+    .ahead_held        (u_ost.u_cache.ahead_valid_reg),
+    .ahead_cached      (u_ost.u_cache.ahead_cached_now),
+    .ahead_wait        (u_ost.u_cache.ahead_wait_reg),
+    .ahead_arriving    (u_ost.u_cache.ahead_arriving),
+    .ahead_arriving_side(u_ost.u_cache.ahead_arriving_side),
+    .level_tags        (u_ost.u_cache.level_count_reg),
+    .level_issue       (u_ost.u_cache.level_issue),
+    .victim_load       (u_ost.u_cache.new_level_wb),
+    .victim_busy       (u_ost.u_cache.level_wb_todo_reg),
+    .capture_wait      (u_ost.u_cache.capture_wait_reg),
+    .read_sent         (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read)
 );

@@ -520,15 +520,16 @@ void test_latency(Harness& h) {
 // ---------------------------------------------------------------------------
 // Allocation rate: one execution report every 2 cycles
 
-void alloc_rate_case(Harness& h, int instrument, bool alone) {
+void alloc_rate_case(Harness& h, int instrument, int levels) {
   uint64_t end = h.now() + build_time(h, 800);
   bw::InstrSetup s = bw::default_setup(ref_of(instrument));
   s.end = end;
   h.configure_open(instrument, s);
   const int per_side = 400;
+  const int per_level = per_side / levels;
   for (int k = 0; k < per_side; ++k) {
-    int buy_index = alone ? 1100 + k : 1100;
-    int sell_index = alone ? 600 + k : 600;
+    int buy_index = 1100 + k / per_level;
+    int sell_index = 600 + k / per_level;
     h.send_record(add_order(h, instrument, 3, 0, price_at(instrument, buy_index), 5));
     h.send_record(add_order(h, instrument, 4, 1, price_at(instrument, sell_index), 5));
   }
@@ -549,7 +550,10 @@ void alloc_rate_case(Harness& h, int instrument, bool alone) {
     char text[200];
     std::snprintf(text, sizeof text,
                   "%s: %zu execution reports, one every %.3f cycles sustained, %.3f overall (target 2)",
-                  alone ? "every order alone on its level" : "one level a side", cycles.size(), interval, overall);
+                  levels == per_side ? "every order alone on its level"
+                  : levels == 1      ? "one level a side"
+                                     : "four levels a side, both sides moving together",
+                  cycles.size(), interval, overall);
     h.note(text);
     h.check(interval <= 2.0, std::string("allocation rate target missed, ") + text);
   }
@@ -558,8 +562,10 @@ void alloc_rate_case(Harness& h, int instrument, bool alone) {
 void test_alloc_rate(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  alloc_rate_case(h, 0, false);
-  alloc_rate_case(h, 1, true);
+  alloc_rate_case(h, 0, 1);
+  alloc_rate_case(h, 1, 400);
+  // Both walkers move to a new level of 100 orders after the same fill count
+  alloc_rate_case(h, 2, 4);
 }
 
 // ---------------------------------------------------------------------------
