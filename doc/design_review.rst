@@ -354,11 +354,10 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        the union of the four planes, and each walker searches only the plane of its
        own class, so it never visits a tick of the other class.
      - top: ``io_alloc_rate`` (the same book with 150 orders on each regular level:
-       the IO-only ticks cost nothing, 2.004 cycles per report with and without
-       them, which misses the target by the 2 cycles of a move between two deep
-       levels, listed in the known issues; an alternating book of regular and IO
-       levels, 2.000), ``random_kinds``, ``feed_kinds``; the book monitor compares
-       all four planes
+       the IO-only ticks cost nothing, and with the level read ahead the move
+       between the two deep buy levels costs nothing either, 2.000 cycles per
+       report; an alternating book of regular and IO levels, 2.000),
+       ``random_kinds``, ``feed_kinds``; the book monitor compares all four planes
    * - DR-38
      - A CO add in an opening auction whose client order ID is live on its session.
        Code order gives ``DUPLICATE_ID`` (18), while the class is refused first with

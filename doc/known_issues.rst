@@ -22,18 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Allocation rate across a move between deep levels
-     - ``io_alloc_rate`` fails. On the DR-37 book, with 150 orders on each regular
-       level, allocation gives one report every 2.004 cycles over the middle 80% of
-       its 600 reports (2.007 over all), against one every 2 cycles. The IO-only
-       ticks cost nothing: the same book without its IO orders gives the same
-       figures. The 2 cycles are lost where a side moves from one level of several
-       orders to the next, because the first fill at the new level finds its level
-       entry outside the engine's cache and waits 3 cycles for the read, and the
-       order store has no spare port to win the cycles back. Release 1.0 has the
-       same loss, which ``alloc_rate`` does not reach (one level a side, or one
-       order a level). The fix is to carry the level's location in the fill op so
-       that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
    * - Decision latency behind a replaying hold list
      - ``latency_replay`` fails. While one instrument's held records replay into
        the engine and another instrument's export has begun, 10 of 12 ends of a

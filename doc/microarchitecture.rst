@@ -357,7 +357,9 @@ engine checker asserts the window's rules.
    * - ``FILL``
      - alc
      - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``, ``FLAGS``
-       (``BW_WALK_SIBLING``)
+       (``BW_WALK_SIBLING``), ``AUX`` (the order's level: location, band index and
+       class in ``BW_AUX_LEVEL_LOC``, ``BW_AUX_LEVEL_TICK`` and ``BW_AUX_LEVEL_IO``,
+       read-ahead flag in ``BW_AUX_LEVEL_AHEAD``)
      - execution report
      - no
    * - ``PURGE``
@@ -726,8 +728,8 @@ holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify`
    * - ``bw_ost_front``
      - op queue, next op and its order-ID lookup, order-ID port
    * - ``bw_ost_cache``
-     - level and totals caches, probe result, level and totals ports, level change
-       notices
+     - level and totals caches, level reads ahead, probe result, level and totals
+       ports, level change notices
    * - ``bw_ost_store``
      - order RAMs and the store walker ports
    * - ``bw_ost_free``
@@ -1596,7 +1598,8 @@ queues have drained, so the scan, the walkers after a fence, and phase control n
 see a book with writes still held. While no op is in the sequencer, dirty cache
 entries are written back, so the tables catch up with the committed book within a few
 idle cycles. A fill that completes the only order of a level removes the level without
-reading it.
+reading it, and the first fill at a level of several orders finds it read ahead (see
+Level read ahead).
 
 Port budget
 -----------
@@ -1635,7 +1638,7 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - 1 probe when the new place is in band, 1 read of the level left unless cached
        or the same, 1 write for each level touched
      - 1 read, 1 write (0 reads when cached or when the order is alone on its
-       level)
+       level; the first fill at a level of several orders reads it ahead)
      - as a fill
      - 1 read
    * - bitmap rows
@@ -1686,6 +1689,42 @@ its ``UNCROSS`` op until its result op is granted, about L + 35 cycles. Ingress 
 only during the scan of a book with more than about 200 prices. In ``export_wait`` the
 large book's own end (about 2,000 prices) makes the longest record wait of the test,
 2,049 cycles.
+
+Level read ahead
+----------------
+
+When a side moves from one level of several orders to the next, its first fill there
+needs the new level's entry. Read at that point, the entry would hold the fill for 3
+cycles, and at one fill every 2 cycles the order store has no spare port to win them
+back. The walker therefore gives every fill the location, band index and class of
+the order's level as its level lookup found them, and sets ``BW_AUX_LEVEL_AHEAD``
+when the level held more than one order. As such a fill enters the order store,
+``bw_ost_cache`` reads the level into a read-ahead entry of the fill's side, unless
+the side's cache entry or read-ahead entry already holds it. The read goes with the
+level's key, so it also returns whether the other class's level at that price is
+live, and it has the lowest priority on the level port. A fill whose level misses the
+cache takes the read-ahead entry in its read cycle, and the entry it replaces goes to
+the victim buffer as it would for a read. The choice compares the location that the
+op carries, so it waits for no store read. The book engine checker asserts that this
+location is the order's own.
+
+A read-ahead entry is dropped, and a read still in flight is let go, when a write for
+its instrument, side and band index is queued or reaches the table, when a write
+reaches its location, when the cache reads the same level, or when a notice op
+flushes the cache. A held entry therefore equals the table's entry, and the flag of
+the other class's level is corrected from the replaced cache entry as for a read.
+Each side keeps one read ahead in flight, and a fill of a newer level takes the
+entry over before an older one is used. The victim buffer holds one entry, so a read
+that must replace a dirty entry while the buffer still waits for its write-back is
+sent only once the buffer has drained. Otherwise its answer could overwrite the
+entry before it is saved.
+
+The top-level test ``io_alloc_rate`` (``make top-io_alloc_rate-layout-1``) gives one
+report every 2.000 cycles over the middle 80% of the DR-37 book's 600 reports (2.002
+over all), with 150 orders on each regular level. Without the read ahead the move
+from the buy level at 2000 to the one at 1030 cost 2 cycles (2.004). The third book
+of ``alloc_rate`` (``make top-alloc_rate-layout-1``), four levels of 100 orders a
+side whose walkers move together, gives 2.000 (2.001 over all).
 
 Allocation bound
 ----------------

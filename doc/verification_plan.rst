@@ -1049,13 +1049,15 @@ Targets
        stricter than the requirement
    * - One execution report every 2 cycles
      - ``alloc_rate``
-     - 400 orders a side, once on one level a side and once each alone on its
-       level, all filled, egress ready and no other traffic. The rate is taken
-       over the middle 80% of the reports, so the start and the end of the
-       allocation are left out. Fails above one report every 2 cycles in either
-       book. This reading of "sustains" was adopted after the first runs, which
-       measured the rate over all reports and gave 2.003 in both books (about
-       three cycles more over the whole allocation); both figures are printed
+     - 400 orders a side, once on one level a side, once each alone on its level
+       and once on four levels of 100 orders a side, so that both walkers reach a
+       new level after the same fill, all filled, egress ready and no other
+       traffic. The rate is taken over the middle 80% of the reports, so the
+       start and the end of the allocation are left out. Fails above one report
+       every 2 cycles in any book. This reading of "sustains" was adopted after
+       the first runs, which measured the rate over all reports and gave 2.003 in
+       the first two books (about three cycles more over the whole allocation);
+       both figures are printed
 
    * - ``tready`` low on at most 2% of cycles, with indicatives
      - ``tready_ind`` (layout and full size)

@@ -152,8 +152,10 @@ yet collected here.
 | Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
 | Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 59 to 61 cycles for L = 2 (L + 59 at worst) | `make test-top` (`probe_alloc_latency`) |
 | Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 ends held to the budget, worst L + 49; the two ends that found the queue full or the scan unit busy published after the export | `make test-top` (`order_queue_full`, full) |
-| Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
-| Allocation, every order alone on its level | one report every 2 cycles | 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
+| Allocation, egress ready, one deep level a side | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.001 over all reports) | `make test-top` (`alloc_rate`) |
+| Allocation, every order alone on its level | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
+| Allocation, four levels of 100 orders a side, both sides moving together | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.001 over all reports) | `make test-top` (`alloc_rate`) |
+| Allocation of the DR-37 book, 150 orders on each regular level and IO-only ticks between the two buy levels | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.002 over all reports); 2.004 before it | `make test-top` (`io_alloc_rate`) |
 | Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,171 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
 | Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages), hand-off 554,165 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
