@@ -1714,10 +1714,15 @@ reaches its location, when the cache reads the same level, or when a notice op
 flushes the cache. A held entry therefore equals the table's entry, and the flag of
 the other class's level is corrected from the replaced cache entry as for a read.
 Each side keeps one read ahead in flight, and a fill of a newer level takes the
-entry over before an older one is used. The victim buffer holds one entry, so a read
-that must replace a dirty entry while the buffer still waits for its write-back is
-sent only once the buffer has drained. Otherwise its answer could overwrite the
-entry before it is saved.
+entry over before an older one is used.
+
+A fill that takes a read ahead commits at once, while the cache entry it replaced
+may still wait in the victim buffer for its write-back. Until that write-back has
+reached the table, every level read waits, a notice op waits as it does for the
+write queues, and an order alone on the level in the buffer is read instead of being
+removed without a read. A read that must itself replace a dirty entry while the
+buffer is full moves that entry in only once the buffer has drained, because the
+read's answer would otherwise overwrite it.
 
 The top-level test ``io_alloc_rate`` (``make top-io_alloc_rate-layout-1``) gives one
 report every 2.000 cycles over the middle 80% of the DR-37 book's 600 reports (2.002

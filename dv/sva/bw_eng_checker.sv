@@ -119,7 +119,10 @@ module bw_eng_checker #(
     input wire                     victim_load,
     input wire                     victim_busy,
     input wire                     capture_wait,
-    input wire                     read_sent
+    input wire                     read_sent,
+    input wire                     other_write_sent,
+    input wire [`BW_LVL_LOC_W-1:0] write_location,
+    input wire [`BW_LVL_LOC_W-1:0] victim_location
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -377,7 +380,12 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) victim_load |-> !victim_busy);
 
   a_read_after_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait && !victim_busy);
+
+  // No other write reaches a level whose write-back still waits in the victim buffer
+  a_victim_written_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      other_write_sent && victim_busy |-> write_location != victim_location);
 
   a_take_without_wait :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_take |-> !capture_wait);
@@ -541,5 +549,8 @@ bind bw_eng bw_eng_checker #(
     .victim_load       (u_ost.u_cache.new_level_wb),
     .victim_busy       (u_ost.u_cache.level_wb_todo_reg),
     .capture_wait      (u_ost.u_cache.capture_wait_reg),
-    .read_sent         (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read)
+    .read_sent         (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read),
+    .other_write_sent  (u_ost.u_cache.port_write && !u_ost.u_cache.level_from_wb),
+    .write_location    (u_ost.lvl_req_location),
+    .victim_location   (u_ost.u_cache.victim_level_location_reg)
 );

@@ -191,6 +191,7 @@ module bw_ost #(
   wire [`BW_QTY_W-1:0] order_disp;
   wire [`BW_INSTR_W-1:0] order_instr_now;
   wire order_level_cached;
+  wire order_level_victim;
   wire [`BW_LVL_ENTRY_W-1:0] order_level_entry;
   wire [`BW_LVL_LOC_W-1:0] order_level_location;
   wire [`BW_HANDLE_W-1:0] order_next_now;
@@ -379,6 +380,7 @@ module bw_ost #(
       .order_instr             (order_instr_now),
       .order_level_location    (order_level_location),
       .order_level_cached      (order_level_cached),
+      .order_level_victim      (order_level_victim),
       .order_level_entry       (order_level_entry),
       .order_totals_hit        (order_totals_hit),
       .order_totals_entry      (order_totals_entry),
@@ -568,6 +570,7 @@ module bw_ost #(
       .order_disp(order_disp),
       .order_instr_now(order_instr_now),
       .order_level_cached(order_level_cached),
+      .order_level_victim(order_level_victim),
       .order_level_entry(order_level_entry),
       .order_level_location(order_level_location),
       .order_next_now(order_next_now),

@@ -35,6 +35,7 @@ module bw_ost_cache (
     input  wire [    `BW_CLASS_W-1:0] order_class,
     input  wire [  `BW_LVL_LOC_W-1:0] order_level_location,
     output wire                       order_level_cached,
+    output wire                       order_level_victim,
     output wire [`BW_LVL_ENTRY_W-1:0] order_level_entry,
     output wire                       order_totals_hit,
     output wire [`BW_AGG_ENTRY_W-1:0] order_totals_entry,
@@ -261,6 +262,8 @@ module bw_ost_cache (
   // Entries for the order just read and for the op's own side
   assign order_level_cached = ahead_hit ||
       (level_valid_reg[order_side] && (level_location_reg[order_side] == order_level_location));
+  // The order's level still waits in the victim buffer for its write-back
+  assign order_level_victim = level_wb_todo_reg && (victim_level_location_reg == order_level_location);
   assign order_level_entry = ahead_hit ? ahead_entry_reg[op_side] :
       ((read_arriving && (pending_side == order_side)) ? lvl_rsp_read_entry : level_entry_reg[order_side]);
   assign order_totals_hit = totals_valid_reg[order_side] && (totals_instr_reg[order_side] == order_instr);
@@ -279,7 +282,10 @@ module bw_ost_cache (
   wire new_level_wb = (read_wb && !victim_busy) || ahead_wb || capture_late;
   wire wb_side = capture_late ? capture_side_reg : (ahead_wb ? op_side : order_side);
   wire capture_wait_next = capture_wait_reg ? victim_busy : (read_wb && victim_busy);
-  wire read_blocked = capture_wait_reg || (read_wb && victim_busy);
+
+  // A taken read ahead lets its op commit while its write-back waits, so a later read
+  // waits for that write-back in case it reads the same level
+  wire read_blocked = capture_wait_reg || victim_busy;
   wire new_totals_wb = new_totals_read && totals_valid_reg[totals_side] && totals_dirty_reg[totals_side];
 
   // A placing op flushes a cached level only when it is removed or is the
@@ -295,7 +301,8 @@ module bw_ost_cache (
   wire [1:0] flush_level_mask = flush_all ? level_dirty_reg : (flush_price ? (level_dirty_reg & level_drop) : 2'b00);
   wire flush_level = (flush_level_mask != 2'b00);
   wire flush_totals = flush_all && (totals_dirty_reg != 2'b00);
-  assign flushing = flush_level || flush_totals;
+  // A notice op also waits for the victim buffer, so that its listeners see every write
+  assign flushing = flush_level || flush_totals || (flush_all && level_wb_todo_reg);
 
   // With no op in the sequencer, write dirty entries back so the tables catch
   // up with the committed book; the entries stay valid for later hits

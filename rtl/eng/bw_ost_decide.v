@@ -86,6 +86,7 @@ module bw_ost_decide #(
     input  wire                       op_totals_hit,
     input  wire [    `BW_INSTR_W-1:0] order_instr_now,
     input  wire                       order_level_cached,
+    input  wire                       order_level_victim,
     input  wire [`BW_LVL_ENTRY_W-1:0] order_level_entry,
     input  wire [  `BW_LVL_LOC_W-1:0] order_level_location,
     input  wire [   `BW_HANDLE_W-1:0] order_next_now,
@@ -372,8 +373,10 @@ module bw_ost_decide #(
   wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
   wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
   wire alone_cached = order_level_cached;
+  // A level waiting in the victim buffer is read instead, so that its removal follows
+  // the write-back
   assign rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known &&
-      !order_prev_valid_now && !order_next_valid_now && !alone_cached;
+      !order_prev_valid_now && !order_next_valid_now && !alone_cached && !order_level_victim;
   reg [`BW_LVL_ENTRY_W-1:0] alone_level;
   always @(*) begin
     alone_level = {`BW_LVL_ENTRY_W{1'b0}};
