@@ -128,6 +128,11 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - Level read ahead not in a proof
+     - The order store proof sends fills without the read-ahead flag, so the read
+       ahead and the victim buffer rules that came with it are checked only in
+       simulation, by the book monitor and the book engine checker's assertions in
+       ``alloc_rate``, ``io_alloc_rate`` and the random sessions.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -260,6 +265,11 @@ Timing and layout
        top the phase control's 30 ps hold margin. The run with that margin on the
        release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
        unit-by-unit layout stays the layout result.
+   * - Level read ahead not timed
+     - The read ahead adds a select of the read-ahead entry to the fill's read
+       cycle in ``bw_ost_cache``, a location compare to the level port's write
+       path and wider walker queues in ``bw_alc_walker``. Neither synthesis nor the
+       layout of ``bw_ost`` and ``bw_alc`` was run on it.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order
