@@ -1713,8 +1713,8 @@ its instrument, side and band index is queued or reaches the table, when a write
 reaches its location, when the cache reads the same level, or when a notice op
 flushes the cache. A held entry therefore equals the table's entry, and the flag of
 the other class's level is corrected from the replaced cache entry as for a read.
-Each side keeps one read ahead in flight, and a fill of a newer level takes the
-entry over before an older one is used.
+Each side has one read-ahead entry and one read in flight. A fill of another level
+that arrives before the held entry is taken replaces it.
 
 A fill that takes a read ahead commits at once, while the cache entry it replaced
 may still wait in the victim buffer for its write-back. Until that write-back has
