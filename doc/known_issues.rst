@@ -22,18 +22,6 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Allocation rate across a move between deep levels
-     - ``io_alloc_rate`` fails. On the DR-37 book, with 150 orders on each regular
-       level, allocation gives one report every 2.004 cycles over the middle 80% of
-       its 600 reports (2.007 over all), against one every 2 cycles. The IO-only
-       ticks cost nothing: the same book without its IO orders gives the same
-       figures. The 2 cycles are lost where a side moves from one level of several
-       orders to the next, because the first fill at the new level finds its level
-       entry outside the engine's cache and waits 3 cycles for the read, and the
-       order store has no spare port to win the cycles back. Release 1.0 has the
-       same loss, which ``alloc_rate`` does not reach (one level a side, or one
-       order a level). The fix is to carry the level's location in the fill op so
-       that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
    * - Decision latency and ``tready`` against wide ends
      - ``tready_ends`` fails at both sizes. While other instruments' records
        arrive at full rate, the ends that the budget holds publish their result
@@ -150,6 +138,11 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - Level read ahead not in a proof
+     - The order store proof sends fills without the read-ahead flag, so the read
+       ahead and the victim buffer rules that came with it are checked only in
+       simulation, by the book monitor and the book engine checker's assertions in
+       ``alloc_rate``, ``io_alloc_rate`` and the random sessions.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -288,6 +281,11 @@ Timing and layout
        top the phase control's 30 ps hold margin. The run with that margin on the
        release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
        unit-by-unit layout stays the layout result.
+   * - Level read ahead not timed
+     - The read ahead adds a select of the read-ahead entry to the fill's read
+       cycle in ``bw_ost_cache``, a location compare to the level port's write
+       path and wider walker queues in ``bw_alc_walker``. Neither synthesis nor the
+       layout of ``bw_ost`` and ``bw_alc`` was run on it.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order
