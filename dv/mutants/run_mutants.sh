@@ -58,10 +58,14 @@ PY
   local status=0
   # Mutants run side by side, so each simulator build takes one job
   (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build JOBS=1) > "$dir/run.log" 2>&1 || status=$?
-  # A row names a unit test, or a top-level run as top-<test>-<size>-<seed>
-  local sim=$dir/build/unit/$unit/sim
+  # A row names a unit test, or a top-level run as top-<test>-<size>-<seed>. Take
+  # the simulator that the named test builds, because a unit can have more than
+  # one testbench (bw_unx rows name the bw_unx_ind testbench too)
+  local sim
   case $test in
+    test-unit-*) sim=$dir/build/unit/${test#test-unit-}/sim ;;
     top-*) sim=$dir/build/top/$(echo "$test" | cut -d- -f3)/sim ;;
+    *) sim=$dir/build/unit/$unit/sim ;;
   esac
   if [ ! -x "$sim" ]; then
     echo "$id NOT-BUILT $unit $file:$line"
