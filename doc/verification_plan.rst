@@ -1544,6 +1544,15 @@ CI run of release 1.0, which held the first 35 rows, every named test passed on 
 clean copy, and of the 35 mutants 30 were killed, four (M16, M20, M28 and M37)
 proved equivalent and one (M27) waived (``make mutants``).
 
+On the RTL of release 1.1 (revision ``1246bab``) every named test passed on a clean
+copy, and of the 75 mutants 69 were killed, five (M16, M20, M28, M37 and M76)
+proved equivalent and one (M27) waived, so none survived (``make mutants``, 35
+minutes with ``MUTANT_JOBS=2`` on a loaded machine). That run first reported M66,
+M67, M70 and M71 as not built, although their test had failed. These rows name the
+``bw_unx_ind`` testbench of the scan unit, and the runner looked for the simulator
+under the row's unit. It now takes the simulator that the named test builds, and
+with that change all four are killed.
+
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
 
