@@ -1460,6 +1460,19 @@ Continuous assignments carry no points, so files made only of them (``bw_top``,
 every step sharing the eight cores, the coverage step finished 1,030 s after the
 start (``make coverage``).
 
+On the RTL of release 1.1 (revision ``1246bab``) ``make coverage-runs`` ran every
+unit seed and all 107 layout-size lines of the run list, 154 runs, and every run
+passed except the two listed as known failures, whose data is counted. Together they
+reach 878 of 881 line points (99.7%) and 1,461 of 1,464 branch points (99.8%), and
+the unit tests alone reach 876 of 880 (99.5%) and 1,457 of 1,462 (99.7%). Over
+these runs 271 of the 272 cover points are reached. The one left,
+``order_decided_waiting_full``, is counted only at full size by
+``order_queue_full``, and with the tallies of that full-size run and of
+``same_end_all`` added all 272 are reached. The other ten full-size lines were not
+part of this measurement, so the whole coverage step was not run end to end. The
+runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
+of processor time.
+
 Synthesized netlist
 ===================
 
