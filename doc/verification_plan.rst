@@ -1489,6 +1489,19 @@ Continuous assignments carry no points, so files made only of them (``bw_top``,
 every step sharing the eight cores, the coverage step finished 1,030 s after the
 start (``make coverage``).
 
+On the RTL of release 1.1 (revision ``1246bab``) ``make coverage-runs`` ran every
+unit seed and all 107 layout-size lines of the run list, 154 runs, and every run
+passed except the two listed as known failures, whose data is counted. Together they
+reach 878 of 881 line points (99.7%) and 1,461 of 1,464 branch points (99.8%), and
+the unit tests alone reach 876 of 880 (99.5%) and 1,457 of 1,462 (99.7%). Over
+these runs 271 of the 272 cover points are reached. The one left,
+``order_decided_waiting_full``, is counted only at full size by
+``order_queue_full``, and with the tallies of that full-size run and of
+``same_end_all`` added all 272 are reached. The other ten full-size lines were not
+part of this measurement, so the whole coverage step was not run end to end. The
+runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
+of processor time.
+
 Synthesized netlist
 ===================
 
@@ -1572,6 +1585,15 @@ allocation's walker hold, and M40 and M41 are the book monitor's faults below. I
 CI run of release 1.0, which held the first 35 rows, every named test passed on a
 clean copy, and of the 35 mutants 30 were killed, four (M16, M20, M28 and M37)
 proved equivalent and one (M27) waived (``make mutants``).
+
+On the RTL of release 1.1 (revision ``1246bab``) every named test passed on a clean
+copy, and of the 75 mutants 69 were killed, five (M16, M20, M28, M37 and M76)
+proved equivalent and one (M27) waived, so none survived (``make mutants``, 35
+minutes with ``MUTANT_JOBS=2`` on a loaded machine). That run first reported M66,
+M67, M70 and M71 as not built, although their test had failed. These rows name the
+``bw_unx_ind`` testbench of the scan unit, and the runner looked for the simulator
+under the row's unit. It now takes the simulator that the named test builds, and
+with that change all four are killed.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
