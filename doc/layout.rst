@@ -570,9 +570,74 @@ setup at both corners (WC 179.47 ps, BC 570.30 ps), with 329,415 synthesized and
 with 382 ps at WC). Hold misses by 11.27 ps at WC (a ``time_of_day`` input register)
 and 7.92 ps at BC (``m_axis_tdata[28]``), with a few more endpoints of the ingress
 stamp queue and two macro data pins within 8 ps. The layout settings now repair the
-whole top's hold with 30 ps of margin, as for the phase control. A second run with
-that margin on the release 1.1 RTL was started and stopped during synthesis, so it
-gives no result.
+whole top's hold with 30 ps of margin, as for the phase control.
+
+The second and last run of the whole top, with that margin, was made on the release
+1.1 RTL of revision ``1246bab`` (``make pnr-top``). It routes with no DRC violation
+and no unrouted net, and its routed netlist is proved equal to the RTL, but it
+misses WC setup and BC hold (``0 passed, 1 failed``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Synthesized cells
+     - 410,035 (100,225 registers)
+   * - Routed cells (without tap cells)
+     - 576,222
+   * - Macros
+     - 148
+   * - Cell and macro area
+     - 364,768 um² in a die of 937 um by 937 um
+   * - WC setup slack
+     - -37.31 ps
+   * - WC hold slack
+     - 32.67 ps
+   * - BC setup slack
+     - 328.72 ps
+   * - BC hold slack
+     - -126.33 ps
+   * - DRC violations, unrouted nets
+     - 0, 0
+   * - Equivalence of the routed netlist with the RTL
+     - equal, 148 macros compared at their pins
+   * - Run time
+     - 1 hour 50 minutes with four cores of a machine loaded about two and a half
+       times over: 6 of synthesis, 90 of layout (22 in the clock tree step and
+       its timing repair, 16 in global routing and its repair, 14 in detailed
+       routing) and 14 of the corner report and equivalence, which run side by
+       side; 7.3 GB of memory in global and detailed routing
+
+The auction kinds add about 80,000 cells and 35 macros to the top, and the clock
+tree reaches the registers 1,160 ps to 1,185 ps after the clock root at WC, where it
+took about 780 ps on revision ``1160e7d``. After the clock tree the port clock that follows it takes a latency of about 560 ps at the launch of
+a port path and 1,095 ps at its capture, because one port clock serves the trees of
+both corners. A path from an input to an output with no register between them must
+then take at least 457 ps at BC, and the worst one takes 330 ps.
+
+The worst BC hold path runs from ``rst_n`` through the gate of ``s_axis_tready`` to
+that output, and misses by 126.33 ps. ``s_apb_pready`` misses by 107.73 ps and
+``m_axis_tdata[97]`` by 8.80 ps, and every register and macro pin meets hold at both
+corners (14.57 ps at a macro write data pin at BC, 32.67 ps at WC). Hold repair
+reported after the clock tree and again after global routing that it could not meet
+every hold check within its margin, and it placed about 117,000 hold buffers in the
+two steps. It padded the ``rst_n`` branch that the gated output shares with the
+ingress registers, with 34 hold buffers on the worst setup path, and that padding
+now costs setup. The worst WC setup paths run from ``rst_n`` to entries of the
+ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, with a
+total negative slack of -428.05 ps in the flow's final report. The same paths meet
+BC setup with 428 ps to spare.
+
+The full size was synthesized again on the same revision (``make synth``). It gives
+691,308 cells, of them 139,391 registers and 423 macros, and 1.305 mm² of cell and
+macro area, where release 1.0 gave 556,797 cells, 112,942 registers and 1.258 mm².
+The estimate of the layout that synthesis makes meets the 2.5 ns clock at the slow
+corner with 87 ps to spare. The report on the unbuffered netlist shows a WNS of
+-2,948.55 ps and a TNS of -4,844,200 ps, with the worst paths from the op register
+of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of
+its static field macros, the macro address fanout described in section Full size.
+The run took 29 minutes on one core of a loaded machine.
 
 Whole top
 =========
