@@ -270,17 +270,22 @@ Timing and layout
      - The unit, full-size and whole-top results of the layout document were
        measured on the RTL of revision ``1160e7d``. The whole engine was not
        placed again on it.
-   * - Whole top misses hold by 11 ps
+   * - Whole top misses timing
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. With the registered APB response (revision
-       ``a90c4bc``, before the auction kinds) the whole top routes with no DRC
-       violation, is equal to the RTL, meets setup at both corners, and its APB
-       outputs now meet hold, but hold misses by 11.27 ps at WC on a
-       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``
-       (Layout, section Release 1.1 runs). The layout settings now give the whole
-       top the phase control's 30 ps hold margin. The run with that margin on the
-       release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
-       unit-by-unit layout stays the layout result.
+       wiring of ``bw_top`` between them. It was run twice on release 1.1 and
+       misses both times, so the unit-by-unit layout stays the layout result. The
+       best run is the first, on revision ``a90c4bc`` (registered APB response,
+       before the auction kinds): every net routed, no DRC violation, equal to the
+       RTL and setup met at both corners, with hold missed by 11.27 ps at WC on a
+       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``.
+       The second, on revision ``1246bab`` with the auction kinds and a 30 ps hold
+       margin, routes cleanly and is equal to the RTL, but misses WC setup by 37.31
+       ps (``rst_n`` to the ingress stamp queue) and BC hold by 126.33 ps on
+       ``s_axis_tready``, whose path runs from ``rst_n`` through one gate to the
+       output. Hold repair could not meet that port-to-port path against the port
+       clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
+       fix lies in the port constraints of the reset-gated outputs (Layout, section
+       Release 1.1 runs).
    * - Level read ahead not timed
      - The read ahead adds a select of the read-ahead entry to the fill's read
        cycle in ``bw_ost_cache``, a location compare to the level port's write
