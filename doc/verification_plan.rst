@@ -1219,22 +1219,27 @@ Every top-level run counts the cover points below and prints the tallies at its 
 one line per point (``cover point NAME COUNT``), after the tally of messages by type
 and code. The counting is in ``dv/top/tb_cover.cpp``. Most points are counted from
 the egress messages as the scoreboard matches them, with the model's state just
-before and just after each match (hold lists, stash use, draws and the indicative
-check's own counts). The ``CMD`` writes and the records the model takes are seen
-too. Where only a test knows the condition, the test counts the point itself
-(``stash_pressure``, ``ind_abandon``, ``tiers``, ``interrupts`` and ``feed``).
+before and just after each match (hold lists, stash use, draws, resting IO orders,
+the auction decision and the indicative check's own counts). The ``CMD`` writes and
+the records the model takes are seen too. Where only a test knows the condition, the
+test counts the point itself, and its row names that test.
 
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names. The target fails when a listed point has no hit, when a run counts a point
-the list does not name, and when a run's log holds no complete tally. The test
-named in each row is the one that guarantees the point. The hits are those that
-``make coverage`` counted in an earlier CI run, over 79 layout-size and seven
-full-size runs, and rows added since give the hits of the runs that added them. The
-CI run of this revision reached all 211 points over its 87 layout-size and ten
-full-size runs (``make coverage``), with hit counts that were not copied into the
-table. A row of more than twelve points gives their number and range.
+names, 274 in all. The target fails when a listed point has no hit, when a run counts
+a point the list does not name, and when a run's log holds no complete tally. The
+test named in each row is the one that guarantees the point.
+
+The hits are those of the release 1.1 measurement described under Line and branch
+coverage: ``make coverage-runs`` on revision ``1246bab`` (107 layout-size runs), with
+the tallies of the full-size runs of ``order_queue_full`` and ``same_end_all`` added,
+109 runs in all. It reached all 272 points that the list then held. The two points of
+``tready_ends`` were listed later, and their hits are those of
+``make top-tready_ends-layout-1``, a run listed as a known failure whose tallies
+still count. The CI coverage step of release 1.1, with every
+full-size line of the run list, has not been run for this table. A row of more than
+twelve points gives their number and range.
 
 .. list-table::
    :header-rows: 1
@@ -1243,60 +1248,60 @@ table. A row of more than twelve points gives their number and range.
      - Counted as
      - Test
      - Hits
-   * - Every reject reason 1 to 22
+   * - Every reject reason 1 to 25
      - A reject with that reason
-     - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``
-     - 22 points, each 2 to 103,824 (fewest: ``reject_20``)
+     - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``, ``class_refusals``
+     - 25 points, each 5 to 146,730 (fewest: ``reject_20``)
    * - Auction outcomes: trade, no cross, extension, no trade
      - An auction result with neither the no-cross nor the no-trade flag, one with each of those flags, an extension notice
      - ``collar``, ``no_cross``, ``random``
-     - ``auction_trade`` 4,068, ``auction_no_cross`` 1,756, ``auction_extension``
-       1,486, ``auction_no_trade`` 1,086
+     - ``auction_trade`` 5,782, ``auction_no_cross`` 1,745, ``auction_extension``
+       2,027, ``auction_no_trade`` 1,465
    * - Trade at the reference index and at a level index
      - A trade whose result carries the reference-price flag, and one whose result does not
      - ``market_only``, ``plateau``
-     - ``trade_at_reference`` 244, ``trade_at_level`` 3,824
+     - ``trade_at_reference`` 418, ``trade_at_level`` 5,364
    * - Partial fill of the marginal order on each side
      - An execution report that leaves its order partly filled, by side; in an auction only the last order filled on a side can be
      - ``through_edge``, ``random``
-     - ``partial_fill_buy`` 1,898, ``partial_fill_sell`` 1,763
+     - ``partial_fill_buy`` 2,662, ``partial_fill_sell`` 2,458
    * - Iceberg in an auction
      - An execution report of an order whose add or modify was acknowledged with a displayed quantity below its quantity
      - ``random``
-     - ``iceberg_filled`` 6,743
+     - ``iceberg_filled`` 8,036
    * - Held record replayed, ``HOLD_FULL``
      - An acknowledgement or reject whose match shortens the model's hold lists; a ``HOLD_FULL`` reject
      - ``hold_overflow``, ``cancel_at_end``
-     - ``hold_replayed`` 12,820, ``hold_full`` 112
+     - ``hold_replayed`` 21,806, ``hold_full`` 116
    * - Command held behind an uncross
      - A ``CMD`` write for an instrument that the model has uncrossing
      - ``close_held``
-     - ``command_held_uncross`` 26
+     - ``command_held_uncross`` 22
    * - Order-ID displacement chain ending in the stash
      - An add acknowledged with the model's order-ID stash use raised
      - ``table_full``
-     - ``oid_chain_to_stash`` 28
+     - ``oid_chain_to_stash`` 36
    * - Egress stalled with a message waiting
      - Cycles with ``tvalid`` high and ``tready`` low
      - ``random``
-     - ``egress_stall_cycles`` 5,320,227
+     - ``egress_stall_cycles`` 9,797,862
    * - Ingress ``tvalid`` gap inside a frame
      - Cycles inside a frame with ``tvalid`` low
      - ``random``, ``reset_mid``
-     - ``ingress_gap_in_frame`` 104,804
+     - ``ingress_gap_in_frame`` 172,969
    * - Indicative of each flag (no cross, reference, sell imbalance, beyond the band)
      - An indicative with that flag set
      - ``ind_figures``
-     - ``ind_no_cross`` 54,177, ``ind_reference`` 56,759, ``ind_sell_imbalance``
-       43,798, ``ind_beyond_band`` 2,899
+     - ``ind_no_cross`` 62,550, ``ind_reference`` 66,476, ``ind_sell_imbalance``
+       46,890, ``ind_beyond_band`` 3,049
    * - Indicative carrying a version the book has moved past
      - An indicative that the indicative check found behind the book
      - ``ind_race``
-     - ``ind_stale_version`` 25,118
+     - ``ind_stale_version`` 41,414
    * - Indicative interval checked on a pair
      - A pair that the indicative check tested for the interval
      - ``ind_interval``
-     - ``ind_interval_pair`` 25,163
+     - ``ind_interval_pair`` 12,544
    * - Scan abandoned (``IND_ABANDONED`` rises)
      - ``ind_abandon`` reads a rise over the uncrosses
      - ``ind_abandon``
@@ -1304,49 +1309,47 @@ table. A row of more than twelve points gives their number and range.
    * - Price re-read after the winning level was emptied and created again, and after it was emptied
      - ``ind_recreate`` counts the sweeps ahead of its abandoned run that published the scan's start version after the add, and the sweeps of that run
      - ``ind_recreate``
-     - ``ind_reread_recreated_level`` 288, ``ind_reread_empty_level`` 8 (counted by
-       ``make top-ind_recreate-layout-1``, not yet by a coverage run)
+     - ``ind_reread_recreated_level`` 289, ``ind_reread_empty_level`` 8
    * - Random-end draw that abandons a running scan, and one that drops the start version after the book moved on
      - ``ind_draw`` counts the sweeps in which ``IND_ABANDONED`` rose, and those whose draw followed the second change while the start version was never published
      - ``ind_draw``
-     - ``ind_draw_abandoned_scan`` 445, ``ind_draw_dropped_start`` 189 (counted by
-       ``make top-ind_draw-layout-1``, not yet by a coverage run)
+     - ``ind_draw_abandoned_scan`` 443, ``ind_draw_dropped_start`` 190
    * - Modify kept and moved, each modify reject
      - A modify acknowledged with and without the kept-place bit; a reject of a modify with reason 11, 12, 13, 14, 17, 19 or 22
      - ``modify_keep``, ``modify_move``, ``modify_rejects``, ``feed`` (reason 12)
-     - ``modify_kept`` 43,835, ``modify_moved`` 62,665, ``modify_reject_11`` 1,816,
-       ``modify_reject_12`` 835, ``modify_reject_13`` 521, ``modify_reject_14`` 303,
-       ``modify_reject_17`` 638, ``modify_reject_19`` 22,364, ``modify_reject_22`` 154
+     - ``modify_kept`` 39,977, ``modify_moved`` 55,275, ``modify_reject_11`` 1,854,
+       ``modify_reject_12`` 780, ``modify_reject_13`` 490, ``modify_reject_14`` 299,
+       ``modify_reject_17`` 678, ``modify_reject_19`` 25,750, ``modify_reject_22`` 164
    * - Breach beyond the band at each edge, with volume and without
      - An auction result with the beyond-the-band flag, at band index 0 or 2,047, with a zero or non-zero volume
      - ``beyond_edges``, ``beyond_zero``, ``beyond_through``
-     - ``beyond_low_volume`` 85, ``beyond_low_no_volume`` 3, ``beyond_high_volume``
-       107, ``beyond_high_no_volume`` 3
+     - ``beyond_low_volume`` 106, ``beyond_low_no_volume`` 6, ``beyond_high_volume``
+       107, ``beyond_high_no_volume`` 5
    * - Random-end draw, a draw of offset 0, a drawn end firing
      - A state message that the model matches as a draw; a draw whose end equals the end of the instrument's last call or extension state message; an auction result or extension notice after a draw
      - ``random_end``
-     - ``random_end_draw`` 2,191, ``draw_offset_zero`` 292, ``drawn_end_fired`` 1,085
+     - ``random_end_draw`` 707, ``draw_offset_zero`` 2, ``drawn_end_fired`` 114
    * - Command applied after an end it was written close to
      - The model follows the outcome in which the end fired first
      - ``end_commands_tight``, ``probe_draw_commands``, model test (``end_commands`` does not reach it)
-     - ``command_after_end`` 19
+     - ``command_after_end`` 17
    * - Residual export after a trade, no cross and no trade, with an iceberg's second message
      - The first residual order after each kind of result; a residual order of code 1
      - ``export_outcomes``, ``export_mix``
-     - ``export_after_trade`` 4,022, ``export_after_no_cross`` 323,
-       ``export_after_no_trade`` 1,086, ``export_iceberg_second`` 16,280
+     - ``export_after_trade`` 5,605, ``export_after_no_cross`` 652,
+       ``export_after_no_trade`` 1,465, ``export_iceberg_second`` 21,469
    * - Held record rejected after an export
      - A replayed record rejected, of an instrument whose book was exported after its last auction result
      - ``export_flow``
-     - ``held_reject_after_export`` 10,667
+     - ``held_reject_after_export`` 16,680
    * - Every fault of the mutated feed on every record kind
      - The feed test's count of records of each kind that carried each fault (28 faults on 4 kinds)
      - ``feed``
-     - 112 points, each 136 to 1,898 (fewest: ``feed_resync_qty_above_max``)
+     - 112 points, each 130 to 1,778 (fewest: ``feed_resync_negative_price``)
    * - Displacement chain that moves two keys or more, order-ID stash full and reused
      - ``stash_pressure`` sees an insert move two keys or more; an add that takes the eighth stash entry; an add that takes a stash entry after one was freed
      - ``stash_pressure``
-     - ``oid_chain_two_keys`` 6, ``oid_stash_full`` 5, ``oid_stash_reused`` 4
+     - ``oid_chain_two_keys`` 8, ``oid_stash_full`` 6, ``oid_stash_reused`` 4
    * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL`` with the stash full
      - An add or modify that raises the model's level stash use; an execution report that lowers it; a raise after a fall; ``LEVEL_TABLE_FULL`` with eight entries in use
      - ``level_stash``
@@ -1368,35 +1371,58 @@ table. A row of more than twelve points gives their number and range.
    * - Results published during other work, the decision queue full, a purge after waiting uncrosses
      - An auction result or extension notice matched while another uncross's execution reports or export have begun and its state message has not come, or while a purge runs; an extension notice before the exporting instrument's state message; 16 results out with no report of their own; a purge whose first cancel follows the work of uncrosses that waited when the close was written
      - ``order_alloc_end``, ``latency_export``, ``order_extension_export``, ``order_queue_full``, ``order_close_waits``
-     - Not yet counted by ``make coverage``, which was not run for these points. A
-       design that decides one uncross at a time after the previous one's work
-       never reaches them, so the coverage step fails on them until the
-       decision queue is in the RTL
+     - ``result_during_uncross_work`` 2,279, ``result_during_purge`` 25,
+       ``order_extension_during_export`` 1, ``order_decided_waiting_full``
+       1 (at full size only), ``order_purge_after_waiting`` 1
    * - APB transfers with ``psel`` held, refused while a command is in flight, and at the edges of a reset
      - A back-to-back sequence that took two cycles a transfer; a staging write that answered ``pslverr`` while a command was in flight; a first-cycle sequence after a reset with no error; a transfer set up in reset, and one whose access phase or wait state met it, decided again and completed on time after it
      - ``apb_transfers``, ``apb_reset``
      - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
        ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
-       ``apb_access_in_reset`` 6 (counted by
-       ``make top-apb_transfers-layout-1`` and ``make top-apb_reset-layout-1``, not
-       yet by a coverage run)
+       ``apb_access_in_reset`` 6
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``
-     - ``end_during_replay_and_export`` 10 (counted by
-       ``make top-latency_replay-layout-1``, not yet by a coverage run)
+     - ``end_during_replay_and_export`` 10
+   * - CO and IO orders added and modified, class codes ahead of other refusals, held class records, calls of each auction kind
+     - An add or modify of a CO or IO record acknowledged, by class; a reject with reason 23, 24 or 25 of an add whose ID is live, of an add while the order store is full, and of a modify whose ID is not live; a ``MODIFY_CHANGE`` reject of a live order whose modify carries another class; an acknowledgement of a CO or IO record, or a reject with reason 23 to 25, whose match shortens the model's hold lists; ``class_refusals`` counts the CO adds past the hold queue that were refused with ``HOLD_FULL``; a call state message of each auction kind
+     - ``class_book``, ``class_refusals``, ``close_classes``
+     - 13 points, each 3 to 24,413 (fewest: ``class_code_over_duplicate`` and ``class_code_over_store_full``)
+   * - IO orders in an auction: extra volume of the whole surplus, part of it and none, IO orders kept through no cross, no trade and an extension, IO and CO fills, the allocation rate with IO levels, indicatives with IO orders resting
+     - A traded result whose extra volume in the model's decision equals the surplus, is below it, or is zero while IO orders rest in the band; a no-cross or no-trade result, or an extension notice, while IO orders rest in the band; an execution report of an IO order, by side, and one that leaves it partly filled; an execution report of a CO order; ``io_alloc_rate`` counts each rate it measures over more than ten execution reports; an indicative while IO orders rest in the band
+     - ``io_offset``, ``io_only_tick``, ``io_outcomes``, ``io_alloc_rate``, ``class_book``, ``ind_kinds``
+     - ``auction_io_extra_full`` 476, ``auction_io_extra_partial`` 200,
+       ``auction_io_no_extra`` 832, ``auction_io_no_cross`` 131, ``auction_io_no_trade``
+       393, ``extension_keeps_io`` 524, ``io_fill_buy`` 572, ``io_fill_sell``
+       465, ``io_partial_fill`` 436, ``co_fill`` 1,442, ``io_alloc_rate_measured``
+       2, ``ind_io_resting`` 27,746
+   * - CO and IO orders expired at the hand-off, an iceberg among them, and purged by a close
+     - A purge cancel of code 1 of a CO or IO order, by class, and of a CO or IO iceberg; a purge cancel of code 0 of a CO or IO order, by class
+     - ``expiry_mix``, ``close_classes``
+     - ``expiry_co`` 2,438, ``expiry_io`` 9,192, ``expiry_iceberg`` 1,125,
+       ``close_purge_co`` 23, ``close_purge_io`` 1,069
+   * - Price level beside one of the other class, ``LEVEL_TABLE_FULL`` with every price level live
+     - An acknowledgement that adds a level entry to the model without adding a live price level; a ``LEVEL_TABLE_FULL`` reject while the specified number of price levels is live and the model holds more level entries than that
+     - ``io_levels_full``
+     - ``level_beside_other_class`` 15,210, ``level_table_full_price_levels``
+       2
+   * - Every class fault of the mutated feed on every record kind
+     - The feed test's count of records of each kind that carried each class fault (5 faults on 4 kinds: a class code out of range or on a cancel or resync, an IO market order, a class that the auction kind refuses, an IO price through or outside the band, a modify of another class)
+     - ``feed_kinds``
+     - 20 points, each 37 to 540 (fewest: ``feed_resync_changed_class``)
    * - Wide ends that meet under a full feed
      - An end of ``tready_ends`` reached in the cycle of another wide book's end, and one reached at most 200 cycles after another wide book's result
      - ``tready_ends``
      - ``wide_ends_same_cycle`` 18, ``wide_end_after_wide_result`` 9 (counted by
-       ``make top-tready_ends-layout-1``, not yet by a coverage run)
+       ``make top-tready_ends-layout-1``)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
 depends on, so CI runs each of them once, and their tallies are added to those of the
-layout-size runs. A draw of offset 0 is reached only there, by ``random_end`` at full
-size, whose windows include 1 ns. Line and branch coverage is counted at the layout
-size alone.
+layout-size runs. ``random_end`` at full size, whose windows include 1 ns,
+guarantees a draw of offset 0. The measurement above did not hold that run, and its
+two draws of offset 0 came from ``probe_draw_commands``. Line and branch coverage is
+counted at the layout size alone.
 
 Multiplier and port share unit tests
 ====================================
@@ -1477,12 +1503,12 @@ its simulator was rebuilt, and the top-level runs start longest first, by the ru
 times of the last measured run in ``dv/coverage/run_seconds.txt``. The report gives
 the unit tests' share alone, then the total, then the cover points.
 
-In the CI run of this revision every unit seed and all 97 top-level runs passed,
-with no run listed as a known failure. The unit tests alone reach 812 of 816 line
-points (99.5%) and 1,350 of 1,358 branch points (99.4%). Together with the
-top-level runs they reach 814 of 817 line points (99.6%) and 1,357 of 1,360 branch
-points (99.8%), so the target passes, and all 211 cover points are reached. The
-points left lie in the register file, the phase control, the order store's write
+In an earlier CI run, before release 1.1, every unit seed and all 97 top-level
+runs passed, with no run listed as a known failure. The unit tests alone reach 812
+of 816 line points (99.5%) and 1,350 of 1,358 branch points (99.4%). Together with
+the top-level runs they reach 814 of 817 line points (99.6%) and 1,357 of 1,360
+branch points (99.8%), so the target passes, and all 211 cover points then listed
+are reached. Thepoints left lie in the register file, the phase control, the order store's write
 queue, the indicative scheduler and the read port of the dual-port RAM wrapper.
 Continuous assignments carry no points, so files made only of them (``bw_top``,
 ``bw_eng``, ``bw_ost_out`` and the two hash units) add none. In that CI run, with
