@@ -844,6 +844,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_apb_tests(registry);
     add_kinds_tests(registry);
     add_wide_tests(registry);
+    add_budget_tests(registry);
   }
   return registry;
 }
