@@ -37,6 +37,43 @@ Failing checks and missed targets
        @TREADY_FULL@, against the 2% target. At the layout size two books of 454
        prices give @TREADY_LAYOUT@. This is the limit Records wait while an uncross
        is decided.
+   * - Decision latency with a record stamped just below the end
+     - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
+       stamped one below it publishes its auction result 85 cycles after the end
+       with nothing else running (L + 83) and 91 cycles after it beside another
+       instrument's export of 600 orders (L + 89), against L + 64 = 66. The cancel
+       is acknowledged 50 cycles after the end and the result follows about 35
+       cycles later, so the record's own trip from its last beat to the book uses
+       more than the budget leaves. Behind a full-rate feed of other instruments,
+       with the cancel stamped 12 to 17 below the end, the result comes 102 to 181
+       cycles after the end (L + 100 to L + 179). The worst is an end 40 cycles
+       after a 600-price book's decision budget, while the feed still fills the
+       record path from that scan (``tready`` low on 173 of the 200 cycles before
+       the end). A drawn end 100 cycles after it gives 165, and an end 800 cycles
+       after it gives the best figure (``make top-budget_backlog-layout-1``). An
+       end fires only once every record stamped below it has passed the phase
+       check (Time stamps and auction membership), and the budget (Budgets) states
+       no condition on such records, so the two sections disagree for the
+       requirements' case of a cancel that arrives in the cycle its instrument's
+       end fires. Meeting the budget needs such a record to reach the phase check
+       in fewer cycles and ahead of other instruments' queued records, or a budget
+       that allows for it (DR-47).
+   * - Decision latency of an end during the instrument's own replay
+     - ``budget_own_replay`` fails. An instrument extends while 256 of its records
+       are held and the hold queue is full, and its extended end comes before or
+       during the replay of that list. Its auction result then follows the replay:
+       2,669 cycles after an end halfway to the extension state message (L = 3),
+       1,821 cycles after an end 10 cycles after that message, and 1,383, 934 and
+       486 cycles after ends at a quarter, half and three quarters of the replay,
+       against L + 64. An end at the last replayed acknowledgement gives 50
+       (``make top-budget_own_replay-layout-1``). The held records stamped below
+       the extended end belong to its auction and reach the phase check only as
+       they are replayed, about 7 cycles each, so the end cannot fire before the
+       replay is done. Every condition that Budgets names holds at the ports (no
+       other uncross in the scan unit or undecided, none waiting for allocation,
+       egress ready). The specification must exclude an end with held records of
+       its own instrument stamped below it from the budget, or the figure is
+       missed here by design (DR-50).
 
 Features not built in this release
 ==================================
@@ -61,8 +98,11 @@ Limits of the design
        the arbiter's register, and the order store's op queue, next op and current
        op), one more than the phase unit held before its op FIFO grew from two
        entries. At about 6.5 cycles each for adds and cancels they add about 60
-       cycles, more than the budget's slack. Found by reading the design; no test
-       measures it. ``latency_replay`` measures ends beside another instrument's
+       cycles, more than the budget's slack. Found by reading the design.
+       ``budget_own_replay`` measures an end at its own list's last replayed
+       acknowledgement, whose result comes 50 cycles after the end (L = 2), and
+       earlier ends, which are listed under Decision latency of an end during the
+       instrument's own replay above. ``latency_replay`` measures ends beside another instrument's
        replay, whose worst is now L + 56 (``make top-latency_replay-layout-1``).
    * - Records wait while an uncross is decided
      - From the grant of an ``UNCROSS`` op until its auction or extension op is

@@ -1105,6 +1105,50 @@ Targets
        left out, or when fewer than half of the ends fall between the extension
        state message and the last replayed acknowledgement while the large export
        still runs, because the test then misses the case it is for
+   * - Price decided within L + 64 cycles when a cancel stamped just below the end
+       waits behind a full-rate feed of other instruments (DR-47)
+     - ``budget_backlog`` (``make top-budget_backlog-layout-1``)
+     - Instruments 2 to 15 carry a full-rate feed of adds and cancels that keeps
+       300 orders resting. In each round instrument 1 builds a book of 600 prices
+       that does not cross, and instrument 0 (L = 2) ends 20, 40, 100, 200, 400 or
+       800 cycles after the last cycle of instrument 1's budget (its end plus
+       L + 64), so that the feed has filled the record path during the wide scan.
+       The cancel of one of instrument 0's orders, on a price that keeps another
+       order, is offered 24 cycles before the end and is stamped just below it
+       unless ``tready`` drops. One more round with the feed ends 100 cycles after
+       that budget on a drawn end, configured with a window of 2,000 ns and a seed
+       of 2^31, so that it is drawn 1,000 ns after the scheduled end and the
+       cancel can be placed below it. Two more rounds stop the feed once the books
+       are sent, one with the wide end and its export and one without any other
+       end, and offer the cancel 8 cycles before the end, so that it is stamped
+       one below it. Every message is checked against the model. The test prints,
+       for each round, the cancel's stamp, the cycles from the end to its
+       acknowledgement and to the result, and the share of ``tready`` low before
+       the end. Latency and the budget's condition are read as in
+       ``latency_export``. Fails when a cancel stamped below its end is not
+       acknowledged ahead of the auction result, when fewer than half of the
+       cancels of the rounds with the feed are stamped below their end, when such
+       an end is left out, unless exactly one draw is made, or when an end held to
+       the budget exceeds L + 64
+   * - Price decided within L + 64 cycles when an extended end comes during the
+       instrument's own hold-list replay (DR-50)
+     - ``budget_own_replay`` (``make top-budget_own_replay-layout-1``)
+     - Instrument 0 exports 700 icebergs (1,400 messages). Instrument 1 ends 200
+       cycles after it with its equilibrium above the collar, extends once, and
+       its extension state message waits for that export while 150 adds and their
+       cancels of instrument 1 arrive back to back from its end on, so that 256
+       are held and the rest are rejected with ``HOLD_FULL``. A run with an
+       extension far beyond the run measures the extension state message and the
+       replay. In six more runs ``EXT_DURATION`` places the extended end halfway to
+       the extension state message, 10 cycles after it, at a quarter, half and
+       three quarters of the replay and at its last acknowledgement. Every message
+       is checked against the model, and the test checks that every held record
+       stamped below the extended end is answered ahead of the extended auction's
+       result and every later one after it. The budget's condition is read as in
+       ``latency_export``. Fails when an end held to the budget exceeds L + 64,
+       when any end is left out, when fewer than half of the extended ends fall
+       between the extension state message and the last replayed
+       acknowledgement, or when the hold queue never fills
    * - Price decided within L + 64 cycles during another instrument's allocation
      - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
      - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of
@@ -1384,6 +1428,16 @@ twelve points gives their number and range.
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``
      - ``end_during_replay_and_export`` 10
+   * - A cancel stamped below its end behind a full record path
+     - A round of ``budget_backlog`` with the feed on whose cancel was stamped below the end, once below a drawn end
+     - ``budget_backlog``
+     - ``cancel_below_end_behind_backlog`` 6, ``cancel_below_drawn_end_behind_backlog`` 1 (counted by
+       ``make top-budget_backlog-layout-1``, not yet by a coverage run)
+   * - An extended end during the instrument's own replay
+     - An extended end of ``budget_own_replay`` reached between the extension state message and the last replayed acknowledgement
+     - ``budget_own_replay``
+     - ``end_during_own_replay`` 5 (counted by
+       ``make top-budget_own_replay-layout-1``, not yet by a coverage run)
    * - CO and IO orders added and modified, class codes ahead of other refusals, held class records, calls of each auction kind
      - An add or modify of a CO or IO record acknowledged, by class; a reject with reason 23, 24 or 25 of an add whose ID is live, of an add while the order store is full, and of a modify whose ID is not live; a ``MODIFY_CHANGE`` reject of a live order whose modify carries another class; an acknowledgement of a CO or IO record, or a reject with reason 23 to 25, whose match shortens the model's hold lists; ``class_refusals`` counts the CO adds past the hold queue that were refused with ``HOLD_FULL``; a call state message of each auction kind
      - ``class_book``, ``class_refusals``, ``close_classes``
