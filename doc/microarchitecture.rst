@@ -300,7 +300,9 @@ budget runs from its end. It goes at the next grant ahead of every record op, un
 light op is owed its one grant in 32. Outside a burst a waiting light op gets at least one grant in every 32 in which
 both wait. The reason is under Port budget. A record op that waits therefore sees at
 most seven uncross grants before its own, an ``UNCROSS`` op at most one light grant,
-and a light op that waits sees at most 31 record grants. The book engine checker
+and a light op that waits sees at most 31 record grants. A light op granted while an
+``UNCROSS`` op waits is not counted against the record op, because it is taken from the
+``UNCROSS`` ops' share, which record ops wait for in any case. The book engine checker
 asserts the three bounds. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
@@ -309,7 +311,8 @@ These shares change while an uncross is decided. From the grant of an ``UNCROSS`
 op until the engine takes allocation's auction or extension op for it, the arbiter
 grants the uncross input first, and a later ``UNCROSS`` op ahead of everything but a
 light op owed its one grant in 32. Record ops wait, and get one grant after seven
-uncross grants in a row, so the bound of seven still holds. Indicative ops wait. No
+uncross grants in a row, so the bound of seven still holds. That grant also waits while
+an ``UNCROSS`` op of the phase unit waits, so only an owed light op goes ahead of it. Indicative ops wait. No
 record op is then admitted behind the ``UNCROSS`` op, the engine drains while the
 scan runs, and the auction op, and the allocation op presented ahead of it, find no
 record op in their way. The arbiter opens the window itself, counting

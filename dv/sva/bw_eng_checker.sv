@@ -177,8 +177,8 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_end_valid && s_unx_valid && s_unx_ready |-> s_unx_light);
 
-  // A waiting record op sees at most seven uncross grants, and a waiting light
-  // op at most 31 record grants
+  // A waiting record op sees at most seven uncross grants, leaving out a light op
+  // granted ahead of a waiting UNCROSS op, and a waiting light op at most 31 record grants
   localparam integer RECORD_WAIT_MAX = 7;
   localparam integer LIGHT_WAIT_MAX = 31;
   integer record_waited;
@@ -186,7 +186,7 @@ module bw_eng_checker #(
 
   always @(posedge clk) begin
     if (!rst_n || !s_rec_valid || s_rec_ready) record_waited <= 0;
-    else if (s_unx_valid && s_unx_ready) record_waited <= record_waited + 1;
+    else if (s_unx_valid && s_unx_ready && !s_end_valid) record_waited <= record_waited + 1;
     if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_waited <= 0;
     else if (s_rec_valid && s_rec_ready) light_waited <= light_waited + 1;
   end

@@ -34,7 +34,9 @@ module bw_eng_arb (
   localparam [BURST_W-1:0] BURST_MORE = 3'd7;
   localparam integer INSIDE_W = 3;
 
-  // Uncross grants in a row while a record op waits
+  // Uncross grants in a row while a record op waits. A light op owed its turn ahead
+  // of a waiting lane UNCROSS op is not counted, because that grant comes out of the
+  // lane's share, which records wait for anyway.
   reg  [    STREAK_W-1:0] streak_reg;
 
   // Record grants in a row while a light uncross op waits
@@ -76,11 +78,12 @@ module bw_eng_arb (
   wire                    unx_first = hold ? !streak_full : share_first;
   wire                    rec_open = !hold || streak_full;
 
-  // UNCROSS ops of the phase unit go first, but for a light op owed its one grant in 32
+  // UNCROSS ops of the phase unit go first, but for a light op owed its one grant in 32.
+  // A record op never goes while one waits, even after seven uncross grants in a row.
   wire                    slot_free = !op_valid_reg || m_op_ready;
   wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && light_owed);
   wire                    rec_wins = !s_unx_valid || !unx_first;
-  wire                    rec_turn = !end_turn && s_rec_valid && rec_open && rec_wins;
+  wire                    rec_turn = !s_end_valid && s_rec_valid && rec_open && rec_wins;
   wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid;
   wire                    ops_idle = !s_rec_valid && !s_unx_valid && !s_end_valid;
   wire                    ind_turn = s_ind_valid && ops_idle && !hold;
@@ -95,7 +98,7 @@ module bw_eng_arb (
       streak_reg <= {STREAK_W{1'b0}};
     end else if (rec_fire) begin
       streak_reg <= {STREAK_W{1'b0}};
-    end else if (unx_fire && s_rec_valid && (streak_reg != STREAK_MAX)) begin
+    end else if (unx_fire && s_rec_valid && !s_end_valid && (streak_reg != STREAK_MAX)) begin
       streak_reg <= streak_reg + 1'b1;
     end
   end

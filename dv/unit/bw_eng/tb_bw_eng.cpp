@@ -240,8 +240,9 @@ class Bench {
       else inside_--;
     }
 
-    // A waiting record op sees at most seven uncross grants
-    if (top_->s_rec_valid && unx_fire) {
+    // A waiting record op sees at most seven uncross grants, leaving out a light op
+    // owed its turn ahead of a waiting UNCROSS op
+    if (top_->s_rec_valid && unx_fire && !end_waits) {
       rec_waited_grants_++;
       max_rec_waited_ = std::max(max_rec_waited_, rec_waited_grants_);
       if (rec_waited_grants_ > BURST_LIMIT - 1)
@@ -1940,6 +1941,50 @@ static void test_arbiter_uncross_record(Bench& b) {
   b.end("arbiter_uncross_record");
 }
 
+// While an uncross is due, seven light grants in a row owe the waiting records a
+// grant. Lane UNCROSS ops then arrive and keep coming until a waiting light op is
+// owed its turn, and that light op must go next, never a record.
+static void test_arbiter_lane_streak(Bench& b) {
+  b.begin("arbiter_lane_after_streak");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  b.rec_gap_ = b.unx_gap_ = b.end_gap_ = 0;
+  for (int i = 0; i < 40; i++) b.push_rec(b.random_record_other());
+  for (int i = 0; i < 8; i++) {
+    Op op = b.random_uncross_op();
+    op.code = (i & 1) ? OP_FENCE : OP_DONE;
+    b.push_unx(op);
+  }
+  b.due_ = true;
+
+  // Run the light grants up to the streak bound
+  uint64_t streak = b.hold_unx_grants_;
+  for (int k = 0; k < 400 && b.hold_unx_grants_ - streak < BURST_LIMIT - 1; k++) b.step();
+  if (b.hold_unx_grants_ - streak != BURST_LIMIT - 1) b.error("streak of light grants not reached");
+
+  // Offer lane ops until the last light op goes
+  for (int i = 0; i < 40; i++) {
+    Op u = b.random_uncross_op();
+    u.code = OP_UNCROSS;
+    b.push_end(u);
+  }
+  uint64_t lanes = b.uncross_record_grants_;
+  uint64_t records = b.hold_rec_grants_;
+  int lanes_before_light = -1;
+  for (int k = 0; k < 2000 && !b.end_q_.empty(); k++) {
+    b.step();
+    if (lanes_before_light < 0 && b.unx_q_.empty()) lanes_before_light = int(b.uncross_record_grants_ - lanes);
+  }
+  std::printf("  %d lane grants ahead of the owed light op, %llu record grants meanwhile\n", lanes_before_light,
+              (unsigned long long)(b.hold_rec_grants_ - records));
+  if (lanes_before_light < RUN_LIMIT) b.error("light op not owed its turn behind the lane");
+  b.due_ = false;
+  b.drain();
+  b.check_book("after the lane and streak case");
+  b.end("arbiter_lane_after_streak");
+}
+
 // UNCROSS ops among a steady stream of adds and cancels: each passes the queued ops of
 // other instruments in the order store, and its notice comes ahead of theirs, but never
 // ahead of an op of its own instrument
@@ -2458,7 +2503,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst,
-      test_arbiter_due,  test_arbiter_uncross_record, test_uncross_passes_store, test_reset,
+      test_arbiter_due,  test_arbiter_uncross_record, test_arbiter_lane_streak, test_uncross_passes_store, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,  test_io_levels,       test_price_levels,  test_modify_class,
       test_state_kind,
