@@ -317,7 +317,10 @@ record op is then admitted behind the ``UNCROSS`` op, the engine drains while th
 scan runs, and the auction op, and the allocation op presented ahead of it, find no
 record op in their way. The arbiter opens the window itself, counting
 the ``UNCROSS`` ops it has granted until their commit notices, and allocation keeps
-it open from the notice with ``uncross_due`` (see Allocation modules). The book
+it open from the notice with ``uncross_due`` (see Allocation modules). At most seven
+``UNCROSS`` ops are open at once (one each in the arbiter's register, the order store's
+slot, next and current, and three notices in the message queue behind a message that
+egress holds), and the count has four bits. The book
 engine checker asserts the window's rules.
 
 The order store takes an ``UNCROSS`` op into a one-entry slot beside its two-entry op

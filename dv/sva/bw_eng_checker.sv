@@ -211,8 +211,10 @@ module bw_eng_checker #(
 
   // From the grant of an UNCROSS op until its notice, and while allocation says an
   // uncross is due, a record op goes only after seven uncross grants in a row, and no
-  // indicative op enters
-  localparam int INSIDE_MAX = 6;
+  // indicative op enters. Seven UNCROSS ops can be open at once: the arbiter register,
+  // the order store slot, next, current, and three notices queued behind a message
+  // that egress holds.
+  localparam int INSIDE_MAX = 7;
   integer uncross_inside;
   logic   uncross_notice;
   logic   uncross_hold;

@@ -32,7 +32,7 @@ module bw_eng_arb (
   localparam [RUN_W-1:0] RUN_MAX = 5'd31;
   localparam integer BURST_W = 3;
   localparam [BURST_W-1:0] BURST_MORE = 3'd7;
-  localparam integer INSIDE_W = 3;
+  localparam integer INSIDE_W = 4;
 
   // Uncross grants in a row while a record op waits. A light op owed its turn ahead
   // of a waiting lane UNCROSS op is not counted, because that grant comes out of the
@@ -45,7 +45,10 @@ module bw_eng_arb (
   // Light ops still to grant in the current burst
   reg  [     BURST_W-1:0] burst_reg;
 
-  // UNCROSS ops granted whose notice has not come yet
+  // UNCROSS ops granted whose notice has not come yet. At most seven are open: one
+  // each in the output register, the order store slot, next and current, and three
+  // notices in the message queue behind a message that egress holds. The count has
+  // one bit of margin over that.
   reg  [    INSIDE_W-1:0] inside_reg;
 
   // Granted op, held until the engine takes it. The register keeps the grant
