@@ -296,21 +296,26 @@ op granted while no record op waits opens a burst, in which the next seven light
 also go ahead of record ops. The burst ends after those seven, at a record grant
 (when the uncross input has no op ready) or at an uncross op that is not light.
 An ``UNCROSS`` op on its own input does not wait for a burst, because the trigger
-budget runs from its end. It goes at the next grant ahead of every record op, unless a
-light op is owed its one grant in 32. Outside a burst a waiting light op gets at least one grant in every 32 in which
-both wait. The reason is under Port budget. A record op that waits therefore sees at
-most seven uncross grants before its own, an ``UNCROSS`` op at most one light grant,
-and a light op that waits sees at most 31 record grants. A light op granted while an
+budget runs from its end. It goes at the next grant ahead of every record op and every
+light op. Outside a burst a waiting light op gets at least one grant in every 32 in which
+both wait. The reason is under Port budget. A light op that has waited for 31 record or
+``UNCROSS`` grants is owed its turn. It then lets one ``UNCROSS`` op pass, so that the
+lane never waits for a whole order store op, and takes the next grant. A record op that
+waits therefore sees at most seven uncross grants before its own, an ``UNCROSS`` op at
+most one light grant (only after another ``UNCROSS`` op passed that light op), and a
+light op that waits sees at most 31 record grants, or 32 record and ``UNCROSS`` grants
+in all. Inside the window described below one more record op can go first, after
+seven uncross grants. A light op granted while an
 ``UNCROSS`` op waits is not counted against the record op, because it is taken from the
 ``UNCROSS`` ops' share, which record ops wait for in any case. The book engine checker
-asserts the three bounds. The arbiter holds the granted
+asserts these bounds. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
 
 These shares change while an uncross is decided. From the grant of an ``UNCROSS``
 op until the engine takes allocation's auction or extension op for it, the arbiter
-grants the uncross input first, and a later ``UNCROSS`` op ahead of everything but a
-light op owed its one grant in 32. Record ops wait, and get one grant after seven
+grants the uncross input first, and a later ``UNCROSS`` op ahead of everything but an
+owed light op that another ``UNCROSS`` op has already passed. Record ops wait, and get one grant after seven
 uncross grants in a row, so the bound of seven still holds. That grant also waits while
 an ``UNCROSS`` op of the phase unit waits, so only an owed light op goes ahead of it. Indicative ops wait. No
 record op is then admitted behind the ``UNCROSS`` op, the engine drains while the
@@ -1599,7 +1604,8 @@ these cycles:
 
    * - Stage
      - Cycles
-   * - ``UNCROSS`` op at the engine's op arbiter: a light op owed its grant
+   * - ``UNCROSS`` op at the engine's op arbiter: an owed light op that another
+       ``UNCROSS`` op has just passed
      - one grant at most
    * - Buy order store port drain: the walker's one read in flight
      - up to the order store's read latency
@@ -1633,7 +1639,8 @@ these cycles:
      - Cycles
    * - Fired end at the select stage, while the execute stage holds another event
      - 1
-   * - ``UNCROSS`` op in its lane at the engine's op arbiter: a light op owed its grant
+   * - ``UNCROSS`` op in its lane at the engine's op arbiter: an owed light op that
+       another ``UNCROSS`` op has just passed
      - one grant at most
    * - The record op that the arbiter holds while the order store's op queue is full
      - up to the rest of the op being worked on

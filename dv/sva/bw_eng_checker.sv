@@ -197,7 +197,28 @@ module bw_eng_checker #(
   a_light_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) light_waited <= LIGHT_WAIT_MAX);
 
-  // A waiting UNCROSS op sees at most one light grant, the one of the cycle it arrives in
+  // A waiting light op sees at most 33 record and UNCROSS grants: 31 before it is owed
+  // its turn, one UNCROSS op that then passes it, and one record op granted in the window
+  // after seven uncross grants
+  localparam integer LIGHT_OWED = 31;
+  localparam integer LIGHT_TURN_MAX = 33;
+  integer light_turns;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_turns <= 0;
+    else light_turns <= light_turns + int'(s_end_valid && s_end_ready) + int'(s_rec_valid && s_rec_ready);
+  end
+
+  a_light_turn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) light_turns <= LIGHT_TURN_MAX);
+
+  // A light op granted ahead of a waiting UNCROSS op has let one pass after it was owed
+  a_light_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && s_unx_valid && s_unx_ready |-> light_turns > LIGHT_OWED);
+
+  // A waiting UNCROSS op sees at most one light grant, that of a light op owed its turn
+  // after another UNCROSS op passed it
   localparam integer UNCROSS_LIGHT_MAX = 1;
   integer uncross_light_waited;
 

@@ -28,8 +28,9 @@ module bw_eng_arb (
   localparam integer STREAK_W = 3;
   localparam [STREAK_W-1:0] STREAK_HEAVY = 3'd3;
   localparam [STREAK_W-1:0] STREAK_MAX = 3'd7;
-  localparam integer RUN_W = 5;
-  localparam [RUN_W-1:0] RUN_MAX = 5'd31;
+  localparam integer RUN_W = 6;
+  localparam [RUN_W-1:0] RUN_OWED = 6'd31;
+  localparam [RUN_W-1:0] RUN_MAX = 6'd32;
   localparam integer BURST_W = 3;
   localparam [BURST_W-1:0] BURST_MORE = 3'd7;
   localparam integer INSIDE_W = 4;
@@ -39,7 +40,8 @@ module bw_eng_arb (
   // lane's share, which records wait for anyway.
   reg  [    STREAK_W-1:0] streak_reg;
 
-  // Record grants in a row while a light uncross op waits
+  // Record and lane grants in a row while a light uncross op waits. The light op is
+  // owed its turn at 31, and at 32 once a waiting lane UNCROSS op has gone ahead of it.
   reg  [       RUN_W-1:0] run_reg;
 
   // Light ops still to grant in the current burst
@@ -61,14 +63,15 @@ module bw_eng_arb (
   // no record waits opens a burst of eight, which holds records back for at most
   // seven more light grants. Export and purge ops in a row cost the order store
   // fewer cycles each than one placed between two records. A light op that waits
-  // still gets one grant in 32. A waiting UNCROSS op ends a burst at once, because
-  // the uncross decision budget runs from its end.
+  // still gets one grant in 32, one more when a lane UNCROSS op passes it. A waiting
+  // UNCROSS op ends a burst at once, because the uncross decision budget runs from its end.
   wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
   wire                    unx_light = unx_export || unx_sync;
   wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !s_end_valid;
-  wire                    light_owed = (run_reg == RUN_MAX);
+  wire                    light_owed = (run_reg >= RUN_OWED);
+  wire                    lane_passed = (run_reg == RUN_MAX);
   wire                    heavy_first = (streak_reg < STREAK_HEAVY);
   wire                    share_first = unx_light ? (burst_on || light_owed) : heavy_first;
 
@@ -81,10 +84,11 @@ module bw_eng_arb (
   wire                    unx_first = hold ? !streak_full : share_first;
   wire                    rec_open = !hold || streak_full;
 
-  // UNCROSS ops of the phase unit go first, but for a light op owed its one grant in 32.
-  // A record op never goes while one waits, even after seven uncross grants in a row.
+  // UNCROSS ops of the phase unit go first. A light op owed its turn lets one of them
+  // pass, so that the lane never waits for a whole order store op, and takes the next
+  // grant. A record op never goes while one waits, even after seven uncross grants in a row.
   wire                    slot_free = !op_valid_reg || m_op_ready;
-  wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && light_owed);
+  wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && lane_passed);
   wire                    rec_wins = !s_unx_valid || !unx_first;
   wire                    rec_turn = !s_end_valid && s_rec_valid && rec_open && rec_wins;
   wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid;

@@ -183,10 +183,10 @@ class Bench {
     int unx_code = unx_active_ ? unx_q_.front().code : 0;
     bool unx_light = unx_code == OP_EXPORT || unx_code == OP_PURGE || unx_code == OP_FENCE || unx_code == OP_DONE;
     // An UNCROSS op of the phase unit, on its own input, goes ahead of every record op and
-    // of every uncross op but a light one owed its turn
+    // of every uncross op but a light one owed its turn, which lets one UNCROSS op pass
     bool end_waits = end_active_;
     if (end_waits && rec_fire) error("record op granted ahead of a waiting UNCROSS op");
-    if (end_waits && unx_fire && !(unx_light && run_ >= RUN_LIMIT))
+    if (end_waits && unx_fire && !(unx_light && run_ > RUN_LIMIT))
       error("uncross op granted ahead of a waiting UNCROSS op after %d records", run_);
 
     // From the grant of an UNCROSS op until its notice, and while an uncross is due,
@@ -255,7 +255,7 @@ class Bench {
     else if (unx_fire && burst_ > 0) burst_--;
     else if (unx_fire && !top_->s_rec_valid) burst_ = BURST_LIMIT - 1;
     if (unx_fire) run_ = 0;
-    if (end_fire && top_->s_unx_valid) run_ = std::min(run_ + 1, RUN_LIMIT);
+    if (end_fire && top_->s_unx_valid) run_ = std::min(run_ + 1, RUN_LIMIT + 1);
     if (end_fire) {
       grant(end_q_.front());
       end_q_.pop_front();
@@ -1985,6 +1985,43 @@ static void test_arbiter_lane_streak(Bench& b) {
   b.end("arbiter_lane_after_streak");
 }
 
+// A light op waits behind a full-rate stream of adds until it is owed its turn. A
+// lane UNCROSS op offered in that cycle, with the order store queue full, goes first,
+// and the light op takes the grant after it.
+static void test_arbiter_lane_owed(Bench& b) {
+  b.begin("arbiter_lane_when_owed");
+  fresh(b);
+  b.gap_prob_ = 0.0;
+  b.backpressure_ = 0.0;
+  b.rec_gap_ = b.unx_gap_ = b.end_gap_ = 0;
+  for (int i = 0; i < 60; i++) b.push_rec(b.random_add());
+  b.step();
+  Op light = b.random_uncross_op();
+  light.code = OP_FENCE;
+  b.push_unx(light);
+
+  // Run record grants until the light op is owed its turn
+  for (int k = 0; k < 2000 && b.run_ < RUN_LIMIT; k++) b.step();
+  if (b.run_ != RUN_LIMIT || b.unx_q_.empty()) b.error("light op not owed its turn");
+
+  // Offer the lane in the first cycle of the owed turn
+  Op u = b.random_uncross_op();
+  u.code = OP_UNCROSS;
+  b.push_end(u);
+  bool lane_first = false;
+  int cycles = 0;
+  for (; cycles < 200 && !(b.end_q_.empty() && b.unx_q_.empty()); cycles++) {
+    b.step();
+    if (b.end_q_.empty() && !b.unx_q_.empty()) lane_first = true;
+  }
+  std::printf("  lane %s the owed light op, both granted in %d cycles\n", lane_first ? "ahead of" : "behind",
+              cycles);
+  if (!lane_first) b.error("lane UNCROSS op waited for the owed light op");
+  b.drain();
+  b.check_book("after the owed light op");
+  b.end("arbiter_lane_when_owed");
+}
+
 // UNCROSS ops among a steady stream of adds and cancels: each passes the queued ops of
 // other instruments in the order store, and its notice comes ahead of theirs, but never
 // ahead of an op of its own instrument
@@ -2503,7 +2540,8 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst,
-      test_arbiter_due,  test_arbiter_uncross_record, test_arbiter_lane_streak, test_uncross_passes_store, test_reset,
+      test_arbiter_due,  test_arbiter_uncross_record, test_arbiter_lane_streak,
+      test_arbiter_lane_owed, test_uncross_passes_store, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,  test_io_levels,       test_price_levels,  test_modify_class,
       test_state_kind,
