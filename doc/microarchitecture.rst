@@ -257,7 +257,10 @@ while a hold-list replay keeps the record path full is therefore taken at once a
 does not queue behind the records already sent. The lane offers its op to the
 engine once every op of the same instrument that was in the op FIFO when the lane
 was loaded has left. Ops pushed later stay behind it, because the arbiter grants
-the lane first.
+the lane first. An ``ACK`` and a ``REJECT`` whose raw instrument number is 128 or more
+belong to no instrument, although the low bits of the number fill their instrument
+field. The op FIFO flags them at the push and leaves them out of the search, so they
+never hold an ``UNCROSS`` op back.
 
 Random end
 ----------
@@ -337,7 +340,8 @@ state, the ``UNCROSS`` op takes its place, and the parked op goes next again as 
 as the ``UNCROSS`` op has loaded, ahead of the slot and the queue. A sent lookup stays
 valid, because an ``UNCROSS`` op writes no order-ID entry, and its result waits in the
 lookup FIFO. An ``UNCROSS`` op therefore waits in the order store only for the op
-being worked on and for ops of its own instrument that came before it.
+being worked on and for ops of its own instrument that came before it. The queue's
+search and the swap leave out ops of no instrument, as in phase control.
 
 The ops of one instrument keep their order from phase control to commit, and so do
 ``UNCROSS`` ops among themselves. An ``UNCROSS`` op may pass ops of other

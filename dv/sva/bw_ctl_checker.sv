@@ -136,9 +136,13 @@ module bw_ctl_checker #(
 
   // The lane passes other instruments' ops, never an op of its own instrument queued
   // before it. A shadow of the op FIFO's instruments, numbered by push, gives the ops
-  // still queued that came before the lane's op.
+  // still queued that came before the lane's op. An ACK, and a REJECT of an instrument
+  // number past the table, belong to no instrument and may be passed.
   localparam integer SHADOW = 8;
   reg [`BW_INSTR_W-1:0] shadow_reg[0:SHADOW-1];
+  reg shadow_free_reg[0:SHADOW-1];
+  wire [`BW_TIME_W-1:0] push_aux = op_data[`BW_OP_AUX];
+  wire push_free = (push_code == `BW_OP_ACK) || ((push_code == `BW_OP_REJECT) && (push_aux[15:`BW_INSTR_W] != 0));
   integer pushed, popped, pushed_at_lane;
   reg [`BW_INSTR_W-1:0] lane_instr_reg;
   wire fifo_push = op_push && push_code != `BW_OP_UNCROSS;
@@ -152,6 +156,7 @@ module bw_ctl_checker #(
     end else begin
       if (fifo_push) begin
         shadow_reg[pushed%SHADOW] <= op_data[`BW_OP_INSTR];
+        shadow_free_reg[pushed%SHADOW] <= push_free;
         pushed <= pushed + 1;
       end
       if (fifo_pop) popped <= popped + 1;
@@ -166,7 +171,8 @@ module bw_ctl_checker #(
   always_comb begin
     older_same = 1'b0;
     for (int k = 0; k < SHADOW; k++)
-      if (popped + k < pushed_at_lane && shadow_reg[(popped+k)%SHADOW] == lane_instr_reg)
+      if (popped + k < pushed_at_lane && !shadow_free_reg[(popped+k)%SHADOW] &&
+          shadow_reg[(popped+k)%SHADOW] == lane_instr_reg)
         older_same = 1'b1;
   end
 

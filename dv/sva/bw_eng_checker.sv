@@ -21,8 +21,10 @@ module bw_eng_checker #(
     input wire                    store_take,
     input wire [`BW_OPCODE_W-1:0] store_take_code,
     input wire [ `BW_INSTR_W-1:0] store_take_instr,
+    input wire [  `BW_TIME_W-1:0] store_take_aux,
     input wire [`BW_OPCODE_W-1:0] store_commit_code,
     input wire [ `BW_INSTR_W-1:0] store_commit_instr,
+    input wire [  `BW_TIME_W-1:0] store_commit_aux,
     input wire                    store_parked,
     input wire                    s_ind_valid,
     input wire                    s_ind_ready,
@@ -285,6 +287,14 @@ module bw_eng_checker #(
   wire commit_uncross = store_commit && store_commit_code == `BW_OP_UNCROSS;
   wire take_followed = take_uncross && !uncross_waiting[store_take_instr];
 
+  // An ACK, and a REJECT of an instrument number past the table, belong to no
+  // instrument and may be passed
+  function automatic logic no_instr(input logic [`BW_OPCODE_W-1:0] code, input logic [`BW_TIME_W-1:0] aux);
+    return (code == `BW_OP_ACK) || ((code == `BW_OP_REJECT) && (aux[15:`BW_INSTR_W] != 0));
+  endfunction
+  wire take_own = store_take && !no_instr(store_take_code, store_take_aux);
+  wire commit_own = store_commit && !no_instr(store_commit_code, store_commit_aux);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < INSTR_SLOTS; i++) begin
@@ -294,8 +304,8 @@ module bw_eng_checker #(
       end
       uncross_waiting <= '0;
     end else begin
-      if (store_take && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
-      if (store_commit && !commit_uncross)
+      if (take_own && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
+      if (commit_own && !commit_uncross)
         done_ops[store_commit_instr] <= done_ops[store_commit_instr] + 1;
       if (take_followed) begin
         ahead_ops[store_take_instr] <= taken_ops[store_take_instr];
@@ -312,7 +322,7 @@ module bw_eng_checker #(
 
   a_own_ops_not_passed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_commit && !commit_uncross && uncross_waiting[store_commit_instr] |->
+      commit_own && !commit_uncross && uncross_waiting[store_commit_instr] |->
       done_ops[store_commit_instr] < ahead_ops[store_commit_instr]);
 
   c_uncross_parks_next :
@@ -552,8 +562,10 @@ bind bw_eng bw_eng_checker #(
     .store_take        (op_valid && op_ready),
     .store_take_code   (op_data[`BW_OP_CODE]),
     .store_take_instr  (op_data[`BW_OP_INSTR]),
+    .store_take_aux    (op_data[`BW_OP_AUX]),
     .store_commit_code (u_ost.u_ctrl.u_decide.op_code),
     .store_commit_instr(u_ost.u_ctrl.u_decide.op_instr),
+    .store_commit_aux  (u_ost.u_ctrl.u_decide.op_reg[`BW_OP_AUX]),
     .store_parked      (u_ost.u_ctrl.u_decide.u_front.first_swap),
     .s_ind_valid       (s_ind_valid),
     .s_ind_ready       (s_ind_ready),

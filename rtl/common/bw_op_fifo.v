@@ -25,6 +25,7 @@ module bw_op_fifo #(
   reg  [   `BW_OP_W-1:0] mem_reg                   [0:DEPTH-1];
   reg  [`BW_INSTR_W-1:0] instr_reg                 [0:DEPTH-1];
   reg  [      DEPTH-1:0] full_reg;
+  reg  [      DEPTH-1:0] no_instr_reg;
   reg  [      DEPTH-1:0] mark_reg;
   reg  [      PTR_W-1:0] rd_ptr_reg;
   reg  [      PTR_W-1:0] wr_ptr_reg;
@@ -38,6 +39,16 @@ module bw_op_fifo #(
   assign m_data  = mem_reg[rd_ptr_reg];
   assign count   = count_reg;
 
+  // Flag ops that belong to no instrument. An ACK and a REJECT of an instrument number
+  // past the table carry low bits that would otherwise alias a real instrument.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_TIME_W-1:0] s_aux = s_data[`BW_OP_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:`BW_INSTR_W] s_raw_high = s_aux[15:`BW_INSTR_W];
+  wire s_code_ack = (s_data[`BW_OP_CODE] == `BW_OP_ACK);
+  wire s_code_reject = (s_data[`BW_OP_CODE] == `BW_OP_REJECT);
+  wire s_no_instr = s_code_ack || (s_code_reject && |s_raw_high);
+
   // Search the entries marked by the last mark for the instrument. Entries pushed
   // later are never marked.
   reg match_any;
@@ -45,7 +56,7 @@ module bw_op_fifo #(
   always @(*) begin
     match_any = 1'b0;
     for (k = 0; k < DEPTH; k = k + 1) begin
-      if (mark_reg[k] && (instr_reg[k] == match_instr)) match_any = 1'b1;
+      if (mark_reg[k] && !no_instr_reg[k] && (instr_reg[k] == match_instr)) match_any = 1'b1;
     end
   end
   assign match = match_any;
@@ -83,8 +94,9 @@ module bw_op_fifo #(
   // Store ops and their instruments
   always @(posedge clk) begin
     if (push) begin
-      mem_reg[wr_ptr_reg]   <= s_data;
-      instr_reg[wr_ptr_reg] <= s_data[`BW_OP_INSTR];
+      mem_reg[wr_ptr_reg]      <= s_data;
+      instr_reg[wr_ptr_reg]    <= s_data[`BW_OP_INSTR];
+      no_instr_reg[wr_ptr_reg] <= s_no_instr;
     end
   end
 

@@ -144,8 +144,13 @@ module bw_ost_front (
   reg park_key_reg;
   reg [`BW_OP_W-1:0] park_op_reg;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_TIME_W-1:0] next_aux = next_op[`BW_OP_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:`BW_INSTR_W] next_raw_high = next_aux[15:`BW_INSTR_W];
+  wire next_no_instr = (next_code == `BW_OP_ACK) || ((next_code == `BW_OP_REJECT) && |next_raw_high);
   wire next_passable = (next_code != `BW_OP_UNCROSS) &&
-      (next_op[`BW_OP_INSTR] != first_data_reg[`BW_OP_INSTR]);
+      (next_no_instr || (next_op[`BW_OP_INSTR] != first_data_reg[`BW_OP_INSTR]));
   wire first_swap = first_go && !park_valid_reg && next_valid && !next_load && next_passable;
   wire park_back = park_valid_reg && next_load;
   assign first_pop = first_go && !park_valid_reg && (!next_valid || next_load || first_swap);

@@ -488,6 +488,35 @@ static void malformed_tokens(Bench& b) {
 }
 
 
+// A record of an instrument number past the table is rejected with the low bits of
+// that number, which alias a live instrument. It waits in the op FIFO with the op
+// output stalled when the aliased instrument fires, and the lane must still be offered.
+static void aliasing_reject_before_lane(Bench& b) {
+  const int instr = 72;
+  uint64_t end = b.tod + 300;
+  b.open_all({instr}, config_ending(end));
+  b.run_until([&] { return b.tod + 40 >= end; }, 5000, "end approach");
+
+  // Stall the op output with the reject queued, and keep the lane ready
+  b.ready_prob = 0.0;
+  b.lane_ready_prob = 1.0;
+  Token t = b.record(instr, K_ADD);
+  t.reason = 1;
+  t.instr_raw = instr + 128;
+  b.send(t);
+  int seen = b.ops_seen;
+  uint64_t sent = b.cycle;
+  b.uncross_cycle[instr] = 0;
+  b.run_until([&] { return b.uncross_cycle[instr] != 0; }, 2000, "lane past the reject");
+  if (b.uncross_cycle[instr] == 0) b.error("UNCROSS op held behind a reject of another instrument number");
+  else if (b.ops_seen != seen + 1) b.error("op output moved while stalled: %d ops", b.ops_seen - seen);
+  else std::printf("  UNCROSS op taken %" PRIu64 " cycles after the reject was sent, with the reject still queued\n",
+                   b.uncross_cycle[instr] - sent);
+  b.ready_prob = 1.0;
+  b.lane_ready_prob = -1.0;
+  b.drain();
+}
+
 static Config config_random(uint64_t end, uint64_t window, uint32_t seed) {
   Config c = config_ending(end);
   c.random_window = window;
@@ -969,6 +998,7 @@ static std::vector<TestCase> test_cases() {
       {"dr38_class_check_order", dr38_class_check_order},
       {"held_class_records_across_open", held_class_records_across_open},
       {"kind_kept_by_failed_open", kind_kept_by_failed_open},
+      {"aliasing_reject_before_lane", aliasing_reject_before_lane},
       {"random_traffic", [](Bench& b) { random_traffic(b, RandomPlan{NUM_INSTRUMENTS, 30000, 120, 0.4, 2, 500, 0}); }},
       {"random_hold_pressure", [](Bench& b) { random_traffic(b, RandomPlan{16, 30000, 500, 0.6, 3, 300, 0}); }},
       {"random_traffic_random_ends",

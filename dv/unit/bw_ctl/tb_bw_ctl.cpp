@@ -55,6 +55,7 @@ class Bench {
 
   // Engine side
   double ready_prob = 1.0;
+  double lane_ready_prob = -1.0;  // below zero: follow ready_prob
   uint32_t done_delay_min = 4;
   uint32_t done_delay_max = 40;
   double extend_prob = 0.0;
@@ -155,7 +156,7 @@ class Bench {
     dut->stamp_front_valid = !stamps.empty();
     dut->stamp_front = stamps.empty() ? 0 : stamps.front();
     dut->m_op_ready = chance(ready_prob);
-    dut->m_uncross_ready = chance(ready_prob);
+    dut->m_uncross_ready = chance(lane_ready_prob < 0.0 ? ready_prob : lane_ready_prob);
     drive_config();
 
     // Send at most one commit notice

@@ -77,6 +77,7 @@ struct Event {
   std::optional<Msg> msg;
   std::optional<Notice> notice;
   int instr = -1;  // instrument of the op that gave it
+  bool no_instr = false;  // an ACK, or a REJECT of an instrument number past the table
 };
 
 // Reflected CRC-32 over bytes

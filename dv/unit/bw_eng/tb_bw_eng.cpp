@@ -433,6 +433,7 @@ class Bench {
     grant_cycles_.push_back(cycle_);
     Event ev = model_.apply(op);
     ev.instr = op.instr;
+    ev.no_instr = op.code == OP_ACK || (op.code == OP_REJECT && ((op.aux & 0xFFFF) >> 7) != 0);
     if (ev.msg || ev.notice) expected_.push_back(ev);
   }
 
@@ -456,7 +457,7 @@ class Bench {
           notices_++;
           return;
         }
-        if (it->instr == instr) {
+        if (it->instr == instr && !it->no_instr) {
           error("UNCROSS notice of instrument %d passed an op of its own instrument", instr);
           break;
         }
