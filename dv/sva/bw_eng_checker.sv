@@ -21,8 +21,10 @@ module bw_eng_checker #(
     input wire                    store_take,
     input wire [`BW_OPCODE_W-1:0] store_take_code,
     input wire [ `BW_INSTR_W-1:0] store_take_instr,
+    input wire [  `BW_TIME_W-1:0] store_take_aux,
     input wire [`BW_OPCODE_W-1:0] store_commit_code,
     input wire [ `BW_INSTR_W-1:0] store_commit_instr,
+    input wire [  `BW_TIME_W-1:0] store_commit_aux,
     input wire                    store_parked,
     input wire                    s_ind_valid,
     input wire                    s_ind_ready,
@@ -177,8 +179,8 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_end_valid && s_unx_valid && s_unx_ready |-> s_unx_light);
 
-  // A waiting record op sees at most seven uncross grants, and a waiting light
-  // op at most 31 record grants
+  // A waiting record op sees at most seven uncross grants, leaving out a light op
+  // granted ahead of a waiting UNCROSS op, and a waiting light op at most 31 record grants
   localparam integer RECORD_WAIT_MAX = 7;
   localparam integer LIGHT_WAIT_MAX = 31;
   integer record_waited;
@@ -186,7 +188,7 @@ module bw_eng_checker #(
 
   always @(posedge clk) begin
     if (!rst_n || !s_rec_valid || s_rec_ready) record_waited <= 0;
-    else if (s_unx_valid && s_unx_ready) record_waited <= record_waited + 1;
+    else if (s_unx_valid && s_unx_ready && !s_end_valid) record_waited <= record_waited + 1;
     if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_waited <= 0;
     else if (s_rec_valid && s_rec_ready) light_waited <= light_waited + 1;
   end
@@ -197,7 +199,28 @@ module bw_eng_checker #(
   a_light_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) light_waited <= LIGHT_WAIT_MAX);
 
-  // A waiting UNCROSS op sees at most one light grant, the one of the cycle it arrives in
+  // A waiting light op sees at most 33 record and UNCROSS grants: 31 before it is owed
+  // its turn, one UNCROSS op that then passes it, and one record op granted in the window
+  // after seven uncross grants
+  localparam integer LIGHT_OWED = 31;
+  localparam integer LIGHT_TURN_MAX = 33;
+  integer light_turns;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_unx_valid || !s_unx_light || s_unx_ready) light_turns <= 0;
+    else light_turns <= light_turns + int'(s_end_valid && s_end_ready) + int'(s_rec_valid && s_rec_ready);
+  end
+
+  a_light_turn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) light_turns <= LIGHT_TURN_MAX);
+
+  // A light op granted ahead of a waiting UNCROSS op has let one pass after it was owed
+  a_light_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && s_unx_valid && s_unx_ready |-> light_turns > LIGHT_OWED);
+
+  // A waiting UNCROSS op sees at most one light grant, that of a light op owed its turn
+  // after another UNCROSS op passed it
   localparam integer UNCROSS_LIGHT_MAX = 1;
   integer uncross_light_waited;
 
@@ -211,8 +234,10 @@ module bw_eng_checker #(
 
   // From the grant of an UNCROSS op until its notice, and while allocation says an
   // uncross is due, a record op goes only after seven uncross grants in a row, and no
-  // indicative op enters
-  localparam int INSIDE_MAX = 6;
+  // indicative op enters. Seven UNCROSS ops can be open at once: the arbiter register,
+  // the order store slot, next, current, and three notices queued behind a message
+  // that egress holds.
+  localparam int INSIDE_MAX = 7;
   integer uncross_inside;
   logic   uncross_notice;
   logic   uncross_hold;
@@ -262,6 +287,14 @@ module bw_eng_checker #(
   wire commit_uncross = store_commit && store_commit_code == `BW_OP_UNCROSS;
   wire take_followed = take_uncross && !uncross_waiting[store_take_instr];
 
+  // An ACK, and a REJECT of an instrument number past the table, belong to no
+  // instrument and may be passed
+  function automatic logic no_instr(input logic [`BW_OPCODE_W-1:0] code, input logic [`BW_TIME_W-1:0] aux);
+    return (code == `BW_OP_ACK) || ((code == `BW_OP_REJECT) && (aux[15:`BW_INSTR_W] != 0));
+  endfunction
+  wire take_own = store_take && !no_instr(store_take_code, store_take_aux);
+  wire commit_own = store_commit && !no_instr(store_commit_code, store_commit_aux);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < INSTR_SLOTS; i++) begin
@@ -271,8 +304,8 @@ module bw_eng_checker #(
       end
       uncross_waiting <= '0;
     end else begin
-      if (store_take && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
-      if (store_commit && !commit_uncross)
+      if (take_own && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
+      if (commit_own && !commit_uncross)
         done_ops[store_commit_instr] <= done_ops[store_commit_instr] + 1;
       if (take_followed) begin
         ahead_ops[store_take_instr] <= taken_ops[store_take_instr];
@@ -289,7 +322,7 @@ module bw_eng_checker #(
 
   a_own_ops_not_passed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_commit && !commit_uncross && uncross_waiting[store_commit_instr] |->
+      commit_own && !commit_uncross && uncross_waiting[store_commit_instr] |->
       done_ops[store_commit_instr] < ahead_ops[store_commit_instr]);
 
   c_uncross_parks_next :
@@ -529,8 +562,10 @@ bind bw_eng bw_eng_checker #(
     .store_take        (op_valid && op_ready),
     .store_take_code   (op_data[`BW_OP_CODE]),
     .store_take_instr  (op_data[`BW_OP_INSTR]),
+    .store_take_aux    (op_data[`BW_OP_AUX]),
     .store_commit_code (u_ost.u_ctrl.u_decide.op_code),
     .store_commit_instr(u_ost.u_ctrl.u_decide.op_instr),
+    .store_commit_aux  (u_ost.u_ctrl.u_decide.op_reg[`BW_OP_AUX]),
     .store_parked      (u_ost.u_ctrl.u_decide.u_front.first_swap),
     .s_ind_valid       (s_ind_valid),
     .s_ind_ready       (s_ind_ready),
