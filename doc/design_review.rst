@@ -16,8 +16,10 @@ and imbalance-only orders of release 1.1 were reviewed before their design by a
 reviewer with no part in them, who worked books with IO orders through the scan and
 the allocation, and added DR-37 to DR-40. A reviewer with no part in it worked
 cases through the arbiter's window around an uncross, the change made for the
-auction result behind a presented export op, and added DR-41 to DR-45. The covering
-column
+auction result behind a presented export op, and added DR-41 to DR-45. Another
+reviewer with no part in it worked cases through the ``UNCROSS`` lane and the order
+store's slot that replaced much of that window, and added DR-46 to DR-51. The
+covering column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -447,3 +449,70 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        and no other uncross whose end came earlier or in the same cycle still
        undecided.
      - top: ``latency``, ``same_end_two``
+   * - DR-46
+     - Under a full-rate feed of other instruments' records, a book of L = 454 that
+       ends alone fires its end 29 to 36 cycles after ``time_of_day`` reaches it (3
+       with no feed), because an end fires only once every record stamped below it
+       has passed the phase check, whatever its instrument, and ingress and price
+       normalization take about 30 cycles from a record's last beat to that check.
+       Behind another book's scan the fire comes 67 to 83 cycles late. The result
+       misses L + 64 although the budget's conditions hold.
+     - high
+     - Not fixed in this release. An end could fire once no outstanding record of
+       its own instrument is stamped below it, since other instruments' messages
+       interleave freely with an uncross, which changes the specification's rule
+       for the fire. Listed in the known issues.
+     - top: ``tready_ends`` (listed as a known failure)
+   * - DR-47
+     - A cancel of X stamped one below X's end, behind a full record path of other
+       instruments' records. The end fires after the cancel's phase check, the lane
+       waits for the cancel and every op ahead of it, and the order store refuses to
+       let the ``UNCROSS`` op pass the cancel, so the result comes at about L + 100.
+     - high
+     - Not fixed in this release. Record messages keep their arrival order, so the
+       ops ahead of X's cancel cannot be passed. Bounding the path ahead of a due
+       end (taking no new token once an end is near) is left open. Listed in the
+       known issues.
+     - top: ``budget_backlog`` (listed as a known failure)
+   * - DR-48
+     - During another instrument's export under a full-rate feed, a light op owed its
+       one grant in 32 is granted just before a lane ``UNCROSS`` op and costs a whole
+       order store op, about 21 cycles over the idle path, so the result comes at
+       about L + 67.
+     - medium
+     - A waiting lane ``UNCROSS`` op goes once ahead of a light op owed its turn,
+       and the light op takes the next grant, so its bound becomes 33 record and
+       lane grants (Engine ops in the microarchitecture document). The engine
+       checker asserts the new bound.
+     - unit: ``bw_eng`` case ``arbiter_lane_when_owed``
+   * - DR-49
+     - A reject of a record for an unknown instrument whose low bits equal X, pushed
+       just before X's end, is taken for an op of X by the lane's and the slot's
+       marks, and holds X's ``UNCROSS`` op behind every op ahead of it.
+     - medium
+     - The phase unit's op FIFO marks every ``ACK``, and every ``REJECT`` whose raw
+       instrument is outside the instrument table, as an op of no instrument when it
+       is pushed. The lane's and the order store slot's searches for the
+       instrument's own ops leave such ops out, and the slot may pass them.
+     - unit: ``bw_ctl`` case ``aliasing_reject_before_lane``
+   * - DR-50
+     - X extends with a short extension while 256 of its records were held, and its
+       next end is reached during the replay of its hold list. The end cannot fire
+       until the list has replayed, about 1,700 to 3,300 cycles, and the budget's
+       conditions do not exclude the case.
+     - medium
+     - Not fixed. Those records are stamped below the end and belong to the auction,
+       so the wait is inherent. The budget in the interface specification does not yet exclude such an
+       end. Listed in the known issues.
+     - top: ``budget_own_replay`` (listed as a known failure)
+   * - DR-51
+     - Inside the uncross window, seven uncross grants in a row and then 31 lane
+       ``UNCROSS`` grants while a light op waits let a record op go ahead of a
+       waiting ``UNCROSS`` op and of the owed light op. It needs 32 or more ends at
+       one nanosecond during an export.
+     - low
+     - A record op is no longer granted while a lane ``UNCROSS`` op waits. A light
+       grant made while a lane op waits counts as part of the lane's share, which
+       records already wait behind, so the record bound of seven uncross grants
+       still holds.
+     - unit: ``bw_eng`` case ``arbiter_lane_after_streak``

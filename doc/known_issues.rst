@@ -214,12 +214,15 @@ Verification gaps
        begun for this release and are not finished, so none of them is a job of
        ``make formal``, and the store and hash keep the bounded jobs above. The
        order class is not among the fields these proofs read.
-   * - Review of the passing ``UNCROSS`` op
-     - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
-       op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
-       microarchitecture document), have not yet been reviewed by a reviewer with no
-       part in them. The checkers of both units assert the order of each
-       instrument's ops, and the order store proof does not send ``UNCROSS`` ops.
+   * - Passing ``UNCROSS`` op
+     - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
+       by a reviewer with no part in them (DR-46 to DR-51 of the design review). The
+       order store proof does not send ``UNCROSS`` ops, and no test drives the seven
+       open ``UNCROSS`` ops that the arbiter's count allows for (four in the engine
+       and three notices behind a message that egress holds). The swap of an
+       ``UNCROSS`` op past a next op of no instrument is checked only by the book
+       engine checker. A reject of a known instrument for an upstream reason still
+       holds back that instrument's ``UNCROSS`` op, as its own record would.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
