@@ -1661,7 +1661,8 @@ std::string Monitor::summary() const {
        << ", order-ID " << writes_[kOrderId] << ", order store " << writes_[kStatic] + writes_[kQty] << " fields "
        << writes_[kNext] + writes_[kPrev] << " links " << writes_[kLevelLoc] + writes_[kOidLoc]
        << " locations, bitmap changes " << bitmap_changes_ << " (held rows checked at " << held_row_checks_
-       << " quiet points); per-record matches " << matched_writes_ << ", merged " << coalesced_ << ", steps passed over "
+       << " quiet points); per-record matches " << matched_writes_ << ", merged " << coalesced_
+       << ", steps passed over "
        << passed_over_ << ", unexplained " << unexplained_ << ", cached writes timed against their op's commit "
        << commit_checked_ << " (least lead " << (commit_checked_ ? std::to_string(least_lead_) : std::string("none"))
        << " cycles), before it " << early_writes_ << ", order-ID handles expected " << handles_checked_

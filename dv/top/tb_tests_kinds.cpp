@@ -291,6 +291,7 @@ void test_io_offset(Harness& h) {
   uint64_t f_io_beyond = send(h, class_add(h, 5, 5, kBuy, 1017, 90, kIo));
   h.drain();
   h.check(h.now() + 1000 < end, "books built before the end");
+  h.monitor->checkpoint("books built");
   h.clear_seen();
   wait_uncrosses(h, 6);
 
@@ -379,6 +380,7 @@ void test_io_only_tick(Harness& h) {
   uint64_t c_sell = send(h, class_add(h, 2, 2, kSell, 1020, 60, kRegular));
   uint64_t c_io = send(h, class_add(h, 2, 3, kSell, 1026, 100, kIo));
   h.drain();
+  h.monitor->checkpoint("books built");
   h.clear_seen();
   wait_uncrosses(h, 3);
 
@@ -447,6 +449,7 @@ void test_io_plateau(Harness& h) {
   uint64_t c_io_20 = send(h, class_add(h, 2, 4, kBuy, 1020, 40, kIo));
   uint64_t c_io_03 = send(h, class_add(h, 2, 5, kBuy, 1003, 50, kIo));
   h.drain();
+  h.monitor->checkpoint("books built");
   h.clear_seen();
   wait_uncrosses(h, 3);
 
@@ -541,6 +544,7 @@ void test_io_outcomes(Harness& h) {
   uint64_t d_io_sell = send(h, class_add(h, 3, 3, kSell, 1020, 25, kIo));
   uint64_t d_io_buy = send(h, class_add(h, 3, 4, kBuy, 1040, 15, kIo));
   h.drain();
+  h.monitor->checkpoint("books built");
   h.clear_seen();
 
   // First ends: a no-cross result and three extension notices
@@ -575,6 +579,7 @@ void test_io_outcomes(Harness& h) {
             "instrument " + std::to_string(n.instrument) + " in extension");
   }
   h.check(h.model().orders_live() == 4 + 3 + 4, "every order of the extended instruments still rests");
+  h.monitor->checkpoint("in the extensions");
   h.check_registers();
 
   // Second ends: no trade after the last extension on 1 and 2, a trade in the widened
@@ -604,13 +609,14 @@ void test_io_outcomes(Harness& h) {
 // ---------------------------------------------------------------------------
 // Allocation rate with IO levels in the book, measured as alloc_rate does
 
-void rate_of(Harness& h, size_t expected, const char* what) {
+// Sustained interval between execution reports, checked against the target
+double rate_of(Harness& h, size_t expected, const char* what) {
   std::vector<uint64_t> cycles;
   for (auto& m : h.seen())
     if (m.msg[0] == bw::MSG_EXEC) cycles.push_back(m.cycle);
   h.check(cycles.size() == expected, std::string(what) + ": " + std::to_string(cycles.size()) +
                                          " execution reports, expected " + std::to_string(expected));
-  if (cycles.size() <= 10) return;
+  if (cycles.size() <= 10) return 0.0;
   size_t low = cycles.size() / 10;
   size_t high = cycles.size() - 1 - cycles.size() / 10;
   double interval = double(cycles[high] - cycles[low]) / double(high - low);
@@ -622,42 +628,60 @@ void rate_of(Harness& h, size_t expected, const char* what) {
   h.note(text);
   h.check(interval <= 2.0, std::string("allocation rate target missed, ") + text);
   cover_hit(cover_name("io", "alloc rate", "measured"));
+  return interval;
+}
+
+// The book of the review: regular buys at 2000 and 1030 with 969 IO-only ticks between
+// them, and regular sells at 1030, no surplus. Each regular quantity is split into
+// orders of 5 so that the rate is taken over many reports. Without its IO orders the
+// book is the control, which the same target holds
+double review_book(Harness& h, int instrument, bool with_io) {
+  const int deep = 150;
+  const int io_ticks = 1999 - 1031 + 1;
+  uint64_t end = h.now() + build_time(h, 4 * deep + io_ticks);
+  open_kind(h, instrument, kOpening, end);
+  for (int k = 0; k < deep; ++k) {
+    h.send_record(class_add(h, instrument, 1, kBuy, 2000, 5, kRegular));
+    h.send_record(class_add(h, instrument, 2, kSell, 1030, 5, kRegular));
+    h.send_record(class_add(h, instrument, 3, kSell, 1030, 5, kRegular));
+  }
+  if (with_io)
+    for (int index = 1031; index <= 1999; ++index) h.send_record(class_add(h, instrument, 4, kBuy, index, 1, kIo));
+  for (int k = 0; k < deep; ++k) h.send_record(class_add(h, instrument, 5, kBuy, 1030, 5, kRegular));
+  h.drain();
+  h.check(h.now() + 1000 < end, "book of the review built before the end");
+  h.note(std::string(with_io ? "book of the review: " : "the same book without IO orders: ") +
+         std::to_string(h.model().orders_live()) + " orders on " + std::to_string(h.model().levels_live()) +
+         " price levels");
+  h.clear_seen();
+  wait_uncrosses(h, h.model().uncrosses_done() + 1);
+  check_result(h, instrument, 0, 1030, uint64_t(10 * deep), price_at(instrument, 1030),
+               "the book of the review trades at 1030");
+  h.check(exports_of(h, instrument).size() == size_t(with_io ? io_ticks : 0), "every IO buy expires at the hand-off");
+  return rate_of(h, size_t(4 * deep),
+                 with_io ? "969 IO-only ticks between two regular buy levels" : "control without IO orders");
 }
 
 void test_io_alloc_rate(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
-  const int deep = 150;
-
-  // The book of the review: regular buys at 2000 and 1030 with 969 IO-only ticks
-  // between them, and regular sells at 1030, no surplus. Each regular quantity is
-  // split into orders of 5 so that the rate is taken over many reports
-  const int io_ticks = 1999 - 1031 + 1;
-  uint64_t end = h.now() + build_time(h, 4 * deep + io_ticks);
-  open_kind(h, 0, kOpening, end);
-  for (int k = 0; k < deep; ++k) {
-    h.send_record(class_add(h, 0, 1, kBuy, 2000, 5, kRegular));
-    h.send_record(class_add(h, 0, 2, kSell, 1030, 5, kRegular));
-    h.send_record(class_add(h, 0, 3, kSell, 1030, 5, kRegular));
-  }
-  for (int index = 1031; index <= 1999; ++index) h.send_record(class_add(h, 0, 4, kBuy, index, 1, kIo));
-  for (int k = 0; k < deep; ++k) h.send_record(class_add(h, 0, 5, kBuy, 1030, 5, kRegular));
-  h.drain();
-  h.check(h.now() + 1000 < end, "book of the review built before the end");
-  h.note("book of the review: " + std::to_string(h.model().orders_live()) + " orders on " +
-         std::to_string(h.model().levels_live()) + " price levels");
-  h.clear_seen();
-  wait_uncrosses(h, 1);
-  rate_of(h, size_t(4 * deep), "969 IO-only ticks between two regular buy levels");
-  check_result(h, 0, 0, 1030, uint64_t(10 * deep), price_at(0, 1030), "the book of the review trades at 1030");
-  h.check(exports_of(h, 0).size() == size_t(io_ticks), "every IO buy expires at the hand-off");
+  // IO-only ticks cost the walkers nothing: the book of the review keeps the target, and
+  // takes no longer than the same book without its IO orders
+  double with_io = review_book(h, 0, true);
+  double control = review_book(h, 2, false);
+  char text[160];
+  std::snprintf(text, sizeof text, "book of the review: one report every %.3f cycles with IO orders, %.3f without",
+                with_io, control);
+  h.note(text);
+  // One cycle over the measured span is the resolution of the comparison
+  h.check(with_io <= control + 0.0025, std::string("IO-only ticks slow the allocation: ") + text);
 
   // Regular buys alone at even indices with IO buys between them, sells on one deep
   // level: the lowest of 1000, 1024 and 1100 wins with a sell surplus of 750, and the
   // buy walker then fills 150 IO buys from the highest index
   const int pairs = 300;
   const int sells = 450;
-  end = h.now() + build_time(h, 2 * pairs + sells);
+  uint64_t end = h.now() + build_time(h, 2 * pairs + sells);
   open_kind(h, 1, kClosing, end);
   std::vector<uint64_t> io_buys;
   for (int k = 0; k < pairs; ++k) {
@@ -668,7 +692,7 @@ void test_io_alloc_rate(Harness& h) {
   h.drain();
   h.check(h.now() + 1000 < end, "alternating book built before the end");
   h.clear_seen();
-  wait_uncrosses(h, 2);
+  wait_uncrosses(h, 3);
   rate_of(h, size_t(pairs + pairs / 2 + sells), "regular and IO levels alternating");
   check_result(h, 1, 0, 1000, uint64_t(5 * (pairs + pairs / 2)), price_at(1, 1000),
                "the alternating book trades V = 1500 + 750 at 1000");
@@ -683,7 +707,7 @@ void test_io_alloc_rate(Harness& h) {
   } else {
     h.error("buy side: " + std::to_string(buys.size()) + " fills, expected 300 regular and 150 IO");
   }
-  check_empty(h, {0, 1});
+  check_empty(h, {0, 1, 2});
 }
 
 // ---------------------------------------------------------------------------
@@ -1386,6 +1410,7 @@ void test_ind_kinds(Harness& h) {
   h.send_record(class_add(h, 9, 2, kSell, 1030, 60, kRegular));
   h.send_record(class_add(h, 9, 3, kSell, 1028, 40, kIo));
   ind_settle(h, 8000);
+  h.monitor->checkpoint("books built");
 
   expect_ind(h, 0, ind_figures(p(0, 1030), 500, 0, 0), "buy surplus fully offset");
   expect_ind(h, 1, ind_figures(p(1, 1030), 450, 50, 0), "buy surplus partly offset");
@@ -1476,6 +1501,115 @@ void test_reset_kinds(Harness& h) {
   h.check_registers();
 }
 
+// ---------------------------------------------------------------------------
+// Results in the order the ends fired, with egress held off over the ends or ready.
+// Each round's instruments end in the order listed, their numbers out of that order,
+// so that an order by instrument number shows. The first trades with IO orders, the
+// second extends and the third trades with IO orders on the buy side
+
+void test_io_end_order(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  struct Round {
+    std::vector<std::pair<int, int>> ends;  // instrument and ns after the first end
+    bool blocked;
+    int busy;  // instrument allocating 400 fills a side over the ends, -1 for none
+    bool plain;  // regular orders alone, as in release 1.0
+  };
+  const int last = h.params().num_instruments - 1;
+  const Round rounds[] = {
+      {{{7, 0}, {last, 300}, {1, 600}}, true, -1, false},
+      {{{7, 0}, {last, 300}, {1, 600}}, false, -1, false},
+      {{{6, 0}, {last - 1, 40}, {2, 80}}, true, -1, false},
+      {{{last, 0}, {0, 470}}, true, -1, false},
+      {{{last - 2, 0}, {3, 5}}, true, -1, false},
+      {{{last - 2, 0}, {3, 5}}, false, -1, false},
+      // Two ends during another instrument's allocation, then the ends of a random
+      // session that met an allocation and a long egress stall, without CO and IO
+      // orders and with them
+      {{{13, 0}, {10, 470}}, false, 2, true},
+      {{{13, 0}, {10, 470}}, true, 2, true},
+      {{{6, 0}, {8, 1033}, {1, 1079}, {13, 2471}, {10, 2941}}, true, 2, true},
+      {{{6, 0}, {8, 1033}, {1, 1079}, {13, 2471}, {10, 2941}}, true, 2, false},
+  };
+  int number = 0;
+  for (const Round& r : rounds) {
+    if (h.aborted()) break;
+    // Each round starts from a reset, so that a fault in one leaves the next unchanged
+    if (number > 0) h.reset(8, true);
+    const uint64_t end = h.now() + build_time(h, 30 + (r.busy >= 0 ? 800 : 0));
+    if (r.busy >= 0) {
+      open_kind(h, r.busy, kClosing, end - 700 * h.tod_step());
+      for (int k = 0; k < 400; ++k) {
+        h.send_record(class_add(h, r.busy, k % 8, kBuy, 1030, 1, k % 4 == 0 && !r.plain ? kCo : kRegular));
+        h.send_record(class_add(h, r.busy, 8 + k % 8, kSell, 1020, 1, kRegular));
+      }
+      if (!r.plain) h.send_record(class_add(h, r.busy, 9, kSell, 1025, 40, kIo));
+    }
+    for (size_t k = 0; k < r.ends.size(); ++k) {
+      int i = r.ends[k].first;
+      uint64_t at = end + uint64_t(r.ends[k].second) * h.tod_step();
+      const int io = r.plain ? kRegular : kIo;
+      if (k % 3 == 1) {
+        bw::InstrSetup s = kind_setup(i, r.plain ? kOpening : kVolatility, at);
+        s.collar_low = 1000;
+        s.collar_high = 1030;
+        s.ext_max = 1;
+        s.ext_duration = 100000 * h.tod_step();
+        open_kind(h, i, s);
+        h.send_record(class_add(h, i, 1, kBuy, 1074, 30, kRegular));
+        h.send_record(class_add(h, i, 2, kSell, 1074, 10, kRegular));
+      } else if (k % 3 == 0) {
+        open_kind(h, i, kOpening, at);
+        h.send_record(class_add(h, i, 1, kBuy, 1030, 500, kRegular));
+        h.send_record(class_add(h, i, 2, kSell, 1020, 300, kRegular));
+        h.send_record(class_add(h, i, 3, kSell, 1022, 120, io));
+        h.send_record(class_add(h, i, 4, kSell, 1025, 200, io));
+        h.send_record(class_add(h, i, 5, kBuy, 1010, 50, io));
+      } else {
+        open_kind(h, i, kClosing, at);
+        h.send_record(class_add(h, i, 1, kSell, 1018, 500, kRegular));
+        h.send_record(class_add(h, i, 2, kBuy, 1028, 300, kRegular));
+        h.send_record(class_add(h, i, 3, kBuy, 1023, 150, io));
+        h.send_record(class_add(h, i, 4, kBuy, 1013, 100, r.plain ? kRegular : kCo));
+      }
+    }
+    h.drain();
+    h.clear_seen();
+    const uint64_t done = h.model().uncrosses_done();
+    if (r.busy >= 0) {
+      // Hold egress off from the busy instrument's first fills
+      wait_result(h, r.busy);
+      h.run(70);
+    } else {
+      while (h.now() + 200 * h.tod_step() < end && !h.aborted()) h.tick();
+    }
+    if (r.blocked) h.set_egress(EGRESS_BLOCK);
+    uint64_t release = end + uint64_t(r.ends.back().second + (r.busy >= 0 ? 500 : 2000)) * h.tod_step();
+    while (h.now() < release && !h.aborted()) h.tick();
+    h.set_egress(EGRESS_READY);
+    wait_uncrosses(h, done + r.ends.size() + (r.busy >= 0 ? 1 : 0));
+    std::vector<int> want, order;
+    if (r.busy >= 0) want.push_back(r.busy);
+    std::string text = "round " + std::to_string(number++) + (r.plain ? ", regular orders only" : "") +
+                       ", egress " + (r.blocked ? "held off over the ends" : "ready") +
+                       (r.busy >= 0 ? " during an allocation" : "") + ": ends of instruments";
+    for (const auto& e : r.ends) {
+      want.push_back(e.first);
+      text += " " + std::to_string(e.first) + " (+" + std::to_string(e.second) + " ns)";
+    }
+    for (auto& m : h.seen())
+      if (m.msg[0] == bw::MSG_AUCTION || m.msg[0] == bw::MSG_EXTENSION) order.push_back(instrument_of(m.msg));
+    text += ", results of";
+    for (int i : order) text += " " + std::to_string(i);
+    h.note(text);
+    h.check(order == want, text + ": results out of end order");
+    for (const auto& e : r.ends) h.command(e.first, bw::CMD_CLOSE);
+    if (r.busy >= 0) h.command(r.busy, bw::CMD_CLOSE);
+    h.drain();
+  }
+}
+
 }  // namespace
 
 bw::ClassMix kinds_mix() {
@@ -1499,6 +1633,7 @@ void add_kinds_tests(std::map<std::string, TestFn>& registry) {
   registry["io_levels_full"] = test_io_levels_full;
   registry["ind_kinds"] = test_ind_kinds;
   registry["reset_kinds"] = test_reset_kinds;
+  registry["io_end_order"] = test_io_end_order;
 }
 
 }  // namespace tb
