@@ -28,6 +28,26 @@ Failing checks and missed targets
        book with L = 2 publish their auction result 85 to 504 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Auction op behind a presented export op while records stream.
+   * - Extension notice ahead of an earlier auction result
+     - ``io_end_order`` and ``random_kinds`` fail. During another instrument's
+       allocation with egress held off, five ends fire in turn, and once egress is
+       ready the extension notice of the fifth leaves ahead of the auction result of
+       the fourth, against the order in which the uncrosses started
+       (``make top-io_end_order-layout-1``). The books of the failing round hold
+       regular orders only, so this is not a feature of the CO and IO orders, and
+       ``random_kinds`` meets it because its stimulus differs from ``random``. Two
+       ends alone, or three with no allocation running, keep their order.
+   * - Allocation rate between two deep levels
+     - ``io_alloc_rate`` fails. In the book of DR-37 (150 buy orders at index 2000
+       and 150 at 1030 with 969 IO-only ticks between them, 300 sells at 1030) the
+       reports come one every 2.004 cycles over the middle 80% against the target
+       of 2, and the same book without its IO orders gives the same figure
+       (``make top-io_alloc_rate-layout-1``). Two egress cycles are lost where the
+       buy side moves from its first level of several orders to the next, so any
+       book with such a move misses the target by about 2 cycles per move, in
+       release 1.0 books as well. ``alloc_rate`` never meets the case, because its
+       books have one level a side or one order a level. The IO-only ticks cost
+       nothing, so the fix of DR-37 holds.
 
 Features not built in this release
 ==================================

@@ -114,8 +114,8 @@ Stimulus
      - Starts at 1,000,000 ns after reset and rises by a set step each cycle (1 ns by
        default); it holds during reset
    * - Reset
-     - Applied at the start of every test, and in mid-traffic in ``reset_mid`` and
-       ``apb_reset``
+     - Applied at the start of every test, and in mid-traffic in ``reset_mid``,
+       ``reset_kinds`` and ``apb_reset``
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
@@ -362,6 +362,17 @@ cycles for seeds 2 and 1) and 4.7 to 6.6 minutes at full size (1.8 million cycle
 shared eight-core machine (``make test-top``). ``BW_RECORDS`` sets a shorter run by
 hand.
 
+``feed_kinds`` runs the same feed with CO and IO orders. Each ``OPEN`` stages an
+auction kind drawn as opening or closing alike and volatility one time in five. A
+valid add is CO with a probability of 10% where its kind is closing, and IO with 15%
+where the kind is opening or closing and the add is an in-band limit order, so that
+valid records stay valid, and a modify keeps its order's class. Five class faults join
+the mutations: a class above IO, or a class byte set in a cancel or resync; an IO
+market order; a class that the instrument's kind refuses; an IO price through or
+outside the band; a modify that names another class. A reserved-byte fault never
+lands on the class byte of an add or modify. The test fails, as ``feed`` does, when a
+record kind missed any of the 33 faults in a run of 20,000 records or more.
+
 Stash pressure
 --------------
 
@@ -428,7 +439,8 @@ another width. It decodes every entry by the layouts of the shared definitions.
    * - Bitmap
      - ``u_bmp.u_ram``
      - ``32 * instrument + row``
-     - buy word in bits 63:0, sell word in bits 127:64, one entry each
+     - one 64-bit word per plane ``p = 2 * class + side`` in bits ``64 p + 63 :
+       64 p`` (regular buy, regular sell, IO buy, IO sell), one entry each
    * - Queues and totals
      - ``u_agg.g_side[s].u_ram``
      - instrument
@@ -443,12 +455,20 @@ another width. It decodes every entry by the layouts of the shared definitions.
      - handle
      - ``BW_ORD_*``, ``BW_LVL_LOC_*``, ``BW_OID_LOC_*``
 
-A second bound module (``dv/top/tb_bitmap_tap.sv``) reports every set and clear that
-the bitmap unit accepts on its engine port. The unit can hold a changed row for
+Beside the release 1.0 fields, the monitor decodes the order class of the order
+store's static fields, the level class bit that is part of a level's key, and the IO
+total of each side's totals entry, and it keeps a regular and an IO level of one
+price apart in every comparison. A second bound module (``dv/top/tb_bitmap_tap.sv``)
+reports every set and clear that the bitmap unit accepts on its engine port, with
+the plane the IO flag selects. The unit can hold a changed row for
 write-back after the engine goes idle, and its RAM is not cleared by a reset, so the
 monitor also rebuilds every row from these changes. A row whose RAM copy differs from
 the rebuilt one, or that has not been written since the last reset, is compared
-through the rebuilt row.
+through the rebuilt row. The unit writes back the row it changes once it moves on to
+another, so at every quiet checkpoint at most one row that the engine changed since
+the last reset may differ in its RAM from the rebuilt row, and a second such row fails
+the test. Rows keep their words through a reset while the book is emptied, so after a
+reset every plane counts as empty until its row is written again.
 
 The block picks its own handles. The monitor learns the handle of each order from the
 static fields written with the order's key (session and client order ID). Every
@@ -1025,6 +1045,101 @@ Requirement corner cases and features
      - Four ends of instruments with no orders during another instrument's export
        and purge, each held to L + 64
 
+Auction kinds and auction-only orders
+=====================================
+
+Each test below checks every message against the model with the book monitor on, and
+checks the figures it names against values worked by hand from the interface
+specification (Auction kinds and auction-only orders). The directed books are those of
+the model test's hand-worked cases, each on its own instrument, so one run shows the
+whole set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - What is checked beyond the model
+   * - IO orders opposite the surplus fill it fully and partly, on either side; IO
+       orders on the surplus side and beyond p0 never fill
+     - ``io_offset``
+     - Six books: auction result with V, the fills of each side in order (regular
+       first, then IO from the best price, the last one partly), and the residual
+       orders and expiries that follow
+   * - Band indices with only IO levels are no candidates
+     - ``io_only_tick``
+     - An IO-only tick that would win, IO quantities that would win at their own tick,
+       and an IO sell that would move p0 if it counted as supply
+   * - Tied ranges won by the reference, the far end and the near end
+     - ``io_plateau``
+     - IO sums that differ at each point of the tied range, so the extra volume names
+       the point the scan kept
+   * - No cross, a breach beyond the band, an equilibrium outside the collar, the last
+       extension
+     - ``io_outcomes``
+     - No-cross result with IO orders expired; extension notices (collar, beyond the
+       band with an IO sell that would change the test if counted) that keep every
+       order; a no-trade result carrying v0 with CO and IO orders expired among the
+       regular ones; a trade in the widened collar with the IO fill
+   * - Class codes and their place in the check order
+     - ``class_refusals``
+     - Every class code and class field error, the class code ahead of a duplicate ID,
+       an unknown ID, a changed class, a full order-ID table and a full order store,
+       and behind ``HOLD_FULL``: the CO adds past a full hold queue are
+       ``HOLD_FULL`` and the held ones ``INSTR_STATE`` after the hand-off. Book
+       comparisons after the refusals and the reject counters
+   * - Cancel and modify of CO and IO orders, and held records across an ``OPEN``
+     - ``class_book``
+     - Acknowledgements with the kept bit, refused IO modifies, then the auction's
+       fills (CO market, a CO order that lost its place, the IO iceberg filled
+       partly) and expiries. Records held behind an ``OPEN`` that changes the kind
+       are checked against the new kind, those ahead of it are ``INSTR_STATE``, and
+       ``PHASE`` reads the new kind; CO and IO adds held into an extension are
+       accepted
+   * - Expiry mixed with the residual export
+     - ``expiry_mix``
+     - Two books of 600 orders over every queue, class and iceberg under random
+       backpressure: expiries and residual orders both seen, none before the last
+       execution report, both books empty
+   * - ``CLOSE`` with CO and IO orders
+     - ``close_classes``
+     - Purge cancels of code 0 in the purge order (IO levels after the regular
+       ones); a close held behind an uncross finds the CO and IO orders expired and
+       purges nothing
+   * - Price levels of either class (DR-40)
+     - ``io_levels_full`` (layout and full size)
+     - ``NUM_LEVELS`` price levels each with a regular and an IO order, all accepted,
+       ``LEVELS_LIVE`` reading ``NUM_LEVELS``; then a new price level of either class
+       is ``LEVEL_TABLE_FULL`` and a regular level beside a live IO level is accepted
+   * - Indicatives with IO orders in a closing call
+     - ``ind_kinds``
+     - The figures of ten books, each against the model's and values worked by hand
+       (V and the remaining imbalance, the IO-only tick, ties, no cross, outside the
+       collar, beyond the band), and again after changes to IO orders alone
+   * - Resets with IO orders resting
+     - ``reset_kinds``
+     - A reset in mid-traffic and one during an allocation with IO fills to come;
+       ``AUCTION_KIND``, ``PHASE``, a class reject counter and ``VERSION`` read in the
+       first cycle after reset, and a CO add on ingress in that cycle
+   * - Results in the order of their ends
+     - ``io_end_order``
+     - Rounds of two to five ends a few to a few thousand nanoseconds apart, their
+       instrument numbers out of end order, books that trade with IO orders, extend
+       and trade with IO buys; egress ready or held off over the ends, with and
+       without another instrument's allocation running over them. Each round starts
+       from a reset, and its auction results and extension notices must come in the
+       order of the ends. One round repeats the ends of a ``random_kinds`` run with
+       regular orders only, and the next with CO and IO orders
+   * - Random traffic with CO and IO orders
+     - ``random_kinds`` (layout and full size), ``feed_kinds``, ``tready_kinds``
+     - The random session, the mutated feed and the ingress rate test with a class
+       mix: each ``OPEN`` stages a drawn kind (opening and closing alike, a fifth
+       volatility), and a valid add is CO with a probability of 10% where the kind
+       takes it and IO with 15% where the kind and its place take it. The feed adds
+       five class faults to its mutations (a class above IO or a class byte in a
+       cancel or resync, an IO market order, a class its kind refuses, an IO price
+       through or outside the band, a modify that changes the class)
+
 Targets
 =======
 
@@ -1056,6 +1171,21 @@ Targets
        book. This reading of "sustains" was adopted after the first runs, which
        measured the rate over all reports and gave 2.003 in both books (about
        three cycles more over the whole allocation); both figures are printed
+   * - One execution report every 2 cycles with IO orders in the book
+     - ``io_alloc_rate``
+     - Measured as in ``alloc_rate``, egress ready and no other traffic, on two books.
+       The book of DR-37 has 150 regular buys of 5 at index 2000 and 150 at 1030,
+       969 IO buys of one lot between them and 300 regular sells of 5 at 1030 (600
+       reports), and the same book without its IO orders is measured beside it as
+       a control. The second book alternates 300 regular buys alone
+       on even indices with 300 IO buys between them against 450 sells on one level,
+       so the buy walker fills 300 regular orders and then 150 IO orders from the
+       highest index (900 reports). Fails above one report every 2 cycles in any of
+       the three books, or when the book of DR-37 is slower than its control
+   * - ``tready`` low on at most 2% of cycles, with CO and IO orders
+     - ``tready_kinds``
+     - The ``tready`` run with opening and closing auctions drawn for the instruments
+       and the class mix of ``random_kinds`` on every add
 
    * - ``tready`` low on at most 2% of cycles, with indicatives
      - ``tready_ind`` (layout and full size)
@@ -1219,10 +1349,12 @@ table. A row of more than twelve points gives their number and range.
      - Counted as
      - Test
      - Hits
-   * - Every reject reason 1 to 22
+   * - Every reject reason 1 to 25
      - A reject with that reason
-     - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``
-     - 22 points, each 2 to 103,824 (fewest: ``reject_20``)
+     - ``rejects``, ``sessions``, ``hold_overflow``, ``table_full``, ``class_refusals``
+     - 22 points, each 2 to 103,824 (fewest: ``reject_20``); ``reject_23`` to
+       ``reject_25`` not yet counted by a coverage run (``class_refusals`` alone
+       counts 8, 4 and 8)
    * - Auction outcomes: trade, no cross, extension, no trade
      - An auction result with neither the no-cross nor the no-trade flag, one with each of those flags, an extension notice
      - ``collar``, ``no_cross``, ``random``
@@ -1361,6 +1493,32 @@ table. A row of more than twelve points gives their number and range.
      - ``latency_replay``
      - ``end_during_replay_and_export`` 10 (counted by
        ``make top-latency_replay-layout-1``, not yet by a coverage run)
+   * - CO and IO records: accepted, refused ahead of a later check, replayed; the call of each kind
+     - An acknowledged add or modify of class CO or IO, and one replayed from a hold list; a class code for an add whose key is live, for an add with the order store full and for a modify of an unknown key; a ``MODIFY_CHANGE`` of a modify that names another class than its order's; the CO adds past a full hold queue refused with ``HOLD_FULL`` (counted by the test); a call state message of each kind
+     - ``class_refusals``, ``class_book``, ``io_offset``
+     - 13 points (``class_add_co`` to ``state_call_volatility``), 1 to 2,899 in the
+       new directed tests (fewest: ``class_code_over_unknown_id``), not yet counted
+       by a coverage run
+   * - The auction with IO orders
+     - A trade whose extra volume takes the whole surplus, takes part of it, or is 0 with IO orders resting; a no-cross or no-trade result and an extension notice with IO orders resting; an execution report of an IO order by side, one that leaves it partly filled, and one of a CO order; a rate measured by ``io_alloc_rate``; an indicative with IO orders resting
+     - ``io_offset``, ``io_only_tick``, ``io_outcomes``, ``io_alloc_rate``, ``ind_kinds``
+     - 12 points (``auction_io_extra_full`` to ``ind_io_resting``), 1 to 334 in the
+       new directed tests (fewest: ``auction_io_no_cross``)
+   * - Expiry and close of CO and IO orders
+     - A purge cancel of code 1 of a CO order, an IO order and an iceberg, and one of code 0 of a CO order and an IO order
+     - ``io_offset``, ``expiry_mix``, ``close_classes``
+     - ``expiry_co`` 115, ``expiry_io`` 1,502, ``expiry_iceberg`` 74,
+       ``close_purge_co`` 9, ``close_purge_io`` 1,030 in the new directed tests
+   * - Price levels of either class
+     - An acknowledgement that adds a level beside a live level of the other class at the same price, and a ``LEVEL_TABLE_FULL`` with ``NUM_LEVELS`` price levels live on more entries
+     - ``io_levels_full``, ``class_book``
+     - ``level_beside_other_class`` 1,202, ``level_table_full_price_levels`` 2 in the
+       new directed tests
+   * - Every class fault of the mutated feed on every record kind
+     - A record of that kind with that fault, counted by the test
+     - ``feed_kinds``
+     - 20 points (``feed_add_bad_class`` to ``feed_resync_changed_class``), 37 to 540
+       (``make top-feed_kinds-layout-1``)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -1559,6 +1717,17 @@ explains and M41 on the order-ID entries queued with their orders' handles. Both
 also fail ``close_large`` with either monitor, because its purge writes back counts
 that the model never reaches, and its second instrument's orders stay in the book
 with their wrong handles.
+
+The monitor's decoding of the order classes was shown on four faults planted in a
+copy of the RAM write tap, each corrupting what the monitor sees of one RAM, with
+``io_offset`` as the run: the IO bit of every level write cleared, the lowest bit of
+each side's IO total flipped whenever it is not zero, both IO planes of every bitmap
+row write cleared, and the class bits of every static order write cleared. Each run
+failed at the first checkpoint, the level, totals and static faults on writes that no
+accepted record explains, and the bitmap fault on the rows that hold other words than
+the engine's changes left. The bitmap fault passed the monitor before that check of
+held rows was added. The faults are not rows of the table, because they change the
+testbench and not the RTL.
 
 M40 writes counts that the model never reaches, so it does not need the commit check
 of cached entries. That check was shown by a copy of the monitor that changed one
