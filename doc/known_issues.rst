@@ -29,7 +29,7 @@ Failing checks and missed targets
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Auction op behind a presented export op while records stream.
    * - Extension notice ahead of an earlier auction result
-     - ``io_end_order`` and ``random_kinds`` fail. During another instrument's
+     - ``io_end_order`` and ``random_kinds`` (layout and full size) fail. During another instrument's
        allocation with egress held off, five ends fire in turn, and once egress is
        ready the extension notice of the fifth leaves ahead of the auction result of
        the fourth, against the order in which the uncrosses started
@@ -82,7 +82,12 @@ Limits of the design
        The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
        table section of the interface specification allows. Found with the reference
        model of the level table bench; the bench's full-size case uses consecutive
-       ticks.
+       ticks. The order of the adds matters too: the book of ``io_levels_full`` (32
+       ticks a side below and above the reference on every instrument) is placed
+       whole when it is added one instrument after another, but 888 of its 16,384
+       levels find no slot at full size when it is added one tick after another
+       across all instruments, in the model and in the block alike (a full-size run
+       of the test with that order).
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation

@@ -1108,9 +1108,12 @@ whole set.
        purges nothing
    * - Price levels of either class (DR-40)
      - ``io_levels_full`` (layout and full size)
-     - ``NUM_LEVELS`` price levels each with a regular and an IO order, all accepted,
+     - ``NUM_LEVELS`` price levels each with a regular and an IO order, 32 ticks a
+       side on every instrument added one instrument after another, all accepted,
        ``LEVELS_LIVE`` reading ``NUM_LEVELS``; then a new price level of either class
-       is ``LEVEL_TABLE_FULL`` and a regular level beside a live IO level is accepted
+       is ``LEVEL_TABLE_FULL`` and a regular level beside a live IO level is accepted.
+       The order of the adds decides whether every level finds a slot (see the known
+       issues)
    * - Indicatives with IO orders in a closing call
      - ``ind_kinds``
      - The figures of ten books, each against the model's and values worked by hand
