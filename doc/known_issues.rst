@@ -28,6 +28,14 @@ Failing checks and missed targets
        book with L = 2 publish their auction result 86 to 100 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Decision behind a full record path.
+   * - Order of two no-cross results at full size
+     - ``random_kinds`` fails at full size (``make top-random_kinds-full-1``).
+       Instruments 11 and 56 end 38 ns apart with no record of either on its way,
+       and the block sends their no-cross results in that order, 48 and 50 cycles
+       after their ends, while the model allows the second one first. By the
+       ordering rules of the interface specification the block's order is the
+       right one, so the model's start order of uncrosses is the suspect. Not
+       analysed further.
    * - Allocation rate between two deep levels
      - ``io_alloc_rate`` fails. In the book of DR-37 (150 buy orders at index 2000
        and 150 at 1030 with 969 IO-only ticks between them, 300 sells at 1030) the
