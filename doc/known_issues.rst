@@ -40,6 +40,25 @@ Failing checks and missed targets
        book with L = 2 publish their auction result 86 to 100 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Decision behind a full record path.
+   * - Order of two no-cross results at full size
+     - ``random_kinds`` fails at full size (``make top-random_kinds-full-1``).
+       Instruments 11 and 56 end 38 ns apart with no record of either on its way,
+       and the block sends their no-cross results in that order, 48 and 50 cycles
+       after their ends, while the model allows the second one first. By the
+       ordering rules of the interface specification the block's order is the
+       right one, so the model's start order of uncrosses is the suspect. Not
+       analysed further.
+   * - Allocation rate between two deep levels
+     - ``io_alloc_rate`` fails. In the book of DR-37 (150 buy orders at index 2000
+       and 150 at 1030 with 969 IO-only ticks between them, 300 sells at 1030) the
+       reports come one every 2.004 cycles over the middle 80% against the target
+       of 2, and the same book without its IO orders gives the same figure
+       (``make top-io_alloc_rate-layout-1``). Two egress cycles are lost where the
+       buy side moves from its first level of several orders to the next, so any
+       book with such a move misses the target by about 2 cycles per move, in
+       release 1.0 books as well. ``alloc_rate`` never meets the case, because its
+       books have one level a side or one order a level. The IO-only ticks cost
+       nothing, so the fix of DR-37 holds.
 
 Features not built in this release
 ==================================
@@ -87,7 +106,12 @@ Limits of the design
        The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
        table section of the interface specification allows. Found with the reference
        model of the level table bench; the bench's full-size case uses consecutive
-       ticks.
+       ticks. The order of the adds matters too: the book of ``io_levels_full`` (32
+       ticks a side below and above the reference on every instrument) is placed
+       whole when it is added one instrument after another, but 888 of its 16,384
+       levels find no slot at full size when it is added one tick after another
+       across all instruments, in the model and in the block alike (a full-size run
+       of the test with that order).
    * - Ends that fire while 8 generations wait
      - The phase control keeps ends that are due while its op output is stalled in
        up to 8 generations, oldest first, so a later end never overtakes a waiting
