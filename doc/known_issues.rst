@@ -48,17 +48,6 @@ Failing checks and missed targets
        ordering rules of the interface specification the block's order is the
        right one, so the model's start order of uncrosses is the suspect. Not
        analysed further.
-   * - Allocation rate between two deep levels
-     - ``io_alloc_rate`` fails. In the book of DR-37 (150 buy orders at index 2000
-       and 150 at 1030 with 969 IO-only ticks between them, 300 sells at 1030) the
-       reports come one every 2.004 cycles over the middle 80% against the target
-       of 2, and the same book without its IO orders gives the same figure
-       (``make top-io_alloc_rate-layout-1``). Two egress cycles are lost where the
-       buy side moves from its first level of several orders to the next, so any
-       book with such a move misses the target by about 2 cycles per move, in
-       release 1.0 books as well. ``alloc_rate`` never meets the case, because its
-       books have one level a side or one order a level. The IO-only ticks cost
-       nothing, so the fix of DR-37 holds.
 
 Features not built in this release
 ==================================
