@@ -121,6 +121,7 @@ Model::Model(const Params& params) : params_(params), ind_(params.num_instrument
 void Model::reset() {
   now_ = 0;
   cycle_ = 0;
+  time_history_.clear();
   for (auto& s : sessions_) s = Session();
   instruments_.assign(params_.num_instruments, Instrument());
   orders_.assign(params_.num_orders, Order());
@@ -174,6 +175,12 @@ void Model::advance(uint64_t now, uint64_t cycle) {
   now_ = now;
   cycle_ = cycle;
 
+  // Keep recent steps to find the cycle that reached an end set later
+  const size_t kTimeHistory = size_t(1) << 16;
+  if (!time_history_.empty() && now < time_history_.back().first) time_history_.clear();
+  time_history_.emplace_back(now, cycle);
+  if (time_history_.size() > kTimeHistory) time_history_.pop_front();
+
   // Track the cycle in which each end is reached. An end set when time of day has
   // already passed it was reached at a cycle the ports do not show
   for (Instrument& ins : instruments_) {
@@ -187,6 +194,16 @@ void Model::advance(uint64_t now, uint64_t cycle) {
       ins.reach_cycle = cycle;
     }
   }
+}
+
+// First cycle whose time of day reached the end, when the kept steps show it
+bool Model::reach_cycle_of(uint64_t end, uint64_t* cycle) const {
+  if (time_history_.empty() || time_history_.front().first >= end) return false;
+  auto it = std::lower_bound(time_history_.begin(), time_history_.end(), end,
+                             [](const std::pair<uint64_t, uint64_t>& step, uint64_t t) { return step.first < t; });
+  if (it == time_history_.end()) return false;
+  *cycle = it->second;
+  return true;
 }
 
 // ---------------------------------------------------------------------------
@@ -1190,8 +1207,14 @@ void Model::start_uncross(int instrument) {
     ins.reach_cycle = cycle_;
   }
   // Start window: the end fires at the earliest after the cycle that reached it, and
-  // at the latest once the last message that it waited for was seen
-  job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
+  // at the latest once the last message that it waited for was seen. Take the early
+  // side from the kept steps, because an end drawn in this step still has the
+  // scheduled end's reach cycle
+  uint64_t reached_at = 0;
+  if (reach_cycle_of(ins.end, &reached_at))
+    job.early = reached_at + 1;
+  else
+    job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
   job.late = std::max(ins.reach_cycle + 1, ins.event_cycle);
   job.end = ins.end;
   ins.phase = PH_UNCROSS;

@@ -639,6 +639,9 @@ class Model {
   int log_lvl_ = 0;
   uint64_t now_ = 0;
   uint64_t cycle_ = 0;
+  // Time of day and cycle of recent steps, oldest first
+  std::deque<std::pair<uint64_t, uint64_t>> time_history_;
+  bool reach_cycle_of(uint64_t end, uint64_t* cycle) const;
 
   Session sessions_[kSessions];
   std::vector<Instrument> instruments_;

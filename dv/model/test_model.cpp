@@ -1321,6 +1321,51 @@ void test_random_end() {
   check(!d.out.empty() && d.out[0][0] == MSG_EXTENSION, "no draw message before the extension's end fires");
 }
 
+// Instrument 0 draws its end 500 ns past its scheduled end, and instrument 1 ends
+// between the two. When the draw message is seen only after the drawn end, instrument
+// 1's end still came first, so its result leads
+void draw_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100000;
+  for (auto& w : staging_writes(s)) d.model.reg_write(w.first, w.second, 0xF);
+  d.model.reg_write(REG_RANDOM_WINDOW, 1000, 0xF);
+  d.model.reg_write(REG_RANDOM_SEED, 0x80000000u, 0xF);
+  d.command(0, CMD_CONFIGURE);
+  d.command(0, CMD_OPEN);
+  InstrSetup t = default_setup(px("100.00"));
+  t.end = 100200;
+  d.model.reg_write(REG_RANDOM_WINDOW, 0, 0xF);
+  d.setup(1, t);
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 100700) d.step(10);
+}
+
+void test_draw_start_order() {
+  std::printf("draw_start_order\n");
+  Driver ref(small_params());
+  draw_scene(ref);
+  ref.out.clear();
+  Msg draw{}, result[2]{};
+  Msg m;
+  while (ref.model.next_expected(&m, 0)) {
+    int instrument = m[4] | (m[5] << 8);
+    if (m[0] == MSG_STATE && m[2] == PH_CALL && instrument == 0) draw = m;
+    if (m[0] == MSG_AUCTION && instrument < 2) result[instrument] = m;
+  }
+  check(draw[0] && msg_u64(draw, 16) == 100500 && result[0][0] && result[1][0], "a draw and two no-cross results");
+  if (!draw[0] || !result[0][0] || !result[1][0]) return;
+  auto accepted_draw = [&](const std::vector<Msg>& order) {
+    Driver d(small_params());
+    draw_scene(d);
+    return count_matched(d, order);
+  };
+  check(accepted_draw({draw, result[1], result[0]}) == 3, "the end between the two ends leads the drawn end");
+  check(accepted_draw({result[1], draw, result[0]}) == 3, "its result ahead of the draw message");
+  check(accepted_draw({draw, result[0]}) == 1, "the drawn end's result first refused");
+}
+
 // Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
 std::vector<Msg> follow(Driver& d, uint32_t pick) {
   std::vector<Msg> msgs;
@@ -2381,6 +2426,7 @@ int main() {
       {"iceberg", test_iceberg},
       {"beyond_band", test_beyond_band},
       {"random_end", test_random_end},
+      {"draw_start_order", test_draw_start_order},
       {"commands_near_end", test_commands_near_end},
       {"ind_draw_epoch", test_ind_draw_epoch},
       {"io_offset", test_io_offset},
