@@ -1366,6 +1366,45 @@ void test_draw_start_order() {
   check(accepted_draw({draw, result[0]}) == 1, "the drawn end's result first refused");
 }
 
+// Instrument 0 ends 200 ns before instrument 1. Instrument 1's end is first passed by
+// a CMD write's time, one step ahead of the time of day the model last saw, so both
+// uncrosses start in that step. Instrument 0's end still came first
+void command_time_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100100;
+  d.setup(0, s);
+  s.end = 100300;
+  d.setup(1, s);
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 100299) d.step(1);
+  bool refused = false;
+  d.model.cmd_write(3u | (uint32_t(CMD_CONFIGURE) << 8), d.now + 1, &refused);
+}
+
+void test_command_time_start_order() {
+  std::printf("command_time_start_order\n");
+  Driver ref(small_params());
+  command_time_scene(ref);
+  ref.out.clear();
+  Msg result[2]{};
+  Msg m;
+  while (ref.model.next_expected(&m, 0)) {
+    int instrument = m[4] | (m[5] << 8);
+    if (m[0] == MSG_AUCTION && instrument < 2) result[instrument] = m;
+  }
+  check(result[0][0] && result[1][0], "two no-cross results");
+  if (!result[0][0] || !result[1][0]) return;
+  auto accepted_command = [&](const std::vector<Msg>& order) {
+    Driver d(small_params());
+    command_time_scene(d);
+    return count_matched(d, order);
+  };
+  check(accepted_command({result[0], result[1]}) == 2, "the earlier end's result first");
+  check(accepted_command({result[1]}) == 0, "the later end's result first refused");
+}
+
 // Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
 std::vector<Msg> follow(Driver& d, uint32_t pick) {
   std::vector<Msg> msgs;
@@ -2427,6 +2466,7 @@ int main() {
       {"beyond_band", test_beyond_band},
       {"random_end", test_random_end},
       {"draw_start_order", test_draw_start_order},
+      {"command_time_start_order", test_command_time_start_order},
       {"commands_near_end", test_commands_near_end},
       {"ind_draw_epoch", test_ind_draw_epoch},
       {"io_offset", test_io_offset},
