@@ -191,10 +191,18 @@ instruments must count. One uncross must start before another when its latest
 start is earlier than the other's earliest, or in the same cycle with a lower
 instrument number. The auction result of an uncross is refused while such an earlier
 uncross has not published its own. Where the windows overlap the order is free,
-because the cycle in which each end fired cannot be seen at the ports. An end that
-was set when the time of day had already passed it (a short draw, or an extension
-whose end has gone by) has no earliest start, and an end that fired ahead of a
-command near it is not ordered against other ends.
+because the cycle in which each end fired cannot be seen at the ports. The model
+keeps the time of day of its last 65,536 cycles, so an end set when the time of day
+had already passed it (a short draw, or an extension whose end has gone by) still
+has the cycle after the time reached it as its earliest start. Such an end reached
+longer ago than that has no earliest start. A ``CMD`` write carries the time of its
+completion, which can be one cycle ahead of the last time of day the model saw, and
+an end first passed by that time counts as reached in that cycle. An end that fired
+ahead of a command near it is not ordered against other ends. The model test holds
+the scoreboard to these rules in ``draw_start_order`` (an end between another
+instrument's scheduled and drawn end starts first, also when the draw message is
+seen after the drawn end) and ``command_time_start_order`` (an end first passed by a
+``CMD`` write's time starts after one that came 200 ns earlier).
 
 State messages that end a job
 -----------------------------
