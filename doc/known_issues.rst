@@ -40,14 +40,16 @@ Failing checks and missed targets
        book with L = 2 publish their auction result 86 to 100 cycles after the end,
        against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
        below, Decision behind a full record path.
-   * - Order of two no-cross results at full size
-     - ``random_kinds`` fails at full size (``make top-random_kinds-full-1``).
-       Instruments 11 and 56 end 38 ns apart with no record of either on its way,
-       and the block sends their no-cross results in that order, 48 and 50 cycles
-       after their ends, while the model allows the second one first. By the
-       ordering rules of the interface specification the block's order is the
-       right one, so the model's start order of uncrosses is the suspect. Not
-       analysed further.
+   * - Open ``UNCROSS`` ops at full size
+     - ``random_kinds`` fails at full size (``make top-random_kinds-full-1``) on the
+       book engine checker's bound of six ``UNCROSS`` ops between their grant and
+       their commit notice. Egress is held low from cycle 345,450 to 347,490, and
+       the ends of instruments 113, 32, 77, 85, 103, 52 and 16 (1,346,302 to
+       1,347,105 ns) fire meanwhile. Nine ``UNCROSS`` ops are granted from cycle
+       346,666, the first notice comes at cycle 347,506, and seven ops are open for
+       three cycles. The same happens at later stalls of the run. Whether the
+       arbiter's count of open ops holds seven or the checker's bound is too tight is
+       not yet decided. ``random_kinds`` at the layout size does not reach it.
 
 Features not built in this release
 ==================================
@@ -290,5 +292,5 @@ Timing and layout
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order
        store, the op arbiter and allocation were not run again on release 1.1. The
        figures of the test, coverage, mutant and formal targets of release 1.1 are
-       not yet in the README. ``random_kinds`` at full size is in the run list and
-       had not been run before this revision.
+       not yet in the README. ``random_kinds`` at full size fails on the engine
+       checker (above).
