@@ -47,7 +47,7 @@ Failing checks and missed targets
        the ends of instruments 113, 32, 77, 85, 103, 52 and 16 (1,346,302 to
        1,347,105 ns) fire meanwhile. Nine ``UNCROSS`` ops are granted from cycle
        346,666, the first notice comes at cycle 347,506, and seven ops are open for
-       three cycles. The same happens at later stalls of the run. Whether the
+       three cycles. The same happens at 12 later stalls of the run. Whether the
        arbiter's count of open ops holds seven or the checker's bound is too tight is
        not yet decided. ``random_kinds`` at the layout size does not reach it.
 
