@@ -22,24 +22,21 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
-   * - Allocation rate across a move between deep levels
-     - ``io_alloc_rate`` fails. On the DR-37 book, with 150 orders on each regular
-       level, allocation gives one report every 2.004 cycles over the middle 80% of
-       its 600 reports (2.007 over all), against one every 2 cycles. The IO-only
-       ticks cost nothing: the same book without its IO orders gives the same
-       figures. The 2 cycles are lost where a side moves from one level of several
-       orders to the next, because the first fill at the new level finds its level
-       entry outside the engine's cache and waits 3 cycles for the read, and the
-       order store has no spare port to win the cycles back. Release 1.0 has the
-       same loss, which ``alloc_rate`` does not reach (one level a side, or one
-       order a level). The fix is to carry the level's location in the fill op so
-       that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
-   * - Decision latency behind a replaying hold list
-     - ``latency_replay`` fails. While one instrument's held records replay into
-       the engine and another instrument's export has begun, 10 of 12 ends of a
-       book with L = 2 publish their auction result 86 to 100 cycles after the end,
-       against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
-       below, Decision behind a full record path.
+   * - Decision latency and ``tready`` against wide ends
+     - ``tready_ends`` fails at both sizes. While other instruments' records
+       arrive at full rate, the ends that the budget holds publish their result
+       after L + 64. A book that ends alone gives @ALONE@ for L of 454 to 2,000,
+       against L + 47 for one end of the same kind of book with no records arriving,
+       and a book whose end comes L + 100 cycles after another book's end gives
+       @BEHIND@ (``make top-tready_ends-layout-1``, ``make top-tready_ends-full-1``).
+       Most of the miss comes before the end fires (DR-46). An end fires once every
+       record stamped below it has passed the phase check, whatever its instrument,
+       and under the feed that takes 29 to 36 cycles after the end is reached, 67 to
+       83 behind another book's scan, against 3 with no feed. At full size, four books
+       of 1,000 prices that end on chains of eight extensions keep ``tready`` low on
+       @TREADY_FULL@, against the 2% target. At the layout size two books of 454
+       prices give @TREADY_LAYOUT@. This is the limit Records wait while an uncross
+       is decided.
    * - Open ``UNCROSS`` ops at full size
      - ``random_kinds`` fails at full size (``make top-random_kinds-full-1``) on the
        book engine checker's bound of six ``UNCROSS`` ops between their grant and
@@ -49,7 +46,9 @@ Failing checks and missed targets
        346,666, the first notice comes at cycle 347,506, and seven ops are open for
        three cycles. The same happens at 12 later stalls of the run. Whether the
        arbiter's count of open ops holds seven or the checker's bound is too tight is
-       not yet decided. ``random_kinds`` at the layout size does not reach it.
+       not yet decided. ``random_kinds`` at the layout size does not reach it. This was
+       measured before the ``UNCROSS`` lane of the phase unit and the order store, and
+       the full-size run was not made again after it.
 
 Features not built in this release
 ==================================
@@ -65,26 +64,27 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Decision behind a full record path
-     - An end whose ``UNCROSS`` op finds the record path full, as a hold-list
-       replay leaves it, waits for the record ops queued ahead of it. Up to eight
-       can be there (the phase unit's execute stage and op queue, the arbiter's
-       register, and the order store's op queue, next op and current op), with one
-       light op owed its grant. An add followed by a cancel of the same order
-       takes about 7 cycles at the order store, so this wait alone exceeds the 16
-       cycles that the budget leaves over the idle path. The auction op no longer
-       waits behind the allocation op presented ahead of it, nor behind record ops
-       (Engine ops in the microarchitecture document), which took ``latency_replay``
-       from L + 502 to L + 98. Meeting the budget here needs the ``UNCROSS`` op,
-       and the auction op, to overtake other instruments' queued record ops in the
-       phase unit and the order store, or a replay that cannot fill the record path.
+   * - Decision behind an instrument's own records
+     - An ``UNCROSS`` op passes the queued ops of other instruments (Engine ops in the
+       microarchitecture document), but never a record of its own instrument sent
+       before it, because those records belong to the auction. An end that fires
+       right after its instrument's own held records were replayed can find up to
+       nine of them still in the record path (the phase unit's four-entry op FIFO,
+       the arbiter's register, and the order store's op queue, next op and current
+       op), one more than the phase unit held before its op FIFO grew from two
+       entries. At about 6.5 cycles each for adds and cancels they add about 60
+       cycles, more than the budget's slack. Found by reading the design; no test
+       measures it. ``latency_replay`` measures ends beside another instrument's
+       replay, whose worst is now L + 56 (``make top-latency_replay-layout-1``).
    * - Records wait while an uncross is decided
      - From the grant of an ``UNCROSS`` op until its auction or extension op is
        granted, about L + 35 cycles or more, other instruments' record ops wait.
        Ingress holds 32 records, about 250 cycles of a full-rate feed, so by that
        count ``s_axis_tready`` drops during the scan of a book with more than about
-       200 prices, and a run of ends holds records through all their scans. No test
-       measures a full-rate feed against such an end; ``export_wait`` has one, whose
+       200 prices, and a run of ends holds records through all their scans.
+       ``tready_ends`` measures this against chains of ends of books of 454 to
+       2,000 prices under a full-rate feed (see Decision latency and ``tready``
+       against wide ends above), and ``export_wait`` has one such end, whose
        longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
    * - Price levels with two levels each depend on the hash
      - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a
@@ -139,9 +139,9 @@ Limits of the design
        enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
        size) exports a book of 24,000 orders (27,429 messages) at one message every
-       20.1 cycles and hands the instrument off 554,163 cycles after its end, and a
+       19.9 cycles and hands the instrument off 548,304 cycles after its end, and a
        close purges the same book at one order every 20.3 cycles and reaches closed
-       488,077 cycles after the command (``make top-export_wait-full-1``). Each of
+       488,078 cycles after the command (``make top-export_wait-full-1``). Each of
        that feed's orders is cancelled right after its add, so the records leave the
        engine few idle cycles. The specification's export rate of one message every
        2 cycles applies with no such feed, which this test does not measure.
@@ -155,6 +155,11 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - Level read ahead not in a proof
+     - The order store proof sends fills without the read-ahead flag, so the read
+       ahead and the victim buffer rules that came with it are checked only in
+       simulation, by the book monitor and the book engine checker's assertions in
+       ``alloc_rate``, ``io_alloc_rate`` and the random sessions.
    * - Uncross order across different ends
      - The scoreboard does not order the uncrosses of instruments whose ends differ,
        because the cycle in which each fired is not visible at the ports.
@@ -186,6 +191,12 @@ Verification gaps
        begun for this release and are not finished, so none of them is a job of
        ``make formal``, and the store and hash keep the bounded jobs above. The
        order class is not among the fields these proofs read.
+   * - Review of the passing ``UNCROSS`` op
+     - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
+       op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
+       microarchitecture document), have not yet been reviewed by a reviewer with no
+       part in them. The checkers of both units assert the order of each
+       instrument's ops, and the order store proof does not send ``UNCROSS`` ops.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -276,17 +287,27 @@ Timing and layout
      - The unit, full-size and whole-top results of the layout document were
        measured on the RTL of revision ``1160e7d``. The whole engine was not
        placed again on it.
-   * - Whole top misses hold by 11 ps
+   * - Whole top misses timing
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. With the registered APB response (revision
-       ``a90c4bc``, before the auction kinds) the whole top routes with no DRC
-       violation, is equal to the RTL, meets setup at both corners, and its APB
-       outputs now meet hold, but hold misses by 11.27 ps at WC on a
-       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``
-       (Layout, section Release 1.1 runs). The layout settings now give the whole
-       top the phase control's 30 ps hold margin. The run with that margin on the
-       release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
-       unit-by-unit layout stays the layout result.
+       wiring of ``bw_top`` between them. It was run twice on release 1.1 and
+       misses both times, so the unit-by-unit layout stays the layout result. The
+       best run is the first, on revision ``a90c4bc`` (registered APB response,
+       before the auction kinds): every net routed, no DRC violation, equal to the
+       RTL and setup met at both corners, with hold missed by 11.27 ps at WC on a
+       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``.
+       The second, on revision ``1246bab`` with the auction kinds and a 30 ps hold
+       margin, routes cleanly and is equal to the RTL, but misses WC setup by 37.31
+       ps (``rst_n`` to the ingress stamp queue) and BC hold by 126.33 ps on
+       ``s_axis_tready``, whose path runs from ``rst_n`` through one gate to the
+       output. Hold repair could not meet that port-to-port path against the port
+       clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
+       fix lies in the port constraints of the reset-gated outputs (Layout, section
+       Release 1.1 runs).
+   * - Level read ahead not timed
+     - The read ahead adds a select of the read-ahead entry to the fill's read
+       cycle in ``bw_ost_cache``, a location compare to the level port's write
+       path and wider walker queues in ``bw_alc_walker``. Neither synthesis nor the
+       layout of ``bw_ost`` and ``bw_alc`` was run on it.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order

@@ -15,7 +15,15 @@ module bw_eng_checker #(
     input wire                    s_unx_ready,
     input wire                    s_unx_light,
     input wire                    s_unx_uncross,
-    input wire                    s_rec_uncross,
+    input wire                    s_end_valid,
+    input wire                    s_end_ready,
+    input wire [`BW_OPCODE_W-1:0] s_end_code,
+    input wire                    store_take,
+    input wire [`BW_OPCODE_W-1:0] store_take_code,
+    input wire [ `BW_INSTR_W-1:0] store_take_instr,
+    input wire [`BW_OPCODE_W-1:0] store_commit_code,
+    input wire [ `BW_INSTR_W-1:0] store_commit_instr,
+    input wire                    store_parked,
     input wire                    s_ind_valid,
     input wire                    s_ind_ready,
     input wire                    uncross_due,
@@ -100,7 +108,29 @@ module bw_eng_checker #(
     input wire        cache_sibling,
     input wire        expire_commit,
     input wire        expire_first,
-    input wire        expire_frees
+    input wire        expire_frees,
+
+    // Level read ahead and the victim buffer
+    input wire                     ahead_read,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
+    input wire [`BW_LVL_LOC_W-1:0] order_level_location,
+    input wire                     ahead_op_side,
+    input wire                     order_side,
+    input wire                     ahead_take,
+    input wire [              1:0] ahead_held,
+    input wire [              1:0] ahead_cached,
+    input wire [              1:0] ahead_wait,
+    input wire                     ahead_arriving,
+    input wire                     ahead_arriving_side,
+    input wire [              1:0] level_tags,
+    input wire                     level_issue,
+    input wire                     victim_load,
+    input wire                     victim_busy,
+    input wire                     capture_wait,
+    input wire                     read_sent,
+    input wire                     other_write_sent,
+    input wire [`BW_LVL_LOC_W-1:0] write_location,
+    input wire [`BW_LVL_LOC_W-1:0] victim_location
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -126,7 +156,26 @@ module bw_eng_checker #(
   // One grant per cycle, none before the tables are cleared
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready));
+      !(s_rec_valid && s_rec_ready && s_unx_valid && s_unx_ready) &&
+      !(s_end_valid && s_end_ready && ((s_rec_valid && s_rec_ready) || (s_unx_valid && s_unx_ready))));
+
+  // The phase unit's own input carries only UNCROSS ops, and holds a waiting one still
+  a_end_uncross_only :
+  assert property (@(posedge clk) disable iff (!rst_n) s_end_valid |-> s_end_code == `BW_OP_UNCROSS);
+
+  a_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && !s_end_ready |=> s_end_valid && $stable(
+      s_end_code
+  ));
+
+  // A waiting UNCROSS op goes ahead of every record op, and of every uncross op but a light one
+  a_end_before_records :
+  assert property (@(posedge clk) disable iff (!rst_n) s_end_valid |-> !(s_rec_valid && s_rec_ready));
+
+  a_end_before_heavy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_end_valid && s_unx_valid && s_unx_ready |-> s_unx_light);
 
   // A waiting record op sees at most seven uncross grants, and a waiting light
   // op at most 31 record grants
@@ -153,7 +202,7 @@ module bw_eng_checker #(
   integer uncross_light_waited;
 
   always @(posedge clk) begin
-    if (!rst_n || !s_rec_uncross || s_rec_ready) uncross_light_waited <= 0;
+    if (!rst_n || !s_end_valid || s_end_ready) uncross_light_waited <= 0;
     else if (s_unx_valid && s_unx_ready && s_unx_light) uncross_light_waited <= uncross_light_waited + 1;
   end
 
@@ -161,8 +210,8 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) uncross_light_waited <= UNCROSS_LIGHT_MAX);
 
   // From the grant of an UNCROSS op until its notice, and while allocation says an
-  // uncross is due, another record op goes only after seven uncross grants in a row, an
-  // UNCROSS record op waits only for a light op owed its turn, and no indicative op enters
+  // uncross is due, a record op goes only after seven uncross grants in a row, and no
+  // indicative op enters
   localparam int INSIDE_MAX = 6;
   integer uncross_inside;
   logic   uncross_notice;
@@ -174,7 +223,7 @@ module bw_eng_checker #(
   always @(posedge clk) begin
     if (!rst_n) uncross_inside <= 0;
     else
-      uncross_inside <= uncross_inside + int'(s_rec_valid && s_rec_ready && s_rec_uncross) +
+      uncross_inside <= uncross_inside + int'(s_end_valid && s_end_ready) +
           int'(s_unx_valid && s_unx_ready && s_unx_uncross) - int'(uncross_notice);
   end
 
@@ -186,21 +235,68 @@ module bw_eng_checker #(
 
   a_hold_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross |-> record_waited == RECORD_WAIT_MAX);
-
-  a_hold_uncross_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && s_rec_uncross && s_unx_valid && s_unx_ready |-> s_unx_light);
+      uncross_hold && s_rec_valid && s_rec_ready |-> record_waited == RECORD_WAIT_MAX);
 
   a_hold_no_indicative :
   assert property (@(posedge clk) disable iff (!rst_n) uncross_hold |-> !(s_ind_valid && s_ind_ready));
 
   c_record_held_for_uncross :
   cover property (@(posedge clk) disable iff (!rst_n)
-      uncross_hold && !uncross_due && s_rec_valid && !s_rec_uncross && !s_rec_ready);
+      uncross_hold && !uncross_due && s_rec_valid && !s_rec_ready);
 
   c_record_after_seven_in_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) uncross_hold && s_rec_valid && s_rec_ready && !s_rec_uncross);
+  cover property (@(posedge clk) disable iff (!rst_n) uncross_hold && s_rec_valid && s_rec_ready);
+
+  // An UNCROSS op passes other instruments' ops in the order store, never its own
+  // instrument's. Each op taken commits once, so counts per instrument tell whether every
+  // op taken ahead of the UNCROSS op has committed before it, and none taken after it.
+  // Phase control sends one UNCROSS op per instrument at a time. A second one, as a unit
+  // test can send, is not followed.
+  localparam integer INSTR_SLOTS = 1 << `BW_INSTR_W;
+  integer taken_ops[INSTR_SLOTS];
+  integer done_ops[INSTR_SLOTS];
+  integer ahead_ops[INSTR_SLOTS];
+  logic [INSTR_SLOTS-1:0] uncross_waiting;
+  wire store_commit = u_ost.u_ctrl.commit_fire;
+  wire take_uncross = store_take && store_take_code == `BW_OP_UNCROSS;
+  wire commit_uncross = store_commit && store_commit_code == `BW_OP_UNCROSS;
+  wire take_followed = take_uncross && !uncross_waiting[store_take_instr];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < INSTR_SLOTS; i++) begin
+        taken_ops[i] <= 0;
+        done_ops[i]  <= 0;
+        ahead_ops[i] <= 0;
+      end
+      uncross_waiting <= '0;
+    end else begin
+      if (store_take && !take_uncross) taken_ops[store_take_instr] <= taken_ops[store_take_instr] + 1;
+      if (store_commit && !commit_uncross)
+        done_ops[store_commit_instr] <= done_ops[store_commit_instr] + 1;
+      if (take_followed) begin
+        ahead_ops[store_take_instr] <= taken_ops[store_take_instr];
+        uncross_waiting[store_take_instr] <= 1'b1;
+      end
+      if (commit_uncross) uncross_waiting[store_commit_instr] <= 1'b0;
+    end
+  end
+
+  a_uncross_after_own_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_uncross && uncross_waiting[store_commit_instr] |->
+      done_ops[store_commit_instr] == ahead_ops[store_commit_instr]);
+
+  a_own_ops_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_commit && !commit_uncross && uncross_waiting[store_commit_instr] |->
+      done_ops[store_commit_instr] < ahead_ops[store_commit_instr]);
+
+  c_uncross_parks_next :
+  cover property (@(posedge clk) disable iff (!rst_n) store_parked);
+
+  c_uncross_passes_record :
+  cover property (@(posedge clk) disable iff (!rst_n) s_end_valid && s_end_ready && s_rec_valid);
 
   // A light op burst holds a record op back
   c_record_behind_burst :
@@ -336,6 +432,47 @@ module bw_eng_checker #(
   a_expire_frees :
   assert property (@(posedge clk) disable iff (!rst_n) expire_commit |-> !expire_first && expire_frees);
 
+  // A fill that may take a level read ahead names the level its order sits on
+  a_ahead_location :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_read |-> (ahead_read_location == order_level_location) && (ahead_op_side == order_side));
+
+  // A held read ahead never copies the level its side's cache holds
+  a_ahead_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) (ahead_held & ahead_cached) == 2'b00);
+
+  // One read ahead per side in flight, and at most three level requests in all
+  a_ahead_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_arriving |-> ahead_wait[ahead_arriving_side]);
+
+  a_level_tags_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (level_tags == 2'd3) && level_issue |-> lvl_rsp_valid);
+
+  // The victim buffer takes an entry only once its last one has been written back, and
+  // a read that waits for it is sent only after
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_load |-> !victim_busy);
+
+  a_read_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait && !victim_busy);
+
+  // No other write reaches a level whose write-back still waits in the victim buffer
+  a_victim_written_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      other_write_sent && victim_busy |-> write_location != victim_location);
+
+  a_take_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_take |-> !capture_wait);
+
+  c_ahead_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) ahead_take);
+
+  c_ahead_replaces_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n) ahead_take && victim_load);
+
+  c_read_waits_for_victim :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_wait);
+
   c_level_beside_other_class :
   cover property (@(posedge clk) disable iff (!rst_n) place_commit && place_new_level && !place_new_price);
 
@@ -386,7 +523,15 @@ bind bw_eng bw_eng_checker #(
     .s_unx_ready       (s_unx_ready),
     .s_unx_light       (u_arb.unx_light),
     .s_unx_uncross     (u_arb.unx_code == `BW_OP_UNCROSS),
-    .s_rec_uncross     (u_arb.rec_uncross),
+    .s_end_valid       (s_uncross_valid),
+    .s_end_ready       (s_uncross_ready),
+    .s_end_code        (s_uncross_data[`BW_OP_CODE]),
+    .store_take        (op_valid && op_ready),
+    .store_take_code   (op_data[`BW_OP_CODE]),
+    .store_take_instr  (op_data[`BW_OP_INSTR]),
+    .store_commit_code (u_ost.u_ctrl.u_decide.op_code),
+    .store_commit_instr(u_ost.u_ctrl.u_decide.op_instr),
+    .store_parked      (u_ost.u_ctrl.u_decide.u_front.first_swap),
     .s_ind_valid       (s_ind_valid),
     .s_ind_ready       (s_ind_ready),
     .uncross_due       (uncross_due),
@@ -469,5 +614,25 @@ bind bw_eng bw_eng_checker #(
     .expire_commit     (u_ost.u_ctrl.commit_fire && u_ost.u_ctrl.u_decide.op_is_export &&
                         u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_EXPIRE]),
     .expire_first      (u_ost.u_ctrl.u_decide.op_flags[`BW_EXPORT_FIRST]),
-    .expire_frees      (u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_complete)
+    .expire_frees      (u_ost.u_ctrl.u_apply.remove_ok && u_ost.u_ctrl.rem_complete),
+    .ahead_read        (u_ost.level_ahead_read),
+    .ahead_read_location(u_ost.op_level_location),
+    .order_level_location(u_ost.order_level_location),
+    .ahead_op_side     (u_ost.op_side),
+    .order_side        (u_ost.order_side_now),
+    .ahead_take        (u_ost.u_cache.ahead_hit),
+    .ahead_held        (u_ost.u_cache.ahead_valid_reg),
+    .ahead_cached      (u_ost.u_cache.ahead_cached_now),
+    .ahead_wait        (u_ost.u_cache.ahead_wait_reg),
+    .ahead_arriving    (u_ost.u_cache.ahead_arriving),
+    .ahead_arriving_side(u_ost.u_cache.ahead_arriving_side),
+    .level_tags        (u_ost.u_cache.level_count_reg),
+    .level_issue       (u_ost.u_cache.level_issue),
+    .victim_load       (u_ost.u_cache.new_level_wb),
+    .victim_busy       (u_ost.u_cache.level_wb_todo_reg),
+    .capture_wait      (u_ost.u_cache.capture_wait_reg),
+    .read_sent         (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read),
+    .other_write_sent  (u_ost.u_cache.port_write && !u_ost.u_cache.level_from_wb),
+    .write_location    (u_ost.lvl_req_location),
+    .victim_location   (u_ost.u_cache.victim_level_location_reg)
 );

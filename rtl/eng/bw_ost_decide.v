@@ -77,6 +77,8 @@ module bw_ost_decide #(
     output wire [    `BW_PRICE_W-1:0] op_price,
     output wire [      `BW_QTY_W-1:0] op_qty,
     output wire [       `BW_OP_W-1:0] op,
+    output wire                       level_ahead_read,
+    output wire [  `BW_LVL_LOC_W-1:0] op_level_location,
     output wire [  `BW_SESSION_W-1:0] op_session,
     output wire                       op_side,
     output wire [     `BW_TICK_W-1:0] op_tick,
@@ -84,6 +86,7 @@ module bw_ost_decide #(
     input  wire                       op_totals_hit,
     input  wire [    `BW_INSTR_W-1:0] order_instr_now,
     input  wire                       order_level_cached,
+    input  wire                       order_level_victim,
     input  wire [`BW_LVL_ENTRY_W-1:0] order_level_entry,
     input  wire [  `BW_LVL_LOC_W-1:0] order_level_location,
     input  wire [   `BW_HANDLE_W-1:0] order_next_now,
@@ -216,6 +219,11 @@ module bw_ost_decide #(
   wire [7:0] op_flags = op_reg[`BW_OP_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
   assign op_epoch = op_reg[`BW_OP_EPOCH];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A fill carries its level's location and read-ahead flag here
+  wire [63:0] op_aux = op_reg[`BW_OP_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign op_level_location = op_aux[`BW_AUX_LEVEL_LOC];
 
   assign op_is_add = (op_code == `BW_OP_ADD);
   assign op_is_cancel = (op_code == `BW_OP_CANCEL);
@@ -229,6 +237,9 @@ module bw_ost_decide #(
   wire op_by_handle = op_is_fill || op_is_purge || op_is_export;
   assign op_is_remove = op_is_cancel || op_is_fill || op_is_free;
   assign op_is_sync = op_is_indicative && op_flags[`BW_IND_SYNC];
+
+  // A fill whose level was read ahead may take it as its order is read
+  assign level_ahead_read = in_read && op_is_fill && op_aux[`BW_AUX_LEVEL_AHEAD];
   // An indicative sync op flushes and drains like a notice op, so the tables match the book as it commits
   assign op_is_notice = op_is_sync || (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
       (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
@@ -362,8 +373,10 @@ module bw_ost_decide #(
   wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
   wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
   wire alone_cached = order_level_cached;
+  // A level waiting in the victim buffer is read instead, so that its removal follows
+  // the write-back
   assign rem_alone = op_is_fill_like && alone_in_band && alone_complete && prev_known &&
-      !order_prev_valid_now && !order_next_valid_now && !alone_cached;
+      !order_prev_valid_now && !order_next_valid_now && !alone_cached && !order_level_victim;
   reg [`BW_LVL_ENTRY_W-1:0] alone_level;
   always @(*) begin
     alone_level = {`BW_LVL_ENTRY_W{1'b0}};
