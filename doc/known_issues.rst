@@ -125,7 +125,12 @@ Limits of the design
        The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
        table section of the interface specification allows. Found with the reference
        model of the level table bench; the bench's full-size case uses consecutive
-       ticks.
+       ticks. The order of the adds matters too: the book of ``io_levels_full`` (32
+       ticks a side below and above the reference on every instrument) is placed
+       whole when it is added one instrument after another, but 888 of its 16,384
+       levels find no slot at full size when it is added one tick after another
+       across all instruments, in the model and in the block alike (a full-size run
+       of the test with that order).
    * - Ends that fire while 8 generations wait
      - The phase control keeps ends that are due while its op output is stalled in
        up to 8 generations, oldest first, so a later end never overtakes a waiting
@@ -339,5 +344,5 @@ Timing and layout
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order
        store, the op arbiter and allocation were not run again on release 1.1. The
        figures of the test, coverage, mutant and formal targets of release 1.1 are
-       not yet in the README. ``random_kinds`` at full size is in the run list and
-       had not been run before this revision.
+       not yet in the README. ``random_kinds`` at full size fails on the engine
+       checker (above).
