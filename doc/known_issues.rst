@@ -25,18 +25,20 @@ Failing checks and missed targets
    * - Decision latency and ``tready`` against wide ends
      - ``tready_ends`` fails at both sizes. While other instruments' records
        arrive at full rate, the ends that the budget holds publish their result
-       after L + 64. A book that ends alone gives @ALONE@ for L of 454 to 2,000,
-       against L + 47 for one end of the same kind of book with no records arriving,
-       and a book whose end comes L + 100 cycles after another book's end gives
-       @BEHIND@ (``make top-tready_ends-layout-1``, ``make top-tready_ends-full-1``).
-       Most of the miss comes before the end fires (DR-46). An end fires once every
-       record stamped below it has passed the phase check, whatever its instrument,
-       and under the feed that takes 29 to 36 cycles after the end is reached, 67 to
-       83 behind another book's scan, against 3 with no feed. At full size, four books
-       of 1,000 prices that end on chains of eight extensions keep ``tready`` low on
-       @TREADY_FULL@, against the 2% target. At the layout size two books of 454
-       prices give @TREADY_LAYOUT@. This is the limit Records wait while an uncross
-       is decided.
+       after L + 64. A book that ends alone gives L + 73 to L + 86 for L of 454 to
+       2,000, against L + 47 for one end of the same kind of book with no records
+       arriving, and a book whose end comes L + 100 cycles after another book's end
+       gives L + 116 to L + 137 (``make top-tready_ends-layout-1``,
+       ``make top-tready_ends-full-1``). Most of the miss comes before the end fires
+       (DR-46). An end fires once every record stamped below it has passed the
+       phase check, whatever its instrument. The review traced that wait at 29 to
+       36 cycles under the feed, and 67 to 83 behind another book's scan, against 3
+       with no feed. At full size, four books of 1,000 prices that end on chains of
+       eight extensions keep ``tready`` low on 5.775% of 1,493,406 cycles, with a
+       longest stretch of 3,961 cycles when all four end in one cycle, against the
+       2% target. At the layout size two books of 454 prices give 1.624% of
+       1,297,045 cycles, with a longest stretch of 817 cycles. This is the limit
+       Records wait while an uncross is decided.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
