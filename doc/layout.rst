@@ -454,10 +454,13 @@ The unit table above was measured on release 1.0. For release 1.1, ``make pnr
 UNITS="bw_ing bw_prc bw_csr bw_lvl bw_agg bw_bmp bw_ind bw_egr bw_oid bw_unx
 bw_ctl"`` was run on revision ``6f83595``, and all 11 units pass: every net routed,
 no DRC violation, no negative slack at WC or BC, and each routed netlist equal to its
-RTL. Of their RTL only ``bw_ctl_ends`` changed after that revision (the ordered
-firing of waiting ends), so the ``bw_ctl`` row is of the earlier phase control. The
-order store (``bw_ost``), the op arbiter (``bw_eng_arb``) and allocation (``bw_alc``)
-were not placed again on release 1.1.
+RTL. Allocation was placed again after its level read ahead, on revision
+``b2432e1`` (``make pnr UNITS=bw_alc``, 3 minutes with two cores), and passes in
+the same way. Of the other
+units' RTL only the phase control changed after revision ``6f83595`` (the ordered
+firing of waiting ends and the passing of queued ops by an ``UNCROSS``), so the
+``bw_ctl`` row is of the earlier phase control. The order store (``bw_ost``) and
+the op arbiter (``bw_eng_arb``) were not placed again on release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +473,7 @@ were not placed again on release 1.1.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
+     - Revision
    * - ``bw_agg``
      - 6,197
      - 9,710
@@ -478,6 +482,16 @@ were not placed again on release 1.1.
      - 55.00
      - 1148.07
      - 21.25
+     - ``6f83595``
+   * - ``bw_alc``
+     - 25,829
+     - 28,913
+     - 0
+     - 234.27
+     - 28.13
+     - 749.78
+     - 11.29
+     - ``b2432e1``
    * - ``bw_bmp``
      - 28,557
      - 31,540
@@ -486,6 +500,7 @@ were not placed again on release 1.1.
      - 48.80
      - 994.15
      - 13.48
+     - ``6f83595``
    * - ``bw_csr``
      - 13,192
      - 15,055
@@ -494,6 +509,7 @@ were not placed again on release 1.1.
      - 49.09
      - 1140.49
      - 10.80
+     - ``6f83595``
    * - ``bw_ctl``
      - 59,708
      - 83,255
@@ -502,6 +518,7 @@ were not placed again on release 1.1.
      - 60.81
      - 1137.15
      - 20.19
+     - ``6f83595``
    * - ``bw_egr``
      - 7,186
      - 7,914
@@ -510,6 +527,7 @@ were not placed again on release 1.1.
      - 59.26
      - 1475.18
      - 6.53
+     - ``6f83595``
    * - ``bw_ind``
      - 23,712
      - 25,853
@@ -518,6 +536,7 @@ were not placed again on release 1.1.
      - 44.17
      - 986.75
      - 8.63
+     - ``6f83595``
    * - ``bw_ing``
      - 20,636
      - 22,586
@@ -526,6 +545,7 @@ were not placed again on release 1.1.
      - 43.07
      - 1195.78
      - 14.26
+     - ``6f83595``
    * - ``bw_lvl``
      - 14,284
      - 22,529
@@ -534,6 +554,7 @@ were not placed again on release 1.1.
      - 59.77
      - 1163.83
      - 15.92
+     - ``6f83595``
    * - ``bw_oid``
      - 8,574
      - 13,117
@@ -542,6 +563,7 @@ were not placed again on release 1.1.
      - 44.89
      - 1031.90
      - 9.82
+     - ``6f83595``
    * - ``bw_prc``
      - 47,693
      - 62,014
@@ -550,6 +572,7 @@ were not placed again on release 1.1.
      - 33.00
      - 1138.34
      - 6.91
+     - ``6f83595``
    * - ``bw_unx``
      - 139,001
      - 168,483
@@ -558,6 +581,7 @@ were not placed again on release 1.1.
      - 33.16
      - 917.20
      - 8.75
+     - ``6f83595``
 
 The bitmap unit doubles its row for the four occupancy planes (7 macros in place of
 4), and the scan unit doubles its start view (64 register files in place of 32).
@@ -638,6 +662,49 @@ corner with 87 ps to spare. The report on the unbuffered netlist shows a WNS of
 of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of
 its static field macros, the macro address fanout described in section Full size.
 The run took 29 minutes on one core of a loaded machine.
+
+The largest arrays at full size were placed again on revision ``b2432e1`` (``make
+pnr-full``, 13 minutes with two cores, one unit at a time). The static order fields
+now hold the order class as well and are 156 bits wide. Both units pass, with no DRC
+violation, every net routed, no negative slack at WC or BC, and each routed netlist
+equal to its RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - Macros
+     - Cell and macro area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bw_ram_sp``
+     - 1,220
+     - 12,152
+     - 64
+     - 219,197
+     - 61.39
+     - 144.87
+     - 967.51
+     - 89.57
+   * - ``bw_oid``
+     - 10,360
+     - 25,497
+     - 96
+     - 330,142
+     - 116.25
+     - 51.11
+     - 874.97
+     - 12.27
+
+The order-ID table's RTL has not changed since release 1.0, and it gives the same
+figures. The worst WC setup path of ``bw_ram_sp`` now runs from the write data
+input (``wdata[68]``) to a write data pin of a macro in a far row (``wd_in[29]`` in
+row 11), padded for hold like the address path above, and meets 2.5 ns with 61.39 ps
+to spare.
 
 Whole top
 =========
