@@ -455,12 +455,13 @@ UNITS="bw_ing bw_prc bw_csr bw_lvl bw_agg bw_bmp bw_ind bw_egr bw_oid bw_unx
 bw_ctl"`` was run on revision ``6f83595``, and all 11 units pass: every net routed,
 no DRC violation, no negative slack at WC or BC, and each routed netlist equal to its
 RTL. Allocation was placed again after its level read ahead, on revision
-``b2432e1`` (``make pnr UNITS=bw_alc``, 3 minutes with two cores), and passes in
-the same way. Of the other
-units' RTL only the phase control changed after revision ``6f83595`` (the ordered
-firing of waiting ends and the passing of queued ops by an ``UNCROSS``), so the
-``bw_ctl`` row is of the earlier phase control. The order store (``bw_ost``) and
-the op arbiter (``bw_eng_arb``) were not placed again on release 1.1.
+``b2432e1`` (``make pnr UNITS=bw_alc``, 3 minutes with two cores). The phase
+control, the op arbiter and the order store, whose RTL changed last, were placed on
+the release revision ``8cb0d15`` (``make pnr UNITS="bw_ctl bw_eng_arb bw_ost"``,
+13 minutes with two cores for each of two units at a time). All four pass in the
+same way. The other ten units' RTL is the same on the release revision as on the
+revision of their rows, but for the new fields of a fill op's auxiliary word, which
+they do not use.
 
 .. list-table::
    :header-rows: 1
@@ -511,14 +512,14 @@ the op arbiter (``bw_eng_arb``) were not placed again on release 1.1.
      - 10.80
      - ``6f83595``
    * - ``bw_ctl``
-     - 59,708
-     - 83,255
+     - 63,557
+     - 88,389
      - 10
-     - 392.00
-     - 60.81
-     - 1137.15
-     - 20.19
-     - ``6f83595``
+     - 426.43
+     - 51.91
+     - 1134.01
+     - 9.06
+     - ``8cb0d15``
    * - ``bw_egr``
      - 7,186
      - 7,914
@@ -528,6 +529,15 @@ the op arbiter (``bw_eng_arb``) were not placed again on release 1.1.
      - 1475.18
      - 6.53
      - ``6f83595``
+   * - ``bw_eng_arb``
+     - 1,949
+     - 4,329
+     - 0
+     - 894.69
+     - 70.34
+     - 1073.80
+     - 8.00
+     - ``8cb0d15``
    * - ``bw_ind``
      - 23,712
      - 25,853
@@ -564,6 +574,15 @@ the op arbiter (``bw_eng_arb``) were not placed again on release 1.1.
      - 1031.90
      - 9.82
      - ``6f83595``
+   * - ``bw_ost``
+     - 39,970
+     - 66,050
+     - 11
+     - 115.62
+     - 30.52
+     - 724.38
+     - 1.82
+     - ``8cb0d15``
    * - ``bw_prc``
      - 47,693
      - 62,014
