@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 327,458 cells at that size (``make netlist``), far
+The whole block synthesizes to 422,617 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -726,6 +726,15 @@ figures. The worst WC setup path of ``bw_ram_sp`` now runs from the write data
 input (``wdata[68]``) to a write data pin of a macro in a far row (``wd_in[29]`` in
 row 11), padded for hold like the address path above, and meets 2.5 ns with 61.39 ps
 to spare.
+
+The synthesized netlist of the whole top at the layout size was simulated on the
+release revision ``8cb0d15`` (``make netlist``, 11 minutes on a loaded machine).
+Synthesis gives 422,617 cells, of them 103,145 registers, and 148 macros. ``smoke``
+(4 records, 11 messages) and the ``random`` session of seed 1 (9,957 records, 13,332
+messages, 65 uncrosses) pass, with every message matching the model. The reset
+check from unknown values passes: with ``rst_n`` low for one cycle, every control
+output is known in all 2,000 cycles after it, and ``STATUS`` bit 0 is set 513
+cycles after reset.
 
 Whole top
 =========
