@@ -685,10 +685,9 @@ section Full size. The run took 13 minutes on one core of a loaded machine.
 
 The largest arrays at full size were placed again on revision ``b2432e1`` (``make
 pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
-is that of the release revision. The static order fields
-now hold the order class as well and are 156 bits wide. Both units pass, with no DRC
-violation, every net routed, no negative slack at WC or BC, and each routed netlist
-equal to its RTL:
+is that of the release revision. The static order fields now hold the order class
+as well and are 156 bits wide. Both units pass, with no DRC violation, every net
+routed, no negative slack at WC or BC, and each routed netlist equal to its RTL:
 
 .. list-table::
    :header-rows: 1
@@ -722,7 +721,7 @@ equal to its RTL:
      - 12.27
 
 The order-ID table's RTL has not changed since release 1.0, and it gives the same
-figures. The worst WC setup path of ``bw_ram_sp`` now runs from the write data
+figures as there. The worst WC setup path of ``bw_ram_sp`` now runs from the write data
 input (``wdata[68]``) to a write data pin of a macro in a far row (``wd_in[29]`` in
 row 11), padded for hold like the address path above, and meets 2.5 ns with 61.39 ps
 to spare.
