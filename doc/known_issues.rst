@@ -299,11 +299,11 @@ Timing and layout
    * - Full size placed in part
      - ``make pnr-full`` places the two largest storage arrays at full size (the
        order store's static fields and the order-ID table), and both meet 2.5 ns at
-       the slow corner, the static fields with only 62 ps to spare on the address
+       the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.69 ns on the same unbuffered address nets
+       report before placement shows -2.86 ns on the same unbuffered address nets
        (Layout, section Full size), while its estimate of the layout meets 2.5 ns
-       with 104 ps to spare on a phase control path.
+       with 70 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -312,9 +312,8 @@ Timing and layout
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
        (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
-     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 74,000,
-       48,000 and 59,000 synthesized cells, and ``bw_ost`` grows from 32,000 to
-       53,000 cells in the layout (``make pnr``).
+     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 139,000,
+       48,000 and 64,000 synthesized cells on release 1.1 (``make pnr``).
    * - Register file offsets found by trial
      - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
        macro are those of one or two macros per orientation that routed clean in
@@ -344,11 +343,6 @@ Timing and layout
        clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
        fix lies in the port constraints of the reset-gated outputs (Layout, section
        Release 1.1 runs).
-   * - Level read ahead not timed
-     - The read ahead adds a select of the read-ahead entry to the fill's read
-       cycle in ``bw_ost_cache``, a location compare to the level port's write
-       path and wider walker queues in ``bw_alc_walker``. Neither synthesis nor the
-       layout of ``bw_ost`` and ``bw_alc`` was run on it.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order

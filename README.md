@@ -14,9 +14,10 @@ ticks, collar extensions, random ends, the hold queue, stash pressure and full
 validation, and then indicative publication, counters, interrupts and residual-book
 export. Release 1.1 adds the first item of the requirements' later work: auction
 kinds (opening, closing, volatility) with closing-only and imbalance-only orders. It
-also drives every APB output from a register. A feed without the new order classes
-gives the messages of release 1.0. What the block does not yet do, and every target
-it misses, is listed in the known issues document.
+also drives every APB output from a register, lets an instrument's `UNCROSS` op pass
+other instruments' queued records, and reads a deep level ahead of its first fill. A
+feed without the new order classes gives the messages of release 1.0. What the block
+does not yet do, and every target it misses, is listed in the known issues document.
 
 ```
  s_axis (64-bit records)                                          m_axis (128-bit messages)
@@ -63,7 +64,8 @@ it misses, is listed in the known issues document.
   walkers.
 - Each auction result is published as soon as it is decided, also while another
   instrument allocates, exports or purges, with up to 16 decided uncrosses queued
-  for allocation.
+  for allocation. An end's `UNCROSS` op passes other instruments' queued records on
+  its way to the book.
 - Residual-book export after every hand-off, in priority order, on a channel of its
   own.
 - Indicative price, volume and imbalance during the call, published on change with a
