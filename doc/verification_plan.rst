@@ -1764,12 +1764,12 @@ taps (the book monitor reports itself off) and the SystemVerilog checkers bound 
 the units. The port protocol checkers of the egress stream and the APB slave are
 bound to the netlist's top instead (``dv/netlist/bw_top_port_checker.sv``).
 
-On the RTL of revision ``1160e7d`` both checks pass on the 327,458-cell netlist
-(``make netlist``). ``smoke`` and the ``random`` session (9,943 records, 13,727
-messages checked, 201 uncrosses) match the model, and every control output is
-known in all 2,000 cycles after the one-cycle reset, with ``STATUS`` bit 0 set 513
-cycles after it. The target took 9 minutes on a loaded machine, 8.7 minutes of
-processor time, so it runs at sign-off and stays out of the CI.
+On the RTL of release 1.1 (revision ``8cb0d15``) both checks pass on the
+422,617-cell netlist with 148 macros (``make netlist``). ``smoke`` and the ``random``
+session (9,957 records, 13,332 messages checked, 65 uncrosses) match the model, and
+every control output is known in all 2,000 cycles after the one-cycle reset, with
+``STATUS`` bit 0 set 513 cycles after it. The target took 11 minutes on a loaded
+machine, so it runs at sign-off and stays out of the CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported
