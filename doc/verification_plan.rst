@@ -1412,7 +1412,7 @@ test counts the point itself, and its row names that test.
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 274 in all. The target fails when a listed point has no hit, when a run counts
+names, 277 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1420,11 +1420,11 @@ The hits are those of the release 1.1 measurement described under Line and branc
 coverage: ``make coverage-runs`` on revision ``1246bab`` (107 layout-size runs), with
 the tallies of the full-size runs of ``order_queue_full`` and ``same_end_all`` added,
 109 runs in all. It reached all 272 points that the list then held. The two points of
-``tready_ends`` were listed later, and their hits are those of
-``make top-tready_ends-layout-1``, a run listed as a known failure whose tallies
-still count. The CI coverage step of release 1.1, with every
-full-size line of the run list, has not been run for this table. A row of more than
-twelve points gives their number and range.
+``tready_ends`` and the three of ``budget_backlog`` and ``budget_own_replay`` were
+listed later. Their hits are those of the layout-size runs that their rows name,
+which are listed as known failures and whose tallies still count. The CI coverage
+step of release 1.1, with every full-size line of the run list, has not been run for
+this table. A row of more than twelve points gives their number and range.
 
 .. list-table::
    :header-rows: 1
