@@ -1792,20 +1792,20 @@ the table only when its line is gone or it does not build. It then stays as a co
 so its number is never reused, and a row of the same kind is drawn from the same unit
 in its place. ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-The table holds 75 rows. Release 1.1 added M42 to M79 for the logic of the
-auction kinds, each drawn from the unit it changed and killed by that unit's test
-when it was added (M76 is proved equivalent by its head stage miter job), and the
-rows of units drawn on separate branches were renumbered when they were merged.
-Two bitmap rows (M42 and M45) were chosen by hand, because the operator list found
-no line of the plane logic to change. Four earlier rows left it when their lines were removed
-(two by the modify rework, one by the allocation head stage and one by the
-registered APB response), and a row of the same kind was drawn from the same unit in
-the place of each (M39 for the last). The allocation head stage
-(``bw_alc_head``) added one control and one data row of its own, M38 removes the
-allocation's walker hold, and M40 and M41 are the book monitor's faults below. In the
-CI run of release 1.0, which held the first 35 rows, every named test passed on a
-clean copy, and of the 35 mutants 30 were killed, four (M16, M20, M28 and M37)
-proved equivalent and one (M27) waived (``make mutants``).
+The table holds 83 rows, 41 in control logic and 42 in data. Release 1.1 added M42
+to M79 for the logic of the auction kinds, each drawn from the unit it changed and
+killed by that unit's test when it was added (M76 is proved equivalent by its head
+stage miter job), and the rows of units drawn on separate branches were renumbered
+when they were merged. Two bitmap rows (M42 and M45) were chosen by hand, because
+the operator list found no line of the plane logic to change. Four earlier rows left
+it when their lines were removed (two by the modify rework, one by the allocation
+head stage and one by the registered APB response), and a row of the same kind was
+drawn from the same unit in the place of each (M39 for the last). The allocation
+head stage (``bw_alc_head``) added one control and one data row of its own, M38
+removes the allocation's walker hold, and M40 and M41 are the book monitor's faults
+below. In the CI run of release 1.0, which held the first 35 rows, every named test
+passed on a clean copy, and of the 35 mutants 30 were killed, four (M16, M20, M28
+and M37) proved equivalent and one (M27) waived (``make mutants``).
 
 On the RTL of release 1.1 (revision ``1246bab``) every named test passed on a clean
 copy, and of the 75 mutants 69 were killed, five (M16, M20, M28, M37 and M76)
@@ -1815,6 +1815,29 @@ M67, M70 and M71 as not built, although their test had failed. These rows name t
 ``bw_unx_ind`` testbench of the scan unit, and the runner looked for the simulator
 under the row's unit. It now takes the simulator that the named test builds, and
 with that change all four are killed.
+
+M80 to M87 were added after release 1.1 in two draws of four rows, two control rows
+and two data rows each. A draw runs ``dv/mutants/draw_mutants.sh`` with the row
+count and the files to draw from. The script lists every line of those files that an
+operator of the fixed list in ``dv/mutants/mutate.py`` can change and that no row
+already holds, and ``shuf`` picks the lines of each kind with a seed made of the
+kind and the number of its first row in the draw (``bellwort-control-80``, for
+example). The first operator of the list that applies to a line makes its fault. M80
+to M83 were drawn from the level cache of the order store (``bw_ost_cache``) and the
+allocation walker (``bw_alc_walker``), and M84 to M87 from the front stage of the
+order store (``bw_ost_front``) and the engine arbiter (``bw_eng_arb``). Run again on
+the revision before each draw, the script gives M80 to M83, M86 and M87 line for
+line. For the control rows of the second draw it picks lines 161 and 197 of
+``bw_ost_front``, where M84 and M85 hold lines 111 and 161, and how those two lines
+were picked is not recorded.
+
+``make mutants`` has not been run on the whole table since release 1.1. The rows
+added since were run one by one with ``dv/mutants/run_mutants.sh`` on a table of
+those rows. Their tests passed on a clean copy, M80 was killed by
+``test-unit-bw_alc`` and M81 and M83 to M86 by ``test-unit-bw_eng``, and M82 and M87
+survived. With the release 1.1 run, 75 of the 83 rows are killed, five (M16, M20,
+M28, M37 and M76) are proved equivalent, two (M27 and M82) are waived, and one (M87)
+survives and is listed as a known issue.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
@@ -1854,24 +1877,20 @@ level write of ``close_large`` to the count and quantity of the next order at th
 level, which the monitor before the check passed. With the check the run fails at
 that write, which came 6 cycles before the next order's first order store write.
 
-M16 and M37 change the reset value of the head stage's ``use_ref_reg`` and
-``aux_reg``, which every decision loads before the op that reads them. The miter
-``head_miter.sv`` (jobs ``M16.sby`` and ``M37.sby``) compares ``bw_alc_head`` with
-its mutated copy from reset. It compares every handshake output in every cycle, and
-each data output only in the cycles in which ``bw_alc`` takes it: the job word with
-``job_push``, the op word with ``op_valid`` and the read handle with
-``ost_req_valid``. Property-directed reachability proves both in a few seconds. The
-same job fails on a copy whose reset test is negated and on one that inverts the
-price it reads.
+M16, M37 and M76 change the reset value of the head stage's ``use_ref_reg``,
+``aux_reg`` and ``head_reg``, which every decision loads before the op that reads
+them. The miter ``head_miter.sv`` (jobs ``M16.sby``, ``M37.sby`` and ``M76.sby``)
+compares ``bw_alc_head`` with its mutated copy from reset. It compares every
+handshake output in every cycle, and each data output only in the cycles in which
+``bw_alc`` takes it: the job word with ``job_push``, the op word with ``op_valid``
+and the read handle with ``ost_req_valid``. Property-directed reachability proves
+each of the three (M16 and M37 in a few seconds). The same job fails on a copy whose
+reset test is negated and on one that inverts the price it reads.
 
-M27 changes the reset value of the sequencer's ``tick_reg`` in ``bw_alc``, which
-every queued job and every purge load before it is read. The partitioned
-equivalence check matches registers by name, so it cannot take a changed reset
-value. A miter of two copies of the whole of ``bw_alc`` from power-up, at the
-allocation proof's narrowed widths, was tried on the earlier M16 row (then a
-register of ``bw_alc`` itself) with property-directed reachability. It had not
-converged after 40 minutes, so M27 stays waived and no miter job is in the table's
-folder for it.
+M20 changes the value that the bitmap walker's ``highest_row`` function returns when
+no row is set. The walker takes the later-row pick only when some later row is set,
+and the partitioned equivalence check ``M20.eqy`` proves ``bw_bmp_walker`` equal to
+its mutated copy with that pick left unmatched.
 
 M28 sets the scan pick's best volume to all ones at reset and at each job start.
 The value is read only when a job ends, and a job that has offered a candidate has
@@ -1883,6 +1902,29 @@ assumption fails in 3 cycles. The assumption is the assertion
 top-level test. The scan makes it hold because the reference index is always a
 candidate of an uncross scan and of an indicative scan, and the tokens of an
 abandoned indicative job are kept from the pick.
+
+M27 changes the reset value of the sequencer's ``tick_reg`` in ``bw_alc``, which
+every queued job and every purge load before it is read. The partitioned
+equivalence check matches registers by name, so it cannot take a changed reset
+value. A miter of two copies of the whole of ``bw_alc`` from power-up, at the
+allocation proof's narrowed widths, was tried on the earlier M16 row (then a
+register of ``bw_alc`` itself) with property-directed reachability. It had not
+converged after 40 minutes, so M27 stays waived and no miter job is in the table's
+folder for it.
+
+M82 changes the reset value of the allocation walker's ``stop_reg``. Every job start
+loads it, and while no job is active it gates only the level and head FIFOs, which
+reset leaves empty. No equivalence or miter job is in the table's folder for it, so
+it takes the second of the two waivers.
+
+M87 sets the reserve flag of the order-ID request on a delete from the front stage
+of the order store. The order-ID table reads that flag only with a lookup, so the
+fault cannot change what the engine does, and ``test-unit-bw_eng`` passes with it.
+This was shown by reading the RTL only. The flag differs at the front stage's ports,
+so a proof would have to take in the order-ID table, and no equivalence job for it
+is in the table's folder. Both waivers are taken, so M87 is listed in
+``dv/known_failures.txt`` and in the known-issues list (Known issues, Failing checks
+and missed targets), and ``make mutants`` reports it without failing.
 
 Known limitations
 =================
