@@ -120,6 +120,7 @@ Model::Model(const Params& params) : params_(params), ind_(params.num_instrument
 
 void Model::reset() {
   now_ = 0;
+  step_now_ = 0;
   cycle_ = 0;
   time_history_.clear();
   for (auto& s : sessions_) s = Session();
@@ -173,6 +174,7 @@ void Model::reset() {
 
 void Model::advance(uint64_t now, uint64_t cycle) {
   now_ = now;
+  step_now_ = now;
   cycle_ = cycle;
 
   // Keep recent steps to find the cycle that reached an end set later
@@ -1202,9 +1204,11 @@ void Model::start_uncross(int instrument) {
   if (d.outcome == 0) allocate(instrument, &job);
   // An end that the time of day passed in this step was not yet marked reached, so
   // mark it here rather than take the cycle its end was set
+  // A CMD write's time is one step ahead of this cycle's time of day, and the block
+  // first sees it in the next cycle, so an end passed only by that time is reached there
   if (ins.reach_end == ins.end && !ins.reached && ins.end <= now_) {
     ins.reached = true;
-    ins.reach_cycle = cycle_;
+    ins.reach_cycle = ins.end <= step_now_ ? cycle_ : cycle_ + 1;
   }
   // Start window: the end fires at the earliest after the cycle that reached it, and
   // at the latest once the last message that it waited for was seen. Take the early

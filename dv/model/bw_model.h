@@ -638,6 +638,7 @@ class Model {
   int log_oid_ = 0;
   int log_lvl_ = 0;
   uint64_t now_ = 0;
+  uint64_t step_now_ = 0;
   uint64_t cycle_ = 0;
   // Time of day and cycle of recent steps, oldest first
   std::deque<std::pair<uint64_t, uint64_t>> time_history_;

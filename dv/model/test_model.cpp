@@ -1405,6 +1405,45 @@ void test_command_time_start_order() {
   check(accepted_command({result[1]}) == 0, "the later end's result first refused");
 }
 
+// Instrument 1 ends one step before instrument 0, whose end is first passed by a CMD
+// write's time. The block sees that time in the next cycle, so instrument 1's end fires
+// first and instrument 0's result may not lead
+void command_time_next_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  s.end = 100300;
+  d.setup(0, s);
+  s.end = 100299;
+  d.setup(1, s);
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 100299) d.step(1);
+  bool refused = false;
+  d.model.cmd_write(3u | (uint32_t(CMD_CONFIGURE) << 8), d.now + 1, &refused);
+}
+
+void test_command_time_next_cycle() {
+  std::printf("command_time_next_cycle\n");
+  Driver ref(small_params());
+  command_time_next_scene(ref);
+  ref.out.clear();
+  Msg result[2]{};
+  Msg m;
+  while (ref.model.next_expected(&m, 0)) {
+    int instrument = m[4] | (m[5] << 8);
+    if (m[0] == MSG_AUCTION && instrument < 2) result[instrument] = m;
+  }
+  check(result[0][0] && result[1][0], "two no-cross results");
+  if (!result[0][0] || !result[1][0]) return;
+  auto accepted = [&](const std::vector<Msg>& order) {
+    Driver d(small_params());
+    command_time_next_scene(d);
+    return count_matched(d, order);
+  };
+  check(accepted({result[1], result[0]}) == 2, "the end reached a cycle earlier leads");
+  check(accepted({result[0]}) == 0, "the end passed by the command's time first refused");
+}
+
 // Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
 std::vector<Msg> follow(Driver& d, uint32_t pick) {
   std::vector<Msg> msgs;
@@ -2467,6 +2506,7 @@ int main() {
       {"random_end", test_random_end},
       {"draw_start_order", test_draw_start_order},
       {"command_time_start_order", test_command_time_start_order},
+      {"command_time_next_cycle", test_command_time_next_cycle},
       {"commands_near_end", test_commands_near_end},
       {"ind_draw_epoch", test_ind_draw_epoch},
       {"io_offset", test_io_offset},
