@@ -199,8 +199,11 @@ Verification gaps
        simulation, by the book monitor and the book engine checker's assertions in
        ``alloc_rate``, ``io_alloc_rate`` and the random sessions.
    * - Uncross order across different ends
-     - The scoreboard does not order the uncrosses of instruments whose ends differ,
-       because the cycle in which each fired is not visible at the ports.
+     - The cycle in which an end fires is not visible at the ports, so the scoreboard
+       bounds it from the cycle in which the time of day reached the end and the
+       messages of the records that the end waited for. It requires one auction
+       result before another only when the first end's latest cycle comes before the
+       second end's earliest. Ends whose windows overlap may publish in either order.
    * - Phase-control model
      - The ``bw_ctl`` unit test's model was written alongside the unit's RTL, so it
        is not independent of it. The top-level model is.
