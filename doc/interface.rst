@@ -464,8 +464,14 @@ is below the instrument's end time. The end compares sample ``time_of_day`` one
 cycle late, so the end fires at the earliest in the cycle after the first cycle in
 which ``time_of_day`` has reached the end, once every record stamped below it has
 passed the phase check, or earlier, when a record of that instrument stamped at or
-after the end reaches the phase check. Ends that fire in the same cycle are taken in ascending
-instrument order.
+after the end reaches the phase check.
+
+Ends are taken in the order in which they fired, and ends that fire in the same
+cycle in ascending instrument order. While an earlier uncross is being started, the
+ends that fire wait, and the ends of up to eight firing cycles are kept apart. An
+end that fires while the ends of eight cycles wait joins the latest of them and is
+taken in instrument order among its ends, so its uncross can start ahead of one
+whose end fired a few cycles earlier.
 
 Random end
 ----------
@@ -1219,8 +1225,9 @@ The egress stream is the order in which the book changed. The following holds:
   IO levels in ascending band index, of the buy side and then the sell side, each
   queue and level in arrival order, and their interleaving with other instruments'
   messages is free.
-* Of several instruments whose ends fire in one cycle, the lowest instrument's
-  uncross starts first. Uncrosses are decided one at a time, and their auction
+* Uncrosses start in the order in which their ends are taken (Time stamps and
+  auction membership), so of several instruments whose ends fire in one cycle, the
+  lowest instrument's uncross starts first. Uncrosses are decided one at a time, and their auction
   results and extension notices come in the order in which they started. An
   auction result or extension notice may come while an earlier uncross still
   allocates, exports its residual book or waits for its state message, and while

@@ -147,8 +147,11 @@ Limits of the design
        one. An end that becomes due while 8 generations already wait joins the
        youngest, and that generation is taken in instrument order, so its uncross
        can start ahead of one whose end fired a few cycles earlier. This takes nine
-       distinct end times reached during one stall of the op output. Found by
-       reading the design; no test reaches it.
+       distinct end times reached during one stall of the op output. The
+       specification states it (Interface, Time stamps and auction membership).
+       ``random_end`` at full size reaches it with drawn ends, and the scoreboard
+       does not check the start order of an end that fired while eight other
+       uncrosses may have waited.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation

@@ -196,13 +196,24 @@ keeps the time of day of its last 65,536 cycles, so an end set when the time of 
 had already passed it (a short draw, or an extension whose end has gone by) still
 has the cycle after the time reached it as its earliest start. Such an end reached
 longer ago than that has no earliest start. A ``CMD`` write carries the time of its
-completion, which can be one cycle ahead of the last time of day the model saw, and
-an end first passed by that time counts as reached in that cycle. An end that fired
-ahead of a command near it is not ordered against other ends. The model test holds
-the scoreboard to these rules in ``draw_start_order`` (an end between another
-instrument's scheduled and drawn end starts first, also when the draw message is
-seen after the drawn end) and ``command_time_start_order`` (an end first passed by a
-``CMD`` write's time starts after one that came 200 ns earlier).
+completion, which can be one cycle ahead of the last time of day the model saw. The
+block first sees that time in the next cycle, so an end first passed by it counts as
+reached in the next cycle. An end that fired ahead of a command near it is not
+ordered against other ends.
+
+Ends that fire while ends of eight other cycles wait are taken with the latest of
+them (Interface, Time stamps and auction membership). The model counts, for every
+uncross, the other uncrosses that had not published their results when its end may
+have fired, and does not hold its result back behind an earlier end once that count
+reaches eight. The ends of ``random_end`` and ``same_end_all`` reach that count.
+
+The model test holds the scoreboard to these rules in ``draw_start_order`` (an end
+between another instrument's scheduled and drawn end starts first, also when the
+draw message is seen after the drawn end), ``command_time_start_order`` (an end
+first passed by a ``CMD`` write's time starts after one that came 200 ns earlier),
+``command_time_next_cycle`` (an end reached one cycle before another that a ``CMD``
+write's time passes starts first) and ``crowded_ends`` (of ten ends 10 ns apart the
+second follows the first, and the tenth may lead).
 
 State messages that end a job
 -----------------------------
@@ -1930,7 +1941,8 @@ Known limitations
 =================
 
 * The scoreboard orders auction results only where the start windows above do not
-  overlap. The cap of waiting results is 17, one above the queue of 16, because
+  overlap, and not for an end that fired while eight other uncrosses may have
+  waited. The cap of waiting results is 17, one above the queue of 16, because
   the specification does not say whether the decision that waits in the scan unit
   is published.
 * No test accepts a record's last beat in the very cycle in which a ``CMD`` write

@@ -1203,9 +1203,9 @@ void Model::start_uncross(int instrument) {
   job.new_phase = d.outcome == 2 ? PH_EXTENSION : PH_HANDED_OFF;
   if (d.outcome == 0) allocate(instrument, &job);
   // An end that the time of day passed in this step was not yet marked reached, so
-  // mark it here rather than take the cycle its end was set
-  // A CMD write's time is one step ahead of this cycle's time of day, and the block
-  // first sees it in the next cycle, so an end passed only by that time is reached there
+  // mark it here rather than take the cycle its end was set. A CMD write's time is
+  // one step ahead of this cycle's time of day, and the block first sees it in the
+  // next cycle, so an end passed only by that time is reached there
   if (ins.reach_end == ins.end && !ins.reached && ins.end <= now_) {
     ins.reached = true;
     ins.reach_cycle = ins.end <= step_now_ ? cycle_ : cycle_ + 1;
@@ -1221,6 +1221,20 @@ void Model::start_uncross(int instrument) {
     job.early = ins.reach_known ? ins.reach_cycle + 1 : 0;
   job.late = std::max(ins.reach_cycle + 1, ins.event_cycle);
   job.end = ins.end;
+
+  // Collect the firing cycles of other uncrosses that may wait beside this one when
+  // its end fires. An end whose window is one cycle is keyed by that cycle, and any
+  // other end by its own number, so the count never falls below the block's
+  const uint64_t job_key = fire_key(job, int(uncrosses_.size()));
+  for (const Instrument& other : instruments_) {
+    if (other.uncross < 0) continue;
+    UncrossJob& waiting = uncrosses_[other.uncross];
+    if (waiting.started) continue;
+    const uint64_t waiting_key = fire_key(waiting, other.uncross);
+    if (waiting_key == job_key) continue;
+    job.crowd.insert(waiting_key);
+    if (job.early <= std::max(waiting.late, records_passed(waiting.end))) waiting.crowd.insert(job_key);
+  }
   ins.phase = PH_UNCROSS;
   ins.uncross = int(uncrosses_.size());
   uncrosses_.push_back(job);
@@ -1352,22 +1366,37 @@ uint64_t Model::records_passed(uint64_t end) {
   return count ? prefix_done_[count - 1] : 0;
 }
 
+// Latest cycle in which an end can have fired
+uint64_t Model::latest_start(const UncrossJob& job) {
+  return std::max(job.late, records_passed(job.end));
+}
+
+// Firing cycle of an end whose window is one cycle, otherwise a key of its own
+uint64_t Model::fire_key(const UncrossJob& job, int index) {
+  const uint64_t latest = latest_start(job);
+  return latest == job.early ? job.early : (uint64_t(1) << 63) | uint64_t(index);
+}
+
 // Whether one uncross certainly started before another. Ends that fire in one cycle
 // start in ascending instrument order
 bool Model::starts_before(const UncrossJob& first, const UncrossJob& second) {
-  uint64_t late = std::max(first.late, records_passed(first.end));
+  uint64_t late = latest_start(first);
   if (late == UINT64_MAX) return false;
   return late < second.early || (late == second.early && first.instrument < second.instrument);
 }
 
 // Auction results come in start order, and at most the waiting decisions and the
-// one in the scan unit are published ahead of their allocation
+// one in the scan unit are published ahead of their allocation. An end that fires
+// while ends of kEndGenerations other cycles wait joins the latest of them, so it is
+// not held behind an end of an earlier cycle once that many may have waited
 bool Model::result_allowed(int job) {
   const UncrossJob& self = uncrosses_[job];
   for (const Instrument& other : instruments_) {
     if (other.uncross < 0 || other.uncross == job) continue;
     const UncrossJob& earlier = uncrosses_[other.uncross];
-    if (!earlier.started && starts_before(earlier, self)) return false;
+    if (earlier.started || !starts_before(earlier, self)) continue;
+    if (int(self.crowd.size()) >= kEndGenerations && latest_start(earlier) < self.early) continue;
+    return false;
   }
   int waiting = int(alloc_queue_.size());
   if (waiting && uncrosses_[alloc_queue_.front()].worked) --waiting;
@@ -1746,6 +1775,7 @@ void Model::apply(const Candidate& c) {
       UncrossJob& job = uncrosses_[ins.uncross];
       if (c.step == 0) {
         job.started = true;
+        job.crowd.clear();
         job.result_index = messages_matched_;
         alloc_queue_.push_back(ins.uncross);
       } else if (c.step == 1 || c.step == 2) {
@@ -1823,6 +1853,7 @@ void Model::apply(const Candidate& c) {
         // The start window of an end that a command near it hid is not checked
         UncrossJob& job = uncrosses_[ins.uncross];
         job.started = true;
+        job.crowd.clear();
         job.result_index = messages_matched_;
         alloc_queue_.push_back(ins.uncross);
       }

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -158,6 +159,8 @@ constexpr uint64_t kCommandLead = 1000;
 constexpr int kResidualIceberg = 1 << 2;
 constexpr int kAckKept = 1 << 0;
 constexpr int kDecidedWaiting = 16;
+// Firing cycles whose ends wait apart in the phase control
+constexpr int kEndGenerations = 8;
 constexpr int kPurgeClose = 0;
 constexpr int kPurgeExpiry = 1;
 constexpr int kStateKindByte = 24;
@@ -536,6 +539,7 @@ class Model {
     uint64_t early = 0;
     uint64_t late = 0;
     uint64_t end = 0;
+    std::set<uint64_t> crowd;      // firing cycles of other ends that may have waited beside it
     uint64_t result_index = 0;     // place of the auction result in the matched stream
     bool worked = false;           // a report or export message of it was matched
     uint64_t last_work_index = 0;  // place of its latest report or export message
@@ -643,6 +647,8 @@ class Model {
   // Time of day and cycle of recent steps, oldest first
   std::deque<std::pair<uint64_t, uint64_t>> time_history_;
   bool reach_cycle_of(uint64_t end, uint64_t* cycle) const;
+  uint64_t latest_start(const UncrossJob& job);
+  uint64_t fire_key(const UncrossJob& job, int index);
 
   Session sessions_[kSessions];
   std::vector<Instrument> instruments_;

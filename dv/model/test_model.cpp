@@ -1444,6 +1444,48 @@ void test_command_time_next_cycle() {
   check(accepted({result[0]}) == 0, "the end passed by the command's time first refused");
 }
 
+// Ten instruments reach their ends 10 ns apart and none has published. The second
+// end must follow the first, but the tenth fired while nine waited and may lead
+void crowded_ends_scene(Driver& d) {
+  InstrSetup s = default_setup(px("100.00"));
+  for (int i = 0; i < 10; ++i) {
+    s.end = 100100 + 10 * uint64_t(i);
+    d.setup(i, s);
+  }
+  d.drain();
+  for (auto& c : g_scene_base) c = 0;
+  for (auto& m : d.out) ++g_scene_base[m[1]];
+  while (d.now < 100200) d.step(1);
+}
+
+Params crowded_params() {
+  Params p = small_params();
+  p.num_instruments = 16;
+  return p;
+}
+
+void test_crowded_ends() {
+  std::printf("crowded_ends\n");
+  Driver ref(crowded_params());
+  crowded_ends_scene(ref);
+  ref.out.clear();
+  Msg result[10]{};
+  Msg m;
+  while (ref.model.next_expected(&m, 0)) {
+    int instrument = m[4] | (m[5] << 8);
+    if (m[0] == MSG_AUCTION && instrument < 10) result[instrument] = m;
+  }
+  check(result[0][0] && result[1][0] && result[9][0], "no-cross results");
+  if (!result[0][0] || !result[1][0] || !result[9][0]) return;
+  auto accepted = [&](const std::vector<Msg>& order) {
+    Driver d(crowded_params());
+    crowded_ends_scene(d);
+    return count_matched(d, order);
+  };
+  check(accepted({result[1]}) == 0, "the second end ahead of the first refused");
+  check(accepted({result[9], result[0], result[1]}) == 3, "the tenth end, fired while nine waited, may lead");
+}
+
 // Follows one of the allowed orders: pick 0 takes the first candidate, 1 the second when there is one
 std::vector<Msg> follow(Driver& d, uint32_t pick) {
   std::vector<Msg> msgs;
@@ -2507,6 +2549,7 @@ int main() {
       {"draw_start_order", test_draw_start_order},
       {"command_time_start_order", test_command_time_start_order},
       {"command_time_next_cycle", test_command_time_next_cycle},
+      {"crowded_ends", test_crowded_ends},
       {"commands_near_end", test_commands_near_end},
       {"ind_draw_epoch", test_ind_draw_epoch},
       {"io_offset", test_io_offset},
