@@ -135,44 +135,48 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Each figure comes from the make target named beside it. The rows marked 1.1 were
-measured on the RTL of release 1.1 or the revision they name. Every other row was
-measured on release 1.0 (RTL of revision `8ac8d24`, layout and synthesis on
-`1160e7d`) and has not yet been measured again on release 1.1. Release 1.1 adds the
-top-level tests of the auction kinds to `make test`, and its `tready`, latency,
-allocation rate, coverage, mutant and proof figures come from the test, coverage,
-mutant and formal targets, which were run for release 1.1 but whose figures are not
-yet collected here.
+Every figure below was measured on the RTL of revision `63e1767` by the make target
+named beside it, and a row that ran on another revision names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make test-top` (`tready`) |
-| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,568 cycles (11,489 indicatives); 0.000% of 1,573,024 without indicatives | `make test-top` (`tready_ind`) |
-| The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,417 indicatives); 0.000% of 1,572,976 without | `make test-top` (`tready_ind`, full) |
-| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 (L = 2), L + 47 (L = 450 and 650) | `make test-top` (`latency`) |
-| Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make test-top` (`latency_ind`) |
-| Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 59 (L = 2: 58 to 61 cycles; L = 450: 502 to 507) | `make test-top` (`latency_export`) |
-| Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 59 to 61 cycles for L = 2 (L + 59 at worst) | `make test-top` (`probe_alloc_latency`) |
-| Uncross decision for an end while another instrument's held records replay beside a 1,527-order export | L + 64 cycles | 1.1: 12 of 12 ends within the budget, 49 to 58 cycles for L = 2 (L + 56 at worst) | `make test-top` (`latency_replay`) |
-| Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 ends held to the budget, worst L + 49; the two ends that found the queue full or the scan unit busy published after the export | `make test-top` (`order_queue_full`, full) |
-| Allocation, egress ready, one deep level a side | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.001 over all reports) | `make test-top` (`alloc_rate`) |
-| Allocation, every order alone on its level | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.003 over all reports) | `make test-top` (`alloc_rate`) |
-| Allocation, four levels of 100 orders a side, both sides moving together | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.001 over all reports) | `make test-top` (`alloc_rate`) |
-| Allocation of the DR-37 book, 150 orders on each regular level and IO-only ticks between the two buy levels | one report every 2 cycles | 1.1 with the level read ahead: 2.000 (2.002 over all reports); 2.004 before it | `make test-top` (`io_alloc_rate`) |
-| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.325% of 554,171 cycles (export), 0.000% of 488,080 cycles (purge) | `make test-top` (`export_wait`, full size) |
-| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 20.1 cycles (24,000 orders in 27,429 messages), hand-off 554,165 cycles (1.39 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,077 cycles after the command | `make test-top` (`export_wait`, full size) |
-| Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make test-top` (`ind_busy`, full size) |
-| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.09 (modify), 5.46 (adds and cancels mixed), 5.44 (a third each), worst round of both seeds | `make test-unit-bw_eng` |
-| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 455 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
+| Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make top-tready-layout-1` |
+| Ingress `tready` low, as above, with the auction kinds drawn per instrument and closing-only and imbalance-only orders among the adds | at most 2% of cycles | 0.000% of 1,573,392 cycles | `make top-tready_kinds-layout-1` |
+| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,540 cycles (11,512 indicatives); 0.000% of 1,573,024 without indicatives | `make top-tready_ind-layout-1` |
+| The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,656 cycles (12,254 indicatives); 0.000% of 1,572,976 without | `make top-tready_ind-full-1` |
+| Ingress `tready` low under the same feed while books of 454 prices end on chains of eight extensions (two books, then one of 908 prices) | at most 2% of cycles | 1.624% of 1,297,045 cycles, longest stretch 817 cycles | `make top-tready_ends-layout-1` |
+| The same at full size, four books of 1,000 prices and then one of 2,000 | at most 2% of cycles | missed: 5.775% of 1,493,406 cycles, longest stretch 3,961 cycles (6.910% while all four books end in one cycle) | `make top-tready_ends-full-1` |
+| Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 (L = 2), L + 47 (L = 450 and 650) | `make top-latency-layout-1` |
+| Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make top-latency_ind-layout-1` |
+| Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 56 (L = 2: 51 to 58 cycles; L = 450: 498 to 505) | `make top-latency_export-layout-1` |
+| Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 52 to 54 cycles for L = 2 (L + 52 at worst) | `make top-probe_alloc_latency-layout-1` |
+| Uncross decision for an end during another instrument's allocation of 2,000 reports | L + 64 cycles | 50 cycles for L = 2 (L + 48) | `make top-order_alloc_end-layout-1` |
+| Uncross decision for an end while another instrument's held records replay beside a 1,527-order export | L + 64 cycles | 12 of 12 ends within the budget, 49 to 58 cycles for L = 2 (L + 56 at worst), 10 of them inside the replay | `make top-latency_replay-layout-1` |
+| Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 of 19 ends held to the budget (18 of L = 2 and the exporting instrument's own of L = 20), worst L + 48; the end that found 16 decided uncrosses waiting and the one behind it published after the last export message | `make top-order_queue_full-full-1` |
+| Uncross decision while books of 454 prices (one of 908) end under a full-rate feed of other instruments | L + 64 cycles | missed: each of the 36 ends of 45 that the budget holds publishes at L + 73 to L + 137; L + 47 for one end with no records arriving | `make top-tready_ends-layout-1` |
+| The same at full size, books of 1,000 prices (one of 2,000) | L + 64 cycles | missed: each of the 36 ends of 81 that the budget holds publishes at L + 73 to L + 136; L + 47 for one end with no records arriving | `make top-tready_ends-full-1` |
+| Uncross decision for an end whose cancel is stamped just below it | L + 64 cycles | missed: L + 83 with nothing else running, L + 89 beside another instrument's export, L + 100 to L + 179 behind a full-rate feed of other instruments (6 ends) | `make top-budget_backlog-layout-1` |
+| Uncross decision for an extended end during the replay of its own instrument's 256 held records | L + 64 cycles | missed: 5 of 6 ends publish after the replay, 486 to 2,669 cycles after the end; 50 cycles (L = 2) for an end at the last replayed acknowledgement | `make top-budget_own_replay-layout-1` |
+| Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 (2.001 over all reports) | `make top-alloc_rate-layout-1` |
+| Allocation, every order alone on its level | one report every 2 cycles | 2.000 (2.003 over all reports) | `make top-alloc_rate-layout-1` |
+| Allocation, four levels of 100 orders a side, both sides moving together | one report every 2 cycles | 2.000 (2.001 over all reports) | `make top-alloc_rate-layout-1` |
+| Allocation of the DR-37 book, 150 orders on each regular level and IO-only ticks between the two buy levels | one report every 2 cycles | 2.000 (2.002 over all reports), and 2.000 (2.002) for the same book without its IO orders | `make top-io_alloc_rate-layout-1` |
+| Allocation of 300 regular buys, each alone on its level, alternating with 300 IO-only buys | one report every 2 cycles | 2.000 (2.014 over all reports) | `make top-io_alloc_rate-layout-1` |
+| Fill ops of the book engine alone, deep levels and every order alone on its level | one every 2 cycles | 1.09 cycles per fill (deep levels); 2.00 sustained and 2.03 overall (alone), both seeds | `make test-unit-bw_eng` (`rate_fill`, `rate_fill_sparse`) |
+| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.336% of 548,306 cycles (export), 0.000% of 488,080 cycles (purge) | `make top-export_wait-full-1` |
+| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 19.9 cycles (24,000 orders in 27,429 messages), hand-off 548,304 cycles (1.37 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,078 cycles after the command | `make top-export_wait-full-1` |
+| Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make top-ind_busy-full-1` |
+| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.84 (add), 4.61 (cancel), 5.05 (modify), 5.40 (adds and cancels mixed), 5.39 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
+| Random end on the model's nanosecond | exact | failed, no figure: both runs (1 ns and 3 ns steps) stop in the first of eight rounds, about 40,000 cycles after initialization, on auction results of drawn ends that leave ahead of the order the model allows, before the test counts its exact draws | `make top-random_end-full-1`, `make top-random_end-full-2` |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 817 line points, 99.8% of 1,360 branch points (Verilator's blocks and branch arms); 211 of 211 cover points of the verification plan reached over 97 runs | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 35 in the table: 30 killed, 4 proved equivalent (M16, M20, M28, M37), 1 waived (M27) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 556,797 cells (112,942 registers), 1.258 mm² with macros; met with 104 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass on release 1.0; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter). 1.1: 11 units run again on revision `6f83595` pass, least slack 236.5 ps WC setup (order-ID table) and 6.5 ps BC hold (egress); the order store, op arbiter and allocation were not run again | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 1.1, revision `a90c4bc` (registered APB response, before the auction kinds): missed. 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.5 ps, BC 570.3 ps), APB outputs meet hold, but hold missed by 11.3 ps (WC, a `time_of_day` input register) and 7.9 ps (BC, `m_axis_tdata[28]`). Listed in the known issues | `make pnr-top` |
-| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,943 records, 13,727 messages) pass on the 327,458-cell netlist (book monitor and unit checkers left out) | `make netlist` |
-| Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 707,604 cells (142,296 registers), 423 macros, 1.308 mm² with macros; met with 70 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.86 ns on macro address fanout; revision `8cb0d15`, whose RTL is that of `63e1767` | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 61.39 ps and 116.25 ps to spare; routed, no DRC, equal to RTL; revision `b2432e1`, whose RTL of both units is that of `63e1767` | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; least slack 115.62 ps WC setup and 1.82 ps BC hold (order store), 28.13 ps WC hold (allocation). The order store, op arbiter and phase control ran on revision `8cb0d15`, allocation on `b2432e1` and the other 10 units on `6f83595`. Each unit's RTL there is that of `63e1767`, except that the 10 units' shared definitions lack four fields of a fill op's auxiliary word, which only allocation and the order store use | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed, not run on `63e1767`. Best of two runs, on revision `a90c4bc` (registered APB response, before the auction kinds): 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.47 ps, BC 570.30 ps), APB outputs meet hold, but hold missed by 11.27 ps (WC, a `time_of_day` input register) and 7.92 ps (BC, `m_axis_tdata[28]`). The second run, on `1246bab` with the auction kinds, missed WC setup by 37.31 ps and BC hold by 126.33 ps. Listed in the known issues | `make pnr-top` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,957 records, 13,332 messages) pass on the 422,617-cell netlist (book monitor and unit checkers left out); revision `8cb0d15`, whose RTL is that of `63e1767` | `make netlist` |
+| Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset; revision `8cb0d15` | `make netlist` |
 
 ## Documents
 
