@@ -1373,8 +1373,8 @@ Targets
        minutes (4.1 minutes of CPU time) and the full-size run 11 to 13 minutes
        (6.0 to 6.3 of CPU time) on the shared eight-core machine
 
-Two full-size runs print figures that no target sets, shown here as measured on
-the present revision.
+Two full-size runs print figures that no target sets. The table gives them as
+measured on the RTL of release 1.1 (revision ``63e1767``).
 
 .. list-table::
    :header-rows: 1
@@ -1384,18 +1384,18 @@ the present revision.
      - Run
    * - Export of 24,000 orders (27,429 messages) while another instrument's
        records arrive at full rate
-     - one message every 20.1 cycles, one order every 23.0; hand-off 554,163
+     - one message every 19.9 cycles, one order every 22.7; hand-off 548,304
        cycles after the end
      - ``make top-export_wait-full-1``
    * - Purge of 24,000 orders by a close under the same feed
-     - one order every 20.3 cycles; closed 488,077 cycles after the command
+     - one order every 20.3 cycles; closed 488,078 cycles after the command
      - ``make top-export_wait-full-1``
    * - Acknowledgement of a change to indicative, book of one price a side
-     - 90 cycles on average (at most 106) with the engine idle, 138 (at most 191)
+     - 90 cycles on average (at most 123) with the engine idle, 129 (at most 191)
        while another instrument's records arrive at full rate, over 100 changes
      - ``make top-ind_busy-full-1``
    * - The same for a book of 2,040 prices
-     - 2,252 cycles (at most 2,256) idle, 2,864 (at most 2,867) under the feed,
+     - 2,252 cycles (at most 2,256) idle, 2,870 (at most 2,979) under the feed,
        over 24 changes
      - ``make top-ind_busy-full-1``
    * - Indicatives of the 2,040-price book under its own full feed
