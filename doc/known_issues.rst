@@ -161,11 +161,11 @@ Limits of the design
        priority and flushes the engine's caches like a notice op. A record stream that
        keeps the arbiter busy delays indicatives; it never delays records. At full
        size, a change to a book of one price a side is published 90 cycles after its
-       acknowledgement on average with the engine idle (at most 106), and 138 cycles
+       acknowledgement on average with the engine idle (at most 123), and 129 cycles
        (at most 191) while another instrument's records arrive at full rate, so the
-       wait for the engine averages 48 cycles and reaches about 100. A book of 2,040
-       prices takes 2,252 cycles idle and 2,864 under the same feed
-       (``ind_busy``, ``make top-ind_busy-full-1``).
+       wait for the engine adds 39 cycles on average and 68 to the slowest change. A
+       book of 2,040 prices takes 2,252 cycles idle and 2,870 under the same feed
+       (``ind_busy`` on release 1.1, ``make top-ind_busy-full-1``).
    * - Indicative price read
      - The price of an in-band equilibrium away from the reference is read from the
        head order of that level through allocation's sell walker port, at a second
