@@ -1196,10 +1196,11 @@ token has passed them, so preemption adds no cycle to the trigger budget.
 The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
 result's first beat 498 cycles after an end that meets a running indicative scan of
 the same instrument with L = 450 (budget 514), and 698 cycles with L = 650 and four
-other instruments busy (budget 714). ``tready_ind`` sees ingress ``tready`` low on
-0.000% of the cycles of a 200,000-record run with indicatives due every 2,000 ns, at
-the layout size (11,502 published) and at full size (12,417 published), the same as
-without them.
+other instruments busy (budget 714). On release 1.1, ``tready_ind`` sees ingress
+``tready`` low on 0.000% of the cycles of a 200,000-record run with indicatives due
+every 2,000 ns, at the layout size (11,512 published,
+``make top-tready_ind-layout-1``) and at full size (12,254 published,
+``make top-tready_ind-full-1``), the same as without them.
 
 Start view
 ----------
