@@ -1622,13 +1622,14 @@ these cycles:
      - 8 to 9 during the export of ``latency_export``
 
 Export and purge ops are held from the ``UNCROSS`` notice (see Allocation
-modules), so the engine is idle again when the auction op arrives. The top-level
-test ``latency_export`` (``make top-latency_export-layout-1``) sees the first beat
-of the auction result 51 to 59 cycles after the end for L = 2 during a 2,000-order
-export or purge, and 498 to 505 cycles for L = 450 beside a 1,430-order one, so
-every end it measures is within L + 64. In the same test, ten ends with L = 2
-during the 2,010-order export bring its last message 492 cycles later than with no
-end during it, and ten during the 2,012-order purge 533 cycles later.
+modules), so the engine is idle again when the auction op arrives. On release 1.1
+the top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees
+the first beat of the auction result 51 to 58 cycles after the end for L = 2 during
+a 2,000-order export or purge, and 498 to 505 cycles for L = 450 beside a
+1,430-order one, so every end it measures is within L + 64. In the same run, ten
+ends with L = 2 during the 2,010-order export bring its last message 280 cycles
+later than with no end during it, and ten during the 2,012-order purge 282 cycles
+later.
 
 The arbiter keeps other record ops out from the grant of an ``UNCROSS`` op until the
 auction or extension op is granted (see Engine ops), so the auction op meets neither
