@@ -1734,9 +1734,9 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - 1 read per scan
 
 The ``bw_eng`` unit test measures, with the store 75% full and averaged over four
-rounds, adds at 4.9, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
-to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.2 to 5.3
-cycles per record op, on its two seeds (``make test-unit-bw_eng``).
+rounds, adds at 4.8, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
+to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.3 cycles
+per record op, on its two seeds on release 1.1 (``make test-unit-bw_eng``).
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
@@ -1747,10 +1747,10 @@ Records and a large export or purge share the engine. A full-rate feed delivers 
 record every 8 cycles and a record op may take 6, so the records need up to 6 of every
 8 engine cycles, and more when one record's op waits for the one before it (the
 ``export_wait`` feed cancels each order right after adding it). An ``EXPORT`` or
-``PURGE`` op costs the order store least right behind another one (1.65 and 1.77
-cycles in the ``bw_eng`` unit test, ``make test-unit-bw_eng``) and more between two
-record ops, and a record that waits behind light ops makes the records after it queue
-too. The arbiter therefore grants records first and lets light ops in as bursts of up
+``PURGE`` op costs the order store least right behind another one (1.71 and 1.76
+cycles per export op on the two seeds of the ``bw_eng`` unit test on release 1.1,
+``make test-unit-bw_eng``) and more between two record ops, and a record that waits
+behind light ops makes the records after it queue too. The arbiter therefore grants records first and lets light ops in as bursts of up
 to eight, each opened only while no record waits. A record then waits behind at most
 seven light ops, and the export or purge runs in the engine cycles the records leave.
 In ``export_wait`` (full size, ``make test-top``) the export sends one message every
