@@ -300,7 +300,7 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        the engine had already taken.
      - high
      - The arbiter change and the walker hold of DR-27 and DR-34. The worst of 40
-       ends is now L + 59.
+       ends is L + 56 on release 1.1 (``make top-latency_export-layout-1``).
      - top: ``latency_export``; unit: ``bw_alc`` cases ``decision_during_export`` and
        ``seventeen_decisions_behind_export``
    * - DR-32
@@ -327,7 +327,8 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - high
      - The hold now covers every walker op, fills included, and a counter of
        ``UNCROSS`` notices not yet answered by a head op keeps it for every uncross
-       that starts. The same ends now take 59 to 61 cycles.
+       that starts. The same ends take 52 to 54 cycles on release 1.1
+       (``make top-probe_alloc_latency-layout-1``).
      - top: ``probe_alloc_latency``, ``probe_hold_pair``; mutant M38 (hold removed)
    * - DR-35
      - The engine unit test never sends an ``UNCROSS`` op on the record input, so the
@@ -346,7 +347,8 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - low
      - Stated in the microarchitecture document; the export has no rate target
        under other traffic.
-     - top: ``latency_export`` (the export's end moves 492 cycles for ten ends of L = 2)
+     - top: ``latency_export`` (on release 1.1 the export's end moves 280 cycles for
+       ten ends of L = 2, ``make top-latency_export-layout-1``)
    * - DR-37
      - Regular buys of 500 at index 2000 and 500 at 1030, a regular sell of 600 at
        1030, and IO buys of one lot at every index from 1031 to 1999. With one
