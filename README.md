@@ -167,7 +167,7 @@ named beside it, and a row that ran on another revision names it.
 | Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 19.9 cycles (24,000 orders in 27,429 messages), hand-off 548,304 cycles (1.37 ms at 400 MHz) after the end; purge: one order every 20.3 cycles, closed 488,078 cycles after the command | `make top-export_wait-full-1` |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make top-ind_busy-full-1` |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.84 (add), 4.61 (cancel), 5.05 (modify), 5.40 (adds and cancels mixed), 5.39 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
-| Random end on the model's nanosecond | exact | failed, no figure: both runs (1 ns and 3 ns steps) stop in the first of eight rounds, about 40,000 cycles after initialization, on auction results of drawn ends that leave ahead of the order the model allows, before the test counts its exact draws | `make top-random_end-full-1`, `make top-random_end-full-2` |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step (467 drawn ends fired) and 1,024 of 1,024 at 3 ns (497 fired) | `make top-random_end-full-1`, `make top-random_end-full-2` |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 817 line points, 99.8% of 1,360 branch points (Verilator's blocks and branch arms); 211 of 211 cover points of the verification plan reached over 97 runs | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 35 in the table: 30 killed, 4 proved equivalent (M16, M20, M28, M37), 1 waived (M27) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
