@@ -37,8 +37,8 @@ Failing checks and missed targets
        eight extensions keep ``tready`` low on 5.775% of 1,493,406 cycles, with a
        longest stretch of 3,961 cycles when all four end in one cycle, against the
        2% target. At the layout size two books of 454 prices give 1.624% of
-       1,297,045 cycles, with a longest stretch of 817 cycles. This is the limit
-       Records wait while an uncross is decided.
+       1,297,045 cycles, with a longest stretch of 817 cycles. The cause is the limit
+       "Records wait while an uncross is decided" below.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
@@ -330,9 +330,9 @@ Timing and layout
        spacing violations that stay at register file pins through detailed
        routing point at this.
    * - Whole engine from an earlier revision
-     - The unit, full-size and whole-top results of the layout document were
-       measured on the RTL of revision ``1160e7d``. The whole engine was not
-       placed again on it.
+     - The runs of ``bw_eng`` as one unit (Layout, section Units not run as a
+       whole) were made on the RTL of revision ``1160e7d``, before the auction
+       kinds, and were not repeated on release 1.1.
    * - Whole top misses timing
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. It was run twice on release 1.1 and
