@@ -19,9 +19,9 @@ cases through the arbiter's window around an uncross, the change made for the
 auction result behind a presented export op, and added DR-41 to DR-45. Another
 reviewer with no part in it worked cases through the ``UNCROSS`` lane and the order
 store's slot that replaced much of that window, and added DR-46 to DR-51. The
-covering column
-names the unit test case (``make test-unit-<unit>``) or the top-level test
-(``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
+covering column names the unit test case (``make test-unit-<unit>``), the top-level
+test (``make test-top``, listed in ``dv/top/tests.txt``) or the proof job (``make
+formal``) that exercises the fix.
 
 .. list-table::
    :header-rows: 1
@@ -308,9 +308,13 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
        engine stays ahead of the auction op, and while records keep the arbiter busy
        it gets one grant in 32, so the result can come later than L + 64.
      - medium
-     - Not fixed in this release. Listed in the known issues; found by reading, and
-       no test measures it.
-     - none (listed in the known issues)
+     - Found by reading. Fixed with the ``UNCROSS`` lane of DR-41, which the
+       arbiter grants ahead of record ops. No record op is admitted behind the
+       ``UNCROSS`` op, so the auction op and the allocation op presented ahead of
+       it find no record op in their way (Engine ops in the microarchitecture
+       document).
+     - top: ``latency_replay`` (an export, another instrument's replay at full
+       rate and a third instrument's end, 12 ends within L + 64)
    * - DR-33
      - The allocation checker did not assert that a purge waits for decided uncrosses,
        that ``busy`` covers queued jobs, or a progress bound on the head stage.
