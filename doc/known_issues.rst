@@ -38,7 +38,7 @@ Failing checks and missed targets
        longest stretch of 3,961 cycles when all four end in one cycle, against the
        2% target. At the layout size two books of 454 prices give 1.624% of
        1,297,045 cycles, with a longest stretch of 817 cycles. This is the limit
-       Records wait while an uncross is decided.
+       listed under Records wait while an uncross is decided, below.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
@@ -302,8 +302,8 @@ Timing and layout
        the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.86 ns on the same unbuffered address nets
-       (Layout, section Full size), while its estimate of the layout meets 2.5 ns
-       with 70 ps to spare.
+       (Layout, sections Full size and Release 1.1 runs), while its estimate of the
+       layout meets 2.5 ns with 70 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -324,9 +324,9 @@ Timing and layout
        spacing violations that stay at register file pins through detailed
        routing point at this.
    * - Whole engine from an earlier revision
-     - The unit, full-size and whole-top results of the layout document were
-       measured on the RTL of revision ``1160e7d``. The whole engine was not
-       placed again on it.
+     - The whole engine was placed as one unit (``make pnr UNITS=bw_eng``) on a
+       revision before ``1160e7d`` of release 1.0, and not again since. The other
+       layout results give their revision in the layout document.
    * - Whole top misses timing
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. It was run twice on release 1.1 and
@@ -344,9 +344,6 @@ Timing and layout
        fix lies in the port constraints of the reset-gated outputs (Layout, section
        Release 1.1 runs).
    * - Release 1.1 figures not yet collected
-     - The full-size synthesis (``make synth``), the full-size arrays (``make
-       pnr-full``), the netlist runs (``make netlist``) and the layout of the order
-       store, the op arbiter and allocation were not run again on release 1.1. The
-       figures of the test, coverage, mutant and formal targets of release 1.1 are
+     - The figures of the test, coverage, mutant and formal targets of release 1.1 are
        not yet in the README. ``random_kinds`` at full size fails on the engine
        checker (above).
