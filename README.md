@@ -127,9 +127,10 @@ whole top at the layout size) and `make netlist` (tests on the synthesized netli
 of the whole top).
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
-full-size configuration by parameters of the same RTL. At that size the block is
-about 271,000 cells, so the flow places and routes it unit by unit from one
-configuration and one set of constraints (see the layout document). The full size is
+full-size configuration by parameters of the same RTL. At that size synthesis
+gives about 423,000 cells on release 1.1 (`make netlist`), so the flow places and
+routes it unit by unit from one configuration and one set of constraints (see the
+layout document). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
 `make pnr-full`. Both sizes are defined in `syn/sizes.mk`.
 
