@@ -194,24 +194,25 @@ formal``) that exercises the fix.
        the top edge, nothing else. The in-band volume is zero, so the book was
        reported as not crossing and handed off crossed.
      - high
-     - When nothing on one side can execute in the band but it rests beyond the
-       edge, and the other side has market or through orders, the book is a breach
-       on that side. This is exact with market orders and conservative with through
-       orders alone, as the interface specification states.
+     - A side with nothing executable in the band but an order resting beyond its
+       edge, facing market or through orders on the other side, is treated as a
+       breach on that side. The interface specification states that this is exact
+       with market orders and conservative when only through orders face it.
      - top: ``beyond_zero``; ``bw_unx`` zero-supply cases
    * - DR-21
-     - The residual message needs session, client order ID, price, remaining and
-       displayed quantity and a stamp, 33 bytes, in the 23 that the common header
-       leaves.
+     - A residual message must carry the session, client order ID, price, remaining
+       and displayed quantity and a stamp, 33 bytes in all, but the common header
+       leaves room for 23.
      - medium
      - The stamp is dropped, because the export order gives priority. Every order
        gives one residual message, and an iceberg a second one with its displayed
        quantity, so an order costs 2 egress cycles and an iceberg 4.
      - top: ``export_mix``, ``iceberg``; ``bw_alc`` export rate
    * - DR-22
-     - An indicative scan started, a close already on its way purged the
-       instrument's two levels, and the scan then published its start figures after
-       the closed state message, possibly into the next call.
+     - An indicative scan was running when a close that was already in flight
+       purged the instrument's two levels. The scan then published the figures of
+       its start view after the closed state message, and could land in the next
+       call.
      - medium
      - A phase change abandons the scan, and an indicative op checks the instrument's
        phase epoch at commit and is dropped when the instrument has left the phase
@@ -352,15 +353,15 @@ formal``) that exercises the fix.
        under other traffic.
      - top: ``latency_export`` (the export's end moves 492 cycles for ten ends of L = 2)
    * - DR-37
-     - Regular buys of 500 at index 2000 and 500 at 1030, a regular sell of 600 at
-       1030, and IO buys of one lot at every index from 1031 to 1999. With one
-       bitmap bit for both classes the buy walker probes 969 IO-only ticks between
-       its first and its second fill, 3 reports in about 975 cycles against one
-       every 2.
+     - The book holds regular buys of 500 at band indices 2000 and 1030 against a
+       regular sell of 600 at 1030, and an IO buy of one lot on each index from
+       1031 to 1999. If both classes shared one bitmap bit, the buy walker would
+       probe the 969 ticks that hold only IO levels between its first and second
+       fill, giving 3 reports in about 975 cycles where one every 2 is required.
      - high
-     - One occupancy plane per class and side, each with its summary. The scan walks
-       the union of the four planes, and each walker searches only the plane of its
-       own class, so it never visits a tick of the other class.
+     - Each class and side has an occupancy plane of its own, with its own summary.
+       The scan reads the union of the four planes, and a walker searches only the
+       plane of its class, so ticks of the other class are never visited.
      - top: ``io_alloc_rate`` (the same book with 150 orders on each regular level:
        the IO-only ticks cost nothing, and with the level read ahead the move
        between the two deep buy levels costs nothing either, 2.000 cycles per
@@ -369,32 +370,33 @@ formal``) that exercises the fix.
    * - DR-38
      - A CO add in an opening auction whose client order ID is live on its session.
        Code order gives ``DUPLICATE_ID`` (18), while the class is refused first with
-       a code above 22, and ``STORE_FULL``, ``ID_TABLE_FULL`` and ``HOLD_FULL``
-       diverge the same way.
+       a code above 22. A full order store, order-ID table or hold queue gives the
+       same disagreement.
      - medium
-     - The specification states the check order: the class codes 23 to 25 run after
-       ``HOLD_FULL`` and before ``MODIFY_CHANGE``, as the one exception to code
-       order, decided at the phase check or at replay.
+     - The interface specification gives the check order explicitly. Codes 23 to 25
+       are checked after ``HOLD_FULL`` and ahead of ``MODIFY_CHANGE``, the only
+       departure from code order, at the phase check or, for a held record, at its
+       replay.
      - top: ``class_refusals`` (the class code ahead of a duplicate and an unknown
        ID, a changed class, a full order-ID table and a full order store, and the CO
        adds past a full hold queue refused with ``HOLD_FULL``), ``class_book``
        (held records checked against the kind an ``OPEN`` ahead of them set),
        ``feed_kinds``
    * - DR-39
-     - The indicative message has one free byte, so publishing the extra volume could
-       not be met without changing a field, and the model and the design would pick
-       different encodings.
+     - With only one free byte in the indicative message, the extra volume could not
+       be published without changing a field, and the model and the design would
+       have chosen different encodings.
      - medium
-     - An indicative publishes p0, V and the remaining imbalance in its existing
-       fields, and the extra volume is not published.
+     - An indicative carries p0, V and the remaining imbalance in the fields it
+       already has, and leaves the extra volume out.
      - top: ``ind_kinds`` (ten books checked against the model and by hand, and
        again after changes to IO orders alone); every indicative of the tests with
        IO orders is checked against the model
    * - DR-40
-     - 4,096 price levels each holding one regular and one IO order take 8,192
-       entries, so the next add at a new price is refused with
-       ``LEVEL_TABLE_FULL`` while only 4,096 price levels are live, below the
-       required 8,192.
+     - A book of 4,096 price levels, each with one regular and one IO order, uses
+       8,192 level entries. The next add at a new price is then refused with
+       ``LEVEL_TABLE_FULL`` although only 4,096 price levels are live, half of the
+       8,192 that are required.
      - medium
      - ``NUM_LEVELS`` counts price levels (instrument, side, band index) of either
        class, and the level table's ways stay at most half full.
