@@ -1703,8 +1703,9 @@ runs passed, with no run listed as a known failure. The unit tests alone reach 8
 of 816 line points (99.5%) and 1,350 of 1,358 branch points (99.4%). Together with
 the top-level runs they reach 814 of 817 line points (99.6%) and 1,357 of 1,360
 branch points (99.8%), so the target passes, and all 211 cover points then listed
-are reached. Thepoints left lie in the register file, the phase control, the order store's write
-queue, the indicative scheduler and the read port of the dual-port RAM wrapper.
+are reached. The points left lie in the register file, the phase control, the
+order store's write queue, the indicative scheduler and the read port of the
+dual-port RAM wrapper.
 Continuous assignments carry no points, so files made only of them (``bw_top``,
 ``bw_eng``, ``bw_ost_out`` and the two hash units) add none. In that CI run, with
 every step sharing the eight cores, the coverage step finished 1,030 s after the
