@@ -308,8 +308,8 @@ Timing and layout
        the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.86 ns on the same unbuffered address nets
-       (Layout, section Full size), while its estimate of the layout meets 2.5 ns
-       with 70 ps to spare.
+       (Layout, sections Full size and Release 1.1 runs), while its estimate of the
+       layout meets 2.5 ns with 70 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -330,9 +330,9 @@ Timing and layout
        spacing violations that stay at register file pins through detailed
        routing point at this.
    * - Whole engine from an earlier revision
-     - The runs of ``bw_eng`` as one unit (Layout, section Units not run as a
-       whole) were made on the RTL of revision ``1160e7d``, before the auction
-       kinds, and were not repeated on release 1.1.
+     - The whole engine was placed as one unit (``make pnr UNITS=bw_eng``) on a
+       revision before ``1160e7d`` of release 1.0, and not again since. The other
+       layout results give their revision in the layout document.
    * - Whole top misses timing
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
        wiring of ``bw_top`` between them. It was run twice on release 1.1 and
@@ -350,9 +350,6 @@ Timing and layout
        fix lies in the port constraints of the reset-gated outputs (Layout, section
        Release 1.1 runs).
    * - Release 1.1 figures not yet collected
-     - The full-size synthesis (``make synth``), the full-size arrays (``make
-       pnr-full``), the netlist runs (``make netlist``) and the layout of the order
-       store, the op arbiter and allocation were not run again on release 1.1. The
-       figures of the test, coverage, mutant and formal targets of release 1.1 are
+     - The figures of the test, coverage, mutant and formal targets of release 1.1 are
        not yet in the README. ``random_kinds`` at full size fails on the engine
        checker (above).
