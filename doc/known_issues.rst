@@ -348,5 +348,4 @@ Timing and layout
        Release 1.1 runs).
    * - Release 1.1 figures not yet collected
      - The figures of the test, coverage, mutant and formal targets of release 1.1 are
-       not yet in the README. ``random_kinds`` at full size fails on the engine
-       checker (above).
+       not yet in the README.
