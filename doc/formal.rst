@@ -392,7 +392,7 @@ table places new levels in the bucket of the other hash table.
 Mutant equivalence
 ==================
 
-Two planted faults are proved harmless in ``dv/mutants/equiv`` (Verification plan,
+Planted faults are proved harmless in ``dv/mutants/equiv`` (Verification plan,
 Planted faults). M20 is a partitioned equivalence check of the bitmap walker.
 M28 is a miter job: ``M28.sby`` instantiates ``bw_unx_pick`` and its mutated copy
 side by side on the same free inputs from reset and asserts that every output is
@@ -401,3 +401,9 @@ is the pick checker's assertion ``a_candidate_first`` in ``dv/sva``, checked in
 every top-level test. PDR proves the miter in about 10 s, and the job fails within
 3 cycles when the assumption is left out, because an empty job then reports a volume
 of all ones in place of zero.
+
+M87 is a miter job of the same kind: ``M87.sby`` compares ``bw_ost_front`` with its
+mutated copy from reset and compares the order-ID request's reserve flag only while
+a lookup is requested, because ``bw_oid`` reads the flag only in the compare stage
+of a lookup. PDR proves the miter in about 5 minutes, and the job fails at its third
+step on a copy that sets the flag on every lookup.

@@ -76,14 +76,6 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
-   * - Planted test bug M87 survives
-     - M87 sets the order-ID request's reserve flag on a delete from the order
-       store's front stage. The order-ID table reads that flag only together with a
-       lookup, so the mutant cannot change what the engine does, and its test
-       (``make test-unit-bw_eng``) passes with it. No equivalence job proves this:
-       the difference is visible at ``bw_ost_front``'s port and vanishes only inside
-       ``bw_oid``, and the table's two waivers are used by M27 and M82. It is listed in
-       ``dv/known_failures.txt``, so ``make mutants`` reports it without failing.
 
 Features not built in this release
 ==================================

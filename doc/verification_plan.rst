@@ -1847,9 +1847,10 @@ were picked is not recorded.
 added since were run one by one with ``dv/mutants/run_mutants.sh`` on a table of
 those rows. Their tests passed on a clean copy, M80 was killed by
 ``test-unit-bw_alc`` and M81 and M83 to M86 by ``test-unit-bw_eng``, and M82 and M87
-survived. With the release 1.1 run, 75 of the 83 rows are killed, five (M16, M20,
-M28, M37 and M76) are proved equivalent, two (M27 and M82) are waived, and one (M87)
-survives and is listed as a known issue.
+survived their tests. M87 was run again in the same way once its miter job was in
+the table's folder, and was proved equivalent. With the release 1.1 run, 75 of the
+83 rows are killed, six (M16, M20, M28, M37, M76 and M87) are proved equivalent and
+two (M27 and M82) are waived.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
@@ -1930,13 +1931,28 @@ reset leaves empty. No equivalence or miter job is in the table's folder for it,
 it takes the second of the two waivers.
 
 M87 sets the reserve flag of the order-ID request on a delete from the front stage
-of the order store. The order-ID table reads that flag only with a lookup, so the
-fault cannot change what the engine does, and ``test-unit-bw_eng`` passes with it.
-This was shown by reading the RTL only. The flag differs at the front stage's ports,
-so a proof would have to take in the order-ID table, and no equivalence job for it
-is in the table's folder. Both waivers are taken, so M87 is listed in
-``dv/known_failures.txt`` and in the known-issues list (Known issues, Failing checks
-and missed targets), and ``make mutants`` reports it without failing.
+of the order store, and ``test-unit-bw_eng`` passes with it. The order-ID table
+captures the flag with the command of each request it accepts, carries both through
+its hash and access stages, and reads the flag only in the compare stage of a
+lookup, where it decides whether a missing key is reserved and whether the
+response reports a full table. The miter ``M87.sv`` (job ``M87.sby``) compares
+``bw_ost_front`` with its mutated copy from reset on the same free inputs. It
+compares every handshake output in every cycle and each data output while it is
+defined: the next op with ``next_valid``, the request's command, handle and location
+with ``oid_req_valid``, its key with every request other than a delete (the table
+finds a delete's entry by its location alone), the lookup result with
+``lookup_valid``, and the reserve flag with every lookup request.
+Property-directed reachability proves it in 5 minutes (``make mutants``, run on a
+table of this row alone). The same job fails at its third step on a copy that sets
+the flag on every lookup.
+
+That ``bw_oid`` ignores the flag of every other request was shown by reading its
+RTL, not by a proof. A miter of the front stage and the table together, two copies
+of each with the table at two buckets, was tried. With free requests it fails,
+because an insert that no lookup has reserved writes an entry from the table's
+reservation registers, which reset leaves undefined in each copy. With the
+sequencer's rules for inserts and reserving lookups as assumptions it had not
+converged after 11 minutes.
 
 Known limitations
 =================
