@@ -4,7 +4,7 @@ Formal proofs
 
 Four harnesses carry proofs at small sizes: the order store's handle free list
 (``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``) and the
-order store's price-time queues in the book engine (``bw_eng``). Each
+order store with its tables in the book engine (``bw_eng``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -15,20 +15,16 @@ assertion. That second form is compiled only for simulation.
 You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
-bounded-out job counts as a failure. The six jobs other than ``bw_formal_ost``
-passed on the revision before the queue proof was added and were not run again
-for it. They ran one after another in 58 minutes on an eight-core machine that
-other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
-``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
-15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
-revision took about seven minutes in all on an unloaded machine. The two allocation
-jobs were run again for the allocation head stage, on a machine with a load of
-about 20 to 25: ``bw_formal_alc`` passed in 4.5 minutes on the present revision,
-and ``bw_formal_alc_two`` in 22 minutes on the revision before the walker hold.
-The harness sends no ``UNCROSS`` notice, so that hold never engages in it, and the
-job was not run again. The bound holds for an allocation that no other uncross
-interrupts: each uncross that starts during it pauses its walker ops until that
-uncross's auction op is queued.
+bounded-out job counts as a failure. The times in the table below are wall times of
+one job on one core, measured with ``make formal-<job>``, two jobs at a time, on an
+eight-core machine that other builds shared. The free-list and allocation jobs were
+not run again for this revision. They last passed, one after another, in 0.2 minutes
+for ``bw_formal_free`` and, on a machine with a load of about 20 to 25, in 4.5
+minutes for ``bw_formal_alc`` and 22 minutes for ``bw_formal_alc_two``, on the
+revision before the walker hold. The allocation harness sends no ``UNCROSS``
+notice, so that hold never engages in it. The bound holds for an allocation that no
+other uncross interrupts: each uncross that starts during it pauses its walker ops
+until that uncross's auction op is queued.
 
 Proofs
 ======
@@ -37,46 +33,106 @@ Proofs
    :header-rows: 1
 
    * - Job
-     - Unit and size
+     - Unit, size and start
      - Engine
      - Depth
+     - Time (minutes)
      - Result
    * - ``bw_formal_free``
      - ``bw_ost_free``, ``NUM_ORDERS`` = 4
      - PDR
      - unbounded
+     - 0.2
      - PASS
    * - ``bw_formal_oid``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, from reset
      - BMC
      - 22 cycles
+     - @OID@
      - PASS
    * - ``bw_formal_oid_table``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, from any consistent idle table
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
+     - @OID_TABLE@
      - PASS
-   * - ``bw_formal_oid_chain``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, one insert into any consistent idle table
+   * - ``bw_formal_oid_lookup``
+     - ``bw_oid``, one lookup from any idle table
      - BMC
-     - 17 cycles
+     - 7 cycles, to the end of the op
+     - @OID_LOOKUP@
+     - PASS
+   * - ``bw_formal_oid_delete``
+     - ``bw_oid``, one delete from any idle table
+     - BMC
+     - 7 cycles, to the end of the op
+     - @OID_DELETE@
+     - PASS
+   * - ``bw_formal_oid_insert``
+     - ``bw_oid``, one insert or release from any idle table
+     - BMC
+     - 10 cycles, to the end of the op or its first eviction step
+     - @OID_INSERT@
+     - PASS
+   * - ``bw_formal_oid_step``
+     - ``bw_oid``, one eviction step from any chain state
+     - BMC
+     - 5 cycles, to the end of the step
+     - @OID_STEP@
      - PASS
    * - ``bw_formal_alc``
      - ``bw_alc``, one order per side
      - BMC
      - 28 cycles, which covers the allocation and a short export
+     - 4.5
      - PASS
    * - ``bw_formal_alc_two``
      - ``bw_alc``, two orders per side
      - BMC
      - 25 cycles
+     - 22
      - PASS
-   * - ``bw_formal_ost``
-     - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
-       from reset
+   * - ``bw_formal_ost_reset``
+     - ``bw_eng``, 4 handles, from reset to the first quiet book
      - BMC
-     - 16 cycles
+     - 9 cycles
+     - @OST_RESET@
      - PASS
+@OST_ROWS@
+   * - ``bw_formal_ost_book``
+     - the reference book alone, one commit from any book in shape
+     - BMC
+     - 2 cycles, to the end of the commit
+     - @OST_BOOK@
+     - PASS
+
+Steps of an induction
+=====================
+
+The order store and order-ID proofs are steps of an induction over ops. A job does
+not start from reset. Every register and RAM word of the unit starts free, and the
+harness assumes in the first cycle only that the unit is quiet and that the
+invariant of its section below holds. It then sends one op of one kind, with free
+fields, and checks the invariant once the unit is quiet again. The harness also
+asserts that the unit is quiet again by a fixed cycle (the job's ``BOUND``), and the
+depth reaches that cycle, so every op of the kind is followed to its end and the
+job is a complete proof of the step, not a bounded run. A job from reset shows that
+the first quiet state meets the invariant.
+
+By induction on the number of ops, every state that a sequence of ops reaches at a
+quiet point then meets the invariant, as long as each op is sent once the unit is
+quiet and each is of a kind and with fields that some job covers. The state the
+invariant leaves free (stale pipeline registers, cache tags, arbiter counters, the
+bitmap) is free in the jobs too, so every reachable quiet state is among the start
+states. Ops that overlap in the pipeline, which is how the phase unit sends a burst
+of records, are outside this argument. They are checked by the simulation twins,
+and for the order-ID table by the bounded ``bw_formal_oid_table`` job.
+
+A quiet unit with no op to take does not change, so the order store jobs check the
+invariant once, in the cycle at ``BOUND``. The properties of single cycles (every
+commit belongs to an op that was sent, an add takes a handle that no order holds, a
+quiet engine stays quiet, and the engine is quiet after 4 calm cycles) are gathered
+in a flag that is checked in the same cycle, so the solver looks at that cycle only.
 
 Handle free list
 ----------------
@@ -101,46 +157,56 @@ Order-ID table
 The harness follows the order store's rules: no lookup while an insert is owed or a
 reserving lookup is in flight, an insert or release only when one is owed and only
 for the reserved key, and no delete in the three cycles after an insert, because the
-order store learns a new location from the notice first. Deletes name any way or
-stash location. One watched key, chosen during reset, carries handle 1 and every
-other key handle 0, so the location notices show where the watched key is. The proof
-states that:
+order store learns a new location from the notice first. One watched key, chosen
+during reset or left free by a job that starts out of reset, carries handle 1 and
+every other key handle 0, so the location notices show where the watched key is.
+The proof narrows the session to 1 bit, the client order ID to 4 bits and the handle
+to 2 bits through the width defines. The hash of a narrow key equals the hash of the
+same key zero-extended to full width, so the placement is the one of the full-size
+table.
 
-* a lookup of the watched key finds it exactly while it is live (inserted and not
-  deleted at its current location), with handle 1, at the location last reported, and
-  never with ``rsp_full``;
+The invariant of an idle table is that every valid way entry sits in a bucket of its
+own hash, every entry carries a narrow key and the handle of its key, no key is held
+twice in the ways and the stash, and the stash count matches its valid bits, with
+the pipeline, the chain and the requester idle. The harness reads the way RAMs and
+the stash by path and asserts at every idle cycle that:
+
+* the watched key is held in exactly one place while it is live (inserted and not
+  deleted at its current location), at the location last reported, and nowhere
+  otherwise;
+* its entry sits in a bucket of its own hash and carries handle 1, and the stash
+  count matches its valid bits;
+* a lookup of the watched key finds it exactly while it is live, with handle 1, at
+  the location last reported, and never with ``rsp_full``;
 * ``stash_used`` never exceeds 8, and a response never comes without a lookup.
 
-A second copy of the key would survive the delete of the first, and the next lookup
-would then find the key after its delete, so the first property also rules out
-duplicates. The proof narrows the session to 1 bit, the client order ID to 4 bits
-and the handle to 2 bits through the width defines. The hash of a narrow key equals
-the hash of the same key zero-extended to full width, so the placement is the one of
-the full-size table.
+The watched key is free, so these hold for every key, and a second copy of a key or
+a lost key breaks the first of them. The lookup, delete and insert jobs each send
+one op in the first cycle from any idle table that meets the invariant, and the
+notice port takes every notice, as the order store's does. A delete names a held
+entry, as the order store's do. The insert job sends a reserving lookup and then the
+owed insert or release.
 
-Filling both buckets of a key takes eight inserts, and each insert costs a lookup
-round trip, so a run from reset reaches no displacement chain within a depth that
-the solver can finish. The second job therefore starts from any idle state that a
-table can be in: every valid way entry sits in a bucket of its own hash, no key is
-held twice in the ways and the stash, every handle follows the watched key, the stash
-count matches its valid bits, and the pipeline, the chain and the requester are idle.
-Every reachable idle state meets these conditions. From there the first insert can
-meet two full buckets and start a displacement chain at once. Because a lookup after
-a chain would come too late for the depth, this job also reads the way RAMs and the
-stash directly and asserts, whenever no write is under way, that the watched key is
-held in exactly one place while it is live, at the location last reported, and
-nowhere otherwise. Within 14 cycles an insert can place its key, evict one entry and
-move that entry to a free way in its other bucket, and the check then sees the final
-table. The third job spends its depth on one insert: it starts from the same
-tables, sends the reserving lookup and then only the owed insert, and checks the
-same placement invariant for 17 cycles, which covers chains of up to two evictions.
-It fails when the second eviction of a chain leaves its entry in place.
-Each further eviction takes three cycles, and a chain that runs to its bound of eight
-evictions and ends in the stash takes about 31 cycles, so longer chains and the stash
-write at the end of a chain are covered by the simulation only. Stash
-entries that are already in the starting table are found and deleted within the
-proof. The job fails when the chain drops the entry it moves into a free way, so
-the check does see the table that a chain leaves.
+An insert that finds both buckets of its key full starts a displacement chain of up
+to eight evictions, three cycles each, and a chain that ends in the stash leaves the
+table idle 33 cycles after the lookup. A job that ran one insert to that end, 34
+cycles deep, did not decide (Known issues, Proof depths), so the chain is proved
+step by step. At the start of each eviction step the chain invariant holds: the
+table meets the invariant above except that the key being moved is held nowhere,
+that key is narrow and carries its own handle, the stash has room, the last notice
+names an entry as the table holds it, and the watched key is where the notices put
+it or is the key being moved. The harness asserts it in every cycle that starts a
+step. The insert job follows the op until the table is idle or the first step
+starts, and ``bw_formal_oid_step`` starts from any state that meets the chain
+invariant with no other request in flight and shows that one step ends either idle,
+with the table invariant, or at the next step with one more eviction. The count
+never passes eight, so every chain ends, and by induction on its steps every insert
+leaves a table that meets the invariant.
+
+The reset job sends any requests from reset for 22 cycles, and the table job sends
+any requests, deletes of any location among them, for 14 cycles from any idle table
+that meets the invariant. These two keep the notice port's ready free and reach
+requests that overlap in the pipeline.
 
 Allocation
 ----------
@@ -190,98 +256,133 @@ narrow quantities to 4 bits, sums to 6 bits, handles to 3 bits and ticks to 3 bi
 Purge jobs, through-band orders, orders outside the band and icebergs (the harness
 shows every order fully displayed) are not part of these proofs.
 
-Order store queues
-------------------
+Order store
+-----------
 
 The harness instantiates the whole book engine (``bw_eng``) with one instrument,
-4 handles, 2 buckets in each hash table and 2-bit client order IDs, and drives its
-record and uncross op ports itself. Record ops are adds, cancels and modifies with a
-free side, type and price, a quantity of 1 to 4 and a displayed quantity of 0 or 1,
-on two in-band prices (band indices 1023 and 1024) or in the market queue, so a
-modify can keep its place, move within its price or move to the other price or
-queue. The engine sees them back to back, as the
-phase unit sends them. At a quiet point the harness may instead start a run of
-fills. It reads a freely chosen queue by path, where allocation would read it
-through the walker ports, fills its first orders in queue order in full and the
-last one in part or in full, or purges them, and sends the ``FILL`` or ``PURGE``
-ops back to back. It sends no record op while a run is on its way,
-because the phase unit holds the records of an uncrossing instrument. The egress
-ready is free. The walker and scan ports are idle, and indicative ops are not sent.
+4 handles and 2 buckets in each hash table, and drives its record and uncross op
+ports itself. A defines file narrows the widths for the proof: a key of 3 bits of
+client order ID with a session of 1 bit, handles of 3 bits, quantities of 3 bits,
+prices of 2 bits and a band of 16 ticks in four rows of four. Sums stay 33 bits wide
+because the indicative message takes an imbalance wider than 32 bits. The level
+and queue entries are laid out again for those widths, with their key bits in place.
+Limit orders take one of four prices: two in-band ticks, and one price through the
+band and one outside it on each side. Market orders go to the market queue.
 
-The engine keeps levels and totals in a write-back cache (``bw_ost_cache``) and
-queues level and bitmap writes (``bw_ost_writes``), so the tables lag the committed
-book. The properties are therefore stated at quiet points: every op sent has its
-message, the sequencer is idle, no cached level or total is dirty, no write-back,
-deferred tail link or queued write is pending, and every pipeline and request queue
-of the engine and its tables is empty, including the order-ID table's location
-notice, which comes last. A quiet point is checked in every such cycle, so the
-first one after an op comes as soon as the op has finished. A separate assertion
-states that the pipelines are empty once the engine has been calm for 4 cycles, so
-every point at which earlier revisions of the harness checked the book is still a
-quiet point. At every quiet point the harness reads the order store, the free list, the level ways,
-the special queues of ``bw_agg`` and the order-ID ways and stash by hierarchical
-reference, walks each valid queue from its head, and asserts that:
+A reference book (``bw_formal_ost_book``) holds, for every handle, whether it is
+live, the order's fields, its queue and its rank in that queue, and for every queue
+its count, total, head and tail, with each side's in-band total, the number of
+levels and the number of live orders. At each commit of the engine it takes the
+oldest op sent and changes as the specification says: an add is rejected when its
+key is live or the store is full, a cancel or modify of an unknown key is rejected,
+a modify that changes side or type is rejected, a modify keeps its place when the
+price is the same (or it is a market order) and the quantity does not grow, and
+otherwise it moves to the tail of its new queue. An add takes the handle that the
+free list offers, and the harness asserts that no order holds it. At a quiet point
+the harness reads the order store, the free list, the level ways and stash, the
+special queues and totals of ``bw_agg``, the order-ID ways and stash and both caches
+by path, and asserts that:
 
-* each queue's links run from its head to its tail over exactly its count of
-  orders, with matching previous links, no previous link at the head and no next
-  link at the tail (``links_ok``);
-* every order in a queue is live and has the queue's side and place, and an order
-  on a level has the level's band index and location and a non-zero remaining
-  quantity (``orders_ok``);
-* every live handle is in exactly one queue and no free handle is in any
-  (``once_ok``);
-* no two levels share a side and price, no valid level is empty, and the level
-  stash is empty, which holds because the ways have room for every level of this
-  book (``levels_ok``);
-* every live handle has exactly one order-ID entry, at the location the order
-  keeps, and no free handle has one (``hash_ok``);
-* each queue's quantity equals the sum of its orders' remaining quantities, each
-  side's in-band total equals the sum over its levels, and ``orders_live`` equals
-  the number of live handles (``count_ok``);
 * the free list holds distinct handles below its fresh count, with the top register
-  not also on the stack, every valid level sits in a bucket of its own hash on one
-  of the two prices, and each clean cached level and total equals the table's copy
-  (``state_ok``).
+  not also on the stack and a stack only under a valid top, exactly the handles the
+  book does not hold are free, and ``orders_live`` matches (``free_ok``);
+* every live order has the book's fields, remaining and displayed quantity, and
+  next and previous links to its neighbours by rank (``orders_ok``);
+* every valid level way holds one of the two prices in a bucket of its own hash,
+  with the count, total, head and tail of its queue, at the location its head
+  keeps, every in-band order's location holds its level, the level count matches,
+  and the level stash is empty, which holds because the ways have room for every
+  level of this book (``levels_ok``);
+* the market, through and outside queues of each side hold the book's count, total,
+  head and tail, and each side's in-band total matches (``specials_ok``);
+* every valid order-ID entry names a live order, with its key, at the location that
+  order keeps, in a bucket of its own hash, every live order's location holds its
+  entry, and the stash count matches (``hash_ok``);
+* every valid cached level is a level of its own side and holds what its way holds,
+  and every valid cached total holds what the table holds (``cache_ok``).
 
-The last property is what a proof starting from any quiet book would have to assume
-besides the others. Checking it here shows that every quiet point that the proof
-and the simulation reach meets such a start state.
+These say that no order is lost or duplicated: every live order sits in exactly one
+queue, once, and in exactly one order-ID slot, and no free handle is named by a
+queue, a level or an order-ID entry. The invariant that a job assumes is these
+properties, the book's own shape, and quiet: every op has its message, the
+sequencer is idle, no cached level or total is dirty, no write-back, deferred tail
+link or queued write is pending, and every pipeline, FIFO and request queue of the
+engine and its tables is empty, each FIFO with equal pointers, the table clears are
+done and the bitmap walkers are idle.
 
-The job is a bounded model check from reset to a depth of 16 cycles
-(``make formal-bw_formal_ost``). It took 4.9 minutes of processor time, 1.9 of them
-in the solver and the rest in reading and bit-blasting the engine, and 18.6 minutes
-of wall time on a machine that other builds kept loaded far beyond its eight cores.
-The table clearing ends 3 cycles after reset, and an add sent at once commits at
-cycle 11 and reaches the first quiet point with an order live at cycle 15, after the
-order-ID location notice at cycle 14. These cycles were read from a cover trace of
-the same harness, which is not part of ``make formal``. The depth therefore covers
-every single record op from reset, in band or in the market queue, and rejects of
-cancels and modifies, but no second op and no fill. The job fails at cycle 15 when
-the level table places a new level in the bucket of the other hash table, which
-only ``state_ok`` sees after one op. Each further cycle costs minutes. In a run to
-20 cycles under a heavier load, cycle 16 alone took the solver 3.7 minutes, and
-cycle 17 had not finished after another 8 minutes. By the same timing a fill needs
-a depth of about 27 cycles from reset (an add, a quiet point, the run and the next
-quiet point), which is out of reach of this job.
+The book's shape is that ranks run from 0 without a gap in every queue, no two
+orders share a key, the fields agree with the place, and the kept counts, totals,
+heads and tails, the in-band totals and the two counts are those of the orders. A
+sum kept step by step against one summed over the orders is arithmetic that the
+engine jobs did not finish, so the engine's totals are compared with the book's kept
+ones, which change by the same amounts, and ``bw_formal_ost_book`` proves the shape
+on its own: from any book in shape, one commit of an op that the engine can commit
+leaves it in shape. The engine jobs assume the shape at the start and leave it to
+that job.
 
-No unbounded engine was run on this job, because the model holds about 120,000
-variables per cycle, with every RAM of the engine as registers. A version of the
-harness that starts from any quiet book meeting every property above, out of reset,
-was built and run outside the repository to decide whether one op from such a book
-keeps the properties. It did not decide the first cycle after the start, in which
-no op has arrived yet. abc's BMC ran 10 minutes on its first version without
-finding a spurious failure (a table response register left free) that yices then
-found in 3 minutes, and yices ran 5 minutes on the corrected version without an
-answer. The likely cause is that the solver has to show that the queue walk over an
-unchanged book gives the same result, which is costly at the bit level. That job
-is therefore not part of ``make formal``, and longer sequences, fills, purges,
-modifies of a resting order, back pressure and full tables rest on the simulation
-of the same harness below.
+There is one engine job for each op kind. A record op has any key, side and type, a
+price of the four, a quantity of 1 to 7 and a displayed quantity of 0 to 7. A fill,
+purge or export names any live order at any rank (allocation only takes the head,
+so this covers more), a full fill takes what remains, a partial fill 1 to one less,
+and an export may carry the flag of an iceberg's first message, which frees
+nothing. The modify-keep job also takes the modifies that are rejected, so the two
+modify jobs cover every modify. Egress ready may drop for one cycle at a time. The
+walker and scan ports are idle, and no notice or indicative op is sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Op
+     - ``BOUND``
+   * - ``bw_formal_ost_add``
+     - any add
+     - 14
+   * - ``bw_formal_ost_cancel``
+     - any cancel
+     - 16
+   * - ``bw_formal_ost_modify_keep``
+     - a modify that keeps its place or is rejected
+     - 16
+   * - ``bw_formal_ost_modify_move``
+     - a modify that loses its place
+     - 20
+   * - ``bw_formal_ost_fill_full``
+     - a fill of all that remains
+     - 14
+   * - ``bw_formal_ost_fill_part``
+     - a fill of part of what remains
+     - 14
+   * - ``bw_formal_ost_export``
+     - an export, first message of an iceberg or not
+     - 14
+   * - ``bw_formal_ost_purge``
+     - a purge
+     - 14
+
+A fill can take 12 cycles or more to fall quiet, and the fill job fails at a
+``BOUND`` of 10 or 11, so the bound is a real limit. The jobs use SMT-based BMC with
+Bitwuzla on the word-level model and look at the cycle at ``BOUND`` only. With
+AIG-based BMC (``abc bmc3``) the add job did not finish the level check in 15
+minutes. At this size the order-ID table never fills two buckets, so the engine jobs
+reach no displacement chain, which the order-ID jobs cover, and no level reaches the
+level stash. The bitmap is not part of the invariant and starts free, since it
+changes only when the engine's bitmap writes take their turn. Message contents are
+not checked.
+
 The proof front end turns the local variables of a function in the level table
 into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
 its register. The script deletes that latch. The register only carries the index
 of a level found in the stash, and the stash stays empty at this size, which the
 proof checks.
+
+Planted faults
+--------------
+
+Each store and hash job fails with a fault planted in a copy of the RTL or the
+reference book. The copies were run with the job's own script and are not kept.
+
+@FAULTS@
 
 Simulation
 ==========
@@ -292,28 +393,14 @@ where a C++ testbench drives random stimulus. The first three testbenches also
 check the unit against a reference of their own: the set of live handles, the set
 of live keys as each lookup was accepted, and the fills that price-time priority
 gives for each random book. The concurrent forms of the properties are checked in
-the same runs. The simulations use the full widths, 16
-handles for the free list, 6-bit keys for the order-ID table and two orders per side
-for allocation, so they also reach full tables, displacement chains that end in the
-stash, and full allocations. The bound of 60 cycles at two orders per side, export
-included, is checked there only. The slowest of 800 random jobs took 53 cycles
-(``make test-unit-bw_formal_alc``).
+the same runs, the order-ID table's idle and chain invariants among them. The
+simulations use the full widths, 16 handles for the free list, 6-bit keys for the
+order-ID table and two orders per side for allocation, so they also reach full
+tables, displacement chains that end in the stash, and full allocations. The bound
+of 60 cycles at two orders per side, export included, is checked there only. The
+slowest of 800 random jobs took 53 cycles (``make test-unit-bw_formal_alc``).
 
-The queue harness runs with 8 handles and 4-bit keys, so adds also meet a full
-store and duplicate keys. The testbench sends records in bursts with pauses between
-them, so the engine falls quiet often, starts runs of fills in the pauses, and
-holds the egress ready low in one case and resets the engine in mid-traffic in
-another. Each of the six cases runs 40,000 cycles and fails unless it reaches quiet
-points, a book with every handle live and runs of fills, and the run fails unless
-it commits adds, cancels, fills or purges, modifies that keep their place, modifies
-that move and moves back to their own level. With seed 1 the cases checked the
-properties at 10,275 to 13,870 quiet points each, 4,447 to 8,438 of them with every
-handle live, and the run committed 3,734 adds, 1,953 cancels, 2,108 fills and
-purges in 1,349 runs, 326 modifies that kept their place and 829 that moved, 233 of
-them back to their own level (``make test-unit-bw_formal_ost``). Every case of the
-same run fails when the removal of the last order of a queue leaves the old tail
-in place, and every case fails, ``state_ok`` among the properties, when the level
-table places new levels in the bucket of the other hash table.
+@OST_SIM@
 
 Mutant equivalence
 ==================

@@ -33,4 +33,5 @@ rtl/eng/bw_ost_ctrl.v
 rtl/eng/bw_ost.v
 rtl/eng/bw_eng_arb.v
 rtl/eng/bw_eng.v
+formal/ost/bw_formal_ost_book.sv
 formal/ost/bw_formal_ost.sv

@@ -5,7 +5,13 @@
 module bw_formal_oid #(
     parameter integer BUCKETS  = 2,
     parameter integer BUCKET_W = 1,
-    parameter integer KEY_BITS = 4
+    parameter integer KEY_BITS = 4,
+    // Op of a one-op proof job (1 insert, 2 delete, 3 lookup), and the cycle by
+    // which it must be done
+    parameter integer OP       = 0,
+    parameter integer BOUND    = 40,
+    // An insert job may stop at the first eviction step, which the step job takes on
+    parameter integer TO_STEP  = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -54,12 +60,14 @@ module bw_formal_oid #(
   // Start the proof in reset, or out of reset from a consistent table
   always @(posedge clk) first_reg <= 1'b0;
 
-`ifndef BW_PROOF_TABLE
+`ifdef BW_PROOF_TABLE
+  always @(*) assume (rst_n);
+`elsif BW_PROOF_OP
+  always @(*) assume (rst_n);
+`else
   always @(*) begin
     if (first_reg) assume (!rst_n);
   end
-`else
-  always @(*) assume (rst_n);
 `endif
 
   // Choose the watched key during reset
@@ -206,10 +214,8 @@ module bw_formal_oid #(
   assign watch_response = rsp_valid && pend_watch_reg[0];
   assign watch_expected = pend_present_reg[0];
 
-`ifdef BW_PROOF_TABLE
-  // Start from any consistent idle table instead of reset: every valid way entry sits in
-  // a bucket of its own hash, no key is held twice, handles follow the watched key, the
-  // stash count matches its valid bits, and the pipeline and requester are idle.
+  // Table contents read by path: every way and stash entry, whether it sits in a
+  // bucket of its own hash, and whether its handle follows the watched key
   localparam integer WAYS = 4;
   localparam integer RAMS = 2 * WAYS;
   localparam integer SLOTS = RAMS * BUCKETS;
@@ -221,6 +227,7 @@ module bw_formal_oid #(
   wire [`BW_COID_W-1:0] slot_key[0:ALL_SLOTS-1];
   wire [ALL_SLOTS-1:0] slot_placed;
   wire [ALL_SLOTS-1:0] slot_handle_ok;
+  wire [`BW_HANDLE_W-1:0] slot_handle[0:ALL_SLOTS-1];
   wire [`BW_OID_LOC_W-1:0] slot_location[0:ALL_SLOTS-1];
 
   genvar g;
@@ -247,6 +254,7 @@ module bw_formal_oid #(
       assign slot_key[g] = entry[`BW_OID_COID];
       assign slot_placed[g] = (home == BUCKET[BUCKET_W-1:0]) &&
           (entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W] == {`BW_SESSION_W{1'b0}});
+      assign slot_handle[g] = entry[`BW_HANDLE_W-1:0];
       assign slot_handle_ok[g] = entry[`BW_HANDLE_W-1:0] ==
           ((slot_key[g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
       assign slot_location[g] = {1'b0, TABLE[0], BUCKET[`BW_OID_LOC_W-5:0], WAY[1:0]};
@@ -255,11 +263,14 @@ module bw_formal_oid #(
       assign slot_valid[SLOTS+g] = u_oid.u_stash.valid_reg[g];
       assign slot_key[SLOTS+g] = u_oid.u_stash.coid_reg[g];
       assign slot_placed[SLOTS+g] = (u_oid.u_stash.session_reg[g] == {`BW_SESSION_W{1'b0}});
+      assign slot_handle[SLOTS+g] = u_oid.u_stash.handle_reg[g];
       assign slot_handle_ok[SLOTS+g] = u_oid.u_stash.handle_reg[g] ==
           ((slot_key[SLOTS+g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
       assign slot_location[SLOTS+g] = {1'b1, {(`BW_OID_LOC_W - 4) {1'b0}}, g[2:0]};
     end
   endgenerate
+
+  wire table_idle = !u_oid.chain_busy && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !loc_valid;
 
   reg watch_in_table;
   reg [`BW_OID_LOC_W-1:0] watch_location;
@@ -267,6 +278,10 @@ module bw_formal_oid #(
   reg [3:0] stash_count;
   integer a;
   integer b;
+  integer c;
+  integer d;
+  integer e;
+  integer m;
 
   always @(*) begin
     watch_in_table = 1'b0;
@@ -285,17 +300,69 @@ module bw_formal_oid #(
     for (a = 0; a < STASH_SLOTS; a = a + 1) stash_count = stash_count + {3'd0, slot_valid[SLOTS+a]};
   end
 
+  // Hold the watched key in exactly one place while it is live, and in none otherwise,
+  // whenever no write is under way
+  reg [4:0] watch_count;
+
+  always @(*) begin
+    watch_count = 5'd0;
+    for (d = 0; d < ALL_SLOTS; d = d + 1) begin
+      if (slot_valid[d] && (slot_key[d] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}))
+        watch_count = watch_count + 5'd1;
+    end
+  end
+
+  // Shape of the table: every valid entry sits in a bucket of its own hash, carries
+  // the handle of its key and a narrow key, no key is held twice, and the stash count
+  // matches its valid bits
+  reg table_shape;
+
+  always @(*) begin
+    table_shape = table_distinct && (u_oid.u_stash.used_reg == stash_count);
+    for (c = 0; c < ALL_SLOTS; c = c + 1) begin
+      if (slot_valid[c] && (!slot_placed[c] || !slot_handle_ok[c] ||
+                            ((slot_key[c] >> KEY_BITS) != {`BW_COID_W{1'b0}})))
+        table_shape = 1'b0;
+    end
+  end
+
+  // At the start of each eviction step the table holds every live key but the one
+  // being moved, which is held nowhere and carries its own handle, the stash has
+  // room, the last notice names an entry as the table holds it, and the watched key
+  // is where the notices put it or is the one being moved
+  localparam [2:0] CHAIN_HASH = 3'd2;
+  localparam [3:0] MAX_EVICTIONS = 4'd8;
+  wire chain_step = (u_oid.u_chain.state_reg == CHAIN_HASH);
+  wire [`BW_COID_W-1:0] moving_coid = u_oid.u_chain.coid_reg;
+  wire moving_watch = (moving_coid == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg});
+  wire [3:0] evictions = u_oid.u_chain.evictions_reg;
+  reg moving_free;
+  reg notice_good;
+
+  always @(*) begin
+    moving_free = 1'b1;
+    notice_good = !loc_valid;
+    for (m = 0; m < ALL_SLOTS; m = m + 1) begin
+      if (slot_valid[m] && (slot_key[m] == moving_coid)) moving_free = 1'b0;
+      if (loc_valid && slot_valid[m] && (slot_location[m] == loc_location) && (slot_handle[m] == loc_handle))
+        notice_good = 1'b1;
+    end
+  end
+
+  wire chain_good = table_shape && moving_free && notice_good &&
+      (u_oid.u_chain.session_reg == {`BW_SESSION_W{1'b0}}) &&
+      ((moving_coid >> KEY_BITS) == {`BW_COID_W{1'b0}}) &&
+      (u_oid.u_chain.handle_reg == (moving_watch ? WATCH_HANDLE : OTHER_HANDLE)) &&
+      (evictions != 4'd0) && (evictions <= MAX_EVICTIONS) && (stash_count != 4'd8) &&
+      (moving_watch ? (present_reg && (watch_count == 5'd0)) :
+       ((watch_count == {4'd0, present_reg}) && (!present_reg || (watch_location == current_location))));
+
+`ifdef BW_PROOF_TABLE
+  // Start from any consistent idle table instead of reset, with the pipeline and
+  // requester idle
   always @(*) begin
     if (first_reg) begin
-      for (a = 0; a < ALL_SLOTS; a = a + 1) begin
-        if (slot_valid[a]) begin
-          assume (slot_placed[a]);
-          assume (slot_handle_ok[a]);
-          assume ((slot_key[a] >> KEY_BITS) == {`BW_COID_W{1'b0}});
-        end
-      end
-      assume (table_distinct);
-      assume (u_oid.u_stash.used_reg == stash_count);
+      assume (table_shape);
       assume (u_oid.init_done_reg && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !u_oid.s3_lookup_reg);
       assume (!u_oid.rsp_valid_reg && !u_oid.loc_valid_reg && !u_oid.res_valid_reg);
       assume (u_oid.u_chain.state_reg == 3'd0);
@@ -306,42 +373,115 @@ module bw_formal_oid #(
       assume (shadow_location_reg == watch_location);
     end
   end
+`endif
 
-`ifdef BW_PROOF_CHAIN
-  // Spend the depth on one insert: a reserving lookup first, then only the owed insert
+`ifdef BW_PROOF_OP
+  // One op, sent in the first cycle from the starting table: a reserving lookup and
+  // then the owed insert or release, a delete of a held entry, or a plain lookup; or
+  // one eviction step from any state that meets the chain invariant. The notice port
+  // always takes notices, as the order store's does.
+  localparam integer OP_INSERT = 1;
+  localparam integer OP_DELETE = 2;
+  localparam integer OP_LOOKUP = 3;
+  localparam integer OP_STEP = 4;
+
+  reg [5:0] cycle_reg;
+  reg [3:0] start_evictions_reg;
+
+  always @(posedge clk) begin
+    cycle_reg <= first_reg ? 6'd1 : ((cycle_reg == 6'd63) ? cycle_reg : cycle_reg + 6'd1);
+    if (first_reg) start_evictions_reg <= evictions;
+  end
+
+  reg [4:0] pick_slot;
   always @(*) begin
-    assume (req_request);
-    assume (req_cmd == (first_reg ? `BW_OIDREQ_LOOKUP : `BW_OIDREQ_INSERT));
-    assume (req_reserve);
+    pick_slot = req_pick_stash ? (SLOTS + {2'd0, req_pick_index}) :
+        ({req_pick_table, req_pick_index[1:0]} * BUCKETS + req_pick_bucket);
+  end
+
+  always @(*) begin
+    assume (loc_ready);
+    if (first_reg && (OP != OP_STEP)) begin
+      assume (req_request);
+      case (OP)
+        OP_INSERT: begin
+          assume (is_lookup);
+          assume (req_reserve);
+        end
+        OP_DELETE: begin
+          assume (is_delete);
+          assume (slot_valid[pick_slot]);
+        end
+        default: begin
+          assume (is_lookup);
+          assume (!req_reserve);
+        end
+      endcase
+    end else begin
+      assume (req_request == owed);
+      assume (is_insert || is_release);
+    end
+    if (first_reg && (OP == OP_STEP)) begin
+      assume (chain_step && chain_good);
+      assume (u_oid.init_done_reg && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !u_oid.s3_lookup_reg);
+      assume (!u_oid.rsp_valid_reg && !u_oid.res_valid_reg);
+      assume (pend_count_reg == {PENDING_W{1'b0}});
+      assume (!owed_reg && !reserve_pending_reg);
+      assume (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
+    end
+  end
+
+  // The op is answered, its insert or release sent, and the table idle by BOUND
+  // cycles; an insert job that stops at the first step may still be in its chain,
+  // and a step job ends idle or at the next step with one more eviction
+  wire op_done = (pend_count_reg == {PENDING_W{1'b0}}) && !owed && !reserve_pending_reg && table_idle &&
+      !u_oid.s3_lookup_reg && !rsp_valid;
+  wire next_step = chain_step && (evictions == start_evictions_reg + 4'd1);
+
+  always @(*) begin
+    if (!first_reg && (cycle_reg == BOUND[5:0])) begin
+      if (OP == OP_STEP) assert (next_step || !u_oid.chain_busy);
+      else if (TO_STEP != 0) assert (op_done || u_oid.chain_busy);
+      else assert (op_done);
+    end
+    if (!first_reg) cover (u_oid.chain_stash_write);
   end
 `endif
 
-  // Hold the watched key in exactly one place while it is live, and in none otherwise,
-  // whenever no write is under way
-  reg [4:0] watch_count;
-  wire table_idle = !u_oid.chain_busy && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !loc_valid;
+  // Keep the watched key's entry in a bucket of its own hash with its own handle
+  reg watch_kept;
 
   always @(*) begin
-    watch_count = 5'd0;
-    for (a = 0; a < ALL_SLOTS; a = a + 1) begin
-      if (slot_valid[a] && (slot_key[a] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}))
-        watch_count = watch_count + 5'd1;
+    watch_kept = 1'b1;
+    for (e = 0; e < ALL_SLOTS; e = e + 1) begin
+      if (slot_valid[e] && (slot_key[e] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}) &&
+          (!slot_placed[e] || !slot_handle_ok[e]))
+        watch_kept = 1'b0;
     end
   end
 
+  wire table_check = rst_n && init_done && !first_reg && table_idle;
+  wire count_good = (watch_count == {4'd0, present_reg});
+  wire location_good = !present_reg || (watch_location == shadow_location_reg);
+  wire stash_good = (u_oid.u_stash.used_reg == stash_count);
+
+  wire chain_check = rst_n && init_done && !first_reg && chain_step;
+
   always @(*) begin
-    if (!first_reg && table_idle) begin
-      assert (watch_count == {4'd0, present_reg});
-      if (present_reg) assert (watch_location == shadow_location_reg);
+    if (chain_check) assert (chain_good);
+    if (table_check) begin
+      assert (count_good);
+      assert (location_good);
+      assert (watch_kept);
+      assert (stash_good);
     end
   end
 
-  // Reach an eviction and a stash write from the starting table
+  // Reach an eviction and a stash write
   always @(*) begin
     cover (u_oid.chain_notice_valid && u_oid.chain_write);
     cover (u_oid.chain_stash_write);
   end
-`endif
 
   // Find the watched key exactly while it is live, at the place last reported
   always @(*) begin
@@ -382,6 +522,11 @@ module bw_formal_oid #(
   assert property (@(posedge clk) disable iff (!rst_n)
       watch_response && watch_expected |-> handle_match && location_match && !rsp_full);
   assert property (@(posedge clk) disable iff (!rst_n) stash_used <= STASH_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) table_check |-> count_good);
+  assert property (@(posedge clk) disable iff (!rst_n) table_check |-> location_good);
+  assert property (@(posedge clk) disable iff (!rst_n) table_check |-> watch_kept);
+  assert property (@(posedge clk) disable iff (!rst_n) table_check |-> stash_good);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good);
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_pending);
   cover property (@(posedge clk) disable iff (!rst_n) moved_reg && watch_response && rsp_found);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_full);

@@ -1,4 +1,4 @@
-// Order store queue proof harness in simulation
+// Order store proof harness in simulation
 
 #include <cstdint>
 #include <cstdio>
@@ -12,12 +12,14 @@
 namespace {
 
 constexpr int kOrders = 8;
-constexpr int kQueues = 30;
+constexpr int kKeys = 16;
+constexpr int kQtyMax = 7;
 constexpr uint64_t kWatchdog = 2000000;
 constexpr int kInitLimit = 200;
-constexpr int kEvents = 6;
-const char *const kEventNames[kEvents] = {"adds",           "cancels",      "fills and purges",
-                                          "modifies kept", "modifies moved", "moves back to their level"};
+constexpr int kEvents = 7;
+const char *const kEventNames[kEvents] = {"adds",           "cancels",        "fills and purges",
+                                          "modifies kept",  "modifies moved", "moves back to their level",
+                                          "exports"};
 
 struct Case {
   const char *name;
@@ -26,6 +28,7 @@ struct Case {
   int cancel_percent;
   int fill_percent;
   int market_percent;
+  int band_percent;
   int ready_percent;
   int cycles;
   bool reset_midway;
@@ -54,7 +57,7 @@ class Bench {
         break;
       }
     }
-    if (quiet_points_ == 0 || runs_ == 0) fail("no quiet point or no run of fills", quiet_points_);
+    if (quiet_points_ == 0 || runs_ == 0) fail("no quiet point or no run", quiet_points_);
     if (full_points_ == 0) fail("the book never held every handle", full_points_);
     printf("%s: %d quiet points, %d with every handle live, %d runs of fills, %d errors\n", c.name,
            quiet_points_, full_points_, runs_, errors_);
@@ -117,15 +120,19 @@ class Bench {
     top_->rec_kind = kind == 0 ? (rng_() & 1 ? 0 : 3) : kind;
     top_->rec_side = rng_() & 1;
     top_->rec_market = pick(c.market_percent);
-    top_->rec_tick = rng_() & 1;
-    top_->rec_key = rng_() % 16;
-    top_->rec_qty = rng_() & 3;
-    top_->rec_disp = pick(20);
+    // Limit prices 1 and 2 are the two in-band ticks, 0 and 3 lie through or outside the band
+    top_->rec_price = top_->rec_market ? 0 : (pick(c.band_percent) ? 1 + (rng_() & 1) : (rng_() & 1 ? 3 : 0));
+    top_->rec_key = rng_() % kKeys;
+    top_->rec_qty = 1 + rng_() % kQtyMax;
+    top_->rec_disp = pick(20) ? rng_() % (kQtyMax + 1) : 0;
     top_->fill_request = pause_ > 0 && pick(c.fill_percent);
-    top_->fill_queue = rng_() % kQueues;
+    top_->fill_handle = rng_() % kOrders;
+    top_->fill_any = pick(20);
     top_->fill_length = rng_() % kOrders;
-    top_->fill_last_qty = rng_() & 3;
-    top_->fill_purge = pick(15);
+    top_->fill_last_qty = rng_() % (kQtyMax + 1);
+    // Fill, purge, export, or the first export of an iceberg
+    top_->fill_kind = pick(60) ? 0 : 1 + rng_() % 3;
+    top_->fill_tick = rng_() & 1;
     top_->msg_ready = pick(c.ready_percent);
     top_->clk = 0;
     top_->eval();
@@ -133,13 +140,13 @@ class Bench {
     if (top_->quiet) {
       quiet_points_++;
       if (top_->orders_live == kOrders) full_points_++;
-      if (!top_->links_ok) fail("queue links broken", 0);
-      if (!top_->orders_ok) fail("an order disagrees with its queue", 0);
-      if (!top_->once_ok) fail("a live handle is not in exactly one queue", 0);
-      if (!top_->levels_ok) fail("level entries inconsistent", 0);
-      if (!top_->hash_ok) fail("order-ID entries disagree with the live handles", 0);
-      if (!top_->count_ok) fail("counts or totals disagree", 0);
-      if (!top_->state_ok) fail("free list, level placement or caches disagree with the tables", 0);
+      if (!top_->shadow_ok) fail("the reference book lost its shape", 0);
+      if (!top_->free_ok) fail("free list or live count disagrees with the reference", 0);
+      if (!top_->orders_ok) fail("an order's fields, quantities or links disagree", 0);
+      if (!top_->levels_ok) fail("level entries disagree with the reference", 0);
+      if (!top_->specials_ok) fail("special queues or side totals disagree", 0);
+      if (!top_->hash_ok) fail("order-ID entries disagree with the live orders", 0);
+      if (!top_->cache_ok) fail("a cached level or total disagrees with its table", 0);
     }
     bool was_run = top_->fill_run;
     for (int e = 0; e < kEvents; e++) events_[e] += (top_->events >> e) & 1;
@@ -168,17 +175,17 @@ int main(int argc, char **argv) {
   ctx->commandArgs(argc, argv);
   ctx->fatalOnError(false);
   const uint64_t seed = bw_tb::Seed(argc, argv);
-  bw_tb::Banner("order store queue proof harness", seed);
+  bw_tb::Banner("order store proof harness", seed);
 
   auto top = std::make_unique<Vbw_formal_ost>(ctx.get());
   Bench bench(ctx.get(), top.get(), seed);
   const Case cases[] = {
-      {"adds and cancels", 40, 60, 70, 5, 15, 100, 40000, false},
-      {"modify heavy", 40, 40, 20, 5, 15, 100, 40000, false},
-      {"fill heavy", 30, 70, 30, 30, 20, 100, 40000, false},
-      {"egress backpressure", 50, 55, 40, 10, 15, 40, 40000, false},
-      {"back to back", 95, 60, 40, 3, 15, 100, 40000, false},
-      {"reset mid traffic", 40, 55, 40, 10, 15, 80, 40000, true},
+      {"adds and cancels", 40, 60, 70, 5, 15, 70, 100, 40000, false},
+      {"modify heavy", 40, 40, 20, 5, 15, 70, 100, 40000, false},
+      {"fill heavy", 30, 70, 30, 30, 20, 70, 100, 40000, false},
+      {"egress backpressure", 50, 55, 40, 10, 15, 70, 40, 40000, false},
+      {"back to back", 95, 60, 40, 3, 15, 70, 100, 40000, false},
+      {"reset mid traffic", 40, 55, 40, 10, 15, 70, 80, 40000, true},
   };
   bw_tb::Tally tally;
   for (const Case &c : cases) tally.Record(c.name, bench.run(c));
