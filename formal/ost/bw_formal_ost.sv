@@ -664,7 +664,8 @@ module bw_formal_ost #(
                 (book_tick[oa] ? TICK_ONE : TICK_ZERO) : {TW{1'b0}})) ||
             (order_fields[oa][`BW_ORD_INSTR] != {`BW_INSTR_W{1'b0}}) ||
             (order_fields[oa][`BW_ORD_COID] != {{(`BW_COID_W - KEY_BITS) {1'b0}}, book_key_of[oa]}) ||
-            (order_fields[oa][`BW_ORD_SESSION] != {`BW_SESSION_W{1'b0}}))
+            (order_fields[oa][`BW_ORD_SESSION] != {`BW_SESSION_W{1'b0}}) ||
+            (order_fields[oa][`BW_ORD_CLASS] != `BW_CLASS_REGULAR))
           orders_good = 1'b0;
         if ((order_qty[oa][`BW_ORD_REMAINING] != book_rem_of[oa]) ||
             (order_qty[oa][`BW_ORD_DISPLAYED] != book_disp_of[oa]))
@@ -686,7 +687,7 @@ module bw_formal_ost #(
     for (lb = 0; lb < LVL_SLOTS; lb = lb + 1) begin
       level_queue = {level_entry[lb][`BW_LVL_SIDE], KIND_LEVEL, level_entry[lb][`BW_LVL_TICK] == TICK_ONE};
       if (level_entry[lb][`BW_LVL_VALID]) begin
-        if ((level_entry[lb][`BW_LVL_INSTR] != {`BW_INSTR_W{1'b0}}) || !level_home[lb] ||
+        if ((level_entry[lb][`BW_LVL_INSTR] != {`BW_INSTR_W{1'b0}}) || !level_home[lb] || level_entry[lb][`BW_LVL_IO] ||
             ((level_entry[lb][`BW_LVL_TICK] != TICK_ZERO) && (level_entry[lb][`BW_LVL_TICK] != TICK_ONE)))
           levels_good = 1'b0;
         if ((queue_count[level_queue] == 16'd0) || (level_entry[lb][`BW_LVL_COUNT] != queue_count[level_queue]) ||
@@ -730,7 +731,8 @@ module bw_formal_ost #(
                                               (special[`BW_AGG_Q_TAIL] != queue_tail[special_queue])))
           specials_good = 1'b0;
       end
-      if (totals_entry[sa][`BW_AGG_INBAND] != book_inband[sa*`BW_SUM_W+:`BW_SUM_W])
+      if ((totals_entry[sa][`BW_AGG_INBAND] != book_inband[sa*`BW_SUM_W+:`BW_SUM_W]) ||
+          (totals_entry[sa][`BW_AGG_IO] != {`BW_SUM_W{1'b0}}))
         specials_good = 1'b0;
     end
   end
@@ -779,7 +781,9 @@ module bw_formal_ost #(
               (level_entry[cb] == `BW_FORMAL_CACHE.level_entry_reg[ca]))
             cache_found = 1'b1;
         end
-        if (!cache_found || (`BW_FORMAL_CACHE.level_entry_reg[ca][`BW_LVL_SIDE] != ca[0])) cache_good = 1'b0;
+        if (!cache_found || (`BW_FORMAL_CACHE.level_entry_reg[ca][`BW_LVL_SIDE] != ca[0]) ||
+            `BW_FORMAL_CACHE.level_sibling_reg[ca])
+          cache_good = 1'b0;
       end
       if (`BW_FORMAL_CACHE.totals_valid_reg[ca] &&
           ((`BW_FORMAL_CACHE.totals_instr_reg[ca] != {`BW_INSTR_W{1'b0}}) ||
@@ -787,6 +791,82 @@ module bw_formal_ost #(
         cache_good = 1'b0;
     end
   end
+
+  // Everything the checks above read from the engine, in one vector
+  localparam integer FREE_VIEW_W = 2 * COUNT_W + 1 + ORDER_W + NUM_ORDERS * ORDER_W;
+  localparam integer ORDER_VIEW_W = `BW_ORD_STATIC_W + `BW_ORD_QTY_W + 2 * `BW_ORD_LINK_W +
+      `BW_LVL_LOC_W + `BW_OID_LOC_W;
+  localparam integer KEY_VIEW_W = 1 + HW + `BW_COID_W + `BW_SESSION_W;
+  localparam integer CACHE_VIEW_W = 2 * (2 + `BW_LVL_LOC_W + `BW_LVL_ENTRY_W + 1 + `BW_INSTR_W +
+      `BW_AGG_ENTRY_W);
+  localparam integer VIEW_W = FREE_VIEW_W + NUM_ORDERS * ORDER_VIEW_W + (LVL_SLOTS + LVL_STASH) *
+      `BW_LVL_ENTRY_W + 32 + 2 * `BW_AGG_ENTRY_W + KEYS * KEY_VIEW_W + 16 + CACHE_VIEW_W + 16;
+
+  wire [FREE_VIEW_W-1:0] free_view;
+  wire [NUM_ORDERS*ORDER_VIEW_W-1:0] order_view;
+  wire [(LVL_SLOTS+LVL_STASH)*`BW_LVL_ENTRY_W-1:0] level_view;
+  wire [KEYS*KEY_VIEW_W-1:0] key_view;
+  wire [CACHE_VIEW_W-1:0] cache_view;
+  wire [VIEW_W-1:0] view;
+  wire [15:0] levels_view = u_eng.u_lvl.levels_live_reg;
+  wire [15:0] level_stash_view = {12'd0, u_eng.u_lvl.stash_used_reg};
+  wire [15:0] key_stash_view = {12'd0, u_eng.u_oid.u_stash.used_reg};
+
+  generate
+    for (v = 0; v < NUM_ORDERS; v = v + 1) begin : g_order_view
+      assign free_view[v*ORDER_W+:ORDER_W] = `BW_FORMAL_FREE.u_stack.g_flops.mem_reg[v];
+      assign order_view[v*ORDER_VIEW_W+:ORDER_VIEW_W] = {
+        order_fields[v], order_qty[v], order_next[v], order_prev[v], order_lloc[v], order_oloc[v]
+      };
+    end
+    for (v = 0; v < LVL_SLOTS; v = v + 1) begin : g_level_view
+      assign level_view[v*`BW_LVL_ENTRY_W+:`BW_LVL_ENTRY_W] = level_entry[v];
+    end
+    for (v = 0; v < LVL_STASH; v = v + 1) begin : g_stash_view
+      assign level_view[(LVL_SLOTS+v)*`BW_LVL_ENTRY_W+:`BW_LVL_ENTRY_W] = u_eng.u_lvl.stash_reg[v];
+    end
+    for (v = 0; v < KEYS; v = v + 1) begin : g_key_view
+      assign key_view[v*KEY_VIEW_W+:KEY_VIEW_W] = {key_valid[v], key_handle[v], key_coid[v], key_session[v]};
+    end
+    for (v = 0; v < 2; v = v + 1) begin : g_cache_view
+      assign cache_view[v*(CACHE_VIEW_W/2)+:(CACHE_VIEW_W/2)] = {
+        `BW_FORMAL_CACHE.level_valid_reg[v],
+        `BW_FORMAL_CACHE.level_sibling_reg[v],
+        `BW_FORMAL_CACHE.level_location_reg[v],
+        `BW_FORMAL_CACHE.level_entry_reg[v],
+        `BW_FORMAL_CACHE.totals_valid_reg[v],
+        `BW_FORMAL_CACHE.totals_instr_reg[v],
+        `BW_FORMAL_CACHE.totals_entry_reg[v]
+      };
+    end
+  endgenerate
+
+  assign free_view[FREE_VIEW_W-1:NUM_ORDERS*ORDER_W] = {fresh, depth, top_valid, top};
+  assign view = {
+    free_view,
+    order_view,
+    level_view,
+    levels_view,
+    level_stash_view,
+    totals_entry[1],
+    totals_entry[0],
+    key_view,
+    key_stash_view,
+    cache_view,
+    orders_live
+  };
+
+  // A quiet engine keeps what the checks read and commits nothing, so the book at the
+  // first quiet cycle after an op is the book checked at the end of the proof
+  reg [VIEW_W-1:0] view_last_reg;
+  reg calm_last_reg;
+
+  always @(posedge clk) begin
+    view_last_reg <= view;
+    calm_last_reg <= quiet;
+  end
+
+  wire idle_good = (!calm_last_reg || (view == view_last_reg)) && !(quiet && commit_fire);
 
   assign shadow_ok = shadow_good;
   assign free_ok = free_good;
@@ -823,7 +903,7 @@ module bw_formal_ost #(
       (`BW_FORMAL_APPLY.u_writes.queue_created_stash == 3'd0);
 
   wire engine_idle =
-      !u_eng.u_arb.op_valid_reg && !`BW_FORMAL_DECIDE.u_front.next_valid &&
+      !u_eng.u_arb.op_valid_reg && (u_eng.u_arb.inside_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_front.next_valid &&
       (`BW_FORMAL_DECIDE.u_seq.state_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_seq.oid_pending_reg &&
       !`BW_FORMAL_DECIDE.u_seq.delete_todo_reg &&
       !`BW_FORMAL_STORE.fresh_reg && !`BW_FORMAL_STORE.prev_fresh_reg &&
@@ -1049,6 +1129,7 @@ module bw_formal_ost #(
     if (rst_n) begin
       assert (slots_good);
       assert (take_good);
+      assert (idle_good);
       if (settled) assert (pipes_idle);
     end
   end
@@ -1064,6 +1145,7 @@ module bw_formal_ost #(
   localparam integer KIND_FILL_PART = 6;
   localparam integer KIND_EXPORT = 7;
   localparam integer KIND_PURGE = 8;
+  localparam integer KIND_IDLE = 9;
 
   // One op from any quiet book that meets the properties, then the engine must be
   // quiet again by BOUND cycles, so the depth covers the op to its end. Op kind 0
@@ -1114,6 +1196,10 @@ module bw_formal_ost #(
     if (OP_KIND == 0) begin
       assume (rst_n == !first_reg);
       assume (!rec_request && !fill_request);
+    end else if (OP_KIND == KIND_IDLE) begin
+      // The quiet state follows some state, so whatever one cycle settles holds in it
+      if (!first_reg) assume (rst_n);
+      if (!first_reg && (cycle_reg == 6'd1)) assume (quiet);
     end else if (first_reg) begin
       assume (rst_n);
       assume (init_done && pipes_idle && engine_calm);
@@ -1178,8 +1264,13 @@ module bw_formal_ost #(
 
   wire [6:0] checks = CHECKS[6:0];
 
+  // One cycle from any quiet engine, which keeps the state the checks read
   always @(*) begin
-    if (!first_reg && (cycle_reg == BOUND[5:0])) begin
+    if ((OP_KIND == KIND_IDLE) && !first_reg && (cycle_reg == 6'd2)) assert (idle_good);
+  end
+
+  always @(*) begin
+    if ((OP_KIND != KIND_IDLE) && !first_reg && (cycle_reg == BOUND[5:0])) begin
       assert (!trouble_reg && !trouble_now);
       assert ((sent_reg || (OP_KIND == 0)) && quiet);
       if (checks[0]) assert (shadow_good);
@@ -1218,6 +1309,10 @@ module bw_formal_ost #(
   assert property (@(posedge clk) disable iff (!rst_n) slots_good);
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) take_good);
+  a_idle_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !commit_fire);
+  a_idle_view :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |=> (view == $past(view)));
   a_settled :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> pipes_idle);
   c_full :

@@ -34,7 +34,7 @@
 
 // Level entry: the key bits keep their places, the rest follow the narrow widths
 `undef BW_LVL_ENTRY_W
-`define BW_LVL_ENTRY_W 75
+`define BW_LVL_ENTRY_W 76
 `undef BW_LVL_QTY
 `define BW_LVL_QTY 52:20
 `undef BW_LVL_COUNT
@@ -43,6 +43,8 @@
 `define BW_LVL_HEAD 71:69
 `undef BW_LVL_TAIL
 `define BW_LVL_TAIL 74:72
+`undef BW_LVL_IO
+`define BW_LVL_IO 75
 
 // Special queue and side totals entry
 `undef BW_AGG_Q_W
@@ -56,7 +58,7 @@
 `undef BW_AGG_Q_TOTAL
 `define BW_AGG_Q_TOTAL 54:22
 `undef BW_AGG_ENTRY_W
-`define BW_AGG_ENTRY_W 198
+`define BW_AGG_ENTRY_W 231
 `undef BW_AGG_MARKET
 `define BW_AGG_MARKET 54:0
 `undef BW_AGG_THROUGH
@@ -65,3 +67,5 @@
 `define BW_AGG_OUTSIDE 164:110
 `undef BW_AGG_INBAND
 `define BW_AGG_INBAND 197:165
+`undef BW_AGG_IO
+`define BW_AGG_IO 230:198
