@@ -166,6 +166,12 @@ $(FORMAL_RUNS): formal-%:
 		|| { tail -30 $(BUILD)/formal/$*.log; echo "formal $*: fail"; exit 1; }; \
 	echo "formal $*: pass"
 
+# Planted faults of the order store proofs, each applied to a copy of the sources and
+# expected to make its job fail; FAULT_JOBS names some jobs, else every row runs
+.PHONY: formal-faults
+formal-faults:
+	@formal/ost/plant_faults.sh $(BUILD)/formal-faults $(FAULT_JOBS)
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(SYNTH_RUN) $(SYNTH_SCRIPT) $(CURDIR) $(BUILD)/synth full $(call top_params,full)

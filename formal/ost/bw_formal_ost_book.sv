@@ -6,10 +6,10 @@ module bw_formal_ost_book #(
     parameter integer NUM_ORDERS = 4,
     parameter integer ORDER_W    = 2,
     parameter integer KEY_BITS   = 3,
-    // Parts of the shape a proof of the book alone checks, and the op code it takes
-    // (0 for any)
+    // Parts of the shape a proof of the book alone checks, and the op codes it takes,
+    // one bit per code
     parameter integer CHECKS     = 127,
-    parameter integer CODE       = 0
+    parameter integer CODES      = 65535
 ) (
     input wire clk,
     input wire rst_n,
@@ -448,6 +448,7 @@ module bw_formal_ost_book #(
   always @(posedge clk) first_reg <= 1'b0;
 
   wire by_handle = (op_code == CODE_FILL) || (op_code == CODE_PURGE) || (op_code == CODE_EXPORT);
+  wire [15:0] codes_taken = CODES[15:0];
 
   always @(*) begin
     assume (rst_n);
@@ -455,7 +456,7 @@ module bw_formal_ost_book #(
       assume (good_now);
       assume (commit);
       assume ((op_code == CODE_ADD) || (op_code == CODE_CANCEL) || (op_code == CODE_MODIFY) || by_handle);
-      if (CODE != 0) assume (op_code == CODE[3:0]);
+      assume (codes_taken[op_code]);
       assume (op_qty != {QW{1'b0}});
       if (op_otype == `BW_OTYPE_MARKET) assume (op_price == 2'd0);
       if (by_handle) assume (live_reg[op_handle]);

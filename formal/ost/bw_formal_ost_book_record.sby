@@ -7,7 +7,7 @@ depth 2
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -I. -D BW_PROOF -D BW_PROOF_BOOK -G NUM_ORDERS=4 -G ORDER_W=2 -G KEY_BITS=3 --single-unit bw_formal_ost_defs.vh bw_formal_ost_book.sv --top bw_formal_ost_book
+read_slang -I. -D BW_PROOF -D BW_PROOF_BOOK -G NUM_ORDERS=4 -G ORDER_W=2 -G KEY_BITS=3 -G CODES=14 --single-unit bw_formal_ost_defs.vh bw_formal_ost_book.sv --top bw_formal_ost_book
 prep -top bw_formal_ost_book
 
 [files]
