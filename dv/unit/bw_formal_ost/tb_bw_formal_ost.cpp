@@ -17,6 +17,9 @@ constexpr int kQtyMax = 7;
 constexpr uint64_t kWatchdog = 2000000;
 constexpr int kInitLimit = 200;
 constexpr int kEvents = 7;
+constexpr int kKinds = 8;
+const char *const kKindNames[kKinds] = {"add",  "cancel", "modify kept or rejected", "modify moved",
+                                        "fill", "purge",  "export",                  "first export"};
 const char *const kEventNames[kEvents] = {"adds",           "cancels",        "fills and purges",
                                           "modifies kept",  "modifies moved", "moves back to their level",
                                           "exports"};
@@ -32,6 +35,8 @@ struct Case {
   int ready_percent;
   int cycles;
   bool reset_midway;
+  // Send one op at a time from a quiet engine and time it to the next quiet cycle
+  bool single;
 };
 
 class Bench {
@@ -62,6 +67,15 @@ class Bench {
     printf("%s: %d quiet points, %d with every handle live, %d runs of fills, %d errors\n", c.name,
            quiet_points_, full_points_, runs_, errors_);
     return errors_ == 0;
+  }
+
+  // Longest single op of each kind, in cycles from the quiet cycle that sends it to
+  // the next quiet cycle, as the step proofs count them
+  void report_lengths() {
+    for (int k = 0; k < kKinds; k++) {
+      printf("single %s: %llu ops, longest %d cycles\n", kKindNames[k], (unsigned long long)timed_[k],
+             longest_[k]);
+    }
   }
 
   // Every kind of commit must have been seen over all cases
@@ -134,8 +148,10 @@ class Bench {
     top_->fill_kind = pick(60) ? 0 : 1 + rng_() % 3;
     top_->fill_tick = rng_() & 1;
     top_->msg_ready = pick(c.ready_percent);
+    if (c.single) single_inputs();
     top_->clk = 0;
     top_->eval();
+    if (c.single) single_time();
 
     if (top_->quiet) {
       quiet_points_++;
@@ -154,6 +170,50 @@ class Bench {
     if (!was_run && top_->fill_run) runs_++;
   }
 
+  // Hold requests while an op is timed, take one of record or fill at a quiet cycle,
+  // and keep egress ready low for at most one cycle at a time
+  void single_inputs() {
+    if (!ready_last_) top_->msg_ready = 1;
+    ready_last_ = top_->msg_ready;
+    top_->fill_any = 1;
+    if (timing_) {
+      top_->rec_request = 0;
+      top_->fill_request = 0;
+    } else if (pick(50)) {
+      top_->rec_request = pick(60);
+      top_->fill_request = !top_->rec_request;
+    } else {
+      top_->rec_request = 0;
+      top_->fill_request = 0;
+    }
+  }
+
+  void single_time() {
+    if (timing_) {
+      op_events_ |= top_->events;
+      if (top_->quiet) {
+        timing_ = false;
+        int kind = op_kind_;
+        if (kind == 2 && (op_events_ & (1 << 4))) kind = 3;
+        // A fill, purge or export of a handle that is not live sends nothing
+        if (op_events_ != 0 || kind < 4) {
+          timed_[kind]++;
+          if (int(cycle_ - op_start_) > longest_[kind]) longest_[kind] = int(cycle_ - op_start_);
+        }
+      }
+    }
+    if (!timing_ && top_->quiet && (top_->rec_request || top_->fill_request)) {
+      timing_ = true;
+      op_start_ = cycle_;
+      op_events_ = 0;
+      if (top_->rec_request) {
+        op_kind_ = (top_->rec_kind == 1) ? 1 : ((top_->rec_kind == 2) ? 2 : 0);
+      } else {
+        op_kind_ = 4 + (top_->fill_kind > 2 ? 3 : top_->fill_kind);
+      }
+    }
+  }
+
   VerilatedContext *ctx_;
   Vbw_formal_ost *top_;
   bw_tb::Clock<Vbw_formal_ost> clock_;
@@ -166,6 +226,13 @@ class Bench {
   int runs_ = 0;
   int pause_ = 0;
   uint64_t events_[kEvents] = {};
+  bool timing_ = false;
+  bool ready_last_ = true;
+  int op_kind_ = 0;
+  uint64_t op_start_ = 0;
+  unsigned op_events_ = 0;
+  uint64_t timed_[kKinds] = {};
+  int longest_[kKinds] = {};
 };
 
 }  // namespace
@@ -180,15 +247,17 @@ int main(int argc, char **argv) {
   auto top = std::make_unique<Vbw_formal_ost>(ctx.get());
   Bench bench(ctx.get(), top.get(), seed);
   const Case cases[] = {
-      {"adds and cancels", 40, 60, 70, 5, 15, 70, 100, 40000, false},
-      {"modify heavy", 40, 40, 20, 5, 15, 70, 100, 40000, false},
-      {"fill heavy", 30, 70, 30, 30, 20, 70, 100, 40000, false},
-      {"egress backpressure", 50, 55, 40, 10, 15, 70, 40, 40000, false},
-      {"back to back", 95, 60, 40, 3, 15, 70, 100, 40000, false},
-      {"reset mid traffic", 40, 55, 40, 10, 15, 70, 80, 40000, true},
+      {"adds and cancels", 40, 60, 70, 5, 15, 70, 100, 40000, false, false},
+      {"modify heavy", 40, 40, 20, 5, 15, 70, 100, 40000, false, false},
+      {"fill heavy", 30, 70, 30, 30, 20, 70, 100, 40000, false, false},
+      {"egress backpressure", 50, 55, 40, 10, 15, 70, 40, 40000, false, false},
+      {"back to back", 95, 60, 40, 3, 15, 70, 100, 40000, false, false},
+      {"reset mid traffic", 40, 55, 40, 10, 15, 70, 80, 40000, true, false},
+      {"single ops", 100, 50, 40, 100, 15, 70, 60, 40000, false, true},
   };
   bw_tb::Tally tally;
   for (const Case &c : cases) tally.Record(c.name, bench.run(c));
   tally.Record("every kind of commit", bench.tally_events());
+  bench.report_lengths();
   return tally.Finish(ctx.get());
 }
