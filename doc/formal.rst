@@ -15,21 +15,17 @@ assertion. That second form is compiled only for simulation.
 You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
-bounded-out job counts as a failure. The six jobs other than ``bw_formal_ost``
-passed on the revision before the queue proof was added and were not run again
-for it. They ran one after another in 58 minutes on an eight-core machine that
-other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
-``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
-15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
-revision took about seven minutes in all on an unloaded machine. The two allocation
-jobs were run again for the allocation head stage, on a machine with a load of
-about 20 to 25: ``bw_formal_alc`` passed in 4.5 minutes on the present revision,
-and ``bw_formal_alc_two`` in 22 minutes on the revision before the walker hold.
-The harness sends no ``UNCROSS`` notice, so that hold never engages in it, and the
-job was not run again. The bound holds for an allocation that no other uncross
-interrupts: each uncross that starts during it pauses its walker ops until that
-uncross's auction op is queued. The allocation jobs were run again for the IO pass,
-with the times given under Allocation.
+bounded-out job counts as a failure. The order store jobs and ``bw_formal_free``
+were run for this revision with ``make formal-<job>``, two at a time, on an
+eight-core machine that other builds kept at a load of about 20. Their times in the
+table below are the process time of one job, front end included, and their wall
+times were about twice as long. The other jobs were not run for this revision. The
+allocation jobs last passed for the IO pass, with the times given under Allocation,
+and the bound they prove holds for an allocation that no other uncross interrupts:
+each uncross that starts during it pauses its walker ops until that uncross's
+auction op is queued. The harness sends no ``UNCROSS`` notice, so that hold never
+engages in it. The order-ID jobs are being reworked into steps of their own, and
+their rows give no result until they are run.
 
 Proofs
 ======
@@ -89,19 +85,19 @@ Proofs
      - ``bw_alc``, one regular order per side
      - BMC
      - 28 cycles, which covers the allocation and a short export
-     - 4.5
+     - not run
      - PASS
    * - ``bw_formal_alc_io``
      - ``bw_alc``, one regular and one IO order per side
      - BMC
      - 20 cycles
-     - 22
+     - not run
      - PASS
    * - ``bw_formal_alc_two``
      - ``bw_alc``, two regular orders and one IO order per side
      - BMC
      - 22 cycles
-     - 22
+     - not run
      - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
@@ -124,11 +120,19 @@ The order store and order-ID proofs are steps of an induction over ops. A job do
 not start from reset. Every register and RAM word of the unit starts free, and the
 harness assumes in the first cycle only that the unit is quiet and that the
 invariant of its section below holds. It then sends one op of one kind, with free
-fields, and checks the invariant once the unit is quiet again. The harness also
-asserts that the unit is quiet again by a fixed cycle (the job's ``BOUND``), and the
-depth reaches that cycle, so every op of the kind is followed to its end and the
-job is a complete proof of the step, not a bounded run. A job from reset shows that
-the first quiet state meets the invariant.
+fields, and checks the invariant once the unit is quiet again. A job from reset
+shows that the first quiet state meets the invariant.
+
+Such a job is a bounded model check, and its depth makes it a complete proof of the
+step. The harness asserts that the op has been sent, has committed and has its
+message, and that the unit is quiet, by a fixed cycle (the job's ``BOUND``), and the
+depth reaches that cycle. The start is quiet, so nothing of an earlier op is left in
+the unit, and the op is the only input that it takes. Every run of the op from every
+start state is therefore followed until the op is over. An op that took longer than
+``BOUND`` cycles in any of them would fail the job, so the bound is proved, not
+assumed, and no state past the depth is left unchecked. The bound is the op's
+longest run, in cycles from the quiet start, with egress ready low for at most one
+cycle at a time.
 
 By induction on the number of ops, every state that a sequence of ops reaches at a
 quiet point then meets the invariant, as long as each op is sent once the unit is
@@ -139,11 +143,15 @@ states. Ops that overlap in the pipeline, which is how the phase unit sends a bu
 of records, are outside this argument. They are checked by the simulation twins,
 and for the order-ID table by the bounded ``bw_formal_oid_table`` job.
 
-A quiet unit with no op to take does not change, so the order store jobs check the
-invariant once, in the cycle at ``BOUND``. The properties of single cycles (every
-commit belongs to an op that was sent, an add takes a handle that no order holds, a
-quiet engine stays quiet, and the engine is quiet after 4 calm cycles) are gathered
-in a flag that is checked in the same cycle, so the solver looks at that cycle only.
+The order store jobs check the invariant once, in the cycle at ``BOUND``, so the
+solver looks at that cycle only. The next op may start at the first quiet cycle,
+which can come earlier. ``bw_formal_ost_idle`` closes that gap: from any quiet
+engine it shows that one cycle changes nothing that the invariant reads and commits
+nothing, so the invariant held from the first quiet cycle on. The properties of
+single cycles (every commit belongs to an op that was sent, an add takes a handle
+that no order holds, a quiet engine stays quiet until the next op, and the engine
+is quiet after 4 calm cycles) are gathered in a flag that is checked at ``BOUND``
+as well.
 
 Handle free list
 ----------------
@@ -346,7 +354,8 @@ prices of 2 bits and a band of 16 ticks in four rows of four. Sums stay 33 bits 
 because the indicative message takes an imbalance wider than 32 bits. The level
 and queue entries are laid out again for those widths, with their key bits in place.
 Limit orders take one of four prices: two in-band ticks, and one price through the
-band and one outside it on each side. Market orders go to the market queue.
+band and one outside it on each side. Market orders go to the market queue. Every
+order is a regular order, so no level or total of the IO class is ever live.
 
 A reference book (``bw_formal_ost_book``) holds, for every handle, whether it is
 live, the order's fields, its queue and its rank in that queue, and for every queue
@@ -365,39 +374,43 @@ by path, and asserts that:
 * the free list holds distinct handles below its fresh count, with the top register
   not also on the stack and a stack only under a valid top, exactly the handles the
   book does not hold are free, and ``orders_live`` matches (``free_ok``);
-* every live order has the book's fields, remaining and displayed quantity, and
-  next and previous links to its neighbours by rank (``orders_ok``);
-* every valid level way holds one of the two prices in a bucket of its own hash,
-  with the count, total, head and tail of its queue, at the location its head
-  keeps, every in-band order's location holds its level, the level count matches,
-  and the level stash is empty, which holds because the ways have room for every
-  level of this book (``levels_ok``);
+* every live order has the book's fields and the regular class, its remaining and
+  displayed quantity, and next and previous links to its neighbours by rank
+  (``orders_ok``);
+* every valid level way is a regular level on one of the two prices in a bucket of
+  its own hash, with the count, total, head and tail of its queue, at the location
+  its head keeps, every in-band order's location holds its level, the level count
+  matches, and the level stash is empty, which holds because the ways have room for
+  every level of this book (``levels_ok``);
 * the market, through and outside queues of each side hold the book's count, total,
-  head and tail, and each side's in-band total matches (``specials_ok``);
+  head and tail, each side's in-band total matches, and its IO total is zero
+  (``specials_ok``);
 * every valid order-ID entry names a live order, with its key, at the location that
   order keeps, in a bucket of its own hash, every live order's location holds its
   entry, and the stash count matches (``hash_ok``);
-* every valid cached level is a level of its own side and holds what its way holds,
-  and every valid cached total holds what the table holds (``cache_ok``).
+* every valid cached level is a level of its own side, holds what its way holds and
+  has no IO level beside it, and every valid cached total holds what the table
+  holds (``cache_ok``).
 
 These say that no order is lost or duplicated: every live order sits in exactly one
 queue, once, and in exactly one order-ID slot, and no free handle is named by a
 queue, a level or an order-ID entry. The invariant that a job assumes is these
 properties, the book's own shape, and quiet: every op has its message, the
-sequencer is idle, no cached level or total is dirty, no write-back, deferred tail
-link or queued write is pending, and every pipeline, FIFO and request queue of the
-engine and its tables is empty, each FIFO with equal pointers, the table clears are
-done and the bitmap walkers are idle.
+sequencer is idle, no ``UNCROSS`` op is inside the engine, no cached level or total
+is dirty, no write-back, deferred tail link or queued write is pending, and every
+pipeline, FIFO and request queue of the engine and its tables is empty, each FIFO
+with equal pointers, the table clears are done and the bitmap walkers are idle.
 
 The book's shape is that ranks run from 0 without a gap in every queue, no two
 orders share a key, the fields agree with the place, and the kept counts, totals,
-heads and tails, the in-band totals and the two counts are those of the orders. A
-sum kept step by step against one summed over the orders is arithmetic that the
-engine jobs did not finish, so the engine's totals are compared with the book's kept
-ones, which change by the same amounts, and ``bw_formal_ost_book`` proves the shape
-on its own: from any book in shape, one commit of an op that the engine can commit
-leaves it in shape. The engine jobs assume the shape at the start and leave it to
-that job.
+heads and tails, the in-band totals and the two counts are those of the orders.
+The engine's totals are compared with the book's kept ones, which change by the
+same amounts, because a sum kept step by step against one summed over the orders is
+costly arithmetic for the solver beside the engine. Two jobs prove the shape on the
+book alone instead: from any book in shape, one commit of a record op
+(``bw_formal_ost_book_record``) or of a fill, purge or export
+(``bw_formal_ost_book_run``) that the engine can commit leaves it in shape. The
+engine jobs assume the shape at the start and leave it to those two jobs.
 
 There is one engine job for each op kind. A record op has any key, side and type, a
 price of the four, a quantity of 1 to 7 and a displayed quantity of 0 to 7. A fill,
@@ -406,7 +419,8 @@ so this covers more), a full fill takes what remains, a partial fill 1 to one le
 and an export may carry the flag of an iceberg's first message, which frees
 nothing. The modify-keep job also takes the modifies that are rejected, so the two
 modify jobs cover every modify. Egress ready may drop for one cycle at a time. The
-walker and scan ports are idle, and no notice or indicative op is sent.
+walker and scan ports are idle, and no notice or indicative op is sent. Each job
+runs to a depth of ``BOUND`` + 1 cycles, because the op is chosen in cycle 0.
 
 .. list-table::
    :header-rows: 1
@@ -414,54 +428,31 @@ walker and scan ports are idle, and no notice or indicative op is sent.
    * - Job
      - Op
      - ``BOUND``
-   * - ``bw_formal_ost_add``
-     - any add
-     - 14
-   * - ``bw_formal_ost_cancel``
-     - any cancel
-     - 16
-   * - ``bw_formal_ost_modify_keep``
-     - a modify that keeps its place or is rejected
-     - 16
-   * - ``bw_formal_ost_modify_move``
-     - a modify that loses its place
-     - 20
-   * - ``bw_formal_ost_fill_full``
-     - a fill of all that remains
-     - 14
-   * - ``bw_formal_ost_fill_part``
-     - a fill of part of what remains
-     - 14
-   * - ``bw_formal_ost_export``
-     - an export, first message of an iceberg or not
-     - 14
-   * - ``bw_formal_ost_purge``
-     - a purge
-     - 14
+@JOB_ROWS@
 
-A fill can take 12 cycles or more to fall quiet, and the fill job fails at a
-``BOUND`` of 10 or 11, so the bound is a real limit. The jobs use SMT-based BMC with
-Bitwuzla on the word-level model and look at the cycle at ``BOUND`` only. With
-AIG-based BMC (``abc bmc3``) the add job did not finish the level check in 15
-minutes. At this size the order-ID table never fills two buckets, so the engine jobs
-reach no displacement chain, which the order-ID jobs cover, and no level reaches the
-level stash. The bitmap is not part of the invariant and starts free, since it
-changes only when the engine's bitmap writes take their turn. Message contents are
-not checked.
+The jobs use SMT-based BMC with Bitwuzla on the word-level model and check the
+cycle at ``BOUND`` only. At this size the order-ID table never fills two buckets, so
+the engine jobs reach no displacement chain, which the order-ID jobs cover, and no
+level reaches the level stash. The bitmap is not part of the invariant and starts
+free, since it changes only when the engine's bitmap writes take their turn.
+Message contents are not checked.
 
-The proof front end turns the local variables of a function in the level table
-into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
-its register. The script deletes that latch. The register only carries the index
-of a level found in the stash, and the stash stays empty at this size, which the
-proof checks.
+The proof front end turns the local variables of two functions of the level table's
+way picker into latches, which end up beside ``s1_bucket0_reg`` and the stash index
+registers. The script deletes them, and the registers then drive those nets. The
+stash index only matters for a level placed in the stash, and the stash stays empty
+at this size, which the proof checks.
 
 Planted faults
 --------------
 
-Each store and hash job fails with a fault planted in a copy of the RTL or the
-reference book. The copies were run with the job's own script and are not kept.
+Each order store job fails with a one-line fault planted in a copy of the RTL or of
+the reference book. The faults are listed in ``formal/ost/faults.tsv``, and
+``make formal-faults`` applies each one to its own copy of the sources, runs the
+job's own script there and fails unless the job ends in FAIL (``FAULT_JOBS`` picks
+some of the jobs). An error or a time-out counts as a miss.
 
-@FAULTS@
+@FAULT_ROWS@
 
 Simulation
 ==========
@@ -479,7 +470,24 @@ tables, displacement chains that end in the stash, and full allocations. The bou
 of 60 cycles at two orders per side, export included, is checked there only. The
 slowest of 800 random jobs took 53 cycles (``make test-unit-bw_formal_alc``).
 
-@OST_SIM@
+The order store harness runs with 8 handles and 4-bit keys at full widths, so adds
+also meet a full store and duplicate keys. The testbench sends records in bursts
+with pauses between them, so the engine falls quiet often, and starts runs of fills,
+purges and exports in the pauses. One case holds the egress ready low more often
+than not, one resets the engine in mid traffic, and one sends single ops, each from
+a quiet engine with egress ready low for at most one cycle at a time, and times each
+to the next quiet cycle as the step proofs count. Each of the seven cases runs
+40,000 cycles and fails unless it reaches quiet points, a book with every handle
+live and runs, and the run fails unless it commits adds, cancels, fills or purges,
+exports, modifies that keep their place, modifies that move and moves back to their
+own level. With seed 1 the cases checked the properties at 6,613 to 12,445 quiet
+points each, and the run committed 6,143 adds, 1,925 cancels, 4,208 fills and
+purges, 1,651 exports, 232 modifies that kept their place and 962 that moved, 119
+of them back to their own level (``make test-unit-bw_formal_ost``). The longest
+single ops took 12 cycles for an add, a fill, a purge and an export, 15 for a
+cancel, 13 for a modify that kept its place or was rejected, 17 for one that moved
+and 9 for the first export of an iceberg, within every job's ``BOUND``. Seed 2 gave
+the same longest ops.
 
 Mutant equivalence
 ==================
