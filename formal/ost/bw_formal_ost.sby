@@ -1,0 +1,57 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I. -D BW_PROOF -G KEY_BITS=2 --single-unit bw_crc32_step.v bw_ram_sp.v bw_ram_1r1w.v bw_fifo.v bw_oid_hash.v bw_oid_stash.v bw_oid_chain.v bw_oid.v bw_lvl_hash.v bw_lvl_pick.v bw_lvl.v bw_bmp_walker.v bw_bmp.v bw_agg.v bw_ost_free.v bw_ost_msg.v bw_ost_store.v bw_ost_queue.v bw_ost_add.v bw_ost_remove.v bw_ost_front.v bw_ost_cache.v bw_ost_writes.v bw_ost_out.v bw_ost_ver.v bw_ost_modify.v bw_ost_seq.v bw_ost_commit.v bw_ost_decide.v bw_ost_apply.v bw_ost_ctrl.v bw_ost.v bw_eng_arb.v bw_eng.v bw_formal_ost_queue.sv --top bw_formal_ost_queue
+prep -top bw_formal_ost_queue
+# The front end adds a latch beside the level table's s1_stash_sell_index_reg; keep the register
+delete t:$dlatch
+memory_map
+opt -full
+flatten
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/bw_defs.vh
+../../rtl/common/bw_crc32_step.v
+../../rtl/common/bw_ram_sp.v
+../../rtl/common/bw_ram_1r1w.v
+../../rtl/common/bw_fifo.v
+../../rtl/oid/bw_oid_hash.v
+../../rtl/oid/bw_oid_stash.v
+../../rtl/oid/bw_oid_chain.v
+../../rtl/oid/bw_oid.v
+../../rtl/lvl/bw_lvl_hash.v
+../../rtl/lvl/bw_lvl_pick.v
+../../rtl/lvl/bw_lvl.v
+../../rtl/bmp/bw_bmp_walker.v
+../../rtl/bmp/bw_bmp.v
+../../rtl/agg/bw_agg.v
+../../rtl/eng/bw_ost_free.v
+../../rtl/eng/bw_ost_msg.v
+../../rtl/eng/bw_ost_store.v
+../../rtl/eng/bw_ost_queue.v
+../../rtl/eng/bw_ost_add.v
+../../rtl/eng/bw_ost_remove.v
+../../rtl/eng/bw_ost_front.v
+../../rtl/eng/bw_ost_cache.v
+../../rtl/eng/bw_ost_writes.v
+../../rtl/eng/bw_ost_out.v
+../../rtl/eng/bw_ost_ver.v
+../../rtl/eng/bw_ost_modify.v
+../../rtl/eng/bw_ost_seq.v
+../../rtl/eng/bw_ost_commit.v
+../../rtl/eng/bw_ost_decide.v
+../../rtl/eng/bw_ost_apply.v
+../../rtl/eng/bw_ost_ctrl.v
+../../rtl/eng/bw_ost.v
+../../rtl/eng/bw_eng_arb.v
+../../rtl/eng/bw_eng.v
+bw_formal_ost_queue.sv
