@@ -443,6 +443,23 @@ registers. The script deletes them, and the registers then drive those nets. The
 stash index only matters for a level placed in the stash, and the stash stays empty
 at this size, which the proof checks.
 
+Queue proof from reset
+----------------------
+
+The bounded job of release 1.0 stays in ``make formal`` beside the step jobs, for
+the ops whose step proofs are not complete (Known issues, Proof depths). Its harness
+(``bw_formal_ost_queue``) instantiates the same engine with 4 handles and 2-bit
+client order IDs at full widths, sends record ops back to back from reset, or a run
+of fills or purges of one queue at a quiet point, and at every quiet point walks
+each queue from its head and checks its links, counts and totals, that every live
+handle is in exactly one queue and has exactly one order-ID entry, and that the free
+list, the level placement and the caches agree with the tables. The job is a
+bounded model check from reset to a depth of 16 cycles (``make
+formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
+so it reaches single record ops only. It was not run for this revision. When it was
+added it took 4.9 minutes of processor time. Its simulation twin
+(``make test-unit-bw_formal_ost_queue``) passes with seeds 1 and 2.
+
 Planted faults
 --------------
 
@@ -458,7 +475,8 @@ Simulation
 ==========
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
-``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``),
+``bw_formal_oid``, ``bw_formal_alc``, ``bw_formal_ost`` and ``bw_formal_ost_queue``
+under ``dv/unit``),
 where a C++ testbench drives random stimulus. The first three testbenches also
 check the unit against a reference of their own: the set of live handles, the set
 of live keys as each lookup was accepted, and the fills that price-time priority

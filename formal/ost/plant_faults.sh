@@ -48,8 +48,8 @@ PY
   (cd "$dir/formal/ost" && timeout "$limit" sby -f -d "$dir/run" "$job.sby") > "$dir/run.log" 2>&1 || true
   seconds=$(($(date +%s) - start))
   if grep -q "DONE (FAIL" "$dir/run.log"; then
-    step=$(grep -o "Assert failed in [^ ]*\|BMC failed\|failed in step [0-9]*" "$dir/run.log" | head -1 || true)
-    echo "fault $job: caught, the job fails in $seconds s ${step:+($step)}"
+    step=$(grep -o "failed assertion .* step [0-9]*" "$dir/run.log" | grep -o "step [0-9]*$" | head -1 || true)
+    echo "fault $job: caught, the job fails in $seconds s${step:+ at $step}"
   else
     echo "fault $job: MISSED, the job did not fail (last lines of $dir/run.log)"
     tail -5 "$dir/run.log"
