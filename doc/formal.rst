@@ -43,44 +43,44 @@ Proofs
      - ``bw_ost_free``, ``NUM_ORDERS`` = 4
      - PDR
      - unbounded
-     - 0.2
+     - under 0.1
      - PASS
    * - ``bw_formal_oid``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, from reset
      - BMC
      - 22 cycles
-     - @OID@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_oid_table``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
-     - @OID_TABLE@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_oid_lookup``
      - ``bw_oid``, one lookup from any idle table
      - BMC
      - 7 cycles, to the end of the op
-     - @OID_LOOKUP@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_oid_delete``
      - ``bw_oid``, one delete from any idle table
      - BMC
      - 7 cycles, to the end of the op
-     - @OID_DELETE@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_oid_insert``
      - ``bw_oid``, one insert or release from any idle table
      - BMC
      - 10 cycles, to the end of the op or its first eviction step
-     - @OID_INSERT@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_oid_step``
      - ``bw_oid``, one eviction step from any chain state
      - BMC
      - 5 cycles, to the end of the step
-     - @OID_STEP@
-     - PASS
+     - not run
+     - not run
    * - ``bw_formal_alc``
      - ``bw_alc``, one regular order per side
      - BMC
@@ -99,18 +99,83 @@ Proofs
      - 22 cycles
      - not run
      - PASS
+   * - ``bw_formal_ost``
+     - ``bw_eng``, 4 handles, any ops from reset
+     - BMC
+     - 16 cycles
+     - not run
+     - not run
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
      - BMC
      - 9 cycles
-     - @OST_RESET@
+     - 0.9
      - PASS
-@OST_ROWS@
-   * - ``bw_formal_ost_book``
-     - the reference book alone, one commit from any book in shape
+   * - ``bw_formal_ost_idle``
+     - ``bw_eng``, one cycle from any quiet engine
+     - BMC
+     - 3 cycles
+     - 0.9
+     - PASS
+   * - ``bw_formal_ost_add``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 15 cycles, to the end of the op
+     - 4.8
+     - PASS
+   * - ``bw_formal_ost_cancel``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 16 cycles, to the end of the op
+     - 11.5
+     - PASS
+   * - ``bw_formal_ost_modify_keep``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 17 cycles, to the end of the op
+     - 6.5
+     - PASS
+   * - ``bw_formal_ost_modify_move``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 18 cycles, to the end of the op
+     - not run
+     - not run
+   * - ``bw_formal_ost_fill_full``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 7.3
+     - PASS
+   * - ``bw_formal_ost_fill_part``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 6.0
+     - PASS
+   * - ``bw_formal_ost_export``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 7.3
+     - PASS
+   * - ``bw_formal_ost_purge``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 7.5
+     - PASS
+   * - ``bw_formal_ost_book_record``
+     - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - @OST_BOOK@
+     - 6.0
+     - PASS
+   * - ``bw_formal_ost_book_run``
+     - the reference book alone, one fill, purge or export from any book in shape
+     - BMC
+     - 2 cycles, to the end of the commit
+     - 1.2
      - PASS
 
 Steps of an induction
@@ -130,9 +195,9 @@ depth reaches that cycle. The start is quiet, so nothing of an earlier op is lef
 the unit, and the op is the only input that it takes. Every run of the op from every
 start state is therefore followed until the op is over. An op that took longer than
 ``BOUND`` cycles in any of them would fail the job, so the bound is proved, not
-assumed, and no state past the depth is left unchecked. The bound is the op's
-longest run, in cycles from the quiet start, with egress ready low for at most one
-cycle at a time.
+assumed, and no state past the depth is left unchecked. The bound must be at least
+the op's longest run, in cycles from the quiet start, with egress ready low for at
+most one cycle at a time.
 
 By induction on the number of ops, every state that a sequence of ops reaches at a
 quiet point then meets the invariant, as long as each op is sent once the unit is
@@ -428,10 +493,36 @@ runs to a depth of ``BOUND`` + 1 cycles, because the op is chosen in cycle 0.
    * - Job
      - Op
      - ``BOUND``
-@JOB_ROWS@
+   * - ``bw_formal_ost_add``
+     - any add
+     - 14
+   * - ``bw_formal_ost_cancel``
+     - any cancel
+     - 15
+   * - ``bw_formal_ost_modify_keep``
+     - a modify that keeps its place or is rejected
+     - 16
+   * - ``bw_formal_ost_modify_move``
+     - a modify that loses its place
+     - 17
+   * - ``bw_formal_ost_fill_full``
+     - a fill of all that remains
+     - 12
+   * - ``bw_formal_ost_fill_part``
+     - a fill of part of what remains
+     - 12
+   * - ``bw_formal_ost_export``
+     - an export, first message of an iceberg or not
+     - 12
+   * - ``bw_formal_ost_purge``
+     - a purge
+     - 12
 
-The jobs use SMT-based BMC with Bitwuzla on the word-level model and check the
-cycle at ``BOUND`` only. At this size the order-ID table never fills two buckets, so
+The bounds of the cancel, modify-move, fill, export and purge jobs are the longest
+single ops seen in simulation (Simulation), and the add and modify-keep jobs, which
+decided first, keep a looser bound. A tighter bound costs the solver less. The jobs
+use SMT-based BMC with Bitwuzla on the word-level model and check the cycle at
+``BOUND`` only. At this size the order-ID table never fills two buckets, so
 the engine jobs reach no displacement chain, which the order-ID jobs cover, and no
 level reaches the level stash. The bitmap is not part of the invariant and starts
 free, since it changes only when the engine's bitmap writes take their turn.
@@ -467,9 +558,51 @@ Each order store job fails with a one-line fault planted in a copy of the RTL or
 the reference book. The faults are listed in ``formal/ost/faults.tsv``, and
 ``make formal-faults`` applies each one to its own copy of the sources, runs the
 job's own script there and fails unless the job ends in FAIL (``FAULT_JOBS`` picks
-some of the jobs). An error or a time-out counts as a miss.
+some of the jobs). An error or a time-out counts as a miss. The times are process
+times, and a fault marked not run was not run for this revision.
 
-@FAULT_ROWS@
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Planted fault
+     - Result
+   * - ``bw_formal_ost_reset``
+     - Reset marks handle 0 as handed out
+     - FAIL at cycle 8, ``free_ok``, 0.9 minutes
+   * - ``bw_formal_ost_add``
+     - An add leaves its level's old tail in place
+     - FAIL at cycle 14, ``levels_ok``, 3.9 minutes
+   * - ``bw_formal_ost_cancel``
+     - Removing the tail of a queue leaves the old tail in place
+     - not run
+   * - ``bw_formal_ost_modify_keep``
+     - A modify to the same quantity loses its place
+     - FAIL at cycle 16, ``orders_ok`` and ``specials_ok``, 4.8 minutes
+   * - ``bw_formal_ost_modify_move``
+     - A modify of the price keeps its place and its old price
+     - not run
+   * - ``bw_formal_ost_fill_full``
+     - A full fill leaves the order live with nothing left
+     - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.5 minutes
+   * - ``bw_formal_ost_fill_part``
+     - A partial fill takes one from the order whatever its quantity
+     - FAIL at cycle 12, ``orders_ok``, 2.6 minutes
+   * - ``bw_formal_ost_export``
+     - The first export of an iceberg frees the order
+     - not run
+   * - ``bw_formal_ost_purge``
+     - A purge leaves its order live
+     - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.8 minutes
+   * - ``bw_formal_ost_book_run``
+     - The reference book leaves a gap in the ranks of a queue after a removal
+     - FAIL at cycle 1, rank and head or tail of the shape, 0.1 minutes
+   * - ``bw_formal_ost_book_record``
+     - The reference book places an add whose key is live
+     - FAIL at cycle 1, the shape's keys and ranks, 0.1 minutes
+   * - ``bw_formal_ost_idle``
+     - A quiet free list hands out fresh handles by itself
+     - FAIL at cycle 2, the idle check, 0.8 minutes
 
 Simulation
 ==========

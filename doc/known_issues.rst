@@ -152,25 +152,40 @@ Verification gaps
        through, outside or beyond-band orders, which only the top-level tests give it
        (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
-     - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
-       22 cycles) at narrowed widths and cover chains of up to two evictions, and the
+     - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to 22
+       cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
        order fully displayed (Formal proofs, Allocation). With one regular and one IO
-       order a side the allocation proof is bounded to 20 cycles, short of its
-       35-cycle step bound, so the bound with IO orders rests on the simulation twin
-       (``make test-unit-bw_formal_alc``), and the two-order job is bounded to 22
-       cycles, short of the 25 of release 1.0. The order store queue proof
-       is bounded to 16 cycles from reset. It checks the book, with the free list,
-       level placement and cache contents, at every calm cycle with empty pipelines,
-       and the first such point with a live order comes at cycle 15, so it reaches
-       single record ops only. A fill would need about 27 cycles, and a proof started
-       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
-       purges and modifies of a resting order, are checked only by the proof's
-       simulation twin (``make test-unit-bw_formal_ost``). Step proofs of each store
-       and order-ID op from any quiet book that satisfies the book's invariant were
-       begun for this release and are not finished, so none of them is a job of
-       ``make formal``, and the store and hash keep the bounded jobs above. The
-       order class is not among the fields these proofs read.
+       order a side the allocation proof is bounded to 20 cycles, short of its 35-cycle
+       step bound, so the bound with IO orders rests on the simulation twin (``make
+       test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles, short
+       of the 25 of release 1.0. The order store proofs are steps of an induction over
+       single ops from any quiet book that meets the book's invariant (Formal proofs,
+       Steps of an induction). The steps of an add, a cancel, a modify that keeps its
+       place or is rejected, a full and a partial fill, an export and a purge, of one
+       quiet cycle and of reset, and the reference book's shape, are complete proofs at
+       4 handles. The step of a modify that loses its place
+       (``bw_formal_ost_modify_move``, a ``BOUND`` of 17 and a depth of 18 cycles) has
+       not been run, because the time of this revision went to the other jobs, so its
+       result is unknown and ``make formal`` may take long over it. Such a modify keeps
+       the bounded queue proof from reset (``bw_formal_ost``, 16 cycles), which reaches
+       single record ops on an empty book only, so it rests on the simulation twin
+       (``make test-unit-bw_formal_ost``). Ops that overlap in the engine's pipeline, as
+       the phase unit sends a burst of records, are outside every step proof and are
+       checked only in simulation.
+   * - Order store step proof times
+     - The step jobs are meant to take at most 5 minutes of processor time each and
+       about 30 minutes together. Measured two at a time on a machine that other builds
+       kept at a load of about 20, the add took 4.8 minutes, the cancel 11.5, the modify
+       that keeps its place 6.5, the full fill 7.3, the partial fill 6.0, the export
+       7.3, the purge 7.5, the shape of the record ops' book 6.0, and the reset, idle
+       and run ops' book jobs 0.9, 0.9 and 1.2, about 60 minutes in all with the front
+       end (Formal proofs, Proofs). Seven jobs are over 5 minutes, so ``make formal``
+       takes longer than the CI's half hour allows. The first runs of the cancel job at
+       a ``BOUND`` of 16 and of the full fill at 14 were stopped undecided after 10.5
+       and 8.5 minutes of solver time, and both decided once the bound was set to the
+       longest single op seen in simulation (15 and 12 cycles). The planted faults of
+       the cancel, modify-move and export jobs were not run.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
