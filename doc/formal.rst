@@ -590,7 +590,7 @@ times, and a fault marked not run was not run for this revision.
      - FAIL at cycle 12, ``orders_ok``, 2.6 minutes
    * - ``bw_formal_ost_export``
      - The first export of an iceberg frees the order
-     - not run
+     - FAIL at cycle 12, ``free_ok`` and ``specials_ok``, 2.7 minutes
    * - ``bw_formal_ost_purge``
      - A purge leaves its order live
      - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.8 minutes

@@ -185,7 +185,7 @@ Verification gaps
        a ``BOUND`` of 16 and of the full fill at 14 were stopped undecided after 10.5
        and 8.5 minutes of solver time, and both decided once the bound was set to the
        longest single op seen in simulation (15 and 12 cycles). The planted faults of
-       the cancel, modify-move and export jobs were not run.
+       the cancel and modify-move jobs were not run.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
