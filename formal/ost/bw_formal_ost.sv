@@ -136,6 +136,9 @@ module bw_formal_ost #(
       .s_rec_valid                 (rec_valid_reg),
       .s_rec_ready                 (s_rec_ready),
       .s_rec_data                  (rec_data),
+      .s_uncross_valid             (1'b0),
+      .s_uncross_ready             (),
+      .s_uncross_data              ({OP_W{1'b0}}),
       .uncross_due                 (1'b0),
       .s_unx_valid                 (unx_valid),
       .s_unx_ready                 (s_unx_ready),
@@ -904,6 +907,7 @@ module bw_formal_ost #(
 
   wire engine_idle =
       !u_eng.u_arb.op_valid_reg && (u_eng.u_arb.inside_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_front.next_valid &&
+      !`BW_FORMAL_DECIDE.u_front.first_valid_reg && !`BW_FORMAL_DECIDE.u_front.park_valid_reg &&
       (`BW_FORMAL_DECIDE.u_seq.state_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_seq.oid_pending_reg &&
       !`BW_FORMAL_DECIDE.u_seq.delete_todo_reg &&
       !`BW_FORMAL_STORE.fresh_reg && !`BW_FORMAL_STORE.prev_fresh_reg &&
