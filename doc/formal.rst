@@ -16,10 +16,13 @@ You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
 bounded-out job counts as a failure. The order store jobs and ``bw_formal_free``
-were run for this revision with ``make formal-<job>``, two at a time, on an
-eight-core machine that other builds kept at a load of about 20. Their times in the
-table below are the process time of one job, front end included, and their wall
-times were about twice as long. The other jobs were not run for this revision. The
+were run with ``make formal-<job>``, two at a time, on an eight-core machine that
+other builds kept at a load of about 20. Their times in the table below are the
+process time of one job, front end included, and their wall times were about twice
+as long. The order store jobs ran on the engine before the passing ``UNCROSS`` op
+and the level read-ahead. For the present engine their harness only ties the new
+port down and counts the new front stage registers among the quiet conditions, and
+the jobs run again on it are named under Order store. The other jobs were not run for this revision. The
 allocation jobs last passed for the IO pass, with the times given under Allocation,
 and the bound they prove holds for an allocation that no other uncross interrupts:
 each uncross that starts during it pauses its walker ops until that uncross's
@@ -575,7 +578,7 @@ times, and a fault marked not run was not run for this revision.
      - FAIL at cycle 14, ``levels_ok``, 3.9 minutes
    * - ``bw_formal_ost_cancel``
      - Removing the tail of a queue leaves the old tail in place
-     - not run
+     - FAIL at cycle 15, ``specials_ok``, 4.7 minutes
    * - ``bw_formal_ost_modify_keep``
      - A modify to the same quantity loses its place
      - FAIL at cycle 16, ``orders_ok`` and ``specials_ok``, 4.8 minutes

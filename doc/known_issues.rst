@@ -227,8 +227,8 @@ Verification gaps
        takes longer than the CI's half hour allows. The first runs of the cancel job at
        a ``BOUND`` of 16 and of the full fill at 14 were stopped undecided after 10.5
        and 8.5 minutes of solver time, and both decided once the bound was set to the
-       longest single op seen in simulation (15 and 12 cycles). The planted faults of
-       the cancel and modify-move jobs were not run. Every engine job and fault was
+       longest single op seen in simulation (15 and 12 cycles). The planted fault of
+       the modify-move job was not run. Every engine job and fault was
        run on the engine before the passing ``UNCROSS`` op and the level read-ahead,
        and none was run again on the present engine, whose harness only gained the
        new port's tie-down and the new front stage registers among the quiet
