@@ -206,8 +206,8 @@ Verification gaps
        single ops from any quiet book that meets the book's invariant (Formal proofs,
        Steps of an induction). The steps of an add, a cancel, a modify that keeps its
        place or is rejected, a full and a partial fill, an export and a purge, of one
-       quiet cycle and of reset, and the reference book's shape, are complete proofs at
-       4 handles. The step of a modify that loses its place
+       quiet cycle and of reset, and the reference book's shape, were complete proofs at
+       4 handles on the engine before the level read-ahead. The step of a modify that loses its place
        (``bw_formal_ost_modify_move``, a ``BOUND`` of 17 and a depth of 18 cycles) has
        not been run, because the time of this revision went to the other jobs, so its
        result is unknown and ``make formal`` may take long over it. Such a modify keeps
@@ -229,10 +229,19 @@ Verification gaps
        and 8.5 minutes of solver time, and both decided once the bound was set to the
        longest single op seen in simulation (15 and 12 cycles). The planted fault of
        the modify-move job was not run. Every engine job and fault was
-       run on the engine before the passing ``UNCROSS`` op and the level read-ahead,
-       and none was run again on the present engine, whose harness only gained the
-       new port's tie-down and the new front stage registers among the quiet
-       conditions.
+       run on the engine before the passing ``UNCROSS`` op and the level read-ahead.
+   * - Order store step proofs on the present engine
+     - The add and partial fill step jobs fail on the present engine, at cycles 14 and
+       12 on ``levels_ok`` (the add also on quiet), after the merge of the level
+       read-ahead (``make formal-bw_formal_ost_add``, ``make
+       formal-bw_formal_ost_fill_part``). In both traces the start state holds the
+       cache's read-ahead entries valid and waiting for a read, which the quiet
+       conditions and the invariant do not yet rule out, so the failures are most likely
+       spurious, but they have not been analysed further. The idle and reset jobs pass
+       on the present engine. The quiet conditions and the invariant must take in the
+       read-ahead (its want, wait, stale and valid flags and its entries), and every
+       step job must be run again. The simulation twin passes on the present engine with
+       seeds 1 and 2 (``make test-unit-bw_formal_ost``).
    * - Review of the passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
        op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
