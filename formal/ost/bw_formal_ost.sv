@@ -788,6 +788,15 @@ module bw_formal_ost #(
             `BW_FORMAL_CACHE.level_sibling_reg[ca])
           cache_good = 1'b0;
       end
+      if (`BW_FORMAL_CACHE.ahead_valid_reg[ca]) begin
+        cache_found = 1'b0;
+        for (cb = 0; cb < LVL_SLOTS; cb = cb + 1) begin
+          if ((level_loc[cb] == `BW_FORMAL_CACHE.ahead_location_reg[ca]) &&
+              (level_entry[cb] == `BW_FORMAL_CACHE.ahead_entry_reg[ca]))
+            cache_found = 1'b1;
+        end
+        if (!cache_found || `BW_FORMAL_CACHE.ahead_sibling_reg[ca]) cache_good = 1'b0;
+      end
       if (`BW_FORMAL_CACHE.totals_valid_reg[ca] &&
           ((`BW_FORMAL_CACHE.totals_instr_reg[ca] != {`BW_INSTR_W{1'b0}}) ||
            (`BW_FORMAL_CACHE.totals_entry_reg[ca] != totals_entry[ca])))
@@ -800,7 +809,7 @@ module bw_formal_ost #(
   localparam integer ORDER_VIEW_W = `BW_ORD_STATIC_W + `BW_ORD_QTY_W + 2 * `BW_ORD_LINK_W +
       `BW_LVL_LOC_W + `BW_OID_LOC_W;
   localparam integer KEY_VIEW_W = 1 + HW + `BW_COID_W + `BW_SESSION_W;
-  localparam integer CACHE_VIEW_W = 2 * (2 + `BW_LVL_LOC_W + `BW_LVL_ENTRY_W + 1 + `BW_INSTR_W +
+  localparam integer CACHE_VIEW_W = 2 * (4 + 2 * `BW_LVL_LOC_W + 2 * `BW_LVL_ENTRY_W + 1 + `BW_INSTR_W +
       `BW_AGG_ENTRY_W);
   localparam integer VIEW_W = FREE_VIEW_W + NUM_ORDERS * ORDER_VIEW_W + (LVL_SLOTS + LVL_STASH) *
       `BW_LVL_ENTRY_W + 32 + 2 * `BW_AGG_ENTRY_W + KEYS * KEY_VIEW_W + 16 + CACHE_VIEW_W + 16;
@@ -839,7 +848,11 @@ module bw_formal_ost #(
         `BW_FORMAL_CACHE.level_entry_reg[v],
         `BW_FORMAL_CACHE.totals_valid_reg[v],
         `BW_FORMAL_CACHE.totals_instr_reg[v],
-        `BW_FORMAL_CACHE.totals_entry_reg[v]
+        `BW_FORMAL_CACHE.totals_entry_reg[v],
+        `BW_FORMAL_CACHE.ahead_valid_reg[v],
+        `BW_FORMAL_CACHE.ahead_sibling_reg[v],
+        `BW_FORMAL_CACHE.ahead_location_reg[v],
+        `BW_FORMAL_CACHE.ahead_entry_reg[v]
       };
     end
   endgenerate
@@ -917,6 +930,7 @@ module bw_formal_ost #(
       !`BW_FORMAL_CACHE.level_wb_todo_reg && !`BW_FORMAL_CACHE.level_read_todo_reg &&
       !`BW_FORMAL_CACHE.level_probe_todo_reg && !`BW_FORMAL_CACHE.totals_wb_todo_reg &&
       !`BW_FORMAL_CACHE.totals_read_todo_reg && !`BW_FORMAL_CACHE.totals_wait_reg &&
+      (`BW_FORMAL_CACHE.ahead_want_reg == 2'b00) && (`BW_FORMAL_CACHE.ahead_wait_reg == 2'b00) &&
       (`BW_FORMAL_CACHE.level_count_reg == 2'd0);
 
   wire tables_idle =
