@@ -538,13 +538,12 @@ stash index only matters for a level placed in the stash, and the stash stays em
 at this size, which the proof checks.
 
 After the merge of the passing ``UNCROSS`` op and the level read-ahead into the
-engine, the idle and reset jobs were run again on the present engine and passed, in
-1.0 minute each. The add and partial fill jobs fail on it, at cycles 14 and 12 on
-``levels_ok``, and the add also on quiet (Known issues, Order store step proofs on
-the present engine). The start state of both traces holds read-ahead level entries
-of the cache that are valid and still wait for a read, which no quiet engine does,
-and the quiet conditions and the invariant do not yet cover the read-ahead. The
-other order store jobs and the planted faults were not run on the present engine.
+engine, the quiet conditions also hold no wanted or awaited read-ahead, and
+``cache_ok`` also states that every held read-ahead entry is what its way holds. The
+idle and reset jobs were run again on the present engine and passed, in 1.0 minute
+each. The add and partial fill jobs fail on it, at cycles 14 and 12 on ``levels_ok``
+(Known issues, Order store step proofs on the present engine). The other order store
+jobs and the planted faults were not run on the present engine.
 
 Queue proof from reset
 ----------------------

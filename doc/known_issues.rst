@@ -234,14 +234,16 @@ Verification gaps
      - The add and partial fill step jobs fail on the present engine, at cycles 14 and
        12 on ``levels_ok`` (the add also on quiet), after the merge of the level
        read-ahead (``make formal-bw_formal_ost_add``, ``make
-       formal-bw_formal_ost_fill_part``). In both traces the start state holds the
-       cache's read-ahead entries valid and waiting for a read, which the quiet
-       conditions and the invariant do not yet rule out, so the failures are most likely
-       spurious, but they have not been analysed further. The idle and reset jobs pass
-       on the present engine. The quiet conditions and the invariant must take in the
-       read-ahead (its want, wait, stale and valid flags and its entries), and every
-       step job must be run again. The simulation twin passes on the present engine with
-       seeds 1 and 2 (``make test-unit-bw_formal_ost``).
+       formal-bw_formal_ost_fill_part``). The first traces started with the cache's
+       read-ahead entries valid and waiting for a read. The harness now counts no wanted
+       or awaited read-ahead among the quiet conditions and asserts that every held
+       read-ahead entry is what its way holds, which the simulation twin passes with
+       seeds 1 and 2 (``make test-unit-bw_formal_ost``) and the idle job passes with.
+       The partial fill job still fails at cycle 12, and in its trace ``levels_ok``
+       breaks at cycle 3, before the op commits. That trace has not been analysed, so it
+       is not known whether the failure is spurious or a fault of the engine. The add
+       job was not run again. The idle and reset jobs pass on the present engine, and
+       every other step job must be run again on it.
    * - Review of the passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
        op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
