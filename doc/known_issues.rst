@@ -74,6 +74,14 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
+   * - Planted test bug M87 survives
+     - M87 sets the order-ID request's reserve flag on a delete from the order
+       store's front stage. The order-ID table reads that flag only together with a
+       lookup, so the mutant cannot change what the engine does, and its test
+       (``make test-unit-bw_eng``) passes with it. No equivalence job proves this:
+       the difference is visible at ``bw_ost_front``'s port and vanishes only inside
+       ``bw_oid``, and the table's two waivers are used by M27 and M82. It is listed in
+       ``dv/known_failures.txt``, so ``make mutants`` reports it without failing.
 
 Features not built in this release
 ==================================
@@ -125,7 +133,12 @@ Limits of the design
        The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
        table section of the interface specification allows. Found with the reference
        model of the level table bench; the bench's full-size case uses consecutive
-       ticks.
+       ticks. The order of the adds matters too: the book of ``io_levels_full`` (32
+       ticks a side below and above the reference on every instrument) is placed
+       whole when it is added one instrument after another, but 888 of its 16,384
+       levels find no slot at full size when it is added one tick after another
+       across all instruments, in the model and in the block alike (a full-size run
+       of the test with that order).
    * - Ends that fire while 8 generations wait
      - The phase control keeps ends that are due while its op output is stalled in
        up to 8 generations, oldest first, so a later end never overtakes a waiting
@@ -244,12 +257,15 @@ Verification gaps
        is not known whether the failure is spurious or a fault of the engine. The add
        job was not run again. The idle and reset jobs pass on the present engine, and
        every other step job must be run again on it.
-   * - Review of the passing ``UNCROSS`` op
-     - The ``UNCROSS`` lane of the phase unit and the order store's slot and parked
-       op, which let an ``UNCROSS`` op pass other instruments' ops (Engine ops in the
-       microarchitecture document), have not yet been reviewed by a reviewer with no
-       part in them. The checkers of both units assert the order of each
-       instrument's ops, and the order store proof does not send ``UNCROSS`` ops.
+   * - Passing ``UNCROSS`` op
+     - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
+       by a reviewer with no part in them (DR-46 to DR-51 of the design review). The
+       order store proof does not send ``UNCROSS`` ops, and no test drives the seven
+       open ``UNCROSS`` ops that the arbiter's count allows for (four in the engine
+       and three notices behind a message that egress holds). The swap of an
+       ``UNCROSS`` op past a next op of no instrument is checked only by the book
+       engine checker. A reject of a known instrument for an upstream reason still
+       holds back that instrument's ``UNCROSS`` op, as its own record would.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
@@ -366,5 +382,5 @@ Timing and layout
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order
        store, the op arbiter and allocation were not run again on release 1.1. The
        figures of the test, coverage, mutant and formal targets of release 1.1 are
-       not yet in the README. ``random_kinds`` at full size is in the run list and
-       had not been run before this revision.
+       not yet in the README. ``random_kinds`` at full size fails on the engine
+       checker (above).
