@@ -919,7 +919,7 @@ module bw_formal_ost #(
       (`BW_FORMAL_APPLY.u_writes.queue_created_stash == 3'd0);
 
   wire engine_idle =
-      !u_eng.u_arb.op_valid_reg && (u_eng.u_arb.inside_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_front.next_valid &&
+      !u_eng.u_arb.op_valid_reg && (u_eng.u_arb.inside_reg == 4'd0) && !`BW_FORMAL_DECIDE.u_front.next_valid &&
       !`BW_FORMAL_DECIDE.u_front.first_valid_reg && !`BW_FORMAL_DECIDE.u_front.park_valid_reg &&
       (`BW_FORMAL_DECIDE.u_seq.state_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_seq.oid_pending_reg &&
       !`BW_FORMAL_DECIDE.u_seq.delete_todo_reg &&
@@ -931,7 +931,8 @@ module bw_formal_ost #(
       !`BW_FORMAL_CACHE.level_probe_todo_reg && !`BW_FORMAL_CACHE.totals_wb_todo_reg &&
       !`BW_FORMAL_CACHE.totals_read_todo_reg && !`BW_FORMAL_CACHE.totals_wait_reg &&
       (`BW_FORMAL_CACHE.ahead_want_reg == 2'b00) && (`BW_FORMAL_CACHE.ahead_wait_reg == 2'b00) &&
-      (`BW_FORMAL_CACHE.level_count_reg == 2'd0);
+      (`BW_FORMAL_CACHE.ahead_stale_reg == 2'b00) && !`BW_FORMAL_CACHE.capture_wait_reg &&
+      (`BW_FORMAL_CACHE.level_count_reg == 2'd0) && (`BW_FORMAL_CACHE.seq_count_reg == 2'd0);
 
   wire tables_idle =
       u_eng.u_oid.init_done_reg && !u_eng.u_oid.s1_valid_reg && !u_eng.u_oid.s2_valid_reg &&
