@@ -16,13 +16,10 @@ You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
 bounded-out job counts as a failure. The order store jobs and ``bw_formal_free``
-were run with ``make formal-<job>``, two at a time, on an eight-core machine that
-other builds kept at a load of about 20. Their times in the table below are the
-process time of one job, front end included, and their wall times were about twice
-as long. The order store jobs ran on the engine before the passing ``UNCROSS`` op
-and the level read-ahead. For the present engine their harness only ties the new
-port down and counts the new front stage registers among the quiet conditions, and
-the jobs run again on it are named under Order store. The other jobs were not run for this revision. The
+were run on the present engine with ``make formal-<job>``, three at a time, on an
+eight-core machine that other builds kept at a load of about 15. Their times in the
+table below are the process time of one job, front end included, and their wall
+times were about a fifth longer. The other jobs were not run for this revision. The
 allocation jobs last passed for the IO pass, with the times given under Allocation,
 and the bound they prove holds for an allocation that no other uncross interrupts:
 each uncross that starts during it pauses its walker ops until that uncross's
@@ -124,19 +121,19 @@ Proofs
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 15 cycles, to the end of the op
-     - 4.8
+     - 4.7
      - PASS
    * - ``bw_formal_ost_cancel``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 16 cycles, to the end of the op
-     - 11.5
+     - 8.7
      - PASS
    * - ``bw_formal_ost_modify_keep``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 17 cycles, to the end of the op
-     - 6.5
+     - 5.6
      - PASS
    * - ``bw_formal_ost_modify_move``
      - ``bw_eng``, 4 handles, one op from any quiet book
@@ -148,31 +145,31 @@ Proofs
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 7.3
+     - 6.9
      - PASS
    * - ``bw_formal_ost_fill_part``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 6.0
+     - 5.7
      - PASS
    * - ``bw_formal_ost_export``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 7.3
+     - 6.4
      - PASS
    * - ``bw_formal_ost_purge``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 7.5
+     - 10.2
      - PASS
    * - ``bw_formal_ost_book_record``
      - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 6.0
+     - 3.9
      - PASS
    * - ``bw_formal_ost_book_run``
      - the reference book alone, one fill, purge or export from any book in shape
@@ -465,7 +462,8 @@ queue, once, and in exactly one order-ID slot, and no free handle is named by a
 queue, a level or an order-ID entry. The invariant that a job assumes is these
 properties, the book's own shape, and quiet: every op has its message, the
 sequencer is idle, no ``UNCROSS`` op is inside the engine, no cached level or total
-is dirty, no write-back, deferred tail link or queued write is pending, and every
+is dirty, no write-back, deferred tail link or queued write is pending, no level
+read-ahead is wanted or in flight, no replacement waits for the victim buffer, and every
 pipeline, FIFO and request queue of the engine and its tables is empty, each FIFO
 with equal pointers, the table clears are done and the bitmap walkers are idle.
 
@@ -537,13 +535,17 @@ registers. The script deletes them, and the registers then drive those nets. The
 stash index only matters for a level placed in the stash, and the stash stays empty
 at this size, which the proof checks.
 
-After the merge of the passing ``UNCROSS`` op and the level read-ahead into the
-engine, the quiet conditions also hold no wanted or awaited read-ahead, and
-``cache_ok`` also states that every held read-ahead entry is what its way holds. The
-idle and reset jobs were run again on the present engine and passed, in 1.0 minute
-each. The add and partial fill jobs fail on it, at cycles 14 and 12 on ``levels_ok``
-(Known issues, Order store step proofs on the present engine). The other order store
-jobs and the planted faults were not run on the present engine.
+The level read-ahead adds state to the cache that a quiet engine must not hold. The
+quiet conditions include no wanted, awaited or stale read-ahead, no replacement
+waiting for the victim buffer and no level read of the cache in flight, and
+``cache_ok`` also states that every held read-ahead entry is what its way holds.
+Before the wait for the victim buffer was among them, the partial fill job failed at
+cycle 12 on ``levels_ok``. Its trace started with that wait set and the victim
+buffer holding a level entry of all ones, which the cache wrote to the level table
+in cycle 1, before the op had committed. An engine never holds that state at a
+quiet point, because the cache stays busy for the op that set the wait until the
+waiting entry has been written back, so the failure was a gap in the harness and
+not a fault of the engine.
 
 Queue proof from reset
 ----------------------
