@@ -25,18 +25,20 @@ Failing checks and missed targets
    * - Decision latency and ``tready`` against wide ends
      - ``tready_ends`` fails at both sizes. While other instruments' records
        arrive at full rate, the ends that the budget holds publish their result
-       after L + 64. A book that ends alone gives @ALONE@ for L of 454 to 2,000,
-       against L + 47 for one end of the same kind of book with no records arriving,
-       and a book whose end comes L + 100 cycles after another book's end gives
-       @BEHIND@ (``make top-tready_ends-layout-1``, ``make top-tready_ends-full-1``).
-       Most of the miss comes before the end fires (DR-46). An end fires once every
-       record stamped below it has passed the phase check, whatever its instrument,
-       and under the feed that takes 29 to 36 cycles after the end is reached, 67 to
-       83 behind another book's scan, against 3 with no feed. At full size, four books
-       of 1,000 prices that end on chains of eight extensions keep ``tready`` low on
-       @TREADY_FULL@, against the 2% target. At the layout size two books of 454
-       prices give @TREADY_LAYOUT@. This is the limit Records wait while an uncross
-       is decided.
+       after L + 64. A book that ends alone gives L + 73 to L + 86 for L of 454 to
+       2,000, against L + 47 for one end of the same kind of book with no records
+       arriving, and a book whose end comes L + 100 cycles after another book's end
+       gives L + 116 to L + 137 (``make top-tready_ends-layout-1``,
+       ``make top-tready_ends-full-1``). Most of the miss comes before the end fires
+       (DR-46). An end fires once every record stamped below it has passed the
+       phase check, whatever its instrument. The review traced that wait at 29 to
+       36 cycles under the feed, and 67 to 83 behind another book's scan, against 3
+       with no feed. At full size, four books of 1,000 prices that end on chains of
+       eight extensions keep ``tready`` low on 5.775% of 1,493,406 cycles, with a
+       longest stretch of 3,961 cycles when all four end in one cycle, against the
+       2% target. At the layout size two books of 454 prices give 1.624% of
+       1,297,045 cycles, with a longest stretch of 817 cycles. This is the limit
+       Records wait while an uncross is decided.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
@@ -327,11 +329,11 @@ Timing and layout
    * - Full size placed in part
      - ``make pnr-full`` places the two largest storage arrays at full size (the
        order store's static fields and the order-ID table), and both meet 2.5 ns at
-       the slow corner, the static fields with only 62 ps to spare on the address
+       the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.69 ns on the same unbuffered address nets
+       report before placement shows -2.86 ns on the same unbuffered address nets
        (Layout, section Full size), while its estimate of the layout meets 2.5 ns
-       with 104 ps to spare on a phase control path.
+       with 70 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -340,9 +342,8 @@ Timing and layout
        assumes 150 ps of clock latency against the engine's 0.7 ns to 0.9 ns
        (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
-     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 74,000,
-       48,000 and 59,000 synthesized cells, and ``bw_ost`` grows from 32,000 to
-       53,000 cells in the layout (``make pnr``).
+     - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 139,000,
+       48,000 and 64,000 synthesized cells on release 1.1 (``make pnr``).
    * - Register file offsets found by trial
      - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
        macro are those of one or two macros per orientation that routed clean in
@@ -372,11 +373,6 @@ Timing and layout
        clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
        fix lies in the port constraints of the reset-gated outputs (Layout, section
        Release 1.1 runs).
-   * - Level read ahead not timed
-     - The read ahead adds a select of the read-ahead entry to the fill's read
-       cycle in ``bw_ost_cache``, a location compare to the level port's write
-       path and wider walker queues in ``bw_alc_walker``. Neither synthesis nor the
-       layout of ``bw_ost`` and ``bw_alc`` was run on it.
    * - Release 1.1 figures not yet collected
      - The full-size synthesis (``make synth``), the full-size arrays (``make
        pnr-full``), the netlist runs (``make netlist``) and the layout of the order

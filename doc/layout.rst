@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 327,458 cells at that size (``make netlist``), far
+The whole block synthesizes to 422,617 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -454,10 +454,14 @@ The unit table above was measured on release 1.0. For release 1.1, ``make pnr
 UNITS="bw_ing bw_prc bw_csr bw_lvl bw_agg bw_bmp bw_ind bw_egr bw_oid bw_unx
 bw_ctl"`` was run on revision ``6f83595``, and all 11 units pass: every net routed,
 no DRC violation, no negative slack at WC or BC, and each routed netlist equal to its
-RTL. Of their RTL only ``bw_ctl_ends`` changed after that revision (the ordered
-firing of waiting ends), so the ``bw_ctl`` row is of the earlier phase control. The
-order store (``bw_ost``), the op arbiter (``bw_eng_arb``) and allocation (``bw_alc``)
-were not placed again on release 1.1.
+RTL. Allocation was placed again after its level read ahead, on revision
+``b2432e1`` (``make pnr UNITS=bw_alc``, 3 minutes with two cores). The phase
+control, the op arbiter and the order store, whose RTL changed last, were placed on
+the release revision ``8cb0d15`` (``make pnr UNITS="bw_ctl bw_eng_arb bw_ost"``,
+13 minutes with two cores for each of two units at a time). All four pass in the
+same way. The other ten units' RTL is the same on the release revision as on the
+revision of their rows, but for the new fields of a fill op's auxiliary word, which
+they do not use.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +474,7 @@ were not placed again on release 1.1.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
+     - Revision
    * - ``bw_agg``
      - 6,197
      - 9,710
@@ -478,6 +483,16 @@ were not placed again on release 1.1.
      - 55.00
      - 1148.07
      - 21.25
+     - ``6f83595``
+   * - ``bw_alc``
+     - 25,829
+     - 28,913
+     - 0
+     - 234.27
+     - 28.13
+     - 749.78
+     - 11.29
+     - ``b2432e1``
    * - ``bw_bmp``
      - 28,557
      - 31,540
@@ -486,6 +501,7 @@ were not placed again on release 1.1.
      - 48.80
      - 994.15
      - 13.48
+     - ``6f83595``
    * - ``bw_csr``
      - 13,192
      - 15,055
@@ -494,14 +510,16 @@ were not placed again on release 1.1.
      - 49.09
      - 1140.49
      - 10.80
+     - ``6f83595``
    * - ``bw_ctl``
-     - 59,708
-     - 83,255
+     - 63,557
+     - 88,389
      - 10
-     - 392.00
-     - 60.81
-     - 1137.15
-     - 20.19
+     - 426.43
+     - 51.91
+     - 1134.01
+     - 9.06
+     - ``8cb0d15``
    * - ``bw_egr``
      - 7,186
      - 7,914
@@ -510,6 +528,16 @@ were not placed again on release 1.1.
      - 59.26
      - 1475.18
      - 6.53
+     - ``6f83595``
+   * - ``bw_eng_arb``
+     - 1,949
+     - 4,329
+     - 0
+     - 894.69
+     - 70.34
+     - 1073.80
+     - 8.00
+     - ``8cb0d15``
    * - ``bw_ind``
      - 23,712
      - 25,853
@@ -518,6 +546,7 @@ were not placed again on release 1.1.
      - 44.17
      - 986.75
      - 8.63
+     - ``6f83595``
    * - ``bw_ing``
      - 20,636
      - 22,586
@@ -526,6 +555,7 @@ were not placed again on release 1.1.
      - 43.07
      - 1195.78
      - 14.26
+     - ``6f83595``
    * - ``bw_lvl``
      - 14,284
      - 22,529
@@ -534,6 +564,7 @@ were not placed again on release 1.1.
      - 59.77
      - 1163.83
      - 15.92
+     - ``6f83595``
    * - ``bw_oid``
      - 8,574
      - 13,117
@@ -542,6 +573,16 @@ were not placed again on release 1.1.
      - 44.89
      - 1031.90
      - 9.82
+     - ``6f83595``
+   * - ``bw_ost``
+     - 39,970
+     - 66,050
+     - 11
+     - 115.62
+     - 30.52
+     - 724.38
+     - 1.82
+     - ``8cb0d15``
    * - ``bw_prc``
      - 47,693
      - 62,014
@@ -550,6 +591,7 @@ were not placed again on release 1.1.
      - 33.00
      - 1138.34
      - 6.91
+     - ``6f83595``
    * - ``bw_unx``
      - 139,001
      - 168,483
@@ -558,6 +600,7 @@ were not placed again on release 1.1.
      - 33.16
      - 917.20
      - 8.75
+     - ``6f83595``
 
 The bitmap unit doubles its row for the four occupancy planes (7 macros in place of
 4), and the scan unit doubles its start view (64 register files in place of 32).
@@ -629,15 +672,68 @@ ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, wit
 total negative slack of -428.05 ps in the flow's final report. The same paths meet
 BC setup with 428 ps to spare.
 
-The full size was synthesized again on the same revision (``make synth``). It gives
-691,308 cells, of them 139,391 registers and 423 macros, and 1.305 mm² of cell and
-macro area, where release 1.0 gave 556,797 cells, 112,942 registers and 1.258 mm².
-The estimate of the layout that synthesis makes meets the 2.5 ns clock at the slow
-corner with 87 ps to spare. The report on the unbuffered netlist shows a WNS of
--2,948.55 ps and a TNS of -4,844,200 ps, with the worst paths from the op register
-of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of
-its static field macros, the macro address fanout described in section Full size.
-The run took 29 minutes on one core of a loaded machine.
+The full size was synthesized on the release revision ``8cb0d15`` (``make synth``).
+It gives 707,604 cells, of them 142,296 registers, and 423 macros (344
+``fakeram7_2048x39``, 13 ``fakeram7_256x256`` and 66 ``fakeregfile_128x64``), with
+1,307,510 um² of cell and macro area, where release 1.0 gave 556,797 cells, 112,942
+registers and 1.258 mm². The estimate of the layout that synthesis makes meets the
+2.5 ns clock at the slow corner with 70 ps to spare. The report on the unbuffered
+netlist shows a WNS of -2,858.81 ps and a TNS of -3,341,118 ps, with the worst paths
+from the op register of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to
+the address pins of its static field macros, the macro address fanout described in
+section Full size. The run took 13 minutes on one core of a loaded machine.
+
+The largest arrays at full size were placed again on revision ``b2432e1`` (``make
+pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
+is that of the release revision. The static order fields now hold the order class
+as well and are 156 bits wide. Both units pass, with no DRC violation, every net
+routed, no negative slack at WC or BC, and each routed netlist equal to its RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - Macros
+     - Cell and macro area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bw_ram_sp``
+     - 1,220
+     - 12,152
+     - 64
+     - 219,197
+     - 61.39
+     - 144.87
+     - 967.51
+     - 89.57
+   * - ``bw_oid``
+     - 10,360
+     - 25,497
+     - 96
+     - 330,142
+     - 116.25
+     - 51.11
+     - 874.97
+     - 12.27
+
+The order-ID table's RTL has not changed since release 1.0, and it gives the same
+figures as there. The worst WC setup path of ``bw_ram_sp`` now runs from the write data
+input (``wdata[68]``) to a write data pin of a macro in a far row (``wd_in[29]`` in
+row 11), padded for hold like the address path above, and meets 2.5 ns with 61.39 ps
+to spare.
+
+The synthesized netlist of the whole top at the layout size was simulated on the
+release revision ``8cb0d15`` (``make netlist``, 11 minutes on a loaded machine).
+Synthesis gives 422,617 cells, of them 103,145 registers, and 148 macros. ``smoke``
+(4 records, 11 messages) and the ``random`` session of seed 1 (9,957 records, 13,332
+messages, 65 uncrosses) pass, with every message matching the model. The reset
+check from unknown values passes: with ``rst_n`` low for one cycle, every control
+output is known in all 2,000 cycles after it, and ``STATUS`` bit 0 is set 513
+cycles after reset.
 
 Whole top
 =========
