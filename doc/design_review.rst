@@ -11,7 +11,13 @@ working a busy instrument through the start view. A review of the release's last
 changes (the light-op bursts of the op arbiter, the band-indexed start view and the
 time of day sample registers) by a reviewer who had no part in them added DR-25 to
 DR-28. Two reviews of the allocation head stage and its job queue, by reviewers who
-had no part in them, added DR-29 to DR-36. The covering column
+had no part in them, added DR-29 to DR-36. The auction kinds and the closing-only
+and imbalance-only orders of release 1.1 were reviewed before their design by a
+reviewer with no part in them, who worked books with IO orders through the scan and
+the allocation, and added DR-37 to DR-40. A reviewer with no part in it worked
+cases through the arbiter's window around an uncross, the change made for the
+auction result behind a presented export op, and added DR-41 to DR-45. The covering
+column
 names the unit test case (``make test-unit-<unit>``) or the top-level test
 (``make test-top``, listed in ``dv/top/tests.txt``) that exercises the fix.
 
@@ -337,3 +343,101 @@ names the unit test case (``make test-unit-<unit>``) or the top-level test
      - Stated in the microarchitecture document; the export has no rate target
        under other traffic.
      - top: ``latency_export`` (the export's end moves 393 cycles for ten ends of L = 2)
+   * - DR-37
+     - Regular buys of 500 at index 2000 and 500 at 1030, a regular sell of 600 at
+       1030, and IO buys of one lot at every index from 1031 to 1999. With one
+       bitmap bit for both classes the buy walker probes 969 IO-only ticks between
+       its first and its second fill, 3 reports in about 975 cycles against one
+       every 2.
+     - high
+     - One occupancy plane per class and side, each with its summary. The scan walks
+       the union of the four planes, and each walker searches only the plane of its
+       own class, so it never visits a tick of the other class.
+     - top: ``io_alloc_rate`` (the same book with 150 orders on each regular level:
+       the IO-only ticks cost nothing, 2.004 cycles per report with and without
+       them, which misses the target by the 2 cycles of a move between two deep
+       levels, listed in the known issues; an alternating book of regular and IO
+       levels, 2.000), ``random_kinds``, ``feed_kinds``; the book monitor compares
+       all four planes
+   * - DR-38
+     - A CO add in an opening auction whose client order ID is live on its session.
+       Code order gives ``DUPLICATE_ID`` (18), while the class is refused first with
+       a code above 22, and ``STORE_FULL``, ``ID_TABLE_FULL`` and ``HOLD_FULL``
+       diverge the same way.
+     - medium
+     - The specification states the check order: the class codes 23 to 25 run after
+       ``HOLD_FULL`` and before ``MODIFY_CHANGE``, as the one exception to code
+       order, decided at the phase check or at replay.
+     - top: ``class_refusals`` (the class code ahead of a duplicate and an unknown
+       ID, a changed class, a full order-ID table and a full order store, and the CO
+       adds past a full hold queue refused with ``HOLD_FULL``), ``class_book``
+       (held records checked against the kind an ``OPEN`` ahead of them set),
+       ``feed_kinds``
+   * - DR-39
+     - The indicative message has one free byte, so publishing the extra volume could
+       not be met without changing a field, and the model and the design would pick
+       different encodings.
+     - medium
+     - An indicative publishes p0, V and the remaining imbalance in its existing
+       fields, and the extra volume is not published.
+     - top: ``ind_kinds`` (ten books checked against the model and by hand, and
+       again after changes to IO orders alone); every indicative of the tests with
+       IO orders is checked against the model
+   * - DR-40
+     - 4,096 price levels each holding one regular and one IO order take 8,192
+       entries, so the next add at a new price is refused with
+       ``LEVEL_TABLE_FULL`` while only 4,096 price levels are live, below the
+       required 8,192.
+     - medium
+     - ``NUM_LEVELS`` counts price levels (instrument, side, band index) of either
+       class, and the level table's ways stay at most half full.
+     - top: ``io_levels_full`` at the layout size (1,024 price levels of two levels
+       each accepted, ``LEVELS_LIVE`` reads 1,024, a new price level of either class
+       refused, a regular level beside a live IO level accepted) and at full size
+       (8,192)
+   * - DR-41
+     - Another instrument's held records replay at full rate (an add and a cancel
+       of one key, about 7 cycles per op) while a third instrument exports. An end
+       with L = 2 finds up to eight record ops and one owed light op ahead of its
+       ``UNCROSS`` op, about 63 cycles to its commit against about 10 when idle,
+       so its result comes near L + 100 even with the auction op granted at once.
+     - high
+     - Not fixed in this release. The auction op no longer waits behind a
+       presented export op or record ops, which took the worst end from L + 502 to
+       L + 98. Meeting the budget needs the ``UNCROSS`` op to overtake other
+       instruments' queued record ops in the phase control and the order store.
+       Listed in the known issues.
+     - top: ``latency_replay`` (listed as a known failure)
+   * - DR-42
+     - With records held for a whole scan, an end with L = 800 lets a full-rate
+       feed fill the record path, and the next end (L = 2) finds seven record ops
+       ahead of its ``UNCROSS`` op, about L + 80.
+     - high
+     - Not fixed in this release; records wait from the ``UNCROSS`` grant until
+       the auction op's grant. Listed in the known issues with DR-43.
+     - none (listed in the known issues)
+   * - DR-43
+     - Records stop for L + 35 to L + 65 cycles per end, so a chain of 256
+       extensions of a book with L = 2,048 holds ingress for about 500,000 cycles,
+       and 18 such ends use the 2% ``tready`` budget of a 200,000-record run.
+     - medium
+     - Not fixed in this release. ``export_wait`` (one end with L near 2,000)
+       keeps ``tready`` low on 0.3% of its cycles; no test runs a chain of wide
+       ends under a full-rate feed. Listed in the known issues.
+     - top: ``export_wait`` (full size)
+   * - DR-44
+     - Before an ``UNCROSS`` notice a ``FILL`` and another instrument's ``UNCROSS``
+       wait at once, and two rules of the window each grant one of them.
+     - low
+     - The microarchitecture document, section Engine ops, states one order for
+       the window, and the engine checker asserts the record and light-op bounds.
+     - unit: ``bw_eng``; top: ``latency_replay``, ``latency_export``
+   * - DR-45
+     - An end with egress held low for 200 cycles, or two ends in one cycle of which
+       the first scanned has L = 500, cannot meet L + 64 although the budget's
+       stated conditions hold.
+     - low
+     - The budget in the interface specification now also requires egress ready
+       and no other uncross whose end came earlier or in the same cycle still
+       undecided.
+     - top: ``latency``, ``same_end_two``

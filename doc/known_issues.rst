@@ -22,6 +22,24 @@ Failing checks and missed targets
        That reading of "sustains" was chosen after the first runs, which measured
        over all reports and gave 2.003 cycles per report in both books against the
        target of 2. Both figures are printed (``make test-top``).
+   * - Allocation rate across a move between deep levels
+     - ``io_alloc_rate`` fails. On the DR-37 book, with 150 orders on each regular
+       level, allocation gives one report every 2.004 cycles over the middle 80% of
+       its 600 reports (2.007 over all), against one every 2 cycles. The IO-only
+       ticks cost nothing: the same book without its IO orders gives the same
+       figures. The 2 cycles are lost where a side moves from one level of several
+       orders to the next, because the first fill at the new level finds its level
+       entry outside the engine's cache and waits 3 cycles for the read, and the
+       order store has no spare port to win the cycles back. Release 1.0 has the
+       same loss, which ``alloc_rate`` does not reach (one level a side, or one
+       order a level). The fix is to carry the level's location in the fill op so
+       that the engine reads it ahead (``make top-io_alloc_rate-layout-1``).
+   * - Decision latency behind a replaying hold list
+     - ``latency_replay`` fails. While one instrument's held records replay into
+       the engine and another instrument's export has begun, 10 of 12 ends of a
+       book with L = 2 publish their auction result 86 to 100 cycles after the end,
+       against L + 64 = 66 (``make top-latency_replay-layout-1``). This is the limit
+       below, Decision behind a full record path.
 
 Features not built in this release
 ==================================
@@ -37,14 +55,47 @@ Limits of the design
 
    * - Limit
      - Reason
-   * - Auction op behind a presented export op while records stream
-     - The allocation unit holds its walker ops from an ``UNCROSS`` notice,
-       but an export or purge op that its op queue already presents to the engine
-       stays ahead of the auction op. While record ops keep the engine's arbiter
-       busy (a hold list replaying after another instrument's uncross, for
-       example), that light op gets only one grant in 32, so the auction result
-       can come later than L + 64. This was found by reading the design, and no
-       test measures it.
+   * - Decision behind a full record path
+     - An end whose ``UNCROSS`` op finds the record path full, as a hold-list
+       replay leaves it, waits for the record ops queued ahead of it. Up to eight
+       can be there (the phase unit's execute stage and op queue, the arbiter's
+       register, and the order store's op queue, next op and current op), with one
+       light op owed its grant. An add followed by a cancel of the same order
+       takes about 7 cycles at the order store, so this wait alone exceeds the 16
+       cycles that the budget leaves over the idle path. The auction op no longer
+       waits behind the allocation op presented ahead of it, nor behind record ops
+       (Engine ops in the microarchitecture document), which took ``latency_replay``
+       from L + 502 to L + 98. Meeting the budget here needs the ``UNCROSS`` op,
+       and the auction op, to overtake other instruments' queued record ops in the
+       phase unit and the order store, or a replay that cannot fill the record path.
+   * - Records wait while an uncross is decided
+     - From the grant of an ``UNCROSS`` op until its auction or extension op is
+       granted, about L + 35 cycles or more, other instruments' record ops wait.
+       Ingress holds 32 records, about 250 cycles of a full-rate feed, so by that
+       count ``s_axis_tready`` drops during the scan of a book with more than about
+       200 prices, and a run of ends holds records through all their scans. No test
+       measures a full-rate feed against such an end; ``export_wait`` has one, whose
+       longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
+   * - Price levels with two levels each depend on the hash
+     - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a
+       regular and an IO level fills half of the level table's entries. Whether all of
+       them find a slot depends on how their keys hash: the level table's reference
+       model places 1,024 such price levels at the layout size and 8,192 at full size
+       for books of consecutive band indices, but refuses 4 of 2,048 levels at the
+       layout size for 16 instruments with ticks three apart on both sides (both
+       buckets and the stash full), and 888 of 16,384 at full size for ticks 31 apart.
+       The add that finds no slot is rejected with ``LEVEL_TABLE_FULL``, as the level
+       table section of the interface specification allows. Found with the reference
+       model of the level table bench; the bench's full-size case uses consecutive
+       ticks.
+   * - Ends that fire while 8 generations wait
+     - The phase control keeps ends that are due while its op output is stalled in
+       up to 8 generations, oldest first, so a later end never overtakes a waiting
+       one. An end that becomes due while 8 generations already wait joins the
+       youngest, and that generation is taken in instrument order, so its uncross
+       can start ahead of one whose end fired a few cycles earlier. This takes nine
+       distinct end times reached during one stall of the op output. Found by
+       reading the design; no test reaches it.
    * - Sparse allocation has no slack
      - With every order alone on its level, one fill every 2 cycles uses the level
        table and bitmap ports fully. Any other traffic on them during an allocation
@@ -104,24 +155,38 @@ Verification gaps
      - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
        22 cycles) at narrowed widths and cover chains of up to two evictions, and the
        allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). The order store queue proof
+       order fully displayed (Formal proofs, Allocation). With one regular and one IO
+       order a side the allocation proof is bounded to 20 cycles, short of its
+       35-cycle step bound, so the bound with IO orders rests on the simulation twin
+       (``make test-unit-bw_formal_alc``), and the two-order job is bounded to 22
+       cycles, short of the 25 of release 1.0. The order store queue proof
        is bounded to 16 cycles from reset. It checks the book, with the free list,
        level placement and cache contents, at every calm cycle with empty pipelines,
        and the first such point with a live order comes at cycle 15, so it reaches
        single record ops only. A fill would need about 27 cycles, and a proof started
        from any quiet book did not decide within 10 minutes. Op sequences, and fills,
        purges and modifies of a resting order, are checked only by the proof's
-       simulation twin (``make test-unit-bw_formal_ost``).
-   * - Arbiter rule for an ``UNCROSS`` op in the engine unit test
-     - The engine unit test sends ``UNCROSS`` ops only on the allocation input, so the
-       arbiter's rule that an ``UNCROSS`` record op ends a light-op burst, and its
-       bound assertion, are reached only at the top level. A copy with the rule
-       undone was caught only by ``latency_export`` (Design review, DR-35).
+       simulation twin (``make test-unit-bw_formal_ost``). Step proofs of each store
+       and order-ID op from any quiet book that satisfies the book's invariant were
+       begun for this release and are not finished, so none of them is a job of
+       ``make formal``, and the store and hash keep the bounded jobs above. The
+       order class is not among the fields these proofs read.
    * - Counter wrap and same-cycle interrupt set and clear
      - ``COUNTER_WRAP`` needs 2^32 rejects of one reason and the specification gives
        no way to load a counter, so no top-level test wraps one. The interrupt set
        cycle of an event is not visible at the ports, so no top-level test lands a
        clear in it. Both are tested only by the ``bw_csr`` unit test.
+   * - Late writes of cached book entries
+     - The book monitor holds every write of a level, totals or bitmap entry to the
+       value of an op that had committed by then, and takes the op's first order store
+       write as the earliest cycle of its commit. It cannot see when the engine queued
+       a write-back, so a write of a value older than the last committed op passes
+       when a later write brings the entry up to date. An op that writes no order
+       store entry before its message (the export of an order alone on its level)
+       gives no commit cycle, so a write of its value is accepted at any time. An
+       order store entry may skip a queued value when both writes come before their
+       messages, because the deferred tail link merges two changes of a next link that
+       way. Only order-ID entries must write every value.
    * - Stash entries in the book monitor
      - The stash entries of the order-ID and level tables are flops, so the book
        monitor does not see them. It walks the orders behind them and checks the
@@ -131,19 +196,6 @@ Verification gaps
        cycles (``smoke`` ends with one), so its RAM copy is not the book there. The
        book monitor compares such a row through the changes the unit accepted on
        its engine port.
-   * - Passing wrong values in cached book entries
-     - The engine caches level, totals and bitmap entries, so the book monitor lets
-       their queued values merge. A write of a wrong value to such an entry is taken
-       as a merged step when the model reaches that value later. A run that showed
-       the monitor one level write with an order count one too high passed
-       ``close_large``, because the next order at that level gave the level that
-       count. Only a wrong value that stays, or one the model never reaches, fails.
-   * - Handle of an order-ID entry
-     - The book monitor compares the handle an order-ID way entry holds only at
-       checkpoints, with the handles of the live orders. A wrong handle written for
-       an order that leaves the book before the next checkpoint is not seen. A run
-       that showed the monitor one order-ID write with another handle passed
-       ``close_large``, whose orders are purged before its only checkpoint.
    * - Commands near an end
      - The specification leaves the outcome free for a command written less than
        1,000 ns before its instrument's end. ``end_commands`` and
@@ -209,17 +261,21 @@ Timing and layout
      - The unit, full-size and whole-top results of the layout document were
        measured on the RTL of revision ``1160e7d``. The whole engine was not
        placed again on it.
-   * - Whole top misses hold on the APB outputs
+   * - Whole top misses hold by 11 ps
      - ``make pnr`` places the units apart, so only ``make pnr-top`` places the
-       wiring of ``bw_top`` between them. On the RTL of revision ``1160e7d`` the
-       whole top routes with no DRC violation and no unrouted net, meets setup at
-       both corners, and its routed netlist is proved equal to the RTL, but it
-       misses hold by 166.84 ps at WC and 284.08 ps at BC on ``s_apb_pslverr`` and
-       ``s_apb_prdata`` (Layout, section Whole top). Both outputs are gated by the
-       APB transfer inputs, so each has a path from ``s_apb_pwrite`` without a
-       register, and the port clock that follows the tree times such a path with
-       539 ps of latency at its launch and 1,081 ps at its capture. The units
-       meet hold, and every register endpoint of the whole top meets it too. This
-       was the second and last attempt at the whole top (the first, on an earlier
-       revision, missed WC setup by 29 ps on ``time_of_day`` paths that now start
-       from a register), so the unit-by-unit layout stays the layout result.
+       wiring of ``bw_top`` between them. With the registered APB response (revision
+       ``a90c4bc``, before the auction kinds) the whole top routes with no DRC
+       violation, is equal to the RTL, meets setup at both corners, and its APB
+       outputs now meet hold, but hold misses by 11.27 ps at WC on a
+       ``time_of_day`` input register and by 7.92 ps at BC on ``m_axis_tdata[28]``
+       (Layout, section Release 1.1 runs). The layout settings now give the whole
+       top the phase control's 30 ps hold margin. The run with that margin on the
+       release 1.1 RTL, the second and last attempt, was stopped before it finished, so the
+       unit-by-unit layout stays the layout result.
+   * - Release 1.1 figures not yet collected
+     - The full-size synthesis (``make synth``), the full-size arrays (``make
+       pnr-full``), the netlist runs (``make netlist``) and the layout of the order
+       store, the op arbiter and allocation were not run again on release 1.1. The
+       figures of the test, coverage, mutant and formal targets of release 1.1 are
+       not yet in the README. ``random_kinds`` at full size is in the run list and
+       had not been run before this revision.

@@ -7,13 +7,16 @@ finds the equilibrium price by the volume, surplus, market-pressure and
 reference-price rules, allocates fills in price-time priority, and hands the residual
 book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
-This is release 1.0, and the `VERSION` register reads 1.0 (`0x00010000`). It holds
+This is release 1.1, and the `VERSION` register reads 1.1 (`0x00010001`). It holds
 every unit and feature of the requirements' three releases: the end-to-end engine
 with limit and market orders and scheduled ends, then modify, icebergs, tiered
 ticks, collar extensions, random ends, the hold queue, stash pressure and full
 validation, and then indicative publication, counters, interrupts and residual-book
-export. What it does not yet do, and every target it misses, is listed in the
-known issues document.
+export. Release 1.1 adds the first item of the requirements' later work: auction
+kinds (opening, closing, volatility) with closing-only and imbalance-only orders. It
+also drives every APB output from a register. A feed without the new order classes
+gives the messages of release 1.0. What the block does not yet do, and every target
+it misses, is listed in the known issues document.
 
 ```
  s_axis (64-bit records)                                          m_axis (128-bit messages)
@@ -36,22 +39,28 @@ known issues document.
 
 - 64-bit AXI4-Stream ingress of 64-byte records with CRC-32, framing and field
   checks, 16 sessions with sequence tracking, quarantine and resync.
-- Exactly one acknowledgement or reject per record, with the lowest applicable of 22
-  reject codes.
+- Exactly one acknowledgement or reject per record, with the first applicable of 25
+  reject codes in the stated check order.
 - Four tick-size tiers per instrument, reciprocal tick and lot conversion with an
   exact back-multiply check, a 2,048-tick band around the reference price.
 - Phase machine per instrument (closed, call, uncross, extension, handed off,
   closing) with scheduled ends, random ends drawn from a per-instrument LFSR,
   collar extensions, close with purge and reopen.
 - A shared 256-record hold queue for instruments that are uncrossing.
+- Auction kinds per instrument (opening, closing, volatility), staged for each
+  `OPEN`. Closing-only orders take part only in closing auctions. Imbalance-only
+  orders rest at in-band levels of their own, never set the price, and fill only
+  against the surplus that regular orders leave at the equilibrium. Both classes
+  expire at hand-off instead of reaching the residual book.
 - Order-ID table as a two-table four-way cuckoo hash with an 8-entry stash; level
   table hashed by instrument and tick so one probe returns both sides.
 - Add, cancel and modify of limit and market orders, with icebergs kept at their
   full size in the auction; a lower quantity keeps the order's place, any other
   change loses it.
-- One scan per instrument over both bitmaps, one distinct price per cycle, with the
-  equilibrium beyond either band edge detected from the side totals, and parallel buy
-  and sell allocation walkers.
+- One scan per instrument over the four occupancy planes (regular and imbalance-only,
+  buy and sell), one distinct price per cycle, with the equilibrium beyond either
+  band edge detected from the side totals, and parallel buy and sell allocation
+  walkers.
 - Each auction result is published as soon as it is decided, also while another
   instrument allocates, exports or purges, with up to 16 decided uncrosses queued
   for allocation.
@@ -60,7 +69,8 @@ known issues document.
 - Indicative price, volume and imbalance during the call, published on change with a
   per-instrument minimum interval, from a start-of-scan view of the book.
 - 128-bit AXI4-Stream egress of 32-byte messages with per-channel sequence numbers.
-- APB4 registers for configuration, commands, counters and interrupts; a C header in
+- APB4 registers for configuration, commands, counters and interrupts, answered
+  from registers with no wait state except for commands; a C header in
   `sw/bw_regs.h`.
 
 ## Using it
@@ -123,12 +133,14 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on this revision. The RTL
-has not changed since revision `8ac8d24`, and the layout, synthesis and netlist runs
-were made on revision `1160e7d`, whose RTL, constraints and layout settings are
-those of this revision. The test, coverage, mutant and proof figures come from one
-run of `.ci/run` on a clean clone of this revision, which passed in 1,030 s on
-eight cores.
+Each figure comes from the make target named beside it. The rows marked 1.1 were
+measured on the RTL of release 1.1 or the revision they name. Every other row was
+measured on release 1.0 (RTL of revision `8ac8d24`, layout and synthesis on
+`1160e7d`) and has not yet been measured again on release 1.1. Release 1.1 adds the
+top-level tests of the auction kinds to `make test`, and its `tready`, latency,
+allocation rate, coverage, mutant and proof figures come from the test, coverage,
+mutant and formal targets, which were run for release 1.1 but whose figures are not
+yet collected here.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -152,8 +164,8 @@ eight cores.
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 556,797 cells (112,942 registers), 1.258 mm² with macros; met with 104 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter); the scan unit's 32 register file macros are moved to track offsets where their pins route clean (layout document) | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed: 439,059 routed cells and 113 macros, no DRC, equal to RTL, setup met (WC 59.9 ps, BC 374.8 ps), but hold missed by 166.8 ps (WC) and 284.1 ps (BC) on the APB outputs' paths from `s_apb_pwrite`; second and last attempt, listed in the known issues | `make pnr-top` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass on release 1.0; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter). 1.1: 11 units run again on revision `6f83595` pass, least slack 236.5 ps WC setup (order-ID table) and 6.5 ps BC hold (egress); the order store, op arbiter and allocation were not run again | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | 1.1, revision `a90c4bc` (registered APB response, before the auction kinds): missed. 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.5 ps, BC 570.3 ps), APB outputs meet hold, but hold missed by 11.3 ps (WC, a `time_of_day` input register) and 7.9 ps (BC, `m_axis_tdata[28]`). Listed in the known issues | `make pnr-top` |
 | Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,943 records, 13,727 messages) pass on the 327,458-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset; initialization done 513 cycles after reset | `make netlist` |
 
