@@ -228,6 +228,7 @@ module bw_formal_oid #(
   wire [ALL_SLOTS-1:0] slot_placed;
   wire [ALL_SLOTS-1:0] slot_handle_ok;
   wire [`BW_HANDLE_W-1:0] slot_handle[0:ALL_SLOTS-1];
+  wire [`BW_SESSION_W-1:0] slot_session[0:ALL_SLOTS-1];
   wire [`BW_OID_LOC_W-1:0] slot_location[0:ALL_SLOTS-1];
 
   genvar g;
@@ -255,6 +256,7 @@ module bw_formal_oid #(
       assign slot_placed[g] = (home == BUCKET[BUCKET_W-1:0]) &&
           (entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W] == {`BW_SESSION_W{1'b0}});
       assign slot_handle[g] = entry[`BW_HANDLE_W-1:0];
+      assign slot_session[g] = entry[`BW_HANDLE_W+`BW_COID_W+:`BW_SESSION_W];
       assign slot_handle_ok[g] = entry[`BW_HANDLE_W-1:0] ==
           ((slot_key[g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
       assign slot_location[g] = {1'b0, TABLE[0], BUCKET[`BW_OID_LOC_W-5:0], WAY[1:0]};
@@ -264,13 +266,12 @@ module bw_formal_oid #(
       assign slot_key[SLOTS+g] = u_oid.u_stash.coid_reg[g];
       assign slot_placed[SLOTS+g] = (u_oid.u_stash.session_reg[g] == {`BW_SESSION_W{1'b0}});
       assign slot_handle[SLOTS+g] = u_oid.u_stash.handle_reg[g];
+      assign slot_session[SLOTS+g] = u_oid.u_stash.session_reg[g];
       assign slot_handle_ok[SLOTS+g] = u_oid.u_stash.handle_reg[g] ==
           ((slot_key[SLOTS+g][KEY_BITS-1:0] == watch_key_reg) ? WATCH_HANDLE : OTHER_HANDLE);
       assign slot_location[SLOTS+g] = {1'b1, {(`BW_OID_LOC_W - 4) {1'b0}}, g[2:0]};
     end
   endgenerate
-
-  wire table_idle = !u_oid.chain_busy && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !loc_valid;
 
   reg watch_in_table;
   reg [`BW_OID_LOC_W-1:0] watch_location;
@@ -312,19 +313,48 @@ module bw_formal_oid #(
     end
   end
 
-  // Shape of the table: every valid entry sits in a bucket of its own hash, carries
-  // the handle of its key and a narrow key, no key is held twice, and the stash count
-  // matches its valid bits
+  // Keep every valid entry narrow, with session 0
+  reg table_narrow;
+
+  always @(*) begin
+    table_narrow = 1'b1;
+    for (c = 0; c < ALL_SLOTS; c = c + 1) begin
+      if (slot_valid[c] && (((slot_key[c] >> KEY_BITS) != {`BW_COID_W{1'b0}}) ||
+                            (slot_session[c] != {`BW_SESSION_W{1'b0}})))
+        table_narrow = 1'b0;
+    end
+  end
+
+  // Keep the watched key's entry in a bucket of its own hash with its own handle
+  reg watch_kept;
+
+  always @(*) begin
+    watch_kept = 1'b1;
+    for (e = 0; e < ALL_SLOTS; e = e + 1) begin
+      if (slot_valid[e] && (slot_key[e] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}) &&
+          (!slot_placed[e] || !slot_handle_ok[e]))
+        watch_kept = 1'b0;
+    end
+  end
+
+  // Shape of the whole table, assumed at the start of a step job: every valid entry
+  // is narrow, sits in a bucket of its own hash and carries the handle of its key, no
+  // key is held twice, and the stash count matches its valid bits
   reg table_shape;
 
   always @(*) begin
-    table_shape = table_distinct && (u_oid.u_stash.used_reg == stash_count);
+    table_shape = table_distinct && table_narrow && (u_oid.u_stash.used_reg == stash_count);
     for (c = 0; c < ALL_SLOTS; c = c + 1) begin
-      if (slot_valid[c] && (!slot_placed[c] || !slot_handle_ok[c] ||
-                            ((slot_key[c] >> KEY_BITS) != {`BW_COID_W{1'b0}})))
-        table_shape = 1'b0;
+      if (slot_valid[c] && (!slot_placed[c] || !slot_handle_ok[c])) table_shape = 1'b0;
     end
   end
+
+  // The same invariant as seen from the watched key, which is free, so checking it
+  // checks the table shape for every key at a cost linear in the slots
+  wire count_good = (watch_count == {4'd0, present_reg});
+  wire location_good = !present_reg || (watch_location == shadow_location_reg);
+  wire stash_good = (u_oid.u_stash.used_reg == stash_count);
+  wire table_good = table_narrow && watch_kept && count_good && location_good && stash_good;
 
   // At the start of each eviction step the table holds every live key but the one
   // being moved, which is held nowhere and carries its own handle, the stash has
@@ -349,13 +379,19 @@ module bw_formal_oid #(
     end
   end
 
-  wire chain_good = table_shape && moving_free && notice_good &&
+  wire moving_good = moving_free && notice_good &&
       (u_oid.u_chain.session_reg == {`BW_SESSION_W{1'b0}}) &&
       ((moving_coid >> KEY_BITS) == {`BW_COID_W{1'b0}}) &&
       (u_oid.u_chain.handle_reg == (moving_watch ? WATCH_HANDLE : OTHER_HANDLE)) &&
-      (evictions != 4'd0) && (evictions <= MAX_EVICTIONS) && (stash_count != 4'd8) &&
-      (moving_watch ? (present_reg && (watch_count == 5'd0)) :
-       ((watch_count == {4'd0, present_reg}) && (!present_reg || (watch_location == current_location))));
+      (evictions != 4'd0) && (evictions <= MAX_EVICTIONS) && (stash_count != 4'd8);
+  wire watch_chain_good = moving_watch ? (present_reg && (watch_count == 5'd0)) :
+      ((watch_count == {4'd0, present_reg}) && (!present_reg || (watch_location == current_location)));
+  wire chain_good = table_shape && moving_good && watch_chain_good;
+  wire chain_good_watch = table_narrow && watch_kept && stash_good && moving_good && watch_chain_good;
+
+  wire table_idle = !u_oid.chain_busy && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !loc_valid;
+  wire table_check = rst_n && init_done && !first_reg && table_idle;
+  wire chain_check = rst_n && init_done && !first_reg && chain_step;
 
 `ifdef BW_PROOF_TABLE
   // Start from any consistent idle table instead of reset, with the pipeline and
@@ -431,42 +467,33 @@ module bw_formal_oid #(
     end
   end
 
-  // The op is answered, its insert or release sent, and the table idle by BOUND
-  // cycles; an insert job that stops at the first step may still be in its chain,
-  // and a step job ends idle or at the next step with one more eviction
+  // By BOUND the op is answered, its insert or release sent, and the table quiet
+  // with the invariant. A job that stops at a step may instead be at the next
+  // eviction step, one eviction on, with the chain invariant.
   wire op_done = (pend_count_reg == {PENDING_W{1'b0}}) && !owed && !reserve_pending_reg && table_idle &&
-      !u_oid.s3_lookup_reg && !rsp_valid;
-  wire next_step = chain_step && (evictions == start_evictions_reg + 4'd1);
+      !u_oid.s3_lookup_reg && !rsp_valid && !u_oid.res_valid_reg;
+  wire [3:0] step_evictions = (OP == OP_STEP) ? (start_evictions_reg + 4'd1) : 4'd1;
+  wire next_step = chain_step && (evictions == step_evictions);
+  wire stop_at_step = (OP == OP_STEP) || (TO_STEP != 0);
+  reg stepped_reg;
+
+  always @(posedge clk) begin
+    if (first_reg) stepped_reg <= 1'b0;
+    else if (stop_at_step && next_step) stepped_reg <= 1'b1;
+  end
+
+  wire op_end = !first_reg && (cycle_reg == BOUND[5:0]);
+  wire op_good = op_done && table_good;
+  wire step_good = (stepped_reg || next_step) && chain_good_watch;
 
   always @(*) begin
-    if (!first_reg && (cycle_reg == BOUND[5:0])) begin
-      if (OP == OP_STEP) assert (next_step || !u_oid.chain_busy);
-      else if (TO_STEP != 0) assert (op_done || u_oid.chain_busy);
-      else assert (op_done);
-    end
-    if (!first_reg) cover (u_oid.chain_stash_write);
+    if (op_end) assert (stop_at_step ? (op_good || step_good) : op_good);
+    if (!first_reg && stop_at_step && next_step) assert (chain_good_watch);
   end
 `endif
 
-  // Keep the watched key's entry in a bucket of its own hash with its own handle
-  reg watch_kept;
-
-  always @(*) begin
-    watch_kept = 1'b1;
-    for (e = 0; e < ALL_SLOTS; e = e + 1) begin
-      if (slot_valid[e] && (slot_key[e] == {{(`BW_COID_W - KEY_BITS) {1'b0}}, watch_key_reg}) &&
-          (!slot_placed[e] || !slot_handle_ok[e]))
-        watch_kept = 1'b0;
-    end
-  end
-
-  wire table_check = rst_n && init_done && !first_reg && table_idle;
-  wire count_good = (watch_count == {4'd0, present_reg});
-  wire location_good = !present_reg || (watch_location == shadow_location_reg);
-  wire stash_good = (u_oid.u_stash.used_reg == stash_count);
-
-  wire chain_check = rst_n && init_done && !first_reg && chain_step;
-
+`ifndef BW_PROOF_OP
+  // Check the invariant at every quiet cycle and at every eviction step
   always @(*) begin
     if (chain_check) assert (chain_good);
     if (table_check) begin
@@ -474,8 +501,10 @@ module bw_formal_oid #(
       assert (location_good);
       assert (watch_kept);
       assert (stash_good);
+      assert (table_narrow);
     end
   end
+`endif
 
   // Reach an eviction and a stash write
   always @(*) begin
@@ -526,6 +555,7 @@ module bw_formal_oid #(
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> location_good);
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> watch_kept);
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> stash_good);
+  assert property (@(posedge clk) disable iff (!rst_n) table_check |-> table_narrow);
   assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good);
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_pending);
   cover property (@(posedge clk) disable iff (!rst_n) moved_reg && watch_response && rsp_found);

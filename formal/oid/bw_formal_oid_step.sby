@@ -6,7 +6,7 @@ depth 5
 abc bmc3
 
 [script]
-read_slang -I. -D BW_PROOF -D BW_PROOF_OP -G OP=4 -G BOUND=3 --single-unit bw_formal_oid_defs.vh bw_crc32_step.v bw_ram_sp.v bw_oid_hash.v bw_oid_stash.v bw_oid_chain.v bw_oid.v bw_formal_oid.sv --top bw_formal_oid
+read_slang -I. -D BW_PROOF -D BW_PROOF_OP -G OP=4 -G BOUND=4 --single-unit bw_formal_oid_defs.vh bw_crc32_step.v bw_ram_sp.v bw_oid_hash.v bw_oid_stash.v bw_oid_chain.v bw_oid.v bw_formal_oid.sv --top bw_formal_oid
 prep -top bw_formal_oid
 
 [files]
