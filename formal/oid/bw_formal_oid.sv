@@ -393,6 +393,12 @@ module bw_formal_oid #(
   wire table_check = rst_n && init_done && !first_reg && table_idle;
   wire chain_check = rst_n && init_done && !first_reg && chain_step;
 
+  // Pipeline, reservation and requester all quiet
+  wire pipe_quiet = u_oid.init_done_reg && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg &&
+      !u_oid.s3_lookup_reg && !rsp_valid && !u_oid.res_valid_reg &&
+      (pend_count_reg == {PENDING_W{1'b0}}) && !owed && !reserve_pending_reg &&
+      (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
+
 `ifdef BW_PROOF_TABLE
   // Start from any consistent idle table instead of reset, with the pipeline and
   // requester idle
@@ -406,8 +412,17 @@ module bw_formal_oid #(
       assume (!owed_reg && !reserve_pending_reg && !moved_reg);
       assume (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
       assume (present_reg == watch_in_table);
-      assume (shadow_location_reg == watch_location);
+      assume (!present_reg || (shadow_location_reg == watch_location));
     end
+  end
+`endif
+
+`ifdef BW_PROOF_CHAIN
+  // Spend the depth on one insert: a reserving lookup first, then only the owed insert
+  always @(*) begin
+    assume (req_request);
+    assume (req_cmd == (first_reg ? `BW_OIDREQ_LOOKUP : `BW_OIDREQ_INSERT));
+    assume (req_reserve);
   end
 `endif
 
@@ -458,20 +473,14 @@ module bw_formal_oid #(
       assume (is_insert || is_release);
     end
     if (first_reg && (OP == OP_STEP)) begin
-      assume (chain_step && chain_good);
-      assume (u_oid.init_done_reg && !u_oid.s1_valid_reg && !u_oid.s2_valid_reg && !u_oid.s3_lookup_reg);
-      assume (!u_oid.rsp_valid_reg && !u_oid.res_valid_reg);
-      assume (pend_count_reg == {PENDING_W{1'b0}});
-      assume (!owed_reg && !reserve_pending_reg);
-      assume (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
+      assume (chain_step && chain_good && pipe_quiet);
     end
   end
 
   // By BOUND the op is answered, its insert or release sent, and the table quiet
   // with the invariant. A job that stops at a step may instead be at the next
   // eviction step, one eviction on, with the chain invariant.
-  wire op_done = (pend_count_reg == {PENDING_W{1'b0}}) && !owed && !reserve_pending_reg && table_idle &&
-      !u_oid.s3_lookup_reg && !rsp_valid && !u_oid.res_valid_reg;
+  wire op_done = pipe_quiet && table_idle;
   wire [3:0] step_evictions = (OP == OP_STEP) ? (start_evictions_reg + 4'd1) : 4'd1;
   wire next_step = chain_step && (evictions == step_evictions);
   wire stop_at_step = (OP == OP_STEP) || (TO_STEP != 0);
@@ -484,18 +493,19 @@ module bw_formal_oid #(
 
   wire op_end = !first_reg && (cycle_reg == BOUND[5:0]);
   wire op_good = op_done && table_good;
-  wire step_good = (stepped_reg || next_step) && chain_good_watch;
+  wire stepped = stop_at_step && (stepped_reg || next_step);
+  wire step_check = !first_reg && stop_at_step && next_step;
 
   always @(*) begin
-    if (op_end) assert (stop_at_step ? (op_good || step_good) : op_good);
-    if (!first_reg && stop_at_step && next_step) assert (chain_good_watch);
+    if (op_end) assert (op_good || stepped);
+    if (step_check) assert (pipe_quiet && chain_good_watch);
   end
 `endif
 
 `ifndef BW_PROOF_OP
   // Check the invariant at every quiet cycle and at every eviction step
   always @(*) begin
-    if (chain_check) assert (chain_good);
+    if (chain_check) assert (chain_good_watch);
     if (table_check) begin
       assert (count_good);
       assert (location_good);
@@ -556,6 +566,7 @@ module bw_formal_oid #(
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> watch_kept);
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> stash_good);
   assert property (@(posedge clk) disable iff (!rst_n) table_check |-> table_narrow);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good_watch);
   assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good);
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_pending);
   cover property (@(posedge clk) disable iff (!rst_n) moved_reg && watch_response && rsp_found);
