@@ -399,6 +399,10 @@ module bw_formal_oid #(
       (pend_count_reg == {PENDING_W{1'b0}}) && !owed && !reserve_pending_reg &&
       (since_insert_reg == DELETE_GAP[PENDING_W-1:0]);
 
+  // Quiet with the invariant, where every op must end
+  wire op_done = pipe_quiet && table_idle;
+  wire op_good = op_done && table_good;
+
 `ifdef BW_PROOF_TABLE
   // Start from any consistent idle table instead of reset, with the pipeline and
   // requester idle
@@ -480,7 +484,6 @@ module bw_formal_oid #(
   // By BOUND the op is answered, its insert or release sent, and the table quiet
   // with the invariant. A job that stops at a step may instead be at the next
   // eviction step, one eviction on, with the chain invariant.
-  wire op_done = pipe_quiet && table_idle;
   wire [3:0] step_evictions = (OP == OP_STEP) ? (start_evictions_reg + 4'd1) : 4'd1;
   wire next_step = chain_step && (evictions == step_evictions);
   wire stop_at_step = (OP == OP_STEP) || (TO_STEP != 0);
@@ -492,7 +495,6 @@ module bw_formal_oid #(
   end
 
   wire op_end = !first_reg && (cycle_reg == BOUND[5:0]);
-  wire op_good = op_done && table_good;
   wire stepped = stop_at_step && (stepped_reg || next_step);
   wire step_check = !first_reg && stop_at_step && next_step;
 
@@ -569,6 +571,20 @@ module bw_formal_oid #(
   assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good_watch);
   assert property (@(posedge clk) disable iff (!rst_n) chain_check |-> chain_good);
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_pending);
+
+  // An op sent to a quiet unit, with nothing sent after it and every notice taken,
+  // leaves it quiet with the invariant within the cycles that the step jobs prove.
+  // The insert is timed from its own request, since the testbench sends it a cycle
+  // later than the proof does.
+  wire lookup_alone = accept_lookup && op_done;
+  wire delete_alone = accept_delete && table_idle;
+  wire insert_alone = (accept_insert || accept_release) && table_idle && !u_oid.s3_lookup_reg;
+  wire still_busy = !accept && loc_ready && !op_good;
+  wire still_writing = !accept && !(table_idle && table_good);
+
+  assert property (@(posedge clk) disable iff (!rst_n) not (lookup_alone ##1 still_busy [* 5]));
+  assert property (@(posedge clk) disable iff (!rst_n) not (delete_alone ##1 still_writing [* 3]));
+  assert property (@(posedge clk) disable iff (!rst_n) not (insert_alone ##1 still_busy [* 29]));
   cover property (@(posedge clk) disable iff (!rst_n) moved_reg && watch_response && rsp_found);
   cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_full);
 `endif
