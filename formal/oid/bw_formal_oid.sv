@@ -505,9 +505,10 @@ module bw_formal_oid #(
 `endif
 
 `ifndef BW_PROOF_OP
-  // Check the invariant at every quiet cycle and at every eviction step
+  // Check the invariant at every quiet cycle. The chain invariant is left to the
+  // step job, because checking it at every eviction step of these jobs costs more
+  // than they can spend.
   always @(*) begin
-    if (chain_check) assert (chain_good_watch);
     if (table_check) begin
       assert (count_good);
       assert (location_good);
