@@ -11,7 +11,7 @@ status=0
 row=0
 
 while IFS=$'\t' read -r job file old new; do
-  [ "$job" = job ] && continue
+  case $job in job | "#"*) continue ;; esac
   row=$((row + 1))
   [ -n "$only" ] && [ "$job" != "$only" ] && [ "$row" != "$only" ] && continue
   [ -f "formal/oid/$job.sby" ] || { echo "fault $row $job: no such job"; status=1; continue; }
