@@ -24,8 +24,7 @@ allocation jobs last passed for the IO pass, with the times given under Allocati
 and the bound they prove holds for an allocation that no other uncross interrupts:
 each uncross that starts during it pauses its walker ops until that uncross's
 auction op is queued. The harness sends no ``UNCROSS`` notice, so that hold never
-engages in it. The order-ID jobs are being reworked into steps of their own, and
-their rows give no result until they are run.
+engages in it. The order-ID step jobs are given with the times of their own runs below.
 
 Proofs
 ======
