@@ -156,21 +156,34 @@ FORMAL_RUNS := $(addprefix formal-,$(basename $(notdir $(FORMAL_JOBS))))
 
 formal: $(FORMAL_RUNS)
 	@[ -n "$(FORMAL_RUNS)" ] || { echo "formal: no proof jobs found"; exit 1; }
-	@echo "formal: $(words $(FORMAL_RUNS)) jobs pass"
+	@echo "formal: $(words $(FORMAL_RUNS)) jobs done"
 
+# A job listed in dv/known_failures.txt that does not pass is reported and does not
+# stop the suite, and a listed job that passes fails it
 $(FORMAL_RUNS): formal-%:
 	@job=$(filter %/$*.sby,$(FORMAL_JOBS)); \
 	echo "=== formal $$job"; \
 	mkdir -p $(BUILD)/formal; \
-	(cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1 \
-		|| { tail -30 $(BUILD)/formal/$*.log; echo "formal $*: fail"; exit 1; }; \
-	echo "formal $*: pass"
+	listed=no; grep -q "^formal $* " dv/known_failures.txt && listed=yes; \
+	if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1; then \
+		if [ $$listed = yes ]; then echo "formal $* passes but is listed as a known failure"; exit 1; fi; \
+		echo "formal $*: pass"; \
+	elif [ $$listed = yes ]; then \
+		echo "formal $*: known failure, listed in the known issues"; \
+	else \
+		tail -30 $(BUILD)/formal/$*.log; echo "formal $*: fail"; exit 1; \
+	fi
 
-# Planted faults of the order store proofs, each applied to a copy of the sources and
-# expected to make its job fail; FAULT_JOBS names some jobs, else every row runs
-.PHONY: formal-faults
-formal-faults:
-	@formal/ost/plant_faults.sh $(BUILD)/formal-faults $(FAULT_JOBS)
+# Planted faults of the proofs, each applied to a copy of the sources and expected to
+# make its job fail; FAULT_JOBS names some order store jobs, else every row runs
+.PHONY: formal-faults formal-faults-ost formal-faults-oid
+formal-faults: formal-faults-ost formal-faults-oid
+
+formal-faults-ost:
+	@formal/ost/plant_faults.sh $(BUILD)/formal-faults/ost $(FAULT_JOBS)
+
+formal-faults-oid:
+	@formal/oid/plant_faults.sh $(BUILD)/formal-faults/oid
 
 synth:
 	@mkdir -p $(BUILD)/synth
