@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Planted faults of the order store proofs
+# Planted faults of the order store and free-list proofs
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -20,6 +20,8 @@ while IFS=$'\t' read -r job file old new what; do
   case "$job" in "" | "#"*) continue ;; esac
   if [ -n "${wanted// /}" ] && [[ "$wanted" != *" $job "* ]]; then continue; fi
   count=$((count + 1))
+  sby_file=$(ls formal/*/"$job.sby" 2>/dev/null | head -1)
+  [ -n "$sby_file" ] || { echo "fault $job: no such job"; missed=$((missed + 1)); continue; }
   dir=$out/$job
   rm -rf "$dir" && mkdir -p "$dir"
   cp -r rtl formal "$dir/"
@@ -45,7 +47,7 @@ PY
   # Run the job on the copy; only a FAIL counts, an error or a time-out does not
   echo "fault $job: $what"
   start=$(date +%s)
-  (cd "$dir/formal/ost" && timeout "$limit" sby -f -d "$dir/run" "$job.sby") > "$dir/run.log" 2>&1 || true
+  (cd "$dir/$(dirname "$sby_file")" && timeout "$limit" sby -f -d "$dir/run" "$job.sby") > "$dir/run.log" 2>&1 || true
   seconds=$(($(date +%s) - start))
   if grep -q "DONE (FAIL" "$dir/run.log"; then
     step=$(grep -o "failed assertion .* step [0-9]*" "$dir/run.log" | grep -o "step [0-9]*$" | head -1 || true)
