@@ -15,16 +15,18 @@ assertion. That second form is compiled only for simulation.
 You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
-bounded-out job counts as a failure. The order store jobs and ``bw_formal_free``
-were run on the present engine with ``make formal-<job>``, three at a time, on an
-eight-core machine that other builds kept at a load of about 15. Their times in the
-table below are the process time of one job, front end included, and their wall
-times were about a fifth longer. The other jobs were not run for this revision. The
-allocation jobs last passed for the IO pass, with the times given under Allocation,
-and the bound they prove holds for an allocation that no other uncross interrupts:
-each uncross that starts during it pauses its walker ops until that uncross's
-auction op is queued. The harness sends no ``UNCROSS`` notice, so that hold never
-engages in it. The order-ID step jobs are given with the times of their own runs below.
+bounded-out job counts as a failure. A job listed in the known issues and in
+``dv/known_failures.txt`` is reported as a known failure instead and does not stop
+the target, and a listed job that passes fails it. No job is listed in this
+revision. Every job was run on this revision with ``make formal-<job>``, three at a
+time, on an eight-core machine that other builds kept at a load of about 10 to 18.
+The times in the table below are the process time of one job, front end included,
+and their wall times were up to three quarters longer. Together the jobs take
+118 minutes of processor time, which is more than the CI's half hour for all its
+steps allows (Known issues, Formal run time). The allocation bound holds for an
+allocation that no other uncross interrupts: each uncross that starts during it
+pauses its walker ops until that uncross's auction op is queued. The allocation
+harness sends no ``UNCROSS`` notice, so that hold never engages in it.
 
 Proofs
 ======
@@ -45,65 +47,71 @@ Proofs
      - under 0.1
      - PASS
    * - ``bw_formal_oid``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, from reset
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from reset
      - BMC
      - 22 cycles
-     - not run
-     - not run
+     - 2.2
+     - PASS
    * - ``bw_formal_oid_table``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
-     - not run
-     - not run
+     - 6.2
+     - PASS
+   * - ``bw_formal_oid_chain``
+     - ``bw_oid``, one insert from any idle table
+     - BMC
+     - 17 cycles, chains of up to two evictions
+     - 4.3
+     - PASS
    * - ``bw_formal_oid_lookup``
      - ``bw_oid``, one lookup from any idle table
      - BMC
-     - 7 cycles, to the end of the op
-     - not run
-     - not run
+     - 6 cycles, to the end of the op
+     - 0.7
+     - PASS
    * - ``bw_formal_oid_delete``
      - ``bw_oid``, one delete from any idle table
      - BMC
-     - 7 cycles, to the end of the op
-     - not run
-     - not run
+     - 4 cycles, to the end of the op
+     - 0.7
+     - PASS
    * - ``bw_formal_oid_insert``
      - ``bw_oid``, one insert or release from any idle table
      - BMC
-     - 10 cycles, to the end of the op or its first eviction step
-     - not run
-     - not run
+     - 9 cycles, to the end of the op or its first eviction step
+     - 0.9
+     - PASS
    * - ``bw_formal_oid_step``
      - ``bw_oid``, one eviction step from any chain state
      - BMC
      - 5 cycles, to the end of the step
-     - not run
-     - not run
+     - 0.9
+     - PASS
    * - ``bw_formal_alc``
-     - ``bw_alc``, one regular order per side
+     - ``bw_alc``, one regular order per side, no IO order
      - BMC
      - 28 cycles, which covers the allocation and a short export
-     - not run
+     - 2.3
      - PASS
    * - ``bw_formal_alc_io``
      - ``bw_alc``, one regular and one IO order per side
      - BMC
      - 20 cycles
-     - not run
+     - 0.5
      - PASS
    * - ``bw_formal_alc_two``
-     - ``bw_alc``, two regular orders and one IO order per side
+     - ``bw_alc``, two regular orders per side, no IO order
      - BMC
      - 22 cycles
-     - not run
+     - 4.3
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
-     - not run
-     - not run
+     - 6.7
+     - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
      - BMC
@@ -114,67 +122,67 @@ Proofs
      - ``bw_eng``, one cycle from any quiet engine
      - BMC
      - 3 cycles
-     - 0.9
+     - 1.0
      - PASS
    * - ``bw_formal_ost_add``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 15 cycles, to the end of the op
-     - 4.7
+     - 5.0
      - PASS
    * - ``bw_formal_ost_cancel``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 16 cycles, to the end of the op
-     - 8.7
+     - 10.3
      - PASS
    * - ``bw_formal_ost_modify_keep``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 17 cycles, to the end of the op
-     - 5.6
+     - 6.4
      - PASS
    * - ``bw_formal_ost_modify_move``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 18 cycles, to the end of the op
-     - not run
-     - not run
+     - 22.1
+     - PASS
    * - ``bw_formal_ost_fill_full``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 6.9
+     - 7.8
      - PASS
    * - ``bw_formal_ost_fill_part``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 5.7
+     - 6.2
      - PASS
    * - ``bw_formal_ost_export``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 6.4
+     - 8.2
      - PASS
    * - ``bw_formal_ost_purge``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 10.2
+     - 13.8
      - PASS
    * - ``bw_formal_ost_book_record``
      - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 3.9
+     - 5.7
      - PASS
    * - ``bw_formal_ost_book_run``
      - the reference book alone, one fill, purge or export from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 1.2
+     - 1.1
      - PASS
 
 Steps of an induction
@@ -198,8 +206,10 @@ assumed, and no state past the depth is left unchecked. The bound must be at lea
 the op's longest run, in cycles from the quiet start, with egress ready low for at
 most one cycle at a time.
 
-By induction on the number of ops, every state that a sequence of ops reaches at a
-quiet point then meets the invariant, as long as each op is sent once the unit is
+The quiet conditions that a job assumes at its start are the ones that it asserts at
+``BOUND``, so they are carried from op to op as well, and a condition added to them
+is proved by the same jobs. By induction on the number of ops, every state that a
+sequence of ops reaches at a quiet point then meets the invariant, as long as each op is sent once the unit is
 quiet and each is of a kind and with fields that some job covers. The state the
 invariant leaves free (stale pipeline registers, cache tags, arbiter counters, the
 bitmap) is free in the jobs too, so every reachable quiet state is among the start
@@ -375,7 +385,7 @@ A run to 38 cycles had decided every cycle up to 34 after 35 minutes beside othe
 builds, taking 3 to 5 minutes for each of its last cycles, and it was stopped there.
 The job runs in the CI, where its time per cycle of depth must fit beside every
 other step, so it is set to 20 cycles, and its step bound rests on the simulation
-below. The job with one regular order a side passed in 3.3 minutes, and fails at
+below. The job with one regular order a side passes in 2.3 minutes, and fails at
 cycle 26 with a step bound of 24. The two-order job keeps its book without IO
 orders, as in release 1.0, and is set to 22 cycles, short of its 25 cycles in
 release 1.0, because its harness now also carries the IO orders' logic. A run of the
@@ -544,7 +554,8 @@ buffer holding a level entry of all ones, which the cache wrote to the level tab
 in cycle 1, before the op had committed. An engine never holds that state at a
 quiet point, because the cache stays busy for the op that set the wait until the
 waiting entry has been written back, so the failure was a gap in the harness and
-not a fault of the engine.
+not a fault of the engine. With the wait among the quiet conditions the partial fill
+job passes, and every step job asserts the wait clear at its end.
 
 Queue proof from reset
 ----------------------
@@ -559,8 +570,8 @@ handle is in exactly one queue and has exactly one order-ID entry, and that the 
 list, the level placement and the caches agree with the tables. The job is a
 bounded model check from reset to a depth of 16 cycles (``make
 formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
-so it reaches single record ops only. It was not run for this revision. When it was
-added it took 4.9 minutes of processor time. Its simulation twin
+so it reaches single record ops only. It passed on this revision in 6.7 minutes of
+processor time. Its simulation twin
 (``make test-unit-bw_formal_ost_queue``) passes with seeds 1 and 2.
 
 Planted faults

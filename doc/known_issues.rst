@@ -210,55 +210,37 @@ Verification gaps
        through, outside or beyond-band orders, which only the top-level tests give it
        (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
-     - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to 22
-       cycles) at narrowed widths and cover chains of up to two evictions, and the
-       allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). With one regular and one IO
-       order a side the allocation proof is bounded to 20 cycles, short of its 35-cycle
-       step bound, so the bound with IO orders rests on the simulation twin (``make
-       test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles, short
-       of the 25 of release 1.0. The order store proofs are steps of an induction over
-       single ops from any quiet book that meets the book's invariant (Formal proofs,
-       Steps of an induction). The steps of an add, a cancel, a modify that keeps its
-       place or is rejected, a full and a partial fill, an export and a purge, of one
-       quiet cycle and of reset, and the reference book's shape, were complete proofs at
-       4 handles on the engine before the level read-ahead. The step of a modify that loses its place
-       (``bw_formal_ost_modify_move``, a ``BOUND`` of 17 and a depth of 18 cycles) has
-       not been run, because the time of this revision went to the other jobs, so its
-       result is unknown and ``make formal`` may take long over it. Such a modify keeps
-       the bounded queue proof from reset (``bw_formal_ost``, 16 cycles), which reaches
-       single record ops on an empty book only, so it rests on the simulation twin
-       (``make test-unit-bw_formal_ost``). Ops that overlap in the engine's pipeline, as
-       the phase unit sends a burst of records, are outside every step proof and are
-       checked only in simulation.
-   * - Order store step proof times
-     - The step jobs are meant to take at most 5 minutes of processor time each and
-       about 30 minutes together. Measured two at a time on a machine that other builds
-       kept at a load of about 20, the add took 4.8 minutes, the cancel 11.5, the modify
-       that keeps its place 6.5, the full fill 7.3, the partial fill 6.0, the export
-       7.3, the purge 7.5, the shape of the record ops' book 6.0, and the reset, idle
-       and run ops' book jobs 0.9, 0.9 and 1.2, about 60 minutes in all with the front
-       end (Formal proofs, Proofs). Seven jobs are over 5 minutes, so ``make formal``
-       takes longer than the CI's half hour allows. The first runs of the cancel job at
-       a ``BOUND`` of 16 and of the full fill at 14 were stopped undecided after 10.5
-       and 8.5 minutes of solver time, and both decided once the bound was set to the
-       longest single op seen in simulation (15 and 12 cycles). The planted fault of
-       the modify-move job was not run. Every engine job and fault was
-       run on the engine before the passing ``UNCROSS`` op and the level read-ahead.
-   * - Order store step proofs on the present engine
-     - The add and partial fill step jobs fail on the present engine, at cycles 14 and
-       12 on ``levels_ok`` (the add also on quiet), after the merge of the level
-       read-ahead (``make formal-bw_formal_ost_add``, ``make
-       formal-bw_formal_ost_fill_part``). The first traces started with the cache's
-       read-ahead entries valid and waiting for a read. The harness now counts no wanted
-       or awaited read-ahead among the quiet conditions and asserts that every held
-       read-ahead entry is what its way holds, which the simulation twin passes with
-       seeds 1 and 2 (``make test-unit-bw_formal_ost``) and the idle job passes with.
-       The partial fill job still fails at cycle 12, and in its trace ``levels_ok``
-       breaks at cycle 3, before the op commits. That trace has not been analysed, so it
-       is not known whether the failure is spurious or a fault of the engine. The add
-       job was not run again. The idle and reset jobs pass on the present engine, and
-       every other step job must be run again on it.
+     - Only the free-list proof is unbounded. The order store and order-ID step jobs
+       are bounded model checks whose depth reaches the end of their op from any quiet
+       state that meets the invariant, so each is a complete proof of its step at the
+       narrowed size (Formal proofs, Steps of an induction), and all of them pass on
+       this revision. A job that ran one order-ID insert through a chain of eight
+       evictions to the stash, 34 cycles deep, did not decide in two runs, so the
+       chain is proved one eviction step at a time, and the bounded one-insert job
+       (``bw_formal_oid_chain``, 17 cycles) reaches chains of up to two evictions. The
+       order-ID jobs from reset (22 cycles) and of any ops from an idle table (14
+       cycles) are bounded. Ops that overlap in the engine's pipeline, as the phase
+       unit sends a burst of records, are outside every step proof. They are checked
+       in simulation and by the bounded queue proof from reset (``bw_formal_ost``, 16
+       cycles), which reaches single record ops on an empty book only. The allocation
+       bound, export included, is proved for one order a side with every order fully
+       displayed (Formal proofs, Allocation). With one regular and one IO order a side
+       the allocation proof is bounded to 20 cycles, short of its 35-cycle step bound,
+       so the bound with IO orders rests on the simulation twin (``make
+       test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
+       short of the 25 of release 1.0.
+   * - Formal run time
+     - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
+       118 minutes of processor time on this revision, measured with ``make
+       formal-<job>``, three jobs at a time, on an eight-core machine at a load of
+       about 10 to 18 (Formal proofs, Proofs). Three jobs at a time, the target took 57
+       minutes. The order store step jobs, with the reset, idle and reference book jobs,
+       take 88.4 of the 118 minutes, against the 30 they were meant to take together,
+       and ten jobs take over 5 minutes each: the modify that loses its place (22.1),
+       the purge (13.8), the cancel (10.3), the export (8.2), the full fill (7.8), the
+       queue proof from reset (6.7), the modify that keeps its place (6.4), the partial
+       fill (6.2), the order-ID table job (6.2) and the shape of the record ops' book
+       (5.7). No passing job is dropped to save time.
    * - Passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
        by a reviewer with no part in them (DR-46 to DR-51 of the design review). The
