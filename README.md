@@ -166,7 +166,7 @@ yet collected here.
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step and 1,024 of 1,024 at 3 ns, 455 and 486 drawn ends fired | `make test-top` (`random_end`, full size) |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 817 line points, 99.8% of 1,360 branch points (Verilator's blocks and branch arms); 211 of 211 cover points of the verification plan reached over 97 runs | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 35 in the table: 30 killed, 4 proved equivalent (M16, M20, M28, M37), 1 waived (M27) | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 7 of 7 jobs pass; the queue proof is bounded to 16 cycles from reset (see the known issues) | `make formal` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 24 of 24 jobs pass on release 1.1, with step proofs of every order store and order-ID op kind from any quiet book at 4 handles; the allocation, queue-from-reset and order-ID reset and table jobs are bounded, and the jobs take 118 minutes of processor time (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 556,797 cells (112,942 registers), 1.258 mm² with macros; met with 104 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.69 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 62 ps and 116 ps to spare; routed, no DRC, equal to RTL | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass on release 1.0; least slack 115 ps WC setup (order store) and 2.8 ps BC hold (op arbiter). 1.1: 11 units run again on revision `6f83595` pass, least slack 236.5 ps WC setup (order-ID table) and 6.5 ps BC hold (egress); the order store, op arbiter and allocation were not run again | `make pnr` |
