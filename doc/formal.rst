@@ -560,8 +560,9 @@ job passes, and every step job asserts the wait clear at its end.
 Queue proof from reset
 ----------------------
 
-The bounded job of release 1.0 stays in ``make formal`` beside the step jobs, for
-the ops whose step proofs are not complete (Known issues, Proof depths). Its harness
+The bounded job of release 1.0 stays in ``make formal`` beside the step jobs,
+because it also sends ops that overlap in the engine's pipeline, which no step job
+does (Known issues, Proof depths). Its harness
 (``bw_formal_ost_queue``) instantiates the same engine with 4 handles and 2-bit
 client order IDs at full widths, sends record ops back to back from reset, or a run
 of fills or purges of one queue at a quiet point, and at every quiet point walks
@@ -571,18 +572,22 @@ list, the level placement and the caches agree with the tables. The job is a
 bounded model check from reset to a depth of 16 cycles (``make
 formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
 so it reaches single record ops only. It passed on this revision in 6.7 minutes of
-processor time. Its simulation twin
-(``make test-unit-bw_formal_ost_queue``) passes with seeds 1 and 2.
+processor time. Its simulation twin (``make test-unit-bw_formal_ost_queue``) last
+passed with seeds 1 and 2, and it was not run for this revision.
 
 Planted faults
---------------
+==============
 
-Each order store job fails with a one-line fault planted in a copy of the RTL or of
-the reference book. The faults are listed in ``formal/ost/faults.tsv``, and
+Every job fails with a one-line fault planted in a copy of the RTL or of the
+reference book. The faults are deliberate test bugs, never a switch in the design.
+Those of the order store, free-list and allocation jobs are listed in
+``formal/ost/faults.tsv`` and those of the order-ID jobs in ``formal/oid/faults.tsv``.
 ``make formal-faults`` applies each one to its own copy of the sources, runs the
-job's own script there and fails unless the job ends in FAIL (``FAULT_JOBS`` picks
-some of the jobs). An error or a time-out counts as a miss. The times are process
-times, and a fault marked not run was not run for this revision.
+job's own script there and fails unless the job ends in FAIL on an assertion
+(``FAULT_JOBS`` picks some jobs of the first table). An error or a time-out counts
+as a miss. Every fault was run on this revision, three at a time, and the times are
+process times. Every fault but the queue proof's made its job fail. The cycle is the first one at which the job fails, and the
+properties are those that fail there.
 
 .. list-table::
    :header-rows: 1
@@ -592,40 +597,84 @@ times, and a fault marked not run was not run for this revision.
      - Result
    * - ``bw_formal_ost_reset``
      - Reset marks handle 0 as handed out
-     - FAIL at cycle 8, ``free_ok``, 0.9 minutes
+     - FAIL at cycle 8, ``free_ok``, 1.1 minutes
    * - ``bw_formal_ost_add``
      - An add leaves its level's old tail in place
-     - FAIL at cycle 14, ``levels_ok``, 3.9 minutes
+     - FAIL at cycle 14, ``levels_ok``, 4.3 minutes
    * - ``bw_formal_ost_cancel``
      - Removing the tail of a queue leaves the old tail in place
-     - FAIL at cycle 15, ``specials_ok``, 4.7 minutes
+     - FAIL at cycle 15, ``levels_ok``, 4.0 minutes
    * - ``bw_formal_ost_modify_keep``
      - A modify to the same quantity loses its place
-     - FAIL at cycle 16, ``orders_ok`` and ``specials_ok``, 4.8 minutes
+     - FAIL at cycle 16, ``orders_ok`` and ``levels_ok``, 5.8 minutes
    * - ``bw_formal_ost_modify_move``
      - A modify of the price keeps its place and its old price
-     - not run
+     - FAIL at cycle 17, ``orders_ok``, ``levels_ok`` and ``specials_ok``, 5.7 minutes
    * - ``bw_formal_ost_fill_full``
      - A full fill leaves the order live with nothing left
-     - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.5 minutes
+     - FAIL at cycle 12, ``free_ok``, ``levels_ok`` and ``hash_ok``, 2.6 minutes
    * - ``bw_formal_ost_fill_part``
      - A partial fill takes one from the order whatever its quantity
-     - FAIL at cycle 12, ``orders_ok``, 2.6 minutes
+     - FAIL at cycle 12, ``orders_ok``, 2.8 minutes
    * - ``bw_formal_ost_export``
      - The first export of an iceberg frees the order
-     - FAIL at cycle 12, ``free_ok`` and ``specials_ok``, 2.7 minutes
+     - FAIL at cycle 12, ``free_ok`` and ``specials_ok``, 2.9 minutes
    * - ``bw_formal_ost_purge``
      - A purge leaves its order live
      - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.8 minutes
    * - ``bw_formal_ost_book_run``
      - The reference book leaves a gap in the ranks of a queue after a removal
-     - FAIL at cycle 1, rank and head or tail of the shape, 0.1 minutes
+     - FAIL at cycle 1, the shape's ranks, keys and fields and the shape's heads and tails, 0.1 minutes
    * - ``bw_formal_ost_book_record``
      - The reference book places an add whose key is live
-     - FAIL at cycle 1, the shape's keys and ranks, 0.1 minutes
+     - FAIL at cycle 1, the shape's ranks, keys and fields, 0.1 minutes
    * - ``bw_formal_ost_idle``
      - A quiet free list hands out fresh handles by itself
      - FAIL at cycle 2, the idle check, 0.8 minutes
+   * - ``bw_formal_ost``
+     - An add leaves its queue total unchanged
+     - ERROR, counted as a miss: the bounded check found the assertion failing at
+       cycle 15 after 7.0 minutes, but the replay of its trace crashed, so the job
+       gave no trace (Known issues, Planted fault of the queue proof)
+   * - ``bw_formal_free``
+     - A handle given back while the top register is full is lost
+     - FAIL at cycle 5, the free count plus the live count, under 0.1 minutes
+   * - ``bw_formal_alc``
+     - The marginal order is filled in full whatever volume remains
+     - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
+   * - ``bw_formal_alc_io``
+     - The extra volume goes to the side that is not the IO side
+     - FAIL at cycle 16, the buy fills' sum, the sell fills' sum and the IO fills' sum, 0.2 minutes
+   * - ``bw_formal_alc_two``
+     - The marginal order is filled in full whatever volume remains
+     - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
+   * - ``bw_formal_oid``
+     - The table reports its clear done after the first bucket
+     - FAIL at cycle 2, the count check and the watched key's place, 0.8 minutes
+   * - ``bw_formal_oid_lookup``
+     - A lookup misses a key held in the stash
+     - FAIL at cycle 4, the lookup result, 1.0 minutes
+   * - ``bw_formal_oid_delete``
+     - A delete clears every way of the bucket but the one named
+     - FAIL at cycle 3, the end of the op, 1.0 minutes
+   * - ``bw_formal_oid_insert``
+     - An insert writes its key into the bucket of the other hash
+     - FAIL at cycle 8, the end of the op, 1.3 minutes
+   * - ``bw_formal_oid_step``
+     - An eviction writes the moved key into the free way instead of the victim's
+     - FAIL at cycle 3, the chain invariant, 1.0 minutes
+   * - ``bw_formal_oid_table``
+     - A delete clears every way of the bucket but the one named
+     - FAIL at cycle 3, the count check and the location check, 1.0 minutes
+   * - ``bw_formal_oid_chain``
+     - An eviction writes the moved key into the free way instead of the victim's
+     - FAIL at cycle 15, the count check and the location check, 3.8 minutes
+   * - ``bw_formal_oid_step``
+     - A key moved to the stash is not marked valid
+     - FAIL at cycle 4, the end of the op, 1.2 minutes
+   * - ``bw_formal_oid_delete``
+     - A delete from the stash clears the entry after the one named
+     - FAIL at cycle 3, the end of the op, 1.0 minutes
 
 Simulation
 ==========
@@ -661,7 +710,7 @@ of them back to their own level (``make test-unit-bw_formal_ost``). The longest
 single ops took 12 cycles for an add, a fill, a purge and an export, 15 for a
 cancel, 13 for a modify that kept its place or was rejected, 17 for one that moved
 and 9 for the first export of an iceberg, within every job's ``BOUND``. Seed 2 gave
-the same longest ops.
+the same longest ops. These figures are from a run on this revision.
 
 Mutant equivalence
 ==================
