@@ -578,16 +578,16 @@ passed with seeds 1 and 2, and it was not run for this revision.
 Planted faults
 ==============
 
-Every job fails with a one-line fault planted in a copy of the RTL or of the
-reference book. The faults are deliberate test bugs, never a switch in the design.
-Those of the order store, free-list and allocation jobs are listed in
+Every job has a one-line fault, planted in a copy of the RTL or of the reference
+book, that must make it fail. The faults are deliberate test bugs, never a switch in
+the design. Those of the order store, free-list and allocation jobs are listed in
 ``formal/ost/faults.tsv`` and those of the order-ID jobs in ``formal/oid/faults.tsv``.
 ``make formal-faults`` applies each one to its own copy of the sources, runs the
 job's own script there and fails unless the job ends in FAIL on an assertion
 (``FAULT_JOBS`` picks some jobs of the first table). An error or a time-out counts
-as a miss. Every fault was run on this revision, three at a time, and the times are
-process times. Every fault but the queue proof's made its job fail. The cycle is the first one at which the job fails, and the
-properties are those that fail there.
+as a miss. Every fault was run on this revision, three at a time, and every fault
+but the queue proof's made its job fail. The times are process times, the cycle is
+the first at which the job fails, and the properties are those that fail there.
 
 .. list-table::
    :header-rows: 1
