@@ -1,6 +1,8 @@
 [options]
 mode bmc
 depth 16
+# The replay of a failing trace by an SMT solver crashes at this size, so none is made
+aigsmt none
 
 [engines]
 abc bmc3
