@@ -110,7 +110,7 @@ Proofs
      - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
-     - 6.7
+     - 6.8
      - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
@@ -571,7 +571,7 @@ handle is in exactly one queue and has exactly one order-ID entry, and that the 
 list, the level placement and the caches agree with the tables. The job is a
 bounded model check from reset to a depth of 16 cycles (``make
 formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
-so it reaches single record ops only. It passed on this revision in 6.7 minutes of
+so it reaches single record ops only. It passed on this revision in 6.8 minutes of
 processor time. Its simulation twin (``make test-unit-bw_formal_ost_queue``) last
 passed with seeds 1 and 2, and it was not run for this revision.
 
@@ -586,8 +586,12 @@ the design. Those of the order store, free-list and allocation jobs are listed i
 job's own script there and fails unless the job ends in FAIL on an assertion
 (``FAULT_JOBS`` picks some jobs of the first table). An error or a time-out counts
 as a miss. Every fault was run on this revision, three at a time, and every fault
-but the queue proof's made its job fail. The times are process times, the cycle is
-the first at which the job fails, and the properties are those that fail there.
+made its job fail. The times are process times, the cycle is the first at which the
+job fails, and the properties are those that fail there. The queue proof from reset
+writes no trace of a failure, because the proof tool's replay of its failing trace
+with an SMT solver crashed at this size. Its script sets ``aigsmt none``, so the
+bounded check's own verdict ends the job, and its failing assertion was read from
+the check's output and the model.
 
 .. list-table::
    :header-rows: 1
@@ -633,9 +637,7 @@ the first at which the job fails, and the properties are those that fail there.
      - FAIL at cycle 2, the idle check, 0.8 minutes
    * - ``bw_formal_ost``
      - An add leaves its queue total unchanged
-     - ERROR, counted as a miss: the bounded check found the assertion failing at
-       cycle 15 after 7.0 minutes, but the replay of its trace crashed, so the job
-       gave no trace (Known issues, Planted fault of the queue proof)
+     - FAIL at cycle 15, ``count_good``, 7.0 minutes
    * - ``bw_formal_free``
      - A handle given back while the top register is full is lost
      - FAIL at cycle 5, the free count plus the live count, under 0.1 minutes

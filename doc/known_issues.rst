@@ -229,13 +229,6 @@ Verification gaps
        so the bound with IO orders rests on the simulation twin (``make
        test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
        short of the 25 of release 1.0.
-   * - Planted fault of the queue proof
-     - The planted fault of the bounded queue proof from reset (an add that leaves its
-       queue total unchanged, ``make formal-faults-ost FAULT_JOBS=bw_formal_ost``) is
-       found by the job's bounded check, which reports the assertion failing at cycle
-       15. The proof tool then replays the failing trace with another solver to write
-       it out, and that solver crashed, so the job ends in ERROR and the fault script
-       counts the fault as missed. Every other job's planted fault makes its job fail.
    * - Formal run time
      - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
        118 minutes of processor time on this revision, measured with ``make
@@ -245,7 +238,7 @@ Verification gaps
        take 88.4 of the 118 minutes, against the 30 they were meant to take together,
        and ten jobs take over 5 minutes each: the modify that loses its place (22.1),
        the purge (13.8), the cancel (10.3), the export (8.2), the full fill (7.8), the
-       queue proof from reset (6.7), the modify that keeps its place (6.4), the partial
+       queue proof from reset (6.8), the modify that keeps its place (6.4), the partial
        fill (6.2), the order-ID table job (6.2) and the shape of the record ops' book
        (5.7). No passing job is dropped to save time.
    * - Passing ``UNCROSS`` op
