@@ -209,13 +209,14 @@ most one cycle at a time.
 The quiet conditions that a job assumes at its start are the ones that it asserts at
 ``BOUND``, so they are carried from op to op as well, and a condition added to them
 is proved by the same jobs. By induction on the number of ops, every state that a
-sequence of ops reaches at a quiet point then meets the invariant, as long as each op is sent once the unit is
-quiet and each is of a kind and with fields that some job covers. The state the
-invariant leaves free (stale pipeline registers, cache tags, arbiter counters, the
-bitmap) is free in the jobs too, so every reachable quiet state is among the start
-states. Ops that overlap in the pipeline, which is how the phase unit sends a burst
-of records, are outside this argument. They are checked by the simulation twins,
-and for the order-ID table by the bounded ``bw_formal_oid_table`` job.
+sequence of ops reaches at a quiet point then meets the invariant, as long as each
+op is sent once the unit is quiet and each is of a kind and with fields that some
+job covers. The state the invariant leaves free (stale pipeline registers, cache
+tags, arbiter counters, the bitmap) is free in the jobs too, so every reachable
+quiet state is among the start states. Ops that overlap in the pipeline, which is
+how the phase unit sends a burst of records, are outside this argument. They are
+checked by the simulation twins, and for the order-ID table by the bounded
+``bw_formal_oid_table`` job.
 
 The order store jobs check the invariant once, in the cycle at ``BOUND``, so the
 solver looks at that cycle only. The next op may start at the first quiet cycle,
@@ -585,8 +586,8 @@ the design. Those of the order store, free-list and allocation jobs are listed i
 ``make formal-faults`` applies each one to its own copy of the sources, runs the
 job's own script there and fails unless the job ends in FAIL on an assertion
 (``FAULT_JOBS`` picks some jobs of the first table). An error or a time-out counts
-as a miss. Every fault was run on this revision, three at a time, and every fault
-made its job fail. The times are process times, the cycle is the first at which the
+as a miss. Every fault was run on this revision, up to three at a time, and every
+fault made its job fail. The times are process times, the cycle is the first at which the
 job fails, and the properties are those that fail there. The queue proof from reset
 writes no trace of a failure, because the proof tool's replay of its failing trace
 with an SMT solver crashed at this size. Its script sets ``aigsmt none``, so the
