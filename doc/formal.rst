@@ -582,17 +582,17 @@ Planted faults
 Every job has a one-line fault, planted in a copy of the RTL or of the reference
 book, that must make it fail. The faults are deliberate test bugs, never a switch in
 the design. Those of the order store, free-list and allocation jobs are listed in
-``formal/ost/faults.tsv`` and those of the order-ID jobs in ``formal/oid/faults.tsv``.
-``make formal-faults`` applies each one to its own copy of the sources, runs the
-job's own script there and fails unless the job ends in FAIL on an assertion
-(``FAULT_JOBS`` picks some jobs of the first table). An error or a time-out counts
-as a miss. Every fault was run on this revision, up to three at a time, and every
-fault made its job fail. The times are process times, the cycle is the first at which the
-job fails, and the properties are those that fail there. The queue proof from reset
-writes no trace of a failure, because the proof tool's replay of its failing trace
-with an SMT solver crashed at this size. Its script sets ``aigsmt none``, so the
-bounded check's own verdict ends the job, and its failing assertion was read from
-the check's output and the model.
+``formal/ost/faults.tsv`` and those of the order-ID jobs in
+``formal/oid/faults.tsv``. ``make formal-faults`` applies each one to its own copy
+of the sources, runs the job's own script there and fails unless the job ends in
+FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
+or a time-out counts as a miss. Every fault was run on this revision, up to three at
+a time, and every fault made its job fail. The times are process times, the cycle is
+the first at which the job fails, and the properties are those that fail there. The
+queue proof from reset writes no trace of a failure, because the proof tool's replay
+of its failing trace with an SMT solver crashed at this size. Its script sets
+``aigsmt none``, so the bounded check's own verdict ends the job, and its failing
+assertion was read from the check's output and the model.
 
 .. list-table::
    :header-rows: 1
