@@ -629,7 +629,8 @@ assertion was read from the check's output and the model.
      - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.8 minutes
    * - ``bw_formal_ost_book_run``
      - The reference book leaves a gap in the ranks of a queue after a removal
-     - FAIL at cycle 1, the shape's ranks, keys and fields and the shape's heads and tails, 0.1 minutes
+     - FAIL at cycle 1, the shape's ranks, keys and fields and the shape's heads and
+       tails, 0.1 minutes
    * - ``bw_formal_ost_book_record``
      - The reference book places an add whose key is live
      - FAIL at cycle 1, the shape's ranks, keys and fields, 0.1 minutes
@@ -647,7 +648,8 @@ assertion was read from the check's output and the model.
      - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
    * - ``bw_formal_alc_io``
      - The extra volume goes to the side that is not the IO side
-     - FAIL at cycle 16, the buy fills' sum, the sell fills' sum and the IO fills' sum, 0.2 minutes
+     - FAIL at cycle 16, the buy fills' sum, the sell fills' sum and the IO fills' sum,
+       0.2 minutes
    * - ``bw_formal_alc_two``
      - The marginal order is filled in full whatever volume remains
      - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
