@@ -4,7 +4,7 @@ Formal proofs
 
 Four harnesses carry proofs at small sizes: the order store's handle free list
 (``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``) and the
-order store's price-time queues in the book engine (``bw_eng``). Each
+order store with its tables in the book engine (``bw_eng``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -15,21 +15,18 @@ assertion. That second form is compiled only for simulation.
 You run every proof with ``make formal``. Each ``.sby`` file is one job and one
 make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them side by
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
-bounded-out job counts as a failure. The six jobs other than ``bw_formal_ost``
-passed on the revision before the queue proof was added and were not run again
-for it. They ran one after another in 58 minutes on an eight-core machine that
-other builds kept fully loaded: 3.6 minutes for ``bw_formal_alc``, 18.6 for
-``bw_formal_alc_two``, 0.2 for ``bw_formal_free``, 2.3 for ``bw_formal_oid``,
-15.3 for ``bw_formal_oid_chain`` and 17.5 for ``bw_formal_oid_table``. An earlier
-revision took about seven minutes in all on an unloaded machine. The two allocation
-jobs were run again for the allocation head stage, on a machine with a load of
-about 20 to 25: ``bw_formal_alc`` passed in 4.5 minutes on the present revision,
-and ``bw_formal_alc_two`` in 22 minutes on the revision before the walker hold.
-The harness sends no ``UNCROSS`` notice, so that hold never engages in it, and the
-job was not run again. The bound holds for an allocation that no other uncross
-interrupts: each uncross that starts during it pauses its walker ops until that
-uncross's auction op is queued. The allocation jobs were run again for the IO pass,
-with the times given under Allocation.
+bounded-out job counts as a failure. A job listed in the known issues and in
+``dv/known_failures.txt`` is reported as a known failure instead and does not stop
+the target, and a listed job that passes fails it. No job is listed in this
+revision. Every job was run on this revision with ``make formal-<job>``, three at a
+time, on an eight-core machine that other builds kept at a load of about 10 to 18.
+The times in the table below are the process time of one job, front end included,
+and their wall times were up to three quarters longer. Together the jobs take
+118 minutes of processor time, which is more than the CI's half hour for all its
+steps allows (Known issues, Formal run time). The allocation bound holds for an
+allocation that no other uncross interrupts: each uncross that starts during it
+pauses its walker ops until that uncross's auction op is queued. The allocation
+harness sends no ``UNCROSS`` notice, so that hold never engages in it.
 
 Proofs
 ======
@@ -38,51 +35,198 @@ Proofs
    :header-rows: 1
 
    * - Job
-     - Unit and size
+     - Unit, size and start
      - Engine
      - Depth
+     - Time (minutes)
      - Result
    * - ``bw_formal_free``
      - ``bw_ost_free``, ``NUM_ORDERS`` = 4
      - PDR
      - unbounded
+     - under 0.1
      - PASS
    * - ``bw_formal_oid``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, from reset
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from reset
      - BMC
      - 22 cycles
+     - 2.2
      - PASS
    * - ``bw_formal_oid_table``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, from any consistent idle table
+     - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
+     - 6.2
      - PASS
    * - ``bw_formal_oid_chain``
-     - ``bw_oid``, ``OID_BUCKETS`` = 2, one insert into any consistent idle table
+     - ``bw_oid``, one insert from any idle table
      - BMC
-     - 17 cycles
+     - 17 cycles, chains of up to two evictions
+     - 4.3
+     - PASS
+   * - ``bw_formal_oid_lookup``
+     - ``bw_oid``, one lookup from any idle table
+     - BMC
+     - 6 cycles, to the end of the op
+     - 0.7
+     - PASS
+   * - ``bw_formal_oid_delete``
+     - ``bw_oid``, one delete from any idle table
+     - BMC
+     - 4 cycles, to the end of the op
+     - 0.7
+     - PASS
+   * - ``bw_formal_oid_insert``
+     - ``bw_oid``, one insert or release from any idle table
+     - BMC
+     - 9 cycles, to the end of the op or its first eviction step
+     - 0.9
+     - PASS
+   * - ``bw_formal_oid_step``
+     - ``bw_oid``, one eviction step from any chain state
+     - BMC
+     - 5 cycles, to the end of the step
+     - 0.9
      - PASS
    * - ``bw_formal_alc``
-     - ``bw_alc``, one regular order per side
+     - ``bw_alc``, one regular order per side, no IO order
      - BMC
      - 28 cycles, which covers the allocation and a short export
+     - 2.3
      - PASS
    * - ``bw_formal_alc_io``
      - ``bw_alc``, one regular and one IO order per side
      - BMC
-     - 35 cycles
+     - 20 cycles
+     - 0.5
      - PASS
    * - ``bw_formal_alc_two``
-     - ``bw_alc``, two regular orders and one IO order per side
+     - ``bw_alc``, two regular orders per side, no IO order
      - BMC
      - 22 cycles
+     - 4.3
      - PASS
    * - ``bw_formal_ost``
-     - ``bw_eng``, 4 handles, one instrument, two prices and the special queues,
-       from reset
+     - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
+     - 6.8
      - PASS
+   * - ``bw_formal_ost_reset``
+     - ``bw_eng``, 4 handles, from reset to the first quiet book
+     - BMC
+     - 9 cycles
+     - 0.9
+     - PASS
+   * - ``bw_formal_ost_idle``
+     - ``bw_eng``, one cycle from any quiet engine
+     - BMC
+     - 3 cycles
+     - 1.0
+     - PASS
+   * - ``bw_formal_ost_add``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 15 cycles, to the end of the op
+     - 5.0
+     - PASS
+   * - ``bw_formal_ost_cancel``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 16 cycles, to the end of the op
+     - 10.3
+     - PASS
+   * - ``bw_formal_ost_modify_keep``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 17 cycles, to the end of the op
+     - 6.4
+     - PASS
+   * - ``bw_formal_ost_modify_move``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 18 cycles, to the end of the op
+     - 22.1
+     - PASS
+   * - ``bw_formal_ost_fill_full``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 7.8
+     - PASS
+   * - ``bw_formal_ost_fill_part``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 6.2
+     - PASS
+   * - ``bw_formal_ost_export``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 8.2
+     - PASS
+   * - ``bw_formal_ost_purge``
+     - ``bw_eng``, 4 handles, one op from any quiet book
+     - BMC
+     - 13 cycles, to the end of the op
+     - 13.8
+     - PASS
+   * - ``bw_formal_ost_book_record``
+     - the reference book alone, one add, cancel or modify from any book in shape
+     - BMC
+     - 2 cycles, to the end of the commit
+     - 5.7
+     - PASS
+   * - ``bw_formal_ost_book_run``
+     - the reference book alone, one fill, purge or export from any book in shape
+     - BMC
+     - 2 cycles, to the end of the commit
+     - 1.1
+     - PASS
+
+Steps of an induction
+=====================
+
+The order store and order-ID proofs are steps of an induction over ops. A job does
+not start from reset. Every register and RAM word of the unit starts free, and the
+harness assumes in the first cycle only that the unit is quiet and that the
+invariant of its section below holds. It then sends one op of one kind, with free
+fields, and checks the invariant once the unit is quiet again. A job from reset
+shows that the first quiet state meets the invariant.
+
+Such a job is a bounded model check, and its depth makes it a complete proof of the
+step. The harness asserts that the op has been sent, has committed and has its
+message, and that the unit is quiet, by a fixed cycle (the job's ``BOUND``), and the
+depth reaches that cycle. The start is quiet, so nothing of an earlier op is left in
+the unit, and the op is the only input that it takes. Every run of the op from every
+start state is therefore followed until the op is over. An op that took longer than
+``BOUND`` cycles in any of them would fail the job, so the bound is proved, not
+assumed, and no state past the depth is left unchecked. The bound must be at least
+the op's longest run, in cycles from the quiet start, with egress ready low for at
+most one cycle at a time.
+
+The quiet conditions that a job assumes at its start are the ones that it asserts at
+``BOUND``, so they are carried from op to op as well, and a condition added to them
+is proved by the same jobs. By induction on the number of ops, every state that a
+sequence of ops reaches at a quiet point then meets the invariant, as long as each
+op is sent once the unit is quiet and each is of a kind and with fields that some
+job covers. The state the invariant leaves free (stale pipeline registers, cache
+tags, arbiter counters, the bitmap) is free in the jobs too, so every reachable
+quiet state is among the start states. Ops that overlap in the pipeline, which is
+how the phase unit sends a burst of records, are outside this argument. They are
+checked by the simulation twins, and for the order-ID table by the bounded
+``bw_formal_oid_table`` job.
+
+The order store jobs check the invariant once, in the cycle at ``BOUND``, so the
+solver looks at that cycle only. The next op may start at the first quiet cycle,
+which can come earlier. ``bw_formal_ost_idle`` closes that gap: from any quiet
+engine it shows that one cycle changes nothing that the invariant reads and commits
+nothing, so the invariant held from the first quiet cycle on. The properties of
+single cycles (every commit belongs to an op that was sent, an add takes a handle
+that no order holds, a quiet engine stays quiet until the next op, and the engine
+is quiet after 4 calm cycles) are gathered in a flag that is checked at ``BOUND``
+as well.
 
 Handle free list
 ----------------
@@ -107,46 +251,56 @@ Order-ID table
 The harness follows the order store's rules: no lookup while an insert is owed or a
 reserving lookup is in flight, an insert or release only when one is owed and only
 for the reserved key, and no delete in the three cycles after an insert, because the
-order store learns a new location from the notice first. Deletes name any way or
-stash location. One watched key, chosen during reset, carries handle 1 and every
-other key handle 0, so the location notices show where the watched key is. The proof
-states that:
+order store learns a new location from the notice first. One watched key, chosen
+during reset or left free by a job that starts out of reset, carries handle 1 and
+every other key handle 0, so the location notices show where the watched key is.
+The proof narrows the session to 1 bit, the client order ID to 4 bits and the handle
+to 2 bits through the width defines. The hash of a narrow key equals the hash of the
+same key zero-extended to full width, so the placement is the one of the full-size
+table.
 
-* a lookup of the watched key finds it exactly while it is live (inserted and not
-  deleted at its current location), with handle 1, at the location last reported, and
-  never with ``rsp_full``;
+The invariant of an idle table is that every valid way entry sits in a bucket of its
+own hash, every entry carries a narrow key and the handle of its key, no key is held
+twice in the ways and the stash, and the stash count matches its valid bits, with
+the pipeline, the chain and the requester idle. The harness reads the way RAMs and
+the stash by path and asserts at every idle cycle that:
+
+* the watched key is held in exactly one place while it is live (inserted and not
+  deleted at its current location), at the location last reported, and nowhere
+  otherwise;
+* its entry sits in a bucket of its own hash and carries handle 1, and the stash
+  count matches its valid bits;
+* a lookup of the watched key finds it exactly while it is live, with handle 1, at
+  the location last reported, and never with ``rsp_full``;
 * ``stash_used`` never exceeds 8, and a response never comes without a lookup.
 
-A second copy of the key would survive the delete of the first, and the next lookup
-would then find the key after its delete, so the first property also rules out
-duplicates. The proof narrows the session to 1 bit, the client order ID to 4 bits
-and the handle to 2 bits through the width defines. The hash of a narrow key equals
-the hash of the same key zero-extended to full width, so the placement is the one of
-the full-size table.
+The watched key is free, so these hold for every key, and a second copy of a key or
+a lost key breaks the first of them. The lookup, delete and insert jobs each send
+one op in the first cycle from any idle table that meets the invariant, and the
+notice port takes every notice, as the order store's does. A delete names a held
+entry, as the order store's do. The insert job sends a reserving lookup and then the
+owed insert or release.
 
-Filling both buckets of a key takes eight inserts, and each insert costs a lookup
-round trip, so a run from reset reaches no displacement chain within a depth that
-the solver can finish. The second job therefore starts from any idle state that a
-table can be in: every valid way entry sits in a bucket of its own hash, no key is
-held twice in the ways and the stash, every handle follows the watched key, the stash
-count matches its valid bits, and the pipeline, the chain and the requester are idle.
-Every reachable idle state meets these conditions. From there the first insert can
-meet two full buckets and start a displacement chain at once. Because a lookup after
-a chain would come too late for the depth, this job also reads the way RAMs and the
-stash directly and asserts, whenever no write is under way, that the watched key is
-held in exactly one place while it is live, at the location last reported, and
-nowhere otherwise. Within 14 cycles an insert can place its key, evict one entry and
-move that entry to a free way in its other bucket, and the check then sees the final
-table. The third job spends its depth on one insert: it starts from the same
-tables, sends the reserving lookup and then only the owed insert, and checks the
-same placement invariant for 17 cycles, which covers chains of up to two evictions.
-It fails when the second eviction of a chain leaves its entry in place.
-Each further eviction takes three cycles, and a chain that runs to its bound of eight
-evictions and ends in the stash takes about 31 cycles, so longer chains and the stash
-write at the end of a chain are covered by the simulation only. Stash
-entries that are already in the starting table are found and deleted within the
-proof. The job fails when the chain drops the entry it moves into a free way, so
-the check does see the table that a chain leaves.
+An insert that finds both buckets of its key full starts a displacement chain of up
+to eight evictions, three cycles each, and a chain that ends in the stash leaves the
+table idle 33 cycles after the lookup. A job that ran one insert to that end, 34
+cycles deep, did not decide (Known issues, Proof depths), so the chain is proved
+step by step. At the start of each eviction step the chain invariant holds: the
+table meets the invariant above except that the key being moved is held nowhere,
+that key is narrow and carries its own handle, the stash has room, the last notice
+names an entry as the table holds it, and the watched key is where the notices put
+it or is the key being moved. The harness asserts it in every cycle that starts a
+step. The insert job follows the op until the table is idle or the first step
+starts, and ``bw_formal_oid_step`` starts from any state that meets the chain
+invariant with no other request in flight and shows that one step ends either idle,
+with the table invariant, or at the next step with one more eviction. The count
+never passes eight, so every chain ends, and by induction on its steps every insert
+leaves a table that meets the invariant.
+
+The reset job sends any requests from reset for 22 cycles, and the table job sends
+any requests, deletes of any location among them, for 14 cycles from any idle table
+that meets the invariant. These two keep the notice port's ready free and reach
+requests that overlap in the pipeline.
 
 Allocation
 ----------
@@ -232,7 +386,7 @@ A run to 38 cycles had decided every cycle up to 34 after 35 minutes beside othe
 builds, taking 3 to 5 minutes for each of its last cycles, and it was stopped there.
 The job runs in the CI, where its time per cycle of depth must fit beside every
 other step, so it is set to 20 cycles, and its step bound rests on the simulation
-below. The job with one regular order a side passed in 3.3 minutes, and fails at
+below. The job with one regular order a side passes in 2.3 minutes, and fails at
 cycle 26 with a step bound of 24. The two-order job keeps its book without IO
 orders, as in release 1.0, and is set to 22 cycles, short of its 25 cycles in
 release 1.0, because its harness now also carries the IO orders' logic. A run of the
@@ -264,130 +418,304 @@ slowest ``DONE`` op 64 cycles after it, and 133 and 123 of the 400 cases a seed
 filled an extra volume. The same bench built with one regular and one IO order a
 side saw at most 27 cycles to the first fence over four seeds.
 
-Order store queues
-------------------
+Order store
+-----------
 
 The harness instantiates the whole book engine (``bw_eng``) with one instrument,
-4 handles, 2 buckets in each hash table and 2-bit client order IDs, and drives its
-record and uncross op ports itself. Record ops are adds, cancels and modifies with a
-free side, type and price, a quantity of 1 to 4 and a displayed quantity of 0 or 1,
-on two in-band prices (band indices 1023 and 1024) or in the market queue, so a
-modify can keep its place, move within its price or move to the other price or
-queue. The engine sees them back to back, as the
-phase unit sends them. At a quiet point the harness may instead start a run of
-fills. It reads a freely chosen queue by path, where allocation would read it
-through the walker ports, fills its first orders in queue order in full and the
-last one in part or in full, or purges them, and sends the ``FILL`` or ``PURGE``
-ops back to back. It sends no record op while a run is on its way,
-because the phase unit holds the records of an uncrossing instrument. The egress
-ready is free. The walker and scan ports are idle, and indicative ops are not sent.
+4 handles and 2 buckets in each hash table, and drives its record and uncross op
+ports itself. A defines file narrows the widths for the proof: a key of 3 bits of
+client order ID with a session of 1 bit, handles of 3 bits, quantities of 3 bits,
+prices of 2 bits and a band of 16 ticks in four rows of four. Sums stay 33 bits wide
+because the indicative message takes an imbalance wider than 32 bits. The level
+and queue entries are laid out again for those widths, with their key bits in place.
+Limit orders take one of four prices: two in-band ticks, and one price through the
+band and one outside it on each side. Market orders go to the market queue. Every
+order is a regular order, so no level or total of the IO class is ever live.
 
-The engine keeps levels and totals in a write-back cache (``bw_ost_cache``) and
-queues level and bitmap writes (``bw_ost_writes``), so the tables lag the committed
-book. The properties are therefore stated at quiet points: every op sent has its
-message, the sequencer is idle, no cached level or total is dirty, no write-back,
-deferred tail link or queued write is pending, and every pipeline and request queue
-of the engine and its tables is empty, including the order-ID table's location
-notice, which comes last. A quiet point is checked in every such cycle, so the
-first one after an op comes as soon as the op has finished. A separate assertion
-states that the pipelines are empty once the engine has been calm for 4 cycles, so
-every point at which earlier revisions of the harness checked the book is still a
-quiet point. At every quiet point the harness reads the order store, the free list, the level ways,
-the special queues of ``bw_agg`` and the order-ID ways and stash by hierarchical
-reference, walks each valid queue from its head, and asserts that:
+A reference book (``bw_formal_ost_book``) holds, for every handle, whether it is
+live, the order's fields, its queue and its rank in that queue, and for every queue
+its count, total, head and tail, with each side's in-band total, the number of
+levels and the number of live orders. At each commit of the engine it takes the
+oldest op sent and changes as the specification says: an add is rejected when its
+key is live or the store is full, a cancel or modify of an unknown key is rejected,
+a modify that changes side or type is rejected, a modify keeps its place when the
+price is the same (or it is a market order) and the quantity does not grow, and
+otherwise it moves to the tail of its new queue. An add takes the handle that the
+free list offers, and the harness asserts that no order holds it. At a quiet point
+the harness reads the order store, the free list, the level ways and stash, the
+special queues and totals of ``bw_agg``, the order-ID ways and stash and both caches
+by path, and asserts that:
 
-* each queue's links run from its head to its tail over exactly its count of
-  orders, with matching previous links, no previous link at the head and no next
-  link at the tail (``links_ok``);
-* every order in a queue is live and has the queue's side and place, and an order
-  on a level has the level's band index and location and a non-zero remaining
-  quantity (``orders_ok``);
-* every live handle is in exactly one queue and no free handle is in any
-  (``once_ok``);
-* no two levels share a side and price, no valid level is empty, and the level
-  stash is empty, which holds because the ways have room for every level of this
-  book (``levels_ok``);
-* every live handle has exactly one order-ID entry, at the location the order
-  keeps, and no free handle has one (``hash_ok``);
-* each queue's quantity equals the sum of its orders' remaining quantities, each
-  side's in-band total equals the sum over its levels, and ``orders_live`` equals
-  the number of live handles (``count_ok``);
 * the free list holds distinct handles below its fresh count, with the top register
-  not also on the stack, every valid level sits in a bucket of its own hash on one
-  of the two prices, and each clean cached level and total equals the table's copy
-  (``state_ok``).
+  not also on the stack and a stack only under a valid top, exactly the handles the
+  book does not hold are free, and ``orders_live`` matches (``free_ok``);
+* every live order has the book's fields and the regular class, its remaining and
+  displayed quantity, and next and previous links to its neighbours by rank
+  (``orders_ok``);
+* every valid level way is a regular level on one of the two prices in a bucket of
+  its own hash, with the count, total, head and tail of its queue, at the location
+  its head keeps, every in-band order's location holds its level, the level count
+  matches, and the level stash is empty, which holds because the ways have room for
+  every level of this book (``levels_ok``);
+* the market, through and outside queues of each side hold the book's count, total,
+  head and tail, each side's in-band total matches, and its IO total is zero
+  (``specials_ok``);
+* every valid order-ID entry names a live order, with its key, at the location that
+  order keeps, in a bucket of its own hash, every live order's location holds its
+  entry, and the stash count matches (``hash_ok``);
+* every valid cached level is a level of its own side, holds what its way holds and
+  has no IO level beside it, and every valid cached total holds what the table
+  holds (``cache_ok``).
 
-The last property is what a proof starting from any quiet book would have to assume
-besides the others. Checking it here shows that every quiet point that the proof
-and the simulation reach meets such a start state.
+These say that no order is lost or duplicated: every live order sits in exactly one
+queue, once, and in exactly one order-ID slot, and no free handle is named by a
+queue, a level or an order-ID entry. The invariant that a job assumes is these
+properties, the book's own shape, and quiet: every op has its message, the
+sequencer is idle, no ``UNCROSS`` op is inside the engine, no cached level or total
+is dirty, no write-back, deferred tail link or queued write is pending, no level
+read-ahead is wanted or in flight, no replacement waits for the victim buffer, and every
+pipeline, FIFO and request queue of the engine and its tables is empty, each FIFO
+with equal pointers, the table clears are done and the bitmap walkers are idle.
 
-The job is a bounded model check from reset to a depth of 16 cycles
-(``make formal-bw_formal_ost``). It took 4.9 minutes of processor time, 1.9 of them
-in the solver and the rest in reading and bit-blasting the engine, and 18.6 minutes
-of wall time on a machine that other builds kept loaded far beyond its eight cores.
-The table clearing ends 3 cycles after reset, and an add sent at once commits at
-cycle 11 and reaches the first quiet point with an order live at cycle 15, after the
-order-ID location notice at cycle 14. These cycles were read from a cover trace of
-the same harness, which is not part of ``make formal``. The depth therefore covers
-every single record op from reset, in band or in the market queue, and rejects of
-cancels and modifies, but no second op and no fill. The job fails at cycle 15 when
-the level table places a new level in the bucket of the other hash table, which
-only ``state_ok`` sees after one op. Each further cycle costs minutes. In a run to
-20 cycles under a heavier load, cycle 16 alone took the solver 3.7 minutes, and
-cycle 17 had not finished after another 8 minutes. By the same timing a fill needs
-a depth of about 27 cycles from reset (an add, a quiet point, the run and the next
-quiet point), which is out of reach of this job.
+The book's shape is that ranks run from 0 without a gap in every queue, no two
+orders share a key, the fields agree with the place, and the kept counts, totals,
+heads and tails, the in-band totals and the two counts are those of the orders.
+The engine's totals are compared with the book's kept ones, which change by the
+same amounts, because a sum kept step by step against one summed over the orders is
+costly arithmetic for the solver beside the engine. Two jobs prove the shape on the
+book alone instead: from any book in shape, one commit of a record op
+(``bw_formal_ost_book_record``) or of a fill, purge or export
+(``bw_formal_ost_book_run``) that the engine can commit leaves it in shape. The
+engine jobs assume the shape at the start and leave it to those two jobs.
 
-No unbounded engine was run on this job, because the model holds about 120,000
-variables per cycle, with every RAM of the engine as registers. A version of the
-harness that starts from any quiet book meeting every property above, out of reset,
-was built and run outside the repository to decide whether one op from such a book
-keeps the properties. It did not decide the first cycle after the start, in which
-no op has arrived yet. abc's BMC ran 10 minutes on its first version without
-finding a spurious failure (a table response register left free) that yices then
-found in 3 minutes, and yices ran 5 minutes on the corrected version without an
-answer. The likely cause is that the solver has to show that the queue walk over an
-unchanged book gives the same result, which is costly at the bit level. That job
-is therefore not part of ``make formal``, and longer sequences, fills, purges,
-modifies of a resting order, back pressure and full tables rest on the simulation
-of the same harness below.
-The proof front end turns the local variables of a function in the level table
-into latches, and one of them ends up driving ``s1_stash_sell_index_reg`` beside
-its register. The script deletes that latch. The register only carries the index
-of a level found in the stash, and the stash stays empty at this size, which the
-proof checks.
+There is one engine job for each op kind. A record op has any key, side and type, a
+price of the four, a quantity of 1 to 7 and a displayed quantity of 0 to 7. A fill,
+purge or export names any live order at any rank (allocation only takes the head,
+so this covers more), a full fill takes what remains, a partial fill 1 to one less,
+and an export may carry the flag of an iceberg's first message, which frees
+nothing. The modify-keep job also takes the modifies that are rejected, so the two
+modify jobs cover every modify. Egress ready may drop for one cycle at a time. The
+walker and scan ports are idle, and no notice or indicative op is sent. Each job
+runs to a depth of ``BOUND`` + 1 cycles, because the op is chosen in cycle 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Op
+     - ``BOUND``
+   * - ``bw_formal_ost_add``
+     - any add
+     - 14
+   * - ``bw_formal_ost_cancel``
+     - any cancel
+     - 15
+   * - ``bw_formal_ost_modify_keep``
+     - a modify that keeps its place or is rejected
+     - 16
+   * - ``bw_formal_ost_modify_move``
+     - a modify that loses its place
+     - 17
+   * - ``bw_formal_ost_fill_full``
+     - a fill of all that remains
+     - 12
+   * - ``bw_formal_ost_fill_part``
+     - a fill of part of what remains
+     - 12
+   * - ``bw_formal_ost_export``
+     - an export, first message of an iceberg or not
+     - 12
+   * - ``bw_formal_ost_purge``
+     - a purge
+     - 12
+
+The bounds of the cancel, modify-move, fill, export and purge jobs are the longest
+single ops seen in simulation (Simulation), and the add and modify-keep jobs, which
+decided first, keep a looser bound. A tighter bound costs the solver less. The jobs
+use SMT-based BMC with Bitwuzla on the word-level model and check the cycle at
+``BOUND`` only. At this size the order-ID table never fills two buckets, so
+the engine jobs reach no displacement chain, which the order-ID jobs cover, and no
+level reaches the level stash. The bitmap is not part of the invariant and starts
+free, since it changes only when the engine's bitmap writes take their turn.
+Message contents are not checked.
+
+The proof front end turns the local variables of two functions of the level table's
+way picker into latches, which end up beside ``s1_bucket0_reg`` and the stash index
+registers. The script deletes them, and the registers then drive those nets. The
+stash index only matters for a level placed in the stash, and the stash stays empty
+at this size, which the proof checks.
+
+The level read-ahead adds state to the cache that a quiet engine must not hold. The
+quiet conditions include no wanted, awaited or stale read-ahead, no replacement
+waiting for the victim buffer and no level read of the cache in flight, and
+``cache_ok`` also states that every held read-ahead entry is what its way holds.
+Before the wait for the victim buffer was among them, the partial fill job failed at
+cycle 12 on ``levels_ok``. Its trace started with that wait set and the victim
+buffer holding a level entry of all ones, which the cache wrote to the level table
+in cycle 1, before the op had committed. An engine never holds that state at a
+quiet point, because the cache stays busy for the op that set the wait until the
+waiting entry has been written back, so the failure was a gap in the harness and
+not a fault of the engine. With the wait among the quiet conditions the partial fill
+job passes, and every step job asserts the wait clear at its end.
+
+Queue proof from reset
+----------------------
+
+The bounded job of release 1.0 stays in ``make formal`` beside the step jobs,
+because it also sends ops that overlap in the engine's pipeline, which no step job
+does (Known issues, Proof depths). Its harness
+(``bw_formal_ost_queue``) instantiates the same engine with 4 handles and 2-bit
+client order IDs at full widths, sends record ops back to back from reset, or a run
+of fills or purges of one queue at a quiet point, and at every quiet point walks
+each queue from its head and checks its links, counts and totals, that every live
+handle is in exactly one queue and has exactly one order-ID entry, and that the free
+list, the level placement and the caches agree with the tables. The job is a
+bounded model check from reset to a depth of 16 cycles (``make
+formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
+so it reaches single record ops only. It passed on this revision in 6.8 minutes of
+processor time. Its simulation twin (``make test-unit-bw_formal_ost_queue``) last
+passed with seeds 1 and 2, and it was not run for this revision.
+
+Planted faults
+==============
+
+Every job has a one-line fault, planted in a copy of the RTL or of the reference
+book, that must make it fail. The faults are deliberate test bugs, never a switch in
+the design. Those of the order store, free-list and allocation jobs are listed in
+``formal/ost/faults.tsv`` and those of the order-ID jobs in
+``formal/oid/faults.tsv``. ``make formal-faults`` applies each one to its own copy
+of the sources, runs the job's own script there and fails unless the job ends in
+FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
+or a time-out counts as a miss. Every fault was run on this revision, up to three at
+a time, and every fault made its job fail. The times are process times, the cycle is
+the first at which the job fails, and the properties are those that fail there. The
+queue proof from reset writes no trace of a failure, because the proof tool's replay
+of its failing trace with an SMT solver crashed at this size. Its script sets
+``aigsmt none``, so the bounded check's own verdict ends the job, and its failing
+assertion was read from the check's output and the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Planted fault
+     - Result
+   * - ``bw_formal_ost_reset``
+     - Reset marks handle 0 as handed out
+     - FAIL at cycle 8, ``free_ok``, 1.1 minutes
+   * - ``bw_formal_ost_add``
+     - An add leaves its level's old tail in place
+     - FAIL at cycle 14, ``levels_ok``, 4.3 minutes
+   * - ``bw_formal_ost_cancel``
+     - Removing the tail of a queue leaves the old tail in place
+     - FAIL at cycle 15, ``levels_ok``, 4.0 minutes
+   * - ``bw_formal_ost_modify_keep``
+     - A modify to the same quantity loses its place
+     - FAIL at cycle 16, ``orders_ok`` and ``levels_ok``, 5.8 minutes
+   * - ``bw_formal_ost_modify_move``
+     - A modify of the price keeps its place and its old price
+     - FAIL at cycle 17, ``orders_ok``, ``levels_ok`` and ``specials_ok``, 5.7 minutes
+   * - ``bw_formal_ost_fill_full``
+     - A full fill leaves the order live with nothing left
+     - FAIL at cycle 12, ``free_ok``, ``levels_ok`` and ``hash_ok``, 2.6 minutes
+   * - ``bw_formal_ost_fill_part``
+     - A partial fill takes one from the order whatever its quantity
+     - FAIL at cycle 12, ``orders_ok``, 2.8 minutes
+   * - ``bw_formal_ost_export``
+     - The first export of an iceberg frees the order
+     - FAIL at cycle 12, ``free_ok`` and ``specials_ok``, 2.9 minutes
+   * - ``bw_formal_ost_purge``
+     - A purge leaves its order live
+     - FAIL at cycle 12, ``free_ok``, ``specials_ok`` and ``hash_ok``, 2.8 minutes
+   * - ``bw_formal_ost_book_run``
+     - The reference book leaves a gap in the ranks of a queue after a removal
+     - FAIL at cycle 1, the shape's ranks, keys and fields and the shape's heads and
+       tails, 0.1 minutes
+   * - ``bw_formal_ost_book_record``
+     - The reference book places an add whose key is live
+     - FAIL at cycle 1, the shape's ranks, keys and fields, 0.1 minutes
+   * - ``bw_formal_ost_idle``
+     - A quiet free list hands out fresh handles by itself
+     - FAIL at cycle 2, the idle check, 0.8 minutes
+   * - ``bw_formal_ost``
+     - An add leaves its queue total unchanged
+     - FAIL at cycle 15, ``count_good``, 7.0 minutes
+   * - ``bw_formal_free``
+     - A handle given back while the top register is full is lost
+     - FAIL at cycle 5, the free count plus the live count, under 0.1 minutes
+   * - ``bw_formal_alc``
+     - The marginal order is filled in full whatever volume remains
+     - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
+   * - ``bw_formal_alc_io``
+     - The extra volume goes to the side that is not the IO side
+     - FAIL at cycle 16, the buy fills' sum, the sell fills' sum and the IO fills' sum,
+       0.2 minutes
+   * - ``bw_formal_alc_two``
+     - The marginal order is filled in full whatever volume remains
+     - FAIL at cycle 16, the buy fills' sum, 0.2 minutes
+   * - ``bw_formal_oid``
+     - The table reports its clear done after the first bucket
+     - FAIL at cycle 2, the count check and the watched key's place, 0.8 minutes
+   * - ``bw_formal_oid_lookup``
+     - A lookup misses a key held in the stash
+     - FAIL at cycle 4, the lookup result, 1.0 minutes
+   * - ``bw_formal_oid_delete``
+     - A delete clears every way of the bucket but the one named
+     - FAIL at cycle 3, the end of the op, 1.0 minutes
+   * - ``bw_formal_oid_insert``
+     - An insert writes its key into the bucket of the other hash
+     - FAIL at cycle 8, the end of the op, 1.3 minutes
+   * - ``bw_formal_oid_step``
+     - An eviction writes the moved key into the free way instead of the victim's
+     - FAIL at cycle 3, the chain invariant, 1.0 minutes
+   * - ``bw_formal_oid_table``
+     - A delete clears every way of the bucket but the one named
+     - FAIL at cycle 3, the count check and the location check, 1.0 minutes
+   * - ``bw_formal_oid_chain``
+     - An eviction writes the moved key into the free way instead of the victim's
+     - FAIL at cycle 15, the count check and the location check, 3.8 minutes
+   * - ``bw_formal_oid_step``
+     - A key moved to the stash is not marked valid
+     - FAIL at cycle 4, the end of the op, 1.2 minutes
+   * - ``bw_formal_oid_delete``
+     - A delete from the stash clears the entry after the one named
+     - FAIL at cycle 3, the end of the op, 1.0 minutes
 
 Simulation
 ==========
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
-``bw_formal_oid``, ``bw_formal_alc`` and ``bw_formal_ost`` under ``dv/unit``),
+``bw_formal_oid``, ``bw_formal_alc``, ``bw_formal_ost`` and ``bw_formal_ost_queue``
+under ``dv/unit``),
 where a C++ testbench drives random stimulus. The first three testbenches also
 check the unit against a reference of their own: the set of live handles, the set
 of live keys as each lookup was accepted, and the fills that price-time priority
 gives for each random book. The concurrent forms of the properties are checked in
-the same runs. The simulations use the full widths, 16
-handles for the free list, 6-bit keys for the order-ID table and two orders per side
-for allocation, so they also reach full tables, displacement chains that end in the
-stash, and full allocations. The bound of 60 cycles at two orders per side, export
-included, is checked there only. The slowest of 800 random jobs took 53 cycles
-(``make test-unit-bw_formal_alc``).
+the same runs, the order-ID table's idle and chain invariants among them. The
+simulations use the full widths, 16 handles for the free list, 6-bit keys for the
+order-ID table and two orders per side for allocation, so they also reach full
+tables, displacement chains that end in the stash, and full allocations. The bound
+of 60 cycles at two orders per side, export included, is checked there only. The
+slowest of 800 random jobs took 53 cycles (``make test-unit-bw_formal_alc``).
 
-The queue harness runs with 8 handles and 4-bit keys, so adds also meet a full
-store and duplicate keys. The testbench sends records in bursts with pauses between
-them, so the engine falls quiet often, starts runs of fills in the pauses, and
-holds the egress ready low in one case and resets the engine in mid-traffic in
-another. Each of the six cases runs 40,000 cycles and fails unless it reaches quiet
-points, a book with every handle live and runs of fills, and the run fails unless
-it commits adds, cancels, fills or purges, modifies that keep their place, modifies
-that move and moves back to their own level. With seed 1 the cases checked the
-properties at 10,275 to 13,870 quiet points each, 4,447 to 8,438 of them with every
-handle live, and the run committed 3,734 adds, 1,953 cancels, 2,108 fills and
-purges in 1,349 runs, 326 modifies that kept their place and 829 that moved, 233 of
-them back to their own level (``make test-unit-bw_formal_ost``). Every case of the
-same run fails when the removal of the last order of a queue leaves the old tail
-in place, and every case fails, ``state_ok`` among the properties, when the level
-table places new levels in the bucket of the other hash table.
+The order store harness runs with 8 handles and 4-bit keys at full widths, so adds
+also meet a full store and duplicate keys. The testbench sends records in bursts
+with pauses between them, so the engine falls quiet often, and starts runs of fills,
+purges and exports in the pauses. One case holds the egress ready low more often
+than not, one resets the engine in mid traffic, and one sends single ops, each from
+a quiet engine with egress ready low for at most one cycle at a time, and times each
+to the next quiet cycle as the step proofs count. Each of the seven cases runs
+40,000 cycles and fails unless it reaches quiet points, a book with every handle
+live and runs, and the run fails unless it commits adds, cancels, fills or purges,
+exports, modifies that keep their place, modifies that move and moves back to their
+own level. With seed 1 the cases checked the properties at 6,613 to 12,445 quiet
+points each, and the run committed 6,143 adds, 1,925 cancels, 4,208 fills and
+purges, 1,651 exports, 232 modifies that kept their place and 962 that moved, 119
+of them back to their own level (``make test-unit-bw_formal_ost``). The longest
+single ops took 12 cycles for an add, a fill, a purge and an export, 15 for a
+cancel, 13 for a modify that kept its place or was rejected, 17 for one that moved
+and 9 for the first export of an iceberg, within every job's ``BOUND``. Seed 2 gave
+the same longest ops. These figures are from a run on this revision.
 
 Mutant equivalence
 ==================

@@ -208,25 +208,37 @@ Verification gaps
        through, outside or beyond-band orders, which only the top-level tests give it
        (``random``, ``ind_figures``, ``ind_race``).
    * - Proof depths
-     - Only the free-list proof is unbounded. The order-ID proofs are bounded (14 to
-       22 cycles) at narrowed widths and cover chains of up to two evictions, and the
-       allocation bound, export included, is proved for one order a side with every
-       order fully displayed (Formal proofs, Allocation). With one regular and one IO
-       order a side the allocation proof is bounded to 20 cycles, short of its
-       35-cycle step bound, so the bound with IO orders rests on the simulation twin
-       (``make test-unit-bw_formal_alc``), and the two-order job is bounded to 22
-       cycles, short of the 25 of release 1.0. The order store queue proof
-       is bounded to 16 cycles from reset. It checks the book, with the free list,
-       level placement and cache contents, at every calm cycle with empty pipelines,
-       and the first such point with a live order comes at cycle 15, so it reaches
-       single record ops only. A fill would need about 27 cycles, and a proof started
-       from any quiet book did not decide within 10 minutes. Op sequences, and fills,
-       purges and modifies of a resting order, are checked only by the proof's
-       simulation twin (``make test-unit-bw_formal_ost``). Step proofs of each store
-       and order-ID op from any quiet book that satisfies the book's invariant were
-       begun for this release and are not finished, so none of them is a job of
-       ``make formal``, and the store and hash keep the bounded jobs above. The
-       order class is not among the fields these proofs read.
+     - Only the free-list proof is unbounded. The order store and order-ID step jobs
+       are bounded model checks whose depth reaches the end of their op from any quiet
+       state that meets the invariant, so each is a complete proof of its step at the
+       narrowed size (Formal proofs, Steps of an induction), and all of them pass on
+       this revision. A job that ran one order-ID insert through a chain of eight
+       evictions to the stash, 34 cycles deep, did not decide in two runs, so the
+       chain is proved one eviction step at a time, and the bounded one-insert job
+       (``bw_formal_oid_chain``, 17 cycles) reaches chains of up to two evictions. The
+       order-ID jobs from reset (22 cycles) and of any ops from an idle table (14
+       cycles) are bounded. Ops that overlap in the engine's pipeline, as the phase
+       unit sends a burst of records, are outside every step proof. They are checked
+       in simulation and by the bounded queue proof from reset (``bw_formal_ost``, 16
+       cycles), which reaches single record ops on an empty book only. The allocation
+       bound, export included, is proved for one order a side with every order fully
+       displayed (Formal proofs, Allocation). With one regular and one IO order a side
+       the allocation proof is bounded to 20 cycles, short of its 35-cycle step bound,
+       so the bound with IO orders rests on the simulation twin (``make
+       test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
+       short of the 25 of release 1.0.
+   * - Formal run time
+     - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
+       118 minutes of processor time on this revision, measured with ``make
+       formal-<job>``, three jobs at a time, on an eight-core machine at a load of
+       about 10 to 18 (Formal proofs, Proofs). Three jobs at a time, the target took 57
+       minutes. The order store step jobs, with the reset, idle and reference book jobs,
+       take 88.4 of the 118 minutes, against the 30 they were meant to take together,
+       and ten jobs take over 5 minutes each: the modify that loses its place (22.1),
+       the purge (13.8), the cancel (10.3), the export (8.2), the full fill (7.8), the
+       queue proof from reset (6.8), the modify that keeps its place (6.4), the partial
+       fill (6.2), the order-ID table job (6.2) and the shape of the record ops' book
+       (5.7). No passing job is dropped to save time.
    * - Passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
        by a reviewer with no part in them (DR-46 to DR-51 of the design review). The
