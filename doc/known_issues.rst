@@ -264,6 +264,18 @@ Verification gaps
        order store entry may skip a queued value when both writes come before their
        messages, because the deferred tail link merges two changes of a next link that
        way. Only order-ID entries must write every value.
+   * - Book monitor's equal later write
+     - ``random_kinds`` at the layout size with seed 7 and ``+tod_step=3``, which is
+       not among the listed runs, fails on one book monitor error and nothing else.
+       Every message matches the model and every checkpoint compares clean. The
+       engine wrote a cached totals entry once for a cancel and an add together, and
+       a third record then put the entry back to its value after the cancel. The
+       monitor matched the cancel to that later write of the same value and reported
+       the merged write as unexplained. The order of writes behind the ports is free,
+       so the block is right. A fix that keeps such a value queued while writes made
+       after its op's commit come first passed that seed and still caught the planted
+       faults M40 and M41, but it was not run over the whole suite, so it is not in
+       this release.
    * - Stash entries in the book monitor
      - The stash entries of the order-ID and level tables are flops, so the book
        monitor does not see them. It walks the orders behind them and checks the

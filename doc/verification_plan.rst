@@ -75,6 +75,15 @@ make keeps going past a failure to report each step. On this revision the whole 
 passed in 1,030 s on eight cores, with 126 minutes of processor time. The test step
 finished last, on its full-size runs.
 
+Beyond the listed seeds, 148 runs of the random and mixed tests with other seeds
+were made at the layout size on the release 1.1 RTL (``random_kinds``, ``random``,
+``random_hold``, ``feed_kinds``, ``mechanisms``, ``expiry_mix``, ``reset_mid``,
+``reset_kinds``, ``export_mix`` and the ``random_end_*`` tests). Every run passed
+except ``random_kinds`` seed 7 with ``+tod_step=3``, which fails on the book monitor
+alone (Known issues, Book monitor's equal later write). Note that ``export_mix``
+and the ``random_end_*`` tests are fixed cases, so their seed changes only the
+initial register values and ``pprot``.
+
 Every run prints its progress, one line per test with its result, and a final line
 ``N passed, M failed``. The unit testbenches take their clock, watchdog, seed and
 pass and fail count from one shared header, ``dv/common/bw_tb.h``, and a unit run
