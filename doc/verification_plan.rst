@@ -1852,14 +1852,12 @@ line. For the control rows of the second draw it picks lines 161 and 197 of
 ``bw_ost_front``, where M84 and M85 hold lines 111 and 161, and how those two lines
 were picked is not recorded.
 
-``make mutants`` has not been run on the whole table since release 1.1. The rows
-added since were run one by one with ``dv/mutants/run_mutants.sh`` on a table of
-those rows. Their tests passed on a clean copy, M80 was killed by
-``test-unit-bw_alc`` and M81 and M83 to M86 by ``test-unit-bw_eng``, and M82 and M87
-survived their tests. M87 was run again in the same way once its miter job was in
-the table's folder, and was proved equivalent. With the release 1.1 run, 75 of the
-83 rows are killed, six (M16, M20, M28, M37, M76 and M87) are proved equivalent and
-two (M27 and M82) are waived.
+The rows added since release 1.1 were first run one by one with
+``dv/mutants/run_mutants.sh`` on a table of those rows, where M82 and M87 survived
+their tests. M87 then got its miter job. In the CI run of revision ``eb40b94`` (the
+RTL of ``63e1767``), ``make mutants`` ran the whole table of 83 rows: every named
+test passed on a clean copy, 75 mutants were killed, six (M16, M20, M28, M37, M76
+and M87) were proved equivalent and two (M27 and M82) are waived, so none survived.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
