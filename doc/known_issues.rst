@@ -227,6 +227,11 @@ Verification gaps
        so the bound with IO orders rests on the simulation twin (``make
        test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
        short of the 25 of release 1.0.
+   * - CI run time
+     - ``.ci/run`` passed on revision ``eb40b94`` in 98 minutes on an eight-core
+       machine shared with other work, with 429 minutes of processor time, against
+       the half hour that the CI aims at. The proofs (below), the mutant runs and the
+       full-size top-level runs, which the coverage step repeats, take most of it.
    * - Formal run time
      - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
        118 minutes of processor time on this revision, measured with ``make
@@ -365,6 +370,3 @@ Timing and layout
        clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
        fix lies in the port constraints of the reset-gated outputs (Layout, section
        Release 1.1 runs).
-   * - Release 1.1 figures not yet collected
-     - The figures of the test, coverage, mutant and formal targets of release 1.1 are
-       not yet in the README.

@@ -71,9 +71,10 @@ stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
-make keeps going past a failure to report each step. On this revision the whole run
-passed in 1,030 s on eight cores, with 126 minutes of processor time. The test step
-finished last, on its full-size runs.
+make keeps going past a failure to report each step. On revision ``eb40b94`` (the
+RTL of release 1.1) the whole run passed in 5,907 s on eight cores shared with other
+work, with 429 minutes of processor time. The proof and mutant steps finished after
+4,534 s, and the test and coverage steps last, on their full-size runs.
 
 Beyond the listed seeds, 148 runs of the random and mixed tests with other seeds
 were made at the layout size on the release 1.1 RTL (``random_kinds``, ``random``,
@@ -1443,8 +1444,9 @@ the tallies of the full-size runs of ``order_queue_full`` and ``same_end_all`` a
 ``tready_ends`` and the three of ``budget_backlog`` and ``budget_own_replay`` were
 listed later. Their hits are those of the layout-size runs that their rows name,
 which are listed as known failures and whose tallies still count. The CI coverage
-step of release 1.1, with every full-size line of the run list, has not been run for
-this table. A row of more than twelve points gives their number and range.
+step of revision ``eb40b94``, with every full-size line of the run list, reached all
+277 points over 124 runs. A row of more than twelve points gives their number and
+range.
 
 .. list-table::
    :header-rows: 1
@@ -1743,6 +1745,13 @@ these runs 271 of the 272 cover points are reached. The one left,
 part of this measurement, so the whole coverage step was not run end to end. The
 runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
 of processor time.
+
+The CI run of revision ``eb40b94``, whose RTL is that of ``63e1767``, ran the whole
+coverage step end to end, full-size lines included. Every run passed except those
+listed as known failures, whose data is counted. Together they reach 917 of 920
+line points (99.7%) and 1,539 of 1,542 branch points (99.8%), the unit tests alone
+reach 910 of 919 (99.0%) and 1,520 of 1,540 (98.7%), and all 277 cover points are
+reached over 124 runs (``make coverage``).
 
 Synthesized netlist
 ===================

@@ -101,9 +101,10 @@ make -j3 test
 Give `-j` the number of cores you can spare. `make test` builds and runs the unit
 testbenches, builds the top-level testbench at the layout size and at full size,
 runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
-`make -j3 test` took 49 minutes on an eight-core machine shared with other work (a
-load average of about 20), most of it in the full-size runs. `make lint` took half a
-minute and `make elab` a few seconds.
+`.ci/run`, which runs `make test` with the coverage, formal, mutant, lint and elab
+targets side by side, passed in 98 minutes on an eight-core machine shared with
+other work, with 429 minutes of processor time, most of it in the full-size runs and
+the proofs. `make lint` took half a minute and `make elab` a few seconds.
 
 Every unit test and every top-level run is a make target of its own
 (`make test-unit-bw_oid`, `make top-smoke-layout-1`), and each prints one line as
@@ -169,7 +170,7 @@ named beside it, and a row that ran on another revision names it.
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make top-ind_busy-full-1` |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.84 (add), 4.61 (cancel), 5.05 (modify), 5.40 (adds and cancels mixed), 5.39 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step (467 drawn ends fired) and 1,024 of 1,024 at 3 ns (497 fired) | `make top-random_end-full-1`, `make top-random_end-full-2` |
-| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 817 line points, 99.8% of 1,360 branch points (Verilator's blocks and branch arms); 211 of 211 cover points of the verification plan reached over 97 runs | `make coverage` |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.7% of 920 line points, 99.8% of 1,542 branch points (Verilator's blocks and branch arms); 277 of 277 cover points of the verification plan reached over 124 runs; revision `eb40b94`, whose RTL is that of `63e1767` | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 83 in the table: 75 killed, 6 proved equivalent (M16, M20, M28, M37, M76, M87), 2 waived (M27, M82) | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues) | pass | 24 of 24 jobs pass on release 1.1, with step proofs of every order store and order-ID op kind from any quiet book at 4 handles; the allocation, queue-from-reset and order-ID reset and table jobs are bounded, and the jobs take 118 minutes of processor time (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 707,604 cells (142,296 registers), 423 macros, 1.308 mm² with macros; met with 70 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.86 ns on macro address fanout; revision `8cb0d15`, whose RTL is that of `63e1767` | `make synth` |
