@@ -215,7 +215,9 @@ Ends that fire while ends of eight other cycles wait are taken with the latest o
 them (Interface, Time stamps and auction membership). The model counts, for every
 uncross, the other uncrosses that had not published their results when its end may
 have fired, and does not hold its result back behind an earlier end once that count
-reaches eight. The ends of ``random_end`` and ``same_end_all`` reach that count.
+reaches eight. Ends of one firing cycle count as one, so the 128 ends of
+``same_end_all`` are still held to instrument order, while the drawn ends of
+``random_end`` reach the count.
 
 The model test holds the scoreboard to these rules in ``draw_start_order`` (an end
 between another instrument's scheduled and drawn end starts first, also when the
