@@ -180,10 +180,10 @@ $(FORMAL_RUNS): formal-%:
 formal-faults: formal-faults-ost formal-faults-oid
 
 formal-faults-ost:
-	@formal/ost/plant_faults.sh $(BUILD)/formal-faults/ost $(FAULT_JOBS)
+	@formal/plant_faults.sh formal/ost/faults.tsv $(BUILD)/formal-faults/ost $(FAULT_JOBS)
 
 formal-faults-oid:
-	@formal/oid/plant_faults.sh $(BUILD)/formal-faults/oid
+	@formal/plant_faults.sh formal/oid/faults.tsv $(BUILD)/formal-faults/oid
 
 synth:
 	@mkdir -p $(BUILD)/synth

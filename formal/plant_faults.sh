@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Planted faults of the order store and free-list proofs
+# Planted faults of the proofs, from one fault table
 set -euo pipefail
-cd "$(dirname "$0")/../.."
+cd "$(dirname "$0")/.."
 
-out=$(realpath -m "${1:-build/formal-faults}")
-shift || true
-table=formal/ost/faults.tsv
+table=${1:?usage: plant_faults.sh TABLE OUT [JOB...]}
+out=$(realpath -m "${2:-build/formal-faults}")
+shift 2 || shift $#
 limit=${FAULT_SECONDS:-1800}
 mkdir -p "$out"
 
@@ -17,7 +17,7 @@ missed=0
 count=0
 
 while IFS=$'\t' read -r job file old new what; do
-  case "$job" in "" | "#"*) continue ;; esac
+  case "$job" in "" | "#"* | job) continue ;; esac
   if [ -n "${wanted// /}" ] && [[ "$wanted" != *" $job "* ]]; then continue; fi
   count=$((count + 1))
   sby_file=$(ls formal/*/"$job.sby" 2>/dev/null | head -1)
@@ -45,7 +45,7 @@ PY
   fi
 
   # Run the job on the copy; only a FAIL counts, an error or a time-out does not
-  echo "fault $job: $what"
+  echo "fault $job: ${what:-running}"
   start=$(date +%s)
   (cd "$dir/$(dirname "$sby_file")" && timeout "$limit" sby -f -d "$dir/run" "$job.sby") > "$dir/run.log" 2>&1 || true
   seconds=$(($(date +%s) - start))
