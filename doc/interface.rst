@@ -232,6 +232,10 @@ The outputs below are not driven straight from a register. Every other output is
      - An AND of ``rst_n`` and the response register
      - It is low in every cycle in which ``rst_n`` is low, so that no transfer
        completes at a clock edge that resets the block
+   * - ``m_axis_tvalid``
+     - An AND of ``rst_n`` and the egress valid register
+     - It is low in every cycle in which ``rst_n`` is low, so that no beat moves
+       at a clock edge that resets the block
    * - ``m_axis_tkeep``
      - a constant, all ones
      - Every message fills both beats
@@ -1488,9 +1492,10 @@ the valid bits of its tables, which takes at most
 Until ``STATUS`` bit 0 is set, ``s_axis_tready`` and ``m_axis_tvalid`` stay low.
 Commands written in that time are accepted and run once it ends.
 
-``s_apb_pready`` is low in every cycle in which ``rst_n`` is low, and after the
-reset until the first transfer after it completes, so no transfer completes at an
-edge that resets the block. A transfer that has its setup phase, a wait state or
+``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` are low in every cycle in
+which ``rst_n`` is low, so no beat moves and no transfer completes at an edge that
+resets the block. ``s_apb_pready`` also stays low after the reset until the first
+transfer after it completes. A transfer that has its setup phase, a wait state or
 its access phase in a cycle in which ``rst_n`` is low loses what was decided for
 it. The block decides it again in the first cycle in which ``rst_n`` is high, as
 if that cycle were its setup phase, and it completes one cycle later, or after its
