@@ -22,6 +22,7 @@ constexpr uint32_t kLevelClassKey = 1u << 19;
 constexpr uint32_t kAuctionKindMask = 0x3;
 constexpr int kPhaseKindShift = 16;
 constexpr int kInstrMask = 0x7F;
+constexpr uint32_t kCmdFields = 0x37F;
 constexpr int kCollarMask = 0x7FF;
 
 uint16_t get16(const uint8_t* p) { return uint16_t(p[0] | (p[1] << 8)); }
@@ -148,6 +149,8 @@ void Model::reset() {
   phase_select_ = 0;
   for (auto& c : reject_count_) c = 0;
   cmd_status_ = 0;
+  cmd_value_ = 0;
+  cmd_written_ = false;
   entries_.clear();
   stagings_.clear();
   head_ = 0;
@@ -809,6 +812,16 @@ void Model::frame(const std::vector<Beat>& beats, uint64_t stamp) {
 bool Model::holdable_now(const Entry& e) const {
   const Instrument& ins = instruments_[e.instrument];
   return ins.uncross >= 0 || !ins.held.empty();
+}
+
+// Take the other outcome of a quantity check that a MAX_QUANTITY write left free
+void Model::toggle_quantity(Entry& e) { e.pre_reason = e.pre_reason == RSN_QUANTITY ? RSN_NONE : RSN_QUANTITY; }
+
+Model::Outcome Model::other_quantity_outcome(Entry& e) {
+  toggle_quantity(e);
+  Outcome o = evaluate(e, false);
+  toggle_quantity(e);
+  return o;
 }
 
 Model::Outcome Model::evaluate(Entry& e, bool apply) {
@@ -1569,6 +1582,10 @@ void Model::walk() {
       continue;
     }
     if (e.has_instrument || e.is_cmd) try_fire(e.instrument);
+
+    // A record that passes the free quantity check and is held joins the window,
+    // from which its QUANTITY reject stays possible
+    if (e.quantity_free && e.pre_reason == RSN_QUANTITY && other_quantity_outcome(e).holdable) toggle_quantity(e);
     Outcome o = evaluate(e, false);
     if (o.blocked) return;
     if (o.holdable) {
@@ -1602,6 +1619,17 @@ std::vector<Model::Candidate> Model::candidates() {
       c.msg = o.msg;
       out.push_back(c);
     }
+    if (e.quantity_free) {
+      Outcome other = other_quantity_outcome(e);
+      if (!other.holdable && !other.silent && !other.blocked) {
+        Candidate c;
+        c.source = 0;
+        c.entry = e.id;
+        c.other_quantity = true;
+        c.msg = other.msg;
+        out.push_back(c);
+      }
+    }
 
     // A later record of another instrument shows that a command near an end was held
     bool free_ahead = false;
@@ -1625,7 +1653,15 @@ std::vector<Model::Candidate> Model::candidates() {
     }
   }
   for (int id : window_) {
-    const Entry& e = entries_[id];
+    Entry& e = entries_[id];
+    if (e.quantity_free && e.pre_reason == RSN_NONE) {
+      Candidate c;
+      c.source = 1;
+      c.entry = id;
+      c.other_quantity = true;
+      c.msg = reject_msg(e, RSN_QUANTITY);
+      out.push_back(c);
+    }
     if (e.is_cmd || e.hold_bound < params_.hold_depth) continue;
     Candidate c;
     c.source = 1;
@@ -1640,6 +1676,9 @@ std::vector<Model::Candidate> Model::candidates() {
       int saved = f.state;
       f.state = ENTRY_HELD;
       Outcome o = evaluate(f, false);
+      Outcome other;
+      other.silent = true;
+      if (f.quantity_free) other = other_quantity_outcome(f);
       f.state = saved;
       if (!o.silent) {
         Candidate c;
@@ -1647,6 +1686,15 @@ std::vector<Model::Candidate> Model::candidates() {
         c.entry = f.id;
         c.instrument = i;
         c.msg = o.msg;
+        out.push_back(c);
+      }
+      if (!other.silent) {
+        Candidate c;
+        c.source = 2;
+        c.entry = f.id;
+        c.instrument = i;
+        c.other_quantity = true;
+        c.msg = other.msg;
         out.push_back(c);
       }
     }
@@ -1742,6 +1790,7 @@ void Model::apply(const Candidate& c) {
   switch (c.source) {
     case 0: {
       Entry& e = entries_[c.entry];
+      if (c.other_quantity) toggle_quantity(e);
       drop_alternative(e);
       e.free_cmd = false;
       evaluate(e, true);
@@ -1753,8 +1802,13 @@ void Model::apply(const Candidate& c) {
     }
     case 1: {
       Entry& e = entries_[c.entry];
-      count_reject(RSN_HOLD_FULL);
-      ++hold_full_seen_;
+      if (c.other_quantity) {
+        toggle_quantity(e);
+        evaluate(e, true);
+      } else {
+        count_reject(RSN_HOLD_FULL);
+        ++hold_full_seen_;
+      }
       drop_held(e.instrument, e.id);
       close_window_before(e.id);
       resolve(e);
@@ -1762,6 +1816,7 @@ void Model::apply(const Candidate& c) {
     }
     case 2: {
       Entry& e = entries_[c.entry];
+      if (c.other_quantity) toggle_quantity(e);
       drop_alternative(e);
       instruments_[c.instrument].held.pop_front();
       close_window_before(e.id);
@@ -2029,7 +2084,22 @@ uint32_t Model::quarantine_mask() const {
 // ---------------------------------------------------------------------------
 // Registers
 
-int Model::cmd_write(uint32_t value, uint64_t now, bool* refused) {
+// Only the instrument and command fields are kept, so reserved bits read as zero
+uint32_t Model::cmd_merged(uint32_t data, uint32_t strb) const {
+  uint32_t mask = strobe_mask(strb);
+  return ((cmd_value_ & ~mask) | (data & mask)) & kCmdFields;
+}
+
+void Model::note_refused_command(uint32_t data, uint32_t strb) {
+  cmd_value_ = cmd_merged(data, strb);
+  cmd_written_ = true;
+  irq_raw_ |= 1u << IRQ_CONFIG_ERROR;
+}
+
+int Model::cmd_write(uint32_t data, uint64_t now, bool* refused, uint32_t strb) {
+  uint32_t value = cmd_merged(data, strb);
+  cmd_value_ = value;
+  cmd_written_ = true;
   int instrument = int(value & kInstrMask);
   int code = int((value >> 8) & 3);
   bool bad = instrument >= params_.num_instruments || code == 0;
@@ -2088,7 +2158,21 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
       stash_threshold_ = merge(stash_threshold_) & 0xFu;
       update_stash_irq();
       return false;
-    case REG_MAX_QUANTITY: max_quantity_ = merge(max_quantity_); return false;
+    case REG_MAX_QUANTITY: {
+      // Records received before the write may be checked against either value
+      uint32_t before = max_quantity_;
+      max_quantity_ = merge(max_quantity_);
+      for (size_t i = head_; i < entries_.size() && before != max_quantity_; ++i) {
+        Entry& e = entries_[i];
+        bool add_like = e.kind == KIND_ADD || e.kind == KIND_MODIFY;
+        if (e.is_cmd || e.state == ENTRY_DONE || !e.has_instrument || !add_like) continue;
+        if (e.pre_reason != RSN_NONE && e.pre_reason != RSN_QUANTITY) continue;
+        bool shape_bad = e.qty == 0 || e.disp > e.qty;
+        if (shape_bad) continue;
+        if ((e.qty > before) != (e.qty > max_quantity_)) e.quantity_free = true;
+      }
+      return false;
+    }
     case REG_PHASE_SELECT: phase_select_ = merge(phase_select_) & kInstrMask; return false;
     case REG_IND_PUBLISHED: ind_.clear_published(); return false;
     case REG_IND_ABANDONED: return false;
@@ -2190,10 +2274,17 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
     case REG_STASH_USE: *value = uint32_t(oid_stash_used()) | (uint32_t(lvl_stash_used()) << 8); return true;
     case REG_QUARANTINE: *value = quarantine_mask(); return true;
     case REG_CMD_STATUS: *value = cmd_status_; return true;
+    case REG_CMD:
+      if (!cmd_written_) return false;
+      *value = cmd_value_;
+      return true;
     case REG_IND_PUBLISHED: *value = ind_.published(); return true;
     case REG_PHASE_SELECT: *value = phase_select_; return true;
     case REG_PHASE:
-      if (phase_select_ >= uint32_t(params_.num_instruments)) return false;
+      if (phase_select_ >= uint32_t(params_.num_instruments)) {
+        *value = 0;
+        return true;
+      }
       *value = uint32_t(instruments_[phase_select_].phase) | (uint32_t(instruments_[phase_select_].ext_count) << 8) |
                (uint32_t(instruments_[phase_select_].auction_kind) << kPhaseKindShift);
       return true;

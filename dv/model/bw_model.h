@@ -232,10 +232,13 @@ class Model {
   void reset();
   void advance(uint64_t now, uint64_t cycle);
   void frame(const std::vector<Beat>& beats, uint64_t stamp);
-  // A CMD write: returns the expected pslverr. Issued commands enter the record path
-  int cmd_write(uint32_t value, uint64_t now, bool* refused);
+  // A CMD write: returns the expected pslverr. The value that the register holds
+  // after the write, merged under the strobes, is issued and enters the record path
+  int cmd_write(uint32_t data, uint64_t now, bool* refused, uint32_t strb = 0xF);
+  // Value that a CMD write issues
+  uint32_t cmd_merged(uint32_t data, uint32_t strb) const;
   // A CMD write refused because a command is in flight
-  void note_refused_command() { irq_raw_ |= 1u << IRQ_CONFIG_ERROR; }
+  void note_refused_command(uint32_t data, uint32_t strb = 0xF);
   // Other register accesses: returns the expected pslverr
   bool reg_write(uint32_t addr, uint32_t data, uint32_t strb);
   // Whether an address is a register
@@ -510,6 +513,9 @@ class Model {
     bool holdable = false;
     int hold_bound = 0;
     bool free_cmd = false;  // command that may meet its instrument's end either way
+    // Received before a MAX_QUANTITY write that changes its quantity check, so either
+    // outcome of that check may follow
+    bool quantity_free = false;
     uint64_t done_cycle = 0;
   };
   struct Fill {
@@ -564,6 +570,9 @@ class Model {
     // 6 an end that fires ahead of a command near it, 7 an OPEN that followed the hand-off,
     // 8 a later record that shows the end fired ahead of the command near it
     int source = 0;
+    // The other outcome of a free quantity check (sources 0 and 2, and 1 for a QUANTITY
+    // reject of a record in the hold-full window)
+    bool other_quantity = false;
     int entry = -1;
     int instrument = -1;
     int step = 0;  // uncross: 0 first, 1 buy fill, 2 sell fill, 3 final, 4 export; purge: 0 order, 1 final
@@ -578,6 +587,8 @@ class Model {
   Outcome evaluate_record(Entry& entry, bool apply);
   Outcome evaluate_command(Entry& entry, bool apply);
   bool holdable_now(const Entry& entry) const;
+  void toggle_quantity(Entry& entry);
+  Outcome other_quantity_outcome(Entry& entry);
   int price_check(int instrument, int64_t price, int* place, int* index) const;
   Msg reject_msg(const Entry& entry, int reason) const;
   Msg ack_msg(const Entry& entry, uint32_t qty, bool kept = false) const;
@@ -677,6 +688,8 @@ class Model {
   uint32_t phase_select_ = 0;
   uint32_t reject_count_[RSN_COUNT] = {};
   uint32_t cmd_status_ = 0;
+  uint32_t cmd_value_ = 0;
+  bool cmd_written_ = false;
 
   // Scoreboard state
   std::vector<Entry> entries_;

@@ -355,12 +355,12 @@ bool Harness::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
   io_.penable = 0;
   io_.pwrite = 0;
   if (!apb_done_) error("APB write of " + std::to_string(addr) + " never completed");
-  if (apb_done_) check_wait_states(true, addr, data, waits);
+  if (apb_done_) check_wait_states(true, addr, addr == bw::REG_CMD ? model_->cmd_merged(data, strb) : data, waits);
   bool expect_err;
   if (addr == bw::REG_CMD) {
     bool refused = false;
-    cover_command(*model_, data);
-    model_->cmd_write(data, io_.time_of_day, &refused);
+    cover_command(*model_, model_->cmd_merged(data, strb));
+    model_->cmd_write(data, io_.time_of_day, &refused, strb);
     expect_err = refused;
   } else {
     expect_err = model_->reg_write(addr, data, strb);
@@ -394,7 +394,7 @@ void Harness::apb_write_refused(uint32_t addr, uint32_t data) {
   if (!apb_done_) error(std::string(text) + " never completed");
   if (apb_done_) check_wait_states(true, addr, data, waits);
   if (!apb_err_) error(std::string(text) + " did not answer pslverr");
-  if (addr == bw::REG_CMD) model_->note_refused_command();
+  if (addr == bw::REG_CMD) model_->note_refused_command(data);
 }
 
 void Harness::apb_pins(bool psel, bool penable, bool pwrite, uint32_t addr, uint32_t wdata, uint32_t strb) {

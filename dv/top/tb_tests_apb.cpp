@@ -159,12 +159,12 @@ uint64_t run_transfers(Harness& h, const std::vector<Transfer>& list, bool hold_
     }
     const Io& c = h.last_cycle();
 
-    // Wait states by the specification's table
+    // Wait states by the specification's table, for the command the merged value names
     int least = 0;
     int most = 0;
     if (t.write && t.addr == bw::REG_CMD) {
       least = 1;
-      most = ((t.data >> 8) & 3) == bw::CMD_CONFIGURE ? kCmdWaitStates : 1;
+      most = ((h.model().cmd_merged(t.data, t.strb) >> 8) & 3) == bw::CMD_CONFIGURE ? kCmdWaitStates : 1;
     }
     if (waits < least || waits > most)
       h.error(name + ": " + std::to_string(waits) + " wait states, expected " + std::to_string(least) + " to " +
@@ -174,11 +174,11 @@ uint64_t run_transfers(Harness& h, const std::vector<Transfer>& list, bool hold_
     bool error = false;
     if (t.refused) {
       error = true;
-      if (t.addr == bw::REG_CMD) h.model().note_refused_command();
+      if (t.addr == bw::REG_CMD) h.model().note_refused_command(t.data, t.strb);
     } else if (t.write && t.addr == bw::REG_CMD) {
-      cover_command(h.model(), t.data);
+      cover_command(h.model(), h.model().cmd_merged(t.data, t.strb));
       bool refused_now = false;
-      h.model().cmd_write(t.data, c.time_of_day, &refused_now);
+      h.model().cmd_write(t.data, c.time_of_day, &refused_now, t.strb);
       error = refused_now;
     } else if (t.write) {
       error = h.model().reg_write(t.addr, t.data, t.strb);
@@ -469,9 +469,9 @@ void decide_after_reset(Harness& h, const Transfer& t, bool setup_in_reset, cons
   const Io& c = h.last_cycle();
   bool error = false;
   if (t.write && t.addr == bw::REG_CMD) {
-    cover_command(h.model(), t.data);
+    cover_command(h.model(), h.model().cmd_merged(t.data, t.strb));
     bool refused_now = false;
-    h.model().cmd_write(t.data, c.time_of_day, &refused_now);
+    h.model().cmd_write(t.data, c.time_of_day, &refused_now, t.strb);
     error = refused_now;
   } else if (t.write) {
     error = h.model().reg_write(t.addr, t.data, t.strb);

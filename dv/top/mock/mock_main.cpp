@@ -49,7 +49,7 @@ class ModelDut : public tb::Dut {
     if (io.psel && io.penable && io.pwrite && model_ && pending_write_) {
       if (io.paddr == bw::REG_CMD) {
         bool refused = false;
-        model_->cmd_write(io.pwdata, io.time_of_day, &refused);
+        model_->cmd_write(io.pwdata, io.time_of_day, &refused, io.pstrb);
         if (!refused) last_cmd_ = model_->last_command_id();
         pending_err_ = refused;
       } else {
