@@ -1342,6 +1342,127 @@ void draw_scene(Driver& d) {
   while (d.now < 100700) d.step(10);
 }
 
+// After the scheduled end, a CRC reject and a QUANTITY reject may come on either
+// side of the draw message, while an add that reaches the phase check follows it
+void draw_reject_scene(Driver& x) {
+  InstrSetup t = default_setup(px("100.00"));
+  t.end = 100000;
+  for (auto& w : staging_writes(t)) x.model.reg_write(w.first, w.second, 0xF);
+  x.model.reg_write(REG_RANDOM_WINDOW, 1000, 0xF);
+  x.model.reg_write(REG_RANDOM_SEED, 0x80000000u, 0xF);
+  x.command(0, CMD_CONFIGURE);
+  x.command(0, CMD_OPEN);
+  x.drain();
+  x.out.clear();
+  while (x.now < 100010) x.step(10);
+  RecordFields f;
+  f.kind = KIND_ADD;
+  f.session = 1;
+  f.instrument = 0;
+  f.seq = x.seq[1];
+  f.coid = 0x51;
+  f.price = px("100.00");
+  f.qty = 10;
+  uint8_t b[kRecordBytes];
+  build_record(f, b);
+  b[60] ^= 0x01;
+  x.send_bytes(b);
+  f.session = 3;
+  f.seq = x.seq[3]++;
+  f.coid = 0x53;
+  f.qty = 0;
+  build_record(f, b);
+  x.send_bytes(b);
+  x.add(0, 2, 0, false, "100.00", 5);
+}
+
+void test_draw_reject_order() {
+  std::printf("draw_reject_order\n");
+  Driver ref(small_params());
+  draw_reject_scene(ref);
+  ref.drain();
+  Msg draw{}, crc{}, quantity{}, ack{};
+  for (auto& m : ref.out) {
+    if (m[0] == MSG_STATE) draw = m;
+    if (m[0] == MSG_REJECT && m[2] == RSN_CRC) crc = m;
+    if (m[0] == MSG_REJECT && m[2] == RSN_QUANTITY) quantity = m;
+    if (m[0] == MSG_ACK) ack = m;
+  }
+  check(draw[0] && crc[0] && quantity[0] && ack[0], "a draw, two rejects and an acknowledgement");
+  if (!draw[0] || !crc[0] || !quantity[0] || !ack[0]) return;
+  // Each message is on a channel of its own, so any order keeps the sequence numbers
+  auto accepted = [&](const std::vector<Msg>& order) {
+    Driver d(small_params());
+    draw_reject_scene(d);
+    std::string why;
+    for (const Msg& m : order)
+      if (!d.model.match(m, &why)) return false;
+    return d.model.pending() == 0;
+  };
+  check(accepted({crc, quantity, draw, ack}), "rejects ahead of the draw message");
+  check(accepted({draw, crc, quantity, ack}), "rejects behind the draw message");
+  check(accepted({crc, draw, quantity, ack}), "the draw message between the rejects");
+  check(!accepted({crc, quantity, ack, draw}), "an add that reaches the phase check ahead of the draw is refused");
+}
+
+// MAX_QUANTITY lowered with one add received and not yet answered: that add may be
+// checked against either value, and an add received after the write against the new
+void max_quantity_scene(Driver& x) {
+  x.setup(0, default_setup(px("100.00")));
+  x.out.clear();
+  x.add(0, 1, 0, false, "99.00", 100);
+  x.model.reg_write(REG_MAX_QUANTITY, 50, 0xF);
+  x.add(0, 2, 1, false, "101.00", 100);
+}
+
+void test_max_quantity_write() {
+  std::printf("max_quantity_write\n");
+  Msg first_ack{}, first_reject{}, second_reject{}, second_ack{};
+  for (uint32_t pick = 0; pick < 2; ++pick) {
+    Driver d(small_params());
+    max_quantity_scene(d);
+    Msg m;
+    check(d.model.next_expected(&m, pick), "the first add is answered");
+    if (m[0] == MSG_ACK) first_ack = m;
+    if (m[0] == MSG_REJECT && m[2] == RSN_QUANTITY) first_reject = m;
+    d.drain();
+    for (auto& x : d.out)
+      if (msg_u64(x, 16) == 2) (x[0] == MSG_ACK ? second_ack : second_reject) = x;
+  }
+  check(first_ack[0] && first_reject[0], "the first add may be accepted or refused with QUANTITY");
+  check(second_reject[0] && second_reject[2] == RSN_QUANTITY && !second_ack[0],
+        "the add after the write is refused with QUANTITY");
+  if (!first_ack[0] || !first_reject[0] || !second_reject[0]) return;
+  for (const Msg& first : {first_ack, first_reject}) {
+    Driver d(small_params());
+    max_quantity_scene(d);
+    std::string why;
+    bool ok = d.model.match(first, &why) && d.model.match(second_reject, &why) && d.model.pending() == 0;
+    check(ok, std::string("first add ") + (first[0] == MSG_ACK ? "accepted" : "refused") + ": " + why);
+    uint32_t refused = first[0] == MSG_ACK ? 1 : 2;
+    check(d.model.reject_count(RSN_QUANTITY) == refused, "QUANTITY rejects counted as seen");
+    check(d.model.orders_live() == (first[0] == MSG_ACK ? 1 : 0), "the accepted add rests");
+  }
+  Driver d(small_params());
+  max_quantity_scene(d);
+  std::string why;
+  d.model.match(first_ack, &why);
+  Msg ack_second{};
+  {
+    // The acknowledgement the second add would get under the old value
+    Driver old(small_params());
+    old.setup(0, default_setup(px("100.00")));
+    old.out.clear();
+    old.add(0, 1, 0, false, "99.00", 100);
+    old.add(0, 2, 1, false, "101.00", 100);
+    old.drain();
+    for (auto& x : old.out)
+      if (msg_u64(x, 16) == 2) ack_second = x;
+  }
+  check(ack_second[0] == MSG_ACK && !d.model.match(ack_second, &why),
+        "the add after the write is never checked against the old value");
+}
+
 void test_draw_start_order() {
   std::printf("draw_start_order\n");
   Driver ref(small_params());
@@ -2547,6 +2668,8 @@ int main() {
       {"beyond_band", test_beyond_band},
       {"random_end", test_random_end},
       {"draw_start_order", test_draw_start_order},
+      {"draw_reject_order", test_draw_reject_order},
+      {"max_quantity_write", test_max_quantity_write},
       {"command_time_start_order", test_command_time_start_order},
       {"command_time_next_cycle", test_command_time_next_cycle},
       {"crowded_ends", test_crowded_ends},
