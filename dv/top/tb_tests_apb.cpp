@@ -376,6 +376,55 @@ void test_apb_transfers(Harness& h) {
                 rd(bw::REG_PHASE, bw::PH_CLOSED, 0x7), wr(bw::REG_PHASE_SELECT, 2),
                 rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
                "phase selection");
+
+  // PHASE reads 0 for a selection past the last instrument. The selection names
+  // instrument 2 in its low bits, which is in call, so a read of the wrong instrument
+  // shows
+  const uint32_t beyond = uint32_t(h.params().num_instruments) + 2;
+  if (beyond <= 0x7F) {
+    back_to_back(h,
+                 {wr(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE, 0),
+                  wr(bw::REG_PHASE_SELECT, 0x7F), rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 2),
+                  rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
+                 "phase of an instrument that does not exist");
+    cover_hit("apb_phase_beyond_instruments", h.errors() == 0);
+  }
+
+  // CMD with partial strobes issues the merged value. CMD holds an OPEN of
+  // instrument 2. Byte 0 alone names instrument 3, so an OPEN of an instrument never
+  // configured (bad configuration) is issued, not the CONFIGURE in the data. Byte 1
+  // alone then makes it a CLOSE of instrument 3 (bad state), not one of instrument 5
+  const uint32_t status_done = 1u << 16;
+  run_transfers(h, {wr(bw::REG_CMD, cmd(3, bw::CMD_CONFIGURE), 0x1)}, true, "CMD write of byte 0");
+  settle_commands(h, h.model().last_command_id());
+  run_transfers(h,
+                {rd(bw::REG_CMD, cmd(3, bw::CMD_OPEN)),
+                 rd(bw::REG_CMD_STATUS, uint32_t(bw::CMDRES_BAD_CONFIG) | (3u << 8) | status_done)},
+                true, "merged OPEN issued");
+  run_transfers(h, {wr(bw::REG_CMD, cmd(5, bw::CMD_CLOSE), 0x2)}, true, "CMD write of byte 1");
+  settle_commands(h, h.model().last_command_id());
+  run_transfers(h,
+                {rd(bw::REG_CMD, cmd(3, bw::CMD_CLOSE)),
+                 rd(bw::REG_CMD_STATUS, uint32_t(bw::CMDRES_BAD_STATE) | (3u << 8) | status_done),
+                 wr(bw::REG_IRQ_RAW, 0xFFFFFFFFu)},
+                true, "merged CLOSE issued");
+  cover_hit("apb_cmd_partial_strobes", h.errors() == 0);
+
+  // MAX_QUANTITY lowered under a stream of adds: every add received after the write
+  // is refused with QUANTITY, and an earlier one may be checked against either value
+  for (int k = 0; k < 60; ++k) h.send_record(add_order(h, 2, k % 16, k % 2, price_at(2, k % 2 ? 1060 : 990), 100));
+  h.run(200);
+  const uint32_t refused_before = h.model().reject_count(bw::RSN_QUANTITY);
+  run_transfers(h, {wr(bw::REG_MAX_QUANTITY, 50)}, true, "MAX_QUANTITY lowered under traffic");
+  const bool in_flight = !h.ingress_idle();
+  h.drain();
+  const uint32_t refused_after = h.model().reject_count(bw::RSN_QUANTITY) - refused_before;
+  h.note("MAX_QUANTITY lowered with records in flight: " + std::to_string(refused_after) + " of 60 adds refused");
+  h.check(in_flight && refused_after > 0 && refused_after < 60, "the write met the stream of adds");
+  run_transfers(h, {wr(bw::REG_MAX_QUANTITY, kMaxQuantityReset), rd(bw::REG_MAX_QUANTITY, kMaxQuantityReset)}, true,
+                "MAX_QUANTITY restored");
+  h.read_check(bw::REG_REJECT_COUNT + 4 * bw::RSN_QUANTITY, "REJECT_COUNT[QUANTITY]");
+  cover_hit("apb_max_quantity_under_traffic", h.errors() == 0);
   run_transfers(h,
                 {wr(bw::REG_CMD, cmd(3, 0)), wr(bw::REG_CMD, cmd(h.params().num_instruments, bw::CMD_OPEN)),
                  wr(bw::REG_CMD, cmd(127, bw::CMD_CLOSE)), rd(bw::REG_CMD, cmd(127, bw::CMD_CLOSE)),
@@ -400,6 +449,30 @@ void test_apb_transfers(Harness& h) {
                "staging writes while a close runs");
   run_transfers(h, {refused(bw::REG_CMD, cmd(2, bw::CMD_OPEN)), rd(bw::REG_STATUS, kStatusCmdBusy, kStatusCmdBusy)},
                 true, "second command while a close runs");
+
+  // A CLOSE completes when its instrument reaches closed, so PHASE shows the command
+  // in flight until then, in call before the close is applied and in closing after
+  const uint32_t phase_busy = 1u << 4;
+  int closing_reads = 0;
+  uint32_t phase = 0;
+  for (int k = 0; k < 4000 && !h.aborted(); ++k) {
+    phase = h.apb_read(bw::REG_PHASE);
+    if ((phase & 0x7) == bw::PH_CLOSED) break;
+    if ((phase & 0x7) == bw::PH_CLOSING) ++closing_reads;
+    if (!(phase & phase_busy) || ((phase & 0x7) != bw::PH_CALL && (phase & 0x7) != bw::PH_CLOSING)) {
+      char text[96];
+      std::snprintf(text, sizeof text, "PHASE reads 0x%08x before closed, expected call or closing with the CLOSE in flight",
+                    phase);
+      h.error(text);
+      break;
+    }
+  }
+  char phase_text[96];
+  std::snprintf(phase_text, sizeof phase_text, "PHASE read closing with the CLOSE in flight %d times, then 0x%08x",
+                closing_reads, phase);
+  h.note(phase_text);
+  h.check(closing_reads > 0 && (phase & 0x7) == bw::PH_CLOSED, "PHASE went from closing to closed");
+  cover_hit("apb_close_in_flight_until_closed", h.errors() == 0 ? uint64_t(closing_reads) : 0);
   settle_commands(h, close_id);
   back_to_back(h,
                {rd(bw::REG_LOT_SIZE, 1), rd(bw::REG_REF_PRICE), rd(bw::REG_TIER_BASE + 8), rd(bw::REG_END + 4),
