@@ -377,24 +377,12 @@ void test_apb_transfers(Harness& h) {
                 rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
                "phase selection");
 
-  // PHASE reads 0 for a selection past the last instrument. The selection names
-  // instrument 2 in its low bits, which is in call, so a read of the wrong instrument
-  // shows
-  const uint32_t beyond = uint32_t(h.params().num_instruments) + 2;
-  if (beyond <= 0x7F) {
-    back_to_back(h,
-                 {wr(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE, 0),
-                  wr(bw::REG_PHASE_SELECT, 0x7F), rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 2),
-                  rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
-                 "phase of an instrument that does not exist");
-    cover_hit("apb_phase_beyond_instruments", h.errors() == 0);
-  }
-
   // CMD with partial strobes issues the merged value. CMD holds an OPEN of
   // instrument 2. Byte 0 alone names instrument 3, so an OPEN of an instrument never
   // configured (bad configuration) is issued, not the CONFIGURE in the data. Byte 1
   // alone then makes it a CLOSE of instrument 3 (bad state), not one of instrument 5
   const uint32_t status_done = 1u << 16;
+  int errors_before = h.errors();
   run_transfers(h, {wr(bw::REG_CMD, cmd(3, bw::CMD_CONFIGURE), 0x1)}, true, "CMD write of byte 0");
   settle_commands(h, h.model().last_command_id());
   run_transfers(h,
@@ -408,10 +396,11 @@ void test_apb_transfers(Harness& h) {
                  rd(bw::REG_CMD_STATUS, uint32_t(bw::CMDRES_BAD_STATE) | (3u << 8) | status_done),
                  wr(bw::REG_IRQ_RAW, 0xFFFFFFFFu)},
                 true, "merged CLOSE issued");
-  cover_hit("apb_cmd_partial_strobes", h.errors() == 0);
+  cover_hit("apb_cmd_partial_strobes", h.errors() == errors_before);
 
   // MAX_QUANTITY lowered under a stream of adds: every add received after the write
   // is refused with QUANTITY, and an earlier one may be checked against either value
+  errors_before = h.errors();
   for (int k = 0; k < 60; ++k) h.send_record(add_order(h, 2, k % 16, k % 2, price_at(2, k % 2 ? 1060 : 990), 100));
   h.run(200);
   const uint32_t refused_before = h.model().reject_count(bw::RSN_QUANTITY);
@@ -424,7 +413,7 @@ void test_apb_transfers(Harness& h) {
   run_transfers(h, {wr(bw::REG_MAX_QUANTITY, kMaxQuantityReset), rd(bw::REG_MAX_QUANTITY, kMaxQuantityReset)}, true,
                 "MAX_QUANTITY restored");
   h.read_check(bw::REG_REJECT_COUNT + 4 * bw::RSN_QUANTITY, "REJECT_COUNT[QUANTITY]");
-  cover_hit("apb_max_quantity_under_traffic", h.errors() == 0);
+  cover_hit("apb_max_quantity_under_traffic", h.errors() == errors_before);
   run_transfers(h,
                 {wr(bw::REG_CMD, cmd(3, 0)), wr(bw::REG_CMD, cmd(h.params().num_instruments, bw::CMD_OPEN)),
                  wr(bw::REG_CMD, cmd(127, bw::CMD_CLOSE)), rd(bw::REG_CMD, cmd(127, bw::CMD_CLOSE)),
@@ -453,6 +442,7 @@ void test_apb_transfers(Harness& h) {
   // A CLOSE completes when its instrument reaches closed, so PHASE shows the command
   // in flight until then, in call before the close is applied and in closing after
   const uint32_t phase_busy = 1u << 4;
+  errors_before = h.errors();
   int closing_reads = 0;
   uint32_t phase = 0;
   for (int k = 0; k < 4000 && !h.aborted(); ++k) {
@@ -472,7 +462,7 @@ void test_apb_transfers(Harness& h) {
                 closing_reads, phase);
   h.note(phase_text);
   h.check(closing_reads > 0 && (phase & 0x7) == bw::PH_CLOSED, "PHASE went from closing to closed");
-  cover_hit("apb_close_in_flight_until_closed", h.errors() == 0 ? uint64_t(closing_reads) : 0);
+  cover_hit("apb_close_in_flight_until_closed", h.errors() == errors_before ? uint64_t(closing_reads) : 0);
   settle_commands(h, close_id);
   back_to_back(h,
                {rd(bw::REG_LOT_SIZE, 1), rd(bw::REG_REF_PRICE), rd(bw::REG_TIER_BASE + 8), rd(bw::REG_END + 4),
@@ -481,6 +471,31 @@ void test_apb_transfers(Harness& h) {
                "staging kept");
   h.check(h.model().phase(2) == bw::PH_CLOSED, "the close ran");
   staging_across_command_end(h, 2);
+  h.check_registers();
+}
+
+// ---------------------------------------------------------------------------
+// PHASE for an instrument that does not exist
+
+// PHASE reads 0 while PHASE_SELECT is not below NUM_INSTRUMENTS. Instrument 2 is
+// opened and selected past the last instrument through its low bits, so a read of
+// the instrument that the low bits name shows
+void test_apb_phase_beyond(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const uint32_t beyond = uint32_t(h.params().num_instruments) + 2;
+  h.check(beyond <= 0x7F, "PHASE_SELECT can name an instrument past the last at this size");
+  if (beyond > 0x7F) return;
+  bw::InstrSetup setup = bw::default_setup(ref_of(2));
+  setup.end = kFarEnd;
+  h.configure_open(2, setup);
+  const int errors_before = h.errors();
+  back_to_back(h,
+               {wr(bw::REG_PHASE_SELECT, 2), rd(bw::REG_PHASE, bw::PH_CALL, 0x7), wr(bw::REG_PHASE_SELECT, beyond),
+                rd(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 0x7F),
+                rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 2), rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
+               "phase of an instrument that does not exist");
+  cover_hit("apb_phase_beyond_instruments", h.errors() == errors_before);
   h.check_registers();
 }
 
@@ -646,6 +661,7 @@ void test_apb_reset(Harness& h) {
 void add_apb_tests(std::map<std::string, TestFn>& registry) {
   registry["apb_transfers"] = test_apb_transfers;
   registry["apb_reset"] = test_apb_reset;
+  registry["apb_phase_beyond"] = test_apb_phase_beyond;
 }
 
 }  // namespace tb
