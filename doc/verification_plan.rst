@@ -302,7 +302,11 @@ end from its own LFSR and expects the state message that announces it. That mess
 a stream of one: it is free against other instruments' messages, and a record or
 command of its instrument that reaches the head of the record stream waits for it.
 The drawn end then fires by the usual rule. The draw message must match byte for
-byte, so a drawn end that differs by 1 ns fails the run.
+byte, so a drawn end that differs by 1 ns fails the run. A record whose reject is
+decided before the phase check (codes 1 to 14) does not wait for the draw message.
+The model test ``draw_reject_order`` accepts a ``CRC`` and a ``QUANTITY`` reject
+stamped after the scheduled end on either side of the draw message, and refuses an
+acknowledgement of a later add ahead of it.
 
 A command written less than 1,000 ns before its instrument's end, before the model has
 fired that end, may be applied on either side of it. The model keeps both outcomes open
@@ -338,6 +342,14 @@ reject counters, and checks that ``irq`` equals the OR of ``IRQ_RAW`` and
 ``IRQ_ENABLE``. The model's own book is checked for consistency at the same time
 (every live order in one queue and one table entry, level aggregates equal to the
 sum of their orders).
+
+A ``CMD`` write issues the value that ``CMD`` holds after it, merged under
+``pstrb``, and ``CMD`` reads back that value once it has been written. A record
+received after a ``MAX_QUANTITY`` write completes is checked against the new value.
+For a record received before it and not yet answered, the scoreboard accepts the
+outcome of either value, also as a ``QUANTITY`` reject of a record that the other
+value would have held, and counts the reject it sees. The model test
+``max_quantity_write`` holds the scoreboard to both halves.
 
 Mutated feed
 ------------
@@ -773,7 +785,18 @@ Requirement corner cases and features
        refused after one was accepted. In idle cycles and the setup and access
        phases of the reads and commands, no output may move when the APB inputs,
        the stream inputs and the time of day change within the cycle, and none but
-       ``s_axis_tready`` and ``s_apb_pready`` when ``rst_n`` does
+       ``s_axis_tready`` and ``s_apb_pready`` when ``rst_n`` does. A ``CMD``
+       write of byte 0 alone and one of byte 1 alone issue the merged value (an
+       ``OPEN`` and a ``CLOSE`` of instrument 3, seen in ``CMD`` and
+       ``CMD_STATUS``), not the written data. ``PHASE`` polled through the close's
+       purge shows the command in flight (bit 4) in every read until it reads
+       closed. ``MAX_QUANTITY`` lowered to 50 while 60 adds of 100 flow refuses
+       every add received after the write
+   * - ``PHASE`` for an instrument that does not exist
+     - ``apb_phase_beyond``
+     - With instrument 2 in call, ``PHASE`` reads 0 with ``PHASE_SELECT`` at
+       ``NUM_INSTRUMENTS`` + 2, whose low bits name instrument 2, and at 127, and
+       ``PHASE_SELECT`` reads back the value written
    * - APB transfers at the edges of a reset
      - ``apb_reset``
      - Thirteen transfers with ``psel`` held from the first cycle after an idle
@@ -1588,7 +1611,10 @@ range.
      - ``apb_transfers``, ``apb_reset``
      - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
        ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
-       ``apb_access_in_reset`` 6
+       ``apb_access_in_reset`` 6, ``apb_cmd_partial_strobes``,
+       ``apb_close_in_flight_until_closed``, ``apb_max_quantity_under_traffic``,
+       ``apb_phase_beyond_instruments`` (``apb_phase_beyond``), the last four not
+       yet counted by a coverage run
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``
