@@ -339,7 +339,10 @@ At quiet points (no message outstanding and no end due) the testbench reads
 ``STASH_THRESHOLD``, ``MAX_QUANTITY``, ``ORDERS_LIVE``, ``LEVELS_LIVE``,
 ``STASH_USE``, ``QUARANTINE``, ``CMD_STATUS``, ``HOLD_USE`` bits 8:0 and all 22
 reject counters, and checks that ``irq`` equals the OR of ``IRQ_RAW`` and
-``IRQ_ENABLE``. The model's own book is checked for consistency at the same time
+``IRQ_ENABLE``. The model sets ``STASH_HIGH`` whenever a stash holds more entries
+than the threshold, also right after a write-one-to-clear, and compares with a new
+``STASH_THRESHOLD`` from the cycle after the write, so a read set up right behind
+the write finds the bit as the old threshold left it. The model's own book is checked for consistency at the same time
 (every live order in one queue and one table entry, level aggregates equal to the
 sum of their orders).
 
@@ -827,7 +830,10 @@ Requirement corner cases and features
        write to any book RAM and the book unchanged, three stash entries freed and
        taken again, the table emptied one cancel at a time with ``STASH_USE`` after
        each, ``TABLE_FULL`` and
-       ``STASH_HIGH`` raised, masked, read and cleared
+       ``STASH_HIGH`` raised, masked, read and cleared. With the stash full,
+       ``STASH_THRESHOLD`` raised to 8 and ``STASH_HIGH`` cleared, the threshold is
+       lowered to 7: a read set up in the next cycle finds the bit clear and the
+       read after it finds it set
    * - Level stash pressure
      - ``level_stash`` (layout and full size)
      - A placement plan fills one table 0 bucket and the table 1 buckets of nine

@@ -145,6 +145,7 @@ void Model::reset() {
   irq_raw_ = 0;
   irq_enable_ = 0;
   stash_threshold_ = 6;
+  stash_compare_due_ = false;
   max_quantity_ = 1000000000u;
   phase_select_ = 0;
   for (auto& c : reject_count_) c = 0;
@@ -179,6 +180,12 @@ void Model::advance(uint64_t now, uint64_t cycle) {
   now_ = now;
   step_now_ = now;
   cycle_ = cycle;
+
+  // Compare the stash use with a threshold written one cycle ago
+  if (stash_compare_due_) {
+    stash_compare_due_ = false;
+    update_stash_irq();
+  }
 
   // Keep recent steps to find the cycle that reached an end set later
   const size_t kTimeHistory = size_t(1) << 16;
@@ -2155,8 +2162,10 @@ bool Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb) {
       return false;
     case REG_IRQ_ENABLE: irq_enable_ = merge(irq_enable_) & ((1u << 7) - 1); return false;
     case REG_STASH_THRESHOLD:
+      // STASH_HIGH follows the new threshold one cycle late, so a read set up in the
+      // next cycle still finds the bit as the old threshold left it
       stash_threshold_ = merge(stash_threshold_) & 0xFu;
-      update_stash_irq();
+      stash_compare_due_ = true;
       return false;
     case REG_MAX_QUANTITY: {
       // Records received before the write may be checked against either value

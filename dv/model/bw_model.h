@@ -684,6 +684,7 @@ class Model {
   uint32_t irq_raw_ = 0;
   uint32_t irq_enable_ = 0;
   uint32_t stash_threshold_ = 6;
+  bool stash_compare_due_ = false;
   uint32_t max_quantity_ = 1000000000u;
   uint32_t phase_select_ = 0;
   uint32_t reject_count_[RSN_COUNT] = {};

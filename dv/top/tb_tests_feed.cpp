@@ -419,6 +419,24 @@ void test_stash_pressure(Harness& h) {
   h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
   h.check((h.model().irq_raw() >> bw::IRQ_STASH_HIGH) & 1u, "STASH_HIGH stays set while its condition holds");
 
+  // Raise the threshold to the stash use and clear STASH_HIGH, then lower the
+  // threshold below the use. STASH_HIGH follows the threshold one cycle late, so the
+  // read set up in the cycle after the write finds it clear and the next read set
+  const uint32_t stash_high = 1u << bw::IRQ_STASH_HIGH;
+  const int errors_before = h.errors();
+  h.apb_write(bw::REG_STASH_THRESHOLD, bw::kStash);
+  h.apb_write(bw::REG_IRQ_RAW, stash_high);
+  h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
+  h.check(!(h.apb_read(bw::REG_IRQ_RAW) & stash_high), "STASH_HIGH cleared with the stash at the threshold");
+  h.apb_write(bw::REG_STASH_THRESHOLD, bw::kStash - 1);
+  const uint32_t next_cycle = h.apb_read(bw::REG_IRQ_RAW);
+  const uint32_t later = h.apb_read(bw::REG_IRQ_RAW);
+  h.check(!(next_cycle & stash_high), "STASH_HIGH read in the cycle after a STASH_THRESHOLD write follows the old threshold");
+  h.check(later & stash_high, "STASH_HIGH read two cycles after a STASH_THRESHOLD write follows the new threshold");
+  h.read_check(bw::REG_IRQ_RAW, "IRQ_RAW");
+  h.apb_write(bw::REG_STASH_THRESHOLD, kStashThreshold);
+  cover_hit("stash_high_threshold_lag", h.errors() == errors_before);
+
   // Delete stash entries and take them again
   std::vector<uint64_t> in_stash;
   for (uint64_t k : placed)
