@@ -968,6 +968,12 @@ Requirement corner cases and features
        (DR-20)
      - ``beyond_zero``
      - Breach at each edge with volume 0, followed to the hand-off
+   * - A reference price of 0
+     - ``reference_zero``
+     - A breach above the band ends in no trade with flags 0x0C (no reference flag
+       although its price of 0 equals the reference), while a no-cross result
+       (0x03) and a trade at band index 1,024 (0x02) carry the reference flag, and
+       the indicatives of the three books are checked by the scoreboard
    * - Through buys at 2,053 and 2,078 against an in-band sell of 40 (DR-23)
      - ``beyond_through``
      - Index 2,047, the beyond flag and price 0 in every message, never 2,078
