@@ -974,6 +974,11 @@ Requirement corner cases and features
        although its price of 0 equals the reference), while a no-cross result
        (0x03) and a trade at band index 1,024 (0x02) carry the reference flag, and
        the indicatives of the three books are checked by the scoreboard
+   * - Extension count after the last extension
+     - ``extension_count``
+     - Two extensions and no trade: the hand-off, closing and closed state messages
+       carry count 2, and so does ``PHASE`` when handed off and when closed, and
+       the ``OPEN`` after the close reads count 0
    * - Through buys at 2,053 and 2,078 against an in-band sell of 40 (DR-23)
      - ``beyond_through``
      - Index 2,047, the beyond flag and price 0 in every message, never 2,078
