@@ -29,7 +29,10 @@ Parts
      - ``dv/model/test_model.cpp``
      - The specification's CRC example frame, CRC check values, hash placements and
        the corner-case auctions, worked by hand, and message orders that the
-       scoreboard must accept or refuse (``make model``)
+       scoreboard must accept or refuse (``make model``). ``oid_eighth_eviction``
+       fills a small order-ID table at random until one chain's eighth evicted key
+       takes the lowest free way of its bucket in the other table and another's
+       goes to the stash because that bucket is full
    * - Testbench
      - ``dv/top``
      - Ingress driver, egress monitor, APB driver, time-of-day driver, scoreboard,

@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <random>
 #include <set>
 #include <string>
 #include <vector>
@@ -226,6 +227,82 @@ void test_oid_placement() {
   d.cancel(0, 0, keys[16 - 1]);
   d.take();
   check(d.model.oid_stash_used() <= 8, "stash after a cancel");
+}
+
+// A chain that evicts eight keys. The key evicted eighth takes the lowest free way of
+// its bucket in the other table, and the stash only when that bucket is full. Keys
+// are added at random to a small table until an insert shows each ending
+void test_oid_eighth_eviction() {
+  std::printf("oid_eighth_eviction\n");
+  Params p = small_params();
+  p.num_orders = 256;
+  Driver d(p);
+  d.setup(0, default_setup(px("100.00")));
+  const int mask = p.oid_buckets - 1;
+  std::mt19937_64 rng(7);
+  std::vector<int> journal;
+  d.model.set_oid_journal(&journal);
+  bool seen_way = false;
+  bool seen_stash = false;
+  std::vector<uint64_t> live;
+  for (int k = 0; k < 20000 && !(seen_way && seen_stash); ++k) {
+    // Occupancy of every way before the insert
+    std::vector<int> before[2];
+    for (int t = 0; t < 2; ++t)
+      for (int slot = 0; slot < p.oid_buckets * kWays; ++slot) before[t].push_back(d.model.oid_way_handle((t << 20) | slot));
+    journal.clear();
+    uint64_t coid = rng();
+    d.next_coid = coid;
+    d.add(0, 0, 0, false, "99.00", 1);
+    std::vector<Msg> msgs = d.take();
+    const std::vector<int> chain = journal;
+    bool acked = !msgs.empty() && msgs.back()[0] == MSG_ACK;
+    // Nine placements: the new key and the keys evicted first to eighth
+    bool to_stash = chain.size() == 18 && (chain[16] >> 24) == 1;
+    bool analyse = acked && chain.size() == 18 && !(to_stash ? seen_stash : seen_way);
+    if (analyse) {
+      int eighth = chain[17];
+      int source = chain[14];  // where the eighth key was evicted from
+      int from_table = (source >> 20) & 1;
+      int other = 1 - from_table;
+      bool chain_ok = true;
+      for (int step = 0; step + 1 < 9; ++step) {
+        int location = chain[2 * step];
+        int& slot = before[(location >> 20) & 1][size_t(location & 0xFFFFF)];
+        chain_ok = chain_ok && (location >> 24) == 0 && chain[2 * step + 3] == slot;
+        slot = chain[2 * step + 1];
+      }
+      check(chain_ok, "each evicted key is the one its successor displaced");
+      Model::OrderView view = d.model.order_view(eighth);
+      uint32_t h[2];
+      Model::oid_hashes(view.session, view.coid, &h[0], &h[1]);
+      int bucket = int(h[other] & uint32_t(mask));
+      int lowest_free = -1;
+      for (int w = kWays - 1; w >= 0; --w)
+        if (before[other][size_t(bucket * kWays + w)] < 0) lowest_free = w;
+      if (to_stash) {
+        seen_stash = true;
+        check(lowest_free < 0, "the key evicted eighth goes to the stash only when its bucket in the other table is full");
+      } else {
+        seen_way = true;
+        check(lowest_free >= 0 && chain[16] == ((other << 20) | (bucket * kWays + lowest_free)),
+              "the key evicted eighth takes the lowest free way of its bucket in the other table");
+      }
+    }
+    if (acked) live.push_back(coid);
+    if (!live.empty() && (!acked || live.size() >= size_t(p.num_orders) - 8)) {
+      // Keep the table nearly full: take a random live key out
+      size_t pick = size_t(rng() % live.size());
+      d.cancel(0, 0, live[pick]);
+      live.erase(live.begin() + long(pick));
+      d.take();
+    }
+  }
+  d.model.set_oid_journal(nullptr);
+  check(seen_way, "a chain whose eighth key found a free way");
+  check(seen_stash, "a chain whose eighth key went to the stash");
+  std::string error;
+  check(d.model.self_check(&error), "book consistent: " + error);
 }
 
 void test_oid_first_placements() {
@@ -2646,6 +2723,7 @@ int main() {
       {"crc_example", test_crc_example},
       {"oid_first_placements", test_oid_first_placements},
       {"oid_placement", test_oid_placement},
+      {"oid_eighth_eviction", test_oid_eighth_eviction},
       {"level_placement", test_level_placement},
       {"no_cross", test_no_cross},
       {"market_only", test_market_only},
