@@ -808,7 +808,10 @@ Requirement corner cases and features
        falls, reads and writes set up in reset, and command writes whose wait
        state meets it: none may complete in reset, and each must complete one cycle
        (two for a command) after the first cycle out of reset, with the response
-       of a transfer decided then, and take effect
+       of a transfer decided then, and take effect. The reset during the allocation
+       comes right after a message's first beat has moved. The testbench drops that
+       beat, and the nine messages of an instrument opened after the reset must
+       each start on a first beat
    * - Random sessions
      - ``random`` (seeds 1 and 2)
      - 100,000 records over all instruments: limit and market adds, cancels,
@@ -1627,8 +1630,9 @@ range.
      - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
        ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
        ``apb_access_in_reset`` 6, ``apb_cmd_partial_strobes``,
-       ``apb_close_in_flight_until_closed``, ``apb_max_quantity_under_traffic``
-       (the last three not yet counted by a coverage run)
+       ``apb_close_in_flight_until_closed``, ``apb_max_quantity_under_traffic``,
+       ``egress_message_cut_by_reset`` (the last four not yet counted by a
+       coverage run)
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``

@@ -253,6 +253,12 @@ void Harness::reset(int cycles, bool check_init) {
 
 void Harness::begin_reset(bool keep_apb) {
   if (on_reset) on_reset(true);
+
+  // Drop a message whose first beat has moved, which the reset cuts short
+  if (!in_reset_ && out_beat_ == 1) {
+    note("reset cut a message short after its first beat");
+    cover_hit("egress_message_cut_by_reset");
+  }
   in_reset_ = true;
   io_.rst_n = 0;
   if (!keep_apb) {

@@ -93,6 +93,8 @@ class Harness {
   Frame make_frame(const bw::RecordFields& fields, const Fault& fault) const;
   void send_record(const bw::RecordFields& fields, const Fault& fault = Fault());
   bool ingress_idle() const { return frames_.empty() && !in_frame_; }
+  // A message's first beat has moved and its second has not
+  bool egress_mid_message() const { return out_beat_ == 1; }
   void pause_ingress(bool paused) { paused_ = paused; }
   void wait_ingress_idle();
   void set_ingress(double gap_inside, double gap_between) {

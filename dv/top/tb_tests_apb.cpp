@@ -590,6 +590,10 @@ void test_apb_reset(Harness& h) {
     if (i % 16 == 0) check_registered(h, "allocation with records in flight");
     h.tick();
   }
+  // Reset right after a message's first beat has moved. The reset cuts the message
+  // short, so the sink drops that beat and the next beat starts a new message
+  for (int i = 0; i < 2000 && !h.egress_mid_message(); ++i) h.tick();
+  h.check(h.egress_mid_message(), "a message's first beat moved before the reset");
   h.note("reset in mid-traffic");
   h.begin_reset(false);
   h.run(2);
@@ -597,7 +601,14 @@ void test_apb_reset(Harness& h) {
   h.set_egress(EGRESS_READY);
   first_cycle_transfers(h, "reset in mid-traffic");
   h.wait_init();
+
+  // Messages after the cut start on a first beat
+  bw::InstrSetup after = bw::default_setup(ref_of(1));
+  after.end = kFarEnd;
+  h.configure_open(1, after);
+  for (int k = 0; k < 8; ++k) h.send_record(add_order(h, 1, k % 16, k % 2, price_at(1, 1000 + k), 1));
   h.drain();
+  h.check(h.messages_seen >= 9, "messages after the reset that cut one short");
   h.check_registers();
 
   // Transfers whose access phase falls in the cycle in which rst_n falls: none
