@@ -245,6 +245,12 @@ message, and the ports do not show when the allocation took it, so its closed
 message waits only for the reports and export of the uncrosses whose auction results
 came before the close's closing state message.
 
+A command's state message keeps its place in arrival order among the messages of
+every instrument's records, and of a close this holds for the closing message. The
+model test ``close_message_order`` accepts a close's purge cancels and closed message
+before, among or after the acknowledgement of another instrument's later add, and
+refuses the closing message ahead of an earlier add or behind a later one.
+
 The model test (``make model``) holds the scoreboard to this rule with hand-built
 message orders. It must accept a state message after the next uncross's first
 report, after the messages of two later uncrosses, among or after the cancels of a

@@ -1540,6 +1540,58 @@ void test_max_quantity_write() {
         "the add after the write is never checked against the old value");
 }
 
+// A CLOSE of instrument 0 between two adds of instrument 1. The closing message keeps
+// its place between the two acknowledgements, and the purge cancels and the closed
+// message may come among later messages of instrument 1
+void close_order_scene(Driver& x) {
+  x.setup(0, default_setup(px("100.00")));
+  x.setup(1, default_setup(px("100.00")));
+  x.next_coid = 300;
+  x.add(0, 3, 0, false, "99.00", 10);
+  x.add(0, 4, 0, false, "98.00", 10);
+  x.drain();
+  x.out.clear();
+  x.add(1, 1, 0, false, "99.00", 5);
+  x.command(0, CMD_CLOSE);
+  x.add(1, 2, 1, false, "101.00", 5);
+}
+
+void test_close_message_order() {
+  std::printf("close_message_order\n");
+  Driver ref(small_params());
+  close_order_scene(ref);
+  ref.drain();
+  Msg before{}, after{}, closing{}, closed{}, purge_first{}, purge_second{};
+  for (auto& m : ref.out) {
+    if (m[0] == MSG_ACK && msg_u64(m, 16) == 302) before = m;
+    if (m[0] == MSG_ACK && msg_u64(m, 16) == 303) after = m;
+    if (m[0] == MSG_STATE && m[2] == PH_CLOSING) closing = m;
+    if (m[0] == MSG_STATE && m[2] == PH_CLOSED) closed = m;
+    // The purge takes the levels in ascending band index, 98.00 first
+    if (m[0] == MSG_PURGE && msg_u64(m, 16) == 301) purge_first = m;
+    if (m[0] == MSG_PURGE && msg_u64(m, 16) == 300) purge_second = m;
+  }
+  check(before[0] && after[0] && closing[0] && closed[0] && purge_first[0] && purge_second[0],
+        "two acknowledgements, a closing and a closed message and two purge cancels");
+  if (!before[0] || !after[0] || !closing[0] || !closed[0] || !purge_first[0] || !purge_second[0]) return;
+  // Each stream keeps its order, so the channel sequence numbers hold in every order
+  auto accepted = [&](const std::vector<Msg>& order) {
+    Driver d(small_params());
+    close_order_scene(d);
+    std::string why;
+    for (const Msg& m : order)
+      if (!d.model.match(m, &why)) return false;
+    return d.model.pending() == 0;
+  };
+  check(accepted({before, closing, purge_first, purge_second, closed, after}), "the close's messages in a block");
+  check(accepted({before, closing, after, purge_first, purge_second, closed}), "the purge after the later record");
+  check(accepted({before, closing, purge_first, after, purge_second, closed}), "the later record among the purge");
+  check(!accepted({closing, before, purge_first, purge_second, closed, after}),
+        "the closing message ahead of an earlier record is refused");
+  check(!accepted({before, after, closing, purge_first, purge_second, closed}),
+        "the closing message behind a later record is refused");
+}
+
 void test_draw_start_order() {
   std::printf("draw_start_order\n");
   Driver ref(small_params());
@@ -2747,6 +2799,7 @@ int main() {
       {"random_end", test_random_end},
       {"draw_start_order", test_draw_start_order},
       {"draw_reject_order", test_draw_reject_order},
+      {"close_message_order", test_close_message_order},
       {"max_quantity_write", test_max_quantity_write},
       {"command_time_start_order", test_command_time_start_order},
       {"command_time_next_cycle", test_command_time_next_cycle},
