@@ -804,6 +804,11 @@ Requirement corner cases and features
        purge shows the command in flight (bit 4) in every read until it reads
        closed. ``MAX_QUANTITY`` lowered to 50 while 60 adds of 100 flow refuses
        every add received after the write
+   * - ``PHASE`` for an instrument that does not exist
+     - ``apb_phase_beyond``
+     - With instrument 2 in call, ``PHASE`` reads 0 with ``PHASE_SELECT`` at
+       ``NUM_INSTRUMENTS`` + 2, whose low bits name instrument 2, and at 127, and
+       ``PHASE_SELECT`` reads back the value written
    * - APB transfers at the edges of a reset
      - ``apb_reset``
      - Thirteen transfers with ``psel`` held from the first cycle after an idle
@@ -1637,8 +1642,8 @@ range.
        ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
        ``apb_access_in_reset`` 6, ``apb_cmd_partial_strobes``,
        ``apb_close_in_flight_until_closed``, ``apb_max_quantity_under_traffic``,
-       ``egress_message_cut_by_reset`` (the last four not yet counted by a
-       coverage run)
+       ``egress_message_cut_by_reset``, ``apb_phase_beyond_instruments``
+       (``apb_phase_beyond``), the last five not yet counted by a coverage run
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``

@@ -2290,7 +2290,10 @@ bool Model::reg_read(uint32_t addr, uint32_t* value) const {
     case REG_IND_PUBLISHED: *value = ind_.published(); return true;
     case REG_PHASE_SELECT: *value = phase_select_; return true;
     case REG_PHASE:
-      if (phase_select_ >= uint32_t(params_.num_instruments)) return false;
+      if (phase_select_ >= uint32_t(params_.num_instruments)) {
+        *value = 0;
+        return true;
+      }
       *value = uint32_t(instruments_[phase_select_].phase) | (uint32_t(instruments_[phase_select_].ext_count) << 8) |
                (uint32_t(instruments_[phase_select_].auction_kind) << kPhaseKindShift);
       return true;

@@ -475,6 +475,31 @@ void test_apb_transfers(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// PHASE for an instrument that does not exist
+
+// PHASE reads 0 while PHASE_SELECT is not below NUM_INSTRUMENTS. Instrument 2 is
+// opened and selected past the last instrument through its low bits, so a read of
+// the instrument that the low bits name shows
+void test_apb_phase_beyond(Harness& h) {
+  h.set_ingress(0.0, 0.0);
+  h.set_egress(EGRESS_READY);
+  const uint32_t beyond = uint32_t(h.params().num_instruments) + 2;
+  h.check(beyond <= 0x7F, "PHASE_SELECT can name an instrument past the last at this size");
+  if (beyond > 0x7F) return;
+  bw::InstrSetup setup = bw::default_setup(ref_of(2));
+  setup.end = kFarEnd;
+  h.configure_open(2, setup);
+  const int errors_before = h.errors();
+  back_to_back(h,
+               {wr(bw::REG_PHASE_SELECT, 2), rd(bw::REG_PHASE, bw::PH_CALL, 0x7), wr(bw::REG_PHASE_SELECT, beyond),
+                rd(bw::REG_PHASE_SELECT, beyond), rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 0x7F),
+                rd(bw::REG_PHASE, 0), wr(bw::REG_PHASE_SELECT, 2), rd(bw::REG_PHASE, bw::PH_CALL, 0x7)},
+               "phase of an instrument that does not exist");
+  cover_hit("apb_phase_beyond_instruments", h.errors() == errors_before);
+  h.check_registers();
+}
+
+// ---------------------------------------------------------------------------
 // Transfers at the edges of a reset
 
 // Reads of reset values and a write, from the first cycle after reset
@@ -647,6 +672,7 @@ void test_apb_reset(Harness& h) {
 void add_apb_tests(std::map<std::string, TestFn>& registry) {
   registry["apb_transfers"] = test_apb_transfers;
   registry["apb_reset"] = test_apb_reset;
+  registry["apb_phase_beyond"] = test_apb_phase_beyond;
 }
 
 }  // namespace tb
