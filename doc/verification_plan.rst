@@ -1390,27 +1390,28 @@ Targets
      - ``record_rate`` (layout and full size, seeds 1 and 2,
        ``make top-record_rate-layout-1``)
      - The store is filled to 75% with resting orders spread over every instrument
-       and the 7/8 of the level table nearest the reference prices, with
-       indicatives off. For each backlog the store is brought back to 75%, egress
-       is blocked and records are sent at full rate until ``tready`` has stayed low
-       for 64 cycles, then egress is made ready while the records keep coming. An
-       ingress record takes 8 cycles, so only a backlog held inside the block can
-       show the record path's own rate at the ports. The window runs from the first
-       acknowledgement after ``m_axis_tvalid`` first drops to the acknowledgement of
-       the last record taken before egress opened, and the rate is its span in
-       cycles over the acknowledgements in it. Cancels and modifies each take an
-       order that rested before the backlog and that no other record of it touches.
-       Adds, cancels, modifies that lower the quantity at the same price, and
-       modifies to another price on the same side are measured alone over four
-       backlogs each, then two mixes: 40% adds, 20% modifies to a new price, 20%
-       modifies that keep it and 20% cancels over eight backlogs, and 50% adds, 30%
-       modifies to a new price and 20% cancels over four. Each kind's rate over all
-       its windows is printed with its name. Fails above 5.0 cycles per record for
-       adds, cancels and modifies that keep the price, above 7.0 for modifies to a
-       new price and for each mix, when a window holds fewer than 8
-       acknowledgements, when egress is busy for more than 16 cycles in a row in a
-       window (egress, not the record path, may then set the pace), or when any
-       message of a backlog is not an acknowledgement
+       and over the prices next to each reference price, as many a side as 7/8 of
+       the level table holds, with indicatives off. For each backlog the store is
+       brought back to 75%, egress is blocked and records are sent at full rate
+       until ``tready`` has stayed low for 64 cycles, then egress is made ready
+       while the records keep coming. An ingress record takes 8 cycles, so only a
+       backlog held inside the block can show the record path's own rate at the
+       ports. The window runs from the first acknowledgement after
+       ``m_axis_tvalid`` first drops to the acknowledgement of the last record taken
+       before egress opened, and the rate is its span in cycles over the
+       acknowledgements in it. Cancels and modifies each take an order that rested
+       before the backlog and that no other record of it touches. Adds, cancels,
+       modifies that lower the quantity at the same price, and modifies to another
+       price on the same side are measured alone over 12 backlogs each, then two
+       mixes: 40% adds, 20% modifies to a new price, 20% modifies that keep it and
+       20% cancels over 24 backlogs, and 50% adds, 30% modifies to a new price and
+       20% cancels over 12. Each kind's rate over all its windows is printed with
+       its name. Fails above 5.0 cycles per record for adds, cancels and modifies
+       that keep the price, above 7.0 for modifies to a new price and for each mix,
+       when a window holds fewer than 8 acknowledgements, when egress is busy for
+       more than 16 cycles in a row in a window (egress, not the record path, may
+       then set the pace), or when any message of a backlog is not an
+       acknowledgement
 
 Two full-size runs print figures that no target sets. The table gives them as
 measured on the RTL of release 1.1 (revision ``63e1767``).
