@@ -1407,8 +1407,8 @@ Targets
        20% cancels over 24 backlogs, and 50% adds, 30% modifies to a new price and
        20% cancels over 12. Each kind's rate over all its windows is printed with
        its name. Fails above 5.0 cycles per record for adds, cancels and modifies
-       that keep the price, above 7.0 for modifies to a new price and for each mix,
-       when a window holds fewer than 8 acknowledgements, when egress is busy for
+       that keep the price, above 7.0 for modifies to a new price, above 6.0 for
+       each mix, when a window holds fewer than 8 acknowledgements, when egress is busy for
        more than 16 cycles in a row in a window (egress, not the record path, may
        then set the pace), or when any message of a backlog is not an
        acknowledgement

@@ -269,11 +269,11 @@ void test_record_rate(Harness& h) {
       {"modify_move", {RATE_MOVE}, 7.0, 12},
       {"mix_40add_20move_20keep_20cancel",
        {RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_MOVE, RATE_MOVE, RATE_KEEP, RATE_KEEP, RATE_CANCEL, RATE_CANCEL},
-       7.0,
+       6.0,
        24},
       {"mix_50add_30move_20cancel",
        {RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_MOVE, RATE_MOVE, RATE_MOVE, RATE_CANCEL, RATE_CANCEL},
-       7.0,
+       6.0,
        12},
   };
   char text[300];
