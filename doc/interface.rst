@@ -493,7 +493,8 @@ with the current phase, the extension count and the drawn end is published, and 
 drawn end fires as any end does. Records stamped below the drawn end belong to the
 auction, including records stamped between the two ends. The draw message follows
 the messages of every record of the instrument stamped below the scheduled end and
-precedes those of records stamped at or after it.
+precedes those of records stamped at or after it that reach the phase check. A reject
+decided before the phase check (codes 1 to 14) may come before it.
 
 One draw is made for each scheduled end, also when many instruments reach theirs in
 one cycle. The end of an extension is not drawn: it is the end that fired plus
