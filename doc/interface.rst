@@ -698,10 +698,11 @@ new key takes way ``v`` of its table 0 bucket, where ``v`` is bits
 ``log2(OID_BUCKETS)+1 : log2(OID_BUCKETS)`` of its table 0 CRC. The evicted key moves to
 its bucket in the other table, taking the lowest free way, or, when that bucket is
 full, evicting the way given by the two CRC bits above the bucket bits of that table's
-CRC for the moving key. After 8 evictions the key still without a place goes to the
-lowest free stash entry. When both buckets and the stash are full the add is rejected
-with ``ID_TABLE_FULL`` and nothing changes. Stash entries stay in the stash until
-deleted.
+CRC for the moving key. A chain evicts at most 8 keys. The key evicted eighth also
+takes the lowest free way of its bucket in the other table, and goes to the lowest
+free stash entry only when that bucket is full. When both buckets and the stash are
+full the add is rejected with ``ID_TABLE_FULL`` and nothing changes. Stash entries
+stay in the stash until deleted.
 
 The level table
 ---------------
