@@ -1464,7 +1464,8 @@ Interrupts
      - a record is rejected with ``HOLD_FULL``
    * - 1
      - ``STASH_HIGH``
-     - either stash holds more entries than ``STASH_THRESHOLD``
+     - at the end of every cycle in which either stash holds more entries than
+       ``STASH_THRESHOLD``
    * - 2
      - ``TABLE_FULL``
      - a reject with reason 20, 21 or 22
@@ -1480,6 +1481,14 @@ Interrupts
    * - 6
      - ``COMMAND_DONE``
      - a command completes
+
+Bits 0 and 2 to 6 are set by events. ``STASH_HIGH`` compares the two fields of
+``STASH_USE`` with ``STASH_THRESHOLD`` as they stand in each cycle, so a
+write-one-to-clear leaves it set while either stash stays above the threshold. It
+follows a change of stash use or of ``STASH_THRESHOLD`` one cycle late. A read whose
+setup phase is in the cycle after a ``STASH_THRESHOLD`` write therefore finds the
+bit as the old threshold left it, and a read one cycle later finds it set when the
+new comparison holds.
 
 Reset and initialization
 ========================
