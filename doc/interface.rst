@@ -1205,9 +1205,11 @@ the instrument in every message except a reject of a frame that failed a framing
 before its instrument could be read, where they carry the field as received.
 
 For a no-cross result, the band index is 1,024, the volume 0 and the price the
-reference price. The reference-price flag is set whenever the reported price is the
-reference price, so a no-cross result carries both flags. For a no-trade result, the
-band index, volume and price are the candidate's, or the beyond-band figures.
+reference price. The reference-price flag is set when the result is at band index
+1,024, so a no-cross result carries both flags and a result beyond the band never
+does, even with a reference price of 0. The indicative's reference-price flag follows
+the same rule. For a no-trade result, the band index, volume and price are the
+candidate's, or the beyond-band figures.
 
 Ordering
 ========
