@@ -1450,7 +1450,8 @@ handed off, and with bad configuration when it opens from closed and the instrum
 has not been configured since reset, or the reference price is out of range or off
 tick. ``CONFIGURE`` completes with bad state unless the
 instrument is closed, and ``CLOSE`` with bad state when it is already closed. A
-command that fails changes nothing and publishes nothing.
+``CLOSE`` that is carried out completes when the instrument reaches closed, after its
+purge. A command that fails changes nothing and publishes nothing.
 
 Interrupts
 ----------
