@@ -1333,7 +1333,7 @@ without wait states except a ``CMD`` write, which takes one, or up to 32 for a
      - ``CMD``
      - RW
      - bits 6:0 instrument, bits 9:8 command (1 configure, 2 open, 3 close); a write
-       issues it
+       issues the value that the register holds after the write
    * - 0x044
      - ``CMD_STATUS``
      - RO
