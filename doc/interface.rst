@@ -549,13 +549,16 @@ written to the ``CMD`` register:
   configuration, takes the staged reference price, which must be in range and on
   tick, and places the band around it. From handed off
   it reopens the call with the band, collar and reference unchanged and an empty
-  book (the residual book left with the export), and the extension count restarts at
-  zero.
+  book (the residual book left with the export).
 * ``CLOSE`` from call, extension or handed off moves the instrument to closing,
   cancels every resting order with one purge message each, frees its levels, bits,
   queues and order-ID entries, and then moves it to closed. The purge runs as one
   book operation per order, interleaved with other instruments' records, so they keep
   flowing while a large book is purged.
+
+The extension count keeps its value through hand-off, closing and closed, in
+``PHASE`` and in the state messages, and every ``OPEN`` that succeeds restarts it at
+zero.
 
 Commands travel the record path behind the records that arrived before them, so a
 record ahead of a command is handled under the old setting and one behind it under
