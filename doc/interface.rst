@@ -1221,6 +1221,10 @@ The egress stream is the order in which the book changed. The following holds:
 
 * Messages of records appear in record arrival order, except that held records
   appear when their list is replayed.
+* A command's state message keeps its place in arrival order among the messages of
+  all records, and a held command's comes when its list is replayed. Of a ``CLOSE``,
+  this holds for the closing message. Its purge cancels and its closed message
+  interleave freely with other instruments' messages (below).
 * One instrument's uncross messages (auction result or extension notice, its
   execution reports, and the state message) follow the messages of every record of
   that instrument stamped before the end, and precede those of its held records.
