@@ -1524,7 +1524,9 @@ wait states for a ``CMD`` write. In a cycle in which ``rst_n`` is low,
 ``s_apb_prdata`` and ``s_apb_pslverr`` can hold a response that does not
 complete, so you read them only with ``s_apb_pready``. Reset in mid-traffic
 discards any partly received frame and any message not yet sent, clears every session,
-phase, counter and table, and restarts the channel sequence numbers at 1.
+phase, counter and table, and restarts the channel sequence numbers at 1. A message
+whose first beat has moved when the reset comes is cut short, so the sink sees that
+beat without ``tlast`` and must drop it.
 
 Budgets
 =======
