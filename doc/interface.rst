@@ -1582,6 +1582,9 @@ Where requests meet
    * - A command and records of its instrument
      - A record whose last beat is accepted before the cycle in which the ``CMD``
        write completes is ahead of the command, and every later record is behind it
+   * - A ``MAX_QUANTITY`` write and records received around it
+     - A record whose last beat is accepted after the write completes is checked
+       against the new value, and for an earlier record the value is free
    * - An uncross and other instruments' records
      - Free interleaving of their messages. From the cycle the engine admits the
        ``UNCROSS`` until it admits the auction result or extension notice, the
