@@ -493,7 +493,8 @@ with the current phase, the extension count and the drawn end is published, and 
 drawn end fires as any end does. Records stamped below the drawn end belong to the
 auction, including records stamped between the two ends. The draw message follows
 the messages of every record of the instrument stamped below the scheduled end and
-precedes those of records stamped at or after it.
+precedes those of records stamped at or after it that reach the phase check. A reject
+decided before the phase check (codes 1 to 14) may come before it.
 
 One draw is made for each scheduled end, also when many instruments reach theirs in
 one cycle. The end of an extension is not drawn: it is the end that fired plus
@@ -548,13 +549,16 @@ written to the ``CMD`` register:
   configuration, takes the staged reference price, which must be in range and on
   tick, and places the band around it. From handed off
   it reopens the call with the band, collar and reference unchanged and an empty
-  book (the residual book left with the export), and the extension count restarts at
-  zero.
+  book (the residual book left with the export).
 * ``CLOSE`` from call, extension or handed off moves the instrument to closing,
   cancels every resting order with one purge message each, frees its levels, bits,
   queues and order-ID entries, and then moves it to closed. The purge runs as one
   book operation per order, interleaved with other instruments' records, so they keep
   flowing while a large book is purged.
+
+The extension count keeps its value through hand-off, closing and closed, in
+``PHASE`` and in the state messages, and every ``OPEN`` that succeeds restarts it at
+zero.
 
 Commands travel the record path behind the records that arrived before them, so a
 record ahead of a command is handled under the old setting and one behind it under
@@ -697,10 +701,11 @@ new key takes way ``v`` of its table 0 bucket, where ``v`` is bits
 ``log2(OID_BUCKETS)+1 : log2(OID_BUCKETS)`` of its table 0 CRC. The evicted key moves to
 its bucket in the other table, taking the lowest free way, or, when that bucket is
 full, evicting the way given by the two CRC bits above the bucket bits of that table's
-CRC for the moving key. After 8 evictions the key still without a place goes to the
-lowest free stash entry. When both buckets and the stash are full the add is rejected
-with ``ID_TABLE_FULL`` and nothing changes. Stash entries stay in the stash until
-deleted.
+CRC for the moving key. A chain evicts at most 8 keys. The key evicted eighth also
+takes the lowest free way of its bucket in the other table, and goes to the lowest
+free stash entry only when that bucket is full. When both buckets and the stash are
+full the add is rejected with ``ID_TABLE_FULL`` and nothing changes. Stash entries
+stay in the stash until deleted.
 
 The level table
 ---------------
@@ -1203,9 +1208,11 @@ the instrument in every message except a reject of a frame that failed a framing
 before its instrument could be read, where they carry the field as received.
 
 For a no-cross result, the band index is 1,024, the volume 0 and the price the
-reference price. The reference-price flag is set whenever the reported price is the
-reference price, so a no-cross result carries both flags. For a no-trade result, the
-band index, volume and price are the candidate's, or the beyond-band figures.
+reference price. The reference-price flag is set when the result is at band index
+1,024, so a no-cross result carries both flags and a result beyond the band never
+does, even with a reference price of 0. The indicative's reference-price flag follows
+the same rule. For a no-trade result, the band index, volume and price are the
+candidate's, or the beyond-band figures.
 
 Ordering
 ========
@@ -1214,6 +1221,10 @@ The egress stream is the order in which the book changed. The following holds:
 
 * Messages of records appear in record arrival order, except that held records
   appear when their list is replayed.
+* A command's state message keeps its place in arrival order among the messages of
+  all records, and a held command's comes when its list is replayed. Of a ``CLOSE``,
+  this holds for the closing message. Its purge cancels and its closed message
+  interleave freely with other instruments' messages (below).
 * One instrument's uncross messages (auction result or extension notice, its
   execution reports, and the state message) follow the messages of every record of
   that instrument stamped before the end, and precede those of its held records.
@@ -1329,7 +1340,7 @@ without wait states except a ``CMD`` write, which takes one, or up to 32 for a
      - ``CMD``
      - RW
      - bits 6:0 instrument, bits 9:8 command (1 configure, 2 open, 3 close); a write
-       issues it
+       issues the value that the register holds after the write
    * - 0x044
      - ``CMD_STATUS``
      - RO
@@ -1446,7 +1457,8 @@ handed off, and with bad configuration when it opens from closed and the instrum
 has not been configured since reset, or the reference price is out of range or off
 tick. ``CONFIGURE`` completes with bad state unless the
 instrument is closed, and ``CLOSE`` with bad state when it is already closed. A
-command that fails changes nothing and publishes nothing.
+``CLOSE`` that is carried out completes when the instrument reaches closed, after its
+purge. A command that fails changes nothing and publishes nothing.
 
 Interrupts
 ----------
@@ -1462,7 +1474,8 @@ Interrupts
      - a record is rejected with ``HOLD_FULL``
    * - 1
      - ``STASH_HIGH``
-     - either stash holds more entries than ``STASH_THRESHOLD``
+     - at the end of every cycle in which either stash holds more entries than
+       ``STASH_THRESHOLD``
    * - 2
      - ``TABLE_FULL``
      - a reject with reason 20, 21 or 22
@@ -1478,6 +1491,14 @@ Interrupts
    * - 6
      - ``COMMAND_DONE``
      - a command completes
+
+Bits 0 and 2 to 6 are set by events. ``STASH_HIGH`` compares the two fields of
+``STASH_USE`` with ``STASH_THRESHOLD`` as they stand in each cycle, so a
+write-one-to-clear leaves it set while either stash stays above the threshold. It
+follows a change of stash use or of ``STASH_THRESHOLD`` one cycle late. A read whose
+setup phase is in the cycle after a ``STASH_THRESHOLD`` write therefore finds the
+bit as the old threshold left it, and a read one cycle later finds it set when the
+new comparison holds.
 
 Reset and initialization
 ========================
@@ -1503,7 +1524,9 @@ wait states for a ``CMD`` write. In a cycle in which ``rst_n`` is low,
 ``s_apb_prdata`` and ``s_apb_pslverr`` can hold a response that does not
 complete, so you read them only with ``s_apb_pready``. Reset in mid-traffic
 discards any partly received frame and any message not yet sent, clears every session,
-phase, counter and table, and restarts the channel sequence numbers at 1.
+phase, counter and table, and restarts the channel sequence numbers at 1. A message
+whose first beat has moved when the reset comes is cut short, so the sink sees that
+beat without ``tlast`` and must drop it.
 
 Budgets
 =======
@@ -1559,6 +1582,9 @@ Where requests meet
    * - A command and records of its instrument
      - A record whose last beat is accepted before the cycle in which the ``CMD``
        write completes is ahead of the command, and every later record is behind it
+   * - A ``MAX_QUANTITY`` write and records received around it
+     - A record whose last beat is accepted after the write completes is checked
+       against the new value, and for an earlier record the value is free
    * - An uncross and other instruments' records
      - Free interleaving of their messages. From the cycle the engine admits the
        ``UNCROSS`` until it admits the auction result or extension notice, the
