@@ -1350,7 +1350,8 @@ without wait states except a ``CMD`` write, which takes one, or up to 32 for a
    * - 0x048
      - ``PHASE_SELECT``
      - RW
-     - bits 6:0 instrument to read in ``PHASE``
+     - bits 6:0 instrument to read in ``PHASE``; ``PHASE`` reads 0 while it is not
+       below ``NUM_INSTRUMENTS``
    * - 0x04C
      - ``PHASE``
      - RO

@@ -260,7 +260,10 @@ module bw_csr #(
           reg_writable = 1'b1;
         end
         ADDR_PHASE[11:2]:
-        read_image = {14'd0, phase_kind, phase_ext_count, 3'd0, phase_inflight, 1'b0, phase_value};
+        if (phase_select_ok)
+          read_image = {
+            14'd0, phase_kind, phase_ext_count, 3'd0, phase_inflight, 1'b0, phase_value
+          };
         ADDR_TIER_COUNT[11:2]: read_image[2:0] = cfg_tier_count;
         ADDR_LOT_SIZE[11:2]: read_image = cfg_lot_size;
         ADDR_LOT_RECIP_LO[11:2]: read_image = cfg_lot_recip[HALF_W-1:0];

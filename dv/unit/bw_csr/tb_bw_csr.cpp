@@ -306,7 +306,8 @@ class Bench {
       case 0x044: return m.cmd_result | (m.cmd_result_instr << 8) | (m.cmd_any_done ? 0x10000u : 0u);
       case 0x048: return m.phase_select;
       case 0x04C:
-        return inputs_.phase[m.phase_select] | ((phase_ok && m.inflight[m.phase_select]) ? 0x10u : 0u) |
+        if (!phase_ok) return 0;
+        return inputs_.phase[m.phase_select] | (m.inflight[m.phase_select] ? 0x10u : 0u) |
                (inputs_.ext_count[m.phase_select] << 8) | (inputs_.kind[m.phase_select] << 16);
       case 0x080: return m.tier_count;
       case 0x084: return m.lot_size;
