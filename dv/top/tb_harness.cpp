@@ -131,7 +131,9 @@ void Harness::drive_egress() {
       ready = burst_state_;
       break;
   }
-  io_.m_tready = (in_reset_ ? uniform() < 0.5 : ready) ? 1 : 0;
+  bool reset_ready = in_reset_ && uniform() < 0.5;
+  if (in_reset_ && ready_in_reset_) reset_ready = true;
+  io_.m_tready = (in_reset_ ? reset_ready : ready) ? 1 : 0;
 }
 
 void Harness::tick() {
@@ -145,6 +147,14 @@ void Harness::tick() {
   bool in_fire = io_.s_tvalid && io_.s_tready;
   bool out_fire = io_.m_tvalid && io_.m_tready;
   bool apb_done = io_.psel && io_.penable && io_.pready;
+
+  // Flag an egress beat offered while rst_n is low, because the edge that resets the
+  // block would move it
+  if (!io_.rst_n && io_.m_tvalid) {
+    error(std::string("egress tvalid high while rst_n is low") +
+          (out_fire ? ", and tready took the beat" : ", with tready low"));
+  }
+
   if (!in_reset_ && !first_active_cycle_ && (io_.s_tready || io_.m_tvalid)) first_active_cycle_ = cycle_;
   if (!in_reset_ && io_.m_tvalid && !io_.m_tready) ++egress_stall_cycles;
   if (!in_reset_ && in_frame_ && !io_.s_tvalid) ++ingress_gap_cycles;
@@ -263,6 +273,9 @@ void Harness::begin_reset(bool keep_apb) {
   frames_.clear();
   in_frame_ = false;
   gap_ = 0;
+
+  // Drop a message whose first beat moved before the reset. The block discards
+  // its second beat, so the sink starts the next message afresh.
   out_beat_ = 0;
 }
 

@@ -99,6 +99,8 @@ class Harness {
     gap_inside_ = gap_inside;
     gap_between_ = gap_between;
   }
+  // Egress ready while rst_n is low: random unless a test holds it high
+  void hold_ready_in_reset(bool high) { ready_in_reset_ = high; }
   void set_egress(EgressMode mode, double probability = 1.0, int on = 0, int off = 0) {
     egress_mode_ = mode;
     egress_probability_ = probability;
@@ -224,6 +226,7 @@ class Harness {
   double egress_probability_ = 1.0;
   int burst_on_ = 0;
   int burst_off_ = 0;
+  bool ready_in_reset_ = false;
   int burst_count_ = 0;
   bool burst_state_ = true;
   int out_beat_ = 0;

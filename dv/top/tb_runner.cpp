@@ -43,6 +43,10 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
   std::printf("geometry: %d instruments, %d orders, %d levels; seed %llu\n", params.num_instruments,
               params.num_orders, params.num_levels, (unsigned long long)seed);
 
+  // Fail the run on a fault of the power-up reset, which belongs to no test
+  const int power_up_errors = probe.errors();
+  if (power_up_errors) std::printf("power-up reset FAILED with %d errors\n", power_up_errors);
+
   Harness h(dut, params, seed);
   int passed = 0;
   int failed = 0;
@@ -88,7 +92,7 @@ int run_tests(Dut* dut, const std::string& tests, uint64_t seed, const std::stri
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   std::fflush(stdout);
-  return failed ? 1 : 0;
+  return failed || power_up_errors ? 1 : 0;
 }
 
 }  // namespace tb
