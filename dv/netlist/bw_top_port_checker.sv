@@ -21,9 +21,10 @@ module bw_top_port_checker (
 
   // Check the egress stream
   bw_axis_checker #(
-      .DATA_W(128),
-      .KEEP_W(16),
-      .USER_W(1)
+      .DATA_W       (128),
+      .KEEP_W       (16),
+      .USER_W       (1),
+      .DESIGN_SOURCE(1'b1)
   ) u_axis (
       .clk   (clk),
       .rst_n (rst_n),

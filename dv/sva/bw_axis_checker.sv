@@ -1,9 +1,11 @@
 // AXI4-Stream source rules
 
 module bw_axis_checker #(
-    parameter integer DATA_W = 128,
-    parameter integer KEEP_W = DATA_W / 8,
-    parameter integer USER_W = 1
+    parameter integer DATA_W        = 128,
+    parameter integer KEEP_W        = DATA_W / 8,
+    parameter integer USER_W        = 1,
+    // Set where the design drives tvalid, clear where the testbench does
+    parameter bit     DESIGN_SOURCE = 1'b1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -27,6 +29,13 @@ module bw_axis_checker #(
   a_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(beat))
   else $error("beat changed while waiting for tready");
+
+  // Offer no beat in reset
+  if (DESIGN_SOURCE) begin : g_reset_quiet
+    a_valid_low_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !tvalid)
+    else $error("tvalid high while rst_n is low");
+  end
 
   // Drive no unknown control
   a_valid_known :
