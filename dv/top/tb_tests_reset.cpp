@@ -44,8 +44,8 @@ bool wait_for_waiting_beat(Harness& h, bool last, const std::string& what) {
 // Reset for some cycles with egress ready, and check that no beat was offered
 void reset_with_ready(Harness& h, int cycles, const std::string& what) {
   const Io waiting = h.last_cycle();
-  h.note(what + ": reset of " + std::to_string(cycles) + " cycles, egress beat waiting (type " +
-         std::to_string(waiting.m_tdata[0] & 0xFF) + ", tlast " + std::to_string(waiting.m_tlast) + ")");
+  h.note(what + ": reset of " + std::to_string(cycles) + " cycles with the " +
+         (waiting.m_tlast ? "second" : "first") + " beat of a message waiting at egress");
   h.hold_ready_in_reset(true);
   h.begin_reset(false);
   int offered = 0;
