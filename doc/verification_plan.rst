@@ -92,8 +92,11 @@ that counts no passing case fails. It exits non-zero when a test fails or an ass
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
 hold, on a missed target, on messages still outstanding at its end, on an APB
-response pin outside the timing of the specification, and when neither port moves
-for 200,000 cycles (the watchdog).
+response pin outside the timing of the specification, on an egress beat offered
+while ``rst_n`` is low, and when neither port moves for 200,000 cycles (the
+watchdog). A fault in the power-up reset, before the first test, fails the run.
+The egress stream checker bound to ``bw_egr`` and to the netlist's top also asserts
+that ``m_axis_tvalid`` is low at every clock edge at which ``rst_n`` is low.
 
 Stimulus
 ========
@@ -109,7 +112,10 @@ Stimulus
        back until a given time of day so that its last beat lands on a chosen stamp
    * - Egress
      - ``tready`` always high, random with a set probability, in random bursts, or
-       held low
+       held low. While ``rst_n`` is low ``tready`` is random, or held high by a test,
+       and ``tvalid`` must be low in every such cycle, whether or not ``tready``
+       would take the beat. A message whose first beat moved before a reset is
+       dropped by the sink, because the block discards its second beat
    * - APB
      - Setup and access phases with random ``pprot``, each transfer held until
        ``pready`` and to the wait states of the specification; every write's
@@ -125,7 +131,7 @@ Stimulus
        default); it holds during reset
    * - Reset
      - Applied at the start of every test, and in mid-traffic in ``reset_mid``,
-       ``reset_kinds`` and ``apb_reset``
+       ``reset_kinds``, ``apb_reset`` and ``reset_egress``
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
@@ -756,6 +762,16 @@ Requirement corner cases and features
        restart at 1; a second reset lands in the middle of an allocation with
        egress stalled now and then, and the book reads empty in the first cycle
        after it
+   * - Reset with a beat waiting at egress
+     - ``reset_egress`` (layout seeds 1 and 2, full size seed 1)
+     - Instrument 0 open and an add's acknowledgement waiting with ``tready`` low,
+       then resets of one, two and three cycles with ``tready`` high. Three more
+       rounds reset with the first beat taken and the second waiting, and four reset
+       a stream of acknowledgements under random ``tready`` on a waiting first or
+       second beat. ``tvalid`` must be low in every reset cycle, so no beat is
+       taken. After each reset ``ID`` is read in the first cycle, initialization
+       must end, and after instrument 0 is opened again a new add must be
+       acknowledged with every channel counting from 1
    * - Register transfers back to back with ``psel`` held, errors on reads and
        writes, command wait states and refused writes
      - ``apb_transfers``
