@@ -165,7 +165,8 @@ module bw_egr (
 
   assign m_axis_tdata  = out_data_reg;
   assign m_axis_tkeep  = {KEEP_W{1'b1}};
-  assign m_axis_tvalid = out_valid_reg;
+  // Gate valid with the reset so that no beat moves at an edge that resets the block
+  assign m_axis_tvalid = out_valid_reg && rst_n;
   assign m_axis_tlast  = out_second_reg;
   assign reject_valid  = reject_valid_reg;
   assign reject_reason = reject_reason_reg;
