@@ -1541,8 +1541,10 @@ holds while another instrument allocates, exports or purges: the decision is
 published as its auction result or extension notice while that work goes on, and
 only the instrument's execution reports and export wait for it. Allocation
 issues one execution report every 2 cycles when egress is ready and nothing else
-competes, and the record path takes a record every 6 cycles or better on average,
-with modifies in the mix. The residual export sends one message every 2 cycles when
+competes. The record path takes a record every 6 cycles or better on average, with
+modifies in the mix, and a record of any one kind at least every 8 cycles, so a
+full-rate feed of that kind alone is carried. Both are measured at the ports as a
+backlog held behind a stalled egress drains with egress ready. The residual export sends one message every 2 cycles when
 egress is ready and no records of other instruments compete (see Where requests
 meet), so an order costs 2 egress cycles and an iceberg 4. An allocation, export
 or purge pauses while another instrument's uncross is scanned, from its ``UNCROSS``

@@ -1682,7 +1682,8 @@ Port budget
 -----------
 
 Accesses per op on each single-port RAM, against one per cycle. A record op (add,
-cancel or modify) must average 6 cycles or better, and a fill 2.
+cancel or modify) must average 6 cycles or better with modifies in the mix, no
+kind alone may take more than 8, and a fill must take 2.
 
 .. list-table::
    :header-rows: 1
