@@ -30,12 +30,25 @@ constexpr uint64_t kLongestBusyRun = 16;
 // Fewer acknowledgements in a window than this measure too little
 constexpr uint64_t kMinWindow = 8;
 
-enum RateKind { RATE_ADD, RATE_CANCEL, RATE_KEEP, RATE_MOVE };
+// The specification's bounds: any one kind alone, and a mix with modifies in it
+constexpr double kKindBound = 8.0;
+constexpr double kMixBound = 6.0;
 
-// Records of one measurement: a deck of kinds dealt in shuffled order, and its bound
+// Orders per level of the deep book
+constexpr int kDeepOrdersPerLevel = 9;
+
+enum RateKind { RATE_ADD, RATE_CANCEL, RATE_KEEP, RATE_RAISE, RATE_MOVE };
+
+// Spread: the store at 75% over the prices next to each reference price. Deep: the
+// same orders on fewer prices. Alone: one order on every other such price.
+enum BookShape { BOOK_SPREAD, BOOK_DEEP, BOOK_ALONE };
+
+// Records of one measurement: a deck of kinds dealt in shuffled order, the book they
+// meet, and the bound
 struct RateMix {
   const char* name;
   std::vector<RateKind> deck;
+  BookShape shape;
   double bound;
   int backlogs;
 };
@@ -53,7 +66,8 @@ struct Resting {
 // The resting book that the test builds, and the records that change it
 class RateBook {
  public:
-  RateBook(Harness& h, int levels_per_side) : h_(h), levels_per_side_(levels_per_side) {}
+  explicit RateBook(Harness& h)
+      : h_(h), resting_(size_t(h.params().num_instruments) * 2 * (bw::kRefIndex + 1), 0) {}
 
   int live() const { return int(orders_.size()) - dead_; }
 
@@ -62,11 +76,40 @@ class RateBook {
     int instrument = int(h_.below(uint64_t(instruments)));
     int side = int(h_.below(2));
     int offset = 1 + int(h_.below(uint64_t(levels_per_side_)));
+
+    // Draw again until the price is free, so that every order is alone on its level
+    while (alone_ && resting_[place(instrument, side, offset)]) {
+      instrument = int(h_.below(uint64_t(instruments)));
+      side = int(h_.below(2));
+      offset = 1 + int(h_.below(uint64_t(levels_per_side_)));
+    }
     uint32_t qty = 100 + uint32_t(h_.below(900));
     int session = int(h_.below(bw::kSessions));
     RecordFields f = add_order(h_, instrument, session, side, price_of(instrument, side, offset), qty);
     orders_.push_back(Resting{instrument, session, f.coid, side, offset, qty, false});
+    ++resting_[place(instrument, side, offset)];
     return f;
+  }
+
+  // Bring the book to a new set of prices. Orders beyond them move onto them, or are
+  // cancelled when every order must be alone, and so is every order but one of a
+  // shared price.
+  void reshape(int levels_per_side, bool alone) {
+    compact();
+    levels_per_side_ = levels_per_side;
+    alone_ = alone;
+    for (Resting& o : orders_) {
+      int& here = resting_[place(o.instrument, o.side, o.offset)];
+      if (alone_ && (o.offset > levels_per_side_ || here > 1)) {
+        --here;
+        o.dead = true;
+        ++dead_;
+        h_.send_record(cancel_order(h_, o.instrument, o.session, o.coid));
+      } else if (o.offset > levels_per_side_) {
+        h_.send_record(move(o));
+      }
+    }
+    compact();
   }
 
   // Orders resting before the backlog, each taken at most once in it
@@ -81,6 +124,7 @@ class RateBook {
     std::swap(orders_[k], orders_[untouched_ - 1]);
     Resting& o = orders_[--untouched_];
     if (kind == RATE_CANCEL) {
+      --resting_[place(o.instrument, o.side, o.offset)];
       o.dead = true;
       ++dead_;
       return cancel_order(h_, o.instrument, o.session, o.coid);
@@ -90,11 +134,14 @@ class RateBook {
       return modify_order(h_, o.instrument, o.session, o.coid, o.side, price_of(o.instrument, o.side, o.offset),
                           o.qty, 0);
     }
-    int offset = 1 + int(h_.below(uint64_t(levels_per_side_ - 1)));
-    if (offset >= o.offset) ++offset;
-    o.offset = offset;
-    return modify_order(h_, o.instrument, o.session, o.coid, o.side, price_of(o.instrument, o.side, o.offset), o.qty,
-                        0);
+
+    // Raise the quantity at the same price, so the order goes to the tail of its level
+    if (kind == RATE_RAISE) {
+      o.qty += 1 + uint32_t(h_.below(10));
+      return modify_order(h_, o.instrument, o.session, o.coid, o.side, price_of(o.instrument, o.side, o.offset),
+                          o.qty, 0);
+    }
+    return move(o);
   }
 
   // Cancel or add until the store holds the target
@@ -105,6 +152,7 @@ class RateBook {
       std::swap(orders_[k], orders_.back());
       Resting o = orders_.back();
       orders_.pop_back();
+      --resting_[place(o.instrument, o.side, o.offset)];
       h_.send_record(cancel_order(h_, o.instrument, o.session, o.coid));
     }
     while (live() < target) h_.send_record(add());
@@ -115,6 +163,29 @@ class RateBook {
     return price_at(instrument, side == 0 ? bw::kRefIndex - offset : bw::kRefIndex + offset);
   }
 
+  size_t place(int instrument, int side, int offset) const {
+    return (size_t(instrument) * 2 + size_t(side)) * (bw::kRefIndex + 1) + size_t(offset);
+  }
+
+  // Modify an order to another price on its side, a free one when orders are alone
+  RecordFields move(Resting& o) {
+    int offset = 0;
+    if (o.offset > levels_per_side_) {
+      offset = 1 + int(h_.below(uint64_t(levels_per_side_)));
+    } else {
+      offset = 1 + int(h_.below(uint64_t(levels_per_side_ - 1)));
+      if (offset >= o.offset) ++offset;
+    }
+    while (alone_ && resting_[place(o.instrument, o.side, offset)]) {
+      offset = 1 + int(h_.below(uint64_t(levels_per_side_)));
+    }
+    --resting_[place(o.instrument, o.side, o.offset)];
+    o.offset = offset;
+    ++resting_[place(o.instrument, o.side, o.offset)];
+    return modify_order(h_, o.instrument, o.session, o.coid, o.side, price_of(o.instrument, o.side, o.offset), o.qty,
+                        0);
+  }
+
   void compact() {
     orders_.erase(std::remove_if(orders_.begin(), orders_.end(), [](const Resting& o) { return o.dead; }),
                   orders_.end());
@@ -122,8 +193,10 @@ class RateBook {
   }
 
   Harness& h_;
-  int levels_per_side_;
+  int levels_per_side_ = 2;
+  bool alone_ = false;
   std::vector<Resting> orders_;
+  std::vector<int> resting_;  // orders at each instrument, side and offset
   size_t untouched_ = 0;
   int dead_ = 0;
 };
@@ -239,7 +312,9 @@ void test_record_rate(Harness& h) {
   auto started = std::chrono::steady_clock::now();
   const int instruments = h.params().num_instruments;
   const int target = h.params().num_orders * 3 / 4;
-  const int levels_per_side = std::max(2, (h.params().num_levels * 7 / 8) / (2 * instruments));
+  const int spread_levels = std::max(2, (h.params().num_levels * 7 / 8) / (2 * instruments));
+  const int deep_levels =
+      std::max(2, (target + kDeepOrdersPerLevel * instruments) / (2 * kDeepOrdersPerLevel * instruments));
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
 
@@ -253,32 +328,57 @@ void test_record_rate(Harness& h) {
     h.command(i, bw::CMD_OPEN);
   }
 
-  // Fill the store to 75% over every instrument and the prices near each reference
-  RateBook book(h, levels_per_side);
-  book.restore(target);
-  h.drain();
-  h.check(h.model().orders_live() == target, "store filled to 75%");
-  h.note("store holds " + std::to_string(h.model().orders_live()) + " orders on " +
-         std::to_string(h.model().levels_live()) + " levels");
-  h.monitor->checkpoint("store filled");
-
+  // Alone first, from the empty store, because it holds the fewest orders
   const std::vector<RateMix> mixes = {
-      {"add", {RATE_ADD}, 5.0, 12},
-      {"cancel", {RATE_CANCEL}, 5.0, 12},
-      {"modify_keep", {RATE_KEEP}, 5.0, 12},
-      {"modify_move", {RATE_MOVE}, 7.0, 12},
+      {"modify_move_alone", {RATE_MOVE}, BOOK_ALONE, kKindBound, 12},
+      {"add", {RATE_ADD}, BOOK_SPREAD, kKindBound, 12},
+      {"cancel", {RATE_CANCEL}, BOOK_SPREAD, kKindBound, 12},
+      {"modify_keep", {RATE_KEEP}, BOOK_SPREAD, kKindBound, 12},
+      {"modify_raise", {RATE_RAISE}, BOOK_SPREAD, kKindBound, 12},
+      {"modify_move", {RATE_MOVE}, BOOK_SPREAD, kKindBound, 12},
       {"mix_40add_20move_20keep_20cancel",
        {RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_MOVE, RATE_MOVE, RATE_KEEP, RATE_KEEP, RATE_CANCEL, RATE_CANCEL},
-       6.0,
+       BOOK_SPREAD,
+       kMixBound,
        24},
       {"mix_50add_30move_20cancel",
        {RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_ADD, RATE_MOVE, RATE_MOVE, RATE_MOVE, RATE_CANCEL, RATE_CANCEL},
-       6.0,
+       BOOK_SPREAD,
+       kMixBound,
        12},
+      {"modify_move_deep", {RATE_MOVE}, BOOK_DEEP, kKindBound, 12},
   };
+
+  // Orders and prices a side of each shape. Alone orders take half of the prices, as
+  // many as the spread book has levels.
+  const char* shape_names[] = {"spread", "deep", "alone"};
+  const int shape_levels[] = {spread_levels, deep_levels, 2 * spread_levels};
+  const int shape_target[] = {target, target, std::min(target, 2 * instruments * spread_levels)};
+
+  RateBook book(h);
   char text[300];
+  int shape = -1;
   for (const RateMix& mix : mixes) {
     if (h.aborted()) break;
+
+    // Build the book that the kind meets
+    if (mix.shape != shape) {
+      shape = mix.shape;
+      book.reshape(shape_levels[shape], shape == BOOK_ALONE);
+      book.restore(shape_target[shape]);
+      h.drain();
+      h.check(h.model().orders_live() == shape_target[shape], std::string(shape_names[shape]) + " book filled");
+      if (shape == BOOK_ALONE) {
+        h.check(h.model().levels_live() == h.model().orders_live(), "every order of the alone book alone on its level");
+      }
+      std::snprintf(text, sizeof text, "%s book: %d orders on %d levels, %.1f orders per level, %d prices a side",
+                    shape_names[shape], h.model().orders_live(), h.model().levels_live(),
+                    double(h.model().orders_live()) / double(std::max(1, h.model().levels_live())),
+                    shape_levels[shape]);
+      h.note(text);
+      h.monitor->checkpoint(std::string(shape_names[shape]) + " book filled");
+    }
+
     std::vector<RateKind> deck = mix.deck;
     size_t dealt = deck.size();
     uint64_t records = 0;
@@ -287,8 +387,8 @@ void test_record_rate(Harness& h) {
     uint64_t longest = 0;
     int measured = 0;
     for (int b = 0; b < mix.backlogs && !h.aborted(); ++b) {
-      // Start each backlog from a store at 75%
-      book.restore(target);
+      // Start each backlog from the shape's own store count
+      book.restore(shape_target[shape]);
       Window w = run_backlog(h, book, mix, deck, dealt);
       if (!w.ok) continue;
       ++measured;
@@ -304,6 +404,12 @@ void test_record_rate(Harness& h) {
                     100.0 * double(w.busy) / double(std::max<uint64_t>(w.cycles, 1)), (unsigned long long)w.longest);
       std::printf("  %s\n", text);
       std::fflush(stdout);
+
+      // Check that the moves left every order alone
+      if (shape == BOOK_ALONE) {
+        h.check(h.model().levels_live() == h.model().orders_live(),
+                std::string(mix.name) + ": every order alone on its level after the backlog");
+      }
     }
     if (!records) {
       h.error(std::string(mix.name) + ": no backlog measured");
