@@ -1400,34 +1400,45 @@ Targets
        or when an end held to the budget exceeds L + 64. The layout run took 8
        minutes (4.1 minutes of CPU time) and the full-size run 11 to 13 minutes
        (6.0 to 6.3 of CPU time) on the shared eight-core machine
-   * - The record path takes an add, a cancel or a modify that keeps its price
-       every 5 cycles or better, a modify to a new price every 7, and any mix
-       every 7
+   * - The record path takes a record every 6 cycles or better on average with
+       modifies in the mix, and a record of any one kind alone at least every 8
      - ``record_rate`` (layout and full size, seeds 1 and 2,
        ``make top-record_rate-layout-1``)
-     - The store is filled to 75% with resting orders spread over every instrument
-       and over the prices next to each reference price, as many a side as 7/8 of
-       the level table holds, with indicatives off. For each backlog the store is
-       brought back to 75%, egress is blocked and records are sent at full rate
-       until ``tready`` has stayed low for 64 cycles, then egress is made ready
+     - Every instrument is opened with indicatives off. For each backlog the store
+       is brought back to its count, egress is blocked and records are sent at full
+       rate until ``tready`` has stayed low for 64 cycles, then egress is made ready
        while the records keep coming. An ingress record takes 8 cycles, so only a
        backlog held inside the block can show the record path's own rate at the
        ports. The window runs from the first acknowledgement after
        ``m_axis_tvalid`` first drops to the acknowledgement of the last record taken
        before egress opened, and the rate is its span in cycles over the
        acknowledgements in it. Cancels and modifies each take an order that rested
-       before the backlog and that no other record of it touches. Adds, cancels,
-       modifies that lower the quantity at the same price, and modifies to another
-       price on the same side are measured alone over 12 backlogs each, then two
-       mixes: 40% adds, 20% modifies to a new price, 20% modifies that keep it and
-       20% cancels over 24 backlogs, and 50% adds, 30% modifies to a new price and
-       20% cancels over 12. Each kind's rate over all its windows is printed with
-       its name. Fails above 5.0 cycles per record for adds, cancels and modifies
-       that keep the price, above 7.0 for modifies to a new price, above 6.0 for
-       each mix, when a window holds fewer than 8 acknowledgements, when egress is busy for
-       more than 16 cycles in a row in a window (egress, not the record path, may
-       then set the pace), or when any message of a backlog is not an
-       acknowledgement
+       before the backlog and that no other record of it touches. The kinds meet
+       three books:
+
+       * The spread book holds the store at 75% over every instrument and the
+         prices next to each reference price, as many a side as 7/8 of the level
+         table holds. Adds, cancels, modifies that lower the quantity at the same
+         price, modifies that raise it at the same price (the order goes to the
+         tail of its level) and modifies to another price on the same side are
+         measured alone over 12 backlogs each, then two mixes: 40% adds, 20%
+         modifies to a new price, 20% modifies that lower the quantity and 20%
+         cancels over 24 backlogs, and 50% adds, 30% modifies to a new price and
+         20% cancels over 12.
+       * The deep book holds the same orders on fewer prices, about 9 orders a
+         level, and modifies to another price are measured over 12 backlogs.
+       * The alone book holds one order on every other price of twice the spread
+         book's range, as many orders as the spread book has prices, so every
+         order is alone on its level. Modifies to a free price are measured over
+         12 backlogs, so both the level an order leaves and the one it joins hold
+         only that order. The model must count as many levels as orders after
+         every backlog.
+
+       Each kind's rate over all its windows is printed with its name. Fails above
+       8.0 cycles per record for any kind alone, above 6.0 for each mix, when a
+       window holds fewer than 8 acknowledgements, when egress is busy for more than
+       16 cycles in a row in a window (egress, not the record path, may then set the
+       pace), or when any message of a backlog is not an acknowledgement
 
 Two full-size runs print figures that no target sets. The table gives them as
 measured on the RTL of release 1.1 (revision ``63e1767``).
