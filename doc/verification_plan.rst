@@ -95,8 +95,11 @@ that counts no passing case fails. It exits non-zero when a test fails or an ass
 design fails. A test fails on the first message that the model does not allow, on a
 wrong register value or ``pslverr``, on a hand-worked expectation that does not
 hold, on a missed target, on messages still outstanding at its end, on an APB
-response pin outside the timing of the specification, and when neither port moves
-for 200,000 cycles (the watchdog).
+response pin outside the timing of the specification, on an egress beat offered
+while ``rst_n`` is low, and when neither port moves for 200,000 cycles (the
+watchdog). A fault in the power-up reset, before the first test, fails the run.
+The egress stream checker bound to ``bw_egr`` and to the netlist's top also asserts
+that ``m_axis_tvalid`` is low at every clock edge at which ``rst_n`` is low.
 
 Stimulus
 ========
@@ -112,7 +115,10 @@ Stimulus
        back until a given time of day so that its last beat lands on a chosen stamp
    * - Egress
      - ``tready`` always high, random with a set probability, in random bursts, or
-       held low
+       held low. While ``rst_n`` is low ``tready`` is random, or held high by a test,
+       and ``tvalid`` must be low in every such cycle, whether or not ``tready``
+       would take the beat. A message whose first beat moved before a reset is
+       dropped by the sink, because the block discards its second beat
    * - APB
      - Setup and access phases with random ``pprot``, each transfer held until
        ``pready`` and to the wait states of the specification; every write's
@@ -128,7 +134,7 @@ Stimulus
        default); it holds during reset
    * - Reset
      - Applied at the start of every test, and in mid-traffic in ``reset_mid``,
-       ``reset_kinds`` and ``apb_reset``
+       ``reset_kinds``, ``apb_reset`` and ``reset_egress``
 
 Commands are written only after ingress has been idle for 40 cycles, and no record
 is sent until the ``CMD`` write completes, so every record is on a known side of
@@ -780,6 +786,16 @@ Requirement corner cases and features
        restart at 1; a second reset lands in the middle of an allocation with
        egress stalled now and then, and the book reads empty in the first cycle
        after it
+   * - Reset with a beat waiting at egress
+     - ``reset_egress`` (layout seeds 1 and 2, full size seed 1)
+     - Instrument 0 open and an add's acknowledgement waiting with ``tready`` low,
+       then resets of one, two and three cycles with ``tready`` high. Three more
+       rounds reset with the first beat taken and the second waiting, and four reset
+       a stream of acknowledgements under random ``tready`` on a waiting first or
+       second beat. ``tvalid`` must be low in every reset cycle, so no beat is
+       taken. After each reset ``ID`` is read in the first cycle, initialization
+       must end, and after instrument 0 is opened again a new add must be
+       acknowledged with every channel counting from 1
    * - Register transfers back to back with ``psel`` held, errors on reads and
        writes, command wait states and refused writes
      - ``apb_transfers``
@@ -1436,6 +1452,45 @@ Targets
        or when an end held to the budget exceeds L + 64. The layout run took 8
        minutes (4.1 minutes of CPU time) and the full-size run 11 to 13 minutes
        (6.0 to 6.3 of CPU time) on the shared eight-core machine
+   * - The record path takes a record every 6 cycles or better on average with
+       modifies in the mix, and a record of any one kind alone at least every 8
+     - ``record_rate`` (layout and full size, seeds 1 and 2,
+       ``make top-record_rate-layout-1``)
+     - Every instrument is opened with indicatives off. For each backlog the store
+       is brought back to its count, egress is blocked and records are sent at full
+       rate until ``tready`` has stayed low for 64 cycles, then egress is made ready
+       while the records keep coming. An ingress record takes 8 cycles, so only a
+       backlog held inside the block can show the record path's own rate at the
+       ports. The window runs from the first acknowledgement after
+       ``m_axis_tvalid`` first drops to the acknowledgement of the last record taken
+       before egress opened, and the rate is its span in cycles over the
+       acknowledgements in it. Cancels and modifies each take an order that rested
+       before the backlog and that no other record of it touches. The kinds meet
+       three books:
+
+       * The spread book holds the store at 75% over every instrument and the
+         prices next to each reference price, as many a side as 7/8 of the level
+         table holds. Adds, cancels, modifies that lower the quantity at the same
+         price, modifies that raise it at the same price (the order goes to the
+         tail of its level) and modifies to another price on the same side are
+         measured alone over 12 backlogs each, then two mixes: 40% adds, 20%
+         modifies to a new price, 20% modifies that lower the quantity and 20%
+         cancels over 24 backlogs, and 50% adds, 30% modifies to a new price and
+         20% cancels over 12.
+       * The deep book holds the same orders on fewer prices, about 9 orders a
+         level, and modifies to another price are measured over 12 backlogs.
+       * The alone book holds one order on every other price of twice the spread
+         book's range, as many orders as the spread book has prices, so every
+         order is alone on its level. Modifies to a free price are measured over
+         12 backlogs, so both the level an order leaves and the one it joins hold
+         only that order. The model must count as many levels as orders after
+         every backlog.
+
+       Each kind's rate over all its windows is printed with its name. Fails above
+       8.0 cycles per record for any kind alone, above 6.0 for each mix, when a
+       window holds fewer than 8 acknowledgements, when egress is busy for more than
+       16 cycles in a row in a window (egress, not the record path, may then set the
+       pace), or when any message of a backlog is not an acknowledgement
 
 Two full-size runs print figures that no target sets. The table gives them as
 measured on the RTL of release 1.1 (revision ``63e1767``).

@@ -101,6 +101,8 @@ class Harness {
     gap_inside_ = gap_inside;
     gap_between_ = gap_between;
   }
+  // Egress ready while rst_n is low: random unless a test holds it high
+  void hold_ready_in_reset(bool high) { ready_in_reset_ = high; }
   void set_egress(EgressMode mode, double probability = 1.0, int on = 0, int off = 0) {
     egress_mode_ = mode;
     egress_probability_ = probability;
@@ -226,6 +228,7 @@ class Harness {
   double egress_probability_ = 1.0;
   int burst_on_ = 0;
   int burst_off_ = 0;
+  bool ready_in_reset_ = false;
   int burst_count_ = 0;
   bool burst_state_ = true;
   int out_beat_ = 0;
@@ -318,6 +321,8 @@ void add_apb_tests(std::map<std::string, TestFn>& registry);
 void add_kinds_tests(std::map<std::string, TestFn>& registry);
 void add_wide_tests(std::map<std::string, TestFn>& registry);
 void add_budget_tests(std::map<std::string, TestFn>& registry);
+void add_record_rate_tests(std::map<std::string, TestFn>& registry);
+void add_reset_tests(std::map<std::string, TestFn>& registry);
 // Share of CO and IO orders, and of volatility auctions, in the random tests with classes
 bw::ClassMix kinds_mix();
 bool run_case_file(Harness& h, const std::string& path);
