@@ -76,6 +76,18 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
+   * - Record path rate with modifies in the mix
+     - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
+       as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
+       modifies that keep it and 20% cancels take 6.08 to 6.15 cycles per record,
+       and 50% adds, 30% modifies to a new price and 20% cancels take 6.41 to 6.50,
+       against the Budgets figure of 6 on average with modifies in the mix
+       (``make top-record_rate-layout-1``). Every kind alone meets its figure of 8.
+       A modify to a new price takes 7.0 to 7.33 cycles, and exactly 8.00 when the
+       level it leaves and the one it joins hold only that order, so a full-rate
+       feed made only of such modifies is carried with no margin. Each kind still
+       keeps up with a full-rate feed, a record every 8 cycles, which is what the
+       requirements' ingress target needs.
 
 Features not built in this release
 ==================================

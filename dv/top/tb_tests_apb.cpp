@@ -74,9 +74,10 @@ std::string describe(const Transfer& t) {
   return text;
 }
 
-// Every output but s_axis_tready, s_apb_pready and m_axis_tkeep comes from a
-// register, so no input may move an output before the clock edge. The two ready
-// outputs may follow rst_n alone.
+// Every output but s_axis_tready, s_apb_pready, m_axis_tvalid and m_axis_tkeep
+// comes from a register, so no input may move an output before the clock edge. The
+// two ready outputs may follow rst_n alone, and m_axis_tvalid must be low whenever
+// rst_n is.
 void check_registered(Harness& h, const std::string& where) {
   const Io base = h.outputs_with(h.pins());
   std::vector<Io> variants;
@@ -103,8 +104,11 @@ void check_registered(Harness& h, const std::string& where) {
   variants.push_back(reset);
   for (size_t v = 0; v < variants.size(); ++v) {
     const Io out = h.outputs_with(variants[v]);
-    bool same = out.prdata == base.prdata && out.pslverr == base.pslverr && out.irq == base.irq &&
-                out.m_tvalid == base.m_tvalid && out.m_tlast == base.m_tlast && out.m_tkeep == base.m_tkeep;
+    const bool reset_variant = v + 1 == variants.size();
+    const Io& low = variants[v].rst_n ? base : out;
+    const bool tvalid_ok = reset_variant ? !low.m_tvalid : out.m_tvalid == base.m_tvalid;
+    bool same = out.prdata == base.prdata && out.pslverr == base.pslverr && out.irq == base.irq && tvalid_ok &&
+                out.m_tlast == base.m_tlast && out.m_tkeep == base.m_tkeep;
     for (int i = 0; i < 4; ++i) same = same && out.m_tdata[i] == base.m_tdata[i];
     if (v + 1 < variants.size()) same = same && out.s_tready == base.s_tready && out.pready == base.pready;
     if (!same) {
