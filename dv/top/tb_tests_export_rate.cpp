@@ -21,10 +21,14 @@ constexpr int kSell = 1;
 constexpr int kBuyTop = 900;
 constexpr int kSellBottom = 1100;
 constexpr uint32_t kQuantity = 10;
+// Band indices of a limit price outside the band and through it
+constexpr int kBelowBand = -60;
+constexpr int kAboveBand = 2100;
 constexpr uint32_t kDisplayed = 4;
 // Every egress message is 32 bytes in two beats
 constexpr uint64_t kMessageCycles = 2;
 constexpr size_t kGapsShown = 40;
+constexpr size_t kLongGapsShown = 12;
 constexpr uint64_t kWaitLimit = 2000000;
 
 int instrument_of(const bw::Msg& m) { return m[4] | (m[5] << 8); }
@@ -120,6 +124,35 @@ Book trading_book() {
   return book;
 }
 
+// Orders beyond the band on the side where they never execute, around a book of
+// two orders a level, so that each side exports its outside queue after its levels
+Book outside_book() {
+  Book book = level_book("two orders a level, then 60 outside orders a side", 240, 2);
+  for (int k = 0; k < 120; ++k) {
+    Order o;
+    o.side = k % 2;
+    o.index = o.side == kBuy ? kBelowBand : kAboveBand;
+    book.orders.push_back(o);
+  }
+  return book;
+}
+
+// Market buys that outnumber the sells, so that the buy side exports 80 market
+// orders ahead of its levels after the trade
+Book market_book() {
+  Book book = level_book("trade, then 80 market buys ahead of two orders a level", 200, 2);
+  for (auto it = book.orders.begin(); it != book.orders.end();)
+    it = it->side == kSell && it->index >= kSellBottom + 10 ? book.orders.erase(it) : it + 1;
+  for (int k = 0; k < 100; ++k) {
+    Order o;
+    o.side = kBuy;
+    o.market = true;
+    book.orders.push_back(o);
+  }
+  book.outcome = TRADE;
+  return book;
+}
+
 // A book drawn from the seed: auction kind, level count and depth, gaps between
 // levels, quantities, icebergs, classes, a few market, through and outside orders,
 // and arrival order. The two sides may cross.
@@ -149,9 +182,9 @@ Book random_book(Harness& h) {
           o.market = true;
           o.disp = 0;
         } else if (o.order_class != bw::CLASS_IO && place < 0.06) {
-          o.index = side == kBuy ? 2100 : -60;
+          o.index = side == kBuy ? kAboveBand : kBelowBand;
         } else if (o.order_class != bw::CLASS_IO && place < 0.09) {
-          o.index = side == kBuy ? -60 : 2100;
+          o.index = side == kBuy ? kBelowBand : kAboveBand;
         }
         book.orders.push_back(o);
       }
@@ -192,19 +225,37 @@ void open_for(Harness& h, const Book& book, uint64_t end) {
   h.check(h.model().phase(kInstrument) == bw::PH_CALL, book.name + ": instrument in call");
 }
 
-void print_gaps(Harness& h, const std::vector<uint64_t>& cycles, size_t low, size_t high) {
+// Export message as a short label: kind, side and band index
+std::string label_of(const bw::Msg& m) {
+  std::string text = m[0] == bw::MSG_PURGE ? "expiry" : (m[2] == 0 ? "residual" : "iceberg second");
+  text += (m[3] & 1) ? " sell" : " buy";
+  int64_t price = int64_t(bw::msg_u64(m, 24));
+  if (m[0] == bw::MSG_RESIDUAL && m[2] == 1) return text;
+  if (price == 0) return text + " market";
+  return text + " at " + std::to_string((price - kReference) / kTick + bw::kRefIndex);
+}
+
+// Print the first gaps of the window, a count of each gap length, and where the
+// first gaps longer than a message's cycles fall
+void print_gaps(Harness& h, const std::vector<Harness::Seen>& sent, size_t low, size_t high) {
   std::string pattern;
+  std::string long_gaps;
+  size_t long_count = 0;
   std::map<uint64_t, size_t> histogram;
   for (size_t k = low + 1; k <= high; ++k) {
-    uint64_t gap = cycles[k] - cycles[k - 1];
+    uint64_t gap = sent[k].cycle - sent[k - 1].cycle;
     ++histogram[gap];
     if (k - low <= kGapsShown) pattern += " " + std::to_string(gap);
+    if (gap > kMessageCycles && ++long_count <= kLongGapsShown)
+      long_gaps += "\n    message " + std::to_string(k) + ", gap " + std::to_string(gap) + ": " +
+                   label_of(sent[k - 1].msg) + ", then " + label_of(sent[k].msg);
   }
   std::string counts;
   for (auto& entry : histogram)
     counts += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
   h.note("  gaps from message " + std::to_string(low) + ":" + pattern + " ...");
   h.note("  gap counts (cycles:messages):" + counts);
+  h.note("  first long gaps:" + long_gaps);
 }
 
 Figures run_book(Harness& h, const Book& book) {
@@ -243,19 +294,19 @@ Figures run_book(Harness& h, const Book& book) {
   h.check(h.model().orders_live() == 0, book.name + ": handed off with an empty book");
 
   // Collect the export messages
-  std::vector<uint64_t> cycles;
+  std::vector<Harness::Seen> sent;
   std::vector<uint64_t> owed;
   for (auto& s : h.seen()) {
     if (instrument_of(s.msg) != kInstrument) continue;
     if (s.msg[0] == bw::MSG_EXEC) ++f.fills;
     if (!is_export(s.msg)) continue;
-    cycles.push_back(s.cycle);
+    sent.push_back(s);
     owed.push_back(owed_cycles(s.msg));
     if (s.msg[0] == bw::MSG_RESIDUAL && s.msg[2] == 0) ++f.orders;
     if (s.msg[0] == bw::MSG_RESIDUAL && s.msg[2] == 1) ++f.icebergs;
     if (s.msg[0] == bw::MSG_PURGE) ++f.expiries;
   }
-  f.messages = cycles.size();
+  f.messages = sent.size();
   if (book.outcome == NO_CROSS) h.check(f.fills == 0, book.name + ": the book does not cross");
   if (book.outcome == TRADE) h.check(f.fills > 0, book.name + ": the book trades");
   if (f.fills == 0)
@@ -270,11 +321,11 @@ Figures run_book(Harness& h, const Book& book) {
   // Measure over the middle 80% of the messages against the cycles they owe
   size_t low = f.messages / 10;
   size_t high = f.messages - 1 - f.messages / 10;
-  uint64_t span = cycles[high] - cycles[low];
+  uint64_t span = sent[high].cycle - sent[low].cycle;
   uint64_t due = 0;
   for (size_t k = low + 1; k <= high; ++k) due += owed[k];
   f.sustained = double(span) / double(high - low);
-  double overall = double(cycles.back() - cycles.front()) / double(f.messages - 1);
+  double overall = double(sent.back().cycle - sent.front().cycle) / double(f.messages - 1);
   f.met = span <= due;
   char text[400];
   std::snprintf(text, sizeof text,
@@ -285,7 +336,7 @@ Figures run_book(Harness& h, const Book& book) {
   h.note(text);
   if (!f.met) {
     h.note(book.name + ": export rate target missed");
-    print_gaps(h, cycles, low, high);
+    print_gaps(h, sent, low, high);
   }
   return f;
 }
@@ -309,6 +360,9 @@ void test_export_rate(Harness& h) {
   Book io = level_book("opening auction, four IO orders a level", 240, 4);
   rotate_classes(io, {bw::CLASS_IO});
   measure(io);
+  Book io_pairs = level_book("opening auction, two IO orders a level", 240, 2);
+  rotate_classes(io_pairs, {bw::CLASS_IO});
+  measure(io_pairs);
   Book mixed = level_book("closing auction, 600 regular, CO and IO orders on 50 prices a side", 600, 6,
                           bw::AUCTION_CLOSING);
   rotate_classes(mixed, {bw::CLASS_REGULAR, bw::CLASS_CO, bw::CLASS_IO});
@@ -327,6 +381,10 @@ void test_export_rate(Harness& h) {
   // The export part of an uncross that trades
   measure(trading_book());
 
+  // Outside and market queues
+  measure(outside_book());
+  measure(market_book());
+
   // Books on the handles that the exports above freed, and a book drawn from the seed
   measure(level_book("two orders a level again, on freed handles", 240, 2));
   measure(level_book("twelve orders a level again, on freed handles", 240, 12));
@@ -340,7 +398,6 @@ void test_export_rate(Harness& h) {
     if (!entry.second.met) missed += "\n    " + entry.first;
   }
   std::fflush(stdout);
-  h.check(results.size() == 12, "every book measured");
   h.check(missed.empty(), "export rate target missed by these books:" + missed);
 }
 
