@@ -1223,22 +1223,22 @@ Targets
      - ``export_rate`` (layout size on seeds 1 and 2, and full size)
      - One instrument with one tier of 0.01 around 1,000.00, collar 0 to 2,047, no
        extension, egress ready and no other traffic. It is reopened for each of
-       fifteen books, buys from index 900 down and sells from 1,100 up, orders of
-       10: 240 orders at one, two, four and twelve orders a level, 240 IO orders
-       four and two a level in opening auctions (all expire), 600 regular, CO and
-       IO orders on 50 prices a side in a closing auction, two orders a level with
-       every second one an iceberg, three classes a level in a closing auction with
-       every second order an iceberg, a book that trades and leaves four orders on
-       most levels, two orders a level with 60 outside orders a side, a trade that
-       leaves 80 market buys ahead of the buy levels, the two and twelve a level
-       books again on handles freed by the exports before them, and a book drawn
-       from the seed (kind, depth, gaps, icebergs, classes, market, through and
-       outside orders, and arrival order).
-       The export's residual and expiry messages are taken over their middle 80%,
-       and the span is held against the 2 cycles each message owes. Every book's
-       figure is printed, with its pattern of gaps when it misses, and the test
-       fails when any book's span exceeds what its messages owe or when a book
-       that should not cross gives fills
+       eighteen books, buys from index 900 down and sells from 1,100 up, orders of 10:
+       240 orders at one, two, four and twelve orders a level, 240 orders alone on
+       their levels on one side only (buys, sells, and buys on every third band index),
+       240 IO orders four and two a level in opening auctions (all expire), 600
+       regular, CO and IO orders on 50 prices a side in a closing auction, two orders a
+       level with every second one an iceberg, three classes a level in a closing
+       auction with every second order an iceberg, a book that trades and leaves four
+       orders on most levels, two orders a level with 60 outside orders a side, a trade
+       that leaves 80 market buys ahead of the buy levels, the two and twelve a level
+       books again on handles freed by the exports before them, and a book drawn from
+       the seed (kind, depth, gaps, icebergs, classes, market, through and outside
+       orders, and arrival order). The export's residual and expiry messages are taken
+       over their middle 80%, and the span is held against the 2 cycles each message
+       owes. Every book's figure is printed, with its pattern of gaps when it misses,
+       and the test fails when any book's span exceeds what its messages owe or when a
+       book that should not cross gives fills
    * - ``tready`` low on at most 2% of cycles, with CO and IO orders
      - ``tready_kinds``
      - The ``tready`` run with opening and closing auctions drawn for the instruments

@@ -94,6 +94,19 @@ Book level_book(const std::string& name, int orders, int per_level, int kind = b
   return book;
 }
 
+// Orders alone on their levels on one side only, a given number of band indices apart
+Book side_book(const std::string& name, int side, int orders, int step) {
+  Book book;
+  book.name = name;
+  for (int k = 0; k < orders; ++k) {
+    Order o;
+    o.side = side;
+    o.index = side == kBuy ? kBuyTop - step * k : kSellBottom + step * k;
+    book.orders.push_back(o);
+  }
+  return book;
+}
+
 // Icebergs of a displayed quantity of 4 among the orders
 void make_icebergs(Book& book, int every) {
   for (size_t k = 0; k < book.orders.size(); ++k)
@@ -355,6 +368,10 @@ void test_export_rate(Harness& h) {
   measure(level_book("one order a level", 240, 1));
   measure(level_book("four orders a level", 240, 4));
   measure(level_book("twelve orders a level", 240, 12));
+
+  measure(side_book("240 buys alone on their levels, no sells", kBuy, 240, 1));
+  measure(side_book("240 sells alone on their levels, no buys", kSell, 240, 1));
+  measure(side_book("240 buys alone on every third band index, no sells", kBuy, 240, 3));
 
   // Expiries alone, then expiries between residual orders
   Book io = level_book("opening auction, four IO orders a level", 240, 4);
