@@ -21,7 +21,7 @@ constexpr int kSell = 1;
 constexpr int kBuyTop = 900;
 constexpr int kSellBottom = 1100;
 constexpr uint32_t kQuantity = 10;
-// Band indices of a limit price outside the band and through it
+// Band indices of limit prices below and above the band
 constexpr int kBelowBand = -60;
 constexpr int kAboveBand = 2100;
 constexpr uint32_t kDisplayed = 4;
@@ -118,8 +118,8 @@ void rotate_classes(Book& book, const std::vector<int>& classes) {
   for (size_t k = 0; k < book.orders.size(); ++k) book.orders[k].order_class = classes[k % classes.size()];
 }
 
-// A book that trades at prices from 1,025 to 1,030 and leaves four orders on most
-// levels of both sides
+// A book whose sides overlap from 1,025 to 1,030, so that it trades and leaves four
+// orders on most levels of both sides
 Book trading_book() {
   Book book;
   book.name = "trade, then a residual of four orders a level";
