@@ -847,6 +847,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_budget_tests(registry);
     add_record_rate_tests(registry);
     add_reset_tests(registry);
+    add_export_rate_tests(registry);
   }
   return registry;
 }
