@@ -316,6 +316,7 @@ void add_apb_tests(std::map<std::string, TestFn>& registry);
 void add_kinds_tests(std::map<std::string, TestFn>& registry);
 void add_wide_tests(std::map<std::string, TestFn>& registry);
 void add_budget_tests(std::map<std::string, TestFn>& registry);
+void add_shapes_tests(std::map<std::string, TestFn>& registry);
 // Share of CO and IO orders, and of volatility auctions, in the random tests with classes
 bw::ClassMix kinds_mix();
 bool run_case_file(Harness& h, const std::string& path);

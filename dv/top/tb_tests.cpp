@@ -845,6 +845,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_kinds_tests(registry);
     add_wide_tests(registry);
     add_budget_tests(registry);
+    add_shapes_tests(registry);
   }
   return registry;
 }
