@@ -1218,6 +1218,23 @@ Targets
        so the buy walker fills 300 regular orders and then 150 IO orders from the
        highest index (900 reports). Fails above one report every 2 cycles in any of
        the three books, or when the book of DR-37 is slower than its control
+   * - One execution report every 2 cycles over book shapes
+     - ``alloc_shapes`` (layout size with seeds 1 and 2, full size)
+     - Measured as in ``alloc_rate`` on each book of a sweep, one instrument at a
+       time with a single 0.01 tier around 1,000.00, the whole collar, no
+       extension, egress ready and no other traffic. The books have 40 levels of 3
+       orders a side with both walkers reaching a new level after the same fill,
+       200 buys alone on every other index against one deep sell level after an
+       export freed the handles (and the same book with the sides swapped),
+       levels of 2, 5 and 8 on both sides, levels of different sizes on the two
+       sides, one side alone on its levels against one deep level of the other
+       (both ways), level sizes of 1 and 3 alternating, icebergs in levels and
+       alone, IO buys between and beside regular buy levels (opening and closing
+       auctions), books built after an export, a marginal order partly filled on
+       either side, and one shape drawn from the seed. Each book's count of
+       execution reports follows from its shape, and its rate is printed with the
+       gaps between its reports when it misses. Fails above one report every 2
+       cycles in any book
    * - ``tready`` low on at most 2% of cycles, with CO and IO orders
      - ``tready_kinds``
      - The ``tready`` run with opening and closing auctions drawn for the instruments
