@@ -192,6 +192,29 @@ std::string gaps_text(const std::vector<uint64_t>& cycles, const std::vector<con
   return text;
 }
 
+// Levels of the book in sending order, as band index, order count and marks for
+// icebergs (i), IO levels (IO) and orders of another quantity than 10 (q)
+std::string shape_text(const Book& book) {
+  std::string text[2];
+  size_t k = 0;
+  while (k < book.orders.size()) {
+    const Order& first = book.orders[k];
+    size_t count = 0;
+    bool iceberg = false;
+    bool other_qty = false;
+    for (; k < book.orders.size(); ++k) {
+      const Order& o = book.orders[k];
+      if (o.side != first.side || o.index != first.index || o.order_class != first.order_class) break;
+      ++count;
+      iceberg = iceberg || o.disp != 0;
+      other_qty = other_qty || o.qty != kQty;
+    }
+    text[first.side] += " " + std::to_string(first.index) + "x" + std::to_string(count) + (iceberg ? "i" : "") +
+                        (other_qty ? "q" : "") + (first.order_class == kIo ? "IO" : "");
+  }
+  return "book as sent, band index x orders:\n      buys" + text[kBuy] + "\n      sells" + text[kSell];
+}
+
 // Cycles per execution report over the middle 80%, checked against one every 2
 double measure(Harness& h, int instrument, const Book& book, const Placed& placed) {
   std::vector<uint64_t> cycles;
@@ -225,7 +248,10 @@ double measure(Harness& h, int instrument, const Book& book, const Placed& place
                 "%s: %zu execution reports, one every %.3f cycles sustained, %.3f overall (target 2)",
                 book.name.c_str(), cycles.size(), interval, overall);
   h.note(text);
-  if (interval > 2.0) h.note("  allocation rate target missed, " + gaps_text(cycles, reports, placed, low, high));
+  if (interval > 2.0) {
+    h.note("  allocation rate target missed, " + gaps_text(cycles, reports, placed, low, high));
+    h.note("  " + shape_text(book));
+  }
   return interval;
 }
 
