@@ -413,12 +413,13 @@ phase control and book engine checkers assert both orders.
      - ``INSTR``, ``SIDE``, ``HANDLE``, ``FILL_QTY``, ``PRICE``, ``FLAGS``
        (``BW_WALK_SIBLING``), ``AUX`` (the order's level: location, band index and
        class in ``BW_AUX_LEVEL_LOC``, ``BW_AUX_LEVEL_TICK`` and ``BW_AUX_LEVEL_IO``,
-       read-ahead flag in ``BW_AUX_LEVEL_AHEAD``)
+       read-ahead flag in ``BW_AUX_LEVEL_AHEAD``; zero for an order of a queue)
      - execution report
      - no
    * - ``PURGE``
      - alc
-     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_WALK_SIBLING``)
+     - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_WALK_SIBLING``), ``AUX`` (the order's
+       level, as for a ``FILL``)
      - purge cancel (code 0)
      - no
    * - ``MODIFY``
@@ -429,7 +430,8 @@ phase control and book engine checkers assert both orders.
    * - ``EXPORT``
      - alc
      - ``INSTR``, ``HANDLE``, ``FLAGS`` (``BW_EXPORT_FIRST``, ``BW_EXPORT_EXPIRE``,
-       ``BW_WALK_SIBLING``)
+       ``BW_WALK_SIBLING``), ``AUX`` (the order's level, as for a ``FILL``, on both
+       ops of an iceberg)
      - residual order; with ``BW_EXPORT_FIRST`` the code 0 message of an iceberg
        and no change, with ``BW_EXPORT_EXPIRE`` one purge cancel of code 1 on the
        order's session, otherwise the order's last message; except for the first,
@@ -752,7 +754,8 @@ that can reject an op completes before the op's first write, and ``bw_ost`` give
 the storage units the semantics of ops run one at a time in commit order. Ops may
 overlap in the pipeline where they touch different state.
 
-``bw_ost`` holds ``bw_ost_store``, ``bw_ost_cache`` and ``bw_ost_ctrl``. ``bw_ost_ctrl``
+``bw_ost`` holds ``bw_ost_store``, ``bw_ost_cache`` (with ``bw_ost_ahead``) and
+``bw_ost_ctrl``. ``bw_ost_ctrl``
 holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify``,
 ``bw_ost_add`` and ``bw_ost_remove``) and ``bw_ost_apply`` (with ``bw_ost_commit``,
 ``bw_ost_free``, ``bw_ost_writes``, ``bw_ost_msg``, ``bw_ost_ver`` and ``bw_ost_out``).
@@ -783,10 +786,12 @@ holds ``bw_ost_decide`` (with ``bw_ost_front``, ``bw_ost_seq``, ``bw_ost_modify`
      - op queue and ``UNCROSS`` slot, next op and its order-ID lookup, parked op,
        order-ID port
    * - ``bw_ost_cache``
-     - level and totals caches, level reads ahead, probe result, level and totals
+     - level and totals caches, victim buffers, probe result, level and totals
        ports, level change notices
+   * - ``bw_ost_ahead``
+     - level read-ahead entries, their requests and drops
    * - ``bw_ost_store``
-     - order RAMs and the store walker ports
+     - order RAMs, the buffered previous-link write and the store walker ports
    * - ``bw_ost_free``
      - handle free list
    * - ``bw_ost_add``, ``bw_ost_remove``, ``bw_ost_queue``
@@ -1674,9 +1679,9 @@ waits for a port a walker holds. Every op that sends a commit notice waits until
 queues have drained, so the scan, the walkers after a fence, and phase control never
 see a book with writes still held. While no op is in the sequencer, dirty cache
 entries are written back, so the tables catch up with the committed book within a few
-idle cycles. A fill that completes the only order of a level removes the level without
-reading it, and the first fill at a level of several orders finds it read ahead (see
-Level read ahead).
+idle cycles. A fill, purge or export that completes the only order of a level removes
+the level without reading it, and the first such op at a level of several orders finds
+it read ahead (see Level read ahead).
 
 Port budget
 -----------
@@ -1715,7 +1720,7 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - 1 probe when the new place is in band, 1 read of the level left unless cached
        or the same, 1 write for each level touched
      - 1 read, 1 write (0 reads when cached or when the order is alone on its
-       level; the first fill at a level of several orders reads it ahead)
+       level; the first op at a level of several orders reads it ahead)
      - as a fill
      - 1 read
    * - bitmap rows
@@ -1737,6 +1742,17 @@ The ``bw_eng`` unit test measures, with the store 75% full and averaged over fou
 rounds, adds at 4.8, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
 to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.3 cycles
 per record op, on its two seeds on release 1.1 (``make test-unit-bw_eng``).
+
+A fill, purge or export that commits in its read cycle reads the next such op's order
+at once, in the same cycle, so that a run of them needs no issue cycle. The
+previous link is read too. When the committing op writes a previous link in that
+cycle (the new head of its queue), the write is held in a one-entry buffer beside
+``u_prev`` and reaches the RAM in the next cycle, which no read of ``u_prev`` may use.
+A read of the link being written takes it from the buffer. The chained order's
+previous link is therefore known in its read cycle, which the removal of an order
+alone on its level needs. Only a chained read in the cycle of that buffered write
+goes without the link, and it reads it later as an op that is not at the head of its
+queue does.
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
@@ -1770,36 +1786,63 @@ large book's own end (about 2,000 prices) makes the longest record wait of the t
 Level read ahead
 ----------------
 
-When a side moves from one level of several orders to the next, its first fill there
-needs the new level's entry. Read at that point, the entry would hold the fill for 3
-cycles, and at one fill every 2 cycles the order store has no spare port to win them
-back. The walker therefore gives every fill the location, band index and class of
-the order's level as its level lookup found them, and sets ``BW_AUX_LEVEL_AHEAD``
-when the level held more than one order. As such a fill enters the order store,
-``bw_ost_cache`` reads the level into a read-ahead entry of the fill's side, unless
-the side's cache entry or read-ahead entry already holds it. The read goes with the
-level's key, so it also returns whether the other class's level at that price is
-live, and it has the lowest priority on the level port. A fill whose level misses the
-cache takes the read-ahead entry in its read cycle, and the entry it replaces goes to
-the victim buffer as it would for a read. The choice compares the location that the
+When a side moves from one level of several orders to the next, its first op there
+needs the new level's entry. Read at that point, the entry would hold the op for 3
+cycles, and at one op every 2 cycles the order store has no spare port to win them
+back. This holds for every op that a walker sends: ``FILL``, ``PURGE`` and ``EXPORT``,
+an expiry and both ops of an iceberg included. The walker therefore gives each of
+these ops the location, band index and class of the order's level as its level lookup
+found them, and sets ``BW_AUX_LEVEL_AHEAD`` when the level held more than one order.
+An order of the market, through or outside queue carries zeros.
+
+``bw_ost_ahead`` keeps two read-ahead entries per side. An entry is wanted, in flight
+or held, and it carries the level's location, key and, once held, its entry. The
+request is made while a walker op with ``BW_AUX_LEVEL_AHEAD`` is presented at the
+order store's input, from the cycle after the arbiter grants it and before the order
+store takes it, unless the side's cache entry or one of its read-ahead entries already
+has that location. A request takes a free entry of its side, or else replaces the
+side's entry requested first. At most four walker ops stand between the input and the
+read cycle (the arbiter's register, the two entries of the op queue and the current
+op), and the ops of a level of several orders take at least two of those places, so
+two entries per side hold every level that is still to be reached there. Each side has
+one read in flight, and its wanted entries go out in the order of their requests. The
+read goes with the level's key, so it also returns whether the other class's level at
+that price is live, and it has the lowest priority on the level port. Behind an egress
+that takes one message every 2 cycles, an op is presented for about 6 cycles before
+its read cycle, and the read answers in 3.
+
+In its read cycle, an op that removes quantity (a ``FILL``, a ``PURGE``, or an
+``EXPORT`` without ``BW_EXPORT_FIRST``) and carries ``BW_AUX_LEVEL_AHEAD`` looks for its
+level in the cache and then in its side's read-ahead entries, by the location that the
 op carries, so it waits for no store read. The book engine checker asserts that this
 location is the order's own.
+
+* A held entry is taken at once when the side's victim buffer is free or the side's
+  cache entry is clean. The entry replaces the side's cache entry, and a dirty cache
+  entry goes to the side's victim buffer, so the op commits in its read cycle.
+* A held entry that finds the side's victim buffer still busy serves as the op's level
+  read. The cache entry moves to the buffer once it has drained, and the held entry
+  takes its place in the same cycle, with no read sent.
+* An entry whose read is in flight becomes the op's level read. The op waits for the
+  answer as for a read of its own, and sends none.
+* Otherwise (no entry, or one that is only wanted or was dropped in flight) the op
+  reads the level, and that read drops the entry of the same location.
 
 A read-ahead entry is dropped, and a read still in flight is let go, when a write for
 its instrument, side and band index is queued or reaches the table, when a write
 reaches its location, when the cache reads the same level, or when a notice op
 flushes the cache. A held entry therefore equals the table's entry, and the flag of
 the other class's level is corrected from the replaced cache entry as for a read.
-Each side has one read-ahead entry and one read in flight. A fill of another level
-that arrives before the held entry is taken replaces it.
 
-A fill that takes a read ahead commits at once, while the cache entry it replaced
-may still wait in the victim buffer for its write-back. Until that write-back has
-reached the table, every level read waits, a notice op waits as it does for the
-write queues, and an order alone on the level in the buffer is read instead of being
-removed without a read. A read that must itself replace a dirty entry while the
-buffer is full moves that entry in only once the buffer has drained, because the
-read's answer would otherwise overwrite it.
+Each side has its own victim buffer for the dirty entry that a read or a taken read
+ahead replaces, so both sides can move to new levels in consecutive cycles, as an
+allocation's walkers do when they reach their next levels together. Each write-back
+leaves at the next free cycle of the level port. Until both buffers' write-backs have
+reached the table, every level read waits, a notice op waits as it does for the write
+queues, and an order alone on a level that either buffer holds is read instead of
+being removed without a read. A read that must itself replace a dirty entry while its
+side's buffer is busy moves that entry in only once the buffer has drained, because
+the read's answer would otherwise overwrite it.
 
 The top-level test ``io_alloc_rate`` (``make top-io_alloc_rate-layout-1``) gives one
 report every 2.000 cycles over the middle 80% of the DR-37 book's 600 reports (2.002

@@ -288,8 +288,8 @@
 // instrument, side and tick is live when the op commits
 `define BW_WALK_SIBLING 2
 
-// Auxiliary word of a fill op: the order's level as the walker found it, read ahead by
-// the engine when the level holds more than one order
+// Auxiliary word of a fill, purge or export op: the order's level as the walker found
+// it, read ahead by the engine when the level holds more than one order
 `define BW_AUX_LEVEL_LOC 15:0
 `define BW_AUX_LEVEL_TICK 26:16
 `define BW_AUX_LEVEL_IO 27
