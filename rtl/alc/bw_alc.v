@@ -348,14 +348,14 @@ module bw_alc #(
     walk_flags[`BW_WALK_SIBLING] = turn_sibling;
   end
 
-  // Pass the order's level on with a fill
-  reg [AUX_W-1:0] fill_aux;
+  // Pass the order's level on with every walker op
+  reg [AUX_W-1:0] walk_aux;
   always @(*) begin
-    fill_aux = {AUX_W{1'b0}};
-    fill_aux[`BW_AUX_LEVEL_LOC] = sell_turn ? sell_op_level_location : buy_op_level_location;
-    fill_aux[`BW_AUX_LEVEL_TICK] = sell_turn ? sell_op_level_tick : buy_op_level_tick;
-    fill_aux[`BW_AUX_LEVEL_IO] = sell_turn ? sell_op_io : buy_op_io;
-    fill_aux[`BW_AUX_LEVEL_AHEAD] = sell_turn ? sell_op_level_ahead : buy_op_level_ahead;
+    walk_aux = {AUX_W{1'b0}};
+    walk_aux[`BW_AUX_LEVEL_LOC] = sell_turn ? sell_op_level_location : buy_op_level_location;
+    walk_aux[`BW_AUX_LEVEL_TICK] = sell_turn ? sell_op_level_tick : buy_op_level_tick;
+    walk_aux[`BW_AUX_LEVEL_IO] = sell_turn ? sell_op_io : buy_op_io;
+    walk_aux[`BW_AUX_LEVEL_AHEAD] = sell_turn ? sell_op_level_ahead : buy_op_level_ahead;
   end
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
@@ -402,6 +402,7 @@ module bw_alc #(
       out_data[`BW_OP_SIDE]   = sell_turn;
       out_data[`BW_OP_HANDLE] = sell_turn ? sell_op_handle : buy_op_handle;
       out_data[`BW_OP_FLAGS]  = walk_flags;
+      out_data[`BW_OP_AUX]    = walk_aux;
     end else begin
       out_data[`BW_OP_CODE]   = purge_reg ? `BW_OP_PURGE : `BW_OP_FILL;
       out_data[`BW_OP_SIDE]   = sell_turn;
@@ -409,10 +410,8 @@ module bw_alc #(
       out_data[`BW_OP_TICK]   = tick_reg;
       out_data[`BW_OP_PRICE]  = purge_reg ? {`BW_PRICE_W{1'b0}} : price_reg;
       out_data[`BW_OP_FLAGS]  = walk_flags;
-      if (!purge_reg) begin
-        out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
-        out_data[`BW_OP_AUX]      = fill_aux;
-      end
+      out_data[`BW_OP_AUX]    = walk_aux;
+      if (!purge_reg) out_data[`BW_OP_FILL_QTY] = sell_turn ? sell_op_fill_qty : buy_op_fill_qty;
     end
   end
 
