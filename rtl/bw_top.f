@@ -36,6 +36,7 @@ rtl/eng/bw_ost_queue.v
 rtl/eng/bw_ost_add.v
 rtl/eng/bw_ost_remove.v
 rtl/eng/bw_ost_front.v
+rtl/eng/bw_ost_ahead.v
 rtl/eng/bw_ost_cache.v
 rtl/eng/bw_ost_writes.v
 rtl/eng/bw_ost_out.v

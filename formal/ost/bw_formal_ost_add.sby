@@ -8,7 +8,7 @@ skip 14
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -I. -D BW_PROOF -G OP_KIND=1 -G BOUND=14 -G KEY_BITS=3 -G QTY_BITS=3 -G TICK_LOW=7 -G OP_SLOTS=1 -G CHECKS=126 --single-unit bw_formal_ost_defs.vh bw_crc32_step.v bw_ram_sp.v bw_fifo.v bw_op_fifo.v bw_oid_hash.v bw_oid_stash.v bw_oid_chain.v bw_oid.v bw_lvl_hash.v bw_lvl_pick.v bw_lvl.v bw_bmp_walker.v bw_bmp.v bw_agg.v bw_ost_free.v bw_ost_msg.v bw_ost_store.v bw_ost_queue.v bw_ost_add.v bw_ost_remove.v bw_ost_front.v bw_ost_cache.v bw_ost_writes.v bw_ost_out.v bw_ost_ver.v bw_ost_modify.v bw_ost_seq.v bw_ost_commit.v bw_ost_decide.v bw_ost_apply.v bw_ost_ctrl.v bw_ost.v bw_eng_arb.v bw_eng.v bw_formal_ost_book.sv bw_formal_ost.sv --top bw_formal_ost
+read_slang -I. -D BW_PROOF -G OP_KIND=1 -G BOUND=14 -G KEY_BITS=3 -G QTY_BITS=3 -G TICK_LOW=7 -G OP_SLOTS=1 -G CHECKS=126 --single-unit bw_formal_ost_defs.vh bw_crc32_step.v bw_ram_sp.v bw_fifo.v bw_op_fifo.v bw_oid_hash.v bw_oid_stash.v bw_oid_chain.v bw_oid.v bw_lvl_hash.v bw_lvl_pick.v bw_lvl.v bw_bmp_walker.v bw_bmp.v bw_agg.v bw_ost_free.v bw_ost_msg.v bw_ost_store.v bw_ost_queue.v bw_ost_add.v bw_ost_remove.v bw_ost_front.v bw_ost_ahead.v bw_ost_cache.v bw_ost_writes.v bw_ost_out.v bw_ost_ver.v bw_ost_modify.v bw_ost_seq.v bw_ost_commit.v bw_ost_decide.v bw_ost_apply.v bw_ost_ctrl.v bw_ost.v bw_eng_arb.v bw_eng.v bw_formal_ost_book.sv bw_formal_ost.sv --top bw_formal_ost
 prep -top bw_formal_ost
 # The front end adds latches beside the level table's s1_bucket0_reg and stash index; keep the registers
 delete t:$dlatch
@@ -41,6 +41,7 @@ bw_formal_ost_defs.vh
 ../../rtl/eng/bw_ost_add.v
 ../../rtl/eng/bw_ost_remove.v
 ../../rtl/eng/bw_ost_front.v
+../../rtl/eng/bw_ost_ahead.v
 ../../rtl/eng/bw_ost_cache.v
 ../../rtl/eng/bw_ost_writes.v
 ../../rtl/eng/bw_ost_out.v

@@ -220,6 +220,7 @@ module bw_ost #(
   wire prev_link_valid;
   wire prev_read;
   wire prev_we;
+  wire prev_busy;
   wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry;
   wire probe_buy_found;
   wire [`BW_LVL_LOC_W-1:0] probe_buy_location;
@@ -263,12 +264,15 @@ module bw_ost #(
   wire level_waiting;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Read the level of a fill ahead as the op arrives, while the ops before it run
+  // Read the level of a walker op ahead from the cycle it is presented, while the ops
+  // before it run
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] arriving_aux = s_op_data[`BW_OP_AUX];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire ahead_request = s_op_valid && s_op_ready && (s_op_data[`BW_OP_CODE] == `BW_OP_FILL) &&
-      arriving_aux[`BW_AUX_LEVEL_AHEAD];
+  wire [`BW_OPCODE_W-1:0] arriving_code = s_op_data[`BW_OP_CODE];
+  wire arriving_walk = (arriving_code == `BW_OP_FILL) || (arriving_code == `BW_OP_PURGE) ||
+      (arriving_code == `BW_OP_EXPORT);
+  wire ahead_request = s_op_valid && arriving_walk && arriving_aux[`BW_AUX_LEVEL_AHEAD];
 
   // Order store
   bw_ost_store #(
@@ -344,6 +348,7 @@ module bw_ost #(
       .prev_handle             (prev_handle),
       .prev_link_valid         (prev_link_valid),
       .prev_link               (prev_link),
+      .prev_busy               (prev_busy),
       .tail_link_valid         (link_pending),
       .tail_link_done          (link_done),
       .tail_link_handle        (link_handle),
@@ -600,6 +605,7 @@ module bw_ost #(
       .prev_link_valid(prev_link_valid),
       .prev_read(prev_read),
       .prev_we(prev_we),
+      .prev_busy(prev_busy),
       .probe_buy_entry(probe_buy_entry),
       .probe_buy_found(probe_buy_found),
       .probe_buy_location(probe_buy_location),

@@ -15,9 +15,9 @@ module bw_ost_ahead (
     input wire [`BW_LVL_LOC_W-1:0] request_location,
 
     // Level each side's cache entry holds
-    input wire [                 1:0] cache_valid,
-    input wire [  `BW_LVL_LOC_W-1:0] cache_location_buy,
-    input wire [  `BW_LVL_LOC_W-1:0] cache_location_sell,
+    input wire [              1:0] cache_valid,
+    input wire [`BW_LVL_LOC_W-1:0] cache_location_buy,
+    input wire [`BW_LVL_LOC_W-1:0] cache_location_sell,
 
     // Entry of the op's level, and its use by the cache
     input  wire                       find_side,

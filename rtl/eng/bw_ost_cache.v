@@ -18,7 +18,7 @@ module bw_ost_cache (
     input  wire                   drop_all,
     input  wire                   drop_price,
 
-    // Levels of arriving fills to read ahead, and the fill in its read cycle that may take one
+    // Levels of presented walker ops to read ahead, and the op in its read cycle that may take one
     input wire                     ahead_request,
     input wire                     ahead_side,
     input wire [  `BW_INSTR_W-1:0] ahead_instr,
@@ -158,7 +158,6 @@ module bw_ost_cache (
   localparam [1:0] TAG_PROBE = 2'd1;
 
   // Requests still to send
-  reg level_wb_todo_reg;
   reg level_read_todo_reg;
   reg level_probe_todo_reg;
   reg totals_wb_todo_reg;
@@ -171,21 +170,11 @@ module bw_ost_cache (
   reg [TAG_COUNT_W-1:0] seq_count_reg;
   reg [5:0] level_tag_reg;
 
-  // Level read ahead for each side: wanted, in flight, no longer wanted in flight, held
-  reg [1:0] ahead_want_reg;
-  reg [1:0] ahead_wait_reg;
-  reg [1:0] ahead_stale_reg;
-  reg [1:0] ahead_valid_reg;
-  reg [`BW_LVL_LOC_W-1:0] ahead_location_reg[0:1];
-  reg [`BW_INSTR_W-1:0] ahead_instr_reg[0:1];
-  reg [`BW_TICK_W-1:0] ahead_tick_reg[0:1];
-  reg [1:0] ahead_io_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] ahead_entry_reg[0:1];
-  reg [1:0] ahead_sibling_reg;
-
-  // A replacement that waits for the victim buffer to drain
+  // A replacement that waits for its side's victim buffer to drain, and a level read
+  // that a read-ahead entry serves
   reg capture_wait_reg;
   reg capture_side_reg;
+  reg serve_reg;
 
   // Probe result
   reg probe_buy_found_reg;
@@ -218,12 +207,13 @@ module bw_ost_cache (
   reg [`BW_INSTR_W-1:0] totals_instr_reg[0:1];
   reg [`BW_AGG_ENTRY_W-1:0] totals_entry_reg[0:1];
 
-  // Replaced entries waiting for their write-back
-  reg [`BW_LVL_LOC_W-1:0] victim_level_location_reg;
-  reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg;
-  reg victim_table_found_reg;
-  reg [`BW_SUM_W-1:0] victim_table_qty_reg;
-  reg victim_price_reg;
+  // Replaced entries waiting for their write-back, one level entry per side
+  reg [1:0] level_wb_todo_reg;
+  reg [`BW_LVL_LOC_W-1:0] victim_level_location_reg[0:1];
+  reg [`BW_LVL_ENTRY_W-1:0] victim_level_entry_reg[0:1];
+  reg [1:0] victim_table_found_reg;
+  reg [`BW_SUM_W-1:0] victim_table_qty_reg[0:1];
+  reg [1:0] victim_price_reg;
   reg [`BW_INSTR_W-1:0] victim_totals_instr_reg;
   reg victim_totals_side_reg;
   reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
@@ -251,20 +241,60 @@ module bw_ost_cache (
   assign probe_free_valid = probe_arriving ? lvl_rsp_free_valid : probe_free_valid_reg;
   assign probe_free_location = probe_arriving ? lvl_rsp_free_location : probe_free_location_reg;
 
-  // A fill takes its level from the read ahead when the cache misses it. The choice
-  // uses the location the op carries, so that it waits for no store read.
+  // Read-ahead entries
+  wire find_side = serve_reg ? pending_side : op_side;
+  wire [`BW_LVL_LOC_W-1:0] find_location = serve_reg ? pending_location : ahead_read_location;
+  wire find_held;
+  wire find_live;
+  wire [`BW_LVL_ENTRY_W-1:0] find_entry;
+  wire find_sibling;
+  wire [`BW_INSTR_W-1:0] find_instr;
+  wire [`BW_TICK_W-1:0] find_tick;
+  wire find_io;
+  wire ahead_issue_valid;
+  wire ahead_issue_side;
+  wire [`BW_INSTR_W-1:0] ahead_issue_instr;
+  wire [`BW_TICK_W-1:0] ahead_issue_tick;
+  wire [`BW_LVL_LOC_W-1:0] ahead_issue_location;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [1:0] ahead_held;
+  wire [1:0] ahead_held_cached;
+  wire [1:0] ahead_in_flight;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // An op takes its level from a held read ahead when the cache misses it. The choice
+  // uses the location the op carries, so that it waits for no store read. The entry
+  // replaced goes to the side's victim buffer, which must be free for a dirty one, and
+  // a buffer that still holds the other class's level at that price would change the
+  // held entry's flag.
   wire ahead_cached = level_valid_reg[op_side] && (level_location_reg[op_side] == ahead_read_location);
-  wire ahead_victim_free = !level_valid_reg[op_side] || !level_dirty_reg[op_side] ||
-      (!level_wb_todo_reg && !capture_wait_reg);
-  wire ahead_hit = ahead_read && ahead_valid_reg[op_side] && (ahead_location_reg[op_side] == ahead_read_location) &&
-      !ahead_cached && ahead_victim_free;
+  wire [1:0] victim_busy = level_wb_todo_reg;
+  wire find_dirty = level_valid_reg[find_side] && level_dirty_reg[find_side];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BW_LVL_ENTRY_W-1:0] find_victim = victim_level_entry_reg[find_side];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire find_victim_key = victim_busy[find_side] && (find_victim[`BW_LVL_INSTR] == find_instr) &&
+      (find_victim[`BW_LVL_TICK] == find_tick);
+  wire take_ok = find_held && !(find_dirty && victim_busy[find_side]) && !find_victim_key;
+  wire ahead_hit = ahead_read && !serve_reg && take_ok && !ahead_cached;
+
+  // A level read of an op whose level a read-ahead entry holds, awaits or wants is
+  // served from that entry once it is held and can be taken, and otherwise sent
+  wire serve_start = new_level_read && ahead_read && find_live;
+  wire serve_take = serve_reg && take_ok;
+  wire serve_lost = serve_reg && !find_live;
+  wire ahead_take = ahead_hit || serve_take;
+  wire serve_next = serve_start || (serve_reg && !serve_take && !serve_lost);
 
   // Entries for the order just read and for the op's own side
-  assign order_level_cached = ahead_hit ||
+  // A served read, like a read, may let its op commit in the cycle it is taken
+  assign order_level_cached = ahead_take ||
       (level_valid_reg[order_side] && (level_location_reg[order_side] == order_level_location));
-  // The order's level still waits in the victim buffer for its write-back
-  assign order_level_victim = level_wb_todo_reg && (victim_level_location_reg == order_level_location);
-  assign order_level_entry = ahead_hit ? ahead_entry_reg[op_side] :
+  // The order's level still waits in a victim buffer for its write-back
+  assign order_level_victim = (victim_busy[0] && (victim_level_location_reg[0] == order_level_location)) ||
+      (victim_busy[1] && (victim_level_location_reg[1] == order_level_location));
+  assign order_level_entry = ahead_take ? find_entry :
       ((read_arriving && (pending_side == order_side)) ? lvl_rsp_read_entry : level_entry_reg[order_side]);
   assign order_totals_hit = totals_valid_reg[order_side] && (totals_instr_reg[order_side] == order_instr);
   assign order_totals_entry = (agg_rsp_valid && (pending_side == order_side)) ? agg_rsp_entry :
@@ -273,19 +303,18 @@ module bw_ost_cache (
   assign op_totals_entry = (agg_rsp_valid && (pending_side == op_side)) ? agg_rsp_entry : totals_entry_reg[op_side];
 
   // A read or a taken read ahead that replaces a dirty entry writes the old one back. A
-  // read that finds the victim buffer still full waits until it has drained, because the
-  // read may land before the old write-back leaves.
+  // read that finds its side's victim buffer still full waits until it has drained,
+  // because the read may land before the old write-back leaves.
   wire read_wb = new_level_read && level_valid_reg[order_side] && level_dirty_reg[order_side];
-  wire ahead_wb = ahead_hit && level_valid_reg[op_side] && level_dirty_reg[op_side];
-  wire victim_busy = level_wb_todo_reg;
-  wire capture_late = capture_wait_reg && !victim_busy;
-  wire new_level_wb = (read_wb && !victim_busy) || ahead_wb || capture_late;
-  wire wb_side = capture_late ? capture_side_reg : (ahead_wb ? op_side : order_side);
-  wire capture_wait_next = capture_wait_reg ? victim_busy : (read_wb && victim_busy);
+  wire capture_late = capture_wait_reg && !victim_busy[capture_side_reg];
+  wire ahead_wb = ahead_take && find_dirty && !capture_late;
+  wire new_level_wb = (read_wb && !victim_busy[order_side]) || ahead_wb || capture_late;
+  wire wb_side = capture_late ? capture_side_reg : (ahead_wb ? find_side : order_side);
+  wire capture_wait_next = capture_wait_reg ? victim_busy[capture_side_reg] : (read_wb && victim_busy[order_side]);
 
   // A taken read ahead lets its op commit while its write-back waits, so a later read
-  // waits for that write-back in case it reads the same level
-  wire read_blocked = capture_wait_reg || victim_busy;
+  // waits for every write-back in case it reads the same level
+  wire read_blocked = capture_wait_reg || (victim_busy != 2'b00);
   wire new_totals_wb = new_totals_read && totals_valid_reg[totals_side] && totals_dirty_reg[totals_side];
 
   // A placing op flushes a cached level only when it is removed or is the
@@ -302,7 +331,7 @@ module bw_ost_cache (
   wire flush_level = (flush_level_mask != 2'b00);
   wire flush_totals = flush_all && (totals_dirty_reg != 2'b00);
   // A notice op also waits for the victim buffer, so that its listeners see every write
-  assign flushing = flush_level || flush_totals || (flush_all && level_wb_todo_reg);
+  assign flushing = flush_level || flush_totals || (flush_all && (level_wb_todo_reg != 2'b00));
 
   // With no op in the sequencer, write dirty entries back so the tables catch
   // up with the committed book; the entries stay valid for later hits
@@ -312,22 +341,11 @@ module bw_ost_cache (
 
   // Level port: queued write, flush, read, write-back, probe, read ahead
 
-  // Send a wanted read ahead unless the cache has taken that level meanwhile
-  reg [1:0] ahead_cached_now;
-  integer ahead_side_index;
-  always @(*) begin
-    for (ahead_side_index = 0; ahead_side_index < 2; ahead_side_index = ahead_side_index + 1) begin
-      ahead_cached_now[ahead_side_index] = level_valid_reg[ahead_side_index] &&
-          (level_location_reg[ahead_side_index] == ahead_location_reg[ahead_side_index]);
-    end
-  end
-  wire [1:0] ahead_ready = ahead_want_reg & ~ahead_wait_reg & ~ahead_cached_now;
-  wire ahead_issue_side = !ahead_ready[0];
-
-  wire want_level_wb = level_wb_todo_reg;
-  wire want_level_read = level_read_todo_reg || new_level_read;
+  wire want_level_wb = (level_wb_todo_reg != 2'b00);
+  wire wb_pick = !level_wb_todo_reg[0];
+  wire want_level_read = level_read_todo_reg || (new_level_read && !serve_start) || serve_lost;
   wire want_level_probe = level_probe_todo_reg || new_level_probe;
-  wire want_level_ahead = (ahead_ready != 2'b00);
+  wire want_level_ahead = ahead_issue_valid;
   wire read_go = want_level_read && !read_blocked;
   wire flush_level_side = !write_back_mask[0];
   wire level_from_queue = level_write_valid;
@@ -371,11 +389,11 @@ module bw_ost_cache (
       lvl_change_found = level_table_found_reg[flush_level_side];
       lvl_change_qty   = level_table_qty_reg[flush_level_side];
     end else if (level_from_wb) begin
-      lvl_req_location = victim_level_location_reg;
-      lvl_req_entry    = victim_level_entry_reg;
-      lvl_req_price    = victim_price_reg;
-      lvl_change_found = victim_table_found_reg;
-      lvl_change_qty   = victim_table_qty_reg;
+      lvl_req_location = victim_level_location_reg[wb_pick];
+      lvl_req_entry    = victim_level_entry_reg[wb_pick];
+      lvl_req_price    = victim_price_reg[wb_pick];
+      lvl_change_found = victim_table_found_reg[wb_pick];
+      lvl_change_qty   = victim_table_qty_reg[wb_pick];
     end else if (level_from_read) begin
       lvl_req_cmd        = `BW_LVLREQ_READ;
       lvl_req_instrument = read_instr;
@@ -385,9 +403,9 @@ module bw_ost_cache (
       lvl_req_cmd = `BW_LVLREQ_PROBE;
     end else if (level_from_ahead) begin
       lvl_req_cmd        = `BW_LVLREQ_READ;
-      lvl_req_instrument = ahead_instr_reg[ahead_issue_side];
-      lvl_req_tick       = ahead_tick_reg[ahead_issue_side];
-      lvl_req_location   = ahead_location_reg[ahead_issue_side];
+      lvl_req_instrument = ahead_issue_instr;
+      lvl_req_tick       = ahead_issue_tick;
+      lvl_req_location   = ahead_issue_location;
     end
     if (!lvl_change_found) lvl_change_qty = {`BW_SUM_W{1'b0}};
   end
@@ -428,7 +446,12 @@ module bw_ost_cache (
 
   // Requests and responses outstanding
 
-  wire level_wb_todo_next = new_level_wb || (level_wb_todo_reg && !(level_from_wb && lvl_req_ready));
+  reg [1:0] level_wb_todo_next;
+  always @(*) begin
+    level_wb_todo_next = level_wb_todo_reg;
+    if (level_from_wb && lvl_req_ready) level_wb_todo_next[wb_pick] = 1'b0;
+    if (new_level_wb) level_wb_todo_next[wb_side] = 1'b1;
+  end
   wire level_read_todo_next = want_level_read && !(level_from_read && lvl_req_ready);
   wire level_probe_todo_next = want_level_probe && !(level_from_probe && lvl_req_ready);
   wire totals_wb_todo_next = want_totals_wb && !(totals_from_wb && agg_req_ready);
@@ -440,7 +463,7 @@ module bw_ost_cache (
       {{(TAG_COUNT_W - 1) {1'b0}}, seq_answer};
   wire totals_wait_next = (totals_wait_reg && !agg_rsp_valid) || (totals_fire && totals_from_read);
   // The op waits for its own reads and probes, never for a read ahead
-  assign busy_next = level_wb_todo_next || level_read_todo_next || level_probe_todo_next || totals_wb_todo_next ||
+  assign busy_next = (level_wb_todo_next != 2'b00) || level_read_todo_next || serve_next || level_probe_todo_next || totals_wb_todo_next ||
       totals_read_todo_next || (seq_count_next != {TAG_COUNT_W{1'b0}}) || totals_wait_next || capture_wait_next;
   assign level_waiting = (level_count_reg != {TAG_COUNT_W{1'b0}});
 
@@ -461,7 +484,7 @@ module bw_ost_cache (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_wb_todo_reg    <= 1'b0;
+      level_wb_todo_reg    <= 2'b00;
       level_read_todo_reg  <= 1'b0;
       level_probe_todo_reg <= 1'b0;
       totals_wb_todo_reg   <= 1'b0;
@@ -471,6 +494,7 @@ module bw_ost_cache (
       seq_count_reg        <= {TAG_COUNT_W{1'b0}};
       level_tag_reg        <= 6'd0;
       capture_wait_reg     <= 1'b0;
+      serve_reg            <= 1'b0;
     end else begin
       level_wb_todo_reg    <= level_wb_todo_next;
       level_read_todo_reg  <= level_read_todo_next;
@@ -482,7 +506,8 @@ module bw_ost_cache (
       seq_count_reg        <= seq_count_next;
       level_tag_reg        <= level_tag_next;
       capture_wait_reg     <= capture_wait_next;
-      if (read_wb && victim_busy) capture_side_reg <= order_side;
+      serve_reg            <= serve_next;
+      if (read_wb && victim_busy[order_side]) capture_side_reg <= order_side;
     end
   end
 
@@ -547,27 +572,14 @@ module bw_ost_cache (
   // A level read ahead takes the flag from the table in the same way, and from the
   // entry it replaces when that is its other level with changes not yet written
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BW_LVL_ENTRY_W-1:0] ahead_replaced = level_entry_reg[op_side];
+  wire [`BW_LVL_ENTRY_W-1:0] ahead_replaced = level_entry_reg[find_side];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire ahead_override = level_valid_reg[op_side] && level_dirty_reg[op_side] &&
-      (ahead_replaced[`BW_LVL_INSTR] == ahead_instr_reg[op_side]) &&
-      (ahead_replaced[`BW_LVL_TICK] == ahead_tick_reg[op_side]) && (ahead_replaced[`BW_LVL_IO] != ahead_io_reg[op_side]);
-  wire ahead_sibling = ahead_override ? ahead_replaced[`BW_LVL_VALID] : ahead_sibling_reg[op_side];
-
-  reg ahead_table_sibling;
-  always @(*) begin
-    case ({
-      ahead_io_reg[ahead_arriving_side], ahead_arriving_side
-    })
-      2'b01:   ahead_table_sibling = lvl_rsp_sell_io_found;
-      2'b10:   ahead_table_sibling = lvl_rsp_buy_found;
-      2'b11:   ahead_table_sibling = lvl_rsp_sell_found;
-      default: ahead_table_sibling = lvl_rsp_buy_io_found;
-    endcase
-  end
+  wire ahead_override = find_dirty && (ahead_replaced[`BW_LVL_INSTR] == find_instr) &&
+      (ahead_replaced[`BW_LVL_TICK] == find_tick) && (ahead_replaced[`BW_LVL_IO] != find_io);
+  wire ahead_sibling = ahead_override ? ahead_replaced[`BW_LVL_VALID] : find_sibling;
 
   // A removal may commit in the cycle its level's read arrives
-  wire order_sibling = ahead_hit ? ahead_sibling :
+  wire order_sibling = ahead_take ? ahead_sibling :
       ((read_arriving && (pending_side == order_side)) ? read_sibling : level_sibling_reg[order_side]);
 
   // A level created or removed by a queued write is the other level of a cached one
@@ -587,12 +599,12 @@ module bw_ost_cache (
   // A removal held in the cache takes a price level with it when no other level is left there
   always @(posedge clk) begin
     if (read_arriving) level_sibling_reg[pending_side] <= read_sibling;
-    if (ahead_hit) level_sibling_reg[op_side] <= ahead_sibling;
+    if (ahead_take) level_sibling_reg[find_side] <= ahead_sibling;
     if (push_sibling_hit[0]) level_sibling_reg[0] <= level_push_entry[`BW_LVL_VALID];
     if (push_sibling_hit[1]) level_sibling_reg[1] <= level_push_entry[`BW_LVL_VALID];
     if (level_update && !level_update_entry[`BW_LVL_VALID])
       level_price_reg[order_side] <= !order_sibling;
-    if (new_level_wb) victim_price_reg <= level_price_reg[wb_side];
+    if (new_level_wb) victim_price_reg[wb_side] <= level_price_reg[wb_side];
   end
 
   // Cache flags
@@ -614,7 +626,7 @@ module bw_ost_cache (
 
       // Reads fill the entry of their side
       if (read_arriving) level_valid_reg[pending_side] <= 1'b1;
-      if (ahead_hit) level_valid_reg[op_side] <= 1'b1;
+      if (ahead_take) level_valid_reg[find_side] <= 1'b1;
       if (agg_rsp_valid) totals_valid_reg[pending_side] <= 1'b1;
 
       // Flushed entries are dropped
@@ -636,10 +648,10 @@ module bw_ost_cache (
 
   always @(posedge clk) begin
     if (new_level_wb) begin
-      victim_level_location_reg <= level_location_reg[wb_side];
-      victim_level_entry_reg    <= level_entry_reg[wb_side];
-      victim_table_found_reg    <= level_table_found_reg[wb_side];
-      victim_table_qty_reg      <= level_table_qty_reg[wb_side];
+      victim_level_location_reg[wb_side] <= level_location_reg[wb_side];
+      victim_level_entry_reg[wb_side]    <= level_entry_reg[wb_side];
+      victim_table_found_reg[wb_side]    <= level_table_found_reg[wb_side];
+      victim_table_qty_reg[wb_side]      <= level_table_qty_reg[wb_side];
     end
     if (new_totals_wb) begin
       victim_totals_instr_reg <= totals_instr_reg[totals_side];
@@ -652,11 +664,11 @@ module bw_ost_cache (
       level_table_found_reg[pending_side] <= 1'b1;
       level_table_qty_reg[pending_side]   <= lvl_rsp_read_entry[`BW_LVL_QTY];
     end
-    if (ahead_hit) begin
-      level_entry_reg[op_side]       <= ahead_entry_reg[op_side];
-      level_location_reg[op_side]    <= ahead_location_reg[op_side];
-      level_table_found_reg[op_side] <= 1'b1;
-      level_table_qty_reg[op_side]   <= ahead_entry_reg[op_side][`BW_LVL_QTY];
+    if (ahead_take) begin
+      level_entry_reg[find_side]       <= find_entry;
+      level_location_reg[find_side]    <= find_location;
+      level_table_found_reg[find_side] <= 1'b1;
+      level_table_qty_reg[find_side]   <= find_entry[`BW_LVL_QTY];
     end
     if (level_fire && level_from_flush) begin
       level_table_found_reg[flush_level_side] <= level_entry_reg[flush_level_side][`BW_LVL_VALID];
@@ -671,93 +683,78 @@ module bw_ost_cache (
     if (level_update) level_entry_reg[order_side] <= level_update_entry;
   end
 
-  // Read ahead bookkeeping. A read ahead is dropped when a write that the table takes
-  // or the write queue receives touches its price on its side, or when the cache reads
-  // the same level, so that a held read ahead always equals the table's entry.
+  // Read-ahead entries, dropped when a write that the table takes or the write queue
+  // receives touches their price on their side, or when the cache reads the same level,
+  // so that a held entry always equals the table's entry
   wire port_write = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
 
-  // Take a new level for a side unless the cache or the read ahead already holds it
-  wire request_cached = level_valid_reg[ahead_side] && (level_location_reg[ahead_side] == ahead_location);
-  wire request_known = (ahead_want_reg[ahead_side] || ahead_valid_reg[ahead_side] ||
-      (ahead_wait_reg[ahead_side] && !ahead_stale_reg[ahead_side])) &&
-      (ahead_location_reg[ahead_side] == ahead_location);
-  wire ahead_target = ahead_request && !request_cached && !request_known;
-
-  genvar ahead_index;
-  generate
-    for (ahead_index = 0; ahead_index < 2; ahead_index = ahead_index + 1) begin : g_ahead
-      localparam [0:0] SIDE = ahead_index;
-      wire drop = drop_all ||
-          (port_write && ((lvl_req_location == ahead_location_reg[ahead_index]) ||
-          ((lvl_req_entry[`BW_LVL_SIDE] == SIDE) &&
-          (lvl_req_entry[`BW_LVL_INSTR] == ahead_instr_reg[ahead_index]) &&
-          (lvl_req_entry[`BW_LVL_TICK] == ahead_tick_reg[ahead_index])))) ||
-          (level_push_valid && (level_push_entry[`BW_LVL_SIDE] == SIDE) &&
-          (level_push_entry[`BW_LVL_INSTR] == ahead_instr_reg[ahead_index]) &&
-          (level_push_entry[`BW_LVL_TICK] == ahead_tick_reg[ahead_index])) ||
-          (read_arriving && (pending_side == SIDE) && (pending_location == ahead_location_reg[ahead_index]));
-      wire arriving = ahead_arriving && (ahead_arriving_side == SIDE);
-      wire keep = arriving && !ahead_stale_reg[ahead_index] && !drop && !ahead_cached_now[ahead_index];
-      wire send = ahead_fire && (ahead_issue_side == SIDE);
-      wire take = ahead_hit && (op_side == SIDE);
-      wire target = ahead_target && (ahead_side == SIDE);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          ahead_want_reg[ahead_index]  <= 1'b0;
-          ahead_wait_reg[ahead_index]  <= 1'b0;
-          ahead_stale_reg[ahead_index] <= 1'b0;
-          ahead_valid_reg[ahead_index] <= 1'b0;
-        end else begin
-          // Wanted until sent, or until the cache holds the level
-          if (target) ahead_want_reg[ahead_index] <= 1'b1;
-          else if (send || drop_all || (ahead_want_reg[ahead_index] && ahead_cached_now[ahead_index]))
-            ahead_want_reg[ahead_index] <= 1'b0;
-
-          // One read in flight, let go when its level is no longer wanted
-          if (send) ahead_wait_reg[ahead_index] <= 1'b1;
-          else if (arriving) ahead_wait_reg[ahead_index] <= 1'b0;
-          if (send) ahead_stale_reg[ahead_index] <= drop || target;
-          else if (arriving) ahead_stale_reg[ahead_index] <= 1'b0;
-          else if (ahead_wait_reg[ahead_index] && (drop || target))
-            ahead_stale_reg[ahead_index] <= 1'b1;
-
-          // Held from its answer until taken, dropped or replaced
-          if (target || take || drop) ahead_valid_reg[ahead_index] <= 1'b0;
-          else if (keep) ahead_valid_reg[ahead_index] <= 1'b1;
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (ahead_target) begin
-      ahead_location_reg[ahead_side] <= ahead_location;
-      ahead_instr_reg[ahead_side]    <= ahead_instr;
-      ahead_tick_reg[ahead_side]     <= ahead_tick;
-      ahead_io_reg[ahead_side]       <= ahead_io;
-    end
-    if (ahead_arriving) begin
-      ahead_entry_reg[ahead_arriving_side]   <= lvl_rsp_read_entry;
-      ahead_sibling_reg[ahead_arriving_side] <= ahead_table_sibling;
-    end
-  end
+  bw_ost_ahead u_ahead (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .request             (ahead_request),
+      .request_side        (ahead_side),
+      .request_instr       (ahead_instr),
+      .request_tick        (ahead_tick),
+      .request_io          (ahead_io),
+      .request_location    (ahead_location),
+      .cache_valid         (level_valid_reg),
+      .cache_location_buy  (level_location_reg[0]),
+      .cache_location_sell (level_location_reg[1]),
+      .find_side           (find_side),
+      .find_location       (find_location),
+      .find_held           (find_held),
+      .find_live           (find_live),
+      .find_entry          (find_entry),
+      .find_sibling        (find_sibling),
+      .find_instr          (find_instr),
+      .find_tick           (find_tick),
+      .find_io             (find_io),
+      .take                (ahead_take),
+      .drop_all            (drop_all),
+      .port_write          (port_write),
+      .port_location       (lvl_req_location),
+      .port_entry          (lvl_req_entry),
+      .push_valid          (level_push_valid),
+      .push_entry          (level_push_entry),
+      .read_arriving       (read_arriving),
+      .read_side           (pending_side),
+      .read_location       (pending_location),
+      .issue_valid         (ahead_issue_valid),
+      .issue_side          (ahead_issue_side),
+      .issue_instr         (ahead_issue_instr),
+      .issue_tick          (ahead_issue_tick),
+      .issue_location      (ahead_issue_location),
+      .issue_fire          (ahead_fire),
+      .arrive              (ahead_arriving),
+      .arrive_side         (ahead_arriving_side),
+      .arrive_entry        (lvl_rsp_read_entry),
+      .arrive_buy_found    (lvl_rsp_buy_found),
+      .arrive_sell_found   (lvl_rsp_sell_found),
+      .arrive_buy_io_found (lvl_rsp_buy_io_found),
+      .arrive_sell_io_found(lvl_rsp_sell_io_found),
+      .held                (ahead_held),
+      .held_cached         (ahead_held_cached),
+      .in_flight           (ahead_in_flight)
+  );
 
   // Count removed levels not yet written back, and created ones not yet sent
   wire [1:0] cache_removed;
   assign cache_removed[0] = level_dirty_reg[0] && !level_entry_reg[0][`BW_LVL_VALID];
   assign cache_removed[1] = level_dirty_reg[1] && !level_entry_reg[1][`BW_LVL_VALID];
-  wire victim_removed = level_wb_todo_reg && !victim_level_entry_reg[`BW_LVL_VALID];
-  wire [2:0] held_price = {victim_price_reg, level_price_reg[1], level_price_reg[0]};
-  wire [2:0] stash_flags = {
-    victim_level_location_reg[`BW_LVL_LOC_STASH],
+  wire [1:0] victim_removed;
+  assign victim_removed[0] = level_wb_todo_reg[0] && !victim_level_entry_reg[0][`BW_LVL_VALID];
+  assign victim_removed[1] = level_wb_todo_reg[1] && !victim_level_entry_reg[1][`BW_LVL_VALID];
+  wire [3:0] held_price = {victim_price_reg, level_price_reg[1], level_price_reg[0]};
+  wire [3:0] stash_flags = {
+    victim_level_location_reg[1][`BW_LVL_LOC_STASH],
+    victim_level_location_reg[0][`BW_LVL_LOC_STASH],
     level_location_reg[1][`BW_LVL_LOC_STASH],
     level_location_reg[0][`BW_LVL_LOC_STASH]
   };
-  wire [2:0] held_removed = {victim_removed, cache_removed};
-  wire [2:0] held_removed_stash = held_removed & stash_flags;
+  wire [3:0] held_removed = {victim_removed, cache_removed};
+  wire [3:0] held_removed_stash = held_removed & stash_flags;
 
-  wire [2:0] held_removed_price = held_removed & held_price;
+  wire [3:0] held_removed_price = held_removed & held_price;
 
   // A write the table took in the last cycle reaches its counts one cycle later
   wire write_fire = level_fire && (lvl_req_cmd == `BW_LVLREQ_WRITE);
@@ -784,9 +781,11 @@ module bw_ost_cache (
   end
 
   assign levels_held_removed = {3'b000, held_removed_price[0]} + {3'b000, held_removed_price[1]} +
-      {3'b000, held_removed_price[2]} + {1'b0, queue_removed} + {3'b000, landing_removed_reg};
+      {3'b000, held_removed_price[2]} + {3'b000, held_removed_price[3]} + {1'b0, queue_removed} +
+      {3'b000, landing_removed_reg};
   assign stash_held_removed = {3'b000, held_removed_stash[0]} + {3'b000, held_removed_stash[1]} +
-      {3'b000, held_removed_stash[2]} + {1'b0, queue_removed_stash} + {3'b000, landing_removed_stash_reg};
+      {3'b000, held_removed_stash[2]} + {3'b000, held_removed_stash[3]} + {1'b0, queue_removed_stash} +
+      {3'b000, landing_removed_stash_reg};
   assign levels_held_created = queue_created + {2'b00, landing_created_reg};
   assign stash_held_created = queue_created_stash + {2'b00, landing_created_stash_reg};
 

@@ -110,7 +110,7 @@ module bw_ost_decide #(
     output wire                       pending_side,
     output wire [   `BW_HANDLE_W-1:0] place_handle,
     output wire                       prev_read,
-    input  wire                       prev_we,
+    input  wire                       prev_busy,
     input  wire [`BW_LVL_ENTRY_W-1:0] probe_buy_entry,
     input  wire                       probe_buy_found,
     input  wire [  `BW_LVL_LOC_W-1:0] probe_buy_location,
@@ -220,7 +220,7 @@ module bw_ost_decide #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign op_epoch = op_reg[`BW_OP_EPOCH];
   /* verilator lint_off UNUSEDSIGNAL */
-  // A fill carries its level's location and read-ahead flag here
+  // A walker op carries its level's location and read-ahead flag here
   wire [63:0] op_aux = op_reg[`BW_OP_AUX];
   /* verilator lint_on UNUSEDSIGNAL */
   assign op_level_location = op_aux[`BW_AUX_LEVEL_LOC];
@@ -236,10 +236,11 @@ module bw_ost_decide #(
   wire op_is_free = op_is_purge || (op_is_export && !op_flags[`BW_EXPORT_FIRST]);
   wire op_by_handle = op_is_fill || op_is_purge || op_is_export;
   assign op_is_remove = op_is_cancel || op_is_fill || op_is_free;
+  wire op_is_fill_like = op_is_fill || op_is_free;
   assign op_is_sync = op_is_indicative && op_flags[`BW_IND_SYNC];
 
-  // A fill whose level was read ahead may take it as its order is read
-  assign level_ahead_read = in_read && op_is_fill && op_aux[`BW_AUX_LEVEL_AHEAD];
+  // A walker op that removes quantity may take its level's read ahead as its order is read
+  assign level_ahead_read = in_read && op_is_fill_like && op_aux[`BW_AUX_LEVEL_AHEAD];
   // An indicative sync op flushes and drains like a notice op, so the tables match the book as it commits
   assign op_is_notice = op_is_sync || (op_code == `BW_OP_UNCROSS) || (op_code == `BW_OP_STATE) ||
       (op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION) ||
@@ -369,7 +370,6 @@ module bw_ost_decide #(
   // quantity from the order and its queue. A fill that completes an order alone
   // on its level removes the level, so the old entry is not read and a one-order
   // entry of the same key stands in.
-  wire op_is_fill_like = op_is_fill || op_is_free;
   wire alone_in_band = (order_otype_now != `BW_OTYPE_MARKET) && (order_place_now == `BW_PLACE_IN_BAND);
   wire alone_complete = !op_is_fill || (order_remaining_now == op_fill_qty);
   wire alone_cached = order_level_cached;
@@ -513,7 +513,7 @@ module bw_ost_decide #(
       .cache_busy_next     (cache_busy_next),
       .level_write_valid   (level_write_valid),
       .bitmap_write_valid  (bitmap_write_valid),
-      .prev_write          (prev_we),
+      .prev_busy           (prev_busy),
       .commit_fire         (commit_fire),
       .unlink_fire         (unlink_fire),
       .remove_writes_links (remove_writes_links),

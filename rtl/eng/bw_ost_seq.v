@@ -65,7 +65,7 @@ module bw_ost_seq (
     input wire cache_busy_next,
     input wire level_write_valid,
     input wire bitmap_write_valid,
-    input wire prev_write,
+    input wire prev_busy,
 
     // Commit of the current op
     input  wire                    commit_fire,
@@ -184,8 +184,9 @@ module bw_ost_seq (
   // inserts whose notices are still arriving
   wire oid_settled = inserts_settled && oid_req_ready && !oid_loc_valid;
   wire read_port_free = !walk_busy && !oid_loc_valid && !link_pending;
-  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free;
-  assign fill_read = issue_go && op_by_handle && read_port_free && oid_settled;
+  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free &&
+      !prev_busy;
+  assign fill_read = issue_go && op_by_handle && read_port_free && oid_settled && !prev_busy;
   assign order_read = key_read || fill_read || chain_read;
 
   wire [`BW_HANDLE_W-1:0] rem_handle = (op_is_cancel || op_is_modify) ? key_handle_reg : op_handle;
@@ -217,7 +218,7 @@ module bw_ost_seq (
   wire head_ready = (read_ok && !new_level_read && !new_totals_read) ||
       ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
   assign prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
-      !rem_is_head;
+      !rem_is_head && !prev_busy;
   assign prev_read = key_read || fill_read || prev_go || chain_prev;
 
   // Ready to commit
@@ -232,9 +233,9 @@ module bw_ost_seq (
   assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
       oid_settled;
 
-  // The chained order's previous link is read too unless the committing op
-  // writes that RAM this cycle
-  assign chain_prev = chain_read && !prev_write;
+  // The chained order's previous link is read too, unless a held link write
+  // takes that RAM this cycle
+  assign chain_prev = chain_read && !prev_busy;
 
   wire delete_fire = want_delete && oid_write_ready;
 

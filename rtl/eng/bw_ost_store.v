@@ -83,6 +83,9 @@ module bw_ost_store #(
     input wire [ `BW_HANDLE_W-1:0] prev_handle,
     input wire                     prev_link_valid,
     input wire [ `BW_HANDLE_W-1:0] prev_link,
+    // A previous-link write held behind a read goes to the RAM in the next cycle,
+    // which no read of the previous links may use
+    output wire                    prev_busy,
 
     // Deferred link of an old tail, written when the next link RAM is free
     input  wire                    tail_link_valid,
@@ -221,16 +224,47 @@ module bw_ost_store #(
       .rdata(next_rdata)
   );
 
+  // Hold a previous-link write that meets a read, or the write held before it, for one
+  // cycle. A read of the link being written takes the new link.
+  reg prev_hold_reg;
+  reg [ORDER_W-1:0] prev_hold_addr_reg;
+  reg [LINK_W-1:0] prev_hold_data_reg;
+  reg prev_pass_reg;
+  reg [LINK_W-1:0] prev_pass_data_reg;
+  wire prev_park = prev_write && (read_prev || prev_hold_reg);
+  wire prev_direct = prev_write && !prev_park;
+  wire prev_pass = read_prev && prev_write && (prev_addr == read_addr);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_hold_reg <= 1'b0;
+      prev_pass_reg <= 1'b0;
+    end else begin
+      prev_hold_reg <= prev_park;
+      prev_pass_reg <= prev_pass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prev_park) begin
+      prev_hold_addr_reg <= prev_addr;
+      prev_hold_data_reg <= prev_wdata;
+    end
+    if (prev_pass) prev_pass_data_reg <= prev_wdata;
+  end
+
+  assign prev_busy = prev_hold_reg;
+
   bw_ram_sp #(
       .DEPTH (NUM_ORDERS),
       .WIDTH (LINK_W),
       .ADDR_W(ORDER_W)
   ) u_prev (
       .clk  (clk),
-      .en   (read_prev || prev_write),
-      .we   (prev_write),
-      .addr (prev_write ? prev_addr : read_addr),
-      .wdata(prev_wdata),
+      .en   (read_prev || prev_write || prev_hold_reg),
+      .we   (prev_hold_reg || prev_direct),
+      .addr (prev_hold_reg ? prev_hold_addr_reg : (prev_direct ? prev_addr : read_addr)),
+      .wdata(prev_hold_reg ? prev_hold_data_reg : prev_wdata),
       .rdata(prev_rdata)
   );
 
@@ -292,6 +326,8 @@ module bw_ost_store #(
   end
 
   // Use the RAM outputs in the cycle they arrive, the latched copy after
+  wire [LINK_W-1:0] prev_read_link = prev_pass_reg ? prev_pass_data_reg : prev_rdata;
+
   always @(posedge clk) begin
     if (fresh_reg) begin
       static_reg <= static_rdata;
@@ -300,13 +336,13 @@ module bw_ost_store #(
       lloc_reg   <= lloc_rdata;
       oloc_reg   <= oloc_rdata;
     end
-    if (prev_fresh_reg) prev_reg <= prev_rdata;
+    if (prev_fresh_reg) prev_reg <= prev_read_link;
   end
 
   wire [STATIC_W-1:0] order_static = fresh_reg ? static_rdata : static_reg;
   wire [QTY_W-1:0] order_qty = fresh_reg ? qty_rdata : qty_reg;
   wire [LINK_W-1:0] order_next_link = fresh_reg ? next_rdata : next_reg;
-  wire [LINK_W-1:0] order_prev_link = prev_fresh_reg ? prev_rdata : prev_reg;
+  wire [LINK_W-1:0] order_prev_link = prev_fresh_reg ? prev_read_link : prev_reg;
 
   assign order_session = order_static[`BW_ORD_SESSION];
   assign order_coid = order_static[`BW_ORD_COID];
