@@ -112,27 +112,38 @@ module bw_eng_checker #(
     input wire        expire_first,
     input wire        expire_frees,
 
-    // Level read ahead and the victim buffer
+    // Level read ahead, the victim buffers and the held previous-link write
     input wire                     ahead_read,
     input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
     input wire [`BW_LVL_LOC_W-1:0] order_level_location,
     input wire                     ahead_op_side,
     input wire                     order_side,
     input wire                     ahead_take,
-    input wire [              1:0] ahead_held,
-    input wire [              1:0] ahead_cached,
-    input wire [              1:0] ahead_wait,
+    input wire                     ahead_serve,
+    input wire                     ahead_serve_take,
+    input wire                     ahead_find_held,
+    input wire                     level_read_sent,
+    input wire [              1:0] ahead_held_cached,
+    input wire [              5:0] ahead_wait,
+    input wire [              5:0] ahead_live,
+    input wire [6*`BW_LVL_LOC_W-1:0] ahead_locations,
     input wire                     ahead_arriving,
     input wire                     ahead_arriving_side,
     input wire [              1:0] level_tags,
     input wire                     level_issue,
     input wire                     victim_load,
-    input wire                     victim_busy,
+    input wire                     victim_side,
+    input wire [              1:0] victim_busy,
     input wire                     capture_wait,
     input wire                     read_sent,
     input wire                     other_write_sent,
     input wire [`BW_LVL_LOC_W-1:0] write_location,
-    input wire [`BW_LVL_LOC_W-1:0] victim_location
+    input wire [`BW_LVL_LOC_W-1:0] victim_location_buy,
+    input wire [`BW_LVL_LOC_W-1:0] victim_location_sell,
+    input wire                     prev_busy,
+    input wire                     prev_read,
+    input wire                     chain_read,
+    input wire                     chain_prev
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -472,30 +483,62 @@ module bw_eng_checker #(
 
   // A held read ahead never copies the level its side's cache holds
   a_ahead_not_cached :
-  assert property (@(posedge clk) disable iff (!rst_n) (ahead_held & ahead_cached) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_held_cached == 2'b00);
 
   // One read ahead per side in flight, and at most three level requests in all
   a_ahead_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_arriving |-> ahead_wait[ahead_arriving_side]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ahead_arriving || (ahead_arriving_side ? (ahead_wait[5:3] != 3'b000) : (ahead_wait[2:0] != 3'b000))) &&
+      $onehot0(ahead_wait[2:0]) && $onehot0(ahead_wait[5:3]));
+
+  // No two read-ahead entries of a side want, await or hold the same level
+  function automatic bit ahead_repeated(input bit [5:0] live, input bit [6*`BW_LVL_LOC_W-1:0] locations);
+    ahead_repeated = 1'b0;
+    for (int a = 0; a < 6; a++)
+      for (int b = a + 1; b < 6; b++)
+        if ((a / 3 == b / 3) && live[a] && live[b] &&
+            (locations[a*`BW_LVL_LOC_W+:`BW_LVL_LOC_W] == locations[b*`BW_LVL_LOC_W+:`BW_LVL_LOC_W]))
+          ahead_repeated = 1'b1;
+  endfunction
+
+  a_ahead_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !ahead_repeated(ahead_live, ahead_locations));
+
+  // A level read that a read-ahead entry serves sends no read of its own, and takes
+  // only a held entry
+  a_serve_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_serve |-> !level_read_sent);
+
+  a_serve_takes_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_serve_take |-> ahead_serve && ahead_find_held);
+
+  // A held previous-link write has the RAM to itself in the cycle it is written, and a
+  // chained read reads the previous link in every other cycle
+  a_prev_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_busy |-> !prev_read);
+
+  a_chain_reads_prev :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_read && !prev_busy |-> chain_prev);
 
   a_level_tags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) (level_tags == 2'd3) && level_issue |-> lvl_rsp_valid);
 
-  // The victim buffer takes an entry only once its last one has been written back, and
-  // a read that waits for it is sent only after
+  // A side's victim buffer takes an entry only once its last one has been written back,
+  // and a read that waits for the buffers is sent only after
   a_victim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) victim_load |-> !victim_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) victim_load |-> !victim_busy[victim_side]);
 
   a_read_after_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait && !victim_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !capture_wait && (victim_busy == 2'b00));
 
-  // No other write reaches a level whose write-back still waits in the victim buffer
+  // No other write reaches a level whose write-back still waits in a victim buffer
   a_victim_written_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      other_write_sent && victim_busy |-> write_location != victim_location);
+      other_write_sent |-> (!victim_busy[0] || (write_location != victim_location_buy)) &&
+      (!victim_busy[1] || (write_location != victim_location_sell)));
 
   a_take_without_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_take |-> !capture_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_take && !ahead_serve |-> !capture_wait);
 
   c_ahead_taken :
   cover property (@(posedge clk) disable iff (!rst_n) ahead_take);
@@ -655,19 +698,32 @@ bind bw_eng bw_eng_checker #(
     .order_level_location(u_ost.order_level_location),
     .ahead_op_side     (u_ost.op_side),
     .order_side        (u_ost.order_side_now),
-    .ahead_take        (u_ost.u_cache.ahead_hit),
-    .ahead_held        (u_ost.u_cache.ahead_valid_reg),
-    .ahead_cached      (u_ost.u_cache.ahead_cached_now),
-    .ahead_wait        (u_ost.u_cache.ahead_wait_reg),
+    .ahead_take        (u_ost.u_cache.ahead_take),
+    .ahead_serve       (u_ost.u_cache.serve_reg),
+    .ahead_serve_take  (u_ost.u_cache.serve_take),
+    .ahead_find_held   (u_ost.u_cache.find_held),
+    .level_read_sent   (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read),
+    .ahead_held_cached (u_ost.u_cache.ahead_held_cached),
+    .ahead_wait        (u_ost.u_cache.u_ahead.wait_reg),
+    .ahead_live        (u_ost.u_cache.u_ahead.live),
+    .ahead_locations   ({u_ost.u_cache.u_ahead.location_reg[5], u_ost.u_cache.u_ahead.location_reg[4],
+                         u_ost.u_cache.u_ahead.location_reg[3], u_ost.u_cache.u_ahead.location_reg[2],
+                         u_ost.u_cache.u_ahead.location_reg[1], u_ost.u_cache.u_ahead.location_reg[0]}),
     .ahead_arriving    (u_ost.u_cache.ahead_arriving),
     .ahead_arriving_side(u_ost.u_cache.ahead_arriving_side),
     .level_tags        (u_ost.u_cache.level_count_reg),
     .level_issue       (u_ost.u_cache.level_issue),
     .victim_load       (u_ost.u_cache.new_level_wb),
+    .victim_side       (u_ost.u_cache.wb_side),
     .victim_busy       (u_ost.u_cache.level_wb_todo_reg),
     .capture_wait      (u_ost.u_cache.capture_wait_reg),
     .read_sent         (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read),
     .other_write_sent  (u_ost.u_cache.port_write && !u_ost.u_cache.level_from_wb),
     .write_location    (u_ost.lvl_req_location),
-    .victim_location   (u_ost.u_cache.victim_level_location_reg)
+    .victim_location_buy(u_ost.u_cache.victim_level_location_reg[0]),
+    .victim_location_sell(u_ost.u_cache.victim_level_location_reg[1]),
+    .prev_busy         (u_ost.prev_busy),
+    .prev_read         (u_ost.prev_read),
+    .chain_read        (u_ost.u_ctrl.u_decide.u_seq.chain_read),
+    .chain_prev        (u_ost.u_ctrl.u_decide.u_seq.chain_prev)
 );
