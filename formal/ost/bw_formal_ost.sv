@@ -6,6 +6,7 @@
 `define BW_FORMAL_FREE u_eng.u_ost.u_ctrl.u_apply.u_free
 `define BW_FORMAL_STORE u_eng.u_ost.u_store
 `define BW_FORMAL_CACHE u_eng.u_ost.u_cache
+`define BW_FORMAL_AHEAD u_eng.u_ost.u_cache.u_ahead
 `define BW_FORMAL_APPLY u_eng.u_ost.u_ctrl.u_apply
 `define BW_FORMAL_DECIDE u_eng.u_ost.u_ctrl.u_decide
 
@@ -623,6 +624,7 @@ module bw_formal_ost #(
   reg [`BW_AGG_Q_W-1:0] special;
   reg [`BW_LVL_LOC_W-1:0] cache_location;
   integer fa;
+  integer cs;
   integer fb;
   integer oa;
   integer la;
@@ -788,14 +790,16 @@ module bw_formal_ost #(
             `BW_FORMAL_CACHE.level_sibling_reg[ca])
           cache_good = 1'b0;
       end
-      if (`BW_FORMAL_CACHE.ahead_valid_reg[ca]) begin
-        cache_found = 1'b0;
-        for (cb = 0; cb < LVL_SLOTS; cb = cb + 1) begin
-          if ((level_loc[cb] == `BW_FORMAL_CACHE.ahead_location_reg[ca]) &&
-              (level_entry[cb] == `BW_FORMAL_CACHE.ahead_entry_reg[ca]))
-            cache_found = 1'b1;
+      for (cs = 3 * ca; cs < 3 * ca + 3; cs = cs + 1) begin
+        if (`BW_FORMAL_AHEAD.valid_reg[cs]) begin
+          cache_found = 1'b0;
+          for (cb = 0; cb < LVL_SLOTS; cb = cb + 1) begin
+            if ((level_loc[cb] == `BW_FORMAL_AHEAD.location_reg[cs]) &&
+                (level_entry[cb] == `BW_FORMAL_AHEAD.entry_reg[cs]))
+              cache_found = 1'b1;
+          end
+          if (!cache_found || `BW_FORMAL_AHEAD.sibling_reg[cs]) cache_good = 1'b0;
         end
-        if (!cache_found || `BW_FORMAL_CACHE.ahead_sibling_reg[ca]) cache_good = 1'b0;
       end
       if (`BW_FORMAL_CACHE.totals_valid_reg[ca] &&
           ((`BW_FORMAL_CACHE.totals_instr_reg[ca] != {`BW_INSTR_W{1'b0}}) ||
@@ -809,7 +813,7 @@ module bw_formal_ost #(
   localparam integer ORDER_VIEW_W = `BW_ORD_STATIC_W + `BW_ORD_QTY_W + 2 * `BW_ORD_LINK_W +
       `BW_LVL_LOC_W + `BW_OID_LOC_W;
   localparam integer KEY_VIEW_W = 1 + HW + `BW_COID_W + `BW_SESSION_W;
-  localparam integer CACHE_VIEW_W = 2 * (4 + 2 * `BW_LVL_LOC_W + 2 * `BW_LVL_ENTRY_W + 1 + `BW_INSTR_W +
+  localparam integer CACHE_VIEW_W = 2 * (9 + 4 * `BW_LVL_LOC_W + 4 * `BW_LVL_ENTRY_W + `BW_INSTR_W +
       `BW_AGG_ENTRY_W);
   localparam integer VIEW_W = FREE_VIEW_W + NUM_ORDERS * ORDER_VIEW_W + (LVL_SLOTS + LVL_STASH) *
       `BW_LVL_ENTRY_W + 32 + 2 * `BW_AGG_ENTRY_W + KEYS * KEY_VIEW_W + 16 + CACHE_VIEW_W + 16;
@@ -849,10 +853,18 @@ module bw_formal_ost #(
         `BW_FORMAL_CACHE.totals_valid_reg[v],
         `BW_FORMAL_CACHE.totals_instr_reg[v],
         `BW_FORMAL_CACHE.totals_entry_reg[v],
-        `BW_FORMAL_CACHE.ahead_valid_reg[v],
-        `BW_FORMAL_CACHE.ahead_sibling_reg[v],
-        `BW_FORMAL_CACHE.ahead_location_reg[v],
-        `BW_FORMAL_CACHE.ahead_entry_reg[v]
+        `BW_FORMAL_AHEAD.valid_reg[3*v],
+        `BW_FORMAL_AHEAD.sibling_reg[3*v],
+        `BW_FORMAL_AHEAD.location_reg[3*v],
+        `BW_FORMAL_AHEAD.entry_reg[3*v],
+        `BW_FORMAL_AHEAD.valid_reg[3*v+1],
+        `BW_FORMAL_AHEAD.sibling_reg[3*v+1],
+        `BW_FORMAL_AHEAD.location_reg[3*v+1],
+        `BW_FORMAL_AHEAD.entry_reg[3*v+1],
+        `BW_FORMAL_AHEAD.valid_reg[3*v+2],
+        `BW_FORMAL_AHEAD.sibling_reg[3*v+2],
+        `BW_FORMAL_AHEAD.location_reg[3*v+2],
+        `BW_FORMAL_AHEAD.entry_reg[3*v+2]
       };
     end
   endgenerate
@@ -923,15 +935,16 @@ module bw_formal_ost #(
       !`BW_FORMAL_DECIDE.u_front.first_valid_reg && !`BW_FORMAL_DECIDE.u_front.park_valid_reg &&
       (`BW_FORMAL_DECIDE.u_seq.state_reg == 3'd0) && !`BW_FORMAL_DECIDE.u_seq.oid_pending_reg &&
       !`BW_FORMAL_DECIDE.u_seq.delete_todo_reg &&
-      !`BW_FORMAL_STORE.fresh_reg && !`BW_FORMAL_STORE.prev_fresh_reg &&
+      !`BW_FORMAL_STORE.fresh_reg && !`BW_FORMAL_STORE.prev_fresh_reg && !`BW_FORMAL_STORE.prev_hold_reg &&
       !`BW_FORMAL_APPLY.u_commit.link_pending_reg && (`BW_FORMAL_APPLY.u_commit.insert_age_reg == 2'd0) &&
       !`BW_FORMAL_FREE.refill_reg &&
       (`BW_FORMAL_CACHE.level_dirty_reg == 2'b00) && (`BW_FORMAL_CACHE.totals_dirty_reg == 2'b00) &&
-      !`BW_FORMAL_CACHE.level_wb_todo_reg && !`BW_FORMAL_CACHE.level_read_todo_reg &&
+      (`BW_FORMAL_CACHE.level_wb_todo_reg == 2'b00) && !`BW_FORMAL_CACHE.level_read_todo_reg &&
       !`BW_FORMAL_CACHE.level_probe_todo_reg && !`BW_FORMAL_CACHE.totals_wb_todo_reg &&
       !`BW_FORMAL_CACHE.totals_read_todo_reg && !`BW_FORMAL_CACHE.totals_wait_reg &&
-      (`BW_FORMAL_CACHE.ahead_want_reg == 2'b00) && (`BW_FORMAL_CACHE.ahead_wait_reg == 2'b00) &&
-      (`BW_FORMAL_CACHE.ahead_stale_reg == 2'b00) && !`BW_FORMAL_CACHE.capture_wait_reg &&
+      (`BW_FORMAL_AHEAD.want_reg == 6'd0) && (`BW_FORMAL_AHEAD.wait_reg == 6'd0) &&
+      (`BW_FORMAL_AHEAD.stale_reg == 6'd0) && !`BW_FORMAL_CACHE.capture_wait_reg &&
+      !`BW_FORMAL_CACHE.serve_reg &&
       (`BW_FORMAL_CACHE.level_count_reg == 2'd0) && (`BW_FORMAL_CACHE.seq_count_reg == 2'd0);
 
   wire tables_idle =
@@ -948,7 +961,7 @@ module bw_formal_ost #(
   wire engine_calm = (owed_reg == 4'd0) && !rec_valid_reg && !unx_valid &&
       (`BW_FORMAL_DECIDE.u_seq.state_reg == 3'd0) && !`BW_FORMAL_APPLY.u_commit.link_pending_reg &&
       (`BW_FORMAL_CACHE.level_dirty_reg == 2'b00) && (`BW_FORMAL_CACHE.totals_dirty_reg == 2'b00) &&
-      !`BW_FORMAL_CACHE.level_wb_todo_reg && !`BW_FORMAL_CACHE.totals_wb_todo_reg &&
+      (`BW_FORMAL_CACHE.level_wb_todo_reg == 2'b00) && !`BW_FORMAL_CACHE.totals_wb_todo_reg &&
       !`BW_FORMAL_APPLY.u_writes.level_valid && !`BW_FORMAL_APPLY.u_writes.bitmap_valid;
 
   always @(posedge clk) begin

@@ -557,7 +557,7 @@ module bw_formal_ost_queue #(
       (u_eng.u_ost.u_ctrl.u_apply.u_out.u_msg_queue.count_reg == 3'd0) &&
       !u_eng.u_ost.u_ctrl.u_decide.u_seq.oid_pending_reg &&
       !u_eng.u_ost.u_ctrl.u_decide.u_seq.delete_todo_reg &&
-      !u_eng.u_ost.u_store.fresh_reg && !u_eng.u_ost.u_store.prev_fresh_reg &&
+      !u_eng.u_ost.u_store.fresh_reg && !u_eng.u_ost.u_store.prev_fresh_reg && !u_eng.u_ost.u_store.prev_hold_reg &&
       (u_eng.u_ost.u_cache.level_count_reg == 2'd0) &&
       !u_eng.u_ost.u_cache.level_read_todo_reg && !u_eng.u_ost.u_cache.level_probe_todo_reg &&
       !u_eng.u_ost.u_cache.totals_read_todo_reg && !u_eng.u_ost.u_cache.totals_wait_reg &&
@@ -645,7 +645,7 @@ module bw_formal_ost_queue #(
   wire engine_calm = (owed_reg == 4'd0) && !rec_valid_reg && !unx_valid &&
       seq_idle && !link_pending &&
       (u_eng.u_ost.u_cache.level_dirty_reg == 2'b00) && (u_eng.u_ost.u_cache.totals_dirty_reg == 2'b00) &&
-      !u_eng.u_ost.u_cache.level_wb_todo_reg && !u_eng.u_ost.u_cache.totals_wb_todo_reg &&
+      (u_eng.u_ost.u_cache.level_wb_todo_reg == 2'b00) && !u_eng.u_ost.u_cache.totals_wb_todo_reg &&
       !level_writes_waiting && !bitmap_writes_waiting;
 
   always @(posedge clk) begin
