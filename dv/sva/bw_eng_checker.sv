@@ -128,7 +128,7 @@ module bw_eng_checker #(
     input wire [              5:0] ahead_live,
     input wire [6*`BW_LVL_LOC_W-1:0] ahead_locations,
     input wire                     ahead_arriving,
-    input wire                     ahead_arriving_side,
+    input wire [              2:0] ahead_arriving_index,
     input wire [              1:0] level_tags,
     input wire                     level_issue,
     input wire                     victim_load,
@@ -485,11 +485,9 @@ module bw_eng_checker #(
   a_ahead_not_cached :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_held_cached == 2'b00);
 
-  // One read ahead per side in flight, and at most three level requests in all
-  a_ahead_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!ahead_arriving || (ahead_arriving_side ? (ahead_wait[5:3] != 3'b000) : (ahead_wait[2:0] != 3'b000))) &&
-      $onehot0(ahead_wait[2:0]) && $onehot0(ahead_wait[5:3]));
+  // A read ahead answers the entry that sent it, and at most three level requests are in flight
+  a_ahead_answer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_arriving |-> ahead_wait[ahead_arriving_index]);
 
   // No two read-ahead entries of a side want, await or hold the same level
   function automatic bit ahead_repeated(input bit [5:0] live, input bit [6*`BW_LVL_LOC_W-1:0] locations);
@@ -710,7 +708,7 @@ bind bw_eng bw_eng_checker #(
                          u_ost.u_cache.u_ahead.location_reg[3], u_ost.u_cache.u_ahead.location_reg[2],
                          u_ost.u_cache.u_ahead.location_reg[1], u_ost.u_cache.u_ahead.location_reg[0]}),
     .ahead_arriving    (u_ost.u_cache.ahead_arriving),
-    .ahead_arriving_side(u_ost.u_cache.ahead_arriving_side),
+    .ahead_arriving_index(u_ost.u_cache.ahead_arriving_index),
     .level_tags        (u_ost.u_cache.level_count_reg),
     .level_issue       (u_ost.u_cache.level_issue),
     .victim_load       (u_ost.u_cache.new_level_wb),

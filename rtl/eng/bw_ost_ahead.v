@@ -47,7 +47,7 @@ module bw_ost_ahead (
 
     // Reads to send on the level port
     output wire                     issue_valid,
-    output wire                     issue_side,
+    output wire [              2:0] issue_index,
     output wire [  `BW_INSTR_W-1:0] issue_instr,
     output wire [   `BW_TICK_W-1:0] issue_tick,
     output wire [`BW_LVL_LOC_W-1:0] issue_location,
@@ -55,17 +55,17 @@ module bw_ost_ahead (
 
     // Answer of a read ahead, with every level found at its price
     input wire                       arrive,
-    input wire                       arrive_side,
+    input wire [                2:0] arrive_index,
     input wire [`BW_LVL_ENTRY_W-1:0] arrive_entry,
     input wire                       arrive_buy_found,
     input wire                       arrive_sell_found,
     input wire                       arrive_buy_io_found,
     input wire                       arrive_sell_io_found,
 
-    // Held and awaited entries of each side
+    // Held entries of each side, and entries with a read in flight
     output wire [1:0] held,
     output wire [1:0] held_cached,
-    output wire [1:0] in_flight
+    output wire [5:0] in_flight
 );
 
   // Three entries a side, in a ring per side; entry side * 3 + slot
@@ -139,9 +139,8 @@ module bw_ost_ahead (
   wire target = request && !request_cached && (known == {SLOTS{1'b0}}) && !live[target_index];
   wire [1:0] request_slot_after = (request_slot == 2'd2) ? 2'd0 : request_slot + 2'd1;
 
-  // Send each side's wanted entries oldest first, one read in flight a side, buy first
-  wire [SLOTS-1:0] ready = want_reg & ~cached_now &
-      ~{{PER_SIDE{wait_reg[5] || wait_reg[4] || wait_reg[3]}}, {PER_SIDE{wait_reg[2] || wait_reg[1] || wait_reg[0]}}};
+  // Send each side's wanted entries oldest first, buy first
+  wire [SLOTS-1:0] ready = want_reg & ~wait_reg & ~cached_now;
   wire [2:0] pick_index[0:1];
   wire [1:0] side_ready;
   genvar side;
@@ -156,16 +155,17 @@ module bw_ost_ahead (
       assign side_ready[side] = (side_wants != 3'b000);
     end
   endgenerate
-  assign issue_side = !side_ready[0];
-  wire [2:0] issue_index = pick_index[issue_side];
+  wire issue_side = !side_ready[0];
+  assign issue_index = pick_index[issue_side];
   assign issue_valid = (side_ready != 2'b00);
   assign issue_instr = instr_reg[issue_index];
   assign issue_tick = tick_reg[issue_index];
   assign issue_location = location_reg[issue_index];
 
-  // The answer belongs to the side's one entry in flight
-  wire [SLOTS-1:0] arriving = {SLOTS{arrive}} & wait_reg & (arrive_side ? 6'b111000 : 6'b000111);
-  wire arrive_io = ((io_reg & wait_reg & (arrive_side ? 6'b111000 : 6'b000111)) != {SLOTS{1'b0}});
+  // The answer belongs to the entry its tag names
+  wire [SLOTS-1:0] arriving = {{(SLOTS - 1) {1'b0}}, arrive} << arrive_index;
+  wire arrive_side = (arrive_index >= 3'd3);
+  wire arrive_io = io_reg[arrive_index];
   reg arrive_sibling;
   always @(*) begin
     case ({
@@ -237,6 +237,6 @@ module bw_ost_ahead (
 
   assign held = {valid_reg[5:3] != 3'b000, valid_reg[2:0] != 3'b000};
   assign held_cached = {(valid_reg[5:3] & cached_now[5:3]) != 3'b000, (valid_reg[2:0] & cached_now[2:0]) != 3'b000};
-  assign in_flight = {wait_reg[5:3] != 3'b000, wait_reg[2:0] != 3'b000};
+  assign in_flight = wait_reg;
 
 endmodule

@@ -154,8 +154,9 @@ module bw_ost_cache (
 );
 
   localparam integer TAG_COUNT_W = 2;
-  localparam [1:0] TAG_READ = 2'd0;
-  localparam [1:0] TAG_PROBE = 2'd1;
+  localparam integer TAG_W = 4;
+  localparam [TAG_W-1:0] TAG_READ = 4'd0;
+  localparam [TAG_W-1:0] TAG_PROBE = 4'd1;
 
   // Requests still to send
   reg level_read_todo_reg;
@@ -165,10 +166,10 @@ module bw_ost_cache (
   reg totals_wait_reg;
 
   // Level reads and probes in flight, at most three, oldest tag in bits 1:0. A tag is
-  // TAG_READ, TAG_PROBE or a read ahead with its side in bit 0 and bit 1 set.
+  // TAG_READ, TAG_PROBE or a read ahead with its entry in bits 2:0 and bit 3 set.
   reg [TAG_COUNT_W-1:0] level_count_reg;
   reg [TAG_COUNT_W-1:0] seq_count_reg;
-  reg [5:0] level_tag_reg;
+  reg [3*TAG_W-1:0] level_tag_reg;
 
   // A replacement that waits for its side's victim buffer to drain, and a level read
   // that a read-ahead entry serves
@@ -219,11 +220,11 @@ module bw_ost_cache (
   reg [`BW_AGG_ENTRY_W-1:0] victim_totals_entry_reg;
 
   // Responses are used in the cycle they arrive, the captured copy after
-  wire [1:0] oldest_tag = level_tag_reg[1:0];
+  wire [TAG_W-1:0] oldest_tag = level_tag_reg[TAG_W-1:0];
   wire probe_arriving = lvl_rsp_valid && (oldest_tag == TAG_PROBE);
   wire read_arriving = lvl_rsp_valid && (oldest_tag == TAG_READ);
-  wire ahead_arriving = lvl_rsp_valid && oldest_tag[1];
-  wire ahead_arriving_side = oldest_tag[0];
+  wire ahead_arriving = lvl_rsp_valid && oldest_tag[3];
+  wire [2:0] ahead_arriving_index = oldest_tag[2:0];
 
   assign probe_buy_found = probe_arriving ? lvl_rsp_buy_found : probe_buy_found_reg;
   assign probe_buy_location = probe_arriving ? lvl_rsp_buy_location : probe_buy_location_reg;
@@ -252,7 +253,7 @@ module bw_ost_cache (
   wire [`BW_TICK_W-1:0] find_tick;
   wire find_io;
   wire ahead_issue_valid;
-  wire ahead_issue_side;
+  wire [2:0] ahead_issue_index;
   wire [`BW_INSTR_W-1:0] ahead_issue_instr;
   wire [`BW_TICK_W-1:0] ahead_issue_tick;
   wire [`BW_LVL_LOC_W-1:0] ahead_issue_location;
@@ -260,7 +261,7 @@ module bw_ost_cache (
   // Read only by the bound checker
   wire [1:0] ahead_held;
   wire [1:0] ahead_held_cached;
-  wire [1:0] ahead_in_flight;
+  wire [5:0] ahead_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An op takes its level from a held read ahead when the cache misses it. The choice
@@ -468,16 +469,16 @@ module bw_ost_cache (
   assign level_waiting = (level_count_reg != {TAG_COUNT_W{1'b0}});
 
   // Shift out the answered tag, place a new one behind the rest
-  wire [1:0] issue_tag = level_from_ahead ? {1'b1, ahead_issue_side} : (level_from_probe ? TAG_PROBE : TAG_READ);
+  wire [TAG_W-1:0] issue_tag = level_from_ahead ? {1'b1, ahead_issue_index} : (level_from_probe ? TAG_PROBE : TAG_READ);
   wire [TAG_COUNT_W-1:0] tag_slot = level_count_reg - {{(TAG_COUNT_W - 1) {1'b0}}, lvl_rsp_valid};
-  reg [5:0] level_tag_next;
+  reg [3*TAG_W-1:0] level_tag_next;
   always @(*) begin
-    level_tag_next = lvl_rsp_valid ? {2'b00, level_tag_reg[5:2]} : level_tag_reg;
+    level_tag_next = lvl_rsp_valid ? {{TAG_W{1'b0}}, level_tag_reg[3*TAG_W-1:TAG_W]} : level_tag_reg;
     if (level_issue) begin
       case (tag_slot)
-        2'd0:    level_tag_next[1:0] = issue_tag;
-        2'd1:    level_tag_next[3:2] = issue_tag;
-        default: level_tag_next[5:4] = issue_tag;
+        2'd0:    level_tag_next[TAG_W-1:0] = issue_tag;
+        2'd1:    level_tag_next[2*TAG_W-1:TAG_W] = issue_tag;
+        default: level_tag_next[3*TAG_W-1:2*TAG_W] = issue_tag;
       endcase
     end
   end
@@ -492,7 +493,7 @@ module bw_ost_cache (
       totals_wait_reg      <= 1'b0;
       level_count_reg      <= {TAG_COUNT_W{1'b0}};
       seq_count_reg        <= {TAG_COUNT_W{1'b0}};
-      level_tag_reg        <= 6'd0;
+      level_tag_reg        <= {3 * TAG_W{1'b0}};
       capture_wait_reg     <= 1'b0;
       serve_reg            <= 1'b0;
     end else begin
@@ -720,13 +721,13 @@ module bw_ost_cache (
       .read_side           (pending_side),
       .read_location       (pending_location),
       .issue_valid         (ahead_issue_valid),
-      .issue_side          (ahead_issue_side),
+      .issue_index         (ahead_issue_index),
       .issue_instr         (ahead_issue_instr),
       .issue_tick          (ahead_issue_tick),
       .issue_location      (ahead_issue_location),
       .issue_fire          (ahead_fire),
       .arrive              (ahead_arriving),
-      .arrive_side         (ahead_arriving_side),
+      .arrive_index        (ahead_arriving_index),
       .arrive_entry        (lvl_rsp_read_entry),
       .arrive_buy_found    (lvl_rsp_buy_found),
       .arrive_sell_found   (lvl_rsp_sell_found),

@@ -185,8 +185,8 @@ module bw_ost_seq (
   wire oid_settled = inserts_settled && oid_req_ready && !oid_loc_valid;
   wire read_port_free = !walk_busy && !oid_loc_valid && !link_pending;
   assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free &&
-      !prev_busy;
-  assign fill_read = issue_go && op_by_handle && read_port_free && oid_settled && !prev_busy;
+      !(op_is_modify && prev_busy);
+  assign fill_read = issue_go && op_by_handle && read_port_free && oid_settled;
   assign order_read = key_read || fill_read || chain_read;
 
   wire [`BW_HANDLE_W-1:0] rem_handle = (op_is_cancel || op_is_modify) ? key_handle_reg : op_handle;
@@ -219,7 +219,10 @@ module bw_ost_seq (
       ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
   assign prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
       !rem_is_head && !prev_busy;
-  assign prev_read = key_read || fill_read || prev_go || chain_prev;
+  // A removal's first read goes without the previous link while a held link write
+  // takes that RAM, and reads it later as a chained read does; a modify waits for it
+  wire first_prev = (key_read || fill_read) && !prev_busy;
+  assign prev_read = first_prev || prev_go || chain_prev;
 
   // Ready to commit
 
@@ -306,7 +309,7 @@ module bw_ost_seq (
       endcase
 
       if (commit_fire) oid_pending_reg <= 1'b0;
-      if (key_read || fill_read || prev_go) prev_known_reg <= 1'b1;
+      if (first_prev || prev_go) prev_known_reg <= 1'b1;
       if (seq_load) begin
         prev_known_reg    <= chain_prev;
         state_reg         <= chain_read ? S_READ : S_ISSUE;
