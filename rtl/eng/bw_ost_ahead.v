@@ -113,21 +113,29 @@ module bw_ost_ahead (
   // Level of the op being decided; a location has at most one live entry of a side
   wire [SLOTS-1:0] found_live = found & live;
   wire [SLOTS-1:0] found_held = found & valid_reg;
-  reg [2:0] found_index;
+  reg [`BW_LVL_ENTRY_W-1:0] found_entry;
+  reg [`BW_INSTR_W-1:0] found_instr;
+  reg [`BW_TICK_W-1:0] found_tick;
   integer f;
   always @(*) begin
-    found_index = 3'd0;
-    for (f = SLOTS - 1; f >= 0; f = f - 1) begin
-      if (found_live[f]) found_index = f[2:0];
+    found_entry = {`BW_LVL_ENTRY_W{1'b0}};
+    found_instr = {`BW_INSTR_W{1'b0}};
+    found_tick  = {`BW_TICK_W{1'b0}};
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      if (found_live[f]) begin
+        found_entry = found_entry | entry_reg[f];
+        found_instr = found_instr | instr_reg[f];
+        found_tick  = found_tick | tick_reg[f];
+      end
     end
   end
   assign find_held = (found_held != {SLOTS{1'b0}});
   assign find_live = (found_live != {SLOTS{1'b0}});
-  assign find_entry = entry_reg[found_index];
-  assign find_sibling = sibling_reg[found_index];
-  assign find_instr = instr_reg[found_index];
-  assign find_tick = tick_reg[found_index];
-  assign find_io = io_reg[found_index];
+  assign find_entry = found_entry;
+  assign find_sibling = ((found_live & sibling_reg) != {SLOTS{1'b0}});
+  assign find_instr = found_instr;
+  assign find_tick = found_tick;
+  assign find_io = ((found_live & io_reg) != {SLOTS{1'b0}});
 
   // A new level takes the side's oldest entry once that one is no longer needed, and
   // waits otherwise, because the older levels are reached first. The op stays
@@ -135,37 +143,54 @@ module bw_ost_ahead (
   wire request_cached = cache_valid[request_side] &&
       (request_location == (request_side ? cache_location_sell : cache_location_buy));
   wire [1:0] request_slot = next_slot_reg[request_side];
-  wire [2:0] target_index = request_side ? {1'b0, request_slot} + 3'd3 : {1'b0, request_slot};
-  wire target = request && !request_cached && (known == {SLOTS{1'b0}}) && !live[target_index];
+  wire [2:0] slot_onehot = (request_slot == 2'd0) ? 3'b001 : ((request_slot == 2'd1) ? 3'b010 : 3'b100);
+  wire [SLOTS-1:0] target_onehot = request_side ? {slot_onehot, 3'b000} : {3'b000, slot_onehot};
+  wire target = request && !request_cached && (known == {SLOTS{1'b0}}) && ((live & target_onehot) == {SLOTS{1'b0}});
   wire [1:0] request_slot_after = (request_slot == 2'd2) ? 2'd0 : request_slot + 2'd1;
 
   // Send each side's wanted entries oldest first, buy first
   wire [SLOTS-1:0] ready = want_reg & ~wait_reg & ~cached_now;
-  wire [2:0] pick_index[0:1];
-  wire [1:0] side_ready;
-  genvar side;
-  generate
-    for (side = 0; side < 2; side = side + 1) begin : g_pick
-      wire [2:0] side_wants = side ? ready[5:3] : ready[2:0];
-      wire [1:0] first = next_slot_reg[side];
-      wire [1:0] second = (first == 2'd2) ? 2'd0 : first + 2'd1;
-      wire [1:0] third = (first == 2'd0) ? 2'd2 : first - 2'd1;
-      wire [1:0] pick = side_wants[first] ? first : (side_wants[second] ? second : third);
-      assign pick_index[side] = side ? {1'b0, pick} + 3'd3 : {1'b0, pick};
-      assign side_ready[side] = (side_wants != 3'b000);
+  function automatic [2:0] oldest_ready;
+    input [2:0] ready_side;
+    input [1:0] oldest;
+    begin
+      case (oldest)
+        2'd1: oldest_ready = ready_side[1] ? 3'b010 : (ready_side[2] ? 3'b100 : (ready_side[0] ? 3'b001 : 3'b000));
+        2'd2: oldest_ready = ready_side[2] ? 3'b100 : (ready_side[0] ? 3'b001 : (ready_side[1] ? 3'b010 : 3'b000));
+        default: oldest_ready = ready_side[0] ? 3'b001 : (ready_side[1] ? 3'b010 : (ready_side[2] ? 3'b100 : 3'b000));
+      endcase
     end
-  endgenerate
-  wire issue_side = !side_ready[0];
-  assign issue_index = pick_index[issue_side];
-  assign issue_valid = (side_ready != 2'b00);
-  assign issue_instr = instr_reg[issue_index];
-  assign issue_tick = tick_reg[issue_index];
-  assign issue_location = location_reg[issue_index];
+  endfunction
+  wire [2:0] pick_buy = oldest_ready(ready[2:0], next_slot_reg[0]);
+  wire [2:0] pick_sell = oldest_ready(ready[5:3], next_slot_reg[1]);
+  wire [SLOTS-1:0] issue_onehot = (pick_buy != 3'b000) ? {3'b000, pick_buy} : {pick_sell, 3'b000};
+  assign issue_valid = (ready != {SLOTS{1'b0}});
+  assign issue_index = issue_onehot[0] ? 3'd0 : (issue_onehot[1] ? 3'd1 : (issue_onehot[2] ? 3'd2 :
+      (issue_onehot[3] ? 3'd3 : (issue_onehot[4] ? 3'd4 : 3'd5))));
+  reg [`BW_INSTR_W-1:0] issue_instr_mux;
+  reg [`BW_TICK_W-1:0] issue_tick_mux;
+  reg [`BW_LVL_LOC_W-1:0] issue_location_mux;
+  integer i;
+  always @(*) begin
+    issue_instr_mux    = {`BW_INSTR_W{1'b0}};
+    issue_tick_mux     = {`BW_TICK_W{1'b0}};
+    issue_location_mux = {`BW_LVL_LOC_W{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (issue_onehot[i]) begin
+        issue_instr_mux    = issue_instr_mux | instr_reg[i];
+        issue_tick_mux     = issue_tick_mux | tick_reg[i];
+        issue_location_mux = issue_location_mux | location_reg[i];
+      end
+    end
+  end
+  assign issue_instr = issue_instr_mux;
+  assign issue_tick = issue_tick_mux;
+  assign issue_location = issue_location_mux;
 
   // The answer belongs to the entry its tag names
   wire [SLOTS-1:0] arriving = {{(SLOTS - 1) {1'b0}}, arrive} << arrive_index;
   wire arrive_side = (arrive_index >= 3'd3);
-  wire arrive_io = io_reg[arrive_index];
+  wire arrive_io = ((arriving & io_reg) != {SLOTS{1'b0}});
   reg arrive_sibling;
   always @(*) begin
     case ({
@@ -181,9 +206,8 @@ module bw_ost_ahead (
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      localparam [2:0] INDEX = slot;
-      wire aimed = target && (target_index == INDEX);
-      wire send = issue_fire && (issue_index == INDEX);
+      wire aimed = target && target_onehot[slot];
+      wire send = issue_fire && issue_onehot[slot];
       wire keep = arriving[slot] && !stale_reg[slot] && !drop[slot] && !cached_now[slot];
       wire taken = take && found_held[slot];
 
