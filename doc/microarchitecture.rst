@@ -1750,9 +1750,9 @@ cycle (the new head of its queue), the write is held in a one-entry buffer besid
 ``u_prev`` and reaches the RAM in the next cycle, which no read of ``u_prev`` may use.
 A read of the link being written takes it from the buffer. The chained order's
 previous link is therefore known in its read cycle, which the removal of an order
-alone on its level needs. Only a chained read in the cycle of that buffered write
-goes without the link, and it reads it later as an op that is not at the head of its
-queue does.
+alone on its level needs. A removal whose read comes in the cycle of that held write,
+chained or not, goes without the link, and reads it later only when the order is not
+at the head of its queue. A modify's read waits for that cycle instead.
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
@@ -1795,21 +1795,24 @@ these ops the location, band index and class of the order's level as its level l
 found them, and sets ``BW_AUX_LEVEL_AHEAD`` when the level held more than one order.
 An order of the market, through or outside queue carries zeros.
 
-``bw_ost_ahead`` keeps two read-ahead entries per side. An entry is wanted, in flight
-or held, and it carries the level's location, key and, once held, its entry. The
-request is made while a walker op with ``BW_AUX_LEVEL_AHEAD`` is presented at the
-order store's input, from the cycle after the arbiter grants it and before the order
-store takes it, unless the side's cache entry or one of its read-ahead entries already
-has that location. A request takes a free entry of its side, or else replaces the
-side's entry requested first. At most four walker ops stand between the input and the
-read cycle (the arbiter's register, the two entries of the op queue and the current
+``bw_ost_ahead`` keeps three read-ahead entries per side. An entry is wanted, in
+flight or held, and it carries the level's location, key and, once held, its entry.
+The request is made while a walker op with ``BW_AUX_LEVEL_AHEAD`` is presented at the
+order store's input, from the cycle after the arbiter grants it until the order store
+takes it, unless the side's cache entry or one of its read-ahead entries already has
+that location. At most five walker ops stand between the input and the read cycle
+(the arbiter's register, the two entries of the op queue, the next op and the current
 op), and the ops of a level of several orders take at least two of those places, so
-two entries per side hold every level that is still to be reached there. Each side has
-one read in flight, and its wanted entries go out in the order of their requests. The
-read goes with the level's key, so it also returns whether the other class's level at
-that price is live, and it has the lowest priority on the level port. Behind an egress
-that takes one message every 2 cycles, an op is presented for about 6 cycles before
-its read cycle, and the read answers in 3.
+three entries per side hold every level that is still to be reached there. The
+entries of a side form a ring in the order of their requests. A request takes the
+side's oldest entry once that entry is free, and otherwise waits, because the older
+levels are reached first. The op stays presented, and each later op of its level asks
+again. Each entry has at most one read in flight, and a side's wanted entries go out
+oldest first. The read's tag names its entry. The read goes with the level's key, so
+it also returns whether the other class's level at that price is live, and it has the
+lowest priority on the level port. Behind an egress that takes one message every 2
+cycles, an op is presented for about 6 cycles before its read cycle, and the read
+answers in 3.
 
 In its read cycle, an op that removes quantity (a ``FILL``, a ``PURGE``, or an
 ``EXPORT`` without ``BW_EXPORT_FIRST``) and carries ``BW_AUX_LEVEL_AHEAD`` looks for its
@@ -1817,16 +1820,17 @@ level in the cache and then in its side's read-ahead entries, by the location th
 op carries, so it waits for no store read. The book engine checker asserts that this
 location is the order's own.
 
-* A held entry is taken at once when the side's victim buffer is free or the side's
-  cache entry is clean. The entry replaces the side's cache entry, and a dirty cache
-  entry goes to the side's victim buffer, so the op commits in its read cycle.
-* A held entry that finds the side's victim buffer still busy serves as the op's level
-  read. The cache entry moves to the buffer once it has drained, and the held entry
-  takes its place in the same cycle, with no read sent.
-* An entry whose read is in flight becomes the op's level read. The op waits for the
-  answer as for a read of its own, and sends none.
-* Otherwise (no entry, or one that is only wanted or was dropped in flight) the op
-  reads the level, and that read drops the entry of the same location.
+* A held entry is taken at once when the side's cache entry is clean or the side's
+  victim buffer is free, and the buffer holds no level at the entry's price. The entry
+  replaces the side's cache entry, a dirty cache entry goes to the side's victim
+  buffer, and the op commits in its read cycle.
+* Any other live entry of that location (held, in flight or wanted) serves as the
+  op's level read, and no read is sent. The op waits as it would for a read, and the
+  entry is taken, under the same conditions, once it is held. The op may commit in
+  that cycle. A live entry is never replaced, so it stays until it is taken or
+  dropped.
+* When no entry of that location is live, or the one that serves is dropped, the op
+  reads the level, and that read drops any entry of the same location.
 
 A read-ahead entry is dropped, and a read still in flight is let go, when a write for
 its instrument, side and band index is queued or reaches the table, when a write
