@@ -340,7 +340,7 @@ module bw_ost_cache (
   wire level_write_back = (write_back_mask != 2'b00);
   wire totals_write_back = in_issue ? flush_totals : (idle && (totals_dirty_reg != 2'b00));
 
-  // Level port: queued write, flush, read, write-back, probe, read ahead
+  // Level port: queued write, flush, read, read ahead or write-back, probe
 
   wire want_level_wb = (level_wb_todo_reg != 2'b00);
   wire wb_pick = !level_wb_todo_reg[0];
@@ -352,11 +352,13 @@ module bw_ost_cache (
   wire level_from_queue = level_write_valid;
   wire level_from_flush = !level_from_queue && level_write_back;
   wire level_from_read = !level_from_queue && !level_from_flush && read_go;
-  wire level_from_wb = !level_from_queue && !level_from_flush && !read_go && want_level_wb;
+  // A read ahead goes before a write-back unless an op's read or probe waits for that
+  // write-back. A read ahead that passes a write of its level is let go as stale.
+  wire ahead_first = !want_level_read && !want_level_probe && want_level_ahead;
+  wire level_from_wb = !level_from_queue && !level_from_flush && !read_go && want_level_wb && !ahead_first;
   wire level_from_probe = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb &&
       want_level_probe;
-  wire level_from_ahead = !level_from_queue && !level_from_flush && !want_level_read && !want_level_wb &&
-      !want_level_probe && want_level_ahead;
+  wire level_from_ahead = !level_from_queue && !level_from_flush && ahead_first;
   assign lvl_req_valid = level_from_queue || level_from_flush || level_from_wb || level_from_read ||
       level_from_probe || level_from_ahead;
   wire level_fire = lvl_req_valid && lvl_req_ready;
