@@ -1711,8 +1711,8 @@ cancel or modify) must average 6 cycles or better, and a fill 2.
      - 1 read, up to 2 writes
      - 1 read; kept place 1 quantity write; move up to 2 writes of each link RAM,
        1 of the others
-     - 1 read, 1 write, 1 neighbour write when done
-     - 1 read, up to 2 writes (0 for an iceberg's first)
+     - 1 read, 1 write, 1 neighbour write when done, and the walker's read
+     - 1 read, up to 2 writes (0 for an iceberg's first), and the walker's read
      - 0
    * - level ways (each)
      - 1 read, 1 write
@@ -1809,8 +1809,10 @@ side's oldest entry once that entry is free, and otherwise waits, because the ol
 levels are reached first. The op stays presented, and each later op of its level asks
 again. Each entry has at most one read in flight, and a side's wanted entries go out
 oldest first. The read's tag names its entry. The read goes with the level's key, so
-it also returns whether the other class's level at that price is live, and it has the
-lowest priority on the level port. Behind an egress that takes one message every 2
+it also returns whether the other class's level at that price is live. On the level
+port it goes after queued writes, flushes and the op's own read or probe, and ahead of
+a victim write-back unless that read or probe waits for it, because a read ahead that
+passes a write of its level is let go as stale. Behind an egress that takes one message every 2
 cycles, an op is presented for about 6 cycles before its read cycle, and the read
 answers in 3.
 
@@ -1853,7 +1855,19 @@ report every 2.000 cycles over the middle 80% of the DR-37 book's 600 reports (2
 over all), with 150 orders on each regular level. Without the read ahead the move
 from the buy level at 2000 to the one at 1030 cost 2 cycles (2.004). The third book
 of ``alloc_rate`` (``make top-alloc_rate-layout-1``), four levels of 100 orders a
-side whose walkers move together, gives 2.000 (2.001 over all).
+side whose walkers move together, gives 2.000 (2.001 over all). The top-level test
+``alloc_shapes`` (``make top-alloc_shapes-layout-1``) gives 2.000 for each of its 24
+books, among them 40 levels of 3 a side whose walkers move together and buys alone on
+their levels against one deep sell level after an export.
+
+The top-level test ``export_rate`` (``make top-export_rate-layout-1``) gives one
+message every 2.000 cycles for every book with levels of two orders or more, IO and
+closing auction books and icebergs included. Books of orders alone on their levels
+miss it: 2.021 to 2.031 cycles per message with a level at every band index and 2.126
+with one at every third. There each export op and its walker's read take the order
+RAMs for 2 cycles of every 2, and the walker's bitmap search finds one level every 2
+cycles, or 5 where it continues into the next row, so every row the walk crosses costs
+a message slot that the walker cannot win back.
 
 Allocation bound
 ----------------
