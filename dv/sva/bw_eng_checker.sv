@@ -140,10 +140,13 @@ module bw_eng_checker #(
     input wire [`BW_LVL_LOC_W-1:0] write_location,
     input wire [`BW_LVL_LOC_W-1:0] victim_location_buy,
     input wire [`BW_LVL_LOC_W-1:0] victim_location_sell,
-    input wire                     prev_busy,
     input wire                     prev_read,
-    input wire                     chain_read,
-    input wire                     chain_prev
+    input wire [ `BW_HANDLE_W-1:0] prev_read_handle,
+    input wire [ `BW_HANDLE_W-1:0] prev_write_handle,
+    input wire                     prev_write_valid,
+    input wire [ `BW_HANDLE_W-1:0] prev_write_link,
+    input wire                     prev_out_valid,
+    input wire [ `BW_HANDLE_W-1:0] prev_out_link
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -510,13 +513,40 @@ module bw_eng_checker #(
   a_serve_takes_held :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_serve_take |-> ahead_serve && ahead_find_held);
 
-  // A held previous-link write has the RAM to itself in the cycle it is written, and a
-  // chained read reads the previous link in every other cycle
-  a_prev_hold_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) prev_busy |-> !prev_read);
+  // Every previous link the engine reads is the one its ops last wrote to that handle,
+  // whether it comes from the RAM or from the held write
+  localparam integer LINK_W = `BW_HANDLE_W + 1;
+  bit [LINK_W-1:0] prev_shadow[NUM_ORDERS];
+  bit prev_shadow_known[NUM_ORDERS];
+  bit prev_check_reg;
+  bit [LINK_W-1:0] prev_expect_reg;
+  wire [LINK_W-1:0] prev_written = {prev_write_valid, prev_write_link};
 
-  a_chain_reads_prev :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_read && !prev_busy |-> chain_prev);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_check_reg <= 1'b0;
+      for (int h = 0; h < NUM_ORDERS; h++) prev_shadow_known[h] = 1'b0;
+    end else begin
+      prev_check_reg <= 1'b0;
+      if (prev_read && (int'(prev_read_handle) < NUM_ORDERS)) begin
+        if (store_prev_write && (prev_write_handle == prev_read_handle)) begin
+          prev_check_reg  <= 1'b1;
+          prev_expect_reg <= prev_written;
+        end else if (prev_shadow_known[prev_read_handle]) begin
+          prev_check_reg  <= 1'b1;
+          prev_expect_reg <= prev_shadow[prev_read_handle];
+        end
+      end
+      if (store_prev_write && (int'(prev_write_handle) < NUM_ORDERS)) begin
+        prev_shadow[prev_write_handle] = prev_written;
+        prev_shadow_known[prev_write_handle] = 1'b1;
+      end
+    end
+  end
+
+  a_prev_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prev_check_reg |-> ({prev_out_valid, prev_out_link} == prev_expect_reg));
 
   a_level_tags_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) (level_tags == 2'd3) && level_issue |-> lvl_rsp_valid);
@@ -720,8 +750,11 @@ bind bw_eng bw_eng_checker #(
     .write_location    (u_ost.lvl_req_location),
     .victim_location_buy(u_ost.u_cache.victim_level_location_reg[0]),
     .victim_location_sell(u_ost.u_cache.victim_level_location_reg[1]),
-    .prev_busy         (u_ost.prev_busy),
     .prev_read         (u_ost.prev_read),
-    .chain_read        (u_ost.u_ctrl.u_decide.u_seq.chain_read),
-    .chain_prev        (u_ost.u_ctrl.u_decide.u_seq.chain_prev)
+    .prev_read_handle  (u_ost.read_handle_now),
+    .prev_write_handle (u_ost.prev_handle),
+    .prev_write_valid  (u_ost.prev_link_valid),
+    .prev_write_link   (u_ost.prev_link),
+    .prev_out_valid    (u_ost.order_prev_valid_now),
+    .prev_out_link     (u_ost.order_prev_now)
 );
