@@ -472,8 +472,9 @@ queue, once, and in exactly one order-ID slot, and no free handle is named by a
 queue, a level or an order-ID entry. The invariant that a job assumes is these
 properties, the book's own shape, and quiet: every op has its message, the
 sequencer is idle, no ``UNCROSS`` op is inside the engine, no cached level or total
-is dirty, no write-back, deferred tail link or queued write is pending, no level
-read-ahead is wanted or in flight, no replacement waits for the victim buffer, and every
+is dirty, no write-back, deferred tail link, held previous-link write or queued write
+is pending, no level read-ahead is wanted or in flight, no replacement waits for a
+victim buffer, no level read is being served from a read-ahead entry, and every
 pipeline, FIFO and request queue of the engine and its tables is empty, each FIFO
 with equal pointers, the table clears are done and the bitmap walkers are idle.
 
@@ -546,9 +547,10 @@ stash index only matters for a level placed in the stash, and the stash stays em
 at this size, which the proof checks.
 
 The level read-ahead adds state to the cache that a quiet engine must not hold. The
-quiet conditions include no wanted, awaited or stale read-ahead, no replacement
-waiting for the victim buffer and no level read of the cache in flight, and
-``cache_ok`` also states that every held read-ahead entry is what its way holds.
+quiet conditions include no wanted, awaited or stale read-ahead in any of the three
+entries of either side, no replacement waiting for a victim buffer, no served level
+read and no level read of the cache in flight, and ``cache_ok`` also states that every
+held read-ahead entry is what its way holds.
 Before the wait for the victim buffer was among them, the partial fill job failed at
 cycle 12 on ``levels_ok``. Its trace started with that wait set and the victim
 buffer holding a level entry of all ones, which the cache wrote to the level table
