@@ -62,10 +62,8 @@ module bw_ost_ahead (
     input wire                       arrive_buy_io_found,
     input wire                       arrive_sell_io_found,
 
-    // Held entries of each side, and entries with a read in flight
-    output wire [1:0] held,
-    output wire [1:0] held_cached,
-    output wire [5:0] in_flight
+    // Held entries that copy their side's cached level, for the bound checker
+    output wire [1:0] held_cached
 );
 
   // Three entries a side, in a ring per side; entry side * 3 + slot
@@ -259,8 +257,6 @@ module bw_ost_ahead (
     end
   end
 
-  assign held = {valid_reg[5:3] != 3'b000, valid_reg[2:0] != 3'b000};
   assign held_cached = {(valid_reg[5:3] & cached_now[5:3]) != 3'b000, (valid_reg[2:0] & cached_now[2:0]) != 3'b000};
-  assign in_flight = wait_reg;
 
 endmodule

@@ -259,9 +259,7 @@ module bw_ost_cache (
   wire [`BW_LVL_LOC_W-1:0] ahead_issue_location;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
-  wire [1:0] ahead_held;
   wire [1:0] ahead_held_cached;
-  wire [5:0] ahead_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An op takes its level from a held read ahead when the cache misses it. The choice
@@ -735,9 +733,7 @@ module bw_ost_cache (
       .arrive_sell_found   (lvl_rsp_sell_found),
       .arrive_buy_io_found (lvl_rsp_buy_io_found),
       .arrive_sell_io_found(lvl_rsp_sell_io_found),
-      .held                (ahead_held),
-      .held_cached         (ahead_held_cached),
-      .in_flight           (ahead_in_flight)
+      .held_cached         (ahead_held_cached)
   );
 
   // Count removed levels not yet written back, and created ones not yet sent
