@@ -1752,7 +1752,9 @@ A read of the link being written takes it from the buffer. The chained order's
 previous link is therefore known in its read cycle, which the removal of an order
 alone on its level needs. A removal whose read comes in the cycle of that held write,
 chained or not, goes without the link, and reads it later only when the order is not
-at the head of its queue. A modify's read waits for that cycle instead.
+at the head of its queue. When its order is alone on a level that the cache does not
+hold, it reads the level instead of removing it without a read, which costs the read's
+3 cycles and any write-back. A modify's read waits for that cycle instead.
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
@@ -1842,8 +1844,9 @@ the other class's level is corrected from the replaced cache entry as for a read
 
 Each side has its own victim buffer for the dirty entry that a read or a taken read
 ahead replaces, so both sides can move to new levels in consecutive cycles, as an
-allocation's walkers do when they reach their next levels together. Each write-back
-leaves at the next free cycle of the level port. Until both buffers' write-backs have
+allocation's walkers do when they reach their next levels together. A write-back
+leaves once no queued write, flush, op's read or read ahead wants the level port, so
+it waits behind at most the reads of the six read-ahead entries. Until both buffers' write-backs have
 reached the table, every level read waits, a notice op waits as it does for the write
 queues, and an order alone on a level that either buffer holds is read instead of
 being removed without a read. A read that must itself replace a dirty entry while its
