@@ -65,7 +65,7 @@ module bw_ost_seq (
     input wire cache_busy_next,
     input wire level_write_valid,
     input wire bitmap_write_valid,
-    input wire prev_write,
+    input wire prev_busy,
 
     // Commit of the current op
     input  wire                    commit_fire,
@@ -184,7 +184,8 @@ module bw_ost_seq (
   // inserts whose notices are still arriving
   wire oid_settled = inserts_settled && oid_req_ready && !oid_loc_valid;
   wire read_port_free = !walk_busy && !oid_loc_valid && !link_pending;
-  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free;
+  assign key_read = issue_go && (op_is_cancel || op_is_modify) && result_now && found_now && read_port_free &&
+      !(op_is_modify && prev_busy);
   assign fill_read = issue_go && op_by_handle && read_port_free && oid_settled;
   assign order_read = key_read || fill_read || chain_read;
 
@@ -217,8 +218,11 @@ module bw_ost_seq (
   wire head_ready = (read_ok && !new_level_read && !new_totals_read) ||
       ((state_reg == S_WAIT) && wait_done) || (state_reg == S_COMMIT);
   assign prev_go = op_is_remove && (reject_reason_reg == `BW_RSN_NONE) && !prev_known_reg && head_ready &&
-      !rem_is_head;
-  assign prev_read = key_read || fill_read || prev_go || chain_prev;
+      !rem_is_head && !prev_busy;
+  // A removal's first read goes without the previous link while a held link write
+  // takes that RAM, and reads it later as a chained read does; a modify waits for it
+  wire first_prev = (key_read || fill_read) && !prev_busy;
+  assign prev_read = first_prev || prev_go || chain_prev;
 
   // Ready to commit
 
@@ -232,9 +236,9 @@ module bw_ost_seq (
   assign chain_read = in_read && commit_fire && next_is_fill && !remove_writes_links && read_port_free &&
       oid_settled;
 
-  // The chained order's previous link is read too unless the committing op
-  // writes that RAM this cycle
-  assign chain_prev = chain_read && !prev_write;
+  // The chained order's previous link is read too, unless a held link write
+  // takes that RAM this cycle
+  assign chain_prev = chain_read && !prev_busy;
 
   wire delete_fire = want_delete && oid_write_ready;
 
@@ -305,7 +309,7 @@ module bw_ost_seq (
       endcase
 
       if (commit_fire) oid_pending_reg <= 1'b0;
-      if (key_read || fill_read || prev_go) prev_known_reg <= 1'b1;
+      if (first_prev || prev_go) prev_known_reg <= 1'b1;
       if (seq_load) begin
         prev_known_reg    <= chain_prev;
         state_reg         <= chain_read ? S_READ : S_ISSUE;
