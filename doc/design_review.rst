@@ -18,8 +18,11 @@ the allocation, and added DR-37 to DR-40. A reviewer with no part in it worked
 cases through the arbiter's window around an uncross, the change made for the
 auction result behind a presented export op, and added DR-41 to DR-45. Another
 reviewer with no part in it worked cases through the ``UNCROSS`` lane and the order
-store's slot that replaced much of that window, and added DR-46 to DR-51. The
-covering column names the unit test case (``make test-unit-<unit>``), the top-level
+store's slot that replaced much of that window, and added DR-46 to DR-51.
+Probes of release 1.1 found DR-52 to DR-55. A reviewer with no part in their fix
+worked cases through its plan and its RTL (the level read ahead for every walker op,
+a victim buffer per side and the held previous-link write) and added DR-56 to DR-60.
+The covering column names the unit test case (``make test-unit-<unit>``), the top-level
 test (``make test-top``, listed in ``dv/top/tests.txt``) or the proof job (``make
 formal``) that exercises the fix.
 
@@ -524,3 +527,94 @@ formal``) that exercises the fix.
        records already wait behind, so the record bound of seven uncross grants
        still holds.
      - unit: ``bw_eng`` case ``arbiter_lane_after_streak``
+   * - DR-52
+     - 40 buy and 40 sell levels of three orders each, with both walkers reaching
+       their next levels after the same fill. The buy side's first fill at its new
+       level replaced a dirty cache entry and filled the one victim buffer, so the
+       sell side's first fill, a cycle later, dropped its read-ahead entry, read the
+       level again and waited for both write-backs: 3.010 cycles per report against 2.
+     - medium
+     - Each side has a victim buffer of its own, and a read-ahead entry that finds its
+       side's buffer busy serves as the op's level read and is taken once the buffer
+       has drained, with no read sent.
+     - top: ``alloc_shapes``
+   * - DR-53
+     - Sells alone on their levels against one deep buy level, after an export freed
+       their handles. A fill that committed in its read cycle and wrote the previous
+       link of the next order in its queue kept the chained fill behind it from
+       reading its own previous link, so an order alone on its level was not removed
+       without a read: 3.037 cycles per report.
+     - medium
+     - A previous-link write that meets a read is held for a cycle in a one-entry
+       buffer beside the link RAM, and a read of the handle being written takes the
+       held value, so the chained op knows its previous link in its read cycle.
+     - top: ``alloc_shapes``
+   * - DR-54
+     - A residual export of 240 orders on levels of two orders each. Export ops
+       carried no level, so every level's first export op missed the cache and read
+       the level in its read cycle: 2.995 cycles per message against 2. Expiries,
+       icebergs' pairs and purges did the same, and a read ahead started only as an
+       op entered the order store came too late for a short level.
+     - medium
+     - Export and purge ops carry the order's level and read-ahead flag as fills do,
+       and the order store requests the read ahead while the op is presented at its
+       input.
+     - top: ``export_rate``
+   * - DR-55
+     - An acknowledgement waits at egress with ``m_axis_tready`` low, then ``rst_n``
+       is low for a cycle while ``m_axis_tready`` is high. ``m_axis_tvalid`` came
+       from a register that the reset clears only at the edge, so the sink took a
+       beat at the edge that reset the block and held an orphan first beat.
+     - medium
+     - ``m_axis_tvalid`` is gated with ``rst_n``. The stream checker asserts valid low
+       in every reset cycle, and the testbench counts a beat offered in reset as an
+       error.
+     - top: ``reset_egress``, ``apb_reset``
+   * - DR-56
+     - The plan kept two read-ahead entries a side and replaced the oldest. At the
+       start of an export of two-order levels, three levels of one side stand
+       between the order store's input and the read cycle (the count left out the
+       next-op stage), so the entry that the next op needed was replaced and the op
+       read its level in its read cycle.
+     - medium
+     - Three entries a side in a ring. A request that finds the side's oldest entry
+       still live waits and asks again, because the older levels are reached first.
+     - top: ``export_rate``
+   * - DR-57
+     - The plan held only the previous-link write of the cycle in which an op chains.
+       Three sells on one level filled completely and then a ``FENCE``: the second
+       sell commits in the cycle that drains the buffer and writes the third sell's
+       previous link, so the link RAM would take two writes in one cycle.
+     - high
+     - Every previous-link write that meets a read or a held write goes through the
+       buffer, which a later write refills. The book engine checker checks every
+       previous link that the engine reads against the last one written to that handle.
+     - top: ``alloc_shapes``; bound checker of ``bw_eng``
+   * - DR-58
+     - Export of 240 orders, each alone on its level: 2.021 to 2.031 cycles per
+       message with a level at every band index, and 2.126 with one at every third.
+       Each export op and its walker's read of the next order take the order RAMs for
+       2 cycles in every 2, and the walker's bitmap search loses cycles where it
+       crosses into the next row of the bitmap, which nothing wins back.
+     - medium
+     - Not fixed. A walker that keeps pace past a row boundary needs the next row
+       found ahead of time. Listed in the known issues.
+     - top: ``export_rate`` (listed as a known failure)
+   * - DR-59
+     - Three cases behind one read ahead in flight per side, ranked last on the level
+       port: two-order export levels at 2.021, a closing auction's export of regular,
+       CO and IO orders at 2.132, and 100 buy levels of two orders against 200 sells
+       alone at 2.097, where walker lookups, a victim write-back and a queued removal
+       took the port first so the answer came in the op's read cycle.
+     - medium
+     - Each read-ahead entry may have a read in flight, tagged with its entry, and the
+       oldest wanted read ahead goes ahead of a victim write-back unless an op's read
+       or probe waits for that write-back.
+     - top: ``export_rate``, ``alloc_shapes``
+   * - DR-60
+     - The order store synthesizes to 43,814 cells at the layout size, past the 40,000
+       at which a block may be laid out unit by unit.
+     - low
+     - It is laid out whole, as the scan and phase control units are, and its layout
+       closes (see the layout document).
+     - ``make pnr UNITS=bw_ost``

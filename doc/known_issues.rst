@@ -76,6 +76,19 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
+   * - Export of orders alone on their levels
+     - ``export_rate`` fails at both sizes on its books of orders alone on their
+       levels, and on no other book. With egress ready and nothing else running,
+       one order a level on both sides exports at 2.026 cycles per message, 240
+       buys or 240 sells alone at 2.031 and 2.021, and buys on every third band
+       index at 2.126, against one message every 2 cycles
+       (``make top-export_rate-layout-1``). Every book of two or more orders a
+       level, IO, closing-auction and iceberg books included, gives 2.000. Each
+       export op and its walker's read of the next order keep the order RAMs busy
+       in every cycle, and the walker's bitmap search loses cycles where it crosses
+       into the next row of the bitmap or switches sides, which nothing wins back
+       (DR-58). Keeping pace there needs the next row searched ahead, or the walker
+       kept off the order RAMs while the engine reads.
    * - Record path rate with modifies in the mix
      - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
        as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
@@ -352,7 +365,8 @@ Timing and layout
        (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
      - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 139,000,
-       48,000 and 64,000 synthesized cells on release 1.1 (``make pnr``).
+       48,000 and 64,000 synthesized cells on release 1.1, and ``bw_ost`` at 43,814
+       on release 1.2 (``make pnr``).
    * - Register file offsets found by trial
      - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
        macro are those of one or two macros per orientation that routed clean in

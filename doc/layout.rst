@@ -818,8 +818,8 @@ for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
 (``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
 their own. What ``bw_eng`` adds around them (the ``init_done`` gate and two small
 count adjustments) and the wiring of ``bw_top`` are not placed on their own.
-``bw_unx``, ``bw_prc`` and ``bw_ctl`` are also past 40,000 cells, but they are run
-whole because the flow closes them.
+``bw_unx``, ``bw_prc``, ``bw_ctl`` and, from release 1.2, ``bw_ost`` (43,814 cells)
+are also past 40,000 cells, but they are run whole because the flow closes them.
 
 ``make pnr UNITS=bw_eng`` runs the whole engine as one unit: 72,998 synthesized
 cells, 132,371 routed cells and 67 macros. It routes with no DRC violation and no

@@ -1308,8 +1308,8 @@ Targets
      - ``export_rate`` (layout size on seeds 1 and 2, and full size)
      - One instrument with one tier of 0.01 around 1,000.00, collar 0 to 2,047, no
        extension, egress ready and no other traffic. It is reopened for each of
-       eighteen books, buys from index 900 down and sells from 1,100 up, orders of 10:
-       240 orders at one, two, four and twelve orders a level, 240 orders alone on
+       nineteen books, buys from index 900 down and sells from 1,100 up, orders of 10:
+       240 orders at one, two, three, four and twelve orders a level, 240 orders alone on
        their levels on one side only (buys, sells, and buys on every third band index),
        240 IO orders four and two a level in opening auctions (all expire), 600
        regular, CO and IO orders on 50 prices a side in a closing auction, two orders a

@@ -366,6 +366,7 @@ void test_export_rate(Harness& h) {
   // Plain books of one to twelve orders a level
   measure(level_book("two orders a level", 240, 2));
   measure(level_book("one order a level", 240, 1));
+  measure(level_book("three orders a level", 240, 3));
   measure(level_book("four orders a level", 240, 4));
   measure(level_book("twelve orders a level", 240, 12));
 
