@@ -122,7 +122,9 @@ module bw_eng_checker #(
     input wire                     ahead_serve,
     input wire                     ahead_serve_take,
     input wire                     ahead_find_held,
+    input wire                     ahead_find_live,
     input wire                     level_read_sent,
+    input wire                     level_read_owed,
     input wire [              1:0] ahead_held_cached,
     input wire [              5:0] ahead_wait,
     input wire [              5:0] ahead_live,
@@ -505,10 +507,15 @@ module bw_eng_checker #(
   a_ahead_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !ahead_repeated(ahead_live, ahead_locations));
 
-  // A level read that a read-ahead entry serves sends no read of its own, and takes
-  // only a held entry
+  // A level read that a live read-ahead entry serves sends no read of its own, and takes
+  // only a held entry. The serve is still flagged in the cycle its entry is found
+  // dropped, and the op then sends its read or keeps it to send.
   a_serve_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_serve |-> !level_read_sent);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_serve && ahead_find_live |-> !level_read_sent);
+
+  a_serve_lost_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_serve && !ahead_find_live |-> level_read_sent || level_read_owed);
 
   a_serve_takes_held :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_serve_take |-> ahead_serve && ahead_find_held);
@@ -730,7 +737,9 @@ bind bw_eng bw_eng_checker #(
     .ahead_serve       (u_ost.u_cache.serve_reg),
     .ahead_serve_take  (u_ost.u_cache.serve_take),
     .ahead_find_held   (u_ost.u_cache.find_held),
+    .ahead_find_live   (u_ost.u_cache.find_live),
     .level_read_sent   (u_ost.u_cache.level_fire && u_ost.u_cache.level_from_read),
+    .level_read_owed   (u_ost.u_cache.level_read_todo_next),
     .ahead_held_cached (u_ost.u_cache.ahead_held_cached),
     .ahead_wait        (u_ost.u_cache.u_ahead.wait_reg),
     .ahead_live        (u_ost.u_cache.u_ahead.live),
