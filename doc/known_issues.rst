@@ -78,12 +78,14 @@ Failing checks and missed targets
        missed here by design (DR-50).
    * - Export of orders alone on their levels
      - ``export_rate`` fails at both sizes on its books of orders alone on their
-       levels, and on no other book. With egress ready and nothing else running,
+       levels and on its book of three orders a level. With egress ready and nothing else running,
        one order a level on both sides exports at 2.026 cycles per message, 240
        buys or 240 sells alone at 2.031 and 2.021, and buys on every third band
        index at 2.126, against one message every 2 cycles
-       (``make top-export_rate-layout-1``). Every book of two or more orders a
-       level, IO, closing-auction and iceberg books included, gives 2.000. Each
+       (``make top-export_rate-layout-1``). Three orders a level give 2.005, from
+       one gap of 3 cycles where the export switches from buys to sells. Every
+       other book of two or more orders a level, IO, closing-auction and iceberg
+       books included, gives 2.000. Each
        export op and its walker's read of the next order keep the order RAMs busy
        in every cycle, and the walker's bitmap search loses cycles where it crosses
        into the next row of the bitmap or switches sides, which nothing wins back
