@@ -356,7 +356,7 @@ Timing and layout
        the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
        report before placement shows -2.86 ns on the same unbuffered address nets
-       (Layout, sections Full size and Release 1.1 runs), while its estimate of the
+       (Layout, sections Full size and Release 1.2 runs), while its estimate of the
        layout meets 2.5 ns with 70 ps to spare.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
@@ -397,4 +397,5 @@ Timing and layout
        output. Hold repair could not meet that port-to-port path against the port
        clock, and its buffers on the shared ``rst_n`` branch cost the setup. The
        fix lies in the port constraints of the reset-gated outputs (Layout, section
-       Release 1.1 runs).
+       Release 1.2 runs). Release 1.2 adds ``m_axis_tvalid`` to those outputs, and
+       the whole top was not placed again on it.

@@ -447,21 +447,28 @@ from timing the netlist before placement, with no buffer on nets that reach up t
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
 
-Release 1.1 runs
+Release 1.2 runs
 ================
 
 The unit table above was measured on release 1.0. For release 1.1, ``make pnr
-UNITS="bw_ing bw_prc bw_csr bw_lvl bw_agg bw_bmp bw_ind bw_egr bw_oid bw_unx
-bw_ctl"`` was run on revision ``6f83595``, and all 11 units pass: every net routed,
-no DRC violation, no negative slack at WC or BC, and each routed netlist equal to its
-RTL. Allocation was placed again after its level read ahead, on revision
-``b2432e1`` (``make pnr UNITS=bw_alc``, 3 minutes with two cores). The phase
-control, the op arbiter and the order store, whose RTL changed last, were placed on
-the release revision ``8cb0d15`` (``make pnr UNITS="bw_ctl bw_eng_arb bw_ost"``,
-13 minutes with two cores for each of two units at a time). All four pass in the
-same way. The other ten units' RTL is the same on the release revision as on the
-revision of their rows, but for the new fields of a fill op's auxiliary word, which
-they do not use.
+UNITS="bw_ing bw_prc bw_lvl bw_agg bw_bmp bw_ind bw_oid bw_unx bw_ctl"`` was run on
+revision ``6f83595``, and all nine units pass: every net routed, no DRC violation,
+no negative slack at WC or BC, and each routed netlist equal to its RTL. The phase
+control and the op arbiter were placed on revision ``8cb0d15`` (``make pnr
+UNITS="bw_ctl bw_eng_arb"``). The RTL of these ten units on release 1.2 is that of
+their rows' revisions, but for shared definitions of op fields that they do not use.
+
+Release 1.2 changes four units. The order store (its read-ahead entries, a victim
+buffer per side and the held previous-link write) was placed on revision
+``ba9d32c`` and allocation on ``3826f49`` (``make pnr UNITS=bw_ost``, 4 to 5
+minutes with three cores, and ``make pnr UNITS=bw_alc``, 2 minutes). Egress, whose
+``m_axis_tvalid`` is now gated with ``rst_n``, was placed on ``7011ccb``, and the
+register file on ``f29e7aa`` (``make pnr UNITS=bw_egr`` and ``make pnr
+UNITS=bw_csr``, under 2 minutes each). Each of these units' RTL is that of the
+release revision ``a57d757``, and all four pass in the same way. The order store now
+synthesizes to 43,814 cells and is laid out whole (see Units not run as a whole).
+Its least WC setup slack, 73.08 ps, is on the path from the totals response port
+into the totals cache entry, which is padded for hold at both ends.
 
 .. list-table::
    :header-rows: 1
@@ -485,14 +492,14 @@ they do not use.
      - 21.25
      - ``6f83595``
    * - ``bw_alc``
-     - 25,829
-     - 28,913
+     - 25,852
+     - 29,175
      - 0
-     - 234.27
-     - 28.13
-     - 749.78
-     - 11.29
-     - ``b2432e1``
+     - 185.97
+     - 32.64
+     - 735.07
+     - 12.24
+     - ``3826f49``
    * - ``bw_bmp``
      - 28,557
      - 31,540
@@ -503,14 +510,14 @@ they do not use.
      - 13.48
      - ``6f83595``
    * - ``bw_csr``
-     - 13,192
-     - 15,055
+     - 13,170
+     - 15,144
      - 0
-     - 523.87
-     - 49.09
-     - 1140.49
-     - 10.80
-     - ``6f83595``
+     - 524.58
+     - 48.48
+     - 1185.77
+     - 11.31
+     - ``f29e7aa``
    * - ``bw_ctl``
      - 63,557
      - 88,389
@@ -521,14 +528,14 @@ they do not use.
      - 9.06
      - ``8cb0d15``
    * - ``bw_egr``
-     - 7,186
-     - 7,914
+     - 7,193
+     - 7,900
      - 0
-     - 1145.74
-     - 59.26
-     - 1475.18
-     - 6.53
-     - ``6f83595``
+     - 1047.46
+     - 56.64
+     - 1141.41
+     - 8.33
+     - ``7011ccb``
    * - ``bw_eng_arb``
      - 1,949
      - 4,329
@@ -575,14 +582,14 @@ they do not use.
      - 9.82
      - ``6f83595``
    * - ``bw_ost``
-     - 39,970
-     - 66,050
+     - 43,814
+     - 71,243
      - 11
-     - 115.62
-     - 30.52
-     - 724.38
-     - 1.82
-     - ``8cb0d15``
+     - 73.08
+     - 30.43
+     - 699.33
+     - 6.07
+     - ``ba9d32c``
    * - ``bw_prc``
      - 47,693
      - 62,014
