@@ -39,7 +39,7 @@ set_design_rules -same_polarity
 link_design bw_top
 read_sdc $root/syn/bw_top.sdc
 
-synthesize -effort medium -stages $out/stages
+synthesize -effort high -stages $out/stages
 report_design_area
 report_memories
 report_wns -max
