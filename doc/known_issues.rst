@@ -355,9 +355,10 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.86 ns on the same unbuffered address nets
+       report before placement shows -2.76 ns on the same unbuffered address nets
        (Layout, sections Full size and Release 1.2 runs), while its estimate of the
-       layout meets 2.5 ns with 70 ps to spare.
+       layout meets 2.5 ns with 5 ps to spare, after a first run at medium effort
+       missed it by 7 ps.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps

@@ -679,16 +679,19 @@ ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, wit
 total negative slack of -428.05 ps in the flow's final report. The same paths meet
 BC setup with 428 ps to spare.
 
-The full size was synthesized on the release revision ``8cb0d15`` (``make synth``).
-It gives 707,604 cells, of them 142,296 registers, and 423 macros (344
-``fakeram7_2048x39``, 13 ``fakeram7_256x256`` and 66 ``fakeregfile_128x64``), with
-1,307,510 um² of cell and macro area, where release 1.0 gave 556,797 cells, 112,942
-registers and 1.258 mm². The estimate of the layout that synthesis makes meets the
-2.5 ns clock at the slow corner with 70 ps to spare. The report on the unbuffered
-netlist shows a WNS of -2,858.81 ps and a TNS of -3,341,118 ps, with the worst paths
-from the op register of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to
-the address pins of its static field macros, the macro address fanout described in
-section Full size. The run took 13 minutes on one core of a loaded machine.
+The full size was synthesized on revision ``2e42bc9``, whose RTL is that of the
+release revision ``a57d757`` (``make synth``). It gives 668,396 cells, of them
+143,157 registers, and 423 macros (344 ``fakeram7_2048x39``, 13 ``fakeram7_256x256``
+and 66 ``fakeregfile_128x64``), with 1,306,472 um² of cell and macro area. The
+estimate of the layout that synthesis makes meets the 2.5 ns clock at the slow corner
+with 5 ps to spare, on a path from the op register of the order store to its totals
+cache entry. The first of two runs, at medium effort, missed that estimate by 7 ps on
+the allocation walker's remaining volume (``u_alc.u_sell.left_reg``), so the
+synthesis script now runs at high effort. The report on the unbuffered netlist shows
+a WNS of -2,763.15 ps and a TNS of -4,169,289 ps, with the worst paths from the op
+register of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address
+pins of its static field macros, the macro address fanout described in section Full
+size. The run took 20 minutes on a loaded machine.
 
 The largest arrays at full size were placed again on revision ``b2432e1`` (``make
 pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
