@@ -17,13 +17,12 @@ make target (``make formal-bw_formal_oid``), so ``make -j formal`` runs them sid
 side. ``make formal`` fails when any job does not end in PASS, so an undecided or
 bounded-out job counts as a failure. A job listed in the known issues and in
 ``dv/known_failures.txt`` is reported as a known failure instead and does not stop
-the target, and a listed job that passes fails it. No job is listed in this
-revision. Every job was run on this revision with ``make formal-<job>``, three at a
-time, on an eight-core machine that other builds kept at a load of about 10 to 18.
-The times in the table below are the process time of one job, front end included,
-and their wall times were up to three quarters longer. Together the jobs take
-118 minutes of processor time, which is more than the CI's half hour for all its
-steps allows (Known issues, Formal run time). The allocation bound holds for an
+the target, and a listed job that passes fails it. No job is listed. The results
+and times in the table below are those of the CI run of revision ``a57d757``
+(release 1.2), in which ``make formal`` shared eight cores with the other CI steps.
+Each time is the process time of one job, front end included. Together the jobs
+take 139 minutes of processor time, which is more than the CI's half hour for all
+its steps allows (Known issues, Formal run time). The allocation bound holds for an
 allocation that no other uncross interrupts: each uncross that starts during it
 pauses its walker ops until that uncross's auction op is queued. The allocation
 harness sends no ``UNCROSS`` notice, so that hold never engages in it.
@@ -50,19 +49,19 @@ Proofs
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from reset
      - BMC
      - 22 cycles
-     - 2.2
+     - 2.4
      - PASS
    * - ``bw_formal_oid_table``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
-     - 6.2
+     - 7.0
      - PASS
    * - ``bw_formal_oid_chain``
      - ``bw_oid``, one insert from any idle table
      - BMC
      - 17 cycles, chains of up to two evictions
-     - 4.3
+     - 4.5
      - PASS
    * - ``bw_formal_oid_lookup``
      - ``bw_oid``, one lookup from any idle table
@@ -74,7 +73,7 @@ Proofs
      - ``bw_oid``, one delete from any idle table
      - BMC
      - 4 cycles, to the end of the op
-     - 0.7
+     - 0.6
      - PASS
    * - ``bw_formal_oid_insert``
      - ``bw_oid``, one insert or release from any idle table
@@ -86,7 +85,7 @@ Proofs
      - ``bw_oid``, one eviction step from any chain state
      - BMC
      - 5 cycles, to the end of the step
-     - 0.9
+     - 1.0
      - PASS
    * - ``bw_formal_alc``
      - ``bw_alc``, one regular order per side, no IO order
@@ -104,19 +103,19 @@ Proofs
      - ``bw_alc``, two regular orders per side, no IO order
      - BMC
      - 22 cycles
-     - 4.3
+     - 4.9
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
-     - 6.8
+     - 7.1
      - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
      - BMC
      - 9 cycles
-     - 0.9
+     - 1.2
      - PASS
    * - ``bw_formal_ost_idle``
      - ``bw_eng``, one cycle from any quiet engine
@@ -128,61 +127,61 @@ Proofs
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 15 cycles, to the end of the op
-     - 5.0
+     - 6.2
      - PASS
    * - ``bw_formal_ost_cancel``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 16 cycles, to the end of the op
-     - 10.3
+     - 14.5
      - PASS
    * - ``bw_formal_ost_modify_keep``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 17 cycles, to the end of the op
-     - 6.4
+     - 8.5
      - PASS
    * - ``bw_formal_ost_modify_move``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 18 cycles, to the end of the op
-     - 22.1
+     - 28.6
      - PASS
    * - ``bw_formal_ost_fill_full``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 7.8
+     - 9.9
      - PASS
    * - ``bw_formal_ost_fill_part``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 6.2
+     - 8.5
      - PASS
    * - ``bw_formal_ost_export``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 8.2
+     - 10.3
      - PASS
    * - ``bw_formal_ost_purge``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 13.8
+     - 10.4
      - PASS
    * - ``bw_formal_ost_book_record``
      - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 5.7
+     - 6.5
      - PASS
    * - ``bw_formal_ost_book_run``
      - the reference book alone, one fill, purge or export from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 1.1
+     - 1.3
      - PASS
 
 Steps of an induction
@@ -574,9 +573,9 @@ handle is in exactly one queue and has exactly one order-ID entry, and that the 
 list, the level placement and the caches agree with the tables. The job is a
 bounded model check from reset to a depth of 16 cycles (``make
 formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
-so it reaches single record ops only. It passed on this revision in 6.8 minutes of
-processor time. Its simulation twin (``make test-unit-bw_formal_ost_queue``) last
-passed with seeds 1 and 2, and it was not run for this revision.
+so it reaches single record ops only. It passed in the CI run of revision
+``a57d757`` in 7.1 minutes of processor time, and so did its simulation twin (``make
+test-unit-bw_formal_ost_queue``) with seeds 1 and 2.
 
 Planted faults
 ==============
@@ -588,8 +587,8 @@ the design. Those of the order store, free-list and allocation jobs are listed i
 ``formal/oid/faults.tsv``. ``make formal-faults`` applies each one to its own copy
 of the sources, runs the job's own script there and fails unless the job ends in
 FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
-or a time-out counts as a miss. Every fault was run on this revision, up to three at
-a time, and every fault made its job fail. The times are process times, the cycle is
+or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
+a time, and every fault made its job fail. The faults were not run on release 1.2. The times are process times, the cycle is
 the first at which the job fails, and the properties are those that fail there. The
 queue proof from reset writes no trace of a failure, because the proof tool's replay
 of its failing trace with an SMT solver crashed at this size. Its script sets
@@ -717,7 +716,7 @@ of them back to their own level (``make test-unit-bw_formal_ost``). The longest
 single ops took 12 cycles for an add, a fill, a purge and an export, 15 for a
 cancel, 13 for a modify that kept its place or was rejected, 17 for one that moved
 and 9 for the first export of an iceberg, within every job's ``BOUND``. Seed 2 gave
-the same longest ops. These figures are from a run on this revision.
+the same longest ops. These figures are from the CI run of revision ``a57d757``.
 
 Mutant equivalence
 ==================

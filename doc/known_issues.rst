@@ -37,7 +37,7 @@ Failing checks and missed targets
        eight extensions keep ``tready`` low on 5.775% of 1,493,406 cycles, with a
        longest stretch of 3,961 cycles when all four end in one cycle, against the
        2% target. At the layout size two books of 454 prices give 1.624% of
-       1,297,045 cycles, with a longest stretch of 817 cycles. The cause is the limit
+       1,297,077 cycles, with a longest stretch of 817 cycles. The cause is the limit
        "Records wait while an uncross is decided" below.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
@@ -47,12 +47,12 @@ Failing checks and missed targets
        is acknowledged 50 cycles after the end and the result follows about 35
        cycles later, so the record's own trip from its last beat to the book uses
        more than the budget leaves. Behind a full-rate feed of other instruments,
-       with the cancel stamped 12 to 17 below the end, the result comes 102 to 181
-       cycles after the end (L + 100 to L + 179). The worst is an end 40 cycles
+       with the cancel stamped 12 to 17 below the end, the result comes 107 to 181
+       cycles after the end (L + 105 to L + 179). The worst is an end 40 cycles
        after a 600-price book's decision budget, while the feed still fills the
        record path from that scan (``tready`` low on 173 of the 200 cycles before
-       the end). A drawn end 100 cycles after it gives 165, and an end 800 cycles
-       after it gives the best figure (``make top-budget_backlog-layout-1``). An
+       the end). A drawn end 100 cycles after it gives 165, and ends 400 and 800
+       cycles after it give the best figure (``make top-budget_backlog-layout-1``). An
        end fires only once every record stamped below it has passed the phase
        check (Time stamps and auction membership), and the budget (Budgets) states
        no condition on such records, so the two sections disagree for the
@@ -98,7 +98,7 @@ Failing checks and missed targets
        and 50% adds, 30% modifies to a new price and 20% cancels take 6.41 to 6.50,
        against the Budgets figure of 6 on average with modifies in the mix
        (``make top-record_rate-layout-1``). Every kind alone meets its figure of 8.
-       A modify to a new price takes 7.0 to 7.33 cycles, and exactly 8.00 when the
+       A modify to a new price takes 6.99 to 7.33 cycles, and exactly 8.00 when the
        level it leaves and the one it joins hold only that order, so a full-rate
        feed made only of such modifies is carried with no margin. Each kind still
        keeps up with a full-rate feed, a record every 8 cycles, which is what the
@@ -132,7 +132,7 @@ Limits of the design
        acknowledgement, whose result comes 50 cycles after the end (L = 2), and
        earlier ends, which are listed under Decision latency of an end during the
        instrument's own replay above. ``latency_replay`` measures ends beside another instrument's
-       replay, whose worst is now L + 56 (``make top-latency_replay-layout-1``).
+       replay, whose worst is L + 55 (``make top-latency_replay-layout-1``).
    * - Records wait while an uncross is decided
      - From the grant of an ``UNCROSS`` op until its auction or extension op is
        granted, about L + 35 cycles or more, other instruments' record ops wait.
@@ -184,7 +184,7 @@ Limits of the design
        (at most 191) while another instrument's records arrive at full rate, so the
        wait for the engine adds 39 cycles on average and 68 to the slowest change. A
        book of 2,040 prices takes 2,252 cycles idle and 2,870 under the same feed
-       (``ind_busy`` on release 1.1, ``make top-ind_busy-full-1``).
+       (``ind_busy`` on release 1.2, ``make top-ind_busy-full-1``).
    * - Indicative price read
      - The price of an in-band equilibrium away from the reference is read from the
        head order of that level through allocation's sell walker port, at a second
@@ -199,9 +199,9 @@ Limits of the design
        enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
        size) exports a book of 24,000 orders (27,429 messages) at one message every
-       19.9 cycles and hands the instrument off 548,304 cycles after its end, and a
-       close purges the same book at one order every 20.3 cycles and reaches closed
-       488,078 cycles after the command (``make top-export_wait-full-1``). Each of
+       17.7 cycles and hands the instrument off 486,602 cycles after its end, and a
+       close purges the same book at one order every 17.8 cycles and reaches closed
+       428,494 cycles after the command (``make top-export_wait-full-1``). Each of
        that feed's orders is cancelled right after its add, so the records leave the
        engine few idle cycles. The specification's export rate of one message every
        2 cycles applies with no such feed, which this test does not measure.
@@ -261,16 +261,15 @@ Verification gaps
        full-size top-level runs, which the coverage step repeats, take most of it.
    * - Formal run time
      - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
-       118 minutes of processor time on this revision, measured with ``make
-       formal-<job>``, three jobs at a time, on an eight-core machine at a load of
-       about 10 to 18 (Formal proofs, Proofs). Three jobs at a time, the target took 57
-       minutes. The order store step jobs, with the reset, idle and reference book jobs,
-       take 88.4 of the 118 minutes, against the 30 they were meant to take together,
-       and ten jobs take over 5 minutes each: the modify that loses its place (22.1),
-       the purge (13.8), the cancel (10.3), the export (8.2), the full fill (7.8), the
-       queue proof from reset (6.8), the modify that keeps its place (6.4), the partial
-       fill (6.2), the order-ID table job (6.2) and the shape of the record ops' book
-       (5.7). No passing job is dropped to save time.
+       139 minutes of processor time in the CI run of revision ``a57d757`` (Formal
+       proofs, Proofs). The order store step jobs, with the reset, idle and reference
+       book jobs, take 106.9 of the 139 minutes, against the 30 they were meant to
+       take together, and eleven jobs take over 5 minutes each: the modify that loses
+       its place (28.6), the cancel (14.5), the purge (10.4), the export (10.3), the
+       full fill (9.9), the modify that keeps its place (8.5), the partial fill (8.5),
+       the queue proof from reset (7.1), the order-ID table job (7.0), the shape of
+       the record ops' book (6.5) and the add (6.2). No passing job is dropped to save
+       time.
    * - Passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
        by a reviewer with no part in them (DR-46 to DR-51 of the design review). The

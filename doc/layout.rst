@@ -736,14 +736,12 @@ input (``wdata[68]``) to a write data pin of a macro in a far row (``wd_in[29]``
 row 11), padded for hold like the address path above, and meets 2.5 ns with 61.39 ps
 to spare.
 
-The synthesized netlist of the whole top at the layout size was simulated on the
-release revision ``8cb0d15`` (``make netlist``, 11 minutes on a loaded machine).
-Synthesis gives 422,617 cells, of them 103,145 registers, and 148 macros. ``smoke``
-(4 records, 11 messages) and the ``random`` session of seed 1 (9,957 records, 13,332
-messages, 65 uncrosses) pass, with every message matching the model. The reset
-check from unknown values passes: with ``rst_n`` low for one cycle, every control
-output is known in all 2,000 cycles after it, and ``STATUS`` bit 0 is set 513
-cycles after reset.
+The synthesized netlist of the whole top at the layout size was simulated on
+revision ``f29e7aa``, whose RTL is that of the release revision ``a57d757`` (``make
+netlist``). Synthesis gives 423,357 cells. ``smoke`` and the ``random`` session of
+seed 1 (9,964 records, 13,416 messages) pass, with every message matching the
+model. The reset check from unknown values passes: with ``rst_n`` low for one
+cycle, every control output is known in all 2,000 cycles after it.
 
 Whole top
 =========

@@ -1201,10 +1201,10 @@ token has passed them, so preemption adds no cycle to the trigger budget.
 The top-level test ``latency_ind`` (``make test-top``, layout size) sees the auction
 result's first beat 498 cycles after an end that meets a running indicative scan of
 the same instrument with L = 450 (budget 514), and 698 cycles with L = 650 and four
-other instruments busy (budget 714). On release 1.1, ``tready_ind`` sees ingress
+other instruments busy (budget 714). On release 1.2, ``tready_ind`` sees ingress
 ``tready`` low on 0.000% of the cycles of a 200,000-record run with indicatives due
-every 2,000 ns, at the layout size (11,512 published,
-``make top-tready_ind-layout-1``) and at full size (12,254 published,
+every 2,000 ns, at the layout size (11,474 published,
+``make top-tready_ind-layout-1``) and at full size (12,326 published,
 ``make top-tready_ind-full-1``), the same as without them.
 
 Start view
@@ -1627,13 +1627,13 @@ these cycles:
      - 8 to 9 during the export of ``latency_export``
 
 Export and purge ops are held from the ``UNCROSS`` notice (see Allocation
-modules), so the engine is idle again when the auction op arrives. On release 1.1
+modules), so the engine is idle again when the auction op arrives. On release 1.2
 the top-level test ``latency_export`` (``make top-latency_export-layout-1``) sees
-the first beat of the auction result 51 to 58 cycles after the end for L = 2 during
-a 2,000-order export or purge, and 498 to 505 cycles for L = 450 beside a
+the first beat of the auction result 52 to 55 cycles after the end for L = 2 during
+a 2,000-order export or purge, and 498 to 502 cycles for L = 450 beside a
 1,430-order one, so every end it measures is within L + 64. In the same run, ten
-ends with L = 2 during the 2,010-order export bring its last message 280 cycles
-later than with no end during it, and ten during the 2,012-order purge 282 cycles
+ends with L = 2 during the 2,010-order export bring its last message 321 cycles
+later than with no end during it, and ten during the 2,012-order purge 331 cycles
 later.
 
 The arbiter keeps other record ops out from the grant of an ``UNCROSS`` op until the
@@ -1740,9 +1740,9 @@ kind alone may take more than 8, and a fill must take 2.
      - 1 read per scan
 
 The ``bw_eng`` unit test measures, with the store 75% full and averaged over four
-rounds, adds at 4.8, cancels at 4.5 to 4.6 and modifies (half kept, half moved) at 4.9
-to 5.0 cycles per op, and a third each of adds, cancels and modifies at 5.3 cycles
-per record op, on its two seeds on release 1.1 (``make test-unit-bw_eng``).
+rounds, adds at 4.8, cancels at 4.5 and modifies (half kept, half moved) at 5.0
+cycles per op, and a third each of adds, cancels and modifies at 5.1 to 5.3 cycles
+per record op, on its two seeds on release 1.2 (``make test-unit-bw_eng``).
 
 A fill, purge or export that commits in its read cycle reads the next such op's order
 at once, in the same cycle, so that a run of them needs no issue cycle. The
@@ -1766,16 +1766,16 @@ Records and a large export or purge share the engine. A full-rate feed delivers 
 record every 8 cycles and a record op may take 6, so the records need up to 6 of every
 8 engine cycles, and more when one record's op waits for the one before it (the
 ``export_wait`` feed cancels each order right after adding it). An ``EXPORT`` or
-``PURGE`` op costs the order store least right behind another one (1.71 and 1.76
-cycles per export op on the two seeds of the ``bw_eng`` unit test on release 1.1,
+``PURGE`` op costs the order store least right behind another one (1.84 and 1.85
+cycles per export op on the two seeds of the ``bw_eng`` unit test on release 1.2,
 ``make test-unit-bw_eng``) and more between two record ops, and a record that waits
 behind light ops makes the records after it queue too. The arbiter therefore grants records first and lets light ops in as bursts of up
 to eight, each opened only while no record waits. A record then waits behind at most
 seven light ops, and the export or purge runs in the engine cycles the records leave.
 In ``export_wait`` (full size, ``make test-top``) the export sends one message every
-19.9 cycles (24,000 orders in 27,429 messages) and hands off 548,304 cycles (1.37 ms
-at 400 MHz) after the end, and the purge removes one order every 20.3 cycles and
-reaches closed 488,078 cycles after the command, with ingress ``tready`` low on 0.336%
+17.7 cycles (24,000 orders in 27,429 messages) and hands off 486,602 cycles (1.22 ms
+at 400 MHz) after the end, and the purge removes one order every 17.8 cycles and
+reaches closed 428,494 cycles after the command, with ingress ``tready`` low on 0.379%
 and 0.000% of the cycles of each. Fills keep the uncross-first order, because a fill
 every 2 cycles already uses the level table and bitmap ports fully.
 
@@ -1865,10 +1865,11 @@ books, among them 40 levels of 3 a side whose walkers move together and buys alo
 their levels against one deep sell level after an export.
 
 The top-level test ``export_rate`` (``make top-export_rate-layout-1``) gives one
-message every 2.000 cycles for every book with levels of two orders or more, IO and
-closing auction books and icebergs included. Books of orders alone on their levels
-miss it: 2.021 to 2.031 cycles per message with a level at every band index and 2.126
-with one at every third. There each export op and its walker's read take the order
+message every 2.000 cycles for every book with levels of two, four or twelve orders,
+IO and closing auction books and icebergs included. Three orders a level give 2.005,
+from one gap where the export switches from buys to sells. Books of orders alone on
+their levels miss it: 2.021 to 2.031 cycles per message with a level at every band
+index and 2.126 with one at every third. There each export op and its walker's read take the order
 RAMs for 2 cycles of every 2, and the walker's bitmap search finds one level every 2
 cycles, or 5 where it continues into the next row, so every row the walk crosses costs
 a message slot that the walker cannot win back.

@@ -1531,7 +1531,7 @@ Targets
        pace), or when any message of a backlog is not an acknowledgement
 
 Two full-size runs print figures that no target sets. The table gives them as
-measured on the RTL of release 1.1 (revision ``63e1767``).
+measured in the CI run of the release 1.2 revision ``a57d757``.
 
 .. list-table::
    :header-rows: 1
@@ -1541,11 +1541,11 @@ measured on the RTL of release 1.1 (revision ``63e1767``).
      - Run
    * - Export of 24,000 orders (27,429 messages) while another instrument's
        records arrive at full rate
-     - one message every 19.9 cycles, one order every 22.7; hand-off 548,304
+     - one message every 17.7 cycles, one order every 20.2, hand-off 486,602
        cycles after the end
      - ``make top-export_wait-full-1``
    * - Purge of 24,000 orders by a close under the same feed
-     - one order every 20.3 cycles; closed 488,078 cycles after the command
+     - one order every 17.8 cycles, closed 428,494 cycles after the command
      - ``make top-export_wait-full-1``
    * - Acknowledgement of a change to indicative, book of one price a side
      - 90 cycles on average (at most 123) with the engine idle, 129 (at most 191)
@@ -1944,12 +1944,11 @@ taps (the book monitor reports itself off) and the SystemVerilog checkers bound 
 the units. The port protocol checkers of the egress stream and the APB slave are
 bound to the netlist's top instead (``dv/netlist/bw_top_port_checker.sv``).
 
-On the RTL of release 1.1 (revision ``8cb0d15``) both checks pass on the
-422,617-cell netlist with 148 macros (``make netlist``). ``smoke`` and the ``random``
-session (9,957 records, 13,332 messages checked, 65 uncrosses) match the model, and
-every control output is known in all 2,000 cycles after the one-cycle reset, with
-``STATUS`` bit 0 set 513 cycles after it. The target took 11 minutes on a loaded
-machine, so it runs at sign-off and stays out of the CI.
+On revision ``f29e7aa``, whose RTL is that of the release 1.2 revision ``a57d757``,
+both checks pass on the 423,357-cell netlist (``make netlist``). ``smoke`` and the
+``random`` session (9,964 records, 13,416 messages checked) match the model, and
+every control output is known in all 2,000 cycles after the one-cycle reset. The
+target runs at sign-off and stays out of the CI.
 
 To show that the reset check can fail, it was run on a copy of the RTL whose
 egress valid register had lost its reset, synthesized the same way. It reported
@@ -1972,7 +1971,7 @@ the table only when its line is gone or it does not build. It then stays as a co
 so its number is never reused, and a row of the same kind is drawn from the same unit
 in its place. ``MUTANT_JOBS`` sets how many mutants run side by side.
 
-The table holds 83 rows, 41 in control logic and 42 in data. Release 1.1 added M42
+The table holds 82 rows, 41 in control logic and 41 in data. Release 1.1 added M42
 to M79 for the logic of the auction kinds, each drawn from the unit it changed and
 killed by that unit's test when it was added (M76 is proved equivalent by its head
 stage miter job), and the rows of units drawn on separate branches were renumbered
@@ -2009,14 +2008,16 @@ order store (``bw_ost_front``) and the engine arbiter (``bw_eng_arb``). Run agai
 the revision before each draw, the script gives M80 to M83, M86 and M87 line for
 line. For the control rows of the second draw it picks lines 161 and 197 of
 ``bw_ost_front``, where M84 and M85 hold lines 111 and 161, and how those two lines
-were picked is not recorded.
+were picked is not recorded. M83, a data row of the level cache, left the table
+when release 1.2 removed the victim buffer's reset line that it held, and no row
+has been drawn in its place yet.
 
 The rows added since release 1.1 were first run one by one with
 ``dv/mutants/run_mutants.sh`` on a table of those rows, where M82 and M87 survived
-their tests. M87 then got its miter job. In the CI run of revision ``eb40b94`` (the
-RTL of ``63e1767``), ``make mutants`` ran the whole table of 83 rows: every named
-test passed on a clean copy, 75 mutants were killed, six (M16, M20, M28, M37, M76
-and M87) were proved equivalent and two (M27 and M82) are waived, so none survived.
+their tests. M87 then got its miter job. In the CI run of the release 1.2 revision
+``a57d757``, ``make mutants`` ran the whole table of 82 rows. Every named test
+passed on a clean copy, 74 mutants were killed, six (M16, M20, M28, M37, M76 and
+M87) were proved equivalent and two (M27 and M82) are waived, so none survived.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
