@@ -107,9 +107,10 @@ Give `-j` the number of cores you can spare. `make test` builds and runs the uni
 testbenches, builds the top-level testbench at the layout size and at full size,
 runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
 `.ci/run`, which runs `make test` with the coverage, formal, mutant, lint and elab
-targets side by side, passed in 98 minutes on an eight-core machine shared with
-other work, with 429 minutes of processor time, most of it in the full-size runs and
-the proofs. `make lint` took half a minute and `make elab` a few seconds.
+targets side by side, passed on revision `eb40b94` of release 1.1 in 98 minutes on
+an eight-core machine shared with other work, with 429 minutes of processor time,
+most of it in the full-size runs and the proofs. `make lint` took half a minute and
+`make elab` a few seconds.
 
 Every unit test and every top-level run is a make target of its own
 (`make test-unit-bw_oid`, `make top-smoke-layout-1`), and each prints one line as
