@@ -442,7 +442,7 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.69 ns that ``make synth`` reports on the fanout of macro address nets comes
+The -2.76 ns that ``make synth`` reports on the fanout of macro address nets comes
 from timing the netlist before placement, with no buffer on nets that reach up to
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.

@@ -2009,8 +2009,7 @@ the revision before each draw, the script gives M80 to M83, M86 and M87 line for
 line. For the control rows of the second draw it picks lines 161 and 197 of
 ``bw_ost_front``, where M84 and M85 hold lines 111 and 161, and how those two lines
 were picked is not recorded. M83, a data row of the level cache, left the table
-when release 1.2 removed the victim buffer's reset line that it held, and no row
-has been drawn in its place yet.
+when release 1.2 removed the victim buffer's reset line that it held.
 
 The rows added since release 1.1 were first run one by one with
 ``dv/mutants/run_mutants.sh`` on a table of those rows, where M82 and M87 survived
