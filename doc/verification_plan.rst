@@ -1580,7 +1580,7 @@ test counts the point itself, and its row names that test.
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 277 in all. The target fails when a listed point has no hit, when a run counts
+names, 283 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1700,10 +1700,11 @@ range.
      - The feed test's count of records of each kind that carried each fault (28 faults on 4 kinds)
      - ``feed``
      - 112 points, each 130 to 1,778 (fewest: ``feed_resync_negative_price``)
-   * - Displacement chain that moves two keys or more, order-ID stash full and reused
-     - ``stash_pressure`` sees an insert move two keys or more; an add that takes the eighth stash entry; an add that takes a stash entry after one was freed
+   * - Displacement chain that moves two keys or more, order-ID stash full and reused, ``STASH_HIGH`` one cycle behind a threshold write
+     - ``stash_pressure`` sees an insert move two keys or more; an add that takes the eighth stash entry; an add that takes a stash entry after one was freed; a ``STASH_THRESHOLD`` write whose next read shows the old comparison and whose read after it the new
      - ``stash_pressure``
-     - ``oid_chain_two_keys`` 8, ``oid_stash_full`` 6, ``oid_stash_reused`` 4
+     - ``oid_chain_two_keys`` 8, ``oid_stash_full`` 6, ``oid_stash_reused`` 4,
+       ``stash_high_threshold_lag`` 1
    * - Level in the level stash, traded, and its entry reused; ``LEVEL_TABLE_FULL`` with the stash full
      - An add or modify that raises the model's level stash use; an execution report that lowers it; a raise after a fall; ``LEVEL_TABLE_FULL`` with eight entries in use
      - ``level_stash``
@@ -1733,10 +1734,10 @@ range.
      - ``apb_transfers``, ``apb_reset``
      - ``apb_back_to_back_psel_held`` 12, ``apb_staging_refused_in_flight`` 6,
        ``apb_first_cycle_after_reset`` 2, ``apb_setup_in_reset`` 3,
-       ``apb_access_in_reset`` 6, ``apb_cmd_partial_strobes``,
-       ``apb_close_in_flight_until_closed``, ``apb_max_quantity_under_traffic``,
-       ``egress_message_cut_by_reset``, ``apb_phase_beyond_instruments``
-       (``apb_phase_beyond``), the last five not yet counted by a coverage run
+       ``apb_access_in_reset`` 6, ``apb_cmd_partial_strobes`` 1,
+       ``apb_close_in_flight_until_closed`` 348, ``apb_max_quantity_under_traffic`` 1,
+       ``egress_message_cut_by_reset`` 15 (also ``reset_egress``),
+       ``apb_phase_beyond_instruments`` 1 (``apb_phase_beyond``)
    * - End during a hold-list replay beside a running export
      - An end of ``latency_replay`` reached after the held instrument's extension state message, no later than its last replayed acknowledgement and before the large export's last message
      - ``latency_replay``
