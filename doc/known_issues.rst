@@ -255,10 +255,21 @@ Verification gaps
        test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
        short of the 25 of release 1.0.
    * - CI run time
-     - ``.ci/run`` passed on revision ``eb40b94`` in 98 minutes on an eight-core
-       machine shared with other work, with 429 minutes of processor time, against
-       the half hour that the CI aims at. The proofs (below), the mutant runs and the
-       full-size top-level runs, which the coverage step repeats, take most of it.
+     - ``.ci/run`` ran on revision ``a57d757`` in 92 minutes on an eight-core
+       machine shared with other work, with 500 minutes of processor time, against
+       the half hour that the CI aims at. The proofs, the mutant runs and the
+       full-size top-level runs, which the coverage step repeats, take most of it,
+       and the full-size ``random_kinds`` run alone took about 75 minutes there.
+   * - Coverage step of the release revision
+     - In that run the test, formal, mutant, lint and elab steps passed, and the
+       coverage step failed: line and branch coverage met the target (99.7% and
+       99.7%), but six cover points counted by the checks new in release 1.2
+       (``apb_cmd_partial_strobes``, ``apb_close_in_flight_until_closed``,
+       ``apb_max_quantity_under_traffic``, ``apb_phase_beyond_instruments``,
+       ``egress_message_cut_by_reset`` and ``stash_high_threshold_lag``) were not in
+       the list of cover points, which the step refuses. Revision ``8dcdb9f`` adds
+       them. Its cover point report over the same run's logs reaches 283 of 283, but
+       ``.ci/run`` was not run again on it.
    * - Formal run time
      - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
        139 minutes of processor time in the CI run of revision ``a57d757`` (Formal

@@ -74,10 +74,12 @@ stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
-make keeps going past a failure to report each step. On revision ``eb40b94`` (the
-RTL of release 1.1) the whole run passed in 5,907 s on eight cores shared with other
-work, with 429 minutes of processor time. The proof and mutant steps finished after
-4,534 s, and the test and coverage steps last, on their full-size runs.
+make keeps going past a failure to report each step. On revision ``a57d757`` (the
+RTL of release 1.2) the run took 5,509 s on eight cores shared with other work, with
+500 minutes of processor time. The proof, mutant, lint and elab steps passed after
+3,548 s, and the test step last, after 5,502 s, on the full-size ``random_kinds``
+run. Its coverage step failed on six cover points missing from the list (see below
+and the known issues).
 
 Beyond the listed seeds, 148 runs of the random and mixed tests with other seeds
 were made at the layout size on the release 1.1 RTL (``random_kinds``, ``random``,
@@ -1591,8 +1593,10 @@ the tallies of the full-size runs of ``order_queue_full`` and ``same_end_all`` a
 ``tready_ends`` and the three of ``budget_backlog`` and ``budget_own_replay`` were
 listed later. Their hits are those of the layout-size runs that their rows name,
 which are listed as known failures and whose tallies still count. The CI coverage
-step of revision ``eb40b94``, with every full-size line of the run list, reached all
-277 points over 124 runs. A row of more than twelve points gives their number and
+step of revision ``eb40b94`` reached all 277 points then listed over 124 runs. Over
+the 140 runs of the CI run of revision ``a57d757``, the list of revision ``8dcdb9f``
+is reached in full, 283 of 283 points, by the same report (``cover_report.py``) run
+on that run's logs. A row of more than twelve points gives their number and
 range.
 
 .. list-table::
@@ -1897,12 +1901,14 @@ part of this measurement, so the whole coverage step was not run end to end. The
 runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
 of processor time.
 
-The CI run of revision ``eb40b94``, whose RTL is that of ``63e1767``, ran the whole
-coverage step end to end, full-size lines included. Every run passed except those
-listed as known failures, whose data is counted. Together they reach 917 of 920
-line points (99.7%) and 1,539 of 1,542 branch points (99.8%), the unit tests alone
-reach 910 of 919 (99.0%) and 1,520 of 1,540 (98.7%), and all 277 cover points are
-reached over 124 runs (``make coverage``).
+The CI run of revision ``a57d757`` ran the whole coverage step end to end,
+full-size lines included. Every run passed except those listed as known failures,
+whose data is counted. Together they reach 928 of 931 line points (99.7%) and 1,601
+of 1,606 branch points (99.7%), and the unit tests alone reach 918 of 930 (98.7%)
+and 1,572 of 1,604 (98.0%) (``make coverage``). The points left are two branch arms
+of the read-ahead entries (``bw_ost_ahead``) and one line of the indicative job
+(``bw_unx_ind_job``), among others. The step failed on the cover point list only,
+as said above.
 
 Synthesized netlist
 ===================
