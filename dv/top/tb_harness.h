@@ -326,6 +326,13 @@ void add_reset_tests(std::map<std::string, TestFn>& registry);
 void add_export_rate_tests(std::map<std::string, TestFn>& registry);
 void add_shapes_tests(std::map<std::string, TestFn>& registry);
 // Share of CO and IO orders, and of volatility auctions, in the random tests with classes
+// Sustained interval between events over the middle 80% of them, the reading of the
+// allocation rate target; needs more than 10 events
+inline double middle_interval(const std::vector<uint64_t>& cycles) {
+  size_t low = cycles.size() / 10;
+  size_t high = cycles.size() - 1 - cycles.size() / 10;
+  return double(cycles[high] - cycles[low]) / double(high - low);
+}
 bw::ClassMix kinds_mix();
 bool run_case_file(Harness& h, const std::string& path);
 

@@ -543,9 +543,7 @@ void alloc_rate_case(Harness& h, int instrument, int levels) {
   h.check(cycles.size() == size_t(2 * per_side), "every order filled");
   if (cycles.size() > 10) {
     // The sustained rate is taken over the middle 80% of the reports
-    size_t low = cycles.size() / 10;
-    size_t high = cycles.size() - 1 - cycles.size() / 10;
-    double interval = double(cycles[high] - cycles[low]) / double(high - low);
+    double interval = middle_interval(cycles);
     double overall = double(cycles.back() - cycles.front()) / double(cycles.size() - 1);
     char text[200];
     std::snprintf(text, sizeof text,

@@ -617,9 +617,7 @@ double rate_of(Harness& h, size_t expected, const char* what) {
   h.check(cycles.size() == expected, std::string(what) + ": " + std::to_string(cycles.size()) +
                                          " execution reports, expected " + std::to_string(expected));
   if (cycles.size() <= 10) return 0.0;
-  size_t low = cycles.size() / 10;
-  size_t high = cycles.size() - 1 - cycles.size() / 10;
-  double interval = double(cycles[high] - cycles[low]) / double(high - low);
+  double interval = middle_interval(cycles);
   double overall = double(cycles.back() - cycles.front()) / double(cycles.size() - 1);
   char text[240];
   std::snprintf(text, sizeof text,
