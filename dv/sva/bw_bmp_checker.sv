@@ -23,6 +23,11 @@ module bw_bmp_checker (
     input logic walk_buy_held_agrees,
     input logic walk_buy_found_cached,
     input logic walk_buy_found_set,
+    input logic walk_buy_main_read,
+    input logic walk_buy_next_cached,
+    input logic walk_buy_next_agrees,
+    input logic walk_buy_promote,
+    input logic walk_buy_next_empty,
     input logic walk_sell_req_valid,
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
@@ -35,6 +40,11 @@ module bw_bmp_checker (
     input logic walk_sell_held_agrees,
     input logic walk_sell_found_cached,
     input logic walk_sell_found_set,
+    input logic walk_sell_main_read,
+    input logic walk_sell_next_cached,
+    input logic walk_sell_next_agrees,
+    input logic walk_sell_promote,
+    input logic walk_sell_next_empty,
     input logic scan_data_valid,
     input logic fill_pending,
     input logic cache_valid,
@@ -82,25 +92,46 @@ module bw_bmp_checker (
   a_scan_response :
   assert property (scan_rsp_valid |-> $past(scan_req_valid, 2));
 
-  // One response per accepted search
-  a_walk_buy_busy :
-  assert property (walk_buy_fire |=> walk_buy_busy);
-  a_walk_buy_response :
-  assert property (walk_buy_rsp_valid |-> $past(walk_buy_busy) && !walk_buy_busy);
-  a_walk_sell_busy :
-  assert property (walk_sell_fire |=> walk_sell_busy);
-  a_walk_sell_response :
-  assert property (walk_sell_rsp_valid |-> $past(walk_sell_busy) && !walk_sell_busy);
+  // One response per accepted search, in the next cycle for a continued one and after the
+  // walker's own states otherwise
+  logic buy_open;
+  logic sell_open;
 
-  // Count row reads per search: the start row and at most one more
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buy_open  <= 1'b0;
+      sell_open <= 1'b0;
+    end else begin
+      buy_open  <= walk_buy_fire || (buy_open && !walk_buy_rsp_valid);
+      sell_open <= walk_sell_fire || (sell_open && !walk_sell_rsp_valid);
+    end
+  end
+
+  a_walk_buy_busy :
+  assert property (walk_buy_fire |=> walk_buy_busy || walk_buy_rsp_valid);
+  a_walk_buy_response :
+  assert property (walk_buy_rsp_valid |-> buy_open && !walk_buy_busy);
+  a_walk_buy_one :
+  assert property (walk_buy_fire |-> !buy_open || walk_buy_rsp_valid);
+  a_walk_sell_busy :
+  assert property (walk_sell_fire |=> walk_sell_busy || walk_sell_rsp_valid);
+  a_walk_sell_response :
+  assert property (walk_sell_rsp_valid |-> sell_open && !walk_sell_busy);
+  a_walk_sell_one :
+  assert property (walk_sell_fire |-> !sell_open || walk_sell_rsp_valid);
+
+  // Count row reads per search: the start row and at most one more, besides the rows read
+  // ahead
   logic [1:0] buy_reads;
   logic [1:0] sell_reads;
 
   always @(posedge clk) begin
     if (!rst_n || walk_buy_fire) buy_reads <= 2'd0;
-    else if (walk_buy_grant && buy_reads != 2'd3) buy_reads <= buy_reads + 2'd1;
+    else if (walk_buy_grant && walk_buy_main_read && buy_reads != 2'd3)
+      buy_reads <= buy_reads + 2'd1;
     if (!rst_n || walk_sell_fire) sell_reads <= 2'd0;
-    else if (walk_sell_grant && sell_reads != 2'd3) sell_reads <= sell_reads + 2'd1;
+    else if (walk_sell_grant && walk_sell_main_read && sell_reads != 2'd3)
+      sell_reads <= sell_reads + 2'd1;
   end
 
   a_walk_buy_reads :
@@ -119,6 +150,16 @@ module bw_bmp_checker (
   assert property (walk_buy_held_cached |-> walk_buy_held_agrees);
   a_walk_sell_held :
   assert property (walk_sell_held_cached |-> walk_sell_held_agrees);
+
+  // A row read ahead matches the cached copy of that row, and is never empty when answered from
+  a_walk_buy_next :
+  assert property (walk_buy_next_cached |-> walk_buy_next_agrees);
+  a_walk_sell_next :
+  assert property (walk_sell_next_cached |-> walk_sell_next_agrees);
+  a_walk_buy_promote :
+  assert property (walk_buy_promote |-> !walk_buy_next_empty);
+  a_walk_sell_promote :
+  assert property (walk_sell_promote |-> !walk_sell_next_empty);
 
   // Row data never arrives while a fill is pending
   a_scan_data_no_fill :
@@ -168,6 +209,14 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
                            (cache_addr_reg == {u_walk_buy.instr_reg[INDEX_W-1:0],
                                                walk_buy_rsp_tick[`BW_TICK_W-1:BIT_W]})),
     .walk_buy_found_set(cache_data_reg[{u_walk_buy.plane_reg, walk_buy_rsp_tick[BIT_W-1:0]}]),
+    .walk_buy_main_read(u_walk_buy.main_read),
+    .walk_buy_next_cached(u_walk_buy.next_valid_reg && cache_valid_reg && !fill_pending_reg &&
+                          (cache_addr_reg == {u_walk_buy.instr_reg[INDEX_W-1:0], u_walk_buy.next_row_reg})),
+    .walk_buy_next_agrees(u_walk_buy.next_word_reg == plane_word(
+        cache_data_reg, u_walk_buy.plane_reg
+    )),
+    .walk_buy_promote(u_walk_buy.promote),
+    .walk_buy_next_empty(u_walk_buy.next_word_reg == '0),
     .walk_sell_req_valid(walk_sell_req_valid),
     .walk_sell_req_ready(walk_sell_req_ready),
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
@@ -185,6 +234,14 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
                             (cache_addr_reg == {u_walk_sell.instr_reg[INDEX_W-1:0],
                                                 walk_sell_rsp_tick[`BW_TICK_W-1:BIT_W]})),
     .walk_sell_found_set(cache_data_reg[{u_walk_sell.plane_reg, walk_sell_rsp_tick[BIT_W-1:0]}]),
+    .walk_sell_main_read(u_walk_sell.main_read),
+    .walk_sell_next_cached(u_walk_sell.next_valid_reg && cache_valid_reg && !fill_pending_reg &&
+                          (cache_addr_reg == {u_walk_sell.instr_reg[INDEX_W-1:0], u_walk_sell.next_row_reg})),
+    .walk_sell_next_agrees(u_walk_sell.next_word_reg == plane_word(
+        cache_data_reg, u_walk_sell.plane_reg
+    )),
+    .walk_sell_promote(u_walk_sell.promote),
+    .walk_sell_next_empty(u_walk_sell.next_word_reg == '0),
     .scan_data_valid(scan_data_valid_reg),
     .fill_pending(fill_pending_reg),
     .cache_valid(cache_valid_reg),

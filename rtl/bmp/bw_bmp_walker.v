@@ -114,6 +114,13 @@ module bw_bmp_walker (
   reg rsp_found_next;
   reg [`BW_TICK_W-1:0] rsp_tick_reg;
   reg [`BW_TICK_W-1:0] rsp_tick_next;
+  reg cont_valid_reg;
+  reg next_valid_reg;
+  reg [ROW_W-1:0] next_row_reg;
+  reg [WORD_BITS-1:0] next_word_reg;
+  reg [WORD_BITS-1:0] next_word_next;
+  reg ahead_data_reg;
+  reg promote;
 
   wire req_fire = req_valid && req_ready;
   wire [PLANE_W-1:0] req_plane = {req_io, req_side};
@@ -124,17 +131,7 @@ module bw_bmp_walker (
 
   assign req_ready = init_done && (state_reg == ST_IDLE);
   wire busy = (state_reg != ST_IDLE);
-  assign rd_request = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
-  assign rd_instrument = instr_reg;
-  assign rd_row = row_reg;
-  assign plane = plane_reg;
-
-  // Hold off an engine change that a running search could see, and any change while it reads
-  // A change behind the start tick or in another plane cannot alter the result, so it goes ahead.
-  wire change_in_range = (change_instrument == instr_reg) && (change_plane == plane_reg) &&
-                         (down_reg ? (change_tick <= start_tick_reg) :
-                                     (change_tick >= start_tick_reg));
-  assign change_blocked = rd_request || (busy && change_in_range);
+  wire main_read = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
 
   // Mask the start row towards the search direction
   wire [WORD_BITS-1:0] up_mask = {WORD_BITS{1'b1}} << bit_reg;
@@ -150,15 +147,50 @@ module bw_bmp_walker (
   wire [BIT_W-1:0] start_pick = down_reg ? highest_bit(start_bits) : lowest_bit(start_bits);
   wire [BIT_W-1:0] next_pick = down_reg ? highest_bit(word_reg) : lowest_bit(word_reg);
 
+  // The next non-empty row, read ahead into its own word
+  // The word counts only while the summary still names its row as the next one, and it is
+  // never empty then but for a clear whose fill has yet to reach the summary.
+  wire ahead_ready = next_valid_reg && (next_row_reg == later_pick) && (|next_word_reg);
+  wire [BIT_W-1:0] ahead_pick = down_reg ? highest_bit(next_word_reg) : lowest_bit(next_word_reg);
+
+  // Continue a search from the tick after the last one found while idle: the held row past
+  // that tick, then the row read ahead, answer in the next cycle. A row read ahead that the
+  // summary no longer names, or a search past the band's ends, takes the path below.
+  wire [`BW_TICK_W-1:0] cont_tick = down_reg ? rsp_tick_reg - 1'b1 : rsp_tick_reg + 1'b1;
+  wire [BIT_W-1:0] found_bit = rsp_tick_reg[BIT_W-1:0];
+  wire [WORD_BITS-1:0] cont_mask = down_reg ? ~({WORD_BITS{1'b1}} << found_bit) :
+      (({WORD_BITS{1'b1}} << found_bit) << 1);
+  wire [WORD_BITS-1:0] cont_bits = word_reg & cont_mask;
+  wire [BIT_W-1:0] cont_pick = down_reg ? highest_bit(cont_bits) : lowest_bit(cont_bits);
+  wire cont_match = cont_valid_reg && held_valid_reg && (req_instrument == instr_reg) &&
+      (req_plane == plane_reg) && (req_down == down_reg) && (req_tick == cont_tick);
+  wire cont_answer = (|cont_bits) || (~|later_rows) || ahead_ready;
+  wire fast = cont_match && cont_answer;
+
   always @* begin
     state_next = state_reg;
     row_next = row_reg;
+    promote = 1'b0;
     rsp_valid_next = 1'b0;
     rsp_found_next = rsp_found_reg;
     rsp_tick_next = rsp_tick_reg;
     case (state_reg)
       ST_IDLE: begin
-        if (req_fire) begin
+        if (req_fire && fast) begin
+          rsp_valid_next = 1'b1;
+          if (|cont_bits) begin
+            rsp_found_next = 1'b1;
+            rsp_tick_next  = {row_reg, cont_pick};
+          end else if (|later_rows) begin
+            promote = 1'b1;
+            row_next = next_row_reg;
+            rsp_found_next = 1'b1;
+            rsp_tick_next = {next_row_reg, ahead_pick};
+          end else begin
+            rsp_found_next = 1'b0;
+            rsp_tick_next  = {`BW_TICK_W{1'b0}};
+          end
+        end else if (req_fire) begin
           state_next = held_hit ? ST_EVAL_START : ST_READ_START;
           row_next   = req_tick[`BW_TICK_W-1:BIT_W];
         end
@@ -175,6 +207,16 @@ module bw_bmp_walker (
           rsp_valid_next = 1'b1;
           rsp_found_next = 1'b1;
           rsp_tick_next = {row_reg, start_pick};
+        end else if (ahead_ready) begin
+          state_next = ST_IDLE;
+          promote = 1'b1;
+          row_next = next_row_reg;
+          rsp_valid_next = 1'b1;
+          rsp_found_next = 1'b1;
+          rsp_tick_next = {next_row_reg, ahead_pick};
+        end else if (ahead_data_reg && (next_row_reg == later_pick)) begin
+          // Wait a cycle for the row already being read ahead
+          state_next = ST_EVAL_START;
         end else if (|later_rows) begin
           state_next = ST_READ_NEXT;
           row_next   = later_pick;
@@ -205,13 +247,34 @@ module bw_bmp_walker (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      rsp_valid_reg <= 1'b0;
+      state_reg      <= ST_IDLE;
+      rsp_valid_reg  <= 1'b0;
+      cont_valid_reg <= 1'b0;
     end else begin
       state_reg     <= state_next;
       rsp_valid_reg <= rsp_valid_next;
+      // A found tick short of the band's end can be continued from
+      if (rsp_valid_next)
+        cont_valid_reg <= rsp_found_next &&
+            (down_reg ? (rsp_tick_next != {`BW_TICK_W{1'b0}}) : (rsp_tick_next != {`BW_TICK_W{1'b1}}));
+      else if (req_fire) cont_valid_reg <= 1'b0;
     end
   end
+
+  // Read the next non-empty row ahead while idle after a tick found, once per row
+  wire ahead_request = (state_reg == ST_IDLE) && cont_valid_reg && held_valid_reg && !ahead_data_reg &&
+      (|later_rows) && !(next_valid_reg && (next_row_reg == later_pick));
+  assign rd_request = main_read || ahead_request;
+  assign rd_instrument = instr_reg;
+  assign rd_row = main_read ? row_reg : later_pick;
+  assign plane = plane_reg;
+
+  // Hold off an engine change that a running search could see, and any change while it reads
+  // A change behind the start tick or in another plane cannot alter the result, so it goes ahead.
+  wire change_in_range = (change_instrument == instr_reg) && (change_plane == plane_reg) &&
+                         (down_reg ? (change_tick <= start_tick_reg) :
+                                     (change_tick >= start_tick_reg));
+  assign change_blocked = rd_request || (busy && change_in_range);
 
   // Keep the held row equal to the bitmap
   // The word captured from the RAM misses an engine change accepted in the same cycle, and a
@@ -220,24 +283,45 @@ module bw_bmp_walker (
   wire [WORD_BITS-1:0] captured = row_data[plane_reg*WORD_BITS+:WORD_BITS];
   wire [WORD_BITS-1:0] word_base = capture ? captured : word_reg;
   wire [WORD_BITS-1:0] change_onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << change_tick[BIT_W-1:0];
-  wire snoop = change_valid && (capture || held_valid_reg) && (change_instrument == instr_reg) &&
-      (change_plane == plane_reg) && (change_tick[`BW_TICK_W-1:BIT_W] == row_reg);
+  wire change_here = change_valid && (change_instrument == instr_reg) && (change_plane == plane_reg);
+  wire snoop = change_here && (capture || held_valid_reg) &&
+      (change_tick[`BW_TICK_W-1:BIT_W] == row_reg);
 
   always @* begin
     word_next = word_base;
     if (snoop) word_next = change_set ? (word_base | change_onehot) : (word_base & ~change_onehot);
   end
 
-  // Drop the held row whenever another row is about to be read
-  wire read_next = (state_next == ST_READ_START) || (state_next == ST_READ_NEXT);
+  // Keep the row read ahead equal to the bitmap in the same way
+  wire [WORD_BITS-1:0] next_base = ahead_data_reg ? captured : next_word_reg;
+  wire snoop_next = change_here && (ahead_data_reg || next_valid_reg) &&
+      (change_tick[`BW_TICK_W-1:BIT_W] == next_row_reg);
 
-  always @(posedge clk) begin
-    if (!rst_n) held_valid_reg <= 1'b0;
-    else if (read_next) held_valid_reg <= 1'b0;
-    else if (capture) held_valid_reg <= 1'b1;
+  always @* begin
+    next_word_next = next_base;
+    if (snoop_next)
+      next_word_next = change_set ? (next_base | change_onehot) : (next_base & ~change_onehot);
   end
 
-  // Latch the request and the row word
+  // Drop the held row and the row read ahead whenever another row is about to be read
+  wire read_next = (state_next == ST_READ_START) || (state_next == ST_READ_NEXT);
+  wire ahead_grant = ahead_request && rd_grant && !main_read;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+      next_valid_reg <= 1'b0;
+      ahead_data_reg <= 1'b0;
+    end else begin
+      if (read_next) held_valid_reg <= 1'b0;
+      else if (capture) held_valid_reg <= 1'b1;
+      ahead_data_reg <= ahead_grant && !read_next;
+      if (read_next || promote || ahead_grant) next_valid_reg <= 1'b0;
+      else if (ahead_data_reg) next_valid_reg <= 1'b1;
+    end
+  end
+
+  // Latch the request, the row words and the row read ahead
   always @(posedge clk) begin
     row_reg       <= row_next;
     rsp_found_reg <= rsp_found_next;
@@ -249,7 +333,10 @@ module bw_bmp_walker (
       bit_reg <= req_tick[BIT_W-1:0];
       start_tick_reg <= req_tick;
     end
-    if (capture || snoop) word_reg <= word_next;
+    if (promote) word_reg <= next_word_next;
+    else if (capture || snoop) word_reg <= word_next;
+    if (ahead_grant) next_row_reg <= later_pick;
+    if (ahead_data_reg || snoop_next) next_word_reg <= next_word_next;
   end
 
   assign rsp_valid = rsp_valid_reg;
