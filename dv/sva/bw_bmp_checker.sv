@@ -28,6 +28,8 @@ module bw_bmp_checker (
     input logic walk_buy_next_agrees,
     input logic walk_buy_promote,
     input logic walk_buy_next_empty,
+    input logic walk_buy_change_clear,
+    input logic walk_buy_fast,
     input logic walk_sell_req_valid,
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
@@ -45,6 +47,8 @@ module bw_bmp_checker (
     input logic walk_sell_next_agrees,
     input logic walk_sell_promote,
     input logic walk_sell_next_empty,
+    input logic walk_sell_change_clear,
+    input logic walk_sell_fast,
     input logic scan_data_valid,
     input logic fill_pending,
     input logic cache_valid,
@@ -81,8 +85,15 @@ module bw_bmp_checker (
   a_low_scan_last :
   assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
   a_walker_priority :
-  assert property ((walk_buy_req_valid || walk_sell_req_valid || walk_buy_blocks ||
+  assert property ((walk_buy_req_valid && !walk_buy_change_clear ||
+                    walk_sell_req_valid && !walk_sell_change_clear || walk_buy_blocks ||
                     walk_sell_blocks) |-> !eng_req_ready);
+
+  // A change that meets a continued search lies behind the tick that search continues from
+  a_walk_buy_behind :
+  assert property (eng_fire && walk_buy_fire && walk_buy_fast |-> walk_buy_change_clear);
+  a_walk_sell_behind :
+  assert property (eng_fire && walk_sell_fire && walk_sell_fast |-> walk_sell_change_clear);
   a_one_walker_read :
   assert property (!(walk_buy_grant && walk_sell_grant));
 
@@ -217,6 +228,8 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     )),
     .walk_buy_promote(u_walk_buy.promote),
     .walk_buy_next_empty(u_walk_buy.next_word_reg == '0),
+    .walk_buy_change_clear(walk_buy_change_clear),
+    .walk_buy_fast(u_walk_buy.fast),
     .walk_sell_req_valid(walk_sell_req_valid),
     .walk_sell_req_ready(walk_sell_req_ready),
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
@@ -242,6 +255,8 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     )),
     .walk_sell_promote(u_walk_sell.promote),
     .walk_sell_next_empty(u_walk_sell.next_word_reg == '0),
+    .walk_sell_change_clear(walk_sell_change_clear),
+    .walk_sell_fast(u_walk_sell.fast),
     .scan_data_valid(scan_data_valid_reg),
     .fill_pending(fill_pending_reg),
     .cache_valid(cache_valid_reg),

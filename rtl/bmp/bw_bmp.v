@@ -145,11 +145,13 @@ module bw_bmp #(
   wire [ROW_W-1:0] walk_buy_rd_row;
   wire [PLANE_W-1:0] walk_buy_plane;
   wire walk_buy_blocks;
+  wire walk_buy_change_clear;
   wire walk_sell_rd_request;
   wire [`BW_INSTR_W-1:0] walk_sell_rd_instrument;
   wire [ROW_W-1:0] walk_sell_rd_row;
   wire [PLANE_W-1:0] walk_sell_plane;
   wire walk_sell_blocks;
+  wire walk_sell_change_clear;
   wire [ROW_DATA_W-1:0] row_forward;
 
   // Decode the engine request
@@ -168,11 +170,14 @@ module bw_bmp #(
   wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
   wire eng_row_empty = ~|eng_occupancy;
 
-  // Engine waits for scans, new searches, searches it could disturb, a fill and a write-back
+  // Engine waits for scans, new searches it could disturb, running searches it could disturb, a
+  // fill and a write-back
   wire scan_high = scan_req_valid && !scan_req_low;
-  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_req_valid &&
-                         !walk_sell_req_valid && !walk_buy_blocks && !walk_sell_blocks &&
-                         !fill_pending_reg && !wb_valid_reg;
+  assign eng_req_ready = init_done_reg && !scan_high &&
+                         !(walk_buy_req_valid && !walk_buy_change_clear) &&
+                         !(walk_sell_req_valid && !walk_sell_change_clear) &&
+                         !walk_buy_blocks && !walk_sell_blocks && !fill_pending_reg &&
+                         !wb_valid_reg;
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire eng_local = eng_fire && (eng_hit || eng_row_empty);
@@ -425,7 +430,8 @@ module bw_bmp #(
       .change_instrument(eng_req_instrument),
       .change_plane     (eng_plane),
       .change_tick      (eng_req_tick),
-      .change_blocked   (walk_buy_blocks)
+      .change_blocked   (walk_buy_blocks),
+      .change_clear     (walk_buy_change_clear)
   );
 
   bw_bmp_walker u_walk_sell (
@@ -454,7 +460,8 @@ module bw_bmp #(
       .change_instrument(eng_req_instrument),
       .change_plane     (eng_plane),
       .change_tick      (eng_req_tick),
-      .change_blocked   (walk_sell_blocks)
+      .change_blocked   (walk_sell_blocks),
+      .change_clear     (walk_sell_change_clear)
   );
 
 endmodule

@@ -28,7 +28,8 @@ module bw_bmp_walker (
     input  wire [       `BW_INSTR_W-1:0] change_instrument,
     input  wire [   `BW_BMP_PLANE_W-1:0] change_plane,
     input  wire [        `BW_TICK_W-1:0] change_tick,
-    output wire                          change_blocked
+    output wire                          change_blocked,
+    output wire                          change_clear
 );
 
   localparam integer WORD_BITS = `BW_WORD_BITS;
@@ -275,6 +276,11 @@ module bw_bmp_walker (
                          (down_reg ? (change_tick <= start_tick_reg) :
                                      (change_tick >= start_tick_reg));
   assign change_blocked = rd_request || (busy && change_in_range);
+
+  // Let an engine change meet a new search that it cannot alter, because the change then lies
+  // behind the search's start tick or in another plane, and the search reads after it
+  assign change_clear = (change_instrument != req_instrument) || (change_plane != req_plane) ||
+      (req_down ? (change_tick > req_tick) : (change_tick < req_tick));
 
   // Keep the held row equal to the bitmap
   // The word captured from the RAM misses an engine change accepted in the same cycle, and a

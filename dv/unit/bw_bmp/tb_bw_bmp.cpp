@@ -143,6 +143,7 @@ struct Coverage {
   int io_searches = 0;
   int io_changes = 0;
   int other_plane_changes = 0;
+  int changes_beside_search = 0;
   int mixed_rows = 0;
   void Clear() { *this = Coverage(); }
 };
@@ -533,7 +534,21 @@ class Bench {
         if (in_range && e.plane != change_plane && t / kRowBits == e.start / kRowBits) other_plane = true;
       }
     }
-    if (dut_->eng_req_ready && (!init || scan || wv[0] || wv[1] || disturbs)) {
+    // A new search lets a change go ahead only where the change cannot alter its result
+    bool search_disturbed = false;
+    for (int w = 0; w < 2; ++w) {
+      if (!wv[w]) continue;
+      const int i = w ? dut_->walk_sell_req_instrument : dut_->walk_buy_req_instrument;
+      const int plane = 2 * (w ? dut_->walk_sell_req_io : dut_->walk_buy_req_io) +
+                        (w ? dut_->walk_sell_req_side : dut_->walk_buy_req_side);
+      const int start = w ? dut_->walk_sell_req_tick : dut_->walk_buy_req_tick;
+      const bool down = w ? dut_->walk_sell_req_down : dut_->walk_buy_req_down;
+      const int t = dut_->eng_req_tick;
+      if (i == dut_->eng_req_instrument && plane == change_plane && (down ? t <= start : t >= start))
+        search_disturbed = true;
+    }
+    if (dut_->eng_req_valid && dut_->eng_req_ready && (wv[0] || wv[1])) ++coverage_.changes_beside_search;
+    if (dut_->eng_req_ready && (!init || scan || search_disturbed || disturbs)) {
       Error("engine ready while a scan or walker has priority");
     }
     if (dut_->eng_req_valid && dut_->eng_req_ready && searching) ++coverage_.changes_during_search;
@@ -741,6 +756,7 @@ int main(int argc, char** argv) {
       require(c.io_changes > 0, "IO plane changes");
       require(c.io_searches > 0, "IO plane searches");
       require(c.other_plane_changes > 0, "change in another plane of a searched row, let through");
+      require(c.changes_beside_search > 0, "change behind a new search, taken beside it");
       require(c.mixed_rows > 0, "scan of a row with bits in more than one plane");
       require(c.next_row_found > 0, "search ending in a later row");
       bench.SweepAll(kInstruments);
