@@ -161,6 +161,10 @@ void test_export_rate(Harness& h) {
   measure(level_book("twelve orders a level again, on freed handles", 240, 12));
   measure(random_book(h));
 
+  // Mirror of the buys on every third band index, measured last so that the books
+  // above keep their handles and seed draws
+  measure(side_book("240 sells alone on every third band index, no buys", kSell, 240, 3));
+
   // Check every book's figure, so that one miss does not hide the others
   std::string missed;
   std::printf("export rate by book (cycles per export message, target 2):\n");
