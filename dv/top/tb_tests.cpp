@@ -846,6 +846,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_record_rate_tests(registry);
     add_reset_tests(registry);
     add_export_rate_tests(registry);
+    add_export_shapes_tests(registry);
     add_shapes_tests(registry);
   }
   return registry;
