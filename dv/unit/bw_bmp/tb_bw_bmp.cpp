@@ -290,6 +290,62 @@ class Bench {
     mix_ = saved;
   }
 
+  // Offer one engine change alone, then one search in the cycle after the change is accepted
+  void ChangeThenWalk(int walker, int instrument, int plane, int tick, bool set, const WalkOrder& order) {
+    Mix saved = mix_;
+    Mix quiet;
+    quiet.new_requests = false;
+    mix_ = quiet;
+    change_list_.push_back({instrument, plane, tick, set});
+    int guard = 0;
+    while (!change_list_.empty() || engine_hold_) {
+      Step();
+      if (++guard > 1000) {
+        Error("engine change never accepted");
+        break;
+      }
+    }
+    walk_orders_[walker].push_back(order);
+    guard = 0;
+    while (!walk_orders_[walker].empty() || walk_hold_[walker] || !walk_expect_[walker].empty()) {
+      Step();
+      if (++guard > 1000) {
+        Error("search after the change never finished");
+        break;
+      }
+    }
+    mix_ = saved;
+  }
+
+  // Search from a start tick, then continue from each tick found in the cycle of its
+  // response, as the allocation walker does, until a search finds nothing or a set
+  // number of answers is seen. Returns the average cycles between answers after the first.
+  double Chase(int walker, const WalkOrder& start, int levels) {
+    Mix saved = mix_;
+    Mix quiet;
+    quiet.new_requests = false;
+    mix_ = quiet;
+    Drain();
+    chase_walker_ = walker;
+    chase_left_ = levels;
+    chase_answers_ = 0;
+    walk_orders_[walker].push_back(start);
+    int guard = 0;
+    while (chase_left_ > 0 || !walk_orders_[walker].empty() || walk_hold_[walker] || !walk_expect_[walker].empty()) {
+      Step();
+      if (++guard > 100000) {
+        Error("chase never finished");
+        break;
+      }
+    }
+    chase_walker_ = -1;
+    const int answers = chase_answers_;
+    chase_answers_ = 0;
+    mix_ = saved;
+    if (answers < 2) return 0.0;
+    return double(chase_last_ - chase_first_) / (answers - 1);
+  }
+
   const LastWalkView& last_walk(int w) const { return last_view_[w]; }
 
   void Step() {
@@ -356,7 +412,23 @@ class Bench {
       }
     }
     for (int w = 0; w < 2; ++w) {
-      if (!walk_hold_[w] && walk_expect_[w].empty() && init && !walk_orders_[w].empty()) {
+      const bool rsp_now = w ? dut_->walk_sell_rsp_valid : dut_->walk_buy_rsp_valid;
+      if (w == chase_walker_ && chase_left_ > 0 && !walk_hold_[w] && walk_expect_[w].size() == 1 && rsp_now) {
+        // Continue from the tick answered in this cycle
+        const bool found = w ? dut_->walk_sell_rsp_found : dut_->walk_buy_rsp_found;
+        const int tick = w ? dut_->walk_sell_rsp_tick : dut_->walk_buy_rsp_tick;
+        const WalkExpect& e = walk_expect_[w].front();
+        const int after = e.down ? tick - 1 : tick + 1;
+        --chase_left_;
+        if (chase_answers_++ == 0) chase_first_ = cycle_;
+        chase_last_ = cycle_;
+        if (found && chase_left_ > 0 && after >= 0 && after < kTicks) {
+          walk_hold_[w] = true;
+          SetWalk(w, e.instrument, e.plane, after, e.down);
+        } else {
+          chase_left_ = 0;
+        }
+      } else if (!walk_hold_[w] && walk_expect_[w].empty() && init && !walk_orders_[w].empty()) {
         const WalkOrder o = walk_orders_[w].front();
         walk_orders_[w].pop_front();
         walk_hold_[w] = true;
@@ -618,6 +690,11 @@ class Bench {
   Change last_change_{0, 0, 0, false};
   uint64_t last_change_cycle_ = 0;
   bool offer_during_init_ = false;
+  int chase_walker_ = -1;
+  int chase_left_ = 0;
+  int chase_answers_ = 0;
+  uint64_t chase_first_ = 0;
+  uint64_t chase_last_ = 0;
   uint64_t cycle_ = 0;
   int errors_ = 0;
   bool assertion_seen_ = false;
@@ -825,6 +902,75 @@ int main(int argc, char** argv) {
       bench.Reset(1);
       bench.Run(2000);
       bench.Drain();
+    });
+
+    bench.RunCase("a set waiting for its fill, then a continued search past the held row", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // Buys at 130 and 650 and a sell in row 5, so that a buy set in row 5 misses the
+      // cache and fills; the continued search from 131 comes in the cycle after that set
+      constexpr int kInstrument = 120;
+      bench.Apply({{0, 130}, {0, 650}, {1, 330}}, kInstrument, true);
+      bench.Apply({{0, 0}}, kInstrument + 4, true);
+      bench.Walk(0, {{kInstrument, 0, 128, false}});
+      bench.Run(4);
+      bench.ChangeThenWalk(0, kInstrument, 0, 320, true, {kInstrument, 0, 131, false});
+      std::printf("  search from 131: %s %d after %llu cycles, 320 expected\n",
+                  bench.last_walk(0).found ? "found" : "nothing", bench.last_walk(0).tick,
+                  (unsigned long long)bench.last_walk(0).cycles);
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("a set waiting for its fill, then a continued search with no row beyond", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      constexpr int kInstrument = 121;
+      bench.Apply({{0, 130}, {1, 330}}, kInstrument, true);
+      bench.Apply({{0, 64}}, kInstrument + 4, true);
+      bench.Walk(0, {{kInstrument, 0, 128, false}});
+      bench.Run(4);
+      bench.ChangeThenWalk(0, kInstrument, 0, 320, true, {kInstrument, 0, 131, false});
+      std::printf("  search from 131: %s %d after %llu cycles, 320 expected\n",
+                  bench.last_walk(0).found ? "found" : "nothing", bench.last_walk(0).tick,
+                  (unsigned long long)bench.last_walk(0).cycles);
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("a search up from the held row after a search down read row 0 ahead", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // Buys at 5 and 200 only; nothing lies at or above 201
+      constexpr int kInstrument = 122;
+      bench.Apply({{0, 5}, {0, 200}}, kInstrument, true);
+      bench.Walk(0, {{kInstrument, 0, 255, true}});
+      bench.Run(4);
+      bench.Walk(0, {{kInstrument, 0, 201, false}});
+      std::printf("  search up from 201: %s %d, nothing expected\n", bench.last_walk(0).found ? "found" : "nothing",
+                  bench.last_walk(0).tick);
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("continued searches through one level per row", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // The allocation walker continues in the cycle of each answer, and the export
+      // takes a level of one order every 2 cycles
+      constexpr int kInstrument = 123;
+      const int offsets[3] = {10, 63, 0};
+      for (int offset : offsets) {
+        std::vector<std::pair<int, int>> bits;
+        for (int r = 0; r < kRows; ++r) bits.push_back({0, r * kRowBits + offset});
+        bench.Apply(bits, kInstrument, true);
+        const double down = bench.Chase(0, {kInstrument, 0, kTicks - 1, true}, kRows);
+        const double up = bench.Chase(0, {kInstrument, 0, 0, false}, kRows);
+        std::printf("  level at bit %d of every row: %.2f cycles a level down, %.2f up\n", offset, down, up);
+        if (down > 2.0 || up > 2.0) bench.Error("continued searches slower than one level every 2 cycles");
+        bench.Apply(bits, kInstrument, false);
+      }
     });
   } catch (const std::exception& e) {
     bench.Stop(e.what());
