@@ -303,6 +303,11 @@ module bw_bmp #(
     sum_sell_reg[walk_sell_index],
     sum_buy_reg[walk_sell_index]
   };
+  // Flag a pending fill of a walker's own instrument and plane, whose summary bit is not yet set
+  wire walk_buy_stale = fill_pending_reg && (cache_addr_reg[ADDR_W-1:ROW_W] == walk_buy_index) &&
+      (fill_plane_reg == walk_buy_plane);
+  wire walk_sell_stale = fill_pending_reg && (cache_addr_reg[ADDR_W-1:ROW_W] == walk_sell_index) &&
+      (fill_plane_reg == walk_sell_plane);
   wire [ROWS-1:0] walk_buy_summary = plane_summary(walk_buy_sums, walk_buy_plane);
   wire [ROWS-1:0] walk_sell_summary = plane_summary(walk_sell_sums, walk_sell_plane);
 
@@ -425,6 +430,7 @@ module bw_bmp #(
       .row_data         (row_forward),
       .plane            (walk_buy_plane),
       .summary          (walk_buy_summary),
+      .summary_stale    (walk_buy_stale),
       .change_valid     (eng_fire),
       .change_set       (eng_req_set),
       .change_instrument(eng_req_instrument),
@@ -455,6 +461,7 @@ module bw_bmp #(
       .row_data         (row_forward),
       .plane            (walk_sell_plane),
       .summary          (walk_sell_summary),
+      .summary_stale    (walk_sell_stale),
       .change_valid     (eng_fire),
       .change_set       (eng_req_set),
       .change_instrument(eng_req_instrument),

@@ -23,6 +23,7 @@ module bw_bmp_walker (
     input  wire [`BW_BMP_ROW_DATA_W-1:0] row_data,
     output wire [   `BW_BMP_PLANE_W-1:0] plane,
     input  wire [     `BW_BAND_ROWS-1:0] summary,
+    input  wire                          summary_stale,
     input  wire                          change_valid,
     input  wire                          change_set,
     input  wire [       `BW_INSTR_W-1:0] change_instrument,
@@ -151,12 +152,14 @@ module bw_bmp_walker (
   // The next non-empty row, read ahead into its own word
   // The word counts only while the summary still names its row as the next one, and it is
   // never empty then but for a clear whose fill has yet to reach the summary.
-  wire ahead_ready = next_valid_reg && (next_row_reg == later_pick) && (|next_word_reg);
+  wire ahead_ready = next_valid_reg && (|later_rows) && (next_row_reg == later_pick) &&
+      (|next_word_reg);
   wire [BIT_W-1:0] ahead_pick = down_reg ? highest_bit(next_word_reg) : lowest_bit(next_word_reg);
 
-  // Continue a search from the tick after the last one found while idle: the held row past
-  // that tick, then the row read ahead, answer in the next cycle. A row read ahead that the
-  // summary no longer names, or a search past the band's ends, takes the path below.
+  // Continue a search from the tick after the last one found while idle, from the held row past
+  // that tick or the row read ahead, with the answer in the next cycle. A row read ahead that
+  // the summary no longer names, a search past the band's ends, or a pending fill of the
+  // walker's own plane, which has yet to reach the summary, takes the path below.
   wire [`BW_TICK_W-1:0] cont_tick = down_reg ? rsp_tick_reg - 1'b1 : rsp_tick_reg + 1'b1;
   wire [BIT_W-1:0] found_bit = rsp_tick_reg[BIT_W-1:0];
   wire [WORD_BITS-1:0] cont_mask = down_reg ? ~({WORD_BITS{1'b1}} << found_bit) :
@@ -166,7 +169,7 @@ module bw_bmp_walker (
   wire cont_match = cont_valid_reg && held_valid_reg && (req_instrument == instr_reg) &&
       (req_plane == plane_reg) && (req_down == down_reg) && (req_tick == cont_tick);
   wire cont_answer = (|cont_bits) || (~|later_rows) || ahead_ready;
-  wire fast = cont_match && cont_answer;
+  wire fast = cont_match && cont_answer && !summary_stale;
 
   always @* begin
     state_next = state_reg;
@@ -215,7 +218,7 @@ module bw_bmp_walker (
           rsp_valid_next = 1'b1;
           rsp_found_next = 1'b1;
           rsp_tick_next = {next_row_reg, ahead_pick};
-        end else if (ahead_data_reg && (next_row_reg == later_pick)) begin
+        end else if (ahead_data_reg && (|later_rows) && (next_row_reg == later_pick)) begin
           // Wait a cycle for the row already being read ahead
           state_next = ST_EVAL_START;
         end else if (|later_rows) begin
