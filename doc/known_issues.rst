@@ -77,20 +77,17 @@ Failing checks and missed targets
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
    * - Export of orders alone on their levels
-     - ``export_rate`` fails at both sizes on its books of orders alone on their
-       levels and on its book of three orders a level. With egress ready and nothing else running,
-       one order a level on both sides exports at 2.026 cycles per message, 240
-       buys or 240 sells alone at 2.031 and 2.021, and buys on every third band
-       index at 2.126, against one message every 2 cycles
-       (``make top-export_rate-layout-1``). Three orders a level give 2.005, from
-       one gap of 3 cycles where the export switches from buys to sells. Every
-       other book of two or more orders a level, IO, closing-auction and iceberg
-       books included, gives 2.000. Each
-       export op and its walker's read of the next order keep the order RAMs busy
-       in every cycle, and the walker's bitmap search loses cycles where it crosses
-       into the next row of the bitmap or switches sides, which nothing wins back
-       (DR-58). Keeping pace there needs the next row searched ahead, or the walker
-       kept off the order RAMs while the engine reads.
+     - ``export_rate`` and ``export_shapes`` fail at both sizes. With egress ready and
+       nothing else running, books of orders or expiries alone on their levels on both
+       sides export at 2.005 cycles per message, three orders a level at 2.005 (one gap
+       of 3 cycles where the export turns from buys to sells), a book with one level in
+       each 64-index row of the bitmap at 2.481 to 3.000, and the turn from regular to
+       IO levels at 2.042, against one message every 2 cycles (``make
+       top-export_rate-layout-1``, ``make top-export_shapes-layout-1``). A bitmap search
+       continued from the last tick found is answered in the next cycle, and the next
+       non-empty row is read ahead, so one side's row crossings no longer cost a
+       cycle, but the row read ahead is issued only after each answer and a book with a
+       level in every row waits for it (DR-58).
    * - Record path rate with modifies in the mix
      - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
        as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
