@@ -920,39 +920,28 @@ int main(int argc, char** argv) {
       bench.Drain();
     });
 
-    bench.RunCase("a set waiting for its fill, then a continued search past the held row", [&] {
+    // Set a buy at 320 in row 5, which a sell keeps from being empty, after the cache has moved
+    // to another instrument, so that it fills; continue a search up from 130 in the next cycle
+    auto fill_then_continue = [&](int instrument, const std::vector<std::pair<int, int>>& book, int elsewhere) {
       Mix quiet;
       quiet.new_requests = false;
       bench.set_mix(quiet);
-      // Buys at 130 and 650 and a sell in row 5, so that a buy set in row 5 misses the
-      // cache and fills; the continued search from 131 comes in the cycle after that set
-      constexpr int kInstrument = 120;
-      bench.Apply({{0, 130}, {0, 650}, {1, 330}}, kInstrument, true);
-      bench.Apply({{0, 0}}, kInstrument + 4, true);
-      bench.Walk(0, {{kInstrument, 0, 128, false}});
+      bench.Apply(book, instrument, true);
+      bench.Apply({{0, elsewhere}}, instrument + 4, true);
+      bench.Walk(0, {{instrument, 0, 128, false}});
       bench.Run(4);
-      bench.ChangeThenWalk(0, kInstrument, 0, 320, true, {kInstrument, 0, 131, false});
+      bench.ChangeThenWalk(0, instrument, 0, 320, true, {instrument, 0, 131, false});
       std::printf("  search from 131: %s %d after %llu cycles, 320 expected\n",
                   bench.last_walk(0).found ? "found" : "nothing", bench.last_walk(0).tick,
                   (unsigned long long)bench.last_walk(0).cycles);
-      bench.SweepAll(kInstrument + 1);
-    });
+      bench.SweepAll(instrument + 1);
+    };
 
-    bench.RunCase("a set waiting for its fill, then a continued search with no row beyond", [&] {
-      Mix quiet;
-      quiet.new_requests = false;
-      bench.set_mix(quiet);
-      constexpr int kInstrument = 121;
-      bench.Apply({{0, 130}, {1, 330}}, kInstrument, true);
-      bench.Apply({{0, 64}}, kInstrument + 4, true);
-      bench.Walk(0, {{kInstrument, 0, 128, false}});
-      bench.Run(4);
-      bench.ChangeThenWalk(0, kInstrument, 0, 320, true, {kInstrument, 0, 131, false});
-      std::printf("  search from 131: %s %d after %llu cycles, 320 expected\n",
-                  bench.last_walk(0).found ? "found" : "nothing", bench.last_walk(0).tick,
-                  (unsigned long long)bench.last_walk(0).cycles);
-      bench.SweepAll(kInstrument + 1);
-    });
+    bench.RunCase("a set waiting for its fill, then a continued search past the held row",
+                  [&] { fill_then_continue(120, {{0, 130}, {0, 650}, {1, 330}}, 0); });
+
+    bench.RunCase("a set waiting for its fill, then a continued search with no row beyond",
+                  [&] { fill_then_continue(121, {{0, 130}, {1, 330}}, 64); });
 
     bench.RunCase("a search up from the held row after a search down read row 0 ahead", [&] {
       Mix quiet;
