@@ -26,8 +26,10 @@ module bw_bmp_checker (
     input logic walk_buy_main_read,
     input logic walk_buy_next_cached,
     input logic walk_buy_next_agrees,
-    input logic walk_buy_promote,
-    input logic walk_buy_next_empty,
+    input logic walk_buy_ahead_grant,
+    input logic walk_buy_ahead_beyond,
+    input logic walk_buy_held,
+    input logic [`BW_INSTR_W+`BW_BMP_PLANE_W:0] walk_buy_search,
     input logic walk_buy_change_clear,
     input logic walk_buy_fast,
     input logic walk_sell_req_valid,
@@ -45,8 +47,10 @@ module bw_bmp_checker (
     input logic walk_sell_main_read,
     input logic walk_sell_next_cached,
     input logic walk_sell_next_agrees,
-    input logic walk_sell_promote,
-    input logic walk_sell_next_empty,
+    input logic walk_sell_ahead_grant,
+    input logic walk_sell_ahead_beyond,
+    input logic walk_sell_held,
+    input logic [`BW_INSTR_W+`BW_BMP_PLANE_W:0] walk_sell_search,
     input logic walk_sell_change_clear,
     input logic walk_sell_fast,
     input logic scan_data_valid,
@@ -167,10 +171,16 @@ module bw_bmp_checker (
   assert property (walk_buy_next_cached |-> walk_buy_next_agrees);
   a_walk_sell_next :
   assert property (walk_sell_next_cached |-> walk_sell_next_agrees);
-  a_walk_buy_promote :
-  assert property (walk_buy_promote |-> !walk_buy_next_empty);
-  a_walk_sell_promote :
-  assert property (walk_sell_promote |-> !walk_sell_next_empty);
+
+  // A row read ahead lies beyond the held row while the walker keeps its search
+  a_walk_buy_ahead :
+  assert property (walk_buy_ahead_grant && walk_buy_held && $stable(
+      walk_buy_search
+  ) |-> walk_buy_ahead_beyond);
+  a_walk_sell_ahead :
+  assert property (walk_sell_ahead_grant && walk_sell_held && $stable(
+      walk_sell_search
+  ) |-> walk_sell_ahead_beyond);
 
   // Row data never arrives while a fill is pending
   a_scan_data_no_fill :
@@ -226,8 +236,11 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_buy_next_agrees(u_walk_buy.next_word_reg == plane_word(
         cache_data_reg, u_walk_buy.plane_reg
     )),
-    .walk_buy_promote(u_walk_buy.promote),
-    .walk_buy_next_empty(u_walk_buy.next_word_reg == '0),
+    .walk_buy_ahead_grant(u_walk_buy.ahead_grant),
+    .walk_buy_ahead_beyond(u_walk_buy.down_reg ? (u_walk_buy.ahead_row_reg < u_walk_buy.row_reg) :
+                              (u_walk_buy.ahead_row_reg > u_walk_buy.row_reg)),
+    .walk_buy_held(u_walk_buy.held_valid_reg),
+    .walk_buy_search({u_walk_buy.instr_reg, u_walk_buy.plane_reg, u_walk_buy.down_reg}),
     .walk_buy_change_clear(walk_buy_change_clear),
     .walk_buy_fast(u_walk_buy.fast),
     .walk_sell_req_valid(walk_sell_req_valid),
@@ -253,8 +266,11 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_sell_next_agrees(u_walk_sell.next_word_reg == plane_word(
         cache_data_reg, u_walk_sell.plane_reg
     )),
-    .walk_sell_promote(u_walk_sell.promote),
-    .walk_sell_next_empty(u_walk_sell.next_word_reg == '0),
+    .walk_sell_ahead_grant(u_walk_sell.ahead_grant),
+    .walk_sell_ahead_beyond(u_walk_sell.down_reg ? (u_walk_sell.ahead_row_reg < u_walk_sell.row_reg) :
+                              (u_walk_sell.ahead_row_reg > u_walk_sell.row_reg)),
+    .walk_sell_held(u_walk_sell.held_valid_reg),
+    .walk_sell_search({u_walk_sell.instr_reg, u_walk_sell.plane_reg, u_walk_sell.down_reg}),
     .walk_sell_change_clear(walk_sell_change_clear),
     .walk_sell_fast(u_walk_sell.fast),
     .scan_data_valid(scan_data_valid_reg),

@@ -122,6 +122,11 @@ module bw_bmp_walker (
   reg [WORD_BITS-1:0] next_word_reg;
   reg [WORD_BITS-1:0] next_word_next;
   reg ahead_data_reg;
+  reg ahead_want_reg;
+  reg ahead_want_next;
+  reg [ROW_W-1:0] ahead_row_reg;
+  reg [ROW_W-1:0] ahead_row_next;
+  reg skip_reg;
   reg promote;
 
   wire req_fire = req_valid && req_ready;
@@ -135,9 +140,9 @@ module bw_bmp_walker (
   wire busy = (state_reg != ST_IDLE);
   wire main_read = (state_reg == ST_READ_START) || (state_reg == ST_READ_NEXT);
 
-  // Mask the start row towards the search direction
-  wire [WORD_BITS-1:0] up_mask = {WORD_BITS{1'b1}} << bit_reg;
-  wire [WORD_BITS-1:0] down_mask = {WORD_BITS{1'b1}} >> (LAST_BIT - bit_reg);
+  // Mask the start row towards the search direction, past the start bit for a continued search
+  wire [WORD_BITS-1:0] up_mask = ({WORD_BITS{1'b1}} << bit_reg) << skip_reg;
+  wire [WORD_BITS-1:0] down_mask = ({WORD_BITS{1'b1}} >> (LAST_BIT - bit_reg)) >> skip_reg;
   wire [WORD_BITS-1:0] start_bits = word_reg & (down_reg ? down_mask : up_mask);
 
   // Mask the summary to the rows beyond the start row
@@ -149,12 +154,27 @@ module bw_bmp_walker (
   wire [BIT_W-1:0] start_pick = down_reg ? highest_bit(start_bits) : lowest_bit(start_bits);
   wire [BIT_W-1:0] next_pick = down_reg ? highest_bit(word_reg) : lowest_bit(word_reg);
 
-  // The next non-empty row, read ahead into its own word
+  // The next non-empty row, read ahead into its own word and usable in the cycle its data arrives
   // The word counts only while the summary still names its row as the next one, and it is
   // never empty then but for a clear whose fill has yet to reach the summary.
-  wire ahead_ready = next_valid_reg && (|later_rows) && (next_row_reg == later_pick) &&
-      (|next_word_reg);
-  wire [BIT_W-1:0] ahead_pick = down_reg ? highest_bit(next_word_reg) : lowest_bit(next_word_reg);
+  wire [WORD_BITS-1:0] captured = row_data[plane_reg*WORD_BITS+:WORD_BITS];
+  wire [WORD_BITS-1:0] next_base = ahead_data_reg ? captured : next_word_reg;
+  wire ahead_ready = (next_valid_reg || ahead_data_reg) && (|later_rows) &&
+      (next_row_reg == later_pick) && (|next_base);
+  wire [BIT_W-1:0] ahead_pick = down_reg ? highest_bit(next_base) : lowest_bit(next_base);
+
+  // Mask the summary to the rows beyond the row read ahead, which the walker holds once promoted
+  wire [ROWS-1:0] beyond_above = ({ROWS{1'b1}} << next_row_reg) << 1;
+  wire [ROWS-1:0] beyond_below = ~({ROWS{1'b1}} << next_row_reg);
+  wire [ROWS-1:0] beyond_rows = summary & (down_reg ? beyond_below : beyond_above);
+  wire [ROW_W-1:0] beyond_pick = down_reg ? highest_row(beyond_rows) : lowest_row(beyond_rows);
+
+  // Read the next non-empty row ahead once per row, from a decision taken a cycle earlier
+  // The decision is registered to keep the summary's priority encoder off the RAM address and
+  // the engine's ready. A row that the summary no longer names by the time its data arrives
+  // is simply not used.
+  wire ahead_request = ahead_want_reg && ((state_reg == ST_IDLE) || (state_reg == ST_EVAL_START));
+  wire ahead_grant = ahead_request && rd_grant;
 
   // Continue a search from the tick after the last one found while idle, from the held row past
   // that tick or the row read ahead, with the answer in the next cycle. A row read ahead that
@@ -194,6 +214,9 @@ module bw_bmp_walker (
             rsp_found_next = 1'b0;
             rsp_tick_next  = {`BW_TICK_W{1'b0}};
           end
+        end else if (req_fire && cont_match) begin
+          // Search on from the held row, where the row read ahead can still answer
+          state_next = ST_EVAL_START;
         end else if (req_fire) begin
           state_next = held_hit ? ST_EVAL_START : ST_READ_START;
           row_next   = req_tick[`BW_TICK_W-1:BIT_W];
@@ -218,8 +241,8 @@ module bw_bmp_walker (
           rsp_valid_next = 1'b1;
           rsp_found_next = 1'b1;
           rsp_tick_next = {next_row_reg, ahead_pick};
-        end else if (ahead_data_reg && (|later_rows) && (next_row_reg == later_pick)) begin
-          // Wait a cycle for the row already being read ahead
+        end else if (ahead_grant && (|later_rows) && (ahead_row_reg == later_pick)) begin
+          // Wait a cycle for the row being read ahead
           state_next = ST_EVAL_START;
         end else if (|later_rows) begin
           state_next = ST_READ_NEXT;
@@ -254,23 +277,19 @@ module bw_bmp_walker (
       state_reg      <= ST_IDLE;
       rsp_valid_reg  <= 1'b0;
       cont_valid_reg <= 1'b0;
+      ahead_want_reg <= 1'b0;
     end else begin
-      state_reg     <= state_next;
-      rsp_valid_reg <= rsp_valid_next;
+      state_reg      <= state_next;
+      rsp_valid_reg  <= rsp_valid_next;
       // A found tick short of the band's end can be continued from
-      if (rsp_valid_next)
-        cont_valid_reg <= rsp_found_next &&
-            (down_reg ? (rsp_tick_next != {`BW_TICK_W{1'b0}}) : (rsp_tick_next != {`BW_TICK_W{1'b1}}));
-      else if (req_fire) cont_valid_reg <= 1'b0;
+      cont_valid_reg <= cont_valid_next;
+      ahead_want_reg <= ahead_want_next;
     end
   end
 
-  // Read the next non-empty row ahead while idle after a tick found, once per row
-  wire ahead_request = (state_reg == ST_IDLE) && cont_valid_reg && held_valid_reg && !ahead_data_reg &&
-      (|later_rows) && !(next_valid_reg && (next_row_reg == later_pick));
   assign rd_request = main_read || ahead_request;
   assign rd_instrument = instr_reg;
-  assign rd_row = main_read ? row_reg : later_pick;
+  assign rd_row = main_read ? row_reg : ahead_row_reg;
   assign plane = plane_reg;
 
   // Hold off an engine change that a running search could see, and any change while it reads
@@ -289,7 +308,6 @@ module bw_bmp_walker (
   // The word captured from the RAM misses an engine change accepted in the same cycle, and a
   // held word misses every later one, so each change to the row is applied here as well.
   wire capture = (state_reg == ST_DATA_START) || (state_reg == ST_DATA_NEXT);
-  wire [WORD_BITS-1:0] captured = row_data[plane_reg*WORD_BITS+:WORD_BITS];
   wire [WORD_BITS-1:0] word_base = capture ? captured : word_reg;
   wire [WORD_BITS-1:0] change_onehot = {{(WORD_BITS - 1) {1'b0}}, 1'b1} << change_tick[BIT_W-1:0];
   wire change_here = change_valid && (change_instrument == instr_reg) && (change_plane == plane_reg);
@@ -302,7 +320,6 @@ module bw_bmp_walker (
   end
 
   // Keep the row read ahead equal to the bitmap in the same way
-  wire [WORD_BITS-1:0] next_base = ahead_data_reg ? captured : next_word_reg;
   wire snoop_next = change_here && (ahead_data_reg || next_valid_reg) &&
       (change_tick[`BW_TICK_W-1:BIT_W] == next_row_reg);
 
@@ -314,7 +331,27 @@ module bw_bmp_walker (
 
   // Drop the held row and the row read ahead whenever another row is about to be read
   wire read_next = (state_next == ST_READ_START) || (state_next == ST_READ_NEXT);
-  wire ahead_grant = ahead_request && rd_grant && !main_read;
+
+  // Decide the next read ahead: the row beyond the one promoted, or the row beyond the held one
+  // while the walker waits for a continued search and that row is neither held nor on its way
+  wire cont_valid_next = rsp_valid_next ?
+      (rsp_found_next && (down_reg ? (rsp_tick_next != {`BW_TICK_W{1'b0}}) :
+                                     (rsp_tick_next != {`BW_TICK_W{1'b1}}))) :
+      (cont_valid_reg && !req_fire);
+  wire later_on_hand = ((next_valid_reg || ahead_data_reg) && (next_row_reg == later_pick)) ||
+      (ahead_grant && (ahead_row_reg == later_pick));
+  wire stay_held = held_valid_reg && !read_next &&
+      (((state_next == ST_IDLE) && cont_valid_next) || (state_next == ST_EVAL_START));
+
+  always @* begin
+    if (promote) begin
+      ahead_want_next = |beyond_rows;
+      ahead_row_next  = beyond_pick;
+    end else begin
+      ahead_want_next = stay_held && (|later_rows) && !later_on_hand;
+      ahead_row_next  = later_pick;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,16 +372,18 @@ module bw_bmp_walker (
     row_reg       <= row_next;
     rsp_found_reg <= rsp_found_next;
     rsp_tick_reg  <= rsp_tick_next;
+    ahead_row_reg <= ahead_row_next;
     if (req_fire) begin
       instr_reg <= req_instrument;
       plane_reg <= req_plane;
       down_reg <= req_down;
-      bit_reg <= req_tick[BIT_W-1:0];
+      bit_reg <= cont_match ? found_bit : req_tick[BIT_W-1:0];
+      skip_reg <= cont_match;
       start_tick_reg <= req_tick;
     end
     if (promote) word_reg <= next_word_next;
     else if (capture || snoop) word_reg <= word_next;
-    if (ahead_grant) next_row_reg <= later_pick;
+    if (ahead_grant) next_row_reg <= ahead_row_reg;
     if (ahead_data_reg || snoop_next) next_word_reg <= next_word_next;
   end
 
