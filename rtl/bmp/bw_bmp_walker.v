@@ -372,7 +372,7 @@ module bw_bmp_walker (
     row_reg       <= row_next;
     rsp_found_reg <= rsp_found_next;
     rsp_tick_reg  <= rsp_tick_next;
-    ahead_row_reg <= ahead_row_next;
+    if (ahead_want_next) ahead_row_reg <= ahead_row_next;
     if (req_fire) begin
       instr_reg <= req_instrument;
       plane_reg <= req_plane;
