@@ -2,7 +2,10 @@
 
 `include "bw_defs.vh"
 
-module bw_bmp_checker (
+module bw_bmp_checker #(
+    parameter integer LONE_DEPTH = 16,
+    parameter integer LONE_KEY_W = 14
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -60,6 +63,14 @@ module bw_bmp_checker (
     input logic addresses_match,
     input logic [`BW_BMP_PLANES-1:0] cache_sums,
     input logic [`BW_BMP_PLANES-1:0] cache_occupied,
+    input logic eng_lone,
+    input logic eng_lone_occupied,
+    input logic [LONE_DEPTH-1:0] lone_valid,
+    input logic [LONE_KEY_W-1:0] lone_key[0:LONE_DEPTH-1],
+    input logic [`BW_TICK_W-`BW_ROW_W-1:0] lone_bit[0:LONE_DEPTH-1],
+    input logic cache_addr_valid,
+    input logic [LONE_KEY_W-3:0] cache_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] cache_data,
     input logic apply_valid,
     input logic [`BW_BMP_ROW_DATA_W-1:0] apply_changed,
     input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot
@@ -194,6 +205,24 @@ module bw_bmp_checker (
   a_cache_summary :
   assert property (cache_valid |-> cache_sums == cache_occupied);
 
+  // A word noted with one set bit holds exactly that bit while it is cached, and a clear in
+  // the summary alone empties an occupied word
+  logic [LONE_DEPTH-1:0] lone_cached;
+  logic [LONE_DEPTH-1:0] lone_agrees;
+
+  always_comb begin
+    for (int k = 0; k < LONE_DEPTH; k++) begin
+      lone_cached[k] = cache_addr_valid && (lone_key[k][LONE_KEY_W-1:2] == cache_addr);
+      lone_agrees[k] = cache_data[lone_key[k][1:0]*`BW_WORD_BITS+:`BW_WORD_BITS] ==
+          (`BW_WORD_BITS'(1) << lone_bit[k]);
+    end
+  end
+
+  a_lone_exact :
+  assert property ((lone_valid & lone_cached & ~lone_agrees) == '0);
+  a_lone_occupied :
+  assert property (eng_lone |-> eng_lone_occupied);
+
   // A change alters exactly its own bit, never another plane
   a_plane_change :
   assert property (apply_valid |-> (apply_changed & ~apply_onehot) == '0);
@@ -206,7 +235,10 @@ module bw_bmp_checker (
 
 endmodule
 
-bind bw_bmp bw_bmp_checker u_bmp_checker (
+bind bw_bmp bw_bmp_checker #(
+    .LONE_DEPTH(LONE_DEPTH),
+    .LONE_KEY_W(LONE_KEY_W)
+) u_bmp_checker (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
@@ -290,6 +322,14 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
       |plane_word(cache_data_reg, 2'd1),
       |plane_word(cache_data_reg, 2'd0)
     }),
+    .eng_lone(eng_lone),
+    .eng_lone_occupied(eng_occupancy[eng_plane]),
+    .lone_valid(lone_valid_reg),
+    .lone_key(lone_key_reg),
+    .lone_bit(lone_bit_reg),
+    .cache_addr_valid(cache_valid_reg && !fill_pending_reg),
+    .cache_addr(cache_addr_reg),
+    .cache_data(cache_data_reg),
     .apply_valid(apply_valid),
     .apply_changed(apply_data ^ (fill_pending_reg ? row_forward :
                                  eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}})),

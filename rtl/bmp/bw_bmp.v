@@ -63,6 +63,9 @@ module bw_bmp #(
   localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam integer ADDR_W = INDEX_W + ROW_W;
   localparam integer DEPTH = NUM_INSTRUMENTS * ROWS;
+  localparam integer LONE_DEPTH = 16;
+  localparam integer LONE_PTR_W = 4;
+  localparam integer LONE_KEY_W = ADDR_W + PLANE_W;
 
   integer i;
 
@@ -139,6 +142,12 @@ module bw_bmp #(
   reg [PLANE_W-1:0] fill_plane_reg;
   reg [BIT_W-1:0] fill_bit_reg;
 
+  // Plane words known to hold exactly one set bit, from the rows the walkers read
+  reg [LONE_DEPTH-1:0] lone_valid_reg;
+  reg [LONE_KEY_W-1:0] lone_key_reg[0:LONE_DEPTH-1];
+  reg [BIT_W-1:0] lone_bit_reg[0:LONE_DEPTH-1];
+  reg [LONE_PTR_W-1:0] lone_ptr_reg;
+
   // Walkers
   wire walk_buy_rd_request;
   wire [`BW_INSTR_W-1:0] walk_buy_rd_instrument;
@@ -170,6 +179,19 @@ module bw_bmp #(
   wire eng_hit = cache_valid_reg && (cache_addr_reg == eng_addr);
   wire eng_row_empty = ~|eng_occupancy;
 
+  // Find the change's plane word among the words known to hold one bit
+  wire [LONE_KEY_W-1:0] eng_key = {eng_addr, eng_plane};
+  reg [LONE_DEPTH-1:0] eng_lone_match;
+  reg eng_lone_clear;
+
+  always @* begin
+    eng_lone_clear = 1'b0;
+    for (i = 0; i < LONE_DEPTH; i = i + 1) begin
+      eng_lone_match[i] = lone_valid_reg[i] && (lone_key_reg[i] == eng_key);
+      if (eng_lone_match[i] && (lone_bit_reg[i] == eng_bit)) eng_lone_clear = 1'b1;
+    end
+  end
+
   // Engine waits for scans, new searches it could disturb, running searches it could disturb, a
   // fill and a write-back
   wire scan_high = scan_req_valid && !scan_req_low;
@@ -181,10 +203,16 @@ module bw_bmp #(
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire eng_local = eng_fire && (eng_hit || eng_row_empty);
-  wire eng_fill = eng_fire && !eng_hit && !eng_row_empty;
+
+  // Clear the last bit of an uncached word in the summary alone
+  // The RAM keeps the bit, which every read then masks, so the row is neither read nor
+  // written and the cached row stays where it is.
+  wire eng_lone = eng_fire && !eng_hit && !eng_row_empty && !eng_req_set && eng_lone_clear;
+  wire eng_fill = eng_fire && !eng_hit && !eng_row_empty && !eng_lone;
+  wire eng_cached = eng_local || eng_fill;
 
   // Apply a change to a cached or empty row at once, and to a missed row on its fill
-  wire apply_valid = eng_local || fill_pending_reg;
+  wire apply_valid = eng_local || eng_lone || fill_pending_reg;
   wire [ADDR_W-1:0] apply_addr = fill_pending_reg ? cache_addr_reg : eng_addr;
   wire [INDEX_W-1:0] apply_index = apply_addr[ADDR_W-1:ROW_W];
   wire [ROW_W-1:0] apply_row = apply_addr[ROW_W-1:0];
@@ -198,7 +226,7 @@ module bw_bmp #(
   );
   wire local_occupied = |plane_word(local_data, eng_plane);
   wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? fill_data : local_data;
-  wire apply_occupied = fill_pending_reg ? fill_occupied : local_occupied;
+  wire apply_occupied = fill_pending_reg ? fill_occupied : (local_occupied && !eng_lone);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,7 +290,7 @@ module bw_bmp #(
       wb_valid_reg     <= 1'b0;
       fill_pending_reg <= 1'b0;
     end else begin
-      if (eng_fire) begin
+      if (eng_cached) begin
         cache_valid_reg  <= eng_local;
         fill_pending_reg <= eng_fill;
         if (!eng_hit && cache_valid_reg) wb_valid_reg <= 1'b1;
@@ -275,7 +303,7 @@ module bw_bmp #(
   end
 
   always @(posedge clk) begin
-    if (eng_fire) begin
+    if (eng_cached) begin
       cache_addr_reg <= eng_addr;
       fill_set_reg   <= eng_req_set;
       fill_plane_reg <= eng_plane;
@@ -285,7 +313,7 @@ module bw_bmp #(
         wb_data_reg <= cache_data_reg;
       end
     end
-    if (apply_valid) cache_data_reg <= apply_data;
+    if (eng_local || fill_pending_reg) cache_data_reg <= apply_data;
   end
 
   // Hand each walker the summary of its own plane
@@ -318,6 +346,8 @@ module bw_bmp #(
   // plane of the row, so only that plane is unmasked for it.
   reg [ADDR_W-1:0] rd_addr_reg;
   reg [PLANES-1:0] rd_occupied_reg;
+  reg rd_walk_reg;
+  reg [PLANE_W-1:0] rd_plane_reg;
   reg [PLANES-1:0] rd_occupied;
   wire [INDEX_W-1:0] scan_index = scan_req_instrument[INDEX_W-1:0];
   wire [SUM_W-1:0] scan_sums = {
@@ -344,6 +374,12 @@ module bw_bmp #(
       rd_addr_reg     <= ram_addr;
       rd_occupied_reg <= rd_occupied;
     end
+    rd_plane_reg <= walk_buy_grant ? walk_buy_plane : walk_sell_plane;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) rd_walk_reg <= 1'b0;
+    else rd_walk_reg <= walk_buy_grant || walk_sell_grant;
   end
 
   reg [ROW_DATA_W-1:0] ram_masked;
@@ -357,6 +393,48 @@ module bw_bmp #(
 
   assign row_forward = (cache_valid_reg && (cache_addr_reg == rd_addr_reg)) ? cache_data_reg :
                        (wb_valid_reg && (wb_addr_reg == rd_addr_reg)) ? wb_data_reg : ram_masked;
+
+  // Note a word with one set bit as a walker's row arrives
+  // A word that an engine change meets in the same cycle, or one already noted, is skipped.
+  wire [WORD_BITS-1:0] read_word = plane_word(row_forward, rd_plane_reg);
+  wire read_lone = (|read_word) && ~|(read_word & (read_word - 1'b1));
+  wire [LONE_KEY_W-1:0] read_key = {rd_addr_reg, rd_plane_reg};
+  reg [BIT_W-1:0] read_bit;
+  reg read_known;
+
+  always @* begin
+    read_bit = {BIT_W{1'b0}};
+    for (i = 0; i < WORD_BITS; i = i + 1) begin
+      if (read_word[i]) read_bit = read_bit | i[BIT_W-1:0];
+    end
+    read_known = 1'b0;
+    for (i = 0; i < LONE_DEPTH; i = i + 1) begin
+      if (lone_valid_reg[i] && (lone_key_reg[i] == read_key)) read_known = 1'b1;
+    end
+  end
+
+  wire lone_insert = rd_walk_reg && read_lone && !read_known && !(eng_fire && (eng_key == read_key));
+
+  // Forget a word at every engine change to it, and keep the newest words noted
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lone_valid_reg <= {LONE_DEPTH{1'b0}};
+      lone_ptr_reg   <= {LONE_PTR_W{1'b0}};
+    end else begin
+      if (eng_fire) lone_valid_reg <= lone_valid_reg & ~eng_lone_match;
+      if (lone_insert) begin
+        lone_valid_reg[lone_ptr_reg] <= 1'b1;
+        lone_ptr_reg <= lone_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lone_insert) begin
+      lone_key_reg[lone_ptr_reg] <= read_key;
+      lone_bit_reg[lone_ptr_reg] <= read_bit;
+    end
+  end
 
   // Answer scan row reads in two cycles
   reg scan_data_valid_reg;

@@ -272,21 +272,6 @@ module bw_bmp_walker (
     endcase
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      rsp_valid_reg  <= 1'b0;
-      cont_valid_reg <= 1'b0;
-      ahead_want_reg <= 1'b0;
-    end else begin
-      state_reg      <= state_next;
-      rsp_valid_reg  <= rsp_valid_next;
-      // A found tick short of the band's end can be continued from
-      cont_valid_reg <= cont_valid_next;
-      ahead_want_reg <= ahead_want_next;
-    end
-  end
-
   assign rd_request = main_read || ahead_request;
   assign rd_instrument = instr_reg;
   assign rd_row = main_read ? row_reg : ahead_row_reg;
@@ -350,6 +335,21 @@ module bw_bmp_walker (
     end else begin
       ahead_want_next = stay_held && (|later_rows) && !later_on_hand;
       ahead_row_next  = later_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      rsp_valid_reg  <= 1'b0;
+      cont_valid_reg <= 1'b0;
+      ahead_want_reg <= 1'b0;
+    end else begin
+      state_reg      <= state_next;
+      rsp_valid_reg  <= rsp_valid_next;
+      // A found tick short of the band's end can be continued from
+      cont_valid_reg <= cont_valid_next;
+      ahead_want_reg <= ahead_want_next;
     end
   end
 
