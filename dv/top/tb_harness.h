@@ -325,6 +325,7 @@ void add_record_rate_tests(std::map<std::string, TestFn>& registry);
 void add_reset_tests(std::map<std::string, TestFn>& registry);
 void add_export_rate_tests(std::map<std::string, TestFn>& registry);
 void add_export_shapes_tests(std::map<std::string, TestFn>& registry);
+void add_export_random_tests(std::map<std::string, TestFn>& registry);
 void add_shapes_tests(std::map<std::string, TestFn>& registry);
 // Share of CO and IO orders, and of volatility auctions, in the random tests with classes
 // Sustained interval between events over the middle 80% of them, the reading of the

@@ -847,6 +847,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_reset_tests(registry);
     add_export_rate_tests(registry);
     add_export_shapes_tests(registry);
+    add_export_random_tests(registry);
     add_shapes_tests(registry);
   }
   return registry;
