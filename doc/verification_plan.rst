@@ -1326,6 +1326,21 @@ Targets
        owes. Every book's figure is printed, with its pattern of gaps when it misses,
        and the test fails when any book's span exceeds what its messages owe or when a
        book that should not cross gives fills
+   * - One residual export message every 2 cycles over drawn book shapes
+     - ``export_random`` (layout size on seeds 1 and 2)
+     - The setup of ``export_rate``, with books that never cross. Nineteen fixed
+       books come first: the market, through, level and outside queues of one side
+       in turn, the turn to the sells right after a buy outside queue, icebergs
+       alone on levels 64 apart, CO and IO orders alone on levels 64 apart on both
+       sides, and a side of exactly one level. Then 48 books are drawn from the
+       seed, each side with 0 to 250 levels 1, 1 to 5, 63, 64, 65 or 1 to 200
+       indices apart, one to four orders a level, shares of icebergs and of CO and
+       IO orders (with an auction kind that accepts them), market and through
+       orders on a side whose other side has no regular or CO order, outside
+       orders, buys just below the sells, across a row boundary, in adjacent rows
+       or far apart, and level by level, side by side or shuffled arrival. Each
+       book's shape, rate over its middle 80% and first long gaps are printed, and
+       the test fails when any book misses
    * - ``tready`` low on at most 2% of cycles, with CO and IO orders
      - ``tready_kinds``
      - The ``tready`` run with opening and closing auctions drawn for the instruments
