@@ -165,7 +165,7 @@ $(FORMAL_RUNS): formal-%:
 	echo "=== formal $$job"; \
 	mkdir -p $(BUILD)/formal; \
 	listed=no; grep -q "^formal $* " dv/known_failures.txt && listed=yes; \
-	if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1; then \
+	if (cd $$(dirname $$job) && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) > $(BUILD)/formal/$*.log 2>&1; then \
 		if [ $$listed = yes ]; then echo "formal $* passes but is listed as a known failure"; exit 1; fi; \
 		echo "formal $*: pass"; \
 	elif [ $$listed = yes ]; then \
@@ -193,7 +193,7 @@ synth:
 SIZE ?= layout
 pnr:
 	@$(MAKE) --no-print-directory -C syn -f pnr.mk PNR_EXE=$(PNR_EXE) SIZE=$(SIZE) \
-		BUILD=$(CURDIR)/$(BUILD)/pnr$(if $(filter-out layout,$(SIZE)),-$(SIZE))
+		BUILD=$(abspath $(BUILD))/pnr$(if $(filter-out layout,$(SIZE)),-$(SIZE))
 
 pnr-full:
 	@$(MAKE) --no-print-directory pnr SIZE=full
