@@ -107,6 +107,15 @@ module bw_bmp #(
     end
   endfunction
 
+  // Flag the planes of a row that hold a set bit
+  function [PLANES-1:0] row_words_occupied;
+    input [ROW_DATA_W-1:0] row;
+    integer p;
+    begin
+      for (p = 0; p < PLANES; p = p + 1) row_words_occupied[p] = |row[p*WORD_BITS+:WORD_BITS];
+    end
+  endfunction
+
   // Summary bits act as row valid bits, so reset alone initializes the unit
   reg init_done_reg;
 
@@ -131,6 +140,7 @@ module bw_bmp #(
   reg cache_valid_reg;
   reg [ADDR_W-1:0] cache_addr_reg;
   reg [ROW_DATA_W-1:0] cache_data_reg;
+  reg [PLANES-1:0] cache_dirty_reg;
   reg wb_valid_reg;
   reg [ADDR_W-1:0] wb_addr_reg;
   reg [ROW_DATA_W-1:0] wb_data_reg;
@@ -199,6 +209,14 @@ module bw_bmp #(
   wire local_occupied = |plane_word(local_data, eng_plane);
   wire [ROW_DATA_W-1:0] apply_data = fill_pending_reg ? fill_data : local_data;
   wire apply_occupied = fill_pending_reg ? fill_occupied : local_occupied;
+  wire [PLANES-1:0] apply_onehot = {{(PLANES - 1) {1'b0}}, 1'b1} << apply_plane;
+
+  // Mark the planes the engine changed since the row was cached
+  // A clean plane holds what the RAM reads through the summary masks, and so does a changed
+  // plane left empty, because its summary bit is clear. Only a changed plane that still holds a
+  // bit then needs the row written back on eviction.
+  wire [PLANES-1:0] dirty_base = (fill_pending_reg || !eng_hit) ? {PLANES{1'b0}} : cache_dirty_reg;
+  wire cache_writeback = |(cache_dirty_reg & row_words_occupied(cache_data_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -259,17 +277,19 @@ module bw_bmp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cache_valid_reg  <= 1'b0;
+      cache_dirty_reg  <= {PLANES{1'b0}};
       wb_valid_reg     <= 1'b0;
       fill_pending_reg <= 1'b0;
     end else begin
       if (eng_fire) begin
         cache_valid_reg  <= eng_local;
         fill_pending_reg <= eng_fill;
-        if (!eng_hit && cache_valid_reg) wb_valid_reg <= 1'b1;
+        if (!eng_hit && cache_valid_reg) wb_valid_reg <= cache_writeback;
       end else if (fill_pending_reg) begin
         cache_valid_reg  <= 1'b1;
         fill_pending_reg <= 1'b0;
       end
+      if (apply_valid) cache_dirty_reg <= dirty_base | apply_onehot;
       if (wb_drain) wb_valid_reg <= 1'b0;
     end
   end
