@@ -2,7 +2,9 @@
 
 `include "bw_defs.vh"
 
-module bw_bmp_checker (
+module bw_bmp_checker #(
+    parameter integer ADDR_W = 12
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -58,8 +60,26 @@ module bw_bmp_checker (
     input logic [`BW_BMP_PLANES-1:0] cache_occupied,
     input logic apply_valid,
     input logic [`BW_BMP_ROW_DATA_W-1:0] apply_changed,
-    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot
+    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot,
+    input logic eng_hit,
+    input logic eng_fill,
+    input logic [`BW_BMP_PLANE_W-1:0] eng_plane,
+    input logic [ADDR_W-1:0] cache_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] cache_data,
+    input logic [`BW_BMP_PLANES-1:0] cache_dirty,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] wb_data,
+    input logic ram_read,
+    input logic ram_write,
+    input logic [ADDR_W-1:0] ram_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] ram_wdata,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic [`BW_BMP_PLANES-1:0] rd_occupied,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] ram_masked,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] row_forward
 );
+
+  localparam integer WORD_BITS = `BW_WORD_BITS;
+  localparam integer PLANES = `BW_BMP_PLANES;
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
@@ -188,6 +208,80 @@ module bw_bmp_checker (
   a_plane_change :
   assert property (apply_valid |-> (apply_changed & ~apply_onehot) == '0);
 
+  // Record the planes the engine changed since the cached row was taken, the row it last let
+  // go, and the kind of each RAM read
+  logic [PLANES-1:0] changed;
+  logic evicted_valid;
+  logic [ADDR_W-1:0] evicted_addr;
+  logic [`BW_BMP_ROW_DATA_W-1:0] evicted_data;
+  logic read_arrives;
+  logic whole_read;
+  wire eviction = eng_fire && !eng_hit && cache_valid;
+  wire [PLANES-1:0] eng_onehot = PLANES'(1) << eng_plane;
+  wire writeback_owed = |(changed & cache_occupied);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      changed <= '0;
+      evicted_valid <= 1'b0;
+      read_arrives <= 1'b0;
+    end else begin
+      if (eng_fire) changed <= (eng_hit ? changed : '0) | eng_onehot;
+      if (eviction) evicted_valid <= 1'b1;
+      read_arrives <= ram_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eviction) begin
+      evicted_addr <= cache_addr;
+      evicted_data <= cache_data;
+    end
+    if (ram_read) whole_read <= scan_req_valid || eng_fill;
+  end
+
+  // Expand the occupancy taken with a read to a mask over the row
+  logic [`BW_BMP_ROW_DATA_W-1:0] read_mask;
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++)
+    read_mask[p*WORD_BITS+:WORD_BITS] = {WORD_BITS{rd_occupied[p]}};
+  end
+
+  logic [`BW_BMP_ROW_DATA_W-1:0] clean_mask;
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++)
+    clean_mask[p*WORD_BITS+:WORD_BITS] = {WORD_BITS{rd_occupied[p] && !cache_dirty[p]}};
+  end
+
+  // The unit marks exactly the planes the engine changed in its row
+  a_dirty_planes :
+  assert property (cache_valid && !fill_pending |-> cache_dirty == changed);
+
+  // A row is written back on eviction exactly when a changed plane still holds a bit, and
+  // the RAM is written with the row as it was cached
+  a_writeback_owed :
+  assert property (eviction && writeback_owed |=> wb_valid && wb_data == $past(cache_data));
+  a_writeback_skipped :
+  assert property (eviction && !writeback_owed |=> !wb_valid);
+  a_ram_write_row :
+  assert property (ram_write |-> evicted_valid && ram_addr == evicted_addr && ram_wdata == evicted_data);
+
+  // A plane the engine has not changed reads from the RAM as the cache holds it, so the
+  // RAM needs no copy of a changed plane once that plane is empty
+  a_clean_planes :
+  assert property (read_arrives && cache_valid && rd_addr == cache_addr |->
+                   ((ram_masked ^ cache_data) & clean_mask) == '0);
+
+  // A read of the row last let go returns that row, whether written back or dropped; the
+  // scan and a fill see every plane, a walker its own
+  a_evicted_row :
+  assert property (read_arrives && evicted_valid && rd_addr == evicted_addr &&
+                   !(cache_valid && cache_addr == evicted_addr) |->
+                   ((row_forward ^ evicted_data) & read_mask) == '0 &&
+                   (!whole_read || row_forward == evicted_data));
+
   // A tick found in a cached row is set in the walker's own plane
   a_walk_buy_plane :
   assert property (walk_buy_rsp_valid && walk_buy_found_cached |-> walk_buy_found_set);
@@ -196,7 +290,9 @@ module bw_bmp_checker (
 
 endmodule
 
-bind bw_bmp bw_bmp_checker u_bmp_checker (
+bind bw_bmp bw_bmp_checker #(
+    .ADDR_W(ADDR_W)
+) u_bmp_checker (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
@@ -277,5 +373,20 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .apply_valid(apply_valid),
     .apply_changed(apply_data ^ (fill_pending_reg ? row_forward :
                                  eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}})),
-    .apply_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {apply_plane, (fill_pending_reg ? fill_bit_reg : eng_bit)})
+    .apply_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {apply_plane, (fill_pending_reg ? fill_bit_reg : eng_bit)}),
+    .eng_hit(eng_hit),
+    .eng_fill(eng_fill),
+    .eng_plane(eng_plane),
+    .cache_addr(cache_addr_reg),
+    .cache_data(cache_data_reg),
+    .cache_dirty(cache_dirty_reg),
+    .wb_data(wb_data_reg),
+    .ram_read(u_ram.en && !u_ram.we),
+    .ram_write(u_ram.en && u_ram.we),
+    .ram_addr(u_ram.addr),
+    .ram_wdata(u_ram.wdata),
+    .rd_addr(rd_addr_reg),
+    .rd_occupied(rd_occupied_reg),
+    .ram_masked(ram_masked),
+    .row_forward(row_forward)
 );
