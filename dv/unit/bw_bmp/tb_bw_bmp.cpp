@@ -11,7 +11,24 @@
 #include <vector>
 
 #include "Vbw_bmp.h"
+#include "Vbw_bmp__Dpi.h"
 #include "bw_tb.h"
+
+namespace {
+
+// Bitmap RAM reads and writes, counted by the RAM tap
+uint64_t ram_reads = 0;
+uint64_t ram_writes = 0;
+
+}  // namespace
+
+void bw_bmp_ram_access(int write) {
+  if (write) {
+    ++ram_writes;
+  } else {
+    ++ram_reads;
+  }
+}
 
 namespace {
 
@@ -118,6 +135,13 @@ struct LastWalkView {
   bool found;
   int tick;
   uint64_t cycles;
+};
+
+// A change the case orders
+struct BitChange {
+  int plane;
+  int tick;
+  bool set;
 };
 
 // A search the case orders, in place of a random one
@@ -260,12 +284,19 @@ class Bench {
 
   // Set or clear a list of bits through the engine port, in order, with nothing else running
   void Apply(const std::vector<std::pair<int, int>>& bits, int instrument, bool set) {
+    std::vector<BitChange> changes;
+    for (const auto& b : bits) changes.push_back({b.first, b.second, set});
+    ApplyChanges(changes, instrument);
+  }
+
+  // The same with a set or a clear given for each bit
+  void ApplyChanges(const std::vector<BitChange>& changes, int instrument) {
     Mix saved = mix_;
     Mix quiet;
     quiet.new_requests = false;
     mix_ = quiet;
     Drain();
-    for (const auto& b : bits) change_list_.push_back({instrument, b.first, b.second, set});
+    for (const BitChange& c : changes) change_list_.push_back({instrument, c.plane, c.tick, c.set});
     while (!change_list_.empty() || engine_hold_) Step();
     Run(3);
     mix_ = saved;
@@ -315,6 +346,27 @@ class Bench {
         break;
       }
     }
+    mix_ = saved;
+  }
+
+  // Offer one engine change alone, then one scan row read in the cycle after the change is
+  // accepted
+  void ChangeThenScan(int instrument, int plane, int tick, bool set, int scan_instrument, int scan_row) {
+    Mix saved = mix_;
+    Mix quiet;
+    quiet.new_requests = false;
+    mix_ = quiet;
+    change_list_.push_back({instrument, plane, tick, set});
+    int guard = 0;
+    while (!change_list_.empty() || engine_hold_) {
+      Step();
+      if (++guard > 1000) {
+        Error("engine change never accepted");
+        break;
+      }
+    }
+    script_.push_back({scan_instrument, scan_row});
+    Drain();
     mix_ = saved;
   }
 
@@ -956,6 +1008,158 @@ int main(int argc, char** argv) {
       std::printf("  search up from 201: %s %d, nothing expected\n", bench.last_walk(0).found ? "found" : "nothing",
                   bench.last_walk(0).tick);
       bench.SweepAll(kInstrument + 1);
+    });
+
+    // Count the RAM writes of a step that lets a cached row go
+    auto expect_writes = [&](uint64_t before, uint64_t owed, const char* what) {
+      const uint64_t seen = ram_writes - before;
+      std::printf("  %s: %llu RAM writes, %llu expected\n", what, (unsigned long long)seen, (unsigned long long)owed);
+      if (seen != owed) bench.Error(std::string("wrong number of RAM writes: ") + what);
+    };
+
+    bench.RunCase("a changed plane left empty is dropped, then its row read by a walker, the scan and a fill", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // Buy at 200 and sell at 210 in row 3, written back when the engine moves on
+      constexpr int kInstrument = 110;
+      bench.Apply({{0, 200}, {1, 210}}, kInstrument, true);
+      uint64_t writes = ram_writes;
+      bench.Apply({{0, 900}}, kInstrument, true);
+      expect_writes(writes, 1, "row of a buy and a sell let go");
+      // Clear the buy through a fill, then move on: the buy plane is empty, the sell plane unchanged
+      uint64_t reads = ram_reads;
+      bench.Apply({{0, 200}}, kInstrument, false);
+      if (ram_reads - reads != 1) bench.Error("clear of a row in the RAM took no fill");
+      writes = ram_writes;
+      bench.Apply({{0, 1500}}, kInstrument, true);
+      expect_writes(writes, 0, "row whose changed buy plane is empty let go");
+      // The RAM still holds the buy at 200, which the summary hides
+      bench.Walk(0, {{kInstrument, 0, 255, true}, {kInstrument, 0, 192, false}, {kInstrument, 1, 192, false}});
+      bench.Walk(1, {{kInstrument, 0, 199, false}, {kInstrument, 1, 255, true}});
+      bench.SweepAll(kInstrument + 1);
+      // Fill the row for a new buy, which must not bring the old one back
+      reads = ram_reads;
+      bench.Apply({{0, 201}}, kInstrument, true);
+      if (ram_reads - reads != 1) bench.Error("set in a row with a sell took no fill");
+      bench.Walk(0, {{kInstrument, 0, 192, false}, {kInstrument, 0, 255, true}});
+      writes = ram_writes;
+      bench.Apply({{0, 1501}}, kInstrument, true);
+      expect_writes(writes, 1, "row whose changed buy plane holds a bit let go");
+      bench.Walk(0, {{kInstrument, 0, 192, false}, {kInstrument, 0, 200, true}});
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("a dropped row read at once by a walker, the scan and a fill", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      constexpr int kInstrument = 111;
+      bench.Apply({{0, 200}, {1, 210}}, kInstrument, true);
+      bench.Apply({{0, 900}}, kInstrument, true);
+      // Empty the buy plane of row 3 and let the row go, with a search of it in the next cycle
+      bench.Apply({{0, 200}}, kInstrument, false);
+      uint64_t writes = ram_writes;
+      bench.ChangeThenWalk(0, kInstrument, 0, 1500, true, {kInstrument, 0, 255, true});
+      expect_writes(writes, 0, "row dropped beside a search of it");
+      bench.Walk(1, {{kInstrument, 0, 192, false}});
+      // Again, with a scan of the row in the next cycle
+      bench.Apply({{0, 202}}, kInstrument, true);
+      bench.Apply({{0, 202}}, kInstrument, false);
+      writes = ram_writes;
+      bench.ChangeThenScan(kInstrument, 0, 1502, true, kInstrument, 3);
+      expect_writes(writes, 0, "row dropped beside a scan of it");
+      // Again, with a fill of the row for a sell in the next cycle. The change that lets the row
+      // go clears a bit of an empty row, which needs no fill and leaves nothing to write back.
+      bench.Apply({{0, 203}}, kInstrument, true);
+      bench.Apply({{0, 203}}, kInstrument, false);
+      writes = ram_writes;
+      const uint64_t reads = ram_reads;
+      bench.ApplyChanges({{0, 1900, false}, {1, 211, true}}, kInstrument);
+      expect_writes(writes, 0, "row dropped before a fill of it");
+      if (ram_reads - reads != 1) bench.Error("set of a sell in the dropped row took not exactly one fill");
+      bench.Walk(0, {{kInstrument, 0, 255, true}, {kInstrument, 1, 192, false}, {kInstrument, 1, 210, false}});
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("a plane emptied and set again while its row is cached", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      constexpr int kInstrument = 112;
+      bench.Apply({{0, 300}, {1, 310}}, kInstrument, true);
+      bench.Apply({{0, 1000}}, kInstrument, true);
+      bench.Apply({{0, 300}}, kInstrument, false);
+      bench.Apply({{0, 305}}, kInstrument, true);
+      uint64_t writes = ram_writes;
+      bench.Apply({{0, 1600}}, kInstrument, true);
+      expect_writes(writes, 1, "buy plane emptied and set again, let go");
+      bench.Walk(0, {{kInstrument, 0, 256, false}, {kInstrument, 0, 319, true}});
+      // Set, then cleared again in the same cached row
+      bench.Apply({{0, 305}}, kInstrument, false);
+      bench.Apply({{0, 306}}, kInstrument, true);
+      bench.Apply({{0, 306}}, kInstrument, false);
+      writes = ram_writes;
+      bench.Apply({{0, 1601}}, kInstrument, true);
+      expect_writes(writes, 0, "buy plane set and emptied twice, let go");
+      bench.Walk(0, {{kInstrument, 0, 256, false}, {kInstrument, 0, 319, true}});
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("two changed planes, one left empty", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      constexpr int kInstrument = 113;
+      // Both planes changed in a row that was empty, the buy emptied again
+      bench.Apply({{0, 400}, {1, 410}}, kInstrument, true);
+      bench.Apply({{0, 400}}, kInstrument, false);
+      uint64_t writes = ram_writes;
+      bench.Apply({{0, 1700}}, kInstrument, true);
+      expect_writes(writes, 1, "changed buy plane empty and changed sell plane set, let go");
+      // Only the buy plane changed and emptied, beside an unchanged sell
+      bench.Apply({{0, 400}}, kInstrument, true);
+      bench.Apply({{0, 400}}, kInstrument, false);
+      writes = ram_writes;
+      bench.Apply({{0, 1701}}, kInstrument, true);
+      expect_writes(writes, 0, "changed buy plane empty beside an unchanged sell, let go");
+      // An IO plane emptied beside a regular one that was set
+      bench.Apply({{2, 420}, {0, 421}}, kInstrument, true);
+      bench.Apply({{2, 420}}, kInstrument, false);
+      writes = ram_writes;
+      bench.Apply({{0, 1702}}, kInstrument, true);
+      expect_writes(writes, 1, "changed IO buy plane empty and changed buy plane set, let go");
+      bench.Walk(0, {{kInstrument, 0, 384, false}, {kInstrument, 2, 384, false}, {kInstrument, 1, 447, true}});
+      bench.SweepAll(kInstrument + 1);
+    });
+
+    bench.RunCase("one level in each row, set and then cleared row by row", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      constexpr int kInstrument = 114;
+      std::vector<std::pair<int, int>> bits;
+      for (int r = 0; r < kRows; ++r) bits.push_back({0, r * kRowBits + 17});
+      uint64_t writes = ram_writes;
+      uint64_t reads = ram_reads;
+      // The row cached before holds a set bit, so it is written back too
+      bench.Apply(bits, kInstrument, true);
+      expect_writes(writes, kRows, "32 sets into empty rows, the last row still cached");
+      if (ram_reads != reads) bench.Error("set into an empty row took a fill");
+      // Clearing each level fills its row, and only the row last set is written back
+      writes = ram_writes;
+      reads = ram_reads;
+      bench.Apply(bits, kInstrument, false);
+      std::printf("  32 levels cleared row by row: %llu RAM reads, %llu writes\n",
+                  (unsigned long long)(ram_reads - reads), (unsigned long long)(ram_writes - writes));
+      expect_writes(writes, 1, "32 levels cleared row by row");
+      if (ram_reads - reads != uint64_t(kRows)) bench.Error("not one fill for each level cleared");
+      writes = ram_writes;
+      bench.Apply({{1, 0}}, kInstrument, true);
+      expect_writes(writes, 0, "last emptied row let go");
+      bench.Walk(0, {{kInstrument, 0, 0, false}, {kInstrument, 0, kTicks - 1, true}});
+      bench.SweepAll(kInstrument + 1);
+      bench.Apply({{1, 0}}, kInstrument, false);
     });
 
     bench.RunCase("continued searches through one level per row", [&] {
