@@ -345,6 +345,7 @@ void Monitor::on_reset(bool starting) {
   std::fill(row_written_.begin(), row_written_.end(), 0);
   std::fill(row_changed_.begin(), row_changed_.end(), 0);
   for (size_t r = 0; r < bitmap_rows_.size(); ++r) rows_held_.insert(uint32_t(r));
+  unit_row_ = -1;
   for (int side = 0; side < 2; ++side) recent_totals_[side] = ~0ull;
   for (int plane = 0; plane < kPlanes; ++plane) recent_level_[plane] = recent_row_[plane] = ~0ull;
 }
@@ -494,6 +495,8 @@ void Monitor::on_bitmap(int instrument, int side, bool io, int tick, bool set) {
          ", which does not exist");
     return;
   }
+  if (unit_row_ >= 0 && uint32_t(unit_row_) != address) let_go(uint32_t(unit_row_));
+  unit_row_ = int64_t(address);
   row_changed_[address] = 1;
   uint64_t& word = bitmap_rows_[address][size_t(plane_of(side & 1, io))];
   uint64_t bit = uint64_t(1) << (tick % kRowBits);
@@ -502,6 +505,23 @@ void Monitor::on_bitmap(int instrument, int side, bool io, int tick, bool set) {
     rows_held_.erase(address);
   else
     rows_held_.insert(address);
+}
+
+// The bitmap unit lets its row go when the engine changes another. A plane that the
+// changes left empty then reads as zero through its clear summary bit, whether or not
+// the unit writes the row back, so it counts as written with zero. A plane that holds
+// a bit still waits for the write-back.
+void Monitor::let_go(uint32_t address) {
+  if (!row_written_[address]) {
+    stored_rows_[address] = Value{};
+    row_written_[address] = 1;
+  }
+  for (int plane = 0; plane < kPlanes; ++plane) {
+    if (bitmap_rows_[address][size_t(plane)] != 0) continue;
+    stored_rows_[address][size_t(plane)] = 0;
+    apply_write(make_key(kBitmap, plane, address), Value{});
+  }
+  if (stored_rows_[address] == bitmap_rows_[address]) rows_held_.erase(address);
 }
 
 // ---------------------------------------------------------------------------

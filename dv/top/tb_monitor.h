@@ -110,6 +110,7 @@ class Monitor {
   void on_write(int tap, uint32_t address, const uint32_t* words);
   void apply_write(uint64_t key, const Value& value);
   void on_bitmap(int instrument, int side, bool io, int tick, bool set);
+  void let_go(uint32_t address);
   void on_message(const bw::Msg& msg);
   void follow_edits(const std::string& record);
   void order_entries(int model_handle, int rtl_handle, Image& entries) const;
@@ -160,6 +161,8 @@ class Monitor {
   std::set<uint32_t> rows_held_;
   uint64_t bitmap_changes_ = 0;
   uint64_t rows_held_at_end_ = 0;
+  // Row the bitmap unit holds, the one the engine changed last, or -1
+  int64_t unit_row_ = -1;
 
   std::vector<int> oid_journal_;
   std::set<int> moved_;  // model handles whose order-ID keys moved in this message
