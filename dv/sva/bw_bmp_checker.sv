@@ -4,7 +4,8 @@
 
 module bw_bmp_checker #(
     parameter integer LONE_DEPTH = 16,
-    parameter integer LONE_KEY_W = 14
+    parameter integer LONE_KEY_W = 14,
+    parameter integer ADDR_W = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,13 +69,31 @@ module bw_bmp_checker #(
     input logic [LONE_DEPTH-1:0] lone_valid,
     input logic [LONE_KEY_W-1:0] lone_key[0:LONE_DEPTH-1],
     input logic [`BW_TICK_W-`BW_ROW_W-1:0] lone_bit[0:LONE_DEPTH-1],
-    input logic cache_addr_valid,
-    input logic [LONE_KEY_W-3:0] cache_addr,
-    input logic [`BW_BMP_ROW_DATA_W-1:0] cache_data,
+    input logic cache_settled,
+    input logic [ADDR_W-1:0] eng_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] eng_row_onehot,
     input logic apply_valid,
     input logic [`BW_BMP_ROW_DATA_W-1:0] apply_changed,
-    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot
+    input logic [`BW_BMP_ROW_DATA_W-1:0] apply_onehot,
+    input logic eng_hit,
+    input logic eng_fill,
+    input logic [`BW_BMP_PLANE_W-1:0] eng_plane,
+    input logic [ADDR_W-1:0] cache_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] cache_data,
+    input logic [`BW_BMP_PLANES-1:0] cache_dirty,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] wb_data,
+    input logic ram_read,
+    input logic ram_write,
+    input logic [ADDR_W-1:0] ram_addr,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] ram_wdata,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic [`BW_BMP_PLANES-1:0] rd_occupied,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] ram_masked,
+    input logic [`BW_BMP_ROW_DATA_W-1:0] row_forward
 );
+
+  localparam integer WORD_BITS = `BW_WORD_BITS;
+  localparam integer PLANES = `BW_BMP_PLANES;
 
   wire eng_fire = eng_req_valid && eng_req_ready;
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
@@ -212,7 +231,7 @@ module bw_bmp_checker #(
 
   always_comb begin
     for (int k = 0; k < LONE_DEPTH; k++) begin
-      lone_cached[k] = cache_addr_valid && (lone_key[k][LONE_KEY_W-1:2] == cache_addr);
+      lone_cached[k] = cache_settled && (lone_key[k][LONE_KEY_W-1:2] == cache_addr);
       lone_agrees[k] = cache_data[lone_key[k][1:0]*`BW_WORD_BITS+:`BW_WORD_BITS] ==
           (`BW_WORD_BITS'(1) << lone_bit[k]);
     end
@@ -227,6 +246,83 @@ module bw_bmp_checker #(
   a_plane_change :
   assert property (apply_valid |-> (apply_changed & ~apply_onehot) == '0);
 
+  // Record the planes the engine changed since the cached row was taken, the row it last let
+  // go, and the kind of each RAM read
+  logic [PLANES-1:0] changed;
+  logic evicted_valid;
+  logic [ADDR_W-1:0] evicted_addr;
+  logic [`BW_BMP_ROW_DATA_W-1:0] evicted_data;
+  logic read_arrives;
+  logic whole_read;
+  wire eng_cached = eng_fire && !eng_lone;
+  wire eviction = eng_cached && !eng_hit && cache_valid;
+  wire [PLANES-1:0] eng_onehot = PLANES'(1) << eng_plane;
+  wire writeback_owed = |(changed & cache_occupied);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      changed <= '0;
+      evicted_valid <= 1'b0;
+      read_arrives <= 1'b0;
+    end else begin
+      if (eng_cached) changed <= (eng_hit ? changed : '0) | eng_onehot;
+      if (eviction) evicted_valid <= 1'b1;
+      read_arrives <= ram_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eviction) begin
+      evicted_addr <= cache_addr;
+      evicted_data <= cache_data;
+    end else if (eng_lone && eng_addr == evicted_addr) begin
+      evicted_data <= evicted_data & ~eng_row_onehot;
+    end
+    if (ram_read) whole_read <= scan_req_valid || eng_fill;
+  end
+
+  // Expand the occupancy taken with a read to a mask over the row
+  logic [`BW_BMP_ROW_DATA_W-1:0] read_mask;
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++)
+    read_mask[p*WORD_BITS+:WORD_BITS] = {WORD_BITS{rd_occupied[p]}};
+  end
+
+  logic [`BW_BMP_ROW_DATA_W-1:0] clean_mask;
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++)
+    clean_mask[p*WORD_BITS+:WORD_BITS] = {WORD_BITS{rd_occupied[p] && !cache_dirty[p]}};
+  end
+
+  // The unit marks exactly the planes the engine changed in its row
+  a_dirty_planes :
+  assert property (cache_valid && !fill_pending |-> cache_dirty == changed);
+
+  // A row is written back on eviction exactly when a changed plane still holds a bit, and
+  // the RAM is written with the row as it was cached
+  a_writeback_owed :
+  assert property (eviction && writeback_owed |=> wb_valid && wb_data == $past(cache_data));
+  a_writeback_skipped :
+  assert property (eviction && !writeback_owed |=> !wb_valid);
+  a_ram_write_row :
+  assert property (ram_write |-> evicted_valid && ram_addr == evicted_addr && ram_wdata == evicted_data);
+
+  // A plane the engine has not changed reads from the RAM as the cache holds it, so the
+  // RAM needs no copy of a changed plane once that plane is empty
+  a_clean_planes :
+  assert property (read_arrives && cache_valid && rd_addr == cache_addr |->
+                   ((ram_masked ^ cache_data) & clean_mask) == '0);
+
+  // A read of the row last let go returns that row, whether written back or dropped; the
+  // scan and a fill see every plane, a walker its own
+  a_evicted_row :
+  assert property (read_arrives && evicted_valid && rd_addr == evicted_addr &&
+                   !(cache_valid && cache_addr == evicted_addr) |->
+                   ((row_forward ^ evicted_data) & read_mask) == '0 &&
+                   (!whole_read || row_forward == evicted_data));
+
   // A tick found in a cached row is set in the walker's own plane
   a_walk_buy_plane :
   assert property (walk_buy_rsp_valid && walk_buy_found_cached |-> walk_buy_found_set);
@@ -237,7 +333,8 @@ endmodule
 
 bind bw_bmp bw_bmp_checker #(
     .LONE_DEPTH(LONE_DEPTH),
-    .LONE_KEY_W(LONE_KEY_W)
+    .LONE_KEY_W(LONE_KEY_W),
+    .ADDR_W(ADDR_W)
 ) u_bmp_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -327,11 +424,26 @@ bind bw_bmp bw_bmp_checker #(
     .lone_valid(lone_valid_reg),
     .lone_key(lone_key_reg),
     .lone_bit(lone_bit_reg),
-    .cache_addr_valid(cache_valid_reg && !fill_pending_reg),
-    .cache_addr(cache_addr_reg),
-    .cache_data(cache_data_reg),
+    .cache_settled(cache_valid_reg && !fill_pending_reg),
+    .eng_addr(eng_addr),
+    .eng_row_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {eng_plane, eng_bit}),
     .apply_valid(apply_valid),
     .apply_changed(apply_data ^ (fill_pending_reg ? row_forward :
                                  eng_hit ? cache_data_reg : {ROW_DATA_W{1'b0}})),
-    .apply_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {apply_plane, (fill_pending_reg ? fill_bit_reg : eng_bit)})
+    .apply_onehot({{(ROW_DATA_W - 1) {1'b0}}, 1'b1} << {apply_plane, (fill_pending_reg ? fill_bit_reg : eng_bit)}),
+    .eng_hit(eng_hit),
+    .eng_fill(eng_fill),
+    .eng_plane(eng_plane),
+    .cache_addr(cache_addr_reg),
+    .cache_data(cache_data_reg),
+    .cache_dirty(cache_dirty_reg),
+    .wb_data(wb_data_reg),
+    .ram_read(u_ram.en && !u_ram.we),
+    .ram_write(u_ram.en && u_ram.we),
+    .ram_addr(u_ram.addr),
+    .ram_wdata(u_ram.wdata),
+    .rd_addr(rd_addr_reg),
+    .rd_occupied(rd_occupied_reg),
+    .ram_masked(ram_masked),
+    .row_forward(row_forward)
 );
