@@ -14,6 +14,7 @@ module bw_bmp_checker (
     input logic walk_buy_req_valid,
     input logic walk_buy_req_ready,
     input logic walk_buy_rsp_valid,
+    input logic walk_buy_rsp_found,
     input logic walk_buy_busy,
     input logic walk_buy_blocks,
     input logic walk_buy_grant,
@@ -32,9 +33,18 @@ module bw_bmp_checker (
     input logic [`BW_INSTR_W+`BW_BMP_PLANE_W:0] walk_buy_search,
     input logic walk_buy_change_clear,
     input logic walk_buy_fast,
+    input logic walk_buy_fire_same,
+    input logic walk_buy_fire_behind,
+    input logic walk_buy_answer_held,
+    input logic walk_buy_answer_beyond,
+    input logic walk_buy_held_checked,
+    input logic walk_buy_held_matches,
+    input logic walk_buy_next_checked,
+    input logic walk_buy_next_matches,
     input logic walk_sell_req_valid,
     input logic walk_sell_req_ready,
     input logic walk_sell_rsp_valid,
+    input logic walk_sell_rsp_found,
     input logic walk_sell_busy,
     input logic walk_sell_blocks,
     input logic walk_sell_grant,
@@ -53,6 +63,15 @@ module bw_bmp_checker (
     input logic [`BW_INSTR_W+`BW_BMP_PLANE_W:0] walk_sell_search,
     input logic walk_sell_change_clear,
     input logic walk_sell_fast,
+    input logic walk_sell_fire_same,
+    input logic walk_sell_fire_behind,
+    input logic walk_sell_answer_held,
+    input logic walk_sell_answer_beyond,
+    input logic walk_sell_held_checked,
+    input logic walk_sell_held_matches,
+    input logic walk_sell_next_checked,
+    input logic walk_sell_next_matches,
+    input logic [3:0] ram_reads,
     input logic scan_data_valid,
     input logic fill_pending,
     input logic cache_valid,
@@ -100,6 +119,16 @@ module bw_bmp_checker (
   assert property (eng_fire && walk_sell_fire && walk_sell_fast |-> walk_sell_change_clear);
   a_one_walker_read :
   assert property (!(walk_buy_grant && walk_sell_grant));
+
+  // Check a change taken beside a new search of the same plane against the ports alone
+  a_walk_buy_beside :
+  assert property (eng_fire && walk_buy_fire && walk_buy_fire_same |-> walk_buy_fire_behind);
+  a_walk_sell_beside :
+  assert property (eng_fire && walk_sell_fire && walk_sell_fire_same |-> walk_sell_fire_behind);
+
+  // Grant the single-port RAM to one read a cycle: scan, either walker or the engine's fill
+  a_one_ram_read :
+  assert property ($onehot0(ram_reads));
 
   // Scan row port answers in exactly two cycles
   a_scan_latency :
@@ -182,6 +211,23 @@ module bw_bmp_checker (
       walk_sell_search
   ) |-> walk_sell_ahead_beyond);
 
+  // A found tick lies beyond the start, in the row the walker then holds, and is set there
+  a_walk_buy_answer :
+  assert property (walk_buy_rsp_valid && walk_buy_rsp_found |-> walk_buy_answer_held && walk_buy_answer_beyond);
+  a_walk_sell_answer :
+  assert property (walk_sell_rsp_valid && walk_sell_rsp_found |-> walk_sell_answer_held && walk_sell_answer_beyond);
+
+  // A held row and a row read ahead are empty exactly when the summary says so, outside a fill
+  // of the walker's own plane
+  a_walk_buy_held_summary :
+  assert property (walk_buy_held_checked |-> walk_buy_held_matches);
+  a_walk_sell_held_summary :
+  assert property (walk_sell_held_checked |-> walk_sell_held_matches);
+  a_walk_buy_next_summary :
+  assert property (walk_buy_next_checked |-> walk_buy_next_matches);
+  a_walk_sell_next_summary :
+  assert property (walk_sell_next_checked |-> walk_sell_next_matches);
+
   // Row data never arrives while a fill is pending
   a_scan_data_no_fill :
   assert property (scan_data_valid |-> !fill_pending);
@@ -218,6 +264,7 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_buy_req_valid(walk_buy_req_valid),
     .walk_buy_req_ready(walk_buy_req_ready),
     .walk_buy_rsp_valid(walk_buy_rsp_valid),
+    .walk_buy_rsp_found(walk_buy_rsp_found),
     .walk_buy_busy(u_walk_buy.busy),
     .walk_buy_blocks(walk_buy_blocks),
     .walk_buy_grant(walk_buy_grant),
@@ -243,9 +290,23 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_buy_search({u_walk_buy.instr_reg, u_walk_buy.plane_reg, u_walk_buy.down_reg}),
     .walk_buy_change_clear(walk_buy_change_clear),
     .walk_buy_fast(u_walk_buy.fast),
+    .walk_buy_fire_same((eng_req_instrument == walk_buy_req_instrument) &&
+                          (eng_plane == {walk_buy_req_io, walk_buy_req_side})),
+    .walk_buy_fire_behind(walk_buy_req_down ? (eng_req_tick > walk_buy_req_tick) :
+                            (eng_req_tick < walk_buy_req_tick)),
+    .walk_buy_answer_held(u_walk_buy.held_valid_reg &&
+                            (u_walk_buy.row_reg == walk_buy_rsp_tick[`BW_TICK_W-1:BIT_W]) &&
+                            u_walk_buy.word_reg[walk_buy_rsp_tick[BIT_W-1:0]]),
+    .walk_buy_answer_beyond(u_walk_buy.down_reg ? (walk_buy_rsp_tick <= u_walk_buy.start_tick_reg) :
+                              (walk_buy_rsp_tick >= u_walk_buy.start_tick_reg)),
+    .walk_buy_held_checked(u_walk_buy.held_valid_reg && !walk_buy_stale),
+    .walk_buy_held_matches((|u_walk_buy.word_reg) == walk_buy_summary[u_walk_buy.row_reg]),
+    .walk_buy_next_checked(u_walk_buy.next_valid_reg && !walk_buy_stale),
+    .walk_buy_next_matches((|u_walk_buy.next_word_reg) == walk_buy_summary[u_walk_buy.next_row_reg]),
     .walk_sell_req_valid(walk_sell_req_valid),
     .walk_sell_req_ready(walk_sell_req_ready),
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
+    .walk_sell_rsp_found(walk_sell_rsp_found),
     .walk_sell_busy(u_walk_sell.busy),
     .walk_sell_blocks(walk_sell_blocks),
     .walk_sell_grant(walk_sell_grant),
@@ -273,6 +334,20 @@ bind bw_bmp bw_bmp_checker u_bmp_checker (
     .walk_sell_search({u_walk_sell.instr_reg, u_walk_sell.plane_reg, u_walk_sell.down_reg}),
     .walk_sell_change_clear(walk_sell_change_clear),
     .walk_sell_fast(u_walk_sell.fast),
+    .walk_sell_fire_same((eng_req_instrument == walk_sell_req_instrument) &&
+                          (eng_plane == {walk_sell_req_io, walk_sell_req_side})),
+    .walk_sell_fire_behind(walk_sell_req_down ? (eng_req_tick > walk_sell_req_tick) :
+                            (eng_req_tick < walk_sell_req_tick)),
+    .walk_sell_answer_held(u_walk_sell.held_valid_reg &&
+                            (u_walk_sell.row_reg == walk_sell_rsp_tick[`BW_TICK_W-1:BIT_W]) &&
+                            u_walk_sell.word_reg[walk_sell_rsp_tick[BIT_W-1:0]]),
+    .walk_sell_answer_beyond(u_walk_sell.down_reg ? (walk_sell_rsp_tick <= u_walk_sell.start_tick_reg) :
+                              (walk_sell_rsp_tick >= u_walk_sell.start_tick_reg)),
+    .walk_sell_held_checked(u_walk_sell.held_valid_reg && !walk_sell_stale),
+    .walk_sell_held_matches((|u_walk_sell.word_reg) == walk_sell_summary[u_walk_sell.row_reg]),
+    .walk_sell_next_checked(u_walk_sell.next_valid_reg && !walk_sell_stale),
+    .walk_sell_next_matches((|u_walk_sell.next_word_reg) == walk_sell_summary[u_walk_sell.next_row_reg]),
+    .ram_reads({scan_fire, walk_buy_grant, walk_sell_grant, eng_fill}),
     .scan_data_valid(scan_data_valid_reg),
     .fill_pending(fill_pending_reg),
     .cache_valid(cache_valid_reg),
