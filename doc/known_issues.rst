@@ -100,29 +100,15 @@ Failing checks and missed targets
        feed made only of such modifies is carried with no margin. Each kind still
        keeps up with a full-rate feed, a record every 8 cycles, which is what the
        requirements' ingress target needs.
-   * - Continued bitmap searches and a pending fill
-     - The bitmap unit test fails. A search that continues from the tick last found
-       is answered from the summary in the cycle after it is accepted. When the
-       engine set accepted in the cycle before the search fills a row between the
-       held row and the row read ahead, that row's summary bit is still clear, so
-       the search returns the tick of the row read ahead, or nothing when no row lies
-       beyond, and misses the new bit (cases "a set waiting for its fill, then a
-       continued search past the held row" and "... with no row beyond",
-       ``make test-unit-bw_bmp``).
-   * - Bitmap search up after a search down to row 0
-     - The bitmap unit test fails. After a search down whose next row beyond was
-       row 0, a search up from the same held row with nothing at or above its start
-       tick takes row 0, read ahead for the search down, as the next row and returns
-       its lowest bit instead of nothing, because an empty summary also selects row 0
-       (case "a search up from the held row after a search down read row 0 ahead").
-   * - Bitmap search rate with one level a row
-     - The bitmap unit test fails. Searches that continue in the cycle of each
-       answer, as the allocation walker issues them, find one level every 3 cycles
-       with one level in every row, and every 4 cycles when the levels sit at the
-       row edge that the search crosses first, against the 2 cycles that an export of
-       orders alone on their levels needs (case "continued searches through one level
-       per row"). The row is read ahead only once the walker is idle after its
-       answer, so the read is not back when the next search arrives.
+   * - Bitmap clears behind continued searches
+     - The bitmap unit test fails. When the engine clears each level a few cycles
+       after the walker found it, as the export does, and every level sits in a row
+       of its own, the clears are accepted every 2.85 to 2.92 cycles, against 2,
+       while the walker still answers every 2 cycles. Each such row costs three
+       accesses of the single-port bitmap RAM: the walker's read ahead, the engine's
+       fill read and the write-back of the engine's previous row. Rows that keep an
+       IO level beside the regular one give the same figures (case "continued
+       searches with each level cleared behind them", ``make test-unit-bw_bmp``).
 
 Features not built in this release
 ==================================

@@ -88,6 +88,12 @@ struct Mix {
   int rows = 8;
   int chain = 0;
   int io = 0;
+  // Continue from a found tick in the cycle of its answer, as the allocation walker does
+  int follow = 0;
+  // Clear a found tick a few cycles after its answer, as the export does
+  int clear_found = 0;
+  // Place a random change within two rows of a walker's last answer, in its plane
+  int near_walk = 0;
   bool new_requests = true;
 };
 
@@ -129,6 +135,8 @@ struct WalkOrder {
 };
 
 struct Coverage {
+  int follows = 0;
+  int found_clears = 0;
   int hits_found = 0;
   int misses = 0;
   int next_row_found = 0;
@@ -190,7 +198,7 @@ class Bench {
     mix_.new_requests = false;
     int guard = 0;
     while (engine_hold_ || walk_hold_[0] || walk_hold_[1] || !walk_expect_[0].empty() ||
-           !walk_expect_[1].empty() || !scan_expect_.empty() || !script_.empty()) {
+           !walk_expect_[1].empty() || !scan_expect_.empty() || !script_.empty() || !found_clears_.empty()) {
       Step();
       if (++guard > 100000) {
         Error("requests never drained");
@@ -212,6 +220,7 @@ class Bench {
     walk_orders_[0].clear();
     walk_orders_[1].clear();
     change_list_.clear();
+    found_clears_.clear();
     engine_hold_ = false;
     walk_hold_[0] = walk_hold_[1] = false;
     script_.clear();
@@ -347,6 +356,32 @@ class Bench {
     return double(chase_last_ - chase_first_) / (answers - 1);
   }
 
+  // Chase as above while the engine clears each found tick a set number of cycles after its
+  // answer, as the export frees a level. Gives the cycles a level between the first and the
+  // last answer, and over the middle 80% of the clears accepted, as the export rate is read.
+  struct ChaseRate {
+    double answers;
+    double clears;
+  };
+  ChaseRate ChaseClearing(int walker, const WalkOrder& start, int levels, int delay) {
+    clear_delay_ = delay;
+    clear_cycles_.clear();
+    ChaseRate rate{Chase(walker, start, levels), 0.0};
+    int guard = 0;
+    while (!found_clears_.empty() || engine_hold_) {
+      Step();
+      if (++guard > 100000) {
+        Error("clears of the found ticks never finished");
+        break;
+      }
+    }
+    clear_delay_ = -1;
+    const size_t first = clear_cycles_.size() / 10;
+    const size_t last = clear_cycles_.size() - 1 - clear_cycles_.size() / 10;
+    if (last > first) rate.clears = double(clear_cycles_[last] - clear_cycles_[first]) / (last - first);
+    return rate;
+  }
+
   const LastWalkView& last_walk(int w) const { return last_view_[w]; }
 
   void Step() {
@@ -376,6 +411,10 @@ class Bench {
   struct RowRead {
     int instrument;
     int row;
+  };
+  struct DueChange {
+    uint64_t due;
+    Change change;
   };
   struct LastWalk {
     bool found;
@@ -429,6 +468,18 @@ class Bench {
         } else {
           chase_left_ = 0;
         }
+      } else if (init && mix_.new_requests && mix_.follow > 0 && !walk_hold_[w] && walk_expect_[w].size() == 1 &&
+                 rsp_now && Chance(mix_.follow)) {
+        // Continue from the tick answered in this cycle
+        const bool found = w ? dut_->walk_sell_rsp_found : dut_->walk_buy_rsp_found;
+        const int tick = w ? dut_->walk_sell_rsp_tick : dut_->walk_buy_rsp_tick;
+        const WalkExpect& e = walk_expect_[w].front();
+        const int after = e.down ? tick - 1 : tick + 1;
+        if (found && after >= 0 && after < kTicks) {
+          walk_hold_[w] = true;
+          SetWalk(w, e.instrument, e.plane, after, e.down);
+          ++coverage_.follows;
+        }
       } else if (!walk_hold_[w] && walk_expect_[w].empty() && init && !walk_orders_[w].empty()) {
         const WalkOrder o = walk_orders_[w].front();
         walk_orders_[w].pop_front();
@@ -462,9 +513,22 @@ class Bench {
         change_list_.pop_front();
         engine_hold_ = true;
         engine_since_ = cycle_;
+      } else if (init && !found_clears_.empty() && found_clears_.front().due <= cycle_) {
+        engine_change_ = found_clears_.front().change;
+        engine_set_ = false;
+        found_clears_.pop_front();
+        engine_hold_ = true;
+        engine_since_ = cycle_;
+        ++coverage_.found_clears;
       } else if ((mix_.new_requests && Chance(mix_.engine)) || offer_during_init_) {
         Change c;
-        if (Chance(mix_.same_row)) {
+        const LastWalk& near = last_walk_[rng_() & 1];
+        if (near.found && Chance(mix_.near_walk)) {
+          // Within two rows of a walker's last answer, in its plane
+          const int row = near.tick / kRowBits + static_cast<int>(rng_() % 5) - 2;
+          c = {near.instrument, near.plane,
+               std::min(kRows - 1, std::max(0, row)) * kRowBits + static_cast<int>(rng_() % kRowBits), false};
+        } else if (Chance(mix_.same_row)) {
           // Another plane of the row just changed, or the same one
           c = last_change_;
           c.plane = 2 * Class() + static_cast<int>(rng_() & 1);
@@ -569,6 +633,10 @@ class Bench {
           if (latency <= kHeldLatency) ++coverage_.quick_answers;
           if (e.plane >= 2) ++coverage_.io_searches;
           last_walk_[w] = {e.found, e.instrument, e.plane, e.tick, e.down};
+          if (e.found && (clear_delay_ >= 0 || (mix_.new_requests && Chance(mix_.clear_found)))) {
+            const int delay = clear_delay_ >= 0 ? clear_delay_ : 1 + static_cast<int>(rng_() % 6);
+            found_clears_.push_back({cycle_ + delay, {e.instrument, e.plane, e.tick, false}});
+          }
           last_view_[w] = {static_cast<bool>(rsp_found[w]), rsp_tick[w], latency};
           walk_expect_[w].pop_front();
         }
@@ -675,6 +743,7 @@ class Bench {
       if (engine_change_.plane >= 2) ++coverage_.io_changes;
       last_change_ = engine_change_;
       last_change_cycle_ = cycle_;
+      if (clear_delay_ >= 0) clear_cycles_.push_back(cycle_);
       engine_hold_ = false;
     }
   }
@@ -694,6 +763,7 @@ class Bench {
   std::deque<WalkExpect> walk_expect_[2];
   std::deque<RowRead> script_;
   std::deque<Change> change_list_;
+  std::deque<DueChange> found_clears_;
   std::deque<WalkOrder> walk_orders_[2];
   bool walk_hold_[2] = {false, false};
   LastWalk last_walk_[2] = {{false, 0, 0, 0, false}, {false, 0, 0, 0, false}};
@@ -706,6 +776,8 @@ class Bench {
   uint64_t last_change_cycle_ = 0;
   bool offer_during_init_ = false;
   int chase_walker_ = -1;
+  int clear_delay_ = -1;
+  std::vector<uint64_t> clear_cycles_;
   int chase_left_ = 0;
   int chase_answers_ = 0;
   uint64_t chase_first_ = 0;
@@ -977,6 +1049,110 @@ int main(int argc, char** argv) {
         bench.Apply(bits, kInstrument, false);
       }
     });
+
+    bench.RunCase("continued searches at every spacing of levels", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // Levels every few ticks within rows, one a row at the row's ends, and rows apart
+      constexpr int kInstrument = 124;
+      const int spacings[] = {1, 3, 63, 64, 65, 127, 128, 320, 1000, 2047};
+      for (int spacing : spacings) {
+        for (int plane : {0, 3}) {
+          std::vector<std::pair<int, int>> bits;
+          for (int t = 0; t < kTicks; t += spacing) bits.push_back({plane, t});
+          const int levels = static_cast<int>(bits.size());
+          bench.Apply(bits, kInstrument, true);
+          const double down = bench.Chase(plane & 1, {kInstrument, plane, kTicks - 1, true}, levels);
+          const double up = bench.Chase(plane & 1, {kInstrument, plane, 0, false}, levels);
+          std::printf("  %d levels %d apart in plane %d: %.2f cycles a level down, %.2f up\n", levels, spacing, plane,
+                      down, up);
+          if (down > 2.0 || up > 2.0) bench.Error("continued searches slower than one level every 2 cycles");
+          bench.Apply(bits, kInstrument, false);
+        }
+      }
+    });
+
+    bench.RunCase("continued searches with each level cleared behind them", [&] {
+      Mix quiet;
+      quiet.new_requests = false;
+      bench.set_mix(quiet);
+      // The export clears each level a few cycles after the walker found it; every clear
+      // of a new row fills that row and writes the engine's last row back
+      constexpr int kInstrument = 125;
+      const int spacings[] = {1, 32, 64, 128};
+      for (int spacing : spacings) {
+        for (bool io_beside : {false, true}) {
+          std::vector<std::pair<int, int>> bits;
+          for (int t = 5; t < kTicks; t += spacing) bits.push_back({0, t});
+          const int levels = static_cast<int>(bits.size());
+          // Keep each row from emptying with an IO level beside the regular ones
+          std::vector<std::pair<int, int>> io_bits;
+          if (io_beside) {
+            for (int r = 0; r < kRows; ++r) io_bits.push_back({2, r * kRowBits + 40});
+          }
+          for (bool down : {true, false}) {
+            bench.Apply(bits, kInstrument, true);
+            bench.Apply(io_bits, kInstrument, true);
+            // Move the engine's row elsewhere, as the last change of the book left it
+            bench.Apply({{1, 0}}, kInstrument + 1, true);
+            const Bench::ChaseRate rate =
+                bench.ChaseClearing(0, {kInstrument, 0, down ? kTicks - 1 : 0, down}, levels, 2);
+            std::printf("  %d levels %d apart%s %s: %.2f cycles a level between answers, %.2f between clears\n",
+                        levels, spacing, io_beside ? " beside IO levels" : "", down ? "down" : "up", rate.answers,
+                        rate.clears);
+            if (rate.answers > 2.0 || rate.clears > 2.0) {
+              bench.Error("levels found and cleared slower than one every 2 cycles");
+            }
+            bench.Apply({{1, 0}}, kInstrument + 1, false);
+            bench.Apply(io_bits, kInstrument, false);
+            bench.SweepAll(kInstrument + 2);
+          }
+        }
+      }
+    });
+
+    // Continue searches in the cycle of their answer, clear found ticks behind them and change
+    // rows near the walkers, with scans holding the RAM for a share of the cycles
+    auto follow_mix = [&](int scan, int instruments, int resets) {
+      bench.coverage().Clear();
+      Mix mix;
+      mix.instruments = instruments;
+      mix.rows = 32;
+      mix.walk = 100;
+      mix.follow = 90;
+      mix.clear_found = 60;
+      mix.near_walk = 60;
+      mix.engine = 60;
+      mix.set = 70;
+      mix.same_row = 20;
+      mix.scan = scan;
+      mix.io = 30;
+      bench.set_mix(mix);
+      for (int part = 0; part <= resets; ++part) {
+        if (part > 0) {
+          bench.Reset(1 + part % 3);
+          bench.set_mix(mix);
+        }
+        bench.Run(60000 / (resets + 1) + 7 * part);
+      }
+      bench.Drain();
+      const Coverage& c = bench.coverage();
+      std::printf("  %d searches, %d continued in the answer cycle, %d found ticks cleared, %d answered within %d "
+                  "cycles\n",
+                  c.searches, c.follows, c.found_clears, c.quick_answers, kHeldLatency);
+      require(c.follows > 1000, "searches continued in the answer cycle");
+      require(c.found_clears > 500, "found ticks cleared behind a search");
+      require(c.changes_beside_search > 0, "change behind a new search, taken beside it");
+      bench.SweepAll(instruments);
+    };
+
+    bench.RunCase("searches continued in the answer cycle beside clears and changes near the walkers",
+                  [&] { follow_mix(5, 2, 0); });
+
+    bench.RunCase("searches continued in the answer cycle while scans hold the RAM", [&] { follow_mix(40, 1, 0); });
+
+    bench.RunCase("searches continued in the answer cycle through resets", [&] { follow_mix(5, 2, 20); });
   } catch (const std::exception& e) {
     bench.Stop(e.what());
   }
