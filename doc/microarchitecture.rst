@@ -959,8 +959,18 @@ Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_set`` (set or clear
 ``eng_req_instrument``, ``eng_req_side``, ``eng_req_io``, ``eng_req_tick``. Writes
 only. A change sets or clears one bit of the plane that ``eng_req_io`` and
 ``eng_req_side`` select, in a row the unit keeps in a register. The row is read once
-when the engine first changes it (unless every plane of it is empty) and written back
-once when the engine moves to another row.
+when the engine first changes it (unless every plane of it is empty). When the engine
+moves to another row, the kept row is written back only if a plane that the engine
+changed still holds a set bit. A changed plane left empty needs no write, because its
+summary bit is clear and every read masks it.
+
+A clear that empties its plane word costs no RAM access either when the unit already
+knows the word. The unit keeps the last 16 plane words that a walker read with exactly
+one set bit (instrument, row, plane and bit index), and forgets a word at every engine
+change to it. A clear of that bit, in a row that is not kept in the register, only
+clears the summary bit and leaves the kept row alone. This is what lets the export
+remove levels alone in their rows at one level every 2 cycles: the walker's read is
+then the only RAM access per level.
 
 Summary port: ``scan_sum_instrument`` in, then one cycle later ``scan_sum_buy``,
 ``scan_sum_sell``, ``scan_sum_buy_io`` and ``scan_sum_sell_io`` (32 bits each, bit
@@ -979,15 +989,32 @@ Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
 ``req_tick``, inclusive, towards lower indices when ``req_down`` is set and higher ones
 otherwise. A search reads only its own plane's summary and word, so band indices with
 bits in other planes alone cost it nothing, and a search never takes more than two row
-reads. Each walker port keeps the row word of its last search and applies to it every
-engine change granted for that plane and row, so a search that starts in that row
-answers in 2 cycles (5 when it continues into a later row) without a RAM read.
-Otherwise a search answers in 4 cycles when the bit is in its start row and 7 when
-it is not, plus any cycles the scan holds the RAM. While a search runs, an engine
-change to its own plane at or beyond its start index waits, and a change to any other
-plane goes ahead. A search does not see a clear that the engine has not yet had
-accepted, which is why a walker never searches a level that its own ops may still
-empty.
+reads of its own. Each walker port keeps the row word of its last search and applies to
+it every engine change granted for that plane and row, so a search that starts in that
+row answers in 2 cycles (5 when it continues into a later row) without a RAM read.
+Otherwise a search answers in 4 cycles when the bit is in its start row and 7 when it
+is not, plus any cycles the scan holds the RAM.
+
+A search that continues from the tick last found (``req_tick`` one past ``rsp_tick``
+in the same instrument, plane and direction) is the walkers' usual request, and takes a
+faster path. The port reads the next non-empty row of the summary ahead into a second
+word, once per row, and keeps that word current in the same way. The read is decided
+one cycle before it is issued, from the row held or, when the search is about to take
+over the row read ahead, from the row beyond that one. A continued search answers in
+the next cycle from the held row or the row read ahead, and in 2 or 3 cycles while the
+row read ahead is still on its way, since its data can answer in the cycle it arrives.
+A row read ahead counts only while the summary still names it as the next row, and the
+fast path waits a cycle while a fill of the walker's own plane has yet to reach the
+summary. With the RAM free, continued searches therefore find one level every 2
+cycles or faster at any spacing of levels, and one every cycle within a row. A read
+ahead takes the RAM like any walker read, so it holds the engine off for that cycle.
+
+While a search runs, an engine change to its own plane at or beyond its start index
+waits, and a change to any other plane goes ahead. A change offered in the same cycle
+as a new search also goes ahead when it lies in another instrument or plane, or behind
+the search's start tick, because it cannot alter the answer. A search does not see a
+clear that the engine has not yet had accepted, which is why a walker never searches a
+level that its own ops may still empty.
 
 Output ``init_done``.
 
