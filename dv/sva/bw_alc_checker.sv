@@ -88,7 +88,9 @@ module bw_alc_checker (
     input logic                    sell_lvl_fire,
     input logic [  `BW_TICK_W-1:0] sell_lvl_tick,
     input logic                    sell_bmp_fire,
-    input logic                    sell_bmp_io
+    input logic                    sell_bmp_io,
+    input logic                    buy_store_read,
+    input logic                    sell_store_read
 );
 
   localparam int TRACK = 32;
@@ -602,6 +604,19 @@ module bw_alc_checker (
       m_op_valid && ((op_code == `BW_OP_AUCTION) || (op_code == `BW_OP_EXTENSION)) |-> uncross_due)
   else $error("auction op presented to the engine without the due flag");
 
+  // Leave the order store to the engine every other cycle during an export
+  a_buy_export_read_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) buy_export && buy_store_read |=> !buy_store_read)
+  else $error("exporting buy walker read the order store in two cycles in a row");
+
+  a_sell_export_read_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) sell_export && sell_store_read |=> !sell_store_read)
+  else $error("exporting sell walker read the order store in two cycles in a row");
+
+  c_export_read_every_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sell_export && sell_store_read ##2 sell_store_read ##2 sell_store_read);
+
   c_due_with_result_queued :
   cover property (@(posedge clk) disable iff (!rst_n) uncross_due && (notices_open_reg == '0));
 
@@ -693,5 +708,7 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .sell_lvl_fire       (lvl_walk_sell_req_valid && lvl_walk_sell_req_ready),
     .sell_lvl_tick       (lvl_walk_sell_req_tick),
     .sell_bmp_fire       (bmp_walk_sell_req_valid && bmp_walk_sell_req_ready),
-    .sell_bmp_io         (bmp_walk_sell_req_io)
+    .sell_bmp_io         (bmp_walk_sell_req_io),
+    .buy_store_read      (u_buy.ost_fire),
+    .sell_store_read     (u_sell.ost_fire)
 );

@@ -76,10 +76,13 @@ module bw_alc_walker #(
   localparam integer QTY_W = `BW_QTY_W;
   localparam integer HANDLE_W = `BW_HANDLE_W;
   localparam integer TICK_W = `BW_TICK_W;
-  localparam integer HEAD_DEPTH = 4;
-  localparam integer HEAD_COUNT_W = 3;
-  localparam integer LEVEL_DEPTH = 4;
-  localparam integer LEVEL_COUNT_W = 3;
+  // Eight levels in flight cover the loop from a search through the level lookup to the queued
+  // head, so that the finder keeps ahead of an export of orders alone on their levels
+  localparam integer HEAD_DEPTH = 8;
+  localparam integer HEAD_COUNT_W = 4;
+  localparam integer FILL_LEVELS = 4;
+  localparam integer LEVEL_DEPTH = 8;
+  localparam integer LEVEL_COUNT_W = 4;
   localparam integer OP_DEPTH = 4;
   localparam integer OP_COUNT_W = 3;
   localparam integer WHERE_W = `BW_LVL_LOC_W + TICK_W + 1;
@@ -129,6 +132,7 @@ module bw_alc_walker #(
 
   // Order chase
   reg chase_wait_reg;
+  reg read_last_reg;
   reg [HANDLE_W-1:0] chase_handle_reg;
   reg chase_through_reg;
   reg chase_sibling_reg;
@@ -199,7 +203,10 @@ module bw_alc_walker #(
 
   // Search the bitmap for the next level while credits remain, straight from a response when possible
   wire [     CREDIT_W-1:0] head_reserved = level_credit_reg + {{(CREDIT_W - HEAD_COUNT_W) {1'b0}}, head_count};
-  wire level_room = head_reserved < HEAD_DEPTH[CREDIT_W-1:0];
+  // Keep an allocation to the shallower window, because there the two walkers take turns and
+  // a deeper one only delays the first fills
+  wire [CREDIT_W-1:0] level_limit = fill_mode ? FILL_LEVELS[CREDIT_W-1:0] : HEAD_DEPTH[CREDIT_W-1:0];
+  wire level_room = head_reserved < level_limit;
   wire bmp_take = bmp_rsp_valid && bmp_wait_reg;
   wire                     bmp_in_bound = bmp_rsp_found &&
       (down ? (bmp_rsp_tick >= bound_reg) : (bmp_rsp_tick <= bound_reg));
@@ -254,7 +261,12 @@ module bw_alc_walker #(
   wire [     OP_COUNT_W:0] op_reserved = {1'b0, op_count} + {{OP_COUNT_W{1'b0}}, order_valid_reg} +
       {{OP_COUNT_W{1'b0}}, chase_take};
   wire op_credit = op_reserved < OP_DEPTH[OP_COUNT_W:0];
-  wire chase_go = active_reg && !stop_reg && op_credit;
+
+  // Read the order store at most every other cycle in an export, because the engine reads each
+  // exported order once more on the same port. An export message needs at most one walker read,
+  // and a burst of refills at the turn to the other side would hold the engine's reads back.
+  wire read_open = !(export_reg && read_last_reg);
+  wire chase_go = active_reg && !stop_reg && op_credit && read_open;
   wire link_more = chase_take && ost_rsp_next_valid && !stop_reg;
   wire from_link = chase_go && link_more;
   wire from_pending = chase_go && pending_valid_reg;
@@ -476,7 +488,9 @@ module bw_alc_walker #(
       chase_wait_reg    <= 1'b0;
       pending_valid_reg <= 1'b0;
       order_valid_reg   <= 1'b0;
+      read_last_reg     <= 1'b0;
     end else begin
+      read_last_reg <= ost_fire;
       if (ost_fire) chase_wait_reg <= 1'b1;
       else if (chase_take) chase_wait_reg <= 1'b0;
 
