@@ -76,18 +76,16 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
-   * - Export of orders alone on their levels
-     - ``export_rate`` and ``export_shapes`` fail at both sizes. With egress ready and
-       nothing else running, books of orders or expiries alone on their levels on both
-       sides export at 2.005 cycles per message, three orders a level at 2.005 (one gap
-       of 3 cycles where the export turns from buys to sells), a book with one level in
-       each 64-index row of the bitmap at 2.481 to 3.000, and the turn from regular to
-       IO levels at 2.042, against one message every 2 cycles (``make
-       top-export_rate-layout-1``, ``make top-export_shapes-layout-1``). A bitmap search
-       continued from the last tick found is answered in the next cycle, and the next
-       non-empty row is read ahead, so one side's row crossings no longer cost a
-       cycle, but the row read ahead is issued only after each answer and a book with a
-       level in every row waits for it (DR-58).
+   * - Export of one level in each bitmap row, and the turn to IO levels
+     - ``export_shapes`` fails at both sizes. With egress ready and nothing else
+       running, a book with one level in each 64-index row of the bitmap exports at
+       2.481 to 3.000 cycles per message, and a book of regular orders followed by IO
+       orders at the same or nearby indices at 2.016, against one message every 2
+       cycles (``make top-export_shapes-layout-1``). Each level of the first costs
+       three accesses of the single-port bitmap RAM (the walker's row read, the
+       engine clear's fill read and the write-back of the engine's cached row). In the
+       second, the order store holds the commit of a regular order whose level has an
+       IO level at the same tick for up to 3 cycles (DR-58).
    * - Record path rate with modifies in the mix
      - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
        as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
