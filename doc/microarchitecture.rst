@@ -965,9 +965,9 @@ changed still holds a set bit. A changed plane left empty needs no write, becaus
 summary bit is clear and every read masks it.
 
 A clear that empties its plane word costs no RAM access either when the unit already
-knows the word. The unit keeps the last 16 plane words that a walker read with exactly
-one set bit (instrument, row, plane and bit index), and forgets a word at every engine
-change to it. A clear of that bit, in a row that is not kept in the register, only
+knows the word. The unit keeps the last 32 plane words that each walker read with
+exactly one set bit (instrument, row, plane and bit index), and forgets a word at every
+engine change to it. A clear of that bit, in a row that is not kept in the register, only
 clears the summary bit and leaves the kept row alone. This is what lets the export
 remove levels alone in their rows at one level every 2 cycles: the walker's read is
 then the only RAM access per level.

@@ -3,7 +3,7 @@
 `include "bw_defs.vh"
 
 module bw_bmp_checker #(
-    parameter integer LONE_DEPTH = 16,
+    parameter integer LONE_DEPTH = 64,
     parameter integer LONE_KEY_W = 14,
     parameter integer ADDR_W = 12
 ) (

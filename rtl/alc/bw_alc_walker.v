@@ -203,9 +203,13 @@ module bw_alc_walker #(
 
   // Search the bitmap for the next level while credits remain, straight from a response when possible
   wire [     CREDIT_W-1:0] head_reserved = level_credit_reg + {{(CREDIT_W - HEAD_COUNT_W) {1'b0}}, head_count};
-  // Keep an allocation to the shallower window, because there the two walkers take turns and
-  // a deeper one only delays the first fills
-  wire [CREDIT_W-1:0] level_limit = fill_mode ? FILL_LEVELS[CREDIT_W-1:0] : HEAD_DEPTH[CREDIT_W-1:0];
+  // Keep an allocation, and a walk whose op queue is full, to the shallower window. In an
+  // allocation the two walkers take turns and a deeper window only delays the first fills, and
+  // a walk whose ops wait, as the sell side's do while the buys export, would only take the
+  // level and bitmap ports from the side that is moving.
+  wire ops_full = op_count == OP_DEPTH[OP_COUNT_W-1:0];
+  wire [CREDIT_W-1:0] level_limit = (fill_mode || ops_full) ? FILL_LEVELS[CREDIT_W-1:0] :
+      HEAD_DEPTH[CREDIT_W-1:0];
   wire level_room = head_reserved < level_limit;
   wire bmp_take = bmp_rsp_valid && bmp_wait_reg;
   wire                     bmp_in_bound = bmp_rsp_found &&

@@ -63,8 +63,9 @@ module bw_bmp #(
   localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam integer ADDR_W = INDEX_W + ROW_W;
   localparam integer DEPTH = NUM_INSTRUMENTS * ROWS;
-  localparam integer LONE_DEPTH = 16;
-  localparam integer LONE_PTR_W = 4;
+  localparam integer LONE_BANK = 32;
+  localparam integer LONE_PTR_W = 5;
+  localparam integer LONE_DEPTH = 2 * LONE_BANK;
   localparam integer LONE_KEY_W = ADDR_W + PLANE_W;
 
   integer i;
@@ -153,10 +154,13 @@ module bw_bmp #(
   reg [BIT_W-1:0] fill_bit_reg;
 
   // Plane words known to hold exactly one set bit, from the rows the walkers read
+  // Each walker fills a bank of its own, so that a walker running far ahead of its side's
+  // clears does not push the other side's words out.
   reg [LONE_DEPTH-1:0] lone_valid_reg;
   reg [LONE_KEY_W-1:0] lone_key_reg[0:LONE_DEPTH-1];
   reg [BIT_W-1:0] lone_bit_reg[0:LONE_DEPTH-1];
-  reg [LONE_PTR_W-1:0] lone_ptr_reg;
+  reg [LONE_PTR_W-1:0] lone_buy_ptr_reg;
+  reg [LONE_PTR_W-1:0] lone_sell_ptr_reg;
 
   // Walkers
   wire walk_buy_rd_request;
@@ -367,6 +371,7 @@ module bw_bmp #(
   reg [ADDR_W-1:0] rd_addr_reg;
   reg [PLANES-1:0] rd_occupied_reg;
   reg rd_walk_reg;
+  reg rd_sell_reg;
   reg [PLANE_W-1:0] rd_plane_reg;
   reg [PLANES-1:0] rd_occupied;
   wire [INDEX_W-1:0] scan_index = scan_req_instrument[INDEX_W-1:0];
@@ -395,6 +400,7 @@ module bw_bmp #(
       rd_occupied_reg <= rd_occupied;
     end
     rd_plane_reg <= walk_buy_grant ? walk_buy_plane : walk_sell_plane;
+    rd_sell_reg  <= !walk_buy_grant;
   end
 
   always @(posedge clk) begin
@@ -434,25 +440,28 @@ module bw_bmp #(
   end
 
   wire lone_insert = rd_walk_reg && read_lone && !read_known && !(eng_fire && (eng_key == read_key));
+  wire [LONE_PTR_W:0] lone_slot = rd_sell_reg ? {1'b1, lone_sell_ptr_reg} : {1'b0, lone_buy_ptr_reg};
 
   // Forget a word at every engine change to it, and keep the newest words noted
   always @(posedge clk) begin
     if (!rst_n) begin
       lone_valid_reg <= {LONE_DEPTH{1'b0}};
-      lone_ptr_reg   <= {LONE_PTR_W{1'b0}};
+      lone_buy_ptr_reg <= {LONE_PTR_W{1'b0}};
+      lone_sell_ptr_reg <= {LONE_PTR_W{1'b0}};
     end else begin
       if (eng_fire) lone_valid_reg <= lone_valid_reg & ~eng_lone_match;
       if (lone_insert) begin
-        lone_valid_reg[lone_ptr_reg] <= 1'b1;
-        lone_ptr_reg <= lone_ptr_reg + 1'b1;
+        lone_valid_reg[lone_slot] <= 1'b1;
+        if (rd_sell_reg) lone_sell_ptr_reg <= lone_sell_ptr_reg + 1'b1;
+        else lone_buy_ptr_reg <= lone_buy_ptr_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (lone_insert) begin
-      lone_key_reg[lone_ptr_reg] <= read_key;
-      lone_bit_reg[lone_ptr_reg] <= read_bit;
+      lone_key_reg[lone_slot] <= read_key;
+      lone_bit_reg[lone_slot] <= read_bit;
     end
   end
 
