@@ -176,14 +176,17 @@ $(FORMAL_RUNS): formal-%:
 
 # Planted faults of the proofs, each applied to a copy of the sources and expected to
 # make its job fail; FAULT_JOBS names some order store jobs, else every row runs
-.PHONY: formal-faults formal-faults-ost formal-faults-oid
-formal-faults: formal-faults-ost formal-faults-oid
+.PHONY: formal-faults formal-faults-ost formal-faults-oid formal-faults-bmp
+formal-faults: formal-faults-ost formal-faults-oid formal-faults-bmp
 
 formal-faults-ost:
 	@formal/plant_faults.sh formal/ost/faults.tsv $(BUILD)/formal-faults/ost $(FAULT_JOBS)
 
 formal-faults-oid:
 	@formal/plant_faults.sh formal/oid/faults.tsv $(BUILD)/formal-faults/oid
+
+formal-faults-bmp:
+	@formal/plant_faults.sh formal/bmp/faults.tsv $(BUILD)/formal-faults/bmp
 
 synth:
 	@mkdir -p $(BUILD)/synth
