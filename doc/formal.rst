@@ -2,9 +2,10 @@
 Formal proofs
 =============
 
-Four harnesses carry proofs at small sizes: the order store's handle free list
-(``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``) and the
-order store with its tables in the book engine (``bw_eng``). Each
+Five harnesses carry proofs at small sizes: the order store's handle free list
+(``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``), the
+order store with its tables in the book engine (``bw_eng``) and the occupancy bitmap
+(``bw_bmp``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -104,6 +105,26 @@ Proofs
      - BMC
      - 22 cycles
      - 4.9
+     - PASS
+   * - ``bw_formal_bmp``
+     - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, buy walker, scan and
+       summary reads from reset
+     - BMC
+     - 18 cycles
+     - 3.5
+     - PASS
+   * - ``bw_formal_bmp_two``
+     - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, both walkers and summary
+       reads from reset
+     - BMC
+     - 16 cycles
+     - 4.4
+     - PASS
+   * - ``bw_formal_bmp_reach``
+     - ``bw_bmp``, as ``bw_formal_bmp``, covers only
+     - BMC cover
+     - 16 cycles
+     - 0.6
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, any ops from reset
@@ -577,14 +598,73 @@ so it reaches single record ops only. It passed in the CI run of revision
 ``a57d757`` in 7.1 minutes of processor time, and so did its simulation twin (``make
 test-unit-bw_formal_ost_queue``) with seeds 1 and 2.
 
+Occupancy bitmap
+----------------
+
+The harness (``bw_formal_bmp``) instantiates ``bw_bmp`` with 2 instruments, and a
+defines file narrows the band to 16 ticks in four rows of four (``BW_TICK_W`` 4,
+``BW_ROW_W`` 2, ``BW_BAND_ROWS`` 4, ``BW_WORD_BITS`` 4). The unit and its walkers are
+written against these macros and narrow without change. They take for granted that
+``BW_BAND_ROWS`` is 2 to the power ``BW_ROW_W`` and that ``BW_WORD_BITS`` is 2 to
+the power ``BW_TICK_W`` minus ``BW_ROW_W``, which nothing in the RTL checks, so the
+harness refuses other widths when it is elaborated.
+
+The harness sends engine changes (a set or clear of one bit of one plane), searches
+on both walker ports, scan row reads of either priority and summary reads, all from
+free variables. Each requester holds a request until it is taken, and a walker port
+keeps at most one search open and may send the next one in the cycle of the answer.
+A search may continue from the tick last found, one further in the same instrument,
+plane and direction, which the walker answers from its held row or its row read
+ahead. A shadow bitmap takes every change that the unit accepts. The proof states
+that:
+
+* every walker answer is the set bit of the shadow nearest the request's tick,
+  inclusive, in its plane and direction, or not found when there is none, with the
+  shadow as it stood when the search was taken;
+* no change inside a running search's range (its instrument and plane, at or beyond
+  its start tick) is accepted from the cycle the search is taken until its answer,
+  while a change outside it may go ahead;
+* every scan row answer comes 2 cycles after its read and equals the shadow row as it
+  stood then, and every summary read equals the shadow's row occupancy one cycle
+  earlier;
+* a walker search is answered within 12 cycles while no scan request is valid, and
+  an engine change is accepted within 16 cycles while no walker or scan request is
+  valid;
+* a walker's held row word and its row read ahead equal the shadow's words whenever
+  the walker marks them valid;
+* the summaries, the cached row, the write-back buffer and every RAM word whose
+  summary bit is set equal the shadow, except that a pending fill has yet to reach its
+  summary bit and holds the old row in the RAM.
+
+The last two read registers by path, the walker's in one block of the harness and the
+row store's in another, so a change of those names touches only these blocks. The
+row store property also serves the solver: each step of the check takes the steps
+before it as proved, and without it the cost of each step grew about threefold a
+cycle beyond the ninth, because the solver had to rebuild the RAM from the whole
+history.
+
+The jobs use SMT-based BMC with Bitwuzla from reset. ``bw_formal_bmp`` sends
+changes, buy walker searches, scans and summary reads, and ``bw_formal_bmp_two`` adds
+the sell walker, which reads the RAM after the buy walker, in place of the scan.
+``bw_formal_bmp_reach`` shows what the depth reaches: a change that fills a row while
+the last row is written back at cycle 5, a continued search answered in the next
+cycle from the row read ahead at cycle 11, and a chain of continued searches that has
+left its held row twice by cycle 15. The progress bounds are proved only for
+searches and changes whose bound ends within the depth, which are those started by
+cycle 5 in ``bw_formal_bmp`` and by cycle 3 in ``bw_formal_bmp_two``. Bounds of 8
+and 9 cycles fail with both walkers running, with a sell search that waits for the RAM
+behind the buy walker's reads and reads ahead. The results and times are those of
+revision ``985b1ab``, with two jobs side by side on two cores.
+
 Planted faults
 ==============
 
 Every job has a one-line fault, planted in a copy of the RTL or of the reference
 book, that must make it fail. The faults are deliberate test bugs, never a switch in
 the design. Those of the order store, free-list and allocation jobs are listed in
-``formal/ost/faults.tsv`` and those of the order-ID jobs in
-``formal/oid/faults.tsv``. ``make formal-faults`` applies each one to its own copy
+``formal/ost/faults.tsv``, those of the order-ID jobs in
+``formal/oid/faults.tsv`` and those of the bitmap jobs in ``formal/bmp/faults.tsv``
+(``make formal-faults-bmp``). ``make formal-faults`` applies each one to its own copy
 of the sources, runs the job's own script there and fails unless the job ends in
 FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
 or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
@@ -601,6 +681,18 @@ assertion was read from the check's output and the model.
    * - Job
      - Planted fault
      - Result
+   * - ``bw_formal_bmp``
+     - The row read ahead misses the engine's changes
+     - FAIL at cycle 10, 0.8 minutes
+   * - ``bw_formal_bmp``
+     - A continued search up skips the tick after the one found
+     - FAIL at cycle 9, 0.6 minutes
+   * - ``bw_formal_bmp``
+     - A row that the engine leaves is never written back
+     - FAIL at cycle 4, the row store, under 0.1 minutes
+   * - ``bw_formal_bmp_two``
+     - The sell walker reads in the same cycle as the buy walker
+     - FAIL at cycle 5, the held words, under 0.1 minutes
    * - ``bw_formal_ost_reset``
      - Reset marks handle 0 as handed out
      - FAIL at cycle 8, ``free_ok``, 1.1 minutes
@@ -686,8 +778,8 @@ Simulation
 ==========
 
 Each harness also runs in the simulator as a unit test (``bw_formal_free``,
-``bw_formal_oid``, ``bw_formal_alc``, ``bw_formal_ost`` and ``bw_formal_ost_queue``
-under ``dv/unit``),
+``bw_formal_oid``, ``bw_formal_alc``, ``bw_formal_ost``, ``bw_formal_ost_queue`` and
+``bw_formal_bmp`` under ``dv/unit``),
 where a C++ testbench drives random stimulus. The first three testbenches also
 check the unit against a reference of their own: the set of live handles, the set
 of live keys as each lookup was accepted, and the fills that price-time priority
@@ -717,6 +809,16 @@ single ops took 12 cycles for an add, a fill, a purge and an export, 15 for a
 cancel, 13 for a modify that kept its place or was rejected, 17 for one that moved
 and 9 for the first export of an iceberg, within every job's ``BOUND``. Seed 2 gave
 the same longest ops. These figures are from the CI run of revision ``a57d757``.
+
+The bitmap harness runs at full widths with 2 instruments, so searches cross
+64-tick rows of the 32-row band. The testbench picks ticks near the ends of a few
+rows, continues most searches from the tick last found, and runs five cases of 20,000
+to 40,000 cycles: busy rows, row edges, no scan, mostly low-priority scans, and a
+reset under traffic. Each case fails unless it reaches fills with a write-back,
+continued searches, answers in the next cycle and answers that leave the held row.
+With seed 1 the cases answered 11,109 to 30,821 searches each, 2,176 to 7,132 of
+them in another row than the held one (``make test-unit-bw_formal_bmp``, seeds 1 to
+3).
 
 Mutant equivalence
 ==================
