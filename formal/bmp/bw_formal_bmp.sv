@@ -218,7 +218,9 @@ module bw_formal_bmp #(
   wire [WORD_BITS-1:0] scan_rsp_sell_io_word;
 
   bw_bmp #(
-      .NUM_INSTRUMENTS(INSTRUMENTS)
+      .NUM_INSTRUMENTS(INSTRUMENTS),
+      .LONE_BANK(4),
+      .LONE_PTR_W(2)
   ) u_bmp (
       .clk                     (clk),
       .rst_n                   (rst_n),

@@ -3,7 +3,10 @@
 `include "bw_defs.vh"
 
 module bw_bmp #(
-    parameter integer NUM_INSTRUMENTS = 128
+    parameter integer NUM_INSTRUMENTS = 128,
+    // Words with one set bit kept for each walker, a power of two, and its pointer width
+    parameter integer LONE_BANK = 32,
+    parameter integer LONE_PTR_W = 5
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -63,8 +66,6 @@ module bw_bmp #(
   localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam integer ADDR_W = INDEX_W + ROW_W;
   localparam integer DEPTH = NUM_INSTRUMENTS * ROWS;
-  localparam integer LONE_BANK = 32;
-  localparam integer LONE_PTR_W = 5;
   localparam integer LONE_DEPTH = 2 * LONE_BANK;
   localparam integer LONE_KEY_W = ADDR_W + PLANE_W;
 
