@@ -1,5 +1,6 @@
-// Simulator side of the RAM write taps
+// Simulator side of the bound taps
 #include "svdpi.h"
+#include "tb_cover.h"
 #include "tb_monitor.h"
 
 namespace {
@@ -34,4 +35,8 @@ extern "C" void bw_tap_write(int id, int address, const svBitVecVal* data) {
 extern "C" void bw_tap_bitmap(int instrument, int side, int io, int tick, int set) {
   tb::TapRegistry& registry = tb::tap_registry();
   if (registry.bitmap_sink) registry.bitmap_sink(instrument, side, io != 0, tick, set != 0);
+}
+
+extern "C" void bw_tap_cover(const char* name) {
+  if (name) tb::cover_hit(name);
 }
