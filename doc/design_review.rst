@@ -22,6 +22,9 @@ store's slot that replaced much of that window, and added DR-46 to DR-51.
 Probes of release 1.1 found DR-52 to DR-55. A reviewer with no part in their fix
 worked cases through its plan and its RTL (the level read ahead for every walker op,
 a victim buffer per side and the held previous-link write) and added DR-56 to DR-60.
+Reviewers with no part in the bitmap walker's continued searches and its row read
+ahead worked cases through their RTL and the microarchitecture's bitmap section, and
+added DR-61 to DR-65.
 The covering column names the unit test case (``make test-unit-<unit>``), the top-level
 test (``make test-top``, listed in ``dv/top/tests.txt``) or the proof job (``make
 formal``) that exercises the fix.
@@ -597,9 +600,15 @@ formal``) that exercises the fix.
        2 cycles in every 2, and the walker's bitmap search loses cycles where it
        crosses into the next row of the bitmap, which nothing wins back.
      - medium
-     - Not fixed. A walker that keeps pace past a row boundary needs the next row
-       found ahead of time. Listed in the known issues.
-     - top: ``export_rate`` (listed as a known failure)
+     - A continued search is answered in the next cycle from the held row or from the
+       next non-empty row, which the walker reads ahead (DR-63). A cached row is
+       written back only when a plane that the engine changed still holds a bit, and
+       the last bit of a word that a walker read with one set bit is cleared in the
+       summary alone, so a level alone in its row costs the bitmap RAM one access
+       (DR-64). The books of orders alone on their levels on one side give 2.000
+       (``make top-export_rate-layout-1``).
+     - top: ``export_rate``, ``export_shapes`` (both listed as known failures for
+       other books)
    * - DR-59
      - Three cases behind one read ahead in flight per side, ranked last on the level
        port: two-order export levels at 2.021, a closing auction's export of regular,
@@ -618,3 +627,60 @@ formal``) that exercises the fix.
      - It is laid out whole, as the scan and phase control units are, and its layout
        closes (see the layout document).
      - ``make pnr UNITS=bw_ost``
+   * - DR-61
+     - A set in a row that another plane keeps from being empty waits for its fill,
+       and in the same cycle a walker continues a search up past its held row in the
+       plane of the set. The summary bit of the new level was not yet set, so the
+       search answered from the row read ahead beyond it, or found nothing when no
+       row lay beyond, and missed the new bit.
+     - high
+     - The unit flags each walker whose instrument has a fill pending in the walker's
+       own plane (``summary_stale``), and a flagged continued search leaves the fast
+       path and evaluates a cycle later, once the fill has reached the summary.
+     - unit: ``bw_bmp``, "a set waiting for its fill, then a continued search past
+       the held row" and "a set waiting for its fill, then a continued search with no
+       row beyond"
+   * - DR-62
+     - Buys at band indices 5 and 200 only. A search down from 255 finds 200 and reads
+       row 0 ahead, then a search up from 201 starts in the held row. It found no bit
+       above 200 and took row 0's lowest bit, 5, because an empty summary also
+       selects row 0, which matched the row read ahead.
+     - high
+     - The row read ahead is used only when the summary holds a row beyond the start
+       row in the search direction.
+     - unit: ``bw_bmp``, "a search up from the held row after a search down read row
+       0 ahead"
+   * - DR-63
+     - Continued searches through one level in each row took 3 to 4 cycles a level
+       against 2. The row read ahead was requested only once the walker was idle
+       after its answer, so it was late for the next search, and a search that
+       crossed the row edge read its start row again.
+     - medium
+     - A continued search starts from the held row and is answered in the next cycle
+       from that row or the row read ahead. A search that the fast path cannot answer
+       waits for the row read ahead and is answered in the cycle its data arrives.
+       The read-ahead decision is taken a cycle early and registered, for the row
+       beyond the one being promoted or beyond the held one.
+     - unit: ``bw_bmp``, "continued searches through one level per row"; top:
+       ``export_shapes``
+   * - DR-64
+     - Levels one to a row, each cleared a few cycles after a continued search found
+       it: the engine's clears were accepted every 2.85 to 2.92 cycles, because each
+       level cost three accesses of the single-port bitmap RAM (the walker's read
+       ahead, the clear's fill and the write-back of the engine's last row).
+     - medium
+     - A cached row is written back on eviction only when a plane that the engine
+       changed still holds a bit (``cache_dirty_reg``). The unit keeps the last 16
+       plane words that a walker read with exactly one set bit, and a clear of that
+       bit in a row that is not cached clears only the summary bit, with no RAM
+       access.
+     - unit: ``bw_bmp``, "continued searches with each level cleared behind them";
+       top: ``export_shapes`` (the books of levels 64 apart)
+   * - DR-65
+     - The microarchitecture's bitmap section gave the walker's latencies before the
+       continued searches and the row read ahead, and lacked the rules for an engine
+       change beside a new search, the write-back of changed planes and the clear in
+       the summary alone.
+     - low
+     - The section gives the continued searches' timing and the engine's rules.
+     - none (document)
