@@ -1326,6 +1326,22 @@ Targets
        owes. Every book's figure is printed, with its pattern of gaps when it misses,
        and the test fails when any book's span exceeds what its messages owe or when a
        book that should not cross gives fills
+   * - One residual export message every 2 cycles over book shapes
+     - ``export_shapes`` (layout size on seeds 1 and 2, and full size)
+     - Measured as in ``export_rate``, with the gaps of every book printed, on 25
+       books: orders alone on their levels with 200 buys and 40 sells and the
+       reverse, on every band index and on every third; one order a level 64, 63 and
+       65 indices apart over the whole collar, buys alone from the collar's top
+       down, sells alone from its bottom up, and both sides outwards from the
+       reference index; two orders
+       a level on every second index; IO orders alone in an opening auction, CO
+       orders alone and regular and CO orders on alternate levels in a closing
+       auction (all expiring but the regular ones); icebergs alone, exported, and CO
+       icebergs alone, expiring; regular orders then IO orders alone on the same 60
+       indices a side and on alternate indices; and the turn from the buys to the
+       sells with three orders a level but one on the last buy level or on the first
+       sell level, one order a buy level against three a sell level, and the
+       reverse. Fails when any book's span exceeds what its messages owe
    * - One residual export message every 2 cycles over drawn book shapes
      - ``export_random`` (layout size on seeds 1 and 2)
      - The setup of ``export_rate``, with books that never cross. Nineteen fixed
@@ -1592,12 +1608,17 @@ the egress messages as the scoreboard matches them, with the model's state just
 before and just after each match (hold lists, stash use, draws, resting IO orders,
 the auction decision and the indicative check's own counts). The ``CMD`` writes and
 the records the model takes are seen too. Where only a test knows the condition, the
-test counts the point itself, and its row names that test.
+test counts the point itself, and its row names that test. The bitmap unit's points
+are counted inside the design by a bound tap (``dv/top/tb_bitmap_cover_tap.sv``),
+which watches the unit and its two walkers and changes nothing. A row read ahead
+that a walker leaves unused because the summary no longer names it is not a cover
+point. It needs a change in the walker's own instrument and plane ahead of the
+search, and none of the export, allocation and random runs made one.
 
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 283 in all. The target fails when a listed point has no hit, when a run counts
+names, 289 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1802,6 +1823,22 @@ range.
      - ``tready_ends``
      - ``wide_ends_same_cycle`` 18, ``wide_end_after_wide_result`` 9 (counted by
        ``make top-tready_ends-layout-1``)
+   * - Continued bitmap searches on the fast path and on the row read ahead's
+       arrival, engine changes beside a new search, clears in the summary alone and
+       write-backs left out
+     - A continued search answered in the next cycle from the held row, and from the
+       row read ahead; a continued search that waited for the row read ahead and was
+       answered from it in the cycle its data arrived; an engine change accepted in
+       the cycle that a walker takes a new search; a clear made in the summary alone;
+       a cached row let go with no write-back because the planes the engine changed
+       are empty
+     - ``export_shapes``, ``export_random``, ``random``
+     - ``bitmap_fast_held`` 27,522, ``bitmap_fast_ahead`` 1,719,
+       ``bitmap_ahead_arrival`` 1,107, ``bitmap_change_beside_search`` 2,095,
+       ``bitmap_clear_summary_only`` 1,758, ``bitmap_writeback_skipped`` 2,480
+       (counted by ``make top-export_shapes-layout-1``,
+       ``top-export_random-layout-1``, ``top-random-layout-1`` and
+       ``top-alloc_shapes-layout-1`` together, not yet by a coverage run)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -1864,6 +1901,76 @@ latency, a lost, duplicated or misrouted answer or a broken priority fails it.
        store ready rates, with stretches of full-rate allocation. The reset case
        resets 30 times in mid-traffic and offers requests from both sides in the first
        cycle after reset.
+
+Bitmap unit tests
+=================
+
+The bitmap unit ``bw_bmp`` has a unit testbench (``make test-unit-bw_bmp``, seeds 1
+and 9) that keeps a reference bitmap of every instrument and plane. In every cycle
+it checks the summary port and the scan words against the reference, each walker
+answer against the tick the reference finds from the search's start, the answer's
+latency bound, and each port's ready against the priority rules. An engine change
+must not be accepted while a search whose result it could alter waits or runs, and
+only scans may hold it off for long. The unit's bound
+checker runs with it. The cases below were added with the continued searches, the
+row read ahead, the write-back of changed planes and the clear in the summary alone.
+A case that counts RAM accesses reads them from the RAM wrapper's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What is checked
+   * - a set waiting for its fill, then a continued search past the held row
+     - A buy is set in a row that a sell keeps from being empty, so the set waits for
+       its fill, and in the next cycle the walker continues a search up from the held
+       row. The search must find the new buy, not the level in the row read ahead
+       beyond it.
+   * - a set waiting for its fill, then a continued search with no row beyond
+     - The same, with no row beyond the new buy's row. The search must find the new
+       buy and not answer that nothing is left.
+   * - a search up from the held row after a search down read row 0 ahead
+     - Buys at band indices 5 and 200 only. After a search down finds 200 and reads
+       row 0 ahead, a search up from 201 must find nothing.
+   * - a changed plane left empty is dropped, then its row read by a walker, the scan
+       and a fill
+     - A row whose changed buy plane ends empty is let go with no RAM write, and one
+       whose changed plane holds a bit with one write. The buy that the RAM still
+       holds must stay hidden from the walkers, and must not come back when a later
+       set fills the row.
+   * - a dropped row read at once by a walker, the scan and a fill
+     - A row let go with no write-back is read in the next cycle by a walker, by the
+       scan and by a fill. Each must see the row without its emptied plane, and the
+       fill must take exactly one RAM read.
+   * - a plane emptied and set again while its row is cached
+     - A plane that is emptied and set again while its row is cached is written back
+       when the row is let go; one set and emptied twice is not.
+   * - two changed planes, one left empty
+     - A row is written back when any changed plane still holds a bit, regular or IO,
+       and not when the only changed plane is empty beside an unchanged one.
+   * - one level in each row, set and then cleared row by row
+     - Sets into 32 empty rows take no fill. Clearing the 32 levels takes one fill a
+       row and one write-back in all, and the last emptied row is let go with none.
+   * - continued searches through one level per row
+     - A walker continues from each answer in its answer cycle through one level in
+       each row, at bit 0, 10 or 63 of every row, down and up. Fails above 2
+       cycles a level.
+   * - continued searches at every spacing of levels
+     - The same over levels 1, 3, 63, 64, 65, 127, 128, 320, 1,000 and 2,047 indices
+       apart, in a regular and an IO plane. Fails above 2 cycles a level.
+   * - continued searches with each level cleared behind them
+     - The engine clears each found level 2 cycles after its answer, as the export
+       frees a level, with levels 1, 32, 64 and 128 apart, with and without an IO
+       level in each row, down and up. Fails when the answers or the clears (over
+       their middle 80%) come slower than one every 2 cycles.
+   * - searches continued in the answer cycle beside clears and changes near the
+       walkers, while scans hold the RAM, and through resets
+     - Three random mixes in which walkers continue in the cycle of each answer, the
+       engine clears found ticks behind them and changes rows near them, with scans
+       taking the RAM on a small and a large share of the cycles, and with 20 resets.
+       Each must continue more than 1,000 searches, clear more than 500 found ticks
+       and take at least one change beside a new search, besides every check above.
 
 Line and branch coverage
 ========================
