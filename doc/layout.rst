@@ -447,10 +447,11 @@ from timing the netlist before placement, with no buffer on nets that reach up t
 64 macro pins. Placement buffers those nets, and the placed arrays above
 meet timing.
 
-Release 1.2 runs
-================
+Runs of releases 1.1 to 1.3
+===========================
 
-The unit table above was measured on release 1.0. For release 1.1, ``make pnr
+The unit table above was measured on release 1.0, and the table below gives each
+unit's latest run. For release 1.1, ``make pnr
 UNITS="bw_ing bw_prc bw_lvl bw_agg bw_bmp bw_ind bw_oid bw_unx bw_ctl"`` was run on
 revision ``6f83595``, and all nine units pass: every net routed, no DRC violation,
 no negative slack at WC or BC, and each routed netlist equal to its RTL. The phase
@@ -469,6 +470,17 @@ release revision ``a57d757``, and all four pass in the same way. The order store
 synthesizes to 43,814 cells and is laid out whole (see Units not run as a whole).
 Its least WC setup slack, 73.08 ps, is on the path from the totals response port
 into the totals cache entry, which is padded for hold at both ends.
+
+Release 1.3 changes three units: the bitmap (the walkers' row read ahead and continued
+searches, the write-back of changed planes only and the record of words with one set
+bit), allocation (the export's deeper window of levels in flight and its order store
+reads at most every other cycle) and the register file (the ``VERSION`` value).
+Allocation and the register file were placed on revision ``5e3e1dd`` and the bitmap on
+``fd4b3ec`` (``make pnr UNITS="bw_alc bw_csr"``, about a minute with two cores, and
+``make pnr UNITS=bw_bmp``, 5 minutes on a loaded machine). Each of these units' RTL is that of
+the release revision, and all three pass in the same way. The bitmap grows from 25,520
+to 37,256 synthesized cells at this size, most of it the 64 words of the record and
+their comparators. Its least slack, 4.21 ps BC hold, is the smallest of any unit.
 
 .. list-table::
    :header-rows: 1
@@ -492,32 +504,32 @@ into the totals cache entry, which is padded for hold at both ends.
      - 21.25
      - ``6f83595``
    * - ``bw_alc``
-     - 25,852
-     - 29,175
+     - 27,457
+     - 31,276
      - 0
-     - 185.97
-     - 32.64
-     - 735.07
-     - 12.24
-     - ``3826f49``
+     - 175.34
+     - 33.82
+     - 715.58
+     - 12.86
+     - ``5e3e1dd``
    * - ``bw_bmp``
-     - 28,557
-     - 31,540
+     - 37,256
+     - 41,678
      - 7
-     - 718.62
-     - 48.80
-     - 994.15
-     - 13.48
-     - ``6f83595``
+     - 468.61
+     - 65.24
+     - 919.83
+     - 4.21
+     - ``fd4b3ec``
    * - ``bw_csr``
-     - 13,170
-     - 15,144
+     - 13,112
+     - 15,081
      - 0
-     - 524.58
-     - 48.48
-     - 1185.77
-     - 11.31
-     - ``f29e7aa``
+     - 493.50
+     - 50.09
+     - 1182.71
+     - 11.72
+     - ``5e3e1dd``
    * - ``bw_ctl``
      - 63,557
      - 88,389
