@@ -25,30 +25,36 @@ Failing checks and missed targets
    * - Decision latency and ``tready`` against wide ends
      - ``tready_ends`` fails at both sizes. While other instruments' records
        arrive at full rate, the ends that the budget holds publish their result
-       after L + 64. A book that ends alone gives L + 73 to L + 86 for L of 454 to
+       after L + 64. A book that ends alone gives up to L + 84 for L of 454 to
        2,000, against L + 47 for one end of the same kind of book with no records
        arriving, and a book whose end comes L + 100 cycles after another book's end
-       gives L + 116 to L + 137 (``make top-tready_ends-layout-1``,
+       gives up to L + 147 at the layout size and L + 153 at full size, where
+       release 1.2 gave L + 137 and L + 136 (``make top-tready_ends-layout-1``,
        ``make top-tready_ends-full-1``). Most of the miss comes before the end fires
        (DR-46). An end fires once every record stamped below it has passed the
        phase check, whatever its instrument. The review traced that wait at 29 to
        36 cycles under the feed, and 67 to 83 behind another book's scan, against 3
        with no feed. At full size, four books of 1,000 prices that end on chains of
-       eight extensions keep ``tready`` low on 5.775% of 1,493,406 cycles, with a
-       longest stretch of 3,961 cycles when all four end in one cycle, against the
-       2% target. At the layout size two books of 454 prices give 1.624% of
-       1,297,077 cycles, with a longest stretch of 817 cycles. The cause is the limit
+       eight extensions keep ``tready`` low on 5.767% of 1,495,938 cycles, with a
+       longest stretch of 3,965 cycles when all four end in one cycle, against the
+       2% target. At the layout size two books of 454 prices give 1.622% of
+       1,297,907 cycles, with a longest stretch of 818 cycles. The later ends of
+       release 1.3 come from the export and allocation walkers, which now search
+       the bitmap faster and so ask the level table for lookups more often, and the
+       level table serves its walkers ahead of the engine, so record ops wait longer
+       there while another instrument exports. The cause is the limit
        "Records wait while an uncross is decided" below.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
-       with nothing else running (L + 83) and 91 cycles after it beside another
-       instrument's export of 600 orders (L + 89), against L + 64 = 66. The cancel
+       with nothing else running (L + 83) and 105 cycles after it beside another
+       instrument's export of 600 orders (L + 103, L + 89 in release 1.2), against
+       L + 64 = 66. The cancel
        is acknowledged 50 cycles after the end and the result follows about 35
        cycles later, so the record's own trip from its last beat to the book uses
        more than the budget leaves. Behind a full-rate feed of other instruments,
-       with the cancel stamped 12 to 17 below the end, the result comes 107 to 181
-       cycles after the end (L + 105 to L + 179). The worst is an end 40 cycles
+       with the cancel stamped 12 to 17 below the end, the result comes up to 196
+       cycles after the end (L + 194, L + 179 in release 1.2). The worst is an end 40 cycles
        after a 600-price book's decision budget, while the feed still fills the
        record path from that scan (``tready`` low on 173 of the 200 cycles before
        the end). A drawn end 100 cycles after it gives 165, and ends 400 and 800
@@ -64,7 +70,7 @@ Failing checks and missed targets
      - ``budget_own_replay`` fails. An instrument extends while 256 of its records
        are held and the hold queue is full, and its extended end comes before or
        during the replay of that list. Its auction result then follows the replay:
-       2,669 cycles after an end halfway to the extension state message (L = 3),
+       2,671 cycles after an end halfway to the extension state message (L = 3),
        1,821 cycles after an end 10 cycles after that message, and 1,383, 934 and
        486 cycles after ends at a quarter, half and three quarters of the replay,
        against L + 64. An end at the last replayed acknowledgement gives 50
@@ -76,16 +82,37 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
-   * - Export of one level in each bitmap row, and the turn to IO levels
-     - ``export_shapes`` fails at both sizes. With egress ready and nothing else
-       running, a book with one level in each 64-index row of the bitmap exports at
-       2.481 to 3.000 cycles per message, and a book of regular orders followed by IO
-       orders at the same or nearby indices at 2.016, against one message every 2
-       cycles (``make top-export_shapes-layout-1``). Each level of the first costs
-       three accesses of the single-port bitmap RAM (the walker's row read, the
-       engine clear's fill read and the write-back of the engine's cached row). In the
-       second, the order store holds the commit of a regular order whose level has an
-       IO level at the same tick for up to 3 cycles (DR-58).
+   * - Export at the turn to IO levels
+     - ``export_shapes`` fails at both sizes on 2 of its 25 books. With egress ready
+       and nothing else running, a book of regular orders followed by IO orders at
+       the same or nearby indices exports at 2.016 cycles per message, against one
+       message every 2 cycles (``make top-export_shapes-layout-1``,
+       ``make top-export_shapes-full-1``). The order store holds the commit of a
+       regular order whose level has an IO level at the same tick for up to 3
+       cycles. Every other book, among them orders alone on their levels, one level
+       in each 64-index row of the bitmap, icebergs, expiries and the turn between
+       the sides, exports at 2.000.
+   * - Export of drawn book shapes
+     - ``export_random`` fails on both seeds. Of 19 fixed and 48 drawn books a
+       seed, 9 miss one message every 2 cycles on each seed: at 2.003 to 2.123 on
+       seed 1 and 2.002 to 2.048 on seed 2 (``make top-export_random-layout-1``,
+       ``make top-export_random-layout-2``). The fixed books that miss hold orders
+       alone on regular and IO levels beside market, through and outside queues
+       (2.015 to 2.024). The drawn ones mix levels of one to four orders a few
+       indices apart, often with IO or closing-only orders. Traces of three of them
+       show the order store's read ahead of a level arriving late: it is asked for
+       only when the op reaches the order store, 2 to 3 cycles before the op needs
+       it while the walker delivers ops just in time, and it waits at the level
+       table, which serves the walkers' lookups first. Each message of an order
+       alone on its level takes two level table accesses, so the table is nearly
+       full during such an export.
+   * - Export's first messages
+     - The export's overall rate, from its first message to its last, is lower
+       than in release 1.2 for most ``export_rate`` books (for example 2.046 against
+       2.021 for one order a level, 2.028 against 2.003 for two orders a level with
+       icebergs), while every book keeps 2.000 over the middle 80% of its messages
+       (``make top-export_rate-layout-1``). A walker that exports now reads the order
+       store at most every other cycle, so its first orders are read more slowly.
    * - Record path rate with modifies in the mix
      - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
        as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
@@ -137,7 +164,7 @@ Limits of the design
        ``tready_ends`` measures this against chains of ends of books of 454 to
        2,000 prices under a full-rate feed (see Decision latency and ``tready``
        against wide ends above), and ``export_wait`` has one such end, whose
-       longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
+       longest record wait is 2,058 cycles (``make top-export_wait-full-1``).
    * - Price levels with two levels each depend on the hash
      - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a
        regular and an IO level fills half of the level table's entries. Whether all of
@@ -194,9 +221,10 @@ Limits of the design
        enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
        size) exports a book of 24,000 orders (27,429 messages) at one message every
-       17.7 cycles and hands the instrument off 486,602 cycles after its end, and a
-       close purges the same book at one order every 17.8 cycles and reaches closed
-       428,494 cycles after the command (``make top-export_wait-full-1``). Each of
+       17.7 cycles and hands the instrument off 486,636 cycles after its end, and a
+       close purges the same book at one order every 18.1 cycles (17.8 in release
+       1.2) and reaches closed 434,398 cycles after the command
+       (``make top-export_wait-full-1``). Each of
        that feed's orders is cancelled right after its add, so the records leave the
        engine few idle cycles. The specification's export rate of one message every
        2 cycles applies with no such feed, which this test does not measure.
@@ -210,6 +238,16 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - Engine rate figures move with earlier cases
+     - The book engine's unit test draws its egress backpressure from the random
+       stream in every cycle, even at zero backpressure, so a change in the cycle
+       count of an earlier case changes which records ``rate_add_cancel`` sends. Its
+       worst rounds moved from 5.33 to 5.42 (adds and cancels mixed) and from 5.37 to
+       5.49 (a third each) in release 1.3, all below the target of 6
+       (``make test-unit-bw_eng``). With the draw skipped at zero backpressure and the
+       stream reseeded at the case's start, in a copy of the testbench outside the
+       repository, the case gave the same figures for every revision of the bitmap
+       unit since release 1.2.
    * - Level read ahead not in a proof
      - The order store proof sends fills without the read-ahead flag, so the read
        ahead and the victim buffer rules that came with it are checked only in
