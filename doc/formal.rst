@@ -111,14 +111,14 @@ Proofs
        summary reads from reset
      - BMC
      - 18 cycles
-     - 3.5
+     - 14.2
      - PASS
    * - ``bw_formal_bmp_two``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, both walkers and summary
        reads from reset
      - BMC
-     - 16 cycles
-     - 4.4
+     - 14 cycles
+     - 13.9
      - PASS
    * - ``bw_formal_bmp_reach``
      - ``bw_bmp``, as ``bw_formal_bmp``, covers only
@@ -651,10 +651,13 @@ the last row is written back at cycle 5, a continued search answered in the next
 cycle from the row read ahead at cycle 11, and a chain of continued searches that has
 left its held row twice by cycle 15. The progress bounds are proved only for
 searches and changes whose bound ends within the depth, which are those started by
-cycle 5 in ``bw_formal_bmp`` and by cycle 3 in ``bw_formal_bmp_two``. Bounds of 8
+cycle 5 in ``bw_formal_bmp`` and by cycle 1 in ``bw_formal_bmp_two``. Bounds of 8
 and 9 cycles fail with both walkers running, with a sell search that waits for the RAM
-behind the buy walker's reads and reads ahead. The results and times are those of
-revision ``985b1ab``, with two jobs side by side on two cores.
+behind the buy walker's reads and reads ahead. The results and times are those of the
+RTL of revision ``fd4b3ec``, with the three jobs side by side on a loaded machine.
+The proofs build the bitmap with 4 words a walker in its record of words with one
+set bit (32 in the design). At 16 cycles ``bw_formal_bmp_two`` had not finished
+step 15 after 35 minutes, so it is proved to 14.
 
 Planted faults
 ==============
@@ -668,7 +671,8 @@ the design. Those of the order store, free-list and allocation jobs are listed i
 of the sources, runs the job's own script there and fails unless the job ends in
 FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
 or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
-a time, and every fault made its job fail. The faults were not run on release 1.2. The times are process times, the cycle is
+a time, and every fault made its job fail. The faults were not run on release 1.2,
+and the bitmap faults were run on release 1.3. The times are process times, the cycle is
 the first at which the job fails, and the properties are those that fail there. The
 queue proof from reset writes no trace of a failure, because the proof tool's replay
 of its failing trace with an SMT solver crashed at this size. Its script sets
@@ -683,10 +687,10 @@ assertion was read from the check's output and the model.
      - Result
    * - ``bw_formal_bmp``
      - The row read ahead misses the engine's changes
-     - FAIL at cycle 10, 0.8 minutes
+     - FAIL at cycle 10, 1.3 minutes
    * - ``bw_formal_bmp``
      - A continued search up skips the tick after the one found
-     - FAIL at cycle 9, 0.6 minutes
+     - FAIL at cycle 9, 0.9 minutes
    * - ``bw_formal_bmp``
      - A row that the engine leaves is never written back
      - FAIL at cycle 4, the row store, under 0.1 minutes
