@@ -731,6 +731,14 @@ quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the firs
 with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
 in a purge, while the sell walker reads ahead until its op queue is full.
 
+An export or purge walker keeps up to 8 levels in flight between its bitmap search and
+its queue of level heads, because that loop takes about 8 cycles and an export of
+orders alone on their levels uses a level every 2 cycles. A walker whose op queue is
+full keeps 4, as an allocation does, so that the sell walker waiting for the buys
+does not take the level and bitmap ports from them. An exporting walker reads the
+order store at most every other cycle, since the engine reads each exported order
+once more on the same port and one walker read per message is enough.
+
 After a trade the export starts only on the notice of the allocation's ``FENCE``,
 so every fill has committed and its level and bitmap writes have drained before the
 first read. Within the export a walker reads an order before the op that frees it,
@@ -740,10 +748,11 @@ Export ops enter the engine through the uncross input of the op arbiter, where r
 ops of other instruments go first and the export runs in bursts of up to eight ops
 (see Engine ops).
 
-With every port ready the walkers issue about one export op per cycle from queues
-and deep levels and one every 1.97 cycles with every order alone on its level (the
-``bw_alc`` unit test prints both, ``make test-unit-bw_alc``), so the export keeps
-up with egress, which takes one message every 2 cycles.
+With every port ready the walkers issue one export message every 2 cycles from deep
+levels and from orders alone on their levels, and about three every 4 cycles from
+icebergs, whose two messages need one read (the ``bw_alc`` unit test prints 0.501,
+0.502 and 0.743 messages per cycle, ``make test-unit-bw_alc``), so the export keeps up
+with egress, which takes one message every 2 cycles.
 
 The book engine
 ===============
