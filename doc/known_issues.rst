@@ -98,7 +98,7 @@ Failing checks and missed targets
        seed 1 and 2.002 to 2.048 on seed 2 (``make top-export_random-layout-1``,
        ``make top-export_random-layout-2``). The fixed books that miss hold orders
        alone on regular and IO levels beside market, through and outside queues
-       (2.015 to 2.024). The drawn ones mix levels of one to four orders a few
+       (2.018 and 2.024). The drawn ones mix levels of one to four orders a few
        indices apart, often with IO or closing-only orders. Traces of three of them
        show the order store's read ahead of a level arriving late: it is asked for
        only when the op reaches the order store, 2 to 3 cycles before the op needs

@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 422,617 cells at that size (``make netlist``), far
+The whole block synthesizes to 438,471 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -691,23 +691,22 @@ ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, wit
 total negative slack of -428.05 ps in the flow's final report. The same paths meet
 BC setup with 428 ps to spare.
 
-The full size was synthesized on revision ``2e42bc9``, whose RTL is that of the
-release revision ``a57d757`` (``make synth``). It gives 668,396 cells, of them
-143,157 registers, and 423 macros (344 ``fakeram7_2048x39``, 13 ``fakeram7_256x256``
-and 66 ``fakeregfile_128x64``), with 1,306,472 um² of cell and macro area. The
-estimate of the layout that synthesis makes meets the 2.5 ns clock at the slow corner
-with 5 ps to spare, on a path from the op register of the order store to its totals
-cache entry. The first of two runs, at medium effort, missed that estimate by 7 ps on
-the allocation walker's remaining volume (``u_alc.u_sell.left_reg``), so the
-synthesis script now runs at high effort. The report on the unbuffered netlist shows
-a WNS of -2,763.15 ps and a TNS of -4,169,289 ps, with the worst paths from the op
-register of the order store (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address
-pins of its static field macros, the macro address fanout described in section Full
-size. The run took 20 minutes on a loaded machine.
+The full size was synthesized on revision ``fd4b3ec`` of release 1.3 (``make
+synth``). It gives 686,002 cells, of them 145,162 registers, and 423 macros (344
+``fakeram7_2048x39``, 13 ``fakeram7_256x256`` and 66 ``fakeregfile_128x64``), with
+1,308,091 um² of cell and macro area, against 668,396 cells and 1,306,472 um² on
+release 1.2. The estimate of the layout that synthesis makes meets the 2.5 ns clock
+at the slow corner with 33 ps to spare, on a path in the phase control from the
+instrument register of its selection stage to the candidate of its done notices. The
+report on the unbuffered netlist shows a WNS of -2,594.93 ps and a TNS of
+-4,178,187 ps, with the worst paths from the op register of the order store
+(``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of its static field
+macros, the macro address fanout described in section Full size. The run took about
+14 minutes on a loaded machine.
 
 The largest arrays at full size were placed again on revision ``b2432e1`` (``make
 pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
-is that of the release revision. The static order fields now hold the order class
+is that of release 1.2 and of release 1.3. The static order fields now hold the order class
 as well and are 156 bits wide. Both units pass, with no DRC violation, every net
 routed, no negative slack at WC or BC, and each routed netlist equal to its RTL:
 
@@ -749,9 +748,9 @@ row 11), padded for hold like the address path above, and meets 2.5 ns with 61.3
 to spare.
 
 The synthesized netlist of the whole top at the layout size was simulated on
-revision ``f29e7aa``, whose RTL is that of the release revision ``a57d757`` (``make
-netlist``). Synthesis gives 423,357 cells. ``smoke`` and the ``random`` session of
-seed 1 (9,964 records, 13,416 messages) pass, with every message matching the
+revision ``fd4b3ec`` of release 1.3 (``make netlist``). Synthesis gives 438,471
+cells. ``smoke`` and the ``random`` session of seed 1 (9,956 records, 13,272
+messages) pass, with every message matching the
 model. The reset check from unknown values passes: with ``rst_n`` low for one
 cycle, every control output is known in all 2,000 cycles after it.
 
