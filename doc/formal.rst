@@ -111,14 +111,14 @@ Proofs
        summary reads from reset
      - BMC
      - 18 cycles
-     - 14.2
+     - 14.8
      - PASS
    * - ``bw_formal_bmp_two``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, both walkers and summary
        reads from reset
      - BMC
      - 14 cycles
-     - 13.9
+     - 9.0
      - PASS
    * - ``bw_formal_bmp_reach``
      - ``bw_bmp``, as ``bw_formal_bmp``, covers only
@@ -655,9 +655,9 @@ cycle 5 in ``bw_formal_bmp`` and by cycle 1 in ``bw_formal_bmp_two``. Bounds of 
 and 9 cycles fail with both walkers running, with a sell search that waits for the RAM
 behind the buy walker's reads and reads ahead. The results and times are those of the
 RTL of revision ``fd4b3ec``, with the three jobs side by side on a loaded machine.
-The proofs build the bitmap with 4 words a walker in its record of words with one
-set bit (32 in the design). At 16 cycles ``bw_formal_bmp_two`` had not finished
-step 15 after 35 minutes, so it is proved to 14.
+The proofs keep the design's 32 words a walker in the record of words with one set
+bit. At 16 cycles ``bw_formal_bmp_two`` had not finished step 15 after 35 minutes in
+one run, so it is proved to 14.
 
 Planted faults
 ==============

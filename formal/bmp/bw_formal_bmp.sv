@@ -218,9 +218,7 @@ module bw_formal_bmp #(
   wire [WORD_BITS-1:0] scan_rsp_sell_io_word;
 
   bw_bmp #(
-      .NUM_INSTRUMENTS(INSTRUMENTS),
-      .LONE_BANK(4),
-      .LONE_PTR_W(2)
+      .NUM_INSTRUMENTS(INSTRUMENTS)
   ) u_bmp (
       .clk                     (clk),
       .rst_n                   (rst_n),
