@@ -498,9 +498,17 @@ void Monitor::on_bitmap(int instrument, int side, bool io, int tick, bool set) {
   if (unit_row_ >= 0 && uint32_t(unit_row_) != address) let_go(uint32_t(unit_row_));
   unit_row_ = int64_t(address);
   row_changed_[address] = 1;
-  uint64_t& word = bitmap_rows_[address][size_t(plane_of(side & 1, io))];
+  int plane = plane_of(side & 1, io);
+  uint64_t& word = bitmap_rows_[address][size_t(plane)];
   uint64_t bit = uint64_t(1) << (tick % kRowBits);
   word = set ? word | bit : word & ~bit;
+  // A plane that a clear leaves empty reads as zero through its clear summary bit at
+  // once, and the unit may clear it in the summary alone, leaving the row in its RAM
+  // and its cached row where they are
+  if (!set && word == 0 && row_written_[address]) {
+    stored_rows_[address][size_t(plane)] = 0;
+    apply_write(make_key(kBitmap, plane, address), Value{});
+  }
   if (row_written_[address] && stored_rows_[address] == bitmap_rows_[address])
     rows_held_.erase(address);
   else
