@@ -498,17 +498,9 @@ void Monitor::on_bitmap(int instrument, int side, bool io, int tick, bool set) {
   if (unit_row_ >= 0 && uint32_t(unit_row_) != address) let_go(uint32_t(unit_row_));
   unit_row_ = int64_t(address);
   row_changed_[address] = 1;
-  int plane = plane_of(side & 1, io);
-  uint64_t& word = bitmap_rows_[address][size_t(plane)];
+  uint64_t& word = bitmap_rows_[address][size_t(plane_of(side & 1, io))];
   uint64_t bit = uint64_t(1) << (tick % kRowBits);
   word = set ? word | bit : word & ~bit;
-  // A plane that a clear leaves empty reads as zero through its clear summary bit at
-  // once, and the unit may clear it in the summary alone, leaving the row in its RAM
-  // and its cached row where they are
-  if (!set && word == 0 && row_written_[address]) {
-    stored_rows_[address][size_t(plane)] = 0;
-    apply_write(make_key(kBitmap, plane, address), Value{});
-  }
   if (row_written_[address] && stored_rows_[address] == bitmap_rows_[address])
     rows_held_.erase(address);
   else
@@ -1516,13 +1508,22 @@ void Monitor::checkpoint(const std::string& where, bool strict) {
   }
 
   // The bitmap unit writes back the row it changes once it moves to another, so at a
-  // quiet point every changed row but one must hold in its RAM what the changes left
+  // quiet point every changed row but one must hold in its RAM what the changes left.
+  // A plane that the changes left empty is not awaited: every read masks it by its
+  // clear summary bit, and the unit may clear a word's last bit in the summary alone,
+  // leaving the RAM row as it was.
   if (quiet) {
     ++held_row_checks_;
     std::vector<uint32_t> lagging;
-    for (size_t r = 0; r < row_changed_.size(); ++r)
-      if (row_changed_[r] && (row_written_[r] ? stored_rows_[r] != bitmap_rows_[r] : bitmap_rows_[r] != Value{}))
-        lagging.push_back(uint32_t(r));
+    for (size_t r = 0; r < row_changed_.size(); ++r) {
+      if (!row_changed_[r]) continue;
+      bool lags = false;
+      for (int plane = 0; plane < kPlanes; ++plane) {
+        uint64_t want = bitmap_rows_[r][size_t(plane)];
+        if (want != 0 && (!row_written_[r] || stored_rows_[r][size_t(plane)] != want)) lags = true;
+      }
+      if (lags) lagging.push_back(uint32_t(r));
+    }
     if (lagging.size() > 1) {
       std::string rows;
       for (size_t k = 0; k < lagging.size() && k < 6; ++k)
