@@ -530,9 +530,9 @@ the rebuilt one, or that has not been written since the last reset, is compared
 through the rebuilt row. The unit writes back the row it changes once it moves on to
 another, so at every quiet checkpoint at most one row that the engine changed since
 the last reset may differ in its RAM from the rebuilt row, and a second such row fails
-the test. A plane word that the changes leave empty counts as written with zero at
-once, because every read masks it by its clear summary bit and the unit may clear a
-word's last bit in the summary alone, leaving the RAM row as it was. Rows keep their words through a reset while the book is emptied, so after a
+the test. A plane word that the changes leave empty does not count in that check,
+because every read masks it by its clear summary bit and the unit may clear a word's
+last bit in the summary alone, leaving the RAM row as it was. Rows keep their words through a reset while the book is emptied, so after a
 reset every plane counts as empty until its row is written again.
 
 The block picks its own handles. The monitor learns the handle of each order from the
