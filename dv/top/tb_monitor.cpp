@@ -668,14 +668,33 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
 
   // The block usually writes before its message leaves, so look ahead first. A
   // match that opens a run of steps returning the entry to its value within a few
-  // cycles gives way to a later match, because the run then belongs to one op. A
-  // cached entry is written only with the values of whole ops, so it takes no steps
+  // cycles gives way to a later match, because the run then belongs to one op
   auto find = [&](size_t from) {
     for (size_t j = from; j < e.ahead.size(); ++j)
       if (e.ahead[j].value == value && in_time(j)) return j;
     return e.ahead.size();
   };
+  // Report a write of this value that came before the op committed
+  auto report_early = [&](size_t j) {
+    if (++early_writes_ <= kMaxReports)
+      fail("the write in cycle " + std::to_string(e.ahead[j].cycle) + " changed " + entry_name(key) + " from " +
+           value_text(key, e.ahead[j].before) + " to " + value_text(key, value) + ", the value that " + record +
+           " gives it, but that op committed later: its first order store write came in cycle " +
+           std::to_string(op_commit_));
+    e.ahead.erase(e.ahead.begin() + long(j));
+    if (e.ahead.empty()) ahead_keys_.erase(key);
+  };
   size_t first = find(0);
+
+  // A cached entry is written only with the values of whole ops and in their order,
+  // so its writes follow the model's values with some merged away. A value matches
+  // only the oldest queued write, since a later write of the same value may belong
+  // to a later op (an add and a cancel of the same quantity). Otherwise it was
+  // merged, and the older write waits for a later record or fails the age limit
+  if (merges) {
+    while (timed && !e.ahead.empty() && e.ahead[0].value == value && !in_time(0)) report_early(0);
+    first = !e.ahead.empty() && e.ahead[0].value == value ? 0 : e.ahead.size();
+  }
   while (!merges && first < e.ahead.size()) {
     size_t end = first;
     for (size_t m = first + 1; m < e.ahead.size() && e.ahead[m].cycle - e.ahead[first].cycle <= kMergeCycles; ++m)
@@ -685,16 +704,9 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
     first = later;
   }
   if (first == e.ahead.size() && timed) {
-    // Report a write of this value that came before the op committed
     for (size_t j = 0; j < e.ahead.size(); ++j) {
-      if (e.ahead[j].value != value) continue;
-      if (++early_writes_ <= kMaxReports)
-        fail("the write in cycle " + std::to_string(e.ahead[j].cycle) + " changed " + entry_name(key) + " from " +
-             value_text(key, e.ahead[j].before) + " to " + value_text(key, value) + ", the value that " + record +
-             " gives it, but that op committed later: its first order store write came in cycle " +
-             std::to_string(op_commit_));
-      e.ahead.erase(e.ahead.begin() + long(j));
-      if (e.ahead.empty()) ahead_keys_.erase(key);
+      if (e.ahead[j].value != value || in_time(j)) continue;
+      report_early(j);
       break;
     }
   }
@@ -703,7 +715,7 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
     if (j > 0 && !merges) j -= drop_steps(e.ahead, j);
     // Earlier writes are passed over only as steps of the same op
     for (size_t k = 0; k < j; ++k) {
-      if (merges || e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
+      if (e.ahead[j].cycle - e.ahead[k].cycle > kMergeCycles) {
         if (++unexplained_ <= kMaxReports) fail(unexplained(key, e.ahead[k]));
       } else {
         ++passed_over_;
