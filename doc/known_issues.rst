@@ -238,6 +238,14 @@ Verification gaps
 
    * - Gap
      - Reason
+   * - Book monitor's report of a wrong cached write comes late
+     - The book monitor now matches each model value of a level, totals or bitmap
+       entry only against the entry's oldest queued write, because one write-back can
+       carry the changes of several ops and a later write can bring the same value
+       back. A wrong value in such a write is therefore reported when it grows too old
+       or at the next quiet point, not at once. A planted fault in the level
+       write-back count (mutant M40) is still caught by ``export_outcomes``, at its
+       end-of-test check instead of 39 cycles after the bad write.
    * - Engine rate figures move with earlier cases
      - The book engine's unit test draws its egress backpressure from the random
        stream in every cycle, even at zero backpressure, so a change in the cycle
