@@ -828,7 +828,7 @@ Mutant equivalence
 ==================
 
 Planted faults are proved harmless in ``dv/mutants/equiv`` (Verification plan,
-Planted faults). M20 is a partitioned equivalence check of the bitmap walker.
+Planted faults). M20 is a miter job of the bitmap walker.
 M28 is a miter job: ``M28.sby`` instantiates ``bw_unx_pick`` and its mutated copy
 side by side on the same free inputs from reset and asserts that every output is
 equal. It assumes that a job ends only after it has offered a candidate, which

@@ -313,7 +313,9 @@ Verification gaps
        ``.ci/run`` was not run again on it.
    * - Formal run time
      - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
-       139 minutes of processor time in the CI run of revision ``a57d757`` (Formal
+       139 minutes of processor time in the CI run of revision ``a57d757``, and its 27
+       jobs of release 1.3 took 70 minutes in the CI run of revision ``e14a406``, on a
+       machine with less other work (Formal
        proofs, Proofs). The order store step jobs, with the reset, idle and reference
        book jobs, take 106.9 of the 139 minutes, against the 30 they were meant to
        take together, and eleven jobs take over 5 minutes each: the modify that loses

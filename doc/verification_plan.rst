@@ -74,12 +74,11 @@ stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
-make keeps going past a failure to report each step. On revision ``a57d757`` (the
-RTL of release 1.2) the run took 5,509 s on eight cores shared with other work, with
-500 minutes of processor time. The proof, mutant, lint and elab steps passed after
-3,548 s, and the test step last, after 5,502 s, on the full-size ``random_kinds``
-run. Its coverage step failed on six cover points missing from the list (see below
-and the known issues).
+make keeps going past a failure to report each step. On revision ``e14a406`` of
+release 1.3, whose RTL is that of ``fd4b3ec``, the run took 2,967 s on eight cores,
+with 251 minutes of processor time, and every step passed. The proof, mutant, lint
+and elab steps passed after 1,690 s, the test step after 2,962 s and the coverage
+step last.
 
 Beyond the listed seeds, 148 runs of the random and mixed tests with other seeds
 were made at the layout size on the release 1.1 RTL (``random_kinds``, ``random``,
@@ -1634,7 +1633,8 @@ which are listed as known failures and whose tallies still count. The CI coverag
 step of revision ``eb40b94`` reached all 277 points then listed over 124 runs. Over
 the 140 runs of the CI run of revision ``a57d757``, the list of revision ``8dcdb9f``
 is reached in full, 283 of 283 points, by the same report (``cover_report.py``) run
-on that run's logs. A row of more than twelve points gives their number and
+on that run's logs. The CI run of revision ``e14a406`` (release 1.3) reached all 289
+points over 145 runs. A row of more than twelve points gives their number and
 range.
 
 .. list-table::
@@ -1840,7 +1840,9 @@ range.
        ``bitmap_clear_summary_only`` 1,758, ``bitmap_writeback_skipped`` 2,480
        (counted by ``make top-export_shapes-layout-1``,
        ``top-export_random-layout-1``, ``top-random-layout-1`` and
-       ``top-alloc_shapes-layout-1`` together, not yet by a coverage run)
+       ``top-alloc_shapes-layout-1`` together). The CI coverage run of revision
+       ``e14a406`` counts 373,869, 14,995, 8,119, 55,427, 22,161 and 97,199 over its
+       145 runs
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -2025,7 +2027,11 @@ part of this measurement, so the whole coverage step was not run end to end. The
 runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
 of processor time.
 
-The CI run of revision ``a57d757`` ran the whole coverage step end to end,
+The CI run of revision ``e14a406`` (release 1.3, the RTL of ``fd4b3ec``) ran the
+whole coverage step end to end, full-size lines included, and passed. Its runs
+reach 947 of 951 line points (99.6%) and 1,664 of 1,668 branch points (99.8%), and
+the unit tests alone 938 of 950 (98.7%) and 1,633 of 1,666 (98.0%)
+(``make coverage``). The CI run of revision ``a57d757`` ran the whole coverage step end to end,
 full-size lines included. Every run passed except those listed as known failures,
 whose data is counted. Together they reach 928 of 931 line points (99.7%) and 1,601
 of 1,606 branch points (99.7%), and the unit tests alone reach 918 of 930 (98.7%)
@@ -2147,7 +2153,10 @@ The rows added since release 1.1 were first run one by one with
 their tests. M87 then got its miter job. In the CI run of the release 1.2 revision
 ``a57d757``, ``make mutants`` ran the whole table of 82 rows. Every named test
 passed on a clean copy, 74 mutants were killed, six (M16, M20, M28, M37, M76 and
-M87) were proved equivalent and two (M27 and M82) are waived, so none survived.
+M87) were proved equivalent and two (M27 and M82) are waived, so none survived. The
+CI run of revision ``e14a406`` (release 1.3) gave the same counts, with M20 proved
+equal by a miter of the walker from reset (``dv/mutants/equiv/M20.sby``) in place of
+its earlier partition job.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
@@ -2198,9 +2207,13 @@ each of the three (M16 and M37 in a few seconds). The same job fails on a copy w
 reset test is negated and on one that inverts the price it reads.
 
 M20 changes the value that the bitmap walker's ``highest_row`` function returns when
-no row is set. The walker takes the later-row pick only when some later row is set,
-and the partitioned equivalence check ``M20.eqy`` proves ``bw_bmp_walker`` equal to
-its mutated copy with that pick left unmatched.
+no row is set. The walker takes a row pick only when some row beyond is set, and
+loads its read-ahead row only with a read-ahead decision. The miter ``M20.sby`` puts
+``bw_bmp_walker`` and its mutated copy side by side on the same free inputs from
+reset, both starting with the registers that reset leaves alone at zero, and asserts
+that every output is equal after reset, and the read row while a read is requested.
+Property-directed reachability proves it in under a minute, and the same job fails
+within seconds on a copy with M42 planted.
 
 M28 sets the scan pick's best volume to all ones at reset and at each job start.
 The value is read only when a job ends, and a job that has offered a candidate has
