@@ -4,9 +4,8 @@
 
 module bw_bmp #(
     parameter integer NUM_INSTRUMENTS = 128,
-    // Words with one set bit kept for each walker, a power of two, and its pointer width
-    parameter integer LONE_BANK = 32,
-    parameter integer LONE_PTR_W = 5
+    // Words with one set bit kept for each walker, a power of two
+    parameter integer LONE_BANK = 32
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -66,6 +65,7 @@ module bw_bmp #(
   localparam integer INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam integer ADDR_W = INDEX_W + ROW_W;
   localparam integer DEPTH = NUM_INSTRUMENTS * ROWS;
+  localparam integer LONE_PTR_W = $clog2(LONE_BANK);
   localparam integer LONE_DEPTH = 2 * LONE_BANK;
   localparam integer LONE_KEY_W = ADDR_W + PLANE_W;
 
