@@ -1436,7 +1436,8 @@ without wait states except a ``CMD`` write, which takes one, or up to 32 for a
 Register words with a 64-bit value take the low half at the lower address. Offset
 0x11C + 0x20 t and ``REJECT_COUNT[0]`` are unmapped, and staging registers
 reset to 0. ``CMD`` reads back the last value written, whether or not it was issued.
-A write to ``REJECT_COUNT[r]`` clears it whatever the data and strobes. A 64-bit
+A write to ``REJECT_COUNT[r]`` clears it whatever the data and strobes. A reject is
+counted in the cycle after the last beat of its message moves. A 64-bit
 value takes effect when a command reads it, so the order of the two writes is free.
 
 ``CONFIGURE`` also copies ``RANDOM_WINDOW`` and ``IND_INTERVAL`` into the
