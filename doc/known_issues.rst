@@ -66,6 +66,26 @@ Failing checks and missed targets
        end fires. Meeting the budget needs such a record to reach the phase check
        in fewer cycles and ahead of other instruments' queued records, or a budget
        that allows for it (DR-47).
+   * - Ends that wait for records, later than in release 1.2
+     - ``ends_export``, ``ends_feed`` and ``ends_wide`` fail, because release 1.3
+       decides ends that wait for records later than release 1.2 does for the same
+       input, and a listed miss must not get slower. Each round's bound is
+       release 1.2's measured figure for that round. Beside another instrument's
+       export of 600 orders, an end of L = 2 whose cancel is stamped 3 ns below it
+       publishes 91 to 101 cycles after the end (L + 89 to L + 99), against 90 to 91
+       in release 1.2, and 85 in both with no export
+       (``make top-ends_export-layout-1``). Behind a full-rate feed, with the cancel
+       queued 136 or 40 cycles before the end, such ends publish up to 197 cycles
+       after it (L + 195) against 189 (L + 187), and 22 of the 24 rounds of three
+       seeds are 2 to 10 cycles later (``make top-ends_feed-layout-1``, and seeds 2
+       and 3). The end of a crossing book of 413 prices under the feed publishes at
+       up to L + 170 at the layout size and L + 176 at full size, against L + 161
+       and L + 167, 8 to 10 cycles later in every round
+       (``make top-ends_wide-layout-1``, ``make top-ends_wide-full-1``). Every
+       figure is also above L + 64. The level table serves the export walkers ahead
+       of the engine, so records of other instruments reach the phase check later
+       while an export runs, and the end waits for them (see "Records wait while an
+       uncross is decided" below).
    * - Decision latency of an end during the instrument's own replay
      - ``budget_own_replay`` fails. An instrument extends while 256 of its records
        are held and the hold queue is full, and its extended end comes before or

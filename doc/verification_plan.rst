@@ -1453,6 +1453,50 @@ Targets
        when any end is left out, when fewer than half of the extended ends fall
        between the extension state message and the last replayed
        acknowledgement, or when the hold queue never fills
+   * - Ends that wait for records are decided no later than in release 1.2, beside
+       an export
+     - ``ends_export`` (``make top-ends_export-layout-1``)
+     - Every instrument has the reference 1,000.00 at band index 1,024, the collar 0
+       to 2,047, no extension and indicatives off, and the time of day rises 3 ns a
+       cycle. Instrument 1 holds 300 buys alone on their levels from band index
+       1,000 down and 300 sells alone from 1,048 up, which do not cross. Instrument 0
+       holds a buy of 10 at 1,026, a sell of 10 at 1,022 and a buy of 5 at 1,026
+       (L = 2), and ends 100, 200, 400 or 800 cycles after instrument 1's decision
+       budget (its end plus 600 + 64 cycles), so during its export. The cancel of
+       the buy of 5 is offered 8 cycles before the end and is stamped 3 ns below it.
+       A fifth round moves instrument 1's end past the run. Nothing else runs. Each
+       round starts from a reset, and its records go at set times after it, so that
+       a round's input does not depend on the rounds before it. The test prints the
+       cycles from the end to the first beat of the result as L + n beside the
+       release's figure and L + 64. Every bound is release 1.2's measured figure for
+       the same round, size and seed, and the test fails when a round is later or
+       when the cancel is not applied ahead of the result
+   * - Ends that wait for records are decided no later than in release 1.2, behind a
+       full-rate feed
+     - ``ends_feed`` (seeds 1, 2 and 3, ``make top-ends_feed-layout-1``,
+       ``make top-ends_feed-layout-2``, ``make top-ends_feed-layout-3``)
+     - The books and ends of ``ends_export``, sent as four of every five records
+       among a feed of instruments 2 to 4 that has no idle cycle. The feed adds 10
+       at band index 1,021 to 1,023 (buys) or 1,025 to 1,027 (sells) on sessions 4
+       to 15, or cancels a resting order when a coin says so or 300 rest, and runs
+       until both books are handed off. G is 20, 40, 100 and 400 cycles, each with
+       the cancel queued 136 and 40 cycles before the end behind at most the record
+       in flight, eight rounds in all. Rounds start from a reset as in
+       ``ends_export``, with the feed drawn from the round's own seed, so the
+       records and the time each is queued repeat on any RTL and only ``tready``
+       moves them. Each round also prints the cancel's stamp and the cycles with
+       ``tready`` low among the 200 before the end. A cancel stamped below the end
+       must be applied ahead of the result, and one stamped at or after it after the
+       result. Bounds and failure are as in ``ends_export``
+   * - Wide ends under a full-rate feed are decided no later than in release 1.2
+     - ``ends_wide`` (layout and full size, ``make top-ends_wide-layout-1``,
+       ``make top-ends_wide-full-1``)
+     - As ``ends_feed`` with no cancel, and instrument 0 holds 454 orders of 10 to
+       39 that cross, 227 buys from band index 1,044 down and 227 sells from 1,004
+       up, on 413 prices. Instrument 1's book has 400 prices at the layout size, so
+       that both books and the feed fit in 1,024 levels, and 600 at full size, and G
+       is 20, 40, 100 and 200 cycles. The model must hold L = 413 when it takes the
+       result. Bounds and failure are as in ``ends_export``
    * - Price decided within L + 64 cycles during another instrument's allocation
      - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
      - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of

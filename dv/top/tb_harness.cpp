@@ -26,7 +26,7 @@ struct Abort : std::runtime_error {
 
 }  // namespace
 
-Harness::Harness(Dut* dut, const bw::Params& params, uint64_t seed) : dut_(dut), params_(params), rng_(seed) {
+Harness::Harness(Dut* dut, const bw::Params& params, uint64_t seed) : dut_(dut), params_(params), seed_(seed), rng_(seed) {
   verbose_ = std::getenv("BW_VERBOSE") != nullptr;
   trace_ = std::getenv("BW_MOCK_TRACE") != nullptr;
   model_.reset(new bw::Model(params_));

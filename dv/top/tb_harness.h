@@ -157,6 +157,7 @@ class Harness {
   bw::Model& model() { return *model_; }
   const bw::Params& params() const { return params_; }
   std::mt19937_64& rng() { return rng_; }
+  uint64_t seed() const { return seed_; }
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
   uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
 
@@ -203,6 +204,7 @@ class Harness {
   Dut* dut_;
   bw::Params params_;
   std::unique_ptr<bw::Model> model_;
+  uint64_t seed_;
   std::mt19937_64 rng_;
   Io io_;
   Io sampled_;
@@ -327,6 +329,7 @@ void add_export_rate_tests(std::map<std::string, TestFn>& registry);
 void add_export_shapes_tests(std::map<std::string, TestFn>& registry);
 void add_export_random_tests(std::map<std::string, TestFn>& registry);
 void add_shapes_tests(std::map<std::string, TestFn>& registry);
+void add_ends_tests(std::map<std::string, TestFn>& registry);
 // Share of CO and IO orders, and of volatility auctions, in the random tests with classes
 // Sustained interval between events over the middle 80% of them, the reading of the
 // allocation rate target; needs more than 10 events

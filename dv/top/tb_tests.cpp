@@ -849,6 +849,7 @@ std::map<std::string, TestFn>& test_registry() {
     add_export_shapes_tests(registry);
     add_export_random_tests(registry);
     add_shapes_tests(registry);
+    add_ends_tests(registry);
   }
   return registry;
 }
