@@ -607,8 +607,8 @@ formal``) that exercises the fix.
        summary alone, so a level alone in its row costs the bitmap RAM one access
        (DR-64). The books of orders alone on their levels on one side give 2.000
        (``make top-export_rate-layout-1``).
-     - top: ``export_rate``, ``export_shapes`` (listed as a known failure for two
-       other books)
+     - top: ``export_rate``, ``export_shapes`` (listed as a known failure for books
+       of other shapes)
    * - DR-59
      - Three cases behind one read ahead in flight per side, ranked last on the level
        port: two-order export levels at 2.021, a closing auction's export of regular,

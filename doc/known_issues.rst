@@ -102,25 +102,43 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
-   * - Export at the turn to IO levels
-     - ``export_shapes`` fails at both sizes on 2 of its 25 books. With egress ready
-       and nothing else running, a book of regular orders followed by IO orders at
-       the same or nearby indices exports at 2.016 cycles per message, against one
-       message every 2 cycles (``make top-export_shapes-layout-1``,
-       ``make top-export_shapes-full-1``). The order store holds the commit of a
+   * - Export at the turn to IO levels and over mixed level sizes
+     - ``export_shapes`` fails on 9 of its 53 books, with the same figures at both
+       sizes and seeds (``make top-export_shapes-layout-1``,
+       ``make top-export_shapes-layout-2``, ``make top-export_shapes-full-1``). With
+       egress ready and nothing else running, the target is one message every 2
+       cycles. Regular then IO orders alone on the same 60 indices a side, and on
+       alternate indices, take 2.016, with gaps of 4 and 3 cycles after messages 52
+       and 55 among the last regular buys. The same gaps give 2.021 when 12 market,
+       through and outside buys and outside sells come first and the 60 indices
+       hold regular and IO orders in threes, in the opening auction and in its
+       closing variant with CO orders. Levels of 1, 2, 1, 3, 1, 4, 1 and 5 orders
+       with no IO order take 2.005 (a gap of 3 at the turn to the sells), 5 buy
+       levels of 4 against 300 lone sells with every fourth sell level IO take
+       2.012, levels at mixed strides of 1 to 65 with IO levels among them take
+       2.058 and 2.052 (gaps of 3 to 5 cycles), and a regular and an IO order on each
+       of 1,024 price levels take 2.002. The order store holds the commit of a
        regular order whose level has an IO level at the same tick for up to 3
-       cycles. Every other book, among them orders alone on their levels, one level
-       in each 64-index row of the bitmap, icebergs, expiries and the turn between
-       the sides, exports at 2.000.
+       cycles, but books with no such level miss too (the alternate indices, and
+       the levels of 1 to 5 orders). Every other book exports at 2.000, among them
+       orders alone on their levels, one level in each 64-index row of the bitmap,
+       icebergs among IO and CO orders, regular and IO levels of three orders at one
+       index, market and through queues exported whole after a breach beyond the
+       band, and 2,048 orders eight a level.
    * - Export of drawn book shapes
-     - ``export_random`` fails on both seeds. Of 19 fixed and 48 drawn books a
+     - ``export_random`` fails on both seeds (``make top-export_random-layout-1``,
+       ``make top-export_random-layout-2``). Of 19 fixed and 48 drawn books a
        seed, 9 miss one message every 2 cycles on each seed: at 2.003 to 2.123 on
-       seed 1 and 2.002 to 2.048 on seed 2 (``make top-export_random-layout-1``,
-       ``make top-export_random-layout-2``). The fixed books that miss hold orders
+       seed 1 and 2.002 to 2.048 on seed 2. The fixed books that miss hold orders
        alone on regular and IO levels beside market, through and outside queues
        (2.018 and 2.024). The drawn ones mix levels of one to four orders a few
-       indices apart, often with IO or closing-only orders. Traces of three of them
-       show the order store's read ahead of a level arriving late: it is asked for
+       indices apart, often with IO or closing-only orders. Of the 24 mixed books
+       drawn after them, which may trade and hold IO and CO levels near 900 and
+       1,100 with market, through and outside queues on both sides, 12 miss at
+       2.005 to 2.019 on seed 1 and 4 at 2.006 to 2.026 on seed 2, each with one
+       to three gaps of 3 to 6 cycles, some at the turn from the buy outside queue
+       to the sells. Traces of three of the first drawn books show the order
+       store's read ahead of a level arriving late: it is asked for
        only when the op reaches the order store, 2 to 3 cycles before the op needs
        it while the walker delivers ops just in time, and it waits at the level
        table, which serves the walkers' lookups first. Each message of an order

@@ -1329,7 +1329,7 @@ Targets
        book that should not cross gives fills
    * - One residual export message every 2 cycles over book shapes
      - ``export_shapes`` (layout size on seeds 1 and 2, and full size)
-     - Measured as in ``export_rate``, with the gaps of every book printed, on 25
+     - Measured as in ``export_rate``, with the gaps of every book printed, on 53
        books: orders alone on their levels with 200 buys and 40 sells and the
        reverse, on every band index and on every third; one order a level 64, 63 and
        65 indices apart over the whole collar, buys alone from the collar's top
@@ -1342,10 +1342,30 @@ Targets
        indices a side and on alternate indices; and the turn from the buys to the
        sells with three orders a level but one on the last buy level or on the first
        sell level, one order a buy level against three a sell level, and the
-       reverse. Fails when any book's span exceeds what its messages owe
+       reverse. Two books put 12 market, through and outside buys and 12 outside
+       sells ahead of 60 indices a side that each hold a buy and a sell of one class
+       and a second buy of the other (IO for the pair on every third index), once in
+       an opening auction and once in a closing auction with CO pairs and CO queue
+       orders, and they trade 240 and export 180 messages. Five books mix levels of
+       2 to 12 orders with lone orders on both sides, in opening and volatility
+       auctions, one of them with every third level IO. Three put icebergs among IO and CO orders, and three hold a
+       regular and an IO level of several orders at the same index, the IO level
+       added first in one of them. Four have sides of very different lengths (300
+       levels against 4, 5 against 300, 200 IO buys against 10 levels, and one
+       level against 400). Five have market, through and outside queues of 10 to
+       40 orders with levels behind them, either left by a trade or exported whole
+       after a breach beyond the band with no extension, with CO orders in the
+       closing variants. Three spread levels across bitmap rows at strides of 1, 2,
+       63, 64 and 65 mixed, with levels of one to three orders and IO and CO
+       levels among them. The last three reach the layout size's limits: 1,024
+       lone price levels, 1,024 price levels of a regular and an IO order (2,048
+       orders), and 2,048 orders eight a level. Fails when any book's span exceeds
+       what its messages owe, and when a book built to trade does not export the
+       message count its shape fixes
    * - One residual export message every 2 cycles over drawn book shapes
      - ``export_random`` (layout size on seeds 1 and 2)
-     - The setup of ``export_rate``, with books that never cross. Nineteen fixed
+     - The setup of ``export_rate``, with books that never cross but the last
+       24. Nineteen fixed
        books come first: the market, through, level and outside queues of one side
        in turn, the turn to the sells right after a buy outside queue, icebergs
        alone on levels 64 apart, CO and IO orders alone on levels 64 apart on both
@@ -1355,7 +1375,12 @@ Targets
        IO orders (with an auction kind that accepts them), market and through
        orders on a side whose other side has no regular or CO order, outside
        orders, buys just below the sells, across a row boundary, in adjacent rows
-       or far apart, and level by level, side by side or shuffled arrival. Each
+       or far apart, and level by level, side by side or shuffled arrival. Then 24
+       mixed books, which may trade, are drawn from the seed in opening and closing
+       auctions: each side has 30 to 59 levels of 1 to 4 orders 1 to 4 indices
+       apart from within 5 of 900 down and of 1,100 up, each level IO with a 25%
+       chance and CO with 15% in a closing auction, and up to 9 market, 9 through
+       and 9 outside orders, with all orders shuffled. Each
        book's shape, rate over its middle 80% and first long gaps are printed, and
        the test fails when any book misses
    * - ``tready`` low on at most 2% of cycles, with CO and IO orders
@@ -1879,9 +1904,9 @@ range.
        a cached row let go with no write-back because the planes the engine changed
        are empty
      - ``export_shapes``, ``export_random``, ``random``
-     - ``bitmap_fast_held`` 27,522, ``bitmap_fast_ahead`` 1,719,
-       ``bitmap_ahead_arrival`` 1,107, ``bitmap_change_beside_search`` 2,095,
-       ``bitmap_clear_summary_only`` 1,758, ``bitmap_writeback_skipped`` 2,480
+     - ``bitmap_fast_held`` 36,103, ``bitmap_fast_ahead`` 1,906,
+       ``bitmap_ahead_arrival`` 1,483, ``bitmap_change_beside_search`` 5,091,
+       ``bitmap_clear_summary_only`` 2,110, ``bitmap_writeback_skipped`` 3,001
        (counted by ``make top-export_shapes-layout-1``,
        ``top-export_random-layout-1``, ``top-random-layout-1`` and
        ``top-alloc_shapes-layout-1`` together). The CI coverage run of revision

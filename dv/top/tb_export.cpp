@@ -189,6 +189,9 @@ Figures run_book(Harness& h, const Book& book, const GapReport& report) {
     h.check(f.messages == export_messages(book), book.name + ": " + std::to_string(f.messages) +
                                                      " export messages, expected " +
                                                      std::to_string(export_messages(book)));
+  if (f.fills > 0 && book.messages > 0)
+    h.check(f.messages == book.messages, book.name + ": " + std::to_string(f.messages) +
+                                             " export messages, expected " + std::to_string(book.messages));
   if (f.messages <= 10) {
     h.error(book.name + ": too few export messages to measure (" + std::to_string(f.messages) + ")");
     return f;

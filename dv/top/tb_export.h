@@ -43,6 +43,7 @@ struct Book {
   int kind = bw::AUCTION_OPENING;
   Outcome outcome = NO_CROSS;
   std::vector<Order> orders;
+  size_t messages = 0;  // export messages of a book that trades, when its shape fixes them
 };
 
 // Figures of one book's export

@@ -16,6 +16,7 @@ namespace {
 using namespace exports;
 
 constexpr int kDrawnBooks = 48;
+constexpr int kMixedBooks = 24;
 constexpr int kMaxLevels = 250;
 constexpr int kRowIndices = 64;
 constexpr int kTopIndex = bw::kBandTicks - 1;
@@ -216,6 +217,7 @@ class Drawer {
   explicit Drawer(uint64_t seed) : rng_(seed) {}
 
   Book draw(int number);
+  Book draw_mixed(int number);
 
  private:
   uint64_t below(uint64_t n) { return n ? rng_() % n : 0; }
@@ -401,6 +403,42 @@ Book Drawer::draw(int number) {
   }
 }
 
+// Mixed books that may trade: 30 to 59 levels a side of 1 to 4 orders near 900 and
+// 1,100 with IO and CO levels among them, and up to 9 orders in each queue, shuffled
+Book Drawer::draw_mixed(int number) {
+  const int kind = below(2) ? bw::AUCTION_CLOSING : bw::AUCTION_OPENING;
+  const bool closing = kind == bw::AUCTION_CLOSING;
+  const double co_share = closing ? 0.15 : 0.0;
+  SideShape shapes[2];
+  std::string name = "mixed " + std::to_string(number) + ": " + kKindNames[kind];
+  for (int side = kBuy; side <= kSell; ++side) {
+    const int best = side == kBuy ? kBuyTop - 5 + int(below(11)) : kSellBottom - 5 + int(below(11));
+    const int levels = 30 + int(below(30));
+    int index = best;
+    int orders = 0;
+    for (int level = 0; level < levels; ++level) {
+      const double u = uniform();
+      const int order_class = u < 0.25 ? bw::CLASS_IO : (u < 0.25 + co_share ? bw::CLASS_CO : bw::CLASS_REGULAR);
+      const int depth = 1 + int(below(4));
+      shapes[side].levels.push_back(std::vector<Order>(size_t(depth), order_at(side, index, order_class, false)));
+      orders += depth;
+      index += side == kBuy ? -1 - int(below(4)) : 1 + int(below(4));
+    }
+    int counts[3];
+    for (int& count : counts) count = int(below(10));
+    auto queue_class = [&]() { return uniform() < co_share ? int(bw::CLASS_CO) : int(bw::CLASS_REGULAR); };
+    std::vector<Order>* queues[3] = {&shapes[side].market, &shapes[side].through, &shapes[side].outside};
+    for (int q = 0; q < 3; ++q)
+      for (int k = 0; k < counts[q]; ++k) queues[q]->push_back(queue_of(side, 1, q == 0, q == 1, queue_class())[0]);
+    name += (side == kBuy ? "; buys " : "; sells ") + std::to_string(levels) + " levels from " +
+            std::to_string(best) + " holding " + std::to_string(orders) + " orders, " + std::to_string(counts[0]) +
+            " market, " + std::to_string(counts[1]) + " through, " + std::to_string(counts[2]) + " outside";
+  }
+  Book book = assemble(name + "; shuffled", kind, shapes, SHUFFLED, &rng_);
+  book.outcome = EITHER;
+  return book;
+}
+
 void test_export_random(Harness& h) {
   h.set_ingress(0.0, 0.0);
   h.set_egress(EGRESS_READY);
@@ -413,7 +451,8 @@ void test_export_random(Harness& h) {
   const size_t fixed = books.size();
   Drawer drawer(h.rng()());
   for (int number = 1; number <= kDrawnBooks; ++number) books.push_back(drawer.draw(number));
-  std::printf("%zu fixed books and %d drawn books\n", fixed, kDrawnBooks);
+  for (int number = 1; number <= kMixedBooks; ++number) books.push_back(drawer.draw_mixed(number));
+  std::printf("%zu fixed books, %d drawn books and %d drawn mixed books\n", fixed, kDrawnBooks, kMixedBooks);
 
   std::vector<std::pair<std::string, Figures>> results;
   for (const Book& book : books) {

@@ -178,8 +178,8 @@ named beside it, and a row that ran on another revision names it.
 | Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.379% of 486,642 cycles (export), 0.000% of 434,400 cycles (purge) | `make top-export_wait-full-1` |
 | Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 17.7 cycles (24,000 orders in 27,429 messages), hand-off 486,636 cycles (1.22 ms at 400 MHz) after the end. Purge: one order every 18.1 cycles, closed 434,398 cycles after the command | `make top-export_wait-full-1` |
 | Export of the residual book, egress ready and nothing else running, 20 books | one message every 2 cycles | 2.000 for each of the 20 books at both sizes and seeds (2.000 to 2.046 over all messages) | `make top-export_rate-layout-1`, `make top-export_rate-layout-2`, `make top-export_rate-full-1` |
-| Export of the residual book over 25 book shapes (orders alone on their levels with one side much deeper, one order a level 63, 64 and 65 indices apart, two orders a level on every second index, IO, CO and iceberg orders alone on their levels, regular then IO orders on the same or alternate indices, level sizes changing at the turn between the sides) | one message every 2 cycles | missed: 2.000 for 23 of the 25 books, 2.016 for the two opening-auction books of regular and then IO orders alone on the same or alternate indices, the same at both sizes and seeds (2.000 to 2.129 over all messages) | `make top-export_shapes-layout-1`, `make top-export_shapes-layout-2`, `make top-export_shapes-full-1` |
-| Export of the residual book over 19 fixed and 48 drawn books a seed (market, through, level and outside queues, icebergs, CO and IO orders, drawn level spacing, level sizes and arrival order) | one message every 2 cycles | missed: 2.000 for 58 of the 67 books on each seed. The two fixed opening-auction books of regular and IO orders alone on their levels beside market, through and outside queues take 2.018 and 2.024 on both seeds, and 7 drawn books take 2.003 to 2.123 (seed 1) and 2.002 to 2.048 (seed 2), with 2.000 to 2.183 over all messages | `make top-export_random-layout-1`, `make top-export_random-layout-2` |
+| Export of the residual book over 53 book shapes (orders alone on their levels with one side much deeper, one order a level 63, 64 and 65 indices apart, two orders a level on every second index, IO, CO and iceberg orders alone on their levels, regular then IO orders on the same or alternate indices, level sizes changing at the turn between the sides, market, through and outside queues ahead of regular and IO orders in threes, levels of 1 to 12 orders among lone orders, icebergs among IO and CO orders, regular and IO levels of several orders at one index, sides of very different lengths, queues with levels behind them, levels at mixed strides across bitmap rows, books at the layout size's level and store limits) | one message every 2 cycles | missed: 2.000 for 44 of the 53 books. The two opening-auction books of regular and then IO orders alone on the same or alternate indices take 2.016, the two books of market, through and outside queues ahead of regular and IO orders in threes 2.021, levels of 1 to 5 orders without IO orders 2.005, 5 buy levels against 300 sells with IO levels 2.012, IO levels among levels at mixed strides 2.058 and 2.052, and 1,024 price levels of a regular and an IO order 2.002, the same at both sizes and seeds (2.000 to 2.164 over all messages) | `make top-export_shapes-layout-1`, `make top-export_shapes-layout-2`, `make top-export_shapes-full-1` |
+| Export of the residual book over 19 fixed, 48 drawn and 24 drawn mixed books a seed (market, through, level and outside queues, icebergs, CO and IO orders, drawn level spacing, level sizes and arrival order, and mixed books that may trade with IO and CO levels and queues on both sides) | one message every 2 cycles | missed: 2.000 for 70 of the 91 books on seed 1 and 78 on seed 2. The two fixed opening-auction books of regular and IO orders alone on their levels beside market, through and outside queues take 2.018 and 2.024 on both seeds, 7 drawn books take 2.003 to 2.123 (seed 1) and 2.002 to 2.048 (seed 2), and 12 mixed books take 2.005 to 2.019 (seed 1) and 4 take 2.006 to 2.026 (seed 2), with 2.000 to 2.183 over all messages | `make top-export_random-layout-1`, `make top-export_random-layout-2` |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make top-ind_busy-full-1` |
 | Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.20 (modify), 5.42 (adds and cancels mixed), 5.49 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
 | Record path at the ports as a backlog of 40 records drains, store 75% full | 8 cycles per record for each kind alone, 6 on average for each mix | missed: each kind alone takes 5.00 (add, cancel, lower quantity) to 8.00 (a modify to a free price with both levels holding only that order). The mix of 40% adds, 20% modifies to a new price, 20% that keep it and 20% cancels takes 6.08 to 6.15, and the mix of 50% adds, 30% modifies to a new price and 20% cancels 6.41 to 6.50, at both sizes and seeds | `make top-record_rate-layout-1`, `make top-record_rate-layout-2`, `make top-record_rate-full-1`, `make top-record_rate-full-2` |
