@@ -21,6 +21,7 @@ module bw_ctl #(
     output wire                          m_uncross_valid,
     input  wire                          m_uncross_ready,
     output wire [          `BW_OP_W-1:0] m_uncross_data,
+    output wire                          end_waiting,
     input  wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only done notices matter here
@@ -109,6 +110,7 @@ module bw_ctl #(
 
   wire                                  fire_valid;
   wire [               `BW_INSTR_W-1:0] fire_instr;
+  wire                                  time_reached;
   wire [NUM_INSTRUMENTS*`BW_TIME_W-1:0] end_flat;
   wire [           NUM_INSTRUMENTS-1:0] live;
   wire [           NUM_INSTRUMENTS-1:0] fire_mask;
@@ -571,7 +573,8 @@ module bw_ctl #(
       .live             (live),
       .mask             (fire_mask),
       .fire_valid       (fire_valid),
-      .fire_instr       (fire_instr)
+      .fire_instr       (fire_instr),
+      .time_reached     (time_reached)
   );
 
   bw_ctl_draw #(
@@ -611,6 +614,8 @@ module bw_ctl #(
       .m_uncross_valid(m_uncross_valid),
       .m_uncross_ready(m_uncross_ready),
       .m_uncross_data (m_uncross_data),
+      .time_reached   (time_reached),
+      .end_waiting    (end_waiting),
       .count          (out_count)
   );
 

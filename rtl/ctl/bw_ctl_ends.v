@@ -14,7 +14,8 @@ module bw_ctl_ends #(
     input  wire [           NUM_INSTRUMENTS-1:0] live,
     input  wire [           NUM_INSTRUMENTS-1:0] mask,
     output wire                                  fire_valid,
-    output wire [               `BW_INSTR_W-1:0] fire_instr
+    output wire [               `BW_INSTR_W-1:0] fire_instr,
+    output wire                                  time_reached
 );
 
   localparam integer HALF_W = `BW_TIME_W / 2;
@@ -38,6 +39,7 @@ module bw_ctl_ends #(
   wire [NUM_INSTRUMENTS-1:0] due;
   wire [NUM_INSTRUMENTS-1:0] reached;
   wire [NUM_INSTRUMENTS-1:0] offered;
+  wire [NUM_INSTRUMENTS-1:0] passed;
 
   // Ends wait in generations of the cycle in which they became due, oldest first. Past
   // GENERATIONS waiting generations, the youngest takes the new ends as well.
@@ -82,7 +84,8 @@ module bw_ctl_ends #(
       // The live bit sampled with the end keeps a just-rewritten end from firing on an old compare
       wire tod_reached = tod_hi_gt_reg[g] || (tod_hi_eq_reg[g] && tod_lo_ge_reg[g]);
       wire front_below = front_hi_lt_reg[g] || (front_hi_eq_reg[g] && front_lo_lt_reg[g]);
-      assign reached[g] = live_reg[g] && live[g] && tod_reached && !(front_valid_reg && front_below);
+      assign passed[g] = live_reg[g] && live[g] && tod_reached;
+      assign reached[g] = passed[g] && !(front_valid_reg && front_below);
       assign due[g] = reached[g] && !mask[g];
     end
   endgenerate
@@ -183,7 +186,10 @@ module bw_ctl_ends #(
     end
   end
 
-  assign fire_valid = fire_valid_reg;
-  assign fire_instr = fire_instr_reg;
+  assign fire_valid   = fire_valid_reg;
+  assign fire_instr   = fire_instr_reg;
+
+  // Flag a live instrument whose time has reached its end, with or without records owed
+  assign time_reached = |passed;
 
 endmodule

@@ -24,6 +24,8 @@ module bw_ctl_send #(
     output wire                m_uncross_valid,
     input  wire                m_uncross_ready,
     output wire [`BW_OP_W-1:0] m_uncross_data,
+    input  wire                time_reached,
+    output wire                end_waiting,
     output wire [ COUNT_W-1:0] count
 );
 
@@ -31,6 +33,7 @@ module bw_ctl_send #(
 
   reg                 lane_valid_reg;
   reg  [`BW_OP_W-1:0] lane_data_reg;
+  reg                 end_waiting_reg;
 
   wire                fifo_ready;
   wire                lane_behind;
@@ -83,5 +86,15 @@ module bw_ctl_send #(
 
   assign m_uncross_valid = lane_valid_reg && !lane_behind;
   assign m_uncross_data  = lane_data_reg;
+
+  // Flag an end reached whose UNCROSS op has not left the lane. The engine then lets
+  // the ops queued here pass its light ops, because the end waits for them. A fired end
+  // leaves the time compare in the cycle that its UNCROSS op enters the lane.
+  always @(posedge clk) begin
+    if (!rst_n) end_waiting_reg <= 1'b0;
+    else end_waiting_reg <= time_reached || lane_valid_reg;
+  end
+
+  assign end_waiting = end_waiting_reg;
 
 endmodule

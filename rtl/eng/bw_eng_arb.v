@@ -12,6 +12,7 @@ module bw_eng_arb (
     input  wire                s_end_valid,
     output wire                s_end_ready,
     input  wire [`BW_OP_W-1:0] s_end_data,
+    input  wire                end_waiting,
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
@@ -65,11 +66,16 @@ module bw_eng_arb (
   // fewer cycles each than one placed between two records. A light op that waits
   // still gets one grant in 32, one more when a lane UNCROSS op passes it. A waiting
   // UNCROSS op ends a burst at once, because the uncross decision budget runs from its end.
+  // So does an end that phase control has reached but not yet sent, because it waits
+  // for the record ops ahead of it. While such an end waits, no burst opens and a light
+  // op goes only into an empty output register, so that a record op arriving in the
+  // next cycle never finds the register holding a light op that the order store cannot
+  // take yet.
   wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
   wire                    unx_light = unx_export || unx_sync;
-  wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !s_end_valid;
+  wire                    burst_on = (burst_reg != {BURST_W{1'b0}}) && !s_end_valid && !end_waiting;
   wire                    light_owed = (run_reg >= RUN_OWED);
   wire                    lane_passed = (run_reg == RUN_MAX);
   wire                    heavy_first = (streak_reg < STREAK_HEAVY);
@@ -91,7 +97,8 @@ module bw_eng_arb (
   wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && lane_passed);
   wire                    rec_wins = !s_unx_valid || !unx_first;
   wire                    rec_turn = !s_end_valid && s_rec_valid && rec_open && rec_wins;
-  wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid;
+  wire                    light_held = end_waiting && unx_light && op_valid_reg;
+  wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid && !light_held;
   wire                    ops_idle = !s_rec_valid && !s_unx_valid && !s_end_valid;
   wire                    ind_turn = s_ind_valid && ops_idle && !hold;
   wire                    grant_ok = enable && slot_free;
@@ -133,7 +140,7 @@ module bw_eng_arb (
   always @(posedge clk) begin
     if (!rst_n) begin
       burst_reg <= {BURST_W{1'b0}};
-    end else if (rec_fire || end_fire) begin
+    end else if (rec_fire || end_fire || end_waiting) begin
       burst_reg <= {BURST_W{1'b0}};
     end else if (unx_fire) begin
       if (!unx_light) burst_reg <= {BURST_W{1'b0}};

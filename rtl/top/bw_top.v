@@ -155,6 +155,7 @@ module bw_top #(
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
   wire                       uncross_due;
+  wire                       end_waiting;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -416,6 +417,7 @@ module bw_top #(
       .m_uncross_valid    (end_op_valid),
       .m_uncross_ready    (end_op_ready),
       .m_uncross_data     (end_op_data),
+      .end_waiting        (end_waiting),
       .commit_valid       (commit_valid),
       .commit_data        (commit_data),
       .instr_closed       (instr_closed),
@@ -469,6 +471,7 @@ module bw_top #(
       .s_uncross_valid             (end_op_valid),
       .s_uncross_ready             (end_op_ready),
       .s_uncross_data              (end_op_data),
+      .end_waiting                 (end_waiting),
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
