@@ -18,6 +18,8 @@ module bw_ctl_checker #(
     input wire                          m_uncross_ready,
     input wire [          `BW_OP_W-1:0] m_uncross_data,
     input wire                          lane_busy,
+    input wire                          time_reached,
+    input wire                          end_waiting,
     input wire                          out_ready,
     input wire                          exec_event_fire,
     input wire                          exec_taken,
@@ -313,6 +315,15 @@ module bw_ctl_checker #(
     end
   end
 
+  // The engine sees an end from the cycle after its time is reached until its UNCROSS op
+  // has left the lane, and nothing else
+  a_end_waiting_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) time_reached || lane_busy |=> end_waiting);
+
+  a_end_waiting_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_waiting |-> $past(time_reached || lane_busy));
+
   a_waiting_end_not_overtaken :
   assert property (@(posedge clk) disable iff (!rst_n)
       wait_valid_reg && fire_valid && fire_instr != wait_instr_reg && ends_reached[wait_instr_reg] |->
@@ -336,6 +347,8 @@ bind bw_ctl bw_ctl_checker #(
     .m_uncross_ready    (m_uncross_ready),
     .m_uncross_data     (m_uncross_data),
     .lane_busy          (u_send.lane_valid_reg),
+    .time_reached       (time_reached),
+    .end_waiting        (end_waiting),
     .out_ready          (u_send.fifo_ready),
     .exec_event_fire    (sel_fire),
     .exec_taken         (a_valid),

@@ -18,6 +18,8 @@ module bw_eng_checker #(
     input wire                    s_end_valid,
     input wire                    s_end_ready,
     input wire [`BW_OPCODE_W-1:0] s_end_code,
+    input wire                    end_waiting,
+    input wire                    op_held,
     input wire                    store_take,
     input wire [`BW_OPCODE_W-1:0] store_take_code,
     input wire [ `BW_INSTR_W-1:0] store_take_instr,
@@ -351,6 +353,22 @@ module bw_eng_checker #(
   c_record_behind_burst :
   cover property (@(posedge clk) disable iff (!rst_n) record_waited >= 2);
 
+  // While phase control flags a reached end that has not been sent, a waiting record op
+  // goes ahead of a light op that is not owed its turn, and a light op is granted only
+  // into an empty op register
+  a_waiting_end_records_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_waiting && !uncross_hold && s_rec_valid && s_unx_valid && s_unx_light && s_unx_ready |->
+      light_turns >= LIGHT_OWED);
+
+  a_waiting_end_light_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_waiting && s_unx_valid && s_unx_light && s_unx_ready |-> !op_held);
+
+  c_record_ahead_for_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      end_waiting && !uncross_hold && s_rec_valid && s_rec_ready && s_unx_valid && s_unx_light);
+
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((s_rec_valid && s_rec_ready) || (s_unx_valid && s_unx_ready)) |-> init_done);
@@ -637,6 +655,8 @@ bind bw_eng bw_eng_checker #(
     .s_end_valid       (s_uncross_valid),
     .s_end_ready       (s_uncross_ready),
     .s_end_code        (s_uncross_data[`BW_OP_CODE]),
+    .end_waiting       (end_waiting),
+    .op_held           (op_valid),
     .store_take        (op_valid && op_ready),
     .store_take_code   (op_data[`BW_OP_CODE]),
     .store_take_instr  (op_data[`BW_OP_INSTR]),

@@ -78,6 +78,7 @@ class Bench {
     top_->s_unx_valid = 0;
     top_->s_ind_valid = 0;
     top_->uncross_due = 0;
+    top_->end_waiting = 0;
     top_->m_msg_ready = 1;
     top_->lvl_scan_req_low = 0;
     top_->bmp_scan_req_low = 0;
@@ -157,6 +158,7 @@ class Bench {
     top_->s_unx_valid = unx_active_;
     top_->s_uncross_valid = end_active_;
     top_->uncross_due = due_;
+    top_->end_waiting = end_waiting_;
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
     if (end_active_) encode(end_q_.front(), top_->s_uncross_data.data());
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
@@ -193,6 +195,15 @@ class Bench {
     // uncross ops go first, and a record op gets one grant only after seven uncross
     // grants in a row
     bool hold = due_ || inside_ > 0;
+
+    // While phase control flags a reached end, no burst runs, so a waiting record op goes
+    // ahead of every light op but one owed its turn
+    if (end_waiting_) burst_ = 0;
+    if (end_waiting_ && !hold && !end_waits && top_->s_rec_valid && top_->s_unx_valid && unx_light) {
+      if (rec_fire) end_rec_grants_++;
+      if (unx_fire) end_light_grants_++;
+    }
+    if (end_waiting_ && unx_fire && unx_light) end_light_any_++;
     if (hold) {
       if (rec_fire && rec_waited_grants_ < BURST_LIMIT - 1)
         error("record op granted while an uncross is decided, after %d uncross grants", rec_waited_grants_);
@@ -250,7 +261,7 @@ class Bench {
     }
     if (rec_fire || !top_->s_rec_valid) rec_waited_grants_ = 0;
 
-    if (rec_fire || end_fire) burst_ = 0;
+    if (rec_fire || end_fire || end_waiting_) burst_ = 0;
     else if (unx_fire && !unx_light) burst_ = 0;
     else if (unx_fire && burst_ > 0) burst_--;
     else if (unx_fire && !top_->s_rec_valid) burst_ = BURST_LIMIT - 1;
@@ -1117,7 +1128,8 @@ class Bench {
   bool poke_ = false;
   bool poke_taken_[8] = {};
   int errors_ = 0, streak_ = 0, run_ = 0, burst_ = 0, rec_waited_grants_ = 0, max_rec_waited_ = 0;
-  bool due_ = false;
+  bool due_ = false, end_waiting_ = false;
+  uint64_t end_rec_grants_ = 0, end_light_grants_ = 0, end_light_any_ = 0;
   int inside_ = 0, uncross_light_waited_ = 0;
   uint64_t hold_unx_grants_ = 0, hold_rec_grants_ = 0, hold_rec_waits_ = 0, uncross_record_grants_ = 0;
   uint64_t uncross_passed_ = 0, uncross_early_ = 0;
@@ -1874,6 +1886,42 @@ static void test_arbiter_burst(Bench& b) {
   b.end("arbiter_light_burst");
 }
 
+// Records with gaps against a stream of fence and done ops while phase control flags a
+// reached end in stretches: inside a stretch no burst runs, so a waiting record goes at
+// the next grant unless a light op is owed its turn, and bursts resume between stretches
+static void test_arbiter_end_waiting(Bench& b) {
+  b.begin("arbiter_end_waiting");
+  fresh(b);
+  b.gap_prob_ = 0.6;
+  b.backpressure_ = 0.0;
+  uint64_t rec = b.end_rec_grants_, light = b.end_light_grants_, any = b.end_light_any_;
+  uint64_t bursts = b.burst_grants_;
+  for (int i = 0; i < 300; i++) {
+    b.push_rec(b.random_record_other());
+    Op op = b.random_uncross_op();
+    op.code = (i & 1) ? OP_FENCE : OP_DONE;
+    b.push_unx(op);
+    b.push_unx(op);
+  }
+  std::uniform_int_distribution<int> span(1, 40);
+  while (!b.idle()) {
+    b.end_waiting_ = !b.end_waiting_;
+    for (int k = span(b.rng_); k > 0 && !b.idle(); k--) b.step();
+  }
+  b.end_waiting_ = false;
+  b.drain();
+  rec = b.end_rec_grants_ - rec;
+  light = b.end_light_grants_ - light;
+  any = b.end_light_any_ - any;
+  bursts = b.burst_grants_ - bursts;
+  std::printf("  flagged end: %llu record grants and %llu owed light grants with both waiting, "
+              "%llu light grants in all; %llu light grants in bursts between\n",
+              (unsigned long long)rec, (unsigned long long)light, (unsigned long long)any,
+              (unsigned long long)bursts);
+  if (rec < 50 || any < 50 || bursts < 20) b.error("flagged ends not exercised");
+  b.end("arbiter_end_waiting");
+}
+
 // An uncross is due for a stretch of cycles while records and uncross ops stream:
 // records wait, and get one grant after seven uncross grants in a row
 static void test_arbiter_due(Bench& b) {
@@ -2541,7 +2589,7 @@ int main(int argc, char** argv) {
       test_basic,        test_random,     test_contention,      test_store_full,      test_id_table_full,
       test_level_table_full, test_reject_unchanged, test_dr13, test_dr07,
       test_dr03,         test_purge,      test_arbiter,         test_arbiter_light, test_arbiter_burst,
-      test_arbiter_due,  test_arbiter_uncross_record, test_arbiter_lane_streak,
+      test_arbiter_end_waiting, test_arbiter_due,  test_arbiter_uncross_record, test_arbiter_lane_streak,
       test_arbiter_lane_owed, test_uncross_passes_store, test_reset,
       test_modify_basic, test_modify_random, test_idle_write_back, test_modify_level_full, test_modify_walker,
       test_export,       test_indicative,  test_io_levels,       test_price_levels,  test_modify_class,
