@@ -300,9 +300,14 @@ also go ahead of record ops. The burst ends after those seven, at a record grant
 (when the uncross input has no op ready) or at an uncross op that is not light.
 An ``UNCROSS`` op on its own input does not wait for a burst, because the trigger
 budget runs from its end. It goes at the next grant ahead of every record op and every
-light op. Outside a burst a waiting light op gets at least one grant in every 32 in which
-both wait. The reason is under Port budget. A light op that has waited for 31 record or
-``UNCROSS`` grants is owed its turn. It then lets one ``UNCROSS`` op pass, so that the
+light op. Before that op is sent, its end already waits for the record ops ahead of it,
+so phase control raises ``end_waiting`` (a register in ``bw_ctl_send``) from three
+cycles after ``time_of_day`` reaches the end of an instrument in call or extension until
+the cycle after the lane that holds the end's ``UNCROSS`` op empties. While the flag is set no burst runs, and a light op is
+granted only into an empty op register, so a waiting record op goes at the next grant
+unless a light op is owed its turn. Outside a burst a waiting light op gets at least one
+grant in every 32 in which both wait. The reason is under Port budget. A light op that
+has waited for 31 record or ``UNCROSS`` grants is owed its turn. It then lets one ``UNCROSS`` op pass, so that the
 lane never waits for a whole order store op, and takes the next grant. A record op that
 waits therefore sees at most seven uncross grants before its own, an ``UNCROSS`` op at
 most one light grant (only after another ``UNCROSS`` op passed that light op), and a
