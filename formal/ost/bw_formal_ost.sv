@@ -141,6 +141,7 @@ module bw_formal_ost #(
       .s_uncross_ready             (),
       .s_uncross_data              ({OP_W{1'b0}}),
       .end_waiting                 (1'b0),
+      .record_next                 (1'b0),
       .uncross_due                 (1'b0),
       .s_unx_valid                 (unx_valid),
       .s_unx_ready                 (s_unx_ready),

@@ -22,6 +22,7 @@ module bw_ctl #(
     input  wire                          m_uncross_ready,
     output wire [          `BW_OP_W-1:0] m_uncross_data,
     output wire                          end_waiting,
+    output wire                          record_next,
     input  wire                          commit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only done notices matter here
@@ -339,7 +340,8 @@ module bw_ctl #(
       .b_book_kind(b_book_kind),
       .b_ge_end(b_ge_end),
       .b_waits(b_waits),
-      .b_exec(b_exec)
+      .b_exec(b_exec),
+      .token_new(record_next)
   );
 
   // Decide what the event does at the execute stage

@@ -47,7 +47,8 @@ module bw_ctl_select (
     output wire                   b_book_kind,
     output wire                   b_ge_end,
     output wire                   b_waits,
-    output wire                   b_exec
+    output wire                   b_exec,
+    output wire                   token_new
 );
 
   localparam integer HALF_W = `BW_TIME_W / 2;
@@ -70,6 +71,7 @@ module bw_ctl_select (
   reg                   b_hi_gt_reg;
   reg                   b_hi_eq_reg;
   reg                   b_lo_ge_reg;
+  reg                   token_new_reg;
 
   // Look at the token at the execute stage
   assign b_kind = b_token_reg[`BW_TOK_KIND];
@@ -140,7 +142,9 @@ module bw_ctl_select (
       b_hi_eq_reg      <= 1'b0;
       b_lo_ge_reg      <= 1'b0;
       favor_replay_reg <= 1'b0;
+      token_new_reg    <= 1'b0;
     end else begin
+      token_new_reg <= b_free && (sel_in || sel_rp);
       if (b_free) begin
         b_valid_reg     <= a_valid;
         b_kind_reg      <= sel_done ? EV_DONE : sel_draw ? EV_DRAW : sel_fire ? EV_FIRE : EV_TOKEN;
@@ -167,5 +171,9 @@ module bw_ctl_select (
   assign b_instr = b_instr_reg;
   assign b_token = b_token_reg;
   assign b_done_kind = b_done_kind_reg;
+
+  // Mark the first cycle of a token at the execute stage, in which its op can enter the
+  // op FIFO. The engine reads it to keep its op register free for that op.
+  assign token_new = token_new_reg;
 
 endmodule

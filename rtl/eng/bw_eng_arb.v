@@ -13,6 +13,7 @@ module bw_eng_arb (
     output wire                s_end_ready,
     input  wire [`BW_OP_W-1:0] s_end_data,
     input  wire                end_waiting,
+    input  wire                record_next,
     input  wire                s_unx_valid,
     output wire                s_unx_ready,
     input  wire [`BW_OP_W-1:0] s_unx_data,
@@ -67,10 +68,10 @@ module bw_eng_arb (
   // still gets one grant in 32, one more when a lane UNCROSS op passes it. A waiting
   // UNCROSS op ends a burst at once, because the uncross decision budget runs from its end.
   // So does an end that phase control has reached but not yet sent, because it waits
-  // for the record ops ahead of it. While such an end waits, no burst opens and a light
-  // op goes only into an empty output register, so that a record op arriving in the
-  // next cycle never finds the register holding a light op that the order store cannot
-  // take yet.
+  // for the record ops ahead of it. While such an end waits, no burst opens, and no
+  // light op is granted in a cycle in which phase control may push a record op, so that
+  // the record op does not find the register holding a light op that the order store
+  // cannot take yet.
   wire [`BW_OPCODE_W-1:0] unx_code = s_unx_data[`BW_OP_CODE];
   wire                    unx_export = (unx_code == `BW_OP_EXPORT) || (unx_code == `BW_OP_PURGE);
   wire                    unx_sync = (unx_code == `BW_OP_FENCE) || (unx_code == `BW_OP_DONE);
@@ -97,7 +98,7 @@ module bw_eng_arb (
   wire                    end_turn = s_end_valid && !(s_unx_valid && unx_light && lane_passed);
   wire                    rec_wins = !s_unx_valid || !unx_first;
   wire                    rec_turn = !s_end_valid && s_rec_valid && rec_open && rec_wins;
-  wire                    light_held = end_waiting && unx_light && op_valid_reg;
+  wire                    light_held = end_waiting && record_next && unx_light;
   wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid && !light_held;
   wire                    ops_idle = !s_rec_valid && !s_unx_valid && !s_end_valid;
   wire                    ind_turn = s_ind_valid && ops_idle && !hold;

@@ -156,6 +156,7 @@ module bw_top #(
   wire [       `BW_OP_W-1:0] unx_op_data;
   wire                       uncross_due;
   wire                       end_waiting;
+  wire                       record_next;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -418,6 +419,7 @@ module bw_top #(
       .m_uncross_ready    (end_op_ready),
       .m_uncross_data     (end_op_data),
       .end_waiting        (end_waiting),
+      .record_next        (record_next),
       .commit_valid       (commit_valid),
       .commit_data        (commit_data),
       .instr_closed       (instr_closed),
@@ -472,6 +474,7 @@ module bw_top #(
       .s_uncross_ready             (end_op_ready),
       .s_uncross_data              (end_op_data),
       .end_waiting                 (end_waiting),
+      .record_next                 (record_next),
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
