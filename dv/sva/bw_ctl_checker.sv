@@ -20,6 +20,8 @@ module bw_ctl_checker #(
     input wire                          lane_busy,
     input wire                          time_reached,
     input wire                          end_waiting,
+    input wire                          record_next,
+    input wire                          exec_token,
     input wire                          out_ready,
     input wire                          exec_event_fire,
     input wire                          exec_taken,
@@ -324,6 +326,10 @@ module bw_ctl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       end_waiting |-> $past(time_reached || lane_busy));
 
+  // The engine's hint of a record op marks a token in its first cycle at the execute stage
+  a_record_next_token :
+  assert property (@(posedge clk) disable iff (!rst_n) record_next |-> exec_token);
+
   a_waiting_end_not_overtaken :
   assert property (@(posedge clk) disable iff (!rst_n)
       wait_valid_reg && fire_valid && fire_instr != wait_instr_reg && ends_reached[wait_instr_reg] |->
@@ -349,6 +355,8 @@ bind bw_ctl bw_ctl_checker #(
     .lane_busy          (u_send.lane_valid_reg),
     .time_reached       (time_reached),
     .end_waiting        (end_waiting),
+    .record_next        (record_next),
+    .exec_token         (b_valid && b_event == EV_TOKEN),
     .out_ready          (u_send.fifo_ready),
     .exec_event_fire    (sel_fire),
     .exec_taken         (a_valid),

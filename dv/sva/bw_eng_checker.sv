@@ -19,7 +19,7 @@ module bw_eng_checker #(
     input wire                    s_end_ready,
     input wire [`BW_OPCODE_W-1:0] s_end_code,
     input wire                    end_waiting,
-    input wire                    op_held,
+    input wire                    record_next,
     input wire                    store_take,
     input wire [`BW_OPCODE_W-1:0] store_take_code,
     input wire [ `BW_INSTR_W-1:0] store_take_instr,
@@ -354,16 +354,16 @@ module bw_eng_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) record_waited >= 2);
 
   // While phase control flags a reached end that has not been sent, a waiting record op
-  // goes ahead of a light op that is not owed its turn, and a light op is granted only
-  // into an empty op register
+  // goes ahead of a light op that is not owed its turn, and no light op is granted in a
+  // cycle in which phase control may push a record op
   a_waiting_end_records_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_waiting && !uncross_hold && s_rec_valid && s_unx_valid && s_unx_light && s_unx_ready |->
       light_turns >= LIGHT_OWED);
 
-  a_waiting_end_light_empty :
+  a_waiting_end_light_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_waiting && s_unx_valid && s_unx_light && s_unx_ready |-> !op_held);
+      end_waiting && record_next && s_unx_valid && s_unx_light |-> !s_unx_ready);
 
   c_record_ahead_for_end :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -656,7 +656,7 @@ bind bw_eng bw_eng_checker #(
     .s_end_ready       (s_uncross_ready),
     .s_end_code        (s_uncross_data[`BW_OP_CODE]),
     .end_waiting       (end_waiting),
-    .op_held           (op_valid),
+    .record_next       (record_next),
     .store_take        (op_valid && op_ready),
     .store_take_code   (op_data[`BW_OP_CODE]),
     .store_take_instr  (op_data[`BW_OP_INSTR]),

@@ -79,6 +79,7 @@ class Bench {
     top_->s_ind_valid = 0;
     top_->uncross_due = 0;
     top_->end_waiting = 0;
+    top_->record_next = 0;
     top_->m_msg_ready = 1;
     top_->lvl_scan_req_low = 0;
     top_->bmp_scan_req_low = 0;
@@ -159,6 +160,7 @@ class Bench {
     top_->s_uncross_valid = end_active_;
     top_->uncross_due = due_;
     top_->end_waiting = end_waiting_;
+    top_->record_next = end_waiting_ && record_next_prob_ > 0.0 && uni(rng_) < record_next_prob_;
     if (rec_active_) encode(rec_q_.front(), top_->s_rec_data.data());
     if (end_active_) encode(end_q_.front(), top_->s_uncross_data.data());
     if (unx_active_) encode(unx_q_.front(), top_->s_unx_data.data());
@@ -204,6 +206,9 @@ class Bench {
       if (unx_fire) end_light_grants_++;
     }
     if (end_waiting_ && unx_fire && unx_light) end_light_any_++;
+    if (top_->end_waiting && top_->record_next && unx_fire && unx_light)
+      error("light op granted while a record op may be pushed for a flagged end");
+    if (top_->end_waiting && top_->record_next && top_->s_unx_valid && unx_light) end_light_held_++;
     if (hold) {
       if (rec_fire && rec_waited_grants_ < BURST_LIMIT - 1)
         error("record op granted while an uncross is decided, after %d uncross grants", rec_waited_grants_);
@@ -1129,7 +1134,8 @@ class Bench {
   bool poke_taken_[8] = {};
   int errors_ = 0, streak_ = 0, run_ = 0, burst_ = 0, rec_waited_grants_ = 0, max_rec_waited_ = 0;
   bool due_ = false, end_waiting_ = false;
-  uint64_t end_rec_grants_ = 0, end_light_grants_ = 0, end_light_any_ = 0;
+  double record_next_prob_ = 0.0;
+  uint64_t end_rec_grants_ = 0, end_light_grants_ = 0, end_light_any_ = 0, end_light_held_ = 0;
   int inside_ = 0, uncross_light_waited_ = 0;
   uint64_t hold_unx_grants_ = 0, hold_rec_grants_ = 0, hold_rec_waits_ = 0, uncross_record_grants_ = 0;
   uint64_t uncross_passed_ = 0, uncross_early_ = 0;
@@ -1895,7 +1901,8 @@ static void test_arbiter_end_waiting(Bench& b) {
   b.gap_prob_ = 0.6;
   b.backpressure_ = 0.0;
   uint64_t rec = b.end_rec_grants_, light = b.end_light_grants_, any = b.end_light_any_;
-  uint64_t bursts = b.burst_grants_;
+  uint64_t bursts = b.burst_grants_, held = b.end_light_held_;
+  b.record_next_prob_ = 0.3;
   for (int i = 0; i < 300; i++) {
     b.push_rec(b.random_record_other());
     Op op = b.random_uncross_op();
@@ -1909,16 +1916,19 @@ static void test_arbiter_end_waiting(Bench& b) {
     for (int k = span(b.rng_); k > 0 && !b.idle(); k--) b.step();
   }
   b.end_waiting_ = false;
+  b.record_next_prob_ = 0.0;
   b.drain();
+  held = b.end_light_held_ - held;
   rec = b.end_rec_grants_ - rec;
   light = b.end_light_grants_ - light;
   any = b.end_light_any_ - any;
   bursts = b.burst_grants_ - bursts;
   std::printf("  flagged end: %llu record grants and %llu owed light grants with both waiting, "
-              "%llu light grants in all; %llu light grants in bursts between\n",
+              "%llu light grants in all, %llu cycles a light op was held for a record op to come; "
+              "%llu light grants in bursts between\n",
               (unsigned long long)rec, (unsigned long long)light, (unsigned long long)any,
-              (unsigned long long)bursts);
-  if (rec < 50 || any < 50 || bursts < 20) b.error("flagged ends not exercised");
+              (unsigned long long)held, (unsigned long long)bursts);
+  if (rec < 50 || any < 50 || held < 20 || bursts < 20) b.error("flagged ends not exercised");
   b.end("arbiter_end_waiting");
 }
 
