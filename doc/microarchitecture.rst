@@ -303,12 +303,18 @@ budget runs from its end. It goes at the next grant ahead of every record op and
 light op. Before that op is sent, its end already waits for the record ops ahead of it,
 so phase control raises ``end_waiting`` (a register in ``bw_ctl_send``) from three
 cycles after ``time_of_day`` reaches the end of an instrument in call or extension until
-the cycle after the lane that holds the end's ``UNCROSS`` op empties. While the flag is set no burst runs, and a light op is
-granted only into an empty op register, so a waiting record op goes at the next grant
-unless a light op is owed its turn. Outside a burst a waiting light op gets at least one
-grant in every 32 in which both wait. The reason is under Port budget. A light op that
-has waited for 31 record or ``UNCROSS`` grants is owed its turn. It then lets one ``UNCROSS`` op pass, so that the
-lane never waits for a whole order store op, and takes the next grant. A record op that
+the cycle after the lane that holds the end's ``UNCROSS`` op empties. While the flag is
+set no burst runs, so a waiting record op goes at the next grant unless a light op is owed
+its turn. Phase control also marks, with ``record_next`` (a register in ``bw_ctl_select``),
+the first cycle of a token at its execute stage, in which the token's op can enter the op
+FIFO. While the flag is set the arbiter grants no light op in such a cycle, so that the
+record op does not find the op register holding a light op that the order store cannot
+take yet. A light op owed its turn is held the same way, but no record op goes ahead of
+it meanwhile, and the hold lasts only until the op FIFO holds three ops, at which phase
+control stops taking tokens. Outside a burst a waiting light
+op gets at least one grant in every 32 in which both wait. The reason is under Port
+budget. A light op that has waited for 31 record or ``UNCROSS`` grants is owed its turn.
+It then lets one ``UNCROSS`` op pass, so that the lane never waits for a whole order store op, and takes the next grant. A record op that
 waits therefore sees at most seven uncross grants before its own, an ``UNCROSS`` op at
 most one light grant (only after another ``UNCROSS`` op passed that light op), and a
 light op that waits sees at most 31 record grants, or 32 record and ``UNCROSS`` grants
