@@ -1278,7 +1278,7 @@ without wait states except a ``CMD`` write, which takes one, or up to 32 for a
    * - 0x004
      - ``VERSION``
      - RO
-     - bits 31:16 major and 15:0 minor release number, 0x00010003 for release 1.3
+     - bits 31:16 major and 15:0 minor release number, 0x00010004 for release 1.4
    * - 0x008
      - ``GEOMETRY``
      - RO

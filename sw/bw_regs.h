@@ -62,7 +62,7 @@
 
 /* Fixed values */
 #define BW_ID_VALUE 0x42574155u
-#define BW_VERSION_VALUE 0x00010003u
+#define BW_VERSION_VALUE 0x00010004u
 
 /* VERSION fields */
 #define BW_VERSION_MINOR_SHIFT 0u

@@ -15,7 +15,7 @@ namespace {
 
 constexpr uint32_t kIdValue = 0x42574155u;
 constexpr uint32_t kVersionMajor = 1;
-constexpr uint32_t kVersionMinor = 3;
+constexpr uint32_t kVersionMinor = 4;
 constexpr uint32_t kVersionValue = (kVersionMajor << 16) | kVersionMinor;
 constexpr uint32_t kVersionWithoutKinds = kVersionMajor << 16;
 constexpr uint32_t kLevelClassKey = 1u << 19;

@@ -2525,7 +2525,7 @@ void test_kind_registers() {
   std::printf("kind_registers\n");
   Driver d(small_params());
   uint32_t value = 0;
-  check(d.model.reg_read(REG_VERSION, &value) && value == 0x00010003u, "VERSION reads 1.3");
+  check(d.model.reg_read(REG_VERSION, &value) && value == 0x00010004u, "VERSION reads 1.4");
   check(Model::reg_mapped(REG_AUCTION_KIND) && Model::reg_mapped(REG_REJECT_COUNT + 4 * 25) &&
             !Model::reg_mapped(REG_REJECT_COUNT + 4 * 26) && !Model::reg_mapped(REG_AUCTION_KIND + 4),
         "AUCTION_KIND and REJECT_COUNT[23..25] are mapped, the next words are not");

@@ -11,7 +11,7 @@ namespace tb {
 namespace {
 
 constexpr uint32_t kIdValue = 0x42574155u;
-constexpr uint32_t kVersionValue = 0x00010003u;
+constexpr uint32_t kVersionValue = 0x00010004u;
 constexpr uint32_t kStashThresholdReset = 6;
 constexpr uint32_t kMaxQuantityReset = 1000000000u;
 constexpr uint32_t kStatusInitDone = 1u << 0;

@@ -113,7 +113,7 @@ module bw_csr #(
   // Fixed values
   localparam [31:0] ID_VALUE = 32'h42574155;
   localparam [15:0] VERSION_MAJOR = 16'd1;
-  localparam [15:0] VERSION_MINOR = 16'd3;
+  localparam [15:0] VERSION_MINOR = 16'd4;
   localparam [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
   localparam [15:0] GEOMETRY_INSTRUMENTS = NUM_INSTRUMENTS[15:0];
   localparam [7:0] GEOMETRY_ORDERS = ORDERS_LOG2[7:0];

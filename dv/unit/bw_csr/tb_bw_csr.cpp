@@ -40,10 +40,10 @@ static_assert(BW_REG_MAX_QUANTITY == 0x020 && BW_REG_QUARANTINE == 0x034 && BW_R
 static_assert(BW_REG_PHASE == 0x04C && BW_REG_TIER_COUNT == 0x080 && BW_REG_END_HI == 0x0B4, "header offsets");
 static_assert(BW_REG_TIER_LOWER_LO(3) == 0x160 && BW_REG_TIER_BASE_HI(2) == 0x158, "header tier offsets");
 static_assert(BW_REG_TIER_RECIP_HI(1) == 0x130 && BW_REG_REJECT_COUNT(22) == 0x258, "header offsets");
-static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010003u, "header values");
+static_assert(BW_ID_VALUE == 0x42574155u && BW_VERSION_VALUE == 0x00010004u, "header values");
 static_assert(((BW_VERSION_VALUE & BW_VERSION_MAJOR_MASK) >> BW_VERSION_MAJOR_SHIFT) == 1u &&
-                  ((BW_VERSION_VALUE & BW_VERSION_MINOR_MASK) >> BW_VERSION_MINOR_SHIFT) == 3u,
-              "release 1.3");
+                  ((BW_VERSION_VALUE & BW_VERSION_MINOR_MASK) >> BW_VERSION_MINOR_SHIFT) == 4u,
+              "release 1.4");
 static_assert(BW_REG_AUCTION_KIND == 0x0C8 && BW_REG_REJECT_COUNT(25) == 0x264 && BW_RSN_LAST == 25u,
               "header auction kind and counter offsets");
 static_assert(BW_PHASE_KIND_SHIFT == 16u && BW_PHASE_KIND_MASK == 0x00030000u && BW_AUCTION_KIND_MASK == 3u,
@@ -287,7 +287,7 @@ class Bench {
     bool phase_ok = m.phase_select < kInstruments;
     switch (word * 4) {
       case 0x000: return 0x42574155u;
-      case 0x004: return 0x00010003u;
+      case 0x004: return 0x00010004u;
       case 0x008: return kInstruments | (kOrdersLog2 << 16) | (kLevelsLog2 << 24);
       case 0x00C: return (init_done_ ? 1u : 0u) | (m.any_inflight() ? 2u : 0u);
       case 0x010: return m.irq_raw;
@@ -1551,7 +1551,7 @@ class Bench {
     }
     expect((read(0x010) >> kIrqTableFull) & 1, 0, "TABLE_FULL after class codes");
     if (!apb(false, 0x268, 0).error) fail("REJECT_COUNT[26] read without pslverr");
-    expect(read(0x004), 0x00010003u, "VERSION");
+    expect(read(0x004), 0x00010004u, "VERSION");
   }
 
   VerilatedContext* context() { return context_.get(); }
