@@ -13,6 +13,21 @@ shift || true
 files=${*:-$(ls rtl/*/bw_*.v | grep -v -e '^rtl/common/' -e '^rtl/top/')}
 python3 dv/mutants/mutate.py candidates $files > "$pool"
 
+# With MUTANT_SINCE set to a revision, keep only the lines changed since it, so that a
+# later landing draws from the logic it changed
+if [ -n "${MUTANT_SINCE:-}" ]; then
+  for file in $files; do
+    git diff -U0 "$MUTANT_SINCE" -- "$file" |
+      awk -v file="$file" '/^@@/ {
+        split($3, range, ","); first = substr(range[1], 2); lines = (range[2] == "") ? 1 : range[2]
+        for (offset = 0; offset < lines; offset++) print file ":" first + offset ":"
+      }'
+  done > "$pool.changed"
+  grep -F -f "$pool.changed" "$pool" > "$pool.kept" || true
+  mv "$pool.kept" "$pool"
+  echo "lines changed since $MUTANT_SINCE that a fault can be made on: $(wc -l < "$pool")"
+fi
+
 # Keep lines already in the table out of the draw
 if [ -f "$table" ]; then
   grep -v "^#" "$table" | tail -n +2 | cut -f3,4 | tr '\t' ':' | sed 's/$/:/' > "$pool.used"
@@ -45,5 +60,5 @@ for kind in "${kinds[@]}"; do
     done
   next=$(next_id)
 done
-rm -f "$pool" "$pool.used" "$pool.free"
+rm -f "$pool" "$pool.used" "$pool.free" "$pool.changed"
 echo "mutant table: $(($(grep -v "^#" "$table" | wc -l) - 1)) rows"
