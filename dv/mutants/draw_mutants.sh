@@ -11,7 +11,9 @@ pool=$(mktemp)
 # (a later unit's share is drawn from its own files only)
 shift || true
 files=${*:-$(ls rtl/*/bw_*.v | grep -v -e '^rtl/common/' -e '^rtl/top/')}
-python3 dv/mutants/mutate.py candidates $files > "$pool"
+# MUTANT_WIRES=1 also admits wires declared with their logic (wire x = a && b;), which
+# the earlier draws left out, for a unit whose changed logic sits in such lines
+python3 dv/mutants/mutate.py candidates ${MUTANT_WIRES:+--wires} $files > "$pool"
 
 # With MUTANT_SINCE set to a revision, keep only the lines changed since it, so that a
 # later landing draws from the logic it changed

@@ -19,6 +19,8 @@ OPERATORS = [
 ]
 
 SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|`|integer|genvar|\.|end|begin|for \()")
+# A wire declared with its logic, admitted only when a draw asks for it
+WIRE_LOGIC = re.compile(r"^\s*wire\b[^=;]*=")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|done|fire|grant|full|empty|count)\b|_valid|_ready|state_")
 
 
@@ -37,13 +39,15 @@ def mutate(text):
     return None
 
 
-def candidates(paths):
+def candidates(paths, wires=False):
     """Print file, line, kind for each line a fault can be made on."""
     for path in paths:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
-                if SKIP.match(text) or not text.strip():
+                if not text.strip():
+                    continue
+                if SKIP.match(text) and not (wires and WIRE_LOGIC.match(text)):
                     continue
                 if mutate(text) is None:
                     continue
@@ -53,7 +57,8 @@ def candidates(paths):
 
 def main():
     if sys.argv[1] == "candidates":
-        candidates(sys.argv[2:])
+        wires = len(sys.argv) > 2 and sys.argv[2] == "--wires"
+        candidates(sys.argv[3:] if wires else sys.argv[2:], wires)
     elif sys.argv[1] == "make":
         path, number = sys.argv[2], int(sys.argv[3])
         with open(path) as handle:
