@@ -9,6 +9,8 @@ active=dv/mutants/active_units.txt
 waivers=dv/mutants/waivers.tsv
 limit=${MUTANT_SECONDS:-900}
 jobs=${MUTANT_JOBS:-$(nproc)}
+# MUTANT_ROWS="M88 M89" runs only those rows, with the baselines of their tests
+rows=" ${MUTANT_ROWS:-} "
 mkdir -p "$out"
 
 [ -f "$table" ] || { echo "mutant table missing"; exit 1; }
@@ -100,10 +102,12 @@ export out limit
 rm -f "$out/base-failed.txt"
 touch "$out/base-failed.txt"
 grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind operator old new test; do
+  [ -z "${rows// /}" ] || [[ "$rows" == *" $id "* ]] || continue
   if grep -qx "$unit" "$active"; then echo "$test"; fi
 done | sort -u | xargs -n 1 -P "$jobs" bash -c 'run_base "$@"' _
 
 grep -v "^#" "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind operator old new test; do
+  [ -z "${rows// /}" ] || [[ "$rows" == *" $id "* ]] || continue
   if grep -qx "$unit" "$active"; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   else
