@@ -2,10 +2,10 @@
 Formal proofs
 =============
 
-Five harnesses carry proofs at small sizes: the order store's handle free list
+Six harnesses carry proofs at small sizes: the order store's handle free list
 (``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``), the
-order store with its tables in the book engine (``bw_eng``) and the occupancy bitmap
-(``bw_bmp``). Each
+order store with its tables in the book engine (``bw_eng``), the occupancy bitmap
+(``bw_bmp``) and the engine op arbiter (``bw_eng_arb``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -19,12 +19,15 @@ side. ``make formal`` fails when any job does not end in PASS, so an undecided o
 bounded-out job counts as a failure. A job listed in the known issues and in
 ``dv/known_failures.txt`` is reported as a known failure instead and does not stop
 the target, and a listed job that passes fails it. No job is listed. The results
-and times in the table below are those of the CI run of revision ``a57d757``
-(release 1.2), in which ``make formal`` shared eight cores with the other CI steps.
-Each time is the process time of one job, front end included. Together the jobs
-take 139 minutes of processor time, which is more than the CI's half hour for all
-its steps allows (Known issues, Formal run time). The allocation bound holds for an
-allocation that no other uncross interrupts: each uncross that starts during it
+and times in the table below are those of ``make -j3 formal`` on the RTL of
+revision ``976d8d9`` (release 1.4), on a machine shared with other work. The 27
+jobs then in the tree passed in 41 minutes, and the two arbiter jobs, added on the
+same RTL, passed afterwards (``make formal-bw_formal_arb
+formal-bw_formal_arb_reach``). Each time is the process time of one job, front end
+included. Together the 29 jobs take 93 minutes of processor time, which is more than
+the CI's half hour for all its steps allows (Known issues, Formal run time). The
+allocation bound holds for an allocation that no other uncross interrupts: each
+uncross that starts during it
 pauses its walker ops until that uncross's auction op is queued. The allocation
 harness sends no ``UNCROSS`` notice, so that hold never engages in it.
 
@@ -50,159 +53,172 @@ Proofs
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from reset
      - BMC
      - 22 cycles
-     - 2.4
+     - 1.5
      - PASS
    * - ``bw_formal_oid_table``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
      - BMC
      - 14 cycles
-     - 7.0
+     - 3.2
      - PASS
    * - ``bw_formal_oid_chain``
      - ``bw_oid``, one insert from any idle table
      - BMC
      - 17 cycles, chains of up to two evictions
-     - 4.5
+     - 2.2
      - PASS
    * - ``bw_formal_oid_lookup``
      - ``bw_oid``, one lookup from any idle table
      - BMC
      - 6 cycles, to the end of the op
-     - 0.7
+     - 0.3
      - PASS
    * - ``bw_formal_oid_delete``
      - ``bw_oid``, one delete from any idle table
      - BMC
      - 4 cycles, to the end of the op
-     - 0.6
+     - 0.4
      - PASS
    * - ``bw_formal_oid_insert``
      - ``bw_oid``, one insert or release from any idle table
      - BMC
      - 9 cycles, to the end of the op or its first eviction step
-     - 0.9
+     - 0.5
      - PASS
    * - ``bw_formal_oid_step``
      - ``bw_oid``, one eviction step from any chain state
      - BMC
      - 5 cycles, to the end of the step
-     - 1.0
+     - 0.5
      - PASS
    * - ``bw_formal_alc``
      - ``bw_alc``, one regular order per side, no IO order
      - BMC
      - 28 cycles, which covers the allocation and a short export
-     - 2.3
+     - 0.9
      - PASS
    * - ``bw_formal_alc_io``
      - ``bw_alc``, one regular and one IO order per side
      - BMC
      - 20 cycles
-     - 0.5
+     - 0.2
      - PASS
    * - ``bw_formal_alc_two``
      - ``bw_alc``, two regular orders per side, no IO order
      - BMC
      - 22 cycles
-     - 4.9
+     - 2.2
      - PASS
    * - ``bw_formal_bmp``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, buy walker, scan and
        summary reads from reset
      - BMC
      - 18 cycles
-     - 14.8
+     - 18.1
      - PASS
    * - ``bw_formal_bmp_two``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, both walkers and summary
        reads from reset
      - BMC
      - 14 cycles
-     - 9.0
+     - 10.3
      - PASS
    * - ``bw_formal_bmp_reach``
      - ``bw_bmp``, as ``bw_formal_bmp``, covers only
      - BMC cover
      - 16 cycles
-     - 0.6
+     - 2.2
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
-     - 7.1
+     - 4.3
      - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
      - BMC
      - 9 cycles
-     - 1.2
+     - 0.6
      - PASS
    * - ``bw_formal_ost_idle``
      - ``bw_eng``, one cycle from any quiet engine
      - BMC
      - 3 cycles
-     - 1.0
+     - 0.6
      - PASS
    * - ``bw_formal_ost_add``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 15 cycles, to the end of the op
-     - 6.2
+     - 3.3
      - PASS
    * - ``bw_formal_ost_cancel``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 16 cycles, to the end of the op
-     - 14.5
+     - 7.0
      - PASS
    * - ``bw_formal_ost_modify_keep``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 17 cycles, to the end of the op
-     - 8.5
+     - 4.0
      - PASS
    * - ``bw_formal_ost_modify_move``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 18 cycles, to the end of the op
-     - 28.6
+     - 11.0
      - PASS
    * - ``bw_formal_ost_fill_full``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 9.9
+     - 4.5
      - PASS
    * - ``bw_formal_ost_fill_part``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 8.5
+     - 3.5
      - PASS
    * - ``bw_formal_ost_export``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 10.3
+     - 4.0
      - PASS
    * - ``bw_formal_ost_purge``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 10.4
+     - 4.4
      - PASS
    * - ``bw_formal_ost_book_record``
      - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 6.5
+     - 2.7
      - PASS
    * - ``bw_formal_ost_book_run``
      - the reference book alone, one fill, purge or export from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 1.3
+     - 0.6
+     - PASS
+
+   * - ``bw_formal_arb``
+     - ``bw_eng_arb``, free requesters and flags from reset
+     - PDR
+     - unbounded
+     - 0.1
+     - PASS
+   * - ``bw_formal_arb_reach``
+     - ``bw_eng_arb``, as ``bw_formal_arb``, covers only
+     - BMC cover
+     - 36 cycles
+     - 0.1
      - PASS
 
 Steps of an induction
@@ -594,9 +610,9 @@ handle is in exactly one queue and has exactly one order-ID entry, and that the 
 list, the level placement and the caches agree with the tables. The job is a
 bounded model check from reset to a depth of 16 cycles (``make
 formal-bw_formal_ost``). The first quiet point with a live order comes at cycle 15,
-so it reaches single record ops only. It passed in the CI run of revision
-``a57d757`` in 7.1 minutes of processor time, and so did its simulation twin (``make
-test-unit-bw_formal_ost_queue``) with seeds 1 and 2.
+so it reaches single record ops only. It passed on release 1.4 in 4.3 minutes of
+processor time. Its simulation twin (``make test-unit-bw_formal_ost_queue``) passed
+with seeds 1 and 2 in the CI run of revision ``a57d757``.
 
 Occupancy bitmap
 ----------------
@@ -653,11 +669,51 @@ left its held row twice by cycle 15. The progress bounds are proved only for
 searches and changes whose bound ends within the depth, which are those started by
 cycle 5 in ``bw_formal_bmp`` and by cycle 1 in ``bw_formal_bmp_two``. Bounds of 8
 and 9 cycles fail with both walkers running, with a sell search that waits for the RAM
-behind the buy walker's reads and reads ahead. The results and times are those of the
-RTL of revision ``fd4b3ec``, with the three jobs side by side on a loaded machine.
+behind the buy walker's reads and reads ahead.
 The proofs keep the design's 32 words a walker in the record of words with one set
 bit. At 16 cycles ``bw_formal_bmp_two`` had not finished step 15 after 35 minutes in
 one run, so it is proved to 14.
+
+Engine op arbiter
+-----------------
+
+The harness (``bw_formal_arb``) instantiates ``bw_eng_arb`` alone. Its four
+requesters (records, the phase unit's UNCROSS ops, uncross ops and indicative ops)
+raise requests from free variables and hold each op until it is granted, and an
+uncross op keeps its code, which is free. The flagged end (``end_waiting``), the
+record op hint (``record_next``), ``uncross_due``, ``enable`` and the output ready are
+free in every cycle, so the proof holds for any timing of the phase unit. The harness
+counts the UNCROSS ops granted and not yet noticed and sends a notice only for one of
+them. It stops offering UNCROSS ops while six are open, which keeps the arbiter's
+count within its four bits. The proof states that:
+
+* no light op (export, purge, fence or done) is granted in a cycle in which an end is
+  flagged and the record op hint is set;
+* while an end is flagged and no uncross is being decided, a light op that is granted
+  beside a waiting record op has seen at least 31 record and UNCROSS grants while it
+  waited;
+* a waiting light op sees at most 31 record grants, and at most 33 record and
+  UNCROSS grants.
+
+The concurrent forms of these properties are the assertions of the engine checker in
+``dv/sva`` (``a_waiting_end_light_held``, ``a_waiting_end_records_first``,
+``a_light_wait_bound`` and ``a_light_turn_bound``), which run in the ``bw_eng`` unit
+test and in every top-level run. The job uses property-directed reachability, so the
+result holds for every trace. ``bw_formal_arb_reach`` shows that the first two rules
+are reached: a light op held beside a waiting record op and a record op granted ahead
+of a waiting light op at cycle 2, and a light op owed its turn granted beside a
+waiting record op under a flagged end at cycle 33.
+
+The engine checker's bound of seven uncross grants for a waiting record op
+(``a_record_wait_bound``) is not among the proved properties. A copy of the job that
+asserts it fails at cycle 52 with the flag tied low, so the bound does not follow from
+the arbiter alone: after seven uncross grants in an uncross hold, 31 UNCROSS ops of
+the phase unit in a row make a waiting light op owed its turn, and it is granted ahead
+of the record op as the eighth. Whether the phase unit can send such a run of UNCROSS
+ops was not checked, and no simulation has failed the assertion. The order store
+proof harnesses tie both new inputs low, because they send no UNCROSS op and have no
+phase unit, and the flag only reorders grants, never changes what an op does to the
+book.
 
 Planted faults
 ==============
@@ -666,14 +722,16 @@ Every job has a one-line fault, planted in a copy of the RTL or of the reference
 book, that must make it fail. The faults are deliberate test bugs, never a switch in
 the design. Those of the order store, free-list and allocation jobs are listed in
 ``formal/ost/faults.tsv``, those of the order-ID jobs in
-``formal/oid/faults.tsv`` and those of the bitmap jobs in ``formal/bmp/faults.tsv``
-(``make formal-faults-bmp``). ``make formal-faults`` applies each one to its own copy
+``formal/oid/faults.tsv``, those of the bitmap jobs in ``formal/bmp/faults.tsv``
+(``make formal-faults-bmp``) and those of the arbiter job in ``formal/arb/faults.tsv``
+(``make formal-faults-arb``). ``make formal-faults`` applies each one to its own copy
 of the sources, runs the job's own script there and fails unless the job ends in
 FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
 or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
 a time, and every fault made its job fail. The faults were not run on release 1.2,
-and the bitmap faults were run on release 1.3. The times are process times, the cycle is
-the first at which the job fails, and the properties are those that fail there. The
+the bitmap faults were run on release 1.3, and the arbiter faults on release 1.4.
+The times are process times, the cycle is the first at which the job fails, and the
+properties are those that fail there. The
 queue proof from reset writes no trace of a failure, because the proof tool's replay
 of its failing trace with an SMT solver crashed at this size. Its script sets
 ``aigsmt none``, so the bounded check's own verdict ends the job, and its failing
@@ -685,6 +743,13 @@ assertion was read from the check's output and the model.
    * - Job
      - Planted fault
      - Result
+   * - ``bw_formal_arb``
+     - A light op is granted in a cycle in which a record op may come for a flagged
+       end
+     - FAIL at cycle 2, the held light op, under 0.1 minutes
+   * - ``bw_formal_arb``
+     - A light burst that is open when an end is flagged passes a waiting record op
+     - FAIL at cycle 3, the owed turn, under 0.1 minutes
    * - ``bw_formal_bmp``
      - The row read ahead misses the engine's changes
      - FAIL at cycle 10, 1.3 minutes
