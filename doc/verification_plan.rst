@@ -1680,7 +1680,8 @@ the auction decision and the indicative check's own counts). The ``CMD`` writes 
 the records the model takes are seen too. Where only a test knows the condition, the
 test counts the point itself, and its row names that test. The bitmap unit's points
 are counted inside the design by a bound tap (``dv/top/tb_bitmap_cover_tap.sv``),
-which watches the unit and its two walkers and changes nothing. A row read ahead
+which watches the unit and its two walkers and changes nothing. The engine arbiter's
+points are counted the same way (``dv/top/tb_arbiter_cover_tap.sv``). A row read ahead
 that a walker leaves unused because the summary no longer names it is not a cover
 point. It needs a change in the walker's own instrument and plane ahead of the
 search, and none of the export, allocation and random runs made one.
@@ -1688,7 +1689,7 @@ search, and none of the export, allocation and random runs made one.
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 289 in all. The target fails when a listed point has no hit, when a run counts
+names, 292 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1703,8 +1704,9 @@ step of revision ``eb40b94`` reached all 277 points then listed over 124 runs. O
 the 140 runs of the CI run of revision ``a57d757``, the list of revision ``8dcdb9f``
 is reached in full, 283 of 283 points, by the same report (``cover_report.py``) run
 on that run's logs. The CI run of revision ``e14a406`` (release 1.3) reached all 289
-points over 145 runs. A row of more than twelve points gives their number and
-range.
+points over 145 runs. The three points of the flagged end were listed in release
+1.4, and their hits are those of ``ends_export`` on the RTL of revision ``976d8d9``.
+A row of more than twelve points gives their number and range.
 
 .. list-table::
    :header-rows: 1
@@ -1912,6 +1914,17 @@ range.
        ``top-alloc_shapes-layout-1`` together). The CI coverage run of revision
        ``e14a406`` counts 373,869, 14,995, 8,119, 55,427, 22,161 and 97,199 over its
        145 runs
+   * - Grants that a flagged end changes at the engine arbiter
+     - A record op granted ahead of a waiting light op (export, purge, fence or
+       done) while an end is flagged and no uncross is decided; a light burst still
+       open in a cycle in which an end is flagged; a light op held in a cycle in which
+       a record op may come for a flagged end and no other op is granted
+     - ``ends_export``
+     - ``flagged_end_record_first`` 4, ``flagged_end_burst_closed`` 4,
+       ``flagged_end_light_held`` 4 (counted by ``make top-ends_export-layout-1``).
+       With the three layout-size runs of ``ends_feed`` and ``ends_wide`` at the
+       layout size, which are known failures whose tallies count, the totals are 410,
+       4 and 7
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -2175,9 +2188,10 @@ most two in all. A row whose line moves follows its drawn text to the nearest li
 that still holds it, and the table's line numbers are kept up to date. A row leaves
 the table only when its line is gone or it does not build. It then stays as a comment,
 so its number is never reused, and a row of the same kind is drawn from the same unit
-in its place. ``MUTANT_JOBS`` sets how many mutants run side by side.
+in its place. ``MUTANT_JOBS`` sets how many mutants run side by side, and
+``MUTANT_ROWS`` (``MUTANT_ROWS="M88 M89"``) runs only the rows it names.
 
-The table holds 82 rows, 41 in control logic and 41 in data. Release 1.1 added M42
+The table holds 86 rows, 43 in control logic and 43 in data. Release 1.1 added M42
 to M79 for the logic of the auction kinds, each drawn from the unit it changed and
 killed by that unit's test when it was added (M76 is proved equivalent by its head
 stage miter job), and the rows of units drawn on separate branches were renumbered
@@ -2217,6 +2231,17 @@ line. For the control rows of the second draw it picks lines 161 and 197 of
 were picked is not recorded. M83, a data row of the level cache, left the table
 when release 1.2 removed the victim buffer's reset line that it held.
 
+M88 to M91 were drawn for the flagged end of release 1.4 in two draws of two rows,
+a control row and a data row each: M88 and M89 from the engine arbiter
+(``bw_eng_arb``), and M90 and M91 from phase control, where the draw took them from
+``bw_ctl_send`` and ``bw_ctl_select``. With ``MUTANT_SINCE`` set to a revision, a draw
+keeps to the lines changed since it, and both draws took the lines changed since
+release 1.3 (``MUTANT_SINCE=96bcd54``). The arbiter's changed logic sits only in wires
+declared with their logic, which the list of candidates skips by default, so both
+draws also admitted those lines (``MUTANT_WIRES=1``). Without it the earlier draws
+come out as before. The same release moved the lines of M78, M79 and M86, and the
+table follows them.
+
 The rows added since release 1.1 were first run one by one with
 ``dv/mutants/run_mutants.sh`` on a table of those rows, where M82 and M87 survived
 their tests. M87 then got its miter job. In the CI run of the release 1.2 revision
@@ -2226,6 +2251,17 @@ M87) were proved equivalent and two (M27 and M82) are waived, so none survived. 
 CI run of revision ``e14a406`` (release 1.3) gave the same counts, with M20 proved
 equal by a miter of the walker from reset (``dv/mutants/equiv/M20.sby``) in place of
 its earlier partition job.
+
+On the RTL of revision ``976d8d9`` (release 1.4), the seven rows that release 1.4
+added or moved (M78, M79, M86 and M88 to M91) were run with
+``MUTANT_ROWS="M78 M79 M86 M88 M89 M90 M91" dv/mutants/run_mutants.sh`` and
+``MUTANT_JOBS=2``. Both named tests (``test-unit-bw_ctl`` and ``test-unit-bw_eng``)
+passed on a clean copy, and all seven mutants were killed. M90 and M91 set the reset
+value of the flag and of the record op hint, and the phase control checker's
+``a_end_waiting_cause`` and ``a_record_next_token`` fail in the first cycle after
+reset. M89 holds every uncross op while an end is flagged, and the engine test's
+``arbiter_end_waiting`` case then sees no light grant under the flag. The rest of the
+table was not run on release 1.4.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
