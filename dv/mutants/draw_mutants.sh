@@ -28,6 +28,7 @@ if [ -n "${MUTANT_SINCE:-}" ]; then
   grep -F -f "$pool.changed" "$pool" > "$pool.kept" || true
   mv "$pool.kept" "$pool"
   echo "lines changed since $MUTANT_SINCE that a fault can be made on: $(wc -l < "$pool")"
+  [ -s "$pool" ] || { echo "no changed line to draw from"; rm -f "$pool" "$pool.changed"; exit 1; }
 fi
 
 # Keep lines already in the table out of the draw
