@@ -2239,7 +2239,8 @@ keeps to the lines changed since it, and both draws took the lines changed since
 release 1.3 (``MUTANT_SINCE=96bcd54``). The arbiter's changed logic sits only in wires
 declared with their logic, which the list of candidates skips by default, so both
 draws also admitted those lines (``MUTANT_WIRES=1``). Without it the earlier draws
-come out as before. The same release moved the lines of M78, M79 and M86, and the
+come out as before. Run again on the table before the draw, the two draws give M88 to
+M91 line for line. The same release moved the lines of M78, M79 and M86, and the
 table follows them.
 
 The rows added since release 1.1 were first run one by one with
