@@ -19,9 +19,11 @@ module bw_lvl_checker #(
     input logic        scan_rsp_valid,
     input logic        walk_buy_req_valid,
     input logic        walk_buy_req_ready,
+    input logic        walk_buy_req_low,
     input logic        walk_buy_rsp_valid,
     input logic        walk_sell_req_valid,
     input logic        walk_sell_req_ready,
+    input logic        walk_sell_req_low,
     input logic        walk_sell_rsp_valid,
     input logic [15:0] levels_live,
     input logic [ 3:0] stash_used,
@@ -82,15 +84,22 @@ module bw_lvl_checker #(
   a_legal_command :
   assert property (eng_req_valid |-> eng_req_cmd != 2'd3);
 
-  // Scan first, walkers next, engine last, one access a cycle
+  // Scan first, walkers short of heads next, then the engine, then the other walkers, one
+  // access a cycle, and no idle cycle while a request waits
   a_scan_priority :
   assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
   a_low_scan_last :
   assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
   a_walker_priority :
-  assert property ((walk_buy_req_valid || walk_sell_req_valid) |-> !eng_req_ready);
+  assert property ((walk_buy_req_valid && !walk_buy_req_low) || (walk_sell_req_valid && !walk_sell_req_low) |->
+                   !eng_req_ready);
+  a_engine_before_low_walker :
+  assert property (eng_req_valid |-> !(walk_buy_fire && walk_buy_req_low) && !(walk_sell_fire && walk_sell_req_low));
   a_one_access :
   assert property ($onehot0({scan_req_valid, walk_buy_fire, walk_sell_fire, eng_fire}));
+  a_no_idle :
+  assert property (init_done && (eng_req_valid || walk_buy_req_valid || walk_sell_req_valid) |->
+                   scan_req_valid || eng_fire || walk_buy_fire || walk_sell_fire);
 
   // Fixed latencies
   a_scan_latency :
@@ -183,9 +192,11 @@ bind bw_lvl bw_lvl_checker #(
     .scan_rsp_valid     (scan_rsp_valid),
     .walk_buy_req_valid (walk_buy_req_valid),
     .walk_buy_req_ready (walk_buy_req_ready),
+    .walk_buy_req_low   (walk_buy_req_low),
     .walk_buy_rsp_valid (walk_buy_rsp_valid),
     .walk_sell_req_valid(walk_sell_req_valid),
     .walk_sell_req_ready(walk_sell_req_ready),
+    .walk_sell_req_low  (walk_sell_req_low),
     .walk_sell_rsp_valid(walk_sell_rsp_valid),
     .levels_live        (levels_live),
     .stash_used         (stash_used),

@@ -29,6 +29,7 @@ module bw_alc_walker #(
     output wire [     `BW_TICK_W-1:0] op_level_tick,
     output wire                       op_level_ahead,
     output wire                       lvl_req_valid,
+    output wire                       lvl_req_low,
     input  wire                       lvl_req_ready,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
     output wire                       lvl_req_side,
@@ -76,10 +77,14 @@ module bw_alc_walker #(
   localparam integer QTY_W = `BW_QTY_W;
   localparam integer HANDLE_W = `BW_HANDLE_W;
   localparam integer TICK_W = `BW_TICK_W;
-  // Eight levels in flight cover the loop from a search through the level lookup to the queued
-  // head, so that the finder keeps ahead of an export of orders alone on their levels
+  // Eight heads queued or looked up cover the loop from a level lookup to the order read, and
+  // eight levels found ahead of the lookups cover a slow search, such as the restart in the IO
+  // plane, so that the lookups never leave the level table idle in an export
   localparam integer HEAD_DEPTH = 8;
   localparam integer HEAD_COUNT_W = 4;
+  // A lookup gives way to the engine while this many heads are queued or looked up, which
+  // covers the lookup's latency and a few engine accesses at one message every 2 cycles
+  localparam integer LOW_HEADS = 4;
   localparam integer FILL_LEVELS = 4;
   localparam integer LEVEL_DEPTH = 8;
   localparam integer LEVEL_COUNT_W = 4;
@@ -99,6 +104,7 @@ module bw_alc_walker #(
   localparam integer Q_COUNT_LSB = 30;
   localparam integer Q_COUNT_W = 16;
   localparam integer CREDIT_W = 4;
+  localparam integer RESERVE_W = 5;
 
   // Job
   reg active_reg;
@@ -127,8 +133,10 @@ module bw_alc_walker #(
   reg plane_reg;
   reg bmp_req_reg;
   reg bmp_wait_reg;
-  reg [CREDIT_W-1:0] level_credit_reg;
+  reg [CREDIT_W-1:0] find_credit_reg;
   reg [CREDIT_W-1:0] lvl_wait_reg;
+  reg lookup_open_reg;
+  reg lookup_low_reg;
 
   // Order chase
   reg chase_wait_reg;
@@ -202,15 +210,18 @@ module bw_alc_walker #(
       (fixed_first[1] ? fixed_head_reg[1] : fixed_head_reg[2]);
 
   // Search the bitmap for the next level while credits remain, straight from a response when possible
-  wire [     CREDIT_W-1:0] head_reserved = level_credit_reg + {{(CREDIT_W - HEAD_COUNT_W) {1'b0}}, head_count};
-  // Keep an allocation, and a walk whose op queue is full, to the shallower window. In an
-  // allocation the two walkers take turns and a deeper window only delays the first fills, and
-  // a walk whose ops wait, as the sell side's do while the buys export, would only take the
-  // level and bitmap ports from the side that is moving.
+  wire [RESERVE_W-1:0] looked_up = {{(RESERVE_W - HEAD_COUNT_W) {1'b0}}, head_count} +
+      {{(RESERVE_W - CREDIT_W) {1'b0}}, lvl_wait_reg};
+  wire [RESERVE_W-1:0] head_reserved = looked_up + {{(RESERVE_W - CREDIT_W) {1'b0}}, find_credit_reg};
+  // Keep an allocation, and a walk whose op queue is full, to the shallower window of levels
+  // found, looked up and queued together. In an allocation the two walkers take turns and a
+  // deeper window only delays the first fills, and a walk whose ops wait, as the sell side's do
+  // while the buys export, would only take the level and bitmap ports from the side that is
+  // moving.
   wire ops_full = op_count == OP_DEPTH[OP_COUNT_W-1:0];
-  wire [CREDIT_W-1:0] level_limit = (fill_mode || ops_full) ? FILL_LEVELS[CREDIT_W-1:0] :
-      HEAD_DEPTH[CREDIT_W-1:0];
-  wire level_room = head_reserved < level_limit;
+  wire narrow = fill_mode || ops_full;
+  wire level_room = narrow ? (head_reserved < FILL_LEVELS[RESERVE_W-1:0]) :
+      (find_credit_reg < LEVEL_DEPTH[CREDIT_W-1:0]);
   wire bmp_take = bmp_rsp_valid && bmp_wait_reg;
   wire                     bmp_in_bound = bmp_rsp_found &&
       (down ? (bmp_rsp_tick >= bound_reg) : (bmp_rsp_tick <= bound_reg));
@@ -230,7 +241,7 @@ module bw_alc_walker #(
 
   // Read each level found for its head order
   wire level_drop = level_valid && stop_reg;
-  wire lvl_fire = level_valid && !stop_reg && lvl_req_ready;
+  wire lvl_fire = level_valid && !stop_reg && lookup_open_reg && lvl_req_ready;
   wire lvl_take = lvl_rsp_valid && (lvl_wait_reg != {CREDIT_W{1'b0}});
   wire lvl_push = lvl_take && lvl_rsp_found && !stop_reg;
   wire lvl_rsp_io = lvl_rsp_entry[`BW_LVL_IO];
@@ -257,8 +268,8 @@ module bw_alc_walker #(
   assign head_push_where = lvl_push ? {lvl_rsp_location, lvl_rsp_entry[`BW_LVL_TICK], lvl_rsp_deep} :
       {WHERE_W{1'b0}};
 
-  // A level leaves the credit count once its head is queued or it is dropped
-  wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_take} + {1'b0, level_drop};
+  // A level leaves the finder's credit count once it is looked up or dropped
+  wire [1:0] credit_release = {1'b0, bmp_take && !level_push} + {1'b0, lvl_fire} + {1'b0, level_drop};
 
   // Chase the next links, issuing the next read in the cycle a response arrives
   wire chase_take = ost_rsp_valid && chase_wait_reg;
@@ -454,13 +465,15 @@ module bw_alc_walker #(
       plane_reg        <= 1'b0;
       bmp_req_reg      <= 1'b0;
       bmp_wait_reg     <= 1'b0;
-      level_credit_reg <= {CREDIT_W{1'b0}};
+      find_credit_reg  <= {CREDIT_W{1'b0}};
       lvl_wait_reg     <= {CREDIT_W{1'b0}};
+      lookup_open_reg  <= 1'b0;
+      lookup_low_reg   <= 1'b0;
     end else if (start) begin
       search_more_reg  <= 1'b1;
       search_tick_reg  <= search_first;
       plane_reg        <= 1'b0;
-      level_credit_reg <= {CREDIT_W{1'b0}};
+      find_credit_reg  <= {CREDIT_W{1'b0}};
     end else begin
       if ((bmp_issue || bmp_direct) && !bmp_fire) bmp_req_reg <= 1'b1;
       else if (bmp_fire) bmp_req_reg <= 1'b0;
@@ -473,8 +486,14 @@ module bw_alc_walker #(
       if (plane_switch) plane_reg <= 1'b1;
       if (stop_reg) search_more_reg <= 1'b0;
 
-      level_credit_reg <= level_credit_reg + {{(CREDIT_W - 1) {1'b0}}, bmp_issue || bmp_direct} -
+      find_credit_reg <= find_credit_reg + {{(CREDIT_W - 1) {1'b0}}, bmp_issue || bmp_direct} -
           {{(CREDIT_W - 2) {1'b0}}, credit_release};
+
+      // Open the lookups one short of a full head queue and rank them low above the
+      // threshold. Both flags see the counts of the cycle before, so each allows for the
+      // lookup that this cycle may add.
+      lookup_open_reg <= looked_up < HEAD_DEPTH[RESERVE_W-1:0] - 1'b1;
+      lookup_low_reg  <= looked_up >= LOW_HEADS[RESERVE_W-1:0];
 
       case ({
         lvl_fire, lvl_take
@@ -531,7 +550,8 @@ module bw_alc_walker #(
   assign op_fill_qty = queued_covers ? queued_left : op_order_qty;
   assign active = active_reg;
   assign op_valid = op_fifo_valid;
-  assign lvl_req_valid = level_valid && !stop_reg;
+  assign lvl_req_valid = level_valid && !stop_reg && lookup_open_reg;
+  assign lvl_req_low = lookup_low_reg;
   assign lvl_req_instrument = instrument_reg;
   assign lvl_req_side = SIDE;
   assign lvl_req_tick = level_tick;

@@ -57,6 +57,7 @@ module bw_lvl #(
     output wire                       scan_rsp_sell_io_found,
     output wire [      `BW_SUM_W-1:0] scan_rsp_sell_io_qty,
     input  wire                       walk_buy_req_valid,
+    input  wire                       walk_buy_req_low,
     output wire                       walk_buy_req_ready,
     input  wire [    `BW_INSTR_W-1:0] walk_buy_req_instrument,
     input  wire                       walk_buy_req_side,
@@ -68,6 +69,7 @@ module bw_lvl #(
     output wire [`BW_LVL_ENTRY_W-1:0] walk_buy_rsp_entry,
     output wire                       walk_buy_rsp_sibling,
     input  wire                       walk_sell_req_valid,
+    input  wire                       walk_sell_req_low,
     output wire                       walk_sell_req_ready,
     input  wire [    `BW_INSTR_W-1:0] walk_sell_req_instrument,
     input  wire                       walk_sell_req_side,
@@ -147,8 +149,9 @@ module bw_lvl #(
 
   assign init_done = init_done_reg;
 
-  // Grant the scan, then the walkers in turn, then the engine
-  // Every lookup reads all eight ways, so one access is granted per cycle.
+  // Grant the scan, then the walkers that run low on heads, then the engine, then the other
+  // walkers. Walkers of one rank take turns. Every lookup reads all eight ways, so one access
+  // is granted per cycle.
   reg  walk_turn_sell_reg;
 
   // A low-priority scan request takes only a cycle that nobody else wants
@@ -156,11 +159,18 @@ module bw_lvl #(
   assign scan_req_ready = init_done_reg &&
                           (!scan_req_low || (!walk_buy_req_valid && !walk_sell_req_valid && !eng_req_valid));
   wire scan_fire = scan_req_valid && scan_req_ready;
-  assign walk_buy_req_ready  = init_done_reg && !scan_high &&
-                               !(walk_sell_req_valid && walk_turn_sell_reg);
-  assign walk_sell_req_ready = init_done_reg && !scan_high &&
-                               !(walk_buy_req_valid && !walk_turn_sell_reg);
-  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_req_valid && !walk_sell_req_valid;
+
+  wire walk_buy_high = walk_buy_req_valid && !walk_buy_req_low;
+  wire walk_sell_high = walk_sell_req_valid && !walk_sell_req_low;
+  wire buy_rank_open = !walk_buy_req_low || (!walk_sell_high && !eng_req_valid);
+  wire sell_rank_open = !walk_sell_req_low || (!walk_buy_high && !eng_req_valid);
+  wire sell_competes = walk_sell_req_valid && (walk_buy_req_low || !walk_sell_req_low);
+  wire buy_competes = walk_buy_req_valid && (walk_sell_req_low || !walk_buy_req_low);
+  assign walk_buy_req_ready  = init_done_reg && !scan_high && buy_rank_open &&
+                               !(sell_competes && walk_turn_sell_reg);
+  assign walk_sell_req_ready = init_done_reg && !scan_high && sell_rank_open &&
+                               !(buy_competes && !walk_turn_sell_reg);
+  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_high && !walk_sell_high;
 
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
   wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;

@@ -215,6 +215,7 @@ module bw_top #(
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
+  wire                       lvl_walk_buy_req_low;
   wire                       lvl_walk_buy_req_ready;
   wire [    `BW_INSTR_W-1:0] lvl_walk_buy_req_instrument;
   wire                       lvl_walk_buy_req_side;
@@ -250,6 +251,7 @@ module bw_top #(
 
   // Walker ports, sell side
   wire                       lvl_walk_sell_req_valid;
+  wire                       lvl_walk_sell_req_low;
   wire                       lvl_walk_sell_req_ready;
   wire [    `BW_INSTR_W-1:0] lvl_walk_sell_req_instrument;
   wire                       lvl_walk_sell_req_side;
@@ -518,6 +520,7 @@ module bw_top #(
       .agg_scan_rsp_buy_entry      (agg_scan_rsp_buy_entry),
       .agg_scan_rsp_sell_entry     (agg_scan_rsp_sell_entry),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
+      .lvl_walk_buy_req_low        (lvl_walk_buy_req_low),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
@@ -555,6 +558,7 @@ module bw_top #(
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
+      .lvl_walk_sell_req_low       (lvl_walk_sell_req_low),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
@@ -797,6 +801,7 @@ module bw_top #(
       .m_op_data                   (unx_op_data),
       .uncross_due                 (uncross_due),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
+      .lvl_walk_buy_req_low        (lvl_walk_buy_req_low),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
@@ -834,6 +839,7 @@ module bw_top #(
       .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
+      .lvl_walk_sell_req_low       (lvl_walk_sell_req_low),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),

@@ -96,6 +96,8 @@ class Bench {
     top_->ost_walk_sell_req_valid = 0;
     top_->lvl_walk_buy_req_io = 0;
     top_->lvl_walk_sell_req_io = 0;
+    top_->lvl_walk_buy_req_low = 0;
+    top_->lvl_walk_sell_req_low = 0;
   }
 
   void encode(const Op& op, uint32_t* w) {

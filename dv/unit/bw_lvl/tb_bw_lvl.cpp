@@ -36,6 +36,7 @@ constexpr int kChurnCreations = 200000;
 
 struct WalkPorts {
   CData* req_valid;
+  CData* req_low;
   CData* req_ready;
   CData* req_instrument;
   CData* req_side;
@@ -97,6 +98,7 @@ struct Ports {
 
 #define LVL_WALK(p, top, pre, w, name)                  \
   p.walk[w].req_valid = &top->pre##_##name##_req_valid; \
+  p.walk[w].req_low = &top->pre##_##name##_req_low;     \
   p.walk[w].req_ready = &top->pre##_##name##_req_ready; \
   p.walk[w].req_instrument = &top->pre##_##name##_req_instrument; \
   p.walk[w].req_side = &top->pre##_##name##_req_side;   \
@@ -175,6 +177,7 @@ struct Mix {
   int remove = 15;
   int read = 10;
   int io = 35;
+  int low = 40;
   bool new_requests = true;
   bool hot_keys = false;
 };
@@ -427,6 +430,8 @@ struct Coverage {
   int hazards = 0;
   int engine_waits = 0;
   int walker_waits = 0;
+  int low_walker_waits = 0;
+  int low_walker_grants = 0;
   int both_sides = 0;
   int both_classes = 0;
   int shared_creates = 0;
@@ -564,6 +569,7 @@ class Unit {
         *p_.walk[w].req_io = Chance(mix_.io) ? 1 : 0;
       }
       *p_.walk[w].req_valid = walk_hold_[w] ? 1 : 0;
+      *p_.walk[w].req_low = Chance(mix_.low) ? 1 : 0;
     }
     if (!engine_hold_ && active_) {
       if (!script_.empty()) {
@@ -606,17 +612,31 @@ class Unit {
     stash_before_ = model_.StashUsed();
     if (churn_ != nullptr && init) churn_->SampleStash(*p_.stash_used);
     const bool scan = *p_.scan_req_valid;
+    // A walker with req_low set ranks below the engine, and walkers of one rank take turns
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
-    const bool exp_wb = init && !scan && !(ws && turn_sell_);
-    const bool exp_ws = init && !scan && !(wb && !turn_sell_);
-    const bool exp_eng = init && !scan && !wb && !ws;
+    const bool lb = *p_.walk[0].req_low;
+    const bool ls = *p_.walk[1].req_low;
+    const bool eng = *p_.eng_req_valid;
+    const bool high_b = wb && !lb;
+    const bool high_s = ws && !ls;
+    const bool sell_competes = ws && (lb || !ls);
+    const bool buy_competes = wb && (ls || !lb);
+    const bool exp_wb = init && !scan && (!lb || (!high_s && !eng)) && !(sell_competes && turn_sell_);
+    const bool exp_ws = init && !scan && (!ls || (!high_b && !eng)) && !(buy_competes && !turn_sell_);
+    const bool exp_eng = init && !scan && !high_b && !high_s;
     if (*p_.walk[0].req_ready != exp_wb) Error("walk_buy_req_ready breaks the port priority");
     if (*p_.walk[1].req_ready != exp_ws) Error("walk_sell_req_ready breaks the port priority");
     if (*p_.eng_req_ready != exp_eng) Error("eng_req_ready breaks the port priority");
     if (engine_hold_ && !*p_.eng_req_ready && init) ++coverage_.engine_waits;
     if ((wb && !*p_.walk[0].req_ready && init) || (ws && !*p_.walk[1].req_ready && init)) {
       ++coverage_.walker_waits;
+    }
+    if (init && !scan && eng && ((wb && lb && !high_s) || (ws && ls && !high_b))) {
+      ++coverage_.low_walker_waits;
+    }
+    if (init && ((wb && lb && *p_.walk[0].req_ready) || (ws && ls && *p_.walk[1].req_ready))) {
+      ++coverage_.low_walker_grants;
     }
 
     if (scan) {
@@ -1258,6 +1278,8 @@ int main(int argc, char** argv) {
       Require(bench, small.coverage().both_sides > 0, "probe finding both sides");
       Require(bench, small.coverage().engine_waits > 0, "engine waiting for priority");
       Require(bench, small.coverage().walker_waits > 0, "walker waiting for priority");
+      Require(bench, small.coverage().low_walker_waits > 0, "walker with heads in hand waiting for the engine");
+      Require(bench, small.coverage().low_walker_grants > 0, "walker with heads in hand granted");
     });
 
     bench.RunCase("small: buckets and stash fill, no room", [&] {
