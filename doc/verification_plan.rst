@@ -1329,7 +1329,7 @@ Targets
        book that should not cross gives fills
    * - One residual export message every 2 cycles over book shapes
      - ``export_shapes`` (layout size on seeds 1 and 2, and full size)
-     - Measured as in ``export_rate``, with the gaps of every book printed, on 25
+     - Measured as in ``export_rate``, with the gaps of every book printed, on 53
        books: orders alone on their levels with 200 buys and 40 sells and the
        reverse, on every band index and on every third; one order a level 64, 63 and
        65 indices apart over the whole collar, buys alone from the collar's top
@@ -1342,10 +1342,30 @@ Targets
        indices a side and on alternate indices; and the turn from the buys to the
        sells with three orders a level but one on the last buy level or on the first
        sell level, one order a buy level against three a sell level, and the
-       reverse. Fails when any book's span exceeds what its messages owe
+       reverse. Two books put 12 market, through and outside buys and 12 outside
+       sells ahead of 60 indices a side that each hold a buy and a sell of one class
+       and a second buy of the other (IO for the pair on every third index), once in
+       an opening auction and once in a closing auction with CO pairs and CO queue
+       orders, and they trade 240 and export 180 messages. Five books mix levels of
+       2 to 12 orders with lone orders on both sides, in opening and volatility
+       auctions, one of them with every third level IO. Three put icebergs among IO and CO orders, and three hold a
+       regular and an IO level of several orders at the same index, the IO level
+       added first in one of them. Four have sides of very different lengths (300
+       levels against 4, 5 against 300, 200 IO buys against 10 levels, and one
+       level against 400). Five have market, through and outside queues of 10 to
+       40 orders with levels behind them, either left by a trade or exported whole
+       after a breach beyond the band with no extension, with CO orders in the
+       closing variants. Three spread levels across bitmap rows at strides of 1, 2,
+       63, 64 and 65 mixed, with levels of one to three orders and IO and CO
+       levels among them. The last three reach the layout size's limits: 1,024
+       lone price levels, 1,024 price levels of a regular and an IO order (2,048
+       orders), and 2,048 orders eight a level. Fails when any book's span exceeds
+       what its messages owe, and when a book built to trade does not export the
+       message count its shape fixes
    * - One residual export message every 2 cycles over drawn book shapes
      - ``export_random`` (layout size on seeds 1 and 2)
-     - The setup of ``export_rate``, with books that never cross. Nineteen fixed
+     - The setup of ``export_rate``, with books that never cross but the last
+       24. Nineteen fixed
        books come first: the market, through, level and outside queues of one side
        in turn, the turn to the sells right after a buy outside queue, icebergs
        alone on levels 64 apart, CO and IO orders alone on levels 64 apart on both
@@ -1355,7 +1375,12 @@ Targets
        IO orders (with an auction kind that accepts them), market and through
        orders on a side whose other side has no regular or CO order, outside
        orders, buys just below the sells, across a row boundary, in adjacent rows
-       or far apart, and level by level, side by side or shuffled arrival. Each
+       or far apart, and level by level, side by side or shuffled arrival. Then 24
+       mixed books, which may trade, are drawn from the seed in opening and closing
+       auctions: each side has 30 to 59 levels of 1 to 4 orders 1 to 4 indices
+       apart from within 5 of 900 down and of 1,100 up, each level IO with a 25%
+       chance and CO with 15% in a closing auction, and up to 9 market, 9 through
+       and 9 outside orders, with all orders shuffled. Each
        book's shape, rate over its middle 80% and first long gaps are printed, and
        the test fails when any book misses
    * - ``tready`` low on at most 2% of cycles, with CO and IO orders
@@ -1453,6 +1478,50 @@ Targets
        when any end is left out, when fewer than half of the extended ends fall
        between the extension state message and the last replayed
        acknowledgement, or when the hold queue never fills
+   * - Ends that wait for records are decided no later than in release 1.2, beside
+       an export
+     - ``ends_export`` (``make top-ends_export-layout-1``)
+     - Every instrument has the reference 1,000.00 at band index 1,024, the collar 0
+       to 2,047, no extension and indicatives off, and the time of day rises 3 ns a
+       cycle. Instrument 1 holds 300 buys alone on their levels from band index
+       1,000 down and 300 sells alone from 1,048 up, which do not cross. Instrument 0
+       holds a buy of 10 at 1,026, a sell of 10 at 1,022 and a buy of 5 at 1,026
+       (L = 2), and ends 100, 200, 400 or 800 cycles after instrument 1's decision
+       budget (its end plus 600 + 64 cycles), so during its export. The cancel of
+       the buy of 5 is offered 8 cycles before the end and is stamped 3 ns below it.
+       A fifth round moves instrument 1's end past the run. Nothing else runs. Each
+       round starts from a reset, and its records go at set times after it, so that
+       a round's input does not depend on the rounds before it. The test prints the
+       cycles from the end to the first beat of the result as L + n beside the
+       release's figure and L + 64. Every bound is release 1.2's measured figure for
+       the same round, size and seed, and the test fails when a round is later or
+       when the cancel is not applied ahead of the result
+   * - Ends that wait for records are decided no later than in release 1.2, behind a
+       full-rate feed
+     - ``ends_feed`` (seeds 1, 2 and 3, ``make top-ends_feed-layout-1``,
+       ``make top-ends_feed-layout-2``, ``make top-ends_feed-layout-3``)
+     - The books and ends of ``ends_export``, sent as four of every five records
+       among a feed of instruments 2 to 4 that has no idle cycle. The feed adds 10
+       at band index 1,021 to 1,023 (buys) or 1,025 to 1,027 (sells) on sessions 4
+       to 15, or cancels a resting order when a coin says so or 300 rest, and runs
+       until both books are handed off. G is 20, 40, 100 and 400 cycles, each with
+       the cancel queued 136 and 40 cycles before the end behind at most the record
+       in flight, eight rounds in all. Rounds start from a reset as in
+       ``ends_export``, with the feed drawn from the round's own seed, so the
+       records and the time each is queued repeat on any RTL and only ``tready``
+       moves them. Each round also prints the cancel's stamp and the cycles with
+       ``tready`` low among the 200 before the end. A cancel stamped below the end
+       must be applied ahead of the result, and one stamped at or after it after the
+       result. Bounds and failure are as in ``ends_export``
+   * - Wide ends under a full-rate feed are decided no later than in release 1.2
+     - ``ends_wide`` (layout and full size, ``make top-ends_wide-layout-1``,
+       ``make top-ends_wide-full-1``)
+     - As ``ends_feed`` with no cancel, and instrument 0 holds 454 orders of 10 to
+       39 that cross, 227 buys from band index 1,044 down and 227 sells from 1,004
+       up, on 413 prices. Instrument 1's book has 400 prices at the layout size, so
+       that both books and the feed fit in 1,024 levels, and 600 at full size, and G
+       is 20, 40, 100 and 200 cycles. The model must hold L = 413 when it takes the
+       result. Bounds and failure are as in ``ends_export``
    * - Price decided within L + 64 cycles during another instrument's allocation
      - ``order_alloc_end`` (``make top-order_alloc_end-layout-1``)
      - Instrument 0 fills 1,000 orders a side (at least 4,000 egress cycles of
@@ -1835,9 +1904,9 @@ range.
        a cached row let go with no write-back because the planes the engine changed
        are empty
      - ``export_shapes``, ``export_random``, ``random``
-     - ``bitmap_fast_held`` 27,522, ``bitmap_fast_ahead`` 1,719,
-       ``bitmap_ahead_arrival`` 1,107, ``bitmap_change_beside_search`` 2,095,
-       ``bitmap_clear_summary_only`` 1,758, ``bitmap_writeback_skipped`` 2,480
+     - ``bitmap_fast_held`` 36,103, ``bitmap_fast_ahead`` 1,906,
+       ``bitmap_ahead_arrival`` 1,483, ``bitmap_change_beside_search`` 5,091,
+       ``bitmap_clear_summary_only`` 2,110, ``bitmap_writeback_skipped`` 3,001
        (counted by ``make top-export_shapes-layout-1``,
        ``top-export_random-layout-1``, ``top-random-layout-1`` and
        ``top-alloc_shapes-layout-1`` together). The CI coverage run of revision
