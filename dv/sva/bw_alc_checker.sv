@@ -90,7 +90,10 @@ module bw_alc_checker (
     input logic                    sell_bmp_fire,
     input logic                    sell_bmp_io,
     input logic                    buy_store_read,
-    input logic                    sell_store_read
+    input logic                    sell_store_read,
+    input logic                    ahead_hint_valid,
+    input logic                    hint_sell_head,
+    input logic                    sell_op_level_ahead
 );
 
   localparam int TRACK = 32;
@@ -552,6 +555,20 @@ module bw_alc_checker (
       !(sell_op_pop && sell_op_io && sell_op_sibling))
   else $error("op of an IO level flagged with a sibling level");
 
+  // Name only the waiting sell walker's first level of several orders, while no sell op of
+  // the job has left, so that the read-ahead entries still fill in the order the sells reach
+  // their levels
+  logic sell_sent_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_start) sell_sent_reg <= 1'b0;
+    else if (sell_op_pop) sell_sent_reg <= 1'b1;
+  end
+
+  a_hint_first_sell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_hint_valid |-> !sell_sent_reg && sell_op_valid && sell_op_level_ahead && hint_sell_head)
+  else $error("read-ahead hint names a level other than the waiting sell walker's first");
+
   // Walk the regular plane before the IO plane in every job
   a_regular_plane_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -710,5 +727,8 @@ bind bw_alc bw_alc_checker u_bw_alc_checker (
     .sell_bmp_fire       (bmp_walk_sell_req_valid && bmp_walk_sell_req_ready),
     .sell_bmp_io         (bmp_walk_sell_req_io),
     .buy_store_read      (u_buy.ost_fire),
-    .sell_store_read     (u_sell.ost_fire)
+    .sell_store_read     (u_sell.ost_fire),
+    .ahead_hint_valid    (ahead_hint_valid),
+    .hint_sell_head      (ahead_hint_location == sell_op_level_location),
+    .sell_op_level_ahead (sell_op_level_ahead)
 );

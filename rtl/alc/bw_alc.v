@@ -29,6 +29,12 @@ module bw_alc #(
     input  wire                       m_op_ready,
     output wire [       `BW_OP_W-1:0] m_op_data,
     output wire                       uncross_due,
+    output wire                       ahead_hint_valid,
+    output wire                       ahead_hint_side,
+    output wire [    `BW_INSTR_W-1:0] ahead_hint_instrument,
+    output wire [     `BW_TICK_W-1:0] ahead_hint_tick,
+    output wire                       ahead_hint_io,
+    output wire [  `BW_LVL_LOC_W-1:0] ahead_hint_location,
     output wire                       lvl_walk_buy_req_valid,
     output wire                       lvl_walk_buy_req_low,
     input  wire                       lvl_walk_buy_req_ready,
@@ -359,6 +365,34 @@ module bw_alc #(
     walk_aux[`BW_AUX_LEVEL_IO] = sell_turn ? sell_op_io : buy_op_io;
     walk_aux[`BW_AUX_LEVEL_AHEAD] = sell_turn ? sell_op_level_ahead : buy_op_level_ahead;
   end
+
+  // Name the waiting sell walker's first level of several orders while the buys go first, so
+  // that the engine has read it ahead when the sells start. The sells have no op in the engine
+  // yet, so this level is the next one their read-ahead entries must hold.
+  reg hint_valid_reg;
+  reg hint_io_reg;
+  reg [`BW_TICK_W-1:0] hint_tick_reg;
+  reg [`BW_LVL_LOC_W-1:0] hint_location_reg;
+  wire sell_waits = walk_phase && buy_side_first && buy_active && sell_op_valid && sell_op_level_ahead;
+
+  always @(posedge clk) begin
+    if (!rst_n) hint_valid_reg <= 1'b0;
+    else hint_valid_reg <= sell_waits;
+  end
+
+  always @(posedge clk) begin
+    hint_io_reg       <= sell_op_io;
+    hint_tick_reg     <= sell_op_level_tick;
+    hint_location_reg <= sell_op_level_location;
+  end
+
+  assign ahead_hint_valid = hint_valid_reg;
+  assign ahead_hint_side = `BW_SIDE_SELL;
+  assign ahead_hint_instrument = instrument_reg;
+  assign ahead_hint_tick = hint_tick_reg;
+  assign ahead_hint_io = hint_io_reg;
+  assign ahead_hint_location = hint_location_reg;
+
   wire fence_op = (state_reg == STATE_FENCE);
   wire done_op = (state_reg == STATE_DONE);
   assign out_push      = head_send || (job_slot && (fence_op || done_op)) || (walker_slot && (buy_turn || sell_turn));

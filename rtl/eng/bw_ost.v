@@ -16,6 +16,14 @@ module bw_ost #(
     output wire                s_op_ready,
     input  wire [`BW_OP_W-1:0] s_op_data,
 
+    // First level of a side whose walker waits for the other side
+    input wire                     ahead_hint_valid,
+    input wire                     ahead_hint_side,
+    input wire [  `BW_INSTR_W-1:0] ahead_hint_instrument,
+    input wire [   `BW_TICK_W-1:0] ahead_hint_tick,
+    input wire                     ahead_hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_hint_location,
+
     // Order-ID table
     output wire                     oid_req_valid,
     input  wire                     oid_req_ready,
@@ -374,6 +382,12 @@ module bw_ost #(
       .ahead_location          (arriving_aux[`BW_AUX_LEVEL_LOC]),
       .ahead_read              (level_ahead_read),
       .ahead_read_location     (op_level_location),
+      .hint_valid              (ahead_hint_valid),
+      .hint_side               (ahead_hint_side),
+      .hint_instr              (ahead_hint_instrument),
+      .hint_tick               (ahead_hint_tick),
+      .hint_io                 (ahead_hint_io),
+      .hint_location           (ahead_hint_location),
       .in_issue                (in_issue),
       .flush_all               (op_is_notice),
       .flush_price             (probe_first),

@@ -14,6 +14,14 @@ module bw_ost_ahead (
     input wire                     request_io,
     input wire [`BW_LVL_LOC_W-1:0] request_location,
 
+    // First level of a side whose walker waits for the other side
+    input wire                     hint,
+    input wire                     hint_side,
+    input wire [  `BW_INSTR_W-1:0] hint_instr,
+    input wire [   `BW_TICK_W-1:0] hint_tick,
+    input wire                     hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] hint_location,
+
     // Level each side's cache entry holds
     input wire [              1:0] cache_valid,
     input wire [`BW_LVL_LOC_W-1:0] cache_location_buy,
@@ -89,6 +97,7 @@ module bw_ost_ahead (
   wire [SLOTS-1:0] cached_now;
   wire [SLOTS-1:0] found;
   wire [SLOTS-1:0] known;
+  wire [SLOTS-1:0] hint_known;
   wire [SLOTS-1:0] drop;
   genvar entry;
   generate
@@ -103,6 +112,7 @@ module bw_ost_ahead (
       assign cached_now[entry] = cache_valid[SIDE] && (location_reg[entry] == cache_location);
       assign found[entry] = (find_side == SIDE) && (location_reg[entry] == find_location);
       assign known[entry] = live[entry] && (request_side == SIDE) && (location_reg[entry] == request_location);
+      assign hint_known[entry] = live[entry] && (hint_side == SIDE) && (location_reg[entry] == hint_location);
       assign drop[entry] = drop_all || (port_write && ((port_location == location_reg[entry]) || write_key)) ||
           (push_valid && push_key) || (read_arriving && (read_side == SIDE) && (read_location == location_reg[entry]));
     end
@@ -145,6 +155,17 @@ module bw_ost_ahead (
   wire [SLOTS-1:0] target_onehot = request_side ? {slot_onehot, 3'b000} : {3'b000, slot_onehot};
   wire target = request && !request_cached && (known == {SLOTS{1'b0}}) && ((live & target_onehot) == {SLOTS{1'b0}});
   wire [1:0] request_slot_after = (request_slot == 2'd2) ? 2'd0 : request_slot + 2'd1;
+
+  // A hint takes its side's oldest entry by the same rule, in a cycle in which no op of that
+  // side is presented, so the two never aim at one entry
+  wire hint_cached = cache_valid[hint_side] &&
+      (hint_location == (hint_side ? cache_location_sell : cache_location_buy));
+  wire [1:0] hint_slot = next_slot_reg[hint_side];
+  wire [2:0] hint_slot_onehot = (hint_slot == 2'd0) ? 3'b001 : ((hint_slot == 2'd1) ? 3'b010 : 3'b100);
+  wire [SLOTS-1:0] hint_onehot = hint_side ? {hint_slot_onehot, 3'b000} : {3'b000, hint_slot_onehot};
+  wire hint_target = hint && !(request && (request_side == hint_side)) && !hint_cached &&
+      (hint_known == {SLOTS{1'b0}}) && ((live & hint_onehot) == {SLOTS{1'b0}});
+  wire [1:0] hint_slot_after = (hint_slot == 2'd2) ? 2'd0 : hint_slot + 2'd1;
 
   // Send each side's wanted entries oldest first, buy first
   wire [SLOTS-1:0] ready = want_reg & ~wait_reg & ~cached_now;
@@ -204,7 +225,8 @@ module bw_ost_ahead (
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire aimed = target && target_onehot[slot];
+      wire aimed_request = target && target_onehot[slot];
+      wire aimed = aimed_request || (hint_target && hint_onehot[slot]);
       wire send = issue_fire && issue_onehot[slot];
       wire keep = arriving[slot] && !stale_reg[slot] && !drop[slot] && !cached_now[slot];
       wire taken = take && found_held[slot];
@@ -235,10 +257,10 @@ module bw_ost_ahead (
 
       always @(posedge clk) begin
         if (aimed) begin
-          location_reg[slot] <= request_location;
-          instr_reg[slot]    <= request_instr;
-          tick_reg[slot]     <= request_tick;
-          io_reg[slot]       <= request_io;
+          location_reg[slot] <= aimed_request ? request_location : hint_location;
+          instr_reg[slot]    <= aimed_request ? request_instr : hint_instr;
+          tick_reg[slot]     <= aimed_request ? request_tick : hint_tick;
+          io_reg[slot]       <= aimed_request ? request_io : hint_io;
         end
         if (arriving[slot]) begin
           entry_reg[slot]   <= arrive_entry;
@@ -252,8 +274,9 @@ module bw_ost_ahead (
     if (!rst_n) begin
       next_slot_reg[0] <= 2'd0;
       next_slot_reg[1] <= 2'd0;
-    end else if (target) begin
-      next_slot_reg[request_side] <= request_slot_after;
+    end else begin
+      if (target) next_slot_reg[request_side] <= request_slot_after;
+      if (hint_target) next_slot_reg[hint_side] <= hint_slot_after;
     end
   end
 

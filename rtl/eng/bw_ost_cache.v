@@ -28,6 +28,14 @@ module bw_ost_cache (
     input wire                     ahead_read,
     input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
 
+    // First level of a side whose walker waits, to read ahead
+    input wire                     hint_valid,
+    input wire                     hint_side,
+    input wire [  `BW_INSTR_W-1:0] hint_instr,
+    input wire [   `BW_TICK_W-1:0] hint_tick,
+    input wire                     hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] hint_location,
+
     // Order just read
     input  wire                       order_side,
     input  wire [    `BW_INSTR_W-1:0] order_instr,
@@ -698,6 +706,12 @@ module bw_ost_cache (
       .request_tick        (ahead_tick),
       .request_io          (ahead_io),
       .request_location    (ahead_location),
+      .hint                (hint_valid),
+      .hint_side           (hint_side),
+      .hint_instr          (hint_instr),
+      .hint_tick           (hint_tick),
+      .hint_io             (hint_io),
+      .hint_location       (hint_location),
       .cache_valid         (level_valid_reg),
       .cache_location_buy  (level_location_reg[0]),
       .cache_location_sell (level_location_reg[1]),

@@ -155,6 +155,12 @@ module bw_top #(
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
   wire                       uncross_due;
+  wire                       ahead_hint_valid;
+  wire                       ahead_hint_side;
+  wire [    `BW_INSTR_W-1:0] ahead_hint_instrument;
+  wire [     `BW_TICK_W-1:0] ahead_hint_tick;
+  wire                       ahead_hint_io;
+  wire [  `BW_LVL_LOC_W-1:0] ahead_hint_location;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -475,6 +481,12 @@ module bw_top #(
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
       .uncross_due                 (uncross_due),
+      .ahead_hint_valid            (ahead_hint_valid),
+      .ahead_hint_side             (ahead_hint_side),
+      .ahead_hint_instrument       (ahead_hint_instrument),
+      .ahead_hint_tick             (ahead_hint_tick),
+      .ahead_hint_io               (ahead_hint_io),
+      .ahead_hint_location         (ahead_hint_location),
       .s_ind_valid                 (ind_op_valid),
       .s_ind_ready                 (ind_op_ready),
       .s_ind_data                  (ind_op_data),
@@ -800,6 +812,12 @@ module bw_top #(
       .m_op_ready                  (unx_op_ready),
       .m_op_data                   (unx_op_data),
       .uncross_due                 (uncross_due),
+      .ahead_hint_valid            (ahead_hint_valid),
+      .ahead_hint_side             (ahead_hint_side),
+      .ahead_hint_instrument       (ahead_hint_instrument),
+      .ahead_hint_tick             (ahead_hint_tick),
+      .ahead_hint_io               (ahead_hint_io),
+      .ahead_hint_location         (ahead_hint_location),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
       .lvl_walk_buy_req_low        (lvl_walk_buy_req_low),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),

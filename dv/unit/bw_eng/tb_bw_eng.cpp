@@ -98,6 +98,7 @@ class Bench {
     top_->lvl_walk_sell_req_io = 0;
     top_->lvl_walk_buy_req_low = 0;
     top_->lvl_walk_sell_req_low = 0;
+    top_->ahead_hint_valid = 0;
   }
 
   void encode(const Op& op, uint32_t* w) {
