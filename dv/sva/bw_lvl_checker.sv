@@ -11,6 +11,7 @@ module bw_lvl_checker #(
     input logic        rst_n,
     input logic        init_done,
     input logic        eng_req_valid,
+    input logic        eng_req_wanted,
     input logic        eng_req_ready,
     input logic [ 1:0] eng_req_cmd,
     input logic        eng_rsp_valid,
@@ -84,22 +85,52 @@ module bw_lvl_checker #(
   a_legal_command :
   assert property (eng_req_valid |-> eng_req_cmd != 2'd3);
 
-  // Scan first, walkers short of heads next, then the engine, then the other walkers, one
-  // access a cycle, and no idle cycle while a request waits
+  // Scan first, walkers short of heads next, then the engine when its registered flag says it
+  // wants the port, then the other walkers, then the engine, one access a cycle
+  wire scan_high = scan_req_valid && !scan_req_low;
+  wire walk_buy_high = walk_buy_req_valid && !walk_buy_req_low;
+  wire walk_sell_high = walk_sell_req_valid && !walk_sell_req_low;
+  wire walk_high = walk_buy_high || walk_sell_high;
+  wire low_walker_fire = (walk_buy_fire && walk_buy_req_low) || (walk_sell_fire && walk_sell_req_low);
+  wire eng_refused = eng_req_valid && !eng_req_ready;
   a_scan_priority :
-  assert property (scan_req_valid && !scan_req_low |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
+  assert property (scan_high |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
   a_low_scan_last :
   assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
   a_walker_priority :
-  assert property ((walk_buy_req_valid && !walk_buy_req_low) || (walk_sell_req_valid && !walk_sell_req_low) |->
-                   !eng_req_ready);
-  a_engine_before_low_walker :
-  assert property (eng_req_valid |-> !(walk_buy_fire && walk_buy_req_low) && !(walk_sell_fire && walk_sell_req_low));
+  assert property (walk_high |-> !eng_req_ready);
+  a_wanted_engine_first :
+  assert property (eng_req_wanted |-> !low_walker_fire);
+  a_low_walker_first :
+  assert property (!eng_req_wanted && (walk_buy_req_valid || walk_sell_req_valid) |-> !eng_req_ready);
+  a_wanted_after_refusal :
+  assert property (init_done && eng_refused |=> eng_req_wanted);
   a_one_access :
   assert property ($onehot0({scan_req_valid, walk_buy_fire, walk_sell_fire, eng_fire}));
+
+  // The table idles while a request waits only when the engine's flag announced a request
+  // that it no longer makes, because low walkers keep out for that cycle
   a_no_idle :
-  assert property (init_done && (eng_req_valid || walk_buy_req_valid || walk_sell_req_valid) |->
+  assert property (init_done && (eng_req_valid || walk_buy_req_valid || walk_sell_req_valid) &&
+                   !(eng_req_wanted && !eng_req_valid) |->
                    scan_req_valid || eng_fire || walk_buy_fire || walk_sell_fire);
+
+  // Starvation bounds outside a scan. A walker short of heads waits at most one cycle, for
+  // the other walker of its rank, and the engine waits at most one cycle while no walker
+  // short of heads asks.
+  a_high_buy_walker_wait :
+  assert property (init_done && walk_buy_high && !scan_high && !walk_buy_fire |-> walk_sell_fire && walk_sell_high);
+  a_high_buy_walker_bound :
+  assert property (init_done && walk_buy_high && !scan_high && !walk_buy_fire ##1 walk_buy_high && !scan_high |->
+                   walk_buy_fire);
+  a_high_sell_walker_wait :
+  assert property (init_done && walk_sell_high && !scan_high && !walk_sell_fire |-> walk_buy_fire && walk_buy_high);
+  a_high_sell_walker_bound :
+  assert property (init_done && walk_sell_high && !scan_high && !walk_sell_fire ##1 walk_sell_high && !scan_high |->
+                   walk_sell_fire);
+  a_engine_bound :
+  assert property (init_done && eng_refused && !scan_high && !walk_high ##1 eng_req_valid && !scan_high && !walk_high |->
+                   eng_fire);
 
   // Fixed latencies
   a_scan_latency :
@@ -184,6 +215,7 @@ bind bw_lvl bw_lvl_checker #(
     .rst_n              (rst_n),
     .init_done          (init_done),
     .eng_req_valid      (eng_req_valid),
+    .eng_req_wanted     (eng_req_wanted),
     .eng_req_ready      (eng_req_ready),
     .eng_req_cmd        (eng_req_cmd),
     .eng_rsp_valid      (eng_rsp_valid),

@@ -221,6 +221,7 @@ module bw_eng #(
   // Level table engine port
   wire lvl_init_done;
   wire lvl_req_valid;
+  wire lvl_req_wanted;
   wire lvl_req_ready;
   wire [1:0] lvl_req_cmd;
   wire [`BW_INSTR_W-1:0] lvl_req_instrument;
@@ -354,6 +355,7 @@ module bw_eng #(
       .oid_loc_handle(oid_loc_handle),
       .oid_loc_location(oid_loc_location),
       .lvl_req_valid(lvl_req_valid),
+      .lvl_req_wanted(lvl_req_wanted),
       .lvl_req_ready(lvl_req_ready),
       .lvl_req_cmd(lvl_req_cmd),
       .lvl_req_instrument(lvl_req_instrument),
@@ -479,6 +481,7 @@ module bw_eng #(
       .rst_n(rst_n),
       .init_done(lvl_init_done),
       .eng_req_valid(lvl_req_valid),
+      .eng_req_wanted(lvl_req_wanted),
       .eng_req_ready(lvl_req_ready),
       .eng_req_cmd(lvl_req_cmd),
       .eng_req_instrument(lvl_req_instrument),

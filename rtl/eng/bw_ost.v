@@ -45,6 +45,7 @@ module bw_ost #(
 
     // Level table
     output wire                       lvl_req_valid,
+    output wire                       lvl_req_wanted,
     input  wire                       lvl_req_ready,
     output wire [                1:0] lvl_req_cmd,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -171,6 +172,7 @@ module bw_ost #(
   wire level_write_pop;
   wire [`BW_SUM_W-1:0] level_write_qty;
   wire level_write_valid;
+  wire level_write_more;
   wire link_done;
   wire [`BW_HANDLE_W-1:0] link_handle;
   wire [`BW_HANDLE_W-1:0] link_next;
@@ -438,6 +440,7 @@ module bw_ost #(
       .totals_place            (place_totals),
       .totals_place_entry      (add_totals_next),
       .level_write_valid       (level_write_valid),
+      .level_write_more        (level_write_more),
       .level_write_pop         (level_write_pop),
       .level_write_create      (level_write_create),
       .level_push_valid        (level_push_valid),
@@ -450,6 +453,7 @@ module bw_ost #(
       .level_write_found       (level_write_found),
       .level_write_qty         (level_write_qty),
       .lvl_req_valid           (lvl_req_valid),
+      .lvl_req_wanted          (lvl_req_wanted),
       .lvl_req_ready           (lvl_req_ready),
       .lvl_req_cmd             (lvl_req_cmd),
       .lvl_req_instrument      (lvl_req_instrument),
@@ -542,6 +546,7 @@ module bw_ost #(
       .level_write_pop(level_write_pop),
       .level_write_qty(level_write_qty),
       .level_write_valid(level_write_valid),
+      .level_write_more(level_write_more),
       .link_done(link_done),
       .link_handle(link_handle),
       .link_next(link_next),

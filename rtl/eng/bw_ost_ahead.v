@@ -70,6 +70,9 @@ module bw_ost_ahead (
     input wire                       arrive_buy_io_found,
     input wire                       arrive_sell_io_found,
 
+    // A read to send in the next cycle: an entry aimed now, or a wanted one not sent now
+    output wire issue_next,
+
     // Held entries that copy their side's cached level, for the bound checker
     output wire [1:0] held_cached
 );
@@ -279,6 +282,9 @@ module bw_ost_ahead (
       if (hint_target) next_slot_reg[hint_side] <= hint_slot_after;
     end
   end
+
+  wire [SLOTS-1:0] issue_left = ready & ~(issue_fire ? issue_onehot : {SLOTS{1'b0}});
+  assign issue_next  = target || hint_target || (issue_left != {SLOTS{1'b0}});
 
   assign held_cached = {(valid_reg[5:3] & cached_now[5:3]) != 3'b000, (valid_reg[2:0] & cached_now[2:0]) != 3'b000};
 

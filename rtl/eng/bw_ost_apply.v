@@ -51,6 +51,7 @@ module bw_ost_apply #(
     input wire  level_write_pop,
     output wire [`BW_SUM_W-1:0] level_write_qty,
     output wire  level_write_valid,
+    output wire  level_write_more,
     input wire  link_done,
     output wire [`BW_HANDLE_W-1:0] link_handle,
     output wire [`BW_HANDLE_W-1:0] link_next,
@@ -169,6 +170,7 @@ module bw_ost_apply #(
   // Read only by the bound checker
   wire free_available;
   wire [2:0] level_write_count;
+  assign level_write_more = level_write_count > 3'd1;
   wire remove_level_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 

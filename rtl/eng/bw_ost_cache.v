@@ -90,6 +90,7 @@ module bw_ost_cache (
 
     // Oldest queued level write
     input  wire                       level_write_valid,
+    input  wire                       level_write_more,
     output wire                       level_write_pop,
     input  wire                       level_write_create,
     input  wire                       level_push_valid,
@@ -105,6 +106,7 @@ module bw_ost_cache (
 
     // Level table
     output wire                       lvl_req_valid,
+    output wire                       lvl_req_wanted,
     input  wire                       lvl_req_ready,
     output reg  [                1:0] lvl_req_cmd,
     output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -268,6 +270,7 @@ module bw_ost_cache (
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire [1:0] ahead_held_cached;
+  wire ahead_issue_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An op takes its level from a held read ahead when the cache misses it. The choice
@@ -747,8 +750,25 @@ module bw_ost_cache (
       .arrive_sell_found   (lvl_rsp_sell_found),
       .arrive_buy_io_found (lvl_rsp_buy_io_found),
       .arrive_sell_io_found(lvl_rsp_sell_io_found),
+      .issue_next          (ahead_issue_next),
       .held_cached         (ahead_held_cached)
   );
+
+  // Tell the level table from a register that the port is wanted, so that its grant to a
+  // walker never waits on the request logic above. A refused request, a write entering the
+  // queue or a second queued write, a pending write-back, read or probe, and a read ahead
+  // still to send raise the flag for the next cycle. A flag raised for a request that has gone
+  // costs the table one idle cycle.
+  reg port_wanted_reg;
+  wire port_wanted_next = (lvl_req_valid && !lvl_req_ready) || level_push_valid || level_write_more ||
+      (level_wb_todo_next != 2'b00) || level_read_todo_next || level_probe_todo_next || ahead_issue_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) port_wanted_reg <= 1'b0;
+    else port_wanted_reg <= port_wanted_next;
+  end
+
+  assign lvl_req_wanted = port_wanted_reg;
 
   // Count removed levels not yet written back, and created ones not yet sent
   wire [1:0] cache_removed;

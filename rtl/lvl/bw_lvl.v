@@ -15,6 +15,7 @@ module bw_lvl #(
     input  wire                       rst_n,
     output wire                       init_done,
     input  wire                       eng_req_valid,
+    input  wire                       eng_req_wanted,
     output wire                       eng_req_ready,
     input  wire [                1:0] eng_req_cmd,
     input  wire [    `BW_INSTR_W-1:0] eng_req_instrument,
@@ -160,17 +161,21 @@ module bw_lvl #(
                           (!scan_req_low || (!walk_buy_req_valid && !walk_sell_req_valid && !eng_req_valid));
   wire scan_fire = scan_req_valid && scan_req_ready;
 
+  // Rank the engine by its registered flag that it wants the port, so that a walker's ready
+  // never waits on the order store's request logic. A request that the flag does not announce
+  // waits a cycle behind a walker with heads in hand.
   wire walk_buy_high = walk_buy_req_valid && !walk_buy_req_low;
   wire walk_sell_high = walk_sell_req_valid && !walk_sell_req_low;
-  wire buy_rank_open = !walk_buy_req_low || (!walk_sell_high && !eng_req_valid);
-  wire sell_rank_open = !walk_sell_req_low || (!walk_buy_high && !eng_req_valid);
+  wire buy_rank_open = !walk_buy_req_low || (!walk_sell_high && !eng_req_wanted);
+  wire sell_rank_open = !walk_sell_req_low || (!walk_buy_high && !eng_req_wanted);
   wire sell_competes = walk_sell_req_valid && (walk_buy_req_low || !walk_sell_req_low);
   wire buy_competes = walk_buy_req_valid && (walk_sell_req_low || !walk_buy_req_low);
   assign walk_buy_req_ready  = init_done_reg && !scan_high && buy_rank_open &&
                                !(sell_competes && walk_turn_sell_reg);
   assign walk_sell_req_ready = init_done_reg && !scan_high && sell_rank_open &&
                                !(buy_competes && !walk_turn_sell_reg);
-  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_high && !walk_sell_high;
+  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_high && !walk_sell_high &&
+                         (eng_req_wanted || (!walk_buy_req_valid && !walk_sell_req_valid));
 
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
   wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;

@@ -52,6 +52,7 @@ struct WalkPorts {
 struct Ports {
   CData* init_done;
   CData* eng_req_valid;
+  CData* eng_req_wanted;
   CData* eng_req_ready;
   CData* eng_req_cmd;
   CData* eng_req_instrument;
@@ -113,6 +114,7 @@ struct Ports {
 #define LVL_PORTS(p, top, pre)                                   \
   p.init_done = &top->pre##_init_done;                           \
   p.eng_req_valid = &top->pre##_eng_req_valid;                   \
+  p.eng_req_wanted = &top->pre##_eng_req_wanted;                 \
   p.eng_req_ready = &top->pre##_eng_req_ready;                   \
   p.eng_req_cmd = &top->pre##_eng_req_cmd;                       \
   p.eng_req_instrument = &top->pre##_eng_req_instrument;         \
@@ -178,6 +180,7 @@ struct Mix {
   int read = 10;
   int io = 35;
   int low = 40;
+  int wanted = 30;
   bool new_requests = true;
   bool hot_keys = false;
 };
@@ -432,6 +435,7 @@ struct Coverage {
   int walker_waits = 0;
   int low_walker_waits = 0;
   int low_walker_grants = 0;
+  int engine_behind_low_walker = 0;
   int both_sides = 0;
   int both_classes = 0;
   int shared_creates = 0;
@@ -544,6 +548,7 @@ class Unit {
     walk_hold_[0] = walk_hold_[1] = false;
     script_.clear();
     turn_sell_ = false;
+    eng_refused_ = false;
     last_write_cycle_ = ~0ull;
     live_before_ = 0;
     stash_before_ = 0;
@@ -589,6 +594,9 @@ class Unit {
       }
     }
     *p_.eng_req_valid = engine_hold_ ? 1 : 0;
+    // The flag follows every refused request and is raised at random otherwise, as an
+    // announced request may be gone by the cycle the flag is seen
+    *p_.eng_req_wanted = (eng_refused_ || Chance(mix_.wanted)) ? 1 : 0;
     *p_.eng_req_cmd = engine_op_.cmd;
     *p_.eng_req_instrument = engine_op_.instrument;
     *p_.eng_req_tick = engine_op_.tick;
@@ -612,7 +620,8 @@ class Unit {
     stash_before_ = model_.StashUsed();
     if (churn_ != nullptr && init) churn_->SampleStash(*p_.stash_used);
     const bool scan = *p_.scan_req_valid;
-    // A walker with req_low set ranks below the engine, and walkers of one rank take turns
+    // A walker with req_low set ranks below the engine while the engine's flag says it wants the
+    // port and above it otherwise, and walkers of one rank take turns
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
     const bool lb = *p_.walk[0].req_low;
@@ -622,9 +631,11 @@ class Unit {
     const bool high_s = ws && !ls;
     const bool sell_competes = ws && (lb || !ls);
     const bool buy_competes = wb && (ls || !lb);
-    const bool exp_wb = init && !scan && (!lb || (!high_s && !eng)) && !(sell_competes && turn_sell_);
-    const bool exp_ws = init && !scan && (!ls || (!high_b && !eng)) && !(buy_competes && !turn_sell_);
-    const bool exp_eng = init && !scan && !high_b && !high_s;
+    const bool wanted = *p_.eng_req_wanted;
+    const bool exp_wb = init && !scan && (!lb || (!high_s && !wanted)) && !(sell_competes && turn_sell_);
+    const bool exp_ws = init && !scan && (!ls || (!high_b && !wanted)) && !(buy_competes && !turn_sell_);
+    const bool exp_eng = init && !scan && !high_b && !high_s && (wanted || (!wb && !ws));
+    eng_refused_ = eng && !exp_eng;
     if (*p_.walk[0].req_ready != exp_wb) Error("walk_buy_req_ready breaks the port priority");
     if (*p_.walk[1].req_ready != exp_ws) Error("walk_sell_req_ready breaks the port priority");
     if (*p_.eng_req_ready != exp_eng) Error("eng_req_ready breaks the port priority");
@@ -632,8 +643,11 @@ class Unit {
     if ((wb && !*p_.walk[0].req_ready && init) || (ws && !*p_.walk[1].req_ready && init)) {
       ++coverage_.walker_waits;
     }
-    if (init && !scan && eng && ((wb && lb && !high_s) || (ws && ls && !high_b))) {
+    if (init && !scan && eng && wanted && ((wb && lb && !high_s) || (ws && ls && !high_b))) {
       ++coverage_.low_walker_waits;
+    }
+    if (init && !scan && eng && !wanted && !high_b && !high_s && ((wb && lb) || (ws && ls))) {
+      ++coverage_.engine_behind_low_walker;
     }
     if (init && ((wb && lb && *p_.walk[0].req_ready) || (ws && ls && *p_.walk[1].req_ready))) {
       ++coverage_.low_walker_grants;
@@ -943,6 +957,7 @@ class Unit {
   std::deque<LookupExpect> scan_expect_;
   std::deque<LookupExpect> walk_expect_[2];
   bool turn_sell_ = false;
+  bool eng_refused_ = false;
   uint64_t last_write_cycle_ = ~0ull;
   Key last_write_key_{0, 0};
   uint64_t cycle_ = 0;
@@ -1280,6 +1295,8 @@ int main(int argc, char** argv) {
       Require(bench, small.coverage().walker_waits > 0, "walker waiting for priority");
       Require(bench, small.coverage().low_walker_waits > 0, "walker with heads in hand waiting for the engine");
       Require(bench, small.coverage().low_walker_grants > 0, "walker with heads in hand granted");
+      Require(bench, small.coverage().engine_behind_low_walker > 0,
+              "engine waiting a cycle behind a walker with heads in hand");
     });
 
     bench.RunCase("small: buckets and stash fill, no room", [&] {
