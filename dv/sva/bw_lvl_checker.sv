@@ -12,6 +12,7 @@ module bw_lvl_checker #(
     input logic        init_done,
     input logic        eng_req_valid,
     input logic        eng_req_wanted,
+    input logic        eng_req_urgent,
     input logic        eng_req_ready,
     input logic [ 1:0] eng_req_cmd,
     input logic        eng_rsp_valid,
@@ -85,8 +86,9 @@ module bw_lvl_checker #(
   a_legal_command :
   assert property (eng_req_valid |-> eng_req_cmd != 2'd3);
 
-  // Scan first, walkers short of heads next, then the engine when its registered flag says it
-  // wants the port, then the other walkers, then the engine, one access a cycle
+  // Scan first, then the engine while a record op asks, then walkers short of heads, then the
+  // engine when its registered flag says it wants the port, then the other walkers, then the
+  // engine, one access a cycle
   wire scan_high = scan_req_valid && !scan_req_low;
   wire walk_buy_high = walk_buy_req_valid && !walk_buy_req_low;
   wire walk_sell_high = walk_sell_req_valid && !walk_sell_req_low;
@@ -97,10 +99,14 @@ module bw_lvl_checker #(
   assert property (scan_high |-> !eng_req_ready && !walk_buy_req_ready && !walk_sell_req_ready);
   a_low_scan_last :
   assert property (scan_req_valid && scan_req_low |-> !eng_req_valid && !walk_buy_req_valid && !walk_sell_req_valid);
+  a_urgent_engine_first :
+  assert property (eng_req_urgent |-> !walk_buy_fire && !walk_sell_fire);
   a_walker_priority :
-  assert property (walk_high |-> !eng_req_ready);
+  assert property (walk_high && !eng_req_urgent |-> !eng_req_ready);
   a_wanted_engine_first :
   assert property (eng_req_wanted |-> !low_walker_fire);
+  a_urgent_wanted :
+  assert property (eng_req_urgent |-> eng_req_wanted);
   a_low_walker_first :
   assert property (!eng_req_wanted && (walk_buy_req_valid || walk_sell_req_valid) |-> !eng_req_ready);
   a_wanted_after_refusal :
@@ -108,26 +114,30 @@ module bw_lvl_checker #(
   a_one_access :
   assert property ($onehot0({scan_req_valid, walk_buy_fire, walk_sell_fire, eng_fire}));
 
-  // The table idles while a request waits only when the engine's flag announced a request
-  // that it no longer makes, because low walkers keep out for that cycle
+  // The table idles while a request waits only when the engine's flags announced a request
+  // that it no longer makes, because walkers keep out for that cycle
   a_no_idle :
   assert property (init_done && (eng_req_valid || walk_buy_req_valid || walk_sell_req_valid) &&
                    !(eng_req_wanted && !eng_req_valid) |->
                    scan_req_valid || eng_fire || walk_buy_fire || walk_sell_fire);
 
-  // Starvation bounds outside a scan. A walker short of heads waits at most one cycle, for
-  // the other walker of its rank, and the engine waits at most one cycle while no walker
-  // short of heads asks.
+  // Starvation bounds outside a scan and a record op's accesses. A walker short of heads
+  // waits at most one cycle, for the other walker of its rank, and the engine waits at most
+  // one cycle while no walker short of heads asks.
   a_high_buy_walker_wait :
-  assert property (init_done && walk_buy_high && !scan_high && !walk_buy_fire |-> walk_sell_fire && walk_sell_high);
+  assert property (init_done && walk_buy_high && !scan_high && !eng_req_urgent && !walk_buy_fire |->
+                   walk_sell_fire && walk_sell_high);
   a_high_buy_walker_bound :
-  assert property (init_done && walk_buy_high && !scan_high && !walk_buy_fire ##1 walk_buy_high && !scan_high |->
-                   walk_buy_fire);
+  assert property (init_done && walk_buy_high && !scan_high && !eng_req_urgent && !walk_buy_fire ##1
+                   walk_buy_high && !scan_high && !eng_req_urgent |-> walk_buy_fire);
   a_high_sell_walker_wait :
-  assert property (init_done && walk_sell_high && !scan_high && !walk_sell_fire |-> walk_buy_fire && walk_buy_high);
+  assert property (init_done && walk_sell_high && !scan_high && !eng_req_urgent && !walk_sell_fire |->
+                   walk_buy_fire && walk_buy_high);
   a_high_sell_walker_bound :
-  assert property (init_done && walk_sell_high && !scan_high && !walk_sell_fire ##1 walk_sell_high && !scan_high |->
-                   walk_sell_fire);
+  assert property (init_done && walk_sell_high && !scan_high && !eng_req_urgent && !walk_sell_fire ##1
+                   walk_sell_high && !scan_high && !eng_req_urgent |-> walk_sell_fire);
+  a_urgent_engine_bound :
+  assert property (init_done && eng_req_urgent && eng_req_valid && !scan_high |-> eng_fire);
   a_engine_bound :
   assert property (init_done && eng_refused && !scan_high && !walk_high ##1 eng_req_valid && !scan_high && !walk_high |->
                    eng_fire);
@@ -216,6 +226,7 @@ bind bw_lvl bw_lvl_checker #(
     .init_done          (init_done),
     .eng_req_valid      (eng_req_valid),
     .eng_req_wanted     (eng_req_wanted),
+    .eng_req_urgent     (eng_req_urgent),
     .eng_req_ready      (eng_req_ready),
     .eng_req_cmd        (eng_req_cmd),
     .eng_rsp_valid      (eng_rsp_valid),

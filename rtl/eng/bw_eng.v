@@ -222,6 +222,7 @@ module bw_eng #(
   wire lvl_init_done;
   wire lvl_req_valid;
   wire lvl_req_wanted;
+  wire lvl_req_urgent;
   wire lvl_req_ready;
   wire [1:0] lvl_req_cmd;
   wire [`BW_INSTR_W-1:0] lvl_req_instrument;
@@ -356,6 +357,7 @@ module bw_eng #(
       .oid_loc_location(oid_loc_location),
       .lvl_req_valid(lvl_req_valid),
       .lvl_req_wanted(lvl_req_wanted),
+      .lvl_req_urgent(lvl_req_urgent),
       .lvl_req_ready(lvl_req_ready),
       .lvl_req_cmd(lvl_req_cmd),
       .lvl_req_instrument(lvl_req_instrument),
@@ -482,6 +484,7 @@ module bw_eng #(
       .init_done(lvl_init_done),
       .eng_req_valid(lvl_req_valid),
       .eng_req_wanted(lvl_req_wanted),
+      .eng_req_urgent(lvl_req_urgent),
       .eng_req_ready(lvl_req_ready),
       .eng_req_cmd(lvl_req_cmd),
       .eng_req_instrument(lvl_req_instrument),

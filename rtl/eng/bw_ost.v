@@ -46,6 +46,7 @@ module bw_ost #(
     // Level table
     output wire                       lvl_req_valid,
     output wire                       lvl_req_wanted,
+    output wire                       lvl_req_urgent,
     input  wire                       lvl_req_ready,
     output wire [                1:0] lvl_req_cmd,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -188,6 +189,7 @@ module bw_ost #(
   wire [`BW_COID_W-1:0] op_coid;
   wire [`BW_INSTR_W-1:0] op_instr;
   wire op_is_notice;
+  wire op_is_record;
   wire op_otype;
   wire [`BW_PLACE_W-1:0] op_place;
   wire op_places;
@@ -454,6 +456,8 @@ module bw_ost #(
       .level_write_qty         (level_write_qty),
       .lvl_req_valid           (lvl_req_valid),
       .lvl_req_wanted          (lvl_req_wanted),
+      .lvl_req_urgent          (lvl_req_urgent),
+      .record_op               (op_is_record),
       .lvl_req_ready           (lvl_req_ready),
       .lvl_req_cmd             (lvl_req_cmd),
       .lvl_req_instrument      (lvl_req_instrument),
@@ -579,6 +583,7 @@ module bw_ost #(
       .op_coid(op_coid),
       .op_instr(op_instr),
       .op_is_notice(op_is_notice),
+      .op_is_record(op_is_record),
       .op_otype(op_otype),
       .op_place(op_place),
       .op_places(op_places),

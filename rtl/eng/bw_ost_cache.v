@@ -15,6 +15,7 @@ module bw_ost_cache (
     input  wire                   flush_price,
     output wire                   flushing,
     input  wire                   idle,
+    input  wire                   record_op,
     input  wire                   drop_all,
     input  wire                   drop_price,
 
@@ -107,6 +108,7 @@ module bw_ost_cache (
     // Level table
     output wire                       lvl_req_valid,
     output wire                       lvl_req_wanted,
+    output wire                       lvl_req_urgent,
     input  wire                       lvl_req_ready,
     output reg  [                1:0] lvl_req_cmd,
     output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -760,6 +762,7 @@ module bw_ost_cache (
   // still to send raise the flag for the next cycle. A flag raised for a request that has gone
   // costs the table one idle cycle.
   reg port_wanted_reg;
+  reg port_urgent_reg;
   wire port_wanted_next = (lvl_req_valid && !lvl_req_ready) || level_push_valid || level_write_more ||
       (level_wb_todo_next != 2'b00) || level_read_todo_next || level_probe_todo_next || ahead_issue_next;
 
@@ -768,7 +771,16 @@ module bw_ost_cache (
     else port_wanted_reg <= port_wanted_next;
   end
 
+  // Rank the port above every walker while a record op is in the sequencer, because an end
+  // waits for the records stamped below it, and an export only keeps its rate while no
+  // records of other instruments compete
+  always @(posedge clk) begin
+    if (!rst_n) port_urgent_reg <= 1'b0;
+    else port_urgent_reg <= port_wanted_next && record_op && !idle;
+  end
+
   assign lvl_req_wanted = port_wanted_reg;
+  assign lvl_req_urgent = port_urgent_reg;
 
   // Count removed levels not yet written back, and created ones not yet sent
   wire [1:0] cache_removed;

@@ -76,6 +76,7 @@ module bw_ost_ctrl #(
     output wire [     `BW_COID_W-1:0] op_coid,
     output wire [    `BW_INSTR_W-1:0] op_instr,
     output wire                       op_is_notice,
+    output wire                       op_is_record,
     output wire                       op_otype,
     output wire [    `BW_PLACE_W-1:0] op_place,
     output wire                       op_places,
@@ -196,6 +197,7 @@ module bw_ost_ctrl #(
   wire op_is_cancel;
   wire op_is_indicative;
   wire op_is_modify;
+  assign op_is_record = op_is_add || op_is_cancel || op_is_modify;
   wire op_is_remove;
   wire op_is_sync;
   wire [`BW_QTY_W-1:0] op_qty;

@@ -16,6 +16,7 @@ module bw_lvl #(
     output wire                       init_done,
     input  wire                       eng_req_valid,
     input  wire                       eng_req_wanted,
+    input  wire                       eng_req_urgent,
     output wire                       eng_req_ready,
     input  wire [                1:0] eng_req_cmd,
     input  wire [    `BW_INSTR_W-1:0] eng_req_instrument,
@@ -150,9 +151,9 @@ module bw_lvl #(
 
   assign init_done = init_done_reg;
 
-  // Grant the scan, then the walkers that run low on heads, then the engine, then the other
-  // walkers. Walkers of one rank take turns. Every lookup reads all eight ways, so one access
-  // is granted per cycle.
+  // Grant the scan, then an urgent engine request, then the walkers that run low on heads,
+  // then the engine, then the other walkers. Walkers of one rank take turns. Every lookup reads
+  // all eight ways, so one access is granted per cycle.
   reg  walk_turn_sell_reg;
 
   // A low-priority scan request takes only a cycle that nobody else wants
@@ -161,21 +162,23 @@ module bw_lvl #(
                           (!scan_req_low || (!walk_buy_req_valid && !walk_sell_req_valid && !eng_req_valid));
   wire scan_fire = scan_req_valid && scan_req_ready;
 
-  // Rank the engine by its registered flag that it wants the port, so that a walker's ready
-  // never waits on the order store's request logic. A request that the flag does not announce
-  // waits a cycle behind a walker with heads in hand.
+  // Rank the engine by its registered flags, so that a walker's ready never waits on the
+  // order store's request logic. The urgent flag, raised while a record op is in the order
+  // store, puts the engine ahead of every walker, and the wanted flag ahead of a walker with
+  // heads in hand. A request that the flags do not announce waits a cycle behind a walker.
   wire walk_buy_high = walk_buy_req_valid && !walk_buy_req_low;
   wire walk_sell_high = walk_sell_req_valid && !walk_sell_req_low;
   wire buy_rank_open = !walk_buy_req_low || (!walk_sell_high && !eng_req_wanted);
   wire sell_rank_open = !walk_sell_req_low || (!walk_buy_high && !eng_req_wanted);
   wire sell_competes = walk_sell_req_valid && (walk_buy_req_low || !walk_sell_req_low);
   wire buy_competes = walk_buy_req_valid && (walk_sell_req_low || !walk_buy_req_low);
-  assign walk_buy_req_ready  = init_done_reg && !scan_high && buy_rank_open &&
+  assign walk_buy_req_ready  = init_done_reg && !scan_high && !eng_req_urgent && buy_rank_open &&
                                !(sell_competes && walk_turn_sell_reg);
-  assign walk_sell_req_ready = init_done_reg && !scan_high && sell_rank_open &&
+  assign walk_sell_req_ready = init_done_reg && !scan_high && !eng_req_urgent && sell_rank_open &&
                                !(buy_competes && !walk_turn_sell_reg);
-  assign eng_req_ready = init_done_reg && !scan_high && !walk_buy_high && !walk_sell_high &&
-                         (eng_req_wanted || (!walk_buy_req_valid && !walk_sell_req_valid));
+  wire eng_rank_open = !walk_buy_high && !walk_sell_high &&
+                       (eng_req_wanted || (!walk_buy_req_valid && !walk_sell_req_valid));
+  assign eng_req_ready = init_done_reg && !scan_high && (eng_req_urgent || eng_rank_open);
 
   wire walk_buy_fire = walk_buy_req_valid && walk_buy_req_ready;
   wire walk_sell_fire = walk_sell_req_valid && walk_sell_req_ready;

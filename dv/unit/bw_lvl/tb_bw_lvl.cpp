@@ -53,6 +53,7 @@ struct Ports {
   CData* init_done;
   CData* eng_req_valid;
   CData* eng_req_wanted;
+  CData* eng_req_urgent;
   CData* eng_req_ready;
   CData* eng_req_cmd;
   CData* eng_req_instrument;
@@ -115,6 +116,7 @@ struct Ports {
   p.init_done = &top->pre##_init_done;                           \
   p.eng_req_valid = &top->pre##_eng_req_valid;                   \
   p.eng_req_wanted = &top->pre##_eng_req_wanted;                 \
+  p.eng_req_urgent = &top->pre##_eng_req_urgent;                 \
   p.eng_req_ready = &top->pre##_eng_req_ready;                   \
   p.eng_req_cmd = &top->pre##_eng_req_cmd;                       \
   p.eng_req_instrument = &top->pre##_eng_req_instrument;         \
@@ -181,6 +183,7 @@ struct Mix {
   int io = 35;
   int low = 40;
   int wanted = 30;
+  int urgent = 10;
   bool new_requests = true;
   bool hot_keys = false;
 };
@@ -436,6 +439,7 @@ struct Coverage {
   int low_walker_waits = 0;
   int low_walker_grants = 0;
   int engine_behind_low_walker = 0;
+  int engine_urgent_first = 0;
   int both_sides = 0;
   int both_classes = 0;
   int shared_creates = 0;
@@ -597,6 +601,7 @@ class Unit {
     // The flag follows every refused request and is raised at random otherwise, as an
     // announced request may be gone by the cycle the flag is seen
     *p_.eng_req_wanted = (eng_refused_ || Chance(mix_.wanted)) ? 1 : 0;
+    *p_.eng_req_urgent = (*p_.eng_req_wanted && Chance(mix_.urgent)) ? 1 : 0;
     *p_.eng_req_cmd = engine_op_.cmd;
     *p_.eng_req_instrument = engine_op_.instrument;
     *p_.eng_req_tick = engine_op_.tick;
@@ -620,8 +625,9 @@ class Unit {
     stash_before_ = model_.StashUsed();
     if (churn_ != nullptr && init) churn_->SampleStash(*p_.stash_used);
     const bool scan = *p_.scan_req_valid;
-    // A walker with req_low set ranks below the engine while the engine's flag says it wants the
-    // port and above it otherwise, and walkers of one rank take turns
+    // The engine goes first while its urgent flag is set. A walker with req_low set ranks below
+    // the engine while the engine's flag says it wants the port and above it otherwise, and
+    // walkers of one rank take turns.
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
     const bool lb = *p_.walk[0].req_low;
@@ -632,9 +638,10 @@ class Unit {
     const bool sell_competes = ws && (lb || !ls);
     const bool buy_competes = wb && (ls || !lb);
     const bool wanted = *p_.eng_req_wanted;
-    const bool exp_wb = init && !scan && (!lb || (!high_s && !wanted)) && !(sell_competes && turn_sell_);
-    const bool exp_ws = init && !scan && (!ls || (!high_b && !wanted)) && !(buy_competes && !turn_sell_);
-    const bool exp_eng = init && !scan && !high_b && !high_s && (wanted || (!wb && !ws));
+    const bool urgent = *p_.eng_req_urgent;
+    const bool exp_wb = init && !scan && !urgent && (!lb || (!high_s && !wanted)) && !(sell_competes && turn_sell_);
+    const bool exp_ws = init && !scan && !urgent && (!ls || (!high_b && !wanted)) && !(buy_competes && !turn_sell_);
+    const bool exp_eng = init && !scan && (urgent || (!high_b && !high_s && (wanted || (!wb && !ws))));
     eng_refused_ = eng && !exp_eng;
     if (*p_.walk[0].req_ready != exp_wb) Error("walk_buy_req_ready breaks the port priority");
     if (*p_.walk[1].req_ready != exp_ws) Error("walk_sell_req_ready breaks the port priority");
@@ -649,6 +656,7 @@ class Unit {
     if (init && !scan && eng && !wanted && !high_b && !high_s && ((wb && lb) || (ws && ls))) {
       ++coverage_.engine_behind_low_walker;
     }
+    if (init && !scan && eng && urgent && (high_b || high_s)) ++coverage_.engine_urgent_first;
     if (init && ((wb && lb && *p_.walk[0].req_ready) || (ws && ls && *p_.walk[1].req_ready))) {
       ++coverage_.low_walker_grants;
     }
@@ -1297,6 +1305,7 @@ int main(int argc, char** argv) {
       Require(bench, small.coverage().low_walker_grants > 0, "walker with heads in hand granted");
       Require(bench, small.coverage().engine_behind_low_walker > 0,
               "engine waiting a cycle behind a walker with heads in hand");
+      Require(bench, small.coverage().engine_urgent_first > 0, "urgent engine ahead of a walker short of heads");
     });
 
     bench.RunCase("small: buckets and stash fill, no room", [&] {
