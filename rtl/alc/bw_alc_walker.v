@@ -83,8 +83,8 @@ module bw_alc_walker #(
   localparam integer HEAD_DEPTH = 8;
   localparam integer HEAD_COUNT_W = 4;
   // A lookup gives way to the engine while this many heads are queued or looked up, which
-  // covers the lookup's latency and a few engine accesses at one message every 2 cycles
-  localparam integer LOW_HEADS = 4;
+  // covers the lookup's latency at one message every 2 cycles
+  localparam integer LOW_HEADS = 3;
   localparam integer FILL_LEVELS = 4;
   localparam integer LEVEL_DEPTH = 8;
   localparam integer LEVEL_COUNT_W = 4;
