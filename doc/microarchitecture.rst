@@ -731,13 +731,17 @@ quantity is non-zero and below its quantity becomes two ``EXPORT`` ops, the firs
 with ``BW_EXPORT_FIRST``, sent back to back. The buy walker's ops all go first, as
 in a purge, while the sell walker reads ahead until its op queue is full.
 
-An export or purge walker keeps up to 8 levels in flight between its bitmap search and
-its queue of level heads, because that loop takes about 8 cycles and an export of
-orders alone on their levels uses a level every 2 cycles. A walker whose op queue is
-full keeps 4, as an allocation does, so that the sell walker waiting for the buys
-does not take the level and bitmap ports from them. An exporting walker reads the
-order store at most every other cycle, since the engine reads each exported order
-once more on the same port and one walker read per message is enough.
+An export or purge walker keeps up to 8 levels that its bitmap search has found ahead
+of its level lookups, and up to 8 heads queued or looked up. The loop from a lookup
+to the order read takes about 8 cycles and an export of orders alone on their levels
+uses a level every 2 cycles, and the levels found ahead cover a slow search, such as
+the restart in the IO plane after the regular levels (7 cycles). A walker whose op
+queue is full keeps 4 levels found, looked up and queued in all, as an allocation
+does, so that the sell walker waiting for the buys does not take the level and bitmap
+ports from them. The lookups of a walker that holds 3 or more heads rank below the
+engine (see Level table). An exporting walker reads the order store at most every
+other cycle, since the engine reads each exported order once more on the same port
+and one walker read per message is enough.
 
 After a trade the export starts only on the notice of the allocation's ``FENCE``,
 so every fill has committed and its level and bitmap writes have drained before the
@@ -817,7 +821,9 @@ The storage units share these rules:
 * Engine requests are served in order, and a read sees every write accepted before
   it, on every port of the unit.
 * The scan port has priority over the walker ports, which have priority over the
-  engine port. A port that loses waits with ready low.
+  engine port, except at ``bw_lvl``, where a record op's accesses and, for a walker
+  with heads in hand, the order store's other accesses go first (see Level table). A
+  port that loses waits with ready low.
 * A scan request with ``scan_req_low`` set (an indicative read of ``bw_lvl`` or
   ``bw_bmp``) ranks below the engine instead. It is granted, with ``scan_req_ready``,
   only in a cycle in which no walker and no engine request is valid (in ``bw_bmp`` also
@@ -920,7 +926,8 @@ order: the inserted key, then each moved key.
 Level table, ``bw_lvl``
 -----------------------
 
-Engine port: ``eng_req_valid``, ``eng_req_ready``, ``eng_req_cmd``
+Engine port: ``eng_req_valid``, ``eng_req_wanted``, ``eng_req_urgent``,
+``eng_req_ready``, ``eng_req_cmd``
 (``BW_LVLREQ_PROBE``, ``WRITE``, ``READ``), ``eng_req_instrument``, ``eng_req_tick``,
 ``eng_req_location``, ``eng_req_entry``, ``eng_req_create``, ``eng_req_price``. A
 probe returns every level at (instrument, tick) in ``eng_rsp_buy_found``,
@@ -942,17 +949,42 @@ is set. Exactly 3 cycles after acceptance ``scan_rsp_valid`` comes with
 ``scan_rsp_buy_found``, ``scan_rsp_buy_qty``, ``scan_rsp_buy_head``, the same for
 sell, and ``scan_rsp_buy_io_found``, ``scan_rsp_buy_io_qty`` and the same for sell.
 
-Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_ready``,
-``req_instrument``, ``req_side``, ``req_tick``, ``req_io``; then ``rsp_valid``,
+Walker ports ``walk_buy_*`` and ``walk_sell_*``: ``req_valid``, ``req_low``,
+``req_ready``, ``req_instrument``, ``req_side``, ``req_tick``, ``req_io``; then ``rsp_valid``,
 ``rsp_found``, ``rsp_location``, ``rsp_entry`` of the level of the class asked for,
 and ``rsp_sibling``, set when the other class's level at that tick is live.
 
-Outputs ``levels_live``, ``stash_used``, ``init_done``. Every lookup reads all eight
-ways, so the unit takes one access per cycle: the scan, then the two walkers in turn,
-then the engine. Probes, reads and walker lookups answer 3 cycles after acceptance.
-``levels_live`` counts price levels: it rises on a write with create and price and
-falls on a write with price that clears the valid bit, so the engine never clears an
-entry twice.
+Outputs ``levels_live``, ``stash_used``, ``init_done``. Probes, reads and walker
+lookups answer 3 cycles after acceptance. ``levels_live`` counts price levels: it rises
+on a write with create and price and falls on a write with price that clears the valid
+bit, so the engine never clears an entry twice.
+
+Every lookup reads all eight ways, so the unit grants one access per cycle, in this
+order:
+
+1. the scan, with ``scan_req_low`` clear;
+2. the engine, while ``eng_req_urgent`` is set;
+3. a walker with ``req_low`` clear;
+4. the engine, while ``eng_req_wanted`` is set;
+5. a walker with ``req_low`` set;
+6. the engine;
+7. the scan, with ``scan_req_low`` set.
+
+Two walkers of one rank take turns. A walker sets ``req_low`` from a register while it
+holds 3 or more heads queued or looked up, so a lookup that it can spare gives way to
+the order store's queued writes, reads, reads ahead and write-backs. The engine's two
+flags also come from registers, in ``bw_ost_cache``. ``eng_req_wanted`` is set in the
+cycle after a refused request, a write pushed into the level write queue or a second
+write waiting there, a pending write-back, read or probe, and a read ahead still to
+send. ``eng_req_urgent`` is set with it while a record op (add, cancel or modify) is in
+the order store's sequencer, because an end waits for the records stamped below it,
+and the export rate is owed only while no records of other instruments compete. The
+walkers' ready therefore never waits on the order store's request logic. An engine
+request that the flags did not announce, such as an op's first read or probe, waits a
+cycle behind a walker, and a flag whose request has gone leaves the table idle for that
+cycle. Outside a scan and a record op's accesses, a walker with ``req_low`` clear is
+granted within 2 cycles, and the engine within 2 cycles while no such walker asks. The
+unit's bound checker asserts both bounds.
 
 Bitmap, ``bw_bmp``
 ------------------
@@ -1795,7 +1827,9 @@ hold, it reads the level instead of removing it without a read, which costs the 
 
 With every order alone on its level, each fill costs one walker lookup and one
 engine clear on the level table, and a bitmap search and clear, so one fill every 2
-cycles uses those ports fully. The top-level test ``alloc_rate`` measures this case
+cycles uses those ports fully. An export of orders alone on their levels costs the
+level table the same two accesses per message. There a walker with 3 or more heads
+lets the order store's queued write go first, and a walker with fewer looks up first. The top-level test ``alloc_rate`` measures this case
 at one report every 2.000 cycles (``make test-top``).
 
 Records and a large export or purge share the engine. A full-rate feed delivers a
@@ -1836,19 +1870,27 @@ An order of the market, through or outside queue carries zeros.
 
 ``bw_ost_ahead`` keeps three read-ahead entries per side. An entry is wanted, in
 flight or held, and it carries the level's location, key and, once held, its entry.
-The request is made while a walker op with ``BW_AUX_LEVEL_AHEAD`` is presented at the
-order store's input, from the cycle after the arbiter grants it until the order store
-takes it, unless the side's cache entry or one of its read-ahead entries already has
-that location. At most five walker ops stand between the input and the read cycle
-(the arbiter's register, the two entries of the op queue, the next op and the current
-op), and the ops of a level of several orders take at least two of those places, so
-three entries per side hold every level that is still to be reached there. The
-entries of a side form a ring in the order of their requests. A request takes the
-side's oldest entry once that entry is free, and otherwise waits, because the older
-levels are reached first. The op stays presented, and each later op of its level asks
-again. Each entry has at most one read in flight, and a side's wanted entries go out
-oldest first. The read's tag names its entry. The read goes with the level's key, so
-it also returns whether the other class's level at that price is live. On the level
+A request is made for a level that neither the side's cache entry nor one of its
+read-ahead entries has, in two cases:
+
+* while a walker op with ``BW_AUX_LEVEL_AHEAD`` is presented at the order store's
+  input, from the cycle after the arbiter grants it until the order store takes it;
+* while an export or purge sends its buys first and the waiting sell walker's first op
+  carries ``BW_AUX_LEVEL_AHEAD``. Allocation names that op's level to the order store
+  from a register (``ahead_hint_valid`` and the level's location, key and class), and
+  the hint asks only in a cycle in which no sell op is presented.
+
+At most five walker ops stand between the input and the read cycle (the arbiter's
+register, the two entries of the op queue, the next op and the current op), and the
+ops of a level of several orders take at least two of those places, so three entries
+per side hold every level that is still to be reached there. The hint names a level
+only while no sell op of the job has left its walker, so that level is the first the
+sells reach. The entries of a side form a ring in the order of their requests. A
+request takes the side's oldest entry once that entry is free, and otherwise waits,
+because the older levels are reached first. The op stays presented, and each later op
+of its level asks again. Each entry has at most one read in flight, and a side's
+wanted entries go out oldest first. The read's tag names its entry. The read goes
+with the level's key, so it also returns whether the other class's level at that price is live. On the level
 port it goes after queued writes, flushes and the op's own read or probe, and ahead of
 a victim write-back unless that read or probe waits for it, because a read ahead that
 passes a write of its level is let go as stale. Behind an egress that takes one message every 2
