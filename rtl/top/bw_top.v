@@ -161,6 +161,8 @@ module bw_top #(
   wire [     `BW_TICK_W-1:0] ahead_hint_tick;
   wire                       ahead_hint_io;
   wire [  `BW_LVL_LOC_W-1:0] ahead_hint_location;
+  wire                       end_waiting;
+  wire                       record_next;
   wire                       msg_valid;
   wire                       msg_ready;
   wire [      `BW_MSG_W-1:0] msg_data;
@@ -424,6 +426,8 @@ module bw_top #(
       .m_uncross_valid    (end_op_valid),
       .m_uncross_ready    (end_op_ready),
       .m_uncross_data     (end_op_data),
+      .end_waiting        (end_waiting),
+      .record_next        (record_next),
       .commit_valid       (commit_valid),
       .commit_data        (commit_data),
       .instr_closed       (instr_closed),
@@ -477,6 +481,8 @@ module bw_top #(
       .s_uncross_valid             (end_op_valid),
       .s_uncross_ready             (end_op_ready),
       .s_uncross_data              (end_op_data),
+      .end_waiting                 (end_waiting),
+      .record_next                 (record_next),
       .s_unx_valid                 (unx_op_valid),
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
