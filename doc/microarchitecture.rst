@@ -986,8 +986,8 @@ holds 3 or more heads queued or looked up, so a lookup that it can spare gives w
 the order store's queued writes, reads, reads ahead and write-backs. The engine's two
 flags also come from registers, in ``bw_ost_cache``. ``eng_req_wanted`` is set in the
 cycle after a refused request, a write pushed into the level write queue or a second
-write waiting there, a pending write-back, read or probe, and a read ahead still to
-send. ``eng_req_urgent`` is set with it while a record op (add, cancel or modify) is in
+write waiting there, a pending write-back, read or probe, a read ahead still to send,
+and the order read of a record op, whose level read may follow. ``eng_req_urgent`` is set with it while a record op (add, cancel or modify) is in
 the order store's sequencer, because an end waits for the records stamped below it,
 and the export rate is owed only while no records of other instruments compete. The
 walkers' ready therefore never waits on the order store's request logic. An engine

@@ -458,6 +458,7 @@ module bw_ost #(
       .lvl_req_wanted          (lvl_req_wanted),
       .lvl_req_urgent          (lvl_req_urgent),
       .record_op               (op_is_record),
+      .record_read             (order_read && op_is_record),
       .lvl_req_ready           (lvl_req_ready),
       .lvl_req_cmd             (lvl_req_cmd),
       .lvl_req_instrument      (lvl_req_instrument),

@@ -16,6 +16,7 @@ module bw_ost_cache (
     output wire                   flushing,
     input  wire                   idle,
     input  wire                   record_op,
+    input  wire                   record_read,
     input  wire                   drop_all,
     input  wire                   drop_price,
 
@@ -758,13 +759,14 @@ module bw_ost_cache (
 
   // Tell the level table from a register that the port is wanted, so that its grant to a
   // walker never waits on the request logic above. A refused request, a write entering the
-  // queue or a second queued write, a pending write-back, read or probe, and a read ahead
-  // still to send raise the flag for the next cycle. A flag raised for a request that has gone
-  // costs the table one idle cycle.
+  // queue or a second queued write, a pending write-back, read or probe, a read ahead still to
+  // send, and a record op's order read, whose level read may follow, raise the flag for the
+  // next cycle. A flag raised for a request that has gone costs the table one idle cycle.
   reg port_wanted_reg;
   reg port_urgent_reg;
   wire port_wanted_next = (lvl_req_valid && !lvl_req_ready) || level_push_valid || level_write_more ||
-      (level_wb_todo_next != 2'b00) || level_read_todo_next || level_probe_todo_next || ahead_issue_next;
+      (level_wb_todo_next != 2'b00) || level_read_todo_next || level_probe_todo_next || ahead_issue_next ||
+      record_read;
 
   always @(posedge clk) begin
     if (!rst_n) port_wanted_reg <= 1'b0;
