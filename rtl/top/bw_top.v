@@ -155,6 +155,12 @@ module bw_top #(
   wire                       unx_op_ready;
   wire [       `BW_OP_W-1:0] unx_op_data;
   wire                       uncross_due;
+  wire                       ahead_hint_valid;
+  wire                       ahead_hint_side;
+  wire [    `BW_INSTR_W-1:0] ahead_hint_instrument;
+  wire [     `BW_TICK_W-1:0] ahead_hint_tick;
+  wire                       ahead_hint_io;
+  wire [  `BW_LVL_LOC_W-1:0] ahead_hint_location;
   wire                       end_waiting;
   wire                       record_next;
   wire                       msg_valid;
@@ -217,6 +223,7 @@ module bw_top #(
 
   // Walker ports, buy side
   wire                       lvl_walk_buy_req_valid;
+  wire                       lvl_walk_buy_req_low;
   wire                       lvl_walk_buy_req_ready;
   wire [    `BW_INSTR_W-1:0] lvl_walk_buy_req_instrument;
   wire                       lvl_walk_buy_req_side;
@@ -252,6 +259,7 @@ module bw_top #(
 
   // Walker ports, sell side
   wire                       lvl_walk_sell_req_valid;
+  wire                       lvl_walk_sell_req_low;
   wire                       lvl_walk_sell_req_ready;
   wire [    `BW_INSTR_W-1:0] lvl_walk_sell_req_instrument;
   wire                       lvl_walk_sell_req_side;
@@ -479,6 +487,12 @@ module bw_top #(
       .s_unx_ready                 (unx_op_ready),
       .s_unx_data                  (unx_op_data),
       .uncross_due                 (uncross_due),
+      .ahead_hint_valid            (ahead_hint_valid),
+      .ahead_hint_side             (ahead_hint_side),
+      .ahead_hint_instrument       (ahead_hint_instrument),
+      .ahead_hint_tick             (ahead_hint_tick),
+      .ahead_hint_io               (ahead_hint_io),
+      .ahead_hint_location         (ahead_hint_location),
       .s_ind_valid                 (ind_op_valid),
       .s_ind_ready                 (ind_op_ready),
       .s_ind_data                  (ind_op_data),
@@ -524,6 +538,7 @@ module bw_top #(
       .agg_scan_rsp_buy_entry      (agg_scan_rsp_buy_entry),
       .agg_scan_rsp_sell_entry     (agg_scan_rsp_sell_entry),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
+      .lvl_walk_buy_req_low        (lvl_walk_buy_req_low),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
@@ -561,6 +576,7 @@ module bw_top #(
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
+      .lvl_walk_sell_req_low       (lvl_walk_sell_req_low),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
@@ -802,7 +818,14 @@ module bw_top #(
       .m_op_ready                  (unx_op_ready),
       .m_op_data                   (unx_op_data),
       .uncross_due                 (uncross_due),
+      .ahead_hint_valid            (ahead_hint_valid),
+      .ahead_hint_side             (ahead_hint_side),
+      .ahead_hint_instrument       (ahead_hint_instrument),
+      .ahead_hint_tick             (ahead_hint_tick),
+      .ahead_hint_io               (ahead_hint_io),
+      .ahead_hint_location         (ahead_hint_location),
       .lvl_walk_buy_req_valid      (lvl_walk_buy_req_valid),
+      .lvl_walk_buy_req_low        (lvl_walk_buy_req_low),
       .lvl_walk_buy_req_ready      (lvl_walk_buy_req_ready),
       .lvl_walk_buy_req_instrument (lvl_walk_buy_req_instrument),
       .lvl_walk_buy_req_side       (lvl_walk_buy_req_side),
@@ -840,6 +863,7 @@ module bw_top #(
       .ost_walk_buy_rsp_class      (ost_walk_buy_rsp_class),
       .ost_walk_buy_rsp_price      (ost_walk_buy_rsp_price),
       .lvl_walk_sell_req_valid     (lvl_walk_sell_req_valid),
+      .lvl_walk_sell_req_low       (lvl_walk_sell_req_low),
       .lvl_walk_sell_req_ready     (lvl_walk_sell_req_ready),
       .lvl_walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .lvl_walk_sell_req_side      (lvl_walk_sell_req_side),
