@@ -176,8 +176,8 @@ $(FORMAL_RUNS): formal-%:
 
 # Planted faults of the proofs, each applied to a copy of the sources and expected to
 # make its job fail; FAULT_JOBS names some order store jobs, else every row runs
-.PHONY: formal-faults formal-faults-ost formal-faults-oid formal-faults-bmp formal-faults-arb
-formal-faults: formal-faults-ost formal-faults-oid formal-faults-bmp formal-faults-arb
+.PHONY: formal-faults formal-faults-ost formal-faults-oid formal-faults-bmp formal-faults-arb formal-faults-lvl
+formal-faults: formal-faults-ost formal-faults-oid formal-faults-bmp formal-faults-arb formal-faults-lvl
 
 formal-faults-ost:
 	@formal/plant_faults.sh formal/ost/faults.tsv $(BUILD)/formal-faults/ost $(FAULT_JOBS)
@@ -190,6 +190,9 @@ formal-faults-bmp:
 
 formal-faults-arb:
 	@formal/plant_faults.sh formal/arb/faults.tsv $(BUILD)/formal-faults/arb
+
+formal-faults-lvl:
+	@formal/plant_faults.sh formal/lvl/faults.tsv $(BUILD)/formal-faults/lvl
 
 synth:
 	@mkdir -p $(BUILD)/synth
