@@ -150,7 +150,19 @@ module bw_eng_checker #(
     input wire                     prev_write_valid,
     input wire [ `BW_HANDLE_W-1:0] prev_write_link,
     input wire                     prev_out_valid,
-    input wire [ `BW_HANDLE_W-1:0] prev_out_link
+    input wire [ `BW_HANDLE_W-1:0] prev_out_link,
+
+    // Level port flags and their causes
+    input wire                     level_wanted,
+    input wire                     level_urgent,
+    input wire                     level_refused,
+    input wire                     level_queued,
+    input wire                     ahead_aimed,
+    input wire [              5:0] ahead_ready,
+    input wire                     ahead_issue,
+    input wire [              5:0] ahead_issue_slot,
+    input wire                     record_read,
+    input wire                     record_running
 );
 
   wire [`BW_OPCODE_W-1:0] notice_code = commit_code;
@@ -593,6 +605,22 @@ module bw_eng_checker #(
   a_take_without_wait :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_take && !ahead_serve |-> !capture_wait);
 
+  // Raise the level port's wanted flag in the cycle after a level access may be asked for,
+  // and only then: a refused request, queued or pending level work, a read ahead aimed or
+  // still to send, or a record op's order read. The urgent flag goes with it while a record
+  // op runs.
+  wire ahead_left = (ahead_ready & ~(ahead_issue ? ahead_issue_slot : 6'b000000)) != 6'b000000;
+  wire level_cause = level_refused || level_queued || ahead_aimed || ahead_left || record_read;
+
+  a_level_wanted_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) level_cause |=> level_wanted);
+
+  a_level_wanted_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) level_wanted |-> $past(level_cause));
+
+  a_level_urgent_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) level_urgent |-> $past(level_cause && record_running));
+
   c_ahead_taken :
   cover property (@(posedge clk) disable iff (!rst_n) ahead_take);
 
@@ -785,5 +813,17 @@ bind bw_eng bw_eng_checker #(
     .prev_write_valid  (u_ost.prev_link_valid),
     .prev_write_link   (u_ost.prev_link),
     .prev_out_valid    (u_ost.order_prev_valid_now),
-    .prev_out_link     (u_ost.order_prev_now)
+    .prev_out_link     (u_ost.order_prev_now),
+    .level_wanted      (u_ost.lvl_req_wanted),
+    .level_urgent      (u_ost.lvl_req_urgent),
+    .level_refused     (u_ost.lvl_req_valid && !u_ost.lvl_req_ready),
+    .level_queued      (u_ost.u_cache.level_push_valid || u_ost.u_cache.level_write_more ||
+                        (u_ost.u_cache.level_wb_todo_next != 2'b00) || u_ost.u_cache.level_read_todo_next ||
+                        u_ost.u_cache.level_probe_todo_next),
+    .ahead_aimed       (u_ost.u_cache.u_ahead.target || u_ost.u_cache.u_ahead.hint_target),
+    .ahead_ready       (u_ost.u_cache.u_ahead.ready),
+    .ahead_issue       (u_ost.u_cache.u_ahead.issue_fire),
+    .ahead_issue_slot  (u_ost.u_cache.u_ahead.issue_onehot),
+    .record_read       (u_ost.u_cache.record_read),
+    .record_running    (u_ost.u_cache.record_op && !u_ost.u_cache.idle)
 );
