@@ -188,7 +188,8 @@ module bw_formal_lvl #(
   always @(*) begin
     if (check) begin
       if (scan_high) assert (!eng_ready && !walk_buy_ready && !walk_sell_ready);
-      if (scan_fire && scan_low_reg) assert (!eng_valid_reg && !walk_buy_valid_reg && !walk_sell_valid_reg);
+      if (scan_fire && scan_low_reg)
+        assert (!eng_valid_reg && !walk_buy_valid_reg && !walk_sell_valid_reg);
       if (eng_urgent_reg) assert (!walk_buy_fire && !walk_sell_fire);
       if (walk_high && !eng_urgent_reg) assert (!eng_ready);
       if (eng_wanted_reg) assert (!low_walker_fire);
@@ -211,9 +212,9 @@ module bw_formal_lvl #(
   wire buy_waits = init_done && walk_buy_high && !scan_high && !eng_urgent_reg && !walk_buy_fire;
   wire sell_waits = init_done && walk_sell_high && !scan_high && !eng_urgent_reg && !walk_sell_fire;
   wire eng_waits = init_done && eng_refused && !scan_high && !walk_high;
-  reg  buy_waited_reg;
-  reg  sell_waited_reg;
-  reg  eng_waited_reg;
+  reg buy_waited_reg;
+  reg sell_waited_reg;
+  reg eng_waited_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -232,7 +233,8 @@ module bw_formal_lvl #(
       if (buy_waits) assert (walk_sell_fire && walk_sell_high);
       if (sell_waits) assert (walk_buy_fire && walk_buy_high);
       if (buy_waited_reg && walk_buy_high && !scan_high && !eng_urgent_reg) assert (walk_buy_fire);
-      if (sell_waited_reg && walk_sell_high && !scan_high && !eng_urgent_reg) assert (walk_sell_fire);
+      if (sell_waited_reg && walk_sell_high && !scan_high && !eng_urgent_reg)
+        assert (walk_sell_fire);
       if (init_done && eng_urgent_reg && eng_valid_reg && !scan_high) assert (eng_fire);
       if (eng_waited_reg && eng_valid_reg && !scan_high && !walk_high) assert (eng_fire);
     end
