@@ -4,7 +4,10 @@
 
 module bw_formal_arb #(
     // Open UNCROSS ops at which the harness stops offering more
-    parameter integer OPEN_MAX = 6
+    parameter integer OPEN_MAX = 6,
+    // 1 to notice only UNCROSS ops that the order store has taken and to keep the arbiter
+    // enabled once it is, as the engine does, which the record wait bound needs
+    parameter integer TAKEN_NOTICE = 0
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -32,6 +35,7 @@ module bw_formal_arb #(
   localparam integer LIGHT_WAIT_MAX = 31;
   localparam integer LIGHT_OWED = 31;
   localparam integer LIGHT_TURN_MAX = 33;
+  localparam integer RECORD_WAIT_MAX = 7;
 
   // The proof starts from this value, and the testbench drives reset itself
   /* verilator lint_off PROCASSINIT */
@@ -66,7 +70,13 @@ module bw_formal_arb #(
   wire                    room = (open_reg < OPEN_MAX);
   wire                    unx_uncross_pick = (unx_pick == `BW_OP_UNCROSS);
   wire                    unx_uncross = (unx_code_reg == `BW_OP_UNCROSS);
-  wire                    notice = rst_n && notice_request && (open_reg != {OPEN_W{1'b0}});
+  reg  [      OPEN_W-1:0] taken_reg;
+  reg                     enabled_reg;
+  wire                    taken_open = (taken_reg != {OPEN_W{1'b0}});
+  wire                    granted_open = (open_reg != {OPEN_W{1'b0}});
+  wire                    notice_open = (TAKEN_NOTICE != 0) ? taken_open : granted_open;
+  wire                    notice = rst_n && notice_request && notice_open;
+  wire                    enable_now = (TAKEN_NOTICE != 0) ? (enable || enabled_reg) : enable;
 
   assign rec_fire = rec_valid_reg && s_rec_ready;
   assign end_fire = end_valid_reg && s_end_ready;
@@ -99,6 +109,20 @@ module bw_formal_arb #(
     else if (notice && !uncross_grant) open_reg <= open_reg - 1'b1;
   end
 
+  // Count UNCROSS ops that the order store has taken and not yet noticed, and hold the
+  // enable once it has risen
+  wire uncross_taken = m_op_valid && op_ready && (m_op_data[`BW_OP_CODE] == `BW_OP_UNCROSS);
+  always @(posedge clk) begin
+    if (!rst_n) taken_reg <= {OPEN_W{1'b0}};
+    else if (uncross_taken && !notice) taken_reg <= taken_reg + 1'b1;
+    else if (notice && !uncross_taken) taken_reg <= taken_reg - 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) enabled_reg <= 1'b0;
+    else if (enable) enabled_reg <= 1'b1;
+  end
+
   wire [OP_W-1:0] rec_data = {{(OP_W - `BW_OPCODE_W) {1'b0}}, `BW_OP_ADD};
   wire [OP_W-1:0] end_data = {{(OP_W - `BW_OPCODE_W) {1'b0}}, `BW_OP_UNCROSS};
   wire [OP_W-1:0] unx_data = {{(OP_W - `BW_OPCODE_W) {1'b0}}, unx_code_reg};
@@ -107,7 +131,7 @@ module bw_formal_arb #(
   bw_eng_arb u_arb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .enable        (enable),
+      .enable        (enable_now),
       .s_rec_valid   (rec_valid_reg),
       .s_rec_ready   (s_rec_ready),
       .s_rec_data    (rec_data),
@@ -169,6 +193,21 @@ module bw_formal_arb #(
       assert (light_waited_reg <= LIGHT_WAIT_MAX);
       assert (light_turns_reg <= LIGHT_TURN_MAX);
     end
+  end
+
+  // Count the uncross grants that a waiting record op sees, as the engine checker does,
+  // saturating
+  reg [COUNT_W-1:0] record_waited_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !rec_valid_reg || s_rec_ready) record_waited_reg <= {COUNT_W{1'b0}};
+    else if (unx_valid_reg && s_unx_ready && !end_valid_reg && record_waited_reg != COUNT_TOP)
+      record_waited_reg <= record_waited_reg + 1'b1;
+  end
+
+  // Keep the record wait bound where notices follow takes
+  always @(*) begin
+    if (rst_n && !first_reg && (TAKEN_NOTICE != 0)) assert (record_waited_reg <= RECORD_WAIT_MAX);
   end
 
   // Reach both rules and a light op owed its turn under a flagged end
