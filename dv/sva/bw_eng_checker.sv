@@ -210,7 +210,10 @@ module bw_eng_checker #(
       s_end_valid && s_unx_valid && s_unx_ready |-> s_unx_light);
 
   // A waiting record op sees at most seven uncross grants, leaving out a light op
-  // granted ahead of a waiting UNCROSS op, and a waiting light op at most 31 record grants
+  // granted ahead of a waiting UNCROSS op, and a waiting light op at most 31 record grants.
+  // The record bound holds because an UNCROSS op's notice comes only after the order store
+  // has taken it (a_notice_after_take below), so the grant in which the order store takes
+  // the last of a run of UNCROSS ops falls inside the uncross hold and goes to the record op.
   localparam integer RECORD_WAIT_MAX = 7;
   localparam integer LIGHT_WAIT_MAX = 31;
   integer record_waited;
@@ -287,6 +290,19 @@ module bw_eng_checker #(
 
   a_notice_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) uncross_notice |-> uncross_inside != 0);
+
+  // Notice only an UNCROSS op that the order store has taken from the arbiter
+  integer uncross_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) uncross_taken <= 0;
+    else
+      uncross_taken <= uncross_taken + int'(store_take && (store_take_code == `BW_OP_UNCROSS)) -
+          int'(uncross_notice);
+  end
+
+  a_notice_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) uncross_notice |-> uncross_taken != 0);
 
   a_hold_records :
   assert property (@(posedge clk) disable iff (!rst_n)
