@@ -322,7 +322,14 @@ in all. Inside the window described below one more record op can go first, after
 seven uncross grants. A light op granted while an
 ``UNCROSS`` op waits is not counted against the record op, because it is taken from the
 ``UNCROSS`` ops' share, which record ops wait for in any case. The book engine checker
-asserts these bounds. The arbiter holds the granted
+asserts these bounds. The record op's bound of seven rests on the engine around the
+arbiter: the arbiter stays enabled once the tables are cleared, and the commit notice of
+an ``UNCROSS`` op comes only after the order store has taken the op from the arbiter's
+register. The grant in the cycle that the order store takes the last of a run of
+``UNCROSS`` ops therefore falls inside the window described below and goes to the record
+op. Were a notice to come while its op still waited in the register, 31 ``UNCROSS`` ops in
+a row after seven uncross grants would make a waiting light op owed its turn when the
+window closed, and it would be granted ahead of the record op as the eighth. The arbiter holds the granted
 op in a register, which the order store takes one cycle after the grant at the
 earliest, and grants again in the cycle that the register empties.
 
