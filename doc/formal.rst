@@ -2,10 +2,11 @@
 Formal proofs
 =============
 
-Six harnesses carry proofs at small sizes: the order store's handle free list
+Seven harnesses carry proofs at small sizes: the order store's handle free list
 (``bw_ost_free``), the order-ID table (``bw_oid``), allocation (``bw_alc``), the
 order store with its tables in the book engine (``bw_eng``), the occupancy bitmap
-(``bw_bmp``) and the engine op arbiter (``bw_eng_arb``). Each
+(``bw_bmp``), the engine op arbiter (``bw_eng_arb``) and the level table's port
+(``bw_lvl``). Each
 proof has a harness in ``formal/<name>/`` that instantiates the unit, drives its
 inputs from free variables, and turns the free variables into legal stimulus itself,
 so a requester rule is enforced by gating and not by an assumption on the inputs.
@@ -19,13 +20,15 @@ side. ``make formal`` fails when any job does not end in PASS, so an undecided o
 bounded-out job counts as a failure. A job listed in the known issues and in
 ``dv/known_failures.txt`` is reported as a known failure instead and does not stop
 the target, and a listed job that passes fails it. No job is listed. The results
-and times in the table below are those of ``make -j3 formal`` on the RTL of
-revision ``976d8d9`` (release 1.4), on a machine shared with other work. The 27
-jobs then in the tree passed in 41 minutes, and the two arbiter jobs, added on the
-same RTL, passed afterwards (``make formal-bw_formal_arb
-formal-bw_formal_arb_reach``). Each time is the process time of one job, front end
-included. Together the 29 jobs take 93 minutes of processor time, which is more than
-the CI's half hour for all its steps allows (Known issues, Formal run time). The
+and times in the table below are those of the RTL of revision ``5eff7fb`` (release
+1.4 with the level port change), on a machine shared with other work. The 29 jobs
+of release 1.4 passed, 4 of them under ``make -j3 formal``, which was then stopped,
+and the other 25 under ``make -j2 -k`` of those jobs, in 48 minutes. The two arbiter
+jobs then ran again with the harness's new parameter, beside the three jobs added
+after them (``bw_formal_arb_record``, ``bw_formal_lvl`` and ``bw_formal_lvl_reach``),
+and all five passed. Each time is the process time of one job, front end included.
+Together the 32 jobs take 94 minutes of processor time, which is more than the CI's
+half hour for all its steps allows (Known issues, Formal run time). The
 allocation bound holds for an allocation that no other uncross interrupts: each
 uncross that starts during it
 pauses its walker ops until that uncross's auction op is queued. The allocation
@@ -53,7 +56,7 @@ Proofs
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from reset
      - BMC
      - 22 cycles
-     - 1.5
+     - 1.4
      - PASS
    * - ``bw_formal_oid_table``
      - ``bw_oid``, ``OID_BUCKETS`` = 2, any ops from any idle table
@@ -65,19 +68,19 @@ Proofs
      - ``bw_oid``, one insert from any idle table
      - BMC
      - 17 cycles, chains of up to two evictions
-     - 2.2
+     - 2.4
      - PASS
    * - ``bw_formal_oid_lookup``
      - ``bw_oid``, one lookup from any idle table
      - BMC
      - 6 cycles, to the end of the op
-     - 0.3
+     - 0.4
      - PASS
    * - ``bw_formal_oid_delete``
      - ``bw_oid``, one delete from any idle table
      - BMC
      - 4 cycles, to the end of the op
-     - 0.4
+     - 0.3
      - PASS
    * - ``bw_formal_oid_insert``
      - ``bw_oid``, one insert or release from any idle table
@@ -95,7 +98,7 @@ Proofs
      - ``bw_alc``, one regular order per side, no IO order
      - BMC
      - 28 cycles, which covers the allocation and a short export
-     - 0.9
+     - 1.2
      - PASS
    * - ``bw_formal_alc_io``
      - ``bw_alc``, one regular and one IO order per side
@@ -107,33 +110,33 @@ Proofs
      - ``bw_alc``, two regular orders per side, no IO order
      - BMC
      - 22 cycles
-     - 2.2
+     - 2.0
      - PASS
    * - ``bw_formal_bmp``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, buy walker, scan and
        summary reads from reset
      - BMC
      - 18 cycles
-     - 18.1
+     - 17.9
      - PASS
    * - ``bw_formal_bmp_two``
      - ``bw_bmp``, 2 instruments, 4 rows of 4 ticks, changes, both walkers and summary
        reads from reset
      - BMC
      - 14 cycles
-     - 10.3
+     - 10.0
      - PASS
    * - ``bw_formal_bmp_reach``
      - ``bw_bmp``, as ``bw_formal_bmp``, covers only
      - BMC cover
      - 16 cycles
-     - 2.2
+     - 1.6
      - PASS
    * - ``bw_formal_ost``
      - ``bw_eng``, 4 handles, any ops from reset
      - BMC
      - 16 cycles
-     - 4.3
+     - 4.6
      - PASS
    * - ``bw_formal_ost_reset``
      - ``bw_eng``, 4 handles, from reset to the first quiet book
@@ -145,67 +148,67 @@ Proofs
      - ``bw_eng``, one cycle from any quiet engine
      - BMC
      - 3 cycles
-     - 0.6
+     - 0.7
      - PASS
    * - ``bw_formal_ost_add``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 15 cycles, to the end of the op
-     - 3.3
+     - 2.8
      - PASS
    * - ``bw_formal_ost_cancel``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 16 cycles, to the end of the op
-     - 7.0
+     - 5.8
      - PASS
    * - ``bw_formal_ost_modify_keep``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 17 cycles, to the end of the op
-     - 4.0
+     - 3.6
      - PASS
    * - ``bw_formal_ost_modify_move``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 18 cycles, to the end of the op
-     - 11.0
+     - 10.4
      - PASS
    * - ``bw_formal_ost_fill_full``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 4.5
+     - 4.9
      - PASS
    * - ``bw_formal_ost_fill_part``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 3.5
+     - 4.1
      - PASS
    * - ``bw_formal_ost_export``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 4.0
+     - 3.8
      - PASS
    * - ``bw_formal_ost_purge``
      - ``bw_eng``, 4 handles, one op from any quiet book
      - BMC
      - 13 cycles, to the end of the op
-     - 4.4
+     - 4.1
      - PASS
    * - ``bw_formal_ost_book_record``
      - the reference book alone, one add, cancel or modify from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 2.7
+     - 2.4
      - PASS
    * - ``bw_formal_ost_book_run``
      - the reference book alone, one fill, purge or export from any book in shape
      - BMC
      - 2 cycles, to the end of the commit
-     - 0.6
+     - 0.5
      - PASS
 
    * - ``bw_formal_arb``
@@ -219,6 +222,25 @@ Proofs
      - BMC cover
      - 36 cycles
      - 0.1
+     - PASS
+   * - ``bw_formal_arb_record``
+     - ``bw_eng_arb``, as ``bw_formal_arb``, with notices only for taken ``UNCROSS``
+       ops and the enable held once set
+     - PDR
+     - unbounded
+     - 3.7
+     - PASS
+   * - ``bw_formal_lvl``
+     - ``bw_lvl``, ``LVL_BUCKETS`` = 2, free requesters and engine flags from reset
+     - PDR
+     - unbounded
+     - under 0.1
+     - PASS
+   * - ``bw_formal_lvl_reach``
+     - ``bw_lvl``, as ``bw_formal_lvl``, covers only
+     - BMC cover
+     - 8 cycles
+     - under 0.1
      - PASS
 
 Steps of an induction
@@ -705,15 +727,69 @@ of a waiting light op at cycle 2, and a light op owed its turn granted beside a
 waiting record op under a flagged end at cycle 33.
 
 The engine checker's bound of seven uncross grants for a waiting record op
-(``a_record_wait_bound``) is not among the proved properties. A copy of the job that
-asserts it fails at cycle 52 with the flag tied low, so the bound does not follow from
-the arbiter alone: after seven uncross grants in an uncross hold, 31 UNCROSS ops of
-the phase unit in a row make a waiting light op owed its turn, and it is granted ahead
-of the record op as the eighth. Whether the phase unit can send such a run of UNCROSS
-ops was not checked, and no simulation has failed the assertion. The order store
+(``a_record_wait_bound``) does not follow from the arbiter alone. With free notices a
+bounded check of the harness that asserts it fails at cycle 42: after seven uncross
+grants, 31 UNCROSS ops of the phase unit in a row make a waiting light op owed its
+turn, a notice closes the uncross hold while the last of them still waits in the
+arbiter's register, and the light op is then granted ahead of the record op as the
+eighth. The same check fails at cycle 43 when only the enable is free. In the engine
+the enable is the tables' ready, which stays high once set, and an UNCROSS op's
+notice comes after the order store has taken the op, so the grant in the cycle of
+that take falls inside the hold and goes to the record op. The harness's parameter
+``TAKEN_NOTICE`` models both: it counts the UNCROSS ops that the order store has
+taken, sends a notice only for one of them, and holds the enable once it has risen.
+``bw_formal_arb_record`` sets it and proves the bound, beside the properties above,
+with property-directed reachability. The engine checker asserts the condition
+(``a_notice_after_take``). Phase control can send such a run when the ends of many
+instruments come in one cycle, one ``UNCROSS`` op every second cycle at most, because
+its lane loads the next op in the cycle after the last one left. Whether the order
+store then takes them so that no grant falls between them was not checked, because
+the proof does not need it. The order store
 proof harnesses tie both new inputs low, because they send no UNCROSS op and have no
 phase unit, and the flag only reorders grants, never changes what an op does to the
 book.
+
+Level table port
+----------------
+
+The harness (``bw_formal_lvl``) instantiates ``bw_lvl`` with two buckets, so that its
+clearing after reset takes two cycles. The engine, the scan and both walkers raise
+requests from free variables and hold each until it is granted. A walker's rank (its
+``walk_*_req_low`` flag) is free in every cycle, because it follows the heads that the
+walker holds, and the scan's rank is kept with its request. The engine's wanted and
+urgent flags are registers, set as the order store sets them: wanted in the cycle after
+a refused request or when a free variable says a request may come, and urgent only
+beside wanted, when a second free variable says a record op runs. The table's data
+paths drive nothing that the properties read, so the proof front end removes them.
+The proof states that:
+
+* a scan of the high rank is granted alone, and a scan of the low rank only while no
+  other request is valid;
+* no walker is granted while the engine is urgent, no engine request is granted
+  while a walker short of heads asks and the engine is not urgent, no walker with
+  heads in hand is granted while the engine is wanted, and the engine is not granted
+  beside a waiting walker while it is not wanted;
+* at most one access is granted in a cycle, and none before the table is cleared;
+* the table is idle while a request waits only in a cycle in which the engine is
+  wanted and makes no request;
+* a walker short of heads that is not granted, outside a scan and an urgent engine
+  request, waits for the other walker of its rank, which is granted, and is granted
+  in the next such cycle;
+* an urgent engine request is granted outside a scan, and an engine request refused
+  while no walker short of heads asks is granted in the next such cycle.
+
+These are the assertions of the level table checker in ``dv/sva`` (``a_scan_priority``
+to ``a_engine_bound``), which run in the ``bw_lvl`` unit test and in every top-level
+run, and the checker's rules for the flags themselves (``a_urgent_wanted`` and
+``a_wanted_after_refusal``) are how the harness makes them. The job uses
+property-directed reachability, so the result holds for every trace.
+``bw_formal_lvl_reach`` reaches each grant that a rank decides and each bound at its
+limit (an urgent engine ahead of two walkers short of heads, a wanted engine ahead of
+two walkers with heads in hand, a walker with heads in hand ahead of an engine that
+is not wanted, each walker granted after waiting one cycle, the engine granted after
+waiting one cycle, and the idle cycle after a wanted flag) within 5 cycles. A walker
+with heads in hand has no bound of its own, because the engine's wanted flag can keep
+it waiting, and the walker's rank rises once it runs short of heads.
 
 Planted faults
 ==============
@@ -723,13 +799,16 @@ book, that must make it fail. The faults are deliberate test bugs, never a switc
 the design. Those of the order store, free-list and allocation jobs are listed in
 ``formal/ost/faults.tsv``, those of the order-ID jobs in
 ``formal/oid/faults.tsv``, those of the bitmap jobs in ``formal/bmp/faults.tsv``
-(``make formal-faults-bmp``) and those of the arbiter job in ``formal/arb/faults.tsv``
-(``make formal-faults-arb``). ``make formal-faults`` applies each one to its own copy
+(``make formal-faults-bmp``), those of the arbiter jobs in ``formal/arb/faults.tsv``
+(``make formal-faults-arb``) and those of the level table job in
+``formal/lvl/faults.tsv`` (``make formal-faults-lvl``). ``make formal-faults`` applies each one to its own copy
 of the sources, runs the job's own script there and fails unless the job ends in
 FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An error
 or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
 a time, and every fault made its job fail. The faults were not run on release 1.2,
 the bitmap faults were run on release 1.3, and the arbiter faults on release 1.4.
+The arbiter and level table faults were run again on revision ``5eff7fb``, and each
+made its job fail.
 The times are process times, the cycle is the first at which the job fails, and the
 properties are those that fail there. The
 queue proof from reset writes no trace of a failure, because the proof tool's replay
@@ -750,6 +829,20 @@ assertion was read from the check's output and the model.
    * - ``bw_formal_arb``
      - A light burst that is open when an end is flagged passes a waiting record op
      - FAIL at cycle 3, the owed turn, under 0.1 minutes
+   * - ``bw_formal_arb_record``
+     - A record op that waits in an uncross hold never gets its grant after seven
+       uncross grants
+     - FAIL at cycle 13, the record wait bound, under 0.1 minutes
+   * - ``bw_formal_lvl``
+     - A buy walker goes ahead of an urgent engine request
+     - FAIL at cycle 5, under 0.1 minutes
+   * - ``bw_formal_lvl``
+     - A buy walker with heads in hand goes ahead of a wanted engine request
+     - FAIL at cycle 5, under 0.1 minutes
+   * - ``bw_formal_lvl``
+     - A buy walker short of heads waits for its turn behind a sell walker with heads
+       in hand
+     - FAIL at cycle 5, under 0.1 minutes
    * - ``bw_formal_bmp``
      - The row read ahead misses the engine's changes
      - FAIL at cycle 10, 1.3 minutes
