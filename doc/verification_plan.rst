@@ -1681,7 +1681,8 @@ the records the model takes are seen too. Where only a test knows the condition,
 test counts the point itself, and its row names that test. The bitmap unit's points
 are counted inside the design by a bound tap (``dv/top/tb_bitmap_cover_tap.sv``),
 which watches the unit and its two walkers and changes nothing. The engine arbiter's
-points are counted the same way (``dv/top/tb_arbiter_cover_tap.sv``). A row read ahead
+points are counted the same way (``dv/top/tb_arbiter_cover_tap.sv``), and so are the
+level port's (``dv/top/tb_level_cover_tap.sv``). A row read ahead
 that a walker leaves unused because the summary no longer names it is not a cover
 point. It needs a change in the walker's own instrument and plane ahead of the
 search, and none of the export, allocation and random runs made one.
@@ -1689,7 +1690,7 @@ search, and none of the export, allocation and random runs made one.
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 292 in all. The target fails when a listed point has no hit, when a run counts
+names, 295 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1706,6 +1707,9 @@ is reached in full, 283 of 283 points, by the same report (``cover_report.py``) 
 on that run's logs. The CI run of revision ``e14a406`` (release 1.3) reached all 289
 points over 145 runs. The three points of the flagged end were listed in release
 1.4, and their hits are those of ``ends_export`` on the RTL of revision ``976d8d9``.
+The three points of the level port were listed with the level port change, which
+brings the list to 295 points, and their hits are those of ``ends_export`` and
+``export_shapes`` on the RTL of revision ``5eff7fb``, added up by the same report.
 A row of more than twelve points gives their number and range.
 
 .. list-table::
@@ -1924,7 +1928,17 @@ A row of more than twelve points gives their number and range.
        ``flagged_end_light_held`` 4 (counted by ``make top-ends_export-layout-1``).
        With the three layout-size runs of ``ends_feed`` and ``ends_wide`` at the
        layout size, which are known failures whose tallies count, the totals are 410,
-       4 and 7
+       4 and 7. On revision ``5eff7fb`` the same run counts 4, 4 and 1
+   * - Grants between the engine and the walkers at the level table, and the read
+       ahead of a waiting side
+     - A walker with heads in hand granted while the engine asks without its wanted
+       flag; the engine granted by its wanted flag while a walker asks; a read-ahead
+       entry aimed by the waiting sell walker's first level
+     - ``ends_export``, ``export_shapes``
+     - ``level_low_walker_first`` 3, ``level_engine_wanted_first`` 9,684 (2,269 and
+       7,415), ``level_ahead_hint`` 12 (counted by ``make
+       top-ends_export-layout-1`` and ``top-export_shapes-layout-1`` on revision
+       ``5eff7fb``; the second is a known failure whose tallies count)
 
 The coverage step also counts the cover points of the full-size lines of the run
 list. Those lines are runs of the test step (``make test``), which ``make coverage``
@@ -2191,7 +2205,7 @@ so its number is never reused, and a row of the same kind is drawn from the same
 in its place. ``MUTANT_JOBS`` sets how many mutants run side by side, and
 ``MUTANT_ROWS`` (``MUTANT_ROWS="M88 M89"``) runs only the rows it names.
 
-The table holds 86 rows, 43 in control logic and 43 in data. Release 1.1 added M42
+The table holds 92 rows, 46 in control logic and 46 in data. Release 1.1 added M42
 to M79 for the logic of the auction kinds, each drawn from the unit it changed and
 killed by that unit's test when it was added (M76 is proved equivalent by its head
 stage miter job), and the rows of units drawn on separate branches were renumbered
@@ -2243,6 +2257,19 @@ come out as before. Run again on the table before the draw, the two draws give M
 M91 line for line. The same release moved the lines of M78, M79 and M86, and the
 table follows them.
 
+M92 to M98 were drawn for the level port of release 1.4 in four draws, each kept to
+the lines changed since revision ``976d8d9`` and admitting wires declared with their
+logic (``MUTANT_SINCE=976d8d9 MUTANT_WIRES=1``): a control and a data row each from
+the level table (M92 and M93, ``bw_lvl``), from allocation (M94 and M95, the
+allocation walker) and from the order store (M96 in ``bw_ost_cache`` and M97 in
+``bw_ost_ahead``), and then one control row of allocation (M98, ``bw_alc``) with
+``MUTANT_KINDS=control`` in the place of M02. M02 left the table because the walker's
+level request line that it held now also holds the lookup window. The same change
+moved the lines of 18 rows (M04, M07, M22, M25, M27, M33, M35, M38, M40, M53, M57,
+M72, M73, M75, M77, M80, M81 and M82), and the table follows them. M07 and M27 now
+find their text on two lines each, and M33 on three, and each keeps the reset line
+that it was drawn on, which is also the nearest.
+
 The rows added since release 1.1 were first run one by one with
 ``dv/mutants/run_mutants.sh`` on a table of those rows, where M82 and M87 survived
 their tests. M87 then got its miter job. In the CI run of the release 1.2 revision
@@ -2261,8 +2288,38 @@ passed on a clean copy, and all seven mutants were killed. M90 and M91 set the r
 value of the flag and of the record op hint, and the phase control checker's
 ``a_end_waiting_cause`` and ``a_record_next_token`` fail in the first cycle after
 reset. M89 holds every uncross op while an end is flagged, and the engine test's
-``arbiter_end_waiting`` case then sees no light grant under the flag. The rest of the
-table was not run on release 1.4.
+``arbiter_end_waiting`` case then sees no light grant under the flag.
+
+On the RTL of revision ``5eff7fb`` (release 1.4 with the level port change), the 25
+rows that the change added or moved (M04, M07, M22, M25, M27, M33, M35, M38, M40, M53,
+M57, M72, M73, M75, M77, M80, M81, M82 and M92 to M98) were run with
+``MUTANT_ROWS`` and ``MUTANT_JOBS=1`` in 11 minutes. The four named tests
+(``test-unit-bw_alc``, ``test-unit-bw_eng``, ``test-unit-bw_lvl`` and
+``top-export_outcomes-layout-1``) passed on a clean copy, 20 mutants were killed, M27
+and M82 are waived, and M95, M96 and M97 survived:
+
+* M96 sets the order store's level port flag (``port_wanted_reg``) at reset, and M97
+  raises the flag when no read ahead is left to send instead of when one is. The flag
+  only ranks the engine at the level table, so neither changes a result. The engine
+  checker now asserts the flag's causes: it must rise in the cycle after a refused
+  level request, queued or pending level work, a read ahead aimed or still to send, or
+  a record op's order read (``a_level_wanted_announced``), and only then
+  (``a_level_wanted_cause``), and the urgent flag only beside such a cause while a
+  record op runs. Run again with ``MUTANT_ROWS="M96 M97"``, both are killed by
+  ``a_level_wanted_cause``. A copy of the RTL that leaves the read aheads still to send
+  out of the flag passes ``test-unit-bw_eng`` and fails ``a_level_wanted_announced`` in
+  ``top-alloc_shapes-layout-1``.
+* M95 sets the allocation walker's ``lookup_open_reg`` at reset. Both copies load the
+  register in every cycle after reset but a job start, and it is read only in the
+  level request and its fire. The job ``M95.sby`` proves on the mutated walker from
+  reset that its level request stays low until that first load, so every other
+  register and output of the two copies stays equal. Property-directed reachability
+  proves it in a second, and a copy of the job that never ends that watch fails at
+  step 9. Run again with ``MUTANT_ROWS=M95``, it is reported equivalent. A miter of
+  both copies at full widths had proved 24 of its 30 outputs when its 20 minutes ran
+  out, and one at the allocation proof's narrowed widths stalled as well.
+
+So none of the 25 survives. The rest of the table was not run on this revision.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
