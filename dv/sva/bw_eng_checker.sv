@@ -20,6 +20,7 @@ module bw_eng_checker #(
     input wire [`BW_OPCODE_W-1:0] s_end_code,
     input wire                    end_waiting,
     input wire                    record_next,
+    input wire                    arb_grant_ok,
     input wire                    store_take,
     input wire [`BW_OPCODE_W-1:0] store_take_code,
     input wire [ `BW_INSTR_W-1:0] store_take_instr,
@@ -365,6 +366,22 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       end_waiting && record_next && s_unx_valid && s_unx_light |-> !s_unx_ready);
 
+  // A flagged end leaves at most three free grant slots in a row empty while a light op
+  // waits and phase control pushes no record op
+  localparam integer SLOTS_LEFT_MAX = 3;
+  integer slots_left;
+  wire slot_left = arb_grant_ok && s_unx_valid && s_unx_light && !s_unx_ready &&
+      !(s_rec_valid && s_rec_ready) && !(s_end_valid && s_end_ready) && !(end_waiting && record_next);
+
+  always @(posedge clk) begin
+    if (!rst_n || !slot_left) slots_left <= 0;
+    else slots_left <= slots_left + 1;
+  end
+
+  a_waiting_end_slots_left :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_left <= SLOTS_LEFT_MAX)
+  else $error("%0d free grant slots in a row left empty for a flagged end", slots_left);
+
   c_record_ahead_for_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       end_waiting && !uncross_hold && s_rec_valid && s_rec_ready && s_unx_valid && s_unx_light);
@@ -657,6 +674,7 @@ bind bw_eng bw_eng_checker #(
     .s_end_code        (s_uncross_data[`BW_OP_CODE]),
     .end_waiting       (end_waiting),
     .record_next       (record_next),
+    .arb_grant_ok      (u_arb.grant_ok),
     .store_take        (op_valid && op_ready),
     .store_take_code   (op_data[`BW_OP_CODE]),
     .store_take_instr  (op_data[`BW_OP_INSTR]),

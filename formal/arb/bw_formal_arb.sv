@@ -171,12 +171,30 @@ module bw_formal_arb #(
     end
   end
 
+  // Count free slots in a row that a flagged end leaves empty while a light op waits and
+  // phase control pushes no record op
+  localparam integer LEFT_MAX = 3;
+  reg [2:0] left_reg;
+  wire slot_left = enable && (!m_op_valid || op_ready) && unx_valid_reg && unx_light &&
+      !s_unx_ready && !rec_fire && !end_fire && !(end_waiting && record_next);
+
+  always @(posedge clk) begin
+    if (!rst_n || !slot_left) left_reg <= 3'd0;
+    else if (left_reg != 3'd7) left_reg <= left_reg + 1'b1;
+  end
+
+  // Never leave more than three free slots in a row empty for a flagged end
+  always @(*) begin
+    if (rst_n && !first_reg) assert (left_reg <= LEFT_MAX);
+  end
+
   // Reach both rules and a light op owed its turn under a flagged end
   always @(*) begin
     if (rst_n && !first_reg) begin
       cover (light_held_now && rec_valid_reg);
       cover (record_for_end);
       cover (light_for_end);
+      cover (left_reg == LEFT_MAX);
     end
   end
 

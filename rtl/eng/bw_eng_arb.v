@@ -36,6 +36,8 @@ module bw_eng_arb (
   localparam integer BURST_W = 3;
   localparam [BURST_W-1:0] BURST_MORE = 3'd7;
   localparam integer INSIDE_W = 4;
+  localparam integer HELD_W = 2;
+  localparam [HELD_W-1:0] HELD_MAX = 2'd3;
 
   // Uncross grants in a row while a record op waits. A light op owed its turn ahead
   // of a waiting lane UNCROSS op is not counted, because that grant comes out of the
@@ -54,6 +56,9 @@ module bw_eng_arb (
   // notices in the message queue behind a message that egress holds. The count has
   // one bit of margin over that.
   reg  [    INSIDE_W-1:0] inside_reg;
+
+  // Free grant slots since the last record grant while an end waits
+  reg  [      HELD_W-1:0] held_reg;
 
   // Granted op, held until the engine takes it. The register keeps the grant
   // select and its fan-out over the op word off the path into the op queue.
@@ -100,12 +105,19 @@ module bw_eng_arb (
   wire                    rec_turn = !s_end_valid && s_rec_valid && rec_open && rec_wins;
   wire                    light_held = end_waiting && record_next && unx_light;
   wire                    unx_turn = !end_turn && !rec_turn && s_unx_valid && !light_held;
+
+  // While an end waits, leave the first three free slots after a record grant empty rather
+  // than fill the output register with a light op, because the end's UNCROSS op can leave
+  // the lane in the next cycle and would then wait for the order store to take that light
+  // op. A light op owed its turn is never held.
+  wire                    end_hold = end_waiting && !hold && unx_light && !light_owed && (held_reg != HELD_MAX);
+  wire                    unx_pass = unx_turn && !end_hold;
   wire                    ops_idle = !s_rec_valid && !s_unx_valid && !s_end_valid;
   wire                    ind_turn = s_ind_valid && ops_idle && !hold;
   wire                    grant_ok = enable && slot_free;
   wire                    end_fire = grant_ok && end_turn;
   wire                    rec_fire = grant_ok && rec_turn;
-  wire                    unx_fire = grant_ok && unx_turn;
+  wire                    unx_fire = grant_ok && unx_pass;
   wire                    ind_fire = grant_ok && ind_turn;
 
   always @(posedge clk) begin
@@ -135,6 +147,17 @@ module bw_eng_arb (
     if (!rst_n) inside_reg <= {INSIDE_W{1'b0}};
     else if (uncross_grant && !uncross_notice) inside_reg <= inside_reg + 1'b1;
     else if (uncross_notice && !uncross_grant) inside_reg <= inside_reg - 1'b1;
+  end
+
+  // Count free grant slots since the last record grant while an end waits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {HELD_W{1'b0}};
+    end else if (rec_fire || !end_waiting) begin
+      held_reg <= {HELD_W{1'b0}};
+    end else if (grant_ok && (held_reg != HELD_MAX)) begin
+      held_reg <= held_reg + 1'b1;
+    end
   end
 
   // Open, count down and end light bursts
@@ -168,7 +191,7 @@ module bw_eng_arb (
 
   assign s_end_ready = grant_ok && end_turn;
   assign s_rec_ready = grant_ok && rec_turn;
-  assign s_unx_ready = grant_ok && unx_turn;
+  assign s_unx_ready = grant_ok && unx_pass;
   assign s_ind_ready = grant_ok && ind_turn;
   assign m_op_valid  = op_valid_reg;
   assign m_op_data   = op_data_reg;
