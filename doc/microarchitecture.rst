@@ -311,7 +311,14 @@ FIFO. While the flag is set the arbiter grants no light op in such a cycle, so t
 record op does not find the op register holding a light op that the order store cannot
 take yet. A light op owed its turn is held the same way, but no record op goes ahead of
 it meanwhile, and the hold lasts only until the op FIFO holds three ops, at which phase
-control stops taking tokens. Outside a burst a waiting light
+control stops taking tokens. While ``end_waiting`` is set and no uncross is decided, the
+arbiter also leaves the first three free grants after each record grant empty rather
+than give them to a light op that is not owed its turn. The end's ``UNCROSS`` op can
+leave its lane in the next cycle, and it would otherwise wait while the op register
+holds a light op that the order store takes only after it has read that op's level
+again. The count starts again only at the next record grant, so while no record op
+comes, a waiting end costs a light op three free grants at most. The book engine checker
+and the arbiter proof assert that bound. Outside a burst a waiting light
 op gets at least one grant in every 32 in which both wait. The reason is under Port
 budget. A light op that has waited for 31 record or ``UNCROSS`` grants is owed its turn.
 It then lets one ``UNCROSS`` op pass, so that the lane never waits for a whole order store op, and takes the next grant. A record op that
