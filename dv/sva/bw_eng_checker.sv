@@ -382,6 +382,13 @@ module bw_eng_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) slots_left <= SLOTS_LEFT_MAX)
   else $error("%0d free grant slots in a row left empty for a flagged end", slots_left);
 
+  // A free grant slot is never left empty while a record op waits for a flagged end,
+  // unless the record op hint holds a light op that is owed its turn
+  a_waiting_end_record_not_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_waiting && !uncross_hold && !record_next && s_rec_valid && arb_grant_ok |->
+      s_rec_ready || (s_end_valid && s_end_ready) || (s_unx_valid && s_unx_ready));
+
   c_record_ahead_for_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       end_waiting && !uncross_hold && s_rec_valid && s_rec_ready && s_unx_valid && s_unx_light);

@@ -188,6 +188,15 @@ module bw_formal_arb #(
     if (rst_n && !first_reg) assert (left_reg <= LEFT_MAX);
   end
 
+  // Never leave a free slot empty while a record op waits for a flagged end, unless the
+  // record op hint holds a light op that is owed its turn
+  wire record_left = end_waiting && !hold && !record_next && rec_valid_reg && enable &&
+      (!m_op_valid || op_ready) && !rec_fire && !end_fire && !s_unx_ready;
+
+  always @(*) begin
+    if (rst_n && !first_reg) assert (!record_left);
+  end
+
   // Reach both rules and a light op owed its turn under a flagged end
   always @(*) begin
     if (rst_n && !first_reg) begin
