@@ -26,8 +26,13 @@ of release 1.4 passed, 4 of them under ``make -j3 formal``, which was then stopp
 and the other 25 under ``make -j2 -k`` of those jobs, in 48 minutes. The two arbiter
 jobs then ran again with the harness's new parameter, beside the three jobs added
 after them (``bw_formal_arb_record``, ``bw_formal_lvl`` and ``bw_formal_lvl_reach``),
-and all five passed. Each time is the process time of one job, front end included.
-Together the 32 jobs take 94 minutes of processor time, which is more than the CI's
+and all five passed. The arbiter's free-slot change of revision ``a6a882c`` then
+came in, and the three arbiter jobs passed again on it (``make -j2 -k
+formal-bw_formal_arb formal-bw_formal_arb_reach formal-bw_formal_arb_record``) with
+the times in the table. The other jobs were not run again on that revision, whose RTL
+differs from ``5eff7fb`` only in the arbiter. Each time is the process time of one
+job, front end included.
+Together the 32 jobs take 95 minutes of processor time, which is more than the CI's
 half hour for all its steps allows (Known issues, Formal run time). The
 allocation bound holds for an allocation that no other uncross interrupts: each
 uncross that starts during it
@@ -228,7 +233,7 @@ Proofs
        ops and the enable held once set
      - PDR
      - unbounded
-     - 3.7
+     - 4.8
      - PASS
    * - ``bw_formal_lvl``
      - ``bw_lvl``, ``LVL_BUCKETS`` = 2, free requesters and engine flags from reset
@@ -715,11 +720,15 @@ count within its four bits. The proof states that:
   beside a waiting record op has seen at least 31 record and UNCROSS grants while it
   waited;
 * a waiting light op sees at most 31 record grants, and at most 33 record and
-  UNCROSS grants.
+  UNCROSS grants;
+* a flagged end leaves at most three free grant slots in a row empty while a light op
+  waits and the record op hint is clear, and never one while a record op waits for
+  the flagged end outside an uncross hold with the hint clear.
 
 The concurrent forms of these properties are the assertions of the engine checker in
 ``dv/sva`` (``a_waiting_end_light_held``, ``a_waiting_end_records_first``,
-``a_light_wait_bound`` and ``a_light_turn_bound``), which run in the ``bw_eng`` unit
+``a_light_wait_bound``, ``a_light_turn_bound``, ``a_waiting_end_slots_left`` and
+``a_waiting_end_record_not_left``), which run in the ``bw_eng`` unit
 test and in every top-level run. The job uses property-directed reachability, so the
 result holds for every trace. ``bw_formal_arb_reach`` shows that the first two rules
 are reached: a light op held beside a waiting record op and a record op granted ahead
@@ -807,8 +816,8 @@ FAIL on an assertion (``FAULT_JOBS`` picks some jobs of the first table). An err
 or a time-out counts as a miss. Every fault was run on release 1.1, up to three at
 a time, and every fault made its job fail. The faults were not run on release 1.2,
 the bitmap faults were run on release 1.3, and the arbiter faults on release 1.4.
-The arbiter and level table faults were run again on revision ``5eff7fb``, and each
-made its job fail.
+The level table faults were run on revision ``5eff7fb`` and the four arbiter faults
+on revision ``a6a882c``, and each made its job fail.
 The times are process times, the cycle is the first at which the job fails, and the
 properties are those that fail there. The
 queue proof from reset writes no trace of a failure, because the proof tool's replay
@@ -829,10 +838,13 @@ assertion was read from the check's output and the model.
    * - ``bw_formal_arb``
      - A light burst that is open when an end is flagged passes a waiting record op
      - FAIL at cycle 3, the owed turn, under 0.1 minutes
+   * - ``bw_formal_arb``
+     - A reached end leaves free grant slots empty for a light op with no bound
+     - FAIL at cycle 6, the free-slot bound, under 0.1 minutes
    * - ``bw_formal_arb_record``
      - A record op that waits in an uncross hold never gets its grant after seven
        uncross grants
-     - FAIL at cycle 13, the record wait bound, under 0.1 minutes
+     - FAIL at cycle 12, the record wait bound, under 0.1 minutes
    * - ``bw_formal_lvl``
      - A buy walker goes ahead of an urgent engine request
      - FAIL at cycle 5, under 0.1 minutes

@@ -1690,7 +1690,7 @@ search, and none of the export, allocation and random runs made one.
 ``make coverage`` adds up the tallies of its top-level runs
 (``dv/coverage/cover_report.py``) against the list in
 ``dv/coverage/cover_points.txt``, which splits each row below into the points it
-names, 295 in all. The target fails when a listed point has no hit, when a run counts
+names, 296 in all. The target fails when a listed point has no hit, when a run counts
 a point the list does not name, and when a run's log holds no complete tally. The
 test named in each row is the one that guarantees the point.
 
@@ -1708,8 +1708,11 @@ on that run's logs. The CI run of revision ``e14a406`` (release 1.3) reached all
 points over 145 runs. The three points of the flagged end were listed in release
 1.4, and their hits are those of ``ends_export`` on the RTL of revision ``976d8d9``.
 The three points of the level port were listed with the level port change, which
-brings the list to 295 points, and their hits are those of ``ends_export`` and
+brought the list to 295 points, and their hits are those of ``ends_export`` and
 ``export_shapes`` on the RTL of revision ``5eff7fb``, added up by the same report.
+The arbiter's free-slot change of revision ``a6a882c`` added
+``flagged_end_slot_left``, a free grant slot left empty for a flagged end, which
+``ends_export`` reaches 24 times on that revision.
 A row of more than twelve points gives their number and range.
 
 .. list-table::
@@ -1922,13 +1925,15 @@ A row of more than twelve points gives their number and range.
      - A record op granted ahead of a waiting light op (export, purge, fence or
        done) while an end is flagged and no uncross is decided; a light burst still
        open in a cycle in which an end is flagged; a light op held in a cycle in which
-       a record op may come for a flagged end and no other op is granted
+       a record op may come for a flagged end and no other op is granted; a free grant
+       slot left empty for a flagged end while a light op waits
      - ``ends_export``
      - ``flagged_end_record_first`` 4, ``flagged_end_burst_closed`` 4,
        ``flagged_end_light_held`` 4 (counted by ``make top-ends_export-layout-1``).
        With the three layout-size runs of ``ends_feed`` and ``ends_wide`` at the
        layout size, which are known failures whose tallies count, the totals are 410,
-       4 and 7. On revision ``5eff7fb`` the same run counts 4, 4 and 1
+       4 and 7. On revisions ``5eff7fb`` and ``a6a882c`` the same run counts 4, 4 and 1, and
+       ``flagged_end_slot_left`` 24 on ``a6a882c``
    * - Grants between the engine and the walkers at the level table, and the read
        ahead of a waiting side
      - A walker with heads in hand granted while the engine asks without its wanted
@@ -2205,7 +2210,7 @@ so its number is never reused, and a row of the same kind is drawn from the same
 in its place. ``MUTANT_JOBS`` sets how many mutants run side by side, and
 ``MUTANT_ROWS`` (``MUTANT_ROWS="M88 M89"``) runs only the rows it names.
 
-The table holds 92 rows, 46 in control logic and 46 in data. Release 1.1 added M42
+The table holds 94 rows, 47 in control logic and 47 in data. Release 1.1 added M42
 to M79 for the logic of the auction kinds, each drawn from the unit it changed and
 killed by that unit's test when it was added (M76 is proved equivalent by its head
 stage miter job), and the rows of units drawn on separate branches were renumbered
@@ -2319,7 +2324,23 @@ and M82 are waived, and M95, M96 and M97 survived:
   both copies at full widths had proved 24 of its 30 outputs when its 20 minutes ran
   out, and one at the allocation proof's narrowed widths stalled as well.
 
-So none of the 25 survives. The rest of the table was not run on this revision.
+So none of the 25 survives.
+
+Revision ``a6a882c`` changed the engine arbiter again, to leave up to three free
+grant slots after a record grant empty while an end is flagged. It moved the lines of
+M86, M88 and M89, and the table follows them (M86 keeps the reset line of
+``burst_reg``, the nearer of the two that hold its text). M99 (control) and M100
+(data) were drawn from the arbiter's changed lines with ``MUTANT_SINCE=5eff7fb
+MUTANT_WIRES=1``. Run with ``MUTANT_ROWS="M86 M88 M89 M99 M100"``, the named test
+passed on a clean copy, four mutants were killed and M100 survived. M100 sets the
+arbiter's count of free slots (``held_reg``) at reset. The count is cleared in every
+cycle in which no end is flagged, and phase control's flag is a register that reset
+clears. The miter ``M100.sv`` (job ``M100.sby``) compares the arbiter with its mutated
+copy from reset, with the flag low in the first cycle after reset. It compares every
+ready and the output valid in every cycle and the output op while it is valid.
+Property-directed reachability proves it in 5 seconds, and the same job without that
+assumption fails at its first step. Run again with ``MUTANT_ROWS=M100``, it is
+reported equivalent. The rest of the table was not run on these revisions.
 
 M40 and M41 are planted by hand in the write data of two book RAMs, and each names a
 run in which only the book monitor can see it:
