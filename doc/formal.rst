@@ -1012,3 +1012,10 @@ mutated copy from reset and compares the order-ID request's reserve flag only wh
 a lookup is requested, because ``bw_oid`` reads the flag only in the compare stage
 of a lookup. PDR proves the miter in about 5 minutes, and the job fails at its third
 step on a copy that sets the flag on every lookup.
+
+M95 is a proof on the mutated copy alone. ``M95.sby`` shows from reset that the
+allocation walker's level request stays low until ``lookup_open_reg`` is first loaded,
+the only time the two copies differ, and PDR proves it in about a second. M100 is a
+miter job of the engine op arbiter that assumes the end flag low in the first cycle
+after reset, as phase control's reset leaves it. PDR proves it in about 5 s, and the
+job fails at its first step without the assumption.
