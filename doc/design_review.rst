@@ -24,7 +24,12 @@ worked cases through its plan and its RTL (the level read ahead for every walker
 a victim buffer per side and the held previous-link write) and added DR-56 to DR-60.
 Reviewers with no part in the bitmap walker's continued searches and its row read
 ahead worked cases through their RTL and the microarchitecture's bitmap section, and
-added DR-61 to DR-65.
+added DR-61 to DR-65. Traces of the export books and the ends that missed their
+figures on release 1.3 found DR-66 to DR-71. A reviewer with no part in the fix worked
+cases through the walkers' new windows, the level table's grant order and the
+arbiter's rule for a reached end after their first version, found no functional fault,
+and added DR-72 to DR-74. The last round of the fix and the proofs of the arbiter
+added DR-75 and DR-76.
 The covering column names the unit test case (``make test-unit-<unit>``), the top-level
 test (``make test-top``, listed in ``dv/top/tests.txt``) or the proof job (``make
 formal``) that exercises the fix.
@@ -684,3 +689,114 @@ formal``) that exercises the fix.
      - low
      - The section gives the continued searches' timing and the engine's rules.
      - none (document)
+   * - DR-66
+     - Regular then IO orders alone on the same 60 indices a side, exported with
+       egress ready: gaps of 4 and 3 cycles after messages 52 and 55, 2.016 cycles per
+       message. Each message costs the level table a walker lookup and an engine
+       removal, so the table has no spare cycle. The IO plane's first search starts
+       afresh and takes 7 cycles, the table idles for 3, and the walker then refills
+       its window with 10 lookups in a row while the order store's four queued
+       removals wait, so its commits stop.
+     - medium
+     - The walker's bitmap search keeps up to 8 levels found ahead of its lookups,
+       and a separate window of 8 heads queued or looked up gates the lookups. A walker
+       that holds 3 or more heads raises ``lvl_req_low`` and ranks below the engine at
+       the level table.
+     - top: ``export_shapes`` (the books of regular then IO orders, and the book with
+       market, through and outside queues ahead of them); proof: ``bw_formal_lvl``
+   * - DR-67
+     - Drawn export books of levels of one to four orders a few indices apart: 44 of
+       the 59 gaps of ``export_random`` come where the order store's write-back or
+       level read ahead is refused while a walker with 5 to 8 levels in hand takes the
+       table, and the next op waits 1 to 5 cycles for its level.
+     - medium
+     - As DR-66, the walker with heads in hand lets the engine go first.
+     - top: ``export_random``
+   * - DR-68
+     - An end of two orders whose cancel is stamped 3 ns below it, during another
+       instrument's export of 600 orders: the cancel reaches the op arbiter just after
+       it opened a burst of light ops and waits up to 7 export grants, so the result
+       comes 90 to 104 cycles after the end, against 89 to 90 on release 1.2, whose
+       slower export left the arbiter without export ops more often.
+     - medium
+     - Phase control flags an end whose time has come (``end_waiting``). While the
+       flag is set no light burst runs or opens, and no light op is granted in a
+       cycle in which phase control may push a record op (``record_next``).
+     - top: ``ends_export``; proof: ``bw_formal_arb``
+   * - DR-69
+     - At the start of an export both walkers fill their windows with 26 lookups in a
+       row while records stamped below another instrument's end are still in the
+       engine. Those records' level reads are refused for 26 cycles against 6 to 13 on
+       release 1.2, so the end behind them is decided 9 to 21 cycles later
+       (``budget_backlog``) and the worst wide end of ``tready_ends`` 10 cycles later.
+     - medium
+     - While an add, cancel or modify is in the sequencer and wants the level table,
+       the order store raises a registered urgent flag, and its accesses go ahead of
+       every walker. A record op's order read raises the flag a cycle early.
+     - top: ``ends_feed``, ``ends_wide``, ``budget_backlog``, ``tready_ends``
+   * - DR-70
+     - The first sell op after the buys of an export asks for its level read ahead
+       only when it is presented. The read waits behind up to four queued buy writes
+       and comes 2 cycles late, which leaves a gap at the turn between the sides.
+     - medium
+     - While the buys go first, allocation names the waiting sell walker's first
+       level of several orders, and the order store reads it ahead in a cycle with no
+       sell op presented.
+     - top: ``export_shapes``, ``export_random``; bound checker of ``bw_alc``
+   * - DR-71
+     - With a walker ranked below the engine, the walker's ready at the level table
+       depends on the order store's request logic, a combinational path through
+       three units into the walker's FIFO pop and counters.
+     - medium
+     - The order store tells the level table from a register that it wants the port
+       (``eng_req_wanted``), and the table ranks the engine by that flag. A flag
+       raised for a request that has gone costs one idle cycle.
+     - ``make pnr UNITS=bw_lvl``, ``make synth``; bound checker of ``bw_eng``
+   * - DR-72
+     - ``ends_export`` with the walker priority and the arbiter rule together: 92,
+       89, 92 and 90 cycles against release 1.2's 90, 90, 90 and 91, while the arbiter
+       rule alone gave 89, 89, 89 and 91. The cancel is acknowledged 57 cycles after
+       the end against 54.
+     - medium
+     - The record op's order read raises the order store's wanted and urgent flags a
+       cycle before its level read (DR-69).
+     - top: ``ends_export``
+   * - DR-73
+     - With the walker ranked low from 4 heads, books that met the rate on release 1.3
+       slow down: drawn books at 2.010 to 2.029 and levels of 1, 2, 1, 3, 1, 4, 1 and 5
+       orders in rotation at 2.019 against 2.005.
+     - medium
+     - The walker ranks low from 3 heads, which gave the fewest misses of the
+       thresholds tried. The books that still miss are listed in the known issues.
+     - top: ``export_random``, ``export_shapes``
+   * - DR-74
+     - The microarchitecture still gave the old grant order of the level table, the
+       storage units' rule that walkers rank above the engine, and one window of 8
+       levels for the export walker.
+     - low
+     - The sections give the grant order with the engine's flags and the walkers'
+       low flags, and the walker's two windows.
+     - none (document)
+   * - DR-75
+     - Behind a full-rate feed, an end 400 cycles after a 600-price book's budget, with
+       its cancel queued 136 cycles before it: its ``UNCROSS`` op leaves its lane a
+       cycle after the arbiter gave a free grant to an export op, and then waits about
+       4 cycles until the order store takes that op. A first version of the fix, which
+       left every free grant empty while an end waited, hung ``ends_feed`` and
+       ``ends_wide`` until the testbench watchdog fired, because an end can wait for
+       another instrument's export op.
+     - high
+     - While an end waits and no uncross is being decided, the arbiter leaves the
+       first three free grants after each record grant empty instead of giving them to
+       a light op that is not owed its turn, and no more.
+     - top: ``ends_feed``; proof: ``bw_formal_arb`` (its third planted fault removes
+       the bound)
+   * - DR-76
+     - The arbiter proof with free requesters found the wait of a record op behind
+       uncross grants exceeding seven when 31 ``UNCROSS`` ops in a row make a light op
+       owed its turn, which phase control can send when many ends come in one cycle.
+     - low
+     - The bound holds in the engine, because a notice comes only after the order
+       store has taken the op and the arbiter's enable is ``init_done``. The
+       microarchitecture states that condition, and a proof job models it.
+     - proof: ``bw_formal_arb_record``
