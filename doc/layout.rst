@@ -456,8 +456,9 @@ UNITS="bw_ing bw_prc bw_lvl bw_agg bw_bmp bw_ind bw_oid bw_unx bw_ctl"`` was run
 revision ``6f83595``, and all nine units pass: every net routed, no DRC violation,
 no negative slack at WC or BC, and each routed netlist equal to its RTL. The phase
 control and the op arbiter were placed on revision ``8cb0d15`` (``make pnr
-UNITS="bw_ctl bw_eng_arb"``). The RTL of these ten units on release 1.2 is that of
-their rows' revisions, but for shared definitions of op fields that they do not use.
+UNITS="bw_ctl bw_eng_arb"``). On release 1.2 the RTL of these ten units is that of
+the revisions they were placed on, but for shared definitions of op fields that they
+do not use.
 
 Release 1.2 changes four units. The order store (its read-ahead entries, a victim
 buffer per side and the held previous-link write) was placed on revision
@@ -481,6 +482,19 @@ Allocation and the register file were placed on revision ``5e3e1dd`` and the bit
 the release revision, and all three pass in the same way. The bitmap grows from 25,520
 to 37,256 synthesized cells at this size, most of it the 64 words of the record and
 their comparators. Its least slack, 4.21 ps BC hold, is the smallest of any unit.
+
+Release 1.4 changes two units: the phase control, which now flags an end that time
+has reached while its UNCROSS op has not left the lane (``end_waiting``) and the
+first cycle of a token at its execute stage (``record_next``), and the op arbiter,
+which holds back light ops on these two signals so that the record ops such an end
+waits for pass them. Both units were placed on revision ``b281b2a`` (``make pnr
+UNITS="bw_eng_arb bw_ctl"``, 6 minutes with three cores of a loaded machine, one
+unit at a time: 1 for the arbiter and 5 for the phase control), and both pass in the
+same way. The unit constraints give the two new ports the same budgets as every
+other port, and the phase control drives both from a register. The engine and the
+top only carry the two signals between the units, and the change touches no other
+unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
+(``m_op_data``).
 
 .. list-table::
    :header-rows: 1
@@ -531,14 +545,14 @@ their comparators. Its least slack, 4.21 ps BC hold, is the smallest of any unit
      - 11.72
      - ``5e3e1dd``
    * - ``bw_ctl``
-     - 63,557
-     - 88,389
+     - 63,464
+     - 92,210
      - 10
-     - 426.43
-     - 51.91
-     - 1134.01
-     - 9.06
-     - ``8cb0d15``
+     - 512.33
+     - 63.41
+     - 1118.00
+     - 15.11
+     - ``b281b2a``
    * - ``bw_egr``
      - 7,193
      - 7,900
@@ -549,14 +563,14 @@ their comparators. Its least slack, 4.21 ps BC hold, is the smallest of any unit
      - 8.33
      - ``7011ccb``
    * - ``bw_eng_arb``
-     - 1,949
-     - 4,329
+     - 1,946
+     - 4,361
      - 0
-     - 894.69
-     - 70.34
-     - 1073.80
-     - 8.00
-     - ``8cb0d15``
+     - 855.65
+     - 65.45
+     - 1057.88
+     - 4.36
+     - ``b281b2a``
    * - ``bw_ind``
      - 23,712
      - 25,853
