@@ -28,6 +28,12 @@ module bw_eng #(
     input wire s_unx_valid,
     output wire s_unx_ready,
     input wire [`BW_OP_W-1:0] s_unx_data,
+    input wire ahead_hint_valid,
+    input wire ahead_hint_side,
+    input wire [`BW_INSTR_W-1:0] ahead_hint_instrument,
+    input wire [`BW_TICK_W-1:0] ahead_hint_tick,
+    input wire ahead_hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_hint_location,
     input wire uncross_due,
     input wire s_ind_valid,
     output wire s_ind_ready,
@@ -58,6 +64,7 @@ module bw_eng #(
     output wire lvl_scan_rsp_sell_io_found,
     output wire [`BW_SUM_W-1:0] lvl_scan_rsp_sell_io_qty,
     input wire lvl_walk_buy_req_valid,
+    input wire lvl_walk_buy_req_low,
     output wire lvl_walk_buy_req_ready,
     input wire [`BW_INSTR_W-1:0] lvl_walk_buy_req_instrument,
     input wire lvl_walk_buy_req_side,
@@ -69,6 +76,7 @@ module bw_eng #(
     output wire [`BW_LVL_ENTRY_W-1:0] lvl_walk_buy_rsp_entry,
     output wire lvl_walk_buy_rsp_sibling,
     input wire lvl_walk_sell_req_valid,
+    input wire lvl_walk_sell_req_low,
     output wire lvl_walk_sell_req_ready,
     input wire [`BW_INSTR_W-1:0] lvl_walk_sell_req_instrument,
     input wire lvl_walk_sell_req_side,
@@ -215,6 +223,8 @@ module bw_eng #(
   // Level table engine port
   wire lvl_init_done;
   wire lvl_req_valid;
+  wire lvl_req_wanted;
+  wire lvl_req_urgent;
   wire lvl_req_ready;
   wire [1:0] lvl_req_cmd;
   wire [`BW_INSTR_W-1:0] lvl_req_instrument;
@@ -326,6 +336,12 @@ module bw_eng #(
       .s_op_valid(op_valid),
       .s_op_ready(op_ready),
       .s_op_data(op_data),
+      .ahead_hint_valid(ahead_hint_valid),
+      .ahead_hint_side(ahead_hint_side),
+      .ahead_hint_instrument(ahead_hint_instrument),
+      .ahead_hint_tick(ahead_hint_tick),
+      .ahead_hint_io(ahead_hint_io),
+      .ahead_hint_location(ahead_hint_location),
       .oid_req_valid(oid_req_valid),
       .oid_req_ready(oid_req_ready),
       .oid_req_cmd(oid_req_cmd),
@@ -344,6 +360,8 @@ module bw_eng #(
       .oid_loc_handle(oid_loc_handle),
       .oid_loc_location(oid_loc_location),
       .lvl_req_valid(lvl_req_valid),
+      .lvl_req_wanted(lvl_req_wanted),
+      .lvl_req_urgent(lvl_req_urgent),
       .lvl_req_ready(lvl_req_ready),
       .lvl_req_cmd(lvl_req_cmd),
       .lvl_req_instrument(lvl_req_instrument),
@@ -469,6 +487,8 @@ module bw_eng #(
       .rst_n(rst_n),
       .init_done(lvl_init_done),
       .eng_req_valid(lvl_req_valid),
+      .eng_req_wanted(lvl_req_wanted),
+      .eng_req_urgent(lvl_req_urgent),
       .eng_req_ready(lvl_req_ready),
       .eng_req_cmd(lvl_req_cmd),
       .eng_req_instrument(lvl_req_instrument),
@@ -511,6 +531,7 @@ module bw_eng #(
       .scan_rsp_sell_io_found(lvl_scan_rsp_sell_io_found),
       .scan_rsp_sell_io_qty(lvl_scan_rsp_sell_io_qty),
       .walk_buy_req_valid(lvl_walk_buy_req_valid),
+      .walk_buy_req_low(lvl_walk_buy_req_low),
       .walk_buy_req_ready(lvl_walk_buy_req_ready),
       .walk_buy_req_instrument(lvl_walk_buy_req_instrument),
       .walk_buy_req_side(lvl_walk_buy_req_side),
@@ -522,6 +543,7 @@ module bw_eng #(
       .walk_buy_rsp_entry(lvl_walk_buy_rsp_entry),
       .walk_buy_rsp_sibling(lvl_walk_buy_rsp_sibling),
       .walk_sell_req_valid(lvl_walk_sell_req_valid),
+      .walk_sell_req_low(lvl_walk_sell_req_low),
       .walk_sell_req_ready(lvl_walk_sell_req_ready),
       .walk_sell_req_instrument(lvl_walk_sell_req_instrument),
       .walk_sell_req_side(lvl_walk_sell_req_side),

@@ -16,6 +16,14 @@ module bw_ost #(
     output wire                s_op_ready,
     input  wire [`BW_OP_W-1:0] s_op_data,
 
+    // First level of a side whose walker waits for the other side
+    input wire                     ahead_hint_valid,
+    input wire                     ahead_hint_side,
+    input wire [  `BW_INSTR_W-1:0] ahead_hint_instrument,
+    input wire [   `BW_TICK_W-1:0] ahead_hint_tick,
+    input wire                     ahead_hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] ahead_hint_location,
+
     // Order-ID table
     output wire                     oid_req_valid,
     input  wire                     oid_req_ready,
@@ -37,6 +45,8 @@ module bw_ost #(
 
     // Level table
     output wire                       lvl_req_valid,
+    output wire                       lvl_req_wanted,
+    output wire                       lvl_req_urgent,
     input  wire                       lvl_req_ready,
     output wire [                1:0] lvl_req_cmd,
     output wire [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -163,6 +173,7 @@ module bw_ost #(
   wire level_write_pop;
   wire [`BW_SUM_W-1:0] level_write_qty;
   wire level_write_valid;
+  wire level_write_more;
   wire link_done;
   wire [`BW_HANDLE_W-1:0] link_handle;
   wire [`BW_HANDLE_W-1:0] link_next;
@@ -178,6 +189,7 @@ module bw_ost #(
   wire [`BW_COID_W-1:0] op_coid;
   wire [`BW_INSTR_W-1:0] op_instr;
   wire op_is_notice;
+  wire op_is_record;
   wire op_otype;
   wire [`BW_PLACE_W-1:0] op_place;
   wire op_places;
@@ -374,6 +386,12 @@ module bw_ost #(
       .ahead_location          (arriving_aux[`BW_AUX_LEVEL_LOC]),
       .ahead_read              (level_ahead_read),
       .ahead_read_location     (op_level_location),
+      .hint_valid              (ahead_hint_valid),
+      .hint_side               (ahead_hint_side),
+      .hint_instr              (ahead_hint_instrument),
+      .hint_tick               (ahead_hint_tick),
+      .hint_io                 (ahead_hint_io),
+      .hint_location           (ahead_hint_location),
       .in_issue                (in_issue),
       .flush_all               (op_is_notice),
       .flush_price             (probe_first),
@@ -424,6 +442,7 @@ module bw_ost #(
       .totals_place            (place_totals),
       .totals_place_entry      (add_totals_next),
       .level_write_valid       (level_write_valid),
+      .level_write_more        (level_write_more),
       .level_write_pop         (level_write_pop),
       .level_write_create      (level_write_create),
       .level_push_valid        (level_push_valid),
@@ -436,6 +455,10 @@ module bw_ost #(
       .level_write_found       (level_write_found),
       .level_write_qty         (level_write_qty),
       .lvl_req_valid           (lvl_req_valid),
+      .lvl_req_wanted          (lvl_req_wanted),
+      .lvl_req_urgent          (lvl_req_urgent),
+      .record_op               (op_is_record),
+      .record_read             (order_read && op_is_record),
       .lvl_req_ready           (lvl_req_ready),
       .lvl_req_cmd             (lvl_req_cmd),
       .lvl_req_instrument      (lvl_req_instrument),
@@ -528,6 +551,7 @@ module bw_ost #(
       .level_write_pop(level_write_pop),
       .level_write_qty(level_write_qty),
       .level_write_valid(level_write_valid),
+      .level_write_more(level_write_more),
       .link_done(link_done),
       .link_handle(link_handle),
       .link_next(link_next),
@@ -560,6 +584,7 @@ module bw_ost #(
       .op_coid(op_coid),
       .op_instr(op_instr),
       .op_is_notice(op_is_notice),
+      .op_is_record(op_is_record),
       .op_otype(op_otype),
       .op_place(op_place),
       .op_places(op_places),

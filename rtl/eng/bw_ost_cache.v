@@ -15,6 +15,8 @@ module bw_ost_cache (
     input  wire                   flush_price,
     output wire                   flushing,
     input  wire                   idle,
+    input  wire                   record_op,
+    input  wire                   record_read,
     input  wire                   drop_all,
     input  wire                   drop_price,
 
@@ -27,6 +29,14 @@ module bw_ost_cache (
     input wire [`BW_LVL_LOC_W-1:0] ahead_location,
     input wire                     ahead_read,
     input wire [`BW_LVL_LOC_W-1:0] ahead_read_location,
+
+    // First level of a side whose walker waits, to read ahead
+    input wire                     hint_valid,
+    input wire                     hint_side,
+    input wire [  `BW_INSTR_W-1:0] hint_instr,
+    input wire [   `BW_TICK_W-1:0] hint_tick,
+    input wire                     hint_io,
+    input wire [`BW_LVL_LOC_W-1:0] hint_location,
 
     // Order just read
     input  wire                       order_side,
@@ -82,6 +92,7 @@ module bw_ost_cache (
 
     // Oldest queued level write
     input  wire                       level_write_valid,
+    input  wire                       level_write_more,
     output wire                       level_write_pop,
     input  wire                       level_write_create,
     input  wire                       level_push_valid,
@@ -97,6 +108,8 @@ module bw_ost_cache (
 
     // Level table
     output wire                       lvl_req_valid,
+    output wire                       lvl_req_wanted,
+    output wire                       lvl_req_urgent,
     input  wire                       lvl_req_ready,
     output reg  [                1:0] lvl_req_cmd,
     output reg  [    `BW_INSTR_W-1:0] lvl_req_instrument,
@@ -260,6 +273,7 @@ module bw_ost_cache (
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire [1:0] ahead_held_cached;
+  wire ahead_issue_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An op takes its level from a held read ahead when the cache misses it. The choice
@@ -698,6 +712,12 @@ module bw_ost_cache (
       .request_tick        (ahead_tick),
       .request_io          (ahead_io),
       .request_location    (ahead_location),
+      .hint                (hint_valid),
+      .hint_side           (hint_side),
+      .hint_instr          (hint_instr),
+      .hint_tick           (hint_tick),
+      .hint_io             (hint_io),
+      .hint_location       (hint_location),
       .cache_valid         (level_valid_reg),
       .cache_location_buy  (level_location_reg[0]),
       .cache_location_sell (level_location_reg[1]),
@@ -733,8 +753,36 @@ module bw_ost_cache (
       .arrive_sell_found   (lvl_rsp_sell_found),
       .arrive_buy_io_found (lvl_rsp_buy_io_found),
       .arrive_sell_io_found(lvl_rsp_sell_io_found),
+      .issue_next          (ahead_issue_next),
       .held_cached         (ahead_held_cached)
   );
+
+  // Tell the level table from a register that the port is wanted, so that its grant to a
+  // walker never waits on the request logic above. A refused request, a write entering the
+  // queue or a second queued write, a pending write-back, read or probe, a read ahead still to
+  // send, and a record op's order read, whose level read may follow, raise the flag for the
+  // next cycle. A flag raised for a request that has gone costs the table one idle cycle.
+  reg port_wanted_reg;
+  reg port_urgent_reg;
+  wire port_wanted_next = (lvl_req_valid && !lvl_req_ready) || level_push_valid || level_write_more ||
+      (level_wb_todo_next != 2'b00) || level_read_todo_next || level_probe_todo_next || ahead_issue_next ||
+      record_read;
+
+  always @(posedge clk) begin
+    if (!rst_n) port_wanted_reg <= 1'b0;
+    else port_wanted_reg <= port_wanted_next;
+  end
+
+  // Rank the port above every walker while a record op is in the sequencer, because an end
+  // waits for the records stamped below it, and an export only keeps its rate while no
+  // records of other instruments compete
+  always @(posedge clk) begin
+    if (!rst_n) port_urgent_reg <= 1'b0;
+    else port_urgent_reg <= port_wanted_next && record_op && !idle;
+  end
+
+  assign lvl_req_wanted = port_wanted_reg;
+  assign lvl_req_urgent = port_urgent_reg;
 
   // Count removed levels not yet written back, and created ones not yet sent
   wire [1:0] cache_removed;

@@ -43,6 +43,7 @@ module bw_ost_ctrl #(
     input  wire                       level_write_pop,
     output wire [      `BW_SUM_W-1:0] level_write_qty,
     output wire                       level_write_valid,
+    output wire                       level_write_more,
     input  wire                       link_done,
     output wire [   `BW_HANDLE_W-1:0] link_handle,
     output wire [   `BW_HANDLE_W-1:0] link_next,
@@ -75,6 +76,7 @@ module bw_ost_ctrl #(
     output wire [     `BW_COID_W-1:0] op_coid,
     output wire [    `BW_INSTR_W-1:0] op_instr,
     output wire                       op_is_notice,
+    output wire                       op_is_record,
     output wire                       op_otype,
     output wire [    `BW_PLACE_W-1:0] op_place,
     output wire                       op_places,
@@ -195,6 +197,7 @@ module bw_ost_ctrl #(
   wire op_is_cancel;
   wire op_is_indicative;
   wire op_is_modify;
+  assign op_is_record = op_is_add || op_is_cancel || op_is_modify;
   wire op_is_remove;
   wire op_is_sync;
   wire [`BW_QTY_W-1:0] op_qty;
@@ -417,6 +420,7 @@ module bw_ost_ctrl #(
       .level_write_pop(level_write_pop),
       .level_write_qty(level_write_qty),
       .level_write_valid(level_write_valid),
+      .level_write_more(level_write_more),
       .link_done(link_done),
       .link_handle(link_handle),
       .link_next(link_next),

@@ -36,6 +36,7 @@ constexpr int kChurnCreations = 200000;
 
 struct WalkPorts {
   CData* req_valid;
+  CData* req_low;
   CData* req_ready;
   CData* req_instrument;
   CData* req_side;
@@ -51,6 +52,8 @@ struct WalkPorts {
 struct Ports {
   CData* init_done;
   CData* eng_req_valid;
+  CData* eng_req_wanted;
+  CData* eng_req_urgent;
   CData* eng_req_ready;
   CData* eng_req_cmd;
   CData* eng_req_instrument;
@@ -97,6 +100,7 @@ struct Ports {
 
 #define LVL_WALK(p, top, pre, w, name)                  \
   p.walk[w].req_valid = &top->pre##_##name##_req_valid; \
+  p.walk[w].req_low = &top->pre##_##name##_req_low;     \
   p.walk[w].req_ready = &top->pre##_##name##_req_ready; \
   p.walk[w].req_instrument = &top->pre##_##name##_req_instrument; \
   p.walk[w].req_side = &top->pre##_##name##_req_side;   \
@@ -111,6 +115,8 @@ struct Ports {
 #define LVL_PORTS(p, top, pre)                                   \
   p.init_done = &top->pre##_init_done;                           \
   p.eng_req_valid = &top->pre##_eng_req_valid;                   \
+  p.eng_req_wanted = &top->pre##_eng_req_wanted;                 \
+  p.eng_req_urgent = &top->pre##_eng_req_urgent;                 \
   p.eng_req_ready = &top->pre##_eng_req_ready;                   \
   p.eng_req_cmd = &top->pre##_eng_req_cmd;                       \
   p.eng_req_instrument = &top->pre##_eng_req_instrument;         \
@@ -175,6 +181,9 @@ struct Mix {
   int remove = 15;
   int read = 10;
   int io = 35;
+  int low = 40;
+  int wanted = 30;
+  int urgent = 10;
   bool new_requests = true;
   bool hot_keys = false;
 };
@@ -427,6 +436,10 @@ struct Coverage {
   int hazards = 0;
   int engine_waits = 0;
   int walker_waits = 0;
+  int low_walker_waits = 0;
+  int low_walker_grants = 0;
+  int engine_behind_low_walker = 0;
+  int engine_urgent_first = 0;
   int both_sides = 0;
   int both_classes = 0;
   int shared_creates = 0;
@@ -539,6 +552,7 @@ class Unit {
     walk_hold_[0] = walk_hold_[1] = false;
     script_.clear();
     turn_sell_ = false;
+    eng_refused_ = false;
     last_write_cycle_ = ~0ull;
     live_before_ = 0;
     stash_before_ = 0;
@@ -564,6 +578,7 @@ class Unit {
         *p_.walk[w].req_io = Chance(mix_.io) ? 1 : 0;
       }
       *p_.walk[w].req_valid = walk_hold_[w] ? 1 : 0;
+      *p_.walk[w].req_low = Chance(mix_.low) ? 1 : 0;
     }
     if (!engine_hold_ && active_) {
       if (!script_.empty()) {
@@ -583,6 +598,10 @@ class Unit {
       }
     }
     *p_.eng_req_valid = engine_hold_ ? 1 : 0;
+    // The flag follows every refused request and is raised at random otherwise, as an
+    // announced request may be gone by the cycle the flag is seen
+    *p_.eng_req_wanted = (eng_refused_ || Chance(mix_.wanted)) ? 1 : 0;
+    *p_.eng_req_urgent = (*p_.eng_req_wanted && Chance(mix_.urgent)) ? 1 : 0;
     *p_.eng_req_cmd = engine_op_.cmd;
     *p_.eng_req_instrument = engine_op_.instrument;
     *p_.eng_req_tick = engine_op_.tick;
@@ -606,17 +625,40 @@ class Unit {
     stash_before_ = model_.StashUsed();
     if (churn_ != nullptr && init) churn_->SampleStash(*p_.stash_used);
     const bool scan = *p_.scan_req_valid;
+    // The engine goes first while its urgent flag is set. A walker with req_low set ranks below
+    // the engine while the engine's flag says it wants the port and above it otherwise, and
+    // walkers of one rank take turns.
     const bool wb = *p_.walk[0].req_valid;
     const bool ws = *p_.walk[1].req_valid;
-    const bool exp_wb = init && !scan && !(ws && turn_sell_);
-    const bool exp_ws = init && !scan && !(wb && !turn_sell_);
-    const bool exp_eng = init && !scan && !wb && !ws;
+    const bool lb = *p_.walk[0].req_low;
+    const bool ls = *p_.walk[1].req_low;
+    const bool eng = *p_.eng_req_valid;
+    const bool high_b = wb && !lb;
+    const bool high_s = ws && !ls;
+    const bool sell_competes = ws && (lb || !ls);
+    const bool buy_competes = wb && (ls || !lb);
+    const bool wanted = *p_.eng_req_wanted;
+    const bool urgent = *p_.eng_req_urgent;
+    const bool exp_wb = init && !scan && !urgent && (!lb || (!high_s && !wanted)) && !(sell_competes && turn_sell_);
+    const bool exp_ws = init && !scan && !urgent && (!ls || (!high_b && !wanted)) && !(buy_competes && !turn_sell_);
+    const bool exp_eng = init && !scan && (urgent || (!high_b && !high_s && (wanted || (!wb && !ws))));
+    eng_refused_ = eng && !exp_eng;
     if (*p_.walk[0].req_ready != exp_wb) Error("walk_buy_req_ready breaks the port priority");
     if (*p_.walk[1].req_ready != exp_ws) Error("walk_sell_req_ready breaks the port priority");
     if (*p_.eng_req_ready != exp_eng) Error("eng_req_ready breaks the port priority");
     if (engine_hold_ && !*p_.eng_req_ready && init) ++coverage_.engine_waits;
     if ((wb && !*p_.walk[0].req_ready && init) || (ws && !*p_.walk[1].req_ready && init)) {
       ++coverage_.walker_waits;
+    }
+    if (init && !scan && eng && wanted && ((wb && lb && !high_s) || (ws && ls && !high_b))) {
+      ++coverage_.low_walker_waits;
+    }
+    if (init && !scan && eng && !wanted && !high_b && !high_s && ((wb && lb) || (ws && ls))) {
+      ++coverage_.engine_behind_low_walker;
+    }
+    if (init && !scan && eng && urgent && (high_b || high_s)) ++coverage_.engine_urgent_first;
+    if (init && ((wb && lb && *p_.walk[0].req_ready) || (ws && ls && *p_.walk[1].req_ready))) {
+      ++coverage_.low_walker_grants;
     }
 
     if (scan) {
@@ -923,6 +965,7 @@ class Unit {
   std::deque<LookupExpect> scan_expect_;
   std::deque<LookupExpect> walk_expect_[2];
   bool turn_sell_ = false;
+  bool eng_refused_ = false;
   uint64_t last_write_cycle_ = ~0ull;
   Key last_write_key_{0, 0};
   uint64_t cycle_ = 0;
@@ -1258,6 +1301,11 @@ int main(int argc, char** argv) {
       Require(bench, small.coverage().both_sides > 0, "probe finding both sides");
       Require(bench, small.coverage().engine_waits > 0, "engine waiting for priority");
       Require(bench, small.coverage().walker_waits > 0, "walker waiting for priority");
+      Require(bench, small.coverage().low_walker_waits > 0, "walker with heads in hand waiting for the engine");
+      Require(bench, small.coverage().low_walker_grants > 0, "walker with heads in hand granted");
+      Require(bench, small.coverage().engine_behind_low_walker > 0,
+              "engine waiting a cycle behind a walker with heads in hand");
+      Require(bench, small.coverage().engine_urgent_first > 0, "urgent engine ahead of a walker short of heads");
     });
 
     bench.RunCase("small: buckets and stash fill, no room", [&] {
