@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 438,471 cells at that size (``make netlist``), far
+The whole block synthesizes to 443,707 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -442,12 +442,12 @@ tiles at this size. The read data leave through the row multiplexer with more th
 is a port-to-register path (``rst_n`` to ``s1_location_reg``) padded for hold in
 the same way; the paths through the ways' macros have more slack.
 
-The -2.76 ns that ``make synth`` reports on the fanout of macro address nets comes
-from timing the netlist before placement, with no buffer on nets that reach up to
-64 macro pins. Placement buffers those nets, and the placed arrays above
-meet timing.
+The negative slack that ``make synth`` reports on the fanout of macro address nets
+comes from timing the netlist before placement, with no buffer on nets that reach up
+to 64 macro pins. Placement buffers those nets, and the placed arrays above meet
+timing.
 
-Runs of releases 1.1 to 1.3
+Runs of releases 1.1 to 1.4
 ===========================
 
 The unit table above was measured on release 1.0, and the table below gives each
@@ -467,10 +467,9 @@ minutes with three cores, and ``make pnr UNITS=bw_alc``, 2 minutes). Egress, who
 ``m_axis_tvalid`` is now gated with ``rst_n``, was placed on ``7011ccb``, and the
 register file on ``f29e7aa`` (``make pnr UNITS=bw_egr`` and ``make pnr
 UNITS=bw_csr``, under 2 minutes each). Each of these units' RTL is that of the
-release revision ``a57d757``, and all four pass in the same way. The order store now
-synthesizes to 43,814 cells and is laid out whole (see Units not run as a whole).
-Its least WC setup slack, 73.08 ps, is on the path from the totals response port
-into the totals cache entry, which is padded for hold at both ends.
+release revision ``a57d757``, and all four pass in the same way. The order store
+grows past 40,000 synthesized cells on this release and is laid out whole (see Units
+not run as a whole).
 
 Release 1.3 changes three units: the bitmap (the walkers' row read ahead and continued
 searches, the write-back of changed planes only and the record of words with one set
@@ -483,17 +482,33 @@ the release revision, and all three pass in the same way. The bitmap grows from 
 to 37,256 synthesized cells at this size, most of it the 64 words of the record and
 their comparators. Its least slack, 4.21 ps BC hold, is the smallest of any unit.
 
-Release 1.4 changes two units: the phase control, which now flags an end that time
-has reached while its UNCROSS op has not left the lane (``end_waiting``) and the
-first cycle of a token at its execute stage (``record_next``), and the op arbiter,
-which holds back light ops on these two signals so that the record ops such an end
-waits for pass them. Both units were placed on revision ``b281b2a`` (``make pnr
+Release 1.4 changes six units. The phase control now flags an end that time has
+reached while its UNCROSS op has not left the lane (``end_waiting``) and the first
+cycle of a token at its execute stage (``record_next``), and the op arbiter holds
+back light ops on these two signals so that the record ops such an end waits for
+pass them. Both units were placed on revision ``b281b2a`` (``make pnr
 UNITS="bw_eng_arb bw_ctl"``, 6 minutes with three cores of a loaded machine, one
-unit at a time: 1 for the arbiter and 5 for the phase control), and both pass in the
-same way. The unit constraints give the two new ports the same budgets as every
-other port, and the phase control drives both from a register. The engine and the
-top only carry the two signals between the units, and the change touches no other
-unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
+unit at a time: 1 for the arbiter and 5 for the phase control).
+
+The level table now ranks the engine's requests by two flags of the order store
+(``eng_req_wanted`` and ``eng_req_urgent``) and each walker's lookups by a flag of
+its own (``req_low``), which allocation raises while the walker holds heads to spare
+(Microarchitecture, Level table). Allocation also names the waiting sell
+walker's first level to the order store (``ahead_hint_valid`` with the level's
+location, key and class), which reads that level ahead, and the register file gives
+the new ``VERSION`` value. These four units were placed on revision ``5eff7fb``
+(``make pnr UNITS="bw_lvl bw_alc bw_ost bw_csr"``, 8 minutes with three cores of a
+loaded machine, one unit at a time: 2 for the level table, 2 for allocation, 3 for
+the order store and 1 for the register file).
+
+All six units pass in the same way, and the RTL of each is that of ``5eff7fb``. The
+unit constraints give every new port the same budgets as the other ports, and each
+new output leaves its unit from a register. The level table's ready outputs, which
+the new flags reach through its grant logic, keep 1,038 ps of WC setup slack. The
+engine and the top only carry the new signals between the units. The order store's
+least WC setup slack, 176.85 ps, is on the path from the totals response port
+(``agg_rsp_valid``) into the totals cache entry, which is padded for hold at both
+ends. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
 (``m_op_data``).
 
 .. list-table::
@@ -518,14 +533,14 @@ unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 21.25
      - ``6f83595``
    * - ``bw_alc``
-     - 27,457
-     - 31,276
+     - 27,666
+     - 32,044
      - 0
-     - 175.34
-     - 33.82
-     - 715.58
-     - 12.86
-     - ``5e3e1dd``
+     - 164.24
+     - 41.73
+     - 726.23
+     - 12.04
+     - ``5eff7fb``
    * - ``bw_bmp``
      - 37,256
      - 41,678
@@ -536,14 +551,14 @@ unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 4.21
      - ``fd4b3ec``
    * - ``bw_csr``
-     - 13,112
-     - 15,081
+     - 13,108
+     - 15,028
      - 0
-     - 493.50
-     - 50.09
-     - 1182.71
-     - 11.72
-     - ``5e3e1dd``
+     - 535.20
+     - 52.99
+     - 1188.34
+     - 8.90
+     - ``5eff7fb``
    * - ``bw_ctl``
      - 63,464
      - 92,210
@@ -590,14 +605,14 @@ unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 14.26
      - ``6f83595``
    * - ``bw_lvl``
-     - 14,284
-     - 22,529
+     - 14,305
+     - 20,594
      - 24
-     - 896.11
-     - 59.77
-     - 1163.83
-     - 15.92
-     - ``6f83595``
+     - 892.38
+     - 57.92
+     - 1148.47
+     - 15.27
+     - ``5eff7fb``
    * - ``bw_oid``
      - 8,574
      - 13,117
@@ -608,14 +623,14 @@ unit's RTL. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 9.82
      - ``6f83595``
    * - ``bw_ost``
-     - 43,814
-     - 71,243
+     - 44,070
+     - 64,439
      - 11
-     - 73.08
-     - 30.43
-     - 699.33
-     - 6.07
-     - ``ba9d32c``
+     - 176.85
+     - 45.13
+     - 727.64
+     - 6.03
+     - ``5eff7fb``
    * - ``bw_prc``
      - 47,693
      - 62,014
@@ -705,23 +720,24 @@ ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, wit
 total negative slack of -428.05 ps in the flow's final report. The same paths meet
 BC setup with 428 ps to spare.
 
-The full size was synthesized on revision ``fd4b3ec`` of release 1.3 (``make
-synth``). It gives 686,002 cells, of them 145,162 registers, and 423 macros (344
+The full size was synthesized on revision ``5eff7fb`` of release 1.4 (``make
+synth``). It gives 685,605 cells, of them 145,199 registers, and 423 macros (344
 ``fakeram7_2048x39``, 13 ``fakeram7_256x256`` and 66 ``fakeregfile_128x64``), with
-1,308,091 um² of cell and macro area, against 668,396 cells and 1,306,472 um² on
-release 1.2. The estimate of the layout that synthesis makes meets the 2.5 ns clock
-at the slow corner with 33 ps to spare, on a path in the phase control from the
-instrument register of its selection stage to the candidate of its done notices. The
-report on the unbuffered netlist shows a WNS of -2,594.93 ps and a TNS of
--4,178,187 ps, with the worst paths from the op register of the order store
+1,308,212 um² of cell and macro area, against 686,002 cells and 1,308,091 um² on
+release 1.3. The estimate of the layout that synthesis makes meets the 2.5 ns clock
+at the slow corner with 0 ps to spare, on the 48-bit subtraction in allocation from
+its volume register to the remaining volume of the buy walker (``u_alc.volume_reg``
+to ``u_alc.u_buy.left_reg``). This logic has not changed since release 1.2. The
+report on the unbuffered netlist shows a WNS of -2,961.85 ps and a TNS of
+-4,723,035 ps, with the worst paths from the op register of the order store
 (``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of its static field
 macros, the macro address fanout described in section Full size. The run took about
-14 minutes on a loaded machine.
+10 minutes on a loaded machine.
 
 The largest arrays at full size were placed again on revision ``b2432e1`` (``make
 pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
-is that of release 1.2 and of release 1.3. The static order fields now hold the order class
-as well and are 156 bits wide. Both units pass, with no DRC violation, every net
+is that of releases 1.2 to 1.4. The static order fields now hold the order class as
+well and are 156 bits wide. Both units pass, with no DRC violation, every net
 routed, no negative slack at WC or BC, and each routed netlist equal to its RTL:
 
 .. list-table::
@@ -762,11 +778,11 @@ row 11), padded for hold like the address path above, and meets 2.5 ns with 61.3
 to spare.
 
 The synthesized netlist of the whole top at the layout size was simulated on
-revision ``fd4b3ec`` of release 1.3 (``make netlist``). Synthesis gives 438,471
-cells. ``smoke`` and the ``random`` session of seed 1 (9,956 records, 13,272
-messages) pass, with every message matching the
-model. The reset check from unknown values passes: with ``rst_n`` low for one
-cycle, every control output is known in all 2,000 cycles after it.
+revision ``5eff7fb`` of release 1.4 (``make netlist``). Synthesis gives 443,707
+cells. ``smoke`` and the ``random`` session of seed 1 (9,958 records, 13,344
+messages) pass, with every message matching the model. The reset check from unknown
+values passes: with ``rst_n`` low for one cycle, every control output is known in all
+2,000 cycles after it.
 
 Whole top
 =========
@@ -851,7 +867,7 @@ for one run, so its op arbiter (``bw_eng_arb``) and its five storage units
 (``bw_oid``, ``bw_ost``, ``bw_lvl``, ``bw_bmp`` and ``bw_agg``) are run as units of
 their own. What ``bw_eng`` adds around them (the ``init_done`` gate and two small
 count adjustments) and the wiring of ``bw_top`` are not placed on their own.
-``bw_unx``, ``bw_prc``, ``bw_ctl`` and, from release 1.2, ``bw_ost`` (43,814 cells)
+``bw_unx``, ``bw_prc``, ``bw_ctl`` and, from release 1.2, ``bw_ost`` (44,070 cells)
 are also past 40,000 cells, but they are run whole because the flow closes them.
 
 ``make pnr UNITS=bw_eng`` runs the whole engine as one unit: 72,998 synthesized
