@@ -5,7 +5,7 @@ Layout
 The layout flow takes Bellwort-AUE through synthesis, placement, routing and an
 equivalence check at the layout size: 16 instruments, 2,048 orders, 1,024 levels,
 512 order-ID buckets and 512 level buckets, set from the same RTL by parameters.
-The whole block synthesizes to 443,707 cells at that size (``make netlist``), far
+The whole block synthesizes to 445,095 cells at that size (``make netlist``), far
 past the 40,000 cells that one run of the flow is meant to take, so every unit is
 placed and routed as its own top from one configuration and one set of
 constraints. The whole top is also run as one unit, apart from ``make pnr``
@@ -486,9 +486,13 @@ Release 1.4 changes six units. The phase control now flags an end that time has
 reached while its UNCROSS op has not left the lane (``end_waiting``) and the first
 cycle of a token at its execute stage (``record_next``), and the op arbiter holds
 back light ops on these two signals so that the record ops such an end waits for
-pass them. Both units were placed on revision ``b281b2a`` (``make pnr
-UNITS="bw_eng_arb bw_ctl"``, 6 minutes with three cores of a loaded machine, one
-unit at a time: 1 for the arbiter and 5 for the phase control).
+pass them. While an end waits, the arbiter also leaves the first three free grants
+after each record grant empty rather than give them to a light op that is not owed
+its turn (Microarchitecture, Engine ops). The phase control was placed on revision
+``b281b2a`` (``make pnr UNITS="bw_eng_arb bw_ctl"``, 6 minutes with three cores of a
+loaded machine, one unit at a time, 5 of them for the phase control). The arbiter was
+placed again on revision ``a6a882c``, which holds the empty grants (``make pnr
+UNITS=bw_eng_arb``, under a minute with two cores).
 
 The level table now ranks the engine's requests by two flags of the order store
 (``eng_req_wanted`` and ``eng_req_urgent``) and each walker's lookups by a flag of
@@ -501,15 +505,29 @@ the new ``VERSION`` value. These four units were placed on revision ``5eff7fb``
 loaded machine, one unit at a time: 2 for the level table, 2 for allocation, 3 for
 the order store and 1 for the register file).
 
-All six units pass in the same way, and the RTL of each is that of ``5eff7fb``. The
-unit constraints give every new port the same budgets as the other ports, and each
-new output leaves its unit from a register. The level table's ready outputs, which
-the new flags reach through its grant logic, keep 1,038 ps of WC setup slack. The
-engine and the top only carry the new signals between the units. The order store's
+All six units pass in the same way. The unit constraints give every new port the
+same budgets as the other ports, and each new output leaves its unit from a
+register. The level table's ready outputs, which the new flags reach through its
+grant logic, keep 1,038 ps of WC setup slack. The engine and the top only carry the
+new signals between the units. The order store's
 least WC setup slack, 176.85 ps, is on the path from the totals response port
 (``agg_rsp_valid``) into the totals cache entry, which is padded for hold at both
-ends. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
-(``m_op_data``).
+ends. The arbiter's least slack, 5.96 ps BC hold, is on its op word output
+(``m_op_data``). Its least WC setup slack, 903.18 ps, is on the ready output of the
+uncross op input (``s_unx_ready``), which the empty grants now gate.
+
+Every row of the table below stands for the RTL of revision ``a6a882c``. The rows of
+``bw_alc``, ``bw_csr``, ``bw_ctl``, ``bw_eng_arb``, ``bw_lvl`` and ``bw_ost`` name
+revisions whose RTL of these units, shared definitions included, is that of
+``a6a882c``. The same holds for ``bw_bmp``, which was placed again on revision
+``8ea025a`` (``make pnr UNITS=bw_bmp``), where the width of its pointer into the
+record of words with one set bit is derived from the bank size (with the same
+value), and which gave the same figures there as on ``fd4b3ec``. The other rows
+differ from ``a6a882c`` only in shared definitions that their units do not use. For
+``bw_agg``, ``bw_ind``, ``bw_ing``, ``bw_oid``, ``bw_prc`` and ``bw_unx`` (revision
+``6f83595``) these are the four level fields of the auxiliary word of walker ops,
+which only allocation and the order store use, and for ``bw_egr`` (revision
+``7011ccb``) a comment.
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +567,7 @@ ends. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 65.24
      - 919.83
      - 4.21
-     - ``fd4b3ec``
+     - ``8ea025a``
    * - ``bw_csr``
      - 13,108
      - 15,028
@@ -578,14 +596,14 @@ ends. The arbiter's least slack, 4.36 ps BC hold, is on its op word output
      - 8.33
      - ``7011ccb``
    * - ``bw_eng_arb``
-     - 1,946
-     - 4,361
+     - 1,955
+     - 4,354
      - 0
-     - 855.65
-     - 65.45
-     - 1057.88
-     - 4.36
-     - ``b281b2a``
+     - 903.18
+     - 67.66
+     - 1081.90
+     - 5.96
+     - ``a6a882c``
    * - ``bw_ind``
      - 23,712
      - 25,853
@@ -720,19 +738,21 @@ ingress stamp queue (``u_ing.u_stamp_fifo``), the worst missing by 37.31 ps, wit
 total negative slack of -428.05 ps in the flow's final report. The same paths meet
 BC setup with 428 ps to spare.
 
-The full size was synthesized on revision ``5eff7fb`` of release 1.4 (``make
-synth``). It gives 685,605 cells, of them 145,199 registers, and 423 macros (344
+The full size was synthesized on revision ``a6a882c`` of release 1.4 (``make
+synth``). It gives 685,450 cells, of them 145,201 registers, and 423 macros (344
 ``fakeram7_2048x39``, 13 ``fakeram7_256x256`` and 66 ``fakeregfile_128x64``), with
-1,308,212 um² of cell and macro area, against 686,002 cells and 1,308,091 um² on
+1,308,124 um² of cell and macro area, against 686,002 cells and 1,308,091 um² on
 release 1.3. The estimate of the layout that synthesis makes meets the 2.5 ns clock
-at the slow corner with 0 ps to spare, on the 48-bit subtraction in allocation from
-its volume register to the remaining volume of the buy walker (``u_alc.volume_reg``
-to ``u_alc.u_buy.left_reg``). This logic has not changed since release 1.2. The
-report on the unbuffered netlist shows a WNS of -2,961.85 ps and a TNS of
--4,723,035 ps, with the worst paths from the op register of the order store
-(``u_eng.u_ost.u_ctrl.u_decide.op_reg``) to the address pins of its static field
-macros, the macro address fanout described in section Full size. The run took about
-10 minutes on a loaded machine.
+at the slow corner with 6 ps to spare. Its latest path runs in the order store, from
+the row select of the quantity array (``u_eng.u_ost.u_store.u_qty``) to the
+difference register of the modify step (``u_decide.u_modify.mod_diff_reg``). On
+revision ``5eff7fb`` the estimate met with 0 ps to spare, on the 48-bit subtraction
+in allocation from its volume register to the remaining volume of the buy walker
+(``u_alc.volume_reg`` to ``u_alc.u_buy.left_reg``), which has not changed since
+release 1.2. The report on the unbuffered netlist shows a WNS of -2,506.33 ps and a
+TNS of -3,690,816 ps, with the worst paths from the row select of the static field
+array (``u_eng.u_ost.u_store.u_static``) to the address pins of its macros, the
+macro address fanout described in section Full size. The run took 8 minutes.
 
 The largest arrays at full size were placed again on revision ``b2432e1`` (``make
 pnr-full``, 13 minutes with two cores, one unit at a time), whose RTL of both units
@@ -778,8 +798,8 @@ row 11), padded for hold like the address path above, and meets 2.5 ns with 61.3
 to spare.
 
 The synthesized netlist of the whole top at the layout size was simulated on
-revision ``5eff7fb`` of release 1.4 (``make netlist``). Synthesis gives 443,707
-cells. ``smoke`` and the ``random`` session of seed 1 (9,958 records, 13,344
+revision ``a6a882c`` of release 1.4 (``make netlist``). Synthesis gives 445,095
+cells. ``smoke`` and the ``random`` session of seed 1 (9,965 records, 13,336
 messages) pass, with every message matching the model. The reset check from unknown
 values passes: with ``rst_n`` low for one cycle, every control output is known in all
 2,000 cycles after it.
