@@ -26,66 +26,56 @@ Failing checks and missed targets
      - ``tready_ends`` fails at both sizes. While other instruments' records
        arrive at full rate, the ends that the budget holds publish their result
        after L + 64. A book that ends alone gives up to L + 84 for L of 454 to
-       2,000, against L + 47 for one end of the same kind of book with no records
-       arriving, and a book whose end comes L + 100 cycles after another book's end
-       gives up to L + 147 at the layout size and L + 153 at full size, where
-       release 1.2 gave L + 137 and L + 136 (``make top-tready_ends-layout-1``,
-       ``make top-tready_ends-full-1``). Most of the miss comes before the end fires
-       (DR-46). An end fires once every record stamped below it has passed the
-       phase check, whatever its instrument. The review traced that wait at 29 to
-       36 cycles under the feed, and 67 to 83 behind another book's scan, against 3
-       with no feed. At full size, four books of 1,000 prices that end on chains of
-       eight extensions keep ``tready`` low on 5.767% of 1,495,938 cycles, with a
-       longest stretch of 3,965 cycles when all four end in one cycle, against the
-       2% target. At the layout size two books of 454 prices give 1.622% of
-       1,297,907 cycles, with a longest stretch of 818 cycles. The later ends of
-       release 1.3 come from the export and allocation walkers, which now search
-       the bitmap faster and so ask the level table for lookups more often, and the
-       level table serves its walkers ahead of the engine, so record ops wait longer
-       there while another instrument exports. The cause is the limit
-       "Records wait while an uncross is decided" below.
+       2,000, and L + 86 when four books end in one cycle at full size, against
+       L + 47 for one end of the same kind of book with no records arriving. A book
+       whose end comes L + 100 cycles after another book's end gives up to L + 133 at
+       both sizes, where release 1.2 gave L + 137 and L + 136
+       (``make top-tready_ends-layout-1``, ``make top-tready_ends-full-1``). Most of
+       the miss comes before the end fires (DR-46). An end fires once every record
+       stamped below it has passed the phase check, whatever its instrument. The
+       review traced that wait at 29 to 36 cycles under the feed, and 67 to 83 behind
+       another book's scan, against 3 with no feed. At full size, four books of 1,000
+       prices that end on chains of eight extensions keep ``tready`` low on 5.779% of
+       1,492,579 cycles, with a longest stretch of 3,965 cycles when all four end in
+       one cycle, against the 2% target, and above the 5.767% of release 1.3 and the
+       5.775% of release 1.2 for the same input. The rise was not traced. At the
+       layout size two books of 454 prices give 1.621% of 1,296,876 cycles, with a
+       longest stretch of 818 cycles. The cause is the limit "Records wait while an
+       uncross is decided" below.
    * - Decision latency with a record stamped just below the end
      - ``budget_backlog`` fails. An end of a book with L = 2 whose cancel is
        stamped one below it publishes its auction result 85 cycles after the end
-       with nothing else running (L + 83) and 105 cycles after it beside another
-       instrument's export of 600 orders (L + 103, L + 89 in release 1.2), against
-       L + 64 = 66. The cancel
-       is acknowledged 50 cycles after the end and the result follows about 35
-       cycles later, so the record's own trip from its last beat to the book uses
-       more than the budget leaves. Behind a full-rate feed of other instruments,
-       with the cancel stamped 12 to 17 below the end, the result comes up to 196
-       cycles after the end (L + 194, L + 179 in release 1.2). The worst is an end 40 cycles
-       after a 600-price book's decision budget, while the feed still fills the
-       record path from that scan (``tready`` low on 173 of the 200 cycles before
-       the end). A drawn end 100 cycles after it gives 165, and ends 400 and 800
-       cycles after it give the best figure (``make top-budget_backlog-layout-1``). An
-       end fires only once every record stamped below it has passed the phase
+       with nothing else running (L + 83) and 90 cycles after it beside another
+       instrument's export of 600 orders (L + 88, L + 89 in release 1.2), against
+       L + 64 = 66. The cancel is acknowledged about 50 cycles after the end and the
+       result follows about 35 cycles later, so the record's own trip from its last
+       beat to the book uses more than the budget leaves. Behind a full-rate feed of
+       other instruments, with the cancel stamped 12 to 17 below the end, the result
+       comes up to 167 cycles after the end (L + 165, L + 179 in release 1.2), for an
+       end shortly after a 600-price book's decision budget while the feed still
+       fills the record path from that scan (``make top-budget_backlog-layout-1``).
+       An end fires only once every record stamped below it has passed the phase
        check (Time stamps and auction membership), and the budget (Budgets) states
        no condition on such records, so the two sections disagree for the
        requirements' case of a cancel that arrives in the cycle its instrument's
        end fires. Meeting the budget needs such a record to reach the phase check
        in fewer cycles and ahead of other instruments' queued records, or a budget
        that allows for it (DR-47).
-   * - Ends that wait for records, later than in release 1.2
-     - ``ends_export``, ``ends_feed`` and ``ends_wide`` fail, because release 1.3
-       decides ends that wait for records later than release 1.2 does for the same
-       input, and a listed miss must not get slower. Each round's bound is
-       release 1.2's measured figure for that round. Beside another instrument's
-       export of 600 orders, an end of L = 2 whose cancel is stamped 3 ns below it
-       publishes 91 to 101 cycles after the end (L + 89 to L + 99), against 90 to 91
-       in release 1.2, and 85 in both with no export
-       (``make top-ends_export-layout-1``). Behind a full-rate feed, with the cancel
-       queued 136 or 40 cycles before the end, such ends publish up to 197 cycles
-       after it (L + 195) against 189 (L + 187), and 22 of the 24 rounds of three
-       seeds are 2 to 10 cycles later (``make top-ends_feed-layout-1``, and seeds 2
-       and 3). The end of a crossing book of 413 prices under the feed publishes at
-       up to L + 170 at the layout size and L + 176 at full size, against L + 161
-       and L + 167, 8 to 10 cycles later in every round
-       (``make top-ends_wide-layout-1``, ``make top-ends_wide-full-1``). Every
-       figure is also above L + 64. The level table serves the export walkers ahead
-       of the engine, so records of other instruments reach the phase check later
-       while an export runs, and the end waits for them (see "Records wait while an
-       uncross is decided" below).
+   * - An end that waits for records, one cycle later than in release 1.2
+     - ``ends_feed`` fails on its third seed (``make top-ends_feed-layout-3``). Its
+       rounds bound each end that waits for records by release 1.2's figure for the
+       same input. Behind a full-rate feed, an end 400 cycles after a 600-price
+       book's budget, with its cancel queued 136 cycles before it, publishes 86
+       cycles after the end (L + 84) against 85. An export op that is owed its turn
+       after 31 record grants is granted 2 cycles after the end and takes the order
+       store 7 cycles, because its level is read again, so the end's last records
+       reach the book a cycle later (traced). Every other round is decided no later
+       than on release 1.2: 146 to 173 cycles after the end on that seed, up to 178
+       (L + 176) on seeds 1 and 2 against 187 and 189, 90 cycles beside another
+       instrument's export of 600 orders against 90 and 91 (``ends_export``), and
+       up to L + 153 and L + 159 for the end of a crossing book of 413 prices under
+       the feed at the layout and full sizes, against L + 161 and L + 167
+       (``ends_wide``). Every figure is above L + 64, as the two items above explain.
    * - Decision latency of an end during the instrument's own replay
      - ``budget_own_replay`` fails. An instrument extends while 256 of its records
        are held and the hold queue is full, and its extended end comes before or
@@ -102,55 +92,37 @@ Failing checks and missed targets
        egress ready). The specification must exclude an end with held records of
        its own instrument stamped below it from the budget, or the figure is
        missed here by design (DR-50).
-   * - Export at the turn to IO levels and over mixed level sizes
-     - ``export_shapes`` fails on 9 of its 53 books, with the same figures at both
+   * - Export over mixed level sizes and strides
+     - ``export_shapes`` fails on 3 of its 53 books, with the same figures at both
        sizes and seeds (``make top-export_shapes-layout-1``,
        ``make top-export_shapes-layout-2``, ``make top-export_shapes-full-1``). With
        egress ready and nothing else running, the target is one message every 2
-       cycles. Regular then IO orders alone on the same 60 indices a side, and on
-       alternate indices, take 2.016, with gaps of 4 and 3 cycles after messages 52
-       and 55 among the last regular buys. The same gaps give 2.021 when 12 market,
-       through and outside buys and outside sells come first and the 60 indices
-       hold regular and IO orders in threes, in the opening auction and in its
-       closing variant with CO orders. Levels of 1, 2, 1, 3, 1, 4, 1 and 5 orders
-       with no IO order take 2.005 (a gap of 3 at the turn to the sells), 5 buy
-       levels of 4 against 300 lone sells with every fourth sell level IO take
-       2.012, levels at mixed strides of 1 to 65 with IO levels among them take
-       2.058 and 2.052 (gaps of 3 to 5 cycles), and a regular and an IO order on each
-       of 1,024 price levels take 2.002. The order store holds the commit of a
-       regular order whose level has an IO level at the same tick for up to 3
-       cycles, but books with no such level miss too (the alternate indices, and
-       the levels of 1 to 5 orders). Every other book exports at 2.000, among them
-       orders alone on their levels, one level in each 64-index row of the bitmap,
-       icebergs among IO and CO orders, regular and IO levels of three orders at one
-       index, market and through queues exported whole after a breach beyond the
-       band, and 2,048 orders eight a level.
+       cycles. Levels of 1, 2, 1, 3, 1, 4, 1 and 5 orders in rotation take 2.019: an
+       order alone on its level whose read falls in the cycle of the order store's
+       held previous-link write gets no link, so the order store reads its level
+       (traced). Levels of 1 to 3 orders at strides of 1 to 65 with every third level
+       IO take 2.033: at the last IO buy expiries and the turn to the sells, the sell
+       walker's order store reads take the read port in the cycles that the engine's
+       own op needs (traced). A closing auction's regular and CO levels at strides of
+       1 to 65 with an IO level of 2 orders at each take 2.015: in the buys' IO plane
+       the walker holds fewer than 3 heads, so its lookups rank above the order
+       store's read ahead, and one expiry's level read comes late (traced). Every
+       other book exports at 2.000, among them regular then IO orders alone on the
+       same or alternate indices, the same behind market, through and outside
+       queues, orders alone on their levels, one level in each 64-index row, icebergs
+       among IO and CO orders, and 2,048 orders eight a level.
    * - Export of drawn book shapes
      - ``export_random`` fails on both seeds (``make top-export_random-layout-1``,
-       ``make top-export_random-layout-2``). Of 19 fixed and 48 drawn books a
-       seed, 9 miss one message every 2 cycles on each seed: at 2.003 to 2.123 on
-       seed 1 and 2.002 to 2.048 on seed 2. The fixed books that miss hold orders
-       alone on regular and IO levels beside market, through and outside queues
-       (2.018 and 2.024). The drawn ones mix levels of one to four orders a few
-       indices apart, often with IO or closing-only orders. Of the 24 mixed books
-       drawn after them, which may trade and hold IO and CO levels near 900 and
-       1,100 with market, through and outside queues on both sides, 12 miss at
-       2.005 to 2.019 on seed 1 and 4 at 2.006 to 2.026 on seed 2, each with one
-       to three gaps of 3 to 6 cycles, some at the turn from the buy outside queue
-       to the sells. Traces of three of the first drawn books show the order
-       store's read ahead of a level arriving late: it is asked for
-       only when the op reaches the order store, 2 to 3 cycles before the op needs
-       it while the walker delivers ops just in time, and it waits at the level
-       table, which serves the walkers' lookups first. Each message of an order
-       alone on its level takes two level table accesses, so the table is nearly
-       full during such an export.
-   * - Export's first messages
-     - The export's overall rate, from its first message to its last, is lower
-       than in release 1.2 for most ``export_rate`` books (for example 2.046 against
-       2.021 for one order a level, 2.028 against 2.003 for two orders a level with
-       icebergs), while every book keeps 2.000 over the middle 80% of its messages
-       (``make top-export_rate-layout-1``). A walker that exports now reads the order
-       store at most every other cycle, so its first orders are read more slowly.
+       ``make top-export_random-layout-2``). Of its 91 books a seed (19 fixed, 48
+       drawn, and 24 mixed books that may trade and hold IO and CO levels near 900
+       and 1,100 with market, through and outside queues on both sides), 7 miss one
+       message every 2 cycles on seed 1 and 4 on seed 2, each with one to three gaps
+       of 3 to 6 cycles. On seed 1 these are four drawn books at 2.007 to 2.035 and
+       three mixed ones at 2.019 to 2.029, and on seed 2 one drawn book at 2.048 and
+       three mixed ones at 2.009 to 2.022. One of the drawn books of seed 1 (2.010)
+       met the rate on release 1.3. In one drawn book (2.007) the read ahead of the
+       last buy level came only 2 cycles before its op needed it, because that walker
+       delivered its ops just in time (traced). The others were not traced.
    * - Record path rate with modifies in the mix
      - ``record_rate`` fails at both sizes on its two mixes. Measured at the ports
        as a backlog of 40 records drains, 40% adds, 20% modifies to a new price, 20%
@@ -202,7 +174,7 @@ Limits of the design
        ``tready_ends`` measures this against chains of ends of books of 454 to
        2,000 prices under a full-rate feed (see Decision latency and ``tready``
        against wide ends above), and ``export_wait`` has one such end, whose
-       longest record wait is 2,058 cycles (``make top-export_wait-full-1``).
+       longest record wait is 2,049 cycles (``make top-export_wait-full-1``).
    * - Price levels with two levels each depend on the hash
      - ``NUM_LEVELS`` counts price levels, and a book whose every price level holds a
        regular and an IO level fills half of the level table's entries. Whether all of
@@ -259,9 +231,9 @@ Limits of the design
        enter the engine in bursts of up to eight while no record waits. While
        another instrument's records arrive at full rate, ``export_wait`` (full
        size) exports a book of 24,000 orders (27,429 messages) at one message every
-       17.7 cycles and hands the instrument off 486,636 cycles after its end, and a
-       close purges the same book at one order every 18.1 cycles (17.8 in release
-       1.2) and reaches closed 434,398 cycles after the command
+       17.7 cycles and hands the instrument off 486,544 cycles after its end, and a
+       close purges the same book at one order every 18.0 cycles (17.8 in release
+       1.2) and reaches closed 431,966 cycles after the command
        (``make top-export_wait-full-1``). Each of
        that feed's orders is cancelled right after its add, so the records leave the
        engine few idle cycles. The specification's export rate of one message every
@@ -289,16 +261,29 @@ Verification gaps
        stream in every cycle, even at zero backpressure, so a change in the cycle
        count of an earlier case changes which records ``rate_add_cancel`` sends. Its
        worst rounds moved from 5.33 to 5.42 (adds and cancels mixed) and from 5.37 to
-       5.49 (a third each) in release 1.3, all below the target of 6
+       5.49 (a third each) in release 1.3, and to 5.38 and 5.41 in release 1.4, all
+       below the target of 6
        (``make test-unit-bw_eng``). With the draw skipped at zero backpressure and the
        stream reseeded at the case's start, in a copy of the testbench outside the
        repository, the case gave the same figures for every revision of the bitmap
        unit since release 1.2.
    * - Level read ahead not in a proof
-     - The order store proof sends fills without the read-ahead flag, so the read
-       ahead and the victim buffer rules that came with it are checked only in
-       simulation, by the book monitor and the book engine checker's assertions in
-       ``alloc_rate``, ``io_alloc_rate`` and the random sessions.
+     - The order store proof sends fills without the read-ahead flag and ties the
+       sell walker's read-ahead hint low, so the read ahead, the hint and the victim
+       buffer rules that came with them are checked only in simulation, by the book
+       monitor and the book engine checker's assertions in ``alloc_rate``,
+       ``io_alloc_rate``, ``export_shapes`` and the random sessions.
+   * - Length of the random sessions
+     - The ``random`` session draws its records, its ingress and egress patterns
+       and its instruments' next steps from one random stream, and the egress driver
+       draws from it in every cycle, so one cycle of timing difference changes every
+       later draw. The session's cycle count is therefore no figure of the block. On
+       seed 1 release 1.4 took 3,622,630 cycles against 1,843,860 on release 1.3, and
+       on seed 2 2,159,916 against 4,096,701, because the slow egress pattern (ready
+       about 9% of the cycles) was drawn 9 and 3 times on seed 1 and 4 and 11 times
+       on seed 2. Under that pattern both releases take about 160,000 cycles for 2,000
+       records, and about 21,000 under the others. Found by a probe of the two
+       releases' counters in a copy of the testbench.
    * - Uncross order across different ends
      - The cycle in which an end fires is not visible at the ports, so the scoreboard
        bounds it from the cycle in which the time of day reached the end and the
@@ -446,10 +431,12 @@ Timing and layout
        order store's static fields and the order-ID table), and both meet 2.5 ns at
        the slow corner, the static fields with only 61 ps to spare on the address
        fanout. The rest of the full size is timed only by ``make synth``, whose
-       report before placement shows -2.76 ns on the same unbuffered address nets
-       (Layout, sections Full size and Release 1.2 runs), while its estimate of the
-       layout meets 2.5 ns with 5 ps to spare, after a first run at medium effort
-       missed it by 7 ps.
+       report before placement shows -2.51 ns on the same unbuffered address nets
+       (Layout, section Full size), while its estimate of the layout meets 2.5 ns
+       with 6 ps to spare on revision ``a6a882c``, on an order store path, and with
+       0.09 ps on the allocation walker's 48-bit volume subtract on the revision
+       before, whose RTL differs only in the op arbiter. The margin moves with
+       synthesis from run to run of unrelated changes.
    * - Book engine as one unit
      - ``make pnr`` places the engine's arbiter and storage units apart. The whole
        ``bw_eng`` routes cleanly and is proved equal, but misses WC setup by 87 ps
@@ -459,8 +446,8 @@ Timing and layout
        (Layout, section Units not run as a whole).
    * - Units past 40,000 cells
      - ``bw_unx``, ``bw_prc`` and ``bw_ctl`` are placed whole at about 139,000,
-       48,000 and 64,000 synthesized cells on release 1.1, and ``bw_ost`` at 43,814
-       on release 1.2 (``make pnr``).
+       48,000 and 63,000 synthesized cells, and ``bw_ost`` at 44,070 on release 1.4
+       (``make pnr``).
    * - Register file offsets found by trial
      - The offsets to which ``syn/macro_offsets.tcl`` moves each register file
        macro are those of one or two macros per orientation that routed clean in
