@@ -7,7 +7,7 @@ finds the equilibrium price by the volume, surplus, market-pressure and
 reference-price rules, allocates fills in price-time priority, and hands the residual
 book on. It is written in Verilog-2005 for ASAP7 at 400 MHz.
 
-This is release 1.3, and the `VERSION` register reads 1.3 (`0x00010003`). It holds
+This is release 1.4, and the `VERSION` register reads 1.4 (`0x00010004`). It holds
 every unit and feature of the requirements' three releases: the end-to-end engine
 with limit and market orders and scheduled ends, then modify, icebergs, tiered
 ticks, collar extensions, random ends, the hold queue, stash pressure and full
@@ -16,16 +16,19 @@ export. It also holds the first item of the requirements' later work: auction ki
 (opening, closing, volatility) with closing-only and imbalance-only orders. A feed
 without the new order classes gives the messages of release 1.0.
 
-Release 1.3 mends the residual export's rate. A bitmap search that continues from the
-last level found is answered in the next cycle from the row the walker holds or from
-the next non-empty row, which it reads ahead, and a level alone in its bitmap word is
-cleared without a RAM access. An exporting walker keeps more levels in flight and
-reads the order store at most every other cycle. The export now keeps one message
-every 2 cycles for orders alone on their levels, one level in every bitmap row,
-icebergs, expiries and the turn between the sides, and misses it for a book of
-regular orders followed by IO orders and for some drawn books that mix small levels
-with IO orders. The messages at the ports are those of release 1.2. What the block
-does not yet do, and every target it misses, is listed in the known issues document.
+Release 1.4 mends the residual export and the ends that wait for records where the
+level table and the op arbiter set them. An exporting walker's bitmap search keeps up
+to eight levels found ahead of its lookups, a walker with three or more level heads
+in hand lets the order store's level accesses go first, a record op's level accesses
+go ahead of every walker, and the sell walker's first level is read ahead while the
+buys export. At the op arbiter, a record op that a reached end waits for passes the
+export's light ops. The export keeps one message every 2 cycles for regular then IO
+orders, books with market, through and outside queues, and 50 of 53 book shapes, and
+misses it for three shapes of mixed level sizes and strides and for a few drawn
+books. Ends that wait for records are decided no later than on release 1.2 for the
+same input in every round measured but one, which is a cycle later. The messages at
+the ports are those of release 1.3. What the block does not yet do, and every target
+it misses, is listed in the known issues document.
 
 ```
  s_axis (64-bit records)                                          m_axis (128-bit messages)
