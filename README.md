@@ -141,7 +141,7 @@ of the whole top).
 
 `make pnr` runs at 16 instruments, 2,048 orders and 1,024 levels, set from the
 full-size configuration by parameters of the same RTL. At that size synthesis
-gives about 438,000 cells on release 1.3 (`make netlist`), so the flow places and
+gives about 445,000 cells on release 1.4 (`make netlist`), so the flow places and
 routes it unit by unit from one configuration and one set of constraints (see the
 layout document). The full size is
 synthesized and timed by `make synth`, and its largest storage arrays are placed by
@@ -149,28 +149,32 @@ synthesized and timed by `make synth`, and its largest storage arrays are placed
 
 ## Measured results
 
-Every figure below was measured on the RTL of revision `fd4b3ec` by the make target
+Every figure below was measured on the RTL of revision `a6a882c` by the make target
 named beside it, and a row that ran on another revision names it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Ingress `tready` low, 200,000 records, store 75% full, a fifth invalid | at most 2% of cycles | 0.000% of 1,573,012 cycles | `make top-tready-layout-1` |
 | Ingress `tready` low, as above, with the auction kinds drawn per instrument and closing-only and imbalance-only orders among the adds | at most 2% of cycles | 0.000% of 1,573,392 cycles | `make top-tready_kinds-layout-1` |
-| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,536 cycles (11,471 indicatives), 0.000% of 1,573,024 without indicatives | `make top-tready_ind-layout-1` |
-| The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,624 cycles (12,343 indicatives), 0.000% of 1,572,976 without | `make top-tready_ind-full-1` |
-| Ingress `tready` low under the same feed while books of 454 prices end on chains of eight extensions (two books, then one of 908 prices) | at most 2% of cycles | 1.622% of 1,297,907 cycles, longest stretch 818 cycles | `make top-tready_ends-layout-1` |
-| The same at full size, four books of 1,000 prices and then one of 2,000 | at most 2% of cycles | missed: 5.767% of 1,495,938 cycles, longest stretch 3,965 cycles (6.898% while all four books end in one cycle) | `make top-tready_ends-full-1` |
+| Ingress `tready` low, as above, with indicatives every 2,000 ns on every instrument | at most 2% of cycles | 0.000% of 1,573,576 cycles (11,452 indicatives), 0.000% of 1,573,024 without indicatives | `make top-tready_ind-layout-1` |
+| The same at full size, 24,576 orders resting | at most 2% of cycles | 0.000% of 1,573,644 cycles (12,294 indicatives), 0.000% of 1,572,976 without | `make top-tready_ind-full-1` |
+| Ingress `tready` low under the same feed while books of 454 prices end on chains of eight extensions (two books, then one of 908 prices) | at most 2% of cycles | 1.621% of 1,296,876 cycles, longest stretch 818 cycles | `make top-tready_ends-layout-1` |
+| The same at full size, four books of 1,000 prices and then one of 2,000 | at most 2% of cycles | missed: 5.779% of 1,492,579 cycles, longest stretch 3,965 cycles (6.913% while all four books end in one cycle) | `make top-tready_ends-full-1` |
 | Uncross decision after `time_of_day` reaches the end | L + 64 cycles | auction result's first beat at L + 48 (L = 2), L + 47 (L = 450 and 650) | `make top-latency-layout-1` |
 | Uncross decision with indicative scans running, an end during the instrument's own scan among them | L + 64 cycles | auction result's first beat at L + 48 (L = 2, 450, 450, 650) | `make top-latency_ind-layout-1` |
-| Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 53 (L = 2: 52 to 55 cycles, L = 450: 498 to 501) | `make top-latency_export-layout-1` |
+| Uncross decision for an end during another instrument's export or purge of about 2,000 orders | L + 64 cycles | 40 of 40 ends within the budget, worst L + 52 (L = 2: 50 to 54 cycles, L = 450: 498 to 501) | `make top-latency_export-layout-1` |
 | Uncross decision for an end during another instrument's allocation of 1,600 fills | L + 64 cycles | 10 of 10 ends within the budget, 52 to 54 cycles for L = 2 (L + 52 at worst) | `make top-probe_alloc_latency-layout-1` |
 | Uncross decision for an end during another instrument's allocation of 2,000 reports | L + 64 cycles | 50 cycles for L = 2 (L + 48) | `make top-order_alloc_end-layout-1` |
-| Uncross decision for an end while another instrument's held records replay beside a 1,527-order export | L + 64 cycles | 12 of 12 ends within the budget, 49 to 58 cycles for L = 2 (L + 56 at worst), 10 of them inside the replay | `make top-latency_replay-layout-1` |
+| Uncross decision for an end while another instrument's held records replay beside a 1,527-order export | L + 64 cycles | 12 of 12 ends within the budget, 49 to 57 cycles for L = 2 (L + 55 at worst), 10 of them inside the replay | `make top-latency_replay-layout-1` |
 | Uncross decision for 18 ends during one export, full size, 16 decided uncrosses waiting | L + 64 cycles for each end that meets the condition | 17 of 19 ends held to the budget (18 of L = 2 and the exporting instrument's own of L = 20), worst L + 47; the end that found 16 decided uncrosses waiting and the one behind it published after the last export message | `make top-order_queue_full-full-1` |
-| Uncross decision while books of 454 prices (one of 908) end under a full-rate feed of other instruments | L + 64 cycles | missed: each of the 36 ends of 45 that the budget holds publishes at L + 74 to L + 147; L + 47 for one end with no records arriving | `make top-tready_ends-layout-1` |
-| The same at full size, books of 1,000 prices (one of 2,000) | L + 64 cycles | missed: each of the 36 ends of 81 that the budget holds publishes at L + 73 to L + 153; L + 47 for one end with no records arriving | `make top-tready_ends-full-1` |
-| Uncross decision for an end whose cancel is stamped just below it | L + 64 cycles | missed: L + 83 with nothing else running, L + 103 beside another instrument's export, L + 89 to L + 194 behind a full-rate feed of other instruments (6 ends) | `make top-budget_backlog-layout-1` |
-| Uncross decision for an extended end during the replay of its own instrument's 256 held records | L + 64 cycles | missed: 5 of 6 ends publish after the replay, 486 to 2,671 cycles after the end; 50 cycles (L = 2) for an end at the last replayed acknowledgement | `make top-budget_own_replay-layout-1` |
+| Uncross decision while books of 454 prices (one of 908) end under a full-rate feed of other instruments | L + 64 cycles | missed: each of the 36 ends of 45 that the budget holds publishes at L + 73 to L + 133; L + 47 for one end with no records arriving | `make top-tready_ends-layout-1` |
+| The same at full size, books of 1,000 prices (one of 2,000) | L + 64 cycles | missed: each of the 36 ends of 81 that the budget holds publishes at L + 73 to L + 133; L + 47 for one end with no records arriving | `make top-tready_ends-full-1` |
+| Uncross decision for an end whose cancel is stamped just below it | L + 64 cycles | missed: L + 83 with nothing else running, L + 88 beside another instrument's export, L + 85 to L + 165 behind a full-rate feed of other instruments (6 ends) | `make top-budget_backlog-layout-1` |
+| Uncross decision for an end whose cancel is stamped just below it, during another instrument's export of 600 orders (4 rounds) and with no export | L + 64 cycles, and no later than release 1.2 for the same input | missed: L + 88 in each round beside the export and L + 83 with no export, against L + 88 to L + 89 and L + 83 on release 1.2. No round is later than on release 1.2 | `make top-ends_export-layout-1` |
+| Uncross decision for an end behind a full-rate feed of other instruments, with its cancel queued 136 or 40 cycles ahead of the end, 20 to 400 cycles after another book's decision budget (8 rounds a seed) | L + 64 cycles, and no later than release 1.2 for the same input | missed: L + 73 to L + 176 (seed 1), L + 79 to L + 173 (seed 2) and L + 84 to L + 171 (seed 3), against L + 76 to L + 187, L + 79 to L + 183 and L + 83 to L + 180 on release 1.2. One round of seed 3 is a cycle later than on release 1.2 (86 cycles against 85), and the test fails there | `make top-ends_feed-layout-1`, `make top-ends_feed-layout-2`, `make top-ends_feed-layout-3` |
+| Uncross decision for a crossing book of 413 prices behind a full-rate feed of other instruments, 20 to 200 cycles after the decision budget of another book of 400 prices (4 rounds) | L + 64 cycles, and no later than release 1.2 for the same input | missed: L + 103 to L + 153, against L + 113 to L + 161 on release 1.2. No round is later than on release 1.2 | `make top-ends_wide-layout-1` |
+| The same at full size, the other book of 600 prices | L + 64 cycles, and no later than release 1.2 for the same input | missed: L + 114 to L + 159, against L + 123 to L + 167 on release 1.2. No round is later than on release 1.2 | `make top-ends_wide-full-1` |
+| Uncross decision for an extended end during the replay of its own instrument's 256 held records | L + 64 cycles | missed: 5 of 6 ends publish after the replay, 486 to 2,669 cycles after the end; 50 cycles (L = 2) for an end at the last replayed acknowledgement | `make top-budget_own_replay-layout-1` |
 | Allocation, egress ready, one deep level a side | one report every 2 cycles | 2.000 (2.001 over all reports) | `make top-alloc_rate-layout-1` |
 | Allocation, every order alone on its level | one report every 2 cycles | 2.000 (2.003 over all reports) | `make top-alloc_rate-layout-1` |
 | Allocation, four levels of 100 orders a side, both sides moving together | one report every 2 cycles | 2.000 (2.001 over all reports) | `make top-alloc_rate-layout-1` |
@@ -178,24 +182,24 @@ named beside it, and a row that ran on another revision names it.
 | Allocation of 300 regular buys, each alone on its level, alternating with 300 IO-only buys | one report every 2 cycles | 2.000 (2.002 over all reports) | `make top-io_alloc_rate-layout-1` |
 | Allocation over 24 book shapes (levels of 2 to 8 orders, one side alone on its levels against a deep level, alternating level sizes, icebergs, IO levels, books after an export, a marginal order partly filled, one shape drawn from the seed) | one report every 2 cycles | 2.000 for each of the 24 books at both sizes and seeds (2.003 to 2.009 over all reports) | `make top-alloc_shapes-layout-1`, `make top-alloc_shapes-layout-2`, `make top-alloc_shapes-full-1` |
 | Fill ops of the book engine alone, deep levels and every order alone on its level | one every 2 cycles | 1.09 cycles per fill (deep levels), 2.00 sustained and 2.03 overall (alone), both seeds | `make test-unit-bw_eng` (`rate_fill`, `rate_fill_sparse`) |
-| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.379% of 486,642 cycles (export), 0.000% of 434,400 cycles (purge) | `make top-export_wait-full-1` |
-| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 17.7 cycles (24,000 orders in 27,429 messages), hand-off 486,636 cycles (1.22 ms at 400 MHz) after the end. Purge: one order every 18.1 cycles, closed 434,398 cycles after the command | `make top-export_wait-full-1` |
-| Export of the residual book, egress ready and nothing else running, 20 books | one message every 2 cycles | 2.000 for each of the 20 books at both sizes and seeds (2.000 to 2.046 over all messages) | `make top-export_rate-layout-1`, `make top-export_rate-layout-2`, `make top-export_rate-full-1` |
-| Export of the residual book over 53 book shapes (orders alone on their levels with one side much deeper, one order a level 63, 64 and 65 indices apart, two orders a level on every second index, IO, CO and iceberg orders alone on their levels, regular then IO orders on the same or alternate indices, level sizes changing at the turn between the sides, market, through and outside queues ahead of regular and IO orders in threes, levels of 1 to 12 orders among lone orders, icebergs among IO and CO orders, regular and IO levels of several orders at one index, sides of very different lengths, queues with levels behind them, levels at mixed strides across bitmap rows, books at the layout size's level and store limits) | one message every 2 cycles | missed: 2.000 for 44 of the 53 books. The two opening-auction books of regular and then IO orders alone on the same or alternate indices take 2.016, the two books of market, through and outside queues ahead of regular and IO orders in threes 2.021, levels of 1 to 5 orders without IO orders 2.005, 5 buy levels against 300 sells with IO levels 2.012, IO levels among levels at mixed strides 2.058 and 2.052, and 1,024 price levels of a regular and an IO order 2.002, the same at both sizes and seeds (2.000 to 2.164 over all messages) | `make top-export_shapes-layout-1`, `make top-export_shapes-layout-2`, `make top-export_shapes-full-1` |
-| Export of the residual book over 19 fixed, 48 drawn and 24 drawn mixed books a seed (market, through, level and outside queues, icebergs, CO and IO orders, drawn level spacing, level sizes and arrival order, and mixed books that may trade with IO and CO levels and queues on both sides) | one message every 2 cycles | missed: 2.000 for 70 of the 91 books on seed 1 and 78 on seed 2. The two fixed opening-auction books of regular and IO orders alone on their levels beside market, through and outside queues take 2.018 and 2.024 on both seeds, 7 drawn books take 2.003 to 2.123 (seed 1) and 2.002 to 2.048 (seed 2), and 12 mixed books take 2.005 to 2.019 (seed 1) and 4 take 2.006 to 2.026 (seed 2), with 2.000 to 2.183 over all messages | `make top-export_random-layout-1`, `make top-export_random-layout-2` |
+| Ingress `tready` low while another instrument's 24,000-order book is exported, and then purged by a close | at most 2% of cycles | 0.379% of 486,546 cycles (export), 0.000% of 431,968 cycles (purge) | `make top-export_wait-full-1` |
+| Export and purge of that book while the other instrument's records arrive at full rate | none set | export: one message every 17.7 cycles (24,000 orders in 27,429 messages), hand-off 486,544 cycles (1.22 ms at 400 MHz) after the end. Purge: one order every 18.0 cycles, closed 431,966 cycles after the command | `make top-export_wait-full-1` |
+| Export of the residual book, egress ready and nothing else running, 20 books | one message every 2 cycles | 2.000 for each of the 20 books at both sizes and seeds (2.000 to 2.007 over all messages) | `make top-export_rate-layout-1`, `make top-export_rate-layout-2`, `make top-export_rate-full-1` |
+| Export of the residual book over 53 book shapes (orders alone on their levels with one side much deeper, one order a level 63, 64 and 65 indices apart, two orders a level on every second index, IO, CO and iceberg orders alone on their levels, regular then IO orders on the same or alternate indices, level sizes changing at the turn between the sides, market, through and outside queues ahead of regular and IO orders in threes, levels of 1 to 12 orders among lone orders, icebergs among IO and CO orders, regular and IO levels of several orders at one index, sides of very different lengths, queues with levels behind them, levels at mixed strides across bitmap rows, books at the layout size's level and store limits) | one message every 2 cycles | missed: 2.000 for 50 of the 53 books. Levels of 1 to 5 orders in rotation take 2.019, and IO levels among levels at mixed strides 2.033 (opening auction) and 2.015 (closing auction, beside CO levels), the same at both sizes and seeds (2.000 to 2.129 over all messages) | `make top-export_shapes-layout-1`, `make top-export_shapes-layout-2`, `make top-export_shapes-full-1` |
+| Export of the residual book over 19 fixed, 48 drawn and 24 drawn mixed books a seed (market, through, level and outside queues, icebergs, CO and IO orders, drawn level spacing, level sizes and arrival order, and mixed books that may trade with IO and CO levels and queues on both sides) | one message every 2 cycles | missed: 2.000 for 84 of the 91 books on seed 1 and 87 on seed 2. Every fixed book keeps the rate on both seeds. On seed 1, 4 drawn books take 2.007 to 2.035 and 3 mixed books 2.019 to 2.029, and on seed 2 one drawn book takes 2.048 and 3 mixed books 2.009 to 2.022, with 2.000 to 2.138 over all messages | `make top-export_random-layout-1`, `make top-export_random-layout-2` |
 | Indicatives of one instrument with 2,040 in-band prices while its own records arrive at full rate (one every 8 cycles), `IND_INTERVAL` 0 | published on change (the requirements give no rate) | 6 or 7 in every window of 20,000 cycles, 78 in 240,024 cycles, none abandoned; `tready` low on 0.000% | `make top-ind_busy-full-1` |
-| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.89 (add), 4.59 (cancel), 5.20 (modify), 5.42 (adds and cancels mixed), 5.49 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
+| Add, cancel and modify rate, store 75% full | 6 cycles per op | 4.84 (add), 4.59 (cancel), 5.11 (modify), 5.38 (adds and cancels mixed), 5.41 (a third each), worst round of both seeds | `make test-unit-bw_eng` (`rate_add_cancel`) |
 | Record path at the ports as a backlog of 40 records drains, store 75% full | 8 cycles per record for each kind alone, 6 on average for each mix | missed: each kind alone takes 5.00 (add, cancel, lower quantity) to 8.00 (a modify to a free price with both levels holding only that order). The mix of 40% adds, 20% modifies to a new price, 20% that keep it and 20% cancels takes 6.08 to 6.15, and the mix of 50% adds, 30% modifies to a new price and 20% cancels 6.41 to 6.50, at both sizes and seeds | `make top-record_rate-layout-1`, `make top-record_rate-layout-2`, `make top-record_rate-full-1`, `make top-record_rate-full-2` |
-| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step (467 drawn ends fired) and 1,024 of 1,024 at 3 ns (497 fired) | `make top-random_end-full-1`, `make top-random_end-full-2` |
+| Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step (459 drawn ends fired) and 1,024 of 1,024 at 3 ns (497 fired) | `make top-random_end-full-1`, `make top-random_end-full-2` |
 | `m_axis_tvalid` while `rst_n` is low, egress ready, resets of 1 to 3 cycles with a message waiting or cut after its first beat | low in every reset cycle | low in all 61 reset cycles of 30 resets (18, 21 and 22 cycles in the three runs) | `make top-reset_egress-layout-1`, `make top-reset_egress-layout-2`, `make top-reset_egress-full-1` |
 | Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 951 line points, 99.8% of 1,668 branch points (Verilator's blocks and branch arms); 289 of 289 cover points of the verification plan reached over the 145 runs. CI run of revision `e14a406`, whose RTL is that of `fd4b3ec` | `make coverage` |
 | Planted test bugs caught | 30 of 30, at most 2 waived | 82 in the table: 74 killed, 6 proved equivalent (M16, M20, M28, M37, M76, M87), 2 waived (M27, M82). CI run of revision `e14a406` | `make mutants` |
 | Formal proofs (store free list, order-ID table, allocation bound, order store queues, bitmap search) | pass | 27 of 27 jobs pass, with step proofs of every order store and order-ID op kind from any quiet book at 4 handles. The allocation, queue-from-reset, order-ID reset and table and the three bitmap jobs are bounded, and the jobs took 70 minutes of processor time in the CI run of revision `e14a406` (see the known issues) | `make formal` |
-| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 686,002 cells (145,162 registers), 423 macros, 1.308 mm² with macros. Met with 33 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.59 ns on macro address fanout | `make synth` |
-| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 61.39 ps and 116.25 ps to spare, routed, no DRC, equal to RTL. Revision `b2432e1`, whose RTL of both units is that of `fd4b3ec` | `make pnr-full` |
-| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass. Least slack 73.08 ps WC setup, 30.43 ps WC hold and 699.33 ps BC setup, all in the order store, and 4.21 ps BC hold in the bitmap. Allocation and the register file ran on revision `5e3e1dd`, the order store on `ba9d32c` and egress on `7011ccb`, each with the RTL of `fd4b3ec`, and the bitmap on `fd4b3ec` itself. The phase control and op arbiter ran on `8cb0d15` and the other 7 units on `6f83595`, with their RTL of `fd4b3ec` but for shared definitions of op fields that they do not use | `make pnr` |
-| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed, not run on release 1.2 or 1.3. Best of two runs, on revision `a90c4bc` (registered APB response, before the auction kinds): 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.47 ps, BC 570.30 ps), APB outputs meet hold, but hold missed by 11.27 ps (WC, a `time_of_day` input register) and 7.92 ps (BC, `m_axis_tdata[28]`). The second run, on `1246bab` with the auction kinds, missed WC setup by 37.31 ps and BC hold by 126.33 ps. Listed in the known issues | `make pnr-top` |
-| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,956 records, 13,272 messages) pass on the 438,471-cell netlist (book monitor and unit checkers left out) | `make netlist` |
+| Full-size synthesis at 2.5 ns, slow corner | no negative slack | 685,450 cells (145,201 registers), 423 macros, 1.308 mm² with macros. Met with 6 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.51 ns on macro address fanout | `make synth` |
+| Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 61.39 ps and 116.25 ps to spare, routed, no DRC, equal to RTL. Revision `b2432e1`, whose RTL of both units is that of releases 1.2 to 1.4 | `make pnr-full` |
+| Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass. Least slack 164.24 ps WC setup and 726.23 ps BC setup in allocation, 33.00 ps WC hold in price normalization and 4.21 ps BC hold in the bitmap. The op arbiter ran on `a6a882c` itself. Allocation, the level table, the order store and the register file ran on revision `5eff7fb`, the phase control on `b281b2a` and the bitmap on `8ea025a`, each with the RTL of `a6a882c`. The other 6 units ran on `6f83595` and egress on `7011ccb`, with their RTL of `a6a882c` but for shared definitions that they do not use (a comment for egress) | `make pnr` |
+| Whole top at the layout size as one layout run | routed, no DRC, no negative slack at WC and BC, equal to RTL | missed, not run on releases 1.2 to 1.4. Best of two runs, on revision `a90c4bc` (registered APB response, before the auction kinds): 380,805 routed cells, 113 macros, no DRC, equal to RTL, setup met (WC 179.47 ps, BC 570.30 ps), APB outputs meet hold, but hold missed by 11.27 ps (WC, a `time_of_day` input register) and 7.92 ps (BC, `m_axis_tdata[28]`). The second run, on `1246bab` with the auction kinds, missed WC setup by 37.31 ps and BC hold by 126.33 ps. Listed in the known issues | `make pnr-top` |
+| Synthesized netlist of the whole top, layout size, against the model | one top-level test passes | `smoke` and a 10,000-record `random` session (9,965 records, 13,336 messages) pass on the 445,095-cell netlist (book monitor and unit checkers left out) | `make netlist` |
 | Synthesized netlist started from unknown values | every control output known from the first cycle after reset | known in all 2,000 cycles after a one-cycle reset | `make netlist` |
 
 ## Documents
