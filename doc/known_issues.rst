@@ -70,7 +70,7 @@ Failing checks and missed targets
        after 31 record grants is granted 2 cycles after the end and takes the order
        store 7 cycles, because its level is read again, so the end's last records
        reach the book a cycle later (traced). Every other round is decided no later
-       than on release 1.2: 146 to 173 cycles after the end on that seed, up to 178
+       than on release 1.2: 89 to 173 cycles after the end on that seed, up to 178
        (L + 176) on seeds 1 and 2 against 187 and 189, 90 cycles beside another
        instrument's export of 600 orders against 90 and 91 (``ends_export``), and
        up to L + 153 and L + 159 for the end of a crossing book of 413 prices under
