@@ -560,9 +560,16 @@ chain must be written, in order, and so must every delete. An order-ID entry is
 queued with the handle of its order, and a key placed in the table before any
 handle's static fields hold it fails the test. A write that matches a queued value
 settles it and every older one, and a write that comes before the model has the
-message waits for it. A later value of an order-ID entry that the block writes
-without writing the earlier ones fails the test, so a wrong handle fails even when
-its order leaves the book a few cycles later.
+message waits for it. Writes of an order store or order-ID entry that wait are paired
+with the model's changes in order. A change to the value that the entry held before
+its oldest waiting write needs no write, because its op rewrote that value (a freed
+handle given to a new order at a queue's tail keeps its empty next link), so the
+waiting writes stay queued for the model's later changes. A store entry can skip a
+change only by merging it into the next one (the deferred tail link), so a write
+passed over as a step while a change of its entry waits unwritten fails the test. A
+later value of an order-ID entry that the block writes without writing the earlier
+ones fails the test, so a wrong handle fails even when its order leaves the book a
+few cycles later.
 
 The level, totals and bitmap entries may merge queued values, because the engine
 caches them and writes them back later. A write of such an entry must equal the
@@ -2295,6 +2302,17 @@ accepted record explains, and the bitmap fault on the rows that hold other words
 the engine's changes left. The bitmap fault passed the monitor before that check of
 held rows was added. The faults are not rows of the table, because they change the
 testbench and not the RTL.
+
+The pairing of waiting store writes with the model's changes was shown in the same
+way on ``random_hold`` at the layout size with seed 1. In that run one next link is
+written empty, then with a link and then empty again, for two adds, a cancel and a
+third add that takes the freed handle, about 2,000 cycles before their
+acknowledgements leave. The monitor before the change failed that run with no fault
+planted. Four faults were planted in a copy of the monitor's decoding of next-link
+writes: the second of those writes dropped, the third dropped, the second written
+with another handle, and every 2,000th next-link write that changes its entry
+dropped. Each failed the run, the first three on the entry's change that was not
+written or was written wrong, and the last at the next checkpoint.
 
 M40 writes counts that the model never reaches, so it does not need the commit check
 of cached entries. That check was shown by a copy of the monitor that changed one

@@ -442,6 +442,7 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   int table = key_table(key);
   Entry& e = entries_[key];
   Value previous = masked(table, e.rtl);
+  uint64_t previous_write = e.written;
   e.rtl = v;
   e.written = h_.cycle();
   if (in_reset_) return;
@@ -469,6 +470,7 @@ void Monitor::apply_write(uint64_t key, const Value& v) {
   w.before = previous;
   w.cycle = h_.cycle();
   w.message = messages_;
+  if (e.ahead.empty()) e.held_written = previous_write;
   e.ahead.push_back(w);
   ahead_keys_.insert(key);
   if (e.ahead.size() > kAheadLimit) {
@@ -684,6 +686,18 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
     e.ahead.erase(e.ahead.begin() + long(j));
     if (e.ahead.empty()) ahead_keys_.erase(key);
   };
+
+  // An entry that held this value before its oldest queued write already carries the
+  // change, because the op rewrote the value (a freed handle given to a new tail
+  // order writes the same empty next link). The queued writes belong to later ops
+  // whose messages egress still holds, so they wait for the model's next changes
+  if (!merges && e.expect.empty() && !e.ahead.empty() && e.ahead.front().before == value) {
+    if (store_table(table) && e.held_written != kNoCycle) op_commit_ = std::min(op_commit_, e.held_written);
+    e.matched = value;
+    waiting_.erase(key);
+    ++held_changes_;
+    return;
+  }
   size_t first = find(0);
 
   // A cached entry is written only with the values of whole ops and in their order,
@@ -712,6 +726,7 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
   }
   if (first < e.ahead.size()) {
     size_t j = first;
+    Write skipped = e.ahead[0];
     if (j > 0 && !merges) j -= drop_steps(e.ahead, j);
     // Earlier writes are passed over only as steps of the same op
     for (size_t k = 0; k < j; ++k) {
@@ -727,6 +742,13 @@ void Monitor::model_changed(uint64_t key, const Value& value, const std::string&
       fail("after " + e.expect[0].record + ", " + entry_name(key) + " should hold " +
            value_text(key, e.expect[0].value) + " but the block went on to " + value_text(key, value) +
            " without writing it");
+    // A store entry skips a model change only by merging it into the next (the
+    // deferred tail link), so a write passed over as a step while a change waits
+    // unwritten took that change's place
+    if (store_table(table) && first > 0 && !e.expect.empty() && ++unwritten_ <= kMaxReports)
+      fail("after " + e.expect[0].record + ", " + entry_name(key) + " should hold " +
+           value_text(key, e.expect[0].value) + " but the block wrote " + value_text(key, skipped.value) +
+           " in cycle " + std::to_string(skipped.cycle) + " and went on to " + value_text(key, value));
     uint64_t cycle = e.ahead[j].cycle;
     if (timed) {
       ++commit_checked_;
@@ -1704,7 +1726,8 @@ std::string Monitor::summary() const {
        << " locations, bitmap changes " << bitmap_changes_ << " (held rows checked at " << held_row_checks_
        << " quiet points); per-record matches " << matched_writes_ << ", merged " << coalesced_
        << ", steps passed over "
-       << passed_over_ << ", unexplained " << unexplained_ << ", cached writes timed against their op's commit "
+       << passed_over_ << ", held before queued writes " << held_changes_ << ", unexplained " << unexplained_
+       << ", cached writes timed against their op's commit "
        << commit_checked_ << " (least lead " << (commit_checked_ ? std::to_string(least_lead_) : std::string("none"))
        << " cycles), before it " << early_writes_ << ", order-ID handles expected " << handles_checked_
        << ", entries behind the model at checkpoints " << deferred_

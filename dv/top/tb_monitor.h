@@ -89,6 +89,7 @@ class Monitor {
   struct Entry {
     Value rtl{};
     uint64_t written = ~0ull;  // cycle of the last write, ~0 before the first
+    uint64_t held_written = ~0ull;  // cycle of the last write before the oldest queued one
     Value matched{};
     Value model{};
     bool model_known = false;
@@ -223,6 +224,7 @@ class Monitor {
   uint64_t matched_writes_ = 0;
   uint64_t coalesced_ = 0;
   uint64_t passed_over_ = 0;
+  uint64_t held_changes_ = 0;
   uint64_t unexplained_ = 0;
   uint64_t unwritten_ = 0;
   uint64_t overflows_ = 0;
