@@ -137,8 +137,8 @@ Layout settings
 
 The phase control takes a larger hold repair margin. With 10 ps, detailed routing
 moved some of its paths that repair had left just inside the margin, and the
-routed unit missed BC hold by 0.8 ps. With 30 ps it keeps 17 ps at BC and still
-has 482 ps of WC setup slack.
+routed unit missed BC hold by 0.8 ps. With 30 ps it keeps 15.11 ps at BC and still
+has 512.33 ps of WC setup slack (revision ``b281b2a``).
 
 The skew limit matters in the units with macros. With the router's default limit
 of a tenth of the period, the trees of ``bw_ost`` and ``bw_prc`` left about 200 ps
