@@ -319,34 +319,17 @@ Verification gaps
        test-unit-bw_formal_alc``), and the two-order job is bounded to 22 cycles,
        short of the 25 of release 1.0.
    * - CI run time
-     - ``.ci/run`` ran on revision ``a57d757`` in 92 minutes on an eight-core
-       machine shared with other work, with 500 minutes of processor time, against
-       the half hour that the CI aims at. The proofs, the mutant runs and the
-       full-size top-level runs, which the coverage step repeats, take most of it,
-       and the full-size ``random_kinds`` run alone took about 75 minutes there.
-   * - Coverage step of the release revision
-     - In that run the test, formal, mutant, lint and elab steps passed, and the
-       coverage step failed: line and branch coverage met the target (99.7% and
-       99.7%), but six cover points counted by the checks new in release 1.2
-       (``apb_cmd_partial_strobes``, ``apb_close_in_flight_until_closed``,
-       ``apb_max_quantity_under_traffic``, ``apb_phase_beyond_instruments``,
-       ``egress_message_cut_by_reset`` and ``stash_high_threshold_lag``) were not in
-       the list of cover points, which the step refuses. Revision ``8dcdb9f`` adds
-       them. Its cover point report over the same run's logs reaches 283 of 283, but
-       ``.ci/run`` was not run again on it.
+     - ``.ci/run`` ran on revision ``a51030d`` in 51 minutes on an eight-core
+       machine, with 253 minutes of processor time, against the half hour that the
+       CI aims at. The proofs, the mutant runs and the full-size top-level runs, which
+       the coverage step repeats, take most of it, and the full-size ``random_kinds``
+       run, whose length depends on the egress patterns it draws, ends last.
    * - Formal run time
-     - The CI aims at half an hour for all its steps, and ``make formal`` alone takes
-       139 minutes of processor time in the CI run of revision ``a57d757``, and its 27
-       jobs of release 1.3 took 70 minutes in the CI run of revision ``e14a406``, on a
-       machine with less other work (Formal
-       proofs, Proofs). The order store step jobs, with the reset, idle and reference
-       book jobs, take 106.9 of the 139 minutes, against the 30 they were meant to
-       take together, and eleven jobs take over 5 minutes each: the modify that loses
-       its place (28.6), the cancel (14.5), the purge (10.4), the export (10.3), the
-       full fill (9.9), the modify that keeps its place (8.5), the partial fill (8.5),
-       the queue proof from reset (7.1), the order-ID table job (7.0), the shape of
-       the record ops' book (6.5) and the add (6.2). No passing job is dropped to save
-       time.
+     - The CI aims at half an hour for all its steps, and the 32 jobs of ``make
+       formal`` take 68 minutes of processor time in the CI run of revision
+       ``a51030d`` (Formal proofs, Proofs). The bitmap job (12.5 minutes), the modify
+       that loses its place (8.5), the two-walker bitmap job (7.1) and the cancel
+       (4.2) take the most. No passing job is dropped to save time.
    * - Passing ``UNCROSS`` op
      - The ``UNCROSS`` lane of the phase unit and the order store's slot were reviewed
        by a reviewer with no part in them (DR-46 to DR-51 of the design review). The

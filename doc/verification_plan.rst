@@ -74,11 +74,13 @@ stand-in check.
 
 The CI runs ``make -j"$(nproc)" test`` with lint, elab, mutants, formal and coverage
 as further targets of the same make, so every step shares one set of jobs and the
-make keeps going past a failure to report each step. On revision ``e14a406`` of
-release 1.3, whose RTL is that of ``fd4b3ec``, the run took 2,967 s on eight cores,
-with 251 minutes of processor time, and every step passed. The proof, mutant, lint
-and elab steps passed after 1,690 s, the test step after 2,962 s and the coverage
-step last.
+make keeps going past a failure to report each step. On revision ``a51030d`` of
+release 1.4, whose RTL is that of ``a6a882c``, the run took 3,057 s on eight cores,
+with 253 minutes of processor time, and every step passed. The proof, mutant, lint
+and elab steps passed after 1,699 s, the test step after 3,053 s and the coverage
+step last. The full-size ``random_kinds`` run ends both steps, because its length
+depends on the egress patterns it draws (see the known issues, Length of the random
+sessions).
 
 Beyond the listed seeds, 148 runs of the random and mixed tests with other seeds
 were made at the layout size on the release 1.1 RTL (``random_kinds``, ``random``,
@@ -1719,7 +1721,8 @@ brought the list to 295 points, and their hits are those of ``ends_export`` and
 ``export_shapes`` on the RTL of revision ``5eff7fb``, added up by the same report.
 The arbiter's free-slot change of revision ``a6a882c`` added
 ``flagged_end_slot_left``, a free grant slot left empty for a flagged end, which
-``ends_export`` reaches 24 times on that revision.
+``ends_export`` reaches 24 times on that revision. The CI run of revision ``a51030d``
+(release 1.4, the RTL of ``a6a882c``) reached all 296 points over 151 runs.
 A row of more than twelve points gives their number and range.
 
 .. list-table::
@@ -2135,11 +2138,13 @@ part of this measurement, so the whole coverage step was not run end to end. The
 runs took 49 minutes with ``-j3`` on a machine loaded with other work, 54 minutes
 of processor time.
 
-The CI run of revision ``e14a406`` (release 1.3, the RTL of ``fd4b3ec``) ran the
+The CI run of revision ``a51030d`` (release 1.4, the RTL of ``a6a882c``) ran the
 whole coverage step end to end, full-size lines included, and passed. Its runs
-reach 947 of 951 line points (99.6%) and 1,664 of 1,668 branch points (99.8%), and
-the unit tests alone 938 of 950 (98.7%) and 1,633 of 1,666 (98.0%)
-(``make coverage``). The CI run of revision ``a57d757`` ran the whole coverage step end to end,
+reach 954 of 958 line points (99.6%) and 1,693 of 1,698 branch points (99.7%), and
+the unit tests alone 945 of 957 (98.7%) and 1,652 of 1,696 (97.4%)
+(``make coverage``). The CI run of revision ``e14a406`` (release 1.3, the RTL of
+``fd4b3ec``) reached 947 of 951 line points (99.6%) and 1,664 of 1,668 branch points
+(99.8%). The CI run of revision ``a57d757`` ran the whole coverage step end to end,
 full-size lines included. Every run passed except those listed as known failures,
 whose data is counted. Together they reach 928 of 931 line points (99.7%) and 1,601
 of 1,606 branch points (99.7%), and the unit tests alone reach 918 of 930 (98.7%)
@@ -2291,6 +2296,11 @@ M87) were proved equivalent and two (M27 and M82) are waived, so none survived. 
 CI run of revision ``e14a406`` (release 1.3) gave the same counts, with M20 proved
 equal by a miter of the walker from reset (``dv/mutants/equiv/M20.sby``) in place of
 its earlier partition job.
+
+In the CI run of revision ``a51030d`` (release 1.4, the RTL of ``a6a882c``),
+``make mutants`` ran the whole table of 94 rows. Every named test passed on a clean
+copy, 84 mutants were killed, eight (M16, M20, M28, M37, M76, M87, M95 and M100)
+were proved equivalent and two (M27 and M82) are waived, so none survived.
 
 On the RTL of revision ``976d8d9`` (release 1.4), the seven rows that release 1.4
 added or moved (M78, M79, M86 and M88 to M91) were run with

@@ -113,8 +113,8 @@ Give `-j` the number of cores you can spare. `make test` builds and runs the uni
 testbenches, builds the top-level testbench at the layout size and at full size,
 runs every line of `dv/top/tests.txt` (test, size, seed) and runs the model test.
 `.ci/run`, which runs `make test` with the coverage, formal, mutant, lint and elab
-targets side by side, ran on revision `e14a406` of release 1.3 in 49 minutes on
-an eight-core machine, with 251 minutes of processor time, most of it in the
+targets side by side, ran on revision `a51030d` of release 1.4 in 51 minutes on
+an eight-core machine, with 253 minutes of processor time, most of it in the
 full-size runs and the proofs, and every step passed. `make lint` took half a minute
 and `make elab` a few seconds.
 
@@ -192,9 +192,9 @@ named beside it, and a row that ran on another revision names it.
 | Record path at the ports as a backlog of 40 records drains, store 75% full | 8 cycles per record for each kind alone, 6 on average for each mix | missed: each kind alone takes 5.00 (add, cancel, lower quantity) to 8.00 (a modify to a free price with both levels holding only that order). The mix of 40% adds, 20% modifies to a new price, 20% that keep it and 20% cancels takes 6.08 to 6.15, and the mix of 50% adds, 30% modifies to a new price and 20% cancels 6.41 to 6.50, at both sizes and seeds | `make top-record_rate-layout-1`, `make top-record_rate-layout-2`, `make top-record_rate-full-1`, `make top-record_rate-full-2` |
 | Random end on the model's nanosecond | exact | 1,024 of 1,024 draws exact at a 1 ns step (459 drawn ends fired) and 1,024 of 1,024 at 3 ns (497 fired) | `make top-random_end-full-1`, `make top-random_end-full-2` |
 | `m_axis_tvalid` while `rst_n` is low, egress ready, resets of 1 to 3 cycles with a message waiting or cut after its first beat | low in every reset cycle | low in all 61 reset cycles of 30 resets (18, 21 and 22 cycles in the three runs) | `make top-reset_egress-layout-1`, `make top-reset_egress-layout-2`, `make top-reset_egress-full-1` |
-| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 951 line points, 99.8% of 1,668 branch points (Verilator's blocks and branch arms); 289 of 289 cover points of the verification plan reached over the 145 runs. CI run of revision `e14a406`, whose RTL is that of `fd4b3ec` | `make coverage` |
-| Planted test bugs caught | 30 of 30, at most 2 waived | 82 in the table: 74 killed, 6 proved equivalent (M16, M20, M28, M37, M76, M87), 2 waived (M27, M82). CI run of revision `e14a406` | `make mutants` |
-| Formal proofs (store free list, order-ID table, allocation bound, order store queues, bitmap search) | pass | 27 of 27 jobs pass, with step proofs of every order store and order-ID op kind from any quiet book at 4 handles. The allocation, queue-from-reset, order-ID reset and table and the three bitmap jobs are bounded, and the jobs took 70 minutes of processor time in the CI run of revision `e14a406` (see the known issues) | `make formal` |
+| Line and branch coverage of the RTL, unit and top-level tests together | 90% | 99.6% of 958 line points, 99.7% of 1,698 branch points (Verilator's blocks and branch arms); 296 of 296 cover points of the verification plan reached over the 151 runs. CI run of revision `a51030d`, whose RTL is that of `a6a882c` | `make coverage` |
+| Planted test bugs caught | 30 of 30, at most 2 waived | 94 in the table: 84 killed, 8 proved equivalent (M16, M20, M28, M37, M76, M87, M95, M100), 2 waived (M27, M82). CI run of revision `a51030d` | `make mutants` |
+| Formal proofs (store free list, order-ID table, allocation bound, order store queues, bitmap search, op arbiter, level table grants) | pass | 32 of 32 jobs pass, with step proofs of every order store and order-ID op kind from any quiet book at 4 handles. The allocation, queue-from-reset, order-ID reset and table and the three bitmap jobs are bounded, and the jobs took 68 minutes of processor time in the CI run of revision `a51030d` (see the known issues) | `make formal` |
 | Full-size synthesis at 2.5 ns, slow corner | no negative slack | 685,450 cells (145,201 registers), 423 macros, 1.308 mm² with macros. Met with 6 ps to spare by the synthesis layout estimate, while the unbuffered netlist report shows -2.51 ns on macro address fanout | `make synth` |
 | Largest full-size arrays placed (order store static fields, order-ID table), slow corner | no negative slack | met, 61.39 ps and 116.25 ps to spare, routed, no DRC, equal to RTL. Revision `b2432e1`, whose RTL of both units is that of releases 1.2 to 1.4 | `make pnr-full` |
 | Layout size, unit by unit | routed, no DRC, no negative slack at WC and BC, equal to RTL | 14 of 14 units pass. Least slack 164.24 ps WC setup and 726.23 ps BC setup in allocation, 33.00 ps WC hold in price normalization and 4.21 ps BC hold in the bitmap. The op arbiter ran on `a6a882c` itself. Allocation, the level table, the order store and the register file ran on revision `5eff7fb`, the phase control on `b281b2a` and the bitmap on `8ea025a`, each with the RTL of `a6a882c`. The other 6 units ran on `6f83595` and egress on `7011ccb`, with their RTL of `a6a882c` but for shared definitions that they do not use (a comment for egress) | `make pnr` |
